@@ -1,0 +1,12 @@
+rtl/pkg/rdl_pkg.sv
+rtl/common/rdl_fifo.sv
+rtl/lq/rdl_lq.sv
+rtl/sq/rdl_sq.sv
+rtl/sb/rdl_sb.sv
+rtl/agu/rdl_agu.sv
+rtl/tlb/rdl_tlb.sv
+rtl/dc/rdl_dc.sv
+rtl/mshr/rdl_mshr.sv
+rtl/coh/rdl_coh.sv
+rtl/top/rdl_top_csr.sv
+rtl/top/rdl_top.sv

@@ -1,0 +1,710 @@
+// Ronda-LSU top level
+
+module rdl_top
+  import rdl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Dispatch
+    input logic [DISPATCH_WIDTH-1:0] core_lsu_dispatch_valid_i,
+    input dispatch_op_t [DISPATCH_WIDTH-1:0] core_lsu_dispatch_op_i,
+    output logic lsu_core_dispatch_ready_o,
+    output lq_ptr_t lsu_core_lq_tail_o,
+    output sq_ptr_t lsu_core_sq_tail_o,
+
+    // Operand issue
+    input logic [PIPE_COUNT-1:0] core_lsu_addr_valid_i,
+    input addr_issue_t [PIPE_COUNT-1:0] core_lsu_addr_i,
+    input logic core_lsu_data_valid_i,
+    input data_issue_t core_lsu_data_i,
+
+    // Writeback
+    output logic [PIPE_COUNT-1:0] lsu_core_wb_valid_o,
+    output writeback_t [PIPE_COUNT-1:0] lsu_core_wb_o,
+
+    // Retire and load retire status
+    input logic [RETIRE_WIDTH-1:0] core_lsu_retire_valid_i,
+    input retire_op_t [RETIRE_WIDTH-1:0] core_lsu_retire_i,
+    output retire_status_t lsu_core_retire_status_o,
+
+    // Flush
+    input logic   core_lsu_flush_valid_i,
+    input flush_t core_lsu_flush_i,
+
+    // Translation context
+    input xlate_ctx_t core_lsu_xlate_ctx_i,
+
+    // CSR access
+    input logic core_lsu_csr_valid_i,
+    input csr_req_t core_lsu_csr_i,
+    output logic lsu_core_csr_valid_o,
+    output csr_resp_t lsu_core_csr_o,
+
+    // Page-table walker
+    output logic lsu_ptw_req_valid_o,
+    output walk_req_t lsu_ptw_req_o,
+    input logic ptw_lsu_req_ready_i,
+    input logic ptw_lsu_resp_valid_i,
+    input walk_resp_t ptw_lsu_resp_i,
+
+    // Cluster request channel
+    output logic lsu_l2_req_valid_o,
+    output cluster_req_t lsu_l2_req_o,
+    input logic l2_lsu_req_ready_i,
+
+    // Cluster response channel
+    input logic l2_lsu_resp_valid_i,
+    input cluster_resp_t l2_lsu_resp_i,
+    output logic lsu_l2_resp_ready_o,
+
+    // Cluster snoop channel
+    input logic l2_lsu_snoop_valid_i,
+    input cluster_snoop_t l2_lsu_snoop_i,
+    output logic lsu_l2_snoop_ready_o,
+
+    // Cluster snoop response channel
+    output logic lsu_l2_sresp_valid_o,
+    output cluster_sresp_t lsu_l2_sresp_o,
+    input logic l2_lsu_sresp_ready_i
+);
+
+  localparam int unsigned FREE_WIDTH = LQ_INDEX_WIDTH + 2;
+
+  // Input registers
+  logic [DISPATCH_WIDTH-1:0] dispatch_valid_q;
+  dispatch_op_t [DISPATCH_WIDTH-1:0] dispatch_op_q;
+  logic [PIPE_COUNT-1:0] addr_valid_q;
+  addr_issue_t [PIPE_COUNT-1:0] addr_q;
+  logic data_valid_q;
+  data_issue_t data_q;
+  logic [RETIRE_WIDTH-1:0] retire_valid_q;
+  retire_op_t [RETIRE_WIDTH-1:0] retire_q;
+  logic flush_valid_q;
+  flush_t flush_q;
+  xlate_ctx_t xlate_ctx_q;
+  logic csr_valid_q;
+  csr_req_t csr_q;
+  logic walk_resp_valid_q;
+  walk_resp_t walk_resp_q;
+
+  // Output registers
+  logic dispatch_ready_q;
+  lq_ptr_t lq_tail_q;
+  sq_ptr_t sq_tail_q;
+  retire_status_t retire_status_q;
+
+  // Unit nets
+  lq_ptr_t lq_top_tail;
+  logic [LQ_INDEX_WIDTH:0] lq_top_free_count;
+  sq_ptr_t sq_top_tail;
+  logic [SQ_INDEX_WIDTH:0] sq_top_free_count;
+  retire_status_t lq_top_status;
+
+  logic [DISPATCH_WIDTH-1:0] top_lq_alloc_valid;
+  lq_info_t [DISPATCH_WIDTH-1:0] top_lq_alloc_info;
+  logic [DISPATCH_WIDTH-1:0] top_sq_alloc_valid;
+  sq_info_t [DISPATCH_WIDTH-1:0] top_sq_alloc_info;
+
+  logic [RETIRE_WIDTH-1:0] top_lq_retire_valid;
+  lq_ptr_t [RETIRE_WIDTH-1:0] top_lq_retire_index;
+  logic [RETIRE_WIDTH-1:0] top_sq_retire_valid;
+  sq_ptr_t [RETIRE_WIDTH-1:0] top_sq_retire_index;
+
+  lq_ptr_t [PIPE_COUNT-1:0] agu_lq_info_index_ag;
+  lq_info_t [PIPE_COUNT-1:0] lq_agu_info_ag;
+  logic [PIPE_COUNT-1:0] lq_agu_issue_valid_ag;
+  lq_issue_t [PIPE_COUNT-1:0] lq_agu_issue_ag;
+  logic [PIPE_COUNT-1:0] agu_lq_issue_grant_ag;
+  logic [PIPE_COUNT-1:0] agu_lq_park_valid_ag;
+  park_t [PIPE_COUNT-1:0] agu_lq_park_ag;
+  logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb;
+  lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb;
+
+  sq_ptr_t [PIPE_COUNT-1:0] agu_sq_info_index_ag;
+  sq_info_t [PIPE_COUNT-1:0] sq_agu_info_ag;
+  logic sq_agu_issue_valid_ag;
+  sq_issue_t sq_agu_issue_ag;
+  logic agu_sq_issue_grant_ag;
+  logic [PIPE_COUNT-1:0] agu_sq_park_valid_ag;
+  park_t [PIPE_COUNT-1:0] agu_sq_park_ag;
+  logic [PIPE_COUNT-1:0] agu_sq_result_valid_wb;
+  sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb;
+
+  logic sq_lq_oldest_unknown_valid;
+  sq_ptr_t sq_lq_oldest_unknown;
+  logic [SQ_DEPTH-1:0] sq_lq_data_valid;
+  sq_ptr_t sq_lq_head;
+
+  logic [PIPE_COUNT-1:0] agu_fwd_valid_tag;
+  fwd_req_t [PIPE_COUNT-1:0] agu_fwd_tag;
+  fwd_resp_t [PIPE_COUNT-1:0] sq_agu_fwd_data;
+  fwd_resp_t [PIPE_COUNT-1:0] sb_agu_fwd_data;
+
+  logic sq_sb_commit_valid;
+  sb_commit_t sq_sb_commit;
+  logic sb_sq_commit_ready;
+  logic sb_agu_drain_valid_ag;
+  logic sb_agu_drain_urgent_ag;
+  sb_drain_req_t sb_agu_drain_ag;
+  logic agu_sb_drain_grant_ag;
+  logic agu_sb_drain_result_valid_wb;
+  sb_drain_result_t agu_sb_drain_result_wb;
+  line_data_t sb_dc_drain_data;
+  line_mask_t sb_dc_drain_mask;
+  logic [SB_DEPTH-1:0] sb_lq_valid;
+  logic sb_top_empty;
+
+  logic [PIPE_COUNT-1:0] agu_tlb_lookup_valid_ag;
+  addr_t [PIPE_COUNT-1:0] agu_tlb_lookup_addr_ag;
+  logic [PIPE_COUNT-1:0] agu_tlb_lookup_store_ag;
+  paddr_t [PIPE_COUNT-1:0] tlb_agu_paddr_tag;
+  logic [PIPE_COUNT-1:0] tlb_agu_fault_tag;
+  logic [PIPE_COUNT-1:0] tlb_agu_miss_tag;
+  logic [PIPE_COUNT-1:0] tlb_agu_pmp_fault_data;
+  logic tlb_top_walk_req_valid;
+  walk_req_t tlb_top_walk_req;
+  logic top_tlb_walk_req_ready;
+
+  logic [PIPE_COUNT-1:0] dc_agu_tag_block_ag;
+  logic [PIPE_COUNT-1:0] agu_dc_tag_read_valid_ag;
+  set_index_t [PIPE_COUNT-1:0] agu_dc_tag_read_set_ag;
+  cache_tag_t [PIPE_COUNT-1:0] agu_dc_lookup_tag_tag;
+  dc_lookup_t [PIPE_COUNT-1:0] dc_agu_lookup_tag;
+  logic [PIPE_COUNT-1:0] agu_dc_bank_req_valid_tag;
+  dc_bank_req_t [PIPE_COUNT-1:0] agu_dc_bank_req_tag;
+  logic [PIPE_COUNT-1:0] dc_agu_bank_grant_tag;
+  data_t [PIPE_COUNT-1:0] dc_agu_read_data;
+  logic agu_dc_drain_write_valid_wb;
+  dc_drain_write_t agu_dc_drain_write_wb;
+
+  logic [PIPE_COUNT-1:0] agu_mshr_req_valid_data;
+  mshr_req_t [PIPE_COUNT-1:0] agu_mshr_req_data;
+  mshr_resp_t [PIPE_COUNT-1:0] mshr_agu_resp_data;
+  logic [MSHR_COUNT-1:0] mshr_busy;
+  set_index_t mshr_dc_victim_set;
+  logic [WAY_COUNT-1:0] mshr_dc_victim_exclude;
+  logic dc_mshr_victim_valid;
+  way_index_t dc_mshr_victim_way;
+  mesi_e dc_mshr_victim_state;
+  logic mshr_dc_line_valid;
+  dc_line_req_t mshr_dc_line;
+  logic dc_mshr_line_ready;
+  logic dc_mshr_line_resp_valid;
+  dc_line_resp_t dc_mshr_line_resp;
+  logic dc_mshr_line_done;
+
+  logic mshr_coh_req_valid;
+  cluster_req_t mshr_coh_req;
+  logic coh_mshr_req_ready;
+  logic coh_mshr_resp_valid;
+  cluster_resp_t coh_mshr_resp;
+  logic mshr_coh_resp_ready;
+  logic mshr_coh_grant_ack_valid;
+  cluster_sresp_t mshr_coh_grant_ack;
+  logic coh_mshr_grant_ack_ready;
+
+  logic coh_top_req_valid;
+  cluster_req_t coh_top_req;
+  logic top_coh_req_ready;
+  logic top_coh_resp_valid;
+  cluster_resp_t top_coh_resp;
+  logic coh_top_resp_ready;
+  logic top_coh_snoop_valid;
+  cluster_snoop_t top_coh_snoop;
+  logic coh_top_snoop_ready;
+  logic coh_top_sresp_valid;
+  cluster_sresp_t coh_top_sresp;
+  logic top_coh_sresp_ready;
+
+  logic [PIPE_COUNT-1:0] agu_top_wb_valid;
+  writeback_t [PIPE_COUNT-1:0] agu_top_wb;
+
+  // Register core inputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dispatch_valid_q <= '0;
+      addr_valid_q <= '0;
+      data_valid_q <= 1'b0;
+      retire_valid_q <= '0;
+      flush_valid_q <= 1'b0;
+      csr_valid_q <= 1'b0;
+      walk_resp_valid_q <= 1'b0;
+      xlate_ctx_q <= '0;
+    end else begin
+      dispatch_valid_q <= core_lsu_dispatch_valid_i & {DISPATCH_WIDTH{dispatch_ready_q}};
+      addr_valid_q <= core_lsu_addr_valid_i;
+      data_valid_q <= core_lsu_data_valid_i;
+      retire_valid_q <= core_lsu_retire_valid_i;
+      flush_valid_q <= core_lsu_flush_valid_i;
+      csr_valid_q <= core_lsu_csr_valid_i;
+      walk_resp_valid_q <= ptw_lsu_resp_valid_i;
+      xlate_ctx_q <= core_lsu_xlate_ctx_i;
+    end
+  end
+
+  // Capture input payloads
+  always_ff @(posedge clk_i) begin
+    if (|core_lsu_dispatch_valid_i) begin
+      dispatch_op_q <= core_lsu_dispatch_op_i;
+    end
+    if (|core_lsu_addr_valid_i) begin
+      addr_q <= core_lsu_addr_i;
+    end
+    if (core_lsu_data_valid_i) begin
+      data_q <= core_lsu_data_i;
+    end
+    if (|core_lsu_retire_valid_i) begin
+      retire_q <= core_lsu_retire_i;
+    end
+    if (core_lsu_flush_valid_i) begin
+      flush_q <= core_lsu_flush_i;
+    end
+    if (core_lsu_csr_valid_i) begin
+      csr_q <= core_lsu_csr_i;
+    end
+    if (ptw_lsu_resp_valid_i) begin
+      walk_resp_q <= ptw_lsu_resp_i;
+    end
+  end
+
+  // Route dispatched ops to the queues
+  function automatic logic op_takes_lq(mem_op_e op);
+    return op != MEM_STORE;
+  endfunction
+
+  function automatic logic op_takes_sq(mem_op_e op);
+    return (op != MEM_LOAD) && (op != MEM_FENCE);
+  endfunction
+
+  sq_ptr_t sq_alloc_base;
+  logic [1:0] lq_alloc_count;
+  logic [1:0] sq_alloc_count;
+  logic [1:0] lq_accept_count;
+  logic [1:0] sq_accept_count;
+  logic [DISPATCH_WIDTH-1:0] dispatch_accept;
+
+  assign sq_alloc_base = flush_valid_q ? flush_q.sq_index : sq_top_tail;
+
+  always_comb begin
+    lq_alloc_count = '0;
+    sq_alloc_count = '0;
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      top_lq_alloc_valid[slot] = dispatch_valid_q[slot] &
+          op_takes_lq(dispatch_op_q[slot].opcode.op);
+      top_sq_alloc_valid[slot] = dispatch_valid_q[slot] &
+          op_takes_sq(dispatch_op_q[slot].opcode.op);
+      top_lq_alloc_info[slot].rob_tag = dispatch_op_q[slot].rob_tag;
+      top_lq_alloc_info[slot].opcode = dispatch_op_q[slot].opcode;
+      top_lq_alloc_info[slot].sq_boundary = sq_ptr_add(sq_alloc_base, {4'b0000, sq_alloc_count});
+      top_lq_alloc_info[slot].mdp_index = pc_mdp_index(dispatch_op_q[slot].pc);
+      top_sq_alloc_info[slot].rob_tag = dispatch_op_q[slot].rob_tag;
+      top_sq_alloc_info[slot].opcode = dispatch_op_q[slot].opcode;
+      top_sq_alloc_info[slot].mdp_index = pc_mdp_index(dispatch_op_q[slot].pc);
+      lq_alloc_count = lq_alloc_count + {1'b0, top_lq_alloc_valid[slot]};
+      sq_alloc_count = sq_alloc_count + {1'b0, top_sq_alloc_valid[slot]};
+    end
+  end
+
+  // Count ops accepted this cycle
+  assign dispatch_accept = core_lsu_dispatch_valid_i & {DISPATCH_WIDTH{dispatch_ready_q}};
+
+  always_comb begin
+    lq_accept_count = '0;
+    sq_accept_count = '0;
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      lq_accept_count = lq_accept_count +
+          {1'b0, dispatch_accept[slot] & op_takes_lq(core_lsu_dispatch_op_i[slot].opcode.op)};
+      sq_accept_count = sq_accept_count +
+          {1'b0, dispatch_accept[slot] & op_takes_sq(core_lsu_dispatch_op_i[slot].opcode.op)};
+    end
+  end
+
+  // Ready only when two more ops of any kind fit
+  logic [FREE_WIDTH-1:0] lq_space;
+  logic [FREE_WIDTH-1:0] sq_space;
+  logic dispatch_ready_d;
+
+  assign lq_space = {1'b0, lq_top_free_count} - FREE_WIDTH'(lq_alloc_count)
+      - FREE_WIDTH'(lq_accept_count);
+  assign sq_space = {1'b0, sq_top_free_count} - FREE_WIDTH'(sq_alloc_count)
+      - FREE_WIDTH'(sq_accept_count);
+  assign dispatch_ready_d = !lq_space[FREE_WIDTH-1] && (lq_space >= FREE_WIDTH'(2))
+      && !sq_space[FREE_WIDTH-1] && (sq_space >= FREE_WIDTH'(2));
+
+  // Fan out retire
+  always_comb begin
+    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+      top_lq_retire_valid[slot] = retire_valid_q[slot] & retire_q[slot].lq_valid;
+      top_lq_retire_index[slot] = retire_q[slot].lq_index;
+      top_sq_retire_valid[slot] = retire_valid_q[slot] & retire_q[slot].sq_valid;
+      top_sq_retire_index[slot] = retire_q[slot].sq_index;
+    end
+  end
+
+  // Register core outputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dispatch_ready_q <= 1'b0;
+      lq_tail_q <= '0;
+      sq_tail_q <= '0;
+      retire_status_q <= '0;
+    end else begin
+      dispatch_ready_q <= dispatch_ready_d;
+      lq_tail_q <= lq_top_tail;
+      sq_tail_q <= sq_top_tail;
+      retire_status_q <= lq_top_status;
+    end
+  end
+
+  assign lsu_core_dispatch_ready_o = dispatch_ready_q;
+  assign lsu_core_lq_tail_o = lq_tail_q;
+  assign lsu_core_sq_tail_o = sq_tail_q;
+  assign lsu_core_retire_status_o = retire_status_q;
+  assign lsu_core_wb_valid_o = agu_top_wb_valid;
+  assign lsu_core_wb_o = agu_top_wb;
+
+  // Control and status registers
+  rdl_top_csr u_csr (
+      .clk_i,
+      .rst_ni,
+      .core_csr_valid_i(csr_valid_q),
+      .core_csr_i(csr_q),
+      .csr_core_valid_o(lsu_core_csr_valid_o),
+      .csr_core_o(lsu_core_csr_o),
+      .csr_mdp_mode_o(),
+      .csr_mdp_window_o(),
+      .csr_mdp_threshold_o()
+  );
+
+  // Walker port buffers
+  rdl_fifo #(
+      .T(walk_req_t),
+      .DEPTH(2)
+  ) u_walk_req_buffer (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(tlb_top_walk_req_valid),
+      .push_data_i (tlb_top_walk_req),
+      .push_ready_o(top_tlb_walk_req_ready),
+      .pop_valid_o (lsu_ptw_req_valid_o),
+      .pop_data_o  (lsu_ptw_req_o),
+      .pop_ready_i (ptw_lsu_req_ready_i)
+  );
+
+  // Cluster port buffers
+  rdl_fifo #(
+      .T(cluster_req_t),
+      .DEPTH(2)
+  ) u_req_buffer (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(coh_top_req_valid),
+      .push_data_i (coh_top_req),
+      .push_ready_o(top_coh_req_ready),
+      .pop_valid_o (lsu_l2_req_valid_o),
+      .pop_data_o  (lsu_l2_req_o),
+      .pop_ready_i (l2_lsu_req_ready_i)
+  );
+
+  rdl_fifo #(
+      .T(cluster_resp_t),
+      .DEPTH(2)
+  ) u_resp_buffer (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(l2_lsu_resp_valid_i),
+      .push_data_i (l2_lsu_resp_i),
+      .push_ready_o(lsu_l2_resp_ready_o),
+      .pop_valid_o (top_coh_resp_valid),
+      .pop_data_o  (top_coh_resp),
+      .pop_ready_i (coh_top_resp_ready)
+  );
+
+  rdl_fifo #(
+      .T(cluster_snoop_t),
+      .DEPTH(2)
+  ) u_snoop_buffer (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(l2_lsu_snoop_valid_i),
+      .push_data_i (l2_lsu_snoop_i),
+      .push_ready_o(lsu_l2_snoop_ready_o),
+      .pop_valid_o (top_coh_snoop_valid),
+      .pop_data_o  (top_coh_snoop),
+      .pop_ready_i (coh_top_snoop_ready)
+  );
+
+  rdl_fifo #(
+      .T(cluster_sresp_t),
+      .DEPTH(2)
+  ) u_sresp_buffer (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(coh_top_sresp_valid),
+      .push_data_i (coh_top_sresp),
+      .push_ready_o(top_coh_sresp_ready),
+      .pop_valid_o (lsu_l2_sresp_valid_o),
+      .pop_data_o  (lsu_l2_sresp_o),
+      .pop_ready_i (l2_lsu_sresp_ready_i)
+  );
+
+  // Load queue
+  rdl_lq u_lq (
+      .clk_i,
+      .rst_ni,
+      .top_lq_alloc_valid_i(top_lq_alloc_valid),
+      .top_lq_alloc_info_i(top_lq_alloc_info),
+      .lq_top_tail_o(lq_top_tail),
+      .lq_top_free_count_o(lq_top_free_count),
+      .agu_lq_info_index_ag_i(agu_lq_info_index_ag),
+      .lq_agu_info_ag_o(lq_agu_info_ag),
+      .lq_agu_issue_valid_ag_o(lq_agu_issue_valid_ag),
+      .lq_agu_issue_ag_o(lq_agu_issue_ag),
+      .agu_lq_issue_grant_ag_i(agu_lq_issue_grant_ag),
+      .agu_lq_park_valid_ag_i(agu_lq_park_valid_ag),
+      .agu_lq_park_ag_i(agu_lq_park_ag),
+      .agu_lq_result_valid_wb_i(agu_lq_result_valid_wb),
+      .agu_lq_result_wb_i(agu_lq_result_wb),
+      .sq_lq_oldest_unknown_valid_i(sq_lq_oldest_unknown_valid),
+      .sq_lq_oldest_unknown_i(sq_lq_oldest_unknown),
+      .sq_lq_data_valid_i(sq_lq_data_valid),
+      .sq_lq_head_i(sq_lq_head),
+      .sb_lq_valid_i(sb_lq_valid),
+      .mshr_lq_busy_i(mshr_busy),
+      .top_lq_retire_valid_i(top_lq_retire_valid),
+      .top_lq_retire_index_i(top_lq_retire_index),
+      .top_lq_flush_valid_i(flush_valid_q),
+      .top_lq_flush_index_i(flush_q.lq_index),
+      .lq_top_status_o(lq_top_status)
+  );
+
+  // Store queue
+  rdl_sq u_sq (
+      .clk_i,
+      .rst_ni,
+      .top_sq_alloc_valid_i(top_sq_alloc_valid),
+      .top_sq_alloc_info_i(top_sq_alloc_info),
+      .sq_top_tail_o(sq_top_tail),
+      .sq_top_free_count_o(sq_top_free_count),
+      .agu_sq_info_index_ag_i(agu_sq_info_index_ag),
+      .sq_agu_info_ag_o(sq_agu_info_ag),
+      .sq_agu_issue_valid_ag_o(sq_agu_issue_valid_ag),
+      .sq_agu_issue_ag_o(sq_agu_issue_ag),
+      .agu_sq_issue_grant_ag_i(agu_sq_issue_grant_ag),
+      .agu_sq_park_valid_ag_i(agu_sq_park_valid_ag),
+      .agu_sq_park_ag_i(agu_sq_park_ag),
+      .top_sq_data_valid_i(data_valid_q),
+      .top_sq_data_i(data_q),
+      .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb),
+      .agu_sq_result_wb_i(agu_sq_result_wb),
+      .agu_sq_fwd_valid_tag_i(agu_fwd_valid_tag),
+      .agu_sq_fwd_tag_i(agu_fwd_tag),
+      .sq_agu_fwd_data_o(sq_agu_fwd_data),
+      .sq_lq_oldest_unknown_valid_o(sq_lq_oldest_unknown_valid),
+      .sq_lq_oldest_unknown_o(sq_lq_oldest_unknown),
+      .sq_lq_data_valid_o(sq_lq_data_valid),
+      .sq_lq_head_o(sq_lq_head),
+      .top_sq_retire_valid_i(top_sq_retire_valid),
+      .top_sq_retire_index_i(top_sq_retire_index),
+      .top_sq_flush_valid_i(flush_valid_q),
+      .top_sq_flush_index_i(flush_q.sq_index),
+      .sq_sb_commit_valid_o(sq_sb_commit_valid),
+      .sq_sb_commit_o(sq_sb_commit),
+      .sb_sq_commit_ready_i(sb_sq_commit_ready)
+  );
+
+  // Committed store buffer
+  rdl_sb u_sb (
+      .clk_i,
+      .rst_ni,
+      .sq_sb_commit_valid_i(sq_sb_commit_valid),
+      .sq_sb_commit_i(sq_sb_commit),
+      .sb_sq_commit_ready_o(sb_sq_commit_ready),
+      .sb_agu_drain_valid_ag_o(sb_agu_drain_valid_ag),
+      .sb_agu_drain_urgent_ag_o(sb_agu_drain_urgent_ag),
+      .sb_agu_drain_ag_o(sb_agu_drain_ag),
+      .agu_sb_drain_grant_ag_i(agu_sb_drain_grant_ag),
+      .agu_sb_drain_result_valid_wb_i(agu_sb_drain_result_valid_wb),
+      .agu_sb_drain_result_wb_i(agu_sb_drain_result_wb),
+      .sb_dc_drain_data_o(sb_dc_drain_data),
+      .sb_dc_drain_mask_o(sb_dc_drain_mask),
+      .agu_sb_fwd_valid_tag_i(agu_fwd_valid_tag),
+      .agu_sb_fwd_tag_i(agu_fwd_tag),
+      .sb_agu_fwd_data_o(sb_agu_fwd_data),
+      .mshr_sb_busy_i(mshr_busy),
+      .sb_lq_valid_o(sb_lq_valid),
+      .sb_top_empty_o(sb_top_empty)
+  );
+
+  // Address pipes
+  rdl_agu u_agu (
+      .clk_i,
+      .rst_ni,
+      .top_agu_issue_valid_ag_i(addr_valid_q),
+      .top_agu_issue_ag_i(addr_q),
+      .top_agu_xlate_ctx_i(xlate_ctx_q),
+      .top_agu_flush_valid_i(flush_valid_q),
+      .top_agu_flush_i(flush_q),
+      .agu_lq_info_index_ag_o(agu_lq_info_index_ag),
+      .lq_agu_info_ag_i(lq_agu_info_ag),
+      .lq_agu_issue_valid_ag_i(lq_agu_issue_valid_ag),
+      .lq_agu_issue_ag_i(lq_agu_issue_ag),
+      .agu_lq_issue_grant_ag_o(agu_lq_issue_grant_ag),
+      .agu_lq_park_valid_ag_o(agu_lq_park_valid_ag),
+      .agu_lq_park_ag_o(agu_lq_park_ag),
+      .agu_lq_result_valid_wb_o(agu_lq_result_valid_wb),
+      .agu_lq_result_wb_o(agu_lq_result_wb),
+      .agu_sq_info_index_ag_o(agu_sq_info_index_ag),
+      .sq_agu_info_ag_i(sq_agu_info_ag),
+      .sq_agu_issue_valid_ag_i(sq_agu_issue_valid_ag),
+      .sq_agu_issue_ag_i(sq_agu_issue_ag),
+      .agu_sq_issue_grant_ag_o(agu_sq_issue_grant_ag),
+      .agu_sq_park_valid_ag_o(agu_sq_park_valid_ag),
+      .agu_sq_park_ag_o(agu_sq_park_ag),
+      .agu_sq_result_valid_wb_o(agu_sq_result_valid_wb),
+      .agu_sq_result_wb_o(agu_sq_result_wb),
+      .sq_agu_oldest_unknown_valid_i(sq_lq_oldest_unknown_valid),
+      .sq_agu_oldest_unknown_i(sq_lq_oldest_unknown),
+      .agu_fwd_valid_tag_o(agu_fwd_valid_tag),
+      .agu_fwd_tag_o(agu_fwd_tag),
+      .sq_agu_fwd_data_i(sq_agu_fwd_data),
+      .sb_agu_fwd_data_i(sb_agu_fwd_data),
+      .sb_agu_drain_valid_ag_i(sb_agu_drain_valid_ag),
+      .sb_agu_drain_urgent_ag_i(sb_agu_drain_urgent_ag),
+      .sb_agu_drain_ag_i(sb_agu_drain_ag),
+      .agu_sb_drain_grant_ag_o(agu_sb_drain_grant_ag),
+      .agu_sb_drain_result_valid_wb_o(agu_sb_drain_result_valid_wb),
+      .agu_sb_drain_result_wb_o(agu_sb_drain_result_wb),
+      .agu_tlb_lookup_valid_ag_o(agu_tlb_lookup_valid_ag),
+      .agu_tlb_lookup_addr_ag_o(agu_tlb_lookup_addr_ag),
+      .agu_tlb_lookup_store_ag_o(agu_tlb_lookup_store_ag),
+      .tlb_agu_paddr_tag_i(tlb_agu_paddr_tag),
+      .tlb_agu_fault_tag_i(tlb_agu_fault_tag),
+      .tlb_agu_miss_tag_i(tlb_agu_miss_tag),
+      .tlb_agu_pmp_fault_data_i(tlb_agu_pmp_fault_data),
+      .dc_agu_tag_block_ag_i(dc_agu_tag_block_ag),
+      .agu_dc_tag_read_valid_ag_o(agu_dc_tag_read_valid_ag),
+      .agu_dc_tag_read_set_ag_o(agu_dc_tag_read_set_ag),
+      .agu_dc_lookup_tag_tag_o(agu_dc_lookup_tag_tag),
+      .dc_agu_lookup_tag_i(dc_agu_lookup_tag),
+      .agu_dc_bank_req_valid_tag_o(agu_dc_bank_req_valid_tag),
+      .agu_dc_bank_req_tag_o(agu_dc_bank_req_tag),
+      .dc_agu_bank_grant_tag_i(dc_agu_bank_grant_tag),
+      .dc_agu_read_data_i(dc_agu_read_data),
+      .agu_dc_drain_write_valid_wb_o(agu_dc_drain_write_valid_wb),
+      .agu_dc_drain_write_wb_o(agu_dc_drain_write_wb),
+      .agu_mshr_req_valid_data_o(agu_mshr_req_valid_data),
+      .agu_mshr_req_data_o(agu_mshr_req_data),
+      .mshr_agu_resp_data_i(mshr_agu_resp_data),
+      .agu_top_wb_valid_o(agu_top_wb_valid),
+      .agu_top_wb_o(agu_top_wb)
+  );
+
+  // Translation
+  rdl_tlb u_tlb (
+      .clk_i,
+      .rst_ni,
+      .top_tlb_xlate_ctx_i(xlate_ctx_q),
+      .agu_tlb_lookup_valid_ag_i(agu_tlb_lookup_valid_ag),
+      .agu_tlb_lookup_addr_ag_i(agu_tlb_lookup_addr_ag),
+      .agu_tlb_lookup_store_ag_i(agu_tlb_lookup_store_ag),
+      .tlb_agu_paddr_tag_o(tlb_agu_paddr_tag),
+      .tlb_agu_fault_tag_o(tlb_agu_fault_tag),
+      .tlb_agu_miss_tag_o(tlb_agu_miss_tag),
+      .tlb_agu_pmp_fault_data_o(tlb_agu_pmp_fault_data),
+      .tlb_top_walk_req_valid_o(tlb_top_walk_req_valid),
+      .tlb_top_walk_req_o(tlb_top_walk_req),
+      .top_tlb_walk_req_ready_i(top_tlb_walk_req_ready),
+      .top_tlb_walk_resp_valid_i(walk_resp_valid_q),
+      .top_tlb_walk_resp_i(walk_resp_q)
+  );
+
+  // Cache arrays
+  rdl_dc u_dc (
+      .clk_i,
+      .rst_ni,
+      .dc_agu_tag_block_ag_o(dc_agu_tag_block_ag),
+      .agu_dc_tag_read_valid_ag_i(agu_dc_tag_read_valid_ag),
+      .agu_dc_tag_read_set_ag_i(agu_dc_tag_read_set_ag),
+      .agu_dc_lookup_tag_tag_i(agu_dc_lookup_tag_tag),
+      .dc_agu_lookup_tag_o(dc_agu_lookup_tag),
+      .agu_dc_bank_req_valid_tag_i(agu_dc_bank_req_valid_tag),
+      .agu_dc_bank_req_tag_i(agu_dc_bank_req_tag),
+      .dc_agu_bank_grant_tag_o(dc_agu_bank_grant_tag),
+      .dc_agu_read_data_o(dc_agu_read_data),
+      .agu_dc_drain_write_valid_wb_i(agu_dc_drain_write_valid_wb),
+      .agu_dc_drain_write_wb_i(agu_dc_drain_write_wb),
+      .sb_dc_drain_data_i(sb_dc_drain_data),
+      .sb_dc_drain_mask_i(sb_dc_drain_mask),
+      .mshr_dc_victim_set_i(mshr_dc_victim_set),
+      .mshr_dc_victim_exclude_i(mshr_dc_victim_exclude),
+      .dc_mshr_victim_valid_o(dc_mshr_victim_valid),
+      .dc_mshr_victim_way_o(dc_mshr_victim_way),
+      .dc_mshr_victim_state_o(dc_mshr_victim_state),
+      .mshr_dc_line_valid_i(mshr_dc_line_valid),
+      .mshr_dc_line_i(mshr_dc_line),
+      .dc_mshr_line_ready_o(dc_mshr_line_ready),
+      .dc_mshr_line_resp_valid_o(dc_mshr_line_resp_valid),
+      .dc_mshr_line_resp_o(dc_mshr_line_resp),
+      .dc_mshr_line_done_o(dc_mshr_line_done)
+  );
+
+  // Misses
+  rdl_mshr u_mshr (
+      .clk_i,
+      .rst_ni,
+      .agu_mshr_req_valid_data_i(agu_mshr_req_valid_data),
+      .agu_mshr_req_data_i(agu_mshr_req_data),
+      .mshr_agu_resp_data_o(mshr_agu_resp_data),
+      .mshr_busy_o(mshr_busy),
+      .mshr_dc_victim_set_o(mshr_dc_victim_set),
+      .mshr_dc_victim_exclude_o(mshr_dc_victim_exclude),
+      .dc_mshr_victim_valid_i(dc_mshr_victim_valid),
+      .dc_mshr_victim_way_i(dc_mshr_victim_way),
+      .dc_mshr_victim_state_i(dc_mshr_victim_state),
+      .mshr_dc_line_valid_o(mshr_dc_line_valid),
+      .mshr_dc_line_o(mshr_dc_line),
+      .dc_mshr_line_ready_i(dc_mshr_line_ready),
+      .dc_mshr_line_resp_valid_i(dc_mshr_line_resp_valid),
+      .dc_mshr_line_resp_i(dc_mshr_line_resp),
+      .dc_mshr_line_done_i(dc_mshr_line_done),
+      .mshr_coh_req_valid_o(mshr_coh_req_valid),
+      .mshr_coh_req_o(mshr_coh_req),
+      .coh_mshr_req_ready_i(coh_mshr_req_ready),
+      .coh_mshr_resp_valid_i(coh_mshr_resp_valid),
+      .coh_mshr_resp_i(coh_mshr_resp),
+      .mshr_coh_resp_ready_o(mshr_coh_resp_ready),
+      .mshr_coh_grant_ack_valid_o(mshr_coh_grant_ack_valid),
+      .mshr_coh_grant_ack_o(mshr_coh_grant_ack),
+      .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready)
+  );
+
+  // Coherence agent
+  rdl_coh u_coh (
+      .clk_i,
+      .rst_ni,
+      .mshr_coh_req_valid_i(mshr_coh_req_valid),
+      .mshr_coh_req_i(mshr_coh_req),
+      .coh_mshr_req_ready_o(coh_mshr_req_ready),
+      .coh_mshr_resp_valid_o(coh_mshr_resp_valid),
+      .coh_mshr_resp_o(coh_mshr_resp),
+      .mshr_coh_resp_ready_i(mshr_coh_resp_ready),
+      .mshr_coh_grant_ack_valid_i(mshr_coh_grant_ack_valid),
+      .mshr_coh_grant_ack_i(mshr_coh_grant_ack),
+      .coh_mshr_grant_ack_ready_o(coh_mshr_grant_ack_ready),
+      .coh_top_req_valid_o(coh_top_req_valid),
+      .coh_top_req_o(coh_top_req),
+      .top_coh_req_ready_i(top_coh_req_ready),
+      .top_coh_resp_valid_i(top_coh_resp_valid),
+      .top_coh_resp_i(top_coh_resp),
+      .coh_top_resp_ready_o(coh_top_resp_ready),
+      .top_coh_snoop_valid_i(top_coh_snoop_valid),
+      .top_coh_snoop_i(top_coh_snoop),
+      .coh_top_snoop_ready_o(coh_top_snoop_ready),
+      .coh_top_sresp_valid_o(coh_top_sresp_valid),
+      .coh_top_sresp_o(coh_top_sresp),
+      .top_coh_sresp_ready_i(top_coh_sresp_ready)
+  );
+
+endmodule
