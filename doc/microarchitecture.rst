@@ -1,0 +1,140 @@
+Microarchitecture
+=================
+
+Ronda-LSU is built from eleven units around two symmetric address pipes. This page describes what each unit does and the rules that hold between units. The port-level behaviour seen by the core and the cluster is specified in :doc:`interface`. Shared widths, structures and opcodes are in ``rdl_pkg``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Unit
+     - Holds
+     - Job
+   * - ``rdl_top``
+     - port registers, CSRs
+     - core, walker and cluster ports, dispatch routing, retire and flush fan-out, load retire status register
+   * - ``rdl_agu``
+     - both pipes (AG, TAG, DATA, WB)
+     - pipe slot arbitration, 64-bit address add, canonical check, forwarding and cache decisions, results and writeback
+   * - ``rdl_lq``
+     - 32 load entries
+     - allocation, operand parking, eligibility, oldest-first select, wait events, loaded bytes, ready index
+   * - ``rdl_sq``
+     - 24 store entries
+     - address and data capture, oldest unknown address, forwarding, commit to the store buffer
+   * - ``rdl_sb``
+     - 4 line entries
+     - coalescing, in-order drain, forwarding of committed stores
+   * - ``rdl_dc``
+     - tags, MESI state, PLRU, data banks
+     - tag lookup for two pipes, bank arbitration, fills, evictions, drain writes
+   * - ``rdl_mshr``
+     - 8 MSHRs, fill buffer, 2 victim entries
+     - misses, ownership requests, fills, write-backs
+   * - ``rdl_coh``
+     - cluster channel logic
+     - request, response, snoop and snoop response channels
+   * - ``rdl_tlb``
+     - DTLB and PMP
+     - translation and permission checks for both pipes
+   * - ``rdl_mdp``
+     - predictor tables, global color
+     - color-set memory dependence prediction
+   * - ``rdl_rchk``
+     - compare logic
+     - retire-time value-matched violation check
+
+Queue pointers
+--------------
+
+LQ and SQ entries are named by a pointer that holds the entry index and a wrap bit (``lq_ptr_t``, ``sq_ptr_t``). The wrap bit toggles each time a pointer passes the last entry, so two live pointers are ordered by ``lq_ptr_older`` and ``sq_ptr_older``. The SQ has 24 entries, so its index runs from 0 to 23 before it wraps. Each LQ entry records ``sq_boundary``, the SQ tail at the moment it was dispatched, so the stores older than a load are exactly those older than its boundary.
+
+Pipes
+-----
+
+Each pipe carries one operation per stage. A load hit writes back four cycles after its operand issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - AG
+     - slot arbitration, entry fields of a fresh operand read from its queue, 64-bit add, canonical and physical-width check, 8-byte boundary check, tag read and TLB lookup started
+   * - TAG
+     - physical address from the TLB, tag compare, bank request and grant, forwarding lookup sent to the SQ and the store buffer
+   * - DATA
+     - bank read data, forwarding answers, alignment and sign extension, miss request to the MSHRs
+   * - WB
+     - writeback port register, result written to the LQ, the SQ or the store buffer, drain write into the banks
+
+Slot arbitration in AG gives each pipe one of the following, in priority order:
+
+#. nothing that needs the tag port while ``rdl_dc`` blocks that pipe's tag port,
+#. a store buffer drain when the buffer marks it urgent,
+#. the SQ replay candidate, then the LQ replay candidates, oldest first,
+#. the fresh operand of the same slot,
+#. a pending non-urgent drain, which is given a slot at least once every 8 cycles.
+
+A fresh operand that loses its slot, or a load that is not eligible, is parked. Its VA and address fault flag are written into its entry in AG, and the entry becomes a replay candidate once it is eligible. An access that crosses an 8-byte boundary raises an address-misaligned exception in this release.
+
+A flush removes every operation in AG, TAG and DATA whose queue pointer is not older than the flush pointer of its queue. Drains are never flushed.
+
+Outcome of a load
+-----------------
+
+In DATA the pipe decides one outcome for each load, in this order:
+
+#. an address fault, a translation fault or a PMP fault is written back as an exception,
+#. if the SQ reports an overlapping older store, its answer is used, otherwise the store buffer's answer is used: a full cover with data present forwards the store bytes, anything else waits on the event named in the answer,
+#. a tag hit whose bank request was granted reads the bank,
+#. a tag hit whose bank request lost waits on ``WAIT_RETRY``,
+#. a miss requests an MSHR and waits on ``WAIT_FILL`` with the MSHR id, or on ``WAIT_MSHR_FREE`` when the request was refused.
+
+A load that waits stays in its entry. Every wait is released by a level condition that the LQ evaluates each cycle, including the cycle in which the wait is written, so a wake-up cannot be lost.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Wait
+     - Id
+     - Released when
+   * - ``WAIT_RETRY``
+     - none
+     - at once
+   * - ``WAIT_FILL``
+     - MSHR id
+     - ``mshr_busy[id]`` is low
+   * - ``WAIT_MSHR_FREE``
+     - none
+     - any ``mshr_busy`` bit is low
+   * - ``WAIT_STORE_DATA``
+     - SQ pointer
+     - the store's data is present, or the SQ head has passed it
+   * - ``WAIT_SQ_LEAVE``
+     - SQ pointer
+     - the SQ head has passed the store
+   * - ``WAIT_SB_DRAIN``
+     - store buffer index
+     - that store buffer entry is not valid
+
+Store queue and store buffer
+----------------------------
+
+A store's address arrives through a pipe and is written at WB. Its data arrives on the store-data slot, before or after the address. The SQ reports its oldest entry with an unknown address, so a load in conservative mode is eligible when that entry is not older than the load's ``sq_boundary``.
+
+Forwarding takes a request in TAG (``fwd_req_t``) and answers in DATA (``fwd_resp_t``). Among the stores older than the boundary whose doubleword matches and whose bytes overlap the load, the youngest is chosen. The answer is a hit when it covers every load byte and its data is present, ``WAIT_STORE_DATA`` when it covers them without data, and ``WAIT_SQ_LEAVE`` when it covers them only in part. The store buffer answers the same way with ``WAIT_SB_DRAIN``. A store is visible to forwarding from the cycle after its address is written until the cycle its bytes are written into the data banks.
+
+Retired stores are marked committed. The head entry moves to the store buffer when it is committed and its data is present. The store buffer coalesces a store into its youngest entry when both name the same line and that entry's drain has not yet won a pipe slot. Only the oldest entry drains. A drain that finds its line in E or M reads the doublewords it writes in DATA and writes the merged doublewords in WB, and the line becomes M. A drain that finds the line in S or missing requests ownership from the MSHRs and waits on the MSHR.
+
+Cache, misses and fills
+-----------------------
+
+Tags are kept in two copies, one per pipe, read in AG with VA[11:6]. MESI state and PLRU are flip-flops. Data sits in eight banks selected by PA[5:3], each of two 256 x 64 macros. Bank arbitration is decided in TAG for the DATA cycle. Fills and victim reads take all eight banks and win. When both pipes want one bank, pipe 0 wins and pipe 1 retries.
+
+A miss allocates an MSHR, or merges into the MSHR that already holds its line, in DATA. The MSHR picks its victim way when it sends the request, evicts it at once and reserves the way for its fill. A way with an upgrade in flight, a way reserved for another fill and a way with a drain between its TAG lookup and its write are never chosen. A dirty victim is read into one of two victim entries and leaves with PutM. A request whose victim is dirty waits for a free victim entry, and a request for a line that is still in a victim entry waits for that line's PutAck. The fill buffer holds one line. Its data is written into the banks in one cycle and its tag and state in the next. The MSHR stays busy, and keeps accepting merges for its line, until the second cycle after that tag write, because a load that read the old tags may still be between TAG and DATA.

@@ -1,0 +1,27 @@
+/* Ronda-LSU control and status registers */
+
+#ifndef RDL_CSR_H
+#define RDL_CSR_H
+
+/* CSR addresses */
+#define RDL_CSR_MDPCTL 0x7C0u
+#define RDL_CSR_MDPMON 0x7C1u
+#define RDL_CSR_PMPCFG0 0x3A0u
+#define RDL_CSR_PMPCFG2 0x3A2u
+#define RDL_CSR_PMPADDR(n) (0x3B0u + (n))
+
+/* rdl_mdpctl fields */
+#define RDL_MDPCTL_MODE_SHIFT 0u
+#define RDL_MDPCTL_MODE_MASK 0x3u
+#define RDL_MDPCTL_MODE_CONSERVATIVE 0u
+#define RDL_MDPCTL_MODE_BASIC 1u
+#define RDL_MDPCTL_MODE_AGGRESSIVE 2u
+
+/* rdl_mdpmon fields */
+#define RDL_MDPMON_WINDOW_SHIFT 0u
+#define RDL_MDPMON_WINDOW_MASK 0xFFFFu
+#define RDL_MDPMON_THRESHOLD_SHIFT 16u
+#define RDL_MDPMON_THRESHOLD_MASK 0xFFFFu
+#define RDL_MDPMON_RESET 0x00100040u
+
+#endif
