@@ -1,0 +1,288 @@
+#!/usr/bin/env python3
+"""Independent consistency check of a Ronda-LSU kernel trace.
+
+Usage:
+    trace_check.py build/kernels/quicksort.trace [more.trace ...]
+
+Replays the op records, in seq order, against a byte-addressed memory that
+starts as the trace's mem records (every other byte is zero) and asserts
+that every load value equals what that memory holds: for each byte, the
+youngest earlier store to it, else the initial image.  The loaded bytes are
+sign- or zero-extended to 64 bits according to size and the unsigned flag.
+
+It shares no code with spike_trace.py on purpose: it is the check that the
+converter (and Spike's log) are self-consistent.  Besides load values it
+checks the syntax of every line, seq numbering, the end count,
+base + offset == vaddr, the 12-bit offset range, natural alignment, store
+values that fit the access size, and dep_base/dep_data pointing to an
+earlier load-type op (ld, lr, amo_*) or -1.
+
+Atomics (only in a kernel built with HASH_USE_AMO): lr is checked like a
+load.  sc stores its value unless a "# sc_fail <seq>" comment marks it as
+failed.  amo_* checks the old value like a load, then stores the new value
+given by the "# amo <seq> rs2=<hex> wdata=<hex>" comment after re-computing
+it from the old value and rs2.
+
+Exit status 0 when every trace passes, 1 otherwise (the first mismatches
+are printed).
+"""
+
+import sys
+
+M64 = (1 << 64) - 1
+LOAD_KINDS = {"ld", "lr"}
+AMO_KINDS = {"amo_swap", "amo_add", "amo_xor", "amo_and", "amo_or",
+             "amo_min", "amo_max", "amo_minu", "amo_maxu"}
+ALL_KINDS = {"ld", "st", "lr", "sc", "fence"} | AMO_KINDS
+MAX_REPORT = 10
+
+
+class BadTrace(Exception):
+    pass
+
+
+def hexnum(tok, what, lineno):
+    if not tok or tok.startswith(("0x", "0X", "-", "+")):
+        raise BadTrace("line %d: %s %r is not plain hex" % (lineno, what, tok))
+    try:
+        v = int(tok, 16)
+    except ValueError:
+        raise BadTrace("line %d: %s %r is not hex" % (lineno, what, tok))
+    if v > M64:
+        raise BadTrace("line %d: %s %r exceeds 64 bits" % (lineno, what, tok))
+    return v
+
+
+def decnum(tok, what, lineno):
+    try:
+        return int(tok, 10)
+    except ValueError:
+        raise BadTrace("line %d: %s %r is not decimal" % (lineno, what, tok))
+
+
+def to_signed(v, nbits):
+    return v - (1 << nbits) if v >> (nbits - 1) else v
+
+
+def extend(raw, size, unsigned):
+    if unsigned or size == 8:
+        return raw
+    return to_signed(raw, 8 * size) & M64
+
+
+def amo_new(kind, old, src, size):
+    nbits = 8 * size
+    mask = (1 << nbits) - 1
+    a, b = old & mask, src & mask
+    if kind == "amo_swap":
+        return b
+    if kind == "amo_add":
+        return (a + b) & mask
+    if kind == "amo_xor":
+        return a ^ b
+    if kind == "amo_and":
+        return a & b
+    if kind == "amo_or":
+        return a | b
+    if kind == "amo_min":
+        return a if to_signed(a, nbits) <= to_signed(b, nbits) else b
+    if kind == "amo_max":
+        return a if to_signed(a, nbits) >= to_signed(b, nbits) else b
+    if kind == "amo_minu":
+        return min(a, b)
+    return max(a, b)                                  # amo_maxu
+
+
+def parse(path):
+    """Return (image {addr: byte}, ops [dict], sc_fail {seq}, amo_note {seq: (rs2, wdata)})."""
+    image = {}
+    ops = []
+    sc_fail = set()
+    amo_note = {}
+    end_count = None
+    with open(path) as f:
+        lines = f.read().split("\n")
+    if lines and lines[-1] == "":
+        lines.pop()
+    for lineno, line in enumerate(lines, 1):
+        if end_count is not None:
+            raise BadTrace("line %d: content after the end record" % lineno)
+        if line.startswith("#"):
+            t = line[1:].split()
+            if len(t) == 2 and t[0] == "sc_fail":
+                sc_fail.add(decnum(t[1], "sc_fail seq", lineno))
+            elif len(t) == 4 and t[0] == "amo" and t[2].startswith("rs2=") \
+                    and t[3].startswith("wdata="):
+                amo_note[decnum(t[1], "amo seq", lineno)] = (
+                    hexnum(t[2][4:], "rs2", lineno), hexnum(t[3][6:], "wdata", lineno))
+            continue
+        t = line.split(" ")
+        if t[0] == "mem":
+            if len(t) != 3:
+                raise BadTrace("line %d: mem record needs 2 fields" % lineno)
+            if ops:
+                raise BadTrace("line %d: mem record after the first op record" % lineno)
+            addr = hexnum(t[1], "paddr", lineno)
+            if addr % 8:
+                raise BadTrace("line %d: paddr %x not 8-byte aligned" % (lineno, addr))
+            if len(t[2]) != 16:
+                raise BadTrace("line %d: mem bytes must be exactly 16 hex digits" % lineno)
+            data = hexnum(t[2], "bytes", lineno)
+            if addr in image:
+                raise BadTrace("line %d: duplicate mem record for %x" % (lineno, addr))
+            for k in range(8):
+                image[addr + k] = (data >> (8 * k)) & 0xFF
+        elif t[0] == "op":
+            if len(t) != 12:
+                raise BadTrace("line %d: op record needs 11 fields, has %d" % (lineno, len(t) - 1))
+            op = dict(
+                line=lineno,
+                seq=decnum(t[1], "seq", lineno),
+                pc=hexnum(t[2], "pc", lineno),
+                kind=t[3],
+                size=decnum(t[4], "size", lineno),
+                unsigned=decnum(t[5], "unsigned", lineno),
+                vaddr=hexnum(t[6], "vaddr", lineno),
+                base=hexnum(t[7], "base", lineno),
+                offset=decnum(t[8], "offset", lineno),
+                value=hexnum(t[9], "value", lineno),
+                value_tok=t[9],
+                dep_base=decnum(t[10], "dep_base", lineno),
+                dep_data=decnum(t[11], "dep_data", lineno),
+            )
+            if op["seq"] != len(ops):
+                raise BadTrace("line %d: seq %d, expected %d" % (lineno, op["seq"], len(ops)))
+            ops.append(op)
+        elif t[0] == "end":
+            if len(t) != 2:
+                raise BadTrace("line %d: end record needs 1 field" % lineno)
+            end_count = decnum(t[1], "count", lineno)
+        else:
+            raise BadTrace("line %d: unknown record %r" % (lineno, t[0]))
+    if end_count is None:
+        raise BadTrace("no end record (truncated trace?)")
+    if end_count != len(ops):
+        raise BadTrace("end says %d ops, trace has %d" % (end_count, len(ops)))
+    return image, ops, sc_fail, amo_note
+
+
+def check_fields(op, ops):
+    """Static checks of one op record; returns an error string or None."""
+    k, seq = op["kind"], op["seq"]
+    if k not in ALL_KINDS:
+        return "unknown kind %r" % k
+    if k == "fence":
+        if (op["size"], op["unsigned"], op["vaddr"], op["base"], op["offset"]) != (0, 0, 0, 0, 0):
+            return "fence with non-zero size/unsigned/vaddr/base/offset"
+        if len(op["value_tok"]) != 2:
+            return "fence pred/succ must be two hex digits"
+        if (op["dep_base"], op["dep_data"]) != (-1, -1):
+            return "fence with dependencies"
+        return None
+    size = op["size"]
+    if size not in ((4, 8) if k != "ld" and k != "st" else (1, 2, 4, 8)):
+        return "bad size %d for %s" % (size, k)
+    if op["unsigned"] not in (0, 1) or (op["unsigned"] and (k != "ld" or size == 8)):
+        return "bad unsigned flag %d for %s size %d" % (op["unsigned"], k, size)
+    if not -2048 <= op["offset"] <= 2047:
+        return "offset %d outside the 12-bit immediate range" % op["offset"]
+    if k != "ld" and k != "st" and op["offset"] != 0:
+        return "atomic with non-zero offset"
+    if (op["base"] + op["offset"]) & M64 != op["vaddr"]:
+        return "base %x + offset %d != vaddr %x" % (op["base"], op["offset"], op["vaddr"])
+    if op["vaddr"] % size:
+        return "vaddr %x not aligned to size %d" % (op["vaddr"], size)
+    if k in ("st", "sc") and op["value"] >> (8 * size):
+        return "store value %x wider than %d bytes" % (op["value"], size)
+    for name in ("dep_base", "dep_data"):
+        d = op[name]
+        if d == -1:
+            continue
+        if not 0 <= d < seq:
+            return "%s %d is not an earlier seq" % (name, d)
+        if ops[d]["kind"] not in LOAD_KINDS and ops[d]["kind"] not in AMO_KINDS:
+            return "%s %d points to a %s, not a load" % (name, d, ops[d]["kind"])
+    if k in LOAD_KINDS and op["dep_data"] != -1:
+        return "load with dep_data"
+    return None
+
+
+def check(path):
+    image, ops, sc_fail, amo_note = parse(path)
+    mem = dict(image)
+    errors = []
+    n_load = n_store = n_amo = n_fence = 0
+
+    def read(addr, size):
+        return sum(mem.get(addr + i, 0) << (8 * i) for i in range(size))
+
+    def write(addr, size, value):
+        for i in range(size):
+            mem[addr + i] = (value >> (8 * i)) & 0xFF
+
+    for op in ops:
+        err = check_fields(op, ops)
+        k, a, size = op["kind"], op["vaddr"], op["size"]
+        if err is None:
+            if k == "fence":
+                n_fence += 1
+            elif k in LOAD_KINDS:
+                n_load += 1
+                want = extend(read(a, size), size, op["unsigned"])
+                if op["value"] != want:
+                    err = "load value %x, memory holds %x" % (op["value"], want)
+            elif k == "st":
+                n_store += 1
+                write(a, size, op["value"])
+            elif k == "sc":
+                n_store += 1
+                if op["seq"] not in sc_fail:
+                    write(a, size, op["value"])
+            else:
+                n_amo += 1
+                old = read(a, size)
+                want = extend(old, size, 0)
+                if op["value"] != want:
+                    err = "amo old value %x, memory holds %x" % (op["value"], want)
+                elif op["seq"] not in amo_note:
+                    err = "amo without a '# amo <seq> rs2= wdata=' comment"
+                else:
+                    rs2, wdata = amo_note[op["seq"]]
+                    if amo_new(k, old, rs2, size) != wdata:
+                        err = "amo wdata %x inconsistent with old %x and rs2 %x" % (
+                            wdata, old, rs2)
+                    else:
+                        write(a, size, wdata)
+        if err is not None:
+            errors.append("line %d: op %d (pc %x %s %d @ %x): %s"
+                          % (op["line"], op["seq"], op["pc"], k, size, a, err))
+    return len(ops), n_load, n_store, n_amo, n_fence, len(image) // 8, errors
+
+
+def main(argv):
+    if len(argv) < 2 or argv[1] in ("-h", "--help"):
+        print(__doc__)
+        return 0 if len(argv) >= 2 else 2
+    status = 0
+    for path in argv[1:]:
+        try:
+            n, nl, ns, na, nf, nmem, errors = check(path)
+        except (BadTrace, OSError) as e:
+            print("trace_check: %s: FAIL: %s" % (path, e))
+            status = 1
+            continue
+        if errors:
+            print("trace_check: %s: FAIL: %d bad op(s) of %d" % (path, len(errors), n))
+            for e in errors[:MAX_REPORT]:
+                print("  " + e)
+            if len(errors) > MAX_REPORT:
+                print("  ... %d more" % (len(errors) - MAX_REPORT))
+            status = 1
+        else:
+            print("trace_check: %s: OK: %d ops (%d loads checked, %d stores, %d amo, %d fence) "
+                  "against %d initial doublewords" % (path, n, nl, ns, na, nf, nmem))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
