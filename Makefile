@@ -1,0 +1,65 @@
+# Ronda-LSU build and test
+
+BUILD ?= build
+RTL_F := rtl/rdl_top.f
+SIM_F := dv/rdl_top_sim.f
+TOP := rdl_top
+VERILATOR ?= verilator
+SLANG ?= slang
+PYTHON ?= python3
+KNOWN_FAILURES := dv/tests/known_failures.txt
+
+UNIT_MK := $(wildcard dv/unit/*/unit.mk)
+UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,test-unit-%,$(UNIT_MK))
+TEST_TARGETS := $(UNIT_TARGETS) test-top test-kernels
+
+.PHONY: all lint test elab synth model kernels clean help
+
+all: lint test
+
+help:
+	@echo "make lint    Verilator -Wall and slang on the shipped file lists"
+	@echo "make test    unit and top-level tests, kernels and target measurements"
+	@echo "make elab    synthesis read of the whole design (latches, loops, drivers)"
+	@echo "make synth   full-size synthesis at the ASAP7 slow corner"
+	@echo "make model   protocol models (outside CI)"
+	@echo "tool commands are kept in tools/"
+
+include tools/tools.mk
+-include dv/kernels.mk
+-include dv/tb.mk
+include $(UNIT_MK)
+-include dv/model/model.mk
+
+# Lint each shipped build
+lint:
+	@mkdir -p $(BUILD)/logs
+	@echo "lint: verilator on $(RTL_F)"
+	@if $(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) > $(BUILD)/logs/lint-verilator.txt 2>&1; \
+	  then echo "TEST lint.verilator PASS"; \
+	  else cat $(BUILD)/logs/lint-verilator.txt; echo "TEST lint.verilator FAIL warnings or errors"; exit 1; fi
+	@echo "lint: verilator on $(SIM_F) with checkers"
+	@if $(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) -f $(SIM_F) > $(BUILD)/logs/lint-verilator-sim.txt 2>&1; \
+	  then echo "TEST lint.verilator_sim PASS"; \
+	  else cat $(BUILD)/logs/lint-verilator-sim.txt; echo "TEST lint.verilator_sim FAIL warnings or errors"; exit 1; fi
+	@echo "lint: slang on $(RTL_F)"
+	@if $(SLANG) --top $(TOP) -f $(RTL_F) > $(BUILD)/logs/lint-slang.txt 2>&1 && ! grep -q "warning:" $(BUILD)/logs/lint-slang.txt; \
+	  then echo "TEST lint.slang PASS"; \
+	  else cat $(BUILD)/logs/lint-slang.txt; echo "TEST lint.slang FAIL warnings or errors"; exit 1; fi
+
+# Run every test target and count the results
+test:
+	@mkdir -p $(BUILD)/logs
+	@rm -f $(BUILD)/logs/test-*.log
+	@for target in $(TEST_TARGETS); do \
+	  echo "test: $$target"; \
+	  log=$(BUILD)/logs/$$target.log; \
+	  if ! $(MAKE) --no-print-directory $$target BUILD=$(BUILD) > $$log 2>&1; then \
+	    grep -q '^TEST .* FAIL' $$log || echo "TEST make.$$target FAIL target stopped before reporting, see $$log" >> $$log; \
+	  fi; \
+	  grep -E '^(TEST|MEASURE|KERNEL) ' $$log || true; \
+	done
+	@$(PYTHON) dv/scripts/summarize.py $(KNOWN_FAILURES) $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TEST_TARGETS)))
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,104 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work began, by reviewers who had no part in it and worked concrete cases through it. A second review of the plan followed later. Each row below is a case that broke the plan, the fix that the design now carries, and the test or run that covers it. "Not yet built" means the feature that the case concerns lands in a later release, and the rule is already part of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Dirty victims fill both victim entries, the next grant waits in the fill buffer for a victim entry, and the PutAcks that would free them queue behind it. Every core that wants those lines hangs.
+     - hang
+     - The victim is chosen and evicted when the request is sent, and a request with a dirty victim waits for a free victim entry, so a grant never waits.
+     - ``mshr.all_dirty`` unit test, ``top.dirty_evictions`` random test with grants before PutAcks, message model in ``make model``
+   * - 2
+     - Store buffering with fences on two cores: each load performs early as the oldest load, its mark is exempt, and both loads return 0.
+     - ordering violation
+     - A load younger than a FENCE with W before and R after is not eligible until the fence has written back.
+     - not yet built (FENCE and cluster tests)
+   * - 3
+     - An AMO or SC followed by a load to the same word: the load forwards the atomic's operand or reads the old value and retires a value never stored.
+     - data corruption
+     - SC and AMO entries never forward. A younger overlapping load waits until the atomic has written the L1, and atomics are value-checked with the bytes they write.
+     - not yet built (atomics)
+   * - 4
+     - A PTE is rewritten and SFENCE.VMA follows, but younger accesses translate with the stale DTLB entry before the fence commits.
+     - data corruption
+     - No load or store address younger than an SFENCE.VMA enters a pipe until it has written back.
+     - not yet built (translation)
+   * - 5
+     - Three page-crossing loads, the oldest issued last: the two younger ones hold both side-table entries and the oldest never gets one.
+     - hang
+     - The last free side-table entry goes only to the oldest unretired operation of its queue.
+     - not yet built (misaligned split)
+   * - 6
+     - A store coalesces into the store buffer entry whose drain has already fixed its doublewords, the entry is freed and the store never reaches the L1.
+     - lost store
+     - An entry stops accepting stores in the cycle its drain wins a pipe slot.
+     - ``sb.coalesce_at_grant`` unit test with the grant forced at each offset, store-once checker in the store buffer testbench
+   * - 7
+     - Message passing with fence r,r: the younger load is ready before the invalidation that marks it and retires a stale value.
+     - ordering violation
+     - A mark withdraws readiness within two cycles, and the status is final for the store check only.
+     - pipeline model in ``make model``; cluster test not yet built
+   * - 8
+     - A clean S line under upgrade is evicted silently by another fill in its set, and the data-less GrantM then names a line the cache no longer holds.
+     - data corruption or hang
+     - A way with an upgrade in flight, or reserved for another fill, is never chosen as a victim.
+     - ``mshr`` unit tests on victim exclusion, message model in ``make model``
+   * - 9
+     - A two-entry load status window and a registered round trip cap retirement at one load per cycle.
+     - target missed
+     - The status port gives a ready index below which every load may retire.
+     - ``top.ops_per_cycle`` measurement in ``make test``
+   * - 10
+     - Two dispatch reads and a read-modify-write update need four accesses a cycle from one-port banks, so updates are dropped and colors never relax.
+     - requirement not met
+     - Two 1R1W register-file banks with a bit write mask, and an update that changes nothing is not made.
+     - not yet built (predictor)
+   * - 11
+     - A two-cycle retire check that reads the SQ shows a store's effect too late for the status latency.
+     - timing failure
+     - The check takes one cycle, with the two oldest uncommitted stores staged in registers.
+     - not yet built (retire checker)
+   * - 12
+     - The plan's own fields exceed the per-unit flip-flop guides.
+     - budget
+     - Guides were reset to the counted figures, leaving a margin of about 600.
+     - ``make synth`` flip-flop report per unit
+   * - 13
+     - A drain holds its line in E at TAG and writes it at WB, while a miss to the same set evicts that line silently in between. The drain writes into a way that no longer holds the line, and the committed store is lost.
+     - lost store
+     - A way with a drain between its TAG lookup and its write is never chosen as a victim.
+     - ``dc`` unit test on victim choice during a drain
+   * - 14
+     - A dirty line waits in the victim buffer while a load to it misses and sends GetS ahead of the PutM. The L2 still lists this core as owner and grants its old copy, so the load misses the core's own stores.
+     - data corruption
+     - A GetS or GetM for a line in a victim entry is held until that line's PutAck arrives.
+     - ``mshr`` unit test, message model in ``make model``
+   * - 15
+     - A load crossing a line performs its first part, then waits on a miss for the second. An older store to the first part retires in between and is not checked against the unperformed load.
+     - data corruption
+     - Each part counts as performed once its bytes are read, and its lanes are checked and marked while the other part waits.
+     - not yet built (misaligned split and retire checker)
+   * - 16
+     - A core spinning on LR keeps renewing the hold on a snoop to the reserved line, so the store that would release the lock never becomes visible.
+     - hang
+     - An LR does not extend the hold of a snoop that is already waiting, and the snoop is answered when the hold ends.
+     - not yet built (LR/SC); pipeline model in ``make model``
+   * - 17
+     - A load after SC.aqrl gets the oldest-at-perform exemption while the store before the SC is still in the store buffer, and retires a value that acquire order forbids.
+     - ordering violation
+     - The oldest-at-perform bit is set only when no older load is unretired and every older LR, SC and AMO has performed and written back.
+     - not yet built (atomics and retire checker)
+   * - 18
+     - A core evicts an S line silently and later sends GetM. The L2 takes it for an upgrade, answers without data, and the MSHR waits for data that never comes.
+     - hang or data corruption
+     - GetM carries a holds-shared bit, and the L2 omits data only when the bit is set and the requester is still listed as a sharer.
+     - L2 model protocol check in ``make test``, message model in ``make model``
