@@ -43,16 +43,441 @@ module rdl_dc
     output logic dc_mshr_line_done_o
 );
 
-  assign dc_agu_tag_block_ag_o = '0;
-  assign dc_agu_lookup_tag_o = '0;
-  assign dc_agu_bank_grant_tag_o = '0;
-  assign dc_agu_read_data_o = '0;
-  assign dc_mshr_victim_valid_o = '0;
-  assign dc_mshr_victim_way_o = '0;
-  assign dc_mshr_victim_state_o = MESI_I;
-  assign dc_mshr_line_ready_o = '0;
-  assign dc_mshr_line_resp_valid_o = '0;
-  assign dc_mshr_line_resp_o = '0;
-  assign dc_mshr_line_done_o = '0;
+  localparam int unsigned BANK_ADDR_WIDTH = SET_INDEX_WIDTH + WAY_INDEX_WIDTH - 1;
+  localparam int unsigned HALF_BIT = WAY_INDEX_WIDTH - 1;
+  localparam int unsigned EVICT_TAG_COPY = 1;
+  localparam int unsigned MIDDLE_NODE_BASE = 1;
+  localparam int unsigned LEAF_NODE_BASE = 3;
+  localparam int unsigned NODE_INDEX_WIDTH = $clog2(PLRU_WIDTH);
+
+  typedef logic [BANK_ADDR_WIDTH-1:0] bank_addr_t;
+  typedef logic [BANK_COUNT-1:0] bank_mask_t;
+  typedef logic [WAY_COUNT-1:0] way_mask_t;
+  typedef logic [PLRU_WIDTH-1:0] plru_t;
+  typedef mesi_e [WAY_COUNT-1:0] set_state_t;
+
+  // Drain between its bank grant and its write
+  typedef struct packed {
+    set_index_t set;
+    way_index_t way;
+    bank_mask_t banks;
+  } drain_track_t;
+
+  // Fill waiting for its tag and state write
+  typedef struct packed {
+    set_index_t set;
+    way_index_t way;
+    cache_tag_t tag;
+    mesi_e state;
+  } fill_tag_t;
+
+  // Eviction waiting for its response
+  typedef struct packed {
+    way_index_t way;
+    mesi_e state;
+  } evict_resp_t;
+
+  // One access to a data bank
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic half;
+    bank_addr_t addr;
+    data_t wdata;
+  } bank_access_t;
+
+  // Make a way the most recently used. A node bit of 1 points the next
+  // victim at the upper half of its subtree.
+  function automatic plru_t plru_touch(plru_t plru, way_index_t way);
+    plru_t touched;
+    logic [NODE_INDEX_WIDTH-1:0] middle_node;
+    logic [NODE_INDEX_WIDTH-1:0] leaf_node;
+    middle_node = NODE_INDEX_WIDTH'(MIDDLE_NODE_BASE) + NODE_INDEX_WIDTH'(way[2]);
+    leaf_node = NODE_INDEX_WIDTH'(LEAF_NODE_BASE) + NODE_INDEX_WIDTH'(way[2:1]);
+    touched = plru;
+    touched[0] = ~way[2];
+    touched[middle_node] = ~way[1];
+    touched[leaf_node] = ~way[0];
+    return touched;
+  endfunction
+
+  function automatic bank_addr_t bank_addr(set_index_t set, logic [HALF_BIT-1:0] way_low);
+    return {set, way_low};
+  endfunction
+
+  // Cache state
+  set_state_t state_q[SET_COUNT];
+  plru_t plru_q[SET_COUNT];
+
+  // Tag stage
+  logic [PIPE_COUNT-1:0] tag_block_q;
+  set_index_t [PIPE_COUNT-1:0] tag_set_tag_q;
+  cache_tag_t [PIPE_COUNT-1:0][WAY_COUNT-1:0] tags_tag;
+  set_state_t [PIPE_COUNT-1:0] set_state_tag;
+  way_mask_t [PIPE_COUNT-1:0] hit_ways_tag;
+
+  // Bank arbitration
+  bank_mask_t bank_busy_tag;
+  logic [PIPE_COUNT-1:0] bank_grant_tag;
+  logic [PIPE_COUNT-1:0] plru_touch_tag;
+  plru_t [PIPE_COUNT-1:0] plru_touched_tag;
+  plru_t plru_second_base_tag;
+  bank_access_t [BANK_COUNT-1:0] bank_access;
+  data_t [BANK_COUNT-1:0] bank_read_data;
+  logic [PIPE_COUNT-1:0][BANK_INDEX_WIDTH-1:0] data_bank_data_q;
+
+  // Drain tracking
+  logic drain_grant_tag;
+  drain_track_t drain_tag;
+  logic drain_valid_data_q;
+  drain_track_t drain_data_q;
+  logic drain_valid_wb_q;
+  drain_track_t drain_wb_q;
+  data_t [BANK_COUNT-1:0] drain_line_wb_q;
+  data_t [BANK_COUNT-1:0] drain_merged_wb;
+
+  // Line operations
+  logic line_slot_q;
+  logic line_slot_d;
+  logic line_accept;
+  mesi_e line_state;
+  logic line_bank_access;
+  logic [PIPE_COUNT-1:0] tag_block_d;
+  logic fill_tag_valid_q;
+  fill_tag_t fill_tag_q;
+  logic evict_resp_valid_q;
+  evict_resp_t evict_resp_q;
+  logic line_done_q;
+
+  // State write port
+  logic state_write_valid;
+  set_index_t state_write_set;
+  way_index_t state_write_way;
+  mesi_e state_write_value;
+
+  // Victim choice
+  way_mask_t victim_exclude;
+
+  // Tag copies and lookup
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_pipe
+    // Hold the set read in AG for the compare
+    always_ff @(posedge clk_i) begin
+      if (agu_dc_tag_read_valid_ag_i[pipe]) begin
+        tag_set_tag_q[pipe] <= agu_dc_tag_read_set_ag_i[pipe];
+      end
+    end
+
+    // Serve the fill tag write or the eviction tag read on a blocked port
+    rdl_dc_tag_copy u_tag_copy (
+        .clk_i(clk_i),
+        .pipe_read_valid_ag_i(agu_dc_tag_read_valid_ag_i[pipe]),
+        .pipe_read_set_ag_i(agu_dc_tag_read_set_ag_i[pipe]),
+        .own_valid_i(tag_block_q[pipe]),
+        .own_write_i(fill_tag_valid_q),
+        .own_set_i(fill_tag_valid_q ? fill_tag_q.set : mshr_dc_line_i.set),
+        .own_way_i(fill_tag_valid_q ? fill_tag_q.way : mshr_dc_line_i.way),
+        .own_tag_i(fill_tag_q.tag),
+        .tags_tag_o(tags_tag[pipe])
+    );
+
+    // Compare against the state as it is now
+    always_comb begin
+      logic [WAY_INDEX_WIDTH-1:0] hit_way;
+      logic [  $bits(mesi_e)-1:0] hit_state;
+      set_state_tag[pipe] = state_q[tag_set_tag_q[pipe]];
+      hit_way = '0;
+      hit_state = '0;
+      for (int way = 0; way < WAY_COUNT; way++) begin
+        hit_ways_tag[pipe][way] = (set_state_tag[pipe][way] != MESI_I) &&
+            (tags_tag[pipe][way] == agu_dc_lookup_tag_tag_i[pipe]);
+        if (hit_ways_tag[pipe][way]) begin
+          hit_way |= way[WAY_INDEX_WIDTH-1:0];
+          hit_state |= set_state_tag[pipe][way];
+        end
+      end
+      dc_agu_lookup_tag_o[pipe].hit   = |hit_ways_tag[pipe];
+      dc_agu_lookup_tag_o[pipe].way   = hit_way;
+      dc_agu_lookup_tag_o[pipe].state = mesi_e'(hit_state);
+    end
+  end
+
+  assign dc_agu_tag_block_ag_o = tag_block_q;
+
+  // Hold banks for a line operation or a drain write
+  assign bank_busy_tag = {BANK_COUNT{line_slot_q}} | (drain_valid_wb_q ? drain_wb_q.banks : '0);
+
+  // Grant whole requests, pipe 0 first. A drain waits while a line
+  // operation is pending, so it cannot write a line that is being evicted.
+  always_comb begin
+    bank_mask_t claimed;
+    claimed = bank_busy_tag;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      bank_grant_tag[pipe] = agu_dc_bank_req_valid_tag_i[pipe] &&
+          ((agu_dc_bank_req_tag_i[pipe].banks & claimed) == '0) &&
+          !(agu_dc_bank_req_tag_i[pipe].drain && mshr_dc_line_valid_i);
+      if (bank_grant_tag[pipe]) begin
+        claimed |= agu_dc_bank_req_tag_i[pipe].banks;
+      end
+    end
+  end
+
+  assign dc_agu_bank_grant_tag_o = bank_grant_tag;
+
+  // Pick the granted drain
+  always_comb begin
+    drain_grant_tag = 1'b0;
+    drain_tag = '0;
+    for (int pipe = PIPE_COUNT - 1; pipe >= 0; pipe--) begin
+      if (bank_grant_tag[pipe] && agu_dc_bank_req_tag_i[pipe].drain) begin
+        drain_grant_tag = 1'b1;
+        drain_tag.set   = agu_dc_bank_req_tag_i[pipe].set;
+        drain_tag.way   = agu_dc_bank_req_tag_i[pipe].way;
+        drain_tag.banks = agu_dc_bank_req_tag_i[pipe].banks;
+      end
+    end
+  end
+
+  // Advance the drain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_valid_data_q <= 1'b0;
+      drain_valid_wb_q   <= 1'b0;
+    end else begin
+      drain_valid_data_q <= drain_grant_tag;
+      drain_valid_wb_q   <= drain_valid_data_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (drain_grant_tag) begin
+      drain_data_q <= drain_tag;
+    end
+    if (drain_valid_data_q) begin
+      drain_wb_q <= drain_data_q;
+    end
+  end
+
+  // Keep the doublewords the drain read in TAG
+  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_drain_line
+    always_ff @(posedge clk_i) begin
+      if (drain_valid_data_q && drain_data_q.banks[bank]) begin
+        drain_line_wb_q[bank] <= bank_read_data[bank];
+      end
+    end
+
+    // Merge the store bytes
+    for (genvar byte_index = 0; byte_index < DW_BYTES; byte_index++) begin : g_byte
+      localparam int unsigned LINE_BYTE = bank * DW_BYTES + byte_index;
+      assign drain_merged_wb[bank][byte_index*8+:8] = sb_dc_drain_mask_i[LINE_BYTE] ?
+          sb_dc_drain_data_i[LINE_BYTE*8+:8] : drain_line_wb_q[bank][byte_index*8+:8];
+    end
+  end
+
+  // Raise ready the cycle after a request is seen. The slot owns every bank,
+  // so it is not opened for a cycle in which a drain writes.
+  assign line_slot_d = mshr_dc_line_valid_i && !line_slot_q && !drain_valid_data_q;
+  assign line_accept = line_slot_q && mshr_dc_line_valid_i;
+  assign line_state = state_q[mshr_dc_line_i.set][mshr_dc_line_i.way];
+  assign line_bank_access = line_accept && ((mshr_dc_line_i.op == LINE_FILL) ||
+      ((mshr_dc_line_i.op == LINE_EVICT) && (line_state == MESI_M)));
+
+  // Block tag ports: one copy for the eviction tag read, both for the fill tag write
+  always_comb begin
+    tag_block_d = '0;
+    if (line_accept && (mshr_dc_line_i.op == LINE_FILL)) begin
+      tag_block_d = '1;
+    end
+    if (line_slot_d && (mshr_dc_line_i.op == LINE_EVICT)) begin
+      tag_block_d[EVICT_TAG_COPY] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_slot_q <= 1'b0;
+      tag_block_q <= '0;
+      fill_tag_valid_q <= 1'b0;
+      evict_resp_valid_q <= 1'b0;
+      line_done_q <= 1'b0;
+    end else begin
+      line_slot_q <= line_slot_d;
+      tag_block_q <= tag_block_d;
+      fill_tag_valid_q <= line_accept && (mshr_dc_line_i.op == LINE_FILL);
+      evict_resp_valid_q <= line_accept && (mshr_dc_line_i.op == LINE_EVICT);
+      line_done_q <= fill_tag_valid_q || (line_accept && (mshr_dc_line_i.op == LINE_UPGRADE));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (line_accept && (mshr_dc_line_i.op == LINE_FILL)) begin
+      fill_tag_q.set   <= mshr_dc_line_i.set;
+      fill_tag_q.way   <= mshr_dc_line_i.way;
+      fill_tag_q.tag   <= mshr_dc_line_i.tag;
+      fill_tag_q.state <= mshr_dc_line_i.state;
+    end
+    if (line_accept && (mshr_dc_line_i.op == LINE_EVICT)) begin
+      evict_resp_q.way   <= mshr_dc_line_i.way;
+      evict_resp_q.state <= line_state;
+    end
+  end
+
+  assign dc_mshr_line_ready_o = line_slot_q;
+  assign dc_mshr_line_done_o = line_done_q;
+  assign dc_mshr_line_resp_valid_o = evict_resp_valid_q;
+  assign dc_mshr_line_resp_o.tag = tags_tag[EVICT_TAG_COPY][evict_resp_q.way];
+  assign dc_mshr_line_resp_o.state = evict_resp_q.state;
+  assign dc_mshr_line_resp_o.data = bank_read_data;
+
+  // Pick the one state write of this cycle
+  always_comb begin
+    state_write_valid = 1'b0;
+    state_write_set   = agu_dc_drain_write_wb_i.set;
+    state_write_way   = agu_dc_drain_write_wb_i.way;
+    state_write_value = MESI_M;
+    if (fill_tag_valid_q) begin
+      state_write_valid = 1'b1;
+      state_write_set   = fill_tag_q.set;
+      state_write_way   = fill_tag_q.way;
+      state_write_value = fill_tag_q.state;
+    end else if (line_accept && (mshr_dc_line_i.op != LINE_FILL)) begin
+      state_write_valid = 1'b1;
+      state_write_set   = mshr_dc_line_i.set;
+      state_write_way   = mshr_dc_line_i.way;
+      state_write_value = (mshr_dc_line_i.op == LINE_EVICT) ? MESI_I : MESI_M;
+    end else if (agu_dc_drain_write_valid_wb_i) begin
+      state_write_valid = 1'b1;
+    end
+  end
+
+  // PLRU updates of both pipes, pipe 1 applied after pipe 0
+  always_comb begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      plru_touch_tag[pipe] = bank_grant_tag[pipe] && !agu_dc_bank_req_tag_i[pipe].drain;
+    end
+    plru_touched_tag[0] =
+        plru_touch(plru_q[agu_dc_bank_req_tag_i[0].set], agu_dc_bank_req_tag_i[0].way);
+    plru_second_base_tag = (plru_touch_tag[0] &&
+        (agu_dc_bank_req_tag_i[0].set == agu_dc_bank_req_tag_i[1].set)) ?
+        plru_touched_tag[0] : plru_q[agu_dc_bank_req_tag_i[1].set];
+    plru_touched_tag[1] = plru_touch(plru_second_base_tag, agu_dc_bank_req_tag_i[1].way);
+  end
+
+  // State and PLRU flops
+  for (genvar set = 0; set < SET_COUNT; set++) begin : g_set
+    for (genvar way = 0; way < WAY_COUNT; way++) begin : g_way
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          state_q[set][way] <= MESI_I;
+        end else if (state_write_valid && (state_write_set == set[SET_INDEX_WIDTH-1:0]) &&
+                     (state_write_way == way[WAY_INDEX_WIDTH-1:0])) begin
+          state_q[set][way] <= state_write_value;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        plru_q[set] <= '0;
+      end else if (plru_touch_tag[1] &&
+                   (agu_dc_bank_req_tag_i[1].set == set[SET_INDEX_WIDTH-1:0])) begin
+        plru_q[set] <= plru_touched_tag[1];
+      end else if (plru_touch_tag[0] &&
+                   (agu_dc_bank_req_tag_i[0].set == set[SET_INDEX_WIDTH-1:0])) begin
+        plru_q[set] <= plru_touched_tag[0];
+      end
+    end
+  end
+
+  // Bank port owners: line operation, drain write, then the pipes
+  always_comb begin
+    for (int bank = 0; bank < BANK_COUNT; bank++) begin
+      bank_access[bank] = '0;
+      if (line_bank_access) begin
+        bank_access[bank].valid = 1'b1;
+        bank_access[bank].write = (mshr_dc_line_i.op == LINE_FILL);
+        bank_access[bank].half  = mshr_dc_line_i.way[HALF_BIT];
+        bank_access[bank].addr  = bank_addr(mshr_dc_line_i.set, mshr_dc_line_i.way[HALF_BIT-1:0]);
+        bank_access[bank].wdata = mshr_dc_line_i.data[bank*XLEN+:XLEN];
+      end else if (agu_dc_drain_write_valid_wb_i && agu_dc_drain_write_wb_i.banks[bank]) begin
+        bank_access[bank].valid = 1'b1;
+        bank_access[bank].write = 1'b1;
+        bank_access[bank].half = agu_dc_drain_write_wb_i.way[HALF_BIT];
+        bank_access[bank].addr =
+            bank_addr(agu_dc_drain_write_wb_i.set, agu_dc_drain_write_wb_i.way[HALF_BIT-1:0]);
+        bank_access[bank].wdata = drain_merged_wb[bank];
+      end else begin
+        for (int pipe = PIPE_COUNT - 1; pipe >= 0; pipe--) begin
+          if (bank_grant_tag[pipe] && agu_dc_bank_req_tag_i[pipe].banks[bank]) begin
+            bank_access[bank].valid = 1'b1;
+            bank_access[bank].half = agu_dc_bank_req_tag_i[pipe].way[HALF_BIT];
+            bank_access[bank].addr = bank_addr(agu_dc_bank_req_tag_i[pipe].set,
+                                               agu_dc_bank_req_tag_i[pipe].way[HALF_BIT-1:0]);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank
+    rdl_dc_bank #(
+        .WORD_ADDR_WIDTH(BANK_ADDR_WIDTH)
+    ) u_bank (
+        .clk_i(clk_i),
+        .access_valid_i(bank_access[bank].valid),
+        .access_write_i(bank_access[bank].write),
+        .access_half_i(bank_access[bank].half),
+        .access_addr_i(bank_access[bank].addr),
+        .access_wdata_i(bank_access[bank].wdata),
+        .read_data_o(bank_read_data[bank])
+    );
+  end
+
+  // Select the bank each load read
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_data
+    logic [BANK_INDEX_WIDTH-1:0] load_bank_tag;
+
+    always_comb begin
+      load_bank_tag = '0;
+      for (int bank = 0; bank < BANK_COUNT; bank++) begin
+        if (agu_dc_bank_req_tag_i[pipe].banks[bank]) begin
+          load_bank_tag |= BANK_INDEX_WIDTH'(bank);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (plru_touch_tag[pipe]) begin
+        data_bank_data_q[pipe] <= load_bank_tag;
+      end
+    end
+
+    assign dc_agu_read_data_o[pipe] = bank_read_data[data_bank_data_q[pipe]];
+  end
+
+  // Ways with a drain between its lookup and its write cannot be victims
+  always_comb begin
+    victim_exclude = mshr_dc_victim_exclude_i;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (agu_dc_bank_req_valid_tag_i[pipe] && agu_dc_bank_req_tag_i[pipe].drain &&
+          (agu_dc_bank_req_tag_i[pipe].set == mshr_dc_victim_set_i)) begin
+        victim_exclude[agu_dc_bank_req_tag_i[pipe].way] = 1'b1;
+      end
+    end
+    if (drain_valid_data_q && (drain_data_q.set == mshr_dc_victim_set_i)) begin
+      victim_exclude[drain_data_q.way] = 1'b1;
+    end
+    if (drain_valid_wb_q && (drain_wb_q.set == mshr_dc_victim_set_i)) begin
+      victim_exclude[drain_wb_q.way] = 1'b1;
+    end
+  end
+
+  rdl_dc_victim u_victim (
+      .set_state_i(state_q[mshr_dc_victim_set_i]),
+      .plru_i(plru_q[mshr_dc_victim_set_i]),
+      .exclude_i(victim_exclude),
+      .victim_valid_o(dc_mshr_victim_valid_o),
+      .victim_way_o(dc_mshr_victim_way_o),
+      .victim_state_o(dc_mshr_victim_state_o)
+  );
 
 endmodule

@@ -1,0 +1,259 @@
+rdl_dc
+======
+
+``rdl_dc`` holds the arrays of the 32 KB L1 data cache: tags, MESI state, PLRU bits and data. It answers tag lookups for both address pipes, arbitrates the eight data banks, writes store buffer drains into the banks, chooses victims and carries out the line operations of the MSHRs. The cache has 64 sets of 8 ways with 64-byte lines. Because the index bits VA[11:6] lie inside the page offset, they equal PA[11:6], so you can read the tags before translation completes.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Array
+     - Built from
+     - Contents
+   * - Tag copy 0 and 1
+     - 8 ``rdl_sram_1p`` of 64 x 28 each
+     - PA[39:12] of every line, one macro per way. Copy ``p`` serves pipe ``p``.
+   * - Data banks 0 to 7
+     - 2 ``rdl_sram_1p`` of 256 x 64 each
+     - Doubleword PA[5:3] of every line. Ways 0 to 3 sit in the first macro and ways 4 to 7 in the second, at address ``{set, way[1:0]}``.
+   * - MESI state
+     - flip-flops, 2 bits per line
+     - ``mesi_e`` of all 512 lines, reset to ``MESI_I``
+   * - PLRU
+     - flip-flops, 7 bits per set
+     - tree pseudo-LRU, reset to 0
+   * - Drain buffer
+     - flip-flops, 8 x 64 bits
+     - the doublewords a drain read in TAG, kept for its merge in WB
+
+The module is split into ``rdl_dc`` (state, arbitration, drains and line operations), ``rdl_dc_tag_copy`` (one tag copy with its port select), ``rdl_dc_bank`` (one data bank) and ``rdl_dc_victim`` (the combinational victim choice).
+
+Pipe timing
+-----------
+
+Each pipe uses the cache in four stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work in ``rdl_dc``
+   * - AG
+     - ``agu_dc_tag_read_valid_ag_i[p]`` reads all eight ways of tag copy ``p`` at ``agu_dc_tag_read_set_ag_i[p]``. You must not start a read while ``dc_agu_tag_block_ag_o[p]`` is high.
+   * - TAG
+     - The eight tags are compared with ``agu_dc_lookup_tag_tag_i[p]``, and the state flops of the set are read in this cycle, so a state change made after the tag read is seen. ``dc_agu_lookup_tag_o[p]`` gives hit, way and state. A bank request is granted in the same cycle, and a granted request reads its banks at the end of the cycle.
+   * - DATA
+     - ``dc_agu_read_data_o[p]`` carries the doubleword of a granted load. A granted drain has its doublewords captured in the drain buffer.
+   * - WB
+     - ``agu_dc_drain_write_valid_wb_i`` merges the drain buffer with ``sb_dc_drain_data_i`` under ``sb_dc_drain_mask_i`` (bit ``i`` selects byte ``i`` of the line), writes every bank in ``banks`` and sets the line to ``MESI_M``.
+
+The lookup result is meaningful only in the cycle after a tag read. A lookup hits on a way whose state is not ``MESI_I`` and whose tag matches. The read data is meaningful only in the cycle after a grant of a load.
+
+Bank arbitration
+----------------
+
+Every request is granted whole or not at all. A load names exactly one bank, and a drain names the banks it writes. Banks are taken in this order:
+
+#. A line operation slot (see below) takes all eight banks. No request is granted in that cycle.
+#. The banks of a drain in its WB cycle are not free for a read.
+#. Pipe 0 is granted if its banks are free, then pipe 1 if its banks are free of the above and of pipe 0's.
+
+A drain request is also refused while ``mshr_dc_line_valid_i`` is high. This keeps a drain from looking up a line that the MSHRs are about to evict, and it keeps a dirty line from appearing after its victim state was reported. The drain tries again through AG.
+
+A granted load updates the PLRU bits of the request's set to make its way the most recently used. When both pipes update the same set in one cycle, pipe 1's update is applied on top of pipe 0's. Drains do not change the PLRU bits.
+
+Only one drain can be in the pipes at a time. The unit tracks the granted drain's set, way and banks through DATA and WB, and the WB write must name the same set, way and banks.
+
+Line operations
+---------------
+
+The MSHRs send one line operation at a time on ``mshr_dc_line_valid_i`` with ``dc_line_req_t``. You must hold valid and the whole request stable until ``dc_mshr_line_ready_o``. Ready is a register. It is raised in the cycle after the request is first seen, unless a drain is in its DATA cycle, and the operation is taken in the cycle in which ready is high. That cycle is called the line operation slot. The slot owns all eight banks, and a fill writes or an eviction reads in it without waiting on arbitration. Ready never rises in two consecutive cycles, so an operation takes at least two cycles of valid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Operation
+     - Effect, counted from the accept cycle A
+   * - ``LINE_EVICT``
+     - The line's state becomes ``MESI_I`` at the end of A. Tag copy 1 is read in A, and all eight banks are read in A when the line was ``MESI_M``. ``dc_mshr_line_resp_valid_o`` is high in A+1 with the tag, the old state and the data. The tag is always valid. The data is valid only when the state is ``MESI_M``.
+   * - ``LINE_FILL``
+     - The 512 data bits are written into the way's macro of all eight banks in A. The tag is written into both copies and the state into the flops in A+1. ``dc_mshr_line_done_o`` pulses in A+2.
+   * - ``LINE_UPGRADE``
+     - The state becomes ``MESI_M`` at the end of A. ``dc_mshr_line_done_o`` pulses in A+1.
+
+``dc_agu_tag_block_ag_o`` is driven from registers. Bit 1 is high in the accept cycle of an eviction, and both bits are high in the tag write cycle of a fill. A fill writes its data in A, before the tag that makes the way valid, and a pipe whose tag read came before A+1 still sees the old state in TAG, so it cannot hit on a half-written line.
+
+Victim choice
+-------------
+
+``dc_mshr_victim_valid_o``, ``dc_mshr_victim_way_o`` and ``dc_mshr_victim_state_o`` are combinational from the state and PLRU flops of ``mshr_dc_victim_set_i``. A way is allowed unless it is set in ``mshr_dc_victim_exclude_i`` or is the way of a drain between its TAG lookup and its WB write. The drain in TAG is taken from the bank request, whether it is granted or not.
+
+#. If any allowed way is invalid, the lowest such way is chosen.
+#. Otherwise the PLRU tree is walked from the root. Node 0 is the root, nodes 1 and 2 cover ways 0 to 3 and 4 to 7, and nodes 3 to 6 cover the way pairs in order. A node bit of 1 points at the upper half of its subtree. Where the pointed half holds no allowed way, the walk turns to the other half.
+#. Valid is low when every way is excluded.
+
+A touch of way ``w`` sets node 0 to ``~w[2]``, node ``1 + w[2]`` to ``~w[1]`` and node ``3 + w[2:1]`` to ``~w[0]``.
+
+Ports
+-----
+
+The port list is the one wired in ``rdl_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 54
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``dc_agu_tag_block_ag_o[p]``
+     - out
+     - tag copy ``p`` is in use by the cache in this cycle
+   * - ``agu_dc_tag_read_valid_ag_i[p]``, ``agu_dc_tag_read_set_ag_i[p]``
+     - in
+     - tag read in AG
+   * - ``agu_dc_lookup_tag_tag_i[p]``
+     - in
+     - PA[39:12] to compare in TAG
+   * - ``dc_agu_lookup_tag_o[p]``
+     - out
+     - ``dc_lookup_t`` hit, way and state
+   * - ``agu_dc_bank_req_valid_tag_i[p]``, ``agu_dc_bank_req_tag_i[p]``
+     - in
+     - ``dc_bank_req_t`` banks, set, way and drain flag
+   * - ``dc_agu_bank_grant_tag_o[p]``
+     - out
+     - the request reads its banks at the end of TAG
+   * - ``dc_agu_read_data_o[p]``
+     - out
+     - load doubleword in DATA
+   * - ``agu_dc_drain_write_valid_wb_i``, ``agu_dc_drain_write_wb_i``
+     - in
+     - ``dc_drain_write_t`` drain write in WB
+   * - ``sb_dc_drain_data_i``, ``sb_dc_drain_mask_i``
+     - in
+     - store bytes and byte mask of the draining line
+   * - ``mshr_dc_victim_set_i``, ``mshr_dc_victim_exclude_i``
+     - in
+     - victim query
+   * - ``dc_mshr_victim_valid_o``, ``dc_mshr_victim_way_o``, ``dc_mshr_victim_state_o``
+     - out
+     - victim answer in the same cycle
+   * - ``mshr_dc_line_valid_i``, ``mshr_dc_line_i``
+     - in
+     - ``dc_line_req_t`` line operation
+   * - ``dc_mshr_line_ready_o``
+     - out
+     - the operation is taken in this cycle
+   * - ``dc_mshr_line_resp_valid_o``, ``dc_mshr_line_resp_o``
+     - out
+     - ``dc_line_resp_t`` eviction response
+   * - ``dc_mshr_line_done_o``
+     - out
+     - fill or upgrade complete
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Register
+     - Reset
+     - Bits
+   * - ``state_q``, MESI state
+     - ``MESI_I``
+     - 1,024
+   * - ``plru_q``, PLRU bits
+     - 0
+     - 448
+   * - ``drain_line_wb_q``, drain buffer
+     - none
+     - 512
+   * - ``drain_data_q``, ``drain_wb_q`` and their valid bits
+     - valid bits only
+     - 36
+   * - ``fill_tag_q`` and its valid bit
+     - valid bit only
+     - 40
+   * - ``tag_set_tag_q``, ``data_bank_data_q``, bank macro select
+     - none
+     - 26
+   * - ``evict_resp_q`` and its valid bit
+     - valid bit only
+     - 6
+   * - ``line_slot_q``, ``tag_block_q``, ``line_done_q``
+     - 0
+     - 4
+   * - Total
+     -
+     - 2,096
+
+Synthesis reports 2,095 registers, because the fill tag valid bit is the same signal as bit 0 of ``tag_block_q``. The SRAM contents are never relied on. After reset every line is invalid, so nothing read from a macro is used before it was written.
+
+RAM wrappers
+------------
+
+``rdl_sram_1p`` (one access per cycle, read data in the next cycle, no write mask) and ``rdl_rf_1r1w`` (one read and one masked write per cycle, read data in the next cycle) map the shapes the design uses onto ASAP7 macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Wrapper and shape
+     - Macro
+     - Use
+   * - ``rdl_sram_1p`` 256 x 64
+     - ``fakeram_256x64``
+     - data banks, 16 instances
+   * - ``rdl_sram_1p`` 64 x 28
+     - ``fakeram7_64x28``
+     - tags, 16 instances
+   * - ``rdl_rf_1r1w`` 64 x 64
+     - ``fakeregfile_64x64``
+     - predictor tables
+   * - any other shape up to 4,096 bits
+     - flip-flops inside the wrapper
+     -
+
+A larger shape without a macro stops elaboration. The simulation models in ``rtl/models`` return unknown data for a word that was never written, for the read port of a single-port macro after a write, and for a register file read of the word written in the same cycle. Do not rely on any of these. The models are for simulation only, and synthesis uses the macros' own libraries.
+
+Assertions
+----------
+
+``rtl/assert/rdl_dc_checker.sv`` is bound into ``rdl_dc``. It checks that no tag read starts on a blocked port, that the hit vector is one-hot or empty, that no bank goes to two readers or to a reader while a drain writes it or a line operation owns it, that pipe 0 wins when its banks are free, that at most one drain is in the pipes and its WB write matches the tracked drain, that a line request stays stable until ready, that a fill goes into an invalid way that no drain is using, that no two valid ways of a set hold the same tag after a fill, and that the victim is never an excluded way.
+
+Testing
+-------
+
+Run ``make -f dv/unit/dc/unit.mk test-unit-dc`` from the repository root. It builds the testbenches with Verilator into ``$(BUILD)/unit_dc`` and runs every cache case with seeds 1, 7 and 23 and random initial state. The testbench keeps its own model of tags, states, PLRU bits and line data. It drives random tag reads, lookups and bank requests on both pipes, drains, evictions, fills, upgrades and victim queries, and compares lookups, grants, read data, victims, ready, blocks, responses and done pulses every cycle. Each case fails unless it reaches the events listed for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Case
+     - Traffic
+   * - ``basic``
+     - light traffic on four sets
+   * - ``conflict``
+     - both pipes busy on two sets and two banks, frequent drains
+   * - ``line_ops``
+     - many misses, evictions, upgrades and excluded ways, line requests held by backpressure
+   * - ``random``
+     - mixed traffic on sixteen sets
+   * - ``reset``
+     - mixed traffic with resets in the middle of it
+   * - ``ram``
+     - random reads and writes on both wrappers, for the three macro shapes and two flip-flop shapes, checked against a memory model (testbench ``tb_rdl_ram``, one seed)
+
+Not built yet
+-------------
+
+Snoops, atomics and fences do not reach the cache in this release. Line operations are taken one at a time, with at least two cycles each. There is no parity or ECC on the arrays.

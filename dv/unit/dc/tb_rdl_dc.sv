@@ -1,0 +1,984 @@
+// Data cache unit testbench
+
+module tb_rdl_dc;
+  import rdl_pkg::*;
+
+  localparam int unsigned TAG_POOL_SIZE = 12;
+  localparam int unsigned MAX_TRANSACTIONS = 3;
+  localparam int unsigned MAX_ERRORS = 5;
+  localparam int unsigned PROGRESS_INTERVAL = 5000;
+
+  typedef logic [BANK_COUNT-1:0] bank_mask_t;
+  typedef logic [WAY_COUNT-1:0] way_mask_t;
+  typedef logic [PLRU_WIDTH-1:0] plru_t;
+
+  // One operation in a pipe, with the values the model expects for it
+  typedef struct packed {
+    logic valid;
+    logic drain;
+    set_index_t set;
+    cache_tag_t tag;
+    cache_tag_t [WAY_COUNT-1:0] tags_read;
+    logic hit;
+    way_index_t way;
+    mesi_e state;
+    logic request;
+    bank_mask_t banks;
+    logic grant;
+    data_t read_data;
+    line_data_t drain_line;
+    line_data_t sb_data;
+    line_mask_t sb_mask;
+  } pipe_op_t;
+
+  typedef struct packed {
+    logic valid;
+    set_index_t set;
+    way_index_t way;
+    bank_mask_t banks;
+  } drain_track_t;
+
+  typedef struct packed {
+    logic valid;
+    set_index_t set;
+    way_index_t way;
+    cache_tag_t tag;
+    mesi_e state;
+  } fill_tag_t;
+
+  typedef struct packed {
+    logic valid;
+    cache_tag_t tag;
+    mesi_e state;
+    line_data_t data;
+  } evict_resp_t;
+
+  // Traffic knobs of one test case
+  typedef struct {
+    string name;
+    int cycles;
+    int set_pool;
+    int bank_pool;
+    int op_percent;
+    int drain_percent;
+    int request_percent;
+    int miss_percent;
+    int upgrade_percent;
+    int exclude_percent;
+    int present_percent;
+    int reset_percent_x100;
+  } profile_t;
+
+  // Events the case must reach
+  typedef struct {
+    int hits;
+    int loads_checked;
+    int pipe_conflicts;
+    int busy_denials;
+    int drain_writes;
+    int evicts_dirty;
+    int evicts_clean;
+    int fills;
+    int upgrades;
+    int victim_none;
+    int backpressure;
+    int resets;
+  } counters_t;
+
+  logic clk;
+  logic rst_n;
+
+  logic [PIPE_COUNT-1:0] dc_agu_tag_block_ag;
+  logic [PIPE_COUNT-1:0] agu_dc_tag_read_valid_ag;
+  set_index_t [PIPE_COUNT-1:0] agu_dc_tag_read_set_ag;
+  cache_tag_t [PIPE_COUNT-1:0] agu_dc_lookup_tag_tag;
+  dc_lookup_t [PIPE_COUNT-1:0] dc_agu_lookup_tag;
+  logic [PIPE_COUNT-1:0] agu_dc_bank_req_valid_tag;
+  dc_bank_req_t [PIPE_COUNT-1:0] agu_dc_bank_req_tag;
+  logic [PIPE_COUNT-1:0] dc_agu_bank_grant_tag;
+  data_t [PIPE_COUNT-1:0] dc_agu_read_data;
+  logic agu_dc_drain_write_valid_wb;
+  dc_drain_write_t agu_dc_drain_write_wb;
+  line_data_t sb_dc_drain_data;
+  line_mask_t sb_dc_drain_mask;
+  set_index_t mshr_dc_victim_set;
+  way_mask_t mshr_dc_victim_exclude;
+  logic dc_mshr_victim_valid;
+  way_index_t dc_mshr_victim_way;
+  mesi_e dc_mshr_victim_state;
+  logic mshr_dc_line_valid;
+  dc_line_req_t mshr_dc_line;
+  logic dc_mshr_line_ready;
+  logic dc_mshr_line_resp_valid;
+  dc_line_resp_t dc_mshr_line_resp;
+  logic dc_mshr_line_done;
+
+  rdl_dc u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .dc_agu_tag_block_ag_o(dc_agu_tag_block_ag),
+      .agu_dc_tag_read_valid_ag_i(agu_dc_tag_read_valid_ag),
+      .agu_dc_tag_read_set_ag_i(agu_dc_tag_read_set_ag),
+      .agu_dc_lookup_tag_tag_i(agu_dc_lookup_tag_tag),
+      .dc_agu_lookup_tag_o(dc_agu_lookup_tag),
+      .agu_dc_bank_req_valid_tag_i(agu_dc_bank_req_valid_tag),
+      .agu_dc_bank_req_tag_i(agu_dc_bank_req_tag),
+      .dc_agu_bank_grant_tag_o(dc_agu_bank_grant_tag),
+      .dc_agu_read_data_o(dc_agu_read_data),
+      .agu_dc_drain_write_valid_wb_i(agu_dc_drain_write_valid_wb),
+      .agu_dc_drain_write_wb_i(agu_dc_drain_write_wb),
+      .sb_dc_drain_data_i(sb_dc_drain_data),
+      .sb_dc_drain_mask_i(sb_dc_drain_mask),
+      .mshr_dc_victim_set_i(mshr_dc_victim_set),
+      .mshr_dc_victim_exclude_i(mshr_dc_victim_exclude),
+      .dc_mshr_victim_valid_o(dc_mshr_victim_valid),
+      .dc_mshr_victim_way_o(dc_mshr_victim_way),
+      .dc_mshr_victim_state_o(dc_mshr_victim_state),
+      .mshr_dc_line_valid_i(mshr_dc_line_valid),
+      .mshr_dc_line_i(mshr_dc_line),
+      .dc_mshr_line_ready_o(dc_mshr_line_ready),
+      .dc_mshr_line_resp_valid_o(dc_mshr_line_resp_valid),
+      .dc_mshr_line_resp_o(dc_mshr_line_resp),
+      .dc_mshr_line_done_o(dc_mshr_line_done)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Cache model
+  mesi_e model_state[SET_COUNT][WAY_COUNT];
+  cache_tag_t model_tag[SET_COUNT][WAY_COUNT];
+  line_data_t model_data[SET_COUNT][WAY_COUNT];
+  plru_t model_plru[SET_COUNT];
+
+  // Model of the line operation slot and the drain in flight
+  logic model_slot;
+  logic [PIPE_COUNT-1:0] model_block;
+  fill_tag_t model_fill;
+  evict_resp_t model_evict;
+  logic model_done;
+  drain_track_t model_drain_data;
+  drain_track_t model_drain_wb;
+
+  // Pipes
+  pipe_op_t ag_op[PIPE_COUNT];
+  pipe_op_t tag_op[PIPE_COUNT];
+  pipe_op_t data_op[PIPE_COUNT];
+  pipe_op_t wb_op[PIPE_COUNT];
+
+  // MSHR side
+  dc_line_req_t line_queue[$];
+  logic line_present;
+  dc_line_req_t line_current;
+  way_mask_t reserved[SET_COUNT];
+  int transactions;
+
+  cache_tag_t tag_pool[TAG_POOL_SIZE];
+  set_index_t set_pool[SET_COUNT];
+  profile_t profile;
+  counters_t counters;
+  logic victim_expected_valid;
+  way_index_t victim_expected_way;
+  mesi_e victim_expected_state;
+  int errors;
+  string first_error;
+  int cycle;
+
+  // Random helpers
+  function automatic bit chance(int percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t line;
+    for (int word = 0; word < LINE_WIDTH / 32; word++) begin
+      line[word*32+:32] = $urandom;
+    end
+    return line;
+  endfunction
+
+  function automatic line_mask_t random_line_mask();
+    return {$urandom, $urandom};
+  endfunction
+
+  function automatic set_index_t pick_set();
+    return set_pool[$urandom_range(profile.set_pool-1, 0)];
+  endfunction
+
+  function automatic void fail(string reason);
+    errors++;
+    if (errors == 1) begin
+      first_error = reason;
+    end
+    if (errors <= MAX_ERRORS) begin
+      $display("[%0d] ERROR %s", cycle, reason);
+    end
+  endfunction
+
+  // Victim rule: lowest allowed invalid way, else the PLRU walk that turns
+  // away from a subtree with no allowed way
+  function automatic void model_victim(input set_index_t set, input way_mask_t exclude,
+                                       output logic valid, output way_index_t way,
+                                       output mesi_e state);
+    way_mask_t allowed;
+    int low;
+    int size;
+    int node;
+    bit found;
+    allowed = ~exclude;
+    valid = (allowed != '0);
+    found = 0;
+    way = '0;
+    for (int candidate = 0; candidate < WAY_COUNT; candidate++) begin
+      if (!found && allowed[candidate] && (model_state[set][candidate] == MESI_I)) begin
+        way   = way_index_t'(candidate);
+        found = 1;
+      end
+    end
+    if (!found) begin
+      low  = 0;
+      size = WAY_COUNT;
+      node = 0;
+      while (size > 1) begin
+        int half;
+        bit lower_any;
+        bit upper_any;
+        bit go_upper;
+        half = size / 2;
+        lower_any = 0;
+        upper_any = 0;
+        for (int index = 0; index < half; index++) begin
+          lower_any |= allowed[low+index];
+          upper_any |= allowed[low+half+index];
+        end
+        go_upper = model_plru[set][node] ? upper_any : !lower_any;
+        if (go_upper) begin
+          low += half;
+        end
+        node = 2 * node + 1 + int'(go_upper);
+        size = half;
+      end
+      way = way_index_t'(low);
+    end
+    state = model_state[set][way];
+  endfunction
+
+  // Make a way most recently used: each node on its path points away from it
+  function automatic void model_touch(set_index_t set, way_index_t way);
+    int node;
+    node = 0;
+    for (int level = WAY_INDEX_WIDTH - 1; level >= 0; level--) begin
+      model_plru[set][node] = !way[level];
+      node = 2 * node + 1 + int'(way[level]);
+    end
+  endfunction
+
+  // A fill tag must not match a valid way or another pending fill of the set
+  function automatic bit tag_in_use(set_index_t set, cache_tag_t tag);
+    for (int way = 0; way < WAY_COUNT; way++) begin
+      if ((model_state[set][way] != MESI_I) && (model_tag[set][way] == tag)) begin
+        return 1;
+      end
+    end
+    foreach (line_queue[index]) begin
+      if ((line_queue[index].op == LINE_FILL) && (line_queue[index].set == set) &&
+          (line_queue[index].tag == tag)) begin
+        return 1;
+      end
+    end
+    if (line_present && (line_current.op == LINE_FILL) && (line_current.set == set) &&
+        (line_current.tag == tag)) begin
+      return 1;
+    end
+    if (model_fill.valid && (model_fill.set == set) && (model_fill.tag == tag)) begin
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic cache_tag_t pick_fill_tag(set_index_t set);
+    cache_tag_t tag;
+    for (int attempt = 0; attempt < 2 * TAG_POOL_SIZE; attempt++) begin
+      tag = tag_pool[$urandom_range(TAG_POOL_SIZE-1, 0)];
+      if (!tag_in_use(set, tag)) begin
+        return tag;
+      end
+    end
+    do begin
+      tag = cache_tag_t'({$urandom, 1'b1});
+    end while (tag_in_use(
+        set, tag
+    ));
+    return tag;
+  endfunction
+
+  // Lookup tag: mostly one held by the set, else one from the pool
+  function automatic cache_tag_t pick_lookup_tag(set_index_t set, bit want_owned);
+    way_index_t candidates[$];
+    for (int way = 0; way < WAY_COUNT; way++) begin
+      if (want_owned ? (model_state[set][way] inside {MESI_E, MESI_M}) :
+          (model_state[set][way] != MESI_I)) begin
+        candidates.push_back(way_index_t'(way));
+      end
+    end
+    if ((candidates.size() != 0) && chance(75)) begin
+      return model_tag[set][candidates[$urandom_range(candidates.size()-1, 0)]];
+    end
+    return tag_pool[$urandom_range(TAG_POOL_SIZE-1, 0)];
+  endfunction
+
+  function automatic bit drain_in_pipes();
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if ((tag_op[pipe].valid && tag_op[pipe].drain) ||
+          (data_op[pipe].valid && data_op[pipe].drain) ||
+          (wb_op[pipe].valid && wb_op[pipe].drain)) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Clear the model and the stimulus state, as reset does
+  function automatic void reset_model();
+    for (int set = 0; set < SET_COUNT; set++) begin
+      model_plru[set] = '0;
+      reserved[set]   = '0;
+      for (int way = 0; way < WAY_COUNT; way++) begin
+        model_state[set][way] = MESI_I;
+      end
+    end
+    model_slot = 0;
+    model_block = '0;
+    model_fill = '0;
+    model_evict = '0;
+    model_done = 0;
+    model_drain_data = '0;
+    model_drain_wb = '0;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      ag_op[pipe]   = '0;
+      tag_op[pipe]  = '0;
+      data_op[pipe] = '0;
+      wb_op[pipe]   = '0;
+    end
+    line_queue.delete();
+    line_present = 0;
+    line_current = '0;
+    transactions = 0;
+  endfunction
+
+  function automatic void drive_idle();
+    agu_dc_tag_read_valid_ag = '0;
+    agu_dc_tag_read_set_ag = '0;
+    agu_dc_lookup_tag_tag = '0;
+    agu_dc_bank_req_valid_tag = '0;
+    agu_dc_bank_req_tag = '0;
+    agu_dc_drain_write_valid_wb = 1'b0;
+    agu_dc_drain_write_wb = '0;
+    sb_dc_drain_data = '0;
+    sb_dc_drain_mask = '0;
+    mshr_dc_victim_set = '0;
+    mshr_dc_victim_exclude = '0;
+    mshr_dc_line_valid = 1'b0;
+    mshr_dc_line = '0;
+  endfunction
+
+  // Present the head line operation and hold it until it is taken
+  function automatic void drive_line();
+    if (!line_present && (line_queue.size() != 0) && chance(profile.present_percent)) begin
+      line_current = line_queue.pop_front();
+      line_present = 1;
+    end
+    mshr_dc_line_valid = line_present;
+    if (line_present) begin
+      mshr_dc_line = line_current;
+    end else begin
+      mshr_dc_line = '0;
+      mshr_dc_line.op = line_op_e'($urandom_range(2, 0));
+      mshr_dc_line.set = set_index_t'($urandom);
+      mshr_dc_line.way = way_index_t'($urandom);
+      mshr_dc_line.tag = cache_tag_t'($urandom);
+      mshr_dc_line.data = random_line();
+    end
+  endfunction
+
+  // WB: drain writes
+  function automatic void drive_wb();
+    agu_dc_drain_write_valid_wb = 1'b0;
+    agu_dc_drain_write_wb = '0;
+    sb_dc_drain_data = random_line();
+    sb_dc_drain_mask = random_line_mask();
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (wb_op[pipe].valid && wb_op[pipe].drain && wb_op[pipe].grant) begin
+        agu_dc_drain_write_valid_wb = 1'b1;
+        agu_dc_drain_write_wb.set = wb_op[pipe].set;
+        agu_dc_drain_write_wb.way = wb_op[pipe].way;
+        agu_dc_drain_write_wb.banks = wb_op[pipe].banks;
+        wb_op[pipe].sb_data = sb_dc_drain_data;
+        wb_op[pipe].sb_mask = sb_dc_drain_mask;
+      end
+    end
+  endfunction
+
+  // TAG: expected lookup, bank requests and the expected grants
+  function automatic void drive_tag();
+    bank_mask_t claimed;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      pipe_op_t op;
+      op = tag_op[pipe];
+      agu_dc_lookup_tag_tag[pipe] = op.valid ? op.tag : cache_tag_t'($urandom);
+      agu_dc_bank_req_valid_tag[pipe] = 1'b0;
+      agu_dc_bank_req_tag[pipe].banks = bank_mask_t'($urandom);
+      agu_dc_bank_req_tag[pipe].set = set_index_t'($urandom);
+      agu_dc_bank_req_tag[pipe].way = way_index_t'($urandom);
+      agu_dc_bank_req_tag[pipe].drain = 1'($urandom);
+      if (op.valid) begin
+        op.hit   = 0;
+        op.way   = '0;
+        op.state = MESI_I;
+        for (int way = 0; way < WAY_COUNT; way++) begin
+          if ((model_state[op.set][way] != MESI_I) && (op.tags_read[way] == op.tag)) begin
+            op.hit   = 1;
+            op.way   = way_index_t'(way);
+            op.state = model_state[op.set][way];
+          end
+        end
+        if (op.drain) begin
+          op.request = op.hit && (op.state inside {MESI_E, MESI_M});
+        end else begin
+          op.request = op.hit && chance(profile.request_percent);
+          op.banks   = bank_mask_t'(1) << $urandom_range(profile.bank_pool - 1, 0);
+        end
+        if (op.request) begin
+          agu_dc_bank_req_valid_tag[pipe] = 1'b1;
+          agu_dc_bank_req_tag[pipe].banks = op.banks;
+          agu_dc_bank_req_tag[pipe].set   = op.set;
+          agu_dc_bank_req_tag[pipe].way   = op.way;
+          agu_dc_bank_req_tag[pipe].drain = op.drain;
+        end
+      end
+      tag_op[pipe] = op;
+    end
+
+    // Line operation and drain write banks first, then pipe 0, then pipe 1
+    claimed = (model_slot ? '1 : '0) | (model_drain_wb.valid ? model_drain_wb.banks : '0);
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      tag_op[pipe].grant = 0;
+      if (tag_op[pipe].valid && tag_op[pipe].request) begin
+        if ((tag_op[pipe].banks & claimed) != '0) begin
+          if ((tag_op[pipe].banks & ((model_slot ? '1 : '0) |
+              (model_drain_wb.valid ? model_drain_wb.banks : '0))) != '0) begin
+            counters.busy_denials++;
+          end else begin
+            counters.pipe_conflicts++;
+          end
+        end else if (!(tag_op[pipe].drain && line_present)) begin
+          tag_op[pipe].grant = 1;
+          claimed |= tag_op[pipe].banks;
+        end
+      end
+    end
+  endfunction
+
+  // AG: new operations and their tag reads
+  function automatic void drive_ag();
+    bit drain_started;
+    drain_started = drain_in_pipes();
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      pipe_op_t op;
+      op = '0;
+      if (!dc_agu_tag_block_ag[pipe] && chance(profile.op_percent)) begin
+        op.valid = 1;
+        op.set   = pick_set();
+        op.drain = !drain_started && chance(profile.drain_percent);
+        drain_started |= op.drain;
+        op.tag = pick_lookup_tag(op.set, op.drain);
+        for (int way = 0; way < WAY_COUNT; way++) begin
+          op.tags_read[way] = model_tag[op.set][way];
+        end
+        if (op.drain) begin
+          do begin
+            op.banks = bank_mask_t'($urandom);
+          end while (op.banks == '0);
+        end
+      end
+      agu_dc_tag_read_valid_ag[pipe] = op.valid;
+      agu_dc_tag_read_set_ag[pipe] = op.valid ? op.set : set_index_t'($urandom);
+      ag_op[pipe] = op;
+    end
+  endfunction
+
+  // Victim port: start a miss, an upgrade, or only probe the choice
+  function automatic void drive_victim();
+    set_index_t set;
+    way_mask_t exclude;
+    way_mask_t drain_ways;
+    logic valid;
+    way_index_t way;
+    mesi_e state;
+    bit start;
+
+    set = pick_set();
+    start = (transactions < MAX_TRANSACTIONS) && chance(profile.miss_percent);
+    exclude = reserved[set];
+    if (chance(profile.exclude_percent)) begin
+      exclude |= way_mask_t'($urandom);
+    end
+    if (chance(profile.exclude_percent / 4)) begin
+      exclude = '1;
+    end
+    mshr_dc_victim_set = set;
+    mshr_dc_victim_exclude = exclude;
+
+    // The unit adds the ways of the drain in flight
+    drain_ways = '0;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (tag_op[pipe].valid && tag_op[pipe].drain && tag_op[pipe].request &&
+          (tag_op[pipe].set == set)) begin
+        drain_ways[tag_op[pipe].way] = 1'b1;
+      end
+    end
+    if (model_drain_data.valid && (model_drain_data.set == set)) begin
+      drain_ways[model_drain_data.way] = 1'b1;
+    end
+    if (model_drain_wb.valid && (model_drain_wb.set == set)) begin
+      drain_ways[model_drain_wb.way] = 1'b1;
+    end
+    model_victim(set, exclude | drain_ways, valid, way, state);
+    if (!valid) begin
+      counters.victim_none++;
+    end
+
+    if (start && valid) begin
+      dc_line_req_t request;
+      reserved[set][way] = 1'b1;
+      transactions++;
+      if (state != MESI_I) begin
+        request = '0;
+        request.op = LINE_EVICT;
+        request.set = set;
+        request.way = way;
+        line_queue.push_back(request);
+      end
+      request = '0;
+      request.op = LINE_FILL;
+      request.set = set;
+      request.way = way;
+      request.tag = pick_fill_tag(set);
+      request.state = mesi_e'($urandom_range(3, 1));
+      request.data = random_line();
+      line_queue.push_back(request);
+    end else if ((transactions < MAX_TRANSACTIONS) && chance(profile.upgrade_percent)) begin
+      way_index_t shared_ways[$];
+      set = pick_set();
+      for (int candidate = 0; candidate < WAY_COUNT; candidate++) begin
+        if ((model_state[set][candidate] == MESI_S) && !reserved[set][candidate]) begin
+          shared_ways.push_back(way_index_t'(candidate));
+        end
+      end
+      if (shared_ways.size() != 0) begin
+        dc_line_req_t request;
+        request = '0;
+        request.op = LINE_UPGRADE;
+        request.set = set;
+        request.way = shared_ways[$urandom_range(shared_ways.size()-1, 0)];
+        reserved[set][request.way] = 1'b1;
+        transactions++;
+        line_queue.push_back(request);
+      end
+    end
+    victim_expected_valid = valid;
+    victim_expected_way   = way;
+    victim_expected_state = state;
+  endfunction
+
+  // Compare every output with the model
+  function automatic void check_outputs();
+    if (dc_agu_tag_block_ag !== model_block) begin
+      fail($sformatf("tag block %b, expected %b", dc_agu_tag_block_ag, model_block));
+    end
+    if (dc_mshr_line_ready !== model_slot) begin
+      fail($sformatf("line ready %b, expected %b", dc_mshr_line_ready, model_slot));
+    end
+    if (dc_mshr_line_done !== model_done) begin
+      fail($sformatf("line done %b, expected %b", dc_mshr_line_done, model_done));
+    end
+    if (dc_mshr_line_resp_valid !== model_evict.valid) begin
+      fail($sformatf(
+           "evict response valid %b, expected %b", dc_mshr_line_resp_valid, model_evict.valid));
+    end else if (model_evict.valid) begin
+      if ((dc_mshr_line_resp.state !== model_evict.state) ||
+          (dc_mshr_line_resp.tag !== model_evict.tag)) begin
+        fail($sformatf(
+             "evict response tag %h state %0d, expected tag %h state %0d",
+             dc_mshr_line_resp.tag,
+             dc_mshr_line_resp.state,
+             model_evict.tag,
+             model_evict.state
+             ));
+      end
+      if ((model_evict.state == MESI_M) && (dc_mshr_line_resp.data !== model_evict.data)) begin
+        fail("evict response data differs from the model line");
+      end
+    end
+
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (tag_op[pipe].valid) begin
+        if (dc_agu_lookup_tag[pipe].hit !== tag_op[pipe].hit) begin
+          fail($sformatf(
+               "pipe %0d set %0d tag %h hit %b, expected %b",
+               pipe,
+               tag_op[pipe].set,
+               tag_op[pipe].tag,
+               dc_agu_lookup_tag[pipe].hit,
+               tag_op[pipe].hit
+               ));
+        end else if (tag_op[pipe].hit && ((dc_agu_lookup_tag[pipe].way !== tag_op[pipe].way) ||
+                     (dc_agu_lookup_tag[pipe].state !== tag_op[pipe].state))) begin
+          fail($sformatf(
+               "pipe %0d hit way %0d state %0d, expected way %0d state %0d",
+               pipe,
+               dc_agu_lookup_tag[pipe].way,
+               dc_agu_lookup_tag[pipe].state,
+               tag_op[pipe].way,
+               tag_op[pipe].state
+               ));
+        end
+      end
+      if (agu_dc_bank_req_valid_tag[pipe] && (dc_agu_bank_grant_tag[pipe] !== tag_op[pipe].grant))
+      begin
+        fail($sformatf(
+             "pipe %0d grant %b, expected %b (banks %b)",
+             pipe,
+             dc_agu_bank_grant_tag[pipe],
+             tag_op[pipe].grant,
+             tag_op[pipe].banks
+             ));
+      end
+      if (data_op[pipe].valid && !data_op[pipe].drain && data_op[pipe].grant) begin
+        counters.loads_checked++;
+        if (dc_agu_read_data[pipe] !== data_op[pipe].read_data) begin
+          fail($sformatf(
+               "pipe %0d read data %h, expected %h",
+               pipe,
+               dc_agu_read_data[pipe],
+               data_op[pipe].read_data
+               ));
+        end
+      end
+    end
+
+    if (dc_mshr_victim_valid !== victim_expected_valid) begin
+      fail($sformatf("victim valid %b, expected %b", dc_mshr_victim_valid, victim_expected_valid));
+    end else if (victim_expected_valid && ((dc_mshr_victim_way !== victim_expected_way) ||
+                 (dc_mshr_victim_state !== victim_expected_state))) begin
+      fail($sformatf(
+           "victim way %0d state %0d, expected way %0d state %0d",
+           dc_mshr_victim_way,
+           dc_mshr_victim_state,
+           victim_expected_way,
+           victim_expected_state
+           ));
+    end
+  endfunction
+
+  // Apply the effects of the coming clock edge to the model
+  function automatic void step_model();
+    drain_track_t next_drain_data;
+    fill_tag_t next_fill;
+    evict_resp_t next_evict;
+    logic next_done;
+    logic next_slot;
+    logic accept;
+    logic [PIPE_COUNT-1:0] next_block;
+
+    next_drain_data = '0;
+    next_fill = '0;
+    next_evict = '0;
+    next_done = 0;
+
+    // Bank reads of this edge see the data before any write of this edge
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (tag_op[pipe].valid && tag_op[pipe].hit) begin
+        counters.hits++;
+      end
+      if (tag_op[pipe].valid && tag_op[pipe].grant) begin
+        if (tag_op[pipe].drain) begin
+          tag_op[pipe].drain_line = model_data[tag_op[pipe].set][tag_op[pipe].way];
+          next_drain_data.valid = 1;
+          next_drain_data.set = tag_op[pipe].set;
+          next_drain_data.way = tag_op[pipe].way;
+          next_drain_data.banks = tag_op[pipe].banks;
+        end else begin
+          for (int bank = 0; bank < BANK_COUNT; bank++) begin
+            if (tag_op[pipe].banks[bank]) begin
+              tag_op[pipe].read_data =
+                  model_data[tag_op[pipe].set][tag_op[pipe].way][bank*XLEN+:XLEN];
+            end
+          end
+          model_touch(tag_op[pipe].set, tag_op[pipe].way);
+        end
+      end
+    end
+
+    // Drain write: merge the store bytes into the doublewords read in TAG
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (wb_op[pipe].valid && wb_op[pipe].drain && wb_op[pipe].grant) begin
+        line_data_t line;
+        line = model_data[wb_op[pipe].set][wb_op[pipe].way];
+        for (int bank = 0; bank < BANK_COUNT; bank++) begin
+          if (wb_op[pipe].banks[bank]) begin
+            for (int byte_index = 0; byte_index < DW_BYTES; byte_index++) begin
+              int line_byte;
+              line_byte = bank * DW_BYTES + byte_index;
+              line[line_byte*8+:8] = wb_op[pipe].sb_mask[line_byte] ?
+                  wb_op[pipe].sb_data[line_byte*8+:8] : wb_op[pipe].drain_line[line_byte*8+:8];
+            end
+          end
+        end
+        model_data[wb_op[pipe].set][wb_op[pipe].way]  = line;
+        model_state[wb_op[pipe].set][wb_op[pipe].way] = MESI_M;
+        counters.drain_writes++;
+      end
+    end
+
+    // Line operation taken in the slot
+    accept = model_slot && line_present;
+    if (line_present && !model_slot) begin
+      counters.backpressure++;
+    end
+    if (accept) begin
+      set_index_t set;
+      way_index_t way;
+      set = line_current.set;
+      way = line_current.way;
+      case (line_current.op)
+        LINE_EVICT: begin
+          next_evict.valid = 1;
+          next_evict.tag   = model_tag[set][way];
+          next_evict.state = model_state[set][way];
+          next_evict.data  = model_data[set][way];
+          if (model_state[set][way] == MESI_M) begin
+            counters.evicts_dirty++;
+          end else begin
+            counters.evicts_clean++;
+          end
+          model_state[set][way] = MESI_I;
+        end
+        LINE_FILL: begin
+          model_data[set][way] = line_current.data;
+          next_fill.valid = 1;
+          next_fill.set = set;
+          next_fill.way = way;
+          next_fill.tag = line_current.tag;
+          next_fill.state = line_current.state;
+        end
+        default: begin
+          model_state[set][way] = MESI_M;
+          next_done = 1;
+          reserved[set][way] = 1'b0;
+          transactions--;
+          counters.upgrades++;
+        end
+      endcase
+    end
+
+    // Fill tag and state write
+    if (model_fill.valid) begin
+      model_tag[model_fill.set][model_fill.way] = model_fill.tag;
+      model_state[model_fill.set][model_fill.way] = model_fill.state;
+      reserved[model_fill.set][model_fill.way] = 1'b0;
+      transactions--;
+      next_done = 1;
+      counters.fills++;
+    end
+
+    next_slot  = line_present && !model_slot && !model_drain_data.valid;
+    next_block = '0;
+    if (accept && (line_current.op == LINE_FILL)) begin
+      next_block = '1;
+    end
+    if (next_slot && (line_current.op == LINE_EVICT)) begin
+      next_block[1] = 1'b1;
+    end
+    if (accept) begin
+      line_present = 0;
+    end
+
+    model_slot = next_slot;
+    model_block = next_block;
+    model_fill = next_fill;
+    model_evict = next_evict;
+    model_done = next_done;
+    model_drain_wb = model_drain_data;
+    model_drain_data = next_drain_data;
+
+    // Advance the pipes; an ungranted drain leaves and tries again later
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      wb_op[pipe]   = data_op[pipe];
+      data_op[pipe] = tag_op[pipe];
+      if (data_op[pipe].drain && !data_op[pipe].grant) begin
+        data_op[pipe] = '0;
+      end
+      tag_op[pipe] = ag_op[pipe];
+    end
+  endfunction
+
+  task automatic apply_reset(int reset_cycles);
+    rst_n = 1'b0;
+    drive_idle();
+    reset_model();
+    repeat (reset_cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  function automatic void print_counters(string label);
+    $display(
+        "[%0d] %s hits %0d loads %0d conflicts %0d busy %0d drains %0d evicts %0d/%0d fills %0d upgrades %0d victim-none %0d backpressure %0d resets %0d",
+        cycle, label, counters.hits, counters.loads_checked, counters.pipe_conflicts,
+        counters.busy_denials, counters.drain_writes, counters.evicts_dirty, counters.evicts_clean,
+        counters.fills, counters.upgrades, counters.victim_none, counters.backpressure,
+        counters.resets);
+  endfunction
+
+  // Each case must have reached what it is meant to exercise
+  function automatic string missing_events();
+    if (counters.loads_checked == 0) return "no load data was checked";
+    if (counters.fills == 0) return "no fill";
+    case (profile.name)
+      "conflict": begin
+        if (counters.pipe_conflicts == 0) return "no pipe conflict";
+        if (counters.busy_denials == 0) return "no busy bank denial";
+        if (counters.drain_writes == 0) return "no drain write";
+      end
+      "line_ops": begin
+        if (counters.evicts_dirty == 0) return "no dirty eviction";
+        if (counters.evicts_clean == 0) return "no clean eviction";
+        if (counters.upgrades == 0) return "no upgrade";
+        if (counters.victim_none == 0) return "no fully excluded set";
+        if (counters.backpressure == 0) return "no line backpressure";
+      end
+      "random": begin
+        if (counters.drain_writes == 0) return "no drain write";
+        if (counters.evicts_dirty == 0) return "no dirty eviction";
+        if (counters.pipe_conflicts == 0) return "no pipe conflict";
+      end
+      "reset": begin
+        if (counters.resets < 2) return "fewer than two resets in traffic";
+      end
+      default: begin
+      end
+    endcase
+    return "";
+  endfunction
+
+  function automatic void select_profile(string name);
+    profile.name = name;
+    profile.cycles = 20000;
+    profile.set_pool = 4;
+    profile.bank_pool = BANK_COUNT;
+    profile.op_percent = 70;
+    profile.drain_percent = 10;
+    profile.request_percent = 90;
+    profile.miss_percent = 8;
+    profile.upgrade_percent = 5;
+    profile.exclude_percent = 10;
+    profile.present_percent = 80;
+    profile.reset_percent_x100 = 0;
+    case (name)
+      "basic": begin
+        profile.cycles = 5000;
+        profile.op_percent = 40;
+        profile.drain_percent = 5;
+        profile.miss_percent = 5;
+        profile.exclude_percent = 0;
+      end
+      "conflict": begin
+        profile.set_pool = 2;
+        profile.bank_pool = 2;
+        profile.op_percent = 95;
+        profile.drain_percent = 40;
+        profile.miss_percent = 3;
+      end
+      "line_ops": begin
+        profile.set_pool = 3;
+        profile.miss_percent = 40;
+        profile.upgrade_percent = 30;
+        profile.exclude_percent = 30;
+        profile.present_percent = 50;
+      end
+      "random": begin
+        profile.set_pool = 16;
+        profile.cycles   = 30000;
+      end
+      "reset": begin
+        profile.reset_percent_x100 = 5;
+      end
+      default: begin
+        $display("TEST dc.%s FAIL unknown case", name);
+        $finish;
+      end
+    endcase
+  endfunction
+
+  initial begin
+    string case_name;
+    string missing;
+
+    if (!$value$plusargs("case=%s", case_name)) begin
+      case_name = "basic";
+    end
+    select_profile(case_name);
+    counters = '{default: 0};
+    errors = 0;
+    cycle = 0;
+    for (int index = 0; index < TAG_POOL_SIZE; index++) begin
+      tag_pool[index] = cache_tag_t'($urandom);
+    end
+    for (int index = 0; index < SET_COUNT; index++) begin
+      set_pool[index] = set_index_t'(index);
+    end
+    set_pool.shuffle();
+    $display("[0] case %s: %0d cycles, %0d sets, %0d banks", profile.name, profile.cycles,
+             profile.set_pool, profile.bank_pool);
+
+    apply_reset(3);
+    while (cycle < profile.cycles) begin
+      @(negedge clk);
+      cycle++;
+      if ((profile.reset_percent_x100 != 0) && ($urandom_range(
+              9999, 0
+          ) < profile.reset_percent_x100)) begin
+        $display("[%0d] reset in traffic", cycle);
+        counters.resets++;
+        apply_reset(1 + $urandom_range(2, 0));
+        continue;
+      end
+      drive_line();
+      drive_wb();
+      drive_tag();
+      drive_ag();
+      drive_victim();
+      #1;
+      check_outputs();
+      step_model();
+      if ((cycle % PROGRESS_INTERVAL) == 0) begin
+        print_counters("progress");
+      end
+      if (errors >= MAX_ERRORS) begin
+        break;
+      end
+    end
+    print_counters("end");
+
+    missing = missing_events();
+    if (errors != 0) begin
+      $display("TEST dc.%s FAIL %0d mismatches, first: %s", profile.name, errors, first_error);
+    end else if (missing != "") begin
+      $display("TEST dc.%s FAIL %s", profile.name, missing);
+    end else begin
+      $display("TEST dc.%s PASS", profile.name);
+    end
+    $finish;
+  end
+
+endmodule

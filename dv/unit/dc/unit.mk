@@ -1,0 +1,49 @@
+# Data cache unit tests
+
+BUILD ?= build
+
+DC_UNIT_DIR := $(BUILD)/unit_dc
+DC_UNIT_BIN := $(DC_UNIT_DIR)/obj/Vtb_rdl_dc
+DC_RAM_BIN := $(DC_UNIT_DIR)/ram_obj/Vtb_rdl_ram
+DC_UNIT_CASES := basic conflict line_ops random reset
+DC_UNIT_SEEDS := 1 7 23
+DC_UNIT_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique
+
+DC_UNIT_SOURCES := \
+	rtl/pkg/rdl_pkg.sv \
+	rtl/models/fakeram_256x64.sv \
+	rtl/models/fakeram7_64x28.sv \
+	rtl/common/rdl_sram_1p.sv \
+	rtl/dc/rdl_dc_bank.sv \
+	rtl/dc/rdl_dc_tag_copy.sv \
+	rtl/dc/rdl_dc_victim.sv \
+	rtl/dc/rdl_dc.sv \
+	rtl/assert/rdl_dc_checker.sv \
+	dv/unit/dc/tb_rdl_dc.sv
+
+DC_RAM_SOURCES := \
+	rtl/models/fakeram_256x64.sv \
+	rtl/models/fakeram7_64x28.sv \
+	rtl/models/fakeregfile_64x64.sv \
+	rtl/common/rdl_sram_1p.sv \
+	rtl/common/rdl_rf_1r1w.sv \
+	dv/unit/dc/tb_rdl_ram_lane.sv \
+	dv/unit/dc/tb_rdl_ram.sv
+
+.PHONY: test-unit-dc
+
+$(DC_UNIT_BIN): $(DC_UNIT_SOURCES) dv/unit/dc/unit.mk
+	@mkdir -p $(DC_UNIT_DIR)
+	verilator $(DC_UNIT_FLAGS) --top-module tb_rdl_dc --Mdir $(DC_UNIT_DIR)/obj \
+		-o Vtb_rdl_dc $(DC_UNIT_SOURCES) > $(DC_UNIT_DIR)/build.log 2>&1 || \
+		{ cat $(DC_UNIT_DIR)/build.log; exit 1; }
+
+$(DC_RAM_BIN): $(DC_RAM_SOURCES) dv/unit/dc/unit.mk
+	@mkdir -p $(DC_UNIT_DIR)
+	verilator $(DC_UNIT_FLAGS) --top-module tb_rdl_ram --Mdir $(DC_UNIT_DIR)/ram_obj \
+		-o Vtb_rdl_ram $(DC_RAM_SOURCES) > $(DC_UNIT_DIR)/ram_build.log 2>&1 || \
+		{ cat $(DC_UNIT_DIR)/ram_build.log; exit 1; }
+
+test-unit-dc: $(DC_UNIT_BIN) $(DC_RAM_BIN)
+	bash dv/unit/dc/run_cases.sh $(DC_RAM_BIN) $(DC_UNIT_DIR) "ram" "3"
+	bash dv/unit/dc/run_cases.sh $(DC_UNIT_BIN) $(DC_UNIT_DIR) "$(DC_UNIT_CASES)" "$(DC_UNIT_SEEDS)"

@@ -1,0 +1,265 @@
+// Data cache checker
+
+module rdl_dc_checker
+  import rdl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [PIPE_COUNT-1:0] dc_agu_tag_block_ag_o,
+    input logic [PIPE_COUNT-1:0] agu_dc_tag_read_valid_ag_i,
+    input logic [PIPE_COUNT-1:0][WAY_COUNT-1:0] hit_ways_tag,
+    input logic [PIPE_COUNT-1:0] agu_dc_bank_req_valid_tag_i,
+    input dc_bank_req_t [PIPE_COUNT-1:0] agu_dc_bank_req_tag_i,
+    input logic [PIPE_COUNT-1:0] dc_agu_bank_grant_tag_o,
+    input logic [BANK_COUNT-1:0] bank_busy_tag,
+    input logic agu_dc_drain_write_valid_wb_i,
+    input dc_drain_write_t agu_dc_drain_write_wb_i,
+
+    input logic drain_valid_data_q,
+    input logic [SET_INDEX_WIDTH+WAY_INDEX_WIDTH+BANK_COUNT-1:0] drain_data_q,
+    input logic drain_valid_wb_q,
+    input logic [SET_INDEX_WIDTH+WAY_INDEX_WIDTH+BANK_COUNT-1:0] drain_wb_q,
+
+    input logic mshr_dc_line_valid_i,
+    input dc_line_req_t mshr_dc_line_i,
+    input logic dc_mshr_line_ready_o,
+    input logic line_accept,
+    input logic line_bank_access,
+    input logic fill_tag_valid_q,
+    input logic [SET_INDEX_WIDTH+WAY_INDEX_WIDTH+TAG_WIDTH+$bits(mesi_e)-1:0] fill_tag_q,
+    input logic dc_mshr_line_resp_valid_o,
+    input logic dc_mshr_line_done_o,
+    input logic dc_mshr_victim_valid_o,
+    input logic [WAY_COUNT-1:0] victim_exclude,
+    input way_index_t dc_mshr_victim_way_o,
+    input mesi_e dc_mshr_victim_state_o,
+
+    input set_index_t mshr_dc_victim_set_i,
+    input mesi_e [WAY_COUNT-1:0] state_q[SET_COUNT]
+);
+
+  typedef struct packed {
+    set_index_t set;
+    way_index_t way;
+    logic [BANK_COUNT-1:0] banks;
+  } drain_view_t;
+
+  typedef struct packed {
+    set_index_t set;
+    way_index_t way;
+    cache_tag_t tag;
+    mesi_e state;
+  } fill_view_t;
+
+  drain_view_t drain_data;
+  drain_view_t drain_wb;
+  fill_view_t fill_tag;
+  logic [BANK_COUNT-1:0] granted_banks[PIPE_COUNT];
+  logic [BANK_COUNT-1:0] drain_write_banks;
+  logic drain_request_tag;
+  logic [1:0] drain_request_count;
+  logic fill_duplicate;
+  logic reset_active;
+
+  // Shadow of the tags written by fills
+  cache_tag_t shadow_tag_q[SET_COUNT][WAY_COUNT];
+
+  assign drain_data = drain_view_t'(drain_data_q);
+  assign drain_wb   = drain_view_t'(drain_wb_q);
+  assign fill_tag   = fill_view_t'(fill_tag_q);
+
+  // Banks taken in TAG
+  always_comb begin
+    drain_request_tag   = 1'b0;
+    drain_request_count = '0;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      granted_banks[pipe] = dc_agu_bank_grant_tag_o[pipe] ? agu_dc_bank_req_tag_i[pipe].banks : '0;
+      if (agu_dc_bank_req_valid_tag_i[pipe] && agu_dc_bank_req_tag_i[pipe].drain) begin
+        drain_request_tag   = 1'b1;
+        drain_request_count = drain_request_count + 1'b1;
+      end
+    end
+    drain_write_banks = agu_dc_drain_write_valid_wb_i ? agu_dc_drain_write_wb_i.banks : '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_tag_valid_q) begin
+      shadow_tag_q[fill_tag.set][fill_tag.way] <= fill_tag.tag;
+    end
+  end
+
+  // Another valid way of the set already holds the filled tag
+  always_comb begin
+    fill_duplicate = 1'b0;
+    for (int way = 0; way < WAY_COUNT; way++) begin
+      if ((way_index_t'(way) != fill_tag.way) && (state_q[fill_tag.set][way] != MESI_I) &&
+          (shadow_tag_q[fill_tag.set][way] == fill_tag.tag)) begin
+        fill_duplicate = 1'b1;
+      end
+    end
+  end
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  assign reset_active = !rst_ni;
+
+  default disable iff (reset_active);
+
+  // Tag ports
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_pipe
+    a_no_read_while_blocked :
+    assert property (dc_agu_tag_block_ag_o[pipe] |-> !agu_dc_tag_read_valid_ag_i[pipe]);
+
+    a_hit_way_one_hot :
+    assert property ($past(agu_dc_tag_read_valid_ag_i[pipe]) |-> $onehot0(hit_ways_tag[pipe]));
+
+    a_load_one_bank :
+    assert property (agu_dc_bank_req_valid_tag_i[pipe] && !agu_dc_bank_req_tag_i[pipe].drain |->
+        $onehot(
+        agu_dc_bank_req_tag_i[pipe].banks
+    ));
+
+    a_drain_some_bank :
+    assert property (agu_dc_bank_req_valid_tag_i[pipe] && agu_dc_bank_req_tag_i[pipe].drain |->
+        (agu_dc_bank_req_tag_i[pipe].banks != '0));
+
+    a_grant_has_request :
+    assert property (dc_agu_bank_grant_tag_o[pipe] |-> agu_dc_bank_req_valid_tag_i[pipe]);
+
+    a_grant_free_banks :
+    assert property ((granted_banks[pipe] & bank_busy_tag) == '0);
+  end
+
+  // Bank arbitration
+  a_bank_one_reader :
+  assert property ((granted_banks[0] & granted_banks[1]) == '0);
+
+  a_pipe0_wins :
+  assert property (agu_dc_bank_req_valid_tag_i[0] &&
+      ((agu_dc_bank_req_tag_i[0].banks & bank_busy_tag) == '0) &&
+      !(agu_dc_bank_req_tag_i[0].drain && mshr_dc_line_valid_i) |-> dc_agu_bank_grant_tag_o[0]);
+
+  a_no_grant_in_line_slot :
+  assert property (dc_mshr_line_ready_o |-> (dc_agu_bank_grant_tag_o == '0));
+
+  a_drain_write_not_read :
+  assert property (((granted_banks[0] | granted_banks[1]) & drain_write_banks) == '0);
+
+  a_line_access_alone :
+  assert property (line_bank_access |-> !agu_dc_drain_write_valid_wb_i &&
+      (dc_agu_bank_grant_tag_o == '0));
+
+  // Drains
+  a_one_drain_request :
+  assert property (drain_request_count <= 2'd1);
+
+  a_one_drain_in_pipes :
+  assert property (drain_request_tag |-> !drain_valid_data_q && !drain_valid_wb_q);
+
+  a_drain_write_tracked :
+  assert property (agu_dc_drain_write_valid_wb_i |-> drain_valid_wb_q &&
+      (agu_dc_drain_write_wb_i.set == drain_wb.set) &&
+      (agu_dc_drain_write_wb_i.way == drain_wb.way) &&
+      (agu_dc_drain_write_wb_i.banks == drain_wb.banks));
+
+  a_drain_banks_kept :
+  assert property (drain_valid_data_q |=> drain_valid_wb_q && (drain_wb.banks == $past(
+      drain_data.banks
+  )));
+
+  a_drain_line_valid :
+  assert property (agu_dc_drain_write_valid_wb_i |->
+      (state_q[agu_dc_drain_write_wb_i.set][agu_dc_drain_write_wb_i.way] inside {MESI_E, MESI_M}));
+
+  // Line operations
+  a_line_request_held :
+  assert property (mshr_dc_line_valid_i && !dc_mshr_line_ready_o |=>
+      mshr_dc_line_valid_i && $stable(
+      mshr_dc_line_i
+  ));
+
+  a_line_op_known :
+  assert property (mshr_dc_line_valid_i |-> (mshr_dc_line_i.op inside {LINE_EVICT, LINE_FILL,
+      LINE_UPGRADE}));
+
+  a_fill_not_drain_way :
+  assert property (line_accept && (mshr_dc_line_i.op == LINE_FILL) |->
+      !(drain_valid_data_q && (drain_data.set == mshr_dc_line_i.set) &&
+        (drain_data.way == mshr_dc_line_i.way)) &&
+      !(drain_valid_wb_q && (drain_wb.set == mshr_dc_line_i.set) &&
+        (drain_wb.way == mshr_dc_line_i.way)));
+
+  a_fill_into_invalid :
+  assert property (line_accept && (mshr_dc_line_i.op == LINE_FILL) |->
+      (state_q[mshr_dc_line_i.set][mshr_dc_line_i.way] == MESI_I));
+
+  a_fill_state_valid :
+  assert property (line_accept && (mshr_dc_line_i.op == LINE_FILL) |->
+      (mshr_dc_line_i.state != MESI_I));
+
+  a_upgrade_from_shared :
+  assert property (line_accept && (mshr_dc_line_i.op == LINE_UPGRADE) |->
+      (state_q[mshr_dc_line_i.set][mshr_dc_line_i.way] == MESI_S));
+
+  a_fill_tag_state :
+  assert property (fill_tag_valid_q |-> (fill_tag.state != MESI_I));
+
+  a_fill_tag_unique :
+  assert property (fill_tag_valid_q |-> !fill_duplicate);
+
+  a_evict_response :
+  assert property (line_accept && (mshr_dc_line_i.op == LINE_EVICT) |=> dc_mshr_line_resp_valid_o);
+
+  a_fill_done :
+  assert property (line_accept && (mshr_dc_line_i.op == LINE_FILL) |=> ##1 dc_mshr_line_done_o);
+
+  a_upgrade_done :
+  assert property (line_accept && (mshr_dc_line_i.op == LINE_UPGRADE) |=> dc_mshr_line_done_o);
+
+  // Victim choice
+  a_victim_allowed :
+  assert property (dc_mshr_victim_valid_o |-> !victim_exclude[dc_mshr_victim_way_o]);
+
+  a_victim_state :
+  assert property (dc_mshr_victim_valid_o |->
+      (dc_mshr_victim_state_o == state_q[mshr_dc_victim_set_i][dc_mshr_victim_way_o]));
+
+  a_victim_none_left :
+  assert property (!dc_mshr_victim_valid_o |-> (victim_exclude == '1));
+
+endmodule
+
+bind rdl_dc rdl_dc_checker u_rdl_dc_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .dc_agu_tag_block_ag_o(dc_agu_tag_block_ag_o),
+    .agu_dc_tag_read_valid_ag_i(agu_dc_tag_read_valid_ag_i),
+    .hit_ways_tag(hit_ways_tag),
+    .agu_dc_bank_req_valid_tag_i(agu_dc_bank_req_valid_tag_i),
+    .agu_dc_bank_req_tag_i(agu_dc_bank_req_tag_i),
+    .dc_agu_bank_grant_tag_o(dc_agu_bank_grant_tag_o),
+    .bank_busy_tag(bank_busy_tag),
+    .agu_dc_drain_write_valid_wb_i(agu_dc_drain_write_valid_wb_i),
+    .agu_dc_drain_write_wb_i(agu_dc_drain_write_wb_i),
+    .drain_valid_data_q(drain_valid_data_q),
+    .drain_data_q(drain_data_q),
+    .drain_valid_wb_q(drain_valid_wb_q),
+    .drain_wb_q(drain_wb_q),
+    .mshr_dc_line_valid_i(mshr_dc_line_valid_i),
+    .mshr_dc_line_i(mshr_dc_line_i),
+    .dc_mshr_line_ready_o(dc_mshr_line_ready_o),
+    .line_accept(line_accept),
+    .line_bank_access(line_bank_access),
+    .fill_tag_valid_q(fill_tag_valid_q),
+    .fill_tag_q(fill_tag_q),
+    .dc_mshr_line_resp_valid_o(dc_mshr_line_resp_valid_o),
+    .dc_mshr_line_done_o(dc_mshr_line_done_o),
+    .dc_mshr_victim_valid_o(dc_mshr_victim_valid_o),
+    .victim_exclude(victim_exclude),
+    .dc_mshr_victim_way_o(dc_mshr_victim_way_o),
+    .dc_mshr_victim_state_o(dc_mshr_victim_state_o),
+    .mshr_dc_victim_set_i(mshr_dc_victim_set_i),
+    .state_q(state_q)
+);

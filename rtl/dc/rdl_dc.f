@@ -1,0 +1,4 @@
+rtl/dc/rdl_dc_bank.sv
+rtl/dc/rdl_dc_tag_copy.sv
+rtl/dc/rdl_dc_victim.sv
+rtl/dc/rdl_dc.sv
