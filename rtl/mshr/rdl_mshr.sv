@@ -24,7 +24,10 @@ module rdl_mshr
     output dc_line_req_t mshr_dc_line_o,
     input logic dc_mshr_line_ready_i,
     input logic dc_mshr_line_resp_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The returned state is only checked by the bound checker.
     input dc_line_resp_t dc_mshr_line_resp_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic dc_mshr_line_done_i,
 
     // Cluster messages through the coherence agent
@@ -39,16 +42,722 @@ module rdl_mshr
     input logic coh_mshr_grant_ack_ready_i
 );
 
-  assign mshr_agu_resp_data_o = '0;
-  assign mshr_busy_o = '0;
-  assign mshr_dc_victim_set_o = '0;
-  assign mshr_dc_victim_exclude_o = '0;
-  assign mshr_dc_line_valid_o = '0;
-  assign mshr_dc_line_o = '0;
-  assign mshr_coh_req_valid_o = '0;
-  assign mshr_coh_req_o = '0;
-  assign mshr_coh_resp_ready_o = '0;
-  assign mshr_coh_grant_ack_valid_o = '0;
-  assign mshr_coh_grant_ack_o = '0;
+  localparam int unsigned SETTLE_WIDTH = 2;
+  localparam logic [SETTLE_WIDTH-1:0] SETTLE_LAST = 2'd2;
+  localparam int unsigned HALF_WIDTH = LINE_WIDTH / BEAT_COUNT;
+  localparam int unsigned EVICT_HISTORY = 2;
+
+  typedef struct packed {
+    cache_tag_t tag;
+    set_index_t set;
+  } line_parts_t;
+
+  typedef enum logic [2:0] {
+    MSHR_IDLE    = 3'd0,
+    MSHR_VICTIM  = 3'd1,
+    MSHR_GET     = 3'd2,
+    MSHR_GRANT   = 3'd3,
+    MSHR_UPGRADE = 3'd4,
+    MSHR_WRITE   = 3'd5,
+    MSHR_SETTLE  = 3'd6
+  } mshr_phase_e;
+
+  typedef enum logic [1:0] {
+    VICTIM_FREE = 2'd0,
+    VICTIM_READ = 2'd1,
+    VICTIM_PUT  = 2'd2,
+    VICTIM_ACK  = 2'd3
+  } victim_phase_e;
+
+  typedef struct packed {
+    line_parts_t line_addr;
+    logic want_m;
+    logic holds_shared;
+  } mshr_entry_t;
+
+  typedef struct packed {
+    set_index_t set;
+    cache_tag_t tag;
+    line_data_t data;
+  } victim_entry_t;
+
+  typedef struct packed {
+    logic valid;
+    set_index_t set;
+    way_index_t way;
+  } evict_record_t;
+
+  typedef logic [VICTIM_ID_WIDTH-1:0] victim_id_t;
+
+  // Entry state
+  mshr_phase_e [MSHR_COUNT-1:0] phase_q;
+  logic [MSHR_COUNT-1:0][SETTLE_WIDTH-1:0] settle_q;
+  logic [MSHR_COUNT-1:0] ack_pending_q;
+  mshr_entry_t [MSHR_COUNT-1:0] entry_q;
+  way_index_t [MSHR_COUNT-1:0] way_q;
+
+  victim_phase_e [VICTIM_COUNT-1:0] victim_phase_q;
+  victim_entry_t [VICTIM_COUNT-1:0] victim_q;
+
+  logic [BEAT_COUNT-1:0] fill_half_valid_q;
+  mshr_id_t fill_owner_q;
+  mesi_e fill_state_q;
+  logic [BEAT_COUNT-1:0][HALF_WIDTH-1:0] fill_data_q;
+
+  logic line_present_q;
+  logic line_busy_q;
+  line_op_e line_op_q;
+  mshr_id_t line_owner_q;
+  way_index_t line_way_q;
+  logic line_dirty_q;
+  victim_id_t line_victim_q;
+  evict_record_t [EVICT_HISTORY-1:0] evict_history_q;
+
+  mshr_id_t evict_next_q;
+  mshr_id_t get_next_q;
+  logic req_stall_q;
+  logic req_put_q;
+  mshr_id_t req_mshr_q;
+  victim_id_t req_victim_q;
+  logic put_second_q;
+  logic ack_stall_q;
+  mshr_id_t ack_id_q;
+
+  // Entry status
+  logic [MSHR_COUNT-1:0] entry_free;
+  logic [MSHR_COUNT-1:0] entry_busy;
+  logic [MSHR_COUNT-1:0] entry_settled;
+  logic [MSHR_COUNT-1:0] entry_reserves_way;
+
+  for (genvar k = 0; k < MSHR_COUNT; k++) begin : g_status
+    assign entry_free[k] = (phase_q[k] == MSHR_IDLE);
+    assign entry_settled[k] = (phase_q[k] == MSHR_SETTLE) && (settle_q[k] == SETTLE_LAST);
+    assign entry_busy[k] = !entry_free[k] && !entry_settled[k];
+    assign entry_reserves_way[k] = (phase_q[k] == MSHR_GET) || (phase_q[k] == MSHR_GRANT) ||
+        (phase_q[k] == MSHR_UPGRADE) || (phase_q[k] == MSHR_WRITE);
+  end
+
+  assign mshr_busy_o = entry_busy;
+
+  // Line match per pipe
+  line_parts_t [PIPE_COUNT-1:0] request_line;
+
+  for (genvar p = 0; p < PIPE_COUNT; p++) begin : g_request_line
+    assign request_line[p] = agu_mshr_req_data_i[p].line_addr;
+  end
+
+  logic [PIPE_COUNT-1:0] request_merge;
+  logic [PIPE_COUNT-1:0] request_blocked;
+  mshr_id_t [PIPE_COUNT-1:0] merge_id;
+
+  always_comb begin
+    request_merge = '0;
+    request_blocked = '0;
+    merge_id = '0;
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      for (int k = 0; k < MSHR_COUNT; k++) begin
+        if (!entry_free[k] && (entry_q[k].line_addr == agu_mshr_req_data_i[p].line_addr)) begin
+          request_merge[p]   = request_merge[p] | entry_busy[k];
+          request_blocked[p] = request_blocked[p] | entry_settled[k];
+          if (entry_busy[k]) begin
+            merge_id[p] = mshr_id_t'(k);
+          end
+        end
+      end
+    end
+  end
+
+  // Pick two free entries, lowest first
+  logic first_free_valid;
+  logic second_free_valid;
+  mshr_id_t first_free_id;
+  mshr_id_t second_free_id;
+
+  always_comb begin
+    first_free_valid = 1'b0;
+    second_free_valid = 1'b0;
+    first_free_id = '0;
+    second_free_id = '0;
+    for (int k = MSHR_COUNT - 1; k >= 0; k--) begin
+      if (entry_free[k]) begin
+        second_free_valid = first_free_valid;
+        second_free_id = first_free_id;
+        first_free_valid = 1'b1;
+        first_free_id = mshr_id_t'(k);
+      end
+    end
+  end
+
+  // Answer both pipes
+  logic same_line;
+  logic [PIPE_COUNT-1:0] request_alloc;
+  mshr_id_t [PIPE_COUNT-1:0] alloc_id;
+
+  assign same_line = (&agu_mshr_req_valid_data_i) &&
+      (agu_mshr_req_data_i[0].line_addr == agu_mshr_req_data_i[1].line_addr);
+
+  assign request_alloc[0] = agu_mshr_req_valid_data_i[0] && !request_merge[0] &&
+      !request_blocked[0] && first_free_valid;
+  assign alloc_id[0] = first_free_id;
+  assign request_alloc[1] = agu_mshr_req_valid_data_i[1] && !request_merge[1] &&
+      !request_blocked[1] && !same_line &&
+      (request_alloc[0] ? second_free_valid : first_free_valid);
+  assign alloc_id[1] = request_alloc[0] ? second_free_id : first_free_id;
+
+  always_comb begin
+    mshr_agu_resp_data_o = '0;
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      if (agu_mshr_req_valid_data_i[p] && request_merge[p]) begin
+        mshr_agu_resp_data_o[p] = '{accepted: 1'b1, id: merge_id[p]};
+      end else if (request_alloc[p]) begin
+        mshr_agu_resp_data_o[p] = '{accepted: 1'b1, id: alloc_id[p]};
+      end
+    end
+    if (same_line && !request_merge[1] && request_alloc[0]) begin
+      mshr_agu_resp_data_o[1] = '{accepted: 1'b1, id: alloc_id[0]};
+    end
+  end
+
+  // Victim query for the next waiting entry
+  logic evict_found;
+  mshr_id_t evict_id;
+  set_index_t evict_set;
+  logic [WAY_COUNT-1:0] evict_exclude;
+
+  always_comb begin
+    evict_found = 1'b0;
+    evict_id = evict_next_q;
+    for (int n = MSHR_COUNT - 1; n >= 0; n--) begin
+      if (phase_q[evict_next_q+mshr_id_t'(n)] == MSHR_VICTIM) begin
+        evict_found = 1'b1;
+        evict_id = evict_next_q + mshr_id_t'(n);
+      end
+    end
+  end
+
+  assign evict_set = entry_q[evict_id].line_addr.set;
+
+  always_comb begin
+    evict_exclude = '0;
+    for (int k = 0; k < MSHR_COUNT; k++) begin
+      if (entry_reserves_way[k] && (entry_q[k].line_addr.set == evict_set)) begin
+        evict_exclude[way_q[k]] = 1'b1;
+      end
+    end
+  end
+
+  assign mshr_dc_victim_set_o = evict_set;
+  assign mshr_dc_victim_exclude_o = evict_exclude;
+
+  // Free victim entry
+  logic victim_free_valid;
+  victim_id_t victim_free_id;
+
+  always_comb begin
+    victim_free_valid = 1'b0;
+    victim_free_id = '0;
+    for (int v = VICTIM_COUNT - 1; v >= 0; v--) begin
+      if (victim_phase_q[v] == VICTIM_FREE) begin
+        victim_free_valid = 1'b1;
+        victim_free_id = victim_id_t'(v);
+      end
+    end
+  end
+
+  // Pending upgrade grant
+  logic upgrade_found;
+  mshr_id_t upgrade_id;
+
+  always_comb begin
+    upgrade_found = 1'b0;
+    upgrade_id = '0;
+    for (int k = MSHR_COUNT - 1; k >= 0; k--) begin
+      if (phase_q[k] == MSHR_UPGRADE) begin
+        upgrade_found = 1'b1;
+        upgrade_id = mshr_id_t'(k);
+      end
+    end
+  end
+
+  // Choose a fill, an upgrade or an eviction, in that order
+  logic fill_full;
+  logic evict_dirty;
+  logic evict_ready;
+  logic evict_port;
+  logic line_fire;
+  logic fill_fire;
+  logic upgrade_fire;
+  logic evict_fire;
+  line_op_e line_op;
+  mshr_id_t line_id;
+  way_index_t line_way;
+  logic line_dirty;
+
+  assign fill_full = &fill_half_valid_q;
+  assign evict_dirty = (dc_mshr_victim_state_i == MESI_M);
+  assign evict_ready = evict_found && dc_mshr_victim_valid_i && (!evict_dirty || victim_free_valid);
+  assign evict_port = !line_present_q && !line_busy_q && !fill_full && !upgrade_found;
+
+  always_comb begin
+    line_op = LINE_EVICT;
+    line_id = evict_id;
+    line_way = dc_mshr_victim_way_i;
+    line_dirty = evict_dirty;
+    if (line_present_q) begin
+      line_op = line_op_q;
+      line_id = line_owner_q;
+      line_way = line_way_q;
+      line_dirty = line_dirty_q;
+    end else if (fill_full) begin
+      line_op = LINE_FILL;
+      line_id = fill_owner_q;
+      line_way = way_q[fill_owner_q];
+      line_dirty = 1'b0;
+    end else if (upgrade_found) begin
+      line_op = LINE_UPGRADE;
+      line_id = upgrade_id;
+      line_way = way_q[upgrade_id];
+      line_dirty = 1'b0;
+    end
+  end
+
+  // Offer the request, held unchanged until ready
+  always_comb begin
+    mshr_dc_line_o = '0;
+    mshr_dc_line_o.op = line_op;
+    mshr_dc_line_o.set = entry_q[line_id].line_addr.set;
+    mshr_dc_line_o.way = line_way;
+    mshr_dc_line_o.tag = entry_q[line_id].line_addr.tag;
+    unique case (line_op)
+      LINE_FILL: begin
+        mshr_dc_line_o.state = fill_state_q;
+        mshr_dc_line_o.data  = fill_data_q;
+      end
+      LINE_UPGRADE: mshr_dc_line_o.state = MESI_M;
+      default: mshr_dc_line_o.state = MESI_I;
+    endcase
+  end
+
+  assign mshr_dc_line_valid_o = line_present_q ||
+      (!line_busy_q && (fill_full || upgrade_found || evict_ready));
+  assign line_fire = mshr_dc_line_valid_o && dc_mshr_line_ready_i;
+  assign fill_fire = line_fire && (line_op == LINE_FILL);
+  assign upgrade_fire = line_fire && (line_op == LINE_UPGRADE);
+  assign evict_fire = line_fire && (line_op == LINE_EVICT);
+
+  // Track the operation offered and in flight
+  logic line_finish;
+
+  assign line_finish = line_busy_q &&
+      ((line_op_q == LINE_EVICT) ? dc_mshr_line_resp_valid_i : dc_mshr_line_done_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_present_q <= 1'b0;
+      line_busy_q <= 1'b0;
+      line_op_q <= LINE_EVICT;
+      line_owner_q <= '0;
+      line_way_q <= '0;
+      line_dirty_q <= 1'b0;
+      line_victim_q <= '0;
+    end else begin
+      line_present_q <= mshr_dc_line_valid_o && !dc_mshr_line_ready_i;
+      if (line_fire || line_finish) begin
+        line_busy_q <= line_fire;
+      end
+      if (mshr_dc_line_valid_o) begin
+        line_op_q <= line_op;
+        line_owner_q <= line_id;
+        line_way_q <= line_way;
+        line_dirty_q <= line_dirty;
+        line_victim_q <= victim_free_id;
+      end
+    end
+  end
+
+  // Rotate past an entry once it has been tried
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_next_q <= '0;
+    end else if (evict_found && evict_port && (evict_fire || !evict_ready)) begin
+      evict_next_q <= evict_id + 1'b1;
+    end
+  end
+
+  // Remember recent evictions
+  logic request_stale;
+  logic [PIPE_COUNT-1:0] request_upgrade;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_history_q <= '0;
+    end else begin
+      evict_history_q[0] <= '{
+          valid: evict_fire,
+          set: entry_q[line_id].line_addr.set,
+          way: line_way
+      };
+      evict_history_q[1] <= evict_history_q[0];
+    end
+  end
+
+  // Drop the S copy claim of an upgrade whose way is offered for eviction or was evicted in
+  // the last two cycles, because the pipe read its tags before the eviction.
+  always_comb begin
+    request_stale   = 1'b0;
+    request_upgrade = '0;
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      request_stale = mshr_dc_line_valid_o && (line_op == LINE_EVICT) &&
+          (entry_q[line_id].line_addr.set == request_line[p].set) &&
+          (line_way == agu_mshr_req_data_i[p].shared_way);
+      for (int h = 0; h < EVICT_HISTORY; h++) begin
+        request_stale = request_stale || (evict_history_q[h].valid &&
+            (evict_history_q[h].set == request_line[p].set) &&
+            (evict_history_q[h].way == agu_mshr_req_data_i[p].shared_way));
+      end
+      request_upgrade[p] = agu_mshr_req_data_i[p].want_m && agu_mshr_req_data_i[p].holds_shared &&
+          !request_stale;
+    end
+  end
+
+  // Hold a Get whose line waits in a victim entry
+  logic [MSHR_COUNT-1:0] get_held;
+
+  always_comb begin
+    get_held = '0;
+    for (int k = 0; k < MSHR_COUNT; k++) begin
+      for (int v = 0; v < VICTIM_COUNT; v++) begin
+        if (victim_phase_q[v] == VICTIM_READ) begin
+          get_held[k] = get_held[k] || (victim_q[v].set == entry_q[k].line_addr.set);
+        end else if (victim_phase_q[v] != VICTIM_FREE) begin
+          get_held[k] = get_held[k] || ({victim_q[v].tag, victim_q[v].set} == entry_q[k].line_addr);
+        end
+      end
+    end
+  end
+
+  // Pick the next Get
+  logic get_found;
+  mshr_id_t get_id;
+
+  always_comb begin
+    get_found = 1'b0;
+    get_id = get_next_q;
+    for (int n = MSHR_COUNT - 1; n >= 0; n--) begin
+      if ((phase_q[get_next_q+mshr_id_t'(n)] == MSHR_GET) && !get_held[get_next_q+mshr_id_t'(n)]) begin
+        get_found = 1'b1;
+        get_id = get_next_q + mshr_id_t'(n);
+      end
+    end
+  end
+
+  // Pick the next PutM
+  logic put_found;
+  victim_id_t put_id;
+
+  always_comb begin
+    put_found = 1'b0;
+    put_id = '0;
+    for (int v = VICTIM_COUNT - 1; v >= 0; v--) begin
+      if (victim_phase_q[v] == VICTIM_PUT) begin
+        put_found = 1'b1;
+        put_id = victim_id_t'(v);
+      end
+    end
+  end
+
+  // Drive the request channel
+  // A stalled request is presented again unchanged. Its Get is not re-checked against the
+  // victim entries, because a line that has an MSHR is never chosen as a victim.
+  logic req_put;
+  mshr_id_t req_mshr;
+  victim_id_t req_victim;
+  logic req_fire;
+
+  always_comb begin
+    req_put = 1'b0;
+    req_mshr = get_id;
+    req_victim = put_id;
+    if (put_second_q || req_stall_q) begin
+      req_put = req_put_q;
+      req_mshr = req_mshr_q;
+      req_victim = req_victim_q;
+    end else if (put_found) begin
+      req_put = 1'b1;
+    end
+  end
+
+  assign mshr_coh_req_valid_o = put_second_q || req_stall_q || put_found || get_found;
+  assign req_fire = mshr_coh_req_valid_o && coh_mshr_req_ready_i;
+
+  always_comb begin
+    mshr_coh_req_o = '0;
+    if (req_put) begin
+      mshr_coh_req_o.op = REQ_PUT_M;
+      mshr_coh_req_o.txn_id = txn_id_t'(TXN_VICTIM_BASE) + txn_id_t'(req_victim);
+      mshr_coh_req_o.line_addr = {victim_q[req_victim].tag, victim_q[req_victim].set};
+      mshr_coh_req_o.beat = put_second_q;
+      mshr_coh_req_o.data = put_second_q ? victim_q[req_victim].data[LINE_WIDTH-1:HALF_WIDTH] :
+          victim_q[req_victim].data[HALF_WIDTH-1:0];
+    end else begin
+      mshr_coh_req_o.op = entry_q[req_mshr].want_m ? REQ_GET_M : REQ_GET_S;
+      mshr_coh_req_o.holds_shared = entry_q[req_mshr].holds_shared;
+      mshr_coh_req_o.txn_id = txn_id_t'(req_mshr);
+      mshr_coh_req_o.line_addr = entry_q[req_mshr].line_addr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_stall_q <= 1'b0;
+      req_put_q <= 1'b0;
+      req_mshr_q <= '0;
+      req_victim_q <= '0;
+      put_second_q <= 1'b0;
+      get_next_q <= '0;
+    end else begin
+      req_stall_q <= mshr_coh_req_valid_o && !coh_mshr_req_ready_i;
+      if (mshr_coh_req_valid_o) begin
+        req_put_q <= req_put;
+        req_mshr_q <= req_mshr;
+        req_victim_q <= req_victim;
+      end
+      if (req_fire && req_put) begin
+        put_second_q <= !put_second_q;
+      end
+      if (req_fire && !req_put) begin
+        get_next_q <= req_mshr + 1'b1;
+      end
+    end
+  end
+
+  // Accept responses
+  logic resp_fire;
+  logic resp_put_ack;
+  logic resp_clean;
+  logic resp_data;
+  mshr_id_t resp_mshr;
+  victim_id_t resp_victim;
+
+  assign resp_put_ack = (coh_mshr_resp_i.op == RESP_PUT_ACK);
+  assign resp_clean = (coh_mshr_resp_i.op == RESP_GRANT_M_CLEAN);
+  assign resp_data = !resp_put_ack && !resp_clean;
+  assign resp_mshr = mshr_id_t'(coh_mshr_resp_i.txn_id);
+  assign resp_victim = victim_id_t'(coh_mshr_resp_i.txn_id - txn_id_t'(TXN_VICTIM_BASE));
+  assign mshr_coh_resp_ready_o = !resp_data || !fill_half_valid_q[coh_mshr_resp_i.beat];
+  assign resp_fire = coh_mshr_resp_valid_i && mshr_coh_resp_ready_o;
+
+  // Fill buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_half_valid_q <= '0;
+      fill_owner_q <= '0;
+      fill_state_q <= MESI_I;
+    end else if (fill_fire) begin
+      fill_half_valid_q <= '0;
+    end else if (resp_fire && resp_data) begin
+      fill_half_valid_q[coh_mshr_resp_i.beat] <= 1'b1;
+      fill_owner_q <= resp_mshr;
+      unique case (coh_mshr_resp_i.op)
+        RESP_GRANT_S: fill_state_q <= MESI_S;
+        RESP_GRANT_E: fill_state_q <= MESI_E;
+        default: fill_state_q <= MESI_M;
+      endcase
+    end
+  end
+
+  for (genvar b = 0; b < BEAT_COUNT; b++) begin : g_fill_data
+    always_ff @(posedge clk_i) begin
+      if (resp_fire && resp_data && (coh_mshr_resp_i.beat == 1'(b))) begin
+        fill_data_q[b] <= coh_mshr_resp_i.data;
+      end
+    end
+  end
+
+  // Pick the next GrantAck
+  logic ack_found;
+  mshr_id_t ack_id;
+  logic ack_fire;
+
+  always_comb begin
+    ack_found = 1'b0;
+    ack_id = '0;
+    for (int k = MSHR_COUNT - 1; k >= 0; k--) begin
+      if (ack_pending_q[k]) begin
+        ack_found = 1'b1;
+        ack_id = mshr_id_t'(k);
+      end
+    end
+    if (ack_stall_q) begin
+      ack_id = ack_id_q;
+    end
+  end
+
+  assign mshr_coh_grant_ack_valid_o = ack_stall_q || ack_found;
+  assign ack_fire = mshr_coh_grant_ack_valid_o && coh_mshr_grant_ack_ready_i;
+
+  always_comb begin
+    mshr_coh_grant_ack_o = '0;
+    mshr_coh_grant_ack_o.op = SRESP_GRANT_ACK;
+    mshr_coh_grant_ack_o.txn_id = txn_id_t'(ack_id);
+    mshr_coh_grant_ack_o.line_addr = entry_q[ack_id].line_addr;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_stall_q <= 1'b0;
+      ack_id_q <= '0;
+    end else begin
+      ack_stall_q <= mshr_coh_grant_ack_valid_o && !coh_mshr_grant_ack_ready_i;
+      if (mshr_coh_grant_ack_valid_o) begin
+        ack_id_q <= ack_id;
+      end
+    end
+  end
+
+  // Entry phases
+  for (genvar k = 0; k < MSHR_COUNT; k++) begin : g_entry
+    logic alloc_pipe0;
+    logic alloc_pipe1;
+    logic alloc;
+    logic done;
+    line_addr_t alloc_line;
+    logic request_want_m;
+    way_index_t request_way;
+    logic upgrade;
+    mshr_phase_e phase_d;
+    logic [SETTLE_WIDTH-1:0] settle_d;
+    logic ack_pending_d;
+
+    assign alloc_pipe0 = request_alloc[0] && (alloc_id[0] == mshr_id_t'(k));
+    assign alloc_pipe1 = request_alloc[1] && (alloc_id[1] == mshr_id_t'(k));
+    assign alloc = alloc_pipe0 || alloc_pipe1;
+    assign alloc_line = agu_mshr_req_data_i[alloc_pipe0?0 : 1].line_addr;
+    assign request_want_m = agu_mshr_req_data_i[alloc_pipe0?0 : 1].want_m;
+    assign request_way = agu_mshr_req_data_i[alloc_pipe0?0 : 1].shared_way;
+    assign upgrade = alloc_pipe0 ? request_upgrade[0] : request_upgrade[1];
+    assign done = line_busy_q && (line_op_q != LINE_EVICT) && dc_mshr_line_done_i &&
+        (line_owner_q == mshr_id_t'(k));
+
+    always_comb begin
+      phase_d = phase_q[k];
+      settle_d = settle_q[k];
+      ack_pending_d = ack_pending_q[k];
+      unique case (phase_q[k])
+        MSHR_IDLE: begin
+          if (alloc) begin
+            phase_d = upgrade ? MSHR_GET : MSHR_VICTIM;
+          end
+        end
+        MSHR_VICTIM: begin
+          if (evict_fire && (line_id == mshr_id_t'(k))) begin
+            phase_d = MSHR_GET;
+          end
+        end
+        MSHR_GET: begin
+          if (req_fire && !req_put && (req_mshr == mshr_id_t'(k))) begin
+            phase_d = MSHR_GRANT;
+          end
+        end
+        MSHR_GRANT: begin
+          if (fill_fire && (fill_owner_q == mshr_id_t'(k))) begin
+            phase_d = MSHR_WRITE;
+          end else if (resp_fire && resp_clean && (resp_mshr == mshr_id_t'(k))) begin
+            phase_d = MSHR_UPGRADE;
+          end
+        end
+        MSHR_UPGRADE: begin
+          if (upgrade_fire && (line_id == mshr_id_t'(k))) begin
+            phase_d = MSHR_WRITE;
+          end
+        end
+        MSHR_WRITE: begin
+          if (done) begin
+            phase_d = MSHR_SETTLE;
+            settle_d = '0;
+            ack_pending_d = 1'b1;
+          end
+        end
+        MSHR_SETTLE: begin
+          if (ack_fire && (ack_id == mshr_id_t'(k))) begin
+            ack_pending_d = 1'b0;
+          end
+          if (settle_q[k] != SETTLE_LAST) begin
+            settle_d = settle_q[k] + 1'b1;
+          end
+          if ((settle_q[k] != '0) && !ack_pending_d) begin
+            phase_d = MSHR_IDLE;
+          end
+        end
+        default: phase_d = MSHR_IDLE;
+      endcase
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        phase_q[k] <= MSHR_IDLE;
+        settle_q[k] <= '0;
+        ack_pending_q[k] <= 1'b0;
+      end else begin
+        phase_q[k] <= phase_d;
+        settle_q[k] <= settle_d;
+        ack_pending_q[k] <= ack_pending_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc) begin
+        entry_q[k] <= '{line_addr: alloc_line, want_m: request_want_m, holds_shared: upgrade};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc || (evict_fire && (line_id == mshr_id_t'(k)))) begin
+        way_q[k] <= alloc ? request_way : line_way;
+      end
+    end
+  end
+
+  // Victim entries
+  for (genvar v = 0; v < VICTIM_COUNT; v++) begin : g_victim
+    logic claim;
+    logic capture;
+    logic put_done;
+    logic put_ack;
+
+    assign claim = evict_fire && line_dirty && (victim_free_id == victim_id_t'(v));
+    assign capture = line_busy_q && (line_op_q == LINE_EVICT) && line_dirty_q &&
+        dc_mshr_line_resp_valid_i &&
+        (line_victim_q == victim_id_t'(v));
+    assign put_done = req_fire && req_put && put_second_q && (req_victim == victim_id_t'(v));
+    assign put_ack = resp_fire && resp_put_ack && (resp_victim == victim_id_t'(v));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        victim_phase_q[v] <= VICTIM_FREE;
+      end else if (claim) begin
+        victim_phase_q[v] <= VICTIM_READ;
+      end else if (capture) begin
+        victim_phase_q[v] <= VICTIM_PUT;
+      end else if (put_done) begin
+        victim_phase_q[v] <= VICTIM_ACK;
+      end else if (put_ack) begin
+        victim_phase_q[v] <= VICTIM_FREE;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (claim) begin
+        victim_q[v].set <= entry_q[line_id].line_addr.set;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (capture) begin
+        victim_q[v].tag  <= dc_mshr_line_resp_i.tag;
+        victim_q[v].data <= dc_mshr_line_resp_i.data;
+      end
+    end
+  end
 
 endmodule

@@ -1,0 +1,56 @@
+# Unit test of rdl_mshr with rdl_coh
+
+BUILD ?= build
+MSHR_UNIT_DIR := dv/unit/mshr
+MSHR_UNIT_OUT := $(BUILD)/unit_mshr
+MSHR_UNIT_BIN := $(MSHR_UNIT_OUT)/obj/Vrdl_mshr_tb
+MSHR_UNIT_SOURCES := \
+	rtl/pkg/rdl_pkg.sv \
+	rtl/mshr/rdl_mshr.sv \
+	rtl/coh/rdl_coh.sv \
+	rtl/assert/rdl_mshr_checker.sv \
+	rtl/assert/rdl_coh_checker.sv \
+	$(MSHR_UNIT_DIR)/rdl_mshr_tb.sv
+
+# Case and seed pairs
+MSHR_UNIT_RUNS := \
+	single:11 single:12 merge:21 merge:22 full:31 full:32 dirty:41 dirty:42 \
+	all_dirty:51 all_dirty:52 all_dirty_one_set:61 all_dirty_one_set:62 \
+	reset:71 reset:72 random_s1:81 random_s2:82 random_s3:83 random_s4:84
+
+.PHONY: test-unit-mshr
+
+$(MSHR_UNIT_BIN): $(MSHR_UNIT_SOURCES) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk
+	@mkdir -p $(MSHR_UNIT_OUT)
+	@echo "unit mshr: building the testbench"
+	verilator --binary --timing --assert -j 2 \
+	  --x-assign unique --x-initial unique \
+	  --top-module rdl_mshr_tb -Mdir $(MSHR_UNIT_OUT)/obj \
+	  $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_SOURCES) \
+	  > $(MSHR_UNIT_OUT)/build.log 2>&1 || { cat $(MSHR_UNIT_OUT)/build.log; exit 1; }
+
+test-unit-mshr: $(MSHR_UNIT_BIN)
+	@rm -f $(MSHR_UNIT_OUT)/results.txt
+	@for run in $(MSHR_UNIT_RUNS); do \
+	  name=$${run%%:*}; seed=$${run##*:}; \
+	  log=$(MSHR_UNIT_OUT)/$$name.$$seed.log; \
+	  echo "unit mshr: $$name, seed $$seed"; \
+	  timeout 60 $(MSHR_UNIT_BIN) +TEST=$$name +SEED=$$seed \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
+	  status=$$?; \
+	  result=$$(grep "^TEST mshr\.$$name " $$log); \
+	  if [ $$status -ne 0 ]; then \
+	    echo "TEST mshr.$$name FAIL seed $$seed exit status $$status" >> $(MSHR_UNIT_OUT)/results.txt; \
+	    grep -m 3 -i "error\|assert" $$log; \
+	  elif [ $$(grep -c "^TEST " $$log) -ne 1 ] || [ -z "$$result" ]; then \
+	    echo "TEST mshr.$$name FAIL seed $$seed no single result line" >> $(MSHR_UNIT_OUT)/results.txt; \
+	  else \
+	    echo "$$result" | sed "s/^TEST mshr\.$$name /TEST mshr.$$name.seed$$seed /" >> $(MSHR_UNIT_OUT)/results.txt; \
+	  fi; \
+	  tail -n 1 $(MSHR_UNIT_OUT)/results.txt; \
+	done
+	@if grep -q " FAIL" $(MSHR_UNIT_OUT)/results.txt; then \
+	  echo "unit mshr: failed"; exit 1; \
+	else \
+	  echo "unit mshr: $$(grep -c ' PASS' $(MSHR_UNIT_OUT)/results.txt) runs passed"; \
+	fi
