@@ -3,6 +3,7 @@
 BUILD ?= build
 RTL_F := rtl/rdl_top.f
 SIM_F := dv/rdl_top_sim.f
+MACRO_MODELS := $(sort $(wildcard rtl/models/*.sv))
 TOP := rdl_top
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -35,15 +36,15 @@ include $(UNIT_MK)
 lint:
 	@mkdir -p $(BUILD)/logs
 	@echo "lint: verilator on $(RTL_F)"
-	@if $(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) > $(BUILD)/logs/lint-verilator.txt 2>&1; \
+	@if $(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/rdl_top.vlt -f $(RTL_F) $(MACRO_MODELS) > $(BUILD)/logs/lint-verilator.txt 2>&1; \
 	  then echo "TEST lint.verilator PASS"; \
 	  else cat $(BUILD)/logs/lint-verilator.txt; echo "TEST lint.verilator FAIL warnings or errors"; exit 1; fi
 	@echo "lint: verilator on $(SIM_F) with checkers"
-	@if $(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) -f $(SIM_F) > $(BUILD)/logs/lint-verilator-sim.txt 2>&1; \
+	@if $(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) rtl/lint/rdl_top.vlt -f $(SIM_F) > $(BUILD)/logs/lint-verilator-sim.txt 2>&1; \
 	  then echo "TEST lint.verilator_sim PASS"; \
 	  else cat $(BUILD)/logs/lint-verilator-sim.txt; echo "TEST lint.verilator_sim FAIL warnings or errors"; exit 1; fi
 	@echo "lint: slang on $(RTL_F)"
-	@if $(SLANG) --top $(TOP) -f $(RTL_F) > $(BUILD)/logs/lint-slang.txt 2>&1 && ! grep -q "warning:" $(BUILD)/logs/lint-slang.txt; \
+	@if $(SLANG) --top $(TOP) -f $(RTL_F) $(MACRO_MODELS) > $(BUILD)/logs/lint-slang.txt 2>&1 && ! grep -q "warning:" $(BUILD)/logs/lint-slang.txt; \
 	  then echo "TEST lint.slang PASS"; \
 	  else cat $(BUILD)/logs/lint-slang.txt; echo "TEST lint.slang FAIL warnings or errors"; exit 1; fi
 

@@ -1,10 +1,18 @@
 rtl/pkg/rdl_pkg.sv
+rtl/lq/rdl_lq_pkg.sv
 rtl/common/rdl_fifo.sv
+rtl/common/rdl_sram_1p.sv
+rtl/common/rdl_rf_1r1w.sv
+rtl/lq/rdl_lq_select.sv
 rtl/lq/rdl_lq.sv
 rtl/sq/rdl_sq.sv
 rtl/sb/rdl_sb.sv
+rtl/agu/rdl_agu_addr.sv
 rtl/agu/rdl_agu.sv
 rtl/tlb/rdl_tlb.sv
+rtl/dc/rdl_dc_tag_copy.sv
+rtl/dc/rdl_dc_bank.sv
+rtl/dc/rdl_dc_victim.sv
 rtl/dc/rdl_dc.sv
 rtl/mshr/rdl_mshr.sv
 rtl/coh/rdl_coh.sv

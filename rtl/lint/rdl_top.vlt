@@ -1,0 +1,11 @@
+`verilator_config
+// Package constants for translation, PMP, fences and the split side table are kept with the other widths.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/rdl_pkg.sv"
+// Only PC bits 24:1 feed the predictor index.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/rdl_pkg.sv" -match "*'pc'*"
+// Store buffer empty flag waits for the fence drain.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rdl_top.sv" -match "*'sb_top_empty'*"
+// Predictor mode and monitor settings wait for the predictor.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rdl_top.sv" -match "*'csr_mdp_*"
+// Checkers are bound to whole port structures and read only the fields their properties need.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/assert/*"
