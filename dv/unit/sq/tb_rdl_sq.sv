@@ -1,0 +1,792 @@
+// Store queue testbench
+
+module tb_rdl_sq;
+  import rdl_pkg::*;
+
+  localparam int unsigned PIPE_LATENCY = 3;
+  localparam int unsigned DW_POOL_SIZE = 6;
+  localparam int unsigned PTR_SPAN = 2 * SQ_DEPTH;
+  localparam int unsigned MAX_ERRORS = 8;
+
+  typedef enum int {
+    M_PENDING,
+    M_PARKED,
+    M_FLIGHT,
+    M_KNOWN,
+    M_FAULT
+  } model_state_e;
+
+  typedef struct {
+    int seq;
+    int wb_cycle;
+    int pipe;
+  } pipe_op_t;
+
+  typedef struct {
+    logic overlap;
+    logic hit;
+    wait_t wait_on;
+    byte_mask_t load_mask;
+    data_t lanes;
+    int boundary_seq;
+    int head_seq;
+    int tail_seq;
+    paddr_t paddr;
+  } fwd_expect_t;
+
+  // Knobs of one test case
+  string test_name;
+  int unsigned cycles;
+  int unsigned alloc_percent;
+  int unsigned ready_percent;
+  int unsigned retire_percent;
+  int unsigned flush_percent;
+  int unsigned reset_period;
+  int unsigned data_percent;
+  int unsigned fwd_percent;
+  int unsigned park_percent;
+  bit full_empty_phases;
+
+  // Design ports
+  logic clk_i;
+  logic rst_ni;
+  logic [DISPATCH_WIDTH-1:0] top_sq_alloc_valid_i;
+  sq_info_t [DISPATCH_WIDTH-1:0] top_sq_alloc_info_i;
+  sq_ptr_t sq_top_tail_o;
+  logic [SQ_INDEX_WIDTH:0] sq_top_free_count_o;
+  sq_ptr_t [PIPE_COUNT-1:0] agu_sq_info_index_ag_i;
+  sq_info_t [PIPE_COUNT-1:0] sq_agu_info_ag_o;
+  logic sq_agu_issue_valid_ag_o;
+  sq_issue_t sq_agu_issue_ag_o;
+  logic agu_sq_issue_grant_ag_i;
+  logic [PIPE_COUNT-1:0] agu_sq_park_valid_ag_i;
+  park_t [PIPE_COUNT-1:0] agu_sq_park_ag_i;
+  logic top_sq_data_valid_i;
+  data_issue_t top_sq_data_i;
+  logic [PIPE_COUNT-1:0] agu_sq_result_valid_wb_i;
+  sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb_i;
+  logic [PIPE_COUNT-1:0] agu_sq_fwd_valid_tag_i;
+  fwd_req_t [PIPE_COUNT-1:0] agu_sq_fwd_tag_i;
+  fwd_resp_t [PIPE_COUNT-1:0] sq_agu_fwd_data_o;
+  logic sq_lq_oldest_unknown_valid_o;
+  sq_ptr_t sq_lq_oldest_unknown_o;
+  logic [SQ_DEPTH-1:0] sq_lq_data_valid_o;
+  sq_ptr_t sq_lq_head_o;
+  logic [RETIRE_WIDTH-1:0] top_sq_retire_valid_i;
+  sq_ptr_t [RETIRE_WIDTH-1:0] top_sq_retire_index_i;
+  logic top_sq_flush_valid_i;
+  sq_ptr_t top_sq_flush_index_i;
+  logic sq_sb_commit_valid_o;
+  sb_commit_t sq_sb_commit_o;
+  logic sb_sq_commit_ready_i;
+
+  rdl_sq u_dut (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .top_sq_alloc_valid_i(top_sq_alloc_valid_i),
+      .top_sq_alloc_info_i(top_sq_alloc_info_i),
+      .sq_top_tail_o(sq_top_tail_o),
+      .sq_top_free_count_o(sq_top_free_count_o),
+      .agu_sq_info_index_ag_i(agu_sq_info_index_ag_i),
+      .sq_agu_info_ag_o(sq_agu_info_ag_o),
+      .sq_agu_issue_valid_ag_o(sq_agu_issue_valid_ag_o),
+      .sq_agu_issue_ag_o(sq_agu_issue_ag_o),
+      .agu_sq_issue_grant_ag_i(agu_sq_issue_grant_ag_i),
+      .agu_sq_park_valid_ag_i(agu_sq_park_valid_ag_i),
+      .agu_sq_park_ag_i(agu_sq_park_ag_i),
+      .top_sq_data_valid_i(top_sq_data_valid_i),
+      .top_sq_data_i(top_sq_data_i),
+      .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb_i),
+      .agu_sq_result_wb_i(agu_sq_result_wb_i),
+      .agu_sq_fwd_valid_tag_i(agu_sq_fwd_valid_tag_i),
+      .agu_sq_fwd_tag_i(agu_sq_fwd_tag_i),
+      .sq_agu_fwd_data_o(sq_agu_fwd_data_o),
+      .sq_lq_oldest_unknown_valid_o(sq_lq_oldest_unknown_valid_o),
+      .sq_lq_oldest_unknown_o(sq_lq_oldest_unknown_o),
+      .sq_lq_data_valid_o(sq_lq_data_valid_o),
+      .sq_lq_head_o(sq_lq_head_o),
+      .top_sq_retire_valid_i(top_sq_retire_valid_i),
+      .top_sq_retire_index_i(top_sq_retire_index_i),
+      .top_sq_flush_valid_i(top_sq_flush_valid_i),
+      .top_sq_flush_index_i(top_sq_flush_index_i),
+      .sq_sb_commit_valid_o(sq_sb_commit_valid_o),
+      .sq_sb_commit_o(sq_sb_commit_o),
+      .sb_sq_commit_ready_i(sb_sq_commit_ready_i)
+  );
+
+  // Reference model of the queue, entries named by an unbounded sequence number
+  int head_seq;
+  int tail_seq;
+  int retire_seq;
+  model_state_e m_state[SQ_DEPTH];
+  sq_info_t m_info[SQ_DEPTH];
+  addr_t m_addr[SQ_DEPTH];
+  logic m_fault[SQ_DEPTH];
+  logic m_fresh_sent[SQ_DEPTH];
+  logic m_has_data[SQ_DEPTH];
+  data_t m_data[SQ_DEPTH];
+  int m_alloc_cycle[SQ_DEPTH];
+  pipe_op_t pipe_ops[$];
+  logic [DW_ADDR_WIDTH-1:0] dw_pool[DW_POOL_SIZE];
+
+  // Expected forwarding answers one cycle after the request
+  logic [PIPE_COUNT-1:0] fwd_pending;
+  fwd_expect_t fwd_expect[PIPE_COUNT];
+
+  int cycle;
+  int errors;
+  bit in_reset;
+  int reset_left;
+
+  // Coverage counters
+  int n_commits;
+  int n_flushes;
+  int n_flush_alloc_retire;
+  int n_full;
+  int n_empty;
+  int n_fwd_hit;
+  int n_fwd_wait_data;
+  int n_fwd_wait_leave;
+  int n_resets;
+  int n_results;
+
+  initial clk_i = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  function automatic sq_ptr_t ptr_of(int seq);
+    return '{wrap: ((seq / SQ_DEPTH) % 2) != 0, index: SQ_INDEX_WIDTH'(seq % SQ_DEPTH)};
+  endfunction
+
+  function automatic int slot_of(int seq);
+    return seq % SQ_DEPTH;
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom_range(0, high - low));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(0, 99) < percent;
+  endfunction
+
+  task automatic fail(string reason);
+    errors++;
+    if (errors <= MAX_ERRORS) begin
+      $display("[%0d] mismatch: %s", cycle, reason);
+    end
+  endtask
+
+  function automatic byte_mask_t entry_mask(int seq);
+    int s;
+    s = slot_of(seq);
+    return size_byte_mask(m_info[s].opcode.size, m_addr[s][DW_OFFSET_WIDTH-1:0]);
+  endfunction
+
+  // Reset the model with the design
+  task automatic model_reset();
+    head_seq   = 0;
+    tail_seq   = 0;
+    retire_seq = 0;
+    pipe_ops.delete();
+    fwd_pending = '0;
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      m_state[i] = M_PENDING;
+      m_fresh_sent[i] = 1'b0;
+      m_has_data[i] = 1'b0;
+    end
+  endtask
+
+  task automatic drive_idle();
+    top_sq_alloc_valid_i = '0;
+    top_sq_alloc_info_i = '0;
+    agu_sq_info_index_ag_i = '0;
+    agu_sq_issue_grant_ag_i = 1'b0;
+    agu_sq_park_valid_ag_i = '0;
+    agu_sq_park_ag_i = '0;
+    top_sq_data_valid_i = 1'b0;
+    top_sq_data_i = '0;
+    agu_sq_result_valid_wb_i = '0;
+    agu_sq_result_wb_i = '0;
+    agu_sq_fwd_valid_tag_i = '0;
+    agu_sq_fwd_tag_i = '0;
+    top_sq_retire_valid_i = '0;
+    top_sq_retire_index_i = '0;
+    top_sq_flush_valid_i = 1'b0;
+    top_sq_flush_index_i = '0;
+    sb_sq_commit_ready_i = 1'b0;
+  endtask
+
+  // Random store address inside the pool, never crossing a doubleword
+  function automatic addr_t random_addr(mem_size_e size);
+    addr_t addr;
+    logic [DW_OFFSET_WIDTH-1:0] offset;
+    offset = DW_OFFSET_WIDTH'($urandom) & ~DW_OFFSET_WIDTH'((1 << size) - 1);
+    addr = addr_t'({$urandom, $urandom});
+    addr[PADDR_WIDTH-1:0] = {dw_pool[$urandom_range(0, DW_POOL_SIZE-1)], offset};
+    return addr;
+  endfunction
+
+  function automatic sq_info_t random_info();
+    sq_info_t info;
+    info = sq_info_t'({$urandom, $urandom});
+    info.opcode.op = MEM_STORE;
+    return info;
+  endfunction
+
+  // Oldest entry in a state, or -1
+  function automatic int oldest_in(model_state_e state);
+    for (int seq = head_seq; seq < tail_seq; seq++) begin
+      if (m_state[slot_of(seq)] == state) begin
+        return seq;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int oldest_unknown();
+    for (int seq = head_seq; seq < tail_seq; seq++) begin
+      if (m_state[slot_of(seq)] inside {M_PENDING, M_PARKED, M_FLIGHT}) begin
+        return seq;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Forwarding answer from the youngest older overlapping store
+  function automatic fwd_expect_t expect_fwd(int boundary_seq, fwd_req_t req);
+    fwd_expect_t answer;
+    int found;
+    byte_mask_t store_mask;
+    int s;
+    answer.overlap = 1'b0;
+    answer.hit = 1'b0;
+    answer.wait_on = '{kind: WAIT_NONE, id: '0};
+    answer.load_mask = req.byte_mask;
+    answer.lanes = '0;
+    answer.boundary_seq = boundary_seq;
+    answer.head_seq = head_seq;
+    answer.tail_seq = tail_seq;
+    answer.paddr = req.paddr;
+    found = -1;
+    for (int seq = head_seq; seq < tail_seq && seq < boundary_seq; seq++) begin
+      s = slot_of(seq);
+      if (m_state[s] == M_KNOWN
+          && m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH] == req.paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH]
+          && (entry_mask(
+              seq
+          ) & req.byte_mask) != '0) begin
+        found = seq;
+      end
+    end
+    if (found >= 0) begin
+      s = slot_of(found);
+      store_mask = entry_mask(found);
+      answer.overlap = 1'b1;
+      if ((req.byte_mask & ~store_mask) != '0) begin
+        answer.wait_on = '{kind: WAIT_SQ_LEAVE, id: WAIT_ID_WIDTH'(ptr_of(found))};
+      end else if (!m_has_data[s]) begin
+        answer.wait_on = '{kind: WAIT_STORE_DATA, id: WAIT_ID_WIDTH'(ptr_of(found))};
+      end else begin
+        answer.hit   = 1'b1;
+        answer.lanes = m_data[s] << (8 * int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
+      end
+    end
+    return answer;
+  endfunction
+
+  // Compare combinational outputs with the model
+  task automatic check_outputs();
+    int seq;
+    int s;
+    logic [SQ_DEPTH-1:0] data_expected;
+    byte_mask_t mask;
+    data_t lanes;
+
+    if (sq_top_tail_o !== ptr_of(tail_seq)) begin
+      fail($sformatf("tail %h expected %h", sq_top_tail_o, ptr_of(tail_seq)));
+    end
+    if (int'(sq_top_free_count_o) != SQ_DEPTH - (tail_seq - head_seq)) begin
+      fail($sformatf(
+           "free count %0d expected %0d", sq_top_free_count_o, SQ_DEPTH - (tail_seq - head_seq)));
+    end
+    if (sq_lq_head_o !== ptr_of(head_seq)) begin
+      fail($sformatf("head %h expected %h", sq_lq_head_o, ptr_of(head_seq)));
+    end
+
+    data_expected = '0;
+    for (seq = head_seq; seq < tail_seq; seq++) begin
+      data_expected[slot_of(seq)] = m_has_data[slot_of(seq)];
+    end
+    if (sq_lq_data_valid_o !== data_expected) begin
+      fail($sformatf("data valid %h expected %h", sq_lq_data_valid_o, data_expected));
+    end
+
+    seq = oldest_unknown();
+    if (sq_lq_oldest_unknown_valid_o !== (seq >= 0)) begin
+      fail($sformatf("oldest unknown valid %b expected %b", sq_lq_oldest_unknown_valid_o, seq >= 0
+           ));
+    end else if (seq >= 0 && sq_lq_oldest_unknown_o !== ptr_of(seq)) begin
+      fail($sformatf("oldest unknown %h expected %h", sq_lq_oldest_unknown_o, ptr_of(seq)));
+    end
+
+    seq = oldest_in(M_PARKED);
+    if (sq_agu_issue_valid_ag_o !== (seq >= 0)) begin
+      fail($sformatf("issue valid %b expected %b", sq_agu_issue_valid_ag_o, seq >= 0));
+    end else if (seq >= 0) begin
+      s = slot_of(seq);
+      if (sq_agu_issue_ag_o.index !== ptr_of(
+              seq
+          ) || sq_agu_issue_ag_o.info !== m_info[s] || sq_agu_issue_ag_o.addr !== m_addr[s] ||
+              sq_agu_issue_ag_o.addr_fault !== m_fault[s]) begin
+        fail($sformatf("issue candidate %h expected seq %0d", sq_agu_issue_ag_o, seq));
+      end
+    end
+
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      if (tail_seq > head_seq) begin
+        s = agu_sq_info_index_ag_i[p].index;
+        if (sq_agu_info_ag_o[p] !== m_info[s]) begin
+          fail($sformatf("info read %0d pipe %0d", s, p));
+        end
+      end
+    end
+
+    s = slot_of(head_seq);
+    if (sq_sb_commit_valid_o !== (head_seq < retire_seq && m_has_data[s])) begin
+      fail($sformatf("commit valid %b", sq_sb_commit_valid_o));
+    end else if (sq_sb_commit_valid_o) begin
+      mask  = entry_mask(head_seq);
+      lanes = m_data[s] << (8 * int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
+      if (sq_sb_commit_o.dw_addr !== m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH]
+          || sq_sb_commit_o.byte_mask !== mask) begin
+        fail($sformatf("commit address %h mask %h", sq_sb_commit_o.dw_addr, sq_sb_commit_o.byte_mask
+             ));
+      end
+      for (int b = 0; b < DW_BYTES; b++) begin
+        if (mask[b] && sq_sb_commit_o.lanes[8*b+:8] !== lanes[8*b+:8]) begin
+          fail($sformatf("commit lane %0d %h expected %h", b, sq_sb_commit_o.lanes, lanes));
+        end
+      end
+    end
+
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      if (fwd_pending[p]) begin
+        check_fwd(p);
+      end else if (sq_agu_fwd_data_o[p].overlap !== 1'b0) begin
+        fail($sformatf("forward overlap without request on pipe %0d", p));
+      end
+    end
+  endtask
+
+  task automatic check_fwd(int p);
+    fwd_resp_t   got;
+    fwd_expect_t want;
+    got  = sq_agu_fwd_data_o[p];
+    want = fwd_expect[p];
+    if (got.overlap !== want.overlap || got.hit !== want.hit || got.wait_on !== want.wait_on) begin
+      fail($sformatf(
+           "forward pipe %0d got o%b h%b w%0d/%h expected o%b h%b w%0d/%h",
+           p,
+           got.overlap,
+           got.hit,
+           got.wait_on.kind,
+           got.wait_on.id,
+           want.overlap,
+           want.hit,
+           want.wait_on.kind,
+           want.wait_on.id
+           ));
+      $display("  lookup boundary %0d paddr %h with head %0d tail %0d", want.boundary_seq,
+               want.paddr, want.head_seq, want.tail_seq);
+    end else if (want.hit) begin
+      for (int b = 0; b < DW_BYTES; b++) begin
+        if (want.load_mask[b] && got.lanes[8*b+:8] !== want.lanes[8*b+:8]) begin
+          fail($sformatf("forward lanes pipe %0d %h expected %h", p, got.lanes, want.lanes));
+        end
+      end
+    end
+    if (want.hit) n_fwd_hit++;
+    if (want.wait_on.kind == WAIT_STORE_DATA) n_fwd_wait_data++;
+    if (want.wait_on.kind == WAIT_SQ_LEAVE) n_fwd_wait_leave++;
+  endtask
+
+  // One cycle of random traffic: drive, check, then advance the model
+  task automatic step();
+    bit flush;
+    int flush_seq;
+    int retire_count;
+    int retire_limit;
+    int alloc_count;
+    int space;
+    int issue_count;
+    int park_count;
+    int seq;
+    int s;
+    int grant_seq;
+    int data_seq;
+    int wb_ops[$];
+    bit ready;
+    int cand[$];
+    int alloc_pattern;
+    int base;
+    int boundary_seq[PIPE_COUNT];
+    bit [PIPE_COUNT-1:0] fwd_now;
+    bit full_phase;
+
+    drive_idle();
+    full_phase   = full_empty_phases && ((cycle / 400) % 2 == 0);
+
+    // Pick the retire and flush of this cycle
+    retire_limit = 0;
+    for (seq = retire_seq; seq < tail_seq && retire_limit < RETIRE_WIDTH; seq++) begin
+      if (m_state[slot_of(seq)] != M_KNOWN) break;
+      retire_limit++;
+    end
+    retire_count = chance(retire_percent) ? rand_range(0, retire_limit) : 0;
+
+    flush = chance(flush_percent);
+    seq = retire_seq + retire_count;
+    if (seq < tail_seq && m_state[slot_of(seq)] == M_FAULT && chance(30)) begin
+      flush = 1'b1;
+    end
+    if (flush) begin
+      flush_seq = rand_range(retire_seq + retire_count, tail_seq);
+      if (seq < tail_seq && m_state[slot_of(seq)] == M_FAULT) begin
+        flush_seq = rand_range(retire_seq + retire_count, seq);
+      end
+      top_sq_flush_valid_i = 1'b1;
+      top_sq_flush_index_i = ptr_of(flush_seq);
+    end else begin
+      flush_seq = tail_seq;
+    end
+
+    if (retire_count == 1) begin
+      s = $urandom_range(0, 1);
+      top_sq_retire_valid_i[s] = 1'b1;
+      top_sq_retire_index_i[s] = ptr_of(retire_seq);
+    end else if (retire_count == 2) begin
+      top_sq_retire_valid_i = 2'b11;
+      top_sq_retire_index_i[0] = ptr_of(retire_seq);
+      top_sq_retire_index_i[1] = ptr_of(retire_seq + 1);
+    end
+
+    // Allocate after the flush
+    base = flush ? flush_seq : tail_seq;
+    space = SQ_DEPTH - (base - head_seq);
+    alloc_count = 0;
+    if (chance(full_empty_phases ? (full_phase ? 90 : 0) : alloc_percent)) begin
+      alloc_pattern = $urandom_range(1, 3);
+      if (space < 2 && alloc_pattern == 3) alloc_pattern = $urandom_range(1, 2);
+      if (space < 1) alloc_pattern = 0;
+      top_sq_alloc_valid_i = DISPATCH_WIDTH'(alloc_pattern);
+      alloc_count = $countones(alloc_pattern);
+      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+        top_sq_alloc_info_i[slot] = random_info();
+      end
+    end
+
+    // Results at WB
+    for (int i = 0; i < pipe_ops.size(); i++) begin
+      if (pipe_ops[i].wb_cycle == cycle) wb_ops.push_back(i);
+    end
+    foreach (wb_ops[k]) begin
+      pipe_op_t op;
+      int p;
+      int outcome;
+      op = pipe_ops[wb_ops[k]];
+      p = op.pipe;
+      s = slot_of(op.seq);
+      agu_sq_result_valid_wb_i[p] = 1'b1;
+      agu_sq_result_wb_i[p].index = ptr_of(op.seq);
+      agu_sq_result_wb_i[p].addr = m_addr[s];
+      agu_sq_result_wb_i[p].byte_mask = entry_mask(op.seq);
+      outcome = $urandom_range(0, 99);
+      if (m_fault[s] || outcome < 3) begin
+        agu_sq_result_wb_i[p].exception = 1'b1;
+      end else if (outcome < 75) begin
+        agu_sq_result_wb_i[p].done = 1'b1;
+      end else if (outcome < 90) begin
+        agu_sq_result_wb_i[p].wait_on.kind = WAIT_RETRY;
+      end else begin
+        agu_sq_result_wb_i[p].wait_on.kind = WAIT_WALK;
+      end
+    end
+
+    // Fresh operands park or enter a pipe, parked ones replay, within two pipe slots
+    issue_count = 0;
+    park_count = 0;
+    grant_seq = -1;
+    seq = oldest_in(M_PARKED);
+    if (seq >= 0 && chance(60)) begin
+      agu_sq_issue_grant_ag_i = 1'b1;
+      grant_seq = seq;
+      issue_count++;
+    end
+    for (seq = head_seq; seq < tail_seq; seq++) begin
+      s = slot_of(seq);
+      if (m_state[s] == M_PENDING && !m_fresh_sent[s] && m_alloc_cycle[s] < cycle) begin
+        cand.push_back(seq);
+      end
+    end
+    cand.shuffle();
+    foreach (cand[k]) begin
+      if (issue_count + park_count >= PIPE_COUNT) break;
+      if (!chance(50)) continue;
+      seq = cand[k];
+      s = slot_of(seq);
+      m_addr[s] = random_addr(m_info[s].opcode.size);
+      m_fault[s] = chance(2);
+      m_fresh_sent[s] = 1'b1;
+      if (chance(park_percent)) begin
+        agu_sq_park_valid_ag_i[park_count] = 1'b1;
+        agu_sq_park_ag_i[park_count].index = QUEUE_PTR_WIDTH'(ptr_of(seq));
+        agu_sq_park_ag_i[park_count].addr = m_addr[s];
+        agu_sq_park_ag_i[park_count].addr_fault = m_fault[s];
+        park_count++;
+      end else if (seq < flush_seq) begin
+        pipe_ops.push_back('{seq: seq, wb_cycle: cycle + PIPE_LATENCY, pipe: issue_count});
+        issue_count++;
+      end
+    end
+    if (grant_seq >= 0 && grant_seq < flush_seq) begin
+      pipe_ops.push_back('{seq: grant_seq, wb_cycle: cycle + PIPE_LATENCY, pipe: 0});
+    end
+
+    // Store data for one entry that has none
+    data_seq = -1;
+    if (chance(data_percent)) begin
+      cand.delete();
+      for (seq = head_seq; seq < tail_seq; seq++) begin
+        s = slot_of(seq);
+        if (!m_has_data[s] && m_alloc_cycle[s] < cycle) cand.push_back(seq);
+      end
+      if (cand.size() > 0) begin
+        data_seq = cand[$urandom_range(0, cand.size()-1)];
+        top_sq_data_valid_i = 1'b1;
+        top_sq_data_i.index = ptr_of(data_seq);
+        top_sq_data_i.data = {$urandom, $urandom};
+      end
+    end
+
+    // Forwarding lookups and info reads
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      fwd_now[p] = chance(fwd_percent);
+      // Stores younger than a live load cannot leave, so its boundary is at most a lap back
+      boundary_seq[p] = rand_range(lowest_boundary(), tail_seq);
+      if (fwd_now[p]) begin
+        mem_size_e size;
+        addr_t addr;
+        size = mem_size_e'($urandom_range(0, 3));
+        addr = random_addr(size);
+        agu_sq_fwd_valid_tag_i[p] = 1'b1;
+        agu_sq_fwd_tag_i[p].sq_boundary = ptr_of(boundary_seq[p]);
+        agu_sq_fwd_tag_i[p].paddr = addr[PADDR_WIDTH-1:0];
+        agu_sq_fwd_tag_i[p].byte_mask = size_byte_mask(size, addr[DW_OFFSET_WIDTH-1:0]);
+      end
+      if (tail_seq > head_seq) begin
+        agu_sq_info_index_ag_i[p] = ptr_of(rand_range(head_seq, tail_seq - 1));
+      end
+    end
+
+    if (full_empty_phases) begin
+      ready = !full_phase && chance(80);
+    end else begin
+      ready = chance(ready_percent);
+    end
+    sb_sq_commit_ready_i = ready;
+
+    #1;
+    check_outputs();
+
+    // Expected forwarding answers come from the state before this edge
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      fwd_pending[p] = fwd_now[p];
+      if (fwd_now[p]) fwd_expect[p] = expect_fwd(boundary_seq[p], agu_sq_fwd_tag_i[p]);
+    end
+
+    // Coverage
+    if (tail_seq - head_seq == SQ_DEPTH) n_full++;
+    if (tail_seq == head_seq) n_empty++;
+    if (flush) n_flushes++;
+    if (flush && alloc_count > 0 && retire_count > 0) n_flush_alloc_retire++;
+
+    // Apply WB results to surviving entries
+    foreach (wb_ops[k]) begin
+      pipe_op_t op;
+      op = pipe_ops[wb_ops[k]];
+      s  = slot_of(op.seq);
+      if (op.seq < flush_seq && op.seq >= head_seq) begin
+        n_results++;
+        if (agu_sq_result_wb_i[op.pipe].exception) m_state[s] = M_FAULT;
+        else if (agu_sq_result_wb_i[op.pipe].done) m_state[s] = M_KNOWN;
+        else m_state[s] = M_PARKED;
+      end
+    end
+    for (int k = wb_ops.size() - 1; k >= 0; k--) pipe_ops.delete(wb_ops[k]);
+
+    // Parks and grant
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      if (agu_sq_park_valid_ag_i[p]) begin
+        seq = seq_of_ptr(sq_ptr_t'(agu_sq_park_ag_i[p].index));
+        if (seq < flush_seq) m_state[slot_of(seq)] = M_PARKED;
+      end
+    end
+    if (grant_seq >= 0 && grant_seq < flush_seq) m_state[slot_of(grant_seq)] = M_FLIGHT;
+
+    // Data
+    if (data_seq >= 0 && data_seq < flush_seq) begin
+      m_has_data[slot_of(data_seq)] = 1'b1;
+      m_data[slot_of(data_seq)] = top_sq_data_i.data;
+    end
+
+    // Flush drops younger entries and their pipe operations in AG, TAG and DATA
+    if (flush) begin
+      tail_seq = flush_seq;
+      for (int i = pipe_ops.size() - 1; i >= 0; i--) begin
+        if (pipe_ops[i].seq >= flush_seq) pipe_ops.delete(i);
+      end
+    end
+
+    // Retire, commit and allocate
+    retire_seq += retire_count;
+    if (sq_sb_commit_valid_o && ready) begin
+      head_seq++;
+      n_commits++;
+    end
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      if (top_sq_alloc_valid_i[slot]) begin
+        s = slot_of(tail_seq);
+        m_state[s] = M_PENDING;
+        m_info[s] = top_sq_alloc_info_i[slot];
+        m_fresh_sent[s] = 1'b0;
+        m_has_data[s] = 1'b0;
+        m_alloc_cycle[s] = cycle;
+        tail_seq++;
+      end
+    end
+  endtask
+
+  function automatic int lowest_boundary();
+    int lowest;
+    lowest = head_seq - 3;
+    if (lowest < tail_seq - int'(SQ_DEPTH)) lowest = tail_seq - int'(SQ_DEPTH);
+    if (lowest < 0) lowest = 0;
+    return lowest;
+  endfunction
+
+  // Sequence number of a live pointer
+  function automatic int seq_of_ptr(sq_ptr_t ptr);
+    for (int seq = head_seq; seq < tail_seq; seq++) begin
+      if (ptr_of(seq) == ptr) return seq;
+    end
+    return tail_seq + PTR_SPAN;
+  endfunction
+
+  task automatic configure();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random_traffic";
+    cycles = 20000;
+    alloc_percent = 45;
+    ready_percent = 70;
+    retire_percent = 60;
+    flush_percent = 2;
+    reset_period = 0;
+    data_percent = 50;
+    fwd_percent = 60;
+    park_percent = 40;
+    full_empty_phases = 1'b0;
+    case (test_name)
+      "random_traffic": begin
+        reset_period = 2500;
+      end
+      "full_empty": begin
+        full_empty_phases = 1'b1;
+        flush_percent = 0;
+        retire_percent = 80;
+        data_percent = 70;
+      end
+      "flush_alloc_retire": begin
+        flush_percent  = 25;
+        alloc_percent  = 80;
+        retire_percent = 90;
+      end
+      "reset_traffic": begin
+        reset_period  = 150;
+        ready_percent = 40;
+      end
+      default: begin
+        $display("TEST sq.%s FAIL unknown test", test_name);
+        $finish;
+      end
+    endcase
+  endtask
+
+  // Check that the case exercised what it is about
+  function automatic string coverage_gap();
+    if (n_commits == 0) return "no commit";
+    if (n_fwd_hit == 0) return "no forward hit";
+    if (n_fwd_wait_data == 0) return "no forward wait on data";
+    if (n_fwd_wait_leave == 0) return "no forward wait on partial cover";
+    if (n_results == 0) return "no pipe result";
+    if (test_name == "full_empty" && (n_full == 0 || n_empty == 0)) return "queue never full";
+    if (test_name == "flush_alloc_retire" && n_flush_alloc_retire == 0) begin
+      return "no flush with allocation and retire";
+    end
+    if (test_name == "reset_traffic" && n_resets < 5) return "too few resets";
+    if (test_name == "random_traffic" && n_flushes == 0) return "no flush";
+    return "";
+  endfunction
+
+  initial begin
+    string gap;
+    configure();
+    for (int i = 0; i < DW_POOL_SIZE; i++) begin
+      dw_pool[i] = DW_ADDR_WIDTH'({$urandom, $urandom});
+      if (i % 2 == 1) dw_pool[i] = dw_pool[i-1] ^ DW_ADDR_WIDTH'(1);
+    end
+    errors = 0;
+    drive_idle();
+    rst_ni = 1'b0;
+    model_reset();
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+    $display("sq.%s: %0d cycles", test_name, cycles);
+
+    for (cycle = 1; cycle <= int'(cycles); cycle++) begin
+      @(negedge clk_i);
+      if (reset_period != 0 && !in_reset && cycle > 50 && $urandom_range(
+              0, reset_period - 1
+          ) == 0) begin
+        in_reset   = 1'b1;
+        reset_left = rand_range(1, 4);
+        n_resets++;
+        drive_idle();
+        rst_ni = 1'b0;
+        model_reset();
+      end else if (in_reset) begin
+        reset_left--;
+        if (reset_left == 0) begin
+          in_reset = 1'b0;
+          rst_ni   = 1'b1;
+        end
+      end
+      if (in_reset) continue;
+      step();
+      if (cycle % 2000 == 0) begin
+        $display("sq.%s: cycle %0d commits %0d flushes %0d hits %0d errors %0d", test_name, cycle,
+                 n_commits, n_flushes, n_fwd_hit, errors);
+      end
+      if (errors > int'(MAX_ERRORS)) break;
+    end
+
+    gap = coverage_gap();
+    if (errors != 0) begin
+      $display("TEST sq.%s FAIL %0d mismatches", test_name, errors);
+    end else if (gap != "") begin
+      $display("TEST sq.%s FAIL %s", test_name, gap);
+    end else begin
+      $display("TEST sq.%s PASS", test_name);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,198 @@
+// Store queue assertions
+
+module rdl_sq_checker
+  import rdl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Only some fields of the wide structures are checked
+    // Ports
+    input logic sq_agu_issue_valid_ag_o,
+    input sq_issue_t sq_agu_issue_ag_o,
+    input logic agu_sq_issue_grant_ag_i,
+    input logic [PIPE_COUNT-1:0] agu_sq_park_valid_ag_i,
+    input park_t [PIPE_COUNT-1:0] agu_sq_park_ag_i,
+    input logic top_sq_data_valid_i,
+    input data_issue_t top_sq_data_i,
+    input logic [PIPE_COUNT-1:0] agu_sq_result_valid_wb_i,
+    input sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb_i,
+    input logic sq_lq_oldest_unknown_valid_o,
+    input sq_ptr_t sq_lq_oldest_unknown_o,
+    input logic [RETIRE_WIDTH-1:0] top_sq_retire_valid_i,
+    input sq_ptr_t [RETIRE_WIDTH-1:0] top_sq_retire_index_i,
+    input logic top_sq_flush_valid_i,
+    input sq_ptr_t top_sq_flush_index_i,
+    input logic sq_sb_commit_valid_o,
+    input sb_commit_t sq_sb_commit_o,
+    input logic sb_sq_commit_ready_i,
+
+    // Internal state
+    input sq_ptr_t head_q,
+    input sq_ptr_t tail_q,
+    input sq_ptr_t retire_ptr_q,
+    input sq_ptr_t alloc_base,
+    input logic [SQ_INDEX_WIDTH:0] alloc_count,
+    input logic [SQ_INDEX_WIDTH:0] retire_count,
+    input logic [SQ_DEPTH-1:0] valid_q,
+    input logic [SQ_DEPTH-1:0] data_valid_q,
+    input logic [SQ_DEPTH-1:0] pending,
+    input logic [SQ_DEPTH-1:0] flight,
+    input logic [SQ_DEPTH-1:0] known,
+    input logic [SQ_DEPTH-1:0] unknown,
+    input logic [SQ_DEPTH-1:0] issue_pick,
+    input logic [SQ_DEPTH-1:0] unknown_pick,
+    input logic [PIPE_COUNT-1:0][SQ_DEPTH-1:0] fwd_onehot,
+    input sq_info_t info_q[SQ_DEPTH]
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  // verilator lint_off SYNCASYNCNET
+  // Assertions are disabled during reset, which the design uses asynchronously
+  default disable iff (!rst_ni);
+  // verilator lint_on SYNCASYNCNET
+
+  // Distance from one pointer forward to another, modulo two laps
+  function automatic int unsigned ahead(sq_ptr_t from, sq_ptr_t to);
+    return int'(sq_ptr_distance(from, to));
+  endfunction
+
+  // Live entry named by a pointer
+  function automatic logic names_entry(sq_ptr_t ptr, sq_ptr_t head, sq_ptr_t tail,
+                                       logic [SQ_DEPTH-1:0] valid);
+    return (ptr.index < SQ_INDEX_WIDTH'(SQ_DEPTH)) && valid[ptr.index] &&
+        (ahead(head, ptr) < ahead(head, tail));
+  endfunction
+
+  // Rebuild the valid bits from the pointers
+  logic [SQ_DEPTH-1:0] valid_expected;
+
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      valid_expected[i] = ahead(head_q, '{wrap: head_q.wrap, index: SQ_INDEX_WIDTH'(i)}) <
+          ahead(head_q, tail_q);
+      if (SQ_INDEX_WIDTH'(i) < head_q.index) begin
+        valid_expected[i] = ahead(head_q, '{wrap: ~head_q.wrap, index: SQ_INDEX_WIDTH'(i)}) <
+            ahead(head_q, tail_q);
+      end
+    end
+  end
+
+  // Queue invariants
+  a_pointer_range :
+  assert property ((head_q.index < SQ_INDEX_WIDTH'(SQ_DEPTH))
+      && (tail_q.index < SQ_INDEX_WIDTH'(SQ_DEPTH))
+      && (retire_ptr_q.index < SQ_INDEX_WIDTH'(SQ_DEPTH)));
+  a_depth :
+  assert property (ahead(head_q, tail_q) <= SQ_DEPTH);
+  a_retire_inside :
+  assert property (ahead(head_q, retire_ptr_q) <= ahead(head_q, tail_q));
+  a_valid_matches_pointers :
+  assert property (valid_q == valid_expected);
+  a_committed_known :
+  assert property ((head_q != retire_ptr_q) |-> known[head_q.index]);
+
+  // Allocation and flush
+  a_alloc_fits :
+  assert property (ahead(head_q, alloc_base) + int'(alloc_count) <= SQ_DEPTH);
+  a_flush_keeps_committed :
+  assert property (top_sq_flush_valid_i |-> ahead(
+      retire_ptr_q, top_sq_flush_index_i
+  ) <= ahead(
+      retire_ptr_q, tail_q
+  ));
+  a_retire_before_flush :
+  assert property (top_sq_flush_valid_i |-> ahead(
+      retire_ptr_q, top_sq_flush_index_i
+  ) >= retire_count);
+
+  // Retire names the next uncommitted stores in order
+  a_retire_slot0 :
+  assert property (top_sq_retire_valid_i[0] |-> top_sq_retire_index_i[0] == retire_ptr_q);
+  a_retire_slot1 :
+  assert property (top_sq_retire_valid_i[1] |-> top_sq_retire_index_i[1] == sq_ptr_add(
+      retire_ptr_q, {{SQ_INDEX_WIDTH{1'b0}}, top_sq_retire_valid_i[0]}
+  ));
+  a_retire_inside_queue :
+  assert property (int'(retire_count) <= ahead(retire_ptr_q, tail_q));
+  for (genvar slot = 0; slot < RETIRE_WIDTH; slot++) begin : g_retire
+    a_retire_address_known :
+    assert property (top_sq_retire_valid_i[slot] |-> known[top_sq_retire_index_i[slot].index]);
+  end
+
+  // Parks, results and data name live entries in the right state
+  for (genvar p = 0; p < PIPE_COUNT; p++) begin : g_pipe
+    a_park_pending :
+    assert property (agu_sq_park_valid_ag_i[p] |-> names_entry(
+        sq_ptr_t'(agu_sq_park_ag_i[p].index), head_q, tail_q, valid_q
+    ) && pending[agu_sq_park_ag_i[p].index[SQ_INDEX_WIDTH-1:0]]);
+    a_result_outstanding :
+    assert property (agu_sq_result_valid_wb_i[p] |-> names_entry(
+        agu_sq_result_wb_i[p].index, head_q, tail_q, valid_q
+    ) && (pending[agu_sq_result_wb_i[p].index.index] || flight[agu_sq_result_wb_i[p].index.index]));
+    a_result_wait_kind :
+    assert property (agu_sq_result_valid_wb_i[p] && !agu_sq_result_wb_i[p].done
+        && !agu_sq_result_wb_i[p].exception |->
+        agu_sq_result_wb_i[p].wait_on.kind inside {WAIT_RETRY, WAIT_WALK});
+    a_result_byte_mask :
+    assert property (agu_sq_result_valid_wb_i[p] && agu_sq_result_wb_i[p].done
+        && !agu_sq_result_wb_i[p].exception |->
+        agu_sq_result_wb_i[p].byte_mask == size_byte_mask(
+        info_q[agu_sq_result_wb_i[p].index.index].opcode.size,
+        agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]
+    ));
+    a_fwd_onehot :
+    assert property ($onehot0(fwd_onehot[p]));
+  end
+
+  a_parks_distinct :
+  assert property (&agu_sq_park_valid_ag_i |->
+      agu_sq_park_ag_i[0].index != agu_sq_park_ag_i[1].index);
+  a_results_distinct :
+  assert property (&agu_sq_result_valid_wb_i |->
+      agu_sq_result_wb_i[0].index != agu_sq_result_wb_i[1].index);
+  a_data_once :
+  assert property (top_sq_data_valid_i |-> names_entry(
+      top_sq_data_i.index, head_q, tail_q, valid_q
+  ) && !data_valid_q[top_sq_data_i.index.index]);
+
+  // Replay candidate
+  a_issue_onehot :
+  assert property ($onehot0(issue_pick));
+  a_issue_valid :
+  assert property (sq_agu_issue_valid_ag_o == (issue_pick != '0));
+  a_issue_grant :
+  assert property (agu_sq_issue_grant_ag_i |-> sq_agu_issue_valid_ag_o);
+  a_issue_wrap :
+  assert property (sq_agu_issue_valid_ag_o |-> sq_agu_issue_ag_o.index == sq_ptr_t'(
+      {(sq_agu_issue_ag_o.index.index >= head_q.index) ? head_q.wrap : ~head_q.wrap,
+       sq_agu_issue_ag_o.index.index}));
+
+  // Oldest unknown address
+  a_unknown_onehot :
+  assert property ($onehot0(unknown_pick));
+  a_unknown_entry :
+  assert property (sq_lq_oldest_unknown_valid_o |-> unknown[sq_lq_oldest_unknown_o.index]);
+  a_unknown_wrap :
+  assert property (sq_lq_oldest_unknown_valid_o |-> sq_lq_oldest_unknown_o == sq_ptr_t'(
+      {(sq_lq_oldest_unknown_o.index >= head_q.index) ? head_q.wrap : ~head_q.wrap,
+       sq_lq_oldest_unknown_o.index}));
+  a_unknown_valid :
+  assert property (sq_lq_oldest_unknown_valid_o == (unknown != '0));
+
+  // Commit handshake
+  a_commit_hold :
+  assert property (sq_sb_commit_valid_o && !sb_sq_commit_ready_i |=>
+      sq_sb_commit_valid_o && $stable(
+      sq_sb_commit_o
+  ));
+  a_commit_head :
+  assert property (sq_sb_commit_valid_o |-> (head_q != retire_ptr_q) && data_valid_q[head_q.index]);
+
+endmodule
+
+bind rdl_sq rdl_sq_checker u_checker (.*);
