@@ -17,7 +17,10 @@ module rdl_sb
     output sb_drain_req_t sb_agu_drain_ag_o,
     input logic agu_sb_drain_grant_ag_i,
     input logic agu_sb_drain_result_valid_wb_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The result index is only checked by the bound checker
     input sb_drain_result_t agu_sb_drain_result_wb_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Head entry bytes for the drain write
     output line_data_t sb_dc_drain_data_o,
@@ -36,14 +39,273 @@ module rdl_sb
     output logic sb_top_empty_o
 );
 
-  assign sb_sq_commit_ready_o = '0;
-  assign sb_agu_drain_valid_ag_o = '0;
-  assign sb_agu_drain_urgent_ag_o = '0;
-  assign sb_agu_drain_ag_o = '0;
-  assign sb_dc_drain_data_o = '0;
-  assign sb_dc_drain_mask_o = '0;
-  assign sb_agu_fwd_data_o = '0;
-  assign sb_lq_valid_o = '0;
-  assign sb_top_empty_o = '0;
+  localparam int unsigned LINE_DW_COUNT = LINE_BYTES / DW_BYTES;
+
+  typedef logic [SB_DEPTH-1:0] entry_mask_t;
+  typedef logic [BANK_INDEX_WIDTH-1:0] dw_index_t;
+
+  typedef enum logic [1:0] {
+    DRAIN_REQUEST   = 2'd0,
+    DRAIN_FLIGHT    = 2'd1,
+    DRAIN_WAIT_FILL = 2'd2,
+    DRAIN_WAIT_FREE = 2'd3
+  } drain_state_e;
+
+  typedef struct packed {
+    logic overlap;
+    logic covers;
+    sb_index_t entry;
+    dw_index_t dw;
+  } fwd_pick_t;
+
+  // Pick the youngest set bit, counting from the head
+  function automatic entry_mask_t pick_youngest(entry_mask_t mask, entry_mask_t upper);
+    logic [2*SB_DEPTH-1:0] ordered;
+    logic [2*SB_DEPTH-1:0] first;
+    logic seen;
+    ordered = {mask & ~upper, mask};
+    seen = 1'b0;
+    for (int k = 2 * SB_DEPTH - 1; k >= 0; k--) begin
+      first[k] = ordered[k] & ~seen;
+      seen = seen | ordered[k];
+    end
+    return first[SB_DEPTH-1:0] | first[2*SB_DEPTH-1:SB_DEPTH];
+  endfunction
+
+  function automatic sb_index_t onehot_index(entry_mask_t onehot);
+    sb_index_t index;
+    index = '0;
+    for (int i = 0; i < SB_DEPTH; i++) begin
+      if (onehot[i]) begin
+        index = index | sb_index_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Buffer order and drain control
+  entry_mask_t valid_q;
+  sb_index_t head_q;
+  sb_index_t tail_q;
+  logic head_closed_q;
+  drain_state_e drain_state_q;
+  mshr_id_t drain_fill_id_q;
+
+  // Entry fields
+  line_addr_t line_q[SB_DEPTH];
+  line_data_t data_q[SB_DEPTH];
+  line_mask_t mask_q[SB_DEPTH];
+
+  assign sb_lq_valid_o  = valid_q;
+  assign sb_top_empty_o = (valid_q == '0);
+
+  // Present the head for draining
+  logic drain_grant;
+  logic drain_done;
+
+  assign sb_agu_drain_valid_ag_o = valid_q[head_q] && (drain_state_q == DRAIN_REQUEST);
+  assign sb_agu_drain_urgent_ag_o = (valid_q == '1);
+  assign drain_grant = sb_agu_drain_valid_ag_o & agu_sb_drain_grant_ag_i;
+  assign drain_done = agu_sb_drain_result_valid_wb_i & agu_sb_drain_result_wb_i.done;
+  assign sb_dc_drain_data_o = data_q[head_q];
+  assign sb_dc_drain_mask_o = mask_q[head_q];
+
+  always_comb begin
+    sb_agu_drain_ag_o.index = head_q;
+    sb_agu_drain_ag_o.line_addr = line_q[head_q];
+    for (int dw = 0; dw < LINE_DW_COUNT; dw++) begin
+      sb_agu_drain_ag_o.banks[dw] = (mask_q[head_q][dw*DW_BYTES+:DW_BYTES] != '0);
+    end
+  end
+
+  // Decide the next drain state
+  drain_state_e drain_state_d;
+  logic drain_released;
+
+  always_comb begin
+    drain_released = 1'b1;
+    case (agu_sb_drain_result_wb_i.wait_on.kind)
+      WAIT_FILL: drain_released = !mshr_sb_busy_i[mshr_id_t'(agu_sb_drain_result_wb_i.wait_on.id)];
+      WAIT_MSHR_FREE: drain_released = (mshr_sb_busy_i != '1);
+      default: drain_released = 1'b1;
+    endcase
+
+    drain_state_d = drain_state_q;
+    case (drain_state_q)
+      DRAIN_REQUEST: begin
+        if (drain_grant) begin
+          drain_state_d = DRAIN_FLIGHT;
+        end
+      end
+      DRAIN_FLIGHT: begin
+        if (agu_sb_drain_result_valid_wb_i) begin
+          if (drain_done || drain_released) begin
+            drain_state_d = DRAIN_REQUEST;
+          end else if (agu_sb_drain_result_wb_i.wait_on.kind == WAIT_FILL) begin
+            drain_state_d = DRAIN_WAIT_FILL;
+          end else begin
+            drain_state_d = DRAIN_WAIT_FREE;
+          end
+        end
+      end
+      DRAIN_WAIT_FILL: begin
+        if (!mshr_sb_busy_i[drain_fill_id_q]) begin
+          drain_state_d = DRAIN_REQUEST;
+        end
+      end
+      default: begin
+        if (mshr_sb_busy_i != '1) begin
+          drain_state_d = DRAIN_REQUEST;
+        end
+      end
+    endcase
+  end
+
+  // Merge into the youngest entry or allocate a new one
+  sb_index_t youngest;
+  logic youngest_open;
+  logic merge;
+  logic commit_fire;
+  logic alloc;
+  sb_index_t commit_entry;
+  line_addr_t commit_line;
+  line_mask_t commit_mask;
+  line_data_t commit_data;
+  line_data_t commit_bits;
+
+  assign youngest = tail_q - 1'b1;
+  assign commit_line = sq_sb_commit_i.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH];
+  assign commit_mask = line_mask_t'(sq_sb_commit_i.byte_mask)
+      << {sq_sb_commit_i.dw_addr[BANK_INDEX_WIDTH-1:0], 3'b000};
+  assign commit_data = {LINE_DW_COUNT{sq_sb_commit_i.lanes}};
+
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      commit_bits[b*8+:8] = {8{commit_mask[b]}};
+    end
+  end
+
+  // Never merge into the head in its grant cycle, because the drain would miss those bytes.
+  assign youngest_open = valid_q[youngest]
+      && !((youngest == head_q) && (head_closed_q || drain_grant));
+  assign merge = youngest_open && (line_q[youngest] == commit_line);
+  assign sb_sq_commit_ready_o = merge || (valid_q != '1);
+  assign commit_fire = sq_sb_commit_valid_i & sb_sq_commit_ready_o;
+  assign alloc = commit_fire & ~merge;
+  assign commit_entry = merge ? youngest : tail_q;
+
+  // Update order and drain control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      head_closed_q <= 1'b0;
+      drain_state_q <= DRAIN_REQUEST;
+      drain_fill_id_q <= '0;
+    end else begin
+      for (int i = 0; i < SB_DEPTH; i++) begin
+        if ((alloc && (tail_q == sb_index_t'(i))) || (drain_done && (head_q == sb_index_t'(i))))
+        begin
+          valid_q[i] <= alloc && (tail_q == sb_index_t'(i));
+        end
+      end
+      if (alloc) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (drain_done) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (drain_grant || drain_done) begin
+        head_closed_q <= ~drain_done;
+      end
+      drain_state_q <= drain_state_d;
+      if (agu_sb_drain_result_valid_wb_i) begin
+        drain_fill_id_q <= mshr_id_t'(agu_sb_drain_result_wb_i.wait_on.id);
+      end
+    end
+  end
+
+  // Write entry fields
+  for (genvar i = 0; i < SB_DEPTH; i++) begin : g_entry
+    logic write;
+
+    assign write = commit_fire && (commit_entry == sb_index_t'(i));
+
+    always_ff @(posedge clk_i) begin
+      if (alloc && (tail_q == sb_index_t'(i))) begin
+        line_q[i] <= commit_line;
+      end
+      if (write) begin
+        mask_q[i] <= merge ? (mask_q[i] | commit_mask) : commit_mask;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (write) begin
+        data_q[i] <= (data_q[i] & ~commit_bits) | (commit_data & commit_bits);
+      end
+    end
+  end
+
+  // Find the youngest overlapping entry
+  fwd_pick_t [PIPE_COUNT-1:0] fwd_pick;
+  fwd_pick_t [PIPE_COUNT-1:0] fwd_pick_q;
+  entry_mask_t upper;
+  entry_mask_t [PIPE_COUNT-1:0] fwd_match;
+  entry_mask_t [PIPE_COUNT-1:0] fwd_onehot;
+  sb_index_t [PIPE_COUNT-1:0] fwd_index;
+  byte_mask_t fwd_bytes[PIPE_COUNT][SB_DEPTH];
+
+  always_comb begin
+    for (int i = 0; i < SB_DEPTH; i++) begin
+      upper[i] = sb_index_t'(i) >= head_q;
+    end
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      for (int i = 0; i < SB_DEPTH; i++) begin
+        fwd_bytes[p][i] = mask_q[i][agu_sb_fwd_tag_i[p].paddr[LINE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]*
+            DW_BYTES+:DW_BYTES];
+        fwd_match[p][i] = valid_q[i]
+            && (line_q[i] == agu_sb_fwd_tag_i[p].paddr[PADDR_WIDTH-1:LINE_OFFSET_WIDTH])
+            && ((fwd_bytes[p][i] & agu_sb_fwd_tag_i[p].byte_mask) != '0);
+      end
+      fwd_onehot[p] = pick_youngest(fwd_match[p], upper);
+      fwd_index[p] = onehot_index(fwd_onehot[p]);
+      fwd_pick[p].overlap = agu_sb_fwd_valid_tag_i[p] && (fwd_match[p] != '0);
+      fwd_pick[p].covers = (agu_sb_fwd_tag_i[p].byte_mask & ~fwd_bytes[p][fwd_index[p]]) == '0;
+      fwd_pick[p].entry = fwd_index[p];
+      fwd_pick[p].dw = agu_sb_fwd_tag_i[p].paddr[LINE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH];
+    end
+  end
+
+  // Hold the pick for DATA
+  for (genvar p = 0; p < PIPE_COUNT; p++) begin : g_fwd
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fwd_pick_q[p] <= '0;
+      end else if (agu_sb_fwd_valid_tag_i[p] || fwd_pick_q[p].overlap) begin
+        fwd_pick_q[p] <= fwd_pick[p];
+      end
+    end
+  end
+
+  // Answer in DATA from the held pick
+  // Bytes under the load cannot change between TAG and DATA. A store merged in the TAG cycle
+  // does not overlap the load, or the SQ answer would have been used, and a freed entry is
+  // rewritten no earlier than the end of DATA.
+  always_comb begin
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      sb_agu_fwd_data_o[p].overlap = fwd_pick_q[p].overlap;
+      sb_agu_fwd_data_o[p].hit = fwd_pick_q[p].overlap & fwd_pick_q[p].covers;
+      sb_agu_fwd_data_o[p].lanes = data_q[fwd_pick_q[p].entry][fwd_pick_q[p].dw*XLEN+:XLEN];
+      sb_agu_fwd_data_o[p].wait_on = '{kind: WAIT_NONE, id: '0};
+      if (fwd_pick_q[p].overlap && !fwd_pick_q[p].covers) begin
+        sb_agu_fwd_data_o[p].wait_on = '{
+            kind: WAIT_SB_DRAIN,
+            id: WAIT_ID_WIDTH'(fwd_pick_q[p].entry)
+        };
+      end
+    end
+  end
 
 endmodule

@@ -1,0 +1,132 @@
+// Store buffer assertions
+
+module rdl_sb_checker
+  import rdl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Only some fields of the wide structures are checked
+    // Ports
+    input logic sq_sb_commit_valid_i,
+    input logic sb_sq_commit_ready_o,
+    input logic sb_agu_drain_valid_ag_o,
+    input logic sb_agu_drain_urgent_ag_o,
+    input sb_drain_req_t sb_agu_drain_ag_o,
+    input logic agu_sb_drain_grant_ag_i,
+    input logic agu_sb_drain_result_valid_wb_i,
+    input sb_drain_result_t agu_sb_drain_result_wb_i,
+    input line_data_t sb_dc_drain_data_o,
+    input line_mask_t sb_dc_drain_mask_o,
+    input logic [MSHR_COUNT-1:0] mshr_sb_busy_i,
+    input logic sb_top_empty_o,
+
+    // Internal state
+    input logic [SB_DEPTH-1:0] valid_q,
+    input sb_index_t head_q,
+    input sb_index_t tail_q,
+    input logic head_closed_q,
+    input logic drain_requesting,
+    input logic drain_in_flight,
+    input logic drain_grant,
+    input logic drain_done,
+    input logic merge,
+    input logic alloc,
+    input logic commit_fire,
+    input sb_index_t commit_entry,
+    input logic [PIPE_COUNT-1:0][SB_DEPTH-1:0] fwd_onehot
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  // verilator lint_off SYNCASYNCNET
+  // Assertions are disabled during reset, which the design uses asynchronously
+  default disable iff (!rst_ni);
+  // verilator lint_on SYNCASYNCNET
+
+  // Rebuild the valid bits from head, tail and fullness
+  logic [SB_DEPTH-1:0] valid_expected;
+  logic full;
+
+  assign full = valid_q[head_q] && (head_q == tail_q);
+
+  always_comb begin
+    for (int i = 0; i < SB_DEPTH; i++) begin
+      if (head_q == tail_q) begin
+        valid_expected[i] = full;
+      end else if (head_q < tail_q) begin
+        valid_expected[i] = (sb_index_t'(i) >= head_q) && (sb_index_t'(i) < tail_q);
+      end else begin
+        valid_expected[i] = (sb_index_t'(i) >= head_q) || (sb_index_t'(i) < tail_q);
+      end
+    end
+  end
+
+  // Buffer invariants
+  a_valid_matches_pointers :
+  assert property (valid_q == valid_expected);
+  a_empty :
+  assert property (sb_top_empty_o == (valid_q == '0));
+  a_urgent_full :
+  assert property (sb_agu_drain_urgent_ag_o == (valid_q == '1));
+  a_closed_head_valid :
+  assert property (head_closed_q |-> valid_q[head_q]);
+
+  // Commit handshake
+  a_ready_when_room :
+  assert property ((valid_q != '1) |-> sb_sq_commit_ready_o);
+  a_one_action :
+  assert property (commit_fire |-> merge != alloc);
+  a_merge_youngest :
+  assert property (merge |-> valid_q[commit_entry] && (commit_entry == tail_q - 1'b1));
+
+  // A store never merges into an entry whose drain has won a slot
+  a_merge_open :
+  assert property (commit_fire && merge |->
+      !((commit_entry == head_q) && (head_closed_q || drain_grant)));
+  a_closed_head_stable :
+  assert property ((head_closed_q || drain_grant) && !drain_done |=> $stable(
+      sb_dc_drain_mask_o
+  ) && $stable(
+      sb_dc_drain_data_o
+  ));
+
+  // Drain request and result
+  a_drain_head :
+  assert property (sb_agu_drain_valid_ag_o |-> valid_q[head_q]);
+  a_drain_grant :
+  assert property (agu_sb_drain_grant_ag_i |-> sb_agu_drain_valid_ag_o);
+  a_drain_hold :
+  assert property (sb_agu_drain_valid_ag_o && !agu_sb_drain_grant_ag_i |=>
+      sb_agu_drain_valid_ag_o && $stable(
+      sb_agu_drain_ag_o.index
+  ) && $stable(
+      sb_agu_drain_ag_o.line_addr
+  ));
+  a_drain_banks :
+  assert property (sb_agu_drain_valid_ag_o |-> sb_agu_drain_ag_o.banks != '0);
+  a_result_in_flight :
+  assert property (agu_sb_drain_result_valid_wb_i |->
+      drain_in_flight && (agu_sb_drain_result_wb_i.index == head_q));
+  a_result_wait_kind :
+  assert property (agu_sb_drain_result_valid_wb_i && !agu_sb_drain_result_wb_i.done |->
+      agu_sb_drain_result_wb_i.wait_on.kind inside {WAIT_RETRY, WAIT_FILL, WAIT_MSHR_FREE});
+  a_granted_closed :
+  assert property (!drain_requesting |-> head_closed_q);
+
+  // Forwarding picks at most one entry
+  for (genvar p = 0; p < PIPE_COUNT; p++) begin : g_pipe
+    a_fwd_onehot :
+    assert property ($onehot0(fwd_onehot[p]));
+  end
+
+endmodule
+
+bind rdl_sb rdl_sb_checker u_checker (
+    .*,
+    .drain_requesting(drain_state_q == DRAIN_REQUEST),
+    .drain_in_flight (drain_state_q == DRAIN_FLIGHT)
+);
