@@ -2,6 +2,7 @@
 
 module rdl_lq
   import rdl_pkg::*;
+  import rdl_lq_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -47,11 +48,367 @@ module rdl_lq
     output retire_status_t lq_top_status_o
 );
 
-  assign lq_top_tail_o = '0;
-  assign lq_top_free_count_o = '0;
-  assign lq_agu_info_ag_o = '0;
-  assign lq_agu_issue_valid_ag_o = '0;
-  assign lq_agu_issue_ag_o = '0;
-  assign lq_top_status_o = '0;
+  localparam int unsigned COUNT_WIDTH = LQ_INDEX_WIDTH + 1;
+
+  // Entry array
+  lq_state_e entry_state_q[LQ_DEPTH];
+  lq_info_t entry_info_q[LQ_DEPTH];
+  addr_t entry_addr_q[LQ_DEPTH];
+  logic entry_addr_fault_q[LQ_DEPTH];
+  // Loaded bytes are kept for the retire check, which has no reader in this release.
+  // verilator lint_off UNUSEDSIGNAL
+  byte_mask_t entry_byte_mask_q[LQ_DEPTH];
+  data_t entry_lanes_q[LQ_DEPTH];
+  // verilator lint_on UNUSEDSIGNAL
+  wait_t entry_wait_q[LQ_DEPTH];
+
+  lq_ptr_t head_q;
+  lq_ptr_t tail_q;
+
+  // Allocation base after a same-cycle flush
+  lq_ptr_t alloc_base;
+  lq_ptr_t [DISPATCH_WIDTH-1:0] alloc_ptr;
+  logic [COUNT_WIDTH-1:0] alloc_count;
+  lq_ptr_t tail_d;
+
+  always_comb begin
+    alloc_base  = top_lq_flush_valid_i ? top_lq_flush_index_i : tail_q;
+    alloc_count = '0;
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      alloc_ptr[slot] = lq_ptr_add(alloc_base, alloc_count);
+      alloc_count = alloc_count + COUNT_WIDTH'(top_lq_alloc_valid_i[slot]);
+    end
+    tail_d = lq_ptr_add(alloc_base, alloc_count);
+  end
+
+  // Retire from the head in slot order
+  lq_ptr_t [RETIRE_WIDTH-1:0] retire_ptr;
+  logic [COUNT_WIDTH-1:0] retire_count;
+  lq_ptr_t head_d;
+
+  always_comb begin
+    retire_count = '0;
+    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+      retire_ptr[slot] = lq_ptr_add(head_q, retire_count);
+      retire_count = retire_count + COUNT_WIDTH'(top_lq_retire_valid_i[slot]);
+    end
+    head_d = lq_ptr_add(head_q, retire_count);
+  end
+
+  // Advance head and tail
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      if (|top_lq_retire_valid_i) begin
+        head_q <= head_d;
+      end
+      if (top_lq_flush_valid_i || (|top_lq_alloc_valid_i)) begin
+        tail_q <= tail_d;
+      end
+    end
+  end
+
+  assign lq_top_tail_o = tail_q;
+  assign lq_top_free_count_o = COUNT_WIDTH'(LQ_DEPTH) - lq_ptr_distance(head_q, tail_q);
+
+  // Entry pointers take their wrap bit from the head
+  lq_ptr_t [LQ_DEPTH-1:0] entry_ptr;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      entry_ptr[entry].index = LQ_INDEX_WIDTH'(entry);
+      entry_ptr[entry].wrap = (LQ_INDEX_WIDTH'(entry) >= head_q.index) ? head_q.wrap : ~head_q.wrap;
+    end
+  end
+
+  // Entries dropped by a flush lie in [flush index, tail)
+  logic [LQ_DEPTH-1:0] flush_drop;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      logic at_or_after_flush;
+      logic before_tail;
+      at_or_after_flush = LQ_INDEX_WIDTH'(entry) >= top_lq_flush_index_i.index;
+      before_tail = LQ_INDEX_WIDTH'(entry) < tail_q.index;
+      if (top_lq_flush_index_i.wrap == tail_q.wrap) begin
+        flush_drop[entry] = top_lq_flush_valid_i & at_or_after_flush & before_tail;
+      end else begin
+        flush_drop[entry] = top_lq_flush_valid_i & (at_or_after_flush | before_tail);
+      end
+    end
+  end
+
+  // Count a store exactly one full SQ back as older too. The two pointers then share an
+  // index with opposite wrap bits, which sq_ptr_older reads as unordered.
+  function automatic logic store_before(sq_ptr_t store, sq_ptr_t position);
+    return sq_ptr_older(store, position) ||
+        ((store.index == position.index) && (store.wrap != position.wrap));
+  endfunction
+
+  // Conservative eligibility
+  logic [LQ_DEPTH-1:0] entry_eligible;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      entry_eligible[entry] = !sq_lq_oldest_unknown_valid_i ||
+          !store_before(sq_lq_oldest_unknown_i, entry_info_q[entry].sq_boundary);
+    end
+  end
+
+  // Wait release levels, less the eligibility term which each entry adds
+  function automatic logic wait_released(wait_t wait_on);
+    sq_ptr_t store;
+    logic store_data_valid;
+    store = sq_ptr_t'(wait_on.id[SQ_INDEX_WIDTH:0]);
+    store_data_valid = (store.index < SQ_INDEX_WIDTH'(SQ_DEPTH)) && sq_lq_data_valid_i[store.index];
+    case (wait_on.kind)
+      WAIT_FILL: return !mshr_lq_busy_i[wait_on.id[MSHR_ID_WIDTH-1:0]];
+      WAIT_MSHR_FREE: return !(&mshr_lq_busy_i);
+      WAIT_STORE_DATA: return store_data_valid || store_before(store, sq_lq_head_i);
+      WAIT_SQ_LEAVE: return store_before(store, sq_lq_head_i);
+      WAIT_SB_DRAIN: return !sb_lq_valid_i[wait_on.id[SB_INDEX_WIDTH-1:0]];
+      WAIT_ELIGIBLE: return 1'b0;
+      // Events with no wake-up input in this release are retried at once
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Release of the waits arriving with this cycle's results
+  logic [PIPE_COUNT-1:0] result_released;
+  logic [PIPE_COUNT-1:0] result_waits_eligible;
+
+  always_comb begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      result_released[pipe] = wait_released(agu_lq_result_wb_i[pipe].wait_on);
+      result_waits_eligible[pipe] = (agu_lq_result_wb_i[pipe].wait_on.kind == WAIT_ELIGIBLE);
+    end
+  end
+
+  // Replay candidates
+  logic [LQ_DEPTH-1:0] ready_request;
+  logic [PIPE_COUNT-1:0][LQ_DEPTH-1:0] candidate_onehot;
+  logic [PIPE_COUNT-1:0][LQ_INDEX_WIDTH-1:0] candidate_index;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      ready_request[entry] = (entry_state_q[entry] == LQ_READY) && entry_eligible[entry];
+    end
+  end
+
+  rdl_lq_select #(
+      .ENTRY_COUNT(LQ_DEPTH)
+  ) u_candidate_select (
+      .request_i(ready_request),
+      .head_index_i(head_q.index),
+      .first_valid_o(lq_agu_issue_valid_ag_o[0]),
+      .first_onehot_o(candidate_onehot[0]),
+      .first_index_o(candidate_index[0]),
+      .second_valid_o(lq_agu_issue_valid_ag_o[1]),
+      .second_onehot_o(candidate_onehot[1]),
+      .second_index_o(candidate_index[1])
+  );
+
+  // Read candidate fields through one-hot AND-OR
+  lq_issue_t [LQ_DEPTH-1:0] entry_issue;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      entry_issue[entry].index = entry_ptr[entry];
+      entry_issue[entry].info = entry_info_q[entry];
+      entry_issue[entry].addr = entry_addr_q[entry];
+      entry_issue[entry].addr_fault = entry_addr_fault_q[entry];
+    end
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      lq_agu_issue_ag_o[pipe] = '0;
+      for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+        lq_agu_issue_ag_o[pipe] = lq_agu_issue_ag_o[pipe] |
+            ({$bits(lq_issue_t) {candidate_onehot[pipe][entry]}} & entry_issue[entry]);
+      end
+    end
+  end
+
+  // Entry fields for fresh operands
+  always_comb begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      lq_agu_info_ag_o[pipe] = entry_info_q[agu_lq_info_index_ag_i[pipe].index];
+    end
+  end
+
+  // Per-entry update
+  for (genvar entry = 0; entry < LQ_DEPTH; entry++) begin : g_entry
+    logic [DISPATCH_WIDTH-1:0] alloc_hit;
+    logic [RETIRE_WIDTH-1:0] retire_hit;
+    logic [PIPE_COUNT-1:0] park_hit;
+    logic [PIPE_COUNT-1:0] result_hit;
+    logic [PIPE_COUNT-1:0] grant_hit;
+    lq_info_t alloc_info;
+    // Wrap bits of the pipe indices are checked by the bound checker only.
+    // verilator lint_off UNUSEDSIGNAL
+    park_t park;
+    lq_result_t result;
+    // verilator lint_on UNUSEDSIGNAL
+    logic held_released;
+    logic release_level;
+    logic entry_live;
+    lq_state_e state_d;
+
+    // Decode requests aimed at this entry
+    always_comb begin
+      alloc_info = top_lq_alloc_info_i[0];
+      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+        alloc_hit[slot] = top_lq_alloc_valid_i[slot] &&
+            (alloc_ptr[slot].index == LQ_INDEX_WIDTH'(entry));
+        if (alloc_hit[slot]) begin
+          alloc_info = top_lq_alloc_info_i[slot];
+        end
+      end
+      for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+        retire_hit[slot] = top_lq_retire_valid_i[slot] &&
+            (retire_ptr[slot].index == LQ_INDEX_WIDTH'(entry));
+      end
+      park   = agu_lq_park_ag_i[0];
+      result = agu_lq_result_wb_i[0];
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        park_hit[pipe] = agu_lq_park_valid_ag_i[pipe] &&
+            (agu_lq_park_ag_i[pipe].index[LQ_INDEX_WIDTH-1:0] == LQ_INDEX_WIDTH'(entry));
+        result_hit[pipe] = agu_lq_result_valid_wb_i[pipe] &&
+            (agu_lq_result_wb_i[pipe].index.index == LQ_INDEX_WIDTH'(entry));
+        grant_hit[pipe] = agu_lq_issue_grant_ag_i[pipe] && candidate_onehot[pipe][entry];
+        if (park_hit[pipe]) begin
+          park = agu_lq_park_ag_i[pipe];
+        end
+        if (result_hit[pipe]) begin
+          result = agu_lq_result_wb_i[pipe];
+        end
+      end
+    end
+
+    // Check the wait being written as well as the one held
+    always_comb begin
+      held_released = wait_released(entry_wait_q[entry]) ||
+          ((entry_wait_q[entry].kind == WAIT_ELIGIBLE) && entry_eligible[entry]);
+      release_level = held_released;
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (result_hit[pipe]) begin
+          release_level = result_released[pipe] ||
+              (result_waits_eligible[pipe] && entry_eligible[entry]);
+        end
+      end
+    end
+
+    assign entry_live = (entry_state_q[entry] != LQ_EMPTY);
+
+    // Next state: allocation, then flush and retire, then pipe events
+    always_comb begin
+      state_d = entry_state_q[entry];
+      if (|alloc_hit) begin
+        state_d = LQ_ADDR_WAIT;
+      end else if (flush_drop[entry] || (|retire_hit)) begin
+        state_d = LQ_EMPTY;
+      end else if (entry_live) begin
+        if (|result_hit) begin
+          if (result.exception) begin
+            state_d = LQ_FAULTED;
+          end else if (result.performed) begin
+            state_d = LQ_PERFORMED;
+          end else begin
+            state_d = release_level ? LQ_READY : LQ_WAITING;
+          end
+        end else if (|park_hit) begin
+          state_d = LQ_READY;
+        end else if (|grant_hit) begin
+          state_d = LQ_IN_FLIGHT;
+        end else if ((entry_state_q[entry] == LQ_WAITING) && release_level) begin
+          state_d = LQ_READY;
+        end
+      end
+    end
+
+    // Update control fields
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_state_q[entry] <= LQ_EMPTY;
+        entry_wait_q[entry]  <= '0;
+      end else begin
+        if (state_d != entry_state_q[entry]) begin
+          entry_state_q[entry] <= state_d;
+        end
+        if (|result_hit) begin
+          entry_wait_q[entry] <= result.wait_on;
+        end
+      end
+    end
+
+    // Update data fields
+    always_ff @(posedge clk_i) begin
+      if (|alloc_hit) begin
+        entry_info_q[entry] <= alloc_info;
+      end
+      if (|alloc_hit) begin
+        entry_addr_fault_q[entry] <= 1'b0;
+      end else if (|park_hit) begin
+        entry_addr_fault_q[entry] <= park.addr_fault;
+      end
+      if (|result_hit) begin
+        entry_addr_q[entry] <= result.addr;
+      end else if (|park_hit) begin
+        entry_addr_q[entry] <= park.addr;
+      end
+      if ((|result_hit) && result.performed) begin
+        entry_byte_mask_q[entry] <= result.byte_mask;
+        entry_lanes_q[entry] <= result.lanes;
+      end
+    end
+  end
+
+  // Oldest entry that is not complete
+  logic [LQ_DEPTH-1:0] incomplete;
+  logic oldest_incomplete_valid;
+  logic [LQ_INDEX_WIDTH-1:0] oldest_incomplete_index;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the first pick is needed for the ready index.
+  logic [LQ_DEPTH-1:0] incomplete_first_onehot;
+  logic incomplete_second_valid;
+  logic [LQ_DEPTH-1:0] incomplete_second_onehot;
+  logic [LQ_INDEX_WIDTH-1:0] incomplete_second_index;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      incomplete[entry] = (entry_state_q[entry] != LQ_EMPTY) &&
+          !lq_state_complete(entry_state_q[entry]);
+    end
+  end
+
+  rdl_lq_select #(
+      .ENTRY_COUNT(LQ_DEPTH)
+  ) u_incomplete_select (
+      .request_i(incomplete),
+      .head_index_i(head_q.index),
+      .first_valid_o(oldest_incomplete_valid),
+      .first_onehot_o(incomplete_first_onehot),
+      .first_index_o(oldest_incomplete_index),
+      .second_valid_o(incomplete_second_valid),
+      .second_onehot_o(incomplete_second_onehot),
+      .second_index_o(incomplete_second_index)
+  );
+
+  // Load retire status
+  always_comb begin
+    lq_top_status_o = '0;
+    lq_top_status_o.ready_index = tail_q;
+    if (oldest_incomplete_valid) begin
+      lq_top_status_o.ready_index = entry_ptr[oldest_incomplete_index];
+    end
+  end
+
+  // Pointer wrap bits and retire indices are checked by the bound checker only. The
+  // candidates are read through their one-hot vectors, so their encoded indices go unused.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{agu_lq_info_index_ag_i, top_lq_retire_index_i, candidate_index};
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

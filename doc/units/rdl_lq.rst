@@ -1,0 +1,233 @@
+Load queue
+==========
+
+``rdl_lq`` holds the 32 loads, LR, AMO, SC, FENCE and SFENCE.VMA operations that take a load queue entry. Entries are allocated in dispatch order at the tail and retired in order from the head, so an entry is named by an ``lq_ptr_t`` (index and wrap bit) for its whole life. The queue keeps each load's address once it is known, picks the two oldest loads that can be replayed into the pipes, records what each load waits on, and tells the core how far loads may retire.
+
+Every entry is a set of flip-flops, because each cycle compares all of them at once (eligibility, wake-up and select). The RTL is in ``rtl/lq`` (``rdl_lq_pkg.sv``, ``rdl_lq_select.sv``, ``rdl_lq.sv``, listed in ``rtl/lq/rdl_lq.f``) and its assertions are in ``rtl/assert/rdl_lq_checker.sv``, which binds itself to every ``rdl_lq`` instance.
+
+Entries
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Field
+     - Bits
+     - Contents
+   * - ``entry_state_q``
+     - 3
+     - life-cycle state, below (``LQ_EMPTY`` marks a free entry)
+   * - ``entry_info_q``
+     - 45
+     - ``lq_info_t`` from dispatch: ROB tag, opcode, ``sq_boundary``, MDP index
+   * - ``entry_addr_q``
+     - 48
+     - address written by a park or by a result
+   * - ``entry_addr_fault_q``
+     - 1
+     - address fault flag of the parked operand, cleared at allocation
+   * - ``entry_byte_mask_q``
+     - 8
+     - bytes read by a performed load
+   * - ``entry_lanes_q``
+     - 64
+     - loaded bytes in their doubleword lanes
+   * - ``entry_wait_q``
+     - 10
+     - ``wait_t`` of the last result (event kind and id)
+
+With the 6-bit head and tail pointers this gives 5,740 flip-flops. Only the state, the wait and the pointers are reset. Synthesis of ``rdl_lq`` alone keeps 3,436 of them, because nothing reads the byte mask and lanes yet. They are held for the retire check, which will read them in a later release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Meaning
+   * - ``LQ_EMPTY``
+     - free
+   * - ``LQ_ADDR_WAIT``
+     - allocated, address not yet known to the queue
+   * - ``LQ_READY``
+     - address known and not in a pipe, a candidate once eligible
+   * - ``LQ_IN_FLIGHT``
+     - granted to a pipe, result not yet back
+   * - ``LQ_WAITING``
+     - waiting on the event in ``entry_wait_q``
+   * - ``LQ_PERFORMED``
+     - complete, loaded bytes held
+   * - ``LQ_FAULTED``
+     - complete with an exception that the pipe has already written back
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Port
+     - Dir
+     - Use
+   * - ``top_lq_alloc_valid_i``, ``top_lq_alloc_info_i``
+     - in
+     - up to two allocations, in slot order
+   * - ``lq_top_tail_o``
+     - out
+     - tail register
+   * - ``lq_top_free_count_o``
+     - out
+     - free entries, from registers only
+   * - ``agu_lq_info_index_ag_i``, ``lq_agu_info_ag_o``
+     - in, out
+     - entry fields for a fresh operand, read combinationally
+   * - ``lq_agu_issue_valid_ag_o``, ``lq_agu_issue_ag_o``
+     - out
+     - the two replay candidates, oldest first
+   * - ``agu_lq_issue_grant_ag_i``
+     - in
+     - grant of each candidate
+   * - ``agu_lq_park_valid_ag_i``, ``agu_lq_park_ag_i``
+     - in
+     - parked fresh operands (address and fault flag)
+   * - ``agu_lq_result_valid_wb_i``, ``agu_lq_result_wb_i``
+     - in
+     - pipe results at WB
+   * - ``sq_lq_oldest_unknown_valid_i``, ``sq_lq_oldest_unknown_i``
+     - in
+     - oldest store with an unknown address
+   * - ``sq_lq_data_valid_i``, ``sq_lq_head_i``
+     - in
+     - store data present per SQ entry, SQ head
+   * - ``sb_lq_valid_i``, ``mshr_lq_busy_i``
+     - in
+     - store buffer entries in use, MSHRs busy
+   * - ``top_lq_retire_valid_i``, ``top_lq_retire_index_i``
+     - in
+     - up to two retirements
+   * - ``top_lq_flush_valid_i``, ``top_lq_flush_index_i``
+     - in
+     - first entry to discard
+   * - ``lq_top_status_o``
+     - out
+     - load retire status, combinational from registers
+
+Allocation, retire and flush
+----------------------------
+
+Each valid allocation slot takes the next entry at the tail, so slot 1 alone takes the tail entry and both slots take the tail and the entry after it. The new entry is ``LQ_ADDR_WAIT``. The free count is 32 less the distance from head to tail. It does not include this cycle's allocation or retire, so the dispatch logic must subtract what it has already sent.
+
+The k-th valid retire slot retires the entry k places after the head. Slot 1 may retire the head when slot 0 is idle. The index given with each slot must equal that entry, and the entry must be complete.
+
+A flush moves the tail to the flush index and frees every entry from there to the old tail. Anything addressed to a freed entry in the same cycle (park, grant or result) is ignored. The order inside one cycle is:
+
+#. retire frees the oldest entries,
+#. the flush frees the youngest entries and moves the tail,
+#. results, parks, grants and wait releases update the surviving entries,
+#. allocation takes entries from the new tail, overriding anything else aimed at them.
+
+You may therefore allocate right after a flush in the same cycle. The flush index must lie between the head after this cycle's retire and the tail.
+
+Parks and results
+-----------------
+
+A park writes the address and fault flag into an ``LQ_ADDR_WAIT`` entry (``park_t.index`` holds the LQ pointer in its low 6 bits) and makes it ``LQ_READY``.
+
+A result may come back for an ``LQ_ADDR_WAIT`` entry, when the fresh operand went straight into a pipe, or for an ``LQ_IN_FLIGHT`` entry. Every result writes the address, so that a fresh load that has to wait can be replayed with it. The AGU must return the address it wants to replay with. The outcome is then taken in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Result
+     - Effect
+   * - ``exception``
+     - ``LQ_FAULTED``
+   * - ``performed``
+     - ``LQ_PERFORMED``, byte mask and lanes written
+   * - otherwise
+     - ``wait_on`` written, and ``LQ_WAITING`` unless the wait is already released in this cycle, which gives ``LQ_READY``
+
+Eligibility and candidates
+--------------------------
+
+In conservative mode a load is eligible when no store older than its ``sq_boundary`` has an unknown address. The queue compares ``sq_lq_oldest_unknown_i`` with each entry's boundary. Note that a full SQ puts a store 24 entries before the boundary on the same index with the opposite wrap bit, which ``sq_ptr_older`` reads as unordered. The queue counts that case as older, so the load stays ineligible. The same rule is used wherever a wait compares a store with the SQ head.
+
+Candidate 0 is the oldest ``LQ_READY`` entry that is eligible, and candidate 1 the next oldest. Oldest means nearest the head. The select lays the request vector out twice, first the entries from the head upward and then the entries below the head, and finds the first and second set bits with a log-depth prefix OR. The chosen entries' fields are read through a one-hot AND-OR. A grant in the cycle a candidate is presented makes that entry ``LQ_IN_FLIGHT`` from the next cycle, so it is never presented twice.
+
+Waits
+-----
+
+A wait is released by a level condition that is evaluated every cycle, including the cycle in which the result writes it. A released entry becomes ``LQ_READY`` in the next cycle and can be a candidate again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Wait
+     - Id
+     - Released when
+   * - ``WAIT_RETRY``
+     - none
+     - at once
+   * - ``WAIT_FILL``
+     - MSHR id in ``id[2:0]``
+     - ``mshr_lq_busy_i[id]`` is low
+   * - ``WAIT_MSHR_FREE``
+     - none
+     - any ``mshr_lq_busy_i`` bit is low
+   * - ``WAIT_STORE_DATA``
+     - ``sq_ptr_t`` in ``id[5:0]``
+     - ``sq_lq_data_valid_i`` of that store is high, or the SQ head has passed it
+   * - ``WAIT_SQ_LEAVE``
+     - ``sq_ptr_t`` in ``id[5:0]``
+     - the SQ head has passed the store
+   * - ``WAIT_SB_DRAIN``
+     - store buffer index in ``id[1:0]``
+     - ``sb_lq_valid_i[id]`` is low
+   * - ``WAIT_ELIGIBLE``
+     - none
+     - the load is eligible
+   * - ``WAIT_WALK``, ``WAIT_SIDE_TABLE``
+     - any
+     - at once, because this release has no wake-up input for them
+
+Load retire status
+------------------
+
+``ready_index`` is the pointer of the oldest entry that is not complete, or the tail when every entry is complete. Every load older than it may retire. In conservative mode a performed load can never be violated, so ``replay_valid`` is always 0 and the replay fields are 0. They stay in the structure for the retire checker.
+
+Timing
+------
+
+All outputs except the info read are derived from registers and from the SQ, store buffer and MSHR levels, so you should register them in the consumer where you can. The longest path runs from ``sq_lq_oldest_unknown_i`` through eligibility, the select and the field read to ``lq_agu_issue_ag_o``. At the slow corner, ``rdl_lq`` alone meets 2.5 ns when 0.5 ns is left on each side for the SQ and the AGU (1.34 ns through the queue). With the 1.0 ns port budgets of the top-level constraints that path misses by about 0.55 ns, so the SQ must drive its oldest unknown pointer from a register or close to one.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/lq`` drives the queue with random allocation, parks, grants, results with random wait events, toggling wake-up levels, retire of complete head entries, flushes to random live pointers and resets in the middle of traffic. A reference model of the queue, which keeps entries by sequence number rather than by pointer, computes the candidates, the entry fields, the free count, the tail and the status, and the testbench compares them with the RTL every cycle. Three directed cases drive a full queue held for ten cycles and drained to empty, flushes in the same cycle as allocation and retire, and wake-ups that arrive only in the cycle the wait is written. The bound checker runs in every case.
+
+Each case runs as its own simulation and prints one ``TEST lq.<case> PASS`` or ``TEST lq.<case> FAIL`` line. Run the targets from the repository root.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 52
+
+   * - Command
+     - Runs
+   * - ``make -f dv/unit/lq/unit.mk lint-unit-lq``
+     - Verilator ``-Wall`` on the unit, and slang on the unit, checker and testbench
+   * - ``make -f dv/unit/lq/unit.mk test-unit-lq``
+     - the cases ``full_queue``, ``flush_alloc_retire``, ``same_cycle_wake`` and ``random`` (20,000 cycles) with seeds 1, 2 and 3, each from a random power-up state
+   * - ``make -f dv/unit/lq/unit.mk coverage-unit-lq``
+     - one random run of 50,000 cycles with line and branch coverage
+
+Results are written to ``build/unit_lq``. The random case fails if any of the cases it counts (full and empty queue, flush with allocation and retire, reset in mid-traffic, results for flushed entries, every wait kind written and released) was never reached.
+
+The case items of the wait release function are reported as never hit by the coverage tool, because it does not count lines inside that function. Every wait kind is released in the test, which prints how often each was released.
+
+Not built yet
+-------------
+
+The retire checker and the predictor will add per-byte exception bits, a mark bit, an oldest-at-perform bit, the issue color and the MDP index of a setter store to each entry, and will drive the replay fields of the status. Eligibility by color, and the FENCE and SFENCE.VMA barriers on eligibility, are not built in this release, which runs in conservative mode only.

@@ -1,0 +1,262 @@
+// Load queue reference model
+
+package rdl_lq_model_pkg;
+  import rdl_pkg::*;
+
+  typedef enum int {
+    M_ADDR_WAIT,
+    M_READY,
+    M_IN_FLIGHT,
+    M_WAITING,
+    M_PERFORMED,
+    M_FAULTED
+  } model_state_e;
+
+  // Wake-up levels, with SQ positions as sequence numbers
+  typedef struct {
+    bit unknown_valid;
+    longint unknown_seq;
+    longint sq_head_seq;
+    bit [SQ_DEPTH-1:0] data_valid;
+    bit [SB_DEPTH-1:0] sb_valid;
+    bit [MSHR_COUNT-1:0] mshr_busy;
+  } levels_t;
+
+  typedef struct {
+    model_state_e state;
+    lq_info_t info;
+    longint boundary_seq;
+    addr_t addr;
+    bit addr_fault;
+    wait_event_e wait_kind;
+    int wait_id;
+    longint wait_store_seq;
+  } entry_t;
+
+  typedef struct {
+    bit valid;
+    longint seq;
+    bit performed;
+    bit exception;
+    wait_event_e wait_kind;
+    int wait_id;
+    longint wait_store_seq;
+    addr_t addr;
+  } result_in_t;
+
+  typedef struct {
+    bit valid;
+    longint seq;
+    addr_t addr;
+    bit addr_fault;
+  } park_in_t;
+
+  typedef struct {
+    bit valid;
+    lq_info_t info;
+    longint boundary_seq;
+  } alloc_in_t;
+
+  // Everything that reaches the queue in one cycle
+  typedef struct {
+    alloc_in_t alloc[DISPATCH_WIDTH];
+    park_in_t park[PIPE_COUNT];
+    bit grant[PIPE_COUNT];
+    longint grant_seq[PIPE_COUNT];
+    result_in_t result[PIPE_COUNT];
+    int retire_count;
+    bit flush_valid;
+    longint flush_seq;
+  } cycle_in_t;
+
+  function automatic lq_ptr_t seq_to_lq_ptr(longint seq);
+    lq_ptr_t ptr;
+    ptr.index = LQ_INDEX_WIDTH'(seq % LQ_DEPTH);
+    ptr.wrap  = 1'((seq / LQ_DEPTH) % 2);
+    return ptr;
+  endfunction
+
+  function automatic sq_ptr_t seq_to_sq_ptr(longint seq);
+    sq_ptr_t ptr;
+    ptr.index = SQ_INDEX_WIDTH'(seq % SQ_DEPTH);
+    ptr.wrap  = 1'((seq / SQ_DEPTH) % 2);
+    return ptr;
+  endfunction
+
+  class lq_model;
+    entry_t entries[longint];
+    longint head_seq;
+    longint tail_seq;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      entries.delete();
+      head_seq = 0;
+      tail_seq = 0;
+    endfunction
+
+    function int occupancy();
+      return int'(tail_seq - head_seq);
+    endfunction
+
+    function bit complete(longint seq);
+      return entries[seq].state inside {M_PERFORMED, M_FAULTED};
+    endfunction
+
+    // No store older than the load has an unknown address
+    function bit eligible(longint seq, levels_t levels);
+      return !levels.unknown_valid || (levels.unknown_seq >= entries[seq].boundary_seq);
+    endfunction
+
+    function bit released(wait_event_e kind, int id, longint store_seq, bit entry_eligible,
+                          levels_t levels);
+      case (kind)
+        WAIT_FILL: return !levels.mshr_busy[id];
+        WAIT_MSHR_FREE: return levels.mshr_busy != '1;
+        WAIT_STORE_DATA:
+        return levels.data_valid[store_seq%SQ_DEPTH] || (store_seq < levels.sq_head_seq);
+        WAIT_SQ_LEAVE: return store_seq < levels.sq_head_seq;
+        WAIT_SB_DRAIN: return !levels.sb_valid[id];
+        WAIT_ELIGIBLE: return entry_eligible;
+        default: return 1'b1;
+      endcase
+    endfunction
+
+    // Two oldest replay candidates
+    function void candidates(levels_t levels, output bit valid[PIPE_COUNT],
+                             output longint seq[PIPE_COUNT]);
+      int found;
+      found = 0;
+      for (int pick = 0; pick < PIPE_COUNT; pick++) begin
+        valid[pick] = 1'b0;
+        seq[pick]   = -1;
+      end
+      for (longint entry = head_seq; entry < tail_seq; entry++) begin
+        if (found < PIPE_COUNT && entries[entry].state == M_READY && eligible(entry, levels)) begin
+          valid[found] = 1'b1;
+          seq[found]   = entry;
+          found++;
+        end
+      end
+    endfunction
+
+    // Oldest entry that is not complete, else the tail
+    function longint ready_seq();
+      for (longint entry = head_seq; entry < tail_seq; entry++) begin
+        if (!complete(entry)) return entry;
+      end
+      return tail_seq;
+    endfunction
+
+    // Apply one clock edge
+    function void step(cycle_in_t in, levels_t levels);
+      bit result_hit[longint];
+
+      // Retire the oldest entries
+      for (int slot = 0; slot < in.retire_count; slot++) begin
+        if (!entries.exists(head_seq) || !complete(head_seq)) begin
+          $fatal(1, "model: retire of entry %0d that is not complete", head_seq);
+        end
+        entries.delete(head_seq);
+        head_seq++;
+      end
+
+      // Drop everything from the flush point
+      if (in.flush_valid) begin
+        for (longint entry = in.flush_seq; entry < tail_seq; entry++) begin
+          entries.delete(entry);
+        end
+        tail_seq = in.flush_seq;
+      end
+
+      // Pipe results
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        result_in_t result;
+        result = in.result[pipe];
+        if (result.valid && entries.exists(result.seq)) begin
+          result_hit[result.seq]   = 1'b1;
+          entries[result.seq].addr = result.addr;
+          if (result.exception) begin
+            entries[result.seq].state = M_FAULTED;
+          end else if (result.performed) begin
+            entries[result.seq].state = M_PERFORMED;
+          end else begin
+            entries[result.seq].wait_kind = result.wait_kind;
+            entries[result.seq].wait_id = result.wait_id;
+            entries[result.seq].wait_store_seq = result.wait_store_seq;
+            entries[result.seq].state = M_WAITING;
+            if (released(
+                    result.wait_kind,
+                    result.wait_id,
+                    result.wait_store_seq,
+                    eligible(
+                        result.seq, levels
+                    ),
+                    levels
+                )) begin
+              entries[result.seq].state = M_READY;
+            end
+          end
+        end
+      end
+
+      // Parked operands
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (in.park[pipe].valid && entries.exists(in.park[pipe].seq)) begin
+          entries[in.park[pipe].seq].state = M_READY;
+          entries[in.park[pipe].seq].addr = in.park[pipe].addr;
+          entries[in.park[pipe].seq].addr_fault = in.park[pipe].addr_fault;
+        end
+      end
+
+      // Granted candidates
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (in.grant[pipe] && entries.exists(in.grant_seq[pipe])) begin
+          entries[in.grant_seq[pipe]].state = M_IN_FLIGHT;
+        end
+      end
+
+      // Release held waits
+      foreach (entries[entry]) begin
+        if (entries[entry].state == M_WAITING && !result_hit.exists(entry)) begin
+          if (released(
+                  entries[entry].wait_kind,
+                  entries[entry].wait_id,
+                  entries[entry].wait_store_seq,
+                  eligible(
+                      entry, levels
+                  ),
+                  levels
+              )) begin
+            entries[entry].state = M_READY;
+          end
+        end
+      end
+
+      // Allocate at the new tail
+      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+        if (in.alloc[slot].valid) begin
+          entry_t fresh;
+          fresh.state = M_ADDR_WAIT;
+          fresh.info = in.alloc[slot].info;
+          fresh.boundary_seq = in.alloc[slot].boundary_seq;
+          fresh.addr = '0;
+          fresh.addr_fault = 1'b0;
+          fresh.wait_kind = WAIT_NONE;
+          fresh.wait_id = 0;
+          fresh.wait_store_seq = 0;
+          entries[tail_seq] = fresh;
+          tail_seq++;
+        end
+      end
+
+      if (occupancy() > LQ_DEPTH || occupancy() < 0) begin
+        $fatal(1, "model: occupancy %0d out of range", occupancy());
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,798 @@
+// Load queue unit testbench
+
+module rdl_lq_tb;
+  import rdl_pkg::*;
+  import rdl_lq_model_pkg::*;
+
+  localparam int unsigned RANDOM_CYCLES_DEFAULT = 20000;
+  localparam int unsigned LATENCY_MAX = 5;
+  localparam int unsigned RESET_SPACING = 2500;
+
+  // DUT ports
+  logic clk_i;
+  logic rst_ni;
+  logic [DISPATCH_WIDTH-1:0] top_lq_alloc_valid;
+  lq_info_t [DISPATCH_WIDTH-1:0] top_lq_alloc_info;
+  lq_ptr_t lq_top_tail;
+  logic [LQ_INDEX_WIDTH:0] lq_top_free_count;
+  lq_ptr_t [PIPE_COUNT-1:0] agu_lq_info_index_ag;
+  lq_info_t [PIPE_COUNT-1:0] lq_agu_info_ag;
+  logic [PIPE_COUNT-1:0] lq_agu_issue_valid_ag;
+  lq_issue_t [PIPE_COUNT-1:0] lq_agu_issue_ag;
+  logic [PIPE_COUNT-1:0] agu_lq_issue_grant_ag;
+  logic [PIPE_COUNT-1:0] agu_lq_park_valid_ag;
+  park_t [PIPE_COUNT-1:0] agu_lq_park_ag;
+  logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb;
+  lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb;
+  logic sq_lq_oldest_unknown_valid;
+  sq_ptr_t sq_lq_oldest_unknown;
+  logic [SQ_DEPTH-1:0] sq_lq_data_valid;
+  sq_ptr_t sq_lq_head;
+  logic [SB_DEPTH-1:0] sb_lq_valid;
+  logic [MSHR_COUNT-1:0] mshr_lq_busy;
+  logic [RETIRE_WIDTH-1:0] top_lq_retire_valid;
+  lq_ptr_t [RETIRE_WIDTH-1:0] top_lq_retire_index;
+  logic top_lq_flush_valid;
+  lq_ptr_t top_lq_flush_index;
+  retire_status_t lq_top_status;
+
+  rdl_lq u_dut (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .top_lq_alloc_valid_i(top_lq_alloc_valid),
+      .top_lq_alloc_info_i(top_lq_alloc_info),
+      .lq_top_tail_o(lq_top_tail),
+      .lq_top_free_count_o(lq_top_free_count),
+      .agu_lq_info_index_ag_i(agu_lq_info_index_ag),
+      .lq_agu_info_ag_o(lq_agu_info_ag),
+      .lq_agu_issue_valid_ag_o(lq_agu_issue_valid_ag),
+      .lq_agu_issue_ag_o(lq_agu_issue_ag),
+      .agu_lq_issue_grant_ag_i(agu_lq_issue_grant_ag),
+      .agu_lq_park_valid_ag_i(agu_lq_park_valid_ag),
+      .agu_lq_park_ag_i(agu_lq_park_ag),
+      .agu_lq_result_valid_wb_i(agu_lq_result_valid_wb),
+      .agu_lq_result_wb_i(agu_lq_result_wb),
+      .sq_lq_oldest_unknown_valid_i(sq_lq_oldest_unknown_valid),
+      .sq_lq_oldest_unknown_i(sq_lq_oldest_unknown),
+      .sq_lq_data_valid_i(sq_lq_data_valid),
+      .sq_lq_head_i(sq_lq_head),
+      .sb_lq_valid_i(sb_lq_valid),
+      .mshr_lq_busy_i(mshr_lq_busy),
+      .top_lq_retire_valid_i(top_lq_retire_valid),
+      .top_lq_retire_index_i(top_lq_retire_index),
+      .top_lq_flush_valid_i(top_lq_flush_valid),
+      .top_lq_flush_index_i(top_lq_flush_index),
+      .lq_top_status_o(lq_top_status)
+  );
+
+  // Clock
+  initial clk_i = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  // Testbench state
+  lq_model model;
+  levels_t levels;
+  longint sq_tail_seq;
+  longint cycle;
+  int errors;
+  int trace;
+
+  typedef struct {
+    longint seq;
+    longint due;
+  } pipe_op_t;
+
+  pipe_op_t pipe_ops[$];
+  bit in_pipe[longint];
+
+  // Traffic knobs, in percent per cycle
+  int alloc_percent;
+  int retire_percent;
+  int flush_percent;
+  int park_percent;
+  int fresh_percent;
+  int grant_percent;
+  int performed_percent;
+  int toggle_percent;
+  bit hold_retire;
+  bit hold_busy;
+  bit force_flush_alloc_retire;
+  bit force_same_cycle_wake;
+
+  // Reached cases
+  int count_full;
+  int count_empty;
+  int count_flush_alloc_retire;
+  int count_same_cycle_wake;
+  int count_reset_mid_traffic;
+  int count_first_cycle_alloc;
+  int count_dropped_result;
+  int count_dropped_in_flight;
+  int count_alloc_slot1_only;
+  int count_retire_slot1_only;
+  int count_grant_slot1_only;
+  int count_grant_both;
+  int count_full_sq_boundary;
+  int count_wait_written[wait_event_e];
+  int count_wait_held_release[wait_event_e];
+
+  function automatic bit chance(int percent);
+    return int'($urandom_range(99)) < percent;
+  endfunction
+
+  function automatic longint min_seq(longint a, longint b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic longint max_seq(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic longint random_seq(longint low, longint high);
+    return low + longint'($urandom_range(int'(high - low)));
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("[lq] ERROR cycle %0d: %s", cycle, message);
+  endtask
+
+  task automatic check(string name, logic [255:0] got, logic [255:0] expected);
+    if (got !== expected) begin
+      errors++;
+      $display("[lq] ERROR cycle %0d: %s is %0h, expected %0h", cycle, name, got, expected);
+      if (errors > 20) $fatal(1, "too many mismatches");
+    end
+  endtask
+
+  // Clear every input
+  task automatic drive_idle();
+    top_lq_alloc_valid = '0;
+    top_lq_alloc_info = '0;
+    agu_lq_info_index_ag = '0;
+    agu_lq_issue_grant_ag = '0;
+    agu_lq_park_valid_ag = '0;
+    agu_lq_park_ag = '0;
+    agu_lq_result_valid_wb = '0;
+    agu_lq_result_wb = '0;
+    top_lq_retire_valid = '0;
+    top_lq_retire_index = '0;
+    top_lq_flush_valid = 1'b0;
+    top_lq_flush_index = '0;
+  endtask
+
+  task automatic drive_levels();
+    sq_lq_oldest_unknown_valid = levels.unknown_valid;
+    sq_lq_oldest_unknown = seq_to_sq_ptr(levels.unknown_seq);
+    sq_lq_data_valid = levels.data_valid;
+    sq_lq_head = seq_to_sq_ptr(levels.sq_head_seq);
+    sb_lq_valid = levels.sb_valid;
+    mshr_lq_busy = levels.mshr_busy;
+  endtask
+
+  // Move the SQ and toggle the wake-up levels
+  task automatic update_levels();
+    longint head_limit;
+    head_limit = sq_tail_seq;
+    if (model.occupancy() > 0) begin
+      head_limit = min_seq(head_limit, model.entries[model.head_seq].boundary_seq);
+    end
+    if (chance(40)) begin
+      levels.sq_head_seq = min_seq(head_limit, levels.sq_head_seq + longint'($urandom_range(1)));
+    end
+    if (chance(60)) begin
+      sq_tail_seq =
+          min_seq(levels.sq_head_seq + SQ_DEPTH, sq_tail_seq + longint'($urandom_range(2)));
+    end
+    if (chance(20) || (levels.unknown_valid && levels.unknown_seq < levels.sq_head_seq)) begin
+      levels.unknown_valid = chance(70) && (sq_tail_seq > levels.sq_head_seq);
+      levels.unknown_seq   = levels.sq_head_seq;
+      if (levels.unknown_valid) begin
+        // Keep the head store unknown often, so a full SQ meets a load boundary.
+        if (chance(50)) begin
+          levels.unknown_seq = random_seq(levels.sq_head_seq, sq_tail_seq - 1);
+        end
+      end
+    end
+    for (int bit_index = 0; bit_index < SQ_DEPTH; bit_index++) begin
+      if (chance(toggle_percent)) levels.data_valid[bit_index] = ~levels.data_valid[bit_index];
+    end
+    for (int bit_index = 0; bit_index < SB_DEPTH; bit_index++) begin
+      if (chance(toggle_percent)) levels.sb_valid[bit_index] = ~levels.sb_valid[bit_index];
+    end
+    for (int bit_index = 0; bit_index < MSHR_COUNT; bit_index++) begin
+      if (chance(toggle_percent)) levels.mshr_busy[bit_index] = ~levels.mshr_busy[bit_index];
+    end
+    if (hold_busy) levels.mshr_busy = '1;
+  endtask
+
+  // Pick an outcome for a load leaving the pipe
+  task automatic make_result(longint seq, output result_in_t result);
+    int pick;
+    result.valid = 1'b1;
+    result.seq = seq;
+    result.addr = addr_t'({$urandom, $urandom});
+    result.performed = 1'b0;
+    result.exception = 1'b0;
+    result.wait_kind = WAIT_NONE;
+    result.wait_id = 0;
+    result.wait_store_seq = 0;
+    pick = int'($urandom_range(99));
+    if (force_same_cycle_wake) begin
+      pick = 100;
+    end else if (pick < performed_percent) begin
+      result.performed = 1'b1;
+      return;
+    end else if (pick < performed_percent + 8) begin
+      result.exception = 1'b1;
+      return;
+    end
+    case ($urandom_range(
+        9
+    ))
+      0: result.wait_kind = WAIT_RETRY;
+      1, 2: result.wait_kind = WAIT_FILL;
+      3: result.wait_kind = WAIT_MSHR_FREE;
+      4: result.wait_kind = WAIT_STORE_DATA;
+      5: result.wait_kind = WAIT_SQ_LEAVE;
+      6: result.wait_kind = WAIT_SB_DRAIN;
+      7: result.wait_kind = WAIT_ELIGIBLE;
+      8: result.wait_kind = WAIT_WALK;
+      default: result.wait_kind = WAIT_SIDE_TABLE;
+    endcase
+    if (force_same_cycle_wake) result.wait_kind = WAIT_FILL;
+    case (result.wait_kind)
+      WAIT_FILL: result.wait_id = int'($urandom_range(MSHR_COUNT - 1));
+      WAIT_SB_DRAIN: result.wait_id = int'($urandom_range(SB_DEPTH - 1));
+      WAIT_STORE_DATA, WAIT_SQ_LEAVE: begin
+        // An older store, at most a full SQ before the load
+        longint boundary;
+        boundary = model.entries[seq].boundary_seq;
+        if (boundary == 0) begin
+          result.wait_kind = WAIT_RETRY;
+        end else begin
+          result.wait_store_seq = random_seq(
+              max_seq(0, max_seq(boundary - SQ_DEPTH, levels.sq_head_seq - 2)), boundary - 1);
+          if (chance(30)) result.wait_store_seq = max_seq(0, boundary - SQ_DEPTH);
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  function automatic lq_result_t pack_result(result_in_t result);
+    lq_result_t packed_result;
+    packed_result.index = seq_to_lq_ptr(result.seq);
+    packed_result.performed = result.performed;
+    packed_result.exception = result.exception;
+    packed_result.wait_on.kind = result.wait_kind;
+    packed_result.wait_on.id = WAIT_ID_WIDTH'(result.wait_id);
+    if (result.wait_kind inside {WAIT_STORE_DATA, WAIT_SQ_LEAVE}) begin
+      packed_result.wait_on.id = WAIT_ID_WIDTH'(seq_to_sq_ptr(result.wait_store_seq));
+    end
+    packed_result.addr = result.addr;
+    packed_result.byte_mask = byte_mask_t'($urandom);
+    packed_result.lanes = data_t'({$urandom, $urandom});
+    return packed_result;
+  endfunction
+
+  // Compare every output with the model
+  task automatic compare_outputs(longint info_seq[PIPE_COUNT]);
+    bit candidate_valid[PIPE_COUNT];
+    longint candidate_seq[PIPE_COUNT];
+    model.candidates(levels, candidate_valid, candidate_seq);
+    check("tail", 256'(lq_top_tail), 256'(seq_to_lq_ptr(model.tail_seq)));
+    check("free count", 256'(lq_top_free_count), 256'(LQ_DEPTH - model.occupancy()));
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      check($sformatf("candidate %0d valid", pipe), 256'(lq_agu_issue_valid_ag[pipe]),
+            256'(candidate_valid[pipe]));
+      if (candidate_valid[pipe] && lq_agu_issue_valid_ag[pipe]) begin
+        entry_t entry;
+        entry = model.entries[candidate_seq[pipe]];
+        check($sformatf("candidate %0d index", pipe), 256'(lq_agu_issue_ag[pipe].index),
+              256'(seq_to_lq_ptr(candidate_seq[pipe])));
+        check($sformatf("candidate %0d info", pipe), 256'(lq_agu_issue_ag[pipe].info),
+              256'(entry.info));
+        check($sformatf("candidate %0d addr", pipe), 256'(lq_agu_issue_ag[pipe].addr),
+              256'(entry.addr));
+        check($sformatf("candidate %0d addr fault", pipe), 256'(lq_agu_issue_ag[pipe].addr_fault),
+              256'(entry.addr_fault));
+      end
+      if (info_seq[pipe] >= 0) begin
+        check($sformatf("info read %0d", pipe), 256'(lq_agu_info_ag[pipe]),
+              256'(model.entries[info_seq[pipe]].info));
+      end
+    end
+    check("ready index", 256'(lq_top_status.ready_index), 256'(seq_to_lq_ptr(model.ready_seq())));
+    check("replay valid", 256'(lq_top_status.replay_valid), 256'(0));
+  endtask
+
+  // One clock of random traffic
+  task automatic run_cycle();
+    cycle_in_t in;
+    bit candidate_valid[PIPE_COUNT];
+    longint candidate_seq[PIPE_COUNT];
+    longint info_seq[PIPE_COUNT];
+    longint fresh_seq[$];
+    longint addr_waiting[$];
+    longint alloc_base;
+    int complete_at_head;
+    int capacity;
+    int result_count;
+    bit forced;
+    bit restore_busy;
+    int restore_id;
+
+    @(negedge clk_i);
+    cycle++;
+    drive_idle();
+    update_levels();
+    restore_busy = 1'b0;
+    restore_id = 0;
+
+    in.retire_count = 0;
+    in.flush_valid = 1'b0;
+    in.flush_seq = 0;
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) in.alloc[slot].valid = 1'b0;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      in.park[pipe].valid = 1'b0;
+      in.grant[pipe] = 1'b0;
+      in.grant_seq[pipe] = -1;
+      in.result[pipe].valid = 1'b0;
+    end
+
+    // Retire complete entries at the head
+    complete_at_head = 0;
+    while (complete_at_head < RETIRE_WIDTH && complete_at_head < model.occupancy() &&
+           model.complete(
+        model.head_seq + complete_at_head
+    )) begin
+      complete_at_head++;
+    end
+    forced = force_flush_alloc_retire && complete_at_head > 0 &&
+        (model.occupancy() > complete_at_head);
+    if (!hold_retire && (forced || chance(retire_percent))) begin
+      in.retire_count = forced ? 1 + int'($urandom_range(complete_at_head - 1)) :
+          int'($urandom_range(complete_at_head));
+    end
+    if (in.retire_count == 1 && chance(50)) begin
+      top_lq_retire_valid = 2'b10;
+      top_lq_retire_index[1] = seq_to_lq_ptr(model.head_seq);
+      count_retire_slot1_only++;
+    end else begin
+      for (int slot = 0; slot < in.retire_count; slot++) begin
+        top_lq_retire_valid[slot] = 1'b1;
+        top_lq_retire_index[slot] = seq_to_lq_ptr(model.head_seq + slot);
+      end
+    end
+
+    // Flush to a random live pointer
+    if (forced || chance(flush_percent)) begin
+      longint low;
+      low = model.head_seq + in.retire_count;
+      in.flush_valid = 1'b1;
+      in.flush_seq = forced ? random_seq(low + 1, model.tail_seq) : random_seq(low, model.tail_seq);
+      top_lq_flush_valid = 1'b1;
+      top_lq_flush_index = seq_to_lq_ptr(in.flush_seq);
+      for (longint seq = in.flush_seq; seq < model.tail_seq; seq++) begin
+        if (model.entries[seq].state == M_IN_FLIGHT) count_dropped_in_flight++;
+      end
+    end
+
+    // Entries with no address and no op in a pipe, taken before results leave the pipes
+    foreach (model.entries[seq]) begin
+      if (model.entries[seq].state == M_ADDR_WAIT && !in_pipe.exists(seq))
+        addr_waiting.push_back(seq);
+    end
+
+    // Results leaving the pipes
+    result_count = 0;
+    for (int op = 0; op < pipe_ops.size() && result_count < PIPE_COUNT; op++) begin
+      if (pipe_ops[op].due <= cycle) begin
+        int pipe;
+        result_in_t result;
+        // A lone result goes to pipe 1 now and then
+        pipe = (result_count == 0 && chance(30)) ? 1 : 0;
+        if (in.result[pipe].valid) pipe = 1 - pipe;
+        make_result(pipe_ops[op].seq, result);
+        if (force_same_cycle_wake && result.wait_kind == WAIT_FILL && !restore_busy) begin
+          // Drop the busy bit for this one cycle only
+          levels.mshr_busy[result.wait_id] = 1'b0;
+          restore_busy = 1'b1;
+          restore_id = result.wait_id;
+          count_same_cycle_wake++;
+        end
+        if (in.flush_valid && pipe_ops[op].seq >= in.flush_seq) count_dropped_result++;
+        in.result[pipe] = result;
+        agu_lq_result_valid_wb[pipe] = 1'b1;
+        agu_lq_result_wb[pipe] = pack_result(result);
+        count_wait_written[result.wait_kind]++;
+        in_pipe.delete(pipe_ops[op].seq);
+        pipe_ops.delete(op);
+        op--;
+        result_count++;
+      end
+    end
+    drive_levels();
+
+    // Parks and fresh issues of entries still waiting for an address
+    addr_waiting.shuffle();
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (addr_waiting.size() > 0 && chance(park_percent)) begin
+        in.park[pipe].valid = 1'b1;
+        in.park[pipe].seq = addr_waiting.pop_front();
+        in.park[pipe].addr = addr_t'({$urandom, $urandom});
+        in.park[pipe].addr_fault = chance(10);
+        agu_lq_park_valid_ag[pipe] = 1'b1;
+        agu_lq_park_ag[pipe].index = QUEUE_PTR_WIDTH'(seq_to_lq_ptr(in.park[pipe].seq));
+        agu_lq_park_ag[pipe].addr = in.park[pipe].addr;
+        agu_lq_park_ag[pipe].addr_fault = in.park[pipe].addr_fault;
+      end
+      if (addr_waiting.size() > 0 && chance(fresh_percent)) begin
+        fresh_seq.push_back(addr_waiting.pop_front());
+      end
+    end
+
+    // Grants of presented candidates
+    model.candidates(levels, candidate_valid, candidate_seq);
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (candidate_valid[pipe] && chance(grant_percent)) begin
+        in.grant[pipe] = 1'b1;
+        in.grant_seq[pipe] = candidate_seq[pipe];
+        agu_lq_issue_grant_ag[pipe] = 1'b1;
+      end
+    end
+    if (in.grant[0] && in.grant[1]) count_grant_both++;
+    if (!in.grant[0] && in.grant[1]) count_grant_slot1_only++;
+
+    // Allocation after the flush
+    alloc_base = in.flush_valid ? in.flush_seq : model.tail_seq;
+    capacity   = LQ_DEPTH - int'(alloc_base - model.head_seq);
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      if ((forced || chance(alloc_percent)) && capacity > 0) begin
+        capacity--;
+        in.alloc[slot].valid = 1'b1;
+        in.alloc[slot].boundary_seq = sq_tail_seq;
+        in.alloc[slot].info.rob_tag = rob_tag_t'($urandom);
+        in.alloc[slot].info.opcode = mem_opcode_t'($urandom);
+        in.alloc[slot].info.mdp_index = mdp_index_t'($urandom);
+        in.alloc[slot].info.sq_boundary = seq_to_sq_ptr(sq_tail_seq);
+        top_lq_alloc_valid[slot] = 1'b1;
+        top_lq_alloc_info[slot] = in.alloc[slot].info;
+      end
+    end
+    // Move a lone allocation to slot 1 now and then
+    if (in.alloc[0].valid && !in.alloc[1].valid && chance(30)) begin
+      in.alloc[1] = in.alloc[0];
+      in.alloc[0].valid = 1'b0;
+      top_lq_alloc_valid = 2'b10;
+      top_lq_alloc_info[1] = top_lq_alloc_info[0];
+      top_lq_alloc_info[0] = lq_info_t'({$urandom, $urandom});
+      count_alloc_slot1_only++;
+    end
+    if (in.flush_valid && in.retire_count > 0 && (in.alloc[0].valid || in.alloc[1].valid)) begin
+      count_flush_alloc_retire++;
+    end
+
+    // Entry reads for fresh operands
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      info_seq[pipe] = -1;
+      agu_lq_info_index_ag[pipe] = lq_ptr_t'($urandom);
+      if (model.occupancy() > 0) begin
+        info_seq[pipe] = random_seq(model.head_seq, model.tail_seq - 1);
+        agu_lq_info_index_ag[pipe] = seq_to_lq_ptr(info_seq[pipe]);
+      end
+    end
+
+    // Note cases reached
+    if (model.occupancy() == LQ_DEPTH) count_full++;
+    if (model.occupancy() == 0) count_empty++;
+    foreach (model.entries[seq]) begin
+      if (model.entries[seq].state == M_READY && levels.unknown_valid &&
+          model.entries[seq].boundary_seq - levels.unknown_seq == SQ_DEPTH) begin
+        count_full_sq_boundary++;
+      end
+      if (model.entries[seq].state == M_WAITING && !model.complete(seq)) begin
+        entry_t entry;
+        entry = model.entries[seq];
+        if (model.released(
+                entry.wait_kind,
+                entry.wait_id,
+                entry.wait_store_seq,
+                model.eligible(
+                    seq, levels
+                ),
+                levels
+            )) begin
+          count_wait_held_release[entry.wait_kind]++;
+        end
+      end
+    end
+
+    #1;
+    if (trace != 0) begin
+      $display("[lq] trace cycle %0d head %0d tail %0d retire %0d flush %0b@%0d", cycle,
+               model.head_seq, model.tail_seq, in.retire_count, in.flush_valid, in.flush_seq);
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        $display("[lq] trace   pipe %0d park %0b@%0d result %0b@%0d p%0b e%0b %s grant %0b@%0d",
+                 pipe, in.park[pipe].valid, in.park[pipe].seq, in.result[pipe].valid,
+                 in.result[pipe].seq, in.result[pipe].performed, in.result[pipe].exception,
+                 in.result[pipe].wait_kind.name(), in.grant[pipe], in.grant_seq[pipe]);
+      end
+    end
+    compare_outputs(info_seq);
+
+    @(posedge clk_i);
+    model.step(in, levels);
+
+    // Track ops in the pipes
+    if (in.flush_valid) begin
+      for (int op = 0; op < pipe_ops.size(); op++) begin
+        if (pipe_ops[op].seq >= in.flush_seq) begin
+          in_pipe.delete(pipe_ops[op].seq);
+          pipe_ops.delete(op);
+          op--;
+        end
+      end
+    end
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (in.grant[pipe] && model.entries.exists(
+              in.grant_seq[pipe]
+          ) && model.entries[in.grant_seq[pipe]].state == M_IN_FLIGHT) begin
+        fresh_seq.push_back(in.grant_seq[pipe]);
+      end
+    end
+    foreach (fresh_seq[op]) begin
+      if (model.entries.exists(fresh_seq[op]) && !in_pipe.exists(fresh_seq[op])) begin
+        pipe_op_t pipe_op;
+        pipe_op.seq = fresh_seq[op];
+        pipe_op.due = cycle + 1 + longint'($urandom_range(LATENCY_MAX - 1));
+        pipe_ops.push_back(pipe_op);
+        in_pipe[fresh_seq[op]] = 1'b1;
+      end
+    end
+    if (restore_busy) levels.mshr_busy[restore_id] = 1'b1;
+  endtask
+
+  // Reset in the middle of traffic
+  task automatic reset_cycles(int length, bit mid_cycle);
+    if (mid_cycle) begin
+      @(negedge clk_i);
+      #2;
+    end
+    rst_ni = 1'b0;
+    drive_idle();
+    model.reset();
+    pipe_ops.delete();
+    in_pipe.delete();
+    repeat (length) @(posedge clk_i);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+  endtask
+
+  task automatic set_default_knobs();
+    alloc_percent = 50;
+    retire_percent = 60;
+    flush_percent = 3;
+    park_percent = 40;
+    fresh_percent = 40;
+    grant_percent = 70;
+    performed_percent = 40;
+    toggle_percent = 10;
+    hold_retire = 1'b0;
+    hold_busy = 1'b0;
+    force_flush_alloc_retire = 1'b0;
+    force_same_cycle_wake = 1'b0;
+  endtask
+
+  task automatic randomize_knobs();
+    alloc_percent = 20 + int'($urandom_range(80));
+    retire_percent = 10 + int'($urandom_range(90));
+    flush_percent = int'($urandom_range(6));
+    park_percent = int'($urandom_range(80));
+    fresh_percent = int'($urandom_range(80));
+    grant_percent = 20 + int'($urandom_range(80));
+    performed_percent = 30 + int'($urandom_range(60));
+    toggle_percent = 2 + int'($urandom_range(30));
+    hold_busy = chance(10);
+  endtask
+
+  // Directed: fill every entry, hold, then drain
+  task automatic test_full_queue();
+    int start_full;
+    $display("[lq] directed: full queue");
+    set_default_knobs();
+    alloc_percent = 100;
+    hold_retire = 1'b1;
+    flush_percent = 0;
+    start_full = count_full;
+    for (int step = 0; step < 60 && model.occupancy() < LQ_DEPTH; step++) run_cycle();
+    if (model.occupancy() != LQ_DEPTH) begin
+      fail("queue never filled");
+    end
+    repeat (10) run_cycle();
+    if (count_full - start_full < 10) begin
+      fail("queue did not stay full");
+    end
+    hold_retire = 1'b0;
+    alloc_percent = 0;
+    performed_percent = 90;
+    retire_percent = 100;
+    for (int step = 0; step < 400 && model.occupancy() > 0; step++) run_cycle();
+    if (model.occupancy() != 0) begin
+      fail("queue did not drain");
+      foreach (model.entries[seq]) begin
+        $display("[lq]   entry %0d state %s wait %s id %0d store %0d boundary %0d in pipe %0b",
+                 seq, model.entries[seq].state.name(), model.entries[seq].wait_kind.name(),
+                 model.entries[seq].wait_id, model.entries[seq].wait_store_seq,
+                 model.entries[seq].boundary_seq, in_pipe.exists(seq));
+      end
+      $display("[lq]   sq head %0d tail %0d unknown %0b@%0d", levels.sq_head_seq, sq_tail_seq,
+               levels.unknown_valid, levels.unknown_seq);
+    end
+    repeat (5) run_cycle();
+  endtask
+
+  // Directed: flush, allocation and retire in one cycle
+  task automatic test_flush_alloc_retire();
+    int start_count;
+    $display("[lq] directed: flush with allocation and retire");
+    set_default_knobs();
+    alloc_percent = 80;
+    performed_percent = 80;
+    force_flush_alloc_retire = 1'b1;
+    start_count = count_flush_alloc_retire;
+    for (int step = 0; step < 4000 && count_flush_alloc_retire - start_count < 25; step++) begin
+      run_cycle();
+    end
+    if (count_flush_alloc_retire - start_count < 25) begin
+      fail($sformatf(
+           "flush with allocation and retire reached only %0d times",
+           count_flush_alloc_retire - start_count
+           ));
+    end
+  endtask
+
+  // Directed: wake-up in the cycle the wait is written
+  task automatic test_same_cycle_wake();
+    int start_count;
+    $display("[lq] directed: wake-up in the cycle the wait is written");
+    set_default_knobs();
+    hold_busy = 1'b1;
+    force_same_cycle_wake = 1'b1;
+    flush_percent = 0;
+    start_count = count_same_cycle_wake;
+    for (int step = 0; step < 2000 && count_same_cycle_wake - start_count < 25; step++) begin
+      run_cycle();
+    end
+    if (count_same_cycle_wake - start_count < 25) begin
+      fail($sformatf(
+           "same-cycle wake-up reached only %0d times", count_same_cycle_wake - start_count));
+    end
+    force_same_cycle_wake = 1'b0;
+    hold_busy = 1'b0;
+  endtask
+
+  task automatic require_reached(string name, int count);
+    $display("[lq]   %-34s %0d", name, count);
+    if (count == 0) begin
+      fail($sformatf("case never reached: %s", name));
+    end
+  endtask
+
+  // Random traffic with resets in mid-traffic
+  task automatic test_random(int random_cycles);
+    $display("[lq] random traffic, %0d cycles", random_cycles);
+    set_default_knobs();
+    for (int step = 0; step < random_cycles; step++) begin
+      if (step % 500 == 0) randomize_knobs();
+      if (step % RESET_SPACING == RESET_SPACING - 1) begin
+        if (model.occupancy() > 0) count_reset_mid_traffic++;
+        reset_cycles(1 + int'($urandom_range(2)), 1'b1);
+        alloc_percent = 100;
+        run_cycle();
+        if (model.occupancy() > 0) count_first_cycle_alloc++;
+        randomize_knobs();
+      end else begin
+        run_cycle();
+      end
+      if (step % 5000 == 4999) begin
+        $display("[lq] %0d cycles, %0d entries live, %0d mismatches", step + 1, model.occupancy(),
+                 errors);
+      end
+    end
+    $display("[lq] cases reached:");
+    require_reached("full queue cycles", count_full);
+    require_reached("empty queue cycles", count_empty);
+    require_reached("flush with allocation and retire", count_flush_alloc_retire);
+    require_reached("reset in mid-traffic", count_reset_mid_traffic);
+    require_reached("allocation right after reset", count_first_cycle_alloc);
+    require_reached("result for a flushed entry", count_dropped_result);
+    require_reached("in-flight entry flushed", count_dropped_in_flight);
+    require_reached("allocation in slot 1 only", count_alloc_slot1_only);
+    require_reached("retire in slot 1 only", count_retire_slot1_only);
+    require_reached("grant of candidate 1 only", count_grant_slot1_only);
+    require_reached("grant of both candidates", count_grant_both);
+    require_reached("boundary a full SQ past unknown", count_full_sq_boundary);
+    report_waits();
+  endtask
+
+  // Every wait kind written, and every held wait released
+  task automatic report_waits();
+    wait_event_e written[] = '{
+        WAIT_RETRY,
+        WAIT_FILL,
+        WAIT_STORE_DATA,
+        WAIT_SQ_LEAVE,
+        WAIT_SB_DRAIN,
+        WAIT_WALK,
+        WAIT_MSHR_FREE,
+        WAIT_SIDE_TABLE,
+        WAIT_ELIGIBLE
+    };
+    wait_event_e held[] = '{
+        WAIT_FILL,
+        WAIT_STORE_DATA,
+        WAIT_SQ_LEAVE,
+        WAIT_SB_DRAIN,
+        WAIT_MSHR_FREE,
+        WAIT_ELIGIBLE
+    };
+    foreach (written[index]) begin
+      require_reached($sformatf("wait written: %s", written[index].name()),
+                      count_wait_written.exists(written[index]
+                      ) ? count_wait_written[written[index]] : 0);
+    end
+    foreach (held[index]) begin
+      require_reached($sformatf("held wait released: %s", held[index].name()),
+                      count_wait_held_release.exists(held[index]
+                      ) ? count_wait_held_release[held[index]] : 0);
+    end
+  endtask
+
+  initial begin
+    int seed;
+    int random_cycles;
+    string test_name;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = RANDOM_CYCLES_DEFAULT;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($urandom(seed));
+    if (!$value$plusargs("trace=%d", trace)) trace = 1'b0;
+    $display("[lq] test %s, seed %0d", test_name, seed);
+
+    model = new();
+    errors = 0;
+    cycle = 0;
+    sq_tail_seq = 0;
+    levels.unknown_valid = 1'b0;
+    levels.unknown_seq = 0;
+    levels.sq_head_seq = 0;
+    levels.data_valid = '0;
+    levels.sb_valid = '0;
+    levels.mshr_busy = '0;
+    set_default_knobs();
+    drive_idle();
+    drive_levels();
+
+    // Leave the random power-up state through reset
+    rst_ni = 1'b0;
+    reset_cycles(3, 1'b0);
+
+    case (test_name)
+      "full_queue": test_full_queue();
+      "flush_alloc_retire": test_flush_alloc_retire();
+      "same_cycle_wake": test_same_cycle_wake();
+      "random": test_random(random_cycles);
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (errors == 0) begin
+      $display("TEST lq.%s PASS", test_name);
+    end else begin
+      $display("TEST lq.%s FAIL %0d errors with seed %0d", test_name, errors, seed);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,240 @@
+// Load queue checker
+
+module rdl_lq_checker
+  import rdl_pkg::*;
+  import rdl_lq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [DISPATCH_WIDTH-1:0] top_lq_alloc_valid_i,
+    input lq_ptr_t lq_top_tail_o,
+    input logic [LQ_INDEX_WIDTH:0] lq_top_free_count_o,
+    input logic [PIPE_COUNT-1:0] lq_agu_issue_valid_ag_o,
+    input lq_issue_t [PIPE_COUNT-1:0] lq_agu_issue_ag_o,
+    input logic [PIPE_COUNT-1:0] agu_lq_issue_grant_ag_i,
+    input logic [PIPE_COUNT-1:0] agu_lq_park_valid_ag_i,
+    input park_t [PIPE_COUNT-1:0] agu_lq_park_ag_i,
+    input logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb_i,
+    input lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb_i,
+    input logic [RETIRE_WIDTH-1:0] top_lq_retire_valid_i,
+    input lq_ptr_t [RETIRE_WIDTH-1:0] top_lq_retire_index_i,
+    input logic top_lq_flush_valid_i,
+    input lq_ptr_t top_lq_flush_index_i,
+    input retire_status_t lq_top_status_o,
+
+    // Internal state
+    input lq_state_e entry_state_q[LQ_DEPTH],
+    input lq_ptr_t head_q,
+    input lq_ptr_t tail_q,
+    input logic [LQ_DEPTH-1:0] flush_drop
+);
+
+  localparam int unsigned COUNT_WIDTH = LQ_INDEX_WIDTH + 1;
+
+  // Rebuild the queue span from the pointers
+  logic [COUNT_WIDTH-1:0] occupancy;
+  logic [COUNT_WIDTH-1:0] live_count;
+  logic [LQ_DEPTH-1:0] in_span;
+  lq_ptr_t [LQ_DEPTH-1:0] entry_ptr;
+
+  assign occupancy = lq_ptr_distance(head_q, tail_q);
+
+  always_comb begin
+    live_count = '0;
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      entry_ptr[entry].index = LQ_INDEX_WIDTH'(entry);
+      entry_ptr[entry].wrap = (LQ_INDEX_WIDTH'(entry) >= head_q.index) ? head_q.wrap : ~head_q.wrap;
+      in_span[entry] = lq_ptr_older(entry_ptr[entry], tail_q);
+      live_count = live_count + COUNT_WIDTH'(entry_state_q[entry] != LQ_EMPTY);
+    end
+  end
+
+  // Count requests per cycle
+  logic [COUNT_WIDTH-1:0] alloc_count;
+  logic [COUNT_WIDTH-1:0] retire_count;
+  lq_ptr_t [RETIRE_WIDTH-1:0] retire_expected;
+  lq_ptr_t alloc_base;
+  lq_ptr_t head_after_retire;
+
+  always_comb begin
+    alloc_count = '0;
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      alloc_count = alloc_count + COUNT_WIDTH'(top_lq_alloc_valid_i[slot]);
+    end
+    retire_count = '0;
+    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+      retire_expected[slot] = lq_ptr_add(head_q, retire_count);
+      retire_count = retire_count + COUNT_WIDTH'(top_lq_retire_valid_i[slot]);
+    end
+    alloc_base = top_lq_flush_valid_i ? top_lq_flush_index_i : tail_q;
+    head_after_retire = lq_ptr_add(head_q, retire_count);
+  end
+
+  // Queue span
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= COUNT_WIDTH'(LQ_DEPTH))
+  else $error("LQ occupancy %0d over depth", occupancy);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_count == occupancy)
+  else $error("LQ holds %0d live entries for span %0d", live_count, occupancy);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_top_free_count_o == COUNT_WIDTH'(LQ_DEPTH) - occupancy)
+  else $error("LQ free count %0d does not match span", lq_top_free_count_o);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lq_top_tail_o == tail_q)
+  else $error("LQ tail output is not the tail register");
+
+  for (genvar entry = 0; entry < LQ_DEPTH; entry++) begin : g_span
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (occupancy == COUNT_WIDTH'(LQ_DEPTH)) ||
+        (in_span[entry] == (entry_state_q[entry] != LQ_EMPTY)))
+    else $error("LQ entry %0d liveness does not match the span", entry);
+  end
+
+  // Allocation and flush
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_count <= COUNT_WIDTH'(LQ_DEPTH) - lq_ptr_distance(
+      head_q, alloc_base
+  ))
+  else $error("LQ allocation overflows the queue");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) top_lq_flush_valid_i |-> !lq_ptr_older(
+      top_lq_flush_index_i, head_after_retire
+  ) && !lq_ptr_older(
+      tail_q, top_lq_flush_index_i
+  ))
+  else $error("LQ flush index outside the unretired span");
+
+  // Retire in order, complete entries only
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_count <= occupancy)
+  else $error("LQ retires more entries than it holds");
+
+  for (genvar slot = 0; slot < RETIRE_WIDTH; slot++) begin : g_retire
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        top_lq_retire_valid_i[slot] |-> top_lq_retire_index_i[slot] == retire_expected[slot])
+    else $error("LQ retire slot %0d names an entry other than the head", slot);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        top_lq_retire_valid_i[slot] |->
+        lq_state_complete(
+        entry_state_q[retire_expected[slot].index]
+    ))
+    else $error("LQ retire slot %0d on an entry that is not complete", slot);
+  end
+
+  // Parks and results name live entries in the expected states
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_pipe
+    logic [LQ_INDEX_WIDTH-1:0] park_index;
+    logic [LQ_INDEX_WIDTH-1:0] result_index;
+    logic park_wrap;
+    lq_state_e result_state;
+    assign park_index = agu_lq_park_ag_i[pipe].index[LQ_INDEX_WIDTH-1:0];
+    assign park_wrap = agu_lq_park_ag_i[pipe].index[LQ_INDEX_WIDTH];
+    assign result_index = agu_lq_result_wb_i[pipe].index.index;
+    assign result_state = entry_state_q[result_index];
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        agu_lq_park_valid_ag_i[pipe] && !flush_drop[park_index] |->
+        (entry_state_q[park_index] == LQ_ADDR_WAIT) && (park_wrap == entry_ptr[park_index].wrap))
+    else
+      $error("LQ park on pipe %0d names entry %0d, which waits for no address", pipe, park_index);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        agu_lq_result_valid_wb_i[pipe] && !flush_drop[result_index] |->
+        ((result_state == LQ_ADDR_WAIT) || (result_state == LQ_IN_FLIGHT)) &&
+        (agu_lq_result_wb_i[pipe].index.wrap == entry_ptr[result_index].wrap))
+    else
+      $error(
+          "LQ result on pipe %0d names entry %0d, which has no load in a pipe", pipe, result_index
+      );
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        agu_lq_result_valid_wb_i[pipe] |->
+        !(agu_lq_result_wb_i[pipe].performed && agu_lq_result_wb_i[pipe].exception))
+    else $error("LQ result on pipe %0d is both performed and an exception", pipe);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        agu_lq_result_valid_wb_i[pipe] && !agu_lq_result_wb_i[pipe].performed &&
+        !agu_lq_result_wb_i[pipe].exception |->
+        agu_lq_result_wb_i[pipe].wait_on.kind != WAIT_NONE)
+    else $error("LQ result on pipe %0d has no outcome", pipe);
+
+    // Candidate handshake
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        agu_lq_issue_grant_ag_i[pipe] |-> lq_agu_issue_valid_ag_o[pipe])
+    else $error("LQ grant on candidate %0d, which is not valid", pipe);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lq_agu_issue_valid_ag_o[pipe] |->
+        (entry_state_q[lq_agu_issue_ag_o[pipe].index.index] == LQ_READY))
+    else $error("LQ candidate %0d is not a ready entry", pipe);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        agu_lq_issue_grant_ag_i[pipe] && !flush_drop[lq_agu_issue_ag_o[pipe].index.index] |=>
+        entry_state_q[$past(
+        lq_agu_issue_ag_o[pipe].index.index
+    )] == LQ_IN_FLIGHT)
+    else $error("LQ granted candidate %0d is not in flight", pipe);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(agu_lq_park_valid_ag_i[0] && agu_lq_park_valid_ag_i[1] &&
+        (agu_lq_park_ag_i[0].index == agu_lq_park_ag_i[1].index)))
+  else $error("LQ parks from both pipes name one entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(agu_lq_result_valid_wb_i[0] && agu_lq_result_valid_wb_i[1] &&
+        (agu_lq_result_wb_i[0].index == agu_lq_result_wb_i[1].index)))
+  else $error("LQ results from both pipes name one entry");
+
+  // Candidates are ordered and distinct
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_agu_issue_valid_ag_o[1] |-> lq_agu_issue_valid_ag_o[0] &&
+      lq_ptr_older(
+      lq_agu_issue_ag_o[0].index, lq_agu_issue_ag_o[1].index
+  ))
+  else $error("LQ candidates out of age order");
+
+  // Load retire status
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lq_ptr_older(
+      lq_top_status_o.ready_index, head_q
+  ) && !lq_ptr_older(
+      tail_q, lq_top_status_o.ready_index
+  ))
+  else $error("LQ ready index outside the queue span");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lq_top_status_o.replay_valid)
+  else $error("LQ replay request in conservative mode");
+
+  // Control outputs known out of reset
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {lq_top_tail_o, lq_top_free_count_o, lq_agu_issue_valid_ag_o, lq_top_status_o}
+  ))
+  else $error("LQ control output unknown");
+
+endmodule
+
+bind rdl_lq rdl_lq_checker u_lq_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .top_lq_alloc_valid_i(top_lq_alloc_valid_i),
+    .lq_top_tail_o(lq_top_tail_o),
+    .lq_top_free_count_o(lq_top_free_count_o),
+    .lq_agu_issue_valid_ag_o(lq_agu_issue_valid_ag_o),
+    .lq_agu_issue_ag_o(lq_agu_issue_ag_o),
+    .agu_lq_issue_grant_ag_i(agu_lq_issue_grant_ag_i),
+    .agu_lq_park_valid_ag_i(agu_lq_park_valid_ag_i),
+    .agu_lq_park_ag_i(agu_lq_park_ag_i),
+    .agu_lq_result_valid_wb_i(agu_lq_result_valid_wb_i),
+    .agu_lq_result_wb_i(agu_lq_result_wb_i),
+    .top_lq_retire_valid_i(top_lq_retire_valid_i),
+    .top_lq_retire_index_i(top_lq_retire_index_i),
+    .top_lq_flush_valid_i(top_lq_flush_valid_i),
+    .top_lq_flush_index_i(top_lq_flush_index_i),
+    .lq_top_status_o(lq_top_status_o),
+    .entry_state_q(entry_state_q),
+    .head_q(head_q),
+    .tail_q(tail_q),
+    .flush_drop(flush_drop)
+);

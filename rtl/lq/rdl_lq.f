@@ -1,0 +1,3 @@
+rtl/lq/rdl_lq_pkg.sv
+rtl/lq/rdl_lq_select.sv
+rtl/lq/rdl_lq.sv

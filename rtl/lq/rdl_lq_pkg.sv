@@ -1,0 +1,20 @@
+// Load queue entry types
+
+package rdl_lq_pkg;
+
+  // Entry life cycle
+  typedef enum logic [2:0] {
+    LQ_EMPTY     = 3'd0,
+    LQ_ADDR_WAIT = 3'd1,
+    LQ_READY     = 3'd2,
+    LQ_IN_FLIGHT = 3'd3,
+    LQ_WAITING   = 3'd4,
+    LQ_PERFORMED = 3'd5,
+    LQ_FAULTED   = 3'd6
+  } lq_state_e;
+
+  function automatic logic lq_state_complete(lq_state_e state);
+    return (state == LQ_PERFORMED) || (state == LQ_FAULTED);
+  endfunction
+
+endpackage
