@@ -488,12 +488,14 @@ package rdl_pkg;
   } dc_line_resp_t;
 
   // Pointer helpers
+  // A pointer one full lap behind another counts as older, so a full queue still orders its head
+  // before the tail.
   function automatic logic lq_ptr_older(lq_ptr_t a, lq_ptr_t b);
-    return (a.wrap == b.wrap) ? (a.index < b.index) : (a.index > b.index);
+    return (a.wrap == b.wrap) ? (a.index < b.index) : (a.index >= b.index);
   endfunction
 
   function automatic logic sq_ptr_older(sq_ptr_t a, sq_ptr_t b);
-    return (a.wrap == b.wrap) ? (a.index < b.index) : (a.index > b.index);
+    return (a.wrap == b.wrap) ? (a.index < b.index) : (a.index >= b.index);
   endfunction
 
   function automatic lq_ptr_t lq_ptr_add(lq_ptr_t ptr, logic [LQ_INDEX_WIDTH:0] count);
