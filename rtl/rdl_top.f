@@ -8,6 +8,7 @@ rtl/lq/rdl_lq.sv
 rtl/sq/rdl_sq.sv
 rtl/sb/rdl_sb.sv
 rtl/agu/rdl_agu_addr.sv
+rtl/agu/rdl_agu_outcome.sv
 rtl/agu/rdl_agu.sv
 rtl/tlb/rdl_tlb.sv
 rtl/dc/rdl_dc_tag_copy.sv

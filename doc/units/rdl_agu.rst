@@ -1,0 +1,282 @@
+rdl_agu
+=======
+
+``rdl_agu`` holds the two address pipes of Ronda-LSU. Each pipe carries one operation per stage through AG, TAG, DATA and WB, and the WB register of each pipe is the writeback port register seen by the core. An operation is a load, a store address or a store buffer drain. Drains run on pipe 0 only, and at most one drain is in the pipes at a time.
+
+The unit is built from three modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``rdl_agu``
+     - slot arbitration, parking, the pipe registers, TAG requests, results and the writeback port
+   * - ``rdl_agu_addr``
+     - 64-bit address add, range and doubleword checks for one fresh operand (two instances)
+   * - ``rdl_agu_outcome``
+     - DATA stage decision, alignment and extension for one pipe (two instances)
+
+The file list is ``rtl/agu/rdl_agu.f``. Assertions are in ``rtl/assert/rdl_agu_checker.sv``, which binds itself to every ``rdl_agu`` instance.
+
+Timing
+------
+
+An operand that the core issues in cycle t is in the top's input register in cycle t+1, which is AG. The operation is in TAG in t+2 and in DATA in t+3, and its result is in the WB register in t+4. A load that hits therefore writes back four cycles after its issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - AG
+     - entry fields of the fresh operand, VA = base + sign-extended offset, checks, slot arbitration, parking, grants, tag read (set = VA[11:6]) and TLB lookup (VA[47:0])
+   * - TAG
+     - physical address from the TLB, lookup tag PA[39:12], bank request, forwarding request to the SQ and the store buffer
+   * - DATA
+     - bank data and forwarding answers, outcome, miss request to the MSHRs, alignment and extension
+   * - WB
+     - LQ, SQ or store buffer result, drain write, writeback port
+
+Address checks
+--------------
+
+Each fresh operand is checked in AG. A fresh operation that fails a check takes its own pipe ahead of everything else and travels down the pipe as an exception, because a parked entry keeps only 48 VA bits and the exception value (tval) is the full 64-bit VA.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Check
+     - Fails when
+     - Load cause
+     - Store cause
+   * - doubleword boundary
+     - the access crosses an 8-byte boundary
+     - 4
+     - 6
+   * - range, no translation
+     - VA[63:40] is not zero
+     - 5
+     - 7
+   * - range, Sv39
+     - VA[63:38] are not all equal
+     - 13
+     - 15
+   * - range, Sv48
+     - VA[63:47] are not all equal
+     - 13
+     - 15
+
+The boundary check ranks first. The pipe translates when satp selects Sv39 or Sv48 and the privilege is not machine mode. The range check is taken from the base, the offset sign and one carry of the add rather than from the sum, so it does not wait for the full 64-bit add before arbitration.
+
+Slot arbitration
+----------------
+
+In AG each pipe is given at most one operation, in this order:
+
+#. the fresh operand of the same slot, when it failed a check,
+#. a store buffer drain on pipe 0, when the buffer marks it urgent or it is overdue,
+#. the SQ replay candidate, then the LQ replay candidates, oldest first,
+#. the fresh operand of the same slot,
+#. a pending drain on pipe 0.
+
+A load or a drain never starts on a pipe whose tag port is blocked (``dc_agu_tag_block_ag_i``), except a fresh load that failed a check, which reads no tags. A store address reads no tags either, so the SQ candidate is placed on a blocked free pipe when there is one, which leaves the other pipe to a load. Otherwise each replay candidate takes the lowest free pipe it may use. A drain is offered only while no drain is in TAG, DATA or WB, because the store buffer learns the outcome at WB.
+
+A drain that is offered but loses pipe 0 is counted. After seven lost cycles it is overdue and ranks as an urgent drain, so a pending drain wins pipe 0 within 8 cycles unless the tag port of pipe 0 is blocked or a faulting fresh operand holds pipe 0.
+
+A fresh load is eligible when ``!sq_agu_oldest_unknown_valid_i || !sq_ptr_older(sq_agu_oldest_unknown_i, sq_boundary)``. A fresh operand that is not eligible, or that does not get its pipe, is parked with its VA (``park_t`` with ``addr = VA[47:0]`` and ``addr_fault = 0``). Parking happens in the same cycle, on the LQ or the SQ port of that slot.
+
+Outcomes
+--------
+
+The DATA stage decides one outcome per operation. For a load the order is:
+
+#. exception: a check from AG, a TLB fault (page fault) or a PMP fault (access fault),
+#. TLB miss: wait on ``WAIT_WALK``,
+#. SQ answer with overlap: forward its lanes on a hit, otherwise wait on its ``wait_on``,
+#. store buffer answer with overlap: the same,
+#. tag hit with bank grant: bank data,
+#. tag hit without grant: ``WAIT_RETRY``,
+#. miss: MSHR request ``{line_addr = PA[39:6], want_m = 0}``, then ``WAIT_FILL`` with the MSHR id if it was accepted, or ``WAIT_MSHR_FREE``.
+
+A load that forwards or waits on a store sends no MSHR request. The value is the doubleword shifted right by 8 x PA[2:0] and sign- or zero-extended to 64 bits by size.
+
+A store address ends as an exception, as ``WAIT_WALK`` on a TLB miss, or as done with its physical address.
+
+A drain whose line hits in E or M with a bank grant writes at WB. A drain that hits in E or M without a grant waits on ``WAIT_RETRY``. A drain that misses or finds S sends an MSHR request with ``want_m = 1``, ``holds_shared`` set for S and ``shared_way`` the way it hit, and waits on ``WAIT_FILL`` or ``WAIT_MSHR_FREE``.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 30 45
+
+   * - Operation
+     - Result port
+     - Writeback port
+   * - load, performed
+     - ``performed``, PA, byte mask, lanes
+     - rob tag, aligned value
+   * - load, exception
+     - ``exception``
+     - rob tag, cause, tval
+   * - load, waits
+     - ``wait_on``
+     - none
+   * - store, done
+     - ``done``, PA, byte mask
+     - rob tag, data 0
+   * - store, exception
+     - ``exception``
+     - rob tag, cause, tval
+   * - store, TLB miss
+     - ``wait_on = WAIT_WALK``
+     - none
+   * - drain
+     - ``done`` or ``wait_on``
+     - none, and a drain write ``{set, way, banks}`` when done
+
+A load that waits writes back when it completes on a later pass. The result address is the PA zero-extended to 48 bits. The lanes of a load result hold the loaded bytes in their doubleword lanes, with the bytes outside the byte mask cleared.
+
+Flush
+-----
+
+``top_agu_flush_valid_i`` removes every load in AG, TAG and DATA whose LQ pointer is not older than ``flush.lq_index`` and every store address whose SQ pointer is not older than ``flush.sq_index``. This includes fresh operands and replay candidates in the flush cycle, which are neither parked nor granted, and a removed operation sends no request from its stage in that cycle. Drains are never removed. An operation that is already in the WB register in the flush cycle still appears on the result and writeback ports for that cycle.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 10 48
+
+   * - Port
+     - Stage
+     - Use
+   * - ``top_agu_issue_valid_ag_i``, ``top_agu_issue_ag_i``
+     - AG
+     - fresh operand of each slot, from the top's input register
+   * - ``top_agu_xlate_ctx_i``
+     - AG
+     - privilege and satp mode for the range check and for widening a parked VA
+   * - ``top_agu_flush_valid_i``, ``top_agu_flush_i``
+     - all
+     - registered flush
+   * - ``agu_lq_info_index_ag_o``, ``lq_agu_info_ag_i`` (and the SQ pair)
+     - AG
+     - entry fields of the fresh operand
+   * - ``lq_agu_issue_*``, ``agu_lq_issue_grant_ag_o``
+     - AG
+     - LQ replay candidates, [0] the oldest
+   * - ``sq_agu_issue_*``, ``agu_sq_issue_grant_ag_o``
+     - AG
+     - SQ replay candidate
+   * - ``agu_lq_park_*``, ``agu_sq_park_*``
+     - AG
+     - parked fresh operands
+   * - ``sq_agu_oldest_unknown_*``
+     - AG
+     - conservative eligibility
+   * - ``sb_agu_drain_*``, ``agu_sb_drain_grant_ag_o``
+     - AG
+     - drain request and grant, pipe 0
+   * - ``dc_agu_tag_block_ag_i``, ``agu_dc_tag_read_*``
+     - AG
+     - tag port block and tag read
+   * - ``agu_tlb_lookup_*``
+     - AG
+     - TLB lookup of loads and stores without an AG exception
+   * - ``tlb_agu_paddr_tag_i``, ``tlb_agu_fault_tag_i``, ``tlb_agu_miss_tag_i``
+     - TAG
+     - translation answer
+   * - ``agu_dc_lookup_tag_tag_o``, ``dc_agu_lookup_tag_i``
+     - TAG
+     - tag compare
+   * - ``agu_dc_bank_req_*``, ``dc_agu_bank_grant_tag_i``
+     - TAG
+     - bank request, one bank for a load, the drain's banks for a drain
+   * - ``agu_fwd_*``
+     - TAG
+     - forwarding lookup to the SQ and the store buffer
+   * - ``tlb_agu_pmp_fault_data_i``
+     - DATA
+     - PMP answer
+   * - ``dc_agu_read_data_i``, ``sq_agu_fwd_data_i``, ``sb_agu_fwd_data_i``
+     - DATA
+     - bank data and forwarding answers
+   * - ``agu_mshr_req_*``, ``mshr_agu_resp_data_i``
+     - DATA
+     - miss request and the same-cycle answer
+   * - ``agu_lq_result_*``, ``agu_sq_result_*``, ``agu_sb_drain_result_*``
+     - WB
+     - results
+   * - ``agu_dc_drain_write_*``
+     - WB
+     - drain write into the banks
+   * - ``agu_top_wb_valid_o``, ``agu_top_wb_o``
+     - WB
+     - writeback port register
+
+Registers
+---------
+
+Each pipe register holds a valid bit per operation kind (reset) and a payload that loads only when the stage below it holds a live operation (no reset).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Register
+     - Fields (bits)
+     - Bits per pipe
+   * - TAG
+     - pointer or store buffer index (6), rob tag (7), size (2), unsigned (1), SQ boundary (6), exception (1), cause (4), VA (64), byte mask or drain banks (8)
+     - 99
+   * - DATA
+     - pointer (6), rob tag (7), size (2), unsigned (1), exception (1), cause (4), walk wait (1), VA (64), PPN (28), mask (8), tag lookup (6), bank grant (1)
+     - 129
+   * - WB
+     - pointer (6), rob tag (7), done (1), exception (1), cause (4), wait (10), PA (40), mask (8), way (3), value or tval (64)
+     - 144
+
+For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register. Synthesis at the ASAP7 slow corner keeps 753 flip-flops for the unit (the pipe registers, the valid bits and the 3-bit drain wait count), and the 2.5 ns clock is met.
+
+Checker
+-------
+
+``rdl_agu_checker`` asserts that each pipe starts at most one operation, that each live fresh operand either starts or parks, that a faulting fresh operand always gets its pipe, that no load or drain reads a blocked tag port, that replay candidates are ordered and granted oldest first, that at most one drain is in flight and an overdue drain wins, that no flushed operation survives into the next stage, and that each result has exactly one outcome and a writeback exactly when it completes.
+
+Testbench
+---------
+
+You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which lints the unit and runs the cases below in ``build/unit_agu`` (set ``BUILD`` to move it). A reference model inside the testbench predicts every output of every cycle from the rules on this page, and stand-ins for the LQ, SQ, store buffer, cache, TLB and MSHRs answer on the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Checks
+   * - ``load_to_use``
+     - every size, offset and extension of a fresh load hit, written back in t+4 with the value read byte by byte from the memory model
+   * - ``faults``
+     - access, misaligned and page faults with full tval, ahead of replays and an urgent drain
+   * - ``priority``
+     - drain, replay and fresh order, the blocked tag port, parking of losers and of an ineligible load
+   * - ``flush``
+     - flush in the cycle of fresh issue, a replay grant and a drain grant, with exactly the younger loads removed
+   * - ``drain_fairness``
+     - a pending drain wins pipe 0 within 8 cycles under full replay traffic
+   * - ``tlb_bare``
+     - ``rdl_tlb`` pass-through
+   * - ``random``
+     - 20,000 cycles for each of four seeds with tag port blocks, bank conflicts, MSHR refusals, TLB and PMP faults, flushes and resets in mid-traffic, and a count of every outcome
+
+Not built yet
+-------------
+
+Atomics, LR/SC, FENCE and SFENCE.VMA are not handled, and an access that crosses a doubleword raises address-misaligned. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. A TLB miss waits on ``WAIT_WALK`` and a TLB fault raises a page fault, but ``rdl_tlb`` reports neither in this release. Replay candidates must never carry ``addr_fault``, because the pipe never parks an operand that failed a check.

@@ -1,0 +1,7 @@
+dv/unit/agu/rdl_agu_waivers.vlt
+rtl/pkg/rdl_pkg.sv
+-f rtl/agu/rdl_agu.f
+rtl/tlb/rdl_tlb.sv
+rtl/assert/rdl_agu_checker.sv
+rtl/assert/rdl_tlb_checker.sv
+dv/unit/agu/rdl_agu_tb.sv

@@ -1,0 +1,1790 @@
+// Address pipe testbench
+
+module rdl_agu_tb;
+  import rdl_pkg::*;
+
+  localparam int unsigned POOL_LINES = 8;
+  localparam int unsigned SQ_STORES = 6;
+  localparam int unsigned CANDIDATES = PIPE_COUNT;
+  localparam int unsigned DRAIN_LIMIT = 8;
+  localparam int unsigned MAX_REPORTS = 8;
+
+  typedef enum int {
+    KIND_NONE,
+    KIND_LOAD,
+    KIND_STORE,
+    KIND_DRAIN
+  } kind_e;
+
+  // One operation as the model sees it
+  typedef struct {
+    kind_e kind;
+    logic [QUEUE_PTR_WIDTH-1:0] index;
+    rob_tag_t rob_tag;
+    mem_size_e size;
+    logic is_unsigned;
+    sq_ptr_t boundary;
+    logic exception;
+    exc_cause_e cause;
+    logic [63:0] vaddr;
+    byte_mask_t mask;
+    logic walk_wait;
+    paddr_t paddr;
+    dc_lookup_t lookup;
+    logic grant;
+    logic done;
+    wait_t wait_on;
+    data_t data;
+    logic port_valid;
+  } model_op_t;
+
+  typedef struct {
+    logic valid;
+    sq_ptr_t ptr;
+    logic [DW_ADDR_WIDTH-1:0] dw;
+    byte_mask_t mask;
+    data_t data;
+    logic data_valid;
+  } sq_store_t;
+
+  typedef struct {
+    logic valid;
+    logic [DW_ADDR_WIDTH-1:0] dw;
+    byte_mask_t mask;
+    data_t data;
+  } sb_store_t;
+
+  // Clock and reset
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;
+
+  always #5 clk_i = ~clk_i;
+
+  // Stimulus
+  logic [PIPE_COUNT-1:0] s_fresh_valid;
+  addr_issue_t [PIPE_COUNT-1:0] s_fresh;
+  xlate_ctx_t s_ctx;
+  logic s_flush_valid;
+  flush_t s_flush;
+  logic [CANDIDATES-1:0] s_lq_valid;
+  lq_issue_t [CANDIDATES-1:0] s_lq;
+  logic s_sq_valid;
+  sq_issue_t s_sq;
+  logic s_unknown_valid;
+  sq_ptr_t s_unknown;
+  logic s_drain_valid;
+  logic s_drain_urgent;
+  sb_drain_req_t s_drain;
+  logic [PIPE_COUNT-1:0] s_block;
+  logic [PIPE_COUNT-1:0] s_tlb_fault;
+  logic [PIPE_COUNT-1:0] s_tlb_miss;
+  logic [PIPE_COUNT-1:0] s_grant;
+  logic [PIPE_COUNT-1:0] s_pmp;
+  logic [PIPE_COUNT-1:0] s_accept;
+  mshr_id_t [PIPE_COUNT-1:0] s_mshr_id;
+
+  // Stand-in state
+  lq_info_t lq_info_mem[LQ_DEPTH];
+  sq_info_t sq_info_mem[SQ_DEPTH];
+  cache_tag_t cache_tag[SET_COUNT][WAY_COUNT];
+  mesi_e cache_state[SET_COUNT][WAY_COUNT];
+  sq_store_t sq_stores[SQ_STORES];
+  sb_store_t sb_stores[SB_DEPTH];
+  line_addr_t pool[POOL_LINES];
+  logic [63:0] data_salt;
+  lq_ptr_t lq_window_head;
+  sq_ptr_t sq_window_head;
+
+  // DUT nets
+  lq_ptr_t [PIPE_COUNT-1:0] agu_lq_info_index_ag;
+  lq_info_t [PIPE_COUNT-1:0] lq_agu_info_ag;
+  logic [CANDIDATES-1:0] agu_lq_issue_grant_ag;
+  logic [PIPE_COUNT-1:0] agu_lq_park_valid_ag;
+  park_t [PIPE_COUNT-1:0] agu_lq_park_ag;
+  logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb;
+  lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb;
+  sq_ptr_t [PIPE_COUNT-1:0] agu_sq_info_index_ag;
+  sq_info_t [PIPE_COUNT-1:0] sq_agu_info_ag;
+  logic agu_sq_issue_grant_ag;
+  logic [PIPE_COUNT-1:0] agu_sq_park_valid_ag;
+  park_t [PIPE_COUNT-1:0] agu_sq_park_ag;
+  logic [PIPE_COUNT-1:0] agu_sq_result_valid_wb;
+  sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb;
+  logic [PIPE_COUNT-1:0] agu_fwd_valid_tag;
+  fwd_req_t [PIPE_COUNT-1:0] agu_fwd_tag;
+  fwd_resp_t [PIPE_COUNT-1:0] sq_agu_fwd_data;
+  fwd_resp_t [PIPE_COUNT-1:0] sb_agu_fwd_data;
+  logic agu_sb_drain_grant_ag;
+  logic agu_sb_drain_result_valid_wb;
+  sb_drain_result_t agu_sb_drain_result_wb;
+  logic [PIPE_COUNT-1:0] agu_tlb_lookup_valid_ag;
+  addr_t [PIPE_COUNT-1:0] agu_tlb_lookup_addr_ag;
+  logic [PIPE_COUNT-1:0] agu_tlb_lookup_store_ag;
+  paddr_t [PIPE_COUNT-1:0] tlb_agu_paddr_tag;
+  logic [PIPE_COUNT-1:0] agu_dc_tag_read_valid_ag;
+  set_index_t [PIPE_COUNT-1:0] agu_dc_tag_read_set_ag;
+  cache_tag_t [PIPE_COUNT-1:0] agu_dc_lookup_tag_tag;
+  dc_lookup_t [PIPE_COUNT-1:0] dc_agu_lookup_tag;
+  logic [PIPE_COUNT-1:0] agu_dc_bank_req_valid_tag;
+  dc_bank_req_t [PIPE_COUNT-1:0] agu_dc_bank_req_tag;
+  logic [PIPE_COUNT-1:0] dc_agu_bank_grant_tag;
+  data_t [PIPE_COUNT-1:0] dc_agu_read_data;
+  logic agu_dc_drain_write_valid_wb;
+  dc_drain_write_t agu_dc_drain_write_wb;
+  logic [PIPE_COUNT-1:0] agu_mshr_req_valid_data;
+  mshr_req_t [PIPE_COUNT-1:0] agu_mshr_req_data;
+  mshr_resp_t [PIPE_COUNT-1:0] mshr_agu_resp_data;
+  logic [PIPE_COUNT-1:0] agu_top_wb_valid;
+  writeback_t [PIPE_COUNT-1:0] agu_top_wb;
+
+  rdl_agu u_dut (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .top_agu_issue_valid_ag_i(s_fresh_valid),
+      .top_agu_issue_ag_i(s_fresh),
+      .top_agu_xlate_ctx_i(s_ctx),
+      .top_agu_flush_valid_i(s_flush_valid),
+      .top_agu_flush_i(s_flush),
+      .agu_lq_info_index_ag_o(agu_lq_info_index_ag),
+      .lq_agu_info_ag_i(lq_agu_info_ag),
+      .lq_agu_issue_valid_ag_i(s_lq_valid),
+      .lq_agu_issue_ag_i(s_lq),
+      .agu_lq_issue_grant_ag_o(agu_lq_issue_grant_ag),
+      .agu_lq_park_valid_ag_o(agu_lq_park_valid_ag),
+      .agu_lq_park_ag_o(agu_lq_park_ag),
+      .agu_lq_result_valid_wb_o(agu_lq_result_valid_wb),
+      .agu_lq_result_wb_o(agu_lq_result_wb),
+      .agu_sq_info_index_ag_o(agu_sq_info_index_ag),
+      .sq_agu_info_ag_i(sq_agu_info_ag),
+      .sq_agu_issue_valid_ag_i(s_sq_valid),
+      .sq_agu_issue_ag_i(s_sq),
+      .agu_sq_issue_grant_ag_o(agu_sq_issue_grant_ag),
+      .agu_sq_park_valid_ag_o(agu_sq_park_valid_ag),
+      .agu_sq_park_ag_o(agu_sq_park_ag),
+      .agu_sq_result_valid_wb_o(agu_sq_result_valid_wb),
+      .agu_sq_result_wb_o(agu_sq_result_wb),
+      .sq_agu_oldest_unknown_valid_i(s_unknown_valid),
+      .sq_agu_oldest_unknown_i(s_unknown),
+      .agu_fwd_valid_tag_o(agu_fwd_valid_tag),
+      .agu_fwd_tag_o(agu_fwd_tag),
+      .sq_agu_fwd_data_i(sq_agu_fwd_data),
+      .sb_agu_fwd_data_i(sb_agu_fwd_data),
+      .sb_agu_drain_valid_ag_i(s_drain_valid),
+      .sb_agu_drain_urgent_ag_i(s_drain_urgent),
+      .sb_agu_drain_ag_i(s_drain),
+      .agu_sb_drain_grant_ag_o(agu_sb_drain_grant_ag),
+      .agu_sb_drain_result_valid_wb_o(agu_sb_drain_result_valid_wb),
+      .agu_sb_drain_result_wb_o(agu_sb_drain_result_wb),
+      .agu_tlb_lookup_valid_ag_o(agu_tlb_lookup_valid_ag),
+      .agu_tlb_lookup_addr_ag_o(agu_tlb_lookup_addr_ag),
+      .agu_tlb_lookup_store_ag_o(agu_tlb_lookup_store_ag),
+      .tlb_agu_paddr_tag_i(tlb_agu_paddr_tag),
+      .tlb_agu_fault_tag_i(s_tlb_fault),
+      .tlb_agu_miss_tag_i(s_tlb_miss),
+      .tlb_agu_pmp_fault_data_i(s_pmp),
+      .dc_agu_tag_block_ag_i(s_block),
+      .agu_dc_tag_read_valid_ag_o(agu_dc_tag_read_valid_ag),
+      .agu_dc_tag_read_set_ag_o(agu_dc_tag_read_set_ag),
+      .agu_dc_lookup_tag_tag_o(agu_dc_lookup_tag_tag),
+      .dc_agu_lookup_tag_i(dc_agu_lookup_tag),
+      .agu_dc_bank_req_valid_tag_o(agu_dc_bank_req_valid_tag),
+      .agu_dc_bank_req_tag_o(agu_dc_bank_req_tag),
+      .dc_agu_bank_grant_tag_i(dc_agu_bank_grant_tag),
+      .dc_agu_read_data_i(dc_agu_read_data),
+      .agu_dc_drain_write_valid_wb_o(agu_dc_drain_write_valid_wb),
+      .agu_dc_drain_write_wb_o(agu_dc_drain_write_wb),
+      .agu_mshr_req_valid_data_o(agu_mshr_req_valid_data),
+      .agu_mshr_req_data_o(agu_mshr_req_data),
+      .mshr_agu_resp_data_i(mshr_agu_resp_data),
+      .agu_top_wb_valid_o(agu_top_wb_valid),
+      .agu_top_wb_o(agu_top_wb)
+  );
+
+  // Translation unit, checked on its own
+  logic [PIPE_COUNT-1:0] t_lookup_valid;
+  addr_t [PIPE_COUNT-1:0] t_lookup_addr;
+  logic [PIPE_COUNT-1:0] t_lookup_store;
+  paddr_t [PIPE_COUNT-1:0] t_paddr;
+  logic [PIPE_COUNT-1:0] t_fault;
+  logic [PIPE_COUNT-1:0] t_miss;
+  logic [PIPE_COUNT-1:0] t_pmp;
+  logic t_walk_valid;
+  walk_req_t t_walk;
+
+  rdl_tlb u_tlb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .top_tlb_xlate_ctx_i(s_ctx),
+      .agu_tlb_lookup_valid_ag_i(t_lookup_valid),
+      .agu_tlb_lookup_addr_ag_i(t_lookup_addr),
+      .agu_tlb_lookup_store_ag_i(t_lookup_store),
+      .tlb_agu_paddr_tag_o(t_paddr),
+      .tlb_agu_fault_tag_o(t_fault),
+      .tlb_agu_miss_tag_o(t_miss),
+      .tlb_agu_pmp_fault_data_o(t_pmp),
+      .tlb_top_walk_req_valid_o(t_walk_valid),
+      .tlb_top_walk_req_o(t_walk),
+      .top_tlb_walk_req_ready_i(1'b1),
+      .top_tlb_walk_resp_valid_i(1'b0),
+      .top_tlb_walk_resp_i('0)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Stand-ins
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic data_t memory_word(logic [DW_ADDR_WIDTH-1:0] dw);
+    logic [63:0] mixed;
+    mixed = ({27'd0, dw} ^ data_salt) * 64'h9E37_79B9_7F4A_7C15;
+    return mixed ^ (mixed >> 29);
+  endfunction
+
+  function automatic dc_lookup_t cache_lookup(paddr_t paddr);
+    dc_lookup_t answer;
+    set_index_t set;
+    answer = '{hit: 1'b0, way: '0, state: MESI_I};
+    set = paddr[LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH];
+    for (int way = 0; way < WAY_COUNT; way++) begin
+      if (cache_state[set][way] != MESI_I
+          && cache_tag[set][way] == paddr[PADDR_WIDTH-1:PAGE_OFFSET_WIDTH]) begin
+        answer = '{hit: 1'b1, way: way_index_t'(way), state: cache_state[set][way]};
+      end
+    end
+    return answer;
+  endfunction
+
+  function automatic fwd_resp_t sq_answer(sq_ptr_t boundary, paddr_t paddr, byte_mask_t mask);
+    fwd_resp_t answer;
+    int best;
+    logic covers;
+    answer = '0;
+    best   = -1;
+    for (int entry = 0; entry < SQ_STORES; entry++) begin
+      if (sq_stores[entry].valid && sq_ptr_older(
+              sq_stores[entry].ptr, boundary
+          ) && sq_stores[entry].dw == paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH] &&
+              (sq_stores[entry].mask & mask) != '0) begin
+        if (best < 0 || sq_ptr_older(sq_stores[best].ptr, sq_stores[entry].ptr)) begin
+          best = entry;
+        end
+      end
+    end
+    if (best >= 0) begin
+      covers = (sq_stores[best].mask & mask) == mask;
+      answer.overlap = 1'b1;
+      answer.hit = covers && sq_stores[best].data_valid;
+      answer.lanes = sq_stores[best].data;
+      if (!answer.hit) begin
+        answer.wait_on = '{
+            kind: covers ? WAIT_STORE_DATA : WAIT_SQ_LEAVE,
+            id: WAIT_ID_WIDTH'(sq_stores[best].ptr)
+        };
+      end
+    end
+    return answer;
+  endfunction
+
+  function automatic fwd_resp_t sb_answer(paddr_t paddr, byte_mask_t mask);
+    fwd_resp_t answer;
+    answer = '0;
+    for (int entry = 0; entry < SB_DEPTH; entry++) begin
+      if (sb_stores[entry].valid && sb_stores[entry].dw == paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH]
+          && (sb_stores[entry].mask & mask) != '0) begin
+        answer.overlap = 1'b1;
+        answer.hit = (sb_stores[entry].mask & mask) == mask;
+        answer.lanes = sb_stores[entry].data;
+        answer.wait_on = answer.hit ?
+        '{kind: WAIT_NONE, id: '0}
+        :
+        '{kind: WAIT_SB_DRAIN, id: WAIT_ID_WIDTH'(entry)};
+      end
+    end
+    return answer;
+  endfunction
+
+  function automatic logic [PIPE_COUNT-1:0] bank_grants(logic [PIPE_COUNT-1:0] valid,
+                                                        dc_bank_req_t [PIPE_COUNT-1:0] req,
+                                                        logic [PIPE_COUNT-1:0] available);
+    logic [PIPE_COUNT-1:0] grant;
+    grant[0] = valid[0] && available[0];
+    grant[1] = valid[1] && available[1] && !(valid[0] && (req[0].banks & req[1].banks) != '0);
+    return grant;
+  endfunction
+
+  // Entry fields
+  always_comb begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      lq_agu_info_ag[pipe] = lq_info_mem[agu_lq_info_index_ag[pipe].index];
+      sq_agu_info_ag[pipe] = (int'(agu_sq_info_index_ag[pipe].index) < SQ_DEPTH)
+          ? sq_info_mem[agu_sq_info_index_ag[pipe].index] : '0;
+    end
+  end
+
+  // Translation, tags, banks and forwarding
+  set_index_t [PIPE_COUNT-1:0] tag_set_q;
+  logic [PIPE_COUNT-1:0] fwd_valid_q;
+  fwd_req_t [PIPE_COUNT-1:0] fwd_q;
+
+  always @(posedge clk_i) begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (agu_tlb_lookup_valid_ag[pipe]) begin
+        tlb_agu_paddr_tag[pipe] <= agu_tlb_lookup_addr_ag[pipe][PADDR_WIDTH-1:0];
+      end
+      if (agu_dc_tag_read_valid_ag[pipe]) begin
+        tag_set_q[pipe] <= agu_dc_tag_read_set_ag[pipe];
+      end
+      fwd_valid_q[pipe] <= agu_fwd_valid_tag[pipe];
+      fwd_q[pipe] <= agu_fwd_tag[pipe];
+      dc_agu_read_data[pipe] <= {$urandom, $urandom};
+      if (dc_agu_bank_grant_tag[pipe] && !agu_dc_bank_req_tag[pipe].drain) begin
+        for (int bank = 0; bank < BANK_COUNT; bank++) begin
+          if (agu_dc_bank_req_tag[pipe].banks[bank]) begin
+            dc_agu_read_data[pipe] <= memory_word(
+                {
+                  cache_tag[agu_dc_bank_req_tag[pipe].set][agu_dc_bank_req_tag[pipe].way],
+                  agu_dc_bank_req_tag[pipe].set,
+                  BANK_INDEX_WIDTH'(bank)
+                }
+            );
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      dc_agu_lookup_tag[pipe] = cache_lookup({agu_dc_lookup_tag_tag[pipe], tag_set_q[pipe], 6'd0});
+      sq_agu_fwd_data[pipe] = fwd_valid_q[pipe] ?
+          sq_answer(fwd_q[pipe].sq_boundary, fwd_q[pipe].paddr, fwd_q[pipe].byte_mask) : '0;
+      sb_agu_fwd_data[pipe] = fwd_valid_q[pipe] ?
+          sb_answer(fwd_q[pipe].paddr, fwd_q[pipe].byte_mask) : '0;
+      mshr_agu_resp_data[pipe] = '{accepted: s_accept[pipe], id: s_mshr_id[pipe]};
+    end
+    dc_agu_bank_grant_tag = bank_grants(agu_dc_bank_req_valid_tag, agu_dc_bank_req_tag, s_grant);
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------------------------
+
+  model_op_t m_tag[PIPE_COUNT];
+  model_op_t m_data[PIPE_COUNT];
+  model_op_t m_wb[PIPE_COUNT];
+  int m_drain_wait;
+
+  int errors;
+  string first_error;
+  longint unsigned cycle;
+
+  // Coverage of outcomes
+  int unsigned cov_bank_hit;
+  int unsigned cov_sq_forward;
+  int unsigned cov_sb_forward;
+  int unsigned cov_sq_wait;
+  int unsigned cov_sb_wait;
+  int unsigned cov_retry;
+  int unsigned cov_fill;
+  int unsigned cov_mshr_free;
+  int unsigned cov_ag_fault;
+  int unsigned cov_tlb_fault;
+  int unsigned cov_pmp_fault;
+  int unsigned cov_walk;
+  int unsigned cov_store_done;
+  int unsigned cov_drain_done;
+  int unsigned cov_drain_retry;
+  int unsigned cov_drain_miss;
+  int unsigned cov_park_load;
+  int unsigned cov_park_store;
+  int unsigned cov_flush_drop;
+  int unsigned cov_both_pipes;
+  int unsigned cov_overdue;
+
+  function automatic void note_error(string text);
+    errors++;
+    if (errors == 1) begin
+      first_error = $sformatf("cycle %0d: %s", cycle, text);
+    end
+    if (errors <= MAX_REPORTS) begin
+      $display("  mismatch at cycle %0d: %s", cycle, text);
+    end
+  endfunction
+
+  function automatic model_op_t empty_op();
+    model_op_t op;
+    op = '{
+        kind: KIND_NONE,
+        index: '0,
+        rob_tag: '0,
+        size: SIZE_BYTE,
+        is_unsigned: 1'b0,
+        boundary: '0,
+        exception: 1'b0,
+        cause: CAUSE_LOAD_ACCESS,
+        vaddr: '0,
+        mask: '0,
+        walk_wait: 1'b0,
+        paddr: '0,
+        lookup: '0,
+        grant: 1'b0,
+        done: 1'b0,
+        wait_on: '{kind: WAIT_NONE, id: '0},
+        data: '0,
+        port_valid: 1'b0
+    };
+    return op;
+  endfunction
+
+  function automatic logic translating(xlate_ctx_t ctx);
+    return ctx.priv != PRIV_MACHINE && ctx.mode != SATP_BARE;
+  endfunction
+
+  function automatic logic same_bits(logic [63:0] value, int low);
+    logic first;
+    first = value[low];
+    for (int bit_index = low; bit_index < 64; bit_index++) begin
+      if (value[bit_index] != first) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int access_bytes(mem_size_e size);
+    return 1 << int'(size);
+  endfunction
+
+  function automatic byte_mask_t access_mask(mem_size_e size, logic [2:0] offset);
+    byte_mask_t mask;
+    mask = '0;
+    for (int byte_index = 0; byte_index < access_bytes(size); byte_index++) begin
+      if (int'(offset) + byte_index < 8) mask[int'(offset)+byte_index] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // Address checks, from the privileged architecture rules
+  function automatic void address_checks(logic [63:0] vaddr, mem_size_e size, logic store,
+                                         xlate_ctx_t ctx, output logic fault,
+                                         output exc_cause_e cause);
+    logic misaligned;
+    logic range;
+    misaligned = int'(vaddr[2:0]) + access_bytes(size) > 8;
+    if (!translating(ctx)) begin
+      range = vaddr[63:40] != '0;
+    end else if (ctx.mode == SATP_SV48) begin
+      range = !same_bits(vaddr, 47);
+    end else begin
+      range = !same_bits(vaddr, 38);
+    end
+    fault = misaligned || range;
+    if (misaligned) cause = store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+    else if (translating(ctx)) cause = store ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
+    else cause = store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+  endfunction
+
+  // Pick the accessed bytes out of a doubleword and extend them
+  function automatic data_t load_value(data_t lanes, logic [2:0] offset, mem_size_e size,
+                                       logic is_unsigned);
+    data_t value;
+    int count;
+    count = access_bytes(size);
+    value = '0;
+    for (int byte_index = 0; byte_index < count; byte_index++) begin
+      value[byte_index*8+:8] = lanes[(int'(offset)+byte_index)*8+:8];
+    end
+    if (!is_unsigned && value[count*8-1]) begin
+      for (int bit_index = count * 8; bit_index < 64; bit_index++) value[bit_index] = 1'b1;
+    end
+    return value;
+  endfunction
+
+  function automatic logic lq_flushed(logic [QUEUE_PTR_WIDTH-1:0] index);
+    return s_flush_valid && !lq_ptr_older(lq_ptr_t'(index), s_flush.lq_index);
+  endfunction
+
+  function automatic logic sq_flushed(logic [QUEUE_PTR_WIDTH-1:0] index);
+    return s_flush_valid && !sq_ptr_older(sq_ptr_t'(index), s_flush.sq_index);
+  endfunction
+
+  function automatic logic op_flushed(model_op_t op);
+    if (op.kind == KIND_LOAD) return lq_flushed(op.index);
+    if (op.kind == KIND_STORE) return sq_flushed(op.index);
+    return 1'b0;
+  endfunction
+
+  function automatic logic [63:0] widen(addr_t addr);
+    return translating(s_ctx) ? {{16{addr[47]}}, addr} : {16'd0, addr};
+  endfunction
+
+  function automatic logic drain_in_flight();
+    return m_tag[0].kind == KIND_DRAIN || m_data[0].kind == KIND_DRAIN
+        || m_wb[0].kind == KIND_DRAIN;
+  endfunction
+
+  // Compare helpers
+  `define EXPECT_EQ(actual, expected,
+                    what) \
+    if ((actual) !== (expected)) note_error($sformatf("%s: got %h, expected %h", what, actual, expected));
+
+  // One model cycle: predict every output of this cycle, compare, advance
+  task automatic model_cycle();
+    model_op_t ag_op[PIPE_COUNT];
+    model_op_t tag_next[PIPE_COUNT];
+    model_op_t data_next[PIPE_COUNT];
+    logic [PIPE_COUNT-1:0] fresh_live;
+    logic [PIPE_COUNT-1:0] fresh_fault;
+    logic [PIPE_COUNT-1:0] fresh_eligible;
+    logic [PIPE_COUNT-1:0] fresh_is_load;
+    exc_cause_e fresh_cause[PIPE_COUNT];
+    logic [63:0] fresh_vaddr[PIPE_COUNT];
+    logic [PIPE_COUNT-1:0] taken;
+    logic [PIPE_COUNT-1:0] expect_lq_grant;
+    logic expect_sq_grant;
+    logic expect_drain_grant;
+    logic [PIPE_COUNT-1:0] expect_fresh_start;
+    logic drain_ready;
+    logic sq_live;
+    logic [CANDIDATES-1:0] lq_live;
+    logic [PIPE_COUNT-1:0] bank_valid;
+    dc_bank_req_t [PIPE_COUNT-1:0] bank_req;
+    logic [PIPE_COUNT-1:0] bank_grant;
+
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      ag_op[pipe] = empty_op();
+      tag_next[pipe] = empty_op();
+      data_next[pipe] = empty_op();
+    end
+
+    // AG: fresh operands
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      lq_info_t  linfo;
+      sq_info_t  sinfo;
+      mem_size_e size;
+      fresh_is_load[pipe] = s_fresh[pipe].target == QUEUE_LQ;
+      linfo = lq_info_mem[s_fresh[pipe].index[LQ_INDEX_WIDTH-1:0]];
+      sinfo = (int'(s_fresh[pipe].index[SQ_INDEX_WIDTH-1:0]) < SQ_DEPTH)
+          ? sq_info_mem[s_fresh[pipe].index[SQ_INDEX_WIDTH-1:0]] : '0;
+      size = fresh_is_load[pipe] ? linfo.opcode.size : sinfo.opcode.size;
+      fresh_vaddr[pipe] = s_fresh[pipe].base + {{52{s_fresh[pipe].offset[11]}},
+                                                s_fresh[pipe].offset};
+      address_checks(fresh_vaddr[pipe], size, !fresh_is_load[pipe], s_ctx, fresh_fault[pipe],
+                     fresh_cause[pipe]);
+      fresh_live[pipe] = s_fresh_valid[pipe] && !(
+          fresh_is_load[pipe] ? lq_flushed(s_fresh[pipe].index) : sq_flushed(s_fresh[pipe].index));
+      if (s_fresh_valid[pipe] && !fresh_live[pipe]) cov_flush_drop++;
+      fresh_eligible[pipe] = !fresh_is_load[pipe] || !s_unknown_valid ||
+          !sq_ptr_older(s_unknown, linfo.sq_boundary);
+      if (fresh_is_load[pipe]) begin
+        `EXPECT_EQ(agu_lq_info_index_ag[pipe], lq_ptr_t'(s_fresh[pipe].index), "lq info index")
+      end else begin
+        `EXPECT_EQ(agu_sq_info_index_ag[pipe], sq_ptr_t'(s_fresh[pipe].index), "sq info index")
+      end
+      ag_op[pipe].index = s_fresh[pipe].index;
+      ag_op[pipe].rob_tag = fresh_is_load[pipe] ? linfo.rob_tag : sinfo.rob_tag;
+      ag_op[pipe].size = size;
+      ag_op[pipe].is_unsigned = fresh_is_load[pipe] ? linfo.opcode.is_unsigned
+                                                    : sinfo.opcode.is_unsigned;
+      ag_op[pipe].boundary = linfo.sq_boundary;
+      ag_op[pipe].exception = fresh_fault[pipe];
+      ag_op[pipe].cause = fresh_cause[pipe];
+      ag_op[pipe].vaddr = fresh_vaddr[pipe];
+      ag_op[pipe].mask = access_mask(size, fresh_vaddr[pipe][2:0]);
+    end
+
+    // AG: replay candidates and drain
+    sq_live = s_sq_valid && !sq_flushed(QUEUE_PTR_WIDTH'(s_sq.index));
+    for (int c = 0; c < CANDIDATES; c++) begin
+      lq_live[c] = s_lq_valid[c] && !lq_flushed(QUEUE_PTR_WIDTH'(s_lq[c].index));
+    end
+    drain_ready = s_drain_valid && !drain_in_flight();
+
+    // AG: slot priority, rule by rule
+    taken = '0;
+    expect_lq_grant = '0;
+    expect_sq_grant = 1'b0;
+    expect_drain_grant = 1'b0;
+    expect_fresh_start = '0;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (fresh_live[pipe] && fresh_fault[pipe]) begin
+        expect_fresh_start[pipe] = 1'b1;
+        taken[pipe] = 1'b1;
+        ag_op[pipe].kind = fresh_is_load[pipe] ? KIND_LOAD : KIND_STORE;
+        cov_ag_fault++;
+      end
+    end
+    if (drain_ready && (s_drain_urgent || m_drain_wait >= DRAIN_LIMIT - 1) && !taken[0]
+        && !s_block[0]) begin
+      expect_drain_grant = 1'b1;
+      taken[0] = 1'b1;
+      if (!s_drain_urgent) cov_overdue++;
+    end
+    if (sq_live) begin
+      int chosen;
+      chosen = -1;
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (chosen < 0 && !taken[pipe] && s_block[pipe]) chosen = pipe;
+      end
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (chosen < 0 && !taken[pipe]) chosen = pipe;
+      end
+      if (chosen >= 0) begin
+        expect_sq_grant = 1'b1;
+        taken[chosen] = 1'b1;
+        ag_op[chosen] = empty_op();
+        ag_op[chosen].kind = KIND_STORE;
+        ag_op[chosen].index = QUEUE_PTR_WIDTH'(s_sq.index);
+        ag_op[chosen].rob_tag = s_sq.info.rob_tag;
+        ag_op[chosen].size = s_sq.info.opcode.size;
+        ag_op[chosen].is_unsigned = s_sq.info.opcode.is_unsigned;
+        ag_op[chosen].vaddr = widen(s_sq.addr);
+        ag_op[chosen].mask = access_mask(s_sq.info.opcode.size, s_sq.addr[2:0]);
+      end
+    end
+    for (int c = 0; c < CANDIDATES; c++) begin
+      int chosen;
+      chosen = -1;
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (lq_live[c] && chosen < 0 && !taken[pipe] && !s_block[pipe]) chosen = pipe;
+      end
+      if (chosen >= 0) begin
+        expect_lq_grant[c] = 1'b1;
+        taken[chosen] = 1'b1;
+        ag_op[chosen] = empty_op();
+        ag_op[chosen].kind = KIND_LOAD;
+        ag_op[chosen].index = QUEUE_PTR_WIDTH'(s_lq[c].index);
+        ag_op[chosen].rob_tag = s_lq[c].info.rob_tag;
+        ag_op[chosen].size = s_lq[c].info.opcode.size;
+        ag_op[chosen].is_unsigned = s_lq[c].info.opcode.is_unsigned;
+        ag_op[chosen].boundary = s_lq[c].info.sq_boundary;
+        ag_op[chosen].vaddr = widen(s_lq[c].addr);
+        ag_op[chosen].mask = access_mask(s_lq[c].info.opcode.size, s_lq[c].addr[2:0]);
+      end
+    end
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (fresh_live[pipe] && !fresh_fault[pipe] && !taken[pipe] && fresh_eligible[pipe]
+          && !(fresh_is_load[pipe] && s_block[pipe])) begin
+        expect_fresh_start[pipe] = 1'b1;
+        taken[pipe] = 1'b1;
+        ag_op[pipe].kind = fresh_is_load[pipe] ? KIND_LOAD : KIND_STORE;
+      end
+    end
+    if (drain_ready && !expect_drain_grant && !taken[0] && !s_block[0]) begin
+      expect_drain_grant = 1'b1;
+      taken[0] = 1'b1;
+    end
+    if (expect_drain_grant) begin
+      ag_op[0] = empty_op();
+      ag_op[0].kind = KIND_DRAIN;
+      ag_op[0].index = QUEUE_PTR_WIDTH'(s_drain.index);
+      ag_op[0].vaddr = {24'd0, s_drain.line_addr, 6'd0};
+      ag_op[0].mask = s_drain.banks;
+    end
+    if (taken == '1) cov_both_pipes++;
+
+    // AG: compare grants, parks, tag reads and lookups
+    `EXPECT_EQ(agu_lq_issue_grant_ag, expect_lq_grant, "lq grant")
+    `EXPECT_EQ(agu_sq_issue_grant_ag, expect_sq_grant, "sq grant")
+    `EXPECT_EQ(agu_sb_drain_grant_ag, expect_drain_grant, "drain grant")
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      logic park;
+      logic tag_read;
+      logic lookup;
+      park = fresh_live[pipe] && !fresh_fault[pipe] && !expect_fresh_start[pipe];
+      `EXPECT_EQ(agu_lq_park_valid_ag[pipe], park && fresh_is_load[pipe], "lq park valid")
+      `EXPECT_EQ(agu_sq_park_valid_ag[pipe], park && !fresh_is_load[pipe], "sq park valid")
+      if (park) begin
+        park_t expected_park;
+        expected_park = '{
+            index: s_fresh[pipe].index,
+            addr: fresh_vaddr[pipe][47:0],
+            addr_fault: 1'b0
+        };
+        if (fresh_is_load[pipe]) begin
+          `EXPECT_EQ(agu_lq_park_ag[pipe], expected_park, "lq park")
+          cov_park_load++;
+        end else begin
+          `EXPECT_EQ(agu_sq_park_ag[pipe], expected_park, "sq park")
+          cov_park_store++;
+        end
+      end
+      tag_read = (ag_op[pipe].kind == KIND_LOAD && !ag_op[pipe].exception)
+          || ag_op[pipe].kind == KIND_DRAIN;
+      lookup = (ag_op[pipe].kind == KIND_LOAD || ag_op[pipe].kind == KIND_STORE)
+          && !ag_op[pipe].exception;
+      `EXPECT_EQ(agu_dc_tag_read_valid_ag[pipe], tag_read, "tag read valid")
+      if (tag_read) begin
+        `EXPECT_EQ(agu_dc_tag_read_set_ag[pipe], ag_op[pipe].vaddr[11:6], "tag read set")
+      end
+      `EXPECT_EQ(agu_tlb_lookup_valid_ag[pipe], lookup, "tlb lookup valid")
+      if (lookup) begin
+        `EXPECT_EQ(agu_tlb_lookup_addr_ag[pipe], ag_op[pipe].vaddr[47:0], "tlb lookup addr")
+        `EXPECT_EQ(agu_tlb_lookup_store_ag[pipe], ag_op[pipe].kind == KIND_STORE, "tlb store")
+      end
+    end
+
+    // AG: drain wait count
+    if (drain_ready && !expect_drain_grant) begin
+      if (m_drain_wait < DRAIN_LIMIT - 1) m_drain_wait++;
+    end else begin
+      m_drain_wait = 0;
+    end
+
+    // TAG
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      model_op_t op;
+      logic live;
+      logic translated;
+      logic access;
+      op   = m_tag[pipe];
+      live = op.kind != KIND_NONE && !op_flushed(op);
+      if (op.kind != KIND_NONE && !live) cov_flush_drop++;
+      translated = (op.kind == KIND_LOAD || op.kind == KIND_STORE) && !op.exception;
+      op.paddr   = op.vaddr[39:0];
+      op.lookup  = '0;
+      if ((op.kind == KIND_LOAD && !op.exception) || op.kind == KIND_DRAIN) begin
+        `EXPECT_EQ(agu_dc_lookup_tag_tag[pipe], op.paddr[39:12], "lookup tag")
+        op.lookup = cache_lookup(op.paddr);
+      end
+      access = live && op.kind == KIND_LOAD && !op.exception && !s_tlb_fault[pipe]
+          && !s_tlb_miss[pipe];
+      bank_valid[pipe] = (access && op.lookup.hit) || (op.kind == KIND_DRAIN && op.lookup.hit
+          && (op.lookup.state == MESI_E || op.lookup.state == MESI_M));
+      bank_req[pipe] = '{
+          banks: op.kind == KIND_DRAIN ? op.mask : byte_mask_t'(1) << op.paddr[5:3],
+          set: op.paddr[11:6],
+          way: op.lookup.way,
+          drain: op.kind == KIND_DRAIN
+      };
+      `EXPECT_EQ(agu_dc_bank_req_valid_tag[pipe], bank_valid[pipe], "bank request valid")
+      if (bank_valid[pipe]) begin
+        `EXPECT_EQ(agu_dc_bank_req_tag[pipe], bank_req[pipe], "bank request")
+      end
+      `EXPECT_EQ(agu_fwd_valid_tag[pipe], access, "forward valid")
+      if (access) begin
+        `EXPECT_EQ(agu_fwd_tag[pipe], fwd_req_t'({op.boundary, op.paddr, op.mask}), "forward")
+      end
+      if (translated && s_tlb_fault[pipe]) begin
+        op.exception = 1'b1;
+        op.cause = op.kind == KIND_STORE ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
+        cov_tlb_fault++;
+      end
+      op.walk_wait   = translated && !s_tlb_fault[pipe] && s_tlb_miss[pipe];
+      tag_next[pipe] = live ? op : empty_op();
+    end
+    bank_grant = bank_grants(bank_valid, bank_req, s_grant);
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      tag_next[pipe].grant = bank_grant[pipe];
+    end
+
+    // DATA
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      model_op_t op;
+      logic live;
+      logic pmp;
+      logic miss;
+      logic owned;
+      data_t lanes;
+      fwd_resp_t sq_fwd;
+      fwd_resp_t sb_fwd;
+      op   = m_data[pipe];
+      live = op.kind != KIND_NONE && !op_flushed(op);
+      if (op.kind != KIND_NONE && !live) cov_flush_drop++;
+      miss = 1'b0;
+      op.done = 1'b0;
+      op.wait_on = '{kind: WAIT_NONE, id: '0};
+      owned = op.lookup.hit && (op.lookup.state == MESI_E || op.lookup.state == MESI_M);
+      if (op.kind == KIND_DRAIN) begin
+        if (owned && op.grant) begin
+          op.done = 1'b1;
+          cov_drain_done++;
+        end else if (owned) begin
+          op.wait_on.kind = WAIT_RETRY;
+          cov_drain_retry++;
+        end else begin
+          miss = 1'b1;
+          cov_drain_miss++;
+        end
+      end else if (op.kind != KIND_NONE) begin
+        pmp = s_pmp[pipe] && !op.exception && !op.walk_wait;
+        if (pmp) begin
+          op.exception = 1'b1;
+          op.cause = op.kind == KIND_STORE ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+          cov_pmp_fault++;
+        end
+        if (op.exception) begin
+          op.data = op.vaddr;
+        end else if (op.walk_wait) begin
+          op.wait_on.kind = WAIT_WALK;
+          cov_walk++;
+        end else if (op.kind == KIND_STORE) begin
+          op.done = 1'b1;
+          op.data = '0;
+          cov_store_done++;
+        end else begin
+          sq_fwd = sq_answer(op.boundary, op.paddr, op.mask);
+          sb_fwd = sb_answer(op.paddr, op.mask);
+          lanes  = memory_word(op.paddr[39:3]);
+          if (sq_fwd.overlap) begin
+            lanes   = sq_fwd.lanes;
+            op.done = sq_fwd.hit;
+            if (!sq_fwd.hit) op.wait_on = sq_fwd.wait_on;
+            if (sq_fwd.hit) cov_sq_forward++;
+            else cov_sq_wait++;
+          end else if (sb_fwd.overlap) begin
+            lanes   = sb_fwd.lanes;
+            op.done = sb_fwd.hit;
+            if (!sb_fwd.hit) op.wait_on = sb_fwd.wait_on;
+            if (sb_fwd.hit) cov_sb_forward++;
+            else cov_sb_wait++;
+          end else if (op.lookup.hit && op.grant) begin
+            op.done = 1'b1;
+            cov_bank_hit++;
+          end else if (op.lookup.hit) begin
+            op.wait_on.kind = WAIT_RETRY;
+            cov_retry++;
+          end else begin
+            miss = 1'b1;
+          end
+          op.data = load_value(lanes, op.paddr[2:0], op.size, op.is_unsigned);
+        end
+      end
+      if (miss) begin
+        if (s_accept[pipe]) begin
+          op.wait_on = '{kind: WAIT_FILL, id: WAIT_ID_WIDTH'(s_mshr_id[pipe])};
+          cov_fill++;
+        end else begin
+          op.wait_on = '{kind: WAIT_MSHR_FREE, id: '0};
+          cov_mshr_free++;
+        end
+      end
+      `EXPECT_EQ(agu_mshr_req_valid_data[pipe], miss && live, "mshr request valid")
+      if (miss && live) begin
+        `EXPECT_EQ(agu_mshr_req_data[pipe].line_addr, op.paddr[39:6], "mshr line")
+        `EXPECT_EQ(agu_mshr_req_data[pipe].want_m, op.kind == KIND_DRAIN, "mshr want_m")
+        `EXPECT_EQ(agu_mshr_req_data[pipe].holds_shared,
+                   op.kind == KIND_DRAIN && op.lookup.hit && op.lookup.state == MESI_S,
+                   "mshr holds_shared")
+        if (op.kind == KIND_DRAIN && op.lookup.hit) begin
+          `EXPECT_EQ(agu_mshr_req_data[pipe].shared_way, op.lookup.way, "mshr shared way")
+        end
+      end
+      op.port_valid = (op.kind == KIND_LOAD || op.kind == KIND_STORE) && (op.done || op.exception);
+      data_next[pipe] = live ? op : empty_op();
+    end
+
+    // WB
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      model_op_t op;
+      op = m_wb[pipe];
+      `EXPECT_EQ(agu_lq_result_valid_wb[pipe], op.kind == KIND_LOAD, "lq result valid")
+      `EXPECT_EQ(agu_sq_result_valid_wb[pipe], op.kind == KIND_STORE, "sq result valid")
+      `EXPECT_EQ(agu_top_wb_valid[pipe], op.port_valid, "writeback valid")
+      if (op.kind == KIND_LOAD) begin
+        `EXPECT_EQ(agu_lq_result_wb[pipe].index, lq_ptr_t'(op.index), "lq result index")
+        `EXPECT_EQ(agu_lq_result_wb[pipe].performed, op.done, "lq result performed")
+        `EXPECT_EQ(agu_lq_result_wb[pipe].exception, op.exception, "lq result exception")
+        `EXPECT_EQ(agu_lq_result_wb[pipe].wait_on, op.wait_on, "lq result wait")
+        if (op.done) begin
+          `EXPECT_EQ(agu_lq_result_wb[pipe].addr, addr_t'(op.paddr), "lq result addr")
+          `EXPECT_EQ(agu_lq_result_wb[pipe].byte_mask, op.mask, "lq result mask")
+          for (int byte_index = 0; byte_index < 8; byte_index++) begin
+            if (op.mask[byte_index]) begin
+              `EXPECT_EQ(agu_lq_result_wb[pipe].lanes[byte_index*8+:8],
+                         op.data[(byte_index-int'(op.paddr[2:0]))*8+:8], "lq result lanes")
+            end
+          end
+        end
+      end
+      if (op.kind == KIND_STORE) begin
+        `EXPECT_EQ(agu_sq_result_wb[pipe].index, sq_ptr_t'(op.index), "sq result index")
+        `EXPECT_EQ(agu_sq_result_wb[pipe].done, op.done, "sq result done")
+        `EXPECT_EQ(agu_sq_result_wb[pipe].exception, op.exception, "sq result exception")
+        `EXPECT_EQ(agu_sq_result_wb[pipe].wait_on, op.wait_on, "sq result wait")
+        if (op.done) begin
+          `EXPECT_EQ(agu_sq_result_wb[pipe].addr, addr_t'(op.paddr), "sq result addr")
+          `EXPECT_EQ(agu_sq_result_wb[pipe].byte_mask, op.mask, "sq result mask")
+        end
+      end
+      if (op.port_valid) begin
+        `EXPECT_EQ(agu_top_wb[pipe].rob_tag, op.rob_tag, "writeback rob tag")
+        `EXPECT_EQ(agu_top_wb[pipe].exception, op.exception, "writeback exception")
+        if (op.exception) begin
+          `EXPECT_EQ(agu_top_wb[pipe].cause, op.cause, "writeback cause")
+        end
+        `EXPECT_EQ(agu_top_wb[pipe].data, op.data, "writeback data")
+      end
+    end
+    `EXPECT_EQ(agu_sb_drain_result_valid_wb, m_wb[0].kind == KIND_DRAIN, "drain result valid")
+    `EXPECT_EQ(agu_dc_drain_write_valid_wb, m_wb[0].kind == KIND_DRAIN && m_wb[0].done,
+               "drain write valid")
+    if (m_wb[0].kind == KIND_DRAIN) begin
+      `EXPECT_EQ(agu_sb_drain_result_wb.index, sb_index_t'(m_wb[0].index), "drain index")
+      `EXPECT_EQ(agu_sb_drain_result_wb.done, m_wb[0].done, "drain done")
+      `EXPECT_EQ(agu_sb_drain_result_wb.wait_on, m_wb[0].wait_on, "drain wait")
+      if (m_wb[0].done) begin
+        `EXPECT_EQ(agu_dc_drain_write_wb, dc_drain_write_t'({
+                   m_wb[0].paddr[11:6], m_wb[0].lookup.way, m_wb[0].mask}), "drain write")
+      end
+    end
+
+    // Advance
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      m_wb[pipe]   = data_next[pipe];
+      m_data[pipe] = tag_next[pipe];
+      m_tag[pipe]  = ag_op[pipe];
+    end
+  endtask
+
+  // The model runs once a cycle, between the settled stimulus and the next edge
+  always @(negedge clk_i) begin
+    if (rst_ni) begin
+      model_cycle();
+    end
+  end
+
+  task automatic model_reset();
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      m_tag[pipe]  = empty_op();
+      m_data[pipe] = empty_op();
+      m_wb[pipe]   = empty_op();
+    end
+    m_drain_wait = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic logic chance(int percent);
+    return int'($urandom_range(99)) < percent;
+  endfunction
+
+  task automatic clear_stimulus();
+    s_fresh_valid = '0;
+    s_fresh = '0;
+    s_flush_valid = 1'b0;
+    s_flush = '0;
+    s_lq_valid = '0;
+    s_lq = '0;
+    s_sq_valid = 1'b0;
+    s_sq = '0;
+    s_unknown_valid = 1'b0;
+    s_unknown = '0;
+    s_drain_valid = 1'b0;
+    s_drain_urgent = 1'b0;
+    s_drain = '0;
+    s_block = '0;
+    s_tlb_fault = '0;
+    s_tlb_miss = '0;
+    s_grant = '1;
+    s_pmp = '0;
+    s_accept = '1;
+    s_mshr_id = '0;
+    t_lookup_valid = '0;
+    t_lookup_addr = '0;
+    t_lookup_store = '0;
+  endtask
+
+  function automatic mem_opcode_t opcode_of(mem_op_e op, mem_size_e size, logic is_unsigned);
+    mem_opcode_t opcode;
+    opcode = '0;
+    opcode.op = op;
+    opcode.size = size;
+    opcode.is_unsigned = is_unsigned;
+    return opcode;
+  endfunction
+
+  // Live pointers sit in one queue window, so their order is well defined
+  function automatic lq_ptr_t random_lq_ptr();
+    return lq_ptr_add(lq_window_head, (LQ_INDEX_WIDTH + 1)'($urandom_range(LQ_DEPTH - 1)));
+  endfunction
+
+  function automatic sq_ptr_t random_sq_ptr();
+    return sq_ptr_add(sq_window_head, (SQ_INDEX_WIDTH + 1)'($urandom_range(SQ_DEPTH - 1)));
+  endfunction
+
+  // A flush pointer one full lap ahead of the head reads as older than the head, so it is left out
+  function automatic flush_t random_flush();
+    return
+    '{
+        lq_index: lq_ptr_add(lq_window_head, (LQ_INDEX_WIDTH + 1)'($urandom_range(LQ_DEPTH - 1))),
+        sq_index: sq_ptr_add(sq_window_head, (SQ_INDEX_WIDTH + 1)'($urandom_range(SQ_DEPTH - 1)))
+    }
+    ;
+  endfunction
+
+  function automatic mem_size_e random_size();
+    return mem_size_e'($urandom_range(3));
+  endfunction
+
+  // An aligned-fitting VA in one of the pool lines
+  function automatic logic [63:0] pool_vaddr(mem_size_e size);
+    logic [63:0] vaddr;
+    logic [ 2:0] offset;
+    logic [ 2:0] dw;
+    dw = chance(50) ? 3'd0 : 3'($urandom);
+    offset = 3'($urandom) & ~3'((1 << int'(size)) - 1);
+    vaddr = {24'd0, pool[$urandom_range(POOL_LINES-1)], dw, offset};
+    return vaddr;
+  endfunction
+
+  function automatic addr_t pool_addr(mem_size_e size);
+    return addr_t'(pool_vaddr(size));
+  endfunction
+
+  function automatic logic [63:0] random_vaddr(mem_size_e size);
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 84) return pool_vaddr(size);
+    if (pick < 90) return pool_vaddr(size) | 64'(3'($urandom));
+    if (pick < 95) return {$urandom, $urandom};
+    return pool_vaddr(size) | {1'b1, 63'd0};
+  endfunction
+
+  function automatic addr_issue_t issue_for(queue_e target, logic [QUEUE_PTR_WIDTH-1:0] index,
+                                            logic [63:0] vaddr);
+    addr_issue_t issue;
+    logic [11:0] offset;
+    offset = 12'($urandom);
+    issue.target = target;
+    issue.index = index;
+    issue.offset = offset;
+    issue.base = vaddr - {{52{offset[11]}}, offset};
+    return issue;
+  endfunction
+
+  task automatic randomize_tables();
+    data_salt = {$urandom, $urandom};
+    lq_window_head = '{wrap: 1'($urandom), index: LQ_INDEX_WIDTH'($urandom_range(LQ_DEPTH - 1))};
+    sq_window_head = '{wrap: 1'($urandom), index: SQ_INDEX_WIDTH'($urandom_range(SQ_DEPTH - 1))};
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      lq_info_mem[entry] = '{
+          rob_tag: rob_tag_t'($urandom),
+          opcode: opcode_of(MEM_LOAD, random_size(), 1'($urandom)),
+          sq_boundary: random_sq_ptr(),
+          mdp_index: mdp_index_t'($urandom)
+      };
+    end
+    for (int entry = 0; entry < SQ_DEPTH; entry++) begin
+      sq_info_mem[entry] = '{
+          rob_tag: rob_tag_t'($urandom),
+          opcode: opcode_of(MEM_STORE, random_size(), 1'b0),
+          mdp_index: mdp_index_t'($urandom)
+      };
+    end
+    for (int set = 0; set < SET_COUNT; set++) begin
+      for (int way = 0; way < WAY_COUNT; way++) begin
+        cache_state[set][way] = MESI_I;
+        cache_tag[set][way]   = cache_tag_t'($urandom);
+      end
+    end
+    for (int line = 0; line < POOL_LINES; line++) begin
+      pool[line] = {cache_tag_t'($urandom), SET_INDEX_WIDTH'(line * 5)};
+      if (chance(70)) begin
+        int way;
+        way = $urandom_range(WAY_COUNT - 1);
+        cache_tag[pool[line][5:0]][way] = pool[line][33:6];
+        cache_state[pool[line][5:0]][way] = mesi_e'($urandom_range(1, 3));
+      end
+    end
+    randomize_stores();
+  endtask
+
+  task automatic randomize_stores();
+    for (int entry = 0; entry < SQ_STORES; entry++) begin
+      sq_stores[entry] = '{
+          valid: chance(60),
+          ptr: random_sq_ptr(),
+          dw: DW_ADDR_WIDTH'(pool_vaddr(SIZE_BYTE) >> 3),
+          mask: byte_mask_t'($urandom_range(1, 255)),
+          data: {$urandom, $urandom},
+          data_valid: chance(70)
+      };
+    end
+    for (int entry = 0; entry < SB_DEPTH; entry++) begin
+      sb_stores[entry] = '{
+          valid: chance(50),
+          dw: DW_ADDR_WIDTH'(pool_vaddr(SIZE_BYTE) >> 3),
+          mask: chance(50) ? 8'hFF : byte_mask_t'($urandom_range(1, 255)),
+          data: {$urandom, $urandom}
+      };
+    end
+  endtask
+
+  task automatic clear_stores();
+    for (int entry = 0; entry < SQ_STORES; entry++) sq_stores[entry].valid = 1'b0;
+    for (int entry = 0; entry < SB_DEPTH; entry++) sb_stores[entry].valid = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Cycle control
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic settle();
+    #1;
+  endtask
+
+  task automatic finish_cycle();
+    @(posedge clk_i);
+    #1;
+    cycle++;
+  endtask
+
+  task automatic step();
+    settle();
+    finish_cycle();
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_ni = 1'b0;
+    clear_stimulus();
+    model_reset();
+    repeat (cycles) begin
+      settle();
+      if (agu_top_wb_valid != '0 || agu_lq_result_valid_wb != '0 || agu_sb_drain_result_valid_wb)
+      begin
+        note_error("result valid during reset");
+      end
+      finish_cycle();
+    end
+    rst_ni = 1'b1;
+  endtask
+
+  task automatic start_case(string name);
+    errors = 0;
+    first_error = "";
+    cycle = 0;
+    $display("agu.%s: start", name);
+    clear_stimulus();
+    s_ctx = '{priv: PRIV_MACHINE, mode: SATP_BARE, asid: '0, sum: 1'b0, mxr: 1'b0};
+    randomize_tables();
+    apply_reset(3);
+  endtask
+
+  task automatic end_case(string name, string extra_failure);
+    // Let the pipes drain so the model sees every result
+    clear_stimulus();
+    repeat (6) step();
+    if (extra_failure != "" && errors == 0) begin
+      errors = 1;
+      first_error = extra_failure;
+    end
+    if (errors == 0) begin
+      $display("TEST agu.%s PASS", name);
+    end else begin
+      $display("TEST agu.%s FAIL %0d mismatches, first at %s", name, errors, first_error);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------------------------
+
+  // A line placed in the cache in state M, way 3
+  function automatic logic [63:0] owned_line_vaddr();
+    return {24'd0, pool[0], 6'd0};
+  endfunction
+
+  task automatic place_line(line_addr_t line, mesi_e state, int way);
+    for (int other = 0; other < WAY_COUNT; other++) begin
+      if (cache_tag[line[5:0]][other] == line[33:6]) cache_state[line[5:0]][other] = MESI_I;
+    end
+    cache_tag[line[5:0]][way]   = line[33:6];
+    cache_state[line[5:0]][way] = state;
+  endtask
+
+  task automatic case_load_to_use();
+    string failure;
+    int checked;
+    failure = "";
+    checked = 0;
+    start_case("load_to_use");
+    clear_stores();
+    place_line(pool[0], MESI_M, 3);
+    for (int size_index = 0; size_index < 4; size_index++) begin
+      for (int offset = 0; offset < 8; offset += (1 << size_index)) begin
+        for (int zero_extend = 0; zero_extend < 2; zero_extend++) begin
+          int pipe;
+          int slot;
+          logic [63:0] vaddr;
+          data_t expected;
+          data_t word;
+          pipe = (offset / (1 << size_index) + zero_extend) % PIPE_COUNT;
+          slot = 4 + 2 * size_index + zero_extend;
+          vaddr = owned_line_vaddr() | 64'(offset) | 64'(8 * zero_extend);
+          lq_info_mem[slot].opcode = opcode_of(MEM_LOAD, mem_size_e'(size_index), 1'(zero_extend));
+          // Expected value straight from the memory word, byte by byte
+          word = memory_word(vaddr[39:3]);
+          expected = '0;
+          for (int byte_index = 0; byte_index < (1 << size_index); byte_index++) begin
+            expected[byte_index*8+:8] = word[(offset+byte_index)*8+:8];
+          end
+          if (zero_extend == 0 && size_index < 3 && expected[(8<<size_index)-1]) begin
+            expected = expected | (~64'd0 << (8 << size_index));
+          end
+          // Cycle t+1 = AG
+          clear_stimulus();
+          s_fresh_valid[pipe] = 1'b1;
+          s_fresh[pipe] = issue_for(QUEUE_LQ, QUEUE_PTR_WIDTH'(slot), vaddr);
+          for (int stage = 0; stage < 4; stage++) begin
+            settle();
+            if (stage < 3 && agu_top_wb_valid[pipe]) failure = "writeback before t+4";
+            if (stage == 3) begin
+              checked++;
+              if (!agu_top_wb_valid[pipe]) failure = "no writeback in t+4";
+              else if (agu_top_wb[pipe].data !== expected)
+                failure = $sformatf(
+                    "size %0d offset %0d data %h expected %h",
+                    size_index,
+                    offset,
+                    agu_top_wb[pipe].data,
+                    expected
+                );
+              else if (agu_top_wb[pipe].rob_tag !== lq_info_mem[slot].rob_tag)
+                failure = "wrong rob tag";
+            end
+            finish_cycle();
+            clear_stimulus();
+          end
+        end
+      end
+    end
+    $display("agu.load_to_use: %0d loads checked", checked);
+    end_case("load_to_use", failure);
+  endtask
+
+  task automatic case_faults();
+    string failure;
+    logic [63:0] vaddr;
+    failure = "";
+    start_case("faults");
+    lq_info_mem[1].opcode = opcode_of(MEM_LOAD, SIZE_WORD, 1'b0);
+    sq_info_mem[2] = '{
+        rob_tag: 7'h22,
+        opcode: opcode_of(MEM_STORE, SIZE_DOUBLE, 1'b0),
+        mdp_index: '0
+    };
+    // Bare access fault beats replays and the urgent drain
+    for (int scenario = 0; scenario < 5; scenario++) begin
+      logic [63:0] expected_tval;
+      exc_cause_e expected_cause;
+      int pipe;
+      clear_stimulus();
+      pipe = scenario % 2;
+      case (scenario)
+        0: begin
+          vaddr = 64'hFFFF_FFFF_FFFF_FFF8;
+          expected_cause = CAUSE_LOAD_ACCESS;
+        end
+        1: begin
+          vaddr = 64'h0000_0100_0000_0010;
+          expected_cause = CAUSE_LOAD_ACCESS;
+        end
+        2: begin
+          vaddr = owned_line_vaddr() | 64'd6;
+          expected_cause = CAUSE_LOAD_MISALIGNED;
+        end
+        3: begin
+          s_ctx = '{priv: PRIV_SUPERVISOR, mode: SATP_SV39, asid: '0, sum: 1'b0, mxr: 1'b0};
+          vaddr = 64'h0000_0040_0000_0000;
+          expected_cause = CAUSE_LOAD_PAGE;
+        end
+        default: begin
+          s_ctx = '{priv: PRIV_SUPERVISOR, mode: SATP_SV48, asid: '0, sum: 1'b0, mxr: 1'b0};
+          vaddr = 64'hFFFF_0000_0000_0000;
+          expected_cause = CAUSE_LOAD_PAGE;
+        end
+      endcase
+      expected_tval = vaddr;
+      s_fresh_valid[pipe] = 1'b1;
+      s_fresh[pipe] = issue_for(QUEUE_LQ, 6'd1, vaddr);
+      s_sq_valid = 1'b1;
+      s_sq = '{
+          index: 6'd3,
+          info: sq_info_mem[3],
+          addr: pool_addr(SIZE_DOUBLE),
+          addr_fault: 1'b0
+      };
+      s_lq_valid = 2'b11;
+      s_lq[0] = '{
+          index: 6'd8,
+          info: lq_info_mem[8],
+          addr: pool_addr(SIZE_DOUBLE),
+          addr_fault: 0
+      };
+      s_lq[1] = '{
+          index: 6'd9,
+          info: lq_info_mem[9],
+          addr: pool_addr(SIZE_DOUBLE),
+          addr_fault: 0
+      };
+      s_lq[0].info.opcode.size = SIZE_DOUBLE;
+      s_lq[1].info.opcode.size = SIZE_DOUBLE;
+      s_drain_valid = pipe == 0;
+      s_drain_urgent = 1'b1;
+      s_drain = '{index: 2'd1, line_addr: pool[1], banks: 8'h01};
+      settle();
+      if (agu_lq_park_valid_ag[pipe]) failure = "faulting load parked";
+      if (pipe == 0 && agu_sb_drain_grant_ag) failure = "drain beat a faulting load";
+      if (agu_lq_issue_grant_ag[1]) failure = "two replays granted next to a fault";
+      finish_cycle();
+      clear_stimulus();
+      step();
+      step();
+      settle();
+      if (!agu_top_wb_valid[pipe] || !agu_top_wb[pipe].exception) failure = "no exception";
+      else if (agu_top_wb[pipe].cause !== expected_cause)
+        failure = $sformatf("cause %0d expected %0d", agu_top_wb[pipe].cause, expected_cause);
+      else if (agu_top_wb[pipe].data !== expected_tval)
+        failure = $sformatf("tval %h expected %h", agu_top_wb[pipe].data, expected_tval);
+      finish_cycle();
+      s_ctx = '{priv: PRIV_MACHINE, mode: SATP_BARE, asid: '0, sum: 1'b0, mxr: 1'b0};
+    end
+    // A store whose doubleword is crossed
+    clear_stimulus();
+    vaddr = owned_line_vaddr() | 64'd4;
+    s_fresh_valid[1] = 1'b1;
+    s_fresh[1] = issue_for(QUEUE_SQ, 6'd2, vaddr);
+    step();
+    clear_stimulus();
+    step();
+    step();
+    settle();
+    if (!agu_top_wb_valid[1] || agu_top_wb[1].cause !== CAUSE_STORE_MISALIGNED
+        || agu_top_wb[1].data !== vaddr || agu_top_wb[1].rob_tag !== 7'h22) begin
+      failure = "store misaligned writeback";
+    end
+    finish_cycle();
+    end_case("faults", failure);
+  endtask
+
+  task automatic case_priority();
+    string failure;
+    failure = "";
+    start_case("priority");
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      lq_info_mem[entry].opcode.size = SIZE_DOUBLE;
+    end
+    for (int entry = 0; entry < SQ_DEPTH; entry++) begin
+      sq_info_mem[entry].opcode.size = SIZE_DOUBLE;
+    end
+
+    // Urgent drain, store replay, two load replays and two fresh loads
+    clear_stimulus();
+    s_drain_valid = 1'b1;
+    s_drain_urgent = 1'b1;
+    s_drain = '{index: 2'd2, line_addr: pool[2], banks: 8'h0F};
+    s_sq_valid = 1'b1;
+    s_sq = '{index: 6'd5, info: sq_info_mem[5], addr: pool_addr(SIZE_DOUBLE), addr_fault: 1'b0};
+    s_lq_valid = 2'b11;
+    s_lq[0] = '{index: 6'd3, info: lq_info_mem[3], addr: pool_addr(SIZE_DOUBLE), addr_fault: 0};
+    s_lq[1] = '{index: 6'd4, info: lq_info_mem[4], addr: pool_addr(SIZE_DOUBLE), addr_fault: 0};
+    s_fresh_valid = 2'b11;
+    s_fresh[0] = issue_for(QUEUE_LQ, 6'd10, pool_vaddr(SIZE_DOUBLE));
+    s_fresh[1] = issue_for(QUEUE_LQ, 6'd11, pool_vaddr(SIZE_DOUBLE));
+    settle();
+    if (!agu_sb_drain_grant_ag || !agu_sq_issue_grant_ag || agu_lq_issue_grant_ag != 2'b00
+        || agu_lq_park_valid_ag != 2'b11) begin
+      failure = "drain then store replay expected";
+    end
+    finish_cycle();
+
+    // No drain: store replay and the oldest load replay, fresh loads parked
+    s_drain_valid = 1'b0;
+    settle();
+    if (!agu_sq_issue_grant_ag || agu_lq_issue_grant_ag != 2'b01 || agu_lq_park_valid_ag != 2'b11)
+    begin
+      failure = "store and oldest load replay expected";
+    end
+    finish_cycle();
+
+    // Pipe 1 tag port blocked: the store replay takes it, the load replay takes pipe 0
+    s_block = 2'b10;
+    settle();
+    if (!agu_sq_issue_grant_ag || agu_lq_issue_grant_ag != 2'b01
+        || agu_dc_tag_read_valid_ag != 2'b01 || agu_tlb_lookup_store_ag != 2'b10) begin
+      failure = "store replay should move to the blocked pipe";
+    end
+    finish_cycle();
+
+    // Load replays only: fresh loads lose both pipes
+    s_block = 2'b00;
+    s_sq_valid = 1'b0;
+    settle();
+    if (agu_lq_issue_grant_ag != 2'b11 || agu_lq_park_valid_ag != 2'b11) begin
+      failure = "both load replays expected";
+    end
+    finish_cycle();
+
+    // One replay: fresh slot 1 keeps its pipe, fresh slot 0 parks
+    s_lq_valid = 2'b01;
+    settle();
+    if (agu_lq_issue_grant_ag != 2'b01 || agu_lq_park_valid_ag != 2'b01) begin
+      failure = "fresh slot 1 should start";
+    end
+    finish_cycle();
+
+    // Both tag ports blocked: loads wait, a fresh store still starts
+    s_block = 2'b11;
+    s_fresh[1] = issue_for(QUEUE_SQ, 6'd7, pool_vaddr(SIZE_DOUBLE));
+    settle();
+    if (agu_lq_issue_grant_ag != 2'b00 || agu_lq_park_valid_ag != 2'b01
+        || agu_sq_park_valid_ag != 2'b00 || agu_tlb_lookup_valid_ag != 2'b10) begin
+      failure = "blocked tag ports mishandled";
+    end
+    finish_cycle();
+
+    // Ineligible fresh load parks with its VA on an idle pipe
+    clear_stimulus();
+    lq_info_mem[12].sq_boundary = '{wrap: 1'b0, index: 5'd10};
+    s_unknown_valid = 1'b1;
+    s_unknown = '{wrap: 1'b0, index: 5'd9};
+    s_fresh_valid = 2'b01;
+    s_fresh[0] = issue_for(QUEUE_LQ, 6'd12, pool_vaddr(SIZE_DOUBLE));
+    settle();
+    if (!agu_lq_park_valid_ag[0] || agu_dc_tag_read_valid_ag[0]
+        || agu_lq_park_ag[0].addr != 48'(s_fresh[0].base + {{52{s_fresh[0].offset[11]}},
+                                                            s_fresh[0].offset})) begin
+      failure = "ineligible load should park with its VA";
+    end
+    finish_cycle();
+
+    // The same load is eligible once the unknown store is not older than its boundary
+    s_unknown = '{wrap: 1'b0, index: 5'd10};
+    settle();
+    if (agu_lq_park_valid_ag[0] || !agu_dc_tag_read_valid_ag[0]) begin
+      failure = "eligible load should start";
+    end
+    finish_cycle();
+    end_case("priority", failure);
+  endtask
+
+  task automatic case_flush();
+    string failure;
+    int seen[int];
+    failure = "";
+    start_case("flush");
+    clear_stores();
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      lq_info_mem[entry].opcode.size = SIZE_DOUBLE;
+    end
+    // Loads 0..7 enter two per cycle, then a flush at load 4 with more loads arriving
+    for (int pair = 0; pair < 4; pair++) begin
+      clear_stimulus();
+      s_fresh_valid = 2'b11;
+      s_fresh[0] = issue_for(QUEUE_LQ, QUEUE_PTR_WIDTH'(2 * pair), pool_vaddr(SIZE_DOUBLE));
+      s_fresh[1] = issue_for(QUEUE_LQ, QUEUE_PTR_WIDTH'(2 * pair + 1), pool_vaddr(SIZE_DOUBLE));
+      if (pair == 3) begin
+        s_flush_valid = 1'b1;
+        s_flush = '{
+            lq_index: '{wrap: 1'b0, index: 5'd4},
+            sq_index: '{wrap: 1'b0, index: 5'd0}
+        };
+        s_lq_valid = 2'b11;
+        s_lq[0] = '{
+            index: 6'd2,
+            info: lq_info_mem[2],
+            addr: pool_addr(SIZE_DOUBLE),
+            addr_fault: 0
+        };
+        s_lq[1] = '{
+            index: 6'd5,
+            info: lq_info_mem[5],
+            addr: pool_addr(SIZE_DOUBLE),
+            addr_fault: 0
+        };
+        s_drain_valid = 1'b1;
+        s_drain_urgent = 1'b1;
+        s_drain = '{index: 2'd0, line_addr: pool[3], banks: 8'h01};
+      end
+      settle();
+      if (pair == 3) begin
+        if (agu_lq_park_valid_ag != 2'b00) failure = "flushed fresh load parked";
+        if (agu_lq_issue_grant_ag[1]) failure = "flushed replay granted";
+        if (!agu_lq_issue_grant_ag[0]) failure = "older replay not granted in the flush cycle";
+        if (!agu_sb_drain_grant_ag) failure = "drain not granted in the flush cycle";
+      end
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (agu_lq_result_valid_wb[pipe]) seen[int'(agu_lq_result_wb[pipe].index)] = 1;
+      end
+      finish_cycle();
+    end
+    clear_stimulus();
+    for (int wait_cycle = 0; wait_cycle < 6; wait_cycle++) begin
+      settle();
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (agu_lq_result_valid_wb[pipe]) seen[int'(agu_lq_result_wb[pipe].index)] = 1;
+      end
+      finish_cycle();
+    end
+    // Loads 0 and 1 were in WB at the flush, 2 and 3 in DATA; 2 also replayed
+    for (int index = 0; index < 8; index++) begin
+      if ((index < 4) != seen.exists(index)) begin
+        failure = $sformatf("load %0d %s", index, seen.exists(index) ? "survived" : "was lost");
+      end
+    end
+    end_case("flush", failure);
+  endtask
+
+  task automatic case_drain_fairness();
+    string failure;
+    int losses;
+    int worst;
+    int grants;
+    failure = "";
+    losses  = 0;
+    worst   = 0;
+    grants  = 0;
+    start_case("drain_fairness");
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      lq_info_mem[entry].opcode.size = SIZE_DOUBLE;
+    end
+    for (int entry = 0; entry < SQ_DEPTH; entry++) begin
+      sq_info_mem[entry].opcode.size = SIZE_DOUBLE;
+    end
+    for (int count = 0; count < 2000; count++) begin
+      clear_stimulus();
+      // Replays and fresh loads keep both pipes busy every cycle
+      s_sq_valid = chance(50);
+      s_sq = '{
+          index: random_sq_ptr(),
+          info: sq_info_mem[3],
+          addr: pool_addr(SIZE_DOUBLE),
+          addr_fault: 1'b0
+      };
+      s_lq_valid = 2'b11;
+      s_lq[0] = '{
+          index: 6'd1,
+          info: lq_info_mem[1],
+          addr: pool_addr(SIZE_DOUBLE),
+          addr_fault: 0
+      };
+      s_lq[1] = '{
+          index: 6'd2,
+          info: lq_info_mem[2],
+          addr: pool_addr(SIZE_DOUBLE),
+          addr_fault: 0
+      };
+      s_fresh_valid = 2'b11;
+      s_fresh[0] = issue_for(QUEUE_LQ, 6'd3, pool_vaddr(SIZE_DOUBLE));
+      s_fresh[1] = issue_for(QUEUE_LQ, 6'd4, pool_vaddr(SIZE_DOUBLE));
+      s_drain_valid = 1'b1;
+      s_drain = '{index: 2'd1, line_addr: pool[$urandom_range(POOL_LINES-1)], banks: 8'h03};
+      s_grant = 2'($urandom);
+      settle();
+      if (!drain_in_flight()) begin
+        if (agu_sb_drain_grant_ag) begin
+          grants++;
+          losses = 0;
+        end else begin
+          losses++;
+          if (losses > worst) worst = losses;
+        end
+      end
+      finish_cycle();
+    end
+    $display("agu.drain_fairness: %0d drains granted, longest wait %0d cycles", grants, worst);
+    if (worst >= DRAIN_LIMIT) failure = $sformatf("drain waited %0d cycles", worst);
+    if (grants == 0) failure = "no drain granted";
+    end_case("drain_fairness", failure);
+  endtask
+
+  task automatic case_tlb_bare();
+    string failure;
+    addr_t [PIPE_COUNT-1:0] last;
+    logic [PIPE_COUNT-1:0] seen;
+    failure = "";
+    seen = '0;
+    start_case("tlb_bare");
+    for (int count = 0; count < 1000; count++) begin
+      clear_stimulus();
+      t_lookup_valid = 2'($urandom);
+      t_lookup_addr  = {$urandom, $urandom, $urandom};
+      t_lookup_store = 2'($urandom);
+      settle();
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (seen[pipe] && t_paddr[pipe] !== last[pipe][PADDR_WIDTH-1:0]) begin
+          failure = $sformatf("paddr %h expected %h", t_paddr[pipe], last[pipe][39:0]);
+        end
+        if (t_fault[pipe] || t_miss[pipe] || t_pmp[pipe]) failure = "fault in Bare mode";
+      end
+      if (t_walk_valid) failure = "walk requested in Bare mode";
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (t_lookup_valid[pipe]) begin
+          last[pipe] = t_lookup_addr[pipe];
+          seen[pipe] = 1'b1;
+        end
+      end
+      finish_cycle();
+    end
+    end_case("tlb_bare", failure);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Random traffic
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic case_random(string name, int cycles);
+    string failure;
+    logic drain_pending;
+    logic drain_busy_tb;
+    int resets;
+    failure = "";
+    drain_pending = 1'b0;
+    drain_busy_tb = 1'b0;
+    resets = 0;
+    start_case(name);
+    for (int count = 0; count < cycles; count++) begin
+      // Reset in the middle of traffic
+      if (count > 100 && chance(1) && chance(20)) begin
+        apply_reset(1 + $urandom_range(2));
+        randomize_tables();
+        drain_pending = 1'b0;
+        drain_busy_tb = 1'b0;
+        resets++;
+      end
+      if (count % 97 == 0) randomize_stores();
+      if (count % 61 == 0) begin
+        lq_window_head = lq_ptr_add(lq_window_head, 6'($urandom_range(8)));
+        sq_window_head = sq_ptr_add(sq_window_head, 6'($urandom_range(6)));
+      end
+      if (count % 500 == 0) begin
+        case ($urandom_range(
+            3
+        ))
+          0: s_ctx = '{priv: PRIV_SUPERVISOR, mode: SATP_SV39, asid: '0, sum: 1'b0, mxr: 1'b0};
+          1: s_ctx = '{priv: PRIV_SUPERVISOR, mode: SATP_SV48, asid: '0, sum: 1'b0, mxr: 1'b0};
+          2: s_ctx = '{priv: PRIV_USER, mode: SATP_BARE, asid: '0, sum: 1'b0, mxr: 1'b0};
+          default:
+          s_ctx = '{priv: PRIV_MACHINE, mode: SATP_SV39, asid: '0, sum: 1'b0, mxr: 1'b0};
+        endcase
+      end
+      s_fresh_valid = '0;
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        queue_e target;
+        logic [QUEUE_PTR_WIDTH-1:0] index;
+        mem_size_e size;
+        target = chance(60) ? QUEUE_LQ : QUEUE_SQ;
+        index = target == QUEUE_LQ ? QUEUE_PTR_WIDTH'(random_lq_ptr())
+                                   : QUEUE_PTR_WIDTH'(random_sq_ptr());
+        size = target == QUEUE_LQ ? lq_info_mem[index[4:0]].opcode.size
+                                  : sq_info_mem[int'(index[4:0]) % SQ_DEPTH].opcode.size;
+        s_fresh_valid[pipe] = chance(55);
+        s_fresh[pipe] = issue_for(target, index, random_vaddr(size));
+      end
+      s_lq_valid = '0;
+      if (chance(35)) begin
+        lq_ptr_t first;
+        first = lq_ptr_add(lq_window_head, 6'($urandom_range(LQ_DEPTH - 9)));
+        s_lq_valid[0] = 1'b1;
+        s_lq[0] = '{
+            index: first,
+            info: lq_info_mem[first.index],
+            addr: pool_addr(lq_info_mem[first.index].opcode.size),
+            addr_fault: 1'b0
+        };
+        if (chance(50)) begin
+          lq_ptr_t second;
+          second = lq_ptr_add(first, 6'($urandom_range(1, 8)));
+          s_lq_valid[1] = 1'b1;
+          s_lq[1] = '{
+              index: second,
+              info: lq_info_mem[second.index],
+              addr: pool_addr(lq_info_mem[second.index].opcode.size),
+              addr_fault: 1'b0
+          };
+        end
+      end
+      s_sq_valid = chance(25);
+      begin
+        sq_ptr_t ptr;
+        ptr = random_sq_ptr();
+        s_sq = '{
+            index: ptr,
+            info: sq_info_mem[ptr.index],
+            addr: pool_addr(sq_info_mem[ptr.index].opcode.size),
+            addr_fault: 1'b0
+        };
+      end
+      s_unknown_valid = chance(40);
+      s_unknown = random_sq_ptr();
+      // Store buffer: present until granted, sometimes again while in flight
+      if (!drain_pending && !drain_busy_tb && chance(15)) begin
+        drain_pending = 1'b1;
+        s_drain = '{
+            index: sb_index_t'($urandom),
+            line_addr: pool[$urandom_range(POOL_LINES-1)],
+            banks: byte_mask_t'($urandom_range(1, 255))
+        };
+      end
+      s_drain_valid = drain_pending || (drain_busy_tb && chance(50));
+      s_drain_urgent = s_drain_valid && chance(20);
+      s_block = {1'(chance(10)), 1'(chance(10))};
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        int pick;
+        pick = $urandom_range(99);
+        s_tlb_fault[pipe] = pick < 3;
+        s_tlb_miss[pipe] = pick >= 3 && pick < 6;
+        s_grant[pipe] = chance(80);
+        s_pmp[pipe] = chance(3);
+        s_accept[pipe] = chance(70);
+        s_mshr_id[pipe] = mshr_id_t'($urandom);
+      end
+      s_flush_valid = chance(4);
+      s_flush = random_flush();
+      settle();
+      if (agu_sb_drain_grant_ag) begin
+        drain_pending = 1'b0;
+        drain_busy_tb = 1'b1;
+      end
+      if (agu_sb_drain_result_valid_wb) begin
+        drain_busy_tb = 1'b0;
+      end
+      finish_cycle();
+    end
+    $display("agu.%s: %0d cycles, %0d resets", name, cycles, resets);
+    $display(
+        "agu.%s: bank %0d sq_fwd %0d sb_fwd %0d sq_wait %0d sb_wait %0d retry %0d fill %0d mshr_free %0d",
+        name, cov_bank_hit, cov_sq_forward, cov_sb_forward, cov_sq_wait, cov_sb_wait, cov_retry,
+        cov_fill, cov_mshr_free);
+    $display(
+        "agu.%s: ag_fault %0d tlb_fault %0d pmp %0d walk %0d store %0d drain %0d/%0d/%0d park %0d/%0d flush %0d both %0d overdue %0d",
+        name, cov_ag_fault, cov_tlb_fault, cov_pmp_fault, cov_walk, cov_store_done, cov_drain_done,
+        cov_drain_retry, cov_drain_miss, cov_park_load, cov_park_store, cov_flush_drop,
+        cov_both_pipes, cov_overdue);
+    if (resets == 0) failure = "no reset in mid-traffic";
+    if (cov_bank_hit == 0 || cov_sq_forward == 0 || cov_sb_forward == 0 || cov_sq_wait == 0
+        || cov_sb_wait == 0 || cov_retry == 0 || cov_fill == 0 || cov_mshr_free == 0
+        || cov_ag_fault == 0 || cov_tlb_fault == 0 || cov_pmp_fault == 0 || cov_walk == 0
+        || cov_store_done == 0 || cov_drain_done == 0 || cov_drain_retry == 0
+        || cov_drain_miss == 0 || cov_park_load == 0 || cov_park_store == 0
+        || cov_flush_drop == 0 || cov_both_pipes == 0 || cov_overdue == 0) begin
+      failure = "an outcome was never exercised";
+    end
+    end_case(name, failure);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------------------------
+
+  initial begin
+    string name;
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("case=%s", name)) name = "random";
+    void'($urandom(seed));
+    $display("agu: case %s, seed %0d", name, seed);
+    case (name)
+      "load_to_use": case_load_to_use();
+      "faults": case_faults();
+      "priority": case_priority();
+      "flush": case_flush();
+      "drain_fairness": case_drain_fairness();
+      "tlb_bare": case_tlb_bare();
+      "random": case_random($sformatf("random_seed%0d", seed), 20000);
+      default: $display("TEST agu.%s FAIL unknown case", name);
+    endcase
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,34 @@
+# Address pipe and translation unit tests
+
+BUILD ?= build
+
+AGU_BUILD := $(BUILD)/unit_agu
+AGU_BINARY := $(AGU_BUILD)/obj/Vrdl_agu_tb
+AGU_SOURCES := rtl/pkg/rdl_pkg.sv $(shell cat rtl/agu/rdl_agu.f) rtl/tlb/rdl_tlb.sv \
+	rtl/assert/rdl_agu_checker.sv rtl/assert/rdl_tlb_checker.sv \
+	dv/unit/agu/rdl_agu_tb.sv dv/unit/agu/rdl_agu_waivers.vlt dv/unit/agu/rdl_agu_tb.f
+
+# The testbench runs for seconds, so its C++ is built without optimization
+AGU_VERILATOR_FLAGS := --binary --timing --assert -j 2 --top-module rdl_agu_tb \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+.PHONY: test-unit-agu lint-unit-agu
+
+$(AGU_BINARY): $(AGU_SOURCES)
+	@echo "agu: building the testbench"
+	@mkdir -p $(AGU_BUILD)
+	verilator $(AGU_VERILATOR_FLAGS) -f dv/unit/agu/rdl_agu_tb.f \
+		--Mdir $(AGU_BUILD)/obj -o Vrdl_agu_tb > $(AGU_BUILD)/build.log 2>&1 \
+		|| (tail -n 30 $(AGU_BUILD)/build.log; exit 1)
+
+lint-unit-agu:
+	@echo "agu: lint"
+	verilator --lint-only -Wall dv/unit/agu/rdl_agu_waivers.vlt rtl/pkg/rdl_pkg.sv \
+		$(shell cat rtl/agu/rdl_agu.f) --top-module rdl_agu
+	verilator --lint-only -Wall dv/unit/agu/rdl_agu_waivers.vlt rtl/pkg/rdl_pkg.sv \
+		rtl/tlb/rdl_tlb.sv --top-module rdl_tlb
+	slang --quiet rtl/pkg/rdl_pkg.sv $(shell cat rtl/agu/rdl_agu.f) rtl/tlb/rdl_tlb.sv \
+		rtl/assert/rdl_agu_checker.sv rtl/assert/rdl_tlb_checker.sv
+
+test-unit-agu: lint-unit-agu $(AGU_BINARY)
+	bash dv/unit/agu/run_unit.sh $(AGU_BINARY) $(AGU_BUILD)/logs
