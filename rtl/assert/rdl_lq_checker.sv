@@ -99,10 +99,10 @@ module rdl_lq_checker
   ))
   else $error("LQ allocation overflows the queue");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) top_lq_flush_valid_i |-> !lq_ptr_older(
-      top_lq_flush_index_i, head_after_retire
-  ) && !lq_ptr_older(
-      tail_q, top_lq_flush_index_i
+  assert property (@(posedge clk_i) disable iff (!rst_ni) top_lq_flush_valid_i |-> lq_ptr_distance(
+      head_after_retire, top_lq_flush_index_i
+  ) <= lq_ptr_distance(
+      head_after_retire, tail_q
   ))
   else $error("LQ flush index outside the unretired span");
 
@@ -197,10 +197,10 @@ module rdl_lq_checker
   else $error("LQ candidates out of age order");
 
   // Load retire status
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !lq_ptr_older(
-      lq_top_status_o.ready_index, head_q
-  ) && !lq_ptr_older(
-      tail_q, lq_top_status_o.ready_index
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lq_ptr_distance(
+      head_q, lq_top_status_o.ready_index
+  ) <= lq_ptr_distance(
+      head_q, tail_q
   ))
   else $error("LQ ready index outside the queue span");
 
