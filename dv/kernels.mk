@@ -1,25 +1,9 @@
-# dv/kernels.mk -- LSU kernel traces: build, run on Spike, convert, check.
-#
-# Included by the top Makefile; also usable on its own from the repository
-# root:
-#     make -f dv/kernels.mk kernels [BUILD=build] [HASH_USE_AMO=1]
-#
-# For every kernel in dv/tests/cases/kernels/ this
-#   1. compiles crt0 + the kernel into $(BUILD)/kernels/<name>.elf,
-#   2. disassembles it and refuses floating-point loads/stores (and atomics
-#      unless HASH_USE_AMO=1),
-#   3. runs it on Spike with a commit log (<name>.log); the kernel checks its
-#      own result and reports through tohost, a failure makes Spike exit
-#      non-zero,
-#   4. converts ELF + log into <name>.trace (dv/scripts/spike_trace.py),
-#   5. replays the trace against its own memory image
-#      (dv/scripts/trace_check.py).
-# Needs: riscv64-unknown-elf-gcc (Debian gcc-riscv64-unknown-elf), Spike
-# (pip install spike) and dtc (Debian device-tree-compiler, which Spike
-# runs to build its device tree), python3.  See doc/kernels.rst.
+# LSU kernel traces
 
 KERNELS_MK_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
-# Included from another makefile: do not take over its default goal.
+
+# Save the default goal, because the first rule below would otherwise take
+# it over in an including makefile.
 KERNELS_MK_STANDALONE := $(if $(filter 1,$(words $(MAKEFILE_LIST))),1)
 KERNELS_MK_SAVED_GOAL := $(.DEFAULT_GOAL)
 
@@ -29,8 +13,10 @@ SPIKE        ?= spike
 PYTHON       ?= python3
 HASH_USE_AMO ?= 0
 
+# List the kernels
 KERNELS := spill_loop llist_insert memcpy_overlap quicksort hash_update
 
+# Set paths and compiler
 KERNEL_SRC_DIR := $(KERNELS_MK_DIR)/tests/cases/kernels
 KERNEL_SCRIPTS := $(KERNELS_MK_DIR)/scripts
 KERNEL_OUT     := $(BUILD)/kernels
@@ -43,21 +29,20 @@ KERNEL_CFLAGS  := -march=rv64gc -mabi=lp64d -mcmodel=medany -O2 -g \
                   -fno-common -Wall -Wextra -Werror -I$(KERNEL_SRC_DIR)/common
 KERNEL_LDFLAGS := -nostdlib -nostartfiles -static -T $(KERNEL_SRC_DIR)/common/link.ld
 
-# Per-kernel extra flags.  spill_loop is compiled register-starved: with
-# s2-s11 and t3-t6 reserved GCC has to spill inside the loop.
+# Reserve s2-s11 and t3-t6 in spill_loop so that GCC runs out of registers
+# and spills inside the loop.
 KERNEL_CFLAGS_spill_loop := $(foreach r,s2 s3 s4 s5 s6 s7 s8 s9 s10 s11 t3 t4 t5 t6,-ffixed-$(r))
 ifeq ($(HASH_USE_AMO),1)
 KERNEL_CFLAGS_hash_update := -DHASH_USE_AMO
 endif
 
-# Spike: 2 MiB of RAM at 0x80000000 (the link address), commit log to a
-# file.  The instruction cap only bounds a runaway kernel; a run cut short
-# never writes tohost, which spike_trace.py reports as an error.
+# Give Spike the RAM region of link.ld. The instruction cap only stops a
+# runaway kernel, whose run never writes tohost and is rejected later.
 KERNEL_SPIKE_FLAGS   := --isa=rv64gc -m0x80000000:0x200000 --log-commits -l
 KERNEL_SPIKE_MAXINSN ?= 1000000
 KERNEL_SPIKE_TIMEOUT ?= 300
 
-# Disassembly patterns that must not appear in a kernel.
+# Match forbidden instructions
 KERNEL_FP_MEM_RE := [[:space:]](c\.)?f(l|s)[bhwdq](sp)?[[:space:]]
 KERNEL_ATOMIC_RE := [[:space:]](lr|sc|amo[a-z]+)\.[wd]
 
@@ -65,6 +50,7 @@ KERNEL_COMMON := $(KERNEL_SRC_DIR)/common/crt0.S $(KERNEL_SRC_DIR)/common/link.l
                  $(KERNEL_SRC_DIR)/common/kernel.h
 KERNEL_CHECKED := $(patsubst %,$(KERNEL_OUT)/%.checked,$(KERNELS))
 
+# Build, run and check every kernel
 .PHONY: kernels kernels-clean kernels-force
 kernels: $(KERNEL_CHECKED)
 	@echo "[kernels] all $(words $(KERNELS)) kernels passed; traces in $(KERNEL_OUT)/:"
@@ -72,10 +58,11 @@ kernels: $(KERNEL_CHECKED)
 	  printf '[kernels]   %-15s %s\n' $$k "$$(sed -n 's/^# ops /ops /p' $(KERNEL_OUT)/$$k.trace)"; \
 	done
 
+# Remove the kernel outputs
 kernels-clean:
 	rm -rf $(KERNEL_OUT)
 
-# Rebuild everything when the compiler flags or the atomics switch change.
+# Rebuild on a change of flags or atomics
 $(KERNEL_OUT)/flags.txt: kernels-force
 	@mkdir -p $(@D)
 	@echo '$(KERNEL_CFLAGS) $(KERNEL_LDFLAGS) HASH_USE_AMO=$(HASH_USE_AMO) $(KERNEL_CFLAGS_spill_loop)' \
@@ -83,6 +70,7 @@ $(KERNEL_OUT)/flags.txt: kernels-force
 
 kernels-force:
 
+# Compile crt0 and the kernel
 define KERNEL_ELF_RECIPE
 	@mkdir -p $(@D)
 	@echo "[kernels] $*: compile $(notdir $<)"
@@ -96,7 +84,7 @@ $(KERNEL_OUT)/%.elf: $(KERNEL_SRC_DIR)/%.c $(KERNEL_COMMON) $(KERNEL_OUT)/flags.
 $(KERNEL_OUT)/%.elf: $(KERNEL_SRC_DIR)/%.S $(KERNEL_COMMON) $(KERNEL_OUT)/flags.txt
 	$(KERNEL_ELF_RECIPE)
 
-# Disassembly + ISA check: no FP loads/stores, atomics only on request.
+# Refuse floating-point memory ops and unrequested atomics
 $(KERNEL_OUT)/%.dis: $(KERNEL_OUT)/%.elf
 	@echo "[kernels] $*: isa check"
 	@$(KERNEL_OBJDUMP) -d $< > $@.tmp
@@ -106,6 +94,7 @@ $(KERNEL_OUT)/%.dis: $(KERNEL_OUT)/%.elf
 	  echo "[kernels] $*: FAIL: atomics in the kernel (the LSU does not accept them; build with HASH_USE_AMO=1 to allow)" >&2; exit 1; fi
 	@mv $@.tmp $@
 
+# Run the kernel on Spike
 $(KERNEL_OUT)/%.log: $(KERNEL_OUT)/%.elf $(KERNEL_OUT)/%.dis
 	@echo "[kernels] $*: spike"
 	@rm -f $@ $@.tmp
@@ -120,18 +109,21 @@ $(KERNEL_OUT)/%.log: $(KERNEL_OUT)/%.elf $(KERNEL_OUT)/%.dis
 	  exit 1; fi
 	@mv $@.tmp $@
 
+# Convert the log to a trace
 $(KERNEL_OUT)/%.trace: $(KERNEL_OUT)/%.log $(KERNEL_OUT)/%.elf $(KERNEL_SCRIPTS)/spike_trace.py
 	@echo "[kernels] $*: convert"
 	@$(PYTHON) $(KERNEL_SCRIPTS)/spike_trace.py --name $* --elf $(KERNEL_OUT)/$*.elf --log $< --out $@
 
+# Replay the trace
 $(KERNEL_OUT)/%.checked: $(KERNEL_OUT)/%.trace $(KERNEL_SCRIPTS)/trace_check.py
 	@echo "[kernels] $*: check"
 	@$(PYTHON) $(KERNEL_SCRIPTS)/trace_check.py $<
 	@touch $@
 
-# Keep the intermediate files (ELF, disassembly, log) for debugging.
+# Keep intermediate files for debugging
 .SECONDARY: $(foreach k,$(KERNELS),$(addprefix $(KERNEL_OUT)/$(k),.elf .dis .log .trace))
 
+# Restore the default goal
 ifeq ($(KERNELS_MK_STANDALONE),)
 .DEFAULT_GOAL := $(KERNELS_MK_SAVED_GOAL)
 endif

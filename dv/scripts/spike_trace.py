@@ -1,50 +1,5 @@
 #!/usr/bin/env python3
-"""Convert a Spike commit log of a Ronda-LSU kernel into an LSU op trace.
-
-Usage:
-    spike_trace.py --elf build/kernels/quicksort.elf \
-                   --log build/kernels/quicksort.log \
-                   --out build/kernels/quicksort.trace
-
-Inputs
-    * The kernel ELF.  Its PT_LOAD segments give the initial memory image
-      (file bytes, zero-filled up to p_memsz); its symbol table gives
-      ``tohost`` and, if present, ``__stack_bottom``/``__stack_top``.
-    * The log written by ``spike -l --log=<file> --log-commits``.  Commit
-      lines (``core 0: <priv> 0x<pc> (0x<insn>) <writes> <mem accesses>``)
-      drive the conversion; the disassembly lines of ``-l``, ``>>>>``
-      symbol markers and exception lines are recognised and skipped.  Any
-      other line is an error.
-
-Output (see doc/kernels.rst for the full format)
-    ``mem <paddr> <16 hex digits>``   initial image, one doubleword per line
-    ``op <seq> <pc> <kind> <size> <unsigned> <vaddr> <base> <offset>
-         <value> <dep_base> <dep_data>``   one per retired memory instruction
-    ``end <count>``
-
-Dependency tracking (dep_base / dep_data)
-    The converter keeps, for every integer register, the seq of the
-    youngest load whose value the register's current value depends on
-    (-1 if none).  A load (ld, lr, amo_*) sets its destination to its own
-    seq.  Any other instruction that writes an integer register sets it to
-    the youngest (largest) such seq among the instruction's integer source
-    registers, so the chain survives address arithmetic such as
-    ``ld a5,0(a0); slli a5,a5,3; add a5,a5,a1; ld a4,0(a5)``.  Writes whose
-    value does not come from integer registers reset the register to -1:
-    lui, auipc, the link register of jal/jalr, CSR reads, sc's success
-    flag, and floating-point instructions that write an integer register
-    (floating-point registers are not tracked).  x0 is always -1.
-
-Memory ops executed outside the ELF's loadable segments (Spike's boot ROM
-at 0x1000, which loads the entry address) are left out of the trace and
-counted in a comment.  Their destination registers are tracked with -1.
-
-Exits non-zero, with a message naming the log line, on any log line it
-cannot parse, any memory instruction it cannot decode (including the
-forbidden floating-point loads and stores), any inconsistency between the
-log and its own register model, and when the run did not end with the
-pass value 1 written to tohost.
-"""
+"""Spike commit log to LSU trace converter."""
 
 import argparse
 import os
@@ -59,12 +14,8 @@ class TraceError(Exception):
     pass
 
 
-# --------------------------------------------------------------------------
-# ELF
-# --------------------------------------------------------------------------
-
 class Elf:
-    """Minimal ELF64 little-endian reader: PT_LOAD segments and symbols."""
+    """Load segments and symbols of a little-endian ELF64 file."""
 
     PT_LOAD = 1
     SHT_SYMTAB = 2
@@ -72,6 +23,8 @@ class Elf:
     def __init__(self, path):
         with open(path, "rb") as f:
             data = f.read()
+
+        # Check the header
         if data[:4] != b"\x7fELF":
             raise TraceError("%s: not an ELF file" % path)
         if data[4] != 2 or data[5] != 1:
@@ -81,7 +34,9 @@ class Elf:
          _shstrndx) = struct.unpack_from("<HHIQQQIHHHHHH", data, 16)
         if e_machine != 243:
             raise TraceError("%s: not a RISC-V ELF (e_machine %d)" % (path, e_machine))
-        self.segments = []          # (paddr, vaddr, bytes incl. zero fill, flags)
+
+        # Collect load segments with their zero fill
+        self.segments = []
         for i in range(e_phnum):
             (p_type, p_flags, p_offset, p_vaddr, p_paddr, p_filesz, p_memsz,
              _align) = struct.unpack_from("<IIQQQQQQ", data, e_phoff + i * e_phentsize)
@@ -89,6 +44,8 @@ class Elf:
                 continue
             body = data[p_offset:p_offset + p_filesz] + bytes(p_memsz - p_filesz)
             self.segments.append((p_paddr, p_vaddr, body, p_flags))
+
+        # Collect symbols
         self.symbols = {}
         sections = [struct.unpack_from("<IIQQQQIIQQ", data, e_shoff + i * e_shentsize)
                     for i in range(e_shnum)]
@@ -116,10 +73,6 @@ class Elf:
         return None
 
 
-# --------------------------------------------------------------------------
-# Instruction decoding
-# --------------------------------------------------------------------------
-
 AMO_FUNCT5 = {
     0b00001: "amo_swap", 0b00000: "amo_add", 0b00100: "amo_xor",
     0b01100: "amo_and", 0b01000: "amo_or", 0b10000: "amo_min",
@@ -139,16 +92,8 @@ def bits(w, hi, lo):
 
 
 class Insn:
-    """Decoded instruction: memory-op fields plus integer source/dest regs.
-
-    mem    None for non-memory instructions, else a dict with
-           kind, size, unsigned, rs1, rs2 (None for loads), rd (None for
-           stores), imm, aqrl/fence bits.
-    srcs   integer source registers (for dependency propagation)
-    rd     integer destination register or None
-    dep    'prop' (rd depends on srcs), 'none' (rd is a fresh value),
-           'load' (rd gets this memory op's seq)
-    """
+    # The dep field says how rd is tracked. "prop" takes the youngest load
+    # among srcs, "none" clears it and "load" gives rd the seq of this op.
     __slots__ = ("mem", "srcs", "rd", "dep", "note", "fp")
 
     def __init__(self, mem=None, srcs=(), rd=None, dep="prop", note=None, fp=False):
@@ -157,7 +102,7 @@ class Insn:
         self.rd = rd if rd else None      # x0 is never a destination
         self.dep = dep
         self.note = note
-        self.fp = fp                      # rd is an x register only if the log says so
+        self.fp = fp                      # rd is an x register only when logged
 
 
 def fp_mem_error(name):
@@ -281,7 +226,7 @@ def decode16(h):
         if f3 == 5:                                   # c.j
             return Insn(None, (), None)
         return Insn(None, (rs1p,), None)              # c.beqz / c.bnez
-    # q == 2
+    # Quadrant 2
     if f3 == 0:                                       # c.slli
         return Insn(None, (rd,), rd)
     if f3 in (1, 5):
@@ -312,7 +257,7 @@ def decode16(h):
         imm = (bits(h, 12, 9) << 2) | (bits(h, 8, 7) << 6)
         mem = dict(kind="st", size=4, unsigned=0, rs1=2, rs2=rs2, rd=None, imm=imm)
         return Insn(mem, (2, rs2), None)
-    # f3 == 7: c.sdsp
+    # c.sdsp
     imm = (bits(h, 12, 10) << 3) | (bits(h, 9, 7) << 6)
     mem = dict(kind="st", size=8, unsigned=0, rs1=2, rs2=rs2, rd=None, imm=imm)
     return Insn(mem, (2, rs2), None)
@@ -339,10 +284,6 @@ def decode(hexword):
     return d
 
 
-# --------------------------------------------------------------------------
-# Log parsing
-# --------------------------------------------------------------------------
-
 RE_COMMIT = re.compile(r"^core\s+(\d+):\s+(\d)\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(.*)$")
 RE_DISASM = re.compile(r"^core\s+(\d+):\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(\s.*)?$")
 RE_SYMBOL = re.compile(r"^core\s+(\d+):\s+>>>>\s+\S+\s*$")
@@ -368,15 +309,21 @@ def parse_commit_tail(tail):
 
     while i < n:
         t = toks[i]
+
+        # Record integer register writes
         m = RE_XREG.match(t)
         if m:
             xw.append((int(m.group(1)), hexat(i + 1)))
             i += 2
             continue
+
+        # Skip floating-point and CSR writes
         if RE_FREG.match(t) or RE_CSR.match(t):
             hexat(i + 1)
             i += 2
             continue
+
+        # Split memory reads from writes
         if t == "mem":
             addr = hexat(i + 1)
             if i + 2 < n and RE_HEX.match(toks[i + 2]):
@@ -386,13 +333,10 @@ def parse_commit_tail(tail):
                 rd_.append(addr)
                 i += 2
             continue
+
         raise TraceError("unknown commit-log token %r" % t)
     return xw, rd_, wr
 
-
-# --------------------------------------------------------------------------
-# Conversion
-# --------------------------------------------------------------------------
 
 def amo_result(kind, old, src, size):
     mask = (1 << (8 * size)) - 1
@@ -434,14 +378,14 @@ class Converter:
         self.exceptions = []
         self.tohost = elf.symbols.get("tohost")
         self.tohost_value = None
-        # byte memory model, only used to recover the old value of an AMO
-        # whose rd is x0 (Spike does not log x0 writes)
+
+        # Keep a byte image only to recover the old value of an AMO with rd
+        # x0, because Spike does not log writes to x0.
         self.mem = {}
         for (_p, v, body, _f) in elf.segments:
             for k, byte in enumerate(body):
                 self.mem[v + k] = byte
 
-    # memory model helpers
     def mem_read(self, addr, size):
         return sum(self.mem.get(addr + k, 0) << (8 * k) for k in range(size))
 
@@ -453,6 +397,8 @@ class Converter:
         line = line.rstrip("\n")
         if not line.strip():
             return
+
+        # Convert commit lines
         m = RE_COMMIT.match(line)
         if m:
             if m.group(1) != "0":
@@ -460,12 +406,17 @@ class Converter:
                                  % (lineno, m.group(1)))
             self.commit(lineno, int(m.group(3), 16), m.group(4), m.group(5))
             return
+
+        # Skip disassembly, symbol and tval lines
         if RE_DISASM.match(line) or RE_SYMBOL.match(line) or RE_TVAL.match(line):
             return
+
+        # Keep traps for the final check
         m = RE_EXCEPT.match(line)
         if m:
             self.exceptions.append((lineno, m.group(2), int(m.group(3), 16)))
             return
+
         raise TraceError("line %d: cannot parse log line: %r" % (lineno, line))
 
     def commit(self, lineno, pc, hexword, tail):
@@ -474,13 +425,16 @@ class Converter:
             xw, reads, writes = parse_commit_tail(tail)
         except TraceError as e:
             raise TraceError("line %d (pc 0x%x, insn 0x%s): %s" % (lineno, pc, hexword, e))
+
+        # Compare the word with the ELF
         in_elf = self.elf.contains(pc)
         if in_elf:
             raw = self.elf.read(pc, len(hexword) // 2)
             if raw is not None and int.from_bytes(raw, "little") != int(hexword, 16):
                 raise TraceError("line %d: instruction 0x%s at pc 0x%x differs from the ELF"
                                  % (lineno, hexword, pc))
-        # the integer register this instruction writes, cross-checked with the log
+
+        # Cross-check the destination with the log
         logged = [reg for (reg, _v) in xw if reg]
         rd = insn.rd
         if insn.fp and not logged:
@@ -490,8 +444,12 @@ class Converter:
                              "destination is %s" % (lineno, pc, hexword,
                                                     ",".join("x%d" % r for r in logged) or "nothing",
                                                     "x%d" % rd if rd else "none"))
+
+        # Count fence.i
         if insn.note == "fence.i" and in_elf:
             self.fence_i += 1
+
+        # Trace memory ops inside the image
         seq = None
         if insn.mem is not None:
             if in_elf:
@@ -501,7 +459,8 @@ class Converter:
         elif reads or writes:
             raise TraceError("line %d (pc 0x%x): non-memory instruction 0x%s has memory "
                              "accesses in the log" % (lineno, pc, hexword))
-        # dependency tracking for the destination register
+
+        # Track the load dependency of rd
         if rd is not None:
             if insn.dep == "load":
                 self.dep[rd] = seq if seq is not None else -1
@@ -509,6 +468,8 @@ class Converter:
                 self.dep[rd] = -1
             else:
                 self.dep[rd] = max([self.dep[s] for s in insn.srcs if s] + [-1])
+
+        # Update the register copy
         for (reg, val) in xw:
             if reg:
                 self.regs[reg] = val
@@ -524,6 +485,7 @@ class Converter:
         dep_data = -1
         notes = []
 
+        # Trace a fence
         if kind == "fence":
             if reads or writes:
                 raise TraceError("%s: fence with memory accesses" % where)
@@ -536,12 +498,14 @@ class Converter:
             self.nops += 1
             return seq
 
+        # Form the address and store data
         base = self.regs[m["rs1"]]
         vaddr = (base + m["imm"]) & M64
         if m["rs2"] is not None:
             dep_data = self.dep[m["rs2"]] if m["rs2"] else -1
             data = self.regs[m["rs2"]] & mask
 
+        # Check the access against the log
         if kind in ("ld", "lr"):
             if len(reads) != 1 or writes:
                 raise TraceError("%s: expected one read access, log has %d reads, %d writes"
@@ -605,6 +569,7 @@ class Converter:
             self.mem_write(vaddr, size, wdata)
             self.counts["amo"] += 1
 
+        # Catch tohost and write the op record
         if kind == "st" and self.tohost is not None and vaddr == self.tohost:
             self.tohost_value = value
         self.ops.append("op %d %x %s %d %d %x %x %d %x %d %d" % (
@@ -616,7 +581,7 @@ class Converter:
 
 
 def mem_records(elf):
-    """Doubleword records of every PT_LOAD segment (minus the stack)."""
+    """Return the mem records of the load segments without the stack."""
     image = {}
     for (paddr, _v, body, _f) in elf.segments:
         for k, byte in enumerate(body):
@@ -637,10 +602,14 @@ def convert(elf_path, log_path, out_path, name=None, quiet=False):
     elf = Elf(elf_path)
     if elf.symbols.get("tohost") is None:
         raise TraceError("%s: no tohost symbol" % elf_path)
+
+    # Replay the log
     conv = Converter(elf)
     with open(log_path, "r", errors="strict") as f:
         for lineno, line in enumerate(f, 1):
             conv.feed(lineno, line)
+
+    # Require a pass in tohost and no trap
     if conv.tohost_value is None:
         raise TraceError("%s: the run never wrote tohost (did Spike stop early?)" % log_path)
     if conv.tohost_value != 1:
@@ -652,6 +621,8 @@ def convert(elf_path, log_path, out_path, name=None, quiet=False):
         raise TraceError("%s: line %d: unexpected trap %s at epc 0x%x"
                          % (log_path, ln, cause, epc))
 
+    # Write the trace through a temporary file so that make never sees a
+    # partial one.
     name = name or os.path.splitext(os.path.basename(elf_path))[0]
     mems = mem_records(elf)
     c = conv.counts
@@ -678,6 +649,8 @@ def convert(elf_path, log_path, out_path, name=None, quiet=False):
             f.write(line + "\n")
         f.write("end %d\n" % conv.nops)
     os.replace(tmp, out_path)
+
+    # Report the summary
     if not quiet:
         print("spike_trace: %-15s %6d ops: %6d loads, %6d stores, %d amo, %d fence; "
               "%d mem records -> %s" % (name, conv.nops, loads, stores, c["amo"], c["fence"],
@@ -686,7 +659,12 @@ def convert(elf_path, log_path, out_path, name=None, quiet=False):
 
 
 def main(argv=None):
-    ap = argparse.ArgumentParser(description=__doc__.split("\n\n")[0])
+    ap = argparse.ArgumentParser(
+        description="Convert a Spike commit log of a Ronda-LSU kernel into an LSU op trace.",
+        epilog="The log must come from spike -l --log-commits. The trace format and "
+               "the dependency rule are described in doc/kernels.rst. The exit status is 1 "
+               "when a log line, instruction or value cannot be accounted for, and when the "
+               "kernel did not write the pass value 1 to tohost.")
     ap.add_argument("--elf", required=True, help="kernel ELF")
     ap.add_argument("--log", required=True, help="spike -l --log-commits log")
     ap.add_argument("--out", "-o", required=True, help="trace file to write")

@@ -1,34 +1,11 @@
 #!/usr/bin/env python3
-"""Independent consistency check of a Ronda-LSU kernel trace.
+"""Independent LSU trace check."""
 
-Usage:
-    trace_check.py build/kernels/quicksort.trace [more.trace ...]
-
-Replays the op records, in seq order, against a byte-addressed memory that
-starts as the trace's mem records (every other byte is zero) and asserts
-that every load value equals what that memory holds: for each byte, the
-youngest earlier store to it, else the initial image.  The loaded bytes are
-sign- or zero-extended to 64 bits according to size and the unsigned flag.
-
-It shares no code with spike_trace.py on purpose: it is the check that the
-converter (and Spike's log) are self-consistent.  Besides load values it
-checks the syntax of every line, seq numbering, the end count,
-base + offset == vaddr, the 12-bit offset range, natural alignment, store
-values that fit the access size, and dep_base/dep_data pointing to an
-earlier load-type op (ld, lr, amo_*) or -1.
-
-Atomics (only in a kernel built with HASH_USE_AMO): lr is checked like a
-load.  sc stores its value unless a "# sc_fail <seq>" comment marks it as
-failed.  amo_* checks the old value like a load, then stores the new value
-given by the "# amo <seq> rs2=<hex> wdata=<hex>" comment after re-computing
-it from the old value and rs2.
-
-Exit status 0 when every trace passes, 1 otherwise (the first mismatches
-are printed).
-"""
-
+import argparse
 import sys
 
+# This file shares no code with spike_trace.py on purpose, so that one bug
+# cannot hide in both.
 M64 = (1 << 64) - 1
 LOAD_KINDS = {"ld", "lr"}
 AMO_KINDS = {"amo_swap", "amo_add", "amo_xor", "amo_and", "amo_or",
@@ -100,13 +77,19 @@ def parse(path):
     sc_fail = set()
     amo_note = {}
     end_count = None
+
+    # Split into lines
     with open(path) as f:
         lines = f.read().split("\n")
     if lines and lines[-1] == "":
         lines.pop()
+
+    # Parse each record
     for lineno, line in enumerate(lines, 1):
         if end_count is not None:
             raise BadTrace("line %d: content after the end record" % lineno)
+
+        # Collect atomic annotations
         if line.startswith("#"):
             t = line[1:].split()
             if len(t) == 2 and t[0] == "sc_fail":
@@ -116,6 +99,8 @@ def parse(path):
                 amo_note[decnum(t[1], "amo seq", lineno)] = (
                     hexnum(t[2][4:], "rs2", lineno), hexnum(t[3][6:], "wdata", lineno))
             continue
+
+        # Load the initial image
         t = line.split(" ")
         if t[0] == "mem":
             if len(t) != 3:
@@ -132,6 +117,8 @@ def parse(path):
                 raise BadTrace("line %d: duplicate mem record for %x" % (lineno, addr))
             for k in range(8):
                 image[addr + k] = (data >> (8 * k)) & 0xFF
+
+        # Parse an op record
         elif t[0] == "op":
             if len(t) != 12:
                 raise BadTrace("line %d: op record needs 11 fields, has %d" % (lineno, len(t) - 1))
@@ -153,12 +140,16 @@ def parse(path):
             if op["seq"] != len(ops):
                 raise BadTrace("line %d: seq %d, expected %d" % (lineno, op["seq"], len(ops)))
             ops.append(op)
+
+        # Take the end count
         elif t[0] == "end":
             if len(t) != 2:
                 raise BadTrace("line %d: end record needs 1 field" % lineno)
             end_count = decnum(t[1], "count", lineno)
         else:
             raise BadTrace("line %d: unknown record %r" % (lineno, t[0]))
+
+    # Check the end count
     if end_count is None:
         raise BadTrace("no end record (truncated trace?)")
     if end_count != len(ops):
@@ -167,10 +158,12 @@ def parse(path):
 
 
 def check_fields(op, ops):
-    """Static checks of one op record; returns an error string or None."""
+    """Check the fields of one op record and return an error string or None."""
     k, seq = op["kind"], op["seq"]
     if k not in ALL_KINDS:
         return "unknown kind %r" % k
+
+    # Check a fence
     if k == "fence":
         if (op["size"], op["unsigned"], op["vaddr"], op["base"], op["offset"]) != (0, 0, 0, 0, 0):
             return "fence with non-zero size/unsigned/vaddr/base/offset"
@@ -179,6 +172,8 @@ def check_fields(op, ops):
         if (op["dep_base"], op["dep_data"]) != (-1, -1):
             return "fence with dependencies"
         return None
+
+    # Check size, flag, offset and alignment
     size = op["size"]
     if size not in ((4, 8) if k != "ld" and k != "st" else (1, 2, 4, 8)):
         return "bad size %d for %s" % (size, k)
@@ -194,6 +189,8 @@ def check_fields(op, ops):
         return "vaddr %x not aligned to size %d" % (op["vaddr"], size)
     if k in ("st", "sc") and op["value"] >> (8 * size):
         return "store value %x wider than %d bytes" % (op["value"], size)
+
+    # Check that dependencies point to earlier loads
     for name in ("dep_base", "dep_data"):
         d = op[name]
         if d == -1:
@@ -220,6 +217,7 @@ def check(path):
         for i in range(size):
             mem[addr + i] = (value >> (8 * i)) & 0xFF
 
+    # Replay the ops in seq order
     for op in ops:
         err = check_fields(op, ops)
         k, a, size = op["kind"], op["vaddr"], op["size"]
@@ -260,17 +258,26 @@ def check(path):
 
 
 def main(argv):
-    if len(argv) < 2 or argv[1] in ("-h", "--help"):
-        print(__doc__)
-        return 0 if len(argv) >= 2 else 2
+    ap = argparse.ArgumentParser(
+        description="Replay Ronda-LSU kernel traces against their own initial memory image "
+                    "and check every load value and the syntax of every record.",
+        epilog="The format and the checks are described in doc/kernels.rst. The exit "
+               "status is 0 when every trace passes and 1 otherwise, and the first bad "
+               "ops of each failing trace are printed.")
+    ap.add_argument("traces", nargs="+", metavar="TRACE", help="trace written by spike_trace.py")
+    args = ap.parse_args(argv[1:])
+
+    # Check each trace
     status = 0
-    for path in argv[1:]:
+    for path in args.traces:
         try:
             n, nl, ns, na, nf, nmem, errors = check(path)
         except (BadTrace, OSError) as e:
             print("trace_check: %s: FAIL: %s" % (path, e))
             status = 1
             continue
+
+        # Report the result
         if errors:
             print("trace_check: %s: FAIL: %d bad op(s) of %d" % (path, len(errors), n))
             for e in errors[:MAX_REPORT]:

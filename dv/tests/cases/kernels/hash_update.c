@@ -1,27 +1,8 @@
-/*
- * hash_update: open-addressing hash table with read-modify-write updates.
- *
- * A table of NBUCKET buckets {key, count, last} (key 0 = empty) counts
- * NUPDATE occurrences drawn from NKEYS distinct 64-bit keys.  Each update
- * hashes the key, probes linearly from the home bucket (loads of bucket
- * keys), claims an empty bucket by storing the key, then read-modify-writes
- * the bucket's count and overwrites its last-update stamp.  A shadow array
- * indexed directly by key number is updated the same way (a second,
- * independent read-modify-write stream).  The load factor is about 0.6, so
- * clusters form and probes are sometimes several buckets long.
- *
- * Atomics: the default build uses plain loads and stores only (the LSU
- * does not accept atomics yet).  Build with -DHASH_USE_AMO to claim buckets
- * with a compare-and-swap (lr.d/sc.d loop) and increment counts with
- * amoadd.d instead; dv/kernels.mk does that for HASH_USE_AMO=1.
- *
- * Self-check (failure code in brackets): every key's count equals its
- * shadow count [1], the counts add up to NUPDATE [2], every key is found
- * [3], and the number of occupied buckets equals NKEYS [4].
- */
+/* Hash table update kernel */
 #include "kernel.h"
 
-#define NBUCKET 256          /* power of two */
+/* NBUCKET must be a power of two, because probing wraps with a mask. */
+#define NBUCKET 256
 #define NKEYS   150
 #define NUPDATE 1200
 
@@ -34,9 +15,10 @@ struct bucket {
 static struct bucket table[NBUCKET];
 static uint32_t shadow[NKEYS];
 
+/* Set bit 0 so that no key is 0, which marks an empty bucket. */
 static inline uint64_t key_of(unsigned j)
 {
-    return mix64(j + 1) | 1;          /* never 0 (0 marks an empty bucket) */
+    return mix64(j + 1) | 1;
 }
 
 static inline unsigned home_of(uint64_t key)
@@ -44,6 +26,7 @@ static inline unsigned home_of(uint64_t key)
     return (unsigned)((key * 0x9e3779b97f4a7c15ULL) >> 56) & (NBUCKET - 1);
 }
 
+/* Claim and count with atomics */
 #ifdef HASH_USE_AMO
 static inline int claim(uint64_t *slot, uint64_t key)
 {
@@ -58,6 +41,7 @@ static inline void count_add(uint64_t *p)
     __atomic_fetch_add(p, 1, __ATOMIC_RELAXED);
 }
 #else
+/* Claim and count with plain loads and stores */
 static inline int claim(uint64_t *slot, uint64_t key)
 {
     if (*slot == 0) {
@@ -72,6 +56,7 @@ static inline void count_add(uint64_t *p)
 }
 #endif
 
+/* Probe linearly from the home bucket */
 NOINLINE struct bucket *hash_update(uint64_t key, uint64_t stamp)
 {
     unsigned i = home_of(key);
@@ -85,9 +70,10 @@ NOINLINE struct bucket *hash_update(uint64_t key, uint64_t stamp)
         }
         i = (i + 1) & (NBUCKET - 1);
     }
-    return NULL;                      /* table full: cannot happen here */
+    return NULL;
 }
 
+/* Look a key up without claiming */
 NOINLINE const struct bucket *hash_find(uint64_t key)
 {
     unsigned i = home_of(key);
@@ -107,6 +93,7 @@ int main(void)
 {
     uint64_t s = 0x4a5bULL;
 
+    /* Update the table and the shadow counts */
     for (unsigned u = 0; u < NUPDATE; u++) {
         unsigned j = (unsigned)((lcg_next(&s) >> 33) % NKEYS);
         if (hash_update(key_of(j), u) == NULL)
@@ -114,6 +101,7 @@ int main(void)
         shadow[j]++;
     }
 
+    /* Check every count against the shadow */
     uint64_t total = 0;
     for (unsigned j = 0; j < NKEYS; j++) {
         const struct bucket *b = hash_find(key_of(j));
@@ -126,6 +114,7 @@ int main(void)
     if (total != NUPDATE)
         return 2;
 
+    /* Count the occupied buckets */
     unsigned used = 0;
     for (unsigned i = 0; i < NBUCKET; i++)
         used += table[i].key != 0;

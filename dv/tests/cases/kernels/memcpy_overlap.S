@@ -1,36 +1,9 @@
-/*
- * memcpy_overlap: byte / word / doubleword copies whose source and
- * destination overlap, in hand-written assembly.
- *
- * A 512-byte buffer (initial contents from .data, byte i = (37*i + 11) mod
- * 256) goes through the phases below.  "memmove" is a real memmove: it
- * copies forward when dst <= src and backward otherwise, and uses
- * doubleword ld/sd when src and dst are both 8-byte aligned (then a byte
- * tail), bytes otherwise.  The copy_fwd_* routines copy forward blindly,
- * so with dst > src they re-read bytes they have just written (LZ77-style
- * match copy): every load depends on a store a few iterations earlier.
- *
- *   1  memmove   (buf+8,   buf+0,   200)  backward, doublewords
- *   2  memmove   (buf+16,  buf+40,  300)  forward, doublewords + 4-byte tail
- *   3  memmove   (buf+101, buf+96,  150)  backward, bytes
- *   4  memmove   (buf+3,   buf+10,  250)  forward, bytes
- *   5  copy_fwd_b(buf+300, buf+297, 120)  dst = src+3: 3-byte pattern repeat
- *   6  copy_fwd_d(buf+264, buf+256,  24)  dst = src+8: each ld reads the sd
- *                                         of the previous iteration
- *   7  copy_fwd_w(buf+140, buf+128,  40)  dst = src+12, words (lw/sw)
- *   8  copy_fwd_b(buf+1,   buf+0,    64)  dst = src+1: run-length fill
- *   9  memmove   (buf+0,   buf+4,   500)  forward, bytes
- *
- * After every phase a checksum reads the whole buffer with 64 ld (so
- * doublewords assembled from several narrower stores are read back), and
- * the per-phase checksums are stored in phase_sum[] and folded together.
- * Self-check: the fold must equal MEMCPY_EXPECTED, computed by the Python
- * model memcpy_overlap_ref.py next to this file; main returns 0 on a
- * match, 1 otherwise.
- */
+/* Overlapping copy kernel */
 
+/* Take MEMCPY_EXPECTED from memcpy_overlap_ref.py. */
 #define MEMCPY_EXPECTED 0x8147a7512b716656
 
+/* Fill the buffer with byte i = (37 * i + 11) mod 256 */
         .section .data
         .balign 8
         .globl  buf
@@ -41,6 +14,7 @@ buf:
         .set    i, i + 1
         .endr
 
+/* Reserve the per-phase checksums */
         .section .bss
         .balign 8
         .globl  phase_sum
@@ -48,8 +22,13 @@ phase_sum:
         .space  8 * 9
 
         .section .text
-/* ---------------------------------------------------------------------- */
-/* copy_fwd_b(a0 = dst, a1 = src, a2 = n bytes): blind forward byte copy   */
+
+/*
+ * The copy_fwd routines ignore overlap. With a0 above a1 they re-read what
+ * they have just written, like an LZ77 match copy.
+ */
+
+/* Copy a2 bytes forward from a1 to a0 */
         .globl  copy_fwd_b
 copy_fwd_b:
         beqz    a2, 2f
@@ -61,7 +40,7 @@ copy_fwd_b:
         bnez    a2, 1b
 2:      ret
 
-/* copy_bwd_b(a0 = dst, a1 = src, a2 = n bytes): backward byte copy        */
+/* Copy a2 bytes backward from a1 to a0 */
 copy_bwd_b:
         beqz    a2, 2f
         add     a0, a0, a2
@@ -74,7 +53,7 @@ copy_bwd_b:
         bnez    a2, 1b
 2:      ret
 
-/* copy_fwd_w(a0 = dst, a1 = src, a2 = n words): blind forward word copy   */
+/* Copy a2 words forward from a1 to a0 */
         .globl  copy_fwd_w
 copy_fwd_w:
         beqz    a2, 2f
@@ -86,7 +65,7 @@ copy_fwd_w:
         bnez    a2, 1b
 2:      ret
 
-/* copy_fwd_d(a0 = dst, a1 = src, a2 = n doublewords): blind forward copy  */
+/* Copy a2 doublewords forward from a1 to a0 */
         .globl  copy_fwd_d
 copy_fwd_d:
         beqz    a2, 2f
@@ -98,7 +77,7 @@ copy_fwd_d:
         bnez    a2, 1b
 2:      ret
 
-/* copy_bwd_d(a0 = dst end, a1 = src end, a2 = n doublewords)              */
+/* Copy a2 doublewords backward, a0 and a1 pointing past the end */
 copy_bwd_d:
         beqz    a2, 2f
 1:      ld      t0, -8(a1)
@@ -109,14 +88,15 @@ copy_bwd_d:
         bnez    a2, 1b
 2:      ret
 
-/* memmove(a0 = dst, a1 = src, a2 = n bytes)                               */
+/* Move a2 bytes from a1 to a0 */
         .globl  memmove
 memmove:
         beq     a0, a1, 9f
         or      t1, a0, a1
-        andi    t1, t1, 7              /* t1 == 0: both 8-byte aligned */
+        andi    t1, t1, 7              /* zero when both are aligned */
         bltu    a1, a0, 5f
-        /* forward: dst < src */
+
+        /* Copy forward when dst is below src */
         bnez    t1, copy_fwd_b
         srli    t2, a2, 3              /* doublewords */
         beqz    t2, 2f
@@ -128,9 +108,10 @@ memmove:
         bnez    t2, 1b
 2:      andi    a2, a2, 7              /* byte tail */
         j       copy_fwd_b
-        /* backward: dst > src */
+
+        /* Copy backward when dst is above src */
 5:      bnez    t1, copy_bwd_b
-        andi    t2, a2, 7              /* byte tail first (highest bytes) */
+        andi    t2, a2, 7              /* byte tail first */
         beqz    t2, 7f
         add     t3, a0, a2
         add     t4, a1, a2
@@ -148,7 +129,7 @@ memmove:
         j       copy_bwd_d
 9:      ret
 
-/* checksum(a0 = buf, a1 = n doublewords) -> a0                            */
+/* Hash a1 doublewords at a0 into a0 */
         .globl  checksum
 checksum:
         li      t2, 0x100000001b3      /* FNV-1a 64-bit prime */
@@ -164,8 +145,7 @@ checksum:
         mv      a0, t1
         ret
 
-/* ---------------------------------------------------------------------- */
-/* one phase: call FN(buf+D, buf+S, N), then fold the buffer checksum     */
+/* Run one copy phase and store its checksum */
         .macro  PHASE idx, fn, d, s, n
         la      a0, buf + \d
         la      a1, buf + \s
@@ -175,7 +155,7 @@ checksum:
         sd      a0, (8 * \idx)(s2)
         .endm
 
-/* fold_phase: a0 = checksum(buf), s1 = (s1 ^ a0) * prime; keeps a0 */
+/* Fold the buffer checksum into s1 and return it in a0 */
 fold_phase:
         addi    sp, sp, -16
         sd      ra, 8(sp)
@@ -198,6 +178,7 @@ main:
         li      s1, 0
         la      s2, phase_sum
 
+        /* Run the nine phases */
         PHASE   0, memmove,    8,   0,   200
         PHASE   1, memmove,    16,  40,  300
         PHASE   2, memmove,    101, 96,  150
@@ -208,6 +189,7 @@ main:
         PHASE   7, copy_fwd_b, 1,   0,   64
         PHASE   8, memmove,    0,   4,   500
 
+        /* Compare the fold with the model */
         li      t0, MEMCPY_EXPECTED
         li      a0, 0
         beq     s1, t0, 1f

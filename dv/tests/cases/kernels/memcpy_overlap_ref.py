@@ -1,13 +1,7 @@
 #!/usr/bin/env python3
-"""Reference model for memcpy_overlap.S: prints MEMCPY_EXPECTED.
+"""Reference model for memcpy_overlap.S."""
 
-Replays the nine copy phases of the kernel on a 512-byte buffer with the
-same semantics (memmove = copy as if through a temporary buffer; the
-copy_fwd_* routines copy element by element in ascending order, re-reading
-what they have just written) and folds the per-phase checksums exactly as
-the assembly does.  Run it after changing the phases and paste the value
-into MEMCPY_EXPECTED.
-"""
+import argparse
 import struct
 
 M64 = (1 << 64) - 1
@@ -22,10 +16,13 @@ def checksum(buf):
     return h
 
 
+# Slice assignment copies as if through a temporary buffer, like memmove.
 def memmove(buf, d, s, n):
     buf[d:d + n] = buf[s:s + n]
 
 
+# Copy one element at a time in ascending order, so that an overlapping
+# source re-reads what was just written.
 def copy_fwd(buf, d, s, n, width):
     for k in range(n):
         buf[d + k * width:d + (k + 1) * width] = buf[s + k * width:s + (k + 1) * width]
@@ -45,6 +42,13 @@ PHASES = [
 
 
 def main():
+    argparse.ArgumentParser(
+        description="Print MEMCPY_EXPECTED for memcpy_overlap.S by replaying its nine "
+                    "copy phases on the 512-byte buffer.",
+        epilog="Run it after a change to the phases and paste the value into "
+               "MEMCPY_EXPECTED in memcpy_overlap.S.").parse_args()
+
+    # Replay the phases and fold the checksums
     buf = bytearray((37 * i + 11) & 0xFF for i in range(512))
     fold = 0
     for fn, d, s, n in PHASES:
@@ -53,6 +57,7 @@ def main():
         else:
             copy_fwd(buf, d, s, n, {"copy_fwd_b": 1, "copy_fwd_w": 4, "copy_fwd_d": 8}[fn])
         fold = ((fold ^ checksum(buf)) * PRIME) & M64
+
     print("0x%016x" % fold)
 
 

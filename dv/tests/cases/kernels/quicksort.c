@@ -1,22 +1,11 @@
-/*
- * quicksort: in-place recursive quicksort of NELEM unsigned 64-bit values.
- *
- * Hoare partitioning around the middle element; the routine recurses into
- * the smaller part and loops on the larger one, as production quicksorts
- * do, so the stack holds a few frames of saved registers and return
- * addresses.  The memory traffic is two converging scans of loads over the
- * array, swaps (two loads, two stores), and call-frame spills and reloads.
- * The values are full 64-bit LCG outputs with a few forced duplicates.
- *
- * Self-check (failure code in brackets): the result ascends [1], and the
- * wrapping sum [2] and the xor [3] of all elements are unchanged by the sort.
- */
+/* Recursive quicksort kernel */
 #include "kernel.h"
 
 #define NELEM 256
 
 static uint64_t arr[NELEM];
 
+/* Partition around the middle element */
 NOINLINE void quicksort(uint64_t *a, long lo, long hi)
 {
     while (lo < hi) {
@@ -33,7 +22,8 @@ NOINLINE void quicksort(uint64_t *a, long lo, long hi)
             a[i] = a[j];
             a[j] = t;
         }
-        /* recurse on the smaller half, loop on the larger one */
+
+        /* Recurse on the smaller part and loop on the larger */
         if (j - lo < hi - j) {
             quicksort(a, lo, j);
             lo = j + 1;
@@ -49,10 +39,11 @@ int main(void)
     uint64_t s = 0x9a1cULL;
     uint64_t sum = 0, x = 0;
 
+    /* Fill the array with a few duplicates */
     for (int i = 0; i < NELEM; i++) {
         uint64_t v = lcg_next(&s);
         if ((i % 17) == 5)
-            v = arr[i / 2];          /* a few duplicates */
+            v = arr[i / 2];
         arr[i] = v;
         sum += v;
         x ^= v;
@@ -60,6 +51,7 @@ int main(void)
 
     quicksort(arr, 0, NELEM - 1);
 
+    /* Check order, sum and xor */
     uint64_t sum2 = 0, x2 = 0;
     for (int i = 0; i < NELEM; i++) {
         if (i > 0 && arr[i - 1] > arr[i])

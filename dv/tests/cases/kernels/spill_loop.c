@@ -1,22 +1,4 @@
-/*
- * spill_loop: register-starved loop with heavy spill/reload traffic.
- *
- * The loop keeps sixteen 64-bit state values live across iterations and
- * computes twelve more short-lived temporaries per iteration.  dv/kernels.mk
- * builds this file with the callee-saved registers s2-s11 and the
- * temporaries t3-t6 reserved (-ffixed-<reg>), leaving GCC about 14
- * allocatable registers, so at -O2 it spills to stack slots inside the
- * loop body exactly as register-starved compiled code does:
- *   - a temporary is stored to its slot and reloaded a few to a few dozen
- *     instructions later (store-to-load forwarding distance 3..170),
- *   - a state value is reloaded, updated and stored back to the same slot,
- *   - three independent loads per iteration read a 64-entry table.
- * About 52 memory operations per iteration; ITERS iterations.
- *
- * Self-check: the folded result must equal SPILL_EXPECTED, the value the
- * same C function computes on the host.  Rebuild it with
- *   cc -O2 -DKERNEL_HOST_REF -I common spill_loop.c -o /tmp/ref && /tmp/ref
- */
+/* Register spill loop kernel */
 #ifdef KERNEL_HOST_REF
 #include <stdio.h>
 #endif
@@ -24,6 +6,8 @@
 
 #define NTAB  64
 #define ITERS 150
+
+/* Take SPILL_EXPECTED from a host build of this file with -DKERNEL_HOST_REF. */
 #define SPILL_EXPECTED 0x2efefb7508c98830ULL
 
 uint64_t spill_tab[NTAB];
@@ -32,21 +16,24 @@ volatile uint64_t spill_result;
 #define ROT(x, r) (((x) << (r)) | ((x) >> (64 - (r))))
 #define MIX(a, b, c, r) a += ROT((b) ^ (c), r)
 
+/* The loop only spills when built with the -ffixed flags of kernels.mk. */
 NOINLINE uint64_t spill_kernel(const uint64_t *t, unsigned iters)
 {
     uint64_t v0 = 1, v1 = 2, v2 = 3, v3 = 4, v4 = 5, v5 = 6, v6 = 7, v7 = 8;
     uint64_t v8 = 9, v9 = 10, v10 = 11, v11 = 12, v12 = 13, v13 = 14, v14 = 15, v15 = 16;
 
     for (unsigned i = 0; i < iters; i++) {
-        /* independent loads */
+        /* Load three table entries */
         uint64_t x = t[i & (NTAB - 1)];
         uint64_t y = t[(i * 7 + 3) & (NTAB - 1)];
         uint64_t z = t[(i * 13 + 5) & (NTAB - 1)];
-        /* twelve short-lived temporaries, all live at the same time */
+
+        /* Make twelve temporaries live at once */
         uint64_t w0 = v0 ^ x, w1 = v1 + y, w2 = v2 ^ z, w3 = v3 + x;
         uint64_t w4 = ROT(v4, 9) ^ y, w5 = v5 - z, w6 = v6 ^ (x >> 3), w7 = v7 + (y << 2);
         uint64_t w8 = v8 ^ w0, w9 = v9 + w1, w10 = v10 ^ w2, w11 = v11 + w3;
 
+        /* Fold them into the sixteen state values */
         MIX(v0, w11, w4, 7);  MIX(v1, w10, w5, 11);  MIX(v2, w9, w6, 13);   MIX(v3, w8, w7, 17);
         MIX(v4, w7, w0, 19);  MIX(v5, w6, w1, 23);   MIX(v6, w5, w2, 29);   MIX(v7, w4, w3, 31);
         MIX(v8, w3, w8, 37);  MIX(v9, w2, w9, 41);   MIX(v10, w1, w10, 43); MIX(v11, w0, w11, 47);
@@ -56,6 +43,7 @@ NOINLINE uint64_t spill_kernel(const uint64_t *t, unsigned iters)
     return v0 ^ v1 ^ v2 ^ v3 ^ v4 ^ v5 ^ v6 ^ v7 ^ v8 ^ v9 ^ v10 ^ v11 ^ v12 ^ v13 ^ v14 ^ v15;
 }
 
+/* Fill the table from the LCG */
 static void spill_init(void)
 {
     uint64_t s = 0x5eed0001ULL;
@@ -63,6 +51,7 @@ static void spill_init(void)
         spill_tab[i] = lcg_next(&s);
 }
 
+/* Print the expected value on the host */
 #ifdef KERNEL_HOST_REF
 int main(void)
 {
@@ -71,6 +60,7 @@ int main(void)
     return 0;
 }
 #else
+/* Compare with the host result */
 int main(void)
 {
     spill_init();

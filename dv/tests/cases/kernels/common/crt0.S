@@ -1,18 +1,9 @@
-/*
- * crt0 for the Ronda-LSU kernels (bare metal, machine mode, no libc).
- *
- *  - sets gp, sp (stack in the image's own RAM, see link.ld) and mtvec,
- *  - zeroes .bss with doubleword stores,
- *  - calls main(); main returns 0 for pass or a non-zero failure code,
- *  - reports through the HTIF tohost word: 1 means pass, (code << 1) | 1
- *    means fail with that code (Spike then exits with status "code").
- *
- * Any trap ends the run with failure code 0x400 + mcause.
- */
+/* Kernel start-up code */
         .section .text.init, "ax", @progbits
         .globl  _start
         .type   _start, @function
 _start:
+        /* Set gp, sp and the trap vector */
         .option push
         .option norelax
         la      gp, __global_pointer$
@@ -21,7 +12,7 @@ _start:
         la      t0, trap_entry
         csrw    mtvec, t0
 
-        /* zero .bss (link.ld aligns both ends to 8 bytes) */
+        /* Zero .bss, whose ends link.ld aligns to 8 bytes */
         la      t0, __bss_start
         la      t1, __bss_end
 1:      bgeu    t0, t1, 2f
@@ -30,7 +21,8 @@ _start:
         j       1b
 2:
         call    main
-        /* fall through with a0 = exit code */
+
+        /* Report (code << 1) | 1 through tohost, 1 being a pass */
         .globl  kernel_exit
         .type   kernel_exit, @function
 kernel_exit:
@@ -40,13 +32,14 @@ kernel_exit:
         sd      a0, 0(t0)
 3:      j       3b
 
+        /* End any trap with failure code 0x400 + mcause. */
         .align  2
 trap_entry:
         csrr    a0, mcause
         addi    a0, a0, 0x400
         j       kernel_exit
 
-        /* HTIF mailbox; Spike polls tohost. */
+        /* Place the HTIF mailbox that Spike polls */
         .section .tohost, "aw", @progbits
         .align  6
         .globl  tohost

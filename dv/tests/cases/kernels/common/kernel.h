@@ -1,4 +1,4 @@
-/* Shared helpers for the Ronda-LSU C kernels (freestanding, no libc). */
+/* Kernel helpers */
 #ifndef RONDA_KERNEL_H
 #define RONDA_KERNEL_H
 
@@ -7,14 +7,14 @@
 
 #define NOINLINE __attribute__((noinline))
 
-/* 64-bit LCG (Knuth MMIX constants): deterministic input data. */
+/* Step the 64-bit LCG with the MMIX constants */
 static inline uint64_t lcg_next(uint64_t *state)
 {
     *state = *state * 6364136223846793005ULL + 1442695040888963407ULL;
     return *state;
 }
 
-/* Mix function used to spread LCG output and derive keys. */
+/* Scramble a value with the MurmurHash3 finalizer */
 static inline uint64_t mix64(uint64_t x)
 {
     x ^= x >> 33;

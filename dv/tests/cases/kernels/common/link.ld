@@ -1,16 +1,11 @@
-/*
- * Linker script shared by every Ronda-LSU kernel.
- *
- * Everything (code, read-only data, the HTIF words, data, bss and the
- * stack) lives in one RAM region at 0x80000000, the address Spike's boot
- * ROM jumps to.  Spike is run with -m0x80000000:0x200000, so the whole
- * image including the stack must fit in 2 MiB (it uses a few tens of KiB).
- */
+/* Kernel linker script */
+
 OUTPUT_ARCH(riscv)
 ENTRY(_start)
 
 KERNEL_STACK_SIZE = DEFINED(KERNEL_STACK_SIZE) ? KERNEL_STACK_SIZE : 0x2000;
 
+/* Keep RAM equal to the memory that kernels.mk gives Spike. */
 MEMORY
 {
   RAM (rwx) : ORIGIN = 0x80000000, LENGTH = 0x200000
@@ -35,7 +30,7 @@ SECTIONS
     . = ALIGN(8);
   } > RAM :text
 
-  /* HTIF mailbox: Spike looks up the symbols tohost and fromhost. */
+  /* Place the tohost and fromhost words that Spike looks up */
   .tohost : ALIGN(64) {
     KEEP(*(.tohost))
   } > RAM :data
@@ -57,9 +52,8 @@ SECTIONS
     __bss_end = .;
   } > RAM :data
 
-  /* The stack is part of the image's own RAM, just above .bss.  The trace
-   * converter leaves [__stack_bottom, __stack_top) out of the mem records
-   * because it starts out zero like any other unlisted memory. */
+  /* The trace converter leaves the stack out of the mem records, because
+   * it starts out zero like any memory that is not listed. */
   .stack (NOLOAD) : ALIGN(16) {
     __stack_bottom = .;
     . += KERNEL_STACK_SIZE;
