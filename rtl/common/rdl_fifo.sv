@@ -23,14 +23,24 @@ module rdl_fifo #(
   logic [PTR_WIDTH-1:0] read_ptr_q;
   logic [PTR_WIDTH-1:0] write_ptr_q;
   logic [COUNT_WIDTH-1:0] count_q;
+  logic active_q;
   logic push;
   logic pop;
 
   assign push = push_valid_i & push_ready_o;
   assign pop = pop_valid_o & pop_ready_i;
-  assign push_ready_o = (count_q != COUNT_WIDTH'(DEPTH));
+  assign push_ready_o = active_q && (count_q != COUNT_WIDTH'(DEPTH));
   assign pop_valid_o = (count_q != '0);
   assign pop_data_o = storage_q[read_ptr_q];
+
+  // Hold ready low in reset and in the first cycle after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
 
   // Advance pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin

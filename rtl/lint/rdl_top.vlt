@@ -9,3 +9,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rdl_top.sv" -match "*'sb_top_empty'*
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rdl_top.sv" -match "*'csr_mdp_*"
 // Checkers are bound to whole port structures and read only the fields their properties need.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/assert/*"
+// The snoop channel stays closed until the snoop pipeline is built.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rdl_top.sv" -match "*'l2_lsu_snoop_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rdl_top.sv" -match "*'coh_top_snoop_ready'*"

@@ -421,19 +421,10 @@ module rdl_top
       .pop_ready_i (coh_top_resp_ready)
   );
 
-  rdl_fifo #(
-      .T(cluster_snoop_t),
-      .DEPTH(2)
-  ) u_snoop_buffer (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(l2_lsu_snoop_valid_i),
-      .push_data_i (l2_lsu_snoop_i),
-      .push_ready_o(lsu_l2_snoop_ready_o),
-      .pop_valid_o (top_coh_snoop_valid),
-      .pop_data_o  (top_coh_snoop),
-      .pop_ready_i (coh_top_snoop_ready)
-  );
+  // Keep the snoop channel closed until the snoop pipeline is built
+  assign lsu_l2_snoop_ready_o = 1'b0;
+  assign top_coh_snoop_valid = 1'b0;
+  assign top_coh_snoop = '0;
 
   rdl_fifo #(
       .T(cluster_sresp_t),
