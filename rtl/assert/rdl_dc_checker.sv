@@ -191,9 +191,12 @@ module rdl_dc_checker
       !(drain_valid_wb_q && (drain_wb.set == mshr_dc_line_i.set) &&
         (drain_wb.way == mshr_dc_line_i.way)));
 
+  // An upgrade answered with data refills its own S copy in place
   a_fill_into_invalid :
   assert property (line_accept && (mshr_dc_line_i.op == LINE_FILL) |->
-      (state_q[mshr_dc_line_i.set][mshr_dc_line_i.way] == MESI_I));
+      (state_q[mshr_dc_line_i.set][mshr_dc_line_i.way] == MESI_I) ||
+      ((state_q[mshr_dc_line_i.set][mshr_dc_line_i.way] == MESI_S) &&
+       (mshr_dc_line_i.state == MESI_M)));
 
   a_fill_state_valid :
   assert property (line_accept && (mshr_dc_line_i.op == LINE_FILL) |->
