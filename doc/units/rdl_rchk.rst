@@ -1,0 +1,268 @@
+rdl_rchk
+========
+
+``rdl_rchk`` decides at retire time whether a speculatively performed load read the right value. Stores issue fully out of order and loads may perform ahead of older stores whose address is still unknown. Instead of searching the LQ when a store address arrives, every store is compared with the performed loads when it retires. For each byte that the store and a younger performed load both touch, a different value sets the load's exception bit for that byte and an equal value clears it. A load that ends up with a set bit is replayed at retire. Stores therefore need no ordering among themselves, and a store that rewrites the value a load already read causes no flush. The mechanism is the delayed exception handling with value matching of "Dynamic Memory Disambiguation in the Presence of Out-of-Order Store Issuing", section 3.
+
+The unit also marks performed loads when their line is invalidated or evicted, and it computes the replay decision of every LQ entry from the state that the LQ keeps.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - Block
+     - Copies
+     - Job
+   * - staged stores
+     - 2
+     - the two oldest uncommitted stores, held in registers so that the retiring stores are never read out of the SQ on the compare path
+   * - entry compare (``rdl_rchk_entry``)
+     - one per LQ entry
+     - age, doubleword and byte match against both staged stores, set and clear masks, setter
+   * - line compare
+     - one per LQ entry and pipe stage
+     - mark on an invalidation or eviction
+   * - retire decision
+     - one per LQ entry
+     - replay bit from exception bits, mark and oldest-at-perform bit
+
+Everything except the staged stores is combinational. The types of the ports are in ``rdl_rchk_pkg``.
+
+Staged stores
+-------------
+
+Each cycle the SQ drives, oldest first, the two stores that will be its oldest uncommitted entries in the next cycle (``sq_rchk_stage_valid_i``, ``sq_rchk_stage_i``, ``sq_rchk_stage_lanes_i``). The records must already leave out the stores that retire in the current cycle and include any address or data written in the current cycle, so that a store can retire in the cycle after its last field arrives. A slot is written when its valid bit is high. Slot 1 can be valid only when slot 0 is, and it must hold the younger store. A flush needs no port of its own, because the SQ simply stops offering the flushed stores.
+
+.. list-table:: Staged store record (``rchk_store_t`` and lanes)
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``sq_ptr``
+     - 6
+     - SQ pointer with wrap bit, used for the age test
+   * - ``dw_addr``
+     - 37
+     - doubleword address PA[39:3]
+   * - ``byte_mask``
+     - 8
+     - bytes of the doubleword that the store writes
+   * - ``mdp_index``
+     - 12
+     - predictor entry of the store
+   * - lanes
+     - 8 x ``BYTE_WIDTH``
+     - store data in byte lanes (lane *i* is byte *i* of the doubleword)
+
+``top_rchk_retire_valid_i`` names the retiring stores. Bit 0 retires staged slot 0 and bit 1 retires slot 1, and bit 1 is never set without bit 0. A retire of an empty slot is ignored.
+
+The check
+---------
+
+The LQ drives one record per entry (``lq_rchk_load_i`` and ``lq_rchk_load_lanes_i``): the performed bit, ``sq_boundary``, the doubleword address, the byte mask and the value read, in byte lanes. An empty entry must drive ``performed`` low. A retiring store affects a load only when the load is performed and younger than the store, which is tested as ``sq_ptr_older(store sq_ptr, load sq_boundary)``, and only when both name the same doubleword. For every byte that both masks contain, the result is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Byte values
+     - Set
+     - Clear
+     - Setter
+   * - store byte differs from the loaded byte
+     - 1
+     - 0
+     - this store
+   * - store byte equals the loaded byte
+     - 0
+     - 1
+     - none
+   * - byte not written, or load older or not performed
+     - 0
+     - 0
+     - none
+
+When two stores retire in the same cycle and both write a byte of a load, the younger store's result stands for that byte. This is the result that the load would have seen had the two stores been checked one after the other. The LQ applies the masks as ``bits = (bits & ~clear) | set``. ``rchk_lq_setter_o`` is valid when any bit of the entry is set in the cycle, and it carries the MDP index of the youngest retiring store that set a bit for that entry. The LQ should keep it as the store to blame when the load replays.
+
+For the predictor, ``rchk_mdp_store_set_o`` is high for a retiring store that set at least one bit in any entry, counting only the bytes on which its result stands. ``rchk_mdp_store_index_o`` gives the MDP index of each staged store, so the predictor does not need to read it from the SQ.
+
+Timing
+------
+
+A store is checked in the cycle it retires. The compare starts from the staged store registers and the LQ's entry flops and ends at the LQ's exception bit flops, so the LQ must write the result at the end of the retire cycle. The new bits are then visible from the next cycle, within the limit of the second cycle after the retire. A load whose performed bit is written in the retire cycle itself is not seen by that check. Such a load read its data after the store's address was written, so forwarding or the store buffer gave it the store's bytes.
+
+Synthesis of the unit alone at the slow corner, with 150 ps of input delay for the LQ's flops and 600 ps of output delay for the LQ's update logic and setup, meets the 2.5 ns clock with 509 ps to spare (ideal clocks). The set and clear masks arrive about 1.0 ns after the clock edge and the setter about 1.26 ns after it, inside the check's budget of about 1.9 ns. The slowest output is ``rchk_mdp_store_set_o`` at 1.29 ns, because it reduces over all entries.
+
+Marks and the retire decision
+-----------------------------
+
+An invalidation or eviction arrives as ``dc_rchk_line_event_i`` (valid and line address PA[39:6]). In the same cycle, ``rchk_lq_mark_o`` is high for every performed entry whose doubleword address lies in that line, and the LQ sets its mark bit. Loads in the TAG, DATA and WB stages of both pipes are not yet performed, so their line addresses come in on ``agu_rchk_line_valid_i`` and ``agu_rchk_line_i``, indexed by pipe and stage (``MARK_TAG``, ``MARK_DATA``, ``MARK_WB``). ``rchk_agu_line_mark_o`` returns a mark bit for each, which the pipe carries with the load until it writes back.
+
+``rchk_lq_replay_o`` is computed from the LQ's state alone. An entry replays at retire when any of its exception bits is set, or when it is marked and its oldest-at-perform bit is low. The oldest-at-perform bit is high when no older load, LR or AMO was unretired when the load performed.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 24 36
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - clock, active-low asynchronous reset
+   * - ``sq_rchk_stage_valid_i``
+     - in
+     - 2
+     - staged slot holds a store in the next cycle
+   * - ``sq_rchk_stage_i``
+     - in
+     - 2 x ``rchk_store_t``
+     - staged store fields, oldest first
+   * - ``sq_rchk_stage_lanes_i``
+     - in
+     - 2 x 8 x ``BYTE_WIDTH``
+     - staged store data
+   * - ``top_rchk_retire_valid_i``
+     - in
+     - 2
+     - staged slots retiring this cycle
+   * - ``lq_rchk_load_i``
+     - in
+     - ``LQ_ENTRIES`` x ``rchk_load_t``
+     - performed, ``sq_boundary``, doubleword address, byte mask
+   * - ``lq_rchk_load_lanes_i``
+     - in
+     - ``LQ_ENTRIES`` x 8 x ``BYTE_WIDTH``
+     - loaded bytes
+   * - ``rchk_lq_set_o``, ``rchk_lq_clear_o``
+     - out
+     - ``LQ_ENTRIES`` x 8
+     - exception bits to set and to clear
+   * - ``rchk_lq_setter_o``
+     - out
+     - ``LQ_ENTRIES`` x ``rchk_setter_t``
+     - valid and MDP index of the store that set a bit
+   * - ``rchk_mdp_store_set_o``
+     - out
+     - 2
+     - retiring store set a bit
+   * - ``rchk_mdp_store_index_o``
+     - out
+     - 2 x 12
+     - MDP index of each staged store
+   * - ``dc_rchk_line_event_i``
+     - in
+     - ``rchk_line_event_t``
+     - invalidated or evicted line
+   * - ``rchk_lq_mark_o``
+     - out
+     - ``LQ_ENTRIES``
+     - mark set for the entry
+   * - ``agu_rchk_line_valid_i``, ``agu_rchk_line_i``
+     - in
+     - 2 x 3, 2 x 3 x 34
+     - line address of each pipe stage load
+   * - ``rchk_agu_line_mark_o``
+     - out
+     - 2 x 3
+     - mark for each pipe stage load
+   * - ``lq_rchk_exception_i``
+     - in
+     - ``LQ_ENTRIES`` x 8
+     - exception bits of each entry
+   * - ``lq_rchk_marked_i``, ``lq_rchk_oldest_i``
+     - in
+     - ``LQ_ENTRIES`` each
+     - mark bit and oldest-at-perform bit
+   * - ``rchk_lq_replay_o``
+     - out
+     - ``LQ_ENTRIES``
+     - entry must replay at retire
+
+The lanes are separate ports from the record structures because their width depends on ``BYTE_WIDTH``.
+
+.. list-table:: Parameters
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``LQ_ENTRIES``
+     - ``LQ_DEPTH`` (32)
+     - number of load entries checked
+   * - ``BYTE_WIDTH``
+     - 8
+     - bits per byte lane, reduced for the formal proof
+
+Flip-flops
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Register
+     - Bits
+     - Copies
+     - Reset
+   * - ``stage_valid_q``
+     - 1
+     - 2
+     - cleared
+   * - ``stage_q`` (pointer, address, mask, MDP index)
+     - 63
+     - 2
+     - none, written with the valid bit
+   * - ``stage_lanes_q``
+     - 64
+     - 2
+     - none, written with the valid bit
+
+The unit holds 256 flip-flops, against a guide of 600. The data fields are not reset because they are read only when their valid bit is set.
+
+Verification
+------------
+
+``make test-unit-rchk`` builds the unit testbench in ``build/unit_rchk`` and runs every case with seeds 1, 7 and 23 and random initial register values. The testbench contains a model of the SQ, which offers the staged stores, and of the LQ, which applies the set and clear masks and marks. The model applies the retiring stores to each load one after the other in program order and compares ages by sequence numbers, not by SQ pointers. Every output is compared with the model in every cycle, and the directed cases also check the values that the case is built to produce.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - What it checks
+   * - ``random``
+     - 20,000 cycles of random stores, loads, flushes, retires of zero to two stores and line events, with two lines, three doublewords and three byte values, so that matches and mismatches both occur
+   * - ``rewrite_match``
+     - a retiring store that writes the value the load already read clears the bit, and a later equal store clears a bit set by an earlier one
+   * - ``partial_overlap``
+     - two overlapping bytes, one equal and one different, give one set bit and one clear bit
+   * - ``pair_same_byte``
+     - two stores retiring together on the same byte, in both orders of equal and different values
+   * - ``boundary_age``
+     - only younger performed loads to the same doubleword are affected
+   * - ``mark_line``
+     - a line event marks performed loads to the line only, and the replay decision with and without the oldest-at-perform bit
+   * - ``mark_pipe``
+     - pipe stage loads are marked only when valid and on the line
+   * - ``back_to_back``
+     - stores retiring in consecutive cycles from a refilled stage, then two together
+
+``rtl/assert/rdl_rchk_checker.sv`` is bound to the unit and checks the staging and retire order of the inputs, and the set, clear, setter, per-store, mark and replay rules, as concurrent assertions.
+
+``make -f dv/formal/rchk/formal.mk formal-rchk`` proves the unit by k-induction (depth 3) at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 in ``build/formal_rchk``. The harness keeps its own copy of the staged stores and computes the expected result from the youngest retiring store that writes each byte. It proves the set and clear masks of every load and byte after one or two retiring stores, that no bit is touched for an older or unperformed load, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. The only assumptions are a reset in the first cycle and that retires name staged slots in order. A second run reaches covers of a paired retire that both sets and clears bits of one load, of both stores setting bits of one load, and of a mark, so the assumptions are known to leave these cases open.
+
+Not yet connected
+-----------------
+
+The unit is built and tested on its own in this release. It is not yet instantiated in ``rdl_top`` or listed in ``rtl/rdl_top.f``, and the LQ and SQ do not yet drive or use its ports. ``rtl/rchk/rdl_rchk.f`` lists its sources. The top Makefile does not yet include ``dv/formal/rchk/formal.mk``. SC and AMOs are to be checked when they perform at the store buffer head, with the bytes they actually write, and the unit has no port for that check yet.

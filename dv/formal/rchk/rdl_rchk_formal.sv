@@ -1,0 +1,221 @@
+// Retire check proof harness
+
+module rdl_rchk_formal
+  import rdl_pkg::*;
+  import rdl_rchk_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [STAGE_COUNT-1:0] sq_rchk_stage_valid_i,
+    input rchk_store_t [STAGE_COUNT-1:0] sq_rchk_stage_i,
+    input logic [STAGE_COUNT-1:0][DW_BYTES-1:0][1:0] sq_rchk_stage_lanes_i,
+    input logic [STAGE_COUNT-1:0] top_rchk_retire_valid_i,
+    input rchk_load_t [3:0] lq_rchk_load_i,
+    input logic [3:0][DW_BYTES-1:0][1:0] lq_rchk_load_lanes_i,
+    input rchk_line_event_t dc_rchk_line_event_i,
+    input logic [PIPE_COUNT-1:0][MARK_STAGE_COUNT-1:0] agu_rchk_line_valid_i,
+    input line_addr_t [PIPE_COUNT-1:0][MARK_STAGE_COUNT-1:0] agu_rchk_line_i,
+    input byte_mask_t [3:0] lq_rchk_exception_i,
+    input logic [3:0] lq_rchk_marked_i,
+    input logic [3:0] lq_rchk_oldest_i
+);
+
+  localparam int unsigned ENTRIES = 4;
+  localparam int unsigned LANE_WIDTH = 2;
+
+  byte_mask_t [ENTRIES-1:0] rchk_lq_set_o;
+  byte_mask_t [ENTRIES-1:0] rchk_lq_clear_o;
+  rchk_setter_t [ENTRIES-1:0] rchk_lq_setter_o;
+  logic [STAGE_COUNT-1:0] rchk_mdp_store_set_o;
+  mdp_index_t [STAGE_COUNT-1:0] rchk_mdp_store_index_o;
+  logic [ENTRIES-1:0] rchk_lq_mark_o;
+  logic [PIPE_COUNT-1:0][MARK_STAGE_COUNT-1:0] rchk_agu_line_mark_o;
+  logic [ENTRIES-1:0] rchk_lq_replay_o;
+
+  rdl_rchk #(
+      .LQ_ENTRIES(ENTRIES),
+      .BYTE_WIDTH(LANE_WIDTH)
+  ) u_dut (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .sq_rchk_stage_valid_i(sq_rchk_stage_valid_i),
+      .sq_rchk_stage_i(sq_rchk_stage_i),
+      .sq_rchk_stage_lanes_i(sq_rchk_stage_lanes_i),
+      .top_rchk_retire_valid_i(top_rchk_retire_valid_i),
+      .lq_rchk_load_i(lq_rchk_load_i),
+      .lq_rchk_load_lanes_i(lq_rchk_load_lanes_i),
+      .rchk_lq_set_o(rchk_lq_set_o),
+      .rchk_lq_clear_o(rchk_lq_clear_o),
+      .rchk_lq_setter_o(rchk_lq_setter_o),
+      .rchk_mdp_store_set_o(rchk_mdp_store_set_o),
+      .rchk_mdp_store_index_o(rchk_mdp_store_index_o),
+      .dc_rchk_line_event_i(dc_rchk_line_event_i),
+      .rchk_lq_mark_o(rchk_lq_mark_o),
+      .agu_rchk_line_valid_i(agu_rchk_line_valid_i),
+      .agu_rchk_line_i(agu_rchk_line_i),
+      .rchk_agu_line_mark_o(rchk_agu_line_mark_o),
+      .lq_rchk_exception_i(lq_rchk_exception_i),
+      .lq_rchk_marked_i(lq_rchk_marked_i),
+      .lq_rchk_oldest_i(lq_rchk_oldest_i),
+      .rchk_lq_replay_o(rchk_lq_replay_o)
+  );
+
+  // Hold reset in the first cycle
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Reference copy of the staged stores
+  logic [1:0] ref_valid_q;
+  rchk_store_t ref_older_q;
+  rchk_store_t ref_younger_q;
+  logic [DW_BYTES-1:0][LANE_WIDTH-1:0] ref_older_lanes_q;
+  logic [DW_BYTES-1:0][LANE_WIDTH-1:0] ref_younger_lanes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_valid_q <= 2'b00;
+    end else begin
+      ref_valid_q <= sq_rchk_stage_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sq_rchk_stage_valid_i[0]) begin
+      ref_older_q <= sq_rchk_stage_i[0];
+      ref_older_lanes_q <= sq_rchk_stage_lanes_i[0];
+    end
+    if (sq_rchk_stage_valid_i[1]) begin
+      ref_younger_q <= sq_rchk_stage_i[1];
+      ref_younger_lanes_q <= sq_rchk_stage_lanes_i[1];
+    end
+  end
+
+  // Retire only staged stores, in order
+  always_comb begin
+    assume (!top_rchk_retire_valid_i[1] || top_rchk_retire_valid_i[0]);
+    assume (!top_rchk_retire_valid_i[0] || ref_valid_q[0]);
+    assume (!top_rchk_retire_valid_i[1] || ref_valid_q[1]);
+  end
+
+  // Store writes this load byte
+  function automatic logic writes_byte(logic retiring, rchk_store_t store, rchk_load_t load,
+                                       int unsigned lane);
+    if (!retiring || !load.performed) begin
+      return 1'b0;
+    end
+    if (!sq_ptr_older(store.sq_ptr, load.sq_boundary)) begin
+      return 1'b0;
+    end
+    return (store.dw_addr == load.dw_addr) && store.byte_mask[lane] && load.byte_mask[lane];
+  endfunction
+
+  // Expected result, from the youngest retiring store that writes each byte
+  byte_mask_t [ENTRIES-1:0] ref_set;
+  byte_mask_t [ENTRIES-1:0] ref_clear;
+  logic [ENTRIES-1:0] ref_older_sets;
+  logic [ENTRIES-1:0] ref_younger_sets;
+  logic [ENTRIES-1:0] ref_untouched;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      ref_set[e] = '0;
+      ref_clear[e] = '0;
+      ref_older_sets[e] = 1'b0;
+      ref_younger_sets[e] = 1'b0;
+      for (int b = 0; b < DW_BYTES; b++) begin
+        if (writes_byte(top_rchk_retire_valid_i[1], ref_younger_q, lq_rchk_load_i[e], b)) begin
+          if (ref_younger_lanes_q[b] == lq_rchk_load_lanes_i[e][b]) begin
+            ref_clear[e][b] = 1'b1;
+          end else begin
+            ref_set[e][b] = 1'b1;
+            ref_younger_sets[e] = 1'b1;
+          end
+        end else if (writes_byte(
+                top_rchk_retire_valid_i[0], ref_older_q, lq_rchk_load_i[e], b
+            )) begin
+          if (ref_older_lanes_q[b] == lq_rchk_load_lanes_i[e][b]) begin
+            ref_clear[e][b] = 1'b1;
+          end else begin
+            ref_set[e][b] = 1'b1;
+            ref_older_sets[e] = 1'b1;
+          end
+        end
+      end
+      ref_untouched[e] = !lq_rchk_load_i[e].performed ||
+          ((!top_rchk_retire_valid_i[0] ||
+            !sq_ptr_older(ref_older_q.sq_ptr, lq_rchk_load_i[e].sq_boundary)) &&
+          (!top_rchk_retire_valid_i[1] ||
+           !sq_ptr_older(ref_younger_q.sq_ptr, lq_rchk_load_i[e].sq_boundary)));
+    end
+  end
+
+  // Check result per load entry
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      assert (rchk_lq_set_o[e] == ref_set[e]);
+      assert (rchk_lq_clear_o[e] == ref_clear[e]);
+      assert (rchk_lq_setter_o[e].valid == (ref_older_sets[e] || ref_younger_sets[e]));
+      if (ref_younger_sets[e]) begin
+        assert (rchk_lq_setter_o[e].mdp_index == ref_younger_q.mdp_index);
+      end else if (ref_older_sets[e]) begin
+        assert (rchk_lq_setter_o[e].mdp_index == ref_older_q.mdp_index);
+      end
+      if (ref_untouched[e]) begin
+        assert (rchk_lq_set_o[e] == '0);
+        assert (rchk_lq_clear_o[e] == '0);
+        assert (!rchk_lq_setter_o[e].valid);
+      end
+    end
+  end
+
+  // Check result per retiring store
+  always_comb begin
+    assert (rchk_mdp_store_set_o[0] == (|ref_older_sets));
+    assert (rchk_mdp_store_set_o[1] == (|ref_younger_sets));
+    if (ref_valid_q[0]) begin
+      assert (rchk_mdp_store_index_o[0] == ref_older_q.mdp_index);
+    end
+    if (ref_valid_q[1]) begin
+      assert (rchk_mdp_store_index_o[1] == ref_younger_q.mdp_index);
+    end
+  end
+
+  // Mark rule
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      assert (rchk_lq_mark_o[e] == (dc_rchk_line_event_i.valid && lq_rchk_load_i[e].performed &&
+          (lq_rchk_load_i[e].dw_addr >> DW_LINE_LSB) == DW_ADDR_WIDTH'(dc_rchk_line_event_i.line_addr)));
+    end
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      for (int t = 0; t < MARK_STAGE_COUNT; t++) begin
+        assert (rchk_agu_line_mark_o[p][t] == (dc_rchk_line_event_i.valid &&
+            agu_rchk_line_valid_i[p][t] && (agu_rchk_line_i[p][t] == dc_rchk_line_event_i.line_addr)));
+      end
+    end
+  end
+
+  // Retire decision
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      assert (rchk_lq_replay_o[e] == ((lq_rchk_exception_i[e] != '0) ||
+          (lq_rchk_marked_i[e] && !lq_rchk_oldest_i[e])));
+    end
+  end
+
+  // Reach both outcomes of a paired retire, and a mark
+  always_comb begin
+    cover (top_rchk_retire_valid_i == 2'b11 && (ref_set[0] != '0) && (ref_clear[0] != '0));
+    cover (ref_younger_sets[1] && ref_older_sets[1]);
+    cover (rchk_lq_mark_o[2] && rchk_agu_line_mark_o[1][MARK_WB]);
+  end
+
+endmodule
