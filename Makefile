@@ -12,7 +12,9 @@ KNOWN_FAILURES := dv/tests/known_failures.txt
 
 UNIT_MK := $(wildcard dv/unit/*/unit.mk)
 UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,test-unit-%,$(UNIT_MK))
-TEST_TARGETS := $(UNIT_TARGETS) test-top test-kernels
+FORMAL_MK := $(wildcard dv/formal/*/formal.mk)
+FORMAL_TARGETS := $(patsubst dv/formal/%/formal.mk,formal-%,$(FORMAL_MK))
+TEST_TARGETS := $(UNIT_TARGETS) $(FORMAL_TARGETS) test-top test-kernels
 
 .PHONY: all lint test elab synth model kernels clean help
 
@@ -30,6 +32,7 @@ include tools/tools.mk
 -include dv/kernels.mk
 -include dv/tb.mk
 include $(UNIT_MK)
+include $(FORMAL_MK)
 -include dv/model/model.mk
 
 # Lint each shipped build
