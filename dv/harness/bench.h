@@ -1,0 +1,150 @@
+// Testbench around one rdl_top instance
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vrdl_top.h"
+#include "core_model.h"
+#include "l2_model.h"
+#include "ref_model.h"
+
+namespace rdl {
+
+// Register model from the interface description
+struct CsrModel {
+  uint64_t mdpctl = 0;
+  uint64_t mdpmon = 0x00100040ull;
+
+  CsrResp access(const CsrReq& req) {
+    CsrResp resp;
+    bool pmp = req.addr == 0x3A0 || req.addr == 0x3A2 || (req.addr >= 0x3B0 && req.addr <= 0x3BF);
+    if (req.addr == 0x7C0) {
+      resp.rdata = mdpctl;
+      if (req.write && (req.wdata & 3) != 3) {
+        mdpctl = req.wdata & 3;
+      }
+    } else if (req.addr == 0x7C1) {
+      resp.rdata = mdpmon;
+      if (req.write) {
+        mdpmon = req.wdata & 0xffffffffull;
+      }
+    } else if (!pmp) {
+      resp.error = true;
+    }
+    return resp;
+  }
+};
+
+struct CsrRecord {
+  CsrReq req;
+  CsrResp expected;
+  uint64_t cycle = 0;
+  bool answered = false;
+  CsrResp resp;
+  uint64_t resp_cycle = 0;
+};
+
+class Bench {
+ public:
+  Bench(const std::string& name, uint64_t seed, Memory memory, VerilatedContext* context);
+  ~Bench();
+
+  // Cycle control
+  void reset(int cycles);
+  void tick();
+  bool runProgram(const std::vector<ProgramOp>& program, uint64_t max_cycles);
+  bool idleFor(uint64_t cycles);
+  bool failed() const { return !failure_.empty(); }
+  const std::string& failure() const { return failure_; }
+  void fail(const std::string& reason);
+  bool collectErrors();
+
+  // End-of-test checks
+  bool readBack(uint64_t max_cycles);
+  bool sweepAndCompare(uint64_t max_cycles);
+  bool compareMemory();
+  void clearFailure();
+  bool checkTails();
+
+  void noteTouched(const std::vector<ProgramOp>& program);
+
+  uint64_t now() const { return cycle_; }
+  CoreModel& core() { return *core_; }
+  L2Model& l2() { return *l2_; }
+  RefModel& ref() { return *ref_; }
+  Vrdl_top& top() { return *top_; }
+  std::mt19937_64& rng() { return rng_; }
+  const CoreSample& lastSample() const { return sample_; }
+
+  void setWatchdog(uint64_t cycles) { watchdog_ = cycles; }
+  void queueCsr(const CsrReq& req) { csr_queue_.push_back(req); }
+  void setCsrTraffic(double probability) { csr_traffic_ = probability; }
+  void setStatusGrace(uint64_t cycles) { status_grace_ = cycles; }
+  void setResetNoise(bool noise) { reset_noise_ = noise; }
+  const std::vector<CsrRecord>& csrLog() const { return csr_log_; }
+  uint64_t firstReadyCycle() const { return first_ready_cycle_; }
+  void setStrictResetOutputs(bool strict) { strict_reset_outputs_ = strict; }
+  void setStopOnAssert(bool stop) { stop_on_assert_ = stop; }
+  // Self-check: corrupt one bit of the next load writeback seen, or drop it
+  void corruptNextWriteback(bool drop) {
+    corrupt_wb_ = true;
+    drop_wb_ = drop;
+  }
+  void setPortLog(uint64_t from, uint64_t to) {
+    log_from_ = from;
+    log_to_ = to;
+  }
+
+ private:
+  CoreSample sampleCore() const;
+  L2Sample sampleL2() const;
+  void applyCore(const CoreDrive& drive);
+  void applyL2(const L2Drive& drive);
+  void randomizeInputs();
+  void checkResetOutputs(const char* when);
+  void resetNote(const std::string& text);
+  void checkCsr(const CoreSample& sample);
+  void logPorts(const CoreDrive& drive) const;
+
+  std::string name_;
+  VerilatedContext* context_;
+  std::unique_ptr<Vrdl_top> top_;
+  std::unique_ptr<L2Model> l2_;
+  std::unique_ptr<RefModel> ref_;
+  std::unique_ptr<CoreModel> core_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  uint64_t watchdog_ = 5000;
+  uint64_t last_l2_transfers_ = 0;
+  uint64_t last_l2_progress_ = 0;
+  uint64_t first_ready_cycle_ = 0;
+  bool in_reset_ = false;
+  bool strict_reset_outputs_ = false;
+  bool stop_on_assert_ = true;
+  bool assert_seen_ = false;
+  bool corrupt_wb_ = false;
+  bool drop_wb_ = false;
+  uint64_t last_change_cycle_ = 0;
+  uint64_t log_from_ = 1;
+  uint64_t log_to_ = 0;
+  std::set<std::string> reset_notes_;
+  int reset_grace_ = 0;
+  CoreSample sample_;
+  std::string failure_;
+  std::deque<CsrReq> csr_queue_;
+  CsrModel csr_model_;
+  double csr_traffic_ = 0.0;
+  uint64_t status_grace_ = 1;
+  bool reset_noise_ = false;
+  std::vector<CsrRecord> csr_log_;
+  std::set<uint64_t> touched_;
+  std::vector<ProgramOp> extra_program_;
+};
+
+}  // namespace rdl

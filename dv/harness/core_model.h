@@ -1,0 +1,167 @@
+// Core model: dispatch, operand issue, writeback and retire
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "ports.h"
+#include "ref_model.h"
+
+namespace rdl {
+
+// Inputs the core drives in one cycle
+struct CoreDrive {
+  bool dispatch_valid[2] = {false, false};
+  DispatchOp dispatch[2];
+  bool addr_valid[2] = {false, false};
+  AddrIssue addr[2];
+  bool data_valid = false;
+  DataIssue data;
+  bool retire_valid[2] = {false, false};
+  RetireOp retire[2];
+  bool flush_valid = false;
+  Flush flush;
+  XlateCtx xlate;
+  bool csr_valid = false;
+  CsrReq csr;
+};
+
+// Outputs the core sees in one cycle
+struct CoreSample {
+  bool dispatch_ready = false;
+  uint8_t lq_tail = 0;
+  uint8_t sq_tail = 0;
+  bool wb_valid[2] = {false, false};
+  Writeback wb[2];
+  RetireStatus status;
+  bool csr_valid = false;
+  CsrResp csr;
+  bool ptw_req_valid = false;
+};
+
+struct CoreConfig {
+  double dispatch_stall_prob = 0.1;
+  double single_dispatch_prob = 0.1;
+  int addr_delay_max = 4;
+  int data_delay_max = 6;
+  double data_late_prob = 0.1;
+  int data_late_delay = 30;
+  double issue_skip_prob = 0.1;
+  bool oldest_first = false;
+  double retire_stall_prob = 0.1;
+  double flush_prob = 0.0;      // per cycle, branch-style flush of real ops
+  double wrong_path_prob = 0.0;  // per dispatch, start a wrong-path burst
+  int wrong_path_max = 6;
+  double dispatch_with_flush_prob = 0.5;
+  bool check_wb_value = true;
+  bool allow_faults = false;
+};
+
+// Wrong-path op source
+using JunkSource = std::function<ProgramOp()>;
+
+class CoreModel {
+ public:
+  CoreModel(RefModel& ref, const CoreConfig& config, uint64_t seed);
+
+  void setProgram(const std::vector<ProgramOp>* program);
+  void setJunkSource(JunkSource source) { junk_source_ = std::move(source); }
+  void setConfig(const CoreConfig& config) { config_ = config; }
+
+  // Restart after a reset of the LSU
+  void reset();
+
+  CoreDrive cycle(const CoreSample& sample, uint64_t now);
+
+  bool done() const;
+  bool idle() const { return window_.empty(); }
+  uint64_t lastProgress() const { return last_progress_; }
+  const std::vector<std::string>& errors() const { return errors_; }
+  void clearErrors() { errors_.clear(); }
+  uint8_t lqTail() const { return lq_tail_; }
+  uint8_t sqTail() const { return sq_tail_; }
+  std::string oldestState() const;
+  uint64_t lastFlushCycle() const { return last_flush_cycle_; }
+
+  struct Stats {
+    uint64_t dispatched = 0;
+    uint64_t loads_retired = 0;
+    uint64_t stores_retired = 0;
+    uint64_t flushes = 0;
+    uint64_t replays = 0;
+    uint64_t traps = 0;
+    uint64_t wrong_path_ops = 0;
+    uint64_t first_dispatch_cycle = 0;
+    uint64_t last_retire_cycle = 0;
+    uint64_t load_to_use_min = ~0ull;
+    uint64_t load_to_use_max = 0;
+    uint64_t wb_checked = 0;
+    uint64_t forwarded_loads = 0;  // loads with a byte from an older store still in flight
+    uint64_t ready_low_cycles = 0;
+    uint64_t flush_with_dispatch = 0;
+  };
+  const Stats& stats() const { return stats_; }
+  void clearStats() { stats_ = Stats(); }
+
+  // Load-to-use latency of every load that wrote back, in order
+  const std::vector<uint64_t>& latencies() const { return latencies_; }
+
+ private:
+  struct Inst {
+    int64_t prog = -1;  // -1 for a wrong-path op
+    ProgramOp op;
+    Fault fault;
+    uint8_t lq = 0;
+    uint8_t sq = 0;
+    uint8_t rob = 0;
+    uint64_t dispatch_cycle = 0;
+    uint64_t addr_earliest = 0;
+    uint64_t data_earliest = 0;
+    bool addr_issued = false;
+    bool data_issued = false;
+    uint64_t addr_cycle = 0;
+    uint64_t data_cycle = 0;
+    bool wb_done = false;
+    Writeback wb;
+    uint64_t wb_cycle = 0;
+  };
+
+  void error(uint64_t now, const std::string& text);
+  bool chance(double probability);
+  int randomInt(int low, int high);
+  void writeback(const Writeback& wb, uint64_t now);
+  void flushFrom(size_t position, int64_t resume_prog, uint64_t now, CoreDrive& drive);
+  bool operandReady(const Inst& inst, int64_t dep, uint64_t now) const;
+  void issue(uint64_t now, CoreDrive& drive);
+  void retire(const CoreSample& sample, uint64_t now, CoreDrive& drive, size_t& retired, bool status_stale);
+  void dispatch(const CoreSample& sample, uint64_t now, CoreDrive& drive);
+  uint64_t expectedLoad(size_t position) const;
+  std::string describe(const Inst& inst) const;
+
+  RefModel& ref_;
+  CoreConfig config_;
+  std::mt19937_64 rng_;
+  const std::vector<ProgramOp>* program_ = nullptr;
+  JunkSource junk_source_;
+  size_t next_prog_ = 0;
+  std::deque<Inst> window_;
+  uint8_t lq_tail_ = 0;
+  uint8_t sq_tail_ = 0;
+  uint8_t rob_next_ = 0;
+  int junk_left_ = 0;
+  bool junk_flush_pending_ = false;
+  uint64_t junk_flush_cycle_ = 0;
+  uint64_t last_flush_cycle_ = ~0ull;
+  std::set<uint8_t> flushed_tags_;
+  uint64_t last_progress_ = 0;
+  Stats stats_;
+  std::vector<uint64_t> latencies_;
+  std::vector<std::string> errors_;
+};
+
+}  // namespace rdl

@@ -1,0 +1,160 @@
+// Inclusive L2 directory model
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "memory.h"
+#include "ports.h"
+
+namespace rdl {
+
+struct L2Config {
+  double req_ready_prob = 1.0;
+  double resp_stall_prob = 0.0;
+  double sresp_ready_prob = 1.0;
+  int min_delay = 2;
+  int max_delay = 8;
+  double grant_clean_prob = 0.5;
+  double grant_shared_prob = 0.3;  // GrantS to a lone requester, so that upgrades occur
+};
+
+// Signals the L2 drives toward one core in a cycle
+struct L2Drive {
+  bool req_ready = false;
+  bool resp_valid = false;
+  ClusterResp resp;
+  bool snoop_valid = false;
+  ClusterSnoop snoop;
+  bool sresp_ready = false;
+};
+
+// Signals one core drives toward the L2 in a cycle
+struct L2Sample {
+  bool req_valid = false;
+  ClusterReq req;
+  bool resp_ready = false;
+  bool snoop_ready = false;
+  bool sresp_valid = false;
+  ClusterSresp sresp;
+};
+
+class L2Model {
+ public:
+  L2Model(int cores, Memory memory, uint64_t seed);
+
+  void setConfig(const L2Config& config) {
+    config_ = config;
+    if (clean_upgrades_) {
+      config_.grant_clean_prob = 1.0;
+    }
+  }
+  // Triage aid: answer every upgrade from a listed sharer without data
+  void forceCleanUpgrades() {
+    clean_upgrades_ = true;
+    config_.grant_clean_prob = 1.0;
+  }
+  Memory& memory() { return memory_; }
+
+  // Decide this cycle's outputs, then account the transfers at the edge
+  L2Drive drive(int core, uint64_t cycle);
+  void edge(int core, const L2Sample& sample, uint64_t cycle);
+  void endCycle(uint64_t cycle);
+
+  // Drop everything a core had in flight, keeping memory
+  void resetCore(int core);
+
+  bool idle() const;
+  const std::vector<std::string>& errors() const { return errors_; }
+  void clearErrors() { errors_.clear(); }
+  uint64_t transfers() const { return transfers_; }
+  uint64_t putCount() const { return put_count_; }
+  uint64_t getCount() const { return get_count_; }
+  uint64_t earlyReuseCount() const { return early_reuse_count_; }
+  uint64_t upgradeCount() const { return upgrade_count_; }
+  uint64_t cleanGrantCount() const { return clean_grant_count_; }
+
+ private:
+  enum class Kind { kGetS, kGetM, kPutM };
+
+  struct Txn {
+    int core = 0;
+    Kind kind = Kind::kGetS;
+    uint8_t txn_id = 0;
+    uint64_t line = 0;
+    bool holds_shared = false;
+    std::array<uint8_t, kLineBytes> data{};
+    int snoops_pending = 0;
+  };
+
+  struct Message {
+    std::vector<ClusterResp> beats;
+    uint64_t ready_cycle = 0;
+    size_t sent = 0;
+  };
+
+  struct SnoopMessage {
+    ClusterSnoop snoop;
+    uint64_t ready_cycle = 0;
+  };
+
+  struct Grant {
+    uint64_t line = 0;
+    bool acked = false;
+    bool fully_sent = false;
+  };
+
+  struct LineState {
+    uint32_t sharers = 0;
+    int owner = -1;
+    bool busy = false;
+    std::deque<Txn> waiting;
+    Txn active;
+  };
+
+  struct CoreState {
+    bool put_open = false;
+    Txn put;
+    std::deque<Message> responses;
+    int current = -1;
+    std::deque<SnoopMessage> snoops;
+    std::map<uint8_t, std::deque<Grant>> grants;
+    std::map<uint8_t, uint64_t> puts;
+    std::map<uint64_t, int> snoops_out;
+    bool req_hold = false;
+    ClusterReq req_held;
+    bool sresp_hold = false;
+    ClusterSresp sresp_held;
+  };
+
+  void error(uint64_t cycle, const std::string& text);
+  void accept(int core, const ClusterReq& req, uint64_t cycle);
+  void acceptSresp(int core, const ClusterSresp& sresp, uint64_t cycle);
+  void start(LineState& line_state, uint64_t cycle);
+  void grant(LineState& line_state, uint64_t cycle);
+  void queueResponse(int core, std::vector<ClusterResp> beats, uint64_t cycle);
+  uint64_t delay();
+  bool chance(double probability);
+
+  int cores_;
+  Memory memory_;
+  L2Config config_;
+  bool clean_upgrades_ = false;
+  std::mt19937_64 rng_;
+  std::vector<CoreState> core_state_;
+  std::map<uint64_t, LineState> lines_;
+  std::vector<L2Drive> last_drive_;
+  std::vector<std::string> errors_;
+  uint64_t transfers_ = 0;
+  uint64_t put_count_ = 0;
+  uint64_t get_count_ = 0;
+  uint64_t early_reuse_count_ = 0;
+  uint64_t upgrade_count_ = 0;
+  uint64_t clean_grant_count_ = 0;
+};
+
+}  // namespace rdl

@@ -1,0 +1,135 @@
+// Test runner
+#include <verilated.h>
+
+#include <cstdio>
+#include <cstring>
+#include <exception>
+#include <memory>
+#include <string>
+
+#include "bench.h"
+#include "program.h"
+#include "tests.h"
+
+namespace {
+
+void usage() {
+  std::printf("usage: rdl_tb TEST [--seed N] [verilator plusargs]\n");
+  std::printf("       rdl_tb kernel --trace FILE [--name NAME] [--seed N]\n");
+  std::printf("tests:");
+  for (const rdl::TestEntry& entry : rdl::testList()) {
+    std::printf(" %s", entry.name);
+  }
+  std::printf("\n");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+
+  std::string test;
+  std::string trace_path;
+  std::string kernel_name;
+  std::string display_name;
+  rdl::TestOptions options;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg == "--seed" && i + 1 < argc) {
+      options.seed = std::stoull(argv[++i]);
+    } else if (arg == "--trace" && i + 1 < argc) {
+      trace_path = argv[++i];
+    } else if (arg == "--as" && i + 1 < argc) {
+      display_name = argv[++i];
+    } else if (arg == "--name" && i + 1 < argc) {
+      kernel_name = argv[++i];
+    } else if (arg == "--log-ports" && i + 2 < argc) {
+      options.log_from = std::stoull(argv[++i]);
+      options.log_to = std::stoull(argv[++i]);
+    } else if (arg == "--status-grace" && i + 1 < argc) {
+      options.status_grace = std::stoull(argv[++i]);
+    } else if (arg == "--clean-upgrades") {
+      options.clean_upgrades = true;
+    } else if (arg == "--continue-on-assert") {
+      options.stop_on_assert = false;
+    } else if (arg == "--list") {
+      usage();
+      return 0;
+    } else if (arg[0] != '+' && test.empty()) {
+      test = arg;
+    }
+  }
+  if (test.empty()) {
+    usage();
+    return 2;
+  }
+
+  std::string full_name;
+  bool passed = false;
+  std::string reason;
+  try {
+    if (test == "kernel") {
+      rdl::Trace trace;
+      trace.name = kernel_name.empty() ? "trace" : kernel_name;
+      full_name = "kernel_" + trace.name;
+      std::string error = trace_path.empty() ? "no --trace given" : rdl::readTrace(trace_path, trace);
+      if (!error.empty()) {
+        reason = error;
+      } else {
+        rdl::Bench bench(full_name, options.seed, trace.memory, context.get());
+        bench.setStopOnAssert(options.stop_on_assert);
+        bench.setPortLog(options.log_from, options.log_to);
+        passed = rdl::runKernel(bench, trace);
+        reason = bench.failure();
+      }
+    } else {
+      const rdl::TestEntry* entry = nullptr;
+      for (const rdl::TestEntry& candidate : rdl::testList()) {
+        if (test == candidate.name) {
+          entry = &candidate;
+        }
+      }
+      full_name = display_name.empty() ? test : display_name;
+      if (entry == nullptr) {
+        reason = "unknown test";
+      } else {
+        std::printf("[%s] seed %lu\n", test.c_str(), static_cast<unsigned long>(options.seed));
+        rdl::Bench bench(full_name, options.seed, rdl::Memory(rdl::Memory::Fill::kHash), context.get());
+        bench.setStopOnAssert(options.stop_on_assert);
+        if (options.clean_upgrades) {
+          bench.l2().forceCleanUpgrades();
+        }
+        bench.setPortLog(options.log_from, options.log_to);
+        bench.setStatusGrace(options.status_grace);
+        passed = entry->run(bench, options);
+        reason = bench.failure();
+      }
+    }
+  } catch (const std::exception& error) {
+    passed = false;
+    reason = std::string("harness exception: ") + error.what();
+  }
+
+  // An assertion in the design counts as a failure even when the run went on
+  if (context->gotError()) {
+    passed = false;
+    if (reason.empty()) {
+      reason = "assertion failed in the design (run went on, no other check failed)";
+    }
+  }
+  if (passed && !reason.empty()) {
+    passed = false;
+  }
+  if (!passed && reason.empty()) {
+    reason = "test stopped without a result";
+  }
+  if (passed) {
+    std::printf("TEST top.%s PASS\n", full_name.c_str());
+  } else {
+    std::printf("TEST top.%s FAIL %s\n", full_name.c_str(), reason.c_str());
+  }
+  std::fflush(stdout);
+  return passed ? 0 : 1;
+}

@@ -1,0 +1,164 @@
+// Op streams: random generator and kernel traces
+#include "program.h"
+
+#include <fstream>
+#include <sstream>
+
+namespace rdl {
+
+ProgramOp Generator::next(int64_t seq) {
+  ProgramOp op;
+  op.seq = seq;
+  op.pc = 0x80001000ull + static_cast<uint64_t>(seq) * 4;
+  op.is_store = chance(config_.store_prob);
+
+  // Size by weight
+  int total = 0;
+  for (int weight : config_.size_weights) {
+    total += weight;
+  }
+  int draw = static_cast<int>(pick(static_cast<uint64_t>(total)));
+  int log2 = 0;
+  while (draw >= config_.size_weights[log2]) {
+    draw -= config_.size_weights[log2];
+    ++log2;
+  }
+  op.size = 1 << log2;
+  op.is_unsigned = !op.is_store && op.size < 8 && chance(0.5);
+
+  // Address: naturally aligned unless a fault is wanted
+  uint64_t line = config_.lines[pick(config_.lines.size())];
+  uint64_t dw = pick(static_cast<uint64_t>(config_.dw_per_line));
+  uint64_t within = pick(static_cast<uint64_t>(8 / op.size)) * static_cast<uint64_t>(op.size);
+  uint64_t va = line + dw * 8 + within;
+  if (chance(config_.misaligned_prob)) {
+    if (op.size == 1) {
+      op.size = 2;
+    }
+    uint64_t last_start = 8 - static_cast<uint64_t>(op.size);
+    va = line + dw * 8 + last_start + 1 + pick(static_cast<uint64_t>(op.size) - 1);
+  } else if (chance(config_.access_fault_prob)) {
+    static const uint64_t kHigh[] = {0x0000010000000000ull, 0x0000800000000000ull, 0xffffffff80000000ull,
+                                     0x8000000000000000ull};
+    va = kHigh[pick(4)] + (va & 0xfff);
+  }
+
+  op.offset = static_cast<int32_t>(pick(4096)) - 2048;
+  op.base = va - static_cast<uint64_t>(static_cast<int64_t>(op.offset));
+  op.value = rng_();
+
+  // Dependencies on recent loads
+  if (!recent_loads_.empty() && chance(config_.dep_prob)) {
+    op.dep_base = recent_loads_[pick(recent_loads_.size())];
+  }
+  if (op.is_store && !recent_loads_.empty() && chance(config_.dep_prob)) {
+    op.dep_data = recent_loads_[pick(recent_loads_.size())];
+  }
+  if (!op.is_store) {
+    recent_loads_.push_back(seq);
+    if (recent_loads_.size() > 8) {
+      recent_loads_.erase(recent_loads_.begin());
+    }
+  }
+  return op;
+}
+
+std::vector<ProgramOp> Generator::program(int count) {
+  std::vector<ProgramOp> ops;
+  recent_loads_.clear();
+  for (int i = 0; i < count; ++i) {
+    ops.push_back(next(i));
+  }
+  return ops;
+}
+
+std::vector<uint64_t> spreadLines(uint64_t base, int count, uint64_t stride) {
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < count; ++i) {
+    lines.push_back(base + static_cast<uint64_t>(i) * stride);
+  }
+  return lines;
+}
+
+std::string readTrace(const std::string& path, Trace& trace) {
+  std::ifstream in(path);
+  if (!in) {
+    return "cannot open " + path;
+  }
+  std::string line;
+  int number = 0;
+  bool ended = false;
+  while (std::getline(in, line)) {
+    ++number;
+    if (line.empty() || line[0] == '#') {
+      continue;
+    }
+    std::istringstream fields(line);
+    std::string record;
+    fields >> record;
+    std::string where = path + ":" + std::to_string(number) + ": ";
+    if (ended) {
+      return where + "record after end";
+    }
+    if (record == "mem") {
+      std::string addr_text;
+      std::string bytes_text;
+      fields >> addr_text >> bytes_text;
+      if (!fields || bytes_text.size() != 16) {
+        return where + "bad mem record";
+      }
+      trace.memory.writeDouble(std::stoull(addr_text, nullptr, 16), std::stoull(bytes_text, nullptr, 16));
+    } else if (record == "op") {
+      std::string pc, kind, vaddr, base, value;
+      int64_t seq = 0, dep_base = 0, dep_data = 0;
+      int size = 0, is_unsigned = 0, offset = 0;
+      fields >> seq >> pc >> kind >> size >> is_unsigned >> vaddr >> base >> offset >> value >> dep_base >> dep_data;
+      if (!fields) {
+        return where + "bad op record";
+      }
+      if (kind != "ld" && kind != "st") {
+        return where + "op kind " + kind + " is not accepted by this release";
+      }
+      if (seq != static_cast<int64_t>(trace.ops.size())) {
+        return where + "seq out of order";
+      }
+      ProgramOp op;
+      op.seq = seq;
+      op.pc = std::stoull(pc, nullptr, 16);
+      op.is_store = kind == "st";
+      op.size = size;
+      op.is_unsigned = is_unsigned != 0;
+      op.base = std::stoull(base, nullptr, 16);
+      op.offset = offset;
+      op.value = std::stoull(value, nullptr, 16);
+      op.has_value = !op.is_store;
+      op.dep_base = dep_base;
+      op.dep_data = dep_data;
+      if (op.vaddr() != std::stoull(vaddr, nullptr, 16)) {
+        return where + "base + offset differs from vaddr";
+      }
+      if (size != 1 && size != 2 && size != 4 && size != 8) {
+        return where + "bad size";
+      }
+      if (!op.is_store) {
+        ++trace.loads;
+      }
+      trace.ops.push_back(op);
+    } else if (record == "end") {
+      size_t count = 0;
+      fields >> count;
+      if (count != trace.ops.size()) {
+        return where + "end count differs from the op records";
+      }
+      ended = true;
+    } else {
+      return where + "unknown record " + record;
+    }
+  }
+  if (!ended) {
+    return path + ": no end record";
+  }
+  return "";
+}
+
+}  // namespace rdl

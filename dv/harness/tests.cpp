@@ -1,0 +1,914 @@
+// Top-level tests
+#include "tests.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <sstream>
+
+#include "program.h"
+
+namespace rdl {
+
+namespace {
+
+constexpr uint64_t kDataBase = 0x80000000ull;
+
+std::string hex(uint64_t value) {
+  std::ostringstream out;
+  out << "0x" << std::hex << value;
+  return out.str();
+}
+
+ProgramOp makeOp(int64_t seq, bool is_store, uint64_t va, int size, uint64_t value = 0, bool is_unsigned = false) {
+  ProgramOp op;
+  op.seq = seq;
+  op.pc = 0x80002000ull + static_cast<uint64_t>(seq) * 4;
+  op.is_store = is_store;
+  op.size = size;
+  op.is_unsigned = is_unsigned;
+  op.offset = static_cast<int32_t>(seq % 64) * 8 - 256;
+  op.base = va - static_cast<uint64_t>(static_cast<int64_t>(op.offset));
+  op.value = value;
+  return op;
+}
+
+// Core without random stalls, for timing measurements
+CoreConfig steadyCore() {
+  CoreConfig config;
+  config.dispatch_stall_prob = 0.0;
+  config.single_dispatch_prob = 0.0;
+  config.addr_delay_max = 0;
+  config.data_delay_max = 0;
+  config.data_late_prob = 0.0;
+  config.issue_skip_prob = 0.0;
+  config.oldest_first = true;
+  config.retire_stall_prob = 0.0;
+  return config;
+}
+
+L2Config quickL2() {
+  L2Config config;
+  config.min_delay = 1;
+  config.max_delay = 2;
+  return config;
+}
+
+L2Config heavyBackpressure() {
+  L2Config config;
+  config.req_ready_prob = 0.3;
+  config.resp_stall_prob = 0.6;
+  config.sresp_ready_prob = 0.3;
+  config.min_delay = 4;
+  config.max_delay = 40;
+  return config;
+}
+
+bool finish(Bench& bench, bool sweep) {
+  if (bench.failed() || !bench.idleFor(64) || !bench.checkTails()) {
+    return false;
+  }
+  if (!bench.readBack(400000)) {
+    return false;
+  }
+  if (sweep && !bench.sweepAndCompare(400000)) {
+    return false;
+  }
+  return !bench.failed();
+}
+
+void report(Bench& bench, const char* name) {
+  const auto& stats = bench.core().stats();
+  std::printf(
+      "[%s] seen: %lu loads served by in-flight stores, %lu upgrades (%lu without data), %lu cycles with dispatch "
+      "ready low, %lu flushes with a dispatch\n",
+      name, static_cast<unsigned long>(stats.forwarded_loads), static_cast<unsigned long>(bench.l2().upgradeCount()),
+      static_cast<unsigned long>(bench.l2().cleanGrantCount()), static_cast<unsigned long>(stats.ready_low_cycles),
+      static_cast<unsigned long>(stats.flush_with_dispatch));
+  std::printf(
+      "[%s] cycle %lu: %lu loads and %lu stores retired, %lu flushes, %lu traps, %lu wrong-path ops, "
+      "%lu writebacks checked, %lu gets, %lu puts, %lu txn_id reuses before GrantAck\n",
+      name, static_cast<unsigned long>(bench.now()), static_cast<unsigned long>(stats.loads_retired),
+      static_cast<unsigned long>(stats.stores_retired), static_cast<unsigned long>(stats.flushes),
+      static_cast<unsigned long>(stats.traps), static_cast<unsigned long>(stats.wrong_path_ops),
+      static_cast<unsigned long>(stats.wb_checked), static_cast<unsigned long>(bench.l2().getCount()),
+      static_cast<unsigned long>(bench.l2().putCount()), static_cast<unsigned long>(bench.l2().earlyReuseCount()));
+  std::fflush(stdout);
+}
+
+// A test fails when the case it exists for never happened
+bool reached(Bench& bench, bool condition, const std::string& what) {
+  if (!condition && !bench.failed()) {
+    bench.fail("never reached: " + what);
+  }
+  return !bench.failed();
+}
+
+// Random mix, then read back and optionally evict everything
+bool randomRun(Bench& bench, const char* name, const GenConfig& gen, const CoreConfig& core, const L2Config& l2,
+               int count, uint64_t seed, bool sweep) {
+  bench.core().setConfig(core);
+  bench.l2().setConfig(l2);
+  Generator generator(gen, seed);
+  std::vector<ProgramOp> program = generator.program(count);
+  // Wrong-path ops go mostly to the small lines, where real loads will look for them
+  GenConfig junk_config = gen;
+  if (gen.lines.size() > 4) {
+    junk_config.lines.resize(4);
+    junk_config.dw_per_line = 4;
+    junk_config.store_prob = 0.6;
+  }
+  junk_config.misaligned_prob = 0.0;
+  junk_config.access_fault_prob = 0.0;
+  auto junk = std::make_shared<Generator>(junk_config, seed ^ 0x5a5a);
+  bench.core().setJunkSource([junk]() { return junk->next(-1); });
+  bench.reset(5);
+  bench.setCsrTraffic(0.01);
+  std::printf("[%s] running %d ops over %zu lines\n", name, count, gen.lines.size());
+  bool ok = bench.runProgram(program, 2000000);
+  report(bench, name);
+  bench.core().setJunkSource(nullptr);
+  bench.setCsrTraffic(0.0);
+  CoreConfig calm = core;
+  calm.flush_prob = 0.0;
+  calm.wrong_path_prob = 0.0;
+  bench.core().setConfig(calm);
+  return ok && finish(bench, sweep);
+}
+
+GenConfig smallFootprint() {
+  GenConfig gen;
+  gen.lines = spreadLines(kDataBase, 4, 64);
+  gen.dw_per_line = 4;
+  return gen;
+}
+
+GenConfig largeFootprint() {
+  GenConfig gen;
+  gen.lines = spreadLines(kDataBase + 0x100000, 4096, 64);
+  std::vector<uint64_t> conflict = spreadLines(kDataBase + 0x200000, 24, 4096);
+  gen.lines.insert(gen.lines.end(), conflict.begin(), conflict.end());
+  return gen;
+}
+
+GenConfig conflictFootprint() {
+  GenConfig gen;
+  gen.lines = spreadLines(kDataBase + 0x300000, 20, 4096);
+  std::vector<uint64_t> second = spreadLines(kDataBase + 0x300040, 20, 4096);
+  gen.lines.insert(gen.lines.end(), second.begin(), second.end());
+  return gen;
+}
+
+// Directed tests
+
+bool testResetOutputs(Bench& bench, const TestOptions&) {
+  bench.setStrictResetOutputs(true);
+  bench.reset(5);
+  for (int i = 0; i < 40 && !bench.failed(); ++i) {
+    bench.tick();
+  }
+  if (bench.failed()) {
+    return false;
+  }
+  if (bench.firstReadyCycle() == 0) {
+    bench.fail("dispatch ready never rose within 40 cycles of reset");
+    return false;
+  }
+  std::printf("[reset_outputs] dispatch ready first high at cycle %lu\n",
+              static_cast<unsigned long>(bench.firstReadyCycle()));
+  if (!bench.checkTails()) {
+    return false;
+  }
+
+  // Reset again while idle, then a short program
+  bench.reset(3);
+  std::vector<ProgramOp> program = {makeOp(0, true, kDataBase, 8, 0x1122334455667788ull),
+                                    makeOp(1, false, kDataBase, 8)};
+  return bench.runProgram(program, 20000) && finish(bench, false);
+}
+
+bool testFirstCycleAccess(Bench& bench, const TestOptions&) {
+  CoreConfig core = steadyCore();
+  bench.core().setConfig(core);
+  std::vector<ProgramOp> program = {makeOp(0, false, kDataBase + 0x40, 8), makeOp(1, true, kDataBase + 0x48, 4, 0xabcd1234),
+                                    makeOp(2, false, kDataBase + 0x48, 4), makeOp(3, false, kDataBase + 0x48, 2, 0, true)};
+  bench.reset(4);
+  bool ok = bench.runProgram(program, 20000);
+  if (ok && bench.core().stats().first_dispatch_cycle != bench.firstReadyCycle()) {
+    bench.fail("first dispatch at cycle " + std::to_string(bench.core().stats().first_dispatch_cycle) +
+               ", ready first high at " + std::to_string(bench.firstReadyCycle()));
+  }
+  std::printf("[first_cycle_access] first dispatch in cycle %lu, the first cycle with ready high\n",
+              static_cast<unsigned long>(bench.firstReadyCycle()));
+  return ok && finish(bench, false);
+}
+
+bool testCsr(Bench& bench, const TestOptions& options) {
+  std::vector<CsrReq> steps;
+  auto add = [&steps](bool write, uint16_t addr, uint64_t wdata) {
+    CsrReq req;
+    req.write = write;
+    req.addr = addr;
+    req.wdata = wdata;
+    steps.push_back(req);
+  };
+  add(false, 0x7C0, 0);
+  add(false, 0x7C1, 0);
+  add(true, 0x7C0, 1);
+  add(false, 0x7C0, 0);
+  add(true, 0x7C0, 3);
+  add(false, 0x7C0, 0);
+  add(true, 0x7C0, 2);
+  add(true, 0x7C0, 0);
+  add(true, 0x7C1, (40ull << 16) | 200);
+  add(false, 0x7C1, 0);
+  for (uint16_t addr : {0x3A0, 0x3A2, 0x3B0, 0x3B7, 0x3BF}) {
+    add(true, addr, 0xffffffffull);
+    add(false, addr, 0);
+  }
+  for (uint16_t addr : {0x7C2, 0x7C3, 0x3A1, 0x3C0, 0x000, 0x300, 0xFFF}) {
+    add(true, addr, 1);
+    add(false, addr, 0);
+  }
+  add(false, 0x7C0, 0);
+  add(false, 0x7C1, 0);
+  std::mt19937_64 rng(options.seed);
+  for (int i = 0; i < 60; ++i) {
+    static const uint16_t kAddrs[] = {0x7C0, 0x7C1, 0x3A0, 0x3B5, 0x7C4};
+    add(rng() % 2, kAddrs[rng() % 5], rng() % 2 ? rng() % 4 : rng() & 0xffffffffull);
+  }
+
+  bench.reset(5);
+  for (int i = 0; i < 4; ++i) {
+    bench.tick();
+  }
+
+  // Spaced accesses, then back to back, against one register model
+  CsrModel model;
+  for (int pass = 0; pass < 2 && !bench.failed(); ++pass) {
+    size_t first = bench.csrLog().size();
+    for (const CsrReq& req : steps) {
+      bench.queueCsr(req);
+      int gap = pass == 0 ? 4 : 0;
+      for (int i = 0; i < gap; ++i) {
+        bench.tick();
+      }
+    }
+    for (int i = 0; i < static_cast<int>(steps.size()) + 8; ++i) {
+      bench.tick();
+    }
+    const std::vector<CsrRecord>& log = bench.csrLog();
+    for (size_t i = 0; i < steps.size() && !bench.failed(); ++i) {
+      const CsrReq& req = steps[i];
+      const CsrRecord& record = log[first + i];
+      CsrResp expected = model.access(req);
+      std::string what = std::string(req.write ? "write " : "read ") + hex(req.addr) +
+                         (req.write ? " data " + hex(req.wdata) : "") + (pass == 0 ? " (spaced)" : " (back to back)") +
+                         " access " + std::to_string(i);
+      if (!record.answered) {
+        bench.fail(what + ": no response");
+      } else if (record.resp.error != expected.error) {
+        bench.fail(what + ": error " + std::to_string(record.resp.error) + ", expected " +
+                   std::to_string(expected.error));
+      } else if (!expected.error && record.resp.rdata != expected.rdata) {
+        bench.fail(what + ": rdata " + hex(record.resp.rdata) + ", expected " + hex(expected.rdata));
+      }
+    }
+    std::printf("[csr] pass %d: %zu accesses checked\n", pass, steps.size());
+  }
+  return !bench.failed();
+}
+
+bool testForwarding(Bench& bench, const TestOptions& options) {
+  // Directed patterns with the data issued late
+  CoreConfig core;
+  core.data_late_prob = 0.5;
+  core.data_late_delay = 25;
+  bench.core().setConfig(core);
+  std::vector<ProgramOp> program;
+  int64_t seq = 0;
+  uint64_t a = kDataBase + 0x1000;
+  for (int round = 0; round < 8; ++round) {
+    uint64_t base = a + static_cast<uint64_t>(round) * 64;
+    program.push_back(makeOp(seq++, true, base, 8, 0x0102030405060708ull + round));  // full cover
+    program.push_back(makeOp(seq++, false, base, 8));
+    program.push_back(makeOp(seq++, false, base + 4, 4, 0, true));  // inner part
+    program.push_back(makeOp(seq++, true, base + 8, 2, 0xbeef));     // partial cover
+    program.push_back(makeOp(seq++, false, base + 8, 8));
+    program.push_back(makeOp(seq++, true, base + 16, 1, 0x80));  // byte stores, then a wide load
+    program.push_back(makeOp(seq++, true, base + 17, 1, 0x81));
+    program.push_back(makeOp(seq++, true, base + 18, 2, 0x8382));
+    program.push_back(makeOp(seq++, true, base + 20, 4, 0x87868584));
+    program.push_back(makeOp(seq++, false, base + 16, 8));
+    program.push_back(makeOp(seq++, true, base + 24, 8, 0x1111111111111111ull));  // youngest wins
+    program.push_back(makeOp(seq++, true, base + 24, 8, 0x2222222222222222ull));
+    program.push_back(makeOp(seq++, true, base + 26, 2, 0x3333));
+    program.push_back(makeOp(seq++, false, base + 24, 8));
+    program.push_back(makeOp(seq++, false, base + 26, 2));
+    program.push_back(makeOp(seq++, false, base + 27, 1));
+  }
+  bench.reset(5);
+  std::printf("[forwarding] %zu directed ops with late store data\n", program.size());
+  if (!bench.runProgram(program, 200000)) {
+    return false;
+  }
+
+  // Random forwarding over two doublewords
+  GenConfig gen;
+  gen.lines = {kDataBase + 0x2000};
+  gen.dw_per_line = 2;
+  gen.store_prob = 0.5;
+  std::vector<ProgramOp> random = Generator(gen, options.seed).program(3000);
+  std::printf("[forwarding] 3000 random ops over two doublewords\n");
+  if (!bench.runProgram(random, 400000)) {
+    return false;
+  }
+  report(bench, "forwarding");
+  return finish(bench, false) &&
+         reached(bench, bench.core().stats().forwarded_loads > 100, "100 loads served by in-flight stores");
+}
+
+bool testBankConflict(Bench& bench, const TestOptions& options) {
+  CoreConfig core = steadyCore();
+  bench.core().setConfig(core);
+  bench.l2().setConfig(quickL2());
+  bench.reset(5);
+  std::vector<uint64_t> lines = spreadLines(kDataBase + 0x4000, 8, 64);
+
+  // Warm the lines
+  std::vector<ProgramOp> warm;
+  for (size_t i = 0; i < lines.size(); ++i) {
+    warm.push_back(makeOp(static_cast<int64_t>(i), false, lines[i], 8));
+  }
+  if (!bench.runProgram(warm, 50000) || !bench.idleFor(32)) {
+    return false;
+  }
+
+  // Pairs that issue together on one bank: same doubleword, other line, stores between
+  std::mt19937_64 rng(options.seed);
+  std::vector<ProgramOp> program;
+  int64_t seq = 0;
+  for (int i = 0; i < 600; ++i) {
+    uint64_t dw = rng() % 8;
+    uint64_t first = lines[rng() % lines.size()];
+    uint64_t second = lines[rng() % lines.size()];
+    if (i % 10 == 9) {
+      program.push_back(makeOp(seq++, true, first + dw * 8, 8, rng()));
+      program.push_back(makeOp(seq++, true, second + dw * 8, 4, rng()));
+    } else {
+      program.push_back(makeOp(seq++, false, first + dw * 8, 8));
+      program.push_back(makeOp(seq++, false, second + dw * 8 + (rng() % 2) * 4, 4, 0, rng() % 2));
+    }
+  }
+  std::printf("[bank_conflict] %zu ops in same-bank pairs\n", program.size());
+  bool ok = bench.runProgram(program, 200000);
+  report(bench, "bank_conflict");
+  return ok && finish(bench, false);
+}
+
+bool testUpgrade(Bench& bench, const TestOptions&) {
+  // Every GetS gets S, so each store upgrades; answered first without data, then with data
+  CoreConfig core = steadyCore();
+  bench.core().setConfig(core);
+  bench.reset(5);
+  for (int with_data = 0; with_data < 2 && !bench.failed(); ++with_data) {
+    L2Config l2 = quickL2();
+    l2.grant_shared_prob = 1.0;
+    l2.grant_clean_prob = with_data ? 0.0 : 1.0;
+    bench.l2().setConfig(l2);
+    uint64_t base = kDataBase + 0x6000 + static_cast<uint64_t>(with_data) * 0x1000;
+    std::vector<ProgramOp> program;
+    int64_t seq = 0;
+    for (int line = 0; line < 4; ++line) {
+      uint64_t address = base + static_cast<uint64_t>(line) * 64;
+      program.push_back(makeOp(seq++, false, address, 8));
+      program.push_back(makeOp(seq++, true, address + 8, 8, 0x0123456789abcdefull + line));
+      program.push_back(makeOp(seq++, false, address + 8, 8));
+    }
+    std::printf("[upgrade] S lines upgraded by stores, grants %s data\n", with_data ? "with" : "without");
+    bench.runProgram(program, 50000);
+    bench.idleFor(64);
+  }
+  report(bench, "upgrade");
+  uint64_t upgrades = bench.l2().upgradeCount();
+  uint64_t clean = bench.l2().cleanGrantCount();
+  return !bench.failed() && finish(bench, true) && reached(bench, clean > 0, "an upgrade without data") &&
+         reached(bench, upgrades > clean, "an upgrade with data");
+}
+
+bool testResetMidTraffic(Bench& bench, const TestOptions& options) {
+  CoreConfig core;
+  bench.core().setConfig(core);
+  GenConfig gen = largeFootprint();
+  gen.lines.resize(256);
+  std::vector<uint64_t> small = spreadLines(kDataBase, 8, 64);
+  gen.lines.insert(gen.lines.end(), small.begin(), small.end());
+  std::mt19937_64 rng(options.seed);
+  bench.setResetNoise(true);
+  for (int round = 0; round < 4 && !bench.failed(); ++round) {
+    Generator generator(gen, options.seed + static_cast<uint64_t>(round));
+    std::vector<ProgramOp> program = generator.program(2000);
+    bench.reset(3 + static_cast<int>(rng() % 6));
+    bench.setCsrTraffic(0.02);
+    bench.noteTouched(program);
+    bench.core().setProgram(&program);
+    uint64_t stop = bench.now() + 300 + rng() % 1500;
+    while (bench.now() < stop && !bench.core().done() && !bench.failed()) {
+      bench.tick();
+    }
+    std::printf("[reset_mid_traffic] round %d: reset at cycle %lu after %lu ops dispatched\n", round,
+                static_cast<unsigned long>(bench.now()),
+                static_cast<unsigned long>(bench.core().stats().dispatched));
+  }
+  if (bench.failed()) {
+    return false;
+  }
+
+  // Fresh traffic after the last reset
+  Generator generator(gen, options.seed + 100);
+  std::vector<ProgramOp> program = generator.program(2000);
+  bench.reset(4);
+  std::printf("[reset_mid_traffic] full run after reset\n");
+  bool ok = bench.runProgram(program, 1000000);
+  report(bench, "reset_mid_traffic");
+  return ok && finish(bench, true);
+}
+
+bool testLoadToUse(Bench& bench, const TestOptions&) {
+  bench.core().setConfig(steadyCore());
+  bench.l2().setConfig(quickL2());
+  bench.reset(5);
+  uint64_t line = kDataBase + 0x8000;
+  std::vector<ProgramOp> warm = {makeOp(0, false, line, 8)};
+  if (!bench.runProgram(warm, 20000) || !bench.idleFor(32)) {
+    return false;
+  }
+  std::vector<uint64_t> latencies;
+  std::vector<std::vector<ProgramOp>> programs;
+  for (int dw = 0; dw < 8; ++dw) {
+    programs.push_back({makeOp(dw, false, line + static_cast<uint64_t>(dw) * 8, 8)});
+  }
+  for (const auto& program : programs) {
+    if (!bench.runProgram(program, 20000) || !bench.idleFor(16)) {
+      return false;
+    }
+    latencies.push_back(bench.core().latencies().back());
+  }
+  uint64_t worst = *std::max_element(latencies.begin(), latencies.end());
+  uint64_t best = *std::min_element(latencies.begin(), latencies.end());
+  std::printf("MEASURE load_to_use %lu target 4\n", static_cast<unsigned long>(worst));
+  if (worst != 4 || best != 4) {
+    bench.fail("load-to-use of an L1 hit from " + std::to_string(best) + " to " + std::to_string(worst) +
+               " cycles, target 4");
+  }
+  return !bench.failed();
+}
+
+bool testOpsPerCycle(Bench& bench, const TestOptions&) {
+  bench.core().setConfig(steadyCore());
+  bench.l2().setConfig(quickL2());
+  bench.reset(5);
+  std::vector<uint64_t> lines = spreadLines(kDataBase + 0xA000, 4, 64);
+  std::vector<ProgramOp> warm;
+  for (size_t i = 0; i < lines.size(); ++i) {
+    warm.push_back(makeOp(static_cast<int64_t>(i), false, lines[i], 8));
+  }
+  if (!bench.runProgram(warm, 20000) || !bench.idleFor(32)) {
+    return false;
+  }
+
+  // Consecutive loads walk the banks, so each pair is bank-disjoint
+  constexpr int kLoads = 10000;
+  std::vector<ProgramOp> program;
+  for (int i = 0; i < kLoads; ++i) {
+    uint64_t line = lines[(i / 8) % lines.size()];
+    program.push_back(makeOp(i, false, line + static_cast<uint64_t>(i % 8) * 8, 8));
+  }
+  bench.core().clearStats();
+  size_t first_latency = bench.core().latencies().size();
+  if (!bench.runProgram(program, 200000)) {
+    return false;
+  }
+
+  // Every one of these loads is a conflict-free hit
+  const std::vector<uint64_t>& latencies = bench.core().latencies();
+  size_t off_target = 0;
+  for (size_t i = first_latency; i < latencies.size(); ++i) {
+    off_target += latencies[i] != 4 ? 1 : 0;
+  }
+  std::printf("[ops_per_cycle] %zu of %d hits took other than 4 cycles\n", off_target, kLoads);
+  if (off_target != 0) {
+    bench.fail(std::to_string(off_target) + " bank-disjoint hits wrote back other than 4 cycles after issue");
+  }
+  const auto& stats = bench.core().stats();
+  uint64_t cycles = stats.last_retire_cycle - stats.first_dispatch_cycle + 1;
+  double rate = static_cast<double>(kLoads) / static_cast<double>(cycles);
+  std::printf("[ops_per_cycle] %d loads from cycle %lu to %lu\n", kLoads,
+              static_cast<unsigned long>(stats.first_dispatch_cycle),
+              static_cast<unsigned long>(stats.last_retire_cycle));
+  std::printf("MEASURE ops_per_cycle %.3f target 1.9\n", rate);
+  if (rate < 1.9) {
+    bench.fail("memory ops per cycle " + std::to_string(rate) + ", target 1.9");
+  }
+  return !bench.failed();
+}
+
+// Random tests
+
+bool testRandSmall(Bench& bench, const TestOptions& options) {
+  return randomRun(bench, "rand_small", smallFootprint(), CoreConfig(), L2Config(), 4000, options.seed, true) &&
+         reached(bench, bench.core().stats().forwarded_loads > 0, "a load served by an in-flight store");
+}
+
+bool testRandLarge(Bench& bench, const TestOptions& options) {
+  return randomRun(bench, "rand_large", largeFootprint(), CoreConfig(), L2Config(), 4000, options.seed, true) &&
+         reached(bench, bench.l2().putCount() > 0, "an eviction of a dirty line");
+}
+
+bool testRandConflict(Bench& bench, const TestOptions& options) {
+  GenConfig gen = conflictFootprint();
+  gen.store_prob = 0.6;
+  return randomRun(bench, "rand_conflict", gen, CoreConfig(), L2Config(), 4000, options.seed, true) &&
+         reached(bench, bench.l2().putCount() > 0, "an eviction of a dirty line") &&
+         reached(bench, bench.l2().upgradeCount() > 0, "an upgrade from S");
+}
+
+bool testBackpressure(Bench& bench, const TestOptions& options) {
+  bench.setWatchdog(20000);
+  GenConfig gen = largeFootprint();
+  gen.lines.resize(512);
+  std::vector<uint64_t> conflict = spreadLines(kDataBase + 0x200000, 16, 4096);
+  gen.lines.insert(gen.lines.end(), conflict.begin(), conflict.end());
+  return randomRun(bench, "backpressure", gen, CoreConfig(), heavyBackpressure(), 2500, options.seed, true) &&
+         reached(bench, bench.l2().putCount() > 0, "an eviction of a dirty line");
+}
+
+bool testQueueFull(Bench& bench, const TestOptions& options) {
+  // Slow retire fills both queues, and late data holds stores in the SQ
+  CoreConfig core;
+  core.retire_stall_prob = 0.8;
+  core.data_late_prob = 0.3;
+  core.data_late_delay = 40;
+  GenConfig gen = smallFootprint();
+  std::vector<uint64_t> more = spreadLines(kDataBase + 0x100000, 256, 4096 + 64);
+  gen.lines.insert(gen.lines.end(), more.begin(), more.end());
+  gen.store_prob = 0.5;
+  return randomRun(bench, "queue_full", gen, core, L2Config(), 3000, options.seed, true) &&
+         reached(bench, bench.core().stats().ready_low_cycles > 100, "100 cycles with dispatch ready low");
+}
+
+bool testFlush(Bench& bench, const TestOptions& options) {
+  CoreConfig core;
+  core.flush_prob = 0.02;
+  core.wrong_path_prob = 0.04;
+  GenConfig gen = smallFootprint();
+  std::vector<uint64_t> more = spreadLines(kDataBase + 0x100000, 12, 4096 + 64);
+  gen.lines.insert(gen.lines.end(), more.begin(), more.end());
+  return randomRun(bench, "flush", gen, core, L2Config(), 4000, options.seed, true) &&
+         reached(bench, bench.core().stats().wrong_path_ops > 0, "a wrong-path op") &&
+         reached(bench, bench.core().stats().flush_with_dispatch > 0, "a dispatch in a flush cycle");
+}
+
+bool testFlushStorm(Bench& bench, const TestOptions& options) {
+  // Flushes in most cycles, many of them back to back
+  CoreConfig core;
+  core.flush_prob = 0.25;
+  core.wrong_path_prob = 0.1;
+  core.dispatch_stall_prob = 0.0;
+  GenConfig gen = smallFootprint();
+  std::vector<uint64_t> more = spreadLines(kDataBase + 0x100000, 32, 4096 + 64);
+  gen.lines.insert(gen.lines.end(), more.begin(), more.end());
+  return randomRun(bench, "flush_storm", gen, core, L2Config(), 1500, options.seed, true) &&
+         reached(bench, bench.core().stats().flushes > 500, "500 flushes");
+}
+
+bool testExceptions(Bench& bench, const TestOptions& options) {
+  CoreConfig core;
+  core.allow_faults = true;
+  GenConfig gen = smallFootprint();
+  gen.misaligned_prob = 0.08;
+  gen.access_fault_prob = 0.08;
+  bool ok = randomRun(bench, "exceptions", gen, core, L2Config(), 3000, options.seed, false);
+  if (ok && bench.core().stats().traps == 0) {
+    bench.fail("no exception was raised");
+  }
+  return ok && !bench.failed();
+}
+
+bool testAddressEdges(Bench& bench, const TestOptions& options) {
+  // Extreme physical addresses, offsets at both ends, and a base + offset that wraps past 2^64
+  CoreConfig core;
+  core.allow_faults = true;
+  bench.core().setConfig(core);
+  bench.reset(5);
+  struct Edge {
+    uint64_t base;
+    int32_t offset;
+  };
+  const uint64_t top = 1ull << 40;
+  const std::vector<Edge> edges = {
+      {0x0, 0},           {0x800, -2048},         {top - 8, 0},           {top - 2048, 2040},
+      {top, 0},           {top - 8, 8},           {top + 2047, -2048},    {0xfffffffffffffff0ull, 32},
+      {0xfffffffffffff800ull, 2047}, {0x7ff, 2047}, {0x80001000ull, -2048}, {0x80000800ull, 2047},
+      {0xffffffffffffffc0ull, 0x48}, {top - 64, 63},
+  };
+  std::mt19937_64 rng(options.seed);
+  std::vector<ProgramOp> program;
+  int64_t seq = 0;
+  for (int round = 0; round < 6; ++round) {
+    for (const Edge& edge : edges) {
+      for (int size : {1, 2, 4, 8}) {
+        ProgramOp op;
+        op.seq = seq++;
+        op.pc = 0x80003000ull + static_cast<uint64_t>(op.seq) * 4;
+        op.is_store = rng() % 2;
+        op.size = size;
+        op.is_unsigned = !op.is_store && rng() % 2;
+        op.base = edge.base;
+        op.offset = edge.offset;
+        op.value = rng();
+        program.push_back(op);
+      }
+    }
+  }
+  std::printf("[address_edges] %zu ops at the ends of the address space\n", program.size());
+  bool ok = bench.runProgram(program, 400000);
+  report(bench, "address_edges");
+  return ok && finish(bench, false) && reached(bench, bench.core().stats().traps > 0, "a trap");
+}
+
+bool testRandomInit(Bench& bench, const TestOptions& options) {
+  bench.setResetNoise(true);
+  GenConfig gen = smallFootprint();
+  std::vector<uint64_t> more = spreadLines(kDataBase + 0x100000, 128, 4096 + 64);
+  gen.lines.insert(gen.lines.end(), more.begin(), more.end());
+  return randomRun(bench, "random_init", gen, CoreConfig(), L2Config(), 2500, options.seed, true);
+}
+
+bool testModeRandom(Bench& bench, const TestOptions& options, uint64_t mode, const char* name) {
+  bench.reset(5);
+  CsrReq req;
+  req.write = true;
+  req.addr = 0x7C0;
+  req.wdata = mode;
+  bench.queueCsr(req);
+  for (int i = 0; i < 6; ++i) {
+    bench.tick();
+  }
+  // Every mode behaves as conservative in this release, so writebacks are checked too
+  CoreConfig core;
+  bench.core().setConfig(core);
+  GenConfig gen = smallFootprint();
+  gen.store_prob = 0.5;
+  Generator generator(gen, options.seed);
+  std::vector<ProgramOp> program = generator.program(3000);
+  std::printf("[%s] predictor mode %lu, 3000 ops\n", name, static_cast<unsigned long>(mode));
+  bool ok = bench.runProgram(program, 1000000);
+  report(bench, name);
+  return ok && finish(bench, false);
+}
+
+bool testModeBasic(Bench& bench, const TestOptions& options) { return testModeRandom(bench, options, 1, "mode_basic"); }
+
+bool testModeAggressive(Bench& bench, const TestOptions& options) {
+  return testModeRandom(bench, options, 2, "mode_aggressive");
+}
+
+// Two scripted cores against the L2 model alone: snoops, upgrade, snoop data and a protocol error
+bool testL2Model(Bench& bench, const TestOptions& options) {
+  Memory memory(Memory::Fill::kHash);
+  L2Model l2(2, memory, options.seed);
+  L2Config config = quickL2();
+  config.grant_shared_prob = 0.0;
+  config.grant_clean_prob = 1.0;
+  l2.setConfig(config);
+  const uint64_t line = 0x2000040;
+  uint64_t cycle = 0;
+
+  struct ScriptCore {
+    std::deque<L2Sample> out;
+    std::vector<ClusterResp> grants;
+    std::vector<uint8_t> snoops;
+    uint8_t snoop_reply = SRESP_SNOOP_ACK;
+  };
+  ScriptCore cores[2];
+
+  auto get = [&](int core, uint8_t op, uint8_t txn, bool shared) {
+    L2Sample sample;
+    sample.req_valid = true;
+    sample.req.op = op;
+    sample.req.txn_id = txn;
+    sample.req.line_addr = line;
+    sample.req.holds_shared = shared;
+    cores[core].out.push_back(sample);
+  };
+
+  // Cycles until both cores are quiet; grants are acknowledged and snoops answered at once
+  auto settle = [&]() {
+    for (int quiet = 0, guard = 0; quiet < 20 && guard < 2000; ++guard, ++cycle) {
+      bool busy = false;
+      for (int core = 0; core < 2; ++core) {
+        ScriptCore& script = cores[core];
+        L2Drive drive = l2.drive(core, cycle);
+        L2Sample sample;
+        sample.resp_ready = true;
+        sample.snoop_ready = true;
+        if (!script.out.empty()) {
+          const L2Sample& next = script.out.front();
+          sample.req_valid = next.req_valid;
+          sample.req = next.req;
+          sample.sresp_valid = next.sresp_valid;
+          sample.sresp = next.sresp;
+        }
+        l2.edge(core, sample, cycle);
+        if ((sample.req_valid && drive.req_ready) || (sample.sresp_valid && drive.sresp_ready)) {
+          script.out.pop_front();
+        }
+        if (drive.resp_valid) {
+          script.grants.push_back(drive.resp);
+          bool last = drive.resp.op == RESP_GRANT_M_CLEAN || (drive.resp.op <= RESP_GRANT_M && drive.resp.beat == 1);
+          if (last) {
+            L2Sample done;
+            done.sresp_valid = true;
+            done.sresp.op = SRESP_GRANT_ACK;
+            done.sresp.txn_id = drive.resp.txn_id;
+            done.sresp.line_addr = line;
+            script.out.push_back(done);
+          }
+        }
+        if (drive.snoop_valid) {
+          script.snoops.push_back(drive.snoop.op);
+          int beats = script.snoop_reply == SRESP_SNOOP_ACK_DATA ? 2 : 1;
+          for (int beat = beats - 1; beat >= 0; --beat) {
+            L2Sample reply;
+            reply.sresp_valid = true;
+            reply.sresp.op = script.snoop_reply;
+            reply.sresp.line_addr = drive.snoop.line_addr;
+            reply.sresp.beat = static_cast<uint8_t>(beat);
+            reply.sresp.data.fill(0x77);
+            script.out.push_front(reply);
+          }
+        }
+        busy = busy || !script.out.empty() || drive.resp_valid || drive.snoop_valid;
+      }
+      l2.endCycle(cycle);
+      quiet = busy || !l2.idle() ? 0 : quiet + 1;
+    }
+  };
+
+  std::vector<std::string> problems;
+  auto expect = [&problems](bool condition, const char* what) {
+    std::printf("[l2_model] %s: %s\n", what, condition ? "ok" : "wrong");
+    if (!condition) {
+      problems.push_back(what);
+    }
+  };
+
+  get(0, REQ_GET_S, 0, false);
+  settle();
+  expect(cores[0].grants.size() == 2 && cores[0].grants[0].op == RESP_GRANT_E &&
+             cores[0].grants[0].data[0] == memory.read(line * kLineBytes),
+         "lone GetS gets GrantE with memory data");
+
+  get(1, REQ_GET_S, 0, false);
+  settle();
+  expect(cores[0].snoops.size() == 1 && cores[0].snoops[0] == SNOOP_SHARED && cores[1].grants.size() == 2 &&
+             cores[1].grants[0].op == RESP_GRANT_S,
+         "second GetS snoops the owner and gets GrantS");
+
+  get(0, REQ_GET_M, 1, true);
+  settle();
+  expect(cores[1].snoops.size() == 1 && cores[1].snoops[0] == SNOOP_INV && cores[0].grants.size() == 3 &&
+             cores[0].grants[2].op == RESP_GRANT_M_CLEAN,
+         "upgrade invalidates the other sharer and gets GrantM_CLEAN");
+
+  cores[0].snoop_reply = SRESP_SNOOP_ACK_DATA;
+  get(1, REQ_GET_S, 2, false);
+  settle();
+  expect(cores[0].snoops.size() == 2 && cores[1].grants.size() == 4 && cores[1].grants[2].data[0] == 0x77,
+         "GetS after the upgrade takes the owner's dirty data");
+  for (const std::string& text : l2.errors()) {
+    std::printf("[l2_model] %s\n", text.c_str());
+  }
+  std::printf("[l2_model] core 0 snoops %zu, core 1 grants %zu\n", cores[0].snoops.size(), cores[1].grants.size());
+  expect(l2.errors().empty(), "no protocol error so far");
+
+  get(0, REQ_GET_S, 9, false);
+  settle();
+  expect(!l2.errors().empty(), "a Get with txn_id 9 is reported");
+
+  if (!problems.empty()) {
+    bench.fail("L2 model self-test: " + problems.front());
+  }
+  return !bench.failed();
+}
+
+// Planted faults in the models must be caught, so no check passes vacuously
+bool testSelfCheck(Bench& bench, const TestOptions& options) {
+  GenConfig gen = smallFootprint();
+  if (!randomRun(bench, "self_check", gen, CoreConfig(), L2Config(), 600, options.seed, true)) {
+    return false;
+  }
+  uint64_t victim = 0;
+  uint8_t original = 0;
+  for (const auto& entry : bench.ref().memory().written()) {
+    victim = entry.first;
+    original = entry.second;
+    break;
+  }
+
+  // A wrong expected byte must fail the read-back
+  bench.ref().memory().write(victim, original ^ 0x5a);
+  bench.readBack(100000);
+  std::string seen = bench.failure();
+  bench.clearFailure();
+  bench.ref().memory().write(victim, original);
+  if (seen.empty()) {
+    bench.fail("a planted wrong value in the reference model went unnoticed by the read-back");
+    return false;
+  }
+  std::printf("[self_check] planted model fault caught: %s\n", seen.c_str());
+
+  // A wrong byte in the L2 must fail the memory comparison
+  bench.l2().memory().write(victim, original ^ 0xa5);
+  bench.compareMemory();
+  seen = bench.failure();
+  bench.clearFailure();
+  bench.l2().memory().write(victim, original);
+  if (seen.empty()) {
+    bench.fail("a planted wrong byte in the L2 went unnoticed by the memory comparison");
+    return false;
+  }
+  std::printf("[self_check] planted L2 fault caught: %s\n", seen.c_str());
+
+  // A flipped bit in a load writeback must be caught, a lost one must stop the run
+  for (int drop = 0; drop < 2; ++drop) {
+    bench.setWatchdog(300);
+    bench.corruptNextWriteback(drop != 0);
+    bench.readBack(100000);
+    seen = bench.failure();
+    bench.clearFailure();
+    bench.reset(5);
+    if (seen.empty()) {
+      bench.fail(drop ? "a dropped writeback went unnoticed" : "a corrupted writeback went unnoticed");
+      return false;
+    }
+    std::printf("[self_check] %s writeback caught: %s\n", drop ? "dropped" : "corrupted", seen.c_str());
+  }
+  bench.setWatchdog(5000);
+  return bench.readBack(100000) && bench.compareMemory();
+}
+
+}  // namespace
+
+bool runKernel(Bench& bench, const Trace& trace) {
+  // Operands issue as soon as their producers have written back
+  bench.core().setConfig(steadyCore());
+  L2Config l2;
+  l2.grant_shared_prob = 0.0;  // a lone requester gets E, as from a single-core L2
+  bench.l2().setConfig(l2);
+  bench.setWatchdog(20000);
+  bench.reset(5);
+  std::printf("[kernel_%s] %zu ops, %lu loads\n", trace.name.c_str(), trace.ops.size(),
+              static_cast<unsigned long>(trace.loads));
+  uint64_t start = bench.now();
+  bool ok = bench.runProgram(trace.ops, 5000000);
+  uint64_t cycles = bench.now() - start;
+  const auto& stats = bench.core().stats();
+  double flushes = trace.loads == 0 ? 0.0 : 1000.0 * static_cast<double>(stats.replays) / trace.loads;
+  if (ok) {
+    std::printf("KERNEL %s cycles %lu loads %lu flushes_per_1000_loads %.2f\n", trace.name.c_str(),
+                static_cast<unsigned long>(cycles), static_cast<unsigned long>(trace.loads), flushes);
+  }
+  return ok && finish(bench, true);
+}
+
+const std::vector<TestEntry>& testList() {
+  static const std::vector<TestEntry> tests = {
+      {"self_check", testSelfCheck},
+      {"l2_model", testL2Model},
+      {"reset_outputs", testResetOutputs},
+      {"first_cycle_access", testFirstCycleAccess},
+      {"csr", testCsr},
+      {"load_to_use", testLoadToUse},
+      {"ops_per_cycle", testOpsPerCycle},
+      {"forwarding", testForwarding},
+      {"bank_conflict", testBankConflict},
+      {"upgrade", testUpgrade},
+      {"rand_small", testRandSmall},
+      {"rand_large", testRandLarge},
+      {"rand_conflict", testRandConflict},
+      {"backpressure", testBackpressure},
+      {"flush", testFlush},
+      {"queue_full", testQueueFull},
+      {"flush_storm", testFlushStorm},
+      {"exceptions", testExceptions},
+      {"address_edges", testAddressEdges},
+      {"reset_mid_traffic", testResetMidTraffic},
+      {"random_init", testRandomInit},
+      {"mode_basic", testModeBasic},
+      {"mode_aggressive", testModeAggressive},
+  };
+  return tests;
+}
+
+}  // namespace rdl

@@ -1,0 +1,30 @@
+// Top-level tests
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "program.h"
+
+namespace rdl {
+
+struct TestOptions {
+  uint64_t seed = 1;
+  bool stop_on_assert = true;
+  bool clean_upgrades = false;
+  uint64_t status_grace = 1;
+  uint64_t log_from = 1;
+  uint64_t log_to = 0;
+};
+
+struct TestEntry {
+  const char* name;
+  bool (*run)(Bench& bench, const TestOptions& options);
+};
+
+const std::vector<TestEntry>& testList();
+bool runKernel(Bench& bench, const Trace& trace);
+
+}  // namespace rdl
