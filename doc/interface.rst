@@ -6,7 +6,7 @@ Ronda-LSU has one clock, ``clk_i``, and one asynchronous active-low reset, ``rst
 Reset
 -----
 
-While ``rst_ni`` is low, every valid and ready output is low. In the first cycle after ``rst_ni`` rises they stay low, because they come from registers that were reset. ``lsu_core_dispatch_ready_o`` rises in the second cycle after reset at the earliest. Inputs are ignored while ``rst_ni`` is low. The block has one reset domain, so there is no partial reset. A reset in mid-traffic discards every queued operation, every miss in flight and the contents of the store buffer. The cache state is reset to invalid, so the cache is empty after reset, and the L2 must treat every line of this core as absent.
+While ``rst_ni`` is low, every valid and ready output is low. In the first cycle after ``rst_ni`` rises they stay low, because they come from registers that were reset. ``lsu_core_dispatch_ready_o`` stays low while the predictor table is cleared after reset, which takes 64 cycles, and rises in the 66th cycle after reset at the earliest. Inputs are ignored while ``rst_ni`` is low. The block has one reset domain, so there is no partial reset. A reset in mid-traffic discards every queued operation, every miss in flight and the contents of the store buffer. The cache state is reset to invalid, so the cache is empty after reset, and the L2 must treat every line of this core as absent.
 
 After reset both queue pointers are zero and ``rdl_mdpctl`` selects conservative mode.
 
@@ -39,7 +39,7 @@ Dispatch
      - out
      - SQ allocation pointer
 
-A dispatch transfer takes place in a cycle in which ready is high. Ready is high only when two more operations of any kind fit, so both slots are always accepted together. The ``opcode`` field is ``mem_opcode_t``.
+A dispatch transfer takes place in a cycle in which ready is high. Ready is high only when two more operations of any kind fit, so both slots are always accepted together. Ready is also low while the predictor table is being cleared (see ``rdl_mdpctl``) and while the predictor's queue of deferred reads is nearly full. The ``opcode`` field is ``mem_opcode_t``.
 
 .. list-table::
    :header-rows: 1
@@ -144,7 +144,9 @@ Operations retire in program order, up to two per cycle. A retire names the LQ e
 * A store can be retired after its writeback, and only if its data was issued at least one cycle earlier. A retired store is committed. It reaches the L1 later, exactly once and in program order.
 * An operation that wrote back an exception is never retired. You take the trap and flush it.
 
-When ``replay_valid`` is high, the load at ``replay_index`` must not retire. You flush from that load, inclusive, and dispatch it and everything younger again. In conservative mode a load never replays, because it performs only when every older store address is known.
+A load's status is final once every older store has retired and been checked against it. ``ready_index`` only passes a load that has performed (or faulted), whose status is final, and that needs no replay, so a load can retire no earlier than the third cycle after the retire of its youngest older store.
+
+When ``replay_valid`` is high, the load at ``replay_index`` must not retire. You flush from that load, inclusive, and dispatch it and everything younger again. A load replays when a retiring older store wrote a byte that differs from the byte the load read, or when its line was evicted after it performed and it was not the oldest unretired load at that time. An eviction that arrives after a load became ready withdraws its readiness within two cycles. In conservative mode a load never reads a wrong value, because it performs only when every older store address is known, but it can still replay after an eviction.
 
 Flush
 ~~~~~
@@ -165,7 +167,7 @@ Flush
 
 A flush names a point in program order by the first LQ entry and the first SQ entry at or after it, or by the tail when the queue holds no entry after that point. Every entry from those pointers to the tails is discarded. A flush must never discard a retired operation. Operations dispatched in the same cycle as the flush are younger than it and are kept, and take their entries from the flush pointers.
 
-In the cycle after a flush, a writeback can still name a discarded operation, and ``ready_index`` and the replay fields can still show the state before the flush. You must ignore both.
+In the cycle after a flush, a writeback can still name a discarded operation, and ``ready_index`` can still show the state before the flush. You must ignore both. ``replay_valid`` is low in that cycle.
 
 Translation context
 ~~~~~~~~~~~~~~~~~~~
@@ -266,7 +268,7 @@ The LSU owns the CSRs below. An access to any other address answers with ``error
    * - ``0x7C0``
      - ``rdl_mdpctl``
      - 0
-     - bits 1:0 predictor mode (0 conservative, 1 basic, 2 aggressive); a write of 3 leaves the mode unchanged
+     - bits 1:0 predictor mode (0 conservative, 1 basic, 2 aggressive), a write of 3 leaves the mode unchanged. Bit 8 clears the predictor table: a write of 1 starts a sweep and bit 8 reads 1 while it runs
    * - ``0x7C1``
      - ``rdl_mdpmon``
      - ``0x0010_0040``
@@ -280,7 +282,9 @@ The LSU owns the CSRs below. An access to any other address answers with ``error
      - 0
      - as above
 
-In this release the predictor is not built, so every mode behaves as conservative mode.
+The predictor sweep takes 64 cycles. It runs from the first cycle after reset, and from the third cycle after the request cycle of a write that sets bit 8 (a write during a sweep starts it again). A read reports the sweep state of the cycle after its request. Write ``0x103`` to clear the table without changing the mode. Dispatch ready is low while the sweep runs, and the other ports keep working.
+
+In basic and aggressive mode a load may perform before older store addresses are known, when its predicted color is no higher than the global color. Its writeback can then carry a stale value, which is corrected by a replay before the load retires.
 
 Meeting on one address or resource
 ----------------------------------

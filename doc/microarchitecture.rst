@@ -138,3 +138,12 @@ Cache, misses and fills
 Tags are kept in two copies, one per pipe, read in AG with VA[11:6]. MESI state and PLRU are flip-flops. Data sits in eight banks selected by PA[5:3], each of two 256 x 64 macros. Bank arbitration is decided in TAG for the DATA cycle. Fills and victim reads take all eight banks and win. When both pipes want one bank, pipe 0 wins and pipe 1 retries.
 
 A miss allocates an MSHR, or merges into the MSHR that already holds its line, in DATA. The MSHR picks its victim way when it sends the request, evicts it at once and reserves the way for its fill. A way with an upgrade in flight, a way reserved for another fill and a way with a drain between its TAG lookup and its write are never chosen. A dirty victim is read into one of two victim entries and leaves with PutM. A request whose victim is dirty waits for a free victim entry, and a request for a line that is still in a victim entry waits for that line's PutAck. The fill buffer holds one line. Its data is written into the banks in one cycle and its tag and state in the next. The MSHR stays busy, and keeps accepting merges for its line, until the second cycle after that tag write, because a load that read the old tags may still be between TAG and DATA.
+
+Speculative loads and the retire check
+--------------------------------------
+
+In basic and aggressive mode a load may also issue when older store addresses are unknown, if its predictor color has arrived and is no higher than the global color in ``rdl_mdp``. Colors are read at dispatch and written into the LQ and SQ entries one or two cycles later. The AGU counts the pipe slots left idle while a load is held back by its color alone and sends the count to the predictor's port monitor.
+
+Every retiring store is compared by ``rdl_rchk`` with the performed younger loads in the LQ, using the two oldest uncommitted SQ entries staged in registers. A differing byte sets the load's exception bit and an equal byte clears it. MSHR evictions mark performed loads to the victim line and the loads in TAG, DATA and WB. A load replays when an exception bit is set, or when it is marked and was not the LQ head when it performed. A load's status is final once the SQ retire pointer has passed its boundary, and only then can it be ready or replay.
+
+A load in TAG in the cycle in which an older store to the same bytes writes back its address does not see that store and retries, because the store can retire before the load performs. At retire, ``rdl_top_train`` sends success updates (a retiring load with its issue color, a retiring store that set no bit with the global color) and one collision update for each replay caused by exception bits.

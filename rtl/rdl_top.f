@@ -1,4 +1,6 @@
 rtl/pkg/rdl_pkg.sv
+rtl/rchk/rdl_rchk_pkg.sv
+rtl/mdp/rdl_mdp_pkg.sv
 rtl/lq/rdl_lq_pkg.sv
 rtl/common/rdl_fifo.sv
 rtl/common/rdl_sram_1p.sv
@@ -17,5 +19,12 @@ rtl/dc/rdl_dc_victim.sv
 rtl/dc/rdl_dc.sv
 rtl/mshr/rdl_mshr.sv
 rtl/coh/rdl_coh.sv
+rtl/mdp/rdl_mdp_read.sv
+rtl/mdp/rdl_mdp_update.sv
+rtl/mdp/rdl_mdp_monitor.sv
+rtl/mdp/rdl_mdp.sv
+rtl/rchk/rdl_rchk_entry.sv
+rtl/rchk/rdl_rchk.sv
 rtl/top/rdl_top_csr.sv
+rtl/top/rdl_top_train.sv
 rtl/top/rdl_top.sv

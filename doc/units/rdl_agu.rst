@@ -280,3 +280,8 @@ Not built yet
 -------------
 
 Atomics, LR/SC, FENCE and SFENCE.VMA are not handled, and an access that crosses a doubleword raises address-misaligned. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. A TLB miss waits on ``WAIT_WALK`` and a TLB fault raises a page fault, but ``rdl_tlb`` reports neither in this release. Replay candidates must never carry ``addr_fault``, because the pipe never parks an operand that failed a check.
+
+Colors, marks and the store race
+--------------------------------
+
+A fresh load is eligible by color when colors are enabled and the color read from its LQ entry is valid and no higher than the global color. Every operation carries the global color of its AG cycle, which a load returns as ``issue_color``. The line of each load in TAG, DATA and WB is offered to the retire check, and a returned mark is carried with the load to its result. A load in TAG that overlaps an older store in WB of either pipe waits on ``WAIT_RETRY``, because that store's address is not yet visible to forwarding. ``agu_mdp_idle_slots_ag_o`` counts the pipes left without an operation while the LQ reports a load held back by its color alone.

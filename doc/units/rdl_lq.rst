@@ -227,7 +227,16 @@ Results are written to ``build/unit_lq``. The random case fails if any of the ca
 
 The case items of the wait release function are reported as never hit by the coverage tool, because it does not count lines inside that function. Every wait kind is released in the test, which prints how often each was released.
 
+Retire check and predictor fields
+---------------------------------
+
+Each entry also holds its predictor color (valid bit and two bits, written by the color result and cleared at allocation), eight exception bits, the mark bit, the oldest-at-perform bit, the global color at issue and the MDP index and dispatch color of the last store that set an exception bit. The exception bits take ``(bits & ~clear) | set`` from the retire check in every cycle. The mark is set by the retire check or by a result that carries one. The oldest-at-perform bit is set when the entry is the head in the cycle its result is written.
+
+A load is eligible when its older store addresses are known, or when colors are enabled and its color is valid and no higher than the global color. ``lq_agu_color_held_ag_o`` is high when some ``LQ_READY`` entry is held back by its color alone.
+
+A load is final when ``sq_lq_retire_ptr_i`` is not older than its ``sq_boundary``. ``ready_index`` is the oldest entry that is not complete, final and free of a replay, and the replay fields name the oldest performed, final entry that the retire check marks for replay. Entries retiring in the same cycle are left out of both. The unit testbench drives the retire pointer, the replay decision and the colors, and checks the ready index, the replay fields, the color reads and the held flag against its model. The exception bits and marks are checked at the top level only.
+
 Not built yet
 -------------
 
-The retire checker and the predictor will add per-byte exception bits, a mark bit, an oldest-at-perform bit, the issue color and the MDP index of a setter store to each entry, and will drive the replay fields of the status. Eligibility by color, and the FENCE and SFENCE.VMA barriers on eligibility, are not built in this release, which runs in conservative mode only.
+The FENCE and SFENCE.VMA barriers on eligibility are not built in this release.

@@ -3,7 +3,7 @@ rdl_mdp
 
 ``rdl_mdp`` is the memory dependence predictor of Ronda-LSU. It follows the color sets scheme described in sections 3 and 4 of *Cost Effective Memory Dependence Prediction using Speculation Levels and Color Sets*. Every load and store PC is given a two-bit color, read when the op is dispatched. A global scheduling color is kept beside the table. When older stores still lack their addresses, the queues let a load issue only if its color is no higher than the global color, so colors order loads by how risky they are. The global color moves with the load port utilization and with the colors of the stores that enter. Loads and stores train their colors at retire.
 
-In this release the unit is built and tested on its own. The ports are described below so that ``rdl_top`` can connect them later.
+The unit is instantiated in ``rdl_top`` (see `Connection`_).
 
 Table organization
 ------------------
@@ -309,7 +309,7 @@ Unit testbench
 
 Each random case also fails if it never reached the events it exists for (deferred reads, drops, flushed reads, clears, resets or monitor reports).
 
-Not yet connected
------------------
+Connection
+----------
 
-``rdl_top`` does not instantiate the unit in this release. When it does, it must compute the read fields from its dispatch registers, AND ``mdp_top_dispatch_ready_o`` and ``!mdp_top_busy_o`` into its dispatch ready, send the results to the LQ and SQ, and pass the mode, window and threshold from ``rdl_top_csr``. The CSR block has no clear request yet, so ``csr_mdp_clear_i`` must be tied low until one is added. The retire side that produces the success and collision updates and the AGU count of idle slots do not exist yet, and the queues do not yet use the colors, so every mode still behaves as conservative.
+``rdl_top`` computes the read fields from its dispatch registers and ANDs ``mdp_top_dispatch_ready_o`` and ``!mdp_top_busy_o`` into its dispatch ready. The color results go to the LQ and SQ entries named in them. The mode, window, threshold and the clear pulse (``rdl_mdpctl`` bit 8) come from ``rdl_top_csr``. The AGU supplies the idle slot count, and ``rdl_top_train`` builds the success and collision updates at retire. Only one success update is sent per cycle, the oldest retiring op whose update would change its entry, so a second one in the same cycle is lost. The dispatch color of the store named in a collision is taken from the younger retiring store when its MDP index equals the setter's, and from the older one otherwise.

@@ -262,7 +262,7 @@ Verification
 
 ``make -f dv/formal/rchk/formal.mk formal-rchk`` proves the unit by k-induction (depth 3) at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 in ``build/formal_rchk``. The harness keeps its own copy of the staged stores and computes the expected result from the youngest retiring store that writes each byte. It proves the set and clear masks of every load and byte after one or two retiring stores, that no bit is touched for an older or unperformed load, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. The only assumptions are a reset in the first cycle and that retires name staged slots in order. A second run reaches covers of a paired retire that both sets and clears bits of one load, of both stores setting bits of one load, and of a mark, so the assumptions are known to leave these cases open.
 
-Not yet connected
------------------
+Connection
+----------
 
-The unit is built and tested on its own in this release. It is not yet instantiated in ``rdl_top`` or listed in ``rtl/rdl_top.f``, and the LQ and SQ do not yet drive or use its ports. ``rtl/rchk/rdl_rchk.f`` lists its sources. The top Makefile does not yet include ``dv/formal/rchk/formal.mk``. SC and AMOs are to be checked when they perform at the store buffer head, with the bytes they actually write, and the unit has no port for that check yet.
+``rdl_top`` instantiates the unit. The SQ drives the staged stores, and the retire vector is built from the number of stores retiring in the cycle. The line event is raised in the cycle after an MSHR eviction is accepted by the cache, when the victim was valid, with the victim tag from the cache's eviction response. Note that a load whose TAG lookup falls in the cycle in which an older store's address is written back does not see that store through forwarding and could perform in the store's retire cycle, out of reach of the check. The AGU makes such a load retry (``WAIT_RETRY``). SC and AMOs are not checked yet.

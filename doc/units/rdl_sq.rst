@@ -224,3 +224,8 @@ Not built yet
 * ``WAIT_WALK`` is released at once, like ``WAIT_RETRY``. With translation the queue will need a walk-done input.
 * The retire checker will need the address, lanes, data and MDP index of the two oldest uncommitted stores in registers. The retire pointer already names the first of them, so the staging registers can be loaded from it.
 * Atomics, fences and the memory dependence predictor do not use the queue yet. The opcode and MDP index are kept in every entry for them.
+
+Retire check and predictor ports
+--------------------------------
+
+Each entry also keeps its predictor color, written by the color result and cleared at allocation. ``sq_top_retire_color_o`` gives the colors of the two oldest uncommitted entries and ``sq_lq_retire_ptr_o`` the retire pointer. ``sq_rchk_stage_valid_o``, ``sq_rchk_stage_o`` and ``sq_rchk_stage_lanes_o`` give the two entries that are the oldest uncommitted ones in the next cycle, with this cycle's retire, address and data writes applied, for the retire check. The unit testbench checks the staged pointers of every cycle and the fields of staged stores with a known address and data.

@@ -251,6 +251,7 @@ void Bench::reset(int cycles) {
   csr_queue_.clear();
   csr_log_.clear();
   csr_model_ = CsrModel();
+  csr_model_.resetAt(cycle_);
   applyCore(CoreDrive());
   applyL2(L2Drive());
   top_->rst_ni = 1;
@@ -402,7 +403,10 @@ void Bench::tick() {
     csr_queue_.pop_front();
     CsrRecord record;
     record.req = drive.csr;
-    record.expected = csr_model_.access(drive.csr);
+    record.expected = csr_model_.access(drive.csr, cycle_);
+    if ((csr_model_.mdpctl & 3) != 0) {
+      core_->notePredictedMode();
+    }
     record.cycle = cycle_;
     csr_log_.push_back(record);
   }

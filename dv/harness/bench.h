@@ -18,16 +18,38 @@ namespace rdl {
 
 // Register model from the interface description
 struct CsrModel {
+  // The predictor clear sweep takes 64 cycles. It runs from the first cycle after reset, and
+  // from the third cycle after a request that writes rdl_mdpctl bit 8. A read reports the
+  // sweep one cycle after its request, so bit 8 reads 1 for requests in [start - 1, start + 62].
+  static constexpr uint64_t kSweepCycles = 64;
+  static constexpr uint64_t kClearStartDelay = 3;
+
   uint64_t mdpctl = 0;
   uint64_t mdpmon = 0x00100040ull;
+  std::vector<uint64_t> sweep_starts;  // a restart extends the running sweep, so busy is the union
 
-  CsrResp access(const CsrReq& req) {
+  // Cycle numbers are those of the requests; the first cycle after reset is given here
+  void resetAt(uint64_t first_cycle) { sweep_starts.assign(1, first_cycle); }
+
+  bool sweepSeen(uint64_t cycle) const {
+    for (uint64_t start : sweep_starts) {
+      if (cycle + 1 >= start && cycle + 1 < start + kSweepCycles) {
+        return true;
+      }
+    }
+    return false;
+  }
+
+  CsrResp access(const CsrReq& req, uint64_t cycle) {
     CsrResp resp;
     bool pmp = req.addr == 0x3A0 || req.addr == 0x3A2 || (req.addr >= 0x3B0 && req.addr <= 0x3BF);
     if (req.addr == 0x7C0) {
-      resp.rdata = mdpctl;
+      resp.rdata = mdpctl | (sweepSeen(cycle) ? 0x100ull : 0);
       if (req.write && (req.wdata & 3) != 3) {
         mdpctl = req.wdata & 3;
+      }
+      if (req.write && (req.wdata & 0x100) != 0) {
+        sweep_starts.push_back(cycle + kClearStartDelay);
       }
     } else if (req.addr == 0x7C1) {
       resp.rdata = mdpmon;

@@ -31,6 +31,7 @@ void CoreModel::reset() {
   rob_next_ = 0;
   junk_left_ = 0;
   junk_flush_pending_ = false;
+  predicted_mode_seen_ = false;
   last_flush_cycle_ = ~0ull;
   flushed_tags_.clear();
   next_prog_ = 0;
@@ -245,7 +246,10 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
   if (expected != ref_.loadValue(inst.op, {})) {
     ++stats_.forwarded_loads;
   }
-  if (wb.data != expected) {
+  if (wb.data != expected && (config_.speculative_loads || predicted_mode_seen_)) {
+    inst.wb_stale = true;
+    ++stats_.stale_writebacks;
+  } else if (wb.data != expected) {
     error(now, describe(inst) + ": writeback data " + hex(wb.data) + ", expected " + hex(expected));
   } else if (inst.prog >= 0 && inst.op.has_value && wb.data != inst.op.value) {
     error(now, describe(inst) + ": writeback data " + hex(wb.data) + " matches the model but the trace has " +
@@ -288,7 +292,10 @@ void CoreModel::retire(const CoreSample& sample, uint64_t now, CoreDrive& drive,
       uint64_t expected = ref_.loadValue(inst.op, {});
       if (inst.wb.data != expected) {
         error(now, "retired " + describe(inst) + ": value " + hex(inst.wb.data) + ", program order gives " +
-                       hex(expected));
+                       hex(expected) + (inst.wb_stale ? " (stale writeback not replayed)" : ""));
+      } else if (inst.op.has_value && inst.wb.data != inst.op.value) {
+        error(now, "retired " + describe(inst) + ": value " + hex(inst.wb.data) + ", the trace has " +
+                       hex(inst.op.value));
       }
       op.lq_valid = true;
       op.lq_index = inst.lq;

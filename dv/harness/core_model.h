@@ -59,6 +59,8 @@ struct CoreConfig {
   int wrong_path_max = 6;
   double dispatch_with_flush_prob = 0.5;
   bool check_wb_value = true;
+  // Predicted modes: a load may write back a stale value if it is replayed before it retires
+  bool speculative_loads = false;
   bool allow_faults = false;
 };
 
@@ -72,6 +74,8 @@ class CoreModel {
   void setProgram(const std::vector<ProgramOp>* program);
   void setJunkSource(JunkSource source) { junk_source_ = std::move(source); }
   void setConfig(const CoreConfig& config) { config_ = config; }
+  // A CSR write selected a predicted mode: loads may write back stale values from now on
+  void notePredictedMode() { predicted_mode_seen_ = true; }
 
   // Restart after a reset of the LSU
   void reset();
@@ -104,6 +108,7 @@ class CoreModel {
     uint64_t forwarded_loads = 0;  // loads with a byte from an older store still in flight
     uint64_t ready_low_cycles = 0;
     uint64_t flush_with_dispatch = 0;
+    uint64_t stale_writebacks = 0;  // wrong writeback values, each later replayed
   };
   const Stats& stats() const { return stats_; }
   void clearStats() { stats_ = Stats(); }
@@ -129,6 +134,7 @@ class CoreModel {
     bool wb_done = false;
     Writeback wb;
     uint64_t wb_cycle = 0;
+    bool wb_stale = false;
   };
 
   void error(uint64_t now, const std::string& text);
@@ -155,6 +161,7 @@ class CoreModel {
   uint8_t rob_next_ = 0;
   int junk_left_ = 0;
   bool junk_flush_pending_ = false;
+  bool predicted_mode_seen_ = false;
   uint64_t junk_flush_cycle_ = 0;
   uint64_t last_flush_cycle_ = ~0ull;
   std::set<uint8_t> flushed_tags_;

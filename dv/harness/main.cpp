@@ -78,11 +78,24 @@ int main(int argc, char** argv) {
       if (!error.empty()) {
         reason = error;
       } else {
-        rdl::Bench bench(full_name, options.seed, trace.memory, context.get());
-        bench.setStopOnAssert(options.stop_on_assert);
-        bench.setPortLog(options.log_from, options.log_to);
-        passed = rdl::runKernel(bench, trace);
-        reason = bench.failure();
+        // Each predictor mode runs on a fresh bench and context, because the kernel changes memory
+        passed = true;
+        for (uint64_t mode = 0; mode < 3 && passed; ++mode) {
+          if (mode > 0) {
+            context = std::make_unique<VerilatedContext>();
+            context->commandArgs(argc, argv);
+            context->fatalOnError(false);
+          }
+          rdl::Bench bench(full_name, options.seed, trace.memory, context.get());
+          bench.setStopOnAssert(options.stop_on_assert);
+          bench.setPortLog(options.log_from, options.log_to);
+          passed = rdl::runKernel(bench, trace, mode);
+          reason = bench.failure();
+          if (context->gotError() && reason.empty()) {
+            passed = false;
+            reason = "assertion failed in the design (run went on, no other check failed)";
+          }
+        }
       }
     } else {
       const rdl::TestEntry* entry = nullptr;

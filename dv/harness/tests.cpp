@@ -163,14 +163,15 @@ GenConfig conflictFootprint() {
 bool testResetOutputs(Bench& bench, const TestOptions&) {
   bench.setStrictResetOutputs(true);
   bench.reset(5);
-  for (int i = 0; i < 40 && !bench.failed(); ++i) {
+  // Dispatch ready stays low while the predictor table is cleared after reset
+  for (int i = 0; i < 40 + static_cast<int>(CsrModel::kSweepCycles) && !bench.failed(); ++i) {
     bench.tick();
   }
   if (bench.failed()) {
     return false;
   }
   if (bench.firstReadyCycle() == 0) {
-    bench.fail("dispatch ready never rose within 40 cycles of reset");
+    bench.fail("dispatch ready never rose within 40 cycles of the end of the reset sweep");
     return false;
   }
   std::printf("[reset_outputs] dispatch ready first high at cycle %lu\n",
@@ -219,6 +220,12 @@ bool testCsr(Bench& bench, const TestOptions& options) {
   add(false, 0x7C0, 0);
   add(true, 0x7C0, 2);
   add(true, 0x7C0, 0);
+  // Clear the predictor, keeping the mode with a mode field of 3, then watch bit 8
+  add(true, 0x7C0, 0x103);
+  add(false, 0x7C0, 0);
+  add(false, 0x7C0, 0);
+  add(true, 0x7C0, 0x101);
+  add(false, 0x7C0, 0);
   add(true, 0x7C1, (40ull << 16) | 200);
   add(false, 0x7C1, 0);
   for (uint16_t addr : {0x3A0, 0x3A2, 0x3B0, 0x3B7, 0x3BF}) {
@@ -238,12 +245,14 @@ bool testCsr(Bench& bench, const TestOptions& options) {
   }
 
   bench.reset(5);
+  uint64_t first_cycle = bench.now();
   for (int i = 0; i < 4; ++i) {
     bench.tick();
   }
 
   // Spaced accesses, then back to back, against one register model
   CsrModel model;
+  model.resetAt(first_cycle);
   for (int pass = 0; pass < 2 && !bench.failed(); ++pass) {
     size_t first = bench.csrLog().size();
     for (const CsrReq& req : steps) {
@@ -260,7 +269,7 @@ bool testCsr(Bench& bench, const TestOptions& options) {
     for (size_t i = 0; i < steps.size() && !bench.failed(); ++i) {
       const CsrReq& req = steps[i];
       const CsrRecord& record = log[first + i];
-      CsrResp expected = model.access(req);
+      CsrResp expected = model.access(req, record.cycle);
       std::string what = std::string(req.write ? "write " : "read ") + hex(req.addr) +
                          (req.write ? " data " + hex(req.wdata) : "") + (pass == 0 ? " (spaced)" : " (back to back)") +
                          " access " + std::to_string(i);
@@ -654,8 +663,9 @@ bool testModeRandom(Bench& bench, const TestOptions& options, uint64_t mode, con
   for (int i = 0; i < 6; ++i) {
     bench.tick();
   }
-  // Every mode behaves as conservative in this release, so writebacks are checked too
+  // Loads may write back stale values in the predicted modes; retired values are always checked
   CoreConfig core;
+  core.speculative_loads = mode != 0;
   bench.core().setConfig(core);
   GenConfig gen = smallFootprint();
   gen.store_prob = 0.5;
@@ -664,6 +674,9 @@ bool testModeRandom(Bench& bench, const TestOptions& options, uint64_t mode, con
   std::printf("[%s] predictor mode %lu, 3000 ops\n", name, static_cast<unsigned long>(mode));
   bool ok = bench.runProgram(program, 1000000);
   report(bench, name);
+  std::printf("[%s] %lu replays, %lu stale writebacks replayed\n", name,
+              static_cast<unsigned long>(bench.core().stats().replays),
+              static_cast<unsigned long>(bench.core().stats().stale_writebacks));
   return ok && finish(bench, false);
 }
 
@@ -860,24 +873,47 @@ bool testSelfCheck(Bench& bench, const TestOptions& options) {
 
 }  // namespace
 
-bool runKernel(Bench& bench, const Trace& trace) {
+bool runKernel(Bench& bench, const Trace& trace, uint64_t mode) {
+  static const char* const kModeNames[] = {"conservative", "basic", "aggressive"};
   // Operands issue as soon as their producers have written back
-  bench.core().setConfig(steadyCore());
+  CoreConfig core = steadyCore();
+  core.speculative_loads = mode != 0;
+  bench.core().setConfig(core);
   L2Config l2;
   l2.grant_shared_prob = 0.0;  // a lone requester gets E, as from a single-core L2
   bench.l2().setConfig(l2);
   bench.setWatchdog(20000);
   bench.reset(5);
-  std::printf("[kernel_%s] %zu ops, %lu loads\n", trace.name.c_str(), trace.ops.size(),
-              static_cast<unsigned long>(trace.loads));
+
+  // Select the mode, and count cycles from the end of the reset sweep
+  CsrReq req;
+  req.write = true;
+  req.addr = 0x7C0;
+  req.wdata = mode;
+  bench.queueCsr(req);
+  for (int i = 0; i < 200 && (bench.firstReadyCycle() == 0 || bench.csrLog().empty() ||
+                              !bench.csrLog().back().answered);
+       ++i) {
+    bench.tick();
+  }
+  if (bench.firstReadyCycle() == 0) {
+    bench.fail("dispatch ready never rose after reset");
+    return false;
+  }
+  std::printf("[kernel_%s] mode %s, %zu ops, %lu loads\n", trace.name.c_str(), kModeNames[mode],
+              trace.ops.size(), static_cast<unsigned long>(trace.loads));
   uint64_t start = bench.now();
   bool ok = bench.runProgram(trace.ops, 5000000);
   uint64_t cycles = bench.now() - start;
   const auto& stats = bench.core().stats();
   double flushes = trace.loads == 0 ? 0.0 : 1000.0 * static_cast<double>(stats.replays) / trace.loads;
+  std::printf("[kernel_%s] mode %s: %lu replays, %lu stale writebacks replayed, %lu loads retired\n",
+              trace.name.c_str(), kModeNames[mode], static_cast<unsigned long>(stats.replays),
+              static_cast<unsigned long>(stats.stale_writebacks), static_cast<unsigned long>(stats.loads_retired));
   if (ok) {
-    std::printf("KERNEL %s cycles %lu loads %lu flushes_per_1000_loads %.2f\n", trace.name.c_str(),
-                static_cast<unsigned long>(cycles), static_cast<unsigned long>(trace.loads), flushes);
+    std::printf("KERNEL %s mode %s cycles %lu loads %lu flushes_per_1000_loads %.2f\n", trace.name.c_str(),
+                kModeNames[mode], static_cast<unsigned long>(cycles), static_cast<unsigned long>(trace.loads),
+                flushes);
   }
   return ok && finish(bench, true);
 }

@@ -25,6 +25,6 @@ struct TestEntry {
 };
 
 const std::vector<TestEntry>& testList();
-bool runKernel(Bench& bench, const Trace& trace);
+bool runKernel(Bench& bench, const Trace& trace, uint64_t mode);
 
 }  // namespace rdl

@@ -2,7 +2,10 @@
 
 module rdl_agu
   import rdl_pkg::*;
-(
+  import rdl_rchk_pkg::*;
+#(
+    localparam int unsigned IDLE_WIDTH = $clog2(PIPE_COUNT + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -25,6 +28,18 @@ module rdl_agu
     output park_t [PIPE_COUNT-1:0] agu_lq_park_ag_o,
     output logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb_o,
     output lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb_o,
+
+    // Color eligibility and port monitor
+    input entry_color_t [PIPE_COUNT-1:0] lq_agu_color_ag_i,
+    input logic lq_agu_color_held_ag_i,
+    input logic mdp_agu_color_enable_i,
+    input color_t mdp_agu_global_color_i,
+    output logic [IDLE_WIDTH-1:0] agu_mdp_idle_slots_ag_o,
+
+    // Line marks for loads in the pipes
+    output logic [PIPE_COUNT-1:0][MARK_STAGE_COUNT-1:0] agu_rchk_line_valid_o,
+    output line_addr_t [PIPE_COUNT-1:0][MARK_STAGE_COUNT-1:0] agu_rchk_line_o,
+    input logic [PIPE_COUNT-1:0][MARK_STAGE_COUNT-1:0] rchk_agu_line_mark_i,
 
     // Store queue
     output sq_ptr_t [PIPE_COUNT-1:0] agu_sq_info_index_ag_o,
@@ -102,6 +117,7 @@ module rdl_agu
     exc_cause_e cause;
     data_t vaddr;
     byte_mask_t mask;
+    color_t issue_color;
   } tag_stage_t;
 
   // Operation entering DATA
@@ -118,6 +134,9 @@ module rdl_agu
     byte_mask_t mask;
     dc_lookup_t lookup;
     logic bank_grant;
+    logic store_race;
+    logic marked;
+    color_t issue_color;
   } data_stage_t;
 
   // Operation in the writeback port register
@@ -132,6 +151,8 @@ module rdl_agu
     byte_mask_t mask;
     way_index_t way;
     data_t data;
+    logic marked;
+    color_t issue_color;
   } wb_stage_t;
 
   function automatic logic lq_younger(logic [QUEUE_PTR_WIDTH-1:0] index, lq_ptr_t flush_index);
@@ -140,6 +161,12 @@ module rdl_agu
 
   function automatic logic sq_younger(logic [QUEUE_PTR_WIDTH-1:0] index, sq_ptr_t flush_index);
     return !sq_ptr_older(sq_ptr_t'(index), flush_index);
+  endfunction
+
+  // A store exactly one lap behind the boundary counts as older, as in the SQ
+  function automatic logic store_before(sq_ptr_t store, sq_ptr_t position);
+    return sq_ptr_older(store, position) ||
+        ((store.index == position.index) && (store.wrap != position.wrap));
   endfunction
 
   function automatic logic state_owned(mesi_e state);
@@ -263,11 +290,12 @@ module rdl_agu
     assign fresh_live[pipe] = top_agu_issue_valid_ag_i[pipe]
         && !(fresh_load[pipe] ? lq_flushed : sq_flushed);
 
-    // Apply conservative eligibility
+    // Eligible when older store addresses are known, or by color
     assign fresh_eligible[pipe] = !fresh_load[pipe] || !sq_agu_oldest_unknown_valid_i
         || !sq_ptr_older(
         sq_agu_oldest_unknown_i, lq_info.sq_boundary
-    );
+    ) || (mdp_agu_color_enable_i && lq_agu_color_ag_i[pipe].valid &&
+          (lq_agu_color_ag_i[pipe].color <= mdp_agu_global_color_i));
 
     assign fresh_stage[pipe] = '{
             index: issue.index,
@@ -278,7 +306,8 @@ module rdl_agu
             exception: fresh_fault[pipe],
             cause: fresh_cause[pipe],
             vaddr: fresh_vaddr[pipe],
-            mask: size_byte_mask(fresh_opcode[pipe].size, fresh_vaddr[pipe][DW_OFFSET_WIDTH-1:0])
+            mask: size_byte_mask(fresh_opcode[pipe].size, fresh_vaddr[pipe][DW_OFFSET_WIDTH-1:0]),
+            issue_color: mdp_agu_global_color_i
         };
 
     // Park losers with their VA
@@ -312,7 +341,8 @@ module rdl_agu
           size_byte_mask
           (
               sq_agu_issue_ag_i.info.opcode.size, sq_agu_issue_ag_i.addr[DW_OFFSET_WIDTH-1:0]
-          )
+          ),
+          issue_color: mdp_agu_global_color_i
       };
 
   for (genvar candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin : g_lq_replay
@@ -335,7 +365,8 @@ module rdl_agu
             (
                 lq_agu_issue_ag_i[candidate].info.opcode.size,
                 lq_agu_issue_ag_i[candidate].addr[DW_OFFSET_WIDTH-1:0]
-            )
+            ),
+            issue_color: mdp_agu_global_color_i
         };
   end
 
@@ -354,7 +385,8 @@ module rdl_agu
           exception: 1'b0,
           cause: CAUSE_STORE_ACCESS,
           vaddr: XLEN'({sb_agu_drain_ag_i.line_addr, {LINE_OFFSET_WIDTH{1'b0}}}),
-          mask: sb_agu_drain_ag_i.banks
+          mask: sb_agu_drain_ag_i.banks,
+          issue_color: mdp_agu_global_color_i
       };
 
   // Arbitrate the pipe slots
@@ -423,6 +455,15 @@ module rdl_agu
         && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin
       select_drain = 1'b1;
       pipe_taken[DRAIN_PIPE] = 1'b1;
+    end
+  end
+
+  // Count slots left idle while a load waits only for its color
+  always_comb begin
+    agu_mdp_idle_slots_ag_o = '0;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      agu_mdp_idle_slots_ag_o = agu_mdp_idle_slots_ag_o +
+          IDLE_WIDTH'(lq_agu_color_held_ag_i && !pipe_taken[pipe]);
     end
   end
 
@@ -517,6 +558,7 @@ module rdl_agu
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_tag
     dc_lookup_t lookup;
     logic owned;
+    logic store_race;
 
     assign lookup = dc_agu_lookup_tag_i[pipe];
     assign owned = lookup.hit && state_owned(lookup.state);
@@ -567,6 +609,21 @@ module rdl_agu
             byte_mask: tag_q[pipe].mask
         };
 
+    // A store address written back in this cycle is not yet seen by forwarding, and its retire
+    // check may run before this load performs, so the load retries instead.
+    always_comb begin
+      store_race = 1'b0;
+      for (int other = 0; other < PIPE_COUNT; other++) begin
+        if (wb_store_valid_q[other] && wb_q[other].done && store_before(
+                sq_ptr_t'(wb_q[other].index), tag_q[pipe].sq_boundary
+            ) && (wb_q[other].paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH] ==
+                  tag_paddr[pipe][PADDR_WIDTH-1:DW_OFFSET_WIDTH]) &&
+                ((wb_q[other].mask & tag_q[pipe].mask) != '0)) begin
+          store_race = 1'b1;
+        end
+      end
+    end
+
     assign tag_next[pipe] = '{
             index: tag_q[pipe].index,
             rob_tag: tag_q[pipe].rob_tag,
@@ -594,7 +651,10 @@ module rdl_agu
             ppn: tag_paddr[pipe][PADDR_WIDTH-1:PAGE_OFFSET_WIDTH],
             mask: tag_q[pipe].mask,
             lookup: lookup,
-            bank_grant: agu_dc_bank_req_valid_tag_o[pipe] && dc_agu_bank_grant_tag_i[pipe]
+            bank_grant: agu_dc_bank_req_valid_tag_o[pipe] && dc_agu_bank_grant_tag_i[pipe],
+            store_race: store_race,
+            marked: rchk_agu_line_mark_i[pipe][MARK_TAG],
+            issue_color: tag_q[pipe].issue_color
         };
   end
 
@@ -636,6 +696,7 @@ module rdl_agu
     logic miss;
     wait_t wait_on;
     data_t value;
+    fwd_resp_t sq_answer;
 
     assign stage = data_q[pipe];
     assign paddr = {stage.ppn, stage.vaddr[PAGE_OFFSET_WIDTH-1:0]};
@@ -649,6 +710,16 @@ module rdl_agu
         stage.index, top_agu_flush_i.sq_index
     ));
     assign data_drain[pipe] = (pipe == DRAIN_PIPE) && data_drain_valid_q;
+
+    // Retry a load that met a store address in flight
+    always_comb begin
+      sq_answer = sq_agu_fwd_data_i[pipe];
+      if (stage.store_race) begin
+        sq_answer.overlap = 1'b1;
+        sq_answer.hit = 1'b0;
+        sq_answer.wait_on = '{kind: WAIT_RETRY, id: '0};
+      end
+    end
 
     rdl_agu_outcome u_outcome (
         .drain_i(data_drain[pipe]),
@@ -664,7 +735,7 @@ module rdl_agu
         .bank_grant_i(stage.bank_grant),
         .pmp_fault_i(tlb_agu_pmp_fault_data_i[pipe]),
         .bank_data_i(dc_agu_read_data_i[pipe]),
-        .sq_answer_i(sq_agu_fwd_data_i[pipe]),
+        .sq_answer_i(sq_answer),
         .sb_answer_i(sb_agu_fwd_data_i[pipe]),
         .mshr_answer_i(mshr_agu_resp_data_i[pipe]),
         .exception_o(exception),
@@ -697,7 +768,9 @@ module rdl_agu
             paddr: paddr,
             mask: stage.mask,
             way: stage.lookup.way,
-            data: exception ? stage.vaddr : (data_store_valid_q[pipe] ? '0 : value)
+            data: exception ? stage.vaddr : (data_store_valid_q[pipe] ? '0 : value),
+            marked: stage.marked || rchk_agu_line_mark_i[pipe][MARK_DATA],
+            issue_color: stage.issue_color
         };
   end
 
@@ -742,7 +815,9 @@ module rdl_agu
             wait_on: wb_q[pipe].wait_on,
             addr: ADDR_WIDTH'(wb_q[pipe].paddr),
             byte_mask: wb_q[pipe].mask,
-            lanes: lanes
+            lanes: lanes,
+            marked: wb_q[pipe].marked || rchk_agu_line_mark_i[pipe][MARK_WB],
+            issue_color: wb_q[pipe].issue_color
         };
 
     assign agu_sq_result_valid_wb_o[pipe] = wb_store_valid_q[pipe];
@@ -762,6 +837,18 @@ module rdl_agu
             cause: wb_q[pipe].cause,
             data: wb_q[pipe].data
         };
+  end
+
+  // Offer the line of each load in TAG, DATA and WB for marking
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_mark
+    assign agu_rchk_line_valid_o[pipe][MARK_TAG] = tag_access[pipe];
+    assign agu_rchk_line_o[pipe][MARK_TAG] = tag_paddr[pipe][PADDR_WIDTH-1:LINE_OFFSET_WIDTH];
+    assign agu_rchk_line_valid_o[pipe][MARK_DATA] = data_load_valid_q[pipe];
+    assign agu_rchk_line_o[pipe][MARK_DATA] = {
+      data_q[pipe].ppn, data_q[pipe].vaddr[PAGE_OFFSET_WIDTH-1:LINE_OFFSET_WIDTH]
+    };
+    assign agu_rchk_line_valid_o[pipe][MARK_WB] = wb_load_valid_q[pipe];
+    assign agu_rchk_line_o[pipe][MARK_WB] = wb_q[pipe].paddr[PADDR_WIDTH-1:LINE_OFFSET_WIDTH];
   end
 
   // Report the drain and write its banks

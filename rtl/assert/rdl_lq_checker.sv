@@ -204,8 +204,17 @@ module rdl_lq_checker
   ))
   else $error("LQ ready index outside the queue span");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !lq_top_status_o.replay_valid)
-  else $error("LQ replay request in conservative mode");
+  // A replay names a performed entry that may not retire
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lq_top_status_o.replay_valid |->
+      (entry_state_q[lq_top_status_o.replay_index.index] == LQ_PERFORMED) &&
+      (lq_ptr_distance(
+      head_q, lq_top_status_o.replay_index
+  ) < lq_ptr_distance(
+      head_q, tail_q
+  )) && !lq_ptr_older(
+      lq_top_status_o.replay_index, lq_top_status_o.ready_index
+  ))
+  else $error("LQ replay names an entry that is not performed or may retire");
 
   // Control outputs known out of reset
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -5,8 +5,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/rdl_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/rdl_pkg.sv" -match "*'pc'*"
 // Store buffer empty flag waits for the fence drain.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rdl_top.sv" -match "*'sb_top_empty'*"
-// Predictor mode and monitor settings wait for the predictor.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rdl_top.sv" -match "*'csr_mdp_*"
+// Predictor event counters have no reader until the counter CSRs are built.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rdl_top.sv" -match "*'mdp_top_*_count_o'*"
 // Checkers are bound to whole port structures and read only the fields their properties need.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/assert/*"
 // The snoop channel stays closed until the snoop pipeline is built.

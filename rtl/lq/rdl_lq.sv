@@ -3,6 +3,7 @@
 module rdl_lq
   import rdl_pkg::*;
   import rdl_lq_pkg::*;
+  import rdl_rchk_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -30,9 +31,19 @@ module rdl_lq
     input logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb_i,
     input lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb_i,
 
+    // Predictor colors
+    input logic [DISPATCH_WIDTH-1:0] top_lq_color_valid_i,
+    input lq_ptr_t [DISPATCH_WIDTH-1:0] top_lq_color_index_i,
+    input color_t [DISPATCH_WIDTH-1:0] top_lq_color_i,
+    input logic mdp_lq_color_enable_i,
+    input color_t mdp_lq_global_color_i,
+    output entry_color_t [PIPE_COUNT-1:0] lq_agu_color_ag_o,
+    output logic lq_agu_color_held_ag_o,
+
     // Eligibility and wake-up levels
     input logic sq_lq_oldest_unknown_valid_i,
     input sq_ptr_t sq_lq_oldest_unknown_i,
+    input sq_ptr_t sq_lq_retire_ptr_i,
     input logic [SQ_DEPTH-1:0] sq_lq_data_valid_i,
     input sq_ptr_t sq_lq_head_i,
     input logic [SB_DEPTH-1:0] sb_lq_valid_i,
@@ -44,8 +55,23 @@ module rdl_lq
     input logic top_lq_flush_valid_i,
     input lq_ptr_t top_lq_flush_index_i,
 
-    // Load retire status
-    output retire_status_t lq_top_status_o
+    // Retire check
+    output rchk_load_t [LQ_DEPTH-1:0] lq_rchk_load_o,
+    output data_t [LQ_DEPTH-1:0] lq_rchk_load_lanes_o,
+    input byte_mask_t [LQ_DEPTH-1:0] rchk_lq_set_i,
+    input byte_mask_t [LQ_DEPTH-1:0] rchk_lq_clear_i,
+    input rchk_setter_t [LQ_DEPTH-1:0] rchk_lq_setter_i,
+    input color_t [LQ_DEPTH-1:0] top_lq_setter_color_i,
+    input logic [LQ_DEPTH-1:0] rchk_lq_mark_i,
+    output byte_mask_t [LQ_DEPTH-1:0] lq_rchk_exception_o,
+    output logic [LQ_DEPTH-1:0] lq_rchk_marked_o,
+    output logic [LQ_DEPTH-1:0] lq_rchk_oldest_o,
+    input logic [LQ_DEPTH-1:0] rchk_lq_replay_i,
+
+    // Load retire status and predictor training
+    output retire_status_t lq_top_status_o,
+    output lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train_o,
+    output lq_collision_t lq_top_collision_o
 );
 
   localparam int unsigned COUNT_WIDTH = LQ_INDEX_WIDTH + 1;
@@ -55,12 +81,19 @@ module rdl_lq
   lq_info_t entry_info_q[LQ_DEPTH];
   addr_t entry_addr_q[LQ_DEPTH];
   logic entry_addr_fault_q[LQ_DEPTH];
-  // Loaded bytes are kept for the retire check, which has no reader in this release.
-  // verilator lint_off UNUSEDSIGNAL
   byte_mask_t entry_byte_mask_q[LQ_DEPTH];
   data_t entry_lanes_q[LQ_DEPTH];
-  // verilator lint_on UNUSEDSIGNAL
   wait_t entry_wait_q[LQ_DEPTH];
+
+  // Retire check and predictor fields
+  entry_color_t entry_color_q[LQ_DEPTH];
+  byte_mask_t entry_exception_q[LQ_DEPTH];
+  logic entry_marked_q[LQ_DEPTH];
+  logic entry_oldest_q[LQ_DEPTH];
+  color_t entry_issue_color_q[LQ_DEPTH];
+  mdp_index_t entry_setter_q[LQ_DEPTH];
+  color_t entry_setter_color_q[LQ_DEPTH];
+  logic [LQ_DEPTH-1:0] entry_retiring;
 
   lq_ptr_t head_q;
   lq_ptr_t tail_q;
@@ -147,15 +180,26 @@ module rdl_lq
         ((store.index == position.index) && (store.wrap != position.wrap));
   endfunction
 
-  // Conservative eligibility
+  // Eligible when older store addresses are known, or by color
+  logic [LQ_DEPTH-1:0] entry_stores_known;
+  logic [LQ_DEPTH-1:0] entry_color_low;
   logic [LQ_DEPTH-1:0] entry_eligible;
+  logic [LQ_DEPTH-1:0] entry_color_held;
 
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-      entry_eligible[entry] = !sq_lq_oldest_unknown_valid_i ||
+      entry_stores_known[entry] = !sq_lq_oldest_unknown_valid_i ||
           !store_before(sq_lq_oldest_unknown_i, entry_info_q[entry].sq_boundary);
+      entry_color_low[entry] = entry_color_q[entry].valid &&
+          (entry_color_q[entry].color <= mdp_lq_global_color_i);
+      entry_eligible[entry] = entry_stores_known[entry] ||
+          (mdp_lq_color_enable_i && entry_color_low[entry]);
+      entry_color_held[entry] = (entry_state_q[entry] == LQ_READY) && !entry_stores_known[entry] &&
+          entry_color_q[entry].valid && !entry_color_low[entry];
     end
   end
+
+  assign lq_agu_color_held_ag_o = |entry_color_held;
 
   // Wait release levels, less the eligibility term which each entry adds
   function automatic logic wait_released(wait_t wait_on);
@@ -232,7 +276,8 @@ module rdl_lq
   // Entry fields for fresh operands
   always_comb begin
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      lq_agu_info_ag_o[pipe] = entry_info_q[agu_lq_info_index_ag_i[pipe].index];
+      lq_agu_info_ag_o[pipe]  = entry_info_q[agu_lq_info_index_ag_i[pipe].index];
+      lq_agu_color_ag_o[pipe] = entry_color_q[agu_lq_info_index_ag_i[pipe].index];
     end
   end
 
@@ -243,6 +288,8 @@ module rdl_lq
     logic [PIPE_COUNT-1:0] park_hit;
     logic [PIPE_COUNT-1:0] result_hit;
     logic [PIPE_COUNT-1:0] grant_hit;
+    logic [DISPATCH_WIDTH-1:0] color_hit;
+    color_t color_value;
     lq_info_t alloc_info;
     // Wrap bits of the pipe indices are checked by the bound checker only.
     // verilator lint_off UNUSEDSIGNAL
@@ -267,6 +314,14 @@ module rdl_lq
       for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
         retire_hit[slot] = top_lq_retire_valid_i[slot] &&
             (retire_ptr[slot].index == LQ_INDEX_WIDTH'(entry));
+      end
+      color_value = top_lq_color_i[0];
+      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+        color_hit[slot] = top_lq_color_valid_i[slot] &&
+            (top_lq_color_index_i[slot].index == LQ_INDEX_WIDTH'(entry));
+        if (color_hit[slot]) begin
+          color_value = top_lq_color_i[slot];
+        end
       end
       park   = agu_lq_park_ag_i[0];
       result = agu_lq_result_wb_i[0];
@@ -299,6 +354,7 @@ module rdl_lq
     end
 
     assign entry_live = (entry_state_q[entry] != LQ_EMPTY);
+    assign entry_retiring[entry] = |retire_hit;
 
     // Next state: allocation, then flush and retire, then pipe events
     always_comb begin
@@ -330,13 +386,32 @@ module rdl_lq
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         entry_state_q[entry] <= LQ_EMPTY;
-        entry_wait_q[entry]  <= '0;
+        entry_wait_q[entry] <= '0;
+        entry_color_q[entry] <= '0;
+        entry_exception_q[entry] <= '0;
+        entry_marked_q[entry] <= 1'b0;
       end else begin
         if (state_d != entry_state_q[entry]) begin
           entry_state_q[entry] <= state_d;
         end
         if (|result_hit) begin
           entry_wait_q[entry] <= result.wait_on;
+        end
+        if (|alloc_hit) begin
+          entry_color_q[entry] <= '0;
+        end else if (|color_hit) begin
+          entry_color_q[entry] <= '{valid: 1'b1, color: color_value};
+        end
+        if (|alloc_hit) begin
+          entry_exception_q[entry] <= '0;
+        end else if ((rchk_lq_set_i[entry] | rchk_lq_clear_i[entry]) != '0) begin
+          entry_exception_q[entry] <= (entry_exception_q[entry] & ~rchk_lq_clear_i[entry]) |
+              rchk_lq_set_i[entry];
+        end
+        if (|alloc_hit) begin
+          entry_marked_q[entry] <= 1'b0;
+        end else if (rchk_lq_mark_i[entry] || ((|result_hit) && result.performed && result.marked)) begin
+          entry_marked_q[entry] <= 1'b1;
         end
       end
     end
@@ -359,48 +434,130 @@ module rdl_lq
       if ((|result_hit) && result.performed) begin
         entry_byte_mask_q[entry] <= result.byte_mask;
         entry_lanes_q[entry] <= result.lanes;
+        entry_oldest_q[entry] <= (head_q.index == LQ_INDEX_WIDTH'(entry));
+        entry_issue_color_q[entry] <= result.issue_color;
+      end
+      if (rchk_lq_setter_i[entry].valid) begin
+        entry_setter_q[entry] <= rchk_lq_setter_i[entry].mdp_index;
+        entry_setter_color_q[entry] <= top_lq_setter_color_i[entry];
       end
     end
   end
 
-  // Oldest entry that is not complete
-  logic [LQ_DEPTH-1:0] incomplete;
-  logic oldest_incomplete_valid;
-  logic [LQ_INDEX_WIDTH-1:0] oldest_incomplete_index;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the first pick is needed for the ready index.
-  logic [LQ_DEPTH-1:0] incomplete_first_onehot;
-  logic incomplete_second_valid;
-  logic [LQ_DEPTH-1:0] incomplete_second_onehot;
-  logic [LQ_INDEX_WIDTH-1:0] incomplete_second_index;
-  // verilator lint_on UNUSEDSIGNAL
-
+  // Present performed loads to the retire check
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-      incomplete[entry] = (entry_state_q[entry] != LQ_EMPTY) &&
-          !lq_state_complete(entry_state_q[entry]);
+      lq_rchk_load_o[entry] = '{
+          performed: entry_state_q[entry] == LQ_PERFORMED,
+          sq_boundary: entry_info_q[entry].sq_boundary,
+          dw_addr: entry_addr_q[entry][PADDR_WIDTH-1:DW_OFFSET_WIDTH],
+          byte_mask: entry_byte_mask_q[entry]
+      };
+      lq_rchk_load_lanes_o[entry] = entry_lanes_q[entry];
+      lq_rchk_exception_o[entry] = entry_exception_q[entry];
+      lq_rchk_marked_o[entry] = entry_marked_q[entry];
+      lq_rchk_oldest_o[entry] = entry_oldest_q[entry];
     end
   end
 
+  // A load is final once every older store has retired and been checked. Entries that retire
+  // in this cycle are left out, so a late mark cannot name a load the core has already retired.
+  logic [LQ_DEPTH-1:0] entry_final;
+  logic [LQ_DEPTH-1:0] not_ready;
+  logic [LQ_DEPTH-1:0] replay_request;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      entry_final[entry] = !store_before(sq_lq_retire_ptr_i, entry_info_q[entry].sq_boundary);
+      not_ready[entry] = (entry_state_q[entry] != LQ_EMPTY) && !entry_retiring[entry] &&
+          !(lq_state_complete(entry_state_q[entry]) && entry_final[entry] &&
+          !rchk_lq_replay_i[entry]);
+      replay_request[entry] = (entry_state_q[entry] == LQ_PERFORMED) && !entry_retiring[entry] &&
+          entry_final[entry] &&
+          rchk_lq_replay_i[entry];
+    end
+  end
+
+  // Oldest entry that may not retire, and oldest replay
+  logic not_ready_valid;
+  logic [LQ_INDEX_WIDTH-1:0] not_ready_index;
+  logic replay_valid;
+  logic [LQ_DEPTH-1:0] replay_onehot;
+  logic [LQ_INDEX_WIDTH-1:0] replay_index;
+  // Only the first pick of each select is used.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LQ_DEPTH-1:0] not_ready_onehot;
+  logic not_ready_second_valid;
+  logic [LQ_DEPTH-1:0] not_ready_second_onehot;
+  logic [LQ_INDEX_WIDTH-1:0] not_ready_second_index;
+  logic replay_second_valid;
+  logic [LQ_DEPTH-1:0] replay_second_onehot;
+  logic [LQ_INDEX_WIDTH-1:0] replay_second_index;
+  // verilator lint_on UNUSEDSIGNAL
+
   rdl_lq_select #(
       .ENTRY_COUNT(LQ_DEPTH)
-  ) u_incomplete_select (
-      .request_i(incomplete),
+  ) u_not_ready_select (
+      .request_i(not_ready),
       .head_index_i(head_q.index),
-      .first_valid_o(oldest_incomplete_valid),
-      .first_onehot_o(incomplete_first_onehot),
-      .first_index_o(oldest_incomplete_index),
-      .second_valid_o(incomplete_second_valid),
-      .second_onehot_o(incomplete_second_onehot),
-      .second_index_o(incomplete_second_index)
+      .first_valid_o(not_ready_valid),
+      .first_onehot_o(not_ready_onehot),
+      .first_index_o(not_ready_index),
+      .second_valid_o(not_ready_second_valid),
+      .second_onehot_o(not_ready_second_onehot),
+      .second_index_o(not_ready_second_index)
+  );
+
+  rdl_lq_select #(
+      .ENTRY_COUNT(LQ_DEPTH)
+  ) u_replay_select (
+      .request_i(replay_request),
+      .head_index_i(head_q.index),
+      .first_valid_o(replay_valid),
+      .first_onehot_o(replay_onehot),
+      .first_index_o(replay_index),
+      .second_valid_o(replay_second_valid),
+      .second_onehot_o(replay_second_onehot),
+      .second_index_o(replay_second_index)
   );
 
   // Load retire status
   always_comb begin
     lq_top_status_o = '0;
     lq_top_status_o.ready_index = tail_q;
-    if (oldest_incomplete_valid) begin
-      lq_top_status_o.ready_index = entry_ptr[oldest_incomplete_index];
+    if (not_ready_valid) begin
+      lq_top_status_o.ready_index = entry_ptr[not_ready_index];
+    end
+    lq_top_status_o.replay_valid   = replay_valid;
+    lq_top_status_o.replay_index   = replay_valid ? entry_ptr[replay_index] : '0;
+    lq_top_status_o.replay_rob_tag = replay_valid ? entry_info_q[replay_index].rob_tag : '0;
+  end
+
+  // Name the colliding store of a replay caused by exception bits
+  always_comb begin
+    lq_top_collision_o = '0;
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      if (replay_onehot[entry]) begin
+        lq_top_collision_o = '{
+            valid: entry_exception_q[entry] != '0,
+            index: entry_ptr[entry],
+            load_index: entry_info_q[entry].mdp_index,
+            load_issue_color: entry_issue_color_q[entry],
+            store_index: entry_setter_q[entry],
+            store_dispatch_color: entry_setter_color_q[entry]
+        };
+      end
+    end
+  end
+
+  // Predictor fields of the retiring loads
+  always_comb begin
+    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+      lq_top_retire_train_o[slot] = '{
+          mdp_index: entry_info_q[retire_ptr[slot].index].mdp_index,
+          issue_color: entry_issue_color_q[retire_ptr[slot].index],
+          dispatch_color: entry_color_q[retire_ptr[slot].index]
+      };
     end
   end
 

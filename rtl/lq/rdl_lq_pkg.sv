@@ -2,6 +2,8 @@
 
 package rdl_lq_pkg;
 
+  import rdl_pkg::*;
+
   // Entry life cycle
   typedef enum logic [2:0] {
     LQ_EMPTY     = 3'd0,
@@ -12,6 +14,23 @@ package rdl_lq_pkg;
     LQ_PERFORMED = 3'd5,
     LQ_FAULTED   = 3'd6
   } lq_state_e;
+
+  // Predictor fields of a retiring load
+  typedef struct packed {
+    mdp_index_t mdp_index;
+    color_t issue_color;
+    entry_color_t dispatch_color;
+  } lq_retire_train_t;
+
+  // Predictor fields of the load named for replay
+  typedef struct packed {
+    logic valid;
+    lq_ptr_t index;
+    mdp_index_t load_index;
+    color_t load_issue_color;
+    mdp_index_t store_index;
+    color_t store_dispatch_color;
+  } lq_collision_t;
 
   function automatic logic lq_state_complete(lq_state_e state);
     return (state == LQ_PERFORMED) || (state == LQ_FAULTED);

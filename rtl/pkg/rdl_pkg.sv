@@ -347,6 +347,12 @@ package rdl_pkg;
     logic addr_fault;
   } sq_issue_t;
 
+  // Predictor color of a queue entry, invalid until the read returns
+  typedef struct packed {
+    logic   valid;
+    color_t color;
+  } entry_color_t;
+
   // Parked fresh operand: its VA is kept in the entry
   typedef struct packed {
     logic [QUEUE_PTR_WIDTH-1:0] index;
@@ -382,6 +388,8 @@ package rdl_pkg;
     addr_t addr;
     byte_mask_t byte_mask;
     data_t lanes;
+    logic marked;
+    color_t issue_color;
   } lq_result_t;
 
   // Store address result at WB

@@ -2,6 +2,7 @@
 
 module rdl_sq
   import rdl_pkg::*;
+  import rdl_rchk_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -25,6 +26,12 @@ module rdl_sq
     input logic  [PIPE_COUNT-1:0] agu_sq_park_valid_ag_i,
     input park_t [PIPE_COUNT-1:0] agu_sq_park_ag_i,
 
+    // Predictor colors
+    input logic [DISPATCH_WIDTH-1:0] top_sq_color_valid_i,
+    input sq_ptr_t [DISPATCH_WIDTH-1:0] top_sq_color_index_i,
+    input color_t [DISPATCH_WIDTH-1:0] top_sq_color_i,
+    output entry_color_t [RETIRE_WIDTH-1:0] sq_top_retire_color_o,
+
     // Store data
     input logic top_sq_data_valid_i,
     input data_issue_t top_sq_data_i,
@@ -43,6 +50,12 @@ module rdl_sq
     output sq_ptr_t sq_lq_oldest_unknown_o,
     output logic [SQ_DEPTH-1:0] sq_lq_data_valid_o,
     output sq_ptr_t sq_lq_head_o,
+    output sq_ptr_t sq_lq_retire_ptr_o,
+
+    // Next cycle's two oldest uncommitted stores for the retire check
+    output logic [RETIRE_WIDTH-1:0] sq_rchk_stage_valid_o,
+    output rchk_store_t [RETIRE_WIDTH-1:0] sq_rchk_stage_o,
+    output data_t [RETIRE_WIDTH-1:0] sq_rchk_stage_lanes_o,
 
     // Retire and flush
     input logic [RETIRE_WIDTH-1:0] top_sq_retire_valid_i,
@@ -144,6 +157,7 @@ module rdl_sq
   addr_t addr_q[SQ_DEPTH];
   logic addr_fault_q[SQ_DEPTH];
   data_t data_q[SQ_DEPTH];
+  entry_color_t color_q[SQ_DEPTH];
 
   // Derive per-entry views from registers
   entry_mask_t upper;
@@ -173,6 +187,7 @@ module rdl_sq
   assign sq_top_tail_o = tail_q;
   assign sq_top_free_count_o = (SQ_INDEX_WIDTH + 1)'(SQ_DEPTH) - sq_ptr_distance(head_q, tail_q);
   assign sq_lq_head_o = head_q;
+  assign sq_lq_retire_ptr_o = retire_ptr_q;
   assign sq_lq_data_valid_o = data_valid_q & valid_q;
 
   // Read entry fields for fresh operands
@@ -347,6 +362,14 @@ module rdl_sq
     end
   end
 
+  // Read the dispatch colors of the retiring stores
+  always_comb begin
+    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+      sq_top_retire_color_o[slot] =
+          color_q[sq_ptr_add(retire_ptr_q, (SQ_INDEX_WIDTH+1)'(slot)).index];
+    end
+  end
+
   // Decode per-entry events
   sq_ptr_t [PIPE_COUNT-1:0] park_ptr;
   entry_mask_t live;
@@ -398,8 +421,70 @@ module rdl_sq
     end
   end
 
+  // Stage the next oldest uncommitted stores with this cycle's writes applied
+  sq_ptr_t retire_ptr_d;
+  sq_ptr_t tail_d;
+  addr_t [SQ_DEPTH-1:0] addr_next;
+  data_t [SQ_DEPTH-1:0] data_next;
+
+  assign retire_ptr_d = sq_ptr_add(retire_ptr_q, retire_count);
+  assign tail_d = sq_ptr_add(alloc_base, alloc_count);
+
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      addr_next[i] = (park_hit[i] || result_hit[i]) ? event_addr[i] : addr_q[i];
+      data_next[i] = data_hit[i] ? top_sq_data_i.data : data_q[i];
+    end
+    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+      sq_ptr_t stage_ptr;
+      mem_size_e stage_size;
+      mdp_index_t stage_index;
+      paddr_t stage_addr;
+      stage_ptr   = sq_ptr_add(retire_ptr_d, (SQ_INDEX_WIDTH + 1)'(slot));
+      stage_size  = info_q[stage_ptr.index].opcode.size;
+      stage_index = info_q[stage_ptr.index].mdp_index;
+      if (alloc_hit[stage_ptr.index]) begin
+        stage_size  = alloc_info[stage_ptr.index].opcode.size;
+        stage_index = alloc_info[stage_ptr.index].mdp_index;
+      end
+      stage_addr = addr_next[stage_ptr.index][PADDR_WIDTH-1:0];
+      sq_rchk_stage_valid_o[slot] = sq_ptr_older(stage_ptr, tail_d);
+      sq_rchk_stage_o[slot] = '{
+          sq_ptr: stage_ptr,
+          dw_addr: stage_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH],
+          byte_mask: size_byte_mask(stage_size, stage_addr[DW_OFFSET_WIDTH-1:0]),
+          mdp_index: stage_index
+      };
+      sq_rchk_stage_lanes_o[slot] = data_next[stage_ptr.index] << {stage_addr[DW_OFFSET_WIDTH-1:0], 3'b000};
+    end
+  end
+
   // Update entry control
   for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_entry
+    logic [DISPATCH_WIDTH-1:0] color_hit;
+    color_t color_value;
+
+    always_comb begin
+      color_value = top_sq_color_i[0];
+      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+        color_hit[slot] = top_sq_color_valid_i[slot] &&
+            (top_sq_color_index_i[slot].index == sq_index_t'(i));
+        if (color_hit[slot]) begin
+          color_value = top_sq_color_i[slot];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        color_q[i] <= '0;
+      end else if (alloc_hit[i]) begin
+        color_q[i] <= '0;
+      end else if (|color_hit) begin
+        color_q[i] <= '{valid: 1'b1, color: color_value};
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q[i] <= 1'b0;

@@ -2,6 +2,9 @@
 
 module rdl_top
   import rdl_pkg::*;
+  import rdl_lq_pkg::*;
+  import rdl_mdp_pkg::*;
+  import rdl_rchk_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -220,6 +223,60 @@ module rdl_top
   logic [PIPE_COUNT-1:0] agu_top_wb_valid;
   writeback_t [PIPE_COUNT-1:0] agu_top_wb;
 
+  logic [DISPATCH_WIDTH-1:0] top_mdp_read_valid;
+  mdp_read_t [DISPATCH_WIDTH-1:0] top_mdp_read;
+  logic mdp_top_dispatch_ready;
+  logic [DISPATCH_WIDTH-1:0] mdp_top_result_valid;
+  mdp_result_t [DISPATCH_WIDTH-1:0] mdp_top_result;
+  mdp_mode_e csr_mdp_mode;
+  logic [MDP_MONITOR_WIDTH-1:0] csr_mdp_window;
+  logic [MDP_MONITOR_WIDTH-1:0] csr_mdp_threshold;
+  logic csr_mdp_clear;
+  logic mdp_top_busy;
+  color_t mdp_top_global_color;
+  logic mdp_top_color_enable;
+  logic [MDP_IDLE_WIDTH-1:0] agu_mdp_idle_slots_ag;
+  logic top_mdp_success_valid;
+  mdp_success_t top_mdp_success;
+  logic top_mdp_collision_valid;
+  mdp_collision_t top_mdp_collision;
+  logic mdp_top_collision_ready;
+
+  logic [DISPATCH_WIDTH-1:0] top_lq_color_valid;
+  lq_ptr_t [DISPATCH_WIDTH-1:0] top_lq_color_index;
+  color_t [DISPATCH_WIDTH-1:0] top_lq_color;
+  logic [DISPATCH_WIDTH-1:0] top_sq_color_valid;
+  sq_ptr_t [DISPATCH_WIDTH-1:0] top_sq_color_index;
+  color_t [DISPATCH_WIDTH-1:0] top_sq_color;
+  entry_color_t [PIPE_COUNT-1:0] lq_agu_color_ag;
+  logic lq_agu_color_held_ag;
+  entry_color_t [RETIRE_WIDTH-1:0] sq_top_retire_color;
+  lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train;
+  lq_collision_t lq_top_collision;
+  sq_ptr_t sq_lq_retire_ptr;
+
+  logic [STAGE_COUNT-1:0] sq_rchk_stage_valid;
+  rchk_store_t [STAGE_COUNT-1:0] sq_rchk_stage;
+  data_t [STAGE_COUNT-1:0] sq_rchk_stage_lanes;
+  logic [STAGE_COUNT-1:0] top_rchk_retire_valid;
+  rchk_load_t [LQ_DEPTH-1:0] lq_rchk_load;
+  data_t [LQ_DEPTH-1:0] lq_rchk_load_lanes;
+  byte_mask_t [LQ_DEPTH-1:0] rchk_lq_set;
+  byte_mask_t [LQ_DEPTH-1:0] rchk_lq_clear;
+  rchk_setter_t [LQ_DEPTH-1:0] rchk_lq_setter;
+  color_t [LQ_DEPTH-1:0] top_lq_setter_color;
+  logic [STAGE_COUNT-1:0] rchk_mdp_store_set;
+  mdp_index_t [STAGE_COUNT-1:0] rchk_mdp_store_index;
+  rchk_line_event_t dc_rchk_line_event;
+  logic [LQ_DEPTH-1:0] rchk_lq_mark;
+  logic [PIPE_COUNT-1:0][MARK_STAGE_COUNT-1:0] agu_rchk_line_valid;
+  line_addr_t [PIPE_COUNT-1:0][MARK_STAGE_COUNT-1:0] agu_rchk_line;
+  logic [PIPE_COUNT-1:0][MARK_STAGE_COUNT-1:0] rchk_agu_line_mark;
+  byte_mask_t [LQ_DEPTH-1:0] lq_rchk_exception;
+  logic [LQ_DEPTH-1:0] lq_rchk_marked;
+  logic [LQ_DEPTH-1:0] lq_rchk_oldest;
+  logic [LQ_DEPTH-1:0] rchk_lq_replay;
+
   // Register core inputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,6 +334,7 @@ module rdl_top
     return (op != MEM_LOAD) && (op != MEM_FENCE);
   endfunction
 
+  lq_ptr_t lq_alloc_base;
   sq_ptr_t sq_alloc_base;
   logic [1:0] lq_alloc_count;
   logic [1:0] sq_alloc_count;
@@ -284,6 +342,7 @@ module rdl_top
   logic [1:0] sq_accept_count;
   logic [DISPATCH_WIDTH-1:0] dispatch_accept;
 
+  assign lq_alloc_base = flush_valid_q ? flush_q.lq_index : lq_top_tail;
   assign sq_alloc_base = flush_valid_q ? flush_q.sq_index : sq_top_tail;
 
   always_comb begin
@@ -301,6 +360,14 @@ module rdl_top
       top_sq_alloc_info[slot].rob_tag = dispatch_op_q[slot].rob_tag;
       top_sq_alloc_info[slot].opcode = dispatch_op_q[slot].opcode;
       top_sq_alloc_info[slot].mdp_index = pc_mdp_index(dispatch_op_q[slot].pc);
+      top_mdp_read_valid[slot] = dispatch_valid_q[slot];
+      top_mdp_read[slot] = '{
+          mdp_index: pc_mdp_index(dispatch_op_q[slot].pc),
+          lq_valid: top_lq_alloc_valid[slot],
+          lq_index: lq_ptr_add(lq_alloc_base, {4'b0000, lq_alloc_count}),
+          sq_valid: top_sq_alloc_valid[slot],
+          sq_index: sq_ptr_add(sq_alloc_base, {4'b0000, sq_alloc_count})
+      };
       lq_alloc_count = lq_alloc_count + {1'b0, top_lq_alloc_valid[slot]};
       sq_alloc_count = sq_alloc_count + {1'b0, top_sq_alloc_valid[slot]};
     end
@@ -330,7 +397,8 @@ module rdl_top
   assign sq_space = {1'b0, sq_top_free_count} - FREE_WIDTH'(sq_alloc_count)
       - FREE_WIDTH'(sq_accept_count);
   assign dispatch_ready_d = !lq_space[FREE_WIDTH-1] && (lq_space >= FREE_WIDTH'(2))
-      && !sq_space[FREE_WIDTH-1] && (sq_space >= FREE_WIDTH'(2));
+      && !sq_space[FREE_WIDTH-1] && (sq_space >= FREE_WIDTH'(2))
+      && mdp_top_dispatch_ready && !mdp_top_busy;
 
   // Fan out retire
   always_comb begin
@@ -341,6 +409,46 @@ module rdl_top
       top_sq_retire_index[slot] = retire_q[slot].sq_index;
     end
   end
+
+  // Send the colors to the queues
+  always_comb begin
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      top_lq_color_valid[slot] = mdp_top_result_valid[slot] && mdp_top_result[slot].lq_valid;
+      top_lq_color_index[slot] = mdp_top_result[slot].lq_index;
+      top_lq_color[slot] = mdp_top_result[slot].color;
+      top_sq_color_valid[slot] = mdp_top_result_valid[slot] && mdp_top_result[slot].sq_valid;
+      top_sq_color_index[slot] = mdp_top_result[slot].sq_index;
+      top_sq_color[slot] = mdp_top_result[slot].color;
+    end
+  end
+
+  // Check the retiring stores, which are always the oldest uncommitted ones
+  assign top_rchk_retire_valid = {&top_sq_retire_valid, |top_sq_retire_valid};
+
+  // Blame the younger retiring store when its index matches the setter. Two stores with one
+  // index share a table entry, so either dispatch color serves.
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      top_lq_setter_color[entry] = sq_top_retire_color[0].color;
+      if (rchk_mdp_store_set[1] && (rchk_lq_setter[entry].mdp_index == rchk_mdp_store_index[1])) begin
+        top_lq_setter_color[entry] = sq_top_retire_color[1].color;
+      end
+    end
+  end
+
+  // Report lines the MSHRs evict, once the cache has read the victim tag
+  set_index_t evict_set_q;
+
+  always_ff @(posedge clk_i) begin
+    if (mshr_dc_line_valid && dc_mshr_line_ready && (mshr_dc_line.op == LINE_EVICT)) begin
+      evict_set_q <= mshr_dc_line.set;
+    end
+  end
+
+  assign dc_rchk_line_event = '{
+          valid: dc_mshr_line_resp_valid && (dc_mshr_line_resp.state != MESI_I),
+          line_addr: {dc_mshr_line_resp.tag, evict_set_q}
+      };
 
   // Register core outputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -354,6 +462,13 @@ module rdl_top
       lq_tail_q <= lq_top_tail;
       sq_tail_q <= sq_top_tail;
       retire_status_q <= lq_top_status;
+      // Apply the flush being taken now, so the status is stale for one cycle only
+      if (flush_valid_q) begin
+        retire_status_q.replay_valid <= 1'b0;
+        if (lq_ptr_older(flush_q.lq_index, lq_top_status.ready_index)) begin
+          retire_status_q.ready_index <= flush_q.lq_index;
+        end
+      end
     end
   end
 
@@ -372,9 +487,87 @@ module rdl_top
       .core_csr_i(csr_q),
       .csr_core_valid_o(lsu_core_csr_valid_o),
       .csr_core_o(lsu_core_csr_o),
-      .csr_mdp_mode_o(),
-      .csr_mdp_window_o(),
-      .csr_mdp_threshold_o()
+      .csr_mdp_mode_o(csr_mdp_mode),
+      .csr_mdp_window_o(csr_mdp_window),
+      .csr_mdp_threshold_o(csr_mdp_threshold),
+      .csr_mdp_clear_o(csr_mdp_clear),
+      .mdp_csr_busy_i(mdp_top_busy)
+  );
+
+  // Memory dependence predictor
+  rdl_mdp u_mdp (
+      .clk_i,
+      .rst_ni,
+      .top_mdp_read_valid_i(top_mdp_read_valid),
+      .top_mdp_read_i(top_mdp_read),
+      .mdp_top_dispatch_ready_o(mdp_top_dispatch_ready),
+      .mdp_top_result_valid_o(mdp_top_result_valid),
+      .mdp_top_result_o(mdp_top_result),
+      .top_mdp_flush_valid_i(flush_valid_q),
+      .top_mdp_flush_i(flush_q),
+      .csr_mdp_mode_i(csr_mdp_mode),
+      .csr_mdp_window_i(csr_mdp_window),
+      .csr_mdp_threshold_i(csr_mdp_threshold),
+      .csr_mdp_clear_i(csr_mdp_clear),
+      .mdp_top_busy_o(mdp_top_busy),
+      .mdp_top_global_color_o(mdp_top_global_color),
+      .mdp_top_color_enable_o(mdp_top_color_enable),
+      .top_mdp_idle_slots_i(agu_mdp_idle_slots_ag),
+      .top_mdp_success_valid_i(top_mdp_success_valid),
+      .top_mdp_success_i(top_mdp_success),
+      .top_mdp_collision_valid_i(top_mdp_collision_valid),
+      .top_mdp_collision_i(top_mdp_collision),
+      .mdp_top_collision_ready_o(mdp_top_collision_ready),
+      .mdp_top_deferred_count_o(),
+      .mdp_top_update_count_o(),
+      .mdp_top_drop_count_o()
+  );
+
+  // Retire-time violation check
+  rdl_rchk u_rchk (
+      .clk_i,
+      .rst_ni,
+      .sq_rchk_stage_valid_i(sq_rchk_stage_valid),
+      .sq_rchk_stage_i(sq_rchk_stage),
+      .sq_rchk_stage_lanes_i(sq_rchk_stage_lanes),
+      .top_rchk_retire_valid_i(top_rchk_retire_valid),
+      .lq_rchk_load_i(lq_rchk_load),
+      .lq_rchk_load_lanes_i(lq_rchk_load_lanes),
+      .rchk_lq_set_o(rchk_lq_set),
+      .rchk_lq_clear_o(rchk_lq_clear),
+      .rchk_lq_setter_o(rchk_lq_setter),
+      .rchk_mdp_store_set_o(rchk_mdp_store_set),
+      .rchk_mdp_store_index_o(rchk_mdp_store_index),
+      .dc_rchk_line_event_i(dc_rchk_line_event),
+      .rchk_lq_mark_o(rchk_lq_mark),
+      .agu_rchk_line_valid_i(agu_rchk_line_valid),
+      .agu_rchk_line_i(agu_rchk_line),
+      .rchk_agu_line_mark_o(rchk_agu_line_mark),
+      .lq_rchk_exception_i(lq_rchk_exception),
+      .lq_rchk_marked_i(lq_rchk_marked),
+      .lq_rchk_oldest_i(lq_rchk_oldest),
+      .rchk_lq_replay_o(rchk_lq_replay)
+  );
+
+  // Predictor updates at retire
+  rdl_top_train u_train (
+      .clk_i,
+      .rst_ni,
+      .top_lq_retire_valid_i(top_lq_retire_valid),
+      .top_sq_retire_valid_i(top_sq_retire_valid),
+      .lq_top_retire_train_i(lq_top_retire_train),
+      .sq_top_retire_color_i(sq_top_retire_color),
+      .rchk_mdp_store_set_i(rchk_mdp_store_set),
+      .rchk_mdp_store_index_i(rchk_mdp_store_index),
+      .lq_top_collision_i(lq_top_collision),
+      .top_flush_valid_i(flush_valid_q),
+      .csr_mdp_mode_i(csr_mdp_mode),
+      .mdp_top_global_color_i(mdp_top_global_color),
+      .top_mdp_success_valid_o(top_mdp_success_valid),
+      .top_mdp_success_o(top_mdp_success),
+      .top_mdp_collision_valid_o(top_mdp_collision_valid),
+      .top_mdp_collision_o(top_mdp_collision),
+      .mdp_top_collision_ready_i(mdp_top_collision_ready)
   );
 
   // Walker port buffers
@@ -457,8 +650,16 @@ module rdl_top
       .agu_lq_park_ag_i(agu_lq_park_ag),
       .agu_lq_result_valid_wb_i(agu_lq_result_valid_wb),
       .agu_lq_result_wb_i(agu_lq_result_wb),
+      .top_lq_color_valid_i(top_lq_color_valid),
+      .top_lq_color_index_i(top_lq_color_index),
+      .top_lq_color_i(top_lq_color),
+      .mdp_lq_color_enable_i(mdp_top_color_enable),
+      .mdp_lq_global_color_i(mdp_top_global_color),
+      .lq_agu_color_ag_o(lq_agu_color_ag),
+      .lq_agu_color_held_ag_o(lq_agu_color_held_ag),
       .sq_lq_oldest_unknown_valid_i(sq_lq_oldest_unknown_valid),
       .sq_lq_oldest_unknown_i(sq_lq_oldest_unknown),
+      .sq_lq_retire_ptr_i(sq_lq_retire_ptr),
       .sq_lq_data_valid_i(sq_lq_data_valid),
       .sq_lq_head_i(sq_lq_head),
       .sb_lq_valid_i(sb_lq_valid),
@@ -467,7 +668,20 @@ module rdl_top
       .top_lq_retire_index_i(top_lq_retire_index),
       .top_lq_flush_valid_i(flush_valid_q),
       .top_lq_flush_index_i(flush_q.lq_index),
-      .lq_top_status_o(lq_top_status)
+      .lq_rchk_load_o(lq_rchk_load),
+      .lq_rchk_load_lanes_o(lq_rchk_load_lanes),
+      .rchk_lq_set_i(rchk_lq_set),
+      .rchk_lq_clear_i(rchk_lq_clear),
+      .rchk_lq_setter_i(rchk_lq_setter),
+      .top_lq_setter_color_i(top_lq_setter_color),
+      .rchk_lq_mark_i(rchk_lq_mark),
+      .lq_rchk_exception_o(lq_rchk_exception),
+      .lq_rchk_marked_o(lq_rchk_marked),
+      .lq_rchk_oldest_o(lq_rchk_oldest),
+      .rchk_lq_replay_i(rchk_lq_replay),
+      .lq_top_status_o(lq_top_status),
+      .lq_top_retire_train_o(lq_top_retire_train),
+      .lq_top_collision_o(lq_top_collision)
   );
 
   // Store queue
@@ -485,6 +699,10 @@ module rdl_top
       .agu_sq_issue_grant_ag_i(agu_sq_issue_grant_ag),
       .agu_sq_park_valid_ag_i(agu_sq_park_valid_ag),
       .agu_sq_park_ag_i(agu_sq_park_ag),
+      .top_sq_color_valid_i(top_sq_color_valid),
+      .top_sq_color_index_i(top_sq_color_index),
+      .top_sq_color_i(top_sq_color),
+      .sq_top_retire_color_o(sq_top_retire_color),
       .top_sq_data_valid_i(data_valid_q),
       .top_sq_data_i(data_q),
       .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb),
@@ -496,6 +714,10 @@ module rdl_top
       .sq_lq_oldest_unknown_o(sq_lq_oldest_unknown),
       .sq_lq_data_valid_o(sq_lq_data_valid),
       .sq_lq_head_o(sq_lq_head),
+      .sq_lq_retire_ptr_o(sq_lq_retire_ptr),
+      .sq_rchk_stage_valid_o(sq_rchk_stage_valid),
+      .sq_rchk_stage_o(sq_rchk_stage),
+      .sq_rchk_stage_lanes_o(sq_rchk_stage_lanes),
       .top_sq_retire_valid_i(top_sq_retire_valid),
       .top_sq_retire_index_i(top_sq_retire_index),
       .top_sq_flush_valid_i(flush_valid_q),
@@ -546,6 +768,14 @@ module rdl_top
       .agu_lq_park_ag_o(agu_lq_park_ag),
       .agu_lq_result_valid_wb_o(agu_lq_result_valid_wb),
       .agu_lq_result_wb_o(agu_lq_result_wb),
+      .lq_agu_color_ag_i(lq_agu_color_ag),
+      .lq_agu_color_held_ag_i(lq_agu_color_held_ag),
+      .mdp_agu_color_enable_i(mdp_top_color_enable),
+      .mdp_agu_global_color_i(mdp_top_global_color),
+      .agu_mdp_idle_slots_ag_o(agu_mdp_idle_slots_ag),
+      .agu_rchk_line_valid_o(agu_rchk_line_valid),
+      .agu_rchk_line_o(agu_rchk_line),
+      .rchk_agu_line_mark_i(rchk_agu_line_mark),
       .agu_sq_info_index_ag_o(agu_sq_info_index_ag),
       .sq_agu_info_ag_i(sq_agu_info_ag),
       .sq_agu_issue_valid_ag_i(sq_agu_issue_valid_ag),

@@ -13,15 +13,19 @@ module rdl_top_csr
 
     output mdp_mode_e csr_mdp_mode_o,
     output logic [15:0] csr_mdp_window_o,
-    output logic [15:0] csr_mdp_threshold_o
+    output logic [15:0] csr_mdp_threshold_o,
+    output logic csr_mdp_clear_o,
+    input logic mdp_csr_busy_i
 );
 
   localparam logic [15:0] WINDOW_RESET = 16'd64;
   localparam logic [15:0] THRESHOLD_RESET = 16'd16;
+  localparam int unsigned MDPCTL_CLEAR_BIT = 8;
 
   mdp_mode_e mdp_mode_q;
   logic [15:0] mdp_window_q;
   logic [15:0] mdp_threshold_q;
+  logic mdp_clear_q;
   logic resp_valid_q;
   csr_resp_t resp_q;
 
@@ -41,7 +45,7 @@ module rdl_top_csr
   always_comb begin
     resp_d = '0;
     if (is_mdpctl) begin
-      resp_d.rdata = {62'd0, mdp_mode_q};
+      resp_d.rdata = XLEN'({mdp_csr_busy_i, 6'd0, mdp_mode_q});
     end else if (is_mdpmon) begin
       resp_d.rdata = {32'd0, mdp_threshold_q, mdp_window_q};
     end else if (!is_pmp) begin
@@ -66,6 +70,16 @@ module rdl_top_csr
     end
   end
 
+  // Pulse the predictor clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mdp_clear_q <= 1'b0;
+    end else begin
+      mdp_clear_q <= core_csr_valid_i && core_csr_i.write && is_mdpctl &&
+          core_csr_i.wdata[MDPCTL_CLEAR_BIT];
+    end
+  end
+
   // Register the response
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,5 +100,6 @@ module rdl_top_csr
   assign csr_mdp_mode_o = mdp_mode_q;
   assign csr_mdp_window_o = mdp_window_q;
   assign csr_mdp_threshold_o = mdp_threshold_q;
+  assign csr_mdp_clear_o = mdp_clear_q;
 
 endmodule

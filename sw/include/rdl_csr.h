@@ -16,6 +16,9 @@
 #define RDL_MDPCTL_MODE_CONSERVATIVE 0u
 #define RDL_MDPCTL_MODE_BASIC 1u
 #define RDL_MDPCTL_MODE_AGGRESSIVE 2u
+#define RDL_MDPCTL_MODE_KEEP 3u
+/* Write 1 to clear the predictor table; reads 1 while the sweep runs */
+#define RDL_MDPCTL_CLEAR (1u << 8)
 
 /* rdl_mdpmon fields */
 #define RDL_MDPMON_WINDOW_SHIFT 0u

@@ -1,5 +1,6 @@
 dv/unit/agu/rdl_agu_waivers.vlt
 rtl/pkg/rdl_pkg.sv
+rtl/rchk/rdl_rchk_pkg.sv
 -f rtl/agu/rdl_agu.f
 rtl/tlb/rdl_tlb.sv
 rtl/assert/rdl_agu_checker.sv

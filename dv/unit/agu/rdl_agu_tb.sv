@@ -36,6 +36,7 @@ module rdl_agu_tb;
     wait_t wait_on;
     data_t data;
     logic port_valid;
+    logic store_race;
   } model_op_t;
 
   typedef struct {
@@ -103,6 +104,9 @@ module rdl_agu_tb;
   park_t [PIPE_COUNT-1:0] agu_lq_park_ag;
   logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb;
   lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb;
+  logic [1:0] agu_mdp_idle_slots_ag;
+  logic [PIPE_COUNT-1:0][rdl_rchk_pkg::MARK_STAGE_COUNT-1:0] agu_rchk_line_valid;
+  line_addr_t [PIPE_COUNT-1:0][rdl_rchk_pkg::MARK_STAGE_COUNT-1:0] agu_rchk_line;
   sq_ptr_t [PIPE_COUNT-1:0] agu_sq_info_index_ag;
   sq_info_t [PIPE_COUNT-1:0] sq_agu_info_ag;
   logic agu_sq_issue_grant_ag;
@@ -154,6 +158,14 @@ module rdl_agu_tb;
       .agu_lq_park_ag_o(agu_lq_park_ag),
       .agu_lq_result_valid_wb_o(agu_lq_result_valid_wb),
       .agu_lq_result_wb_o(agu_lq_result_wb),
+      .lq_agu_color_ag_i('0),
+      .lq_agu_color_held_ag_i(1'b0),
+      .mdp_agu_color_enable_i(1'b0),
+      .mdp_agu_global_color_i(2'd0),
+      .agu_mdp_idle_slots_ag_o(agu_mdp_idle_slots_ag),
+      .agu_rchk_line_valid_o(agu_rchk_line_valid),
+      .agu_rchk_line_o(agu_rchk_line),
+      .rchk_agu_line_mark_i('0),
       .agu_sq_info_index_ag_o(agu_sq_info_index_ag),
       .sq_agu_info_ag_i(sq_agu_info_ag),
       .sq_agu_issue_valid_ag_i(s_sq_valid),
@@ -391,6 +403,7 @@ module rdl_agu_tb;
   int unsigned cov_pmp_fault;
   int unsigned cov_walk;
   int unsigned cov_store_done;
+  int unsigned cov_store_race;
   int unsigned cov_drain_done;
   int unsigned cov_drain_retry;
   int unsigned cov_drain_miss;
@@ -430,7 +443,8 @@ module rdl_agu_tb;
         done: 1'b0,
         wait_on: '{kind: WAIT_NONE, id: '0},
         data: '0,
-        port_valid: 1'b0
+        port_valid: 1'b0,
+        store_race: 1'b0
     };
     return op;
   endfunction
@@ -768,6 +782,17 @@ module rdl_agu_tb;
         cov_tlb_fault++;
       end
       op.walk_wait   = translated && !s_tlb_fault[pipe] && s_tlb_miss[pipe];
+      // A store address written back in this cycle is not yet visible, so the load retries
+      op.store_race  = 1'b0;
+      for (int other = 0; other < PIPE_COUNT; other++) begin
+        sq_ptr_t store;
+        store = sq_ptr_t'(m_wb[other].index);
+        if (m_wb[other].kind == KIND_STORE && m_wb[other].done && (sq_ptr_older(store, op.boundary)
+            || (store.index == op.boundary.index && store.wrap != op.boundary.wrap))
+            && m_wb[other].paddr[39:3] == op.paddr[39:3] && (m_wb[other].mask & op.mask) != '0) begin
+          op.store_race = 1'b1;
+        end
+      end
       tag_next[pipe] = live ? op : empty_op();
     end
     bank_grant = bank_grants(bank_valid, bank_req, s_grant);
@@ -821,6 +846,12 @@ module rdl_agu_tb;
           cov_store_done++;
         end else begin
           sq_fwd = sq_answer(op.boundary, op.paddr, op.mask);
+          if (op.store_race) begin
+            sq_fwd.overlap = 1'b1;
+            sq_fwd.hit = 1'b0;
+            sq_fwd.wait_on = '{kind: WAIT_RETRY, id: '0};
+            cov_store_race++;
+          end
           sb_fwd = sb_answer(op.paddr, op.mask);
           lanes  = memory_word(op.paddr[39:3]);
           if (sq_fwd.overlap) begin
@@ -883,6 +914,8 @@ module rdl_agu_tb;
         `EXPECT_EQ(agu_lq_result_wb[pipe].performed, op.done, "lq result performed")
         `EXPECT_EQ(agu_lq_result_wb[pipe].exception, op.exception, "lq result exception")
         `EXPECT_EQ(agu_lq_result_wb[pipe].wait_on, op.wait_on, "lq result wait")
+        `EXPECT_EQ(agu_lq_result_wb[pipe].marked, 1'b0, "lq result mark without a line event")
+        `EXPECT_EQ(agu_lq_result_wb[pipe].issue_color, 2'd0, "lq result issue color")
         if (op.done) begin
           `EXPECT_EQ(agu_lq_result_wb[pipe].addr, addr_t'(op.paddr), "lq result addr")
           `EXPECT_EQ(agu_lq_result_wb[pipe].byte_mask, op.mask, "lq result mask")

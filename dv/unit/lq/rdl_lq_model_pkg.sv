@@ -20,6 +20,10 @@ package rdl_lq_model_pkg;
     bit [SQ_DEPTH-1:0] data_valid;
     bit [SB_DEPTH-1:0] sb_valid;
     bit [MSHR_COUNT-1:0] mshr_busy;
+    longint retire_seq;
+    bit color_enable;
+    int global_color;
+    bit [LQ_DEPTH-1:0] replay;
   } levels_t;
 
   typedef struct {
@@ -31,6 +35,8 @@ package rdl_lq_model_pkg;
     wait_event_e wait_kind;
     int wait_id;
     longint wait_store_seq;
+    bit color_valid;
+    int color;
   } entry_t;
 
   typedef struct {
@@ -67,6 +73,9 @@ package rdl_lq_model_pkg;
     int retire_count;
     bit flush_valid;
     longint flush_seq;
+    bit color_valid[DISPATCH_WIDTH];
+    longint color_seq[DISPATCH_WIDTH];
+    int color[DISPATCH_WIDTH];
   } cycle_in_t;
 
   function automatic lq_ptr_t seq_to_lq_ptr(longint seq);
@@ -106,9 +115,27 @@ package rdl_lq_model_pkg;
       return entries[seq].state inside {M_PERFORMED, M_FAULTED};
     endfunction
 
-    // No store older than the load has an unknown address
+    // No store older than the load has an unknown address, or its color is low enough
     function bit eligible(longint seq, levels_t levels);
-      return !levels.unknown_valid || (levels.unknown_seq >= entries[seq].boundary_seq);
+      return !levels.unknown_valid || (levels.unknown_seq >= entries[seq].boundary_seq) ||
+          (levels.color_enable && entries[seq].color_valid &&
+           entries[seq].color <= levels.global_color);
+    endfunction
+
+    // Held back by its color alone
+    function bit color_held(longint seq, levels_t levels);
+      return entries[seq].state == M_READY && levels.unknown_valid &&
+          (levels.unknown_seq < entries[seq].boundary_seq) && entries[seq].color_valid &&
+          entries[seq].color > levels.global_color;
+    endfunction
+
+    // Every older store has retired and been checked
+    function bit final_status(longint seq, levels_t levels);
+      return levels.retire_seq >= entries[seq].boundary_seq;
+    endfunction
+
+    function bit may_retire(longint seq, levels_t levels);
+      return complete(seq) && final_status(seq, levels) && !levels.replay[seq%LQ_DEPTH];
     endfunction
 
     function bit released(wait_event_e kind, int id, longint store_seq, bit entry_eligible,
@@ -143,12 +170,23 @@ package rdl_lq_model_pkg;
       end
     endfunction
 
-    // Oldest entry that is not complete, else the tail
-    function longint ready_seq();
-      for (longint entry = head_seq; entry < tail_seq; entry++) begin
-        if (!complete(entry)) return entry;
+    // Oldest entry that may not retire, else the tail; entries retiring now are skipped
+    function longint ready_seq(levels_t levels, int retiring);
+      for (longint entry = head_seq + retiring; entry < tail_seq; entry++) begin
+        if (!may_retire(entry, levels)) return entry;
       end
       return tail_seq;
+    endfunction
+
+    // Oldest final performed entry that must replay, else -1
+    function longint replay_seq(levels_t levels, int retiring);
+      for (longint entry = head_seq + retiring; entry < tail_seq; entry++) begin
+        if (entries[entry].state == M_PERFORMED && final_status(entry, levels) &&
+            levels.replay[entry%LQ_DEPTH]) begin
+          return entry;
+        end
+      end
+      return -1;
     endfunction
 
     // Apply one clock edge
@@ -236,6 +274,14 @@ package rdl_lq_model_pkg;
         end
       end
 
+      // Colors from the predictor, seen by eligibility from the next cycle
+      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+        if (in.color_valid[slot] && entries.exists(in.color_seq[slot])) begin
+          entries[in.color_seq[slot]].color_valid = 1'b1;
+          entries[in.color_seq[slot]].color = in.color[slot];
+        end
+      end
+
       // Allocate at the new tail
       for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
         if (in.alloc[slot].valid) begin
@@ -248,6 +294,8 @@ package rdl_lq_model_pkg;
           fresh.wait_kind = WAIT_NONE;
           fresh.wait_id = 0;
           fresh.wait_store_seq = 0;
+          fresh.color_valid = 1'b0;
+          fresh.color = 0;
           entries[tail_seq] = fresh;
           tail_seq++;
         end

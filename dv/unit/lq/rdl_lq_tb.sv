@@ -35,6 +35,22 @@ module rdl_lq_tb;
   logic top_lq_flush_valid;
   lq_ptr_t top_lq_flush_index;
   retire_status_t lq_top_status;
+  logic [DISPATCH_WIDTH-1:0] top_lq_color_valid;
+  lq_ptr_t [DISPATCH_WIDTH-1:0] top_lq_color_index;
+  color_t [DISPATCH_WIDTH-1:0] top_lq_color;
+  logic mdp_lq_color_enable;
+  color_t mdp_lq_global_color;
+  entry_color_t [PIPE_COUNT-1:0] lq_agu_color_ag;
+  logic lq_agu_color_held_ag;
+  sq_ptr_t sq_lq_retire_ptr;
+  rdl_rchk_pkg::rchk_load_t [LQ_DEPTH-1:0] lq_rchk_load;
+  data_t [LQ_DEPTH-1:0] lq_rchk_load_lanes;
+  byte_mask_t [LQ_DEPTH-1:0] lq_rchk_exception;
+  logic [LQ_DEPTH-1:0] lq_rchk_marked;
+  logic [LQ_DEPTH-1:0] lq_rchk_oldest;
+  logic [LQ_DEPTH-1:0] rchk_lq_replay;
+  rdl_lq_pkg::lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train;
+  rdl_lq_pkg::lq_collision_t lq_top_collision;
 
   rdl_lq u_dut (
       .clk_i(clk_i),
@@ -52,8 +68,16 @@ module rdl_lq_tb;
       .agu_lq_park_ag_i(agu_lq_park_ag),
       .agu_lq_result_valid_wb_i(agu_lq_result_valid_wb),
       .agu_lq_result_wb_i(agu_lq_result_wb),
+      .top_lq_color_valid_i(top_lq_color_valid),
+      .top_lq_color_index_i(top_lq_color_index),
+      .top_lq_color_i(top_lq_color),
+      .mdp_lq_color_enable_i(mdp_lq_color_enable),
+      .mdp_lq_global_color_i(mdp_lq_global_color),
+      .lq_agu_color_ag_o(lq_agu_color_ag),
+      .lq_agu_color_held_ag_o(lq_agu_color_held_ag),
       .sq_lq_oldest_unknown_valid_i(sq_lq_oldest_unknown_valid),
       .sq_lq_oldest_unknown_i(sq_lq_oldest_unknown),
+      .sq_lq_retire_ptr_i(sq_lq_retire_ptr),
       .sq_lq_data_valid_i(sq_lq_data_valid),
       .sq_lq_head_i(sq_lq_head),
       .sb_lq_valid_i(sb_lq_valid),
@@ -62,7 +86,20 @@ module rdl_lq_tb;
       .top_lq_retire_index_i(top_lq_retire_index),
       .top_lq_flush_valid_i(top_lq_flush_valid),
       .top_lq_flush_index_i(top_lq_flush_index),
-      .lq_top_status_o(lq_top_status)
+      .lq_rchk_load_o(lq_rchk_load),
+      .lq_rchk_load_lanes_o(lq_rchk_load_lanes),
+      .rchk_lq_set_i('0),
+      .rchk_lq_clear_i('0),
+      .rchk_lq_setter_i('0),
+      .top_lq_setter_color_i('0),
+      .rchk_lq_mark_i('0),
+      .lq_rchk_exception_o(lq_rchk_exception),
+      .lq_rchk_marked_o(lq_rchk_marked),
+      .lq_rchk_oldest_o(lq_rchk_oldest),
+      .rchk_lq_replay_i(rchk_lq_replay),
+      .lq_top_status_o(lq_top_status),
+      .lq_top_retire_train_o(lq_top_retire_train),
+      .lq_top_collision_o(lq_top_collision)
   );
 
   // Clock
@@ -113,6 +150,9 @@ module rdl_lq_tb;
   int count_grant_slot1_only;
   int count_grant_both;
   int count_full_sq_boundary;
+  int count_color_written;
+  int count_replay;
+  int count_not_final;
   int count_wait_written[wait_event_e];
   int count_wait_held_release[wait_event_e];
 
@@ -159,6 +199,9 @@ module rdl_lq_tb;
     top_lq_retire_index = '0;
     top_lq_flush_valid = 1'b0;
     top_lq_flush_index = '0;
+    top_lq_color_valid = '0;
+    top_lq_color_index = '0;
+    top_lq_color = '0;
   endtask
 
   task automatic drive_levels();
@@ -168,6 +211,10 @@ module rdl_lq_tb;
     sq_lq_head = seq_to_sq_ptr(levels.sq_head_seq);
     sb_lq_valid = levels.sb_valid;
     mshr_lq_busy = levels.mshr_busy;
+    sq_lq_retire_ptr = seq_to_sq_ptr(levels.retire_seq);
+    mdp_lq_color_enable = levels.color_enable;
+    mdp_lq_global_color = color_t'(levels.global_color);
+    rchk_lq_replay = levels.replay;
   endtask
 
   // Move the SQ and toggle the wake-up levels
@@ -176,6 +223,23 @@ module rdl_lq_tb;
     head_limit = sq_tail_seq;
     if (model.occupancy() > 0) begin
       head_limit = min_seq(head_limit, model.entries[model.head_seq].boundary_seq);
+    end
+    // Retire stores between the SQ head and tail; only committed stores leave the head, and no
+    // store younger than the oldest live load retires before it
+    if (chance(50)) begin
+      levels.retire_seq = min_seq(sq_tail_seq, levels.retire_seq + longint'($urandom_range(2)));
+      if (model.occupancy() > 0) begin
+        levels.retire_seq = min_seq(levels.retire_seq, model.entries[model.head_seq].boundary_seq);
+      end
+    end
+    levels.retire_seq = max_seq(levels.retire_seq, levels.sq_head_seq);
+    head_limit = min_seq(head_limit, levels.retire_seq);
+    if (chance(2)) levels.color_enable = !levels.color_enable;
+    if (chance(5)) levels.global_color = int'($urandom_range(3));
+    for (int bit_index = 0; bit_index < LQ_DEPTH; bit_index++) begin
+      if (chance(levels.replay[bit_index] ? 20 : 1)) begin
+        levels.replay[bit_index] = ~levels.replay[bit_index];
+      end
     end
     if (chance(40)) begin
       levels.sq_head_seq = min_seq(head_limit, levels.sq_head_seq + longint'($urandom_range(1)));
@@ -277,7 +341,9 @@ module rdl_lq_tb;
   endfunction
 
   // Compare every output with the model
-  task automatic compare_outputs(longint info_seq[PIPE_COUNT]);
+  task automatic compare_outputs(longint info_seq[PIPE_COUNT], int retire_now);
+    longint replay;
+    bit held;
     bit candidate_valid[PIPE_COUNT];
     longint candidate_seq[PIPE_COUNT];
     model.candidates(levels, candidate_valid, candidate_seq);
@@ -303,8 +369,36 @@ module rdl_lq_tb;
               256'(model.entries[info_seq[pipe]].info));
       end
     end
-    check("ready index", 256'(lq_top_status.ready_index), 256'(seq_to_lq_ptr(model.ready_seq())));
-    check("replay valid", 256'(lq_top_status.replay_valid), 256'(0));
+    check("ready index", 256'(lq_top_status.ready_index),
+          256'(seq_to_lq_ptr(model.ready_seq(levels, retire_now))));
+    replay = model.replay_seq(levels, retire_now);
+    check("replay valid", 256'(lq_top_status.replay_valid), 256'(replay >= 0));
+    if (replay >= 0) begin
+      check("replay index", 256'(lq_top_status.replay_index), 256'(seq_to_lq_ptr(replay)));
+      check("replay rob tag", 256'(lq_top_status.replay_rob_tag),
+            256'(model.entries[replay].info.rob_tag));
+      count_replay++;
+    end
+    held = 1'b0;
+    foreach (model.entries[seq]) begin
+      if (model.color_held(seq, levels)) held = 1'b1;
+    end
+    check("color held", 256'(lq_agu_color_held_ag), 256'(held));
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (info_seq[pipe] >= 0) begin
+        check($sformatf("color read %0d", pipe), 256'(lq_agu_color_ag[pipe]),
+              256'({model.entries[info_seq[pipe]].color_valid,
+                    color_t'(model.entries[info_seq[pipe]].color)}));
+      end
+    end
+    foreach (model.entries[seq]) begin
+      check($sformatf("performed flag of %0d", seq),
+            256'(lq_rchk_load[seq%LQ_DEPTH].performed),
+            256'(model.entries[seq].state == M_PERFORMED));
+      if (model.entries[seq].state == M_PERFORMED && !model.final_status(seq, levels)) begin
+        count_not_final++;
+      end
+    end
   endtask
 
   // One clock of random traffic
@@ -344,8 +438,8 @@ module rdl_lq_tb;
     // Retire complete entries at the head
     complete_at_head = 0;
     while (complete_at_head < RETIRE_WIDTH && complete_at_head < model.occupancy() &&
-           model.complete(
-        model.head_seq + complete_at_head
+           model.may_retire(
+        model.head_seq + complete_at_head, levels
     )) begin
       complete_at_head++;
     end
@@ -430,6 +524,26 @@ module rdl_lq_tb;
       end
       if (addr_waiting.size() > 0 && chance(fresh_percent)) begin
         fresh_seq.push_back(addr_waiting.pop_front());
+      end
+    end
+
+    // Colors for entries that have none yet
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      in.color_valid[slot] = 1'b0;
+      in.color_seq[slot] = -1;
+      in.color[slot] = 0;
+      if (model.occupancy() > 0 && chance(30)) begin
+        longint pick;
+        pick = random_seq(model.head_seq, model.tail_seq - 1);
+        if (!model.entries[pick].color_valid && (slot == 0 || pick != in.color_seq[0])) begin
+          in.color_valid[slot] = 1'b1;
+          in.color_seq[slot] = pick;
+          in.color[slot] = int'($urandom_range(3));
+          top_lq_color_valid[slot] = 1'b1;
+          top_lq_color_index[slot] = seq_to_lq_ptr(pick);
+          top_lq_color[slot] = color_t'(in.color[slot]);
+          count_color_written++;
+        end
       end
     end
 
@@ -520,7 +634,7 @@ module rdl_lq_tb;
                  in.result[pipe].wait_kind.name(), in.grant[pipe], in.grant_seq[pipe]);
       end
     end
-    compare_outputs(info_seq);
+    compare_outputs(info_seq, in.retire_count);
 
     @(posedge clk_i);
     model.step(in, levels);
@@ -714,6 +828,9 @@ module rdl_lq_tb;
     require_reached("grant of candidate 1 only", count_grant_slot1_only);
     require_reached("grant of both candidates", count_grant_both);
     require_reached("boundary a full SQ past unknown", count_full_sq_boundary);
+    require_reached("color written", count_color_written);
+    require_reached("replay named", count_replay);
+    require_reached("performed load not yet final", count_not_final);
     report_waits();
   endtask
 
@@ -771,6 +888,10 @@ module rdl_lq_tb;
     levels.data_valid = '0;
     levels.sb_valid = '0;
     levels.mshr_busy = '0;
+    levels.retire_seq = 0;
+    levels.color_enable = 1'b0;
+    levels.global_color = 0;
+    levels.replay = '0;
     set_default_knobs();
     drive_idle();
     drive_levels();

@@ -79,6 +79,14 @@ module tb_rdl_sq;
   logic sq_sb_commit_valid_o;
   sb_commit_t sq_sb_commit_o;
   logic sb_sq_commit_ready_i;
+  logic [DISPATCH_WIDTH-1:0] top_sq_color_valid_i;
+  sq_ptr_t [DISPATCH_WIDTH-1:0] top_sq_color_index_i;
+  color_t [DISPATCH_WIDTH-1:0] top_sq_color_i;
+  entry_color_t [RETIRE_WIDTH-1:0] sq_top_retire_color_o;
+  sq_ptr_t sq_lq_retire_ptr_o;
+  logic [RETIRE_WIDTH-1:0] sq_rchk_stage_valid_o;
+  rdl_rchk_pkg::rchk_store_t [RETIRE_WIDTH-1:0] sq_rchk_stage_o;
+  data_t [RETIRE_WIDTH-1:0] sq_rchk_stage_lanes_o;
 
   rdl_sq u_dut (
       .clk_i(clk_i),
@@ -94,6 +102,10 @@ module tb_rdl_sq;
       .agu_sq_issue_grant_ag_i(agu_sq_issue_grant_ag_i),
       .agu_sq_park_valid_ag_i(agu_sq_park_valid_ag_i),
       .agu_sq_park_ag_i(agu_sq_park_ag_i),
+      .top_sq_color_valid_i(top_sq_color_valid_i),
+      .top_sq_color_index_i(top_sq_color_index_i),
+      .top_sq_color_i(top_sq_color_i),
+      .sq_top_retire_color_o(sq_top_retire_color_o),
       .top_sq_data_valid_i(top_sq_data_valid_i),
       .top_sq_data_i(top_sq_data_i),
       .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb_i),
@@ -105,6 +117,10 @@ module tb_rdl_sq;
       .sq_lq_oldest_unknown_o(sq_lq_oldest_unknown_o),
       .sq_lq_data_valid_o(sq_lq_data_valid_o),
       .sq_lq_head_o(sq_lq_head_o),
+      .sq_lq_retire_ptr_o(sq_lq_retire_ptr_o),
+      .sq_rchk_stage_valid_o(sq_rchk_stage_valid_o),
+      .sq_rchk_stage_o(sq_rchk_stage_o),
+      .sq_rchk_stage_lanes_o(sq_rchk_stage_lanes_o),
       .top_sq_retire_valid_i(top_sq_retire_valid_i),
       .top_sq_retire_index_i(top_sq_retire_index_i),
       .top_sq_flush_valid_i(top_sq_flush_valid_i),
@@ -126,6 +142,8 @@ module tb_rdl_sq;
   logic m_has_data[SQ_DEPTH];
   data_t m_data[SQ_DEPTH];
   int m_alloc_cycle[SQ_DEPTH];
+  entry_color_t m_color[SQ_DEPTH];
+  int n_stage_checked;
   pipe_op_t pipe_ops[$];
   logic [DW_ADDR_WIDTH-1:0] dw_pool[DW_POOL_SIZE];
 
@@ -214,6 +232,9 @@ module tb_rdl_sq;
     top_sq_flush_valid_i = 1'b0;
     top_sq_flush_index_i = '0;
     sb_sq_commit_ready_i = 1'b0;
+    top_sq_color_valid_i = '0;
+    top_sq_color_index_i = '0;
+    top_sq_color_i = '0;
   endtask
 
   // Random store address inside the pool, never crossing a doubleword
@@ -311,6 +332,15 @@ module tb_rdl_sq;
     end
     if (sq_lq_head_o !== ptr_of(head_seq)) begin
       fail($sformatf("head %h expected %h", sq_lq_head_o, ptr_of(head_seq)));
+    end
+    if (sq_lq_retire_ptr_o !== ptr_of(retire_seq)) begin
+      fail($sformatf("retire pointer %h expected %h", sq_lq_retire_ptr_o, ptr_of(retire_seq)));
+    end
+    for (int k = 0; k < RETIRE_WIDTH; k++) begin
+      if (retire_seq + k < tail_seq && sq_top_retire_color_o[k] !== m_color[slot_of(retire_seq + k)]) begin
+        fail($sformatf("retire color %0d is %h expected %h", k, sq_top_retire_color_o[k],
+                       m_color[slot_of(retire_seq + k)]));
+      end
     end
 
     data_expected = '0;
@@ -432,6 +462,9 @@ module tb_rdl_sq;
     int boundary_seq[PIPE_COUNT];
     bit [PIPE_COUNT-1:0] fwd_now;
     bit full_phase;
+    logic [RETIRE_WIDTH-1:0] stage_valid;
+    rdl_rchk_pkg::rchk_store_t [RETIRE_WIDTH-1:0] stage;
+    data_t [RETIRE_WIDTH-1:0] stage_lanes;
 
     drive_idle();
     full_phase   = full_empty_phases && ((cycle / 400) % 2 == 0);
@@ -595,8 +628,24 @@ module tb_rdl_sq;
     end
     sb_sq_commit_ready_i = ready;
 
+    // Colors for live entries
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      if (tail_seq > head_seq && chance(30)) begin
+        seq = rand_range(head_seq, tail_seq - 1);
+        if (!(flush && seq >= flush_seq) && !(slot == 1 && top_sq_color_valid_i[0] &&
+                                               top_sq_color_index_i[0] == ptr_of(seq))) begin
+          top_sq_color_valid_i[slot] = 1'b1;
+          top_sq_color_index_i[slot] = ptr_of(seq);
+          top_sq_color_i[slot] = color_t'($urandom_range(3));
+        end
+      end
+    end
+
     #1;
     check_outputs();
+    stage_valid = sq_rchk_stage_valid_o;
+    stage = sq_rchk_stage_o;
+    stage_lanes = sq_rchk_stage_lanes_o;
 
     // Expected forwarding answers come from the state before this edge
     for (int p = 0; p < PIPE_COUNT; p++) begin
@@ -654,14 +703,39 @@ module tb_rdl_sq;
       n_commits++;
     end
     for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      if (top_sq_color_valid_i[slot]) begin
+        m_color[top_sq_color_index_i[slot].index] = '{valid: 1'b1, color: top_sq_color_i[slot]};
+      end
+    end
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
       if (top_sq_alloc_valid_i[slot]) begin
         s = slot_of(tail_seq);
+        m_color[s] = '0;
         m_state[s] = M_PENDING;
         m_info[s] = top_sq_alloc_info_i[slot];
         m_fresh_sent[s] = 1'b0;
         m_has_data[s] = 1'b0;
         m_alloc_cycle[s] = cycle;
         tail_seq++;
+      end
+    end
+
+    // Staged stores name the next two uncommitted entries with this cycle's writes applied
+    for (int k = 0; k < RETIRE_WIDTH; k++) begin
+      seq = retire_seq + k;
+      s = slot_of(seq);
+      if (stage_valid[k] !== (seq < tail_seq)) begin
+        fail($sformatf("stage %0d valid %b expected %b", k, stage_valid[k], seq < tail_seq));
+      end else if (seq < tail_seq && stage[k].sq_ptr !== ptr_of(seq)) begin
+        fail($sformatf("stage %0d pointer %h expected %h", k, stage[k].sq_ptr, ptr_of(seq)));
+      end else if (seq < tail_seq && m_state[s] == M_KNOWN && m_has_data[s]) begin
+        n_stage_checked++;
+        if (stage[k].dw_addr !== m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH] ||
+            stage[k].byte_mask !== entry_mask(seq) || stage[k].mdp_index !== m_info[s].mdp_index ||
+            stage_lanes[k] !== (m_data[s] << (8 * int'(m_addr[s][DW_OFFSET_WIDTH-1:0])))) begin
+          fail($sformatf("stage %0d fields %h lanes %h for seq %0d", k, stage[k], stage_lanes[k],
+                         seq));
+        end
       end
     end
   endtask
@@ -727,6 +801,7 @@ module tb_rdl_sq;
     if (n_fwd_wait_data == 0) return "no forward wait on data";
     if (n_fwd_wait_leave == 0) return "no forward wait on partial cover";
     if (n_results == 0) return "no pipe result";
+    if (n_stage_checked == 0) return "no staged store checked";
     if (test_name == "full_empty" && (n_full == 0 || n_empty == 0)) return "queue never full";
     if (test_name == "flush_alloc_retire" && n_flush_alloc_retire == 0) begin
       return "no flush with allocation and retire";

@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 RTL_ROOT ?= rtl
 
 SQ_UNIT_DIR := $(BUILD)/unit_sq
-SQ_UNIT_SOURCES := $(RTL_ROOT)/pkg/rdl_pkg.sv $(RTL_ROOT)/sq/rdl_sq.sv \
+SQ_UNIT_SOURCES := $(RTL_ROOT)/pkg/rdl_pkg.sv $(RTL_ROOT)/rchk/rdl_rchk_pkg.sv $(RTL_ROOT)/sq/rdl_sq.sv \
 	$(RTL_ROOT)/assert/rdl_sq_checker.sv \
 	dv/unit/sq/tb_rdl_sq.sv
 SQ_UNIT_CASES := random_traffic full_empty flush_alloc_retire reset_traffic

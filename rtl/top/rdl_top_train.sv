@@ -1,0 +1,128 @@
+// Predictor updates at retire
+
+module rdl_top_train
+  import rdl_pkg::*;
+  import rdl_lq_pkg::*;
+  import rdl_mdp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Retiring ops, slot 0 older
+    input logic [RETIRE_WIDTH-1:0] top_lq_retire_valid_i,
+    input logic [RETIRE_WIDTH-1:0] top_sq_retire_valid_i,
+    input lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train_i,
+    input entry_color_t [RETIRE_WIDTH-1:0] sq_top_retire_color_i,
+    input logic [RETIRE_WIDTH-1:0] rchk_mdp_store_set_i,
+    input mdp_index_t [RETIRE_WIDTH-1:0] rchk_mdp_store_index_i,
+
+    // Replay named by the load queue
+    input lq_collision_t lq_top_collision_i,
+    input logic top_flush_valid_i,
+
+    // Predictor
+    input mdp_mode_e csr_mdp_mode_i,
+    input color_t mdp_top_global_color_i,
+    output logic top_mdp_success_valid_o,
+    output mdp_success_t top_mdp_success_o,
+    output logic top_mdp_collision_valid_o,
+    output mdp_collision_t top_mdp_collision_o,
+    input logic mdp_top_collision_ready_i
+);
+
+  // Build a success update for each retire slot
+  logic [RETIRE_WIDTH-1:0] success_wanted;
+  mdp_success_t [RETIRE_WIDTH-1:0] success;
+
+  always_comb begin
+    int unsigned store_slot;
+    store_slot = 0;
+    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+      success_wanted[slot] = 1'b0;
+      success[slot] = '0;
+      if (top_lq_retire_valid_i[slot]) begin
+        success[slot] = '{
+            mdp_index: lq_top_retire_train_i[slot].mdp_index,
+            store: 1'b0,
+            new_color: lq_top_retire_train_i[slot].issue_color,
+            dispatch_color: lq_top_retire_train_i[slot].dispatch_color.color
+        };
+        success_wanted[slot] = !lq_top_retire_train_i[slot].dispatch_color.valid ||
+            (lq_top_retire_train_i[slot].issue_color !=
+             lq_top_retire_train_i[slot].dispatch_color.color);
+      end else if (top_sq_retire_valid_i[slot]) begin
+        success[slot] = '{
+            mdp_index: rchk_mdp_store_index_i[store_slot],
+            store: 1'b1,
+            new_color: mdp_top_global_color_i,
+            dispatch_color: sq_top_retire_color_i[store_slot].color
+        };
+        success_wanted[slot] = !rchk_mdp_store_set_i[store_slot] &&
+            (csr_mdp_mode_i != MDP_AGGRESSIVE) && (!sq_top_retire_color_i[store_slot].valid ||
+            (mdp_top_global_color_i != sq_top_retire_color_i[store_slot].color));
+        store_slot++;
+      end
+    end
+  end
+
+  // Send the oldest success update that changes the table
+  always_comb begin
+    top_mdp_success_valid_o = 1'b0;
+    top_mdp_success_o = success[0];
+    for (int slot = RETIRE_WIDTH - 1; slot >= 0; slot--) begin
+      if (success_wanted[slot]) begin
+        top_mdp_success_valid_o = 1'b1;
+        top_mdp_success_o = success[slot];
+      end
+    end
+    // A missing dispatch color must not suppress the write
+    if (top_mdp_success_valid_o && (top_mdp_success_o.new_color == top_mdp_success_o.dispatch_color)) begin
+      top_mdp_success_o.dispatch_color = ~top_mdp_success_o.new_color;
+    end
+  end
+
+  // Hold one collision until the predictor takes it
+  logic collision_valid_q;
+  mdp_collision_t collision_q;
+  logic sent_valid_q;
+  lq_ptr_t sent_index_q;
+  logic collision_new;
+
+  assign collision_new = lq_top_collision_i.valid && !top_flush_valid_i &&
+      !(sent_valid_q && (sent_index_q == lq_top_collision_i.index)) &&
+      (!collision_valid_q || mdp_top_collision_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      collision_valid_q <= 1'b0;
+      sent_valid_q <= 1'b0;
+    end else begin
+      if (collision_new) begin
+        collision_valid_q <= 1'b1;
+      end else if (mdp_top_collision_ready_i) begin
+        collision_valid_q <= 1'b0;
+      end
+      if (top_flush_valid_i) begin
+        sent_valid_q <= 1'b0;
+      end else if (collision_new) begin
+        sent_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (collision_new) begin
+      collision_q <= '{
+          load_index: lq_top_collision_i.load_index,
+          load_issue_color: lq_top_collision_i.load_issue_color,
+          store_index: lq_top_collision_i.store_index,
+          store_dispatch_color: lq_top_collision_i.store_dispatch_color
+      };
+      sent_index_q <= lq_top_collision_i.index;
+    end
+  end
+
+  assign top_mdp_collision_valid_o = collision_valid_q;
+  assign top_mdp_collision_o = collision_q;
+
+endmodule
