@@ -402,6 +402,16 @@ module rdl_lq
     if (oldest_incomplete_valid) begin
       lq_top_status_o.ready_index = entry_ptr[oldest_incomplete_index];
     end
+
+    // Hold the index at a flush applied in this cycle, so the port register never shows
+    // entries that the flush removes
+    if (top_lq_flush_valid_i && (lq_ptr_distance(
+            head_q, top_lq_flush_index_i
+        ) < lq_ptr_distance(
+            head_q, lq_top_status_o.ready_index
+        ))) begin
+      lq_top_status_o.ready_index = top_lq_flush_index_i;
+    end
   end
 
   // Pointer wrap bits and retire indices are checked by the bound checker only. The

@@ -277,9 +277,10 @@ module rdl_lq_tb;
   endfunction
 
   // Compare every output with the model
-  task automatic compare_outputs(longint info_seq[PIPE_COUNT]);
+  task automatic compare_outputs(longint info_seq[PIPE_COUNT], bit flush_valid, longint flush_seq);
     bit candidate_valid[PIPE_COUNT];
     longint candidate_seq[PIPE_COUNT];
+    longint ready;
     model.candidates(levels, candidate_valid, candidate_seq);
     check("tail", 256'(lq_top_tail), 256'(seq_to_lq_ptr(model.tail_seq)));
     check("free count", 256'(lq_top_free_count), 256'(LQ_DEPTH - model.occupancy()));
@@ -303,7 +304,10 @@ module rdl_lq_tb;
               256'(model.entries[info_seq[pipe]].info));
       end
     end
-    check("ready index", 256'(lq_top_status.ready_index), 256'(seq_to_lq_ptr(model.ready_seq())));
+    // Clamp to a flush applied in this cycle
+    ready = model.ready_seq();
+    if (flush_valid && (flush_seq < ready)) ready = flush_seq;
+    check("ready index", 256'(lq_top_status.ready_index), 256'(seq_to_lq_ptr(ready)));
     check("replay valid", 256'(lq_top_status.replay_valid), 256'(0));
   endtask
 
@@ -520,7 +524,7 @@ module rdl_lq_tb;
                  in.result[pipe].wait_kind.name(), in.grant[pipe], in.grant_seq[pipe]);
       end
     end
-    compare_outputs(info_seq);
+    compare_outputs(info_seq, in.flush_valid, in.flush_seq);
 
     @(posedge clk_i);
     model.step(in, levels);
