@@ -1,0 +1,191 @@
+Verification
+============
+
+The top-level testbench is one C++ program, ``rdl_tb``, built by Verilator around ``rdl_top`` with assertions enabled. It holds three models that stand in for the world around the LSU: a core model on the core ports, an L2 directory model on the four cluster channels and a transaction-level reference model that gives the expected value of every load. The models are written from :doc:`interface` and never read a value from inside the design. A run selects one test by name and seed, prints its progress and ends with one result line.
+
+Running the tests
+-----------------
+
+From the repository root::
+
+    make test-top        # build in build/dv, run every top-level test and measurement
+    make test-kernels    # run the kernel traces (builds them first, see kernels)
+
+``test-top`` runs the list in ``dv/tests/top_tests.txt`` two tests at a time, each under a time-out of 240 s, and fails if any test fails or prints no result line. A whole run takes about two minutes on two cores, most of it the Verilator build. You can run one test by hand::
+
+    build/dv/obj/rdl_tb rand_large --seed 31
+    build/dv/obj/rdl_tb random_init --seed 91 +verilator+rand+reset+2 +verilator+seed+91
+    build/dv/obj/rdl_tb kernel --trace build/kernels/quicksort.trace --name quicksort
+
+Failures seen on the current design are described, with the command that reproduces each, in ``dv/FAILURES.md``. The options below help you to triage a failure. None of them is used by ``test-top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Option
+     - Effect
+   * - ``--continue-on-assert``
+     - the test goes on after an assertion in the design has fired, so that you can see whether the functional checks fail as well. The test still fails at the end.
+   * - ``--clean-upgrades``
+     - the L2 model answers every upgrade from a listed sharer with GrantM_CLEAN, never with data
+   * - ``--status-grace N``
+     - lets ``ready_index`` name an entry beyond the LQ tail for N cycles after a flush instead of one
+   * - ``--log-ports FROM TO``
+     - prints one line per cycle from cycle FROM to TO with dispatch, operand issue, writeback, retire, flush and ``ready_index``
+   * - ``--as NAME``
+     - changes the name on the result line
+
+A failed assertion is reported with its file and line in the result line, and the simulator's message with the assertion name is in the log.
+
+Every test ends with exactly one of these lines::
+
+    TEST top.<name> PASS
+    TEST top.<name> FAIL <reason>
+
+The measurements add ``MEASURE <name> <value> target <target>`` and the kernels add ``KERNEL <name> cycles <n> loads <n> flushes_per_1000_loads <x>``. The simulation file list is ``dv/rdl_top_sim.f``, which adds the memory models and the bound checkers to ``rtl/rdl_top.f``. The harness is built with ``--x-assign unique --x-initial unique``, so ``+verilator+rand+reset+2`` gives a random initial state.
+
+Harness structure
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Contents
+   * - ``bits.h``, ``ports.h``, ``ports.cpp``
+     - packing of every packed structure of ``rdl_pkg``, first field in the most significant bits, and the queue pointer helpers
+   * - ``bench.h``, ``bench.cpp``
+     - clock and reset, port copies, per-cycle checks, watchdog, read-back, eviction sweep and memory comparison
+   * - ``core_model.h``, ``core_model.cpp``
+     - dispatch, operand issue, writeback checks, retire, flush and replay
+   * - ``l2_model.h``, ``l2_model.cpp``
+     - inclusive directory, cluster channel protocol checks
+   * - ``ref_model.h``
+     - program-order memory, exceptions, load extension
+   * - ``program.h``, ``program.cpp``
+     - random op generator and kernel trace reader
+   * - ``tests.h``, ``tests.cpp``, ``main.cpp``
+     - the tests and the command line
+
+Each cycle the bench samples every output, lets the models compute the inputs, applies them and evaluates the design once more before the clock edge. If any output changes at that point, the test fails, because every output must come from a register. The bench also checks every cycle that:
+
+* the tail outputs equal the core model's tails once dispatch and flush have been idle for two cycles,
+* ``ready_index`` names no entry beyond the LQ tail, except in the cycle after a flush,
+* every CSR response comes exactly two cycles after its request and matches a register model of the LSU's CSRs.
+
+The random tests send a CSR access in about one cycle in a hundred, alongside the memory traffic, and ``reset_mid_traffic`` checks that a reset restores the CSR reset values.
+
+Core model
+----------
+
+The core model takes an op stream in program order and keeps its own LQ tail, SQ tail and ROB tag counter. It dispatches up to two ops a cycle while ``lsu_core_dispatch_ready_o`` is high, sometimes one op (on either slot) and sometimes none. Address and store-data operands are issued from the cycle after dispatch, in random order and slots and after a random delay. An operand whose producer is a load (``dep_base`` or ``dep_data``) waits until that load has written back. A test can make store data late on purpose.
+
+Retire follows the rules of the interface. A load retires after its writeback while its pointer is older than ``ready_index``, and a store retires after its writeback once its data was issued at least one cycle earlier. When the LQ is full, ``ready_index`` equals the head with the other wrap bit, so two pointers with equal indices and different wrap bits are ordered by their distance, not by ``lq_ptr_older``. ``ready_index`` and the replay fields are ignored in the cycle after a flush.
+
+The model flushes in four ways:
+
+* a trap, when the oldest op wrote back an exception: the op is dropped and the program goes on after it,
+* a replay, when ``replay_valid`` names a live load,
+* a branch-style flush at a random point, after which the same ops are dispatched again,
+* a wrong-path burst: a few random ops are dispatched and issued, then flushed, and must never change memory.
+
+ROB tags are reused after a flush, as a real core would do, and half of the flushes come with a dispatch in the same cycle. A writeback in the cycle after a flush that names a discarded tag is ignored.
+
+The core model reports an error for a writeback that names no live op, a second writeback, a writeback before the address was issued, a wrong exception, cause or ``tval``, a store writeback with non-zero data, a load value that differs from the reference model, dispatch ready while more ops are in flight than two more could fit, and any walker request.
+
+Reference model
+---------------
+
+The reference model keeps the committed memory image. A store enters it when it retires. The expected value of a load at its writeback is the committed image overlaid with every older store still in flight, in program order, including wrong-path stores that are older than the load. It is sign- or zero-extended from the load size. Loads younger than an op that will trap are not checked at writeback, because they are discarded. At retire, every load is checked again against the committed image alone, which is the rule that each load byte equals the youngest older store to that byte or memory. A kernel load is also compared with the value Spike computed.
+
+Exceptions follow the interface: an access that crosses an 8-byte boundary is misaligned (cause 4 or 6), and in Bare mode an address with any of bits 63:40 set is an access fault (cause 5 or 7). The ``tval`` is the full virtual address.
+
+At the end of every test the bench waits until the LSU and the L2 are idle and checks that the tail outputs equal the core model's tails. It then reads back every touched doubleword with 8-byte loads. Most random tests then evict every line by loading 16 distinct lines into each of the 64 sets, and compare every written byte in the L2 memory with the reference image. This shows that every committed store reached the cache exactly once and in program order, and that every dirty line left with the right data.
+
+L2 model
+--------
+
+The L2 model is an inclusive directory for up to four cores. It serializes each line, and after a grant it starts nothing else on that line until the GrantAck has arrived. GetS is answered with GrantS when another core holds the line. Otherwise it is answered with GrantE, or with GrantS in 30 % of the cases, so that stores to loaded lines need upgrades (the kernels and the measurements get GrantE). GetM is answered with GrantM and data, or with GrantM_CLEAN (chosen at random) when ``holds_shared`` is set and the directory still lists the requester as a sharer. PutM writes memory when the requester owns the line and is acknowledged with PutAck. A stale PutM is an error with one core and is acknowledged without a write with several. Snoops are issued to other holders when more than one core is attached.
+
+Every channel has random backpressure, and every response a random delay, so grants overtake PutAcks. The model fails a test on:
+
+* a request or snoop response that is withdrawn or changed while not taken,
+* a Get with ``txn_id`` outside 0 to 7, or a PutM outside 8 to 9,
+* a reused ``txn_id`` whose grant or PutAck is still in flight,
+* a PutM whose two beats are not consecutive transfers,
+* a Get for a line whose PutM has not yet been acknowledged, or a second Get for a line whose grant is in flight,
+* a GrantAck without a delivered grant, or naming another line,
+* a snoop response without a snoop,
+* a line writable at one core while listed at another.
+
+A Get may reuse the ``txn_id`` of a grant whose GrantAck has not yet been taken from the snoop response channel. The model then matches GrantAcks to grants in order and counts such reuses in the test summary.
+
+Reset in mid-traffic keeps the L2 memory. The directory forgets this core, and the reference model takes its image from the L2 memory, because dirty lines in the cache are lost.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``self_check``
+     - faults planted in the testbench are caught: a wrong byte in the reference model (read-back), a wrong byte in the L2 memory (memory comparison), a flipped bit in a load writeback (value check) and a lost writeback (watchdog)
+   * - ``l2_model``
+     - the L2 model alone with two scripted cores: GrantE to a lone reader, a snoop of the owner before GrantS, an upgrade that invalidates the other sharer and gets GrantM_CLEAN, dirty data taken from a snooped owner, and a reported protocol error
+   * - ``reset_outputs``
+     - no valid or ready output high while ``rst_ni`` is low or in the first cycle after, snoop ready never high, dispatch ready rises within 40 cycles, tails zero, a second reset while idle
+   * - ``first_cycle_access``
+     - ops dispatched in the very first cycle with dispatch ready high
+   * - ``csr``
+     - every LSU CSR and several invalid addresses against a register model: reset values, write of mode 3 ignored, PMP writes ignored, ``rdata`` before a write, ``error``, response exactly two cycles later, accesses spaced and back to back
+   * - ``load_to_use``
+     - an L1 hit in every bank writes back exactly four cycles after its operand issue
+   * - ``ops_per_cycle``
+     - 10,000 bank-disjoint load hits retired through the ready index at 1.9 ops per cycle or more, each written back four cycles after issue
+   * - ``forwarding``
+     - full cover, inner part, partial cover, several byte stores under one load and youngest-store-wins, with store data late, then random ops over two doublewords
+   * - ``bank_conflict``
+     - pairs of loads to one bank issued in the same cycle, with store pairs between them
+   * - ``upgrade``
+     - lines granted in S and then stored to, with the upgrade answered first by GrantM_CLEAN and then by GrantM with data
+   * - ``rand_small``
+     - random mix over four lines (hits and forwarding)
+   * - ``rand_large``
+     - random mix over 4,096 lines and 24 lines of one set (misses, evictions of dirty lines)
+   * - ``rand_conflict``
+     - store-heavy mix over 40 lines in two sets
+   * - ``backpressure``
+     - random mix with ready low 70 % of the time on request and snoop response, response valid held back, delays up to 40 cycles
+   * - ``flush``
+     - random branch-style flushes and wrong-path bursts
+   * - ``flush_storm``
+     - a flush in a quarter of all cycles, many back to back, with wrong-path bursts
+   * - ``queue_full``
+     - slow retire and late store data, so that both queues fill and dispatch ready drops
+   * - ``exceptions``
+     - misaligned and access-fault loads and stores mixed with normal traffic, traps and the program going on
+   * - ``address_edges``
+     - loads and stores of every size at physical address 0 and just below 2\ :sup:`40`, offsets of -2048 and 2047, addresses at and above 2\ :sup:`40`, and a base plus offset that wraps past 2\ :sup:`64`
+   * - ``reset_mid_traffic``
+     - four resets at random points of random traffic, with random values on every input while ``rst_ni`` is low and random CSR accesses, then a full run, read-back and eviction
+   * - ``random_init``
+     - random traffic from a random initial state, with random values on every input during reset
+   * - ``mode_basic``, ``mode_aggressive``
+     - random mix after selecting the other predictor modes, which behave as conservative mode in this release
+
+The random tests use 600 to 4,000 ops each, and the whole list runs in under a minute once the harness is built. Each random test prints a line of what it saw (loads served by in-flight stores, upgrades with and without data, cycles with dispatch ready low, flushes together with a dispatch), and fails with ``never reached`` when the case it exists for did not happen, for example no dirty eviction in ``rand_large`` or fewer than 100 cycles with dispatch ready low in ``queue_full``. Every test has a watchdog that fails it when no dispatch, writeback, retire or cluster transfer has taken place for 5,000 cycles (20,000 under heavy backpressure and for kernels), and a cycle limit. A test also fails on any assertion in the design, on an exception inside the harness and on a missing result line.
+
+Kernels
+-------
+
+``rdl_tb kernel`` runs a trace from :doc:`kernels` through the LSU. The L2 memory is loaded from the ``mem`` records, every load writeback is checked against both the reference model and the trace value, and the run ends with the read-back and the eviction sweep. The core issues each operand as soon as its producer has written back, without random stalls, so the cycle count is a measure of the LSU. A trace with atomics or fences is refused, because this release does not accept them.
+
+What is not covered
+-------------------
+
+Only one LSU is attached, so the snoop path of the L2 model is exercised by ``l2_model`` alone and the coherence of several LSUs is not tested. Translation is Bare only and the walker port is held idle. The basic and aggressive predictor modes are run, but no replay has been seen, so the core model's replay handling has only been exercised by flushes. Line and branch coverage are not collected by this testbench.
