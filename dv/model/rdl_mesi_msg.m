@@ -442,6 +442,10 @@ ruleset c : CacheId do
     else
       error "unexpected fill kind";
     end;
+    -- a single-line run cannot fill while its own victim waits
+    if LINE_COUNT = 1 | (cache[c].victim.valid & cache[c].victim.line != l) then
+      cover "fill written while the victim entry waits for PutAck" true;
+    end;
     clear_fill(c);
     clear_mshr(c);
     cache[c].grant_ack_due := true;
@@ -466,6 +470,12 @@ ruleset c : CacheId do
   var l : LineId;
   begin
     l := cache[c].snoop.line;
+    if cache[c].mshr.valid & cache[c].mshr.line = l then
+      cover "snoop finds an MSHR on its line" true;
+    end;
+    if upgrade_pending(c) & cache[c].mshr.line = l then
+      cover "snoop invalidates the S copy of an upgrade" true;
+    end;
     if way_holds(c, l) then
       switch cache[c].way.state
       case CACHE_M:
@@ -484,6 +494,7 @@ ruleset c : CacheId do
         cache[c].way.state := CACHE_S;
       end;
     elsif victim_holds(c, l) then
+      cover "snoop answered from the victim entry" true;
       send_snoop_response(c, SRSP_ACKDATA, l, cache[c].victim.data);
     else
       send_snoop_response(c, SRSP_ACK, l, 0);
@@ -511,6 +522,8 @@ ruleset c : CacheId do
       dir[l].data := cache[c].request.data;
       dir[l].state := DIR_I;
       dir[l].holder[c] := false;
+    else
+      cover "stale PutM acknowledged and dropped" true;
     end;
     send_response(c, RSP_PUTACK, l, 0);
     clear_request(c);
@@ -622,8 +635,15 @@ ruleset l : LineId do
       dir[l].holder[c] := true;
     else
       if dir[l].holds_shared & dir[l].holder[c] then
+        cover "GrantM without data" true;
         send_response(c, RSP_GRANTM_NODATA, l, 0);
       else
+        if dir[l].holds_shared then
+          cover "upgrade lost its S copy and receives data" true;
+        end;
+        if !dir[l].holds_shared & dir[l].holder[c] then
+          cover "GetM from a stale sharer receives data" true;
+        end;
         send_response(c, RSP_GRANTM, l, dir[l].data);
       end;
       for o : CacheId do
@@ -666,6 +686,14 @@ invariant "directory owner state matches the copy"
   forall c : CacheId do
     (cache[c].way.state = CACHE_E | cache[c].way.state = CACHE_M)
       -> dir[cache[c].way.line].state = DIR_EM
+  end;
+
+cover "a miss to the line in the victim entry is held"
+  exists c : CacheId do
+    cache[c].victim.valid
+    & !cache[c].mshr.valid
+    & !cache[c].request.valid
+    & !way_holds(c, cache[c].victim.line)
   end;
 
 liveness "every cache can drain its MSHR and victim entry"
