@@ -1,4 +1,4 @@
-# Tool commands for elaboration checks and synthesis
+# Tool commands for elaboration, synthesis, equivalence and layout
 
 GATESYN ?= gatesyn
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -13,3 +13,85 @@ elab:
 	    $(addprefix --ours ,$(MACRO_MODELS)) -f $(RTL_F) > $(ELAB_LOG) 2>&1; \
 	  then cat $(ELAB_LOG); echo "TEST elab.design PASS"; \
 	  else cat $(ELAB_LOG); echo "TEST elab.design FAIL design refused"; exit 1; fi
+
+.PHONY: equiv pnr
+
+# Synthesis at the slow corner, macros as library cells
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_SDC := syn/rdl_top.sdc
+SYNTH_THREADS ?= 2
+SYNTH_KEEP ?= ports
+SYNTH_UNITS := rdl_lq rdl_sq rdl_sb rdl_agu rdl_tlb rdl_dc rdl_mshr rdl_coh rdl_top_csr rdl_mdp rdl_rchk
+SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/, \
+  fakeram_256x64.lib \
+  fakeram7_64x28.lib \
+  fakeregfile_64x64.lib)
+SYNTH_REPORTS := results.txt area.txt cells.txt paths.txt paths_end.txt estimate.txt registers.tsv \
+  flops.tsv worst_paths.tsv summary.txt rdl_top.v synth.log sources.sha256
+
+# Synthesize rdl_top and summarize the reports
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	@rm -rf $(addprefix $(SYNTH_DIR)/,$(SYNTH_REPORTS) stages)
+	@echo "synth: $(TOP) from $(RTL_F) at the slow corner, constraints $(SYNTH_SDC), units kept as $(SYNTH_KEEP)"
+	@sha256sum $(RTL_F) $$(grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*[-+#/]' $(RTL_F)) $(SYNTH_SDC) > $(SYNTH_DIR)/sources.sha256
+	@if $(GATESYN) tools/synth.tcl $(TOP) $(RTL_F) $(SYNTH_SDC) $(SYNTH_DIR) $(SYNTH_THREADS) \
+	    "$(SYNTH_UNITS)" "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(SYNTH_KEEP) > $(SYNTH_DIR)/synth.log 2>&1; \
+	  then grep -E '^synth:|\[FLOW-04[0-2]\]|\[PROOF-001\]' $(SYNTH_DIR)/synth.log; \
+	  else tail -n 40 $(SYNTH_DIR)/synth.log; echo "TEST synth.run FAIL synthesis stopped, see $(SYNTH_DIR)/synth.log"; exit 1; fi
+	@$(PYTHON) tools/synth_report.py $(SYNTH_DIR) --log $(SYNTH_DIR)/synth.log
+
+# Layout by the stock flow, on the synthesis netlist
+LAYPNR ?= $(shell command -v laypnr)
+PNR_DIR := $(BUILD)/pnr
+PNR_CONFIG := syn/config.mk
+PNR_TARGET ?= finish
+PNR_CORES ?= 2
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(TOP)/base
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)) \
+  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/rdl_top.v)
+
+# Place and route rdl_top up to PNR_TARGET (finish, or a stage such as grt)
+pnr:
+	@if [ ! -f $(SYNTH_DIR)/rdl_top.v ]; then echo "TEST pnr.run FAIL no netlist, run make synth first"; exit 1; fi
+	@mkdir -p $(PNR_DIR)
+	@echo "pnr: $(TOP) to $(PNR_TARGET) in $(PNR_DIR), log $(PNR_DIR)/pnr.log"
+	@if $(PNR_FLOW) $(PNR_TARGET) > $(PNR_DIR)/pnr.log 2>&1; \
+	  then echo "TEST pnr.run PASS"; \
+	  else tail -n 40 $(PNR_DIR)/pnr.log; echo "TEST pnr.run FAIL layout stopped, see $(PNR_DIR)/pnr.log"; exit 1; fi
+	@$(PYTHON) tools/pnr_report.py $(PNR_DIR) $(TOP)
+
+# Equivalence of the synthesis netlist and the RTL
+EQCHECK ?= eqcheck
+EQ_DIR := $(SYNTH_DIR)/eq
+EQ_WALL ?= 540
+
+# Prove the netlist of make synth against a reference read from the RTL
+equiv:
+	@if [ ! -f $(SYNTH_DIR)/rdl_top.v ] || [ ! -d $(SYNTH_DIR)/stages ]; then \
+	  echo "TEST eq.netlist FAIL no netlist or stages, run make synth first"; exit 1; fi
+	@if ! sha256sum --check --quiet $(SYNTH_DIR)/sources.sha256; then \
+	  echo "TEST eq.netlist FAIL the sources changed since make synth"; exit 1; fi
+	@rm -rf $(EQ_DIR)
+	@mkdir -p $(EQ_DIR)/in
+	@echo "equiv: writing the reference from $(RTL_F)"
+	@if ! $(GATESYN) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) --hierarchical \
+	    -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/findings.txt -f $(RTL_F) > $(EQ_DIR)/ref.log 2>&1; \
+	  then tail -n 20 $(EQ_DIR)/ref.log; echo "TEST eq.netlist FAIL reference refused"; exit 1; fi
+	@cp $(SYNTH_DIR)/rdl_top.v $(EQ_DIR)/in/net.v
+	@cp -r $(SYNTH_DIR)/stages $(EQ_DIR)/in/stages
+	@$(PYTHON) tools/eq_job.py --findings $(EQ_DIR)/in/findings.txt --top $(TOP) --clock clk_i --reset rst_ni \
+	  --wall $(EQ_WALL) --threads $(SYNTH_THREADS) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+	  --output $(EQ_DIR)/job.yaml
+	@echo "equiv: proving $(SYNTH_DIR)/rdl_top.v, at most $(EQ_WALL) s"
+	@cd $(EQ_DIR) && if $(EQCHECK) --config job.yaml > run.txt 2>&1; \
+	  then grep "Verdict" run.txt; echo "TEST eq.netlist PASS"; \
+	  else status=$$?; tail -n 5 run.txt; echo "TEST eq.netlist FAIL exit $$status, see $(EQ_DIR)/run.txt"; exit 1; fi
