@@ -1,0 +1,290 @@
+Implementation flow
+===================
+
+Ronda-LSU is synthesized as one block, ``rdl_top``, at the ASAP7 slow corner with a 400 MHz clock (2.5 ns on ``clk_i``). The 32 data and tag RAMs are platform macros that synthesis treats as library cells, and each unit stays a module of its own in the netlist so that flops and area can be counted per unit. Eight instances sit on each chip, so flop count and area are tracked as closely as timing. The tool behind each step is listed in ``tools/README.rst``.
+
+Running the flow
+----------------
+
+You run every step from the repository root. ``BUILD`` defaults to ``build``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Command
+     - What it does
+   * - ``make lint``
+     - Verilator with ``-Wall`` and slang on ``rtl/rdl_top.f``, and Verilator again on the simulation file list with the checkers bound
+   * - ``make elab``
+     - reads the design with the chip rules of synthesis and refuses latches, combinational loops, undriven nets and nets with several drivers
+   * - ``make synth``
+     - full-size synthesis into ``$(BUILD)/synth``, then a summary of the reports
+   * - ``make equiv``
+     - proves the synthesis netlist equal to the RTL
+   * - ``make pnr``
+     - placement and routing of the synthesis netlist with the settings in ``syn/config.mk``, into ``$(BUILD)/pnr``
+
+``make synth`` takes about a minute on two threads. It reads the file list in ``RTL_F`` (``rtl/rdl_top.f`` by default), so every synthesizable source must be listed there. The macro simulation models in ``rtl/models`` are never read by synthesis.
+
+By default each unit is built as written, with the ports of its text, so a unit's flop count does not depend on whether its neighbours read all its outputs yet. Set ``SYNTH_KEEP=used`` to let flops go whose outputs nothing reads in the assembled design, as the layout does. The difference shows fields that are stored but not yet used.
+
+``make equiv`` needs the netlist of ``make synth`` and the same sources. It fails when a source listed in ``RTL_F`` or the constraints changed after synthesis, when the proof finds a difference, and when the proof is not decided within ``EQ_WALL`` seconds (540 by default). It takes about two minutes. Places where the RTL leaves a value open (a read past the end of an array, for example) let the netlist take any value there, and the job prints them.
+
+``make pnr`` needs the netlist of ``make synth``. Set ``PNR_TARGET=grt`` to stop after global routing, which is the sensible limit for a two-core machine, and ``PNR_TARGET=finish`` (the default) to go to GDS.
+
+Constraints
+-----------
+
+``syn/rdl_top.sdc`` serves synthesis and layout alike.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Constraint
+     - Value
+   * - clock ``clk_i``
+     - 2500 ps, uncertainty 100 ps for setup and 20 ps for hold, transition 20 ps
+   * - input delay, every input but ``clk_i``
+     - max 1000 ps, min 200 ps
+   * - output delay, every output
+     - max 1000 ps, min 0 ps
+   * - input drive
+     - ``BUFx2_ASAP7_75t_R``
+   * - output load
+     - 3 fF
+
+The minimum input delay includes the latency of the clock tree, because the logic that drives the inputs sits on the same tree and launches about 170 ps after the source edge at the fast corner. The hold uncertainty is kept at 20 ps, since the setup uncertainty already holds the margin for the layout. A first layout with 100 ps for both and a 50 ps minimum input delay inserted over 22,000 hold buffers, mostly on short paths between flops.
+
+The only exception is a false path from ``rst_ni``. Before placement the reset is one unbuffered net that reaches every control flop, so its recovery and removal timing would be meaningless. The block therefore requires that ``rst_ni`` is released synchronously to ``clk_i`` by the reset controller outside it. Data pins are timed from the start.
+
+Synthesis reports
+-----------------
+
+``make synth`` writes these files into ``$(BUILD)/synth``. The netlist is a build product and is never committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - File
+     - Contents
+   * - ``rdl_top.v``
+     - the netlist, with the units as modules
+   * - ``summary.txt``
+     - one figure per line as ``name value``: cells, cell area, flops, latches, worst and total negative slack, macro counts and the area of each module
+   * - ``flops.tsv``
+     - flip-flops per unit
+   * - ``worst_paths.tsv``
+     - the ten worst setup endpoints with slack, start point and end point
+   * - ``results.txt``
+     - the tool's own totals (cells, registers, area, slack)
+   * - ``area.txt``
+     - total cell area in um2, macros included
+   * - ``cells.txt``
+     - cells and area by module
+   * - ``paths_end.txt``
+     - up to 500 setup endpoints, worst first, one line each
+   * - ``paths.txt``
+     - the ten worst setup paths in full, cell by cell
+   * - ``estimate.txt``
+     - the layout estimate behind the slack figure of the log
+   * - ``registers.tsv``
+     - every flop, latch and macro by full instance name and cell
+   * - ``synth.log``
+     - the log of the run
+
+Flops are counted from ``registers.tsv``. A flop belongs to the top-level instance named before the first ``/`` of its name, and a flop without a ``/`` belongs to ``rdl_top`` itself (its port registers and the channel FIFOs, which are flattened into it). Flops of ``u_agu`` whose register name holds ``tag``, ``data`` or ``wb`` as a word count as pipe registers, and the others as AGU control. The summary fails when the flops listed do not add up to the register count of the tool.
+
+Two slack figures are given. The estimate of the layout includes wires, the clock tree and port buffers, and it decides ``synth.setup``. The slacks of the path reports assume ideal clocks and wire loads by fan-out alone before any repair, so they are more pessimistic on high-fanout nets. The summary names the units each of the ten worst paths passes through.
+
+The summary ends with ``TEST`` lines. ``synth.reports`` fails, and ``make synth`` with it, when a report is missing, empty or holds a line that cannot be parsed. The other lines report the design and do not stop the target:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Passes when
+   * - ``synth.flop_budget``
+     - flops outside the macros total at most 24,000
+   * - ``synth.unit_guides``
+     - every unit group is within its guide (below)
+   * - ``synth.setup``
+     - the estimate of the layout meets the clock
+   * - ``synth.macros``
+     - there are exactly 16 ``fakeram_256x64`` and 16 ``fakeram7_64x28``, and 2 ``fakeregfile_64x64`` once the predictor is built
+
+.. list-table:: Flop guides
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Group
+     - Instances
+     - Guide
+   * - load queue
+     - ``u_lq``
+     - 6,300
+   * - store queue
+     - ``u_sq``
+     - 3,800
+   * - store buffer
+     - ``u_sb``
+     - 2,550
+   * - MSHRs, fill and victim buffers
+     - ``u_mshr``
+     - 2,000
+   * - TLB and PMP
+     - ``u_tlb``
+     - 3,600
+   * - cache state, PLRU and pipe registers
+     - ``u_dc``, pipe registers of ``u_agu``
+     - 2,500
+   * - predictor
+     - ``u_mdp``
+     - 300
+   * - retire check
+     - ``u_rchk``
+     - 600
+   * - AGU, coherence and registered ports
+     - other ``u_agu`` flops, ``u_coh``, ``u_csr``, ``rdl_top``
+     - 1,750
+
+Layout
+------
+
+``syn/config.mk`` sets up the stock OpenROAD flow for the asap7 platform. It takes the synthesis netlist through ``SYNTH_NETLIST_FILES``, adds the LEF and Liberty files of the three macro types, and times the WC and BC corners with the macros in both. The die is 260 um square with a 5 um margin. The 34 macros take about 13,100 um2, or 19,000 um2 with their 2 um halos. Today the core is 43 % full, which leaves room for the TLB, the predictor and the retire check. A 300 um die routed as well at 32 %, so the die can shrink once the design is complete. ``make pnr`` prints the worst setup and hold slack, area, utilization and routing faults from the flow's metrics.
+
+Latest figures
+--------------
+
+The figures below were measured by ``make synth``, ``make equiv`` and ``make pnr`` on one netlist, built from ``rtl/rdl_top.f`` after the address pipes and the translation stage were added. The TLB held 80 flops, and the predictor and the retire check were not yet instantiated in ``rdl_top``, so the totals will grow.
+
+.. list-table:: Synthesis (``make synth``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - cells
+     - 101,024
+   * - cell area, macros included
+     - 26,291 um2
+   * - flops
+     - 17,127
+   * - latches
+     - 0
+   * - macros
+     - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``
+   * - slack by the layout estimate
+     - -405 ps
+   * - worst slack, ideal clocks
+     - -1,268 ps
+
+.. list-table:: Flops against the guides (``make synth``)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Group
+     - Flops
+     - Guide
+   * - load queue
+     - 3,436
+     - 6,300
+   * - store queue
+     - 3,804
+     - 3,800
+   * - store buffer
+     - 2,468
+     - 2,550
+   * - MSHRs, fill and victim buffers
+     - 2,024
+     - 2,000
+   * - TLB and PMP
+     - 80
+     - 3,600
+   * - cache state, PLRU and pipe registers
+     - 2,845
+     - 2,500
+   * - predictor
+     - 0
+     - 300
+   * - retire check
+     - 0
+     - 600
+   * - AGU, coherence and registered ports
+     - 2,470
+     - 1,750
+   * - total
+     - 17,127
+     - 24,000
+
+The registered-ports group is over its guide mainly because of the channel FIFOs in ``rdl_top`` (request 600, snoop response 598, response 532 and walk request 79 flops), beside 590 flops of port registers. The cache group holds 2,095 flops of ``rdl_dc`` and 750 pipe registers of ``rdl_agu``.
+
+1,928 of these flops are stored but read by nothing in the assembled design, so the layout kept 15,199. Most of them are per-entry info fields of the LQ (928 flops) and the SQ (696 flops), which no unit reads yet. ``SYNTH_KEEP=used`` on a slightly earlier tree gave 14,552 flops.
+
+The ten worst paths with ideal clocks start at the operand address port register (``addr_q``) and pass the AGU in one cycle to the store buffer data and mask registers, the LQ address fields, the tag RAM address pins and the TLB address register. These are AG-stage paths (address add and slot arbitration), not the TAG and DATA paths that were expected to be the longest. An earlier netlist had its worst paths from the SQ head pointer through LQ eligibility and the replay select into the same AGU logic.
+
+``make equiv`` proved this netlist equal to the RTL in about two minutes, from two clocks of reset, with the 32 macros compared at their pins. Two places let the netlist take any value (an index in ``rdl_top`` and ``u_sq.head_data``, where the SQ reads its 24-entry arrays with a 5-bit index). A copy of the netlist with one AND gate changed to an OR gate stayed undecided at the time limit, so the check fails on it, though without naming the difference.
+
+.. list-table:: Layout (``make pnr``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - die
+     - 260 x 260 um (67,600 um2)
+   * - standard cell area
+     - 14,106 um2
+   * - macro area
+     - 12,640 um2
+   * - utilization of the core
+     - 42.8 %
+   * - worst setup slack (WC)
+     - +166 ps
+   * - worst hold slack (BC)
+     - +6 ps
+   * - hold buffers
+     - 1,894
+   * - flops kept
+     - 15,199
+   * - routing rule faults
+     - 0
+
+The whole flow to GDS took about five minutes on two cores.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` lists deliberate one-line faults that the unit tests must catch. Each is applied to a copy of ``rtl/`` in ``$(BUILD)/mutants/<id>``, never to the repository.
+
+``dv/mutants/draw.sh`` draws candidate lines from the files in ``dv/mutants/units.tsv`` with ``shuf`` and a byte stream made from a fixed seed, so the same tree and seed give the same rows. Blank lines, comments, declarations, enum members and port lists are skipped. Each line gets one fault from this fixed list, as far as it applies: ``==`` and ``!=`` swapped, ``&`` and ``|`` (or ``&&`` and ``||``) swapped, a constant plus one, a condition negated, an index plus one, and a signal swapped for a neighbour of the same width (pipe 0 for pipe 1, or a ``_q`` read for its ``_d``). A line counts as control when it holds a condition or assigns a valid, ready, state or similar control signal, and as data otherwise. Draws only add rows. A row is removed only when it does not build or its line is gone.
+
+To draw 30 rows, half of them control::
+
+    dv/mutants/draw.sh -n 30 -c 15 -s ronda-lsu
+
+``dv/mutants/run.py`` runs the rows, or only those of ``--unit`` or ``--id``. It first checks each test target on a clean copy, which must pass, and on a copy that cannot compile, which must not, so that a target which reads ``rtl/`` instead of the copy is caught. For each row it runs ``make TARGET RTL_ROOT=<copy>/rtl BUILD=<copy>/build`` and records the result in ``$(BUILD)/mutants/results.tsv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Result
+     - Meaning
+   * - killed
+     - a ``TEST`` line failed, by a check, an assertion or the testbench's cycle watchdog (``TEST mutant.<id> PASS``)
+   * - survived
+     - every ``TEST`` line passed (``TEST mutant.<id> FAIL survived``)
+   * - build-error
+     - the target failed without a testbench result, or with one that starts with ``build``
+   * - timeout
+     - the wall-clock limit (``--timeout``, 900 s) was reached, or a result starts with ``timeout``
+   * - stale
+     - the old text is no longer at its line
+   * - not-run
+     - the target failed its check on the clean or the broken copy
+
+Only a kill counts as a pass. A unit's test target must therefore take every RTL path from ``RTL_ROOT`` (default ``rtl``), build into ``$(BUILD)``, print one ``TEST`` line per run, and report a wall-clock time-out with a reason that starts with ``timeout``.

@@ -1,0 +1,34 @@
+# Ronda-LSU layout settings for the asap7 platform
+
+export PLATFORM = asap7
+export DESIGN_NAME = rdl_top
+export DESIGN_NICKNAME = rdl_top
+
+# Netlist and constraints from synthesis
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_DIR)/../build/synth/rdl_top.v)
+export SDC_FILE = $(SYN_DIR)rdl_top.sdc
+
+# RAM macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_64x28.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x28.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+# The core holds 34 macros (about 13,100 um2, 19,000 um2 with halos) and
+# about 20,000 um2 of standard cells today, with room for the units that
+# are still to come.
+export DIE_AREA = 0 0 260 260
+export CORE_AREA = 5 5 255 255
+export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY = 0.50

@@ -1,0 +1,41 @@
+# Ronda-LSU timing constraints
+
+# Times in ps, loads in fF
+set clock_period 2500
+set input_delay_max 1000
+set input_delay_min 200
+set output_delay_max 1000
+set output_delay_min 0
+
+# Clock
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+set_clock_uncertainty -setup 100 [get_clocks clk_i]
+set_clock_uncertainty -hold 20 [get_clocks clk_i]
+set_clock_transition 20 [get_clocks clk_i]
+
+# Port groups
+set clock_port [get_ports clk_i]
+set reset_port [get_ports rst_ni]
+set data_inputs [delete_from_list [all_inputs] [list $clock_port $reset_port]]
+
+# Input delays
+# The logic that drives the inputs sits on the same clock tree, so its data
+# leaves about one tree latency (170 ps at the fast corner) after the source
+# edge. The minimum input delay includes that, to avoid false hold repair.
+set_input_delay -max $input_delay_max -clock clk_i $data_inputs
+set_input_delay -min $input_delay_min -clock clk_i $data_inputs
+set_input_delay -max $input_delay_max -clock clk_i $reset_port
+set_input_delay -min $input_delay_min -clock clk_i $reset_port
+
+# Output delays
+set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
+
+# Drive and load at the block edge
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.0 [all_outputs]
+
+# The reset is one unbuffered net that reaches every control flop until the
+# layout builds its tree, so its recovery and removal are not timed here.
+# Deassertion must be synchronous to clk_i outside the block.
+set_false_path -from $reset_port
