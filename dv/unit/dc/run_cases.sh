@@ -18,12 +18,12 @@ for case_name in $cases; do
     results=$(grep -c "^TEST dc\.$case_name " "$log")
     if [ "$status" -eq 0 ] && [ "$results" -eq 1 ] && grep -q "^TEST dc\.$case_name PASS$" "$log"; then
       passed=$((passed + 1))
-      echo "TEST dc.$case_name seed $seed PASS"
+      echo "TEST dc.$case_name.seed$seed PASS"
     else
       failed=$((failed + 1))
       reason=$(grep "^TEST dc\.$case_name FAIL" "$log" | head -1)
       [ -z "$reason" ] && reason="no result line (exit status $status), see $log"
-      echo "TEST dc.$case_name seed $seed FAIL: $reason"
+      echo "TEST dc.$case_name.seed$seed FAIL $reason"
       tail -5 "$log"
     fi
   done

@@ -44,9 +44,9 @@ test-unit-lq: $(LQ_UNIT_DIR)/Vrdl_lq_tb
 	      +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
 	    count=$$(grep -c "^TEST lq\.$$case " $$log); \
 	    if [ "$$count" = 1 ] && grep -q "^TEST lq\.$$case PASS$$" $$log; then \
-	      passed=$$((passed + 1)); echo "lq: $$case seed $$seed PASS"; \
+	      passed=$$((passed + 1)); echo "TEST lq.$$case.seed$$seed PASS"; \
 	    else \
-	      failed=$$((failed + 1)); echo "lq: $$case seed $$seed FAIL (see $$log)"; \
+	      failed=$$((failed + 1)); echo "TEST lq.$$case.seed$$seed FAIL see $$log"; \
 	      grep "^TEST lq\.\|ERROR\|Assertion\|Error\|Fatal" $$log | head -n 10; \
 	    fi; \
 	  done; \

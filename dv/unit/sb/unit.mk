@@ -30,9 +30,9 @@ test-unit-sb: $(SB_UNIT_DIR)/Vtb_rdl_sb
 	      +verilator+seed+$$seed > $$log 2>&1; \
 	    count=$$(grep -c "^TEST sb\.$$case " $$log); \
 	    if [ "$$count" = 1 ] && grep -q "^TEST sb\.$$case PASS$$" $$log; then \
-	      passed=$$((passed + 1)); echo "sb: $$case seed $$seed PASS"; \
+	      passed=$$((passed + 1)); echo "TEST sb.$$case.seed$$seed PASS"; \
 	    else \
-	      failed=$$((failed + 1)); echo "sb: $$case seed $$seed FAIL (see $$log)"; \
+	      failed=$$((failed + 1)); echo "TEST sb.$$case.seed$$seed FAIL see $$log"; \
 	      grep "^TEST sb\.\|mismatch\|Assertion\|Error" $$log | head -n 10; \
 	    fi; \
 	  done; \

@@ -30,9 +30,9 @@ test-unit-sq: $(SQ_UNIT_DIR)/Vtb_rdl_sq
 	      +verilator+seed+$$seed > $$log 2>&1; \
 	    count=$$(grep -c "^TEST sq\.$$case " $$log); \
 	    if [ "$$count" = 1 ] && grep -q "^TEST sq\.$$case PASS$$" $$log; then \
-	      passed=$$((passed + 1)); echo "sq: $$case seed $$seed PASS"; \
+	      passed=$$((passed + 1)); echo "TEST sq.$$case.seed$$seed PASS"; \
 	    else \
-	      failed=$$((failed + 1)); echo "sq: $$case seed $$seed FAIL (see $$log)"; \
+	      failed=$$((failed + 1)); echo "TEST sq.$$case.seed$$seed FAIL see $$log"; \
 	      grep "^TEST sq\.\|mismatch\|Assertion\|Error" $$log | head -n 10; \
 	    fi; \
 	  done; \
