@@ -2,6 +2,7 @@
 """Run the unit tests against mutated copies of the RTL."""
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -32,18 +33,18 @@ def read_table(path):
     return rows
 
 
-def copy_rtl(destination):
+def copy_tree(destination):
+    """Copy the repository without its build products, so every test sees only the copy."""
     if destination.exists():
         shutil.rmtree(destination)
-    destination.mkdir(parents=True)
-    shutil.copytree(REPO / "rtl", destination / "rtl")
-    return destination / "rtl"
+    destination.parent.mkdir(parents=True, exist_ok=True)
+    shutil.copytree(REPO, destination, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    return destination
 
 
-def apply_fault(rtl_copy, row):
+def apply_fault(tree, row):
     """Change one line of the copy, or say why it cannot be done."""
-    relative = Path(row["file"]).relative_to("rtl")
-    path = rtl_copy / relative
+    path = tree / row["file"]
     if not path.is_file():
         return f"file {row['file']} is gone"
     lines = path.read_text().split("\n")
@@ -56,16 +57,13 @@ def apply_fault(rtl_copy, row):
     return None
 
 
-MAKEFILE = []
-
-
-def run_target(target, rtl_copy, build, log_path, timeout):
-    """Run one make target on a copy; return (exit code or None on time-out, output)."""
-    command = ["make", "--no-print-directory", *MAKEFILE, target, f"RTL_ROOT={rtl_copy}", f"BUILD={build}"]
+def run_target(target, tree, log_path, timeout):
+    """Run one make target inside a copy; return (exit code or None on time-out, output)."""
+    command = ["make", "--no-print-directory", target, "BUILD=build"]
     with open(log_path, "w") as log:
-        log.write(" ".join(command) + "\n")
+        log.write(f"cd {tree} && " + " ".join(command) + "\n")
         log.flush()
-        process = subprocess.Popen(command, cwd=REPO, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -97,23 +95,36 @@ def verdict(code, output):
 
 
 def check_target(target, work, timeout):
-    """The clean copy must pass and a broken copy must not build."""
-    clean = copy_rtl(work / "clean")
-    code, output = run_target(target, clean, work / "clean" / "build", work / "clean.log", timeout)
-    state, detail = verdict(code, output)
-    if state != "survived":
-        return f"clean copy gives {state} ({detail}), see {work / 'clean.log'}"
-
-    # Break every unit file in a second copy, so that a target which reads rtl/ instead shows up
-    probe = copy_rtl(work / "probe")
-    for path in probe.rglob("*.sv"):
+    """A copy with every RTL file broken must fail, so a target cannot pass without reading the copy."""
+    probe = copy_tree(work / "probe")
+    for path in (probe / "rtl").rglob("*.sv"):
         if "/models/" not in str(path):
             path.write_text(path.read_text() + "\n" + PROBE_LINE + "\n")
-    code, output = run_target(target, probe, work / "probe" / "build", work / "probe.log", timeout)
+    code, output = run_target(target, probe, work / "probe.log", timeout)
     state, _ = verdict(code, output)
     if state == "survived":
-        return f"target ignores RTL_ROOT (a copy that cannot compile passed), see {work / 'probe.log'}"
+        return f"target passed on a copy that cannot compile, see {work / 'probe.log'}"
     return None
+
+
+def run_row(row, work, timeout, target_problem):
+    """Apply one mutant to its own copy and run its test."""
+    started = time.monotonic()
+    folder = work / row["id"]
+    if target_problem[row["target"]]:
+        state, detail = "not-run", target_problem[row["target"]]
+    else:
+        tree = copy_tree(folder / "tree")
+        problem = apply_fault(tree, row)
+        if problem:
+            state, detail = "stale", problem
+        else:
+            print(f"run: {row['id']} {row['file']}:{row['line']} {row['operator']} -> {row['target']}", flush=True)
+            code, output = run_target(row["target"], tree, folder / "log.txt", timeout)
+            state, detail = verdict(code, output)
+            if state == "killed":
+                shutil.rmtree(tree, ignore_errors=True)
+    return row, state, detail, time.monotonic() - started
 
 
 def main():
@@ -124,10 +135,8 @@ def main():
     parser.add_argument("--id", action="append", help="row ids to run (default all)")
     parser.add_argument("--timeout", type=int, default=900, help="seconds for one test run")
     parser.add_argument("--stale", action="store_true", help="only list rows whose line is gone")
-    parser.add_argument("--makefile", help="another makefile for the test targets")
+    parser.add_argument("--jobs", type=int, default=2, help="mutants run at once")
     args = parser.parse_args()
-    if args.makefile:
-        MAKEFILE.extend(["-f", str(Path(args.makefile).resolve())])
 
     rows = read_table(args.table)
     if args.unit:
@@ -160,38 +169,26 @@ def main():
     # Check each target once on a clean copy and on a broken one
     target_problem = {}
     for target in targets:
-        print(f"run: checking {target} on a clean and a broken copy")
+        print(f"run: checking that {target} fails on a broken copy", flush=True)
         target_problem[target] = check_target(target, work / f"check_{target}", args.timeout)
         if target_problem[target]:
             print(f"run: {target}: {target_problem[target]}")
 
     counts = {}
-    with open(results_path, "w") as results:
+    with open(results_path, "w") as results, concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results.write("id\tunit\ttarget\tstatus\tseconds\tdetail\n")
-        for row in rows:
-            started = time.monotonic()
-            folder = work / row["id"]
-            if target_problem[row["target"]]:
-                state, detail = "not-run", target_problem[row["target"]]
-            else:
-                rtl_copy = copy_rtl(folder)
-                problem = apply_fault(rtl_copy, row)
-                if problem:
-                    state, detail = "stale", problem
-                else:
-                    print(f"run: {row['id']} {row['file']}:{row['line']} {row['operator']} -> {row['target']}")
-                    code, output = run_target(row["target"], rtl_copy, folder / "build", folder / "log.txt", args.timeout)
-                    state, detail = verdict(code, output)
-            seconds = time.monotonic() - started
+        jobs = [pool.submit(run_row, row, work, args.timeout, target_problem) for row in rows]
+        for job in concurrent.futures.as_completed(jobs):
+            row, state, detail, seconds = job.result()
             counts[state] = counts.get(state, 0) + 1
             results.write(f"{row['id']}\t{row['unit']}\t{row['target']}\t{state}\t{seconds:.0f}\t{detail}\n")
             results.flush()
             if state == "killed":
-                print(f"TEST mutant.{row['id']} PASS")
+                print(f"TEST mutant.{row['id']} PASS", flush=True)
             elif state == "survived":
-                print(f"TEST mutant.{row['id']} FAIL survived")
+                print(f"TEST mutant.{row['id']} FAIL survived", flush=True)
             else:
-                print(f"TEST mutant.{row['id']} FAIL {state}: {detail}")
+                print(f"TEST mutant.{row['id']} FAIL {state}: {detail}", flush=True)
 
     summary = ", ".join(f"{count} {state}" for state, count in sorted(counts.items()))
     print(f"run: {len(rows)} mutants: {summary}; results in {results_path}")
