@@ -177,8 +177,48 @@ Tests
      - random traffic from a random initial state, with random values on every input during reset
    * - ``mode_basic``, ``mode_aggressive``
      - random mix after selecting the other predictor modes, which behave as conservative mode in this release
+   * - ``getm_after_silent_evict``
+     - in four sets, a line granted in S is evicted silently by loads to sixteen other lines of its set and then stored to. Its GetM must carry ``holds_shared`` = 0 and be answered with data, although in this test the L2 model answers every upgrade from a listed sharer without data. A pass of loads to eight other lines of the set without a Get shows that the line was gone. A store to a line still held in S must send GetM with ``holds_shared`` = 1.
+   * - ``dirty_victims_grants_first``
+     - 512 stores make every way of every set dirty, then 576 loads miss with grant and PutAck delays drawn from 1 to 300 cycles. It must see eight loads to lines never used before waiting for data at once, which holds every MSHR, and a grant while both victim entries wait for their PutAcks.
+   * - ``coalesce_drain``
+     - 80 streams of eight overlapping stores of mixed sizes into one line, with 0 to 9 load hits between the stores and up to six before them, so that the drain wins its slot at different points of the stream. The streams must retire over at least eight different spans, including one of 16 cycles or more, which the drain's slot guarantee splits across store buffer entries, and one below 8 cycles.
+   * - ``retire_with_flush``
+     - branch-style flushes and traps in random traffic. At least 20 flushes must fall in a cycle that retires a store, 20 in a cycle that retires a load, and one in a cycle that retires two ops.
+   * - ``first_cycle_csr``
+     - CSR accesses from the first cycle after ``rst_ni`` rises, each answered two cycles later, then a short program. It runs once from reset values and once from a random initial state.
+
+The last five tests count their events from the ports. They read the core and cluster ports around every clock edge, outputs before it and inputs after it, so a test can tell, for example, which GetM belongs to which line and which grant answered it.
 
 The random tests use 600 to 4,000 ops each, and the whole list runs in under a minute once the harness is built. Each random test prints a line of what it saw (loads served by in-flight stores, upgrades with and without data, cycles with dispatch ready low, flushes together with a dispatch), and fails with ``never reached`` when the case it exists for did not happen, for example no dirty eviction in ``rand_large`` or fewer than 100 cycles with dispatch ready low in ``queue_full``. Every test has a watchdog that fails it when no dispatch, writeback, retire or cluster transfer has taken place for 5,000 cycles (20,000 under heavy backpressure and for kernels), and a cycle limit. A test also fails on any assertion in the design, on an exception inside the harness and on a missing result line.
+
+Design review cases
+-------------------
+
+The cases of :doc:`design_review` that can be run in this release have directed tests, listed below. To run one unit case alone, name it on the command line, for example ``make test-unit-dc DC_UNIT_CASES=drain_victim_data`` or ``make test-unit-mshr MSHR_UNIT_RUNS=victim_hold:91``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Row
+     - Case
+     - Test
+   * - 1
+     - dirty victims with grants ahead of held PutAcks
+     - ``top.dirty_victims_grants_first``, ``mshr.all_dirty``, ``mshr.all_dirty_one_set``
+   * - 6
+     - a store stream into a line whose drain wins its slot
+     - ``top.coalesce_drain``, ``sb.coalesce_grant``
+   * - 13
+     - a victim query in the TAG, DATA or WB cycle of a drain to the only allowed way or to the PLRU way
+     - ``dc.drain_victim_tag``, ``dc.drain_victim_data``, ``dc.drain_victim_wb``
+   * - 14
+     - a miss to a line whose PutM is held by request backpressure
+     - ``mshr.victim_hold``
+   * - 18
+     - GetM after a silent eviction from S, and GetM from S
+     - ``top.getm_after_silent_evict``
 
 Kernels
 -------
@@ -189,3 +229,5 @@ What is not covered
 -------------------
 
 Only one LSU is attached, so the snoop path of the L2 model is exercised by ``l2_model`` alone and the coherence of several LSUs is not tested. Translation is Bare only and the walker port is held idle. The basic and aggressive predictor modes are run, but no replay has been seen, so the core model's replay handling has only been exercised by flushes. Line and branch coverage are not collected by this testbench.
+
+The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact slot offsets are covered by ``sb.coalesce_grant``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.

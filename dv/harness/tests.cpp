@@ -3,6 +3,8 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <map>
+#include <set>
 #include <sstream>
 
 #include "program.h"
@@ -802,6 +804,547 @@ bool testL2Model(Bench& bench, const TestOptions& options) {
   return !bench.failed();
 }
 
+// Port activity of one cycle. Outputs are read before the edge, because they come from registers,
+// and inputs after it, because the bench leaves the values it applied for the edge.
+struct PortActivity {
+  bool req = false;
+  ClusterReq req_msg;
+  bool resp = false;
+  uint8_t resp_op = 0;
+  uint8_t resp_txn = 0;
+  uint8_t resp_beat = 0;
+  int load_retires = 0;
+  int store_retires = 0;
+  bool flush = false;
+  bool dispatch[2] = {false, false};
+  DispatchOp dispatch_op[2];
+  bool addr[2] = {false, false};
+  AddrIssue addr_op[2];
+  bool wb[2] = {false, false};
+  Writeback wb_op[2];
+};
+
+PortActivity watchedTick(Bench& bench) {
+  Vrdl_top& top = bench.top();
+  bool req_valid = top.lsu_l2_req_valid_o;
+  ClusterReq req = unpackClusterReq(fromPort(top.lsu_l2_req_o, ClusterReq::kWidth));
+  bool resp_ready = top.lsu_l2_resp_ready_o;
+  bool dispatch_ready = top.lsu_core_dispatch_ready_o;
+  Bits wb = fromPort(top.lsu_core_wb_o, 2 * Writeback::kWidth);
+  PortActivity activity;
+  for (int slot = 0; slot < 2; ++slot) {
+    activity.wb[slot] = (top.lsu_core_wb_valid_o >> slot) & 1;
+    activity.wb_op[slot] = unpackWriteback(wb.slice(slot * Writeback::kWidth, Writeback::kWidth));
+  }
+  bench.tick();
+
+  activity.req = req_valid && top.l2_lsu_req_ready_i;
+  activity.req_msg = req;
+  activity.resp = top.l2_lsu_resp_valid_i && resp_ready;
+  Bits resp = fromPort(top.l2_lsu_resp_i, ClusterResp::kWidth);
+  Unpacker fields(resp);
+  activity.resp_op = static_cast<uint8_t>(fields.field(3));
+  activity.resp_txn = static_cast<uint8_t>(fields.field(kTxnIdWidth));
+  activity.resp_beat = static_cast<uint8_t>(fields.field(1));
+  Bits retire = fromPort(top.core_lsu_retire_i, 2 * RetireOp::kWidth);
+  for (int slot = 0; slot < 2; ++slot) {
+    if ((top.core_lsu_retire_valid_i >> slot) & 1) {
+      Bits slot_bits = retire.slice(slot * RetireOp::kWidth, RetireOp::kWidth);
+      Unpacker op(slot_bits);
+      bool lq_valid = op.field(1) != 0;
+      op.field(6);
+      bool sq_valid = op.field(1) != 0;
+      activity.load_retires += lq_valid ? 1 : 0;
+      activity.store_retires += sq_valid ? 1 : 0;
+    }
+  }
+  activity.flush = top.core_lsu_flush_valid_i;
+  Bits dispatch = fromPort(top.core_lsu_dispatch_op_i, 2 * DispatchOp::kWidth);
+  Bits addr = fromPort(top.core_lsu_addr_i, 2 * AddrIssue::kWidth);
+  for (int slot = 0; slot < 2; ++slot) {
+    activity.dispatch[slot] = dispatch_ready && ((top.core_lsu_dispatch_valid_i >> slot) & 1);
+    activity.dispatch_op[slot] = unpackDispatchOp(dispatch.slice(slot * DispatchOp::kWidth, DispatchOp::kWidth));
+    activity.addr[slot] = (top.core_lsu_addr_valid_i >> slot) & 1;
+    Bits slot_bits = addr.slice(slot * AddrIssue::kWidth, AddrIssue::kWidth);
+    Unpacker fields(slot_bits);
+    activity.addr_op[slot].target = static_cast<uint8_t>(fields.field(1));
+    activity.addr_op[slot].index = static_cast<uint8_t>(fields.field(kQueuePtrWidth));
+    activity.addr_op[slot].base = fields.field(kXlen);
+    activity.addr_op[slot].offset = static_cast<uint16_t>(fields.field(kOffsetWidth));
+  }
+  return activity;
+}
+
+bool isGet(const PortActivity& activity) {
+  return activity.req && (activity.req_msg.op == REQ_GET_S || activity.req_msg.op == REQ_GET_M);
+}
+
+// Last transfer of a grant, which is beat 1 of a data grant or a clean GrantM
+bool grantDone(const PortActivity& activity) {
+  return activity.resp && activity.resp_op != RESP_PUT_ACK &&
+         (activity.resp_op == RESP_GRANT_M_CLEAN || activity.resp_beat == 1);
+}
+
+// As Bench::runProgram, with every cycle's port activity handed to the caller
+template <typename Watch>
+bool runWatched(Bench& bench, const std::vector<ProgramOp>& program, uint64_t max_cycles, Watch&& watch) {
+  bench.noteTouched(program);
+  bench.core().setProgram(&program);
+  uint64_t start = bench.now();
+  while (!bench.core().done() && !bench.failed()) {
+    watch(watchedTick(bench));
+    if (bench.now() - start > max_cycles) {
+      bench.fail("cycle limit of " + std::to_string(max_cycles) + " reached");
+    }
+  }
+  return !bench.failed();
+}
+
+// Stay idle as Bench::idleFor does, handing every cycle's port activity to the caller
+template <typename Watch>
+bool idleWatched(Bench& bench, uint64_t cycles, Watch&& watch) {
+  static const std::vector<ProgramOp> empty;
+  bench.core().setProgram(&empty);
+  uint64_t quiet = 0;
+  uint64_t limit = bench.now() + cycles + 20000;
+  while (!bench.failed() && (quiet < cycles || !bench.l2().idle())) {
+    uint64_t before = bench.l2().transfers();
+    watch(watchedTick(bench));
+    quiet = bench.l2().transfers() == before ? quiet + 1 : 0;
+    if (bench.now() > limit) {
+      bench.fail("cluster traffic did not settle while idle");
+    }
+  }
+  return !bench.failed();
+}
+
+std::vector<ProgramOp> loadsOf(const std::vector<uint64_t>& addresses) {
+  std::vector<ProgramOp> program;
+  for (size_t i = 0; i < addresses.size(); ++i) {
+    program.push_back(makeOp(static_cast<int64_t>(i), false, addresses[i], 8));
+  }
+  return program;
+}
+
+// Store to lines evicted silently from S, whose GetM must not claim S, and to lines still in S, whose GetM must
+bool testGetmAfterSilentEvict(Bench& bench, const TestOptions&) {
+  bench.core().setConfig(steadyCore());
+  L2Config l2 = quickL2();
+  l2.grant_shared_prob = 1.0;
+  l2.grant_clean_prob = 1.0;  // a wrong holds_shared would be answered without data
+  bench.l2().setConfig(l2);
+  bench.reset(5);
+  const uint64_t base = kDataBase + 0x400000;
+  const int kOthers = 16;
+  const int kSets[4] = {3, 17, 40, 63};
+  int proven = 0;
+  int silent_getm = 0;
+  int shared_getm = 0;
+  auto ignore = [](const PortActivity&) {};
+
+  for (int round = 0; round < 4 && !bench.failed(); ++round) {
+    const uint64_t line = base + static_cast<uint64_t>(kSets[round]) * 64;
+    const uint64_t line_addr = line / 64;
+    const int set = kSets[round];
+    std::vector<uint64_t> others;
+    for (int i = 1; i <= kOthers; ++i) {
+      others.push_back(line + static_cast<uint64_t>(i) * 4096);
+    }
+
+    // Bring the line in S, then load sixteen other lines of its set
+    std::vector<ProgramOp> first = loadsOf({line});
+    std::vector<ProgramOp> evict = loadsOf(others);
+    if (!runWatched(bench, first, 50000, ignore) || !idleWatched(bench, 32, ignore) ||
+        !runWatched(bench, evict, 100000, ignore) || !idleWatched(bench, 32, ignore)) {
+      return false;
+    }
+
+    // Eight lines of the set that all hit in one pass fill its eight ways, so the line is gone
+    std::vector<uint64_t> last(others.end() - 8, others.end());
+    bool clean_pass = false;
+    int passes = 0;
+    for (; passes < 6 && !clean_pass && !bench.failed(); ++passes) {
+      int gets = 0;
+      auto count_gets = [&gets, set](const PortActivity& activity) {
+        if (isGet(activity) && static_cast<int>(activity.req_msg.line_addr % 64) == set) {
+          ++gets;
+        }
+      };
+      std::vector<ProgramOp> check = loadsOf(last);
+      if (!runWatched(bench, check, 50000, count_gets) || !idleWatched(bench, 32, count_gets)) {
+        return false;
+      }
+      clean_pass = gets == 0;
+    }
+    if (!clean_pass) {
+      bench.fail("never reached: eight other lines of set " + std::to_string(set) + " resident together");
+      return false;
+    }
+    std::printf("[getm_after_silent_evict] set %d: eight other lines hit without a Get in pass %d\n", set, passes);
+    ++proven;
+
+    // Store to the evicted line
+    int getm_count = 0;
+    bool holds_shared = false;
+    int txn = -1;
+    int grant_op = -1;
+    auto watch_line = [&](const PortActivity& activity) {
+      if (isGet(activity) && activity.req_msg.line_addr == line_addr) {
+        ++getm_count;
+        if (activity.req_msg.op != REQ_GET_M) {
+          bench.fail("store to line " + hex(line_addr) + " sent GetS");
+        }
+        holds_shared = activity.req_msg.holds_shared;
+        txn = activity.req_msg.txn_id;
+        grant_op = -1;
+      }
+      if (activity.resp && txn >= 0 && activity.resp_txn == txn && grant_op < 0 && activity.resp_op != RESP_PUT_ACK) {
+        grant_op = activity.resp_op;
+      }
+    };
+    std::vector<ProgramOp> store = {makeOp(0, true, line + 8, 8, 0x5eed000000000000ull + round),
+                                    makeOp(1, false, line + 8, 8)};
+    if (!runWatched(bench, store, 50000, watch_line) || !idleWatched(bench, 64, watch_line)) {
+      return false;
+    }
+    std::printf("[getm_after_silent_evict] set %d: %d GetM for %s after silent eviction, holds_shared %d, "
+                "grant op %d\n",
+                set, getm_count, hex(line_addr).c_str(), holds_shared ? 1 : 0, grant_op);
+    if (getm_count != 1) {
+      bench.fail(std::to_string(getm_count) + " GetM for line " + hex(line_addr) +
+                 " after its silent eviction, expected 1");
+    } else if (holds_shared) {
+      bench.fail("GetM for line " + hex(line_addr) + " after its silent eviction carries holds_shared = 1");
+    } else if (grant_op != RESP_GRANT_M) {
+      bench.fail("GetM for line " + hex(line_addr) + " answered with op " + std::to_string(grant_op) +
+                 ", expected GrantM with data");
+    } else {
+      ++silent_getm;
+    }
+
+    // Store to a line of another set that is still in S
+    const uint64_t kept = base + 0x20000 + static_cast<uint64_t>((set + 2) % 64) * 64;
+    const uint64_t kept_addr = kept / 64;
+    std::vector<ProgramOp> load_kept = loadsOf({kept});
+    if (!runWatched(bench, load_kept, 50000, ignore) || !idleWatched(bench, 32, ignore)) {
+      return false;
+    }
+    int kept_gets = 0;
+    bool kept_shared = false;
+    auto watch_kept = [&](const PortActivity& activity) {
+      if (isGet(activity) && activity.req_msg.line_addr == kept_addr) {
+        ++kept_gets;
+        kept_shared = activity.req_msg.op == REQ_GET_M && activity.req_msg.holds_shared;
+      }
+    };
+    std::vector<ProgramOp> store_kept = {makeOp(0, true, kept + 16, 4, 0xa11ce000u + round),
+                                         makeOp(1, false, kept + 16, 8)};
+    if (!runWatched(bench, store_kept, 50000, watch_kept) || !idleWatched(bench, 64, watch_kept)) {
+      return false;
+    }
+    std::printf("[getm_after_silent_evict] set %d: %d GetM for %s held in S, holds_shared %d\n", (set + 2) % 64,
+                kept_gets, hex(kept_addr).c_str(), kept_shared ? 1 : 0);
+    if (kept_gets != 1 || !kept_shared) {
+      bench.fail("store to line " + hex(kept_addr) + " held in S did not send one GetM with holds_shared = 1");
+    } else {
+      ++shared_getm;
+    }
+  }
+  report(bench, "getm_after_silent_evict");
+  return finish(bench, true) && reached(bench, proven == 4, "silent eviction shown in four sets") &&
+         reached(bench, silent_getm == 4, "four GetM after a silent eviction") &&
+         reached(bench, shared_getm == 4, "four GetM from S");
+}
+
+// Every way of every set dirty, then misses in all sets with grants overtaking slow PutAcks
+bool testDirtyVictimsGrantsFirst(Bench& bench, const TestOptions& options) {
+  bench.setWatchdog(20000);
+  bench.core().setConfig(CoreConfig());
+  L2Config quick = quickL2();
+  quick.grant_shared_prob = 0.0;
+  bench.l2().setConfig(quick);
+  bench.reset(5);
+  const uint64_t dirty_base = kDataBase + 0x800000;
+  const uint64_t load_base = kDataBase + 0xA00000;
+  const int kLines = 64 * 8;
+  std::mt19937_64 rng(options.seed);
+
+  // Dirty eight lines of every set without an eviction
+  std::vector<ProgramOp> stores;
+  for (int i = 0; i < kLines; ++i) {
+    uint64_t address = dirty_base + static_cast<uint64_t>(i) * 64 + (rng() % 8) * 8;
+    stores.push_back(makeOp(i, true, address, 8, rng()));
+  }
+  uint64_t fill_gets = 0;
+  uint64_t fill_puts = 0;
+  auto count_fill = [&](const PortActivity& activity) {
+    fill_gets += isGet(activity) ? 1 : 0;
+    fill_puts += activity.req && activity.req_msg.op == REQ_PUT_M ? 1 : 0;
+  };
+  std::printf("[dirty_victims_grants_first] %d stores make every way of every set dirty\n", kLines);
+  if (!runWatched(bench, stores, 400000, count_fill) || !idleWatched(bench, 200, count_fill)) {
+    return false;
+  }
+  std::printf("[dirty_victims_grants_first] %lu GetM and %lu PutM beats while filling\n",
+              static_cast<unsigned long>(fill_gets), static_cast<unsigned long>(fill_puts));
+  if (fill_gets != kLines || fill_puts != 0) {
+    bench.fail("never reached: a cache with every way dirty (" + std::to_string(fill_gets) + " Gets, " +
+               std::to_string(fill_puts) + " PutM beats)");
+    return false;
+  }
+
+  // Miss on other lines, with grant and PutAck delays from a wide range
+  L2Config slow;
+  slow.grant_shared_prob = 0.0;
+  slow.min_delay = 1;
+  slow.max_delay = 300;
+  bench.l2().setConfig(slow);
+  std::vector<ProgramOp> loads;
+  for (int i = 0; i < kLines; ++i) {
+    uint64_t address = load_base + static_cast<uint64_t>(i) * 64 + (rng() % 8) * 8;
+    loads.push_back(makeOp(i, false, address, 8));
+    if (i % 8 == 7) {
+      uint64_t old = dirty_base + (rng() % kLines) * 64 + (rng() % 8) * 8;
+      loads.push_back(makeOp(i, false, old, 8));
+    }
+  }
+  // Loads to lines never used before must all miss, so eight of them waiting hold every MSHR
+  std::map<uint8_t, uint8_t> rob_of_lq;
+  std::map<uint8_t, std::pair<uint64_t, uint64_t>> waiting;  // rob tag to line and issue cycle
+  uint8_t lq_tail = bench.core().lqTail();
+  size_t most_waiting = 0;
+  std::set<int> gets_open;
+  std::set<int> puts_open;
+  size_t most_gets = 0;
+  size_t most_puts = 0;
+  uint64_t puts = 0;
+  uint64_t grants_past_put = 0;
+  uint64_t grants_past_two_puts = 0;
+  auto watch = [&](const PortActivity& activity) {
+    if (isGet(activity)) {
+      gets_open.insert(activity.req_msg.txn_id);
+    }
+    if (activity.req && activity.req_msg.op == REQ_PUT_M && activity.req_msg.beat == 0) {
+      puts_open.insert(activity.req_msg.txn_id);
+      ++puts;
+    }
+    if (activity.resp && activity.resp_op == RESP_PUT_ACK) {
+      puts_open.erase(activity.resp_txn);
+    }
+    if (grantDone(activity)) {
+      gets_open.erase(activity.resp_txn);
+      grants_past_put += puts_open.empty() ? 0 : 1;
+      grants_past_two_puts += puts_open.size() >= 2 ? 1 : 0;
+    }
+    most_gets = std::max(most_gets, gets_open.size());
+    most_puts = std::max(most_puts, puts_open.size());
+    for (int slot = 0; slot < 2; ++slot) {
+      if (activity.dispatch[slot]) {
+        rob_of_lq[lq_tail] = activity.dispatch_op[slot].rob_tag;
+        lq_tail = lqAdd(lq_tail, 1);
+      }
+      if (activity.wb[slot]) {
+        waiting.erase(activity.wb_op[slot].rob_tag);
+      }
+    }
+    for (int slot = 0; slot < 2; ++slot) {
+      const AddrIssue& issue = activity.addr_op[slot];
+      if (activity.addr[slot] && issue.target == QUEUE_LQ && rob_of_lq.count(issue.index) != 0) {
+        int64_t offset = static_cast<int16_t>(issue.offset << 4) >> 4;
+        uint64_t va = issue.base + static_cast<uint64_t>(offset);
+        waiting[rob_of_lq[issue.index]] = {va / 64, bench.now()};
+      }
+    }
+    std::set<uint64_t> lines;
+    for (const auto& entry : waiting) {
+      if (entry.second.first >= load_base / 64 && entry.second.second + 8 <= bench.now()) {
+        lines.insert(entry.second.first);
+      }
+    }
+    most_waiting = std::max(most_waiting, lines.size());
+  };
+  std::printf("[dirty_victims_grants_first] %zu loads miss on dirty sets\n", loads.size());
+  bool ok = runWatched(bench, loads, 1000000, watch) && idleWatched(bench, 200, watch);
+  report(bench, "dirty_victims_grants_first");
+  std::printf("[dirty_victims_grants_first] %lu PutM, at most %zu new lines missing at once, %zu Gets and %zu "
+              "PutAcks outstanding, %lu grants ahead of a PutAck, %lu with both victim entries waiting\n",
+              static_cast<unsigned long>(puts), most_waiting, most_gets, most_puts,
+              static_cast<unsigned long>(grants_past_put), static_cast<unsigned long>(grants_past_two_puts));
+  return ok && finish(bench, true) && reached(bench, puts >= kLines / 2, "dirty victims for half of the misses") &&
+         reached(bench, most_waiting >= 8, "eight misses in flight") &&
+         reached(bench, grants_past_two_puts > 0, "a grant while both victim entries wait for PutAcks");
+}
+
+// Store streams into one line while loads move the drain's pipe slot
+bool testCoalesceDrain(Bench& bench, const TestOptions& options) {
+  bench.core().setConfig(steadyCore());
+  L2Config l2 = quickL2();
+  l2.grant_shared_prob = 0.0;
+  bench.l2().setConfig(l2);
+  bench.reset(5);
+  std::mt19937_64 rng(options.seed);
+  const uint64_t base = kDataBase + 0xC00000;
+  std::vector<uint64_t> stream_lines = spreadLines(base, 4, 64);
+  std::vector<uint64_t> hit_lines = spreadLines(base + 0x400, 4, 64);
+  std::vector<uint64_t> warm_lines = stream_lines;
+  warm_lines.insert(warm_lines.end(), hit_lines.begin(), hit_lines.end());
+  auto ignore = [](const PortActivity&) {};
+  std::vector<ProgramOp> warm = loadsOf(warm_lines);
+  if (!runWatched(bench, warm, 50000, ignore) || !idleWatched(bench, 32, ignore)) {
+    return false;
+  }
+
+  const int kStreams = 80;
+  const int kStores = 8;
+  std::set<uint64_t> spans;
+  int split = 0;
+  int whole = 0;
+  for (int stream = 0; stream < kStreams && !bench.failed(); ++stream) {
+    const uint64_t line = stream_lines[static_cast<size_t>(stream) % stream_lines.size()];
+    static const int kGaps[] = {0, 0, 0, 0, 1, 1, 2, 3, 5, 9};
+    const int gap = kGaps[stream % 10];
+    const int lead = (stream / 10) % 4;
+    std::vector<ProgramOp> program;
+    int64_t seq = 0;
+    auto hit_load = [&]() {
+      uint64_t address = hit_lines[rng() % hit_lines.size()] + (rng() % 8) * 8;
+      program.push_back(makeOp(seq++, false, address, 8));
+    };
+    for (int i = 0; i < 2 * lead; ++i) {
+      hit_load();
+    }
+
+    // Store overlapping bytes of mixed sizes over two doublewords, so order and count show in the bytes
+    for (int i = 0; i < kStores; ++i) {
+      static const int kSizes[] = {8, 1, 2, 4, 8, 2, 1, 4};
+      int size = kSizes[(i + stream) % kStores];
+      uint64_t offset = (rng() % (16 / size)) * static_cast<uint64_t>(size);
+      program.push_back(makeOp(seq++, true, line + offset, size, rng()));
+      for (int n = 0; n < gap; ++n) {
+        hit_load();
+      }
+    }
+    program.push_back(makeOp(seq++, false, line, 8));
+    program.push_back(makeOp(seq++, false, line + 8, 8));
+
+    uint64_t first_retire = 0;
+    uint64_t last_retire = 0;
+    auto watch = [&](const PortActivity& activity) {
+      if (activity.store_retires > 0) {
+        if (first_retire == 0) {
+          first_retire = bench.now();
+        }
+        last_retire = bench.now();
+      }
+    };
+    if (!runWatched(bench, program, 50000, watch) || !idleWatched(bench, 32, watch)) {
+      return false;
+    }
+
+    // A pending drain wins a slot within eight cycles, so a longer stream is split by its drain
+    uint64_t span = last_retire - first_retire;
+    spans.insert(span);
+    split += span >= 16 ? 1 : 0;
+    whole += span < 8 ? 1 : 0;
+    if (stream % 20 == 19) {
+      std::printf("[coalesce_drain] %d streams, %zu retire spans from %lu to %lu cycles, %d of 16 or more, "
+                  "%d below 8\n",
+                  stream + 1, spans.size(), static_cast<unsigned long>(*spans.begin()),
+                  static_cast<unsigned long>(*spans.rbegin()), split, whole);
+    }
+  }
+
+  // Read every byte of the stream lines back
+  std::vector<uint64_t> line_words;
+  for (uint64_t line : stream_lines) {
+    for (int dw = 0; dw < 8; ++dw) {
+      line_words.push_back(line + static_cast<uint64_t>(dw) * 8);
+    }
+  }
+  std::vector<ProgramOp> check = loadsOf(line_words);
+  if (!runWatched(bench, check, 50000, ignore)) {
+    return false;
+  }
+  report(bench, "coalesce_drain");
+  return finish(bench, true) && reached(bench, spans.size() >= 8, "eight different store retire spans") &&
+         reached(bench, split > 0, "a stream longer than the drain's slot guarantee") &&
+         reached(bench, whole > 0, "a stream retired within eight cycles");
+}
+
+// Retires together with flushes of younger ops, from traps and branch-style flushes
+bool testRetireWithFlush(Bench& bench, const TestOptions& options) {
+  CoreConfig core;
+  core.flush_prob = 0.05;
+  core.allow_faults = true;
+  core.retire_stall_prob = 0.0;
+  bench.core().setConfig(core);
+  bench.l2().setConfig(L2Config());
+  bench.reset(5);
+  GenConfig gen = smallFootprint();
+  std::vector<uint64_t> more = spreadLines(kDataBase + 0x100000, 16, 4096 + 64);
+  gen.lines.insert(gen.lines.end(), more.begin(), more.end());
+  gen.store_prob = 0.5;
+  gen.misaligned_prob = 0.04;
+  Generator generator(gen, options.seed);
+  std::vector<ProgramOp> program = generator.program(4000);
+  uint64_t with_store = 0;
+  uint64_t with_load = 0;
+  uint64_t with_two = 0;
+  auto watch = [&](const PortActivity& activity) {
+    if (!activity.flush) {
+      return;
+    }
+    with_store += activity.store_retires > 0 ? 1 : 0;
+    with_load += activity.load_retires > 0 ? 1 : 0;
+    with_two += activity.store_retires + activity.load_retires == 2 ? 1 : 0;
+  };
+  std::printf("[retire_with_flush] 4000 ops with flushes and traps\n");
+  bool ok = runWatched(bench, program, 1000000, watch);
+  report(bench, "retire_with_flush");
+  std::printf("[retire_with_flush] flush cycles with a store retired %lu, with a load retired %lu, "
+              "with two retired %lu\n",
+              static_cast<unsigned long>(with_store), static_cast<unsigned long>(with_load),
+              static_cast<unsigned long>(with_two));
+  CoreConfig calm = core;
+  calm.flush_prob = 0.0;
+  bench.core().setConfig(calm);
+  return ok && finish(bench, true) && reached(bench, with_store >= 20, "20 flushes with a store retired") &&
+         reached(bench, with_load >= 20, "20 flushes with a load retired") &&
+         reached(bench, with_two > 0, "a flush with two ops retired");
+}
+
+// CSR accesses from the first cycle after reset, then normal traffic
+bool testFirstCycleCsr(Bench& bench, const TestOptions&) {
+  bench.core().setConfig(steadyCore());
+  bench.reset(4);
+  uint64_t first = bench.now();
+  CsrReq write;
+  write.write = true;
+  write.addr = 0x7C0;
+  write.wdata = 2;
+  CsrReq read_mode;
+  read_mode.addr = 0x7C0;
+  CsrReq read_monitor;
+  read_monitor.addr = 0x7C1;
+  bench.queueCsr(read_monitor);
+  bench.queueCsr(write);
+  bench.queueCsr(read_mode);
+  for (int i = 0; i < 8 && !bench.failed(); ++i) {
+    bench.tick();
+  }
+  const std::vector<CsrRecord>& log = bench.csrLog();
+  if (log.size() < 3 || log[0].cycle != first || !log[0].answered || !log[1].answered || !log[2].answered) {
+    bench.fail("CSR accesses from the first cycle after reset were not all answered");
+    return false;
+  }
+  std::printf("[first_cycle_csr] access at cycle %lu answered at %lu, mdpmon %s, mode read back %s\n",
+              static_cast<unsigned long>(log[0].cycle), static_cast<unsigned long>(log[0].resp_cycle),
+              hex(log[0].resp.rdata).c_str(), hex(log[2].resp.rdata).c_str());
+  std::vector<ProgramOp> program = {makeOp(0, true, kDataBase + 0x80, 8, 0x0badc0ffee0ddf00ull),
+                                    makeOp(1, false, kDataBase + 0x80, 8), makeOp(2, false, kDataBase + 0x84, 4)};
+  return bench.runProgram(program, 20000) && finish(bench, false);
+}
+
 // Planted faults in the models must be caught, so no check passes vacuously
 bool testSelfCheck(Bench& bench, const TestOptions& options) {
   GenConfig gen = smallFootprint();
@@ -907,6 +1450,11 @@ const std::vector<TestEntry>& testList() {
       {"random_init", testRandomInit},
       {"mode_basic", testModeBasic},
       {"mode_aggressive", testModeAggressive},
+      {"getm_after_silent_evict", testGetmAfterSilentEvict},
+      {"dirty_victims_grants_first", testDirtyVictimsGrantsFirst},
+      {"coalesce_drain", testCoalesceDrain},
+      {"retire_with_flush", testRetireWithFlush},
+      {"first_cycle_csr", testFirstCycleCsr},
   };
   return tests;
 }

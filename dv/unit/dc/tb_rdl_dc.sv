@@ -67,6 +67,7 @@ module tb_rdl_dc;
     int exclude_percent;
     int present_percent;
     int reset_percent_x100;
+    int probe_stage;
   } profile_t;
 
   // Events the case must reach
@@ -83,6 +84,9 @@ module tb_rdl_dc;
     int victim_none;
     int backpressure;
     int resets;
+    int drain_probes;
+    int drain_way_first;
+    int drain_lines_checked;
   } counters_t;
 
   logic clk;
@@ -507,6 +511,25 @@ module tb_rdl_dc;
     end
   endfunction
 
+  // Ways of the drain between its TAG lookup and its WB write
+  function automatic way_mask_t drain_ways_in(set_index_t set);
+    way_mask_t ways;
+    ways = '0;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (tag_op[pipe].valid && tag_op[pipe].drain && tag_op[pipe].request &&
+          (tag_op[pipe].set == set)) begin
+        ways[tag_op[pipe].way] = 1'b1;
+      end
+    end
+    if (model_drain_data.valid && (model_drain_data.set == set)) begin
+      ways[model_drain_data.way] = 1'b1;
+    end
+    if (model_drain_wb.valid && (model_drain_wb.set == set)) begin
+      ways[model_drain_wb.way] = 1'b1;
+    end
+    return ways;
+  endfunction
+
   // Victim port: start a miss, an upgrade, or only probe the choice
   function automatic void drive_victim();
     set_index_t set;
@@ -530,19 +553,7 @@ module tb_rdl_dc;
     mshr_dc_victim_exclude = exclude;
 
     // The unit adds the ways of the drain in flight
-    drain_ways = '0;
-    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      if (tag_op[pipe].valid && tag_op[pipe].drain && tag_op[pipe].request &&
-          (tag_op[pipe].set == set)) begin
-        drain_ways[tag_op[pipe].way] = 1'b1;
-      end
-    end
-    if (model_drain_data.valid && (model_drain_data.set == set)) begin
-      drain_ways[model_drain_data.way] = 1'b1;
-    end
-    if (model_drain_wb.valid && (model_drain_wb.set == set)) begin
-      drain_ways[model_drain_wb.way] = 1'b1;
-    end
+    drain_ways = drain_ways_in(set);
     model_victim(set, exclude | drain_ways, valid, way, state);
     if (!valid) begin
       counters.victim_none++;
@@ -823,6 +834,275 @@ module tb_rdl_dc;
     end
   endfunction
 
+  // Victim queries while a drain is between TAG and WB
+  localparam int unsigned DRAIN_ITERATIONS = 48;
+  localparam int unsigned SETTLE_LIMIT = 200;
+
+  pipe_op_t script_ag[PIPE_COUNT];
+
+  function automatic string stage_name(int stage);
+    case (stage)
+      0: return "TAG";
+      1: return "DATA";
+      default: return "WB";
+    endcase
+  endfunction
+
+  // Ask for a victim and expect the model's answer
+  function automatic void drive_probe(set_index_t set, way_mask_t exclude);
+    logic valid;
+    way_index_t way;
+    mesi_e state;
+    mshr_dc_victim_set = set;
+    mshr_dc_victim_exclude = exclude;
+    model_victim(set, exclude | drain_ways_in(set), valid, way, state);
+    if (!valid) begin
+      counters.victim_none++;
+    end
+    victim_expected_valid = valid;
+    victim_expected_way   = way;
+    victim_expected_state = state;
+  endfunction
+
+  // Drive one scripted cycle and compare the outputs, leaving the model step to the caller
+  task automatic directed_drive(set_index_t probe_set, way_mask_t probe_exclude);
+    @(negedge clk);
+    cycle++;
+    drive_line();
+    drive_wb();
+    drive_tag();
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (script_ag[pipe].valid && dc_agu_tag_block_ag[pipe]) begin
+        fail($sformatf("scripted tag read on pipe %0d meets a blocked port", pipe));
+      end
+      agu_dc_tag_read_valid_ag[pipe] = script_ag[pipe].valid;
+      agu_dc_tag_read_set_ag[pipe] = script_ag[pipe].valid ? script_ag[pipe].set :
+          set_index_t'($urandom);
+      ag_op[pipe] = script_ag[pipe];
+      script_ag[pipe] = '0;
+    end
+    drive_probe(probe_set, probe_exclude);
+    #1;
+    check_outputs();
+  endtask
+
+  // Run a cycle without pipe traffic, querying a set other than the one under test
+  task automatic idle_cycle(set_index_t busy_set);
+    set_index_t set;
+    set = pick_set();
+    if (set == busy_set) begin
+      set = set ^ 6'd1;
+    end
+    directed_drive(set, way_mask_t'($urandom));
+    step_model();
+  endtask
+
+  function automatic bit line_side_busy();
+    return (line_queue.size() != 0) || line_present || model_fill.valid || model_done ||
+        model_evict.valid || model_slot;
+  endfunction
+
+  task automatic settle(set_index_t set);
+    int count;
+    count = 0;
+    while ((line_side_busy() || drain_in_pipes() || (model_block != '0)) &&
+           (count < SETTLE_LIMIT)) begin
+      idle_cycle(set);
+      count++;
+    end
+    if (count == SETTLE_LIMIT) begin
+      fail("line operations did not finish");
+    end
+  endtask
+
+  // Fill every invalid way of the set, with the drained way in E
+  task automatic fill_set(set_index_t set, way_index_t drained_way);
+    for (int way = 0; way < WAY_COUNT; way++) begin
+      if (model_state[set][way] == MESI_I) begin
+        dc_line_req_t request;
+        request = '0;
+        request.op = LINE_FILL;
+        request.set = set;
+        request.way = way_index_t'(way);
+        request.tag = pick_fill_tag(set);
+        request.state = (way == int'(drained_way)) ? MESI_E : mesi_e'($urandom_range(3, 1));
+        request.data = random_line();
+        reserved[set][way] = 1'b1;
+        transactions++;
+        line_queue.push_back(request);
+      end
+    end
+    settle(set);
+    if (model_state[set][drained_way] != MESI_E) begin
+      fail($sformatf("set %0d way %0d is not in E before its drain", set, drained_way));
+    end
+  endtask
+
+  // Touch the sibling, the other pair and the other half, so the PLRU walk ends at the way
+  task automatic point_plru_at(set_index_t set, way_index_t target);
+    way_index_t order[3];
+    logic valid;
+    way_index_t way;
+    mesi_e state;
+    order[0] = target ^ 3'd1;
+    order[1] = target ^ 3'd2;
+    order[2] = target ^ 3'd4;
+    foreach (order[index]) begin
+      settle(set);
+      script_ag[0] = '0;
+      script_ag[0].valid = 1;
+      script_ag[0].set = set;
+      script_ag[0].tag = model_tag[set][order[index]];
+      for (int read_way = 0; read_way < WAY_COUNT; read_way++) begin
+        script_ag[0].tags_read[read_way] = model_tag[set][read_way];
+      end
+      idle_cycle(set);
+    end
+    repeat (3) idle_cycle(set);
+    model_victim(set, '0, valid, way, state);
+    if (!valid || (way != target)) begin
+      fail($sformatf("PLRU of set %0d points at way %0d, not %0d", set, way, target));
+    end
+  endtask
+
+  // Drain into the way and query the victim of its set in one stage of the drain
+  task automatic drain_and_probe(set_index_t set, way_index_t way, int pipe, way_mask_t exclude,
+                                 int probe_stage);
+    line_data_t line_before;
+    line_data_t sb_data;
+    line_mask_t sb_mask;
+    bank_mask_t banks;
+    line_data_t expected;
+    logic first_valid;
+    way_index_t first_way;
+    mesi_e first_state;
+    bit response_seen;
+    int count;
+    dc_line_req_t evict;
+
+    settle(set);
+    line_before = model_data[set][way];
+    do begin
+      banks = bank_mask_t'($urandom);
+    end while (banks == '0);
+
+    // AG
+    script_ag[pipe] = '0;
+    script_ag[pipe].valid = 1;
+    script_ag[pipe].drain = 1;
+    script_ag[pipe].set = set;
+    script_ag[pipe].tag = model_tag[set][way];
+    script_ag[pipe].banks = banks;
+    for (int read_way = 0; read_way < WAY_COUNT; read_way++) begin
+      script_ag[pipe].tags_read[read_way] = model_tag[set][read_way];
+    end
+    idle_cycle(set);
+
+    // TAG, DATA and WB, with the query in one of them
+    for (int stage = 0; stage < 3; stage++) begin
+      if (stage == probe_stage) begin
+        directed_drive(set, exclude);
+      end else begin
+        directed_drive(set ^ 6'd1, way_mask_t'($urandom));
+      end
+      if ((stage == 0) && !(tag_op[pipe].grant && tag_op[pipe].drain)) begin
+        fail($sformatf("drain to set %0d way %0d was not granted", set, way));
+      end
+      if (stage == 2) begin
+        if (!agu_dc_drain_write_valid_wb) begin
+          fail($sformatf("drain to set %0d way %0d did not reach WB", set, way));
+        end
+        sb_data = sb_dc_drain_data;
+        sb_mask = sb_dc_drain_mask;
+      end
+      if (stage == probe_stage) begin
+        counters.drain_probes++;
+        model_victim(set, exclude, first_valid, first_way, first_state);
+        if (first_valid && (first_way == way)) begin
+          counters.drain_way_first++;
+        end
+        if (dc_mshr_victim_valid && (dc_mshr_victim_way == way)) begin
+          fail($sformatf(
+               "set %0d way %0d offered as victim while its drain is in %s",
+               set,
+               way,
+               stage_name(
+                   stage
+               )
+               ));
+        end
+      end
+      step_model();
+    end
+
+    // Evict the line and compare its bytes with the drain's merge
+    expected = line_before;
+    for (int line_byte = 0; line_byte < LINE_BYTES; line_byte++) begin
+      if (banks[line_byte/DW_BYTES] && sb_mask[line_byte]) begin
+        expected[line_byte*8+:8] = sb_data[line_byte*8+:8];
+      end
+    end
+    evict = '0;
+    evict.op = LINE_EVICT;
+    evict.set = set;
+    evict.way = way;
+    line_queue.push_back(evict);
+    response_seen = 0;
+    count = 0;
+    while (!response_seen && (count < SETTLE_LIMIT)) begin
+      directed_drive(set ^ 6'd1, way_mask_t'($urandom));
+      if (dc_mshr_line_resp_valid) begin
+        response_seen = 1;
+        if (dc_mshr_line_resp.state !== MESI_M) begin
+          fail($sformatf(
+               "drained line in set %0d way %0d evicted in state %0d",
+               set,
+               way,
+               dc_mshr_line_resp.state
+               ));
+        end else if (dc_mshr_line_resp.data !== expected) begin
+          fail($sformatf("drained line in set %0d way %0d lost the drain bytes", set, way));
+        end else begin
+          counters.drain_lines_checked++;
+        end
+      end
+      step_model();
+      count++;
+    end
+    if (!response_seen) begin
+      fail($sformatf("no eviction response for set %0d way %0d", set, way));
+    end
+  endtask
+
+  // Use each set once, alternating the pipe, and in pairs a lone allowed way or a full set under PLRU
+  task automatic run_drain_victim_case();
+    for (int iteration = 0; iteration < DRAIN_ITERATIONS; iteration++) begin
+      set_index_t set;
+      way_index_t way;
+      int pipe;
+      bit lone_way;
+      way_mask_t exclude;
+      set = set_pool[iteration];
+      way = way_index_t'($urandom_range(WAY_COUNT - 1, 0));
+      pipe = iteration % PIPE_COUNT;
+      lone_way = ((iteration / PIPE_COUNT) % 2) == 0;
+      fill_set(set, way);
+      if (lone_way) begin
+        exclude = ~(way_mask_t'(1) << way);
+      end else begin
+        point_plru_at(set, way);
+        exclude = '0;
+      end
+      drain_and_probe(set, way, pipe, exclude, profile.probe_stage);
+      if ((iteration % 16) == 15) begin
+        print_counters("progress");
+      end
+      if (errors >= MAX_ERRORS) begin
+        break;
+      end
+    end
+  endtask
+
   task automatic apply_reset(int reset_cycles);
     rst_n = 1'b0;
     drive_idle();
@@ -838,6 +1118,12 @@ module tb_rdl_dc;
         counters.busy_denials, counters.drain_writes, counters.evicts_dirty, counters.evicts_clean,
         counters.fills, counters.upgrades, counters.victim_none, counters.backpressure,
         counters.resets);
+    if (profile.probe_stage >= 0) begin
+      $display(
+          "[%0d] %s drain queries %0d, drained way first choice %0d, drained lines checked %0d",
+          cycle, label, counters.drain_probes, counters.drain_way_first,
+          counters.drain_lines_checked);
+    end
   endfunction
 
   // Each case must have reached what it is meant to exercise
@@ -865,6 +1151,15 @@ module tb_rdl_dc;
       "reset": begin
         if (counters.resets < 2) return "fewer than two resets in traffic";
       end
+      "drain_victim_tag", "drain_victim_data", "drain_victim_wb": begin
+        if (counters.drain_probes != DRAIN_ITERATIONS)
+          return "too few victim queries during drains";
+        if (counters.drain_way_first != DRAIN_ITERATIONS) begin
+          return "the drained way was not always the first choice without the drain";
+        end
+        if (counters.drain_lines_checked != DRAIN_ITERATIONS)
+          return "too few drained lines checked";
+      end
       default: begin
       end
     endcase
@@ -884,6 +1179,7 @@ module tb_rdl_dc;
     profile.exclude_percent = 10;
     profile.present_percent = 80;
     profile.reset_percent_x100 = 0;
+    profile.probe_stage = -1;
     case (name)
       "basic": begin
         profile.cycles = 5000;
@@ -912,6 +1208,12 @@ module tb_rdl_dc;
       end
       "reset": begin
         profile.reset_percent_x100 = 5;
+      end
+      "drain_victim_tag", "drain_victim_data", "drain_victim_wb": begin
+        profile.set_pool = SET_COUNT;
+        profile.request_percent = 100;
+        profile.present_percent = 100;
+        profile.probe_stage = (name == "drain_victim_tag") ? 0 : ((name == "drain_victim_data") ? 1 : 2);
       end
       default: begin
         $display("TEST dc.%s FAIL unknown case", name);
@@ -942,7 +1244,10 @@ module tb_rdl_dc;
              profile.set_pool, profile.bank_pool);
 
     apply_reset(3);
-    while (cycle < profile.cycles) begin
+    if (profile.probe_stage >= 0) begin
+      run_drain_victim_case();
+    end
+    while ((profile.probe_stage < 0) && (cycle < profile.cycles)) begin
       @(negedge clk);
       cycle++;
       if ((profile.reset_percent_x100 != 0) && ($urandom_range(

@@ -5,7 +5,7 @@ BUILD ?= build
 DC_UNIT_DIR := $(BUILD)/unit_dc
 DC_UNIT_BIN := $(DC_UNIT_DIR)/obj/Vtb_rdl_dc
 DC_RAM_BIN := $(DC_UNIT_DIR)/ram_obj/Vtb_rdl_ram
-DC_UNIT_CASES := basic conflict line_ops random reset
+DC_UNIT_CASES := basic conflict line_ops random reset drain_victim_tag drain_victim_data drain_victim_wb
 DC_UNIT_SEEDS := 1 7 23
 DC_UNIT_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique
 

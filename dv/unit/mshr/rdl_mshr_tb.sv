@@ -141,6 +141,7 @@ module rdl_mshr_tb;
   int unsigned line_ready_percent;
   int unsigned victim_stall_percent;
   int unsigned oldest_way_percent;
+  bit prefer_dirty_victim;
   int unsigned req_ready_percent;
   int unsigned sresp_ready_percent;
   int unsigned resp_idle_percent;
@@ -173,6 +174,33 @@ module rdl_mshr_tb;
   int unsigned count_fill_before_put_ack;
   int unsigned count_get_after_put_ack;
   int unsigned count_resets;
+  int unsigned count_miss_while_put_held;
+  int unsigned count_get_held;
+  int unsigned count_hold_refill;
+
+  // Victim hold script state
+  typedef enum int {
+    HOLD_SETUP,
+    HOLD_MISS_OTHER,
+    HOLD_WAIT_EVICT,
+    HOLD_MISS_LINE,
+    HOLD_KEEP,
+    HOLD_WAIT_FILL,
+    HOLD_DONE
+  } hold_step_e;
+
+  localparam int unsigned HOLD_ROUNDS = 2;
+  localparam int unsigned HOLD_EXTRA_CYCLES = 20;
+  localparam int unsigned HOLD_MIN_HELD_CYCLES = 20;
+
+  bit hold_requests;
+  hold_step_e hold_step;
+  int unsigned hold_round;
+  longint hold_release_at;
+  line_addr_t hold_line;
+  line_addr_t hold_other;
+  line_data_t hold_data;
+  bit hold_refilled;
 
   task automatic fail(string reason);
     if (!failed) begin
@@ -399,6 +427,10 @@ module rdl_mshr_tb;
     if (!traffic_on) begin
       return;
     end
+    if (test_name == "victim_hold") begin
+      drive_hold_script();
+      return;
+    end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       line_addr_t line;
       mesi_e seen;
@@ -500,6 +532,16 @@ module rdl_mshr_tb;
           end
         end
       end
+      // Offer a dirty way first, else the lowest allowed way
+      if (prefer_dirty_victim) begin
+        way = candidates[0];
+        foreach (candidates[index]) begin
+          if (cache_state[set][candidates[index]] == MESI_M) begin
+            way = candidates[index];
+            break;
+          end
+        end
+      end
       dc_mshr_victim_way = way_index_t'(way);
       dc_mshr_victim_state = cache_state[set][way];
       evict_offered[set][way] = evict_offered[set][way] || dc_mshr_victim_valid;
@@ -508,7 +550,7 @@ module rdl_mshr_tb;
 
   // Drive the L2 side
   task automatic drive_l2();
-    top_coh_req_ready = chance(req_ready_percent);
+    top_coh_req_ready = chance(req_ready_percent) && !hold_requests;
     top_coh_sresp_ready = chance(sresp_ready_percent);
     top_coh_snoop_valid = 1'b0;
     top_coh_snoop = '0;
@@ -738,6 +780,7 @@ module rdl_mshr_tb;
         fill_half[1] = 1'b0;
         model_mshr[id].written = 1'b1;
         model_mshr[id].way = way;
+        check_hold_refill(line, op.data);
         if (put_acks.size() != 0) begin
           count_fill_before_put_ack++;
         end
@@ -1029,6 +1072,116 @@ module rdl_mshr_tb;
     end
   endtask
 
+  // Evict dirty line X by a miss on Y in its set, hold its PutM by backpressure, then miss on X
+  task automatic hold_request(line_addr_t line, bit want_m);
+    agu_mshr_req_valid_data[0] = 1'b1;
+    agu_mshr_req_data[0] = '{
+        line_addr: line,
+        want_m: want_m,
+        holds_shared: 1'b0,
+        shared_way: way_index_t'(random_below(WAY_COUNT))
+    };
+  endtask
+
+  task automatic drive_hold_script();
+    int unsigned set;
+    mesi_e seen;
+    case (hold_step)
+      HOLD_SETUP: begin
+        set = 5 + 20 * hold_round;
+        hold_line = make_line(set, cache_tag_t'(32'h300 + hold_round));
+        hold_other = make_line(set, cache_tag_t'(32'h380 + hold_round));
+        hold_data = random_line();
+        cache_write(set, 0, tag_of(hold_line), MESI_M, hold_data, NEVER);
+        hold_requests = 1'b1;
+        hold_refilled = 1'b0;
+        hold_step = HOLD_MISS_OTHER;
+        $display("[%0d] round %0d: line %h dirty in set %0d, miss on %h", cycle, hold_round,
+                 hold_line, set, hold_other);
+      end
+      HOLD_MISS_OTHER: begin
+        if (model_find(hold_other) >= 0) begin
+          hold_step = HOLD_WAIT_EVICT;
+        end else begin
+          hold_request(hold_other, 1'b0);
+        end
+      end
+      HOLD_WAIT_EVICT: begin
+        if (dirty_lines.exists(hold_line)) begin
+          hold_step = HOLD_MISS_LINE;
+        end
+      end
+      HOLD_MISS_LINE: begin
+        if (model_find(hold_line) >= 0) begin
+          if (dirty_lines.exists(hold_line) && !dirty_lines[hold_line].put_seen) begin
+            count_miss_while_put_held++;
+          end
+          hold_release_at = cycle + HOLD_EXTRA_CYCLES;
+          hold_step = HOLD_KEEP;
+          $display("[%0d] round %0d: miss on %h taken while its PutM waits", cycle, hold_round,
+                   hold_line);
+        end else if ((pipe_view(
+                hold_line, seen
+            ) < 0) && mshr_coh_req_valid && (mshr_coh_req.op == REQ_PUT_M) &&
+                (mshr_coh_req.line_addr == hold_line)) begin
+          hold_request(hold_line, hold_round[0]);
+        end
+      end
+      HOLD_KEEP: begin
+        if (cycle >= hold_release_at) begin
+          hold_requests = 1'b0;
+          hold_step = HOLD_WAIT_FILL;
+          $display("[%0d] round %0d: request channel released", cycle, hold_round);
+        end
+      end
+      HOLD_WAIT_FILL: begin
+        if (hold_refilled && (model_find(hold_line) < 0) && (model_find(hold_other) < 0)) begin
+          hold_round++;
+          hold_step = (hold_round == HOLD_ROUNDS) ? HOLD_DONE : HOLD_SETUP;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Count cycles in which the Get for X could have gone but was held for the PutAck
+  task automatic observe_hold();
+    int id;
+    if (test_name != "victim_hold" || hold_step != HOLD_WAIT_FILL) begin
+      return;
+    end
+    id = model_find(hold_line);
+    if (id < 0 || model_mshr[id].get_sent || !dirty_lines.exists(
+            hold_line
+        ) || !dirty_lines[hold_line].put_seen) begin
+      return;
+    end
+    if (!top_coh_req_ready || coh_top_req_valid || mshr_dc_line_valid || evicts_waiting[set_of(
+            hold_line
+        )] == 0) begin
+      return;
+    end
+    for (int other = 0; other < MSHR_COUNT; other++) begin
+      if (other != id && model_mshr[other].valid && !model_mshr[other].get_sent) begin
+        return;
+      end
+    end
+    count_get_held++;
+  endtask
+
+  // Check that the refill of X carries the data it was evicted with
+  task automatic check_hold_refill(line_addr_t line, line_data_t data);
+    if (test_name != "victim_hold" || line != hold_line || hold_step < HOLD_KEEP) begin
+      return;
+    end
+    if (data != hold_data) begin
+      fail($sformatf("line %h came back without the data it was evicted with", line));
+    end else begin
+      count_hold_refill++;
+      hold_refilled = 1'b1;
+    end
+  endtask
+
   function automatic bit model_idle();
     for (int id = 0; id < MSHR_COUNT; id++) begin
       if (model_mshr[id].valid) begin
@@ -1040,6 +1193,7 @@ module rdl_mshr_tb;
 
   // One cycle of checks after the inputs settle
   task automatic check_cycle();
+    observe_hold();
     if (mshr_busy !== mshr_busy) begin
       fail("busy has unknown bits");
     end
@@ -1086,6 +1240,10 @@ module rdl_mshr_tb;
     put_ack_delay_max = 30;
     grants_first = 1'b0;
     prefill_dirty = 1'b0;
+    prefer_dirty_victim = 1'b0;
+    hold_requests = 1'b0;
+    hold_step = HOLD_SETUP;
+    hold_round = 0;
     burst_count = 0;
     traffic_cycles = 4000;
     reset_cycle = -1;
@@ -1150,6 +1308,15 @@ module rdl_mshr_tb;
         reset_cycle = 1500;
         line_ready_percent = 50;
       end
+      "victim_hold": begin
+        dirty_percent = 0;
+        prefer_dirty_victim = 1'b1;
+        victim_stall_percent = 0;
+        put_ack_delay_min = 60;
+        put_ack_delay_max = 90;
+        grants_first = 1'b1;
+        traffic_cycles = 1500;
+      end
       default: begin
         if (!test_name.substr(0, 5).compare("random")) begin
           request_percent = 45;
@@ -1186,6 +1353,12 @@ module rdl_mshr_tb;
         if (count_fill_before_put_ack == 0) fail("no grant went ahead of a PutAck");
       end
       "reset": if (count_resets == 0) fail("reset was not applied");
+      "victim_hold": begin
+        if (hold_round != HOLD_ROUNDS) fail("the victim hold rounds did not finish");
+        if (count_miss_while_put_held != HOLD_ROUNDS) fail("no miss arrived while its PutM waited");
+        if (count_get_held < HOLD_MIN_HELD_CYCLES) fail("the Get was never held on a free channel");
+        if (count_hold_refill != HOLD_ROUNDS) fail("the held line did not come back");
+      end
       default: ;
     endcase
     if (!test_name.substr(0, 5).compare("random")) begin
@@ -1286,6 +1459,11 @@ module rdl_mshr_tb;
              test_name, count_alloc, count_merge, count_same_cycle, count_refused, count_upgrade);
     $display("mshr.%s: %0d clean and %0d dirty evictions, %0d demoted upgrades, %0d fills",
              test_name, count_clean_evict, count_dirty_evict, count_demoted, count_fill);
+    if (test_name == "victim_hold") begin
+      $display(
+          "mshr.%s: %0d rounds, %0d misses behind a held PutM, %0d cycles with the Get held, %0d refills checked",
+          test_name, hold_round, count_miss_while_put_held, count_get_held, count_hold_refill);
+    end
     if (failed) begin
       $display("TEST mshr.%s FAIL %s", test_name, fail_reason);
     end else begin
