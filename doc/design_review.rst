@@ -16,7 +16,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Dirty victims fill both victim entries, the next grant waits in the fill buffer for a victim entry, and the PutAcks that would free them queue behind it. Every core that wants those lines hangs.
      - hang
      - The victim is chosen and evicted when the request is sent, and a request with a dirty victim waits for a free victim entry, so a grant never waits.
-     - ``mshr.all_dirty`` unit test, ``top.dirty_evictions`` random test with grants before PutAcks, message model in ``make model``
+     - ``mshr.all_dirty`` and ``mshr.all_dirty_one_set`` unit tests, ``top.dirty_victims_grants_first``, message model in ``make model``
    * - 2
      - Store buffering with fences on two cores: each load performs early as the oldest load, its mark is exempt, and both loads return 0.
      - ordering violation
@@ -41,7 +41,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - A store coalesces into the store buffer entry whose drain has already fixed its doublewords, the entry is freed and the store never reaches the L1.
      - lost store
      - An entry stops accepting stores in the cycle its drain wins a pipe slot.
-     - ``sb.coalesce_at_grant`` unit test with the grant forced at each offset, store-once checker in the store buffer testbench
+     - ``sb.coalesce_grant`` unit test with the grant forced at each offset, store-once checker in the store buffer testbench, ``top.coalesce_drain``
    * - 7
      - Message passing with fence r,r: the younger load is ready before the invalidation that marks it and retires a stale value.
      - ordering violation
@@ -51,7 +51,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - A clean S line under upgrade is evicted silently by another fill in its set, and the data-less GrantM then names a line the cache no longer holds.
      - data corruption or hang
      - A way with an upgrade in flight, or reserved for another fill, is never chosen as a victim.
-     - ``mshr`` unit tests on victim exclusion, message model in ``make model``
+     - ``mshr`` unit tests on victim exclusion, the upgrade variant of the message model in ``make model``
    * - 9
      - A two-entry load status window and a registered round trip cap retirement at one load per cycle.
      - target missed
@@ -76,12 +76,12 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - A drain holds its line in E at TAG and writes it at WB, while a miss to the same set evicts that line silently in between. The drain writes into a way that no longer holds the line, and the committed store is lost.
      - lost store
      - A way with a drain between its TAG lookup and its write is never chosen as a victim.
-     - ``dc`` unit test on victim choice during a drain
+     - ``dc.drain_victim_tag``, ``dc.drain_victim_data`` and ``dc.drain_victim_wb`` unit tests, pipeline model in ``make model``
    * - 14
      - A dirty line waits in the victim buffer while a load to it misses and sends GetS ahead of the PutM. The L2 still lists this core as owner and grants its old copy, so the load misses the core's own stores.
      - data corruption
      - A GetS or GetM for a line in a victim entry is held until that line's PutAck arrives.
-     - ``mshr`` unit test, message model in ``make model``
+     - ``mshr.victim_hold`` unit test, message model in ``make model``
    * - 15
      - A load crossing a line performs its first part, then waits on a miss for the second. An older store to the first part retires in between and is not checked against the unperformed load.
      - data corruption
@@ -101,4 +101,4 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - A core evicts an S line silently and later sends GetM. The L2 takes it for an upgrade, answers without data, and the MSHR waits for data that never comes.
      - hang or data corruption
      - GetM carries a holds-shared bit, and the L2 omits data only when the bit is set and the requester is still listed as a sharer.
-     - L2 model protocol check in ``make test``, message model in ``make model``
+     - ``top.getm_after_silent_evict``, L2 model protocol check in ``make test``, message model in ``make model``
