@@ -559,6 +559,16 @@ module rdl_lq
           dispatch_color: entry_color_q[retire_ptr[slot].index]
       };
     end
+
+    // Hold the index at a flush applied in this cycle, so the port register never shows
+    // entries that the flush removes
+    if (top_lq_flush_valid_i && (lq_ptr_distance(
+            head_q, top_lq_flush_index_i
+        ) < lq_ptr_distance(
+            head_q, lq_top_status_o.ready_index
+        ))) begin
+      lq_top_status_o.ready_index = top_lq_flush_index_i;
+    end
   end
 
   // Pointer wrap bits and retire indices are checked by the bound checker only. The

@@ -462,12 +462,10 @@ module rdl_top
       lq_tail_q <= lq_top_tail;
       sq_tail_q <= sq_top_tail;
       retire_status_q <= lq_top_status;
-      // Apply the flush being taken now, so the status is stale for one cycle only
+      // Hide a replay named in the cycle a flush is applied, so the status is stale for one
+      // cycle only
       if (flush_valid_q) begin
         retire_status_q.replay_valid <= 1'b0;
-        if (lq_ptr_older(flush_q.lq_index, lq_top_status.ready_index)) begin
-          retire_status_q.ready_index <= flush_q.lq_index;
-        end
       end
     end
   end

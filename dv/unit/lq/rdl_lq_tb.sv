@@ -341,11 +341,13 @@ module rdl_lq_tb;
   endfunction
 
   // Compare every output with the model
-  task automatic compare_outputs(longint info_seq[PIPE_COUNT], int retire_now);
+  task automatic compare_outputs(longint info_seq[PIPE_COUNT], int retire_now, bit flush_valid,
+                                 longint flush_seq);
     longint replay;
     bit held;
     bit candidate_valid[PIPE_COUNT];
     longint candidate_seq[PIPE_COUNT];
+    longint ready;
     model.candidates(levels, candidate_valid, candidate_seq);
     check("tail", 256'(lq_top_tail), 256'(seq_to_lq_ptr(model.tail_seq)));
     check("free count", 256'(lq_top_free_count), 256'(LQ_DEPTH - model.occupancy()));
@@ -369,8 +371,10 @@ module rdl_lq_tb;
               256'(model.entries[info_seq[pipe]].info));
       end
     end
-    check("ready index", 256'(lq_top_status.ready_index),
-          256'(seq_to_lq_ptr(model.ready_seq(levels, retire_now))));
+    // Clamp to a flush applied in this cycle
+    ready = model.ready_seq(levels, retire_now);
+    if (flush_valid && (flush_seq < ready)) ready = flush_seq;
+    check("ready index", 256'(lq_top_status.ready_index), 256'(seq_to_lq_ptr(ready)));
     replay = model.replay_seq(levels, retire_now);
     check("replay valid", 256'(lq_top_status.replay_valid), 256'(replay >= 0));
     if (replay >= 0) begin
@@ -386,14 +390,14 @@ module rdl_lq_tb;
     check("color held", 256'(lq_agu_color_held_ag), 256'(held));
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       if (info_seq[pipe] >= 0) begin
-        check($sformatf("color read %0d", pipe), 256'(lq_agu_color_ag[pipe]),
-              256'({model.entries[info_seq[pipe]].color_valid,
-                    color_t'(model.entries[info_seq[pipe]].color)}));
+        check(
+            $sformatf("color read %0d", pipe), 256'(lq_agu_color_ag[pipe]), 256'({
+            model.entries[info_seq[pipe]].color_valid, color_t'(model.entries[info_seq[pipe]].color)
+            }));
       end
     end
     foreach (model.entries[seq]) begin
-      check($sformatf("performed flag of %0d", seq),
-            256'(lq_rchk_load[seq%LQ_DEPTH].performed),
+      check($sformatf("performed flag of %0d", seq), 256'(lq_rchk_load[seq%LQ_DEPTH].performed),
             256'(model.entries[seq].state == M_PERFORMED));
       if (model.entries[seq].state == M_PERFORMED && !model.final_status(seq, levels)) begin
         count_not_final++;
@@ -634,7 +638,7 @@ module rdl_lq_tb;
                  in.result[pipe].wait_kind.name(), in.grant[pipe], in.grant_seq[pipe]);
       end
     end
-    compare_outputs(info_seq, in.retire_count);
+    compare_outputs(info_seq, in.retire_count, in.flush_valid, in.flush_seq);
 
     @(posedge clk_i);
     model.step(in, levels);
