@@ -531,6 +531,16 @@ module rdl_lq
     lq_top_status_o.replay_valid   = replay_valid;
     lq_top_status_o.replay_index   = replay_valid ? entry_ptr[replay_index] : '0;
     lq_top_status_o.replay_rob_tag = replay_valid ? entry_info_q[replay_index].rob_tag : '0;
+
+    // Hold the index at a flush applied in this cycle, so the port register never shows
+    // entries that the flush removes
+    if (top_lq_flush_valid_i && (lq_ptr_distance(
+            head_q, top_lq_flush_index_i
+        ) < lq_ptr_distance(
+            head_q, lq_top_status_o.ready_index
+        ))) begin
+      lq_top_status_o.ready_index = top_lq_flush_index_i;
+    end
   end
 
   // Name the colliding store of a replay caused by exception bits
@@ -560,15 +570,6 @@ module rdl_lq
       };
     end
 
-    // Hold the index at a flush applied in this cycle, so the port register never shows
-    // entries that the flush removes
-    if (top_lq_flush_valid_i && (lq_ptr_distance(
-            head_q, top_lq_flush_index_i
-        ) < lq_ptr_distance(
-            head_q, lq_top_status_o.ready_index
-        ))) begin
-      lq_top_status_o.ready_index = top_lq_flush_index_i;
-    end
   end
 
   // Pointer wrap bits and retire indices are checked by the bound checker only. The
