@@ -224,7 +224,7 @@ The registered-ports group is over its guide mainly because of the channel FIFOs
 
 1,928 of these flops are stored but read by nothing in the assembled design, so the layout kept 15,199. Most of them are per-entry info fields of the LQ (928 flops) and the SQ (696 flops), which no unit reads yet. ``SYNTH_KEEP=used`` on a slightly earlier tree gave 14,552 flops.
 
-The ten worst paths with ideal clocks start at the operand address port register (``addr_q``) and pass the AGU in one cycle to the store buffer data and mask registers, the LQ address fields, the tag RAM address pins and the TLB address register. These are AG-stage paths (address add and slot arbitration), not the TAG and DATA paths that were expected to be the longest. An earlier netlist had its worst paths from the SQ head pointer through LQ eligibility and the replay select into the same AGU logic.
+The worst paths of this netlist and of the current tree are described under Timing below.
 
 ``make equiv`` proved this netlist equal to the RTL in about two minutes, from two clocks of reset, with the 32 macros compared at their pins. Two places let the netlist take any value (an index in ``rdl_top`` and ``u_sq.head_data``, where the SQ reads its 24-entry arrays with a 5-bit index). A copy of the netlist with one AND gate changed to an OR gate stayed undecided at the time limit, so the check fails on it, though without naming the difference.
 
@@ -254,6 +254,63 @@ The ten worst paths with ideal clocks start at the operand address port register
      - 0
 
 The whole flow to GDS took about five minutes on two cores.
+
+Timing
+------
+
+The figures in this section were measured by ``make synth`` on the current tree, whose netlist ``make equiv`` proved equal to the RTL. Each step below was one change to the AG stage and the store buffer, measured before the next was made. The first row is the netlist of Latest figures.
+
+.. list-table:: Setup slack by step (``make synth``)
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Tree
+     - Layout estimate
+     - Ideal clocks
+     - Flops
+   * - before the AG-stage changes
+     - -405 ps
+     - -1,268 ps
+     - 17,127
+   * - merge decision of the store buffer without the drain grant, AG checks from a 12-bit add and reductions of the base, upper address by carry select
+     - -356 ps
+     - -871 ps
+     - 17,127
+   * - increment and decrement of the upper address as prefix terms
+     - -290 ps
+     - -761 ps
+     - 17,127
+   * - 12-bit add on a prefix carry tree, AND-OR steering of the pipe payload, tag read and TLB valids from the selects
+     - -243 ps
+     - -743 ps
+     - 17,127
+
+The current netlist has 100,144 cells and 26,140 um2 of cell area, macros included. The flop count did not change, because every step is combinational.
+
+Before the changes the ten worst paths started at the sign bit of the offset in the operand register (``addr_q``). They ran through the 64-bit add, the address checks, slot arbitration and the drain grant into the merge decision of the store buffer and ended at its data and mask registers. The store buffer now decides a merge without the grant, and the AG checks wait only for a 12-bit add. No path from ``addr_q`` and no store buffer register is among the 500 worst endpoints any more.
+
+All 500 worst endpoints of the current tree start at the SQ head pointer (``u_sq/head_q``), with slacks from -743 ps to -560 ps. The path computes the oldest store with an unknown address in the SQ (about 1.3 ns), selects the LQ replay candidates from it in the LQ (they reach the AGU after about 2.2 ns), and then passes slot arbitration and the payload steering of the AGU into the registers of the AG stage. The ten worst end at the TLB address register (``u_tlb/paddr_q`` bits 40 to 49, -743 ps), and the worst slack of each register is listed below.
+
+.. list-table:: Worst end registers with ideal clocks (``make synth``)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - End register
+     - Slack
+   * - ``u_tlb/paddr_q``
+     - -743 ps
+   * - ``u_lq/entry_addr_q``
+     - -616 ps
+   * - ``u_sq/addr_q``
+     - -611 ps
+   * - ``u_lq/entry_state_q``
+     - -578 ps
+   * - ``u_sq/addr_fault_q``
+     - -568 ps
+   * - tag RAM address pins of ``u_dc``
+     - -564 ps
+
+These paths have to be shortened in the SQ and the LQ, because the replay candidates already arrive late in AG. Registering the oldest unknown store, or choosing the replay candidates a cycle ahead, would take them off the AG stage.
 
 Mutants
 -------

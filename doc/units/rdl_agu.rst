@@ -70,7 +70,26 @@ Each fresh operand is checked in AG. A fresh operation that fails a check takes 
      - 13
      - 15
 
-The boundary check ranks first. The pipe translates when satp selects Sv39 or Sv48 and the privilege is not machine mode. The range check is taken from the base, the offset sign and one carry of the add rather than from the sum, so it does not wait for the full 64-bit add before arbitration.
+The boundary check ranks first. The pipe translates when satp selects Sv39 or Sv48 and the privilege is not machine mode.
+
+The checks feed slot arbitration, so none of them waits for the 64-bit sum. The address is built in two parts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Part
+     - Source
+   * - VA[11:0] and the low carry
+     - a 12-bit add of base[11:0] and the offset, on a prefix carry tree
+   * - VA[63:12]
+     - base[63:12], base[63:12] + 1 or base[63:12] - 1, picked by the offset sign and the low carry
+   * - doubleword boundary
+     - a 3-bit add of base[2:0] and offset[2:0]
+   * - range checks
+     - the low carry, the offset sign and AND and OR reductions of the base above bit 11
+
+The tag RAM set index (VA[11:6]) therefore comes from the 12-bit add alone. The increment and decrement of the upper part are written as prefix terms, because synthesis shares a ``+`` and a ``-`` under one select and that would put the low carry in front of a 52-bit add.
 
 Slot arbitration
 ----------------
@@ -88,6 +107,8 @@ A load or a drain never starts on a pipe whose tag port is blocked (``dc_agu_tag
 A drain that is offered but loses pipe 0 is counted. After seven lost cycles it is overdue and ranks as an urgent drain, so a pending drain wins pipe 0 within 8 cycles unless the tag port of pipe 0 is blocked or a faulting fresh operand holds pipe 0.
 
 A fresh load is eligible when ``!sq_agu_oldest_unknown_valid_i || !sq_ptr_older(sq_agu_oldest_unknown_i, sq_boundary)``. A fresh operand that is not eligible, or that does not get its pipe, is parked with its VA (``park_t`` with ``addr = VA[47:0]`` and ``addr_fault = 0``). Parking happens in the same cycle, on the LQ or the SQ port of that slot.
+
+The selects of one pipe are one-hot, so the TAG payload is an AND-OR of the candidates, and a pipe with no winner keeps the fresh operand as its payload. The tag read and TLB lookup valids are taken from the selects, because only a fresh operand can carry an exception.
 
 Outcomes
 --------
@@ -243,7 +264,7 @@ Each pipe register holds a valid bit per operation kind (reset) and a payload th
      - pointer (6), rob tag (7), done (1), exception (1), cause (4), wait (10), PA (40), mask (8), way (3), value or tval (64)
      - 144
 
-For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register. Synthesis at the ASAP7 slow corner keeps 753 flip-flops for the unit (the pipe registers, the valid bits and the 3-bit drain wait count), and the 2.5 ns clock is met.
+For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register. Synthesis at the ASAP7 slow corner keeps 753 flip-flops for the unit (the pipe registers, the valid bits and the 3-bit drain wait count). The timing of the AG stage in the full design is given in ``doc/flow.rst``.
 
 Checker
 -------

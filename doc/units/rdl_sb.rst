@@ -37,7 +37,7 @@ The drain state belongs to the head only:
      - Contents
    * - ``head_closed_q``
      - 1
-     - the head's drain has won a pipe slot at least once, so it takes no more stores
+     - the head's drain has won a pipe slot, so from the next cycle on it takes no more stores
    * - ``drain_state_q``
      - 2
      - ``DRAIN_REQUEST``, ``DRAIN_FLIGHT``, ``DRAIN_WAIT_FILL`` or ``DRAIN_WAIT_FREE``
@@ -48,9 +48,22 @@ The drain state belongs to the head only:
 Commit and coalescing
 ---------------------
 
-A store arrives on ``sq_sb_commit_valid_i`` as a doubleword address, a byte mask and lanes. The buffer merges it into the youngest entry when that entry holds the same line and is still open, and newer bytes replace older ones. Otherwise it allocates a new youngest entry at the tail. When neither is possible, because the buffer is full and the youngest entry cannot take the store, ``sb_sq_commit_ready_o`` is low.
+A store arrives on ``sq_sb_commit_valid_i`` as a doubleword address, a byte mask and lanes. The buffer merges it into the youngest entry when that entry holds the same line and may still take the store, and newer bytes replace older ones. Otherwise it allocates a new youngest entry at the tail. When neither is possible, because the buffer is full and the youngest entry cannot take the store, ``sb_sq_commit_ready_o`` is low.
 
-An entry closes in the cycle its drain is granted (``agu_sb_drain_grant_ag_i``) and stays closed until it is freed, even when the drain has to be retried. A later store to the same line then opens a new entry. Note that the grant cycle itself must not merge. The drain reads the head's bytes at WB, so a store merged in the grant cycle would be written into the entry after its drain had been decided and would be lost. The merge condition therefore includes the grant of the current cycle.
+An entry that is not the head takes every store to its line. The head takes stores as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Head state
+     - Store to the head's line
+   * - drain requested, never granted
+     - merges only into a doubleword that already holds a byte of the entry, otherwise it takes a new entry
+   * - granted at least once (``head_closed_q``)
+     - takes a new entry until the head is freed, also when the drain is retried
+
+The merge decision does not look at the grant of the same cycle (``agu_sb_drain_grant_ag_i``), which arrives late in AG. A grant fixes the drain's banks from the request of that cycle, and the cache writes those banks at WB from the head's bytes of the WB cycle. A store merged in the grant cycle into a doubleword that is already in the request therefore reaches the cache, and the doubleword rule keeps every merge of that cycle inside the granted banks. From the next cycle on the entry is closed by ``head_closed_q``.
 
 Drain
 -----
@@ -144,17 +157,17 @@ Ports
 Size and timing
 ---------------
 
-Synthesis at the slow corner counts 2,468 flops, against a guide of 2,550. The entries take 2,444 of them, the ring and drain control 10 and the two forwarding pick registers 14. The unit alone meets the 2.5 ns clock with ideal port timing. The latest path runs from the head pointer through the merge decision to the data enables.
+Synthesis at the slow corner counts 2,468 flops, against a guide of 2,550. The entries take 2,444 of them, the ring and drain control 10 and the two forwarding pick registers 14. The merge decision does not depend on the drain grant, so the paths into the data and mask registers start at the commit port and the buffer's own registers. The grant still sets ``head_closed_q`` and ``drain_state_q``, so those two registers are the latest endpoints of the unit (``doc/flow.rst`` gives the figures).
 
 Assertions
 ----------
 
-``rtl/assert/rdl_sb_checker.sv`` is bound into every instance. It checks that the valid bits match the ring pointers, that ready is high whenever an entry is free, that a merge only targets the youngest entry and never one that is closed or granted in the same cycle, that the head's bytes stay stable from its grant until it is freed, that a request is held until granted, that a result arrives only for the in-flight head and names a legal wait, and that the forwarding pick is one-hot.
+``rtl/assert/rdl_sb_checker.sv`` is bound into every instance. It checks that the valid bits match the ring pointers, that ready is high whenever an entry is free, that a merge only targets the youngest entry and never a closed head, that a merge into a requesting head stays inside the requested banks, that the banks of a granted request do not change in the next cycle, that the head's bytes stay stable while it is closed, that a request is held until granted, that a result arrives only for the in-flight head and names a legal wait, and that the forwarding pick is one-hot.
 
 Unit testbench
 --------------
 
-Run ``make test-unit-sb`` from the repository root. The target is defined in ``dv/unit/sb/unit.mk``, and ``BUILD`` sets the build folder (``build`` by default). Each case runs with seeds 1, 7 and 23 and with random initial register values, and it ends with one ``TEST sb.<case> PASS`` or ``FAIL`` line. The testbench model holds the entries in order and predicts ready, the drain request, the head bytes and every forwarding answer in every cycle. A separate store-once checker keeps, for every byte address, the list of committed stores that have not drained. Each finished drain must consume exactly the stores merged into that entry, in commit order, and must carry the newest value of each byte. At the end of a case the buffer is drained, every list must be empty and the drained memory image must equal the image of all commits applied in order.
+Run ``make test-unit-sb`` from the repository root. The target is defined in ``dv/unit/sb/unit.mk``, and ``BUILD`` sets the build folder (``build`` by default). Each case runs with seeds 1, 7 and 23 and with random initial register values, and it ends with one ``TEST sb.<case> PASS`` or ``FAIL`` line. The testbench model holds the entries in order and predicts ready, the drain request, the head bytes and every forwarding answer in every cycle. A separate store-once checker keeps, for every byte address, the list of committed stores that have not drained. Each finished drain must consume exactly the stores merged into that entry, in commit order, and must carry the newest value of each byte. A drained byte outside the banks of the last grant fails as lost, and only bytes inside them reach the drained image. At the end of a case the buffer is drained, every list must be empty and the drained memory image must equal the image of all commits applied in order.
 
 .. list-table::
    :header-rows: 1
@@ -167,7 +180,7 @@ Run ``make test-unit-sb`` from the repository root. The target is defined in ``d
    * - ``full_urgent``
      - heavy commits with few grants, so the buffer fills and ready drops
    * - ``coalesce_grant``
-     - a store stream into one line with the first grant forced at each offset from 0 to 9, then random traffic
+     - a store stream into one line with the first grant forced at each offset from 0 to 9, then random traffic. The case fails unless a store merged into the head in its grant cycle and a store to a new doubleword of a requesting head took a new entry
    * - ``reset_traffic``
      - resets of one to four cycles in the middle of traffic
 

@@ -443,36 +443,48 @@ module rdl_agu
   end
 
   // Steer the winners into the pipes
+  // The selects are one-hot per pipe, so the stage is an AND-OR of the candidates rather than a
+  // chain of priority muxes. A pipe with no winner keeps the fresh operand as its payload.
+  logic [PIPE_COUNT-1:0] select_replay;
+  logic [PIPE_COUNT-1:0] select_lq_any;
+  logic [PIPE_COUNT-1:0] select_drain_pipe;
+  logic [PIPE_COUNT-1:0] keep_fresh;
+
   always_comb begin
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      ag_stage[pipe] = fresh_stage[pipe];
-      ag_load[pipe]  = select_fresh[pipe] && fresh_load[pipe];
-      ag_store[pipe] = select_fresh[pipe] && !fresh_load[pipe];
-      if (select_sq[pipe]) begin
-        ag_stage[pipe] = sq_replay_stage;
-        ag_store[pipe] = 1'b1;
-      end
+      select_lq_any[pipe] = 1'b0;
       for (int candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin
-        if (select_lq[candidate][pipe]) begin
-          ag_stage[pipe] = lq_replay_stage[candidate];
-          ag_load[pipe]  = 1'b1;
-        end
+        select_lq_any[pipe] |= select_lq[candidate][pipe];
+      end
+      select_drain_pipe[pipe] = (pipe == DRAIN_PIPE) && select_drain;
+      select_replay[pipe] = select_sq[pipe] || select_lq_any[pipe];
+      keep_fresh[pipe] = !(select_replay[pipe] || select_drain_pipe[pipe]);
+
+      ag_load[pipe] = (select_fresh[pipe] && fresh_load[pipe]) || select_lq_any[pipe];
+      ag_store[pipe] = (select_fresh[pipe] && !fresh_load[pipe]) || select_sq[pipe];
+
+      ag_stage[pipe] = ({$bits(tag_stage_t) {keep_fresh[pipe]}} & fresh_stage[pipe]) |
+          ({$bits(tag_stage_t) {select_sq[pipe]}} & sq_replay_stage) |
+          ({$bits(tag_stage_t) {select_drain_pipe[pipe]}} & drain_stage);
+      for (int candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin
+        ag_stage[pipe] |= {$bits(tag_stage_t) {select_lq[candidate][pipe]}} &
+            lq_replay_stage[candidate];
       end
     end
     ag_drain = select_drain;
-    if (select_drain) begin
-      ag_stage[DRAIN_PIPE] = drain_stage;
-    end
   end
 
   // Start tag reads and TLB lookups
+  // The valids come from the selects, because only a fresh operand can carry an exception.
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_ag_start
-    assign agu_dc_tag_read_valid_ag_o[pipe] = (ag_load[pipe] && !ag_stage[pipe].exception)
-        || ((pipe == DRAIN_PIPE) && ag_drain);
+    logic fresh_access;
+
+    assign fresh_access = select_fresh[pipe] && !fresh_fault[pipe];
+    assign agu_dc_tag_read_valid_ag_o[pipe] = (fresh_access && fresh_load[pipe])
+        || select_lq_any[pipe] || select_drain_pipe[pipe];
     assign agu_dc_tag_read_set_ag_o[pipe] =
         ag_stage[pipe].vaddr[LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH];
-    assign agu_tlb_lookup_valid_ag_o[pipe] = (ag_load[pipe] || ag_store[pipe])
-        && !ag_stage[pipe].exception;
+    assign agu_tlb_lookup_valid_ag_o[pipe] = fresh_access || select_replay[pipe];
     assign agu_tlb_lookup_addr_ag_o[pipe] = ag_stage[pipe].vaddr[ADDR_WIDTH-1:0];
     assign agu_tlb_lookup_store_ag_o[pipe] = ag_store[pipe];
   end

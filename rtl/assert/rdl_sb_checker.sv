@@ -35,6 +35,7 @@ module rdl_sb_checker
     input logic alloc,
     input logic commit_fire,
     input sb_index_t commit_entry,
+    input logic [BANK_INDEX_WIDTH-1:0] commit_dw,
     input logic [PIPE_COUNT-1:0][SB_DEPTH-1:0] fwd_onehot
     // verilator lint_on UNUSEDSIGNAL
 );
@@ -83,12 +84,18 @@ module rdl_sb_checker
   a_merge_youngest :
   assert property (merge |-> valid_q[commit_entry] && (commit_entry == tail_q - 1'b1));
 
-  // A store never merges into an entry whose drain has won a slot
+  // A store never merges into a head whose drain has won a slot
   a_merge_open :
-  assert property (commit_fire && merge |->
-      !((commit_entry == head_q) && (head_closed_q || drain_grant)));
+  assert property (commit_fire && merge |-> !((commit_entry == head_q) && head_closed_q));
+
+  // A store merges into a requesting head only within the requested banks
+  a_merge_request_banks :
+  assert property (commit_fire && merge && (commit_entry == head_q) && sb_agu_drain_valid_ag_o |->
+      sb_agu_drain_ag_o.banks[commit_dw]);
+  a_grant_banks_stable :
+  assert property (drain_grant |=> $stable(sb_agu_drain_ag_o.banks));
   a_closed_head_stable :
-  assert property ((head_closed_q || drain_grant) && !drain_done |=> $stable(
+  assert property (head_closed_q && !drain_done |=> $stable(
       sb_dc_drain_mask_o
   ) && $stable(
       sb_dc_drain_data_o

@@ -163,7 +163,10 @@ module rdl_sb
 
   // Merge into the youngest entry or allocate a new one
   sb_index_t youngest;
+  logic youngest_head;
   logic youngest_open;
+  logic youngest_dw_written;
+  dw_index_t commit_dw;
   logic merge;
   logic commit_fire;
   logic alloc;
@@ -185,10 +188,15 @@ module rdl_sb
     end
   end
 
-  // Never merge into the head in its grant cycle, because the drain would miss those bytes.
-  assign youngest_open = valid_q[youngest]
-      && !((youngest == head_q) && (head_closed_q || drain_grant));
-  assign merge = youngest_open && (line_q[youngest] == commit_line);
+  // Merge into a requesting head only within the doublewords of its drain request. The grant
+  // of this cycle fixes those banks, and the bank write at WB takes their bytes then, so the
+  // merge needs no look at the grant.
+  assign commit_dw = sq_sb_commit_i.dw_addr[BANK_INDEX_WIDTH-1:0];
+  assign youngest_head = (youngest == head_q);
+  assign youngest_open = valid_q[youngest] && !(youngest_head && head_closed_q);
+  assign youngest_dw_written = (mask_q[youngest][commit_dw*DW_BYTES+:DW_BYTES] != '0);
+  assign merge = youngest_open && (line_q[youngest] == commit_line)
+      && (!youngest_head || youngest_dw_written);
   assign sb_sq_commit_ready_o = merge || (valid_q != '1);
   assign commit_fire = sq_sb_commit_valid_i & sb_sq_commit_ready_o;
   assign alloc = commit_fire & ~merge;

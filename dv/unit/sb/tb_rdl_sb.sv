@@ -98,6 +98,7 @@ module tb_rdl_sb;
   int next_index;
   drain_state_e drain_state;
   bit head_closed;
+  logic [BANK_COUNT-1:0] granted_banks;
   int fill_id;
   int result_cycle;
   line_addr_t line_pool[LINE_POOL_SIZE];
@@ -135,7 +136,8 @@ module tb_rdl_sb;
   int n_wait_fill;
   int n_wait_free;
   int n_resets;
-  int n_grant_blocked_merge;
+  int n_grant_merge;
+  int n_request_split;
 
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;
@@ -192,11 +194,24 @@ module tb_rdl_sb;
     return commit;
   endfunction
 
-  // Youngest entry accepts a merge only while its drain has not won a slot
-  function automatic bit youngest_open(bit grant_now);
+  function automatic logic [BANK_COUNT-1:0] entry_banks(model_entry_t entry);
+    logic [BANK_COUNT-1:0] banks;
+    for (int dw = 0; dw < LINE_DW_COUNT; dw++) begin
+      banks[dw] = entry.mask[dw*DW_BYTES+:DW_BYTES] != '0;
+    end
+    return banks;
+  endfunction
+
+  // The youngest entry takes a store of its line unless it is a head whose drain has won a
+  // slot. A head still requesting its drain takes it only into a doubleword it already holds.
+  function automatic bit merge_allowed(sb_commit_t commit);
+    int dw;
     if (entries.size() == 0) return 1'b0;
-    if (entries.size() == 1 && (head_closed || grant_now)) return 1'b0;
-    return 1'b1;
+    if (entries[$].line != commit.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH]) return 1'b0;
+    if (entries.size() > 1) return 1'b1;
+    if (head_closed) return 1'b0;
+    dw = int'(commit.dw_addr[BANK_INDEX_WIDTH-1:0]);
+    return entry_banks(entries[0]) [dw];
   endfunction
 
   function automatic fwd_expect_t expect_fwd(fwd_req_t req);
@@ -255,10 +270,8 @@ module tb_rdl_sb;
       fail($sformatf("drain valid %b", sb_agu_drain_valid_ag_o));
     end
     if (entries.size() > 0) begin
-      head = entries[0];
-      for (int dw = 0; dw < LINE_DW_COUNT; dw++) begin
-        banks[dw] = head.mask[dw*DW_BYTES+:DW_BYTES] != '0;
-      end
+      head  = entries[0];
+      banks = entry_banks(head);
       if (sb_agu_drain_valid_ag_o && (sb_agu_drain_ag_o.index !== SB_INDEX_WIDTH'(head.index)
           || sb_agu_drain_ag_o.line_addr !== head.line || sb_agu_drain_ag_o.banks !== banks))
       begin
@@ -338,6 +351,13 @@ module tb_rdl_sb;
     end
     if (sb_dc_drain_mask_o !== union_mask) begin
       fail($sformatf("drained mask %h expected %h", sb_dc_drain_mask_o, union_mask));
+    end
+    // The cache writes only the banks fixed at the grant, so a byte outside them is lost
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (union_mask[b] && !granted_banks[b/DW_BYTES]) begin
+        fail($sformatf("drained byte %0d outside the granted banks %b", b, granted_banks));
+        union_mask[b] = 1'b0;
+      end
     end
     for (int b = 0; b < LINE_BYTES; b++) begin
       if (union_mask[b]) begin
@@ -423,12 +443,12 @@ module tb_rdl_sb;
     end
     sq_sb_commit_valid_i = holding;
     sq_sb_commit_i = holding ? held_commit : sb_commit_t'('0);
-    expect_merge = holding && youngest_open(grant) &&
-        entries[$].line == held_commit.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH];
+    expect_merge = holding && merge_allowed(held_commit);
     expect_ready = expect_merge || entries.size() < SB_DEPTH;
-    if (holding && !expect_merge && entries.size() == 1 && grant
+    if (holding && entries.size() == 1 && !head_closed
         && entries[0].line == held_commit.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH]) begin
-      n_grant_blocked_merge++;
+      if (expect_merge && grant) n_grant_merge++;
+      if (!expect_merge) n_request_split++;
     end
 
     // Forwarding lookups
@@ -484,9 +504,10 @@ module tb_rdl_sb;
     end
 
     if (grant) begin
-      drain_state  = M_FLIGHT;
-      head_closed  = 1'b1;
-      result_cycle = cycle + PIPE_LATENCY;
+      drain_state   = M_FLIGHT;
+      head_closed   = 1'b1;
+      granted_banks = entry_banks(entries[0]);
+      result_cycle  = cycle + PIPE_LATENCY;
     end
 
     // Accepted commit merges or allocates
@@ -584,8 +605,10 @@ module tb_rdl_sb;
     if (test_name == "random_traffic" && (n_wait_fill == 0 || n_wait_free == 0)) begin
       return "no ownership wait";
     end
-    if (test_name == "coalesce_grant" && n_grant_blocked_merge == 0)
-      return "grant never met a merge";
+    if (test_name == "coalesce_grant" && n_grant_merge == 0) return "no merge in a grant cycle";
+    if (test_name == "coalesce_grant" && n_request_split == 0) begin
+      return "no store split from a requesting head";
+    end
     if (test_name == "reset_traffic" && n_resets < 5) return "too few resets";
     return "";
   endfunction
@@ -656,8 +679,8 @@ module tb_rdl_sb;
         running = 1'b1;
         repeat (24) @(posedge clk_i);
         drain_out(400);
-        $display("sb.%s: grant at offset %0d, commits %0d merges %0d errors %0d", test_name,
-                 offset, n_commits, n_merges, errors);
+        $display("sb.%s: grant at offset %0d, commits %0d merges %0d grant merges %0d errors %0d",
+                 test_name, offset, n_commits, n_merges, n_grant_merge, errors);
       end
       forced_grant_cycle = -1;
       commit_percent = 60;
