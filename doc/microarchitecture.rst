@@ -144,6 +144,8 @@ Speculative loads and the retire check
 
 In basic and aggressive mode a load may also issue when older store addresses are unknown, if its predictor color has arrived and is no higher than the global color in ``rdl_mdp``. Colors are read at dispatch and written into the LQ and SQ entries one or two cycles later. The AGU counts the pipe slots left idle while a load is held back by its color alone and sends the count to the predictor's port monitor.
 
-Every retiring store is compared by ``rdl_rchk`` with the performed younger loads in the LQ, using the two oldest uncommitted SQ entries staged in registers. A differing byte sets the load's exception bit and an equal byte clears it. MSHR evictions mark performed loads to the victim line and the loads in TAG, DATA and WB. A load replays when an exception bit is set, or when it is marked and was not the LQ head when it performed. A load's status is final once the SQ retire pointer has passed its boundary, and only then can it be ready or replay.
+Every retiring store is compared by ``rdl_rchk`` with the performed younger loads in the LQ, using the two oldest uncommitted SQ entries staged in registers. A differing byte sets the load's exception bit and an equal byte clears it. MSHR evictions mark performed loads to the victim line and the loads in TAG, DATA and WB. A load's status is final once the SQ retire pointer has passed its boundary. A load replays when it is final and has an exception bit set, or when it is final, marked and was not the LQ head when it performed. Otherwise it may retire once it is complete and final.
 
-A load in TAG in the cycle in which an older store to the same bytes writes back its address does not see that store and retries, because the store can retire before the load performs. At retire, ``rdl_top_train`` sends success updates (a retiring load with its issue color, a retiring store that set no bit with the global color) and one collision update for each replay caused by exception bits.
+A load is ordered when no store older than its boundary had an unknown address in its AG cycle. The AGU computes this for every pass through AG, and the LQ keeps it with the performed result. An ordered load read the youngest older overlapping store or the cache, so its value is right with respect to every older store. It may retire as soon as it has performed, without waiting to be final, and its exception bits never replay it, because an older store that a younger older store overwrites can set a bit that is cleared only later. Marks apply to an ordered load as to any other load. A mark on an ordered load that was not the head when it performed withdraws its readiness within two cycles and replays it once it is final. No load is named for replay in the cycle after it could retire, because the core may already be retiring it on the registered status.
+
+A load in TAG in the cycle in which an older store to the same bytes writes back its address does not see that store and retries, because the store can retire before the load performs. At retire, ``rdl_top_train`` sends success updates (a retiring load with its issue color, a retiring store that set no bit with the global color) and one collision update for each replay caused by exception bits. An ordered load is never replayed by its exception bits, so it gives no collision update.

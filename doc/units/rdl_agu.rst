@@ -119,7 +119,7 @@ Results
      - Result port
      - Writeback port
    * - load, performed
-     - ``performed``, PA, byte mask, lanes
+     - ``performed``, PA, byte mask, lanes, ``ordered``
      - rob tag, aligned value
    * - load, exception
      - ``exception``
@@ -285,3 +285,12 @@ Colors, marks and the store race
 --------------------------------
 
 A fresh load is eligible by color when colors are enabled and the color read from its LQ entry is valid and no higher than the global color. Every operation carries the global color of its AG cycle, which a load returns as ``issue_color``. The line of each load in TAG, DATA and WB is offered to the retire check, and a returned mark is carried with the load to its result. A load in TAG that overlaps an older store in WB of either pipe waits on ``WAIT_RETRY``, because that store's address is not yet visible to forwarding. ``agu_mdp_idle_slots_ag_o`` counts the pipes left without an operation while the LQ reports a load held back by its color alone.
+
+Ordered loads
+-------------
+
+A load is ordered when, in its AG cycle, no store older than its ``sq_boundary`` has an unknown address. Such a load reads the youngest older overlapping store or the cache by the forwarding rule, so its value is already right with respect to every older store and the LQ need not hold it for the retire check. The pipe evaluates the condition for fresh loads and for LQ replays alike, from ``sq_agu_oldest_unknown_valid_i`` and ``sq_agu_oldest_unknown_i``. A store exactly one SQ lap before the boundary counts as older, as it does in the LQ. A load that is eligible only by its color is never ordered.
+
+The bit is carried in the TAG, DATA and WB registers and returned as ``ordered`` in the load result, where the LQ keeps it only when the load performed. Stores and drains carry 0. The issue color, the mark and the ordered bit are not counted in the register table above.
+
+The ``random`` case of the testbench predicts the bit for every load result. It fails unless it has seen performed loads that are ordered, performed loads that are not, and replays started one SQ lap past an unknown store.

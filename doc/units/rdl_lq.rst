@@ -196,7 +196,7 @@ A wait is released by a level condition that is evaluated every cycle, including
 Load retire status
 ------------------
 
-``ready_index`` is the pointer of the oldest entry that is not complete, or the tail when every entry is complete. Every load older than it may retire. In conservative mode a performed load can never be violated, so ``replay_valid`` is always 0 and the replay fields are 0. They stay in the structure for the retire checker.
+``ready_index`` is the pointer of the oldest entry that may not retire yet, or the tail when every entry may retire. Every load older than it may retire. ``replay_valid`` names the oldest performed entry that must be replayed, with its pointer and ROB tag, and the replay fields are 0 when it is low. The rules that decide both are given under the retire check below.
 
 Timing
 ------
@@ -230,11 +230,31 @@ The case items of the wait release function are reported as never hit by the cov
 Retire check and predictor fields
 ---------------------------------
 
-Each entry also holds its predictor color (valid bit and two bits, written by the color result and cleared at allocation), eight exception bits, the mark bit, the oldest-at-perform bit, the global color at issue and the MDP index and dispatch color of the last store that set an exception bit. The exception bits take ``(bits & ~clear) | set`` from the retire check in every cycle. The mark is set by the retire check or by a result that carries one. The oldest-at-perform bit is set when the entry is the head in the cycle its result is written.
+Each entry also holds its predictor color (valid bit and two bits, written by the color result and cleared at allocation), eight exception bits, the mark bit, the oldest-at-perform bit, the ordered bit, the global color at issue and the MDP index and dispatch color of the last store that set an exception bit. The exception bits take ``(bits & ~clear) | set`` from the retire check in every cycle. The mark is set by the retire check or by a result that carries one. The oldest-at-perform bit is set when the entry is the head in the cycle its result is written. The ordered bit is written by every result, as ``performed && ordered``, and is cleared at allocation. It is reset because it decides readiness.
 
 A load is eligible when its older store addresses are known, or when colors are enabled and its color is valid and no higher than the global color. ``lq_agu_color_held_ag_o`` is high when some ``LQ_READY`` entry is held back by its color alone.
 
-A load is final when ``sq_lq_retire_ptr_i`` is not older than its ``sq_boundary``. ``ready_index`` is the oldest entry that is not complete, final and free of a replay, and the replay fields name the oldest performed, final entry that the retire check marks for replay. Entries retiring in the same cycle are left out of both. The unit testbench drives the retire pointer, the replay decision and the colors, and checks the ready index, the replay fields, the color reads and the held flag against its model. The exception bits and marks are checked at the top level only.
+A load is final when ``sq_lq_retire_ptr_i`` is not older than its ``sq_boundary``. A performed load whose ordered bit is set is an ordered load. It started after every older store address was known, so its value cannot be changed by a later retire check. An exception bit on it can still be set by an older store that a younger older store overwrites, and that younger store clears the bit only when it retires. The queue therefore applies two rules to each entry:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Load
+     - Replay cause
+     - May retire when
+   * - ordered
+     - marked and not oldest at perform
+     - performed and no replay cause
+   * - any other
+     - ``rchk_lq_replay_i`` (exception bits, or marked and not oldest)
+     - complete, final and no replay cause
+
+``ready_index`` is the oldest entry that may not retire, and the replay fields name the oldest performed, final entry with a replay cause. Entries retiring in the same cycle are left out of both. An entry that could retire in the previous cycle is also left out of the replay, because the core retires on the registered status and its retire reaches the queue one cycle later. A mark in that cycle would otherwise name a load that the core has already retired. A 32-bit register holds the entries that could retire, and a load that was not retired is named one cycle later. A mark withdraws readiness from every load within two cycles, because the mark bit is written at the end of the mark's cycle and the status port register at the top shows the change one cycle later. An ordered load that is marked before it is final waits to be final before it is named for replay, like any other load. The collision fields are valid only for a load that is not ordered and has an exception bit set, so the predictor is never trained on a replay that exception bits did not cause.
+
+The unit testbench drives the retire pointer, the replay decision, the colors, marks on performed loads, random exception set and clear masks, and the ordered and mark bits of results. Its model keeps the ordered, mark, oldest and exception bits of each entry and checks the ready index, the replay and collision fields, the color reads, the held flag, and the mark, oldest and exception outputs to the retire check. It flushes from a named replay now and then, as the core does, because a marked ordered load would otherwise be named until a random flush removed it. The random case fails unless it has seen an ordered load ready before it is final, an ordered load that stays ready while ``rchk_lq_replay_i`` is high, an ordered load replayed by its mark, a collision, a flush from a replay and a replay held back for a cycle.
+
+The checker asserts that an ordered load is named for replay only when it is marked and was not the head when it performed, and that no collision names an ordered load.
 
 Not built yet
 -------------

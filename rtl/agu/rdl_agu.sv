@@ -118,6 +118,7 @@ module rdl_agu
     data_t vaddr;
     byte_mask_t mask;
     color_t issue_color;
+    logic ordered;
   } tag_stage_t;
 
   // Operation entering DATA
@@ -137,6 +138,7 @@ module rdl_agu
     logic store_race;
     logic marked;
     color_t issue_color;
+    logic ordered;
   } data_stage_t;
 
   // Operation in the writeback port register
@@ -153,6 +155,7 @@ module rdl_agu
     data_t data;
     logic marked;
     color_t issue_color;
+    logic ordered;
   } wb_stage_t;
 
   function automatic logic lq_younger(logic [QUEUE_PTR_WIDTH-1:0] index, lq_ptr_t flush_index);
@@ -167,6 +170,12 @@ module rdl_agu
   function automatic logic store_before(sq_ptr_t store, sq_ptr_t position);
     return sq_ptr_older(store, position) ||
         ((store.index == position.index) && (store.wrap != position.wrap));
+  endfunction
+
+  // Every store older than the boundary has a known address. Forwarding then gives the load
+  // its final value, so the retire check need not hold it back.
+  function automatic logic stores_known(sq_ptr_t boundary);
+    return !sq_agu_oldest_unknown_valid_i || !store_before(sq_agu_oldest_unknown_i, boundary);
   endfunction
 
   function automatic logic state_owned(mesi_e state);
@@ -215,6 +224,7 @@ module rdl_agu
   logic [PIPE_COUNT-1:0] fresh_live;
   logic [PIPE_COUNT-1:0] fresh_fault;
   logic [PIPE_COUNT-1:0] fresh_eligible;
+  logic [PIPE_COUNT-1:0] fresh_ordered;
   data_t [PIPE_COUNT-1:0] fresh_vaddr;
   exc_cause_e [PIPE_COUNT-1:0] fresh_cause;
   mem_opcode_t [PIPE_COUNT-1:0] fresh_opcode;
@@ -223,6 +233,7 @@ module rdl_agu
   logic sq_replay_live;
   tag_stage_t sq_replay_stage;
   logic [CANDIDATE_COUNT-1:0] lq_replay_live;
+  logic [CANDIDATE_COUNT-1:0] lq_replay_ordered;
   tag_stage_t [CANDIDATE_COUNT-1:0] lq_replay_stage;
 
   logic drain_busy;
@@ -296,6 +307,7 @@ module rdl_agu
         sq_agu_oldest_unknown_i, lq_info.sq_boundary
     ) || (mdp_agu_color_enable_i && lq_agu_color_ag_i[pipe].valid &&
           (lq_agu_color_ag_i[pipe].color <= mdp_agu_global_color_i));
+    assign fresh_ordered[pipe] = fresh_load[pipe] && stores_known(lq_info.sq_boundary);
 
     assign fresh_stage[pipe] = '{
             index: issue.index,
@@ -307,7 +319,8 @@ module rdl_agu
             cause: fresh_cause[pipe],
             vaddr: fresh_vaddr[pipe],
             mask: size_byte_mask(fresh_opcode[pipe].size, fresh_vaddr[pipe][DW_OFFSET_WIDTH-1:0]),
-            issue_color: mdp_agu_global_color_i
+            issue_color: mdp_agu_global_color_i,
+            ordered: fresh_ordered[pipe]
         };
 
     // Park losers with their VA
@@ -342,7 +355,8 @@ module rdl_agu
           (
               sq_agu_issue_ag_i.info.opcode.size, sq_agu_issue_ag_i.addr[DW_OFFSET_WIDTH-1:0]
           ),
-          issue_color: mdp_agu_global_color_i
+          issue_color: mdp_agu_global_color_i,
+          ordered: 1'b0
       };
 
   for (genvar candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin : g_lq_replay
@@ -350,6 +364,10 @@ module rdl_agu
         && !(top_agu_flush_valid_i && !lq_ptr_older(
         lq_agu_issue_ag_i[candidate].index, top_agu_flush_i.lq_index
     ));
+
+    assign lq_replay_ordered[candidate] = stores_known(
+        lq_agu_issue_ag_i[candidate].info.sq_boundary
+    );
 
     assign lq_replay_stage[candidate] = '{
             index: QUEUE_PTR_WIDTH'(lq_agu_issue_ag_i[candidate].index),
@@ -366,7 +384,8 @@ module rdl_agu
                 lq_agu_issue_ag_i[candidate].info.opcode.size,
                 lq_agu_issue_ag_i[candidate].addr[DW_OFFSET_WIDTH-1:0]
             ),
-            issue_color: mdp_agu_global_color_i
+            issue_color: mdp_agu_global_color_i,
+            ordered: lq_replay_ordered[candidate]
         };
   end
 
@@ -386,7 +405,8 @@ module rdl_agu
           cause: CAUSE_STORE_ACCESS,
           vaddr: XLEN'({sb_agu_drain_ag_i.line_addr, {LINE_OFFSET_WIDTH{1'b0}}}),
           mask: sb_agu_drain_ag_i.banks,
-          issue_color: mdp_agu_global_color_i
+          issue_color: mdp_agu_global_color_i,
+          ordered: 1'b0
       };
 
   // Arbitrate the pipe slots
@@ -654,7 +674,8 @@ module rdl_agu
             bank_grant: agu_dc_bank_req_valid_tag_o[pipe] && dc_agu_bank_grant_tag_i[pipe],
             store_race: store_race,
             marked: rchk_agu_line_mark_i[pipe][MARK_TAG],
-            issue_color: tag_q[pipe].issue_color
+            issue_color: tag_q[pipe].issue_color,
+            ordered: tag_q[pipe].ordered
         };
   end
 
@@ -770,7 +791,8 @@ module rdl_agu
             way: stage.lookup.way,
             data: exception ? stage.vaddr : (data_store_valid_q[pipe] ? '0 : value),
             marked: stage.marked || rchk_agu_line_mark_i[pipe][MARK_DATA],
-            issue_color: stage.issue_color
+            issue_color: stage.issue_color,
+            ordered: stage.ordered
         };
   end
 
@@ -817,7 +839,8 @@ module rdl_agu
             byte_mask: wb_q[pipe].mask,
             lanes: lanes,
             marked: wb_q[pipe].marked || rchk_agu_line_mark_i[pipe][MARK_WB],
-            issue_color: wb_q[pipe].issue_color
+            issue_color: wb_q[pipe].issue_color,
+            ordered: wb_q[pipe].ordered
         };
 
     assign agu_sq_result_valid_wb_o[pipe] = wb_store_valid_q[pipe];

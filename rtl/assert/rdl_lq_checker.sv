@@ -22,9 +22,13 @@ module rdl_lq_checker
     input logic top_lq_flush_valid_i,
     input lq_ptr_t top_lq_flush_index_i,
     input retire_status_t lq_top_status_o,
+    input lq_collision_t lq_top_collision_o,
 
     // Internal state
     input lq_state_e entry_state_q[LQ_DEPTH],
+    input logic entry_ordered_q[LQ_DEPTH],
+    input logic entry_marked_q[LQ_DEPTH],
+    input logic entry_oldest_q[LQ_DEPTH],
     input lq_ptr_t head_q,
     input lq_ptr_t tail_q,
     input logic [LQ_DEPTH-1:0] flush_drop
@@ -216,6 +220,17 @@ module rdl_lq_checker
   ))
   else $error("LQ replay names an entry that is not performed or may retire");
 
+  // An ordered load replays on a mark alone, never on exception bits
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_top_status_o.replay_valid && entry_ordered_q[lq_top_status_o.replay_index.index] |->
+      entry_marked_q[lq_top_status_o.replay_index.index] &&
+      !entry_oldest_q[lq_top_status_o.replay_index.index])
+  else $error("LQ replays ordered entry %0d without a mark", lq_top_status_o.replay_index.index);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_top_collision_o.valid |-> !entry_ordered_q[lq_top_collision_o.index.index])
+  else $error("LQ names ordered entry %0d as a collision", lq_top_collision_o.index.index);
+
   // Control outputs known out of reset
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {lq_top_tail_o, lq_top_free_count_o, lq_agu_issue_valid_ag_o, lq_top_status_o}
@@ -242,7 +257,11 @@ bind rdl_lq rdl_lq_checker u_lq_checker (
     .top_lq_flush_valid_i(top_lq_flush_valid_i),
     .top_lq_flush_index_i(top_lq_flush_index_i),
     .lq_top_status_o(lq_top_status_o),
+    .lq_top_collision_o(lq_top_collision_o),
     .entry_state_q(entry_state_q),
+    .entry_ordered_q(entry_ordered_q),
+    .entry_marked_q(entry_marked_q),
+    .entry_oldest_q(entry_oldest_q),
     .head_q(head_q),
     .tail_q(tail_q),
     .flush_drop(flush_drop)

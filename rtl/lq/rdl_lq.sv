@@ -90,6 +90,7 @@ module rdl_lq
   byte_mask_t entry_exception_q[LQ_DEPTH];
   logic entry_marked_q[LQ_DEPTH];
   logic entry_oldest_q[LQ_DEPTH];
+  logic entry_ordered_q[LQ_DEPTH];
   color_t entry_issue_color_q[LQ_DEPTH];
   mdp_index_t entry_setter_q[LQ_DEPTH];
   color_t entry_setter_color_q[LQ_DEPTH];
@@ -390,6 +391,7 @@ module rdl_lq
         entry_color_q[entry] <= '0;
         entry_exception_q[entry] <= '0;
         entry_marked_q[entry] <= 1'b0;
+        entry_ordered_q[entry] <= 1'b0;
       end else begin
         if (state_d != entry_state_q[entry]) begin
           entry_state_q[entry] <= state_d;
@@ -412,6 +414,11 @@ module rdl_lq
           entry_marked_q[entry] <= 1'b0;
         end else if (rchk_lq_mark_i[entry] || ((|result_hit) && result.performed && result.marked)) begin
           entry_marked_q[entry] <= 1'b1;
+        end
+        if (|alloc_hit) begin
+          entry_ordered_q[entry] <= 1'b0;
+        end else if (|result_hit) begin
+          entry_ordered_q[entry] <= result.performed && result.ordered;
         end
       end
     end
@@ -462,19 +469,38 @@ module rdl_lq
 
   // A load is final once every older store has retired and been checked. Entries that retire
   // in this cycle are left out, so a late mark cannot name a load the core has already retired.
+  // An ordered load read its value after every older store address was known, so it neither
+  // waits to be final nor replays on exception bits. A bit can be set by an older store that a
+  // younger one overwrites and clears later. Only a mark without the oldest bit replays it.
   logic [LQ_DEPTH-1:0] entry_final;
+  logic [LQ_DEPTH-1:0] entry_ordered;
+  logic [LQ_DEPTH-1:0] entry_replay;
   logic [LQ_DEPTH-1:0] not_ready;
+  logic [LQ_DEPTH-1:0] retire_allowed_q;
   logic [LQ_DEPTH-1:0] replay_request;
 
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
       entry_final[entry] = !store_before(sq_lq_retire_ptr_i, entry_info_q[entry].sq_boundary);
+      entry_ordered[entry] = (entry_state_q[entry] == LQ_PERFORMED) && entry_ordered_q[entry];
+      entry_replay[entry] = entry_ordered[entry] ?
+          (entry_marked_q[entry] && !entry_oldest_q[entry]) : rchk_lq_replay_i[entry];
       not_ready[entry] = (entry_state_q[entry] != LQ_EMPTY) && !entry_retiring[entry] &&
-          !(lq_state_complete(entry_state_q[entry]) && entry_final[entry] &&
-          !rchk_lq_replay_i[entry]);
+          !(lq_state_complete(entry_state_q[entry]) &&
+          (entry_final[entry] || entry_ordered[entry]) && !entry_replay[entry]);
       replay_request[entry] = (entry_state_q[entry] == LQ_PERFORMED) && !entry_retiring[entry] &&
-          entry_final[entry] &&
-          rchk_lq_replay_i[entry];
+          !retire_allowed_q[entry] && entry_final[entry] && entry_replay[entry];
+    end
+  end
+
+  // Hold back the replay of a load that could retire in the last cycle. The core retires on the
+  // registered status and its retire arrives a cycle later, so a mark in that window would
+  // otherwise name a load the core has already retired.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_allowed_q <= '0;
+    end else begin
+      retire_allowed_q <= ~not_ready;
     end
   end
 
@@ -549,7 +575,7 @@ module rdl_lq
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
       if (replay_onehot[entry]) begin
         lq_top_collision_o = '{
-            valid: entry_exception_q[entry] != '0,
+            valid: !entry_ordered_q[entry] && (entry_exception_q[entry] != '0),
             index: entry_ptr[entry],
             load_index: entry_info_q[entry].mdp_index,
             load_issue_color: entry_issue_color_q[entry],

@@ -390,6 +390,7 @@ package rdl_pkg;
     data_t lanes;
     logic marked;
     color_t issue_color;
+    logic ordered;
   } lq_result_t;
 
   // Store address result at WB

@@ -37,6 +37,7 @@ module rdl_agu_tb;
     data_t data;
     logic port_valid;
     logic store_race;
+    logic ordered;
   } model_op_t;
 
   typedef struct {
@@ -412,6 +413,9 @@ module rdl_agu_tb;
   int unsigned cov_flush_drop;
   int unsigned cov_both_pipes;
   int unsigned cov_overdue;
+  int unsigned cov_ordered;
+  int unsigned cov_unordered;
+  int unsigned cov_full_lap;
 
   function automatic void note_error(string text);
     errors++;
@@ -444,7 +448,8 @@ module rdl_agu_tb;
         wait_on: '{kind: WAIT_NONE, id: '0},
         data: '0,
         port_valid: 1'b0,
-        store_race: 1'b0
+        store_race: 1'b0,
+        ordered: 1'b0
     };
     return op;
   endfunction
@@ -517,6 +522,13 @@ module rdl_agu_tb;
 
   function automatic logic sq_flushed(logic [QUEUE_PTR_WIDTH-1:0] index);
     return s_flush_valid && !sq_ptr_older(sq_ptr_t'(index), s_flush.sq_index);
+  endfunction
+
+  // No store older than the boundary has an unknown address. A store one full SQ back shares
+  // the boundary's index with the other wrap bit and counts as older.
+  function automatic logic older_stores_known(sq_ptr_t boundary);
+    return !s_unknown_valid || !(sq_ptr_older(s_unknown, boundary)
+        || (s_unknown.index == boundary.index && s_unknown.wrap != boundary.wrap));
   endfunction
 
   function automatic logic op_flushed(model_op_t op);
@@ -598,6 +610,7 @@ module rdl_agu_tb;
       ag_op[pipe].is_unsigned = fresh_is_load[pipe] ? linfo.opcode.is_unsigned
                                                     : sinfo.opcode.is_unsigned;
       ag_op[pipe].boundary = linfo.sq_boundary;
+      ag_op[pipe].ordered = fresh_is_load[pipe] && older_stores_known(linfo.sq_boundary);
       ag_op[pipe].exception = fresh_fault[pipe];
       ag_op[pipe].cause = fresh_cause[pipe];
       ag_op[pipe].vaddr = fresh_vaddr[pipe];
@@ -669,6 +682,11 @@ module rdl_agu_tb;
         ag_op[chosen].size = s_lq[c].info.opcode.size;
         ag_op[chosen].is_unsigned = s_lq[c].info.opcode.is_unsigned;
         ag_op[chosen].boundary = s_lq[c].info.sq_boundary;
+        ag_op[chosen].ordered = older_stores_known(s_lq[c].info.sq_boundary);
+        if (s_unknown_valid && s_unknown.index == s_lq[c].info.sq_boundary.index
+            && s_unknown.wrap != s_lq[c].info.sq_boundary.wrap) begin
+          cov_full_lap++;
+        end
         ag_op[chosen].vaddr = widen(s_lq[c].addr);
         ag_op[chosen].mask = access_mask(s_lq[c].info.opcode.size, s_lq[c].addr[2:0]);
       end
@@ -916,6 +934,9 @@ module rdl_agu_tb;
         `EXPECT_EQ(agu_lq_result_wb[pipe].wait_on, op.wait_on, "lq result wait")
         `EXPECT_EQ(agu_lq_result_wb[pipe].marked, 1'b0, "lq result mark without a line event")
         `EXPECT_EQ(agu_lq_result_wb[pipe].issue_color, 2'd0, "lq result issue color")
+        `EXPECT_EQ(agu_lq_result_wb[pipe].ordered, op.ordered, "lq result ordered")
+        if (op.done && op.ordered) cov_ordered++;
+        if (op.done && !op.ordered) cov_unordered++;
         if (op.done) begin
           `EXPECT_EQ(agu_lq_result_wb[pipe].addr, addr_t'(op.paddr), "lq result addr")
           `EXPECT_EQ(agu_lq_result_wb[pipe].byte_mask, op.mask, "lq result mask")
@@ -1740,6 +1761,11 @@ module rdl_agu_tb;
       end
       s_unknown_valid = chance(40);
       s_unknown = random_sq_ptr();
+      // Put the unknown store one full SQ before the first replay's boundary now and then
+      if (s_lq_valid[0] && chance(10)) begin
+        s_unknown_valid = 1'b1;
+        s_unknown = sq_ptr_add(s_lq[0].info.sq_boundary, (SQ_INDEX_WIDTH + 1)'(SQ_DEPTH));
+      end
       // Store buffer: present until granted, sometimes again while in flight
       if (!drain_pending && !drain_busy_tb && chance(15)) begin
         drain_pending = 1'b1;
@@ -1784,13 +1810,16 @@ module rdl_agu_tb;
         name, cov_ag_fault, cov_tlb_fault, cov_pmp_fault, cov_walk, cov_store_done, cov_drain_done,
         cov_drain_retry, cov_drain_miss, cov_park_load, cov_park_store, cov_flush_drop,
         cov_both_pipes, cov_overdue);
+    $display("agu.%s: performed loads ordered %0d unordered %0d, replays a full SQ past %0d", name,
+             cov_ordered, cov_unordered, cov_full_lap);
     if (resets == 0) failure = "no reset in mid-traffic";
     if (cov_bank_hit == 0 || cov_sq_forward == 0 || cov_sb_forward == 0 || cov_sq_wait == 0
         || cov_sb_wait == 0 || cov_retry == 0 || cov_fill == 0 || cov_mshr_free == 0
         || cov_ag_fault == 0 || cov_tlb_fault == 0 || cov_pmp_fault == 0 || cov_walk == 0
         || cov_store_done == 0 || cov_drain_done == 0 || cov_drain_retry == 0
         || cov_drain_miss == 0 || cov_park_load == 0 || cov_park_store == 0
-        || cov_flush_drop == 0 || cov_both_pipes == 0 || cov_overdue == 0) begin
+        || cov_flush_drop == 0 || cov_both_pipes == 0 || cov_overdue == 0
+        || cov_ordered == 0 || cov_unordered == 0 || cov_full_lap == 0) begin
       failure = "an outcome was never exercised";
     end
     end_case(name, failure);

@@ -37,6 +37,10 @@ package rdl_lq_model_pkg;
     longint wait_store_seq;
     bit color_valid;
     int color;
+    bit ordered;
+    bit marked;
+    bit oldest;
+    byte_mask_t exception;
   } entry_t;
 
   typedef struct {
@@ -48,6 +52,8 @@ package rdl_lq_model_pkg;
     int wait_id;
     longint wait_store_seq;
     addr_t addr;
+    bit ordered;
+    bit marked;
   } result_in_t;
 
   typedef struct {
@@ -76,6 +82,9 @@ package rdl_lq_model_pkg;
     bit color_valid[DISPATCH_WIDTH];
     longint color_seq[DISPATCH_WIDTH];
     int color[DISPATCH_WIDTH];
+    bit [LQ_DEPTH-1:0] mark;
+    byte_mask_t set[LQ_DEPTH];
+    byte_mask_t clear[LQ_DEPTH];
   } cycle_in_t;
 
   function automatic lq_ptr_t seq_to_lq_ptr(longint seq);
@@ -134,8 +143,21 @@ package rdl_lq_model_pkg;
       return levels.retire_seq >= entries[seq].boundary_seq;
     endfunction
 
+    // Performed after every older store address was known
+    function bit ordered(longint seq);
+      return entries[seq].state == M_PERFORMED && entries[seq].ordered;
+    endfunction
+
+    // An ordered load replays only when marked while not oldest. Any other load follows the
+    // retire check, whose decision the testbench drives.
+    function bit replay_cause(longint seq, levels_t levels);
+      if (ordered(seq)) return entries[seq].marked && !entries[seq].oldest;
+      return levels.replay[seq%LQ_DEPTH];
+    endfunction
+
     function bit may_retire(longint seq, levels_t levels);
-      return complete(seq) && final_status(seq, levels) && !levels.replay[seq%LQ_DEPTH];
+      return complete(seq) && (final_status(seq, levels) || ordered(seq)) &&
+          !replay_cause(seq, levels);
     endfunction
 
     function bit released(wait_event_e kind, int id, longint store_seq, bit entry_eligible,
@@ -178,22 +200,35 @@ package rdl_lq_model_pkg;
       return tail_seq;
     endfunction
 
-    // Oldest final performed entry that must replay, else -1
-    function longint replay_seq(levels_t levels, int retiring);
+    // Oldest final performed entry that must replay, else -1. Entries that could retire in the
+    // last cycle are skipped, because the core may be retiring them on that status.
+    function longint replay_seq(levels_t levels, int retiring, bit [LQ_DEPTH-1:0] allowed_before);
       for (longint entry = head_seq + retiring; entry < tail_seq; entry++) begin
         if (entries[entry].state == M_PERFORMED && final_status(entry, levels) &&
-            levels.replay[entry%LQ_DEPTH]) begin
+            replay_cause(entry, levels) && !allowed_before[entry%LQ_DEPTH]) begin
           return entry;
         end
       end
       return -1;
     endfunction
 
+    // Entries that may retire in this cycle, free entries and entries retiring now included
+    function bit [LQ_DEPTH-1:0] retire_allowed(levels_t levels, int retiring);
+      bit [LQ_DEPTH-1:0] allowed;
+      allowed = '1;
+      for (longint entry = head_seq + retiring; entry < tail_seq; entry++) begin
+        if (!may_retire(entry, levels)) allowed[entry%LQ_DEPTH] = 1'b0;
+      end
+      return allowed;
+    endfunction
+
     // Apply one clock edge
     function void step(cycle_in_t in, levels_t levels);
       bit result_hit[longint];
+      longint head_before;
 
       // Retire the oldest entries
+      head_before = head_seq;
       for (int slot = 0; slot < in.retire_count; slot++) begin
         if (!entries.exists(head_seq) || !complete(head_seq)) begin
           $fatal(1, "model: retire of entry %0d that is not complete", head_seq);
@@ -217,10 +252,13 @@ package rdl_lq_model_pkg;
         if (result.valid && entries.exists(result.seq)) begin
           result_hit[result.seq]   = 1'b1;
           entries[result.seq].addr = result.addr;
+          entries[result.seq].ordered = result.performed && result.ordered;
           if (result.exception) begin
             entries[result.seq].state = M_FAULTED;
           end else if (result.performed) begin
             entries[result.seq].state = M_PERFORMED;
+            entries[result.seq].oldest = (result.seq == head_before);
+            if (result.marked) entries[result.seq].marked = 1'b1;
           end else begin
             entries[result.seq].wait_kind = result.wait_kind;
             entries[result.seq].wait_id = result.wait_id;
@@ -274,6 +312,13 @@ package rdl_lq_model_pkg;
         end
       end
 
+      // Marks and exception bits from the retire check
+      foreach (entries[entry]) begin
+        if (in.mark[entry%LQ_DEPTH]) entries[entry].marked = 1'b1;
+        entries[entry].exception = (entries[entry].exception & ~in.clear[entry%LQ_DEPTH]) |
+            in.set[entry%LQ_DEPTH];
+      end
+
       // Colors from the predictor, seen by eligibility from the next cycle
       for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
         if (in.color_valid[slot] && entries.exists(in.color_seq[slot])) begin
@@ -296,6 +341,10 @@ package rdl_lq_model_pkg;
           fresh.wait_store_seq = 0;
           fresh.color_valid = 1'b0;
           fresh.color = 0;
+          fresh.ordered = 1'b0;
+          fresh.marked = 1'b0;
+          fresh.oldest = 1'b0;
+          fresh.exception = '0;
           entries[tail_seq] = fresh;
           tail_seq++;
         end

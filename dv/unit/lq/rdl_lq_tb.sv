@@ -49,6 +49,9 @@ module rdl_lq_tb;
   logic [LQ_DEPTH-1:0] lq_rchk_marked;
   logic [LQ_DEPTH-1:0] lq_rchk_oldest;
   logic [LQ_DEPTH-1:0] rchk_lq_replay;
+  byte_mask_t [LQ_DEPTH-1:0] rchk_lq_set;
+  byte_mask_t [LQ_DEPTH-1:0] rchk_lq_clear;
+  logic [LQ_DEPTH-1:0] rchk_lq_mark;
   rdl_lq_pkg::lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train;
   rdl_lq_pkg::lq_collision_t lq_top_collision;
 
@@ -88,11 +91,11 @@ module rdl_lq_tb;
       .top_lq_flush_index_i(top_lq_flush_index),
       .lq_rchk_load_o(lq_rchk_load),
       .lq_rchk_load_lanes_o(lq_rchk_load_lanes),
-      .rchk_lq_set_i('0),
-      .rchk_lq_clear_i('0),
+      .rchk_lq_set_i(rchk_lq_set),
+      .rchk_lq_clear_i(rchk_lq_clear),
       .rchk_lq_setter_i('0),
       .top_lq_setter_color_i('0),
-      .rchk_lq_mark_i('0),
+      .rchk_lq_mark_i(rchk_lq_mark),
       .lq_rchk_exception_o(lq_rchk_exception),
       .lq_rchk_marked_o(lq_rchk_marked),
       .lq_rchk_oldest_o(lq_rchk_oldest),
@@ -121,6 +124,8 @@ module rdl_lq_tb;
 
   pipe_op_t pipe_ops[$];
   bit in_pipe[longint];
+  bit [LQ_DEPTH-1:0] allowed_before;
+  bit [LQ_DEPTH-1:0] allowed_now;
 
   // Traffic knobs, in percent per cycle
   int alloc_percent;
@@ -131,6 +136,7 @@ module rdl_lq_tb;
   int grant_percent;
   int performed_percent;
   int toggle_percent;
+  int replay_flush_percent;
   bit hold_retire;
   bit hold_busy;
   bit force_flush_alloc_retire;
@@ -153,6 +159,12 @@ module rdl_lq_tb;
   int count_color_written;
   int count_replay;
   int count_not_final;
+  int count_ordered_early;
+  int count_ordered_bits_ignored;
+  int count_ordered_mark_replay;
+  int count_collision;
+  int count_replay_flush;
+  int count_replay_held;
   int count_wait_written[wait_event_e];
   int count_wait_held_release[wait_event_e];
 
@@ -202,6 +214,9 @@ module rdl_lq_tb;
     top_lq_color_valid = '0;
     top_lq_color_index = '0;
     top_lq_color = '0;
+    rchk_lq_set = '0;
+    rchk_lq_clear = '0;
+    rchk_lq_mark = '0;
   endtask
 
   task automatic drive_levels();
@@ -281,6 +296,8 @@ module rdl_lq_tb;
     result.wait_kind = WAIT_NONE;
     result.wait_id = 0;
     result.wait_store_seq = 0;
+    result.ordered = chance(50);
+    result.marked = chance(3);
     pick = int'($urandom_range(99));
     if (force_same_cycle_wake) begin
       pick = 100;
@@ -337,6 +354,9 @@ module rdl_lq_tb;
     packed_result.addr = result.addr;
     packed_result.byte_mask = byte_mask_t'($urandom);
     packed_result.lanes = data_t'({$urandom, $urandom});
+    packed_result.marked = result.marked;
+    packed_result.issue_color = color_t'($urandom);
+    packed_result.ordered = result.ordered;
     return packed_result;
   endfunction
 
@@ -375,13 +395,24 @@ module rdl_lq_tb;
     ready = model.ready_seq(levels, retire_now);
     if (flush_valid && (flush_seq < ready)) ready = flush_seq;
     check("ready index", 256'(lq_top_status.ready_index), 256'(seq_to_lq_ptr(ready)));
-    replay = model.replay_seq(levels, retire_now);
+    replay = model.replay_seq(levels, retire_now, allowed_before);
+    allowed_now = model.retire_allowed(levels, retire_now);
+    if (replay < 0 && model.replay_seq(levels, retire_now, '0) >= 0) count_replay_held++;
     check("replay valid", 256'(lq_top_status.replay_valid), 256'(replay >= 0));
     if (replay >= 0) begin
       check("replay index", 256'(lq_top_status.replay_index), 256'(seq_to_lq_ptr(replay)));
       check("replay rob tag", 256'(lq_top_status.replay_rob_tag),
             256'(model.entries[replay].info.rob_tag));
       count_replay++;
+      if (model.ordered(replay)) count_ordered_mark_replay++;
+    end
+    check("collision valid", 256'(lq_top_collision.valid),
+          256'(replay >= 0 && !model.ordered(replay) && model.entries[replay].exception != '0));
+    if (replay >= 0) begin
+      check("collision index", 256'(lq_top_collision.index), 256'(seq_to_lq_ptr(replay)));
+      check("collision load index", 256'(lq_top_collision.load_index),
+            256'(model.entries[replay].info.mdp_index));
+      if (lq_top_collision.valid) count_collision++;
     end
     held = 1'b0;
     foreach (model.entries[seq]) begin
@@ -399,8 +430,21 @@ module rdl_lq_tb;
     foreach (model.entries[seq]) begin
       check($sformatf("performed flag of %0d", seq), 256'(lq_rchk_load[seq%LQ_DEPTH].performed),
             256'(model.entries[seq].state == M_PERFORMED));
+      check($sformatf("mark of %0d", seq), 256'(lq_rchk_marked[seq%LQ_DEPTH]),
+            256'(model.entries[seq].marked));
+      check($sformatf("exception bits of %0d", seq), 256'(lq_rchk_exception[seq%LQ_DEPTH]),
+            256'(model.entries[seq].exception));
+      if (model.entries[seq].state == M_PERFORMED) begin
+        check($sformatf("oldest bit of %0d", seq), 256'(lq_rchk_oldest[seq%LQ_DEPTH]),
+              256'(model.entries[seq].oldest));
+      end
       if (model.entries[seq].state == M_PERFORMED && !model.final_status(seq, levels)) begin
         count_not_final++;
+        if (model.may_retire(seq, levels)) count_ordered_early++;
+      end
+      if (model.ordered(seq) && levels.replay[seq%LQ_DEPTH] && !model.replay_cause(seq, levels) &&
+          model.final_status(seq, levels)) begin
+        count_ordered_bits_ignored++;
       end
     end
   endtask
@@ -420,6 +464,7 @@ module rdl_lq_tb;
     bit forced;
     bit restore_busy;
     int restore_id;
+    longint replay_now;
 
     @(negedge clk_i);
     cycle++;
@@ -464,8 +509,19 @@ module rdl_lq_tb;
       end
     end
 
-    // Flush to a random live pointer
-    if (forced || chance(flush_percent)) begin
+    // Flush from a named replay now and then, as the core does, else to a random live pointer.
+    // A marked ordered load replays until it is flushed, so the queue would stall without this.
+    replay_now = model.replay_seq(levels, in.retire_count, allowed_before);
+    if (!forced && replay_now >= 0 && chance(replay_flush_percent)) begin
+      in.flush_valid = 1'b1;
+      in.flush_seq = replay_now;
+      top_lq_flush_valid = 1'b1;
+      top_lq_flush_index = seq_to_lq_ptr(in.flush_seq);
+      count_replay_flush++;
+      for (longint seq = in.flush_seq; seq < model.tail_seq; seq++) begin
+        if (model.entries[seq].state == M_IN_FLIGHT) count_dropped_in_flight++;
+      end
+    end else if (forced || chance(flush_percent)) begin
       longint low;
       low = model.head_seq + in.retire_count;
       in.flush_valid = 1'b1;
@@ -512,6 +568,23 @@ module rdl_lq_tb;
       end
     end
     drive_levels();
+
+    // Marks on performed loads and exception bits, as the retire check gives them
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      in.mark[entry] = 1'b0;
+      in.set[entry] = '0;
+      in.clear[entry] = '0;
+      if (chance(3)) in.set[entry] = byte_mask_t'($urandom);
+      if (chance(6)) in.clear[entry] = byte_mask_t'($urandom);
+      rchk_lq_set[entry] = in.set[entry];
+      rchk_lq_clear[entry] = in.clear[entry];
+    end
+    foreach (model.entries[seq]) begin
+      if (model.entries[seq].state == M_PERFORMED && chance(1)) begin
+        in.mark[seq%LQ_DEPTH] = 1'b1;
+        rchk_lq_mark[seq%LQ_DEPTH] = 1'b1;
+      end
+    end
 
     // Parks and fresh issues of entries still waiting for an address
     addr_waiting.shuffle();
@@ -642,6 +715,7 @@ module rdl_lq_tb;
 
     @(posedge clk_i);
     model.step(in, levels);
+    allowed_before = allowed_now;
 
     // Track ops in the pipes
     if (in.flush_valid) begin
@@ -681,6 +755,7 @@ module rdl_lq_tb;
     rst_ni = 1'b0;
     drive_idle();
     model.reset();
+    allowed_before = '0;
     pipe_ops.delete();
     in_pipe.delete();
     repeat (length) @(posedge clk_i);
@@ -697,6 +772,7 @@ module rdl_lq_tb;
     grant_percent = 70;
     performed_percent = 40;
     toggle_percent = 10;
+    replay_flush_percent = 30;
     hold_retire = 1'b0;
     hold_busy = 1'b0;
     force_flush_alloc_retire = 1'b0;
@@ -835,6 +911,12 @@ module rdl_lq_tb;
     require_reached("color written", count_color_written);
     require_reached("replay named", count_replay);
     require_reached("performed load not yet final", count_not_final);
+    require_reached("ordered load ready before final", count_ordered_early);
+    require_reached("ordered load past a replay level", count_ordered_bits_ignored);
+    require_reached("ordered load replayed by a mark", count_ordered_mark_replay);
+    require_reached("collision named", count_collision);
+    require_reached("flush from a replay", count_replay_flush);
+    require_reached("replay held after a ready cycle", count_replay_held);
     report_waits();
   endtask
 
