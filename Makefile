@@ -15,9 +15,10 @@ UNIT_MK := $(wildcard dv/unit/*/unit.mk)
 UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,test-unit-%,$(UNIT_MK))
 FORMAL_MK := $(wildcard dv/formal/*/formal.mk)
 FORMAL_TARGETS := $(patsubst dv/formal/%/formal.mk,formal-%,$(FORMAL_MK))
-TEST_TARGETS := $(UNIT_TARGETS) $(FORMAL_TARGETS) test-top test-kernels
+MUTANT_JOBS ?= 4
+TEST_TARGETS := $(UNIT_TARGETS) $(FORMAL_TARGETS) test-top test-kernels test-mutants
 
-.PHONY: all lint test elab synth model kernels clean help
+.PHONY: all lint test elab synth model kernels clean help test-mutants
 
 all: lint test
 
@@ -27,6 +28,8 @@ help:
 	@echo "make elab    synthesis read of the whole design (latches, loops, drivers)"
 	@echo "make synth   full-size synthesis at the ASAP7 slow corner"
 	@echo "make model   protocol models (outside CI)"
+	@echo "make equiv   equivalence of the synthesis netlist and the RTL"
+	@echo "make pnr     placement and routing at the ASAP7 corners"
 	@echo "tool commands are kept in tools/"
 
 include tools/tools.mk
@@ -73,6 +76,11 @@ test:
 	  grep -E '^(TEST|MEASURE|KERNEL) ' $$log || true; \
 	done
 	@$(PYTHON) dv/scripts/summarize.py $(KNOWN_FAILURES) $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TEST_TARGETS)))
+
+# Run every drawn mutant against the test that must catch it
+test-mutants:
+	@if [ ! -f dv/mutants/mutants.tsv ]; then echo "TEST mutant.table FAIL no mutant table"; exit 1; fi
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)
