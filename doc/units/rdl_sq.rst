@@ -228,4 +228,4 @@ Not built yet
 Retire check and predictor ports
 --------------------------------
 
-Each entry also keeps its predictor color, written by the color result and cleared at allocation. ``sq_top_retire_color_o`` gives the colors of the two oldest uncommitted entries and ``sq_lq_retire_ptr_o`` the retire pointer. ``sq_rchk_stage_valid_o``, ``sq_rchk_stage_o`` and ``sq_rchk_stage_lanes_o`` give the two entries that are the oldest uncommitted ones in the next cycle, with this cycle's retire, address and data writes applied, for the retire check. The unit testbench checks the staged pointers of every cycle and the fields of staged stores with a known address and data.
+Each entry also keeps its predictor color, written by the color result and cleared at allocation. ``sq_top_retire_color_o`` gives the colors of the two oldest uncommitted entries and ``sq_lq_retire_ptr_o`` the retire pointer. ``sq_rchk_stage_valid_o``, ``sq_rchk_stage_o`` and ``sq_rchk_stage_lanes_o`` give the two entries that are the oldest uncommitted ones in the next cycle, with this cycle's retire, address and data writes applied, for the retire check. The unit testbench checks the staged stores in every cycle against its model: the valid bits, pointers and predictor indexes always, the address and byte mask once the address is known, and the data lanes once both address and data are present.

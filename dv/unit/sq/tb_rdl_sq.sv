@@ -144,6 +144,9 @@ module tb_rdl_sq;
   int m_alloc_cycle[SQ_DEPTH];
   entry_color_t m_color[SQ_DEPTH];
   int n_stage_checked;
+  int n_stage_alloc;
+  int n_stage_addr;
+  int n_stage_data;
   pipe_op_t pipe_ops[$];
   logic [DW_ADDR_WIDTH-1:0] dw_pool[DW_POOL_SIZE];
 
@@ -720,21 +723,92 @@ module tb_rdl_sq;
       end
     end
 
-    // Staged stores name the next two uncommitted entries with this cycle's writes applied
+    // Check staged stores against the model with this cycle's writes applied
     for (int k = 0; k < RETIRE_WIDTH; k++) begin
-      seq = retire_seq + k;
-      s = slot_of(seq);
-      if (stage_valid[k] !== (seq < tail_seq)) begin
-        fail($sformatf("stage %0d valid %b expected %b", k, stage_valid[k], seq < tail_seq));
-      end else if (seq < tail_seq && stage[k].sq_ptr !== ptr_of(seq)) begin
-        fail($sformatf("stage %0d pointer %h expected %h", k, stage[k].sq_ptr, ptr_of(seq)));
-      end else if (seq < tail_seq && m_state[s] == M_KNOWN && m_has_data[s]) begin
-        n_stage_checked++;
-        if (stage[k].dw_addr !== m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH] ||
-            stage[k].byte_mask !== entry_mask(seq) || stage[k].mdp_index !== m_info[s].mdp_index ||
-            stage_lanes[k] !== (m_data[s] << (8 * int'(m_addr[s][DW_OFFSET_WIDTH-1:0])))) begin
-          fail($sformatf("stage %0d fields %h lanes %h for seq %0d", k, stage[k], stage_lanes[k],
-                         seq));
+      check_stage(k, retire_seq + k, alloc_count, stage_valid[k], stage[k], stage_lanes[k]);
+    end
+  endtask
+
+  // Check one staged store slot
+  // An entry without an address still holds a stale offset, so its mask is only required to
+  // match the entry's own size at some offset.
+  task automatic check_stage(int k, int seq, int alloc_count, logic got_valid,
+                             rdl_rchk_pkg::rchk_store_t got, data_t got_lanes);
+    int s;
+    bit want_valid;
+    bit addr_present;
+    bit mask_legal;
+    byte_mask_t want_mask;
+    data_t want_lanes;
+
+    s = slot_of(seq);
+    want_valid = seq < tail_seq;
+    if (got_valid !== want_valid) begin
+      fail($sformatf("stage %0d valid %b expected %b", k, got_valid, want_valid));
+      return;
+    end
+    if (!want_valid) return;
+    n_stage_checked++;
+    if (seq >= tail_seq - alloc_count) n_stage_alloc++;
+
+    if (got.sq_ptr !== ptr_of(seq)) begin
+      fail($sformatf("stage %0d pointer %h expected %h", k, got.sq_ptr, ptr_of(seq)));
+    end
+    if (got.mdp_index !== m_info[s].mdp_index) begin
+      fail($sformatf(
+           "stage %0d mdp index %h expected %h for seq %0d",
+           k,
+           got.mdp_index,
+           m_info[s].mdp_index,
+           seq
+           ));
+    end
+
+    // Compare the address fields once the entry holds its address
+    addr_present = m_state[s] != M_PENDING;
+    if (addr_present) begin
+      n_stage_addr++;
+      want_mask = entry_mask(seq);
+      if (got.dw_addr !== m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH]) begin
+        fail($sformatf(
+             "stage %0d doubleword %h expected %h for seq %0d",
+             k,
+             got.dw_addr,
+             m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH],
+             seq
+             ));
+      end
+      if (got.byte_mask !== want_mask) begin
+        fail($sformatf("stage %0d mask %h expected %h for seq %0d", k, got.byte_mask, want_mask, seq
+             ));
+      end
+    end else begin
+      mask_legal = 1'b0;
+      for (int offset = 0; offset < DW_BYTES; offset++) begin
+        if (got.byte_mask === size_byte_mask(m_info[s].opcode.size, DW_OFFSET_WIDTH'(offset))) begin
+          mask_legal = 1'b1;
+        end
+      end
+      if (!mask_legal) begin
+        fail($sformatf(
+             "stage %0d mask %h does not fit size %0d for seq %0d",
+             k,
+             got.byte_mask,
+             m_info[s].opcode.size,
+             seq
+             ));
+      end
+    end
+
+    // Compare the written bytes once both address and data are held
+    if (addr_present && m_has_data[s]) begin
+      n_stage_data++;
+      want_lanes = m_data[s] << (8 * int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
+      for (int b = 0; b < DW_BYTES; b++) begin
+        if (want_mask[b] && got_lanes[8*b+:8] !== want_lanes[8*b+:8]) begin
+          fail($sformatf("stage %0d lanes %h expected %h for seq %0d", k, got_lanes, want_lanes, seq
+               ));
+          break;
         end
       end
     end
@@ -802,6 +876,9 @@ module tb_rdl_sq;
     if (n_fwd_wait_leave == 0) return "no forward wait on partial cover";
     if (n_results == 0) return "no pipe result";
     if (n_stage_checked == 0) return "no staged store checked";
+    if (n_stage_alloc == 0) return "no staged store allocated in its cycle";
+    if (n_stage_addr == 0) return "no staged store with an address";
+    if (n_stage_data == 0) return "no staged store with address and data";
     if (test_name == "full_empty" && (n_full == 0 || n_empty == 0)) return "queue never full";
     if (test_name == "flush_alloc_retire" && n_flush_alloc_retire == 0) begin
       return "no flush with allocation and retire";
