@@ -225,7 +225,7 @@ def command_emit(args):
                 used[operator] = used.get(operator, 0) + 1
     else:
         table.write_text(
-            "# Deliberate test bugs, one line each. run.py applies each to a copy of rtl/ in the build\n"
+            "# Deliberate test bugs, one line each. run.py applies each to a copy of the repository in the build\n"
             "# folder and runs the named test; the repository's RTL is never changed.\n"
             "id\tunit\tfile\tline\tclass\toperator\told\tnew\ttarget\n"
         )
