@@ -159,7 +159,9 @@ Layout
 Latest figures
 --------------
 
-The figures below were measured by ``make synth``, ``make equiv`` and ``make pnr`` on one netlist, built from ``rtl/rdl_top.f`` after the address pipes and the translation stage were added. The TLB held 80 flops, and the predictor and the retire check were not yet instantiated in ``rdl_top``, so the totals will grow.
+With the predictor and the retire check connected, ``make synth`` gives 138,456 cells, 31,465 um2 of cell area with the macros, 21,122 flops and the two ``fakeregfile_64x64`` macros of the predictor. The layout estimate misses the clock by 393 ps and the worst slack with ideal clocks is -681 ps. The worst paths start at the SQ head pointer and end in the staged-store registers of the retire check. The per-unit counts are LQ 6,732, SQ 3,876, store buffer 2,468, MSHRs 2,024, TLB 80, cache 2,095 with 774 pipe registers, predictor 304, retire check 256, and 2,513 for the AGU control, the CSRs and the port registers and buffers of ``rdl_top``. Equivalence and layout were not run on this netlist.
+
+The figures below were measured by ``make synth``, ``make equiv`` and ``make pnr`` on one netlist, built from ``rtl/rdl_top.f`` after the address pipes and the translation stage were added. The TLB held 80 flops, and the predictor and the retire check were not yet instantiated in ``rdl_top``.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1

@@ -149,3 +149,13 @@ Every retiring store is compared by ``rdl_rchk`` with the performed younger load
 A load is ordered when no store older than its boundary had an unknown address in its AG cycle. The AGU computes this for every pass through AG, and the LQ keeps it with the performed result. An ordered load read the youngest older overlapping store or the cache, so its value is right with respect to every older store. It may retire as soon as it has performed, without waiting to be final, and its exception bits never replay it, because an older store that a younger older store overwrites can set a bit that is cleared only later. Marks apply to an ordered load as to any other load. A mark on an ordered load that was not the head when it performed withdraws its readiness within two cycles and replays it once it is final. No load is named for replay in the cycle after it could retire, because the core may already be retiring it on the registered status.
 
 A load in TAG in the cycle in which an older store to the same bytes writes back its address does not see that store and retries, because the store can retire before the load performs. At retire, ``rdl_top_train`` sends success updates (a retiring load with its issue color, a retiring store that set no bit with the global color) and one collision update for each replay caused by exception bits. An ordered load is never replayed by its exception bits, so it gives no collision update.
+
+Rules for features not yet built
+--------------------------------
+
+The following rules come from reviews of the plan. They are part of the specification for the features that land later, and each has a directed test in the test plan of :doc:`verification`.
+
+* A load split across an 8-byte boundary counts as performed for each part once that part's bytes are read. The retire check and the invalidation marks apply to the lanes of a performed part while the other part still waits, and the oldest-at-perform bit is set only if it held when the first part was read.
+* An LR never extends the hold of a snoop that is already waiting for its line. When the hold ends, the snoop is answered before another LR to the line performs.
+* The oldest-at-perform bit is set only when no older load-class operation is unretired and every older LR, SC and AMO has performed and written back, so a load after an SC.aqrl or an AMO.aq is never exempt from a mark.
+* A snoop waits while a drain, an atomic or an LR to its line is between its TAG lookup and its write, and no such operation starts while the snoop waits.
