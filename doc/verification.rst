@@ -231,3 +231,106 @@ What is not covered
 Only one LSU is attached, so the snoop path of the L2 model is exercised by ``l2_model`` alone and the coherence of several LSUs is not tested. Translation is Bare only and the walker port is held idle. The basic and aggressive predictor modes are run, but no replay has been seen, so the core model's replay handling has only been exercised by flushes. Line and branch coverage are not collected by this testbench.
 
 The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact slot offsets are covered by ``sb.coalesce_grant``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
+
+Formal proof of the MSHRs
+-------------------------
+
+``dv/formal/mshr/`` proves four rules of ``rdl_mshr`` with SymbiYosys by k-induction (depth 5), on the unit's own RTL. From the repository root::
+
+    make -f dv/formal/mshr/formal.mk formal-mshr
+
+The top Makefile includes the fragment, so ``make test`` runs it too. The work folder is ``$(BUILD)/formal_mshr``. The proof and a cover run take about two minutes together, and each run is stopped after 300 s. ``TEST formal.mshr PASS`` is printed only when the proof closes by induction and every cover is reached. A failed assertion, an undecided proof, a proof that did not use induction or a time-out prints ``TEST formal.mshr FAIL`` with the reason and the log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Rule
+     - What is proved
+   * - Uniqueness
+     - No two busy MSHRs hold the same line address. A helper assertion extends this to every MSHR that is not in ``MSHR_IDLE``.
+   * - Answers
+     - An accepted request names an MSHR that holds the requested line. For a merge, the MSHR is busy in the cycle of the answer. For a new entry, it is busy from the next cycle.
+   * - Get after PutAck
+     - No GetS or GetM leaves for a line from the cycle in which its dirty eviction is taken until the PutAck of its PutM. This includes the cycles in ``VICTIM_READ``, before the tag has come back.
+   * - One line operation
+     - Once the cache has taken a line operation, ``mshr_dc_line_valid_o`` stays low until its eviction response or done pulse.
+
+Harness
+~~~~~~~
+
+``rdl_mshr_formal.sv`` instantiates the unit with every input free and keeps its own record of the environment from the ports. The cache is represented by one watched slot: the solver picks a set and a way, which stay fixed for the run, and the harness follows the tag and state held there through evictions, fills, upgrades and store drains. Its contents of one, two and three cycles earlier stand for the pipes' tag reads. Because the slot is arbitrary, every rule about it holds for every way of the cache. The solver also picks one dirty eviction of the slot, and the harness follows that line until the PutAck of its PutM. The third rule is checked on that line. Counters of Gets, grant beats and PutM beats in flight complete the record.
+
+The environment rules below are the only assumptions. Each is written as an ``assume`` with its reason in the harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Interface
+     - Assumption
+   * - Reset
+     - ``rst_ni`` is low in the first cycle. It is free afterwards, and the harness record is reset with the unit.
+   * - Line operations
+     - An eviction response comes only after an eviction has been taken, and a done pulse only after a fill or upgrade, once each. Any delay is allowed.
+   * - Victim answer
+     - The way is never excluded. For the watched slot, the state is the state held there.
+   * - Eviction response
+     - The state is M exactly when the victim answer was M, because drains wait while an eviction is offered. For the watched slot, the tag and state are those held there. The followed line is not returned by another way before it is filled again.
+   * - Pipes
+     - An upgrade that names the watched slot found its line there in S two cycles earlier. Any other request in that set did not find its line in the slot.
+   * - Cluster responses
+     - Responses use the five defined kinds. A grant answers a Get in flight, and ``RESP_GRANT_M_CLEAN`` answers only a GetM with ``holds_shared``. Data beats come as beat 0 and then beat 1 of the same grant, with no other grant between them. A PutAck answers a PutM whose two beats have been sent.
+
+Every ready input is free. Note that the slot shows a fill from the cycle after it is taken, one cycle before a real tag read would see it. The pipe rule for a miss therefore accepts the copy of three cycles earlier as well, so that no request that a real pipe can send is excluded.
+
+About 60 helper assertions make the induction close. They tie the fill buffer to the grant beats, the line operation register and victim entries to the operations and PutM beats at the ports, and the MSHR phases to the watched slot. For example, a line in E or M has no MSHR before ``MSHR_WRITE``, a reserved way holds nothing or its own MSHR's line, and only one MSHR reserves a given way. They are proved like the four rules, not assumed. The harness reads internal registers by hierarchical name and repeats the phase encodings of ``rdl_mshr``, so it must follow any change to them.
+
+The 256-bit beats and the 512-bit lines feed none of the assertions. The proof's netlist therefore drops the victim and fill data without any change to the RTL or the harness.
+
+A cover run (depth 10) shows that the assumptions leave the interesting cases open. It reaches two allocations in one cycle, a merge, an upgrade taken by the cache and the second PutM beat of the followed line (9 cycles after reset). One more cover is kept out of ``formal-mshr`` because its run takes about twelve minutes: a new miss for the followed line that waits in ``MSHR_GET`` while the dirty copy is still in its victim entry. It is reached 12 cycles after reset by::
+
+    make -f dv/formal/mshr/formal.mk formal-mshr-cover-deep
+
+Planted faults
+~~~~~~~~~~~~~~
+
+To see that the proof can fail, run ``make -f dv/formal/mshr/formal.mk formal-mshr-faults``. It writes a copy of ``rdl_mshr.sv`` with one fault into ``$(BUILD)/formal_mshr/faults/<fault>`` and runs the proof on it. The faults are listed in ``dv/formal/mshr/plant_fault.py``. A fault passes its test (``TEST formal.mshr_fault.<fault> PASS``) when the proof fails, either with a trace from reset in the five base-case cycles or in the induction step. The real RTL is never edited.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Fault
+     - Change
+     - Result
+   * - ``merge_skips_line_compare``
+     - a request never matches a held line
+     - uniqueness fails from reset in 3 cycles
+   * - ``pipes_skip_same_line``
+     - both pipes allocate for one new line
+     - uniqueness fails from reset in 2 cycles
+   * - ``pipe1_gets_own_id``
+     - pipe 1 is answered with its own free id on a shared line
+     - answer rule fails from reset in 2 cycles
+   * - ``get_ignores_victims``
+     - a Get is not held for victim entries
+     - Get after PutAck fails in the induction step
+   * - ``read_hold_skipped``
+     - a Get is not held while a victim entry waits for its tag
+     - Get after PutAck fails in the induction step
+   * - ``victim_freed_at_put``
+     - a victim entry is freed after PutM instead of PutAck
+     - a victim entry helper fails in the induction step
+   * - ``line_op_ignores_busy``
+     - a new line operation is offered while one is in flight
+     - one line operation fails from reset in 3 cycles
+
+Shortening the settle count (busy falling two cycles after the done pulse instead of three) was also tried, and the proof still closes. The settled MSHR refuses requests for its line until it is free, and by then a tag read shows the fill. The third cycle only turns that refusal into a merge.
+
+The uniqueness, line operation and PutAck rules were already concurrent assertions in ``rtl/assert/rdl_mshr_checker.sv`` (``a_line_unique``, ``a_one_line_operation`` and ``a_get_after_put_ack``). The answer rule is written there as ``a_merge_holds_line`` and ``a_new_entry_holds_line``. The ``VICTIM_READ`` part of the third rule is covered by the proof only, because a simulation checker does not know the tag before the response.
+
+What the proof does not cover
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The proof covers safety only. It does not show that a miss is ever served, and it does not check data values. Requests are constrained against the watched slot only, so an upgrade may name any other way, which admits more traffic than real pipes send. Snoops are not built, and a single LSU is assumed.

@@ -79,6 +79,25 @@ module rdl_mshr_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         mshr_agu_resp_data_o[p].accepted |-> agu_mshr_req_valid_data_i[p]);
 
+    a_merge_holds_line :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        mshr_agu_resp_data_o[p].accepted && mshr_busy_o[mshr_agu_resp_data_o[p].id] |->
+        entry_line[mshr_agu_resp_data_o[p].id] == agu_mshr_req_data_i[p].line_addr);
+
+    // Answer of the previous cycle
+    mshr_id_t   answer_id_q;
+    line_addr_t answer_line_q;
+
+    always_ff @(posedge clk_i) begin
+      answer_id_q   <= mshr_agu_resp_data_o[p].id;
+      answer_line_q <= agu_mshr_req_data_i[p].line_addr;
+    end
+
+    a_new_entry_holds_line :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        mshr_agu_resp_data_o[p].accepted && !mshr_busy_o[mshr_agu_resp_data_o[p].id] |=>
+        mshr_busy_o[answer_id_q] && (entry_line[answer_id_q] == answer_line_q));
+
     a_alloc_takes_free_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         request_alloc[p] |-> entry_free[alloc_id[p]]);

@@ -1,0 +1,59 @@
+#!/usr/bin/env python3
+"""Write a copy of rdl_mshr.sv with one planted fault."""
+
+import sys
+from pathlib import Path
+
+# Name, text to replace, replacement
+FAULTS = {
+    "merge_skips_line_compare": (
+        "if (!entry_free[k] && (entry_q[k].line_addr == agu_mshr_req_data_i[p].line_addr)) begin",
+        "if (!entry_free[k] && 1'b0) begin",
+    ),
+    "pipes_skip_same_line": (
+        "!request_blocked[1] && !same_line &&",
+        "!request_blocked[1] &&",
+    ),
+    "pipe1_gets_own_id": (
+        "mshr_agu_resp_data_o[1] = '{accepted: 1'b1, id: alloc_id[0]};",
+        "mshr_agu_resp_data_o[1] = '{accepted: 1'b1, id: alloc_id[1]};",
+    ),
+    "get_ignores_victims": (
+        "== MSHR_GET) && !get_held[get_next_q+mshr_id_t'(n)]) begin",
+        "== MSHR_GET)) begin",
+    ),
+    "line_op_ignores_busy": (
+        "(!line_busy_q && (fill_full || upgrade_found || evict_ready));",
+        "(fill_full || upgrade_found || evict_ready);",
+    ),
+    "read_hold_skipped": (
+        "get_held[k] = get_held[k] || (victim_q[v].set == entry_q[k].line_addr.set);",
+        "get_held[k] = get_held[k];",
+    ),
+    "victim_freed_at_put": (
+        "victim_phase_q[v] <= VICTIM_ACK;",
+        "victim_phase_q[v] <= VICTIM_FREE;",
+    ),
+}
+
+
+def main():
+    if len(sys.argv) == 2 and sys.argv[1] == "--list":
+        print(" ".join(FAULTS))
+        return 0
+    if len(sys.argv) != 4 or sys.argv[1] not in FAULTS:
+        print("usage: plant_fault.py --list | NAME SOURCE COPY", file=sys.stderr)
+        return 2
+    old, new = FAULTS[sys.argv[1]]
+    text = Path(sys.argv[2]).read_text()
+    count = text.count(old)
+    if count != 1:
+        print(f"plant_fault: {sys.argv[1]} matches {count} places, expected 1", file=sys.stderr)
+        return 1
+    Path(sys.argv[3]).write_text(text.replace(old, new))
+    print(f"plant_fault: {sys.argv[1]} written to {sys.argv[3]}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
