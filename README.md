@@ -42,6 +42,10 @@ Ronda-LSU is the load-store unit and 32 KB L1 data cache of a four-wide out-of-o
 
 Not yet built: translation beyond Bare mode, PMP, the page-table walker port, accesses that cross an 8-byte boundary (they raise an address-misaligned exception), LR/SC, AMOs, FENCE and SFENCE.VMA, snoops (the snoop channel stays closed, so one LSU per L2).
 
+## Verification
+
+A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 directory model and a transaction-level reference model written from `doc/interface.rst`. Five kernels built with `gcc-riscv64-unknown-elf` run on Spike with `--log-commits`, and every load the LSU returns is checked against the commit log in all three predictor modes. The LQ, SQ, store buffer, cache, MSHRs, pipes, predictor and retire check have unit testbenches. SymbiYosys proves the retire check at four entries and two-bit lanes and the MSHR rules (one MSHR per line, no request for a line in a victim entry before its PutAck) by k-induction. Thirty drawn mutants run against the unit tests, and two Murphi models of the protocol run with `make model`. `doc/verification.rst` lists every test.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
