@@ -44,7 +44,7 @@ Not yet built: translation beyond Bare mode, PMP, the page-table walker port, ac
 
 ## Verification
 
-A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 directory model and a transaction-level reference model written from `doc/interface.rst`. Five kernels built with `gcc-riscv64-unknown-elf` run on Spike with `--log-commits`, and every load the LSU returns is checked against the commit log in all three predictor modes. The LQ, SQ, store buffer, cache, MSHRs, pipes, predictor and retire check have unit testbenches. SymbiYosys proves the retire check at four entries and two-bit lanes and the MSHR rules (one MSHR per line, no request for a line in a victim entry before its PutAck) by k-induction. Thirty drawn mutants run against the unit tests, and two Murphi models of the protocol run with `make model`. `doc/verification.rst` lists every test.
+A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 directory model and a transaction-level reference model written from `doc/interface.rst`. Five kernels built with `gcc-riscv64-unknown-elf` run on Spike with `--log-commits`, and every retired load is checked against the commit log in all three predictor modes. The LQ, SQ, store buffer, cache, MSHRs, pipes, predictor and retire check have unit testbenches. SymbiYosys proves the retire check at four entries and two-bit lanes and the MSHR rules (one MSHR per line, no request for a line in a victim entry before its PutAck) by k-induction. Thirty drawn mutants run against the unit tests, and two Murphi models of the protocol run with `make model`. `doc/verification.rst` lists every test.
 
 ## Measured results
 
