@@ -86,5 +86,5 @@ CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab
 - Top-level directed tests for the retire check corner cases (a store that rewrites the value a load read, a two-byte partial match, an aliasing load that overwrites its colliding store's predictor entry) are not written. These cases are covered by the `rdl_rchk` and `rdl_mdp` unit testbenches and by random and kernel traffic.
 - The unit testbenches were written by the designers of their units. The top-level harness and its reference model were written from the specification alone.
 - Line and branch coverage is not measured, no netlist simulation is run, and the equivalence check and the layout in `doc/flow.rst` were run on an earlier netlist, before the predictor and retire check were connected.
-- The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one.
+- The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one. Mutants m008 and m009 are waived as equivalent. Mutant m030 (the reset value of the MSHR eviction history) survives, because its effect needs an upgrade within two cycles of reset, which cannot occur; it is not yet proved equivalent. `dv/tests/known_failures.txt` gives the reasons.
 - Synthesis warns that the SQ reads its 24-entry arrays with 5-bit indexes. The pointers stay below 24, which the SQ checker asserts.
