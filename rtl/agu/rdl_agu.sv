@@ -166,16 +166,10 @@ module rdl_agu
     return !sq_ptr_older(sq_ptr_t'(index), flush_index);
   endfunction
 
-  // A store exactly one lap behind the boundary counts as older, as in the SQ
-  function automatic logic store_before(sq_ptr_t store, sq_ptr_t position);
-    return sq_ptr_older(store, position) ||
-        ((store.index == position.index) && (store.wrap != position.wrap));
-  endfunction
-
   // Every store older than the boundary has a known address. Forwarding then gives the load
   // its final value, so the retire check need not hold it back.
   function automatic logic stores_known(sq_ptr_t boundary);
-    return !sq_agu_oldest_unknown_valid_i || !store_before(sq_agu_oldest_unknown_i, boundary);
+    return !sq_agu_oldest_unknown_valid_i || !sq_ptr_older(sq_agu_oldest_unknown_i, boundary);
   endfunction
 
   function automatic logic state_owned(mesi_e state);
@@ -646,7 +640,7 @@ module rdl_agu
     always_comb begin
       store_race = 1'b0;
       for (int other = 0; other < PIPE_COUNT; other++) begin
-        if (wb_store_valid_q[other] && wb_q[other].done && store_before(
+        if (wb_store_valid_q[other] && wb_q[other].done && sq_ptr_older(
                 sq_ptr_t'(wb_q[other].index), tag_q[pipe].sq_boundary
             ) && (wb_q[other].paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH] ==
                   tag_paddr[pipe][PADDR_WIDTH-1:DW_OFFSET_WIDTH]) &&

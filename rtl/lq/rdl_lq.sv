@@ -174,13 +174,6 @@ module rdl_lq
     end
   end
 
-  // Count a store exactly one full SQ back as older too. The two pointers then share an
-  // index with opposite wrap bits, which sq_ptr_older reads as unordered.
-  function automatic logic store_before(sq_ptr_t store, sq_ptr_t position);
-    return sq_ptr_older(store, position) ||
-        ((store.index == position.index) && (store.wrap != position.wrap));
-  endfunction
-
   // Eligible when older store addresses are known, or by color
   logic [LQ_DEPTH-1:0] entry_stores_known;
   logic [LQ_DEPTH-1:0] entry_color_low;
@@ -190,7 +183,7 @@ module rdl_lq
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
       entry_stores_known[entry] = !sq_lq_oldest_unknown_valid_i ||
-          !store_before(sq_lq_oldest_unknown_i, entry_info_q[entry].sq_boundary);
+          !sq_ptr_older(sq_lq_oldest_unknown_i, entry_info_q[entry].sq_boundary);
       entry_color_low[entry] = entry_color_q[entry].valid &&
           (entry_color_q[entry].color <= mdp_lq_global_color_i);
       entry_eligible[entry] = entry_stores_known[entry] ||
@@ -211,8 +204,8 @@ module rdl_lq
     case (wait_on.kind)
       WAIT_FILL: return !mshr_lq_busy_i[wait_on.id[MSHR_ID_WIDTH-1:0]];
       WAIT_MSHR_FREE: return !(&mshr_lq_busy_i);
-      WAIT_STORE_DATA: return store_data_valid || store_before(store, sq_lq_head_i);
-      WAIT_SQ_LEAVE: return store_before(store, sq_lq_head_i);
+      WAIT_STORE_DATA: return store_data_valid || sq_ptr_older(store, sq_lq_head_i);
+      WAIT_SQ_LEAVE: return sq_ptr_older(store, sq_lq_head_i);
       WAIT_SB_DRAIN: return !sb_lq_valid_i[wait_on.id[SB_INDEX_WIDTH-1:0]];
       WAIT_ELIGIBLE: return 1'b0;
       // Events with no wake-up input in this release are retried at once
@@ -481,7 +474,7 @@ module rdl_lq
 
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-      entry_final[entry] = !store_before(sq_lq_retire_ptr_i, entry_info_q[entry].sq_boundary);
+      entry_final[entry] = !sq_ptr_older(sq_lq_retire_ptr_i, entry_info_q[entry].sq_boundary);
       entry_ordered[entry] = (entry_state_q[entry] == LQ_PERFORMED) && entry_ordered_q[entry];
       entry_replay[entry] = entry_ordered[entry] ?
           (entry_marked_q[entry] && !entry_oldest_q[entry]) : rchk_lq_replay_i[entry];
