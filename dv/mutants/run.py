@@ -42,15 +42,26 @@ def copy_tree(destination):
     return destination
 
 
+def locate_line(lines, row):
+    """Find the row's line: at its number, or the one line elsewhere with its text."""
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def apply_fault(tree, row):
     """Change one line of the copy, or say why it cannot be done."""
     path = tree / row["file"]
     if not path.is_file():
         return f"file {row['file']} is gone"
     lines = path.read_text().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return f"old text not at line {number} of {row['file']}"
+    number = locate_line(lines, row)
+    if number is None:
+        return f"old text not at line {row['line']} of {row['file']} and not found once elsewhere"
+    if number != int(row["line"]):
+        print(f"run: {row['id']} old text moved from line {row['line']} to {number}", flush=True)
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     path.write_text("\n".join(lines))
@@ -134,7 +145,7 @@ def main():
     parser.add_argument("--unit", action="append", help="units to run (default all)")
     parser.add_argument("--id", action="append", help="row ids to run (default all)")
     parser.add_argument("--timeout", type=int, default=900, help="seconds for one test run")
-    parser.add_argument("--stale", action="store_true", help="only list rows whose line is gone")
+    parser.add_argument("--stale", action="store_true", help="only list rows whose line is gone or has moved")
     parser.add_argument("--jobs", type=int, default=2, help="mutants run at once")
     args = parser.parse_args()
 
@@ -154,10 +165,12 @@ def main():
         for row in rows:
             path = REPO / row["file"]
             lines = path.read_text().split("\n") if path.is_file() else []
-            number = int(row["line"])
-            if number > len(lines) or lines[number - 1].strip() != row["old"]:
-                print(f"run: {row['id']} stale: old text not at {row['file']}:{number}")
+            number = locate_line(lines, row)
+            if number is None:
+                print(f"run: {row['id']} stale: old text not at {row['file']}:{row['line']}")
                 stale += 1
+            elif number != int(row["line"]):
+                print(f"run: {row['id']} moved: {row['file']}:{row['line']} is now line {number}")
         print(f"run: {stale} of {len(rows)} rows stale")
         return 1 if stale else 0
 
