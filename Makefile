@@ -38,6 +38,7 @@ include tools/tools.mk
 include $(UNIT_MK)
 include $(FORMAL_MK)
 -include dv/model/model.mk
+-include dv/coverage/coverage.mk
 
 # Lint each shipped build
 lint:
