@@ -108,6 +108,8 @@ A drain that is offered but loses pipe 0 is counted. After seven lost cycles it 
 
 A fresh load is eligible when ``!sq_agu_oldest_unknown_valid_i || !sq_ptr_older(sq_agu_oldest_unknown_i, sq_boundary)``. A fresh operand that is not eligible, or that does not get its pipe, is parked with its VA (``park_t`` with ``addr = VA[47:0]`` and ``addr_fault = 0``). Parking happens in the same cycle, on the LQ or the SQ port of that slot.
 
+The range checks settle late in AG, after the 12-bit add and the reductions. The arbitration is therefore made once for each of the four patterns of fresh-operand faults, and the real faults choose one pattern with a final 4:1 select, so the checks do not run through the priority chain.
+
 The selects of one pipe are one-hot, so the TAG payload is an AND-OR of the candidates, and a pipe with no winner keeps the fresh operand as its payload. The tag read and TLB lookup valids are taken from the selects, because only a fresh operand can carry an exception.
 
 Outcomes
@@ -264,7 +266,7 @@ Each pipe register holds a valid bit per operation kind (reset) and a payload th
      - pointer (6), rob tag (7), done (1), exception (1), cause (4), wait (10), PA (40), mask (8), way (3), value or tval (64)
      - 144
 
-For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register. Synthesis at the ASAP7 slow corner keeps 753 flip-flops for the unit (the pipe registers, the valid bits and the 3-bit drain wait count). The timing of the AG stage in the full design is given in ``doc/flow.rst``.
+For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register. Synthesis at the ASAP7 slow corner keeps 777 flip-flops for the unit (the pipe registers, the valid bits and the 3-bit drain wait count). The timing of the AG stage in the full design is given in ``doc/flow.rst``.
 
 Checker
 -------

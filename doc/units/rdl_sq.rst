@@ -93,7 +93,11 @@ Store data
 Replay candidate and oldest unknown address
 -------------------------------------------
 
-``sq_agu_issue_ag_o`` presents the oldest parked entry with its pointer, info, VA and fault flag, and ``sq_agu_issue_valid_ag_o`` is set when one exists. ``sq_lq_oldest_unknown_o`` names the oldest valid entry whose address is unknown. Both are found with one priority pick over the entry masks, ordered from the head, and both are combinational from registers.
+``sq_agu_issue_ag_o`` presents the oldest parked entry with its pointer, info, VA and fault flag, and ``sq_agu_issue_valid_ag_o`` is set when one exists. It is combinational from registers: a priority pick over the parked mask, ordered from the head, selects the fields with a one-hot AND-OR.
+
+``sq_lq_oldest_unknown_o`` names the oldest valid entry whose address is unknown in the current cycle. It is driven by a register, which is loaded with the same pick made over the next cycle's unknown mask, so the port shows the value in the same cycle as a pick from the entry state would. The next mask is formed from the flush and the results at WB only. Parks and replay grants keep an address unknown, and the only entry that can leave is a committed head, whose address is known, so the late AG decisions and the commit handshake are not on this path. For the same reason the pick is ordered from ``head_q`` rather than from the next head. When no entry that stays is unknown, the register takes the first allocated pointer, or clears its valid bit when nothing is allocated.
+
+Both picks, and the forwarding pick, use a prefix OR tree over the two laps of the queue, so their depth grows with the logarithm of the queue size.
 
 Forwarding
 ----------
@@ -189,7 +193,22 @@ Ports
 Size and timing
 ---------------
 
-Synthesis at the slow corner counts 3,804 flops, against a guide of 3,800. The entries take 3,768 of them, the pointers 18 and the two forwarding pick registers 18. The unit alone meets the 2.5 ns clock with ideal port timing. The latest path runs from the head pointer through the oldest-unknown pick to ``sq_lq_oldest_unknown_o``.
+Synthesis at the slow corner counts 3,883 flops, against a guide of 3,800. The entries take 3,840 of them (160 each, including the 3-bit predictor color), the pointers 18, the two forwarding pick registers 18 and the oldest-unknown register 7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Path inside the unit, layout estimate
+     - Slack at 2.5 ns
+   * - park valid (late in AG) to the parked address register
+     - 4 ps
+   * - park valid (late in AG) to the staged lanes
+     - 6 ps
+   * - ``head_q`` through the forwarding pick to ``fwd_pick_q``
+     - 598 ps
+
+``sq_lq_oldest_unknown_o`` and the staged stores no longer carry the head pointer into other units, so the SQ is not on the latest path of the design.
 
 Assertions
 ----------
@@ -222,10 +241,9 @@ Not built yet
 -------------
 
 * ``WAIT_WALK`` is released at once, like ``WAIT_RETRY``. With translation the queue will need a walk-done input.
-* The retire checker will need the address, lanes, data and MDP index of the two oldest uncommitted stores in registers. The retire pointer already names the first of them, so the staging registers can be loaded from it.
 * Atomics, fences and the memory dependence predictor do not use the queue yet. The opcode and MDP index are kept in every entry for them.
 
 Retire check and predictor ports
 --------------------------------
 
-Each entry also keeps its predictor color, written by the color result and cleared at allocation. ``sq_top_retire_color_o`` gives the colors of the two oldest uncommitted entries and ``sq_lq_retire_ptr_o`` the retire pointer. ``sq_rchk_stage_valid_o``, ``sq_rchk_stage_o`` and ``sq_rchk_stage_lanes_o`` give the two entries that are the oldest uncommitted ones in the next cycle, with this cycle's retire, address and data writes applied, for the retire check. The unit testbench checks the staged stores in every cycle against its model: the valid bits, pointers and predictor indexes always, the address and byte mask once the address is known, and the data lanes once both address and data are present.
+Each entry also keeps its predictor color, written by the color result and cleared at allocation. ``sq_top_retire_color_o`` gives the colors of the two oldest uncommitted entries and ``sq_lq_retire_ptr_o`` the retire pointer. ``sq_rchk_stage_valid_o``, ``sq_rchk_stage_o`` and ``sq_rchk_stage_lanes_o`` give the two entries that are the oldest uncommitted ones in the next cycle, with this cycle's retire, address and data writes applied, for the retire check. A park is decided late in AG, so the doubleword, mask and lanes that a park would give are formed beside the ones read from the entry, and the park valid only selects between them at the end. The unit testbench checks the staged stores in every cycle against its model: the valid bits, pointers and predictor indexes always, the address and byte mask once the address is known, and the data lanes once both address and data are present.

@@ -168,8 +168,8 @@ module rdl_agu
 
   // Every store older than the boundary has a known address. Forwarding then gives the load
   // its final value, so the retire check need not hold it back.
-  function automatic logic stores_known(sq_ptr_t boundary);
-    return !sq_agu_oldest_unknown_valid_i || !sq_ptr_older(sq_agu_oldest_unknown_i, boundary);
+  function automatic logic stores_known(logic unknown_valid, sq_ptr_t unknown, sq_ptr_t boundary);
+    return !unknown_valid || !sq_ptr_older(unknown, boundary);
   endfunction
 
   function automatic logic state_owned(mesi_e state);
@@ -301,7 +301,9 @@ module rdl_agu
         sq_agu_oldest_unknown_i, lq_info.sq_boundary
     ) || (mdp_agu_color_enable_i && lq_agu_color_ag_i[pipe].valid &&
           (lq_agu_color_ag_i[pipe].color <= mdp_agu_global_color_i));
-    assign fresh_ordered[pipe] = fresh_load[pipe] && stores_known(lq_info.sq_boundary);
+    assign fresh_ordered[pipe] = fresh_load[pipe] && stores_known(
+        sq_agu_oldest_unknown_valid_i, sq_agu_oldest_unknown_i, lq_info.sq_boundary
+    );
 
     assign fresh_stage[pipe] = '{
             index: issue.index,
@@ -360,6 +362,8 @@ module rdl_agu
     ));
 
     assign lq_replay_ordered[candidate] = stores_known(
+        sq_agu_oldest_unknown_valid_i,
+        sq_agu_oldest_unknown_i,
         lq_agu_issue_ag_i[candidate].info.sq_boundary
     );
 
@@ -404,73 +408,105 @@ module rdl_agu
       };
 
   // Arbitrate the pipe slots
+  // The range check settles late in AG, so the slots are arbitrated for every pattern of fresh
+  // faults and the real faults choose one pattern at the end.
+  localparam int unsigned FAULT_PATTERNS = 2 ** PIPE_COUNT;
+
+  logic [PIPE_COUNT-1:0] fault_case;
+  logic [PIPE_COUNT-1:0] taken;
+  logic [PIPE_COUNT-1:0] fresh_pick;
+  logic [PIPE_COUNT-1:0] sq_pick;
+  logic [CANDIDATE_COUNT-1:0][PIPE_COUNT-1:0] lq_pick;
+  logic drain_pick;
+  logic [FAULT_PATTERNS-1:0][PIPE_COUNT-1:0] taken_by_fault;
+  logic [FAULT_PATTERNS-1:0][PIPE_COUNT-1:0] fresh_by_fault;
+  logic [FAULT_PATTERNS-1:0][PIPE_COUNT-1:0] sq_by_fault;
+  logic [FAULT_PATTERNS-1:0][CANDIDATE_COUNT-1:0][PIPE_COUNT-1:0] lq_by_fault;
+  logic [FAULT_PATTERNS-1:0] drain_by_fault;
+
   always_comb begin
-    pipe_taken = '0;
-    select_fresh = '0;
-    select_sq = '0;
-    select_lq = '0;
-    select_drain = 1'b0;
-    store_placed = 1'b0;
-    load_placed = 1'b0;
-
-    // Keep faulting fresh operands on their own pipe
-    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      if (fresh_live[pipe] && fresh_fault[pipe]) begin
-        select_fresh[pipe] = 1'b1;
-        pipe_taken[pipe]   = 1'b1;
-      end
-    end
-
-    // Give an urgent or overdue drain its pipe
-    if (drain_first && !pipe_taken[DRAIN_PIPE] && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin
-      select_drain = 1'b1;
-      pipe_taken[DRAIN_PIPE] = 1'b1;
-    end
-
-    // Place the store replay, on a blocked pipe when one is free, so a load can have the other
-    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      if (sq_replay_live && !store_placed && !pipe_taken[pipe] && dc_agu_tag_block_ag_i[pipe]) begin
-        select_sq[pipe] = 1'b1;
-        store_placed = 1'b1;
-      end
-    end
-    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      if (sq_replay_live && !store_placed && !pipe_taken[pipe]) begin
-        select_sq[pipe] = 1'b1;
-        store_placed = 1'b1;
-      end
-    end
-    pipe_taken = pipe_taken | select_sq;
-
-    // Place load replays, oldest first
-    for (int candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin
+    for (int pattern = 0; pattern < FAULT_PATTERNS; pattern++) begin
+      fault_case = PIPE_COUNT'(pattern);
+      taken = '0;
+      fresh_pick = '0;
+      sq_pick = '0;
+      lq_pick = '0;
+      drain_pick = 1'b0;
+      store_placed = 1'b0;
       load_placed = 1'b0;
+
+      // Keep faulting fresh operands on their own pipe
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-        if (lq_replay_live[candidate] && !load_placed && !pipe_taken[pipe]
-            && !dc_agu_tag_block_ag_i[pipe]) begin
-          select_lq[candidate][pipe] = 1'b1;
-          pipe_taken[pipe] = 1'b1;
-          load_placed = 1'b1;
+        if (fresh_live[pipe] && fault_case[pipe]) begin
+          fresh_pick[pipe] = 1'b1;
+          taken[pipe] = 1'b1;
         end
       end
-    end
 
-    // Start fresh operands on their own pipe
-    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      if (fresh_live[pipe] && !fresh_fault[pipe] && !pipe_taken[pipe] && fresh_eligible[pipe]
-          && !(fresh_load[pipe] && dc_agu_tag_block_ag_i[pipe])) begin
-        select_fresh[pipe] = 1'b1;
-        pipe_taken[pipe]   = 1'b1;
+      // Give an urgent or overdue drain its pipe
+      if (drain_first && !taken[DRAIN_PIPE] && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin
+        drain_pick = 1'b1;
+        taken[DRAIN_PIPE] = 1'b1;
       end
-    end
 
-    // Fill an idle drain pipe with a pending drain
-    if (drain_ready && !select_drain && !pipe_taken[DRAIN_PIPE]
-        && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin
-      select_drain = 1'b1;
-      pipe_taken[DRAIN_PIPE] = 1'b1;
+      // Place the store replay, on a blocked pipe when one is free, so a load can have the other
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (sq_replay_live && !store_placed && !taken[pipe] && dc_agu_tag_block_ag_i[pipe]) begin
+          sq_pick[pipe] = 1'b1;
+          store_placed  = 1'b1;
+        end
+      end
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (sq_replay_live && !store_placed && !taken[pipe]) begin
+          sq_pick[pipe] = 1'b1;
+          store_placed  = 1'b1;
+        end
+      end
+      taken = taken | sq_pick;
+
+      // Place load replays, oldest first
+      for (int candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin
+        load_placed = 1'b0;
+        for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+          if (lq_replay_live[candidate] && !load_placed && !taken[pipe]
+              && !dc_agu_tag_block_ag_i[pipe]) begin
+            lq_pick[candidate][pipe] = 1'b1;
+            taken[pipe] = 1'b1;
+            load_placed = 1'b1;
+          end
+        end
+      end
+
+      // Start fresh operands on their own pipe
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (fresh_live[pipe] && !fault_case[pipe] && !taken[pipe] && fresh_eligible[pipe]
+            && !(fresh_load[pipe] && dc_agu_tag_block_ag_i[pipe])) begin
+          fresh_pick[pipe] = 1'b1;
+          taken[pipe] = 1'b1;
+        end
+      end
+
+      // Fill an idle drain pipe with a pending drain
+      if (drain_ready && !drain_pick && !taken[DRAIN_PIPE]
+          && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin
+        drain_pick = 1'b1;
+        taken[DRAIN_PIPE] = 1'b1;
+      end
+
+      taken_by_fault[pattern] = taken;
+      fresh_by_fault[pattern] = fresh_pick;
+      sq_by_fault[pattern] = sq_pick;
+      lq_by_fault[pattern] = lq_pick;
+      drain_by_fault[pattern] = drain_pick;
     end
   end
+
+  // Choose the pattern of the real faults
+  assign pipe_taken = taken_by_fault[fresh_fault];
+  assign select_fresh = fresh_by_fault[fresh_fault];
+  assign select_sq = sq_by_fault[fresh_fault];
+  assign select_lq = lq_by_fault[fresh_fault];
+  assign select_drain = drain_by_fault[fresh_fault];
 
   // Count slots left idle while a load waits only for its color
   always_comb begin

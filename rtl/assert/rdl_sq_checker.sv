@@ -183,6 +183,15 @@ module rdl_sq_checker
        sq_lq_oldest_unknown_o.index}));
   a_unknown_valid :
   assert property (sq_lq_oldest_unknown_valid_o == (unknown != '0));
+  for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_unknown
+    a_unknown_oldest :
+    assert property (unknown[i] |-> !sq_ptr_older(
+        sq_ptr_t'({
+          (SQ_INDEX_WIDTH'(i) >= head_q.index) ? head_q.wrap : ~head_q.wrap, SQ_INDEX_WIDTH'(i)
+        }),
+        sq_lq_oldest_unknown_o
+    ));
+  end
 
   // Commit handshake
   a_commit_hold :

@@ -104,30 +104,36 @@ module rdl_sq
   endfunction
 
   // Pick the oldest set bit, counting from the head
+  // The bits seen before each position come from a prefix OR tree, because synthesis keeps a
+  // written-out scan as a ripple chain that is 48 gates deep.
   function automatic entry_mask_t pick_oldest(entry_mask_t mask, entry_mask_t upper);
     logic [2*SQ_DEPTH-1:0] ordered;
+    logic [2*SQ_DEPTH-1:0] seen;
     logic [2*SQ_DEPTH-1:0] first;
-    logic seen;
     ordered = {mask, mask & upper};
-    seen = 1'b0;
-    for (int k = 0; k < 2 * SQ_DEPTH; k++) begin
-      first[k] = ordered[k] & ~seen;
-      seen = seen | ordered[k];
+    seen = ordered;
+    for (int span = 1; span < 2 * SQ_DEPTH; span = span * 2) begin
+      for (int k = 2 * SQ_DEPTH - 1; k >= span; k--) begin
+        seen[k] = seen[k] | seen[k-span];
+      end
     end
+    first = ordered & ~{seen[2*SQ_DEPTH-2:0], 1'b0};
     return first[SQ_DEPTH-1:0] | first[2*SQ_DEPTH-1:SQ_DEPTH];
   endfunction
 
   // Pick the youngest set bit, counting from the head
   function automatic entry_mask_t pick_youngest(entry_mask_t mask, entry_mask_t upper);
     logic [2*SQ_DEPTH-1:0] ordered;
+    logic [2*SQ_DEPTH-1:0] seen;
     logic [2*SQ_DEPTH-1:0] first;
-    logic seen;
     ordered = {mask & ~upper, mask};
-    seen = 1'b0;
-    for (int k = 2 * SQ_DEPTH - 1; k >= 0; k--) begin
-      first[k] = ordered[k] & ~seen;
-      seen = seen | ordered[k];
+    seen = ordered;
+    for (int span = 1; span < 2 * SQ_DEPTH; span = span * 2) begin
+      for (int k = 0; k < 2 * SQ_DEPTH - span; k++) begin
+        seen[k] = seen[k] | seen[k+span];
+      end
     end
+    first = ordered & ~{1'b0, seen[2*SQ_DEPTH-1:1]};
     return first[SQ_DEPTH-1:0] | first[2*SQ_DEPTH-1:SQ_DEPTH];
   endfunction
 
@@ -140,6 +146,15 @@ module rdl_sq
       end
     end
     return index;
+  endfunction
+
+  // Decode an index to a one-hot entry mask
+  function automatic entry_mask_t index_onehot(sq_index_t index);
+    entry_mask_t onehot;
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      onehot[i] = index == sq_index_t'(i);
+    end
+    return onehot;
   endfunction
 
   // Queue pointers
@@ -191,54 +206,68 @@ module rdl_sq
   assign sq_lq_data_valid_o = data_valid_q & valid_q;
 
   // Read entry fields for fresh operands
+  entry_mask_t [PIPE_COUNT-1:0] info_select;
+
   always_comb begin
     for (int p = 0; p < PIPE_COUNT; p++) begin
-      sq_agu_info_ag_o[p] = info_q[agu_sq_info_index_ag_i[p].index];
+      info_select[p] = index_onehot(agu_sq_info_index_ag_i[p].index);
+      sq_agu_info_ag_o[p] = '0;
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        sq_agu_info_ag_o[p] |= info_q[i] & {$bits(sq_info_t) {info_select[p][i]}};
+      end
     end
   end
 
-  // Select the oldest unknown address
-  entry_mask_t unknown_pick;
-  sq_index_t   unknown_index;
-
-  assign unknown_pick = pick_oldest(unknown, upper);
-  assign unknown_index = onehot_index(unknown_pick);
-  assign sq_lq_oldest_unknown_valid_o = |unknown;
-  assign sq_lq_oldest_unknown_o = '{wrap: entry_wrap[unknown_index], index: unknown_index};
-
   // Select the oldest parked address
   entry_mask_t issue_pick;
-  sq_index_t issue_index;
   logic issue_fire;
 
   assign issue_pick = pick_oldest(parked, upper);
-  assign issue_index = onehot_index(issue_pick);
   assign issue_fire = sq_agu_issue_valid_ag_o & agu_sq_issue_grant_ag_i;
   assign sq_agu_issue_valid_ag_o = |parked;
 
   always_comb begin
-    sq_agu_issue_ag_o.index = '{wrap: entry_wrap[issue_index], index: issue_index};
-    sq_agu_issue_ag_o.info = info_q[issue_index];
-    sq_agu_issue_ag_o.addr = addr_q[issue_index];
-    sq_agu_issue_ag_o.addr_fault = addr_fault_q[issue_index];
+    sq_agu_issue_ag_o = '0;
+    sq_agu_issue_ag_o.index.index = onehot_index(issue_pick);
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      sq_agu_issue_ag_o.index.wrap |= entry_wrap[i] & issue_pick[i];
+      sq_agu_issue_ag_o.info |= info_q[i] & {$bits(sq_info_t) {issue_pick[i]}};
+      sq_agu_issue_ag_o.addr |= addr_q[i] & {$bits(addr_t) {issue_pick[i]}};
+      sq_agu_issue_ag_o.addr_fault |= addr_fault_q[i] & issue_pick[i];
+    end
   end
 
   // Present the committed head
+  entry_mask_t head_select;
   logic head_committed;
   logic commit_fire;
+  logic head_data_valid;
   data_t head_data;
-  logic [DW_OFFSET_WIDTH-1:0] head_offset;
+  addr_t head_addr;
+  byte_mask_t head_byte_mask;
 
+  assign head_select = index_onehot(head_q.index);
   assign head_committed = (head_q != retire_ptr_q);
-  assign head_data = data_q[head_q.index];
-  assign head_offset = addr_q[head_q.index][DW_OFFSET_WIDTH-1:0];
-  assign sq_sb_commit_valid_o = head_committed & data_valid_q[head_q.index];
+
+  always_comb begin
+    head_data_valid = |(data_valid_q & head_select);
+    head_data = '0;
+    head_addr = '0;
+    head_byte_mask = '0;
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      head_data |= data_q[i] & {$bits(data_t) {head_select[i]}};
+      head_addr |= addr_q[i] & {$bits(addr_t) {head_select[i]}};
+      head_byte_mask |= entry_byte_mask[i] & {$bits(byte_mask_t) {head_select[i]}};
+    end
+  end
+
+  assign sq_sb_commit_valid_o = head_committed & head_data_valid;
   assign commit_fire = sq_sb_commit_valid_o & sb_sq_commit_ready_i;
 
   always_comb begin
-    sq_sb_commit_o.dw_addr = addr_q[head_q.index][PADDR_WIDTH-1:DW_OFFSET_WIDTH];
-    sq_sb_commit_o.byte_mask = entry_byte_mask[head_q.index];
-    sq_sb_commit_o.lanes = head_data << {head_offset, 3'b000};
+    sq_sb_commit_o.dw_addr = head_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH];
+    sq_sb_commit_o.byte_mask = head_byte_mask;
+    sq_sb_commit_o.lanes = head_data << {head_addr[DW_OFFSET_WIDTH-1:0], 3'b000};
   end
 
   // Find the youngest older overlapping store
@@ -246,7 +275,6 @@ module rdl_sq
   fwd_pick_t   [PIPE_COUNT-1:0] fwd_pick_q;
   entry_mask_t [PIPE_COUNT-1:0] fwd_match;
   entry_mask_t [PIPE_COUNT-1:0] fwd_onehot;
-  sq_index_t   [PIPE_COUNT-1:0] fwd_index;
 
   // An entry exactly one lap behind the boundary counts as older, because a full queue can
   // hold the head there when the boundary equals the tail.
@@ -262,11 +290,18 @@ module rdl_sq
             && ((entry_byte_mask[i] & agu_sq_fwd_tag_i[p].byte_mask) != '0);
       end
       fwd_onehot[p] = pick_youngest(fwd_match[p], upper);
-      fwd_index[p] = onehot_index(fwd_onehot[p]);
       fwd_pick[p].overlap = agu_sq_fwd_valid_tag_i[p] && (fwd_match[p] != '0);
-      fwd_pick[p].covers = (agu_sq_fwd_tag_i[p].byte_mask & ~entry_byte_mask[fwd_index[p]]) == '0;
-      fwd_pick[p].data_present = data_valid_q[fwd_index[p]];
-      fwd_pick[p].store = '{wrap: entry_wrap[fwd_index[p]], index: fwd_index[p]};
+      fwd_pick[p].covers = 1'b1;
+      fwd_pick[p].data_present = |(data_valid_q & fwd_onehot[p]);
+      fwd_pick[p].store = '{
+          wrap: |(entry_wrap & fwd_onehot[p]),
+          index: onehot_index(fwd_onehot[p])
+      };
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        if (fwd_onehot[p][i] && ((agu_sq_fwd_tag_i[p].byte_mask & ~entry_byte_mask[i]) != '0)) begin
+          fwd_pick[p].covers = 1'b0;
+        end
+      end
     end
   end
 
@@ -284,13 +319,28 @@ module rdl_sq
   // Answer in DATA from the held pick
   // The picked entry keeps its address and data through DATA even if it leaves at the end of
   // TAG, because a reused entry is written no earlier than the cycle after its allocation.
+  entry_mask_t [PIPE_COUNT-1:0] fwd_select;
+  data_t [PIPE_COUNT-1:0] fwd_data;
+  logic [PIPE_COUNT-1:0][DW_OFFSET_WIDTH-1:0] fwd_offset;
+
+  always_comb begin
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      fwd_select[p] = index_onehot(fwd_pick_q[p].store.index);
+      fwd_data[p]   = '0;
+      fwd_offset[p] = '0;
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        fwd_data[p] |= data_q[i] & {$bits(data_t) {fwd_select[p][i]}};
+        fwd_offset[p] |= addr_q[i][DW_OFFSET_WIDTH-1:0] & {DW_OFFSET_WIDTH{fwd_select[p][i]}};
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < PIPE_COUNT; p++) begin
       sq_agu_fwd_data_o[p].overlap = fwd_pick_q[p].overlap;
       sq_agu_fwd_data_o[p].hit =
           fwd_pick_q[p].overlap & fwd_pick_q[p].covers & fwd_pick_q[p].data_present;
-      sq_agu_fwd_data_o[p].lanes = data_q[fwd_pick_q[p].store.index]
-          << {addr_q[fwd_pick_q[p].store.index][DW_OFFSET_WIDTH-1:0], 3'b000};
+      sq_agu_fwd_data_o[p].lanes = fwd_data[p] << {fwd_offset[p], 3'b000};
       sq_agu_fwd_data_o[p].wait_on = '{kind: WAIT_NONE, id: '0};
       if (fwd_pick_q[p].overlap && !fwd_pick_q[p].covers) begin
         sq_agu_fwd_data_o[p].wait_on = '{
@@ -325,9 +375,11 @@ module rdl_sq
     end
     for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
       alloc_ptr[slot] = sq_ptr_add(alloc_base, alloc_count);
-      if (top_sq_alloc_valid_i[slot]) begin
-        alloc_hit[alloc_ptr[slot].index]  = 1'b1;
-        alloc_info[alloc_ptr[slot].index] = top_sq_alloc_info_i[slot];
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        if (top_sq_alloc_valid_i[slot] && (alloc_ptr[slot].index == sq_index_t'(i))) begin
+          alloc_hit[i]  = 1'b1;
+          alloc_info[i] = top_sq_alloc_info_i[slot];
+        end
       end
       alloc_count = alloc_count + (SQ_INDEX_WIDTH + 1)'(top_sq_alloc_valid_i[slot]);
     end
@@ -363,10 +415,16 @@ module rdl_sq
   end
 
   // Read the dispatch colors of the retiring stores
+  entry_mask_t [RETIRE_WIDTH-1:0] color_select;
+
   always_comb begin
     for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
-      sq_top_retire_color_o[slot] =
-          color_q[sq_ptr_add(retire_ptr_q, (SQ_INDEX_WIDTH+1)'(slot)).index];
+      color_select[slot] =
+          index_onehot(sq_ptr_add(retire_ptr_q, (SQ_INDEX_WIDTH + 1)'(slot)).index);
+      sq_top_retire_color_o[slot] = '0;
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        sq_top_retire_color_o[slot] |= color_q[i] & {$bits(entry_color_t) {color_select[slot][i]}};
+      end
     end
   end
 
@@ -378,6 +436,9 @@ module rdl_sq
   entry_mask_t data_hit;
   entry_mask_t freed;
   addr_state_e result_state[SQ_DEPTH];
+  addr_t park_addr[SQ_DEPTH];
+  logic park_addr_fault[SQ_DEPTH];
+  addr_t result_addr[SQ_DEPTH];
   addr_t event_addr[SQ_DEPTH];
   logic event_addr_fault[SQ_DEPTH];
 
@@ -387,28 +448,28 @@ module rdl_sq
     end
     for (int i = 0; i < SQ_DEPTH; i++) begin
       live[i] = valid_q[i] & ~flushed[i];
-      freed[i] = commit_fire && (head_q.index == sq_index_t'(i));
+      freed[i] = commit_fire && head_select[i];
       data_hit[i] = top_sq_data_valid_i && (top_sq_data_i.index.index == sq_index_t'(i));
       park_hit[i] = 1'b0;
       result_hit[i] = 1'b0;
       result_state[i] = ADDR_PARKED;
-      event_addr[i] = '0;
-      event_addr_fault[i] = 1'b0;
+      park_addr[i] = '0;
+      park_addr_fault[i] = 1'b0;
+      result_addr[i] = '0;
 
       for (int p = 0; p < PIPE_COUNT; p++) begin
         if (agu_sq_park_valid_ag_i[p] && (park_ptr[p].index == sq_index_t'(i))) begin
           park_hit[i] = 1'b1;
-          event_addr[i] = agu_sq_park_ag_i[p].addr;
-          event_addr_fault[i] = agu_sq_park_ag_i[p].addr_fault;
+          park_addr[i] = agu_sq_park_ag_i[p].addr;
+          park_addr_fault[i] = agu_sq_park_ag_i[p].addr_fault;
         end
       end
 
       // A wait result carries the VA so the entry can be replayed
       for (int p = 0; p < PIPE_COUNT; p++) begin
         if (agu_sq_result_valid_wb_i[p] && (agu_sq_result_wb_i[p].index.index == sq_index_t'(i))) begin
-          result_hit[i] = 1'b1;
-          event_addr[i] = agu_sq_result_wb_i[p].addr;
-          event_addr_fault[i] = 1'b0;
+          result_hit[i]  = 1'b1;
+          result_addr[i] = agu_sq_result_wb_i[p].addr;
           if (agu_sq_result_wb_i[p].exception) begin
             result_state[i] = ADDR_FAULT;
           end else if (agu_sq_result_wb_i[p].done) begin
@@ -418,45 +479,118 @@ module rdl_sq
           end
         end
       end
+
+      event_addr[i] = result_hit[i] ? result_addr[i] : park_addr[i];
+      event_addr_fault[i] = !result_hit[i] && park_addr_fault[i];
     end
   end
 
+  // Register the oldest unknown address of the next cycle
+  // The pick orders the entries that stay from head_q, not from the next head. Only a committed
+  // head can leave, and its address is known, so the order and the wrap bits agree, and the
+  // commit handshake stays off this path. Parks and grants keep an address unknown, so the late
+  // AG decisions are not needed either. Allocated entries are younger than every entry that stays.
+  entry_mask_t unknown_next;
+  entry_mask_t unknown_pick;
+  logic oldest_unknown_valid_q;
+  sq_ptr_t oldest_unknown_q;
+
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      unknown_next[i] = live[i] && (result_hit[i] ? (result_state[i] == ADDR_PARKED) : unknown[i]);
+    end
+  end
+
+  assign unknown_pick = pick_oldest(unknown_next, upper);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_unknown_valid_q <= 1'b0;
+      oldest_unknown_q <= '0;
+    end else if (unknown_next != '0) begin
+      oldest_unknown_valid_q <= 1'b1;
+      oldest_unknown_q <= '{
+          wrap: |(entry_wrap & unknown_pick),
+          index: onehot_index(unknown_pick)
+      };
+    end else begin
+      oldest_unknown_valid_q <= top_sq_alloc_valid_i != '0;
+      oldest_unknown_q <= alloc_base;
+    end
+  end
+
+  assign sq_lq_oldest_unknown_valid_o = oldest_unknown_valid_q;
+  assign sq_lq_oldest_unknown_o = oldest_unknown_q;
+
   // Stage the next oldest uncommitted stores with this cycle's writes applied
+  // A park is decided late in AG, so the address, mask and lanes it gives are formed beside
+  // the ones read from the entry and chosen last.
   sq_ptr_t retire_ptr_d;
   sq_ptr_t tail_d;
-  addr_t [SQ_DEPTH-1:0] addr_next;
-  data_t [SQ_DEPTH-1:0] data_next;
 
   assign retire_ptr_d = sq_ptr_add(retire_ptr_q, retire_count);
   assign tail_d = sq_ptr_add(alloc_base, alloc_count);
 
-  always_comb begin
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      addr_next[i] = (park_hit[i] || result_hit[i]) ? event_addr[i] : addr_q[i];
-      data_next[i] = data_hit[i] ? top_sq_data_i.data : data_q[i];
-    end
-    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
-      sq_ptr_t stage_ptr;
-      mem_size_e stage_size;
-      mdp_index_t stage_index;
-      paddr_t stage_addr;
-      stage_ptr   = sq_ptr_add(retire_ptr_d, (SQ_INDEX_WIDTH + 1)'(slot));
-      stage_size  = info_q[stage_ptr.index].opcode.size;
-      stage_index = info_q[stage_ptr.index].mdp_index;
-      if (alloc_hit[stage_ptr.index]) begin
-        stage_size  = alloc_info[stage_ptr.index].opcode.size;
-        stage_index = alloc_info[stage_ptr.index].mdp_index;
+  for (genvar slot = 0; slot < RETIRE_WIDTH; slot++) begin : g_stage
+    sq_ptr_t stage_ptr;
+    entry_mask_t stage_select;
+    sq_info_t stage_info;
+    logic stage_result;
+    addr_t stage_addr;
+    data_t stage_data;
+    logic [PIPE_COUNT-1:0] stage_park;
+    rchk_store_t stage_entry;
+    data_t stage_lanes;
+
+    assign stage_ptr = sq_ptr_add(retire_ptr_d, (SQ_INDEX_WIDTH + 1)'(slot));
+    assign stage_select = index_onehot(stage_ptr.index);
+
+    // Read the entry with allocation, results and data applied
+    always_comb begin
+      stage_info = '0;
+      stage_addr = '0;
+      stage_data = '0;
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        stage_info |= info_q[i] & {$bits(sq_info_t) {stage_select[i]}};
+        stage_addr |= (result_hit[i] ? result_addr[i] : addr_q[i]) & {$bits(
+            addr_t
+        ) {stage_select[i]}};
+        stage_data |= (data_hit[i] ? top_sq_data_i.data : data_q[i]) & {$bits(
+            data_t
+        ) {stage_select[i]}};
       end
-      stage_addr = addr_next[stage_ptr.index][PADDR_WIDTH-1:0];
-      sq_rchk_stage_valid_o[slot] = sq_ptr_older(stage_ptr, tail_d);
-      sq_rchk_stage_o[slot] = '{
+      for (int d = 0; d < DISPATCH_WIDTH; d++) begin
+        if (top_sq_alloc_valid_i[d] && (alloc_ptr[d].index == stage_ptr.index)) begin
+          stage_info = top_sq_alloc_info_i[d];
+        end
+      end
+      stage_result = |(result_hit & stage_select);
+    end
+
+    // Apply a park last
+    always_comb begin
+      stage_entry = '{
           sq_ptr: stage_ptr,
           dw_addr: stage_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH],
-          byte_mask: size_byte_mask(stage_size, stage_addr[DW_OFFSET_WIDTH-1:0]),
-          mdp_index: stage_index
+          byte_mask: size_byte_mask(stage_info.opcode.size, stage_addr[DW_OFFSET_WIDTH-1:0]),
+          mdp_index: stage_info.mdp_index
       };
-      sq_rchk_stage_lanes_o[slot] = data_next[stage_ptr.index] << {stage_addr[DW_OFFSET_WIDTH-1:0], 3'b000};
+      stage_lanes = stage_data << {stage_addr[DW_OFFSET_WIDTH-1:0], 3'b000};
+      for (int p = 0; p < PIPE_COUNT; p++) begin
+        stage_park[p] = agu_sq_park_valid_ag_i[p] && !stage_result &&
+            (park_ptr[p].index == stage_ptr.index);
+        if (stage_park[p]) begin
+          stage_entry.dw_addr = agu_sq_park_ag_i[p].addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH];
+          stage_entry.byte_mask =
+              size_byte_mask(stage_info.opcode.size, agu_sq_park_ag_i[p].addr[DW_OFFSET_WIDTH-1:0]);
+          stage_lanes = stage_data << {agu_sq_park_ag_i[p].addr[DW_OFFSET_WIDTH-1:0], 3'b000};
+        end
+      end
     end
+
+    assign sq_rchk_stage_valid_o[slot] = sq_ptr_older(stage_ptr, tail_d);
+    assign sq_rchk_stage_o[slot] = stage_entry;
+    assign sq_rchk_stage_lanes_o[slot] = stage_lanes;
   end
 
   // Update entry control
