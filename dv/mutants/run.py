@@ -146,6 +146,8 @@ def main():
     parser.add_argument("--id", action="append", help="row ids to run (default all)")
     parser.add_argument("--timeout", type=int, default=900, help="seconds for one test run")
     parser.add_argument("--stale", action="store_true", help="only list rows whose line is gone or has moved")
+    parser.add_argument("--renumber", action="store_true",
+                        help="rewrite the line number of each row whose text has moved, then stop")
     parser.add_argument("--jobs", type=int, default=2, help="mutants run at once")
     args = parser.parse_args()
 
@@ -158,6 +160,26 @@ def main():
         print("run: no rows selected")
         print("TEST mutant.selection FAIL no rows")
         return 1
+
+    # Rewrite moved line numbers in the table, keeping every other field
+    if args.renumber:
+        moved = {}
+        for row in rows:
+            path = REPO / row["file"]
+            lines = path.read_text().split("\n") if path.is_file() else []
+            number = locate_line(lines, row)
+            if number is not None and number != int(row["line"]):
+                moved[row["id"]] = number
+        table_lines = Path(args.table).read_text().split("\n")
+        for index, line in enumerate(table_lines):
+            fields = line.split("\t")
+            if fields[0] in moved:
+                print(f"run: {fields[0]} line {fields[3]} -> {moved[fields[0]]}")
+                fields[3] = str(moved[fields[0]])
+                table_lines[index] = "\t".join(fields)
+        Path(args.table).write_text("\n".join(table_lines))
+        print(f"run: {len(moved)} rows renumbered")
+        return 0
 
     # List rows whose old text is no longer at its line
     if args.stale:
