@@ -1491,6 +1491,13 @@ const std::vector<TestEntry>& testList() {
       {"coalesce_drain", testCoalesceDrain},
       {"retire_with_flush", testRetireWithFlush},
       {"first_cycle_csr", testFirstCycleCsr},
+      {"retire_rewrite_match", testRewriteMatch},
+      {"retire_partial_mismatch", testPartialMismatch},
+      {"retire_pair_same_byte", testPairSameByte},
+      {"retire_store_then_load", testStoreThenLoad},
+      {"mdp_alias_collision", testAliasCollision},
+      {"mdp_collision_observed", testCollisionObserved},
+      {"replay_low_after_flush", testReplayAfterFlush},
   };
   return tests;
 }

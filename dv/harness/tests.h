@@ -25,6 +25,16 @@ struct TestEntry {
 };
 
 const std::vector<TestEntry>& testList();
+
+// Retire check and predictor corner tests (tests_retire.cpp)
+bool testRewriteMatch(Bench& bench, const TestOptions& options);
+bool testPartialMismatch(Bench& bench, const TestOptions& options);
+bool testReplayAfterFlush(Bench& bench, const TestOptions& options);
+bool testPairSameByte(Bench& bench, const TestOptions& options);
+bool testStoreThenLoad(Bench& bench, const TestOptions& options);
+bool testAliasCollision(Bench& bench, const TestOptions& options);
+bool testCollisionObserved(Bench& bench, const TestOptions& options);
+
 bool runKernel(Bench& bench, const Trace& trace, uint64_t mode);
 
 }  // namespace rdl
