@@ -462,9 +462,9 @@ module rdl_top
       lq_tail_q <= lq_top_tail;
       sq_tail_q <= sq_top_tail;
       retire_status_q <= lq_top_status;
-      // Hide a replay named in the cycle a flush is applied, so the status is stale for one
-      // cycle only
-      if (flush_valid_q) begin
+      // Hide a replay named while a flush arrives or is applied, because the queue state behind
+      // the status still holds the discarded loads in both cycles
+      if (core_lsu_flush_valid_i || flush_valid_q) begin
         retire_status_q.replay_valid <= 1'b0;
       end
     end
