@@ -39,6 +39,7 @@ include $(UNIT_MK)
 include $(FORMAL_MK)
 -include dv/model/model.mk
 -include dv/coverage/coverage.mk
+-include dv/soak.mk
 
 # Lint each shipped build
 lint:
