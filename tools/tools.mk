@@ -14,7 +14,7 @@ elab:
 	  then cat $(ELAB_LOG); echo "TEST elab.design PASS"; \
 	  else cat $(ELAB_LOG); echo "TEST elab.design FAIL design refused"; exit 1; fi
 
-.PHONY: equiv pnr
+.PHONY: equiv pnr gates-sim gates-reset
 
 # Synthesis at the slow corner, macros as library cells
 SYNTH_DIR := $(BUILD)/synth
@@ -86,6 +86,8 @@ equiv:
 	@if ! $(GATESYN) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) --hierarchical \
 	    -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/findings.txt -f $(RTL_F) > $(EQ_DIR)/ref.log 2>&1; \
 	  then tail -n 20 $(EQ_DIR)/ref.log; echo "TEST eq.netlist FAIL reference refused"; exit 1; fi
+	@if ! sha256sum --check --quiet $(SYNTH_DIR)/sources.sha256; then \
+	  echo "TEST eq.netlist FAIL the sources changed while the reference was written"; exit 1; fi
 	@cp $(SYNTH_DIR)/rdl_top.v $(EQ_DIR)/in/net.v
 	@cp -r $(SYNTH_DIR)/stages $(EQ_DIR)/in/stages
 	@$(PYTHON) tools/eq_job.py --findings $(EQ_DIR)/in/findings.txt --top $(TOP) --clock clk_i --reset rst_ni \
@@ -95,3 +97,92 @@ equiv:
 	@cd $(EQ_DIR) && if $(EQCHECK) --config job.yaml > run.txt 2>&1; \
 	  then grep "Verdict" run.txt; echo "TEST eq.netlist PASS"; \
 	  else status=$$?; tail -n 5 run.txt; echo "TEST eq.netlist FAIL exit $$status, see $(EQ_DIR)/run.txt"; exit 1; fi
+
+# Netlist simulation with the platform's cell models and the SRAM models of rtl/models
+POPPY ?= poppy
+ASAP7_CELL_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATES_CELL_MODELS := $(addprefix $(ASAP7_CELL_MODEL_DIR)/, \
+  asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SEQ_RVT_TT_220101.v \
+  asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+GATES_NETLIST := $(SYNTH_DIR)/rdl_top.v
+GATES_DIR := $(BUILD)/netlist
+GATES_BIN := $(GATES_DIR)/obj/rdl_tb
+GATES_TESTS ?= rand_small
+GATES_TEST_LIST := dv/tests/top_tests.txt
+GATES_TIMEOUT ?= 600
+GATES_HARNESS := $(wildcard dv/harness/*.cpp) $(wildcard dv/harness/*.h)
+GATES_RESET_TB := dv/netlist/rdl_top_reset_tb.sv
+GATES_RESET_TIMEOUT ?= 300
+
+# Verilator 5.052 took 12 minutes to write 380 MB of C++ for the netlist, which then
+# had not compiled after 10 more, so the harness is built by Poppy's Verilator front end.
+GATES_VERILATE ?= $(POPPY) verilate
+GATES_VFLAGS := --cc --exe --build -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+  --no-timing --x-assign unique --x-initial unique --top-module $(TOP) -j $(SYNTH_THREADS) \
+  -Mdir $(GATES_DIR)/obj -o rdl_tb -CFLAGS "-O2 -std=c++17 -DVL_USER_STOP -I$(abspath dv/harness)"
+
+# Say which sources the netlist came from, and whether the tree still holds them
+GATES_SOURCES = \
+  echo "gates: netlist $(GATES_NETLIST), sources digest $$(sha256sum < $(SYNTH_DIR)/sources.sha256 | cut -c1-16)"; \
+  cp $(SYNTH_DIR)/sources.sha256 $(GATES_DIR)/sources.sha256; \
+  if sha256sum --check --quiet $(SYNTH_DIR)/sources.sha256 > /dev/null 2>&1; \
+  then echo "gates: the tree still holds the sources of the netlist"; \
+  else echo "gates: note, the tree changed after make synth, so the result holds for the netlist only"; fi
+
+$(GATES_BIN): $(GATES_NETLIST) $(GATES_HARNESS) $(MACRO_MODELS) tools/tools.mk
+	@mkdir -p $(GATES_DIR)
+	@echo "gates-sim: building the harness on $(GATES_NETLIST), log $(GATES_DIR)/build.log"
+	@rm -rf $(GATES_DIR)/obj
+	@if ! $(GATES_VERILATE) $(GATES_VFLAGS) $(GATES_NETLIST) $(GATES_CELL_MODELS) $(MACRO_MODELS) \
+	    $(abspath $(filter %.cpp,$(GATES_HARNESS))) > $(GATES_DIR)/build.log 2>&1; then \
+	  tail -n 20 $(GATES_DIR)/build.log; echo "TEST gates.build FAIL harness did not build on the netlist"; exit 1; fi
+
+# Run top-level tests of the harness on the synthesis netlist
+gates-sim:
+	@if [ ! -f $(GATES_NETLIST) ] || [ ! -f $(SYNTH_DIR)/sources.sha256 ]; then \
+	  echo "TEST gates.build FAIL no netlist or source list, run make synth first"; exit 1; fi
+	@mkdir -p $(GATES_DIR)/logs
+	@$(GATES_SOURCES)
+	@$(MAKE) --no-print-directory $(GATES_BIN)
+	@status=0; for name in $(GATES_TESTS); do \
+	  line=$$(grep -E "^$$name[[:space:]]" $(GATES_TEST_LIST)); \
+	  if [ -z "$$line" ]; then echo "TEST gates.$$name FAIL not listed in $(GATES_TEST_LIST)"; status=1; continue; fi; \
+	  set -- $$line; test=$$2; seed=$$3; shift 3; \
+	  log=$(GATES_DIR)/logs/$$name.log; \
+	  echo "gates-sim: $$name, test $$test, seed $$seed, log $$log"; \
+	  start=$$(date +%s); \
+	  timeout $(GATES_TIMEOUT) $(GATES_BIN) $$test --seed $$seed --as $$name "$$@" > $$log 2>&1; \
+	  rc=$$?; \
+	  grep -E "^\[$$test\] (cycle|seen|[0-9]+ written)" $$log; \
+	  if grep -q "^TEST top\.$$name PASS$$" $$log && [ $$rc -eq 0 ]; then result="PASS"; \
+	  elif grep -q "^TEST top\.$$name FAIL" $$log; then result="FAIL $$(grep "^TEST top\.$$name FAIL" $$log | cut -d' ' -f4-)"; \
+	  elif [ $$rc -eq 124 ]; then result="FAIL time-out after $(GATES_TIMEOUT) s"; \
+	  else result="FAIL no result line, exit status $$rc"; fi; \
+	  echo "gates-sim: $$name took $$(( $$(date +%s) - start )) s"; \
+	  echo "TEST gates.$$name $$result"; \
+	  case "$$result" in PASS) ;; *) status=1 ;; esac; \
+	done; exit $$status
+
+# Leave reset from an unknown state and check the control outputs
+gates-reset:
+	@if [ ! -f $(GATES_NETLIST) ] || [ ! -f $(SYNTH_DIR)/sources.sha256 ]; then \
+	  echo "TEST gates.reset_known FAIL no netlist or source list, run make synth first"; exit 1; fi
+	@mkdir -p $(GATES_DIR)
+	@$(GATES_SOURCES)
+	@echo "gates-reset: $(TOP) netlist from x, four states, log $(GATES_DIR)/reset.log"
+	@timeout $(GATES_RESET_TIMEOUT) $(POPPY) sim --top rdl_top_reset_tb -nospecify --seed 1 \
+	  $(GATES_RESET_TB) $(GATES_NETLIST) $(GATES_CELL_MODELS) $(MACRO_MODELS) > $(GATES_DIR)/reset.log 2>&1; \
+	  rc=$$?; grep -v "^TEST " $(GATES_DIR)/reset.log | tail -n 30; \
+	  if grep -q "^TEST gates\.reset_known PASS$$" $(GATES_DIR)/reset.log && [ $$rc -eq 0 ]; then echo "TEST gates.reset_known PASS"; \
+	  elif grep -q "^TEST gates\.reset_known FAIL" $(GATES_DIR)/reset.log; then grep "^TEST gates\.reset_known FAIL" $(GATES_DIR)/reset.log; exit 1; \
+	  else echo "TEST gates.reset_known FAIL no result line, exit status $$rc"; exit 1; fi
+	@echo "gates-reset: the same run with reset held high must fail, log $(GATES_DIR)/no_reset.log"
+	@timeout $(GATES_RESET_TIMEOUT) $(POPPY) sim --top rdl_top_reset_tb -nospecify --seed 1 +skip_reset \
+	  $(GATES_RESET_TB) $(GATES_NETLIST) $(GATES_CELL_MODELS) $(MACRO_MODELS) > $(GATES_DIR)/no_reset.log 2>&1; \
+	  rc=$$?; \
+	  if grep -q "^TEST gates\.reset_known FAIL" $(GATES_DIR)/no_reset.log; then echo "TEST gates.reset_unknown_seen PASS"; \
+	  elif grep -q "^TEST gates\.reset_known PASS" $(GATES_DIR)/no_reset.log; then echo "TEST gates.reset_unknown_seen FAIL the check passed without reset"; exit 1; \
+	  else echo "TEST gates.reset_unknown_seen FAIL no result line, exit status $$rc"; exit 1; fi
