@@ -30,6 +30,8 @@ help:
 	@echo "make model   protocol models (outside CI)"
 	@echo "make equiv   equivalence of the synthesis netlist and the RTL"
 	@echo "make pnr     placement and routing at the ASAP7 corners"
+	@echo "make gates-sim    one top-level test on the synthesis netlist"
+	@echo "make gates-reset  the synthesis netlist through reset from an unknown state"
 	@echo "tool commands are kept in tools/"
 
 include tools/tools.mk

@@ -24,6 +24,10 @@ You run every step from the repository root. ``BUILD`` defaults to ``build``.
      - proves the synthesis netlist equal to the RTL
    * - ``make pnr``
      - placement and routing of the synthesis netlist with the settings in ``syn/config.mk``, into ``$(BUILD)/pnr``
+   * - ``make gates-sim``
+     - one top-level test of the harness on the synthesis netlist, into ``$(BUILD)/netlist``
+   * - ``make gates-reset``
+     - the synthesis netlist from an unknown state through reset, with every control output checked
 
 ``make synth`` takes about a minute on two threads. It reads the file list in ``RTL_F`` (``rtl/rdl_top.f`` by default), so every synthesizable source must be listed there. The macro simulation models in ``rtl/models`` are never read by synthesis.
 
@@ -156,10 +160,103 @@ Layout
 
 ``syn/config.mk`` sets up the stock OpenROAD flow for the asap7 platform. It takes the synthesis netlist through ``SYNTH_NETLIST_FILES``, adds the LEF and Liberty files of the three macro types, and times the WC and BC corners with the macros in both. The die is 260 um square with a 5 um margin. The 34 macros take about 13,100 um2, or 19,000 um2 with their 2 um halos. Today the core is 43 % full, which leaves room for the TLB, the predictor and the retire check. A 300 um die routed as well at 32 %, so the die can shrink once the design is complete. ``make pnr`` prints the worst setup and hold slack, area, utilization and routing faults from the flow's metrics.
 
+Netlist checks
+--------------
+
+Two targets run the synthesis netlist of ``make synth`` in the simulator, with the ASAP7 standard-cell models of the installed platform (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, RVT) and the SRAM models in ``rtl/models``. They belong to the release flow beside ``make equiv`` and ``make pnr``, and ``make test`` does not run them. The netlist keeps the flat ports of ``rdl_top`` with their names and widths, so the harness and the testbench bind to it without a wrapper. The bound checkers of ``rtl/assert`` are not part of these runs, because the names they read do not exist in the netlist.
+
+Every run prints the digest of ``$(BUILD)/synth/sources.sha256`` (the first 16 hex digits of its SHA-256) and copies that file into ``$(BUILD)/netlist``, so a result can be traced to the RTL it was built from. When the tree no longer holds those sources, a note says so and the result holds for the netlist only.
+
+``make gates-sim``
+   Builds the C++ harness of ``dv/harness`` on the netlist in ``$(BUILD)/netlist/obj`` and runs each test named in ``GATES_TESTS`` (``rand_small`` by default) with the seed and options of its line in ``dv/tests/top_tests.txt``. Expected values come from the reference model of the harness, as in the RTL runs. Each test ends with ``TEST gates.<name> PASS`` or ``TEST gates.<name> FAIL <reason>``, and a missing result line, a non-zero exit or the time-out of ``GATES_TIMEOUT`` seconds (600 by default) fails. The harness is rebuilt when the netlist or a harness source changes. This simulation has two states, as the RTL runs do, so unknown values are the concern of ``make gates-reset`` alone.
+
+``make gates-reset``
+   Runs ``dv/netlist/rdl_top_reset_tb.sv`` on the netlist in four states, with every flop and RAM word unknown at the start. The testbench holds ``rst_ni`` low for 5 clocks with every input at its idle value (valids and readies low, payloads zero, machine mode with bare translation), releases it between two edges and then samples the control outputs in the middle of each of the next 200 cycles. It prints ``TEST gates.reset_known PASS`` when none of them was ever unknown, and otherwise names each output with the number of unknown cycles and the first one. The 200 cycles cover the 64-cycle clear sweep of the predictor, after which ``lsu_core_dispatch_ready_o`` rises. The target then runs the same testbench with ``+skip_reset``, which keeps ``rst_ni`` high. That run must fail, which shows that the check sees an unknown state (``TEST gates.reset_unknown_seen``).
+
+.. list-table:: Control outputs checked by ``make gates-reset``
+   :header-rows: 1
+   :widths: 45 15 40
+
+   * - Output
+     - Bits
+     - Meaning
+   * - ``lsu_core_dispatch_ready_o``
+     - 1
+     - dispatch ready
+   * - ``lsu_core_lq_tail_o``
+     - 6
+     - LQ tail with wrap bit
+   * - ``lsu_core_sq_tail_o``
+     - 6
+     - SQ tail with wrap bit
+   * - ``lsu_core_wb_valid_o``
+     - 2
+     - writeback valid of each pipe
+   * - ``lsu_core_retire_status_o``, ``ready_index`` (bits 19 to 14)
+     - 6
+     - retire ready index
+   * - ``lsu_core_retire_status_o``, ``replay_valid`` (bit 13)
+     - 1
+     - replay valid
+   * - ``lsu_core_csr_valid_o``
+     - 1
+     - CSR response valid
+   * - ``lsu_ptw_req_valid_o``
+     - 1
+     - walk request valid
+   * - ``lsu_l2_req_valid_o``
+     - 1
+     - cluster request valid
+   * - ``lsu_l2_resp_ready_o``
+     - 1
+     - cluster response ready
+   * - ``lsu_l2_snoop_ready_o``
+     - 1
+     - snoop ready
+   * - ``lsu_l2_sresp_valid_o``
+     - 1
+     - snoop response valid
+
+The payloads beside them (writeback data, request lines, CSR data and the replay fields) are not judged, because they may stay unknown until their valid is first asserted. The testbench prints how many bits of the cluster request and the writebacks are still unknown at the end.
+
+Netlist check results
+^^^^^^^^^^^^^^^^^^^^^
+
+The results below were measured on one netlist, synthesized from commit 932dc11 with the uncommitted timing changes to the AGU, LQ, SQ and ``rdl_top_train`` in the tree (sources digest ``4e8736d8206f784c``). That netlist has 139,268 cells, 31,415 um2 of cell area with the macros and 21,129 flops. The layout estimate meets the clock by 59 ps, and the worst slack with ideal clocks is -407 ps. The times are wall-clock times on two threads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 58 18
+
+   * - Step
+     - Result
+     - Time
+   * - ``make synth``
+     - netlist written, ``synth.setup`` met
+     - 40 s
+   * - ``make equiv``
+     - equivalent, from two clocks of reset, 34 macros compared at their pins
+     - 2.5 min
+   * - ``make gates-sim``
+     - ``rand_small`` (seed 21) passes in 7,715 cycles
+     - 46 s
+   * - ``make gates-reset``
+     - all 12 control outputs known in each of 200 cycles, and the run without reset fails as it must
+     - 7 s
+   * - ``make pnr``
+     - not run
+     - none
+
+The equivalence job let the netlist take any value in two places of ``rdl_top`` (an index and a constant), which the RTL leaves open. A copy of this netlist with two writeback data bits of ``lsu_core_wb_o`` swapped at the port of ``u_agu`` fails ``rand_small`` at cycle 137 with a wrong load value. The equivalence job, run by hand on the same copy, found it not equivalent at ``lsu_core_wb_o[3]`` after 6 minutes.
+
+The harness built from the RTL of the same tree runs ``rand_small`` to the same cycle count, with the same numbers of retired loads and stores, flushes, writebacks and L2 requests. With ``GATES_TESTS`` set to every line of ``dv/tests/top_tests.txt``, 42 of the 43 tests pass on the netlist in 2.3 minutes. ``replay_low_after_flush`` fails on the netlist and on the RTL alike (``replay_valid`` is high in the cycle after a flush), so it is a design failure and not a synthesis one.
+
+Not run on this netlist: the layout, a simulation of the routed netlist, and any simulation with cell delays (the runs use ``-nospecify`` or no timing at all). The reset check drives idle inputs only, so it says nothing about an input that is unknown during reset.
+
 Latest figures
 --------------
 
-With the predictor and the retire check connected, ``make synth`` gives 138,456 cells, 31,465 um2 of cell area with the macros, 21,122 flops and the two ``fakeregfile_64x64`` macros of the predictor. The layout estimate misses the clock by 393 ps and the worst slack with ideal clocks is -681 ps. The worst paths start at the SQ head pointer and end in the staged-store registers of the retire check. The per-unit counts are LQ 6,732, SQ 3,876, store buffer 2,468, MSHRs 2,024, TLB 80, cache 2,095 with 774 pipe registers, predictor 304, retire check 256, and 2,513 for the AGU control, the CSRs and the port registers and buffers of ``rdl_top``. Equivalence and layout were not run on this netlist.
+With the predictor and the retire check connected, ``make synth`` gives 138,456 cells, 31,465 um2 of cell area with the macros, 21,122 flops and the two ``fakeregfile_64x64`` macros of the predictor. The layout estimate misses the clock by 393 ps and the worst slack with ideal clocks is -681 ps. The worst paths start at the SQ head pointer and end in the staged-store registers of the retire check. The per-unit counts are LQ 6,732, SQ 3,876, store buffer 2,468, MSHRs 2,024, TLB 80, cache 2,095 with 774 pipe registers, predictor 304, retire check 256, and 2,513 for the AGU control, the CSRs and the port registers and buffers of ``rdl_top``. Equivalence and layout were not run on this netlist. The netlist checks above were run on a later one.
 
 The figures below were measured by ``make synth``, ``make equiv`` and ``make pnr`` on one netlist, built from ``rtl/rdl_top.f`` after the address pipes and the translation stage were added. The TLB held 80 flops, and the predictor and the retire check were not yet instantiated in ``rdl_top``.
 
