@@ -85,6 +85,39 @@ compiler version can shift them slightly.
      - 5233
      - 4605
 
+``make test-kernels`` runs every trace through the LSU in each predictor mode. It measured these cycles, with the flushes per 1,000 loads in parentheses where they are not zero:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Kernel
+     - Conservative
+     - Basic
+     - Aggressive
+   * - ``spill_loop``
+     - 7884
+     - 7539 (0.39)
+     - 7539 (0.39)
+   * - ``llist_insert``
+     - 14427
+     - 11389 (1.76)
+     - 11694 (0.88)
+   * - ``memcpy_overlap``
+     - 2463
+     - 3107 (1.11)
+     - 3107 (1.11)
+   * - ``quicksort``
+     - 6173
+     - 6200 (0.91)
+     - 6190 (0.69)
+   * - ``hash_update``
+     - 15509
+     - 15057
+     - 15057
+
+Over the whole set, basic mode gives 0.81 and aggressive mode 0.54 flushes per 1,000 loads.
+
 A failed self-check ends the run with one of these codes:
 
 .. list-table::

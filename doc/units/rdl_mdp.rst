@@ -105,7 +105,7 @@ The two policies differ as follows.
    * - store retires without exception bits
      - its entry takes the global color
      - no update
-   * - load retires without replay
+   * - load retires without replay, not ordered
      - its entry takes the global color it issued at
      - same as basic
    * - replay caused by exception bits
@@ -312,4 +312,4 @@ Each random case also fails if it never reached the events it exists for (deferr
 Connection
 ----------
 
-``rdl_top`` computes the read fields from its dispatch registers and ANDs ``mdp_top_dispatch_ready_o`` and ``!mdp_top_busy_o`` into its dispatch ready. The color results go to the LQ and SQ entries named in them. The mode, window, threshold and the clear pulse (``rdl_mdpctl`` bit 8) come from ``rdl_top_csr``. The AGU supplies the idle slot count, and ``rdl_top_train`` builds the success and collision updates at retire. Only one success update is sent per cycle, the oldest retiring op whose update would change its entry, so a second one in the same cycle is lost. The dispatch color of the store named in a collision is taken from the younger retiring store when its MDP index equals the setter's, and from the older one otherwise.
+``rdl_top`` computes the read fields from its dispatch registers and ANDs ``mdp_top_dispatch_ready_o`` and ``!mdp_top_busy_o`` into its dispatch ready. The color results go to the LQ and SQ entries named in them. The mode, window, threshold and the clear pulse (``rdl_mdpctl`` bit 8) come from ``rdl_top_csr``. The AGU supplies the idle slot count, and ``rdl_top_train`` builds the success and collision updates at retire. A load that retires with its ordered bit set gives no success update. It issued with every older store address known, so it never tested its color, and writing the global color would undo the raise of its last collision. Without this rule the quicksort scan load collided again after each swap, because it was trained back to color 0 by the ordered issues in between. Only one success update is sent per cycle, the oldest retiring op whose update would change its entry, so a second one in the same cycle is lost. The dispatch color of the store named in a collision is taken from the younger retiring store when its MDP index equals the setter's, and from the older one otherwise.

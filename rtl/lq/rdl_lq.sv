@@ -585,10 +585,10 @@ module rdl_lq
       lq_top_retire_train_o[slot] = '{
           mdp_index: entry_info_q[retire_ptr[slot].index].mdp_index,
           issue_color: entry_issue_color_q[retire_ptr[slot].index],
-          dispatch_color: entry_color_q[retire_ptr[slot].index]
+          dispatch_color: entry_color_q[retire_ptr[slot].index],
+          ordered: entry_ordered_q[retire_ptr[slot].index]
       };
     end
-
   end
 
   // Pointer wrap bits and retire indices are checked by the bound checker only. The

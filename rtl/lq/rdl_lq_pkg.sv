@@ -20,6 +20,7 @@ package rdl_lq_pkg;
     mdp_index_t mdp_index;
     color_t issue_color;
     entry_color_t dispatch_color;
+    logic ordered;
   } lq_retire_train_t;
 
   // Predictor fields of the load named for replay

@@ -30,7 +30,8 @@ module rdl_top_train
     input logic mdp_top_collision_ready_i
 );
 
-  // Build a success update for each retire slot
+  // Build a success update for each retire slot. An ordered load gets none, because it never
+  // tested its color and the global color would undo the raise of its last collision.
   logic [RETIRE_WIDTH-1:0] success_wanted;
   mdp_success_t [RETIRE_WIDTH-1:0] success;
 
@@ -47,9 +48,10 @@ module rdl_top_train
             new_color: lq_top_retire_train_i[slot].issue_color,
             dispatch_color: lq_top_retire_train_i[slot].dispatch_color.color
         };
-        success_wanted[slot] = !lq_top_retire_train_i[slot].dispatch_color.valid ||
+        success_wanted[slot] = !lq_top_retire_train_i[slot].ordered &&
+            (!lq_top_retire_train_i[slot].dispatch_color.valid ||
             (lq_top_retire_train_i[slot].issue_color !=
-             lq_top_retire_train_i[slot].dispatch_color.color);
+             lq_top_retire_train_i[slot].dispatch_color.color));
       end else if (top_sq_retire_valid_i[slot]) begin
         success[slot] = '{
             mdp_index: rchk_mdp_store_index_i[store_slot],

@@ -162,6 +162,7 @@ module rdl_lq_tb;
   int count_ordered_early;
   int count_ordered_bits_ignored;
   int count_ordered_mark_replay;
+  int count_train_ordered;
   int count_collision;
   int count_replay_flush;
   int count_replay_held;
@@ -406,13 +407,30 @@ module rdl_lq_tb;
       count_replay++;
       if (model.ordered(replay)) count_ordered_mark_replay++;
     end
-    check("collision valid", 256'(lq_top_collision.valid),
-          256'(replay >= 0 && !model.ordered(replay) && model.entries[replay].exception != '0));
+    check("collision valid", 256'(lq_top_collision.valid), 256'(replay >= 0 && !model.ordered(replay
+          ) && model.entries[replay].exception != '0));
     if (replay >= 0) begin
       check("collision index", 256'(lq_top_collision.index), 256'(seq_to_lq_ptr(replay)));
       check("collision load index", 256'(lq_top_collision.load_index),
             256'(model.entries[replay].info.mdp_index));
       if (lq_top_collision.valid) count_collision++;
+    end
+    // Check the predictor fields of each retiring load
+    begin
+      int retiring;
+      retiring = 0;
+      for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+        if (top_lq_retire_valid[slot]) begin
+          longint seq;
+          seq = model.head_seq + retiring;
+          check($sformatf("train index of slot %0d", slot),
+                256'(lq_top_retire_train[slot].mdp_index), 256'(model.entries[seq].info.mdp_index));
+          check($sformatf("train ordered of slot %0d", slot),
+                256'(lq_top_retire_train[slot].ordered), 256'(model.ordered(seq)));
+          if (model.ordered(seq)) count_train_ordered++;
+          retiring++;
+        end
+      end
     end
     held = 1'b0;
     foreach (model.entries[seq]) begin
@@ -442,8 +460,13 @@ module rdl_lq_tb;
         count_not_final++;
         if (model.may_retire(seq, levels)) count_ordered_early++;
       end
-      if (model.ordered(seq) && levels.replay[seq%LQ_DEPTH] && !model.replay_cause(seq, levels) &&
-          model.final_status(seq, levels)) begin
+      if (model.ordered(
+              seq
+          ) && levels.replay[seq%LQ_DEPTH] && !model.replay_cause(
+              seq, levels
+          ) && model.final_status(
+              seq, levels
+          )) begin
         count_ordered_bits_ignored++;
       end
     end
@@ -571,12 +594,12 @@ module rdl_lq_tb;
 
     // Marks on performed loads and exception bits, as the retire check gives them
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-      in.mark[entry] = 1'b0;
-      in.set[entry] = '0;
+      in.mark[entry]  = 1'b0;
+      in.set[entry]   = '0;
       in.clear[entry] = '0;
       if (chance(3)) in.set[entry] = byte_mask_t'($urandom);
       if (chance(6)) in.clear[entry] = byte_mask_t'($urandom);
-      rchk_lq_set[entry] = in.set[entry];
+      rchk_lq_set[entry]   = in.set[entry];
       rchk_lq_clear[entry] = in.clear[entry];
     end
     foreach (model.entries[seq]) begin
@@ -914,6 +937,7 @@ module rdl_lq_tb;
     require_reached("ordered load ready before final", count_ordered_early);
     require_reached("ordered load past a replay level", count_ordered_bits_ignored);
     require_reached("ordered load replayed by a mark", count_ordered_mark_replay);
+    require_reached("ordered load retired", count_train_ordered);
     require_reached("collision named", count_collision);
     require_reached("flush from a replay", count_replay_flush);
     require_reached("replay held after a ready cycle", count_replay_held);
