@@ -237,6 +237,108 @@ module rdl_lq_checker
   ))
   else $error("LQ control output unknown");
 
+  // Properties also proved by the formal harness at four entries
+
+  // Pointer update from this cycle's retire, flush and allocation
+  lq_ptr_t [DISPATCH_WIDTH-1:0] alloc_expected;
+  lq_ptr_t tail_expected;
+
+  always_comb begin
+    logic [COUNT_WIDTH-1:0] earlier;
+    earlier = '0;
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      alloc_expected[slot] = lq_ptr_add(alloc_base, earlier);
+      earlier = earlier + COUNT_WIDTH'(top_lq_alloc_valid_i[slot]);
+    end
+    tail_expected = lq_ptr_add(alloc_base, alloc_count);
+  end
+
+  a_head_advance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> head_q == $past(
+      head_after_retire
+  ))
+  else $error("LQ head did not advance by the retire count");
+
+  a_tail_advance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> tail_q == $past(tail_expected))
+  else $error("LQ tail is not the allocation base plus the allocation count");
+
+  for (genvar slot = 0; slot < DISPATCH_WIDTH; slot++) begin : g_alloc_info
+    a_alloc_info :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) top_lq_alloc_valid_i[slot] |=>
+        rdl_lq.entry_info_q[$past(
+        alloc_expected[slot].index
+    )] == $past(
+        rdl_lq.top_lq_alloc_info_i[slot]
+    ))
+    else $error("LQ allocation slot %0d did not write its entry", slot);
+  end
+
+  // Ready entries that may issue, by the conservative rule or by color
+  logic [LQ_DEPTH-1:0] ready_eligible;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      logic stores_known;
+      logic color_low;
+      stores_known = !rdl_lq.sq_lq_oldest_unknown_valid_i ||
+          !sq_ptr_older(rdl_lq.sq_lq_oldest_unknown_i, rdl_lq.entry_info_q[entry].sq_boundary);
+      color_low = rdl_lq.mdp_lq_color_enable_i && rdl_lq.entry_color_q[entry].valid &&
+          (rdl_lq.entry_color_q[entry].color <= rdl_lq.mdp_lq_global_color_i);
+      ready_eligible[entry] = (entry_state_q[entry] == LQ_READY) && (stores_known || color_low);
+    end
+  end
+
+  // Candidates are the two oldest eligible ready entries
+  a_first_candidate_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_agu_issue_valid_ag_o[0] == (ready_eligible != '0))
+  else $error("LQ first candidate valid does not match the eligible ready entries");
+
+  a_second_candidate_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lq_agu_issue_valid_ag_o[1] == ($countones(
+      ready_eligible
+  ) > 1))
+  else $error("LQ second candidate valid does not match the eligible ready entries");
+
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_candidate
+    a_candidate_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lq_agu_issue_valid_ag_o[pipe] |->
+        ready_eligible[lq_agu_issue_ag_o[pipe].index.index] &&
+        (lq_agu_issue_ag_o[pipe].index == entry_ptr[lq_agu_issue_ag_o[pipe].index.index]) &&
+        (lq_agu_issue_ag_o[pipe].info == rdl_lq.entry_info_q[lq_agu_issue_ag_o[pipe].index.index]))
+    else $error("LQ candidate %0d is not an eligible ready entry", pipe);
+
+    a_candidate_conservative :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lq_agu_issue_valid_ag_o[pipe] && !rdl_lq.mdp_lq_color_enable_i |->
+        !(rdl_lq.sq_lq_oldest_unknown_valid_i &&
+          sq_ptr_older(
+        rdl_lq.sq_lq_oldest_unknown_i, lq_agu_issue_ag_o[pipe].info.sq_boundary
+    )))
+    else $error("LQ candidate %0d issues past an older unknown store address", pipe);
+  end
+
+  for (genvar entry = 0; entry < LQ_DEPTH; entry++) begin : g_candidate_oldest
+    a_first_candidate_oldest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ready_eligible[entry] && (lq_agu_issue_ag_o[0].index.index != LQ_INDEX_WIDTH'(entry)) |->
+        lq_ptr_older(
+        lq_agu_issue_ag_o[0].index, entry_ptr[entry]
+    ))
+    else $error("LQ entry %0d is older than the first candidate", entry);
+
+    a_second_candidate_oldest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ready_eligible[entry] && lq_agu_issue_valid_ag_o[1] &&
+        (lq_agu_issue_ag_o[0].index.index != LQ_INDEX_WIDTH'(entry)) &&
+        (lq_agu_issue_ag_o[1].index.index != LQ_INDEX_WIDTH'(entry)) |->
+        lq_ptr_older(
+        lq_agu_issue_ag_o[1].index, entry_ptr[entry]
+    ))
+    else $error("LQ entry %0d is older than the second candidate", entry);
+  end
+
 endmodule
 
 bind rdl_lq rdl_lq_checker u_lq_checker (

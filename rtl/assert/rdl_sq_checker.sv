@@ -202,6 +202,118 @@ module rdl_sq_checker
   a_commit_head :
   assert property (sq_sb_commit_valid_o |-> (head_q != retire_ptr_q) && data_valid_q[head_q.index]);
 
+  // Properties also proved by the formal harness at four entries
+
+  // Entry pointers take their wrap bit from the head
+  sq_ptr_t [SQ_DEPTH-1:0] entry_pointer;
+  logic [SQ_DEPTH-1:0] parked;
+
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      entry_pointer[i] = '{
+          wrap: (SQ_INDEX_WIDTH'(i) >= head_q.index) ? head_q.wrap : ~head_q.wrap,
+          index: SQ_INDEX_WIDTH'(i)
+      };
+    end
+    parked = unknown & ~pending & ~flight;
+  end
+
+  // Replay candidate is the oldest parked store
+  a_issue_parked :
+  assert property (sq_agu_issue_valid_ag_o |-> parked[sq_agu_issue_ag_o.index.index] &&
+      (sq_agu_issue_ag_o.info == info_q[sq_agu_issue_ag_o.index.index]));
+  for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_issue_oldest
+    a_issue_oldest :
+    assert property (parked[i] && (sq_agu_issue_ag_o.index.index != SQ_INDEX_WIDTH'(i)) |->
+        sq_agu_issue_valid_ag_o && sq_ptr_older(
+        sq_agu_issue_ag_o.index, entry_pointer[i]
+    ));
+  end
+
+  // Youngest older overlapping store of each lookup, in age order from the head
+  typedef struct packed {
+    logic overlap;
+    logic covers;
+    logic data_present;
+    sq_ptr_t store;
+    data_t lanes;
+  } fwd_expect_t;
+
+  fwd_expect_t [PIPE_COUNT-1:0] fwd_expect;
+
+  always_comb begin
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      fwd_req_t lookup;
+      lookup = rdl_sq.agu_sq_fwd_tag_i[p];
+      fwd_expect[p] = '0;
+      for (int age = 0; age < SQ_DEPTH; age++) begin
+        logic [SQ_INDEX_WIDTH:0] position;
+        logic [SQ_INDEX_WIDTH-1:0] i;
+        paddr_t store_addr;
+        byte_mask_t store_bytes;
+        position = {1'b0, head_q.index} + (SQ_INDEX_WIDTH + 1)'(age);
+        if (position >= (SQ_INDEX_WIDTH + 1)'(SQ_DEPTH)) begin
+          position = position - (SQ_INDEX_WIDTH + 1)'(SQ_DEPTH);
+        end
+        i = SQ_INDEX_WIDTH'(position);
+        store_addr = rdl_sq.addr_q[i][PADDR_WIDTH-1:0];
+        store_bytes = size_byte_mask(info_q[i].opcode.size, store_addr[DW_OFFSET_WIDTH-1:0]);
+        if (known[i] && sq_ptr_older(
+                entry_pointer[i], lookup.sq_boundary
+            ) && (store_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH] == lookup.paddr[
+                  PADDR_WIDTH-1:DW_OFFSET_WIDTH]) && ((store_bytes & lookup.byte_mask) != '0)) begin
+          fwd_expect[p] = '{
+              overlap: 1'b1,
+              covers: (lookup.byte_mask & ~store_bytes) == '0,
+              data_present: data_valid_q[i],
+              store: entry_pointer[i],
+              lanes: rdl_sq.data_q[i] << {store_addr[DW_OFFSET_WIDTH-1:0], 3'b000}
+          };
+        end
+      end
+    end
+  end
+
+  // Forward from the youngest older store only when it covers the load and has data
+  for (genvar p = 0; p < PIPE_COUNT; p++) begin : g_fwd_expect
+    a_fwd_overlap :
+    assert property (rdl_sq.agu_sq_fwd_valid_tag_i[p] |=>
+        rdl_sq.sq_agu_fwd_data_o[p].overlap == $past(
+        fwd_expect[p].overlap
+    ));
+    a_fwd_hit :
+    assert property (rdl_sq.agu_sq_fwd_valid_tag_i[p] |=> rdl_sq.sq_agu_fwd_data_o[p].hit == $past(
+        fwd_expect[p].overlap && fwd_expect[p].covers && fwd_expect[p].data_present
+    ));
+    a_fwd_lanes :
+    assert property (rdl_sq.agu_sq_fwd_valid_tag_i[p] |=> !rdl_sq.sq_agu_fwd_data_o[p].hit ||
+        (rdl_sq.sq_agu_fwd_data_o[p].lanes == $past(
+        fwd_expect[p].lanes
+    )));
+    a_fwd_wait_store :
+    assert property (rdl_sq.agu_sq_fwd_valid_tag_i[p] |=> !rdl_sq.sq_agu_fwd_data_o[p].overlap ||
+        rdl_sq.sq_agu_fwd_data_o[p].hit ||
+        (rdl_sq.sq_agu_fwd_data_o[p].wait_on.id == WAIT_ID_WIDTH'($past(
+        fwd_expect[p].store
+    ))));
+  end
+
+  // Committed stores leave from the head, one at a time and in order
+  a_commit_advance :
+  assert property (1'b1 |=> head_q == $past(
+      (sq_sb_commit_valid_o && sb_sq_commit_ready_i) ? sq_ptr_add(
+          head_q, (SQ_INDEX_WIDTH + 1)'(1)
+      ) : head_q
+  ));
+  a_commit_payload :
+  assert property (sq_sb_commit_valid_o |->
+      (sq_sb_commit_o.dw_addr == rdl_sq.addr_q[head_q.index][PADDR_WIDTH-1:DW_OFFSET_WIDTH]) &&
+      (sq_sb_commit_o.byte_mask ==
+       size_byte_mask(
+      info_q[head_q.index].opcode.size, rdl_sq.addr_q[head_q.index][DW_OFFSET_WIDTH-1:0]
+  )) && (sq_sb_commit_o.lanes == (rdl_sq.data_q[head_q.index] <<
+                                  {rdl_sq.addr_q[head_q.index][DW_OFFSET_WIDTH-1:0], 3'b000})));
+
 endmodule
 
 bind rdl_sq rdl_sq_checker u_checker (.*);

@@ -14,11 +14,20 @@ package rdl_pkg;
   localparam int unsigned PIPE_COUNT = 2;
 
   // Queues
+`ifdef RDL_FORMAL_SMALL
+  // Four-entry queues, used by the formal proofs only
+  localparam int unsigned LQ_DEPTH = 4;
+  localparam int unsigned LQ_INDEX_WIDTH = 2;
+  localparam int unsigned SQ_DEPTH = 4;
+  localparam int unsigned SQ_INDEX_WIDTH = 2;
+  localparam int unsigned QUEUE_PTR_WIDTH = 3;
+`else
   localparam int unsigned LQ_DEPTH = 32;
   localparam int unsigned LQ_INDEX_WIDTH = 5;
   localparam int unsigned SQ_DEPTH = 24;
   localparam int unsigned SQ_INDEX_WIDTH = 5;
   localparam int unsigned QUEUE_PTR_WIDTH = 6;
+`endif
   localparam int unsigned SB_DEPTH = 4;
   localparam int unsigned SB_INDEX_WIDTH = 2;
   localparam int unsigned MSHR_COUNT = 8;

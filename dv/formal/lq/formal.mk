@@ -1,0 +1,72 @@
+# Load queue proof at four entries, run from the repository root
+
+BUILD ?= build
+SBY ?= sby
+PYTHON ?= python3
+
+LQ_FORMAL_DIR := $(BUILD)/formal_lq
+LQ_FORMAL_SBY := dv/formal/lq/rdl_lq.sby
+LQ_FORMAL_TIMEOUT ?= 300
+
+.PHONY: formal-lq
+
+# Prove the queue rules by k-induction, then reach the covers
+formal-lq:
+	@mkdir -p $(LQ_FORMAL_DIR)
+	@rm -rf $(LQ_FORMAL_DIR)/rdl_lq_prove $(LQ_FORMAL_DIR)/rdl_lq_cover
+	@reason=""; \
+	for task in prove cover; do \
+	  log=$(LQ_FORMAL_DIR)/$$task.log; \
+	  echo "formal: rdl_lq $$task, log $$log"; \
+	  timeout $(LQ_FORMAL_TIMEOUT) $(SBY) -f --prefix $(LQ_FORMAL_DIR)/rdl_lq $(LQ_FORMAL_SBY) $$task > $$log 2>&1; \
+	  code=$$?; \
+	  status=$$(cut -d' ' -f1 $(LQ_FORMAL_DIR)/rdl_lq_$$task/status 2>/dev/null); \
+	  grep -E "Assert failed|Unreached|summary: +(engine|successful|reached|unreached)" $$log | sed 's/^.*\] //'; \
+	  if [ $$code -eq 124 ]; then \
+	    reason="$$task timed out after $(LQ_FORMAL_TIMEOUT) s, see $$log"; break; \
+	  fi; \
+	  if [ "$$status" != PASS ]; then \
+	    reason="$$task status $${status:-missing}, see $$log"; break; \
+	  fi; \
+	  if [ $$task = prove ] && ! grep -q "successful proof by k-induction" $$log; then \
+	    reason="prove passed without k-induction, see $$log"; break; \
+	  fi; \
+	done; \
+	if [ -z "$$reason" ]; then \
+	  echo "TEST formal.lq PASS"; \
+	else \
+	  echo "TEST formal.lq FAIL $$reason"; exit 1; \
+	fi
+
+LQ_FAULTS = $(shell $(PYTHON) dv/formal/lq/plant_fault.py --list)
+
+.PHONY: formal-lq-faults
+
+# Plant each fault in a copy of the source and require the proof to fail on it
+formal-lq-faults:
+	@mkdir -p $(LQ_FORMAL_DIR)/faults
+	@failed=0; \
+	for fault in $(LQ_FAULTS); do \
+	  dir=$(LQ_FORMAL_DIR)/faults/$$fault; \
+	  rm -rf $$dir; mkdir -p $$dir; \
+	  echo "formal: fault $$fault, work folder $$dir"; \
+	  source=$$($(PYTHON) dv/formal/lq/plant_fault.py $$fault $$dir | sed -n 's/^source //p'); \
+	  if [ -z "$$source" ]; then \
+	    echo "TEST formal.lq_fault.$$fault FAIL fault could not be planted"; failed=1; continue; \
+	  fi; \
+	  sed "s|^$$source$$|$$dir/$$(basename $$source)|" $(LQ_FORMAL_SBY) > $$dir/rdl_lq.sby; \
+	  timeout $(LQ_FORMAL_TIMEOUT) $(SBY) -f --prefix $$dir/run $$dir/rdl_lq.sby prove > $$dir/fault.log 2>&1; \
+	  code=$$?; \
+	  status=$$(cut -d' ' -f1 $$dir/run_prove/status 2>/dev/null); \
+	  grep -E "failed assertion|summary: engine" $$dir/fault.log | sed 's/^.*\] //'; \
+	  if [ $$code -eq 124 ]; then \
+	    echo "TEST formal.lq_fault.$$fault FAIL timed out without a counterexample"; failed=1; \
+	  elif [ "$$status" = FAIL ] && grep -q "returned FAIL for basecase" $$dir/fault.log; then \
+	    echo "TEST formal.lq_fault.$$fault PASS counterexample from reset"; \
+	  elif [ "$$status" = UNKNOWN ] && grep -q "returned FAIL for induction" $$dir/fault.log; then \
+	    echo "TEST formal.lq_fault.$$fault PASS induction no longer closes"; \
+	  else \
+	    echo "TEST formal.lq_fault.$$fault FAIL status $${status:-missing}, see $$dir/fault.log"; failed=1; \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ]

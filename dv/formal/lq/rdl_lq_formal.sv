@@ -1,0 +1,411 @@
+// Load queue proof harness
+
+module rdl_lq_formal
+  import rdl_pkg::*;
+  import rdl_lq_pkg::*;
+  import rdl_rchk_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [DISPATCH_WIDTH-1:0] top_lq_alloc_valid_i,
+    input lq_info_t [DISPATCH_WIDTH-1:0] top_lq_alloc_info_i,
+    input lq_ptr_t [PIPE_COUNT-1:0] agu_lq_info_index_ag_i,
+    input logic [PIPE_COUNT-1:0] agu_lq_issue_grant_ag_i,
+    input logic [PIPE_COUNT-1:0] agu_lq_park_valid_ag_i,
+    input park_t [PIPE_COUNT-1:0] agu_lq_park_ag_i,
+    input logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb_i,
+    input lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb_i,
+    input logic [DISPATCH_WIDTH-1:0] top_lq_color_valid_i,
+    input lq_ptr_t [DISPATCH_WIDTH-1:0] top_lq_color_index_i,
+    input color_t [DISPATCH_WIDTH-1:0] top_lq_color_i,
+    input logic mdp_lq_color_enable_i,
+    input color_t mdp_lq_global_color_i,
+    input logic sq_lq_oldest_unknown_valid_i,
+    input sq_ptr_t sq_lq_oldest_unknown_i,
+    input sq_ptr_t sq_lq_retire_ptr_i,
+    input logic [SQ_DEPTH-1:0] sq_lq_data_valid_i,
+    input sq_ptr_t sq_lq_head_i,
+    input logic [SB_DEPTH-1:0] sb_lq_valid_i,
+    input logic [MSHR_COUNT-1:0] mshr_lq_busy_i,
+    input logic [RETIRE_WIDTH-1:0] top_lq_retire_valid_i,
+    input lq_ptr_t [RETIRE_WIDTH-1:0] top_lq_retire_index_i,
+    input logic top_lq_flush_valid_i,
+    input lq_ptr_t top_lq_flush_index_i,
+    input byte_mask_t [LQ_DEPTH-1:0] rchk_lq_set_i,
+    input byte_mask_t [LQ_DEPTH-1:0] rchk_lq_clear_i,
+    input rchk_setter_t [LQ_DEPTH-1:0] rchk_lq_setter_i,
+    input color_t [LQ_DEPTH-1:0] top_lq_setter_color_i,
+    input logic [LQ_DEPTH-1:0] rchk_lq_mark_i,
+    input logic [LQ_DEPTH-1:0] rchk_lq_replay_i
+);
+
+  // Pointers are plain counters modulo two laps when the depth is a power of two
+  localparam int unsigned PTR_WIDTH = LQ_INDEX_WIDTH + 1;
+  localparam int unsigned LAP = 2 * LQ_DEPTH;
+
+  typedef logic [PTR_WIDTH-1:0] count_ptr_t;
+  typedef logic [SQ_INDEX_WIDTH:0] sq_count_ptr_t;
+
+  if ((LQ_DEPTH != (1 << LQ_INDEX_WIDTH)) || (SQ_DEPTH != (1 << SQ_INDEX_WIDTH))) begin : g_depth
+    $error("the harness needs power-of-two queue depths, build with RDL_FORMAL_SMALL");
+  end
+
+  lq_ptr_t lq_top_tail_o;
+  logic [LQ_INDEX_WIDTH:0] lq_top_free_count_o;
+  lq_info_t [PIPE_COUNT-1:0] lq_agu_info_ag_o;
+  logic [PIPE_COUNT-1:0] lq_agu_issue_valid_ag_o;
+  lq_issue_t [PIPE_COUNT-1:0] lq_agu_issue_ag_o;
+  entry_color_t [PIPE_COUNT-1:0] lq_agu_color_ag_o;
+  logic lq_agu_color_held_ag_o;
+  rchk_load_t [LQ_DEPTH-1:0] lq_rchk_load_o;
+  data_t [LQ_DEPTH-1:0] lq_rchk_load_lanes_o;
+  byte_mask_t [LQ_DEPTH-1:0] lq_rchk_exception_o;
+  logic [LQ_DEPTH-1:0] lq_rchk_marked_o;
+  logic [LQ_DEPTH-1:0] lq_rchk_oldest_o;
+  retire_status_t lq_top_status_o;
+  lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train_o;
+  lq_collision_t lq_top_collision_o;
+
+  rdl_lq u_dut (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .top_lq_alloc_valid_i(top_lq_alloc_valid_i),
+      .top_lq_alloc_info_i(top_lq_alloc_info_i),
+      .lq_top_tail_o(lq_top_tail_o),
+      .lq_top_free_count_o(lq_top_free_count_o),
+      .agu_lq_info_index_ag_i(agu_lq_info_index_ag_i),
+      .lq_agu_info_ag_o(lq_agu_info_ag_o),
+      .lq_agu_issue_valid_ag_o(lq_agu_issue_valid_ag_o),
+      .lq_agu_issue_ag_o(lq_agu_issue_ag_o),
+      .agu_lq_issue_grant_ag_i(agu_lq_issue_grant_ag_i),
+      .agu_lq_park_valid_ag_i(agu_lq_park_valid_ag_i),
+      .agu_lq_park_ag_i(agu_lq_park_ag_i),
+      .agu_lq_result_valid_wb_i(agu_lq_result_valid_wb_i),
+      .agu_lq_result_wb_i(agu_lq_result_wb_i),
+      .top_lq_color_valid_i(top_lq_color_valid_i),
+      .top_lq_color_index_i(top_lq_color_index_i),
+      .top_lq_color_i(top_lq_color_i),
+      .mdp_lq_color_enable_i(mdp_lq_color_enable_i),
+      .mdp_lq_global_color_i(mdp_lq_global_color_i),
+      .lq_agu_color_ag_o(lq_agu_color_ag_o),
+      .lq_agu_color_held_ag_o(lq_agu_color_held_ag_o),
+      .sq_lq_oldest_unknown_valid_i(sq_lq_oldest_unknown_valid_i),
+      .sq_lq_oldest_unknown_i(sq_lq_oldest_unknown_i),
+      .sq_lq_retire_ptr_i(sq_lq_retire_ptr_i),
+      .sq_lq_data_valid_i(sq_lq_data_valid_i),
+      .sq_lq_head_i(sq_lq_head_i),
+      .sb_lq_valid_i(sb_lq_valid_i),
+      .mshr_lq_busy_i(mshr_lq_busy_i),
+      .top_lq_retire_valid_i(top_lq_retire_valid_i),
+      .top_lq_retire_index_i(top_lq_retire_index_i),
+      .top_lq_flush_valid_i(top_lq_flush_valid_i),
+      .top_lq_flush_index_i(top_lq_flush_index_i),
+      .lq_rchk_load_o(lq_rchk_load_o),
+      .lq_rchk_load_lanes_o(lq_rchk_load_lanes_o),
+      .rchk_lq_set_i(rchk_lq_set_i),
+      .rchk_lq_clear_i(rchk_lq_clear_i),
+      .rchk_lq_setter_i(rchk_lq_setter_i),
+      .top_lq_setter_color_i(top_lq_setter_color_i),
+      .rchk_lq_mark_i(rchk_lq_mark_i),
+      .lq_rchk_exception_o(lq_rchk_exception_o),
+      .lq_rchk_marked_o(lq_rchk_marked_o),
+      .lq_rchk_oldest_o(lq_rchk_oldest_o),
+      .rchk_lq_replay_i(rchk_lq_replay_i),
+      .lq_top_status_o(lq_top_status_o),
+      .lq_top_retire_train_o(lq_top_retire_train_o),
+      .lq_top_collision_o(lq_top_collision_o)
+  );
+
+  // Hold reset in the first cycle
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Read the entry array
+  lq_state_e [LQ_DEPTH-1:0] state;
+  lq_info_t [LQ_DEPTH-1:0] info;
+  entry_color_t [LQ_DEPTH-1:0] color;
+  addr_t [LQ_DEPTH-1:0] addr;
+  logic [LQ_DEPTH-1:0] addr_fault;
+
+  for (genvar e = 0; e < LQ_DEPTH; e++) begin : g_read
+    assign state[e] = u_dut.entry_state_q[e];
+    assign info[e] = u_dut.entry_info_q[e];
+    assign color[e] = u_dut.entry_color_q[e];
+    assign addr[e] = u_dut.entry_addr_q[e];
+    assign addr_fault[e] = u_dut.entry_addr_fault_q[e];
+  end
+
+  // Reference queue, kept by counting
+  count_ptr_t ref_head_q;
+  count_ptr_t ref_tail_q;
+  logic [LQ_DEPTH-1:0] ref_live_q;
+  lq_info_t [LQ_DEPTH-1:0] ref_info_q;
+
+  count_ptr_t occupancy;
+  count_ptr_t [LQ_DEPTH-1:0] entry_age;
+  count_ptr_t [LQ_DEPTH-1:0] entry_pointer;
+  logic [LQ_DEPTH-1:0] in_span;
+
+  always_comb begin
+    occupancy = ref_tail_q - ref_head_q;
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      entry_age[e] = count_ptr_t'(e) - {1'b0, ref_head_q[LQ_INDEX_WIDTH-1:0]};
+      entry_age[e][LQ_INDEX_WIDTH] = 1'b0;
+      entry_pointer[e] = ref_head_q + entry_age[e];
+      in_span[e] = entry_age[e] < occupancy;
+    end
+  end
+
+  // Count this cycle's requests
+  count_ptr_t retire_count;
+  count_ptr_t alloc_count;
+  count_ptr_t head_after_retire;
+  count_ptr_t alloc_base;
+  count_ptr_t [DISPATCH_WIDTH-1:0] alloc_pointer;
+  logic [LQ_DEPTH-1:0] retired;
+  logic [LQ_DEPTH-1:0] dropped;
+  logic [LQ_DEPTH-1:0] allocated;
+  lq_info_t [LQ_DEPTH-1:0] allocated_info;
+
+  always_comb begin
+    retire_count = '0;
+    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+      retire_count = retire_count + count_ptr_t'(top_lq_retire_valid_i[slot]);
+    end
+    head_after_retire = ref_head_q + retire_count;
+    alloc_base = top_lq_flush_valid_i ? count_ptr_t'(top_lq_flush_index_i) : ref_tail_q;
+    alloc_count = '0;
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      alloc_pointer[slot] = alloc_base + alloc_count;
+      alloc_count = alloc_count + count_ptr_t'(top_lq_alloc_valid_i[slot]);
+    end
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      retired[e] = entry_age[e] < retire_count;
+      dropped[e] = top_lq_flush_valid_i &&
+          ((entry_pointer[e] - count_ptr_t'(top_lq_flush_index_i)) <
+           (ref_tail_q - count_ptr_t'(top_lq_flush_index_i)));
+      allocated[e] = 1'b0;
+      allocated_info[e] = ref_info_q[e];
+      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+        if (top_lq_alloc_valid_i[slot] &&
+            (alloc_pointer[slot][LQ_INDEX_WIDTH-1:0] == LQ_INDEX_WIDTH'(e))) begin
+          allocated[e] = 1'b1;
+          allocated_info[e] = top_lq_alloc_info_i[slot];
+        end
+      end
+    end
+  end
+
+  // Advance the reference queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_head_q <= '0;
+      ref_tail_q <= '0;
+      ref_live_q <= '0;
+    end else begin
+      ref_head_q <= head_after_retire;
+      ref_tail_q <= alloc_base + alloc_count;
+      ref_live_q <= (ref_live_q & ~retired & ~dropped) | allocated;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ref_info_q <= allocated_info;
+  end
+
+  // Store older than a load's boundary
+  function automatic logic store_older(sq_ptr_t store, sq_ptr_t boundary);
+    sq_count_ptr_t gap;
+    gap = sq_count_ptr_t'(boundary) - sq_count_ptr_t'(store);
+    return (gap != '0) && (gap <= sq_count_ptr_t'(SQ_DEPTH));
+  endfunction
+
+  // Environment: retire, flush and allocation stay inside the queue
+  always_comb begin
+    if (rst_ni) begin
+      assume (retire_count <= occupancy);
+      for (int e = 0; e < LQ_DEPTH; e++) begin
+        if (retired[e]) begin
+          assume (lq_state_complete(state[e]));
+        end
+      end
+      if (top_lq_flush_valid_i) begin
+        assume ((count_ptr_t'(top_lq_flush_index_i) - head_after_retire) <=
+                (ref_tail_q - head_after_retire));
+      end
+      assume ({1'b0, alloc_count} <= {1'b0, count_ptr_t'(LQ_DEPTH)} -
+              {1'b0, alloc_base - ref_head_q});
+    end
+  end
+
+  // Environment: parks, results and grants name entries in the right state
+  always_comb begin
+    if (rst_ni) begin
+      for (int p = 0; p < PIPE_COUNT; p++) begin
+        logic [LQ_INDEX_WIDTH-1:0] park_index;
+        logic [LQ_INDEX_WIDTH-1:0] result_index;
+        park_index   = agu_lq_park_ag_i[p].index[LQ_INDEX_WIDTH-1:0];
+        result_index = agu_lq_result_wb_i[p].index.index;
+        if (agu_lq_park_valid_ag_i[p] && !dropped[park_index]) begin
+          assume (state[park_index] == LQ_ADDR_WAIT);
+          assume (count_ptr_t'(agu_lq_park_ag_i[p].index) == entry_pointer[park_index]);
+        end
+        if (agu_lq_result_valid_wb_i[p] && !dropped[result_index]) begin
+          assume ((state[result_index] == LQ_ADDR_WAIT) || (state[result_index] == LQ_IN_FLIGHT));
+          assume (count_ptr_t'(agu_lq_result_wb_i[p].index) == entry_pointer[result_index]);
+        end
+        if (agu_lq_result_valid_wb_i[p]) begin
+          assume (!(agu_lq_result_wb_i[p].performed && agu_lq_result_wb_i[p].exception));
+          assume (agu_lq_result_wb_i[p].performed || agu_lq_result_wb_i[p].exception ||
+                  (agu_lq_result_wb_i[p].wait_on.kind != WAIT_NONE));
+        end
+        assume (!agu_lq_issue_grant_ag_i[p] || lq_agu_issue_valid_ag_o[p]);
+      end
+      assume (!(&agu_lq_park_valid_ag_i) ||
+              (agu_lq_park_ag_i[0].index != agu_lq_park_ag_i[1].index));
+      assume (!(&agu_lq_result_valid_wb_i) ||
+              (agu_lq_result_wb_i[0].index != agu_lq_result_wb_i[1].index));
+    end
+  end
+
+  // Queue order and occupancy
+  always_comb begin
+    if (rst_ni) begin
+      assert (count_ptr_t'(u_dut.head_q) == ref_head_q);
+      assert (count_ptr_t'(u_dut.tail_q) == ref_tail_q);
+      assert (count_ptr_t'(lq_top_tail_o) == ref_tail_q);
+      assert (occupancy <= count_ptr_t'(LQ_DEPTH));
+      assert ({1'b0, lq_top_free_count_o} == {1'b0, count_ptr_t'(LQ_DEPTH)} - {1'b0, occupancy});
+      for (int e = 0; e < LQ_DEPTH; e++) begin
+        assert (state[e] <= LQ_FAULTED);
+        assert ((state[e] != LQ_EMPTY) == ref_live_q[e]);
+        assert (ref_live_q[e] == in_span[e]);
+        if (ref_live_q[e]) begin
+          assert (info[e] == ref_info_q[e]);
+        end
+      end
+    end
+  end
+
+  // Eligibility, conservative rule and color rule
+  logic [LQ_DEPTH-1:0] stores_known;
+  logic [LQ_DEPTH-1:0] eligible;
+  logic [LQ_DEPTH-1:0] request;
+
+  always_comb begin
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      stores_known[e] = !sq_lq_oldest_unknown_valid_i ||
+          !store_older(sq_lq_oldest_unknown_i, info[e].sq_boundary);
+      eligible[e] = stores_known[e] || (mdp_lq_color_enable_i && color[e].valid &&
+          (color[e].color <= mdp_lq_global_color_i));
+      request[e] = (state[e] == LQ_READY) && eligible[e];
+    end
+  end
+
+  // Find the two oldest requests by age
+  logic [PIPE_COUNT-1:0] pick_valid;
+  logic [PIPE_COUNT-1:0][LQ_INDEX_WIDTH-1:0] pick_index;
+
+  always_comb begin
+    pick_valid = '0;
+    pick_index = '0;
+    for (int age = LQ_DEPTH - 1; age >= 0; age--) begin
+      for (int e = 0; e < LQ_DEPTH; e++) begin
+        if (request[e] && (entry_age[e] == count_ptr_t'(age))) begin
+          pick_valid[1] = pick_valid[0];
+          pick_index[1] = pick_index[0];
+          pick_valid[0] = 1'b1;
+          pick_index[0] = LQ_INDEX_WIDTH'(e);
+        end
+      end
+    end
+  end
+
+  // Oldest-first candidates, one entry per pipe slot
+  always_comb begin
+    if (rst_ni) begin
+      for (int p = 0; p < PIPE_COUNT; p++) begin
+        assert (lq_agu_issue_valid_ag_o[p] == pick_valid[p]);
+        assert ((u_dut.candidate_onehot[p] & (u_dut.candidate_onehot[p] - 1'b1)) == '0);
+        assert ((u_dut.candidate_onehot[p] != '0) == pick_valid[p]);
+        if (pick_valid[p]) begin
+          assert (u_dut.candidate_onehot[p][pick_index[p]]);
+          assert (count_ptr_t'(lq_agu_issue_ag_o[p].index) == entry_pointer[pick_index[p]]);
+          assert (lq_agu_issue_ag_o[p].info == info[pick_index[p]]);
+          assert (lq_agu_issue_ag_o[p].addr == addr[pick_index[p]]);
+          assert (lq_agu_issue_ag_o[p].addr_fault == addr_fault[pick_index[p]]);
+        end
+        if (lq_agu_issue_valid_ag_o[p] && !mdp_lq_color_enable_i) begin
+          assert (!sq_lq_oldest_unknown_valid_i ||
+                  !store_older(sq_lq_oldest_unknown_i, lq_agu_issue_ag_o[p].info.sq_boundary));
+        end
+      end
+      assert ((u_dut.candidate_onehot[0] & u_dut.candidate_onehot[1]) == '0);
+    end
+  end
+
+  // A granted candidate is in flight next cycle
+  logic [PIPE_COUNT-1:0] granted_q;
+  logic [PIPE_COUNT-1:0][LQ_INDEX_WIDTH-1:0] granted_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q <= '0;
+    end else begin
+      for (int p = 0; p < PIPE_COUNT; p++) begin
+        granted_q[p] <= agu_lq_issue_grant_ag_i[p] && !dropped[pick_index[p]] &&
+            !allocated[pick_index[p]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    granted_index_q <= pick_index;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int p = 0; p < PIPE_COUNT; p++) begin
+        if (granted_q[p]) begin
+          assert (state[granted_index_q[p]] == LQ_IN_FLIGHT);
+        end
+      end
+    end
+  end
+
+  // Retire status stays inside the queue
+  always_comb begin
+    if (rst_ni) begin
+      assert ((count_ptr_t'(lq_top_status_o.ready_index) - ref_head_q) <= occupancy);
+      if (lq_top_status_o.replay_valid) begin
+        assert (state[lq_top_status_o.replay_index.index] == LQ_PERFORMED);
+        assert (count_ptr_t'(lq_top_status_o.replay_index) ==
+                entry_pointer[lq_top_status_o.replay_index.index]);
+      end
+    end
+  end
+
+  // Reach a full queue, a flush with allocation and retire, wrapped candidates, a replay and
+  // loads held back or issued while a store address is unknown
+  always_comb begin
+    if (rst_ni) begin
+      cover (occupancy == count_ptr_t'(LQ_DEPTH));
+      cover (top_lq_flush_valid_i && (alloc_count == 2) && (retire_count == 2));
+      cover (&lq_agu_issue_valid_ag_o && (pick_index[1] < pick_index[0]));
+      cover (lq_top_status_o.replay_valid);
+      cover (!mdp_lq_color_enable_i && sq_lq_oldest_unknown_valid_i && lq_agu_issue_valid_ag_o[0]);
+      cover (!mdp_lq_color_enable_i && ((state[0] == LQ_READY) && !stores_known[0]) &&
+             lq_agu_issue_valid_ag_o[0]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,22 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 10
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D RDL_FORMAL_SMALL rdl_pkg.sv rdl_rchk_pkg.sv rdl_sq.sv rdl_sq_formal.sv --top rdl_sq_formal
+prep -top rdl_sq_formal
+
+[files]
+rtl/pkg/rdl_pkg.sv
+rtl/rchk/rdl_rchk_pkg.sv
+rtl/sq/rdl_sq.sv
+dv/formal/sq/rdl_sq_formal.sv

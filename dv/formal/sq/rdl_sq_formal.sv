@@ -1,0 +1,539 @@
+// Store queue proof harness
+
+module rdl_sq_formal
+  import rdl_pkg::*;
+  import rdl_rchk_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [DISPATCH_WIDTH-1:0] top_sq_alloc_valid_i,
+    input sq_info_t [DISPATCH_WIDTH-1:0] top_sq_alloc_info_i,
+    input sq_ptr_t [PIPE_COUNT-1:0] agu_sq_info_index_ag_i,
+    input logic agu_sq_issue_grant_ag_i,
+    input logic [PIPE_COUNT-1:0] agu_sq_park_valid_ag_i,
+    input park_t [PIPE_COUNT-1:0] agu_sq_park_ag_i,
+    input logic [DISPATCH_WIDTH-1:0] top_sq_color_valid_i,
+    input sq_ptr_t [DISPATCH_WIDTH-1:0] top_sq_color_index_i,
+    input color_t [DISPATCH_WIDTH-1:0] top_sq_color_i,
+    input logic top_sq_data_valid_i,
+    input data_issue_t top_sq_data_i,
+    input logic [PIPE_COUNT-1:0] agu_sq_result_valid_wb_i,
+    input sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb_i,
+    input logic [PIPE_COUNT-1:0] agu_sq_fwd_valid_tag_i,
+    input fwd_req_t [PIPE_COUNT-1:0] agu_sq_fwd_tag_i,
+    input logic [RETIRE_WIDTH-1:0] top_sq_retire_valid_i,
+    input sq_ptr_t [RETIRE_WIDTH-1:0] top_sq_retire_index_i,
+    input logic top_sq_flush_valid_i,
+    input sq_ptr_t top_sq_flush_index_i,
+    input logic sb_sq_commit_ready_i
+);
+
+  // Pointers are plain counters modulo two laps when the depth is a power of two
+  localparam int unsigned PTR_WIDTH = SQ_INDEX_WIDTH + 1;
+  localparam int unsigned DATA_WIDTH = 2;
+
+  // Address states, as encoded in rdl_sq
+  localparam logic [2:0] STATE_PENDING = 3'd0;
+  localparam logic [2:0] STATE_PARKED = 3'd1;
+  localparam logic [2:0] STATE_FLIGHT = 3'd2;
+  localparam logic [2:0] STATE_KNOWN = 3'd3;
+  localparam logic [2:0] STATE_FAULT = 3'd4;
+
+  typedef logic [PTR_WIDTH-1:0] count_ptr_t;
+  typedef logic [DATA_WIDTH-1:0] small_data_t;
+  typedef logic [DW_ADDR_WIDTH-1:0] dw_addr_t;
+
+  if (SQ_DEPTH != (1 << SQ_INDEX_WIDTH)) begin : g_depth
+    $error("the harness needs a power-of-two queue depth, build with RDL_FORMAL_SMALL");
+  end
+
+  sq_ptr_t sq_top_tail_o;
+  logic [SQ_INDEX_WIDTH:0] sq_top_free_count_o;
+  sq_info_t [PIPE_COUNT-1:0] sq_agu_info_ag_o;
+  logic sq_agu_issue_valid_ag_o;
+  sq_issue_t sq_agu_issue_ag_o;
+  entry_color_t [RETIRE_WIDTH-1:0] sq_top_retire_color_o;
+  fwd_resp_t [PIPE_COUNT-1:0] sq_agu_fwd_data_o;
+  logic sq_lq_oldest_unknown_valid_o;
+  sq_ptr_t sq_lq_oldest_unknown_o;
+  logic [SQ_DEPTH-1:0] sq_lq_data_valid_o;
+  sq_ptr_t sq_lq_head_o;
+  sq_ptr_t sq_lq_retire_ptr_o;
+  logic [RETIRE_WIDTH-1:0] sq_rchk_stage_valid_o;
+  rchk_store_t [RETIRE_WIDTH-1:0] sq_rchk_stage_o;
+  data_t [RETIRE_WIDTH-1:0] sq_rchk_stage_lanes_o;
+  logic sq_sb_commit_valid_o;
+  sb_commit_t sq_sb_commit_o;
+
+  rdl_sq u_dut (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .top_sq_alloc_valid_i(top_sq_alloc_valid_i),
+      .top_sq_alloc_info_i(top_sq_alloc_info_i),
+      .sq_top_tail_o(sq_top_tail_o),
+      .sq_top_free_count_o(sq_top_free_count_o),
+      .agu_sq_info_index_ag_i(agu_sq_info_index_ag_i),
+      .sq_agu_info_ag_o(sq_agu_info_ag_o),
+      .sq_agu_issue_valid_ag_o(sq_agu_issue_valid_ag_o),
+      .sq_agu_issue_ag_o(sq_agu_issue_ag_o),
+      .agu_sq_issue_grant_ag_i(agu_sq_issue_grant_ag_i),
+      .agu_sq_park_valid_ag_i(agu_sq_park_valid_ag_i),
+      .agu_sq_park_ag_i(agu_sq_park_ag_i),
+      .top_sq_color_valid_i(top_sq_color_valid_i),
+      .top_sq_color_index_i(top_sq_color_index_i),
+      .top_sq_color_i(top_sq_color_i),
+      .sq_top_retire_color_o(sq_top_retire_color_o),
+      .top_sq_data_valid_i(top_sq_data_valid_i),
+      .top_sq_data_i(top_sq_data_i),
+      .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb_i),
+      .agu_sq_result_wb_i(agu_sq_result_wb_i),
+      .agu_sq_fwd_valid_tag_i(agu_sq_fwd_valid_tag_i),
+      .agu_sq_fwd_tag_i(agu_sq_fwd_tag_i),
+      .sq_agu_fwd_data_o(sq_agu_fwd_data_o),
+      .sq_lq_oldest_unknown_valid_o(sq_lq_oldest_unknown_valid_o),
+      .sq_lq_oldest_unknown_o(sq_lq_oldest_unknown_o),
+      .sq_lq_data_valid_o(sq_lq_data_valid_o),
+      .sq_lq_head_o(sq_lq_head_o),
+      .sq_lq_retire_ptr_o(sq_lq_retire_ptr_o),
+      .sq_rchk_stage_valid_o(sq_rchk_stage_valid_o),
+      .sq_rchk_stage_o(sq_rchk_stage_o),
+      .sq_rchk_stage_lanes_o(sq_rchk_stage_lanes_o),
+      .top_sq_retire_valid_i(top_sq_retire_valid_i),
+      .top_sq_retire_index_i(top_sq_retire_index_i),
+      .top_sq_flush_valid_i(top_sq_flush_valid_i),
+      .top_sq_flush_index_i(top_sq_flush_index_i),
+      .sq_sb_commit_valid_o(sq_sb_commit_valid_o),
+      .sq_sb_commit_o(sq_sb_commit_o),
+      .sb_sq_commit_ready_i(sb_sq_commit_ready_i)
+  );
+
+  // Hold reset in the first cycle
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Byte lanes of a store, written out again from the access size
+  function automatic byte_mask_t store_bytes(mem_size_e size, logic [DW_OFFSET_WIDTH-1:0] offset);
+    logic [2*DW_BYTES-1:0] wide;
+    wide = ((2 * DW_BYTES)'(1) << (1 << size)) - (2 * DW_BYTES)'(1);
+    return byte_mask_t'(wide << offset);
+  endfunction
+
+  // Read the entry array
+  logic [SQ_DEPTH-1:0] valid;
+  logic [SQ_DEPTH-1:0] data_valid;
+  logic [SQ_DEPTH-1:0][2:0] addr_state;
+  sq_info_t [SQ_DEPTH-1:0] info;
+  addr_t [SQ_DEPTH-1:0] addr;
+  logic [SQ_DEPTH-1:0] addr_fault;
+  data_t [SQ_DEPTH-1:0] data;
+
+  for (genvar e = 0; e < SQ_DEPTH; e++) begin : g_read
+    assign valid[e] = u_dut.valid_q[e];
+    assign data_valid[e] = u_dut.data_valid_q[e];
+    assign addr_state[e] = u_dut.addr_state_q[e];
+    assign info[e] = u_dut.info_q[e];
+    assign addr[e] = u_dut.addr_q[e];
+    assign addr_fault[e] = u_dut.addr_fault_q[e];
+    assign data[e] = u_dut.data_q[e];
+  end
+
+  // Reference queue, kept by counting
+  count_ptr_t ref_head_q;
+  count_ptr_t ref_retire_q;
+  count_ptr_t ref_tail_q;
+  logic [SQ_DEPTH-1:0] ref_live_q;
+  logic [SQ_DEPTH-1:0] ref_data_valid_q;
+  logic [SQ_DEPTH-1:0][2:0] ref_state_q;
+  sq_info_t [SQ_DEPTH-1:0] ref_info_q;
+  addr_t [SQ_DEPTH-1:0] ref_addr_q;
+  logic [SQ_DEPTH-1:0] ref_addr_fault_q;
+  small_data_t [SQ_DEPTH-1:0] ref_data_q;
+
+  count_ptr_t occupancy;
+  count_ptr_t [SQ_DEPTH-1:0] entry_age;
+  count_ptr_t [SQ_DEPTH-1:0] entry_pointer;
+  logic [SQ_DEPTH-1:0] in_span;
+  logic [SQ_DEPTH-1:0] committed;
+  logic [SQ_DEPTH-1:0] unknown;
+  logic [SQ_DEPTH-1:0] parked;
+  logic [SQ_DEPTH-1:0] known;
+  byte_mask_t [SQ_DEPTH-1:0] entry_bytes;
+
+  always_comb begin
+    occupancy = ref_tail_q - ref_head_q;
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      entry_age[e] = count_ptr_t'(e) - {1'b0, ref_head_q[SQ_INDEX_WIDTH-1:0]};
+      entry_age[e][SQ_INDEX_WIDTH] = 1'b0;
+      entry_pointer[e] = ref_head_q + entry_age[e];
+      in_span[e] = entry_age[e] < occupancy;
+      committed[e] = entry_age[e] < (ref_retire_q - ref_head_q);
+      unknown[e] = ref_live_q[e] && (ref_state_q[e] <= STATE_FLIGHT);
+      parked[e] = ref_live_q[e] && (ref_state_q[e] == STATE_PARKED);
+      known[e] = ref_live_q[e] && (ref_state_q[e] == STATE_KNOWN);
+      entry_bytes[e] = store_bytes(ref_info_q[e].opcode.size, ref_addr_q[e][DW_OFFSET_WIDTH-1:0]);
+    end
+  end
+
+  // Oldest unknown and oldest parked entries, by age
+  logic unknown_found;
+  logic [SQ_INDEX_WIDTH-1:0] unknown_index;
+  logic parked_found;
+  logic [SQ_INDEX_WIDTH-1:0] parked_index;
+
+  always_comb begin
+    unknown_found = 1'b0;
+    unknown_index = '0;
+    parked_found  = 1'b0;
+    parked_index  = '0;
+    for (int age = SQ_DEPTH - 1; age >= 0; age--) begin
+      for (int e = 0; e < SQ_DEPTH; e++) begin
+        if (entry_age[e] == count_ptr_t'(age)) begin
+          if (unknown[e]) begin
+            unknown_found = 1'b1;
+            unknown_index = SQ_INDEX_WIDTH'(e);
+          end
+          if (parked[e]) begin
+            parked_found = 1'b1;
+            parked_index = SQ_INDEX_WIDTH'(e);
+          end
+        end
+      end
+    end
+  end
+
+  // Count this cycle's requests
+  count_ptr_t retire_count;
+  count_ptr_t alloc_count;
+  count_ptr_t retire_after;
+  count_ptr_t alloc_base;
+  count_ptr_t [DISPATCH_WIDTH-1:0] alloc_pointer;
+  logic commit_fire;
+  logic [SQ_DEPTH-1:0] dropped;
+  logic [SQ_DEPTH-1:0] allocated;
+  sq_info_t [SQ_DEPTH-1:0] allocated_info;
+
+  assign commit_fire = sq_sb_commit_valid_o && sb_sq_commit_ready_i;
+
+  always_comb begin
+    retire_count = '0;
+    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+      retire_count = retire_count + count_ptr_t'(top_sq_retire_valid_i[slot]);
+    end
+    retire_after = ref_retire_q + retire_count;
+    alloc_base   = top_sq_flush_valid_i ? count_ptr_t'(top_sq_flush_index_i) : ref_tail_q;
+    alloc_count  = '0;
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      alloc_pointer[slot] = alloc_base + alloc_count;
+      alloc_count = alloc_count + count_ptr_t'(top_sq_alloc_valid_i[slot]);
+    end
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      dropped[e] = top_sq_flush_valid_i &&
+          ((entry_pointer[e] - count_ptr_t'(top_sq_flush_index_i)) <
+           (ref_tail_q - count_ptr_t'(top_sq_flush_index_i)));
+      allocated[e] = 1'b0;
+      allocated_info[e] = ref_info_q[e];
+      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+        if (top_sq_alloc_valid_i[slot] &&
+            (alloc_pointer[slot][SQ_INDEX_WIDTH-1:0] == SQ_INDEX_WIDTH'(e))) begin
+          allocated[e] = 1'b1;
+          allocated_info[e] = top_sq_alloc_info_i[slot];
+        end
+      end
+    end
+  end
+
+  // Decode parks, results and data per entry
+  logic [SQ_DEPTH-1:0] park_hit;
+  logic [SQ_DEPTH-1:0] result_hit;
+  logic [SQ_DEPTH-1:0] data_hit;
+  logic [SQ_DEPTH-1:0][2:0] next_state;
+  addr_t [SQ_DEPTH-1:0] next_addr;
+  logic [SQ_DEPTH-1:0] next_addr_fault;
+
+  always_comb begin
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      park_hit[e] = 1'b0;
+      result_hit[e] = 1'b0;
+      next_state[e] = ref_state_q[e];
+      next_addr[e] = ref_addr_q[e];
+      next_addr_fault[e] = ref_addr_fault_q[e];
+      data_hit[e] = top_sq_data_valid_i && (top_sq_data_i.index.index == SQ_INDEX_WIDTH'(e));
+      for (int p = 0; p < PIPE_COUNT; p++) begin
+        if (agu_sq_park_valid_ag_i[p] &&
+            (agu_sq_park_ag_i[p].index[SQ_INDEX_WIDTH-1:0] == SQ_INDEX_WIDTH'(e))) begin
+          park_hit[e] = 1'b1;
+          next_addr[e] = agu_sq_park_ag_i[p].addr;
+          next_addr_fault[e] = agu_sq_park_ag_i[p].addr_fault;
+        end
+      end
+      for (int p = 0; p < PIPE_COUNT; p++) begin
+        if (agu_sq_result_valid_wb_i[p] && (agu_sq_result_wb_i[p].index.index == SQ_INDEX_WIDTH'(e))) begin
+          result_hit[e] = 1'b1;
+          next_addr[e] = agu_sq_result_wb_i[p].addr;
+          next_addr_fault[e] = 1'b0;
+          next_state[e] = agu_sq_result_wb_i[p].exception ? STATE_FAULT :
+              (agu_sq_result_wb_i[p].done ? STATE_KNOWN : STATE_PARKED);
+        end
+      end
+      if (allocated[e]) begin
+        next_state[e] = STATE_PENDING;
+      end else if (!result_hit[e] && park_hit[e]) begin
+        next_state[e] = STATE_PARKED;
+      end else if (!result_hit[e] && agu_sq_issue_grant_ag_i && parked_found &&
+                   (parked_index == SQ_INDEX_WIDTH'(e))) begin
+        next_state[e] = STATE_FLIGHT;
+      end
+    end
+  end
+
+  // Advance the reference queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_head_q <= '0;
+      ref_retire_q <= '0;
+      ref_tail_q <= '0;
+      ref_live_q <= '0;
+      ref_data_valid_q <= '0;
+      ref_state_q <= '0;
+    end else begin
+      ref_head_q   <= ref_head_q + count_ptr_t'(commit_fire);
+      ref_retire_q <= retire_after;
+      ref_tail_q   <= alloc_base + alloc_count;
+      for (int e = 0; e < SQ_DEPTH; e++) begin
+        ref_live_q[e] <= allocated[e] ||
+            (ref_live_q[e] && !dropped[e] && !(commit_fire && (entry_age[e] == '0)));
+        ref_data_valid_q[e] <= !allocated[e] && (ref_data_valid_q[e] || data_hit[e]);
+        ref_state_q[e] <= next_state[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ref_info_q <= allocated_info;
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      if (park_hit[e] || result_hit[e]) begin
+        ref_addr_q[e] <= next_addr[e];
+        ref_addr_fault_q[e] <= next_addr_fault[e];
+      end
+      if (data_hit[e]) begin
+        ref_data_q[e] <= small_data_t'(top_sq_data_i.data);
+      end
+    end
+  end
+
+  // Environment: retire, flush and allocation stay inside the queue
+  always_comb begin
+    if (rst_ni) begin
+      assume (retire_count <= (ref_tail_q - ref_retire_q));
+      for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+        count_ptr_t retiring;
+        retiring = ref_retire_q + ((slot == 1) ? count_ptr_t'(top_sq_retire_valid_i[0]) : '0);
+        if (top_sq_retire_valid_i[slot]) begin
+          assume (known[retiring[SQ_INDEX_WIDTH-1:0]]);
+        end
+      end
+      if (top_sq_flush_valid_i) begin
+        assume ((count_ptr_t'(top_sq_flush_index_i) - retire_after) <= (ref_tail_q - retire_after));
+      end
+      assume ({1'b0, alloc_count} <= {1'b0, count_ptr_t'(SQ_DEPTH)} -
+              {1'b0, alloc_base - ref_head_q});
+    end
+  end
+
+  // Environment: parks, results and data name live entries in the right state
+  always_comb begin
+    if (rst_ni) begin
+      for (int p = 0; p < PIPE_COUNT; p++) begin
+        logic [SQ_INDEX_WIDTH-1:0] park_index;
+        logic [SQ_INDEX_WIDTH-1:0] result_index;
+        park_index   = agu_sq_park_ag_i[p].index[SQ_INDEX_WIDTH-1:0];
+        result_index = agu_sq_result_wb_i[p].index.index;
+        if (agu_sq_park_valid_ag_i[p]) begin
+          assume (ref_live_q[park_index] && (ref_state_q[park_index] == STATE_PENDING));
+          assume (count_ptr_t'(agu_sq_park_ag_i[p].index) == entry_pointer[park_index]);
+        end
+        if (agu_sq_result_valid_wb_i[p]) begin
+          assume (ref_live_q[result_index] && ((ref_state_q[result_index] == STATE_PENDING) ||
+                  (ref_state_q[result_index] == STATE_FLIGHT)));
+          assume (count_ptr_t'(agu_sq_result_wb_i[p].index) == entry_pointer[result_index]);
+        end
+      end
+      assume (!(&agu_sq_park_valid_ag_i) ||
+              (agu_sq_park_ag_i[0].index != agu_sq_park_ag_i[1].index));
+      assume (!(&agu_sq_result_valid_wb_i) ||
+              (agu_sq_result_wb_i[0].index != agu_sq_result_wb_i[1].index));
+      assume (!agu_sq_issue_grant_ag_i || sq_agu_issue_valid_ag_o);
+      if (top_sq_data_valid_i) begin
+        assume (ref_live_q[top_sq_data_i.index.index] && !ref_data_valid_q[top_sq_data_i.index.index]);
+        assume (count_ptr_t'(top_sq_data_i.index) == entry_pointer[top_sq_data_i.index.index]);
+      end
+    end
+    // Two-bit store data
+    assume (top_sq_data_i.data[XLEN-1:DATA_WIDTH] == '0);
+  end
+
+  // Queue order and occupancy
+  always_comb begin
+    if (rst_ni) begin
+      assert (count_ptr_t'(u_dut.head_q) == ref_head_q);
+      assert (count_ptr_t'(u_dut.retire_ptr_q) == ref_retire_q);
+      assert (count_ptr_t'(u_dut.tail_q) == ref_tail_q);
+      assert (count_ptr_t'(sq_top_tail_o) == ref_tail_q);
+      assert (count_ptr_t'(sq_lq_head_o) == ref_head_q);
+      assert (count_ptr_t'(sq_lq_retire_ptr_o) == ref_retire_q);
+      assert (occupancy <= count_ptr_t'(SQ_DEPTH));
+      assert ((ref_retire_q - ref_head_q) <= occupancy);
+      assert ({1'b0, sq_top_free_count_o} == {1'b0, count_ptr_t'(SQ_DEPTH)} - {1'b0, occupancy});
+      for (int e = 0; e < SQ_DEPTH; e++) begin
+        assert (valid[e] == ref_live_q[e]);
+        assert (ref_live_q[e] == in_span[e]);
+        assert (sq_lq_data_valid_o[e] == (ref_live_q[e] && ref_data_valid_q[e]));
+        if (ref_live_q[e]) begin
+          assert (info[e] == ref_info_q[e]);
+          assert (addr_state[e] == ref_state_q[e]);
+          assert (data_valid[e] == ref_data_valid_q[e]);
+          if (ref_state_q[e] != STATE_PENDING) begin
+            assert (addr[e] == ref_addr_q[e]);
+            assert (addr_fault[e] == ref_addr_fault_q[e]);
+          end
+          if (ref_data_valid_q[e]) begin
+            assert (data[e] == data_t'(ref_data_q[e]));
+          end
+        end
+        if (committed[e]) begin
+          assert (known[e]);
+        end
+      end
+    end
+  end
+
+  // Oldest unknown address and oldest parked store
+  always_comb begin
+    if (rst_ni) begin
+      assert (sq_lq_oldest_unknown_valid_o == unknown_found);
+      if (unknown_found) begin
+        assert (count_ptr_t'(sq_lq_oldest_unknown_o) == entry_pointer[unknown_index]);
+      end
+      assert (sq_agu_issue_valid_ag_o == parked_found);
+      if (parked_found) begin
+        assert (count_ptr_t'(sq_agu_issue_ag_o.index) == entry_pointer[parked_index]);
+        assert (sq_agu_issue_ag_o.info == ref_info_q[parked_index]);
+        assert (sq_agu_issue_ag_o.addr == ref_addr_q[parked_index]);
+        assert (sq_agu_issue_ag_o.addr_fault == ref_addr_fault_q[parked_index]);
+      end
+    end
+  end
+
+  // Forwarding reference, youngest older overlapping store at TAG
+  typedef struct packed {
+    logic lookup;
+    logic overlap;
+    logic covers;
+    logic data_present;
+    count_ptr_t store;
+    small_data_t data;
+    logic [DW_OFFSET_WIDTH-1:0] offset;
+  } fwd_expect_t;
+
+  fwd_expect_t [PIPE_COUNT-1:0] fwd_expect;
+  fwd_expect_t [PIPE_COUNT-1:0] fwd_expect_q;
+
+  always_comb begin
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      fwd_expect[p] = '0;
+      fwd_expect[p].lookup = agu_sq_fwd_valid_tag_i[p];
+      for (int age = 0; age < SQ_DEPTH; age++) begin
+        for (int e = 0; e < SQ_DEPTH; e++) begin
+          count_ptr_t gap;
+          gap = count_ptr_t'(agu_sq_fwd_tag_i[p].sq_boundary) - entry_pointer[e];
+          if ((entry_age[e] == count_ptr_t'(age)) && known[e] && (gap != '0) &&
+              (gap <= count_ptr_t'(SQ_DEPTH)) &&
+              (dw_addr_t'(ref_addr_q[e] >> DW_OFFSET_WIDTH) ==
+               dw_addr_t'(agu_sq_fwd_tag_i[p].paddr >> DW_OFFSET_WIDTH)) &&
+              ((entry_bytes[e] & agu_sq_fwd_tag_i[p].byte_mask) != '0)) begin
+            fwd_expect[p].overlap = agu_sq_fwd_valid_tag_i[p];
+            fwd_expect[p].covers = (agu_sq_fwd_tag_i[p].byte_mask & ~entry_bytes[e]) == '0;
+            fwd_expect[p].data_present = ref_data_valid_q[e];
+            fwd_expect[p].store = entry_pointer[e];
+            fwd_expect[p].data = ref_data_q[e];
+            fwd_expect[p].offset = ref_addr_q[e][DW_OFFSET_WIDTH-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_expect_q <= '0;
+    end else begin
+      fwd_expect_q <= fwd_expect;
+    end
+  end
+
+  // Forwarding answer in DATA
+  always_comb begin
+    if (rst_ni) begin
+      for (int p = 0; p < PIPE_COUNT; p++) begin
+        assert (sq_agu_fwd_data_o[p].overlap == fwd_expect_q[p].overlap);
+        assert (sq_agu_fwd_data_o[p].hit == (fwd_expect_q[p].overlap && fwd_expect_q[p].covers &&
+                fwd_expect_q[p].data_present));
+        if (sq_agu_fwd_data_o[p].hit) begin
+          assert (fwd_expect_q[p].covers);
+          assert (sq_agu_fwd_data_o[p].lanes ==
+                  (data_t'(fwd_expect_q[p].data) << {fwd_expect_q[p].offset, 3'b000}));
+        end
+        if (!fwd_expect_q[p].overlap || (fwd_expect_q[p].covers && fwd_expect_q[p].data_present))
+        begin
+          assert (sq_agu_fwd_data_o[p].wait_on.kind == WAIT_NONE);
+        end else begin
+          assert (sq_agu_fwd_data_o[p].wait_on.kind ==
+                  (fwd_expect_q[p].covers ? WAIT_STORE_DATA : WAIT_SQ_LEAVE));
+          assert (sq_agu_fwd_data_o[p].wait_on.id == WAIT_ID_WIDTH'(fwd_expect_q[p].store));
+        end
+      end
+    end
+  end
+
+  // Committed stores leave from the head in order
+  logic [SQ_INDEX_WIDTH-1:0] head_index;
+
+  assign head_index = ref_head_q[SQ_INDEX_WIDTH-1:0];
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (sq_sb_commit_valid_o == ((ref_retire_q != ref_head_q) && ref_data_valid_q[head_index]));
+      if (sq_sb_commit_valid_o) begin
+        assert (sq_sb_commit_o.dw_addr == dw_addr_t'(ref_addr_q[head_index] >> DW_OFFSET_WIDTH));
+        assert (sq_sb_commit_o.byte_mask == entry_bytes[head_index]);
+        assert (sq_sb_commit_o.lanes ==
+                (data_t'(ref_data_q[head_index]) << {ref_addr_q[head_index][DW_OFFSET_WIDTH-1:0], 3'b000}));
+      end
+    end
+  end
+
+  // Reach a full queue, a forwarding hit, a partial cover, a commit with a flush, a store one
+  // lap behind the boundary and a wrapped oldest unknown address
+  always_comb begin
+    if (rst_ni) begin
+      cover (occupancy == count_ptr_t'(SQ_DEPTH));
+      cover (sq_agu_fwd_data_o[0].hit && (sq_agu_fwd_data_o[0].lanes != '0));
+      cover (sq_agu_fwd_data_o[1].wait_on.kind == WAIT_SQ_LEAVE);
+      cover (commit_fire && top_sq_flush_valid_i && (alloc_count == 2));
+      cover ((occupancy == count_ptr_t'(SQ_DEPTH)) && fwd_expect[0].overlap &&
+             (count_ptr_t'(agu_sq_fwd_tag_i[0].sq_boundary) == ref_tail_q) &&
+             (fwd_expect[0].store == ref_head_q));
+      cover (unknown_found && (unknown_index < head_index));
+    end
+  end
+
+endmodule
