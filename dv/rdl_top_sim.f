@@ -12,3 +12,4 @@ rtl/assert/rdl_rchk_checker.sv
 rtl/assert/rdl_sb_checker.sv
 rtl/assert/rdl_sq_checker.sv
 rtl/assert/rdl_tlb_checker.sv
+rtl/assert/rdl_top_checker.sv

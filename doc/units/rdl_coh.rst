@@ -8,6 +8,10 @@ Channels
 
 Each channel is passed through as wires, with valid, ready and payload unchanged, so no bubble and no register is added. The port buffers in ``rdl_top`` hold two messages per channel.
 
+The request port has a full register toward the L2 and a skid entry behind it that keeps every field but the data. When a PutM beat moves from the skid to the port register, its data is read again from the victim entry in ``rdl_mshr``, which keeps the line until the PutAck. A Get carries no data. The L2 must send a PutAck only after it has taken both beats of the PutM, and the top-level checker reports an early one.
+
+The snoop response buffer keeps only ``txn_id`` and ``line_addr``, because GrantAck is the only snoop response in this release. Its ``op`` is ``SRESP_GRANT_ACK``, and ``beat`` and ``data`` are zero.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 30 42
@@ -33,12 +37,27 @@ Each channel is passed through as wires, with valid, ready and payload unchanged
 Registers
 ---------
 
-The agent has no registers in this release. ``clk_i`` and ``rst_ni`` are kept in the port list for the snoop pipeline.
+The agent has no registers in this release. ``clk_i`` and ``rst_ni`` are kept in the port list for the snoop pipeline. The cluster port buffers in ``rdl_top`` count as follows in synthesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Buffer
+     - Flip-flops
+   * - request port register and skid
+     - 342 (298 for the register, 42 for the skid, 2 valid bits)
+   * - response buffer
+     - 532
+   * - snoop response buffer
+     - 80
 
 Assertions
 ----------
 
-``rtl/assert/rdl_coh_checker.sv`` is bound into ``rdl_coh``. It checks that no snoop is offered, since a single-core system sends none, that snoop ready never rises while one is, that all three channels pass without delay or change, that the request and snoop response stay stable under backpressure, that PutM beats are adjacent and that only GrantAck goes out on the snoop response channel.
+``rtl/assert/rdl_coh_checker.sv`` is bound into ``rdl_coh``. It checks that no snoop is offered, since a single-core system sends none, that snoop ready never rises while one is, that all three channels pass without delay or change, that the request and snoop response stay stable under backpressure, that PutM beats are adjacent and that only GrantAck, with beat 0 and no data, goes out on the snoop response channel.
+
+``rtl/assert/rdl_top_checker.sv`` is bound into ``rdl_top``. It checks that the request port skid hands over the data that entered it, that the skid is used only behind a full port register, that request ready follows the skid, that both cluster outputs stay stable under backpressure, and that no PutAck arrives before the L2 has taken both beats of its PutM.
 
 Testing
 -------
@@ -48,4 +67,4 @@ The agent is tested together with ``rdl_mshr`` by ``make -f dv/unit/mshr/unit.mk
 Not built yet
 -------------
 
-Snoop handling (a snoop matched against the MSHRs and victim entries, ``SNOOP_INV`` and ``SNOOP_SHARED``, ``SRESP_SNOOP_ACK`` and ``SRESP_SNOOP_ACK_DATA``) and the LR reservation will be added in this unit. Snoop responses will then share the snoop response channel with GrantAck.
+Snoop handling (a snoop matched against the MSHRs and victim entries, ``SNOOP_INV`` and ``SNOOP_SHARED``, ``SRESP_SNOOP_ACK`` and ``SRESP_SNOOP_ACK_DATA``) and the LR reservation will be added in this unit. Snoop responses will then share the snoop response channel with GrantAck, and the snoop response buffer will need its ``beat`` and ``data`` fields back.

@@ -230,6 +230,9 @@ Ports
    * - ``mshr_coh_grant_ack_*``
      - out
      - GrantAck toward ``rdl_coh``
+   * - ``mshr_top_victim_data_o``
+     - out
+     - data of both victim entries, from registers, read by the request port skid in ``rdl_top``
 
 The victim answer must depend only on the set, the exclude mask and the cache's own state. ``mshr_dc_line_valid_o`` depends on it combinationally, and the unit does not look at ``dc_mshr_line_ready_i`` before it raises valid.
 
@@ -266,20 +269,24 @@ Registers
      - 12
    * - Eviction history, two cycles
      - yes
-     - 20
+     - 2
    * - Round robin pointers, request and GrantAck selects
      - yes
      - 17
    * - Total
      -
-     - 2,024
+     - 2,006
 
-Synthesis of ``rdl_mshr`` alone reports the same 2,024 flip-flops, 108 of them with reset. The figure is 24 above the 2,000 guide. The victim and fill data (1,536 bits) make up most of it.
+The eviction history keeps only a valid bit per cycle. No line operation is offered in the cycle after an eviction is taken, so the line operation register still holds the owner and way of that eviction in both cycles the history covers, and the set is read from the owner's entry.
+
+A victim entry keeps its data from the eviction response until the PutAck, and ``mshr_top_victim_data_o`` shows it. The request port skid in ``rdl_top`` depends on this, because it holds no data and reads a waiting PutM beat again from the entry.
+
+Synthesis reports 2,006 flip-flops for ``rdl_mshr``, 6 above the 2,000 guide. The victim and fill data (1,536 bits) make up most of it. The fill buffer cannot share storage with the response port buffer without lowering ``lsu_l2_resp_ready_o`` earlier than today. With a full fill buffer waiting for the cache, the port buffer still takes two more beats.
 
 Assertions
 ----------
 
-``rtl/assert/rdl_mshr_checker.sv`` is bound into ``rdl_mshr``. It checks that no two MSHRs hold one line, that both pipes asking for one line get one answer, that an allocation takes a free entry and two allocations differ, and that a busy bit rises only after an allocation. On the cache side it checks that a line request stays stable until ready, that a new eviction uses the offered and allowed way, that only one operation is in flight, that responses and done pulses match it, and that the evicted state agrees with the dirty decision. On the cluster side it checks stable requests and GrantAcks under backpressure, adjacent PutM beats, that no Get goes out for a line in a victim entry, that a PutAck is always taken and names a victim entry waiting for it, that a grant names an MSHR waiting for it, and that grant beats come in order.
+``rtl/assert/rdl_mshr_checker.sv`` is bound into ``rdl_mshr``. It checks that no two MSHRs hold one line, that both pipes asking for one line get one answer, that an allocation takes a free entry and two allocations differ, and that a busy bit rises only after an allocation. On the cache side it checks that a line request stays stable until ready, that a new eviction uses the offered and allowed way, that only one operation is in flight, that responses and done pulses match it, and that the evicted state agrees with the dirty decision. On the cluster side it checks stable requests and GrantAcks under backpressure, adjacent PutM beats, that no Get goes out for a line in a victim entry, that a PutAck is always taken and names a victim entry waiting for it, that a grant names an MSHR waiting for it, that grant beats come in order, and that a victim entry's data does not change between its eviction response and its PutAck.
 
 Testing
 -------

@@ -83,6 +83,11 @@ module rdl_coh_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       coh_top_sresp_valid_o |-> coh_top_sresp_o.op == SRESP_GRANT_ACK);
 
+  // The port buffer keeps only the id and line of a GrantAck
+  a_sresp_grant_ack_no_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coh_top_sresp_valid_o |-> !coh_top_sresp_o.beat && (coh_top_sresp_o.data == '0));
+
 endmodule
 
 bind rdl_coh rdl_coh_checker u_rdl_coh_checker (

@@ -38,6 +38,7 @@ module rdl_mshr_checker
     input logic [VICTIM_COUNT-1:0] victim_known,
     input logic [VICTIM_COUNT-1:0] victim_waiting_ack,
     input line_addr_t [VICTIM_COUNT-1:0] victim_line,
+    input line_data_t [VICTIM_COUNT-1:0] mshr_top_victim_data_o,
     input logic [BEAT_COUNT-1:0] fill_half_valid_q,
     input mshr_id_t fill_owner_q,
     input logic line_present_q,
@@ -175,6 +176,14 @@ module rdl_mshr_checker
         mshr_coh_req_valid_o
     ) && (mshr_coh_req_o.op != REQ_PUT_M) && victim_reading[v] |->
         mshr_coh_req_o.line_addr[SET_INDEX_WIDTH-1:0] != victim_line[v][SET_INDEX_WIDTH-1:0]);
+
+    // The request port skid reads PutM data again until the PutAck
+    a_victim_data_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) victim_known[v] && $past(
+        victim_known[v]
+    ) |-> mshr_top_victim_data_o[v] == $past(
+        mshr_top_victim_data_o[v]
+    ));
   end
 
   // Responses
@@ -277,6 +286,7 @@ bind rdl_mshr rdl_mshr_checker u_rdl_mshr_checker (
     }),
     .victim_waiting_ack({victim_phase_q[1] == VICTIM_ACK, victim_phase_q[0] == VICTIM_ACK}),
     .victim_line({victim_q[1].tag, victim_q[1].set, victim_q[0].tag, victim_q[0].set}),
+    .mshr_top_victim_data_o(mshr_top_victim_data_o),
     .fill_half_valid_q(fill_half_valid_q),
     .fill_owner_q(fill_owner_q),
     .line_present_q(line_present_q),

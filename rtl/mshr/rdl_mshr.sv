@@ -39,7 +39,10 @@ module rdl_mshr
     output logic mshr_coh_resp_ready_o,
     output logic mshr_coh_grant_ack_valid_o,
     output cluster_sresp_t mshr_coh_grant_ack_o,
-    input logic coh_mshr_grant_ack_ready_i
+    input logic coh_mshr_grant_ack_ready_i,
+
+    // Victim lines for the request port skid
+    output line_data_t [VICTIM_COUNT-1:0] mshr_top_victim_data_o
 );
 
   localparam int unsigned SETTLE_WIDTH = 2;
@@ -81,12 +84,6 @@ module rdl_mshr
     line_data_t data;
   } victim_entry_t;
 
-  typedef struct packed {
-    logic valid;
-    set_index_t set;
-    way_index_t way;
-  } evict_record_t;
-
   typedef logic [VICTIM_ID_WIDTH-1:0] victim_id_t;
 
   // Entry state
@@ -111,7 +108,7 @@ module rdl_mshr
   way_index_t line_way_q;
   logic line_dirty_q;
   victim_id_t line_victim_q;
-  evict_record_t [EVICT_HISTORY-1:0] evict_history_q;
+  logic [EVICT_HISTORY-1:0] evict_history_q;
 
   mshr_id_t evict_next_q;
   mshr_id_t get_next_q;
@@ -385,6 +382,8 @@ module rdl_mshr
   end
 
   // Remember recent evictions
+  // Only the cycles are kept. No line operation is offered in the cycle after a fire, so the
+  // held owner and way still name the evicted line in both cycles the history covers.
   logic request_stale;
   logic [PIPE_COUNT-1:0] request_upgrade;
 
@@ -392,12 +391,7 @@ module rdl_mshr
     if (!rst_ni) begin
       evict_history_q <= '0;
     end else begin
-      evict_history_q[0] <= '{
-          valid: evict_fire,
-          set: entry_q[line_id].line_addr.set,
-          way: line_way
-      };
-      evict_history_q[1] <= evict_history_q[0];
+      evict_history_q <= {evict_history_q[0], evict_fire};
     end
   end
 
@@ -410,11 +404,9 @@ module rdl_mshr
       request_stale = mshr_dc_line_valid_o && (line_op == LINE_EVICT) &&
           (entry_q[line_id].line_addr.set == request_line[p].set) &&
           (line_way == agu_mshr_req_data_i[p].shared_way);
-      for (int h = 0; h < EVICT_HISTORY; h++) begin
-        request_stale = request_stale || (evict_history_q[h].valid &&
-            (evict_history_q[h].set == request_line[p].set) &&
-            (evict_history_q[h].way == agu_mshr_req_data_i[p].shared_way));
-      end
+      request_stale = request_stale || ((|evict_history_q) &&
+          (entry_q[line_owner_q].line_addr.set == request_line[p].set) &&
+          (line_way_q == agu_mshr_req_data_i[p].shared_way));
       request_upgrade[p] = agu_mshr_req_data_i[p].want_m && agu_mshr_req_data_i[p].holds_shared &&
           !request_stale;
     end
@@ -758,6 +750,10 @@ module rdl_mshr
         victim_q[v].data <= dc_mshr_line_resp_i.data;
       end
     end
+  end
+
+  for (genvar v = 0; v < VICTIM_COUNT; v++) begin : g_victim_data
+    assign mshr_top_victim_data_o[v] = victim_q[v].data;
   end
 
 endmodule

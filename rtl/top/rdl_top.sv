@@ -40,7 +40,10 @@ module rdl_top
 
     // CSR access
     input logic core_lsu_csr_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The registers take the low word of write data only.
     input csr_req_t core_lsu_csr_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic lsu_core_csr_valid_o,
     output csr_resp_t lsu_core_csr_o,
 
@@ -73,6 +76,29 @@ module rdl_top
 );
 
   localparam int unsigned FREE_WIDTH = LQ_INDEX_WIDTH + 2;
+  localparam int unsigned CSR_WORD_WIDTH = 32;
+
+  // CSR access with the only write data bits the registers take
+  typedef struct packed {
+    logic write;
+    logic [CSR_ADDR_WIDTH-1:0] addr;
+    logic [CSR_WORD_WIDTH-1:0] wdata;
+  } csr_word_t;
+
+  // Request fields a skid entry keeps, the data being read again from the victim entry
+  typedef struct packed {
+    cluster_req_op_e op;
+    logic holds_shared;
+    txn_id_t txn_id;
+    line_addr_t line_addr;
+    logic beat;
+  } req_header_t;
+
+  // GrantAck fields, the only snoop response of this release
+  typedef struct packed {
+    txn_id_t txn_id;
+    line_addr_t line_addr;
+  } grant_ack_t;
 
   // Input registers
   logic [DISPATCH_WIDTH-1:0] dispatch_valid_q;
@@ -87,7 +113,7 @@ module rdl_top
   flush_t flush_q;
   xlate_ctx_t xlate_ctx_q;
   logic csr_valid_q;
-  csr_req_t csr_q;
+  csr_word_t csr_q;
   logic walk_resp_valid_q;
   walk_resp_t walk_resp_q;
 
@@ -206,6 +232,7 @@ module rdl_top
   logic mshr_coh_grant_ack_valid;
   cluster_sresp_t mshr_coh_grant_ack;
   logic coh_mshr_grant_ack_ready;
+  line_data_t [VICTIM_COUNT-1:0] mshr_top_victim_data;
 
   logic coh_top_req_valid;
   cluster_req_t coh_top_req;
@@ -217,7 +244,10 @@ module rdl_top
   cluster_snoop_t top_coh_snoop;
   logic coh_top_snoop_ready;
   logic coh_top_sresp_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only GrantAck leaves on the snoop response channel, so its op, beat and data are constants.
   cluster_sresp_t coh_top_sresp;
+  // verilator lint_on UNUSEDSIGNAL
   logic top_coh_sresp_ready;
 
   logic [PIPE_COUNT-1:0] agu_top_wb_valid;
@@ -318,7 +348,11 @@ module rdl_top
       flush_q <= core_lsu_flush_i;
     end
     if (core_lsu_csr_valid_i) begin
-      csr_q <= core_lsu_csr_i;
+      csr_q <= '{
+          write: core_lsu_csr_i.write,
+          addr: core_lsu_csr_i.addr,
+          wdata: core_lsu_csr_i.wdata[CSR_WORD_WIDTH-1:0]
+      };
     end
     if (ptw_lsu_resp_valid_i) begin
       walk_resp_q <= ptw_lsu_resp_i;
@@ -482,7 +516,7 @@ module rdl_top
       .clk_i,
       .rst_ni,
       .core_csr_valid_i(csr_valid_q),
-      .core_csr_i(csr_q),
+      .core_csr_i('{write: csr_q.write, addr: csr_q.addr, wdata: XLEN'(csr_q.wdata)}),
       .csr_core_valid_o(lsu_core_csr_valid_o),
       .csr_core_o(lsu_core_csr_o),
       .csr_mdp_mode_o(csr_mdp_mode),
@@ -583,20 +617,84 @@ module rdl_top
       .pop_ready_i (ptw_lsu_req_ready_i)
   );
 
-  // Cluster port buffers
-  rdl_fifo #(
-      .T(cluster_req_t),
-      .DEPTH(2)
-  ) u_req_buffer (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(coh_top_req_valid),
-      .push_data_i (coh_top_req),
-      .push_ready_o(top_coh_req_ready),
-      .pop_valid_o (lsu_l2_req_valid_o),
-      .pop_data_o  (lsu_l2_req_o),
-      .pop_ready_i (l2_lsu_req_ready_i)
-  );
+  // Request port register and skid
+  // A skid entry keeps no data. A PutM beat is read again from its victim entry when it moves
+  // to the port register, and the entry holds its line until the PutAck, which the L2 sends
+  // only after it has taken both beats. A Get carries no data.
+  logic port_active_q;
+  logic req_head_valid_q;
+  cluster_req_t req_head_q;
+  logic req_skid_valid_q;
+  req_header_t req_skid_q;
+  logic req_push;
+  logic req_pop;
+  logic req_push_to_head;
+  logic req_push_to_skid;
+  logic req_skid_to_head;
+  logic [VICTIM_ID_WIDTH-1:0] req_skid_victim;
+  logic [BEAT_WIDTH-1:0] req_skid_data;
+
+  assign top_coh_req_ready = port_active_q && !req_skid_valid_q;
+  assign req_push = coh_top_req_valid && top_coh_req_ready;
+  assign req_pop = req_head_valid_q && l2_lsu_req_ready_i;
+  assign req_skid_to_head = req_pop && req_skid_valid_q;
+  assign req_push_to_head = req_push && (!req_head_valid_q || req_pop);
+  assign req_push_to_skid = req_push && req_head_valid_q && !req_pop;
+
+  assign req_skid_victim = VICTIM_ID_WIDTH'(req_skid_q.txn_id - txn_id_t'(TXN_VICTIM_BASE));
+  assign req_skid_data = (req_skid_q.op != REQ_PUT_M) ? '0 :
+      mshr_top_victim_data[req_skid_victim][req_skid_q.beat*BEAT_WIDTH+:BEAT_WIDTH];
+
+  // Hold ready low in reset and in the first cycle after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_active_q <= 1'b0;
+    end else begin
+      port_active_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_head_valid_q <= 1'b0;
+      req_skid_valid_q <= 1'b0;
+    end else begin
+      req_head_valid_q <= req_skid_valid_q || req_push || (req_head_valid_q && !req_pop);
+      req_skid_valid_q <= req_head_valid_q && !req_pop && (req_skid_valid_q || req_push);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_skid_to_head) begin
+      req_head_q <= '{
+          op: req_skid_q.op,
+          holds_shared: req_skid_q.holds_shared,
+          txn_id: req_skid_q.txn_id,
+          line_addr: req_skid_q.line_addr,
+          beat: req_skid_q.beat,
+          data: req_skid_data
+      };
+    end else if (req_push_to_head) begin
+      req_head_q <= coh_top_req;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_push_to_skid) begin
+      req_skid_q <= '{
+          op: coh_top_req.op,
+          holds_shared: coh_top_req.holds_shared,
+          txn_id: coh_top_req.txn_id,
+          line_addr: coh_top_req.line_addr,
+          beat: coh_top_req.beat
+      };
+    end
+  end
+
+  assign lsu_l2_req_valid_o = req_head_valid_q;
+  assign lsu_l2_req_o = req_head_q;
+
+  // Response port buffer
 
   rdl_fifo #(
       .T(cluster_resp_t),
@@ -617,19 +715,30 @@ module rdl_top
   assign top_coh_snoop_valid = 1'b0;
   assign top_coh_snoop = '0;
 
+  // Snoop response port buffer, GrantAck fields only
+  grant_ack_t sresp_head;
+
   rdl_fifo #(
-      .T(cluster_sresp_t),
+      .T(grant_ack_t),
       .DEPTH(2)
   ) u_sresp_buffer (
       .clk_i,
       .rst_ni,
       .push_valid_i(coh_top_sresp_valid),
-      .push_data_i (coh_top_sresp),
+      .push_data_i ('{txn_id: coh_top_sresp.txn_id, line_addr: coh_top_sresp.line_addr}),
       .push_ready_o(top_coh_sresp_ready),
       .pop_valid_o (lsu_l2_sresp_valid_o),
-      .pop_data_o  (lsu_l2_sresp_o),
+      .pop_data_o  (sresp_head),
       .pop_ready_i (l2_lsu_sresp_ready_i)
   );
+
+  assign lsu_l2_sresp_o = '{
+          op: SRESP_GRANT_ACK,
+          txn_id: sresp_head.txn_id,
+          line_addr: sresp_head.line_addr,
+          beat: 1'b0,
+          data: '0
+      };
 
   // Load queue
   rdl_lq u_lq (
@@ -896,7 +1005,8 @@ module rdl_top
       .mshr_coh_resp_ready_o(mshr_coh_resp_ready),
       .mshr_coh_grant_ack_valid_o(mshr_coh_grant_ack_valid),
       .mshr_coh_grant_ack_o(mshr_coh_grant_ack),
-      .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready)
+      .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready),
+      .mshr_top_victim_data_o(mshr_top_victim_data)
   );
 
   // Coherence agent

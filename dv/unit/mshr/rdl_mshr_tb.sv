@@ -50,6 +50,7 @@ module rdl_mshr_tb;
   logic coh_top_sresp_valid;
   cluster_sresp_t coh_top_sresp;
   logic top_coh_sresp_ready;
+  line_data_t [VICTIM_COUNT-1:0] mshr_top_victim_data;
 
   rdl_mshr u_mshr (
       .clk_i,
@@ -77,7 +78,8 @@ module rdl_mshr_tb;
       .mshr_coh_resp_ready_o(mshr_coh_resp_ready),
       .mshr_coh_grant_ack_valid_o(mshr_coh_grant_ack_valid),
       .mshr_coh_grant_ack_o(mshr_coh_grant_ack),
-      .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready)
+      .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready),
+      .mshr_top_victim_data_o(mshr_top_victim_data)
   );
 
   rdl_coh u_coh (
@@ -1191,6 +1193,18 @@ module rdl_mshr_tb;
     return (dirty_lines.size() == 0) && (cache_events.size() == 0) && !resp_presented;
   endfunction
 
+  // Check that a written-back line stays in its victim entry until the PutAck, because the
+  // request port skid reads PutM data from there
+  task automatic check_victim_hold();
+    foreach (dirty_lines[line]) begin
+      if (dirty_lines[line].put_seen &&
+          mshr_top_victim_data[dirty_lines[line].victim] != dirty_lines[line].data) begin
+        fail($sformatf("victim %0d lost line %h before its PutAck", dirty_lines[line].victim, line
+             ));
+      end
+    end
+  endtask
+
   // One cycle of checks after the inputs settle
   task automatic check_cycle();
     observe_hold();
@@ -1211,6 +1225,7 @@ module rdl_mshr_tb;
     check_line_operation();
     apply_line_events();
     check_cluster_requests();
+    check_victim_hold();
     check_cluster_responses();
     check_grant_acks();
     apply_allocations();

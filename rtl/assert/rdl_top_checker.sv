@@ -1,0 +1,121 @@
+// Top-level port assertions
+
+module rdl_top_checker
+  import rdl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic lsu_l2_req_valid_o,
+    input cluster_req_t lsu_l2_req_o,
+    input logic l2_lsu_req_ready_i,
+    input logic l2_lsu_resp_valid_i,
+    input cluster_resp_t l2_lsu_resp_i,
+    input logic lsu_l2_resp_ready_o,
+    input logic lsu_l2_sresp_valid_o,
+    input cluster_sresp_t lsu_l2_sresp_o,
+    input logic l2_lsu_sresp_ready_i,
+
+    input logic coh_top_req_valid,
+    input cluster_req_t coh_top_req,
+    input logic top_coh_req_ready,
+    input logic req_head_valid_q,
+    input logic req_skid_valid_q,
+    input logic req_skid_to_head,
+    input logic req_push_to_skid
+);
+
+  logic [BEAT_WIDTH-1:0] skid_data_q;
+  logic [VICTIM_COUNT-1:0] put_open_q;
+  logic req_fire;
+  logic put_ack_fire;
+  logic [VICTIM_ID_WIDTH-1:0] req_victim;
+  logic [VICTIM_ID_WIDTH-1:0] ack_victim;
+
+  assign req_fire = lsu_l2_req_valid_o && l2_lsu_req_ready_i;
+  assign put_ack_fire = l2_lsu_resp_valid_i && lsu_l2_resp_ready_o &&
+      (l2_lsu_resp_i.op == RESP_PUT_ACK);
+  assign req_victim = VICTIM_ID_WIDTH'(lsu_l2_req_o.txn_id - txn_id_t'(TXN_VICTIM_BASE));
+  assign ack_victim = VICTIM_ID_WIDTH'(l2_lsu_resp_i.txn_id - txn_id_t'(TXN_VICTIM_BASE));
+
+  // Keep the data that entered the skid
+  always_ff @(posedge clk_i) begin
+    if (req_push_to_skid) begin
+      skid_data_q <= coh_top_req.data;
+    end
+  end
+
+  // Track PutM messages the L2 has not yet taken whole
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      put_open_q <= '0;
+    end else if (req_fire && (lsu_l2_req_o.op == REQ_PUT_M)) begin
+      put_open_q[req_victim] <= !lsu_l2_req_o.beat;
+    end
+  end
+
+  // Request port register and skid
+  a_req_skid_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_skid_to_head |=> lsu_l2_req_o.data == $past(
+      skid_data_q
+  ));
+
+  a_req_skid_behind_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_skid_valid_q |-> req_head_valid_q);
+
+  a_req_ready_when_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      top_coh_req_ready == (!req_skid_valid_q && $past(
+      rst_ni
+  )));
+
+  a_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_l2_req_valid_o && !l2_lsu_req_ready_i |=> lsu_l2_req_valid_o && $stable(
+      lsu_l2_req_o
+  ));
+
+  c_req_skid_put :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      req_skid_to_head ##1 lsu_l2_req_o.op == REQ_PUT_M);
+
+  // The L2 acknowledges a PutM only after taking both beats
+  a_put_ack_after_put :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      put_ack_fire |-> !put_open_q[ack_victim] &&
+      !(req_head_valid_q && (lsu_l2_req_o.op == REQ_PUT_M) && (req_victim == ack_victim)));
+
+  // Snoop response port
+  a_sresp_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_l2_sresp_valid_o && !l2_lsu_sresp_ready_i |=> lsu_l2_sresp_valid_o && $stable(
+      lsu_l2_sresp_o
+  ));
+
+  a_sresp_grant_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_l2_sresp_valid_o |-> lsu_l2_sresp_o.op == SRESP_GRANT_ACK);
+
+endmodule
+
+bind rdl_top rdl_top_checker u_rdl_top_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .lsu_l2_req_valid_o(lsu_l2_req_valid_o),
+    .lsu_l2_req_o(lsu_l2_req_o),
+    .l2_lsu_req_ready_i(l2_lsu_req_ready_i),
+    .l2_lsu_resp_valid_i(l2_lsu_resp_valid_i),
+    .l2_lsu_resp_i(l2_lsu_resp_i),
+    .lsu_l2_resp_ready_o(lsu_l2_resp_ready_o),
+    .lsu_l2_sresp_valid_o(lsu_l2_sresp_valid_o),
+    .lsu_l2_sresp_o(lsu_l2_sresp_o),
+    .l2_lsu_sresp_ready_i(l2_lsu_sresp_ready_i),
+    .coh_top_req_valid(coh_top_req_valid),
+    .coh_top_req(coh_top_req),
+    .top_coh_req_ready(top_coh_req_ready),
+    .req_head_valid_q(req_head_valid_q),
+    .req_skid_valid_q(req_skid_valid_q),
+    .req_skid_to_head(req_skid_to_head),
+    .req_push_to_skid(req_push_to_skid)
+);
