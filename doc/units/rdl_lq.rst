@@ -8,36 +8,64 @@ Every entry is a set of flip-flops, because each cycle compares all of them at o
 Entries
 -------
 
+Each entry holds the fields below. The flip-flop figures are for 32 entries, and the head and tail pointers add 12 more.
+
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 68
+   :widths: 26 8 10 56
 
    * - Field
      - Bits
+     - Flops
      - Contents
    * - ``entry_state_q``
      - 3
+     - 96
      - life-cycle state, below (``LQ_EMPTY`` marks a free entry)
    * - ``entry_info_q``
      - 45
+     - 1,440
      - ``lq_info_t`` from dispatch: ROB tag, opcode, ``sq_boundary``, MDP index
    * - ``entry_addr_q``
      - 48
+     - 1,536
      - address written by a park or by a result
    * - ``entry_addr_fault_q``
      - 1
+     - 32
      - address fault flag of the parked operand, cleared at allocation
-   * - ``entry_byte_mask_q``
-     - 8
-     - bytes read by a performed load
-   * - ``entry_lanes_q``
+   * - ``entry_outcome_q``
      - 64
-     - loaded bytes in their doubleword lanes
-   * - ``entry_wait_q``
-     - 10
-     - ``wait_t`` of the last result (event kind and id)
+     - 2,048
+     - loaded bytes in their doubleword lanes after a performed result, otherwise the ``wait_t`` of the last result in bits 9:0
+   * - ``entry_color_q``
+     - 3
+     - 96
+     - predictor color (``entry_color_t``)
+   * - ``entry_exception_q``
+     - 8
+     - 256
+     - exception bits from the retire check
+   * - ``entry_marked_q``, ``entry_oldest_q``, ``entry_ordered_q``
+     - 3
+     - 96
+     - mark, oldest-at-perform and ordered bits
+   * - ``entry_issue_color_q``
+     - 2
+     - 64
+     - global color when the load performed
+   * - ``entry_setter_q``, ``entry_setter_color_q``
+     - 14
+     - 448
+     - MDP index and dispatch color of the last store that set an exception bit
+   * - ``retire_allowed_q``
+     - 1
+     - 32
+     - the entry could retire in the previous cycle
 
-With the 6-bit head and tail pointers this gives 5,740 flip-flops. Only the state, the wait and the pointers are reset. Synthesis of ``rdl_lq`` alone keeps 3,436 of them, because nothing reads the byte mask and lanes yet. They are held for the retire check, which will read them in a later release.
+The queue holds 6,156 flip-flops in all. The state, color, exception, mark and ordered bits, the retire-allowed vector and the pointers are reset. The other fields are written before they are read, as the state tells.
+
+The byte mask that the retire check sees is not stored. It is decoded from the access size in the opcode and the low three address bits. The AGU builds the byte mask of a result in the same way, and the checker asserts that every performed result agrees. The wait of a result and the lanes of a performed load share ``entry_outcome_q``, because only an ``LQ_WAITING`` entry reads its wait and the retire check ignores the lanes of an entry that has not performed. Note that ``lq_rchk_load_o`` and ``lq_rchk_load_lanes_o`` therefore hold meaningful address, mask and lane values only while ``performed`` is high.
 
 .. list-table::
    :header-rows: 1
@@ -54,7 +82,7 @@ With the 6-bit head and tail pointers this gives 5,740 flip-flops. Only the stat
    * - ``LQ_IN_FLIGHT``
      - granted to a pipe, result not yet back
    * - ``LQ_WAITING``
-     - waiting on the event in ``entry_wait_q``
+     - waiting on the event held in ``entry_outcome_q``
    * - ``LQ_PERFORMED``
      - complete, loaded bytes held
    * - ``LQ_FAULTED``
@@ -145,7 +173,7 @@ A result may come back for an ``LQ_ADDR_WAIT`` entry, when the fresh operand wen
    * - ``exception``
      - ``LQ_FAULTED``
    * - ``performed``
-     - ``LQ_PERFORMED``, byte mask and lanes written
+     - ``LQ_PERFORMED``, lanes written
    * - otherwise
      - ``wait_on`` written, and ``LQ_WAITING`` unless the wait is already released in this cycle, which gives ``LQ_READY``
 
@@ -252,7 +280,7 @@ A load is final when ``sq_lq_retire_ptr_i`` is not older than its ``sq_boundary`
 
 ``ready_index`` is the oldest entry that may not retire, and the replay fields name the oldest performed, final entry with a replay cause. Entries retiring in the same cycle are left out of both. An entry that could retire in the previous cycle is also left out of the replay, because the core retires on the registered status and its retire reaches the queue one cycle later. A mark in that cycle would otherwise name a load that the core has already retired. A 32-bit register holds the entries that could retire, and a load that was not retired is named one cycle later. A mark withdraws readiness from every load within two cycles, because the mark bit is written at the end of the mark's cycle and the status port register at the top shows the change one cycle later. An ordered load that is marked before it is final waits to be final before it is named for replay, like any other load. The collision fields are valid only for a load that is not ordered and has an exception bit set, so the predictor is never trained on a replay that exception bits did not cause. The training fields of each retiring load (``lq_retire_train_t``) give its MDP index, issue color, dispatch color and ordered bit, and the retire side sends no success update for an ordered load.
 
-The unit testbench drives the retire pointer, the replay decision, the colors, marks on performed loads, random exception set and clear masks, and the ordered and mark bits of results. Its model keeps the ordered, mark, oldest and exception bits of each entry and checks the ready index, the replay and collision fields, the MDP index and ordered bit of each retiring load, the color reads, the held flag, and the mark, oldest and exception outputs to the retire check. It flushes from a named replay now and then, as the core does, because a marked ordered load would otherwise be named until a random flush removed it. The random case fails unless it has seen an ordered load ready before it is final, an ordered load that stays ready while ``rchk_lq_replay_i`` is high, an ordered load replayed by its mark, a collision, a flush from a replay, a replay held back for a cycle and the retire of an ordered load.
+The unit testbench drives the retire pointer, the replay decision, the colors, marks on performed loads, random exception set and clear masks with the setter of each set, and the ordered and mark bits of results. A result carries the byte mask of its size and address, as the AGU builds it, with random lanes and issue color. The model keeps the ordered, mark, oldest and exception bits, the byte mask, lanes, issue color and setter of each entry. It checks the ready index, the replay and collision fields (store index and color included), the MDP index, ordered bit and both colors of each retiring load, the color reads and the held flag. It also checks the view of the retire check in every cycle: the performed flag of every entry (a free entry must never look performed), the boundary, mark and exception bits of every live entry, and the doubleword address, byte mask, lanes and oldest bit of every performed entry. It flushes from a named replay now and then, as the core does, because a marked ordered load would otherwise be named until a random flush removed it. The random case fails unless it has seen an ordered load ready before it is final, an ordered load that stays ready while ``rchk_lq_replay_i`` is high, an ordered load replayed by its mark, a collision, a flush from a replay, a replay held back for a cycle and the retire of an ordered load.
 
 The checker asserts that an ordered load is named for replay only when it is marked and was not the head when it performed, and that no collision names an ordered load.
 

@@ -158,6 +158,16 @@ module rdl_lq_checker
         !(agu_lq_result_wb_i[pipe].performed && agu_lq_result_wb_i[pipe].exception))
     else $error("LQ result on pipe %0d is both performed and an exception", pipe);
 
+    // The queue rebuilds the byte mask from the size and address
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        agu_lq_result_valid_wb_i[pipe] && agu_lq_result_wb_i[pipe].performed &&
+        !flush_drop[result_index] |->
+        agu_lq_result_wb_i[pipe].byte_mask == size_byte_mask(
+        rdl_lq.entry_info_q[result_index].opcode.size,
+        agu_lq_result_wb_i[pipe].addr[DW_OFFSET_WIDTH-1:0]
+    ))
+    else $error("LQ result on pipe %0d reads bytes other than its size and address name", pipe);
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         agu_lq_result_valid_wb_i[pipe] && !agu_lq_result_wb_i[pipe].performed &&
         !agu_lq_result_wb_i[pipe].exception |->

@@ -81,9 +81,8 @@ module rdl_lq
   lq_info_t entry_info_q[LQ_DEPTH];
   addr_t entry_addr_q[LQ_DEPTH];
   logic entry_addr_fault_q[LQ_DEPTH];
-  byte_mask_t entry_byte_mask_q[LQ_DEPTH];
-  data_t entry_lanes_q[LQ_DEPTH];
-  wait_t entry_wait_q[LQ_DEPTH];
+  data_t entry_outcome_q[LQ_DEPTH];
+  wait_t entry_wait[LQ_DEPTH];
 
   // Retire check and predictor fields
   entry_color_t entry_color_q[LQ_DEPTH];
@@ -224,6 +223,15 @@ module rdl_lq
     end
   end
 
+  // The outcome field holds the loaded lanes of a performed load and the wait of any other
+  // result. Only a waiting entry reads the wait, and the retire check reads the lanes of
+  // performed entries only.
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      entry_wait[entry] = wait_t'(entry_outcome_q[entry][$bits(wait_t)-1:0]);
+    end
+  end
+
   // Replay candidates
   logic [LQ_DEPTH-1:0] ready_request;
   logic [PIPE_COUNT-1:0][LQ_DEPTH-1:0] candidate_onehot;
@@ -285,7 +293,8 @@ module rdl_lq
     logic [DISPATCH_WIDTH-1:0] color_hit;
     color_t color_value;
     lq_info_t alloc_info;
-    // Wrap bits of the pipe indices are checked by the bound checker only.
+    // Wrap bits of the pipe indices are checked by the bound checker only. The byte mask of a
+    // result follows from the size and address, which the checker also asserts.
     // verilator lint_off UNUSEDSIGNAL
     park_t park;
     lq_result_t result;
@@ -336,8 +345,8 @@ module rdl_lq
 
     // Check the wait being written as well as the one held
     always_comb begin
-      held_released = wait_released(entry_wait_q[entry]) ||
-          ((entry_wait_q[entry].kind == WAIT_ELIGIBLE) && entry_eligible[entry]);
+      held_released = wait_released(entry_wait[entry]) ||
+          ((entry_wait[entry].kind == WAIT_ELIGIBLE) && entry_eligible[entry]);
       release_level = held_released;
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
         if (result_hit[pipe]) begin
@@ -380,7 +389,6 @@ module rdl_lq
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         entry_state_q[entry] <= LQ_EMPTY;
-        entry_wait_q[entry] <= '0;
         entry_color_q[entry] <= '0;
         entry_exception_q[entry] <= '0;
         entry_marked_q[entry] <= 1'b0;
@@ -388,9 +396,6 @@ module rdl_lq
       end else begin
         if (state_d != entry_state_q[entry]) begin
           entry_state_q[entry] <= state_d;
-        end
-        if (|result_hit) begin
-          entry_wait_q[entry] <= result.wait_on;
         end
         if (|alloc_hit) begin
           entry_color_q[entry] <= '0;
@@ -431,9 +436,10 @@ module rdl_lq
       end else if (|park_hit) begin
         entry_addr_q[entry] <= park.addr;
       end
+      if (|result_hit) begin
+        entry_outcome_q[entry] <= result.performed ? result.lanes : data_t'(result.wait_on);
+      end
       if ((|result_hit) && result.performed) begin
-        entry_byte_mask_q[entry] <= result.byte_mask;
-        entry_lanes_q[entry] <= result.lanes;
         entry_oldest_q[entry] <= (head_q.index == LQ_INDEX_WIDTH'(entry));
         entry_issue_color_q[entry] <= result.issue_color;
       end
@@ -445,15 +451,19 @@ module rdl_lq
   end
 
   // Present performed loads to the retire check
+  byte_mask_t [LQ_DEPTH-1:0] entry_byte_mask;
+
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      entry_byte_mask[entry] =
+          size_byte_mask(entry_info_q[entry].opcode.size, entry_addr_q[entry][DW_OFFSET_WIDTH-1:0]);
       lq_rchk_load_o[entry] = '{
           performed: entry_state_q[entry] == LQ_PERFORMED,
           sq_boundary: entry_info_q[entry].sq_boundary,
           dw_addr: entry_addr_q[entry][PADDR_WIDTH-1:DW_OFFSET_WIDTH],
-          byte_mask: entry_byte_mask_q[entry]
+          byte_mask: entry_byte_mask[entry]
       };
-      lq_rchk_load_lanes_o[entry] = entry_lanes_q[entry];
+      lq_rchk_load_lanes_o[entry] = entry_outcome_q[entry];
       lq_rchk_exception_o[entry] = entry_exception_q[entry];
       lq_rchk_marked_o[entry] = entry_marked_q[entry];
       lq_rchk_oldest_o[entry] = entry_oldest_q[entry];

@@ -41,6 +41,11 @@ package rdl_lq_model_pkg;
     bit marked;
     bit oldest;
     byte_mask_t exception;
+    byte_mask_t byte_mask;
+    data_t lanes;
+    color_t issue_color;
+    mdp_index_t setter;
+    color_t setter_color;
   } entry_t;
 
   typedef struct {
@@ -52,6 +57,9 @@ package rdl_lq_model_pkg;
     int wait_id;
     longint wait_store_seq;
     addr_t addr;
+    byte_mask_t byte_mask;
+    data_t lanes;
+    color_t issue_color;
     bit ordered;
     bit marked;
   } result_in_t;
@@ -85,6 +93,9 @@ package rdl_lq_model_pkg;
     bit [LQ_DEPTH-1:0] mark;
     byte_mask_t set[LQ_DEPTH];
     byte_mask_t clear[LQ_DEPTH];
+    bit setter_valid[LQ_DEPTH];
+    mdp_index_t setter[LQ_DEPTH];
+    color_t setter_color[LQ_DEPTH];
   } cycle_in_t;
 
   function automatic lq_ptr_t seq_to_lq_ptr(longint seq);
@@ -204,8 +215,11 @@ package rdl_lq_model_pkg;
     // last cycle are skipped, because the core may be retiring them on that status.
     function longint replay_seq(levels_t levels, int retiring, bit [LQ_DEPTH-1:0] allowed_before);
       for (longint entry = head_seq + retiring; entry < tail_seq; entry++) begin
-        if (entries[entry].state == M_PERFORMED && final_status(entry, levels) &&
-            replay_cause(entry, levels) && !allowed_before[entry%LQ_DEPTH]) begin
+        if (entries[entry].state == M_PERFORMED && final_status(
+                entry, levels
+            ) && replay_cause(
+                entry, levels
+            ) && !allowed_before[entry%LQ_DEPTH]) begin
           return entry;
         end
       end
@@ -250,7 +264,7 @@ package rdl_lq_model_pkg;
         result_in_t result;
         result = in.result[pipe];
         if (result.valid && entries.exists(result.seq)) begin
-          result_hit[result.seq]   = 1'b1;
+          result_hit[result.seq] = 1'b1;
           entries[result.seq].addr = result.addr;
           entries[result.seq].ordered = result.performed && result.ordered;
           if (result.exception) begin
@@ -258,6 +272,9 @@ package rdl_lq_model_pkg;
           end else if (result.performed) begin
             entries[result.seq].state = M_PERFORMED;
             entries[result.seq].oldest = (result.seq == head_before);
+            entries[result.seq].byte_mask = result.byte_mask;
+            entries[result.seq].lanes = result.lanes;
+            entries[result.seq].issue_color = result.issue_color;
             if (result.marked) entries[result.seq].marked = 1'b1;
           end else begin
             entries[result.seq].wait_kind = result.wait_kind;
@@ -317,6 +334,10 @@ package rdl_lq_model_pkg;
         if (in.mark[entry%LQ_DEPTH]) entries[entry].marked = 1'b1;
         entries[entry].exception = (entries[entry].exception & ~in.clear[entry%LQ_DEPTH]) |
             in.set[entry%LQ_DEPTH];
+        if (in.setter_valid[entry%LQ_DEPTH]) begin
+          entries[entry].setter = in.setter[entry%LQ_DEPTH];
+          entries[entry].setter_color = in.setter_color[entry%LQ_DEPTH];
+        end
       end
 
       // Colors from the predictor, seen by eligibility from the next cycle
@@ -345,6 +366,11 @@ package rdl_lq_model_pkg;
           fresh.marked = 1'b0;
           fresh.oldest = 1'b0;
           fresh.exception = '0;
+          fresh.byte_mask = '0;
+          fresh.lanes = '0;
+          fresh.issue_color = '0;
+          fresh.setter = '0;
+          fresh.setter_color = '0;
           entries[tail_seq] = fresh;
           tail_seq++;
         end

@@ -52,6 +52,8 @@ module rdl_lq_tb;
   byte_mask_t [LQ_DEPTH-1:0] rchk_lq_set;
   byte_mask_t [LQ_DEPTH-1:0] rchk_lq_clear;
   logic [LQ_DEPTH-1:0] rchk_lq_mark;
+  rdl_rchk_pkg::rchk_setter_t [LQ_DEPTH-1:0] rchk_lq_setter;
+  color_t [LQ_DEPTH-1:0] top_lq_setter_color;
   rdl_lq_pkg::lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train;
   rdl_lq_pkg::lq_collision_t lq_top_collision;
 
@@ -93,8 +95,8 @@ module rdl_lq_tb;
       .lq_rchk_load_lanes_o(lq_rchk_load_lanes),
       .rchk_lq_set_i(rchk_lq_set),
       .rchk_lq_clear_i(rchk_lq_clear),
-      .rchk_lq_setter_i('0),
-      .top_lq_setter_color_i('0),
+      .rchk_lq_setter_i(rchk_lq_setter),
+      .top_lq_setter_color_i(top_lq_setter_color),
       .rchk_lq_mark_i(rchk_lq_mark),
       .lq_rchk_exception_o(lq_rchk_exception),
       .lq_rchk_marked_o(lq_rchk_marked),
@@ -218,6 +220,8 @@ module rdl_lq_tb;
     rchk_lq_set = '0;
     rchk_lq_clear = '0;
     rchk_lq_mark = '0;
+    rchk_lq_setter = '0;
+    top_lq_setter_color = '0;
   endtask
 
   task automatic drive_levels();
@@ -292,6 +296,11 @@ module rdl_lq_tb;
     result.valid = 1'b1;
     result.seq = seq;
     result.addr = addr_t'({$urandom, $urandom});
+    // The pipe reads the bytes that the size and address name
+    result.byte_mask =
+        size_byte_mask(model.entries[seq].info.opcode.size, result.addr[DW_OFFSET_WIDTH-1:0]);
+    result.lanes = data_t'({$urandom, $urandom});
+    result.issue_color = color_t'($urandom);
     result.performed = 1'b0;
     result.exception = 1'b0;
     result.wait_kind = WAIT_NONE;
@@ -353,12 +362,20 @@ module rdl_lq_tb;
       packed_result.wait_on.id = WAIT_ID_WIDTH'(seq_to_sq_ptr(result.wait_store_seq));
     end
     packed_result.addr = result.addr;
-    packed_result.byte_mask = byte_mask_t'($urandom);
-    packed_result.lanes = data_t'({$urandom, $urandom});
+    packed_result.byte_mask = result.byte_mask;
+    packed_result.lanes = result.lanes;
     packed_result.marked = result.marked;
-    packed_result.issue_color = color_t'($urandom);
+    packed_result.issue_color = result.issue_color;
     packed_result.ordered = result.ordered;
     return packed_result;
+  endfunction
+
+  // Entry index holds a live model entry
+  function automatic bit model_live(int entry);
+    for (longint seq = model.head_seq; seq < model.tail_seq; seq++) begin
+      if (seq % LQ_DEPTH == entry) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Compare every output with the model
@@ -413,7 +430,15 @@ module rdl_lq_tb;
       check("collision index", 256'(lq_top_collision.index), 256'(seq_to_lq_ptr(replay)));
       check("collision load index", 256'(lq_top_collision.load_index),
             256'(model.entries[replay].info.mdp_index));
-      if (lq_top_collision.valid) count_collision++;
+      check("collision load color", 256'(lq_top_collision.load_issue_color),
+            256'(model.entries[replay].issue_color));
+      if (lq_top_collision.valid) begin
+        check("collision store index", 256'(lq_top_collision.store_index),
+              256'(model.entries[replay].setter));
+        check("collision store color", 256'(lq_top_collision.store_dispatch_color),
+              256'(model.entries[replay].setter_color));
+        count_collision++;
+      end
     end
     // Check the predictor fields of each retiring load
     begin
@@ -427,6 +452,14 @@ module rdl_lq_tb;
                 256'(lq_top_retire_train[slot].mdp_index), 256'(model.entries[seq].info.mdp_index));
           check($sformatf("train ordered of slot %0d", slot),
                 256'(lq_top_retire_train[slot].ordered), 256'(model.ordered(seq)));
+          check($sformatf("train dispatch color of slot %0d", slot),
+                256'(lq_top_retire_train[slot].dispatch_color), 256'({
+                model.entries[seq].color_valid, color_t'(model.entries[seq].color)}));
+          if (model.entries[seq].state == M_PERFORMED) begin
+            check($sformatf("train issue color of slot %0d", slot),
+                  256'(lq_top_retire_train[slot].issue_color),
+                  256'(model.entries[seq].issue_color));
+          end
           if (model.ordered(seq)) count_train_ordered++;
           retiring++;
         end
@@ -445,9 +478,26 @@ module rdl_lq_tb;
             }));
       end
     end
+    // Free entries must never look performed to the retire check
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      if (!model_live(entry)) begin
+        check($sformatf("performed flag of free entry %0d", entry),
+              256'(lq_rchk_load[entry].performed), 256'(0));
+      end
+    end
     foreach (model.entries[seq]) begin
       check($sformatf("performed flag of %0d", seq), 256'(lq_rchk_load[seq%LQ_DEPTH].performed),
             256'(model.entries[seq].state == M_PERFORMED));
+      check($sformatf("boundary of %0d", seq), 256'(lq_rchk_load[seq%LQ_DEPTH].sq_boundary),
+            256'(model.entries[seq].info.sq_boundary));
+      if (model.entries[seq].state == M_PERFORMED) begin
+        check($sformatf("doubleword address of %0d", seq), 256'(lq_rchk_load[seq%LQ_DEPTH].dw_addr),
+              256'(model.entries[seq].addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH]));
+        check($sformatf("byte mask of %0d", seq), 256'(lq_rchk_load[seq%LQ_DEPTH].byte_mask),
+              256'(model.entries[seq].byte_mask));
+        check($sformatf("lanes of %0d", seq), 256'(lq_rchk_load_lanes[seq%LQ_DEPTH]),
+              256'(model.entries[seq].lanes));
+      end
       check($sformatf("mark of %0d", seq), 256'(lq_rchk_marked[seq%LQ_DEPTH]),
             256'(model.entries[seq].marked));
       check($sformatf("exception bits of %0d", seq), 256'(lq_rchk_exception[seq%LQ_DEPTH]),
@@ -599,8 +649,14 @@ module rdl_lq_tb;
       in.clear[entry] = '0;
       if (chance(3)) in.set[entry] = byte_mask_t'($urandom);
       if (chance(6)) in.clear[entry] = byte_mask_t'($urandom);
-      rchk_lq_set[entry]   = in.set[entry];
+      rchk_lq_set[entry] = in.set[entry];
       rchk_lq_clear[entry] = in.clear[entry];
+      // A store that sets a bit is named with its predictor index and color
+      in.setter_valid[entry] = (in.set[entry] != '0);
+      in.setter[entry] = mdp_index_t'($urandom);
+      in.setter_color[entry] = color_t'($urandom);
+      rchk_lq_setter[entry] = '{valid: in.setter_valid[entry], mdp_index: in.setter[entry]};
+      top_lq_setter_color[entry] = in.setter_color[entry];
     end
     foreach (model.entries[seq]) begin
       if (model.entries[seq].state == M_PERFORMED && chance(1)) begin
