@@ -35,7 +35,7 @@ dv-build: $(DV_BIN)
 $(DV_BIN): $(DV_HARNESS) $(DV_RTL) $(DV_SIM_F) $(DV_DIR)/tb.mk
 	@mkdir -p $(DV_BUILD)
 	@echo "[dv] building the harness in $(DV_OBJ)"
-	@$(VERILATOR) $(DV_VFLAGS) -f $(DV_SIM_F) $(abspath $(filter %.cpp,$(DV_HARNESS))) \
+	@$(VERILATOR) $(DV_VFLAGS) $(COVERAGE_VFLAGS) -f $(DV_SIM_F) $(abspath $(filter %.cpp,$(DV_HARNESS))) \
 	  > $(DV_BUILD)/build.log 2>&1 || { tail -40 $(DV_BUILD)/build.log; \
 	  echo "TEST top.build FAIL harness or design did not build, see $(DV_BUILD)/build.log"; exit 1; }
 	@echo "[dv] harness built"
@@ -47,7 +47,7 @@ test-top: $(DV_BIN)
 	@grep -v '^#' $(DV_TEST_LIST) | grep -v '^ *$$' | \
 	  xargs -P $(DV_JOBS) -L 1 sh -c 'name=$$0; test=$$1; seed=$$2; shift 2; \
 	    log=$(DV_BUILD)/logs/$$name.log; \
-	    timeout $(DV_TEST_TIMEOUT) $(DV_BIN) $$test --seed $$seed --as $$name "$$@" > $$log 2>&1; \
+	    timeout $(DV_TEST_TIMEOUT) $(COVERAGE_RUN) $(DV_BIN) $$test --seed $$seed --as $$name "$$@" > $$log 2>&1; \
 	    status=$$?; \
 	    if ! grep -q "^TEST top\.$$name " $$log; then \
 	      if [ $$status -eq 124 ]; then reason="time-out after $(DV_TEST_TIMEOUT) s"; \

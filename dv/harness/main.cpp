@@ -1,5 +1,8 @@
 // Test runner
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include <cstdio>
 #include <cstring>
@@ -138,6 +141,10 @@ int main(int argc, char** argv) {
   if (!passed && reason.empty()) {
     reason = "test stopped without a result";
   }
+#if VM_COVERAGE
+  // Write coverage of the last context, named by +verilator+coverage+file+
+  context->coveragep()->write();
+#endif
   if (passed) {
     std::printf("TEST top.%s PASS\n", full_name.c_str());
   } else {

@@ -28,7 +28,7 @@ for run in "${runs[@]}"; do
   read -r name seed <<<"${run}"
   log="${log_dir}/${name}_seed${seed}.log"
   echo "agu: running ${name} with seed ${seed}"
-  timeout 60 "${binary}" "+case=${name}" "+seed=${seed}" \
+  timeout 60 ${COVERAGE_RUN:-} "${binary}" "+case=${name}" "+seed=${seed}" \
     +verilator+rand+reset+2 "+verilator+seed+${seed}" >"${log}" 2>&1
   status=$?
   verdicts=$(grep -c '^TEST agu\.' "${log}")

@@ -17,7 +17,7 @@ AGU_VERILATOR_FLAGS := --binary --timing --assert -j 2 --top-module rdl_agu_tb \
 $(AGU_BINARY): $(AGU_SOURCES)
 	@echo "agu: building the testbench"
 	@mkdir -p $(AGU_BUILD)
-	verilator $(AGU_VERILATOR_FLAGS) -f dv/unit/agu/rdl_agu_tb.f \
+	verilator $(AGU_VERILATOR_FLAGS) $(COVERAGE_VFLAGS) -f dv/unit/agu/rdl_agu_tb.f \
 		--Mdir $(AGU_BUILD)/obj -o Vrdl_agu_tb > $(AGU_BUILD)/build.log 2>&1 \
 		|| (tail -n 30 $(AGU_BUILD)/build.log; exit 1)
 

@@ -13,7 +13,7 @@ for case_name in $cases; do
   for seed in $seeds; do
     log="$log_dir/${case_name}_seed${seed}.log"
     echo "running dc.$case_name seed $seed"
-    "$binary" +case="$case_name" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
+    ${COVERAGE_RUN:-} "$binary" +case="$case_name" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
     status=$?
     results=$(grep -c "^TEST dc\.$case_name " "$log")
     if [ "$status" -eq 0 ] && [ "$results" -eq 1 ] && grep -q "^TEST dc\.$case_name PASS$" "$log"; then

@@ -34,13 +34,13 @@ DC_RAM_SOURCES := \
 
 $(DC_UNIT_BIN): $(DC_UNIT_SOURCES) dv/unit/dc/unit.mk
 	@mkdir -p $(DC_UNIT_DIR)
-	verilator $(DC_UNIT_FLAGS) --top-module tb_rdl_dc --Mdir $(DC_UNIT_DIR)/obj \
+	verilator $(DC_UNIT_FLAGS) $(COVERAGE_VFLAGS) --top-module tb_rdl_dc --Mdir $(DC_UNIT_DIR)/obj \
 		-o Vtb_rdl_dc $(DC_UNIT_SOURCES) > $(DC_UNIT_DIR)/build.log 2>&1 || \
 		{ cat $(DC_UNIT_DIR)/build.log; exit 1; }
 
 $(DC_RAM_BIN): $(DC_RAM_SOURCES) dv/unit/dc/unit.mk
 	@mkdir -p $(DC_UNIT_DIR)
-	verilator $(DC_UNIT_FLAGS) --top-module tb_rdl_ram --Mdir $(DC_UNIT_DIR)/ram_obj \
+	verilator $(DC_UNIT_FLAGS) $(COVERAGE_VFLAGS) --top-module tb_rdl_ram --Mdir $(DC_UNIT_DIR)/ram_obj \
 		-o Vtb_rdl_ram $(DC_RAM_SOURCES) > $(DC_UNIT_DIR)/ram_build.log 2>&1 || \
 		{ cat $(DC_UNIT_DIR)/ram_build.log; exit 1; }
 

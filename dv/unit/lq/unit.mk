@@ -31,7 +31,7 @@ lint-unit-lq:
 $(LQ_UNIT_DIR)/Vrdl_lq_tb: $(LQ_UNIT_SOURCES)
 	@mkdir -p $(LQ_UNIT_DIR)
 	@echo "lq: building the testbench in $(LQ_UNIT_DIR)"
-	@$(VERILATOR) $(LQ_UNIT_FLAGS) -Mdir $(LQ_UNIT_DIR)/obj -o ../Vrdl_lq_tb \
+	@$(VERILATOR) $(LQ_UNIT_FLAGS) $(COVERAGE_VFLAGS) -Mdir $(LQ_UNIT_DIR)/obj -o ../Vrdl_lq_tb \
 		> $(LQ_UNIT_DIR)/build.log 2>&1 || (tail -n 30 $(LQ_UNIT_DIR)/build.log; exit 1)
 
 # Run every case with every seed from a random initial state
@@ -40,7 +40,7 @@ test-unit-lq: $(LQ_UNIT_DIR)/Vrdl_lq_tb
 	for case in $(LQ_UNIT_CASES); do \
 	  for seed in $(LQ_UNIT_SEEDS); do \
 	    log=$(LQ_UNIT_DIR)/$$case.seed$$seed.log; \
-	    timeout 60 $(LQ_UNIT_DIR)/Vrdl_lq_tb +test=$$case +seed=$$seed +cycles=$(LQ_UNIT_CYCLES) \
+	    timeout 60 $(COVERAGE_RUN) $(LQ_UNIT_DIR)/Vrdl_lq_tb +test=$$case +seed=$$seed +cycles=$(LQ_UNIT_CYCLES) \
 	      +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
 	    count=$$(grep -c "^TEST lq\.$$case " $$log); \
 	    if [ "$$count" = 1 ] && grep -q "^TEST lq\.$$case PASS$$" $$log; then \

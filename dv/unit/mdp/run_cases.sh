@@ -13,7 +13,7 @@ for entry in $cases; do
   seed=${entry##*:}
   log="$log_dir/$case_name.log"
   echo "mdp: running $case_name with seed $seed"
-  timeout 60 "$binary" +case="$case_name" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  timeout 60 ${COVERAGE_RUN:-} "$binary" +case="$case_name" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     >"$log" 2>&1
   status=$?
   results=$(grep -c "^TEST mdp\.$case_name " "$log")

@@ -39,7 +39,7 @@ lint-unit-mdp:
 $(MDP_UNIT_BIN): $(MDP_UNIT_SOURCES) dv/unit/mdp/unit.mk
 	@mkdir -p $(MDP_UNIT_DIR)
 	@echo "mdp: building the testbench"
-	@$(VERILATOR) $(MDP_UNIT_FLAGS) --top-module tb_rdl_mdp --Mdir $(MDP_UNIT_DIR)/obj \
+	@$(VERILATOR) $(MDP_UNIT_FLAGS) $(COVERAGE_VFLAGS) --top-module tb_rdl_mdp --Mdir $(MDP_UNIT_DIR)/obj \
 		-o ../Vtb_rdl_mdp $(MDP_UNIT_SOURCES) > $(MDP_UNIT_DIR)/build.log 2>&1 \
 		|| { tail -n 30 $(MDP_UNIT_DIR)/build.log; echo "TEST mdp.build FAIL see $(MDP_UNIT_DIR)/build.log"; exit 1; }
 

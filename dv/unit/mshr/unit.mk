@@ -24,7 +24,7 @@ MSHR_UNIT_RUNS := \
 $(MSHR_UNIT_BIN): $(MSHR_UNIT_SOURCES) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk
 	@mkdir -p $(MSHR_UNIT_OUT)
 	@echo "unit mshr: building the testbench"
-	verilator --binary --timing --assert -j 2 \
+	verilator --binary --timing --assert -j 2 $(COVERAGE_VFLAGS) \
 	  --x-assign unique --x-initial unique \
 	  --top-module rdl_mshr_tb -Mdir $(MSHR_UNIT_OUT)/obj \
 	  $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_SOURCES) \
@@ -36,7 +36,7 @@ test-unit-mshr: $(MSHR_UNIT_BIN)
 	  name=$${run%%:*}; seed=$${run##*:}; \
 	  log=$(MSHR_UNIT_OUT)/$$name.$$seed.log; \
 	  echo "unit mshr: $$name, seed $$seed"; \
-	  timeout 60 $(MSHR_UNIT_BIN) +TEST=$$name +SEED=$$seed \
+	  timeout 60 $(COVERAGE_RUN) $(MSHR_UNIT_BIN) +TEST=$$name +SEED=$$seed \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
 	  status=$$?; \
 	  result=$$(grep "^TEST mshr\.$$name " $$log); \

@@ -15,7 +15,7 @@ RCHK_UNIT_SEEDS := 1 7 23
 $(RCHK_UNIT_DIR)/Vtb_rdl_rchk: $(RCHK_UNIT_SOURCES) dv/unit/rchk/unit.mk
 	@mkdir -p $(RCHK_UNIT_DIR)
 	@echo "rchk: building the testbench, log $(RCHK_UNIT_DIR)/build.log"
-	@$(VERILATOR) --binary --timing --assert --unroll-count 4 -j 2 -Wno-fatal --top-module tb_rdl_rchk \
+	@$(VERILATOR) --binary --timing --assert --unroll-count 4 -j 2 -Wno-fatal $(COVERAGE_VFLAGS) --top-module tb_rdl_rchk \
 		-Mdir $(RCHK_UNIT_DIR)/obj -o ../Vtb_rdl_rchk $(RCHK_UNIT_SOURCES) \
 		> $(RCHK_UNIT_DIR)/build.log 2>&1 \
 		|| (tail -n 30 $(RCHK_UNIT_DIR)/build.log; echo "TEST rchk.build FAIL testbench did not build"; exit 1)
@@ -28,7 +28,7 @@ test-unit-rchk: $(RCHK_UNIT_DIR)/Vtb_rdl_rchk
 	  for seed in $(RCHK_UNIT_SEEDS); do \
 	    log=$(RCHK_UNIT_DIR)/$$case.seed$$seed.log; \
 	    echo "rchk: $$case seed $$seed"; \
-	    timeout 60 $(RCHK_UNIT_DIR)/Vtb_rdl_rchk +test=$$case +verilator+rand+reset+2 \
+	    timeout 60 $(COVERAGE_RUN) $(RCHK_UNIT_DIR)/Vtb_rdl_rchk +test=$$case +verilator+rand+reset+2 \
 	      +verilator+seed+$$seed > $$log 2>&1; \
 	    status=$$?; \
 	    count=$$(grep -c "^TEST rchk\.$$case " $$log); \
