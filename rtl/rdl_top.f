@@ -5,6 +5,7 @@ rtl/lq/rdl_lq_pkg.sv
 rtl/common/rdl_fifo.sv
 rtl/common/rdl_sram_1p.sv
 rtl/common/rdl_rf_1r1w.sv
+rtl/common/rdl_ring_ptr.sv
 rtl/lq/rdl_lq_select.sv
 rtl/lq/rdl_lq.sv
 rtl/sq/rdl_sq.sv

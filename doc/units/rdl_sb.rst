@@ -1,7 +1,9 @@
 Store buffer (rdl_sb)
 =====================
 
-The store buffer holds committed stores between the store queue and the data cache. It has four line entries kept in commit order in a ring, with ``head_q`` at the oldest entry and ``tail_q`` at the next free one. Stores to the same line coalesce into the youngest entry, and only the head drains into the cache.
+The store buffer holds committed stores between the store queue and the data cache. It has four line entries kept in commit order in a ring, with the head at the oldest entry and the tail at the next free one. Stores to the same line coalesce into the youngest entry, and only the head drains into the cache.
+
+Head and tail are kept by ``rdl_ring_ptr``, the pointer helper of the store queue (see :doc:`rdl_sq`), with a pop for each finished drain, a push for each allocation and no rewind. Its pointers carry a wrap bit above the 2-bit index, so a full ring differs from an empty one without a valid register per entry. An entry is valid exactly when it lies between head and tail. The buffer is empty when the two pointers are equal and full when only their wrap bits differ.
 
 Entry fields
 ------------
@@ -13,9 +15,6 @@ Entry fields
    * - Field
      - Bits
      - Contents
-   * - ``valid_q``
-     - 1
-     - entry holds stores (reset)
    * - ``line_q``
      - 34
      - line address, PA bits 39:6
@@ -35,6 +34,9 @@ The drain state belongs to the head only:
    * - Register
      - Bits
      - Contents
+   * - ``u_ring.head_q``, ``u_ring.tail_q``
+     - 3 each
+     - ring pointers with wrap bit (reset)
    * - ``head_closed_q``
      - 1
      - the head's drain has won a pipe slot, so from the next cycle on it takes no more stores
@@ -157,17 +159,17 @@ Ports
 Size and timing
 ---------------
 
-Synthesis at the slow corner counts 2,468 flops, against a guide of 2,550. The entries take 2,444 of them, the ring and drain control 10 and the two forwarding pick registers 14. The merge decision does not depend on the drain grant, so the paths into the data and mask registers start at the commit port and the buffer's own registers. The grant still sets ``head_closed_q`` and ``drain_state_q``, so those two registers are the latest endpoints of the unit (``doc/flow.rst`` gives the figures).
+Synthesis at the slow corner counts 2,466 flops, against a guide of 2,550. The entries take 2,440 of them (610 each), the ring pointers 6, the drain control 6 and the two forwarding pick registers 14. The merge decision does not depend on the drain grant, so the paths into the data and mask registers start at the commit port and the buffer's own registers. The grant still sets ``head_closed_q`` and ``drain_state_q``, so those two registers are the latest endpoints of the unit (``doc/flow.rst`` gives the figures).
 
 Assertions
 ----------
 
-``rtl/assert/rdl_sb_checker.sv`` is bound into every instance. It checks that the valid bits match the ring pointers, that ready is high whenever an entry is free, that a merge only targets the youngest entry and never a closed head, that a merge into a requesting head stays inside the requested banks, that the banks of a granted request do not change in the next cycle, that the head's bytes stay stable while it is closed, that a request is held until granted, that a result arrives only for the in-flight head and names a legal wait, and that the forwarding pick is one-hot.
+``rtl/assert/rdl_sb_checker.sv`` is bound into every instance. It checks that the valid bits match a decode of the ring indexes, that ready is high whenever an entry is free, that a merge only targets the youngest entry and never a closed head, that a merge into a requesting head stays inside the requested banks, that the banks of a granted request do not change in the next cycle, that the head's bytes stay stable while it is closed, that a request is held until granted, that a result arrives only for the in-flight head and names a legal wait, and that the forwarding pick is one-hot.
 
 Unit testbench
 --------------
 
-Run ``make test-unit-sb`` from the repository root. The target is defined in ``dv/unit/sb/unit.mk``, and ``BUILD`` sets the build folder (``build`` by default). Each case runs with seeds 1, 7 and 23 and with random initial register values, and it ends with one ``TEST sb.<case> PASS`` or ``FAIL`` line. The testbench model holds the entries in order and predicts ready, the drain request, the head bytes and every forwarding answer in every cycle. A separate store-once checker keeps, for every byte address, the list of committed stores that have not drained. Each finished drain must consume exactly the stores merged into that entry, in commit order, and must carry the newest value of each byte. A drained byte outside the banks of the last grant fails as lost, and only bytes inside them reach the drained image. At the end of a case the buffer is drained, every list must be empty and the drained memory image must equal the image of all commits applied in order.
+Run ``make test-unit-sb`` from the repository root. The target is defined in ``dv/unit/sb/unit.mk``, and ``BUILD`` sets the build folder (``build`` by default). Each case runs with seeds 1, 7 and 23 and with random initial register values, and it ends with one ``TEST sb.<case> PASS`` or ``FAIL`` line. The testbench model holds the entries in order and predicts ready, the drain request, the head bytes and every forwarding answer in every cycle. Entry indexes, the valid bits and the full and empty flags come from ``ring_model`` in ``dv/unit/common/rdl_ring_model_pkg.sv``, the ring model that the store queue testbench also uses. A separate store-once checker keeps, for every byte address, the list of committed stores that have not drained. Each finished drain must consume exactly the stores merged into that entry, in commit order, and must carry the newest value of each byte. A drained byte outside the banks of the last grant fails as lost, and only bytes inside them reach the drained image. At the end of a case the buffer is drained, every list must be empty and the drained memory image must equal the image of all commits applied in order.
 
 .. list-table::
    :header-rows: 1

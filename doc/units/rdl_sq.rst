@@ -1,22 +1,57 @@
 Store queue (rdl_sq)
 ====================
 
-The store queue holds 24 stores from dispatch until they move to the store buffer. It is a circular buffer of flip-flop entries named by ``sq_ptr_t`` pointers, whose index runs from 0 to 23 and whose wrap bit toggles each time the index passes 23. Three pointer registers define the queue:
+The store queue holds 24 stores from dispatch until they move to the store buffer. It is a circular buffer of flip-flop entries named by ``sq_ptr_t`` pointers, whose index runs from 0 to 23 and whose wrap bit toggles each time the index passes 23. Three pointers define the queue:
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 20 20 60
 
-   * - Register
+   * - Pointer
+     - Register
      - Points to
-   * - ``head_q``
+   * - ``head``
+     - ``u_ring.head_q``
      - the oldest entry that has not moved to the store buffer
    * - ``retire_ptr_q``
+     - ``retire_ptr_q``
      - the oldest entry that is not yet committed
-   * - ``tail_q``
+   * - ``tail``
+     - ``u_ring.tail_q``
      - the next entry to allocate
 
 Entries from the head up to the retire pointer are committed, and entries from the retire pointer up to the tail are speculative. A flush never reaches a committed entry.
+
+Head and tail are kept by ``rdl_ring_ptr`` (``rtl/common``), the pointer helper that the store buffer also uses. It advances the head by one on a pop, moves the tail back to a rewind pointer and then forward by the push count, and gives the valid mask (``live_o``, entries from the head up to the tail) and the mask of entries that survive this cycle's rewind (``kept_o``, from the head up to the rewind pointer). The queue has no valid register per entry. An entry is valid exactly when it lies between head and tail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - ``rdl_ring_ptr`` port
+     - Dir
+     - Use
+   * - ``pop_i``
+     - in
+     - advance the head by one entry
+   * - ``rewind_valid_i``, ``rewind_ptr_i``
+     - in
+     - move the tail back to a pointer before the push (SQ flush)
+   * - ``push_count_i``
+     - in
+     - entries allocated in this cycle, taken after the rewind
+   * - ``head_o``, ``tail_o``
+     - out
+     - pointer registers, wrap bit above the index
+   * - ``push_base_o``, ``tail_next_o``
+     - out
+     - first allocated pointer and the tail of the next cycle
+   * - ``used_o``
+     - out
+     - entries from head to tail
+   * - ``live_o``, ``kept_o``
+     - out
+     - valid mask, and valid entries that a rewind in this cycle does not drop
 
 Entry fields
 ------------
@@ -28,27 +63,23 @@ Entry fields
    * - Field
      - Bits
      - Contents
-   * - ``valid_q``
-     - 1
-     - entry is between head and tail (reset)
    * - ``addr_state_q``
      - 3
-     - address state, see below (reset)
+     - address state with the fault flag of a parked VA, see below (reset)
    * - ``data_valid_q``
      - 1
      - store data is present (reset)
    * - ``info_q``
-     - 39
-     - ``sq_info_t`` from allocation: ROB tag, opcode and MDP index
+     - 31
+     - ``sq_info_t`` from allocation without the fence sets: ROB tag, opcode and MDP index
    * - ``addr_q``
      - 48
      - the VA while the address is unknown, then the PA in bits 39:0
-   * - ``addr_fault_q``
-     - 1
-     - address fault flag of a parked VA
    * - ``data_q``
      - 64
      - store data as the register value, low bytes significant
+
+The fence sets (``fence_pred``, ``fence_succ``) of the opcode are not stored, because a FENCE never takes an SQ entry and no operation that does take one carries them. They read as zero on ``sq_agu_info_ag_o`` and in the info of ``sq_agu_issue_ag_o``, and every other field reads back as allocated.
 
 The byte mask of a store is not stored. It is recomputed from the opcode size and PA bits 2:0, which saves 192 flops, and the checker asserts that every ``done`` result carries exactly that mask. The wrap bit of an entry is not stored either. It follows from the head, because every valid entry at or above the head index has the head's wrap bit and every one below it has the opposite bit.
 
@@ -71,15 +102,19 @@ Address states
      - PA recorded, entry takes part in forwarding and can commit
    * - ``ADDR_FAULT``
      - exception reported, entry never forwards and never commits
+   * - ``ADDR_PARKED_VA_FAULT``
+     - as ``ADDR_PARKED``, for a VA parked with ``addr_fault`` set
+   * - ``ADDR_FLIGHT_VA_FAULT``
+     - as ``ADDR_FLIGHT``, after the grant of such an entry
 
-The address is unknown in the first three states. A park (``agu_sq_park_valid_ag_i``) writes the VA and fault flag and moves a pending entry to ``ADDR_PARKED``. A grant of the issue candidate moves it to ``ADDR_FLIGHT``. A result at WB moves a pending or in-flight entry to ``ADDR_KNOWN`` when ``done`` is set, to ``ADDR_FAULT`` when ``exception`` is set, and back to ``ADDR_PARKED`` for any wait.
+The address is unknown in the first three states and in the last two. A park (``agu_sq_park_valid_ag_i``) writes the VA and moves a pending entry to ``ADDR_PARKED``, or to ``ADDR_PARKED_VA_FAULT`` when its fault flag is set. The fault flag has no register of its own. It is read from the state, and the issue candidate carries it in ``addr_fault``. A grant of the issue candidate moves it to the matching flight state. A result at WB moves a pending or in-flight entry to ``ADDR_KNOWN`` when ``done`` is set, to ``ADDR_FAULT`` when ``exception`` is set, and back to ``ADDR_PARKED`` for any wait.
 
 Note that a wait result must carry the VA in its ``addr`` field. A fresh operand that went straight through a pipe has never been written into the entry, so the SQ takes the VA to replay from the result. ``WAIT_RETRY`` and ``WAIT_WALK`` both make the entry a replay candidate again at once.
 
 Allocation, flush and retire
 ----------------------------
 
-In one cycle the queue applies a flush first and then allocation. With ``top_sq_flush_valid_i`` set, the tail becomes ``top_sq_flush_index_i`` and every entry from there up to the old tail is dropped. The valid slots of ``top_sq_alloc_valid_i`` then take consecutive entries from that point in slot order, so slot 1 takes the flush index itself when slot 0 is idle. Allocation resets the address state and the data flag, and it overrides any park, result or data that names the same index in that cycle.
+In one cycle the queue applies a flush first and then allocation. With ``top_sq_flush_valid_i`` set, the tail becomes ``top_sq_flush_index_i`` and every entry from there up to the old tail is dropped. The flush is the ring helper's rewind, so the entries that stay are its ``kept_o`` mask. The valid slots of ``top_sq_alloc_valid_i`` then take consecutive entries from that point in slot order, so slot 1 takes the flush index itself when slot 0 is idle. Allocation resets the address state and the data flag, and it overrides any park, result or data that names the same index in that cycle.
 
 Each valid retire slot advances the retire pointer by one. The retire indices must name the next uncommitted entries in order and must be older than a flush in the same cycle. Both rules are checked by assertions only.
 
@@ -95,7 +130,7 @@ Replay candidate and oldest unknown address
 
 ``sq_agu_issue_ag_o`` presents the oldest parked entry with its pointer, info, VA and fault flag, and ``sq_agu_issue_valid_ag_o`` is set when one exists. It is combinational from registers: a priority pick over the parked mask, ordered from the head, selects the fields with a one-hot AND-OR.
 
-``sq_lq_oldest_unknown_o`` names the oldest valid entry whose address is unknown in the current cycle. It is driven by a register, which is loaded with the same pick made over the next cycle's unknown mask, so the port shows the value in the same cycle as a pick from the entry state would. The next mask is formed from the flush and the results at WB only. Parks and replay grants keep an address unknown, and the only entry that can leave is a committed head, whose address is known, so the late AG decisions and the commit handshake are not on this path. For the same reason the pick is ordered from ``head_q`` rather than from the next head. When no entry that stays is unknown, the register takes the first allocated pointer, or clears its valid bit when nothing is allocated.
+``sq_lq_oldest_unknown_o`` names the oldest valid entry whose address is unknown in the current cycle. It is driven by a register, which is loaded with the same pick made over the next cycle's unknown mask, so the port shows the value in the same cycle as a pick from the entry state would. The next mask is formed from the flush and the results at WB only. Parks and replay grants keep an address unknown, and the only entry that can leave is a committed head, whose address is known, so the late AG decisions and the commit handshake are not on this path. For the same reason the pick is ordered from the current head rather than from the next head. When no entry that stays is unknown, the register takes the first allocated pointer, or clears its valid bit when nothing is allocated.
 
 Both picks, and the forwarding pick, use a prefix OR tree over the two laps of the queue, so their depth grows with the logarithm of the queue size.
 
@@ -158,7 +193,7 @@ Ports
      - tail register and free entries
    * - ``agu_sq_info_index_ag_i``, ``sq_agu_info_ag_o``
      - in, out
-     - combinational read of entry info per pipe
+     - combinational read of entry info per pipe, fence sets zero
    * - ``sq_agu_issue_valid_ag_o``, ``sq_agu_issue_ag_o``, ``agu_sq_issue_grant_ag_i``
      - out, in
      - oldest parked store and its grant
@@ -193,7 +228,34 @@ Ports
 Size and timing
 ---------------
 
-Synthesis at the slow corner counts 3,883 flops, against a guide of 3,800. The entries take 3,840 of them (160 each, including the 3-bit predictor color), the pointers 18, the two forwarding pick registers 18 and the oldest-unknown register 7.
+Synthesis at the slow corner counts 3,643 flops, against a guide of 3,800.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 15 20
+
+   * - Registers
+     - Count
+     - Width
+     - Flops
+   * - entries (fields listed above, with the 3-bit predictor color)
+     - 24
+     - 150
+     - 3,600
+   * - head, tail and retire pointers
+     - 3
+     - 6
+     - 18
+   * - forwarding pick registers
+     - 2
+     - 9
+     - 18
+   * - oldest-unknown register
+     - 1
+     - 7
+     - 7
+
+An entry keeps no valid bit, no fault bit and no fence sets. A valid bit and a fault bit per entry and a full ``sq_info_t`` would add 240 flops.
 
 .. list-table::
    :header-rows: 1
@@ -201,24 +263,24 @@ Synthesis at the slow corner counts 3,883 flops, against a guide of 3,800. The e
 
    * - Path inside the unit, layout estimate
      - Slack at 2.5 ns
-   * - park valid (late in AG) to the parked address register
-     - 4 ps
    * - park valid (late in AG) to the staged lanes
      - 6 ps
-   * - ``head_q`` through the forwarding pick to ``fwd_pick_q``
-     - 598 ps
+   * - park valid (late in AG) to the address state
+     - 10 ps
+   * - ``u_ring.head_q`` through the valid mask and the forwarding pick to ``fwd_pick_q``
+     - 658 ps
 
 ``sq_lq_oldest_unknown_o`` and the staged stores no longer carry the head pointer into other units, so the SQ is not on the latest path of the design.
 
 Assertions
 ----------
 
-``rtl/assert/rdl_sq_checker.sv`` is bound into every instance. It checks that the valid bits match the pointers, that the retire pointer lies between head and tail, that allocation never overflows, that a flush never drops a committed entry, that retire indices are in order and name known addresses, that parks, results and data name live entries in the right state, that picks are one-hot, and that the commit payload is stable while ready is low.
+``rtl/assert/rdl_sq_checker.sv`` is bound into every instance. It checks that the valid mask of the ring helper matches a count of the distance from the head, that the retire pointer lies between head and tail, that allocation never overflows, that a flush never drops a committed entry, that retire indices are in order and name known addresses, that parks, results and data name live entries in the right state, that picks are one-hot, and that the commit payload is stable while ready is low.
 
 Unit testbench
 --------------
 
-Run ``make test-unit-sq`` from the repository root. The target is defined in ``dv/unit/sq/unit.mk``. Set ``BUILD`` to change the build folder (``build`` by default). Each case runs with seeds 1, 7 and 23 and with random initial register values, and it ends with one ``TEST sq.<case> PASS`` or ``FAIL`` line. The testbench keeps its own model of the queue, with entries named by unbounded sequence numbers, and compares every output with it in every cycle. It also acts as the pipes, which park, replay and return results three cycles after issue, and drops AG, TAG and DATA operations on a flush.
+Run ``make test-unit-sq`` from the repository root. The target is defined in ``dv/unit/sq/unit.mk``. Set ``BUILD`` to change the build folder (``build`` by default). Each case runs with seeds 1, 7 and 23 and with random initial register values, and it ends with one ``TEST sq.<case> PASS`` or ``FAIL`` line. The testbench keeps its own model of the queue, with entries named by unbounded sequence numbers, and compares every output with it in every cycle. Allocation, flush and commit move the order through ``ring_model`` in ``dv/unit/common/rdl_ring_model_pkg.sv``, which the store buffer testbench shares. Allocated info is random in every field, and the model clears the fence sets before it compares the info reads. It also acts as the pipes, which park, replay and return results three cycles after issue, and drops AG, TAG and DATA operations on a flush.
 
 .. list-table::
    :header-rows: 1
@@ -241,7 +303,7 @@ Not built yet
 -------------
 
 * ``WAIT_WALK`` is released at once, like ``WAIT_RETRY``. With translation the queue will need a walk-done input.
-* Atomics, fences and the memory dependence predictor do not use the queue yet. The opcode and MDP index are kept in every entry for them.
+* Atomics do not use the queue yet. The opcode fields that they will need (operation, AMO function, ``aq`` and ``rl``) are kept in every entry for them.
 
 Retire check and predictor ports
 --------------------------------

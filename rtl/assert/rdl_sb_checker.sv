@@ -23,9 +23,9 @@ module rdl_sb_checker
     input logic sb_top_empty_o,
 
     // Internal state
-    input logic [SB_DEPTH-1:0] valid_q,
-    input sb_index_t head_q,
-    input sb_index_t tail_q,
+    input logic [SB_DEPTH-1:0] valid,
+    input sb_index_t head,
+    input sb_index_t tail,
     input logic head_closed_q,
     input logic drain_requesting,
     input logic drain_in_flight,
@@ -52,45 +52,45 @@ module rdl_sb_checker
   logic [SB_DEPTH-1:0] valid_expected;
   logic full;
 
-  assign full = valid_q[head_q] && (head_q == tail_q);
+  assign full = valid[head] && (head == tail);
 
   always_comb begin
     for (int i = 0; i < SB_DEPTH; i++) begin
-      if (head_q == tail_q) begin
+      if (head == tail) begin
         valid_expected[i] = full;
-      end else if (head_q < tail_q) begin
-        valid_expected[i] = (sb_index_t'(i) >= head_q) && (sb_index_t'(i) < tail_q);
+      end else if (head < tail) begin
+        valid_expected[i] = (sb_index_t'(i) >= head) && (sb_index_t'(i) < tail);
       end else begin
-        valid_expected[i] = (sb_index_t'(i) >= head_q) || (sb_index_t'(i) < tail_q);
+        valid_expected[i] = (sb_index_t'(i) >= head) || (sb_index_t'(i) < tail);
       end
     end
   end
 
   // Buffer invariants
   a_valid_matches_pointers :
-  assert property (valid_q == valid_expected);
+  assert property (valid == valid_expected);
   a_empty :
-  assert property (sb_top_empty_o == (valid_q == '0));
+  assert property (sb_top_empty_o == (valid == '0));
   a_urgent_full :
-  assert property (sb_agu_drain_urgent_ag_o == (valid_q == '1));
+  assert property (sb_agu_drain_urgent_ag_o == (valid == '1));
   a_closed_head_valid :
-  assert property (head_closed_q |-> valid_q[head_q]);
+  assert property (head_closed_q |-> valid[head]);
 
   // Commit handshake
   a_ready_when_room :
-  assert property ((valid_q != '1) |-> sb_sq_commit_ready_o);
+  assert property ((valid != '1) |-> sb_sq_commit_ready_o);
   a_one_action :
   assert property (commit_fire |-> merge != alloc);
   a_merge_youngest :
-  assert property (merge |-> valid_q[commit_entry] && (commit_entry == tail_q - 1'b1));
+  assert property (merge |-> valid[commit_entry] && (commit_entry == tail - 1'b1));
 
   // A store never merges into a head whose drain has won a slot
   a_merge_open :
-  assert property (commit_fire && merge |-> !((commit_entry == head_q) && head_closed_q));
+  assert property (commit_fire && merge |-> !((commit_entry == head) && head_closed_q));
 
   // A store merges into a requesting head only within the requested banks
   a_merge_request_banks :
-  assert property (commit_fire && merge && (commit_entry == head_q) && sb_agu_drain_valid_ag_o |->
+  assert property (commit_fire && merge && (commit_entry == head) && sb_agu_drain_valid_ag_o |->
       sb_agu_drain_ag_o.banks[commit_dw]);
   a_grant_banks_stable :
   assert property (drain_grant |=> $stable(sb_agu_drain_ag_o.banks));
@@ -103,7 +103,7 @@ module rdl_sb_checker
 
   // Drain request and result
   a_drain_head :
-  assert property (sb_agu_drain_valid_ag_o |-> valid_q[head_q]);
+  assert property (sb_agu_drain_valid_ag_o |-> valid[head]);
   a_drain_grant :
   assert property (agu_sb_drain_grant_ag_i |-> sb_agu_drain_valid_ag_o);
   a_drain_hold :
@@ -117,7 +117,7 @@ module rdl_sb_checker
   assert property (sb_agu_drain_valid_ag_o |-> sb_agu_drain_ag_o.banks != '0);
   a_result_in_flight :
   assert property (agu_sb_drain_result_valid_wb_i |->
-      drain_in_flight && (agu_sb_drain_result_wb_i.index == head_q));
+      drain_in_flight && (agu_sb_drain_result_wb_i.index == head));
   a_result_wait_kind :
   assert property (agu_sb_drain_result_valid_wb_i && !agu_sb_drain_result_wb_i.done |->
       agu_sb_drain_result_wb_i.wait_on.kind inside {WAIT_RETRY, WAIT_FILL, WAIT_MSHR_FREE});

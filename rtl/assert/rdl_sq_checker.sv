@@ -29,13 +29,13 @@ module rdl_sq_checker
     input logic sb_sq_commit_ready_i,
 
     // Internal state
-    input sq_ptr_t head_q,
-    input sq_ptr_t tail_q,
+    input sq_ptr_t head,
+    input sq_ptr_t tail,
     input sq_ptr_t retire_ptr_q,
     input sq_ptr_t alloc_base,
     input logic [SQ_INDEX_WIDTH:0] alloc_count,
     input logic [SQ_INDEX_WIDTH:0] retire_count,
-    input logic [SQ_DEPTH-1:0] valid_q,
+    input logic [SQ_DEPTH-1:0] valid,
     input logic [SQ_DEPTH-1:0] data_valid_q,
     input logic [SQ_DEPTH-1:0] pending,
     input logic [SQ_DEPTH-1:0] flight,
@@ -44,7 +44,7 @@ module rdl_sq_checker
     input logic [SQ_DEPTH-1:0] issue_pick,
     input logic [SQ_DEPTH-1:0] unknown_pick,
     input logic [PIPE_COUNT-1:0][SQ_DEPTH-1:0] fwd_onehot,
-    input sq_info_t info_q[SQ_DEPTH]
+    input sq_info_t entry_info[SQ_DEPTH]
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -62,10 +62,10 @@ module rdl_sq_checker
   endfunction
 
   // Live entry named by a pointer
-  function automatic logic names_entry(sq_ptr_t ptr, sq_ptr_t head, sq_ptr_t tail,
-                                       logic [SQ_DEPTH-1:0] valid);
-    return (ptr.index < SQ_INDEX_WIDTH'(SQ_DEPTH)) && valid[ptr.index] &&
-        (ahead(head, ptr) < ahead(head, tail));
+  function automatic logic names_entry(sq_ptr_t ptr, sq_ptr_t queue_head, sq_ptr_t queue_tail,
+                                       logic [SQ_DEPTH-1:0] queue_valid);
+    return (ptr.index < SQ_INDEX_WIDTH'(SQ_DEPTH)) && queue_valid[ptr.index] &&
+        (ahead(queue_head, ptr) < ahead(queue_head, queue_tail));
   endfunction
 
   // Rebuild the valid bits from the pointers
@@ -73,37 +73,37 @@ module rdl_sq_checker
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
-      valid_expected[i] = ahead(head_q, '{wrap: head_q.wrap, index: SQ_INDEX_WIDTH'(i)}) <
-          ahead(head_q, tail_q);
-      if (SQ_INDEX_WIDTH'(i) < head_q.index) begin
-        valid_expected[i] = ahead(head_q, '{wrap: ~head_q.wrap, index: SQ_INDEX_WIDTH'(i)}) <
-            ahead(head_q, tail_q);
+      valid_expected[i] = ahead(head, '{wrap: head.wrap, index: SQ_INDEX_WIDTH'(i)}) <
+          ahead(head, tail);
+      if (SQ_INDEX_WIDTH'(i) < head.index) begin
+        valid_expected[i] = ahead(head, '{wrap: ~head.wrap, index: SQ_INDEX_WIDTH'(i)}) <
+            ahead(head, tail);
       end
     end
   end
 
   // Queue invariants
   a_pointer_range :
-  assert property ((head_q.index < SQ_INDEX_WIDTH'(SQ_DEPTH))
-      && (tail_q.index < SQ_INDEX_WIDTH'(SQ_DEPTH))
+  assert property ((head.index < SQ_INDEX_WIDTH'(SQ_DEPTH))
+      && (tail.index < SQ_INDEX_WIDTH'(SQ_DEPTH))
       && (retire_ptr_q.index < SQ_INDEX_WIDTH'(SQ_DEPTH)));
   a_depth :
-  assert property (ahead(head_q, tail_q) <= SQ_DEPTH);
+  assert property (ahead(head, tail) <= SQ_DEPTH);
   a_retire_inside :
-  assert property (ahead(head_q, retire_ptr_q) <= ahead(head_q, tail_q));
+  assert property (ahead(head, retire_ptr_q) <= ahead(head, tail));
   a_valid_matches_pointers :
-  assert property (valid_q == valid_expected);
+  assert property (valid == valid_expected);
   a_committed_known :
-  assert property ((head_q != retire_ptr_q) |-> known[head_q.index]);
+  assert property ((head != retire_ptr_q) |-> known[head.index]);
 
   // Allocation and flush
   a_alloc_fits :
-  assert property (ahead(head_q, alloc_base) + int'(alloc_count) <= SQ_DEPTH);
+  assert property (ahead(head, alloc_base) + int'(alloc_count) <= SQ_DEPTH);
   a_flush_keeps_committed :
   assert property (top_sq_flush_valid_i |-> ahead(
       retire_ptr_q, top_sq_flush_index_i
   ) <= ahead(
-      retire_ptr_q, tail_q
+      retire_ptr_q, tail
   ));
   a_retire_before_flush :
   assert property (top_sq_flush_valid_i |-> ahead(
@@ -118,7 +118,7 @@ module rdl_sq_checker
       retire_ptr_q, {{SQ_INDEX_WIDTH{1'b0}}, top_sq_retire_valid_i[0]}
   ));
   a_retire_inside_queue :
-  assert property (int'(retire_count) <= ahead(retire_ptr_q, tail_q));
+  assert property (int'(retire_count) <= ahead(retire_ptr_q, tail));
   for (genvar slot = 0; slot < RETIRE_WIDTH; slot++) begin : g_retire
     a_retire_address_known :
     assert property (top_sq_retire_valid_i[slot] |-> known[top_sq_retire_index_i[slot].index]);
@@ -128,11 +128,11 @@ module rdl_sq_checker
   for (genvar p = 0; p < PIPE_COUNT; p++) begin : g_pipe
     a_park_pending :
     assert property (agu_sq_park_valid_ag_i[p] |-> names_entry(
-        sq_ptr_t'(agu_sq_park_ag_i[p].index), head_q, tail_q, valid_q
+        sq_ptr_t'(agu_sq_park_ag_i[p].index), head, tail, valid
     ) && pending[agu_sq_park_ag_i[p].index[SQ_INDEX_WIDTH-1:0]]);
     a_result_outstanding :
     assert property (agu_sq_result_valid_wb_i[p] |-> names_entry(
-        agu_sq_result_wb_i[p].index, head_q, tail_q, valid_q
+        agu_sq_result_wb_i[p].index, head, tail, valid
     ) && (pending[agu_sq_result_wb_i[p].index.index] || flight[agu_sq_result_wb_i[p].index.index]));
     a_result_wait_kind :
     assert property (agu_sq_result_valid_wb_i[p] && !agu_sq_result_wb_i[p].done
@@ -142,7 +142,7 @@ module rdl_sq_checker
     assert property (agu_sq_result_valid_wb_i[p] && agu_sq_result_wb_i[p].done
         && !agu_sq_result_wb_i[p].exception |->
         agu_sq_result_wb_i[p].byte_mask == size_byte_mask(
-        info_q[agu_sq_result_wb_i[p].index.index].opcode.size,
+        entry_info[agu_sq_result_wb_i[p].index.index].opcode.size,
         agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]
     ));
     a_fwd_onehot :
@@ -157,7 +157,7 @@ module rdl_sq_checker
       agu_sq_result_wb_i[0].index != agu_sq_result_wb_i[1].index);
   a_data_once :
   assert property (top_sq_data_valid_i |-> names_entry(
-      top_sq_data_i.index, head_q, tail_q, valid_q
+      top_sq_data_i.index, head, tail, valid
   ) && !data_valid_q[top_sq_data_i.index.index]);
 
   // Replay candidate
@@ -169,7 +169,7 @@ module rdl_sq_checker
   assert property (agu_sq_issue_grant_ag_i |-> sq_agu_issue_valid_ag_o);
   a_issue_wrap :
   assert property (sq_agu_issue_valid_ag_o |-> sq_agu_issue_ag_o.index == sq_ptr_t'(
-      {(sq_agu_issue_ag_o.index.index >= head_q.index) ? head_q.wrap : ~head_q.wrap,
+      {(sq_agu_issue_ag_o.index.index >= head.index) ? head.wrap : ~head.wrap,
        sq_agu_issue_ag_o.index.index}));
 
   // Oldest unknown address
@@ -179,7 +179,7 @@ module rdl_sq_checker
   assert property (sq_lq_oldest_unknown_valid_o |-> unknown[sq_lq_oldest_unknown_o.index]);
   a_unknown_wrap :
   assert property (sq_lq_oldest_unknown_valid_o |-> sq_lq_oldest_unknown_o == sq_ptr_t'(
-      {(sq_lq_oldest_unknown_o.index >= head_q.index) ? head_q.wrap : ~head_q.wrap,
+      {(sq_lq_oldest_unknown_o.index >= head.index) ? head.wrap : ~head.wrap,
        sq_lq_oldest_unknown_o.index}));
   a_unknown_valid :
   assert property (sq_lq_oldest_unknown_valid_o == (unknown != '0));
@@ -187,7 +187,7 @@ module rdl_sq_checker
     a_unknown_oldest :
     assert property (unknown[i] |-> !sq_ptr_older(
         sq_ptr_t'({
-          (SQ_INDEX_WIDTH'(i) >= head_q.index) ? head_q.wrap : ~head_q.wrap, SQ_INDEX_WIDTH'(i)
+          (SQ_INDEX_WIDTH'(i) >= head.index) ? head.wrap : ~head.wrap, SQ_INDEX_WIDTH'(i)
         }),
         sq_lq_oldest_unknown_o
     ));
@@ -200,7 +200,7 @@ module rdl_sq_checker
       sq_sb_commit_o
   ));
   a_commit_head :
-  assert property (sq_sb_commit_valid_o |-> (head_q != retire_ptr_q) && data_valid_q[head_q.index]);
+  assert property (sq_sb_commit_valid_o |-> (head != retire_ptr_q) && data_valid_q[head.index]);
 
   // Properties also proved by the formal harness at four entries
 
@@ -211,7 +211,7 @@ module rdl_sq_checker
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
       entry_pointer[i] = '{
-          wrap: (SQ_INDEX_WIDTH'(i) >= head_q.index) ? head_q.wrap : ~head_q.wrap,
+          wrap: (SQ_INDEX_WIDTH'(i) >= head.index) ? head.wrap : ~head.wrap,
           index: SQ_INDEX_WIDTH'(i)
       };
     end
@@ -221,7 +221,7 @@ module rdl_sq_checker
   // Replay candidate is the oldest parked store
   a_issue_parked :
   assert property (sq_agu_issue_valid_ag_o |-> parked[sq_agu_issue_ag_o.index.index] &&
-      (sq_agu_issue_ag_o.info == info_q[sq_agu_issue_ag_o.index.index]));
+      (sq_agu_issue_ag_o.info == entry_info[sq_agu_issue_ag_o.index.index]));
   for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_issue_oldest
     a_issue_oldest :
     assert property (parked[i] && (sq_agu_issue_ag_o.index.index != SQ_INDEX_WIDTH'(i)) |->
@@ -251,13 +251,13 @@ module rdl_sq_checker
         logic [SQ_INDEX_WIDTH-1:0] i;
         paddr_t store_addr;
         byte_mask_t store_bytes;
-        position = {1'b0, head_q.index} + (SQ_INDEX_WIDTH + 1)'(age);
+        position = {1'b0, head.index} + (SQ_INDEX_WIDTH + 1)'(age);
         if (position >= (SQ_INDEX_WIDTH + 1)'(SQ_DEPTH)) begin
           position = position - (SQ_INDEX_WIDTH + 1)'(SQ_DEPTH);
         end
         i = SQ_INDEX_WIDTH'(position);
         store_addr = rdl_sq.addr_q[i][PADDR_WIDTH-1:0];
-        store_bytes = size_byte_mask(info_q[i].opcode.size, store_addr[DW_OFFSET_WIDTH-1:0]);
+        store_bytes = size_byte_mask(entry_info[i].opcode.size, store_addr[DW_OFFSET_WIDTH-1:0]);
         if (known[i] && sq_ptr_older(
                 entry_pointer[i], lookup.sq_boundary
             ) && (store_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH] == lookup.paddr[
@@ -300,19 +300,19 @@ module rdl_sq_checker
 
   // Committed stores leave from the head, one at a time and in order
   a_commit_advance :
-  assert property (1'b1 |=> head_q == $past(
+  assert property (1'b1 |=> head == $past(
       (sq_sb_commit_valid_o && sb_sq_commit_ready_i) ? sq_ptr_add(
-          head_q, (SQ_INDEX_WIDTH + 1)'(1)
-      ) : head_q
+          head, (SQ_INDEX_WIDTH + 1)'(1)
+      ) : head
   ));
   a_commit_payload :
   assert property (sq_sb_commit_valid_o |->
-      (sq_sb_commit_o.dw_addr == rdl_sq.addr_q[head_q.index][PADDR_WIDTH-1:DW_OFFSET_WIDTH]) &&
+      (sq_sb_commit_o.dw_addr == rdl_sq.addr_q[head.index][PADDR_WIDTH-1:DW_OFFSET_WIDTH]) &&
       (sq_sb_commit_o.byte_mask ==
        size_byte_mask(
-      info_q[head_q.index].opcode.size, rdl_sq.addr_q[head_q.index][DW_OFFSET_WIDTH-1:0]
-  )) && (sq_sb_commit_o.lanes == (rdl_sq.data_q[head_q.index] <<
-                                  {rdl_sq.addr_q[head_q.index][DW_OFFSET_WIDTH-1:0], 3'b000})));
+      entry_info[head.index].opcode.size, rdl_sq.addr_q[head.index][DW_OFFSET_WIDTH-1:0]
+  )) && (sq_sb_commit_o.lanes ==
+         (rdl_sq.data_q[head.index] << {rdl_sq.addr_q[head.index][DW_OFFSET_WIDTH-1:0], 3'b000})));
 
 endmodule
 

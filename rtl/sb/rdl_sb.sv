@@ -84,9 +84,15 @@ module rdl_sb
   endfunction
 
   // Buffer order and drain control
-  entry_mask_t valid_q;
-  sb_index_t head_q;
-  sb_index_t tail_q;
+  logic [SB_INDEX_WIDTH:0] head_ptr;
+  logic [SB_INDEX_WIDTH:0] tail_ptr;
+  sb_index_t head;
+  sb_index_t tail;
+  entry_mask_t valid;
+  logic empty;
+  logic full;
+  logic drain_done;
+  logic alloc;
   logic head_closed_q;
   drain_state_e drain_state_q;
   mshr_id_t drain_fill_id_q;
@@ -96,25 +102,52 @@ module rdl_sb
   line_data_t data_q[SB_DEPTH];
   line_mask_t mask_q[SB_DEPTH];
 
-  assign sb_lq_valid_o  = valid_q;
-  assign sb_top_empty_o = (valid_q == '0);
+  // Keep the ring, one allocation and one drain per cycle
+  rdl_ring_ptr #(
+      .DEPTH(SB_DEPTH),
+      .INDEX_WIDTH(SB_INDEX_WIDTH)
+  ) u_ring (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .pop_i(drain_done),
+      .rewind_valid_i(1'b0),
+      .rewind_ptr_i('0),
+      .push_count_i((SB_INDEX_WIDTH + 1)'(alloc)),
+      .head_o(head_ptr),
+      .tail_o(tail_ptr),
+      // verilator lint_off PINCONNECTEMPTY
+      // The buffer is never flushed, so the rewind outputs repeat the tail and the valid bits, and
+      // the flags below compare the pointers, which is shallower than the occupancy count
+      .push_base_o(),
+      .tail_next_o(),
+      .used_o(),
+      .kept_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .live_o(valid)
+  );
+
+  assign head = head_ptr[SB_INDEX_WIDTH-1:0];
+  assign tail = tail_ptr[SB_INDEX_WIDTH-1:0];
+  assign empty = (head_ptr == tail_ptr);
+  assign full = (head == tail) && (head_ptr[SB_INDEX_WIDTH] != tail_ptr[SB_INDEX_WIDTH]);
+  assign sb_lq_valid_o = valid;
+  assign sb_top_empty_o = empty;
 
   // Present the head for draining
   logic drain_grant;
-  logic drain_done;
 
-  assign sb_agu_drain_valid_ag_o = valid_q[head_q] && (drain_state_q == DRAIN_REQUEST);
-  assign sb_agu_drain_urgent_ag_o = (valid_q == '1);
+  assign sb_agu_drain_valid_ag_o = !empty && (drain_state_q == DRAIN_REQUEST);
+  assign sb_agu_drain_urgent_ag_o = full;
   assign drain_grant = sb_agu_drain_valid_ag_o & agu_sb_drain_grant_ag_i;
   assign drain_done = agu_sb_drain_result_valid_wb_i & agu_sb_drain_result_wb_i.done;
-  assign sb_dc_drain_data_o = data_q[head_q];
-  assign sb_dc_drain_mask_o = mask_q[head_q];
+  assign sb_dc_drain_data_o = data_q[head];
+  assign sb_dc_drain_mask_o = mask_q[head];
 
   always_comb begin
-    sb_agu_drain_ag_o.index = head_q;
-    sb_agu_drain_ag_o.line_addr = line_q[head_q];
+    sb_agu_drain_ag_o.index = head;
+    sb_agu_drain_ag_o.line_addr = line_q[head];
     for (int dw = 0; dw < LINE_DW_COUNT; dw++) begin
-      sb_agu_drain_ag_o.banks[dw] = (mask_q[head_q][dw*DW_BYTES+:DW_BYTES] != '0);
+      sb_agu_drain_ag_o.banks[dw] = (mask_q[head][dw*DW_BYTES+:DW_BYTES] != '0);
     end
   end
 
@@ -169,14 +202,13 @@ module rdl_sb
   dw_index_t commit_dw;
   logic merge;
   logic commit_fire;
-  logic alloc;
   sb_index_t commit_entry;
   line_addr_t commit_line;
   line_mask_t commit_mask;
   line_data_t commit_data;
   line_data_t commit_bits;
 
-  assign youngest = tail_q - 1'b1;
+  assign youngest = tail - 1'b1;
   assign commit_line = sq_sb_commit_i.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH];
   assign commit_mask = line_mask_t'(sq_sb_commit_i.byte_mask)
       << {sq_sb_commit_i.dw_addr[BANK_INDEX_WIDTH-1:0], 3'b000};
@@ -192,38 +224,23 @@ module rdl_sb
   // of this cycle fixes those banks, and the bank write at WB takes their bytes then, so the
   // merge needs no look at the grant.
   assign commit_dw = sq_sb_commit_i.dw_addr[BANK_INDEX_WIDTH-1:0];
-  assign youngest_head = (youngest == head_q);
-  assign youngest_open = valid_q[youngest] && !(youngest_head && head_closed_q);
+  assign youngest_head = (youngest == head);
+  assign youngest_open = !empty && !(youngest_head && head_closed_q);
   assign youngest_dw_written = (mask_q[youngest][commit_dw*DW_BYTES+:DW_BYTES] != '0);
   assign merge = youngest_open && (line_q[youngest] == commit_line)
       && (!youngest_head || youngest_dw_written);
-  assign sb_sq_commit_ready_o = merge || (valid_q != '1);
+  assign sb_sq_commit_ready_o = merge || !full;
   assign commit_fire = sq_sb_commit_valid_i & sb_sq_commit_ready_o;
   assign alloc = commit_fire & ~merge;
-  assign commit_entry = merge ? youngest : tail_q;
+  assign commit_entry = merge ? youngest : tail;
 
-  // Update order and drain control
+  // Update drain control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      head_q <= '0;
-      tail_q <= '0;
-      head_closed_q <= 1'b0;
-      drain_state_q <= DRAIN_REQUEST;
+      head_closed_q   <= 1'b0;
+      drain_state_q   <= DRAIN_REQUEST;
       drain_fill_id_q <= '0;
     end else begin
-      for (int i = 0; i < SB_DEPTH; i++) begin
-        if ((alloc && (tail_q == sb_index_t'(i))) || (drain_done && (head_q == sb_index_t'(i))))
-        begin
-          valid_q[i] <= alloc && (tail_q == sb_index_t'(i));
-        end
-      end
-      if (alloc) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (drain_done) begin
-        head_q <= head_q + 1'b1;
-      end
       if (drain_grant || drain_done) begin
         head_closed_q <= ~drain_done;
       end
@@ -241,7 +258,7 @@ module rdl_sb
     assign write = commit_fire && (commit_entry == sb_index_t'(i));
 
     always_ff @(posedge clk_i) begin
-      if (alloc && (tail_q == sb_index_t'(i))) begin
+      if (alloc && (tail == sb_index_t'(i))) begin
         line_q[i] <= commit_line;
       end
       if (write) begin
@@ -267,13 +284,13 @@ module rdl_sb
 
   always_comb begin
     for (int i = 0; i < SB_DEPTH; i++) begin
-      upper[i] = sb_index_t'(i) >= head_q;
+      upper[i] = sb_index_t'(i) >= head;
     end
     for (int p = 0; p < PIPE_COUNT; p++) begin
       for (int i = 0; i < SB_DEPTH; i++) begin
         fwd_bytes[p][i] = mask_q[i][agu_sb_fwd_tag_i[p].paddr[LINE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]*
             DW_BYTES+:DW_BYTES];
-        fwd_match[p][i] = valid_q[i]
+        fwd_match[p][i] = valid[i]
             && (line_q[i] == agu_sb_fwd_tag_i[p].paddr[PADDR_WIDTH-1:LINE_OFFSET_WIDTH])
             && ((fwd_bytes[p][i] & agu_sb_fwd_tag_i[p].byte_mask) != '0);
       end

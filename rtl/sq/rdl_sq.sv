@@ -75,12 +75,15 @@ module rdl_sq
   typedef logic [SQ_DEPTH-1:0] entry_mask_t;
   typedef logic [SQ_INDEX_WIDTH-1:0] sq_index_t;
 
+  // The last two states hold a parked VA that came with its fault flag
   typedef enum logic [2:0] {
-    ADDR_PENDING = 3'd0,
-    ADDR_PARKED  = 3'd1,
-    ADDR_FLIGHT  = 3'd2,
-    ADDR_KNOWN   = 3'd3,
-    ADDR_FAULT   = 3'd4
+    ADDR_PENDING         = 3'd0,
+    ADDR_PARKED          = 3'd1,
+    ADDR_FLIGHT          = 3'd2,
+    ADDR_KNOWN           = 3'd3,
+    ADDR_FAULT           = 3'd4,
+    ADDR_PARKED_VA_FAULT = 3'd5,
+    ADDR_FLIGHT_VA_FAULT = 3'd6
   } addr_state_e;
 
   typedef struct packed {
@@ -90,17 +93,44 @@ module rdl_sq
     sq_ptr_t store;
   } fwd_pick_t;
 
-  // Mark entries from one pointer up to, not including, another
-  function automatic entry_mask_t span_mask(sq_ptr_t from, sq_ptr_t to);
-    entry_mask_t mask;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      if (from.wrap == to.wrap) begin
-        mask[i] = (sq_index_t'(i) >= from.index) && (sq_index_t'(i) < to.index);
-      end else begin
-        mask[i] = (sq_index_t'(i) >= from.index) || (sq_index_t'(i) < to.index);
-      end
-    end
-    return mask;
+  // Entry info without the fence sets, because no operation that enters the queue has them
+  typedef struct packed {
+    rob_tag_t rob_tag;
+    mem_op_e op;
+    mem_size_e size;
+    logic is_unsigned;
+    amo_op_e amo;
+    logic aq;
+    logic rl;
+    mdp_index_t mdp_index;
+  } entry_info_t;
+
+  function automatic entry_info_t keep_info(sq_info_t info);
+    entry_info_t kept;
+    kept.rob_tag = info.rob_tag;
+    kept.op = info.opcode.op;
+    kept.size = info.opcode.size;
+    kept.is_unsigned = info.opcode.is_unsigned;
+    kept.amo = info.opcode.amo;
+    kept.aq = info.opcode.aq;
+    kept.rl = info.opcode.rl;
+    kept.mdp_index = info.mdp_index;
+    return kept;
+  endfunction
+
+  // Rebuild the port view, with the fence sets reading as zero
+  function automatic sq_info_t read_info(entry_info_t info);
+    sq_info_t view;
+    view = '0;
+    view.rob_tag = info.rob_tag;
+    view.opcode.op = info.op;
+    view.opcode.size = info.size;
+    view.opcode.is_unsigned = info.is_unsigned;
+    view.opcode.amo = info.amo;
+    view.opcode.aq = info.aq;
+    view.opcode.rl = info.rl;
+    view.mdp_index = info.mdp_index;
+    return view;
   endfunction
 
   // Pick the oldest set bit, counting from the head
@@ -158,21 +188,48 @@ module rdl_sq
   endfunction
 
   // Queue pointers
-  sq_ptr_t head_q;
-  sq_ptr_t tail_q;
+  sq_ptr_t head;
+  sq_ptr_t tail;
+  sq_ptr_t alloc_base;
+  sq_ptr_t tail_d;
+  logic [SQ_INDEX_WIDTH:0] used;
+  logic [SQ_INDEX_WIDTH:0] alloc_count;
+  logic commit_fire;
   sq_ptr_t retire_ptr_q;
 
-  // Entry control
-  entry_mask_t valid_q;
+  // Entry control, valid from the pointers
+  entry_mask_t valid;
+  entry_mask_t live;
   entry_mask_t data_valid_q;
   addr_state_e addr_state_q[SQ_DEPTH];
 
   // Entry fields, with the VA in addr_q until the PA is known
-  sq_info_t info_q[SQ_DEPTH];
+  entry_info_t info_q[SQ_DEPTH];
+  sq_info_t entry_info[SQ_DEPTH];
   addr_t addr_q[SQ_DEPTH];
-  logic addr_fault_q[SQ_DEPTH];
   data_t data_q[SQ_DEPTH];
   entry_color_t color_q[SQ_DEPTH];
+
+  // Keep head and tail, applying a flush before allocation
+  // The kept mask holds the valid entries that a flush in this cycle does not drop.
+  rdl_ring_ptr #(
+      .DEPTH(SQ_DEPTH),
+      .INDEX_WIDTH(SQ_INDEX_WIDTH)
+  ) u_ring (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .pop_i(commit_fire),
+      .rewind_valid_i(top_sq_flush_valid_i),
+      .rewind_ptr_i(top_sq_flush_index_i),
+      .push_count_i(alloc_count),
+      .head_o(head),
+      .tail_o(tail),
+      .push_base_o(alloc_base),
+      .tail_next_o(tail_d),
+      .used_o(used),
+      .live_o(valid),
+      .kept_o(live)
+  );
 
   // Derive per-entry views from registers
   entry_mask_t upper;
@@ -182,28 +239,34 @@ module rdl_sq
   entry_mask_t flight;
   entry_mask_t known;
   entry_mask_t unknown;
-  byte_mask_t entry_byte_mask[SQ_DEPTH];
+  entry_mask_t va_fault;
+  byte_mask_t  entry_byte_mask[SQ_DEPTH];
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
-      upper[i] = sq_index_t'(i) >= head_q.index;
-      entry_wrap[i] = upper[i] ? head_q.wrap : ~head_q.wrap;
-      pending[i] = valid_q[i] && (addr_state_q[i] == ADDR_PENDING);
-      parked[i] = valid_q[i] && (addr_state_q[i] == ADDR_PARKED);
-      flight[i] = valid_q[i] && (addr_state_q[i] == ADDR_FLIGHT);
-      known[i] = valid_q[i] && (addr_state_q[i] == ADDR_KNOWN);
+      upper[i] = sq_index_t'(i) >= head.index;
+      entry_wrap[i] = upper[i] ? head.wrap : ~head.wrap;
+      pending[i] = valid[i] && (addr_state_q[i] == ADDR_PENDING);
+      parked[i] = valid[i] &&
+          ((addr_state_q[i] == ADDR_PARKED) || (addr_state_q[i] == ADDR_PARKED_VA_FAULT));
+      flight[i] = valid[i] &&
+          ((addr_state_q[i] == ADDR_FLIGHT) || (addr_state_q[i] == ADDR_FLIGHT_VA_FAULT));
+      va_fault[i] = (addr_state_q[i] == ADDR_PARKED_VA_FAULT) ||
+          (addr_state_q[i] == ADDR_FLIGHT_VA_FAULT);
+      known[i] = valid[i] && (addr_state_q[i] == ADDR_KNOWN);
+      entry_info[i] = read_info(info_q[i]);
       entry_byte_mask[i] = known[i] ?
-          size_byte_mask(info_q[i].opcode.size, addr_q[i][DW_OFFSET_WIDTH-1:0]) : '0;
+          size_byte_mask(info_q[i].size, addr_q[i][DW_OFFSET_WIDTH-1:0]) : '0;
     end
     unknown = pending | parked | flight;
   end
 
   // Report pointers and free entries
-  assign sq_top_tail_o = tail_q;
-  assign sq_top_free_count_o = (SQ_INDEX_WIDTH + 1)'(SQ_DEPTH) - sq_ptr_distance(head_q, tail_q);
-  assign sq_lq_head_o = head_q;
+  assign sq_top_tail_o = tail;
+  assign sq_top_free_count_o = (SQ_INDEX_WIDTH + 1)'(SQ_DEPTH) - used;
+  assign sq_lq_head_o = head;
   assign sq_lq_retire_ptr_o = retire_ptr_q;
-  assign sq_lq_data_valid_o = data_valid_q & valid_q;
+  assign sq_lq_data_valid_o = data_valid_q & valid;
 
   // Read entry fields for fresh operands
   entry_mask_t [PIPE_COUNT-1:0] info_select;
@@ -213,7 +276,7 @@ module rdl_sq
       info_select[p] = index_onehot(agu_sq_info_index_ag_i[p].index);
       sq_agu_info_ag_o[p] = '0;
       for (int i = 0; i < SQ_DEPTH; i++) begin
-        sq_agu_info_ag_o[p] |= info_q[i] & {$bits(sq_info_t) {info_select[p][i]}};
+        sq_agu_info_ag_o[p] |= entry_info[i] & {$bits(sq_info_t) {info_select[p][i]}};
       end
     end
   end
@@ -231,23 +294,22 @@ module rdl_sq
     sq_agu_issue_ag_o.index.index = onehot_index(issue_pick);
     for (int i = 0; i < SQ_DEPTH; i++) begin
       sq_agu_issue_ag_o.index.wrap |= entry_wrap[i] & issue_pick[i];
-      sq_agu_issue_ag_o.info |= info_q[i] & {$bits(sq_info_t) {issue_pick[i]}};
+      sq_agu_issue_ag_o.info |= entry_info[i] & {$bits(sq_info_t) {issue_pick[i]}};
       sq_agu_issue_ag_o.addr |= addr_q[i] & {$bits(addr_t) {issue_pick[i]}};
-      sq_agu_issue_ag_o.addr_fault |= addr_fault_q[i] & issue_pick[i];
+      sq_agu_issue_ag_o.addr_fault |= va_fault[i] & issue_pick[i];
     end
   end
 
   // Present the committed head
   entry_mask_t head_select;
   logic head_committed;
-  logic commit_fire;
   logic head_data_valid;
   data_t head_data;
   addr_t head_addr;
   byte_mask_t head_byte_mask;
 
-  assign head_select = index_onehot(head_q.index);
-  assign head_committed = (head_q != retire_ptr_q);
+  assign head_select = index_onehot(head.index);
+  assign head_committed = (head != retire_ptr_q);
 
   always_comb begin
     head_data_valid = |(data_valid_q & head_select);
@@ -356,16 +418,10 @@ module rdl_sq
     end
   end
 
-  // Apply flush before allocation
-  sq_ptr_t alloc_base;
+  // Allocate from the tail left by a flush
   sq_ptr_t [DISPATCH_WIDTH-1:0] alloc_ptr;
-  logic [SQ_INDEX_WIDTH:0] alloc_count;
-  entry_mask_t flushed;
   entry_mask_t alloc_hit;
   sq_info_t alloc_info[SQ_DEPTH];
-
-  assign alloc_base = top_sq_flush_valid_i ? top_sq_flush_index_i : tail_q;
-  assign flushed = top_sq_flush_valid_i ? span_mask(top_sq_flush_index_i, tail_q) : '0;
 
   always_comb begin
     alloc_count = '0;
@@ -395,22 +451,12 @@ module rdl_sq
     end
   end
 
-  // Advance pointers
+  // Advance the retire pointer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q <= '0;
-      tail_q <= '0;
       retire_ptr_q <= '0;
-    end else begin
-      if (commit_fire) begin
-        head_q <= sq_ptr_add(head_q, (SQ_INDEX_WIDTH + 1)'(1));
-      end
-      if (top_sq_flush_valid_i || (alloc_count != '0)) begin
-        tail_q <= sq_ptr_add(alloc_base, alloc_count);
-      end
-      if (retire_count != '0) begin
-        retire_ptr_q <= sq_ptr_add(retire_ptr_q, retire_count);
-      end
+    end else if (retire_count != '0) begin
+      retire_ptr_q <= sq_ptr_add(retire_ptr_q, retire_count);
     end
   end
 
@@ -430,25 +476,20 @@ module rdl_sq
 
   // Decode per-entry events
   sq_ptr_t [PIPE_COUNT-1:0] park_ptr;
-  entry_mask_t live;
   entry_mask_t park_hit;
   entry_mask_t result_hit;
   entry_mask_t data_hit;
-  entry_mask_t freed;
   addr_state_e result_state[SQ_DEPTH];
   addr_t park_addr[SQ_DEPTH];
   logic park_addr_fault[SQ_DEPTH];
   addr_t result_addr[SQ_DEPTH];
   addr_t event_addr[SQ_DEPTH];
-  logic event_addr_fault[SQ_DEPTH];
 
   always_comb begin
     for (int p = 0; p < PIPE_COUNT; p++) begin
       park_ptr[p] = sq_ptr_t'(agu_sq_park_ag_i[p].index);
     end
     for (int i = 0; i < SQ_DEPTH; i++) begin
-      live[i] = valid_q[i] & ~flushed[i];
-      freed[i] = commit_fire && head_select[i];
       data_hit[i] = top_sq_data_valid_i && (top_sq_data_i.index.index == sq_index_t'(i));
       park_hit[i] = 1'b0;
       result_hit[i] = 1'b0;
@@ -481,12 +522,11 @@ module rdl_sq
       end
 
       event_addr[i] = result_hit[i] ? result_addr[i] : park_addr[i];
-      event_addr_fault[i] = !result_hit[i] && park_addr_fault[i];
     end
   end
 
   // Register the oldest unknown address of the next cycle
-  // The pick orders the entries that stay from head_q, not from the next head. Only a committed
+  // The pick orders the entries that stay from the head, not from the next head. Only a committed
   // head can leave, and its address is known, so the order and the wrap bits agree, and the
   // commit handshake stays off this path. Parks and grants keep an address unknown, so the late
   // AG decisions are not needed either. Allocated entries are younger than every entry that stays.
@@ -526,10 +566,8 @@ module rdl_sq
   // A park is decided late in AG, so the address, mask and lanes it gives are formed beside
   // the ones read from the entry and chosen last.
   sq_ptr_t retire_ptr_d;
-  sq_ptr_t tail_d;
 
   assign retire_ptr_d = sq_ptr_add(retire_ptr_q, retire_count);
-  assign tail_d = sq_ptr_add(alloc_base, alloc_count);
 
   for (genvar slot = 0; slot < RETIRE_WIDTH; slot++) begin : g_stage
     sq_ptr_t stage_ptr;
@@ -551,7 +589,7 @@ module rdl_sq
       stage_addr = '0;
       stage_data = '0;
       for (int i = 0; i < SQ_DEPTH; i++) begin
-        stage_info |= info_q[i] & {$bits(sq_info_t) {stage_select[i]}};
+        stage_info |= entry_info[i] & {$bits(sq_info_t) {stage_select[i]}};
         stage_addr |= (result_hit[i] ? result_addr[i] : addr_q[i]) & {$bits(
             addr_t
         ) {stage_select[i]}};
@@ -621,11 +659,9 @@ module rdl_sq
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        valid_q[i] <= 1'b0;
         data_valid_q[i] <= 1'b0;
         addr_state_q[i] <= ADDR_PENDING;
       end else begin
-        valid_q[i] <= alloc_hit[i] | (live[i] & ~freed[i]);
         if (alloc_hit[i] || data_hit[i]) begin
           data_valid_q[i] <= ~alloc_hit[i];
         end
@@ -634,9 +670,9 @@ module rdl_sq
         end else if (result_hit[i]) begin
           addr_state_q[i] <= result_state[i];
         end else if (park_hit[i]) begin
-          addr_state_q[i] <= ADDR_PARKED;
+          addr_state_q[i] <= park_addr_fault[i] ? ADDR_PARKED_VA_FAULT : ADDR_PARKED;
         end else if (issue_fire && issue_pick[i]) begin
-          addr_state_q[i] <= ADDR_FLIGHT;
+          addr_state_q[i] <= va_fault[i] ? ADDR_FLIGHT_VA_FAULT : ADDR_FLIGHT;
         end
       end
     end
@@ -644,11 +680,10 @@ module rdl_sq
     // Write entry fields
     always_ff @(posedge clk_i) begin
       if (alloc_hit[i]) begin
-        info_q[i] <= alloc_info[i];
+        info_q[i] <= keep_info(alloc_info[i]);
       end
       if (park_hit[i] || result_hit[i]) begin
         addr_q[i] <= event_addr[i];
-        addr_fault_q[i] <= event_addr_fault[i];
       end
       if (data_hit[i]) begin
         data_q[i] <= top_sq_data_i.data;

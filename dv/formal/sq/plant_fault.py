@@ -32,9 +32,9 @@ FAULTS = {
         "assign unknown_pick = pick_youngest(unknown_next, upper);",
     ),
     "flush_spares_tail": (
-        "rtl/sq/rdl_sq.sv",
-        "mask[i] = (sq_index_t'(i) >= from.index) && (sq_index_t'(i) < to.index);",
-        "mask[i] = (sq_index_t'(i) >= from.index) && (sq_index_t'(i) <= to.index);",
+        "rtl/common/rdl_ring_ptr.sv",
+        "mask[i] = (index_t'(i) >= from[INDEX_WIDTH-1:0]) && (index_t'(i) < to[INDEX_WIDTH-1:0]);",
+        "mask[i] = (index_t'(i) >= from[INDEX_WIDTH-1:0]) && (index_t'(i) <= to[INDEX_WIDTH-1:0]);",
     ),
 }
 

@@ -12,11 +12,12 @@ cover: depth 10
 smtbmc yices
 
 [script]
-read_slang -D RDL_FORMAL_SMALL rdl_pkg.sv rdl_rchk_pkg.sv rdl_sq.sv rdl_sq_formal.sv --top rdl_sq_formal
+read_slang -D RDL_FORMAL_SMALL rdl_pkg.sv rdl_rchk_pkg.sv rdl_ring_ptr.sv rdl_sq.sv rdl_sq_formal.sv --top rdl_sq_formal
 prep -top rdl_sq_formal
 
 [files]
 rtl/pkg/rdl_pkg.sv
 rtl/rchk/rdl_rchk_pkg.sv
+rtl/common/rdl_ring_ptr.sv
 rtl/sq/rdl_sq.sv
 dv/formal/sq/rdl_sq_formal.sv

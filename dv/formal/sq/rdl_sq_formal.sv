@@ -38,6 +38,8 @@ module rdl_sq_formal
   localparam logic [2:0] STATE_FLIGHT = 3'd2;
   localparam logic [2:0] STATE_KNOWN = 3'd3;
   localparam logic [2:0] STATE_FAULT = 3'd4;
+  localparam logic [2:0] STATE_PARKED_VA_FAULT = 3'd5;
+  localparam logic [2:0] STATE_FLIGHT_VA_FAULT = 3'd6;
 
   typedef logic [PTR_WIDTH-1:0] count_ptr_t;
   typedef logic [DATA_WIDTH-1:0] small_data_t;
@@ -137,12 +139,14 @@ module rdl_sq_formal
   data_t [SQ_DEPTH-1:0] data;
 
   for (genvar e = 0; e < SQ_DEPTH; e++) begin : g_read
-    assign valid[e] = u_dut.valid_q[e];
+    assign valid[e] = u_dut.valid[e];
     assign data_valid[e] = u_dut.data_valid_q[e];
-    assign addr_state[e] = u_dut.addr_state_q[e];
-    assign info[e] = u_dut.info_q[e];
+    assign addr_state[e] = (u_dut.addr_state_q[e] == STATE_PARKED_VA_FAULT) ? STATE_PARKED :
+        (u_dut.addr_state_q[e] == STATE_FLIGHT_VA_FAULT) ? STATE_FLIGHT : u_dut.addr_state_q[e];
+    assign info[e] = u_dut.entry_info[e];
     assign addr[e] = u_dut.addr_q[e];
-    assign addr_fault[e] = u_dut.addr_fault_q[e];
+    assign addr_fault[e] = (u_dut.addr_state_q[e] == STATE_PARKED_VA_FAULT) ||
+        (u_dut.addr_state_q[e] == STATE_FLIGHT_VA_FAULT);
     assign data[e] = u_dut.data_q[e];
   end
 
@@ -246,6 +250,8 @@ module rdl_sq_formal
             (alloc_pointer[slot][SQ_INDEX_WIDTH-1:0] == SQ_INDEX_WIDTH'(e))) begin
           allocated[e] = 1'b1;
           allocated_info[e] = top_sq_alloc_info_i[slot];
+          allocated_info[e].opcode.fence_pred = '0;
+          allocated_info[e].opcode.fence_succ = '0;
         end
       end
     end
@@ -384,9 +390,9 @@ module rdl_sq_formal
   // Queue order and occupancy
   always_comb begin
     if (rst_ni) begin
-      assert (count_ptr_t'(u_dut.head_q) == ref_head_q);
+      assert (count_ptr_t'(u_dut.head) == ref_head_q);
       assert (count_ptr_t'(u_dut.retire_ptr_q) == ref_retire_q);
-      assert (count_ptr_t'(u_dut.tail_q) == ref_tail_q);
+      assert (count_ptr_t'(u_dut.tail) == ref_tail_q);
       assert (count_ptr_t'(sq_top_tail_o) == ref_tail_q);
       assert (count_ptr_t'(sq_lq_head_o) == ref_head_q);
       assert (count_ptr_t'(sq_lq_retire_ptr_o) == ref_retire_q);

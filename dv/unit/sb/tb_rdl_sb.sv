@@ -2,6 +2,7 @@
 
 module tb_rdl_sb;
   import rdl_pkg::*;
+  import rdl_ring_model_pkg::*;
 
   localparam int unsigned PIPE_LATENCY = 3;
   localparam int unsigned LINE_POOL_SIZE = 3;
@@ -95,7 +96,7 @@ module tb_rdl_sb;
 
   // Reference model, oldest entry first
   model_entry_t entries[$];
-  int next_index;
+  ring_model #(SB_DEPTH) ring;
   drain_state_e drain_state;
   bit head_closed;
   logic [BANK_COUNT-1:0] granted_banks;
@@ -159,7 +160,7 @@ module tb_rdl_sb;
 
   task automatic model_reset();
     entries.delete();
-    next_index = 0;
+    ring.reset();
     drain_state = M_REQUEST;
     head_closed = 1'b0;
     result_cycle = -1;
@@ -256,13 +257,12 @@ module tb_rdl_sb;
     logic [SB_DEPTH-1:0] valid_expected;
     logic [BANK_COUNT-1:0] banks;
     model_entry_t head;
-    valid_expected = '0;
-    foreach (entries[k]) valid_expected[entries[k].index] = 1'b1;
+    valid_expected = ring.live_mask();
     if (sb_lq_valid_o !== valid_expected) begin
       fail($sformatf("valid %b expected %b", sb_lq_valid_o, valid_expected));
     end
-    if (sb_top_empty_o !== (entries.size() == 0)) fail("empty flag");
-    if (sb_agu_drain_urgent_ag_o !== (entries.size() == SB_DEPTH)) fail("urgent flag");
+    if (sb_top_empty_o !== ring.empty()) fail("empty flag");
+    if (sb_agu_drain_urgent_ag_o !== ring.full()) fail("urgent flag");
     if (sq_sb_commit_valid_i && sb_sq_commit_ready_o !== expect_ready) begin
       fail($sformatf("ready %b expected %b", sb_sq_commit_ready_o, expect_ready));
     end
@@ -444,7 +444,7 @@ module tb_rdl_sb;
     sq_sb_commit_valid_i = holding;
     sq_sb_commit_i = holding ? held_commit : sb_commit_t'('0);
     expect_merge = holding && merge_allowed(held_commit);
-    expect_ready = expect_merge || entries.size() < SB_DEPTH;
+    expect_ready = expect_merge || !ring.full();
     if (holding && entries.size() == 1 && !head_closed
         && entries[0].line == held_commit.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH]) begin
       if (expect_merge && grant) n_grant_merge++;
@@ -475,7 +475,7 @@ module tb_rdl_sb;
       fwd_pending[p] = fwd_now[p];
       if (fwd_now[p]) fwd_expect[p] = expect_fwd(agu_sb_fwd_tag_i[p]);
     end
-    if (entries.size() == SB_DEPTH) n_full++;
+    if (ring.full()) n_full++;
 
     // Drain result and release of waits
     if (result_now) begin
@@ -527,10 +527,9 @@ module tb_rdl_sb;
       commit_log[record.id] = record;
       if (!expect_merge) begin
         model_entry_t fresh;
-        fresh.index = next_index;
+        fresh.index = ring.index_of(ring.push());
         fresh.line  = record.line;
         fresh.mask  = '0;
-        next_index  = (next_index + 1) % SB_DEPTH;
         entries.push_back(fresh);
       end else begin
         n_merges++;
@@ -557,6 +556,7 @@ module tb_rdl_sb;
 
     if (done) begin
       void'(entries.pop_front());
+      ring.pop();
       drain_state = M_REQUEST;
       head_closed = 1'b0;
     end
@@ -655,6 +655,7 @@ module tb_rdl_sb;
 
   initial begin
     string gap;
+    ring = new();
     configure();
     for (int i = 0; i < LINE_POOL_SIZE; i++) begin
       line_pool[i] = line_addr_t'({$urandom, $urandom});

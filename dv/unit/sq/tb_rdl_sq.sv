@@ -2,6 +2,7 @@
 
 module tb_rdl_sq;
   import rdl_pkg::*;
+  import rdl_ring_model_pkg::*;
 
   localparam int unsigned PIPE_LATENCY = 3;
   localparam int unsigned DW_POOL_SIZE = 6;
@@ -131,8 +132,7 @@ module tb_rdl_sq;
   );
 
   // Reference model of the queue, entries named by an unbounded sequence number
-  int head_seq;
-  int tail_seq;
+  ring_model #(SQ_DEPTH) ring;
   int retire_seq;
   model_state_e m_state[SQ_DEPTH];
   sq_info_t m_info[SQ_DEPTH];
@@ -175,11 +175,11 @@ module tb_rdl_sq;
   always #5 clk_i = ~clk_i;
 
   function automatic sq_ptr_t ptr_of(int seq);
-    return '{wrap: ((seq / SQ_DEPTH) % 2) != 0, index: SQ_INDEX_WIDTH'(seq % SQ_DEPTH)};
+    return '{wrap: ring.wrap_of(seq), index: SQ_INDEX_WIDTH'(ring.index_of(seq))};
   endfunction
 
   function automatic int slot_of(int seq);
-    return seq % SQ_DEPTH;
+    return ring.index_of(seq);
   endfunction
 
   function automatic int rand_range(int low, int high);
@@ -205,8 +205,7 @@ module tb_rdl_sq;
 
   // Reset the model with the design
   task automatic model_reset();
-    head_seq   = 0;
-    tail_seq   = 0;
+    ring.reset();
     retire_seq = 0;
     pipe_ops.delete();
     fwd_pending = '0;
@@ -259,7 +258,7 @@ module tb_rdl_sq;
 
   // Oldest entry in a state, or -1
   function automatic int oldest_in(model_state_e state);
-    for (int seq = head_seq; seq < tail_seq; seq++) begin
+    for (int seq = ring.head_seq; seq < ring.tail_seq; seq++) begin
       if (m_state[slot_of(seq)] == state) begin
         return seq;
       end
@@ -268,7 +267,7 @@ module tb_rdl_sq;
   endfunction
 
   function automatic int oldest_unknown();
-    for (int seq = head_seq; seq < tail_seq; seq++) begin
+    for (int seq = ring.head_seq; seq < ring.tail_seq; seq++) begin
       if (m_state[slot_of(seq)] inside {M_PENDING, M_PARKED, M_FLIGHT}) begin
         return seq;
       end
@@ -288,11 +287,11 @@ module tb_rdl_sq;
     answer.load_mask = req.byte_mask;
     answer.lanes = '0;
     answer.boundary_seq = boundary_seq;
-    answer.head_seq = head_seq;
-    answer.tail_seq = tail_seq;
+    answer.head_seq = ring.head_seq;
+    answer.tail_seq = ring.tail_seq;
     answer.paddr = req.paddr;
     found = -1;
-    for (int seq = head_seq; seq < tail_seq && seq < boundary_seq; seq++) begin
+    for (int seq = ring.head_seq; seq < ring.tail_seq && seq < boundary_seq; seq++) begin
       s = slot_of(seq);
       if (m_state[s] == M_KNOWN
           && m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH] == req.paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH]
@@ -326,28 +325,35 @@ module tb_rdl_sq;
     byte_mask_t mask;
     data_t lanes;
 
-    if (sq_top_tail_o !== ptr_of(tail_seq)) begin
-      fail($sformatf("tail %h expected %h", sq_top_tail_o, ptr_of(tail_seq)));
+    if (sq_top_tail_o !== ptr_of(ring.tail_seq)) begin
+      fail($sformatf("tail %h expected %h", sq_top_tail_o, ptr_of(ring.tail_seq)));
     end
-    if (int'(sq_top_free_count_o) != SQ_DEPTH - (tail_seq - head_seq)) begin
-      fail($sformatf(
-           "free count %0d expected %0d", sq_top_free_count_o, SQ_DEPTH - (tail_seq - head_seq)));
+    if (int'(sq_top_free_count_o) != SQ_DEPTH - ring.used()) begin
+      fail($sformatf("free count %0d expected %0d", sq_top_free_count_o, SQ_DEPTH - ring.used()));
     end
-    if (sq_lq_head_o !== ptr_of(head_seq)) begin
-      fail($sformatf("head %h expected %h", sq_lq_head_o, ptr_of(head_seq)));
+    if (sq_lq_head_o !== ptr_of(ring.head_seq)) begin
+      fail($sformatf("head %h expected %h", sq_lq_head_o, ptr_of(ring.head_seq)));
     end
     if (sq_lq_retire_ptr_o !== ptr_of(retire_seq)) begin
       fail($sformatf("retire pointer %h expected %h", sq_lq_retire_ptr_o, ptr_of(retire_seq)));
     end
     for (int k = 0; k < RETIRE_WIDTH; k++) begin
-      if (retire_seq + k < tail_seq && sq_top_retire_color_o[k] !== m_color[slot_of(retire_seq + k)]) begin
-        fail($sformatf("retire color %0d is %h expected %h", k, sq_top_retire_color_o[k],
-                       m_color[slot_of(retire_seq + k)]));
+      if (retire_seq + k < ring.tail_seq && sq_top_retire_color_o[k] !== m_color[slot_of(
+              retire_seq+k
+          )]) begin
+        fail($sformatf(
+             "retire color %0d is %h expected %h",
+             k,
+             sq_top_retire_color_o[k],
+             m_color[slot_of(
+                 retire_seq+k
+             )]
+             ));
       end
     end
 
     data_expected = '0;
-    for (seq = head_seq; seq < tail_seq; seq++) begin
+    for (seq = ring.head_seq; seq < ring.tail_seq; seq++) begin
       data_expected[slot_of(seq)] = m_has_data[slot_of(seq)];
     end
     if (sq_lq_data_valid_o !== data_expected) begin
@@ -376,7 +382,7 @@ module tb_rdl_sq;
     end
 
     for (int p = 0; p < PIPE_COUNT; p++) begin
-      if (tail_seq > head_seq) begin
+      if (ring.tail_seq > ring.head_seq) begin
         s = agu_sq_info_index_ag_i[p].index;
         if (sq_agu_info_ag_o[p] !== m_info[s]) begin
           fail($sformatf("info read %0d pipe %0d", s, p));
@@ -384,11 +390,11 @@ module tb_rdl_sq;
       end
     end
 
-    s = slot_of(head_seq);
-    if (sq_sb_commit_valid_o !== (head_seq < retire_seq && m_has_data[s])) begin
+    s = slot_of(ring.head_seq);
+    if (sq_sb_commit_valid_o !== (ring.head_seq < retire_seq && m_has_data[s])) begin
       fail($sformatf("commit valid %b", sq_sb_commit_valid_o));
     end else if (sq_sb_commit_valid_o) begin
-      mask  = entry_mask(head_seq);
+      mask  = entry_mask(ring.head_seq);
       lanes = m_data[s] << (8 * int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
       if (sq_sb_commit_o.dw_addr !== m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH]
           || sq_sb_commit_o.byte_mask !== mask) begin
@@ -474,7 +480,7 @@ module tb_rdl_sq;
 
     // Pick the retire and flush of this cycle
     retire_limit = 0;
-    for (seq = retire_seq; seq < tail_seq && retire_limit < RETIRE_WIDTH; seq++) begin
+    for (seq = retire_seq; seq < ring.tail_seq && retire_limit < RETIRE_WIDTH; seq++) begin
       if (m_state[slot_of(seq)] != M_KNOWN) break;
       retire_limit++;
     end
@@ -482,18 +488,18 @@ module tb_rdl_sq;
 
     flush = chance(flush_percent);
     seq = retire_seq + retire_count;
-    if (seq < tail_seq && m_state[slot_of(seq)] == M_FAULT && chance(30)) begin
+    if (seq < ring.tail_seq && m_state[slot_of(seq)] == M_FAULT && chance(30)) begin
       flush = 1'b1;
     end
     if (flush) begin
-      flush_seq = rand_range(retire_seq + retire_count, tail_seq);
-      if (seq < tail_seq && m_state[slot_of(seq)] == M_FAULT) begin
+      flush_seq = rand_range(retire_seq + retire_count, ring.tail_seq);
+      if (seq < ring.tail_seq && m_state[slot_of(seq)] == M_FAULT) begin
         flush_seq = rand_range(retire_seq + retire_count, seq);
       end
       top_sq_flush_valid_i = 1'b1;
       top_sq_flush_index_i = ptr_of(flush_seq);
     end else begin
-      flush_seq = tail_seq;
+      flush_seq = ring.tail_seq;
     end
 
     if (retire_count == 1) begin
@@ -507,8 +513,8 @@ module tb_rdl_sq;
     end
 
     // Allocate after the flush
-    base = flush ? flush_seq : tail_seq;
-    space = SQ_DEPTH - (base - head_seq);
+    base = flush ? flush_seq : ring.tail_seq;
+    space = SQ_DEPTH - (base - ring.head_seq);
     alloc_count = 0;
     if (chance(full_empty_phases ? (full_phase ? 90 : 0) : alloc_percent)) begin
       alloc_pattern = $urandom_range(1, 3);
@@ -558,7 +564,7 @@ module tb_rdl_sq;
       grant_seq = seq;
       issue_count++;
     end
-    for (seq = head_seq; seq < tail_seq; seq++) begin
+    for (seq = ring.head_seq; seq < ring.tail_seq; seq++) begin
       s = slot_of(seq);
       if (m_state[s] == M_PENDING && !m_fresh_sent[s] && m_alloc_cycle[s] < cycle) begin
         cand.push_back(seq);
@@ -592,7 +598,7 @@ module tb_rdl_sq;
     data_seq = -1;
     if (chance(data_percent)) begin
       cand.delete();
-      for (seq = head_seq; seq < tail_seq; seq++) begin
+      for (seq = ring.head_seq; seq < ring.tail_seq; seq++) begin
         s = slot_of(seq);
         if (!m_has_data[s] && m_alloc_cycle[s] < cycle) cand.push_back(seq);
       end
@@ -608,7 +614,7 @@ module tb_rdl_sq;
     for (int p = 0; p < PIPE_COUNT; p++) begin
       fwd_now[p] = chance(fwd_percent);
       // Stores younger than a live load cannot leave, so its boundary is at most a lap back
-      boundary_seq[p] = rand_range(lowest_boundary(), tail_seq);
+      boundary_seq[p] = rand_range(lowest_boundary(), ring.tail_seq);
       if (fwd_now[p]) begin
         mem_size_e size;
         addr_t addr;
@@ -619,8 +625,8 @@ module tb_rdl_sq;
         agu_sq_fwd_tag_i[p].paddr = addr[PADDR_WIDTH-1:0];
         agu_sq_fwd_tag_i[p].byte_mask = size_byte_mask(size, addr[DW_OFFSET_WIDTH-1:0]);
       end
-      if (tail_seq > head_seq) begin
-        agu_sq_info_index_ag_i[p] = ptr_of(rand_range(head_seq, tail_seq - 1));
+      if (ring.tail_seq > ring.head_seq) begin
+        agu_sq_info_index_ag_i[p] = ptr_of(rand_range(ring.head_seq, ring.tail_seq - 1));
       end
     end
 
@@ -633,10 +639,12 @@ module tb_rdl_sq;
 
     // Colors for live entries
     for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-      if (tail_seq > head_seq && chance(30)) begin
-        seq = rand_range(head_seq, tail_seq - 1);
+      if (ring.tail_seq > ring.head_seq && chance(30)) begin
+        seq = rand_range(ring.head_seq, ring.tail_seq - 1);
         if (!(flush && seq >= flush_seq) && !(slot == 1 && top_sq_color_valid_i[0] &&
-                                               top_sq_color_index_i[0] == ptr_of(seq))) begin
+                                               top_sq_color_index_i[0] == ptr_of(
+                seq
+            ))) begin
           top_sq_color_valid_i[slot] = 1'b1;
           top_sq_color_index_i[slot] = ptr_of(seq);
           top_sq_color_i[slot] = color_t'($urandom_range(3));
@@ -657,8 +665,8 @@ module tb_rdl_sq;
     end
 
     // Coverage
-    if (tail_seq - head_seq == SQ_DEPTH) n_full++;
-    if (tail_seq == head_seq) n_empty++;
+    if (ring.full()) n_full++;
+    if (ring.empty()) n_empty++;
     if (flush) n_flushes++;
     if (flush && alloc_count > 0 && retire_count > 0) n_flush_alloc_retire++;
 
@@ -667,7 +675,7 @@ module tb_rdl_sq;
       pipe_op_t op;
       op = pipe_ops[wb_ops[k]];
       s  = slot_of(op.seq);
-      if (op.seq < flush_seq && op.seq >= head_seq) begin
+      if (op.seq < flush_seq && op.seq >= ring.head_seq) begin
         n_results++;
         if (agu_sq_result_wb_i[op.pipe].exception) m_state[s] = M_FAULT;
         else if (agu_sq_result_wb_i[op.pipe].done) m_state[s] = M_KNOWN;
@@ -693,7 +701,7 @@ module tb_rdl_sq;
 
     // Flush drops younger entries and their pipe operations in AG, TAG and DATA
     if (flush) begin
-      tail_seq = flush_seq;
+      ring.rewind(flush_seq);
       for (int i = pipe_ops.size() - 1; i >= 0; i--) begin
         if (pipe_ops[i].seq >= flush_seq) pipe_ops.delete(i);
       end
@@ -702,7 +710,7 @@ module tb_rdl_sq;
     // Retire, commit and allocate
     retire_seq += retire_count;
     if (sq_sb_commit_valid_o && ready) begin
-      head_seq++;
+      ring.pop();
       n_commits++;
     end
     for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
@@ -712,14 +720,16 @@ module tb_rdl_sq;
     end
     for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
       if (top_sq_alloc_valid_i[slot]) begin
-        s = slot_of(tail_seq);
+        s = slot_of(ring.push());
         m_color[s] = '0;
         m_state[s] = M_PENDING;
         m_info[s] = top_sq_alloc_info_i[slot];
+        // Fence sets are not kept and read as zero
+        m_info[s].opcode.fence_pred = '0;
+        m_info[s].opcode.fence_succ = '0;
         m_fresh_sent[s] = 1'b0;
         m_has_data[s] = 1'b0;
         m_alloc_cycle[s] = cycle;
-        tail_seq++;
       end
     end
 
@@ -742,14 +752,14 @@ module tb_rdl_sq;
     data_t want_lanes;
 
     s = slot_of(seq);
-    want_valid = seq < tail_seq;
+    want_valid = seq < ring.tail_seq;
     if (got_valid !== want_valid) begin
       fail($sformatf("stage %0d valid %b expected %b", k, got_valid, want_valid));
       return;
     end
     if (!want_valid) return;
     n_stage_checked++;
-    if (seq >= tail_seq - alloc_count) n_stage_alloc++;
+    if (seq >= ring.tail_seq - alloc_count) n_stage_alloc++;
 
     if (got.sq_ptr !== ptr_of(seq)) begin
       fail($sformatf("stage %0d pointer %h expected %h", k, got.sq_ptr, ptr_of(seq)));
@@ -816,18 +826,18 @@ module tb_rdl_sq;
 
   function automatic int lowest_boundary();
     int lowest;
-    lowest = head_seq - 3;
-    if (lowest < tail_seq - int'(SQ_DEPTH)) lowest = tail_seq - int'(SQ_DEPTH);
+    lowest = ring.head_seq - 3;
+    if (lowest < ring.tail_seq - int'(SQ_DEPTH)) lowest = ring.tail_seq - int'(SQ_DEPTH);
     if (lowest < 0) lowest = 0;
     return lowest;
   endfunction
 
   // Sequence number of a live pointer
   function automatic int seq_of_ptr(sq_ptr_t ptr);
-    for (int seq = head_seq; seq < tail_seq; seq++) begin
+    for (int seq = ring.head_seq; seq < ring.tail_seq; seq++) begin
       if (ptr_of(seq) == ptr) return seq;
     end
-    return tail_seq + PTR_SPAN;
+    return ring.tail_seq + PTR_SPAN;
   endfunction
 
   task automatic configure();
@@ -890,6 +900,7 @@ module tb_rdl_sq;
 
   initial begin
     string gap;
+    ring = new();
     configure();
     for (int i = 0; i < DW_POOL_SIZE; i++) begin
       dw_pool[i] = DW_ADDR_WIDTH'({$urandom, $urandom});

@@ -5,8 +5,10 @@ VERILATOR ?= verilator
 RTL_ROOT ?= rtl
 
 SQ_UNIT_DIR := $(BUILD)/unit_sq
-SQ_UNIT_SOURCES := $(RTL_ROOT)/pkg/rdl_pkg.sv $(RTL_ROOT)/rchk/rdl_rchk_pkg.sv $(RTL_ROOT)/sq/rdl_sq.sv \
+SQ_UNIT_SOURCES := $(RTL_ROOT)/pkg/rdl_pkg.sv $(RTL_ROOT)/rchk/rdl_rchk_pkg.sv $(RTL_ROOT)/common/rdl_ring_ptr.sv \
+	$(RTL_ROOT)/sq/rdl_sq.sv \
 	$(RTL_ROOT)/assert/rdl_sq_checker.sv \
+	dv/unit/common/rdl_ring_model_pkg.sv \
 	dv/unit/sq/tb_rdl_sq.sv
 SQ_UNIT_CASES := random_traffic full_empty flush_alloc_retire reset_traffic
 SQ_UNIT_SEEDS := 1 7 23
@@ -16,7 +18,7 @@ SQ_UNIT_SEEDS := 1 7 23
 $(SQ_UNIT_DIR)/Vtb_rdl_sq: $(SQ_UNIT_SOURCES) dv/unit/sq/unit.mk
 	@mkdir -p $(SQ_UNIT_DIR)
 	@echo "sq: building the testbench, log $(SQ_UNIT_DIR)/build.log"
-	@$(VERILATOR) --binary --timing --assert --unroll-count 4 -j 2 -Wno-fatal --top-module tb_rdl_sq \
+	@$(VERILATOR) --binary --timing --assert --unroll-count 4 -j 2 -Wno-fatal $(COVERAGE_VFLAGS) --top-module tb_rdl_sq \
 		-Mdir $(SQ_UNIT_DIR)/obj -o ../Vtb_rdl_sq $(SQ_UNIT_SOURCES) > $(SQ_UNIT_DIR)/build.log 2>&1 \
 		|| (tail -n 30 $(SQ_UNIT_DIR)/build.log; echo "TEST sq.build FAIL testbench did not build"; exit 1)
 
@@ -26,7 +28,7 @@ test-unit-sq: $(SQ_UNIT_DIR)/Vtb_rdl_sq
 	for case in $(SQ_UNIT_CASES); do \
 	  for seed in $(SQ_UNIT_SEEDS); do \
 	    log=$(SQ_UNIT_DIR)/$$case.seed$$seed.log; \
-	    timeout 60 $(SQ_UNIT_DIR)/Vtb_rdl_sq +test=$$case +verilator+rand+reset+2 \
+	    timeout 60 $(COVERAGE_RUN) $(SQ_UNIT_DIR)/Vtb_rdl_sq +test=$$case +verilator+rand+reset+2 \
 	      +verilator+seed+$$seed > $$log 2>&1; \
 	    count=$$(grep -c "^TEST sq\.$$case " $$log); \
 	    if [ "$$count" = 1 ] && grep -q "^TEST sq\.$$case PASS$$" $$log; then \
