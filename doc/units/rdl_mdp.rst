@@ -142,7 +142,7 @@ The retire side sends two kinds of updates.
 
 For a success update the retire side chooses ``new_color`` (the issue color of a load, or ``mdp_top_global_color_o`` for a store). The predictor computes both colors of a collision update from the mode. An update whose new color equals the color the op read at dispatch is not made. A collision update carries no dispatch color for the load, so the load's write is always made.
 
-Updates wait in a four-entry queue and are written in order. A collision update is taken when ``mdp_top_collision_ready_o`` is high, that is when two entries are free at the start of the cycle. It must be held with its fields unchanged until it is taken. A success update is never held. It is queued after the collision of the same cycle if an entry is left, and otherwise it is dropped and counted. Because the store's write is queued before the load's, a load and store that share an index leave the load's color in the table.
+Updates wait in a four-entry queue and are written in order. A collision update is taken when ``mdp_top_collision_ready_o`` is high, that is when two entries are free at the start of the cycle. It must be held with its fields unchanged until it is taken. A success update is never held. It is queued after the collision of the same cycle if an entry is left, and otherwise it is dropped and counted. Because the store's write is queued before the load's, a load and store that share an index leave the load's color in the table. The two writes can be a cycle or more apart, because an update waits while its word is read, so a dispatch read that falls between them returns the store's color.
 
 Each update is one masked write of two bits on the write port of its bank. It does not compete with the reads, and waits only when its word is read in the same cycle, because the register file returns an unknown word when one word is read and written on the same edge. Two reads and one update can therefore all be served in one cycle. The queue is not drained while the sweep runs.
 
