@@ -139,7 +139,7 @@ Line operations go to the cache one at a time, in this priority order:
 #. ``LINE_UPGRADE`` for the lowest MSHR whose clean GrantM has arrived,
 #. ``LINE_EVICT`` for the next MSHR in ``MSHR_VICTIM``, taken round robin.
 
-For the eviction candidate the unit drives ``mshr_dc_victim_set_o`` and ``mshr_dc_victim_exclude_o``. The exclude mask holds the way of every MSHR in that set that is between ``MSHR_GET`` and ``MSHR_WRITE``, which covers both ways reserved for fills and ways with an upgrade in flight. The cache answers in the same cycle. An eviction is offered when the answer is valid and, if the victim is in M, a victim entry is free. Otherwise the round robin pointer moves on, so a miss whose victim is dirty waits for a free victim entry without blocking misses with clean victims.
+For the eviction candidate the unit drives ``mshr_dc_victim_set_o`` and ``mshr_dc_victim_exclude_o``. The exclude mask holds the way of every MSHR in that set that is between ``MSHR_GET`` and ``MSHR_WRITE``, which covers both ways reserved for fills and ways with an upgrade in flight. The cache answers in the same cycle. An eviction is offered when the answer is valid and, if the victim is in M, a victim entry is free. Otherwise the round robin pointer moves on, so a miss whose victim is dirty waits for a free victim entry without blocking misses with clean victims. The pointer moves past an entry when its eviction is taken, even when the cache held the request for some cycles first, and past an entry that is tried but cannot be offered. Every MSHR that waits for its eviction is therefore tried before any other MSHR evicts twice, so a miss to a quiet set is never starved by a stream of misses to a busy one.
 
 Once offered, the operation, its way and its dirty flag are held in the line operation register until ``dc_mshr_line_ready_i``, because the cache needs the whole request stable. The data field is zero except for ``LINE_FILL``. After the operation is taken the unit waits for its end before it offers the next one.
 
@@ -286,7 +286,7 @@ Synthesis reports 2,006 flip-flops for ``rdl_mshr``, 6 above the 2,000 guide. Th
 Assertions
 ----------
 
-``rtl/assert/rdl_mshr_checker.sv`` is bound into ``rdl_mshr``. It checks that no two MSHRs hold one line, that both pipes asking for one line get one answer, that an allocation takes a free entry and two allocations differ, and that a busy bit rises only after an allocation. On the cache side it checks that a line request stays stable until ready, that a new eviction uses the offered and allowed way, that only one operation is in flight, that responses and done pulses match it, and that the evicted state agrees with the dirty decision. On the cluster side it checks stable requests and GrantAcks under backpressure, adjacent PutM beats, that no Get goes out for a line in a victim entry, that a PutAck is always taken and names a victim entry waiting for it, that a grant names an MSHR waiting for it, that grant beats come in order, and that a victim entry's data does not change between its eviction response and its PutAck.
+``rtl/assert/rdl_mshr_checker.sv`` is bound into ``rdl_mshr``. It checks that no two MSHRs hold one line, that both pipes asking for one line get one answer, that an allocation takes a free entry and two allocations differ, and that a busy bit rises only after an allocation. On the cache side it checks that a line request stays stable until ready, that no MSHR waiting for its eviction sees eight evictions of other MSHRs before it is tried, that a new eviction uses the offered and allowed way, that only one operation is in flight, that responses and done pulses match it, and that the evicted state agrees with the dirty decision. On the cluster side it checks stable requests and GrantAcks under backpressure, adjacent PutM beats, that no Get goes out for a line in a victim entry, that a PutAck is always taken and names a victim entry waiting for it, that a grant names an MSHR waiting for it, that grant beats come in order, and that a victim entry's data does not change between its eviction response and its PutAck.
 
 Testing
 -------

@@ -44,7 +44,12 @@ module rdl_mshr_checker
     input logic line_present_q,
     input logic line_busy_q,
     input logic line_evict_q,
-    input logic line_dirty_q
+    input logic line_dirty_q,
+    input logic [MSHR_COUNT-1:0] entry_victim,
+    input logic evict_fire,
+    input mshr_id_t evict_owner,
+    input logic evict_skip,
+    input mshr_id_t evict_skip_id
 );
 
   logic req_fire;
@@ -216,6 +221,28 @@ module rdl_mshr_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       resp_fire && (coh_mshr_resp_i.op == RESP_GRANT_M_CLEAN) |-> !coh_mshr_resp_i.beat);
 
+  // Count evictions of other entries while each entry waits for its own
+  localparam int unsigned PASS_WIDTH = MSHR_ID_WIDTH + 1;
+
+  logic [MSHR_COUNT-1:0][PASS_WIDTH-1:0] evict_passed_q;
+
+  for (genvar k = 0; k < MSHR_COUNT; k++) begin : g_evict_fair
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        evict_passed_q[k] <= '0;
+      end else if (!entry_victim[k] || (evict_skip && (evict_skip_id == mshr_id_t'(k)))) begin
+        evict_passed_q[k] <= '0;
+      end else if (evict_fire && (evict_owner != mshr_id_t'(k)) && (evict_passed_q[k] != '1)) begin
+        evict_passed_q[k] <= evict_passed_q[k] + 1'b1;
+      end
+    end
+
+    // Round robin lets at most every other entry evict once before this one is tried
+    a_evict_not_starved :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        evict_passed_q[k] < PASS_WIDTH'(MSHR_COUNT));
+  end
+
   // GrantAck channel
   a_ack_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -292,5 +319,19 @@ bind rdl_mshr rdl_mshr_checker u_rdl_mshr_checker (
     .line_present_q(line_present_q),
     .line_busy_q(line_busy_q),
     .line_evict_q(line_op_q == LINE_EVICT),
-    .line_dirty_q(line_dirty_q)
+    .line_dirty_q(line_dirty_q),
+    .entry_victim({
+      phase_q[7] == MSHR_VICTIM,
+      phase_q[6] == MSHR_VICTIM,
+      phase_q[5] == MSHR_VICTIM,
+      phase_q[4] == MSHR_VICTIM,
+      phase_q[3] == MSHR_VICTIM,
+      phase_q[2] == MSHR_VICTIM,
+      phase_q[1] == MSHR_VICTIM,
+      phase_q[0] == MSHR_VICTIM
+    }),
+    .evict_fire(evict_fire),
+    .evict_owner(line_id),
+    .evict_skip(evict_found && evict_port && !evict_ready),
+    .evict_skip_id(evict_id)
 );

@@ -373,10 +373,15 @@ module rdl_mshr
   end
 
   // Rotate past an entry once it has been tried
+  // An eviction that the cache holds off is taken from the line operation register, so the
+  // pointer moves past the held owner then. Otherwise the lowest entries after the pointer win
+  // every time and an entry further on can wait for ever behind misses to a busy set.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evict_next_q <= '0;
-    end else if (evict_found && evict_port && (evict_fire || !evict_ready)) begin
+    end else if (evict_fire) begin
+      evict_next_q <= line_id + 1'b1;
+    end else if (evict_found && evict_port && !evict_ready) begin
       evict_next_q <= evict_id + 1'b1;
     end
   end
