@@ -192,6 +192,41 @@ The last five tests count their events from the ports. They read the core and cl
 
 The random tests use 600 to 4,000 ops each, and the whole list runs in under a minute once the harness is built. Each random test prints a line of what it saw (loads served by in-flight stores, upgrades with and without data, cycles with dispatch ready low, flushes together with a dispatch), and fails with ``never reached`` when the case it exists for did not happen, for example no dirty eviction in ``rand_large`` or fewer than 100 cycles with dispatch ready low in ``queue_full``. Every test has a watchdog that fails it when no dispatch, writeback, retire or cluster transfer has taken place for 5,000 cycles (20,000 under heavy backpressure and for kernels), and a cycle limit. A test also fails on any assertion in the design, on an exception inside the harness and on a missing result line.
 
+Retire check and predictor tests
+--------------------------------
+
+These directed tests force the retire check and predictor cases from the ports, in ``tests_retire.cpp``. A round starts with a load that misses to a line never used before. The store addresses of the round are issued only after that miss has written back, so they stay unknown for about 40 cycles, while the round's load hits a line that was loaded beforehand. After a reset the predictor table and the global color are 0, so every load is color-eligible in basic and aggressive mode and performs at once. Every round follows each op through the core ports and checks the outcome explicitly. The expected values come from the reference model, with and without the stores whose addresses were unknown. The core model also checks every writeback and retire as in the other tests. Every test ends with the read-back and the eviction sweep. Odd seeds select basic mode and even seeds aggressive mode, except in the two collision tests, which always run in aggressive mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``retire_rewrite_match``
+     - 24 rounds in which the store writes the bytes the load already read with equal values. The load must write back before the store address is issued, read the L1 value, never be named for replay, cause no flush, and retire no earlier than the third cycle after the store.
+   * - ``retire_partial_mismatch``
+     - 24 rounds in which the store and the load share exactly two bytes, one equal and one different, in six placements and both orders. The load must write back the L1 value before the store address, be named for replay after the store retires, never be passed by ``ready_index``, and retire the program-order value after exactly one flush.
+   * - ``retire_pair_same_byte``
+     - 24 rounds with two stores whose addresses wait on the same miss, so they retire in one cycle, and which both write a byte of the load. The cases cover both orders of an equal and a different byte, both different, and pairs where the younger store writes only part of the older one's bytes. The load must replay exactly when its bytes differ from program order, that is when the younger store's result on a shared byte is a mismatch. The test fails unless every pair retired in one cycle.
+   * - ``retire_store_then_load``
+     - 30 rounds of a store followed by a load, in three kinds. A load that performed before the store address and read equal bytes must see ``ready_index`` pass it exactly three cycles after the store's retire. With a mismatch, the replay must be named within three cycles and ``ready_index`` must never pass it. A load that issued after the store address was known (ordered) must retire in the store's cycle or the next.
+   * - ``mdp_alias_collision``
+     - a load and a store whose PCs give the same predictor index collide in aggressive mode, and the entry must hold the load's new color 1 rather than the store's 3. See below.
+   * - ``mdp_collision_observed``
+     - the same sequence with the store on an index of its own, which shows that the observing loads tell the colors apart
+   * - ``replay_low_after_flush``
+     - the rounds of ``retire_partial_mismatch``, failing when ``replay_valid`` is high in the cycle after the replay flush
+
+Three cycles is the status latency that the interface allows. The check's exception bits are visible in the second cycle after the store's retire, and the status port register shows them one cycle later.
+
+The collision tests first make one predictor entry (J) hold 3 with a collision between a store on J and a load on another index. A second collision then pairs a store and a load on one index (I). A load on J placed after that load is held by its color until the port monitor sets the global color to 3. The test requires that this load writes back at least 12 cycles after its issue, because the monitor needs 16 idle slots at two a cycle, and before the store address is issued. Once it has written back, a write of ``0x40`` to ``rdl_mdpmon`` turns the monitor off. After the replay, the stores on J that are dispatched again lower the global color to 2 and, after eight younger loads, to 0. The addresses of these stores wait for the replayed load, whose partial overlap with the committed store keeps it waiting for the store's upgrade (the L2 model grants every line in S in these two tests), so the entry is observed before that load retires and trains it. Each index lies in a predictor word that no other op of the test reads, so that dispatch reads never delay the collision's two writes. The test checks the following:
+
+* A load on I, dispatched and issued in the same cycle as a load on J, performs before the older store address while the load on J waits for it. The global color is then below 3, and the entry on I is no higher than the global color, so it does not hold the store's 3.
+* A load on I that follows the last lowering store waits for the store address, so the entry is above 0 and the collision did write the load's color.
+
+The store's write of a collision is made before the load's, and an update waits while its word is read, so a read that falls between the two writes returns the store's 3. The observing load on I is therefore dispatched at least three cycles after the replay.
+
 Design review cases
 -------------------
 
@@ -210,6 +245,9 @@ The cases of :doc:`design_review` that can be run in this release have directed 
    * - 6
      - a store stream into a line whose drain wins its slot
      - ``top.coalesce_drain``, ``sb.coalesce_grant``
+   * - 11
+     - a store's retire check shown at the status port in time for the load after it
+     - ``top.retire_store_then_load``
    * - 13
      - a victim query in the TAG, DATA or WB cycle of a drain to the only allowed way or to the PLRU way
      - ``dc.drain_victim_tag``, ``dc.drain_victim_data``, ``dc.drain_victim_wb``
@@ -228,9 +266,120 @@ Kernels
 What is not covered
 -------------------
 
-Only one LSU is attached, so the snoop path of the L2 model is exercised by ``l2_model`` alone and the coherence of several LSUs is not tested. Translation is Bare only and the walker port is held idle. The basic and aggressive predictor modes are run, but no replay has been seen, so the core model's replay handling has only been exercised by flushes. Line and branch coverage are not collected by this testbench.
+Only one LSU is attached, so the snoop path of the L2 model is exercised by ``l2_model`` alone and the coherence of several LSUs is not tested. Translation is Bare only and the walker port is held idle. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured separately, as described below.
 
 The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact slot offsets are covered by ``sb.coalesce_grant``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
+
+Line and branch coverage
+------------------------
+
+``make coverage`` builds the top-level harness and every unit testbench with line coverage in ``build/cov``, runs ``test-top`` and every ``test-unit-*`` target there with their usual lists and seeds, merges the data of all runs and prints the figures. From the repository root::
+
+    make coverage
+
+Each run writes its own data file into ``build/cov/coverage/data``, and the logs of the targets are kept in ``build/cov/coverage/logs``. To print the report again from the data of the last run, use ``make coverage-report``. The target is 90 % of the lines and 90 % of the branches of the RTL, and the report ends with::
+
+    TEST coverage.lines PASS <percent> target 90
+    TEST coverage.branches PASS <percent> target 90
+
+The percentages are truncated to one decimal, so 89.96 % is printed as 89.9 and fails. ``make coverage`` also fails when a test target fails, when a run ends without writing its data, when a file under ``rtl/`` changed while the runs were going on, or when an exclusion no longer matches the source. The coverage run is not yet part of ``make test``. It will join CI once the TLB, the snoop side and atomics run at the top level.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Verilator puts a line point on every procedural block and case item, and a branch point on each side of every ``if`` and ``?:``. Toggle coverage is not collected. The report counts the files under ``rtl/`` only. The memory models in ``rtl/models``, the bound checkers in ``rtl/assert`` and the testbenches are left out. The counts of a point are summed over its instances and over all runs, so a line is hit when a block or branch that contains it has run at least once in any instance. A branch is hit when its side has been taken at least once.
+
+Note that this measure is coarse. Verilator places no point on a continuous assignment or inside an expression, so only about a third of the RTL lines that are not blank or comments carry a point. The functions of the packages (``rdl_pkg``, ``rdl_lq_pkg``, ``rdl_mdp_pkg``) get points in the model, but Verilator 5.052 never writes them out, so they are not measured. A case statement that Verilator turns into a lookup table can keep its points at zero, which shows as a hole that no test can close.
+
+The report lists every file, then every folder under ``rtl/``, then the total. It writes each run of missed lines and each missed branch, largest first, to ``build/cov/coverage/holes.txt``. A second table of the top-level tests alone goes to ``build/cov/coverage/top_report.txt`` and ``top_holes.txt``, and its totals are printed with the report.
+
+The cover points of the test plan are the events that each top-level test must reach. A test that misses its event fails with ``never reached`` (see Tests), so these points are checked by ``test-top`` and not by this report.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` removes the points that start on a range of lines. Each row names the file, the range, a piece of text that must appear on the first line of the range and a one-line reason. Code may be excluded only when no test of this release can reach it, for example logic of a feature that the top level ties off, or when it exists only to feed assertions. A missing test is never a reason. A row whose text has moved away from its first line, or which removes no point, fails the report, so the list must follow edits of the RTL. The report prints every row with the number of points it removed, and how many of them were hit.
+
+The list is empty in this release, because the features that are not yet built have no code of their own in ``rtl/``. The snoop channel and the walker port are tied off by continuous assignments, which carry no points.
+
+Results
+~~~~~~~
+
+The figures below were measured on this release with the 44 top-level tests and the eight unit testbenches. One top-level test, ``rand_large_2``, failed in that run (cycle limit reached) as it does without coverage, so its data is included but ``make coverage`` failed. Every line and branch point of the RTL is hit by the merged runs. The top-level tests alone leave one line and one branch, which the unit tests of the predictor reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Folder
+     - Lines, all runs
+     - Branches, all runs
+     - Lines, top level
+     - Branches, top level
+   * - ``rtl/agu/``
+     - 270 of 270 (100.0 %)
+     - 78 of 78 (100.0 %)
+     - 270 of 270 (100.0 %)
+     - 78 of 78 (100.0 %)
+   * - ``rtl/common/``
+     - 60 of 60 (100.0 %)
+     - 40 of 40 (100.0 %)
+     - 48 of 48 (100.0 %)
+     - 32 of 32 (100.0 %)
+   * - ``rtl/dc/``
+     - 204 of 204 (100.0 %)
+     - 70 of 70 (100.0 %)
+     - 204 of 204 (100.0 %)
+     - 70 of 70 (100.0 %)
+   * - ``rtl/lq/``
+     - 246 of 246 (100.0 %)
+     - 68 of 68 (100.0 %)
+     - 246 of 246 (100.0 %)
+     - 68 of 68 (100.0 %)
+   * - ``rtl/mdp/``
+     - 157 of 157 (100.0 %)
+     - 58 of 58 (100.0 %)
+     - 156 of 157 (99.3 %)
+     - 57 of 58 (98.2 %)
+   * - ``rtl/mshr/``
+     - 302 of 302 (100.0 %)
+     - 102 of 102 (100.0 %)
+     - 302 of 302 (100.0 %)
+     - 102 of 102 (100.0 %)
+   * - ``rtl/rchk/``
+     - 40 of 40 (100.0 %)
+     - 6 of 6 (100.0 %)
+     - 40 of 40 (100.0 %)
+     - 6 of 6 (100.0 %)
+   * - ``rtl/sb/``
+     - 101 of 101 (100.0 %)
+     - 30 of 30 (100.0 %)
+     - 101 of 101 (100.0 %)
+     - 30 of 30 (100.0 %)
+   * - ``rtl/sq/``
+     - 273 of 273 (100.0 %)
+     - 46 of 46 (100.0 %)
+     - 273 of 273 (100.0 %)
+     - 46 of 46 (100.0 %)
+   * - ``rtl/tlb/``
+     - 4 of 4 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - 2 of 2 (100.0 %)
+   * - ``rtl/top/``
+     - 225 of 225 (100.0 %)
+     - 66 of 66 (100.0 %)
+     - 225 of 225 (100.0 %)
+     - 66 of 66 (100.0 %)
+   * - total
+     - 1882 of 1882 (100.0 %)
+     - 566 of 566 (100.0 %)
+     - 1869 of 1870 (99.9 %)
+     - 557 of 558 (99.8 %)
+
+The hole that the top-level tests leave is a success update of the predictor that is dropped because its update queue is full (``update_drop`` in ``rdl_mdp``). It needs collision updates in most cycles, so that the queue stays full while loads and stores retire, and ``mdp.random_updates`` reaches it at the unit level.
+
+A whole run from a clean ``build/cov`` took 15 minutes on two cores of a loaded machine. The harness is built without C++ optimization in this run, because the coverage counters make its model code much slower to compile, and the top-level tests then run about four times slower than in ``test-top``. Each top-level test is therefore given 900 s (``COVERAGE_TEST_TIMEOUT``) instead of 240 s.
 
 Formal proof of the MSHRs
 -------------------------
@@ -334,3 +483,180 @@ What the proof does not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The proof covers safety only. It does not show that a miss is ever served, and it does not check data values. Requests are constrained against the watched slot only, so an upgrade may name any other way, which admits more traffic than real pipes send. Snoops are not built, and a single LSU is assumed.
+
+Formal proof of the load and store queues
+-----------------------------------------
+
+``dv/formal/lq/`` and ``dv/formal/sq/`` prove ``rdl_lq`` and ``rdl_sq`` with SymbiYosys by k-induction (depth 6) at four entries. From the repository root::
+
+    make -f dv/formal/lq/formal.mk formal-lq
+    make -f dv/formal/sq/formal.mk formal-sq
+
+The work folders are ``$(BUILD)/formal_lq`` and ``$(BUILD)/formal_sq``. The proof and cover run take about 40 s for the LQ and about 90 s for the SQ, and each run is stopped after 300 s. As for the MSHRs, ``TEST formal.lq PASS`` and ``TEST formal.sq PASS`` are printed only when the proof closes by induction and every cover is reached.
+
+Both proofs read the unit's own RTL with ``RDL_FORMAL_SMALL`` defined. That macro makes ``rdl_pkg`` set ``LQ_DEPTH`` and ``SQ_DEPTH`` to 4, the index widths to 2 and ``QUEUE_PTR_WIDTH`` to 3. No other build defines it, so the shipped queues keep 32 and 24 entries. Store data is reduced to two bits by an assumption in the SQ harness (every bit of ``top_sq_data_i.data`` above bit 1 is 0), not by a narrower type, so the data path keeps its full width and shifts. Addresses, byte masks, sizes and all other fields are free. The LQ rules below involve no data, and the lanes of its results are free and unchecked.
+
+Harnesses
+~~~~~~~~~
+
+Each harness keeps its own reference queue and compares the unit with it every cycle. Because four is a power of two, a pointer (wrap bit and index) is a 3-bit counter modulo two laps, so the reference computes ages, spans and the flush range with plain subtraction instead of the package's pointer helpers. Elaboration stops with an error if the harness is built at another depth. From the ports alone, the reference applies each cycle's retire, flush and allocation to a live bit per entry and records the dispatch info written by each allocation. The SQ reference also follows the address state, address, fault flag, data flag and two data bits of every entry through parks, grants, results and store data, and moves its head on each commit handshake. The harnesses read the entry registers by hierarchical name, and the SQ harness repeats the address state encoding of ``rdl_sq``, so both must follow a change to those names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - LQ rule
+     - What is proved
+   * - Order and occupancy
+     - ``head_q``, ``tail_q`` and ``lq_top_tail_o`` equal the reference, the occupancy is at most 4 and the free count is 4 less the occupancy. An entry is live exactly when it lies between head and tail and exactly when the reference has it live after the cycle's retire, flush and allocation, so nothing is lost or duplicated. A live entry holds the info of its own allocation.
+   * - Oldest-first select
+     - Candidate 0 is valid exactly when some ``LQ_READY`` entry is eligible and names the oldest such entry, and candidate 1 names the next oldest. Each candidate carries that entry's pointer (with its wrap bit), info, address and fault flag.
+   * - One entry per pipe slot
+     - Each candidate's one-hot vector has at most one bit set, and the two vectors never share an entry. A granted candidate is ``LQ_IN_FLIGHT`` in the next cycle unless the flush or an allocation takes its entry.
+   * - Conservative rule
+     - With colors disabled, no candidate has a store with an unknown address older than its ``sq_boundary``. A store one full lap behind the boundary counts as older. The eligibility used by the select rule also includes the color rule.
+   * - Retire status
+     - ``ready_index`` lies between head and tail, and a replay names an ``LQ_PERFORMED`` entry with its right wrap bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - SQ rule
+     - What is proved
+   * - Order and occupancy
+     - ``head_q``, ``retire_ptr_q`` and ``tail_q`` (and the ports that show them) equal the reference, the retire pointer lies between head and tail, the valid bits are exactly the span from head to tail and the free count is 4 less the occupancy. Every committed entry has a known address. A live entry holds its own info, address state, data flag, data and, once out of ``ADDR_PENDING``, its address and fault flag.
+   * - Oldest unknown address
+     - ``sq_lq_oldest_unknown_valid_o`` is high exactly when a live entry has an unknown address, and ``sq_lq_oldest_unknown_o`` is the pointer of the oldest such entry.
+   * - Replay candidate
+     - The issue candidate is the oldest parked entry, with its pointer, info, address and fault flag.
+   * - Forwarding
+     - The answer in DATA equals a reference computed in TAG from the youngest live store with a known address that is older than the boundary, in the same doubleword and with an overlapping byte. ``hit`` is set only when that store covers every load byte and had its data, so a partly covering store never forwards. On a hit the lanes are its data shifted to its offset. Otherwise the wait kind and store pointer follow the table in :doc:`units/rdl_sq`.
+   * - Commit order
+     - ``sq_sb_commit_valid_o`` is high exactly when the head is committed and has its data, and the payload is the head's doubleword address, byte mask and shifted data. With the pointer rule, the head moves by one entry per handshake, so committed stores leave in program order.
+
+The environment rules below are the only assumptions, besides a reset in the first cycle. The wake-up levels, colors, retire check inputs, forwarding lookups and commit ready are free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Interface
+     - Assumption
+   * - Retire
+     - No more entries retire than are live (SQ: than are uncommitted). A retiring load is complete and a retiring store has a known address.
+   * - Flush
+     - The flush index lies between the tail and the head after this cycle's retire (SQ: the retire pointer after this cycle's retire).
+   * - Allocation
+     - The allocated entries fit in the free entries counted from the head at the start of the cycle.
+   * - Parks and results
+     - A park names a live entry waiting for its address, and a result a live entry whose address is pending or in flight, each with the right wrap bit. An entry dropped by the flush in that cycle may be named too. The two pipes never name one entry in the same cycle. An LQ result is never both performed and an exception, and names a wait when it is neither.
+   * - Grant and data
+     - A grant is given only to a valid candidate. SQ store data names a live entry that has no data yet, and only its two low bits can be set.
+
+A cover run (depth 10) reaches, for the LQ, a full queue, a flush with two allocations and two retires in one cycle, two candidates wrapped past the last entry, a replay, and loads held back and issued while a store address is unknown. For the SQ it reaches a full queue, a forwarding hit with nonzero lanes, a partial cover, a commit in a cycle with a flush and two allocations, a store exactly one lap behind a boundary equal to the tail, and an oldest unknown address below the head index.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``make -f dv/formal/lq/formal.mk formal-lq-faults`` and ``formal-sq-faults`` plant each fault of ``dv/formal/lq/plant_fault.py`` and ``dv/formal/sq/plant_fault.py`` in a copy of the source in ``$(BUILD)/formal_lq/faults`` or ``$(BUILD)/formal_sq/faults`` and run the proof on it, as for the MSHRs. A fault passes its test when the proof fails on it. Every fault below gives a trace from reset within the six base-case cycles. The faults name lines of the current RTL, so a fault whose text has changed fails as not planted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Fault
+     - Change
+   * - ``lq: stores_ignored``
+     - every load counts as eligible
+   * - ``lq: flush_spares_tail``
+     - the flush also drops the entry at the tail index
+   * - ``lq: grant_ignored``
+     - a granted entry stays ``LQ_READY``
+   * - ``lq: retire_slot0_only``
+     - each retire slot counts slot 0
+   * - ``lq: alloc_by_slot``
+     - slot 1 allocates one past the tail even when slot 0 is idle
+   * - ``lq: head_entry_younger``
+     - the select treats the head entry as the youngest
+   * - ``sq: fwd_picks_oldest``
+     - forwarding picks the oldest overlapping store
+   * - ``sq: fwd_lap_not_older``
+     - a store one lap behind the boundary is not older
+   * - ``sq: fwd_partial_covers``
+     - a partly covering store forwards
+   * - ``sq: commit_without_data``
+     - the head commits before its data has arrived
+   * - ``sq: unknown_picks_youngest``
+     - the youngest unknown address is reported
+   * - ``sq: flush_spares_tail``
+     - the flush mask includes the tail index
+
+Concurrent assertions
+~~~~~~~~~~~~~~~~~~~~~
+
+The rules are also written as concurrent assertions in the bound checkers, at the end of ``rtl/assert/rdl_lq_checker.sv`` and ``rtl/assert/rdl_sq_checker.sv``, and run in every simulation at full size. Rules that were already there (occupancy, span, free count, candidate order, in-flight grant, oldest unknown entry and wrap, one-hot picks, committed entries known) were not repeated. The added LQ assertions are ``a_head_advance``, ``a_tail_advance``, ``a_alloc_info``, ``a_first_candidate_valid``, ``a_second_candidate_valid``, ``a_candidate_entry``, ``a_candidate_conservative``, ``a_first_candidate_oldest`` and ``a_second_candidate_oldest``. The added SQ assertions are ``a_issue_parked``, ``a_issue_oldest``, ``a_fwd_overlap``, ``a_fwd_hit``, ``a_fwd_lanes``, ``a_fwd_wait_store``, ``a_commit_advance`` and ``a_commit_payload``. They read entry fields and ports that the checkers have no port for by upward name (``rdl_lq.entry_info_q``, ``rdl_sq.addr_q`` and others).
+
+What the queue proofs do not cover
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The proofs run at four entries only, so the index wrap of the 24-entry SQ (index 23 back to 0) and the 32-entry select are checked by simulation and the checker assertions alone. The LQ ready index is only shown to lie between head and tail, not to be the oldest entry that may not retire. The wait release rules, the retire check and predictor fields, the collision fields, the info read ports, the SQ colors and the staged stores for the retire check are not proved. The proofs cover safety only, so they do not show that a load or store ever issues or commits.
+
+Equivalence of mutant m030
+--------------------------
+
+Mutant m030 changes the reset value of the MSHR eviction history from ``'0`` to ``'1``. Its test does not catch it, so it was claimed to be equivalent. ``dv/formal/mutant_m030/`` checks the claim with a miter::
+
+    make -f dv/formal/mutant_m030/formal.mk formal-mutant_m030
+
+``make_copy.py`` applies the m030 row of ``dv/mutants/mutants.tsv`` to a copy of ``rdl_mshr.sv`` in ``$(BUILD)/formal_m030`` (found the same way as by ``dv/mutants/run.py``, even if the line has moved), and renames its module ``rdl_mshr_m030``. The miter drives the original and the copy from the same free inputs and asserts every cycle that the outputs agree. A payload (line operation, cluster request, grant acknowledge, MSHR id of an answer) is compared only while its valid or accepted bit is high, because a payload without valid is never read. Both copies are reset in the first cycle and start from one power-up state. Without that assumption the registers that have no reset would start apart and differ for a reason other than the mutation.
+
+The mutant is not equivalent at the ports of ``rdl_mshr``. A bounded run (depth 8) finds a difference two cycles after reset, in about 5 s. In the trace of the current run, reset is applied in cycle 0. In cycle 1 both pipes send valid upgrade misses (``want_m`` and ``holds_shared`` set, ``shared_way`` 7), and the one on pipe 1 is for a line in set 63. The reset value of the mutant's history marks way 7 of set 63 as evicted in both history slots, so the mutant drops the claim on the S copy of that request and treats it as a plain GetM miss, while the original keeps it as an upgrade. In cycle 2 the copies present different victim requests to the cache (``mshr_dc_victim_set_o`` is 31 in the original and 63 in the mutant, and ``mshr_dc_victim_exclude_o`` differs). The trace is ``$(BUILD)/formal_m030/m030_ports/engine_0/trace.vcd``.
+
+The mutant is equivalent inside the LSU. The cache resets every line to I, and a pipe sets ``holds_shared`` only after a tag read that hit in S, which needs a fill first, so no request can claim a shared copy in the two cycles after reset. With that rule as the only added assumption (for the two cycles after every reset), the miter is proved by k-induction (depth 4) in about 20 s. Helper assertions make the induction close: the registers of the two copies are equal apart from the history, the newer history slot agrees from the first cycle after reset and the whole history from the second. The miter lists the MSHR registers by name and must follow a change to them.
+
+``TEST formal.mutant_m030 PASS`` is printed when the bounded run finds the difference at the ports and the proof in context closes. Anything else, including a bounded run that no longer finds the difference, prints ``TEST formal.mutant_m030 FAIL`` with the reason, because the description above would then be out of date.
+
+Seed sweep
+----------
+
+The seed sweep runs the random top-level tests on many more seeds than ``test-top`` does, to find failures that the fixed seeds of the list miss. It is not part of ``make test``. From the repository root::
+
+    make soak BUILD=build/soak
+    make soak BUILD=build/soak SOAK_FIRST=5000 SOAK_COUNT=50 SOAK_TESTS="rand_large backpressure"
+
+The target builds the harness in ``$(BUILD)/dv/obj`` as ``test-top`` does and runs ``dv/scripts/soak.sh`` on it. Every test is run on every seed twice, once from reset values and once from a random initial state (``+verilator+rand+reset+2 +verilator+seed+N`` with N equal to the seed), two runs at a time and each under a time-out of 240 s. The script prints progress every 50 runs, one line for every failing run with the command that reproduces it, and ends with ``N passed, N failed``. A run that times out or prints no result line counts as failed. The logs and the result of every run are kept in ``$(BUILD)/soak_run``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``SOAK_FIRST``
+     - 1000
+     - first seed
+   * - ``SOAK_COUNT``
+     - 200
+     - number of seeds
+   * - ``SOAK_TESTS``
+     - see below
+     - tests to run
+   * - ``SOAK_VARIANTS``
+     - ``plain randinit``
+     - initial states, from reset values or random
+   * - ``SOAK_TIMEOUT``
+     - 240
+     - time-out of one run in seconds
+
+The default tests are ``rand_small``, ``rand_large``, ``rand_conflict``, ``random_init``, ``reset_mid_traffic``, ``backpressure``, ``mode_basic``, ``mode_aggressive``, ``retire_with_flush``, the four ``retire_*`` tests of the retire check and both ``mdp_*`` tests. No test takes the predictor mode on its command line. The ``rand_*`` tests run in conservative mode, ``mode_basic`` and ``mode_aggressive`` select the other two modes, and the retire check tests alternate between basic and aggressive mode with the parity of the seed.
+
+Results
+~~~~~~~
+
+The first sweep ran the fifteen default tests on seeds 1000 to 1064 (the last in part), from reset values and from a random initial state, 1,951 runs in about 70 minutes on two cores. Seeds 1000 to 1035 ran on one build of the design and seeds 1036 to 1064 on a later one. That is fewer than the 200 seeds of the default, so the sweep should be run again to the full count. Every run passed except ``rand_large`` on seeds 1008, 1035, 1041 and 1051, which fail in both initial states and on both builds with ``cycle limit of 400000 reached``. The failure is kept in the list as ``rand_large_2`` (seed 1008).
+
+All eight failing runs hang in the read-back, where the loads move from the consecutive lines below ``0x80140000`` to the 24 lines of set 0 at ``0x80200000``. In the two seeds examined at the cluster ports (1008 and 1035), the oldest load misses, to a line that left the cache with PutM and was acknowledged long before. It never writes back, and no GetS for its line is sent, so ``ready_index`` stays on it. The younger loads keep missing in set 0, evict each other and are replayed, about one replay every 18 cycles. These flushes keep the watchdog quiet, so the run ends at the cycle limit. After that point at least two of the eight MSHR ids are never used again. The interface gives no other way for the oldest load to complete, so this is a design failure. You can reproduce it with ``build/dv/obj/rdl_tb rand_large --seed 1008 --log-ports 66600 66720``, which shows the load at LQ pointer 52 (``0x8013ffe8``) issued in cycle 66651 and held from then on.
+
+The cause was in ``rdl_mshr``. Its eviction pointer moved only when an eviction was offered from the search, never when the cache took one a cycle later from the held line operation, so the search always started at the same MSHR and one MSHR waiting to evict its victim was passed over for as long as younger misses kept arriving. The pointer now moves on every eviction, and the assertion ``a_evict_not_starved`` bounds the number of other evictions an MSHR can see while it waits. After the fix, ``rand_large`` passes on seeds 1008, 1035, 1041 and 1051. The sweep has not been repeated on the fixed design.

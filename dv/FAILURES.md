@@ -47,3 +47,15 @@ Each case gives the command that reproduces it from the repository root after `m
 - Stimulus: `build/dv/obj/rdl_tb kernel --trace build/kernels/memcpy_overlap.trace --name memcpy_overlap`.
 - Expected: no assertion.
 - Seen: the LQ checker assertion `LQ ready index outside the queue span` fired from cycle 121 on, and in 7 of 24 top-level tests. Every value check passed.
+
+## 8. `replay_valid` high in the cycle after a replay flush (fixed)
+
+- Stimulus: `build/dv/obj/rdl_tb replay_low_after_flush --seed 211 --log-ports 245 256`. A store retires in cycle 249, the status names LQ 9 for replay in cycle 252 and the core flushes from LQ 9 in that cycle.
+- Expected: `replay_valid` low in the cycle after the flush (interface, Flush).
+- Seen: `replay_valid` still named LQ 9 in cycle 253, by then the reloaded load dispatched at the flush pointer. A core that trusted the status would have flushed it a second time.
+
+## 9. Oldest load never completes in the read-back of `rand_large` (fixed)
+
+- Stimulus: `build/dv/obj/rdl_tb rand_large --seed 1008 --log-ports 100000 100080`, also seeds 1035, 1041 and 1051, found by the seed sweep.
+- Expected: the oldest load misses, is filled and writes back, because it is exempt from eviction replays.
+- Seen: `ready_index` stayed on LQ pointer 52 from about cycle 66,650 until the cycle limit, while younger loads to set 0 missed, evicted each other and were replayed about every 18 cycles. The load waited on an MSHR that never got its turn to evict its victim.
