@@ -12,31 +12,7 @@ LQ_FORMAL_TIMEOUT ?= 300
 
 # Prove the queue rules by k-induction, then reach the covers
 formal-lq:
-	@mkdir -p $(LQ_FORMAL_DIR)
-	@rm -rf $(LQ_FORMAL_DIR)/rdl_lq_prove $(LQ_FORMAL_DIR)/rdl_lq_cover
-	@reason=""; \
-	for task in prove cover; do \
-	  log=$(LQ_FORMAL_DIR)/$$task.log; \
-	  echo "formal: rdl_lq $$task, log $$log"; \
-	  timeout $(LQ_FORMAL_TIMEOUT) $(SBY) -f --prefix $(LQ_FORMAL_DIR)/rdl_lq $(LQ_FORMAL_SBY) $$task > $$log 2>&1; \
-	  code=$$?; \
-	  status=$$(cut -d' ' -f1 $(LQ_FORMAL_DIR)/rdl_lq_$$task/status 2>/dev/null); \
-	  grep -E "Assert failed|Unreached|summary: +(engine|successful|reached|unreached)" $$log | sed 's/^.*\] //'; \
-	  if [ $$code -eq 124 ]; then \
-	    reason="$$task timed out after $(LQ_FORMAL_TIMEOUT) s, see $$log"; break; \
-	  fi; \
-	  if [ "$$status" != PASS ]; then \
-	    reason="$$task status $${status:-missing}, see $$log"; break; \
-	  fi; \
-	  if [ $$task = prove ] && ! grep -q "successful proof by k-induction" $$log; then \
-	    reason="prove passed without k-induction, see $$log"; break; \
-	  fi; \
-	done; \
-	if [ -z "$$reason" ]; then \
-	  echo "TEST formal.lq PASS"; \
-	else \
-	  echo "TEST formal.lq FAIL $$reason"; exit 1; \
-	fi
+	@SBY=$(SBY) dv/formal/prove.sh lq $(LQ_FORMAL_SBY) $(LQ_FORMAL_DIR) $(LQ_FORMAL_TIMEOUT)
 
 LQ_FAULTS = $(shell $(PYTHON) dv/formal/lq/plant_fault.py --list)
 

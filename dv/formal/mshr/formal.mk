@@ -13,31 +13,7 @@ MSHR_FAULTS = $(shell $(PYTHON) dv/formal/mshr/plant_fault.py --list)
 
 # Prove the four MSHR rules by k-induction, then reach the covers
 formal-mshr:
-	@mkdir -p $(MSHR_FORMAL_DIR)
-	@rm -rf $(MSHR_FORMAL_DIR)/rdl_mshr_prove $(MSHR_FORMAL_DIR)/rdl_mshr_cover
-	@reason=""; \
-	for task in prove cover; do \
-	  log=$(MSHR_FORMAL_DIR)/$$task.log; \
-	  echo "formal: rdl_mshr $$task, log $$log"; \
-	  timeout $(MSHR_FORMAL_TIMEOUT) $(SBY) -f --prefix $(MSHR_FORMAL_DIR)/rdl_mshr $(MSHR_FORMAL_SBY) $$task > $$log 2>&1; \
-	  code=$$?; \
-	  status=$$(cut -d' ' -f1 $(MSHR_FORMAL_DIR)/rdl_mshr_$$task/status 2>/dev/null); \
-	  grep -E "Assert failed|Unreached|summary: +(engine|successful|reached|unreached)" $$log | sed 's/^.*\] //'; \
-	  if [ $$code -eq 124 ]; then \
-	    reason="$$task timed out after $(MSHR_FORMAL_TIMEOUT) s, see $$log"; break; \
-	  fi; \
-	  if [ "$$status" != PASS ]; then \
-	    reason="$$task status $${status:-missing}, see $$log"; break; \
-	  fi; \
-	  if [ $$task = prove ] && ! grep -q "successful proof by k-induction" $$log; then \
-	    reason="prove passed without k-induction, see $$log"; break; \
-	  fi; \
-	done; \
-	if [ -z "$$reason" ]; then \
-	  echo "TEST formal.mshr PASS"; \
-	else \
-	  echo "TEST formal.mshr FAIL $$reason"; exit 1; \
-	fi
+	@SBY=$(SBY) dv/formal/prove.sh mshr $(MSHR_FORMAL_SBY) $(MSHR_FORMAL_DIR) $(MSHR_FORMAL_TIMEOUT)
 
 # Reach a miss that waits for its own PutAck, which takes longer than the time limit allows
 formal-mshr-cover-deep:

@@ -12,31 +12,7 @@ SQ_FORMAL_TIMEOUT ?= 300
 
 # Prove the queue rules by k-induction, then reach the covers
 formal-sq:
-	@mkdir -p $(SQ_FORMAL_DIR)
-	@rm -rf $(SQ_FORMAL_DIR)/rdl_sq_prove $(SQ_FORMAL_DIR)/rdl_sq_cover
-	@reason=""; \
-	for task in prove cover; do \
-	  log=$(SQ_FORMAL_DIR)/$$task.log; \
-	  echo "formal: rdl_sq $$task, log $$log"; \
-	  timeout $(SQ_FORMAL_TIMEOUT) $(SBY) -f --prefix $(SQ_FORMAL_DIR)/rdl_sq $(SQ_FORMAL_SBY) $$task > $$log 2>&1; \
-	  code=$$?; \
-	  status=$$(cut -d' ' -f1 $(SQ_FORMAL_DIR)/rdl_sq_$$task/status 2>/dev/null); \
-	  grep -E "Assert failed|Unreached|summary: +(engine|successful|reached|unreached)" $$log | sed 's/^.*\] //'; \
-	  if [ $$code -eq 124 ]; then \
-	    reason="$$task timed out after $(SQ_FORMAL_TIMEOUT) s, see $$log"; break; \
-	  fi; \
-	  if [ "$$status" != PASS ]; then \
-	    reason="$$task status $${status:-missing}, see $$log"; break; \
-	  fi; \
-	  if [ $$task = prove ] && ! grep -q "successful proof by k-induction" $$log; then \
-	    reason="prove passed without k-induction, see $$log"; break; \
-	  fi; \
-	done; \
-	if [ -z "$$reason" ]; then \
-	  echo "TEST formal.sq PASS"; \
-	else \
-	  echo "TEST formal.sq FAIL $$reason"; exit 1; \
-	fi
+	@SBY=$(SBY) dv/formal/prove.sh sq $(SQ_FORMAL_SBY) $(SQ_FORMAL_DIR) $(SQ_FORMAL_TIMEOUT)
 
 SQ_FAULTS = $(shell $(PYTHON) dv/formal/sq/plant_fault.py --list)
 
