@@ -34,6 +34,8 @@ ProgramOp makeOp(int64_t seq, bool is_store, uint64_t va, int size, uint64_t val
   return op;
 }
 
+}  // namespace
+
 // Core without random stalls, for timing measurements
 CoreConfig steadyCore() {
   CoreConfig config;
@@ -47,6 +49,8 @@ CoreConfig steadyCore() {
   config.retire_stall_prob = 0.0;
   return config;
 }
+
+namespace {
 
 L2Config quickL2() {
   L2Config config;

@@ -26,6 +26,9 @@ struct TestEntry {
 
 const std::vector<TestEntry>& testList();
 
+// Core without random stalls, shared by the directed tests
+CoreConfig steadyCore();
+
 // Retire check and predictor corner tests (tests_retire.cpp)
 bool testRewriteMatch(Bench& bench, const TestOptions& options);
 bool testPartialMismatch(Bench& bench, const TestOptions& options);

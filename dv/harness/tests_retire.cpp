@@ -377,15 +377,7 @@ void writeCsr(Bench& bench, uint16_t addr, uint64_t wdata) {
 
 // Steady core whose loads may write back stale values until their replay
 CoreConfig directedCore() {
-  CoreConfig config;
-  config.dispatch_stall_prob = 0.0;
-  config.single_dispatch_prob = 0.0;
-  config.addr_delay_max = 0;
-  config.data_delay_max = 0;
-  config.data_late_prob = 0.0;
-  config.issue_skip_prob = 0.0;
-  config.oldest_first = true;
-  config.retire_stall_prob = 0.0;
+  CoreConfig config = steadyCore();
   config.speculative_loads = true;
   return config;
 }
