@@ -1,7 +1,7 @@
 Implementation flow
 ===================
 
-Ronda-LSU is synthesized as one block, ``rdl_top``, at the ASAP7 slow corner with a 400 MHz clock (2.5 ns on ``clk_i``). The 32 data and tag RAMs are platform macros that synthesis treats as library cells, and each unit stays a module of its own in the netlist so that flops and area can be counted per unit. Eight instances sit on each chip, so flop count and area are tracked as closely as timing. The tool behind each step is listed in ``tools/README.rst``.
+Ronda-LSU is synthesized as one block, ``rdl_top``, at the ASAP7 slow corner with a 400 MHz clock (2.5 ns on ``clk_i``). The 32 data and tag RAMs and the two predictor register files are platform macros that synthesis treats as library cells, and each unit stays a module of its own in the netlist so that flops and area can be counted per unit. Eight instances sit on each chip, so flop count and area are tracked as closely as timing. The tool behind each step is listed in ``tools/README.rst``.
 
 Running the flow
 ----------------
@@ -158,7 +158,7 @@ The summary ends with ``TEST`` lines. ``synth.reports`` fails, and ``make synth`
 Layout
 ------
 
-``syn/config.mk`` sets up the stock OpenROAD flow for the asap7 platform. It takes the synthesis netlist through ``SYNTH_NETLIST_FILES``, adds the LEF and Liberty files of the three macro types, and times the WC and BC corners with the macros in both. The die is 260 um square with a 5 um margin. The 34 macros take about 13,100 um2, or 19,000 um2 with their 2 um halos. Today the core is 43 % full, which leaves room for the TLB, the predictor and the retire check. A 300 um die routed as well at 32 %, so the die can shrink once the design is complete. ``make pnr`` prints the worst setup and hold slack, area, utilization and routing faults from the flow's metrics.
+``syn/config.mk`` sets up the stock OpenROAD flow for the asap7 platform. It takes the synthesis netlist through ``SYNTH_NETLIST_FILES``, adds the LEF and Liberty files of the three macro types, and times the WC and BC corners with the macros in both. The die is 260 um square with a 5 um margin. The 34 macros take about 13,100 um2, or 19,000 um2 with their 2 um halos. With the predictor and the retire check in, the core is 51 % full, which leaves room for the TLB. ``make pnr`` prints the worst setup and hold slack, area, utilization and routing faults from the flow's metrics.
 
 Netlist checks
 --------------
@@ -219,46 +219,10 @@ Every run prints the digest of ``$(BUILD)/synth/sources.sha256`` (the first 16 h
 
 The payloads beside them (writeback data, request lines, CSR data and the replay fields) are not judged, because they may stay unknown until their valid is first asserted. The testbench prints how many bits of the cluster request and the writebacks are still unknown at the end.
 
-Netlist check results
-^^^^^^^^^^^^^^^^^^^^^
-
-The results below were measured on one netlist, synthesized from commit 932dc11 with the uncommitted timing changes to the AGU, LQ, SQ and ``rdl_top_train`` in the tree (sources digest ``4e8736d8206f784c``). That netlist has 139,268 cells, 31,415 um2 of cell area with the macros and 21,129 flops. The layout estimate meets the clock by 59 ps, and the worst slack with ideal clocks is -407 ps. The times are wall-clock times on two threads.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 58 18
-
-   * - Step
-     - Result
-     - Time
-   * - ``make synth``
-     - netlist written, ``synth.setup`` met
-     - 40 s
-   * - ``make equiv``
-     - equivalent, from two clocks of reset, 34 macros compared at their pins
-     - 2.5 min
-   * - ``make gates-sim``
-     - ``rand_small`` (seed 21) passes in 7,715 cycles
-     - 46 s
-   * - ``make gates-reset``
-     - all 12 control outputs known in each of 200 cycles, and the run without reset fails as it must
-     - 7 s
-   * - ``make pnr``
-     - not run
-     - none
-
-The equivalence job let the netlist take any value in two places of ``rdl_top`` (an index and a constant), which the RTL leaves open. A copy of this netlist with two writeback data bits of ``lsu_core_wb_o`` swapped at the port of ``u_agu`` fails ``rand_small`` at cycle 137 with a wrong load value. The equivalence job, run by hand on the same copy, found it not equivalent at ``lsu_core_wb_o[3]`` after 6 minutes.
-
-The harness built from the RTL of the same tree runs ``rand_small`` to the same cycle count, with the same numbers of retired loads and stores, flushes, writebacks and L2 requests. With ``GATES_TESTS`` set to every line of ``dv/tests/top_tests.txt``, 42 of the 43 tests pass on the netlist in 2.3 minutes. ``replay_low_after_flush`` fails on the netlist and on the RTL alike (``replay_valid`` is high in the cycle after a flush), so it is a design failure and not a synthesis one.
-
-Not run on this netlist: the layout, a simulation of the routed netlist, and any simulation with cell delays (the runs use ``-nospecify`` or no timing at all). The reset check drives idle inputs only, so it says nothing about an input that is unknown during reset.
-
 Latest figures
 --------------
 
-With the predictor and the retire check connected, ``make synth`` gives 138,456 cells, 31,465 um2 of cell area with the macros, 21,122 flops and the two ``fakeregfile_64x64`` macros of the predictor. The layout estimate misses the clock by 393 ps and the worst slack with ideal clocks is -681 ps. The worst paths start at the SQ head pointer and end in the staged-store registers of the retire check. The per-unit counts are LQ 6,732, SQ 3,876, store buffer 2,468, MSHRs 2,024, TLB 80, cache 2,095 with 774 pipe registers, predictor 304, retire check 256, and 2,513 for the AGU control, the CSRs and the port registers and buffers of ``rdl_top``. Equivalence and layout were not run on this netlist. The netlist checks above were run on a later one.
-
-The figures below were measured by ``make synth``, ``make equiv`` and ``make pnr`` on one netlist, built from ``rtl/rdl_top.f`` after the address pipes and the translation stage were added. The TLB held 80 flops, and the predictor and the retire check were not yet instantiated in ``rdl_top``.
+The figures below were measured on the final tree of this release, in a fresh clone, by ``make synth``, ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr`` run one after the other on the same netlist.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
@@ -267,19 +231,19 @@ The figures below were measured by ``make synth``, ``make equiv`` and ``make pnr
    * - Figure
      - Value
    * - cells
-     - 101,024
+     - 135,696
    * - cell area, macros included
-     - 26,291 um2
+     - 30,733 um2
    * - flops
-     - 17,127
+     - 19,485
    * - latches
      - 0
    * - macros
-     - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``
+     - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -405 ps
+     - +82 ps
    * - worst slack, ideal clocks
-     - -1,268 ps
+     - -437 ps
 
 .. list-table:: Flops against the guides (``make synth``)
    :header-rows: 1
@@ -289,127 +253,94 @@ The figures below were measured by ``make synth``, ``make equiv`` and ``make pnr
      - Flops
      - Guide
    * - load queue
-     - 3,436
+     - 6,156
      - 6,300
    * - store queue
-     - 3,804
+     - 3,643
      - 3,800
    * - store buffer
-     - 2,468
+     - 2,466
      - 2,550
    * - MSHRs, fill and victim buffers
-     - 2,024
+     - 2,006
      - 2,000
    * - TLB and PMP
      - 80
      - 3,600
    * - cache state, PLRU and pipe registers
-     - 2,845
+     - 2,869
      - 2,500
    * - predictor
-     - 0
+     - 304
      - 300
    * - retire check
-     - 0
+     - 256
      - 600
    * - AGU, coherence and registered ports
-     - 2,470
+     - 1,705
      - 1,750
    * - total
-     - 17,127
+     - 19,485
      - 24,000
 
-The registered-ports group is over its guide mainly because of the channel FIFOs in ``rdl_top`` (request 600, snoop response 598, response 532 and walk request 79 flops), beside 590 flops of port registers. The cache group holds 2,095 flops of ``rdl_dc`` and 750 pipe registers of ``rdl_agu``.
+The cache group holds 2,095 flops of ``rdl_dc`` and 774 pipe registers of ``rdl_agu``. The registered ports are 906 flops of port registers in ``rdl_top`` (the request port with its skid entry among them), the response buffer (532), the snoop response buffer (80), the walk request buffer (79) and the retire-side predictor training (36). The TLB holds only the Bare-mode translation stage.
 
-1,928 of these flops are stored but read by nothing in the assembled design, so the layout kept 15,199. Most of them are per-entry info fields of the LQ (928 flops) and the SQ (696 flops), which no unit reads yet. ``SYNTH_KEEP=used`` on a slightly earlier tree gave 14,552 flops.
-
-The worst paths of this netlist and of the current tree are described under Timing below.
-
-``make equiv`` proved this netlist equal to the RTL in about two minutes, from two clocks of reset, with the 32 macros compared at their pins. Two places let the netlist take any value (an index in ``rdl_top`` and ``u_sq.head_data``, where the SQ reads its 24-entry arrays with a 5-bit index). A copy of the netlist with one AND gate changed to an OR gate stayed undecided at the time limit, so the check fails on it, though without naming the difference.
-
-.. list-table:: Layout (``make pnr``)
+.. list-table:: Netlist checks and layout
    :header-rows: 1
-   :widths: 50 50
+   :widths: 24 58 18
 
-   * - Figure
-     - Value
-   * - die
-     - 260 x 260 um (67,600 um2)
-   * - standard cell area
-     - 14,106 um2
-   * - macro area
-     - 12,640 um2
-   * - utilization of the core
-     - 42.8 %
-   * - worst setup slack (WC)
-     - +166 ps
-   * - worst hold slack (BC)
-     - +6 ps
-   * - hold buffers
-     - 1,894
-   * - flops kept
-     - 15,199
-   * - routing rule faults
-     - 0
+   * - Step
+     - Result
+     - Make target
+   * - equivalence
+     - equivalent, from two clocks of reset, 34 macros compared at their pins
+     - ``make equiv``
+   * - netlist test
+     - ``rand_small`` (seed 21) passes in 7,715 cycles, as on the RTL
+     - ``make gates-sim``
+   * - reset from unknown
+     - all 12 control outputs known in each of 200 cycles after reset, and the run without reset fails as it must
+     - ``make gates-reset``
+   * - layout, setup
+     - +177 ps worst slack, no negative slack, at the WC and BC corners
+     - ``make pnr``
+   * - layout, hold
+     - +8.9 ps worst slack, no violation
+     - ``make pnr``
+   * - layout, area
+     - 32,030 um2 of instances, 51.3 % of the core
+     - ``make pnr``
+   * - layout, routing
+     - every net routed, 0 routing rule faults
+     - ``make pnr``
 
-The whole flow to GDS took about five minutes on two cores.
+The equivalence job lets the netlist take any value in two places of ``rdl_top`` (an index and a constant), which the RTL leaves open. A copy of an earlier netlist with two writeback data bits swapped at the port of ``u_agu`` failed ``rand_small`` at cycle 137 with a wrong load value, and the equivalence job found it not equivalent at ``lsu_core_wb_o[3]``, which shows that both checks can fail.
+
+Not run: a simulation of the routed netlist, and any simulation with cell delays (the netlist runs use ``-nospecify`` or no timing at all). The reset check drives idle inputs only, so it says nothing about an input that is unknown during reset.
 
 Timing
 ------
 
-The figures in this section were measured by ``make synth`` on the current tree, whose netlist ``make equiv`` proved equal to the RTL. Each step below was one change to the AG stage and the store buffer, measured before the next was made. The first row is the netlist of Latest figures.
-
-.. list-table:: Setup slack by step (``make synth``)
-   :header-rows: 1
-   :widths: 52 16 16 16
-
-   * - Tree
-     - Layout estimate
-     - Ideal clocks
-     - Flops
-   * - before the AG-stage changes
-     - -405 ps
-     - -1,268 ps
-     - 17,127
-   * - merge decision of the store buffer without the drain grant, AG checks from a 12-bit add and reductions of the base, upper address by carry select
-     - -356 ps
-     - -871 ps
-     - 17,127
-   * - increment and decrement of the upper address as prefix terms
-     - -290 ps
-     - -761 ps
-     - 17,127
-   * - 12-bit add on a prefix carry tree, AND-OR steering of the pipe payload, tag read and TLB valids from the selects
-     - -243 ps
-     - -743 ps
-     - 17,127
-
-The current netlist has 100,144 cells and 26,140 um2 of cell area, macros included. The flop count did not change, because every step is combinational.
-
-Before the changes the ten worst paths started at the sign bit of the offset in the operand register (``addr_q``). They ran through the 64-bit add, the address checks, slot arbitration and the drain grant into the merge decision of the store buffer and ended at its data and mask registers. The store buffer now decides a merge without the grant, and the AG checks wait only for a 12-bit add. No path from ``addr_q`` and no store buffer register is among the 500 worst endpoints any more.
-
-All 500 worst endpoints of the current tree start at the SQ head pointer (``u_sq/head_q``), with slacks from -743 ps to -560 ps. The path computes the oldest store with an unknown address in the SQ (about 1.3 ns), selects the LQ replay candidates from it in the LQ (they reach the AGU after about 2.2 ns), and then passes slot arbitration and the payload steering of the AGU into the registers of the AG stage. The ten worst end at the TLB address register (``u_tlb/paddr_q`` bits 40 to 49, -743 ps), and the worst slack of each register is listed below.
+The layout meets 400 MHz with +177 ps, and the synthesis estimate with +82 ps. The worst slacks with ideal clocks, which leave the long nets unbuffered, are listed below. The predictor path runs from the clear-sweep state through the write-data select of the register-file macro. The SQ paths start at the head pointer, pass the parked-store pick and the AGU slot arbitration, and end in the tag macros, the AG-stage registers and the LQ.
 
 .. list-table:: Worst end registers with ideal clocks (``make synth``)
    :header-rows: 1
    :widths: 60 40
 
-   * - End register
+   * - Path
      - Slack
-   * - ``u_tlb/paddr_q``
-     - -743 ps
-   * - ``u_lq/entry_addr_q``
-     - -616 ps
-   * - ``u_sq/addr_q``
-     - -611 ps
-   * - ``u_lq/entry_state_q``
-     - -578 ps
-   * - ``u_sq/addr_fault_q``
-     - -568 ps
-   * - tag RAM address pins of ``u_dc``
-     - -564 ps
+   * - ``u_mdp/sweep_busy_q`` to the predictor macro write data
+     - -437 ps
+   * - ``u_sq/u_ring.head_q`` to the tag macros of ``u_dc``
+     - -389 ps
+   * - ``u_sq/u_ring.head_q`` to ``u_agu/tag_q``
+     - -280 ps
+   * - ``u_sq/u_ring.head_q`` to ``u_lq/entry_state_q``
+     - -248 ps
+   * - ``u_sq/u_ring.head_q`` to ``u_sb/mask_q``
+     - -199 ps
 
-These paths have to be shortened in the SQ and the LQ, because the replay candidates already arrive late in AG. Registering the oldest unknown store, or choosing the replay candidates a cycle ahead, would take them off the AG stage.
+Two changes closed the clock. The SQ's oldest store with an unknown address, which had started every one of the 500 worst paths, is now a register. It is loaded with the pick over the next cycle's unknown mask, which depends only on the flush and the WB results, so the LQ and the pipes see the same value in the same cycle as before. The SQ picks use a prefix OR tree instead of a ripple scan, and the AGU computes its slot arbitration for every fault pattern of the fresh operands in parallel and chooses one at the end. Before that, four steps in the AG stage and the store buffer had taken the estimate from -405 ps to -243 ps, and connecting the predictor and the retire check had brought it back to -393 ps.
 
 Mutants
 -------
@@ -439,8 +370,10 @@ To draw 30 rows, half of them control::
    * - timeout
      - the wall-clock limit (``--timeout``, 900 s) was reached, or a result starts with ``timeout``
    * - stale
-     - the old text is no longer at its line
+     - the old text is neither at its line nor exactly once elsewhere in its file
    * - not-run
      - the target failed its check on the clean or the broken copy
+
+A row names its line by number and text. When an edit moves the line, ``run.py`` finds the text if it occurs exactly once in the file and says so, and ``run.py --stale`` lists the rows that moved or are gone. ``run.py --renumber`` writes the new numbers of the moved rows into the table. A line whose text occurs more than once must be renumbered by hand.
 
 Only a kill counts as a pass. A unit's test target must therefore take every RTL path from ``RTL_ROOT`` (default ``rtl``), build into ``$(BUILD)``, print one ``TEST`` line per run, and report a wall-clock time-out with a reason that starts with ``timeout``.
