@@ -305,7 +305,7 @@ The list is empty in this release, because the features that are not yet built h
 Results
 ~~~~~~~
 
-The figures below were measured on this release with the 44 top-level tests and the eight unit testbenches. One top-level test, ``rand_large_2``, failed in that run (cycle limit reached) as it does without coverage, so its data is included but ``make coverage`` failed. Every line and branch point of the RTL is hit by the merged runs. The top-level tests alone leave one line and one branch, which the unit tests of the predictor reach.
+The figures below were measured by ``make coverage`` on the final tree of this release, in a fresh clone, with the 44 top-level tests and the eight unit testbenches, all of which passed. The run took about 20 minutes on a loaded machine. Every line and branch point of the RTL is hit by the merged runs. The top-level tests alone leave one line and one branch, which the unit tests of the predictor reach.
 
 .. list-table::
    :header-rows: 1
@@ -342,9 +342,9 @@ The figures below were measured on this release with the 44 top-level tests and 
      - 156 of 157 (99.3 %)
      - 57 of 58 (98.2 %)
    * - ``rtl/mshr/``
-     - 302 of 302 (100.0 %)
+     - 304 of 304 (100.0 %)
      - 102 of 102 (100.0 %)
-     - 302 of 302 (100.0 %)
+     - 304 of 304 (100.0 %)
      - 102 of 102 (100.0 %)
    * - ``rtl/rchk/``
      - 40 of 40 (100.0 %)
@@ -372,9 +372,9 @@ The figures below were measured on this release with the 44 top-level tests and 
      - 225 of 225 (100.0 %)
      - 66 of 66 (100.0 %)
    * - total
-     - 1882 of 1882 (100.0 %)
+     - 1884 of 1884 (100.0 %)
      - 566 of 566 (100.0 %)
-     - 1869 of 1870 (99.9 %)
+     - 1871 of 1872 (99.9 %)
      - 557 of 558 (99.8 %)
 
 The hole that the top-level tests leave is a success update of the predictor that is dropped because its update queue is full (``update_drop`` in ``rdl_mdp``). It needs collision updates in most cycles, so that the queue stays full while loads and stores retire, and ``mdp.random_updates`` reaches it at the unit level.

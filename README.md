@@ -44,7 +44,7 @@ Not yet built: translation beyond Bare mode, PMP, the page-table walker port, ac
 
 ## Verification
 
-A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 directory model and a transaction-level reference model written from `doc/interface.rst`. Five kernels built with `gcc-riscv64-unknown-elf` run on Spike with `--log-commits`, and every retired load is checked against the commit log in all three predictor modes. The LQ, SQ, store buffer, cache, MSHRs, pipes, predictor and retire check have unit testbenches. SymbiYosys proves the retire check at four entries and two-bit lanes and the MSHR rules (one MSHR per line, no request for a line in a victim entry before its PutAck) by k-induction. Thirty drawn mutants run against the unit tests, and two Murphi models of the protocol run with `make model`. `doc/verification.rst` lists every test.
+A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 directory model and a transaction-level reference model written from `doc/interface.rst`. Five kernels built with `gcc-riscv64-unknown-elf` run on Spike with `--log-commits`, and every retired load is checked against the commit log in all three predictor modes. Directed top-level tests force the retire check corner cases (a store that rewrites the value a load read, a two-byte overlap with one equal and one different byte, two stores retiring together, an aliasing load that overwrites its colliding store's predictor entry). The LQ, SQ, store buffer, cache, MSHRs, pipes, predictor and retire check have unit testbenches. SymbiYosys proves the retire check, the load queue and the store queue at four entries and two-bit data, and the MSHR rules (one MSHR per line, no request for a line in a victim entry before its PutAck), by k-induction. Thirty drawn mutants run against the unit tests, and two Murphi models of the protocol run with `make model`. `doc/verification.rst` lists every test.
 
 ## Measured results
 
@@ -52,13 +52,15 @@ A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 d
 |---|---|---|---|
 | Load-to-use latency, L1 hit | 4 cycles | 4 cycles | `make test` (`top.load_to_use`) |
 | Memory ops per cycle, 10,000 bank-disjoint hits | at least 1.9 | 1.997 | `make test` (`top.ops_per_cycle`) |
-| Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 2.48 | `make test` (`test-kernels`) |
-| Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 2.16 | `make test` (`test-kernels`) |
-| Spill-code loop, cycles saved against conservative mode | at least 15% | 4.4% (basic) | `make test` (`top.kernel_spill_loop`) |
-| Flip-flops outside SRAM macros | at most 24,000 | 21,122 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, synthesis estimate | 0 ps or more | -393 ps | `make synth` |
+| Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.81 | `make test` (`test-kernels`) |
+| Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.54 | `make test` (`test-kernels`) |
+| Spill-code loop, cycles saved against conservative mode | at least 15% | 4.4% (basic and aggressive) | `make test` (`top.kernel_spill_loop`) |
+| Flip-flops outside SRAM macros | at most 24,000 | 19,485 | `make synth` |
+| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | +82 ps | `make synth` |
+| Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +177 ps, hold +8.9 ps | `make pnr` |
+| Line and branch points of the RTL hit by the tests | 90% | 100% of lines, 100% of branches | `make coverage` (outside CI) |
 
-The kernel figures count replays over all five kernels together. `doc/flow.rst` has the per-unit flip-flop counts and the worst paths.
+The kernel figures count replays over all five kernels together. `doc/flow.rst` has the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` says what the coverage figure counts.
 
 ## Running
 
@@ -71,20 +73,22 @@ You need Verilator 5.052, slang, Python 3, `gcc-riscv64-unknown-elf`, `device-tr
 | `make test` | unit testbenches, formal proofs, top-level tests, the Spike kernels and the mutants |
 | `make synth` | full-size synthesis at the ASAP7 slow corner |
 | `make equiv`, `make pnr` | equivalence of netlist and RTL, and layout (outside CI) |
+| `make gates-sim`, `make gates-reset` | a top-level test on the synthesis netlist, and the netlist through reset from an unknown state (outside CI) |
+| `make coverage` | line and branch coverage of the RTL over the unit and top-level tests (outside CI) |
+| `make soak` | the top-level random tests on many more seeds (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 
 CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab` and `make test`, then prints `N passed, N failed`. The documents start at `doc/index.rst`, and `sw/include/rdl_csr.h` is the register header.
 
 ## Known issues
 
-- The kernel set replays more often than 2 per 1,000 loads in basic mode (2.48), mostly in quicksort, because stores whose addresses arrive late collide with loads predicted independent. Aggressive mode gives 2.16.
-- The spill-code loop runs only 4.4% faster in basic mode than in conservative mode, short of the 15% target, because its stack store addresses are known almost at once, so conservative mode loses little. The overlapping memcpy runs slower in basic and aggressive mode (4,065 cycles) than in conservative mode (2,463), because loads that issue by color must wait for the retire check of every older store before they retire.
-- Setup timing misses 400 MHz by 393 ps in the synthesis estimate (-681 ps with ideal clocks). The worst paths run from the SQ head pointer into the retire check's staged stores and through the oldest-unknown-address select into the LQ and the pipes. Two rounds of restructuring in the AG stage took the earlier worst path from -405 ps to -243 ps before the predictor and retire check were connected. The fix that remains is to register the SQ's oldest-unknown and staging outputs from next-state values.
-- The flip-flop total is within budget, but some units exceed their guides: LQ 6,732 (6,300), SQ 3,876 (3,800), MSHRs 2,024 (2,000), cache state and pipe registers 2,869 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,513 (1,750), the last mostly from the two-entry buffers on the 256-bit cluster channels.
+- The spill-code loop runs only 4.4% faster in basic and aggressive mode than in conservative mode, short of the 15% target. Loads issued by color must wait until every older store has retired and been checked, three cycles after each store's retire, and retire is in order, so most of the time saved at issue is spent waiting at retire. The overlapping memcpy runs slower in the predicted modes (3,107 cycles) than in conservative mode (2,463) for the same reason. Two attempts (a check one cycle earlier, and color issue only near the LQ head) did not reach the target and were not kept.
+- Some units exceed their flip-flop guides while the total is within budget: MSHRs 2,006 (2,000), cache state and pipe registers 2,869 (2,500) and predictor 304 (300).
+- The worst setup slack with ideal clocks is -437 ps, in the predictor's clear sweep and from the SQ head pointer into the tag macros. The synthesis estimate of the layout, which buffers the long nets, and the routed layout meet the clock.
 - Not built yet: translation beyond Bare mode, PMP, the walker, accesses that cross an 8-byte boundary (they raise address-misaligned), LR/SC, AMOs, FENCE, SFENCE.VMA and snoops.
 - The snoop channel stays closed, so only one LSU can be attached to an L2, and the four-core cluster tests do not exist yet. The Murphi counterexamples about a snoop during a drain and about the LR snoop hold have no RTL test, because the snoop side is not built.
-- Top-level directed tests for the retire check corner cases (a store that rewrites the value a load read, a two-byte partial match, an aliasing load that overwrites its colliding store's predictor entry) are not written. These cases are covered by the `rdl_rchk` and `rdl_mdp` unit testbenches and by random and kernel traffic.
+- Forward progress of the oldest load rests on the MSHR eviction round robin and on the oldest load being exempt from eviction marks. Nothing yet keeps a freshly filled line in its set until the waiting oldest load has read it, so a stream of younger misses to the same set could in principle evict it again. No test has shown this.
 - The unit testbenches were written by the designers of their units. The top-level harness and its reference model were written from the specification alone.
-- Line and branch coverage is not measured, no netlist simulation is run, and the equivalence check and the layout in `doc/flow.rst` were run on an earlier netlist, before the predictor and retire check were connected.
-- The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one. Mutants m008 and m009 are waived as equivalent. Mutant m030 (the reset value of the MSHR eviction history) survives, because its effect needs an upgrade within two cycles of reset, which cannot occur; it is not yet proved equivalent. `dv/tests/known_failures.txt` gives the reasons.
-- Synthesis warns that the SQ reads its 24-entry arrays with 5-bit indexes. The pointers stay below 24, which the SQ checker asserts.
+- Coverage counts only the points Verilator places (procedural blocks, case items and both sides of each `if` and `?:`), about a third of the RTL lines, and no point inside package functions. It is not yet part of CI.
+- The netlist checks (`make equiv`, `make gates-sim`, `make gates-reset`, `make pnr`) run outside CI. No routed netlist is simulated, and no simulation uses cell delays.
+- The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one. Mutants m008 and m009 are waived as equivalent. Mutant m030 (the reset value of the MSHR eviction history) survives its test and is proved equivalent inside the LSU by `formal-mutant_m030`, not at the MSHR's own ports. `dv/tests/known_failures.txt` gives the reasons.
