@@ -559,7 +559,7 @@ A cover run (depth 10) reaches, for the LQ, a full queue, a flush with two alloc
 Planted faults
 ~~~~~~~~~~~~~~
 
-``make -f dv/formal/lq/formal.mk formal-lq-faults`` and ``formal-sq-faults`` plant each fault of ``dv/formal/lq/plant_fault.py`` and ``dv/formal/sq/plant_fault.py`` in a copy of the source in ``$(BUILD)/formal_lq/faults`` or ``$(BUILD)/formal_sq/faults`` and run the proof on it, as for the MSHRs. A fault passes its test when the proof fails on it. Every fault below gives a trace from reset within the six base-case cycles. The faults name lines of the current RTL, so a fault whose text has changed fails as not planted.
+``make -f dv/formal/lq/formal.mk formal-lq-faults`` and ``formal-sq-faults`` plant each fault of ``dv/formal/lq/faults.tsv`` and ``dv/formal/sq/faults.tsv`` (with ``dv/formal/plant_fault.py``) in a copy of the source in ``$(BUILD)/formal_lq/faults`` or ``$(BUILD)/formal_sq/faults`` and run the proof on it, as for the MSHRs. A fault passes its test when the proof fails on it. Every fault below gives a trace from reset within the six base-case cycles. The faults name lines of the current RTL, so a fault whose text has changed fails as not planted.
 
 .. list-table::
    :header-rows: 1

@@ -14,35 +14,8 @@ LQ_FORMAL_TIMEOUT ?= 300
 formal-lq:
 	@SBY=$(SBY) dv/formal/prove.sh lq $(LQ_FORMAL_SBY) $(LQ_FORMAL_DIR) $(LQ_FORMAL_TIMEOUT)
 
-LQ_FAULTS = $(shell $(PYTHON) dv/formal/lq/plant_fault.py --list)
-
 .PHONY: formal-lq-faults
 
 # Plant each fault in a copy of the source and require the proof to fail on it
 formal-lq-faults:
-	@mkdir -p $(LQ_FORMAL_DIR)/faults
-	@failed=0; \
-	for fault in $(LQ_FAULTS); do \
-	  dir=$(LQ_FORMAL_DIR)/faults/$$fault; \
-	  rm -rf $$dir; mkdir -p $$dir; \
-	  echo "formal: fault $$fault, work folder $$dir"; \
-	  source=$$($(PYTHON) dv/formal/lq/plant_fault.py $$fault $$dir | sed -n 's/^source //p'); \
-	  if [ -z "$$source" ]; then \
-	    echo "TEST formal.lq_fault.$$fault FAIL fault could not be planted"; failed=1; continue; \
-	  fi; \
-	  sed "s|^$$source$$|$$dir/$$(basename $$source)|" $(LQ_FORMAL_SBY) > $$dir/rdl_lq.sby; \
-	  timeout $(LQ_FORMAL_TIMEOUT) $(SBY) -f --prefix $$dir/run $$dir/rdl_lq.sby prove > $$dir/fault.log 2>&1; \
-	  code=$$?; \
-	  status=$$(cut -d' ' -f1 $$dir/run_prove/status 2>/dev/null); \
-	  grep -E "failed assertion|summary: engine" $$dir/fault.log | sed 's/^.*\] //'; \
-	  if [ $$code -eq 124 ]; then \
-	    echo "TEST formal.lq_fault.$$fault FAIL timed out without a counterexample"; failed=1; \
-	  elif [ "$$status" = FAIL ] && grep -q "returned FAIL for basecase" $$dir/fault.log; then \
-	    echo "TEST formal.lq_fault.$$fault PASS counterexample from reset"; \
-	  elif [ "$$status" = UNKNOWN ] && grep -q "returned FAIL for induction" $$dir/fault.log; then \
-	    echo "TEST formal.lq_fault.$$fault PASS induction no longer closes"; \
-	  else \
-	    echo "TEST formal.lq_fault.$$fault FAIL status $${status:-missing}, see $$dir/fault.log"; failed=1; \
-	  fi; \
-	done; \
-	[ $$failed -eq 0 ]
+	@SBY=$(SBY) PYTHON=$(PYTHON) dv/formal/faults.sh lq $(LQ_FORMAL_SBY) $(LQ_FORMAL_DIR) $(LQ_FORMAL_TIMEOUT) dv/formal/lq/faults.tsv
