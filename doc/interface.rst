@@ -60,15 +60,17 @@ A dispatch transfer takes place in a cycle in which ready is high. Ready is high
    * - ``MEM_LR``, ``MEM_SC``, ``MEM_AMO``
      - yes
      - yes
-     - not supported, must not be dispatched
+     - address to the LQ entry, data (SC and AMO only) to the SQ entry
    * - ``MEM_FENCE``
      - yes
      - no
-     - not supported, must not be dispatched
+     - no operands
    * - ``MEM_SFENCE``
      - yes
      - yes
-     - not supported, must not be dispatched
+     - ``rs1`` as the address to the LQ entry (``base``, offset 0), ``rs2`` as data to the SQ entry
+
+An operation that holds an LQ entry has its address issued to the LQ entry (``target`` is ``QUEUE_LQ``), and a store to its SQ entry. LR has no data operand. A FENCE carries its predecessor and successor sets in ``fence_pred`` and ``fence_succ`` (bit 0 W, bit 1 R, bit 2 O, bit 3 I), and FENCE.TSO is a FENCE with R and W in both sets and ``amo`` equal to 1 (``FENCE_MODE_TSO``). An SFENCE.VMA sets ``fence_pred`` bit 0 when its ``rs1`` is not ``x0`` and bit 1 when its ``rs2`` is not ``x0``. Its address and data operands are issued even when the register is ``x0``, with any value.
 
 Entries are assigned in dispatch order and are consecutive. An LQ pointer (``lq_ptr_t``) is an index from 0 to 31 with a wrap bit above it. An SQ pointer (``sq_ptr_t``) is an index from 0 to 23 with a wrap bit. Each pointer advances by one per entry taken, and the wrap bit toggles when the index passes its last value. You must keep your own copy of both tails, because every later transfer names the operation by its pointer. After a flush the tails equal the flush pointers. The tail outputs show the LSU's own tails with a delay of two cycles, so they match your copies once dispatch has been idle for two cycles.
 

@@ -137,6 +137,13 @@ package rdl_pkg;
   localparam int unsigned FENCE_O = 2;
   localparam int unsigned FENCE_I = 3;
 
+  // FENCE.TSO rides in the amo field of a FENCE
+  localparam logic [3:0] FENCE_MODE_TSO = 4'd1;
+
+  // SFENCE.VMA operand flags in fence_pred
+  localparam int unsigned SFENCE_RS1_GIVEN = 0;
+  localparam int unsigned SFENCE_RS2_GIVEN = 1;
+
   typedef struct packed {
     mem_op_e op;
     mem_size_e size;
