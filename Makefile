@@ -9,13 +9,16 @@ STANDALONE_UNITS := rdl_mdp rdl_rchk
 VERILATOR ?= verilator
 SLANG ?= slang
 PYTHON ?= python3
-KNOWN_FAILURES := dv/tests/known_failures.txt
+KNOWN_FAILURES := $(subst $(space),:,$(sort $(wildcard dv/tests/known_failures*.txt)))
+empty :=
+space := $(empty) $(empty)
 
 UNIT_MK := $(wildcard dv/unit/*/unit.mk)
 UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,test-unit-%,$(UNIT_MK))
 FORMAL_MK := $(wildcard dv/formal/*/formal.mk)
 FORMAL_TARGETS := $(patsubst dv/formal/%/formal.mk,formal-%,$(FORMAL_MK))
 MUTANT_JOBS ?= 4
+TEST_JOBS ?= 4
 TEST_TARGETS := $(UNIT_TARGETS) $(FORMAL_TARGETS) test-top test-kernels test-mutants
 
 .PHONY: all lint test elab synth model kernels clean help test-mutants
@@ -42,6 +45,7 @@ include $(FORMAL_MK)
 -include dv/model/model.mk
 -include dv/coverage/coverage.mk
 -include dv/soak.mk
+-include $(sort $(wildcard dv/mk/*.mk))
 
 # Lint each shipped build
 lint:
@@ -67,17 +71,23 @@ lint:
 	  then echo "TEST lint.slang PASS"; \
 	  else cat $(BUILD)/logs/lint-slang.txt; echo "TEST lint.slang FAIL warnings or errors"; exit 1; fi
 
-# Run every test target and count the results
+# Run every test target, TEST_JOBS at a time, and count the results
+# The shared harness is built first, so parallel targets never build it twice.
 test:
 	@mkdir -p $(BUILD)/logs
 	@rm -f $(BUILD)/logs/test-*.log
-	@for target in $(TEST_TARGETS); do \
-	  echo "test: $$target"; \
-	  log=$(BUILD)/logs/$$target.log; \
-	  if ! $(MAKE) --no-print-directory $$target BUILD=$(BUILD) > $$log 2>&1; then \
-	    grep -q '^TEST .* FAIL' $$log || echo "TEST make.$$target FAIL target stopped before reporting, see $$log" >> $$log; \
+	@echo "test: building the top-level harness"
+	@$(MAKE) --no-print-directory dv-build BUILD=$(BUILD) > $(BUILD)/logs/dv-build.log 2>&1 || true
+	@echo "test: running $(words $(TEST_TARGETS)) targets, $(TEST_JOBS) at a time"
+	@printf '%s\n' $(TEST_TARGETS) | xargs -P $(TEST_JOBS) -I{} sh -c '\
+	  log=$(BUILD)/logs/{}.log; \
+	  echo "test: {} started"; \
+	  if ! $(MAKE) --no-print-directory {} BUILD=$(BUILD) > $$log 2>&1; then \
+	    grep -q "^TEST .* FAIL" $$log || echo "TEST make.{} FAIL target stopped before reporting, see $$log" >> $$log; \
 	  fi; \
-	  grep -E '^(TEST|MEASURE|KERNEL) ' $$log || true; \
+	  echo "test: {} finished"'
+	@for target in $(TEST_TARGETS); do \
+	  grep -E '^(TEST|MEASURE|KERNEL) ' $(BUILD)/logs/$$target.log || true; \
 	done
 	@$(PYTHON) dv/scripts/summarize.py $(KNOWN_FAILURES) $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TEST_TARGETS)))
 

@@ -9,7 +9,7 @@ DV_BUILD := $(BUILD)/dv
 DV_OBJ := $(DV_BUILD)/obj
 DV_BIN := $(DV_OBJ)/rdl_tb
 DV_SIM_F ?= $(DV_DIR)/rdl_top_sim.f
-DV_TEST_LIST := $(DV_DIR)/tests/top_tests.txt
+DV_TEST_LIST := $(sort $(wildcard $(DV_DIR)/tests/top_tests*.txt))
 DV_TEST_TIMEOUT ?= 240
 DV_KERNEL_TIMEOUT ?= 400
 DV_JOBS ?= 2
@@ -43,8 +43,8 @@ $(DV_BIN): $(DV_HARNESS) $(DV_RTL) $(DV_SIM_F) $(DV_DIR)/tb.mk
 # Each list line: name, test, seed, then plusargs for the simulator
 test-top: $(DV_BIN)
 	@mkdir -p $(DV_BUILD)/logs
-	@echo "[dv] running $$(grep -cv '^#' $(DV_TEST_LIST)) top-level tests, $(DV_JOBS) at a time"
-	@grep -v '^#' $(DV_TEST_LIST) | grep -v '^ *$$' | \
+	@echo "[dv] running $$(cat $(DV_TEST_LIST) | grep -v '^#' | grep -cv '^ *$$') top-level tests, $(DV_JOBS) at a time"
+	@cat $(DV_TEST_LIST) | grep -v '^#' | grep -v '^ *$$' | \
 	  xargs -P $(DV_JOBS) -L 1 sh -c 'name=$$0; test=$$1; seed=$$2; shift 2; \
 	    log=$(DV_BUILD)/logs/$$name.log; \
 	    timeout $(DV_TEST_TIMEOUT) $(COVERAGE_RUN) $(DV_BIN) $$test --seed $$seed --as $$name "$$@" > $$log 2>&1; \

@@ -8,11 +8,13 @@ from pathlib import Path
 RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL)(.*)$")
 
 
-def load_known(path):
+def load_known(paths):
     known = {}
-    if not path.exists():
-        return known
-    for line in path.read_text().splitlines():
+    lines = []
+    for path in paths:
+        if path.exists():
+            lines += path.read_text().splitlines()
+    for line in lines:
         line = line.strip()
         if not line or line.startswith("#"):
             continue
@@ -23,9 +25,9 @@ def load_known(path):
 
 def main():
     if len(sys.argv) < 3:
-        print("usage: summarize.py KNOWN_FAILURES LOG...", file=sys.stderr)
+        print("usage: summarize.py KNOWN_FAILURES[:KNOWN_FAILURES...] LOG...", file=sys.stderr)
         return 2
-    known = load_known(Path(sys.argv[1]))
+    known = load_known([Path(name) for name in sys.argv[1].split(":") if name])
     results = {}
     for log in sys.argv[2:]:
         path = Path(log)

@@ -1,10 +1,10 @@
 #!/bin/sh
 # Count results of a top-level run
 logs=$1
-list=$2
+shift
 pass=0
 fail=0
-for name in $(grep -v '^#' "$list" | awk 'NF { print $1 }'); do
+for name in $(cat "$@" | grep -v '^#' | awk 'NF { print $1 }'); do
   if grep -q "^TEST top\.$name PASS" "$logs/$name.log" 2>/dev/null; then
     pass=$((pass + 1))
   else
