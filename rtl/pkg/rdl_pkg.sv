@@ -477,6 +477,23 @@ package rdl_pkg;
     data_t lanes;
   } sb_commit_t;
 
+  // Atomic performed at the store buffer head, checked like a staged store before its writeback
+  typedef struct packed {
+    sq_ptr_t sq_index;
+    logic [DW_ADDR_WIDTH-1:0] dw_addr;
+    byte_mask_t byte_mask;
+    data_t lanes;
+    mdp_index_t mdp_index;
+  } atomic_check_t;
+
+  // SFENCE.VMA request to the TLB, after the store buffer has drained
+  typedef struct packed {
+    logic vaddr_given;
+    logic asid_given;
+    logic [VPN_WIDTH-1:0] vpn;
+    logic [ASID_WIDTH-1:0] asid;
+  } sfence_req_t;
+
   // Miss request, DATA stage
   typedef struct packed {
     line_addr_t line_addr;
