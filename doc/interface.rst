@@ -252,7 +252,72 @@ The cluster side has four channels with valid and ready. A transfer takes place 
 
 ``txn_id`` names the MSHR (0 to 7) for GetS, GetM, their grant and the GrantAck, and the victim entry (8 or 9) for PutM and its PutAck. ``REQ_GET_M`` with ``holds_shared`` set is an upgrade from S. The L2 may answer it with ``RESP_GRANT_M_CLEAN`` only when its directory still lists the requester as a sharer, and must send data otherwise. After writing a granted line into the cache, the LSU sends ``SRESP_GRANT_ACK`` with the same ``txn_id`` and the line address. The L2 must not snoop that line at anyone before the GrantAck has arrived. An MSHR can be given a new line, and send a new GetS or GetM with its ``txn_id``, while the GrantAck of its previous line still waits on the snoop response channel, so the L2 must match a GrantAck by its line address.
 
-The LSU evicts S and E lines silently and M lines with PutM. It sends no GetS or GetM for a line whose PutM has not yet received its PutAck. The L2 must send a PutAck only after it has taken both beats of its PutM, because the LSU frees the victim entry on the PutAck. Responses are accepted in any order, and a grant never waits for a PutAck. In this release the snoop channel is not active: its ready stays low, so only one LSU may be attached to an L2.
+The LSU evicts S and E lines silently and M lines with PutM. It sends no GetS or GetM for a line whose PutM has not yet received its PutAck. The L2 must send a PutAck only after it has taken both beats of its PutM, because the LSU frees the victim entry on the PutAck. Responses are accepted in any order, and a grant never waits for a PutAck.
+
+Snoops
+~~~~~~
+
+The LSU answers every snoop with one response on the snoop response channel, in the order the snoops arrived. The response carries the snoop's line address and ``txn_id`` zero. ``SRESP_SNOOP_ACK`` is one transfer with ``beat`` zero and no data. ``SRESP_SNOOP_ACK_DATA`` is two transfers, beat 0 then beat 1, with no other message between them. The outcome depends on where the line is found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 23 23
+
+   * - Line found
+     - Response
+     - State after ``SNOOP_INV``
+     - State after ``SNOOP_SHARED``
+   * - cache, M
+     - ``SRESP_SNOOP_ACK_DATA``
+     - I
+     - S
+   * - cache, E or S
+     - ``SRESP_SNOOP_ACK``
+     - I
+     - S
+   * - victim entry (PutM queued or sent)
+     - ``SRESP_SNOOP_ACK_DATA`` with the victim's data
+     - absent
+     - absent
+   * - nowhere
+     - ``SRESP_SNOOP_ACK``
+     - absent
+     - absent
+
+A line that answered from a victim entry still leaves with its PutM, or has already left. The L2 must treat a PutM from a core that its directory no longer lists as the owner as stale: it discards the data and sends the PutAck as usual. A snoop that takes a dirty line out of the cache before its eviction has read it cancels that eviction, so no PutM is sent for it.
+
+A snoop to a line with a GetS or GetM in flight is answered from the state the cache holds, because the L2 sends no snoop for a line before the GrantAck of its grant. When ``SNOOP_INV`` takes the S copy of a line whose upgrade is waiting, the GetM leaves with ``holds_shared`` clear if it has not yet left the MSHRs. A GetM that already left with ``holds_shared`` set is answered with data, by the rule above, because the directory no longer lists the core as a sharer. ``SNOOP_SHARED`` leaves the S copy, and the upgrade stands.
+
+The snoop ready output is high whenever the snoop port buffer (two entries) has room. The L2 must take snoop responses without waiting for any request, response or PutAck of this core.
+
+Snoop latency
+~~~~~~~~~~~~~
+
+A snoop transferred in cycle A has the first transfer of its response valid on the port in cycle A + 6 when it is not held, no earlier snoop is still waiting in the LSU, and the snoop response port buffer is empty. A fill, eviction or upgrade that already holds the cache line port can delay it by at most two cycles more. The test ``coh.snoop_latency`` in ``make test-unit-dc`` measures the figure.
+
+A snoop is held, and its response delayed beyond that, only by the three cases below. Each holds a given snoop at most once, so a snoop that is not answered within 100 cycles of reaching the head of the snoop port buffer, with the snoop response channel always ready, is a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Hold
+     - Rule
+   * - drain
+     - A store buffer drain or an atomic of this core is between its tag lookup and its write. This lasts at most three cycles, and no drain enters its tag lookup while a snoop waits.
+   * - fill pin
+     - A line written by a fill is pinned for 16 cycles from the cycle after its state write. A snoop to any line of a set that holds a pinned line waits until that pin ends. The pinned way is never chosen as a victim.
+   * - LR hold
+     - After an LR performs, snoops to its line are held for 64 cycles, or until the reservation is cleared, whichever comes first. 64 cycles cover a constrained LR/SC loop of 16 instructions.
+
+A snoop held by a pin is not held by a later pin, and a snoop held by an LR hold is not held by a later LR hold, so a core spinning on LR cannot keep another core's snoop waiting. A snoop held by a pin can still be held once by an LR that the fill served, which gives that LR its SC.
+
+Invalidation marks and the reservation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``SNOOP_INV`` that finds the line in S, E or M marks every performed load to the line, and the loads to it in the TAG, DATA and WB stages of both pipes, as an eviction does. A marked load that was not the oldest unretired load when it performed replays at retire, and a mark withdraws readiness at the load retire status port within two cycles. ``SNOOP_SHARED`` marks no load, because the line keeps its value until a later ``SNOOP_INV`` takes it.
+
+The reservation of LR is cleared by an SC of this core (whether it succeeds or not), by a ``SNOOP_INV`` to the reserved line and by an eviction of the line. ``SNOOP_SHARED`` and a flush leave it in place.
 
 Registers
 ---------
