@@ -19,6 +19,7 @@ rtl/dc/rdl_dc_bank.sv
 rtl/dc/rdl_dc_victim.sv
 rtl/dc/rdl_dc.sv
 rtl/mshr/rdl_mshr.sv
+rtl/coh/rdl_coh_resv.sv
 rtl/coh/rdl_coh.sv
 rtl/mdp/rdl_mdp_read.sv
 rtl/mdp/rdl_mdp_update.sv

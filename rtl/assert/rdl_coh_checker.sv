@@ -22,25 +22,43 @@ module rdl_coh_checker
     input cluster_resp_t top_coh_resp_i,
     input logic coh_top_resp_ready_o,
     input logic top_coh_snoop_valid_i,
+    input cluster_snoop_t top_coh_snoop_i,
     input logic coh_top_snoop_ready_o,
     input logic coh_top_sresp_valid_o,
     input cluster_sresp_t coh_top_sresp_o,
-    input logic top_coh_sresp_ready_i
+    input logic top_coh_sresp_ready_i,
+    input logic top_coh_sresp_data_done_i,
+    input logic coh_dc_snoop_valid_o,
+    input logic dc_coh_snoop_accept_i,
+    input logic dc_coh_snoop_result_valid_i,
+    input mesi_e dc_coh_snoop_state_i,
+    input logic [VICTIM_COUNT-1:0] mshr_coh_victim_hit_i,
+    input logic sb_coh_lr_valid_i,
+    input logic sb_coh_sc_valid_i,
+    input logic [1:0] phase_q,
+    input logic line_busy_q,
+    input logic send_valid,
+    input logic with_data,
+    input logic beat_q,
+    input logic pin_hold,
+    input logic lr_hold,
+    input logic resv_valid,
+    input logic resv_hold
 );
 
+  localparam logic [1:0] PHASE_IDLE = 2'd0;
+  localparam logic [1:0] PHASE_LOOKUP = 2'd1;
+  localparam int unsigned HOLD_LIMIT = 16 + 64;
+
   logic req_fire;
+  logic sresp_fire;
+  logic snoop_sent;
 
-  assign req_fire = coh_top_req_valid_o && top_coh_req_ready_i;
+  assign req_fire   = coh_top_req_valid_o && top_coh_req_ready_i;
+  assign sresp_fire = coh_top_sresp_valid_o && top_coh_sresp_ready_i;
+  assign snoop_sent = send_valid && top_coh_sresp_ready_i;
 
-  // No snoop arrives or is accepted
-  a_no_snoop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !top_coh_snoop_valid_i);
-
-  a_snoop_refused :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      top_coh_snoop_valid_i |-> !coh_top_snoop_ready_o);
-
-  // Channels pass without a bubble
+  // Request and response channels pass without a bubble
   a_req_through :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (coh_top_req_valid_o == mshr_coh_req_valid_i) &&
@@ -53,13 +71,6 @@ module rdl_coh_checker
       (coh_top_resp_ready_o == mshr_coh_resp_ready_i) &&
       (!top_coh_resp_valid_i || coh_mshr_resp_o == top_coh_resp_i));
 
-  a_sresp_through :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (coh_top_sresp_valid_o == mshr_coh_grant_ack_valid_i) &&
-      (coh_mshr_grant_ack_ready_o == top_coh_sresp_ready_i) &&
-      (!mshr_coh_grant_ack_valid_i || coh_top_sresp_o == mshr_coh_grant_ack_i));
-
-  // Cluster side handshakes
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       coh_top_req_valid_o && !top_coh_req_ready_i |=>
@@ -67,50 +78,92 @@ module rdl_coh_checker
       coh_top_req_o
   ));
 
-  a_sresp_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      coh_top_sresp_valid_o && !top_coh_sresp_ready_i |=>
-      coh_top_sresp_valid_o && $stable(
-      coh_top_sresp_o
-  ));
-
   a_put_beats_adjacent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_fire && (coh_top_req_o.op == REQ_PUT_M) && !coh_top_req_o.beat |=>
       coh_top_req_valid_o && (coh_top_req_o.op == REQ_PUT_M) && coh_top_req_o.beat);
 
-  a_sresp_grant_ack_only :
+  // GrantAck goes out only when no snoop response is being sent
+  a_grant_ack_through :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      coh_top_sresp_valid_o |-> coh_top_sresp_o.op == SRESP_GRANT_ACK);
+      !send_valid |-> (coh_top_sresp_valid_o == mshr_coh_grant_ack_valid_i) &&
+      (coh_mshr_grant_ack_ready_o == top_coh_sresp_ready_i) &&
+      (!mshr_coh_grant_ack_valid_i || coh_top_sresp_o == mshr_coh_grant_ack_i));
 
-  // The port buffer keeps only the id and line of a GrantAck
-  a_sresp_grant_ack_no_data :
+  a_grant_ack_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid |-> !coh_mshr_grant_ack_ready_o);
+
+  // Snoop responses
+  a_snoop_resp_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      coh_top_sresp_valid_o |-> !coh_top_sresp_o.beat && (coh_top_sresp_o.data == '0));
+      send_valid |-> (coh_top_sresp_o.op == (with_data ? SRESP_SNOOP_ACK_DATA : SRESP_SNOOP_ACK)) &&
+      (coh_top_sresp_o.line_addr == top_coh_snoop_i.line_addr) && (coh_top_sresp_o.txn_id == '0));
+
+  a_snoop_ack_one_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      send_valid && !with_data |-> !coh_top_sresp_o.beat);
+
+  a_snoop_beats_adjacent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      snoop_sent && with_data && !beat_q |=> send_valid && beat_q &&
+      (coh_top_sresp_o.op == SRESP_SNOOP_ACK_DATA));
+
+  a_snoop_pop_with_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coh_top_snoop_ready_o |-> snoop_sent && (!with_data || beat_q));
+
+  a_snoop_pop_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coh_top_snoop_ready_o |-> top_coh_snoop_valid_i);
+
+  a_snoop_head_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      top_coh_snoop_valid_i && !coh_top_snoop_ready_o |=> top_coh_snoop_valid_i && $stable(
+      top_coh_snoop_i
+  ));
+
+  // Lookups
+  a_lookup_from_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coh_dc_snoop_valid_o |-> (phase_q == PHASE_IDLE) && !line_busy_q && !pin_hold && !lr_hold);
+
+  a_result_in_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dc_coh_snoop_result_valid_i |-> (phase_q == PHASE_LOOKUP));
+
+  a_lookup_answers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coh_dc_snoop_valid_o && dc_coh_snoop_accept_i |-> ##3 dc_coh_snoop_result_valid_i);
+
+  // A line is in the cache or in a victim entry, never both
+  a_line_in_one_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dc_coh_snoop_result_valid_i && (dc_coh_snoop_state_i != MESI_I) |->
+      (mshr_coh_victim_hit_i == '0));
+
+  a_victim_hit_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mshr_coh_victim_hit_i));
+
+  a_data_done_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) top_coh_sresp_data_done_i |-> line_busy_q);
+
+  // Holds end
+  a_hold_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pin_hold || lr_hold |-> ##[1:HOLD_LIMIT] !(pin_hold || lr_hold));
+
+  // Reservation
+  a_lr_sc_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sb_coh_lr_valid_i && sb_coh_sc_valid_i));
+
+  a_hold_needs_reservation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resv_hold |-> resv_valid);
+
+  a_sresp_fire_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sresp_fire |-> !$isunknown(
+      coh_top_sresp_o.op
+  ));
 
 endmodule
 
-bind rdl_coh rdl_coh_checker u_rdl_coh_checker (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .mshr_coh_req_valid_i(mshr_coh_req_valid_i),
-    .mshr_coh_req_i(mshr_coh_req_i),
-    .coh_mshr_req_ready_o(coh_mshr_req_ready_o),
-    .coh_mshr_resp_valid_o(coh_mshr_resp_valid_o),
-    .coh_mshr_resp_o(coh_mshr_resp_o),
-    .mshr_coh_resp_ready_i(mshr_coh_resp_ready_i),
-    .mshr_coh_grant_ack_valid_i(mshr_coh_grant_ack_valid_i),
-    .mshr_coh_grant_ack_i(mshr_coh_grant_ack_i),
-    .coh_mshr_grant_ack_ready_o(coh_mshr_grant_ack_ready_o),
-    .coh_top_req_valid_o(coh_top_req_valid_o),
-    .coh_top_req_o(coh_top_req_o),
-    .top_coh_req_ready_i(top_coh_req_ready_i),
-    .top_coh_resp_valid_i(top_coh_resp_valid_i),
-    .top_coh_resp_i(top_coh_resp_i),
-    .coh_top_resp_ready_o(coh_top_resp_ready_o),
-    .top_coh_snoop_valid_i(top_coh_snoop_valid_i),
-    .coh_top_snoop_ready_o(coh_top_snoop_ready_o),
-    .coh_top_sresp_valid_o(coh_top_sresp_valid_o),
-    .coh_top_sresp_o(coh_top_sresp_o),
-    .top_coh_sresp_ready_i(top_coh_sresp_ready_i)
-);
+bind rdl_coh rdl_coh_checker u_rdl_coh_checker (.*);

@@ -36,7 +36,13 @@ module rdl_dc_checker
     input mesi_e dc_mshr_victim_state_o,
 
     input set_index_t mshr_dc_victim_set_i,
-    input mesi_e [WAY_COUNT-1:0] state_q[SET_COUNT]
+    input mesi_e [WAY_COUNT-1:0] state_q[SET_COUNT],
+    input logic snoop_busy,
+    input logic snoop_slot_q,
+    input logic snoop_state_write,
+    input logic snoop_read_q,
+    input logic snoop_result_valid_q,
+    input logic evict_resp_valid_q
 );
 
   typedef struct packed {
@@ -139,7 +145,27 @@ module rdl_dc_checker
   a_pipe0_wins :
   assert property (agu_dc_bank_req_valid_tag_i[0] &&
       ((agu_dc_bank_req_tag_i[0].banks & bank_busy_tag) == '0) &&
-      !(agu_dc_bank_req_tag_i[0].drain && mshr_dc_line_valid_i) |-> dc_agu_bank_grant_tag_o[0]);
+      !(agu_dc_bank_req_tag_i[0].drain && (mshr_dc_line_valid_i || snoop_busy)) |->
+      dc_agu_bank_grant_tag_o[0]);
+
+  // Snoops own the line slot, the state write port and every bank when they need them
+  a_snoop_no_drain_grant :
+  assert property (snoop_busy |-> !(|(dc_agu_bank_grant_tag_o &
+      {agu_dc_bank_req_tag_i[1].drain, agu_dc_bank_req_tag_i[0].drain})));
+
+  a_snoop_slot_alone :
+  assert property (snoop_slot_q |-> !line_accept);
+
+  a_snoop_state_write_alone :
+  assert property (snoop_state_write |-> !fill_tag_valid_q && !line_accept &&
+      !agu_dc_drain_write_valid_wb_i);
+
+  a_snoop_read_alone :
+  assert property (snoop_read_q |-> !line_bank_access && !agu_dc_drain_write_valid_wb_i &&
+      (dc_agu_bank_grant_tag_o == '0));
+
+  a_line_gone_one_source :
+  assert property (!(snoop_result_valid_q && evict_resp_valid_q));
 
   a_no_grant_in_line_slot :
   assert property (dc_mshr_line_ready_o |-> (dc_agu_bank_grant_tag_o == '0));
@@ -264,5 +290,11 @@ bind rdl_dc rdl_dc_checker u_rdl_dc_checker (
     .dc_mshr_victim_way_o(dc_mshr_victim_way_o),
     .dc_mshr_victim_state_o(dc_mshr_victim_state_o),
     .mshr_dc_victim_set_i(mshr_dc_victim_set_i),
-    .state_q(state_q)
+    .state_q(state_q),
+    .snoop_busy(snoop_busy),
+    .snoop_slot_q(snoop_slot_q),
+    .snoop_state_write(snoop_state_write),
+    .snoop_read_q(snoop_read_q),
+    .snoop_result_valid_q(snoop_result_valid_q),
+    .evict_resp_valid_q(evict_resp_valid_q)
 );

@@ -149,9 +149,10 @@ module rdl_mshr_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dc_mshr_line_resp_valid_i |-> line_busy_q && line_evict_q);
 
+  // A snoop can take a dirty victim before its eviction is read, never make a clean one dirty
   a_evict_state_as_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dc_mshr_line_resp_valid_i |-> (dc_mshr_line_resp_i.state == MESI_M) == line_dirty_q);
+      dc_mshr_line_resp_valid_i && (dc_mshr_line_resp_i.state == MESI_M) |-> line_dirty_q);
 
   // Request channel handshake
   a_req_stable :

@@ -93,9 +93,11 @@ module rdl_top_checker
       lsu_l2_sresp_o
   ));
 
-  a_sresp_grant_ack :
+  a_sresp_beats_adjacent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lsu_l2_sresp_valid_o |-> lsu_l2_sresp_o.op == SRESP_GRANT_ACK);
+      lsu_l2_sresp_valid_o && l2_lsu_sresp_ready_i &&
+      (lsu_l2_sresp_o.op == SRESP_SNOOP_ACK_DATA) && !lsu_l2_sresp_o.beat |=>
+      lsu_l2_sresp_valid_o && (lsu_l2_sresp_o.op == SRESP_SNOOP_ACK_DATA) && lsu_l2_sresp_o.beat);
 
 endmodule
 

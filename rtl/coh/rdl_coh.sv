@@ -3,11 +3,8 @@
 module rdl_coh
   import rdl_pkg::*;
 (
-    // verilator lint_off UNUSEDSIGNAL
-    // The agent holds no state until the snoop pipeline is built.
     input logic clk_i,
     input logic rst_ni,
-    // verilator lint_on UNUSEDSIGNAL
 
     // MSHR side
     input logic mshr_coh_req_valid_i,
@@ -20,6 +17,29 @@ module rdl_coh
     input cluster_sresp_t mshr_coh_grant_ack_i,
     output logic coh_mshr_grant_ack_ready_o,
 
+    // Victim entries seen by snoops
+    output line_addr_t coh_mshr_snoop_line_o,
+    input logic [VICTIM_COUNT-1:0] mshr_coh_victim_hit_i,
+    input line_data_t [VICTIM_COUNT-1:0] mshr_coh_victim_data_i,
+
+    // Snoop lookups in the cache
+    output logic coh_dc_snoop_valid_o,
+    output cluster_snoop_t coh_dc_snoop_o,
+    input logic dc_coh_snoop_accept_i,
+    input logic dc_coh_snoop_pinned_i,
+    input logic dc_coh_snoop_result_valid_i,
+    input mesi_e dc_coh_snoop_state_i,
+    input line_data_t dc_coh_snoop_data_i,
+    input logic dc_coh_line_gone_valid_i,
+    input line_addr_t dc_coh_line_gone_i,
+
+    // Reservation for the store buffer
+    input logic sb_coh_lr_valid_i,
+    input line_addr_t sb_coh_lr_line_i,
+    input logic sb_coh_sc_valid_i,
+    output logic coh_sb_resv_valid_o,
+    output line_addr_t coh_sb_resv_line_o,
+
     // Cluster side, behind the port buffers
     output logic coh_top_req_valid_o,
     output cluster_req_t coh_top_req_o,
@@ -27,16 +47,46 @@ module rdl_coh
     input logic top_coh_resp_valid_i,
     input cluster_resp_t top_coh_resp_i,
     output logic coh_top_resp_ready_o,
-    // verilator lint_off UNUSEDSIGNAL
-    // Snoops are refused in this release, so the snoop port is only observed by the checker.
     input logic top_coh_snoop_valid_i,
     input cluster_snoop_t top_coh_snoop_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic coh_top_snoop_ready_o,
     output logic coh_top_sresp_valid_o,
     output cluster_sresp_t coh_top_sresp_o,
-    input logic top_coh_sresp_ready_i
+    input logic top_coh_sresp_ready_i,
+    output line_data_t coh_top_sresp_data_o,
+    input logic top_coh_sresp_data_done_i
 );
+
+  localparam int unsigned PIN_WAIT_CYCLES = 16;
+  localparam int unsigned LR_WAIT_CYCLES = 64;
+  localparam int unsigned PIN_WAIT_WIDTH = $clog2(PIN_WAIT_CYCLES + 1);
+  localparam int unsigned LR_WAIT_WIDTH = $clog2(LR_WAIT_CYCLES + 1);
+
+  typedef enum logic [1:0] {
+    SNOOP_IDLE    = 2'd0,
+    SNOOP_LOOKUP  = 2'd1,
+    SNOOP_CAPTURE = 2'd2,
+    SNOOP_SEND    = 2'd3
+  } snoop_phase_e;
+
+  snoop_phase_e phase_q;
+  logic state_m_q;
+  logic [VICTIM_COUNT-1:0] victim_hit_q;
+  logic with_data;
+  logic beat_q;
+  logic line_busy_q;
+  line_data_t line_q;
+  logic [PIN_WAIT_WIDTH-1:0] pin_wait_q;
+  logic [LR_WAIT_WIDTH-1:0] lr_wait_q;
+
+  logic resv_valid;
+  line_addr_t resv_line;
+  logic resv_hold;
+  logic pin_hold;
+  logic lr_hold;
+  logic send_valid;
+  logic send_fire;
+  logic send_last;
 
   // Requests
   assign coh_top_req_valid_o = mshr_coh_req_valid_i;
@@ -48,12 +98,143 @@ module rdl_coh
   assign coh_mshr_resp_o = top_coh_resp_i;
   assign coh_top_resp_ready_o = mshr_coh_resp_ready_i;
 
-  // Snoops are never accepted
-  assign coh_top_snoop_ready_o = 1'b0;
+  // Reservation
+  rdl_coh_resv #(
+      .HOLD_CYCLES(LR_WAIT_CYCLES)
+  ) u_resv (
+      .clk_i,
+      .rst_ni,
+      .sb_coh_lr_valid_i,
+      .sb_coh_lr_line_i,
+      .sb_coh_sc_valid_i,
+      .line_gone_valid_i(dc_coh_line_gone_valid_i),
+      .line_gone_i(dc_coh_line_gone_i),
+      .resv_valid_o(resv_valid),
+      .resv_line_o(resv_line),
+      .resv_hold_o(resv_hold)
+  );
 
-  // Snoop responses carry only GrantAck
-  assign coh_top_sresp_valid_o = mshr_coh_grant_ack_valid_i;
-  assign coh_top_sresp_o = mshr_coh_grant_ack_i;
-  assign coh_mshr_grant_ack_ready_o = top_coh_sresp_ready_i;
+  assign coh_sb_resv_valid_o = resv_valid;
+  assign coh_sb_resv_line_o = resv_line;
+
+  // Hold the snoop at the head, each kind of hold for a bounded number of cycles in all
+  assign pin_hold = dc_coh_snoop_pinned_i && (pin_wait_q != PIN_WAIT_WIDTH'(PIN_WAIT_CYCLES));
+  assign lr_hold = resv_hold && (resv_line == top_coh_snoop_i.line_addr) &&
+      (lr_wait_q != LR_WAIT_WIDTH'(LR_WAIT_CYCLES));
+
+  // Start the lookup once the line buffer is free
+  assign coh_dc_snoop_valid_o = top_coh_snoop_valid_i && (phase_q == SNOOP_IDLE) &&
+      !line_busy_q && !pin_hold && !lr_hold;
+  assign coh_dc_snoop_o = top_coh_snoop_i;
+  assign coh_mshr_snoop_line_o = top_coh_snoop_i.line_addr;
+
+  // Count the cycles each hold has cost the head snoop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_wait_q <= '0;
+      lr_wait_q  <= '0;
+    end else if (send_fire && send_last) begin
+      pin_wait_q <= '0;
+      lr_wait_q  <= '0;
+    end else if (top_coh_snoop_valid_i && (phase_q == SNOOP_IDLE)) begin
+      if (pin_hold) begin
+        pin_wait_q <= pin_wait_q + 1'b1;
+      end
+      if (lr_hold) begin
+        lr_wait_q <= lr_wait_q + 1'b1;
+      end
+    end
+  end
+
+  // Snoop phases
+  assign with_data  = state_m_q || (|victim_hit_q);
+  assign send_valid = (phase_q == SNOOP_CAPTURE) || (phase_q == SNOOP_SEND);
+  assign send_fire  = send_valid && top_coh_sresp_ready_i;
+  assign send_last  = !with_data || beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= SNOOP_IDLE;
+      beat_q  <= 1'b0;
+    end else begin
+      unique case (phase_q)
+        SNOOP_IDLE: begin
+          if (coh_dc_snoop_valid_o && dc_coh_snoop_accept_i) begin
+            phase_q <= SNOOP_LOOKUP;
+          end
+        end
+        SNOOP_LOOKUP: begin
+          if (dc_coh_snoop_result_valid_i) begin
+            phase_q <= SNOOP_CAPTURE;
+          end
+        end
+        default: begin
+          if (send_fire && send_last) begin
+            phase_q <= SNOOP_IDLE;
+            beat_q  <= 1'b0;
+          end else begin
+            phase_q <= SNOOP_SEND;
+            if (send_fire) begin
+              beat_q <= 1'b1;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Keep the outcome of the lookup
+  always_ff @(posedge clk_i) begin
+    if ((phase_q == SNOOP_LOOKUP) && dc_coh_snoop_result_valid_i) begin
+      state_m_q <= (dc_coh_snoop_state_i == MESI_M);
+      victim_hit_q <= mshr_coh_victim_hit_i;
+    end
+  end
+
+  // Take the line from the banks or from the victim entry. The buffer stays
+  // busy until its second beat has left the port buffer.
+  line_data_t victim_line;
+
+  always_comb begin
+    victim_line = '0;
+    for (int v = 0; v < VICTIM_COUNT; v++) begin
+      if (victim_hit_q[v]) begin
+        victim_line = mshr_coh_victim_data_i[v];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((phase_q == SNOOP_CAPTURE) && with_data) begin
+      line_q <= state_m_q ? dc_coh_snoop_data_i : victim_line;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_busy_q <= 1'b0;
+    end else if ((phase_q == SNOOP_CAPTURE) && with_data) begin
+      line_busy_q <= 1'b1;
+    end else if (top_coh_sresp_data_done_i) begin
+      line_busy_q <= 1'b0;
+    end
+  end
+
+  assign coh_top_sresp_data_o  = line_q;
+  assign coh_top_snoop_ready_o = send_fire && send_last;
+
+  // Snoop responses go ahead of GrantAck, and the two beats stay together
+  always_comb begin
+    coh_top_sresp_o = mshr_coh_grant_ack_i;
+    if (send_valid) begin
+      coh_top_sresp_o = '0;
+      coh_top_sresp_o.op = with_data ? SRESP_SNOOP_ACK_DATA : SRESP_SNOOP_ACK;
+      coh_top_sresp_o.line_addr = top_coh_snoop_i.line_addr;
+      coh_top_sresp_o.beat = beat_q;
+    end
+  end
+
+  assign coh_top_sresp_valid_o = send_valid || mshr_coh_grant_ack_valid_i;
+  assign coh_mshr_grant_ack_ready_o = top_coh_sresp_ready_i && !send_valid;
 
 endmodule

@@ -40,7 +40,22 @@ module rdl_dc
     output logic dc_mshr_line_ready_o,
     output logic dc_mshr_line_resp_valid_o,
     output dc_line_resp_t dc_mshr_line_resp_o,
-    output logic dc_mshr_line_done_o
+    output logic dc_mshr_line_done_o,
+
+    // Snoop lookups
+    input logic coh_dc_snoop_valid_i,
+    input cluster_snoop_t coh_dc_snoop_i,
+    output logic dc_coh_snoop_accept_o,
+    output logic dc_coh_snoop_pinned_o,
+    output logic dc_coh_snoop_result_valid_o,
+    output mesi_e dc_coh_snoop_state_o,
+    output line_data_t dc_coh_snoop_data_o,
+
+    // Lines leaving the cache
+    output logic dc_top_line_gone_valid_o,
+    output line_addr_t dc_top_line_gone_o,
+    output logic dc_mshr_snoop_inv_valid_o,
+    output line_addr_t dc_mshr_snoop_inv_line_o
 );
 
   localparam int unsigned BANK_ADDR_WIDTH = SET_INDEX_WIDTH + WAY_INDEX_WIDTH - 1;
@@ -49,6 +64,10 @@ module rdl_dc
   localparam int unsigned MIDDLE_NODE_BASE = 1;
   localparam int unsigned LEAF_NODE_BASE = 3;
   localparam int unsigned NODE_INDEX_WIDTH = $clog2(PLRU_WIDTH);
+  localparam int unsigned PIN_COUNT = 8;
+  localparam int unsigned PIN_INDEX_WIDTH = $clog2(PIN_COUNT);
+  localparam int unsigned PIN_TIMER_WIDTH = 4;
+  localparam logic [PIN_TIMER_WIDTH-1:0] PIN_LAST = 4'd15;
 
   typedef logic [BANK_ADDR_WIDTH-1:0] bank_addr_t;
   typedef logic [BANK_COUNT-1:0] bank_mask_t;
@@ -158,6 +177,33 @@ module rdl_dc
   // Victim choice
   way_mask_t victim_exclude;
 
+  // Snoop lookup
+  set_index_t snoop_set;
+  cache_tag_t snoop_tag;
+  logic slot_free;
+  logic snoop_slot_d;
+  logic snoop_slot_q;
+  logic snoop_compare_q;
+  logic snoop_read_q;
+  logic snoop_result_valid_q;
+  logic snoop_busy;
+  way_mask_t snoop_hit_ways;
+  logic snoop_hit;
+  way_index_t snoop_hit_way;
+  mesi_e snoop_hit_state;
+  mesi_e snoop_state_q;
+  way_index_t snoop_way_q;
+  logic snoop_state_write;
+  mesi_e snoop_new_state;
+  set_index_t evict_set_q;
+
+  // Fill pins
+  logic [PIN_COUNT-1:0] pin_valid_q;
+  logic [PIN_COUNT-1:0][PIN_TIMER_WIDTH-1:0] pin_timer_q;
+  set_index_t [PIN_COUNT-1:0] pin_set_q;
+  way_index_t [PIN_COUNT-1:0] pin_way_q;
+  logic [PIN_INDEX_WIDTH-1:0] pin_next_q;
+
   // Tag copies and lookup
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_pipe
     // Hold the set read in AG for the compare
@@ -167,12 +213,16 @@ module rdl_dc
       end
     end
 
-    // Serve the fill tag write or the eviction tag read on a blocked port
+    logic snoop_read_tags;
+
+    assign snoop_read_tags = (pipe == EVICT_TAG_COPY) && snoop_slot_q;
+
+    // Serve the fill tag write, the eviction tag read or the snoop set read on a blocked port
     rdl_dc_tag_copy u_tag_copy (
         .clk_i(clk_i),
-        .pipe_read_valid_ag_i(agu_dc_tag_read_valid_ag_i[pipe]),
-        .pipe_read_set_ag_i(agu_dc_tag_read_set_ag_i[pipe]),
-        .own_valid_i(tag_block_q[pipe]),
+        .pipe_read_valid_ag_i(agu_dc_tag_read_valid_ag_i[pipe] || snoop_read_tags),
+        .pipe_read_set_ag_i(snoop_read_tags ? snoop_set : agu_dc_tag_read_set_ag_i[pipe]),
+        .own_valid_i(tag_block_q[pipe] && !snoop_read_tags),
         .own_write_i(fill_tag_valid_q),
         .own_set_i(fill_tag_valid_q ? fill_tag_q.set : mshr_dc_line_i.set),
         .own_way_i(fill_tag_valid_q ? fill_tag_q.way : mshr_dc_line_i.way),
@@ -203,18 +253,22 @@ module rdl_dc
 
   assign dc_agu_tag_block_ag_o = tag_block_q;
 
-  // Hold banks for a line operation or a drain write
-  assign bank_busy_tag = {BANK_COUNT{line_slot_q}} | (drain_valid_wb_q ? drain_wb_q.banks : '0);
+  // Hold banks for a line operation, a snoop data read or a drain write
+  assign bank_busy_tag = {BANK_COUNT{line_slot_q || snoop_read_q}} |
+      (drain_valid_wb_q ? drain_wb_q.banks : '0);
 
   // Grant whole requests, pipe 0 first. A drain waits while a line
-  // operation is pending, so it cannot write a line that is being evicted.
+  // operation or a snoop is pending, so it cannot write a line that is being
+  // evicted or snooped.
+  assign snoop_busy = coh_dc_snoop_valid_i || snoop_slot_q || snoop_compare_q || snoop_read_q;
+
   always_comb begin
     bank_mask_t claimed;
     claimed = bank_busy_tag;
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       bank_grant_tag[pipe] = agu_dc_bank_req_valid_tag_i[pipe] &&
           ((agu_dc_bank_req_tag_i[pipe].banks & claimed) == '0) &&
-          !(agu_dc_bank_req_tag_i[pipe].drain && mshr_dc_line_valid_i);
+          !(agu_dc_bank_req_tag_i[pipe].drain && (mshr_dc_line_valid_i || snoop_busy));
       if (bank_grant_tag[pipe]) begin
         claimed |= agu_dc_bank_req_tag_i[pipe].banks;
       end
@@ -274,8 +328,11 @@ module rdl_dc
   end
 
   // Raise ready the cycle after a request is seen. The slot owns every bank,
-  // so it is not opened for a cycle in which a drain writes.
-  assign line_slot_d = mshr_dc_line_valid_i && !line_slot_q && !drain_valid_data_q;
+  // so it is not opened for a cycle in which a drain writes. A snoop takes the
+  // slot first and keeps later slots closed until its data read is done.
+  assign slot_free = !line_slot_q && !drain_valid_data_q && !snoop_slot_q && !snoop_compare_q;
+  assign snoop_slot_d = coh_dc_snoop_valid_i && slot_free;
+  assign line_slot_d = mshr_dc_line_valid_i && slot_free && !coh_dc_snoop_valid_i;
   assign line_accept = line_slot_q && mshr_dc_line_valid_i;
   assign line_state = state_q[mshr_dc_line_i.set][mshr_dc_line_i.way];
   assign line_bank_access = line_accept && ((mshr_dc_line_i.op == LINE_FILL) ||
@@ -287,7 +344,7 @@ module rdl_dc
     if (line_accept && (mshr_dc_line_i.op == LINE_FILL)) begin
       tag_block_d = '1;
     end
-    if (line_slot_d && (mshr_dc_line_i.op == LINE_EVICT)) begin
+    if ((line_slot_d && (mshr_dc_line_i.op == LINE_EVICT)) || snoop_slot_d) begin
       tag_block_d[EVICT_TAG_COPY] = 1'b1;
     end
   end
@@ -318,6 +375,7 @@ module rdl_dc
     if (line_accept && (mshr_dc_line_i.op == LINE_EVICT)) begin
       evict_resp_q.way   <= mshr_dc_line_i.way;
       evict_resp_q.state <= line_state;
+      evict_set_q        <= mshr_dc_line_i.set;
     end
   end
 
@@ -328,13 +386,83 @@ module rdl_dc
   assign dc_mshr_line_resp_o.state = evict_resp_q.state;
   assign dc_mshr_line_resp_o.data = bank_read_data;
 
+  // Snoop tag compare
+  assign snoop_set = coh_dc_snoop_i.line_addr[SET_INDEX_WIDTH-1:0];
+  assign snoop_tag = coh_dc_snoop_i.line_addr[LINE_ADDR_WIDTH-1:SET_INDEX_WIDTH];
+
+  always_comb begin
+    logic [WAY_INDEX_WIDTH-1:0] hit_way;
+    logic [  $bits(mesi_e)-1:0] hit_state;
+    hit_way   = '0;
+    hit_state = '0;
+    for (int way = 0; way < WAY_COUNT; way++) begin
+      snoop_hit_ways[way] = (state_q[snoop_set][way] != MESI_I) &&
+          (tags_tag[EVICT_TAG_COPY][way] == snoop_tag);
+      if (snoop_hit_ways[way]) begin
+        hit_way |= way[WAY_INDEX_WIDTH-1:0];
+        hit_state |= state_q[snoop_set][way];
+      end
+    end
+    snoop_hit = snoop_compare_q && (|snoop_hit_ways);
+    snoop_hit_way = hit_way;
+    snoop_hit_state = snoop_hit ? mesi_e'(hit_state) : MESI_I;
+  end
+
+  assign snoop_new_state   = (coh_dc_snoop_i.op == SNOOP_INV) ? MESI_I : MESI_S;
+  assign snoop_state_write = snoop_hit;
+
+  // Advance the snoop: set read, compare and state write, data read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_slot_q <= 1'b0;
+      snoop_compare_q <= 1'b0;
+      snoop_read_q <= 1'b0;
+      snoop_result_valid_q <= 1'b0;
+    end else begin
+      snoop_slot_q <= snoop_slot_d;
+      snoop_compare_q <= snoop_slot_q;
+      snoop_read_q <= snoop_hit && (snoop_hit_state == MESI_M);
+      snoop_result_valid_q <= snoop_compare_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (snoop_compare_q) begin
+      snoop_state_q <= snoop_hit_state;
+      snoop_way_q   <= snoop_hit_way;
+    end
+  end
+
+  assign dc_coh_snoop_accept_o = snoop_slot_d;
+  assign dc_coh_snoop_result_valid_o = snoop_result_valid_q;
+  assign dc_coh_snoop_state_o = snoop_state_q;
+  assign dc_coh_snoop_data_o = bank_read_data;
+
+  // Report a line that leaves by eviction or by snoop invalidation. The two
+  // never meet in one cycle, because a snoop keeps the line slot closed.
+  logic snoop_inv_done;
+
+  assign snoop_inv_done = snoop_result_valid_q && (snoop_state_q != MESI_I) &&
+      (coh_dc_snoop_i.op == SNOOP_INV);
+  assign dc_top_line_gone_valid_o = snoop_inv_done ||
+      (evict_resp_valid_q && (evict_resp_q.state != MESI_I));
+  assign dc_top_line_gone_o = snoop_inv_done ? coh_dc_snoop_i.line_addr :
+      {tags_tag[EVICT_TAG_COPY][evict_resp_q.way], evict_set_q};
+  assign dc_mshr_snoop_inv_valid_o = snoop_inv_done;
+  assign dc_mshr_snoop_inv_line_o = coh_dc_snoop_i.line_addr;
+
   // Pick the one state write of this cycle
   always_comb begin
     state_write_valid = 1'b0;
     state_write_set   = agu_dc_drain_write_wb_i.set;
     state_write_way   = agu_dc_drain_write_wb_i.way;
     state_write_value = MESI_M;
-    if (fill_tag_valid_q) begin
+    if (snoop_state_write) begin
+      state_write_valid = 1'b1;
+      state_write_set   = snoop_set;
+      state_write_way   = snoop_hit_way;
+      state_write_value = snoop_new_state;
+    end else if (fill_tag_valid_q) begin
       state_write_valid = 1'b1;
       state_write_set   = fill_tag_q.set;
       state_write_way   = fill_tag_q.way;
@@ -392,7 +520,11 @@ module rdl_dc
   always_comb begin
     for (int bank = 0; bank < BANK_COUNT; bank++) begin
       bank_access[bank] = '0;
-      if (line_bank_access) begin
+      if (snoop_read_q) begin
+        bank_access[bank].valid = 1'b1;
+        bank_access[bank].half  = snoop_way_q[HALF_BIT];
+        bank_access[bank].addr  = bank_addr(snoop_set, snoop_way_q[HALF_BIT-1:0]);
+      end else if (line_bank_access) begin
         bank_access[bank].valid = 1'b1;
         bank_access[bank].write = (mshr_dc_line_i.op == LINE_FILL);
         bank_access[bank].half  = mshr_dc_line_i.way[HALF_BIT];
@@ -468,6 +600,55 @@ module rdl_dc
     end
     if (drain_valid_wb_q && (drain_wb_q.set == mshr_dc_victim_set_i)) begin
       victim_exclude[drain_wb_q.way] = 1'b1;
+    end
+    for (int pin = 0; pin < PIN_COUNT; pin++) begin
+      if (pin_valid_q[pin] && (pin_set_q[pin] == mshr_dc_victim_set_i)) begin
+        victim_exclude[pin_way_q[pin]] = 1'b1;
+      end
+    end
+  end
+
+  // Pin each filled way for 16 cycles after its state write. Fills are at
+  // least two cycles apart, so eight pins in turn never cut a live one short.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_next_q <= '0;
+    end else if (fill_tag_valid_q) begin
+      pin_next_q <= pin_next_q + 1'b1;
+    end
+  end
+
+  for (genvar pin = 0; pin < PIN_COUNT; pin++) begin : g_pin
+    logic pin_start;
+
+    assign pin_start = fill_tag_valid_q && (pin_next_q == PIN_INDEX_WIDTH'(pin));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pin_valid_q[pin] <= 1'b0;
+        pin_timer_q[pin] <= '0;
+      end else if (pin_start) begin
+        pin_valid_q[pin] <= 1'b1;
+        pin_timer_q[pin] <= PIN_LAST;
+      end else if (pin_valid_q[pin]) begin
+        pin_valid_q[pin] <= (pin_timer_q[pin] != '0);
+        pin_timer_q[pin] <= pin_timer_q[pin] - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (pin_start) begin
+        pin_set_q[pin] <= fill_tag_q.set;
+        pin_way_q[pin] <= fill_tag_q.way;
+      end
+    end
+  end
+
+  // Tell the agent that the snoop's set holds a pinned line
+  always_comb begin
+    dc_coh_snoop_pinned_o = 1'b0;
+    for (int pin = 0; pin < PIN_COUNT; pin++) begin
+      dc_coh_snoop_pinned_o |= pin_valid_q[pin] && (pin_set_q[pin] == snoop_set);
     end
   end
 

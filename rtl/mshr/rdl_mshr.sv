@@ -24,10 +24,7 @@ module rdl_mshr
     output dc_line_req_t mshr_dc_line_o,
     input logic dc_mshr_line_ready_i,
     input logic dc_mshr_line_resp_valid_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // The returned state is only checked by the bound checker.
     input dc_line_resp_t dc_mshr_line_resp_i,
-    // verilator lint_on UNUSEDSIGNAL
     input logic dc_mshr_line_done_i,
 
     // Cluster messages through the coherence agent
@@ -41,7 +38,13 @@ module rdl_mshr
     output cluster_sresp_t mshr_coh_grant_ack_o,
     input logic coh_mshr_grant_ack_ready_i,
 
-    // Victim lines for the request port skid
+    // Snoops
+    input logic dc_mshr_snoop_inv_valid_i,
+    input line_addr_t dc_mshr_snoop_inv_line_i,
+    input line_addr_t coh_mshr_snoop_line_i,
+    output logic [VICTIM_COUNT-1:0] mshr_coh_victim_hit_o,
+
+    // Victim lines for the request port skid and snoop answers
     output line_data_t [VICTIM_COUNT-1:0] mshr_top_victim_data_o
 );
 
@@ -117,6 +120,7 @@ module rdl_mshr
   mshr_id_t req_mshr_q;
   victim_id_t req_victim_q;
   logic put_second_q;
+  logic req_holds_shared_q;
   logic ack_stall_q;
   mshr_id_t ack_id_q;
 
@@ -401,7 +405,8 @@ module rdl_mshr
   end
 
   // Drop the S copy claim of an upgrade whose way is offered for eviction or was evicted in
-  // the last two cycles, because the pipe read its tags before the eviction.
+  // the last two cycles, or whose line a snoop invalidates now, because the pipe read its tags
+  // before the line left.
   always_comb begin
     request_stale   = 1'b0;
     request_upgrade = '0;
@@ -412,6 +417,8 @@ module rdl_mshr
       request_stale = request_stale || ((|evict_history_q) &&
           (entry_q[line_owner_q].line_addr.set == request_line[p].set) &&
           (line_way_q == agu_mshr_req_data_i[p].shared_way));
+      request_stale = request_stale || (dc_mshr_snoop_inv_valid_i &&
+          (dc_mshr_snoop_inv_line_i == agu_mshr_req_data_i[p].line_addr));
       request_upgrade[p] = agu_mshr_req_data_i[p].want_m && agu_mshr_req_data_i[p].holds_shared &&
           !request_stale;
     end
@@ -498,7 +505,8 @@ module rdl_mshr
           victim_q[req_victim].data[HALF_WIDTH-1:0];
     end else begin
       mshr_coh_req_o.op = entry_q[req_mshr].want_m ? REQ_GET_M : REQ_GET_S;
-      mshr_coh_req_o.holds_shared = entry_q[req_mshr].holds_shared;
+      mshr_coh_req_o.holds_shared = req_stall_q ? req_holds_shared_q :
+          entry_q[req_mshr].holds_shared;
       mshr_coh_req_o.txn_id = txn_id_t'(req_mshr);
       mshr_coh_req_o.line_addr = entry_q[req_mshr].line_addr;
     end
@@ -512,12 +520,14 @@ module rdl_mshr
       req_victim_q <= '0;
       put_second_q <= 1'b0;
       get_next_q <= '0;
+      req_holds_shared_q <= 1'b0;
     end else begin
       req_stall_q <= mshr_coh_req_valid_o && !coh_mshr_req_ready_i;
       if (mshr_coh_req_valid_o) begin
         req_put_q <= req_put;
         req_mshr_q <= req_mshr;
         req_victim_q <= req_victim;
+        req_holds_shared_q <= mshr_coh_req_o.holds_shared;
       end
       if (req_fire && req_put) begin
         put_second_q <= !put_second_q;
@@ -702,9 +712,13 @@ module rdl_mshr
       end
     end
 
+    // A snoop that invalidates the S copy turns the upgrade into a GetM for data
     always_ff @(posedge clk_i) begin
       if (alloc) begin
         entry_q[k] <= '{line_addr: alloc_line, want_m: request_want_m, holds_shared: upgrade};
+      end else if (dc_mshr_snoop_inv_valid_i &&
+                   (entry_q[k].line_addr == dc_mshr_snoop_inv_line_i)) begin
+        entry_q[k].holds_shared <= 1'b0;
       end
     end
 
@@ -734,8 +748,10 @@ module rdl_mshr
         victim_phase_q[v] <= VICTIM_FREE;
       end else if (claim) begin
         victim_phase_q[v] <= VICTIM_READ;
-      end else if (capture) begin
+      end else if (capture && (dc_mshr_line_resp_i.state == MESI_M)) begin
         victim_phase_q[v] <= VICTIM_PUT;
+      end else if (capture) begin
+        victim_phase_q[v] <= VICTIM_FREE;
       end else if (put_done) begin
         victim_phase_q[v] <= VICTIM_ACK;
       end else if (put_ack) begin
@@ -757,8 +773,12 @@ module rdl_mshr
     end
   end
 
+  // A snoop finds a victim once its tag is captured, up to the PutAck
   for (genvar v = 0; v < VICTIM_COUNT; v++) begin : g_victim_data
     assign mshr_top_victim_data_o[v] = victim_q[v].data;
+    assign mshr_coh_victim_hit_o[v] = ((victim_phase_q[v] == VICTIM_PUT) ||
+        (victim_phase_q[v] == VICTIM_ACK)) &&
+        ({victim_q[v].tag, victim_q[v].set} == coh_mshr_snoop_line_i);
   end
 
 endmodule

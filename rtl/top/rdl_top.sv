@@ -94,11 +94,13 @@ module rdl_top
     logic beat;
   } req_header_t;
 
-  // GrantAck fields, the only snoop response of this release
+  // Snoop response fields a port buffer entry keeps, the data being read from the snoop line buffer
   typedef struct packed {
+    cluster_sresp_op_e op;
     txn_id_t txn_id;
     line_addr_t line_addr;
-  } grant_ack_t;
+    logic beat;
+  } sresp_header_t;
 
   // Input registers
   logic [DISPATCH_WIDTH-1:0] dispatch_valid_q;
@@ -245,10 +247,34 @@ module rdl_top
   logic coh_top_snoop_ready;
   logic coh_top_sresp_valid;
   // verilator lint_off UNUSEDSIGNAL
-  // Only GrantAck leaves on the snoop response channel, so its op, beat and data are constants.
+  // The port buffer reads snoop data from the agent's line buffer, so the data field is unused.
   cluster_sresp_t coh_top_sresp;
   // verilator lint_on UNUSEDSIGNAL
   logic top_coh_sresp_ready;
+  line_data_t coh_top_sresp_data;
+  logic top_coh_sresp_data_done;
+
+  logic coh_dc_snoop_valid;
+  cluster_snoop_t coh_dc_snoop;
+  logic dc_coh_snoop_accept;
+  logic dc_coh_snoop_pinned;
+  logic dc_coh_snoop_result_valid;
+  mesi_e dc_coh_snoop_state;
+  line_data_t dc_coh_snoop_data;
+  logic dc_top_line_gone_valid;
+  line_addr_t dc_top_line_gone;
+  logic dc_mshr_snoop_inv_valid;
+  line_addr_t dc_mshr_snoop_inv_line;
+  line_addr_t coh_mshr_snoop_line;
+  logic [VICTIM_COUNT-1:0] mshr_coh_victim_hit;
+  logic sb_coh_lr_valid;
+  line_addr_t sb_coh_lr_line;
+  logic sb_coh_sc_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // The store buffer compares SC lines with the reservation once it performs SC.
+  logic coh_sb_resv_valid;
+  line_addr_t coh_sb_resv_line;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic [PIPE_COUNT-1:0] agu_top_wb_valid;
   writeback_t [PIPE_COUNT-1:0] agu_top_wb;
@@ -470,19 +496,8 @@ module rdl_top
     end
   end
 
-  // Report lines the MSHRs evict, once the cache has read the victim tag
-  set_index_t evict_set_q;
-
-  always_ff @(posedge clk_i) begin
-    if (mshr_dc_line_valid && dc_mshr_line_ready && (mshr_dc_line.op == LINE_EVICT)) begin
-      evict_set_q <= mshr_dc_line.set;
-    end
-  end
-
-  assign dc_rchk_line_event = '{
-          valid: dc_mshr_line_resp_valid && (dc_mshr_line_resp.state != MESI_I),
-          line_addr: {dc_mshr_line_resp.tag, evict_set_q}
-      };
+  // Mark loads to lines that are evicted or invalidated by a snoop
+  assign dc_rchk_line_event = '{valid: dc_top_line_gone_valid, line_addr: dc_top_line_gone};
 
   // Register core outputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -710,34 +725,58 @@ module rdl_top
       .pop_ready_i (coh_top_resp_ready)
   );
 
-  // Keep the snoop channel closed until the snoop pipeline is built
-  assign lsu_l2_snoop_ready_o = 1'b0;
-  assign top_coh_snoop_valid = 1'b0;
-  assign top_coh_snoop = '0;
+  // Snoop port buffer
+  rdl_fifo #(
+      .T(cluster_snoop_t),
+      .DEPTH(2)
+  ) u_snoop_buffer (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(l2_lsu_snoop_valid_i),
+      .push_data_i (l2_lsu_snoop_i),
+      .push_ready_o(lsu_l2_snoop_ready_o),
+      .pop_valid_o (top_coh_snoop_valid),
+      .pop_data_o  (top_coh_snoop),
+      .pop_ready_i (coh_top_snoop_ready)
+  );
 
-  // Snoop response port buffer, GrantAck fields only
-  grant_ack_t sresp_head;
+  // Snoop response port buffer
+  sresp_header_t sresp_push;
+  sresp_header_t sresp_head;
+  logic sresp_pop;
+  logic sresp_with_data;
+
+  assign sresp_push = '{
+          op: coh_top_sresp.op,
+          txn_id: coh_top_sresp.txn_id,
+          line_addr: coh_top_sresp.line_addr,
+          beat: coh_top_sresp.beat
+      };
 
   rdl_fifo #(
-      .T(grant_ack_t),
+      .T(sresp_header_t),
       .DEPTH(2)
   ) u_sresp_buffer (
       .clk_i,
       .rst_ni,
       .push_valid_i(coh_top_sresp_valid),
-      .push_data_i ('{txn_id: coh_top_sresp.txn_id, line_addr: coh_top_sresp.line_addr}),
+      .push_data_i (sresp_push),
       .push_ready_o(top_coh_sresp_ready),
       .pop_valid_o (lsu_l2_sresp_valid_o),
       .pop_data_o  (sresp_head),
       .pop_ready_i (l2_lsu_sresp_ready_i)
   );
 
+  assign sresp_pop = lsu_l2_sresp_valid_o && l2_lsu_sresp_ready_i;
+  assign sresp_with_data = (sresp_head.op == SRESP_SNOOP_ACK_DATA);
+  assign top_coh_sresp_data_done = sresp_pop && sresp_with_data && sresp_head.beat;
+
   assign lsu_l2_sresp_o = '{
-          op: SRESP_GRANT_ACK,
+          op: sresp_head.op,
           txn_id: sresp_head.txn_id,
           line_addr: sresp_head.line_addr,
-          beat: 1'b0,
-          data: '0
+          beat: sresp_head.beat,
+          data: sresp_with_data ? coh_top_sresp_data[sresp_head.beat*BEAT_WIDTH+:BEAT_WIDTH] : '0
       };
 
   // Load queue
@@ -975,7 +1014,18 @@ module rdl_top
       .dc_mshr_line_ready_o(dc_mshr_line_ready),
       .dc_mshr_line_resp_valid_o(dc_mshr_line_resp_valid),
       .dc_mshr_line_resp_o(dc_mshr_line_resp),
-      .dc_mshr_line_done_o(dc_mshr_line_done)
+      .dc_mshr_line_done_o(dc_mshr_line_done),
+      .coh_dc_snoop_valid_i(coh_dc_snoop_valid),
+      .coh_dc_snoop_i(coh_dc_snoop),
+      .dc_coh_snoop_accept_o(dc_coh_snoop_accept),
+      .dc_coh_snoop_pinned_o(dc_coh_snoop_pinned),
+      .dc_coh_snoop_result_valid_o(dc_coh_snoop_result_valid),
+      .dc_coh_snoop_state_o(dc_coh_snoop_state),
+      .dc_coh_snoop_data_o(dc_coh_snoop_data),
+      .dc_top_line_gone_valid_o(dc_top_line_gone_valid),
+      .dc_top_line_gone_o(dc_top_line_gone),
+      .dc_mshr_snoop_inv_valid_o(dc_mshr_snoop_inv_valid),
+      .dc_mshr_snoop_inv_line_o(dc_mshr_snoop_inv_line)
   );
 
   // Misses
@@ -1006,8 +1056,17 @@ module rdl_top
       .mshr_coh_grant_ack_valid_o(mshr_coh_grant_ack_valid),
       .mshr_coh_grant_ack_o(mshr_coh_grant_ack),
       .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready),
+      .dc_mshr_snoop_inv_valid_i(dc_mshr_snoop_inv_valid),
+      .dc_mshr_snoop_inv_line_i(dc_mshr_snoop_inv_line),
+      .coh_mshr_snoop_line_i(coh_mshr_snoop_line),
+      .mshr_coh_victim_hit_o(mshr_coh_victim_hit),
       .mshr_top_victim_data_o(mshr_top_victim_data)
   );
+
+  // The store buffer performs no LR or SC yet
+  assign sb_coh_lr_valid = 1'b0;
+  assign sb_coh_lr_line  = '0;
+  assign sb_coh_sc_valid = 1'b0;
 
   // Coherence agent
   rdl_coh u_coh (
@@ -1022,6 +1081,23 @@ module rdl_top
       .mshr_coh_grant_ack_valid_i(mshr_coh_grant_ack_valid),
       .mshr_coh_grant_ack_i(mshr_coh_grant_ack),
       .coh_mshr_grant_ack_ready_o(coh_mshr_grant_ack_ready),
+      .coh_mshr_snoop_line_o(coh_mshr_snoop_line),
+      .mshr_coh_victim_hit_i(mshr_coh_victim_hit),
+      .mshr_coh_victim_data_i(mshr_top_victim_data),
+      .coh_dc_snoop_valid_o(coh_dc_snoop_valid),
+      .coh_dc_snoop_o(coh_dc_snoop),
+      .dc_coh_snoop_accept_i(dc_coh_snoop_accept),
+      .dc_coh_snoop_pinned_i(dc_coh_snoop_pinned),
+      .dc_coh_snoop_result_valid_i(dc_coh_snoop_result_valid),
+      .dc_coh_snoop_state_i(dc_coh_snoop_state),
+      .dc_coh_snoop_data_i(dc_coh_snoop_data),
+      .dc_coh_line_gone_valid_i(dc_top_line_gone_valid),
+      .dc_coh_line_gone_i(dc_top_line_gone),
+      .sb_coh_lr_valid_i(sb_coh_lr_valid),
+      .sb_coh_lr_line_i(sb_coh_lr_line),
+      .sb_coh_sc_valid_i(sb_coh_sc_valid),
+      .coh_sb_resv_valid_o(coh_sb_resv_valid),
+      .coh_sb_resv_line_o(coh_sb_resv_line),
       .coh_top_req_valid_o(coh_top_req_valid),
       .coh_top_req_o(coh_top_req),
       .top_coh_req_ready_i(top_coh_req_ready),
@@ -1033,7 +1109,9 @@ module rdl_top
       .coh_top_snoop_ready_o(coh_top_snoop_ready),
       .coh_top_sresp_valid_o(coh_top_sresp_valid),
       .coh_top_sresp_o(coh_top_sresp),
-      .top_coh_sresp_ready_i(top_coh_sresp_ready)
+      .top_coh_sresp_ready_i(top_coh_sresp_ready),
+      .coh_top_sresp_data_o(coh_top_sresp_data),
+      .top_coh_sresp_data_done_i(top_coh_sresp_data_done)
   );
 
 endmodule

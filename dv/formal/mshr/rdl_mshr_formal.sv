@@ -68,7 +68,12 @@ module rdl_mshr_formal
       .mshr_coh_resp_ready_o(mshr_coh_resp_ready_o),
       .mshr_coh_grant_ack_valid_o(mshr_coh_grant_ack_valid_o),
       .mshr_coh_grant_ack_o(mshr_coh_grant_ack_o),
-      .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready_i)
+      .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready_i),
+      .dc_mshr_snoop_inv_valid_i(1'b0),
+      .dc_mshr_snoop_inv_line_i('0),
+      .coh_mshr_snoop_line_i('0),
+      .mshr_coh_victim_hit_o(),
+      .mshr_top_victim_data_o()
   );
 
   // Hold reset in the first cycle
@@ -625,6 +630,7 @@ module rdl_mshr_formal
       end
       if (u_dut.req_stall_q && !u_dut.req_put_q) begin
         assert (phase[u_dut.req_mshr_q] == PHASE_GET);
+        assert (u_dut.req_holds_shared_q == u_dut.entry_q[u_dut.req_mshr_q].holds_shared);
       end
     end
   end

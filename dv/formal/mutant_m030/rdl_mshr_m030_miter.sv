@@ -17,7 +17,10 @@ module rdl_mshr_m030_miter
     input logic coh_mshr_req_ready_i,
     input logic coh_mshr_resp_valid_i,
     input cluster_resp_t coh_mshr_resp_i,
-    input logic coh_mshr_grant_ack_ready_i
+    input logic coh_mshr_grant_ack_ready_i,
+    input logic dc_mshr_snoop_inv_valid_i,
+    input line_addr_t dc_mshr_snoop_inv_line_i,
+    input line_addr_t coh_mshr_snoop_line_i
 );
 
   // Every output of one copy, in port order
@@ -33,6 +36,7 @@ module rdl_mshr_m030_miter
     logic coh_resp_ready;
     logic grant_ack_valid;
     cluster_sresp_t grant_ack;
+    logic [VICTIM_COUNT-1:0] victim_hit;
   } mshr_outputs_t;
 
   mshr_outputs_t original;
@@ -64,7 +68,12 @@ module rdl_mshr_m030_miter
       .mshr_coh_resp_ready_o(original.coh_resp_ready),
       .mshr_coh_grant_ack_valid_o(original.grant_ack_valid),
       .mshr_coh_grant_ack_o(original.grant_ack),
-      .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready_i)
+      .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready_i),
+      .dc_mshr_snoop_inv_valid_i(dc_mshr_snoop_inv_valid_i),
+      .dc_mshr_snoop_inv_line_i(dc_mshr_snoop_inv_line_i),
+      .coh_mshr_snoop_line_i(coh_mshr_snoop_line_i),
+      .mshr_coh_victim_hit_o(original.victim_hit),
+      .mshr_top_victim_data_o()
   );
 
   rdl_mshr_m030 u_mutant (
@@ -93,7 +102,12 @@ module rdl_mshr_m030_miter
       .mshr_coh_resp_ready_o(mutant.coh_resp_ready),
       .mshr_coh_grant_ack_valid_o(mutant.grant_ack_valid),
       .mshr_coh_grant_ack_o(mutant.grant_ack),
-      .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready_i)
+      .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready_i),
+      .dc_mshr_snoop_inv_valid_i(dc_mshr_snoop_inv_valid_i),
+      .dc_mshr_snoop_inv_line_i(dc_mshr_snoop_inv_line_i),
+      .coh_mshr_snoop_line_i(coh_mshr_snoop_line_i),
+      .mshr_coh_victim_hit_o(mutant.victim_hit),
+      .mshr_top_victim_data_o()
   );
 
   // Hold reset in the first cycle
@@ -116,7 +130,8 @@ module rdl_mshr_m030_miter
     copy.fill_state_q, copy.fill_data_q, copy.line_present_q, copy.line_busy_q, copy.line_op_q, \
     copy.line_owner_q, copy.line_way_q, copy.line_dirty_q, copy.line_victim_q, \
     copy.evict_next_q, copy.get_next_q, copy.req_stall_q, copy.req_put_q, copy.req_mshr_q, \
-    copy.req_victim_q, copy.put_second_q, copy.ack_stall_q, copy.ack_id_q}
+    copy.req_victim_q, copy.put_second_q, copy.req_holds_shared_q, copy.ack_stall_q, \
+    copy.ack_id_q}
 
   // Start both copies from one power-up state. Registers without a reset would otherwise
   // start apart and differ at the outputs for a reason other than the mutation.

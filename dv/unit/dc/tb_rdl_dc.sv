@@ -7,6 +7,7 @@ module tb_rdl_dc;
   localparam int unsigned MAX_TRANSACTIONS = 3;
   localparam int unsigned MAX_ERRORS = 5;
   localparam int unsigned PROGRESS_INTERVAL = 5000;
+  localparam int PIN_CYCLES = 16;
 
   typedef logic [BANK_COUNT-1:0] bank_mask_t;
   typedef logic [WAY_COUNT-1:0] way_mask_t;
@@ -116,6 +117,15 @@ module tb_rdl_dc;
   logic dc_mshr_line_resp_valid;
   dc_line_resp_t dc_mshr_line_resp;
   logic dc_mshr_line_done;
+  logic dc_coh_snoop_accept;
+  logic dc_coh_snoop_pinned;
+  logic dc_coh_snoop_result_valid;
+  mesi_e dc_coh_snoop_state;
+  line_data_t dc_coh_snoop_data;
+  logic dc_top_line_gone_valid;
+  line_addr_t dc_top_line_gone;
+  logic dc_mshr_snoop_inv_valid;
+  line_addr_t dc_mshr_snoop_inv_line;
 
   rdl_dc u_dut (
       .clk_i(clk),
@@ -143,7 +153,18 @@ module tb_rdl_dc;
       .dc_mshr_line_ready_o(dc_mshr_line_ready),
       .dc_mshr_line_resp_valid_o(dc_mshr_line_resp_valid),
       .dc_mshr_line_resp_o(dc_mshr_line_resp),
-      .dc_mshr_line_done_o(dc_mshr_line_done)
+      .dc_mshr_line_done_o(dc_mshr_line_done),
+      .coh_dc_snoop_valid_i(1'b0),
+      .coh_dc_snoop_i('0),
+      .dc_coh_snoop_accept_o(dc_coh_snoop_accept),
+      .dc_coh_snoop_pinned_o(dc_coh_snoop_pinned),
+      .dc_coh_snoop_result_valid_o(dc_coh_snoop_result_valid),
+      .dc_coh_snoop_state_o(dc_coh_snoop_state),
+      .dc_coh_snoop_data_o(dc_coh_snoop_data),
+      .dc_top_line_gone_valid_o(dc_top_line_gone_valid),
+      .dc_top_line_gone_o(dc_top_line_gone),
+      .dc_mshr_snoop_inv_valid_o(dc_mshr_snoop_inv_valid),
+      .dc_mshr_snoop_inv_line_o(dc_mshr_snoop_inv_line)
   );
 
   initial clk = 1'b0;
@@ -154,6 +175,7 @@ module tb_rdl_dc;
   cache_tag_t model_tag[SET_COUNT][WAY_COUNT];
   line_data_t model_data[SET_COUNT][WAY_COUNT];
   plru_t model_plru[SET_COUNT];
+  int pin_until[SET_COUNT][WAY_COUNT];
 
   // Model of the line operation slot and the drain in flight
   logic model_slot;
@@ -219,6 +241,15 @@ module tb_rdl_dc;
     end
   endfunction
 
+  // Ways written by a fill in the last 16 cycles
+  function automatic way_mask_t pinned_ways(set_index_t set);
+    way_mask_t ways;
+    for (int way = 0; way < WAY_COUNT; way++) begin
+      ways[way] = (pin_until[set][way] >= cycle);
+    end
+    return ways;
+  endfunction
+
   // Victim rule: lowest allowed invalid way, else the PLRU walk that turns
   // away from a subtree with no allowed way
   function automatic void model_victim(input set_index_t set, input way_mask_t exclude,
@@ -229,7 +260,7 @@ module tb_rdl_dc;
     int size;
     int node;
     bit found;
-    allowed = ~exclude;
+    allowed = ~(exclude | pinned_ways(set));
     valid = (allowed != '0);
     found = 0;
     way = '0;
@@ -349,6 +380,7 @@ module tb_rdl_dc;
       reserved[set]   = '0;
       for (int way = 0; way < WAY_COUNT; way++) begin
         model_state[set][way] = MESI_I;
+        pin_until[set][way] = -1;
       end
     end
     model_slot = 0;
@@ -798,6 +830,7 @@ module tb_rdl_dc;
       model_tag[model_fill.set][model_fill.way] = model_fill.tag;
       model_state[model_fill.set][model_fill.way] = model_fill.state;
       reserved[model_fill.set][model_fill.way] = 1'b0;
+      pin_until[model_fill.set][model_fill.way] = cycle + PIN_CYCLES;
       transactions--;
       next_done = 1;
       counters.fills++;
@@ -933,6 +966,9 @@ module tb_rdl_dc;
       end
     end
     settle(set);
+
+    // Let the fill pins lapse so only the drain keeps the way from being a victim
+    repeat (PIN_CYCLES) idle_cycle(set);
     if (model_state[set][drained_way] != MESI_E) begin
       fail($sformatf("set %0d way %0d is not in E before its drain", set, drained_way));
     end

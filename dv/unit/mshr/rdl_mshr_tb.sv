@@ -51,6 +51,13 @@ module rdl_mshr_tb;
   cluster_sresp_t coh_top_sresp;
   logic top_coh_sresp_ready;
   line_data_t [VICTIM_COUNT-1:0] mshr_top_victim_data;
+  logic [VICTIM_COUNT-1:0] mshr_coh_victim_hit;
+  line_addr_t coh_mshr_snoop_line;
+  logic coh_dc_snoop_valid;
+  cluster_snoop_t coh_dc_snoop;
+  logic coh_sb_resv_valid;
+  line_addr_t coh_sb_resv_line;
+  line_data_t coh_top_sresp_data;
 
   rdl_mshr u_mshr (
       .clk_i,
@@ -79,6 +86,10 @@ module rdl_mshr_tb;
       .mshr_coh_grant_ack_valid_o(mshr_coh_grant_ack_valid),
       .mshr_coh_grant_ack_o(mshr_coh_grant_ack),
       .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready),
+      .dc_mshr_snoop_inv_valid_i(1'b0),
+      .dc_mshr_snoop_inv_line_i('0),
+      .coh_mshr_snoop_line_i(coh_mshr_snoop_line),
+      .mshr_coh_victim_hit_o(mshr_coh_victim_hit),
       .mshr_top_victim_data_o(mshr_top_victim_data)
   );
 
@@ -94,6 +105,23 @@ module rdl_mshr_tb;
       .mshr_coh_grant_ack_valid_i(mshr_coh_grant_ack_valid),
       .mshr_coh_grant_ack_i(mshr_coh_grant_ack),
       .coh_mshr_grant_ack_ready_o(coh_mshr_grant_ack_ready),
+      .coh_mshr_snoop_line_o(coh_mshr_snoop_line),
+      .mshr_coh_victim_hit_i(mshr_coh_victim_hit),
+      .mshr_coh_victim_data_i(mshr_top_victim_data),
+      .coh_dc_snoop_valid_o(coh_dc_snoop_valid),
+      .coh_dc_snoop_o(coh_dc_snoop),
+      .dc_coh_snoop_accept_i(1'b0),
+      .dc_coh_snoop_pinned_i(1'b0),
+      .dc_coh_snoop_result_valid_i(1'b0),
+      .dc_coh_snoop_state_i(MESI_I),
+      .dc_coh_snoop_data_i('0),
+      .dc_coh_line_gone_valid_i(1'b0),
+      .dc_coh_line_gone_i('0),
+      .sb_coh_lr_valid_i(1'b0),
+      .sb_coh_lr_line_i('0),
+      .sb_coh_sc_valid_i(1'b0),
+      .coh_sb_resv_valid_o(coh_sb_resv_valid),
+      .coh_sb_resv_line_o(coh_sb_resv_line),
       .coh_top_req_valid_o(coh_top_req_valid),
       .coh_top_req_o(coh_top_req),
       .top_coh_req_ready_i(top_coh_req_ready),
@@ -105,7 +133,9 @@ module rdl_mshr_tb;
       .coh_top_snoop_ready_o(coh_top_snoop_ready),
       .coh_top_sresp_valid_o(coh_top_sresp_valid),
       .coh_top_sresp_o(coh_top_sresp),
-      .top_coh_sresp_ready_i(top_coh_sresp_ready)
+      .top_coh_sresp_ready_i(top_coh_sresp_ready),
+      .coh_top_sresp_data_o(coh_top_sresp_data),
+      .top_coh_sresp_data_done_i(1'b0)
   );
 
   // Random numbers

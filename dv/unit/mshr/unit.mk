@@ -7,10 +7,19 @@ MSHR_UNIT_BIN := $(MSHR_UNIT_OUT)/obj/Vrdl_mshr_tb
 MSHR_UNIT_SOURCES := \
 	rtl/pkg/rdl_pkg.sv \
 	rtl/mshr/rdl_mshr.sv \
+	rtl/coh/rdl_coh_resv.sv \
 	rtl/coh/rdl_coh.sv \
 	rtl/assert/rdl_mshr_checker.sv \
 	rtl/assert/rdl_coh_checker.sv \
 	$(MSHR_UNIT_DIR)/rdl_mshr_tb.sv
+
+MSHR_SNOOP_BIN := $(MSHR_UNIT_OUT)/snoop_obj/Vrdl_mshr_snoop_tb
+MSHR_SNOOP_SOURCES := \
+	rtl/pkg/rdl_pkg.sv \
+	rtl/mshr/rdl_mshr.sv \
+	rtl/assert/rdl_mshr_checker.sv \
+	$(MSHR_UNIT_DIR)/rdl_mshr_snoop_tb.sv
+MSHR_SNOOP_RUNS := snoop_victim:3 snoop_cancel:3 snoop_upgrade_same_cycle:3 snoop_upgrade_offered:3
 
 # Case and seed pairs
 MSHR_UNIT_RUNS := \
@@ -30,8 +39,33 @@ $(MSHR_UNIT_BIN): $(MSHR_UNIT_SOURCES) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(M
 	  $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_SOURCES) \
 	  > $(MSHR_UNIT_OUT)/build.log 2>&1 || { cat $(MSHR_UNIT_OUT)/build.log; exit 1; }
 
-test-unit-mshr: $(MSHR_UNIT_BIN)
+$(MSHR_SNOOP_BIN): $(MSHR_SNOOP_SOURCES) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk
+	@mkdir -p $(MSHR_UNIT_OUT)
+	@echo "unit mshr: building the snoop testbench"
+	verilator --binary --timing --assert -j 2 $(COVERAGE_VFLAGS) \
+	  --x-assign unique --x-initial unique \
+	  --top-module rdl_mshr_snoop_tb -Mdir $(MSHR_UNIT_OUT)/snoop_obj \
+	  $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_SNOOP_SOURCES) \
+	  > $(MSHR_UNIT_OUT)/snoop_build.log 2>&1 || { cat $(MSHR_UNIT_OUT)/snoop_build.log; exit 1; }
+
+test-unit-mshr: $(MSHR_UNIT_BIN) $(MSHR_SNOOP_BIN)
 	@rm -f $(MSHR_UNIT_OUT)/results.txt
+	@for run in $(MSHR_SNOOP_RUNS); do \
+	  name=$${run%%:*}; seed=$${run##*:}; \
+	  log=$(MSHR_UNIT_OUT)/$$name.$$seed.log; \
+	  echo "unit mshr: $$name, seed $$seed"; \
+	  timeout 60 $(COVERAGE_RUN) $(MSHR_SNOOP_BIN) +case=$$name \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
+	  status=$$?; \
+	  result=$$(grep "^TEST mshr\.$$name " $$log); \
+	  if [ $$status -ne 0 ] || [ $$(grep -c "^TEST " $$log) -ne 1 ] || [ -z "$$result" ]; then \
+	    echo "TEST mshr.$$name FAIL seed $$seed exit status $$status or no single result line" \
+	      >> $(MSHR_UNIT_OUT)/results.txt; \
+	  else \
+	    echo "$$result" | sed "s/^TEST mshr\.$$name /TEST mshr.$$name.seed$$seed /" >> $(MSHR_UNIT_OUT)/results.txt; \
+	  fi; \
+	  tail -n 1 $(MSHR_UNIT_OUT)/results.txt; \
+	done
 	@for run in $(MSHR_UNIT_RUNS); do \
 	  name=$${run%%:*}; seed=$${run##*:}; \
 	  log=$(MSHR_UNIT_OUT)/$$name.$$seed.log; \
