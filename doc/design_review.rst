@@ -91,7 +91,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - A core spinning on LR keeps renewing the hold on a snoop to the reserved line, so the store that would release the lock never becomes visible.
      - hang
      - An LR does not extend the hold of a snoop that is already waiting, and the snoop is answered when the hold ends.
-     - not yet built (LR/SC); pipeline model in ``make model``
+     - ``dc.snoop_resv`` unit test (an LR every 20 cycles does not hold one snoop past 64 cycles); pipeline model in ``make model``; LR/SC at the store buffer not yet built
    * - 17
      - A load after SC.aqrl gets the oldest-at-perform exemption while the store before the SC is still in the store buffer, and retires a value that acquire order forbids.
      - ordering violation
@@ -102,3 +102,33 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - hang or data corruption
      - GetM carries a holds-shared bit, and the L2 omits data only when the bit is set and the requester is still listed as a sharer.
      - ``top.getm_after_silent_evict``, L2 model protocol check in ``make test``, message model in ``make model``
+   * - 22
+     - Two cores spin on LR/SC to one line. Each fill's pin holds the other core's snoop, the LR then performs, and a rule that a held snoop is not held again turns off the LR hold, so the snoop takes the line before the SC and both cores fail forever.
+     - livelock
+     - A waiting snoop counts pin holds and LR holds apart, at most 16 and 64 cycles, so an LR served by the fill still gets its hold.
+     - ``dc.snoop_pin_lr`` and ``dc.snoop_resv`` unit tests; two- and four-core lock tests not yet built
+   * - 23
+     - A snoop arrives while a store buffer drain of its line is between TAG and its write. The snoop reads the line and invalidates it, and the drain then writes a line this core no longer owns.
+     - lost store
+     - No drain is granted in TAG from the cycle a snoop is offered, and the snoop's line slot waits while a granted drain is in DATA, so the drain writes before the snoop compares.
+     - ``dc.snoop_drain`` unit test
+   * - 24
+     - A snoop meets a dirty line in the victim buffer, after its read and before or after its PutM left, or in the cycles between the victim choice and the read.
+     - data corruption
+     - A victim entry answers from the read until its PutAck with its data, and the L2 treats the later PutM as stale. A snoop that takes the line before the read cancels the eviction's PutM.
+     - ``mshr.snoop_victim``, ``mshr.snoop_cancel`` and ``dc.snoop_victim`` unit tests
+   * - 25
+     - SnpInv hits an S line with an upgrade in flight and a performed load to it. The upgrade's GetM still claims the S copy, and the load keeps a value the other core is about to overwrite.
+     - data corruption
+     - The invalidation clears the MSHR's holds-shared bit (a GetM already offered is answered with data by the L2) and marks every performed load to the line and those in TAG, DATA and WB.
+     - ``mshr.snoop_upgrade_same_cycle``, ``mshr.snoop_upgrade_offered`` and ``dc.snoop_states`` unit tests; the mark at the top level waits for the cluster tests
+   * - 26
+     - A fill is evicted again, or snooped away, before the oldest load waiting on it has replayed, and the load misses again forever.
+     - hang
+     - The filled way is pinned for 16 cycles. It is no victim, and snoops to its set wait for at most 16 cycles.
+     - ``dc.snoop_pin`` unit test
+   * - 27
+     - SnpShared takes the data of an M line, and a local store then drains into the line as if it still held M.
+     - lost store
+     - SnpShared leaves the line in S, so the drain sees S in TAG and asks for an upgrade.
+     - ``dc.snoop_states`` unit test (M to S with data, then SnpShared and SnpInv of the S copy); top-level test waits for the cluster tests

@@ -293,9 +293,9 @@ The snoop ready output is high whenever the snoop port buffer (two entries) has 
 Snoop latency
 ~~~~~~~~~~~~~
 
-A snoop transferred in cycle A has the first transfer of its response valid on the port in cycle A + 6 when it is not held, no earlier snoop is still waiting in the LSU, and the snoop response port buffer is empty. A fill, eviction or upgrade that already holds the cache line port can delay it by at most two cycles more. The test ``coh.snoop_latency`` in ``make test-unit-dc`` measures the figure.
+A snoop transferred in cycle A has the first transfer of its response valid on the port in cycle A + 6 when it is not held, no earlier snoop is still waiting in the LSU, and the snoop response port buffer is empty. A fill, eviction or upgrade that already holds the cache line port can delay it by at most two cycles more.
 
-A snoop is held, and its response delayed beyond that, only by the three cases below. Each holds a given snoop at most once, so a snoop that is not answered within 100 cycles of reaching the head of the snoop port buffer, with the snoop response channel always ready, is a fault.
+A snoop is held, and its response delayed beyond that, only by the three cases below. A snoop that is not answered within 100 cycles of reaching the head of the snoop port buffer, with the snoop response channel always ready, is a fault.
 
 .. list-table::
    :header-rows: 1
@@ -306,11 +306,11 @@ A snoop is held, and its response delayed beyond that, only by the three cases b
    * - drain
      - A store buffer drain or an atomic of this core is between its tag lookup and its write. This lasts at most three cycles, and no drain enters its tag lookup while a snoop waits.
    * - fill pin
-     - A line written by a fill is pinned for 16 cycles from the cycle after its state write. A snoop to any line of a set that holds a pinned line waits until that pin ends. The pinned way is never chosen as a victim.
+     - A line written by a fill is pinned for 16 cycles from the cycle after its state write. A snoop to any line of a set that holds a pinned line waits while the pin lasts, for at most 16 cycles in all. The pinned way is never chosen as a victim.
    * - LR hold
-     - After an LR performs, snoops to its line are held for 64 cycles, or until the reservation is cleared, whichever comes first. 64 cycles cover a constrained LR/SC loop of 16 instructions.
+     - After an LR performs, snoops to its line wait for 64 cycles, or until the reservation is cleared, whichever comes first. A snoop waits for LR holds for at most 64 cycles in all. 64 cycles cover a constrained LR/SC loop of 16 instructions.
 
-A snoop held by a pin is not held by a later pin, and a snoop held by an LR hold is not held by a later LR hold, so a core spinning on LR cannot keep another core's snoop waiting. A snoop held by a pin can still be held once by an LR that the fill served, which gives that LR its SC.
+Each snoop keeps its own count of the cycles it waited for pins and for LR holds, so it is held at most once by each. A later pin, or a core spinning on LR, cannot keep another core's snoop waiting past these counts. A snoop that waited for a pin can still wait for an LR that the fill served, which gives that LR its SC. The two counts can run in the same cycles.
 
 Invalidation marks and the reservation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -263,9 +263,13 @@ it is performed and below the ready index. When it is not ready but performed,
 marked and without oldest-at-perform, it is replayed.
 
 After an LR, a snoop to the reserved line is held for ``HOLD_CYCLES`` cycles
-(2 in the model), counted from the cycle after the LR leaves WB. An LR that
-performs while a snoop waits does not restart the hold, and no LR or drain to
-the line issues while a snoop to it waits.
+(2 in the model), counted from the cycle after the LR leaves WB. Every LR
+restarts the hold. The tag and state write of a fill pins its line for
+``PIN_CYCLES`` cycles (2 in the model): the line is not evicted and a snoop to
+it waits. The waiting snoop counts the cycles it was held by a pin and by an
+LR hold apart, and neither kind holds it once its count has reached the
+kind's limit. A drain or an LR may enter TAG while the snoop is held by a pin
+or an LR hold, and neither does while the snoop is otherwise waiting.
 
 Checks
 ~~~~~~
@@ -286,14 +290,16 @@ Checks
      - assertion at retirement
    * - The second ``ld data`` never retires an older value than the first.
      - assertion at retirement
-   * - A snoop is held for at most ``SNOOP_WAIT_LIMIT`` (4) cycles.
+   * - A snoop is held for at most ``SNOOP_WAIT_LIMIT`` cycles (the pin and
+       LR limits plus 4, so 8).
      - assertion
    * - From every reachable state the program can retire, the store can drain
        and both remote stores can complete.
      - liveness
 
-The covers require a snoop held after an LR, a snoop held by a drain or LR in
-the pipeline, an eviction that marks a performed load, a marked load that
+The covers require a snoop held after an LR, a snoop held by a fill pin, a
+snoop held by an LR after a pin, a snoop held by a drain or LR in the
+pipeline, an eviction that marks a performed load, a marked load that
 retires because it was oldest at perform, a marked load that replays and a run
 where ``flag`` and ``data`` both retire the new value.
 
@@ -313,7 +319,17 @@ What it leaves out
 * There is one store, no store-to-load forwarding, no SC and no fill bypass
   to loads.
 * One operation issues and one load retires per cycle.
-* The snoop hold is scaled down to 2 cycles.
+* The snoop hold and the pin are scaled down to 2 cycles each.
+* A pin holds snoops to its line only. The RTL holds snoops to every line of
+  the pinned set, which only delays them within the same bound.
+* The pin does not end early when the waiting loads have replayed. The RTL
+  does not either.
+* There is no SC, so the model does not show that the LR hold gives the SC
+  its line. The livelock of two cores spinning on LR/SC needs two pipelines
+  and is not modelled. The unit test ``dc.snoop_pin_lr`` covers the order of
+  the pin and the LR hold instead.
+* The message model has no pin and no LR hold, because neither changes the
+  messages, only when a snoop response is sent.
 
 Rules for the RTL
 -----------------
@@ -359,8 +375,8 @@ Pipeline
     evictions could skip it, because the stale directory entry still brings
     the snoop.
 11. A snoop waits while a drain or LR to its line is between TAG and WB, and no
-    drain or LR to the line issues while the snoop waits (see the third
-    counterexample).
+    drain or LR to the line issues while the snoop waits, except while a pin
+    or an LR hold holds it (see the third counterexample).
 12. Victim selection skips a way whose line has a drain or atomic between TAG
     and WB (the stated rule, see the fourth counterexample).
 13. A miss in TAG is compared with the MSHRs as they were at the start of the
@@ -368,11 +384,11 @@ Pipeline
     allocate a new request (see the fifth counterexample).
 14. Oldest-at-perform is set in DATA, where the load reads its data, when the
     load is the oldest unretired load.
-15. A snoop is held for at most the longer of the LR hold and four cycles. Four
-    is three stages plus the operation that issues in the cycle the snoop
-    arrives. If the RTL blocks issue in the arrival cycle, the bound is three.
-    A run by hand with a hold of 5 cycles passed with a limit of 5 and failed
-    with a limit of 4.
+15. A snoop is held for at most the pin limit plus the LR hold limit plus four
+    cycles. Four is three stages plus the operation that issues in the cycle
+    the snoop arrives. An LR that performs while a snoop waits restarts the
+    hold, and the snoop's own count of LR hold cycles ends it, so a snoop held
+    by a pin still gives the LR served by the fill its hold.
 16. The ready index may lag a new mark by two cycles. This is safe in the
     model because a newer value reaches the core only through a miss and a
     two-cycle fill. A run by hand with a lag of four cycles also passed. A

@@ -62,7 +62,9 @@ Every request is granted whole or not at all. A load names exactly one bank, and
 #. The banks of a drain in its WB cycle are not free for a read.
 #. Pipe 0 is granted if its banks are free, then pipe 1 if its banks are free of the above and of pipe 0's.
 
-A drain request is also refused while ``mshr_dc_line_valid_i`` is high. This keeps a drain from looking up a line that the MSHRs are about to evict, and it keeps a dirty line from appearing after its victim state was reported. The drain tries again through AG.
+#. A snoop data read in its cycle takes all eight banks, as the slot does.
+
+A drain request is also refused while ``mshr_dc_line_valid_i`` is high, and from the cycle a snoop is offered until its data read. This keeps a drain from looking up a line that the MSHRs are about to evict, and it keeps a dirty line from appearing after its victim state was reported. The drain tries again through AG.
 
 A granted load updates the PLRU bits of the request's set to make its way the most recently used. When both pipes update the same set in one cycle, pipe 1's update is applied on top of pipe 0's. Drains do not change the PLRU bits.
 
@@ -88,10 +90,39 @@ The MSHRs send one line operation at a time on ``mshr_dc_line_valid_i`` with ``d
 
 ``dc_agu_tag_block_ag_o`` is driven from registers. Bit 1 is high in the accept cycle of an eviction, and both bits are high in the tag write cycle of a fill. A fill writes its data in A, before the tag that makes the way valid, and a pipe whose tag read came before A+1 still sees the old state in TAG, so it cannot hit on a half-written line.
 
+Snoops
+------
+
+``rdl_coh`` offers a snoop on ``coh_dc_snoop_valid_i`` and holds ``coh_dc_snoop_i`` stable until the snoop has been answered. The snoop takes the line slot ahead of an MSHR request, which then waits. ``dc_coh_snoop_accept_o`` is high in the cycle before the slot, S0 below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Effect
+   * - S1
+     - The slot. Tag copy 1 reads the whole set, and pipe 1's tag read is blocked.
+   * - S2
+     - The tags are compared with the state flops. A hit writes I for ``SNOOP_INV`` and S for ``SNOOP_SHARED`` at the end of S2. No other state write and no slot can fall in S2.
+   * - S3
+     - ``dc_coh_snoop_result_valid_o`` is high with the old state, I on a miss. A hit in M reads all eight banks. A ``SNOOP_INV`` that hit raises ``dc_top_line_gone_valid_o`` and ``dc_mshr_snoop_inv_valid_o`` with the snoop's line.
+   * - S4
+     - ``dc_coh_snoop_data_o`` carries the line read in S3.
+
+The next slot opens in S4 at the earliest. A pipe in TAG in S2 still hits the line with its old state and reads it, and it is marked by the line gone event in S3, when it is in DATA.
+
+The line gone output also reports evictions, in the cycle of ``dc_mshr_line_resp_valid_o``, when the evicted line was valid.
+
+Fill pins
+---------
+
+Each fill pins its set and way for 16 cycles, starting in the cycle after its tag and state write. A pinned way is excluded from the victim choice, and ``dc_coh_snoop_pinned_o`` is high while the set of ``coh_dc_snoop_i`` holds a pinned way. Eight pins are taken in turn, which is enough because fills are at least two cycles apart.
+
 Victim choice
 -------------
 
-``dc_mshr_victim_valid_o``, ``dc_mshr_victim_way_o`` and ``dc_mshr_victim_state_o`` are combinational from the state and PLRU flops of ``mshr_dc_victim_set_i``. A way is allowed unless it is set in ``mshr_dc_victim_exclude_i`` or is the way of a drain between its TAG lookup and its WB write. The drain in TAG is taken from the bank request, whether it is granted or not.
+``dc_mshr_victim_valid_o``, ``dc_mshr_victim_way_o`` and ``dc_mshr_victim_state_o`` are combinational from the state and PLRU flops of ``mshr_dc_victim_set_i``. A way is allowed unless it is set in ``mshr_dc_victim_exclude_i``, is pinned, or is the way of a drain between its TAG lookup and its WB write. The drain in TAG is taken from the bank request, whether it is granted or not.
 
 #. If any allowed way is invalid, the lowest such way is chosen.
 #. Otherwise the PLRU tree is walked from the root. Node 0 is the root, nodes 1 and 2 cover ways 0 to 3 and 4 to 7, and nodes 3 to 6 cover the way pairs in order. A node bit of 1 points at the upper half of its subtree. Where the pointed half holds no allowed way, the walk turns to the other half.
@@ -156,6 +187,27 @@ The port list is the one wired in ``rdl_top``.
    * - ``dc_mshr_line_done_o``
      - out
      - fill or upgrade complete
+   * - ``coh_dc_snoop_valid_i``, ``coh_dc_snoop_i``
+     - in
+     - snoop offered by the agent
+   * - ``dc_coh_snoop_accept_o``
+     - out
+     - the snoop takes the slot in the next cycle
+   * - ``dc_coh_snoop_pinned_o``
+     - out
+     - the snoop's set holds a pinned way
+   * - ``dc_coh_snoop_result_valid_o``, ``dc_coh_snoop_state_o``
+     - out
+     - state the snoop found (S3)
+   * - ``dc_coh_snoop_data_o``
+     - out
+     - bank read data (S4 of a snoop)
+   * - ``dc_top_line_gone_valid_o``, ``dc_top_line_gone_o``
+     - out
+     - a valid line was evicted or invalidated by a snoop
+   * - ``dc_mshr_snoop_inv_valid_o``, ``dc_mshr_snoop_inv_line_o``
+     - out
+     - a ``SNOOP_INV`` removed the line
 
 Registers
 ---------
@@ -227,7 +279,7 @@ A larger shape without a macro stops elaboration. The simulation models in ``rtl
 Assertions
 ----------
 
-``rtl/assert/rdl_dc_checker.sv`` is bound into ``rdl_dc``. It checks that no tag read starts on a blocked port, that the hit vector is one-hot or empty, that no bank goes to two readers or to a reader while a drain writes it or a line operation owns it, that pipe 0 wins when its banks are free, that at most one drain is in the pipes and its WB write matches the tracked drain, that a line request stays stable until ready, that a fill goes into an invalid way that no drain is using, that no two valid ways of a set hold the same tag after a fill, and that the victim is never an excluded way.
+``rtl/assert/rdl_dc_checker.sv`` is bound into ``rdl_dc``. It checks that no tag read starts on a blocked port, that the hit vector is one-hot or empty, that no bank goes to two readers or to a reader while a drain writes it or a line operation owns it, that pipe 0 wins when its banks are free, that at most one drain is in the pipes and its WB write matches the tracked drain, that a line request stays stable until ready, that a fill goes into an invalid way that no drain is using, that no two valid ways of a set hold the same tag after a fill, and that the victim is never an excluded way. For snoops it checks that no drain is granted while one is pending, that the snoop's state write and data read meet no other state write, line operation or bank grant, and that snoop and eviction never report a line in the same cycle.
 
 Testing
 -------
@@ -250,10 +302,12 @@ Run ``make -f dv/unit/dc/unit.mk test-unit-dc`` from the repository root. It bui
      - mixed traffic on sixteen sets
    * - ``reset``
      - mixed traffic with resets in the middle of it
+   * - ``snoop_*``
+     - snoops with ``rdl_coh`` (testbench ``tb_rdl_coh_snoop``, seeds 5 and 6), listed in :doc:`rdl_coh`
    * - ``ram``
      - random reads and writes on both wrappers, for the three macro shapes and two flip-flop shapes, checked against a memory model (testbench ``tb_rdl_ram``, one seed)
 
 Not built yet
 -------------
 
-Snoops, atomics and fences do not reach the cache in this release. Line operations are taken one at a time, with at least two cycles each. There is no parity or ECC on the arrays.
+Atomics and fences do not reach the cache in this release. The random testbench does not send snoops, which have their own testbench. Line operations are taken one at a time, with at least two cycles each. There is no parity or ECC on the arrays.

@@ -320,7 +320,13 @@ The testbench has its own cache model (tags, states, line data, dirty lines, rea
 
 The MSHRs have no flush or retire input. A flushed load's miss still completes, so flush cases do not apply to this unit.
 
-Not built yet
--------------
+Snoops
+------
 
-Snoops do not reach the unit in this release. When they are added, a snoop's line will be compared with the MSHR line addresses and with the victim entries' tag and set, which are already kept as full line addresses for the Get hold.
+The MSHRs see snoops in three places.
+
+* A ``SNOOP_INV`` that removed a line (``dc_mshr_snoop_inv_valid_i``) clears the holds-shared bit of the MSHR for that line, and drops the bit from an upgrade request for the line in the same cycle, whose pipe read the S copy before the snoop wrote I. The MSHR then asks GetM for data and fills the way it kept. A GetM held on the request channel keeps the bit it was first offered with, because the L2 answers a stale bit with data.
+* ``mshr_coh_victim_hit_o`` marks the victim entry whose tag and set equal ``coh_mshr_snoop_line_i``, from the cycle its tag is read until its PutAck. The agent answers the snoop from ``mshr_top_victim_data_o``, and the PutM still leaves.
+* An eviction whose response state is not M frees its victim entry at once instead of sending PutM, because a snoop took the dirty data between the victim choice and the read.
+
+The proof in ``dv/formal/mshr`` holds the snoop inputs low, so it does not cover these paths. The unit testbench holds them low too. They are tested with the cache by ``tb_rdl_coh_snoop`` only for the victim entry answer (see :doc:`rdl_coh`).
