@@ -3,10 +3,14 @@
 const
   LOAD_COUNT : 3;
   HOLD_CYCLES : 2;
+  PIN_CYCLES : 2;
 
-  -- The longer of the hold and four cycles. Four is the three stages plus
-  -- the drain or LR that issues in the cycle the snoop arrives.
-  SNOOP_WAIT_LIMIT : 4;
+  -- A pin and an LR hold each count once, plus four cycles for the three
+  -- stages and the drain or LR that issues in the cycle the snoop arrives.
+  SNOOP_WAIT_LIMIT : PIN_CYCLES + HOLD_CYCLES + 4;
+
+  -- Pin a filled line: it is no victim and snoops to it wait.
+  PIN_FILLS : true;
 
   -- Mark the loads to a victim line as a snoop invalidation does. A dirty
   -- victim leaves the directory, so no later snoop would mark them.
@@ -108,6 +112,11 @@ var
   snoop_line : LineId;
   snoop_wait : 0 .. SNOOP_WAIT_LIMIT;
 
+  -- fill pins, and the cycles the waiting snoop spent on each kind of hold
+  pin_timer : array [LineId] of 0 .. PIN_CYCLES;
+  snoop_pin_wait : 0 .. PIN_CYCLES;
+  snoop_lr_wait : 0 .. HOLD_CYCLES;
+
   -- remote core stores data, then flag
   remote_step : 0 .. 2;
 
@@ -148,9 +157,24 @@ begin
     | stage_is(wb_stage, OP_LR, l);
 end;
 
+function pin_holds_snoop() : boolean;
+begin
+  return pin_timer[snoop_line] > 0 & snoop_pin_wait < PIN_CYCLES;
+end;
+
+function lr_holds_snoop() : boolean;
+begin
+  return reserved & snoop_line = DATA_LINE & hold_timer > 0 & snoop_lr_wait < HOLD_CYCLES;
+end;
+
+function snoop_offered() : boolean;
+begin
+  return snoop_valid & snoop_line = DATA_LINE & !pin_holds_snoop() & !lr_holds_snoop();
+end;
+
 function snoop_may_answer() : boolean;
 begin
-  if reserved & snoop_line = DATA_LINE & hold_timer > 0 then
+  if pin_holds_snoop() | lr_holds_snoop() then
     return false;
   end;
   if SNOOP_WAITS_FOR_DRAIN
@@ -232,11 +256,12 @@ begin
   if issue < LOAD_COUNT then
     return issue >= head & !load[issue].performed & !load[issue].in_flight;
   end;
+  -- a drain or LR may enter TAG while the snoop is held by a pin or an LR
   if issue = ISSUE_DRAIN then
-    return drain_pending & !drain_in_flight & !(snoop_valid & snoop_line = DATA_LINE);
+    return drain_pending & !drain_in_flight & !snoop_offered();
   end;
   if issue = ISSUE_LR then
-    return !(snoop_valid & snoop_line = DATA_LINE);
+    return !snoop_offered();
   end;
   return true;
 end;
@@ -261,6 +286,7 @@ begin
     return miss[l] != MISS_NONE & !fill.valid & !(snoop_valid & snoop_line = l);
   end;
   return way[l].state != CACHE_I
+    & pin_timer[l] = 0
     & miss[l] = MISS_NONE
     & !(snoop_valid & snoop_line = l)
     & !(fill.valid & fill.line = l)
@@ -304,6 +330,11 @@ begin
   snoop_valid := false;
   undefine snoop_line;
   snoop_wait := 0;
+  for l : LineId do
+    pin_timer[l] := 0;
+  end;
+  snoop_pin_wait := 0;
+  snoop_lr_wait := 0;
   remote_step := 0;
 end;
 
@@ -323,6 +354,7 @@ ruleset issue : IssueSelect; ext : ExternalEvent do
       old_head : LoadCount;
       old_ready : LoadCount;
       old_hold : 0 .. HOLD_CYCLES;
+      old_pin : array [LineId] of 0 .. PIN_CYCLES;
       tag_mark : boolean;
       data_mark : boolean;
       wb_mark : boolean;
@@ -340,6 +372,7 @@ ruleset issue : IssueSelect; ext : ExternalEvent do
     old_head := head;
     old_ready := ready_2;
     old_hold := hold_timer;
+    old_pin := pin_timer;
     tag_mark := false;
     data_mark := false;
     wb_mark := false;
@@ -382,10 +415,21 @@ ruleset issue : IssueSelect; ext : ExternalEvent do
         snoop_valid := false;
         undefine snoop_line;
         snoop_wait := 0;
+        snoop_pin_wait := 0;
+        snoop_lr_wait := 0;
       else
-        if reserved & hold_timer > 0 then
+        if lr_holds_snoop() then
           cover "snoop held after LR" true;
-        else
+          snoop_lr_wait := snoop_lr_wait + 1;
+        end;
+        if pin_holds_snoop() then
+          cover "snoop held by a fill pin" true;
+          snoop_pin_wait := snoop_pin_wait + 1;
+        end;
+        if lr_holds_snoop() & snoop_pin_wait > 0 then
+          cover "snoop held by an LR after a pin" true;
+        end;
+        if !lr_holds_snoop() & !pin_holds_snoop() then
           cover "snoop held by a drain or LR in the pipeline" true;
         end;
         assert snoop_wait < SNOOP_WAIT_LIMIT "snoop held past its bound";
@@ -393,9 +437,14 @@ ruleset issue : IssueSelect; ext : ExternalEvent do
       end;
     end;
 
-    -- count down the hold
+    -- count down the hold and the pins
     if old_hold > 0 then
       hold_timer := old_hold - 1;
+    end;
+    for k : LineId do
+      if old_pin[k] > 0 then
+        pin_timer[k] := old_pin[k] - 1;
+      end;
     end;
 
     -- evict for a line that is not modelled
@@ -430,6 +479,9 @@ ruleset issue : IssueSelect; ext : ExternalEvent do
       else
         way[l].state := old_fill.state;
         miss[l] := MISS_NONE;
+        if PIN_FILLS then
+          pin_timer[l] := PIN_CYCLES;
+        end;
         clear_fill();
       end;
     end;
@@ -472,9 +524,9 @@ ruleset issue : IssueSelect; ext : ExternalEvent do
       drain_pending := false;
       drain_in_flight := false;
     case OP_LR:
-      -- a waiting snoop keeps its deadline
+      -- a waiting snoop is bounded by its own count of LR hold cycles
       reserved := way[DATA_LINE].state != CACHE_I;
-      if reserved & !snoop_valid then
+      if reserved then
         hold_timer := HOLD_CYCLES;
       end;
     end;
