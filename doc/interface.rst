@@ -286,7 +286,7 @@ The LSU answers every snoop with one response on the snoop response channel, in 
 
 A line that answered from a victim entry still leaves with its PutM, or has already left. The L2 must treat a PutM from a core that its directory no longer lists as the owner as stale: it discards the data and sends the PutAck as usual. A snoop that takes a dirty line out of the cache before its eviction has read it cancels that eviction, so no PutM is sent for it.
 
-A snoop to a line with a GetS or GetM in flight is answered from the state the cache holds, because the L2 sends no snoop for a line before the GrantAck of its grant. When ``SNOOP_INV`` takes the S copy of a line whose upgrade is waiting, the GetM leaves with ``holds_shared`` clear if it has not yet left the MSHRs. A GetM that already left with ``holds_shared`` set is answered with data, by the rule above, because the directory no longer lists the core as a sharer. ``SNOOP_SHARED`` leaves the S copy, and the upgrade stands.
+A snoop to a line with a GetS or GetM in flight is answered from the state the cache holds, because the L2 sends no snoop for a line before the GrantAck of its grant. When ``SNOOP_INV`` takes the S copy of a line whose upgrade is waiting, the GetM carries ``holds_shared`` clear if it was not yet offered on the request channel. A GetM that was already offered keeps ``holds_shared`` set and must be answered with data, by the rule above, because the directory no longer lists the core as a sharer. ``SNOOP_SHARED`` leaves the S copy, and the upgrade stands.
 
 The snoop ready output is high whenever the snoop port buffer (two entries) has room. The L2 must take snoop responses without waiting for any request, response or PutAck of this core.
 

@@ -237,17 +237,29 @@ Registers
    * - ``tag_set_tag_q``, ``data_bank_data_q``, bank macro select
      - none
      - 26
-   * - ``evict_resp_q`` and its valid bit
+   * - ``evict_resp_q``, ``evict_set_q`` and the valid bit
      - valid bit only
-     - 6
+     - 12
    * - ``line_slot_q``, ``tag_block_q``, ``line_done_q``
      - 0
      - 4
+   * - ``snoop_slot_q``, ``snoop_compare_q``, ``snoop_read_q``, ``snoop_result_valid_q``
+     - 0
+     - 4
+   * - ``snoop_state_q``, ``snoop_way_q``
+     - none
+     - 5
+   * - ``pin_valid_q``, ``pin_timer_q``, ``pin_next_q``
+     - 0
+     - 43
+   * - ``pin_set_q``, ``pin_way_q``
+     - none
+     - 72
    * - Total
      -
-     - 2,096
+     - 2,226
 
-Synthesis reports 2,095 registers, because the fill tag valid bit is the same signal as bit 0 of ``tag_block_q``. The SRAM contents are never relied on. After reset every line is invalid, so nothing read from a macro is used before it was written.
+The counts are taken from the RTL. Synthesis reported 2,095 registers before the snoop path and the pins were added, one fewer than the RTL count then, because the fill tag valid bit is the same signal as bit 0 of ``tag_block_q``. ``make synth`` was not run after the change. The eviction set register moved here from ``rdl_top``. The SRAM contents are never relied on. After reset every line is invalid, so nothing read from a macro is used before it was written.
 
 RAM wrappers
 ------------

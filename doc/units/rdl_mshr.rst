@@ -317,6 +317,14 @@ The testbench has its own cache model (tags, states, line data, dirty lines, rea
      - random traffic with reset in the middle, the unit must be idle afterwards and keep working
    * - ``random_s1`` to ``random_s4``
      - random traffic with backpressure, must see dirty evictions, upgrades and merges
+   * - ``snoop_victim``
+     - a dirty victim matches a snoop from its read until its PutAck, with its data, and its PutM still leaves (testbench ``rdl_mshr_snoop_tb``)
+   * - ``snoop_cancel``
+     - an eviction offered dirty and read back in S frees its victim entry and sends no PutM
+   * - ``snoop_upgrade_same_cycle``
+     - an upgrade request that meets a ``SNOOP_INV`` of its line leaves as GetM without ``holds_shared``
+   * - ``snoop_upgrade_offered``
+     - a GetM already offered keeps ``holds_shared``, the MSHR drops it, and the data grant fills the upgrade's own way
 
 The MSHRs have no flush or retire input. A flushed load's miss still completes, so flush cases do not apply to this unit.
 
@@ -325,8 +333,8 @@ Snoops
 
 The MSHRs see snoops in three places.
 
-* A ``SNOOP_INV`` that removed a line (``dc_mshr_snoop_inv_valid_i``) clears the holds-shared bit of the MSHR for that line, and drops the bit from an upgrade request for the line in the same cycle, whose pipe read the S copy before the snoop wrote I. The MSHR then asks GetM for data and fills the way it kept. A GetM held on the request channel keeps the bit it was first offered with, because the L2 answers a stale bit with data.
+* A ``SNOOP_INV`` that removed a line (``dc_mshr_snoop_inv_valid_i``) clears the holds-shared bit of the MSHR for that line, which then fills the way it kept from a GetM with data. It also drops the bit from an upgrade request for the line in the same cycle, whose pipe read the S copy before the snoop wrote I, and that request chooses a victim like any other miss. A GetM held on the request channel keeps the bit it was first offered with, because the L2 answers a stale bit with data.
 * ``mshr_coh_victim_hit_o`` marks the victim entry whose tag and set equal ``coh_mshr_snoop_line_i``, from the cycle its tag is read until its PutAck. The agent answers the snoop from ``mshr_top_victim_data_o``, and the PutM still leaves.
 * An eviction whose response state is not M frees its victim entry at once instead of sending PutM, because a snoop took the dirty data between the victim choice and the read.
 
-The proof in ``dv/formal/mshr`` holds the snoop inputs low, so it does not cover these paths. The unit testbench holds them low too. They are tested with the cache by ``tb_rdl_coh_snoop`` only for the victim entry answer (see :doc:`rdl_coh`).
+The proof in ``dv/formal/mshr`` holds the snoop inputs low, so it does not cover these paths. The random testbench holds them low too. The four ``snoop_*`` cases below test them.
