@@ -5,7 +5,6 @@ RTL_F := rtl/rdl_top.f
 SIM_F := dv/rdl_top_sim.f
 MACRO_MODELS := $(sort $(wildcard rtl/models/*.sv))
 TOP := rdl_top
-STANDALONE_UNITS := rdl_mdp rdl_rchk
 VERILATOR ?= verilator
 SLANG ?= slang
 PYTHON ?= python3
@@ -58,14 +57,6 @@ lint:
 	@if $(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) rtl/lint/rdl_top.vlt -f $(SIM_F) > $(BUILD)/logs/lint-verilator-sim.txt 2>&1; \
 	  then echo "TEST lint.verilator_sim PASS"; \
 	  else cat $(BUILD)/logs/lint-verilator-sim.txt; echo "TEST lint.verilator_sim FAIL warnings or errors"; exit 1; fi
-	@for unit in $(STANDALONE_UNITS); do \
-	  echo "lint: verilator and slang on $$unit, not yet in the top level"; \
-	  files="rtl/pkg/rdl_pkg.sv rtl/common/rdl_rf_1r1w.sv $(MACRO_MODELS) -f rtl/$${unit#rdl_}/$$unit.f"; \
-	  if $(VERILATOR) --lint-only -Wall --top-module $$unit rtl/lint/rdl_top.vlt $$files > $(BUILD)/logs/lint-$$unit.txt 2>&1 \
-	    && $(SLANG) --top $$unit $$files >> $(BUILD)/logs/lint-$$unit.txt 2>&1 && ! grep -q "warning:" $(BUILD)/logs/lint-$$unit.txt; \
-	  then echo "TEST lint.$$unit PASS"; \
-	  else cat $(BUILD)/logs/lint-$$unit.txt; echo "TEST lint.$$unit FAIL warnings or errors"; exit 1; fi; \
-	done
 	@echo "lint: slang on $(RTL_F)"
 	@if $(SLANG) --top $(TOP) -f $(RTL_F) $(MACRO_MODELS) > $(BUILD)/logs/lint-slang.txt 2>&1 && ! grep -q "warning:" $(BUILD)/logs/lint-slang.txt; \
 	  then echo "TEST lint.slang PASS"; \
