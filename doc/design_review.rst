@@ -61,12 +61,12 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Two dispatch reads and a read-modify-write update need four accesses a cycle from one-port banks, so updates are dropped and colors never relax.
      - requirement not met
      - Two 1R1W register-file banks with a bit write mask, and an update that changes nothing is not made.
-     - not yet built (predictor)
+     - ``mdp.three_ports`` and ``mdp.success_equal`` unit tests (two reads and one update in every cycle), predictor update counts in ``top.kernel_spill_loop``
    * - 11
      - A two-cycle retire check that reads the SQ shows a store's effect too late for the status latency.
      - timing failure
      - The check takes one cycle, with the two oldest uncommitted stores staged in registers.
-     - not yet built (retire checker)
+     - ``rchk.back_to_back`` unit test, ``top.retire_store_then_load`` (a store and the next load retire in consecutive cycles), the retire check paths in the ``make synth`` timing report
    * - 12
      - The plan's own fields exceed the per-unit flip-flop guides.
      - budget
