@@ -66,7 +66,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - A two-cycle retire check that reads the SQ shows a store's effect too late for the status latency.
      - timing failure
      - The check takes one cycle, with the two oldest uncommitted stores staged in registers.
-     - ``rchk.back_to_back`` unit test, ``top.retire_store_then_load`` (a store and the next load retire in consecutive cycles), the retire check paths in the ``make synth`` timing report
+     - ``rchk.back_to_back`` unit test, ``top.retire_store_then_load`` (a store and the next load retire in consecutive cycles). The check path is timed by ``make synth`` with the rest of the block but not reported on its own
    * - 12
      - The plan's own fields exceed the per-unit flip-flop guides.
      - budget
