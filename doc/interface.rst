@@ -174,7 +174,85 @@ In the cycle after a flush, a writeback can still name a discarded operation, an
 Translation context
 ~~~~~~~~~~~~~~~~~~~
 
-``core_lsu_xlate_ctx_i`` (``xlate_ctx_t``) holds the effective privilege for data accesses, the satp mode and ASID, SUM and MXR. It may change only while no memory operation is in flight. In this release only Bare mode is built. In Bare mode an address with any of bits 63:40 set raises an access fault. Under Sv39 and Sv48 a non-canonical address raises a page fault, and translation itself is not built.
+``core_lsu_xlate_ctx_i`` (``xlate_ctx_t``) holds the effective privilege for data accesses (``priv``), the satp mode and ASID (``mode``, ``asid``), SUM and MXR. It may change only while no memory operation is in flight. An access is translated when ``mode`` is ``SATP_SV39`` or ``SATP_SV48`` and ``priv`` is not ``PRIV_MACHINE``. Otherwise the physical address is VA[39:0], and an address with any of bits 63:40 set raises an access fault.
+
+A translated address must be canonical (VA[63:38] all equal under Sv39, VA[63:47] under Sv48), or the access raises a page fault. The DTLB holds 32 leaf translations of 4 KB, 2 MB and 1 GB. Each entry is tagged with its VPN, the ASID of the context that caused the walk and the PTE's G bit, and a lookup hits an entry whose page contains the address and which is global or carries the context's ASID. A 512 GB Sv48 leaf is entered as the 1 GB page that contains the access. Entries do not record the satp mode, so you must execute SFENCE.VMA after changing the mode under one ASID.
+
+A hit is checked against the leaf PTE as follows, where a load needs read permission and a store, SC or AMO (store-class) needs read and write permission. The first rule that applies decides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Condition
+     - Outcome
+   * - the walk for the page ended in a page fault, or the leaf has A clear
+     - page fault
+   * - the walk for the page ended in an access fault
+     - access fault
+   * - ``priv`` is user and U is clear, or ``priv`` is supervisor, U is set and SUM is clear
+     - page fault
+   * - load, with R clear and not (MXR set and X set)
+     - page fault
+   * - store-class, with R or W clear, or with D clear
+     - page fault
+   * - the leaf PPN has a bit set at or above PA bit 40 (PTE bits 53:38)
+     - access fault
+   * - the PMP check below fails
+     - access fault
+   * - otherwise
+     - the access proceeds with PA = {PPN above the page offset, VA page offset}
+
+A, D and the walker faults are never updated or retried by hardware. A fault is cached like a translation until SFENCE.VMA removes it, so you must execute SFENCE.VMA after making a PTE valid, setting its A or D bit, widening its permissions or changing PMP. Page faults carry cause 13 (load) or 15 (store-class) and access faults cause 5 or 7, and ``tval`` is the VA of the faulting part of the access.
+
+A miss sends one walk and parks the access until the walk returns, after which it looks the DTLB up again. Any other access that misses while a walk is in flight waits for that walk and then looks up again, so it may send the next walk. The DTLB walks speculatively, for accesses that are later flushed as well.
+
+Physical memory protection
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every access, translated or not, is checked against 16 PMP entries (``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0`` to ``pmpaddr15``, see Registers) on each doubleword part of the access. The granule is 8 bytes, so a part lies in exactly one granule. The entry with the lowest number that matches the part decides. A matching entry grants a load if its R is set and a store-class access if R and W are both set. In machine mode an entry applies only when its L bit is set, and a part that matches nothing is granted. In supervisor and user mode every matching entry applies, and a part that matches nothing fails. A failed check raises an access fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - A field
+     - Region of entry i
+   * - 0, OFF
+     - none
+   * - 1, TOR
+     - ``pmpaddr(i-1)`` x 4 <= PA < ``pmpaddr(i)`` x 4, with ``pmpaddr(-1)`` = 0 and bit 0 of both addresses taken as 0
+   * - 2, NA4
+     - not selectable; a write of 2 is stored as 0 (OFF)
+   * - 3, NAPOT
+     - ``pmpaddr(i)`` with k trailing ones covers 2^(k+3) bytes aligned to its size
+
+SFENCE.VMA
+~~~~~~~~~~
+
+SFENCE.VMA is dispatched and issued as described under Dispatch. After its commit the store buffer drains every older store, then the DTLB removes the entries that match the operands and discards any walk in flight, and the SFENCE.VMA writes back. No load or store younger than the SFENCE.VMA enters a pipe before that writeback, so each of them translates with the new page tables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - ``rs1``
+     - ``rs2``
+     - Entries removed
+   * - ``x0``
+     - ``x0``
+     - every entry
+   * - ``x0``
+     - given
+     - every non-global entry whose ASID equals ``rs2`` bits 15:0
+   * - given
+     - ``x0``
+     - every entry whose page contains the VA in ``rs1``, global or not
+   * - given
+     - given
+     - every non-global entry whose page contains the VA in ``rs1`` and whose ASID equals ``rs2`` bits 15:0
+
+The page of an entry is compared with VA bits 47:12 of ``rs1`` at the entry's page size. Cached faults are non-global 4 KB entries and are removed by the same rules. The response to a discarded walk is dropped, and an access that waited on it looks the DTLB up again.
 
 CSR access
 ~~~~~~~~~~
@@ -211,14 +289,40 @@ Page-table walker
    * - Signal
      - Dir
      - Meaning
-   * - ``lsu_ptw_req_valid_o``, ``lsu_ptw_req_o``, ``ptw_lsu_req_ready_i``
-     - out, out, in
-     - ``walk_req_t``: ``vpn``, ``is_store``
-   * - ``ptw_lsu_resp_valid_i``, ``ptw_lsu_resp_i``
+   * - ``lsu_ptw_req_valid_o``
+     - out
+     - walk request valid
+   * - ``lsu_ptw_req_o``
+     - out
+     - ``walk_req_t``: ``vpn`` (VA bits 47:12), ``is_store``
+   * - ``ptw_lsu_req_ready_i``
+     - in
+     - request taken
+   * - ``ptw_lsu_resp_valid_i``
+     - in
+     - walk response valid, one cycle per walk
+   * - ``ptw_lsu_resp_i``
      - in
      - ``walk_resp_t``: ``pte``, ``level``, ``page_fault``, ``access_fault``
 
-The walker port is not active in this release. The request valid stays low and a response is ignored.
+A request is held, unchanged, until a cycle in which ready is high. The LSU has at most one walk outstanding: it sends no request from the cycle a request is taken until the cycle after its response. You must answer each taken request with exactly one response, at least one cycle later, and never send a response without a request. Ready may be low for any number of cycles.
+
+The walker walks the page table of the current satp (``mode`` of the translation context) for the address whose VA bits 47:12 are ``vpn``. Under Sv39 only ``vpn`` bits 26:0 are used. ``is_store`` is set when the access that missed was store-class. It is a hint only, because the answer serves every later access to the page, so it must not change the response.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Response
+     - Meaning
+   * - ``page_fault``
+     - the walk found an invalid PTE (V clear, or W set with R clear), a reserved bit set (bits 63:54), a pointer at level 0, or a misaligned superpage leaf
+   * - ``access_fault``
+     - a PTE read failed its PMP or physical address check
+   * - neither
+     - ``pte`` is the leaf PTE (V set, R or X set) and ``level`` is its level: 0 for 4 KB, 1 for 2 MB, 2 for 1 GB, 3 for 512 GB (Sv48 only)
+
+At most one of ``page_fault`` and ``access_fault`` is set. The walker checks nothing of the leaf beyond the table above: the LSU checks A, D, U, R, W, X and the PA width itself, and a leaf with A clear is valid to return. The walker sets no A or D bit.
 
 Cluster ports
 -------------
@@ -275,14 +379,22 @@ The LSU owns the CSRs below. An access to any other address answers with ``error
      - ``rdl_mdpmon``
      - ``0x0010_0040``
      - bits 15:0 port monitor window in cycles, bits 31:16 threshold in idle slots
-   * - ``0x3A0``, ``0x3A2``
-     - ``pmpcfg0``, ``pmpcfg2``
+   * - ``0x3A0``
+     - ``pmpcfg0``
      - 0
-     - PMP is not built in this release; reads return 0 and writes are ignored
+     - configuration bytes of PMP entries 0 to 7, byte n for entry n
+   * - ``0x3A2``
+     - ``pmpcfg2``
+     - 0
+     - configuration bytes of PMP entries 8 to 15, byte n for entry 8+n
    * - ``0x3B0`` to ``0x3BF``
      - ``pmpaddr0`` to ``pmpaddr15``
      - 0
-     - as above
+     - bits 37:0 PA bits 39:2 of the region, bits 63:38 read 0
+
+Each PMP configuration byte holds R (bit 0), W (bit 1), X (bit 2), A (bits 4:3) and L (bit 7). Bits 6:5 read 0. A write of A = 2 (NA4) stores 0, and a write with W set and R clear stores W clear. X is stored and read back, but data accesses do not use it. While the entry's A field is OFF or TOR, bit 0 of its ``pmpaddr`` reads 0. The stored bit is kept, and is used again if the entry becomes NAPOT.
+
+A set L bit locks its entry until reset. A write to a locked configuration byte leaves that byte unchanged while the other bytes of the register are written, and a write to a locked entry's ``pmpaddr`` is ignored. When entry i+1 is locked and its A field is TOR, a write to ``pmpaddr(i)`` is ignored as well. A write takes effect for accesses in DATA from the third cycle after the request cycle, so you must not change PMP while a memory operation is in flight.
 
 The predictor sweep takes 64 cycles. It runs from the first cycle after reset, and from the third cycle after the request cycle of a write that sets bit 8 (a write during a sweep starts it again). A read reports the sweep state of the cycle after its request. Write ``0x103`` to clear the table without changing the mode. Dispatch ready is low while the sweep runs, and the other ports keep working.
 
@@ -315,3 +427,11 @@ Meeting on one address or resource
      - they may perform in any order; both return the same value when no store intervenes in program order
    * - misses to the same line
      - they share one MSHR, so at most one request per line is outstanding
+   * - two accesses miss the DTLB in one cycle
+     - the access in pipe 0 sends the walk when no walk is in flight; the other waits for it and looks up again
+   * - accesses miss the DTLB on one page
+     - one walk is sent, and the others hit the new entry when they look up again
+   * - a walk response and an SFENCE.VMA in one cycle
+     - the response is dropped and the SFENCE.VMA completes
+   * - a walk response and a lookup of its page in one cycle
+     - the lookup misses and waits, and hits when it looks up again

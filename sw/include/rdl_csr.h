@@ -27,4 +27,23 @@
 #define RDL_MDPMON_THRESHOLD_MASK 0xFFFFu
 #define RDL_MDPMON_RESET 0x00100040u
 
+/* PMP configuration byte of entry n, in pmpcfg0 (n < 8) or pmpcfg2 */
+#define RDL_PMPCFG_CSR(n) ((n) < 8u ? RDL_CSR_PMPCFG0 : RDL_CSR_PMPCFG2)
+#define RDL_PMPCFG_SHIFT(n) (((n) & 7u) * 8u)
+#define RDL_PMPCFG_R (1u << 0)
+#define RDL_PMPCFG_W (1u << 1)
+#define RDL_PMPCFG_X (1u << 2)
+#define RDL_PMPCFG_A_SHIFT 3u
+#define RDL_PMPCFG_A_MASK 0x3u
+#define RDL_PMPCFG_A_OFF 0u
+#define RDL_PMPCFG_A_TOR 1u
+/* NA4 is not selectable and is stored as OFF */
+#define RDL_PMPCFG_A_NAPOT 3u
+#define RDL_PMPCFG_L (1u << 7)
+
+/* pmpaddr holds PA bits 39:2; the granule is 8 bytes */
+#define RDL_PMPADDR_MASK 0x3FFFFFFFFFull
+#define RDL_PMP_ENTRIES 16u
+#define RDL_PMP_GRANULE 8u
+
 #endif
