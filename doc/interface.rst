@@ -150,6 +150,55 @@ A load's status is final once every older store has retired and been checked aga
 
 When ``replay_valid`` is high, the load at ``replay_index`` must not retire. You flush from that load, inclusive, and dispatch it and everything younger again. A load replays when a retiring older store wrote a byte that differs from the byte the load read, or when its line was evicted after it performed and it was not the oldest unretired load at that time. An eviction that arrives after a load became ready withdraws its readiness within two cycles. In conservative mode a load never reads a wrong value, because it performs only when every older store address is known, but it can still replay after an eviction.
 
+Atomics, fences and SFENCE.VMA
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+LR, SC, AMOs, FENCE and SFENCE.VMA are performed by the LSU only after you commit them. Their retire is the commit, and you must retire nothing younger before the committed operation has written back, so at most one of them is committed and waiting at any time. You may commit such an operation when it is the oldest unretired operation, its LQ pointer is older than ``ready_index``, and (SC, AMO and SFENCE.VMA only) its data operand was issued at least one cycle earlier. ``ready_index`` passes an LR, SC or AMO once its address has been translated without fault, and a FENCE or SFENCE.VMA once its address operand (SFENCE.VMA only) has arrived. An operation that wrote back an exception is never committed. The retire of an LR, SC, AMO or SFENCE.VMA names both its LQ and its SQ entry, and that of a FENCE names its LQ entry.
+
+Every committed operation writes back exactly once after its commit, and never before it unless it faults. The outcome of each kind is given below. The ``aq`` and ``rl`` bits are accepted on every atomic and change no result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Operation
+     - Performed
+     - ``data`` written back
+   * - LR.W, LR.D
+     - reads memory and sets the reservation
+     - the loaded value, sign-extended from 32 bits for LR.W
+   * - SC.W, SC.D
+     - writes ``rs2`` when it holds the reservation, and clears the reservation
+     - 0 on success, 1 on failure
+   * - AMO*.W, AMO*.D
+     - reads memory, writes the result of the operation on the old value and ``rs2``
+     - the old memory value, sign-extended from 32 bits for .W
+   * - FENCE, FENCE.TSO
+     - orders as below
+     - 0
+   * - SFENCE.VMA
+     - invalidates DTLB entries as below
+     - 0
+
+An LR, SC or AMO must be naturally aligned. A misaligned one writes back address-misaligned when its address is issued (cause 4 for LR, cause 6 for SC and AMOs) with the virtual address in ``data``, and it is not performed. Page and access faults are reported in the same way, with the load cause for LR and the store cause for SC and AMOs. A .W operation reads and writes the four bytes at its address, and the operand is the low 32 bits of ``rs2``. AMOMIN and AMOMAX compare as signed numbers of the operation's width, AMOMINU and AMOMAXU as unsigned ones.
+
+An atomic is performed after every older store has been written into the L1, with the line held in M, and no snoop can come between its read and its write. A load younger than an SC or AMO that overlaps the atomic's bytes never takes data from the atomic's operand. It waits until the atomic has written the L1 and then reads the new value. A load younger than an LR is not held.
+
+Reservation
+~~~~~~~~~~~
+
+The reservation granule is the aligned 64-byte line. An LR sets the reservation to its line and replaces any earlier one. An SC succeeds only when a reservation is valid and covers the SC's address. Every SC clears the reservation, whether it succeeds or fails, and an SC that fails writes nothing. The reservation is also cleared by reset, by a snoop that invalidates the line, and by the eviction of the line from the L1. A store of this core to the reserved line does not clear it, so an SC after LR, SW to the same line, SC succeeds. An SC to a line other than the reserved one fails.
+
+FENCE
+~~~~~
+
+A FENCE with W in its predecessor set and R in its successor set writes back only after every store older than it has been written into the L1, and no load younger than it performs before that writeback. Every other FENCE, and FENCE.TSO, writes back without waiting for the store buffer. They need no action, because loads that performed out of order are caught by the invalidation marks and replayed, and stores leave the LSU only after they retire, so R-to-R, R-to-W and W-to-W order hold for every FENCE. FENCE.TSO does not order W before R, as RISC-V defines. The I and O bits are ignored, because this release has no I/O accesses.
+
+SFENCE.VMA
+~~~~~~~~~~
+
+An SFENCE.VMA waits until every store older than it has been written into the L1. It then invalidates the matching DTLB entries, discards a walk in flight, and writes back. No load or store address younger than it is translated before that writeback. ``rs1`` is taken whole and never faults, and only its page number (bits 47:12) is used. When ``fence_pred`` bit 0 is set, only entries that map the page of ``rs1`` are invalidated. When bit 1 is set, only entries of the ASID in bits 15:0 of ``rs2`` are invalidated, and global entries are kept. With neither bit every entry is invalidated.
+
 Flush
 ~~~~~
 
@@ -315,3 +364,13 @@ Meeting on one address or resource
      - they may perform in any order; both return the same value when no store intervenes in program order
    * - misses to the same line
      - they share one MSHR, so at most one request per line is outstanding
+   * - AMO or SC and a younger load to the same bytes
+     - the load returns the value the atomic wrote (for a failed SC, the value before it)
+   * - LR, a store of this core to the line, then SC
+     - the SC succeeds when nothing else cleared the reservation
+   * - SC to a line other than the reserved one
+     - the SC fails, writes nothing and clears the reservation
+   * - a snoop and an LR, SC or AMO to one line
+     - the snoop is answered either before the atomic's read or after its write, never between them
+   * - FENCE with W before and R after, an older store and a younger load to the same bytes
+     - the load returns the store's value, read from the L1 after the store was written
