@@ -2,6 +2,7 @@ rtl/pkg/rdl_pkg.sv
 rtl/rchk/rdl_rchk_pkg.sv
 rtl/mdp/rdl_mdp_pkg.sv
 rtl/lq/rdl_lq_pkg.sv
+rtl/agu/rdl_agu_pkg.sv
 rtl/common/rdl_fifo.sv
 rtl/common/rdl_sram_1p.sv
 rtl/common/rdl_rf_1r1w.sv
@@ -12,6 +13,10 @@ rtl/sq/rdl_sq.sv
 rtl/sb/rdl_sb.sv
 rtl/agu/rdl_agu_addr.sv
 rtl/agu/rdl_agu_outcome.sv
+rtl/agu/rdl_agu_slot.sv
+rtl/agu/rdl_agu_tag.sv
+rtl/agu/rdl_agu_data.sv
+rtl/agu/rdl_agu_wb.sv
 rtl/agu/rdl_agu.sv
 rtl/tlb/rdl_tlb.sv
 rtl/dc/rdl_dc_tag_copy.sv

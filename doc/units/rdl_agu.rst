@@ -3,7 +3,7 @@ rdl_agu
 
 ``rdl_agu`` holds the two address pipes of Ronda-LSU. Each pipe carries one operation per stage through AG, TAG, DATA and WB, and the WB register of each pipe is the writeback port register seen by the core. An operation is a load, a store address or a store buffer drain. Drains run on pipe 0 only, and at most one drain is in the pipes at a time.
 
-The unit is built from three modules:
+The unit is built from these modules:
 
 .. list-table::
    :header-rows: 1
@@ -12,11 +12,21 @@ The unit is built from three modules:
    * - Module
      - Contents
    * - ``rdl_agu``
-     - slot arbitration, parking, the pipe registers, TAG requests, results and the writeback port
+     - the ports, the links between the stages and the line marks
+   * - ``rdl_agu_slot``
+     - AG: fresh operands, replay candidates, slot arbitration, parking, grants, tag reads and TLB lookups
+   * - ``rdl_agu_tag``
+     - the TAG register of both pipes, bank and forwarding requests, the store race check
+   * - ``rdl_agu_data``
+     - the DATA register of both pipes, outcomes and miss requests
+   * - ``rdl_agu_wb``
+     - the WB register of both pipes, results, the drain write and the writeback port
    * - ``rdl_agu_addr``
      - 64-bit address add, range and doubleword checks for one fresh operand (two instances)
    * - ``rdl_agu_outcome``
      - DATA stage decision, alignment and extension for one pipe (two instances)
+
+The stage payload structures and the pointer helpers are in the package ``rdl_agu_pkg``.
 
 The file list is ``rtl/agu/rdl_agu.f``. Assertions are in ``rtl/assert/rdl_agu_checker.sv``, which binds itself to every ``rdl_agu`` instance.
 

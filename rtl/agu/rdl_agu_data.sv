@@ -1,0 +1,180 @@
+// Address pipe DATA stage
+
+module rdl_agu_data
+  import rdl_pkg::*;
+  import rdl_agu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Operations from TAG
+    input logic [PIPE_COUNT-1:0] tag_load_live_i,
+    input logic [PIPE_COUNT-1:0] tag_store_live_i,
+    input logic tag_drain_valid_i,
+    input data_stage_t [PIPE_COUNT-1:0] tag_next_i,
+
+    // Flush
+    input logic   top_agu_flush_valid_i,
+    input flush_t top_agu_flush_i,
+
+    // Answers
+    input logic [PIPE_COUNT-1:0] tlb_agu_pmp_fault_data_i,
+    input data_t [PIPE_COUNT-1:0] dc_agu_read_data_i,
+    input fwd_resp_t [PIPE_COUNT-1:0] sq_agu_fwd_data_i,
+    input fwd_resp_t [PIPE_COUNT-1:0] sb_agu_fwd_data_i,
+
+    // Misses
+    output logic [PIPE_COUNT-1:0] agu_mshr_req_valid_data_o,
+    output mshr_req_t [PIPE_COUNT-1:0] agu_mshr_req_data_o,
+    input mshr_resp_t [PIPE_COUNT-1:0] mshr_agu_resp_data_i,
+
+    // Line marks
+    output logic [PIPE_COUNT-1:0] line_valid_o,
+    output line_addr_t [PIPE_COUNT-1:0] line_o,
+    input logic [PIPE_COUNT-1:0] line_mark_i,
+
+    // Operations entering WB
+    output logic [PIPE_COUNT-1:0] data_load_live_o,
+    output logic [PIPE_COUNT-1:0] data_store_live_o,
+    output logic data_drain_valid_o,
+    output logic [PIPE_COUNT-1:0] data_port_valid_o,
+    output wb_stage_t [PIPE_COUNT-1:0] data_next_o
+);
+
+  logic [PIPE_COUNT-1:0] data_load_valid_q;
+  logic [PIPE_COUNT-1:0] data_store_valid_q;
+  logic data_drain_valid_q;
+  data_stage_t [PIPE_COUNT-1:0] data_q;
+
+  // TAG to DATA
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_load_valid_q  <= '0;
+      data_store_valid_q <= '0;
+      data_drain_valid_q <= 1'b0;
+    end else begin
+      data_load_valid_q  <= tag_load_live_i;
+      data_store_valid_q <= tag_store_live_i;
+      data_drain_valid_q <= tag_drain_valid_i;
+    end
+  end
+
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_data_payload
+    always_ff @(posedge clk_i) begin
+      if (tag_load_live_i[pipe] || tag_store_live_i[pipe] || ((pipe == DRAIN_PIPE) && tag_drain_valid_i)) begin
+        data_q[pipe] <= tag_next_i[pipe];
+      end
+    end
+  end
+
+  // DATA stage
+
+  logic [PIPE_COUNT-1:0] data_load_live;
+  logic [PIPE_COUNT-1:0] data_store_live;
+  logic [PIPE_COUNT-1:0] data_drain;
+  logic [PIPE_COUNT-1:0] data_port_valid;
+  wb_stage_t [PIPE_COUNT-1:0] data_next;
+
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_data
+    data_stage_t stage;
+    paddr_t paddr;
+    logic exception;
+    exc_cause_e cause;
+    logic done;
+    logic miss;
+    wait_t wait_on;
+    data_t value;
+    fwd_resp_t sq_answer;
+
+    assign stage = data_q[pipe];
+    assign paddr = {stage.ppn, stage.vaddr[PAGE_OFFSET_WIDTH-1:0]};
+
+    // Drop operations the flush removes
+    assign data_load_live[pipe] = data_load_valid_q[pipe] && !(top_agu_flush_valid_i && lq_younger(
+        stage.index, top_agu_flush_i.lq_index
+    ));
+    assign data_store_live[pipe] = data_store_valid_q[pipe]
+        && !(top_agu_flush_valid_i && sq_younger(
+        stage.index, top_agu_flush_i.sq_index
+    ));
+    assign data_drain[pipe] = (pipe == DRAIN_PIPE) && data_drain_valid_q;
+
+    // Retry a load that met a store address in flight
+    always_comb begin
+      sq_answer = sq_agu_fwd_data_i[pipe];
+      if (stage.store_race) begin
+        sq_answer.overlap = 1'b1;
+        sq_answer.hit = 1'b0;
+        sq_answer.wait_on = '{kind: WAIT_RETRY, id: '0};
+      end
+    end
+
+    rdl_agu_outcome u_outcome (
+        .drain_i(data_drain[pipe]),
+        .store_i(data_store_valid_q[pipe]),
+        .exception_i(stage.exception),
+        .cause_i(stage.cause),
+        .walk_wait_i(stage.walk_wait),
+        .offset_i(paddr[DW_OFFSET_WIDTH-1:0]),
+        .size_i(stage.size),
+        .is_unsigned_i(stage.is_unsigned),
+        .hit_i(stage.lookup.hit),
+        .state_i(stage.lookup.state),
+        .bank_grant_i(stage.bank_grant),
+        .pmp_fault_i(tlb_agu_pmp_fault_data_i[pipe]),
+        .bank_data_i(dc_agu_read_data_i[pipe]),
+        .sq_answer_i(sq_answer),
+        .sb_answer_i(sb_agu_fwd_data_i[pipe]),
+        .mshr_answer_i(mshr_agu_resp_data_i[pipe]),
+        .exception_o(exception),
+        .cause_o(cause),
+        .done_o(done),
+        .miss_o(miss),
+        .wait_on_o(wait_on),
+        .value_o(value)
+    );
+
+    // Request an MSHR on a miss
+    assign agu_mshr_req_valid_data_o[pipe] = miss && (data_load_live[pipe] || data_drain[pipe]);
+    assign agu_mshr_req_data_o[pipe] = '{
+            line_addr: paddr[PADDR_WIDTH-1:LINE_OFFSET_WIDTH],
+            want_m: data_drain[pipe],
+            holds_shared: data_drain[pipe] && stage.lookup.hit && (stage.lookup.state == MESI_S),
+            shared_way: stage.lookup.way
+        };
+
+    assign data_port_valid[pipe] = (data_load_live[pipe] || data_store_live[pipe])
+        && (done || exception);
+
+    assign data_next[pipe] = '{
+            index: stage.index,
+            rob_tag: stage.rob_tag,
+            done: done,
+            exception: exception,
+            cause: cause,
+            wait_on: wait_on,
+            paddr: paddr,
+            mask: stage.mask,
+            way: stage.lookup.way,
+            data: exception ? stage.vaddr : (data_store_valid_q[pipe] ? '0 : value),
+            marked: stage.marked || line_mark_i[pipe],
+            issue_color: stage.issue_color,
+            ordered: stage.ordered
+        };
+  end
+
+  assign data_load_live_o = data_load_live;
+  assign data_store_live_o = data_store_live;
+  assign data_drain_valid_o = data_drain_valid_q;
+  assign data_port_valid_o = data_port_valid;
+  assign data_next_o = data_next;
+
+  // Offer the line of each load for marking
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_mark
+    assign line_valid_o[pipe] = data_load_valid_q[pipe];
+    assign line_o[pipe] = {
+      data_q[pipe].ppn, data_q[pipe].vaddr[PAGE_OFFSET_WIDTH-1:LINE_OFFSET_WIDTH]
+    };
+  end
+
+endmodule

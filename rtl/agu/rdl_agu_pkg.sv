@@ -1,0 +1,94 @@
+// Address pipe stage types
+
+package rdl_agu_pkg;
+
+  import rdl_pkg::*;
+
+  localparam int unsigned DRAIN_PIPE = 0;
+  localparam int unsigned CANDIDATE_COUNT = PIPE_COUNT;
+  localparam int unsigned BYTE_WIDTH = 8;
+
+  // Operation entering TAG
+  typedef struct packed {
+    logic [QUEUE_PTR_WIDTH-1:0] index;
+    rob_tag_t rob_tag;
+    mem_size_e size;
+    logic is_unsigned;
+    sq_ptr_t sq_boundary;
+    logic exception;
+    exc_cause_e cause;
+    data_t vaddr;
+    byte_mask_t mask;
+    color_t issue_color;
+    logic ordered;
+  } tag_stage_t;
+
+  // Operation entering DATA
+  typedef struct packed {
+    logic [QUEUE_PTR_WIDTH-1:0] index;
+    rob_tag_t rob_tag;
+    mem_size_e size;
+    logic is_unsigned;
+    logic exception;
+    exc_cause_e cause;
+    logic walk_wait;
+    data_t vaddr;
+    logic [PPN_WIDTH-1:0] ppn;
+    byte_mask_t mask;
+    dc_lookup_t lookup;
+    logic bank_grant;
+    logic store_race;
+    logic marked;
+    color_t issue_color;
+    logic ordered;
+  } data_stage_t;
+
+  // Operation in the writeback port register
+  typedef struct packed {
+    logic [QUEUE_PTR_WIDTH-1:0] index;
+    rob_tag_t rob_tag;
+    logic done;
+    logic exception;
+    exc_cause_e cause;
+    wait_t wait_on;
+    paddr_t paddr;
+    byte_mask_t mask;
+    way_index_t way;
+    data_t data;
+    logic marked;
+    color_t issue_color;
+    logic ordered;
+  } wb_stage_t;
+
+  function automatic logic lq_younger(logic [QUEUE_PTR_WIDTH-1:0] index, lq_ptr_t flush_index);
+    return !lq_ptr_older(lq_ptr_t'(index), flush_index);
+  endfunction
+
+  function automatic logic sq_younger(logic [QUEUE_PTR_WIDTH-1:0] index, sq_ptr_t flush_index);
+    return !sq_ptr_older(sq_ptr_t'(index), flush_index);
+  endfunction
+
+  // Every store older than the boundary has a known address. Forwarding then gives the load
+  // its final value, so the retire check need not hold it back.
+  function automatic logic stores_known(logic unknown_valid, sq_ptr_t unknown, sq_ptr_t boundary);
+    return !unknown_valid || !sq_ptr_older(unknown, boundary);
+  endfunction
+
+  function automatic logic state_owned(mesi_e state);
+    return (state == MESI_E) || (state == MESI_M);
+  endfunction
+
+  // Widen a parked VA, which passed the range check when it was parked
+  function automatic data_t widen_vaddr(addr_t addr, logic translate);
+    return translate ? {{(XLEN - ADDR_WIDTH) {addr[ADDR_WIDTH-1]}}, addr} : XLEN'(addr);
+  endfunction
+
+  function automatic data_t expand_mask(byte_mask_t mask);
+    data_t expanded;
+    for (int unsigned byte_index = 0; byte_index < DW_BYTES; byte_index++) begin
+      expanded[byte_index*BYTE_WIDTH+:BYTE_WIDTH] = {BYTE_WIDTH{mask[byte_index]}};
+    end
+    return expanded;
+  endfunction
+
+endpackage

@@ -1,0 +1,469 @@
+// Address pipe slot arbitration
+
+module rdl_agu_slot
+  import rdl_pkg::*;
+  import rdl_agu_pkg::*;
+#(
+    localparam int unsigned IDLE_WIDTH = $clog2(PIPE_COUNT + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Fresh operands from the port register
+    input logic [PIPE_COUNT-1:0] top_agu_issue_valid_ag_i,
+    input addr_issue_t [PIPE_COUNT-1:0] top_agu_issue_ag_i,
+    input xlate_ctx_t top_agu_xlate_ctx_i,
+
+    // Flush
+    input logic   top_agu_flush_valid_i,
+    input flush_t top_agu_flush_i,
+
+    // Load queue
+    output lq_ptr_t [PIPE_COUNT-1:0] agu_lq_info_index_ag_o,
+    input lq_info_t [PIPE_COUNT-1:0] lq_agu_info_ag_i,
+    input logic [PIPE_COUNT-1:0] lq_agu_issue_valid_ag_i,
+    input lq_issue_t [PIPE_COUNT-1:0] lq_agu_issue_ag_i,
+    output logic [PIPE_COUNT-1:0] agu_lq_issue_grant_ag_o,
+    output logic [PIPE_COUNT-1:0] agu_lq_park_valid_ag_o,
+    output park_t [PIPE_COUNT-1:0] agu_lq_park_ag_o,
+
+    // Color eligibility and port monitor
+    input entry_color_t [PIPE_COUNT-1:0] lq_agu_color_ag_i,
+    input logic lq_agu_color_held_ag_i,
+    input logic mdp_agu_color_enable_i,
+    input color_t mdp_agu_global_color_i,
+    output logic [IDLE_WIDTH-1:0] agu_mdp_idle_slots_ag_o,
+
+    // Store queue
+    output sq_ptr_t [PIPE_COUNT-1:0] agu_sq_info_index_ag_o,
+    input sq_info_t [PIPE_COUNT-1:0] sq_agu_info_ag_i,
+    input logic sq_agu_issue_valid_ag_i,
+    input sq_issue_t sq_agu_issue_ag_i,
+    output logic agu_sq_issue_grant_ag_o,
+    output logic [PIPE_COUNT-1:0] agu_sq_park_valid_ag_o,
+    output park_t [PIPE_COUNT-1:0] agu_sq_park_ag_o,
+    input logic sq_agu_oldest_unknown_valid_i,
+    input sq_ptr_t sq_agu_oldest_unknown_i,
+
+    // Store buffer drain
+    input logic sb_agu_drain_valid_ag_i,
+    input logic sb_agu_drain_urgent_ag_i,
+    input sb_drain_req_t sb_agu_drain_ag_i,
+    output logic agu_sb_drain_grant_ag_o,
+    input logic drain_busy_i,
+
+    // Tag reads and TLB lookups
+    input logic [PIPE_COUNT-1:0] dc_agu_tag_block_ag_i,
+    output logic [PIPE_COUNT-1:0] agu_dc_tag_read_valid_ag_o,
+    output set_index_t [PIPE_COUNT-1:0] agu_dc_tag_read_set_ag_o,
+    output logic [PIPE_COUNT-1:0] agu_tlb_lookup_valid_ag_o,
+    output addr_t [PIPE_COUNT-1:0] agu_tlb_lookup_addr_ag_o,
+    output logic [PIPE_COUNT-1:0] agu_tlb_lookup_store_ag_o,
+
+    // Winners entering TAG
+    output logic [PIPE_COUNT-1:0] ag_load_o,
+    output logic [PIPE_COUNT-1:0] ag_store_o,
+    output logic ag_drain_o,
+    output tag_stage_t [PIPE_COUNT-1:0] ag_stage_o
+);
+
+  localparam int unsigned DRAIN_WAIT_WIDTH = 3;
+  localparam logic [DRAIN_WAIT_WIDTH-1:0] DRAIN_WAIT_LIMIT = 3'd7;
+
+  logic [DRAIN_WAIT_WIDTH-1:0] drain_wait_count_q;
+  logic [DRAIN_WAIT_WIDTH-1:0] drain_wait_count_d;
+
+  logic translate;
+  logic sv48;
+
+  logic [PIPE_COUNT-1:0] fresh_load;
+  logic [PIPE_COUNT-1:0] fresh_live;
+  logic [PIPE_COUNT-1:0] fresh_fault;
+  logic [PIPE_COUNT-1:0] fresh_eligible;
+  logic [PIPE_COUNT-1:0] fresh_ordered;
+  data_t [PIPE_COUNT-1:0] fresh_vaddr;
+  exc_cause_e [PIPE_COUNT-1:0] fresh_cause;
+  mem_opcode_t [PIPE_COUNT-1:0] fresh_opcode;
+  tag_stage_t [PIPE_COUNT-1:0] fresh_stage;
+
+  logic sq_replay_live;
+  tag_stage_t sq_replay_stage;
+  logic [CANDIDATE_COUNT-1:0] lq_replay_live;
+  logic [CANDIDATE_COUNT-1:0] lq_replay_ordered;
+  tag_stage_t [CANDIDATE_COUNT-1:0] lq_replay_stage;
+
+  logic drain_ready;
+  logic drain_first;
+  tag_stage_t drain_stage;
+
+  logic [PIPE_COUNT-1:0] pipe_taken;
+  logic [PIPE_COUNT-1:0] select_fresh;
+  logic [PIPE_COUNT-1:0] select_sq;
+  logic [CANDIDATE_COUNT-1:0][PIPE_COUNT-1:0] select_lq;
+  logic select_drain;
+  logic store_placed;
+  logic load_placed;
+
+  logic [PIPE_COUNT-1:0] ag_load;
+  logic [PIPE_COUNT-1:0] ag_store;
+  logic ag_drain;
+  tag_stage_t [PIPE_COUNT-1:0] ag_stage;
+
+  // Decode the translation context
+  assign translate = (top_agu_xlate_ctx_i.priv != PRIV_MACHINE)
+      && (top_agu_xlate_ctx_i.mode != SATP_BARE);
+  assign sv48 = top_agu_xlate_ctx_i.mode == SATP_SV48;
+
+  // Add and check the fresh operands
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_fresh
+    addr_issue_t issue;
+    // The predictor index serves the predicted modes only
+    // verilator lint_off UNUSEDSIGNAL
+    lq_info_t lq_info;
+    sq_info_t sq_info;
+    // verilator lint_on UNUSEDSIGNAL
+    rob_tag_t rob_tag;
+    logic lq_flushed;
+    logic sq_flushed;
+
+    assign issue = top_agu_issue_ag_i[pipe];
+    assign lq_info = lq_agu_info_ag_i[pipe];
+    assign sq_info = sq_agu_info_ag_i[pipe];
+
+    // Read the entry fields
+    assign agu_lq_info_index_ag_o[pipe] = lq_ptr_t'(issue.index);
+    assign agu_sq_info_index_ag_o[pipe] = sq_ptr_t'(issue.index);
+
+    assign fresh_load[pipe] = issue.target == QUEUE_LQ;
+    assign fresh_opcode[pipe] = fresh_load[pipe] ? lq_info.opcode : sq_info.opcode;
+    assign rob_tag = fresh_load[pipe] ? lq_info.rob_tag : sq_info.rob_tag;
+
+    rdl_agu_addr u_addr (
+        .base_i(issue.base),
+        .offset_i(issue.offset),
+        .size_i(fresh_opcode[pipe].size),
+        .store_i(!fresh_load[pipe]),
+        .translate_i(translate),
+        .sv48_i(sv48),
+        .vaddr_o(fresh_vaddr[pipe]),
+        .exception_o(fresh_fault[pipe]),
+        .cause_o(fresh_cause[pipe])
+    );
+
+    // Drop operands the flush removes
+    assign lq_flushed = top_agu_flush_valid_i && lq_younger(issue.index, top_agu_flush_i.lq_index);
+    assign sq_flushed = top_agu_flush_valid_i && sq_younger(issue.index, top_agu_flush_i.sq_index);
+    assign fresh_live[pipe] = top_agu_issue_valid_ag_i[pipe]
+        && !(fresh_load[pipe] ? lq_flushed : sq_flushed);
+
+    // Eligible when older store addresses are known, or by color
+    assign fresh_eligible[pipe] = !fresh_load[pipe] || !sq_agu_oldest_unknown_valid_i
+        || !sq_ptr_older(
+        sq_agu_oldest_unknown_i, lq_info.sq_boundary
+    ) || (mdp_agu_color_enable_i && lq_agu_color_ag_i[pipe].valid &&
+          (lq_agu_color_ag_i[pipe].color <= mdp_agu_global_color_i));
+    assign fresh_ordered[pipe] = fresh_load[pipe] && stores_known(
+        sq_agu_oldest_unknown_valid_i, sq_agu_oldest_unknown_i, lq_info.sq_boundary
+    );
+
+    assign fresh_stage[pipe] = '{
+            index: issue.index,
+            rob_tag: rob_tag,
+            size: fresh_opcode[pipe].size,
+            is_unsigned: fresh_opcode[pipe].is_unsigned,
+            sq_boundary: lq_info.sq_boundary,
+            exception: fresh_fault[pipe],
+            cause: fresh_cause[pipe],
+            vaddr: fresh_vaddr[pipe],
+            mask: size_byte_mask(fresh_opcode[pipe].size, fresh_vaddr[pipe][DW_OFFSET_WIDTH-1:0]),
+            issue_color: mdp_agu_global_color_i,
+            ordered: fresh_ordered[pipe]
+        };
+
+    // Park losers with their VA
+    assign agu_lq_park_valid_ag_o[pipe] = fresh_live[pipe] && !fresh_fault[pipe]
+        && !select_fresh[pipe] && fresh_load[pipe];
+    assign agu_sq_park_valid_ag_o[pipe] = fresh_live[pipe] && !fresh_fault[pipe]
+        && !select_fresh[pipe] && !fresh_load[pipe];
+    assign agu_lq_park_ag_o[pipe] = '{
+            index: issue.index,
+            addr: fresh_vaddr[pipe][ADDR_WIDTH-1:0],
+            addr_fault: 1'b0
+        };
+    assign agu_sq_park_ag_o[pipe] = agu_lq_park_ag_o[pipe];
+  end
+
+  // Drop flushed replay candidates
+  assign sq_replay_live = sq_agu_issue_valid_ag_i && !(top_agu_flush_valid_i && !sq_ptr_older(
+      sq_agu_issue_ag_i.index, top_agu_flush_i.sq_index
+  ));
+
+  assign sq_replay_stage = '{
+          index: QUEUE_PTR_WIDTH'(sq_agu_issue_ag_i.index),
+          rob_tag: sq_agu_issue_ag_i.info.rob_tag,
+          size: sq_agu_issue_ag_i.info.opcode.size,
+          is_unsigned: sq_agu_issue_ag_i.info.opcode.is_unsigned,
+          sq_boundary: sq_agu_issue_ag_i.index,
+          exception: 1'b0,
+          cause: CAUSE_STORE_ACCESS,
+          vaddr: widen_vaddr(sq_agu_issue_ag_i.addr, translate),
+          mask:
+          size_byte_mask
+          (
+              sq_agu_issue_ag_i.info.opcode.size, sq_agu_issue_ag_i.addr[DW_OFFSET_WIDTH-1:0]
+          ),
+          issue_color: mdp_agu_global_color_i,
+          ordered: 1'b0
+      };
+
+  for (genvar candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin : g_lq_replay
+    assign lq_replay_live[candidate] = lq_agu_issue_valid_ag_i[candidate]
+        && !(top_agu_flush_valid_i && !lq_ptr_older(
+        lq_agu_issue_ag_i[candidate].index, top_agu_flush_i.lq_index
+    ));
+
+    assign lq_replay_ordered[candidate] = stores_known(
+        sq_agu_oldest_unknown_valid_i,
+        sq_agu_oldest_unknown_i,
+        lq_agu_issue_ag_i[candidate].info.sq_boundary
+    );
+
+    assign lq_replay_stage[candidate] = '{
+            index: QUEUE_PTR_WIDTH'(lq_agu_issue_ag_i[candidate].index),
+            rob_tag: lq_agu_issue_ag_i[candidate].info.rob_tag,
+            size: lq_agu_issue_ag_i[candidate].info.opcode.size,
+            is_unsigned: lq_agu_issue_ag_i[candidate].info.opcode.is_unsigned,
+            sq_boundary: lq_agu_issue_ag_i[candidate].info.sq_boundary,
+            exception: 1'b0,
+            cause: CAUSE_LOAD_ACCESS,
+            vaddr: widen_vaddr(lq_agu_issue_ag_i[candidate].addr, translate),
+            mask:
+            size_byte_mask
+            (
+                lq_agu_issue_ag_i[candidate].info.opcode.size,
+                lq_agu_issue_ag_i[candidate].addr[DW_OFFSET_WIDTH-1:0]
+            ),
+            issue_color: mdp_agu_global_color_i,
+            ordered: lq_replay_ordered[candidate]
+        };
+  end
+
+  // Offer a drain only when none is in flight
+  assign drain_ready = sb_agu_drain_valid_ag_i && !drain_busy_i;
+  assign drain_first = drain_ready
+      && (sb_agu_drain_urgent_ag_i || (drain_wait_count_q == DRAIN_WAIT_LIMIT));
+
+  assign drain_stage = '{
+          index: QUEUE_PTR_WIDTH'(sb_agu_drain_ag_i.index),
+          rob_tag: '0,
+          size: SIZE_DOUBLE,
+          is_unsigned: 1'b0,
+          sq_boundary: '0,
+          exception: 1'b0,
+          cause: CAUSE_STORE_ACCESS,
+          vaddr: XLEN'({sb_agu_drain_ag_i.line_addr, {LINE_OFFSET_WIDTH{1'b0}}}),
+          mask: sb_agu_drain_ag_i.banks,
+          issue_color: mdp_agu_global_color_i,
+          ordered: 1'b0
+      };
+
+  // Arbitrate the pipe slots
+  // The range check settles late in AG, so the slots are arbitrated for every pattern of fresh
+  // faults and the real faults choose one pattern at the end.
+  localparam int unsigned FAULT_PATTERNS = 2 ** PIPE_COUNT;
+
+  logic [PIPE_COUNT-1:0] fault_case;
+  logic [PIPE_COUNT-1:0] taken;
+  logic [PIPE_COUNT-1:0] fresh_pick;
+  logic [PIPE_COUNT-1:0] sq_pick;
+  logic [CANDIDATE_COUNT-1:0][PIPE_COUNT-1:0] lq_pick;
+  logic drain_pick;
+  logic [FAULT_PATTERNS-1:0][PIPE_COUNT-1:0] taken_by_fault;
+  logic [FAULT_PATTERNS-1:0][PIPE_COUNT-1:0] fresh_by_fault;
+  logic [FAULT_PATTERNS-1:0][PIPE_COUNT-1:0] sq_by_fault;
+  logic [FAULT_PATTERNS-1:0][CANDIDATE_COUNT-1:0][PIPE_COUNT-1:0] lq_by_fault;
+  logic [FAULT_PATTERNS-1:0] drain_by_fault;
+
+  always_comb begin
+    for (int pattern = 0; pattern < FAULT_PATTERNS; pattern++) begin
+      fault_case = PIPE_COUNT'(pattern);
+      taken = '0;
+      fresh_pick = '0;
+      sq_pick = '0;
+      lq_pick = '0;
+      drain_pick = 1'b0;
+      store_placed = 1'b0;
+      load_placed = 1'b0;
+
+      // Keep faulting fresh operands on their own pipe
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (fresh_live[pipe] && fault_case[pipe]) begin
+          fresh_pick[pipe] = 1'b1;
+          taken[pipe] = 1'b1;
+        end
+      end
+
+      // Give an urgent or overdue drain its pipe
+      if (drain_first && !taken[DRAIN_PIPE] && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin
+        drain_pick = 1'b1;
+        taken[DRAIN_PIPE] = 1'b1;
+      end
+
+      // Place the store replay, on a blocked pipe when one is free, so a load can have the other
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (sq_replay_live && !store_placed && !taken[pipe] && dc_agu_tag_block_ag_i[pipe]) begin
+          sq_pick[pipe] = 1'b1;
+          store_placed  = 1'b1;
+        end
+      end
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (sq_replay_live && !store_placed && !taken[pipe]) begin
+          sq_pick[pipe] = 1'b1;
+          store_placed  = 1'b1;
+        end
+      end
+      taken = taken | sq_pick;
+
+      // Place load replays, oldest first
+      for (int candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin
+        load_placed = 1'b0;
+        for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+          if (lq_replay_live[candidate] && !load_placed && !taken[pipe]
+              && !dc_agu_tag_block_ag_i[pipe]) begin
+            lq_pick[candidate][pipe] = 1'b1;
+            taken[pipe] = 1'b1;
+            load_placed = 1'b1;
+          end
+        end
+      end
+
+      // Start fresh operands on their own pipe
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (fresh_live[pipe] && !fault_case[pipe] && !taken[pipe] && fresh_eligible[pipe]
+            && !(fresh_load[pipe] && dc_agu_tag_block_ag_i[pipe])) begin
+          fresh_pick[pipe] = 1'b1;
+          taken[pipe] = 1'b1;
+        end
+      end
+
+      // Fill an idle drain pipe with a pending drain
+      if (drain_ready && !drain_pick && !taken[DRAIN_PIPE]
+          && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin
+        drain_pick = 1'b1;
+        taken[DRAIN_PIPE] = 1'b1;
+      end
+
+      taken_by_fault[pattern] = taken;
+      fresh_by_fault[pattern] = fresh_pick;
+      sq_by_fault[pattern] = sq_pick;
+      lq_by_fault[pattern] = lq_pick;
+      drain_by_fault[pattern] = drain_pick;
+    end
+  end
+
+  // Choose the pattern of the real faults
+  assign pipe_taken = taken_by_fault[fresh_fault];
+  assign select_fresh = fresh_by_fault[fresh_fault];
+  assign select_sq = sq_by_fault[fresh_fault];
+  assign select_lq = lq_by_fault[fresh_fault];
+  assign select_drain = drain_by_fault[fresh_fault];
+
+  // Count slots left idle while a load waits only for its color
+  always_comb begin
+    agu_mdp_idle_slots_ag_o = '0;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      agu_mdp_idle_slots_ag_o = agu_mdp_idle_slots_ag_o +
+          IDLE_WIDTH'(lq_agu_color_held_ag_i && !pipe_taken[pipe]);
+    end
+  end
+
+  // Grant the replay candidates and the drain
+  for (genvar candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin : g_lq_grant
+    assign agu_lq_issue_grant_ag_o[candidate] = |select_lq[candidate];
+  end
+  assign agu_sq_issue_grant_ag_o = |select_sq;
+  assign agu_sb_drain_grant_ag_o = select_drain;
+
+  // Count cycles a drain waits without a pipe
+  always_comb begin
+    drain_wait_count_d = '0;
+    if (drain_ready && !select_drain) begin
+      drain_wait_count_d = drain_wait_count_q + DRAIN_WAIT_WIDTH'(drain_wait_count_q
+                                                                  != DRAIN_WAIT_LIMIT);
+    end
+  end
+
+  // Steer the winners into the pipes
+  // The selects are one-hot per pipe, so the stage is an AND-OR of the candidates rather than a
+  // chain of priority muxes. A pipe with no winner keeps the fresh operand as its payload.
+  logic [PIPE_COUNT-1:0] select_replay;
+  logic [PIPE_COUNT-1:0] select_lq_any;
+  logic [PIPE_COUNT-1:0] select_drain_pipe;
+  logic [PIPE_COUNT-1:0] keep_fresh;
+
+  always_comb begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      select_lq_any[pipe] = 1'b0;
+      for (int candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin
+        select_lq_any[pipe] |= select_lq[candidate][pipe];
+      end
+      select_drain_pipe[pipe] = (pipe == DRAIN_PIPE) && select_drain;
+      select_replay[pipe] = select_sq[pipe] || select_lq_any[pipe];
+      keep_fresh[pipe] = !(select_replay[pipe] || select_drain_pipe[pipe]);
+
+      ag_load[pipe] = (select_fresh[pipe] && fresh_load[pipe]) || select_lq_any[pipe];
+      ag_store[pipe] = (select_fresh[pipe] && !fresh_load[pipe]) || select_sq[pipe];
+
+      ag_stage[pipe] = ({$bits(tag_stage_t) {keep_fresh[pipe]}} & fresh_stage[pipe]) |
+          ({$bits(tag_stage_t) {select_sq[pipe]}} & sq_replay_stage) |
+          ({$bits(tag_stage_t) {select_drain_pipe[pipe]}} & drain_stage);
+      for (int candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin
+        ag_stage[pipe] |= {$bits(tag_stage_t) {select_lq[candidate][pipe]}} &
+            lq_replay_stage[candidate];
+      end
+    end
+    ag_drain = select_drain;
+  end
+
+  // Start tag reads and TLB lookups
+  // The valids come from the selects, because only a fresh operand can carry an exception.
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_ag_start
+    logic fresh_access;
+
+    assign fresh_access = select_fresh[pipe] && !fresh_fault[pipe];
+    assign agu_dc_tag_read_valid_ag_o[pipe] = (fresh_access && fresh_load[pipe])
+        || select_lq_any[pipe] || select_drain_pipe[pipe];
+    assign agu_dc_tag_read_set_ag_o[pipe] =
+        ag_stage[pipe].vaddr[LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH];
+    assign agu_tlb_lookup_valid_ag_o[pipe] = fresh_access || select_replay[pipe];
+    assign agu_tlb_lookup_addr_ag_o[pipe] = ag_stage[pipe].vaddr[ADDR_WIDTH-1:0];
+    assign agu_tlb_lookup_store_ag_o[pipe] = ag_store[pipe];
+  end
+
+  // Count drain wait cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_wait_count_q <= '0;
+    end else begin
+      drain_wait_count_q <= drain_wait_count_d;
+    end
+  end
+
+  assign ag_load_o  = ag_load;
+  assign ag_store_o = ag_store;
+  assign ag_drain_o = ag_drain;
+  assign ag_stage_o = ag_stage;
+
+  // Entry fields this stage does not use
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_inputs = ^{
+          top_agu_xlate_ctx_i.asid,
+          top_agu_xlate_ctx_i.sum,
+          top_agu_xlate_ctx_i.mxr,
+          lq_agu_issue_ag_i,
+          sq_agu_issue_ag_i
+      };
+
+endmodule

@@ -1,0 +1,139 @@
+// Address pipe WB stage
+
+module rdl_agu_wb
+  import rdl_pkg::*;
+  import rdl_agu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Operations from DATA
+    input logic [PIPE_COUNT-1:0] data_load_live_i,
+    input logic [PIPE_COUNT-1:0] data_store_live_i,
+    input logic data_drain_valid_i,
+    input logic [PIPE_COUNT-1:0] data_port_valid_i,
+    input wb_stage_t [PIPE_COUNT-1:0] data_next_i,
+
+    // Results
+    output logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb_o,
+    output lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb_o,
+    output logic [PIPE_COUNT-1:0] agu_sq_result_valid_wb_o,
+    output sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb_o,
+    output logic agu_sb_drain_result_valid_wb_o,
+    output sb_drain_result_t agu_sb_drain_result_wb_o,
+    output logic agu_dc_drain_write_valid_wb_o,
+    output dc_drain_write_t agu_dc_drain_write_wb_o,
+
+    // Writeback port register
+    output logic [PIPE_COUNT-1:0] agu_top_wb_valid_o,
+    output writeback_t [PIPE_COUNT-1:0] agu_top_wb_o,
+
+    // Line marks
+    output logic [PIPE_COUNT-1:0] line_valid_o,
+    output line_addr_t [PIPE_COUNT-1:0] line_o,
+    input logic [PIPE_COUNT-1:0] line_mark_i,
+
+    // Store addresses for the TAG race check
+    output logic [PIPE_COUNT-1:0] wb_store_valid_o,
+    output wb_stage_t [PIPE_COUNT-1:0] wb_stage_o,
+    output logic wb_drain_valid_o
+);
+
+  logic [PIPE_COUNT-1:0] wb_load_valid_q;
+  logic [PIPE_COUNT-1:0] wb_store_valid_q;
+  logic wb_drain_valid_q;
+  logic [PIPE_COUNT-1:0] wb_port_valid_q;
+  wb_stage_t [PIPE_COUNT-1:0] wb_q;
+
+
+  // DATA to WB
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_load_valid_q  <= '0;
+      wb_store_valid_q <= '0;
+      wb_drain_valid_q <= 1'b0;
+      wb_port_valid_q  <= '0;
+    end else begin
+      wb_load_valid_q  <= data_load_live_i;
+      wb_store_valid_q <= data_store_live_i;
+      wb_drain_valid_q <= data_drain_valid_i;
+      wb_port_valid_q  <= data_port_valid_i;
+    end
+  end
+
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_wb_payload
+    always_ff @(posedge clk_i) begin
+      if (data_load_live_i[pipe] || data_store_live_i[pipe] || ((pipe == DRAIN_PIPE) && data_drain_valid_i)) begin
+        wb_q[pipe] <= data_next_i[pipe];
+      end
+    end
+  end
+
+  // WB stage
+
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_wb
+    data_t lanes;
+
+    // Return the load bytes to their lanes
+    assign lanes = (wb_q[pipe].data << {wb_q[pipe].paddr[DW_OFFSET_WIDTH-1:0], 3'b000}) & expand_mask(
+        wb_q[pipe].mask
+    );
+
+    assign agu_lq_result_valid_wb_o[pipe] = wb_load_valid_q[pipe];
+    assign agu_lq_result_wb_o[pipe] = '{
+            index: lq_ptr_t'(wb_q[pipe].index),
+            performed: wb_q[pipe].done,
+            exception: wb_q[pipe].exception,
+            wait_on: wb_q[pipe].wait_on,
+            addr: ADDR_WIDTH'(wb_q[pipe].paddr),
+            byte_mask: wb_q[pipe].mask,
+            lanes: lanes,
+            marked: wb_q[pipe].marked || line_mark_i[pipe],
+            issue_color: wb_q[pipe].issue_color,
+            ordered: wb_q[pipe].ordered
+        };
+
+    assign agu_sq_result_valid_wb_o[pipe] = wb_store_valid_q[pipe];
+    assign agu_sq_result_wb_o[pipe] = '{
+            index: sq_ptr_t'(wb_q[pipe].index),
+            done: wb_q[pipe].done,
+            exception: wb_q[pipe].exception,
+            wait_on: wb_q[pipe].wait_on,
+            addr: ADDR_WIDTH'(wb_q[pipe].paddr),
+            byte_mask: wb_q[pipe].mask
+        };
+
+    assign agu_top_wb_valid_o[pipe] = wb_port_valid_q[pipe];
+    assign agu_top_wb_o[pipe] = '{
+            rob_tag: wb_q[pipe].rob_tag,
+            exception: wb_q[pipe].exception,
+            cause: wb_q[pipe].cause,
+            data: wb_q[pipe].data
+        };
+  end
+
+  // Offer the line of each load for marking
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_mark
+    assign line_valid_o[pipe] = wb_load_valid_q[pipe];
+    assign line_o[pipe] = wb_q[pipe].paddr[PADDR_WIDTH-1:LINE_OFFSET_WIDTH];
+  end
+
+  // Report the drain and write its banks
+  assign agu_sb_drain_result_valid_wb_o = wb_drain_valid_q;
+  assign agu_sb_drain_result_wb_o = '{
+          index: sb_index_t'(wb_q[DRAIN_PIPE].index),
+          done: wb_q[DRAIN_PIPE].done,
+          wait_on: wb_q[DRAIN_PIPE].wait_on
+      };
+  assign agu_dc_drain_write_valid_wb_o = wb_drain_valid_q && wb_q[DRAIN_PIPE].done;
+  assign agu_dc_drain_write_wb_o = '{
+          set: wb_q[DRAIN_PIPE].paddr[LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH],
+          way: wb_q[DRAIN_PIPE].way,
+          banks: wb_q[DRAIN_PIPE].mask
+      };
+
+  assign wb_store_valid_o = wb_store_valid_q;
+  assign wb_stage_o = wb_q;
+  assign wb_drain_valid_o = wb_drain_valid_q;
+
+endmodule
