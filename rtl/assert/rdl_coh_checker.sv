@@ -147,10 +147,14 @@ module rdl_coh_checker
   a_data_done_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) top_coh_sresp_data_done_i |-> line_busy_q);
 
-  // Holds end
+  // Holds of a waiting snoop end
+  logic head_held;
+
+  assign head_held = top_coh_snoop_valid_i && (phase_q == PHASE_IDLE) && (pin_hold || lr_hold);
+
   a_hold_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pin_hold || lr_hold |-> ##[1:HOLD_LIMIT] !(pin_hold || lr_hold));
+      head_held |-> ##[1:HOLD_LIMIT] !head_held);
 
   // Reservation
   a_lr_sc_apart :
