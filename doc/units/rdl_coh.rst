@@ -119,7 +119,7 @@ Testing
    * - ``snoop_victim``
      - a line in a victim entry answers both snoops with its data, and misses after the entry is freed
    * - ``snoop_pin``
-     - a fill pins its way against victim choice for 16 cycles and holds a snoop to its set for as long
+     - a fill pins its way against victim choice for 16 cycles and holds a snoop to its set for as long, and a second fill in the set does not hold the waiting snoop again
    * - ``snoop_drain``
      - a drain between TAG and its write finishes before the snoop reads the line, and a drain offered while a snoop waits is refused
    * - ``snoop_resv``
