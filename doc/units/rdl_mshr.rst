@@ -324,7 +324,7 @@ The testbench has its own cache model (tags, states, line data, dirty lines, rea
    * - ``snoop_upgrade_same_cycle``
      - an upgrade request that meets a ``SNOOP_INV`` of its line leaves as GetM without ``holds_shared``
    * - ``snoop_upgrade_offered``
-     - a GetM already offered keeps ``holds_shared``, the MSHR drops it, and the data grant fills the upgrade's own way
+     - a GetM already offered keeps ``holds_shared`` through the snoop, and the data grant fills the upgrade's own way
 
 The MSHRs have no flush or retire input. A flushed load's miss still completes, so flush cases do not apply to this unit.
 
@@ -333,7 +333,7 @@ Snoops
 
 The MSHRs see snoops in three places.
 
-* A ``SNOOP_INV`` that removed a line (``dc_mshr_snoop_inv_valid_i``) clears the holds-shared bit of the MSHR for that line, which then fills the way it kept from a GetM with data. It also drops the bit from an upgrade request for the line in the same cycle, whose pipe read the S copy before the snoop wrote I, and that request chooses a victim like any other miss. A GetM held on the request channel keeps the bit it was first offered with, because the L2 answers a stale bit with data.
+* A ``SNOOP_INV`` that removed a line (``dc_mshr_snoop_inv_valid_i``) clears the holds-shared bit of the MSHR for that line, which then fills the way it kept from a GetM with data. It also drops the bit from an upgrade request for the line in the same cycle, whose pipe read the S copy before the snoop wrote I, and that request chooses a victim like any other miss. An MSHR whose GetM is being offered keeps the bit, so the request stays stable, and the L2 answers the stale bit with data.
 * ``mshr_coh_victim_hit_o`` marks the victim entry whose tag and set equal ``coh_mshr_snoop_line_i``, from the cycle its tag is read until its PutAck. The agent answers the snoop from ``mshr_top_victim_data_o``, and the PutM still leaves.
 * An eviction whose response state is not M frees its victim entry at once instead of sending PutM, because a snoop took the dirty data between the victim choice and the read.
 

@@ -120,7 +120,6 @@ module rdl_mshr
   mshr_id_t req_mshr_q;
   victim_id_t req_victim_q;
   logic put_second_q;
-  logic req_holds_shared_q;
   logic ack_stall_q;
   mshr_id_t ack_id_q;
 
@@ -505,8 +504,7 @@ module rdl_mshr
           victim_q[req_victim].data[HALF_WIDTH-1:0];
     end else begin
       mshr_coh_req_o.op = entry_q[req_mshr].want_m ? REQ_GET_M : REQ_GET_S;
-      mshr_coh_req_o.holds_shared = req_stall_q ? req_holds_shared_q :
-          entry_q[req_mshr].holds_shared;
+      mshr_coh_req_o.holds_shared = entry_q[req_mshr].holds_shared;
       mshr_coh_req_o.txn_id = txn_id_t'(req_mshr);
       mshr_coh_req_o.line_addr = entry_q[req_mshr].line_addr;
     end
@@ -520,14 +518,12 @@ module rdl_mshr
       req_victim_q <= '0;
       put_second_q <= 1'b0;
       get_next_q <= '0;
-      req_holds_shared_q <= 1'b0;
     end else begin
       req_stall_q <= mshr_coh_req_valid_o && !coh_mshr_req_ready_i;
       if (mshr_coh_req_valid_o) begin
         req_put_q <= req_put;
         req_mshr_q <= req_mshr;
         req_victim_q <= req_victim;
-        req_holds_shared_q <= mshr_coh_req_o.holds_shared;
       end
       if (req_fire && req_put) begin
         put_second_q <= !put_second_q;
@@ -712,11 +708,16 @@ module rdl_mshr
       end
     end
 
-    // A snoop that invalidates the S copy turns the upgrade into a GetM for data
+    // A snoop that invalidates the S copy turns the upgrade into a GetM for data. A GetM
+    // already offered keeps the bit so the request stays stable, and the L2 answers it with data.
+    logic offered;
+
+    assign offered = mshr_coh_req_valid_o && !req_put && (req_mshr == mshr_id_t'(k));
+
     always_ff @(posedge clk_i) begin
       if (alloc) begin
         entry_q[k] <= '{line_addr: alloc_line, want_m: request_want_m, holds_shared: upgrade};
-      end else if (dc_mshr_snoop_inv_valid_i &&
+      end else if (dc_mshr_snoop_inv_valid_i && !offered &&
                    (entry_q[k].line_addr == dc_mshr_snoop_inv_line_i)) begin
         entry_q[k].holds_shared <= 1'b0;
       end

@@ -630,7 +630,6 @@ module rdl_mshr_formal
       end
       if (u_dut.req_stall_q && !u_dut.req_put_q) begin
         assert (phase[u_dut.req_mshr_q] == PHASE_GET);
-        assert (u_dut.req_holds_shared_q == u_dut.entry_q[u_dut.req_mshr_q].holds_shared);
       end
     end
   end

@@ -130,8 +130,7 @@ module rdl_mshr_m030_miter
     copy.fill_state_q, copy.fill_data_q, copy.line_present_q, copy.line_busy_q, copy.line_op_q, \
     copy.line_owner_q, copy.line_way_q, copy.line_dirty_q, copy.line_victim_q, \
     copy.evict_next_q, copy.get_next_q, copy.req_stall_q, copy.req_put_q, copy.req_mshr_q, \
-    copy.req_victim_q, copy.put_second_q, copy.req_holds_shared_q, copy.ack_stall_q, \
-    copy.ack_id_q}
+    copy.req_victim_q, copy.put_second_q, copy.ack_stall_q, copy.ack_id_q}
 
   // Start both copies from one power-up state. Registers without a reset would otherwise
   // start apart and differ at the outputs for a reason other than the mutation.

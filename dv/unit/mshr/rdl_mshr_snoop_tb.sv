@@ -301,8 +301,8 @@ module rdl_mshr_snoop_tb;
     dc_mshr_snoop_inv_line  = line;
     @(negedge clk_i);
     dc_mshr_snoop_inv_valid = 1'b0;
-    if (u_dut.entry_q[id].holds_shared) begin
-      fail("snoop left the holds-shared bit of the upgrade");
+    if (!u_dut.entry_q[id].holds_shared) begin
+      fail("snoop changed the holds-shared bit of an upgrade already offered");
     end
     open_requests(2);
     if ((sent.size() != 1) || (sent[0].op != REQ_GET_M) || !sent[0].holds_shared) begin
