@@ -562,7 +562,7 @@ module tb_rdl_coh_snoop;
     fill(set_index_t'(41), way_index_t'(1), tag, MESI_S, random_line(), state_write);
     start_snoop(SNOOP_INV, line_of(other_tag, 41), start);
     wait_cycles(8);
-    fill(set_index_t'(41), way_index_t'(5), tag + 2'd2, MESI_E, random_line(), state_write);
+    fill(set_index_t'(41), way_index_t'(5), tag + cache_tag_t'(2), MESI_E, random_line(), state_write);
     wait_response(response);
     $display("[%0d] snoop under two pins answered %0d cycles after it arrived", cycle,
              response.first_push - start);
