@@ -61,11 +61,17 @@ roughly two thirds of it is spent proving the liveness property.
      - 2 869 776
      - 24 to 34 s
    * - ``lsu_pipe``
-     - all rules on
+     - ``PIN_FILLS=false``
      - pass
-     - 1 193 308
-     - 7 028 659
-     - 112 to 124 s
+     - about 1 902 000, liveness not finished
+     - over 4 859 000
+     - over 300 s
+   * - ``lsu_pipe_pinned``
+     - ``CHECK_PROGRESS=false``
+     - pass
+     - not finished, over 1 930 000
+     - over 4 550 000
+     - over 300 s
    * - ``mesi_msg_unpinned_upgrade``
      - ``PIN_UPGRADE_COPY=false``
      - GrantM without data but the S copy is gone
@@ -91,7 +97,20 @@ roughly two thirds of it is spent proving the liveness property.
      - 40 819
      - 1 s
 
-The complete ``make model`` takes four to five minutes.
+The two pipeline runs were measured after the fill pin and the per-snoop hold
+counts were added, on the same machine under a load of about 25, when the
+message model with two lines also took 174 s instead of 24 to 34 s. Neither
+finished within the five-minute limit, so ``make model`` fails on them there.
+The run without the pin explored every state without an error and was still
+proving the liveness property when it stopped, far more slowly than before
+the change.
+An earlier run of the pinned model with four threads and no time limit
+explored its whole state space (about 2.3 million states, in about 190 s)
+without an error, and its liveness check had not finished after ten minutes,
+which is why the pinned run leaves the liveness property out. The pipeline
+runs must be measured again on a machine under normal load, and cut down
+further if they still pass the limit. The variants without one rule were not
+run again after the change.
 
 Message model
 -------------
@@ -264,9 +283,9 @@ marked and without oldest-at-perform, it is replayed.
 
 After an LR, a snoop to the reserved line is held for ``HOLD_CYCLES`` cycles
 (2 in the model), counted from the cycle after the LR leaves WB. Every LR
-restarts the hold. The tag and state write of a fill pins its line for
-``PIN_CYCLES`` cycles (2 in the model): the line is not evicted and a snoop to
-it waits. The waiting snoop counts the cycles it was held by a pin and by an
+restarts the hold. The tag and state write of a fill of the data line pins
+the line for ``PIN_CYCLES`` cycles (1 in the model): the line is not evicted
+and a snoop to it waits. The waiting snoop counts the cycles it was held by a pin and by an
 LR hold apart, and neither kind holds it once its count has reached the
 kind's limit. A drain or an LR may enter TAG while the snoop is held by a pin
 or an LR hold, and neither does while the snoop is otherwise waiting.
@@ -291,7 +310,7 @@ Checks
    * - The second ``ld data`` never retires an older value than the first.
      - assertion at retirement
    * - A snoop is held for at most ``SNOOP_WAIT_LIMIT`` cycles (the pin and
-       LR limits plus 4, so 8).
+       LR limits plus 8, so 11).
      - assertion
    * - From every reachable state the program can retire, the store can drain
        and both remote stores can complete.
@@ -319,7 +338,11 @@ What it leaves out
 * There is one store, no store-to-load forwarding, no SC and no fill bypass
   to loads.
 * One operation issues and one load retires per cycle.
-* The snoop hold and the pin are scaled down to 2 cycles each.
+* The snoop hold is scaled down to 2 cycles and the pin to 1 cycle, and the
+  flag line is never pinned. With a pin of 2 cycles on both lines the run
+  passed the five-minute limit (about two million states, not finished), and
+  with a pin of 1 cycle on both lines it still did, on a machine under a load
+  of about 25.
 * A pin holds snoops to its line only. The RTL holds snoops to every line of
   the pinned set, which only delays them within the same bound.
 * The pin does not end early when the waiting loads have replayed. The RTL
@@ -384,9 +407,12 @@ Pipeline
     allocate a new request (see the fifth counterexample).
 14. Oldest-at-perform is set in DATA, where the load reads its data, when the
     load is the oldest unretired load.
-15. A snoop is held for at most the pin limit plus the LR hold limit plus four
-    cycles. Four is three stages plus the operation that issues in the cycle
-    the snoop arrives. An LR that performs while a snoop waits restarts the
+15. A snoop is held for at most the pin limit plus the LR hold limit plus
+    eight cycles. A drain or LR may enter TAG while a pin or an LR hold holds
+    the snoop, and the snoop then waits for it to reach WB, up to four cycles
+    after each kind of hold. The first run with a limit of the two holds plus
+    four failed on a trace with a pin, an LR issued under it, the LR hold and
+    a drain issued under that. An LR that performs while a snoop waits restarts the
     hold, and the snoop's own count of LR hold cycles ends it, so a snoop held
     by a pin still gives the LR served by the fill its hold.
 16. The ready index may lag a new mark by two cycles. This is safe in the

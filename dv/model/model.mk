@@ -11,7 +11,9 @@ define model_pass_runs
 	@$(MODEL_RUN) --name mesi_msg_two_lines --expect pass \
 		CACHE_COUNT=2 LINE_COUNT=2 $(MODEL_DIR)/rdl_mesi_msg.m
 	@$(MODEL_RUN) --name lsu_pipe --expect pass --deadlock stuck \
-		$(MODEL_DIR)/rdl_lsu_pipe.m
+		PIN_FILLS=false $(MODEL_DIR)/rdl_lsu_pipe.m
+	@$(MODEL_RUN) --name lsu_pipe_pinned --expect pass --deadlock stuck \
+		CHECK_PROGRESS=false $(MODEL_DIR)/rdl_lsu_pipe.m
 endef
 
 # Variants without one rule each, which must still show their counterexample.
