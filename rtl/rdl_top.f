@@ -9,6 +9,8 @@ rtl/common/rdl_ring_ptr.sv
 rtl/lq/rdl_lq_select.sv
 rtl/lq/rdl_lq.sv
 rtl/sq/rdl_sq.sv
+rtl/sb/rdl_sb_amo.sv
+rtl/sb/rdl_sb_atomic.sv
 rtl/sb/rdl_sb.sv
 rtl/agu/rdl_agu_addr.sv
 rtl/agu/rdl_agu_outcome.sv

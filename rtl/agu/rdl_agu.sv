@@ -95,6 +95,11 @@ module rdl_agu
     output mshr_req_t [PIPE_COUNT-1:0] agu_mshr_req_data_o,
     input mshr_resp_t [PIPE_COUNT-1:0] mshr_agu_resp_data_i,
 
+    // Store buffer writeback of atomics and fences
+    input logic sb_agu_wb_valid_i,
+    input writeback_t sb_agu_wb_i,
+    output logic agu_sb_wb_ready_o,
+
     // Writeback port register
     output logic [PIPE_COUNT-1:0] agu_top_wb_valid_o,
     output writeback_t [PIPE_COUNT-1:0] agu_top_wb_o
@@ -838,6 +843,27 @@ module rdl_agu
         };
   end
 
+  // Take the store buffer writeback on a pipe with nothing in DATA, pipe 1 first
+  logic [PIPE_COUNT-1:0] sb_wb_take;
+  wb_stage_t sb_wb_stage;
+
+  always_comb begin
+    sb_wb_take = '0;
+    for (int pipe = PIPE_COUNT - 1; pipe >= 0; pipe--) begin
+      if (sb_agu_wb_valid_i && (sb_wb_take == '0) && !data_load_valid_q[pipe]
+          && !data_store_valid_q[pipe] && !data_drain[pipe]) begin
+        sb_wb_take[pipe] = 1'b1;
+      end
+    end
+    sb_wb_stage = '0;
+    sb_wb_stage.rob_tag = sb_agu_wb_i.rob_tag;
+    sb_wb_stage.exception = sb_agu_wb_i.exception;
+    sb_wb_stage.cause = sb_agu_wb_i.cause;
+    sb_wb_stage.data = sb_agu_wb_i.data;
+  end
+
+  assign agu_sb_wb_ready_o = |sb_wb_take;
+
   // DATA to WB
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -849,7 +875,7 @@ module rdl_agu
       wb_load_valid_q  <= data_load_live;
       wb_store_valid_q <= data_store_live;
       wb_drain_valid_q <= data_drain_valid_q;
-      wb_port_valid_q  <= data_port_valid;
+      wb_port_valid_q  <= data_port_valid | sb_wb_take;
     end
   end
 
@@ -857,6 +883,8 @@ module rdl_agu
     always_ff @(posedge clk_i) begin
       if (data_load_live[pipe] || data_store_live[pipe] || data_drain[pipe]) begin
         wb_q[pipe] <= data_next[pipe];
+      end else if (sb_wb_take[pipe]) begin
+        wb_q[pipe] <= sb_wb_stage;
       end
     end
   end

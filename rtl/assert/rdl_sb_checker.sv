@@ -21,6 +21,14 @@ module rdl_sb_checker
     input line_mask_t sb_dc_drain_mask_o,
     input logic [MSHR_COUNT-1:0] mshr_sb_busy_i,
     input logic sb_top_empty_o,
+    input logic top_sb_barrier_valid_i,
+    input logic sb_sq_atomic_check_valid_o,
+    input atomic_check_t sb_sq_atomic_check_o,
+    input logic sq_sb_atomic_check_ready_i,
+    input logic sb_tlb_sfence_valid_o,
+    input logic sb_agu_wb_valid_o,
+    input writeback_t sb_agu_wb_o,
+    input logic agu_sb_wb_ready_i,
 
     // Internal state
     input logic [SB_DEPTH-1:0] valid,
@@ -36,7 +44,11 @@ module rdl_sb_checker
     input logic commit_fire,
     input sb_index_t commit_entry,
     input logic [BANK_INDEX_WIDTH-1:0] commit_dw,
-    input logic [PIPE_COUNT-1:0][SB_DEPTH-1:0] fwd_onehot
+    input logic [PIPE_COUNT-1:0][SB_DEPTH-1:0] fwd_onehot,
+    input logic atomic_drain_valid,
+    input logic atomic_drain_done,
+    input logic drain_atomic_q,
+    input logic barrier_busy
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -72,7 +84,7 @@ module rdl_sb_checker
   a_empty :
   assert property (sb_top_empty_o == (valid == '0));
   a_urgent_full :
-  assert property (sb_agu_drain_urgent_ag_o == (valid == '1));
+  assert property (sb_agu_drain_urgent_ag_o == ((valid == '1) || atomic_drain_valid));
   a_closed_head_valid :
   assert property (head_closed_q |-> valid[head]);
 
@@ -103,7 +115,7 @@ module rdl_sb_checker
 
   // Drain request and result
   a_drain_head :
-  assert property (sb_agu_drain_valid_ag_o |-> valid[head]);
+  assert property (sb_agu_drain_valid_ag_o |-> valid[head] || (valid == '0));
   a_drain_grant :
   assert property (agu_sb_drain_grant_ag_i |-> sb_agu_drain_valid_ag_o);
   a_drain_hold :
@@ -122,7 +134,30 @@ module rdl_sb_checker
   assert property (agu_sb_drain_result_valid_wb_i && !agu_sb_drain_result_wb_i.done |->
       agu_sb_drain_result_wb_i.wait_on.kind inside {WAIT_RETRY, WAIT_FILL, WAIT_MSHR_FREE});
   a_granted_closed :
-  assert property (!drain_requesting |-> head_closed_q);
+  assert property (!drain_requesting && !drain_atomic_q |-> head_closed_q);
+
+  // Atomics and fences
+  a_one_barrier :
+  assert property (top_sb_barrier_valid_i |-> !barrier_busy);
+  a_atomic_alone :
+  assert property (atomic_drain_valid |-> (valid == '0));
+  a_atomic_no_commit :
+  assert property (drain_atomic_q && !drain_requesting |-> !commit_fire);
+  a_atomic_one_dw :
+  assert property (atomic_drain_done |-> $countones(sb_dc_drain_mask_o) <= DW_BYTES);
+  a_check_hold :
+  assert property (sb_sq_atomic_check_valid_o && !sq_sb_atomic_check_ready_i |=>
+      sb_sq_atomic_check_valid_o && $stable(
+      sb_sq_atomic_check_o
+  ));
+  a_check_before_wb :
+  assert property (sb_sq_atomic_check_valid_o |-> !sb_agu_wb_valid_o);
+  a_wb_hold :
+  assert property (sb_agu_wb_valid_o && !agu_sb_wb_ready_i |=> sb_agu_wb_valid_o && $stable(
+      sb_agu_wb_o
+  ));
+  a_sfence_pulse :
+  assert property (sb_tlb_sfence_valid_o |=> !sb_tlb_sfence_valid_o);
 
   // Forwarding picks at most one entry
   for (genvar p = 0; p < PIPE_COUNT; p++) begin : g_pipe

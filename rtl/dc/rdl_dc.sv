@@ -26,6 +26,7 @@ module rdl_dc
     input dc_drain_write_t agu_dc_drain_write_wb_i,
     input line_data_t sb_dc_drain_data_i,
     input line_mask_t sb_dc_drain_mask_i,
+    output line_data_t dc_sb_drain_line_wb_o,
 
     // Victim choice
     input set_index_t mshr_dc_victim_set_i,
@@ -272,6 +273,9 @@ module rdl_dc
           sb_dc_drain_data_i[LINE_BYTE*8+:8] : drain_line_wb_q[bank][byte_index*8+:8];
     end
   end
+
+  // Show the bytes the drain read to the store buffer's atomic ALU
+  assign dc_sb_drain_line_wb_o = drain_line_wb_q;
 
   // Raise ready the cycle after a request is seen. The slot owns every bank,
   // so it is not opened for a cycle in which a drain writes.

@@ -71,7 +71,12 @@ module rdl_lq
     // Load retire status and predictor training
     output retire_status_t lq_top_status_o,
     output lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train_o,
-    output lq_collision_t lq_top_collision_o
+    output lq_collision_t lq_top_collision_o,
+
+    // Entry of a committed atomic, FENCE or SFENCE.VMA
+    input logic [LQ_INDEX_WIDTH-1:0] top_lq_commit_index_i,
+    output lq_info_t lq_top_commit_info_o,
+    output addr_t lq_top_commit_addr_o
 );
 
   localparam int unsigned COUNT_WIDTH = LQ_INDEX_WIDTH + 1;
@@ -600,6 +605,10 @@ module rdl_lq
       };
     end
   end
+
+  // Read the committed entry for the store buffer
+  assign lq_top_commit_info_o = entry_info_q[top_lq_commit_index_i];
+  assign lq_top_commit_addr_o = entry_addr_q[top_lq_commit_index_i];
 
   // Pointer wrap bits and retire indices are checked by the bound checker only. The
   // candidates are read through their one-hot vectors, so their encoded indices go unused.

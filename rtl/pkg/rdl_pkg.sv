@@ -477,6 +477,16 @@ package rdl_pkg;
     data_t lanes;
   } sb_commit_t;
 
+  // Committed LR, SC, AMO, FENCE or SFENCE.VMA, taken by the store buffer at its commit
+  typedef struct packed {
+    rob_tag_t rob_tag;
+    mem_opcode_t opcode;
+    sq_ptr_t sq_index;
+    mdp_index_t mdp_index;
+    addr_t addr;
+    data_t data;
+  } sb_barrier_t;
+
   // Atomic performed at the store buffer head, checked like a staged store before its writeback
   typedef struct packed {
     sq_ptr_t sq_index;

@@ -36,7 +36,38 @@ module rdl_sb
 
     // Occupancy
     output logic [SB_DEPTH-1:0] sb_lq_valid_o,
-    output logic sb_top_empty_o
+    output logic sb_top_empty_o,
+
+    // Committed atomic, FENCE or SFENCE.VMA
+    input logic top_sb_barrier_valid_i,
+    input sb_barrier_t top_sb_barrier_i,
+    input sq_ptr_t sq_sb_head_i,
+    output logic sb_lq_fence_active_o,
+
+    // Old bytes of the doublewords a drain read
+    input line_data_t dc_sb_drain_line_wb_i,
+
+    // Reservation
+    output logic sb_coh_lr_valid_o,
+    output line_addr_t sb_coh_lr_line_o,
+    output logic sb_coh_sc_valid_o,
+    input logic coh_sb_resv_valid_i,
+    input line_addr_t coh_sb_resv_line_i,
+
+    // Atomic check
+    output logic sb_sq_atomic_check_valid_o,
+    output atomic_check_t sb_sq_atomic_check_o,
+    input logic sq_sb_atomic_check_ready_i,
+
+    // SFENCE.VMA
+    output logic sb_tlb_sfence_valid_o,
+    output sfence_req_t sb_tlb_sfence_o,
+    input logic tlb_sb_sfence_done_i,
+
+    // Writeback of atomics and fences
+    output logic sb_agu_wb_valid_o,
+    output writeback_t sb_agu_wb_o,
+    input logic agu_sb_wb_ready_i
 );
 
   localparam int unsigned LINE_DW_COUNT = LINE_BYTES / DW_BYTES;
@@ -54,6 +85,7 @@ module rdl_sb
   typedef struct packed {
     logic overlap;
     logic covers;
+    logic atomic;
     sb_index_t entry;
     dw_index_t dw;
   } fwd_pick_t;
@@ -94,6 +126,7 @@ module rdl_sb
   logic drain_done;
   logic alloc;
   logic head_closed_q;
+  logic drain_atomic_q;
   drain_state_e drain_state_q;
   mshr_id_t drain_fill_id_q;
 
@@ -133,22 +166,84 @@ module rdl_sb
   assign sb_lq_valid_o = valid;
   assign sb_top_empty_o = empty;
 
-  // Present the head for draining
-  logic drain_grant;
+  // Atomic and fence slot
+  // verilator lint_off UNUSEDSIGNAL
+  // The busy flag is read by the bound checker only
+  logic barrier_busy;
+  // verilator lint_on UNUSEDSIGNAL
+  logic atomic_drain_valid;
+  line_addr_t atomic_drain_line;
+  logic [BANK_COUNT-1:0] atomic_drain_banks;
+  logic atomic_drain_done;
+  data_t atomic_write_lanes;
+  byte_mask_t atomic_write_mask;
+  logic atomic_fwd_active;
+  logic [DW_ADDR_WIDTH-1:0] atomic_fwd_dw_addr;
+  byte_mask_t atomic_fwd_mask;
 
-  assign sb_agu_drain_valid_ag_o = !empty && (drain_state_q == DRAIN_REQUEST);
-  assign sb_agu_drain_urgent_ag_o = full;
+  rdl_sb_atomic u_atomic (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .top_sb_barrier_valid_i(top_sb_barrier_valid_i),
+      .top_sb_barrier_i(top_sb_barrier_i),
+      .busy_o(barrier_busy),
+      .ring_empty_i(empty),
+      .sq_sb_head_i(sq_sb_head_i),
+      .atomic_drain_valid_o(atomic_drain_valid),
+      .atomic_drain_line_o(atomic_drain_line),
+      .atomic_drain_banks_o(atomic_drain_banks),
+      .atomic_drain_done_i(atomic_drain_done),
+      .dc_sb_drain_line_wb_i(dc_sb_drain_line_wb_i),
+      .atomic_write_lanes_o(atomic_write_lanes),
+      .atomic_write_mask_o(atomic_write_mask),
+      .atomic_fwd_active_o(atomic_fwd_active),
+      .atomic_fwd_dw_addr_o(atomic_fwd_dw_addr),
+      .atomic_fwd_mask_o(atomic_fwd_mask),
+      .sb_coh_lr_valid_o(sb_coh_lr_valid_o),
+      .sb_coh_lr_line_o(sb_coh_lr_line_o),
+      .sb_coh_sc_valid_o(sb_coh_sc_valid_o),
+      .coh_sb_resv_valid_i(coh_sb_resv_valid_i),
+      .coh_sb_resv_line_i(coh_sb_resv_line_i),
+      .sb_sq_atomic_check_valid_o(sb_sq_atomic_check_valid_o),
+      .sb_sq_atomic_check_o(sb_sq_atomic_check_o),
+      .sq_sb_atomic_check_ready_i(sq_sb_atomic_check_ready_i),
+      .sb_tlb_sfence_valid_o(sb_tlb_sfence_valid_o),
+      .sb_tlb_sfence_o(sb_tlb_sfence_o),
+      .tlb_sb_sfence_done_i(tlb_sb_sfence_done_i),
+      .sb_agu_wb_valid_o(sb_agu_wb_valid_o),
+      .sb_agu_wb_o(sb_agu_wb_o),
+      .agu_sb_wb_ready_i(agu_sb_wb_ready_i),
+      .sb_lq_fence_active_o(sb_lq_fence_active_o)
+  );
+
+  // Present the head, or the atomic once the ring is empty, for draining
+  // An atomic asks only while the ring is empty, and no store commits behind it before its
+  // writeback, so the two never compete for the request.
+  logic drain_grant;
+  logic [BANK_COUNT-1:0] head_banks;
+  line_mask_t atomic_line_mask;
+
+  assign sb_agu_drain_valid_ag_o = (!empty || atomic_drain_valid)
+      && (drain_state_q == DRAIN_REQUEST);
+  assign sb_agu_drain_urgent_ag_o = full || atomic_drain_valid;
   assign drain_grant = sb_agu_drain_valid_ag_o & agu_sb_drain_grant_ag_i;
-  assign drain_done = agu_sb_drain_result_valid_wb_i & agu_sb_drain_result_wb_i.done;
-  assign sb_dc_drain_data_o = data_q[head];
-  assign sb_dc_drain_mask_o = mask_q[head];
+  assign drain_done = agu_sb_drain_result_valid_wb_i & agu_sb_drain_result_wb_i.done
+      & ~drain_atomic_q;
+  assign atomic_drain_done = agu_sb_drain_result_valid_wb_i & agu_sb_drain_result_wb_i.done
+      & drain_atomic_q;
+
+  // Write the atomic's bytes in place of the head's
+  assign atomic_line_mask = line_mask_t'(atomic_write_mask) << {atomic_fwd_dw_addr[BANK_INDEX_WIDTH-1:0], 3'b000};
+  assign sb_dc_drain_data_o = drain_atomic_q ? {LINE_DW_COUNT{atomic_write_lanes}} : data_q[head];
+  assign sb_dc_drain_mask_o = drain_atomic_q ? atomic_line_mask : mask_q[head];
 
   always_comb begin
-    sb_agu_drain_ag_o.index = head;
-    sb_agu_drain_ag_o.line_addr = line_q[head];
     for (int dw = 0; dw < LINE_DW_COUNT; dw++) begin
-      sb_agu_drain_ag_o.banks[dw] = (mask_q[head][dw*DW_BYTES+:DW_BYTES] != '0);
+      head_banks[dw] = (mask_q[head][dw*DW_BYTES+:DW_BYTES] != '0);
     end
+    sb_agu_drain_ag_o.index = head;
+    sb_agu_drain_ag_o.line_addr = empty ? atomic_drain_line : line_q[head];
+    sb_agu_drain_ag_o.banks = empty ? atomic_drain_banks : head_banks;
   end
 
   // Decide the next drain state
@@ -238,11 +333,15 @@ module rdl_sb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_closed_q   <= 1'b0;
+      drain_atomic_q  <= 1'b0;
       drain_state_q   <= DRAIN_REQUEST;
       drain_fill_id_q <= '0;
     end else begin
-      if (drain_grant || drain_done) begin
+      if ((drain_grant && !empty) || drain_done) begin
         head_closed_q <= ~drain_done;
+      end
+      if (drain_grant) begin
+        drain_atomic_q <= empty;
       end
       drain_state_q <= drain_state_d;
       if (agu_sb_drain_result_valid_wb_i) begin
@@ -298,6 +397,9 @@ module rdl_sb
       fwd_index[p] = onehot_index(fwd_onehot[p]);
       fwd_pick[p].overlap = agu_sb_fwd_valid_tag_i[p] && (fwd_match[p] != '0);
       fwd_pick[p].covers = (agu_sb_fwd_tag_i[p].byte_mask & ~fwd_bytes[p][fwd_index[p]]) == '0;
+      fwd_pick[p].atomic = agu_sb_fwd_valid_tag_i[p] && atomic_fwd_active
+          && (agu_sb_fwd_tag_i[p].paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH] == atomic_fwd_dw_addr)
+          && ((agu_sb_fwd_tag_i[p].byte_mask & atomic_fwd_mask) != '0);
       fwd_pick[p].entry = fwd_index[p];
       fwd_pick[p].dw = agu_sb_fwd_tag_i[p].paddr[LINE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH];
     end
@@ -308,7 +410,7 @@ module rdl_sb
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         fwd_pick_q[p] <= '0;
-      end else if (agu_sb_fwd_valid_tag_i[p] || fwd_pick_q[p].overlap) begin
+      end else if (agu_sb_fwd_valid_tag_i[p] || fwd_pick_q[p].overlap || fwd_pick_q[p].atomic) begin
         fwd_pick_q[p] <= fwd_pick[p];
       end
     end
@@ -329,6 +431,13 @@ module rdl_sb
             kind: WAIT_SB_DRAIN,
             id: WAIT_ID_WIDTH'(fwd_pick_q[p].entry)
         };
+      end
+
+      // An SC or AMO is younger than every entry, and its bytes exist only once written
+      if (fwd_pick_q[p].atomic) begin
+        sb_agu_fwd_data_o[p].overlap = 1'b1;
+        sb_agu_fwd_data_o[p].hit = 1'b0;
+        sb_agu_fwd_data_o[p].wait_on = '{kind: WAIT_RETRY, id: '0};
       end
     end
   end

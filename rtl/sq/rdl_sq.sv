@@ -69,7 +69,11 @@ module rdl_sq
     // Commit to the store buffer
     output logic sq_sb_commit_valid_o,
     output sb_commit_t sq_sb_commit_o,
-    input logic sb_sq_commit_ready_i
+    input logic sb_sq_commit_ready_i,
+
+    // Operand of a committed atomic or SFENCE.VMA
+    input logic [SQ_INDEX_WIDTH-1:0] top_sq_commit_index_i,
+    output data_t sq_top_commit_data_o
 );
 
   typedef logic [SQ_DEPTH-1:0] entry_mask_t;
@@ -457,6 +461,16 @@ module rdl_sq
       retire_ptr_q <= '0;
     end else if (retire_count != '0) begin
       retire_ptr_q <= sq_ptr_add(retire_ptr_q, retire_count);
+    end
+  end
+
+  // Read the committed operand for the store buffer
+  always_comb begin
+    sq_top_commit_data_o = '0;
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      if (top_sq_commit_index_i == SQ_INDEX_WIDTH'(i)) begin
+        sq_top_commit_data_o |= data_q[i];
+      end
     end
   end
 

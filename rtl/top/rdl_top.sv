@@ -183,6 +183,29 @@ module rdl_top
   line_mask_t sb_dc_drain_mask;
   logic [SB_DEPTH-1:0] sb_lq_valid;
   logic sb_top_empty;
+  logic top_sb_barrier_valid;
+  sb_barrier_t top_sb_barrier;
+  logic [LQ_INDEX_WIDTH-1:0] top_lq_commit_index;
+  lq_info_t lq_top_commit_info;
+  addr_t lq_top_commit_addr;
+  logic [SQ_INDEX_WIDTH-1:0] top_sq_commit_index;
+  data_t sq_top_commit_data;
+  logic sb_lq_fence_active;
+  line_data_t dc_sb_drain_line_wb;
+  logic sb_coh_lr_valid;
+  line_addr_t sb_coh_lr_line;
+  logic sb_coh_sc_valid;
+  logic coh_sb_resv_valid;
+  line_addr_t coh_sb_resv_line;
+  logic sb_sq_atomic_check_valid;
+  atomic_check_t sb_sq_atomic_check;
+  logic sq_sb_atomic_check_ready;
+  logic sb_tlb_sfence_valid;
+  sfence_req_t sb_tlb_sfence;
+  logic tlb_sb_sfence_done;
+  logic sb_agu_wb_valid;
+  writeback_t sb_agu_wb;
+  logic agu_sb_wb_ready;
 
   logic [PIPE_COUNT-1:0] agu_tlb_lookup_valid_ag;
   addr_t [PIPE_COUNT-1:0] agu_tlb_lookup_addr_ag;
@@ -455,6 +478,71 @@ module rdl_top
       top_sq_color[slot] = mdp_top_result[slot].color;
     end
   end
+
+  // Hand a committed atomic, FENCE or SFENCE.VMA to the store buffer
+  // Nothing younger retires beside such an operation, so it sits in the last valid retire slot.
+  logic commit_slot;
+
+  function automatic logic op_commits_late(mem_op_e op);
+    return (op == MEM_LR) || (op == MEM_SC) || (op == MEM_AMO) || (op == MEM_FENCE)
+        || (op == MEM_SFENCE);
+  endfunction
+
+  assign commit_slot = retire_valid_q[1];
+  assign top_lq_commit_index = retire_q[commit_slot].lq_index.index;
+  assign top_sq_commit_index = retire_q[commit_slot].sq_index.index;
+  assign top_sb_barrier_valid = retire_valid_q[commit_slot] && retire_q[commit_slot].lq_valid
+      && op_commits_late(
+      lq_top_commit_info.opcode.op
+  );
+  assign top_sb_barrier = '{
+          rob_tag: lq_top_commit_info.rob_tag,
+          opcode: lq_top_commit_info.opcode,
+          sq_index: lq_top_commit_info.sq_boundary,
+          mdp_index: lq_top_commit_info.mdp_index,
+          addr: lq_top_commit_addr,
+          data: sq_top_commit_data
+      };
+
+  // Hold the LR reservation, cleared by an SC or by the eviction of its line
+  logic resv_valid_q;
+  line_addr_t resv_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_valid_q <= 1'b0;
+    end else if (sb_coh_lr_valid) begin
+      resv_valid_q <= 1'b1;
+    end else if (sb_coh_sc_valid
+        || (dc_rchk_line_event.valid && (dc_rchk_line_event.line_addr == resv_line_q))) begin
+      resv_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sb_coh_lr_valid) begin
+      resv_line_q <= sb_coh_lr_line;
+    end
+  end
+
+  assign coh_sb_resv_valid = resv_valid_q;
+  assign coh_sb_resv_line  = resv_line_q;
+
+  // Answer an SFENCE.VMA in the next cycle, because Bare mode keeps no DTLB entries
+  logic sfence_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sfence_done_q <= 1'b0;
+    end else begin
+      sfence_done_q <= sb_tlb_sfence_valid;
+    end
+  end
+
+  assign tlb_sb_sfence_done = sfence_done_q;
+
+  // The store queue has no atomic check port yet, so the check is taken at once
+  assign sq_sb_atomic_check_ready = 1'b1;
 
   // Check the retiring stores, which are always the oldest uncommitted ones
   assign top_rchk_retire_valid = {&top_sq_retire_valid, |top_sq_retire_valid};
@@ -788,7 +876,10 @@ module rdl_top
       .rchk_lq_replay_i(rchk_lq_replay),
       .lq_top_status_o(lq_top_status),
       .lq_top_retire_train_o(lq_top_retire_train),
-      .lq_top_collision_o(lq_top_collision)
+      .lq_top_collision_o(lq_top_collision),
+      .top_lq_commit_index_i(top_lq_commit_index),
+      .lq_top_commit_info_o(lq_top_commit_info),
+      .lq_top_commit_addr_o(lq_top_commit_addr)
   );
 
   // Store queue
@@ -831,7 +922,9 @@ module rdl_top
       .top_sq_flush_index_i(flush_q.sq_index),
       .sq_sb_commit_valid_o(sq_sb_commit_valid),
       .sq_sb_commit_o(sq_sb_commit),
-      .sb_sq_commit_ready_i(sb_sq_commit_ready)
+      .sb_sq_commit_ready_i(sb_sq_commit_ready),
+      .top_sq_commit_index_i(top_sq_commit_index),
+      .sq_top_commit_data_o(sq_top_commit_data)
   );
 
   // Committed store buffer
@@ -854,7 +947,26 @@ module rdl_top
       .sb_agu_fwd_data_o(sb_agu_fwd_data),
       .mshr_sb_busy_i(mshr_busy),
       .sb_lq_valid_o(sb_lq_valid),
-      .sb_top_empty_o(sb_top_empty)
+      .sb_top_empty_o(sb_top_empty),
+      .top_sb_barrier_valid_i(top_sb_barrier_valid),
+      .top_sb_barrier_i(top_sb_barrier),
+      .sq_sb_head_i(sq_lq_head),
+      .sb_lq_fence_active_o(sb_lq_fence_active),
+      .dc_sb_drain_line_wb_i(dc_sb_drain_line_wb),
+      .sb_coh_lr_valid_o(sb_coh_lr_valid),
+      .sb_coh_lr_line_o(sb_coh_lr_line),
+      .sb_coh_sc_valid_o(sb_coh_sc_valid),
+      .coh_sb_resv_valid_i(coh_sb_resv_valid),
+      .coh_sb_resv_line_i(coh_sb_resv_line),
+      .sb_sq_atomic_check_valid_o(sb_sq_atomic_check_valid),
+      .sb_sq_atomic_check_o(sb_sq_atomic_check),
+      .sq_sb_atomic_check_ready_i(sq_sb_atomic_check_ready),
+      .sb_tlb_sfence_valid_o(sb_tlb_sfence_valid),
+      .sb_tlb_sfence_o(sb_tlb_sfence),
+      .tlb_sb_sfence_done_i(tlb_sb_sfence_done),
+      .sb_agu_wb_valid_o(sb_agu_wb_valid),
+      .sb_agu_wb_o(sb_agu_wb),
+      .agu_sb_wb_ready_i(agu_sb_wb_ready)
   );
 
   // Address pipes
@@ -925,6 +1037,9 @@ module rdl_top
       .agu_mshr_req_valid_data_o(agu_mshr_req_valid_data),
       .agu_mshr_req_data_o(agu_mshr_req_data),
       .mshr_agu_resp_data_i(mshr_agu_resp_data),
+      .sb_agu_wb_valid_i(sb_agu_wb_valid),
+      .sb_agu_wb_i(sb_agu_wb),
+      .agu_sb_wb_ready_o(agu_sb_wb_ready),
       .agu_top_wb_valid_o(agu_top_wb_valid),
       .agu_top_wb_o(agu_top_wb)
   );
@@ -965,6 +1080,7 @@ module rdl_top
       .agu_dc_drain_write_wb_i(agu_dc_drain_write_wb),
       .sb_dc_drain_data_i(sb_dc_drain_data),
       .sb_dc_drain_mask_i(sb_dc_drain_mask),
+      .dc_sb_drain_line_wb_o(dc_sb_drain_line_wb),
       .mshr_dc_victim_set_i(mshr_dc_victim_set),
       .mshr_dc_victim_exclude_i(mshr_dc_victim_exclude),
       .dc_mshr_victim_valid_o(dc_mshr_victim_valid),

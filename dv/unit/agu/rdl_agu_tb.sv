@@ -209,6 +209,9 @@ module rdl_agu_tb;
       .agu_mshr_req_valid_data_o(agu_mshr_req_valid_data),
       .agu_mshr_req_data_o(agu_mshr_req_data),
       .mshr_agu_resp_data_i(mshr_agu_resp_data),
+      .sb_agu_wb_valid_i(1'b0),
+      .sb_agu_wb_i('0),
+      .agu_sb_wb_ready_o(),
       .agu_top_wb_valid_o(agu_top_wb_valid),
       .agu_top_wb_o(agu_top_wb)
   );
@@ -527,8 +530,9 @@ module rdl_agu_tb;
   // No store older than the boundary has an unknown address. A store one full SQ back shares
   // the boundary's index with the other wrap bit and counts as older.
   function automatic logic older_stores_known(sq_ptr_t boundary);
-    return !s_unknown_valid || !(sq_ptr_older(s_unknown, boundary)
-        || (s_unknown.index == boundary.index && s_unknown.wrap != boundary.wrap));
+    return !s_unknown_valid ||
+        !(sq_ptr_older(s_unknown, boundary) ||
+          (s_unknown.index == boundary.index && s_unknown.wrap != boundary.wrap));
   endfunction
 
   function automatic logic op_flushed(model_op_t op);
@@ -688,7 +692,7 @@ module rdl_agu_tb;
           cov_full_lap++;
         end
         ag_op[chosen].vaddr = widen(s_lq[c].addr);
-        ag_op[chosen].mask = access_mask(s_lq[c].info.opcode.size, s_lq[c].addr[2:0]);
+        ag_op[chosen].mask  = access_mask(s_lq[c].info.opcode.size, s_lq[c].addr[2:0]);
       end
     end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
@@ -799,15 +803,16 @@ module rdl_agu_tb;
         op.cause = op.kind == KIND_STORE ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
         cov_tlb_fault++;
       end
-      op.walk_wait   = translated && !s_tlb_fault[pipe] && s_tlb_miss[pipe];
+      op.walk_wait  = translated && !s_tlb_fault[pipe] && s_tlb_miss[pipe];
       // A store address written back in this cycle is not yet visible, so the load retries
-      op.store_race  = 1'b0;
+      op.store_race = 1'b0;
       for (int other = 0; other < PIPE_COUNT; other++) begin
         sq_ptr_t store;
         store = sq_ptr_t'(m_wb[other].index);
-        if (m_wb[other].kind == KIND_STORE && m_wb[other].done && (sq_ptr_older(store, op.boundary)
-            || (store.index == op.boundary.index && store.wrap != op.boundary.wrap))
-            && m_wb[other].paddr[39:3] == op.paddr[39:3] && (m_wb[other].mask & op.mask) != '0) begin
+        if (m_wb[other].kind == KIND_STORE && m_wb[other].done && (sq_ptr_older(
+                store, op.boundary
+            ) || (store.index == op.boundary.index && store.wrap != op.boundary.wrap)) && m_wb[
+                other].paddr[39:3] == op.paddr[39:3] && (m_wb[other].mask & op.mask) != '0) begin
           op.store_race = 1'b1;
         end
       end

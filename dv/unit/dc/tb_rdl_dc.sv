@@ -133,6 +133,7 @@ module tb_rdl_dc;
       .agu_dc_drain_write_wb_i(agu_dc_drain_write_wb),
       .sb_dc_drain_data_i(sb_dc_drain_data),
       .sb_dc_drain_mask_i(sb_dc_drain_mask),
+      .dc_sb_drain_line_wb_o(),
       .mshr_dc_victim_set_i(mshr_dc_victim_set),
       .mshr_dc_victim_exclude_i(mshr_dc_victim_exclude),
       .dc_mshr_victim_valid_o(dc_mshr_victim_valid),

@@ -104,7 +104,10 @@ module rdl_lq_tb;
       .rchk_lq_replay_i(rchk_lq_replay),
       .lq_top_status_o(lq_top_status),
       .lq_top_retire_train_o(lq_top_retire_train),
-      .lq_top_collision_o(lq_top_collision)
+      .lq_top_collision_o(lq_top_collision),
+      .top_lq_commit_index_i('0),
+      .lq_top_commit_info_o(),
+      .lq_top_commit_addr_o()
   );
 
   // Clock

@@ -91,7 +91,26 @@ module tb_rdl_sb;
       .sb_agu_fwd_data_o(sb_agu_fwd_data_o),
       .mshr_sb_busy_i(mshr_sb_busy_i),
       .sb_lq_valid_o(sb_lq_valid_o),
-      .sb_top_empty_o(sb_top_empty_o)
+      .sb_top_empty_o(sb_top_empty_o),
+      .top_sb_barrier_valid_i(1'b0),
+      .top_sb_barrier_i('0),
+      .sq_sb_head_i('0),
+      .sb_lq_fence_active_o(),
+      .dc_sb_drain_line_wb_i('0),
+      .sb_coh_lr_valid_o(),
+      .sb_coh_lr_line_o(),
+      .sb_coh_sc_valid_o(),
+      .coh_sb_resv_valid_i(1'b0),
+      .coh_sb_resv_line_i('0),
+      .sb_sq_atomic_check_valid_o(),
+      .sb_sq_atomic_check_o(),
+      .sq_sb_atomic_check_ready_i(1'b0),
+      .sb_tlb_sfence_valid_o(),
+      .sb_tlb_sfence_o(),
+      .tlb_sb_sfence_done_i(1'b0),
+      .sb_agu_wb_valid_o(),
+      .sb_agu_wb_o(),
+      .agu_sb_wb_ready_i(1'b0)
   );
 
   // Reference model, oldest entry first

@@ -1,33 +1,37 @@
-# Store buffer unit testbench
+# Store buffer unit testbenches
 
 BUILD ?= build
 VERILATOR ?= verilator
 RTL_ROOT ?= rtl
 
 SB_UNIT_DIR := $(BUILD)/unit_sb
-SB_UNIT_SOURCES := $(RTL_ROOT)/pkg/rdl_pkg.sv $(RTL_ROOT)/common/rdl_ring_ptr.sv $(RTL_ROOT)/sb/rdl_sb.sv \
+SB_UNIT_RTL := $(RTL_ROOT)/pkg/rdl_pkg.sv $(RTL_ROOT)/common/rdl_ring_ptr.sv $(RTL_ROOT)/sb/rdl_sb_amo.sv \
+	$(RTL_ROOT)/sb/rdl_sb_atomic.sv $(RTL_ROOT)/sb/rdl_sb.sv \
 	dv/unit/common/rdl_ring_model_pkg.sv \
-	$(RTL_ROOT)/assert/rdl_sb_checker.sv \
-	dv/unit/sb/tb_rdl_sb.sv
-SB_UNIT_CASES := random_traffic full_urgent coalesce_grant reset_traffic
+	$(RTL_ROOT)/assert/rdl_sb_checker.sv
+SB_UNIT_BENCHES := tb_rdl_sb tb_rdl_sb_atomic
+SB_UNIT_CASES := tb_rdl_sb:random_traffic tb_rdl_sb:full_urgent tb_rdl_sb:coalesce_grant \
+	tb_rdl_sb:reset_traffic tb_rdl_sb_atomic:amo_ops tb_rdl_sb_atomic:lr_sc tb_rdl_sb_atomic:fences \
+	tb_rdl_sb_atomic:check_stall tb_rdl_sb_atomic:mixed_reset
 SB_UNIT_SEEDS := 1 7 23
 
 .PHONY: test-unit-sb
 
-$(SB_UNIT_DIR)/Vtb_rdl_sb: $(SB_UNIT_SOURCES) dv/unit/sb/unit.mk
+$(SB_UNIT_DIR)/V%: dv/unit/sb/%.sv $(SB_UNIT_RTL) dv/unit/sb/unit.mk
 	@mkdir -p $(SB_UNIT_DIR)
-	@echo "sb: building the testbench, log $(SB_UNIT_DIR)/build.log"
-	@$(VERILATOR) --binary --timing --assert --unroll-count 4 -j 2 -Wno-fatal $(COVERAGE_VFLAGS) --top-module tb_rdl_sb \
-		-Mdir $(SB_UNIT_DIR)/obj -o ../Vtb_rdl_sb $(SB_UNIT_SOURCES) > $(SB_UNIT_DIR)/build.log 2>&1 \
-		|| (tail -n 30 $(SB_UNIT_DIR)/build.log; echo "TEST sb.build FAIL testbench did not build"; exit 1)
+	@echo "sb: building $*, log $(SB_UNIT_DIR)/$*.build.log"
+	@$(VERILATOR) --binary --timing --assert --unroll-count 4 -j 2 -Wno-fatal $(COVERAGE_VFLAGS) --top-module $* \
+		-Mdir $(SB_UNIT_DIR)/obj_$* -o ../V$* $(SB_UNIT_RTL) dv/unit/sb/$*.sv > $(SB_UNIT_DIR)/$*.build.log 2>&1 \
+		|| (tail -n 30 $(SB_UNIT_DIR)/$*.build.log; echo "TEST sb.build FAIL $* did not build"; exit 1)
 
 # Run every case with every seed and random initial state
-test-unit-sb: $(SB_UNIT_DIR)/Vtb_rdl_sb
+test-unit-sb: $(addprefix $(SB_UNIT_DIR)/V,$(SB_UNIT_BENCHES))
 	@passed=0; failed=0; \
-	for case in $(SB_UNIT_CASES); do \
+	for entry in $(SB_UNIT_CASES); do \
+	  bench=$${entry%%:*}; case=$${entry#*:}; \
 	  for seed in $(SB_UNIT_SEEDS); do \
 	    log=$(SB_UNIT_DIR)/$$case.seed$$seed.log; \
-	    timeout 60 $(COVERAGE_RUN) $(SB_UNIT_DIR)/Vtb_rdl_sb +test=$$case +verilator+rand+reset+2 \
+	    timeout 60 $(COVERAGE_RUN) $(SB_UNIT_DIR)/V$$bench +test=$$case +verilator+rand+reset+2 \
 	      +verilator+seed+$$seed > $$log 2>&1; \
 	    count=$$(grep -c "^TEST sb\.$$case " $$log); \
 	    if [ "$$count" = 1 ] && grep -q "^TEST sb\.$$case PASS$$" $$log; then \

@@ -128,7 +128,9 @@ module tb_rdl_sq;
       .top_sq_flush_index_i(top_sq_flush_index_i),
       .sq_sb_commit_valid_o(sq_sb_commit_valid_o),
       .sq_sb_commit_o(sq_sb_commit_o),
-      .sb_sq_commit_ready_i(sb_sq_commit_ready_i)
+      .sb_sq_commit_ready_i(sb_sq_commit_ready_i),
+      .top_sq_commit_index_i('0),
+      .sq_top_commit_data_o()
   );
 
   // Reference model of the queue, entries named by an unbounded sequence number
