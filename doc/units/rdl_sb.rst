@@ -121,6 +121,67 @@ On a hit, ``lanes`` is the entry's doubleword. A head being drained stays valid,
 
 The pick, cover test, entry index and doubleword number are registered in TAG, and the doubleword is read from the entry in DATA. A freed entry is rewritten no earlier than the end of DATA, so the bytes seen are those of the TAG cycle, with one exception. A store that merges in the TAG cycle can appear in the lanes. It is older than the load, because it has already retired, so its bytes are the ones the load must see.
 
+Atomics, fences and SFENCE.VMA
+------------------------------
+
+LR, SC, AMOs, FENCE and SFENCE.VMA are held in one slot beside the ring (``rdl_sb_atomic``). The core commits at most one of them at a time and retires nothing younger before its writeback, so one slot is enough and the operation in it is always younger than every ring entry. ``rdl_top`` hands it over on ``top_sb_barrier_valid_i`` in the cycle of its retire, as an ``sb_barrier_t`` built from the LQ entry (ROB tag, opcode, address, predictor index, and ``sq_boundary`` as ``sq_index``) and the SQ entry data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Meaning and exit
+   * - ``SLOT_IDLE``
+     - empty, takes the next record
+   * - ``SLOT_ORDER``
+     - waits for older stores. They have all reached the cache when the ring is empty and ``sq_sb_head_i`` is not older than ``sq_index``. A FENCE without W before and R after, and FENCE.TSO, leave at once for ``SLOT_WRITEBACK``
+   * - ``SLOT_PERFORM``
+     - LR, SC and AMO ask for the drain slot and leave on its ``done`` result
+   * - ``SLOT_CHECK``
+     - SC and AMO present ``sb_sq_atomic_check_o`` until ``sq_sb_atomic_check_ready_i``
+   * - ``SLOT_SFENCE_SEND``
+     - one cycle of ``sb_tlb_sfence_valid_o``
+   * - ``SLOT_SFENCE_WAIT``
+     - waits for ``tlb_sb_sfence_done_i``
+   * - ``SLOT_WRITEBACK``
+     - presents ``sb_agu_wb_o`` until ``agu_sb_wb_ready_i``
+
+An atomic performs through the ordinary drain path. It asks for the drain slot only while the ring is empty, with its line and the one bank of its doubleword, and it is urgent so that the pipes give it the next slot. The pipe needs the line in E or M as for any drain, and a miss asks for ownership with ``want_m`` and retries after the fill. In the WB cycle of a ``done`` result the cache shows the doublewords it read in DATA on ``dc_sb_drain_line_wb_i``. ``rdl_sb_amo`` takes the atomic's doubleword from it and computes the new lanes and the old value in the same cycle, and ``sb_dc_drain_data_o`` and ``sb_dc_drain_mask_o`` carry the atomic's bytes instead of the head's. LR and a failed SC write with an empty mask, so the merged write puts back the bytes that were read. The snoop hold that covers a drain between TAG and its write covers the atomic too, so no snoop can come between its read and its write.
+
+The ALU works on 64 bits. A word operation takes the word at ``addr[2]``, extends both sides (with sign for AMOMIN and AMOMAX, with zeros otherwise) and places the 32-bit result in both halves of the lanes, where the byte mask selects one. The old value is returned sign-extended for a word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 30 22
+
+   * - Operation
+     - Bytes written
+     - Written back
+     - Reservation
+   * - LR
+     - none
+     - old value
+     - set to its line (``sb_coh_lr_valid_o``)
+   * - SC
+     - ``rs2`` if ``coh_sb_resv_valid_i`` and the line matches, else none
+     - 0 on success, 1 on failure
+     - cleared (``sb_coh_sc_valid_o``)
+   * - AMO
+     - ALU result
+     - old value
+     - unchanged
+
+The reservation granule is the 64-byte line. The SC compares ``coh_sb_resv_line_i`` with its line in the WB cycle, and the reservation pulses come in that cycle too.
+
+After an SC or AMO has performed, its written bytes replace the operand in the slot, and ``sb_sq_atomic_check_o`` carries them with the SQ index, doubleword address and predictor index for the retire check of younger loads. A failed SC is presented with an empty mask. The writeback is requested from the cycle after the check handshake. LR, FENCE and SFENCE.VMA write back without a check.
+
+A load that looks up the buffer while an SC or AMO is in ``SLOT_ORDER`` or ``SLOT_PERFORM`` and overlaps its bytes is answered ``overlap`` with ``WAIT_RETRY``, because the atomic's bytes exist only after its write. This answer has priority over the ring, since the atomic is the youngest.
+
+``sb_lq_fence_active_o`` is high while the slot holds a FENCE with W before and R after (not TSO) or an SFENCE.VMA, from the cycle after the commit to the cycle its writeback is taken. The LQ must keep younger loads out of the pipes while it is high.
+
+The SFENCE.VMA request carries ``vaddr_given`` and ``asid_given`` from ``fence_pred`` bits 0 and 1, the VPN from address bits 47:12 and the ASID from data bits 15:0.
+
 Ports
 -----
 
@@ -155,21 +216,48 @@ Ports
    * - ``sb_lq_valid_o``, ``sb_top_empty_o``
      - out
      - entry valid bits by index and empty flag
+   * - ``top_sb_barrier_valid_i``, ``top_sb_barrier_i``
+     - in
+     - committed LR, SC, AMO, FENCE or SFENCE.VMA
+   * - ``sq_sb_head_i``
+     - in
+     - SQ head, for the order of older stores
+   * - ``sb_lq_fence_active_o``
+     - out
+     - a committed ordering fence or SFENCE.VMA waits
+   * - ``dc_sb_drain_line_wb_i``
+     - in
+     - doublewords the drain read, in its WB cycle
+   * - ``sb_coh_lr_valid_o``, ``sb_coh_lr_line_o``, ``sb_coh_sc_valid_o``
+     - out
+     - set and clear the reservation
+   * - ``coh_sb_resv_valid_i``, ``coh_sb_resv_line_i``
+     - in
+     - current reservation
+   * - ``sb_sq_atomic_check_valid_o``, ``sb_sq_atomic_check_o``, ``sq_sb_atomic_check_ready_i``
+     - out, out, in
+     - check of the bytes an SC or AMO wrote
+   * - ``sb_tlb_sfence_valid_o``, ``sb_tlb_sfence_o``, ``tlb_sb_sfence_done_i``
+     - out, out, in
+     - SFENCE.VMA request and completion
+   * - ``sb_agu_wb_valid_o``, ``sb_agu_wb_o``, ``agu_sb_wb_ready_i``
+     - out, out, in
+     - writeback, loaded into the port register of a pipe whose DATA stage is empty
 
 Size and timing
 ---------------
 
-Synthesis at the slow corner counts 2,466 flops, against a guide of 2,550. The entries take 2,440 of them (610 each), the ring pointers 6, the drain control 6 and the two forwarding pick registers 14. The merge decision does not depend on the drain grant, so the paths into the data and mask registers start at the commit port and the buffer's own registers. The grant still sets ``head_closed_q`` and ``drain_state_q``, so those two registers are the latest endpoints of the unit (``doc/flow.rst`` gives the figures).
+Synthesis at the slow corner counted 2,466 flops before the atomic slot was added, against a guide of 2,550. The entries take 2,440 of them (610 each), the ring pointers 6, the drain control 6 and the two forwarding pick registers 14. The merge decision does not depend on the drain grant, so the paths into the data and mask registers start at the commit port and the buffer's own registers. The grant still sets ``head_closed_q`` and ``drain_state_q``, so those two registers are the latest endpoints of the unit (``doc/flow.rst`` gives the figures). By a count of its fields the atomic slot adds about 235 flops (the record 157, the result 64, the written mask 8, the state 3 and the drain owner and hazard bits 3), which puts the unit about 150 over its guide. This count has not been checked with ``make synth``. The ALU sits in the WB cycle of the drain, between the cache's registered read data and the bank write data, with a 64-bit add or compare and two muxes on the path.
 
 Assertions
 ----------
 
-``rtl/assert/rdl_sb_checker.sv`` is bound into every instance. It checks that the valid bits match a decode of the ring indexes, that ready is high whenever an entry is free, that a merge only targets the youngest entry and never a closed head, that a merge into a requesting head stays inside the requested banks, that the banks of a granted request do not change in the next cycle, that the head's bytes stay stable while it is closed, that a request is held until granted, that a result arrives only for the in-flight head and names a legal wait, and that the forwarding pick is one-hot.
+``rtl/assert/rdl_sb_checker.sv`` is bound into every instance. It checks that the valid bits match a decode of the ring indexes, that ready is high whenever an entry is free, that a merge only targets the youngest entry and never a closed head, that a merge into a requesting head stays inside the requested banks, that the banks of a granted request do not change in the next cycle, that the head's bytes stay stable while it is closed, that a request is held until granted, that a result arrives only for the in-flight head and names a legal wait, and that the forwarding pick is one-hot. For the slot it checks that a record arrives only while the slot is empty, that an atomic asks for the drain only with an empty ring, that no store commits while an atomic's drain is in flight, that an atomic writes at most one doubleword, that the check and the writeback are held until taken, that the check never overlaps the writeback, and that the SFENCE.VMA request lasts one cycle.
 
 Unit testbench
 --------------
 
-Run ``make test-unit-sb`` from the repository root. The target is defined in ``dv/unit/sb/unit.mk``, and ``BUILD`` sets the build folder (``build`` by default). Each case runs with seeds 1, 7 and 23 and with random initial register values, and it ends with one ``TEST sb.<case> PASS`` or ``FAIL`` line. The testbench model holds the entries in order and predicts ready, the drain request, the head bytes and every forwarding answer in every cycle. Entry indexes, the valid bits and the full and empty flags come from ``ring_model`` in ``dv/unit/common/rdl_ring_model_pkg.sv``, the ring model that the store queue testbench also uses. A separate store-once checker keeps, for every byte address, the list of committed stores that have not drained. Each finished drain must consume exactly the stores merged into that entry, in commit order, and must carry the newest value of each byte. A drained byte outside the banks of the last grant fails as lost, and only bytes inside them reach the drained image. At the end of a case the buffer is drained, every list must be empty and the drained memory image must equal the image of all commits applied in order.
+Run ``make test-unit-sb`` from the repository root. The target is defined in ``dv/unit/sb/unit.mk``, and ``BUILD`` sets the build folder (``build`` by default). It builds two testbenches, ``tb_rdl_sb`` for the ring and ``tb_rdl_sb_atomic`` for the slot. Each case runs with seeds 1, 7 and 23 and with random initial register values, and it ends with one ``TEST sb.<case> PASS`` or ``FAIL`` line. The testbench model holds the entries in order and predicts ready, the drain request, the head bytes and every forwarding answer in every cycle. Entry indexes, the valid bits and the full and empty flags come from ``ring_model`` in ``dv/unit/common/rdl_ring_model_pkg.sv``, the ring model that the store queue testbench also uses. A separate store-once checker keeps, for every byte address, the list of committed stores that have not drained. Each finished drain must consume exactly the stores merged into that entry, in commit order, and must carry the newest value of each byte. A drained byte outside the banks of the last grant fails as lost, and only bytes inside them reach the drained image. At the end of a case the buffer is drained, every list must be empty and the drained memory image must equal the image of all commits applied in order.
 
 .. list-table::
    :header-rows: 1
@@ -186,7 +274,26 @@ Run ``make test-unit-sb`` from the repository root. The target is defined in ``d
    * - ``reset_traffic``
      - resets of one to four cycles in the middle of traffic
 
+``tb_rdl_sb_atomic`` keeps two memory images, the cache as the drains leave it and program order as retire leaves it, and an SQ model that holds retired stores and a head pointer. Each operation is preceded by up to four retired stores, often one over the atomic's own doubleword with a value from a list of sign edge cases (0, 1, -1, the largest and smallest 32-bit and 64-bit numbers and their neighbours). The expected result, written bytes and check lanes come from the testbench's own reference ALU on signed and unsigned integers, applied to program order at the commit. A drain result is ``done``, a retry, a fill wait or an MSHR wait at random, and the check, writeback and TLB answer at random. The testbench checks the drain request, the written mask and bytes, the check record, the writeback value and tag, the reservation pulses, the fence-active flag, the ``WAIT_RETRY`` answer to loads over an unwritten atomic, and that nothing writes back or asks the TLB before older stores are in the cache image. A FENCE without W before and R after must write back by the second cycle after its commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Traffic
+   * - ``amo_ops``
+     - 1,200 AMOs, every operation in both sizes
+   * - ``lr_sc``
+     - LR then SC to its line, to the other line, or after the reservation is lost, and unpaired SCs
+   * - ``fences``
+     - FENCE with random sets, FENCE.TSO and SFENCE.VMA with every operand flag
+   * - ``check_stall``
+     - LR, SC and AMO with the check and writeback ready 10% of cycles
+   * - ``mixed_reset``
+     - every kind, with a reset of one to three cycles while an operation is in the slot
+
 Not built yet
 -------------
 
-Snoops do not reach the buffer in this single-core release, and atomics and fences do not wait for it to drain. ``sb_top_empty_o`` is the hook that a fence will use.
+Snoops do not reach the buffer in this single-core release. In ``rdl_top`` the reservation is kept in a small register that an SC and the eviction of the line clear, the store queue takes the atomic check at once, and an SFENCE.VMA is answered in the next cycle, because the store queue's check port and the TLB's fence port are not built. The load queue does not yet hold younger loads while ``sb_lq_fence_active_o`` is high, and it does not yet treat an atomic's LQ entry as an address only, so atomics must not be dispatched at the top level in this release.
