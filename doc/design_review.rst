@@ -21,12 +21,12 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Store buffering with fences on two cores: each load performs early as the oldest load, its mark is exempt, and both loads return 0.
      - ordering violation
      - A load younger than a FENCE with W before and R after is not eligible until the fence has written back.
-     - not yet built (FENCE and cluster tests)
+     - ``sb.fences`` unit test (the fence writes back only after older stores are in the cache); the load hold and the cluster test are not yet built
    * - 3
      - An AMO or SC followed by a load to the same word: the load forwards the atomic's operand or reads the old value and retires a value never stored.
      - data corruption
      - SC and AMO entries never forward. A younger overlapping load waits until the atomic has written the L1, and atomics are value-checked with the bytes they write.
-     - not yet built (atomics)
+     - ``sb.amo_ops``, ``sb.lr_sc`` and ``sb.check_stall`` unit tests (loads over an unwritten atomic retry, the check carries the written bytes); top-level tests not yet built
    * - 4
      - A PTE is rewritten and SFENCE.VMA follows, but younger accesses translate with the stale DTLB entry before the fence commits.
      - data corruption
