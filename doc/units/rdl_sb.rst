@@ -292,6 +292,8 @@ Run ``make test-unit-sb`` from the repository root. The target is defined in ``d
      - LR, SC and AMO with the check and writeback ready 10% of cycles
    * - ``mixed_reset``
      - every kind, with a reset of one to three cycles while an operation is in the slot
+   * - ``alu_sweep``
+     - a second ``rdl_sb_amo`` compared with the reference for every operation, both sizes and both word halves, on every pair of edge values and 400 random pairs each, as AMO and as SC
 
 Not built yet
 -------------

@@ -50,7 +50,8 @@ module rdl_agu_checker
     input logic [PIPE_COUNT-1:0] data_store_valid_q,
     input logic data_drain_valid_q,
     input logic [PIPE_COUNT-1:0][QUEUE_PTR_WIDTH-1:0] data_index,
-    input logic wb_drain_valid_q
+    input logic wb_drain_valid_q,
+    input logic [PIPE_COUNT-1:0] sb_wb_take
 );
 
   default clocking @(posedge clk_i);
@@ -157,11 +158,18 @@ module rdl_agu_checker
         }
     ));
 
+    // A store buffer writeback takes a pipe with nothing in WB
+    a_sb_writeback_alone :
+    assert property (sb_wb_take[pipe] |=> agu_top_wb_valid_o[pipe]
+        && !agu_lq_result_valid_wb_o[pipe] && !agu_sq_result_valid_wb_o[pipe]);
+
     a_writeback_has_result :
-    assert property (agu_top_wb_valid_o[pipe] |-> (agu_lq_result_valid_wb_o[pipe]
-        && (agu_lq_result_wb_o[pipe].performed || agu_lq_result_wb_o[pipe].exception))
-        || (agu_sq_result_valid_wb_o[pipe]
-        && (agu_sq_result_wb_o[pipe].done || agu_sq_result_wb_o[pipe].exception)));
+    assert property (agu_top_wb_valid_o[pipe] && !$past(
+        sb_wb_take[pipe]
+    ) |-> (agu_lq_result_valid_wb_o[pipe] &&
+           (agu_lq_result_wb_o[pipe].performed || agu_lq_result_wb_o[pipe].exception)) ||
+        (agu_sq_result_valid_wb_o[pipe] &&
+         (agu_sq_result_wb_o[pipe].done || agu_sq_result_wb_o[pipe].exception)));
 
     a_result_has_writeback :
     assert property ((agu_lq_result_valid_wb_o[pipe] && (agu_lq_result_wb_o[pipe].wait_on.kind == WAIT_NONE))
@@ -274,5 +282,6 @@ bind rdl_agu rdl_agu_checker u_rdl_agu_checker (
     .data_store_valid_q,
     .data_drain_valid_q,
     .data_index({data_q[1].index, data_q[0].index}),
-    .wb_drain_valid_q
+    .wb_drain_valid_q,
+    .sb_wb_take
 );

@@ -127,6 +127,27 @@ module tb_rdl_sb_atomic;
       .agu_sb_wb_ready_i(agu_sb_wb_ready_i)
   );
 
+  // Second ALU for the sweep of every operation over the edge values
+  mem_op_e sweep_op;
+  amo_op_e sweep_amo;
+  mem_size_e sweep_size;
+  logic sweep_high;
+  data_t sweep_old;
+  data_t sweep_operand;
+  data_t sweep_lanes;
+  data_t sweep_value;
+
+  rdl_sb_amo u_sweep_amo (
+      .op_i(sweep_op),
+      .amo_i(sweep_amo),
+      .size_i(sweep_size),
+      .word_high_i(sweep_high),
+      .old_dw_i(sweep_old),
+      .operand_i(sweep_operand),
+      .new_lanes_o(sweep_lanes),
+      .old_value_o(sweep_value)
+  );
+
   // Memory as the cache holds it, and as program order leaves it
   logic [7:0] memory_cache[string];
   logic [7:0] memory_program[string];
@@ -784,6 +805,9 @@ module tb_rdl_sb_atomic;
         lost_percent = 20;
         reset_percent = 3;
       end
+      "alu_sweep": begin
+        op_count = 0;
+      end
       default: begin
         $display("TEST sb.%s FAIL unknown test", test_name);
         $finish;
@@ -800,6 +824,7 @@ module tb_rdl_sb_atomic;
   endfunction
 
   function automatic string coverage_gap();
+    if (test_name == "alu_sweep") return "";
     if (test_name == "amo_ops") begin
       for (int a = 0; a <= 8; a++) begin
         amo_op_e amo;
@@ -881,6 +906,8 @@ module tb_rdl_sb_atomic;
     $display("sb.%s: start", test_name);
     running = 1'b1;
 
+    if (test_name == "alu_sweep") alu_sweep();
+
     for (int n = 0; n < int'(op_count) && errors <= int'(MAX_ERRORS); n++) begin
       kind_e kind;
       int stores;
@@ -945,6 +972,75 @@ module tb_rdl_sb_atomic;
     end
     $finish;
   end
+
+  // Compare the ALU with the reference on every pair of edge values, then on random pairs
+  task automatic alu_sweep();
+    int vectors;
+    vectors = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int a = 0; a <= 8; a++) begin
+        for (int size = 0; size < 2; size++) begin
+          for (int high = 0; high < 2; high++) begin
+            for (int k = 0; k < EDGE_COUNT * EDGE_COUNT + 400; k++) begin
+              longint unsigned old_value;
+              longint unsigned expected;
+              data_t old_dw;
+              data_t operand;
+              if (k < EDGE_COUNT * EDGE_COUNT) begin
+                old_dw  = edge_values[k/EDGE_COUNT];
+                operand = edge_values[k%EDGE_COUNT];
+              end else begin
+                old_dw  = {$urandom, $urandom};
+                operand = {$urandom, $urandom};
+              end
+              if (size == 0 && high == 1) old_dw = {old_dw[31:0], 32'($urandom)};
+              sweep_op = (pass == 0) ? MEM_AMO : MEM_SC;
+              sweep_amo = amo_op_e'(a);
+              sweep_size = (size == 0) ? SIZE_WORD : SIZE_DOUBLE;
+              sweep_high = 1'(high) && (size == 0);
+              sweep_old = old_dw;
+              sweep_operand = operand;
+              #1;
+              if (size == 0) begin
+                old_value = sweep_high ? {32'd0, old_dw[63:32]} : {32'd0, old_dw[31:0]};
+                expected = (pass == 0) ?
+                    reference_amo(amo_op_e'(a), 1'b1, old_value, operand) : {32'd0, operand[31:0]};
+                if (sweep_lanes[(sweep_high ? 32 : 0)+:32] !== expected[31:0]
+                    || sweep_value !== longint'(int'(old_value[31:0]))) begin
+                  fail($sformatf(
+                       "%s.W old %h operand %h high %0d gave %h/%h expected %h",
+                       sweep_amo.name(),
+                       old_dw,
+                       operand,
+                       high,
+                       sweep_lanes,
+                       sweep_value,
+                       expected
+                       ));
+                end
+              end else begin
+                expected = (pass == 0) ? reference_amo(amo_op_e'(a), 1'b0, old_dw, operand) :
+                    operand;
+                if (sweep_lanes !== expected || sweep_value !== old_dw) begin
+                  fail($sformatf(
+                       "%s.D old %h operand %h gave %h expected %h",
+                       sweep_amo.name(),
+                       old_dw,
+                       operand,
+                       sweep_lanes,
+                       expected
+                       ));
+                end
+              end
+              vectors++;
+            end
+          end
+        end
+      end
+    end
+    $display("sb.%s: %0d vectors compared, errors %0d", test_name, vectors, errors);
+    if (vectors == 0) fail("no vector");
+  endtask
 
   // Wait until the committed operation has written back
   task automatic wait_slot();
