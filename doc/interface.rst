@@ -120,6 +120,17 @@ Every writeback must be accepted. A load writes back once, when it has its value
 
 A load that hits in the L1, meets no older store with an unknown address and wins its data bank writes back exactly four cycles after the cycle of its operand-issue transfer.
 
+Misaligned accesses
+~~~~~~~~~~~~~~~~~~~
+
+A load or store whose bytes cross an 8-byte boundary is split into two parts. Part 0 runs from the address to the end of its doubleword, and part 1 holds the remaining bytes from the start of the next doubleword. The parts may lie in different lines and in different pages. You see the access as one operation: a load writes back once with the same value that an aligned load of the same bytes would return, and a store writes back once and reaches the L1 once, in program order with the other stores. Every rule of this page for loads and stores applies to each part on its own bytes, including forwarding and waiting on older stores, the retire check and replays after an eviction.
+
+A split load whose two parts lie in one page, hit in the L1, meet no older store with an unknown address and win their data banks writes back exactly five cycles after the cycle of its operand-issue transfer. Part 1 follows part 0 through the same address slot one cycle later, so an operand issued in that slot in the next cycle does not get the four-cycle latency. The latency of an access that crosses a page is not specified. It needs one of the two page-crossing entries of its queue, and it waits while both are in use, except that the oldest unretired operation of each queue always gets one.
+
+When a part faults, the access writes back that fault with ``tval`` set to the address of the first byte of the faulting part, which is the access address for part 0 and the access address rounded down to a multiple of 8, plus 8, for part 1. When both parts fault, the access reports one of the two faults, and which one is not specified. A faulting access neither returns nor writes any bytes, even when its other part has already performed.
+
+LR, SC and AMOs must be naturally aligned. An atomic whose address is not a multiple of its size writes back address-misaligned with ``tval`` equal to its address: cause 4 for LR, and cause 6 for SC and AMOs.
+
 Retire and load retire status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -177,27 +188,22 @@ Every committed operation writes back exactly once after its commit, and never b
      - orders as below
      - 0
    * - SFENCE.VMA
-     - invalidates DTLB entries as below
+     - waits for older stores to reach the L1, then invalidates DTLB entries (see SFENCE.VMA below)
      - 0
 
-An LR, SC or AMO must be naturally aligned. A misaligned one writes back address-misaligned when its address is issued (cause 4 for LR, cause 6 for SC and AMOs) with the virtual address in ``data``, and it is not performed. Page and access faults are reported in the same way, with the load cause for LR and the store cause for SC and AMOs. A .W operation reads and writes the four bytes at its address, and the operand is the low 32 bits of ``rs2``. AMOMIN and AMOMAX compare as signed numbers of the operation's width, AMOMINU and AMOMAXU as unsigned ones.
+An LR, SC or AMO that faults, including on a misaligned address, writes back its exception when its address is issued and is not performed. LR takes the load causes, and SC and AMOs the store causes. A .W operation reads and writes the four bytes at its address, and the operand is the low 32 bits of ``rs2``. AMOMIN and AMOMAX compare as signed numbers of the operation's width, AMOMINU and AMOMAXU as unsigned ones.
 
 An atomic is performed after every older store has been written into the L1, with the line held in M, and no snoop can come between its read and its write. A load younger than an SC or AMO that overlaps the atomic's bytes never takes data from the atomic's operand. It waits until the atomic has written the L1 and then reads the new value. A load younger than an LR is not held.
 
 Reservation
 ~~~~~~~~~~~
 
-The reservation granule is the aligned 64-byte line. An LR sets the reservation to its line and replaces any earlier one. An SC succeeds only when a reservation is valid and covers the SC's address. Every SC clears the reservation, whether it succeeds or fails, and an SC that fails writes nothing. The reservation is also cleared by reset, by a snoop that invalidates the line, and by the eviction of the line from the L1. A store of this core to the reserved line does not clear it, so an SC after LR, SW to the same line, SC succeeds. An SC to a line other than the reserved one fails.
+The reservation granule is the aligned 64-byte line. An LR sets the reservation to its line and replaces any earlier one. An SC succeeds only when a reservation is valid and covers the SC's address, so an SC to a line other than the reserved one fails. Every SC clears the reservation, whether it succeeds or fails, and an SC that fails writes nothing. Reset clears it too, and so do the events listed under Invalidation marks and the reservation. A store of this core to the reserved line does not clear it, so LR, SW to the same line, SC succeeds. A miss to another line of the reserved line's set may evict the reserved line, and the victim way is not specified, so an SC after such a miss may fail.
 
 FENCE
 ~~~~~
 
 A FENCE with W in its predecessor set and R in its successor set writes back only after every store older than it has been written into the L1, and no load younger than it performs before that writeback. Every other FENCE, and FENCE.TSO, writes back without waiting for the store buffer. They need no action, because loads that performed out of order are caught by the invalidation marks and replayed, and stores leave the LSU only after they retire, so R-to-R, R-to-W and W-to-W order hold for every FENCE. FENCE.TSO does not order W before R, as RISC-V defines. The I and O bits are ignored, because this release has no I/O accesses.
-
-SFENCE.VMA
-~~~~~~~~~~
-
-An SFENCE.VMA waits until every store older than it has been written into the L1. It then invalidates the matching DTLB entries, discards a walk in flight, and writes back. No load or store address younger than it is translated before that writeback. ``rs1`` is taken whole and never faults, and only its page number (bits 47:12) is used. When ``fence_pred`` bit 0 is set, only entries that map the page of ``rs1`` are invalidated. When bit 1 is set, only entries of the ASID in bits 15:0 of ``rs2`` are invalidated, and global entries are kept. With neither bit every entry is invalidated.
 
 Flush
 ~~~~~
@@ -223,7 +229,85 @@ In the cycle after a flush, a writeback can still name a discarded operation, an
 Translation context
 ~~~~~~~~~~~~~~~~~~~
 
-``core_lsu_xlate_ctx_i`` (``xlate_ctx_t``) holds the effective privilege for data accesses, the satp mode and ASID, SUM and MXR. It may change only while no memory operation is in flight. In this release only Bare mode is built. In Bare mode an address with any of bits 63:40 set raises an access fault. Under Sv39 and Sv48 a non-canonical address raises a page fault, and translation itself is not built.
+``core_lsu_xlate_ctx_i`` (``xlate_ctx_t``) holds the effective privilege for data accesses (``priv``), the satp mode and ASID (``mode``, ``asid``), SUM and MXR. It may change only while no memory operation is in flight. An access is translated when ``mode`` is ``SATP_SV39`` or ``SATP_SV48`` and ``priv`` is not ``PRIV_MACHINE``. Otherwise the physical address is VA[39:0], and an address with any of bits 63:40 set raises an access fault.
+
+A translated address must be canonical (VA[63:38] all equal under Sv39, VA[63:47] under Sv48), or the access raises a page fault. The DTLB holds 32 leaf translations of 4 KB, 2 MB and 1 GB. Each entry is tagged with its VPN, the ASID of the context that caused the walk and the PTE's G bit, and a lookup hits an entry whose page contains the address and which is global or carries the context's ASID. A 512 GB Sv48 leaf is entered as the 1 GB page that contains the access. Entries do not record the satp mode, so you must execute SFENCE.VMA after changing the mode under one ASID.
+
+A hit is checked against the leaf PTE as follows, where a load needs read permission and a store, SC or AMO (store-class) needs read and write permission. The first rule that applies decides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Condition
+     - Outcome
+   * - the walk for the page ended in a page fault, or the leaf has A clear
+     - page fault
+   * - the walk for the page ended in an access fault
+     - access fault
+   * - ``priv`` is user and U is clear, or ``priv`` is supervisor, U is set and SUM is clear
+     - page fault
+   * - load, with R clear and not (MXR set and X set)
+     - page fault
+   * - store-class, with R or W clear, or with D clear
+     - page fault
+   * - the leaf PPN has a bit set at or above PA bit 40 (PTE bits 53:38)
+     - access fault
+   * - the PMP check below fails
+     - access fault
+   * - otherwise
+     - the access proceeds with PA = {PPN above the page offset, VA page offset}
+
+A, D and the walker faults are never updated or retried by hardware. A fault is cached like a translation until SFENCE.VMA removes it, so you must execute SFENCE.VMA after making a PTE valid, setting its A or D bit, widening its permissions or changing PMP. Page faults carry cause 13 (load) or 15 (store-class) and access faults cause 5 or 7, and ``tval`` is the VA of the faulting part of the access.
+
+A miss sends one walk and parks the access until the walk returns, after which it looks the DTLB up again. Any other access that misses while a walk is in flight waits for that walk and then looks up again, so it may send the next walk. The DTLB walks speculatively, for accesses that are later flushed as well.
+
+Physical memory protection
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every access, translated or not, is checked against 16 PMP entries (``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0`` to ``pmpaddr15``, see Registers) on each doubleword part of the access. The granule is 8 bytes, so a part lies in exactly one granule. The entry with the lowest number that matches the part decides. A matching entry grants a load if its R is set and a store-class access if R and W are both set. In machine mode an entry applies only when its L bit is set, and a part that matches nothing is granted. In supervisor and user mode every matching entry applies, and a part that matches nothing fails. A failed check raises an access fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - A field
+     - Region of entry i
+   * - 0, OFF
+     - none
+   * - 1, TOR
+     - ``pmpaddr(i-1)`` x 4 <= PA < ``pmpaddr(i)`` x 4, with ``pmpaddr(-1)`` = 0 and bit 0 of both addresses taken as 0
+   * - 2, NA4
+     - not selectable; a write of 2 is stored as 0 (OFF)
+   * - 3, NAPOT
+     - ``pmpaddr(i)`` with k trailing ones covers 2^(k+3) bytes aligned to its size
+
+SFENCE.VMA
+~~~~~~~~~~
+
+SFENCE.VMA is dispatched and issued as described under Dispatch. After its commit the store buffer drains every older store, then the DTLB removes the entries that match the operands and discards any walk in flight, and the SFENCE.VMA writes back. No load or store younger than the SFENCE.VMA enters a pipe before that writeback, so each of them translates with the new page tables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - ``rs1``
+     - ``rs2``
+     - Entries removed
+   * - ``x0``
+     - ``x0``
+     - every entry
+   * - ``x0``
+     - given
+     - every non-global entry whose ASID equals ``rs2`` bits 15:0
+   * - given
+     - ``x0``
+     - every entry whose page contains the VA in ``rs1``, global or not
+   * - given
+     - given
+     - every non-global entry whose page contains the VA in ``rs1`` and whose ASID equals ``rs2`` bits 15:0
+
+The page of an entry is compared with VA bits 47:12 of ``rs1`` at the entry's page size. Cached faults are non-global 4 KB entries and are removed by the same rules. The response to a discarded walk is dropped, and an access that waited on it looks the DTLB up again.
 
 CSR access
 ~~~~~~~~~~
@@ -260,14 +344,40 @@ Page-table walker
    * - Signal
      - Dir
      - Meaning
-   * - ``lsu_ptw_req_valid_o``, ``lsu_ptw_req_o``, ``ptw_lsu_req_ready_i``
-     - out, out, in
-     - ``walk_req_t``: ``vpn``, ``is_store``
-   * - ``ptw_lsu_resp_valid_i``, ``ptw_lsu_resp_i``
+   * - ``lsu_ptw_req_valid_o``
+     - out
+     - walk request valid
+   * - ``lsu_ptw_req_o``
+     - out
+     - ``walk_req_t``: ``vpn`` (VA bits 47:12), ``is_store``
+   * - ``ptw_lsu_req_ready_i``
+     - in
+     - request taken
+   * - ``ptw_lsu_resp_valid_i``
+     - in
+     - walk response valid, one cycle per walk
+   * - ``ptw_lsu_resp_i``
      - in
      - ``walk_resp_t``: ``pte``, ``level``, ``page_fault``, ``access_fault``
 
-The walker port is not active in this release. The request valid stays low and a response is ignored.
+A request is held, unchanged, until a cycle in which ready is high. The LSU has at most one walk outstanding: it sends no request from the cycle a request is taken until the cycle after its response. You must answer each taken request with exactly one response, at least one cycle later, and never send a response without a request. Ready may be low for any number of cycles.
+
+The walker walks the page table of the current satp (``mode`` of the translation context) for the address whose VA bits 47:12 are ``vpn``. Under Sv39 only ``vpn`` bits 26:0 are used. ``is_store`` is set when the access that missed was store-class. It is a hint only, because the answer serves every later access to the page, so it must not change the response.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Response
+     - Meaning
+   * - ``page_fault``
+     - the walk found an invalid PTE (V clear, or W set with R clear), a reserved bit set (bits 63:54), a pointer at level 0, or a misaligned superpage leaf
+   * - ``access_fault``
+     - a PTE read failed its PMP or physical address check
+   * - neither
+     - ``pte`` is the leaf PTE (V set, R or X set) and ``level`` is its level: 0 for 4 KB, 1 for 2 MB, 2 for 1 GB, 3 for 512 GB (Sv48 only)
+
+At most one of ``page_fault`` and ``access_fault`` is set. The walker checks nothing of the leaf beyond the table above: the LSU checks A, D, U, R, W, X and the PA width itself, and a leaf with A clear is valid to return. The walker sets no A or D bit.
 
 Cluster ports
 -------------
@@ -301,7 +411,72 @@ The cluster side has four channels with valid and ready. A transfer takes place 
 
 ``txn_id`` names the MSHR (0 to 7) for GetS, GetM, their grant and the GrantAck, and the victim entry (8 or 9) for PutM and its PutAck. ``REQ_GET_M`` with ``holds_shared`` set is an upgrade from S. The L2 may answer it with ``RESP_GRANT_M_CLEAN`` only when its directory still lists the requester as a sharer, and must send data otherwise. After writing a granted line into the cache, the LSU sends ``SRESP_GRANT_ACK`` with the same ``txn_id`` and the line address. The L2 must not snoop that line at anyone before the GrantAck has arrived. An MSHR can be given a new line, and send a new GetS or GetM with its ``txn_id``, while the GrantAck of its previous line still waits on the snoop response channel, so the L2 must match a GrantAck by its line address.
 
-The LSU evicts S and E lines silently and M lines with PutM. It sends no GetS or GetM for a line whose PutM has not yet received its PutAck. The L2 must send a PutAck only after it has taken both beats of its PutM, because the LSU frees the victim entry on the PutAck. Responses are accepted in any order, and a grant never waits for a PutAck. In this release the snoop channel is not active: its ready stays low, so only one LSU may be attached to an L2.
+The LSU evicts S and E lines silently and M lines with PutM. It sends no GetS or GetM for a line whose PutM has not yet received its PutAck. The L2 must send a PutAck only after it has taken both beats of its PutM, because the LSU frees the victim entry on the PutAck. Responses are accepted in any order, and a grant never waits for a PutAck.
+
+Snoops
+~~~~~~
+
+The LSU answers every snoop with one response on the snoop response channel, in the order the snoops arrived. The response carries the snoop's line address and ``txn_id`` zero. ``SRESP_SNOOP_ACK`` is one transfer with ``beat`` zero and no data. ``SRESP_SNOOP_ACK_DATA`` is two transfers, beat 0 then beat 1, with no other message between them. The outcome depends on where the line is found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 23 23
+
+   * - Line found
+     - Response
+     - State after ``SNOOP_INV``
+     - State after ``SNOOP_SHARED``
+   * - cache, M
+     - ``SRESP_SNOOP_ACK_DATA``
+     - I
+     - S
+   * - cache, E or S
+     - ``SRESP_SNOOP_ACK``
+     - I
+     - S
+   * - victim entry (PutM queued or sent)
+     - ``SRESP_SNOOP_ACK_DATA`` with the victim's data
+     - absent
+     - absent
+   * - nowhere
+     - ``SRESP_SNOOP_ACK``
+     - absent
+     - absent
+
+A line that answered from a victim entry still leaves with its PutM, or has already left. The L2 must treat a PutM from a core that its directory no longer lists as the owner as stale: it discards the data and sends the PutAck as usual. A snoop that takes a dirty line out of the cache before its eviction has read it cancels that eviction, so no PutM is sent for it.
+
+A snoop to a line with a GetS or GetM in flight is answered from the state the cache holds, because the L2 sends no snoop for a line before the GrantAck of its grant. When ``SNOOP_INV`` takes the S copy of a line whose upgrade is waiting, the GetM leaves with ``holds_shared`` clear if it has not yet left the MSHRs. A GetM that already left with ``holds_shared`` set is answered with data, by the rule above, because the directory no longer lists the core as a sharer. ``SNOOP_SHARED`` leaves the S copy, and the upgrade stands.
+
+The snoop ready output is high whenever the snoop port buffer (two entries) has room. The L2 must take snoop responses without waiting for any request, response or PutAck of this core.
+
+Snoop latency
+~~~~~~~~~~~~~
+
+A snoop transferred in cycle A has the first transfer of its response valid on the port in cycle A + 6 when it is not held, no earlier snoop is still waiting in the LSU, and the snoop response port buffer is empty. A fill, eviction or upgrade that already holds the cache line port can delay it by at most two cycles more. The test ``coh.snoop_latency`` in ``make test-unit-dc`` measures the figure.
+
+A snoop is held, and its response delayed beyond that, only by the three cases below. Each holds a given snoop at most once, so a snoop that is not answered within 100 cycles of reaching the head of the snoop port buffer, with the snoop response channel always ready, is a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Hold
+     - Rule
+   * - drain
+     - A store buffer drain or an atomic of this core is between its tag lookup and its write. This lasts at most three cycles, and no drain enters its tag lookup while a snoop waits.
+   * - fill pin
+     - A line written by a fill is pinned for 16 cycles from the cycle after its state write. A snoop to any line of a set that holds a pinned line waits until that pin ends. The pinned way is never chosen as a victim.
+   * - LR hold
+     - After an LR performs, snoops to its line are held for 64 cycles, or until the reservation is cleared, whichever comes first. 64 cycles cover a constrained LR/SC loop of 16 instructions.
+
+A snoop held by a pin is not held by a later pin, and a snoop held by an LR hold is not held by a later LR hold, so a core spinning on LR cannot keep another core's snoop waiting. A snoop held by a pin can still be held once by an LR that the fill served, which gives that LR its SC.
+
+Invalidation marks and the reservation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``SNOOP_INV`` that finds the line in S, E or M marks every performed load to the line, and the loads to it in the TAG, DATA and WB stages of both pipes, as an eviction does. A marked load that was not the oldest unretired load when it performed replays at retire, and a mark withdraws readiness at the load retire status port within two cycles. ``SNOOP_SHARED`` marks no load, because the line keeps its value until a later ``SNOOP_INV`` takes it.
+
+The reservation of LR is cleared by an SC of this core (whether it succeeds or not), by a ``SNOOP_INV`` to the reserved line and by an eviction of the line. ``SNOOP_SHARED`` and a flush leave it in place.
 
 Registers
 ---------
@@ -324,14 +499,22 @@ The LSU owns the CSRs below. An access to any other address answers with ``error
      - ``rdl_mdpmon``
      - ``0x0010_0040``
      - bits 15:0 port monitor window in cycles, bits 31:16 threshold in idle slots
-   * - ``0x3A0``, ``0x3A2``
-     - ``pmpcfg0``, ``pmpcfg2``
+   * - ``0x3A0``
+     - ``pmpcfg0``
      - 0
-     - PMP is not built in this release; reads return 0 and writes are ignored
+     - configuration bytes of PMP entries 0 to 7, byte n for entry n
+   * - ``0x3A2``
+     - ``pmpcfg2``
+     - 0
+     - configuration bytes of PMP entries 8 to 15, byte n for entry 8+n
    * - ``0x3B0`` to ``0x3BF``
      - ``pmpaddr0`` to ``pmpaddr15``
      - 0
-     - as above
+     - bits 37:0 PA bits 39:2 of the region, bits 63:38 read 0
+
+Each PMP configuration byte holds R (bit 0), W (bit 1), X (bit 2), A (bits 4:3) and L (bit 7). Bits 6:5 read 0. A write of A = 2 (NA4) stores 0, and a write with W set and R clear stores W clear. X is stored and read back, but data accesses do not use it. While the entry's A field is OFF or TOR, bit 0 of its ``pmpaddr`` reads 0. The stored bit is kept, and is used again if the entry becomes NAPOT.
+
+A set L bit locks its entry until reset. A write to a locked configuration byte leaves that byte unchanged while the other bytes of the register are written, and a write to a locked entry's ``pmpaddr`` is ignored. When entry i+1 is locked and its A field is TOR, a write to ``pmpaddr(i)`` is ignored as well. A write takes effect for accesses in DATA from the third cycle after the request cycle, so you must not change PMP while a memory operation is in flight.
 
 The predictor sweep takes 64 cycles. It runs from the first cycle after reset, and from the third cycle after the request cycle of a write that sets bit 8 (a write during a sweep starts it again). A read reports the sweep state of the cycle after its request. Write ``0x103`` to clear the table without changing the mode. Dispatch ready is low while the sweep runs, and the other ports keep working.
 
@@ -364,6 +547,14 @@ Meeting on one address or resource
      - they may perform in any order; both return the same value when no store intervenes in program order
    * - misses to the same line
      - they share one MSHR, so at most one request per line is outstanding
+   * - two accesses miss the DTLB in one cycle
+     - the access in pipe 0 sends the walk when no walk is in flight; the other waits for it and looks up again
+   * - accesses miss the DTLB on one page
+     - one walk is sent, and the others hit the new entry when they look up again
+   * - a walk response and an SFENCE.VMA in one cycle
+     - the response is dropped and the SFENCE.VMA completes
+   * - a walk response and a lookup of its page in one cycle
+     - the lookup misses and waits, and hits when it looks up again
    * - AMO or SC and a younger load to the same bytes
      - the load returns the value the atomic wrote (for a failed SC, the value before it)
    * - LR, a store of this core to the line, then SC
