@@ -257,6 +257,24 @@ The cases of :doc:`design_review` that can be run in this release have directed 
    * - 18
      - GetM after a silent eviction from S, and GetM from S
      - ``top.getm_after_silent_evict``
+   * - 22
+     - a snoop held by a fill pin, then by the LR that the fill served, and an LR spinning against one snoop
+     - ``dc.snoop_pin_lr``, ``dc.snoop_resv``
+   * - 23
+     - a snoop arriving while a drain is between TAG and its write, and a drain offered while a snoop waits
+     - ``dc.snoop_drain``
+   * - 24
+     - a snoop against a dirty victim after its read, before and after its PutM, and before its read
+     - ``mshr.snoop_victim``, ``mshr.snoop_cancel``, ``dc.snoop_victim``
+   * - 25
+     - SnpInv of the S copy of an upgrade in flight, in the request cycle and after the GetM was offered
+     - ``mshr.snoop_upgrade_same_cycle``, ``mshr.snoop_upgrade_offered``, ``dc.snoop_states``
+   * - 26
+     - a snoop and a victim query meeting a freshly filled way
+     - ``dc.snoop_pin``
+   * - 27
+     - SnpShared of an M line, then SnpShared and SnpInv of its S copy
+     - ``dc.snoop_states``
 
 Kernels
 -------
@@ -266,7 +284,7 @@ Kernels
 What is not covered
 -------------------
 
-Only one LSU is attached, so the snoop path of the L2 model is exercised by ``l2_model`` alone and the coherence of several LSUs is not tested. Translation is Bare only and the walker port is held idle. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured separately, as described below.
+Only one LSU is attached, so the snoop path of the L2 model is exercised by ``l2_model`` alone and the coherence of several LSUs is not tested. The snoop side of the LSU is tested by the unit cases above, with the cache and the agent or with the MSHRs, and has no top-level test yet. Translation is Bare only and the walker port is held idle. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured separately, as described below.
 
 The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact slot offsets are covered by ``sb.coalesce_grant``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
 
