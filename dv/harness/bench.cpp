@@ -421,7 +421,12 @@ void Bench::tick() {
     fail("an output changed with this cycle's inputs (ports must be registered)");
   }
 
-  l2_->edge(0, sampleL2(), cycle_);
+  // Requests that may end the LR reservation
+  L2Sample l2_sample = sampleL2();
+  if (l2_sample.req_valid && l2_drive.req_ready) {
+    ref_->noteLineRequest(l2_sample.req.op, l2_sample.req.holds_shared, l2_sample.req.line_addr);
+  }
+  l2_->edge(0, l2_sample, cycle_);
   l2_->endCycle(cycle_);
 
   context_->timeInc(1);
@@ -496,7 +501,7 @@ bool Bench::idleFor(uint64_t cycles) {
 
 void Bench::noteTouched(const std::vector<ProgramOp>& program) {
   for (const ProgramOp& op : program) {
-    if (!RefModel::fault(op, XlateCtx()).exception) {
+    if (op.hasAddr() && op.atomic != kSfence && !RefModel::fault(op, XlateCtx()).exception) {
       touched_.insert(op.vaddr() & ~7ull);
     }
   }

@@ -14,6 +14,31 @@ std::string hex(uint64_t value) {
   return out.str();
 }
 
+const char* kindName(const ProgramOp& op) {
+  static const char* const kNames[] = {"", "lr", "sc", "amo", "fence", "sfence.vma"};
+  if (op.atomic == kPlain) {
+    return op.is_store ? "store" : "load";
+  }
+  return kNames[op.atomic];
+}
+
+uint8_t opcodeOf(const ProgramOp& op) {
+  switch (op.atomic) {
+    case kLr:
+      return MEM_LR;
+    case kSc:
+      return MEM_SC;
+    case kAmo:
+      return MEM_AMO;
+    case kFence:
+      return MEM_FENCE;
+    case kSfence:
+      return MEM_SFENCE;
+    default:
+      return op.is_store ? MEM_STORE : MEM_LOAD;
+  }
+}
+
 }  // namespace
 
 CoreModel::CoreModel(RefModel& ref, const CoreConfig& config, uint64_t seed)
@@ -33,8 +58,17 @@ void CoreModel::reset() {
   junk_flush_pending_ = false;
   predicted_mode_seen_ = false;
   last_flush_cycle_ = ~0ull;
+  flush_request_ = -1;
   flushed_tags_.clear();
   next_prog_ = 0;
+}
+
+size_t CoreModel::committedCount() const {
+  size_t count = 0;
+  while (count < window_.size() && window_[count].committed) {
+    ++count;
+  }
+  return count;
 }
 
 bool CoreModel::done() const {
@@ -56,9 +90,17 @@ int CoreModel::randomInt(int low, int high) { return std::uniform_int_distributi
 
 std::string CoreModel::describe(const Inst& inst) const {
   std::ostringstream out;
-  out << (inst.op.is_store ? "store" : "load") << " seq " << inst.op.seq << (inst.prog < 0 ? " (wrong path)" : "")
-      << " size " << inst.op.size << (inst.op.is_unsigned ? "u" : "") << " va " << hex(inst.op.vaddr()) << " rob "
-      << int(inst.rob) << " " << (inst.op.is_store ? "sq " + std::to_string(inst.sq) : "lq " + std::to_string(inst.lq));
+  out << kindName(inst.op) << " seq " << inst.op.seq << (inst.prog < 0 ? " (wrong path)" : "");
+  if (inst.op.hasAddr()) {
+    out << " size " << inst.op.size << (inst.op.is_unsigned ? "u" : "") << " va " << hex(inst.op.vaddr());
+  }
+  out << " rob " << int(inst.rob);
+  if (inst.op.takesLq()) {
+    out << " lq " << int(inst.lq);
+  }
+  if (inst.op.takesSq()) {
+    out << " sq " << int(inst.sq);
+  }
   return out.str();
 }
 
@@ -69,7 +111,10 @@ std::string CoreModel::oldestState() const {
   const Inst& inst = window_.front();
   std::ostringstream out;
   out << "oldest op " << describe(inst) << ": address " << (inst.addr_issued ? "issued at " + std::to_string(inst.addr_cycle) : "not issued");
-  if (inst.op.is_store) {
+  if (inst.committed) {
+    out << ", committed at " << inst.commit_cycle;
+  }
+  if (inst.op.hasData()) {
     out << ", data " << (inst.data_issued ? "issued at " + std::to_string(inst.data_cycle) : "not issued");
   }
   out << ", " << (inst.wb_done ? "written back at " + std::to_string(inst.wb_cycle) : "no writeback") << ", "
@@ -102,12 +147,14 @@ CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
   if (sample.status.replay_valid && !status_stale) {
     size_t position = window_.size();
     for (size_t i = 0; i < window_.size(); ++i) {
-      if (!window_[i].op.is_store && window_[i].lq == sample.status.replay_index) {
+      if (window_[i].op.takesLq() && window_[i].lq == sample.status.replay_index) {
         position = i;
         break;
       }
     }
-    if (position < window_.size()) {
+    if (position < window_.size() && window_[position].op.commits()) {
+      error(now, "replay names " + describe(window_[position]) + ", which commits and never replays");
+    } else if (position < window_.size()) {
       if (window_[position].rob != sample.status.replay_rob_tag) {
         error(now, "replay rob tag " + std::to_string(sample.status.replay_rob_tag) + " does not match " +
                        describe(window_[position]));
@@ -148,9 +195,23 @@ CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
     }
   }
 
-  // Branch-style flush of real ops
-  if (!flushed && !junk_flush_pending_ && junk_left_ == 0 && !window_.empty() && chance(config_.flush_prob)) {
-    size_t position = static_cast<size_t>(randomInt(0, static_cast<int>(window_.size()) - 1));
+  // Flush asked for by a directed test
+  if (!flushed && flush_request_ >= 0) {
+    for (size_t i = committedCount(); i < window_.size(); ++i) {
+      if (window_[i].prog == flush_request_) {
+        flushFrom(i, flush_request_, now, drive);
+        flushed = true;
+        break;
+      }
+    }
+    flush_request_ = -1;
+  }
+
+  // Branch-style flush of real ops, never of a committed one
+  size_t first_open = committedCount();
+  if (!flushed && !junk_flush_pending_ && junk_left_ == 0 && first_open < window_.size() &&
+      chance(config_.flush_prob)) {
+    size_t position = static_cast<size_t>(randomInt(static_cast<int>(first_open), static_cast<int>(window_.size()) - 1));
     flushFrom(position, window_[position].prog, now, drive);
     flushed = true;
   }
@@ -194,6 +255,10 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
   }
 
   Inst& inst = window_[position];
+  if (inst.op.commits()) {
+    atomicWriteback(inst, wb, now);
+    return;
+  }
   if (!inst.addr_issued || inst.addr_cycle >= now) {
     error(now, "writeback before the address was issued: " + describe(inst));
     return;
@@ -205,6 +270,21 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
   inst.wb_done = true;
   inst.wb = wb;
   inst.wb_cycle = now;
+
+  // Barriers: nothing younger than an SFENCE.VMA enters a pipe, and no load younger than a FENCE
+  // with W before and R after performs, until the barrier has written back
+  for (size_t i = 0; i < position; ++i) {
+    const Inst& older = window_[i];
+    if (older.wb_done) {
+      continue;
+    }
+    bool store_load = older.op.atomic == kFence && (older.op.fence_pred & kFenceW) != 0 &&
+                      (older.op.fence_succ & kFenceR) != 0;
+    if (older.op.atomic == kSfence || (store_load && !inst.op.is_store && !wb.exception)) {
+      error(now, describe(inst) + " wrote back before the older " + describe(older));
+      return;
+    }
+  }
 
   // Exceptions
   if (inst.fault.exception != wb.exception) {
@@ -241,7 +321,17 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
       return;
     }
   }
-  uint64_t expected = expectedLoad(position);
+  for (size_t i = 0; i < position; ++i) {
+    if (window_[i].op.isAtomic() && !window_[i].wb_done) {
+      ++stats_.loads_after_atomic;
+      break;
+    }
+  }
+  uint64_t expected = 0;
+  if (!expectedLoad(position, expected)) {
+    ++stats_.unchecked_writebacks;
+    return;
+  }
   ++stats_.wb_checked;
   if (expected != ref_.loadValue(inst.op, {})) {
     ++stats_.forwarded_loads;
@@ -257,23 +347,168 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
   }
 }
 
-uint64_t CoreModel::expectedLoad(size_t position) const {
-  std::vector<const ProgramOp*> stores;
-  for (size_t i = 0; i < position; ++i) {
-    if (window_[i].op.is_store && !window_[i].fault.exception) {
-      stores.push_back(&window_[i].op);
+// Byte after every older op in flight, youngest writer first. Committed AMOs and resolved SCs are in
+// the image already; an SC whose outcome is still open leaves the byte open.
+uint8_t CoreModel::bytePast(uint64_t addr, size_t position, bool& open) const {
+  for (size_t i = position; i-- > 0;) {
+    const Inst& inst = window_[i];
+    const ProgramOp& op = inst.op;
+    uint64_t va = op.vaddr();
+    if (!op.writes() || inst.fault.exception || addr < va || addr >= va + static_cast<uint64_t>(op.size)) {
+      continue;
+    }
+    int lane = static_cast<int>(addr - va);
+    if (op.atomic == kPlain) {
+      return static_cast<uint8_t>(op.value >> (8 * lane));
+    }
+    if (op.atomic == kAmo && !inst.committed) {
+      uint64_t old_raw = 0;
+      for (int n = 0; n < op.size; ++n) {
+        old_raw |= static_cast<uint64_t>(bytePast(va + static_cast<uint64_t>(n), i, open)) << (8 * n);
+      }
+      return static_cast<uint8_t>(RefModel::amoResult(op.amo, op.size, old_raw, op.value) >> (8 * lane));
+    }
+    if (op.atomic == kSc && !inst.wb_done) {
+      open = true;
+      break;
     }
   }
-  return ref_.loadValue(window_[position].op, stores);
+  return ref_.memory().read(addr);
+}
+
+bool CoreModel::expectedLoad(size_t position, uint64_t& value) const {
+  const ProgramOp& load = window_[position].op;
+  bool open = false;
+  uint64_t raw = 0;
+  for (int i = 0; i < load.size; ++i) {
+    raw |= static_cast<uint64_t>(bytePast(load.vaddr() + static_cast<uint64_t>(i), position, open)) << (8 * i);
+  }
+  value = RefModel::extend(raw, load.size, load.is_unsigned);
+  return !open;
+}
+
+void CoreModel::commit(Inst& inst, uint64_t now, RetireOp& op) {
+  op.lq_valid = inst.op.takesLq();
+  op.lq_index = inst.lq;
+  op.sq_valid = inst.op.takesSq();
+  op.sq_index = inst.sq;
+  inst.committed = true;
+  inst.commit_cycle = now;
+  if (inst.op.atomic == kLr || inst.op.atomic == kAmo) {
+    inst.commit_value = ref_.performAtomic(inst.op);
+  }
+  ++stats_.commits;
+  stats_.amos += inst.op.atomic == kAmo ? 1 : 0;
+  stats_.lrs += inst.op.atomic == kLr ? 1 : 0;
+  stats_.fences += inst.op.atomic == kFence || inst.op.atomic == kSfence ? 1 : 0;
+}
+
+void CoreModel::atomicWriteback(Inst& inst, const Writeback& wb, uint64_t now) {
+  if (inst.wb_done) {
+    error(now, "second writeback for " + describe(inst));
+    return;
+  }
+  if (inst.op.hasAddr() && (!inst.addr_issued || inst.addr_cycle >= now)) {
+    error(now, "writeback before the address was issued: " + describe(inst));
+    return;
+  }
+  inst.wb_done = true;
+  inst.wb = wb;
+  inst.wb_cycle = now;
+
+  // Faults come before the commit, and a committed op never faults
+  if (wb.exception) {
+    if (inst.committed) {
+      error(now, describe(inst) + ": exception cause " + std::to_string(wb.cause) + " after its commit");
+    } else if (!inst.fault.exception) {
+      error(now, describe(inst) + ": expected no exception, seen exception cause " + std::to_string(wb.cause));
+    } else if (wb.cause != inst.fault.cause || wb.data != inst.op.vaddr()) {
+      error(now, describe(inst) + ": expected cause " + std::to_string(inst.fault.cause) + " tval " +
+                     hex(inst.op.vaddr()) + ", seen cause " + std::to_string(wb.cause) + " tval " + hex(wb.data));
+    }
+    return;
+  }
+  if (inst.fault.exception) {
+    error(now, describe(inst) + ": expected exception cause " + std::to_string(inst.fault.cause) +
+                   ", seen a writeback without one");
+    return;
+  }
+  if (!inst.committed) {
+    error(now, describe(inst) + ": writeback before its commit");
+    return;
+  }
+  stats_.commit_wait_max = std::max(stats_.commit_wait_max, now - inst.commit_cycle);
+
+  // Value written back
+  switch (inst.op.atomic) {
+    case kLr:
+    case kAmo:
+      if (inst.op.atomic == kLr) {
+        ref_.noteLrWriteback();
+      }
+      if (wb.data != inst.commit_value) {
+        error(now, describe(inst) + ": writeback data " + hex(wb.data) + ", the old value in program order is " +
+                       hex(inst.commit_value));
+      }
+      break;
+    case kSc: {
+      ScRule rule = ref_.scRule(inst.op);
+      bool success = wb.data == 0;
+      if (wb.data > 1) {
+        error(now, describe(inst) + ": SC writeback data " + hex(wb.data) + ", expected 0 or 1");
+      } else if (rule == ScRule::kMustFail && success) {
+        error(now, describe(inst) + ": SC succeeded without a reservation of its address");
+      } else if (rule == ScRule::kMustSucceed && !success) {
+        error(now, describe(inst) + ": SC failed with a reservation of its address and no possible eviction");
+      }
+      ref_.performSc(inst.op, success);
+      ++(success ? stats_.sc_success : stats_.sc_fail);
+      break;
+    }
+    default:
+      if (wb.data != 0) {
+        error(now, describe(inst) + ": writeback data " + hex(wb.data) + ", expected 0");
+      }
+      break;
+  }
 }
 
 void CoreModel::retire(const CoreSample& sample, uint64_t now, CoreDrive& drive, size_t& retired, bool status_stale) {
   if (chance(config_.retire_stall_prob)) {
     return;
   }
-  for (int slot = 0; slot < 2 && !window_.empty(); ++slot) {
+  int slot = 0;
+  while (slot < 2 && !window_.empty()) {
     Inst& inst = window_.front();
-    if (inst.prog < 0 || !inst.wb_done || inst.wb_cycle >= now || inst.wb.exception) {
+
+    // A committed op leaves with its writeback, and nothing younger retires before it
+    if (inst.committed) {
+      if (!inst.wb_done || inst.wb_cycle >= now) {
+        break;
+      }
+      window_.pop_front();
+      ++retired;
+      continue;
+    }
+    if (inst.prog < 0) {
+      break;
+    }
+
+    // Commit once its entry counts as ready and its operands are in
+    if (inst.op.commits()) {
+      if (inst.wb_done || status_stale || !lqOlder(inst.lq, sample.status.ready_index) ||
+          (inst.op.hasAddr() && (!inst.addr_issued || inst.addr_cycle >= now)) ||
+          (inst.op.hasData() && (!inst.data_issued || inst.data_cycle >= now))) {
+        break;
+      }
+      RetireOp op;
+      commit(inst, now, op);
+      drive.retire_valid[slot] = true;
+      drive.retire[slot] = op;
+      ++retired;
+      break;
+    }
+    if (!inst.wb_done || inst.wb_cycle >= now || inst.wb.exception) {
       break;
     }
     RetireOp op;
@@ -305,6 +540,7 @@ void CoreModel::retire(const CoreSample& sample, uint64_t now, CoreDrive& drive,
     drive.retire[slot] = op;
     window_.pop_front();
     ++retired;
+    ++slot;
   }
 }
 
@@ -314,13 +550,16 @@ void CoreModel::flushFrom(size_t position, int64_t resume_prog, uint64_t now, Co
   bool lq_found = false;
   bool sq_found = false;
   flushed_tags_.clear();
+  if (position < committedCount()) {
+    error(now, "core model flushed a committed op");
+  }
   for (size_t i = position; i < window_.size(); ++i) {
     const Inst& inst = window_[i];
-    if (inst.op.is_store && !sq_found) {
+    if (inst.op.takesSq() && !sq_found) {
       sq = inst.sq;
       sq_found = true;
     }
-    if (!inst.op.is_store && !lq_found) {
+    if (inst.op.takesLq() && !lq_found) {
       lq = inst.lq;
       lq_found = true;
     }
@@ -351,7 +590,8 @@ void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& driv
   int loads = 0;
   int stores = 0;
   for (const Inst& inst : window_) {
-    (inst.op.is_store ? stores : loads)++;
+    loads += inst.op.takesLq() ? 1 : 0;
+    stores += inst.op.takesSq() ? 1 : 0;
   }
   if (loads + 2 > kLqDepth || stores + 2 > kSqDepth) {
     error(now, "dispatch ready with " + std::to_string(loads) + " loads and " + std::to_string(stores) +
@@ -391,25 +631,37 @@ void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& driv
     }
     inst.rob = rob_next_;
     rob_next_ = static_cast<uint8_t>((rob_next_ + 1) % kRobTags);
-    if (inst.op.is_store) {
-      inst.sq = sq_tail_;
-      sq_tail_ = sqAdd(sq_tail_, 1);
-    } else {
+    if (inst.op.takesLq()) {
       inst.lq = lq_tail_;
       lq_tail_ = lqAdd(lq_tail_, 1);
+    }
+    if (inst.op.takesSq()) {
+      inst.sq = sq_tail_;
+      sq_tail_ = sqAdd(sq_tail_, 1);
     }
     inst.dispatch_cycle = now;
     inst.addr_earliest = now + 1 + static_cast<uint64_t>(randomInt(0, config_.addr_delay_max));
     int data_delay = chance(config_.data_late_prob) ? config_.data_late_delay : randomInt(0, config_.data_delay_max);
     inst.data_earliest = now + 1 + static_cast<uint64_t>(data_delay);
+    if (inst.op.addr_delay >= 0) {
+      inst.addr_earliest = now + static_cast<uint64_t>(std::max(1, inst.op.addr_delay));
+    }
+    if (inst.op.data_delay >= 0) {
+      inst.data_earliest = now + static_cast<uint64_t>(std::max(1, inst.op.data_delay));
+    }
 
     int slot = first_slot + n;
     DispatchOp& op = drive.dispatch[slot];
     op.rob_tag = inst.rob;
     op.pc = inst.op.pc;
-    op.opcode.op = inst.op.is_store ? MEM_STORE : MEM_LOAD;
+    op.opcode.op = opcodeOf(inst.op);
     op.opcode.size = static_cast<uint8_t>(sizeLog2(inst.op.size));
     op.opcode.is_unsigned = inst.op.is_unsigned;
+    op.opcode.amo = inst.op.atomic == kAmo ? inst.op.amo : (inst.op.fence_tso ? 1 : 0);
+    op.opcode.aq = inst.op.aq;
+    op.opcode.rl = inst.op.rl;
+    op.opcode.fence_pred = inst.op.fence_pred;
+    op.opcode.fence_succ = inst.op.fence_succ;
     drive.dispatch_valid[slot] = true;
 
     if (stats_.dispatched == 0) {
@@ -438,12 +690,14 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
   std::vector<size_t> data_ready;
   for (size_t i = 0; i < window_.size(); ++i) {
     const Inst& inst = window_[i];
-    if (!inst.addr_issued && inst.addr_earliest <= now && operandReady(inst, inst.op.dep_base, now) &&
-        !chance(config_.issue_skip_prob)) {
+    bool addr_exact = inst.op.addr_delay >= 0;
+    bool data_exact = inst.op.data_delay >= 0;
+    if (inst.op.hasAddr() && !inst.addr_issued && inst.addr_earliest <= now &&
+        operandReady(inst, inst.op.dep_base, now) && (addr_exact || !chance(config_.issue_skip_prob))) {
       addr_ready.push_back(i);
     }
-    if (inst.op.is_store && !inst.data_issued && inst.data_earliest <= now &&
-        operandReady(inst, inst.op.dep_data, now) && !chance(config_.issue_skip_prob)) {
+    if (inst.op.hasData() && !inst.data_issued && inst.data_earliest <= now &&
+        operandReady(inst, inst.op.dep_data, now) && (data_exact || !chance(config_.issue_skip_prob))) {
       data_ready.push_back(i);
     }
   }
@@ -462,8 +716,8 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
       slot = randomInt(0, 1);
     }
     AddrIssue& addr = drive.addr[slot];
-    addr.target = inst.op.is_store ? QUEUE_SQ : QUEUE_LQ;
-    addr.index = inst.op.is_store ? inst.sq : inst.lq;
+    addr.target = inst.op.takesLq() ? QUEUE_LQ : QUEUE_SQ;
+    addr.index = inst.op.takesLq() ? inst.lq : inst.sq;
     addr.base = inst.op.base;
     addr.offset = static_cast<uint16_t>(inst.op.offset & 0xfff);
     drive.addr_valid[slot] = true;

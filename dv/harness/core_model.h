@@ -74,6 +74,8 @@ class CoreModel {
   void setProgram(const std::vector<ProgramOp>* program);
   void setJunkSource(JunkSource source) { junk_source_ = std::move(source); }
   void setConfig(const CoreConfig& config) { config_ = config; }
+  // Branch-style flush from the given program op in the next cycle, if it is live and not committed
+  void flushAt(int64_t prog) { flush_request_ = prog; }
   // A CSR write selected a predicted mode: loads may write back stale values from now on
   void notePredictedMode() { predicted_mode_seen_ = true; }
 
@@ -109,6 +111,15 @@ class CoreModel {
     uint64_t ready_low_cycles = 0;
     uint64_t flush_with_dispatch = 0;
     uint64_t stale_writebacks = 0;  // wrong writeback values, each later replayed
+    uint64_t commits = 0;           // atomics, fences and SFENCE.VMA
+    uint64_t amos = 0;
+    uint64_t lrs = 0;
+    uint64_t sc_success = 0;
+    uint64_t sc_fail = 0;
+    uint64_t fences = 0;
+    uint64_t commit_wait_max = 0;       // cycles from a commit to its writeback
+    uint64_t loads_after_atomic = 0;    // loads that wrote back while an older atomic was in flight
+    uint64_t unchecked_writebacks = 0;  // load writebacks behind an SC whose outcome was open
   };
   const Stats& stats() const { return stats_; }
   void clearStats() { stats_ = Stats(); }
@@ -135,6 +146,9 @@ class CoreModel {
     Writeback wb;
     uint64_t wb_cycle = 0;
     bool wb_stale = false;
+    bool committed = false;
+    uint64_t commit_cycle = 0;
+    uint64_t commit_value = 0;  // rd of an LR or AMO, from the reference model at commit
   };
 
   void error(uint64_t now, const std::string& text);
@@ -146,7 +160,11 @@ class CoreModel {
   void issue(uint64_t now, CoreDrive& drive);
   void retire(const CoreSample& sample, uint64_t now, CoreDrive& drive, size_t& retired, bool status_stale);
   void dispatch(const CoreSample& sample, uint64_t now, CoreDrive& drive);
-  uint64_t expectedLoad(size_t position) const;
+  bool expectedLoad(size_t position, uint64_t& value) const;
+  uint8_t bytePast(uint64_t addr, size_t position, bool& open) const;
+  void commit(Inst& inst, uint64_t now, RetireOp& op);
+  void atomicWriteback(Inst& inst, const Writeback& wb, uint64_t now);
+  size_t committedCount() const;
   std::string describe(const Inst& inst) const;
 
   RefModel& ref_;
@@ -164,6 +182,7 @@ class CoreModel {
   bool predicted_mode_seen_ = false;
   uint64_t junk_flush_cycle_ = 0;
   uint64_t last_flush_cycle_ = ~0ull;
+  int64_t flush_request_ = -1;
   std::set<uint8_t> flushed_tags_;
   uint64_t last_progress_ = 0;
   Stats stats_;

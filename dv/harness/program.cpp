@@ -43,7 +43,44 @@ ProgramOp Generator::next(int64_t seq) {
     va = kHigh[pick(4)] + (va & 0xfff);
   }
 
-  op.offset = static_cast<int32_t>(pick(4096)) - 2048;
+  // Atomics are naturally aligned unless a fault is wanted, and most SCs pair with the last LR
+  if (config_.atomic_prob > 0.0 && chance(config_.atomic_prob)) {
+    static const AtomicKind kKinds[] = {kLr, kSc, kAmo, kAmo};
+    op.atomic = kKinds[pick(4)];
+    op.is_store = false;
+    op.is_unsigned = false;
+    op.size = chance(0.5) ? 8 : 4;
+    op.amo = static_cast<uint8_t>(pick(9));
+    op.aq = chance(0.3);
+    op.rl = chance(0.3);
+    va = line + dw * 8 + (op.size == 4 ? 4 * pick(2) : 0);
+    if (op.atomic == kSc && lr_seen_ && chance(config_.sc_pair_prob)) {
+      va = lr_va_;
+      op.size = lr_size_;
+    }
+    if (chance(config_.misaligned_prob)) {
+      va += static_cast<uint64_t>(1 + pick(static_cast<uint64_t>(op.size) - 1));
+    }
+    if (op.atomic == kLr) {
+      lr_seen_ = true;
+      lr_va_ = va;
+      lr_size_ = op.size;
+    }
+  } else if (config_.fence_prob > 0.0 && chance(config_.fence_prob)) {
+    op.atomic = chance(0.8) ? kFence : kSfence;
+    op.is_store = false;
+    op.is_unsigned = false;
+    op.size = 8;
+    if (op.atomic == kFence) {
+      op.fence_tso = chance(0.2);
+      op.fence_pred = op.fence_tso ? (kFenceR | kFenceW) : static_cast<uint8_t>(1 + pick(15));
+      op.fence_succ = op.fence_tso ? (kFenceR | kFenceW) : static_cast<uint8_t>(1 + pick(15));
+    } else {
+      op.fence_pred = static_cast<uint8_t>(pick(4));
+    }
+  }
+
+  op.offset = op.atomic == kSfence ? 0 : static_cast<int32_t>(pick(4096)) - 2048;
   op.base = va - static_cast<uint64_t>(static_cast<int64_t>(op.offset));
   op.value = rng_();
 
@@ -51,10 +88,13 @@ ProgramOp Generator::next(int64_t seq) {
   if (!recent_loads_.empty() && chance(config_.dep_prob)) {
     op.dep_base = recent_loads_[pick(recent_loads_.size())];
   }
-  if (op.is_store && !recent_loads_.empty() && chance(config_.dep_prob)) {
+  if (op.atomic == kFence) {
+    op.dep_base = -1;
+  }
+  if (op.hasData() && !recent_loads_.empty() && chance(config_.dep_prob)) {
     op.dep_data = recent_loads_[pick(recent_loads_.size())];
   }
-  if (!op.is_store) {
+  if (op.reads() || op.atomic == kSc) {
     recent_loads_.push_back(seq);
     if (recent_loads_.size() > 8) {
       recent_loads_.erase(recent_loads_.begin());
@@ -66,6 +106,7 @@ ProgramOp Generator::next(int64_t seq) {
 std::vector<ProgramOp> Generator::program(int count) {
   std::vector<ProgramOp> ops;
   recent_loads_.clear();
+  lr_seen_ = false;
   for (int i = 0; i < count; ++i) {
     ops.push_back(next(i));
   }

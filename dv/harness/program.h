@@ -19,6 +19,9 @@ struct GenConfig {
   double access_fault_prob = 0.0;
   int size_weights[4] = {1, 1, 2, 4};  // 1, 2, 4, 8 bytes
   int dw_per_line = 8;                 // doublewords used in each line
+  double atomic_prob = 0.0;            // LR, SC or AMO
+  double fence_prob = 0.0;             // FENCE, FENCE.TSO or SFENCE.VMA
+  double sc_pair_prob = 0.7;           // an SC takes the address of the last LR
 };
 
 class Generator {
@@ -35,6 +38,9 @@ class Generator {
   GenConfig config_;
   std::mt19937_64 rng_;
   std::vector<int64_t> recent_loads_;
+  bool lr_seen_ = false;
+  uint64_t lr_va_ = 0;
+  int lr_size_ = 8;
 };
 
 // Lines spread over a footprint, starting at base

@@ -10,11 +10,40 @@
 
 namespace rdl {
 
+// Ops that commit at retire and write back after it
+enum AtomicKind : uint8_t { kPlain = 0, kLr, kSc, kAmo, kFence, kSfence };
+
+// AMO functions, as amo_op_e
+enum AmoOp : uint8_t {
+  AMO_SWAP = 0,
+  AMO_ADD = 1,
+  AMO_XOR = 2,
+  AMO_AND = 3,
+  AMO_OR = 4,
+  AMO_MIN = 5,
+  AMO_MAX = 6,
+  AMO_MINU = 7,
+  AMO_MAXU = 8
+};
+
+// Fence set bits, as fence_pred and fence_succ
+constexpr uint8_t kFenceW = 1;
+constexpr uint8_t kFenceR = 2;
+constexpr uint8_t kFenceO = 4;
+constexpr uint8_t kFenceI = 8;
+
 // One memory operation in program order
 struct ProgramOp {
   int64_t seq = 0;
   uint64_t pc = 0;
-  bool is_store = false;
+  bool is_store = false;  // plain store; atomics, fences and SFENCE.VMA use atomic instead
+  AtomicKind atomic = kPlain;
+  uint8_t amo = AMO_SWAP;
+  bool aq = false;
+  bool rl = false;
+  uint8_t fence_pred = 0;  // FENCE sets, or the SFENCE.VMA rs1 and rs2 flags
+  uint8_t fence_succ = 0;
+  bool fence_tso = false;
   int size = 8;  // bytes
   bool is_unsigned = false;
   uint64_t base = 0;
@@ -23,9 +52,27 @@ struct ProgramOp {
   bool has_value = false;
   int64_t dep_base = -1;
   int64_t dep_data = -1;
+  // Directed timing: operands issued exactly this many cycles after dispatch when not negative
+  int addr_delay = -1;
+  int data_delay = -1;
 
   uint64_t vaddr() const { return base + static_cast<uint64_t>(static_cast<int64_t>(offset)); }
+  bool commits() const { return atomic != kPlain; }
+  bool isAtomic() const { return atomic == kLr || atomic == kSc || atomic == kAmo; }
+  bool takesLq() const { return atomic != kPlain || !is_store; }
+  bool takesSq() const { return atomic == kPlain ? is_store : atomic != kFence; }
+  bool hasAddr() const { return atomic != kFence; }
+  bool hasData() const { return atomic == kPlain ? is_store : (atomic == kSc || atomic == kAmo || atomic == kSfence); }
+  // Writes memory in program order when it commits (an SC only when it succeeds)
+  bool writes() const { return atomic == kPlain ? is_store : (atomic == kSc || atomic == kAmo); }
+  // Reads memory and writes back a value
+  bool reads() const { return atomic == kPlain ? !is_store : (atomic == kLr || atomic == kAmo); }
+  // Store-class exception causes: stores, SC and AMOs
+  bool storeCause() const { return atomic == kPlain ? is_store : (atomic == kSc || atomic == kAmo); }
 };
+
+// Outcome an SC may have under the reservation rules
+enum class ScRule { kMustFail, kMustSucceed, kEither };
 
 struct Fault {
   bool exception = false;
@@ -53,18 +100,25 @@ class RefModel {
   const Memory& memory() const { return memory_; }
 
   // Exception of an access under the translation context
+  // Fences and SFENCE.VMA never fault, atomics must be naturally aligned
   static Fault fault(const ProgramOp& op, const XlateCtx& ctx) {
     Fault out;
+    if (op.atomic == kFence || op.atomic == kSfence) {
+      return out;
+    }
     uint64_t va = op.vaddr();
-    if ((va & 7) + static_cast<uint64_t>(op.size) > 8) {
+    bool store = op.storeCause();
+    bool misaligned = op.isAtomic() ? (va & static_cast<uint64_t>(op.size - 1)) != 0
+                                    : (va & 7) + static_cast<uint64_t>(op.size) > 8;
+    if (misaligned) {
       out.exception = true;
-      out.cause = op.is_store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+      out.cause = store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
       return out;
     }
     if (ctx.mode == SATP_BARE) {
       if ((va >> 40) != 0) {
         out.exception = true;
-        out.cause = op.is_store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+        out.cause = store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
       }
       return out;
     }
@@ -72,7 +126,7 @@ class RefModel {
     int64_t upper = static_cast<int64_t>(va) >> (va_bits - 1);
     if (upper != 0 && upper != -1) {
       out.exception = true;
-      out.cause = op.is_store ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
+      out.cause = store ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
     }
     return out;
   }
@@ -115,8 +169,126 @@ class RefModel {
     }
   }
 
+  uint64_t readRaw(uint64_t va, int size) const {
+    uint64_t raw = 0;
+    for (int i = 0; i < size; ++i) {
+      raw |= static_cast<uint64_t>(memory_.read(va + i)) << (8 * i);
+    }
+    return raw;
+  }
+
+  // Value an AMO writes, from the old memory bytes and its operand, both of its size
+  static uint64_t amoResult(uint8_t amo, int size, uint64_t old_raw, uint64_t operand) {
+    uint64_t mask = size == 8 ? ~0ull : (1ull << (8 * size)) - 1;
+    uint64_t a = old_raw & mask;
+    uint64_t b = operand & mask;
+    int64_t sa = static_cast<int64_t>(extend(a, size, false));
+    int64_t sb = static_cast<int64_t>(extend(b, size, false));
+    uint64_t out = 0;
+    switch (amo) {
+      case AMO_SWAP:
+        out = b;
+        break;
+      case AMO_ADD:
+        out = a + b;
+        break;
+      case AMO_XOR:
+        out = a ^ b;
+        break;
+      case AMO_AND:
+        out = a & b;
+        break;
+      case AMO_OR:
+        out = a | b;
+        break;
+      case AMO_MIN:
+        out = sa < sb ? a : b;
+        break;
+      case AMO_MAX:
+        out = sa > sb ? a : b;
+        break;
+      case AMO_MINU:
+        out = a < b ? a : b;
+        break;
+      case AMO_MAXU:
+        out = a > b ? a : b;
+        break;
+      default:
+        out = a;
+        break;
+    }
+    return out & mask;
+  }
+
+  // LR and AMOs perform at commit and give rd, the old value sign-extended
+  uint64_t performAtomic(const ProgramOp& op) {
+    uint64_t va = op.vaddr();
+    uint64_t old_raw = readRaw(va, op.size);
+    if (op.atomic == kLr) {
+      reservation_valid_ = true;
+      reservation_certain_ = true;
+      reservation_va_ = va;
+      reservation_size_ = op.size;
+      lr_written_back_ = false;
+    } else if (op.atomic == kAmo) {
+      ProgramOp write = op;
+      write.value = amoResult(op.amo, op.size, old_raw, op.value);
+      commitStore(write);
+    }
+    return extend(old_raw, op.size, false);
+  }
+
+  // An SC succeeds only with a reservation of the same address, which a possible eviction makes
+  // uncertain. Another address in the reserved line is left open, the rule names the address only.
+  ScRule scRule(const ProgramOp& op) const {
+    uint64_t va = op.vaddr();
+    if (!reservation_valid_ || (va >> 6) != (reservation_va_ >> 6)) {
+      return ScRule::kMustFail;
+    }
+    if (va != reservation_va_ || op.size != reservation_size_ || !reservation_certain_) {
+      return ScRule::kEither;
+    }
+    return ScRule::kMustSucceed;
+  }
+
+  // An SC clears the reservation whatever its outcome
+  void performSc(const ProgramOp& op, bool success) {
+    if (success) {
+      commitStore(op);
+    }
+    reservation_valid_ = false;
+  }
+
+  // Cluster requests after an LR. A Get for another line of the reserved line's set may evict it. A
+  // PutM of the reserved line, or a Get for it without a shared copy, shows that it was evicted,
+  // which clears the reservation once the LR has written back and may have cleared it before.
+  void noteLineRequest(uint8_t op, bool holds_shared, uint64_t line_addr) {
+    if (!reservation_valid_) {
+      return;
+    }
+    uint64_t reserved = reservation_va_ >> 6;
+    if (line_addr == reserved && (op == REQ_PUT_M || !holds_shared)) {
+      if (lr_written_back_) {
+        reservation_valid_ = false;
+      } else {
+        reservation_certain_ = false;
+      }
+    } else if (line_addr != reserved && (line_addr % 64) == (reserved % 64)) {
+      reservation_certain_ = false;
+    }
+  }
+
+  void noteLrWriteback() { lr_written_back_ = true; }
+
+  bool reservationValid() const { return reservation_valid_; }
+
  private:
   Memory memory_;
+  bool reservation_valid_ = false;
+  bool reservation_certain_ = false;
+  uint64_t reservation_va_ = 0;
+  int reservation_size_ = 0;
+  bool lr_written_back_ = false;
 };
 
 }  // namespace rdl
