@@ -1502,6 +1502,19 @@ const std::vector<TestEntry>& testList() {
       {"mdp_alias_collision", testAliasCollision},
       {"mdp_collision_observed", testCollisionObserved},
       {"replay_low_after_flush", testReplayAfterFlush},
+      {"check_issue_offsets", testCheckIssueOffsets},
+      {"check_store_load_store", testCheckStoreLoadStore},
+      {"check_older_load", testCheckOlderLoad},
+      {"check_flush", testCheckFlush},
+      {"check_retire_next", testCheckRetireNext},
+      {"check_random", testCheckRandom},
+      {"atomic_amo_ops", testAtomicAmoOps},
+      {"atomic_lr_sc", testAtomicLrSc},
+      {"atomic_then_load", testAtomicThenLoad},
+      {"atomic_in_flight", testAtomicInFlight},
+      {"atomic_fence", testAtomicFence},
+      {"atomic_misaligned", testAtomicMisaligned},
+      {"atomic_random", testAtomicRandom},
   };
   return tests;
 }

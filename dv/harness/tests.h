@@ -38,6 +38,23 @@ bool testStoreThenLoad(Bench& bench, const TestOptions& options);
 bool testAliasCollision(Bench& bench, const TestOptions& options);
 bool testCollisionObserved(Bench& bench, const TestOptions& options);
 
+// Store check ahead of retire (tests_check.cpp)
+bool testCheckIssueOffsets(Bench& bench, const TestOptions& options);
+bool testCheckStoreLoadStore(Bench& bench, const TestOptions& options);
+bool testCheckOlderLoad(Bench& bench, const TestOptions& options);
+bool testCheckFlush(Bench& bench, const TestOptions& options);
+bool testCheckRetireNext(Bench& bench, const TestOptions& options);
+bool testCheckRandom(Bench& bench, const TestOptions& options);
+
+// Atomics and fences (tests_atomic.cpp)
+bool testAtomicAmoOps(Bench& bench, const TestOptions& options);
+bool testAtomicLrSc(Bench& bench, const TestOptions& options);
+bool testAtomicThenLoad(Bench& bench, const TestOptions& options);
+bool testAtomicInFlight(Bench& bench, const TestOptions& options);
+bool testAtomicFence(Bench& bench, const TestOptions& options);
+bool testAtomicMisaligned(Bench& bench, const TestOptions& options);
+bool testAtomicRandom(Bench& bench, const TestOptions& options);
+
 bool runKernel(Bench& bench, const Trace& trace, uint64_t mode);
 
 }  // namespace rdl
