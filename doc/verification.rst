@@ -68,6 +68,10 @@ Harness structure
      - random op generator and kernel trace reader
    * - ``tests.h``, ``tests.cpp``, ``main.cpp``
      - the tests and the command line
+   * - ``tests_retire.cpp``, ``tests_check.cpp``, ``tests_atomic.cpp``
+     - directed tests of the retire check, the store check ahead of retire, and atomics and fences
+   * - ``port_rig.h``
+     - the port tracker that follows every op of a directed test through the core ports, and the helpers that build its rounds
 
 Each cycle the bench samples every output, lets the models compute the inputs, applies them and evaluates the design once more before the clock edge. If any output changes at that point, the test fails, because every output must come from a register. The bench also checks every cycle that:
 
@@ -93,14 +97,24 @@ The model flushes in four ways:
 
 ROB tags are reused after a flush, as a real core would do, and half of the flushes come with a dispatch in the same cycle. A writeback in the cycle after a flush that names a discarded tag is ignored.
 
-The core model reports an error for a writeback that names no live op, a second writeback, a writeback before the address was issued, a wrong exception, cause or ``tval``, a store writeback with non-zero data, a load value that differs from the reference model, dispatch ready while more ops are in flight than two more could fit, and any walker request.
+LR, SC, AMOs, FENCE and SFENCE.VMA are committed rather than retired. An atomic takes an LQ and an SQ entry, its address goes to the LQ entry and the data of an SC or AMO to the SQ entry. A FENCE takes an LQ entry and has no operands. An SFENCE.VMA takes both entries and issues ``rs1`` as its address and ``rs2`` as its data. The core model commits such an op with one retire slot that names all of its entries, once every older op has retired, its operands were issued at least one cycle earlier and its LQ pointer is older than ``ready_index``. It then retires nothing younger until the op has written back, and it never flushes a committed op. A directed test can also ask for a flush from a given op in the next cycle (``flushAt``), and can fix the cycle of an operand issue after the dispatch (``addr_delay`` and ``data_delay`` of an op).
+
+The core model reports an error for a writeback that names no live op, a second writeback, a writeback before the address was issued, a wrong exception, cause or ``tval``, a store writeback with non-zero data, a load value that differs from the reference model, dispatch ready while more ops are in flight than two more could fit, and any walker request. For the ops that commit it also reports a writeback before the commit (an exception excepted), an exception after it, a value that differs from the reference model, a replay that names such an op, a load that writes back before an older FENCE with W in its predecessor set and R in its successor set has written back, and any load or store that writes back before an older SFENCE.VMA has.
 
 Reference model
 ---------------
 
 The reference model keeps the committed memory image. A store enters it when it retires. The expected value of a load at its writeback is the committed image overlaid with every older store still in flight, in program order, including wrong-path stores that are older than the load. It is sign- or zero-extended from the load size. Loads younger than an op that will trap are not checked at writeback, because they are discarded. At retire, every load is checked again against the committed image alone, which is the rule that each load byte equals the youngest older store to that byte or memory. A kernel load is also compared with the value Spike computed.
 
-Exceptions follow the interface: an access that crosses an 8-byte boundary is misaligned (cause 4 or 6), and in Bare mode an address with any of bits 63:40 set is an access fault (cause 5 or 7). The ``tval`` is the full virtual address.
+Exceptions follow the interface: an access that crosses an 8-byte boundary is misaligned (cause 4 or 6), and in Bare mode an address with any of bits 63:40 set is an access fault (cause 5 or 7). The ``tval`` is the full virtual address. An atomic must be naturally aligned. LR takes the load causes and SC and AMOs the store causes. FENCE and SFENCE.VMA never fault.
+
+Atomics perform on the committed image when the core commits them. LR and AMOs give the old value, sign-extended from a word, and an AMO writes its result there and then. The word functions use the low 32 bits of the operand, and MIN and MAX compare signed. An SC writes back 0 on success and 1 on failure, and writes only on success. The model keeps the reservation of the last committed LR, and every SC clears it. The outcome of an SC is checked when it writes back:
+
+* it must fail without a reservation, or when its address lies in another line than the reservation,
+* it must succeed when its address and size equal the reservation and nothing can have evicted the line since the LR,
+* either outcome is accepted for another address in the reserved line and after a Get for another line of the reserved line's set, because that Get may have evicted the reserved line.
+
+A PutM of the reserved line, or a Get for it without a shared copy, after the LR has written back shows that the line was evicted, and the SC must then fail. A store of this core to the reserved line does not clear the reservation. A load that writes back while an older AMO is uncommitted is expected to see the AMO's result, and a load behind an SC whose outcome is still open is checked at its retire only.
 
 At the end of every test the bench waits until the LSU and the L2 are idle and checks that the tail outputs equal the core model's tails. It then reads back every touched doubleword with 8-byte loads. Most random tests then evict every line by loading 16 distinct lines into each of the 64 sets, and compare every written byte in the L2 memory with the reference image. This shows that every committed store reached the cache exactly once and in program order, and that every dirty line left with the right data.
 
@@ -227,6 +241,56 @@ The collision tests first make one predictor entry (J) hold 3 with a collision b
 
 The store's write of a collision is made before the load's, and an update waits while its word is read, so a read that falls between the two writes returns the store's 3. The observing load on I is therefore dispatched at least three cycles after the replay.
 
+Store check ahead of retire tests
+---------------------------------
+
+These tests in ``tests_check.cpp`` follow the ops of each round through the core ports, as the retire check tests do, and run in a predicted mode so that a load performs before an older store address is known. Odd seeds select basic mode and even seeds aggressive mode, and ``check_issue_offsets`` runs both. A load that is named for replay after it wrote back the program-order value fails the test as a spurious replay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``check_issue_offsets``
+     - a store and a younger load to the same bytes, dispatched together, with the store data issued in the next cycle and the load address issued from 3 cycles before to 3 cycles after the store address, in four shapes and in both predicted modes. The offsets must be met exactly, and the load must retire the program-order value after at most one replay.
+   * - ``check_store_load_store``
+     - S1, L and S2 to one doubleword, where S1's address waits on a miss, L performs at once and S2 (younger than L) has its address and data early, so both stores are checked together. L must replay exactly when S1 changes a byte that L read, whatever S2 writes, and must never replay because of S2.
+   * - ``check_older_load``
+     - a load that performed while an older miss is outstanding, then a younger store (or two) to its bytes whose address is issued at least 8 cycles before the miss retires. No replay and no flush is allowed.
+   * - ``check_flush``
+     - a store whose address is issued 10 cycles after dispatch, a load of its doubleword that performed before it and a narrower load, all held unretired by an older miss. A flush is forced from 1 to 12 cycles after the store address, once from the load and once from the store, so that one falls in the cycle of the store's check. Every retired value is checked, and at least half of the flushes must fall in their chosen cycle (a replay may come first).
+   * - ``check_retire_next``
+     - a store checked long before its retire, because an older miss holds it, and a load that performed before the store address. When the bytes are equal the load must retire in the store's retire cycle or the next. When one byte differs the load must be replayed once.
+   * - ``check_random``
+     - random loads and stores over two hot lines and four far lines in a predicted mode, with slow retire and branch-style flushes, so that stores are checked while older loads are unretired. A stale writeback must have been replayed at least once.
+
+Atomic and fence tests
+----------------------
+
+These tests in ``tests_atomic.cpp`` send LR, SC, AMOs, FENCE and SFENCE.VMA through the core ports. The expected values of atomics come from the reference model when the core commits them, and the fence rules are checked by the core model (see Core model). Where a test depends on the predictor mode, the seed modulo 3 selects conservative, basic or aggressive mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``atomic_amo_ops``
+     - each of the nine AMO functions as a word and a doubleword, on three pairs of old value and operand at the sign and carry edges, with word operands that carry other bits above bit 31 and words in both halves of a doubleword. Each AMO is followed by a load of its bytes and of its doubleword, and aq and rl take every combination.
+   * - ``atomic_lr_sc``
+     - in four rounds, an SC without LR, an LR and SC pair, an SC to another line followed by an SC to the reserved address, an SC after 16 loads to other lines of the reserved line's set (the line was written first, so its eviction leaves with PutM), LR.aq and SC.rl around a store and a load, and a second LR that moves the reservation. The test counts the SC successes and failures of every step.
+   * - ``atomic_then_load``
+     - in 16 rounds, amoadd.w followed at once by loads of the same word, its doubleword, a byte and a halfword inside it, amoadd.d followed by its upper word, a younger store and a load, a successful SC followed by loads of its bytes and its doubleword, and a failed SC followed by loads of its bytes.
+   * - ``atomic_in_flight``
+     - 60 rounds of an AMO, LR or LR and SC with older loads and stores still in flight and six younger loads and stores to the same and nearby bytes, one of them waiting on the atomic's value, with random operand delays and late store data.
+   * - ``atomic_fence``
+     - 42 rounds of a store and a load, then a FENCE with one of seven set pairs (FENCE.TSO among them) or an SFENCE.VMA with each combination of ``rs1`` and ``rs2``, then loads and a store to the same bytes.
+   * - ``atomic_misaligned``
+     - LR, SC and AMOs of both sizes at every misalignment of a word and at three of a doubleword, and at an address with bit 40 set, between aligned atomics. Each must trap with its cause and ``tval``.
+   * - ``atomic_random``
+     - 3,000 random ops over five lines, two of them in one set, with 12 % atomics (most SCs take the address of the last LR), 3 % fences, rare misaligned accesses, branch-style flushes and wrong-path bursts.
+
 Design review cases
 -------------------
 
@@ -245,9 +309,12 @@ The cases of :doc:`design_review` that can be run in this release have directed 
    * - 6
      - a store stream into a line whose drain wins its slot
      - ``top.coalesce_drain``, ``sb.coalesce_grant``
+   * - 3
+     - loads to the same and overlapping bytes right behind an AMO, a successful SC and a failed SC
+     - ``top.atomic_then_load``, ``top.atomic_in_flight``
    * - 11
      - a store's retire check shown at the status port in time for the load after it
-     - ``top.retire_store_then_load``
+     - ``top.retire_store_then_load``, ``top.check_retire_next``
    * - 13
      - a victim query in the TAG, DATA or WB cycle of a drain to the only allowed way or to the PLRU way
      - ``dc.drain_victim_tag``, ``dc.drain_victim_data``, ``dc.drain_victim_wb``
