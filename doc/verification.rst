@@ -99,7 +99,7 @@ ROB tags are reused after a flush, as a real core would do, and half of the flus
 
 LR, SC, AMOs, FENCE and SFENCE.VMA are committed rather than retired. An atomic takes an LQ and an SQ entry, its address goes to the LQ entry and the data of an SC or AMO to the SQ entry. A FENCE takes an LQ entry and has no operands. An SFENCE.VMA takes both entries and issues ``rs1`` as its address and ``rs2`` as its data. The core model commits such an op with one retire slot that names all of its entries, once every older op has retired, its operands were issued at least one cycle earlier and its LQ pointer is older than ``ready_index``. It then retires nothing younger until the op has written back, and it never flushes a committed op. A directed test can also ask for a flush from a given op in the next cycle (``flushAt``), and can fix the cycle of an operand issue after the dispatch (``addr_delay`` and ``data_delay`` of an op).
 
-The core model reports an error for a writeback that names no live op, a second writeback, a writeback before the address was issued, a wrong exception, cause or ``tval``, a store writeback with non-zero data, a load value that differs from the reference model, dispatch ready while more ops are in flight than two more could fit, and any walker request. For the ops that commit it also reports a writeback before the commit (an exception excepted), an exception after it, a value that differs from the reference model, a replay that names such an op, a load that writes back before an older FENCE with W in its predecessor set and R in its successor set has written back, and any load or store that writes back before an older SFENCE.VMA has.
+The core model reports an error for a writeback that names no live op, a second writeback, a writeback before the address was issued, a wrong exception, cause or ``tval``, a store writeback with non-zero data, a load value that differs from the reference model, dispatch ready while more ops are in flight than two more could fit, and any walker request. For the ops that commit it also reports a writeback before the commit (an exception excepted), an exception after it, a value that differs from the reference model, a replay that names such an op, a load that writes back before an older FENCE (not FENCE.TSO) with W in its predecessor set and R in its successor set has written back, and any load or store that writes back before an older SFENCE.VMA has.
 
 Reference model
 ---------------
@@ -111,8 +111,8 @@ Exceptions follow the interface: an access that crosses an 8-byte boundary is mi
 Atomics perform on the committed image when the core commits them. LR and AMOs give the old value, sign-extended from a word, and an AMO writes its result there and then. The word functions use the low 32 bits of the operand, and MIN and MAX compare signed. An SC writes back 0 on success and 1 on failure, and writes only on success. The model keeps the reservation of the last committed LR, and every SC clears it. The outcome of an SC is checked when it writes back:
 
 * it must fail without a reservation, or when its address lies in another line than the reservation,
-* it must succeed when its address and size equal the reservation and nothing can have evicted the line since the LR,
-* either outcome is accepted for another address in the reserved line and after a Get for another line of the reserved line's set, because that Get may have evicted the reserved line.
+* it must succeed when its address lies in the reserved line and nothing can have evicted the line since the LR,
+* either outcome is accepted after a Get for another line of the reserved line's set, because that Get may have evicted the reserved line.
 
 A PutM of the reserved line, or a Get for it without a shared copy, after the LR has written back shows that the line was evicted, and the SC must then fail. A store of this core to the reserved line does not clear the reservation. A load that writes back while an older AMO is uncommitted is expected to see the AMO's result, and a load behind an SC whose outcome is still open is checked at its retire only.
 
@@ -279,7 +279,7 @@ These tests in ``tests_atomic.cpp`` send LR, SC, AMOs, FENCE and SFENCE.VMA thro
    * - ``atomic_amo_ops``
      - each of the nine AMO functions as a word and a doubleword, on three pairs of old value and operand at the sign and carry edges, with word operands that carry other bits above bit 31 and words in both halves of a doubleword. Each AMO is followed by a load of its bytes and of its doubleword, and aq and rl take every combination.
    * - ``atomic_lr_sc``
-     - in four rounds, an SC without LR, an LR and SC pair, an SC to another line followed by an SC to the reserved address, an SC after 16 loads to other lines of the reserved line's set (the line was written first, so its eviction leaves with PutM), LR.aq and SC.rl around a store and a load, and a second LR that moves the reservation. The test counts the SC successes and failures of every step.
+     - in four rounds, an SC without LR, an LR and SC pair, an SC to another line followed by an SC to the reserved address, an SC after 16 loads to other lines of the reserved line's set (the line was written first, so its eviction leaves with PutM), LR.aq and SC.rl around a store and a load, a store to the reserved line between LR and SC, an SC to another address of the reserved line, and a second LR that moves the reservation. The test counts the SC successes and failures of every step.
    * - ``atomic_then_load``
      - in 16 rounds, amoadd.w followed at once by loads of the same word, its doubleword, a byte and a halfword inside it, amoadd.d followed by its upper word, a younger store and a load, a successful SC followed by loads of its bytes and its doubleword, and a failed SC followed by loads of its bytes.
    * - ``atomic_in_flight``
@@ -328,7 +328,9 @@ The cases of :doc:`design_review` that can be run in this release have directed 
 Kernels
 -------
 
-``rdl_tb kernel`` runs a trace from :doc:`kernels` through the LSU. The L2 memory is loaded from the ``mem`` records, every load writeback is checked against both the reference model and the trace value, and the run ends with the read-back and the eviction sweep. The core issues each operand as soon as its producer has written back, without random stalls, so the cycle count is a measure of the LSU. A trace with atomics or fences is refused, because this release does not accept them.
+``rdl_tb kernel`` runs a trace from :doc:`kernels` through the LSU. The L2 memory is loaded from the ``mem`` records, every load writeback is checked against both the reference model and the trace value, and the run ends with the read-back and the eviction sweep. The core issues each operand as soon as its producer has written back, without random stalls, so the cycle count is a measure of the LSU.
+
+A trace may hold LR, SC, AMOs and fences. The operand of an AMO is taken from its ``# amo`` comment, and an SC fails where the trace has ``# sc_fail``. The value an LR or AMO writes back is compared with the trace as well as with the reference model, and an SC must have the outcome that Spike gave, because the trace cannot follow another path. ``make test-kernel-atomics`` builds ``hash_update`` with ``HASH_USE_AMO=1`` in ``build/amo`` and runs it in the three modes as ``kernel_hash_update_amo``.
 
 What is not covered
 -------------------

@@ -271,14 +271,15 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
   inst.wb = wb;
   inst.wb_cycle = now;
 
-  // Barriers: nothing younger than an SFENCE.VMA enters a pipe, and no load younger than a FENCE
-  // with W before and R after performs, until the barrier has written back
+  // Barriers: nothing younger than an SFENCE.VMA is translated, and no load younger than a FENCE
+  // with W before and R after performs, until the barrier has written back. FENCE.TSO does not
+  // order W before R.
   for (size_t i = 0; i < position; ++i) {
     const Inst& older = window_[i];
     if (older.wb_done) {
       continue;
     }
-    bool store_load = older.op.atomic == kFence && (older.op.fence_pred & kFenceW) != 0 &&
+    bool store_load = older.op.atomic == kFence && !older.op.fence_tso && (older.op.fence_pred & kFenceW) != 0 &&
                       (older.op.fence_succ & kFenceR) != 0;
     if (older.op.atomic == kSfence || (store_load && !inst.op.is_store && !wb.exception)) {
       error(now, describe(inst) + " wrote back before the older " + describe(older));
@@ -449,6 +450,9 @@ void CoreModel::atomicWriteback(Inst& inst, const Writeback& wb, uint64_t now) {
       if (wb.data != inst.commit_value) {
         error(now, describe(inst) + ": writeback data " + hex(wb.data) + ", the old value in program order is " +
                        hex(inst.commit_value));
+      } else if ((inst.op.atomic == kLr && inst.op.has_value && wb.data != inst.op.value) ||
+                 (inst.op.has_trace_rd && wb.data != inst.op.trace_rd)) {
+        error(now, describe(inst) + ": writeback data " + hex(wb.data) + " matches the model but not the trace");
       }
       break;
     case kSc: {
@@ -460,6 +464,9 @@ void CoreModel::atomicWriteback(Inst& inst, const Writeback& wb, uint64_t now) {
         error(now, describe(inst) + ": SC succeeded without a reservation of its address");
       } else if (rule == ScRule::kMustSucceed && !success) {
         error(now, describe(inst) + ": SC failed with a reservation of its address and no possible eviction");
+      }
+      if (inst.op.has_trace_sc && success == inst.op.trace_sc_fail) {
+        error(now, describe(inst) + ": SC " + (success ? "succeeded" : "failed") + ", the trace has the other outcome");
       }
       ref_.performSc(inst.op, success);
       ++(success ? stats_.sc_success : stats_.sc_fail);

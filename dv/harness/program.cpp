@@ -2,6 +2,7 @@
 #include "program.h"
 
 #include <fstream>
+#include <set>
 #include <sstream>
 
 namespace rdl {
@@ -129,8 +130,37 @@ std::string readTrace(const std::string& path, Trace& trace) {
   std::string line;
   int number = 0;
   bool ended = false;
+  std::set<size_t> amo_operands;
   while (std::getline(in, line)) {
     ++number;
+
+    // Atomic outcomes ride in comments after their op
+    if (line.rfind("# amo ", 0) == 0 || line.rfind("# sc_fail ", 0) == 0 || line.rfind("# fence.tso ", 0) == 0) {
+      std::istringstream fields(line.substr(2));
+      std::string tag;
+      size_t seq = 0;
+      fields >> tag >> seq;
+      if (!fields || seq >= trace.ops.size()) {
+        return path + ":" + std::to_string(number) + ": bad " + tag + " comment";
+      }
+      ProgramOp& op = trace.ops[seq];
+      if (tag == "sc_fail" || tag == "fence.tso") {
+        if (op.atomic != (tag == "sc_fail" ? kSc : kFence)) {
+          return path + ":" + std::to_string(number) + ": " + tag + " comment names another kind of op";
+        }
+        op.trace_sc_fail = tag == "sc_fail";
+        op.fence_tso = tag == "fence.tso";
+        continue;
+      }
+      std::string operand;
+      fields >> operand;
+      if (op.atomic != kAmo || operand.rfind("rs2=", 0) != 0) {
+        return path + ":" + std::to_string(number) + ": amo comment does not follow an AMO";
+      }
+      op.value = std::stoull(operand.substr(4), nullptr, 16);
+      amo_operands.insert(seq);
+      continue;
+    }
     if (line.empty() || line[0] == '#') {
       continue;
     }
@@ -157,9 +187,8 @@ std::string readTrace(const std::string& path, Trace& trace) {
       if (!fields) {
         return where + "bad op record";
       }
-      if (kind != "ld" && kind != "st") {
-        return where + "op kind " + kind + " is not accepted by this release";
-      }
+      static const char* const kAmoKinds[] = {"amo_swap", "amo_add", "amo_xor", "amo_and", "amo_or",
+                                              "amo_min",  "amo_max", "amo_minu", "amo_maxu"};
       if (seq != static_cast<int64_t>(trace.ops.size())) {
         return where + "seq out of order";
       }
@@ -172,16 +201,43 @@ std::string readTrace(const std::string& path, Trace& trace) {
       op.base = std::stoull(base, nullptr, 16);
       op.offset = offset;
       op.value = std::stoull(value, nullptr, 16);
-      op.has_value = !op.is_store;
       op.dep_base = dep_base;
       op.dep_data = dep_data;
-      if (op.vaddr() != std::stoull(vaddr, nullptr, 16)) {
+      if (kind == "lr") {
+        op.atomic = kLr;
+      } else if (kind == "sc") {
+        op.atomic = kSc;
+        op.has_trace_sc = true;
+      } else if (kind == "fence") {
+        // The value field holds the sets, predecessor in the high digit
+        op.atomic = kFence;
+        op.fence_pred = static_cast<uint8_t>((op.value >> 4) & 0xf);
+        op.fence_succ = static_cast<uint8_t>(op.value & 0xf);
+        op.size = 8;
+        op.dep_base = -1;
+      } else if (kind.rfind("amo_", 0) == 0) {
+        op.atomic = kAmo;
+        for (uint8_t amo = 0; amo < 9; ++amo) {
+          if (kind == kAmoKinds[amo]) {
+            op.amo = amo;
+          }
+        }
+        if (kind != kAmoKinds[op.amo]) {
+          return where + "unknown op kind " + kind;
+        }
+        op.has_trace_rd = true;
+        op.trace_rd = op.value;
+      } else if (kind != "ld" && kind != "st") {
+        return where + "unknown op kind " + kind;
+      }
+      op.has_value = op.atomic == kPlain ? !op.is_store : op.atomic == kLr;
+      if (op.hasAddr() && op.vaddr() != std::stoull(vaddr, nullptr, 16)) {
         return where + "base + offset differs from vaddr";
       }
-      if (size != 1 && size != 2 && size != 4 && size != 8) {
+      if (op.hasAddr() && size != 1 && size != 2 && size != 4 && size != 8) {
         return where + "bad size";
       }
-      if (!op.is_store) {
+      if (op.atomic == kPlain ? !op.is_store : op.atomic == kLr) {
         ++trace.loads;
       }
       trace.ops.push_back(op);
@@ -198,6 +254,11 @@ std::string readTrace(const std::string& path, Trace& trace) {
   }
   if (!ended) {
     return path + ": no end record";
+  }
+  for (const ProgramOp& op : trace.ops) {
+    if (op.atomic == kAmo && amo_operands.count(static_cast<size_t>(op.seq)) == 0) {
+      return path + ": AMO " + std::to_string(op.seq) + " has no amo comment with its operand";
+    }
   }
   return "";
 }

@@ -52,6 +52,11 @@ struct ProgramOp {
   bool has_value = false;
   int64_t dep_base = -1;
   int64_t dep_data = -1;
+  // Trace outcome of an atomic: rd of an AMO, and whether an SC failed
+  bool has_trace_rd = false;
+  uint64_t trace_rd = 0;
+  bool has_trace_sc = false;
+  bool trace_sc_fail = false;
   // Directed timing: operands issued exactly this many cycles after dispatch when not negative
   int addr_delay = -1;
   int data_delay = -1;
@@ -228,7 +233,6 @@ class RefModel {
       reservation_valid_ = true;
       reservation_certain_ = true;
       reservation_va_ = va;
-      reservation_size_ = op.size;
       lr_written_back_ = false;
     } else if (op.atomic == kAmo) {
       ProgramOp write = op;
@@ -238,17 +242,12 @@ class RefModel {
     return extend(old_raw, op.size, false);
   }
 
-  // An SC succeeds only with a reservation of the same address, which a possible eviction makes
-  // uncertain. Another address in the reserved line is left open, the rule names the address only.
+  // The reservation granule is the line, and a possible eviction makes the reservation uncertain
   ScRule scRule(const ProgramOp& op) const {
-    uint64_t va = op.vaddr();
-    if (!reservation_valid_ || (va >> 6) != (reservation_va_ >> 6)) {
+    if (!reservation_valid_ || (op.vaddr() >> 6) != (reservation_va_ >> 6)) {
       return ScRule::kMustFail;
     }
-    if (va != reservation_va_ || op.size != reservation_size_ || !reservation_certain_) {
-      return ScRule::kEither;
-    }
-    return ScRule::kMustSucceed;
+    return reservation_certain_ ? ScRule::kMustSucceed : ScRule::kEither;
   }
 
   // An SC clears the reservation whatever its outcome
@@ -287,7 +286,6 @@ class RefModel {
   bool reservation_valid_ = false;
   bool reservation_certain_ = false;
   uint64_t reservation_va_ = 0;
-  int reservation_size_ = 0;
   bool lr_written_back_ = false;
 };
 

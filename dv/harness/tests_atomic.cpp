@@ -198,6 +198,16 @@ bool testAtomicLrSc(Bench& bench, const TestOptions& options) {
                        release, memOp(pcs.fresh(), false, f, 8)},
                       1,
                       0});
+    uint64_t g = base + 384;
+    phases.push_back({"store to the reserved line between lr and sc",
+                      {fresh(kLr, g, 8), memOp(pcs.fresh(), true, g + 8, 8, rng()), fresh(kSc, g, 8, rng()),
+                       memOp(pcs.fresh(), false, g, 8)},
+                      1,
+                      0});
+    phases.push_back({"sc to another address of the reserved line",
+                      {fresh(kLr, g + 16, 4), fresh(kSc, g + 44, 4, rng()), memOp(pcs.fresh(), false, g + 40, 8)},
+                      1,
+                      0});
     phases.push_back({"second lr moves the reservation",
                       {fresh(kLr, a, 8), fresh(kLr, f, 8), fresh(kSc, a, 8, rng()), fresh(kSc, f, 8, rng())},
                       0,
