@@ -276,6 +276,8 @@ These tests in ``tests_atomic.cpp`` send LR, SC, AMOs, FENCE and SFENCE.VMA thro
 
    * - Test
      - What it checks
+   * - ``atomic_model``
+     - the reference model alone, without the design: 21 AMO vectors worked out by hand (every function, both sizes, words in both halves of a doubleword, operand bits above bit 31), the SC rules after LR, another address of the line, another line, a Get in the reserved set, an upgrade and a PutM of the reserved line, and the fault causes of atomics
    * - ``atomic_amo_ops``
      - each of the nine AMO functions as a word and a doubleword, on three pairs of old value and operand at the sign and carry edges, with word operands that carry other bits above bit 31 and words in both halves of a doubleword. Each AMO is followed by a load of its bytes and of its doubleword, and aq and rl take every combination.
    * - ``atomic_lr_sc``

@@ -1508,6 +1508,7 @@ const std::vector<TestEntry>& testList() {
       {"check_flush", testCheckFlush},
       {"check_retire_next", testCheckRetireNext},
       {"check_random", testCheckRandom},
+      {"atomic_model", testAtomicModel},
       {"atomic_amo_ops", testAtomicAmoOps},
       {"atomic_lr_sc", testAtomicLrSc},
       {"atomic_then_load", testAtomicThenLoad},

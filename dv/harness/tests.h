@@ -47,6 +47,7 @@ bool testCheckRetireNext(Bench& bench, const TestOptions& options);
 bool testCheckRandom(Bench& bench, const TestOptions& options);
 
 // Atomics and fences (tests_atomic.cpp)
+bool testAtomicModel(Bench& bench, const TestOptions& options);
 bool testAtomicAmoOps(Bench& bench, const TestOptions& options);
 bool testAtomicLrSc(Bench& bench, const TestOptions& options);
 bool testAtomicThenLoad(Bench& bench, const TestOptions& options);

@@ -88,6 +88,123 @@ bool finishAtomic(Bench& bench, bool sweep) {
 
 }  // namespace
 
+// The reference model's atomics against values worked out by hand from the RISC-V rules
+bool testAtomicModel(Bench& bench, const TestOptions&) {
+  const char* name = "atomic_model";
+  struct Vector {
+    uint8_t amo;
+    int size;
+    uint64_t old_value;
+    uint64_t operand;
+    uint64_t written;
+  };
+  static const Vector kVectors[] = {
+      {AMO_SWAP, 4, 0x80000000ull, 0x7fffffffull, 0x7fffffffull},
+      {AMO_ADD, 4, 0x80000000ull, 0x7fffffffull, 0xffffffffull},
+      {AMO_XOR, 4, 0x80000000ull, 0x7fffffffull, 0xffffffffull},
+      {AMO_AND, 4, 0x80000000ull, 0x7fffffffull, 0x00000000ull},
+      {AMO_OR, 4, 0x80000000ull, 0x7fffffffull, 0xffffffffull},
+      {AMO_MIN, 4, 0x80000000ull, 0x7fffffffull, 0x80000000ull},
+      {AMO_MAX, 4, 0x80000000ull, 0x7fffffffull, 0x7fffffffull},
+      {AMO_MINU, 4, 0x80000000ull, 0x7fffffffull, 0x7fffffffull},
+      {AMO_MAXU, 4, 0x80000000ull, 0x7fffffffull, 0x80000000ull},
+      {AMO_ADD, 4, 0x00000001ull, 0xdeadbeefffffffffull, 0x00000000ull},
+      {AMO_MIN, 4, 0xfffffffeull, 0x00000000ffffffffull, 0xfffffffeull},
+      {AMO_SWAP, 8, 0xffffffffffffffffull, 1, 1},
+      {AMO_ADD, 8, 0xffffffffffffffffull, 1, 0},
+      {AMO_XOR, 8, 0xffffffffffffffffull, 1, 0xfffffffffffffffeull},
+      {AMO_AND, 8, 0xffffffffffffffffull, 1, 1},
+      {AMO_OR, 8, 0xffffffffffffffffull, 1, 0xffffffffffffffffull},
+      {AMO_MIN, 8, 0xffffffffffffffffull, 1, 0xffffffffffffffffull},
+      {AMO_MAX, 8, 0xffffffffffffffffull, 1, 1},
+      {AMO_MINU, 8, 0xffffffffffffffffull, 1, 1},
+      {AMO_MAXU, 8, 0xffffffffffffffffull, 1, 0xffffffffffffffffull},
+      {AMO_MAX, 8, 0x8000000000000000ull, 0x7fffffffffffffffull, 0x7fffffffffffffffull},
+  };
+  std::vector<std::string> problems;
+  RefModel model{Memory(Memory::Fill::kZero)};
+  const uint64_t dw = kAtomicBase;
+  for (size_t i = 0; i < sizeof(kVectors) / sizeof(kVectors[0]); ++i) {
+    const Vector& vector = kVectors[i];
+    for (int upper = 0; upper < (vector.size == 4 ? 2 : 1); ++upper) {
+      uint64_t va = dw + static_cast<uint64_t>(upper) * 4;
+      uint64_t neighbor = 0x5a5a5a5aull;
+      uint64_t image = vector.size == 8 ? vector.old_value
+                                        : (upper ? (vector.old_value << 32) | neighbor
+                                                 : (neighbor << 32) | vector.old_value);
+      model.memory().writeDouble(dw, image);
+      ProgramOp op = atomicOp(0, kAmo, va, vector.size, vector.operand, vector.amo);
+      uint64_t rd = model.performAtomic(op);
+      uint64_t expected_rd = vector.size == 8 || (vector.old_value & 0x80000000ull) == 0
+                                 ? vector.old_value
+                                 : vector.old_value | 0xffffffff00000000ull;
+      uint64_t expected_image = vector.size == 8 ? vector.written
+                                                 : (upper ? (vector.written << 32) | neighbor
+                                                          : (neighbor << 32) | vector.written);
+      uint64_t seen_image = model.memory().readDouble(dw);
+      if (rd != expected_rd || seen_image != expected_image) {
+        problems.push_back("amo" + std::string(kAmoNames[vector.amo]) + "." + sizeName(vector.size) + " vector " +
+                           std::to_string(i) + (upper ? " (upper word)" : "") + ": rd " + hexText(rd) + " memory " +
+                           hexText(seen_image) + ", expected rd " + hexText(expected_rd) + " memory " +
+                           hexText(expected_image));
+      }
+    }
+  }
+  std::printf("[%s] %zu AMO vectors checked\n", name, sizeof(kVectors) / sizeof(kVectors[0]));
+
+  // Reservation rules
+  auto expect = [&problems](bool condition, const std::string& what) {
+    if (!condition) {
+      problems.push_back(what);
+    }
+  };
+  ProgramOp lr = atomicOp(0, kLr, dw + 8, 8);
+  ProgramOp sc_same = atomicOp(0, kSc, dw + 8, 8, 7);
+  ProgramOp sc_line = atomicOp(0, kSc, dw + 52, 4, 7);
+  ProgramOp sc_other = atomicOp(0, kSc, dw + 64, 8, 7);
+  const uint64_t line = dw / 64;
+  expect(model.scRule(sc_same) == ScRule::kMustFail, "SC without LR may succeed");
+  model.performAtomic(lr);
+  expect(model.scRule(sc_same) == ScRule::kMustSucceed, "SC after LR to the same address may fail");
+  expect(model.scRule(sc_line) == ScRule::kMustSucceed, "SC to another address of the reserved line may fail");
+  expect(model.scRule(sc_other) == ScRule::kMustFail, "SC to another line may succeed");
+  model.noteLineRequest(REQ_GET_S, false, line + 64 * 3);
+  expect(model.scRule(sc_same) == ScRule::kEither, "a Get in the reserved set leaves the SC decided");
+  model.performSc(sc_same, false);
+  expect(model.scRule(sc_same) == ScRule::kMustFail, "a failed SC leaves the reservation");
+  model.performAtomic(lr);
+  model.noteLineRequest(REQ_PUT_M, false, line);
+  expect(model.scRule(sc_same) == ScRule::kEither, "a PutM of the reserved line before the LR wrote back is final");
+  model.performAtomic(lr);
+  model.noteLrWriteback();
+  model.noteLineRequest(REQ_GET_M, true, line);
+  expect(model.scRule(sc_same) == ScRule::kMustSucceed, "an upgrade of the reserved line clears it");
+  model.noteLineRequest(REQ_PUT_M, false, line);
+  expect(model.scRule(sc_same) == ScRule::kMustFail, "a PutM of the reserved line leaves it");
+  model.performAtomic(lr);
+  model.performSc(sc_line, true);
+  expect(model.readRaw(dw + 52, 4) == 7 && model.scRule(sc_same) == ScRule::kMustFail,
+         "a successful SC did not write or did not clear the reservation");
+
+  // Fault causes
+  XlateCtx bare;
+  expect(RefModel::fault(atomicOp(0, kLr, dw + 4, 8), bare).cause == CAUSE_LOAD_MISALIGNED, "misaligned LR.D");
+  expect(RefModel::fault(atomicOp(0, kSc, dw + 2, 4), bare).cause == CAUSE_STORE_MISALIGNED, "misaligned SC.W");
+  expect(RefModel::fault(atomicOp(0, kAmo, dw + 1, 4), bare).cause == CAUSE_STORE_MISALIGNED, "misaligned AMO.W");
+  expect(!RefModel::fault(atomicOp(0, kAmo, dw + 4, 4), bare).exception, "aligned AMO.W at +4 faults");
+  expect(RefModel::fault(atomicOp(0, kAmo, 1ull << 40, 8), bare).cause == CAUSE_STORE_ACCESS, "AMO above 2^40");
+  expect(RefModel::fault(atomicOp(0, kLr, 1ull << 40, 8), bare).cause == CAUSE_LOAD_ACCESS, "LR above 2^40");
+  expect(!RefModel::fault(sfenceOp(0, 1ull << 63, true, false, 0), bare).exception, "SFENCE.VMA faults");
+  for (const std::string& text : problems) {
+    std::printf("[%s] %s\n", name, text.c_str());
+  }
+  std::printf("[%s] reservation rules and fault causes checked, %zu problems\n", name, problems.size());
+  if (!problems.empty()) {
+    bench.fail("reference model: " + problems.front());
+  }
+  return !bench.failed();
+}
+
 // Every AMO function in both sizes on sign and carry edges, each followed by loads of its bytes
 bool testAtomicAmoOps(Bench& bench, const TestOptions& options) {
   const char* name = "atomic_amo_ops";
