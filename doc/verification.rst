@@ -285,7 +285,7 @@ These tests in ``tests_atomic.cpp`` send LR, SC, AMOs, FENCE and SFENCE.VMA thro
    * - ``atomic_then_load``
      - in 16 rounds, amoadd.w followed at once by loads of the same word, its doubleword, a byte and a halfword inside it, amoadd.d followed by its upper word, a younger store and a load, a successful SC followed by loads of its bytes and its doubleword, and a failed SC followed by loads of its bytes.
    * - ``atomic_in_flight``
-     - 60 rounds of an AMO, LR or LR and SC with older loads and stores still in flight and six younger loads and stores to the same and nearby bytes, one of them waiting on the atomic's value, with random operand delays and late store data.
+     - 60 rounds of an AMO, LR or LR and SC with older loads and stores still in flight (the last one a store to the atomic's bytes) and six younger loads and stores to the same and nearby bytes, one of them waiting on the atomic's value, with random operand delays and late store data.
    * - ``atomic_fence``
      - 42 rounds of a store and a load, then a FENCE with one of seven set pairs (FENCE.TSO among them) or an SFENCE.VMA with each combination of ``rs1`` and ``rs2``, then loads and a store to the same bytes.
    * - ``atomic_misaligned``

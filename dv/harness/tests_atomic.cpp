@@ -434,11 +434,12 @@ bool testAtomicInFlight(Bench& bench, const TestOptions& options) {
     int size = rng() % 2 ? 8 : 4;
     uint64_t target = address(size);
 
-    // Older traffic still in flight when the atomic commits
-    for (int i = 0; i < 3; ++i) {
+    // Older traffic still in flight when the atomic commits, the last store on the atomic's bytes
+    for (int i = 0; i < 2; ++i) {
       int older_size = 1 << (rng() % 4);
       program.push_back(memOp(pcs.fresh(), rng() % 2 == 0, address(older_size), older_size, rng()));
     }
+    program.push_back(memOp(pcs.fresh(), true, target, size, rng()));
     static const AtomicKind kKinds[] = {kAmo, kAmo, kLr, kSc};
     AtomicKind kind = kKinds[round % 4];
     if (kind == kSc) {
