@@ -218,13 +218,13 @@ These directed tests force the retire check and predictor cases from the ports, 
    * - Test
      - What it checks
    * - ``retire_rewrite_match``
-     - 24 rounds in which the store writes the bytes the load already read with equal values. The load must write back before the store address is issued, read the L1 value, never be named for replay, cause no flush, and retire no earlier than the third cycle after the store.
+     - 24 rounds in which the store writes the bytes the load already read with equal values. The load must write back before the store address is issued, read the L1 value, never be named for replay, cause no flush, and retire no earlier than the fourth cycle after the store's address writeback.
    * - ``retire_partial_mismatch``
-     - 24 rounds in which the store and the load share exactly two bytes, one equal and one different, in six placements and both orders. The load must write back the L1 value before the store address, be named for replay after the store retires, never be passed by ``ready_index``, and retire the program-order value after exactly one flush.
+     - 24 rounds in which the store and the load share exactly two bytes, one equal and one different, in six placements and both orders. The load must write back the L1 value before the store address, be named for replay no earlier than the second cycle after the store's address writeback, never be passed by ``ready_index``, and retire the program-order value after exactly one flush.
    * - ``retire_pair_same_byte``
      - 24 rounds with two stores whose addresses wait on the same miss, so they retire in one cycle, and which both write a byte of the load. The cases cover both orders of an equal and a different byte, both different, and pairs where the younger store writes only part of the older one's bytes. The load must replay exactly when its bytes differ from program order, that is when the younger store's result on a shared byte is a mismatch. The test fails unless every pair retired in one cycle.
    * - ``retire_store_then_load``
-     - 30 rounds of a store followed by a load, in three kinds. A load that performed before the store address and read equal bytes must see ``ready_index`` pass it exactly three cycles after the store's retire. With a mismatch, the replay must be named within three cycles and ``ready_index`` must never pass it. A load that issued after the store address was known (ordered) must retire in the store's cycle or the next.
+     - 30 rounds of a store followed by a load, in three kinds. A load that performed before the store address and read equal bytes must see ``ready_index`` pass it exactly four cycles after the store's address writeback. With a mismatch, the replay must be named within four cycles of the writeback and ``ready_index`` must never pass it. A load that issued after the store address was known (ordered) must retire in the store's cycle or the next.
    * - ``mdp_alias_collision``
      - a load and a store whose PCs give the same predictor index collide in aggressive mode, and the entry must hold the load's new color 1 rather than the store's 3. See below.
    * - ``mdp_collision_observed``
@@ -232,7 +232,7 @@ These directed tests force the retire check and predictor cases from the ports, 
    * - ``replay_low_after_flush``
      - the rounds of ``retire_partial_mismatch``, failing when ``replay_valid`` is high in the cycle after the replay flush
 
-Three cycles is the status latency that the interface allows. The check's exception bits are visible in the second cycle after the store's retire, and the status port register shows them one cycle later.
+Four cycles after a store's address writeback is the status latency that the interface allows when the store's data is present. The store is checked no earlier than the second cycle after the writeback, and the check shows at the status port no later than two cycles after that.
 
 The collision tests first make one predictor entry (J) hold 3 with a collision between a store on J and a load on another index. A second collision then pairs a store and a load on one index (I). A load on J placed after that load is held by its color until the port monitor sets the global color to 3. The test requires that this load writes back at least 12 cycles after its issue, because the monitor needs 16 idle slots at two a cycle, and before the store address is issued. Once it has written back, a write of ``0x40`` to ``rdl_mdpmon`` turns the monitor off. After the replay, the stores on J that are dispatched again lower the global color to 2 and, after eight younger loads, to 0. The addresses of these stores wait for the replayed load, whose partial overlap with the committed store keeps it waiting for the store's upgrade (the L2 model grants every line in S in these two tests), so the entry is observed before that load retires and trains it. Each index lies in a predictor word that no other op of the test reads, so that dispatch reads never delay the collision's two writes. The test checks the following:
 

@@ -32,9 +32,10 @@ constexpr uint64_t kMonitorOff = 0x40;
 // before the report, then the 4-cycle hit
 constexpr int64_t kMonitorHoldMin = 12;
 
-// Status latency after a store retires in cycle r: the check's bits are visible by r + 2 and the
-// status port register shows them one cycle later
-constexpr int64_t kStatusLatency = 3;
+// Status latency after a store's address writeback in cycle w, with its data present: the store is
+// checked from w + 2, and the status port shows the check no later than two cycles after it
+constexpr int64_t kCheckEarliest = 2;
+constexpr int64_t kCheckLatency = 4;
 
 
 inline std::string hexText(uint64_t value) {
@@ -471,6 +472,7 @@ inline bool checkSpeculativeRound(Bench& bench, const PortTracker& tracker, cons
   result.load_last = &last;
   int64_t first_store_addr = -1;
   int64_t last_store_retire = -1;
+  int64_t last_store_wb = -1;
   for (size_t store : stores) {
     std::vector<const Pass*> store_passes = tracker.passes(store);
     if (!check(bench, store_passes.size() == 1, label, "store dispatched " + std::to_string(store_passes.size()) +
@@ -480,6 +482,7 @@ inline bool checkSpeculativeRound(Bench& bench, const PortTracker& tracker, cons
     int64_t addr = store_passes.front()->addr_cycle;
     first_store_addr = first_store_addr < 0 ? addr : std::min(first_store_addr, addr);
     last_store_retire = std::max(last_store_retire, store_passes.front()->retire_cycle);
+    last_store_wb = std::max(last_store_wb, store_passes.front()->wb_cycle);
   }
 
   // The case is forced only if the load performed before every store address was issued
@@ -502,9 +505,9 @@ inline bool checkSpeculativeRound(Bench& bench, const PortTracker& tracker, cons
           "replayed load was not flushed once and dispatched again");
     check(bench, first.ready_cycle < 0, label,
           "ready_index passed the load that needs a replay in cycle " + cycleText(first.ready_cycle));
-    check(bench, first.replay_cycle > last_store_retire, label,
-          "replay named in cycle " + cycleText(first.replay_cycle) + ", before the store retired in cycle " +
-              cycleText(last_store_retire));
+    check(bench, first.replay_cycle >= last_store_wb + kCheckEarliest, label,
+          "replay named in cycle " + cycleText(first.replay_cycle) +
+              ", before the store could be checked (address written back in cycle " + cycleText(last_store_wb) + ")");
   } else {
     check(bench, load_passes.size() == 1 && tracker.flushes().empty(), label,
           "load dispatched " + std::to_string(load_passes.size()) + " times with " +
@@ -516,9 +519,9 @@ inline bool checkSpeculativeRound(Bench& bench, const PortTracker& tracker, cons
   check(bench, last.wb_data == expected, label,
         "retired value " + hexText(last.wb_data) + ", program order gives " + hexText(expected));
   if (!expect_replay) {
-    check(bench, last.retire_cycle >= last_store_retire + kStatusLatency, label,
+    check(bench, last.retire_cycle >= last_store_wb + kCheckLatency, label,
           "load retired in cycle " + cycleText(last.retire_cycle) +
-              ", less than three cycles after the store in cycle " + cycleText(last_store_retire));
+              ", less than four cycles after the store address writeback in cycle " + cycleText(last_store_wb));
   }
   return !bench.failed();
 }

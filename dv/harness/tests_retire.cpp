@@ -238,21 +238,24 @@ bool testStoreThenLoad(Bench& bench, const TestOptions& options) {
         return false;
       }
       int64_t store_retire = tracker.passes(1)[0]->retire_cycle;
+      int64_t store_wb = tracker.passes(1)[0]->wb_cycle;
       const Pass& first = *result.load_first;
       if (mismatch) {
-        check(bench, first.replay_cycle <= store_retire + kStatusLatency, label,
-              "replay named in cycle " + cycleText(first.replay_cycle) + ", store retired in cycle " +
-                  cycleText(store_retire) + ", expected within three cycles");
-        std::printf("[%s] %s: store retired in %ld, replay named %ld cycles later\n", name, label.c_str(),
-                    static_cast<long>(store_retire), static_cast<long>(first.replay_cycle - store_retire));
+        check(bench, first.replay_cycle <= store_wb + kCheckLatency, label,
+              "replay named in cycle " + cycleText(first.replay_cycle) + ", store address written back in cycle " +
+                  cycleText(store_wb) + ", expected within four cycles");
+        std::printf("[%s] %s: store address written back in %ld and retired in %ld, replay named %ld cycles after "
+                    "the writeback\n",
+                    name, label.c_str(), static_cast<long>(store_wb), static_cast<long>(store_retire),
+                    static_cast<long>(first.replay_cycle - store_wb));
       } else {
-        check(bench, first.ready_cycle == store_retire + kStatusLatency, label,
-              "ready_index passed the load in cycle " + cycleText(first.ready_cycle) + ", store retired in cycle " +
-                  cycleText(store_retire) + ", expected exactly three cycles later");
-        std::printf("[%s] %s: store retired in %ld, load ready %ld and retired %ld cycles later\n", name,
-                    label.c_str(), static_cast<long>(store_retire),
-                    static_cast<long>(first.ready_cycle - store_retire),
-                    static_cast<long>(first.retire_cycle - store_retire));
+        check(bench, first.ready_cycle == store_wb + kCheckLatency, label,
+              "ready_index passed the load in cycle " + cycleText(first.ready_cycle) +
+                  ", store address written back in cycle " + cycleText(store_wb) + ", expected exactly four cycles later");
+        std::printf("[%s] %s: store address written back in %ld and retired in %ld, load ready %ld and retired %ld "
+                    "cycles after the writeback\n",
+                    name, label.c_str(), static_cast<long>(store_wb), static_cast<long>(store_retire),
+                    static_cast<long>(first.ready_cycle - store_wb), static_cast<long>(first.retire_cycle - store_wb));
       }
     } else {
       // Ordered: the store address is known before the load issues, and the store data comes late
