@@ -38,6 +38,8 @@ std::string hex(uint64_t value) {
   return out.str();
 }
 
+}  // namespace
+
 // Raw copy of every output port, to spot paths from inputs to outputs
 std::vector<uint32_t> outputWords(Vrdl_top& top) {
   std::vector<uint32_t> words;
@@ -64,8 +66,6 @@ std::vector<uint32_t> outputWords(Vrdl_top& top) {
   add(fromPort(top.lsu_l2_sresp_o, ClusterSresp::kWidth));
   return words;
 }
-
-}  // namespace
 
 Bench::Bench(const std::string& name, uint64_t seed, Memory memory, VerilatedContext* context)
     : name_(name), context_(context), rng_(seed) {

@@ -16,6 +16,9 @@
 
 namespace rdl {
 
+// Raw copy of every output port of one instance
+std::vector<uint32_t> outputWords(Vrdl_top& top);
+
 // Register model from the interface description
 struct CsrModel {
   // The predictor clear sweep takes 64 cycles. It runs from the first cycle after reset, and

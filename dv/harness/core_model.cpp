@@ -290,10 +290,11 @@ void CoreModel::retire(const CoreSample& sample, uint64_t now, CoreDrive& drive,
         break;
       }
       uint64_t expected = ref_.loadValue(inst.op, {});
-      if (inst.wb.data != expected) {
+      bool check = config_.check_retire_value;
+      if (check && inst.wb.data != expected) {
         error(now, "retired " + describe(inst) + ": value " + hex(inst.wb.data) + ", program order gives " +
                        hex(expected) + (inst.wb_stale ? " (stale writeback not replayed)" : ""));
-      } else if (inst.op.has_value && inst.wb.data != inst.op.value) {
+      } else if (check && inst.op.has_value && inst.wb.data != inst.op.value) {
         error(now, "retired " + describe(inst) + ": value " + hex(inst.wb.data) + ", the trace has " +
                        hex(inst.op.value));
       }
@@ -303,6 +304,9 @@ void CoreModel::retire(const CoreSample& sample, uint64_t now, CoreDrive& drive,
     }
     drive.retire_valid[slot] = true;
     drive.retire[slot] = op;
+    if (retire_observer_) {
+      retire_observer_(inst.op, inst.wb.data, inst.wb_cycle, now);
+    }
     window_.pop_front();
     ++retired;
   }

@@ -62,7 +62,12 @@ struct CoreConfig {
   // Predicted modes: a load may write back a stale value if it is replayed before it retires
   bool speculative_loads = false;
   bool allow_faults = false;
+  // Off in the cluster, where other cores' stores decide load values
+  bool check_retire_value = true;
 };
+
+// Sees every op of the program as it retires, with the load value and its writeback cycle
+using RetireObserver = std::function<void(const ProgramOp& op, uint64_t value, uint64_t wb_cycle, uint64_t now)>;
 
 // Wrong-path op source
 using JunkSource = std::function<ProgramOp()>;
@@ -73,6 +78,7 @@ class CoreModel {
 
   void setProgram(const std::vector<ProgramOp>* program);
   void setJunkSource(JunkSource source) { junk_source_ = std::move(source); }
+  void setRetireObserver(RetireObserver observer) { retire_observer_ = std::move(observer); }
   void setConfig(const CoreConfig& config) { config_ = config; }
   // A CSR write selected a predicted mode: loads may write back stale values from now on
   void notePredictedMode() { predicted_mode_seen_ = true; }
@@ -154,6 +160,7 @@ class CoreModel {
   std::mt19937_64 rng_;
   const std::vector<ProgramOp>* program_ = nullptr;
   JunkSource junk_source_;
+  RetireObserver retire_observer_;
   size_t next_prog_ = 0;
   std::deque<Inst> window_;
   uint8_t lq_tail_ = 0;

@@ -69,8 +69,9 @@ L2Drive L2Model::drive(int core, uint64_t cycle) {
     }
   }
 
-  // Snoops
-  if (!state.snoops.empty() && state.snoops.front().ready_cycle <= cycle) {
+  // Snoops, held valid once shown
+  if (!state.snoops.empty() && state.snoops.front().ready_cycle <= cycle &&
+      (last_drive_[core].snoop_valid || !chance(config_.snoop_stall_prob))) {
     out.snoop_valid = true;
     out.snoop = state.snoops.front().snoop;
   }
@@ -252,16 +253,38 @@ void L2Model::acceptSresp(int core, const ClusterSresp& sresp, uint64_t cycle) {
     error(cycle, "snoop response for line " + hex(sresp.line_addr) + " that was not snooped");
     return;
   }
+  // Memory takes the data of an owner only; a listed sharer must send what memory holds
+  bool owner = state.snooped_owner[sresp.line_addr];
   if (sresp.op == SRESP_SNOOP_ACK_DATA) {
+    if (sresp.beat == 0 && state.snoop_beat_open) {
+      error(cycle, "SnpAckData beat 0 again before beat 1 for line " + hex(sresp.line_addr));
+    }
+    if (sresp.beat == 1 && !state.snoop_beat_open) {
+      error(cycle, "SnpAckData beat 1 without beat 0 for line " + hex(sresp.line_addr));
+    }
+    state.snoop_beat_open = sresp.beat == 0;
     for (int i = 0; i < kBeatBytes; ++i) {
-      memory_.write(sresp.line_addr * kLineBytes + sresp.beat * kBeatBytes + i, sresp.data[i]);
+      uint64_t address = sresp.line_addr * kLineBytes + sresp.beat * kBeatBytes + i;
+      if (owner) {
+        memory_.write(address, sresp.data[i]);
+      } else if (memory_.read(address) != sresp.data[i]) {
+        error(cycle, "SnpAckData from a sharer differs from memory at " + hex(address));
+        break;
+      }
     }
     if (sresp.beat == 0) {
       return;
     }
+    ++snoop_data_count_;
+    if (owner && write_hook_) {
+      write_hook_(core, sresp.line_addr, true, cycle);
+    }
+  } else if (state.snoop_beat_open) {
+    error(cycle, "snoop response between the two SnpAckData beats");
   }
   if (--it->second == 0) {
     state.snoops_out.erase(it);
+    state.snooped_owner.erase(sresp.line_addr);
   }
   LineState& line_state = lines_[sresp.line_addr];
   if (line_state.busy && line_state.active.snoops_pending > 0) {
@@ -283,13 +306,24 @@ void L2Model::start(LineState& line_state, uint64_t cycle) {
       }
       line_state.owner = -1;
       line_state.sharers &= ~bit;
-    } else if (cores_ == 1) {
+      if (write_hook_) {
+        write_hook_(txn.core, txn.line, false, cycle);
+      }
+    } else if (cores_ == 1 && !phantom_used_) {
       error(cycle, "PutM for line " + hex(txn.line) + " that the core does not own");
+    } else {
+      ++stale_put_count_;
     }
     ClusterResp ack;
     ack.op = RESP_PUT_ACK;
     ack.txn_id = txn.txn_id;
-    queueResponse(txn.core, {ack}, cycle);
+    Message message;
+    message.beats = {ack};
+    message.ready_cycle = cycle + (config_.grants_before_put_acks
+                                       ? std::uniform_int_distribution<int>(config_.put_ack_min_delay,
+                                                                            config_.put_ack_max_delay)(rng_)
+                                       : delay());
+    core_state_[txn.core].responses.push_back(message);
     return;
   }
 
@@ -309,7 +343,9 @@ void L2Model::start(LineState& line_state, uint64_t cycle) {
       message.snoop.line_addr = txn.line;
       message.ready_cycle = cycle + delay();
       core_state_[other].snoops.push_back(message);
+      core_state_[other].snooped_owner[txn.line] = core_state_[other].snooped_owner[txn.line] || owns;
       ++snoops;
+      ++snoop_count_;
       if (txn.kind == Kind::kGetM) {
         line_state.sharers &= ~(1u << other);
       }
@@ -327,6 +363,18 @@ void L2Model::start(LineState& line_state, uint64_t cycle) {
 void L2Model::grant(LineState& line_state, uint64_t cycle) {
   const Txn& txn = line_state.active;
   uint32_t bit = 1u << txn.core;
+
+  // The phantom writes through and keeps no copy
+  if (txn.core == cores_) {
+    memory_.writeDouble(txn.store_address, txn.store_value);
+    line_state.sharers = 0;
+    line_state.owner = -1;
+    line_state.busy = false;
+    if (write_hook_) {
+      write_hook_(txn.core, txn.line, false, cycle);
+    }
+    return;
+  }
   uint8_t op = RESP_GRANT_M;
   bool with_data = true;
 
@@ -365,14 +413,29 @@ void L2Model::grant(LineState& line_state, uint64_t cycle) {
     }
     beats.push_back(resp);
   }
-  queueResponse(txn.core, beats, cycle);
+  queueResponse(txn.core, beats, cycle, txn.line);
 }
 
-void L2Model::queueResponse(int core, std::vector<ClusterResp> beats, uint64_t cycle) {
+void L2Model::queueResponse(int core, std::vector<ClusterResp> beats, uint64_t cycle, uint64_t line) {
   Message message;
   message.beats = std::move(beats);
   message.ready_cycle = cycle + delay();
+  auto slow = line_delay_.find(line);
+  if (slow != line_delay_.end()) {
+    message.ready_cycle += slow->second;
+  }
   core_state_[core].responses.push_back(message);
+}
+
+void L2Model::phantomStore(uint64_t address, uint64_t value) {
+  Txn txn;
+  txn.core = cores_;
+  txn.kind = Kind::kGetM;
+  txn.line = address / kLineBytes;
+  txn.store_address = address & ~7ull;
+  txn.store_value = value;
+  lines_[txn.line].waiting.push_back(txn);
+  phantom_used_ = true;
 }
 
 void L2Model::endCycle(uint64_t cycle) {
@@ -410,7 +473,8 @@ void L2Model::resetCore(int core) {
 
 bool L2Model::idle() const {
   for (const CoreState& state : core_state_) {
-    if (!state.responses.empty() || !state.puts.empty() || state.put_open || !state.snoops.empty()) {
+    if (!state.responses.empty() || !state.puts.empty() || state.put_open || !state.snoops.empty() ||
+        !state.snoops_out.empty()) {
       return false;
     }
     for (const auto& entry : state.grants) {
@@ -425,6 +489,14 @@ bool L2Model::idle() const {
     }
   }
   return true;
+}
+
+size_t L2Model::waitingSnoops() const {
+  size_t count = 0;
+  for (const CoreState& state : core_state_) {
+    count += state.snoops.size();
+  }
+  return count;
 }
 
 }  // namespace rdl

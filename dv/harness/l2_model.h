@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <random>
 #include <string>
@@ -21,6 +22,11 @@ struct L2Config {
   int max_delay = 8;
   double grant_clean_prob = 0.5;
   double grant_shared_prob = 0.3;  // GrantS to a lone requester, so that upgrades occur
+  double snoop_stall_prob = 0.0;
+  // PutAcks held back from this range instead, so that grants overtake them
+  bool grants_before_put_acks = false;
+  int put_ack_min_delay = 40;
+  int put_ack_max_delay = 200;
 };
 
 // Signals the L2 drives toward one core in a cycle
@@ -64,11 +70,15 @@ class L2Model {
   L2Drive drive(int core, uint64_t cycle);
   void edge(int core, const L2Sample& sample, uint64_t cycle);
   void endCycle(uint64_t cycle);
+  // The testbench changed this cycle's outputs, only ever to stall a channel
+  void overrideDrive(int core, const L2Drive& drive) { last_drive_[core] = drive; }
 
   // Drop everything a core had in flight, keeping memory
   void resetCore(int core);
 
   bool idle() const;
+  // Snoops queued or shown but not yet accepted, over every core
+  size_t waitingSnoops() const;
   const std::vector<std::string>& errors() const { return errors_; }
   void clearErrors() { errors_.clear(); }
   uint64_t transfers() const { return transfers_; }
@@ -77,6 +87,19 @@ class L2Model {
   uint64_t earlyReuseCount() const { return early_reuse_count_; }
   uint64_t upgradeCount() const { return upgrade_count_; }
   uint64_t cleanGrantCount() const { return clean_grant_count_; }
+  uint64_t snoopCount() const { return snoop_count_; }
+  uint64_t snoopDataCount() const { return snoop_data_count_; }
+  uint64_t stalePutCount() const { return stale_put_count_; }
+
+  // Called whenever memory takes a line from a PutM or a SnpAckData
+  using WriteHook = std::function<void(int core, uint64_t line, bool from_snoop, uint64_t cycle)>;
+  void setWriteHook(WriteHook hook) { write_hook_ = std::move(hook); }
+
+  // A requester without a port, that stores a doubleword to memory once the line is its own
+  int phantom() const { return cores_; }
+  void phantomStore(uint64_t address, uint64_t value);
+  // Extra response delay for one line, to hold a miss back on purpose
+  void setLineDelay(uint64_t line, uint64_t cycles) { line_delay_[line] = cycles; }
 
  private:
   enum class Kind { kGetS, kGetM, kPutM };
@@ -89,6 +112,8 @@ class L2Model {
     bool holds_shared = false;
     std::array<uint8_t, kLineBytes> data{};
     int snoops_pending = 0;
+    uint64_t store_address = 0;
+    uint64_t store_value = 0;
   };
 
   struct Message {
@@ -125,6 +150,8 @@ class L2Model {
     std::map<uint8_t, std::deque<Grant>> grants;
     std::map<uint8_t, uint64_t> puts;
     std::map<uint64_t, int> snoops_out;
+    std::map<uint64_t, bool> snooped_owner;
+    bool snoop_beat_open = false;
     bool req_hold = false;
     ClusterReq req_held;
     bool sresp_hold = false;
@@ -136,7 +163,7 @@ class L2Model {
   void acceptSresp(int core, const ClusterSresp& sresp, uint64_t cycle);
   void start(LineState& line_state, uint64_t cycle);
   void grant(LineState& line_state, uint64_t cycle);
-  void queueResponse(int core, std::vector<ClusterResp> beats, uint64_t cycle);
+  void queueResponse(int core, std::vector<ClusterResp> beats, uint64_t cycle, uint64_t line);
   uint64_t delay();
   bool chance(double probability);
 
@@ -144,6 +171,7 @@ class L2Model {
   Memory memory_;
   L2Config config_;
   bool clean_upgrades_ = false;
+  bool phantom_used_ = false;
   std::mt19937_64 rng_;
   std::vector<CoreState> core_state_;
   std::map<uint64_t, LineState> lines_;
@@ -155,6 +183,11 @@ class L2Model {
   uint64_t early_reuse_count_ = 0;
   uint64_t upgrade_count_ = 0;
   uint64_t clean_grant_count_ = 0;
+  uint64_t snoop_count_ = 0;
+  uint64_t snoop_data_count_ = 0;
+  uint64_t stale_put_count_ = 0;
+  WriteHook write_hook_;
+  std::map<uint64_t, uint64_t> line_delay_;
 };
 
 }  // namespace rdl
