@@ -68,6 +68,12 @@ Harness structure
      - random op generator and kernel trace reader
    * - ``tests.h``, ``tests.cpp``, ``main.cpp``
      - the tests and the command line
+   * - ``cluster_bench.h``, ``cluster_bench.cpp``
+     - several ``rdl_top`` instances on one L2 model, with a core model each
+   * - ``cluster_checker.h``, ``cluster_checker.cpp``
+     - load values, coherence order, writable copies and snoop responses across the cluster
+   * - ``cluster_litmus.h``, ``cluster_litmus.cpp``, ``cluster_tests.cpp``
+     - litmus shapes with their allowed outcomes, and the cluster tests
 
 Each cycle the bench samples every output, lets the models compute the inputs, applies them and evaluates the design once more before the clock edge. If any output changes at that point, the test fails, because every output must come from a register. The bench also checks every cycle that:
 
@@ -107,7 +113,7 @@ At the end of every test the bench waits until the LSU and the L2 are idle and c
 L2 model
 --------
 
-The L2 model is an inclusive directory for up to four cores. It serializes each line, and after a grant it starts nothing else on that line until the GrantAck has arrived. GetS is answered with GrantS when another core holds the line. Otherwise it is answered with GrantE, or with GrantS in 30 % of the cases, so that stores to loaded lines need upgrades (the kernels and the measurements get GrantE). GetM is answered with GrantM and data, or with GrantM_CLEAN (chosen at random) when ``holds_shared`` is set and the directory still lists the requester as a sharer. PutM writes memory when the requester owns the line and is acknowledged with PutAck. A stale PutM is an error with one core and is acknowledged without a write with several. Snoops are issued to other holders when more than one core is attached.
+The L2 model is an inclusive directory for up to four cores. It serializes each line, and after a grant it starts nothing else on that line until the GrantAck has arrived. GetS is answered with GrantS when another core holds the line. Otherwise it is answered with GrantE, or with GrantS in 30 % of the cases, so that stores to loaded lines need upgrades (the kernels and the measurements get GrantE). GetM is answered with GrantM and data, or with GrantM_CLEAN (chosen at random) when ``holds_shared`` is set and the directory still lists the requester as a sharer. PutM writes memory when the requester owns the line and is acknowledged with PutAck. A stale PutM is an error with one core, unless a test used the phantom requester (see Cluster tests), and is acknowledged without a write with several. Snoops are issued to other holders when more than one core is attached.
 
 Every channel has random backpressure, and every response a random delay, so grants overtake PutAcks. The model fails a test on:
 
@@ -263,10 +269,134 @@ Kernels
 
 ``rdl_tb kernel`` runs a trace from :doc:`kernels` through the LSU. The L2 memory is loaded from the ``mem`` records, every load writeback is checked against both the reference model and the trace value, and the run ends with the read-back and the eviction sweep. The core issues each operand as soon as its producer has written back, without random stalls, so the cycle count is a measure of the LSU. A trace with atomics or fences is refused, because this release does not accept them.
 
+Cluster tests
+-------------
+
+The cluster tests run one, two or four ``rdl_top`` instances in the same ``rdl_tb`` binary, each driven by its own core model, on one L2 model. They are listed in ``dv/tests/top_tests_cluster.txt`` and run with the other top-level tests under ``make test-top``. You can run one by hand::
+
+    build/dv/obj/rdl_tb cluster_litmus_mp --seed 341
+
+Each core model issues its program as in the single-core tests, in random dataflow order, with dispatch and issue stalls, flushes and replays. Its own value checks are turned off, because the stores of other cores decide what a load returns, and the cluster checker takes their place. A test fails on any error of the core models, the L2 model or the checker, on an assertion in any instance, on a watchdog of 5,000 cycles (20,000 under heavy backpressure) in which no core makes progress and no cluster transfer takes place, and on a cycle limit.
+
+Store ids
+~~~~~~~~~
+
+Memory starts at zero in a cluster test. Every store is naturally aligned and two, four or eight bytes long, and it writes one 16-bit store id into each of its halfwords, so the value of a halfword names the store that wrote it. Loads are naturally aligned and two, four or eight bytes long. The checker therefore works on halfwords. Wrong-path stores get ids too, and since they never retire, a load or a line that shows one is an error. A test can use at most 65,535 stores.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule
+   * - Load values
+     - Every halfword of a retired load is zero or the id of a retired store that writes that halfword. A load that read another core's store must have written back after that store retired.
+   * - Single access
+     - Two halfwords of one load never come from two different stores that both write both halfwords.
+   * - Coherence order
+     - For each halfword the checker collects edges between stores: the stores of each core and the stores its loads read, in program order (which covers CoRR, CoWR, CoRW and CoWW); the order in which memory takes new values from PutM and SnpAckData; and, at the end, every store before the value memory ends with. The edges must allow one total order of the stores. This is checked every 2,000 cycles and at the end, and a cycle is reported with the core and cycle behind each of its edges.
+   * - Memory side
+     - A store id reaches memory only after its store retired, and a halfword never returns to zero. A store that reaches memory twice or out of program order makes a cycle in the coherence order.
+   * - Writable copies
+     - A core may write a line from the last beat of a GrantE, GrantM or GrantM_CLEAN until it answers a snoop to the line, sends PutM for it or sends a Get for it. No grant reaches a core while another core may write the line. A PutM is accepted only from a core that may write the line or has given the line away in a SnpAckData since its grant.
+   * - Requests
+     - A core sends no Get for a line while its previous Get for that line has no GrantAck.
+   * - Snoop responses
+     - Each snoop is answered in the order the snoops were accepted, with ``txn_id`` zero, starting with beat 0. In the directed tests, whose snoop response channel is always ready, a snoop must be answered within 106 cycles (the 100 cycles the interface allows at the head of the snoop buffer, plus the unheld latency of 6) of becoming the oldest unanswered snoop of its core.
+
+Every test ends by loading 16 other lines into each set it used, on every core, so that every dirty line leaves with PutM. The checker then takes the final memory image.
+
+The same-address load-load rule and the per-address coherence order are the whole of RVWMO for loads and stores without fences, dependencies or atomics on non-overlapping locations, because every preserved program order rule that then applies relates two accesses to the same address. The litmus model below covers fences as well, for the shapes that will use them.
+
+L2 model in the cluster
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With several cores the L2 model sends SnpShared to the owner of a line for a GetS and SnpInv to every other holder for a GetM, and grants only after every snoop is answered. Memory takes SnpAckData data only from the core that owned the line when it was snooped. The data of a SnpAckData from a listed sharer must equal memory. A PutM from a core that the directory no longer lists as the owner is stale, and it is acknowledged and its data dropped. Two settings are added for the cluster tests: ``snoop_stall_prob`` holds a snoop back before it is first shown, and ``grants_before_put_acks`` draws every PutAck delay from 40 to 200 cycles, so that grants overtake PutAcks.
+
+The single-core snoop tests use a phantom requester, which has no port. It asks for a line as GetM, so every holder is snooped, writes one doubleword into memory when the line is its own and keeps no copy. The checker counts its stores as those of a core of their own.
+
+Litmus tests
+~~~~~~~~~~~~
+
+A litmus test runs one shape many times on random timing. In each iteration the threads are placed on random cores, each variable is a doubleword on one of a few lines (in a quarter of the iterations all variables share one line), and each core starts after a random delay of up to 23 cycles. When every thread has retired and the cluster has been quiet for 24 cycles, one core reads every variable for its final value, and the other cores read some of them, which leaves copies in S for the next iteration. The outcome (the store each load read and the last store of each variable) must be one that RVWMO allows for the shape.
+
+The allowed outcomes come from an independent model in ``cluster_litmus.cpp``. It enumerates every read-from choice and every coherence order of a shape and keeps the executions for which program order on one address with read-from, coherence order and from-read is acyclic (coherence), and preserved program order with external read-from, coherence order and from-read is acyclic (main model). Its preserved program order has rules 1 and 2 of RVWMO and the FENCE rule, so the fence shapes need only a list entry once the core model issues FENCE. ``cluster_self_check`` checks the model against known results, with and without fences.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Shape
+     - Threads
+   * - MP
+     - ``st x; st y`` and ``ld y; ld x``
+   * - SB
+     - ``st x; ld y`` and ``st y; ld x``
+   * - LB
+     - ``ld x; st y`` and ``ld y; st x``
+   * - IRIW
+     - ``st x``, ``st y``, ``ld x; ld y`` and ``ld y; ld x``
+   * - WRC
+     - ``st x``, ``ld x; st y`` and ``ld y; ld x``
+   * - CoRR
+     - ``st x``, ``ld x; ld x``, ``st x`` and ``ld x; ld x``
+   * - CoWR
+     - ``st x; ld x`` twice
+   * - CoWW
+     - ``st x; st x`` and ``ld x; ld x``
+   * - 2+2W
+     - ``st x; st y`` and ``st y; st x``
+
+``cluster_litmus_mix`` runs 20 random shapes of two to four threads with one to three operations each over two variables, 30 iterations each. Every test prints how often each outcome was seen.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``cluster_self_check``
+     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two writable grants and a second Get for one line
+   * - ``cluster_private``
+     - four cores on lines of their own, 1,500 ops each with flushes, evictions in one set and L2 backpressure. No snoop is needed. It also runs from a random initial state.
+   * - ``cluster_read_shared``
+     - four cores loading six shared lines that the L2 always grants in S, so no snoop is needed
+   * - ``cluster_random_shared``
+     - four cores, 1,500 ops each over four shared lines and ten lines of one set, with flushes and wrong-path bursts. It must see 100 snoops.
+   * - ``cluster_random_backpressure``
+     - the same with ready low 70 % of the time on request and snoop response, snoops and responses held back, and grants ahead of PutAcks
+   * - ``cluster_litmus_*``
+     - each shape of the table, 200 iterations
+   * - ``cluster_inv_mshr_load``
+     - A store upgrades a line held in S while an older miss keeps a performed load to the line unretired. The upgrade is held at the port until the load has written back, and a phantom store then takes the line, so the SnpInv meets the MSHR in flight and the performed load. The load must replay, retire the phantom's value, and the upgrade must be answered with data. 12 rounds, half of which must reach the case.
+   * - ``cluster_snoop_drain``
+     - 40 streams of committed stores into one line, with a phantom store to the line at a random offset of 0 to 23 cycles after the first store retires
+   * - ``cluster_snoop_victim``
+     - a dirty line evicted by ten others of its set, snooped while its PutM is held by backpressure, between its two beats, and after it was sent with the PutAck pending. The victim entry must answer with SnpAckData and the PutM must then be stale.
+   * - ``cluster_snoop_fill_pin``
+     - a phantom store to a line in the cycle its grant is taken, so the snoop meets the fill pin. It may be answered at most 16 cycles later than a snoop of the same line long after its fill.
+   * - ``cluster_shared_then_store``
+     - two cores: core 0 stores, core 1 loads (SnpShared of the M line), core 0 stores again (an upgrade from S) and both load, 20 rounds
+   * - ``cluster_snoop_latency``
+     - 32 snoops of lines filled long before, in M, E or S, with nothing else running. Each answer must show exactly 6 cycles after the snoop's transfer, as the interface states, and an M line must answer with data. It prints ``MEASURE cluster_snoop_latency_max`` and ``_mean``.
+   * - ``cluster_livelock``
+     - four cores, each storing to its own doubleword of one line and loading the others, 300 ops each. No core may go 3,000 cycles without retiring, and the longest gap is printed as ``MEASURE cluster_livelock_longest_gap``.
+
+Results
+~~~~~~~
+
+The snoop channel of this release never accepts a snoop, so every cluster test that needs one fails at the first snoop (the bound checker of ``rdl_coh`` fires) and is listed in ``dv/tests/known_failures_cluster.txt``. ``cluster_self_check``, ``cluster_private`` and ``cluster_read_shared`` need no snoop and pass.
+
 What is not covered
 -------------------
 
-Only one LSU is attached, so the snoop path of the L2 model is exercised by ``l2_model`` alone and the coherence of several LSUs is not tested. Translation is Bare only and the walker port is held idle. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured separately, as described below.
+The single-core tests attach one LSU, and the coherence of several LSUs is tested by the cluster tests above. Translation is Bare only and the walker port is held idle. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured separately, as described below.
 
 The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact slot offsets are covered by ``sb.coalesce_grant``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
 

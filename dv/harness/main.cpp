@@ -11,6 +11,7 @@
 #include <string>
 
 #include "bench.h"
+#include "cluster_bench.h"
 #include "program.h"
 #include "tests.h"
 
@@ -23,7 +24,19 @@ void usage() {
   for (const rdl::TestEntry& entry : rdl::testList()) {
     std::printf(" %s", entry.name);
   }
+  for (const rdl::ClusterTestEntry& entry : rdl::clusterTestList()) {
+    std::printf(" %s", entry.name);
+  }
   std::printf("\n");
+}
+
+const rdl::ClusterTestEntry* findCluster(const std::string& name) {
+  for (const rdl::ClusterTestEntry& entry : rdl::clusterTestList()) {
+    if (name == entry.name) {
+      return &entry;
+    }
+  }
+  return nullptr;
 }
 
 }  // namespace
@@ -100,6 +113,13 @@ int main(int argc, char** argv) {
           }
         }
       }
+    } else if (const rdl::ClusterTestEntry* cluster = findCluster(test)) {
+      full_name = display_name.empty() ? test : display_name;
+      std::printf("[%s] seed %lu\n", test.c_str(), static_cast<unsigned long>(options.seed));
+      rdl::ClusterBench bench(full_name, options.seed, cluster->cores, context.get());
+      bench.setStopOnAssert(options.stop_on_assert);
+      passed = cluster->run(bench, options);
+      reason = bench.failure();
     } else {
       const rdl::TestEntry* entry = nullptr;
       for (const rdl::TestEntry& candidate : rdl::testList()) {

@@ -1,0 +1,1111 @@
+// Cluster tests
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <set>
+#include <sstream>
+
+#include "cluster_bench.h"
+#include "cluster_litmus.h"
+#include "tests.h"
+
+namespace rdl {
+
+namespace {
+
+constexpr uint64_t kSharedBase = 0x80000000ull;
+constexpr uint64_t kConflictBase = 0x80010000ull;
+constexpr uint64_t kPrivateBase = 0x90000000ull;
+
+// Interface figures: an unheld snoop's answer shows 6 cycles after its transfer, and no snoop waits
+// more than 100 cycles at the head of the snoop buffer
+constexpr uint64_t kSnoopLatency = 6;
+constexpr uint64_t kSnoopHoldLimit = 100 + kSnoopLatency;
+
+int setOf(uint64_t address) { return static_cast<int>((address >> 6) & 63); }
+
+bool chance(std::mt19937_64& rng, double probability) {
+  return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < probability;
+}
+
+// Random cluster traffic
+
+struct SharedMix {
+  std::vector<uint64_t> lines;
+  int doublewords = 4;
+  double store_prob = 0.4;
+  double dep_prob = 0.1;
+};
+
+std::vector<ProgramOp> sharedProgram(ClusterBench& bench, int core, const SharedMix& mix, int count,
+                                     std::set<int>& sets) {
+  std::mt19937_64& rng = bench.rng();
+  std::vector<ProgramOp> program;
+  std::vector<int64_t> loads;
+  for (int i = 0; i < count; ++i) {
+    uint64_t line = mix.lines[rng() % mix.lines.size()];
+    sets.insert(setOf(line));
+    int size = 2 << (rng() % 3);
+    uint64_t address = line + (rng() % mix.doublewords) * 8 + (rng() % (8 / size)) * size;
+    bool is_store = chance(rng, mix.store_prob);
+    ProgramOp op = is_store ? bench.store(core, address, size) : bench.load(core, address, size);
+    if (!loads.empty() && chance(rng, mix.dep_prob)) {
+      (is_store && chance(rng, 0.5) ? op.dep_data : op.dep_base) = loads[rng() % loads.size()];
+    }
+    if (!is_store) {
+      loads.push_back(static_cast<int64_t>(program.size()));
+      if (loads.size() > 8) {
+        loads.erase(loads.begin());
+      }
+    }
+    program.push_back(op);
+  }
+  return program;
+}
+
+void summary(ClusterBench& bench) {
+  const auto& stats = bench.checker().stats();
+  std::ostringstream out;
+  out << "[" << bench.name() << "] cycle " << bench.now() << ":";
+  for (int index = 0; index < bench.cores(); ++index) {
+    const auto& core = bench.core(index).stats();
+    out << " core " << index << " " << core.loads_retired << " loads " << core.stores_retired << " stores "
+        << core.flushes << " flushes (" << core.replays << " replays);";
+  }
+  out << " L2 " << bench.l2().getCount() << " gets, " << bench.l2().putCount() << " puts ("
+      << bench.l2().stalePutCount() << " stale), " << bench.l2().snoopCount() << " snoops ("
+      << bench.l2().snoopDataCount() << " with data), " << bench.l2().upgradeCount() << " upgrades; "
+      << stats.remote_reads << " loads read another core's store";
+  if (stats.latency_count > 0) {
+    out << "; snoop answers " << stats.latency_min << " to " << stats.latency_max << " cycles after they were "
+        << "oldest";
+  }
+  std::printf("%s\n", out.str().c_str());
+  std::fflush(stdout);
+}
+
+bool reached(ClusterBench& bench, bool condition, const std::string& what) {
+  if (!condition && !bench.failed()) {
+    bench.fail("never reached: " + what);
+  }
+  return !bench.failed();
+}
+
+std::vector<uint64_t> lineRange(uint64_t base, int count, uint64_t stride) {
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < count; ++i) {
+    lines.push_back(base + static_cast<uint64_t>(i) * stride);
+  }
+  return lines;
+}
+
+bool randomCluster(ClusterBench& bench, const SharedMix& mix, int count, const CoreConfig& core,
+                   const L2Config& l2, bool private_lines, int min_snoops) {
+  bench.setCoreConfig(core);
+  bench.l2().setConfig(l2);
+  bench.reset(5);
+  std::set<int> sets;
+  std::vector<std::vector<ProgramOp>> programs(bench.cores());
+  std::vector<const std::vector<ProgramOp>*> pointers;
+  for (int index = 0; index < bench.cores(); ++index) {
+    SharedMix own = mix;
+    if (private_lines) {
+      for (uint64_t& line : own.lines) {
+        line += kPrivateBase - kSharedBase + static_cast<uint64_t>(index) * 0x100000ull;
+      }
+    }
+    programs[index] = sharedProgram(bench, index, own, count, sets);
+    pointers.push_back(&programs[index]);
+  }
+  std::printf("[%s] %d cores, %d ops each over %zu lines%s\n", bench.name().c_str(), bench.cores(), count,
+              mix.lines.size(), private_lines ? " of their own" : " shared by all");
+  std::fflush(stdout);
+  bool ok = bench.run(pointers, 3000000);
+  summary(bench);
+  if (!ok) {
+    return false;
+  }
+  CoreConfig calm = core;
+  calm.flush_prob = 0.0;
+  calm.wrong_path_prob = 0.0;
+  bench.setCoreConfig(calm);
+  if (!bench.quiesce(64) || !bench.sweepAndCheck(sets)) {
+    return false;
+  }
+  return reached(bench, bench.l2().snoopCount() >= static_cast<uint64_t>(min_snoops),
+                 std::to_string(min_snoops) + " snoops");
+}
+
+SharedMix sharedLines() {
+  SharedMix mix;
+  mix.lines = lineRange(kSharedBase, 4, 64);
+  std::vector<uint64_t> conflict = lineRange(kConflictBase, 10, 4096);
+  mix.lines.insert(mix.lines.end(), conflict.begin(), conflict.end());
+  return mix;
+}
+
+L2Config busyL2() {
+  L2Config config;
+  config.req_ready_prob = 0.7;
+  config.resp_stall_prob = 0.2;
+  config.sresp_ready_prob = 0.7;
+  config.snoop_stall_prob = 0.2;
+  config.min_delay = 2;
+  config.max_delay = 20;
+  return config;
+}
+
+bool testPrivate(ClusterBench& bench, const TestOptions&) {
+  CoreConfig core;
+  core.flush_prob = 0.01;
+  return randomCluster(bench, sharedLines(), 1500, core, busyL2(), true, 0);
+}
+
+bool testReadShared(ClusterBench& bench, const TestOptions&) {
+  // Every GetS is granted in S and no core stores to the shared lines, so no snoop is needed
+  SharedMix mix;
+  mix.lines = lineRange(kSharedBase, 6, 64);
+  mix.store_prob = 0.0;
+  L2Config l2 = busyL2();
+  l2.grant_shared_prob = 1.0;
+  CoreConfig core;
+  core.flush_prob = 0.01;
+  return randomCluster(bench, mix, 1200, core, l2, false, 0);
+}
+
+bool testRandomShared(ClusterBench& bench, const TestOptions&) {
+  CoreConfig core;
+  core.flush_prob = 0.005;
+  core.wrong_path_prob = 0.02;
+  bench.setJunk(true);
+  return randomCluster(bench, sharedLines(), 1500, core, busyL2(), false, 100);
+}
+
+bool testRandomBackpressure(ClusterBench& bench, const TestOptions&) {
+  L2Config l2;
+  l2.req_ready_prob = 0.3;
+  l2.resp_stall_prob = 0.6;
+  l2.sresp_ready_prob = 0.3;
+  l2.snoop_stall_prob = 0.6;
+  l2.min_delay = 4;
+  l2.max_delay = 40;
+  l2.grants_before_put_acks = true;
+  bench.setWatchdog(20000);
+  SharedMix mix = sharedLines();
+  mix.doublewords = 8;
+  mix.store_prob = 0.5;
+  return randomCluster(bench, mix, 1000, CoreConfig(), l2, false, 50);
+}
+
+// Litmus shapes
+
+struct LitmusRun {
+  int iterations = 100;
+  bool same_line_some = true;
+};
+
+bool runShape(ClusterBench& bench, const LitmusShape& shape, const LitmusModel& model, int iterations,
+              std::map<uint64_t, uint16_t>& current, std::map<LitmusOutcome, int>& seen) {
+  std::mt19937_64& rng = bench.rng();
+  const auto& events = model.events();
+  int threads = static_cast<int>(shape.threads.size());
+  std::map<std::pair<int, int64_t>, uint64_t> values;
+  bench.setRetireHook([&values](int core, const ProgramOp& op, uint64_t value, uint64_t) {
+    values[{core, op.seq}] = value;
+  });
+
+  for (int iteration = 0; iteration < iterations && !bench.failed(); ++iteration) {
+    // Threads on random cores, variables on a few lines in two sets, sometimes one line
+    std::vector<int> cores(bench.cores());
+    for (int i = 0; i < bench.cores(); ++i) {
+      cores[i] = i;
+    }
+    std::shuffle(cores.begin(), cores.end(), rng);
+    std::vector<uint64_t> address(shape.vars);
+    bool one_line = chance(rng, 0.25);
+    uint64_t first_line = kSharedBase + (rng() % 3) * 64 + (rng() % 2) * 4096;
+    for (int var = 0; var < shape.vars; ++var) {
+      uint64_t line = one_line || var == 0 ? first_line : kSharedBase + 0x200 + (rng() % 3) * 64 + (rng() % 2) * 4096;
+      address[var] = line + static_cast<uint64_t>(one_line ? var : rng() % 8) * 8;
+      if (var > 0 && address[var] == address[0]) {
+        address[var] += 8;
+      }
+    }
+
+    // Programs, with the store id of each store event
+    std::vector<std::vector<ProgramOp>> programs(bench.cores());
+    std::vector<std::pair<int, int64_t>> where(events.size());
+    std::vector<uint16_t> ids(events.size(), 0);
+    for (size_t e = 0; e < events.size(); ++e) {
+      const auto& event = events[e];
+      int core = cores[event.thread];
+      uint64_t at = address[event.op.var];
+      ProgramOp op = event.op.kind == LitmusOp::kStore ? bench.store(core, at) : bench.load(core, at);
+      ids[e] = static_cast<uint16_t>(op.value);
+      where[e] = {core, op.seq};
+      programs[core].push_back(op);
+    }
+    std::vector<const std::vector<ProgramOp>*> pointers(bench.cores(), nullptr);
+    std::vector<uint64_t> delays(bench.cores(), 0);
+    for (int thread = 0; thread < threads; ++thread) {
+      pointers[cores[thread]] = &programs[cores[thread]];
+      delays[cores[thread]] = rng() % 24;
+    }
+    if (!bench.run(pointers, 200000, delays) || !bench.quiesce(24)) {
+      break;
+    }
+
+    // Final values, read by one core; the others read some of them too
+    std::vector<std::vector<ProgramOp>> finals(bench.cores());
+    int reader = static_cast<int>(rng() % bench.cores());
+    std::vector<int64_t> final_seq(shape.vars);
+    for (int core = 0; core < bench.cores(); ++core) {
+      for (int var = 0; var < shape.vars; ++var) {
+        if (core == reader) {
+          finals[core].push_back(bench.load(core, address[var]));
+          final_seq[var] = finals[core].back().seq;
+        } else if (chance(rng, 0.3)) {
+          finals[core].push_back(bench.load(core, address[var]));
+        }
+      }
+    }
+    std::vector<const std::vector<ProgramOp>*> final_pointers;
+    for (auto& program : finals) {
+      final_pointers.push_back(&program);
+    }
+    if (!bench.run(final_pointers, 200000)) {
+      break;
+    }
+
+    // Name each value by the event that stored it
+    auto source = [&](int var, uint64_t value, std::string& problem) {
+      auto id = static_cast<uint16_t>(value);
+      for (size_t e = 0; e < events.size(); ++e) {
+        if (events[e].op.kind == LitmusOp::kStore && events[e].op.var == var && ids[e] == id) {
+          return static_cast<int>(e);
+        }
+      }
+      if (id != current[address[var]]) {
+        problem = "value " + std::to_string(id) + " at " + std::to_string(address[var]) +
+                  " is neither the initial value " + std::to_string(current[address[var]]) +
+                  " nor a store of this iteration";
+      }
+      return -1;
+    };
+    LitmusOutcome outcome;
+    std::string problem;
+    for (int load : model.loads()) {
+      outcome.push_back(source(events[load].op.var, values[where[load]], problem));
+    }
+    for (int var = 0; var < shape.vars; ++var) {
+      uint64_t value = values[{reader, final_seq[var]}];
+      outcome.push_back(source(var, value, problem));
+      current[address[var]] = static_cast<uint16_t>(value);
+    }
+    if (!problem.empty()) {
+      bench.fail(shape.name + " iteration " + std::to_string(iteration) + ": " + problem);
+      break;
+    }
+    if (!model.allowed(outcome)) {
+      bench.fail(shape.name + " iteration " + std::to_string(iteration) + ": outcome " + model.format(outcome) +
+                 " is not allowed by RVWMO");
+      break;
+    }
+    ++seen[outcome];
+    if ((iteration + 1) % 50 == 0) {
+      std::printf("[%s] %s: %d iterations, %zu of %zu allowed outcomes seen\n", bench.name().c_str(),
+                  shape.name.c_str(), iteration + 1, seen.size(), model.outcomes().size());
+      std::fflush(stdout);
+    }
+  }
+  bench.setRetireHook(nullptr);
+  return !bench.failed();
+}
+
+void printOutcomes(ClusterBench& bench, const LitmusShape& shape, const LitmusModel& model,
+                   const std::map<LitmusOutcome, int>& seen) {
+  std::printf("[%s] %s outcomes (%zu allowed):\n", bench.name().c_str(), shape.name.c_str(), model.outcomes().size());
+  for (const auto& entry : seen) {
+    std::printf("[%s]   %6d  %s\n", bench.name().c_str(), entry.second, model.format(entry.first).c_str());
+  }
+  std::fflush(stdout);
+}
+
+CoreConfig litmusCore() {
+  CoreConfig core;
+  core.dispatch_stall_prob = 0.2;
+  core.addr_delay_max = 8;
+  core.data_delay_max = 8;
+  return core;
+}
+
+L2Config litmusL2() {
+  L2Config l2 = busyL2();
+  l2.grant_shared_prob = 0.5;
+  return l2;
+}
+
+bool litmusTest(ClusterBench& bench, const char* name, int iterations) {
+  LitmusShape shape;
+  for (const LitmusShape& candidate : litmusShapes()) {
+    if (candidate.name == name) {
+      shape = candidate;
+    }
+  }
+  LitmusModel model(shape);
+  bench.setCoreConfig(litmusCore());
+  bench.l2().setConfig(litmusL2());
+  bench.reset(5);
+  std::printf("[%s] %s on %d cores, %d iterations, %zu outcomes allowed without fences\n", bench.name().c_str(),
+              name, bench.cores(), iterations, model.outcomes().size());
+  std::map<uint64_t, uint16_t> current;
+  std::map<LitmusOutcome, int> seen;
+  bool ok = runShape(bench, shape, model, iterations, current, seen);
+  printOutcomes(bench, shape, model, seen);
+  summary(bench);
+  if (!ok) {
+    return false;
+  }
+  std::set<int> sets;
+  for (const auto& entry : current) {
+    sets.insert(setOf(entry.first));
+  }
+  return bench.sweepAndCheck(sets);
+}
+
+bool testMp(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "MP", 200); }
+bool testSb(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "SB", 200); }
+bool testLb(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "LB", 200); }
+bool testIriw(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "IRIW", 200); }
+bool testWrc(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "WRC", 200); }
+bool testCorr(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "CoRR", 200); }
+bool testCowr(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "CoWR", 200); }
+bool testCoww(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "CoWW", 200); }
+bool test22w(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "2+2W", 200); }
+
+bool testLitmusMix(ClusterBench& bench, const TestOptions&) {
+  bench.setCoreConfig(litmusCore());
+  bench.l2().setConfig(litmusL2());
+  bench.reset(5);
+  std::map<uint64_t, uint16_t> current;
+  int shapes = 20;
+  std::printf("[%s] %d random shapes on %d cores, 30 iterations each\n", bench.name().c_str(), shapes, bench.cores());
+  for (int index = 0; index < shapes && !bench.failed(); ++index) {
+    LitmusShape shape = randomShape(bench.rng(), index);
+    LitmusModel model(shape);
+    std::map<LitmusOutcome, int> seen;
+    runShape(bench, shape, model, 30, current, seen);
+    printOutcomes(bench, shape, model, seen);
+  }
+  summary(bench);
+  if (bench.failed()) {
+    return false;
+  }
+  std::set<int> sets;
+  for (const auto& entry : current) {
+    sets.insert(setOf(entry.first));
+  }
+  return bench.sweepAndCheck(sets);
+}
+
+// Directed snoop tests
+
+bool runOn(ClusterBench& bench, int core, const std::vector<ProgramOp>& program, uint64_t limit = 200000) {
+  std::vector<const std::vector<ProgramOp>*> programs(bench.cores(), nullptr);
+  programs[core] = &program;
+  return bench.run(programs, limit);
+}
+
+uint16_t phantomStore(ClusterBench& bench, uint64_t address) {
+  uint16_t id = bench.checker().newStoreId();
+  uint64_t value = ClusterChecker::storeValue(id);
+  bench.checker().phantomStore(address, value, bench.now());
+  bench.l2().phantomStore(address, value);
+  return id;
+}
+
+ClusterReq requestShown(ClusterBench& bench, int core, bool& valid) {
+  valid = bench.top(core).lsu_l2_req_valid_o;
+  return unpackClusterReq(fromPort(bench.top(core).lsu_l2_req_o, ClusterReq::kWidth));
+}
+
+L2Config quietL2() {
+  L2Config config;
+  config.min_delay = 1;
+  config.max_delay = 4;
+  return config;
+}
+
+CoreConfig quietCore() {
+  CoreConfig core = steadyCore();
+  core.oldest_first = false;
+  return core;
+}
+
+// Snoop and grant events of one core on one line, from the cluster ports
+struct LineWatch {
+  uint64_t line = ~0ull;
+  int core = 0;
+  uint64_t snoop_cycle = 0;
+  uint64_t answer_cycle = 0;
+  uint8_t answer = 0;
+  bool snooped = false;
+  bool answered = false;
+  bool get_open = false;
+  bool snooped_during_get = false;
+  uint8_t get_txn = 0;
+  bool get_holds_shared = false;
+  bool granted = false;
+  uint8_t grant_op = 0;
+  uint64_t grant_cycle = 0;
+
+  void observe(ClusterBench& bench, int index, const L2Drive& drive, const L2Sample& sample) {
+    if (index != core) {
+      return;
+    }
+    if (sample.req_valid && drive.req_ready && sample.req.line_addr == line &&
+        (sample.req.op == REQ_GET_S || sample.req.op == REQ_GET_M)) {
+      get_open = true;
+      get_txn = sample.req.txn_id;
+      get_holds_shared = sample.req.holds_shared;
+    }
+    if (drive.snoop_valid && sample.snoop_ready && drive.snoop.line_addr == line) {
+      snooped = true;
+      snoop_cycle = bench.now();
+      snooped_during_get = snooped_during_get || get_open;
+    }
+    if (snooped && !answered && sample.sresp_valid && sample.sresp.op != SRESP_GRANT_ACK &&
+        sample.sresp.line_addr == line) {
+      answered = true;
+      answer = sample.sresp.op;
+      answer_cycle = bench.now();
+    }
+    if (get_open && drive.resp_valid && sample.resp_ready && drive.resp.txn_id == get_txn &&
+        drive.resp.op != RESP_PUT_ACK && (drive.resp.op == RESP_GRANT_M_CLEAN || drive.resp.beat == 1)) {
+      get_open = false;
+      granted = true;
+      grant_op = drive.resp.op;
+      grant_cycle = bench.now();
+    }
+  }
+};
+
+// An invalidation meets a line with an upgrade in flight and a performed, unretired load to it
+bool testInvMshrLoad(ClusterBench& bench, const TestOptions&) {
+  L2Config l2 = quietL2();
+  l2.grant_shared_prob = 1.0;
+  bench.l2().setConfig(l2);
+  bench.setCoreConfig(quietCore());
+  bench.reset(5);
+  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  const int rounds = 12;
+  int reached_case = 0;
+  for (int round = 0; round < rounds && !bench.failed(); ++round) {
+    uint64_t line = kSharedBase + static_cast<uint64_t>(round) * 0x1040;
+    uint64_t slow = kSharedBase + 0x200000 + static_cast<uint64_t>(round) * 0x1080;
+    bench.l2().setLineDelay(slow / kLineBytes, 300);
+
+    // The line in S at core 0, holding a phantom store
+    uint16_t old_id = phantomStore(bench, line + 8);
+    std::vector<ProgramOp> warm = {bench.load(0, line + 8)};
+    if (!bench.quiesce(8) || !runOn(bench, 0, warm) || !bench.quiesce(16)) {
+      break;
+    }
+
+    // A store to the line retires and upgrades while an older miss holds the performed load unretired
+    std::vector<ProgramOp> program = {bench.store(0, line), bench.load(0, slow), bench.load(0, line + 8)};
+    int64_t load_seq = program[2].seq;
+    uint64_t old_value = ClusterChecker::storeValue(old_id);
+    bool load_performed = false;
+    bool injected = false;
+    uint16_t new_id = 0;
+    uint64_t retired_value = 0;
+    uint64_t replays = bench.core(0).stats().replays;
+    LineWatch watch;
+    watch.line = line / kLineBytes;
+    bench.setPortHook([&](int index, const L2Drive& drive, const L2Sample& sample) {
+      watch.observe(bench, index, drive, sample);
+    });
+    bench.setRetireHook([&](int, const ProgramOp& op, uint64_t value, uint64_t) {
+      if (op.seq == load_seq) {
+        retired_value = value;
+      }
+    });
+    bench.setDriveHook([&](std::vector<L2Drive>& drives) {
+      const CoreSample& core = bench.coreSample(0);
+      for (int slot = 0; slot < 2; ++slot) {
+        load_performed = load_performed || (core.wb_valid[slot] && core.wb[slot].data == old_value);
+      }
+      bool valid = false;
+      ClusterReq req = requestShown(bench, 0, valid);
+      if (injected || !valid || req.op != REQ_GET_M || req.line_addr != line / kLineBytes) {
+        return;
+      }
+      drives[0].req_ready = false;
+      if (load_performed) {
+        new_id = phantomStore(bench, line + 8);
+        injected = true;
+      }
+    });
+    bool ok = runOn(bench, 0, program) && bench.quiesce(16);
+    bench.setDriveHook(nullptr);
+    bench.setPortHook(nullptr);
+    bench.setRetireHook(nullptr);
+    if (!ok) {
+      break;
+    }
+    bool replayed = bench.core(0).stats().replays > replays;
+    bool hit = injected && watch.snooped_during_get && watch.get_holds_shared;
+    std::printf("[%s] round %d: upgrade %s, snoop during it %s, grant %d, load replayed %s, retired %s\n",
+                bench.name().c_str(), round, watch.get_holds_shared ? "sent" : "not sent",
+                watch.snooped_during_get ? "yes" : "no", watch.grant_op, replayed ? "yes" : "no",
+                retired_value == ClusterChecker::storeValue(new_id) ? "the new value" : "the old value");
+    if (!hit) {
+      continue;
+    }
+    ++reached_case;
+    if (!replayed) {
+      bench.fail("round " + std::to_string(round) + ": the performed load was invalidated while an older load was "
+                 "unretired, and it retired without a replay");
+    } else if (retired_value != ClusterChecker::storeValue(new_id)) {
+      bench.fail("round " + std::to_string(round) + ": the replayed load retired " + std::to_string(retired_value) +
+                 ", not the invalidating store's value");
+    } else if (watch.grant_op != RESP_GRANT_M) {
+      bench.fail("round " + std::to_string(round) + ": the upgrade that lost its S copy was not answered with data");
+    }
+  }
+  if (bench.failed() || !reached(bench, reached_case >= rounds / 2, "an invalidation during an upgrade with a "
+                                                                    "performed load, in half of the rounds")) {
+    return false;
+  }
+  std::set<int> sets;
+  for (int round = 0; round < rounds; ++round) {
+    sets.insert(setOf(kSharedBase + static_cast<uint64_t>(round) * 0x1040));
+  }
+  return bench.sweepAndCheck(sets);
+}
+
+// Phantom stores to a line while core 0 streams committed stores into it
+bool testSnoopDrain(ClusterBench& bench, const TestOptions&) {
+  bench.l2().setConfig(quietL2());
+  bench.setCoreConfig(quietCore());
+  bench.reset(5);
+  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  std::mt19937_64& rng = bench.rng();
+  const int rounds = 40;
+  for (int round = 0; round < rounds && !bench.failed(); ++round) {
+    uint64_t line = kSharedBase + static_cast<uint64_t>(round % 4) * 64;
+    std::vector<ProgramOp> program;
+    for (int i = 0; i < 12; ++i) {
+      uint64_t address = line + (rng() % 4) * 8;
+      program.push_back(i % 3 == 2 ? bench.load(0, line + 32 + (rng() % 4) * 8) : bench.store(0, address));
+    }
+    uint64_t first_retire = 0;
+    uint64_t offset = rng() % 24;
+    bool injected = false;
+    bench.setRetireHook([&](int, const ProgramOp& op, uint64_t, uint64_t now) {
+      if (op.is_store && first_retire == 0) {
+        first_retire = now;
+      }
+    });
+    bench.setDriveHook([&](std::vector<L2Drive>&) {
+      if (!injected && first_retire != 0 && bench.now() >= first_retire + offset) {
+        phantomStore(bench, line + 32 + (rng() % 4) * 8);
+        injected = true;
+      }
+    });
+    bool ok = runOn(bench, 0, program) && bench.quiesce(32);
+    bench.setDriveHook(nullptr);
+    bench.setRetireHook(nullptr);
+    if (!ok) {
+      break;
+    }
+  }
+  summary(bench);
+  if (bench.failed() || !reached(bench, bench.checker().stats().snoops >= rounds / 2, "a snoop in half the rounds")) {
+    return false;
+  }
+  return bench.sweepAndCheck({0, 1, 2, 3});
+}
+
+// A snoop meets the victim entry with its PutM held, half sent, or sent and waiting for its PutAck
+bool testSnoopVictim(ClusterBench& bench, const TestOptions&) {
+  L2Config l2 = quietL2();
+  l2.grant_shared_prob = 0.0;
+  bench.l2().setConfig(l2);
+  bench.setCoreConfig(quietCore());
+  bench.reset(5);
+  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  static const char* const kStates[] = {"PutM waiting", "PutM half sent", "PutAck pending"};
+  int reached_states[3] = {0, 0, 0};
+  for (int round = 0; round < 18 && !bench.failed(); ++round) {
+    int state = round % 3;
+    int set = 8 + round % 8;
+    uint64_t line = kSharedBase + 0x40000 + static_cast<uint64_t>(set) * 64;
+    std::vector<ProgramOp> dirty = {bench.store(0, line)};
+    if (!runOn(bench, 0, dirty) || !bench.quiesce(16)) {
+      break;
+    }
+
+    // Ten other lines of the set push the dirty line out
+    std::vector<ProgramOp> evict;
+    for (int way = 1; way <= 10; ++way) {
+      evict.push_back(bench.load(0, line + static_cast<uint64_t>(way + round * 10) * 4096));
+    }
+    bool injected = false;
+    bool hold = false;
+    uint64_t stale_before = bench.l2().stalePutCount();
+    LineWatch watch;
+    watch.line = line / kLineBytes;
+    bench.setPortHook([&](int index, const L2Drive& drive, const L2Sample& sample) {
+      watch.observe(bench, index, drive, sample);
+      if (hold && watch.answered && sample.sresp_valid && drive.sresp_ready) {
+        hold = false;
+      }
+    });
+    bench.setDriveHook([&](std::vector<L2Drive>& drives) {
+      bool valid = false;
+      ClusterReq req = requestShown(bench, 0, valid);
+      bool put = valid && req.op == REQ_PUT_M && req.line_addr == line / kLineBytes;
+      if (!injected && put && req.beat == (state == 1 ? 1 : 0)) {
+        phantomStore(bench, line + 8);
+        injected = true;
+        hold = state != 2;
+        drives[0].req_ready = false;
+      }
+      if (hold) {
+        drives[0].req_ready = false;
+      }
+    });
+    bool ok = runOn(bench, 0, evict) && bench.quiesce(32);
+    bench.setDriveHook(nullptr);
+    bench.setPortHook(nullptr);
+    if (!ok) {
+      break;
+    }
+    bool stale = bench.l2().stalePutCount() > stale_before;
+    std::printf("[%s] round %d, %s: snoop %s, answer %d, stale PutM %s\n", bench.name().c_str(), round,
+                kStates[state], watch.snooped ? "sent" : "not sent", watch.answer, stale ? "yes" : "no");
+    if (!injected || !watch.snooped) {
+      continue;
+    }
+    if (!watch.answered || watch.answer != SRESP_SNOOP_ACK_DATA) {
+      bench.fail(std::string(kStates[state]) + ": the victim entry did not answer the snoop with its data");
+    } else if (!stale) {
+      bench.fail(std::string(kStates[state]) + ": the PutM after the SnpAckData was not stale");
+    }
+    ++reached_states[state];
+  }
+  for (int state = 0; state < 3 && !bench.failed(); ++state) {
+    reached(bench, reached_states[state] >= 2, std::string("a snoop with ") + kStates[state] + " twice");
+  }
+  if (bench.failed()) {
+    return false;
+  }
+  std::set<int> sets;
+  for (int set = 8; set < 16; ++set) {
+    sets.insert(set);
+  }
+  return bench.sweepAndCheck(sets);
+}
+
+// A snoop right after a fill meets the pin; it may wait at most 16 cycles longer than an unheld one
+bool testSnoopFillPin(ClusterBench& bench, const TestOptions&) {
+  L2Config l2 = quietL2();
+  l2.grant_shared_prob = 0.0;
+  bench.l2().setConfig(l2);
+  bench.setCoreConfig(quietCore());
+  bench.reset(5);
+  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  uint64_t pinned_max = 0;
+  uint64_t free_max = 0;
+  int pinned = 0;
+  for (int round = 0; round < 16 && !bench.failed(); ++round) {
+    uint64_t line = kSharedBase + 0x80000 + static_cast<uint64_t>(round) * 0x1040;
+    std::vector<ProgramOp> program;
+    for (int i = 0; i < 4; ++i) {
+      program.push_back(bench.load(0, line + static_cast<uint64_t>(i) * 8));
+    }
+    bool injected = false;
+    LineWatch watch;
+    watch.line = line / kLineBytes;
+    bench.setPortHook([&](int index, const L2Drive& drive, const L2Sample& sample) {
+      watch.observe(bench, index, drive, sample);
+      if (!injected && watch.granted) {
+        phantomStore(bench, line + 32);
+        injected = true;
+      }
+    });
+    bool ok = runOn(bench, 0, program) && bench.quiesce(32);
+    bench.setPortHook(nullptr);
+    if (!ok) {
+      break;
+    }
+    if (watch.snooped && watch.answered) {
+      ++pinned;
+      pinned_max = std::max(pinned_max, watch.answer_cycle - watch.snoop_cycle);
+    }
+
+    // The same line, long after its fill
+    LineWatch idle;
+    idle.line = line / kLineBytes;
+    std::vector<ProgramOp> again = {bench.load(0, line)};
+    if (!runOn(bench, 0, again) || !bench.quiesce(64)) {
+      break;
+    }
+    bench.setPortHook([&](int index, const L2Drive& drive, const L2Sample& sample) {
+      idle.observe(bench, index, drive, sample);
+    });
+    phantomStore(bench, line + 40);
+    ok = bench.quiesce(32);
+    bench.setPortHook(nullptr);
+    if (!ok) {
+      break;
+    }
+    if (idle.snooped && idle.answered) {
+      free_max = std::max(free_max, idle.answer_cycle - idle.snoop_cycle);
+    }
+  }
+  if (bench.failed() || !reached(bench, pinned >= 8, "a snoop right after a fill in half the rounds")) {
+    return false;
+  }
+  std::printf("MEASURE cluster_pinned_snoop_latency_max %lu target %lu\n", static_cast<unsigned long>(pinned_max),
+              static_cast<unsigned long>(free_max + 16));
+  if (pinned_max > free_max + 16) {
+    bench.fail("a snoop after a fill waited " + std::to_string(pinned_max) + " cycles, an unheld one " +
+               std::to_string(free_max) + ", more than the pin's 16 cycles apart");
+    return false;
+  }
+  return bench.sweepAndCheck({0, 1, 2, 3});
+}
+
+// SnpShared takes an M line down to S, then the same core stores to it again
+bool testSharedThenStore(ClusterBench& bench, const TestOptions&) {
+  bench.l2().setConfig(quietL2());
+  bench.setCoreConfig(quietCore());
+  bench.reset(5);
+  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  std::mt19937_64& rng = bench.rng();
+  int upgrades = 0;
+  for (int round = 0; round < 20 && !bench.failed(); ++round) {
+    uint64_t line = kSharedBase + static_cast<uint64_t>(round % 6) * 64;
+    uint64_t address = line + (rng() % 8) * 8;
+    std::vector<ProgramOp> first = {bench.store(0, address)};
+    std::vector<ProgramOp> reader = {bench.load(1, address)};
+    std::vector<ProgramOp> second = {bench.store(0, address), bench.load(0, address)};
+    std::vector<ProgramOp> check = {bench.load(1, address)};
+    std::map<std::pair<int, int64_t>, uint64_t> values;
+    bench.setRetireHook([&values](int core, const ProgramOp& op, uint64_t value, uint64_t) {
+      values[{core, op.seq}] = value;
+    });
+    LineWatch watch;
+    watch.line = line / kLineBytes;
+    bool ok = runOn(bench, 0, first) && bench.quiesce(16) && runOn(bench, 1, reader) && bench.quiesce(16);
+    bench.setPortHook([&](int index, const L2Drive& drive, const L2Sample& sample) {
+      watch.observe(bench, index, drive, sample);
+    });
+    ok = ok && runOn(bench, 0, second) && bench.quiesce(16) && runOn(bench, 1, check) && bench.quiesce(16);
+    bench.setPortHook(nullptr);
+    bench.setRetireHook(nullptr);
+    if (!ok) {
+      break;
+    }
+    upgrades += watch.get_holds_shared ? 1 : 0;
+    if (values[{1, reader[0].seq}] != first[0].value) {
+      bench.fail("round " + std::to_string(round) + ": core 1 did not read core 0's store after the SnpShared");
+    } else if (values[{0, second[1].seq}] != second[0].value || values[{1, check[0].seq}] != second[0].value) {
+      bench.fail("round " + std::to_string(round) + ": the store after the SnpShared is not seen by both cores");
+    }
+  }
+  std::printf("[%s] %d of 20 second stores upgraded from S\n", bench.name().c_str(), upgrades);
+  if (bench.failed() || !reached(bench, upgrades >= 10, "an upgrade from S after the SnpShared in half the rounds")) {
+    return false;
+  }
+  return bench.sweepAndCheck({0, 1, 2, 3, 4, 5});
+}
+
+// Unheld snoop latency, from the snoop handshake to the first cycle its answer shows
+bool testSnoopLatency(ClusterBench& bench, const TestOptions&) {
+  L2Config l2 = quietL2();
+  l2.grant_shared_prob = 0.5;
+  bench.l2().setConfig(l2);
+  bench.setCoreConfig(quietCore());
+  bench.reset(5);
+  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  std::mt19937_64& rng = bench.rng();
+  std::vector<uint64_t> latencies;
+  int dirty_without_data = 0;
+  for (int round = 0; round < 32 && !bench.failed(); ++round) {
+    uint64_t line = kSharedBase + 0xC0000 + static_cast<uint64_t>(round) * 64;
+    bool dirty = (rng() % 2) != 0;
+    std::vector<ProgramOp> fill = {dirty ? bench.store(0, line) : bench.load(0, line)};
+    if (!runOn(bench, 0, fill) || !bench.quiesce(64)) {
+      break;
+    }
+    LineWatch watch;
+    watch.line = line / kLineBytes;
+    bench.setPortHook([&](int index, const L2Drive& drive, const L2Sample& sample) {
+      watch.observe(bench, index, drive, sample);
+    });
+    phantomStore(bench, line + 8);
+    bool ok = bench.quiesce(32);
+    bench.setPortHook(nullptr);
+    if (!ok) {
+      break;
+    }
+    if (watch.snooped && watch.answered) {
+      latencies.push_back(watch.answer_cycle - watch.snoop_cycle);
+      dirty_without_data += dirty && watch.answer != SRESP_SNOOP_ACK_DATA ? 1 : 0;
+    }
+  }
+  if (bench.failed() || !reached(bench, latencies.size() >= 16, "16 answered snoops")) {
+    return false;
+  }
+  uint64_t sum = 0;
+  uint64_t most = 0;
+  for (uint64_t latency : latencies) {
+    sum += latency;
+    most = std::max(most, latency);
+  }
+  std::printf("MEASURE cluster_snoop_latency_max %lu target %lu\n", static_cast<unsigned long>(most),
+              static_cast<unsigned long>(kSnoopLatency));
+  std::printf("MEASURE cluster_snoop_latency_mean %.2f target %lu\n",
+              static_cast<double>(sum) / static_cast<double>(latencies.size()),
+              static_cast<unsigned long>(kSnoopLatency));
+  if (dirty_without_data > 0) {
+    bench.fail(std::to_string(dirty_without_data) + " snoops of M lines were answered without data");
+    return false;
+  }
+  for (uint64_t latency : latencies) {
+    if (latency != kSnoopLatency) {
+      bench.fail("an unheld snoop was answered " + std::to_string(latency) + " cycles after its transfer, not " +
+                 std::to_string(kSnoopLatency));
+      return false;
+    }
+  }
+  return bench.sweepAndCheck({0, 1, 2, 3});
+}
+
+// Four cores load and store one line in tight loops; each must keep retiring
+bool testLivelock(ClusterBench& bench, const TestOptions&) {
+  const uint64_t bound = 3000;
+  bench.l2().setConfig(quietL2());
+  bench.setCoreConfig(quietCore());
+  bench.reset(5);
+  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  uint64_t line = kSharedBase;
+  std::vector<std::vector<ProgramOp>> programs(bench.cores());
+  std::vector<const std::vector<ProgramOp>*> pointers;
+  for (int core = 0; core < bench.cores(); ++core) {
+    for (int i = 0; i < 150; ++i) {
+      programs[core].push_back(bench.store(core, line + static_cast<uint64_t>(core) * 8));
+      programs[core].push_back(bench.load(core, line + static_cast<uint64_t>((core + 1 + i) % 4) * 8));
+    }
+    pointers.push_back(&programs[core]);
+  }
+  uint64_t start = bench.now();
+  uint64_t worst = 0;
+  bench.setPortHook([&](int index, const L2Drive&, const L2Sample&) {
+    const CoreModel& core = bench.core(index);
+    if (core.done() || bench.failed()) {
+      return;
+    }
+    uint64_t since = bench.now() - std::max(start, core.stats().last_retire_cycle);
+    worst = std::max(worst, since);
+    if (since > bound) {
+      bench.fail("core " + std::to_string(index) + " retired nothing for " + std::to_string(bound) + " cycles");
+    }
+  });
+  std::printf("[%s] four cores, 300 ops each on one line, each must retire within %lu cycles\n",
+              bench.name().c_str(), static_cast<unsigned long>(bound));
+  bool ok = bench.run(pointers, 400000);
+  bench.setPortHook(nullptr);
+  summary(bench);
+  std::printf("MEASURE cluster_livelock_longest_gap %lu target %lu\n", static_cast<unsigned long>(worst),
+              static_cast<unsigned long>(bound));
+  if (!ok) {
+    return false;
+  }
+  return bench.quiesce(32) && bench.sweepAndCheck({0});
+}
+
+// Self-check of the model and the checker, without the design
+
+bool testClusterSelfCheck(ClusterBench& bench, const TestOptions&) {
+  std::vector<std::string> problems;
+  auto expect = [&](bool condition, const std::string& what) {
+    std::printf("[%s] %s: %s\n", bench.name().c_str(), what.c_str(), condition ? "ok" : "wrong");
+    if (!condition) {
+      problems.push_back(what);
+    }
+  };
+  auto shapeNamed = [](const std::string& name) {
+    for (const LitmusShape& shape : litmusShapes()) {
+      if (shape.name == name) {
+        return shape;
+      }
+    }
+    return LitmusShape();
+  };
+
+  // Outcomes of the named shapes, events numbered in thread order
+  LitmusModel mp(shapeNamed("MP"));
+  expect(mp.allowed({1, -1, 0, 1}), "MP allows the flag without the data");
+  expect(mp.outcomes().size() == 4, "MP allows all four load outcomes");
+  LitmusShape mp_fenced{"MP+fences", 2, {{{LitmusOp::kStore, 0}, {LitmusOp::kFence, 0, 1, 1}, {LitmusOp::kStore, 1}},
+                                         {{LitmusOp::kLoad, 1}, {LitmusOp::kFence, 0, 2, 2}, {LitmusOp::kLoad, 0}}}};
+  LitmusModel mp_fence(mp_fenced);
+  expect(!mp_fence.allowed({2, -1, 0, 2}), "MP with fence w,w and fence r,r forbids the flag without the data");
+  expect(mp_fence.outcomes().size() == 3, "MP with fences allows the other three outcomes");
+  LitmusModel sb(shapeNamed("SB"));
+  expect(sb.allowed({-1, -1, 0, 2}), "SB allows both loads to read the initial value");
+  LitmusShape sb_fenced{"SB+fences", 2, {{{LitmusOp::kStore, 0}, {LitmusOp::kFence, 0, 3, 3}, {LitmusOp::kLoad, 1}},
+                                         {{LitmusOp::kStore, 1}, {LitmusOp::kFence, 0, 3, 3}, {LitmusOp::kLoad, 0}}}};
+  expect(!LitmusModel(sb_fenced).allowed({-1, -1, 0, 3}), "SB with fence rw,rw forbids both initial values");
+  LitmusModel lb(shapeNamed("LB"));
+  expect(lb.allowed({3, 1, 3, 1}), "LB allows both loads to read the other store");
+  LitmusModel iriw(shapeNamed("IRIW"));
+  expect(iriw.allowed({0, -1, 1, -1, 0, 1}), "IRIW without fences allows the readers to disagree");
+  LitmusModel corr(shapeNamed("CoRR"));
+  bool corr_forbids = true;
+  for (const LitmusOutcome& outcome : corr.outcomes()) {
+    corr_forbids = corr_forbids && !(outcome[0] >= 0 && outcome[1] < 0) && !(outcome[2] >= 0 && outcome[3] < 0);
+  }
+  expect(corr_forbids, "CoRR never reads a store and then the initial value");
+  expect(!corr.allowed({0, 3, 3, 0, 3}), "CoRR readers may not see the two stores in opposite orders");
+  LitmusModel cowr(shapeNamed("CoWR"));
+  expect(!cowr.allowed({-1, -1, 2}) && !cowr.allowed({2, 0, 2}), "CoWR never reads past its own store");
+  LitmusModel coww(shapeNamed("CoWW"));
+  expect(!coww.allowed({-1, -1, 0}) && coww.allowed({0, 1, 1}), "CoWW ends with the second store");
+  LitmusModel two_two(shapeNamed("2+2W"));
+  expect(two_two.allowed({0, 2}), "2+2W without fences allows each first store to end last");
+
+  // The checker catches planted faults
+  ClusterChecker order(2);
+  ProgramOp st;
+  st.is_store = true;
+  st.size = 8;
+  st.base = 0x1000;
+  auto store = [&](ClusterChecker& checker, int core, uint16_t id, uint64_t now) {
+    st.value = ClusterChecker::storeValue(id);
+    checker.retired(core, st, st.value, now, now);
+  };
+  ProgramOp ld = st;
+  ld.is_store = false;
+  store(order, 0, 1, 10);
+  store(order, 0, 2, 11);
+  order.retired(1, ld, ClusterChecker::storeValue(2), 20, 21);
+  order.retired(1, ld, ClusterChecker::storeValue(1), 22, 23);
+  order.checkOrder();
+  expect(!order.ok(), "a core that reads a newer then an older store of one core is caught");
+
+  ClusterChecker early(2);
+  store(early, 0, 1, 30);
+  early.retired(1, ld, ClusterChecker::storeValue(1), 25, 31);
+  expect(!early.ok(), "a load that read another core's store before it retired is caught");
+
+  ClusterChecker thin(1);
+  thin.retired(0, ld, ClusterChecker::storeValue(7), 5, 6);
+  expect(!thin.ok(), "a value that no store wrote is caught");
+
+  ClusterChecker torn(1);
+  store(torn, 0, 1, 10);
+  store(torn, 0, 2, 11);
+  torn.retired(0, ld, 0x0002000200010001ull, 12, 13);
+  expect(!torn.ok(), "a torn doubleword load is caught");
+
+  ClusterChecker lost(2);
+  store(lost, 0, 1, 10);
+  store(lost, 0, 2, 11);
+  Memory memory(Memory::Fill::kZero);
+  memory.writeDouble(0x1000, ClusterChecker::storeValue(1));
+  lost.finalImage(memory);
+  lost.checkOrder();
+  expect(!lost.ok(), "memory that ends with an older store of one core is caught");
+
+  ClusterChecker twice(2);
+  store(twice, 0, 1, 10);
+  store(twice, 1, 2, 11);
+  memory.writeDouble(0x1000, ClusterChecker::storeValue(1));
+  twice.memoryWrite(0, 0x1000 / kLineBytes, false, memory, 20);
+  memory.writeDouble(0x1000, ClusterChecker::storeValue(2));
+  twice.memoryWrite(1, 0x1000 / kLineBytes, false, memory, 30);
+  memory.writeDouble(0x1000, ClusterChecker::storeValue(1));
+  twice.memoryWrite(0, 0x1000 / kLineBytes, true, memory, 40);
+  twice.checkOrder();
+  expect(!twice.ok(), "a store that reaches memory twice is caught");
+
+  ClusterChecker writers(2);
+  L2Drive drive;
+  L2Sample sample;
+  for (int core = 0; core < 2; ++core) {
+    sample = L2Sample();
+    sample.req_valid = true;
+    sample.req.op = REQ_GET_M;
+    sample.req.txn_id = 0;
+    sample.req.line_addr = 0x40;
+    drive = L2Drive();
+    drive.req_ready = true;
+    writers.clusterCycle(core, drive, sample, 10);
+  }
+  for (int core = 0; core < 2; ++core) {
+    drive = L2Drive();
+    drive.resp_valid = true;
+    drive.resp.op = RESP_GRANT_M;
+    drive.resp.beat = 1;
+    sample = L2Sample();
+    sample.resp_ready = true;
+    writers.clusterCycle(core, drive, sample, 20 + core);
+  }
+  expect(!writers.ok(), "a line granted writable to two cores is caught");
+
+  ClusterChecker second(1);
+  sample = L2Sample();
+  sample.req_valid = true;
+  sample.req.op = REQ_GET_S;
+  sample.req.line_addr = 0x40;
+  drive = L2Drive();
+  drive.req_ready = true;
+  second.clusterCycle(0, drive, sample, 10);
+  sample.req.txn_id = 1;
+  second.clusterCycle(0, drive, sample, 11);
+  expect(!second.ok(), "a second Get for one line from one core is caught");
+
+  if (!problems.empty()) {
+    bench.fail("cluster self-check: " + problems.front());
+  }
+  return !bench.failed();
+}
+
+}  // namespace
+
+const std::vector<ClusterTestEntry>& clusterTestList() {
+  static const std::vector<ClusterTestEntry> list = {
+      {"cluster_self_check", 1, testClusterSelfCheck},
+      {"cluster_private", 4, testPrivate},
+      {"cluster_read_shared", 4, testReadShared},
+      {"cluster_random_shared", 4, testRandomShared},
+      {"cluster_random_backpressure", 4, testRandomBackpressure},
+      {"cluster_litmus_mp", 4, testMp},
+      {"cluster_litmus_sb", 4, testSb},
+      {"cluster_litmus_lb", 4, testLb},
+      {"cluster_litmus_iriw", 4, testIriw},
+      {"cluster_litmus_wrc", 4, testWrc},
+      {"cluster_litmus_corr", 4, testCorr},
+      {"cluster_litmus_cowr", 4, testCowr},
+      {"cluster_litmus_coww", 4, testCoww},
+      {"cluster_litmus_2p2w", 4, test22w},
+      {"cluster_litmus_mix", 4, testLitmusMix},
+      {"cluster_inv_mshr_load", 1, testInvMshrLoad},
+      {"cluster_snoop_drain", 1, testSnoopDrain},
+      {"cluster_snoop_victim", 1, testSnoopVictim},
+      {"cluster_snoop_fill_pin", 1, testSnoopFillPin},
+      {"cluster_shared_then_store", 2, testSharedThenStore},
+      {"cluster_snoop_latency", 1, testSnoopLatency},
+      {"cluster_livelock", 4, testLivelock},
+  };
+  return list;
+}
+
+}  // namespace rdl
