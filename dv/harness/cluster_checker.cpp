@@ -295,6 +295,7 @@ void ClusterChecker::clusterCycle(int core, const L2Drive& drive, const L2Sample
                        ", which it was never granted writable");
       }
       mine.writable.erase(req.line_addr);
+      mine.gave_data.erase(req.line_addr);
       mine.puts[req.txn_id] = req.line_addr;
     }
   }

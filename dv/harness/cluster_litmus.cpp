@@ -32,15 +32,20 @@ LitmusShape randomShape(std::mt19937_64& rng, int index) {
   LitmusShape shape;
   shape.name = "mix" + std::to_string(index);
   shape.vars = 2;
+  // At most five loads and four stores, so that the enumeration stays small
   int threads = 2 + static_cast<int>(rng() % 3);
   int loads = 0;
+  int stores = 0;
   for (int thread = 0; thread < threads; ++thread) {
     std::vector<LitmusOp> ops;
-    int count = 1 + static_cast<int>(rng() % 3);
-    for (int i = 0; i < count; ++i) {
-      bool load = loads < 7 && (rng() % 2) == 0;
-      loads += load ? 1 : 0;
+    int count = 1 + static_cast<int>(rng() % (threads == 4 ? 2 : 3));
+    for (int i = 0; i < count && loads + stores < 8; ++i) {
+      bool load = stores >= 4 || (loads < 5 && (rng() % 2) == 0);
+      (load ? loads : stores)++;
       ops.push_back(load ? ld(static_cast<int>(rng() % 2)) : st(static_cast<int>(rng() % 2)));
+    }
+    if (ops.empty()) {
+      break;
     }
     shape.threads.push_back(ops);
   }

@@ -1,6 +1,7 @@
 // Cluster tests
 #include <algorithm>
 #include <cstdio>
+#include <deque>
 #include <map>
 #include <memory>
 #include <set>
@@ -1071,6 +1072,122 @@ bool testClusterSelfCheck(ClusterBench& bench, const TestOptions&) {
   sample.req.txn_id = 1;
   second.clusterCycle(0, drive, sample, 11);
   expect(!second.ok(), "a second Get for one line from one core is caught");
+
+  // The L2 model and the checker together, with two scripted cores that follow the protocol
+  Memory zero(Memory::Fill::kZero);
+  L2Model l2(2, zero, 5);
+  ClusterChecker script(2);
+  l2.setWriteHook([&](int core, uint64_t line, bool from_snoop, uint64_t cycle) {
+    script.memoryWrite(core, line, from_snoop, l2.memory(), cycle);
+  });
+  L2Config config = quietL2();
+  config.grant_shared_prob = 0.0;
+  l2.setConfig(config);
+  const uint64_t line = 0x2000040;
+  uint64_t cycle = 0;
+  std::deque<L2Sample> out[2];
+  Beat snoop_data[2][2];
+  uint8_t snoop_reply[2] = {SRESP_SNOOP_ACK, SRESP_SNOOP_ACK};
+  auto request = [&](int core, uint8_t op, uint8_t txn, uint8_t beat, const Beat& data) {
+    L2Sample sample;
+    sample.req_valid = true;
+    sample.req.op = op;
+    sample.req.txn_id = txn;
+    sample.req.line_addr = line;
+    sample.req.beat = beat;
+    sample.req.data = data;
+    out[core].push_back(sample);
+  };
+  auto settle = [&]() {
+    for (int quiet = 0, guard = 0; quiet < 20 && guard < 3000; ++guard, ++cycle) {
+      bool busy = false;
+      for (int core = 0; core < 2; ++core) {
+        L2Drive drive = l2.drive(core, cycle);
+        L2Sample sample;
+        sample.resp_ready = true;
+        sample.snoop_ready = true;
+        if (!out[core].empty()) {
+          sample.req_valid = out[core].front().req_valid;
+          sample.req = out[core].front().req;
+          sample.sresp_valid = out[core].front().sresp_valid;
+          sample.sresp = out[core].front().sresp;
+        }
+        l2.edge(core, sample, cycle);
+        script.clusterCycle(core, drive, sample, cycle);
+        if ((sample.req_valid && drive.req_ready) || (sample.sresp_valid && drive.sresp_ready)) {
+          out[core].pop_front();
+        }
+        if (drive.resp_valid && (drive.resp.op == RESP_GRANT_M_CLEAN ||
+                                 (drive.resp.op <= RESP_GRANT_M && drive.resp.beat == 1))) {
+          L2Sample done;
+          done.sresp_valid = true;
+          done.sresp.op = SRESP_GRANT_ACK;
+          done.sresp.txn_id = drive.resp.txn_id;
+          done.sresp.line_addr = line;
+          out[core].push_back(done);
+        }
+        if (drive.snoop_valid) {
+          int beats = snoop_reply[core] == SRESP_SNOOP_ACK_DATA ? 2 : 1;
+          for (int beat = beats - 1; beat >= 0; --beat) {
+            L2Sample reply;
+            reply.sresp_valid = true;
+            reply.sresp.op = snoop_reply[core];
+            reply.sresp.line_addr = drive.snoop.line_addr;
+            reply.sresp.beat = static_cast<uint8_t>(beat);
+            reply.sresp.data = beats == 2 ? snoop_data[core][beat] : Beat{};
+            out[core].push_front(reply);
+          }
+        }
+        busy = busy || !out[core].empty() || drive.resp_valid || drive.snoop_valid;
+      }
+      l2.endCycle(cycle);
+      quiet = busy || !l2.idle() ? 0 : quiet + 1;
+    }
+  };
+
+  // Core 0 owns the line with store 1 in it, then its PutM races core 1's GetM and loses
+  ProgramOp owned = st;
+  owned.base = line * kLineBytes;
+  owned.value = ClusterChecker::storeValue(script.newStoreId());
+  Beat dirty{};
+  for (int i = 0; i < 8; ++i) {
+    dirty[i] = static_cast<uint8_t>(owned.value >> (8 * i));
+  }
+  request(0, REQ_GET_M, 0, 0, Beat{});
+  settle();
+  script.retired(0, owned, owned.value, cycle, cycle);
+  snoop_data[0][0] = dirty;
+  snoop_reply[0] = SRESP_SNOOP_ACK_DATA;
+  request(1, REQ_GET_M, 0, 0, Beat{});
+  settle();
+  expect(l2.memory().readDouble(line * kLineBytes) == owned.value, "the snooped owner's data reaches memory");
+  request(0, REQ_PUT_M, 8, 0, dirty);
+  request(0, REQ_PUT_M, 8, 1, Beat{});
+  settle();
+  expect(l2.stalePutCount() == 1, "the PutM after the SnpAckData is stale");
+
+  // The phantom takes the line from core 1
+  snoop_data[1][0] = dirty;
+  snoop_reply[1] = SRESP_SNOOP_ACK_DATA;
+  uint16_t phantom = script.newStoreId();
+  script.phantomStore(line * kLineBytes + 8, ClusterChecker::storeValue(phantom), cycle);
+  l2.phantomStore(line * kLineBytes + 8, ClusterChecker::storeValue(phantom));
+  settle();
+  expect(l2.memory().readDouble(line * kLineBytes + 8) == ClusterChecker::storeValue(phantom),
+         "the phantom's store reaches memory after core 1 gave the line up");
+  for (const std::string& text : l2.errors()) {
+    std::printf("[%s]   %s\n", bench.name().c_str(), text.c_str());
+  }
+  for (const std::string& text : script.errors()) {
+    std::printf("[%s]   %s\n", bench.name().c_str(), text.c_str());
+  }
+  expect(l2.errors().empty() && script.checkOrder(), "a protocol-correct exchange raises no error");
+
+  // A PutM from a core that holds nothing writable
+  request(0, REQ_PUT_M, 9, 0, dirty);
+  request(0, REQ_PUT_M, 9, 1, Beat{});
+  settle();
+  expect(!script.ok(), "a PutM from a core that was never granted the line is caught");
 
   if (!problems.empty()) {
     bench.fail("cluster self-check: " + problems.front());
