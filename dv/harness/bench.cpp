@@ -98,6 +98,11 @@ bool Bench::collectErrors() {
   for (const std::string& text : l2_->errors()) {
     fail(text);
   }
+  if (walker_ != nullptr) {
+    for (const std::string& text : walker_->errors()) {
+      fail(text);
+    }
+  }
   return !failed();
 }
 
@@ -246,11 +251,20 @@ void Bench::reset(int cycles) {
 
   // Models restart, memory behind the L2 stays
   l2_->resetCore(0);
+  Translator translator = ref_->translator();
   *ref_ = RefModel(l2_->memory());
+  ref_->setTranslator(translator);
   core_->reset();
+  if (walker_ != nullptr) {
+    walker_->reset();
+  }
+  if (pmp_ != nullptr) {
+    pmp_->reset();
+  }
   csr_queue_.clear();
   csr_log_.clear();
   csr_model_ = CsrModel();
+  csr_model_.pmp = pmp_;
   csr_model_.resetAt(cycle_);
   applyCore(CoreDrive());
   applyL2(L2Drive());
@@ -416,6 +430,13 @@ void Bench::tick() {
   }
   applyCore(drive);
   applyL2(l2_drive);
+  WalkerDrive walker_drive;
+  if (walker_ != nullptr) {
+    walker_drive = walker_->drive(cycle_);
+    top_->ptw_lsu_req_ready_i = walker_drive.req_ready;
+    top_->ptw_lsu_resp_valid_i = walker_drive.resp_valid;
+    toPort(top_->ptw_lsu_resp_i, pack(walker_drive.resp));
+  }
   top_->eval();
   if (outputWords(*top_) != before) {
     fail("an output changed with this cycle's inputs (ports must be registered)");
@@ -423,6 +444,14 @@ void Bench::tick() {
 
   l2_->edge(0, sampleL2(), cycle_);
   l2_->endCycle(cycle_);
+  if (walker_ != nullptr) {
+    walker_->edge(top_->lsu_ptw_req_valid_o, unpackWalkReq(fromPort(top_->lsu_ptw_req_o, WalkReq::kWidth)),
+                  walker_drive, cycle_);
+    if (walker_->walks() != last_walks_) {
+      last_walks_ = walker_->walks();
+      last_l2_progress_ = cycle_;
+    }
+  }
 
   context_->timeInc(1);
   top_->clk_i = 1;
@@ -494,10 +523,12 @@ bool Bench::idleFor(uint64_t cycles) {
   return !failed();
 }
 
+// Touched doublewords are kept by physical address, so that the read-back can run without translation
 void Bench::noteTouched(const std::vector<ProgramOp>& program) {
   for (const ProgramOp& op : program) {
-    if (!RefModel::fault(op, XlateCtx()).exception) {
-      touched_.insert(op.vaddr() & ~7ull);
+    if (!core_->faultOf(op).exception) {
+      touched_.insert(ref_->physical(op.vaddr()) & ~7ull);
+      touched_.insert(ref_->physical(op.vaddr() + static_cast<uint64_t>(op.size) - 1) & ~7ull);
     }
   }
 }
@@ -562,6 +593,9 @@ void Bench::clearFailure() {
   failure_.clear();
   core_->clearErrors();
   l2_->clearErrors();
+  if (walker_ != nullptr) {
+    walker_->clearErrors();
+  }
 }
 
 bool Bench::compareMemory() {

@@ -13,6 +13,8 @@
 #include "core_model.h"
 #include "l2_model.h"
 #include "ref_model.h"
+#include "walker_model.h"
+#include "xlate_model.h"
 
 namespace rdl {
 
@@ -26,6 +28,7 @@ struct CsrModel {
 
   uint64_t mdpctl = 0;
   uint64_t mdpmon = 0x00100040ull;
+  PmpModel* pmp = nullptr;  // PMP registers are modelled only when a test attaches a model
   std::vector<uint64_t> sweep_starts;  // a restart extends the running sweep, so busy is the union
 
   // Cycle numbers are those of the requests; the first cycle after reset is given here
@@ -42,7 +45,7 @@ struct CsrModel {
 
   CsrResp access(const CsrReq& req, uint64_t cycle) {
     CsrResp resp;
-    bool pmp = req.addr == 0x3A0 || req.addr == 0x3A2 || (req.addr >= 0x3B0 && req.addr <= 0x3BF);
+    bool pmp_address = req.addr == 0x3A0 || req.addr == 0x3A2 || (req.addr >= 0x3B0 && req.addr <= 0x3BF);
     if (req.addr == 0x7C0) {
       resp.rdata = mdpctl | (sweepSeen(cycle) ? 0x100ull : 0);
       if (req.write && (req.wdata & 3) != 3) {
@@ -56,7 +59,9 @@ struct CsrModel {
       if (req.write) {
         mdpmon = req.wdata & 0xffffffffull;
       }
-    } else if (!pmp) {
+    } else if (pmp_address && pmp != nullptr) {
+      resp.rdata = pmp->access(req);
+    } else if (!pmp_address) {
       resp.error = true;
     }
     return resp;
@@ -113,6 +118,12 @@ class Bench {
   uint64_t firstReadyCycle() const { return first_ready_cycle_; }
   void setStrictResetOutputs(bool strict) { strict_reset_outputs_ = strict; }
   void setStopOnAssert(bool stop) { stop_on_assert_ = stop; }
+  // Translation tests: the walker on the walker port, and the PMP registers behind the CSR port
+  void setWalker(WalkerModel* walker) { walker_ = walker; }
+  void setPmp(PmpModel* pmp) {
+    pmp_ = pmp;
+    csr_model_.pmp = pmp;
+  }
   // Self-check: corrupt one bit of the next load writeback seen, or drop it
   void corruptNextWriteback(bool drop) {
     corrupt_wb_ = true;
@@ -167,6 +178,9 @@ class Bench {
   std::vector<CsrRecord> csr_log_;
   std::set<uint64_t> touched_;
   std::vector<ProgramOp> extra_program_;
+  WalkerModel* walker_ = nullptr;
+  uint64_t last_walks_ = 0;
+  PmpModel* pmp_ = nullptr;
 };
 
 }  // namespace rdl

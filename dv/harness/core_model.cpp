@@ -79,9 +79,10 @@ std::string CoreModel::oldestState() const {
 
 CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
   CoreDrive drive;
+  drive.xlate = xlate_;
 
-  if (sample.ptw_req_valid) {
-    error(now, "walker request in Bare mode");
+  if (sample.ptw_req_valid && (xlate_.priv == PRIV_MACHINE || xlate_.mode == SATP_BARE)) {
+    error(now, "walker request without translation");
   }
 
   // Consume writebacks
@@ -214,9 +215,9 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
     return;
   }
   if (wb.exception) {
-    if (wb.cause != inst.fault.cause || wb.data != inst.op.vaddr()) {
+    if (wb.cause != inst.fault.cause || wb.data != inst.fault.tval) {
       error(now, describe(inst) + ": expected cause " + std::to_string(inst.fault.cause) + " tval " +
-                     hex(inst.op.vaddr()) + ", seen cause " + std::to_string(wb.cause) + " tval " + hex(wb.data));
+                     hex(inst.fault.tval) + ", seen cause " + std::to_string(wb.cause) + " tval " + hex(wb.data));
     }
     return;
   }
@@ -385,7 +386,7 @@ void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& driv
     } else {
       break;
     }
-    inst.fault = RefModel::fault(inst.op, drive.xlate);
+    inst.fault = faultOf(inst.op);
     if (inst.fault.exception && inst.prog >= 0 && !config_.allow_faults) {
       error(now, "program op faults unexpectedly: " + describe(inst));
     }

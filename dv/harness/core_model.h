@@ -67,12 +67,20 @@ struct CoreConfig {
 // Wrong-path op source
 using JunkSource = std::function<ProgramOp()>;
 
+// Exception of an op under the current translation, page tables and PMP
+using FaultSource = std::function<Fault(const ProgramOp&)>;
+
 class CoreModel {
  public:
   CoreModel(RefModel& ref, const CoreConfig& config, uint64_t seed);
 
   void setProgram(const std::vector<ProgramOp>* program);
   void setJunkSource(JunkSource source) { junk_source_ = std::move(source); }
+  void setFaultSource(FaultSource source) { fault_source_ = std::move(source); }
+  // The context may change only while no op is in flight
+  void setContext(const XlateCtx& ctx) { xlate_ = ctx; }
+  const XlateCtx& context() const { return xlate_; }
+  Fault faultOf(const ProgramOp& op) const { return fault_source_ ? fault_source_(op) : RefModel::fault(op, xlate_); }
   void setConfig(const CoreConfig& config) { config_ = config; }
   // A CSR write selected a predicted mode: loads may write back stale values from now on
   void notePredictedMode() { predicted_mode_seen_ = true; }
@@ -154,6 +162,8 @@ class CoreModel {
   std::mt19937_64 rng_;
   const std::vector<ProgramOp>* program_ = nullptr;
   JunkSource junk_source_;
+  FaultSource fault_source_;
+  XlateCtx xlate_;
   size_t next_prog_ = 0;
   std::deque<Inst> window_;
   uint8_t lq_tail_ = 0;

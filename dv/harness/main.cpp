@@ -13,12 +13,13 @@
 #include "bench.h"
 #include "program.h"
 #include "tests.h"
+#include "xlate_env.h"
 
 namespace {
 
 void usage() {
   std::printf("usage: rdl_tb TEST [--seed N] [verilator plusargs]\n");
-  std::printf("       rdl_tb kernel --trace FILE [--name NAME] [--seed N]\n");
+  std::printf("       rdl_tb kernel --trace FILE [--name NAME] [--seed N] [--xlate sv39|sv48]\n");
   std::printf("tests:");
   for (const rdl::TestEntry& entry : rdl::testList()) {
     std::printf(" %s", entry.name);
@@ -37,6 +38,7 @@ int main(int argc, char** argv) {
   std::string trace_path;
   std::string kernel_name;
   std::string display_name;
+  std::string xlate;
   rdl::TestOptions options;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
@@ -46,6 +48,8 @@ int main(int argc, char** argv) {
       trace_path = argv[++i];
     } else if (arg == "--as" && i + 1 < argc) {
       display_name = argv[++i];
+    } else if (arg == "--xlate" && i + 1 < argc) {
+      xlate = argv[++i];
     } else if (arg == "--name" && i + 1 < argc) {
       kernel_name = argv[++i];
     } else if (arg == "--log-ports" && i + 2 < argc) {
@@ -80,6 +84,21 @@ int main(int argc, char** argv) {
       std::string error = trace_path.empty() ? "no --trace given" : rdl::readTrace(trace_path, trace);
       if (!error.empty()) {
         reason = error;
+      } else if (!xlate.empty()) {
+        // Translated run in basic mode, on a remapped copy of the trace
+        full_name += "_" + xlate;
+        rdl::Trace moved;
+        rdl::KernelMap map;
+        uint8_t mode = xlate == "sv48" ? rdl::SATP_SV48 : rdl::SATP_SV39;
+        reason = xlate != "sv39" && xlate != "sv48" ? "unknown --xlate " + xlate
+                                                     : rdl::remapTrace(trace, mode, options.seed, moved, map);
+        if (reason.empty()) {
+          rdl::Bench bench(full_name, options.seed, moved.memory, context.get());
+          bench.setStopOnAssert(options.stop_on_assert);
+          bench.setPortLog(options.log_from, options.log_to);
+          passed = rdl::runTranslatedKernel(bench, moved, map, 1);
+          reason = bench.failure();
+        }
       } else {
         // Each predictor mode runs on a fresh bench and context, because the kernel changes memory
         passed = true;

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -30,7 +31,11 @@ struct ProgramOp {
 struct Fault {
   bool exception = false;
   uint8_t cause = 0;
+  uint64_t tval = 0;
 };
+
+// Physical address of one byte, for a test that translates
+using Translator = std::function<uint64_t(uint64_t)>;
 
 inline int sizeLog2(int size) {
   switch (size) {
@@ -52,10 +57,15 @@ class RefModel {
   Memory& memory() { return memory_; }
   const Memory& memory() const { return memory_; }
 
+  void setTranslator(Translator translator) { translator_ = std::move(translator); }
+  const Translator& translator() const { return translator_; }
+  uint64_t physical(uint64_t va) const { return translator_ ? translator_(va) : va; }
+
   // Exception of an access under the translation context
   static Fault fault(const ProgramOp& op, const XlateCtx& ctx) {
     Fault out;
     uint64_t va = op.vaddr();
+    out.tval = va;
     if ((va & 7) + static_cast<uint64_t>(op.size) > 8) {
       out.exception = true;
       out.cause = op.is_store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
@@ -82,12 +92,14 @@ class RefModel {
     uint64_t va = load.vaddr();
     uint64_t raw = 0;
     for (int i = 0; i < load.size; ++i) {
-      uint64_t addr = va + i;
+      uint64_t addr = physical(va + i);
       uint8_t byte = memory_.read(addr);
       for (const ProgramOp* store : older_stores) {
         uint64_t store_va = store->vaddr();
-        if (addr >= store_va && addr < store_va + store->size) {
-          byte = static_cast<uint8_t>(store->value >> (8 * (addr - store_va)));
+        for (int k = 0; k < store->size; ++k) {
+          if (physical(store_va + k) == addr) {
+            byte = static_cast<uint8_t>(store->value >> (8 * k));
+          }
         }
       }
       raw |= static_cast<uint64_t>(byte) << (8 * i);
@@ -111,12 +123,13 @@ class RefModel {
   void commitStore(const ProgramOp& store) {
     uint64_t va = store.vaddr();
     for (int i = 0; i < store.size; ++i) {
-      memory_.write(va + i, static_cast<uint8_t>(store.value >> (8 * i)));
+      memory_.write(physical(va + i), static_cast<uint8_t>(store.value >> (8 * i)));
     }
   }
 
  private:
   Memory memory_;
+  Translator translator_;
 };
 
 }  // namespace rdl

@@ -1466,7 +1466,7 @@ bool runKernel(Bench& bench, const Trace& trace, uint64_t mode) {
 }
 
 const std::vector<TestEntry>& testList() {
-  static const std::vector<TestEntry> tests = {
+  static std::vector<TestEntry> tests = {
       {"self_check", testSelfCheck},
       {"l2_model", testL2Model},
       {"reset_outputs", testResetOutputs},
@@ -1503,6 +1503,12 @@ const std::vector<TestEntry>& testList() {
       {"mdp_collision_observed", testCollisionObserved},
       {"replay_low_after_flush", testReplayAfterFlush},
   };
+  static bool appended = false;
+  if (!appended) {
+    appended = true;
+    tests.insert(tests.end(), xlateTests().begin(), xlateTests().end());
+    tests.insert(tests.end(), misalignTests().begin(), misalignTests().end());
+  }
   return tests;
 }
 

@@ -40,4 +40,8 @@ bool testCollisionObserved(Bench& bench, const TestOptions& options);
 
 bool runKernel(Bench& bench, const Trace& trace, uint64_t mode);
 
+// Translation, PMP and misaligned access tests (tests_xlate.cpp, tests_misalign.cpp)
+const std::vector<TestEntry>& xlateTests();
+const std::vector<TestEntry>& misalignTests();
+
 }  // namespace rdl

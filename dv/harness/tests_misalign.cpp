@@ -1,0 +1,561 @@
+// Misaligned and page-crossing access tests
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <sstream>
+
+#include "tests.h"
+#include "xlate_env.h"
+
+namespace rdl {
+
+namespace {
+
+// Virtual layout of the directed tests: a 2 MB page, then 4 KB pages that alternate between open pages and
+// pages whose access faults, then filler pages that push entries out of the TLB
+constexpr uint64_t kMegaVa = 0x0000000040000000ull;
+constexpr uint64_t kMegaPa = 0x0000000240000000ull;
+constexpr uint64_t kSmallVa = kMegaVa + 0x200000ull;
+constexpr uint64_t kSmallPa = 0x0000000130000000ull;
+constexpr uint64_t kFillerVa = kSmallVa + 0x100000ull;
+constexpr uint64_t kFillerPa = 0x0000000138000000ull;
+constexpr int kFillerCount = 64;
+
+enum FaultPage { kFaultUnmapped = 0, kFaultReadOnly, kFaultWide, kFaultNoPmp, kFaultKinds };
+
+uint64_t openPage(int index) { return kSmallVa + static_cast<uint64_t>(2 * index) * kPageBytes; }
+uint64_t faultPage(int kind) { return kSmallVa + static_cast<uint64_t>(2 * kind + 1) * kPageBytes; }
+uint64_t smallFrame(uint64_t va) { return kSmallPa + ((va - kSmallVa) >> kPageShift) * 3 * kPageBytes; }
+uint64_t fillerPage(int index) { return kFillerVa + static_cast<uint64_t>(index) * kPageBytes; }
+
+std::string hex(uint64_t value) {
+  std::ostringstream out;
+  out << "0x" << std::hex << value;
+  return out.str();
+}
+
+uint64_t pick(std::mt19937_64& rng, uint64_t count) { return std::uniform_int_distribution<uint64_t>(0, count - 1)(rng); }
+
+ProgramOp makeAccess(int64_t seq, bool is_store, uint64_t va, int size, uint64_t value = 0) {
+  ProgramOp op;
+  op.seq = seq;
+  op.pc = 0x80006000ull + static_cast<uint64_t>(seq) * 4;
+  op.is_store = is_store;
+  op.size = size;
+  op.offset = static_cast<int32_t>((seq * 40) % 4096) - 2048;
+  op.base = va - static_cast<uint64_t>(static_cast<int64_t>(op.offset));
+  op.value = value;
+  return op;
+}
+
+// Writebacks and address issues seen at the core ports in one cycle
+struct CoreActivity {
+  bool addr[2] = {false, false};
+  uint64_t addr_va[2] = {0, 0};
+  bool wb[2] = {false, false};
+  Writeback wb_op[2];
+};
+
+CoreActivity coreTick(Bench& bench) {
+  bench.tick();
+  CoreActivity activity;
+  const CoreSample& sample = bench.lastSample();
+  Vrdl_top& top = bench.top();
+  Bits addr = fromPort(top.core_lsu_addr_i, 2 * AddrIssue::kWidth);
+  for (int slot = 0; slot < 2; ++slot) {
+    activity.wb[slot] = sample.wb_valid[slot];
+    activity.wb_op[slot] = sample.wb[slot];
+    activity.addr[slot] = (top.core_lsu_addr_valid_i >> slot) & 1;
+    Bits slot_bits = addr.slice(slot * AddrIssue::kWidth, AddrIssue::kWidth);
+    Unpacker fields(slot_bits);
+    fields.field(1);
+    fields.field(kQueuePtrWidth);
+    uint64_t base = fields.field(kXlen);
+    uint64_t offset = fields.field(kOffsetWidth);
+    int64_t signed_offset = static_cast<int64_t>(offset << 52) >> 52;
+    activity.addr_va[slot] = base + static_cast<uint64_t>(signed_offset);
+  }
+  return activity;
+}
+
+template <typename Watch>
+bool runCore(Bench& bench, const std::vector<ProgramOp>& program, uint64_t max_cycles, Watch&& watch) {
+  bench.noteTouched(program);
+  bench.core().setProgram(&program);
+  uint64_t start = bench.now();
+  while (!bench.core().done() && !bench.failed()) {
+    watch(coreTick(bench));
+    if (bench.now() - start > max_cycles) {
+      bench.fail("cycle limit of " + std::to_string(max_cycles) + " reached");
+    }
+  }
+  return !bench.failed();
+}
+
+bool reachedMisalign(Bench& bench, bool condition, const std::string& what) {
+  if (!condition && !bench.failed()) {
+    bench.fail("never reached: " + what);
+  }
+  return !bench.failed();
+}
+
+// Sv39 space of the directed tests, with PMP open except for one page
+void buildLayout(XlateEnv& env, uint16_t asid) {
+  env.space(asid, SATP_SV39);
+  uint64_t rw = kPteR | kPteW | kPteA | kPteD;
+  env.map(Mapping{kMegaVa, kMegaPa >> kPageShift, 1, rw, asid});
+  for (int index = 0; index <= kFaultKinds; ++index) {
+    env.map(Mapping{openPage(index), smallFrame(openPage(index)) >> kPageShift, 0, rw, asid});
+  }
+  env.map(Mapping{faultPage(kFaultReadOnly), smallFrame(faultPage(kFaultReadOnly)) >> kPageShift, 0,
+                  kPteR | kPteA | kPteD, asid});
+  env.map(Mapping{faultPage(kFaultWide),
+                  (smallFrame(faultPage(kFaultWide)) >> kPageShift) | (1ull << (kPaddrWidth - kPageShift)), 0, rw,
+                  asid});
+  env.map(Mapping{faultPage(kFaultNoPmp), smallFrame(faultPage(kFaultNoPmp)) >> kPageShift, 0, rw, asid});
+  for (int index = 0; index < kFillerCount; ++index) {
+    env.map(Mapping{fillerPage(index), (kFillerPa >> kPageShift) + static_cast<uint64_t>(index), 0, rw, asid});
+  }
+}
+
+// Lock PMP entry 0 over the frame of the PMP fault page with no permissions, then open the rest
+bool programPmp(XlateEnv& env) {
+  uint64_t napot = (smallFrame(faultPage(kFaultNoPmp)) >> 2) | ((kPageBytes >> 3) - 1);
+  return env.writeCsr(kCsrPmpAddr0, napot) && env.writeCsr(kCsrPmpCfg0, kPmpNapot | kPmpL) && env.openPmp();
+}
+
+// Loads to more pages than the TLB holds, so that the next access to a small page needs a walk
+bool flushTlb(Bench& bench) {
+  std::vector<ProgramOp> program;
+  for (int index = 0; index < kFillerCount; ++index) {
+    ProgramOp op;
+    op.seq = index;
+    op.pc = 0x80007000ull + static_cast<uint64_t>(index) * 4;
+    op.size = 8;
+    op.base = fillerPage(index) + 0x100;
+    program.push_back(op);
+  }
+  return bench.runProgram(program, 100000) && bench.idleFor(8);
+}
+
+bool startDirected(Bench& bench, XlateEnv& env, const CoreConfig& core, const L2Config& l2,
+                   const WalkerConfig& walker) {
+  bench.core().setConfig(core);
+  bench.l2().setConfig(l2);
+  env.walker().setConfig(walker);
+  bench.reset(5);
+  for (int i = 0; i < 200 && bench.firstReadyCycle() == 0; ++i) {
+    bench.tick();
+  }
+  return programPmp(env) && env.enter(PRIV_SUPERVISOR, SATP_SV39, 0x21, false, false);
+}
+
+bool finishMisalign(Bench& bench, XlateEnv& env) {
+  if (!env.leave() || !bench.checkTails() || !bench.readBack(400000)) {
+    return false;
+  }
+  return bench.sweepAndCompare(400000);
+}
+
+// Misaligned loads and stores of every size over dword, line and page boundaries, with faults
+bool testMisalignRandom(Bench& bench, const TestOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  XlateEnv env(bench, options.seed);
+  buildLayout(env, 0x21);
+  env.attach();
+  CoreConfig core;
+  core.allow_faults = true;
+  core.flush_prob = 0.01;
+  if (!startDirected(bench, env, core, L2Config(), WalkerConfig())) {
+    return false;
+  }
+
+  // Boundaries to straddle: dwords and lines in the 2 MB page, and every 4 KB page edge
+  std::vector<uint64_t> edges;
+  for (int i = 0; i < 24; ++i) {
+    edges.push_back(kMegaVa + pick(rng, 0x200000 / 8) * 8);
+  }
+  for (int i = 0; i < 8; ++i) {
+    edges.push_back(kMegaVa + pick(rng, 0x200000 / 64) * 64);
+  }
+  for (int page = 1; page < 2 * kFaultKinds + 1; ++page) {
+    edges.push_back(kSmallVa + static_cast<uint64_t>(page) * kPageBytes);
+  }
+  for (int index = 1; index < 6; ++index) {
+    edges.push_back(fillerPage(index));
+  }
+  edges.push_back(kSmallVa);
+  std::vector<ProgramOp> program;
+  uint64_t page_cross = 0;
+  uint64_t line_cross = 0;
+  uint64_t part_faults = 0;
+  for (int n = 0; n < 3000; ++n) {
+    int size = 2 << pick(rng, 3);
+    uint64_t edge = edges[pick(rng, edges.size())];
+    uint64_t va = edge - 1 - pick(rng, static_cast<uint64_t>(size) - 1);
+    if (pick(rng, 5) == 0) {
+      va = edge + pick(rng, 8) * static_cast<uint64_t>(size) - 32;
+      va &= ~static_cast<uint64_t>(size - 1);
+    }
+    ProgramOp op = makeAccess(n, pick(rng, 5) < 2, va, size, rng());
+    op.is_unsigned = !op.is_store && size < 8 && (rng() & 1);
+    uint64_t last = va + static_cast<uint64_t>(size) - 1;
+    if ((va >> kPageShift) != (last >> kPageShift)) {
+      ++page_cross;
+    } else if ((va >> 6) != (last >> 6)) {
+      ++line_cross;
+    }
+    program.push_back(op);
+  }
+  for (const ProgramOp& op : program) {
+    Fault fault = env.model().fault(op);
+    if (fault.exception && fault.tval != op.vaddr()) {
+      ++part_faults;
+    }
+  }
+  std::printf("[misalign_random] 3000 ops: %lu cross a page, %lu cross a line, %lu fault in their second part\n",
+              static_cast<unsigned long>(page_cross), static_cast<unsigned long>(line_cross),
+              static_cast<unsigned long>(part_faults));
+  if (!bench.runProgram(program, 2000000)) {
+    return false;
+  }
+  const auto& stats = bench.core().stats();
+  std::printf("[misalign_random] %lu loads and %lu stores retired, %lu traps, %lu loads served by in-flight "
+              "stores, %lu walks\n",
+              static_cast<unsigned long>(stats.loads_retired), static_cast<unsigned long>(stats.stores_retired),
+              static_cast<unsigned long>(stats.traps), static_cast<unsigned long>(stats.forwarded_loads),
+              static_cast<unsigned long>(env.walker().walks()));
+  return finishMisalign(bench, env) && reachedMisalign(bench, page_cross > 100, "100 page-crossing ops") &&
+         reachedMisalign(bench, line_cross > 100, "100 line-crossing ops") &&
+         reachedMisalign(bench, part_faults > 20, "20 faults in the second part") &&
+         reachedMisalign(bench, stats.forwarded_loads > 20, "20 loads served by in-flight stores");
+}
+
+// A load across a page whose second part faults after its first part performed. The first part hits
+// in the TLB and the L1, and the walk for the second part takes 60 to 80 cycles.
+bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  XlateEnv env(bench, options.seed);
+  buildLayout(env, 0x21);
+  env.attach();
+  CoreConfig core = steadyCore();
+  core.allow_faults = true;
+  WalkerConfig walker;
+  walker.min_latency = 60;
+  walker.max_latency = 80;
+  walker.req_ready_prob = 1.0;
+  if (!startDirected(bench, env, core, L2Config(), walker)) {
+    return false;
+  }
+
+  struct Case {
+    int kind;
+    bool is_store;
+  };
+  const Case cases[] = {{kFaultUnmapped, false}, {kFaultUnmapped, true}, {kFaultReadOnly, true},
+                        {kFaultWide, false},     {kFaultWide, true},     {kFaultNoPmp, false},
+                        {kFaultNoPmp, true}};
+  int rounds = 0;
+  int slow = 0;
+  for (int round = 0; round < 28 && !bench.failed(); ++round) {
+    const Case& chosen = cases[round % 7];
+    int size = 2 << pick(rng, 3);
+    uint64_t boundary = faultPage(chosen.kind);
+    uint64_t va = boundary - 1 - pick(rng, static_cast<uint64_t>(size) - 1);
+
+    // Empty the TLB, then warm the TLB and the line of the first part
+    std::vector<ProgramOp> warm = {makeAccess(0, false, boundary - 8, 8)};
+    if (!flushTlb(bench) || !bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
+      return false;
+    }
+
+    std::vector<ProgramOp> program = {makeAccess(0, chosen.is_store, va, size, rng())};
+    Fault expected = env.model().fault(program[0]);
+    if (!expected.exception || expected.tval != boundary) {
+      bench.fail("model gives no second-part fault for " + hex(va) + " size " + std::to_string(size));
+      return false;
+    }
+    uint64_t issue = 0;
+    uint64_t written = 0;
+    bool seen = false;
+    bool ok = runCore(bench, program, 20000, [&](const CoreActivity& activity) {
+      for (int slot = 0; slot < 2; ++slot) {
+        if (activity.addr[slot] && activity.addr_va[slot] == va) {
+          issue = bench.now() - 1;
+        }
+        if (activity.wb[slot] && activity.wb_op[slot].exception && activity.wb_op[slot].data == boundary) {
+          written = bench.now() - 1;
+          seen = true;
+        }
+      }
+    });
+    if (!ok) {
+      return false;
+    }
+    if (!seen) {
+      bench.fail("round " + std::to_string(round) + ": no exception writeback with tval " + hex(boundary));
+      return false;
+    }
+    ++rounds;
+    if (written >= issue + 60) {
+      ++slow;
+    }
+    std::printf("[misalign_part_fault] round %d: %s of %d bytes at %s, cause %d, written back %lu cycles after "
+                "issue\n",
+                round, chosen.is_store ? "store" : "load", size, hex(va).c_str(), expected.cause,
+                static_cast<unsigned long>(written - issue));
+  }
+  return finishMisalign(bench, env) &&
+         reachedMisalign(bench, slow == rounds, "every fault after the walk of the second part");
+}
+
+// An older store whose address waits on a miss rewrites bytes of a split load's first part, while the
+// second part waits for a slow walk. An equal value must not replay the load, a different one must.
+bool testMisalignStoreCheck(Bench& bench, const TestOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  XlateEnv env(bench, options.seed);
+  buildLayout(env, 0x21);
+  env.attach();
+  CoreConfig core = steadyCore();
+  core.speculative_loads = true;
+  WalkerConfig walker;
+  walker.min_latency = 150;
+  walker.max_latency = 160;
+  walker.req_ready_prob = 1.0;
+  L2Config l2;
+  l2.min_delay = 20;
+  l2.max_delay = 30;
+  if (!startDirected(bench, env, core, l2, walker) || !env.writeCsr(0x7C0, options.seed % 2 ? 1 : 2)) {
+    return false;
+  }
+  bench.core().notePredictedMode();
+
+  int equal_rounds = 0;
+  int equal_clean = 0;
+  int differ_rounds = 0;
+  int differ_replayed = 0;
+  for (int round = 0; round < 16 && !bench.failed(); ++round) {
+    // The first part lies in the last line of the 2 MB page and hits, the second needs a walk
+    uint64_t boundary = kSmallVa;
+    uint64_t va = boundary - 4;
+    uint64_t miss_line = kMegaVa + 0x100000 + static_cast<uint64_t>(round) * 0x1000;
+    std::vector<ProgramOp> warm = {makeAccess(0, false, boundary - 8, 8)};
+    if (!flushTlb(bench) || !bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
+      return false;
+    }
+    bool equal = round % 2 == 0;
+    uint64_t current = bench.ref().loadValue(makeAccess(0, false, boundary - 4, 2, 0), {}) & 0xffff;
+    uint64_t value = equal ? current : (current ^ 0x5a);
+
+    std::vector<ProgramOp> program;
+    program.push_back(makeAccess(0, false, miss_line, 8));
+    ProgramOp store = makeAccess(1, true, boundary - 4, 2, value);
+    store.dep_base = 0;
+    program.push_back(store);
+    program.push_back(makeAccess(2, false, va, 8));
+    uint64_t replays = bench.core().stats().replays;
+    if (!bench.runProgram(program, 20000) || !bench.idleFor(8)) {
+      return false;
+    }
+    bool replayed = bench.core().stats().replays > replays;
+    if (equal) {
+      ++equal_rounds;
+      equal_clean += replayed ? 0 : 1;
+    } else {
+      ++differ_rounds;
+      differ_replayed += replayed ? 1 : 0;
+    }
+    std::printf("[misalign_store_check] round %d: store %s the first part, load %s\n", round,
+                equal ? "rewrites" : "changes", replayed ? "replayed" : "not replayed");
+  }
+  if (!finishMisalign(bench, env)) {
+    return false;
+  }
+  if (equal_clean != equal_rounds) {
+    bench.fail(std::to_string(equal_rounds - equal_clean) + " of " + std::to_string(equal_rounds) +
+               " split loads replayed after a store that rewrote their first part with equal bytes");
+  } else if (differ_replayed != differ_rounds) {
+    bench.fail(std::to_string(differ_rounds - differ_replayed) + " of " + std::to_string(differ_rounds) +
+               " split loads not replayed after a store that changed their first part");
+  }
+  return !bench.failed();
+}
+
+// The line of a split load's first part is evicted while its second part waits for a slow walk. An older
+// load that misses keeps the split load from being the oldest, so the eviction mark must replay it.
+bool testMisalignEvictFirst(Bench& bench, const TestOptions& options) {
+  XlateEnv env(bench, options.seed);
+  buildLayout(env, 0x21);
+  env.attach();
+  CoreConfig core = steadyCore();
+  WalkerConfig walker;
+  walker.min_latency = 200;
+  walker.max_latency = 220;
+  walker.req_ready_prob = 1.0;
+  L2Config l2;
+  l2.min_delay = 30;
+  l2.max_delay = 40;
+  if (!startDirected(bench, env, core, l2, walker)) {
+    return false;
+  }
+
+  int rounds = 0;
+  int replayed_rounds = 0;
+  for (int round = 0; round < 8 && !bench.failed(); ++round) {
+    // The first part lies in the last line of the 2 MB page, the second in the 4 KB page after it
+    uint64_t split_va = kSmallVa - 4;
+    uint64_t set_offset = split_va & 0xfc0;
+    std::vector<ProgramOp> warm = {makeAccess(0, false, kSmallVa - 8, 8)};
+    if (!flushTlb(bench) || !bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
+      return false;
+    }
+
+    // An older miss, the split load, then sixteen new lines of the first part's set
+    std::vector<ProgramOp> program;
+    program.push_back(makeAccess(0, false, kMegaVa + 0x180000 + static_cast<uint64_t>(round) * 0x40, 8));
+    program.push_back(makeAccess(1, false, split_va, 8));
+    for (int k = 0; k < 16; ++k) {
+      uint64_t line = kMegaVa + static_cast<uint64_t>(round * 16 + k) * 0x1000 + set_offset;
+      program.push_back(makeAccess(2 + k, false, line, 8));
+    }
+    uint64_t replays = bench.core().stats().replays;
+    if (!bench.runProgram(program, 40000) || !bench.idleFor(8)) {
+      return false;
+    }
+    ++rounds;
+    bool replayed = bench.core().stats().replays > replays;
+    replayed_rounds += replayed ? 1 : 0;
+    std::printf("[misalign_evict_first] round %d: split load %s\n", round, replayed ? "replayed" : "not replayed");
+  }
+  return finishMisalign(bench, env) &&
+         reachedMisalign(bench, replayed_rounds > 0, "a split load replayed after its first line was evicted");
+}
+
+// Three page-crossing loads and three page-crossing stores, issued youngest first
+bool testPageCrossYoungestFirst(Bench& bench, const TestOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  XlateEnv env(bench, options.seed);
+  buildLayout(env, 0x21);
+  env.attach();
+  CoreConfig core = steadyCore();
+  L2Config l2;
+  l2.min_delay = 30;
+  l2.max_delay = 40;
+  if (!startDirected(bench, env, core, l2, WalkerConfig())) {
+    return false;
+  }
+  uint64_t crossings[3] = {kSmallVa, fillerPage(1), fillerPage(2)};
+  std::vector<ProgramOp> warm = {makeAccess(0, false, kMegaVa + 0x40, 8), makeAccess(1, false, kMegaVa + 0x80, 8)};
+  for (int i = 0; i < 3; ++i) {
+    warm.push_back(makeAccess(2 + i, false, crossings[i] - 8, 8));
+    warm.push_back(makeAccess(5 + i, false, crossings[i], 8));
+  }
+  if (!bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
+    return false;
+  }
+
+  int orders_seen = 0;
+  for (int round = 0; round < 12 && !bench.failed(); ++round) {
+    bool stores = round % 2 == 1;
+
+    // The oldest waits on a miss, the middle one on a hit, the youngest on nothing
+    uint64_t miss = kMegaVa + 0x40000 + static_cast<uint64_t>(round) * 0x40;
+    std::vector<ProgramOp> program;
+    program.push_back(makeAccess(0, false, miss, 8));
+    program.push_back(makeAccess(1, false, kMegaVa + 0x40, 8));
+    for (int i = 0; i < 3; ++i) {
+      int size = 2 << pick(rng, 3);
+      uint64_t va = crossings[i] - 1 - pick(rng, static_cast<uint64_t>(size) - 1);
+      ProgramOp op = makeAccess(2 + i, stores, va, size, rng());
+      op.dep_base = i == 0 ? 0 : (i == 1 ? 1 : -1);
+      program.push_back(op);
+    }
+    std::vector<uint64_t> issued;
+    bool ok = runCore(bench, program, 20000, [&](const CoreActivity& activity) {
+      for (int slot = 0; slot < 2; ++slot) {
+        for (int i = 0; i < 3; ++i) {
+          if (activity.addr[slot] && activity.addr_va[slot] == program[2 + static_cast<size_t>(i)].vaddr()) {
+            issued.push_back(static_cast<uint64_t>(i));
+          }
+        }
+      }
+    });
+    if (!ok || !bench.idleFor(8)) {
+      return false;
+    }
+    bool youngest_first = issued.size() == 3 && issued[0] == 2 && issued[2] == 0;
+    orders_seen += youngest_first ? 1 : 0;
+    std::printf("[page_cross_youngest_first] round %d: three page-crossing %s issued %s\n", round,
+                stores ? "stores" : "loads", youngest_first ? "youngest first" : "in another order");
+  }
+  return finishMisalign(bench, env) &&
+         reachedMisalign(bench, orders_seen >= 10, "ten rounds issued youngest first");
+}
+
+// Split loads that hit in both halves, against the load-to-use latency of the interface
+bool testSplitHitLatency(Bench& bench, const TestOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  XlateEnv env(bench, options.seed);
+  buildLayout(env, 0x21);
+  env.attach();
+  if (!startDirected(bench, env, steadyCore(), L2Config(), WalkerConfig())) {
+    return false;
+  }
+  const uint64_t target = 4;
+  struct Kind {
+    const char* name;
+    uint64_t boundary;
+  };
+  const Kind kinds[] = {{"dword", kMegaVa + 0x2008}, {"line", kMegaVa + 0x2040}, {"page", fillerPage(4)}};
+  bool ok = true;
+  for (const Kind& kind : kinds) {
+    std::vector<ProgramOp> warm = {makeAccess(0, false, kind.boundary - 8, 8), makeAccess(1, false, kind.boundary, 8)};
+    if (!bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
+      return false;
+    }
+    std::vector<ProgramOp> program;
+    for (int n = 0; n < 32; ++n) {
+      int size = 2 << pick(rng, 3);
+      program.push_back(makeAccess(n, false, kind.boundary - 1 - pick(rng, static_cast<uint64_t>(size) - 1), size));
+    }
+    size_t first = bench.core().latencies().size();
+    if (!bench.runProgram(program, 20000) || !bench.idleFor(8)) {
+      return false;
+    }
+    const std::vector<uint64_t>& latencies = bench.core().latencies();
+    if (latencies.size() < first + program.size()) {
+      bench.fail(std::string("fewer split loads wrote back than were issued across a ") + kind.name);
+      return false;
+    }
+    uint64_t worst = *std::max_element(latencies.begin() + static_cast<long>(first), latencies.end());
+    uint64_t best = *std::min_element(latencies.begin() + static_cast<long>(first), latencies.end());
+    std::printf("MEASURE split_hit_latency_%s_cycles %lu target %lu\n", kind.name, static_cast<unsigned long>(worst),
+                static_cast<unsigned long>(target));
+    std::printf("[split_hit_latency] across a %s: %lu to %lu cycles\n", kind.name, static_cast<unsigned long>(best),
+                static_cast<unsigned long>(worst));
+    ok = ok && worst <= target;
+  }
+  if (!finishMisalign(bench, env)) {
+    return false;
+  }
+  if (!ok) {
+    bench.fail("a split load that hit in both halves took longer than " + std::to_string(target) + " cycles");
+  }
+  return !bench.failed();
+}
+
+}  // namespace
+
+const std::vector<TestEntry>& misalignTests() {
+  static const std::vector<TestEntry> tests = {
+      {"misalign_random", testMisalignRandom},
+      {"misalign_part_fault", testMisalignPartFault},
+      {"misalign_store_check", testMisalignStoreCheck},
+      {"misalign_evict_first", testMisalignEvictFirst},
+      {"page_cross_youngest_first", testPageCrossYoungestFirst},
+      {"split_hit_latency", testSplitHitLatency},
+  };
+  return tests;
+}
+
+}  // namespace rdl
