@@ -526,7 +526,7 @@ bool Bench::idleFor(uint64_t cycles) {
 // Touched doublewords are kept by physical address, so that the read-back can run without translation
 void Bench::noteTouched(const std::vector<ProgramOp>& program) {
   for (const ProgramOp& op : program) {
-    if (!core_->faultOf(op).exception) {
+    if (!op.sfence && !core_->faultOf(op).exception) {
       touched_.insert(ref_->physical(op.vaddr()) & ~7ull);
       touched_.insert(ref_->physical(op.vaddr() + static_cast<uint64_t>(op.size) - 1) & ~7ull);
     }

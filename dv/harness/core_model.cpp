@@ -56,7 +56,7 @@ int CoreModel::randomInt(int low, int high) { return std::uniform_int_distributi
 
 std::string CoreModel::describe(const Inst& inst) const {
   std::ostringstream out;
-  out << (inst.op.is_store ? "store" : "load") << " seq " << inst.op.seq << (inst.prog < 0 ? " (wrong path)" : "")
+  out << (inst.op.sfence ? "sfence.vma" : (inst.op.is_store ? "store" : "load")) << " seq " << inst.op.seq << (inst.prog < 0 ? " (wrong path)" : "")
       << " size " << inst.op.size << (inst.op.is_unsigned ? "u" : "") << " va " << hex(inst.op.vaddr()) << " rob "
       << int(inst.rob) << " " << (inst.op.is_store ? "sq " + std::to_string(inst.sq) : "lq " + std::to_string(inst.lq));
   return out.str();
@@ -103,7 +103,7 @@ CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
   if (sample.status.replay_valid && !status_stale) {
     size_t position = window_.size();
     for (size_t i = 0; i < window_.size(); ++i) {
-      if (!window_[i].op.is_store && window_[i].lq == sample.status.replay_index) {
+      if (!window_[i].op.is_store && !window_[i].op.sfence && window_[i].lq == sample.status.replay_index) {
         position = i;
         break;
       }
@@ -151,9 +151,12 @@ CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
 
   // Branch-style flush of real ops
   if (!flushed && !junk_flush_pending_ && junk_left_ == 0 && !window_.empty() && chance(config_.flush_prob)) {
-    size_t position = static_cast<size_t>(randomInt(0, static_cast<int>(window_.size()) - 1));
-    flushFrom(position, window_[position].prog, now, drive);
-    flushed = true;
+    int first = window_.front().committed ? 1 : 0;
+    if (first < static_cast<int>(window_.size())) {
+      size_t position = static_cast<size_t>(randomInt(first, static_cast<int>(window_.size()) - 1));
+      flushFrom(position, window_[position].prog, now, drive);
+      flushed = true;
+    }
   }
 
   // Ops dispatched with a flush are younger than it
@@ -222,6 +225,14 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
     return;
   }
 
+  if (inst.op.sfence) {
+    if (!inst.committed) {
+      error(now, describe(inst) + ": written back before its commit");
+    } else if (wb.data != 0) {
+      error(now, describe(inst) + ": writeback data " + hex(wb.data) + ", expected 0");
+    }
+    return;
+  }
   if (inst.op.is_store) {
     if (wb.data != 0) {
       error(now, describe(inst) + ": store writeback data " + hex(wb.data) + ", expected 0");
@@ -274,6 +285,34 @@ void CoreModel::retire(const CoreSample& sample, uint64_t now, CoreDrive& drive,
   }
   for (int slot = 0; slot < 2 && !window_.empty(); ++slot) {
     Inst& inst = window_.front();
+
+    // An SFENCE.VMA is committed by its retire, and nothing younger retires before its writeback
+    if (inst.op.sfence) {
+      if (inst.committed) {
+        if (!inst.wb_done || inst.wb_cycle >= now) {
+          break;
+        }
+        window_.pop_front();
+        ++stats_.sfences;
+        last_progress_ = now;
+        continue;
+      }
+      if (inst.prog < 0 || status_stale || !inst.addr_issued || !inst.data_issued || inst.data_cycle >= now ||
+          !lqOlder(inst.lq, sample.status.ready_index)) {
+        break;
+      }
+      RetireOp op;
+      op.lq_valid = true;
+      op.lq_index = inst.lq;
+      op.sq_valid = true;
+      op.sq_index = inst.sq;
+      drive.retire_valid[slot] = true;
+      drive.retire[slot] = op;
+      inst.committed = true;
+      inst.commit_cycle = now;
+      ++retired;
+      break;
+    }
     if (inst.prog < 0 || !inst.wb_done || inst.wb_cycle >= now || inst.wb.exception) {
       break;
     }
@@ -317,11 +356,11 @@ void CoreModel::flushFrom(size_t position, int64_t resume_prog, uint64_t now, Co
   flushed_tags_.clear();
   for (size_t i = position; i < window_.size(); ++i) {
     const Inst& inst = window_[i];
-    if (inst.op.is_store && !sq_found) {
+    if ((inst.op.is_store || inst.op.sfence) && !sq_found) {
       sq = inst.sq;
       sq_found = true;
     }
-    if (!inst.op.is_store && !lq_found) {
+    if ((!inst.op.is_store || inst.op.sfence) && !lq_found) {
       lq = inst.lq;
       lq_found = true;
     }
@@ -352,7 +391,12 @@ void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& driv
   int loads = 0;
   int stores = 0;
   for (const Inst& inst : window_) {
-    (inst.op.is_store ? stores : loads)++;
+    if (inst.op.sfence) {
+      ++loads;
+      ++stores;
+    } else {
+      (inst.op.is_store ? stores : loads)++;
+    }
   }
   if (loads + 2 > kLqDepth || stores + 2 > kSqDepth) {
     error(now, "dispatch ready with " + std::to_string(loads) + " loads and " + std::to_string(stores) +
@@ -392,10 +436,11 @@ void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& driv
     }
     inst.rob = rob_next_;
     rob_next_ = static_cast<uint8_t>((rob_next_ + 1) % kRobTags);
-    if (inst.op.is_store) {
+    if (inst.op.is_store || inst.op.sfence) {
       inst.sq = sq_tail_;
       sq_tail_ = sqAdd(sq_tail_, 1);
-    } else {
+    }
+    if (!inst.op.is_store || inst.op.sfence) {
       inst.lq = lq_tail_;
       lq_tail_ = lqAdd(lq_tail_, 1);
     }
@@ -411,6 +456,12 @@ void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& driv
     op.opcode.op = inst.op.is_store ? MEM_STORE : MEM_LOAD;
     op.opcode.size = static_cast<uint8_t>(sizeLog2(inst.op.size));
     op.opcode.is_unsigned = inst.op.is_unsigned;
+    if (inst.op.sfence) {
+      op.opcode.op = MEM_SFENCE;
+      op.opcode.size = 3;
+      op.opcode.is_unsigned = false;
+      op.opcode.fence_pred = static_cast<uint8_t>((inst.op.sfence_rs1 ? 1 : 0) | (inst.op.sfence_rs2 ? 2 : 0));
+    }
     drive.dispatch_valid[slot] = true;
 
     if (stats_.dispatched == 0) {
@@ -443,7 +494,7 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
         !chance(config_.issue_skip_prob)) {
       addr_ready.push_back(i);
     }
-    if (inst.op.is_store && !inst.data_issued && inst.data_earliest <= now &&
+    if ((inst.op.is_store || inst.op.sfence) && !inst.data_issued && inst.data_earliest <= now &&
         operandReady(inst, inst.op.dep_data, now) && !chance(config_.issue_skip_prob)) {
       data_ready.push_back(i);
     }
@@ -465,6 +516,9 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
     AddrIssue& addr = drive.addr[slot];
     addr.target = inst.op.is_store ? QUEUE_SQ : QUEUE_LQ;
     addr.index = inst.op.is_store ? inst.sq : inst.lq;
+    if (inst.op.sfence) {
+      addr.offset = 0;
+    }
     addr.base = inst.op.base;
     addr.offset = static_cast<uint16_t>(inst.op.offset & 0xfff);
     drive.addr_valid[slot] = true;

@@ -80,7 +80,12 @@ class CoreModel {
   // The context may change only while no op is in flight
   void setContext(const XlateCtx& ctx) { xlate_ = ctx; }
   const XlateCtx& context() const { return xlate_; }
-  Fault faultOf(const ProgramOp& op) const { return fault_source_ ? fault_source_(op) : RefModel::fault(op, xlate_); }
+  Fault faultOf(const ProgramOp& op) const {
+    if (op.sfence) {
+      return Fault();
+    }
+    return fault_source_ ? fault_source_(op) : RefModel::fault(op, xlate_);
+  }
   void setConfig(const CoreConfig& config) { config_ = config; }
   // A CSR write selected a predicted mode: loads may write back stale values from now on
   void notePredictedMode() { predicted_mode_seen_ = true; }
@@ -117,6 +122,7 @@ class CoreModel {
     uint64_t ready_low_cycles = 0;
     uint64_t flush_with_dispatch = 0;
     uint64_t stale_writebacks = 0;  // wrong writeback values, each later replayed
+    uint64_t sfences = 0;
   };
   const Stats& stats() const { return stats_; }
   void clearStats() { stats_ = Stats(); }
@@ -143,6 +149,8 @@ class CoreModel {
     Writeback wb;
     uint64_t wb_cycle = 0;
     bool wb_stale = false;
+    bool committed = false;
+    uint64_t commit_cycle = 0;
   };
 
   void error(uint64_t now, const std::string& text);

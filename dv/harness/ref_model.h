@@ -24,6 +24,10 @@ struct ProgramOp {
   bool has_value = false;
   int64_t dep_base = -1;
   int64_t dep_data = -1;
+  // SFENCE.VMA: base is rs1 and value is rs2, each flagged when the register is not x0
+  bool sfence = false;
+  bool sfence_rs1 = false;
+  bool sfence_rs2 = false;
 
   uint64_t vaddr() const { return base + static_cast<uint64_t>(static_cast<int64_t>(offset)); }
 };

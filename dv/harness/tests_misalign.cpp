@@ -492,7 +492,8 @@ bool testPageCrossYoungestFirst(Bench& bench, const TestOptions& options) {
          reachedMisalign(bench, orders_seen >= 10, "ten rounds issued youngest first");
 }
 
-// Split loads that hit in both halves, against the load-to-use latency of the interface
+// Split loads that hit in both halves. The interface gives five cycles when both parts lie in one page
+// and none for a page-crossing split, whose latency is only printed.
 bool testSplitHitLatency(Bench& bench, const TestOptions& options) {
   std::mt19937_64 rng(options.seed);
   XlateEnv env(bench, options.seed);
@@ -501,45 +502,53 @@ bool testSplitHitLatency(Bench& bench, const TestOptions& options) {
   if (!startDirected(bench, env, steadyCore(), L2Config(), WalkerConfig())) {
     return false;
   }
-  const uint64_t target = 4;
+  const uint64_t target = 5;
   struct Kind {
     const char* name;
     uint64_t boundary;
+    bool timed;
   };
-  const Kind kinds[] = {{"dword", kMegaVa + 0x2008}, {"line", kMegaVa + 0x2040}, {"page", fillerPage(4)}};
+  const Kind kinds[] = {
+      {"dword", kMegaVa + 0x2008, true}, {"line", kMegaVa + 0x2040, true}, {"page", fillerPage(4), false}};
   bool ok = true;
   for (const Kind& kind : kinds) {
     std::vector<ProgramOp> warm = {makeAccess(0, false, kind.boundary - 8, 8), makeAccess(1, false, kind.boundary, 8)};
     if (!bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
       return false;
     }
-    std::vector<ProgramOp> program;
-    for (int n = 0; n < 32; ++n) {
+
+    // One split load at a time, so that none waits behind another in its slot
+    uint64_t best = ~0ull;
+    uint64_t worst = 0;
+    for (int n = 0; n < 16; ++n) {
       int size = 2 << pick(rng, 3);
-      program.push_back(makeAccess(n, false, kind.boundary - 1 - pick(rng, static_cast<uint64_t>(size) - 1), size));
+      std::vector<ProgramOp> program = {
+          makeAccess(n, false, kind.boundary - 1 - pick(rng, static_cast<uint64_t>(size) - 1), size)};
+      size_t first = bench.core().latencies().size();
+      if (!bench.runProgram(program, 20000) || !bench.idleFor(4)) {
+        return false;
+      }
+      if (bench.core().latencies().size() != first + 1) {
+        bench.fail(std::string("split load across a ") + kind.name + " wrote back no value");
+        return false;
+      }
+      best = std::min(best, bench.core().latencies().back());
+      worst = std::max(worst, bench.core().latencies().back());
     }
-    size_t first = bench.core().latencies().size();
-    if (!bench.runProgram(program, 20000) || !bench.idleFor(8)) {
-      return false;
+    if (kind.timed) {
+      std::printf("MEASURE split_hit_latency_%s_cycles %lu target %lu\n", kind.name,
+                  static_cast<unsigned long>(worst), static_cast<unsigned long>(target));
+      ok = ok && best == target && worst == target;
     }
-    const std::vector<uint64_t>& latencies = bench.core().latencies();
-    if (latencies.size() < first + program.size()) {
-      bench.fail(std::string("fewer split loads wrote back than were issued across a ") + kind.name);
-      return false;
-    }
-    uint64_t worst = *std::max_element(latencies.begin() + static_cast<long>(first), latencies.end());
-    uint64_t best = *std::min_element(latencies.begin() + static_cast<long>(first), latencies.end());
-    std::printf("MEASURE split_hit_latency_%s_cycles %lu target %lu\n", kind.name, static_cast<unsigned long>(worst),
-                static_cast<unsigned long>(target));
     std::printf("[split_hit_latency] across a %s: %lu to %lu cycles\n", kind.name, static_cast<unsigned long>(best),
                 static_cast<unsigned long>(worst));
-    ok = ok && worst <= target;
   }
   if (!finishMisalign(bench, env)) {
     return false;
   }
   if (!ok) {
-    bench.fail("a split load that hit in both halves took longer than " + std::to_string(target) + " cycles");
+    bench.fail("a split load inside one page that hit in both halves did not write back after exactly " +
+               std::to_string(target) + " cycles");
   }
   return !bench.failed();
 }

@@ -548,13 +548,397 @@ bool testPmpRandom(Bench& bench, const TestOptions& options) {
          reachedXlate(bench, tally.causes[CAUSE_STORE_ACCESS] > 20, "20 store access faults");
 }
 
+
+// SFENCE.VMA layout: the table pool behind a 2 MB page, and 4 KB data pages
+constexpr uint64_t kTableVa = 0x0000000060000000ull;
+constexpr uint64_t kRemapVa = 0x0000000070000000ull;
+constexpr uint64_t kGlobalVa = 0x0000000070010000ull;
+constexpr uint64_t kWarmVa = 0x0000000070020000ull;
+constexpr uint64_t kSfenceFrames = 0x150000000ull;
+constexpr uint16_t kSfenceAsid = 0x31;
+constexpr uint16_t kOtherAsid = 0x32;
+
+uint64_t vpnOf(uint64_t va) { return (va >> kPageShift) & ((1ull << 36) - 1); }
+uint64_t sfenceFrame(int index) { return (kSfenceFrames >> kPageShift) + static_cast<uint64_t>(index) * 3; }
+
+ProgramOp access(int64_t seq, bool is_store, uint64_t va, int size, uint64_t value = 0) {
+  ProgramOp op;
+  op.seq = seq;
+  op.pc = 0x80008000ull + static_cast<uint64_t>(seq) * 4;
+  op.is_store = is_store;
+  op.size = size;
+  op.offset = static_cast<int32_t>((seq * 24) % 2048) - 1024;
+  op.base = va - static_cast<uint64_t>(static_cast<int64_t>(op.offset));
+  op.value = value;
+  return op;
+}
+
+ProgramOp sfenceOp(int64_t seq, bool rs1_given, uint64_t rs1, bool rs2_given, uint64_t rs2) {
+  ProgramOp op;
+  op.seq = seq;
+  op.pc = 0x80008000ull + static_cast<uint64_t>(seq) * 4;
+  op.sfence = true;
+  op.sfence_rs1 = rs1_given;
+  op.sfence_rs2 = rs2_given;
+  op.base = rs1_given ? rs1 : 0;
+  op.value = rs2_given ? rs2 : 0;
+  return op;
+}
+
+bool startSfence(Bench& bench, XlateEnv& env, const CoreConfig& core, const WalkerConfig& walker) {
+  PageTables& tables = env.space(kSfenceAsid, SATP_SV39);
+  env.space(kOtherAsid, SATP_SV39);
+  uint64_t rw = kPteR | kPteW | kPteA | kPteD;
+  env.map(Mapping{kTableVa, kTablePoolBase >> kPageShift, 1, rw, kSfenceAsid});
+  env.map(Mapping{kRemapVa, sfenceFrame(0), 0, rw, kSfenceAsid});
+  env.map(Mapping{kWarmVa, sfenceFrame(8), 0, rw, kSfenceAsid});
+  env.mapGlobal(Mapping{kGlobalVa, sfenceFrame(9), 0, rw, 0});
+  env.map(Mapping{kRemapVa, sfenceFrame(10), 0, rw, kOtherAsid});
+  env.attach();
+  env.model().setCaching(false);
+  (void)tables;
+  bench.core().setConfig(core);
+  bench.l2().setConfig(L2Config());
+  env.walker().setConfig(walker);
+  bench.reset(5);
+  for (int i = 0; i < 200 && bench.firstReadyCycle() == 0; ++i) {
+    bench.tick();
+  }
+  return env.openPmp() && env.enter(PRIV_SUPERVISOR, SATP_SV39, kSfenceAsid, false, false);
+}
+
+// VA of the leaf PTE of a page, through the 2 MB window over the table pool
+uint64_t pteVa(XlateEnv& env, uint64_t va) {
+  uint64_t pa = env.space(kSfenceAsid, SATP_SV39).pteAddress(va, 0);
+  return kTableVa + (pa - kTablePoolBase);
+}
+
+// A store rewrites a PTE, SFENCE.VMA follows, and loads and stores to the remapped page have their
+// operands ready at once, in each operand form that covers the page
+bool testSfenceRemap(Bench& bench, const TestOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  XlateEnv env(bench, options.seed);
+  if (!startSfence(bench, env, steadyCore(), WalkerConfig())) {
+    return false;
+  }
+  uint64_t pte_va = pteVa(env, kRemapVa);
+  std::vector<ProgramOp> warm = {access(0, false, kRemapVa, 8), access(1, false, pte_va, 8)};
+  if (!bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
+    return false;
+  }
+  int walked = 0;
+  const int rounds = 12;
+  for (int round = 0; round < rounds && !bench.failed(); ++round) {
+    bool rs1 = (round & 1) != 0;
+    bool rs2 = (round & 2) != 0;
+    int frame = (round + 1) % 4;
+    uint64_t offset = pick(rng, 64) * 8;
+    std::vector<ProgramOp> program;
+    program.push_back(access(0, true, pte_va, 8, makePte(sfenceFrame(frame), kPteV | kPteR | kPteW | kPteA | kPteD)));
+    program.push_back(sfenceOp(1, rs1, kRemapVa + pick(rng, 4096), rs2, kSfenceAsid | (rng() & ~0xffffull)));
+    program.push_back(access(2, false, kRemapVa + offset, 8));
+    program.push_back(access(3, true, kRemapVa + offset + 8, 4, rng()));
+    program.push_back(access(4, false, kRemapVa + offset + 8, 8));
+    program.push_back(access(5, false, kRemapVa + 0x800 + offset, 8));
+    uint64_t walks = env.walker().walksOf(vpnOf(kRemapVa));
+    if (!bench.runProgram(program, 20000) || !bench.idleFor(8)) {
+      return false;
+    }
+    bool fresh = env.walker().walksOf(vpnOf(kRemapVa)) > walks;
+    walked += fresh ? 1 : 0;
+    std::printf("[sfence_remap] round %d: rs1 %s, rs2 %s, page moved to frame %d, %s\n", round,
+                rs1 ? "given" : "x0", rs2 ? "given" : "x0", frame, fresh ? "walked again" : "no walk");
+  }
+  if (!finishTranslated(bench, env)) {
+    return false;
+  }
+  if (walked != rounds) {
+    bench.fail(std::to_string(rounds - walked) + " rounds used the page without a walk after SFENCE.VMA");
+  }
+  return reachedXlate(bench, bench.core().stats().sfences == static_cast<uint64_t>(rounds), "every SFENCE.VMA retired");
+}
+
+// Each operand form of SFENCE.VMA against a global and a non-global page. With three pages in use the
+// DTLB never replaces an entry, so a page walks again exactly when the form removes its entry.
+bool testSfenceForms(Bench& bench, const TestOptions& options) {
+  XlateEnv env(bench, options.seed);
+  if (!startSfence(bench, env, steadyCore(), WalkerConfig())) {
+    return false;
+  }
+  struct Form {
+    const char* name;
+    bool rs1;
+    uint64_t page;
+    bool rs2;
+    uint16_t asid;
+    bool global_walks;
+    bool local_walks;
+  };
+  const Form forms[] = {
+      {"x0, x0", false, 0, false, 0, true, true},
+      {"local page, x0", true, kRemapVa, false, 0, false, true},
+      {"global page, x0", true, kGlobalVa, false, 0, true, false},
+      {"x0, own asid", false, 0, true, kSfenceAsid, false, true},
+      {"x0, other asid", false, 0, true, kOtherAsid, false, false},
+      {"local page, own asid", true, kRemapVa, true, kSfenceAsid, false, true},
+      {"global page, own asid", true, kGlobalVa, true, kSfenceAsid, false, false},
+      {"local page, other asid", true, kRemapVa, true, kOtherAsid, false, false},
+      {"other page, x0", true, kWarmVa, false, 0, false, false},
+  };
+  int checked = 0;
+  for (const Form& form : forms) {
+    std::vector<ProgramOp> warm = {access(0, false, kGlobalVa + 0x40, 8), access(1, false, kRemapVa + 0x40, 8),
+                                   access(2, false, kWarmVa + 0x40, 8)};
+    if (!bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
+      return false;
+    }
+    uint64_t global_before = env.walker().walksOf(vpnOf(kGlobalVa));
+    uint64_t local_before = env.walker().walksOf(vpnOf(kRemapVa));
+    std::vector<ProgramOp> fence = {sfenceOp(0, form.rs1, form.page + 0x123, form.rs2, form.asid)};
+    std::vector<ProgramOp> after = {access(0, false, kGlobalVa + 0x80, 8), access(1, false, kRemapVa + 0x80, 8)};
+    if (!bench.runProgram(fence, 20000) || !bench.idleFor(8) || !bench.runProgram(after, 20000) ||
+        !bench.idleFor(8)) {
+      return false;
+    }
+    bool global_walked = env.walker().walksOf(vpnOf(kGlobalVa)) > global_before;
+    bool local_walked = env.walker().walksOf(vpnOf(kRemapVa)) > local_before;
+    std::printf("[sfence_forms] %s: global page %s, local page %s\n", form.name,
+                global_walked ? "walked" : "kept", local_walked ? "walked" : "kept");
+    if (global_walked != form.global_walks || local_walked != form.local_walks) {
+      bench.fail(std::string("SFENCE.VMA ") + form.name + ": global page " + (global_walked ? "walked" : "kept") +
+                 " and local page " + (local_walked ? "walked" : "kept") + ", expected " +
+                 (form.global_walks ? "walked" : "kept") + " and " + (form.local_walks ? "walked" : "kept"));
+      return false;
+    }
+    ++checked;
+  }
+  return finishTranslated(bench, env) && reachedXlate(bench, checked == 9, "all nine forms");
+}
+
+// SFENCE.VMA while a walk is in flight. A wrong-path load starts a slow walk that reads the old PTE, a store
+// rewrites the PTE, and SFENCE.VMA must drop that walk, so the next load walks again and sees the new page.
+bool testSfenceWalkInFlight(Bench& bench, const TestOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  XlateEnv env(bench, options.seed);
+  CoreConfig core = steadyCore();
+  WalkerConfig walker;
+  walker.min_latency = 150;
+  walker.max_latency = 160;
+  walker.req_ready_prob = 1.0;
+  walker.walk_at_request = true;
+  if (!startSfence(bench, env, core, walker)) {
+    return false;
+  }
+  uint64_t pte_va = pteVa(env, kRemapVa);
+  std::vector<ProgramOp> warm = {access(0, false, kWarmVa, 8), access(1, false, pte_va, 8)};
+  if (!bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
+    return false;
+  }
+
+  int in_flight = 0;
+  for (int round = 0; round < 8 && !bench.failed(); ++round) {
+    // Empty the DTLB of the page, then let a wrong-path load to it start the walk
+    std::vector<ProgramOp> drop = {sfenceOp(0, true, kRemapVa, false, 0)};
+    if (!bench.runProgram(drop, 20000) || !bench.idleFor(300)) {
+      return false;
+    }
+    auto calls = std::make_shared<int>(0);
+    bench.core().setJunkSource([calls]() {
+      return access(-1, false, (*calls)++ == 0 ? kRemapVa + 0x100 : kWarmVa + 0x100, 8);
+    });
+    CoreConfig wrong = core;
+    wrong.wrong_path_prob = 1.0;
+    wrong.wrong_path_max = 1;
+    bench.core().setConfig(wrong);
+
+    int frame = (round + 1) % 4;
+    std::vector<ProgramOp> program;
+    program.push_back(access(0, true, pte_va, 8, makePte(sfenceFrame(frame), kPteV | kPteR | kPteW | kPteA | kPteD)));
+    program.push_back(sfenceOp(1, false, 0, false, 0));
+    program.push_back(access(2, false, kRemapVa + 0x100, 8));
+    program.push_back(access(3, false, kRemapVa + 0x900, 8));
+    uint64_t walks = env.walker().walksOf(vpnOf(kRemapVa));
+    bool busy_at_commit = false;
+    bench.noteTouched(program);
+    bench.core().setProgram(&program);
+    uint64_t start = bench.now();
+    uint64_t sfences = bench.core().stats().sfences;
+    while (!bench.core().done() && !bench.failed()) {
+      bench.tick();
+      Bits retire = fromPort(bench.top().core_lsu_retire_i, 2 * RetireOp::kWidth);
+      for (int slot = 0; slot < 2; ++slot) {
+        Unpacker fields(retire.slice(slot * RetireOp::kWidth, RetireOp::kWidth));
+        bool lq_valid = fields.field(1) != 0;
+        fields.field(6);
+        bool sq_valid = fields.field(1) != 0;
+        if (((bench.top().core_lsu_retire_valid_i >> slot) & 1) && lq_valid && sq_valid && env.walker().busy()) {
+          busy_at_commit = true;
+        }
+      }
+      if (bench.now() - start > 20000) {
+        bench.fail("cycle limit reached");
+      }
+    }
+    bench.core().setJunkSource(nullptr);
+    bench.core().setConfig(core);
+    if (bench.failed() || !bench.idleFor(300)) {
+      return false;
+    }
+    uint64_t count = env.walker().walksOf(vpnOf(kRemapVa)) - walks;
+    in_flight += busy_at_commit && count >= 2 ? 1 : 0;
+    std::printf("[sfence_walk_in_flight] round %d: walk %s at the commit, %lu walks of the page, %lu SFENCE.VMA\n",
+                round, busy_at_commit ? "in flight" : "not in flight", static_cast<unsigned long>(count),
+                static_cast<unsigned long>(bench.core().stats().sfences - sfences));
+  }
+  return finishTranslated(bench, env) &&
+         reachedXlate(bench, in_flight >= 2, "two rounds with the wrong-path walk in flight at the SFENCE.VMA commit");
+}
+
+
+// The reference translation and PMP against cases worked out by hand from the interface rules
+bool testXlateModel(Bench& bench, const TestOptions& options) {
+  XlateEnv env(bench, options.seed);
+  Memory& memory = bench.l2().memory();
+  (void)memory;
+  uint64_t rwad = kPteR | kPteW | kPteA | kPteD;
+  env.space(1, SATP_SV39);
+  env.map(Mapping{0x1000, 0x12345, 0, rwad, 1});
+  env.map(Mapping{0x40200000, 0x80400, 1, rwad, 1});
+  env.map(Mapping{0x80000000, 0x40000, 2, rwad, 1});
+  env.map(Mapping{0x3000, 0x300, 0, rwad | kPteU, 1});
+  env.map(Mapping{0x4000, 0x400, 0, kPteX | kPteA, 1});
+  env.map(Mapping{0x5000, 0x500, 0, kPteR | kPteA | kPteD, 1});
+  env.map(Mapping{0x6000, 0x600, 0, kPteR | kPteW | kPteD, 1});
+  env.map(Mapping{0x7000, 0x700, 0, kPteR | kPteW | kPteA, 1});
+  env.map(Mapping{0x8000, 0x10000000, 0, rwad, 1});
+  env.map(Mapping{0x40400000, 0x800 | 0x3, 1, rwad, 1});
+  env.space(2, SATP_SV48);
+  env.map(Mapping{0x0000008000000000ull, 0x8000000, 3, rwad, 2});
+  env.attach();
+  bench.reset(5);
+  XlateModel& model = env.model();
+  PmpModel& pmp = model.pmp();
+
+  int failures = 0;
+  auto expect = [&](const char* what, const Fault& fault, bool exception, uint8_t cause, uint64_t tval) {
+    bool good = fault.exception == exception && (!exception || (fault.cause == cause && fault.tval == tval));
+    if (!good) {
+      ++failures;
+      std::printf("[xlate_model] %s: exception %d cause %d tval 0x%lx, expected %d cause %d tval 0x%lx\n", what,
+                  fault.exception, fault.cause, static_cast<unsigned long>(fault.tval), exception, cause,
+                  static_cast<unsigned long>(tval));
+    }
+  };
+  auto expectPa = [&](const char* what, uint64_t va, uint64_t pa) {
+    PartOutcome part = model.part(va, 1, Access::kLoad);
+    if (part.fault || part.pa != pa) {
+      ++failures;
+      std::printf("[xlate_model] %s: pa 0x%lx fault %d, expected 0x%lx\n", what, static_cast<unsigned long>(part.pa),
+                  part.fault, static_cast<unsigned long>(pa));
+    }
+  };
+  auto write = [&](uint16_t addr, uint64_t value) {
+    CsrReq req;
+    req.write = true;
+    req.addr = addr;
+    req.wdata = value;
+    return pmp.access(req);
+  };
+
+  // No PMP entry: machine mode passes, supervisor and user fail
+  model.setContext(XlateCtx{PRIV_MACHINE, SATP_BARE, 0, false, false}, 0);
+  expect("M bare, no entry", model.access(0x80000000, 8, Access::kLoad, false), false, 0, 0);
+  expect("M bare, above 2^40", model.access(0x10000000000ull, 8, Access::kStore, false), true, 7, 0x10000000000ull);
+  model.setContext(XlateCtx{PRIV_SUPERVISOR, SATP_BARE, 0, false, false}, 0);
+  expect("S bare, no entry", model.access(0x80000000, 4, Access::kLoad, false), true, 5, 0x80000000);
+
+  // Entry 15 opens everything
+  write(0x3BF, (1ull << 38) - 1);
+  write(0x3A2, 0x1full << 56);
+  model.setContext(XlateCtx{PRIV_SUPERVISOR, SATP_SV39, 1, false, false}, env.space(1, SATP_SV39).rootPpn());
+  expectPa("4 KB page", 0x1008, 0x12345008);
+  expectPa("2 MB page", 0x40212345, 0x80412345);
+  expectPa("1 GB page", 0x8abcdef0, 0x4abcdef0);
+  expect("non-canonical", model.access(0x0000004000000000ull, 8, Access::kLoad, false), true, 13,
+         0x0000004000000000ull);
+  expect("unmapped store", model.access(0x2000, 8, Access::kStore, false), true, 15, 0x2000);
+  expect("user page from S without SUM", model.access(0x3000, 8, Access::kLoad, false), true, 13, 0x3000);
+  expect("execute-only load", model.access(0x4000, 8, Access::kLoad, false), true, 13, 0x4000);
+  expect("read-only store", model.access(0x5000, 8, Access::kStore, false), true, 15, 0x5000);
+  expect("read-only load", model.access(0x5000, 8, Access::kLoad, false), false, 0, 0);
+  expect("A clear load", model.access(0x6000, 8, Access::kLoad, false), true, 13, 0x6000);
+  expect("D clear store", model.access(0x7000, 8, Access::kStore, false), true, 15, 0x7000);
+  expect("D clear load", model.access(0x7000, 8, Access::kLoad, false), false, 0, 0);
+  expect("D clear AMO", model.access(0x7000, 8, Access::kAmo, true), true, 15, 0x7000);
+  expect("leaf above 2^40", model.access(0x8000, 8, Access::kLoad, false), true, 5, 0x8000);
+  expect("misaligned 2 MB leaf", model.access(0x40400010, 8, Access::kLoad, false), true, 13, 0x40400010);
+  expect("split, second part unmapped", model.access(0x1ffc, 8, Access::kLoad, false), true, 13, 0x2000);
+  expect("split, first part unmapped", model.access(0x0ffe, 4, Access::kStore, false), true, 15, 0x0ffe);
+  expect("split inside a page", model.access(0x1006, 4, Access::kStore, false), false, 0, 0);
+  expect("misaligned AMO", model.access(0x1004, 8, Access::kAmo, true), true, 6, 0x1004);
+  expect("misaligned LR", model.access(0x1002, 4, Access::kLoad, true), true, 4, 0x1002);
+  model.setContext(XlateCtx{PRIV_SUPERVISOR, SATP_SV39, 1, true, true}, env.space(1, SATP_SV39).rootPpn());
+  expect("user page from S with SUM", model.access(0x3000, 8, Access::kStore, false), false, 0, 0);
+  expect("execute-only load with MXR", model.access(0x4000, 8, Access::kLoad, false), false, 0, 0);
+  model.setContext(XlateCtx{PRIV_USER, SATP_SV39, 1, false, false}, env.space(1, SATP_SV39).rootPpn());
+  expect("supervisor page from U", model.access(0x1000, 8, Access::kLoad, false), true, 13, 0x1000);
+  expect("user page from U", model.access(0x3000, 8, Access::kLoad, false), false, 0, 0);
+  model.setContext(XlateCtx{PRIV_SUPERVISOR, SATP_SV48, 2, false, false}, env.space(2, SATP_SV48).rootPpn());
+  expectPa("512 GB page", 0x0000008123456789ull, 0x8123456789ull);
+  expect("Sv48 non-canonical", model.access(0x0000800000000000ull, 1, Access::kLoad, false), true, 13,
+         0x0000800000000000ull);
+
+  // PMP: a locked read-only 4 KB region, a TOR region behind it, lowest entry wins
+  write(0x3B0, (0x80000000ull >> 2) | 0x1ff);
+  write(0x3B1, 0x80001000ull >> 2);
+  write(0x3B2, 0x80003000ull >> 2);
+  write(0x3A0, 0x99ull | (0x12ull << 8) | (0x09ull << 16));
+  if (pmp.readCfg(0x3A0) != (0x99ull | (0x09ull << 16))) {
+    ++failures;
+    std::printf("[xlate_model] pmpcfg0 reads 0x%lx after NA4 and W without R\n",
+                static_cast<unsigned long>(pmp.readCfg(0x3A0)));
+  }
+  write(0x3A0, 0x090000);
+  write(0x3B0, 0x12345);
+  if (pmp.readAddr(0) != ((0x80000000ull >> 2) | 0x1ff) || (pmp.readCfg(0x3A0) & 0xff) != 0x99) {
+    ++failures;
+    std::printf("[xlate_model] locked entry 0 changed by a write\n");
+  }
+  if (pmp.readAddr(1) != (0x80001000ull >> 2)) {
+    ++failures;
+    std::printf("[xlate_model] pmpaddr1 reads 0x%lx\n", static_cast<unsigned long>(pmp.readAddr(1)));
+  }
+  model.setContext(XlateCtx{PRIV_MACHINE, SATP_BARE, 0, false, false}, 0);
+  expect("M load, locked read-only", model.access(0x80000ff8, 8, Access::kLoad, false), false, 0, 0);
+  expect("M store, locked read-only", model.access(0x80000ff8, 8, Access::kStore, false), true, 7, 0x80000ff8);
+  expect("M store, unlocked TOR without W", model.access(0x80001000, 8, Access::kStore, false), false, 0, 0);
+  model.setContext(XlateCtx{PRIV_USER, SATP_BARE, 0, false, false}, 0);
+  expect("U store, TOR without W", model.access(0x80001000, 8, Access::kStore, false), true, 7, 0x80001000);
+  expect("U load, TOR read", model.access(0x80002ff8, 8, Access::kLoad, false), false, 0, 0);
+  expect("U store, NAPOT RW", model.access(0x80004000, 8, Access::kStore, false), false, 0, 0);
+  expect("U split load, both parts readable", model.access(0x80000ffc, 8, Access::kLoad, false), false, 0, 0);
+  model.setContext(XlateCtx{PRIV_MACHINE, SATP_BARE, 0, false, false}, 0);
+  expect("M split store, second part locked", model.access(0x7ffffffc, 8, Access::kStore, false), true, 7,
+         0x80000000);
+
+  std::printf("[xlate_model] %d cases differ from the worked examples\n", failures);
+  if (failures != 0) {
+    bench.fail(std::to_string(failures) + " translation or PMP model cases differ from the worked examples");
+  }
+  return !bench.failed();
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& xlateTests() {
   static const std::vector<TestEntry> tests = {
+      {"xlate_model", testXlateModel},
       {"rand_sv39", testRandSv39},
       {"rand_sv48", testRandSv48},
       {"pmp_random", testPmpRandom},
+      {"sfence_remap", testSfenceRemap},
+      {"sfence_forms", testSfenceForms},
+      {"sfence_walk_in_flight", testSfenceWalkInFlight},
   };
   return tests;
 }

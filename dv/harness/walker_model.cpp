@@ -97,7 +97,12 @@ void PageTables::mapLeaf(uint64_t va, uint64_t ppn, int level, uint64_t flags) {
       table = ptePpn(pte) << kPageShift;
     }
   }
-  memory_.writeDouble(table + ((vpn >> (9 * level)) & 0x1ff) * 8, makePte(ppn, flags | kPteV));
+  uint64_t address = table + ((vpn >> (9 * level)) & 0x1ff) * 8;
+  uint64_t old = memory_.readDouble(address);
+  if ((old & kPteV) != 0 && (old & (kPteR | kPteX)) == 0) {
+    throw std::runtime_error("leaf at " + hex(va) + " would replace a table pointer");
+  }
+  memory_.writeDouble(address, makePte(ppn, flags | kPteV));
 }
 
 uint64_t PageTables::pteAddress(uint64_t va, int level) const {
@@ -133,8 +138,9 @@ WalkerDrive WalkerModel::drive(uint64_t now) {
 
   // Answer the oldest walk once its latency has passed
   if (!pending_.empty() && pending_.front().due <= now) {
-    const WalkReq& req = pending_.front().req;
-    WalkResult walk = walkTables(memory_, root_ppn_, modeLevels(mode_), req.vpn, pmp_);
+    const Pending& front = pending_.front();
+    WalkResult walk =
+        front.walked ? front.result : walkTables(memory_, root_ppn_, modeLevels(mode_), front.req.vpn, pmp_);
     out.resp_valid = true;
     out.resp.level = static_cast<uint8_t>(walk.level);
     out.resp.pte = walk.pte;
@@ -180,7 +186,12 @@ void WalkerModel::edge(bool req_valid, const WalkReq& req, const WalkerDrive& gi
   walk.req = req;
   int latency = std::uniform_int_distribution<int>(config_.min_latency, config_.max_latency)(rng_);
   walk.due = now + static_cast<uint64_t>(latency);
+  if (config_.walk_at_request) {
+    walk.walked = true;
+    walk.result = walkTables(memory_, root_ppn_, modeLevels(mode_), req.vpn, pmp_);
+  }
   pending_.push_back(walk);
+  ++vpn_walks_[req.vpn];
   max_outstanding_ = std::max<uint64_t>(max_outstanding_, pending_.size());
   ++walks_;
   last_request_cycle_ = now;

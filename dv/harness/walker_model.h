@@ -81,6 +81,8 @@ struct WalkerConfig {
   double req_ready_prob = 0.6;
   int min_latency = 2;
   int max_latency = 24;
+  // Read the tables when the request is taken rather than when the response is sent
+  bool walk_at_request = false;
 };
 
 struct WalkerDrive {
@@ -112,6 +114,10 @@ class WalkerModel {
   uint64_t heldCycles() const { return held_cycles_; }
   uint64_t maxOutstanding() const { return max_outstanding_; }
   const std::map<int, uint64_t>& leafLevels() const { return leaf_levels_; }
+  uint64_t walksOf(uint64_t vpn) const {
+    auto it = vpn_walks_.find(vpn);
+    return it == vpn_walks_.end() ? 0 : it->second;
+  }
   uint64_t lastRequestCycle() const { return last_request_cycle_; }
   uint64_t lastResponseCycle() const { return last_response_cycle_; }
   bool busy() const { return !pending_.empty(); }
@@ -120,6 +126,8 @@ class WalkerModel {
   struct Pending {
     WalkReq req;
     uint64_t due = 0;
+    bool walked = false;
+    WalkResult result;
   };
 
   const Memory& memory_;
@@ -139,6 +147,7 @@ class WalkerModel {
   uint64_t last_request_cycle_ = 0;
   uint64_t last_response_cycle_ = 0;
   std::map<int, uint64_t> leaf_levels_;
+  std::map<uint64_t, uint64_t> vpn_walks_;
   std::vector<std::string> errors_;
 };
 
