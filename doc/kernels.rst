@@ -443,6 +443,41 @@ marked ``sc_fail``. An AMO is checked like a load for its old value, and then
 the new value is computed again from the old value and ``rs2``, compared with
 ``wdata`` and stored.
 
+Translated runs
+---------------
+
+Spike runs every kernel bare, and the testbench moves the kernel to a new
+place when it runs the trace under Sv39 and under Sv48. Every 4 KB page that
+the trace touches gets a new virtual and a new physical address. The pages
+are dealt in address order to three regions in turn: a 1 GB page, a 2 MB
+page and a region of single 4 KB pages. In the two superpages a page keeps
+its offset inside the superpage, and the 4 KB pages are scattered over 16 MB
+of virtual space and 16 MB of physical frames. The Sv39 run uses a 2 MB page
+in the upper half of the address space. The memory image is moved with the
+pages, and every op keeps its offset while its base is moved, so the values
+in the trace stay the expected ones. The run is in user mode under Sv39 and
+in supervisor mode under Sv48, with every page readable, writable and with A
+and D set, and PMP entry 15 granting everything.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Command
+     - Result
+   * - ``make test-kernels-xlate``
+     - Runs every trace under Sv39 and Sv48 in basic predictor mode. Each run
+       prints ``TEST top.kernel_<name>_sv39`` or ``_sv48``.
+   * - ``build/dv/obj/rdl_tb kernel --trace build/kernels/quicksort.trace --name quicksort --xlate sv48``
+     - One translated run by hand.
+
+The walker model of the testbench serves the walks from tables that it
+builds at run time (see :doc:`verification`). A run fails unless walks ended
+in 4 KB, 2 MB and 1 GB leaves. At the end the context returns to machine
+mode and every touched doubleword is read back at its physical address, so
+a translation that is wrong but consistent for the kernel itself is caught
+there.
+
 Adding a kernel
 ---------------
 

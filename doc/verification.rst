@@ -66,8 +66,16 @@ Harness structure
      - program-order memory, exceptions, load extension
    * - ``program.h``, ``program.cpp``
      - random op generator and kernel trace reader
+   * - ``walker_model.h``, ``walker_model.cpp``
+     - page table builder, table walk and the walker on the walker port
+   * - ``xlate_model.h``, ``xlate_model.cpp``
+     - reference translation, permission checks and the PMP registers and checks
+   * - ``xlate_env.h``, ``xlate_env.cpp``
+     - address spaces of one test, context changes, and the remapping of kernel traces
    * - ``tests.h``, ``tests.cpp``, ``main.cpp``
      - the tests and the command line
+   * - ``tests_xlate.cpp``, ``tests_misalign.cpp``
+     - translation, PMP, SFENCE.VMA and misaligned access tests
 
 Each cycle the bench samples every output, lets the models compute the inputs, applies them and evaluates the design once more before the clock edge. If any output changes at that point, the test fails, because every output must come from a register. The bench also checks every cycle that:
 
@@ -93,7 +101,11 @@ The model flushes in four ways:
 
 ROB tags are reused after a flush, as a real core would do, and half of the flushes come with a dispatch in the same cycle. A writeback in the cycle after a flush that names a discarded tag is ignored.
 
-The core model reports an error for a writeback that names no live op, a second writeback, a writeback before the address was issued, a wrong exception, cause or ``tval``, a store writeback with non-zero data, a load value that differs from the reference model, dispatch ready while more ops are in flight than two more could fit, and any walker request.
+An SFENCE.VMA takes an LQ and an SQ entry. Its ``rs1`` value is issued as the address and its ``rs2`` value as the data. The core model commits it by a retire that names both entries, once it is the oldest op, its LQ pointer is older than ``ready_index`` and its data was issued a cycle earlier. Nothing younger retires until it has written back, and a writeback before the commit is an error. A branch-style flush never discards a committed op.
+
+The translation context is driven from the core model and changes only while no op is in flight. A test that translates gives the core model the exceptions of the reference translation instead of the Bare rules.
+
+The core model reports an error for a writeback that names no live op, a second writeback, a writeback before the address was issued, a wrong exception, cause or ``tval``, a store writeback with non-zero data, a load value that differs from the reference model, dispatch ready while more ops are in flight than two more could fit, and a walker request while the context does not translate.
 
 Reference model
 ---------------
@@ -101,6 +113,8 @@ Reference model
 The reference model keeps the committed memory image. A store enters it when it retires. The expected value of a load at its writeback is the committed image overlaid with every older store still in flight, in program order, including wrong-path stores that are older than the load. It is sign- or zero-extended from the load size. Loads younger than an op that will trap are not checked at writeback, because they are discarded. At retire, every load is checked again against the committed image alone, which is the rule that each load byte equals the youngest older store to that byte or memory. A kernel load is also compared with the value Spike computed.
 
 Exceptions follow the interface: an access that crosses an 8-byte boundary is misaligned (cause 4 or 6), and in Bare mode an address with any of bits 63:40 set is an access fault (cause 5 or 7). The ``tval`` is the full virtual address.
+
+A test that translates attaches the reference translation. The reference model then keeps its image by physical address, and each byte of a load or store is translated through the page tables in the committed image, so synonyms and pages that cross are handled byte by byte. Exceptions then follow the translation rules of the interface: an access that crosses an 8-byte boundary is split into two parts, each part is translated and checked against PMP on its own, and the first part that faults gives the cause and the ``tval`` (the access address for part 0, the next doubleword for part 1). The read-back at the end runs in machine mode without translation, at the physical addresses of every touched doubleword.
 
 At the end of every test the bench waits until the LSU and the L2 are idle and checks that the tail outputs equal the core model's tails. It then reads back every touched doubleword with 8-byte loads. Most random tests then evict every line by loading 16 distinct lines into each of the 64 sets, and compare every written byte in the L2 memory with the reference image. This shows that every committed store reached the cache exactly once and in program order, and that every dirty line left with the right data.
 
@@ -258,15 +272,74 @@ The cases of :doc:`design_review` that can be run in this release have directed 
      - GetM after a silent eviction from S, and GetM from S
      - ``top.getm_after_silent_evict``
 
+Translation, PMP and misaligned access tests
+--------------------------------------------
+
+These tests build their own address spaces. The page tables are written into the memory behind the L2 before the reset, from a pool of 4 KB frames at physical ``0x0100_0000``, and the walker model on the walker port walks them in the committed image of the reference model. It takes a request only when ready is high, which is drawn at random (60 % by default), answers each walk after 2 to 24 cycles, reads every PTE as a supervisor load under PMP, and reports the page and access faults of the interface. It fails a test on a request that is withdrawn or changed while not taken, on a second request before the response to the first, and on any request while the context does not translate. The PMP registers are modelled behind the CSR port as the interface specifies them, and every CSR response is checked against that model. Supervisor and user mode need a PMP entry, so each test first makes entry 15 grant everything. All tests in this section except ``xlate_model`` fail on the current design, which does not translate (see ``dv/tests/known_failures_xlate.txt``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``xlate_model``
+     - the reference translation and PMP against cases worked out by hand, without the design: every page size including the 512 GB Sv48 leaf, a table pointer beyond 2\ :sup:`40`, each permission, A and D rule, SUM, MXR, non-canonical addresses, leaves above 2\ :sup:`40`, misaligned superpages, split accesses faulting in either part, misaligned atomics, and PMP write legalization, locking, TOR and NAPOT regions and the machine-mode rules
+   * - ``rand_sv39``, ``rand_sv48``
+     - three address spaces that map the same virtual pages to their own frames with their own flags, plus global pages. Each space has 42 pages of 4 KB, five of 2 MB and two of 1 GB (and one of 512 GB under Sv48), more than the DTLB holds. Pages are drawn with random R, W, X and U bits, some with A or D clear, some mapped twice (synonyms) and some with a leaf beyond the physical address width. Ten phases of 400 random ops each switch ASID, privilege, SUM and MXR between phases, with ops to unmapped and non-canonical addresses, branch-style flushes and wrong-path ops. The test must see walks ending at every level, 100 walks, load and store page faults, access faults from wide leaves, a load under MXR, a supervisor access to a user page, two address spaces and a held walk request.
+   * - ``pmp_random``
+     - three rounds of 16 random PMP entries (OFF, TOR and NAPOT over 128 KB at the 8-byte granule, a quarter locked), written through the CSR port. Locked entries are written again and all unlocked entries cleared and set once more, and every register is read back. Then 400 ops each in machine, supervisor and user mode without translation, half of them at region edges. A reset ends each round, because locks hold until reset.
+   * - ``misalign_random``
+     - 3,000 loads and stores of 2, 4 and 8 bytes across doublewords and lines of a 2 MB page and across 4 KB pages, some of which fault (unmapped, read-only, leaf beyond 2\ :sup:`40`, locked PMP entry), with branch-style flushes. It must see 100 page crossings, 100 line crossings, 20 faults in the second part and 20 loads served by in-flight stores.
+   * - ``misalign_part_fault``
+     - 28 rounds of a load or store across a page whose second part faults (page fault, permission fault, PA width and PMP), after the first part's page and line were made to hit and the DTLB emptied of the second page. Walks take 60 to 80 cycles, so the first part has performed long before. The fault must carry the second part's address and arrive no earlier than 60 cycles after issue.
+   * - ``misalign_store_check``
+     - 16 rounds in basic (odd seeds) or aggressive mode: a split load whose first part hits while its second part waits for a 150-cycle walk, and an older 2-byte store to the first part whose address waits on a miss. A store that rewrites equal bytes must not replay the load, and one that changes them must.
+   * - ``misalign_evict_first``
+     - eight rounds of a split load whose first part hits in the last line of a 2 MB page and whose second part waits for a 200-cycle walk, behind an older load that misses, while 16 younger loads fill the first part's set. At least one round must replay the split load.
+   * - ``page_cross_youngest_first``
+     - design review row 5: twelve rounds of three page-crossing loads or three page-crossing stores whose addresses issue youngest first (the oldest waits on a miss, the middle one on a hit). Ten rounds must keep that order, and every round must finish.
+   * - ``split_hit_latency``
+     - split loads that hit in both halves, one at a time. Across a doubleword and across a line, inside one page, each must write back exactly five cycles after issue (``MEASURE split_hit_latency_dword_cycles`` and ``_line_cycles``, target 5). The page-crossing latency is printed only.
+   * - ``sfence_remap``
+     - design review row 4: twelve rounds of a store that rewrites a PTE through a mapping of the table pool, SFENCE.VMA in each operand form that covers the page, then loads and a store to the remapped page with their operands issued at once. Every value must come from the new frame, and every round must walk the page again.
+   * - ``sfence_forms``
+     - each of nine operand forms against a global and a non-global page in the DTLB. With three pages in use no entry is replaced, so a page must walk again exactly when the form removes its entry.
+   * - ``sfence_walk_in_flight``
+     - a wrong-path load starts a 150-cycle walk that reads the old PTE, then a store rewrites the PTE and SFENCE.VMA commits while that walk is in flight. The next loads must see the new frame. Two of eight rounds must have the walk in flight at the commit.
+
+Each kind of error that translation and misaligned accesses can raise is covered by the tests below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Tests
+   * - non-canonical VA
+     - ``rand_sv39``, ``rand_sv48``, ``xlate_model``
+   * - permission or A/D fault
+     - ``rand_sv39``, ``rand_sv48``, ``xlate_model``
+   * - PMP or PA-width fault
+     - ``pmp_random``, ``misalign_part_fault``, ``rand_sv39``, ``rand_sv48``
+   * - misaligned atomic
+     - ``xlate_model`` only, because the core model issues no atomics
+   * - split access, part 1 faults
+     - ``misalign_part_fault``, ``misalign_random``
+   * - walker page fault
+     - every test above with unmapped pages
+   * - walker access fault
+     - ``xlate_model`` only (a table pointer beyond 2\ :sup:`40`)
+
 Kernels
 -------
 
-``rdl_tb kernel`` runs a trace from :doc:`kernels` through the LSU. The L2 memory is loaded from the ``mem`` records, every load writeback is checked against both the reference model and the trace value, and the run ends with the read-back and the eviction sweep. The core issues each operand as soon as its producer has written back, without random stalls, so the cycle count is a measure of the LSU. A trace with atomics or fences is refused, because this release does not accept them.
+``rdl_tb kernel`` runs a trace from :doc:`kernels` through the LSU. The L2 memory is loaded from the ``mem`` records, every load writeback is checked against both the reference model and the trace value, and the run ends with the read-back and the eviction sweep. The core issues each operand as soon as its producer has written back, without random stalls, so the cycle count is a measure of the LSU. A trace with atomics or fences is refused, because this release does not accept them. ``make test-kernels-xlate`` runs every trace again under Sv39 and under Sv48 on remapped pages, as described in :doc:`kernels`.
 
 What is not covered
 -------------------
 
-Only one LSU is attached, so the snoop path of the L2 model is exercised by ``l2_model`` alone and the coherence of several LSUs is not tested. Translation is Bare only and the walker port is held idle. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured separately, as described below.
+Only one LSU is attached, so the snoop path of the L2 model is exercised by ``l2_model`` alone and the coherence of several LSUs is not tested. The translation tests run against the walker model, and they cannot run without translation in the design. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured separately, as described below.
 
 The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact slot offsets are covered by ``sb.coalesce_grant``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
 

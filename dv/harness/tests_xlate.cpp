@@ -799,7 +799,6 @@ bool testSfenceWalkInFlight(Bench& bench, const TestOptions& options) {
 bool testXlateModel(Bench& bench, const TestOptions& options) {
   XlateEnv env(bench, options.seed);
   Memory& memory = bench.l2().memory();
-  (void)memory;
   uint64_t rwad = kPteR | kPteW | kPteA | kPteD;
   env.space(1, SATP_SV39);
   env.map(Mapping{0x1000, 0x12345, 0, rwad, 1});
@@ -814,6 +813,10 @@ bool testXlateModel(Bench& bench, const TestOptions& options) {
   env.map(Mapping{0x40400000, 0x800 | 0x3, 1, rwad, 1});
   env.space(2, SATP_SV48);
   env.map(Mapping{0x0000008000000000ull, 0x8000000, 3, rwad, 2});
+
+  // A table pointer beyond the physical address width, for a walker access fault
+  uint64_t pointer = env.space(1, SATP_SV39).pteAddress(0xc0000000ull, 2);
+  memory.writeDouble(pointer, makePte(1ull << (kPaddrWidth - kPageShift), kPteV));
   env.attach();
   bench.reset(5);
   XlateModel& model = env.model();
@@ -871,6 +874,7 @@ bool testXlateModel(Bench& bench, const TestOptions& options) {
   expect("D clear load", model.access(0x7000, 8, Access::kLoad, false), false, 0, 0);
   expect("D clear AMO", model.access(0x7000, 8, Access::kAmo, true), true, 15, 0x7000);
   expect("leaf above 2^40", model.access(0x8000, 8, Access::kLoad, false), true, 5, 0x8000);
+  expect("table pointer above 2^40", model.access(0xc0001000ull, 8, Access::kStore, false), true, 7, 0xc0001000ull);
   expect("misaligned 2 MB leaf", model.access(0x40400010, 8, Access::kLoad, false), true, 13, 0x40400010);
   expect("split, second part unmapped", model.access(0x1ffc, 8, Access::kLoad, false), true, 13, 0x2000);
   expect("split, first part unmapped", model.access(0x0ffe, 4, Access::kStore, false), true, 15, 0x0ffe);
