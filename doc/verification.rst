@@ -292,11 +292,11 @@ These tests build their own address spaces. The page tables are written into the
    * - ``misalign_random``
      - 3,000 loads and stores of 2, 4 and 8 bytes across doublewords and lines of a 2 MB page and across 4 KB pages, some of which fault (unmapped, read-only, leaf beyond 2\ :sup:`40`, locked PMP entry), with branch-style flushes. It must see 100 page crossings, 100 line crossings, 20 faults in the second part and 20 loads served by in-flight stores.
    * - ``misalign_part_fault``
-     - 28 rounds of a load or store across a page whose second part faults (page fault, permission fault, PA width and PMP), after the first part's page and line were made to hit and the DTLB emptied of the second page. Walks take 60 to 80 cycles, so the first part has performed long before. The fault must carry the second part's address and arrive no earlier than 60 cycles after issue.
+     - 28 rounds of a load or store across a page whose second part faults (page fault, permission fault, PA width and PMP), after an SFENCE.VMA emptied the DTLB and the first part's page and line were made to hit. Walks take 60 to 80 cycles, so the first part has performed long before. The fault must carry the second part's address and arrive no earlier than 60 cycles after issue.
    * - ``misalign_store_check``
-     - 16 rounds in basic (odd seeds) or aggressive mode: a split load whose first part hits while its second part waits for a 150-cycle walk, and an older 2-byte store to the first part whose address waits on a miss. A store that rewrites equal bytes must not replay the load, and one that changes them must.
+     - 16 rounds in basic (odd seeds) or aggressive mode, each after an SFENCE.VMA: a split load whose first part hits while its second part waits for a 150-cycle walk, and an older 2-byte store to the first part whose address waits on a miss. A store that rewrites equal bytes must not replay the load, and one that changes them must.
    * - ``misalign_evict_first``
-     - eight rounds of a split load whose first part hits in the last line of a 2 MB page and whose second part waits for a 200-cycle walk, behind an older load that misses, while 16 younger loads fill the first part's set. At least one round must replay the split load.
+     - eight rounds, each after an SFENCE.VMA, of a split load whose first part hits in the last line of a 2 MB page and whose second part waits for a 200-cycle walk, behind an older load that misses, while 16 younger loads fill the first part's set. At least one round must replay the split load.
    * - ``page_cross_youngest_first``
      - design review row 5: twelve rounds of three page-crossing loads or three page-crossing stores whose addresses issue youngest first (the oldest waits on a miss, the middle one on a hit). Ten rounds must keep that order, and every round must finish.
    * - ``split_hit_latency``

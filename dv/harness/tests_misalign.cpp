@@ -12,21 +12,21 @@ namespace rdl {
 namespace {
 
 // Virtual layout of the directed tests: a 2 MB page, then 4 KB pages that alternate between open pages and
-// pages whose access faults, then filler pages that push entries out of the TLB
+// pages whose access faults, then a run of adjacent open pages
 constexpr uint64_t kMegaVa = 0x0000000040000000ull;
 constexpr uint64_t kMegaPa = 0x0000000240000000ull;
 constexpr uint64_t kSmallVa = kMegaVa + 0x200000ull;
 constexpr uint64_t kSmallPa = 0x0000000130000000ull;
-constexpr uint64_t kFillerVa = kSmallVa + 0x100000ull;
-constexpr uint64_t kFillerPa = 0x0000000138000000ull;
-constexpr int kFillerCount = 64;
+constexpr uint64_t kSpareVa = kSmallVa + 0x100000ull;
+constexpr uint64_t kSparePa = 0x0000000138000000ull;
+constexpr int kSpareCount = 8;
 
 enum FaultPage { kFaultUnmapped = 0, kFaultReadOnly, kFaultWide, kFaultNoPmp, kFaultKinds };
 
 uint64_t openPage(int index) { return kSmallVa + static_cast<uint64_t>(2 * index) * kPageBytes; }
 uint64_t faultPage(int kind) { return kSmallVa + static_cast<uint64_t>(2 * kind + 1) * kPageBytes; }
 uint64_t smallFrame(uint64_t va) { return kSmallPa + ((va - kSmallVa) >> kPageShift) * 3 * kPageBytes; }
-uint64_t fillerPage(int index) { return kFillerVa + static_cast<uint64_t>(index) * kPageBytes; }
+uint64_t sparePage(int index) { return kSpareVa + static_cast<uint64_t>(index) * kPageBytes; }
 
 std::string hex(uint64_t value) {
   std::ostringstream out;
@@ -113,8 +113,8 @@ void buildLayout(XlateEnv& env, uint16_t asid) {
                   (smallFrame(faultPage(kFaultWide)) >> kPageShift) | (1ull << (kPaddrWidth - kPageShift)), 0, rw,
                   asid});
   env.map(Mapping{faultPage(kFaultNoPmp), smallFrame(faultPage(kFaultNoPmp)) >> kPageShift, 0, rw, asid});
-  for (int index = 0; index < kFillerCount; ++index) {
-    env.map(Mapping{fillerPage(index), (kFillerPa >> kPageShift) + static_cast<uint64_t>(index), 0, rw, asid});
+  for (int index = 0; index < kSpareCount; ++index) {
+    env.map(Mapping{sparePage(index), (kSparePa >> kPageShift) + static_cast<uint64_t>(index), 0, rw, asid});
   }
 }
 
@@ -124,18 +124,13 @@ bool programPmp(XlateEnv& env) {
   return env.writeCsr(kCsrPmpAddr0, napot) && env.writeCsr(kCsrPmpCfg0, kPmpNapot | kPmpL) && env.openPmp();
 }
 
-// Loads to more pages than the TLB holds, so that the next access to a small page needs a walk
+// SFENCE.VMA with x0 and x0, so that the next access to every page needs a walk
 bool flushTlb(Bench& bench) {
-  std::vector<ProgramOp> program;
-  for (int index = 0; index < kFillerCount; ++index) {
-    ProgramOp op;
-    op.seq = index;
-    op.pc = 0x80007000ull + static_cast<uint64_t>(index) * 4;
-    op.size = 8;
-    op.base = fillerPage(index) + 0x100;
-    program.push_back(op);
-  }
-  return bench.runProgram(program, 100000) && bench.idleFor(8);
+  ProgramOp op;
+  op.pc = 0x80007000ull;
+  op.sfence = true;
+  std::vector<ProgramOp> program = {op};
+  return bench.runProgram(program, 20000) && bench.idleFor(8);
 }
 
 bool startDirected(Bench& bench, XlateEnv& env, const CoreConfig& core, const L2Config& l2,
@@ -182,7 +177,7 @@ bool testMisalignRandom(Bench& bench, const TestOptions& options) {
     edges.push_back(kSmallVa + static_cast<uint64_t>(page) * kPageBytes);
   }
   for (int index = 1; index < 6; ++index) {
-    edges.push_back(fillerPage(index));
+    edges.push_back(sparePage(index));
   }
   edges.push_back(kSmallVa);
   std::vector<ProgramOp> program;
@@ -444,7 +439,7 @@ bool testPageCrossYoungestFirst(Bench& bench, const TestOptions& options) {
   if (!startDirected(bench, env, core, l2, WalkerConfig())) {
     return false;
   }
-  uint64_t crossings[3] = {kSmallVa, fillerPage(1), fillerPage(2)};
+  uint64_t crossings[3] = {kSmallVa, sparePage(1), sparePage(2)};
   std::vector<ProgramOp> warm = {makeAccess(0, false, kMegaVa + 0x40, 8), makeAccess(1, false, kMegaVa + 0x80, 8)};
   for (int i = 0; i < 3; ++i) {
     warm.push_back(makeAccess(2 + i, false, crossings[i] - 8, 8));
@@ -509,7 +504,7 @@ bool testSplitHitLatency(Bench& bench, const TestOptions& options) {
     bool timed;
   };
   const Kind kinds[] = {
-      {"dword", kMegaVa + 0x2008, true}, {"line", kMegaVa + 0x2040, true}, {"page", fillerPage(4), false}};
+      {"dword", kMegaVa + 0x2008, true}, {"line", kMegaVa + 0x2040, true}, {"page", sparePage(4), false}};
   bool ok = true;
   for (const Kind& kind : kinds) {
     std::vector<ProgramOp> warm = {makeAccess(0, false, kind.boundary - 8, 8), makeAccess(1, false, kind.boundary, 8)};
