@@ -442,7 +442,12 @@ void Bench::tick() {
     fail("an output changed with this cycle's inputs (ports must be registered)");
   }
 
-  l2_->edge(0, sampleL2(), cycle_);
+  // Requests that may end the LR reservation
+  L2Sample l2_sample = sampleL2();
+  if (l2_sample.req_valid && l2_drive.req_ready) {
+    ref_->noteLineRequest(l2_sample.req.op, l2_sample.req.holds_shared, l2_sample.req.line_addr);
+  }
+  l2_->edge(0, l2_sample, cycle_);
   l2_->endCycle(cycle_);
   if (walker_ != nullptr) {
     walker_->edge(top_->lsu_ptw_req_valid_o, unpackWalkReq(fromPort(top_->lsu_ptw_req_o, WalkReq::kWidth)),
@@ -526,7 +531,7 @@ bool Bench::idleFor(uint64_t cycles) {
 // Touched doublewords are kept by physical address, so that the read-back can run without translation
 void Bench::noteTouched(const std::vector<ProgramOp>& program) {
   for (const ProgramOp& op : program) {
-    if (!op.sfence && !core_->faultOf(op).exception) {
+    if (op.hasAddr() && op.atomic != kSfence && !core_->faultOf(op).exception) {
       touched_.insert(ref_->physical(op.vaddr()) & ~7ull);
       touched_.insert(ref_->physical(op.vaddr() + static_cast<uint64_t>(op.size) - 1) & ~7ull);
     }

@@ -128,7 +128,7 @@ bool programPmp(XlateEnv& env) {
 bool flushTlb(Bench& bench) {
   ProgramOp op;
   op.pc = 0x80007000ull;
-  op.sfence = true;
+  op.atomic = kSfence;
   std::vector<ProgramOp> program = {op};
   return bench.runProgram(program, 20000) && bench.idleFor(8);
 }

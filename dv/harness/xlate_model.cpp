@@ -235,8 +235,18 @@ Fault XlateModel::access(uint64_t va, int size, Access type, bool atomic) const 
   return out;
 }
 
+// LR is checked as a load, SC and AMOs as store-class accesses, and fences never fault
 Fault XlateModel::fault(const ProgramOp& op) const {
-  return access(op.vaddr(), op.size, op.is_store ? Access::kStore : Access::kLoad, false);
+  if (op.atomic == kFence || op.atomic == kSfence) {
+    return Fault();
+  }
+  Access type = Access::kLoad;
+  if (op.atomic == kSc || op.atomic == kAmo) {
+    type = Access::kAmo;
+  } else if (op.atomic == kPlain && op.is_store) {
+    type = Access::kStore;
+  }
+  return access(op.vaddr(), op.size, type, op.isAtomic());
 }
 
 uint64_t XlateModel::physical(uint64_t va) const {
