@@ -288,6 +288,8 @@ These tests in ``tests_atomic.cpp`` send LR, SC, AMOs, FENCE and SFENCE.VMA thro
 
    * - Test
      - What it checks
+   * - ``atomic_model``
+     - the reference model alone, without the design: 21 AMO vectors worked out by hand (every function, both sizes, words in both halves of a doubleword, operand bits above bit 31), the SC rules after LR, another address of the line, another line, a Get in the reserved set, an upgrade and a PutM of the reserved line, and the fault causes of atomics
    * - ``atomic_amo_ops``
      - each of the nine AMO functions as a word and a doubleword, on three pairs of old value and operand at the sign and carry edges, with word operands that carry other bits above bit 31 and words in both halves of a doubleword. Each AMO is followed by a load of its bytes and of its doubleword, and aq and rl take every combination.
    * - ``atomic_lr_sc``
@@ -295,7 +297,7 @@ These tests in ``tests_atomic.cpp`` send LR, SC, AMOs, FENCE and SFENCE.VMA thro
    * - ``atomic_then_load``
      - in 16 rounds, amoadd.w followed at once by loads of the same word, its doubleword, a byte and a halfword inside it, amoadd.d followed by its upper word, a younger store and a load, a successful SC followed by loads of its bytes and its doubleword, and a failed SC followed by loads of its bytes.
    * - ``atomic_in_flight``
-     - 60 rounds of an AMO, LR or LR and SC with older loads and stores still in flight and six younger loads and stores to the same and nearby bytes, one of them waiting on the atomic's value, with random operand delays and late store data.
+     - 60 rounds of an AMO, LR or LR and SC with older loads and stores still in flight (the last one a store to the atomic's bytes) and six younger loads and stores to the same and nearby bytes, one of them waiting on the atomic's value, with random operand delays and late store data.
    * - ``atomic_fence``
      - 42 rounds of a store and a load, then a FENCE with one of seven set pairs (FENCE.TSO among them) or an SFENCE.VMA with each combination of ``rs1`` and ``rs2``, then loads and a store to the same bytes.
    * - ``atomic_misaligned``
