@@ -368,6 +368,8 @@ These tests build their own address spaces. The page tables are written into the
      - design review row 5: twelve rounds of three page-crossing loads or three page-crossing stores whose addresses issue youngest first (the oldest waits on a miss, the middle one on a hit). Ten rounds must keep that order, and every round must finish.
    * - ``split_hit_latency``
      - split loads that hit in both halves, one at a time. Across a doubleword and across a line, inside one page, each must write back exactly five cycles after issue (``MEASURE split_hit_latency_dword_cycles`` and ``_line_cycles``, target 5). The page-crossing latency is printed only.
+   * - ``xlate_errors``
+     - one access for each kind of error, each alone after an SFENCE.VMA: non-canonical addresses, a store, an AMO and an SC without write permission or with D clear, a load with A clear, leaves beyond 2\ :sup:`40`, PMP denial, misaligned AMO and LR, split accesses whose part 1 is unmapped or read-only, and walker page and access faults. Loads from a page with D clear and an LR from a read-only page must not fault.
    * - ``sfence_remap``
      - design review row 4: twelve rounds of a store that rewrites a PTE through a mapping of the table pool, SFENCE.VMA in each operand form that covers the page, then loads and a store to the remapped page with their operands issued at once. Every value must come from the new frame, and every round must walk the page again.
    * - ``sfence_forms``
@@ -375,7 +377,7 @@ These tests build their own address spaces. The page tables are written into the
    * - ``sfence_walk_in_flight``
      - a wrong-path load starts a 150-cycle walk that reads the old PTE, then a store rewrites the PTE and SFENCE.VMA commits while that walk is in flight. The next loads must see the new frame. Two of eight rounds must have the walk in flight at the commit.
 
-Each kind of error that translation and misaligned accesses can raise is covered by the tests below.
+Each kind of error that translation and misaligned accesses can raise is covered at the ports by ``xlate_errors``, and also by the tests below.
 
 .. list-table::
    :header-rows: 1
@@ -384,19 +386,19 @@ Each kind of error that translation and misaligned accesses can raise is covered
    * - Case
      - Tests
    * - non-canonical VA
-     - ``rand_sv39``, ``rand_sv48``, ``xlate_model``
+     - ``rand_sv39``, ``rand_sv48``
    * - permission or A/D fault
-     - ``rand_sv39``, ``rand_sv48``, ``xlate_model``
+     - ``rand_sv39``, ``rand_sv48``
    * - PMP or PA-width fault
      - ``pmp_random``, ``misalign_part_fault``, ``rand_sv39``, ``rand_sv48``
    * - misaligned atomic
-     - ``xlate_model`` only, because the core model issues no atomics
+     - ``xlate_model``, and the Bare-mode atomic tests
    * - split access, part 1 faults
      - ``misalign_part_fault``, ``misalign_random``
    * - walker page fault
      - every test above with unmapped pages
    * - walker access fault
-     - ``xlate_model`` only (a table pointer beyond 2\ :sup:`40`)
+     - ``xlate_model``
 
 Kernels
 -------

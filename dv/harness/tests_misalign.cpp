@@ -23,6 +23,11 @@ constexpr int kSpareCount = 8;
 
 enum FaultPage { kFaultUnmapped = 0, kFaultReadOnly, kFaultWide, kFaultNoPmp, kFaultKinds };
 
+// Pages with A or D clear, and a gigapage whose root entry points beyond the physical address width
+constexpr uint64_t kAccessedClearVa = kSpareVa + 0x20000ull;
+constexpr uint64_t kDirtyClearVa = kSpareVa + 0x21000ull;
+constexpr uint64_t kWidePointerVa = 0x0000000080000000ull;
+
 uint64_t openPage(int index) { return kSmallVa + static_cast<uint64_t>(2 * index) * kPageBytes; }
 uint64_t faultPage(int kind) { return kSmallVa + static_cast<uint64_t>(2 * kind + 1) * kPageBytes; }
 uint64_t smallFrame(uint64_t va) { return kSmallPa + ((va - kSmallVa) >> kPageShift) * 3 * kPageBytes; }
@@ -116,6 +121,9 @@ void buildLayout(XlateEnv& env, uint16_t asid) {
   for (int index = 0; index < kSpareCount; ++index) {
     env.map(Mapping{sparePage(index), (kSparePa >> kPageShift) + static_cast<uint64_t>(index), 0, rw, asid});
   }
+  env.map(Mapping{kAccessedClearVa, (kSparePa >> kPageShift) + 0x20, 0, kPteR | kPteW | kPteD, asid});
+  env.map(Mapping{kDirtyClearVa, (kSparePa >> kPageShift) + 0x21, 0, kPteR | kPteW | kPteA, asid});
+  env.writePte(asid, kWidePointerVa, 2, makePte(1ull << (kPaddrWidth - kPageShift), kPteV));
 }
 
 // Lock PMP entry 0 over the frame of the PMP fault page with no permissions, then open the rest
@@ -548,6 +556,79 @@ bool testSplitHitLatency(Bench& bench, const TestOptions& options) {
   return !bench.failed();
 }
 
+
+// One access for each kind of error, loads, stores and atomics, each on its own after an SFENCE.VMA
+bool testXlateErrors(Bench& bench, const TestOptions& options) {
+  XlateEnv env(bench, options.seed);
+  buildLayout(env, 0x21);
+  env.attach();
+  CoreConfig core = steadyCore();
+  core.allow_faults = true;
+  if (!startDirected(bench, env, core, L2Config(), WalkerConfig())) {
+    return false;
+  }
+  struct Row {
+    const char* name;
+    AtomicKind atomic;
+    bool is_store;
+    uint64_t va;
+    int size;
+    bool exception;
+    uint8_t cause;
+    uint64_t tval;
+  };
+  const uint64_t readonly = faultPage(kFaultReadOnly);
+  const uint64_t unmapped = faultPage(kFaultUnmapped);
+  const Row rows[] = {
+      {"non-canonical load", kPlain, false, 0x0000004000000008ull, 8, true, 13, 0x0000004000000008ull},
+      {"non-canonical store", kPlain, true, 0xffffff7f00000010ull, 4, true, 15, 0xffffff7f00000010ull},
+      {"store to a read-only page", kPlain, true, readonly + 0x10, 8, true, 15, readonly + 0x10},
+      {"AMO to a read-only page", kAmo, false, readonly + 0x18, 8, true, 15, readonly + 0x18},
+      {"LR from a read-only page", kLr, false, readonly + 0x20, 8, false, 0, 0},
+      {"load with A clear", kPlain, false, kAccessedClearVa + 0x8, 8, true, 13, kAccessedClearVa + 0x8},
+      {"store with D clear", kPlain, true, kDirtyClearVa + 0x8, 8, true, 15, kDirtyClearVa + 0x8},
+      {"load with D clear", kPlain, false, kDirtyClearVa + 0x10, 8, false, 0, 0},
+      {"SC with D clear", kSc, false, kDirtyClearVa + 0x18, 8, true, 15, kDirtyClearVa + 0x18},
+      {"load beyond the PA width", kPlain, false, faultPage(kFaultWide) + 0x20, 4, true, 5, faultPage(kFaultWide) + 0x20},
+      {"AMO beyond the PA width", kAmo, false, faultPage(kFaultWide) + 0x28, 8, true, 7, faultPage(kFaultWide) + 0x28},
+      {"load denied by PMP", kPlain, false, faultPage(kFaultNoPmp) + 0x30, 8, true, 5, faultPage(kFaultNoPmp) + 0x30},
+      {"store denied by PMP", kPlain, true, faultPage(kFaultNoPmp) + 0x38, 2, true, 7, faultPage(kFaultNoPmp) + 0x38},
+      {"misaligned AMO", kAmo, false, openPage(0) + 0x44, 8, true, 6, openPage(0) + 0x44},
+      {"misaligned LR", kLr, false, openPage(0) + 0x4a, 4, true, 4, openPage(0) + 0x4a},
+      {"split load, part 1 unmapped", kPlain, false, unmapped - 3, 8, true, 13, unmapped},
+      {"split store, part 1 read-only", kPlain, true, readonly - 6, 8, true, 15, readonly},
+      {"walker page fault", kPlain, false, unmapped + 0x100, 8, true, 13, unmapped + 0x100},
+      {"walker access fault", kPlain, true, kWidePointerVa + 0x1000, 8, true, 7, kWidePointerVa + 0x1000},
+  };
+  int index = 0;
+  int matched = 0;
+  for (const Row& row : rows) {
+    ProgramOp op = makeAccess(index, row.is_store, row.va, row.size, 0x1122334455667788ull);
+    op.atomic = row.atomic;
+    if (row.atomic != kPlain) {
+      op.is_store = false;
+    }
+    Fault expected = env.model().fault(op);
+    if (expected.exception != row.exception || (row.exception && (expected.cause != row.cause || expected.tval != row.tval))) {
+      bench.fail(std::string("reference model disagrees with the worked case: ") + row.name);
+      return false;
+    }
+    uint64_t traps = bench.core().stats().traps;
+    std::vector<ProgramOp> program = {op};
+    if (!flushTlb(bench) || !bench.runProgram(program, 20000) || !bench.idleFor(8)) {
+      return false;
+    }
+    bool trapped = bench.core().stats().traps > traps;
+    matched += trapped == row.exception ? 1 : 0;
+    std::printf("[xlate_errors] %s: %s\n", row.name,
+                row.exception ? ("cause " + std::to_string(row.cause) + (trapped ? ", trapped" : ", no trap")).c_str()
+                              : (trapped ? "trapped" : "performed"));
+    ++index;
+  }
+  return finishMisalign(bench, env) &&
+         reachedMisalign(bench, matched == index, "every row with its own outcome");
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& misalignTests() {
@@ -558,6 +639,7 @@ const std::vector<TestEntry>& misalignTests() {
       {"misalign_evict_first", testMisalignEvictFirst},
       {"page_cross_youngest_first", testPageCrossYoungestFirst},
       {"split_hit_latency", testSplitHitLatency},
+      {"xlate_errors", testXlateErrors},
   };
   return tests;
 }

@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <set>
 #include <sstream>
+#include <stdexcept>
 
 #include "tests.h"
 
@@ -46,6 +47,14 @@ void XlateEnv::mapGlobal(Mapping mapping) {
     entry.second->mapLeaf(mapping.va, mapping.ppn, mapping.level, mapping.flags);
   }
   mappings_.push_back(mapping);
+}
+
+void XlateEnv::writePte(uint16_t asid, uint64_t va, int level, uint64_t pte) {
+  uint64_t address = spaces_.at(asid)->pteAddress(va, level);
+  if (address == 0) {
+    throw std::runtime_error("no table for the PTE of " + hex(va));
+  }
+  bench_.l2().memory().writeDouble(address, pte);
 }
 
 void XlateEnv::attach() {

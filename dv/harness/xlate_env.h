@@ -35,6 +35,8 @@ class XlateEnv {
   PageTables& space(uint16_t asid, uint8_t mode);
   void map(const Mapping& mapping);
   void mapGlobal(Mapping mapping);
+  // Raw PTE at a level of the path to va, which must exist down to that level
+  void writePte(uint16_t asid, uint64_t va, int level, uint64_t pte);
   const std::vector<Mapping>& mappings() const { return mappings_; }
 
   WalkerModel& walker() { return *walker_; }
