@@ -124,9 +124,10 @@ std::string CoreModel::oldestState() const {
 
 CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
   CoreDrive drive;
+  drive.xlate = xlate_;
 
-  if (sample.ptw_req_valid) {
-    error(now, "walker request in Bare mode");
+  if (sample.ptw_req_valid && (xlate_.priv == PRIV_MACHINE || xlate_.mode == SATP_BARE)) {
+    error(now, "walker request without translation");
   }
 
   // Consume writebacks
@@ -295,9 +296,9 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
     return;
   }
   if (wb.exception) {
-    if (wb.cause != inst.fault.cause || wb.data != inst.op.vaddr()) {
+    if (wb.cause != inst.fault.cause || wb.data != inst.fault.tval) {
       error(now, describe(inst) + ": expected cause " + std::to_string(inst.fault.cause) + " tval " +
-                     hex(inst.op.vaddr()) + ", seen cause " + std::to_string(wb.cause) + " tval " + hex(wb.data));
+                     hex(inst.fault.tval) + ", seen cause " + std::to_string(wb.cause) + " tval " + hex(wb.data));
     }
     return;
   }
@@ -351,14 +352,18 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
 // Byte after every older op in flight, youngest writer first. Committed AMOs and resolved SCs are in
 // the image already; an SC whose outcome is still open leaves the byte open.
 uint8_t CoreModel::bytePast(uint64_t addr, size_t position, bool& open) const {
+  uint64_t pa = ref_.physical(addr);
   for (size_t i = position; i-- > 0;) {
     const Inst& inst = window_[i];
     const ProgramOp& op = inst.op;
     uint64_t va = op.vaddr();
-    if (!op.writes() || inst.fault.exception || addr < va || addr >= va + static_cast<uint64_t>(op.size)) {
+    if (!op.writes() || inst.fault.exception) {
       continue;
     }
-    int lane = static_cast<int>(addr - va);
+    int lane = ref_.laneOf(va, op.size, addr, pa);
+    if (lane < 0) {
+      continue;
+    }
     if (op.atomic == kPlain) {
       return static_cast<uint8_t>(op.value >> (8 * lane));
     }
@@ -374,7 +379,7 @@ uint8_t CoreModel::bytePast(uint64_t addr, size_t position, bool& open) const {
       break;
     }
   }
-  return ref_.memory().read(addr);
+  return ref_.memory().read(pa);
 }
 
 bool CoreModel::expectedLoad(size_t position, uint64_t& value) const {
@@ -423,9 +428,9 @@ void CoreModel::atomicWriteback(Inst& inst, const Writeback& wb, uint64_t now) {
       error(now, describe(inst) + ": exception cause " + std::to_string(wb.cause) + " after its commit");
     } else if (!inst.fault.exception) {
       error(now, describe(inst) + ": expected no exception, seen exception cause " + std::to_string(wb.cause));
-    } else if (wb.cause != inst.fault.cause || wb.data != inst.op.vaddr()) {
+    } else if (wb.cause != inst.fault.cause || wb.data != inst.fault.tval) {
       error(now, describe(inst) + ": expected cause " + std::to_string(inst.fault.cause) + " tval " +
-                     hex(inst.op.vaddr()) + ", seen cause " + std::to_string(wb.cause) + " tval " + hex(wb.data));
+                     hex(inst.fault.tval) + ", seen cause " + std::to_string(wb.cause) + " tval " + hex(wb.data));
     }
     return;
   }
@@ -636,7 +641,7 @@ void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& driv
     } else {
       break;
     }
-    inst.fault = RefModel::fault(inst.op, drive.xlate);
+    inst.fault = faultOf(inst.op);
     if (inst.fault.exception && inst.prog >= 0 && !config_.allow_faults) {
       error(now, "program op faults unexpectedly: " + describe(inst));
     }

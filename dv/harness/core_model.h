@@ -72,6 +72,9 @@ using RetireObserver = std::function<void(const ProgramOp& op, uint64_t value, u
 // Wrong-path op source
 using JunkSource = std::function<ProgramOp()>;
 
+// Exception of an op under the current translation, page tables and PMP
+using FaultSource = std::function<Fault(const ProgramOp&)>;
+
 class CoreModel {
  public:
   CoreModel(RefModel& ref, const CoreConfig& config, uint64_t seed);
@@ -79,6 +82,16 @@ class CoreModel {
   void setProgram(const std::vector<ProgramOp>* program);
   void setJunkSource(JunkSource source) { junk_source_ = std::move(source); }
   void setRetireObserver(RetireObserver observer) { retire_observer_ = std::move(observer); }
+  void setFaultSource(FaultSource source) { fault_source_ = std::move(source); }
+  // The context may change only while no op is in flight
+  void setContext(const XlateCtx& ctx) { xlate_ = ctx; }
+  const XlateCtx& context() const { return xlate_; }
+  Fault faultOf(const ProgramOp& op) const {
+    if (fault_source_ && op.atomic != kFence && op.atomic != kSfence) {
+      return fault_source_(op);
+    }
+    return RefModel::fault(op, xlate_);
+  }
   void setConfig(const CoreConfig& config) { config_ = config; }
   // Branch-style flush from the given program op in the next cycle, if it is live and not committed
   void flushAt(int64_t prog) { flush_request_ = prog; }
@@ -179,6 +192,8 @@ class CoreModel {
   const std::vector<ProgramOp>* program_ = nullptr;
   JunkSource junk_source_;
   RetireObserver retire_observer_;
+  FaultSource fault_source_;
+  XlateCtx xlate_;
   size_t next_prog_ = 0;
   std::deque<Inst> window_;
   uint8_t lq_tail_ = 0;

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -82,7 +83,11 @@ enum class ScRule { kMustFail, kMustSucceed, kEither };
 struct Fault {
   bool exception = false;
   uint8_t cause = 0;
+  uint64_t tval = 0;
 };
+
+// Physical address of one byte, for a test that translates
+using Translator = std::function<uint64_t(uint64_t)>;
 
 inline int sizeLog2(int size) {
   switch (size) {
@@ -104,6 +109,23 @@ class RefModel {
   Memory& memory() { return memory_; }
   const Memory& memory() const { return memory_; }
 
+  void setTranslator(Translator translator) { translator_ = std::move(translator); }
+  const Translator& translator() const { return translator_; }
+  uint64_t physical(uint64_t va) const { return translator_ ? translator_(va) : va; }
+
+  // Byte lane of an access of size bytes at va that holds the byte at addr (physical pa), or -1
+  int laneOf(uint64_t va, int size, uint64_t addr, uint64_t pa) const {
+    if (!translator_) {
+      return addr >= va && addr < va + static_cast<uint64_t>(size) ? static_cast<int>(addr - va) : -1;
+    }
+    for (int lane = 0; lane < size; ++lane) {
+      if (physical(va + static_cast<uint64_t>(lane)) == pa) {
+        return lane;
+      }
+    }
+    return -1;
+  }
+
   // Exception of an access under the translation context
   // Fences and SFENCE.VMA never fault, atomics must be naturally aligned
   static Fault fault(const ProgramOp& op, const XlateCtx& ctx) {
@@ -112,6 +134,7 @@ class RefModel {
       return out;
     }
     uint64_t va = op.vaddr();
+    out.tval = va;
     bool store = op.storeCause();
     bool misaligned = op.isAtomic() ? (va & static_cast<uint64_t>(op.size - 1)) != 0
                                     : (va & 7) + static_cast<uint64_t>(op.size) > 8;
@@ -142,11 +165,12 @@ class RefModel {
     uint64_t raw = 0;
     for (int i = 0; i < load.size; ++i) {
       uint64_t addr = va + i;
-      uint8_t byte = memory_.read(addr);
+      uint64_t pa = physical(addr);
+      uint8_t byte = memory_.read(pa);
       for (const ProgramOp* store : older_stores) {
-        uint64_t store_va = store->vaddr();
-        if (addr >= store_va && addr < store_va + store->size) {
-          byte = static_cast<uint8_t>(store->value >> (8 * (addr - store_va)));
+        int lane = laneOf(store->vaddr(), store->size, addr, pa);
+        if (lane >= 0) {
+          byte = static_cast<uint8_t>(store->value >> (8 * lane));
         }
       }
       raw |= static_cast<uint64_t>(byte) << (8 * i);
@@ -170,14 +194,14 @@ class RefModel {
   void commitStore(const ProgramOp& store) {
     uint64_t va = store.vaddr();
     for (int i = 0; i < store.size; ++i) {
-      memory_.write(va + i, static_cast<uint8_t>(store.value >> (8 * i)));
+      memory_.write(physical(va + i), static_cast<uint8_t>(store.value >> (8 * i)));
     }
   }
 
   uint64_t readRaw(uint64_t va, int size) const {
     uint64_t raw = 0;
     for (int i = 0; i < size; ++i) {
-      raw |= static_cast<uint64_t>(memory_.read(va + i)) << (8 * i);
+      raw |= static_cast<uint64_t>(memory_.read(physical(va + i))) << (8 * i);
     }
     return raw;
   }
@@ -232,7 +256,7 @@ class RefModel {
     if (op.atomic == kLr) {
       reservation_valid_ = true;
       reservation_certain_ = true;
-      reservation_va_ = va;
+      reservation_va_ = physical(va);
       lr_written_back_ = false;
     } else if (op.atomic == kAmo) {
       ProgramOp write = op;
@@ -244,7 +268,7 @@ class RefModel {
 
   // The reservation granule is the line, and a possible eviction makes the reservation uncertain
   ScRule scRule(const ProgramOp& op) const {
-    if (!reservation_valid_ || (op.vaddr() >> 6) != (reservation_va_ >> 6)) {
+    if (!reservation_valid_ || (physical(op.vaddr()) >> 6) != (reservation_va_ >> 6)) {
       return ScRule::kMustFail;
     }
     return reservation_certain_ ? ScRule::kMustSucceed : ScRule::kEither;
@@ -283,6 +307,7 @@ class RefModel {
 
  private:
   Memory memory_;
+  Translator translator_;
   bool reservation_valid_ = false;
   bool reservation_certain_ = false;
   uint64_t reservation_va_ = 0;
