@@ -564,4 +564,4 @@ Meeting on one address or resource
    * - a snoop and an LR, SC or AMO to one line
      - the snoop is answered either before the atomic's read or after its write, never between them
    * - FENCE with W before and R after, an older store and a younger load to the same bytes
-     - the load returns the store's value, read from the L1 after the store was written
+     - the load returns the store's value
