@@ -135,7 +135,7 @@ LR, SC, AMOs, FENCE and SFENCE.VMA are held in one slot beside the ring (``rdl_s
    * - ``SLOT_IDLE``
      - empty, takes the next record
    * - ``SLOT_ORDER``
-     - waits for older stores. They have all reached the cache when the ring is empty and ``sq_sb_head_i`` is not older than ``sq_index``. A FENCE without W before and R after, and FENCE.TSO, leave at once for ``SLOT_WRITEBACK``
+     - waits for older stores, and for the operation's own SQ entry to leave the SQ. A FENCE needs the ring empty and ``sq_sb_head_i`` not older than ``sq_index``, and any other operation needs the ring empty and ``sq_sb_head_i`` past ``sq_index``. A FENCE without W before and R after, and FENCE.TSO, leave at once for ``SLOT_WRITEBACK``
    * - ``SLOT_PERFORM``
      - LR, SC and AMO ask for the drain slot and leave on its ``done`` result
    * - ``SLOT_CHECK``
@@ -146,6 +146,8 @@ LR, SC, AMOs, FENCE and SFENCE.VMA are held in one slot beside the ring (``rdl_s
      - waits for ``tlb_sb_sfence_done_i``
    * - ``SLOT_WRITEBACK``
      - presents ``sb_agu_wb_o`` until ``agu_sb_wb_ready_i``
+
+The SQ may free the operation's own entry by itself or move it out on the commit port like a store. While the slot is in ``SLOT_ORDER`` and ``sq_sb_head_i`` equals its ``sq_index``, the commit port's head is that entry, so ``sb_sq_commit_ready_o`` is high and the transfer is dropped without reaching the ring. Waiting for the entry to leave keeps it from arriving as a store after the slot has written back.
 
 An atomic performs through the ordinary drain path. It asks for the drain slot only while the ring is empty, with its line and the one bank of its doubleword, and it is urgent so that the pipes give it the next slot. The pipe needs the line in E or M as for any drain, and a miss asks for ownership with ``want_m`` and retries after the fill. In the WB cycle of a ``done`` result the cache shows the doublewords it read in DATA on ``dc_sb_drain_line_wb_i``. ``rdl_sb_amo`` takes the atomic's doubleword from it and computes the new lanes and the old value in the same cycle, and ``sb_dc_drain_data_o`` and ``sb_dc_drain_mask_o`` carry the atomic's bytes instead of the head's. LR and a failed SC write with an empty mask, so the merged write puts back the bytes that were read. The snoop hold that covers a drain between TAG and its write covers the atomic too, so no snoop can come between its read and its write.
 
@@ -274,7 +276,7 @@ Run ``make test-unit-sb`` from the repository root. The target is defined in ``d
    * - ``reset_traffic``
      - resets of one to four cycles in the middle of traffic
 
-``tb_rdl_sb_atomic`` keeps two memory images, the cache as the drains leave it and program order as retire leaves it, and an SQ model that holds retired stores and a head pointer. Each operation is preceded by up to four retired stores, often one over the atomic's own doubleword with a value from a list of sign edge cases (0, 1, -1, the largest and smallest 32-bit and 64-bit numbers and their neighbours). The expected result, written bytes and check lanes come from the testbench's own reference ALU on signed and unsigned integers, applied to program order at the commit. A drain result is ``done``, a retry, a fill wait or an MSHR wait at random, and the check, writeback and TLB answer at random. The testbench checks the drain request, the written mask and bytes, the check record, the writeback value and tag, the reservation pulses, the fence-active flag, the ``WAIT_RETRY`` answer to loads over an unwritten atomic, and that nothing writes back or asks the TLB before older stores are in the cache image. A FENCE without W before and R after must write back by the second cycle after its commit.
+``tb_rdl_sb_atomic`` keeps two memory images, the cache as the drains leave it and program order as retire leaves it, and an SQ model that holds retired stores and a head pointer. The SQ model frees an operation's own entry by itself or presents it on the commit port with a random payload, which must not reach the cache. Each operation is preceded by up to four retired stores, often one over the atomic's own doubleword with a value from a list of sign edge cases (0, 1, -1, the largest and smallest 32-bit and 64-bit numbers and their neighbours). The expected result, written bytes and check lanes come from the testbench's own reference ALU on signed and unsigned integers, applied to program order at the commit. A drain result is ``done``, a retry, a fill wait or an MSHR wait at random, and the check, writeback and TLB answer at random. The testbench checks the drain request, the written mask and bytes, the check record, the writeback value and tag, the reservation pulses, the fence-active flag, the ``WAIT_RETRY`` answer to loads over an unwritten atomic, and that nothing writes back or asks the TLB before older stores are in the cache image. A FENCE without W before and R after must write back by the second cycle after its commit.
 
 .. list-table::
    :header-rows: 1

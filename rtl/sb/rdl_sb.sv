@@ -171,6 +171,7 @@ module rdl_sb
   // The busy flag is read by the bound checker only
   logic barrier_busy;
   // verilator lint_on UNUSEDSIGNAL
+  logic barrier_own_entry;
   logic atomic_drain_valid;
   line_addr_t atomic_drain_line;
   logic [BANK_COUNT-1:0] atomic_drain_banks;
@@ -187,6 +188,7 @@ module rdl_sb
       .top_sb_barrier_valid_i(top_sb_barrier_valid_i),
       .top_sb_barrier_i(top_sb_barrier_i),
       .busy_o(barrier_busy),
+      .own_entry_o(barrier_own_entry),
       .ring_empty_i(empty),
       .sq_sb_head_i(sq_sb_head_i),
       .atomic_drain_valid_o(atomic_drain_valid),
@@ -324,8 +326,9 @@ module rdl_sb
   assign youngest_dw_written = (mask_q[youngest][commit_dw*DW_BYTES+:DW_BYTES] != '0);
   assign merge = youngest_open && (line_q[youngest] == commit_line)
       && (!youngest_head || youngest_dw_written);
-  assign sb_sq_commit_ready_o = merge || !full;
-  assign commit_fire = sq_sb_commit_valid_i & sb_sq_commit_ready_o;
+  // Take and drop the SQ entry of the operation in the slot, which is no store
+  assign sb_sq_commit_ready_o = merge || !full || barrier_own_entry;
+  assign commit_fire = sq_sb_commit_valid_i & sb_sq_commit_ready_o & ~barrier_own_entry;
   assign alloc = commit_fire & ~merge;
   assign commit_entry = merge ? youngest : tail;
 

@@ -10,6 +10,7 @@ module rdl_sb_atomic
     input logic top_sb_barrier_valid_i,
     input sb_barrier_t top_sb_barrier_i,
     output logic busy_o,
+    output logic own_entry_o,
 
     // Older stores
     input logic ring_empty_i,
@@ -92,8 +93,15 @@ module rdl_sb_atomic
   assign slot_dw = slot_q.addr[LINE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH];
   assign access_mask = size_byte_mask(slot_q.opcode.size, slot_q.addr[DW_OFFSET_WIDTH-1:0]);
 
-  // Older stores have left the SQ and the buffer
-  assign older_drained = ring_empty_i && !sq_ptr_older(sq_sb_head_i, slot_q.sq_index);
+  // Older stores have left the SQ and the buffer, and so has the operation's own SQ entry
+  // The SQ may move the entry of an LR, SC, AMO or SFENCE.VMA out on its commit port. Waiting for
+  // it keeps it from reaching the ring as a store once the slot has written back.
+  assign older_drained = ring_empty_i && (is_fence ? !sq_ptr_older(
+      sq_sb_head_i, slot_q.sq_index
+  ) : sq_ptr_older(
+      slot_q.sq_index, sq_sb_head_i
+  ));
+  assign own_entry_o = (state_q == SLOT_ORDER) && !is_fence && (sq_sb_head_i == slot_q.sq_index);
 
   // Compute the atomic in the WB cycle of its drain
   data_t old_dw;

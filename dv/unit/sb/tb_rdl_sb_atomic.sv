@@ -160,6 +160,8 @@ module tb_rdl_sb_atomic;
   sq_ptr_t sq_alloc;
   sq_ptr_t sq_head;
   bit sq_holds_barrier;
+  bit sq_presents_barrier;
+  int n_own_dropped;
 
   // Drain pipe model
   bit drain_in_flight;
@@ -469,6 +471,8 @@ module tb_rdl_sb_atomic;
     bit result_now;
     bit done;
     bit commit_fire;
+    bit own_offer;
+    bit own_free;
     bit [PIPE_COUNT-1:0] fwd_now;
     bit [PIPE_COUNT-1:0] hazard_now;
     bit atomic_ask;
@@ -517,10 +521,24 @@ module tb_rdl_sb_atomic;
     grant = sb_agu_drain_valid_ag_o && !drain_in_flight && !result_now && chance(grant_percent);
     agu_sb_drain_grant_ag_i = grant;
 
-    // Oldest retired store from the SQ model
+    // Oldest retired store from the SQ model, or the operation's own entry, which the SQ either
+    // presents with a payload that must be dropped or frees by itself
+    own_offer = 1'b0;
     if (sq_stores.size() > 0 && chance(70)) begin
       sq_sb_commit_valid_i = 1'b1;
       sq_sb_commit_i = sq_stores[0].commit;
+    end else if (sq_stores.size() == 0 && sq_holds_barrier && sq_presents_barrier && chance(
+            70
+        )) begin
+      own_offer = 1'b1;
+      sq_sb_commit_valid_i = 1'b1;
+      sq_sb_commit_i.dw_addr = {line_pool[0], 3'($urandom)};
+      sq_sb_commit_i.byte_mask = 8'($urandom) | 8'h1;
+      sq_sb_commit_i.lanes = {$urandom, $urandom};
+    end else if (sq_stores.size() == 0 && sq_holds_barrier && !sq_presents_barrier && chance(
+            30
+        )) begin
+      own_free = 1'b1;
     end
     sq_sb_head_i = (sq_stores.size() > 0) ? sq_stores[0].index :
         (sq_holds_barrier ? current.record.sq_index : sq_alloc);
@@ -583,7 +601,9 @@ module tb_rdl_sb_atomic;
       if (!busy || !(current.kind inside {KIND_LR, KIND_SC, KIND_AMO})) begin
         fail("drain request from an empty buffer without an atomic");
       end else begin
-        if (sq_stores.size() != 0) fail("atomic asks for the line before older stores left the SQ");
+        if (sq_stores.size() != 0 || sq_holds_barrier) begin
+          fail("atomic asks for the line before its own and older SQ entries left");
+        end
         if (sb_agu_drain_ag_o.line_addr !== current.record.addr[PADDR_WIDTH-1:LINE_OFFSET_WIDTH]
             || sb_agu_drain_ag_o.banks !== BANK_COUNT'(1) << current.record.addr[5:3]) begin
           fail($sformatf("atomic drain request %h", sb_agu_drain_ag_o));
@@ -658,7 +678,13 @@ module tb_rdl_sb_atomic;
 
     // Store commit
     commit_fire = sq_sb_commit_valid_i && sb_sq_commit_ready_o;
-    if (commit_fire) void'(sq_stores.pop_front());
+    if (commit_fire && own_offer) begin
+      sq_holds_barrier = 1'b0;
+      n_own_dropped++;
+    end else if (commit_fire) begin
+      void'(sq_stores.pop_front());
+    end
+    if (own_free) sq_holds_barrier = 1'b0;
 
     // SFENCE.VMA request
     if (sb_tlb_sfence_valid_o) begin
@@ -736,8 +762,8 @@ module tb_rdl_sb_atomic;
       if (current.kind == KIND_AMO) begin
         n_amo[current.record.opcode.amo][current.record.opcode.size]++;
       end
+      if (sq_holds_barrier) fail("wrote back while its own SQ entry was still in the SQ");
       busy = 1'b0;
-      sq_holds_barrier = 1'b0;
     end
 
     // Committed operation enters the slot
@@ -749,9 +775,9 @@ module tb_rdl_sb_atomic;
       commit_cycle = cycle;
       performed = 1'b0;
       checked = 1'b0;
-      // The SQ may keep the operation's own entry until its writeback or free it at once
       if (current.kind != KIND_FENCE) begin
-        sq_holds_barrier = chance(50);
+        sq_holds_barrier = 1'b1;
+        sq_presents_barrier = chance(50);
         sq_alloc = sq_ptr_add(sq_alloc, 1);
       end
       program_write(current);
@@ -847,6 +873,7 @@ module tb_rdl_sb_atomic;
     if (test_name == "check_stall" && n_check_stall == 0) return "check never stalled";
     if (test_name == "mixed_reset" && n_resets == 0) return "no reset";
     if (n_fwd_hazard == 0 && test_name != "fences") return "no load held by an atomic";
+    if (n_own_dropped == 0) return "no SQ entry of an operation dropped from the commit port";
     return "";
   endfunction
 
