@@ -341,9 +341,6 @@ void Bench::tick() {
     checkResetOutputs("in the first cycle after reset");
     --reset_grace_;
   }
-  if (top_->lsu_l2_snoop_ready_o) {
-    resetNote("lsu_l2_snoop_ready_o high, the snoop channel is not active in this release");
-  }
   if (sample_.dispatch_ready && first_ready_cycle_ == 0) {
     first_ready_cycle_ = cycle_;
   }
