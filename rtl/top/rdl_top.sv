@@ -290,14 +290,6 @@ module rdl_top
   line_addr_t dc_mshr_snoop_inv_line;
   line_addr_t coh_mshr_snoop_line;
   logic [VICTIM_COUNT-1:0] mshr_coh_victim_hit;
-  logic sb_coh_lr_valid;
-  line_addr_t sb_coh_lr_line;
-  logic sb_coh_sc_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  // The store buffer compares SC lines with the reservation once it performs SC.
-  logic coh_sb_resv_valid;
-  line_addr_t coh_sb_resv_line;
-  // verilator lint_on UNUSEDSIGNAL
 
   logic [PIPE_COUNT-1:0] agu_top_wb_valid;
   writeback_t [PIPE_COUNT-1:0] agu_top_wb;
@@ -529,30 +521,6 @@ module rdl_top
           addr: lq_top_commit_addr,
           data: sq_top_commit_data
       };
-
-  // Hold the LR reservation, cleared by an SC or by the eviction of its line
-  logic resv_valid_q;
-  line_addr_t resv_line_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resv_valid_q <= 1'b0;
-    end else if (sb_coh_lr_valid) begin
-      resv_valid_q <= 1'b1;
-    end else if (sb_coh_sc_valid
-        || (dc_rchk_line_event.valid && (dc_rchk_line_event.line_addr == resv_line_q))) begin
-      resv_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sb_coh_lr_valid) begin
-      resv_line_q <= sb_coh_lr_line;
-    end
-  end
-
-  assign coh_sb_resv_valid = resv_valid_q;
-  assign coh_sb_resv_line  = resv_line_q;
 
   // Answer an SFENCE.VMA in the next cycle, because Bare mode keeps no DTLB entries
   logic sfence_done_q;
@@ -1178,11 +1146,6 @@ module rdl_top
       .mshr_coh_victim_hit_o(mshr_coh_victim_hit),
       .mshr_top_victim_data_o(mshr_top_victim_data)
   );
-
-  // The store buffer performs no LR or SC yet
-  assign sb_coh_lr_valid = 1'b0;
-  assign sb_coh_lr_line  = '0;
-  assign sb_coh_sc_valid = 1'b0;
 
   // Coherence agent
   rdl_coh u_coh (
