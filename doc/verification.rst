@@ -321,7 +321,7 @@ The single-core snoop tests use a phantom requester, which has no port. It asks 
 Litmus tests
 ~~~~~~~~~~~~
 
-A litmus test runs one shape many times on random timing. In each iteration the threads are placed on random cores, each variable is a doubleword on one of a few lines (in a quarter of the iterations all variables share one line), and each core starts after a random delay of up to 23 cycles. When every thread has retired and the cluster has been quiet for 24 cycles, one core reads every variable for its final value, and the other cores read some of them, which leaves copies in S for the next iteration. The outcome (the store each load read and the last store of each variable) must be one that RVWMO allows for the shape.
+A litmus test runs one shape many times on random timing. In each iteration the threads are placed on random cores, each variable is a doubleword on one of a few lines (in a quarter of the iterations all variables share one line), and each core starts after a random delay of up to 63 cycles. When every thread has retired and the cluster has been quiet for 24 cycles, one core reads every variable for its final value, and the other cores read some of them, which leaves copies in S for the next iteration. The outcome (the store each load read and the last store of each variable) must be one that RVWMO allows for the shape.
 
 The allowed outcomes come from an independent model in ``cluster_litmus.cpp``. It enumerates every read-from choice and every coherence order of a shape and keeps the executions for which program order on one address with read-from, coherence order and from-read is acyclic (coherence), and preserved program order with external read-from, coherence order and from-read is acyclic (main model). Its preserved program order has rules 1 and 2 of RVWMO and the FENCE rule, so the fence shapes need only a list entry once the core model issues FENCE. ``cluster_self_check`` checks the model against known results, with and without fences.
 
@@ -391,7 +391,7 @@ Tests
 Results
 ~~~~~~~
 
-The snoop channel of this release never accepts a snoop, so every cluster test that needs one fails at the first snoop (the bound checker of ``rdl_coh`` fires) and is listed in ``dv/tests/known_failures_cluster.txt``. ``cluster_self_check``, ``cluster_private`` and ``cluster_read_shared`` need no snoop and pass.
+The snoop channel of this release never accepts a snoop, so every cluster test that needs one stops at its first snoop, on the watchdog or because the cluster does not settle, and is listed in ``dv/tests/known_failures_cluster.txt``. ``cluster_self_check``, ``cluster_private`` and ``cluster_read_shared`` need no snoop and pass.
 
 What is not covered
 -------------------

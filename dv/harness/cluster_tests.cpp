@@ -251,7 +251,7 @@ bool runShape(ClusterBench& bench, const LitmusShape& shape, const LitmusModel& 
     std::vector<uint64_t> delays(bench.cores(), 0);
     for (int thread = 0; thread < threads; ++thread) {
       pointers[cores[thread]] = &programs[cores[thread]];
-      delays[cores[thread]] = rng() % 24;
+      delays[cores[thread]] = rng() % 64;
     }
     if (!bench.run(pointers, 200000, delays) || !bench.quiesce(24)) {
       break;
