@@ -188,27 +188,22 @@ Every committed operation writes back exactly once after its commit, and never b
      - orders as below
      - 0
    * - SFENCE.VMA
-     - invalidates DTLB entries as below
+     - waits for older stores to reach the L1, then invalidates DTLB entries (see SFENCE.VMA below)
      - 0
 
-An LR, SC or AMO must be naturally aligned. A misaligned one writes back address-misaligned when its address is issued (cause 4 for LR, cause 6 for SC and AMOs) with the virtual address in ``data``, and it is not performed. Page and access faults are reported in the same way, with the load cause for LR and the store cause for SC and AMOs. A .W operation reads and writes the four bytes at its address, and the operand is the low 32 bits of ``rs2``. AMOMIN and AMOMAX compare as signed numbers of the operation's width, AMOMINU and AMOMAXU as unsigned ones.
+An LR, SC or AMO that faults, including on a misaligned address, writes back its exception when its address is issued and is not performed. LR takes the load causes, and SC and AMOs the store causes. A .W operation reads and writes the four bytes at its address, and the operand is the low 32 bits of ``rs2``. AMOMIN and AMOMAX compare as signed numbers of the operation's width, AMOMINU and AMOMAXU as unsigned ones.
 
 An atomic is performed after every older store has been written into the L1, with the line held in M, and no snoop can come between its read and its write. A load younger than an SC or AMO that overlaps the atomic's bytes never takes data from the atomic's operand. It waits until the atomic has written the L1 and then reads the new value. A load younger than an LR is not held.
 
 Reservation
 ~~~~~~~~~~~
 
-The reservation granule is the aligned 64-byte line. An LR sets the reservation to its line and replaces any earlier one. An SC succeeds only when a reservation is valid and covers the SC's address. Every SC clears the reservation, whether it succeeds or fails, and an SC that fails writes nothing. The reservation is also cleared by reset, by a snoop that invalidates the line, and by the eviction of the line from the L1. A store of this core to the reserved line does not clear it, so an SC after LR, SW to the same line, SC succeeds. An SC to a line other than the reserved one fails.
+The reservation granule is the aligned 64-byte line. An LR sets the reservation to its line and replaces any earlier one. An SC succeeds only when a reservation is valid and covers the SC's address, so an SC to a line other than the reserved one fails. Every SC clears the reservation, whether it succeeds or fails, and an SC that fails writes nothing. Reset clears it too, and so do the events listed under Invalidation marks and the reservation. A store of this core to the reserved line does not clear it, so LR, SW to the same line, SC succeeds. A miss to another line of the reserved line's set may evict the reserved line, and the victim way is not specified, so an SC after such a miss may fail.
 
 FENCE
 ~~~~~
 
 A FENCE with W in its predecessor set and R in its successor set writes back only after every store older than it has been written into the L1, and no load younger than it performs before that writeback. Every other FENCE, and FENCE.TSO, writes back without waiting for the store buffer. They need no action, because loads that performed out of order are caught by the invalidation marks and replayed, and stores leave the LSU only after they retire, so R-to-R, R-to-W and W-to-W order hold for every FENCE. FENCE.TSO does not order W before R, as RISC-V defines. The I and O bits are ignored, because this release has no I/O accesses.
-
-SFENCE.VMA
-~~~~~~~~~~
-
-An SFENCE.VMA waits until every store older than it has been written into the L1. It then invalidates the matching DTLB entries, discards a walk in flight, and writes back. No load or store address younger than it is translated before that writeback. ``rs1`` is taken whole and never faults, and only its page number (bits 47:12) is used. When ``fence_pred`` bit 0 is set, only entries that map the page of ``rs1`` are invalidated. When bit 1 is set, only entries of the ASID in bits 15:0 of ``rs2`` are invalidated, and global entries are kept. With neither bit every entry is invalidated.
 
 Flush
 ~~~~~
