@@ -66,8 +66,20 @@ Harness structure
      - program-order memory, exceptions, load extension
    * - ``program.h``, ``program.cpp``
      - random op generator and kernel trace reader
+   * - ``walker_model.h``, ``walker_model.cpp``
+     - page table builder, table walk and the walker on the walker port
+   * - ``xlate_model.h``, ``xlate_model.cpp``
+     - reference translation, permission checks and the PMP registers and checks
+   * - ``xlate_env.h``, ``xlate_env.cpp``
+     - address spaces of one test, context changes, and the remapping of kernel traces
    * - ``tests.h``, ``tests.cpp``, ``main.cpp``
      - the tests and the command line
+   * - ``tests_retire.cpp``, ``tests_check.cpp``, ``tests_atomic.cpp``
+     - directed tests of the retire check, the store check ahead of retire, and atomics and fences
+   * - ``tests_xlate.cpp``, ``tests_misalign.cpp``
+     - translation, PMP, SFENCE.VMA and misaligned access tests
+   * - ``port_rig.h``
+     - the port tracker that follows every op of a directed test through the core ports, and the helpers that build its rounds
    * - ``cluster_bench.h``, ``cluster_bench.cpp``
      - several ``rdl_top`` instances on one L2 model, with a core model each
    * - ``cluster_checker.h``, ``cluster_checker.cpp``
@@ -99,14 +111,28 @@ The model flushes in four ways:
 
 ROB tags are reused after a flush, as a real core would do, and half of the flushes come with a dispatch in the same cycle. A writeback in the cycle after a flush that names a discarded tag is ignored.
 
-The core model reports an error for a writeback that names no live op, a second writeback, a writeback before the address was issued, a wrong exception, cause or ``tval``, a store writeback with non-zero data, a load value that differs from the reference model, dispatch ready while more ops are in flight than two more could fit, and any walker request.
+LR, SC, AMOs, FENCE and SFENCE.VMA are committed rather than retired. An atomic takes an LQ and an SQ entry, its address goes to the LQ entry and the data of an SC or AMO to the SQ entry. A FENCE takes an LQ entry and has no operands. An SFENCE.VMA takes both entries and issues ``rs1`` as its address and ``rs2`` as its data. The core model commits such an op with one retire slot that names all of its entries, once every older op has retired, its operands were issued at least one cycle earlier and its LQ pointer is older than ``ready_index``. It then retires nothing younger until the op has written back, and it never flushes a committed op. A directed test can also ask for a flush from a given op in the next cycle (``flushAt``), and can fix the cycle of an operand issue after the dispatch (``addr_delay`` and ``data_delay`` of an op).
+
+The core model reports an error for a writeback that names no live op, a second writeback, a writeback before the address was issued, a wrong exception, cause or ``tval``, a store writeback with non-zero data, a load value that differs from the reference model, dispatch ready while more ops are in flight than two more could fit, and a walker request while the context does not translate. For the ops that commit it also reports a writeback before the commit (an exception excepted), an exception after it, a value that differs from the reference model, a replay that names such an op, a load that writes back before an older FENCE (not FENCE.TSO) with W in its predecessor set and R in its successor set has written back, and any load or store that writes back before an older SFENCE.VMA has.
+
+The translation context is driven from the core model and changes only while no op is in flight. A test that translates gives the core model the exceptions of the reference translation instead of the Bare rules.
 
 Reference model
 ---------------
 
 The reference model keeps the committed memory image. A store enters it when it retires. The expected value of a load at its writeback is the committed image overlaid with every older store still in flight, in program order, including wrong-path stores that are older than the load. It is sign- or zero-extended from the load size. Loads younger than an op that will trap are not checked at writeback, because they are discarded. At retire, every load is checked again against the committed image alone, which is the rule that each load byte equals the youngest older store to that byte or memory. A kernel load is also compared with the value Spike computed.
 
-Exceptions follow the interface: an access that crosses an 8-byte boundary is misaligned (cause 4 or 6), and in Bare mode an address with any of bits 63:40 set is an access fault (cause 5 or 7). The ``tval`` is the full virtual address.
+Exceptions follow the interface: an access that crosses an 8-byte boundary is misaligned (cause 4 or 6), and in Bare mode an address with any of bits 63:40 set is an access fault (cause 5 or 7). The ``tval`` is the full virtual address. An atomic must be naturally aligned. LR takes the load causes and SC and AMOs the store causes. FENCE and SFENCE.VMA never fault.
+
+Atomics perform on the committed image when the core commits them. LR and AMOs give the old value, sign-extended from a word, and an AMO writes its result there and then. The word functions use the low 32 bits of the operand, and MIN and MAX compare signed. An SC writes back 0 on success and 1 on failure, and writes only on success. The model keeps the reservation of the last committed LR, and every SC clears it. The outcome of an SC is checked when it writes back:
+
+* it must fail without a reservation, or when its address lies in another line than the reservation,
+* it must succeed when its address lies in the reserved line and nothing can have evicted the line since the LR,
+* either outcome is accepted after a Get for another line of the reserved line's set, because that Get may have evicted the reserved line.
+
+A PutM of the reserved line, or a Get for it without a shared copy, after the LR has written back shows that the line was evicted, and the SC must then fail. A store of this core to the reserved line does not clear the reservation. A load that writes back while an older AMO is uncommitted is expected to see the AMO's result, and a load behind an SC whose outcome is still open is checked at its retire only.
+
+A test that translates attaches the reference translation. The reference model then keeps its image by physical address, and each byte of a load or store is translated through the page tables in the committed image, so synonyms and pages that cross are handled byte by byte. Exceptions then follow the translation rules of the interface: an access that crosses an 8-byte boundary is split into two parts, each part is translated and checked against PMP on its own, and the first part that faults gives the cause and the ``tval`` (the access address for part 0, the next doubleword for part 1). The read-back at the end runs in machine mode without translation, at the physical addresses of every touched doubleword.
 
 At the end of every test the bench waits until the LSU and the L2 are idle and checks that the tail outputs equal the core model's tails. It then reads back every touched doubleword with 8-byte loads. Most random tests then evict every line by loading 16 distinct lines into each of the 64 sets, and compare every written byte in the L2 memory with the reference image. This shows that every committed store reached the cache exactly once and in program order, and that every dirty line left with the right data.
 
@@ -210,13 +236,13 @@ These directed tests force the retire check and predictor cases from the ports, 
    * - Test
      - What it checks
    * - ``retire_rewrite_match``
-     - 24 rounds in which the store writes the bytes the load already read with equal values. The load must write back before the store address is issued, read the L1 value, never be named for replay, cause no flush, and retire no earlier than the third cycle after the store.
+     - 24 rounds in which the store writes the bytes the load already read with equal values. The load must write back before the store address is issued, read the L1 value, never be named for replay, cause no flush, and retire no earlier than the fourth cycle after the store's address writeback.
    * - ``retire_partial_mismatch``
-     - 24 rounds in which the store and the load share exactly two bytes, one equal and one different, in six placements and both orders. The load must write back the L1 value before the store address, be named for replay after the store retires, never be passed by ``ready_index``, and retire the program-order value after exactly one flush.
+     - 24 rounds in which the store and the load share exactly two bytes, one equal and one different, in six placements and both orders. The load must write back the L1 value before the store address, be named for replay no earlier than the second cycle after the store's address writeback, never be passed by ``ready_index``, and retire the program-order value after exactly one flush.
    * - ``retire_pair_same_byte``
      - 24 rounds with two stores whose addresses wait on the same miss, so they retire in one cycle, and which both write a byte of the load. The cases cover both orders of an equal and a different byte, both different, and pairs where the younger store writes only part of the older one's bytes. The load must replay exactly when its bytes differ from program order, that is when the younger store's result on a shared byte is a mismatch. The test fails unless every pair retired in one cycle.
    * - ``retire_store_then_load``
-     - 30 rounds of a store followed by a load, in three kinds. A load that performed before the store address and read equal bytes must see ``ready_index`` pass it exactly three cycles after the store's retire. With a mismatch, the replay must be named within three cycles and ``ready_index`` must never pass it. A load that issued after the store address was known (ordered) must retire in the store's cycle or the next.
+     - 30 rounds of a store followed by a load, in three kinds. A load that performed before the store address and read equal bytes must see ``ready_index`` pass it exactly four cycles after the store's address writeback. With a mismatch, the replay must be named within four cycles of the writeback and ``ready_index`` must never pass it. A load that issued after the store address was known (ordered) must retire in the store's cycle or the next.
    * - ``mdp_alias_collision``
      - a load and a store whose PCs give the same predictor index collide in aggressive mode, and the entry must hold the load's new color 1 rather than the store's 3. See below.
    * - ``mdp_collision_observed``
@@ -224,7 +250,7 @@ These directed tests force the retire check and predictor cases from the ports, 
    * - ``replay_low_after_flush``
      - the rounds of ``retire_partial_mismatch``, failing when ``replay_valid`` is high in the cycle after the replay flush
 
-Three cycles is the status latency that the interface allows. The check's exception bits are visible in the second cycle after the store's retire, and the status port register shows them one cycle later.
+Four cycles after a store's address writeback is the status latency that the interface allows when the store's data is present. The store is checked no earlier than the second cycle after the writeback, and the check shows at the status port no later than two cycles after that.
 
 The collision tests first make one predictor entry (J) hold 3 with a collision between a store on J and a load on another index. A second collision then pairs a store and a load on one index (I). A load on J placed after that load is held by its color until the port monitor sets the global color to 3. The test requires that this load writes back at least 12 cycles after its issue, because the monitor needs 16 idle slots at two a cycle, and before the store address is issued. Once it has written back, a write of ``0x40`` to ``rdl_mdpmon`` turns the monitor off. After the replay, the stores on J that are dispatched again lower the global color to 2 and, after eight younger loads, to 0. The addresses of these stores wait for the replayed load, whose partial overlap with the committed store keeps it waiting for the store's upgrade (the L2 model grants every line in S in these two tests), so the entry is observed before that load retires and trains it. Each index lies in a predictor word that no other op of the test reads, so that dispatch reads never delay the collision's two writes. The test checks the following:
 
@@ -232,6 +258,58 @@ The collision tests first make one predictor entry (J) hold 3 with a collision b
 * A load on I that follows the last lowering store waits for the store address, so the entry is above 0 and the collision did write the load's color.
 
 The store's write of a collision is made before the load's, and an update waits while its word is read, so a read that falls between the two writes returns the store's 3. The observing load on I is therefore dispatched at least three cycles after the replay.
+
+Store check ahead of retire tests
+---------------------------------
+
+These tests in ``tests_check.cpp`` follow the ops of each round through the core ports, as the retire check tests do, and run in a predicted mode so that a load performs before an older store address is known. Odd seeds select basic mode and even seeds aggressive mode, and ``check_issue_offsets`` runs both. A load that is named for replay after it wrote back the program-order value fails the test as a spurious replay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``check_issue_offsets``
+     - a store and a younger load to the same bytes, dispatched together, with the store data issued in the next cycle and the load address issued from 3 cycles before to 3 cycles after the store address, in four shapes and in both predicted modes. The offsets must be met exactly, and the load must retire the program-order value after at most one replay.
+   * - ``check_store_load_store``
+     - S1, L and S2 to one doubleword, where S1's address waits on a miss, L performs at once and S2 (younger than L) has its address and data early, so both stores are checked together. L must replay exactly when S1 changes a byte that L read, whatever S2 writes, and must never replay because of S2.
+   * - ``check_older_load``
+     - a load that performed while an older miss is outstanding, then a younger store (or two) to its bytes whose address is issued at least 8 cycles before the miss retires. No replay and no flush is allowed.
+   * - ``check_flush``
+     - a store whose address is issued 10 cycles after dispatch, a load of its doubleword that performed before it and a narrower load, all held unretired by an older miss. A flush is forced from 1 to 12 cycles after the store address, once from the load and once from the store, so that one falls in the cycle of the store's check. Every retired value is checked, and at least half of the flushes must fall in their chosen cycle (a replay may come first).
+   * - ``check_retire_next``
+     - a store checked long before its retire, because an older miss holds it, and a load that performed before the store address. When the bytes are equal the load must retire in the store's retire cycle or the next. When one byte differs the load must be replayed once.
+   * - ``check_random``
+     - random loads and stores over two hot lines and four far lines in a predicted mode, with slow retire and branch-style flushes, so that stores are checked while older loads are unretired. A stale writeback must have been replayed at least once.
+
+Atomic and fence tests
+----------------------
+
+These tests in ``tests_atomic.cpp`` send LR, SC, AMOs, FENCE and SFENCE.VMA through the core ports. The expected values of atomics come from the reference model when the core commits them, and the fence rules are checked by the core model (see Core model). Where a test depends on the predictor mode, the seed modulo 3 selects conservative, basic or aggressive mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``atomic_model``
+     - the reference model alone, without the design: 21 AMO vectors worked out by hand (every function, both sizes, words in both halves of a doubleword, operand bits above bit 31), the SC rules after LR, another address of the line, another line, a Get in the reserved set, an upgrade and a PutM of the reserved line, and the fault causes of atomics
+   * - ``atomic_amo_ops``
+     - each of the nine AMO functions as a word and a doubleword, on three pairs of old value and operand at the sign and carry edges, with word operands that carry other bits above bit 31 and words in both halves of a doubleword. Each AMO is followed by a load of its bytes and of its doubleword, and aq and rl take every combination.
+   * - ``atomic_lr_sc``
+     - in four rounds, an SC without LR, an LR and SC pair, an SC to another line followed by an SC to the reserved address, an SC after 16 loads to other lines of the reserved line's set (the line was written first, so its eviction leaves with PutM), LR.aq and SC.rl around a store and a load, a store to the reserved line between LR and SC, an SC to another address of the reserved line, and a second LR that moves the reservation. The test counts the SC successes and failures of every step.
+   * - ``atomic_then_load``
+     - in 16 rounds, amoadd.w followed at once by loads of the same word, its doubleword, a byte and a halfword inside it, amoadd.d followed by its upper word, a younger store and a load, a successful SC followed by loads of its bytes and its doubleword, and a failed SC followed by loads of its bytes.
+   * - ``atomic_in_flight``
+     - 60 rounds of an AMO, LR or LR and SC with older loads and stores still in flight (the last one a store to the atomic's bytes) and six younger loads and stores to the same and nearby bytes, one of them waiting on the atomic's value, with random operand delays and late store data.
+   * - ``atomic_fence``
+     - 42 rounds of a store and a load, then a FENCE with one of seven set pairs (FENCE.TSO among them) or an SFENCE.VMA with each combination of ``rs1`` and ``rs2``, then loads and a store to the same bytes.
+   * - ``atomic_misaligned``
+     - LR, SC and AMOs of both sizes at every misalignment of a word and at three of a doubleword, and at an address with bit 40 set, between aligned atomics. Each must trap with its cause and ``tval``.
+   * - ``atomic_random``
+     - 3,000 random ops over five lines, two of them in one set, with 12 % atomics (most SCs take the address of the last LR), 3 % fences, rare misaligned accesses, branch-style flushes and wrong-path bursts.
 
 Design review cases
 -------------------
@@ -251,9 +329,12 @@ The cases of :doc:`design_review` that can be run in this release have directed 
    * - 6
      - a store stream into a line whose drain wins its slot
      - ``top.coalesce_drain``, ``sb.coalesce_grant``
+   * - 3
+     - loads to the same and overlapping bytes right behind an AMO, a successful SC and a failed SC
+     - ``top.atomic_then_load``, ``top.atomic_in_flight``
    * - 11
      - a store's retire check shown at the status port in time for the load after it
-     - ``top.retire_store_then_load``
+     - ``top.retire_store_then_load``, ``top.check_retire_next``
    * - 13
      - a victim query in the TAG, DATA or WB cycle of a drain to the only allowed way or to the PLRU way
      - ``dc.drain_victim_tag``, ``dc.drain_victim_data``, ``dc.drain_victim_wb``
@@ -264,10 +345,73 @@ The cases of :doc:`design_review` that can be run in this release have directed 
      - GetM after a silent eviction from S, and GetM from S
      - ``top.getm_after_silent_evict``
 
+Translation, PMP and misaligned access tests
+--------------------------------------------
+
+These tests build their own address spaces. The page tables are written into the memory behind the L2 before the reset, from a pool of 4 KB frames at physical ``0x0100_0000``, and the walker model on the walker port walks them in the committed image of the reference model. It takes a request only when ready is high, which is drawn at random (60 % by default), answers each walk after 2 to 24 cycles, reads every PTE as a supervisor load under PMP, and reports the page and access faults of the interface. It fails a test on a request that is withdrawn or changed while not taken, on a second request before the response to the first, and on any request while the context does not translate. The PMP registers are modelled behind the CSR port as the interface specifies them, and every CSR response is checked against that model. Supervisor and user mode need a PMP entry, so each test first makes entry 15 grant everything. All tests in this section except ``xlate_model`` fail on the current design, which does not translate (see ``dv/tests/known_failures_xlate.txt``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``xlate_model``
+     - the reference translation and PMP against cases worked out by hand, without the design: every page size including the 512 GB Sv48 leaf, a table pointer beyond 2\ :sup:`40`, each permission, A and D rule, SUM, MXR, non-canonical addresses, leaves above 2\ :sup:`40`, misaligned superpages, split accesses faulting in either part, misaligned atomics, and PMP write legalization, locking, TOR and NAPOT regions and the machine-mode rules
+   * - ``rand_sv39``, ``rand_sv48``
+     - three address spaces that map the same virtual pages to their own frames with their own flags, plus global pages. Each space has 42 pages of 4 KB, five of 2 MB and two of 1 GB (and one of 512 GB under Sv48), more than the DTLB holds. Pages are drawn with random R, W, X and U bits, some with A or D clear, some mapped twice (synonyms) and some with a leaf beyond the physical address width. Ten phases of 400 random ops each switch ASID, privilege, SUM and MXR between phases, with ops to unmapped and non-canonical addresses, branch-style flushes and wrong-path ops. The test must see walks ending at every level, 100 walks, load and store page faults, access faults from wide leaves, a load under MXR, a supervisor access to a user page, two address spaces and a held walk request.
+   * - ``pmp_random``
+     - three rounds of 16 random PMP entries (OFF, TOR and NAPOT over 128 KB at the 8-byte granule, a quarter locked), written through the CSR port. Locked entries are written again and all unlocked entries cleared and set once more, and every register is read back. Then 400 ops each in machine, supervisor and user mode without translation, half of them at region edges. A reset ends each round, because locks hold until reset.
+   * - ``misalign_random``
+     - 3,000 loads and stores of 2, 4 and 8 bytes across doublewords and lines of a 2 MB page and across 4 KB pages, some of which fault (unmapped, read-only, leaf beyond 2\ :sup:`40`, locked PMP entry), with branch-style flushes. It must see 100 page crossings, 100 line crossings, 20 faults in the second part and 20 loads served by in-flight stores.
+   * - ``misalign_part_fault``
+     - 28 rounds of a load or store across a page whose second part faults (page fault, permission fault, PA width and PMP), after an SFENCE.VMA emptied the DTLB and the first part's page and line were made to hit. Walks take 60 to 80 cycles, so the first part has performed long before. The fault must carry the second part's address and arrive no earlier than 60 cycles after issue.
+   * - ``misalign_store_check``
+     - 16 rounds in basic (odd seeds) or aggressive mode, each after an SFENCE.VMA: a split load whose first part hits while its second part waits for a 150-cycle walk, and an older 2-byte store to the first part whose address waits on a miss. A store that rewrites equal bytes must not replay the load, and one that changes them must.
+   * - ``misalign_evict_first``
+     - eight rounds, each after an SFENCE.VMA, of a split load whose first part hits in the last line of a 2 MB page and whose second part waits for a 200-cycle walk, behind an older load that misses, while 16 younger loads fill the first part's set. At least one round must replay the split load.
+   * - ``page_cross_youngest_first``
+     - design review row 5: twelve rounds of three page-crossing loads or three page-crossing stores whose addresses issue youngest first (the oldest waits on a miss, the middle one on a hit). Ten rounds must keep that order, and every round must finish.
+   * - ``split_hit_latency``
+     - split loads that hit in both halves, one at a time. Across a doubleword and across a line, inside one page, each must write back exactly five cycles after issue (``MEASURE split_hit_latency_dword_cycles`` and ``_line_cycles``, target 5). The page-crossing latency is printed only.
+   * - ``xlate_errors``
+     - one access for each kind of error, each alone after an SFENCE.VMA: non-canonical addresses, a store, an AMO and an SC without write permission or with D clear, a load with A clear, leaves beyond 2\ :sup:`40`, PMP denial, misaligned AMO and LR, split accesses whose part 1 is unmapped or read-only, and walker page and access faults. Loads from a page with D clear and an LR from a read-only page must not fault.
+   * - ``sfence_remap``
+     - design review row 4: twelve rounds of a store that rewrites a PTE through a mapping of the table pool, SFENCE.VMA in each operand form that covers the page, then loads and a store to the remapped page with their operands issued at once. Every value must come from the new frame, and every round must walk the page again.
+   * - ``sfence_forms``
+     - each of nine operand forms against a global and a non-global page in the DTLB. With three pages in use no entry is replaced, so a page must walk again exactly when the form removes its entry.
+   * - ``sfence_walk_in_flight``
+     - a wrong-path load starts a 150-cycle walk that reads the old PTE, then a store rewrites the PTE and SFENCE.VMA commits while that walk is in flight. The next loads must see the new frame. Two of eight rounds must have the walk in flight at the commit.
+
+Each kind of error that translation and misaligned accesses can raise is covered at the ports by ``xlate_errors``, and also by the tests below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Tests
+   * - non-canonical VA
+     - ``rand_sv39``, ``rand_sv48``
+   * - permission or A/D fault
+     - ``rand_sv39``, ``rand_sv48``
+   * - PMP or PA-width fault
+     - ``pmp_random``, ``misalign_part_fault``, ``rand_sv39``, ``rand_sv48``
+   * - misaligned atomic
+     - ``xlate_model``, and the Bare-mode atomic tests
+   * - split access, part 1 faults
+     - ``misalign_part_fault``, ``misalign_random``
+   * - walker page fault
+     - every test above with unmapped pages
+   * - walker access fault
+     - ``xlate_model``
+
 Kernels
 -------
 
-``rdl_tb kernel`` runs a trace from :doc:`kernels` through the LSU. The L2 memory is loaded from the ``mem`` records, every load writeback is checked against both the reference model and the trace value, and the run ends with the read-back and the eviction sweep. The core issues each operand as soon as its producer has written back, without random stalls, so the cycle count is a measure of the LSU. A trace with atomics or fences is refused, because this release does not accept them.
+``rdl_tb kernel`` runs a trace from :doc:`kernels` through the LSU. The L2 memory is loaded from the ``mem`` records, every load writeback is checked against both the reference model and the trace value, and the run ends with the read-back and the eviction sweep. The core issues each operand as soon as its producer has written back, without random stalls, so the cycle count is a measure of the LSU.
+
+A trace may hold LR, SC, AMOs and fences. The operand of an AMO is taken from its ``# amo`` comment, and an SC fails where the trace has ``# sc_fail``. The value an LR or AMO writes back is compared with the trace as well as with the reference model, and an SC must have the outcome that Spike gave, because the trace cannot follow another path. ``make test-kernel-atomics`` builds ``hash_update`` with ``HASH_USE_AMO=1`` in ``build/amo`` and runs it in the three modes as ``kernel_hash_update_amo``. ``make test-kernels-xlate`` runs every trace again under Sv39 and under Sv48 on remapped pages, as described in :doc:`kernels`.
 
 Cluster tests
 -------------
@@ -396,7 +540,7 @@ The snoop channel of this release never accepts a snoop, so every cluster test t
 What is not covered
 -------------------
 
-The single-core tests attach one LSU, and the coherence of several LSUs is tested by the cluster tests above. Translation is Bare only and the walker port is held idle. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured separately, as described below.
+The single-core tests attach one LSU, and the coherence of several LSUs is tested by the cluster tests above. The translation tests run against the walker model. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured separately, as described below.
 
 The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact slot offsets are covered by ``sb.coalesce_grant``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
 
