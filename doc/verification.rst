@@ -467,7 +467,7 @@ Litmus tests
 
 A litmus test runs one shape many times on random timing. In each iteration the threads are placed on random cores, each variable is a doubleword on one of a few lines (in a quarter of the iterations all variables share one line), and each core starts after a random delay of up to 63 cycles. When every thread has retired and the cluster has been quiet for 24 cycles, one core reads every variable for its final value, and the other cores read some of them, which leaves copies in S for the next iteration. The outcome (the store each load read and the last store of each variable) must be one that RVWMO allows for the shape.
 
-The allowed outcomes come from an independent model in ``cluster_litmus.cpp``. It enumerates every read-from choice and every coherence order of a shape and keeps the executions for which program order on one address with read-from, coherence order and from-read is acyclic (coherence), and preserved program order with external read-from, coherence order and from-read is acyclic (main model). Its preserved program order has rules 1 and 2 of RVWMO and the FENCE rule, so the fence shapes need only a list entry once the core model issues FENCE. ``cluster_self_check`` checks the model against known results, with and without fences.
+The allowed outcomes come from an independent model in ``cluster_litmus.cpp``. It enumerates every read-from choice and every coherence order of a shape and keeps the executions for which program order on one address with read-from, coherence order and from-read is acyclic (coherence), and preserved program order with external read-from, coherence order and from-read is acyclic (main model). Its preserved program order has rules 1 and 2 of RVWMO and the FENCE rule. ``cluster_self_check`` checks the model against known results, with and without fences.
 
 .. list-table::
    :header-rows: 1
@@ -494,7 +494,7 @@ The allowed outcomes come from an independent model in ``cluster_litmus.cpp``. I
    * - 2+2W
      - ``st x; st y`` and ``st y; st x``
 
-``cluster_litmus_mix`` runs 20 random shapes of two to four threads with one to three operations each over two variables, 30 iterations each. Every test prints how often each outcome was seen.
+``cluster_litmus_fences`` runs MP with ``fence w,w`` and ``fence r,r``, SB with ``fence rw,rw``, LB with ``fence r,w``, IRIW with ``fence r,r`` in both readers, WRC with ``fence rw,rw`` and ``fence r,r``, and 2+2W with ``fence w,w``, 60 iterations each. Each of them forbids the relaxed outcome of its shape. ``cluster_litmus_mix`` runs 20 random shapes of two to four threads with one to three operations each over two variables, 30 iterations each. Every test prints how often each outcome was seen.
 
 Tests
 ~~~~~
@@ -506,7 +506,7 @@ Tests
    * - Test
      - What it checks
    * - ``cluster_self_check``
-     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, and a PutM from a core that was never granted the line must be caught.
+     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, every fence shape allowing fewer outcomes than its plain shape, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, and a PutM from a core that was never granted the line must be caught.
    * - ``cluster_private``
      - four cores on lines of their own, 1,500 ops each with flushes, evictions in one set and L2 backpressure. No snoop is needed. It also runs from a random initial state.
    * - ``cluster_read_shared``
@@ -516,7 +516,7 @@ Tests
    * - ``cluster_random_backpressure``
      - the same with ready low 70 % of the time on request and snoop response, snoops and responses held back, and grants ahead of PutAcks
    * - ``cluster_litmus_*``
-     - each shape of the table, 200 iterations
+     - each shape of the table, 200 iterations, the fence shapes and the random shapes
    * - ``cluster_inv_mshr_load``
      - A store upgrades a line held in S while an older miss keeps a performed load to the line unretired. The upgrade is held at the port until the load has written back, and a phantom store then takes the line, so the SnpInv meets the MSHR in flight and the performed load. The load must replay, retire the phantom's value, and the upgrade must be answered with data. 12 rounds, half of which must reach the case.
    * - ``cluster_snoop_drain``
@@ -535,7 +535,7 @@ Tests
 Results
 ~~~~~~~
 
-The snoop channel of this release never accepts a snoop, so every cluster test that needs one stops at its first snoop, on the watchdog or because the cluster does not settle, and is listed in ``dv/tests/known_failures_cluster.txt``. ``cluster_self_check``, ``cluster_private`` and ``cluster_read_shared`` need no snoop and pass.
+The snoop channel of this release never accepts a snoop, so every cluster test that needs one stops at its first snoop, on the watchdog or because the cluster does not settle, and is listed in ``dv/tests/known_failures_cluster.txt``. ``cluster_self_check``, ``cluster_private`` and ``cluster_read_shared`` need no snoop and pass. ``cluster_litmus_fences`` also needs FENCE with W before R, which this release does not yet order.
 
 What is not covered
 -------------------

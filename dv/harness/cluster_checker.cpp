@@ -282,8 +282,9 @@ void ClusterChecker::clusterCycle(int core, const L2Drive& drive, const L2Sample
     if (req.op == REQ_GET_S || req.op == REQ_GET_M) {
       auto open = mine.gets.find(req.line_addr);
       if (open != mine.gets.end()) {
-        error(now, "core " + std::to_string(core) + " sent a second Get for line " + hex(req.line_addr) +
-                       " while the one of cycle " + std::to_string(open->second) + " has no GrantAck");
+        error(now, "core " + std::to_string(core) + " sent a second Get for line " + hex(req.line_addr) + " (" +
+                       (req.op == REQ_GET_S ? "GetS" : req.holds_shared ? "GetM from S" : "GetM") +
+                       ") while the one of cycle " + std::to_string(open->second) + " has no GrantAck");
       }
       // A Get shows that the core holds no writable copy, E lines being dropped silently
       mine.gets[req.line_addr] = now;

@@ -28,6 +28,21 @@ std::vector<LitmusShape> litmusShapes() {
   };
 }
 
+std::vector<LitmusShape> litmusFenceShapes() {
+  enum { x, y };
+  const uint8_t w = 1;
+  const uint8_t r = 2;
+  auto fence = [](uint8_t pred, uint8_t succ) { return LitmusOp{LitmusOp::kFence, 0, pred, succ}; };
+  return {
+      {"MP+fences", 2, {{st(x), fence(w, w), st(y)}, {ld(y), fence(r, r), ld(x)}}},
+      {"SB+fences", 2, {{st(x), fence(r | w, r | w), ld(y)}, {st(y), fence(r | w, r | w), ld(x)}}},
+      {"LB+fences", 2, {{ld(x), fence(r, w), st(y)}, {ld(y), fence(r, w), st(x)}}},
+      {"IRIW+fences", 2, {{st(x)}, {st(y)}, {ld(x), fence(r, r), ld(y)}, {ld(y), fence(r, r), ld(x)}}},
+      {"WRC+fences", 2, {{st(x)}, {ld(x), fence(r | w, r | w), st(y)}, {ld(y), fence(r, r), ld(x)}}},
+      {"2+2W+fences", 2, {{st(x), fence(w, w), st(y)}, {st(y), fence(w, w), st(x)}}},
+  };
+}
+
 LitmusShape randomShape(std::mt19937_64& rng, int index) {
   LitmusShape shape;
   shape.name = "mix" + std::to_string(index);

@@ -59,6 +59,8 @@ class LitmusModel {
 
 // The named shapes, without fences
 std::vector<LitmusShape> litmusShapes();
+// The same shapes with the fences that forbid their relaxed outcomes
+std::vector<LitmusShape> litmusFenceShapes();
 // A random shape of two to four threads over two variables
 LitmusShape randomShape(std::mt19937_64& rng, int index);
 

@@ -243,6 +243,13 @@ bool runShape(ClusterBench& bench, const LitmusShape& shape, const LitmusModel& 
       int core = cores[event.thread];
       uint64_t at = address[event.op.var];
       ProgramOp op = event.op.kind == LitmusOp::kStore ? bench.store(core, at) : bench.load(core, at);
+      if (event.op.kind == LitmusOp::kFence) {
+        op.atomic = kFence;
+        op.fence_pred = event.op.pred;
+        op.fence_succ = event.op.succ;
+        op.base = 0;
+        op.offset = 0;
+      }
       ids[e] = static_cast<uint16_t>(op.value);
       where[e] = {core, op.seq};
       programs[core].push_back(op);
@@ -384,6 +391,33 @@ bool testCorr(ClusterBench& bench, const TestOptions&) { return litmusTest(bench
 bool testCowr(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "CoWR", 200); }
 bool testCoww(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "CoWW", 200); }
 bool test22w(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "2+2W", 200); }
+
+bool testLitmusFences(ClusterBench& bench, const TestOptions&) {
+  bench.setCoreConfig(litmusCore());
+  bench.l2().setConfig(litmusL2());
+  bench.reset(5);
+  std::map<uint64_t, uint16_t> current;
+  for (const LitmusShape& shape : litmusFenceShapes()) {
+    LitmusModel model(shape);
+    std::map<LitmusOutcome, int> seen;
+    std::printf("[%s] %s, 60 iterations, %zu outcomes allowed\n", bench.name().c_str(), shape.name.c_str(),
+                model.outcomes().size());
+    runShape(bench, shape, model, 60, current, seen);
+    printOutcomes(bench, shape, model, seen);
+    if (bench.failed()) {
+      break;
+    }
+  }
+  summary(bench);
+  if (bench.failed()) {
+    return false;
+  }
+  std::set<int> sets;
+  for (const auto& entry : current) {
+    sets.insert(setOf(entry.first));
+  }
+  return bench.sweepAndCheck(sets);
+}
 
 bool testLitmusMix(ClusterBench& bench, const TestOptions&) {
   bench.setCoreConfig(litmusCore());
@@ -982,6 +1016,12 @@ bool testClusterSelfCheck(ClusterBench& bench, const TestOptions&) {
   LitmusModel two_two(shapeNamed("2+2W"));
   expect(two_two.allowed({0, 2}), "2+2W without fences allows each first store to end last");
 
+  for (const LitmusShape& fenced : litmusFenceShapes()) {
+    LitmusShape plain = shapeNamed(fenced.name.substr(0, fenced.name.rfind("+fences")));
+    expect(LitmusModel(fenced).outcomes().size() < LitmusModel(plain).outcomes().size(),
+           fenced.name + " allows fewer outcomes than " + plain.name);
+  }
+
   // The checker catches planted faults
   ClusterChecker order(2);
   ProgramOp st;
@@ -1214,6 +1254,7 @@ const std::vector<ClusterTestEntry>& clusterTestList() {
       {"cluster_litmus_coww", 4, testCoww},
       {"cluster_litmus_2p2w", 4, test22w},
       {"cluster_litmus_mix", 4, testLitmusMix},
+      {"cluster_litmus_fences", 4, testLitmusFences},
       {"cluster_inv_mshr_load", 1, testInvMshrLoad},
       {"cluster_snoop_drain", 1, testSnoopDrain},
       {"cluster_snoop_victim", 1, testSnoopVictim},
