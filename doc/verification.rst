@@ -453,7 +453,7 @@ Checks
 
 Every test ends by loading 16 other lines into each set it used, on every core, so that every dirty line leaves with PutM. The checker then takes the final memory image.
 
-The same-address load-load rule and the per-address coherence order are the whole of RVWMO for loads and stores without fences, dependencies or atomics on non-overlapping locations, because every preserved program order rule that then applies relates two accesses to the same address. The litmus model below covers fences as well, for the shapes that will use them.
+The same-address load-load rule and the per-address coherence order are the whole of RVWMO for loads and stores without fences, dependencies or atomics on non-overlapping locations, because every preserved program order rule that then applies relates two accesses to the same address. The litmus model below covers fences as well.
 
 L2 model in the cluster
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -465,7 +465,7 @@ The single-core snoop tests use a phantom requester, which has no port. It asks 
 Litmus tests
 ~~~~~~~~~~~~
 
-A litmus test runs one shape many times on random timing. In each iteration the threads are placed on random cores, each variable is a doubleword on one of a few lines (in a quarter of the iterations all variables share one line), and each core starts after a random delay of up to 63 cycles. When every thread has retired and the cluster has been quiet for 24 cycles, one core reads every variable for its final value, and the other cores read some of them, which leaves copies in S for the next iteration. The outcome (the store each load read and the last store of each variable) must be one that RVWMO allows for the shape.
+A litmus test runs one shape many times on random timing. In each iteration the threads are placed on random cores, each variable is a doubleword on one of a few lines (in a quarter of the iterations all variables share one line), and each core starts after a random delay of up to 63 cycles. When every thread has retired and the cluster has been quiet for 24 cycles, one core reads every variable for its final value, and the other cores read some of them, which leaves copies in S for the next iteration. The final read relies on every committed store having drained in those 24 quiet cycles, which holds because a drain gets a pipe slot at least once every 8 cycles. The outcome (the store each load read and the last store of each variable) must be one that RVWMO allows for the shape.
 
 The allowed outcomes come from an independent model in ``cluster_litmus.cpp``. It enumerates every read-from choice and every coherence order of a shape and keeps the executions for which program order on one address with read-from, coherence order and from-read is acyclic (coherence), and preserved program order with external read-from, coherence order and from-read is acyclic (main model). Its preserved program order has rules 1 and 2 of RVWMO and the FENCE rule. ``cluster_self_check`` checks the model against known results, with and without fences.
 
