@@ -409,7 +409,7 @@ The cluster side has four channels with valid and ready. A transfer takes place 
      - ``cluster_sresp_t``
      - ``SRESP_SNOOP_ACK``, ``SRESP_SNOOP_ACK_DATA`` (two beats), ``SRESP_GRANT_ACK``
 
-``txn_id`` names the MSHR (0 to 7) for GetS, GetM, their grant and the GrantAck, and the victim entry (8 or 9) for PutM and its PutAck. ``REQ_GET_M`` with ``holds_shared`` set is an upgrade from S. The L2 may answer it with ``RESP_GRANT_M_CLEAN`` only when its directory still lists the requester as a sharer, and must send data otherwise. After writing a granted line into the cache, the LSU sends ``SRESP_GRANT_ACK`` with the same ``txn_id`` and the line address. The L2 must not snoop that line at anyone before the GrantAck has arrived. An MSHR can be given a new line, and send a new GetS or GetM with its ``txn_id``, while the GrantAck of its previous line still waits on the snoop response channel, so the L2 must match a GrantAck by its line address.
+``txn_id`` names the MSHR (0 to 7) for GetS, GetM, their grant and the GrantAck, and the victim entry (8 or 9) for PutM and its PutAck. ``REQ_GET_M`` with ``holds_shared`` set is an upgrade from S. The L2 may answer it with ``RESP_GRANT_M_CLEAN`` only when its directory still lists the requester as a sharer, and must send data otherwise. After writing a granted line into the cache, the LSU sends ``SRESP_GRANT_ACK`` with the same ``txn_id`` and the line address. The L2 must not snoop that line at anyone before the GrantAck has arrived. An MSHR can be given a new line, and send a new GetS or GetM with its ``txn_id``, while the GrantAck of its previous line still waits on the snoop response channel, so the L2 must match a GrantAck by its line address. The MSHR is freed when its GrantAck enters the snoop response port buffer, not when the L2 takes it, so a new GetS or GetM for the same line (an upgrade of a line granted in S, for example) can leave before that GrantAck has been taken. The L2 must hold such a request until the GrantAck of the line has arrived, as it holds any request for a line that is busy. GrantAck and snoop responses leave the port in the order the LSU produced them, and the L2 may take them in that order only.
 
 The LSU evicts S and E lines silently and M lines with PutM. It sends no GetS or GetM for a line whose PutM has not yet received its PutAck. The L2 must send a PutAck only after it has taken both beats of its PutM, because the LSU frees the victim entry on the PutAck. Responses are accepted in any order, and a grant never waits for a PutAck.
 
