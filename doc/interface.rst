@@ -227,10 +227,10 @@ Every access, translated or not, is checked against 16 PMP entries (``pmpcfg0``,
    * - 3, NAPOT
      - ``pmpaddr(i)`` with k trailing ones covers 2^(k+3) bytes aligned to its size
 
-SFENCE.VMA
-~~~~~~~~~~
+DTLB entries and SFENCE.VMA
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-SFENCE.VMA is dispatched and issued as described under Dispatch. After its commit the store buffer drains every older store, then the DTLB removes the entries that match the operands and discards any walk in flight, and the SFENCE.VMA writes back. No load or store younger than the SFENCE.VMA enters a pipe before that writeback, so each of them translates with the new page tables.
+After its commit an SFENCE.VMA waits until the store buffer has drained every older store. The DTLB then removes the entries that match the operands and discards any walk in flight, and the SFENCE.VMA writes back. No load or store younger than the SFENCE.VMA enters a pipe before that writeback, so each of them translates with the new page tables.
 
 .. list-table::
    :header-rows: 1
@@ -307,7 +307,7 @@ Page-table walker
 
 A request is held, unchanged, until a cycle in which ready is high. The LSU has at most one walk outstanding: it sends no request from the cycle a request is taken until the cycle after its response. You must answer each taken request with exactly one response, at least one cycle later, and never send a response without a request. Ready may be low for any number of cycles.
 
-The walker walks the page table of the current satp (``mode`` of the translation context) for the address whose VA bits 47:12 are ``vpn``. Under Sv39 only ``vpn`` bits 26:0 are used. ``is_store`` is set when the access that missed was store-class. It is a hint only, because the answer serves every later access to the page, so it must not change the response.
+The walker walks the page table of the satp in force when it takes the request, for the address whose VA bits 47:12 are ``vpn``. A walk can still be in flight when the translation context changes, because it may belong to a flushed access. The LSU drops a response that arrives after the context's ``mode`` or ``asid`` has changed since the request. Under Sv39 only ``vpn`` bits 26:0 are used. ``is_store`` is set when the access that missed was store-class. It is a hint only, because the answer serves every later access to the page, so it must not change the response.
 
 .. list-table::
    :header-rows: 1
@@ -394,7 +394,7 @@ The LSU owns the CSRs below. An access to any other address answers with ``error
 
 Each PMP configuration byte holds R (bit 0), W (bit 1), X (bit 2), A (bits 4:3) and L (bit 7). Bits 6:5 read 0. A write of A = 2 (NA4) stores 0, and a write with W set and R clear stores W clear. X is stored and read back, but data accesses do not use it. While the entry's A field is OFF or TOR, bit 0 of its ``pmpaddr`` reads 0. The stored bit is kept, and is used again if the entry becomes NAPOT.
 
-A set L bit locks its entry until reset. A write to a locked configuration byte leaves that byte unchanged while the other bytes of the register are written, and a write to a locked entry's ``pmpaddr`` is ignored. When entry i+1 is locked and its A field is TOR, a write to ``pmpaddr(i)`` is ignored as well. A write takes effect for accesses in DATA from the third cycle after the request cycle, so you must not change PMP while a memory operation is in flight.
+A set L bit locks its entry until reset. A write to a locked configuration byte leaves that byte unchanged while the other bytes of the register are written, and a write to a locked entry's ``pmpaddr`` is ignored. When entry i+1 is locked and its A field is TOR, a write to ``pmpaddr(i)`` is ignored as well. A write takes effect for accesses in DATA from the second cycle after the request cycle, so you must not change PMP while a memory operation is in flight.
 
 The predictor sweep takes 64 cycles. It runs from the first cycle after reset, and from the third cycle after the request cycle of a write that sets bit 8 (a write during a sweep starts it again). A read reports the sweep state of the cycle after its request. Write ``0x103`` to clear the table without changing the mode. Dispatch ready is low while the sweep runs, and the other ports keep working.
 

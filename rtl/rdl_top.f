@@ -2,6 +2,7 @@ rtl/pkg/rdl_pkg.sv
 rtl/rchk/rdl_rchk_pkg.sv
 rtl/mdp/rdl_mdp_pkg.sv
 rtl/lq/rdl_lq_pkg.sv
+rtl/tlb/rdl_tlb_pkg.sv
 rtl/common/rdl_fifo.sv
 rtl/common/rdl_sram_1p.sv
 rtl/common/rdl_rf_1r1w.sv
@@ -13,6 +14,10 @@ rtl/sb/rdl_sb.sv
 rtl/agu/rdl_agu_addr.sv
 rtl/agu/rdl_agu_outcome.sv
 rtl/agu/rdl_agu.sv
+rtl/tlb/rdl_tlb_entries.sv
+rtl/tlb/rdl_tlb_perm.sv
+rtl/tlb/rdl_tlb_pmp.sv
+rtl/tlb/rdl_tlb_walk.sv
 rtl/tlb/rdl_tlb.sv
 rtl/dc/rdl_dc_tag_copy.sv
 rtl/dc/rdl_dc_bank.sv

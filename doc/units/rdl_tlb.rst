@@ -14,7 +14,7 @@ rdl_tlb
    * - ``rdl_tlb_entries``
      - the 32 entries, match for both pipes, fill, SFENCE.VMA removal, replacement
    * - ``rdl_tlb_perm``
-     - permission check of one hit (two instances)
+     - permission check of one entry for one pipe (64 instances)
    * - ``rdl_tlb_pmp``
      - PMP check of one physical address (two instances)
    * - ``rdl_tlb_walk``
@@ -95,9 +95,9 @@ Ports
 Lookup
 ------
 
-The lookup address and kind are registered at the end of AG. In TAG every valid entry compares its VPN with VA[47:12] at its own page size (36 bits for 4 KB, 27 for 2 MB, 18 for 1 GB) and its ASID with the context's unless it is global. At most one entry matches, so the PPN, permission bits and page size of the hit are taken through an AND-OR mux. The PA is the entry's PPN above the page offset and the VA below it. When translation is off, the PA is VA[39:0] and the outputs show neither fault nor miss.
+The lookup address and kind are registered at the end of AG, together with the translation context, so the TAG and DATA stages of a lookup see the context of its AG cycle. In TAG every valid entry compares its VPN with VA[47:12] at its own page size (36 bits for 4 KB, 27 for 2 MB, 18 for 1 GB) and its ASID with the context's unless it is global. Beside the compare, each entry builds its PA bits 39:12 (its PPN above the page size and the VA below it) and its page and access fault bits for the pipe's access kind, with its own ``rdl_tlb_perm``. At most one entry matches, so the PA and the fault bits are taken through an AND-OR mux, and only that mux follows the match on the TAG path. When translation is off, the PA is VA[39:0] and the outputs show neither fault nor miss.
 
-``rdl_tlb_perm`` turns the hit into the TAG outputs and the DATA access fault by the rules of the interface. A miss sets ``tlb_agu_miss_tag_o`` and leaves the fault output low. A page fault leaves the miss output low and raises no access fault in DATA. The PA, the store bit and the entry's access fault are registered at the end of TAG for the PMP check in DATA. ``tlb_agu_pmp_fault_data_o`` is only meaningful for an access that had neither fault nor miss in TAG, because the pipe ignores it otherwise.
+The fault bits follow the rules of the interface. A miss sets ``tlb_agu_miss_tag_o`` and leaves the fault output low. A page fault leaves the miss output low and raises no access fault in DATA. The PA, the store bit and the entry's access fault are registered at the end of TAG for the PMP check in DATA. ``tlb_agu_pmp_fault_data_o`` is only meaningful for an access that had neither fault nor miss in TAG, because the pipe ignores it otherwise.
 
 Entries
 -------
@@ -145,7 +145,7 @@ Walks
 
 ``rdl_tlb_walk`` starts a walk when a lookup misses in TAG and no walk is busy. Pipe 0 has priority when both pipes miss. The request is registered and held until the top's buffer takes it, and ``tlb_lq_walk_busy_o`` stays high from the cycle after the miss until the cycle after the response. An access that misses while a walk is busy starts no walk and waits with ``WAIT_WALK``. Because the wait is a level, an access whose result reaches the LQ after the walk has already ended is released at once.
 
-The response is written in the cycle it arrives, so a lookup in that cycle still misses and waits, and lookups from the next cycle see the entry. Busy falls in the same edge. The ASID written is that of the context in the response cycle.
+The response is written in the cycle it arrives, so a lookup in that cycle still misses and waits, and lookups from the next cycle see the entry. Busy falls in the same edge. The walk keeps the mode and ASID of the context of the miss that started it. The entry takes that ASID, and the response is dropped when the context has a different mode or ASID by then.
 
 SFENCE.VMA
 ----------

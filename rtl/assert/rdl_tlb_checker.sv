@@ -12,10 +12,20 @@ module rdl_tlb_checker
     input paddr_t [PIPE_COUNT-1:0] tlb_agu_paddr_tag_o,
     input logic [PIPE_COUNT-1:0] tlb_agu_fault_tag_o,
     input logic [PIPE_COUNT-1:0] tlb_agu_miss_tag_o,
-    input logic [PIPE_COUNT-1:0] tlb_agu_pmp_fault_data_o,
+    input logic [PIPE_COUNT-1:0][TLB_ENTRIES-1:0] tag_match,
     input logic tlb_top_walk_req_valid_o,
-    input logic top_tlb_walk_req_ready_i
+    input walk_req_t tlb_top_walk_req_o,
+    input logic top_tlb_walk_req_ready_i,
+    input logic top_tlb_walk_resp_valid_i,
+    input walk_resp_t top_tlb_walk_resp_i,
+    input logic tlb_lq_walk_busy_o,
+    input logic sb_tlb_sfence_valid_i,
+    input logic tlb_sb_sfence_done_o
 );
+
+  localparam int unsigned PTE_VALID = 0;
+  localparam int unsigned PTE_READ = 1;
+  localparam int unsigned PTE_EXECUTE = 3;
 
   default clocking @(posedge clk_i);
   endclocking
@@ -32,25 +42,58 @@ module rdl_tlb_checker
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_pipe
     // Bare lookups pass the address through in one cycle
     a_bare_paddr :
-    assert property (agu_tlb_lookup_valid_ag_i[pipe] && bare |=> tlb_agu_paddr_tag_o[pipe] == $past(
+    assert property (agu_tlb_lookup_valid_ag_i[pipe] && bare ##1 bare |-> tlb_agu_paddr_tag_o[pipe]
+        == $past(
         agu_tlb_lookup_addr_ag_i[pipe][PADDR_WIDTH-1:0]
     ));
 
     a_bare_no_fault :
-    assert property (agu_tlb_lookup_valid_ag_i[pipe] && bare |=>
+    assert property (agu_tlb_lookup_valid_ag_i[pipe] && bare ##1 bare |->
         !tlb_agu_fault_tag_o[pipe] && !tlb_agu_miss_tag_o[pipe]);
 
     a_fault_or_miss :
     assert property (!(tlb_agu_fault_tag_o[pipe] && tlb_agu_miss_tag_o[pipe]));
 
-    // No PMP entry is writable yet
-    a_pmp_open :
-    assert property (!tlb_agu_pmp_fault_data_o[pipe]);
+    // Entries never overlap for one lookup
+    a_match_onehot :
+    assert property ($onehot0(tag_match[pipe]));
   end
 
-  // A walk request is held until it is taken
+  // A walk request is held unchanged until it is taken
   a_walk_hold :
-  assert property (tlb_top_walk_req_valid_o && !top_tlb_walk_req_ready_i |=> tlb_top_walk_req_valid_o);
+  assert property (tlb_top_walk_req_valid_o && !top_tlb_walk_req_ready_i |=>
+      tlb_top_walk_req_valid_o && $stable(tlb_top_walk_req_o));
+
+  // One walk at a time
+  a_walk_single :
+  assert property ($rose(tlb_top_walk_req_valid_o) |-> $past(!tlb_lq_walk_busy_o));
+
+  a_walk_request_busy :
+  assert property (tlb_top_walk_req_valid_o |-> tlb_lq_walk_busy_o);
+
+  // Responses come only for an outstanding walk
+  a_resp_outstanding :
+  assert property (top_tlb_walk_resp_valid_i |-> tlb_lq_walk_busy_o && !tlb_top_walk_req_valid_o);
+
+  a_resp_one_fault :
+  assert property (top_tlb_walk_resp_valid_i |->
+      !(top_tlb_walk_resp_i.page_fault && top_tlb_walk_resp_i.access_fault));
+
+  a_resp_leaf :
+  assert property (top_tlb_walk_resp_valid_i && !top_tlb_walk_resp_i.page_fault
+      && !top_tlb_walk_resp_i.access_fault |-> top_tlb_walk_resp_i.pte[PTE_VALID]
+      && (top_tlb_walk_resp_i.pte[PTE_READ] || top_tlb_walk_resp_i.pte[PTE_EXECUTE]));
+
+  // Busy falls only after a response
+  a_busy_falls :
+  assert property ($fell(tlb_lq_walk_busy_o) |-> $past(top_tlb_walk_resp_valid_i));
+
+  // Each SFENCE.VMA is acknowledged in the next cycle
+  a_sfence_done :
+  assert property (sb_tlb_sfence_valid_i |=> tlb_sb_sfence_done_o);
+
+  a_sfence_done_requested :
+  assert property (tlb_sb_sfence_done_o |-> $past(sb_tlb_sfence_valid_i));
 
 endmodule
 
@@ -64,7 +107,13 @@ bind rdl_tlb rdl_tlb_checker u_rdl_tlb_checker (
     .tlb_agu_paddr_tag_o,
     .tlb_agu_fault_tag_o,
     .tlb_agu_miss_tag_o,
-    .tlb_agu_pmp_fault_data_o,
+    .tag_match,
     .tlb_top_walk_req_valid_o,
-    .top_tlb_walk_req_ready_i
+    .tlb_top_walk_req_o,
+    .top_tlb_walk_req_ready_i,
+    .top_tlb_walk_resp_valid_i,
+    .top_tlb_walk_resp_i,
+    .tlb_lq_walk_busy_o,
+    .sb_tlb_sfence_valid_i,
+    .tlb_sb_sfence_done_o
 );

@@ -48,6 +48,7 @@ module rdl_lq
     input sq_ptr_t sq_lq_head_i,
     input logic [SB_DEPTH-1:0] sb_lq_valid_i,
     input logic [MSHR_COUNT-1:0] mshr_lq_busy_i,
+    input logic tlb_lq_walk_busy_i,
 
     // Retire and flush
     input logic [RETIRE_WIDTH-1:0] top_lq_retire_valid_i,
@@ -206,6 +207,7 @@ module rdl_lq
       WAIT_STORE_DATA: return store_data_valid || sq_ptr_older(store, sq_lq_head_i);
       WAIT_SQ_LEAVE: return sq_ptr_older(store, sq_lq_head_i);
       WAIT_SB_DRAIN: return !sb_lq_valid_i[wait_on.id[SB_INDEX_WIDTH-1:0]];
+      WAIT_WALK: return !tlb_lq_walk_busy_i;
       WAIT_ELIGIBLE: return 1'b0;
       // Events with no wake-up input in this release are retried at once
       default: return 1'b1;

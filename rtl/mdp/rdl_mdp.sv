@@ -112,26 +112,35 @@ module rdl_mdp
   );
 
   // Drive the bank write ports
+  // Each data pin gets its own gate from the slot decode, because a color bit replicated to every
+  // slot of both banks loads 64 macro pins and missed the clock by over 400 ps.
   logic [MDP_BANK_COUNT-1:0] bank_write_enable;
   mdp_row_t bank_write_row;
-  mdp_word_t bank_write_data;
+  mdp_word_t [MDP_BANK_COUNT-1:0] bank_write_data;
   mdp_word_t bank_write_mask;
+  logic [MDP_WORD_WIDTH/COLOR_WIDTH-1:0] write_slot;
 
   always_comb begin
     for (int bank = 0; bank < MDP_BANK_COUNT; bank++) begin
       bank_write_enable[bank] = sweep_busy_q ||
           (update_bank_write_valid && (index_bank(update_bank_write.mdp_index) == 1'(bank)));
     end
-    if (sweep_busy_q) begin
-      bank_write_row  = sweep_row_q;
-      bank_write_data = '0;
-      bank_write_mask = '1;
-    end else begin
-      bank_write_row = index_row(update_bank_write.mdp_index);
-      bank_write_data = {(MDP_WORD_WIDTH / COLOR_WIDTH) {update_bank_write.color}};
-      bank_write_mask = mdp_word_t'({COLOR_WIDTH{1'b1}}) <<
-          (COLOR_WIDTH * index_slot(update_bank_write.mdp_index));
+
+    write_slot = '0;
+    write_slot[index_slot(update_bank_write.mdp_index)] = !sweep_busy_q;
+
+    for (int bank = 0; bank < MDP_BANK_COUNT; bank++) begin
+      for (int slot = 0; slot < MDP_WORD_WIDTH / COLOR_WIDTH; slot++) begin
+        bank_write_data[bank][slot*COLOR_WIDTH+:COLOR_WIDTH] =
+            update_bank_write.color & {COLOR_WIDTH{write_slot[slot]}};
+      end
     end
+
+    for (int slot = 0; slot < MDP_WORD_WIDTH / COLOR_WIDTH; slot++) begin
+      bank_write_mask[slot*COLOR_WIDTH+:COLOR_WIDTH] = {COLOR_WIDTH{sweep_busy_q || write_slot[slot]}};
+    end
+
+    bank_write_row = sweep_busy_q ? sweep_row_q : index_row(update_bank_write.mdp_index);
   end
 
   // Hold the colors in two register files
@@ -146,7 +155,7 @@ module rdl_mdp
         .read_data_o(bank_read_data[bank]),
         .write_enable_i(bank_write_enable[bank]),
         .write_addr_i(bank_write_row),
-        .write_data_i(bank_write_data),
+        .write_data_i(bank_write_data[bank]),
         .write_mask_i(bank_write_mask)
     );
   end

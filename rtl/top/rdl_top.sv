@@ -76,9 +76,9 @@ module rdl_top
 );
 
   localparam int unsigned FREE_WIDTH = LQ_INDEX_WIDTH + 2;
-  localparam int unsigned CSR_WORD_WIDTH = 32;
+  localparam int unsigned CSR_WORD_WIDTH = XLEN;
 
-  // CSR access with the only write data bits the registers take
+  // CSR access as registered at the port
   typedef struct packed {
     logic write;
     logic [CSR_ADDR_WIDTH-1:0] addr;
@@ -194,6 +194,15 @@ module rdl_top
   logic tlb_top_walk_req_valid;
   walk_req_t tlb_top_walk_req;
   logic top_tlb_walk_req_ready;
+  logic tlb_lq_walk_busy;
+  rdl_tlb_pkg::pmp_cfg_t [PMP_ENTRIES-1:0] csr_tlb_pmp_cfg;
+  rdl_tlb_pkg::pmp_addr_t [PMP_ENTRIES-1:0] csr_tlb_pmp_addr;
+  logic sb_tlb_sfence_valid;
+  sfence_req_t sb_tlb_sfence;
+  // The store buffer reads the SFENCE.VMA completion once it performs SFENCE.VMA
+  // verilator lint_off UNUSEDSIGNAL
+  logic tlb_sb_sfence_done;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic [PIPE_COUNT-1:0] dc_agu_tag_block_ag;
   logic [PIPE_COUNT-1:0] agu_dc_tag_read_valid_ag;
@@ -523,7 +532,9 @@ module rdl_top
       .csr_mdp_window_o(csr_mdp_window),
       .csr_mdp_threshold_o(csr_mdp_threshold),
       .csr_mdp_clear_o(csr_mdp_clear),
-      .mdp_csr_busy_i(mdp_top_busy)
+      .mdp_csr_busy_i(mdp_top_busy),
+      .csr_tlb_pmp_cfg_o(csr_tlb_pmp_cfg),
+      .csr_tlb_pmp_addr_o(csr_tlb_pmp_addr)
   );
 
   // Memory dependence predictor
@@ -771,6 +782,7 @@ module rdl_top
       .sq_lq_head_i(sq_lq_head),
       .sb_lq_valid_i(sb_lq_valid),
       .mshr_lq_busy_i(mshr_busy),
+      .tlb_lq_walk_busy_i(tlb_lq_walk_busy),
       .top_lq_retire_valid_i(top_lq_retire_valid),
       .top_lq_retire_index_i(top_lq_retire_index),
       .top_lq_flush_valid_i(flush_valid_q),
@@ -941,12 +953,22 @@ module rdl_top
       .tlb_agu_fault_tag_o(tlb_agu_fault_tag),
       .tlb_agu_miss_tag_o(tlb_agu_miss_tag),
       .tlb_agu_pmp_fault_data_o(tlb_agu_pmp_fault_data),
+      .csr_tlb_pmp_cfg_i(csr_tlb_pmp_cfg),
+      .csr_tlb_pmp_addr_i(csr_tlb_pmp_addr),
       .tlb_top_walk_req_valid_o(tlb_top_walk_req_valid),
       .tlb_top_walk_req_o(tlb_top_walk_req),
       .top_tlb_walk_req_ready_i(top_tlb_walk_req_ready),
       .top_tlb_walk_resp_valid_i(walk_resp_valid_q),
-      .top_tlb_walk_resp_i(walk_resp_q)
+      .top_tlb_walk_resp_i(walk_resp_q),
+      .tlb_lq_walk_busy_o(tlb_lq_walk_busy),
+      .sb_tlb_sfence_valid_i(sb_tlb_sfence_valid),
+      .sb_tlb_sfence_i(sb_tlb_sfence),
+      .tlb_sb_sfence_done_o(tlb_sb_sfence_done)
   );
+
+  // The store buffer drives the SFENCE.VMA request once it performs SFENCE.VMA
+  assign sb_tlb_sfence_valid = 1'b0;
+  assign sb_tlb_sfence = '0;
 
   // Cache arrays
   rdl_dc u_dc (

@@ -96,6 +96,7 @@ module rdl_lq_formal
       .sq_lq_head_i(sq_lq_head_i),
       .sb_lq_valid_i(sb_lq_valid_i),
       .mshr_lq_busy_i(mshr_lq_busy_i),
+      .tlb_lq_walk_busy_i(1'b0),
       .top_lq_retire_valid_i(top_lq_retire_valid_i),
       .top_lq_retire_index_i(top_lq_retire_index_i),
       .top_lq_flush_valid_i(top_lq_flush_valid_i),

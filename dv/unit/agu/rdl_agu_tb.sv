@@ -223,6 +223,8 @@ module rdl_agu_tb;
   logic [PIPE_COUNT-1:0] t_pmp;
   logic t_walk_valid;
   walk_req_t t_walk;
+  logic t_walk_busy;
+  logic t_sfence_done;
 
   rdl_tlb u_tlb (
       .clk_i(clk_i),
@@ -235,11 +237,17 @@ module rdl_agu_tb;
       .tlb_agu_fault_tag_o(t_fault),
       .tlb_agu_miss_tag_o(t_miss),
       .tlb_agu_pmp_fault_data_o(t_pmp),
+      .csr_tlb_pmp_cfg_i('0),
+      .csr_tlb_pmp_addr_i('0),
       .tlb_top_walk_req_valid_o(t_walk_valid),
       .tlb_top_walk_req_o(t_walk),
       .top_tlb_walk_req_ready_i(1'b1),
       .top_tlb_walk_resp_valid_i(1'b0),
-      .top_tlb_walk_resp_i('0)
+      .top_tlb_walk_resp_i('0),
+      .tlb_lq_walk_busy_o(t_walk_busy),
+      .sb_tlb_sfence_valid_i(1'b0),
+      .sb_tlb_sfence_i('0),
+      .tlb_sb_sfence_done_o(t_sfence_done)
   );
 
   // ---------------------------------------------------------------------------------------------

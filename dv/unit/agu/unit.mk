@@ -4,7 +4,7 @@ BUILD ?= build
 
 AGU_BUILD := $(BUILD)/unit_agu
 AGU_BINARY := $(AGU_BUILD)/obj/Vrdl_agu_tb
-AGU_SOURCES := rtl/pkg/rdl_pkg.sv rtl/rchk/rdl_rchk_pkg.sv $(shell cat rtl/agu/rdl_agu.f) rtl/tlb/rdl_tlb.sv \
+AGU_SOURCES := rtl/pkg/rdl_pkg.sv rtl/rchk/rdl_rchk_pkg.sv $(shell cat rtl/agu/rdl_agu.f) $(shell cat rtl/tlb/rdl_tlb.f) \
 	rtl/assert/rdl_agu_checker.sv rtl/assert/rdl_tlb_checker.sv \
 	dv/unit/agu/rdl_agu_tb.sv dv/unit/agu/rdl_agu_waivers.vlt dv/unit/agu/rdl_agu_tb.f
 
@@ -26,8 +26,8 @@ lint-unit-agu:
 	verilator --lint-only -Wall dv/unit/agu/rdl_agu_waivers.vlt rtl/pkg/rdl_pkg.sv \
 		rtl/rchk/rdl_rchk_pkg.sv $(shell cat rtl/agu/rdl_agu.f) --top-module rdl_agu
 	verilator --lint-only -Wall dv/unit/agu/rdl_agu_waivers.vlt rtl/pkg/rdl_pkg.sv \
-		rtl/tlb/rdl_tlb.sv --top-module rdl_tlb
-	slang --quiet rtl/pkg/rdl_pkg.sv rtl/rchk/rdl_rchk_pkg.sv $(shell cat rtl/agu/rdl_agu.f) rtl/tlb/rdl_tlb.sv \
+		$(shell cat rtl/tlb/rdl_tlb.f) --top-module rdl_tlb
+	slang --quiet rtl/pkg/rdl_pkg.sv rtl/rchk/rdl_rchk_pkg.sv $(shell cat rtl/agu/rdl_agu.f) $(shell cat rtl/tlb/rdl_tlb.f) \
 		rtl/assert/rdl_agu_checker.sv rtl/assert/rdl_tlb_checker.sv
 
 test-unit-agu: lint-unit-agu $(AGU_BINARY)

@@ -1,0 +1,31 @@
+# DTLB, PMP and walker port unit tests
+
+BUILD ?= build
+
+TLB_BUILD := $(BUILD)/unit_tlb
+TLB_BINARY := $(TLB_BUILD)/obj/Vrdl_tlb_tb
+TLB_SOURCES := rtl/pkg/rdl_pkg.sv $(shell cat rtl/tlb/rdl_tlb.f) rtl/top/rdl_top_csr.sv \
+	rtl/assert/rdl_tlb_checker.sv dv/unit/tlb/rdl_tlb_tb.sv dv/unit/tlb/rdl_tlb_tb.f
+
+# The testbench runs for seconds, so its C++ is built without optimization
+TLB_VERILATOR_FLAGS := --binary --timing --assert -j 2 --top-module rdl_tlb_tb \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+.PHONY: test-unit-tlb lint-unit-tlb
+
+$(TLB_BINARY): $(TLB_SOURCES)
+	@echo "tlb: building the testbench"
+	@mkdir -p $(TLB_BUILD)
+	verilator $(TLB_VERILATOR_FLAGS) $(COVERAGE_VFLAGS) -f dv/unit/tlb/rdl_tlb_tb.f \
+		--Mdir $(TLB_BUILD)/obj -o Vrdl_tlb_tb > $(TLB_BUILD)/build.log 2>&1 \
+		|| (tail -n 30 $(TLB_BUILD)/build.log; exit 1)
+
+lint-unit-tlb:
+	@echo "tlb: lint"
+	verilator --lint-only -Wall dv/unit/tlb/rdl_tlb_waivers.vlt rtl/pkg/rdl_pkg.sv \
+		$(shell cat rtl/tlb/rdl_tlb.f) --top-module rdl_tlb
+	slang --quiet rtl/pkg/rdl_pkg.sv $(shell cat rtl/tlb/rdl_tlb.f) rtl/top/rdl_top_csr.sv \
+		rtl/assert/rdl_tlb_checker.sv
+
+test-unit-tlb: lint-unit-tlb $(TLB_BINARY)
+	bash dv/unit/tlb/run_unit.sh $(TLB_BINARY) $(TLB_BUILD)/logs
