@@ -162,6 +162,28 @@ Registers
 
 The DTLB entries, the lookup registers of both pipes, the PMP stage registers and the walk state are flip-flops. The PMP registers (96 configuration and 608 address bits) are counted in ``rdl_top_csr``. The figures from ``make synth`` are given in the flow page.
 
+Testbench
+---------
+
+``make test-unit-tlb`` builds ``dv/unit/tlb/rdl_tlb_tb.sv`` with ``rdl_top_csr`` beside the unit, so the PMP registers are programmed through the CSR port, and runs each case below. The testbench keeps its own page table of leaves and walker faults, answers walks from it with random ready and latency, and replays a parked access only while ``tlb_lq_walk_busy_o`` is low, as the LQ does. Every lookup is checked against a reference written from the interface rules: the PA, the page fault in TAG and the access fault in DATA, with its own PMP model. The testbench also follows which pages must be held by the DTLB (walked, not removed, and fewer than 33 since the last eviction could have happened) and which must miss (removed by SFENCE.VMA or reset), and checks each lookup against that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Case
+     - Stimulus
+   * - ``perm``
+     - every valid R, W, X encoding with each U, A, D and G value, under user and supervisor mode with each SUM and MXR value, in Sv39 and Sv48, loads and stores
+   * - ``pmp``
+     - 40 rounds of random PMP writes with locks, NA4 and W-only values, each followed by a read-back of all 18 registers and lookups near every region boundary in machine, supervisor and user mode
+   * - ``sfence``
+     - 64 rounds that fill pages of two ASIDs, global and not, then remove them with each of the four forms, with and without a walk in flight, and with the response in the request cycle
+   * - ``reset``
+     - reset with walks and lookups in flight, a lookup in the first cycle after it, and the check that every page misses once afterwards
+   * - ``random``
+     - eight segments of Sv39 or Sv48 with 12 or 48 leaves of every size, walker faults, PA-width faults, random PMP maps, walker backpressure from 20 % to 100 % ready and context changes that keep the entries (seeds 1 to 4)
+
 Checker
 -------
 

@@ -62,7 +62,9 @@ module rdl_tlb_checker
   // A walk request is held unchanged until it is taken
   a_walk_hold :
   assert property (tlb_top_walk_req_valid_o && !top_tlb_walk_req_ready_i |=>
-      tlb_top_walk_req_valid_o && $stable(tlb_top_walk_req_o));
+      tlb_top_walk_req_valid_o && $stable(
+      tlb_top_walk_req_o
+  ));
 
   // One walk at a time
   a_walk_single :

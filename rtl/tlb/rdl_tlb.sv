@@ -100,12 +100,11 @@ module rdl_tlb
     end
   end
 
+  // Load the lookup registers in every cycle, because the lookup valid settles late in AG
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_ag
     always_ff @(posedge clk_i) begin
-      if (agu_tlb_lookup_valid_ag_i[pipe]) begin
-        tag_addr_q[pipe]  <= agu_tlb_lookup_addr_ag_i[pipe];
-        tag_store_q[pipe] <= agu_tlb_lookup_store_ag_i[pipe];
-      end
+      tag_addr_q[pipe]  <= agu_tlb_lookup_addr_ag_i[pipe];
+      tag_store_q[pipe] <= agu_tlb_lookup_store_ag_i[pipe];
     end
 
     assign tag_vpn[pipe] = tag_addr_q[pipe][ADDR_WIDTH-1:PAGE_OFFSET_WIDTH];
@@ -165,9 +164,9 @@ module rdl_tlb
     rdl_tlb_pmp u_pmp (
         .paddr_i(data_paddr_q[pipe]),
         .store_i(data_store_q[pipe]),
-        .priv_i(data_priv_q),
-        .cfg_i(csr_tlb_pmp_cfg_i),
-        .addr_i(csr_tlb_pmp_addr_i),
+        .priv_i (data_priv_q),
+        .cfg_i  (csr_tlb_pmp_cfg_i),
+        .addr_i (csr_tlb_pmp_addr_i),
         .fault_o(pmp_fault)
     );
 

@@ -68,7 +68,7 @@ module rdl_tlb_entries
           .translate_i(translate_i),
           .hit_i(1'b1),
           .perm_i(data_q[entry].perm),
-          .access_i(data_q[entry].access),
+          .access_i(data_q[entry].access_fault),
           .store_i(lookup_store_i[pipe]),
           .priv_i(ctx_priv_i),
           .sum_i(ctx_sum_i),
@@ -98,12 +98,11 @@ module rdl_tlb_entries
       logic addr_hit;
       logic asid_hit;
       larger = (tag_q[entry].size > fill_tag_i.size) ? tag_q[entry].size : fill_tag_i.size;
-      overlap[entry] = page_vpn_match(tag_q[entry].vpn, fill_tag_i.vpn, larger)
-          && (fill_tag_i.is_global || tag_q[entry].is_global
-              || (tag_q[entry].asid == fill_tag_i.asid));
+      overlap[entry] = page_vpn_match(tag_q[entry].vpn, fill_tag_i.vpn, larger) && (
+          fill_tag_i.is_global || tag_q[entry].is_global || (tag_q[entry].asid == fill_tag_i.asid));
 
-      addr_hit = !sfence_i.vaddr_given
-          || page_vpn_match(tag_q[entry].vpn, sfence_i.vpn, tag_q[entry].size);
+      addr_hit = !sfence_i.vaddr_given ||
+          page_vpn_match(tag_q[entry].vpn, sfence_i.vpn, tag_q[entry].size);
       asid_hit = !sfence_i.asid_given
           || (!tag_q[entry].is_global && (tag_q[entry].asid == sfence_i.asid));
       sfence_match[entry] = addr_hit && asid_hit;
@@ -124,7 +123,7 @@ module rdl_tlb_entries
   end
 
   assign victim = full ? (TLB_ENTRIES'(1) << victim_ptr_q) : free_pick;
-  assign write = {TLB_ENTRIES{fill_valid_i}} & victim;
+  assign write  = {TLB_ENTRIES{fill_valid_i}} & victim;
 
   // Update valid bits
   always_ff @(posedge clk_i or negedge rst_ni) begin

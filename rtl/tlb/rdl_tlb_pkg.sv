@@ -47,7 +47,7 @@ package rdl_tlb_pkg;
   typedef struct packed {
     logic [PPN_WIDTH-1:0] ppn;
     pte_perm_t perm;
-    logic access;
+    logic access_fault;
   } tlb_data_t;
 
   typedef enum logic [1:0] {

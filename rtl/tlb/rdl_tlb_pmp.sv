@@ -39,7 +39,7 @@ module rdl_tlb_pmp
       logic above_base;
 
       ignore = pmp_napot_ignore(addr_i[entry]);
-      above_base = (entry == 0) ? 1'b1 : !below[(entry == 0) ? 0 : entry - 1];
+      above_base = (entry == 0) ? 1'b1 : !below[(entry==0)?0 : entry-1];
 
       case (cfg_i[entry].mode)
         PMP_TOR: match[entry] = above_base && below[entry];
@@ -66,14 +66,14 @@ module rdl_tlb_pmp
     first_read  = 1'b0;
     first_write = 1'b0;
     for (int entry = 0; entry < PMP_ENTRIES; entry++) begin
-      first_lock  |= first[entry] && cfg_i[entry].lock;
-      first_read  |= first[entry] && cfg_i[entry].r;
+      first_lock |= first[entry] && cfg_i[entry].lock;
+      first_read |= first[entry] && cfg_i[entry].r;
       first_write |= first[entry] && cfg_i[entry].w;
     end
   end
 
   assign any_match = |match;
-  assign granted = store_i ? (first_read && first_write) : first_read;
+  assign granted   = store_i ? (first_read && first_write) : first_read;
 
   // Machine mode obeys locked entries only, and other modes fail without a match
   always_comb begin

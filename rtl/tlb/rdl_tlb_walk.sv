@@ -101,12 +101,18 @@ module rdl_tlb_walk
     leaf_ok = !top_tlb_walk_resp_i.page_fault && !top_tlb_walk_resp_i.access_fault && pte[PTE_A];
 
     fill_tag_o = '{vpn: req_q.vpn, asid: walk_asid_q, is_global: 1'b0, size: PAGE_4K};
-    fill_data_o = '{ppn: ppn, perm: '0, access: top_tlb_walk_resp_i.access_fault};
+    fill_data_o = '{ppn: ppn, perm: '0, access_fault: top_tlb_walk_resp_i.access_fault};
 
     if (leaf_ok) begin
       fill_tag_o.is_global = pte[PTE_G];
-      fill_data_o.perm = '{u: pte[PTE_U], r: pte[PTE_R], w: pte[PTE_W], x: pte[PTE_X], d: pte[PTE_D]};
-      fill_data_o.access = pte[PTE_PPN_MSB:PTE_PPN_LSB+PPN_WIDTH] != '0;
+      fill_data_o.perm = '{
+          u: pte[PTE_U],
+          r: pte[PTE_R],
+          w: pte[PTE_W],
+          x: pte[PTE_X],
+          d: pte[PTE_D]
+      };
+      fill_data_o.access_fault = pte[PTE_PPN_MSB:PTE_PPN_LSB+PPN_WIDTH] != '0;
       if (top_tlb_walk_resp_i.level == LEVEL_512G) begin
         // Enter a 512 GB leaf as the 1 GB page that holds the access
         fill_tag_o.size = PAGE_1G;

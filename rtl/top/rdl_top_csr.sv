@@ -49,11 +49,11 @@ module rdl_top_csr
   data_t cfg_rdata;
   data_t addr_rdata;
 
-  assign is_mdpctl = (core_csr_i.addr == CSR_MDPCTL);
-  assign is_mdpmon = (core_csr_i.addr == CSR_MDPMON);
-  assign is_pmpcfg = (core_csr_i.addr == CSR_PMPCFG0) || (core_csr_i.addr == CSR_PMPCFG2);
+  assign is_mdpctl  = (core_csr_i.addr == CSR_MDPCTL);
+  assign is_mdpmon  = (core_csr_i.addr == CSR_MDPMON);
+  assign is_pmpcfg  = (core_csr_i.addr == CSR_PMPCFG0) || (core_csr_i.addr == CSR_PMPCFG2);
   assign is_pmpaddr = (core_csr_i.addr[CSR_ADDR_WIDTH-1:4] == CSR_PMPADDR0[CSR_ADDR_WIDTH-1:4]);
-  assign cfg_high = (core_csr_i.addr == CSR_PMPCFG2);
+  assign cfg_high   = (core_csr_i.addr == CSR_PMPCFG2);
   assign addr_entry = core_csr_i.addr[$clog2(PMP_ENTRIES)-1:0];
   assign mode_legal = (core_csr_i.wdata[1:0] != 2'b11);
 
@@ -78,7 +78,7 @@ module rdl_top_csr
     cfg_rdata = '0;
     for (int slot = 0; slot < PMP_CFG_PER_CSR; slot++) begin
       cfg_rdata[slot*PMP_CFG_BITS+:PMP_CFG_BITS] =
-          pmp_cfg_byte(pmp_cfg_q[(cfg_high ? PMP_CFG_PER_CSR : 0) + slot]);
+          pmp_cfg_byte(pmp_cfg_q[(cfg_high?PMP_CFG_PER_CSR : 0)+slot]);
     end
   end
 
@@ -109,8 +109,8 @@ module rdl_top_csr
       pmp_cfg_q <= '0;
     end else if (core_csr_valid_i && core_csr_i.write && is_pmpcfg) begin
       for (int slot = 0; slot < PMP_CFG_PER_CSR; slot++) begin
-        if (!pmp_cfg_q[(cfg_high ? PMP_CFG_PER_CSR : 0) + slot].lock) begin
-          pmp_cfg_q[(cfg_high ? PMP_CFG_PER_CSR : 0) + slot] <=
+        if (!pmp_cfg_q[(cfg_high?PMP_CFG_PER_CSR : 0)+slot].lock) begin
+          pmp_cfg_q[(cfg_high?PMP_CFG_PER_CSR : 0)+slot] <=
               pmp_cfg_legal(core_csr_i.wdata[slot*PMP_CFG_BITS+:PMP_CFG_BITS]);
         end
       end

@@ -1663,6 +1663,7 @@ module rdl_agu_tb;
       t_lookup_addr  = {$urandom, $urandom, $urandom};
       t_lookup_store = 2'($urandom);
       settle();
+      // The address of a lookup shows in the cycle after it only
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
         if (seen[pipe] && t_paddr[pipe] !== last[pipe][PADDR_WIDTH-1:0]) begin
           failure = $sformatf("paddr %h expected %h", t_paddr[pipe], last[pipe][39:0]);
@@ -1671,10 +1672,8 @@ module rdl_agu_tb;
       end
       if (t_walk_valid) failure = "walk requested in Bare mode";
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-        if (t_lookup_valid[pipe]) begin
-          last[pipe] = t_lookup_addr[pipe];
-          seen[pipe] = 1'b1;
-        end
+        seen[pipe] = t_lookup_valid[pipe];
+        last[pipe] = t_lookup_addr[pipe];
       end
       finish_cycle();
     end

@@ -190,8 +190,8 @@ module rdl_tlb_tb;
 
   function automatic logic leaf_overlaps(vpn_t base, int level);
     foreach (leaves[index]) begin
-      int other_level;
-      int larger;
+      int   other_level;
+      int   larger;
       vpn_t other_base;
       other_level = int'(index[37:36]);
       other_base = index[35:0];
@@ -204,8 +204,10 @@ module rdl_tlb_tb;
   function automatic logic [63:0] random_pte(int level);
     logic [63:0] pte;
     logic [43:0] ppn;
-    logic [2:0] rwx;
-    case ($urandom_range(0, 4))
+    logic [ 2:0] rwx;
+    case ($urandom_range(
+        0, 4
+    ))
       0: rwx = 3'b001;
       1: rwx = 3'b011;
       2: rwx = 3'b100;
@@ -242,15 +244,17 @@ module rdl_tlb_tb;
   function automatic void build_table(int count);
     leaves.delete();
     for (int made = 0; made < count;) begin
-      int level;
-      int pick;
+      int   level;
+      int   pick;
       vpn_t base;
-      pick = $urandom_range(0, 99);
+      pick  = $urandom_range(0, 99);
       level = (pick < 45) ? 0 : (pick < 70) ? 1 : (pick < 90) ? 2 : (sv48 ? 3 : 2);
-      base = canonical_vpn(vpn_t'({$urandom, $urandom})) & level_mask(level);
+      base  = canonical_vpn(vpn_t'({$urandom, $urandom})) & level_mask(level);
       // Keep pages near each other so 1 GB and 512 GB regions collide with smaller ones
       if (!leaf_overlaps(base, level)) begin
-        case ($urandom_range(0, 9))
+        case ($urandom_range(
+            0, 9
+        ))
           0: add_leaf(base & level_mask(0), 0, '0, 1'b1, 1'b0);
           1: add_leaf(base & level_mask(0), 0, '0, 1'b0, 1'b1);
           default: add_leaf(base, level, random_pte(level), 1'b0, 1'b0);
@@ -266,7 +270,7 @@ module rdl_tlb_tb;
     int index_pick;
     vpn_t vpn;
     logic [11:0] offset;
-    pick = $urandom_range(0, 99);
+    pick   = $urandom_range(0, 99);
     offset = 12'($urandom) & 12'hFF8;
     if ((pick < 8) || (leaves.size() == 0)) begin
       vpn = canonical_vpn(vpn_t'({$urandom, $urandom}) & 36'h0_0000_00FF);
@@ -294,17 +298,17 @@ module rdl_tlb_tb;
       logic [63:0] high;
       logic [63:0] size;
       int ones;
-      mode = model_cfg[entry][4:3];
+      mode  = model_cfg[entry][4:3];
       match = 1'b0;
       if (mode == 2'd1) begin
-        low = (entry == 0) ? 64'd0 : {24'd0, model_addr[entry-1] & ~38'd1, 2'b00};
-        high = {24'd0, model_addr[entry] & ~38'd1, 2'b00};
+        low   = (entry == 0) ? 64'd0 : {24'd0, model_addr[entry-1] & ~38'd1, 2'b00};
+        high  = {24'd0, model_addr[entry] & ~38'd1, 2'b00};
         match = ({24'd0, paddr} >= low) && ({24'd0, paddr} < high);
       end else if (mode == 2'd3) begin
         ones = 0;
         while ((ones < 38) && model_addr[entry][ones]) ones++;
-        size = 64'd8 << ones;
-        low = {24'd0, model_addr[entry], 2'b00} & ~(size - 1);
+        size  = 64'd8 << ones;
+        low   = {24'd0, model_addr[entry], 2'b00} & ~(size - 1);
         match = (({24'd0, paddr} & ~(size - 1)) == low);
       end
       if (match) begin
@@ -337,7 +341,7 @@ module rdl_tlb_tb;
     end
 
     found = find_leaf(vpn, leaf);
-    pte = leaf.pte;
+    pte   = leaf.pte;
     if (!found || leaf.page_fault || (!leaf.access_fault && !pte[PTE_A])) begin
       result.page_fault = 1'b1;
       return result;
@@ -352,11 +356,7 @@ module rdl_tlb_tb;
       int size;
       size = (leaf.level == 3) ? 2 : leaf.level;
       result.key = {
-        pte[PTE_G],
-        pte[PTE_G] ? 16'd0 : ctx.asid,
-        2'(size),
-        vpn & level_mask(size),
-        17'd0
+        pte[PTE_G], pte[PTE_G] ? 16'd0 : ctx.asid, 2'(size), vpn & level_mask(size), 17'd0
       };
     end
 
@@ -368,15 +368,15 @@ module rdl_tlb_tb;
     if (store && (!(pte[PTE_R] && pte[PTE_W]) || !pte[PTE_D])) result.page_fault = 1'b1;
     if (result.page_fault) return result;
 
-    offset_mask = (64'd1 << (PAGE_OFFSET_WIDTH + VPN_PART_WIDTH * leaf.level)) - 1;
-    full_paddr = ({20'd0, pte[53:10]} << PAGE_OFFSET_WIDTH) | ({16'd0, vaddr} & offset_mask);
+    offset_mask  = (64'd1 << (PAGE_OFFSET_WIDTH + VPN_PART_WIDTH * leaf.level)) - 1;
+    full_paddr   = ({20'd0, pte[53:10]} << PAGE_OFFSET_WIDTH) | ({16'd0, vaddr} & offset_mask);
     result.paddr = full_paddr[PADDR_WIDTH-1:0];
     if (full_paddr[63:PADDR_WIDTH] != '0) begin
-      result.width_fault = 1'b1;
+      result.width_fault  = 1'b1;
       result.access_fault = 1'b1;
       return result;
     end
-    result.paddr_known = 1'b1;
+    result.paddr_known  = 1'b1;
     result.access_fault = pmp_denies(result.paddr, store, ctx.priv);
     return result;
   endfunction
@@ -428,7 +428,7 @@ module rdl_tlb_tb;
       answer.access_fault = 1'b1;
       answer.pte = 64'($urandom);
     end else begin
-      answer.pte = leaf.pte;
+      answer.pte   = leaf.pte;
       answer.level = 2'(leaf.level);
     end
     return answer;
@@ -451,7 +451,7 @@ module rdl_tlb_tb;
   task automatic check_tag_stage();
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       outcome_t result;
-      access_t access;
+      access_t  access;
       data_checked[pipe] = 1'b0;
       access = tag_access[pipe];
       if (!access.valid) continue;
@@ -461,7 +461,8 @@ module rdl_tlb_tb;
       if (!result.translate) begin
         if (tlb_miss[pipe] || tlb_fault[pipe]) note_error("miss or fault without translation");
         if (tlb_paddr[pipe] !== result.paddr) begin
-          note_error($sformatf("pipe %0d paddr %h, expected %h", pipe, tlb_paddr[pipe], result.paddr));
+          note_error($sformatf("pipe %0d paddr %h, expected %h", pipe, tlb_paddr[pipe], result.paddr
+                     ));
         end
         data_expect_fault[pipe] = result.access_fault;
         data_checked[pipe] = 1'b1;
@@ -477,8 +478,8 @@ module rdl_tlb_tb;
         count_misses++;
         tag_miss_seen = 1'b1;
         if (key_state.exists(result.key) && (key_state[result.key] == KEY_MUST_HIT)) begin
-          note_error($sformatf("pipe %0d missed VA %h whose entry must be held", pipe,
-                               access.vaddr));
+          note_error($sformatf("pipe %0d missed VA %h whose entry must be held", pipe, access.vaddr
+                     ));
         end
         access.parked_cycle = cycle;
         parked.push_back(access);
@@ -490,16 +491,27 @@ module rdl_tlb_tb;
         note_error($sformatf("pipe %0d hit VA %h after its entry was removed", pipe, access.vaddr));
       end
       if (tlb_fault[pipe] !== result.page_fault) begin
-        note_error($sformatf("pipe %0d VA %h store %0d page fault %0d, expected %0d", pipe,
-                             access.vaddr, access.store, tlb_fault[pipe], result.page_fault));
+        note_error($sformatf(
+                   "pipe %0d VA %h store %0d page fault %0d, expected %0d",
+                   pipe,
+                   access.vaddr,
+                   access.store,
+                   tlb_fault[pipe],
+                   result.page_fault
+                   ));
       end
       if (result.page_fault) begin
         count_page_faults++;
         continue;
       end
       if (result.paddr_known && (tlb_paddr[pipe] !== result.paddr)) begin
-        note_error($sformatf("pipe %0d VA %h paddr %h, expected %h", pipe, access.vaddr,
-                             tlb_paddr[pipe], result.paddr));
+        note_error($sformatf(
+                   "pipe %0d VA %h paddr %h, expected %h",
+                   pipe,
+                   access.vaddr,
+                   tlb_paddr[pipe],
+                   result.paddr
+                   ));
       end
       data_expect_fault[pipe] = result.access_fault;
       data_checked[pipe] = 1'b1;
@@ -510,8 +522,13 @@ module rdl_tlb_tb;
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       if (!checked[pipe]) continue;
       if (tlb_pmp_fault[pipe] !== expected[pipe]) begin
-        note_error($sformatf("pipe %0d VA %h access fault %0d, expected %0d", pipe,
-                             data_access[pipe].vaddr, tlb_pmp_fault[pipe], expected[pipe]));
+        note_error($sformatf(
+                   "pipe %0d VA %h access fault %0d, expected %0d",
+                   pipe,
+                   data_access[pipe].vaddr,
+                   tlb_pmp_fault[pipe],
+                   expected[pipe]
+                   ));
       end
       if (expected[pipe]) count_access_faults++;
     end
@@ -587,8 +604,8 @@ module rdl_tlb_tb;
     end
     foreach (parked[index]) begin
       if (cycle - parked[index].parked_cycle > WAIT_LIMIT) begin
-        note_error($sformatf("VA %h waited %0d cycles for its walk", parked[index].vaddr,
-                             WAIT_LIMIT));
+        note_error($sformatf("VA %h waited %0d cycles for its walk", parked[index].vaddr, WAIT_LIMIT
+                   ));
         parked.delete(index);
         break;
       end
@@ -601,8 +618,12 @@ module rdl_tlb_tb;
     // Advance the pipes
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       data_access[pipe] = tag_access[pipe];
-      tag_access[pipe] = '{valid: lookup_valid[pipe], vaddr: lookup_addr[pipe],
-                           store: lookup_store[pipe], parked_cycle: 0};
+      tag_access[pipe] = '{
+          valid: lookup_valid[pipe],
+          vaddr: lookup_addr[pipe],
+          store: lookup_store[pipe],
+          parked_cycle: 0
+      };
     end
     clear_stimulus();
   endtask
@@ -614,7 +635,7 @@ module rdl_tlb_tb;
     for (int index = 0; (index < parked.size()) && (taken < PIPE_COUNT);) begin
       if (parked[index].valid) begin
         lookup_valid[taken] = 1'b1;
-        lookup_addr[taken] = parked[index].vaddr;
+        lookup_addr[taken]  = parked[index].vaddr;
         lookup_store[taken] = parked[index].store;
         parked.delete(index);
         taken++;
@@ -625,7 +646,7 @@ module rdl_tlb_tb;
     for (int pipe = taken; pipe < PIPE_COUNT; pipe++) begin
       if ($urandom_range(0, 99) < fresh_percent) begin
         lookup_valid[pipe] = 1'b1;
-        lookup_addr[pipe] = random_vaddr();
+        lookup_addr[pipe]  = random_vaddr();
         lookup_store[pipe] = 1'($urandom);
       end
     end
@@ -673,12 +694,12 @@ module rdl_tlb_tb;
     parked.delete();
     key_state.delete();
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      tag_access[pipe].valid = 1'b0;
+      tag_access[pipe].valid  = 1'b0;
       data_access[pipe].valid = 1'b0;
     end
     data_check_q = '0;
     for (int entry = 0; entry < PMP_ENTRIES; entry++) begin
-      model_cfg[entry] = '0;
+      model_cfg[entry]  = '0;
       model_addr[entry] = '0;
     end
     repeat (cycles) begin
@@ -716,7 +737,7 @@ module rdl_tlb_tb;
     value = '0;
     if ((addr == CSR_PMPCFG0) || (addr == CSR_PMPCFG2)) begin
       for (int slot = 0; slot < 8; slot++) begin
-        value[slot*8+:8] = model_cfg[(addr == CSR_PMPCFG2 ? 8 : 0) + slot];
+        value[slot*8+:8] = model_cfg[(addr==CSR_PMPCFG2?8 : 0)+slot];
       end
     end else begin
       int entry;
@@ -730,9 +751,9 @@ module rdl_tlb_tb;
   // One CSR access, checked against the register model
   task automatic csr_access(logic write, logic [11:0] addr, data_t wdata);
     data_t expected;
-    expected = expected_csr(addr);
+    expected  = expected_csr(addr);
     csr_valid = 1'b1;
-    csr_req = '{write: write, addr: addr, wdata: wdata};
+    csr_req   = '{write: write, addr: addr, wdata: wdata};
     step();
     #1;
     if (!csr_resp_valid || csr_resp.error) begin
@@ -824,9 +845,10 @@ module rdl_tlb_tb;
 
   task automatic end_case(string name);
     drain();
-    $display("tlb.%s: %0d lookups, %0d hits, %0d misses, %0d walks, %0d page faults, %0d access faults, %0d SFENCE.VMA, %0d stalled request cycles",
-             name, count_lookups, count_hits, count_misses, count_walks, count_page_faults,
-             count_access_faults, count_sfences, count_stall_cycles);
+    $display(
+        "tlb.%s: %0d lookups, %0d hits, %0d misses, %0d walks, %0d page faults, %0d access faults, %0d SFENCE.VMA, %0d stalled request cycles",
+        name, count_lookups, count_hits, count_misses, count_walks, count_page_faults,
+        count_access_faults, count_sfences, count_stall_cycles);
     if (errors == 0) begin
       $display("TEST tlb.%s PASS", name);
     end else begin
@@ -834,9 +856,10 @@ module rdl_tlb_tb;
     end
   endtask
 
-  task automatic set_context(satp_mode_e mode, priv_e priv, logic [15:0] asid, logic sum, logic mxr);
+  task automatic set_context(satp_mode_e mode, priv_e priv, logic [15:0] asid, logic sum,
+                             logic mxr);
     drain();
-    ctx = '{priv: priv, mode: mode, asid: asid, sum: sum, mxr: mxr};
+    ctx  = '{priv: priv, mode: mode, asid: asid, sum: sum, mxr: mxr};
     sv48 = (mode == SATP_SV48);
   endtask
 
@@ -897,7 +920,7 @@ module rdl_tlb_tb;
     combos = 0;
     for (int code = 0; code < 128; code++) begin
       logic [63:0] pte;
-      logic [2:0] rwx;
+      logic [ 2:0] rwx;
       rwx = 3'(code);
       if ((rwx == 3'b000) || (rwx == 3'b010) || (rwx == 3'b110)) continue;
       pte = '0;
@@ -992,6 +1015,8 @@ module rdl_tlb_tb;
         lookup_addr[1] = {36'h0_0000_1234 + 36'(round), 12'd0};
         step();
         step();
+        // With no delay the response lands in the SFENCE.VMA cycle
+        if (round[4]) step();
       end
       sfence_valid = 1'b1;
       sfence = request;
@@ -1029,8 +1054,8 @@ module rdl_tlb_tb;
       end
       apply_reset($urandom_range(1, 4));
       // The DTLB is empty after reset, so every page must miss once
-      foreach (leaves[index]) key_state[expect_access({index[35:0], 12'd0}, 1'b0).key] =
-          KEY_MUST_MISS;
+      foreach (leaves[index])
+      key_state[expect_access({index[35:0], 12'd0}, 1'b0).key] = KEY_MUST_MISS;
       ctx = '{priv: PRIV_MACHINE, mode: SATP_BARE, asid: '0, sum: 1'b0, mxr: 1'b0};
       lookup_valid[0] = 1'b1;
       lookup_addr[0] = 48'h00_0000_1000;
