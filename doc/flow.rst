@@ -222,7 +222,7 @@ The payloads beside them (writeback data, request lines, CSR data and the replay
 Latest figures
 --------------
 
-The figures below were measured on the final tree of this release, in a fresh clone, by ``make synth``, ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr`` run one after the other on the same netlist.
+The synthesis figures below were measured by ``make synth`` after the DTLB, the walker port and PMP were added. The netlist checks and the layout in the third table were measured on the tree before that change, by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr`` run one after the other on one netlist, and have not been run again since.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
@@ -231,19 +231,19 @@ The figures below were measured on the final tree of this release, in a fresh cl
    * - Figure
      - Value
    * - cells
-     - 135,696
+     - 164,906
    * - cell area, macros included
-     - 30,733 um2
+     - 34,656 um2
    * - flops
-     - 19,485
+     - 23,319
    * - latches
      - 0
    * - macros
      - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - +82 ps
+     - -78 ps
    * - worst slack, ideal clocks
-     - -437 ps
+     - -439 ps
 
 .. list-table:: Flops against the guides (``make synth``)
    :header-rows: 1
@@ -265,7 +265,7 @@ The figures below were measured on the final tree of this release, in a fresh cl
      - 2,006
      - 2,000
    * - TLB and PMP
-     - 80
+     - 3,153
      - 3,600
    * - cache state, PLRU and pipe registers
      - 2,869
@@ -277,13 +277,13 @@ The figures below were measured on the final tree of this release, in a fresh cl
      - 256
      - 600
    * - AGU, coherence and registered ports
-     - 1,705
+     - 2,466
      - 1,750
    * - total
-     - 19,485
+     - 23,319
      - 24,000
 
-The cache group holds 2,095 flops of ``rdl_dc`` and 774 pipe registers of ``rdl_agu``. The registered ports are 906 flops of port registers in ``rdl_top`` (the request port with its skid entry among them), the response buffer (532), the snoop response buffer (80), the walk request buffer (79) and the retire-side predictor training (36). The TLB holds only the Bare-mode translation stage.
+The cache group holds 2,095 flops of ``rdl_dc`` and 774 pipe registers of ``rdl_agu``. The registered ports are 938 flops of port registers in ``rdl_top`` (the request port with its skid entry among them), the response buffer (532), the snoop response buffer (80), the walk request buffer (79) and the retire-side predictor training (36). ``u_csr`` holds 798 flops, of which 704 are the PMP registers (96 configuration and 608 address bits). They are counted in the port group because they sit in ``rdl_top_csr``, so the TLB and PMP together hold 3,857 flops against their guide of 3,600. ``u_tlb`` holds 2,880 flops of DTLB entries (32 entries of 90 bits), 127 lookup and context registers, 80 PMP stage registers and 66 flops of walk state, the replacement pointer and the SFENCE.VMA acknowledge.
 
 .. list-table:: Netlist checks and layout
    :header-rows: 1
@@ -321,7 +321,9 @@ Not run: a simulation of the routed netlist, and any simulation with cell delays
 Timing
 ------
 
-The layout meets 400 MHz with +177 ps, and the synthesis estimate with +82 ps. The worst slacks with ideal clocks, which leave the long nets unbuffered, are listed below. The predictor path runs from the clear-sweep state through the write-data select of the register-file macro. The SQ paths start at the head pointer, pass the parked-store pick and the AGU slot arbitration, and end in the tag macros, the AG-stage registers and the LQ.
+Before the DTLB was added, the layout met 400 MHz with +177 ps and the synthesis estimate with +82 ps. With the DTLB and PMP the estimate misses the clock by 78 ps. The worst slacks with ideal clocks, which leave the long nets unbuffered, are listed below, first for the tree before the DTLB and then for the current one. They move by 100 ps and more between runs of nearly the same RTL, because the synthesis picks different structures for the long AG and TAG paths.
+
+The predictor path ran from the clear-sweep state through the write data of the register-file macro. One color bit was copied to every slot of both banks, so a single gate drove 64 macro pins. Each data pin now has its own gate, fed by the slot decode and the color, and the path is gone from the report. The SQ paths start at the head pointer, pass the parked-store pick and the AGU slot arbitration, and end in the tag macros, the AG-stage registers and the LQ.
 
 .. list-table:: Worst end registers with ideal clocks (``make synth``)
    :header-rows: 1
@@ -339,6 +341,25 @@ The layout meets 400 MHz with +177 ps, and the synthesis estimate with +82 ps. T
      - -248 ps
    * - ``u_sq/u_ring.head_q`` to ``u_sb/mask_q``
      - -199 ps
+
+With the DTLB in, the TAG stage is the longest. The DTLB match and its AND-OR mux take about 630 ps to the physical address, and the cache tag compare, the bank arbitration and the MSHR conflict check follow in the same cycle. The DTLB keeps only the mux behind the match: each entry builds its own PA bits and fault bits beside the compare, and the context is registered with the lookup. The PMP check in DATA feeds the pipe's fault decision and writeback register.
+
+.. list-table:: Worst end registers with ideal clocks, with the DTLB (``make synth``)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Path
+     - Slack
+   * - ``u_tlb/u_entries.tag_q`` to the data macros of ``u_dc``
+     - -439 ps
+   * - ``u_tlb/u_entries.tag_q`` to ``u_dc`` bank read state
+     - -431 ps
+   * - ``u_mdp/u_read.defer_head_q`` to ``u_mdp/deferred_count_q`` (earlier run)
+     - -341 ps
+   * - ``u_sq/u_ring.head_q`` to the tag macros of ``u_dc`` (earlier run)
+     - -595 ps
+   * - ``u_csr/pmp_addr_q`` to ``u_agu/wb_q`` (earlier run)
+     - -235 ps
 
 Two changes closed the clock. The SQ's oldest store with an unknown address, which had started every one of the 500 worst paths, is now a register. It is loaded with the pick over the next cycle's unknown mask, which depends only on the flush and the WB results, so the LQ and the pipes see the same value in the same cycle as before. The SQ picks use a prefix OR tree instead of a ripple scan, and the AGU computes its slot arbitration for every fault pattern of the fresh operands in parallel and chooses one at the end. Before that, four steps in the AG stage and the store buffer had taken the estimate from -405 ps to -243 ps, and connecting the predictor and the retire check had brought it back to -393 ps.
 

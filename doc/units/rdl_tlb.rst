@@ -160,7 +160,28 @@ PMP
 Registers
 ---------
 
-The DTLB entries, the lookup registers of both pipes, the PMP stage registers and the walk state are flip-flops. The PMP registers (96 configuration and 608 address bits) are counted in ``rdl_top_csr``. The figures from ``make synth`` are given in the flow page.
+The DTLB entries, the lookup registers of both pipes, the PMP stage registers and the walk state are flip-flops. The entries were not moved into register-file macros, because the PA of a hit is needed in TAG, and a macro read would only deliver it in DATA.
+
+.. list-table:: Flip-flops (``make synth``)
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Group
+     - Flops
+   * - DTLB entries (32 of 90 bits)
+     - 2,880
+   * - lookup and context registers, AG to TAG and TAG to DATA
+     - 127
+   * - PMP stage registers
+     - 80
+   * - walk state, replacement pointer, SFENCE.VMA acknowledge
+     - 66
+   * - ``rdl_tlb`` total
+     - 3,153
+   * - PMP registers in ``rdl_top_csr`` (96 configuration and 608 address bits)
+     - 704
+
+Together the unit and its PMP registers hold 3,857 flops, over the guide of 3,600, while the block total stays within its budget.
 
 Testbench
 ---------

@@ -37,14 +37,15 @@ Ronda-LSU is the load-store unit and 32 KB L1 data cache of a four-wide out-of-o
 - Committed store buffer with same-line coalescing and in-order drain with read-modify-write of partly written doublewords.
 - 8-way 32 KB cache with two tag copies, eight data banks in ASAP7 SRAM macros, PLRU replacement and MESI state.
 - Eight MSHRs with merging of misses to one line, a one-line fill buffer, two victim entries and PutM write-back.
+- 32-entry fully associative DTLB for Sv39 and Sv48 with 4 KB, 2 MB and 1 GB pages, ASID and global bits, U, S, SUM and MXR checks, A and D faults, one page-table walk at a time with a level wake-up of the waiting loads, and 16 PMP entries (TOR and NAPOT, 8-byte granule, lock bits) with their CSRs.
 - Request, response and GrantAck traffic on the cluster channels.
 - LSU CSRs (`sw/include/rdl_csr.h`).
 
-Not yet built: translation beyond Bare mode, PMP, the page-table walker port, accesses that cross an 8-byte boundary (they raise an address-misaligned exception), LR/SC, AMOs, FENCE and SFENCE.VMA, snoops (the snoop channel stays closed, so one LSU per L2).
+Not yet built: accesses that cross an 8-byte boundary (they raise an address-misaligned exception), LR/SC, AMOs, FENCE and SFENCE.VMA (the DTLB has its SFENCE.VMA port, which the top does not yet drive), snoops (the snoop channel stays closed, so one LSU per L2).
 
 ## Verification
 
-A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 directory model and a transaction-level reference model written from `doc/interface.rst`. Five kernels built with `gcc-riscv64-unknown-elf` run on Spike with `--log-commits`, and every retired load is checked against the commit log in all three predictor modes. Directed top-level tests force the retire check corner cases (a store that rewrites the value a load read, a two-byte overlap with one equal and one different byte, two stores retiring together, an aliasing load that overwrites its colliding store's predictor entry). The LQ, SQ, store buffer, cache, MSHRs, pipes, predictor and retire check have unit testbenches. SymbiYosys proves the retire check, the load queue and the store queue at four entries and two-bit data, and the MSHR rules (one MSHR per line, no request for a line in a victim entry before its PutAck), by k-induction. Thirty drawn mutants run against the unit tests, and two Murphi models of the protocol run with `make model`. `doc/verification.rst` lists every test.
+A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 directory model and a transaction-level reference model written from `doc/interface.rst`. Five kernels built with `gcc-riscv64-unknown-elf` run on Spike with `--log-commits`, and every retired load is checked against the commit log in all three predictor modes. Directed top-level tests force the retire check corner cases (a store that rewrites the value a load read, a two-byte overlap with one equal and one different byte, two stores retiring together, an aliasing load that overwrites its colliding store's predictor entry). The LQ, SQ, store buffer, cache, MSHRs, pipes, DTLB, predictor and retire check have unit testbenches. SymbiYosys proves the retire check, the load queue and the store queue at four entries and two-bit data, and the MSHR rules (one MSHR per line, no request for a line in a victim entry before its PutAck), by k-induction. Thirty drawn mutants run against the unit tests, and two Murphi models of the protocol run with `make model`. `doc/verification.rst` lists every test.
 
 ## Measured results
 
@@ -55,9 +56,9 @@ A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 d
 | Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.81 | `make test` (`test-kernels`) |
 | Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.54 | `make test` (`test-kernels`) |
 | Spill-code loop, cycles saved against conservative mode | at least 15% | 4.4% (basic and aggressive) | `make test` (`top.kernel_spill_loop`) |
-| Flip-flops outside SRAM macros | at most 24,000 | 19,485 | `make synth` |
-| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | +82 ps | `make synth` |
-| Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +177 ps, hold +8.9 ps | `make pnr` |
+| Flip-flops outside SRAM macros | at most 24,000 | 23,319 | `make synth` |
+| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -78 ps | `make synth` |
+| Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +177 ps, hold +8.9 ps (before the DTLB was added) | `make pnr` |
 | Line and branch points of the RTL hit by the tests | 90% | 100% of lines, 100% of branches | `make coverage` (outside CI) |
 
 The kernel figures count replays over all five kernels together. `doc/flow.rst` has the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` says what the coverage figure counts.
@@ -83,9 +84,10 @@ CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab
 ## Known issues
 
 - The spill-code loop runs only 4.4% faster in basic and aggressive mode than in conservative mode, short of the 15% target. Loads issued by color must wait until every older store has retired and been checked, three cycles after each store's retire, and retire is in order, so most of the time saved at issue is spent waiting at retire. The overlapping memcpy runs slower in the predicted modes (3,107 cycles) than in conservative mode (2,463) for the same reason. Two attempts (a check one cycle earlier, and color issue only near the LQ head) did not reach the target and were not kept.
-- Some units exceed their flip-flop guides while the total is within budget: MSHRs 2,006 (2,000), cache state and pipe registers 2,869 (2,500) and predictor 304 (300).
-- The worst setup slack with ideal clocks is -437 ps, in the predictor's clear sweep and from the SQ head pointer into the tag macros. The synthesis estimate of the layout, which buffers the long nets, and the routed layout meet the clock.
-- Not built yet: translation beyond Bare mode, PMP, the walker, accesses that cross an 8-byte boundary (they raise address-misaligned), LR/SC, AMOs, FENCE, SFENCE.VMA and snoops.
+- Some units exceed their flip-flop guides while the total is within budget: MSHRs 2,006 (2,000), cache state and pipe registers 2,869 (2,500), predictor 304 (300), and the TLB with its PMP registers 3,857 (3,600). The PMP registers sit in the CSR block, which puts the port group at 2,466 (1,750).
+- With the DTLB the synthesis estimate of the layout misses 400 MHz by 78 ps. The worst setup slack with ideal clocks is -439 ps, from the DTLB match through the cache tag compare and bank arbitration in TAG. The predictor's clear sweep path (-437 ps before) is fixed. The layout has not been run again since the DTLB was added.
+- SC and AMO lookups are presented to the DTLB and PMP as loads, so an AMO to a page or region without write permission is not faulted. Stores that miss the DTLB retry at once instead of waiting for the walk.
+- Not built yet: accesses that cross an 8-byte boundary (they raise address-misaligned), LR/SC, AMOs, FENCE, SFENCE.VMA and snoops.
 - The snoop channel stays closed, so only one LSU can be attached to an L2, and the four-core cluster tests do not exist yet. The Murphi counterexamples about a snoop during a drain and about the LR snoop hold have no RTL test, because the snoop side is not built.
 - Forward progress of the oldest load rests on the MSHR eviction round robin and on the oldest load being exempt from eviction marks. Nothing yet keeps a freshly filled line in its set until the waiting oldest load has read it, so a stream of younger misses to the same set could in principle evict it again. No test has shown this.
 - The unit testbenches were written by the designers of their units. The top-level harness and its reference model were written from the specification alone.
