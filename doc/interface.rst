@@ -120,6 +120,17 @@ Every writeback must be accepted. A load writes back once, when it has its value
 
 A load that hits in the L1, meets no older store with an unknown address and wins its data bank writes back exactly four cycles after the cycle of its operand-issue transfer.
 
+Misaligned accesses
+~~~~~~~~~~~~~~~~~~~
+
+A load or store whose bytes cross an 8-byte boundary is split into two parts. Part 0 runs from the address to the end of its doubleword, and part 1 holds the remaining bytes from the start of the next doubleword. The parts may lie in different lines and in different pages. You see the access as one operation: a load writes back once with the same value that an aligned load of the same bytes would return, and a store writes back once and reaches the L1 once, in program order with the other stores. Every rule of this page for loads and stores applies to each part on its own bytes, including forwarding and waiting on older stores, the retire check and replays after an eviction.
+
+A split load whose two parts lie in one page, hit in the L1, meet no older store with an unknown address and win their data banks writes back exactly five cycles after the cycle of its operand-issue transfer. Part 1 follows part 0 through the same address slot one cycle later, so an operand issued in that slot in the next cycle does not get the four-cycle latency. The latency of an access that crosses a page is not specified. It needs one of the two page-crossing entries of its queue, and it waits while both are in use, except that the oldest unretired operation of each queue always gets one.
+
+When a part faults, the access writes back that fault with ``tval`` set to the address of the first byte of the faulting part, which is the access address for part 0 and the access address rounded down to a multiple of 8, plus 8, for part 1. When both parts fault, the access reports one of the two faults, and which one is not specified. A faulting access neither returns nor writes any bytes, even when its other part has already performed.
+
+LR, SC and AMOs must be naturally aligned. An atomic whose address is not a multiple of its size writes back address-misaligned with ``tval`` equal to its address: cause 4 for LR, and cause 6 for SC and AMOs.
+
 Retire and load retire status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -149,6 +160,50 @@ Operations retire in program order, up to two per cycle. A retire names the LQ e
 A load's status is final once every older store has retired and been checked against it. A load that performed after every older store address was known (an ordered load) took its bytes from the right store or from memory, so its status is final as soon as it performs. ``ready_index`` only passes a load that has performed (or faulted), whose status is final, and that needs no replay. A load that is not ordered can therefore retire no earlier than the third cycle after the retire of its youngest older store, and the check of a store shows at this port no later than that third cycle.
 
 When ``replay_valid`` is high, the load at ``replay_index`` must not retire. You flush from that load, inclusive, and dispatch it and everything younger again. A load replays when a retiring older store wrote a byte that differs from the byte the load read, or when its line was evicted after it performed and it was not the oldest unretired load at that time. An eviction that arrives after a load became ready withdraws its readiness within two cycles. In conservative mode a load never reads a wrong value, because it performs only when every older store address is known, but it can still replay after an eviction.
+
+Atomics, fences and SFENCE.VMA
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+LR, SC, AMOs, FENCE and SFENCE.VMA are performed by the LSU only after you commit them. Their retire is the commit, and you must retire nothing younger before the committed operation has written back, so at most one of them is committed and waiting at any time. You may commit such an operation when it is the oldest unretired operation, its LQ pointer is older than ``ready_index``, and (SC, AMO and SFENCE.VMA only) its data operand was issued at least one cycle earlier. ``ready_index`` passes an LR, SC or AMO once its address has been translated without fault, and a FENCE or SFENCE.VMA once its address operand (SFENCE.VMA only) has arrived. An operation that wrote back an exception is never committed. The retire of an LR, SC, AMO or SFENCE.VMA names both its LQ and its SQ entry, and that of a FENCE names its LQ entry.
+
+Every committed operation writes back exactly once after its commit, and never before it unless it faults. The outcome of each kind is given below. The ``aq`` and ``rl`` bits are accepted on every atomic and change no result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Operation
+     - Performed
+     - ``data`` written back
+   * - LR.W, LR.D
+     - reads memory and sets the reservation
+     - the loaded value, sign-extended from 32 bits for LR.W
+   * - SC.W, SC.D
+     - writes ``rs2`` when it holds the reservation, and clears the reservation
+     - 0 on success, 1 on failure
+   * - AMO*.W, AMO*.D
+     - reads memory, writes the result of the operation on the old value and ``rs2``
+     - the old memory value, sign-extended from 32 bits for .W
+   * - FENCE, FENCE.TSO
+     - orders as below
+     - 0
+   * - SFENCE.VMA
+     - waits for older stores to reach the L1, then invalidates DTLB entries (see SFENCE.VMA below)
+     - 0
+
+An LR, SC or AMO that faults, including on a misaligned address, writes back its exception when its address is issued and is not performed. LR takes the load causes, and SC and AMOs the store causes. A .W operation reads and writes the four bytes at its address, and the operand is the low 32 bits of ``rs2``. AMOMIN and AMOMAX compare as signed numbers of the operation's width, AMOMINU and AMOMAXU as unsigned ones.
+
+An atomic is performed after every older store has been written into the L1, with the line held in M, and no snoop can come between its read and its write. A load younger than an SC or AMO that overlaps the atomic's bytes never takes data from the atomic's operand. It waits until the atomic has written the L1 and then reads the new value. A load younger than an LR is not held.
+
+Reservation
+~~~~~~~~~~~
+
+The reservation granule is the aligned 64-byte line. An LR sets the reservation to its line and replaces any earlier one. An SC succeeds only when a reservation is valid and covers the SC's address, so an SC to a line other than the reserved one fails. Every SC clears the reservation, whether it succeeds or fails, and an SC that fails writes nothing. Reset clears it too, and so do the events listed under Invalidation marks and the reservation. A store of this core to the reserved line does not clear it, so LR, SW to the same line, SC succeeds. A miss to another line of the reserved line's set may evict the reserved line, and the victim way is not specified, so an SC after such a miss may fail.
+
+FENCE
+~~~~~
+
+A FENCE with W in its predecessor set and R in its successor set writes back only after every store older than it has been written into the L1, and no load younger than it performs before that writeback. Every other FENCE, and FENCE.TSO, writes back without waiting for the store buffer. They need no action, because loads that performed out of order are caught by the invalidation marks and replayed, and stores leave the LSU only after they retire, so R-to-R, R-to-W and W-to-W order hold for every FENCE. FENCE.TSO does not order W before R, as RISC-V defines. The I and O bits are ignored, because this release has no I/O accesses.
 
 Flush
 ~~~~~
@@ -356,7 +411,72 @@ The cluster side has four channels with valid and ready. A transfer takes place 
 
 ``txn_id`` names the MSHR (0 to 7) for GetS, GetM, their grant and the GrantAck, and the victim entry (8 or 9) for PutM and its PutAck. ``REQ_GET_M`` with ``holds_shared`` set is an upgrade from S. The L2 may answer it with ``RESP_GRANT_M_CLEAN`` only when its directory still lists the requester as a sharer, and must send data otherwise. After writing a granted line into the cache, the LSU sends ``SRESP_GRANT_ACK`` with the same ``txn_id`` and the line address. The L2 must not snoop that line at anyone before the GrantAck has arrived. An MSHR can be given a new line, and send a new GetS or GetM with its ``txn_id``, while the GrantAck of its previous line still waits on the snoop response channel, so the L2 must match a GrantAck by its line address.
 
-The LSU evicts S and E lines silently and M lines with PutM. It sends no GetS or GetM for a line whose PutM has not yet received its PutAck. The L2 must send a PutAck only after it has taken both beats of its PutM, because the LSU frees the victim entry on the PutAck. Responses are accepted in any order, and a grant never waits for a PutAck. In this release the snoop channel is not active: its ready stays low, so only one LSU may be attached to an L2.
+The LSU evicts S and E lines silently and M lines with PutM. It sends no GetS or GetM for a line whose PutM has not yet received its PutAck. The L2 must send a PutAck only after it has taken both beats of its PutM, because the LSU frees the victim entry on the PutAck. Responses are accepted in any order, and a grant never waits for a PutAck.
+
+Snoops
+~~~~~~
+
+The LSU answers every snoop with one response on the snoop response channel, in the order the snoops arrived. The response carries the snoop's line address and ``txn_id`` zero. ``SRESP_SNOOP_ACK`` is one transfer with ``beat`` zero and no data. ``SRESP_SNOOP_ACK_DATA`` is two transfers, beat 0 then beat 1, with no other message between them. The outcome depends on where the line is found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 23 23
+
+   * - Line found
+     - Response
+     - State after ``SNOOP_INV``
+     - State after ``SNOOP_SHARED``
+   * - cache, M
+     - ``SRESP_SNOOP_ACK_DATA``
+     - I
+     - S
+   * - cache, E or S
+     - ``SRESP_SNOOP_ACK``
+     - I
+     - S
+   * - victim entry (PutM queued or sent)
+     - ``SRESP_SNOOP_ACK_DATA`` with the victim's data
+     - absent
+     - absent
+   * - nowhere
+     - ``SRESP_SNOOP_ACK``
+     - absent
+     - absent
+
+A line that answered from a victim entry still leaves with its PutM, or has already left. The L2 must treat a PutM from a core that its directory no longer lists as the owner as stale: it discards the data and sends the PutAck as usual. A snoop that takes a dirty line out of the cache before its eviction has read it cancels that eviction, so no PutM is sent for it.
+
+A snoop to a line with a GetS or GetM in flight is answered from the state the cache holds, because the L2 sends no snoop for a line before the GrantAck of its grant. When ``SNOOP_INV`` takes the S copy of a line whose upgrade is waiting, the GetM leaves with ``holds_shared`` clear if it has not yet left the MSHRs. A GetM that already left with ``holds_shared`` set is answered with data, by the rule above, because the directory no longer lists the core as a sharer. ``SNOOP_SHARED`` leaves the S copy, and the upgrade stands.
+
+The snoop ready output is high whenever the snoop port buffer (two entries) has room. The L2 must take snoop responses without waiting for any request, response or PutAck of this core.
+
+Snoop latency
+~~~~~~~~~~~~~
+
+A snoop transferred in cycle A has the first transfer of its response valid on the port in cycle A + 6 when it is not held, no earlier snoop is still waiting in the LSU, and the snoop response port buffer is empty. A fill, eviction or upgrade that already holds the cache line port can delay it by at most two cycles more. The test ``coh.snoop_latency`` in ``make test-unit-dc`` measures the figure.
+
+A snoop is held, and its response delayed beyond that, only by the three cases below. Each holds a given snoop at most once, so a snoop that is not answered within 100 cycles of reaching the head of the snoop port buffer, with the snoop response channel always ready, is a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Hold
+     - Rule
+   * - drain
+     - A store buffer drain or an atomic of this core is between its tag lookup and its write. This lasts at most three cycles, and no drain enters its tag lookup while a snoop waits.
+   * - fill pin
+     - A line written by a fill is pinned for 16 cycles from the cycle after its state write. A snoop to any line of a set that holds a pinned line waits until that pin ends. The pinned way is never chosen as a victim.
+   * - LR hold
+     - After an LR performs, snoops to its line are held for 64 cycles, or until the reservation is cleared, whichever comes first. 64 cycles cover a constrained LR/SC loop of 16 instructions.
+
+A snoop held by a pin is not held by a later pin, and a snoop held by an LR hold is not held by a later LR hold, so a core spinning on LR cannot keep another core's snoop waiting. A snoop held by a pin can still be held once by an LR that the fill served, which gives that LR its SC.
+
+Invalidation marks and the reservation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``SNOOP_INV`` that finds the line in S, E or M marks every performed load to the line, and the loads to it in the TAG, DATA and WB stages of both pipes, as an eviction does. A marked load that was not the oldest unretired load when it performed replays at retire, and a mark withdraws readiness at the load retire status port within two cycles. ``SNOOP_SHARED`` marks no load, because the line keeps its value until a later ``SNOOP_INV`` takes it.
+
+The reservation of LR is cleared by an SC of this core (whether it succeeds or not), by a ``SNOOP_INV`` to the reserved line and by an eviction of the line. ``SNOOP_SHARED`` and a flush leave it in place.
 
 Registers
 ---------
@@ -435,3 +555,13 @@ Meeting on one address or resource
      - the response is dropped and the SFENCE.VMA completes
    * - a walk response and a lookup of its page in one cycle
      - the lookup misses and waits, and hits when it looks up again
+   * - AMO or SC and a younger load to the same bytes
+     - the load returns the value the atomic wrote (for a failed SC, the value before it)
+   * - LR, a store of this core to the line, then SC
+     - the SC succeeds when nothing else cleared the reservation
+   * - SC to a line other than the reserved one
+     - the SC fails, writes nothing and clears the reservation
+   * - a snoop and an LR, SC or AMO to one line
+     - the snoop is answered either before the atomic's read or after its write, never between them
+   * - FENCE with W before and R after, an older store and a younger load to the same bytes
+     - the load returns the store's value, read from the L1 after the store was written

@@ -50,7 +50,8 @@ module rdl_agu_checker
     input logic [PIPE_COUNT-1:0] data_store_valid_q,
     input logic data_drain_valid_q,
     input logic [PIPE_COUNT-1:0][QUEUE_PTR_WIDTH-1:0] data_index,
-    input logic wb_drain_valid_q
+    input logic wb_drain_valid_q,
+    input logic [PIPE_COUNT-1:0] sb_wb_take
 );
 
   default clocking @(posedge clk_i);
@@ -157,11 +158,18 @@ module rdl_agu_checker
         }
     ));
 
+    // A store buffer writeback takes a pipe with nothing in WB
+    a_sb_writeback_alone :
+    assert property (sb_wb_take[pipe] |=> agu_top_wb_valid_o[pipe]
+        && !agu_lq_result_valid_wb_o[pipe] && !agu_sq_result_valid_wb_o[pipe]);
+
     a_writeback_has_result :
-    assert property (agu_top_wb_valid_o[pipe] |-> (agu_lq_result_valid_wb_o[pipe]
-        && (agu_lq_result_wb_o[pipe].performed || agu_lq_result_wb_o[pipe].exception))
-        || (agu_sq_result_valid_wb_o[pipe]
-        && (agu_sq_result_wb_o[pipe].done || agu_sq_result_wb_o[pipe].exception)));
+    assert property (agu_top_wb_valid_o[pipe] && !$past(
+        sb_wb_take[pipe]
+    ) |-> (agu_lq_result_valid_wb_o[pipe] &&
+           (agu_lq_result_wb_o[pipe].performed || agu_lq_result_wb_o[pipe].exception)) ||
+        (agu_sq_result_valid_wb_o[pipe] &&
+         (agu_sq_result_wb_o[pipe].done || agu_sq_result_wb_o[pipe].exception)));
 
     a_result_has_writeback :
     assert property ((agu_lq_result_valid_wb_o[pipe] && (agu_lq_result_wb_o[pipe].wait_on.kind == WAIT_NONE))
@@ -258,21 +266,22 @@ bind rdl_agu rdl_agu_checker u_rdl_agu_checker (
     .drain_result_wait(agu_sb_drain_result_wb_o.wait_on.kind),
     .agu_dc_drain_write_valid_wb_o,
     .agu_top_wb_valid_o,
-    .fresh_live,
-    .fresh_fault,
-    .select_fresh,
-    .select_sq,
-    .select_lq,
-    .select_drain,
-    .drain_ready,
-    .drain_overdue(drain_wait_count_q == DRAIN_WAIT_LIMIT),
-    .tag_load_valid_q,
-    .tag_store_valid_q,
-    .tag_drain_valid_q,
-    .tag_index({tag_q[1].index, tag_q[0].index}),
-    .data_load_valid_q,
-    .data_store_valid_q,
-    .data_drain_valid_q,
-    .data_index({data_q[1].index, data_q[0].index}),
-    .wb_drain_valid_q
+    .fresh_live(u_slot.fresh_live),
+    .fresh_fault(u_slot.fresh_fault),
+    .select_fresh(u_slot.select_fresh),
+    .select_sq(u_slot.select_sq),
+    .select_lq(u_slot.select_lq),
+    .select_drain(u_slot.select_drain),
+    .drain_ready(u_slot.drain_ready),
+    .drain_overdue(u_slot.drain_wait_count_q == u_slot.DRAIN_WAIT_LIMIT),
+    .tag_load_valid_q(u_tag.tag_load_valid_q),
+    .tag_store_valid_q(u_tag.tag_store_valid_q),
+    .tag_drain_valid_q(u_tag.tag_drain_valid_q),
+    .tag_index({u_tag.tag_q[1].index, u_tag.tag_q[0].index}),
+    .data_load_valid_q(u_data.data_load_valid_q),
+    .data_store_valid_q(u_data.data_store_valid_q),
+    .data_drain_valid_q(u_data.data_drain_valid_q),
+    .data_index({u_data.data_q[1].index, u_data.data_q[0].index}),
+    .wb_drain_valid_q(u_wb.wb_drain_valid_q),
+    .sb_wb_take(u_wb.sb_wb_take)
 );
