@@ -282,8 +282,8 @@ Every access, translated or not, is checked against 16 PMP entries (``pmpcfg0``,
    * - 3, NAPOT
      - ``pmpaddr(i)`` with k trailing ones covers 2^(k+3) bytes aligned to its size
 
-DTLB entries and SFENCE.VMA
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+SFENCE.VMA
+~~~~~~~~~~
 
 After its commit an SFENCE.VMA waits until the store buffer has drained every older store. The DTLB then removes the entries that match the operands and discards any walk in flight, and the SFENCE.VMA writes back. No load or store younger than the SFENCE.VMA enters a pipe before that writeback, so each of them translates with the new page tables.
 
