@@ -67,8 +67,9 @@ module rdl_tlb_walk
         req_valid_q <= 1'b0;
       end
 
-      // Drop the answer of a walk that an SFENCE.VMA overtook
-      if (sfence_valid_i && (busy_q || start)) begin
+      // Drop the answer of a walk that an SFENCE.VMA overtook. An answer in the SFENCE.VMA cycle
+      // is dropped at once, so the mark must not outlive it and drop the next walk.
+      if (sfence_valid_i && ((busy_q && !response) || start)) begin
         discard_q <= 1'b1;
       end else if (response) begin
         discard_q <= 1'b0;
