@@ -31,7 +31,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - A PTE is rewritten and SFENCE.VMA follows, but younger accesses translate with the stale DTLB entry before the fence commits.
      - data corruption
      - No load or store address younger than an SFENCE.VMA enters a pipe until it has written back.
-     - not yet built (translation)
+     - ``tlb.sfence`` unit test (each of the four forms removes exactly its entries, a walk in flight or answering in the SFENCE.VMA cycle is dropped, and the next walk is kept); the top-level remap test is not yet built
    * - 5
      - Three page-crossing loads, the oldest issued last: the two younger ones hold both side-table entries and the oldest never gets one.
      - hang
