@@ -231,7 +231,7 @@ Translation context
 
 ``core_lsu_xlate_ctx_i`` (``xlate_ctx_t``) holds the effective privilege for data accesses (``priv``), the satp mode and ASID (``mode``, ``asid``), SUM and MXR. It may change only while no memory operation is in flight. An access is translated when ``mode`` is ``SATP_SV39`` or ``SATP_SV48`` and ``priv`` is not ``PRIV_MACHINE``. Otherwise the physical address is VA[39:0], and an address with any of bits 63:40 set raises an access fault.
 
-A translated address must be canonical (VA[63:38] all equal under Sv39, VA[63:47] under Sv48), or the access raises a page fault. The DTLB holds 32 leaf translations of 4 KB, 2 MB and 1 GB. Each entry is tagged with its VPN, the ASID of the context that caused the walk and the PTE's G bit, and a lookup hits an entry whose page contains the address and which is global or carries the context's ASID. A 512 GB Sv48 leaf is entered as the 1 GB page that contains the access. Entries do not record the satp mode, so you must execute SFENCE.VMA after changing the mode under one ASID.
+A translated address must be canonical (VA[63:38] all equal under Sv39, VA[63:47] under Sv48), or the access raises a page fault. The DTLB holds 32 leaf translations of 4 KB, 2 MB and 1 GB. Each entry is tagged with its VPN, the ASID of the context that caused the walk and the PTE's G bit, and a lookup hits an entry whose page contains the address and which is global or carries the context's ASID. A 512 GB Sv48 leaf is entered as the 1 GB page that contains the access, so every access to that 1 GB page gets PA = {PPN[43:27], VA[38:0]}. Entries do not record the satp mode, so you must execute SFENCE.VMA after changing the mode under one ASID.
 
 A hit is checked against the leaf PTE as follows, where a load needs read permission and a store, SC or AMO (store-class) needs read and write permission. The first rule that applies decides.
 
@@ -265,7 +265,7 @@ A miss sends one walk and parks the access until the walk returns, after which i
 Physical memory protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every access, translated or not, is checked against 16 PMP entries (``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0`` to ``pmpaddr15``, see Registers) on each doubleword part of the access. The granule is 8 bytes, so a part lies in exactly one granule. The entry with the lowest number that matches the part decides. A matching entry grants a load if its R is set and a store-class access if R and W are both set. In machine mode an entry applies only when its L bit is set, and a part that matches nothing is granted. In supervisor and user mode every matching entry applies, and a part that matches nothing fails. A failed check raises an access fault.
+Every access, translated or not, is checked against 16 PMP entries (``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0`` to ``pmpaddr15``, see Registers) on each doubleword part of the access. The granule is 8 bytes, so a part lies in exactly one granule. The entry with the lowest number that matches the part decides, and no higher entry is consulted. It grants a load if its R is set and a store-class access if R and W are both set. In machine mode an unlocked matching entry (L clear) grants the access whatever its R and W, and a part that matches nothing is granted. In supervisor and user mode every matching entry applies, and a part that matches nothing fails. A failed check raises an access fault.
 
 .. list-table::
    :header-rows: 1
@@ -373,7 +373,7 @@ The walker walks the page table of the satp in force when it takes the request, 
    * - ``page_fault``
      - the walk found an invalid PTE (V clear, or W set with R clear), a reserved bit set (bits 63:54), a pointer at level 0, or a misaligned superpage leaf
    * - ``access_fault``
-     - a PTE read failed its PMP or physical address check
+     - a PTE read failed its physical address check, or its PMP check as a supervisor-mode load, whatever the privilege of the access that missed
    * - neither
      - ``pte`` is the leaf PTE (V set, R or X set) and ``level`` is its level: 0 for 4 KB, 1 for 2 MB, 2 for 1 GB, 3 for 512 GB (Sv48 only)
 

@@ -256,8 +256,10 @@ bool testCsr(Bench& bench, const TestOptions& options) {
     bench.tick();
   }
 
-  // Spaced accesses, then back to back, against one register model
+  // Spaced accesses, then back to back, against one register model with the PMP registers
   CsrModel model;
+  PmpModel pmp;
+  model.pmp = &pmp;
   model.resetAt(first_cycle);
   for (int pass = 0; pass < 2 && !bench.failed(); ++pass) {
     size_t first = bench.csrLog().size();
