@@ -261,10 +261,11 @@ void Bench::reset(int cycles) {
   if (pmp_ != nullptr) {
     pmp_->reset();
   }
+  default_pmp_.reset();
   csr_queue_.clear();
   csr_log_.clear();
   csr_model_ = CsrModel();
-  csr_model_.pmp = pmp_;
+  csr_model_.pmp = pmp_ != nullptr ? pmp_ : &default_pmp_;
   csr_model_.resetAt(cycle_);
   applyCore(CoreDrive());
   applyL2(L2Drive());
@@ -409,6 +410,10 @@ void Bench::tick() {
     req.write = rng_() % 2;
     req.addr = kAddresses[rng_() % 7];
     req.wdata = req.addr == 0x7C0 ? rng_() % 4 : rng_() & 0xffffffffull;
+    // PMP may change only while no memory operation is in flight, so the traffic only reads it
+    if (req.addr == 0x3A0 || req.addr == 0x3A2 || req.addr == 0x3B9) {
+      req.write = false;
+    }
     csr_queue_.push_back(req);
   }
   if (!csr_queue_.empty()) {

@@ -183,6 +183,7 @@ class Bench {
   std::vector<ProgramOp> extra_program_;
   WalkerModel* walker_ = nullptr;
   uint64_t last_walks_ = 0;
+  PmpModel default_pmp_;  // the PMP registers of a test that attaches no model of its own
   PmpModel* pmp_ = nullptr;
 };
 
