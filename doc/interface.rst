@@ -231,7 +231,7 @@ Translation context
 
 ``core_lsu_xlate_ctx_i`` (``xlate_ctx_t``) holds the effective privilege for data accesses (``priv``), the satp mode and ASID (``mode``, ``asid``), SUM and MXR. It may change only while no memory operation is in flight. An access is translated when ``mode`` is ``SATP_SV39`` or ``SATP_SV48`` and ``priv`` is not ``PRIV_MACHINE``. Otherwise the physical address is VA[39:0], and an address with any of bits 63:40 set raises an access fault.
 
-A translated address must be canonical (VA[63:38] all equal under Sv39, VA[63:47] under Sv48), or the access raises a page fault. The DTLB holds 32 leaf translations of 4 KB, 2 MB and 1 GB. Each entry is tagged with its VPN, the ASID of the context that caused the walk and the PTE's G bit, and a lookup hits an entry whose page contains the address and which is global or carries the context's ASID. A 512 GB Sv48 leaf is entered as the 1 GB page that contains the access. Entries do not record the satp mode, so you must execute SFENCE.VMA after changing the mode under one ASID.
+A translated address must be canonical (VA[63:38] all equal under Sv39, VA[63:47] under Sv48), or the access raises a page fault. The DTLB holds 32 leaf translations of 4 KB, 2 MB and 1 GB. Each entry is tagged with its VPN, the ASID of the context that caused the walk and the PTE's G bit, and a lookup hits an entry whose page contains the address and which is global or carries the context's ASID. A 512 GB Sv48 leaf is entered as the 1 GB page that contains the access, so every access to that 1 GB page gets PA = {PPN[43:27], VA[38:0]}. Entries do not record the satp mode, so you must execute SFENCE.VMA after changing the mode under one ASID.
 
 A hit is checked against the leaf PTE as follows, where a load needs read permission and a store, SC or AMO (store-class) needs read and write permission. The first rule that applies decides.
 
@@ -265,7 +265,7 @@ A miss sends one walk and parks the access until the walk returns, after which i
 Physical memory protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every access, translated or not, is checked against 16 PMP entries (``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0`` to ``pmpaddr15``, see Registers) on each doubleword part of the access. The granule is 8 bytes, so a part lies in exactly one granule. The entry with the lowest number that matches the part decides. A matching entry grants a load if its R is set and a store-class access if R and W are both set. In machine mode an entry applies only when its L bit is set, and a part that matches nothing is granted. In supervisor and user mode every matching entry applies, and a part that matches nothing fails. A failed check raises an access fault.
+Every access, translated or not, is checked against 16 PMP entries (``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0`` to ``pmpaddr15``, see Registers) on each doubleword part of the access. The granule is 8 bytes, so a part lies in exactly one granule. The entry with the lowest number that matches the part decides, and no higher entry is consulted. It grants a load if its R is set and a store-class access if R and W are both set. In machine mode an unlocked matching entry (L clear) grants the access whatever its R and W, and a part that matches nothing is granted. In supervisor and user mode every matching entry applies, and a part that matches nothing fails. A failed check raises an access fault.
 
 .. list-table::
    :header-rows: 1
@@ -285,7 +285,7 @@ Every access, translated or not, is checked against 16 PMP entries (``pmpcfg0``,
 SFENCE.VMA
 ~~~~~~~~~~
 
-SFENCE.VMA is dispatched and issued as described under Dispatch. After its commit the store buffer drains every older store, then the DTLB removes the entries that match the operands and discards any walk in flight, and the SFENCE.VMA writes back. No load or store younger than the SFENCE.VMA enters a pipe before that writeback, so each of them translates with the new page tables.
+After its commit an SFENCE.VMA waits until the store buffer has drained every older store. The DTLB then removes the entries that match the operands and discards any walk in flight, and the SFENCE.VMA writes back. No load or store younger than the SFENCE.VMA enters a pipe before that writeback, so each of them translates with the new page tables.
 
 .. list-table::
    :header-rows: 1
@@ -362,7 +362,7 @@ Page-table walker
 
 A request is held, unchanged, until a cycle in which ready is high. The LSU has at most one walk outstanding: it sends no request from the cycle a request is taken until the cycle after its response. You must answer each taken request with exactly one response, at least one cycle later, and never send a response without a request. Ready may be low for any number of cycles.
 
-The walker walks the page table of the current satp (``mode`` of the translation context) for the address whose VA bits 47:12 are ``vpn``. Under Sv39 only ``vpn`` bits 26:0 are used. ``is_store`` is set when the access that missed was store-class. It is a hint only, because the answer serves every later access to the page, so it must not change the response.
+The walker walks the page table of the satp in force when it takes the request, for the address whose VA bits 47:12 are ``vpn``. A walk can still be in flight when the translation context changes, because it may belong to a flushed access. The LSU drops a response that arrives after the context's ``mode`` or ``asid`` has changed since the request. Under Sv39 only ``vpn`` bits 26:0 are used. ``is_store`` is set when the access that missed was store-class. It is a hint only, because the answer serves every later access to the page, so it must not change the response.
 
 .. list-table::
    :header-rows: 1
@@ -373,7 +373,7 @@ The walker walks the page table of the current satp (``mode`` of the translation
    * - ``page_fault``
      - the walk found an invalid PTE (V clear, or W set with R clear), a reserved bit set (bits 63:54), a pointer at level 0, or a misaligned superpage leaf
    * - ``access_fault``
-     - a PTE read failed its PMP or physical address check
+     - a PTE read failed its physical address check, or its PMP check as a supervisor-mode load, whatever the privilege of the access that missed
    * - neither
      - ``pte`` is the leaf PTE (V set, R or X set) and ``level`` is its level: 0 for 4 KB, 1 for 2 MB, 2 for 1 GB, 3 for 512 GB (Sv48 only)
 
@@ -514,7 +514,7 @@ The LSU owns the CSRs below. An access to any other address answers with ``error
 
 Each PMP configuration byte holds R (bit 0), W (bit 1), X (bit 2), A (bits 4:3) and L (bit 7). Bits 6:5 read 0. A write of A = 2 (NA4) stores 0, and a write with W set and R clear stores W clear. X is stored and read back, but data accesses do not use it. While the entry's A field is OFF or TOR, bit 0 of its ``pmpaddr`` reads 0. The stored bit is kept, and is used again if the entry becomes NAPOT.
 
-A set L bit locks its entry until reset. A write to a locked configuration byte leaves that byte unchanged while the other bytes of the register are written, and a write to a locked entry's ``pmpaddr`` is ignored. When entry i+1 is locked and its A field is TOR, a write to ``pmpaddr(i)`` is ignored as well. A write takes effect for accesses in DATA from the third cycle after the request cycle, so you must not change PMP while a memory operation is in flight.
+A set L bit locks its entry until reset. A write to a locked configuration byte leaves that byte unchanged while the other bytes of the register are written, and a write to a locked entry's ``pmpaddr`` is ignored. When entry i+1 is locked and its A field is TOR, a write to ``pmpaddr(i)`` is ignored as well. A write takes effect for accesses in DATA from the second cycle after the request cycle, so you must not change PMP while a memory operation is in flight.
 
 The predictor sweep takes 64 cycles. It runs from the first cycle after reset, and from the third cycle after the request cycle of a write that sets bit 8 (a write during a sweep starts it again). A read reports the sweep state of the cycle after its request. Write ``0x103`` to clear the table without changing the mode. Dispatch ready is low while the sweep runs, and the other ports keep working.
 

@@ -2,6 +2,7 @@ rtl/pkg/rdl_pkg.sv
 rtl/rchk/rdl_rchk_pkg.sv
 rtl/mdp/rdl_mdp_pkg.sv
 rtl/lq/rdl_lq_pkg.sv
+rtl/tlb/rdl_tlb_pkg.sv
 rtl/agu/rdl_agu_pkg.sv
 rtl/common/rdl_fifo.sv
 rtl/common/rdl_sram_1p.sv
@@ -20,6 +21,10 @@ rtl/agu/rdl_agu_tag.sv
 rtl/agu/rdl_agu_data.sv
 rtl/agu/rdl_agu_wb.sv
 rtl/agu/rdl_agu.sv
+rtl/tlb/rdl_tlb_entries.sv
+rtl/tlb/rdl_tlb_perm.sv
+rtl/tlb/rdl_tlb_pmp.sv
+rtl/tlb/rdl_tlb_walk.sv
 rtl/tlb/rdl_tlb.sv
 rtl/dc/rdl_dc_tag_copy.sv
 rtl/dc/rdl_dc_bank.sv

@@ -14,7 +14,7 @@ rdl_tlb
    * - ``rdl_tlb_entries``
      - the 32 entries, match for both pipes, fill, SFENCE.VMA removal, replacement
    * - ``rdl_tlb_perm``
-     - permission check of one hit (two instances)
+     - permission check of one entry for one pipe (64 instances)
    * - ``rdl_tlb_pmp``
      - PMP check of one physical address (two instances)
    * - ``rdl_tlb_walk``
@@ -95,9 +95,9 @@ Ports
 Lookup
 ------
 
-The lookup address and kind are registered at the end of AG. In TAG every valid entry compares its VPN with VA[47:12] at its own page size (36 bits for 4 KB, 27 for 2 MB, 18 for 1 GB) and its ASID with the context's unless it is global. At most one entry matches, so the PPN, permission bits and page size of the hit are taken through an AND-OR mux. The PA is the entry's PPN above the page offset and the VA below it. When translation is off, the PA is VA[39:0] and the outputs show neither fault nor miss.
+The lookup address and kind are registered at the end of AG, together with the translation context, so the TAG and DATA stages of a lookup see the context of its AG cycle. In TAG every valid entry compares its VPN with VA[47:12] at its own page size (36 bits for 4 KB, 27 for 2 MB, 18 for 1 GB) and its ASID with the context's unless it is global. Beside the compare, each entry builds its PA bits 39:12 (its PPN above the page size and the VA below it) and its page and access fault bits for the pipe's access kind, with its own ``rdl_tlb_perm``. At most one entry matches, so the PA and the fault bits are taken through an AND-OR mux, and only that mux follows the match on the TAG path. When translation is off, the PA is VA[39:0] and the outputs show neither fault nor miss.
 
-``rdl_tlb_perm`` turns the hit into the TAG outputs and the DATA access fault by the rules of the interface. A miss sets ``tlb_agu_miss_tag_o`` and leaves the fault output low. A page fault leaves the miss output low and raises no access fault in DATA. The PA, the store bit and the entry's access fault are registered at the end of TAG for the PMP check in DATA. ``tlb_agu_pmp_fault_data_o`` is only meaningful for an access that had neither fault nor miss in TAG, because the pipe ignores it otherwise.
+The fault bits follow the rules of the interface. A miss sets ``tlb_agu_miss_tag_o`` and leaves the fault output low. A page fault leaves the miss output low and raises no access fault in DATA. The PA, the store bit and the entry's access fault are registered at the end of TAG for the PMP check in DATA. ``tlb_agu_pmp_fault_data_o`` is only meaningful for an access that had neither fault nor miss in TAG, because the pipe ignores it otherwise.
 
 Entries
 -------
@@ -145,7 +145,7 @@ Walks
 
 ``rdl_tlb_walk`` starts a walk when a lookup misses in TAG and no walk is busy. Pipe 0 has priority when both pipes miss. The request is registered and held until the top's buffer takes it, and ``tlb_lq_walk_busy_o`` stays high from the cycle after the miss until the cycle after the response. An access that misses while a walk is busy starts no walk and waits with ``WAIT_WALK``. Because the wait is a level, an access whose result reaches the LQ after the walk has already ended is released at once.
 
-The response is written in the cycle it arrives, so a lookup in that cycle still misses and waits, and lookups from the next cycle see the entry. Busy falls in the same edge. The ASID written is that of the context in the response cycle.
+The response is written in the cycle it arrives, so a lookup in that cycle still misses and waits, and lookups from the next cycle see the entry. Busy falls in the same edge. The walk keeps the mode and ASID of the context of the miss that started it. The entry takes that ASID, and the response is dropped when the context has a different mode or ASID by then.
 
 SFENCE.VMA
 ----------
@@ -160,7 +160,50 @@ PMP
 Registers
 ---------
 
-The DTLB entries, the lookup registers of both pipes, the PMP stage registers and the walk state are flip-flops. The PMP registers (96 configuration and 608 address bits) are counted in ``rdl_top_csr``. The figures from ``make synth`` are given in the flow page.
+The DTLB entries, the lookup registers of both pipes, the PMP stage registers and the walk state are flip-flops. The entries were not moved into register-file macros, because the PA of a hit is needed in TAG, and a macro read would only deliver it in DATA.
+
+.. list-table:: Flip-flops (``make synth``)
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Group
+     - Flops
+   * - DTLB entries (32 of 90 bits)
+     - 2,880
+   * - lookup and context registers, AG to TAG and TAG to DATA
+     - 127
+   * - PMP stage registers
+     - 80
+   * - walk state, replacement pointer, SFENCE.VMA acknowledge
+     - 66
+   * - ``rdl_tlb`` total
+     - 3,153
+   * - PMP registers in ``rdl_top_csr`` (96 configuration and 608 address bits)
+     - 704
+
+Together the unit and its PMP registers hold 3,857 flops, over the guide of 3,600, while the block total stays within its budget.
+
+Testbench
+---------
+
+``make test-unit-tlb`` builds ``dv/unit/tlb/rdl_tlb_tb.sv`` with ``rdl_top_csr`` beside the unit, so the PMP registers are programmed through the CSR port, and runs each case below. The testbench keeps its own page table of leaves and walker faults, answers walks from it with random ready and latency, and replays a parked access only while ``tlb_lq_walk_busy_o`` is low, as the LQ does. Every lookup is checked against a reference written from the interface rules: the PA, the page fault in TAG and the access fault in DATA, with its own PMP model. The testbench also follows which pages must be held by the DTLB (walked, not removed, and fewer than 33 since the last eviction could have happened) and which must miss (removed by SFENCE.VMA or reset), and checks each lookup against that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Case
+     - Stimulus
+   * - ``perm``
+     - every valid R, W, X encoding with each U, A, D and G value, under user and supervisor mode with each SUM and MXR value, in Sv39 and Sv48, loads and stores
+   * - ``pmp``
+     - 40 rounds of random PMP writes with locks, NA4 and W-only values, each followed by a read-back of all 18 registers and lookups near every region boundary in machine, supervisor and user mode
+   * - ``sfence``
+     - 64 rounds that fill pages of two ASIDs, global and not, then remove them with each of the four forms, with and without a walk in flight, and with the response in the request cycle
+   * - ``reset``
+     - reset with walks and lookups in flight, a lookup in the first cycle after it, and the check that every page misses once afterwards
+   * - ``random``
+     - eight segments of Sv39 or Sv48 with 12 or 48 leaves of every size, walker faults, PA-width faults, random PMP maps, walker backpressure from 20 % to 100 % ready and context changes that keep the entries (seeds 1 to 4)
 
 Checker
 -------

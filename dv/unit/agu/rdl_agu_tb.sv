@@ -226,6 +226,8 @@ module rdl_agu_tb;
   logic [PIPE_COUNT-1:0] t_pmp;
   logic t_walk_valid;
   walk_req_t t_walk;
+  logic t_walk_busy;
+  logic t_sfence_done;
 
   rdl_tlb u_tlb (
       .clk_i(clk_i),
@@ -238,11 +240,17 @@ module rdl_agu_tb;
       .tlb_agu_fault_tag_o(t_fault),
       .tlb_agu_miss_tag_o(t_miss),
       .tlb_agu_pmp_fault_data_o(t_pmp),
+      .csr_tlb_pmp_cfg_i('0),
+      .csr_tlb_pmp_addr_i('0),
       .tlb_top_walk_req_valid_o(t_walk_valid),
       .tlb_top_walk_req_o(t_walk),
       .top_tlb_walk_req_ready_i(1'b1),
       .top_tlb_walk_resp_valid_i(1'b0),
-      .top_tlb_walk_resp_i('0)
+      .top_tlb_walk_resp_i('0),
+      .tlb_lq_walk_busy_o(t_walk_busy),
+      .sb_tlb_sfence_valid_i(1'b0),
+      .sb_tlb_sfence_i('0),
+      .tlb_sb_sfence_done_o(t_sfence_done)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -1660,6 +1668,7 @@ module rdl_agu_tb;
       t_lookup_addr  = {$urandom, $urandom, $urandom};
       t_lookup_store = 2'($urandom);
       settle();
+      // The address of a lookup shows in the cycle after it only
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
         if (seen[pipe] && t_paddr[pipe] !== last[pipe][PADDR_WIDTH-1:0]) begin
           failure = $sformatf("paddr %h expected %h", t_paddr[pipe], last[pipe][39:0]);
@@ -1668,10 +1677,8 @@ module rdl_agu_tb;
       end
       if (t_walk_valid) failure = "walk requested in Bare mode";
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-        if (t_lookup_valid[pipe]) begin
-          last[pipe] = t_lookup_addr[pipe];
-          seen[pipe] = 1'b1;
-        end
+        seen[pipe] = t_lookup_valid[pipe];
+        last[pipe] = t_lookup_addr[pipe];
       end
       finish_cycle();
     end
