@@ -1466,7 +1466,7 @@ bool runKernel(Bench& bench, const Trace& trace, uint64_t mode) {
 }
 
 const std::vector<TestEntry>& testList() {
-  static const std::vector<TestEntry> tests = {
+  static std::vector<TestEntry> tests = {
       {"self_check", testSelfCheck},
       {"l2_model", testL2Model},
       {"reset_outputs", testResetOutputs},
@@ -1502,7 +1502,27 @@ const std::vector<TestEntry>& testList() {
       {"mdp_alias_collision", testAliasCollision},
       {"mdp_collision_observed", testCollisionObserved},
       {"replay_low_after_flush", testReplayAfterFlush},
+      {"check_issue_offsets", testCheckIssueOffsets},
+      {"check_store_load_store", testCheckStoreLoadStore},
+      {"check_older_load", testCheckOlderLoad},
+      {"check_flush", testCheckFlush},
+      {"check_retire_next", testCheckRetireNext},
+      {"check_random", testCheckRandom},
+      {"atomic_model", testAtomicModel},
+      {"atomic_amo_ops", testAtomicAmoOps},
+      {"atomic_lr_sc", testAtomicLrSc},
+      {"atomic_then_load", testAtomicThenLoad},
+      {"atomic_in_flight", testAtomicInFlight},
+      {"atomic_fence", testAtomicFence},
+      {"atomic_misaligned", testAtomicMisaligned},
+      {"atomic_random", testAtomicRandom},
   };
+  static bool appended = false;
+  if (!appended) {
+    appended = true;
+    tests.insert(tests.end(), xlateTests().begin(), xlateTests().end());
+    tests.insert(tests.end(), misalignTests().begin(), misalignTests().end());
+  }
   return tests;
 }
 
