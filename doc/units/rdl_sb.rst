@@ -300,4 +300,4 @@ Run ``make test-unit-sb`` from the repository root. The target is defined in ``d
 Not built yet
 -------------
 
-Snoops do not reach the buffer in this single-core release. In ``rdl_top`` the reservation is kept in a small register that an SC and the eviction of the line clear, the store queue takes the atomic check at once, and an SFENCE.VMA is answered in the next cycle, because the store queue's check port and the TLB's fence port are not built. The load queue does not yet hold younger loads while ``sb_lq_fence_active_o`` is high, and it does not yet treat an atomic's LQ entry as an address only, so atomics must not be dispatched at the top level in this release.
+The reservation is held in ``rdl_coh``. In ``rdl_top`` the store queue takes the atomic check at once, and an SFENCE.VMA is answered in the next cycle, because the store queue's check port and the TLB's fence port are not yet connected. The load queue does not yet hold younger loads while ``sb_lq_fence_active_o`` is high, and it does not yet treat an atomic's LQ entry as an address only, so atomics must not be dispatched at the top level in this release.
