@@ -87,7 +87,7 @@ Each cycle the bench samples every output, lets the models compute the inputs, a
 * ``ready_index`` names no entry beyond the LQ tail, except in the cycle after a flush,
 * every CSR response comes exactly two cycles after its request and matches a register model of the LSU's CSRs.
 
-The random tests send a CSR access in about one cycle in a hundred, alongside the memory traffic, and ``reset_mid_traffic`` checks that a reset restores the CSR reset values.
+The random tests send a CSR access in about one cycle in a hundred, alongside the memory traffic, and only read the PMP registers, and ``reset_mid_traffic`` checks that a reset restores the CSR reset values.
 
 Core model
 ----------

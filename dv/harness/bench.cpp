@@ -409,6 +409,10 @@ void Bench::tick() {
     req.write = rng_() % 2;
     req.addr = kAddresses[rng_() % 7];
     req.wdata = req.addr == 0x7C0 ? rng_() % 4 : rng_() & 0xffffffffull;
+    // PMP registers are only read, because a random locked entry would deny the test's own accesses
+    if (req.addr == 0x3A0 || req.addr == 0x3A2 || req.addr == 0x3B9) {
+      req.write = false;
+    }
     csr_queue_.push_back(req);
   }
   if (!csr_queue_.empty()) {
