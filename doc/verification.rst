@@ -358,6 +358,8 @@ These tests build their own address spaces. The page tables are written into the
      - three rounds of 16 random PMP entries (OFF, TOR and NAPOT over 128 KB at the 8-byte granule, a quarter locked), written through the CSR port. Locked entries are written again and all unlocked entries cleared and set once more, and every register is read back. Then 400 ops each in machine, supervisor and user mode without translation, half of them at region edges. A reset ends each round, because locks hold until reset.
    * - ``misalign_random``
      - 3,000 loads and stores of 2, 4 and 8 bytes across doublewords and lines of a 2 MB page and across 4 KB pages, some of which fault (unmapped, read-only, leaf beyond 2\ :sup:`40`, locked PMP entry), with branch-style flushes. It must see 100 page crossings, 100 line crossings, 20 faults in the second part and 20 loads served by in-flight stores.
+   * - ``misalign_in_page``
+     - 3,000 ops in a 2 MB page and in 4 KB pages: split loads that stay inside their page, among aligned loads and stores of every size, with branch-style flushes and no faults. It must see 500 split loads, 50 of them across a line, and 20 loads served by in-flight stores. This is the part of ``misalign_random`` that does not need split stores or page crossings.
    * - ``misalign_part_fault``
      - 28 rounds of a load or store across a page whose second part faults (page fault, permission fault, PA width and PMP), after an SFENCE.VMA emptied the DTLB and the first part's page and line were made to hit. Walks take 60 to 80 cycles, so the first part has performed long before. The fault must carry the second part's address and arrive no earlier than 60 cycles after issue.
    * - ``misalign_store_check``

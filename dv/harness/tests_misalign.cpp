@@ -234,6 +234,58 @@ bool testMisalignRandom(Bench& bench, const TestOptions& options) {
          reachedMisalign(bench, stats.forwarded_loads > 20, "20 loads served by in-flight stores");
 }
 
+// Split loads inside one page, between aligned stores and loads of every size, over dwords and lines of a
+// 2 MB page and of 4 KB pages, without faults
+bool testMisalignInPage(Bench& bench, const TestOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  XlateEnv env(bench, options.seed);
+  buildLayout(env, 0x21);
+  env.attach();
+  CoreConfig core;
+  core.flush_prob = 0.01;
+  if (!startDirected(bench, env, core, L2Config(), WalkerConfig())) {
+    return false;
+  }
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 24; ++i) {
+    lines.push_back(kMegaVa + 64 + pick(rng, 0x200000 / 64 - 2) * 64);
+  }
+  for (int index = 0; index < kSpareCount; ++index) {
+    lines.push_back(sparePage(index) + 64 + pick(rng, 62) * 64);
+  }
+  std::vector<ProgramOp> program;
+  uint64_t split = 0;
+  uint64_t line_cross = 0;
+  for (int n = 0; n < 3000; ++n) {
+    int size = 1 << pick(rng, 4);
+    uint64_t line = lines[pick(rng, lines.size())];
+    bool is_store = pick(rng, 5) < 2;
+    uint64_t va = line + pick(rng, 16) * 8 - 64;
+    if (!is_store && size > 1 && pick(rng, 2) == 0) {
+      va += 8 - pick(rng, static_cast<uint64_t>(size) - 1) - 1;
+      ++split;
+      line_cross += ((va & 63) + static_cast<uint64_t>(size) > 64) ? 1 : 0;
+    } else {
+      va += pick(rng, 8 / static_cast<uint64_t>(size)) * static_cast<uint64_t>(size);
+    }
+    ProgramOp op = makeAccess(n, is_store, va, size, rng());
+    op.is_unsigned = !is_store && size < 8 && (rng() & 1);
+    program.push_back(op);
+  }
+  std::printf("[misalign_in_page] 3000 ops: %lu split loads, %lu of them across a line\n",
+              static_cast<unsigned long>(split), static_cast<unsigned long>(line_cross));
+  if (!bench.runProgram(program, 2000000)) {
+    return false;
+  }
+  const auto& stats = bench.core().stats();
+  std::printf("[misalign_in_page] %lu loads and %lu stores retired, %lu loads served by in-flight stores\n",
+              static_cast<unsigned long>(stats.loads_retired), static_cast<unsigned long>(stats.stores_retired),
+              static_cast<unsigned long>(stats.forwarded_loads));
+  return finishMisalign(bench, env) && reachedMisalign(bench, split > 500, "500 split loads") &&
+         reachedMisalign(bench, line_cross > 50, "50 split loads across a line") &&
+         reachedMisalign(bench, stats.forwarded_loads > 20, "20 loads served by in-flight stores");
+}
+
 // A load across a page whose second part faults after its first part performed. The first part hits
 // in the TLB and the L1, and the walk for the second part takes 60 to 80 cycles.
 bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
@@ -634,6 +686,7 @@ bool testXlateErrors(Bench& bench, const TestOptions& options) {
 const std::vector<TestEntry>& misalignTests() {
   static const std::vector<TestEntry> tests = {
       {"misalign_random", testMisalignRandom},
+      {"misalign_in_page", testMisalignInPage},
       {"misalign_part_fault", testMisalignPartFault},
       {"misalign_store_check", testMisalignStoreCheck},
       {"misalign_evict_first", testMisalignEvictFirst},
