@@ -535,7 +535,26 @@ Tests
 Results
 ~~~~~~~
 
-The snoop channel of this release never accepts a snoop, so every cluster test that needs one stops at its first snoop, on the watchdog or because the cluster does not settle, and is listed in ``dv/tests/known_failures_cluster.txt``. ``cluster_self_check``, ``cluster_private`` and ``cluster_read_shared`` need no snoop and pass. ``cluster_litmus_fences`` also needs FENCE with W before R, which this release does not yet order.
+The figures below come from ``make test-top`` on this tree, with the snoop side of ``rdl_coh`` in place. 23 of the 25 cluster tests pass, and the other two are listed in ``dv/tests/known_failures_cluster.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - Result
+   * - ``cluster_snoop_latency``
+     - ``MEASURE cluster_snoop_latency_max 6 target 6``, every unheld snoop answered in exactly 6 cycles
+   * - ``cluster_snoop_fill_pin``
+     - ``MEASURE cluster_pinned_snoop_latency_max 18 target 22``
+   * - ``cluster_livelock``
+     - ``MEASURE cluster_livelock_longest_gap 112 target 3000``
+   * - ``cluster_random_backpressure``
+     - fails: a core sends GetM from S for a line while the GrantAck of its fill still waits under snoop response backpressure, which gives two outstanding requests for one line in one cache
+   * - ``cluster_litmus_fences``
+     - fails: the oldest FENCE is never written back, because the LSU does not yet execute FENCE
+
+No litmus outcome outside the allowed set has been seen. The store-buffering outcome of SB (both loads read the initial value) occurs in about 40 % of the iterations. The flag-without-data outcome of MP and the outcome of IRIW in which the two readers disagree are allowed without fences but were not seen in 200 iterations, because loads are kept in order by the invalidation marks.
 
 What is not covered
 -------------------
