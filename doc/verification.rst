@@ -467,7 +467,7 @@ Checks
    * - Writable copies
      - A core may write a line from the last beat of a GrantE, GrantM or GrantM_CLEAN until it answers a snoop to the line, sends PutM for it or sends a Get for it. No grant reaches a core while another core may write the line. A PutM is accepted only from a core that may write the line or has given the line away in a SnpAckData since its grant.
    * - Requests
-     - A core sends no Get for a line while its previous Get for that line has no GrantAck.
+     - A core sends no Get for a line while its previous Get for that line has no grant. A Get may leave after the grant and before the L2 has taken the GrantAck, as the interface allows.
    * - Snoop responses
      - Each snoop is answered in the order the snoops were accepted, with ``txn_id`` zero, starting with beat 0. In the directed tests, whose snoop response channel is always ready, a snoop must be answered within 106 cycles (the 100 cycles the interface allows at the head of the snoop buffer, plus the unheld latency of 6) of becoming the oldest unanswered snoop of its core.
 

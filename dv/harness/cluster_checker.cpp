@@ -284,7 +284,7 @@ void ClusterChecker::clusterCycle(int core, const L2Drive& drive, const L2Sample
       if (open != mine.gets.end()) {
         error(now, "core " + std::to_string(core) + " sent a second Get for line " + hex(req.line_addr) + " (" +
                        (req.op == REQ_GET_S ? "GetS" : req.holds_shared ? "GetM from S" : "GetM") +
-                       ") while the one of cycle " + std::to_string(open->second) + " has no GrantAck");
+                       ") while the one of cycle " + std::to_string(open->second) + " has no grant");
       }
       // A Get shows that the core holds no writable copy, E lines being dropped silently
       mine.gets[req.line_addr] = now;
@@ -309,6 +309,10 @@ void ClusterChecker::clusterCycle(int core, const L2Drive& drive, const L2Sample
     } else if (isGrant(resp.op) && grantDone(resp)) {
       uint64_t line = mine.get_lines[resp.txn_id];
       uint64_t writers = 0;
+
+      // Count the grant as answered, so a new Get may leave before its GrantAck is taken
+      mine.gets.erase(line);
+      ++mine.acks[line];
       for (int other = 0; other < cores_; ++other) {
         if (other != core && lines_[other].writable.count(line) != 0) {
           error(now, "core " + std::to_string(core) + " was granted line " + hex(line) +
@@ -362,7 +366,13 @@ void ClusterChecker::clusterCycle(int core, const L2Drive& drive, const L2Sample
   if (sample.sresp_valid && drive.sresp_ready) {
     const ClusterSresp& sresp = sample.sresp;
     if (sresp.op == SRESP_GRANT_ACK) {
-      mine.gets.erase(sresp.line_addr);
+      auto pending = mine.acks.find(sresp.line_addr);
+      if (pending == mine.acks.end()) {
+        error(now, "core " + std::to_string(core) + " sent a GrantAck for line " + hex(sresp.line_addr) +
+                       ", which has no grant waiting for one");
+      } else if (--pending->second == 0) {
+        mine.acks.erase(pending);
+      }
     } else if (sresp.op == SRESP_SNOOP_ACK || sresp.beat == 1) {
       mine.snoop_shown = false;
       if (!mine.snoops.empty() && mine.snoops.front().first == sresp.line_addr) {

@@ -92,7 +92,8 @@ class ClusterChecker {
     std::set<uint64_t> writable;
     std::set<uint64_t> gave_data;  // SnpAckData sent since the last writable grant
     std::map<uint8_t, uint64_t> get_lines;
-    std::map<uint64_t, uint64_t> gets;  // line, cycle of the Get, until its GrantAck
+    std::map<uint64_t, uint64_t> gets;  // line, cycle of the Get, until its grant
+    std::map<uint64_t, int> acks;  // line, grants whose GrantAck the L2 has not taken
     std::map<uint8_t, uint64_t> puts;
     std::deque<std::pair<uint64_t, uint64_t>> snoops;  // line, handshake cycle
     bool snoop_shown = false;
