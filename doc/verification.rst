@@ -344,6 +344,24 @@ The cases of :doc:`design_review` that can be run in this release have directed 
    * - 18
      - GetM after a silent eviction from S, and GetM from S
      - ``top.getm_after_silent_evict``
+   * - 22
+     - a snoop held by a fill pin, then by the LR that the fill served, and an LR spinning against one snoop
+     - ``dc.snoop_pin_lr``, ``dc.snoop_resv``
+   * - 23
+     - a snoop arriving while a drain is between TAG and its write, and a drain offered while a snoop waits
+     - ``dc.snoop_drain``
+   * - 24
+     - a snoop against a dirty victim after its read, before and after its PutM, and before its read
+     - ``mshr.snoop_victim``, ``mshr.snoop_cancel``, ``dc.snoop_victim``
+   * - 25
+     - SnpInv of the S copy of an upgrade in flight, in the request cycle and after the GetM was offered
+     - ``mshr.snoop_upgrade_same_cycle``, ``mshr.snoop_upgrade_offered``, ``dc.snoop_states``
+   * - 26
+     - a snoop and a victim query meeting a freshly filled way
+     - ``dc.snoop_pin``
+   * - 27
+     - SnpShared of an M line, then SnpShared and SnpInv of its S copy
+     - ``dc.snoop_states``
 
 Translation, PMP and misaligned access tests
 --------------------------------------------
