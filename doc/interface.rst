@@ -146,9 +146,11 @@ Operations retire in program order, up to two per cycle. A retire names the LQ e
 * A store can be retired after its writeback, and only if its data was issued at least one cycle earlier. A retired store is committed. It reaches the L1 later, exactly once and in program order.
 * An operation that wrote back an exception is never retired. You take the trap and flush it.
 
-A load's status is final once every older store has retired and been checked against it. A load that performed after every older store address was known (an ordered load) took its bytes from the right store or from memory, so its status is final as soon as it performs. ``ready_index`` only passes a load that has performed (or faulted), whose status is final, and that needs no replay. A load that is not ordered can therefore retire no earlier than the third cycle after the retire of its youngest older store, and the check of a store shows at this port no later than that third cycle.
+Stores are checked against the performed loads in program order, ahead of their retire and independently of it. A store is checked once it holds its translated address and its data, no earlier than the second cycle after its address writeback, and up to two stores are checked per cycle. An SC or AMO is checked when it performs at the head of the store buffer, with the bytes it writes (none for a failed SC), and younger stores wait for that check. An LR is passed without a check. A store that faulted stops the checks until you flush it.
 
-When ``replay_valid`` is high, the load at ``replay_index`` must not retire. You flush from that load, inclusive, and dispatch it and everything younger again. A load replays when a retiring older store wrote a byte that differs from the byte the load read, or when its line was evicted after it performed and it was not the oldest unretired load at that time. An eviction that arrives after a load became ready withdraws its readiness within two cycles. In conservative mode a load never reads a wrong value, because it performs only when every older store address is known, but it can still replay after an eviction.
+A load's status is final once every older store has been checked against it. A load that performed after every older store address was known (an ordered load) took its bytes from the right store or from memory, so its status is final as soon as it performs. ``ready_index`` only passes a load that has performed (or faulted), whose status is final, and that needs no replay. The check of a store shows at this port no later than the second cycle after the check, so a load that is not ordered can retire no earlier than the fourth cycle after the address writeback of its youngest older store. A retired store is moved to the store buffer only after its check.
+
+When ``replay_valid`` is high, the load at ``replay_index`` must not retire. You flush from that load, inclusive, and dispatch it and everything younger again. A load replays when an older store, at its check, writes a byte that differs from the byte the load read, or when its line was evicted after it performed and it was not the oldest unretired load at that time. An eviction that arrives after a load became ready withdraws its readiness within two cycles. In conservative mode a load never reads a wrong value, because it performs only when every older store address is known, but it can still replay after an eviction.
 
 Flush
 ~~~~~

@@ -262,7 +262,7 @@ Each entry also holds its predictor color (valid bit and two bits, written by th
 
 A load is eligible when its older store addresses are known, or when colors are enabled and its color is valid and no higher than the global color. ``lq_agu_color_held_ag_o`` is high when some ``LQ_READY`` entry is held back by its color alone.
 
-A load is final when ``sq_lq_retire_ptr_i`` is not older than its ``sq_boundary``. A performed load whose ordered bit is set is an ordered load. It started after every older store address was known, so its value cannot be changed by a later retire check. An exception bit on it can still be set by an older store that a younger older store overwrites, and that younger store clears the bit only when it retires. The queue therefore applies two rules to each entry:
+A load is final when the SQ's check pointer (``sq_lq_check_ptr_i``) has reached its ``sq_boundary``, that is when every older store has been checked. Because stores are checked ahead of retire, the check pointer can be a full queue ahead of the boundary of an old load, and the pointers then have the same index. The queue therefore compares the distances of both pointers from the SQ head (``sq_lq_head_i``). While the check pointer lies behind the SQ head, which happens only while it waits for an SC or AMO that has left for the store buffer, no load younger than that atomic is final. A performed load whose ordered bit is set is an ordered load. It started after every older store address was known, so its value cannot be changed by a later retire check. An exception bit on it can still be set by an older store that a younger older store overwrites, and that younger store clears the bit only at its own check. The queue therefore applies two rules to each entry:
 
 .. list-table::
    :header-rows: 1
@@ -280,7 +280,7 @@ A load is final when ``sq_lq_retire_ptr_i`` is not older than its ``sq_boundary`
 
 ``ready_index`` is the oldest entry that may not retire, and the replay fields name the oldest performed, final entry with a replay cause. Entries retiring in the same cycle are left out of both. An entry that could retire in the previous cycle is also left out of the replay, because the core retires on the registered status and its retire reaches the queue one cycle later. A mark in that cycle would otherwise name a load that the core has already retired. A 32-bit register holds the entries that could retire, and a load that was not retired is named one cycle later. A mark withdraws readiness from every load within two cycles, because the mark bit is written at the end of the mark's cycle and the status port register at the top shows the change one cycle later. An ordered load that is marked before it is final waits to be final before it is named for replay, like any other load. The collision fields are valid only for a load that is not ordered and has an exception bit set, so the predictor is never trained on a replay that exception bits did not cause. The training fields of each retiring load (``lq_retire_train_t``) give its MDP index, issue color, dispatch color and ordered bit, and the retire side sends no success update for an ordered load.
 
-The unit testbench drives the retire pointer, the replay decision, the colors, marks on performed loads, random exception set and clear masks with the setter of each set, and the ordered and mark bits of results. A result carries the byte mask of its size and address, as the AGU builds it, with random lanes and issue color. The model keeps the ordered, mark, oldest and exception bits, the byte mask, lanes, issue color and setter of each entry. It checks the ready index, the replay and collision fields (store index and color included), the MDP index, ordered bit and both colors of each retiring load, the color reads and the held flag. It also checks the view of the retire check in every cycle: the performed flag of every entry (a free entry must never look performed), the boundary, mark and exception bits of every live entry, and the doubleword address, byte mask, lanes and oldest bit of every performed entry. It flushes from a named replay now and then, as the core does, because a marked ordered load would otherwise be named until a random flush removed it. The random case fails unless it has seen an ordered load ready before it is final, an ordered load that stays ready while ``rchk_lq_replay_i`` is high, an ordered load replayed by its mark, a collision, a flush from a replay, a replay held back for a cycle and the retire of an ordered load.
+The unit testbench drives the check pointer, which runs ahead of the load boundaries up to the SQ tail, the replay decision, the colors, marks on performed loads, random exception set and clear masks with the setter of each set, and the ordered and mark bits of results. A result carries the byte mask of its size and address, as the AGU builds it, with random lanes and issue color. The model keeps the ordered, mark, oldest and exception bits, the byte mask, lanes, issue color and setter of each entry. It checks the ready index, the replay and collision fields (store index and color included), the MDP index, ordered bit and both colors of each retiring load, the color reads and the held flag. It also checks the view of the retire check in every cycle: the performed flag of every entry (a free entry must never look performed), the boundary, mark and exception bits of every live entry, and the doubleword address, byte mask, lanes and oldest bit of every performed entry. It flushes from a named replay now and then, as the core does, because a marked ordered load would otherwise be named until a random flush removed it. The random case fails unless it has seen an ordered load ready before it is final, an ordered load that stays ready while ``rchk_lq_replay_i`` is high, an ordered load replayed by its mark, a collision, a flush from a replay, a replay held back for a cycle and the retire of an ordered load.
 
 The checker asserts that an ordered load is named for replay only when it is marked and was not the head when it performed, and that no collision names an ordered load.
 

@@ -1,7 +1,7 @@
 rdl_rchk
 ========
 
-``rdl_rchk`` decides at retire time whether a speculatively performed load read the right value. Stores issue fully out of order and loads may perform ahead of older stores whose address is still unknown. Instead of searching the LQ when a store address arrives, every store is compared with the performed loads when it retires. For each byte that the store and a younger performed load both touch, a different value sets the load's exception bit for that byte and an equal value clears it. A load that ends up with a set bit is replayed at retire. Stores therefore need no ordering among themselves, and a store that rewrites the value a load already read causes no flush. The mechanism is the delayed exception handling with value matching of "Dynamic Memory Disambiguation in the Presence of Out-of-Order Store Issuing", section 3.
+``rdl_rchk`` decides whether a speculatively performed load read the right value. Stores issue fully out of order and loads may perform ahead of older stores whose address is still unknown. Instead of searching the LQ when a store address arrives, every store is compared with the performed loads once it holds its address and data, in program order and ahead of its retire. For each byte that the store and a younger performed load both touch, a different value sets the load's exception bit for that byte and an equal value clears it. A load that ends up with a set bit is replayed at retire. Stores therefore need no ordering among themselves, and a store that rewrites the value a load already read causes no flush. The mechanism is the delayed exception handling with value matching of "Dynamic Memory Disambiguation in the Presence of Out-of-Order Store Issuing", section 3.
 
 The unit also marks performed loads when their line is invalidated or evicted, and it computes the replay decision of every LQ entry from the state that the LQ keeps.
 
@@ -17,7 +17,7 @@ Structure
      - Job
    * - staged stores
      - 2
-     - the two oldest uncommitted stores, held in registers so that the retiring stores are never read out of the SQ on the compare path
+     - the two oldest unchecked stores, held in registers so that the checked stores are never read out of the SQ on the compare path
    * - entry compare (``rdl_rchk_entry``)
      - one per LQ entry
      - age, doubleword and byte match against both staged stores, set and clear masks, setter
@@ -33,7 +33,7 @@ Everything except the staged stores is combinational. The types of the ports are
 Staged stores
 -------------
 
-Each cycle the SQ drives, oldest first, the two stores that will be its oldest uncommitted entries in the next cycle (``sq_rchk_stage_valid_i``, ``sq_rchk_stage_i``, ``sq_rchk_stage_lanes_i``). The records must already leave out the stores that retire in the current cycle and include any address or data written in the current cycle, so that a store can retire in the cycle after its last field arrives. A slot is written when its valid bit is high. Slot 1 can be valid only when slot 0 is, and it must hold the younger store. A flush needs no port of its own, because the SQ simply stops offering the flushed stores.
+Each cycle the SQ drives, oldest first, the stores that it checks in the next cycle (``sq_rchk_stage_valid_i``, ``sq_rchk_stage_i``, ``sq_rchk_stage_lanes_i``), with any data written in the current cycle applied. A slot is written when its valid bit is high. Slot 1 can be valid only when slot 0 is, and it must hold the younger store. A flush needs no port of its own, because a checked store that is flushed has checked only loads that are flushed with it.
 
 .. list-table:: Staged store record (``rchk_store_t`` and lanes)
    :header-rows: 1
@@ -58,12 +58,12 @@ Each cycle the SQ drives, oldest first, the two stores that will be its oldest u
      - 8 x ``BYTE_WIDTH``
      - store data in byte lanes (lane *i* is byte *i* of the doubleword)
 
-``top_rchk_retire_valid_i`` names the retiring stores. Bit 0 retires staged slot 0 and bit 1 retires slot 1, and bit 1 is never set without bit 0. A retire of an empty slot is ignored.
+``sq_rchk_check_valid_i`` names the staged stores checked in the current cycle. Bit 0 checks staged slot 0 and bit 1 checks slot 1, and bit 1 is never set without bit 0. A check of an empty slot is ignored. The SQ drives it from a register that repeats the staging valid bits, so it never depends on the retire port.
 
 The check
 ---------
 
-The LQ drives one record per entry (``lq_rchk_load_i`` and ``lq_rchk_load_lanes_i``): the performed bit, ``sq_boundary``, the doubleword address, the byte mask and the value read, in byte lanes. An empty entry must drive ``performed`` low. A retiring store affects a load only when the load is performed and younger than the store, which is tested as ``sq_ptr_older(store sq_ptr, load sq_boundary)``, and only when both name the same doubleword. For every byte that both masks contain, the result is:
+The LQ drives one record per entry (``lq_rchk_load_i`` and ``lq_rchk_load_lanes_i``): the performed bit, ``sq_boundary``, the doubleword address, the byte mask and the value read, in byte lanes. An empty entry must drive ``performed`` low. A checked store affects a load only when the load is performed and younger than the store, which is tested as ``sq_ptr_older(store sq_ptr, load sq_boundary)``, and only when both name the same doubleword. For every byte that both masks contain, the result is:
 
 .. list-table::
    :header-rows: 1
@@ -86,14 +86,14 @@ The LQ drives one record per entry (``lq_rchk_load_i`` and ``lq_rchk_load_lanes_
      - 0
      - none
 
-When two stores retire in the same cycle and both write a byte of a load, the younger store's result stands for that byte. This is the result that the load would have seen had the two stores been checked one after the other. The LQ applies the masks as ``bits = (bits & ~clear) | set``. ``rchk_lq_setter_o`` is valid when any bit of the entry is set in the cycle, and it carries the MDP index of the youngest retiring store that set a bit for that entry. The LQ should keep it as the store to blame when the load replays.
+When two stores are checked in the same cycle and both write a byte of a load that is younger than both, the younger store's result stands for that byte. A load between the two stores takes the older store's result alone. This is the result that the load would have seen had the two stores been checked one after the other. The LQ applies the masks as ``bits = (bits & ~clear) | set``. ``rchk_lq_setter_o`` is valid when any bit of the entry is set in the cycle, and it carries the MDP index of the youngest checked store that set a bit for that entry. The LQ should keep it as the store to blame when the load replays.
 
-For the predictor, ``rchk_mdp_store_set_o`` is high for a retiring store that set at least one bit in any entry, counting only the bytes on which its result stands. ``rchk_mdp_store_index_o`` gives the MDP index of each staged store, so the predictor does not need to read it from the SQ.
+For the predictor, ``rchk_mdp_store_set_o`` is high for a checked store that set at least one bit in any entry, counting only the bytes on which its result stands. ``rchk_mdp_store_index_o`` gives the MDP index of each staged store, so the predictor does not need to read it from the SQ.
 
 Timing
 ------
 
-A store is checked in the cycle it retires. The compare starts from the staged store registers and the LQ's entry flops and ends at the LQ's exception bit flops, so the LQ must write the result at the end of the retire cycle. The new bits are then visible from the next cycle, within the limit of the second cycle after the retire. A load whose performed bit is written in the retire cycle itself is not seen by that check. Such a load read its data after the store's address was written, so forwarding or the store buffer gave it the store's bytes.
+The compare starts from the staged store registers and the LQ's entry flops and ends at the LQ's exception bit flops, so the LQ must write the result at the end of the check cycle. The new bits are then visible from the next cycle, and the status port shows them in the second cycle after the check. A load whose performed bit is written in the check cycle or later is not seen by that check. Such a load passed TAG after the store's address was written, so forwarding or the store buffer gave it the store's bytes.
 
 Synthesis of the unit alone at the slow corner, with 150 ps of input delay for the LQ's flops and 600 ps of output delay for the LQ's update logic and setup, meets the 2.5 ns clock with 509 ps to spare (ideal clocks). The set and clear masks arrive about 1.0 ns after the clock edge and the setter about 1.26 ns after it, inside the check's budget of about 1.9 ns. The slowest output is ``rchk_mdp_store_set_o`` at 1.29 ns, because it reduces over all entries.
 
@@ -131,10 +131,10 @@ Ports
      - in
      - 2 x 8 x ``BYTE_WIDTH``
      - staged store data
-   * - ``top_rchk_retire_valid_i``
+   * - ``sq_rchk_check_valid_i``
      - in
      - 2
-     - staged slots retiring this cycle
+     - staged slots checked in this cycle
    * - ``lq_rchk_load_i``
      - in
      - ``LQ_ENTRIES`` x ``rchk_load_t``
@@ -154,7 +154,7 @@ Ports
    * - ``rchk_mdp_store_set_o``
      - out
      - 2
-     - retiring store set a bit
+     - checked store set a bit
    * - ``rchk_mdp_store_index_o``
      - out
      - 2 x 12
@@ -233,7 +233,7 @@ The unit holds 256 flip-flops, against a guide of 600. The data fields are not r
 Verification
 ------------
 
-``make test-unit-rchk`` builds the unit testbench in ``build/unit_rchk`` and runs every case with seeds 1, 7 and 23 and random initial register values. The testbench contains a model of the SQ, which offers the staged stores, and of the LQ, which applies the set and clear masks and marks. The model applies the retiring stores to each load one after the other in program order and compares ages by sequence numbers, not by SQ pointers. Every output is compared with the model in every cycle, and the directed cases also check the values that the case is built to produce.
+``make test-unit-rchk`` builds the unit testbench in ``build/unit_rchk`` and runs every case with seeds 1, 7 and 23 and random initial register values. The testbench contains a model of the SQ, which offers the staged stores, and of the LQ, which applies the set and clear masks and marks. The model applies the checked stores to each load one after the other in program order and compares ages by sequence numbers, not by SQ pointers. Every output is compared with the model in every cycle, and the directed cases also check the values that the case is built to produce.
 
 .. list-table::
    :header-rows: 1
@@ -242,13 +242,13 @@ Verification
    * - Case
      - What it checks
    * - ``random``
-     - 20,000 cycles of random stores, loads, flushes, retires of zero to two stores and line events, with two lines, three doublewords and three byte values, so that matches and mismatches both occur
+     - 20,000 cycles of random stores, loads, flushes, checks of zero to two stores and line events, with two lines, three doublewords and three byte values, so that matches and mismatches both occur
    * - ``rewrite_match``
-     - a retiring store that writes the value the load already read clears the bit, and a later equal store clears a bit set by an earlier one
+     - a checked store that writes the value the load already read clears the bit, and a later equal store clears a bit set by an earlier one
    * - ``partial_overlap``
      - two overlapping bytes, one equal and one different, give one set bit and one clear bit
    * - ``pair_same_byte``
-     - two stores retiring together on the same byte, in both orders of equal and different values
+     - two stores checked together on the same byte, in both orders of equal and different values
    * - ``boundary_age``
      - only younger performed loads to the same doubleword are affected
    * - ``mark_line``
@@ -256,13 +256,13 @@ Verification
    * - ``mark_pipe``
      - pipe stage loads are marked only when valid and on the line
    * - ``back_to_back``
-     - stores retiring in consecutive cycles from a refilled stage, then two together
+     - stores checked in consecutive cycles from a refilled stage, then two together
 
-``rtl/assert/rdl_rchk_checker.sv`` is bound to the unit and checks the staging and retire order of the inputs, and the set, clear, setter, per-store, mark and replay rules, as concurrent assertions.
+``rtl/assert/rdl_rchk_checker.sv`` is bound to the unit and checks the staging and check order of the inputs, and the set, clear, setter, per-store, mark and replay rules, as concurrent assertions. It also carries the two order properties of the proof below as concurrent assertions.
 
-``make -f dv/formal/rchk/formal.mk formal-rchk`` proves the unit by k-induction (depth 3) at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 in ``build/formal_rchk``. The harness keeps its own copy of the staged stores and computes the expected result from the youngest retiring store that writes each byte. It proves the set and clear masks of every load and byte after one or two retiring stores, that no bit is touched for an older or unperformed load, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. The only assumptions are a reset in the first cycle and that retires name staged slots in order. A second run reaches covers of a paired retire that both sets and clears bits of one load, of both stores setting bits of one load, and of a mark, so the assumptions are known to leave these cases open.
+``make -f dv/formal/rchk/formal.mk formal-rchk`` proves the unit by k-induction (depth 3) at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 in ``build/formal_rchk``. The harness keeps its own copy of the staged stores and computes the expected result from the youngest retiring store that writes each byte. It proves the set and clear masks of every load and byte after one or two checked stores, that no bit is touched for an older or unperformed load, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. Two properties cover loads older than the checked stores: a load older than both is untouched, and a load between the two takes the older store's result alone, also on bytes that the younger store writes. The only assumptions are a reset in the first cycle, that checks name staged slots in order, and that slot 1 holds the younger store. A second run reaches covers of a paired check that both sets and clears bits of one load, of both stores setting bits of one load, of a mark, of a load older than a checked store on the same bytes, and of loads between the two stores on bytes that both write, with a set and with a clear result.
 
 Connection
 ----------
 
-``rdl_top`` instantiates the unit. The SQ drives the staged stores, and the retire vector is built from the number of stores retiring in the cycle. The line event is raised in the cycle after an MSHR eviction is accepted by the cache, when the victim was valid, with the victim tag from the cache's eviction response. Note that a load whose TAG lookup falls in the cycle in which an older store's address is written back does not see that store through forwarding and could perform in the store's retire cycle, out of reach of the check. The AGU makes such a load retry (``WAIT_RETRY``). SC and AMOs are not checked yet.
+``rdl_top`` instantiates the unit. The SQ drives the staged stores and the check valid bits, and takes back the per-store results. The line event is raised in the cycle after an MSHR eviction is accepted by the cache, when the victim was valid, with the victim tag from the cache's eviction response. Note that a load whose TAG lookup falls in the cycle in which an older store's address is written back does not see that store through forwarding and could perform after the store's check. The AGU makes such a load retry (``WAIT_RETRY``), and the SQ checks a store no earlier than the second cycle after its address writeback.

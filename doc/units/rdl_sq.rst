@@ -16,6 +16,12 @@ The store queue holds 24 stores from dispatch until they move to the store buffe
    * - ``retire_ptr_q``
      - ``retire_ptr_q``
      - the oldest entry that is not yet committed
+   * - stage pointer
+     - ``stage_ptr_q``
+     - the oldest entry not yet handed to the store check
+   * - check pointer
+     - ``check_ptr_q``
+     - the oldest entry whose check is not complete, shown on ``sq_lq_check_ptr_o``
    * - ``tail``
      - ``u_ring.tail_q``
      - the next entry to allocate
@@ -78,6 +84,9 @@ Entry fields
    * - ``data_q``
      - 64
      - store data as the register value, low bytes significant
+   * - ``set_bits_q``
+     - 1
+     - the store's check set an exception bit, kept for the predictor
 
 The fence sets (``fence_pred``, ``fence_succ``) of the opcode are not stored, because a FENCE never takes an SQ entry and no operation that does take one carries them. They read as zero on ``sq_agu_info_ag_o`` and in the info of ``sq_agu_issue_ag_o``, and every other field reads back as allocated.
 
@@ -107,7 +116,7 @@ Address states
    * - ``ADDR_FLIGHT_VA_FAULT``
      - as ``ADDR_FLIGHT``, after the grant of such an entry
 
-The address is unknown in the first three states and in the last two. A park (``agu_sq_park_valid_ag_i``) writes the VA and moves a pending entry to ``ADDR_PARKED``, or to ``ADDR_PARKED_VA_FAULT`` when its fault flag is set. The fault flag has no register of its own. It is read from the state, and the issue candidate carries it in ``addr_fault``. A grant of the issue candidate moves it to the matching flight state. A result at WB moves a pending or in-flight entry to ``ADDR_KNOWN`` when ``done`` is set, to ``ADDR_FAULT`` when ``exception`` is set, and back to ``ADDR_PARKED`` for any wait.
+The address of a store is unknown in the first three states and in the last two. LR, SC, AMO and SFENCE.VMA entries take their address in the LQ entry, so they stay in ``ADDR_PENDING`` and never count as unknown addresses. A park (``agu_sq_park_valid_ag_i``) writes the VA and moves a pending entry to ``ADDR_PARKED``, or to ``ADDR_PARKED_VA_FAULT`` when its fault flag is set. The fault flag has no register of its own. It is read from the state, and the issue candidate carries it in ``addr_fault``. A grant of the issue candidate moves it to the matching flight state. A result at WB moves a pending or in-flight entry to ``ADDR_KNOWN`` when ``done`` is set, to ``ADDR_FAULT`` when ``exception`` is set, and back to ``ADDR_PARKED`` for any wait.
 
 Note that a wait result must carry the VA in its ``addr`` field. A fresh operand that went straight through a pipe has never been written into the entry, so the SQ takes the VA to replay from the result. ``WAIT_RETRY`` and ``WAIT_WALK`` both make the entry a replay candidate again at once.
 
@@ -130,7 +139,7 @@ Replay candidate and oldest unknown address
 
 ``sq_agu_issue_ag_o`` presents the oldest parked entry with its pointer, info, VA and fault flag, and ``sq_agu_issue_valid_ag_o`` is set when one exists. It is combinational from registers: a priority pick over the parked mask, ordered from the head, selects the fields with a one-hot AND-OR.
 
-``sq_lq_oldest_unknown_o`` names the oldest valid entry whose address is unknown in the current cycle. It is driven by a register, which is loaded with the same pick made over the next cycle's unknown mask, so the port shows the value in the same cycle as a pick from the entry state would. The next mask is formed from the flush and the results at WB only. Parks and replay grants keep an address unknown, and the only entry that can leave is a committed head, whose address is known, so the late AG decisions and the commit handshake are not on this path. For the same reason the pick is ordered from the current head rather than from the next head. When no entry that stays is unknown, the register takes the first allocated pointer, or clears its valid bit when nothing is allocated.
+``sq_lq_oldest_unknown_o`` names the oldest valid store whose address is unknown in the current cycle. It is driven by a register, which is loaded with the same pick made over the next cycle's unknown mask, so the port shows the value in the same cycle as a pick from the entry state would. The next mask is formed from the flush and the results at WB only. Parks and replay grants keep an address unknown, and the only entry that can leave is a committed head, whose address is known, so the late AG decisions and the commit handshake are not on this path. For the same reason the pick is ordered from the current head rather than from the next head. When no entry that stays is unknown, the register takes the pointer of the first allocated store, or clears its valid bit when no store is allocated.
 
 Both picks, and the forwarding pick, use a prefix OR tree over the two laps of the queue, so their depth grows with the logarithm of the queue size.
 
@@ -170,10 +179,34 @@ The age test compares the constant index of each entry with the boundary, using 
 
 Committed stores keep forwarding until they leave for the store buffer.
 
+Store check
+-----------
+
+Stores are checked against the performed loads in program order, ahead of their retire. The stage pointer names the oldest store not yet handed to ``rdl_rchk``. Each cycle the queue offers the entries at the stage pointer and the one after it on ``sq_rchk_stage_o`` and ``sq_rchk_stage_lanes_o``, and ``sq_rchk_stage_valid_o`` marks those that will be checked in the next cycle. ``rdl_rchk`` loads its staged store registers from them, and ``sq_rchk_check_valid_o`` repeats the valid bits one cycle later, in the cycle of the check. The stage pointer then advances by the number staged, and the check pointer takes the old stage pointer one cycle later, when the checks are complete. A flush that drops entries at or before either pointer pulls it back to the flush pointer. A dropped store that was already checked needs no undo, because every load it checked is younger and is flushed with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Entry at the stage pointer
+     - Staged
+   * - store
+     - once its address is known and its data is present (data written in the same cycle counts), and never after a fault
+   * - LR, SFENCE.VMA
+     - at once, with an empty byte mask
+   * - SC, AMO
+     - never from the entry, see below
+
+Slot 1 is staged only together with slot 0, so at most two stores are checked per cycle. A store address written back in cycle *t* is in the entry from *t* + 1, so the store is staged in *t* + 1 at the earliest and checked in *t* + 2. A load that passed TAG in *t* - 1 or earlier has recorded its bytes in the LQ by then. The pipes retry a load that overlaps an older store written back in its TAG cycle (``WAIT_RETRY``), so that load is never performed with a stale value after the check.
+
+SC and AMO leave for the store buffer at commit without a check, and the stage pointer stops at each of them. Once such an entry has left, the stage pointer lies behind the head, and ``sq_sb_atomic_check_ready_o`` is high. The store buffer presents the performed atomic on ``sb_sq_atomic_check_valid_i`` with ``sb_sq_atomic_check_i`` (``atomic_check_t``: SQ pointer, doubleword address, the bytes it wrote, lanes and MDP index). The handshake stages the atomic in slot 0 and advances the stage pointer, and the check follows in the next cycle like any staged store's. The atomic may write back from the cycle after the handshake. The SQ pointer of the payload must equal the stage pointer, which the checker asserts. A failed SC is presented with an empty byte mask.
+
+Each check result is kept in ``set_bits_q`` of the checked entry from the ``rchk_sq_store_set_i`` bits of the check cycle. ``sq_top_check_color_o`` gives the dispatch colors of the entries checked in the current cycle, so that the LQ can record the setter's color.
+
 Commit to the store buffer
 --------------------------
 
-When the head is committed and its data is present, ``sq_sb_commit_valid_o`` is set with ``dw_addr`` (PA bits 39:3), the byte mask and the lanes. On ``sb_sq_commit_ready_i`` the head entry is freed and the head advances. One store leaves per cycle. The payload is held stable while ready is low.
+When the head is committed, its data is present and its check is complete (the head is older than the check pointer), ``sq_sb_commit_valid_o`` is set with ``dw_addr`` (PA bits 39:3), the byte mask and the lanes. An SC or AMO head needs no check. On ``sb_sq_commit_ready_i`` the head entry is freed and the head advances. One store leaves per cycle. The payload is held stable while ready is low. When a store leaves, ``sq_top_leave_valid_o`` and ``sq_top_leave_train_o`` give its MDP index, dispatch color and check result, and the store's predictor update is made then, because its check may come after its retire.
 
 Ports
 -----
@@ -215,6 +248,21 @@ Ports
    * - ``sq_lq_data_valid_o``, ``sq_lq_head_o``
      - out
      - wake-up levels for the load queue
+   * - ``sq_lq_check_ptr_o``
+     - out
+     - oldest store whose check is not complete
+   * - ``sq_rchk_stage_valid_o``, ``sq_rchk_stage_o``, ``sq_rchk_stage_lanes_o``
+     - out
+     - stores staged for the check in the next cycle
+   * - ``sq_rchk_check_valid_o``, ``rchk_sq_store_set_i``
+     - out, in
+     - staged stores checked in this cycle, and whether each set a bit
+   * - ``sq_top_check_color_o``
+     - out
+     - dispatch colors of the stores checked in this cycle
+   * - ``sb_sq_atomic_check_valid_i``, ``sb_sq_atomic_check_i``, ``sq_sb_atomic_check_ready_o``
+     - in, out
+     - performed SC or AMO presented for its check
    * - ``top_sq_retire_valid_i``, ``top_sq_retire_index_i``
      - in
      - retire per slot
@@ -224,6 +272,9 @@ Ports
    * - ``sq_sb_commit_valid_o``, ``sq_sb_commit_o``, ``sb_sq_commit_ready_i``
      - out, in
      - committed store to the store buffer
+   * - ``sq_top_leave_valid_o``, ``sq_top_leave_train_o``
+     - out
+     - predictor fields of the store that leaves
 
 Size and timing
 ---------------
@@ -296,16 +347,19 @@ Run ``make test-unit-sq`` from the repository root. The target is defined in ``d
      - frequent flushes to random live pointers, many in the same cycle as allocation and retire
    * - ``reset_traffic``
      - resets of one to four cycles in the middle of traffic
+   * - ``atomics``
+     - as ``random_traffic`` with LR, SC and AMO entries, and performed atomics presented on the check port
 
-A case fails when it did not reach what it is about, for example a queue that was never full or a run without a forwarding hit, a wait on data or a wait on a partial cover.
+The model also keeps the stage and check pointers. It expects a store to be staged exactly in the first cycle in which it is the oldest unchecked entry, holds its address from an earlier cycle and has its data, and it checks the staged fields, the check valid bits, the check pointer, the commit rule and the predictor fields of every store that leaves. A case fails when it did not reach what it is about, for example a queue that was never full or a run without a forwarding hit, a wait on data or a wait on a partial cover.
 
 Not built yet
 -------------
 
 * ``WAIT_WALK`` is released at once, like ``WAIT_RETRY``. With translation the queue will need a walk-done input.
-* Atomics do not use the queue yet. The opcode fields that they will need (operation, AMO function, ``aq`` and ``rl``) are kept in every entry for them.
+* The store buffer does not perform atomics yet, so the atomic check port is idle in ``rdl_top``. The unit testbench drives it.
+* An LR head has no data and cannot leave the queue.
 
-Retire check and predictor ports
---------------------------------
+Predictor ports
+---------------
 
-Each entry also keeps its predictor color, written by the color result and cleared at allocation. ``sq_top_retire_color_o`` gives the colors of the two oldest uncommitted entries and ``sq_lq_retire_ptr_o`` the retire pointer. ``sq_rchk_stage_valid_o``, ``sq_rchk_stage_o`` and ``sq_rchk_stage_lanes_o`` give the two entries that are the oldest uncommitted ones in the next cycle, with this cycle's retire, address and data writes applied, for the retire check. A park is decided late in AG, so the doubleword, mask and lanes that a park would give are formed beside the ones read from the entry, and the park valid only selects between them at the end. The unit testbench checks the staged stores in every cycle against its model: the valid bits, pointers and predictor indexes always, the address and byte mask once the address is known, and the data lanes once both address and data are present.
+Each entry also keeps its predictor color, written by the color result and cleared at allocation.

@@ -1,4 +1,4 @@
-// Retire check assertions
+// Store check assertions
 
 module rdl_rchk_checker
   import rdl_pkg::*;
@@ -13,7 +13,7 @@ module rdl_rchk_checker
     // Ports
     input logic [STAGE_COUNT-1:0] sq_rchk_stage_valid_i,
     input rchk_store_t [STAGE_COUNT-1:0] sq_rchk_stage_i,
-    input logic [STAGE_COUNT-1:0] top_rchk_retire_valid_i,
+    input logic [STAGE_COUNT-1:0] sq_rchk_check_valid_i,
     input rchk_load_t [LQ_ENTRIES-1:0] lq_rchk_load_i,
     input logic [LQ_ENTRIES-1:0][DW_BYTES-1:0][BYTE_WIDTH-1:0] lq_rchk_load_lanes_i,
     input byte_mask_t [LQ_ENTRIES-1:0] rchk_lq_set_o,
@@ -45,26 +45,26 @@ module rdl_rchk_checker
   default disable iff (!rst_ni);
   // verilator lint_on SYNCASYNCNET
 
-  // Staging and retire order
+  // Staging and check order
   a_stage_in_order :
   assert property (sq_rchk_stage_valid_i[1] |-> sq_rchk_stage_valid_i[0]);
   a_stage_younger :
   assert property (sq_rchk_stage_valid_i[1] |-> sq_ptr_older(
       sq_rchk_stage_i[0].sq_ptr, sq_rchk_stage_i[1].sq_ptr
   ));
-  a_retire_in_order :
-  assert property (top_rchk_retire_valid_i[1] |-> top_rchk_retire_valid_i[0]);
-  a_retire_staged :
-  assert property ((top_rchk_retire_valid_i & ~stage_valid_q) == '0);
+  a_check_in_order :
+  assert property (sq_rchk_check_valid_i[1] |-> sq_rchk_check_valid_i[0]);
+  a_check_staged :
+  assert property ((sq_rchk_check_valid_i & ~stage_valid_q) == '0);
 
   // Store writes this load byte
-  function automatic logic writes_byte(logic retiring, rchk_store_t store, rchk_load_t load,
+  function automatic logic writes_byte(logic checked, rchk_store_t store, rchk_load_t load,
                                        int unsigned lane);
-    return retiring && load.performed && sq_ptr_older(store.sq_ptr, load.sq_boundary) &&
+    return checked && load.performed && sq_ptr_older(store.sq_ptr, load.sq_boundary) &&
         (store.dw_addr == load.dw_addr) && store.byte_mask[lane] && load.byte_mask[lane];
   endfunction
 
-  // Expected result from the youngest retiring store that writes each byte
+  // Expected result from the youngest checked store that writes each byte
   byte_mask_t [LQ_ENTRIES-1:0] expect_set;
   byte_mask_t [LQ_ENTRIES-1:0] expect_clear;
   logic [LQ_ENTRIES-1:0][STAGE_COUNT-1:0] expect_store_set;
@@ -78,12 +78,12 @@ module rdl_rchk_checker
       expect_store_set[e] = '0;
       expect_untouched[e] = !lq_rchk_load_i[e].performed;
       for (int b = 0; b < DW_BYTES; b++) begin
-        if (writes_byte(top_rchk_retire_valid_i[1], stage_q[1], lq_rchk_load_i[e], b)) begin
+        if (writes_byte(sq_rchk_check_valid_i[1], stage_q[1], lq_rchk_load_i[e], b)) begin
           expect_set[e][b] = stage_lanes_q[1][b] != lq_rchk_load_lanes_i[e][b];
           expect_clear[e][b] = !expect_set[e][b];
           expect_store_set[e][1] = expect_store_set[e][1] || expect_set[e][b];
         end else if (writes_byte(
-                top_rchk_retire_valid_i[0], stage_q[0], lq_rchk_load_i[e], b
+                sq_rchk_check_valid_i[0], stage_q[0], lq_rchk_load_i[e], b
             )) begin
           expect_set[e][b] = stage_lanes_q[0][b] != lq_rchk_load_lanes_i[e][b];
           expect_clear[e][b] = !expect_set[e][b];
@@ -93,7 +93,7 @@ module rdl_rchk_checker
       if (lq_rchk_load_i[e].performed) begin
         expect_untouched[e] = 1'b1;
         for (int s = 0; s < STAGE_COUNT; s++) begin
-          if (top_rchk_retire_valid_i[s] && sq_ptr_older(
+          if (sq_rchk_check_valid_i[s] && sq_ptr_older(
                   stage_q[s].sq_ptr, lq_rchk_load_i[e].sq_boundary
               )) begin
             expect_untouched[e] = 1'b0;
@@ -130,7 +130,42 @@ module rdl_rchk_checker
         ((lq_rchk_exception_i[e] != '0) || (lq_rchk_marked_i[e] && !lq_rchk_oldest_i[e])));
   end
 
-  // Check result per retiring store
+  // Loads older than both checked stores, and loads between them
+  for (genvar e = 0; e < LQ_ENTRIES; e++) begin : g_order
+    logic load_before;
+    logic load_between;
+    byte_mask_t older_set;
+    byte_mask_t older_clear;
+
+    always_comb begin
+      load_before = sq_rchk_check_valid_i[0] &&
+          !sq_ptr_older(stage_q[0].sq_ptr, lq_rchk_load_i[e].sq_boundary) &&
+          (!sq_rchk_check_valid_i[1] ||
+           !sq_ptr_older(stage_q[1].sq_ptr, lq_rchk_load_i[e].sq_boundary));
+      load_between = sq_rchk_check_valid_i[1] &&
+          sq_ptr_older(stage_q[0].sq_ptr, lq_rchk_load_i[e].sq_boundary) &&
+          !sq_ptr_older(stage_q[1].sq_ptr, lq_rchk_load_i[e].sq_boundary);
+      for (int b = 0; b < DW_BYTES; b++) begin
+        older_set[b] = writes_byte(1'b1, stage_q[0], lq_rchk_load_i[e], b) &&
+            (stage_lanes_q[0][b] != lq_rchk_load_lanes_i[e][b]);
+        older_clear[b] = writes_byte(1'b1, stage_q[0], lq_rchk_load_i[e], b) &&
+            (stage_lanes_q[0][b] == lq_rchk_load_lanes_i[e][b]);
+      end
+    end
+
+    a_before_untouched :
+    assert property (load_before |->
+        (rchk_lq_set_o[e] == '0) && (rchk_lq_clear_o[e] == '0) && !rchk_lq_setter_o[e].valid);
+    a_between_older_only :
+    assert property (load_between |->
+        (rchk_lq_set_o[e] == older_set) && (rchk_lq_clear_o[e] == older_clear) &&
+        (rchk_lq_setter_o[e].valid == (older_set != '0)));
+    a_between_setter :
+    assert property (load_between && (older_set != '0) |->
+        rchk_lq_setter_o[e].mdp_index == stage_q[0].mdp_index);
+  end
+
+  // Check result per checked store
   for (genvar s = 0; s < STAGE_COUNT; s++) begin : g_store
     logic [LQ_ENTRIES-1:0] entry_set;
     for (genvar e = 0; e < LQ_ENTRIES; e++) begin : g_entry_set

@@ -27,6 +27,10 @@ module rdl_sq_checker
     input logic sq_sb_commit_valid_o,
     input sb_commit_t sq_sb_commit_o,
     input logic sb_sq_commit_ready_i,
+    input logic [RETIRE_WIDTH-1:0] sq_rchk_stage_valid_o,
+    input logic sb_sq_atomic_check_valid_i,
+    input atomic_check_t sb_sq_atomic_check_i,
+    input logic sq_sb_atomic_check_ready_o,
 
     // Internal state
     input sq_ptr_t head,
@@ -44,7 +48,11 @@ module rdl_sq_checker
     input logic [SQ_DEPTH-1:0] issue_pick,
     input logic [SQ_DEPTH-1:0] unknown_pick,
     input logic [PIPE_COUNT-1:0][SQ_DEPTH-1:0] fwd_onehot,
-    input sq_info_t entry_info[SQ_DEPTH]
+    input sq_info_t entry_info[SQ_DEPTH],
+    input logic [SQ_DEPTH-1:0] store_op,
+    input logic [SQ_DEPTH-1:0] atomic_op,
+    input sq_ptr_t stage_ptr_q,
+    input sq_ptr_t check_ptr_q
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -94,7 +102,7 @@ module rdl_sq_checker
   a_valid_matches_pointers :
   assert property (valid == valid_expected);
   a_committed_known :
-  assert property ((head != retire_ptr_q) |-> known[head.index]);
+  assert property ((head != retire_ptr_q) && store_op[head.index] |-> known[head.index]);
 
   // Allocation and flush
   a_alloc_fits :
@@ -121,7 +129,8 @@ module rdl_sq_checker
   assert property (int'(retire_count) <= ahead(retire_ptr_q, tail));
   for (genvar slot = 0; slot < RETIRE_WIDTH; slot++) begin : g_retire
     a_retire_address_known :
-    assert property (top_sq_retire_valid_i[slot] |-> known[top_sq_retire_index_i[slot].index]);
+    assert property (top_sq_retire_valid_i[slot] && store_op[top_sq_retire_index_i[slot].index] |->
+        known[top_sq_retire_index_i[slot].index]);
   end
 
   // Parks, results and data name live entries in the right state
@@ -201,6 +210,21 @@ module rdl_sq_checker
   ));
   a_commit_head :
   assert property (sq_sb_commit_valid_o |-> (head != retire_ptr_q) && data_valid_q[head.index]);
+  a_commit_checked :
+  assert property (sq_sb_commit_valid_o |->
+      sq_ptr_older(head, check_ptr_q) || atomic_op[head.index]);
+
+  // Store check pointers
+  a_check_follows_stage :
+  assert property (ahead(check_ptr_q, stage_ptr_q) <= RETIRE_WIDTH);
+  a_stage_inside_queue :
+  assert property ((ahead(stage_ptr_q, head) <= SB_DEPTH) ||
+      (ahead(head, stage_ptr_q) <= ahead(head, tail)));
+  a_stage_in_order :
+  assert property (sq_rchk_stage_valid_o[1] |-> sq_rchk_stage_valid_o[0]);
+  a_atomic_names_stage :
+  assert property (sb_sq_atomic_check_valid_i && sq_sb_atomic_check_ready_o |->
+      sb_sq_atomic_check_i.sq_index == stage_ptr_q);
 
   // Properties also proved by the formal harness at four entries
 
@@ -306,7 +330,7 @@ module rdl_sq_checker
       ) : head
   ));
   a_commit_payload :
-  assert property (sq_sb_commit_valid_o |->
+  assert property (sq_sb_commit_valid_o && store_op[head.index] |->
       (sq_sb_commit_o.dw_addr == rdl_sq.addr_q[head.index][PADDR_WIDTH-1:DW_OFFSET_WIDTH]) &&
       (sq_sb_commit_o.byte_mask ==
        size_byte_mask(

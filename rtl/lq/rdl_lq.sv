@@ -43,7 +43,7 @@ module rdl_lq
     // Eligibility and wake-up levels
     input logic sq_lq_oldest_unknown_valid_i,
     input sq_ptr_t sq_lq_oldest_unknown_i,
-    input sq_ptr_t sq_lq_retire_ptr_i,
+    input sq_ptr_t sq_lq_check_ptr_i,
     input logic [SQ_DEPTH-1:0] sq_lq_data_valid_i,
     input sq_ptr_t sq_lq_head_i,
     input logic [SB_DEPTH-1:0] sb_lq_valid_i,
@@ -470,7 +470,7 @@ module rdl_lq
     end
   end
 
-  // A load is final once every older store has retired and been checked. Entries that retire
+  // A load is final once every older store has been checked. Entries that retire
   // in this cycle are left out, so a late mark cannot name a load the core has already retired.
   // An ordered load read its value after every older store address was known, so it neither
   // waits to be final nor replays on exception bits. A bit can be set by an older store that a
@@ -482,9 +482,20 @@ module rdl_lq
   logic [LQ_DEPTH-1:0] retire_allowed_q;
   logic [LQ_DEPTH-1:0] replay_request;
 
+  // Compare distances from the SQ head, because the check pointer can run a full queue ahead of an
+  // old load's boundary, which sq_ptr_older reads as one lap behind. The pointer falls behind the
+  // head only while it waits for an atomic that has left for the store buffer.
+  logic check_behind_head;
+  logic [SQ_INDEX_WIDTH:0] check_distance;
+
+  assign check_behind_head = (sq_lq_check_ptr_i.wrap == sq_lq_head_i.wrap) ?
+      (sq_lq_check_ptr_i.index < sq_lq_head_i.index) : (sq_lq_check_ptr_i.index > sq_lq_head_i.index);
+  assign check_distance = sq_ptr_distance(sq_lq_head_i, sq_lq_check_ptr_i);
+
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-      entry_final[entry] = !sq_ptr_older(sq_lq_retire_ptr_i, entry_info_q[entry].sq_boundary);
+      entry_final[entry] = !check_behind_head &&
+          (sq_ptr_distance(sq_lq_head_i, entry_info_q[entry].sq_boundary) <= check_distance);
       entry_ordered[entry] = (entry_state_q[entry] == LQ_PERFORMED) && entry_ordered_q[entry];
       entry_replay[entry] = entry_ordered[entry] ?
           (entry_marked_q[entry] && !entry_oldest_q[entry]) : rchk_lq_replay_i[entry];

@@ -1,4 +1,4 @@
-// Retire-time value-matched violation check
+// Value-matched store check
 
 module rdl_rchk
   import rdl_pkg::*;
@@ -10,13 +10,13 @@ module rdl_rchk
     input logic clk_i,
     input logic rst_ni,
 
-    // Next cycle's two oldest uncommitted stores, oldest first
+    // Next cycle's two oldest unchecked stores, oldest first
     input logic [STAGE_COUNT-1:0] sq_rchk_stage_valid_i,
     input rchk_store_t [STAGE_COUNT-1:0] sq_rchk_stage_i,
     input logic [STAGE_COUNT-1:0][DW_BYTES-1:0][BYTE_WIDTH-1:0] sq_rchk_stage_lanes_i,
 
-    // Retiring stores, staged entry 0 then 1
-    input logic [STAGE_COUNT-1:0] top_rchk_retire_valid_i,
+    // Staged stores checked this cycle, entry 0 then 1
+    input logic [STAGE_COUNT-1:0] sq_rchk_check_valid_i,
 
     // Load entries
     input rchk_load_t [LQ_ENTRIES-1:0] lq_rchk_load_i,
@@ -27,7 +27,7 @@ module rdl_rchk
     output byte_mask_t   [LQ_ENTRIES-1:0] rchk_lq_clear_o,
     output rchk_setter_t [LQ_ENTRIES-1:0] rchk_lq_setter_o,
 
-    // Check result per retiring store
+    // Check result per checked store
     output logic [STAGE_COUNT-1:0] rchk_mdp_store_set_o,
     output mdp_index_t [STAGE_COUNT-1:0] rchk_mdp_store_index_o,
 
@@ -69,10 +69,10 @@ module rdl_rchk
     end
   end
 
-  // Retire only staged slots
-  logic [STAGE_COUNT-1:0] retire_fire;
+  // Check only staged slots
+  logic [STAGE_COUNT-1:0] check_fire;
 
-  assign retire_fire = top_rchk_retire_valid_i & stage_valid_q;
+  assign check_fire = sq_rchk_check_valid_i & stage_valid_q;
 
   // Compare every load entry
   logic [LQ_ENTRIES-1:0][STAGE_COUNT-1:0] entry_store_set;
@@ -81,7 +81,7 @@ module rdl_rchk
     rdl_rchk_entry #(
         .BYTE_WIDTH(BYTE_WIDTH)
     ) u_entry (
-        .retire_fire_i(retire_fire),
+        .check_fire_i(check_fire),
         .store_i(stage_q),
         .store_lanes_i(stage_lanes_q),
         .load_i(lq_rchk_load_i[e]),
@@ -93,7 +93,7 @@ module rdl_rchk
     );
   end
 
-  // Report each retiring store that set a bit
+  // Report each checked store that set a bit
   always_comb begin
     rchk_mdp_store_set_o = '0;
     for (int e = 0; e < LQ_ENTRIES; e++) begin

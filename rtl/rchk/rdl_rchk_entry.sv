@@ -6,8 +6,8 @@ module rdl_rchk_entry
 #(
     parameter int unsigned BYTE_WIDTH = 8
 ) (
-    // Retiring stores, oldest first
-    input logic [STAGE_COUNT-1:0] retire_fire_i,
+    // Checked stores, oldest first
+    input logic [STAGE_COUNT-1:0] check_fire_i,
     input rchk_store_t [STAGE_COUNT-1:0] store_i,
     input logic [STAGE_COUNT-1:0][DW_BYTES-1:0][BYTE_WIDTH-1:0] store_lanes_i,
 
@@ -30,7 +30,7 @@ module rdl_rchk_entry
   // Match age, doubleword and bytes
   always_comb begin
     for (int s = 0; s < STAGE_COUNT; s++) begin
-      store_hit[s] = retire_fire_i[s] && load_i.performed && sq_ptr_older(
+      store_hit[s] = check_fire_i[s] && load_i.performed && sq_ptr_older(
           store_i[s].sq_ptr, load_i.sq_boundary) && (store_i[s].dw_addr == load_i.dw_addr);
       store_touch[s] = store_i[s].byte_mask & load_i.byte_mask & {DW_BYTES{store_hit[s]}};
       for (int b = 0; b < DW_BYTES; b++) begin

@@ -44,4 +44,11 @@ package rdl_rchk_pkg;
     line_addr_t line_addr;
   } rchk_line_event_t;
 
+  // Predictor fields of a store leaving the SQ, with its check result
+  typedef struct packed {
+    mdp_index_t mdp_index;
+    entry_color_t dispatch_color;
+    logic set_bits;
+  } sq_leave_train_t;
+
 endpackage

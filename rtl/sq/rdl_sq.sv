@@ -30,7 +30,7 @@ module rdl_sq
     input logic [DISPATCH_WIDTH-1:0] top_sq_color_valid_i,
     input sq_ptr_t [DISPATCH_WIDTH-1:0] top_sq_color_index_i,
     input color_t [DISPATCH_WIDTH-1:0] top_sq_color_i,
-    output entry_color_t [RETIRE_WIDTH-1:0] sq_top_retire_color_o,
+    output entry_color_t [RETIRE_WIDTH-1:0] sq_top_check_color_o,
 
     // Store data
     input logic top_sq_data_valid_i,
@@ -50,12 +50,19 @@ module rdl_sq
     output sq_ptr_t sq_lq_oldest_unknown_o,
     output logic [SQ_DEPTH-1:0] sq_lq_data_valid_o,
     output sq_ptr_t sq_lq_head_o,
-    output sq_ptr_t sq_lq_retire_ptr_o,
+    output sq_ptr_t sq_lq_check_ptr_o,
 
-    // Next cycle's two oldest uncommitted stores for the retire check
+    // Next cycle's two oldest unchecked stores, and the staged ones checked in this cycle
     output logic [RETIRE_WIDTH-1:0] sq_rchk_stage_valid_o,
     output rchk_store_t [RETIRE_WIDTH-1:0] sq_rchk_stage_o,
     output data_t [RETIRE_WIDTH-1:0] sq_rchk_stage_lanes_o,
+    output logic [RETIRE_WIDTH-1:0] sq_rchk_check_valid_o,
+    input logic [RETIRE_WIDTH-1:0] rchk_sq_store_set_i,
+
+    // Atomic performed at the store buffer head
+    input logic sb_sq_atomic_check_valid_i,
+    input atomic_check_t sb_sq_atomic_check_i,
+    output logic sq_sb_atomic_check_ready_o,
 
     // Retire and flush
     input logic [RETIRE_WIDTH-1:0] top_sq_retire_valid_i,
@@ -69,7 +76,11 @@ module rdl_sq
     // Commit to the store buffer
     output logic sq_sb_commit_valid_o,
     output sb_commit_t sq_sb_commit_o,
-    input logic sb_sq_commit_ready_i
+    input logic sb_sq_commit_ready_i,
+
+    // Predictor fields of the store leaving for the store buffer
+    output logic sq_top_leave_valid_o,
+    output sq_leave_train_t sq_top_leave_train_o
 );
 
   typedef logic [SQ_DEPTH-1:0] entry_mask_t;
@@ -191,16 +202,18 @@ module rdl_sq
   sq_ptr_t head;
   sq_ptr_t tail;
   sq_ptr_t alloc_base;
-  sq_ptr_t tail_d;
   logic [SQ_INDEX_WIDTH:0] used;
   logic [SQ_INDEX_WIDTH:0] alloc_count;
   logic commit_fire;
   sq_ptr_t retire_ptr_q;
+  sq_ptr_t stage_ptr_q;
+  sq_ptr_t check_ptr_q;
 
   // Entry control, valid from the pointers
   entry_mask_t valid;
   entry_mask_t live;
   entry_mask_t data_valid_q;
+  entry_mask_t set_bits_q;
   addr_state_e addr_state_q[SQ_DEPTH];
 
   // Entry fields, with the VA in addr_q until the PA is known
@@ -225,7 +238,10 @@ module rdl_sq
       .head_o(head),
       .tail_o(tail),
       .push_base_o(alloc_base),
-      .tail_next_o(tail_d),
+      // verilator lint_off PINCONNECTEMPTY
+      // Allocation starts from the push base, so the next tail is not needed
+      .tail_next_o(),
+      // verilator lint_on PINCONNECTEMPTY
       .used_o(used),
       .live_o(valid),
       .kept_o(live)
@@ -240,6 +256,9 @@ module rdl_sq
   entry_mask_t known;
   entry_mask_t unknown;
   entry_mask_t va_fault;
+  entry_mask_t store_op;
+  entry_mask_t atomic_op;
+  entry_mask_t empty_op;
   byte_mask_t  entry_byte_mask[SQ_DEPTH];
 
   always_comb begin
@@ -254,18 +273,22 @@ module rdl_sq
       va_fault[i] = (addr_state_q[i] == ADDR_PARKED_VA_FAULT) ||
           (addr_state_q[i] == ADDR_FLIGHT_VA_FAULT);
       known[i] = valid[i] && (addr_state_q[i] == ADDR_KNOWN);
+      store_op[i] = info_q[i].op == MEM_STORE;
+      atomic_op[i] = (info_q[i].op == MEM_SC) || (info_q[i].op == MEM_AMO);
+      empty_op[i] = (info_q[i].op == MEM_LR) || (info_q[i].op == MEM_SFENCE);
       entry_info[i] = read_info(info_q[i]);
       entry_byte_mask[i] = known[i] ?
           size_byte_mask(info_q[i].size, addr_q[i][DW_OFFSET_WIDTH-1:0]) : '0;
     end
-    unknown = pending | parked | flight;
+    // LR, SC, AMO and SFENCE.VMA take their address in the LQ entry
+    unknown = (pending | parked | flight) & store_op;
   end
 
   // Report pointers and free entries
   assign sq_top_tail_o = tail;
   assign sq_top_free_count_o = (SQ_INDEX_WIDTH + 1)'(SQ_DEPTH) - used;
   assign sq_lq_head_o = head;
-  assign sq_lq_retire_ptr_o = retire_ptr_q;
+  assign sq_lq_check_ptr_o = check_ptr_q;
   assign sq_lq_data_valid_o = data_valid_q & valid;
 
   // Read entry fields for fresh operands
@@ -308,23 +331,38 @@ module rdl_sq
   addr_t head_addr;
   byte_mask_t head_byte_mask;
 
+  logic head_checked;
+  logic head_store;
+  sq_leave_train_t head_train;
+
   assign head_select = index_onehot(head.index);
   assign head_committed = (head != retire_ptr_q);
 
   always_comb begin
     head_data_valid = |(data_valid_q & head_select);
+    head_store = |(store_op & head_select);
     head_data = '0;
     head_addr = '0;
     head_byte_mask = '0;
+    head_train = '0;
     for (int i = 0; i < SQ_DEPTH; i++) begin
       head_data |= data_q[i] & {$bits(data_t) {head_select[i]}};
       head_addr |= addr_q[i] & {$bits(addr_t) {head_select[i]}};
       head_byte_mask |= entry_byte_mask[i] & {$bits(byte_mask_t) {head_select[i]}};
+      head_train.mdp_index |= info_q[i].mdp_index & {MDP_INDEX_WIDTH{head_select[i]}};
+      head_train.dispatch_color |= color_q[i] & {$bits(entry_color_t) {head_select[i]}};
+      head_train.set_bits |= set_bits_q[i] & head_select[i];
     end
   end
 
-  assign sq_sb_commit_valid_o = head_committed & head_data_valid;
+  // Move only checked stores, and atomics, which are checked when they perform
+  assign head_checked = sq_ptr_older(head, check_ptr_q) || (|(atomic_op & head_select));
+  assign sq_sb_commit_valid_o = head_committed & head_data_valid & head_checked;
   assign commit_fire = sq_sb_commit_valid_o & sb_sq_commit_ready_i;
+
+  // Train the predictor on the store that leaves
+  assign sq_top_leave_valid_o = commit_fire & head_store;
+  assign sq_top_leave_train_o = head_train;
 
   always_comb begin
     sq_sb_commit_o.dw_addr = head_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH];
@@ -460,16 +498,16 @@ module rdl_sq
     end
   end
 
-  // Read the dispatch colors of the retiring stores
-  entry_mask_t [RETIRE_WIDTH-1:0] color_select;
+  // Read the dispatch colors of the stores checked in this cycle
+  entry_mask_t [RETIRE_WIDTH-1:0] check_select;
 
   always_comb begin
     for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
-      color_select[slot] =
-          index_onehot(sq_ptr_add(retire_ptr_q, (SQ_INDEX_WIDTH + 1)'(slot)).index);
-      sq_top_retire_color_o[slot] = '0;
+      check_select[slot] =
+          index_onehot(sq_ptr_add(check_ptr_q, (SQ_INDEX_WIDTH + 1)'(slot)).index);
+      sq_top_check_color_o[slot] = '0;
       for (int i = 0; i < SQ_DEPTH; i++) begin
-        sq_top_retire_color_o[slot] |= color_q[i] & {$bits(entry_color_t) {color_select[slot][i]}};
+        sq_top_check_color_o[slot] |= color_q[i] & {$bits(entry_color_t) {check_select[slot][i]}};
       end
     end
   end
@@ -532,6 +570,7 @@ module rdl_sq
   // AG decisions are not needed either. Allocated entries are younger than every entry that stays.
   entry_mask_t unknown_next;
   entry_mask_t unknown_pick;
+  logic [DISPATCH_WIDTH-1:0] alloc_store;
   logic oldest_unknown_valid_q;
   sq_ptr_t oldest_unknown_q;
 
@@ -542,6 +581,13 @@ module rdl_sq
   end
 
   assign unknown_pick = pick_oldest(unknown_next, upper);
+
+  always_comb begin
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      alloc_store[slot] = top_sq_alloc_valid_i[slot] &&
+          (top_sq_alloc_info_i[slot].opcode.op == MEM_STORE);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -554,81 +600,141 @@ module rdl_sq
           index: onehot_index(unknown_pick)
       };
     end else begin
-      oldest_unknown_valid_q <= top_sq_alloc_valid_i != '0;
-      oldest_unknown_q <= alloc_base;
+      oldest_unknown_valid_q <= alloc_store != '0;
+      oldest_unknown_q <= alloc_store[0] ? alloc_ptr[0] : alloc_ptr[1];
     end
   end
 
   assign sq_lq_oldest_unknown_valid_o = oldest_unknown_valid_q;
   assign sq_lq_oldest_unknown_o = oldest_unknown_q;
 
-  // Stage the next oldest uncommitted stores with this cycle's writes applied
-  // A park is decided late in AG, so the address, mask and lanes it gives are formed beside
-  // the ones read from the entry and chosen last.
-  sq_ptr_t retire_ptr_d;
+  // Stage the two oldest unchecked stores
+  // A store is staged once its address is in the entry, so its check comes two cycles after the
+  // address was written back. A load that passed TAG a cycle before that write has recorded its
+  // bytes by then, and the pipes make a load that overlaps a store written back in its TAG cycle
+  // retry. Only data written in this cycle has to be merged. The stage pointer waits behind an SC
+  // or AMO that has left for the store buffer, until the buffer presents it performed. LR and
+  // SFENCE.VMA write nothing and are staged with no bytes.
+  logic [RETIRE_WIDTH-1:0] check_valid_q;
+  logic [RETIRE_WIDTH-1:0] stage_ready;
+  logic [RETIRE_WIDTH-1:0] check_valid_d;
+  logic [SQ_INDEX_WIDTH:0] check_count;
+  logic stage_behind_head;
+  logic atomic_fire;
+  logic stage_flushed;
 
-  assign retire_ptr_d = sq_ptr_add(retire_ptr_q, retire_count);
+  // The stage pointer is at most a store buffer's depth behind the head and at most a full queue
+  // ahead of it, so a full lap ahead must not read as behind, as it would in sq_ptr_older.
+  assign stage_behind_head = (stage_ptr_q.wrap == head.wrap) ? (stage_ptr_q.index < head.index) :
+      (stage_ptr_q.index > head.index);
+  assign sq_sb_atomic_check_ready_o = stage_behind_head;
+  assign atomic_fire = sb_sq_atomic_check_valid_i & stage_behind_head;
 
   for (genvar slot = 0; slot < RETIRE_WIDTH; slot++) begin : g_stage
     sq_ptr_t stage_ptr;
     entry_mask_t stage_select;
-    sq_info_t stage_info;
-    logic stage_result;
+    logic stage_live;
+    logic stage_store;
+    logic stage_empty;
+    logic stage_known;
+    logic stage_data_valid;
+    logic [1:0] stage_size;
+    mdp_index_t stage_mdp_index;
     addr_t stage_addr;
     data_t stage_data;
-    logic [PIPE_COUNT-1:0] stage_park;
-    rchk_store_t stage_entry;
-    data_t stage_lanes;
 
-    assign stage_ptr = sq_ptr_add(retire_ptr_d, (SQ_INDEX_WIDTH + 1)'(slot));
+    assign stage_ptr = sq_ptr_add(stage_ptr_q, (SQ_INDEX_WIDTH + 1)'(slot));
     assign stage_select = index_onehot(stage_ptr.index);
+    assign stage_live = sq_ptr_older(stage_ptr, alloc_base) && !stage_behind_head;
 
-    // Read the entry with allocation, results and data applied
+    // Read the entry with this cycle's data applied
     always_comb begin
-      stage_info = '0;
+      stage_size = '0;
+      stage_mdp_index = '0;
       stage_addr = '0;
       stage_data = '0;
       for (int i = 0; i < SQ_DEPTH; i++) begin
-        stage_info |= entry_info[i] & {$bits(sq_info_t) {stage_select[i]}};
-        stage_addr |= (result_hit[i] ? result_addr[i] : addr_q[i]) & {$bits(
-            addr_t
-        ) {stage_select[i]}};
+        stage_size |= info_q[i].size & {2{stage_select[i]}};
+        stage_mdp_index |= info_q[i].mdp_index & {MDP_INDEX_WIDTH{stage_select[i]}};
+        stage_addr |= addr_q[i] & {$bits(addr_t) {stage_select[i]}};
         stage_data |= (data_hit[i] ? top_sq_data_i.data : data_q[i]) & {$bits(
             data_t
         ) {stage_select[i]}};
       end
-      for (int d = 0; d < DISPATCH_WIDTH; d++) begin
-        if (top_sq_alloc_valid_i[d] && (alloc_ptr[d].index == stage_ptr.index)) begin
-          stage_info = top_sq_alloc_info_i[d];
-        end
-      end
-      stage_result = |(result_hit & stage_select);
+      stage_store = |(store_op & stage_select);
+      stage_empty = |(empty_op & stage_select);
+      stage_known = |(known & stage_select);
+      stage_data_valid = |((data_valid_q | data_hit) & stage_select);
+      stage_ready[slot] = stage_live &&
+          (stage_empty || (stage_store && stage_known && stage_data_valid));
     end
 
-    // Apply a park last
+    // Take the atomic in slot 0 when the buffer presents it
     always_comb begin
-      stage_entry = '{
+      sq_rchk_stage_o[slot] = '{
           sq_ptr: stage_ptr,
           dw_addr: stage_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH],
-          byte_mask: size_byte_mask(stage_info.opcode.size, stage_addr[DW_OFFSET_WIDTH-1:0]),
-          mdp_index: stage_info.mdp_index
+          byte_mask: stage_store ? size_byte_mask(mem_size_e'(stage_size), stage_addr[DW_OFFSET_WIDTH-1:0]) : '0,
+          mdp_index: stage_mdp_index
       };
-      stage_lanes = stage_data << {stage_addr[DW_OFFSET_WIDTH-1:0], 3'b000};
-      for (int p = 0; p < PIPE_COUNT; p++) begin
-        stage_park[p] = agu_sq_park_valid_ag_i[p] && !stage_result &&
-            (park_ptr[p].index == stage_ptr.index);
-        if (stage_park[p]) begin
-          stage_entry.dw_addr = agu_sq_park_ag_i[p].addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH];
-          stage_entry.byte_mask =
-              size_byte_mask(stage_info.opcode.size, agu_sq_park_ag_i[p].addr[DW_OFFSET_WIDTH-1:0]);
-          stage_lanes = stage_data << {agu_sq_park_ag_i[p].addr[DW_OFFSET_WIDTH-1:0], 3'b000};
-        end
+      sq_rchk_stage_lanes_o[slot] = stage_data << {stage_addr[DW_OFFSET_WIDTH-1:0], 3'b000};
+      if ((slot == 0) && atomic_fire) begin
+        sq_rchk_stage_o[slot] = '{
+            sq_ptr: sb_sq_atomic_check_i.sq_index,
+            dw_addr: sb_sq_atomic_check_i.dw_addr,
+            byte_mask: sb_sq_atomic_check_i.byte_mask,
+            mdp_index: sb_sq_atomic_check_i.mdp_index
+        };
+        sq_rchk_stage_lanes_o[slot] = sb_sq_atomic_check_i.lanes;
       end
     end
+  end
 
-    assign sq_rchk_stage_valid_o[slot] = sq_ptr_older(stage_ptr, tail_d);
-    assign sq_rchk_stage_o[slot] = stage_entry;
-    assign sq_rchk_stage_lanes_o[slot] = stage_lanes;
+  // Check slot 1 only together with slot 0
+  always_comb begin
+    check_valid_d[0] = stage_ready[0] || atomic_fire;
+    check_valid_d[1] = stage_ready[0] && stage_ready[1];
+    check_count = (SQ_INDEX_WIDTH + 1)'(check_valid_d[0]) + (SQ_INDEX_WIDTH + 1)'(check_valid_d[1]);
+  end
+
+  assign sq_rchk_stage_valid_o = check_valid_d;
+  assign sq_rchk_check_valid_o = check_valid_q;
+
+  // Advance the stage and check pointers, pulling both back to a flush that passes them
+  // Stores dropped after their check need no undo, because every load they checked is younger.
+  // Distances from the head tell a flush of the whole queue from a flush at a full tail.
+  assign stage_flushed = top_sq_flush_valid_i && !stage_behind_head &&
+      (sq_ptr_distance(head, top_sq_flush_index_i) < sq_ptr_distance(head, stage_ptr_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_ptr_q <= '0;
+      check_ptr_q <= '0;
+      check_valid_q <= '0;
+    end else begin
+      stage_ptr_q <= stage_flushed ? top_sq_flush_index_i : sq_ptr_add(stage_ptr_q, check_count);
+      check_ptr_q <= stage_flushed ? top_sq_flush_index_i : stage_ptr_q;
+      check_valid_q <= check_valid_d;
+    end
+  end
+
+  // Keep whether each checked store set a bit, for the predictor when it leaves
+  entry_mask_t set_bits_write;
+
+  always_comb begin
+    set_bits_write = '0;
+    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+      set_bits_write |= check_select[slot] & {SQ_DEPTH{check_valid_q[slot]}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      if (set_bits_write[i]) begin
+        set_bits_q[i] <= (check_select[0][i] && check_valid_q[0] && rchk_sq_store_set_i[0]) ||
+            (check_select[1][i] && check_valid_q[1] && rchk_sq_store_set_i[1]);
+      end
+    end
   end
 
   // Update entry control

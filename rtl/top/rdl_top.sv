@@ -280,15 +280,23 @@ module rdl_top
   color_t [DISPATCH_WIDTH-1:0] top_sq_color;
   entry_color_t [PIPE_COUNT-1:0] lq_agu_color_ag;
   logic lq_agu_color_held_ag;
-  entry_color_t [RETIRE_WIDTH-1:0] sq_top_retire_color;
+  entry_color_t [RETIRE_WIDTH-1:0] sq_top_check_color;
+  logic sq_top_leave_valid;
+  sq_leave_train_t sq_top_leave_train;
   lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train;
   lq_collision_t lq_top_collision;
-  sq_ptr_t sq_lq_retire_ptr;
+  sq_ptr_t sq_lq_check_ptr;
 
   logic [STAGE_COUNT-1:0] sq_rchk_stage_valid;
   rchk_store_t [STAGE_COUNT-1:0] sq_rchk_stage;
   data_t [STAGE_COUNT-1:0] sq_rchk_stage_lanes;
-  logic [STAGE_COUNT-1:0] top_rchk_retire_valid;
+  logic [STAGE_COUNT-1:0] sq_rchk_check_valid;
+  logic sb_sq_atomic_check_valid;
+  atomic_check_t sb_sq_atomic_check;
+  // verilator lint_off UNUSEDSIGNAL
+  // The store buffer does not perform atomics yet, so nothing waits on the atomic check.
+  logic sq_sb_atomic_check_ready;
+  // verilator lint_on UNUSEDSIGNAL
   rchk_load_t [LQ_DEPTH-1:0] lq_rchk_load;
   data_t [LQ_DEPTH-1:0] lq_rchk_load_lanes;
   byte_mask_t [LQ_DEPTH-1:0] rchk_lq_set;
@@ -296,7 +304,10 @@ module rdl_top
   rchk_setter_t [LQ_DEPTH-1:0] rchk_lq_setter;
   color_t [LQ_DEPTH-1:0] top_lq_setter_color;
   logic [STAGE_COUNT-1:0] rchk_mdp_store_set;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the younger store's index is compared, to choose the setter color.
   mdp_index_t [STAGE_COUNT-1:0] rchk_mdp_store_index;
+  // verilator lint_on UNUSEDSIGNAL
   rchk_line_event_t dc_rchk_line_event;
   logic [LQ_DEPTH-1:0] rchk_lq_mark;
   logic [PIPE_COUNT-1:0][MARK_STAGE_COUNT-1:0] agu_rchk_line_valid;
@@ -456,19 +467,20 @@ module rdl_top
     end
   end
 
-  // Check the retiring stores, which are always the oldest uncommitted ones
-  assign top_rchk_retire_valid = {&top_sq_retire_valid, |top_sq_retire_valid};
-
-  // Blame the younger retiring store when its index matches the setter. Two stores with one
+  // Blame the younger checked store when its index matches the setter. Two stores with one
   // index share a table entry, so either dispatch color serves.
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-      top_lq_setter_color[entry] = sq_top_retire_color[0].color;
+      top_lq_setter_color[entry] = sq_top_check_color[0].color;
       if (rchk_mdp_store_set[1] && (rchk_lq_setter[entry].mdp_index == rchk_mdp_store_index[1])) begin
-        top_lq_setter_color[entry] = sq_top_retire_color[1].color;
+        top_lq_setter_color[entry] = sq_top_check_color[1].color;
       end
     end
   end
+
+  // Keep the atomic check port idle until the store buffer performs atomics
+  assign sb_sq_atomic_check_valid = 1'b0;
+  assign sb_sq_atomic_check = '0;
 
   // Report lines the MSHRs evict, once the cache has read the victim tag
   set_index_t evict_set_q;
@@ -562,7 +574,7 @@ module rdl_top
       .sq_rchk_stage_valid_i(sq_rchk_stage_valid),
       .sq_rchk_stage_i(sq_rchk_stage),
       .sq_rchk_stage_lanes_i(sq_rchk_stage_lanes),
-      .top_rchk_retire_valid_i(top_rchk_retire_valid),
+      .sq_rchk_check_valid_i(sq_rchk_check_valid),
       .lq_rchk_load_i(lq_rchk_load),
       .lq_rchk_load_lanes_i(lq_rchk_load_lanes),
       .rchk_lq_set_o(rchk_lq_set),
@@ -586,11 +598,9 @@ module rdl_top
       .clk_i,
       .rst_ni,
       .top_lq_retire_valid_i(top_lq_retire_valid),
-      .top_sq_retire_valid_i(top_sq_retire_valid),
       .lq_top_retire_train_i(lq_top_retire_train),
-      .sq_top_retire_color_i(sq_top_retire_color),
-      .rchk_mdp_store_set_i(rchk_mdp_store_set),
-      .rchk_mdp_store_index_i(rchk_mdp_store_index),
+      .sq_top_leave_valid_i(sq_top_leave_valid),
+      .sq_top_leave_train_i(sq_top_leave_train),
       .lq_top_collision_i(lq_top_collision),
       .top_flush_valid_i(flush_valid_q),
       .csr_mdp_mode_i(csr_mdp_mode),
@@ -766,7 +776,7 @@ module rdl_top
       .lq_agu_color_held_ag_o(lq_agu_color_held_ag),
       .sq_lq_oldest_unknown_valid_i(sq_lq_oldest_unknown_valid),
       .sq_lq_oldest_unknown_i(sq_lq_oldest_unknown),
-      .sq_lq_retire_ptr_i(sq_lq_retire_ptr),
+      .sq_lq_check_ptr_i(sq_lq_check_ptr),
       .sq_lq_data_valid_i(sq_lq_data_valid),
       .sq_lq_head_i(sq_lq_head),
       .sb_lq_valid_i(sb_lq_valid),
@@ -809,7 +819,7 @@ module rdl_top
       .top_sq_color_valid_i(top_sq_color_valid),
       .top_sq_color_index_i(top_sq_color_index),
       .top_sq_color_i(top_sq_color),
-      .sq_top_retire_color_o(sq_top_retire_color),
+      .sq_top_check_color_o(sq_top_check_color),
       .top_sq_data_valid_i(data_valid_q),
       .top_sq_data_i(data_q),
       .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb),
@@ -821,17 +831,24 @@ module rdl_top
       .sq_lq_oldest_unknown_o(sq_lq_oldest_unknown),
       .sq_lq_data_valid_o(sq_lq_data_valid),
       .sq_lq_head_o(sq_lq_head),
-      .sq_lq_retire_ptr_o(sq_lq_retire_ptr),
+      .sq_lq_check_ptr_o(sq_lq_check_ptr),
       .sq_rchk_stage_valid_o(sq_rchk_stage_valid),
       .sq_rchk_stage_o(sq_rchk_stage),
       .sq_rchk_stage_lanes_o(sq_rchk_stage_lanes),
+      .sq_rchk_check_valid_o(sq_rchk_check_valid),
+      .rchk_sq_store_set_i(rchk_mdp_store_set),
+      .sb_sq_atomic_check_valid_i(sb_sq_atomic_check_valid),
+      .sb_sq_atomic_check_i(sb_sq_atomic_check),
+      .sq_sb_atomic_check_ready_o(sq_sb_atomic_check_ready),
       .top_sq_retire_valid_i(top_sq_retire_valid),
       .top_sq_retire_index_i(top_sq_retire_index),
       .top_sq_flush_valid_i(flush_valid_q),
       .top_sq_flush_index_i(flush_q.sq_index),
       .sq_sb_commit_valid_o(sq_sb_commit_valid),
       .sq_sb_commit_o(sq_sb_commit),
-      .sb_sq_commit_ready_i(sb_sq_commit_ready)
+      .sb_sq_commit_ready_i(sb_sq_commit_ready),
+      .sq_top_leave_valid_o(sq_top_leave_valid),
+      .sq_top_leave_train_o(sq_top_leave_train)
   );
 
   // Committed store buffer

@@ -4,17 +4,18 @@ module rdl_top_train
   import rdl_pkg::*;
   import rdl_lq_pkg::*;
   import rdl_mdp_pkg::*;
+  import rdl_rchk_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    // Retiring ops, slot 0 older
+    // Retiring loads, slot 0 older
     input logic [RETIRE_WIDTH-1:0] top_lq_retire_valid_i,
-    input logic [RETIRE_WIDTH-1:0] top_sq_retire_valid_i,
     input lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train_i,
-    input entry_color_t [RETIRE_WIDTH-1:0] sq_top_retire_color_i,
-    input logic [RETIRE_WIDTH-1:0] rchk_mdp_store_set_i,
-    input mdp_index_t [RETIRE_WIDTH-1:0] rchk_mdp_store_index_i,
+
+    // Checked store leaving for the store buffer
+    input logic sq_top_leave_valid_i,
+    input sq_leave_train_t sq_top_leave_train_i,
 
     // Replay named by the load queue
     input lq_collision_t lq_top_collision_i,
@@ -30,48 +31,43 @@ module rdl_top_train
     input logic mdp_top_collision_ready_i
 );
 
-  // Build a success update for each retire slot. An ordered load gets none, because it never
-  // tested its color and the global color would undo the raise of its last collision.
-  logic [RETIRE_WIDTH-1:0] success_wanted;
-  mdp_success_t [RETIRE_WIDTH-1:0] success;
+  // Build a success update for each retiring load and for the leaving store. An ordered load
+  // gets none, because it never tested its color and the global color would undo the raise of its
+  // last collision. A store is trained when it leaves, because its check may come after its retire.
+  localparam int unsigned UPDATE_COUNT = RETIRE_WIDTH + 1;
+
+  logic [UPDATE_COUNT-1:0] success_wanted;
+  mdp_success_t [UPDATE_COUNT-1:0] success;
 
   always_comb begin
-    int unsigned store_slot;
-    store_slot = 0;
     for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
-      success_wanted[slot] = 1'b0;
-      success[slot] = '0;
-      if (top_lq_retire_valid_i[slot]) begin
-        success[slot] = '{
-            mdp_index: lq_top_retire_train_i[slot].mdp_index,
-            store: 1'b0,
-            new_color: lq_top_retire_train_i[slot].issue_color,
-            dispatch_color: lq_top_retire_train_i[slot].dispatch_color.color
-        };
-        success_wanted[slot] = !lq_top_retire_train_i[slot].ordered &&
-            (!lq_top_retire_train_i[slot].dispatch_color.valid ||
-            (lq_top_retire_train_i[slot].issue_color !=
-             lq_top_retire_train_i[slot].dispatch_color.color));
-      end else if (top_sq_retire_valid_i[slot]) begin
-        success[slot] = '{
-            mdp_index: rchk_mdp_store_index_i[store_slot],
-            store: 1'b1,
-            new_color: mdp_top_global_color_i,
-            dispatch_color: sq_top_retire_color_i[store_slot].color
-        };
-        success_wanted[slot] = !rchk_mdp_store_set_i[store_slot] &&
-            (csr_mdp_mode_i != MDP_AGGRESSIVE) && (!sq_top_retire_color_i[store_slot].valid ||
-            (mdp_top_global_color_i != sq_top_retire_color_i[store_slot].color));
-        store_slot++;
-      end
+      success[slot] = '{
+          mdp_index: lq_top_retire_train_i[slot].mdp_index,
+          store: 1'b0,
+          new_color: lq_top_retire_train_i[slot].issue_color,
+          dispatch_color: lq_top_retire_train_i[slot].dispatch_color.color
+      };
+      success_wanted[slot] = top_lq_retire_valid_i[slot] && !lq_top_retire_train_i[slot].ordered &&
+          (!lq_top_retire_train_i[slot].dispatch_color.valid ||
+          (lq_top_retire_train_i[slot].issue_color !=
+           lq_top_retire_train_i[slot].dispatch_color.color));
     end
+    success[RETIRE_WIDTH] = '{
+        mdp_index: sq_top_leave_train_i.mdp_index,
+        store: 1'b1,
+        new_color: mdp_top_global_color_i,
+        dispatch_color: sq_top_leave_train_i.dispatch_color.color
+    };
+    success_wanted[RETIRE_WIDTH] = sq_top_leave_valid_i && !sq_top_leave_train_i.set_bits &&
+        (csr_mdp_mode_i != MDP_AGGRESSIVE) && (!sq_top_leave_train_i.dispatch_color.valid ||
+        (mdp_top_global_color_i != sq_top_leave_train_i.dispatch_color.color));
   end
 
-  // Send the oldest success update that changes the table
+  // Send the first success update that changes the table
   always_comb begin
     top_mdp_success_valid_o = 1'b0;
     top_mdp_success_o = success[0];
-    for (int slot = RETIRE_WIDTH - 1; slot >= 0; slot--) begin
+    for (int slot = UPDATE_COUNT - 1; slot >= 0; slot--) begin
       if (success_wanted[slot]) begin
         top_mdp_success_valid_o = 1'b1;
         top_mdp_success_o = success[slot];

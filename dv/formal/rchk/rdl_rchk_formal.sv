@@ -1,4 +1,4 @@
-// Retire check proof harness
+// Store check proof harness
 
 module rdl_rchk_formal
   import rdl_pkg::*;
@@ -9,7 +9,7 @@ module rdl_rchk_formal
     input logic [STAGE_COUNT-1:0] sq_rchk_stage_valid_i,
     input rchk_store_t [STAGE_COUNT-1:0] sq_rchk_stage_i,
     input logic [STAGE_COUNT-1:0][DW_BYTES-1:0][1:0] sq_rchk_stage_lanes_i,
-    input logic [STAGE_COUNT-1:0] top_rchk_retire_valid_i,
+    input logic [STAGE_COUNT-1:0] sq_rchk_check_valid_i,
     input rchk_load_t [3:0] lq_rchk_load_i,
     input logic [3:0][DW_BYTES-1:0][1:0] lq_rchk_load_lanes_i,
     input rchk_line_event_t dc_rchk_line_event_i,
@@ -41,7 +41,7 @@ module rdl_rchk_formal
       .sq_rchk_stage_valid_i(sq_rchk_stage_valid_i),
       .sq_rchk_stage_i(sq_rchk_stage_i),
       .sq_rchk_stage_lanes_i(sq_rchk_stage_lanes_i),
-      .top_rchk_retire_valid_i(top_rchk_retire_valid_i),
+      .sq_rchk_check_valid_i(sq_rchk_check_valid_i),
       .lq_rchk_load_i(lq_rchk_load_i),
       .lq_rchk_load_lanes_i(lq_rchk_load_lanes_i),
       .rchk_lq_set_o(rchk_lq_set_o),
@@ -99,17 +99,18 @@ module rdl_rchk_formal
     end
   end
 
-  // Retire only staged stores, in order
+  // Check only staged stores, in order, the younger one in slot 1
   always_comb begin
-    assume (!top_rchk_retire_valid_i[1] || top_rchk_retire_valid_i[0]);
-    assume (!top_rchk_retire_valid_i[0] || ref_valid_q[0]);
-    assume (!top_rchk_retire_valid_i[1] || ref_valid_q[1]);
+    assume (!sq_rchk_check_valid_i[1] || sq_rchk_check_valid_i[0]);
+    assume (!sq_rchk_check_valid_i[0] || ref_valid_q[0]);
+    assume (!sq_rchk_check_valid_i[1] || ref_valid_q[1]);
+    assume (!ref_valid_q[1] || sq_ptr_older(ref_older_q.sq_ptr, ref_younger_q.sq_ptr));
   end
 
   // Store writes this load byte
-  function automatic logic writes_byte(logic retiring, rchk_store_t store, rchk_load_t load,
+  function automatic logic writes_byte(logic checked, rchk_store_t store, rchk_load_t load,
                                        int unsigned lane);
-    if (!retiring || !load.performed) begin
+    if (!checked || !load.performed) begin
       return 1'b0;
     end
     if (!sq_ptr_older(store.sq_ptr, load.sq_boundary)) begin
@@ -118,7 +119,7 @@ module rdl_rchk_formal
     return (store.dw_addr == load.dw_addr) && store.byte_mask[lane] && load.byte_mask[lane];
   endfunction
 
-  // Expected result, from the youngest retiring store that writes each byte
+  // Expected result, from the youngest checked store that writes each byte
   byte_mask_t [ENTRIES-1:0] ref_set;
   byte_mask_t [ENTRIES-1:0] ref_clear;
   logic [ENTRIES-1:0] ref_older_sets;
@@ -132,7 +133,7 @@ module rdl_rchk_formal
       ref_older_sets[e] = 1'b0;
       ref_younger_sets[e] = 1'b0;
       for (int b = 0; b < DW_BYTES; b++) begin
-        if (writes_byte(top_rchk_retire_valid_i[1], ref_younger_q, lq_rchk_load_i[e], b)) begin
+        if (writes_byte(sq_rchk_check_valid_i[1], ref_younger_q, lq_rchk_load_i[e], b)) begin
           if (ref_younger_lanes_q[b] == lq_rchk_load_lanes_i[e][b]) begin
             ref_clear[e][b] = 1'b1;
           end else begin
@@ -140,7 +141,7 @@ module rdl_rchk_formal
             ref_younger_sets[e] = 1'b1;
           end
         end else if (writes_byte(
-                top_rchk_retire_valid_i[0], ref_older_q, lq_rchk_load_i[e], b
+                sq_rchk_check_valid_i[0], ref_older_q, lq_rchk_load_i[e], b
             )) begin
           if (ref_older_lanes_q[b] == lq_rchk_load_lanes_i[e][b]) begin
             ref_clear[e][b] = 1'b1;
@@ -151,9 +152,9 @@ module rdl_rchk_formal
         end
       end
       ref_untouched[e] = !lq_rchk_load_i[e].performed ||
-          ((!top_rchk_retire_valid_i[0] ||
+          ((!sq_rchk_check_valid_i[0] ||
             !sq_ptr_older(ref_older_q.sq_ptr, lq_rchk_load_i[e].sq_boundary)) &&
-          (!top_rchk_retire_valid_i[1] ||
+          (!sq_rchk_check_valid_i[1] ||
            !sq_ptr_older(ref_younger_q.sq_ptr, lq_rchk_load_i[e].sq_boundary)));
     end
   end
@@ -177,7 +178,54 @@ module rdl_rchk_formal
     end
   end
 
-  // Check result per retiring store
+  // Loads older than both checked stores are untouched, and a load between them takes the older
+  // store's result alone, even on bytes that the younger store also writes
+  logic [ENTRIES-1:0] ref_before;
+  logic [ENTRIES-1:0] ref_between;
+  byte_mask_t [ENTRIES-1:0] ref_older_set;
+  byte_mask_t [ENTRIES-1:0] ref_older_clear;
+  byte_mask_t [ENTRIES-1:0] ref_younger_touch;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      ref_before[e] = sq_rchk_check_valid_i[0] &&
+          !sq_ptr_older(ref_older_q.sq_ptr, lq_rchk_load_i[e].sq_boundary) &&
+          (!sq_rchk_check_valid_i[1] ||
+           !sq_ptr_older(ref_younger_q.sq_ptr, lq_rchk_load_i[e].sq_boundary));
+      ref_between[e] = sq_rchk_check_valid_i[1] &&
+          sq_ptr_older(ref_older_q.sq_ptr, lq_rchk_load_i[e].sq_boundary) &&
+          !sq_ptr_older(ref_younger_q.sq_ptr, lq_rchk_load_i[e].sq_boundary);
+      for (int b = 0; b < DW_BYTES; b++) begin
+        ref_older_set[e][b] = writes_byte(1'b1, ref_older_q, lq_rchk_load_i[e], b) &&
+            (ref_older_lanes_q[b] != lq_rchk_load_lanes_i[e][b]);
+        ref_older_clear[e][b] = writes_byte(1'b1, ref_older_q, lq_rchk_load_i[e], b) &&
+            (ref_older_lanes_q[b] == lq_rchk_load_lanes_i[e][b]);
+        ref_younger_touch[e][b] = lq_rchk_load_i[e].performed &&
+            (ref_younger_q.dw_addr == lq_rchk_load_i[e].dw_addr) &&
+            ref_younger_q.byte_mask[b] && lq_rchk_load_i[e].byte_mask[b];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (ref_before[e]) begin
+        assert (rchk_lq_set_o[e] == '0);
+        assert (rchk_lq_clear_o[e] == '0);
+        assert (!rchk_lq_setter_o[e].valid);
+      end
+      if (ref_between[e]) begin
+        assert (rchk_lq_set_o[e] == ref_older_set[e]);
+        assert (rchk_lq_clear_o[e] == ref_older_clear[e]);
+        assert (rchk_lq_setter_o[e].valid == (ref_older_set[e] != '0));
+        if (ref_older_set[e] != '0) begin
+          assert (rchk_lq_setter_o[e].mdp_index == ref_older_q.mdp_index);
+        end
+      end
+    end
+  end
+
+  // Check result per checked store
   always_comb begin
     assert (rchk_mdp_store_set_o[0] == (|ref_older_sets));
     assert (rchk_mdp_store_set_o[1] == (|ref_younger_sets));
@@ -211,11 +259,16 @@ module rdl_rchk_formal
     end
   end
 
-  // Reach both outcomes of a paired retire, and a mark
+  // Reach both outcomes of a paired check, a mark, and loads older than the checked stores
   always_comb begin
-    cover (top_rchk_retire_valid_i == 2'b11 && (ref_set[0] != '0) && (ref_clear[0] != '0));
+    cover (sq_rchk_check_valid_i == 2'b11 && (ref_set[0] != '0) && (ref_clear[0] != '0));
     cover (ref_younger_sets[1] && ref_older_sets[1]);
     cover (rchk_lq_mark_o[2] && rchk_agu_line_mark_o[1][MARK_WB]);
+    cover (ref_before[0] && lq_rchk_load_i[0].performed &&
+        ((lq_rchk_load_i[0].byte_mask & ref_older_q.byte_mask) != '0) &&
+        (lq_rchk_load_i[0].dw_addr == ref_older_q.dw_addr));
+    cover (ref_between[1] && ((ref_older_set[1] & ref_younger_touch[1]) != '0));
+    cover (ref_between[3] && ((ref_older_clear[3] & ref_younger_touch[3]) != '0));
   end
 
 endmodule

@@ -25,7 +25,10 @@ module rdl_sq_formal
     input sq_ptr_t [RETIRE_WIDTH-1:0] top_sq_retire_index_i,
     input logic top_sq_flush_valid_i,
     input sq_ptr_t top_sq_flush_index_i,
-    input logic sb_sq_commit_ready_i
+    input logic sb_sq_commit_ready_i,
+    input logic [RETIRE_WIDTH-1:0] rchk_sq_store_set_i,
+    input logic sb_sq_atomic_check_valid_i,
+    input atomic_check_t sb_sq_atomic_check_i
 );
 
   // Pointers are plain counters modulo two laps when the depth is a power of two
@@ -54,18 +57,22 @@ module rdl_sq_formal
   sq_info_t [PIPE_COUNT-1:0] sq_agu_info_ag_o;
   logic sq_agu_issue_valid_ag_o;
   sq_issue_t sq_agu_issue_ag_o;
-  entry_color_t [RETIRE_WIDTH-1:0] sq_top_retire_color_o;
+  entry_color_t [RETIRE_WIDTH-1:0] sq_top_check_color_o;
   fwd_resp_t [PIPE_COUNT-1:0] sq_agu_fwd_data_o;
   logic sq_lq_oldest_unknown_valid_o;
   sq_ptr_t sq_lq_oldest_unknown_o;
   logic [SQ_DEPTH-1:0] sq_lq_data_valid_o;
   sq_ptr_t sq_lq_head_o;
-  sq_ptr_t sq_lq_retire_ptr_o;
+  sq_ptr_t sq_lq_check_ptr_o;
   logic [RETIRE_WIDTH-1:0] sq_rchk_stage_valid_o;
   rchk_store_t [RETIRE_WIDTH-1:0] sq_rchk_stage_o;
   data_t [RETIRE_WIDTH-1:0] sq_rchk_stage_lanes_o;
+  logic [RETIRE_WIDTH-1:0] sq_rchk_check_valid_o;
+  logic sq_sb_atomic_check_ready_o;
   logic sq_sb_commit_valid_o;
   sb_commit_t sq_sb_commit_o;
+  logic sq_top_leave_valid_o;
+  sq_leave_train_t sq_top_leave_train_o;
 
   rdl_sq u_dut (
       .clk_i(clk_i),
@@ -84,7 +91,7 @@ module rdl_sq_formal
       .top_sq_color_valid_i(top_sq_color_valid_i),
       .top_sq_color_index_i(top_sq_color_index_i),
       .top_sq_color_i(top_sq_color_i),
-      .sq_top_retire_color_o(sq_top_retire_color_o),
+      .sq_top_check_color_o(sq_top_check_color_o),
       .top_sq_data_valid_i(top_sq_data_valid_i),
       .top_sq_data_i(top_sq_data_i),
       .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb_i),
@@ -96,17 +103,24 @@ module rdl_sq_formal
       .sq_lq_oldest_unknown_o(sq_lq_oldest_unknown_o),
       .sq_lq_data_valid_o(sq_lq_data_valid_o),
       .sq_lq_head_o(sq_lq_head_o),
-      .sq_lq_retire_ptr_o(sq_lq_retire_ptr_o),
+      .sq_lq_check_ptr_o(sq_lq_check_ptr_o),
       .sq_rchk_stage_valid_o(sq_rchk_stage_valid_o),
       .sq_rchk_stage_o(sq_rchk_stage_o),
       .sq_rchk_stage_lanes_o(sq_rchk_stage_lanes_o),
+      .sq_rchk_check_valid_o(sq_rchk_check_valid_o),
+      .rchk_sq_store_set_i(rchk_sq_store_set_i),
+      .sb_sq_atomic_check_valid_i(sb_sq_atomic_check_valid_i),
+      .sb_sq_atomic_check_i(sb_sq_atomic_check_i),
+      .sq_sb_atomic_check_ready_o(sq_sb_atomic_check_ready_o),
       .top_sq_retire_valid_i(top_sq_retire_valid_i),
       .top_sq_retire_index_i(top_sq_retire_index_i),
       .top_sq_flush_valid_i(top_sq_flush_valid_i),
       .top_sq_flush_index_i(top_sq_flush_index_i),
       .sq_sb_commit_valid_o(sq_sb_commit_valid_o),
       .sq_sb_commit_o(sq_sb_commit_o),
-      .sb_sq_commit_ready_i(sb_sq_commit_ready_i)
+      .sb_sq_commit_ready_i(sb_sq_commit_ready_i),
+      .sq_top_leave_valid_o(sq_top_leave_valid_o),
+      .sq_top_leave_train_o(sq_top_leave_train_o)
   );
 
   // Hold reset in the first cycle
@@ -301,6 +315,63 @@ module rdl_sq_formal
     end
   end
 
+  // Stage the two oldest unchecked stores that hold address and data
+  count_ptr_t ref_stage_q;
+  count_ptr_t ref_check_q;
+  logic [RETIRE_WIDTH-1:0] ref_check_valid_q;
+  logic [RETIRE_WIDTH-1:0] stage_ready;
+  logic [RETIRE_WIDTH-1:0] stage_expect;
+  count_ptr_t live_span;
+  logic stage_flushed;
+
+  always_comb begin
+    live_span = (top_sq_flush_valid_i ? count_ptr_t'(top_sq_flush_index_i) : ref_tail_q) - ref_head_q;
+    for (int k = 0; k < RETIRE_WIDTH; k++) begin
+      count_ptr_t pointer;
+      logic [SQ_INDEX_WIDTH-1:0] entry;
+      pointer = ref_stage_q + count_ptr_t'(k);
+      entry = pointer[SQ_INDEX_WIDTH-1:0];
+      stage_ready[k] = ((pointer - ref_head_q) < live_span) && known[entry] &&
+          (ref_data_valid_q[entry] || data_hit[entry]);
+    end
+    stage_expect = {stage_ready[0] && stage_ready[1], stage_ready[0]};
+    stage_flushed = top_sq_flush_valid_i &&
+        ((count_ptr_t'(top_sq_flush_index_i) - ref_head_q) < (ref_stage_q - ref_head_q));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_stage_q <= '0;
+      ref_check_q <= '0;
+      ref_check_valid_q <= '0;
+    end else begin
+      ref_stage_q <= stage_flushed ? count_ptr_t'(top_sq_flush_index_i) :
+          ref_stage_q + count_ptr_t'(stage_expect[0]) + count_ptr_t'(stage_expect[1]);
+      ref_check_q <= stage_flushed ? count_ptr_t'(top_sq_flush_index_i) : ref_stage_q;
+      ref_check_valid_q <= stage_expect;
+    end
+  end
+
+  // Stores only, so the atomic check port is never ready
+  always_comb begin
+    if (rst_ni) begin
+      assume (top_sq_alloc_info_i[0].opcode.op == MEM_STORE);
+      assume (top_sq_alloc_info_i[1].opcode.op == MEM_STORE);
+      assert (!sq_sb_atomic_check_ready_o);
+      assert (sq_rchk_stage_valid_o == stage_expect);
+      assert (sq_rchk_check_valid_o == ref_check_valid_q);
+      assert (count_ptr_t'(sq_lq_check_ptr_o) == ref_check_q);
+      assert (count_ptr_t'(u_dut.stage_ptr_q) == ref_stage_q);
+      assert ((ref_check_q - ref_head_q) <= (ref_stage_q - ref_head_q));
+      assert ((ref_stage_q - ref_head_q) <= occupancy);
+      for (int k = 0; k < RETIRE_WIDTH; k++) begin
+        if (stage_expect[k]) begin
+          assert (count_ptr_t'(sq_rchk_stage_o[k].sq_ptr) == ref_stage_q + count_ptr_t'(k));
+        end
+      end
+    end
+  end
+
   // Advance the reference queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -395,7 +466,6 @@ module rdl_sq_formal
       assert (count_ptr_t'(u_dut.tail) == ref_tail_q);
       assert (count_ptr_t'(sq_top_tail_o) == ref_tail_q);
       assert (count_ptr_t'(sq_lq_head_o) == ref_head_q);
-      assert (count_ptr_t'(sq_lq_retire_ptr_o) == ref_retire_q);
       assert (occupancy <= count_ptr_t'(SQ_DEPTH));
       assert ((ref_retire_q - ref_head_q) <= occupancy);
       assert ({1'b0, sq_top_free_count_o} == {1'b0, count_ptr_t'(SQ_DEPTH)} - {1'b0, occupancy});
@@ -517,7 +587,8 @@ module rdl_sq_formal
 
   always_comb begin
     if (rst_ni) begin
-      assert (sq_sb_commit_valid_o == ((ref_retire_q != ref_head_q) && ref_data_valid_q[head_index]));
+      assert (sq_sb_commit_valid_o == ((ref_retire_q != ref_head_q) && ref_data_valid_q[head_index] &&
+              (ref_check_q != ref_head_q)));
       if (sq_sb_commit_valid_o) begin
         assert (sq_sb_commit_o.dw_addr == dw_addr_t'(ref_addr_q[head_index] >> DW_OFFSET_WIDTH));
         assert (sq_sb_commit_o.byte_mask == entry_bytes[head_index]);
@@ -539,6 +610,8 @@ module rdl_sq_formal
              (count_ptr_t'(agu_sq_fwd_tag_i[0].sq_boundary) == ref_tail_q) &&
              (fwd_expect[0].store == ref_head_q));
       cover (unknown_found && (unknown_index < head_index));
+      cover (stage_expect == 2'b11);
+      cover ((ref_retire_q != ref_head_q) && ref_data_valid_q[head_index] && (ref_check_q == ref_head_q));
     end
   end
 

@@ -42,7 +42,7 @@ module rdl_lq_tb;
   color_t mdp_lq_global_color;
   entry_color_t [PIPE_COUNT-1:0] lq_agu_color_ag;
   logic lq_agu_color_held_ag;
-  sq_ptr_t sq_lq_retire_ptr;
+  sq_ptr_t sq_lq_check_ptr;
   rdl_rchk_pkg::rchk_load_t [LQ_DEPTH-1:0] lq_rchk_load;
   data_t [LQ_DEPTH-1:0] lq_rchk_load_lanes;
   byte_mask_t [LQ_DEPTH-1:0] lq_rchk_exception;
@@ -82,7 +82,7 @@ module rdl_lq_tb;
       .lq_agu_color_held_ag_o(lq_agu_color_held_ag),
       .sq_lq_oldest_unknown_valid_i(sq_lq_oldest_unknown_valid),
       .sq_lq_oldest_unknown_i(sq_lq_oldest_unknown),
-      .sq_lq_retire_ptr_i(sq_lq_retire_ptr),
+      .sq_lq_check_ptr_i(sq_lq_check_ptr),
       .sq_lq_data_valid_i(sq_lq_data_valid),
       .sq_lq_head_i(sq_lq_head),
       .sb_lq_valid_i(sb_lq_valid),
@@ -231,7 +231,7 @@ module rdl_lq_tb;
     sq_lq_head = seq_to_sq_ptr(levels.sq_head_seq);
     sb_lq_valid = levels.sb_valid;
     mshr_lq_busy = levels.mshr_busy;
-    sq_lq_retire_ptr = seq_to_sq_ptr(levels.retire_seq);
+    sq_lq_check_ptr = seq_to_sq_ptr(levels.retire_seq);
     mdp_lq_color_enable = levels.color_enable;
     mdp_lq_global_color = color_t'(levels.global_color);
     rchk_lq_replay = levels.replay;
@@ -244,13 +244,10 @@ module rdl_lq_tb;
     if (model.occupancy() > 0) begin
       head_limit = min_seq(head_limit, model.entries[model.head_seq].boundary_seq);
     end
-    // Retire stores between the SQ head and tail; only committed stores leave the head, and no
-    // store younger than the oldest live load retires before it
+    // Check stores between the SQ head and tail, ahead of the loads; only checked stores leave
+    // the head, and no store younger than the oldest live load leaves before it retires
     if (chance(50)) begin
       levels.retire_seq = min_seq(sq_tail_seq, levels.retire_seq + longint'($urandom_range(2)));
-      if (model.occupancy() > 0) begin
-        levels.retire_seq = min_seq(levels.retire_seq, model.entries[model.head_seq].boundary_seq);
-      end
     end
     levels.retire_seq = max_seq(levels.retire_seq, levels.sq_head_seq);
     head_limit = min_seq(head_limit, levels.retire_seq);

@@ -46,7 +46,7 @@ module tb_rdl_rchk;
   logic [STAGE_COUNT-1:0] sq_rchk_stage_valid_i;
   rchk_store_t [STAGE_COUNT-1:0] sq_rchk_stage_i;
   lanes_t [STAGE_COUNT-1:0] sq_rchk_stage_lanes_i;
-  logic [STAGE_COUNT-1:0] top_rchk_retire_valid_i;
+  logic [STAGE_COUNT-1:0] sq_rchk_check_valid_i;
   rchk_load_t [ENTRIES-1:0] lq_rchk_load_i;
   lanes_t [ENTRIES-1:0] lq_rchk_load_lanes_i;
   byte_mask_t [ENTRIES-1:0] rchk_lq_set_o;
@@ -73,7 +73,7 @@ module tb_rdl_rchk;
       .sq_rchk_stage_valid_i(sq_rchk_stage_valid_i),
       .sq_rchk_stage_i(sq_rchk_stage_i),
       .sq_rchk_stage_lanes_i(sq_rchk_stage_lanes_i),
-      .top_rchk_retire_valid_i(top_rchk_retire_valid_i),
+      .sq_rchk_check_valid_i(sq_rchk_check_valid_i),
       .lq_rchk_load_i(lq_rchk_load_i),
       .lq_rchk_load_lanes_i(lq_rchk_load_lanes_i),
       .rchk_lq_set_o(rchk_lq_set_o),
@@ -360,9 +360,9 @@ module tb_rdl_rchk;
       if (step_retire > staged.size()) begin
         $fatal(1, "testbench retires %0d stores with %0d staged", step_retire, staged.size());
       end
-      top_rchk_retire_valid_i = '0;
+      sq_rchk_check_valid_i = '0;
       for (int k = 0; k < step_retire; k++) begin
-        top_rchk_retire_valid_i[k] = 1'b1;
+        sq_rchk_check_valid_i[k] = 1'b1;
       end
       drive_loads();
       compute_expect(step_retire);
@@ -400,7 +400,7 @@ module tb_rdl_rchk;
     sq_rchk_stage_valid_i = '0;
     sq_rchk_stage_i = '0;
     sq_rchk_stage_lanes_i = '0;
-    top_rchk_retire_valid_i = '0;
+    sq_rchk_check_valid_i = '0;
     clear_pipe_lines();
     pending.delete();
     staged.delete();
@@ -688,7 +688,7 @@ module tb_rdl_rchk;
         count_clear += (rchk_lq_clear_o[e] != '0) ? 1 : 0;
         count_mark += rchk_lq_mark_o[e] ? 1 : 0;
       end
-      count_pair += (top_rchk_retire_valid_i == 2'b11) ? 1 : 0;
+      count_pair += (sq_rchk_check_valid_i == 2'b11) ? 1 : 0;
     end
   end
 

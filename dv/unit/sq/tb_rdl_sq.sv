@@ -47,6 +47,8 @@ module tb_rdl_sq;
   int unsigned fwd_percent;
   int unsigned park_percent;
   bit full_empty_phases;
+  int unsigned atomic_percent;
+  int unsigned atomic_check_percent;
 
   // Design ports
   logic clk_i;
@@ -83,11 +85,18 @@ module tb_rdl_sq;
   logic [DISPATCH_WIDTH-1:0] top_sq_color_valid_i;
   sq_ptr_t [DISPATCH_WIDTH-1:0] top_sq_color_index_i;
   color_t [DISPATCH_WIDTH-1:0] top_sq_color_i;
-  entry_color_t [RETIRE_WIDTH-1:0] sq_top_retire_color_o;
-  sq_ptr_t sq_lq_retire_ptr_o;
+  entry_color_t [RETIRE_WIDTH-1:0] sq_top_check_color_o;
+  sq_ptr_t sq_lq_check_ptr_o;
   logic [RETIRE_WIDTH-1:0] sq_rchk_stage_valid_o;
   rdl_rchk_pkg::rchk_store_t [RETIRE_WIDTH-1:0] sq_rchk_stage_o;
   data_t [RETIRE_WIDTH-1:0] sq_rchk_stage_lanes_o;
+  logic [RETIRE_WIDTH-1:0] sq_rchk_check_valid_o;
+  logic [RETIRE_WIDTH-1:0] rchk_sq_store_set_i;
+  logic sb_sq_atomic_check_valid_i;
+  atomic_check_t sb_sq_atomic_check_i;
+  logic sq_sb_atomic_check_ready_o;
+  logic sq_top_leave_valid_o;
+  rdl_rchk_pkg::sq_leave_train_t sq_top_leave_train_o;
 
   rdl_sq u_dut (
       .clk_i(clk_i),
@@ -106,7 +115,7 @@ module tb_rdl_sq;
       .top_sq_color_valid_i(top_sq_color_valid_i),
       .top_sq_color_index_i(top_sq_color_index_i),
       .top_sq_color_i(top_sq_color_i),
-      .sq_top_retire_color_o(sq_top_retire_color_o),
+      .sq_top_check_color_o(sq_top_check_color_o),
       .top_sq_data_valid_i(top_sq_data_valid_i),
       .top_sq_data_i(top_sq_data_i),
       .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb_i),
@@ -118,17 +127,24 @@ module tb_rdl_sq;
       .sq_lq_oldest_unknown_o(sq_lq_oldest_unknown_o),
       .sq_lq_data_valid_o(sq_lq_data_valid_o),
       .sq_lq_head_o(sq_lq_head_o),
-      .sq_lq_retire_ptr_o(sq_lq_retire_ptr_o),
+      .sq_lq_check_ptr_o(sq_lq_check_ptr_o),
       .sq_rchk_stage_valid_o(sq_rchk_stage_valid_o),
       .sq_rchk_stage_o(sq_rchk_stage_o),
       .sq_rchk_stage_lanes_o(sq_rchk_stage_lanes_o),
+      .sq_rchk_check_valid_o(sq_rchk_check_valid_o),
+      .rchk_sq_store_set_i(rchk_sq_store_set_i),
+      .sb_sq_atomic_check_valid_i(sb_sq_atomic_check_valid_i),
+      .sb_sq_atomic_check_i(sb_sq_atomic_check_i),
+      .sq_sb_atomic_check_ready_o(sq_sb_atomic_check_ready_o),
       .top_sq_retire_valid_i(top_sq_retire_valid_i),
       .top_sq_retire_index_i(top_sq_retire_index_i),
       .top_sq_flush_valid_i(top_sq_flush_valid_i),
       .top_sq_flush_index_i(top_sq_flush_index_i),
       .sq_sb_commit_valid_o(sq_sb_commit_valid_o),
       .sq_sb_commit_o(sq_sb_commit_o),
-      .sb_sq_commit_ready_i(sb_sq_commit_ready_i)
+      .sb_sq_commit_ready_i(sb_sq_commit_ready_i),
+      .sq_top_leave_valid_o(sq_top_leave_valid_o),
+      .sq_top_leave_train_o(sq_top_leave_train_o)
   );
 
   // Reference model of the queue, entries named by an unbounded sequence number
@@ -142,7 +158,20 @@ module tb_rdl_sq;
   logic m_has_data[SQ_DEPTH];
   data_t m_data[SQ_DEPTH];
   int m_alloc_cycle[SQ_DEPTH];
+  int m_known_cycle[SQ_DEPTH];
+  logic m_set_bits[SQ_DEPTH];
   entry_color_t m_color[SQ_DEPTH];
+  int stage_seq;
+  int check_seq;
+  logic [RETIRE_WIDTH-1:0] m_check_valid;
+  int n_checks;
+  int n_check_pairs;
+  int n_check_late;
+  int n_check_empty;
+  int n_atomic_checks;
+  int n_atomic_leaves;
+  int n_leave_train;
+  int n_commit_held;
   int n_stage_checked;
   int n_stage_alloc;
   int n_stage_addr;
@@ -207,6 +236,9 @@ module tb_rdl_sq;
   task automatic model_reset();
     ring.reset();
     retire_seq = 0;
+    stage_seq = 0;
+    check_seq = 0;
+    m_check_valid = '0;
     pipe_ops.delete();
     fwd_pending = '0;
     for (int i = 0; i < SQ_DEPTH; i++) begin
@@ -237,6 +269,9 @@ module tb_rdl_sq;
     top_sq_color_valid_i = '0;
     top_sq_color_index_i = '0;
     top_sq_color_i = '0;
+    rchk_sq_store_set_i = '0;
+    sb_sq_atomic_check_valid_i = 1'b0;
+    sb_sq_atomic_check_i = '0;
   endtask
 
   // Random store address inside the pool, never crossing a doubleword
@@ -249,11 +284,25 @@ module tb_rdl_sq;
     return addr;
   endfunction
 
+  // Mostly stores, with LR, SC and AMO entries when the case asks for them
   function automatic sq_info_t random_info();
     sq_info_t info;
+    int unsigned pick;
     info = sq_info_t'({$urandom, $urandom});
     info.opcode.op = MEM_STORE;
+    pick = $urandom_range(0, 99);
+    if (pick < atomic_percent) begin
+      info.opcode.op = (pick % 3 == 0) ? MEM_LR : ((pick % 3 == 1) ? MEM_SC : MEM_AMO);
+    end
     return info;
+  endfunction
+
+  function automatic bit is_atomic(int seq);
+    return m_info[slot_of(seq)].opcode.op inside {MEM_SC, MEM_AMO};
+  endfunction
+
+  function automatic bit is_empty_op(int seq);
+    return m_info[slot_of(seq)].opcode.op == MEM_LR;
   endfunction
 
   // Oldest entry in a state, or -1
@@ -268,7 +317,8 @@ module tb_rdl_sq;
 
   function automatic int oldest_unknown();
     for (int seq = ring.head_seq; seq < ring.tail_seq; seq++) begin
-      if (m_state[slot_of(seq)] inside {M_PENDING, M_PARKED, M_FLIGHT}) begin
+      if (m_state[slot_of(seq)] inside {M_PENDING, M_PARKED, M_FLIGHT} &&
+          m_info[slot_of(seq)].opcode.op == MEM_STORE) begin
         return seq;
       end
     end
@@ -334,22 +384,23 @@ module tb_rdl_sq;
     if (sq_lq_head_o !== ptr_of(ring.head_seq)) begin
       fail($sformatf("head %h expected %h", sq_lq_head_o, ptr_of(ring.head_seq)));
     end
-    if (sq_lq_retire_ptr_o !== ptr_of(retire_seq)) begin
-      fail($sformatf("retire pointer %h expected %h", sq_lq_retire_ptr_o, ptr_of(retire_seq)));
+    if (sq_lq_check_ptr_o !== ptr_of(check_seq)) begin
+      fail($sformatf("check pointer %h expected %h", sq_lq_check_ptr_o, ptr_of(check_seq)));
+    end
+    if (sq_rchk_check_valid_o !== m_check_valid) begin
+      fail($sformatf("check valid %b expected %b", sq_rchk_check_valid_o, m_check_valid));
     end
     for (int k = 0; k < RETIRE_WIDTH; k++) begin
-      if (retire_seq + k < ring.tail_seq && sq_top_retire_color_o[k] !== m_color[slot_of(
-              retire_seq+k
-          )]) begin
-        fail($sformatf(
-             "retire color %0d is %h expected %h",
-             k,
-             sq_top_retire_color_o[k],
-             m_color[slot_of(
-                 retire_seq+k
-             )]
-             ));
+      seq = check_seq + k;
+      if (m_check_valid[k] && seq >= ring.head_seq && seq < ring.tail_seq &&
+          sq_top_check_color_o[k] !== m_color[slot_of(seq)]) begin
+        fail($sformatf("check color %0d is %h expected %h", k, sq_top_check_color_o[k],
+                       m_color[slot_of(seq)]));
       end
+    end
+    if (sq_sb_atomic_check_ready_o !== (stage_seq < ring.head_seq)) begin
+      fail($sformatf("atomic check ready %b with stage %0d head %0d", sq_sb_atomic_check_ready_o,
+                     stage_seq, ring.head_seq));
     end
 
     data_expected = '0;
@@ -391,9 +442,11 @@ module tb_rdl_sq;
     end
 
     s = slot_of(ring.head_seq);
-    if (sq_sb_commit_valid_o !== (ring.head_seq < retire_seq && m_has_data[s])) begin
-      fail($sformatf("commit valid %b", sq_sb_commit_valid_o));
-    end else if (sq_sb_commit_valid_o) begin
+    if (sq_sb_commit_valid_o !== (ring.head_seq < retire_seq && m_has_data[s] &&
+                                  (ring.head_seq < check_seq || is_atomic(ring.head_seq)))) begin
+      fail($sformatf("commit valid %b with head %0d check %0d", sq_sb_commit_valid_o,
+                     ring.head_seq, check_seq));
+    end else if (sq_sb_commit_valid_o && m_info[s].opcode.op == MEM_STORE) begin
       mask  = entry_mask(ring.head_seq);
       lanes = m_data[s] << (8 * int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
       if (sq_sb_commit_o.dw_addr !== m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH]
@@ -471,9 +524,11 @@ module tb_rdl_sq;
     int boundary_seq[PIPE_COUNT];
     bit [PIPE_COUNT-1:0] fwd_now;
     bit full_phase;
-    logic [RETIRE_WIDTH-1:0] stage_valid;
-    rdl_rchk_pkg::rchk_store_t [RETIRE_WIDTH-1:0] stage;
-    data_t [RETIRE_WIDTH-1:0] stage_lanes;
+    logic [RETIRE_WIDTH-1:0] want_stage;
+    int live_limit;
+    bit atomic_fire;
+    bit stage_flushed;
+    int check_count;
 
     drive_idle();
     full_phase   = full_empty_phases && ((cycle / 400) % 2 == 0);
@@ -481,7 +536,7 @@ module tb_rdl_sq;
     // Pick the retire and flush of this cycle
     retire_limit = 0;
     for (seq = retire_seq; seq < ring.tail_seq && retire_limit < RETIRE_WIDTH; seq++) begin
-      if (m_state[slot_of(seq)] != M_KNOWN) break;
+      if (m_state[slot_of(seq)] != M_KNOWN && !is_atomic(seq) && !is_empty_op(seq)) break;
       retire_limit++;
     end
     retire_count = chance(retire_percent) ? rand_range(0, retire_limit) : 0;
@@ -610,6 +665,18 @@ module tb_rdl_sq;
       end
     end
 
+    // Atomic performed at the store buffer head, and check results
+    if (stage_seq < ring.head_seq && chance(atomic_check_percent)) begin
+      sb_sq_atomic_check_valid_i = 1'b1;
+      sb_sq_atomic_check_i.sq_index = ptr_of(stage_seq);
+      sb_sq_atomic_check_i.dw_addr = dw_pool[$urandom_range(0, DW_POOL_SIZE-1)];
+      sb_sq_atomic_check_i.byte_mask = chance(20) ? '0 : size_byte_mask(
+          mem_size_e'($urandom_range(2, 3)), DW_OFFSET_WIDTH'({$urandom_range(0, 1), 2'b00}));
+      sb_sq_atomic_check_i.lanes = {$urandom, $urandom};
+      sb_sq_atomic_check_i.mdp_index = mdp_index_t'($urandom);
+    end
+    rchk_sq_store_set_i = RETIRE_WIDTH'($urandom_range(0, 3));
+
     // Forwarding lookups and info reads
     for (int p = 0; p < PIPE_COUNT; p++) begin
       fwd_now[p] = chance(fwd_percent);
@@ -654,9 +721,38 @@ module tb_rdl_sq;
 
     #1;
     check_outputs();
-    stage_valid = sq_rchk_stage_valid_o;
-    stage = sq_rchk_stage_o;
-    stage_lanes = sq_rchk_stage_lanes_o;
+
+    // Stage the oldest unchecked stores that hold their address and data
+    live_limit = flush ? flush_seq : ring.tail_seq;
+    atomic_fire = sb_sq_atomic_check_valid_i && (stage_seq < ring.head_seq);
+    for (int k = 0; k < RETIRE_WIDTH; k++) begin
+      seq = stage_seq + k;
+      s = slot_of(seq);
+      want_stage[k] = (seq >= ring.head_seq) && (seq < live_limit) && (is_empty_op(seq) ||
+          (m_info[s].opcode.op == MEM_STORE && m_state[s] == M_KNOWN &&
+           m_known_cycle[s] <= cycle - 1 && (m_has_data[s] || data_seq == seq)));
+    end
+    want_stage[1] = want_stage[0] && want_stage[1];
+    want_stage[0] = want_stage[0] || atomic_fire;
+    check_stage(want_stage, atomic_fire, data_seq);
+
+    // Train on the store that leaves, with the check result it recorded
+    s = slot_of(ring.head_seq);
+    if (sq_top_leave_valid_o !== (sq_sb_commit_valid_o && ready &&
+                                  m_info[s].opcode.op == MEM_STORE)) begin
+      fail($sformatf("leave valid %b", sq_top_leave_valid_o));
+    end else if (sq_top_leave_valid_o) begin
+      n_leave_train++;
+      if (sq_top_leave_train_o.mdp_index !== m_info[s].mdp_index ||
+          sq_top_leave_train_o.dispatch_color !== m_color[s] ||
+          sq_top_leave_train_o.set_bits !== m_set_bits[s]) begin
+        fail($sformatf("leave training %h for seq %0d", sq_top_leave_train_o, ring.head_seq));
+      end
+    end
+    if (ring.head_seq < retire_seq && m_has_data[s] && ring.head_seq >= check_seq &&
+        !is_atomic(ring.head_seq)) begin
+      n_commit_held++;
+    end
 
     // Expected forwarding answers come from the state before this edge
     for (int p = 0; p < PIPE_COUNT; p++) begin
@@ -678,8 +774,10 @@ module tb_rdl_sq;
       if (op.seq < flush_seq && op.seq >= ring.head_seq) begin
         n_results++;
         if (agu_sq_result_wb_i[op.pipe].exception) m_state[s] = M_FAULT;
-        else if (agu_sq_result_wb_i[op.pipe].done) m_state[s] = M_KNOWN;
-        else m_state[s] = M_PARKED;
+        else if (agu_sq_result_wb_i[op.pipe].done) begin
+          m_state[s] = M_KNOWN;
+          m_known_cycle[s] = cycle;
+        end else m_state[s] = M_PARKED;
       end
     end
     for (int k = wb_ops.size() - 1; k >= 0; k--) pipe_ops.delete(wb_ops[k]);
@@ -707,9 +805,24 @@ module tb_rdl_sq;
       end
     end
 
+    // Record check results and advance the check pointers
+    for (int k = 0; k < RETIRE_WIDTH; k++) begin
+      if (m_check_valid[k]) m_set_bits[slot_of(check_seq + k)] = rchk_sq_store_set_i[k];
+    end
+    check_count = int'(want_stage[0]) + int'(want_stage[1]);
+    stage_flushed = flush && (flush_seq < stage_seq);
+    if (want_stage[0]) n_checks++;
+    if (want_stage[1]) n_check_pairs++;
+    if (want_stage[0] && !atomic_fire && stage_seq < retire_seq) n_check_late++;
+    if (atomic_fire) n_atomic_checks++;
+    check_seq = stage_flushed ? flush_seq : stage_seq;
+    stage_seq = stage_flushed ? flush_seq : stage_seq + check_count;
+    m_check_valid = want_stage;
+
     // Retire, commit and allocate
     retire_seq += retire_count;
     if (sq_sb_commit_valid_o && ready) begin
+      if (is_atomic(ring.head_seq)) n_atomic_leaves++;
       ring.pop();
       n_commits++;
     end
@@ -730,94 +843,69 @@ module tb_rdl_sq;
         m_fresh_sent[s] = 1'b0;
         m_has_data[s] = 1'b0;
         m_alloc_cycle[s] = cycle;
+        // Atomics and LR take their address in the LQ entry
+        if (m_info[s].opcode.op != MEM_STORE) m_fresh_sent[s] = 1'b1;
       end
     end
 
-    // Check staged stores against the model with this cycle's writes applied
-    for (int k = 0; k < RETIRE_WIDTH; k++) begin
-      check_stage(k, retire_seq + k, alloc_count, stage_valid[k], stage[k], stage_lanes[k]);
-    end
   endtask
 
-  // Check one staged store slot
-  // An entry without an address still holds a stale offset, so its mask is only required to
-  // match the entry's own size at some offset.
-  task automatic check_stage(int k, int seq, int alloc_count, logic got_valid,
-                             rdl_rchk_pkg::rchk_store_t got, data_t got_lanes);
+  // Check the staged stores against the model, with this cycle's data applied
+  task automatic check_stage(logic [RETIRE_WIDTH-1:0] want, bit atomic_fire, int data_seq);
+    int seq;
     int s;
-    bit want_valid;
-    bit addr_present;
-    bit mask_legal;
     byte_mask_t want_mask;
     data_t want_lanes;
+    rdl_rchk_pkg::rchk_store_t got;
 
-    s = slot_of(seq);
-    want_valid = seq < ring.tail_seq;
-    if (got_valid !== want_valid) begin
-      fail($sformatf("stage %0d valid %b expected %b", k, got_valid, want_valid));
+    if (sq_rchk_stage_valid_o !== want) begin
+      fail($sformatf("stage valid %b expected %b at stage seq %0d", sq_rchk_stage_valid_o, want,
+                     stage_seq));
       return;
     end
-    if (!want_valid) return;
-    n_stage_checked++;
-    if (seq >= ring.tail_seq - alloc_count) n_stage_alloc++;
-
-    if (got.sq_ptr !== ptr_of(seq)) begin
-      fail($sformatf("stage %0d pointer %h expected %h", k, got.sq_ptr, ptr_of(seq)));
-    end
-    if (got.mdp_index !== m_info[s].mdp_index) begin
-      fail($sformatf(
-           "stage %0d mdp index %h expected %h for seq %0d",
-           k,
-           got.mdp_index,
-           m_info[s].mdp_index,
-           seq
-           ));
-    end
-
-    // Compare the address fields once the entry holds its address
-    addr_present = m_state[s] != M_PENDING;
-    if (addr_present) begin
+    for (int k = 0; k < RETIRE_WIDTH; k++) begin
+      if (!want[k]) continue;
+      got = sq_rchk_stage_o[k];
+      seq = stage_seq + k;
+      s = slot_of(seq);
+      n_stage_checked++;
+      if (k == 0 && atomic_fire) begin
+        if (got.sq_ptr !== sb_sq_atomic_check_i.sq_index ||
+            got.dw_addr !== sb_sq_atomic_check_i.dw_addr ||
+            got.byte_mask !== sb_sq_atomic_check_i.byte_mask ||
+            got.mdp_index !== sb_sq_atomic_check_i.mdp_index ||
+            sq_rchk_stage_lanes_o[k] !== sb_sq_atomic_check_i.lanes) begin
+          fail($sformatf("stage %0d is %h, not the performed atomic", k, got));
+        end
+        continue;
+      end
+      if (got.sq_ptr !== ptr_of(seq) || got.mdp_index !== m_info[s].mdp_index) begin
+        fail($sformatf("stage %0d pointer %h index %h for seq %0d", k, got.sq_ptr, got.mdp_index,
+                       seq));
+      end
+      if (is_empty_op(seq)) begin
+        n_check_empty++;
+        if (got.byte_mask !== '0) fail($sformatf("stage %0d LR with mask %h", k, got.byte_mask));
+        continue;
+      end
       n_stage_addr++;
       want_mask = entry_mask(seq);
-      if (got.dw_addr !== m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH]) begin
-        fail($sformatf(
-             "stage %0d doubleword %h expected %h for seq %0d",
-             k,
-             got.dw_addr,
-             m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH],
-             seq
-             ));
+      if (got.dw_addr !== m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH] || got.byte_mask !== want_mask)
+          begin
+        fail($sformatf("stage %0d doubleword %h mask %h for seq %0d", k, got.dw_addr,
+                       got.byte_mask, seq));
       end
-      if (got.byte_mask !== want_mask) begin
-        fail($sformatf("stage %0d mask %h expected %h for seq %0d", k, got.byte_mask, want_mask, seq
-             ));
+      if (data_seq == seq) begin
+        n_stage_alloc++;
+        want_lanes = top_sq_data_i.data << (8 * int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
+      end else begin
+        want_lanes = m_data[s] << (8 * int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
       end
-    end else begin
-      mask_legal = 1'b0;
-      for (int offset = 0; offset < DW_BYTES; offset++) begin
-        if (got.byte_mask === size_byte_mask(m_info[s].opcode.size, DW_OFFSET_WIDTH'(offset))) begin
-          mask_legal = 1'b1;
-        end
-      end
-      if (!mask_legal) begin
-        fail($sformatf(
-             "stage %0d mask %h does not fit size %0d for seq %0d",
-             k,
-             got.byte_mask,
-             m_info[s].opcode.size,
-             seq
-             ));
-      end
-    end
-
-    // Compare the written bytes once both address and data are held
-    if (addr_present && m_has_data[s]) begin
       n_stage_data++;
-      want_lanes = m_data[s] << (8 * int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
       for (int b = 0; b < DW_BYTES; b++) begin
-        if (want_mask[b] && got_lanes[8*b+:8] !== want_lanes[8*b+:8]) begin
-          fail($sformatf("stage %0d lanes %h expected %h for seq %0d", k, got_lanes, want_lanes, seq
-               ));
+        if (want_mask[b] && sq_rchk_stage_lanes_o[k][8*b+:8] !== want_lanes[8*b+:8]) begin
+          fail($sformatf("stage %0d lanes %h expected %h for seq %0d", k, sq_rchk_stage_lanes_o[k],
+                         want_lanes, seq));
           break;
         end
       end
@@ -852,9 +940,14 @@ module tb_rdl_sq;
     fwd_percent = 60;
     park_percent = 40;
     full_empty_phases = 1'b0;
+    atomic_percent = 0;
+    atomic_check_percent = 30;
     case (test_name)
       "random_traffic": begin
         reset_period = 2500;
+      end
+      "atomics": begin
+        atomic_percent = 12;
       end
       "full_empty": begin
         full_empty_phases = 1'b1;
@@ -886,9 +979,17 @@ module tb_rdl_sq;
     if (n_fwd_wait_leave == 0) return "no forward wait on partial cover";
     if (n_results == 0) return "no pipe result";
     if (n_stage_checked == 0) return "no staged store checked";
-    if (n_stage_alloc == 0) return "no staged store allocated in its cycle";
+    if (n_stage_alloc == 0) return "no store checked right after its data arrived";
     if (n_stage_addr == 0) return "no staged store with an address";
     if (n_stage_data == 0) return "no staged store with address and data";
+    if (n_check_pairs == 0) return "no pair of stores checked together";
+    if (n_check_late == 0) return "no store checked after its retire";
+    if (n_commit_held == 0) return "no committed store held for its check";
+    if (n_leave_train == 0) return "no store trained as it left";
+    if (atomic_percent != 0 && (n_atomic_checks == 0 || n_atomic_leaves == 0 || n_check_empty == 0))
+        begin
+      return "no atomic left unchecked and checked later, or no LR passed";
+    end
     if (test_name == "full_empty" && (n_full == 0 || n_empty == 0)) return "queue never full";
     if (test_name == "flush_alloc_retire" && n_flush_alloc_retire == 0) begin
       return "no flush with allocation and retire";
