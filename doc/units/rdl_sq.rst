@@ -137,7 +137,7 @@ Store data
 Replay candidate and oldest unknown address
 -------------------------------------------
 
-``sq_agu_issue_ag_o`` presents the oldest parked entry with its pointer, info, VA and fault flag, and ``sq_agu_issue_valid_ag_o`` is set when one exists. It is combinational from registers: a priority pick over the parked mask, ordered from the head, selects the fields with a one-hot AND-OR.
+``sq_agu_issue_ag_o`` presents the oldest parked entry with its pointer, info, VA and fault flag, and ``sq_agu_issue_valid_ag_o`` is set when one exists. The pointer of the candidate is held in a register (``issue_ptr_q``), and the fields are read from the entry through a one-hot AND-OR. The register is loaded with the oldest entry that is parked in the next cycle. Two picks are made over the entries that stay parked, with and without the current candidate, and the grant chooses between them late in the cycle. A fresh operand parked in the cycle then replaces the pick when it is older. A pick from the head pointer and the entry states in the AG cycle itself reached the tag RAM address about 0.39 ns too late.
 
 ``sq_lq_oldest_unknown_o`` names the oldest valid store whose address is unknown in the current cycle. It is driven by a register, which is loaded with the same pick made over the next cycle's unknown mask, so the port shows the value in the same cycle as a pick from the entry state would. The next mask is formed from the flush and the results at WB only. Parks and replay grants keep an address unknown, and the only entry that can leave is a committed head, whose address is known, so the late AG decisions and the commit handshake are not on this path. For the same reason the pick is ordered from the current head rather than from the next head. When no entry that stays is unknown, the register takes the pointer of the first allocated store, or clears its valid bit when no store is allocated.
 

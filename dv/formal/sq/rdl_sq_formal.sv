@@ -362,6 +362,11 @@ module rdl_sq_formal
       assert (sq_rchk_check_valid_o == ref_check_valid_q);
       assert (count_ptr_t'(sq_lq_check_ptr_o) == ref_check_q);
       assert (count_ptr_t'(u_dut.stage_ptr_q) == ref_stage_q);
+      for (int e = 0; e < SQ_DEPTH; e++) begin
+        if (ref_live_q[e]) begin
+          assert (ref_info_q[e].opcode.op == MEM_STORE);
+        end
+      end
       assert ((ref_check_q - ref_head_q) <= (ref_stage_q - ref_head_q));
       assert ((ref_stage_q - ref_head_q) <= occupancy);
       for (int k = 0; k < RETIRE_WIDTH; k++) begin
