@@ -2,6 +2,7 @@ rtl/pkg/rdl_pkg.sv
 rtl/rchk/rdl_rchk_pkg.sv
 rtl/mdp/rdl_mdp_pkg.sv
 rtl/lq/rdl_lq_pkg.sv
+rtl/agu/rdl_agu_pkg.sv
 rtl/common/rdl_fifo.sv
 rtl/common/rdl_sram_1p.sv
 rtl/common/rdl_rf_1r1w.sv
@@ -9,9 +10,15 @@ rtl/common/rdl_ring_ptr.sv
 rtl/lq/rdl_lq_select.sv
 rtl/lq/rdl_lq.sv
 rtl/sq/rdl_sq.sv
+rtl/sb/rdl_sb_amo.sv
+rtl/sb/rdl_sb_atomic.sv
 rtl/sb/rdl_sb.sv
 rtl/agu/rdl_agu_addr.sv
 rtl/agu/rdl_agu_outcome.sv
+rtl/agu/rdl_agu_slot.sv
+rtl/agu/rdl_agu_tag.sv
+rtl/agu/rdl_agu_data.sv
+rtl/agu/rdl_agu_wb.sv
 rtl/agu/rdl_agu.sv
 rtl/tlb/rdl_tlb.sv
 rtl/dc/rdl_dc_tag_copy.sv

@@ -206,7 +206,7 @@ Each check result is kept in ``set_bits_q`` of the checked entry from the ``rchk
 Commit to the store buffer
 --------------------------
 
-When the head is committed, its data is present and its check is complete (the head is older than the check pointer), ``sq_sb_commit_valid_o`` is set with ``dw_addr`` (PA bits 39:3), the byte mask and the lanes. An SC or AMO head needs no check. On ``sb_sq_commit_ready_i`` the head entry is freed and the head advances. One store leaves per cycle. The payload is held stable while ready is low. When a store leaves, ``sq_top_leave_valid_o`` and ``sq_top_leave_train_o`` give its MDP index, dispatch color and check result, and the store's predictor update is made then, because its check may come after its retire.
+When the head is committed, its data is present and its check is complete (the head is older than the check pointer), ``sq_sb_commit_valid_o`` is set with ``dw_addr`` (PA bits 39:3), the byte mask and the lanes. An SC or AMO head needs no check, and an LR head needs no data. The store buffer drops the transfer of every entry that is not a store. On ``sb_sq_commit_ready_i`` the head entry is freed and the head advances. One store leaves per cycle. The payload is held stable while ready is low. When a store leaves, ``sq_top_leave_valid_o`` and ``sq_top_leave_train_o`` give its MDP index, dispatch color and check result, and the store's predictor update is made then, because its check may come after its retire.
 
 Ports
 -----
@@ -279,7 +279,7 @@ Ports
 Size and timing
 ---------------
 
-Synthesis at the slow corner counts 3,643 flops, against a guide of 3,800.
+Synthesis at the slow corner (``make synth``) counts 3,688 flops, against a guide of 3,800.
 
 .. list-table::
    :header-rows: 1
@@ -291,12 +291,20 @@ Synthesis at the slow corner counts 3,643 flops, against a guide of 3,800.
      - Flops
    * - entries (fields listed above, with the 3-bit predictor color)
      - 24
-     - 150
-     - 3,600
-   * - head, tail and retire pointers
-     - 3
+     - 151
+     - 3,624
+   * - head, tail, retire, stage and check pointers
+     - 5
      - 6
-     - 18
+     - 30
+   * - check valid bits
+     - 1
+     - 2
+     - 2
+   * - replay candidate register
+     - 1
+     - 7
+     - 7
    * - forwarding pick registers
      - 2
      - 9
@@ -321,7 +329,7 @@ An entry keeps no valid bit, no fault bit and no fence sets. A valid bit and a f
    * - ``u_ring.head_q`` through the valid mask and the forwarding pick to ``fwd_pick_q``
      - 658 ps
 
-``sq_lq_oldest_unknown_o`` and the staged stores no longer carry the head pointer into other units, so the SQ is not on the latest path of the design.
+``sq_lq_oldest_unknown_o``, the replay candidate and the staged stores no longer carry the head pointer into other units. In ``make synth`` with ideal clocks, none of the 500 worst setup endpoints starts in the SQ, so every path from it has a slack better than -61 ps. The worst path that ends in it runs from the dispatch register through the predictor read into ``color_q`` (-111 ps).
 
 Assertions
 ----------
@@ -357,7 +365,6 @@ Not built yet
 
 * ``WAIT_WALK`` is released at once, like ``WAIT_RETRY``. With translation the queue will need a walk-done input.
 * The store buffer does not perform atomics yet, so the atomic check port is idle in ``rdl_top``. The unit testbench drives it.
-* An LR head has no data and cannot leave the queue.
 
 Predictor ports
 ---------------

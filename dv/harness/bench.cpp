@@ -38,6 +38,8 @@ std::string hex(uint64_t value) {
   return out.str();
 }
 
+}  // namespace
+
 // Raw copy of every output port, to spot paths from inputs to outputs
 std::vector<uint32_t> outputWords(Vrdl_top& top) {
   std::vector<uint32_t> words;
@@ -64,8 +66,6 @@ std::vector<uint32_t> outputWords(Vrdl_top& top) {
   add(fromPort(top.lsu_l2_sresp_o, ClusterSresp::kWidth));
   return words;
 }
-
-}  // namespace
 
 Bench::Bench(const std::string& name, uint64_t seed, Memory memory, VerilatedContext* context)
     : name_(name), context_(context), rng_(seed) {
@@ -97,6 +97,11 @@ bool Bench::collectErrors() {
   }
   for (const std::string& text : l2_->errors()) {
     fail(text);
+  }
+  if (walker_ != nullptr) {
+    for (const std::string& text : walker_->errors()) {
+      fail(text);
+    }
   }
   return !failed();
 }
@@ -246,11 +251,20 @@ void Bench::reset(int cycles) {
 
   // Models restart, memory behind the L2 stays
   l2_->resetCore(0);
+  Translator translator = ref_->translator();
   *ref_ = RefModel(l2_->memory());
+  ref_->setTranslator(translator);
   core_->reset();
+  if (walker_ != nullptr) {
+    walker_->reset();
+  }
+  if (pmp_ != nullptr) {
+    pmp_->reset();
+  }
   csr_queue_.clear();
   csr_log_.clear();
   csr_model_ = CsrModel();
+  csr_model_.pmp = pmp_;
   csr_model_.resetAt(cycle_);
   applyCore(CoreDrive());
   applyL2(L2Drive());
@@ -416,13 +430,33 @@ void Bench::tick() {
   }
   applyCore(drive);
   applyL2(l2_drive);
+  WalkerDrive walker_drive;
+  if (walker_ != nullptr) {
+    walker_drive = walker_->drive(cycle_);
+    top_->ptw_lsu_req_ready_i = walker_drive.req_ready;
+    top_->ptw_lsu_resp_valid_i = walker_drive.resp_valid;
+    toPort(top_->ptw_lsu_resp_i, pack(walker_drive.resp));
+  }
   top_->eval();
   if (outputWords(*top_) != before) {
     fail("an output changed with this cycle's inputs (ports must be registered)");
   }
 
-  l2_->edge(0, sampleL2(), cycle_);
+  // Requests that may end the LR reservation
+  L2Sample l2_sample = sampleL2();
+  if (l2_sample.req_valid && l2_drive.req_ready) {
+    ref_->noteLineRequest(l2_sample.req.op, l2_sample.req.holds_shared, l2_sample.req.line_addr);
+  }
+  l2_->edge(0, l2_sample, cycle_);
   l2_->endCycle(cycle_);
+  if (walker_ != nullptr) {
+    walker_->edge(top_->lsu_ptw_req_valid_o, unpackWalkReq(fromPort(top_->lsu_ptw_req_o, WalkReq::kWidth)),
+                  walker_drive, cycle_);
+    if (walker_->walks() != last_walks_) {
+      last_walks_ = walker_->walks();
+      last_l2_progress_ = cycle_;
+    }
+  }
 
   context_->timeInc(1);
   top_->clk_i = 1;
@@ -494,10 +528,12 @@ bool Bench::idleFor(uint64_t cycles) {
   return !failed();
 }
 
+// Touched doublewords are kept by physical address, so that the read-back can run without translation
 void Bench::noteTouched(const std::vector<ProgramOp>& program) {
   for (const ProgramOp& op : program) {
-    if (!RefModel::fault(op, XlateCtx()).exception) {
-      touched_.insert(op.vaddr() & ~7ull);
+    if (op.hasAddr() && op.atomic != kSfence && !core_->faultOf(op).exception) {
+      touched_.insert(ref_->physical(op.vaddr()) & ~7ull);
+      touched_.insert(ref_->physical(op.vaddr() + static_cast<uint64_t>(op.size) - 1) & ~7ull);
     }
   }
 }
@@ -562,6 +598,9 @@ void Bench::clearFailure() {
   failure_.clear();
   core_->clearErrors();
   l2_->clearErrors();
+  if (walker_ != nullptr) {
+    walker_->clearErrors();
+  }
 }
 
 bool Bench::compareMemory() {

@@ -209,7 +209,8 @@ module rdl_sq_checker
       sq_sb_commit_o
   ));
   a_commit_head :
-  assert property (sq_sb_commit_valid_o |-> (head != retire_ptr_q) && data_valid_q[head.index]);
+  assert property (sq_sb_commit_valid_o |-> (head != retire_ptr_q) &&
+      (data_valid_q[head.index] || (entry_info[head.index].opcode.op == MEM_LR)));
   a_commit_checked :
   assert property (sq_sb_commit_valid_o |->
       sq_ptr_older(head, check_ptr_q) || atomic_op[head.index]);

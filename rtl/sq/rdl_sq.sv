@@ -80,7 +80,11 @@ module rdl_sq
 
     // Predictor fields of the store leaving for the store buffer
     output logic sq_top_leave_valid_o,
-    output sq_leave_train_t sq_top_leave_train_o
+    output sq_leave_train_t sq_top_leave_train_o,
+
+    // Operand of a committed atomic or SFENCE.VMA
+    input logic [SQ_INDEX_WIDTH-1:0] top_sq_commit_index_i,
+    output data_t sq_top_commit_data_o
 );
 
   typedef logic [SQ_DEPTH-1:0] entry_mask_t;
@@ -342,7 +346,8 @@ module rdl_sq
   assign head_committed = (head != retire_ptr_q);
 
   always_comb begin
-    head_data_valid = |(data_valid_q & head_select);
+    // LR has no data, and the store buffer drops the commit of every entry that is not a store
+    head_data_valid = |((data_valid_q | empty_op) & head_select);
     head_store = |(store_op & head_select);
     head_data = '0;
     head_addr = '0;
@@ -498,6 +503,16 @@ module rdl_sq
       retire_ptr_q <= '0;
     end else if (retire_count != '0) begin
       retire_ptr_q <= sq_ptr_add(retire_ptr_q, retire_count);
+    end
+  end
+
+  // Read the committed operand for the store buffer
+  always_comb begin
+    sq_top_commit_data_o = '0;
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      if (top_sq_commit_index_i == SQ_INDEX_WIDTH'(i)) begin
+        sq_top_commit_data_o |= data_q[i];
+      end
     end
   end
 

@@ -144,7 +144,9 @@ module tb_rdl_sq;
       .sq_sb_commit_o(sq_sb_commit_o),
       .sb_sq_commit_ready_i(sb_sq_commit_ready_i),
       .sq_top_leave_valid_o(sq_top_leave_valid_o),
-      .sq_top_leave_train_o(sq_top_leave_train_o)
+      .sq_top_leave_train_o(sq_top_leave_train_o),
+      .top_sq_commit_index_i('0),
+      .sq_top_commit_data_o()
   );
 
   // Reference model of the queue, entries named by an unbounded sequence number
@@ -442,7 +444,7 @@ module tb_rdl_sq;
     end
 
     s = slot_of(ring.head_seq);
-    if (sq_sb_commit_valid_o !== (ring.head_seq < retire_seq && m_has_data[s] &&
+    if (sq_sb_commit_valid_o !== (ring.head_seq < retire_seq && (m_has_data[s] || is_empty_op(ring.head_seq)) &&
                                   (ring.head_seq < check_seq || is_atomic(ring.head_seq)))) begin
       fail($sformatf("commit valid %b with head %0d check %0d", sq_sb_commit_valid_o,
                      ring.head_seq, check_seq));
