@@ -116,7 +116,7 @@ Address states
    * - ``ADDR_FLIGHT_VA_FAULT``
      - as ``ADDR_FLIGHT``, after the grant of such an entry
 
-The address of a store is unknown in the first three states and in the last two. LR, SC, AMO and SFENCE.VMA entries take their address in the LQ entry, so they stay in ``ADDR_PENDING`` and never count as unknown addresses. A park (``agu_sq_park_valid_ag_i``) writes the VA and moves a pending entry to ``ADDR_PARKED``, or to ``ADDR_PARKED_VA_FAULT`` when its fault flag is set. The fault flag has no register of its own. It is read from the state, and the issue candidate carries it in ``addr_fault``. A grant of the issue candidate moves it to the matching flight state. A result at WB moves a pending or in-flight entry to ``ADDR_KNOWN`` when ``done`` is set, to ``ADDR_FAULT`` when ``exception`` is set, and back to ``ADDR_PARKED`` for any wait.
+The address of a store is unknown in the first three states and in the last two. LR, SC, AMO and SFENCE.VMA entries take their address in the LQ entry, so they stay in ``ADDR_PENDING``. LR and SFENCE.VMA never count as unknown addresses. An SC or AMO counts as unknown while it is in the queue and, once it has left for the store buffer, its pointer is shown as the oldest unknown address until its check, so that no load that performs past it is taken as ordered. A park (``agu_sq_park_valid_ag_i``) writes the VA and moves a pending entry to ``ADDR_PARKED``, or to ``ADDR_PARKED_VA_FAULT`` when its fault flag is set. The fault flag has no register of its own. It is read from the state, and the issue candidate carries it in ``addr_fault``. A grant of the issue candidate moves it to the matching flight state. A result at WB moves a pending or in-flight entry to ``ADDR_KNOWN`` when ``done`` is set, to ``ADDR_FAULT`` when ``exception`` is set, and back to ``ADDR_PARKED`` for any wait.
 
 Note that a wait result must carry the VA in its ``addr`` field. A fresh operand that went straight through a pipe has never been written into the entry, so the SQ takes the VA to replay from the result. ``WAIT_RETRY`` and ``WAIT_WALK`` both make the entry a replay candidate again at once.
 
@@ -139,7 +139,7 @@ Replay candidate and oldest unknown address
 
 ``sq_agu_issue_ag_o`` presents the oldest parked entry with its pointer, info, VA and fault flag, and ``sq_agu_issue_valid_ag_o`` is set when one exists. The pointer of the candidate is held in a register (``issue_ptr_q``), and the fields are read from the entry through a one-hot AND-OR. The register is loaded with the oldest entry that is parked in the next cycle. Two picks are made over the entries that stay parked, with and without the current candidate, and the grant chooses between them late in the cycle. A fresh operand parked in the cycle then replaces the pick when it is older. A pick from the head pointer and the entry states in the AG cycle itself reached the tag RAM address about 0.39 ns too late.
 
-``sq_lq_oldest_unknown_o`` names the oldest valid store whose address is unknown in the current cycle. It is driven by a register, which is loaded with the same pick made over the next cycle's unknown mask, so the port shows the value in the same cycle as a pick from the entry state would. The next mask is formed from the flush and the results at WB only. Parks and replay grants keep an address unknown, and the only entry that can leave is a committed head, whose address is known, so the late AG decisions and the commit handshake are not on this path. For the same reason the pick is ordered from the current head rather than from the next head. When no entry that stays is unknown, the register takes the pointer of the first allocated store, or clears its valid bit when no store is allocated.
+``sq_lq_oldest_unknown_o`` names the oldest valid store, SC or AMO whose address is unknown in the current cycle. It is driven by a register, which is loaded with the same pick made over the next cycle's unknown mask, so the port shows the value in the same cycle as a pick from the entry state would. The next mask is formed from the flush and the results at WB only. Parks and replay grants keep an address unknown, and the only entry that can leave is a committed head, whose address is known, so the late AG decisions and the commit handshake are not on this path. For the same reason the pick is ordered from the current head rather than from the next head. When no entry that stays is unknown, the register takes the pointer of the first allocated store, SC or AMO, or clears its valid bit when none is allocated. When the stage pointer will lie behind the head in the next cycle, the register takes the stage pointer instead.
 
 Both picks, and the forwarding pick, use a prefix OR tree over the two laps of the queue, so their depth grows with the logarithm of the queue size.
 

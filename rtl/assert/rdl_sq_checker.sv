@@ -52,6 +52,7 @@ module rdl_sq_checker
     input logic [SQ_DEPTH-1:0] store_op,
     input logic [SQ_DEPTH-1:0] atomic_op,
     input sq_ptr_t stage_ptr_q,
+    input logic stage_behind_head,
     input sq_ptr_t check_ptr_q
     // verilator lint_on UNUSEDSIGNAL
 );
@@ -185,13 +186,18 @@ module rdl_sq_checker
   a_unknown_onehot :
   assert property ($onehot0(unknown_pick));
   a_unknown_entry :
-  assert property (sq_lq_oldest_unknown_valid_o |-> unknown[sq_lq_oldest_unknown_o.index]);
+  assert property (sq_lq_oldest_unknown_valid_o && !stage_behind_head |->
+      unknown[sq_lq_oldest_unknown_o.index]);
+  a_unknown_atomic :
+  assert property (stage_behind_head |->
+      sq_lq_oldest_unknown_valid_o && (sq_lq_oldest_unknown_o == stage_ptr_q));
   a_unknown_wrap :
-  assert property (sq_lq_oldest_unknown_valid_o |-> sq_lq_oldest_unknown_o == sq_ptr_t'(
+  assert property (sq_lq_oldest_unknown_valid_o && !stage_behind_head |->
+      sq_lq_oldest_unknown_o == sq_ptr_t'(
       {(sq_lq_oldest_unknown_o.index >= head.index) ? head.wrap : ~head.wrap,
        sq_lq_oldest_unknown_o.index}));
   a_unknown_valid :
-  assert property (sq_lq_oldest_unknown_valid_o == (unknown != '0));
+  assert property (sq_lq_oldest_unknown_valid_o == ((unknown != '0) || stage_behind_head));
   for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_unknown
     a_unknown_oldest :
     assert property (unknown[i] |-> !sq_ptr_older(

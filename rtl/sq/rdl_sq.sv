@@ -211,7 +211,9 @@ module rdl_sq
   logic commit_fire;
   sq_ptr_t retire_ptr_q;
   sq_ptr_t stage_ptr_q;
+  sq_ptr_t stage_ptr_d;
   sq_ptr_t check_ptr_q;
+  logic atomic_wait_next;
 
   // Entry control, valid from the pointers
   entry_mask_t valid;
@@ -284,8 +286,9 @@ module rdl_sq
       entry_byte_mask[i] = known[i] ?
           size_byte_mask(info_q[i].size, addr_q[i][DW_OFFSET_WIDTH-1:0]) : '0;
     end
-    // LR, SC, AMO and SFENCE.VMA take their address in the LQ entry
-    unknown = (pending | parked | flight) & store_op;
+    // LR, SC, AMO and SFENCE.VMA take their address in the LQ entry. An SC or AMO still counts
+    // as unknown, because a load that passes it must not be taken as ordered.
+    unknown = (pending | parked | flight) & (store_op | atomic_op);
   end
 
   // Report pointers and free entries
@@ -603,14 +606,18 @@ module rdl_sq
   always_comb begin
     for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
       alloc_store[slot] = top_sq_alloc_valid_i[slot] &&
-          (top_sq_alloc_info_i[slot].opcode.op == MEM_STORE);
+          (top_sq_alloc_info_i[slot].opcode.op inside {MEM_STORE, MEM_SC, MEM_AMO});
     end
   end
 
+  // An SC or AMO that has left for the store buffer stays the oldest unknown until its check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       oldest_unknown_valid_q <= 1'b0;
       oldest_unknown_q <= '0;
+    end else if (atomic_wait_next) begin
+      oldest_unknown_valid_q <= 1'b1;
+      oldest_unknown_q <= stage_ptr_d;
     end else if (unknown_next != '0) begin
       oldest_unknown_valid_q <= 1'b1;
       oldest_unknown_q <= '{
@@ -781,6 +788,14 @@ module rdl_sq
   // Distances from the head tell a flush of the whole queue from a flush at a full tail.
   assign stage_flushed = top_sq_flush_valid_i && !stage_behind_head &&
       (sq_ptr_distance(head, top_sq_flush_index_i) < sq_ptr_distance(head, stage_ptr_q));
+  assign stage_ptr_d = stage_flushed ? top_sq_flush_index_i : sq_ptr_add(stage_ptr_q, check_count);
+
+  // Find whether the stage pointer waits behind the head in the next cycle
+  sq_ptr_t head_d;
+
+  assign head_d = sq_ptr_add(head, (SQ_INDEX_WIDTH + 1)'(commit_fire));
+  assign atomic_wait_next = (stage_ptr_d.wrap == head_d.wrap) ? (stage_ptr_d.index < head_d.index) :
+      (stage_ptr_d.index > head_d.index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -788,7 +803,7 @@ module rdl_sq
       check_ptr_q <= '0;
       check_valid_q <= '0;
     end else begin
-      stage_ptr_q <= stage_flushed ? top_sq_flush_index_i : sq_ptr_add(stage_ptr_q, check_count);
+      stage_ptr_q <= stage_ptr_d;
       check_ptr_q <= stage_flushed ? top_sq_flush_index_i : stage_ptr_q;
       check_valid_q <= check_valid_d;
     end

@@ -317,10 +317,12 @@ module tb_rdl_sq;
     return -1;
   endfunction
 
+  // An SC or AMO that left unchecked is older than every entry
   function automatic int oldest_unknown();
+    if (stage_seq < ring.head_seq) return stage_seq;
     for (int seq = ring.head_seq; seq < ring.tail_seq; seq++) begin
       if (m_state[slot_of(seq)] inside {M_PENDING, M_PARKED, M_FLIGHT} &&
-          m_info[slot_of(seq)].opcode.op == MEM_STORE) begin
+          m_info[slot_of(seq)].opcode.op inside {MEM_STORE, MEM_SC, MEM_AMO}) begin
         return seq;
       end
     end
