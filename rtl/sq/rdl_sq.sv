@@ -650,7 +650,8 @@ module rdl_sq
       parked_stay[i] = live[i] && (result_hit[i] ? (result_state[i] == ADDR_PARKED) : parked[i]);
     end
     for (int p = 0; p < PIPE_COUNT; p++) begin
-      park_live[p] = agu_sq_park_valid_ag_i[p] && (|(live & index_onehot(park_ptr[p].index)));
+      park_live[p] = agu_sq_park_valid_ag_i[p] &&
+          (|(live & ~result_hit & index_onehot(park_ptr[p].index)));
     end
   end
 
