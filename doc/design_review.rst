@@ -102,3 +102,18 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - hang or data corruption
      - GetM carries a holds-shared bit, and the L2 omits data only when the bit is set and the requester is still listed as a sharer.
      - ``top.getm_after_silent_evict``, L2 model protocol check in ``make test``, message model in ``make model``
+   * - 19
+     - A store has its data and is next to check. A younger load to its address passes TAG in the cycle before the store's address is written, reads the old value and records it only after the store was checked, so it stays clean and retires a stale value.
+     - data corruption
+     - A store is checked no earlier than the second cycle after its address writeback, and a load that overlaps a store written back in its TAG cycle retries.
+     - ``top.check_issue_offsets``, and ``sq.random_traffic`` and ``sq.atomics``, which check the staging cycle of every store
+   * - 20
+     - Stores checked ahead of retire set a bit on an older load, or an older store's set bit on a load between two stores is cleared by the younger one.
+     - data corruption, spurious flushes
+     - A store's check applies only to loads younger than it, and in a pair the younger store's result stands only for loads younger than both.
+     - ``top.check_store_load_store``, ``top.check_older_load``, ``rchk.pair_same_byte``, ``rchk.boundary_age`` and ``formal-rchk``, which proves both order rules
+   * - 21
+     - The check pointer waits for an AMO to perform, but only checked stores move to the store buffer, so the AMO never performs.
+     - hang
+     - SC and AMO leave for the store buffer at commit unchecked, the check waits behind each until the buffer presents it performed, and LR is passed at once.
+     - ``sq.atomics`` (the top-level atomic tests stay known failures until the LQ side of atomics is built)
