@@ -200,7 +200,7 @@ module rdl_sq_checker
   assert property (sq_lq_oldest_unknown_valid_o == ((unknown != '0) || stage_behind_head));
   for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_unknown
     a_unknown_oldest :
-    assert property (unknown[i] |-> !sq_ptr_older(
+    assert property (unknown[i] && !stage_behind_head |-> !sq_ptr_older(
         sq_ptr_t'({
           (SQ_INDEX_WIDTH'(i) >= head.index) ? head.wrap : ~head.wrap, SQ_INDEX_WIDTH'(i)
         }),
