@@ -334,7 +334,7 @@ An entry keeps no valid bit, no fault bit and no fence sets. A valid bit and a f
 Assertions
 ----------
 
-``rtl/assert/rdl_sq_checker.sv`` is bound into every instance. It checks that the valid mask of the ring helper matches a count of the distance from the head, that the retire pointer lies between head and tail, that allocation never overflows, that a flush never drops a committed entry, that retire indices are in order and name known addresses, that parks, results and data name live entries in the right state, that picks are one-hot, and that the commit payload is stable while ready is low.
+``rtl/assert/rdl_sq_checker.sv`` is bound into every instance. It checks that the valid mask of the ring helper matches a count of the distance from the head, that the retire pointer lies between head and tail, that allocation never overflows, that a flush never drops a committed entry, that retire indices are in order and name known addresses, that parks, results and data name live entries in the right state, that picks are one-hot, and that the commit payload is stable while ready is low. For the store check it asserts that only checked stores and atomics leave, that the check pointer trails the stage pointer by at most two entries, that the stage pointer stays between a store buffer's depth behind the head and the tail, that staging is in order, and that a performed atomic names the stage pointer. While an atomic waits behind the head, it is the oldest unknown address.
 
 Unit testbench
 --------------
