@@ -659,7 +659,8 @@ module tb_rdl_sq;
       cand.delete();
       for (seq = ring.head_seq; seq < ring.tail_seq; seq++) begin
         s = slot_of(seq);
-        if (!m_has_data[s] && m_alloc_cycle[s] < cycle) cand.push_back(seq);
+        // LR has no data operand
+        if (!m_has_data[s] && m_alloc_cycle[s] < cycle && !is_empty_op(seq)) cand.push_back(seq);
       end
       if (cand.size() > 0) begin
         data_seq = cand[$urandom_range(0, cand.size()-1)];
