@@ -137,7 +137,7 @@ Store data
 Replay candidate and oldest unknown address
 -------------------------------------------
 
-``sq_agu_issue_ag_o`` presents the oldest parked entry with its pointer, info, VA and fault flag, and ``sq_agu_issue_valid_ag_o`` is set when one exists. It is combinational from registers: a priority pick over the parked mask, ordered from the head, selects the fields with a one-hot AND-OR.
+``sq_agu_issue_ag_o`` presents the oldest parked entry with its pointer, info, VA and fault flag, and ``sq_agu_issue_valid_ag_o`` is set when one exists. The pointer of the candidate is held in a register (``issue_ptr_q``), and the fields are read from the entry through a one-hot AND-OR. The register is loaded with the oldest entry that is parked in the next cycle. Two picks are made over the entries that stay parked, with and without the current candidate, and the grant chooses between them late in the cycle. A fresh operand parked in the cycle then replaces the pick when it is older. A pick from the head pointer and the entry states in the AG cycle itself reached the tag RAM address about 0.39 ns too late.
 
 ``sq_lq_oldest_unknown_o`` names the oldest valid store, SC or AMO whose address is unknown in the current cycle. It is driven by a register, which is loaded with the same pick made over the next cycle's unknown mask, so the port shows the value in the same cycle as a pick from the entry state would. The next mask is formed from the flush and the results at WB only. Parks and replay grants keep an address unknown, and the only entry that can leave is a committed head, whose address is known, so the late AG decisions and the commit handshake are not on this path. For the same reason the pick is ordered from the current head rather than from the next head. When no entry that stays is unknown, the register takes the pointer of the first allocated store, SC or AMO, or clears its valid bit when none is allocated. When the stage pointer will lie behind the head in the next cycle, the register takes the stage pointer instead.
 
@@ -301,6 +301,10 @@ Synthesis at the slow corner (``make synth``) counts 3,688 flops, against a guid
      - 1
      - 2
      - 2
+   * - replay candidate register
+     - 1
+     - 7
+     - 7
    * - forwarding pick registers
      - 2
      - 9
@@ -325,7 +329,7 @@ An entry keeps no valid bit, no fault bit and no fence sets. A valid bit and a f
    * - ``u_ring.head_q`` through the valid mask and the forwarding pick to ``fwd_pick_q``
      - 658 ps
 
-``sq_lq_oldest_unknown_o`` and the staged stores no longer carry the head pointer into other units. The replay candidate still does. In ``make synth`` with ideal clocks, the path from ``u_ring.head_q`` through the valid mask, the parked pick and the field read into the tag RAM address of the pipes fails by about 0.39 ns. A candidate register loaded with the next cycle's oldest parked store, with parks of the same cycle merged by age, removed that path but failed by 0.48 ns on the park path from the operand register, so it was not kept. Taking parked stores into the registered pick one cycle after their park would remove both.
+``sq_lq_oldest_unknown_o``, the replay candidate and the staged stores no longer carry the head pointer into other units. In ``make synth`` with ideal clocks, the head path into the tag RAM address (-494 ps with the combinational pick) is gone, but the merge of a same-cycle park into the candidate register fails by 485 ps on the path from the operand register through the AG stage (``addr_q`` to ``issue_ptr_q``), which is now the worst path of the design. Taking a parked store into the registered pick one cycle after its park would remove it.
 
 Assertions
 ----------

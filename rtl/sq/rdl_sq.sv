@@ -311,19 +311,22 @@ module rdl_sq
     end
   end
 
-  // Select the oldest parked address
+  // Present the oldest parked address from a register
+  // The pick is made a cycle ahead over the next cycle's parked entries, because a pick from the
+  // head pointer and the entry states reaches the tag RAM address too late.
+  logic issue_valid_q;
+  sq_ptr_t issue_ptr_q;
   entry_mask_t issue_pick;
   logic issue_fire;
 
-  assign issue_pick = pick_oldest(parked, upper);
+  assign issue_pick = index_onehot(issue_ptr_q.index) & {SQ_DEPTH{issue_valid_q}};
   assign issue_fire = sq_agu_issue_valid_ag_o & agu_sq_issue_grant_ag_i;
-  assign sq_agu_issue_valid_ag_o = |parked;
+  assign sq_agu_issue_valid_ag_o = issue_valid_q;
 
   always_comb begin
     sq_agu_issue_ag_o = '0;
-    sq_agu_issue_ag_o.index.index = onehot_index(issue_pick);
+    sq_agu_issue_ag_o.index = issue_ptr_q;
     for (int i = 0; i < SQ_DEPTH; i++) begin
-      sq_agu_issue_ag_o.index.wrap |= entry_wrap[i] & issue_pick[i];
       sq_agu_issue_ag_o.info |= entry_info[i] & {$bits(sq_info_t) {issue_pick[i]}};
       sq_agu_issue_ag_o.addr |= addr_q[i] & {$bits(addr_t) {issue_pick[i]}};
       sq_agu_issue_ag_o.addr_fault |= va_fault[i] & issue_pick[i];
@@ -628,6 +631,58 @@ module rdl_sq
   end
 
   assign sq_lq_oldest_unknown_valid_o = oldest_unknown_valid_q;
+
+  // Pick the next issue candidate without the late AG decisions first
+  // Parked entries that stay parked give two picks, one for a grant of the current candidate and
+  // one without. The grant chooses between them, and a fresh operand parked in this cycle wins
+  // when it is older.
+  entry_mask_t parked_stay;
+  entry_mask_t stay_pick;
+  entry_mask_t stay_pick_granted;
+  sq_ptr_t stay_ptr;
+  sq_ptr_t stay_ptr_granted;
+  logic [PIPE_COUNT-1:0] park_live;
+  logic issue_valid_d;
+  sq_ptr_t issue_ptr_d;
+
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      parked_stay[i] = live[i] && (result_hit[i] ? (result_state[i] == ADDR_PARKED) : parked[i]);
+    end
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      park_live[p] = agu_sq_park_valid_ag_i[p] &&
+          (|(live & ~result_hit & index_onehot(park_ptr[p].index)));
+    end
+  end
+
+  assign stay_pick = pick_oldest(parked_stay, upper);
+  assign stay_pick_granted = pick_oldest(parked_stay & ~issue_pick, upper);
+  assign stay_ptr = '{wrap: |(entry_wrap & stay_pick), index: onehot_index(stay_pick)};
+  assign stay_ptr_granted = '{
+          wrap: |(entry_wrap & stay_pick_granted),
+          index: onehot_index(stay_pick_granted)
+      };
+
+  always_comb begin
+    issue_valid_d = issue_fire ? (stay_pick_granted != '0) : (stay_pick != '0);
+    issue_ptr_d = issue_fire ? stay_ptr_granted : stay_ptr;
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      if (park_live[p] && (!issue_valid_d || sq_ptr_older(park_ptr[p], issue_ptr_d))) begin
+        issue_valid_d = 1'b1;
+        issue_ptr_d = park_ptr[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+      issue_ptr_q <= '0;
+    end else begin
+      issue_valid_q <= issue_valid_d;
+      issue_ptr_q <= issue_ptr_d;
+    end
+  end
   assign sq_lq_oldest_unknown_o = oldest_unknown_q;
 
   // Stage the two oldest unchecked stores
