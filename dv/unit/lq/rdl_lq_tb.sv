@@ -878,6 +878,8 @@ module rdl_lq_tb;
     alloc_percent = 100;
     hold_retire = 1'b1;
     flush_percent = 0;
+    // Stores are checked ahead of the loads, so a replay can be named while the queue is held full
+    replay_flush_percent = 0;
     start_full = count_full;
     for (int step = 0; step < 60 && model.occupancy() < LQ_DEPTH; step++) run_cycle();
     if (model.occupancy() != LQ_DEPTH) begin
@@ -888,6 +890,7 @@ module rdl_lq_tb;
       fail("queue did not stay full");
     end
     hold_retire = 1'b0;
+    replay_flush_percent = 30;
     alloc_percent = 0;
     performed_percent = 90;
     retire_percent = 100;
