@@ -7,8 +7,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/rdl_pkg.sv" -match "*'pc'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rdl_top.sv" -match "*'sb_top_empty'*"
 // The load queue does not yet hold younger loads behind a committed fence.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rdl_top.sv" -match "*'sb_lq_fence_active'*"
-// The store queue has no atomic check port yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rdl_top.sv" -match "*'sb_sq_atomic_check*"
 // Bare mode keeps no DTLB entries, so an SFENCE.VMA request needs no fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rdl_top.sv" -match "*'sb_tlb_sfence'*"
 // Predictor event counters have no reader until the counter CSRs are built.
