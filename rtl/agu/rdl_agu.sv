@@ -104,6 +104,7 @@ module rdl_agu
   // Stage links
   logic [PIPE_COUNT-1:0] ag_load;
   logic [PIPE_COUNT-1:0] ag_store;
+  logic [PIPE_COUNT-1:0] ag_second_part;
   logic ag_drain;
   tag_stage_t [PIPE_COUNT-1:0] ag_stage;
 
@@ -118,6 +119,7 @@ module rdl_agu
   logic [PIPE_COUNT-1:0] data_port_valid;
   wb_stage_t [PIPE_COUNT-1:0] data_next;
 
+  logic [PIPE_COUNT-1:0] wb_load_valid;
   logic [PIPE_COUNT-1:0] wb_store_valid;
   wb_stage_t [PIPE_COUNT-1:0] wb_stage;
   logic wb_drain_valid;
@@ -173,6 +175,7 @@ module rdl_agu
       .agu_tlb_lookup_addr_ag_o,
       .agu_tlb_lookup_store_ag_o,
       .ag_load_o(ag_load),
+      .ag_second_part_o(ag_second_part),
       .ag_store_o(ag_store),
       .ag_drain_o(ag_drain),
       .ag_stage_o(ag_stage)
@@ -186,6 +189,7 @@ module rdl_agu
       .ag_store_i(ag_store),
       .ag_drain_i(ag_drain),
       .ag_stage_i(ag_stage),
+      .ag_second_part_i(ag_second_part),
       .top_agu_flush_valid_i,
       .top_agu_flush_i,
       .tlb_agu_paddr_tag_i,
@@ -229,6 +233,9 @@ module rdl_agu
       .line_valid_o(stage_line_valid[MARK_DATA]),
       .line_o(stage_line[MARK_DATA]),
       .line_mark_i(stage_line_mark[MARK_DATA]),
+      .wb_load_valid_i(wb_load_valid),
+      .wb_stage_i(wb_stage),
+      .wb_line_mark_i(stage_line_mark[MARK_WB]),
       .data_load_live_o(data_load_live),
       .data_store_live_o(data_store_live),
       .data_drain_valid_o(data_drain_valid),
@@ -258,6 +265,7 @@ module rdl_agu
       .line_valid_o(stage_line_valid[MARK_WB]),
       .line_o(stage_line[MARK_WB]),
       .line_mark_i(stage_line_mark[MARK_WB]),
+      .wb_load_valid_o(wb_load_valid),
       .wb_store_valid_o(wb_store_valid),
       .wb_stage_o(wb_stage),
       .wb_drain_valid_o(wb_drain_valid)

@@ -7,12 +7,15 @@ module rdl_agu_addr
     input logic [OFFSET_WIDTH-1:0] offset_i,
     input mem_size_e size_i,
     input logic store_i,
+    input logic atomic_i,
+    input logic atomic_store_i,
     input logic translate_i,
     input logic sv48_i,
 
     output data_t vaddr_o,
     output logic exception_o,
-    output exc_cause_e cause_o
+    output exc_cause_e cause_o,
+    output logic split_o
 );
 
   localparam int unsigned HIGH_WIDTH = XLEN - OFFSET_WIDTH;
@@ -33,7 +36,11 @@ module rdl_agu_addr
   logic bare_fault;
   logic sv39_fault;
   logic sv48_fault;
+  logic crossing;
+  logic page_crossing;
+  logic unaligned;
   logic misaligned;
+  logic misaligned_store;
   logic range_fault;
 
   assign sign = offset_i[OFFSET_WIDTH-1];
@@ -170,14 +177,31 @@ module rdl_agu_addr
 
   // Check the doubleword boundary on a three-bit add
   assign dw_offset = base_i[DW_OFFSET_WIDTH-1:0] + offset_i[DW_OFFSET_WIDTH-1:0];
-  assign misaligned = !size_fits_dw(size_i, dw_offset);
+  assign crossing = !size_fits_dw(size_i, dw_offset);
+  assign page_crossing = crossing && (&low_sum[OFFSET_WIDTH-1:DW_OFFSET_WIDTH]);
+
+  always_comb begin
+    case (size_i)
+      SIZE_BYTE: unaligned = 1'b0;
+      SIZE_HALF: unaligned = dw_offset[0];
+      SIZE_WORD: unaligned = |dw_offset[1:0];
+      default:   unaligned = |dw_offset;
+    endcase
+  end
+
+  // Split loads inside a page, and fault atomics off their natural alignment
+  // Stores and page-crossing accesses that cross a doubleword still raise address-misaligned,
+  // because the queues keep one doubleword address per entry in this release.
+  assign misaligned = atomic_i ? unaligned : (crossing && (store_i || page_crossing));
+  assign misaligned_store = atomic_i ? atomic_store_i : store_i;
+  assign split_o = crossing && !atomic_i && !store_i && !page_crossing;
 
   // Rank misaligned above page and access faults
   assign exception_o = misaligned || range_fault;
 
   always_comb begin
     if (misaligned) begin
-      cause_o = store_i ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+      cause_o = misaligned_store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
     end else if (translate_i) begin
       cause_o = store_i ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
     end else begin

@@ -33,6 +33,11 @@ module rdl_agu_data
     output line_addr_t [PIPE_COUNT-1:0] line_o,
     input logic [PIPE_COUNT-1:0] line_mark_i,
 
+    // First part of a split load in WB
+    input logic [PIPE_COUNT-1:0] wb_load_valid_i,
+    input wb_stage_t [PIPE_COUNT-1:0] wb_stage_i,
+    input logic [PIPE_COUNT-1:0] wb_line_mark_i,
+
     // Operations entering WB
     output logic [PIPE_COUNT-1:0] data_load_live_o,
     output logic [PIPE_COUNT-1:0] data_store_live_o,
@@ -75,6 +80,8 @@ module rdl_agu_data
   logic [PIPE_COUNT-1:0] data_port_valid;
   wb_stage_t [PIPE_COUNT-1:0] data_next;
 
+  localparam wait_t RETRY = '{kind: WAIT_RETRY, id: '0};
+
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_data
     data_stage_t stage;
     paddr_t paddr;
@@ -85,6 +92,16 @@ module rdl_agu_data
     wait_t wait_on;
     data_t value;
     fwd_resp_t sq_answer;
+    logic first_part;
+    logic second_part;
+    logic first_present;
+    // The first part lends its outcome, address and lanes only
+    // verilator lint_off UNUSEDSIGNAL
+    wb_stage_t first;
+    // verilator lint_on UNUSEDSIGNAL
+    data_t first_lanes;
+    logic [DW_OFFSET_WIDTH-1:0] align_offset;
+    wb_stage_t part_next;
 
     assign stage = data_q[pipe];
     assign paddr = {stage.ppn, stage.vaddr[PAGE_OFFSET_WIDTH-1:0]};
@@ -115,7 +132,9 @@ module rdl_agu_data
         .exception_i(stage.exception),
         .cause_i(stage.cause),
         .walk_wait_i(stage.walk_wait),
-        .offset_i(paddr[DW_OFFSET_WIDTH-1:0]),
+        .offset_i(align_offset),
+        .lane_mask_i(stage.mask),
+        .other_lanes_i(second_part ? first_lanes : '0),
         .size_i(stage.size),
         .is_unsigned_i(stage.is_unsigned),
         .hit_i(stage.lookup.hit),
@@ -143,10 +162,19 @@ module rdl_agu_data
             shared_way: stage.lookup.way
         };
 
-    assign data_port_valid[pipe] = (data_load_live[pipe] || data_store_live[pipe])
-        && (done || exception);
+    // Find the first part of a split load, one cycle ahead in WB
+    assign first_part = stage.split.valid && !stage.split.part;
+    assign second_part = stage.split.valid && stage.split.part;
+    assign first = wb_stage_i[pipe];
+    assign first_present = wb_load_valid_i[pipe] && first.hold && (first.index == stage.index);
+    assign first_lanes = rotate_left_bytes(
+        first.data, first.paddr[DW_OFFSET_WIDTH-1:0]
+    ) & expand_mask(
+        first.mask
+    );
+    assign align_offset = stage.split.valid ? stage.split.offset : paddr[DW_OFFSET_WIDTH-1:0];
 
-    assign data_next[pipe] = '{
+    assign part_next = '{
             index: stage.index,
             rob_tag: stage.rob_tag,
             done: done,
@@ -159,8 +187,44 @@ module rdl_agu_data
             data: exception ? stage.vaddr : (data_store_valid_q[pipe] ? '0 : value),
             marked: stage.marked || line_mark_i[pipe],
             issue_color: stage.issue_color,
-            ordered: stage.ordered
+            ordered: stage.ordered,
+            hold: first_part && stage.follow
         };
+
+    // Merge the parts of a split load
+    // A first part whose second part did not follow ends as a retry, because its bytes alone
+    // do not make the value. The second part reports the first fault, or the first wait.
+    always_comb begin
+      data_next[pipe] = part_next;
+      if (first_part && !stage.follow && !exception && done) begin
+        data_next[pipe].done = 1'b0;
+        data_next[pipe].wait_on = RETRY;
+      end
+      if (second_part && !first_present) begin
+        if (!exception) begin
+          data_next[pipe].done = 1'b0;
+          data_next[pipe].wait_on = RETRY;
+        end
+      end else if (second_part) begin
+        data_next[pipe].paddr = first.paddr;
+        data_next[pipe].mask = first.mask | stage.mask;
+        data_next[pipe].marked = part_next.marked || first.marked || wb_line_mark_i[pipe];
+        data_next[pipe].ordered = first.ordered && stage.ordered;
+        if (first.exception) begin
+          data_next[pipe].exception = 1'b1;
+          data_next[pipe].cause = first.cause;
+          data_next[pipe].data = first.data;
+          data_next[pipe].done = 1'b0;
+          data_next[pipe].wait_on = '0;
+        end else if (!exception && !first.done) begin
+          data_next[pipe].done = 1'b0;
+          data_next[pipe].wait_on = first.wait_on;
+        end
+      end
+    end
+
+    assign data_port_valid[pipe] = (data_load_live[pipe] || data_store_live[pipe])
+        && (data_next[pipe].done || data_next[pipe].exception) && !data_next[pipe].hold;
   end
 
   assign data_load_live_o = data_load_live;

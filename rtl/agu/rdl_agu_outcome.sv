@@ -2,6 +2,7 @@
 
 module rdl_agu_outcome
   import rdl_pkg::*;
+  import rdl_agu_pkg::*;
 (
     // Operation in DATA
     input logic drain_i,
@@ -10,6 +11,8 @@ module rdl_agu_outcome
     input exc_cause_e cause_i,
     input logic walk_wait_i,
     input logic [DW_OFFSET_WIDTH-1:0] offset_i,
+    input byte_mask_t lane_mask_i,
+    input data_t other_lanes_i,
     input mem_size_e size_i,
     input logic is_unsigned_i,
     input logic hit_i,
@@ -107,6 +110,14 @@ module rdl_agu_outcome
   end
 
   // Align and extend the load value
-  assign value_o = extend_load(lanes >> {offset_i, 3'b000}, size_i, is_unsigned_i);
+  // The value is rotated rather than shifted, so the lanes of the second part of a split load
+  // land above those of the first.
+  assign value_o = extend_load(
+      rotate_right_bytes(
+          (lanes & expand_mask(lane_mask_i)) | other_lanes_i, offset_i
+      ),
+      size_i,
+      is_unsigned_i
+  );
 
 endmodule

@@ -8,6 +8,13 @@ package rdl_agu_pkg;
   localparam int unsigned CANDIDATE_COUNT = PIPE_COUNT;
   localparam int unsigned BYTE_WIDTH = 8;
 
+  // Part of an access that crosses a doubleword, with the offset of the whole access
+  typedef struct packed {
+    logic valid;
+    logic part;
+    logic [DW_OFFSET_WIDTH-1:0] offset;
+  } split_part_t;
+
   // Operation entering TAG
   typedef struct packed {
     logic [QUEUE_PTR_WIDTH-1:0] index;
@@ -21,6 +28,7 @@ package rdl_agu_pkg;
     byte_mask_t mask;
     color_t issue_color;
     logic ordered;
+    split_part_t split;
   } tag_stage_t;
 
   // Operation entering DATA
@@ -41,6 +49,8 @@ package rdl_agu_pkg;
     logic marked;
     color_t issue_color;
     logic ordered;
+    split_part_t split;
+    logic follow;
   } data_stage_t;
 
   // Operation in the writeback port register
@@ -58,6 +68,7 @@ package rdl_agu_pkg;
     logic marked;
     color_t issue_color;
     logic ordered;
+    logic hold;
   } wb_stage_t;
 
   function automatic logic lq_younger(logic [QUEUE_PTR_WIDTH-1:0] index, lq_ptr_t flush_index);
@@ -81,6 +92,41 @@ package rdl_agu_pkg;
   // Widen a parked VA, which passed the range check when it was parked
   function automatic data_t widen_vaddr(addr_t addr, logic translate);
     return translate ? {{(XLEN - ADDR_WIDTH) {addr[ADDR_WIDTH-1]}}, addr} : XLEN'(addr);
+  endfunction
+
+  // Lanes of the second part of a split access
+  function automatic byte_mask_t second_part_mask(mem_size_e size,
+                                                  logic [DW_OFFSET_WIDTH-1:0] offset);
+    return byte_mask_t'(({{DW_BYTES{1'b0}}, size_byte_mask(size, '0)} << offset) >> DW_BYTES);
+  endfunction
+
+  // Doubleword address of the second part, which stays inside the page
+  function automatic data_t second_part_vaddr(logic [XLEN-1:DW_OFFSET_WIDTH] dw_vaddr);
+    return {
+      dw_vaddr[XLEN-1:PAGE_OFFSET_WIDTH],
+      dw_vaddr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH] + 1'b1,
+      {DW_OFFSET_WIDTH{1'b0}}
+    };
+  endfunction
+
+  function automatic data_t rotate_right_bytes(data_t value, logic [DW_OFFSET_WIDTH-1:0] count);
+    data_t rotated;
+    logic [DW_OFFSET_WIDTH-1:0] source;
+    for (int unsigned lane = 0; lane < DW_BYTES; lane++) begin
+      source = DW_OFFSET_WIDTH'(lane) + count;
+      rotated[lane*BYTE_WIDTH+:BYTE_WIDTH] = value[source*BYTE_WIDTH+:BYTE_WIDTH];
+    end
+    return rotated;
+  endfunction
+
+  function automatic data_t rotate_left_bytes(data_t value, logic [DW_OFFSET_WIDTH-1:0] count);
+    data_t rotated;
+    logic [DW_OFFSET_WIDTH-1:0] target;
+    for (int unsigned lane = 0; lane < DW_BYTES; lane++) begin
+      target = DW_OFFSET_WIDTH'(lane) + count;
+      rotated[target*BYTE_WIDTH+:BYTE_WIDTH] = value[lane*BYTE_WIDTH+:BYTE_WIDTH];
+    end
+    return rotated;
   endfunction
 
   function automatic data_t expand_mask(byte_mask_t mask);

@@ -62,6 +62,7 @@ module rdl_agu_slot
 
     // Winners entering TAG
     output logic [PIPE_COUNT-1:0] ag_load_o,
+    output logic [PIPE_COUNT-1:0] ag_second_part_o,
     output logic [PIPE_COUNT-1:0] ag_store_o,
     output logic ag_drain_o,
     output tag_stage_t [PIPE_COUNT-1:0] ag_stage_o
@@ -73,6 +74,11 @@ module rdl_agu_slot
   logic [DRAIN_WAIT_WIDTH-1:0] drain_wait_count_q;
   logic [DRAIN_WAIT_WIDTH-1:0] drain_wait_count_d;
 
+  // Second part of a split load, placed on its pipe in the next cycle
+  logic [PIPE_COUNT-1:0] second_valid_q;
+  tag_stage_t [PIPE_COUNT-1:0] second_q;
+  logic [PIPE_COUNT-1:0] second_live;
+
   logic translate;
   logic sv48;
 
@@ -81,6 +87,8 @@ module rdl_agu_slot
   logic [PIPE_COUNT-1:0] fresh_fault;
   logic [PIPE_COUNT-1:0] fresh_eligible;
   logic [PIPE_COUNT-1:0] fresh_ordered;
+  logic [PIPE_COUNT-1:0] fresh_split;
+  logic [PIPE_COUNT-1:0] fresh_atomic;
   data_t [PIPE_COUNT-1:0] fresh_vaddr;
   exc_cause_e [PIPE_COUNT-1:0] fresh_cause;
   mem_opcode_t [PIPE_COUNT-1:0] fresh_opcode;
@@ -101,6 +109,7 @@ module rdl_agu_slot
   logic [PIPE_COUNT-1:0] select_sq;
   logic [CANDIDATE_COUNT-1:0][PIPE_COUNT-1:0] select_lq;
   logic select_drain;
+  logic [PIPE_COUNT-1:0] select_second;
   logic store_placed;
   logic load_placed;
 
@@ -137,17 +146,22 @@ module rdl_agu_slot
     assign fresh_load[pipe] = issue.target == QUEUE_LQ;
     assign fresh_opcode[pipe] = fresh_load[pipe] ? lq_info.opcode : sq_info.opcode;
     assign rob_tag = fresh_load[pipe] ? lq_info.rob_tag : sq_info.rob_tag;
+    assign fresh_atomic[pipe] = fresh_load[pipe]
+        && (fresh_opcode[pipe].op inside {MEM_LR, MEM_SC, MEM_AMO});
 
     rdl_agu_addr u_addr (
         .base_i(issue.base),
         .offset_i(issue.offset),
         .size_i(fresh_opcode[pipe].size),
         .store_i(!fresh_load[pipe]),
+        .atomic_i(fresh_atomic[pipe]),
+        .atomic_store_i(fresh_opcode[pipe].op != MEM_LR),
         .translate_i(translate),
         .sv48_i(sv48),
         .vaddr_o(fresh_vaddr[pipe]),
         .exception_o(fresh_fault[pipe]),
-        .cause_o(fresh_cause[pipe])
+        .cause_o(fresh_cause[pipe]),
+        .split_o(fresh_split[pipe])
     );
 
     // Drop operands the flush removes
@@ -160,7 +174,7 @@ module rdl_agu_slot
     assign fresh_eligible[pipe] = !fresh_load[pipe] || !sq_agu_oldest_unknown_valid_i
         || !sq_ptr_older(
         sq_agu_oldest_unknown_i, lq_info.sq_boundary
-    ) || (mdp_agu_color_enable_i && lq_agu_color_ag_i[pipe].valid &&
+    ) || (mdp_agu_color_enable_i && !fresh_split[pipe] && lq_agu_color_ag_i[pipe].valid &&
           (lq_agu_color_ag_i[pipe].color <= mdp_agu_global_color_i));
     assign fresh_ordered[pipe] = fresh_load[pipe] && stores_known(
         sq_agu_oldest_unknown_valid_i, sq_agu_oldest_unknown_i, lq_info.sq_boundary
@@ -177,7 +191,12 @@ module rdl_agu_slot
             vaddr: fresh_vaddr[pipe],
             mask: size_byte_mask(fresh_opcode[pipe].size, fresh_vaddr[pipe][DW_OFFSET_WIDTH-1:0]),
             issue_color: mdp_agu_global_color_i,
-            ordered: fresh_ordered[pipe]
+            ordered: fresh_ordered[pipe],
+            split: '{
+                valid: fresh_split[pipe] && !fresh_fault[pipe],
+                part: 1'b0,
+                offset: fresh_vaddr[pipe][DW_OFFSET_WIDTH-1:0]
+            }
         };
 
     // Park losers with their VA
@@ -213,7 +232,8 @@ module rdl_agu_slot
               sq_agu_issue_ag_i.info.opcode.size, sq_agu_issue_ag_i.addr[DW_OFFSET_WIDTH-1:0]
           ),
           issue_color: mdp_agu_global_color_i,
-          ordered: 1'b0
+          ordered: 1'b0,
+          split: '0
       };
 
   for (genvar candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin : g_lq_replay
@@ -244,7 +264,18 @@ module rdl_agu_slot
                 lq_agu_issue_ag_i[candidate].addr[DW_OFFSET_WIDTH-1:0]
             ),
             issue_color: mdp_agu_global_color_i,
-            ordered: lq_replay_ordered[candidate]
+            ordered: lq_replay_ordered[candidate],
+            split: '{
+                valid:
+                !
+                size_fits_dw
+                (
+                    lq_agu_issue_ag_i[candidate].info.opcode.size,
+                    lq_agu_issue_ag_i[candidate].addr[DW_OFFSET_WIDTH-1:0]
+                ),
+                part: 1'b0,
+                offset: lq_agu_issue_ag_i[candidate].addr[DW_OFFSET_WIDTH-1:0]
+            }
         };
   end
 
@@ -264,7 +295,8 @@ module rdl_agu_slot
           vaddr: XLEN'({sb_agu_drain_ag_i.line_addr, {LINE_OFFSET_WIDTH{1'b0}}}),
           mask: sb_agu_drain_ag_i.banks,
           issue_color: mdp_agu_global_color_i,
-          ordered: 1'b0
+          ordered: 1'b0,
+          split: '0
       };
 
   // Arbitrate the pipe slots
@@ -278,11 +310,13 @@ module rdl_agu_slot
   logic [PIPE_COUNT-1:0] sq_pick;
   logic [CANDIDATE_COUNT-1:0][PIPE_COUNT-1:0] lq_pick;
   logic drain_pick;
+  logic [PIPE_COUNT-1:0] second_pick;
   logic [FAULT_PATTERNS-1:0][PIPE_COUNT-1:0] taken_by_fault;
   logic [FAULT_PATTERNS-1:0][PIPE_COUNT-1:0] fresh_by_fault;
   logic [FAULT_PATTERNS-1:0][PIPE_COUNT-1:0] sq_by_fault;
   logic [FAULT_PATTERNS-1:0][CANDIDATE_COUNT-1:0][PIPE_COUNT-1:0] lq_by_fault;
   logic [FAULT_PATTERNS-1:0] drain_by_fault;
+  logic [FAULT_PATTERNS-1:0][PIPE_COUNT-1:0] second_by_fault;
 
   always_comb begin
     for (int pattern = 0; pattern < FAULT_PATTERNS; pattern++) begin
@@ -292,6 +326,7 @@ module rdl_agu_slot
       sq_pick = '0;
       lq_pick = '0;
       drain_pick = 1'b0;
+      second_pick = '0;
       store_placed = 1'b0;
       load_placed = 1'b0;
 
@@ -299,6 +334,16 @@ module rdl_agu_slot
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
         if (fresh_live[pipe] && fault_case[pipe]) begin
           fresh_pick[pipe] = 1'b1;
+          taken[pipe] = 1'b1;
+        end
+      end
+
+      // Reserve each pipe for the second part of a split load
+      // A second part that loses its pipe to a faulting fresh operand, or finds the tag port
+      // blocked, is dropped, and the first part then ends as a retry.
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (second_live[pipe] && !taken[pipe]) begin
+          second_pick[pipe] = !dc_agu_tag_block_ag_i[pipe];
           taken[pipe] = 1'b1;
         end
       end
@@ -358,6 +403,7 @@ module rdl_agu_slot
       sq_by_fault[pattern] = sq_pick;
       lq_by_fault[pattern] = lq_pick;
       drain_by_fault[pattern] = drain_pick;
+      second_by_fault[pattern] = second_pick;
     end
   end
 
@@ -367,6 +413,7 @@ module rdl_agu_slot
   assign select_sq = sq_by_fault[fresh_fault];
   assign select_lq = lq_by_fault[fresh_fault];
   assign select_drain = drain_by_fault[fresh_fault];
+  assign select_second = second_by_fault[fresh_fault];
 
   // Count slots left idle while a load waits only for its color
   always_comb begin
@@ -409,14 +456,16 @@ module rdl_agu_slot
       end
       select_drain_pipe[pipe] = (pipe == DRAIN_PIPE) && select_drain;
       select_replay[pipe] = select_sq[pipe] || select_lq_any[pipe];
-      keep_fresh[pipe] = !(select_replay[pipe] || select_drain_pipe[pipe]);
+      keep_fresh[pipe] = !(select_replay[pipe] || select_drain_pipe[pipe] || select_second[pipe]);
 
-      ag_load[pipe] = (select_fresh[pipe] && fresh_load[pipe]) || select_lq_any[pipe];
+      ag_load[pipe] = (select_fresh[pipe] && fresh_load[pipe]) || select_lq_any[pipe]
+          || select_second[pipe];
       ag_store[pipe] = (select_fresh[pipe] && !fresh_load[pipe]) || select_sq[pipe];
 
       ag_stage[pipe] = ({$bits(tag_stage_t) {keep_fresh[pipe]}} & fresh_stage[pipe]) |
           ({$bits(tag_stage_t) {select_sq[pipe]}} & sq_replay_stage) |
-          ({$bits(tag_stage_t) {select_drain_pipe[pipe]}} & drain_stage);
+          ({$bits(tag_stage_t) {select_drain_pipe[pipe]}} & drain_stage) |
+          ({$bits(tag_stage_t) {select_second[pipe]}} & second_q[pipe]);
       for (int candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin
         ag_stage[pipe] |= {$bits(tag_stage_t) {select_lq[candidate][pipe]}} &
             lq_replay_stage[candidate];
@@ -432,10 +481,11 @@ module rdl_agu_slot
 
     assign fresh_access = select_fresh[pipe] && !fresh_fault[pipe];
     assign agu_dc_tag_read_valid_ag_o[pipe] = (fresh_access && fresh_load[pipe])
-        || select_lq_any[pipe] || select_drain_pipe[pipe];
+        || select_lq_any[pipe] || select_drain_pipe[pipe] || select_second[pipe];
     assign agu_dc_tag_read_set_ag_o[pipe] =
         ag_stage[pipe].vaddr[LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH];
-    assign agu_tlb_lookup_valid_ag_o[pipe] = fresh_access || select_replay[pipe];
+    assign agu_tlb_lookup_valid_ag_o[pipe] = fresh_access || select_replay[pipe]
+        || select_second[pipe];
     assign agu_tlb_lookup_addr_ag_o[pipe] = ag_stage[pipe].vaddr[ADDR_WIDTH-1:0];
     assign agu_tlb_lookup_store_ag_o[pipe] = ag_store[pipe];
   end
@@ -449,7 +499,40 @@ module rdl_agu_slot
     end
   end
 
-  assign ag_load_o  = ag_load;
+  // Hold the second part of each split load for one cycle
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_second
+    logic first_part;
+    tag_stage_t second;
+
+    assign first_part = ag_load[pipe] && ag_stage[pipe].split.valid && !ag_stage[pipe].split.part;
+    assign second_live[pipe] = second_valid_q[pipe] && !(top_agu_flush_valid_i && lq_younger(
+        second_q[pipe].index, top_agu_flush_i.lq_index
+    ));
+
+    always_comb begin
+      second = ag_stage[pipe];
+      second.vaddr = second_part_vaddr(ag_stage[pipe].vaddr[XLEN-1:DW_OFFSET_WIDTH]);
+      second.mask = second_part_mask(ag_stage[pipe].size, ag_stage[pipe].split.offset);
+      second.split.part = 1'b1;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        second_valid_q[pipe] <= 1'b0;
+      end else begin
+        second_valid_q[pipe] <= first_part;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (first_part) begin
+        second_q[pipe] <= second;
+      end
+    end
+  end
+
+  assign ag_second_part_o = select_second;
+  assign ag_load_o = ag_load;
   assign ag_store_o = ag_store;
   assign ag_drain_o = ag_drain;
   assign ag_stage_o = ag_stage;

@@ -12,6 +12,7 @@ module rdl_agu_tag
     input logic [PIPE_COUNT-1:0] ag_store_i,
     input logic ag_drain_i,
     input tag_stage_t [PIPE_COUNT-1:0] ag_stage_i,
+    input logic [PIPE_COUNT-1:0] ag_second_part_i,
 
     // Flush
     input logic   top_agu_flush_valid_i,
@@ -190,7 +191,9 @@ module rdl_agu_tag
             store_race: store_race,
             marked: line_mark_i[pipe],
             issue_color: tag_q[pipe].issue_color,
-            ordered: tag_q[pipe].ordered
+            ordered: tag_q[pipe].ordered,
+            split: tag_q[pipe].split,
+            follow: ag_second_part_i[pipe]
         };
   end
 

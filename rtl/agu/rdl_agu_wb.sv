@@ -34,6 +34,7 @@ module rdl_agu_wb
     input logic [PIPE_COUNT-1:0] line_mark_i,
 
     // Store addresses for the TAG race check
+    output logic [PIPE_COUNT-1:0] wb_load_valid_o,
     output logic [PIPE_COUNT-1:0] wb_store_valid_o,
     output wb_stage_t [PIPE_COUNT-1:0] wb_stage_o,
     output logic wb_drain_valid_o
@@ -71,22 +72,31 @@ module rdl_agu_wb
 
   // WB stage
 
+  localparam byte_mask_t FULL_MASK = '1;
+
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_wb
     data_t lanes;
+    byte_mask_t byte_mask;
 
     // Return the load bytes to their lanes
-    assign lanes = (wb_q[pipe].data << {wb_q[pipe].paddr[DW_OFFSET_WIDTH-1:0], 3'b000}) & expand_mask(
+    // The lanes of a split load wrap around the doubleword, while its byte mask keeps the
+    // first part only, as the queue derives it from the size and address.
+    assign lanes = rotate_left_bytes(
+        wb_q[pipe].data, wb_q[pipe].paddr[DW_OFFSET_WIDTH-1:0]
+    ) & expand_mask(
         wb_q[pipe].mask
     );
+    assign byte_mask = wb_q[pipe].mask & (FULL_MASK << wb_q[pipe].paddr[DW_OFFSET_WIDTH-1:0]);
 
-    assign agu_lq_result_valid_wb_o[pipe] = wb_load_valid_q[pipe];
+    // Hold back the first part of a split load, which the second part reports
+    assign agu_lq_result_valid_wb_o[pipe] = wb_load_valid_q[pipe] && !wb_q[pipe].hold;
     assign agu_lq_result_wb_o[pipe] = '{
             index: lq_ptr_t'(wb_q[pipe].index),
             performed: wb_q[pipe].done,
             exception: wb_q[pipe].exception,
             wait_on: wb_q[pipe].wait_on,
             addr: ADDR_WIDTH'(wb_q[pipe].paddr),
-            byte_mask: wb_q[pipe].mask,
+            byte_mask: byte_mask,
             lanes: lanes,
             marked: wb_q[pipe].marked || line_mark_i[pipe],
             issue_color: wb_q[pipe].issue_color,
@@ -132,6 +142,7 @@ module rdl_agu_wb
           banks: wb_q[DRAIN_PIPE].mask
       };
 
+  assign wb_load_valid_o = wb_load_valid_q;
   assign wb_store_valid_o = wb_store_valid_q;
   assign wb_stage_o = wb_q;
   assign wb_drain_valid_o = wb_drain_valid_q;

@@ -50,7 +50,10 @@ module rdl_agu_checker
     input logic [PIPE_COUNT-1:0] data_store_valid_q,
     input logic data_drain_valid_q,
     input logic [PIPE_COUNT-1:0][QUEUE_PTR_WIDTH-1:0] data_index,
-    input logic wb_drain_valid_q
+    input logic wb_drain_valid_q,
+    input logic [PIPE_COUNT-1:0] data_second_part,
+    input logic [PIPE_COUNT-1:0] wb_first_held,
+    input logic [PIPE_COUNT-1:0][QUEUE_PTR_WIDTH-1:0] wb_index
 );
 
   default clocking @(posedge clk_i);
@@ -221,6 +224,21 @@ module rdl_agu_checker
   a_drain_result_follows_grant :
   assert property (agu_sb_drain_grant_ag_o |=> ##2 agu_sb_drain_result_valid_wb_o);
 
+  // Split loads: the second part runs one cycle behind its held first part on the same pipe
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_split
+    a_second_meets_first :
+    assert property (data_second_part[pipe]
+        |-> wb_first_held[pipe] && (wb_index[pipe] == data_index[pipe]));
+
+    a_first_meets_second :
+    assert property (wb_first_held[pipe]
+        |-> data_second_part[pipe] && (wb_index[pipe] == data_index[pipe]));
+
+    a_held_first_silent :
+    assert property (wb_first_held[pipe]
+        |-> !agu_lq_result_valid_wb_o[pipe] && !agu_top_wb_valid_o[pipe]);
+  end
+
   // Stores never take the load kinds of wait
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_store_wait
     a_store_wait_kind :
@@ -274,5 +292,13 @@ bind rdl_agu rdl_agu_checker u_rdl_agu_checker (
     .data_store_valid_q(u_data.data_store_valid_q),
     .data_drain_valid_q(u_data.data_drain_valid_q),
     .data_index({u_data.data_q[1].index, u_data.data_q[0].index}),
-    .wb_drain_valid_q(u_wb.wb_drain_valid_q)
+    .wb_drain_valid_q(u_wb.wb_drain_valid_q),
+    .data_second_part({
+      u_data.data_load_valid_q[1] && u_data.data_q[1].split.valid && u_data.data_q[1].split.part,
+      u_data.data_load_valid_q[0] && u_data.data_q[0].split.valid && u_data.data_q[0].split.part
+    }),
+    .wb_first_held({
+      u_wb.wb_load_valid_q[1] && u_wb.wb_q[1].hold, u_wb.wb_load_valid_q[0] && u_wb.wb_q[0].hold
+    }),
+    .wb_index({u_wb.wb_q[1].index, u_wb.wb_q[0].index})
 );

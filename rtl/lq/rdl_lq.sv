@@ -178,6 +178,7 @@ module rdl_lq
   logic [LQ_DEPTH-1:0] entry_color_low;
   logic [LQ_DEPTH-1:0] entry_eligible;
   logic [LQ_DEPTH-1:0] entry_color_held;
+  logic [LQ_DEPTH-1:0] entry_split;
 
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
@@ -185,10 +186,14 @@ module rdl_lq
           !sq_ptr_older(sq_lq_oldest_unknown_i, entry_info_q[entry].sq_boundary);
       entry_color_low[entry] = entry_color_q[entry].valid &&
           (entry_color_q[entry].color <= mdp_lq_global_color_i);
+      // A split load waits for every older store address, because the retire check compares
+      // the lanes of its first doubleword only.
+      entry_split[entry] =
+          !size_fits_dw(entry_info_q[entry].opcode.size, entry_addr_q[entry][DW_OFFSET_WIDTH-1:0]);
       entry_eligible[entry] = entry_stores_known[entry] ||
-          (mdp_lq_color_enable_i && entry_color_low[entry]);
+          (mdp_lq_color_enable_i && entry_color_low[entry] && !entry_split[entry]);
       entry_color_held[entry] = (entry_state_q[entry] == LQ_READY) && !entry_stores_known[entry] &&
-          entry_color_q[entry].valid && !entry_color_low[entry];
+          entry_color_q[entry].valid && !entry_color_low[entry] && !entry_split[entry];
     end
   end
 

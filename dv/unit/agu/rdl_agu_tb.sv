@@ -38,6 +38,13 @@ module rdl_agu_tb;
     logic port_valid;
     logic store_race;
     logic ordered;
+    logic split;
+    logic part;
+    logic [2:0] offset;
+    logic follow;
+    logic hold;
+    data_t lanes;
+    byte_mask_t byte_mask;
   } model_op_t;
 
   typedef struct {
@@ -384,6 +391,7 @@ module rdl_agu_tb;
   model_op_t m_tag[PIPE_COUNT];
   model_op_t m_data[PIPE_COUNT];
   model_op_t m_wb[PIPE_COUNT];
+  model_op_t m_second[PIPE_COUNT];
   int m_drain_wait;
 
   int errors;
@@ -416,6 +424,10 @@ module rdl_agu_tb;
   int unsigned cov_ordered;
   int unsigned cov_unordered;
   int unsigned cov_full_lap;
+  int unsigned cov_split_done;
+  int unsigned cov_split_wait;
+  int unsigned cov_split_fault;
+  int unsigned cov_split_dropped;
 
   function automatic void note_error(string text);
     errors++;
@@ -449,7 +461,14 @@ module rdl_agu_tb;
         data: '0,
         port_valid: 1'b0,
         store_race: 1'b0,
-        ordered: 1'b0
+        ordered: 1'b0,
+        split: 1'b0,
+        part: 1'b0,
+        offset: '0,
+        follow: 1'b0,
+        hold: 1'b0,
+        lanes: '0,
+        byte_mask: '0
     };
     return op;
   endfunction
@@ -482,11 +501,20 @@ module rdl_agu_tb;
 
   // Address checks, from the privileged architecture rules
   function automatic void address_checks(logic [63:0] vaddr, mem_size_e size, logic store,
-                                         xlate_ctx_t ctx, output logic fault,
+                                         mem_op_e op, xlate_ctx_t ctx, output logic fault,
                                          output exc_cause_e cause);
     logic misaligned;
     logic range;
-    misaligned = int'(vaddr[2:0]) + access_bytes(size) > 8;
+    logic atomic;
+    // Loads that cross a doubleword inside a page are split, everything else that crosses faults.
+    // Atomics must be naturally aligned.
+    atomic = !store && (op == MEM_LR || op == MEM_SC || op == MEM_AMO);
+    misaligned = int'(vaddr[2:0]) + access_bytes(size) > 8
+        && (store || int'(vaddr[11:0]) + access_bytes(size) > 4096);
+    if (atomic) begin
+      misaligned = (int'(vaddr[2:0]) % access_bytes(size)) != 0;
+      store = op != MEM_LR;
+    end
     if (!translating(ctx)) begin
       range = vaddr[63:40] != '0;
     end else if (ctx.mode == SATP_SV48) begin
@@ -514,6 +542,23 @@ module rdl_agu_tb;
       for (int bit_index = count * 8; bit_index < 64; bit_index++) value[bit_index] = 1'b1;
     end
     return value;
+  endfunction
+
+  function automatic logic crosses(logic [63:0] vaddr, mem_size_e size);
+    return int'(vaddr[2:0]) + access_bytes(size) > 8;
+  endfunction
+
+  // Second part of a split load: the rest of the bytes, from the next doubleword
+  function automatic model_op_t second_part(model_op_t first);
+    model_op_t op;
+    op = first;
+    op.part = 1'b1;
+    op.vaddr = {first.vaddr[63:3] + 61'd1, 3'd0};
+    op.mask = '0;
+    for (int byte_index = 0; byte_index < access_bytes(first.size); byte_index++) begin
+      if (int'(first.offset) + byte_index >= 8) op.mask[int'(first.offset)+byte_index-8] = 1'b1;
+    end
+    return op;
   endfunction
 
   function automatic logic lq_flushed(logic [QUEUE_PTR_WIDTH-1:0] index);
@@ -551,6 +596,60 @@ module rdl_agu_tb;
                     what) \
     if ((actual) !== (expected)) note_error($sformatf("%s: got %h, expected %h", what, actual, expected));
 
+  // Outcome of one part of a split load. The first part is held in WB when the second part
+  // follows it, and otherwise ends as a retry. The second part reports for both: the first
+  // part's fault, then its own, then the first wait, and the value from both parts' bytes.
+  function automatic void split_outcome(inout model_op_t op, input model_op_t first);
+    if (!op.part) begin
+      op.hold = op.follow;
+      if (!op.follow && !op.exception && op.done) begin
+        op.done = 1'b0;
+        op.wait_on = '{kind: WAIT_RETRY, id: '0};
+        cov_split_dropped++;
+      end
+      return;
+    end
+    if (!(first.kind == KIND_LOAD && first.hold && first.index == op.index)) begin
+      note_error("second part without its first part in WB");
+      return;
+    end
+    op.byte_mask = first.mask;
+    op.ordered = first.ordered && op.ordered;
+    if (first.exception) begin
+      op.exception = 1'b1;
+      op.cause = first.cause;
+      op.data = first.data;
+      op.done = 1'b0;
+      op.wait_on = '{kind: WAIT_NONE, id: '0};
+      cov_split_fault++;
+    end else if (op.exception) begin
+      cov_split_fault++;
+    end else if (!first.done) begin
+      op.done = 1'b0;
+      op.wait_on = first.wait_on;
+      cov_split_wait++;
+    end else if (!op.done) begin
+      cov_split_wait++;
+    end else begin
+      data_t value;
+      int count;
+      count = access_bytes(op.size);
+      value = '0;
+      for (int byte_index = 0; byte_index < count; byte_index++) begin
+        int lane;
+        lane = int'(op.offset) + byte_index;
+        value[byte_index*8+:8] = lane < 8 ? first.lanes[lane*8+:8] : op.lanes[(lane-8)*8+:8];
+      end
+      if (!op.is_unsigned && value[count*8-1]) begin
+        for (int bit_index = count * 8; bit_index < 64; bit_index++) value[bit_index] = 1'b1;
+      end
+      op.data = value;
+      cov_split_done++;
+    end
+    op.paddr = first.paddr;
+    op.mask = first.mask | op.mask;
+  endfunction
+
   // One model cycle: predict every output of this cycle, compare, advance
   task automatic model_cycle();
     model_op_t ag_op[PIPE_COUNT];
@@ -573,6 +672,7 @@ module rdl_agu_tb;
     logic [PIPE_COUNT-1:0] bank_valid;
     dc_bank_req_t [PIPE_COUNT-1:0] bank_req;
     logic [PIPE_COUNT-1:0] bank_grant;
+    logic [PIPE_COUNT-1:0] second_placed;
 
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       ag_op[pipe] = empty_op();
@@ -592,8 +692,9 @@ module rdl_agu_tb;
       size = fresh_is_load[pipe] ? linfo.opcode.size : sinfo.opcode.size;
       fresh_vaddr[pipe] = s_fresh[pipe].base + {{52{s_fresh[pipe].offset[11]}},
                                                 s_fresh[pipe].offset};
-      address_checks(fresh_vaddr[pipe], size, !fresh_is_load[pipe], s_ctx, fresh_fault[pipe],
-                     fresh_cause[pipe]);
+      address_checks(fresh_vaddr[pipe], size, !fresh_is_load[pipe],
+                     fresh_is_load[pipe] ? linfo.opcode.op : sinfo.opcode.op, s_ctx,
+                     fresh_fault[pipe], fresh_cause[pipe]);
       fresh_live[pipe] = s_fresh_valid[pipe] && !(
           fresh_is_load[pipe] ? lq_flushed(s_fresh[pipe].index) : sq_flushed(s_fresh[pipe].index));
       if (s_fresh_valid[pipe] && !fresh_live[pipe]) cov_flush_drop++;
@@ -615,6 +716,9 @@ module rdl_agu_tb;
       ag_op[pipe].cause = fresh_cause[pipe];
       ag_op[pipe].vaddr = fresh_vaddr[pipe];
       ag_op[pipe].mask = access_mask(size, fresh_vaddr[pipe][2:0]);
+      ag_op[pipe].split = fresh_is_load[pipe] && !fresh_fault[pipe]
+          && crosses(fresh_vaddr[pipe], size) && linfo.opcode.op == MEM_LOAD;
+      ag_op[pipe].offset = fresh_vaddr[pipe][2:0];
     end
 
     // AG: replay candidates and drain
@@ -636,6 +740,18 @@ module rdl_agu_tb;
         taken[pipe] = 1'b1;
         ag_op[pipe].kind = fresh_is_load[pipe] ? KIND_LOAD : KIND_STORE;
         cov_ag_fault++;
+      end
+    end
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      second_placed[pipe] = 1'b0;
+      if (m_second[pipe].kind == KIND_LOAD && !op_flushed(m_second[pipe]) && !taken[pipe]) begin
+        taken[pipe] = 1'b1;
+        if (!s_block[pipe]) begin
+          second_placed[pipe] = 1'b1;
+          ag_op[pipe] = m_second[pipe];
+        end else begin
+          cov_split_dropped++;
+        end
       end
     end
     if (drain_ready && (s_drain_urgent || m_drain_wait >= DRAIN_LIMIT - 1) && !taken[0]
@@ -689,6 +805,8 @@ module rdl_agu_tb;
         end
         ag_op[chosen].vaddr = widen(s_lq[c].addr);
         ag_op[chosen].mask = access_mask(s_lq[c].info.opcode.size, s_lq[c].addr[2:0]);
+        ag_op[chosen].split = crosses(widen(s_lq[c].addr), s_lq[c].info.opcode.size);
+        ag_op[chosen].offset = s_lq[c].addr[2:0];
       end
     end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
@@ -811,6 +929,7 @@ module rdl_agu_tb;
           op.store_race = 1'b1;
         end
       end
+      op.follow = second_placed[pipe];
       tag_next[pipe] = live ? op : empty_op();
     end
     bank_grant = bank_grants(bank_valid, bank_req, s_grant);
@@ -893,9 +1012,11 @@ module rdl_agu_tb;
           end else begin
             miss = 1'b1;
           end
+          op.lanes = lanes;
           op.data = load_value(lanes, op.paddr[2:0], op.size, op.is_unsigned);
         end
       end
+      op.byte_mask = op.mask;
       if (miss) begin
         if (s_accept[pipe]) begin
           op.wait_on = '{kind: WAIT_FILL, id: WAIT_ID_WIDTH'(s_mshr_id[pipe])};
@@ -916,7 +1037,11 @@ module rdl_agu_tb;
           `EXPECT_EQ(agu_mshr_req_data[pipe].shared_way, op.lookup.way, "mshr shared way")
         end
       end
-      op.port_valid = (op.kind == KIND_LOAD || op.kind == KIND_STORE) && (op.done || op.exception);
+      if (op.kind == KIND_LOAD && op.split) begin
+        split_outcome(op, m_wb[pipe]);
+      end
+      op.port_valid = (op.kind == KIND_LOAD || op.kind == KIND_STORE) && (op.done || op.exception)
+          && !op.hold;
       data_next[pipe] = live ? op : empty_op();
     end
 
@@ -924,10 +1049,10 @@ module rdl_agu_tb;
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       model_op_t op;
       op = m_wb[pipe];
-      `EXPECT_EQ(agu_lq_result_valid_wb[pipe], op.kind == KIND_LOAD, "lq result valid")
+      `EXPECT_EQ(agu_lq_result_valid_wb[pipe], op.kind == KIND_LOAD && !op.hold, "lq result valid")
       `EXPECT_EQ(agu_sq_result_valid_wb[pipe], op.kind == KIND_STORE, "sq result valid")
       `EXPECT_EQ(agu_top_wb_valid[pipe], op.port_valid, "writeback valid")
-      if (op.kind == KIND_LOAD) begin
+      if (op.kind == KIND_LOAD && !op.hold) begin
         `EXPECT_EQ(agu_lq_result_wb[pipe].index, lq_ptr_t'(op.index), "lq result index")
         `EXPECT_EQ(agu_lq_result_wb[pipe].performed, op.done, "lq result performed")
         `EXPECT_EQ(agu_lq_result_wb[pipe].exception, op.exception, "lq result exception")
@@ -939,11 +1064,11 @@ module rdl_agu_tb;
         if (op.done && !op.ordered) cov_unordered++;
         if (op.done) begin
           `EXPECT_EQ(agu_lq_result_wb[pipe].addr, addr_t'(op.paddr), "lq result addr")
-          `EXPECT_EQ(agu_lq_result_wb[pipe].byte_mask, op.mask, "lq result mask")
+          `EXPECT_EQ(agu_lq_result_wb[pipe].byte_mask, op.byte_mask, "lq result mask")
           for (int byte_index = 0; byte_index < 8; byte_index++) begin
             if (op.mask[byte_index]) begin
               `EXPECT_EQ(agu_lq_result_wb[pipe].lanes[byte_index*8+:8],
-                         op.data[(byte_index-int'(op.paddr[2:0]))*8+:8], "lq result lanes")
+                         op.data[((byte_index-int'(op.paddr[2:0]))&7)*8+:8], "lq result lanes")
             end
           end
         end
@@ -985,6 +1110,8 @@ module rdl_agu_tb;
       m_wb[pipe]   = data_next[pipe];
       m_data[pipe] = tag_next[pipe];
       m_tag[pipe]  = ag_op[pipe];
+      m_second[pipe] = (ag_op[pipe].kind == KIND_LOAD && ag_op[pipe].split && !ag_op[pipe].part)
+          ? second_part(ag_op[pipe]) : empty_op();
     end
   endtask
 
@@ -1000,6 +1127,7 @@ module rdl_agu_tb;
       m_tag[pipe]  = empty_op();
       m_data[pipe] = empty_op();
       m_wb[pipe]   = empty_op();
+      m_second[pipe] = empty_op();
     end
     m_drain_wait = 0;
   endtask
@@ -1334,7 +1462,7 @@ module rdl_agu_tb;
           expected_cause = CAUSE_LOAD_ACCESS;
         end
         2: begin
-          vaddr = owned_line_vaddr() | 64'd6;
+          vaddr = owned_line_vaddr() | 64'hFFE;
           expected_cause = CAUSE_LOAD_MISALIGNED;
         end
         3: begin
@@ -1409,6 +1537,101 @@ module rdl_agu_tb;
     end
     finish_cycle();
     end_case("faults", failure);
+  endtask
+
+  task automatic case_split_load();
+    string failure;
+    int checked;
+    failure = "";
+    checked = 0;
+    start_case("split_load");
+    clear_stores();
+    place_line(pool[0], MESI_M, 3);
+    place_line(pool[0] + 1'b1, MESI_M, 4);
+    for (int size_index = 1; size_index < 4; size_index++) begin
+      for (int offset = 1; offset < 8; offset++) begin
+        for (int dw = 0; dw < 8; dw += 7) begin
+          int pipe;
+          int slot;
+          logic [63:0] vaddr;
+          data_t expected;
+          if (offset + (1 << size_index) <= 8) continue;
+          pipe = (offset + dw) % PIPE_COUNT;
+          slot = 4 + 2 * size_index + (dw / 7);
+          vaddr = owned_line_vaddr() + 64'(8 * dw + offset);
+          lq_info_mem[slot].opcode = opcode_of(MEM_LOAD, mem_size_e'(size_index), 1'b0);
+          lq_info_mem[slot + 1].opcode = opcode_of(MEM_LOAD, SIZE_DOUBLE, 1'b0);
+          // Expected value byte by byte from the memory words of both doublewords
+          expected = '0;
+          for (int byte_index = 0; byte_index < (1 << size_index); byte_index++) begin
+            logic [63:0] byte_addr;
+            data_t word;
+            byte_addr = vaddr + 64'(byte_index);
+            word = memory_word(byte_addr[39:3]);
+            expected[byte_index*8+:8] = word[byte_addr[2:0]*8+:8];
+          end
+          if (size_index < 3 && expected[(8<<size_index)-1]) begin
+            expected = expected | (~64'd0 << (8 << size_index));
+          end
+          // Cycle t+1 = AG of the first part, t+2 = AG of the second part
+          clear_stimulus();
+          s_fresh_valid[pipe] = 1'b1;
+          s_fresh[pipe] = issue_for(QUEUE_LQ, QUEUE_PTR_WIDTH'(slot), vaddr);
+          for (int stage = 0; stage < 5; stage++) begin
+            settle();
+            if (stage == 1 && !agu_lq_park_valid_ag[pipe]) begin
+              failure = "a fresh load beside the second part was not parked";
+            end
+            if (stage < 4 && agu_top_wb_valid[pipe]) failure = "split load wrote back before t+5";
+            if (stage == 4) begin
+              checked++;
+              if (!agu_top_wb_valid[pipe]) failure = "no split load writeback in t+5";
+              else if (agu_top_wb[pipe].data !== expected)
+                failure = $sformatf(
+                    "size %0d address %h data %h expected %h",
+                    size_index,
+                    vaddr,
+                    agu_top_wb[pipe].data,
+                    expected
+                );
+            end
+            finish_cycle();
+            clear_stimulus();
+            if (stage == 0) begin
+              s_fresh_valid[pipe] = 1'b1;
+              s_fresh[pipe] = issue_for(QUEUE_LQ, QUEUE_PTR_WIDTH'(slot + 1), owned_line_vaddr());
+            end
+          end
+        end
+      end
+    end
+    $display("agu.split_load: %0d split loads checked", checked);
+
+    // Misaligned atomics
+    for (int scenario = 0; scenario < 3; scenario++) begin
+      logic [63:0] vaddr;
+      exc_cause_e expected_cause;
+      mem_op_e op;
+      op = scenario == 0 ? MEM_LR : (scenario == 1 ? MEM_SC : MEM_AMO);
+      expected_cause = scenario == 0 ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
+      vaddr = owned_line_vaddr() | (scenario == 1 ? 64'd6 : 64'(2 + scenario));
+      lq_info_mem[20].opcode = opcode_of(op, scenario == 2 ? SIZE_DOUBLE : SIZE_WORD, 1'b0);
+      clear_stimulus();
+      s_fresh_valid[0] = 1'b1;
+      s_fresh[0] = issue_for(QUEUE_LQ, 6'd20, vaddr);
+      for (int stage = 0; stage < 4; stage++) begin
+        settle();
+        if (stage == 3) begin
+          if (!agu_top_wb_valid[0] || !agu_top_wb[0].exception) failure = "atomic did not fault";
+          else if (agu_top_wb[0].cause !== expected_cause || agu_top_wb[0].data !== vaddr)
+            failure = $sformatf("atomic cause %0d tval %h", agu_top_wb[0].cause, agu_top_wb[0].data);
+        end
+        finish_cycle();
+        clear_stimulus();
+      end
+    end
+    lq_info_mem[20].opcode = opcode_of(MEM_LOAD, SIZE_WORD, 1'b0);
+    end_case("split_load", failure);
   endtask
 
   task automatic case_priority();
@@ -1812,6 +2035,8 @@ module rdl_agu_tb;
         cov_both_pipes, cov_overdue);
     $display("agu.%s: performed loads ordered %0d unordered %0d, replays a full SQ past %0d", name,
              cov_ordered, cov_unordered, cov_full_lap);
+    $display("agu.%s: split loads done %0d waiting %0d faulted %0d second part dropped %0d", name,
+             cov_split_done, cov_split_wait, cov_split_fault, cov_split_dropped);
     if (resets == 0) failure = "no reset in mid-traffic";
     if (cov_bank_hit == 0 || cov_sq_forward == 0 || cov_sb_forward == 0 || cov_sq_wait == 0
         || cov_sb_wait == 0 || cov_retry == 0 || cov_fill == 0 || cov_mshr_free == 0
@@ -1819,7 +2044,9 @@ module rdl_agu_tb;
         || cov_store_done == 0 || cov_drain_done == 0 || cov_drain_retry == 0
         || cov_drain_miss == 0 || cov_park_load == 0 || cov_park_store == 0
         || cov_flush_drop == 0 || cov_both_pipes == 0 || cov_overdue == 0
-        || cov_ordered == 0 || cov_unordered == 0 || cov_full_lap == 0) begin
+        || cov_ordered == 0 || cov_unordered == 0 || cov_full_lap == 0
+        || cov_split_done == 0 || cov_split_wait == 0 || cov_split_fault == 0
+        || cov_split_dropped == 0) begin
       failure = "an outcome was never exercised";
     end
     end_case(name, failure);
@@ -1839,6 +2066,7 @@ module rdl_agu_tb;
     case (name)
       "load_to_use": case_load_to_use();
       "faults": case_faults();
+      "split_load": case_split_load();
       "priority": case_priority();
       "flush": case_flush();
       "drain_fairness": case_drain_fairness();

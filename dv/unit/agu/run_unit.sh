@@ -7,6 +7,7 @@ log_dir="$2"
 runs=(
   "load_to_use 1"
   "faults 1"
+  "split_load 1"
   "priority 1"
   "flush 1"
   "drain_fairness 1"
