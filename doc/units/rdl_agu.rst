@@ -64,9 +64,13 @@ Each fresh operand is checked in AG. A fresh operation that fails a check takes 
      - Load cause
      - Store cause
    * - doubleword boundary
-     - the access crosses an 8-byte boundary
+     - a store, or a load that crosses a page, crosses an 8-byte boundary
      - 4
      - 6
+   * - atomic alignment
+     - an LR, SC or AMO address is not a multiple of its size
+     - 4 (LR)
+     - 6 (SC, AMO)
    * - range, no translation
      - VA[63:40] is not zero
      - 5
@@ -80,7 +84,7 @@ Each fresh operand is checked in AG. A fresh operation that fails a check takes 
      - 13
      - 15
 
-The boundary check ranks first. The pipe translates when satp selects Sv39 or Sv48 and the privilege is not machine mode.
+The boundary and alignment checks rank first. A load that crosses an 8-byte boundary inside a page passes the check and is split (see below). The pipe translates when satp selects Sv39 or Sv48 and the privilege is not machine mode.
 
 The checks feed slot arbitration, so none of them waits for the 64-bit sum. The address is built in two parts:
 
@@ -95,7 +99,7 @@ The checks feed slot arbitration, so none of them waits for the 64-bit sum. The 
    * - VA[63:12]
      - base[63:12], base[63:12] + 1 or base[63:12] - 1, picked by the offset sign and the low carry
    * - doubleword boundary
-     - a 3-bit add of base[2:0] and offset[2:0]
+     - a 3-bit add of base[2:0] and offset[2:0], and VA[11:3] for the page end
    * - range checks
      - the low carry, the offset sign and AND and OR reductions of the base above bit 11
 
@@ -121,6 +125,41 @@ A fresh load is eligible when ``!sq_agu_oldest_unknown_valid_i || !sq_ptr_older(
 The range checks settle late in AG, after the 12-bit add and the reductions. The arbitration is therefore made once for each of the four patterns of fresh-operand faults, and the real faults choose one pattern with a final 4:1 select, so the checks do not run through the priority chain.
 
 The selects of one pipe are one-hot, so the TAG payload is an AND-OR of the candidates, and a pipe with no winner keeps the fresh operand as its payload. The tag read and TLB lookup valids are taken from the selects, because only a fresh operand can carry an exception.
+
+Split loads
+-----------
+
+A load whose bytes cross an 8-byte boundary inside a page is split into two parts. Each part is an ordinary access to one doubleword with its own byte lanes, so it reads its own tags, bank and TLB entry, sends its own forwarding lookup, and meets the store race check on its own bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Part
+     - Address
+     - Lanes
+   * - first
+     - the load address
+     - from VA[2:0] to lane 7
+   * - second
+     - VA[63:3] + 1, with VA[2:0] = 0 (the page number does not change)
+     - from lane 0 to the last byte of the load, wrapped around the doubleword
+
+The first part takes a pipe by the usual rules, as a fresh operand or as an LQ replay. The second part is written into a one-entry register of that pipe and enters AG in the next cycle, ahead of everything except a faulting fresh operand. The pipe is reserved for it in that cycle even when it cannot start, so a fresh operand on the same slot is parked. A second part that loses its pipe to a faulting fresh operand, or finds its tag port blocked, is dropped. Its first part then ends as ``WAIT_RETRY`` (or with its own wait or exception), and the whole load replays from the LQ.
+
+When the second part follows, the first part is held in the WB register (``hold``) and sends no result and no writeback. The second part meets it there in its DATA cycle and reports for both:
+
+#. an exception of the first part, with the first part's cause and tval,
+#. an exception of the second part, with tval = VA of the second part,
+#. the wait of the first part, when the first part did not perform,
+#. the wait of the second part, when the second part did not perform,
+#. otherwise the load value.
+
+The value is built from the first part's lanes (rotated back out of the held value) and the second part's lanes, rotated right by 8 x VA[2:0] and extended by size. The DATA stage rotates for every load, because for an access inside one doubleword the rotation and the old shift give the same extended value. The LQ result of a split load carries the address of the first part, the byte mask of the first part (as the LQ derives it from size and address) and the lanes of both parts. Its ``marked`` bit collects the marks of both parts, and its ``ordered`` bit is set only when both parts were ordered.
+
+A split load that hits in both halves therefore writes back in t+5. Both parts always go down one pipe one cycle apart, and the LQ sees one result, as for any other load. A part that misses still sends its MSHR request, so a load whose two halves miss brings in both lines, then waits on the first part's fill.
+
+Split loads are never eligible by color, in the AGU or in the LQ, and wait until every older store address is known. The retire check compares the lanes of the first doubleword only, so such a load must be ordered.
 
 Outcomes
 --------
@@ -173,7 +212,7 @@ Results
      - ``done`` or ``wait_on``
      - none, and a drain write ``{set, way, banks}`` when done
 
-A load that waits writes back when it completes on a later pass. The result address is the PA zero-extended to 48 bits. The lanes of a load result hold the loaded bytes in their doubleword lanes, with the bytes outside the byte mask cleared.
+A load that waits writes back when it completes on a later pass. The result address is the PA zero-extended to 48 bits. The lanes of a load result hold the loaded bytes in their doubleword lanes, with the bytes outside the load cleared.
 
 Flush
 -----
@@ -276,12 +315,14 @@ Each pipe register holds a valid bit per operation kind (reset) and a payload th
      - pointer (6), rob tag (7), done (1), exception (1), cause (4), wait (10), PA (40), mask (8), way (3), value or tval (64)
      - 144
 
-For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register. Synthesis at the ASAP7 slow corner keeps 777 flip-flops for the unit (the pipe registers, the valid bits and the 3-bit drain wait count). The timing of the AG stage in the full design is given in ``doc/flow.rst``.
+For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register. Synthesis at the ASAP7 slow corner kept 777 flip-flops for the unit before split loads (the pipe registers, the valid bits and the 3-bit drain wait count).
+
+Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe, about 240 flip-flops for the unit. This figure is counted from the RTL and has not been measured by ``make synth``. The timing of the AG stage in the full design is given in ``doc/flow.rst``.
 
 Checker
 -------
 
-``rdl_agu_checker`` asserts that each pipe starts at most one operation, that each live fresh operand either starts or parks, that a faulting fresh operand always gets its pipe, that no load or drain reads a blocked tag port, that replay candidates are ordered and granted oldest first, that at most one drain is in flight and an overdue drain wins, that no flushed operation survives into the next stage, and that each result has exactly one outcome and a writeback exactly when it completes.
+``rdl_agu_checker`` asserts that each pipe starts at most one operation, that each live fresh operand either starts or parks, that a faulting fresh operand always gets its pipe, that no load or drain reads a blocked tag port, that replay candidates are ordered and granted oldest first, that at most one drain is in flight and an overdue drain wins, that no flushed operation survives into the next stage, and that each result has exactly one outcome and a writeback exactly when it completes. For split loads it asserts that a second part in DATA always meets its held first part in WB of the same pipe and the reverse, and that a held first part sends no result and no writeback.
 
 Testbench
 ---------
@@ -298,6 +339,8 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
      - every size, offset and extension of a fresh load hit, written back in t+4 with the value read byte by byte from the memory model
    * - ``faults``
      - access, misaligned and page faults with full tval, ahead of replays and an urgent drain
+   * - ``split_load``
+     - every size and offset of a split load inside one line and across two lines, written back in t+5 with the value read byte by byte from the memory model, the fresh load beside the second part parked, and misaligned LR, SC and AMO
    * - ``priority``
      - drain, replay and fresh order, the blocked tag port, parking of losers and of an ineligible load
    * - ``flush``
@@ -307,12 +350,12 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
    * - ``tlb_bare``
      - ``rdl_tlb`` pass-through
    * - ``random``
-     - 20,000 cycles for each of four seeds with tag port blocks, bank conflicts, MSHR refusals, TLB and PMP faults, flushes and resets in mid-traffic, and a count of every outcome
+     - 20,000 cycles for each of four seeds with tag port blocks, bank conflicts, MSHR refusals, TLB and PMP faults, flushes and resets in mid-traffic, and a count of every outcome, including split loads that complete, wait, fault and lose their second part
 
 Not built yet
 -------------
 
-Atomics, LR/SC, FENCE and SFENCE.VMA are not handled, and an access that crosses a doubleword raises address-misaligned. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. A TLB miss waits on ``WAIT_WALK`` and a TLB fault raises a page fault, but ``rdl_tlb`` reports neither in this release. Replay candidates must never carry ``addr_fault``, because the pipe never parks an operand that failed a check.
+Atomics, LR/SC, FENCE and SFENCE.VMA are not handled beyond the alignment check. A store that crosses a doubleword, and a load that crosses a page, still raise address-misaligned, because the queues keep one doubleword address per entry and the page-crossing side tables are not built. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits. After the result, invalidation marks compare the line of the first part only. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. A TLB miss waits on ``WAIT_WALK`` and a TLB fault raises a page fault, but ``rdl_tlb`` reports neither in this release. Replay candidates must never carry ``addr_fault``, because the pipe never parks an operand that failed a check.
 
 Colors, marks and the store race
 --------------------------------

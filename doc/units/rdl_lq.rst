@@ -260,7 +260,7 @@ Retire check and predictor fields
 
 Each entry also holds its predictor color (valid bit and two bits, written by the color result and cleared at allocation), eight exception bits, the mark bit, the oldest-at-perform bit, the ordered bit, the global color at issue and the MDP index and dispatch color of the last store that set an exception bit. The exception bits take ``(bits & ~clear) | set`` from the retire check in every cycle. The mark is set by the retire check or by a result that carries one. The oldest-at-perform bit is set when the entry is the head in the cycle its result is written. The ordered bit is written by every result, as ``performed && ordered``, and is cleared at allocation. It is reset because it decides readiness.
 
-A load is eligible when its older store addresses are known, or when colors are enabled and its color is valid and no higher than the global color. ``lq_agu_color_held_ag_o`` is high when some ``LQ_READY`` entry is held back by its color alone.
+A load is eligible when its older store addresses are known, or when colors are enabled and its color is valid and no higher than the global color. A load whose address crosses an 8-byte boundary is never eligible by color, because the retire check sees only the lanes of its first doubleword, and it is not counted as held by its color. ``lq_agu_color_held_ag_o`` is high when some ``LQ_READY`` entry is held back by its color alone.
 
 A load is final when ``sq_lq_retire_ptr_i`` is not older than its ``sq_boundary``. A performed load whose ordered bit is set is an ordered load. It started after every older store address was known, so its value cannot be changed by a later retire check. An exception bit on it can still be set by an older store that a younger older store overwrites, and that younger store clears the bit only when it retires. The queue therefore applies two rules to each entry:
 
