@@ -129,7 +129,7 @@ A split load whose two parts lie in one page, hit in the L1, meet no older store
 
 When a part faults, the access writes back that fault with ``tval`` set to the address of the first byte of the faulting part, which is the access address for part 0 and the access address rounded down to a multiple of 8, plus 8, for part 1. When both parts fault, the access reports one of the two faults, and which one is not specified. A faulting access neither returns nor writes any bytes, even when its other part has already performed.
 
-In this release only loads that stay inside one page are split. A store that crosses an 8-byte boundary, and a load that crosses a page boundary, write back address-misaligned (cause 4 for a load, 6 for a store) with ``tval`` equal to the access address, and are not performed. A split load waits until every older store address is known, as in conservative mode, whatever the predictor mode.
+In this release only loads are split. A store that crosses an 8-byte boundary writes back address-misaligned (cause 6) with ``tval`` equal to its address, and is not performed. A split load waits until every older store address is known, as in conservative mode, whatever the predictor mode, and it needs no page-crossing entry.
 
 Retire and load retire status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

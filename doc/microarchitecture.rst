@@ -80,7 +80,7 @@ Slot arbitration in AG gives each pipe one of the following, in priority order:
 #. the fresh operand of the same slot,
 #. a pending non-urgent drain, which is given a slot at least once every 8 cycles.
 
-A fresh operand that loses its slot, or a load that is not eligible, is parked. Its VA and address fault flag are written into its entry in AG, and the entry becomes a replay candidate once it is eligible. A load that crosses an 8-byte boundary inside a page is split into two parts, which go down one pipe in consecutive cycles and are reported together by the second part (see :doc:`units/rdl_agu`). A store, or a load that crosses a page, still raises address-misaligned in this release.
+A fresh operand that loses its slot, or a load that is not eligible, is parked. Its VA and address fault flag are written into its entry in AG, and the entry becomes a replay candidate once it is eligible. A load that crosses an 8-byte boundary is split into two parts, which go down one pipe in consecutive cycles and are reported together by the second part (see :doc:`units/rdl_agu`). A store that crosses one still raises address-misaligned in this release.
 
 A flush removes every operation in AG, TAG and DATA whose queue pointer is not older than the flush pointer of its queue. Drains are never flushed.
 

@@ -64,7 +64,7 @@ Each fresh operand is checked in AG. A fresh operation that fails a check takes 
      - Load cause
      - Store cause
    * - doubleword boundary
-     - a store, or a load that crosses a page, crosses an 8-byte boundary
+     - a store crosses an 8-byte boundary
      - 4
      - 6
    * - atomic alignment
@@ -84,7 +84,7 @@ Each fresh operand is checked in AG. A fresh operation that fails a check takes 
      - 13
      - 15
 
-The boundary and alignment checks rank first. A load that crosses an 8-byte boundary inside a page passes the check and is split (see below). The pipe translates when satp selects Sv39 or Sv48 and the privilege is not machine mode.
+The boundary and alignment checks rank first. A load that crosses an 8-byte boundary passes the check and is split (see below). The pipe translates when satp selects Sv39 or Sv48 and the privilege is not machine mode.
 
 The checks feed slot arbitration, so none of them waits for the 64-bit sum. The address is built in two parts:
 
@@ -99,7 +99,7 @@ The checks feed slot arbitration, so none of them waits for the 64-bit sum. The 
    * - VA[63:12]
      - base[63:12], base[63:12] + 1 or base[63:12] - 1, picked by the offset sign and the low carry
    * - doubleword boundary
-     - a 3-bit add of base[2:0] and offset[2:0], and VA[11:3] for the page end
+     - a 3-bit add of base[2:0] and offset[2:0]
    * - range checks
      - the low carry, the offset sign and AND and OR reductions of the base above bit 11
 
@@ -129,7 +129,7 @@ The selects of one pipe are one-hot, so the TAG payload is an AND-OR of the cand
 Split loads
 -----------
 
-A load whose bytes cross an 8-byte boundary inside a page is split into two parts. Each part is an ordinary access to one doubleword with its own byte lanes, so it reads its own tags, bank and TLB entry, sends its own forwarding lookup, and meets the store race check on its own bytes.
+A load whose bytes cross an 8-byte boundary is split into two parts. Each part is an ordinary access to one doubleword with its own byte lanes, so it reads its own tags, bank and TLB entry, sends its own forwarding lookup, and meets the store race check on its own bytes.
 
 .. list-table::
    :header-rows: 1
@@ -142,10 +142,10 @@ A load whose bytes cross an 8-byte boundary inside a page is split into two part
      - the load address
      - from VA[2:0] to lane 7
    * - second
-     - VA[63:3] + 1, with VA[2:0] = 0 (the page number does not change)
+     - VA[63:3] + 1, with VA[2:0] = 0, which can lie in the next page
      - from lane 0 to the last byte of the load, wrapped around the doubleword
 
-The first part takes a pipe by the usual rules, as a fresh operand or as an LQ replay. The second part is written into a one-entry register of that pipe and enters AG in the next cycle, ahead of everything except a faulting fresh operand. The pipe is reserved for it in that cycle even when it cannot start, so a fresh operand on the same slot is parked. A second part that loses its pipe to a faulting fresh operand, or finds its tag port blocked, is dropped. Its first part then ends as ``WAIT_RETRY`` (or with its own wait or exception), and the whole load replays from the LQ.
+The first part takes a pipe by the usual rules, as a fresh operand or as an LQ replay. It is copied into a one-entry register of that pipe, and the second part is derived from the register and enters AG in the next cycle, ahead of everything except a faulting fresh operand. The second part is translated by its own TLB lookup, and its VA gets the range check of the table above again, because it can cross into the next page or out of the range. A second part that fails the range check travels down the pipe as an exception. The pipe is reserved for it in that cycle even when it cannot start, so a fresh operand on the same slot is parked. A second part that loses its pipe to a faulting fresh operand, or finds its tag port blocked, is dropped. Its first part then ends as ``WAIT_RETRY`` (or with its own wait or exception), and the whole load replays from the LQ.
 
 When the second part follows, the first part is held in the WB register (``hold``) and sends no result and no writeback. The second part meets it there in its DATA cycle and reports for both:
 
@@ -340,7 +340,7 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
    * - ``faults``
      - access, misaligned and page faults with full tval, ahead of replays and an urgent drain
    * - ``split_load``
-     - every size and offset of a split load inside one line and across two lines, written back in t+5 with the value read byte by byte from the memory model, the fresh load beside the second part parked, and misaligned LR, SC and AMO
+     - every size and offset of a split load inside one line, across two lines and across two pages, written back in t+5 with the value read byte by byte from the memory model, the fresh load beside the second part parked, a second part beyond the Bare range faulting with its own tval, and misaligned LR, SC and AMO
    * - ``priority``
      - drain, replay and fresh order, the blocked tag port, parking of losers and of an ineligible load
    * - ``flush``
@@ -355,7 +355,7 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
 Not built yet
 -------------
 
-Atomics, LR/SC, FENCE and SFENCE.VMA are not handled beyond the alignment check. A store that crosses a doubleword, and a load that crosses a page, still raise address-misaligned, because the queues keep one doubleword address per entry and the page-crossing side tables are not built. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits. After the result, invalidation marks compare the line of the first part only. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. A TLB miss waits on ``WAIT_WALK`` and a TLB fault raises a page fault, but ``rdl_tlb`` reports neither in this release. Replay candidates must never carry ``addr_fault``, because the pipe never parks an operand that failed a check.
+Atomics, LR/SC, FENCE and SFENCE.VMA are not handled beyond the alignment check. A store that crosses a doubleword still raises address-misaligned, because the SQ keeps one doubleword address per entry, the retire check stages one doubleword per store and the page-crossing side tables are not built. Loads need no side table here, because the LQ records only the first part's address. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits. After the result, invalidation marks compare the line of the first part only. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. A TLB miss waits on ``WAIT_WALK`` and a TLB fault raises a page fault, but ``rdl_tlb`` reports neither in this release. Replay candidates must never carry ``addr_fault``, because the pipe never parks an operand that failed a check.
 
 Colors, marks and the store race
 --------------------------------

@@ -56,11 +56,10 @@ class RefModel {
   static Fault fault(const ProgramOp& op, const XlateCtx& ctx) {
     Fault out;
     uint64_t va = op.vaddr();
-    // A load that crosses a doubleword inside a page is split; a store or a page-crossing access
-    // that crosses one still raises address-misaligned in this release
+    // A load that crosses a doubleword is split; a store that crosses one still raises
+    // address-misaligned in this release
     bool crosses = (va & 7) + static_cast<uint64_t>(op.size) > 8;
-    bool crosses_page = (va & 0xfff) + static_cast<uint64_t>(op.size) > 0x1000;
-    if (crosses && (op.is_store || crosses_page)) {
+    if (crosses && op.is_store) {
       out.exception = true;
       out.cause = op.is_store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
       return out;

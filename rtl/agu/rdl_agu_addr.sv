@@ -37,7 +37,6 @@ module rdl_agu_addr
   logic sv39_fault;
   logic sv48_fault;
   logic crossing;
-  logic page_crossing;
   logic unaligned;
   logic misaligned;
   logic misaligned_store;
@@ -178,7 +177,6 @@ module rdl_agu_addr
   // Check the doubleword boundary on a three-bit add
   assign dw_offset = base_i[DW_OFFSET_WIDTH-1:0] + offset_i[DW_OFFSET_WIDTH-1:0];
   assign crossing = !size_fits_dw(size_i, dw_offset);
-  assign page_crossing = crossing && (&low_sum[OFFSET_WIDTH-1:DW_OFFSET_WIDTH]);
 
   always_comb begin
     case (size_i)
@@ -189,12 +187,12 @@ module rdl_agu_addr
     endcase
   end
 
-  // Split loads inside a page, and fault atomics off their natural alignment
-  // Stores and page-crossing accesses that cross a doubleword still raise address-misaligned,
-  // because the queues keep one doubleword address per entry in this release.
-  assign misaligned = atomic_i ? unaligned : (crossing && (store_i || page_crossing));
+  // Split loads, and fault atomics off their natural alignment
+  // Stores that cross a doubleword still raise address-misaligned, because the store queue keeps
+  // one doubleword address per entry in this release.
+  assign misaligned = atomic_i ? unaligned : (crossing && store_i);
   assign misaligned_store = atomic_i ? atomic_store_i : store_i;
-  assign split_o = crossing && !atomic_i && !store_i && !page_crossing;
+  assign split_o = crossing && !atomic_i && !store_i;
 
   // Rank misaligned above page and access faults
   assign exception_o = misaligned || range_fault;

@@ -7,6 +7,8 @@ package rdl_agu_pkg;
   localparam int unsigned DRAIN_PIPE = 0;
   localparam int unsigned CANDIDATE_COUNT = PIPE_COUNT;
   localparam int unsigned BYTE_WIDTH = 8;
+  localparam int unsigned SV39_TOP_BIT = 38;
+  localparam int unsigned SV48_TOP_BIT = 47;
 
   // Part of an access that crosses a doubleword, with the offset of the whole access
   typedef struct packed {
@@ -100,13 +102,23 @@ package rdl_agu_pkg;
     return byte_mask_t'(({{DW_BYTES{1'b0}}, size_byte_mask(size, '0)} << offset) >> DW_BYTES);
   endfunction
 
-  // Doubleword address of the second part, which stays inside the page
+  // Doubleword address of the second part
   function automatic data_t second_part_vaddr(logic [XLEN-1:DW_OFFSET_WIDTH] dw_vaddr);
-    return {
-      dw_vaddr[XLEN-1:PAGE_OFFSET_WIDTH],
-      dw_vaddr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH] + 1'b1,
-      {DW_OFFSET_WIDTH{1'b0}}
-    };
+    return {dw_vaddr + 1'b1, {DW_OFFSET_WIDTH{1'b0}}};
+  endfunction
+
+  // Range check of a whole VA, from its bits above the Sv39 range
+  function automatic logic range_fault(logic [XLEN-1:SV39_TOP_BIT] high, logic translate,
+                                       logic sv48);
+    logic [XLEN-1:SV48_TOP_BIT] sv48_bits;
+    sv48_bits = high[XLEN-1:SV48_TOP_BIT];
+    if (!translate) begin
+      return |high[XLEN-1:PADDR_WIDTH];
+    end
+    if (sv48) begin
+      return !((&sv48_bits) || !(|sv48_bits));
+    end
+    return !((&high) || !(|high));
   endfunction
 
   function automatic data_t rotate_right_bytes(data_t value, logic [DW_OFFSET_WIDTH-1:0] count);

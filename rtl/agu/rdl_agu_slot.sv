@@ -78,6 +78,7 @@ module rdl_agu_slot
   logic [PIPE_COUNT-1:0] second_valid_q;
   tag_stage_t [PIPE_COUNT-1:0] second_q;
   logic [PIPE_COUNT-1:0] second_live;
+  tag_stage_t [PIPE_COUNT-1:0] second_stage;
 
   logic translate;
   logic sv48;
@@ -465,7 +466,7 @@ module rdl_agu_slot
       ag_stage[pipe] = ({$bits(tag_stage_t) {keep_fresh[pipe]}} & fresh_stage[pipe]) |
           ({$bits(tag_stage_t) {select_sq[pipe]}} & sq_replay_stage) |
           ({$bits(tag_stage_t) {select_drain_pipe[pipe]}} & drain_stage) |
-          ({$bits(tag_stage_t) {select_second[pipe]}} & second_q[pipe]);
+          ({$bits(tag_stage_t) {select_second[pipe]}} & second_stage[pipe]);
       for (int candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin
         ag_stage[pipe] |= {$bits(tag_stage_t) {select_lq[candidate][pipe]}} &
             lq_replay_stage[candidate];
@@ -475,17 +476,19 @@ module rdl_agu_slot
   end
 
   // Start tag reads and TLB lookups
-  // The valids come from the selects, because only a fresh operand can carry an exception.
+  // The valids come from the selects, because only a fresh operand or a second part can carry an
+  // exception.
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_ag_start
     logic fresh_access;
+    logic second_access;
 
     assign fresh_access = select_fresh[pipe] && !fresh_fault[pipe];
+    assign second_access = select_second[pipe] && !second_stage[pipe].exception;
     assign agu_dc_tag_read_valid_ag_o[pipe] = (fresh_access && fresh_load[pipe])
-        || select_lq_any[pipe] || select_drain_pipe[pipe] || select_second[pipe];
+        || select_lq_any[pipe] || select_drain_pipe[pipe] || second_access;
     assign agu_dc_tag_read_set_ag_o[pipe] =
         ag_stage[pipe].vaddr[LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH];
-    assign agu_tlb_lookup_valid_ag_o[pipe] = fresh_access || select_replay[pipe]
-        || select_second[pipe];
+    assign agu_tlb_lookup_valid_ag_o[pipe] = fresh_access || select_replay[pipe] || second_access;
     assign agu_tlb_lookup_addr_ag_o[pipe] = ag_stage[pipe].vaddr[ADDR_WIDTH-1:0];
     assign agu_tlb_lookup_store_ag_o[pipe] = ag_store[pipe];
   end
@@ -499,10 +502,11 @@ module rdl_agu_slot
     end
   end
 
-  // Hold the second part of each split load for one cycle
+  // Hold the first part of each split load for one cycle and derive the second part from it
+  // The second part may start on the next page, so its address is checked again. The increment
+  // works on the register, away from the address add of the fresh operands.
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_second
     logic first_part;
-    tag_stage_t second;
 
     assign first_part = ag_load[pipe] && ag_stage[pipe].split.valid && !ag_stage[pipe].split.part;
     assign second_live[pipe] = second_valid_q[pipe] && !(top_agu_flush_valid_i && lq_younger(
@@ -510,10 +514,13 @@ module rdl_agu_slot
     ));
 
     always_comb begin
-      second = ag_stage[pipe];
-      second.vaddr = second_part_vaddr(ag_stage[pipe].vaddr[XLEN-1:DW_OFFSET_WIDTH]);
-      second.mask = second_part_mask(ag_stage[pipe].size, ag_stage[pipe].split.offset);
-      second.split.part = 1'b1;
+      second_stage[pipe] = second_q[pipe];
+      second_stage[pipe].vaddr = second_part_vaddr(second_q[pipe].vaddr[XLEN-1:DW_OFFSET_WIDTH]);
+      second_stage[pipe].mask = second_part_mask(second_q[pipe].size, second_q[pipe].split.offset);
+      second_stage[pipe].split.part = 1'b1;
+      second_stage[pipe].exception =
+          range_fault(second_stage[pipe].vaddr[XLEN-1:SV39_TOP_BIT], translate, sv48);
+      second_stage[pipe].cause = translate ? CAUSE_LOAD_PAGE : CAUSE_LOAD_ACCESS;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -526,7 +533,7 @@ module rdl_agu_slot
 
     always_ff @(posedge clk_i) begin
       if (first_part) begin
-        second_q[pipe] <= second;
+        second_q[pipe] <= ag_stage[pipe];
       end
     end
   end

@@ -506,11 +506,10 @@ module rdl_agu_tb;
     logic misaligned;
     logic range;
     logic atomic;
-    // Loads that cross a doubleword inside a page are split, everything else that crosses faults.
-    // Atomics must be naturally aligned.
+    // Loads that cross a doubleword are split, and stores that cross one fault. Atomics must be
+    // naturally aligned.
     atomic = !store && (op == MEM_LR || op == MEM_SC || op == MEM_AMO);
-    misaligned = int'(vaddr[2:0]) + access_bytes(size) > 8
-        && (store || int'(vaddr[11:0]) + access_bytes(size) > 4096);
+    misaligned = int'(vaddr[2:0]) + access_bytes(size) > 8 && store;
     if (atomic) begin
       misaligned = (int'(vaddr[2:0]) % access_bytes(size)) != 0;
       store = op != MEM_LR;
@@ -554,6 +553,14 @@ module rdl_agu_tb;
     op = first;
     op.part = 1'b1;
     op.vaddr = {first.vaddr[63:3] + 61'd1, 3'd0};
+    // The second part may start on the next page, where the range check applies again
+    if (!translating(s_ctx)) begin
+      op.exception = op.vaddr[63:40] != '0;
+      op.cause = CAUSE_LOAD_ACCESS;
+    end else begin
+      op.exception = !same_bits(op.vaddr, s_ctx.mode == SATP_SV48 ? 47 : 38);
+      op.cause = CAUSE_LOAD_PAGE;
+    end
     op.mask = '0;
     for (int byte_index = 0; byte_index < access_bytes(first.size); byte_index++) begin
       if (int'(first.offset) + byte_index >= 8) op.mask[int'(first.offset)+byte_index-8] = 1'b1;
@@ -1462,8 +1469,9 @@ module rdl_agu_tb;
           expected_cause = CAUSE_LOAD_ACCESS;
         end
         2: begin
-          vaddr = owned_line_vaddr() | 64'hFFE;
+          vaddr = owned_line_vaddr() | 64'd6;
           expected_cause = CAUSE_LOAD_MISALIGNED;
+          lq_info_mem[1].opcode = opcode_of(MEM_LR, SIZE_WORD, 1'b0);
         end
         3: begin
           s_ctx = '{priv: PRIV_SUPERVISOR, mode: SATP_SV39, asid: '0, sum: 1'b0, mxr: 1'b0};
@@ -1520,6 +1528,7 @@ module rdl_agu_tb;
         failure = $sformatf("tval %h expected %h", agu_top_wb[pipe].data, expected_tval);
       finish_cycle();
       s_ctx = '{priv: PRIV_MACHINE, mode: SATP_BARE, asid: '0, sum: 1'b0, mxr: 1'b0};
+      lq_info_mem[1].opcode = opcode_of(MEM_LOAD, SIZE_WORD, 1'b0);
     end
     // A store whose doubleword is crossed
     clear_stimulus();
@@ -1606,6 +1615,46 @@ module rdl_agu_tb;
       end
     end
     $display("agu.split_load: %0d split loads checked", checked);
+
+    // Loads across a page boundary, and a second part beyond the Bare range
+    place_line({pool[0][33:6], 6'h3F}, MESI_M, 5);
+    place_line({pool[0][33:6] + 1'b1, 6'h00}, MESI_M, 6);
+    for (int scenario = 0; scenario < 4; scenario++) begin
+      logic [63:0] vaddr;
+      data_t expected;
+      mem_size_e size;
+      size = scenario == 3 ? SIZE_WORD : mem_size_e'(scenario + 1);
+      vaddr = scenario == 3 ? 64'h0000_00FF_FFFF_FFFE : {24'd0, pool[0][33:6], 6'h3F, 6'h3F};
+      lq_info_mem[21].opcode = opcode_of(MEM_LOAD, size, 1'b1);
+      expected = '0;
+      for (int byte_index = 0; byte_index < access_bytes(size); byte_index++) begin
+        logic [63:0] byte_addr;
+        data_t word;
+        byte_addr = vaddr + 64'(byte_index);
+        word = memory_word(byte_addr[39:3]);
+        expected[byte_index*8+:8] = word[byte_addr[2:0]*8+:8];
+      end
+      clear_stimulus();
+      s_fresh_valid[1] = 1'b1;
+      s_fresh[1] = issue_for(QUEUE_LQ, 6'd21, vaddr);
+      for (int stage = 0; stage < 5; stage++) begin
+        settle();
+        if (stage == 4) begin
+          checked++;
+          if (!agu_top_wb_valid[1]) failure = "no page-crossing writeback in t+5";
+          else if (scenario == 3 && (!agu_top_wb[1].exception
+                   || agu_top_wb[1].cause !== CAUSE_LOAD_ACCESS
+                   || agu_top_wb[1].data !== 64'h0000_0100_0000_0000))
+            failure = "second part beyond the Bare range did not fault with its own tval";
+          else if (scenario != 3 && agu_top_wb[1].data !== expected)
+            failure = $sformatf("page-crossing load %h data %h expected %h", vaddr,
+                                agu_top_wb[1].data, expected);
+        end
+        finish_cycle();
+        clear_stimulus();
+      end
+    end
+    lq_info_mem[21].opcode = opcode_of(MEM_LOAD, SIZE_WORD, 1'b0);
 
     // Misaligned atomics
     for (int scenario = 0; scenario < 3; scenario++) begin
