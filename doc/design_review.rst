@@ -85,8 +85,8 @@ The architecture plan was reviewed before design work began, by reviewers who ha
    * - 15
      - A load crossing a line performs its first part, then waits on a miss for the second. An older store to the first part retires in between and is not checked against the unperformed load.
      - data corruption
-     - Each part counts as performed once its bytes are read, and its lanes are checked and marked while the other part waits.
-     - not yet built (misaligned split and retire checker)
+     - Each part counts as performed once its bytes are read, and its lanes are checked and marked while the other part waits. This release avoids the case instead: the second part reads one cycle after the first on the same pipe and reports both, a part that waits makes the whole load replay, and a split load issues only when every older store address is known.
+     - ``agu.split_load`` and ``agu.random`` unit tests (split loads that complete, wait and fault); per-part recording not yet built
    * - 16
      - A core spinning on LR keeps renewing the hold on a snoop to the reserved line, so the store that would release the lock never becomes visible.
      - hang

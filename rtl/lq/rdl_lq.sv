@@ -355,8 +355,10 @@ module rdl_lq
       release_level = held_released;
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
         if (result_hit[pipe]) begin
-          release_level = result_released[pipe] ||
-              (result_waits_eligible[pipe] && entry_eligible[entry]);
+          release_level = result_released[pipe] || (result_waits_eligible[pipe] && (
+              entry_stores_known[entry] || (mdp_lq_color_enable_i && entry_color_low[entry] &&
+              size_fits_dw(entry_info_q[entry].opcode.size,
+                           agu_lq_result_wb_i[pipe].addr[DW_OFFSET_WIDTH-1:0]))));
         end
       end
     end

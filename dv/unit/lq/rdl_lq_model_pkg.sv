@@ -136,17 +136,22 @@ package rdl_lq_model_pkg;
     endfunction
 
     // No store older than the load has an unknown address, or its color is low enough
+    // A load that crosses a doubleword is never eligible by its color
     function bit eligible(longint seq, levels_t levels);
       return !levels.unknown_valid || (levels.unknown_seq >= entries[seq].boundary_seq) ||
           (levels.color_enable && entries[seq].color_valid &&
-           entries[seq].color <= levels.global_color);
+           entries[seq].color <= levels.global_color && !crosses(seq));
     endfunction
 
     // Held back by its color alone
     function bit color_held(longint seq, levels_t levels);
       return entries[seq].state == M_READY && levels.unknown_valid &&
           (levels.unknown_seq < entries[seq].boundary_seq) && entries[seq].color_valid &&
-          entries[seq].color > levels.global_color;
+          entries[seq].color > levels.global_color && !crosses(seq);
+    endfunction
+
+    function bit crosses(longint seq);
+      return int'(entries[seq].addr[2:0]) + (1 << int'(entries[seq].info.opcode.size)) > 8;
     endfunction
 
     // Every older store has retired and been checked
