@@ -111,6 +111,7 @@ Slot arbitration
 In AG each pipe is given at most one operation, in this order:
 
 #. the fresh operand of the same slot, when it failed a check,
+#. the second part of a split load whose first part took this pipe in the previous cycle,
 #. a store buffer drain on pipe 0, when the buffer marks it urgent or it is overdue,
 #. the SQ replay candidate, then the LQ replay candidates, oldest first,
 #. the fresh operand of the same slot,
@@ -124,7 +125,7 @@ A fresh load is eligible when ``!sq_agu_oldest_unknown_valid_i || !sq_ptr_older(
 
 The range checks settle late in AG, after the 12-bit add and the reductions. The arbitration is therefore made once for each of the four patterns of fresh-operand faults, and the real faults choose one pattern with a final 4:1 select, so the checks do not run through the priority chain.
 
-The selects of one pipe are one-hot, so the TAG payload is an AND-OR of the candidates, and a pipe with no winner keeps the fresh operand as its payload. The tag read and TLB lookup valids are taken from the selects, because only a fresh operand can carry an exception.
+The selects of one pipe are one-hot, so the TAG payload is an AND-OR of the candidates, and a pipe with no winner keeps the fresh operand as its payload. The tag read and TLB lookup valids are taken from the selects and the exception bits of the fresh operand and the second part, the only two that can carry one.
 
 Split loads
 -----------
