@@ -23,7 +23,7 @@ FLOP_BUDGET = 24000
 UNIT_INSTANCES = ["u_lq", "u_sq", "u_sb", "u_agu", "u_tlb", "u_dc", "u_mshr", "u_coh", "u_csr", "u_mdp", "u_rchk"]
 
 # Register names that carry a pipe stage after the AG stage
-PIPE_STAGE = re.compile(r"(^|_)(tag|data|wb)(_|$)")
+PIPE_STAGE = re.compile(r"(^|[_.])(tag|data|wb|second)([_.]|$)")
 
 MACROS_EXPECTED = {"fakeram_256x64": 16, "fakeram7_64x28": 16}
 PREDICTOR_MACROS = {"fakeregfile_64x64": 2}
