@@ -103,8 +103,18 @@ package rdl_agu_pkg;
   endfunction
 
   // Doubleword address of the second part
+  // The increment is written as a prefix AND, because synthesis builds a ripple chain for a
+  // plus one of this width, which put the second part's TLB lookup past the clock.
   function automatic data_t second_part_vaddr(logic [XLEN-1:DW_OFFSET_WIDTH] dw_vaddr);
-    return {dw_vaddr + 1'b1, {DW_OFFSET_WIDTH{1'b0}}};
+    localparam int unsigned DW_WIDTH = XLEN - DW_OFFSET_WIDTH;
+    logic [DW_WIDTH-1:0] all_ones;
+    all_ones = dw_vaddr;
+    for (int unsigned span = 1; span < DW_WIDTH; span = span * 2) begin
+      for (int unsigned bit_index = DW_WIDTH - 1; bit_index >= span; bit_index--) begin
+        all_ones[bit_index] = all_ones[bit_index] & all_ones[bit_index-span];
+      end
+    end
+    return {dw_vaddr ^ {all_ones[DW_WIDTH-2:0], 1'b1}, {DW_OFFSET_WIDTH{1'b0}}};
   endfunction
 
   // Range check of a whole VA, from its bits above the Sv39 range

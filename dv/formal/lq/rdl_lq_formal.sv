@@ -305,8 +305,10 @@ module rdl_lq_formal
     for (int e = 0; e < LQ_DEPTH; e++) begin
       stores_known[e] = !sq_lq_oldest_unknown_valid_i ||
           !store_older(sq_lq_oldest_unknown_i, info[e].sq_boundary);
+      // A load that crosses a doubleword is never eligible by its color
       eligible[e] = stores_known[e] || (mdp_lq_color_enable_i && color[e].valid &&
-          (color[e].color <= mdp_lq_global_color_i));
+          (color[e].color <= mdp_lq_global_color_i) &&
+          size_fits_dw(info[e].opcode.size, addr[e][DW_OFFSET_WIDTH-1:0]));
       request[e] = (state[e] == LQ_READY) && eligible[e];
     end
   end
