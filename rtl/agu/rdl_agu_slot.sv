@@ -531,10 +531,10 @@ module rdl_agu_slot
       end
     end
 
+    // Load the payload every cycle, because an enable from the arbitration and the range check
+    // would fan out to every bit at the end of AG
     always_ff @(posedge clk_i) begin
-      if (first_part) begin
-        second_q[pipe] <= ag_stage[pipe];
-      end
+      second_q[pipe] <= ag_stage[pipe];
     end
   end
 

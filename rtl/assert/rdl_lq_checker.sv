@@ -293,8 +293,11 @@ module rdl_lq_checker
       logic color_low;
       stores_known = !rdl_lq.sq_lq_oldest_unknown_valid_i ||
           !sq_ptr_older(rdl_lq.sq_lq_oldest_unknown_i, rdl_lq.entry_info_q[entry].sq_boundary);
+      // A load that crosses a doubleword never issues by its color
       color_low = rdl_lq.mdp_lq_color_enable_i && rdl_lq.entry_color_q[entry].valid &&
-          (rdl_lq.entry_color_q[entry].color <= rdl_lq.mdp_lq_global_color_i);
+          (rdl_lq.entry_color_q[entry].color <= rdl_lq.mdp_lq_global_color_i) &&
+          size_fits_dw(rdl_lq.entry_info_q[entry].opcode.size,
+                       rdl_lq.entry_addr_q[entry][DW_OFFSET_WIDTH-1:0]);
       ready_eligible[entry] = (entry_state_q[entry] == LQ_READY) && (stores_known || color_low);
     end
   end
