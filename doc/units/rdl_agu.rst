@@ -111,8 +111,8 @@ Slot arbitration
 In AG each pipe is given at most one operation, in this order:
 
 #. the fresh operand of the same slot, when it failed a check,
-#. the second part of a split load whose first part took this pipe in the previous cycle,
 #. a store buffer drain on pipe 0, when the buffer marks it urgent or it is overdue,
+#. the second part of a split load whose first part took this pipe in the previous cycle,
 #. the SQ replay candidate, then the LQ replay candidates, oldest first,
 #. the fresh operand of the same slot,
 #. a pending drain on pipe 0.
@@ -146,7 +146,7 @@ A load whose bytes cross an 8-byte boundary is split into two parts. Each part i
      - VA[63:3] + 1, with VA[2:0] = 0, which can lie in the next page
      - from lane 0 to the last byte of the load, wrapped around the doubleword
 
-The first part takes a pipe by the usual rules, as a fresh operand or as an LQ replay. It is copied into a one-entry register of that pipe, and the second part is derived from the register and enters AG in the next cycle, ahead of everything except a faulting fresh operand. The second part is translated by its own TLB lookup, and its VA gets the range check of the table above again, because it can cross into the next page or out of the range. A second part that fails the range check travels down the pipe as an exception. The pipe is reserved for it in that cycle even when it cannot start, so a fresh operand on the same slot is parked. A second part that loses its pipe to a faulting fresh operand, or finds its tag port blocked, is dropped. Its first part then ends as ``WAIT_RETRY`` (or with its own wait or exception), and the whole load replays from the LQ.
+The first part takes a pipe by the usual rules, as a fresh operand or as an LQ replay. It is copied into a one-entry register of that pipe, and the second part is derived from the register and enters AG in the next cycle, ahead of everything except a faulting fresh operand and an urgent or overdue drain. The second part is translated by its own TLB lookup, and its VA gets the range check of the table above again, because it can cross into the next page or out of the range. A second part that fails the range check travels down the pipe as an exception. The pipe is reserved for it in that cycle even when it cannot start, so a fresh operand on the same slot is parked. A second part that loses its pipe to a faulting fresh operand or to such a drain, or finds its tag port blocked, is dropped. Its first part then ends as ``WAIT_RETRY`` (or with its own wait or exception), and the whole load replays from the LQ.
 
 When the second part follows, the first part is held in the WB register (``hold``) and sends no result and no writeback. The second part meets it there in its DATA cycle and reports for both:
 
@@ -318,7 +318,7 @@ Each pipe register holds a valid bit per operation kind (reset) and a payload th
 
 For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register. Synthesis at the ASAP7 slow corner kept 777 flip-flops for the unit before split loads (the pipe registers, the valid bits and the 3-bit drain wait count).
 
-Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe, about 240 flip-flops for the unit. This figure is counted from the RTL and has not been measured by ``make synth``. The timing of the AG stage in the full design is given in ``doc/flow.rst``.
+Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe. With them synthesis keeps 983 flip-flops for the unit (``make synth``). The second-part register holds a copy of the first part and loads in every cycle without an enable, because an enable taken from the arbitration and the range check would reach all of its bits at the end of AG. Only its valid bit is reset. The timing of the AG stage in the full design is given in ``doc/flow.rst``.
 
 Checker
 -------

@@ -214,9 +214,9 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
     return;
   }
   if (wb.exception) {
-    if (wb.cause != inst.fault.cause || wb.data != inst.op.vaddr()) {
+    if (wb.cause != inst.fault.cause || wb.data != inst.fault.tval) {
       error(now, describe(inst) + ": expected cause " + std::to_string(inst.fault.cause) + " tval " +
-                     hex(inst.op.vaddr()) + ", seen cause " + std::to_string(wb.cause) + " tval " + hex(wb.data));
+                     hex(inst.fault.tval) + ", seen cause " + std::to_string(wb.cause) + " tval " + hex(wb.data));
     }
     return;
   }

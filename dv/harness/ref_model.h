@@ -30,6 +30,7 @@ struct ProgramOp {
 struct Fault {
   bool exception = false;
   uint8_t cause = 0;
+  uint64_t tval = 0;
 };
 
 inline int sizeLog2(int size) {
@@ -56,28 +57,44 @@ class RefModel {
   static Fault fault(const ProgramOp& op, const XlateCtx& ctx) {
     Fault out;
     uint64_t va = op.vaddr();
+    out.tval = va;
     // A load that crosses a doubleword is split; a store that crosses one still raises
     // address-misaligned in this release
     bool crosses = (va & 7) + static_cast<uint64_t>(op.size) > 8;
     if (crosses && op.is_store) {
       out.exception = true;
-      out.cause = op.is_store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+      out.cause = CAUSE_STORE_MISALIGNED;
       return out;
     }
+    if (rangeFault(va, op.is_store, ctx, out)) {
+      return out;
+    }
+    // The second part of a split load starts at the next doubleword and is checked on its own
+    if (crosses) {
+      uint64_t second = (va & ~static_cast<uint64_t>(7)) + 8;
+      if (rangeFault(second, op.is_store, ctx, out)) {
+        out.tval = second;
+      }
+    }
+    return out;
+  }
+
+  // Bare physical range or canonical form of one address
+  static bool rangeFault(uint64_t va, bool is_store, const XlateCtx& ctx, Fault& out) {
     if (ctx.mode == SATP_BARE) {
       if ((va >> 40) != 0) {
         out.exception = true;
-        out.cause = op.is_store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+        out.cause = is_store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
       }
-      return out;
+      return out.exception;
     }
     int va_bits = ctx.mode == SATP_SV39 ? 39 : 48;
     int64_t upper = static_cast<int64_t>(va) >> (va_bits - 1);
     if (upper != 0 && upper != -1) {
       out.exception = true;
-      out.cause = op.is_store ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
+      out.cause = is_store ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
     }
-    return out;
+    return out.exception;
   }
 
   // Raw bytes of a load after older uncommitted stores, then extended

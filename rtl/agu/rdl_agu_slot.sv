@@ -339,20 +339,20 @@ module rdl_agu_slot
         end
       end
 
+      // Give an urgent or overdue drain its pipe
+      if (drain_first && !taken[DRAIN_PIPE] && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin
+        drain_pick = 1'b1;
+        taken[DRAIN_PIPE] = 1'b1;
+      end
+
       // Reserve each pipe for the second part of a split load
-      // A second part that loses its pipe to a faulting fresh operand, or finds the tag port
-      // blocked, is dropped, and the first part then ends as a retry.
+      // A second part that loses its pipe to a faulting fresh operand or an urgent drain, or finds
+      // the tag port blocked, is dropped, and the first part then ends as a retry.
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
         if (second_live[pipe] && !taken[pipe]) begin
           second_pick[pipe] = !dc_agu_tag_block_ag_i[pipe];
           taken[pipe] = 1'b1;
         end
-      end
-
-      // Give an urgent or overdue drain its pipe
-      if (drain_first && !taken[DRAIN_PIPE] && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin
-        drain_pick = 1'b1;
-        taken[DRAIN_PIPE] = 1'b1;
       end
 
       // Place the store replay, on a blocked pipe when one is free, so a load can have the other

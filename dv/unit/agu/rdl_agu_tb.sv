@@ -749,6 +749,12 @@ module rdl_agu_tb;
         cov_ag_fault++;
       end
     end
+    if (drain_ready && (s_drain_urgent || m_drain_wait >= DRAIN_LIMIT - 1) && !taken[0]
+        && !s_block[0]) begin
+      expect_drain_grant = 1'b1;
+      taken[0] = 1'b1;
+      if (!s_drain_urgent) cov_overdue++;
+    end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       second_placed[pipe] = 1'b0;
       if (m_second[pipe].kind == KIND_LOAD && !op_flushed(m_second[pipe]) && !taken[pipe]) begin
@@ -760,12 +766,6 @@ module rdl_agu_tb;
           cov_split_dropped++;
         end
       end
-    end
-    if (drain_ready && (s_drain_urgent || m_drain_wait >= DRAIN_LIMIT - 1) && !taken[0]
-        && !s_block[0]) begin
-      expect_drain_grant = 1'b1;
-      taken[0] = 1'b1;
-      if (!s_drain_urgent) cov_overdue++;
     end
     if (sq_live) begin
       int chosen;
