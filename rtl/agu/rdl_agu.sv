@@ -96,6 +96,11 @@ module rdl_agu
     output mshr_req_t [PIPE_COUNT-1:0] agu_mshr_req_data_o,
     input mshr_resp_t [PIPE_COUNT-1:0] mshr_agu_resp_data_i,
 
+    // Store buffer writeback of atomics and fences
+    input logic sb_agu_wb_valid_i,
+    input writeback_t sb_agu_wb_i,
+    output logic agu_sb_wb_ready_o,
+
     // Writeback port register
     output logic [PIPE_COUNT-1:0] agu_top_wb_valid_o,
     output writeback_t [PIPE_COUNT-1:0] agu_top_wb_o
@@ -260,6 +265,9 @@ module rdl_agu
       .agu_sb_drain_result_wb_o,
       .agu_dc_drain_write_valid_wb_o,
       .agu_dc_drain_write_wb_o,
+      .sb_agu_wb_valid_i,
+      .sb_agu_wb_i,
+      .agu_sb_wb_ready_o,
       .agu_top_wb_valid_o,
       .agu_top_wb_o,
       .line_valid_o(stage_line_valid[MARK_WB]),

@@ -51,6 +51,7 @@ module rdl_agu_checker
     input logic data_drain_valid_q,
     input logic [PIPE_COUNT-1:0][QUEUE_PTR_WIDTH-1:0] data_index,
     input logic wb_drain_valid_q,
+    input logic [PIPE_COUNT-1:0] sb_wb_take,
     input logic [PIPE_COUNT-1:0] data_second_part,
     input logic [PIPE_COUNT-1:0] wb_first_held,
     input logic [PIPE_COUNT-1:0][QUEUE_PTR_WIDTH-1:0] wb_index
@@ -160,11 +161,18 @@ module rdl_agu_checker
         }
     ));
 
+    // A store buffer writeback takes a pipe with nothing in WB
+    a_sb_writeback_alone :
+    assert property (sb_wb_take[pipe] |=> agu_top_wb_valid_o[pipe]
+        && !agu_lq_result_valid_wb_o[pipe] && !agu_sq_result_valid_wb_o[pipe]);
+
     a_writeback_has_result :
-    assert property (agu_top_wb_valid_o[pipe] |-> (agu_lq_result_valid_wb_o[pipe]
-        && (agu_lq_result_wb_o[pipe].performed || agu_lq_result_wb_o[pipe].exception))
-        || (agu_sq_result_valid_wb_o[pipe]
-        && (agu_sq_result_wb_o[pipe].done || agu_sq_result_wb_o[pipe].exception)));
+    assert property (agu_top_wb_valid_o[pipe] && !$past(
+        sb_wb_take[pipe]
+    ) |-> (agu_lq_result_valid_wb_o[pipe] &&
+           (agu_lq_result_wb_o[pipe].performed || agu_lq_result_wb_o[pipe].exception)) ||
+        (agu_sq_result_valid_wb_o[pipe] &&
+         (agu_sq_result_wb_o[pipe].done || agu_sq_result_wb_o[pipe].exception)));
 
     a_result_has_writeback :
     assert property ((agu_lq_result_valid_wb_o[pipe] && (agu_lq_result_wb_o[pipe].wait_on.kind == WAIT_NONE))
@@ -293,6 +301,7 @@ bind rdl_agu rdl_agu_checker u_rdl_agu_checker (
     .data_drain_valid_q(u_data.data_drain_valid_q),
     .data_index({u_data.data_q[1].index, u_data.data_q[0].index}),
     .wb_drain_valid_q(u_wb.wb_drain_valid_q),
+    .sb_wb_take(u_wb.sb_wb_take),
     .data_second_part({
       u_data.data_load_valid_q[1] && u_data.data_q[1].split.valid && u_data.data_q[1].split.part,
       u_data.data_load_valid_q[0] && u_data.data_q[0].split.valid && u_data.data_q[0].split.part
