@@ -136,27 +136,44 @@ class RefModel {
     uint64_t va = op.vaddr();
     out.tval = va;
     bool store = op.storeCause();
-    bool misaligned = op.isAtomic() ? (va & static_cast<uint64_t>(op.size - 1)) != 0
-                                    : (va & 7) + static_cast<uint64_t>(op.size) > 8;
+    // A load that crosses a doubleword is split; a store that crosses one still raises
+    // address-misaligned in this release, and atomics must be naturally aligned
+    bool crosses = (va & 7) + static_cast<uint64_t>(op.size) > 8;
+    bool misaligned = op.isAtomic() ? (va & static_cast<uint64_t>(op.size - 1)) != 0 : crosses && store;
     if (misaligned) {
       out.exception = true;
       out.cause = store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
       return out;
     }
+    if (rangeFault(va, store, ctx, out)) {
+      return out;
+    }
+    // The second part of a split load starts at the next doubleword and is checked on its own
+    if (crosses && !op.isAtomic()) {
+      uint64_t second = (va & ~static_cast<uint64_t>(7)) + 8;
+      if (rangeFault(second, store, ctx, out)) {
+        out.tval = second;
+      }
+    }
+    return out;
+  }
+
+  // Bare physical range or canonical form of one address
+  static bool rangeFault(uint64_t va, bool is_store, const XlateCtx& ctx, Fault& out) {
     if (ctx.mode == SATP_BARE) {
       if ((va >> 40) != 0) {
         out.exception = true;
-        out.cause = store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+        out.cause = is_store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
       }
-      return out;
+      return out.exception;
     }
     int va_bits = ctx.mode == SATP_SV39 ? 39 : 48;
     int64_t upper = static_cast<int64_t>(va) >> (va_bits - 1);
     if (upper != 0 && upper != -1) {
       out.exception = true;
-      out.cause = store ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
+      out.cause = is_store ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
     }
-    return out;
+    return out.exception;
   }
 
   // Raw bytes of a load after older uncommitted stores, then extended
