@@ -231,19 +231,19 @@ The synthesis figures below were measured by ``make synth`` after the DTLB, the 
    * - Figure
      - Value
    * - cells
-     - 164,906
+     - 173,698
    * - cell area, macros included
-     - 34,656 um2
+     - 35,633 um2
    * - flops
-     - 23,319
+     - 23,583
    * - latches
      - 0
    * - macros
      - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -78 ps
+     - -7 ps
    * - worst slack, ideal clocks
-     - -439 ps
+     - -266 ps
 
 .. list-table:: Flops against the guides (``make synth``)
    :header-rows: 1
@@ -259,7 +259,7 @@ The synthesis figures below were measured by ``make synth`` after the DTLB, the 
      - 3,643
      - 3,800
    * - store buffer
-     - 2,466
+     - 2,693
      - 2,550
    * - MSHRs, fill and victim buffers
      - 2,006
@@ -268,7 +268,7 @@ The synthesis figures below were measured by ``make synth`` after the DTLB, the 
      - 3,153
      - 3,600
    * - cache state, PLRU and pipe registers
-     - 2,869
+     - 2,095
      - 2,500
    * - predictor
      - 304
@@ -277,13 +277,13 @@ The synthesis figures below were measured by ``make synth`` after the DTLB, the 
      - 256
      - 600
    * - AGU, coherence and registered ports
-     - 2,466
+     - 3,277
      - 1,750
    * - total
-     - 23,319
+     - 23,583
      - 24,000
 
-The cache group holds 2,095 flops of ``rdl_dc`` and 774 pipe registers of ``rdl_agu``. The registered ports are 938 flops of port registers in ``rdl_top`` (the request port with its skid entry among them), the response buffer (532), the snoop response buffer (80), the walk request buffer (79) and the retire-side predictor training (36). ``u_csr`` holds 798 flops, of which 704 are the PMP registers (96 configuration and 608 address bits). They are counted in the port group because they sit in ``rdl_top_csr``, so the TLB and PMP together hold 3,857 flops against their guide of 3,600. ``u_tlb`` holds 2,880 flops of DTLB entries (32 entries of 90 bits), 127 lookup and context registers, 80 PMP stage registers and 66 flops of walk state, the replacement pointer and the SFENCE.VMA acknowledge.
+The cache group holds the 2,095 flops of ``rdl_dc``. The pipe registers of the split ``rdl_agu`` (779 flops) no longer match the names that the summary counts as pipe registers, so they are counted in the port group. The registered ports are 973 flops of port registers in ``rdl_top`` (the request port with its skid entry among them), the response buffer (532), the snoop response buffer (80), the walk request buffer (79) and the retire-side predictor training (36). ``u_csr`` holds 798 flops, of which 704 are the PMP registers (96 configuration and 608 address bits). They are counted in the port group because they sit in ``rdl_top_csr``, so the TLB and PMP together hold 3,857 flops against their guide of 3,600. ``u_tlb`` holds 2,880 flops of DTLB entries (32 entries of 90 bits), 127 lookup and context registers, 80 PMP stage registers and 66 flops of walk state, the replacement pointer and the SFENCE.VMA acknowledge.
 
 .. list-table:: Netlist checks and layout
    :header-rows: 1
@@ -321,7 +321,7 @@ Not run: a simulation of the routed netlist, and any simulation with cell delays
 Timing
 ------
 
-Before the DTLB was added, the layout met 400 MHz with +177 ps and the synthesis estimate with +82 ps. With the DTLB and PMP the estimate misses the clock by 78 ps. The worst slacks with ideal clocks, which leave the long nets unbuffered, are listed below, first for the tree before the DTLB and then for the current one. They move by 100 ps and more between runs of nearly the same RTL, because the synthesis picks different structures for the long AG and TAG paths.
+Before the DTLB was added, the layout met 400 MHz with +177 ps and the synthesis estimate with +82 ps. With the DTLB and PMP the estimate misses the clock by 7 ps (78 ps in an earlier run of nearly the same RTL). The worst slacks with ideal clocks, which leave the long nets unbuffered, are listed below, first for the tree before the DTLB and then for the current one. They move by 100 ps and more between runs of nearly the same RTL, because the synthesis picks different structures for the long AG and TAG paths.
 
 The predictor path ran from the clear-sweep state through the write data of the register-file macro. One color bit was copied to every slot of both banks, so a single gate drove 64 macro pins. Each data pin now has its own gate, fed by the slot decode and the color, and the path is gone from the report. The SQ paths start at the head pointer, pass the parked-store pick and the AGU slot arbitration, and end in the tag macros, the AG-stage registers and the LQ.
 
@@ -350,18 +350,18 @@ With the DTLB in, the TAG stage is the longest. The DTLB match and its AND-OR mu
 
    * - Path
      - Slack
-   * - ``u_tlb/u_entries.tag_q`` to the data macros of ``u_dc``
-     - -439 ps
-   * - ``u_tlb/u_entries.tag_q`` to ``u_dc`` bank read state
-     - -431 ps
-   * - ``u_mdp/u_read.defer_head_q`` to ``u_mdp/deferred_count_q`` (earlier run)
-     - -341 ps
-   * - ``u_sq/u_ring.head_q`` to the tag macros of ``u_dc`` (earlier run)
-     - -595 ps
-   * - ``u_csr/pmp_addr_q`` to ``u_agu/wb_q`` (earlier run)
-     - -235 ps
+   * - ``u_sq/u_ring.head_q`` to ``u_agu/u_tag.tag_q``
+     - -266 ps
+   * - ``u_mdp/u_read.defer_head_q`` to ``u_mdp/deferred_count_q``
+     - -230 ps
+   * - ``u_csr/pmp_addr_q`` to ``u_agu/u_wb.wb_q``
+     - -222 ps
+   * - ``u_sq/retire_ptr_q`` to ``u_mdp/drop_count_q``
+     - -213 ps
+   * - ``u_tlb/tag_addr_q`` to ``u_dc/plru_q``
+     - -176 ps
 
-Two changes closed the clock. The SQ's oldest store with an unknown address, which had started every one of the 500 worst paths, is now a register. It is loaded with the pick over the next cycle's unknown mask, which depends only on the flush and the WB results, so the LQ and the pipes see the same value in the same cycle as before. The SQ picks use a prefix OR tree instead of a ripple scan, and the AGU computes its slot arbitration for every fault pattern of the fresh operands in parallel and chooses one at the end. Before that, four steps in the AG stage and the store buffer had taken the estimate from -405 ps to -243 ps, and connecting the predictor and the retire check had brought it back to -393 ps.
+In an earlier run of nearly the same RTL the DTLB path to the data macros of ``u_dc`` was the worst, at -439 ps.
 
 Mutants
 -------

@@ -56,8 +56,8 @@ A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 d
 | Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.81 | `make test` (`test-kernels`) |
 | Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.54 | `make test` (`test-kernels`) |
 | Spill-code loop, cycles saved against conservative mode | at least 15% | 4.4% (basic and aggressive) | `make test` (`top.kernel_spill_loop`) |
-| Flip-flops outside SRAM macros | at most 24,000 | 23,319 | `make synth` |
-| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -78 ps | `make synth` |
+| Flip-flops outside SRAM macros | at most 24,000 | 23,583 | `make synth` |
+| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -7 ps | `make synth` |
 | Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +177 ps, hold +8.9 ps (before the DTLB was added) | `make pnr` |
 | Line and branch points of the RTL hit by the tests | 90% | 100% of lines, 100% of branches | `make coverage` (outside CI) |
 
@@ -84,8 +84,8 @@ CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab
 ## Known issues
 
 - The spill-code loop runs only 4.4% faster in basic and aggressive mode than in conservative mode, short of the 15% target. Loads issued by color must wait until every older store has retired and been checked, three cycles after each store's retire, and retire is in order, so most of the time saved at issue is spent waiting at retire. The overlapping memcpy runs slower in the predicted modes (3,107 cycles) than in conservative mode (2,463) for the same reason. Two attempts (a check one cycle earlier, and color issue only near the LQ head) did not reach the target and were not kept.
-- Some units exceed their flip-flop guides while the total is within budget: MSHRs 2,006 (2,000), cache state and pipe registers 2,869 (2,500), predictor 304 (300), and the TLB with its PMP registers 3,857 (3,600). The PMP registers sit in the CSR block, which puts the port group at 2,466 (1,750).
-- With the DTLB the synthesis estimate of the layout misses 400 MHz by 78 ps. The worst setup slack with ideal clocks is -439 ps, from the DTLB match through the cache tag compare and bank arbitration in TAG. The predictor's clear sweep path (-437 ps before) is fixed. The layout has not been run again since the DTLB was added.
+- Some units exceed their flip-flop guides while the total is within budget: MSHRs 2,006 (2,000), predictor 304 (300), store buffer 2,693 (2,550), and the TLB with its PMP registers 3,857 (3,600). The PMP registers sit in the CSR block, which puts the port group at 3,277 (1,750).
+- With the DTLB the synthesis estimate of the layout misses 400 MHz by 7 ps. The worst setup slack with ideal clocks is -266 ps, from the SQ head pointer into the AGU, and the DTLB match through the cache tag compare (-176 ps) and the PMP check into the writeback register (-222 ps) are close behind. The predictor's clear sweep path (-437 ps before) is fixed. The layout has not been run again since the DTLB was added.
 - SC and AMO lookups are presented to the DTLB and PMP as loads, so an AMO to a page or region without write permission is not faulted. Stores that miss the DTLB retry at once instead of waiting for the walk.
 - Not built yet: accesses that cross an 8-byte boundary (they raise address-misaligned), LR/SC, AMOs, FENCE, SFENCE.VMA and snoops.
 - The snoop channel stays closed, so only one LSU can be attached to an L2, and the four-core cluster tests do not exist yet. The Murphi counterexamples about a snoop during a drain and about the LR snoop hold have no RTL test, because the snoop side is not built.
