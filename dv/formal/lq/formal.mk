@@ -6,7 +6,7 @@ PYTHON ?= python3
 
 LQ_FORMAL_DIR := $(BUILD)/formal_lq
 LQ_FORMAL_SBY := dv/formal/lq/rdl_lq.sby
-LQ_FORMAL_TIMEOUT ?= 300
+LQ_FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal-lq
 

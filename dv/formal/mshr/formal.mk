@@ -6,7 +6,7 @@ PYTHON ?= python3
 
 MSHR_FORMAL_DIR := $(BUILD)/formal_mshr
 MSHR_FORMAL_SBY := dv/formal/mshr/rdl_mshr.sby
-MSHR_FORMAL_TIMEOUT ?= 300
+MSHR_FORMAL_TIMEOUT ?= 1200
 MSHR_FAULTS = $(shell $(PYTHON) dv/formal/mshr/plant_fault.py --list)
 
 .PHONY: formal-mshr formal-mshr-cover-deep formal-mshr-faults

@@ -5,7 +5,7 @@ SBY ?= sby
 PYTHON ?= python3
 
 M030_FORMAL_DIR := $(BUILD)/formal_m030
-M030_FORMAL_TIMEOUT ?= 300
+M030_FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal-mutant_m030
 

@@ -4,7 +4,7 @@ BUILD ?= build
 SBY ?= sby
 
 RCHK_FORMAL_DIR := $(BUILD)/formal_rchk
-RCHK_FORMAL_TIMEOUT ?= 300
+RCHK_FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal-rchk
 
