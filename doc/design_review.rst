@@ -21,22 +21,22 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Store buffering with fences on two cores: each load performs early as the oldest load, its mark is exempt, and both loads return 0.
      - ordering violation
      - A load younger than a FENCE with W before and R after is not eligible until the fence has written back.
-     - ``sb.fences`` unit test (the fence writes back only after older stores are in the cache); the load hold and the cluster test are not yet built
+     - ``sb.fences`` unit test (the fence writes back only after older stores are in the cache); the load hold in the LQ is not yet built, so the cluster test ``top.cluster_litmus_fences`` (SB and MP with fences on two cores) fails and is listed as a known failure
    * - 3
      - An AMO or SC followed by a load to the same word: the load forwards the atomic's operand or reads the old value and retires a value never stored.
      - data corruption
      - SC and AMO entries never forward. A younger overlapping load waits until the atomic has written the L1, and atomics are value-checked with the bytes they write.
-     - ``sb.amo_ops``, ``sb.lr_sc`` and ``sb.check_stall`` unit tests (loads over an unwritten atomic retry, the check carries the written bytes); top-level tests not yet built
+     - ``sb.amo_ops``, ``sb.lr_sc`` and ``sb.check_stall`` unit tests (loads over an unwritten atomic retry, the check carries the written bytes). The top-level tests ``top.atomic_then_load``, ``top.atomic_in_flight`` and ``top.kernel_hash_update_amo`` exist and fail, because the LQ side of atomics is not yet built
    * - 4
      - A PTE is rewritten and SFENCE.VMA follows, but younger accesses translate with the stale DTLB entry before the fence commits.
      - data corruption
      - No load or store address younger than an SFENCE.VMA enters a pipe until it has written back.
-     - ``tlb.sfence`` unit test (each of the four forms removes exactly its entries, a walk in flight or answering in the SFENCE.VMA cycle is dropped, and the next walk is kept); the top-level remap test is not yet built
+     - ``tlb.sfence`` unit test (each of the four forms removes exactly its entries, a walk in flight or answering in the SFENCE.VMA cycle is dropped, and the next walk is kept). The top-level test ``top.sfence_remap`` exists and fails, because the pipes replay a translated access with its physical address
    * - 5
      - Three page-crossing loads, the oldest issued last: the two younger ones hold both side-table entries and the oldest never gets one.
      - hang
      - The last free side-table entry goes only to the oldest unretired operation of its queue.
-     - not yet built (misaligned split)
+     - not yet built (page-crossing side tables). The top-level test ``top.page_cross_youngest_first`` exists and fails
    * - 6
      - A store coalesces into the store buffer entry whose drain has already fixed its doublewords, the entry is freed and the store never reaches the L1.
      - lost store
@@ -46,7 +46,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Message passing with fence r,r: the younger load is ready before the invalidation that marks it and retires a stale value.
      - ordering violation
      - A mark withdraws readiness within two cycles, and the status is final for the store check only.
-     - pipeline model in ``make model``; cluster test not yet built
+     - pipeline model in ``make model``; ``top.cluster_litmus_fences`` exists and fails until the fence load hold is built, and the same marks are exercised without fences by ``top.cluster_litmus_mp`` and ``top.cluster_litmus_iriw``
    * - 8
      - A clean S line under upgrade is evicted silently by another fill in its set, and the data-less GrantM then names a line the cache no longer holds.
      - data corruption or hang
@@ -121,29 +121,29 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Two cores spin on LR/SC to one line. Each fill's pin holds the other core's snoop, the LR then performs, and a rule that a held snoop is not held again turns off the LR hold, so the snoop takes the line before the SC and both cores fail forever.
      - livelock
      - A waiting snoop counts pin holds and LR holds apart, at most 16 and 64 cycles, so an LR served by the fill still gets its hold.
-     - ``dc.snoop_pin_lr`` and ``dc.snoop_resv`` unit tests; two- and four-core lock tests not yet built
+     - ``dc.snoop_pin_lr`` and ``dc.snoop_resv`` unit tests; the two- and four-core LR/SC lock tests are not yet written, because atomics cannot yet be dispatched at the top level
    * - 23
      - A snoop arrives while a store buffer drain of its line is between TAG and its write. The snoop reads the line and invalidates it, and the drain then writes a line this core no longer owns.
      - lost store
      - No drain is granted in TAG from the cycle a snoop is offered, and the snoop's line slot waits while a granted drain is in DATA, so the drain writes before the snoop compares.
-     - ``dc.snoop_drain`` unit test
+     - ``dc.snoop_drain`` unit test, ``top.cluster_snoop_drain`` (snoops at random offsets from a drain of their line, not at fixed offsets)
    * - 24
      - A snoop meets a dirty line in the victim buffer, after its read and before or after its PutM left, or in the cycles between the victim choice and the read.
      - data corruption
      - A victim entry answers from the read until its PutAck with its data, and the L2 treats the later PutM as stale. A snoop that takes the line before the read cancels the eviction's PutM.
-     - ``mshr.snoop_victim``, ``mshr.snoop_cancel`` and ``dc.snoop_victim`` unit tests
+     - ``mshr.snoop_victim``, ``mshr.snoop_cancel`` and ``dc.snoop_victim`` unit tests, ``top.cluster_snoop_victim`` (PutM waiting, PutM sent, PutAck pending)
    * - 25
      - SnpInv hits an S line with an upgrade in flight and a performed load to it. The upgrade's GetM still claims the S copy, and the load keeps a value the other core is about to overwrite.
      - data corruption
      - The invalidation clears the MSHR's holds-shared bit (a GetM already offered is answered with data by the L2) and marks every performed load to the line and those in TAG, DATA and WB.
-     - ``mshr.snoop_upgrade_same_cycle``, ``mshr.snoop_upgrade_offered`` and ``dc.snoop_states`` unit tests; the mark at the top level waits for the cluster tests
+     - ``mshr.snoop_upgrade_same_cycle``, ``mshr.snoop_upgrade_offered`` and ``dc.snoop_states`` unit tests; ``top.cluster_inv_mshr_load`` at the top level
    * - 26
      - A fill is evicted again, or snooped away, before the oldest load waiting on it has replayed, and the load misses again forever.
      - hang
      - The filled way is pinned for 16 cycles. It is no victim, and snoops to its set wait for at most 16 cycles.
-     - ``dc.snoop_pin`` unit test
+     - ``dc.snoop_pin`` unit test, ``top.cluster_snoop_fill_pin``, ``top.cluster_livelock`` (four cores load and store one line, every core retires within its bound)
    * - 27
      - SnpShared takes the data of an M line, and a local store then drains into the line as if it still held M.
      - lost store
      - SnpShared leaves the line in S, so the drain sees S in TAG and asks for an upgrade.
-     - ``dc.snoop_states`` unit test (M to S with data, then SnpShared and SnpInv of the S copy); top-level test waits for the cluster tests
+     - ``dc.snoop_states`` unit test (M to S with data, then SnpShared and SnpInv of the S copy); ``top.cluster_shared_then_store``
