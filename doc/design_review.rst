@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work began, by reviewers who had no part in it and worked concrete cases through it. A second review of the plan followed later. Each row below is a case that broke the plan, the fix that the design now carries, and the test or run that covers it. "Not yet built" means the feature that the case concerns lands in a later release, and the rule is already part of the specification.
+The architecture plan was reviewed before design work began, by reviewers who had no part in it and worked concrete cases through it. A second review of the plan followed later, and a third one reviewed the change that checks stores ahead of retire and adds the fill pin (rows 19 to 22). Rows 23 to 27 are cases of the snoop side that were worked through against the plan and the protocol models while it was designed. Each row below is a case that broke the plan, the fix that the design now carries, and the test or run that covers it. "Not yet built" means the feature that the case concerns lands in a later release, and the rule is already part of the specification.
 
 .. list-table::
    :header-rows: 1
