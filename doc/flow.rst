@@ -222,7 +222,7 @@ The payloads beside them (writeback data, request lines, CSR data and the replay
 Latest figures
 --------------
 
-The synthesis figures below were measured by ``make synth`` after the DTLB, the walker port and PMP were added. The netlist checks and the layout in the third table were measured on the tree before that change, by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr`` run one after the other on one netlist, and have not been run again since.
+The synthesis figures below were measured by ``make synth`` on the tree that adds the snoop side, the store check ahead of retire, the store buffer side of atomics, the DTLB with PMP and split loads. The netlist checks and the layout in the third table were measured on the tree before the DTLB was added, by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr`` run one after the other on one netlist, and have not been run again since.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
@@ -231,19 +231,19 @@ The synthesis figures below were measured by ``make synth`` after the DTLB, the 
    * - Figure
      - Value
    * - cells
-     - 173,698
+     - 181,886
    * - cell area, macros included
-     - 35,633 um2
+     - 36,798 um2
    * - flops
-     - 23,583
+     - 24,576 (budget 24,000, missed)
    * - latches
      - 0
    * - macros
      - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -7 ps
+     - -77 ps
    * - worst slack, ideal clocks
-     - -266 ps
+     - -956 ps, from the address operand register through the AG stage into the TAG stage register of the pipe
 
 .. list-table:: Flops against the guides (``make synth``)
    :header-rows: 1
@@ -256,7 +256,7 @@ The synthesis figures below were measured by ``make synth`` after the DTLB, the 
      - 6,156
      - 6,300
    * - store queue
-     - 3,643
+     - 3,688
      - 3,800
    * - store buffer
      - 2,693
@@ -268,7 +268,7 @@ The synthesis figures below were measured by ``make synth`` after the DTLB, the 
      - 3,153
      - 3,600
    * - cache state, PLRU and pipe registers
-     - 2,095
+     - 3,207
      - 2,500
    * - predictor
      - 304
@@ -277,13 +277,13 @@ The synthesis figures below were measured by ``make synth`` after the DTLB, the 
      - 256
      - 600
    * - AGU, coherence and registered ports
-     - 3,277
+     - 3,113
      - 1,750
    * - total
-     - 23,583
+     - 24,576
      - 24,000
 
-The cache group holds the 2,095 flops of ``rdl_dc``. The pipe registers of the split ``rdl_agu`` (779 flops) no longer match the names that the summary counts as pipe registers, so they are counted in the port group. The registered ports are 973 flops of port registers in ``rdl_top`` (the request port with its skid entry among them), the response buffer (532), the snoop response buffer (80), the walk request buffer (79) and the retire-side predictor training (36). ``u_csr`` holds 798 flops, of which 704 are the PMP registers (96 configuration and 608 address bits). They are counted in the port group because they sit in ``rdl_top_csr``, so the TLB and PMP together hold 3,857 flops against their guide of 3,600. ``u_tlb`` holds 2,880 flops of DTLB entries (32 entries of 90 bits), 127 lookup and context registers, 80 PMP stage registers and 66 flops of walk state, the replacement pointer and the SFENCE.VMA acknowledge.
+The cache group holds the 2,225 flops of ``rdl_dc`` and the 982 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,739 flops, the snoop port buffers among them), the coherence agent with its snoop line buffer (573) and the CSR block (798, of which 704 are the PMP registers). Five groups are over their guides and the total is 576 flops over the budget. The snoop line buffer, the DTLB and the PMP registers are the new flops of this tree.
 
 .. list-table:: Netlist checks and layout
    :header-rows: 1
@@ -362,6 +362,8 @@ With the DTLB in, the TAG stage is the longest. The DTLB match and its AND-OR mu
      - -176 ps
 
 In an earlier run of nearly the same RTL the DTLB path to the data macros of ``u_dc`` was the worst, at -439 ps.
+
+With the snoop side, the store check ahead of retire, atomics and split loads in as well, the worst path with ideal clocks runs from the address operand register of ``rdl_top`` (``addr_q``) through the AG stage into the TAG stage register of the pipe (``u_agu/u_tag.tag_q``), at -956 ps, and the estimate of the layout misses the clock by 77 ps. This path has not been analysed yet. The AG stage now holds the split of crossing loads and the park of fresh operands into the SQ, which are its likely new parts.
 
 Mutants
 -------
