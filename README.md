@@ -61,14 +61,14 @@ A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 d
 | Memory ops per cycle, 10,000 bank-disjoint hits | at least 1.9 | 1.997 | `make test` (`top.ops_per_cycle`) |
 | Snoop latency, snoop taken to first response transfer, not held | 6 cycles (interface) | 6 cycles | `make test` (`top.cluster_snoop_latency`) |
 | Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.81 (`llist_insert` alone 2.29) | `make test` (`test-kernels`) |
-| Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | every kernel under 2 (highest 1.11, `memcpy_overlap`) | `make test` (`test-kernels`) |
+| Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.32 | `make test` (`test-kernels`) |
 | Spill-code loop, cycles saved against conservative mode | at least 15% | 3.8% (basic and aggressive) | `make test` (`top.kernel_spill_loop`) |
 | Flip-flops outside SRAM macros | at most 24,000 | 24,576 | `make synth` |
 | Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -77 ps | `make synth` |
 | Setup and hold slack after routing, slow and fast corners | 0 ps or more | not run on this release (setup +177 ps, hold +8.9 ps before the DTLB) | `make pnr` |
 | Line and branch points of the RTL hit by the tests | 90% | not run on this release (100% and 100% before it) | `make coverage` (outside CI) |
 
-The kernel figures were measured by `make test-kernels` on the store check ahead of retire, before the final merge of the other units, and count replays over all five kernels together. `doc/flow.rst` has the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` says what the coverage figure counts.
+The kernel figures count replays over all five kernels together. Per kernel, spill_loop takes 7,884 cycles in conservative mode and 7,583 in basic and aggressive mode, memcpy_overlap 2,463 and 2,455, quicksort 6,173 and 6,193, llist_insert 14,427 and 11,361 (basic) or 11,553 (aggressive), and hash_update 15,509 and 15,057. `doc/flow.rst` has the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` says what the coverage figure counts.
 
 ## Running
 
