@@ -8,9 +8,9 @@ TOP := rdl_top
 VERILATOR ?= verilator
 SLANG ?= slang
 PYTHON ?= python3
-KNOWN_FAILURES := $(subst $(space),:,$(sort $(wildcard dv/tests/known_failures*.txt)))
 empty :=
 space := $(empty) $(empty)
+KNOWN_FAILURES := $(subst $(space),:,$(sort $(wildcard dv/tests/known_failures*.txt)))
 
 UNIT_MK := $(wildcard dv/unit/*/unit.mk)
 UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,test-unit-%,$(UNIT_MK))
