@@ -102,5 +102,6 @@ CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab
 - The Murphi models were updated with the fill pin and the LR hold, but the pipeline model no longer finishes within five minutes, and the message model does not yet have the pin. `doc/protocol_models.rst` says what each model leaves out.
 - The unit testbenches were written by the designers of their units. The top-level harness, the cluster harness and their reference models were written from the specification alone.
 - Coverage counts only the points Verilator places (procedural blocks, case items and both sides of each `if` and `?:`), about a third of the RTL lines, and no point inside package functions. It is not yet part of CI.
+- `.ci/run` took 41 minutes on an eight-core machine, over the half hour aimed at. The mutant rows, each a rebuild of its test, take most of it, and the two top-level rows rebuild the whole harness.
 - The netlist checks (`make equiv`, `make gates-sim`, `make gates-reset`, `make pnr`) run outside CI. No routed netlist is simulated, and no simulation uses cell delays.
 - The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one. It has 39 rows: the 30 first drawn, less one whose line is gone, and shares drawn for the store buffer atomics, the coherence agent and the DTLB. Mutants m008 and m009 are waived as equivalent. Mutant m030 (the reset value of the MSHR eviction history) survives its test and is proved equivalent inside the LSU by `formal-mutant_m030`, not at the MSHR's own ports. `dv/tests/known_failures.txt` gives the reasons.
