@@ -1,5 +1,8 @@
 # Address pipe and translation unit tests
 
+# Cases and seeds, one run each
+AGU_UNIT_RUNS := "load_to_use 1" "faults 1" "split_load 1" "priority 1" "flush 1" "drain_fairness 1" "tlb_bare 1" "random 1" "random 2" "random 3" "random 4"
+
 BUILD ?= build
 
 AGU_BUILD := $(BUILD)/unit_agu
@@ -31,4 +34,4 @@ lint-unit-agu:
 		rtl/assert/rdl_agu_checker.sv rtl/assert/rdl_tlb_checker.sv
 
 test-unit-agu: lint-unit-agu $(AGU_BINARY)
-	bash dv/unit/agu/run_unit.sh $(AGU_BINARY) $(AGU_BUILD)/logs
+	bash dv/unit/common/run_unit.sh agu 60 $(AGU_BINARY) $(AGU_BUILD)/logs $(AGU_UNIT_RUNS)

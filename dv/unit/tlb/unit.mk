@@ -1,5 +1,8 @@
 # DTLB, PMP and walker port unit tests
 
+# Cases and seeds, one run each
+TLB_UNIT_RUNS := "perm 1" "pmp 1" "sfence 1" "reset 1" "random 1" "random 2" "random 3" "random 4"
+
 BUILD ?= build
 
 TLB_BUILD := $(BUILD)/unit_tlb
@@ -28,4 +31,4 @@ lint-unit-tlb:
 		rtl/assert/rdl_tlb_checker.sv
 
 test-unit-tlb: lint-unit-tlb $(TLB_BINARY)
-	bash dv/unit/tlb/run_unit.sh $(TLB_BINARY) $(TLB_BUILD)/logs
+	bash dv/unit/common/run_unit.sh tlb 300 $(TLB_BINARY) $(TLB_BUILD)/logs $(TLB_UNIT_RUNS)

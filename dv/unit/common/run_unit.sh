@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# Run unit testbench cases and check their verdict lines
+set -u
+
+if [[ $# -lt 5 ]]; then
+  echo "usage: run_unit.sh UNIT TIMEOUT BINARY LOG_DIR 'CASE SEED'..."
+  exit 2
+fi
+unit="$1"
+limit="$2"
+binary="$3"
+log_dir="$4"
+shift 4
+runs=("$@")
+
+if [[ ! -x "${binary}" ]]; then
+  echo "${unit}: testbench binary ${binary} is missing"
+  exit 1
+fi
+
+mkdir -p "${log_dir}"
+failures=0
+for run in "${runs[@]}"; do
+  read -r name seed <<<"${run}"
+  log="${log_dir}/${name}_seed${seed}.log"
+  echo "${unit}: running ${name} with seed ${seed}"
+  timeout "${limit}" ${COVERAGE_RUN:-} "${binary}" "+case=${name}" "+seed=${seed}" \
+    +verilator+rand+reset+2 "+verilator+seed+${seed}" >"${log}" 2>&1
+  status=$?
+  verdicts=$(grep -c "^TEST ${unit}\." "${log}")
+  if [[ ${status} -ne 0 || ${verdicts} -ne 1 ]]; then
+    echo "TEST ${unit}.${name} FAIL exit status ${status}, ${verdicts} verdict lines (see ${log})"
+    failures=$((failures + 1))
+  elif ! grep -q "^TEST ${unit}\.[a-z_0-9]* PASS\$" "${log}"; then
+    grep "^TEST ${unit}\." "${log}"
+    failures=$((failures + 1))
+  else
+    grep "^TEST ${unit}\." "${log}"
+  fi
+done
+
+if [[ ${failures} -ne 0 ]]; then
+  echo "${unit}: ${failures} of ${#runs[@]} runs failed"
+  exit 1
+fi
+echo "${unit}: all ${#runs[@]} runs passed"
