@@ -8,9 +8,7 @@ TOP := rdl_top
 VERILATOR ?= verilator
 SLANG ?= slang
 PYTHON ?= python3
-empty :=
-space := $(empty) $(empty)
-KNOWN_FAILURES := $(subst $(space),:,$(sort $(wildcard dv/tests/known_failures*.txt)))
+KNOWN_FAILURES := dv/tests
 
 UNIT_MK := $(wildcard dv/unit/*/unit.mk)
 UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,test-unit-%,$(UNIT_MK))

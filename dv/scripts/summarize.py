@@ -8,12 +8,11 @@ from pathlib import Path
 RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL)(.*)$")
 
 
-def load_known(paths):
+def load_known(folder):
     known = {}
     lines = []
-    for path in paths:
-        if path.exists():
-            lines += path.read_text().splitlines()
+    for path in sorted(folder.glob("known_failures*.txt")):
+        lines += path.read_text().splitlines()
     for line in lines:
         line = line.strip()
         if not line or line.startswith("#"):
@@ -25,9 +24,9 @@ def load_known(paths):
 
 def main():
     if len(sys.argv) < 3:
-        print("usage: summarize.py KNOWN_FAILURES[:KNOWN_FAILURES...] LOG...", file=sys.stderr)
+        print("usage: summarize.py KNOWN_FAILURES_FOLDER LOG...", file=sys.stderr)
         return 2
-    known = load_known([Path(name) for name in sys.argv[1].split(":") if name])
+    known = load_known(Path(sys.argv[1]))
     results = {}
     for log in sys.argv[2:]:
         path = Path(log)
