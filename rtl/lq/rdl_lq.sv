@@ -179,31 +179,66 @@ module rdl_lq
     end
   end
 
-  // Eligible when older store addresses are known, or by color
-  logic [LQ_DEPTH-1:0] entry_stores_known;
-  logic [LQ_DEPTH-1:0] entry_color_low;
-  logic [LQ_DEPTH-1:0] entry_eligible;
-  logic [LQ_DEPTH-1:0] entry_color_held;
-  logic [LQ_DEPTH-1:0] entry_split;
+  // Packed views of the entry fields for the select and status logic
+  lq_state_e [LQ_DEPTH-1:0] entry_state;
+  lq_info_t [LQ_DEPTH-1:0] entry_info;
+  addr_t [LQ_DEPTH-1:0] entry_addr;
+  logic [LQ_DEPTH-1:0] entry_addr_fault;
+  entry_color_t [LQ_DEPTH-1:0] entry_color;
+  logic [LQ_DEPTH-1:0] entry_ordered;
+  logic [LQ_DEPTH-1:0] entry_marked;
+  logic [LQ_DEPTH-1:0] entry_oldest;
+  byte_mask_t [LQ_DEPTH-1:0] entry_exception;
+  color_t [LQ_DEPTH-1:0] entry_issue_color;
+  mdp_index_t [LQ_DEPTH-1:0] entry_setter;
+  color_t [LQ_DEPTH-1:0] entry_setter_color;
 
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-      entry_stores_known[entry] = !sq_lq_oldest_unknown_valid_i ||
-          !sq_ptr_older(sq_lq_oldest_unknown_i, entry_info_q[entry].sq_boundary);
-      entry_color_low[entry] = entry_color_q[entry].valid &&
-          (entry_color_q[entry].color <= mdp_lq_global_color_i);
-      // A split load waits for every older store address, because the retire check compares
-      // the lanes of its first doubleword only.
-      entry_split[entry] =
-          !size_fits_dw(entry_info_q[entry].opcode.size, entry_addr_q[entry][DW_OFFSET_WIDTH-1:0]);
-      entry_eligible[entry] = entry_stores_known[entry] ||
-          (mdp_lq_color_enable_i && entry_color_low[entry] && !entry_split[entry]);
-      entry_color_held[entry] = (entry_state_q[entry] == LQ_READY) && !entry_stores_known[entry] &&
-          entry_color_q[entry].valid && !entry_color_low[entry] && !entry_split[entry];
+      entry_state[entry] = entry_state_q[entry];
+      entry_info[entry] = entry_info_q[entry];
+      entry_addr[entry] = entry_addr_q[entry];
+      entry_addr_fault[entry] = entry_addr_fault_q[entry];
+      entry_color[entry] = entry_color_q[entry];
+      entry_ordered[entry] = entry_ordered_q[entry];
+      entry_marked[entry] = entry_marked_q[entry];
+      entry_oldest[entry] = entry_oldest_q[entry];
+      entry_exception[entry] = entry_exception_q[entry];
+      entry_issue_color[entry] = entry_issue_color_q[entry];
+      entry_setter[entry] = entry_setter_q[entry];
+      entry_setter_color[entry] = entry_setter_color_q[entry];
     end
   end
 
-  assign lq_agu_color_held_ag_o = |entry_color_held;
+  // Eligibility and replay candidates
+  logic [LQ_DEPTH-1:0] entry_stores_known;
+  logic [LQ_DEPTH-1:0] entry_color_low;
+  logic [LQ_DEPTH-1:0] entry_eligible;
+  logic [PIPE_COUNT-1:0][LQ_DEPTH-1:0] candidate_onehot;
+
+  rdl_lq_issue u_issue (
+      .head_index_i(head_q.index),
+      .entry_ptr_i(entry_ptr),
+      .entry_state_i(entry_state),
+      .entry_info_i(entry_info),
+      .entry_addr_i(entry_addr),
+      .entry_addr_fault_i(entry_addr_fault),
+      .entry_color_i(entry_color),
+      .sq_lq_oldest_unknown_valid_i(sq_lq_oldest_unknown_valid_i),
+      .sq_lq_oldest_unknown_i(sq_lq_oldest_unknown_i),
+      .mdp_lq_color_enable_i(mdp_lq_color_enable_i),
+      .mdp_lq_global_color_i(mdp_lq_global_color_i),
+      .entry_stores_known_o(entry_stores_known),
+      .entry_color_low_o(entry_color_low),
+      .entry_eligible_o(entry_eligible),
+      .lq_agu_color_held_ag_o(lq_agu_color_held_ag_o),
+      .lq_agu_issue_valid_ag_o(lq_agu_issue_valid_ag_o),
+      .lq_agu_issue_ag_o(lq_agu_issue_ag_o),
+      .candidate_onehot_o(candidate_onehot),
+      .agu_lq_info_index_ag_i(agu_lq_info_index_ag_i),
+      .lq_agu_info_ag_o(lq_agu_info_ag_o),
+      .lq_agu_color_ag_o(lq_agu_color_ag_o)
+  );
 
   // Wait release levels, less the eligibility term which each entry adds
   function automatic logic wait_released(wait_t wait_on);
@@ -241,57 +276,6 @@ module rdl_lq
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
       entry_wait[entry] = wait_t'(entry_outcome_q[entry][$bits(wait_t)-1:0]);
-    end
-  end
-
-  // Replay candidates
-  logic [LQ_DEPTH-1:0] ready_request;
-  logic [PIPE_COUNT-1:0][LQ_DEPTH-1:0] candidate_onehot;
-  logic [PIPE_COUNT-1:0][LQ_INDEX_WIDTH-1:0] candidate_index;
-
-  always_comb begin
-    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-      ready_request[entry] = (entry_state_q[entry] == LQ_READY) && entry_eligible[entry];
-    end
-  end
-
-  rdl_lq_select #(
-      .ENTRY_COUNT(LQ_DEPTH)
-  ) u_candidate_select (
-      .request_i(ready_request),
-      .head_index_i(head_q.index),
-      .first_valid_o(lq_agu_issue_valid_ag_o[0]),
-      .first_onehot_o(candidate_onehot[0]),
-      .first_index_o(candidate_index[0]),
-      .second_valid_o(lq_agu_issue_valid_ag_o[1]),
-      .second_onehot_o(candidate_onehot[1]),
-      .second_index_o(candidate_index[1])
-  );
-
-  // Read candidate fields through one-hot AND-OR
-  lq_issue_t [LQ_DEPTH-1:0] entry_issue;
-
-  always_comb begin
-    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-      entry_issue[entry].index = entry_ptr[entry];
-      entry_issue[entry].info = entry_info_q[entry];
-      entry_issue[entry].addr = entry_addr_q[entry];
-      entry_issue[entry].addr_fault = entry_addr_fault_q[entry];
-    end
-    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      lq_agu_issue_ag_o[pipe] = '0;
-      for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-        lq_agu_issue_ag_o[pipe] = lq_agu_issue_ag_o[pipe] |
-            ({$bits(lq_issue_t) {candidate_onehot[pipe][entry]}} & entry_issue[entry]);
-      end
-    end
-  end
-
-  // Entry fields for fresh operands
-  always_comb begin
-    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      lq_agu_info_ag_o[pipe]  = entry_info_q[agu_lq_info_index_ag_i[pipe].index];
-      lq_agu_color_ag_o[pipe] = entry_color_q[agu_lq_info_index_ag_i[pipe].index];
     end
   end
 
@@ -484,157 +468,43 @@ module rdl_lq
     end
   end
 
-  // A load is final once every older store has been checked. Entries that retire
-  // in this cycle are left out, so a late mark cannot name a load the core has already retired.
-  // An ordered load read its value after every older store address was known, so it neither
-  // waits to be final nor replays on exception bits. A bit can be set by an older store that a
-  // younger one overwrites and clears later. Only a mark without the oldest bit replays it.
-  logic [LQ_DEPTH-1:0] entry_final;
-  logic [LQ_DEPTH-1:0] entry_ordered;
-  logic [LQ_DEPTH-1:0] entry_replay;
-  logic [LQ_DEPTH-1:0] not_ready;
-  logic [LQ_DEPTH-1:0] retire_allowed_q;
-  logic [LQ_DEPTH-1:0] replay_request;
-
-  // Compare distances from the SQ head, because the check pointer can run a full queue ahead of an
-  // old load's boundary, which sq_ptr_older reads as one lap behind. The pointer falls behind the
-  // head only while it waits for an atomic that has left for the store buffer.
-  logic check_behind_head;
-  logic [SQ_INDEX_WIDTH:0] check_distance;
-
-  assign check_behind_head = (sq_lq_check_ptr_i.wrap == sq_lq_head_i.wrap) ?
-      (sq_lq_check_ptr_i.index < sq_lq_head_i.index) : (sq_lq_check_ptr_i.index > sq_lq_head_i.index);
-  assign check_distance = sq_ptr_distance(sq_lq_head_i, sq_lq_check_ptr_i);
-
-  always_comb begin
-    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-      entry_final[entry] = !check_behind_head &&
-          (sq_ptr_distance(sq_lq_head_i, entry_info_q[entry].sq_boundary) <= check_distance);
-      entry_ordered[entry] = (entry_state_q[entry] == LQ_PERFORMED) && entry_ordered_q[entry];
-      entry_replay[entry] = entry_ordered[entry] ?
-          (entry_marked_q[entry] && !entry_oldest_q[entry]) : rchk_lq_replay_i[entry];
-      not_ready[entry] = (entry_state_q[entry] != LQ_EMPTY) && !entry_retiring[entry] &&
-          !(lq_state_complete(entry_state_q[entry]) &&
-          (entry_final[entry] || entry_ordered[entry]) && !entry_replay[entry]);
-      replay_request[entry] = (entry_state_q[entry] == LQ_PERFORMED) && !entry_retiring[entry] &&
-          !retire_allowed_q[entry] && entry_final[entry] && entry_replay[entry];
-    end
-  end
-
-  // Hold back the replay of a load that could retire in the last cycle. The core retires on the
-  // registered status and its retire arrives a cycle later, so a mark in that window would
-  // otherwise name a load the core has already retired.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retire_allowed_q <= '0;
-    end else begin
-      retire_allowed_q <= ~not_ready;
-    end
-  end
-
-  // Oldest entry that may not retire, and oldest replay
-  logic not_ready_valid;
-  logic [LQ_INDEX_WIDTH-1:0] not_ready_index;
-  logic replay_valid;
-  logic [LQ_DEPTH-1:0] replay_onehot;
-  logic [LQ_INDEX_WIDTH-1:0] replay_index;
-  // Only the first pick of each select is used.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [LQ_DEPTH-1:0] not_ready_onehot;
-  logic not_ready_second_valid;
-  logic [LQ_DEPTH-1:0] not_ready_second_onehot;
-  logic [LQ_INDEX_WIDTH-1:0] not_ready_second_index;
-  logic replay_second_valid;
-  logic [LQ_DEPTH-1:0] replay_second_onehot;
-  logic [LQ_INDEX_WIDTH-1:0] replay_second_index;
-  // verilator lint_on UNUSEDSIGNAL
-
-  rdl_lq_select #(
-      .ENTRY_COUNT(LQ_DEPTH)
-  ) u_not_ready_select (
-      .request_i(not_ready),
-      .head_index_i(head_q.index),
-      .first_valid_o(not_ready_valid),
-      .first_onehot_o(not_ready_onehot),
-      .first_index_o(not_ready_index),
-      .second_valid_o(not_ready_second_valid),
-      .second_onehot_o(not_ready_second_onehot),
-      .second_index_o(not_ready_second_index)
+  // Load retire status and predictor fields
+  rdl_lq_status u_status (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .head_i(head_q),
+      .tail_i(tail_q),
+      .entry_ptr_i(entry_ptr),
+      .retire_ptr_i(retire_ptr),
+      .entry_retiring_i(entry_retiring),
+      .entry_state_i(entry_state),
+      .entry_info_i(entry_info),
+      .entry_ordered_i(entry_ordered),
+      .entry_marked_i(entry_marked),
+      .entry_oldest_i(entry_oldest),
+      .entry_exception_i(entry_exception),
+      .entry_color_i(entry_color),
+      .entry_issue_color_i(entry_issue_color),
+      .entry_setter_i(entry_setter),
+      .entry_setter_color_i(entry_setter_color),
+      .sq_lq_check_ptr_i(sq_lq_check_ptr_i),
+      .sq_lq_head_i(sq_lq_head_i),
+      .rchk_lq_replay_i(rchk_lq_replay_i),
+      .top_lq_flush_valid_i(top_lq_flush_valid_i),
+      .top_lq_flush_index_i(top_lq_flush_index_i),
+      .lq_top_status_o(lq_top_status_o),
+      .lq_top_retire_train_o(lq_top_retire_train_o),
+      .lq_top_collision_o(lq_top_collision_o)
   );
-
-  rdl_lq_select #(
-      .ENTRY_COUNT(LQ_DEPTH)
-  ) u_replay_select (
-      .request_i(replay_request),
-      .head_index_i(head_q.index),
-      .first_valid_o(replay_valid),
-      .first_onehot_o(replay_onehot),
-      .first_index_o(replay_index),
-      .second_valid_o(replay_second_valid),
-      .second_onehot_o(replay_second_onehot),
-      .second_index_o(replay_second_index)
-  );
-
-  // Load retire status
-  always_comb begin
-    lq_top_status_o = '0;
-    lq_top_status_o.ready_index = tail_q;
-    if (not_ready_valid) begin
-      lq_top_status_o.ready_index = entry_ptr[not_ready_index];
-    end
-    lq_top_status_o.replay_valid   = replay_valid;
-    lq_top_status_o.replay_index   = replay_valid ? entry_ptr[replay_index] : '0;
-    lq_top_status_o.replay_rob_tag = replay_valid ? entry_info_q[replay_index].rob_tag : '0;
-
-    // Hold the index at a flush applied in this cycle, so the port register never shows
-    // entries that the flush removes
-    if (top_lq_flush_valid_i && (lq_ptr_distance(
-            head_q, top_lq_flush_index_i
-        ) < lq_ptr_distance(
-            head_q, lq_top_status_o.ready_index
-        ))) begin
-      lq_top_status_o.ready_index = top_lq_flush_index_i;
-    end
-  end
-
-  // Name the colliding store of a replay caused by exception bits
-  always_comb begin
-    lq_top_collision_o = '0;
-    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-      if (replay_onehot[entry]) begin
-        lq_top_collision_o = '{
-            valid: !entry_ordered_q[entry] && (entry_exception_q[entry] != '0),
-            index: entry_ptr[entry],
-            load_index: entry_info_q[entry].mdp_index,
-            load_issue_color: entry_issue_color_q[entry],
-            store_index: entry_setter_q[entry],
-            store_dispatch_color: entry_setter_color_q[entry]
-        };
-      end
-    end
-  end
-
-  // Predictor fields of the retiring loads
-  always_comb begin
-    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
-      lq_top_retire_train_o[slot] = '{
-          mdp_index: entry_info_q[retire_ptr[slot].index].mdp_index,
-          issue_color: entry_issue_color_q[retire_ptr[slot].index],
-          dispatch_color: entry_color_q[retire_ptr[slot].index],
-          ordered: entry_ordered_q[retire_ptr[slot].index]
-      };
-    end
-  end
 
   // Read the committed entry for the store buffer
   assign lq_top_commit_info_o = entry_info_q[top_lq_commit_index_i];
   assign lq_top_commit_addr_o = entry_addr_q[top_lq_commit_index_i];
 
-  // Pointer wrap bits and retire indices are checked by the bound checker only. The
-  // candidates are read through their one-hot vectors, so their encoded indices go unused.
+  // Retire indices are checked by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{agu_lq_info_index_ag_i, top_lq_retire_index_i, candidate_index};
+  assign unused_inputs = ^{top_lq_retire_index_i};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

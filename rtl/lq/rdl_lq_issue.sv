@@ -1,0 +1,118 @@
+// Load queue eligibility and replay candidates
+
+module rdl_lq_issue
+  import rdl_pkg::*;
+  import rdl_lq_pkg::*;
+(
+    // Queue pointers
+    input logic [LQ_INDEX_WIDTH-1:0] head_index_i,
+    input lq_ptr_t [LQ_DEPTH-1:0] entry_ptr_i,
+
+    // Entry fields
+    input lq_state_e [LQ_DEPTH-1:0] entry_state_i,
+    input lq_info_t [LQ_DEPTH-1:0] entry_info_i,
+    input addr_t [LQ_DEPTH-1:0] entry_addr_i,
+    input logic [LQ_DEPTH-1:0] entry_addr_fault_i,
+    input entry_color_t [LQ_DEPTH-1:0] entry_color_i,
+
+    // Older store addresses and colors
+    input logic sq_lq_oldest_unknown_valid_i,
+    input sq_ptr_t sq_lq_oldest_unknown_i,
+    input logic mdp_lq_color_enable_i,
+    input color_t mdp_lq_global_color_i,
+
+    // Eligibility of each entry
+    output logic [LQ_DEPTH-1:0] entry_stores_known_o,
+    output logic [LQ_DEPTH-1:0] entry_color_low_o,
+    output logic [LQ_DEPTH-1:0] entry_eligible_o,
+    output logic lq_agu_color_held_ag_o,
+
+    // Replay candidates, oldest first
+    output logic [PIPE_COUNT-1:0] lq_agu_issue_valid_ag_o,
+    output lq_issue_t [PIPE_COUNT-1:0] lq_agu_issue_ag_o,
+    output logic [PIPE_COUNT-1:0][LQ_DEPTH-1:0] candidate_onehot_o,
+
+    // Entry fields for fresh operands
+    input lq_ptr_t [PIPE_COUNT-1:0] agu_lq_info_index_ag_i,
+    output lq_info_t [PIPE_COUNT-1:0] lq_agu_info_ag_o,
+    output entry_color_t [PIPE_COUNT-1:0] lq_agu_color_ag_o
+);
+
+  // Eligible when older store addresses are known, or by color
+  logic [LQ_DEPTH-1:0] entry_color_held;
+  logic [LQ_DEPTH-1:0] entry_split;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      entry_stores_known_o[entry] = !sq_lq_oldest_unknown_valid_i ||
+          !sq_ptr_older(sq_lq_oldest_unknown_i, entry_info_i[entry].sq_boundary);
+      entry_color_low_o[entry] = entry_color_i[entry].valid &&
+          (entry_color_i[entry].color <= mdp_lq_global_color_i);
+      // A split load waits for every older store address, because the retire check compares
+      // the lanes of its first doubleword only.
+      entry_split[entry] =
+          !size_fits_dw(entry_info_i[entry].opcode.size, entry_addr_i[entry][DW_OFFSET_WIDTH-1:0]);
+      entry_eligible_o[entry] = entry_stores_known_o[entry] ||
+          (mdp_lq_color_enable_i && entry_color_low_o[entry] && !entry_split[entry]);
+      entry_color_held[entry] = (entry_state_i[entry] == LQ_READY) &&
+          !entry_stores_known_o[entry] && entry_color_i[entry].valid &&
+          !entry_color_low_o[entry] && !entry_split[entry];
+    end
+  end
+
+  assign lq_agu_color_held_ag_o = |entry_color_held;
+
+  // Pick the two oldest ready entries
+  logic [LQ_DEPTH-1:0] ready_request;
+  // The candidates are read through their one-hot vectors
+  // verilator lint_off UNUSEDSIGNAL
+  logic [PIPE_COUNT-1:0][LQ_INDEX_WIDTH-1:0] candidate_index;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      ready_request[entry] = (entry_state_i[entry] == LQ_READY) && entry_eligible_o[entry];
+    end
+  end
+
+  rdl_lq_select #(
+      .ENTRY_COUNT(LQ_DEPTH)
+  ) u_candidate_select (
+      .request_i(ready_request),
+      .head_index_i(head_index_i),
+      .first_valid_o(lq_agu_issue_valid_ag_o[0]),
+      .first_onehot_o(candidate_onehot_o[0]),
+      .first_index_o(candidate_index[0]),
+      .second_valid_o(lq_agu_issue_valid_ag_o[1]),
+      .second_onehot_o(candidate_onehot_o[1]),
+      .second_index_o(candidate_index[1])
+  );
+
+  // Read candidate fields through one-hot AND-OR
+  lq_issue_t [LQ_DEPTH-1:0] entry_issue;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      entry_issue[entry].index = entry_ptr_i[entry];
+      entry_issue[entry].info = entry_info_i[entry];
+      entry_issue[entry].addr = entry_addr_i[entry];
+      entry_issue[entry].addr_fault = entry_addr_fault_i[entry];
+    end
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      lq_agu_issue_ag_o[pipe] = '0;
+      for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+        lq_agu_issue_ag_o[pipe] = lq_agu_issue_ag_o[pipe] |
+            ({$bits(lq_issue_t) {candidate_onehot_o[pipe][entry]}} & entry_issue[entry]);
+      end
+    end
+  end
+
+  // Entry fields for fresh operands
+  always_comb begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      lq_agu_info_ag_o[pipe]  = entry_info_i[agu_lq_info_index_ag_i[pipe].index];
+      lq_agu_color_ag_o[pipe] = entry_color_i[agu_lq_info_index_ag_i[pipe].index];
+    end
+  end
+
+endmodule
