@@ -150,6 +150,13 @@ A load is ordered when no store older than its boundary had an unknown address i
 
 A load in TAG in the cycle in which an older store to the same bytes writes back its address does not see that store and retries, because the store can retire before the load performs. At retire, ``rdl_top_train`` sends success updates (a retiring load with its issue color, a retiring store that set no bit with the global color) and one collision update for each replay caused by exception bits. An ordered load is never replayed by its exception bits, so it gives no collision update. It gives no success update either, because it never tested its color.
 
+Atomics, fences and SFENCE.VMA
+------------------------------
+
+LR, SC, AMOs, FENCE and SFENCE.VMA hold an LQ entry, and all but FENCE also hold an SQ entry. The address of an LR, SC or AMO goes through a pipe for translation and its checks only. It reads no bank, sends no forwarding lookup and requests no MSHR, and it writes back only a fault. Its LQ entry then waits in ``LQ_COMMIT_WAIT``, which the ready index passes. A FENCE waits there from its allocation, and an SFENCE.VMA once its address is parked. The retire of such an operation is its commit: ``rdl_top`` reads the entry's opcode and address and the SQ entry's operand and hands them to the store buffer, which performs the operation after every older store and writes it back through a free writeback slot of a pipe. The LQ and SQ entries are freed at the commit, and an LR or SFENCE.VMA SQ entry, which writes nothing, leaves the SQ when the store buffer takes the operation.
+
+A load younger than a FENCE with W before and R after, or younger than an SFENCE.VMA, does not enter a pipe until that barrier has written back, and neither does an atomic or a store address younger than an SFENCE.VMA. Before the commit the LQ holds registered pointers to the oldest barrier of each kind, and every fresh operand, LQ replay and SQ replay compares its pointer with them once. From the commit until the writeback, the store buffer's ``sb_lq_fence_active`` holds every such operation, because all of them are younger. A load gets the oldest-at-perform bit only at the LQ head and while no committed LR, SC or AMO waits for its writeback, so a load after an SC.aqrl or an AMO.aq is never exempt from a mark.
+
 Rules for features not yet built
 --------------------------------
 
@@ -157,5 +164,4 @@ The following rules come from reviews of the plan. They are part of the specific
 
 * A load split across an 8-byte boundary counts as performed for each part once that part's bytes are read. The retire check and the invalidation marks apply to the lanes of a performed part while the other part still waits, and the oldest-at-perform bit is set only if it held when the first part was read.
 * An LR never extends the hold of a snoop that is already waiting for its line. When the hold ends, the snoop is answered before another LR to the line performs.
-* The oldest-at-perform bit is set only when no older load-class operation is unretired and every older LR, SC and AMO has performed and written back, so a load after an SC.aqrl or an AMO.aq is never exempt from a mark.
 * A snoop waits while a drain, an atomic or an LR to its line is between its TAG lookup and its write, and no such operation starts while the snoop waits.

@@ -3,7 +3,26 @@ Load queue
 
 ``rdl_lq`` holds the 32 loads, LR, AMO, SC, FENCE and SFENCE.VMA operations that take a load queue entry. Entries are allocated in dispatch order at the tail and retired in order from the head, so an entry is named by an ``lq_ptr_t`` (index and wrap bit) for its whole life. The queue keeps each load's address once it is known, picks the two oldest loads that can be replayed into the pipes, records what each load waits on, and tells the core how far loads may retire.
 
-Every entry is a set of flip-flops, because each cycle compares all of them at once (eligibility, wake-up and select). The RTL is in ``rtl/lq`` (``rdl_lq_pkg.sv``, ``rdl_lq_select.sv``, ``rdl_lq.sv``, listed in ``rtl/lq/rdl_lq.f``) and its assertions are in ``rtl/assert/rdl_lq_checker.sv``, which binds itself to every ``rdl_lq`` instance.
+Every entry is a set of flip-flops, because each cycle compares all of them at once (eligibility, wake-up and select). The RTL is in ``rtl/lq``, listed in ``rtl/lq/rdl_lq.f``, and its assertions are in ``rtl/assert/rdl_lq_checker.sv``, which binds itself to every ``rdl_lq`` instance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Contents
+   * - ``rdl_lq``
+     - entry fields and their update, head and tail, flush, parks, results, waits, the view of the retire check
+   * - ``rdl_lq_issue``
+     - eligibility, barrier holds, the two replay candidates and the entry fields for fresh operands
+   * - ``rdl_lq_status``
+     - final and ready rules, the ready index, the replay and collision fields, training fields of retiring loads
+   * - ``rdl_lq_barrier``
+     - registered pointers to the oldest FENCE and SFENCE.VMA barriers, and the atomic in flight after its commit
+   * - ``rdl_lq_select``
+     - oldest-first two-way select, used for the candidates, the status and the barriers
+   * - ``rdl_lq_pkg``
+     - entry states and the opcode decode shared by the modules
 
 Entries
 -------
@@ -63,7 +82,7 @@ Each entry holds the fields below. The flip-flop figures are for 32 entries, and
      - 32
      - the entry could retire in the previous cycle
 
-The queue holds 6,156 flip-flops in all. The state, color, exception, mark and ordered bits, the retire-allowed vector and the pointers are reset. The other fields are written before they are read, as the state tells.
+The barrier pointers add 21 flip-flops: the load barrier (valid and LQ pointer, 7), the SFENCE.VMA barrier (valid, LQ and SQ pointers, 13) and the atomic-in-flight bit. The queue holds 6,177 flip-flops in all. The state, color, exception, mark and ordered bits, the retire-allowed vector and the pointers are reset. The other fields are written before they are read, as the state tells.
 
 The byte mask that the retire check sees is not stored. It is decoded from the access size in the opcode and the low three address bits. The AGU builds the byte mask of a result in the same way, and the checker asserts that every performed result agrees. The wait of a result and the lanes of a performed load share ``entry_outcome_q``, because only an ``LQ_WAITING`` entry reads its wait and the retire check ignores the lanes of an entry that has not performed. Note that ``lq_rchk_load_o`` and ``lq_rchk_load_lanes_o`` therefore hold meaningful address, mask and lane values only while ``performed`` is high.
 
@@ -87,6 +106,8 @@ The byte mask that the retire check sees is not stored. It is decoded from the a
      - complete, loaded bytes held
    * - ``LQ_FAULTED``
      - complete with an exception that the pipe has already written back
+   * - ``LQ_COMMIT_WAIT``
+     - an atomic, FENCE or SFENCE.VMA that is ready for its commit
 
 Ports
 -----
@@ -131,6 +152,21 @@ Ports
    * - ``sb_lq_valid_i``, ``mshr_lq_busy_i``
      - in
      - store buffer entries in use, MSHRs busy
+   * - ``sb_lq_fence_active_i``
+     - in
+     - a committed FENCE with W before and R after, or a committed SFENCE.VMA, has not yet written back
+   * - ``sb_lq_wb_done_i``
+     - in
+     - the store buffer writeback of a committed operation is taken by a pipe
+   * - ``lq_agu_load_barrier_valid_o``, ``lq_agu_load_barrier_o``
+     - out
+     - oldest FENCE with W before and R after, or SFENCE.VMA, in the queue (registered)
+   * - ``lq_agu_sfence_valid_o``, ``lq_agu_sfence_lq_o``, ``lq_agu_sfence_sq_o``
+     - out
+     - oldest SFENCE.VMA in the queue, with its LQ and SQ pointers (registered)
+   * - ``top_lq_commit_index_i``, ``lq_top_commit_info_o``, ``lq_top_commit_addr_o``
+     - in, out
+     - entry fields of the committed operation for the store buffer, read combinationally
    * - ``top_lq_retire_valid_i``, ``top_lq_retire_index_i``
      - in
      - up to two retirements
@@ -144,7 +180,7 @@ Ports
 Allocation, retire and flush
 ----------------------------
 
-Each valid allocation slot takes the next entry at the tail, so slot 1 alone takes the tail entry and both slots take the tail and the entry after it. The new entry is ``LQ_ADDR_WAIT``. The free count is 32 less the distance from head to tail. It does not include this cycle's allocation or retire, so the dispatch logic must subtract what it has already sent.
+Each valid allocation slot takes the next entry at the tail, so slot 1 alone takes the tail entry and both slots take the tail and the entry after it. The new entry is ``LQ_ADDR_WAIT``, or ``LQ_COMMIT_WAIT`` for a FENCE, which has no operand. The free count is 32 less the distance from head to tail. It does not include this cycle's allocation or retire, so the dispatch logic must subtract what it has already sent.
 
 The k-th valid retire slot retires the entry k places after the head. Slot 1 may retire the head when slot 0 is idle. The index given with each slot must equal that entry, and the entry must be complete.
 
@@ -160,7 +196,7 @@ You may therefore allocate right after a flush in the same cycle. The flush inde
 Parks and results
 -----------------
 
-A park writes the address and fault flag into an ``LQ_ADDR_WAIT`` entry (``park_t.index`` holds the LQ pointer in its low 6 bits) and makes it ``LQ_READY``.
+A park writes the address and fault flag into an ``LQ_ADDR_WAIT`` entry (``park_t.index`` holds the LQ pointer in its low 6 bits) and makes it ``LQ_READY``. An SFENCE.VMA entry becomes ``LQ_COMMIT_WAIT`` instead, because its address is only kept for the store buffer and never enters a pipe. The AGU always parks it, and never faults it.
 
 A result may come back for an ``LQ_ADDR_WAIT`` entry, when the fresh operand went straight into a pipe, or for an ``LQ_IN_FLIGHT`` entry. Every result writes the address, so that a fresh load that has to wait can be replayed with it. The AGU must return the address it wants to replay with. The outcome is then taken in this order:
 
@@ -173,7 +209,7 @@ A result may come back for an ``LQ_ADDR_WAIT`` entry, when the fresh operand wen
    * - ``exception``
      - ``LQ_FAULTED``
    * - ``performed``
-     - ``LQ_PERFORMED``, lanes written
+     - ``LQ_PERFORMED``, lanes written, or ``LQ_COMMIT_WAIT`` for an LR, SC or AMO
    * - otherwise
      - ``wait_on`` written, and ``LQ_WAITING`` unless the wait is already released in this cycle, which gives ``LQ_READY``
 
@@ -181,6 +217,10 @@ Eligibility and candidates
 --------------------------
 
 In conservative mode a load is eligible when no store older than its ``sq_boundary`` has an unknown address. The queue compares ``sq_lq_oldest_unknown_i`` with each entry's boundary. Note that a full SQ puts a store 24 entries before the boundary on the same index with the opposite wrap bit, which ``sq_ptr_older`` reads as unordered. The queue counts that case as older, so the load stays ineligible. The same rule is used wherever a wait compares a store with the SQ head.
+
+An LR, SC or AMO only translates in the pipe, so it is eligible whatever the older store addresses and its color.
+
+Two barriers hold younger entries. A load younger than a FENCE with W in its predecessor set and R in its successor set, or younger than an SFENCE.VMA, is not eligible. An LR, SC or AMO younger than an SFENCE.VMA is not eligible. While ``sb_lq_fence_active_i`` is high, no entry is eligible, because every entry left in the queue is younger than the committed barrier. Each entry makes one pointer comparison against the oldest barrier of its kind. ``rdl_lq_barrier`` finds both oldest barriers from the next cycle's entry states and head, so the pointers are registers and a barrier allocated in one cycle holds a load whose operand arrives in the next. The AGU applies the same pointers to fresh operands and to the SQ replay candidate (see :doc:`rdl_agu`). FENCE.TSO and a FENCE without W before R hold nothing.
 
 Candidate 0 is the oldest ``LQ_READY`` entry that is eligible, and candidate 1 the next oldest. Oldest means nearest the head. The select lays the request vector out twice, first the entries from the head upward and then the entries below the head, and finds the first and second set bits with a log-depth prefix OR. The chosen entries' fields are read through a one-hot AND-OR. A grant in the cycle a candidate is presented makes that entry ``LQ_IN_FLIGHT`` from the next cycle, so it is never presented twice.
 
@@ -255,10 +295,12 @@ Results are written to ``build/unit_lq``. The random case fails if any of the ca
 
 The case items of the wait release function are reported as never hit by the coverage tool, because it does not count lines inside that function. Every wait kind is released in the test, which prints how often each was released.
 
+The testbench allocates loads only. The LR, SC, AMO, FENCE and SFENCE.VMA kinds are covered by the proof and by the top-level atomic and fence tests. The proof (``make formal-lq``) allocates every opcode. Its reference holds an entry when a live barrier of its kind is older, by a search over all entries rather than by a pointer, and it asserts that a FENCE never leaves ``LQ_COMMIT_WAIT``, that an SFENCE.VMA never enters a pipe, that an atomic never becomes ``LQ_PERFORMED`` and that the ready index never stops at an entry in ``LQ_COMMIT_WAIT``. The checker asserts in simulation that both barrier pointers name the oldest barrier of their kind.
+
 Retire check and predictor fields
 ---------------------------------
 
-Each entry also holds its predictor color (valid bit and two bits, written by the color result and cleared at allocation), eight exception bits, the mark bit, the oldest-at-perform bit, the ordered bit, the global color at issue and the MDP index and dispatch color of the last store that set an exception bit. The exception bits take ``(bits & ~clear) | set`` from the retire check in every cycle. The mark is set by the retire check or by a result that carries one. The oldest-at-perform bit is set when the entry is the head in the cycle its result is written. The ordered bit is written by every result, as ``performed && ordered``, and is cleared at allocation. It is reset because it decides readiness.
+Each entry also holds its predictor color (valid bit and two bits, written by the color result and cleared at allocation), eight exception bits, the mark bit, the oldest-at-perform bit, the ordered bit, the global color at issue and the MDP index and dispatch color of the last store that set an exception bit. The exception bits take ``(bits & ~clear) | set`` from the retire check in every cycle. The mark is set by the retire check or by a result that carries one, except the result of an LR, SC or AMO. The oldest-at-perform bit is set when the entry is the head in the cycle its result is written and no committed LR, SC or AMO waits for its writeback. An atomic leaves the queue at its commit, so the queue keeps one bit from the retire of an LR, SC or AMO entry until ``sb_lq_wb_done_i``. A load at the head behind an unretired FENCE or SFENCE.VMA does not get the bit either, which only costs a replay when the load is marked. The ordered bit is written by every result, as ``performed && ordered``, and is cleared at allocation. It is reset because it decides readiness.
 
 A load is eligible when its older store addresses are known, or when colors are enabled and its color is valid and no higher than the global color. A load whose address crosses an 8-byte boundary is never eligible by color, because the retire check sees only the lanes of its first doubleword, and it is not counted as held by its color. ``lq_agu_color_held_ag_o`` is high when some ``LQ_READY`` entry is held back by its color alone.
 
@@ -278,13 +320,15 @@ A load is final when the SQ's check pointer (``sq_lq_check_ptr_i``) has reached 
      - ``rchk_lq_replay_i`` (exception bits, or marked and not oldest)
      - complete, final and no replay cause
 
+An LR, SC, AMO, FENCE or SFENCE.VMA entry may retire (commit) once it is ``LQ_COMMIT_WAIT`` or ``LQ_FAULTED``, without waiting to be final, because its retire is a commit and its result comes from the store buffer after it. It is never named for replay, because it never becomes ``LQ_PERFORMED``, and the retire check does not see it for the same reason.
+
 ``ready_index`` is the oldest entry that may not retire, and the replay fields name the oldest performed, final entry with a replay cause. Entries retiring in the same cycle are left out of both. An entry that could retire in the previous cycle is also left out of the replay, because the core retires on the registered status and its retire reaches the queue one cycle later. A mark in that cycle would otherwise name a load that the core has already retired. A 32-bit register holds the entries that could retire, and a load that was not retired is named one cycle later. A mark withdraws readiness from every load within two cycles, because the mark bit is written at the end of the mark's cycle and the status port register at the top shows the change one cycle later. An ordered load that is marked before it is final waits to be final before it is named for replay, like any other load. The collision fields are valid only for a load that is not ordered and has an exception bit set, so the predictor is never trained on a replay that exception bits did not cause. The training fields of each retiring load (``lq_retire_train_t``) give its MDP index, issue color, dispatch color and ordered bit, and the retire side sends no success update for an ordered load.
 
 The unit testbench drives the check pointer, which runs ahead of the load boundaries up to the SQ tail, the replay decision, the colors, marks on performed loads, random exception set and clear masks with the setter of each set, and the ordered and mark bits of results. A result carries the byte mask of its size and address, as the AGU builds it, with random lanes and issue color. The model keeps the ordered, mark, oldest and exception bits, the byte mask, lanes, issue color and setter of each entry. It checks the ready index, the replay and collision fields (store index and color included), the MDP index, ordered bit and both colors of each retiring load, the color reads and the held flag. It also checks the view of the retire check in every cycle: the performed flag of every entry (a free entry must never look performed), the boundary, mark and exception bits of every live entry, and the doubleword address, byte mask, lanes and oldest bit of every performed entry. It flushes from a named replay now and then, as the core does, because a marked ordered load would otherwise be named until a random flush removed it. The random case fails unless it has seen an ordered load ready before it is final, an ordered load that stays ready while ``rchk_lq_replay_i`` is high, an ordered load replayed by its mark, a collision, a flush from a replay, a replay held back for a cycle and the retire of an ordered load.
 
 The checker asserts that an ordered load is named for replay only when it is marked and was not the head when it performed, and that no collision names an ordered load.
 
-Not built yet
--------------
+Atomics and overlapping loads
+-----------------------------
 
-The FENCE and SFENCE.VMA barriers on eligibility are not built in this release.
+The queue does nothing of its own for a load younger than an SC or AMO that overlaps it. The SQ counts an SC or AMO as an unknown store address until the store buffer has checked it, so in conservative mode the load waits until the atomic has written the L1. By color, in basic and aggressive mode, the load can pass the atomic and read the old bytes. The check of the atomic's written bytes at the head of the store buffer then sets the load's exception bits, and the load replays, because it cannot be final before that check. Its early writeback carries the stale value, as for any load that passed a store by color.

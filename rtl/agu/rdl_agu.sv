@@ -55,6 +55,14 @@ module rdl_agu
     input logic sq_agu_oldest_unknown_valid_i,
     input sq_ptr_t sq_agu_oldest_unknown_i,
 
+    // Barriers to younger operations
+    input logic lq_agu_load_barrier_valid_i,
+    input lq_ptr_t lq_agu_load_barrier_i,
+    input logic lq_agu_sfence_valid_i,
+    input lq_ptr_t lq_agu_sfence_lq_i,
+    input sq_ptr_t lq_agu_sfence_sq_i,
+    input logic sb_agu_fence_active_i,
+
     // Forwarding lookups
     output logic [PIPE_COUNT-1:0] agu_fwd_valid_tag_o,
     output fwd_req_t [PIPE_COUNT-1:0] agu_fwd_tag_o,
@@ -168,6 +176,12 @@ module rdl_agu
       .agu_sq_park_ag_o,
       .sq_agu_oldest_unknown_valid_i,
       .sq_agu_oldest_unknown_i,
+      .lq_agu_load_barrier_valid_i,
+      .lq_agu_load_barrier_i,
+      .lq_agu_sfence_valid_i,
+      .lq_agu_sfence_lq_i,
+      .lq_agu_sfence_sq_i,
+      .sb_agu_fence_active_i,
       .sb_agu_drain_valid_ag_i,
       .sb_agu_drain_urgent_ag_i,
       .sb_agu_drain_ag_i,

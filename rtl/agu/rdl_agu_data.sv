@@ -129,6 +129,7 @@ module rdl_agu_data
     rdl_agu_outcome u_outcome (
         .drain_i(data_drain[pipe]),
         .store_i(data_store_valid_q[pipe]),
+        .atomic_i(stage.atomic),
         .exception_i(stage.exception),
         .cause_i(stage.cause),
         .walk_wait_i(stage.walk_wait),
@@ -188,6 +189,7 @@ module rdl_agu_data
             marked: stage.marked || line_mark_i[pipe],
             issue_color: stage.issue_color,
             ordered: stage.ordered,
+            atomic: stage.atomic,
             hold: first_part && stage.follow
         };
 
@@ -223,8 +225,10 @@ module rdl_agu_data
       end
     end
 
+    // An atomic that translated writes back from the store buffer after its commit
     assign data_port_valid[pipe] = (data_load_live[pipe] || data_store_live[pipe])
-        && (data_next[pipe].done || data_next[pipe].exception) && !data_next[pipe].hold;
+        && ((data_next[pipe].done && !stage.atomic) || data_next[pipe].exception)
+        && !data_next[pipe].hold;
   end
 
   assign data_load_live_o = data_load_live;

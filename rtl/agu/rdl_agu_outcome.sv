@@ -7,6 +7,7 @@ module rdl_agu_outcome
     // Operation in DATA
     input logic drain_i,
     input logic store_i,
+    input logic atomic_i,
     input logic exception_i,
     input exc_cause_e cause_i,
     input logic walk_wait_i,
@@ -81,7 +82,7 @@ module rdl_agu_outcome
       done_o = 1'b0;
     end else if (walk_wait_i) begin
       wait_on_o.kind = WAIT_WALK;
-    end else if (store_i) begin
+    end else if (store_i || atomic_i) begin
       done_o = 1'b1;
     end else if (sq_answer_i.overlap) begin
       lanes = sq_answer_i.lanes;

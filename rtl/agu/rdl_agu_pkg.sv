@@ -30,6 +30,7 @@ package rdl_agu_pkg;
     byte_mask_t mask;
     color_t issue_color;
     logic ordered;
+    logic atomic;
     split_part_t split;
   } tag_stage_t;
 
@@ -51,6 +52,7 @@ package rdl_agu_pkg;
     logic marked;
     color_t issue_color;
     logic ordered;
+    logic atomic;
     split_part_t split;
     logic follow;
   } data_stage_t;
@@ -70,6 +72,7 @@ package rdl_agu_pkg;
     logic marked;
     color_t issue_color;
     logic ordered;
+    logic atomic;
     logic hold;
   } wb_stage_t;
 

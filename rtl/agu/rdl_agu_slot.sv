@@ -45,6 +45,14 @@ module rdl_agu_slot
     input logic sq_agu_oldest_unknown_valid_i,
     input sq_ptr_t sq_agu_oldest_unknown_i,
 
+    // Barriers to younger operations
+    input logic lq_agu_load_barrier_valid_i,
+    input lq_ptr_t lq_agu_load_barrier_i,
+    input logic lq_agu_sfence_valid_i,
+    input lq_ptr_t lq_agu_sfence_lq_i,
+    input sq_ptr_t lq_agu_sfence_sq_i,
+    input logic sb_agu_fence_active_i,
+
     // Store buffer drain
     input logic sb_agu_drain_valid_ag_i,
     input logic sb_agu_drain_urgent_ag_i,
@@ -90,6 +98,9 @@ module rdl_agu_slot
   logic [PIPE_COUNT-1:0] fresh_ordered;
   logic [PIPE_COUNT-1:0] fresh_split;
   logic [PIPE_COUNT-1:0] fresh_atomic;
+  logic [PIPE_COUNT-1:0] fresh_sfence;
+  logic [PIPE_COUNT-1:0] fresh_held;
+  logic [PIPE_COUNT-1:0] fresh_addr_fault;
   data_t [PIPE_COUNT-1:0] fresh_vaddr;
   exc_cause_e [PIPE_COUNT-1:0] fresh_cause;
   mem_opcode_t [PIPE_COUNT-1:0] fresh_opcode;
@@ -149,6 +160,7 @@ module rdl_agu_slot
     assign rob_tag = fresh_load[pipe] ? lq_info.rob_tag : sq_info.rob_tag;
     assign fresh_atomic[pipe] = fresh_load[pipe]
         && (fresh_opcode[pipe].op inside {MEM_LR, MEM_SC, MEM_AMO});
+    assign fresh_sfence[pipe] = fresh_load[pipe] && (fresh_opcode[pipe].op == MEM_SFENCE);
 
     rdl_agu_addr u_addr (
         .base_i(issue.base),
@@ -160,10 +172,29 @@ module rdl_agu_slot
         .translate_i(translate),
         .sv48_i(sv48),
         .vaddr_o(fresh_vaddr[pipe]),
-        .exception_o(fresh_fault[pipe]),
+        .exception_o(fresh_addr_fault[pipe]),
         .cause_o(fresh_cause[pipe]),
         .split_o(fresh_split[pipe])
     );
+
+    // An SFENCE.VMA address is only parked for the commit, and any value is valid
+    assign fresh_fault[pipe] = fresh_addr_fault[pipe] && !fresh_sfence[pipe];
+
+    // Hold what is younger than a barrier, loads behind either kind and the rest behind an
+    // SFENCE.VMA, and everything while a committed barrier waits
+    always_comb begin
+      if (!fresh_load[pipe]) begin
+        fresh_held[pipe] = lq_agu_sfence_valid_i &&
+            sq_ptr_older(lq_agu_sfence_sq_i, sq_ptr_t'(issue.index));
+      end else if (fresh_atomic[pipe]) begin
+        fresh_held[pipe] = lq_agu_sfence_valid_i &&
+            lq_ptr_older(lq_agu_sfence_lq_i, lq_ptr_t'(issue.index));
+      end else begin
+        fresh_held[pipe] = lq_agu_load_barrier_valid_i &&
+            lq_ptr_older(lq_agu_load_barrier_i, lq_ptr_t'(issue.index));
+      end
+      fresh_held[pipe] = fresh_held[pipe] || sb_agu_fence_active_i;
+    end
 
     // Drop operands the flush removes
     assign lq_flushed = top_agu_flush_valid_i && lq_younger(issue.index, top_agu_flush_i.lq_index);
@@ -172,11 +203,12 @@ module rdl_agu_slot
         && !(fresh_load[pipe] ? lq_flushed : sq_flushed);
 
     // Eligible when older store addresses are known, or by color
-    assign fresh_eligible[pipe] = !fresh_load[pipe] || !sq_agu_oldest_unknown_valid_i
-        || !sq_ptr_older(
+    // An atomic only translates, so it does not wait for older stores.
+    assign fresh_eligible[pipe] = !fresh_held[pipe] && !fresh_sfence[pipe] && (!fresh_load[pipe]
+        || fresh_atomic[pipe] || !sq_agu_oldest_unknown_valid_i || !sq_ptr_older(
         sq_agu_oldest_unknown_i, lq_info.sq_boundary
     ) || (mdp_agu_color_enable_i && !fresh_split[pipe] && lq_agu_color_ag_i[pipe].valid &&
-          (lq_agu_color_ag_i[pipe].color <= mdp_agu_global_color_i));
+          (lq_agu_color_ag_i[pipe].color <= mdp_agu_global_color_i)));
     assign fresh_ordered[pipe] = fresh_load[pipe] && stores_known(
         sq_agu_oldest_unknown_valid_i, sq_agu_oldest_unknown_i, lq_info.sq_boundary
     );
@@ -193,6 +225,7 @@ module rdl_agu_slot
             mask: size_byte_mask(fresh_opcode[pipe].size, fresh_vaddr[pipe][DW_OFFSET_WIDTH-1:0]),
             issue_color: mdp_agu_global_color_i,
             ordered: fresh_ordered[pipe],
+            atomic: fresh_atomic[pipe],
             split: '{
                 valid: fresh_split[pipe] && !fresh_fault[pipe],
                 part: 1'b0,
@@ -213,9 +246,11 @@ module rdl_agu_slot
     assign agu_sq_park_ag_o[pipe] = agu_lq_park_ag_o[pipe];
   end
 
-  // Drop flushed replay candidates
+  // Drop flushed replay candidates, and hold a store address behind an SFENCE.VMA
   assign sq_replay_live = sq_agu_issue_valid_ag_i && !(top_agu_flush_valid_i && !sq_ptr_older(
       sq_agu_issue_ag_i.index, top_agu_flush_i.sq_index
+  )) && !sb_agu_fence_active_i && !(lq_agu_sfence_valid_i && sq_ptr_older(
+      lq_agu_sfence_sq_i, sq_agu_issue_ag_i.index
   ));
 
   assign sq_replay_stage = '{
@@ -234,6 +269,7 @@ module rdl_agu_slot
           ),
           issue_color: mdp_agu_global_color_i,
           ordered: 1'b0,
+          atomic: 1'b0,
           split: '0
       };
 
@@ -266,6 +302,7 @@ module rdl_agu_slot
             ),
             issue_color: mdp_agu_global_color_i,
             ordered: lq_replay_ordered[candidate],
+            atomic: lq_agu_issue_ag_i[candidate].info.opcode.op inside {MEM_LR, MEM_SC, MEM_AMO},
             split: '{
                 valid:
                 !
@@ -297,6 +334,7 @@ module rdl_agu_slot
           mask: sb_agu_drain_ag_i.banks,
           issue_color: mdp_agu_global_color_i,
           ordered: 1'b0,
+          atomic: 1'b0,
           split: '0
       };
 

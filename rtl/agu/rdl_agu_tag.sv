@@ -115,8 +115,9 @@ module rdl_agu_tag
                                              : tlb_agu_paddr_tag_i[pipe];
     assign agu_dc_lookup_tag_tag_o[pipe] = tag_paddr[pipe][PADDR_WIDTH-1:PAGE_OFFSET_WIDTH];
 
+    // An LR, SC or AMO from the load queue only translates here
     assign tag_access[pipe] = tag_load_live[pipe] && !tag_q[pipe].exception
-        && !tlb_agu_fault_tag_i[pipe] && !tlb_agu_miss_tag_i[pipe];
+        && !tlb_agu_fault_tag_i[pipe] && !tlb_agu_miss_tag_i[pipe] && !tag_q[pipe].atomic;
 
     // Request the bank
     assign agu_dc_bank_req_valid_tag_o[pipe] = (tag_access[pipe] && lookup.hit)
@@ -192,6 +193,7 @@ module rdl_agu_tag
             marked: line_mark_i[pipe],
             issue_color: tag_q[pipe].issue_color,
             ordered: tag_q[pipe].ordered,
+            atomic: tag_q[pipe].atomic,
             split: tag_q[pipe].split,
             follow: ag_second_part_i[pipe]
         };

@@ -32,6 +32,7 @@ module rdl_agu_checker
     input wait_event_e drain_result_wait,
     input logic agu_dc_drain_write_valid_wb_o,
     input logic [PIPE_COUNT-1:0] agu_top_wb_valid_o,
+    input logic [PIPE_COUNT-1:0] wb_atomic,
 
     // Internal state
     input logic [PIPE_COUNT-1:0] fresh_live,
@@ -174,8 +175,15 @@ module rdl_agu_checker
         (agu_sq_result_valid_wb_o[pipe] &&
          (agu_sq_result_wb_o[pipe].done || agu_sq_result_wb_o[pipe].exception)));
 
+    // An atomic from the load queue writes back only a fault, because its result comes after
+    // its commit
+    a_atomic_no_writeback :
+    assert property (agu_lq_result_valid_wb_o[pipe] && wb_atomic[pipe] &&
+        agu_lq_result_wb_o[pipe].performed |-> !agu_top_wb_valid_o[pipe]);
+
     a_result_has_writeback :
-    assert property ((agu_lq_result_valid_wb_o[pipe] && (agu_lq_result_wb_o[pipe].wait_on.kind == WAIT_NONE))
+    assert property ((agu_lq_result_valid_wb_o[pipe] && !wb_atomic[pipe] &&
+        (agu_lq_result_wb_o[pipe].wait_on.kind == WAIT_NONE))
         || (agu_sq_result_valid_wb_o[pipe] && (agu_sq_result_wb_o[pipe].wait_on.kind == WAIT_NONE))
         |-> agu_top_wb_valid_o[pipe]);
   end
@@ -284,6 +292,7 @@ bind rdl_agu rdl_agu_checker u_rdl_agu_checker (
     .drain_result_wait(agu_sb_drain_result_wb_o.wait_on.kind),
     .agu_dc_drain_write_valid_wb_o,
     .agu_top_wb_valid_o,
+    .wb_atomic({u_wb.wb_q[1].atomic, u_wb.wb_q[0].atomic}),
     .fresh_live(u_slot.fresh_live),
     .fresh_fault(u_slot.fresh_fault),
     .select_fresh(u_slot.select_fresh),

@@ -284,13 +284,21 @@ module rdl_lq_checker
     else $error("LQ allocation slot %0d did not write its entry", slot);
   end
 
-  // Ready entries that may issue, by the conservative rule or by color
+  // Ready entries that may issue, by the conservative rule or by color, unless a barrier holds them
+  // An atomic waits for an SFENCE.VMA only and never for older store addresses.
   logic [LQ_DEPTH-1:0] ready_eligible;
+  logic [LQ_DEPTH-1:0] entry_atomic;
 
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
       logic stores_known;
       logic color_low;
+      logic held;
+      entry_atomic[entry] = lq_op_atomic(rdl_lq.entry_info_q[entry].opcode.op);
+      held = rdl_lq.sb_lq_fence_active_i || (entry_atomic[entry] ?
+          (rdl_lq.lq_agu_sfence_valid_o && lq_ptr_older(rdl_lq.lq_agu_sfence_lq_o, entry_ptr[entry])
+          ) : (rdl_lq.lq_agu_load_barrier_valid_o &&
+               lq_ptr_older(rdl_lq.lq_agu_load_barrier_o, entry_ptr[entry])));
       stores_known = !rdl_lq.sq_lq_oldest_unknown_valid_i ||
           !sq_ptr_older(rdl_lq.sq_lq_oldest_unknown_i, rdl_lq.entry_info_q[entry].sq_boundary);
       // A load that crosses a doubleword never issues by its color
@@ -298,7 +306,8 @@ module rdl_lq_checker
           (rdl_lq.entry_color_q[entry].color <= rdl_lq.mdp_lq_global_color_i) &&
           size_fits_dw(rdl_lq.entry_info_q[entry].opcode.size,
                        rdl_lq.entry_addr_q[entry][DW_OFFSET_WIDTH-1:0]);
-      ready_eligible[entry] = (entry_state_q[entry] == LQ_READY) && (stores_known || color_low);
+      ready_eligible[entry] = (entry_state_q[entry] == LQ_READY) && !held &&
+          (entry_atomic[entry] || stores_known || color_low);
     end
   end
 
@@ -324,9 +333,10 @@ module rdl_lq_checker
 
     a_candidate_conservative :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lq_agu_issue_valid_ag_o[pipe] && !rdl_lq.mdp_lq_color_enable_i |->
-        !(rdl_lq.sq_lq_oldest_unknown_valid_i &&
-          sq_ptr_older(
+        lq_agu_issue_valid_ag_o[pipe] && !rdl_lq.mdp_lq_color_enable_i &&
+        !lq_op_atomic(
+        lq_agu_issue_ag_o[pipe].info.opcode.op
+    ) |-> !(rdl_lq.sq_lq_oldest_unknown_valid_i && sq_ptr_older(
         rdl_lq.sq_lq_oldest_unknown_i, lq_agu_issue_ag_o[pipe].info.sq_boundary
     )))
     else $error("LQ candidate %0d issues past an older unknown store address", pipe);
@@ -351,6 +361,68 @@ module rdl_lq_checker
     ))
     else $error("LQ entry %0d is older than the second candidate", entry);
   end
+
+  // Barrier pointers name the oldest barrier of their kind
+  for (genvar entry = 0; entry < LQ_DEPTH; entry++) begin : g_barrier
+    logic live;
+    logic fence_orders;
+    logic sfence;
+
+    assign live = entry_state_q[entry] != LQ_EMPTY;
+    assign fence_orders = live && lq_fence_orders(rdl_lq.entry_info_q[entry].opcode);
+    assign sfence = live && (rdl_lq.entry_info_q[entry].opcode.op == MEM_SFENCE);
+
+    a_load_barrier_oldest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fence_orders || sfence |->
+        rdl_lq.lq_agu_load_barrier_valid_o &&
+        !lq_ptr_older(
+        entry_ptr[entry], rdl_lq.lq_agu_load_barrier_o
+    ))
+    else $error("LQ barrier entry %0d is older than the load barrier or not covered", entry);
+
+    a_sfence_barrier_oldest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sfence |->
+        rdl_lq.lq_agu_sfence_valid_o && !lq_ptr_older(
+        entry_ptr[entry], rdl_lq.lq_agu_sfence_lq_o
+    ))
+    else $error("LQ SFENCE.VMA entry %0d is older than the SFENCE.VMA barrier", entry);
+
+    // A FENCE needs no operand, and SFENCE.VMA and atomics never perform as loads
+    a_fence_waits_commit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        live && (rdl_lq.entry_info_q[entry].opcode.op == MEM_FENCE) |->
+        entry_state_q[entry] == LQ_COMMIT_WAIT)
+    else $error("LQ FENCE entry %0d left the commit wait", entry);
+
+    a_sfence_parks :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sfence |->
+        (entry_state_q[entry] == LQ_ADDR_WAIT) || (entry_state_q[entry] == LQ_COMMIT_WAIT))
+    else $error("LQ SFENCE.VMA entry %0d entered a pipe", entry);
+
+    a_atomic_not_performed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live && entry_atomic[entry] |->
+        (entry_state_q[entry] != LQ_PERFORMED))
+    else $error("LQ atomic entry %0d performed as a load", entry);
+  end
+
+  for (genvar entry = 0; entry < LQ_DEPTH; entry++) begin : g_barrier_valid
+    a_load_barrier_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rdl_lq.lq_agu_load_barrier_valid_o &&
+        (rdl_lq.lq_agu_load_barrier_o.index == LQ_INDEX_WIDTH'(entry)) |->
+        (entry_state_q[entry] != LQ_EMPTY) &&
+        (lq_fence_orders(
+        rdl_lq.entry_info_q[entry].opcode
+    ) || (rdl_lq.entry_info_q[entry].opcode.op == MEM_SFENCE)))
+    else $error("LQ load barrier names entry %0d, which is no barrier", entry);
+  end
+
+  // The ready index passes every entry that waits for its commit
+  a_commit_wait_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (lq_top_status_o.ready_index != tail_q) && !top_lq_flush_valid_i |->
+      entry_state_q[lq_top_status_o.ready_index.index] != LQ_COMMIT_WAIT)
+  else $error("LQ ready index stops at an entry that waits for its commit");
 
 endmodule
 

@@ -5,8 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/rdl_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/rdl_pkg.sv" -match "*'pc'*"
 // Store buffer empty flag has no reader since fences wait inside the buffer.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rdl_top.sv" -match "*'sb_top_empty'*"
-// The load queue does not yet hold younger loads behind a committed fence.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rdl_top.sv" -match "*'sb_lq_fence_active'*"
 // Predictor event counters have no reader until the counter CSRs are built.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rdl_top.sv" -match "*'mdp_top_*_count_o'*"
 // Checkers are bound to whole port structures and read only the fields their properties need.

@@ -50,6 +50,15 @@ module rdl_lq
     input logic [MSHR_COUNT-1:0] mshr_lq_busy_i,
     input logic tlb_lq_walk_busy_i,
 
+    // Barriers to younger operations
+    input logic sb_lq_fence_active_i,
+    input logic sb_lq_wb_done_i,
+    output logic lq_agu_load_barrier_valid_o,
+    output lq_ptr_t lq_agu_load_barrier_o,
+    output logic lq_agu_sfence_valid_o,
+    output lq_ptr_t lq_agu_sfence_lq_o,
+    output sq_ptr_t lq_agu_sfence_sq_o,
+
     // Retire and flush
     input logic [RETIRE_WIDTH-1:0] top_lq_retire_valid_i,
     input lq_ptr_t [RETIRE_WIDTH-1:0] top_lq_retire_index_i,
@@ -214,6 +223,7 @@ module rdl_lq
   logic [LQ_DEPTH-1:0] entry_stores_known;
   logic [LQ_DEPTH-1:0] entry_color_low;
   logic [LQ_DEPTH-1:0] entry_eligible;
+  logic [LQ_DEPTH-1:0] entry_held;
   logic [PIPE_COUNT-1:0][LQ_DEPTH-1:0] candidate_onehot;
 
   rdl_lq_issue u_issue (
@@ -228,7 +238,13 @@ module rdl_lq
       .sq_lq_oldest_unknown_i(sq_lq_oldest_unknown_i),
       .mdp_lq_color_enable_i(mdp_lq_color_enable_i),
       .mdp_lq_global_color_i(mdp_lq_global_color_i),
+      .sb_lq_fence_active_i(sb_lq_fence_active_i),
+      .load_barrier_valid_i(lq_agu_load_barrier_valid_o),
+      .load_barrier_i(lq_agu_load_barrier_o),
+      .sfence_valid_i(lq_agu_sfence_valid_o),
+      .sfence_i(lq_agu_sfence_lq_o),
       .entry_stores_known_o(entry_stores_known),
+      .entry_held_o(entry_held),
       .entry_color_low_o(entry_color_low),
       .entry_eligible_o(entry_eligible),
       .lq_agu_color_held_ag_o(lq_agu_color_held_ag_o),
@@ -279,6 +295,30 @@ module rdl_lq
     end
   end
 
+  // Barrier entries and atomics between commit and writeback
+  logic [LQ_DEPTH-1:0] entry_atomic_retiring;
+  logic [LQ_DEPTH-1:0] fence_next;
+  logic [LQ_DEPTH-1:0] sfence_next;
+  sq_ptr_t [LQ_DEPTH-1:0] boundary_next;
+  logic atomic_pending;
+
+  rdl_lq_barrier u_barrier (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .head_next_i(head_d),
+      .fence_next_i(fence_next),
+      .sfence_next_i(sfence_next),
+      .boundary_next_i(boundary_next),
+      .atomic_commit_i(|entry_atomic_retiring),
+      .sb_lq_wb_done_i(sb_lq_wb_done_i),
+      .load_barrier_valid_o(lq_agu_load_barrier_valid_o),
+      .load_barrier_o(lq_agu_load_barrier_o),
+      .sfence_valid_o(lq_agu_sfence_valid_o),
+      .sfence_lq_o(lq_agu_sfence_lq_o),
+      .sfence_sq_o(lq_agu_sfence_sq_o),
+      .atomic_pending_o(atomic_pending)
+  );
+
   // Per-entry update
   for (genvar entry = 0; entry < LQ_DEPTH; entry++) begin : g_entry
     logic [DISPATCH_WIDTH-1:0] alloc_hit;
@@ -298,7 +338,9 @@ module rdl_lq
     logic held_released;
     logic release_level;
     logic entry_live;
+    logic entry_atomic;
     lq_state_e state_d;
+    mem_opcode_t opcode_d;
 
     // Decode requests aimed at this entry
     always_comb begin
@@ -346,8 +388,9 @@ module rdl_lq
       release_level = held_released;
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
         if (result_hit[pipe]) begin
-          release_level = result_released[pipe] || (result_waits_eligible[pipe] && (
-              entry_stores_known[entry] || (mdp_lq_color_enable_i && entry_color_low[entry] &&
+          release_level = result_released[pipe] || (result_waits_eligible[pipe] &&
+              !entry_held[entry] && (entry_atomic || entry_stores_known[entry] ||
+              (mdp_lq_color_enable_i && entry_color_low[entry] &&
               size_fits_dw(entry_info_q[entry].opcode.size,
                            agu_lq_result_wb_i[pipe].addr[DW_OFFSET_WIDTH-1:0]))));
         end
@@ -355,13 +398,17 @@ module rdl_lq
     end
 
     assign entry_live = (entry_state_q[entry] != LQ_EMPTY);
+    assign entry_atomic = lq_op_atomic(entry_info_q[entry].opcode.op);
     assign entry_retiring[entry] = |retire_hit;
+    assign entry_atomic_retiring[entry] = entry_atomic && (|retire_hit);
 
     // Next state: allocation, then flush and retire, then pipe events
+    // A FENCE has no operand and an SFENCE.VMA only parks its address, so both wait for their
+    // commit at once. An atomic that translated waits for its commit instead of performing.
     always_comb begin
       state_d = entry_state_q[entry];
       if (|alloc_hit) begin
-        state_d = LQ_ADDR_WAIT;
+        state_d = (alloc_info.opcode.op == MEM_FENCE) ? LQ_COMMIT_WAIT : LQ_ADDR_WAIT;
       end else if (flush_drop[entry] || (|retire_hit)) begin
         state_d = LQ_EMPTY;
       end else if (entry_live) begin
@@ -369,12 +416,12 @@ module rdl_lq
           if (result.exception) begin
             state_d = LQ_FAULTED;
           end else if (result.performed) begin
-            state_d = LQ_PERFORMED;
+            state_d = entry_atomic ? LQ_COMMIT_WAIT : LQ_PERFORMED;
           end else begin
             state_d = release_level ? LQ_READY : LQ_WAITING;
           end
         end else if (|park_hit) begin
-          state_d = LQ_READY;
+          state_d = (entry_info_q[entry].opcode.op == MEM_SFENCE) ? LQ_COMMIT_WAIT : LQ_READY;
         end else if (|grant_hit) begin
           state_d = LQ_IN_FLIGHT;
         end else if ((entry_state_q[entry] == LQ_WAITING) && release_level) begin
@@ -408,16 +455,24 @@ module rdl_lq
         end
         if (|alloc_hit) begin
           entry_marked_q[entry] <= 1'b0;
-        end else if (rchk_lq_mark_i[entry] || ((|result_hit) && result.performed && result.marked)) begin
+        end else if (rchk_lq_mark_i[entry] ||
+            ((|result_hit) && result.performed && result.marked && !entry_atomic)) begin
           entry_marked_q[entry] <= 1'b1;
         end
         if (|alloc_hit) begin
           entry_ordered_q[entry] <= 1'b0;
         end else if (|result_hit) begin
-          entry_ordered_q[entry] <= result.performed && result.ordered;
+          entry_ordered_q[entry] <= result.performed && result.ordered && !entry_atomic;
         end
       end
     end
+
+    // Report the barriers this entry holds in the next cycle
+    assign opcode_d = (|alloc_hit) ? alloc_info.opcode : entry_info_q[entry].opcode;
+    assign fence_next[entry] = (state_d != LQ_EMPTY) && lq_fence_orders(opcode_d);
+    assign sfence_next[entry] = (state_d != LQ_EMPTY) && (opcode_d.op == MEM_SFENCE);
+    assign boundary_next[entry] = (|alloc_hit) ? alloc_info.sq_boundary :
+        entry_info_q[entry].sq_boundary;
 
     // Update data fields
     always_ff @(posedge clk_i) begin
@@ -438,7 +493,7 @@ module rdl_lq
         entry_outcome_q[entry] <= result.performed ? result.lanes : data_t'(result.wait_on);
       end
       if ((|result_hit) && result.performed) begin
-        entry_oldest_q[entry] <= (head_q.index == LQ_INDEX_WIDTH'(entry));
+        entry_oldest_q[entry] <= (head_q.index == LQ_INDEX_WIDTH'(entry)) && !atomic_pending;
         entry_issue_color_q[entry] <= result.issue_color;
       end
       if (rchk_lq_setter_i[entry].valid) begin

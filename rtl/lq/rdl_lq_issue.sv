@@ -21,8 +21,16 @@ module rdl_lq_issue
     input logic mdp_lq_color_enable_i,
     input color_t mdp_lq_global_color_i,
 
+    // Barriers
+    input logic sb_lq_fence_active_i,
+    input logic load_barrier_valid_i,
+    input lq_ptr_t load_barrier_i,
+    input logic sfence_valid_i,
+    input lq_ptr_t sfence_i,
+
     // Eligibility of each entry
     output logic [LQ_DEPTH-1:0] entry_stores_known_o,
+    output logic [LQ_DEPTH-1:0] entry_held_o,
     output logic [LQ_DEPTH-1:0] entry_color_low_o,
     output logic [LQ_DEPTH-1:0] entry_eligible_o,
     output logic lq_agu_color_held_ag_o,
@@ -38,6 +46,22 @@ module rdl_lq_issue
     output entry_color_t [PIPE_COUNT-1:0] lq_agu_color_ag_o
 );
 
+  // Hold operations younger than a barrier, or every one while a committed barrier waits
+  // An LR, SC or AMO only translates in the pipe, so it waits for an SFENCE.VMA alone, and it does
+  // not wait for older store addresses.
+  logic [LQ_DEPTH-1:0] entry_atomic;
+  logic [LQ_DEPTH-1:0] entry_load;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      entry_atomic[entry] = lq_op_atomic(entry_info_i[entry].opcode.op);
+      entry_load[entry] = entry_info_i[entry].opcode.op == MEM_LOAD;
+      entry_held_o[entry] = sb_lq_fence_active_i || (entry_atomic[entry] ?
+          (sfence_valid_i && lq_ptr_older(sfence_i, entry_ptr_i[entry])) :
+          (load_barrier_valid_i && lq_ptr_older(load_barrier_i, entry_ptr_i[entry])));
+    end
+  end
+
   // Eligible when older store addresses are known, or by color
   logic [LQ_DEPTH-1:0] entry_color_held;
   logic [LQ_DEPTH-1:0] entry_split;
@@ -52,9 +76,11 @@ module rdl_lq_issue
       // the lanes of its first doubleword only.
       entry_split[entry] =
           !size_fits_dw(entry_info_i[entry].opcode.size, entry_addr_i[entry][DW_OFFSET_WIDTH-1:0]);
-      entry_eligible_o[entry] = entry_stores_known_o[entry] ||
-          (mdp_lq_color_enable_i && entry_color_low_o[entry] && !entry_split[entry]);
+      entry_eligible_o[entry] = !entry_held_o[entry] && (entry_atomic[entry] ||
+          entry_stores_known_o[entry] ||
+          (mdp_lq_color_enable_i && entry_color_low_o[entry] && !entry_split[entry]));
       entry_color_held[entry] = (entry_state_i[entry] == LQ_READY) &&
+          entry_load[entry] && !entry_held_o[entry] &&
           !entry_stores_known_o[entry] && entry_color_i[entry].valid &&
           !entry_color_low_o[entry] && !entry_split[entry];
     end

@@ -6,13 +6,14 @@ package rdl_lq_pkg;
 
   // Entry life cycle
   typedef enum logic [2:0] {
-    LQ_EMPTY     = 3'd0,
-    LQ_ADDR_WAIT = 3'd1,
-    LQ_READY     = 3'd2,
-    LQ_IN_FLIGHT = 3'd3,
-    LQ_WAITING   = 3'd4,
-    LQ_PERFORMED = 3'd5,
-    LQ_FAULTED   = 3'd6
+    LQ_EMPTY       = 3'd0,
+    LQ_ADDR_WAIT   = 3'd1,
+    LQ_READY       = 3'd2,
+    LQ_IN_FLIGHT   = 3'd3,
+    LQ_WAITING     = 3'd4,
+    LQ_PERFORMED   = 3'd5,
+    LQ_FAULTED     = 3'd6,
+    LQ_COMMIT_WAIT = 3'd7
   } lq_state_e;
 
   // Predictor fields of a retiring load
@@ -34,7 +35,24 @@ package rdl_lq_pkg;
   } lq_collision_t;
 
   function automatic logic lq_state_complete(lq_state_e state);
-    return (state == LQ_PERFORMED) || (state == LQ_FAULTED);
+    return (state == LQ_PERFORMED) || (state == LQ_FAULTED) || (state == LQ_COMMIT_WAIT);
   endfunction
+
+  // Operations that are performed after their commit and complete by a store buffer writeback
+  function automatic logic lq_op_commits(mem_op_e op);
+    return op inside {MEM_LR, MEM_SC, MEM_AMO, MEM_FENCE, MEM_SFENCE};
+  endfunction
+
+  function automatic logic lq_op_atomic(mem_op_e op);
+    return op inside {MEM_LR, MEM_SC, MEM_AMO};
+  endfunction
+
+  // A FENCE with W before and R after holds younger loads, and FENCE.TSO does not order W to R
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic lq_fence_orders(mem_opcode_t opcode);
+    return (opcode.op == MEM_FENCE) && opcode.fence_pred[FENCE_W] && opcode.fence_succ[FENCE_R]
+        && (opcode.amo != amo_op_e'(FENCE_MODE_TSO));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
 endpackage

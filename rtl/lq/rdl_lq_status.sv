@@ -62,8 +62,13 @@ module rdl_lq_status
       (sq_lq_check_ptr_i.index < sq_lq_head_i.index) : (sq_lq_check_ptr_i.index > sq_lq_head_i.index);
   assign check_distance = sq_ptr_distance(sq_lq_head_i, sq_lq_check_ptr_i);
 
+  // Atomic, FENCE and SFENCE.VMA entries are ready once complete, because their retire is a commit
+  // and their result comes from the store buffer
+  logic [LQ_DEPTH-1:0] entry_commits;
+
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      entry_commits[entry] = lq_op_commits(entry_info_i[entry].opcode.op);
       entry_final[entry] = !check_behind_head &&
           (sq_ptr_distance(sq_lq_head_i, entry_info_i[entry].sq_boundary) <= check_distance);
       entry_ordered[entry] = (entry_state_i[entry] == LQ_PERFORMED) && entry_ordered_i[entry];
@@ -71,7 +76,8 @@ module rdl_lq_status
           (entry_marked_i[entry] && !entry_oldest_i[entry]) : rchk_lq_replay_i[entry];
       not_ready[entry] = (entry_state_i[entry] != LQ_EMPTY) && !entry_retiring_i[entry] &&
           !(lq_state_complete(entry_state_i[entry]) &&
-          (entry_final[entry] || entry_ordered[entry]) && !entry_replay[entry]);
+          (entry_commits[entry] ||
+           ((entry_final[entry] || entry_ordered[entry]) && !entry_replay[entry])));
       replay_request[entry] = (entry_state_i[entry] == LQ_PERFORMED) && !entry_retiring_i[entry] &&
           !retire_allowed_q[entry] && entry_final[entry] && entry_replay[entry];
     end

@@ -193,6 +193,11 @@ module rdl_top
   logic [SQ_INDEX_WIDTH-1:0] top_sq_commit_index;
   data_t sq_top_commit_data;
   logic sb_lq_fence_active;
+  logic lq_agu_load_barrier_valid;
+  lq_ptr_t lq_agu_load_barrier;
+  logic lq_agu_sfence_valid;
+  lq_ptr_t lq_agu_sfence_lq;
+  sq_ptr_t lq_agu_sfence_sq;
   line_data_t dc_sb_drain_line_wb;
   logic sb_coh_lr_valid;
   line_addr_t sb_coh_lr_line;
@@ -857,6 +862,13 @@ module rdl_top
       .sb_lq_valid_i(sb_lq_valid),
       .mshr_lq_busy_i(mshr_busy),
       .tlb_lq_walk_busy_i(tlb_lq_walk_busy),
+      .sb_lq_fence_active_i(sb_lq_fence_active),
+      .sb_lq_wb_done_i(sb_agu_wb_valid && agu_sb_wb_ready),
+      .lq_agu_load_barrier_valid_o(lq_agu_load_barrier_valid),
+      .lq_agu_load_barrier_o(lq_agu_load_barrier),
+      .lq_agu_sfence_valid_o(lq_agu_sfence_valid),
+      .lq_agu_sfence_lq_o(lq_agu_sfence_lq),
+      .lq_agu_sfence_sq_o(lq_agu_sfence_sq),
       .top_lq_retire_valid_i(top_lq_retire_valid),
       .top_lq_retire_index_i(top_lq_retire_index),
       .top_lq_flush_valid_i(flush_valid_q),
@@ -1011,6 +1023,12 @@ module rdl_top
       .agu_sq_result_wb_o(agu_sq_result_wb),
       .sq_agu_oldest_unknown_valid_i(sq_lq_oldest_unknown_valid),
       .sq_agu_oldest_unknown_i(sq_lq_oldest_unknown),
+      .lq_agu_load_barrier_valid_i(lq_agu_load_barrier_valid),
+      .lq_agu_load_barrier_i(lq_agu_load_barrier),
+      .lq_agu_sfence_valid_i(lq_agu_sfence_valid),
+      .lq_agu_sfence_lq_i(lq_agu_sfence_lq),
+      .lq_agu_sfence_sq_i(lq_agu_sfence_sq),
+      .sb_agu_fence_active_i(sb_lq_fence_active),
       .agu_fwd_valid_tag_o(agu_fwd_valid_tag),
       .agu_fwd_tag_o(agu_fwd_tag),
       .sq_agu_fwd_data_i(sq_agu_fwd_data),

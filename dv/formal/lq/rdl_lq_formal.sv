@@ -27,6 +27,8 @@ module rdl_lq_formal
     input sq_ptr_t sq_lq_head_i,
     input logic [SB_DEPTH-1:0] sb_lq_valid_i,
     input logic [MSHR_COUNT-1:0] mshr_lq_busy_i,
+    input logic sb_lq_fence_active_i,
+    input logic sb_lq_wb_done_i,
     input logic [RETIRE_WIDTH-1:0] top_lq_retire_valid_i,
     input lq_ptr_t [RETIRE_WIDTH-1:0] top_lq_retire_index_i,
     input logic top_lq_flush_valid_i,
@@ -65,6 +67,11 @@ module rdl_lq_formal
   retire_status_t lq_top_status_o;
   lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train_o;
   lq_collision_t lq_top_collision_o;
+  logic lq_agu_load_barrier_valid_o;
+  lq_ptr_t lq_agu_load_barrier_o;
+  logic lq_agu_sfence_valid_o;
+  lq_ptr_t lq_agu_sfence_lq_o;
+  sq_ptr_t lq_agu_sfence_sq_o;
 
   rdl_lq u_dut (
       .clk_i(clk_i),
@@ -97,6 +104,13 @@ module rdl_lq_formal
       .sb_lq_valid_i(sb_lq_valid_i),
       .mshr_lq_busy_i(mshr_lq_busy_i),
       .tlb_lq_walk_busy_i(1'b0),
+      .sb_lq_fence_active_i(sb_lq_fence_active_i),
+      .sb_lq_wb_done_i(sb_lq_wb_done_i),
+      .lq_agu_load_barrier_valid_o(lq_agu_load_barrier_valid_o),
+      .lq_agu_load_barrier_o(lq_agu_load_barrier_o),
+      .lq_agu_sfence_valid_o(lq_agu_sfence_valid_o),
+      .lq_agu_sfence_lq_o(lq_agu_sfence_lq_o),
+      .lq_agu_sfence_sq_o(lq_agu_sfence_sq_o),
       .top_lq_retire_valid_i(top_lq_retire_valid_i),
       .top_lq_retire_index_i(top_lq_retire_index_i),
       .top_lq_flush_valid_i(top_lq_flush_valid_i),
@@ -262,6 +276,7 @@ module rdl_lq_formal
         end
         if (agu_lq_result_valid_wb_i[p] && !dropped[result_index]) begin
           assume ((state[result_index] == LQ_ADDR_WAIT) || (state[result_index] == LQ_IN_FLIGHT));
+          assume (info[result_index].opcode.op != MEM_SFENCE);
           assume (count_ptr_t'(agu_lq_result_wb_i[p].index) == entry_pointer[result_index]);
         end
         if (agu_lq_result_valid_wb_i[p]) begin
@@ -287,11 +302,35 @@ module rdl_lq_formal
       assert (occupancy <= count_ptr_t'(LQ_DEPTH));
       assert ({1'b0, lq_top_free_count_o} == {1'b0, count_ptr_t'(LQ_DEPTH)} - {1'b0, occupancy});
       for (int e = 0; e < LQ_DEPTH; e++) begin
-        assert (state[e] <= LQ_FAULTED);
         assert ((state[e] != LQ_EMPTY) == ref_live_q[e]);
         assert (ref_live_q[e] == in_span[e]);
         if (ref_live_q[e]) begin
           assert (info[e] == ref_info_q[e]);
+        end
+      end
+    end
+  end
+
+  // Barriers: a live FENCE with W before and R after, or SFENCE.VMA, holds every younger load, and
+  // an SFENCE.VMA also holds every younger atomic. A committed barrier holds every entry.
+  logic [LQ_DEPTH-1:0] atomic;
+  logic [LQ_DEPTH-1:0] load_barrier;
+  logic [LQ_DEPTH-1:0] sfence;
+  logic [LQ_DEPTH-1:0] held;
+
+  always_comb begin
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      atomic[e] = info[e].opcode.op inside {MEM_LR, MEM_SC, MEM_AMO};
+      sfence[e] = ref_live_q[e] && (info[e].opcode.op == MEM_SFENCE);
+      load_barrier[e] = sfence[e] || (ref_live_q[e] && (info[e].opcode.op == MEM_FENCE) &&
+          info[e].opcode.fence_pred[FENCE_W] && info[e].opcode.fence_succ[FENCE_R] &&
+          (info[e].opcode.amo != amo_op_e'(FENCE_MODE_TSO)));
+    end
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      held[e] = sb_lq_fence_active_i;
+      for (int f = 0; f < LQ_DEPTH; f++) begin
+        if ((entry_age[f] < entry_age[e]) && (atomic[e] ? sfence[f] : load_barrier[f])) begin
+          held[e] = 1'b1;
         end
       end
     end
@@ -306,10 +345,11 @@ module rdl_lq_formal
     for (int e = 0; e < LQ_DEPTH; e++) begin
       stores_known[e] = !sq_lq_oldest_unknown_valid_i ||
           !store_older(sq_lq_oldest_unknown_i, info[e].sq_boundary);
-      // A load that crosses a doubleword is never eligible by its color
-      eligible[e] = stores_known[e] || (mdp_lq_color_enable_i && color[e].valid &&
-          (color[e].color <= mdp_lq_global_color_i) &&
-          size_fits_dw(info[e].opcode.size, addr[e][DW_OFFSET_WIDTH-1:0]));
+      // A load that crosses a doubleword is never eligible by its color, and an atomic only
+      // translates, so it does not wait for older store addresses
+      eligible[e] = !held[e] && (atomic[e] || stores_known[e] || (mdp_lq_color_enable_i &&
+          color[e].valid && (color[e].color <= mdp_lq_global_color_i) &&
+          size_fits_dw(info[e].opcode.size, addr[e][DW_OFFSET_WIDTH-1:0])));
       request[e] = (state[e] == LQ_READY) && eligible[e];
     end
   end
@@ -347,7 +387,8 @@ module rdl_lq_formal
           assert (lq_agu_issue_ag_o[p].addr == addr[pick_index[p]]);
           assert (lq_agu_issue_ag_o[p].addr_fault == addr_fault[pick_index[p]]);
         end
-        if (lq_agu_issue_valid_ag_o[p] && !mdp_lq_color_enable_i) begin
+        if (lq_agu_issue_valid_ag_o[p] && !mdp_lq_color_enable_i &&
+            !(lq_agu_issue_ag_o[p].info.opcode.op inside {MEM_LR, MEM_SC, MEM_AMO})) begin
           assert (!sq_lq_oldest_unknown_valid_i ||
                   !store_older(sq_lq_oldest_unknown_i, lq_agu_issue_ag_o[p].info.sq_boundary));
         end
@@ -385,10 +426,34 @@ module rdl_lq_formal
     end
   end
 
-  // Retire status stays inside the queue
+  // Entries that commit never perform as loads, and a FENCE or SFENCE.VMA never enters a pipe
+  always_comb begin
+    if (rst_ni) begin
+      for (int e = 0; e < LQ_DEPTH; e++) begin
+        if (ref_live_q[e] && (info[e].opcode.op == MEM_FENCE)) begin
+          assert (state[e] == LQ_COMMIT_WAIT);
+        end
+        if (sfence[e]) begin
+          assert ((state[e] == LQ_ADDR_WAIT) || (state[e] == LQ_COMMIT_WAIT));
+        end
+        if (ref_live_q[e] && atomic[e]) begin
+          assert (state[e] != LQ_PERFORMED);
+        end
+        if (ref_live_q[e] && (state[e] == LQ_COMMIT_WAIT)) begin
+          assert (info[e].opcode.op inside {MEM_LR, MEM_SC, MEM_AMO, MEM_FENCE, MEM_SFENCE});
+        end
+      end
+    end
+  end
+
+  // Retire status stays inside the queue, and passes every entry that waits for its commit
   always_comb begin
     if (rst_ni) begin
       assert ((count_ptr_t'(lq_top_status_o.ready_index) - ref_head_q) <= occupancy);
+      if (!top_lq_flush_valid_i && ((count_ptr_t'(lq_top_status_o.ready_index) - ref_head_q) <
+                                    occupancy)) begin
+        assert (state[lq_top_status_o.ready_index.index] != LQ_COMMIT_WAIT);
+      end
       if (lq_top_status_o.replay_valid) begin
         assert (state[lq_top_status_o.replay_index.index] == LQ_PERFORMED);
         assert (count_ptr_t'(lq_top_status_o.replay_index) ==
@@ -408,6 +473,10 @@ module rdl_lq_formal
       cover (!mdp_lq_color_enable_i && sq_lq_oldest_unknown_valid_i && lq_agu_issue_valid_ag_o[0]);
       cover (!mdp_lq_color_enable_i && ((state[0] == LQ_READY) && !stores_known[0]) &&
              lq_agu_issue_valid_ag_o[0]);
+      cover ((state[1] == LQ_READY) && !atomic[1] && stores_known[1] && held[1] &&
+             !sb_lq_fence_active_i && lq_agu_issue_valid_ag_o[0]);
+      cover ((state[0] == LQ_COMMIT_WAIT) && (lq_top_status_o.ready_index.index != 0) &&
+             (ref_live_q[1] && atomic[1]));
     end
   end
 

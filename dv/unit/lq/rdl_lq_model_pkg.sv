@@ -9,7 +9,8 @@ package rdl_lq_model_pkg;
     M_IN_FLIGHT,
     M_WAITING,
     M_PERFORMED,
-    M_FAULTED
+    M_FAULTED,
+    M_COMMIT_WAIT
   } model_state_e;
 
   // Wake-up levels, with SQ positions as sequence numbers
@@ -24,6 +25,7 @@ package rdl_lq_model_pkg;
     bit color_enable;
     int global_color;
     bit [LQ_DEPTH-1:0] replay;
+    bit fence_active;
   } levels_t;
 
   typedef struct {
@@ -96,6 +98,7 @@ package rdl_lq_model_pkg;
     bit setter_valid[LQ_DEPTH];
     mdp_index_t setter[LQ_DEPTH];
     color_t setter_color[LQ_DEPTH];
+    bit wb_done;
   } cycle_in_t;
 
   function automatic lq_ptr_t seq_to_lq_ptr(longint seq);
@@ -116,6 +119,7 @@ package rdl_lq_model_pkg;
     entry_t entries[longint];
     longint head_seq;
     longint tail_seq;
+    bit atomic_pending;
 
     function new();
       reset();
@@ -125,6 +129,43 @@ package rdl_lq_model_pkg;
       entries.delete();
       head_seq = 0;
       tail_seq = 0;
+      atomic_pending = 1'b0;
+    endfunction
+
+    // Operation kinds
+    function bit is_load(longint seq);
+      return entries[seq].info.opcode.op == MEM_LOAD;
+    endfunction
+
+    function bit is_atomic(longint seq);
+      return entries[seq].info.opcode.op inside {MEM_LR, MEM_SC, MEM_AMO};
+    endfunction
+
+    function bit is_sfence(longint seq);
+      return entries[seq].info.opcode.op == MEM_SFENCE;
+    endfunction
+
+    // FENCE.TSO (mode 1) does not order W before R
+    function bit is_store_load_fence(longint seq);
+      mem_opcode_t opcode;
+      opcode = entries[seq].info.opcode;
+      return opcode.op == MEM_FENCE && opcode.fence_pred[0] && opcode.fence_succ[1] &&
+          opcode.amo != amo_op_e'(1);
+    endfunction
+
+    function bit commits(longint seq);
+      return !is_load(seq);
+    endfunction
+
+    // A load waits behind any older ordering FENCE or SFENCE.VMA, an atomic behind an older
+    // SFENCE.VMA, and everything while a committed barrier waits
+    function bit held(longint seq, levels_t levels);
+      if (levels.fence_active) return 1'b1;
+      for (longint older = head_seq; older < seq; older++) begin
+        if (is_sfence(older)) return 1'b1;
+        if (!is_atomic(seq) && is_store_load_fence(older)) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function int occupancy();
@@ -132,22 +173,27 @@ package rdl_lq_model_pkg;
     endfunction
 
     function bit complete(longint seq);
-      return entries[seq].state inside {M_PERFORMED, M_FAULTED};
+      return entries[seq].state inside {M_PERFORMED, M_FAULTED, M_COMMIT_WAIT};
     endfunction
 
     // No store older than the load has an unknown address, or its color is low enough
     // A load that crosses a doubleword is never eligible by its color
     function bit eligible(longint seq, levels_t levels);
-      return !levels.unknown_valid || (levels.unknown_seq >= entries[seq].boundary_seq) ||
+      if (held(seq, levels)) return 1'b0;
+      return is_atomic(
+          seq
+      ) || !levels.unknown_valid || (levels.unknown_seq >= entries[seq].boundary_seq) ||
           (levels.color_enable && entries[seq].color_valid &&
-           entries[seq].color <= levels.global_color && !crosses(seq));
+           entries[seq].color <= levels.global_color && !crosses(
+          seq
+      ));
     endfunction
 
     // Held back by its color alone
     function bit color_held(longint seq, levels_t levels);
-      return entries[seq].state == M_READY && levels.unknown_valid &&
-          (levels.unknown_seq < entries[seq].boundary_seq) && entries[seq].color_valid &&
-          entries[seq].color > levels.global_color && !crosses(seq);
+      return entries[seq].state == M_READY && is_load(seq) && !held(seq, levels) &&
+          levels.unknown_valid && (levels.unknown_seq < entries[seq].boundary_seq) &&
+          entries[seq].color_valid && entries[seq].color > levels.global_color && !crosses(seq);
     endfunction
 
     function bit crosses(longint seq);
@@ -172,8 +218,16 @@ package rdl_lq_model_pkg;
     endfunction
 
     function bit may_retire(longint seq, levels_t levels);
-      return complete(seq) && (final_status(seq, levels) || ordered(seq)) &&
-          !replay_cause(seq, levels);
+      if (commits(seq)) return complete(seq);
+      return complete(
+          seq
+      ) && (final_status(
+          seq, levels
+      ) || ordered(
+          seq
+      )) && !replay_cause(
+          seq, levels
+      );
     endfunction
 
     function bit released(wait_event_e kind, int id, longint store_seq, bit entry_eligible,
@@ -245,13 +299,17 @@ package rdl_lq_model_pkg;
     function void step(cycle_in_t in, levels_t levels);
       bit result_hit[longint];
       longint head_before;
+      bit pending_before;
 
-      // Retire the oldest entries
+      // Retire the oldest entries, and keep a committed atomic until its writeback
       head_before = head_seq;
+      pending_before = atomic_pending;
+      if (in.wb_done) atomic_pending = 1'b0;
       for (int slot = 0; slot < in.retire_count; slot++) begin
         if (!entries.exists(head_seq) || !complete(head_seq)) begin
           $fatal(1, "model: retire of entry %0d that is not complete", head_seq);
         end
+        if (is_atomic(head_seq)) atomic_pending = 1'b1;
         entries.delete(head_seq);
         head_seq++;
       end
@@ -271,12 +329,15 @@ package rdl_lq_model_pkg;
         if (result.valid && entries.exists(result.seq)) begin
           result_hit[result.seq] = 1'b1;
           entries[result.seq].addr = result.addr;
-          entries[result.seq].ordered = result.performed && result.ordered;
+          entries[result.seq].ordered = result.performed && result.ordered &&
+              !is_atomic(result.seq);
           if (result.exception) begin
             entries[result.seq].state = M_FAULTED;
+          end else if (result.performed && is_atomic(result.seq)) begin
+            entries[result.seq].state = M_COMMIT_WAIT;
           end else if (result.performed) begin
             entries[result.seq].state = M_PERFORMED;
-            entries[result.seq].oldest = (result.seq == head_before);
+            entries[result.seq].oldest = (result.seq == head_before) && !pending_before;
             entries[result.seq].byte_mask = result.byte_mask;
             entries[result.seq].lanes = result.lanes;
             entries[result.seq].issue_color = result.issue_color;
@@ -304,7 +365,7 @@ package rdl_lq_model_pkg;
       // Parked operands
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
         if (in.park[pipe].valid && entries.exists(in.park[pipe].seq)) begin
-          entries[in.park[pipe].seq].state = M_READY;
+          entries[in.park[pipe].seq].state = is_sfence(in.park[pipe].seq) ? M_COMMIT_WAIT : M_READY;
           entries[in.park[pipe].seq].addr = in.park[pipe].addr;
           entries[in.park[pipe].seq].addr_fault = in.park[pipe].addr_fault;
         end
@@ -357,8 +418,8 @@ package rdl_lq_model_pkg;
       for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
         if (in.alloc[slot].valid) begin
           entry_t fresh;
-          fresh.state = M_ADDR_WAIT;
           fresh.info = in.alloc[slot].info;
+          fresh.state = (fresh.info.opcode.op == MEM_FENCE) ? M_COMMIT_WAIT : M_ADDR_WAIT;
           fresh.boundary_seq = in.alloc[slot].boundary_seq;
           fresh.addr = '0;
           fresh.addr_fault = 1'b0;

@@ -56,6 +56,13 @@ module rdl_lq_tb;
   color_t [LQ_DEPTH-1:0] top_lq_setter_color;
   rdl_lq_pkg::lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train;
   rdl_lq_pkg::lq_collision_t lq_top_collision;
+  logic sb_lq_fence_active;
+  logic sb_lq_wb_done;
+  logic lq_agu_load_barrier_valid;
+  lq_ptr_t lq_agu_load_barrier;
+  logic lq_agu_sfence_valid;
+  lq_ptr_t lq_agu_sfence_lq;
+  sq_ptr_t lq_agu_sfence_sq;
 
   rdl_lq u_dut (
       .clk_i(clk_i),
@@ -88,6 +95,13 @@ module rdl_lq_tb;
       .sb_lq_valid_i(sb_lq_valid),
       .mshr_lq_busy_i(mshr_lq_busy),
       .tlb_lq_walk_busy_i(1'b0),
+      .sb_lq_fence_active_i(sb_lq_fence_active),
+      .sb_lq_wb_done_i(sb_lq_wb_done),
+      .lq_agu_load_barrier_valid_o(lq_agu_load_barrier_valid),
+      .lq_agu_load_barrier_o(lq_agu_load_barrier),
+      .lq_agu_sfence_valid_o(lq_agu_sfence_valid),
+      .lq_agu_sfence_lq_o(lq_agu_sfence_lq),
+      .lq_agu_sfence_sq_o(lq_agu_sfence_sq),
       .top_lq_retire_valid_i(top_lq_retire_valid),
       .top_lq_retire_index_i(top_lq_retire_index),
       .top_lq_flush_valid_i(top_lq_flush_valid),
@@ -172,6 +186,12 @@ module rdl_lq_tb;
   int count_collision;
   int count_replay_flush;
   int count_replay_held;
+  int count_barrier_hold;
+  int count_atomic_hold;
+  int count_fence_active_hold;
+  int count_commit_retire;
+  int count_atomic_commit_wait;
+  int count_oldest_after_atomic;
   int count_wait_written[wait_event_e];
   int count_wait_held_release[wait_event_e];
 
@@ -226,6 +246,7 @@ module rdl_lq_tb;
     rchk_lq_mark = '0;
     rchk_lq_setter = '0;
     top_lq_setter_color = '0;
+    sb_lq_wb_done = 1'b0;
   endtask
 
   task automatic drive_levels();
@@ -239,6 +260,7 @@ module rdl_lq_tb;
     mdp_lq_color_enable = levels.color_enable;
     mdp_lq_global_color = color_t'(levels.global_color);
     rchk_lq_replay = levels.replay;
+    sb_lq_fence_active = levels.fence_active;
   endtask
 
   // Move the SQ and toggle the wake-up levels
@@ -289,7 +311,28 @@ module rdl_lq_tb;
       if (chance(toggle_percent)) levels.mshr_busy[bit_index] = ~levels.mshr_busy[bit_index];
     end
     if (hold_busy) levels.mshr_busy = '1;
+    if (chance(levels.fence_active ? 30 : 3)) levels.fence_active = !levels.fence_active;
   endtask
+
+  // Pick an operation kind, mostly loads
+  function automatic mem_opcode_t random_opcode();
+    mem_opcode_t opcode;
+    int pick;
+    opcode = mem_opcode_t'($urandom);
+    pick   = int'($urandom_range(99));
+    if (pick < 70) begin
+      opcode.op = MEM_LOAD;
+    end else if (pick < 85) begin
+      opcode.op = mem_op_e'(MEM_LR + $urandom_range(2));
+    end else if (pick < 93) begin
+      opcode.op  = MEM_FENCE;
+      // FENCE.TSO is mode 1 with both sets full
+      opcode.amo = amo_op_e'(chance(20) ? 1 : 0);
+    end else begin
+      opcode.op = MEM_SFENCE;
+    end
+    return opcode;
+  endfunction
 
   // Pick an outcome for a load leaving the pipe
   task automatic make_result(longint seq, output result_in_t result);
@@ -479,6 +522,27 @@ module rdl_lq_tb;
             }));
       end
     end
+    // Oldest barrier of each kind
+    begin
+      longint load_barrier;
+      longint sfence;
+      load_barrier = -1;
+      sfence = -1;
+      for (longint seq = model.tail_seq - 1; seq >= model.head_seq; seq--) begin
+        if (model.is_sfence(seq)) sfence = seq;
+        if (model.is_sfence(seq) || model.is_store_load_fence(seq)) load_barrier = seq;
+      end
+      check("load barrier valid", 256'(lq_agu_load_barrier_valid), 256'(load_barrier >= 0));
+      if (load_barrier >= 0) begin
+        check("load barrier", 256'(lq_agu_load_barrier), 256'(seq_to_lq_ptr(load_barrier)));
+      end
+      check("sfence barrier valid", 256'(lq_agu_sfence_valid), 256'(sfence >= 0));
+      if (sfence >= 0) begin
+        check("sfence barrier", 256'(lq_agu_sfence_lq), 256'(seq_to_lq_ptr(sfence)));
+        check("sfence barrier store", 256'(lq_agu_sfence_sq),
+              256'(model.entries[sfence].info.sq_boundary));
+      end
+    end
     // Free entries must never look performed to the retire check
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
       if (!model_live(entry)) begin
@@ -666,6 +730,10 @@ module rdl_lq_tb;
       end
     end
 
+    // Store buffer writeback of a committed operation
+    in.wb_done = chance(model.atomic_pending ? 20 : 2);
+    sb_lq_wb_done = in.wb_done;
+
     // Parks and fresh issues of entries still waiting for an address
     addr_waiting.shuffle();
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
@@ -679,7 +747,11 @@ module rdl_lq_tb;
         agu_lq_park_ag[pipe].addr = in.park[pipe].addr;
         agu_lq_park_ag[pipe].addr_fault = in.park[pipe].addr_fault;
       end
-      if (addr_waiting.size() > 0 && chance(fresh_percent)) begin
+      if (addr_waiting.size() > 0 && chance(
+              fresh_percent
+          ) && !model.is_sfence(
+              addr_waiting[0]
+          )) begin
         fresh_seq.push_back(addr_waiting.pop_front());
       end
     end
@@ -725,7 +797,7 @@ module rdl_lq_tb;
         in.alloc[slot].valid = 1'b1;
         in.alloc[slot].boundary_seq = sq_tail_seq;
         in.alloc[slot].info.rob_tag = rob_tag_t'($urandom);
-        in.alloc[slot].info.opcode = mem_opcode_t'($urandom);
+        in.alloc[slot].info.opcode = random_opcode();
         in.alloc[slot].info.mdp_index = mdp_index_t'($urandom);
         in.alloc[slot].info.sq_boundary = seq_to_sq_ptr(sq_tail_seq);
         top_lq_alloc_valid[slot] = 1'b1;
@@ -756,6 +828,29 @@ module rdl_lq_tb;
     end
 
     // Note cases reached
+    foreach (model.entries[seq]) begin
+      if (model.entries[seq].state == M_READY && model.held(seq, levels)) begin
+        if (levels.fence_active) count_fence_active_hold++;
+        else if (model.is_atomic(seq)) count_atomic_hold++;
+        else count_barrier_hold++;
+      end
+      if (model.entries[seq].state == M_COMMIT_WAIT && model.is_atomic(seq)) begin
+        count_atomic_commit_wait++;
+      end
+    end
+    for (int slot = 0; slot < in.retire_count; slot++) begin
+      if (model.commits(model.head_seq + slot)) count_commit_retire++;
+    end
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (in.result[pipe].valid && model.entries.exists(
+              in.result[pipe].seq
+          ) && in.result[pipe].performed && !in.result[pipe].exception && model.atomic_pending &&
+              (in.result[pipe].seq == model.head_seq) && model.is_load(
+              in.result[pipe].seq
+          )) begin
+        count_oldest_after_atomic++;
+      end
+    end
     if (model.occupancy() == LQ_DEPTH) count_full++;
     if (model.occupancy() == 0) count_empty++;
     foreach (model.entries[seq]) begin
@@ -990,6 +1085,12 @@ module rdl_lq_tb;
     require_reached("retire in slot 1 only", count_retire_slot1_only);
     require_reached("grant of candidate 1 only", count_grant_slot1_only);
     require_reached("grant of both candidates", count_grant_both);
+    require_reached("load held by a FENCE or SFENCE.VMA", count_barrier_hold);
+    require_reached("atomic held by an SFENCE.VMA", count_atomic_hold);
+    require_reached("entry held by a committed barrier", count_fence_active_hold);
+    require_reached("atomic waiting for its commit", count_atomic_commit_wait);
+    require_reached("commit of an atomic or barrier", count_commit_retire);
+    require_reached("head load performed behind an atomic", count_oldest_after_atomic);
     require_reached("boundary a full SQ past unknown", count_full_sq_boundary);
     require_reached("color written", count_color_written);
     require_reached("replay named", count_replay);
