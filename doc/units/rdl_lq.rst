@@ -196,7 +196,7 @@ You may therefore allocate right after a flush in the same cycle. The flush inde
 Parks and results
 -----------------
 
-A park writes the address and fault flag into an ``LQ_ADDR_WAIT`` entry (``park_t.index`` holds the LQ pointer in its low 6 bits) and makes it ``LQ_READY``. An SFENCE.VMA entry becomes ``LQ_COMMIT_WAIT`` instead, because its address is only kept for the store buffer and never enters a pipe. The AGU always parks it, and never faults it.
+A park writes the address and fault flag into an ``LQ_ADDR_WAIT`` entry (``park_t.index`` holds the LQ pointer in its low 6 bits) and makes it ``LQ_READY``. An SFENCE.VMA entry becomes ``LQ_COMMIT_WAIT`` instead, because its address (``rs1``) is only kept for the store buffer and is never translated. The AGU either parks it or passes it through a pipe without a lookup, and never faults it.
 
 A result may come back for an ``LQ_ADDR_WAIT`` entry, when the fresh operand went straight into a pipe, or for an ``LQ_IN_FLIGHT`` entry. Every result writes the address, so that a fresh load that has to wait can be replayed with it. The AGU must return the address it wants to replay with. The outcome is then taken in this order:
 
@@ -209,7 +209,7 @@ A result may come back for an ``LQ_ADDR_WAIT`` entry, when the fresh operand wen
    * - ``exception``
      - ``LQ_FAULTED``
    * - ``performed``
-     - ``LQ_PERFORMED``, lanes written, or ``LQ_COMMIT_WAIT`` for an LR, SC or AMO
+     - ``LQ_PERFORMED``, lanes written, or ``LQ_COMMIT_WAIT`` for an LR, SC, AMO or SFENCE.VMA
    * - otherwise
      - ``wait_on`` written, and ``LQ_WAITING`` unless the wait is already released in this cycle, which gives ``LQ_READY``
 

@@ -339,6 +339,7 @@ module rdl_lq
     logic release_level;
     logic entry_live;
     logic entry_atomic;
+    logic entry_commits;
     lq_state_e state_d;
     mem_opcode_t opcode_d;
 
@@ -399,12 +400,13 @@ module rdl_lq
 
     assign entry_live = (entry_state_q[entry] != LQ_EMPTY);
     assign entry_atomic = lq_op_atomic(entry_info_q[entry].opcode.op);
+    assign entry_commits = lq_op_commits(entry_info_q[entry].opcode.op);
     assign entry_retiring[entry] = |retire_hit;
     assign entry_atomic_retiring[entry] = entry_atomic && (|retire_hit);
 
     // Next state: allocation, then flush and retire, then pipe events
-    // A FENCE has no operand and an SFENCE.VMA only parks its address, so both wait for their
-    // commit at once. An atomic that translated waits for its commit instead of performing.
+    // A FENCE has no operand, so it waits for its commit at once. An SFENCE.VMA waits once its
+    // address is parked or has passed a pipe, and an atomic once it has translated.
     always_comb begin
       state_d = entry_state_q[entry];
       if (|alloc_hit) begin
@@ -416,7 +418,7 @@ module rdl_lq
           if (result.exception) begin
             state_d = LQ_FAULTED;
           end else if (result.performed) begin
-            state_d = entry_atomic ? LQ_COMMIT_WAIT : LQ_PERFORMED;
+            state_d = entry_commits ? LQ_COMMIT_WAIT : LQ_PERFORMED;
           end else begin
             state_d = release_level ? LQ_READY : LQ_WAITING;
           end
@@ -456,13 +458,13 @@ module rdl_lq
         if (|alloc_hit) begin
           entry_marked_q[entry] <= 1'b0;
         end else if (rchk_lq_mark_i[entry] ||
-            ((|result_hit) && result.performed && result.marked && !entry_atomic)) begin
+            ((|result_hit) && result.performed && result.marked && !entry_commits)) begin
           entry_marked_q[entry] <= 1'b1;
         end
         if (|alloc_hit) begin
           entry_ordered_q[entry] <= 1'b0;
         end else if (|result_hit) begin
-          entry_ordered_q[entry] <= result.performed && result.ordered && !entry_atomic;
+          entry_ordered_q[entry] <= result.performed && result.ordered && !entry_commits;
         end
       end
     end

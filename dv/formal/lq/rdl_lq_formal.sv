@@ -276,7 +276,9 @@ module rdl_lq_formal
         end
         if (agu_lq_result_valid_wb_i[p] && !dropped[result_index]) begin
           assume ((state[result_index] == LQ_ADDR_WAIT) || (state[result_index] == LQ_IN_FLIGHT));
-          assume (info[result_index].opcode.op != MEM_SFENCE);
+          if (info[result_index].opcode.op == MEM_SFENCE) begin
+            assume (agu_lq_result_wb_i[p].performed);
+          end
           assume (count_ptr_t'(agu_lq_result_wb_i[p].index) == entry_pointer[result_index]);
         end
         if (agu_lq_result_valid_wb_i[p]) begin

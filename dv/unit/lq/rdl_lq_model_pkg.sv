@@ -329,11 +329,10 @@ package rdl_lq_model_pkg;
         if (result.valid && entries.exists(result.seq)) begin
           result_hit[result.seq] = 1'b1;
           entries[result.seq].addr = result.addr;
-          entries[result.seq].ordered = result.performed && result.ordered &&
-              !is_atomic(result.seq);
+          entries[result.seq].ordered = result.performed && result.ordered && !commits(result.seq);
           if (result.exception) begin
             entries[result.seq].state = M_FAULTED;
-          end else if (result.performed && is_atomic(result.seq)) begin
+          end else if (result.performed && commits(result.seq)) begin
             entries[result.seq].state = M_COMMIT_WAIT;
           end else if (result.performed) begin
             entries[result.seq].state = M_PERFORMED;

@@ -353,6 +353,11 @@ module rdl_lq_tb;
     result.ordered = chance(50);
     result.marked = chance(3);
     pick = int'($urandom_range(99));
+    // An SFENCE.VMA address that passes a pipe only completes
+    if (model.is_sfence(seq)) begin
+      result.performed = 1'b1;
+      return;
+    end
     if (force_same_cycle_wake) begin
       pick = 100;
     end else if (pick < performed_percent) begin
@@ -747,11 +752,7 @@ module rdl_lq_tb;
         agu_lq_park_ag[pipe].addr = in.park[pipe].addr;
         agu_lq_park_ag[pipe].addr_fault = in.park[pipe].addr_fault;
       end
-      if (addr_waiting.size() > 0 && chance(
-              fresh_percent
-          ) && !model.is_sfence(
-              addr_waiting[0]
-          )) begin
+      if (addr_waiting.size() > 0 && chance(fresh_percent)) begin
         fresh_seq.push_back(addr_waiting.pop_front());
       end
     end
