@@ -1,5 +1,6 @@
 rtl/pkg/rdl_pkg.sv
 rtl/rchk/rdl_rchk_pkg.sv
+rtl/sq/rdl_sq_pkg.sv
 rtl/mdp/rdl_mdp_pkg.sv
 rtl/lq/rdl_lq_pkg.sv
 rtl/tlb/rdl_tlb_pkg.sv
@@ -10,6 +11,9 @@ rtl/common/rdl_rf_1r1w.sv
 rtl/common/rdl_ring_ptr.sv
 rtl/lq/rdl_lq_select.sv
 rtl/lq/rdl_lq.sv
+rtl/sq/rdl_sq_fwd.sv
+rtl/sq/rdl_sq_stage.sv
+rtl/sq/rdl_sq_commit.sv
 rtl/sq/rdl_sq.sv
 rtl/sb/rdl_sb_amo.sv
 rtl/sb/rdl_sb_atomic.sv

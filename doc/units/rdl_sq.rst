@@ -59,6 +59,28 @@ Head and tail are kept by ``rdl_ring_ptr`` (``rtl/common``), the pointer helper 
      - out
      - valid mask, and valid entries that a rewind in this cycle does not drop
 
+Modules
+-------
+
+``rdl_sq`` holds the entries and instantiates three blocks that read them through packed views. The issue candidate and the oldest unknown address stay with the entries, because both are picked from the next cycle's address states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``rdl_sq``
+     - ring pointers, entry fields and address states, allocation, store data, parks and results, info reads, issue candidate, oldest unknown address
+   * - ``rdl_sq_fwd``
+     - forwarding search in TAG, held pick, answer in DATA
+   * - ``rdl_sq_stage``
+     - stage and check pointers, staged stores for ``rdl_rchk``, atomic check handshake, check colors and ``set_bits_q``
+   * - ``rdl_sq_commit``
+     - retire pointer, committed head, commit to the store buffer, predictor fields of the leaving store, operand read for the store buffer
+   * - ``rdl_sq_pkg``
+     - entry mask type and the oldest, youngest and one-hot helpers
+
 Entry fields
 ------------
 

@@ -1,8 +1,9 @@
-// Store queue
+// Store queue entries
 
 module rdl_sq
   import rdl_pkg::*;
   import rdl_rchk_pkg::*;
+  import rdl_sq_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -87,8 +88,7 @@ module rdl_sq
     output data_t sq_top_commit_data_o
 );
 
-  typedef logic [SQ_DEPTH-1:0] entry_mask_t;
-  typedef logic [SQ_INDEX_WIDTH-1:0] sq_index_t;
+  typedef sq_mask_t entry_mask_t;
 
   // The last two states hold a parked VA that came with its fault flag
   typedef enum logic [2:0] {
@@ -101,12 +101,6 @@ module rdl_sq
     ADDR_FLIGHT_VA_FAULT = 3'd6
   } addr_state_e;
 
-  typedef struct packed {
-    logic overlap;
-    logic covers;
-    logic data_present;
-    sq_ptr_t store;
-  } fwd_pick_t;
 
   // Entry info without the fence sets, because no operation that enters the queue has them
   typedef struct packed {
@@ -148,60 +142,6 @@ module rdl_sq
     return view;
   endfunction
 
-  // Pick the oldest set bit, counting from the head
-  // The bits seen before each position come from a prefix OR tree, because synthesis keeps a
-  // written-out scan as a ripple chain that is 48 gates deep.
-  function automatic entry_mask_t pick_oldest(entry_mask_t mask, entry_mask_t upper);
-    logic [2*SQ_DEPTH-1:0] ordered;
-    logic [2*SQ_DEPTH-1:0] seen;
-    logic [2*SQ_DEPTH-1:0] first;
-    ordered = {mask, mask & upper};
-    seen = ordered;
-    for (int span = 1; span < 2 * SQ_DEPTH; span = span * 2) begin
-      for (int k = 2 * SQ_DEPTH - 1; k >= span; k--) begin
-        seen[k] = seen[k] | seen[k-span];
-      end
-    end
-    first = ordered & ~{seen[2*SQ_DEPTH-2:0], 1'b0};
-    return first[SQ_DEPTH-1:0] | first[2*SQ_DEPTH-1:SQ_DEPTH];
-  endfunction
-
-  // Pick the youngest set bit, counting from the head
-  function automatic entry_mask_t pick_youngest(entry_mask_t mask, entry_mask_t upper);
-    logic [2*SQ_DEPTH-1:0] ordered;
-    logic [2*SQ_DEPTH-1:0] seen;
-    logic [2*SQ_DEPTH-1:0] first;
-    ordered = {mask & ~upper, mask};
-    seen = ordered;
-    for (int span = 1; span < 2 * SQ_DEPTH; span = span * 2) begin
-      for (int k = 0; k < 2 * SQ_DEPTH - span; k++) begin
-        seen[k] = seen[k] | seen[k+span];
-      end
-    end
-    first = ordered & ~{1'b0, seen[2*SQ_DEPTH-1:1]};
-    return first[SQ_DEPTH-1:0] | first[2*SQ_DEPTH-1:SQ_DEPTH];
-  endfunction
-
-  function automatic sq_index_t onehot_index(entry_mask_t onehot);
-    sq_index_t index;
-    index = '0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      if (onehot[i]) begin
-        index = index | sq_index_t'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  // Decode an index to a one-hot entry mask
-  function automatic entry_mask_t index_onehot(sq_index_t index);
-    entry_mask_t onehot;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      onehot[i] = index == sq_index_t'(i);
-    end
-    return onehot;
-  endfunction
-
   // Queue pointers
   sq_ptr_t head;
   sq_ptr_t tail;
@@ -209,11 +149,18 @@ module rdl_sq
   logic [SQ_INDEX_WIDTH:0] used;
   logic [SQ_INDEX_WIDTH:0] alloc_count;
   logic commit_fire;
-  sq_ptr_t retire_ptr_q;
-  sq_ptr_t stage_ptr_q;
   sq_ptr_t stage_ptr_d;
   sq_ptr_t check_ptr_q;
   logic atomic_wait_next;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker and the proof harness only
+  sq_ptr_t retire_ptr_q;
+  logic [SQ_INDEX_WIDTH:0] retire_count;
+  sq_ptr_t stage_ptr_q;
+  logic stage_behind_head;
+  sq_mask_t [PIPE_COUNT-1:0] fwd_onehot;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Entry control, valid from the pointers
   entry_mask_t valid;
@@ -267,6 +214,14 @@ module rdl_sq
   entry_mask_t empty_op;
   byte_mask_t  entry_byte_mask[SQ_DEPTH];
 
+  // Packed views for the forwarding, check and commit blocks
+  addr_t [SQ_DEPTH-1:0] addr_view;
+  data_t [SQ_DEPTH-1:0] data_view;
+  byte_mask_t [SQ_DEPTH-1:0] byte_mask_view;
+  mem_size_e [SQ_DEPTH-1:0] size_view;
+  mdp_index_t [SQ_DEPTH-1:0] mdp_index_view;
+  entry_color_t [SQ_DEPTH-1:0] color_view;
+
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
       upper[i] = sq_index_t'(i) >= head.index;
@@ -285,6 +240,12 @@ module rdl_sq
       entry_info[i] = read_info(info_q[i]);
       entry_byte_mask[i] = known[i] ?
           size_byte_mask(info_q[i].size, addr_q[i][DW_OFFSET_WIDTH-1:0]) : '0;
+      addr_view[i] = addr_q[i];
+      data_view[i] = data_q[i];
+      byte_mask_view[i] = entry_byte_mask[i];
+      size_view[i] = info_q[i].size;
+      mdp_index_view[i] = info_q[i].mdp_index;
+      color_view[i] = color_q[i];
     end
     // LR, SC, AMO and SFENCE.VMA take their address in the LQ entry. An SC or AMO still counts
     // as unknown, because a load that passes it must not be taken as ordered.
@@ -333,140 +294,6 @@ module rdl_sq
     end
   end
 
-  // Present the committed head
-  entry_mask_t head_select;
-  logic head_committed;
-  logic head_data_valid;
-  data_t head_data;
-  addr_t head_addr;
-  byte_mask_t head_byte_mask;
-
-  logic head_checked;
-  logic head_store;
-  sq_leave_train_t head_train;
-
-  assign head_select = index_onehot(head.index);
-  assign head_committed = (head != retire_ptr_q);
-
-  always_comb begin
-    // LR has no data, and the store buffer drops the commit of every entry that is not a store
-    head_data_valid = |((data_valid_q | empty_op) & head_select);
-    head_store = |(store_op & head_select);
-    head_data = '0;
-    head_addr = '0;
-    head_byte_mask = '0;
-    head_train = '0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      head_data |= data_q[i] & {$bits(data_t) {head_select[i]}};
-      head_addr |= addr_q[i] & {$bits(addr_t) {head_select[i]}};
-      head_byte_mask |= entry_byte_mask[i] & {$bits(byte_mask_t) {head_select[i]}};
-      head_train.mdp_index |= info_q[i].mdp_index & {MDP_INDEX_WIDTH{head_select[i]}};
-      head_train.dispatch_color |= color_q[i] & {$bits(entry_color_t) {head_select[i]}};
-      head_train.set_bits |= set_bits_q[i] & head_select[i];
-    end
-  end
-
-  // Move only checked stores, and atomics, which are checked when they perform
-  assign head_checked = sq_ptr_older(head, check_ptr_q) || (|(atomic_op & head_select));
-  assign sq_sb_commit_valid_o = head_committed & head_data_valid & head_checked;
-  assign commit_fire = sq_sb_commit_valid_o & sb_sq_commit_ready_i;
-
-  // Train the predictor on the store that leaves
-  assign sq_top_leave_valid_o = commit_fire & head_store;
-  assign sq_top_leave_train_o = head_train;
-
-  always_comb begin
-    sq_sb_commit_o.dw_addr = head_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH];
-    sq_sb_commit_o.byte_mask = head_byte_mask;
-    sq_sb_commit_o.lanes = head_data << {head_addr[DW_OFFSET_WIDTH-1:0], 3'b000};
-  end
-
-  // Find the youngest older overlapping store
-  fwd_pick_t   [PIPE_COUNT-1:0] fwd_pick;
-  fwd_pick_t   [PIPE_COUNT-1:0] fwd_pick_q;
-  entry_mask_t [PIPE_COUNT-1:0] fwd_match;
-  entry_mask_t [PIPE_COUNT-1:0] fwd_onehot;
-
-  // An entry exactly one lap behind the boundary counts as older, because a full queue can
-  // hold the head there when the boundary equals the tail.
-  always_comb begin
-    for (int p = 0; p < PIPE_COUNT; p++) begin
-      for (int i = 0; i < SQ_DEPTH; i++) begin
-        fwd_match[p][i] =
-            ((entry_wrap[i] == agu_sq_fwd_tag_i[p].sq_boundary.wrap) ?
-             (sq_index_t'(i) < agu_sq_fwd_tag_i[p].sq_boundary.index) :
-             (sq_index_t'(i) >= agu_sq_fwd_tag_i[p].sq_boundary.index))
-            && (addr_q[i][PADDR_WIDTH-1:DW_OFFSET_WIDTH] ==
-                agu_sq_fwd_tag_i[p].paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH])
-            && ((entry_byte_mask[i] & agu_sq_fwd_tag_i[p].byte_mask) != '0);
-      end
-      fwd_onehot[p] = pick_youngest(fwd_match[p], upper);
-      fwd_pick[p].overlap = agu_sq_fwd_valid_tag_i[p] && (fwd_match[p] != '0);
-      fwd_pick[p].covers = 1'b1;
-      fwd_pick[p].data_present = |(data_valid_q & fwd_onehot[p]);
-      fwd_pick[p].store = '{
-          wrap: |(entry_wrap & fwd_onehot[p]),
-          index: onehot_index(fwd_onehot[p])
-      };
-      for (int i = 0; i < SQ_DEPTH; i++) begin
-        if (fwd_onehot[p][i] && ((agu_sq_fwd_tag_i[p].byte_mask & ~entry_byte_mask[i]) != '0)) begin
-          fwd_pick[p].covers = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Hold the pick for DATA
-  for (genvar p = 0; p < PIPE_COUNT; p++) begin : g_fwd
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        fwd_pick_q[p] <= '0;
-      end else if (agu_sq_fwd_valid_tag_i[p] || fwd_pick_q[p].overlap) begin
-        fwd_pick_q[p] <= fwd_pick[p];
-      end
-    end
-  end
-
-  // Answer in DATA from the held pick
-  // The picked entry keeps its address and data through DATA even if it leaves at the end of
-  // TAG, because a reused entry is written no earlier than the cycle after its allocation.
-  entry_mask_t [PIPE_COUNT-1:0] fwd_select;
-  data_t [PIPE_COUNT-1:0] fwd_data;
-  logic [PIPE_COUNT-1:0][DW_OFFSET_WIDTH-1:0] fwd_offset;
-
-  always_comb begin
-    for (int p = 0; p < PIPE_COUNT; p++) begin
-      fwd_select[p] = index_onehot(fwd_pick_q[p].store.index);
-      fwd_data[p]   = '0;
-      fwd_offset[p] = '0;
-      for (int i = 0; i < SQ_DEPTH; i++) begin
-        fwd_data[p] |= data_q[i] & {$bits(data_t) {fwd_select[p][i]}};
-        fwd_offset[p] |= addr_q[i][DW_OFFSET_WIDTH-1:0] & {DW_OFFSET_WIDTH{fwd_select[p][i]}};
-      end
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < PIPE_COUNT; p++) begin
-      sq_agu_fwd_data_o[p].overlap = fwd_pick_q[p].overlap;
-      sq_agu_fwd_data_o[p].hit =
-          fwd_pick_q[p].overlap & fwd_pick_q[p].covers & fwd_pick_q[p].data_present;
-      sq_agu_fwd_data_o[p].lanes = fwd_data[p] << {fwd_offset[p], 3'b000};
-      sq_agu_fwd_data_o[p].wait_on = '{kind: WAIT_NONE, id: '0};
-      if (fwd_pick_q[p].overlap && !fwd_pick_q[p].covers) begin
-        sq_agu_fwd_data_o[p].wait_on = '{
-            kind: WAIT_SQ_LEAVE,
-            id: WAIT_ID_WIDTH'(fwd_pick_q[p].store)
-        };
-      end else if (fwd_pick_q[p].overlap && !fwd_pick_q[p].data_present) begin
-        sq_agu_fwd_data_o[p].wait_on = '{
-            kind: WAIT_STORE_DATA,
-            id: WAIT_ID_WIDTH'(fwd_pick_q[p].store)
-        };
-      end
-    end
-  end
-
   // Allocate from the tail left by a flush
   sq_ptr_t [DISPATCH_WIDTH-1:0] alloc_ptr;
   entry_mask_t alloc_hit;
@@ -487,49 +314,6 @@ module rdl_sq
         end
       end
       alloc_count = alloc_count + (SQ_INDEX_WIDTH + 1)'(top_sq_alloc_valid_i[slot]);
-    end
-  end
-
-  // Count retired stores
-  logic [SQ_INDEX_WIDTH:0] retire_count;
-
-  always_comb begin
-    retire_count = '0;
-    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
-      retire_count = retire_count + (SQ_INDEX_WIDTH + 1)'(top_sq_retire_valid_i[slot]);
-    end
-  end
-
-  // Advance the retire pointer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retire_ptr_q <= '0;
-    end else if (retire_count != '0) begin
-      retire_ptr_q <= sq_ptr_add(retire_ptr_q, retire_count);
-    end
-  end
-
-  // Read the committed operand for the store buffer
-  always_comb begin
-    sq_top_commit_data_o = '0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      if (top_sq_commit_index_i == SQ_INDEX_WIDTH'(i)) begin
-        sq_top_commit_data_o |= data_q[i];
-      end
-    end
-  end
-
-  // Read the dispatch colors of the stores checked in this cycle
-  entry_mask_t [RETIRE_WIDTH-1:0] check_select;
-
-  always_comb begin
-    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
-      check_select[slot] =
-          index_onehot(sq_ptr_add(check_ptr_q, (SQ_INDEX_WIDTH + 1)'(slot)).index);
-      sq_top_check_color_o[slot] = '0;
-      for (int i = 0; i < SQ_DEPTH; i++) begin
-        sq_top_check_color_o[slot] |= color_q[i] & {$bits(entry_color_t) {check_select[slot][i]}};
-      end
     end
   end
 
@@ -685,149 +469,87 @@ module rdl_sq
   end
   assign sq_lq_oldest_unknown_o = oldest_unknown_q;
 
-  // Stage the two oldest unchecked stores
-  // A store is staged once its address is in the entry, so its check comes two cycles after the
-  // address was written back. A load that passed TAG a cycle before that write has recorded its
-  // bytes by then, and the pipes make a load that overlaps a store written back in its TAG cycle
-  // retry. Only data written in this cycle has to be merged. The stage pointer waits behind an SC
-  // or AMO that has left for the store buffer, until the buffer presents it performed. LR and
-  // SFENCE.VMA write nothing and are staged with no bytes.
-  logic [RETIRE_WIDTH-1:0] check_valid_q;
-  logic [RETIRE_WIDTH-1:0] stage_ready;
-  logic [RETIRE_WIDTH-1:0] check_valid_d;
-  logic [SQ_INDEX_WIDTH:0] check_count;
-  logic stage_behind_head;
-  logic atomic_fire;
-  logic stage_flushed;
+  // Forwarding search
+  rdl_sq_fwd u_fwd (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .upper_i(upper),
+      .entry_wrap_i(entry_wrap),
+      .data_valid_i(data_valid_q),
+      .addr_i(addr_view),
+      .byte_mask_i(byte_mask_view),
+      .data_i(data_view),
+      .agu_sq_fwd_valid_tag_i(agu_sq_fwd_valid_tag_i),
+      .agu_sq_fwd_tag_i(agu_sq_fwd_tag_i),
+      .sq_agu_fwd_data_o(sq_agu_fwd_data_o),
+      .fwd_onehot_o(fwd_onehot)
+  );
 
-  // The stage pointer is at most a store buffer's depth behind the head and at most a full queue
-  // ahead of it, so a full lap ahead must not read as behind, as it would in sq_ptr_older.
-  assign stage_behind_head = (stage_ptr_q.wrap == head.wrap) ? (stage_ptr_q.index < head.index) :
-      (stage_ptr_q.index > head.index);
+  // Check pointer and staging
+  rdl_sq_stage u_stage (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .head_i(head),
+      .alloc_base_i(alloc_base),
+      .commit_fire_i(commit_fire),
+      .store_op_i(store_op),
+      .empty_op_i(empty_op),
+      .known_i(known),
+      .data_valid_i(data_valid_q),
+      .data_hit_i(data_hit),
+      .write_data_i(top_sq_data_i.data),
+      .size_i(size_view),
+      .mdp_index_i(mdp_index_view),
+      .addr_i(addr_view),
+      .data_i(data_view),
+      .color_i(color_view),
+      .top_sq_flush_valid_i(top_sq_flush_valid_i),
+      .top_sq_flush_index_i(top_sq_flush_index_i),
+      .stage_ptr_o(stage_ptr_q),
+      .stage_ptr_next_o(stage_ptr_d),
+      .check_ptr_o(check_ptr_q),
+      .stage_behind_head_o(stage_behind_head),
+      .atomic_wait_next_o(atomic_wait_next),
+      .sq_rchk_stage_valid_o(sq_rchk_stage_valid_o),
+      .sq_rchk_stage_o(sq_rchk_stage_o),
+      .sq_rchk_stage_lanes_o(sq_rchk_stage_lanes_o),
+      .sq_rchk_check_valid_o(sq_rchk_check_valid_o),
+      .rchk_sq_store_set_i(rchk_sq_store_set_i),
+      .sq_top_check_color_o(sq_top_check_color_o),
+      .set_bits_o(set_bits_q),
+      .sb_sq_atomic_check_valid_i(sb_sq_atomic_check_valid_i),
+      .sb_sq_atomic_check_i(sb_sq_atomic_check_i),
+      .sq_sb_atomic_check_ready_o(sq_sb_atomic_check_ready_o)
+  );
 
-  // Measure from the head, because a store queue flushed whole while every entry is staged puts
-  // the stage pointer a full lap from the flush pointer
-  logic [SQ_INDEX_WIDTH+1:0] stage_distance;
-
-  assign stage_distance = {1'b0, sq_ptr_distance(head, stage_ptr_q)};
-  assign sq_sb_atomic_check_ready_o = stage_behind_head;
-  assign atomic_fire = sb_sq_atomic_check_valid_i & stage_behind_head;
-
-  for (genvar slot = 0; slot < RETIRE_WIDTH; slot++) begin : g_stage
-    sq_ptr_t stage_ptr;
-    entry_mask_t stage_select;
-    logic stage_live;
-    logic stage_store;
-    logic stage_empty;
-    logic stage_known;
-    logic stage_data_valid;
-    logic [1:0] stage_size;
-    mdp_index_t stage_mdp_index;
-    addr_t stage_addr;
-    data_t stage_data;
-
-    assign stage_ptr = sq_ptr_add(stage_ptr_q, (SQ_INDEX_WIDTH + 1)'(slot));
-    assign stage_select = index_onehot(stage_ptr.index);
-    assign stage_live = !stage_behind_head &&
-        ((stage_distance + (SQ_INDEX_WIDTH + 2)'(slot)) < {1'b0, sq_ptr_distance(head, alloc_base)});
-
-    // Read the entry with this cycle's data applied
-    always_comb begin
-      stage_size = '0;
-      stage_mdp_index = '0;
-      stage_addr = '0;
-      stage_data = '0;
-      for (int i = 0; i < SQ_DEPTH; i++) begin
-        stage_size |= info_q[i].size & {2{stage_select[i]}};
-        stage_mdp_index |= info_q[i].mdp_index & {MDP_INDEX_WIDTH{stage_select[i]}};
-        stage_addr |= addr_q[i] & {$bits(addr_t) {stage_select[i]}};
-        stage_data |= (data_hit[i] ? top_sq_data_i.data : data_q[i]) & {$bits(
-            data_t
-        ) {stage_select[i]}};
-      end
-      stage_store = |(store_op & stage_select);
-      stage_empty = |(empty_op & stage_select);
-      stage_known = |(known & stage_select);
-      stage_data_valid = |((data_valid_q | data_hit) & stage_select);
-      stage_ready[slot] = stage_live &&
-          (stage_empty || (stage_store && stage_known && stage_data_valid));
-    end
-
-    // Take the atomic in slot 0 when the buffer presents it
-    always_comb begin
-      sq_rchk_stage_o[slot] = '{
-          sq_ptr: stage_ptr,
-          dw_addr: stage_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH],
-          byte_mask: stage_store ? size_byte_mask(mem_size_e'(stage_size), stage_addr[DW_OFFSET_WIDTH-1:0]) : '0,
-          mdp_index: stage_mdp_index
-      };
-      sq_rchk_stage_lanes_o[slot] = stage_data << {stage_addr[DW_OFFSET_WIDTH-1:0], 3'b000};
-      if ((slot == 0) && atomic_fire) begin
-        sq_rchk_stage_o[slot] = '{
-            sq_ptr: sb_sq_atomic_check_i.sq_index,
-            dw_addr: sb_sq_atomic_check_i.dw_addr,
-            byte_mask: sb_sq_atomic_check_i.byte_mask,
-            mdp_index: sb_sq_atomic_check_i.mdp_index
-        };
-        sq_rchk_stage_lanes_o[slot] = sb_sq_atomic_check_i.lanes;
-      end
-    end
-  end
-
-  // Check slot 1 only together with slot 0
-  always_comb begin
-    check_valid_d[0] = stage_ready[0] || atomic_fire;
-    check_valid_d[1] = stage_ready[0] && stage_ready[1];
-    check_count = (SQ_INDEX_WIDTH + 1)'(check_valid_d[0]) + (SQ_INDEX_WIDTH + 1)'(check_valid_d[1]);
-  end
-
-  assign sq_rchk_stage_valid_o = check_valid_d;
-  assign sq_rchk_check_valid_o = check_valid_q;
-
-  // Advance the stage and check pointers, pulling both back to a flush that passes them
-  // Stores dropped after their check need no undo, because every load they checked is younger.
-  // Distances from the head tell a flush of the whole queue from a flush at a full tail.
-  assign stage_flushed = top_sq_flush_valid_i && !stage_behind_head &&
-      (sq_ptr_distance(head, top_sq_flush_index_i) < sq_ptr_distance(head, stage_ptr_q));
-  assign stage_ptr_d = stage_flushed ? top_sq_flush_index_i : sq_ptr_add(stage_ptr_q, check_count);
-
-  // Find whether the stage pointer waits behind the head in the next cycle
-  sq_ptr_t head_d;
-
-  assign head_d = sq_ptr_add(head, (SQ_INDEX_WIDTH + 1)'(commit_fire));
-  assign atomic_wait_next = (stage_ptr_d.wrap == head_d.wrap) ? (stage_ptr_d.index < head_d.index) :
-      (stage_ptr_d.index > head_d.index);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_ptr_q <= '0;
-      check_ptr_q <= '0;
-      check_valid_q <= '0;
-    end else begin
-      stage_ptr_q <= stage_ptr_d;
-      check_ptr_q <= stage_flushed ? top_sq_flush_index_i : stage_ptr_q;
-      check_valid_q <= check_valid_d;
-    end
-  end
-
-  // Keep whether each checked store set a bit, for the predictor when it leaves
-  entry_mask_t set_bits_write;
-
-  always_comb begin
-    set_bits_write = '0;
-    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
-      set_bits_write |= check_select[slot] & {SQ_DEPTH{check_valid_q[slot]}};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      if (set_bits_write[i]) begin
-        set_bits_q[i] <= (check_select[0][i] && check_valid_q[0] && rchk_sq_store_set_i[0]) ||
-            (check_select[1][i] && check_valid_q[1] && rchk_sq_store_set_i[1]);
-      end
-    end
-  end
+  // Retire and commit
+  rdl_sq_commit u_commit (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .head_i(head),
+      .check_ptr_i(check_ptr_q),
+      .data_valid_i(data_valid_q),
+      .store_op_i(store_op),
+      .atomic_op_i(atomic_op),
+      .empty_op_i(empty_op),
+      .set_bits_i(set_bits_q),
+      .addr_i(addr_view),
+      .byte_mask_i(byte_mask_view),
+      .data_i(data_view),
+      .mdp_index_i(mdp_index_view),
+      .color_i(color_view),
+      .top_sq_retire_valid_i(top_sq_retire_valid_i),
+      .retire_ptr_o(retire_ptr_q),
+      .retire_count_o(retire_count),
+      .sq_sb_commit_valid_o(sq_sb_commit_valid_o),
+      .sq_sb_commit_o(sq_sb_commit_o),
+      .sb_sq_commit_ready_i(sb_sq_commit_ready_i),
+      .commit_fire_o(commit_fire),
+      .sq_top_leave_valid_o(sq_top_leave_valid_o),
+      .sq_top_leave_train_o(sq_top_leave_train_o),
+      .top_sq_commit_index_i(top_sq_commit_index_i),
+      .sq_top_commit_data_o(sq_top_commit_data_o)
+  );
 
   // Update entry control
   for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_entry
