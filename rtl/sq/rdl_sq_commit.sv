@@ -103,7 +103,7 @@ module rdl_sq_commit
   end
 
   assign retire_count_o = retire_count;
-  assign retire_ptr_o = retire_ptr_q;
+  assign retire_ptr_o   = retire_ptr_q;
 
   // Advance the retire pointer
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -100,7 +100,9 @@ module rdl_sq_stage
     assign stage_select = index_onehot(stage_ptr.index);
     assign stage_live = !stage_behind_head &&
         ((stage_distance + (SQ_INDEX_WIDTH + 2)'(slot)) <
-         {1'b0, sq_ptr_distance(head_i, alloc_base_i)});
+         {1'b0, sq_ptr_distance(
+        head_i, alloc_base_i
+    )});
 
     // Read the entry with this cycle's data applied
     always_comb begin
@@ -112,8 +114,9 @@ module rdl_sq_stage
         stage_size |= size_i[i] & {2{stage_select[i]}};
         stage_mdp_index |= mdp_index_i[i] & {MDP_INDEX_WIDTH{stage_select[i]}};
         stage_addr |= addr_i[i] & {$bits(addr_t) {stage_select[i]}};
-        stage_data |= (data_hit_i[i] ? write_data_i : data_i[i]) &
-            {$bits(data_t) {stage_select[i]}};
+        stage_data |= (data_hit_i[i] ? write_data_i : data_i[i]) & {$bits(
+            data_t
+        ) {stage_select[i]}};
       end
       stage_store = |(store_op_i & stage_select);
       stage_empty = |(empty_op_i & stage_select);
@@ -128,8 +131,11 @@ module rdl_sq_stage
       sq_rchk_stage_o[slot] = '{
           sq_ptr: stage_ptr,
           dw_addr: stage_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH],
-          byte_mask: stage_store ?
-              size_byte_mask(mem_size_e'(stage_size), stage_addr[DW_OFFSET_WIDTH-1:0]) : '0,
+          byte_mask:
+          stage_store
+          ?
+          size_byte_mask(mem_size_e'(stage_size), stage_addr[DW_OFFSET_WIDTH-1:0])
+          : '0,
           mdp_index: stage_mdp_index
       };
       sq_rchk_stage_lanes_o[slot] = stage_data << {stage_addr[DW_OFFSET_WIDTH-1:0], 3'b000};
@@ -149,8 +155,7 @@ module rdl_sq_stage
   always_comb begin
     check_valid_d[0] = stage_ready[0] || atomic_fire;
     check_valid_d[1] = stage_ready[0] && stage_ready[1];
-    check_count = (SQ_INDEX_WIDTH + 1)'(check_valid_d[0]) +
-        (SQ_INDEX_WIDTH + 1)'(check_valid_d[1]);
+    check_count = (SQ_INDEX_WIDTH + 1)'(check_valid_d[0]) + (SQ_INDEX_WIDTH + 1)'(check_valid_d[1]);
   end
 
   assign sq_rchk_stage_valid_o = check_valid_d;
@@ -159,10 +164,12 @@ module rdl_sq_stage
   // Advance the stage and check pointers, pulling both back to a flush that passes them
   // Stores dropped after their check need no undo, because every load they checked is younger.
   // Distances from the head tell a flush of the whole queue from a flush at a full tail.
-  assign stage_flushed = top_sq_flush_valid_i && !stage_behind_head &&
-      (sq_ptr_distance(head_i, top_sq_flush_index_i) < sq_ptr_distance(head_i, stage_ptr_q));
-  assign stage_ptr_d = stage_flushed ? top_sq_flush_index_i :
-      sq_ptr_add(stage_ptr_q, check_count);
+  assign stage_flushed = top_sq_flush_valid_i && !stage_behind_head && (sq_ptr_distance(
+      head_i, top_sq_flush_index_i
+  ) < sq_ptr_distance(
+      head_i, stage_ptr_q
+  ));
+  assign stage_ptr_d = stage_flushed ? top_sq_flush_index_i : sq_ptr_add(stage_ptr_q, check_count);
 
   // Find whether the stage pointer waits behind the head in the next cycle
   sq_ptr_t head_d;
@@ -173,12 +180,12 @@ module rdl_sq_stage
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_ptr_q <= '0;
-      check_ptr_q <= '0;
+      stage_ptr_q   <= '0;
+      check_ptr_q   <= '0;
       check_valid_q <= '0;
     end else begin
-      stage_ptr_q <= stage_ptr_d;
-      check_ptr_q <= stage_flushed ? top_sq_flush_index_i : stage_ptr_q;
+      stage_ptr_q   <= stage_ptr_d;
+      check_ptr_q   <= stage_flushed ? top_sq_flush_index_i : stage_ptr_q;
       check_valid_q <= check_valid_d;
     end
   end
@@ -193,8 +200,7 @@ module rdl_sq_stage
 
   always_comb begin
     for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
-      check_select[slot] =
-          index_onehot(sq_ptr_add(check_ptr_q, (SQ_INDEX_WIDTH + 1)'(slot)).index);
+      check_select[slot] = index_onehot(sq_ptr_add(check_ptr_q, (SQ_INDEX_WIDTH + 1)'(slot)).index);
       sq_top_check_color_o[slot] = '0;
       for (int i = 0; i < SQ_DEPTH; i++) begin
         sq_top_check_color_o[slot] |= color_i[i] & {$bits(entry_color_t) {check_select[slot][i]}};
