@@ -436,7 +436,7 @@ A trace may hold LR, SC, AMOs and fences. The operand of an AMO is taken from it
 Cluster tests
 -------------
 
-The cluster tests run one, two or four ``rdl_top`` instances in the same ``rdl_tb`` binary, each driven by its own core model, on one L2 model. They are listed in ``dv/tests/top_tests_cluster.txt`` and run with the other top-level tests under ``make test-top``. You can run one by hand::
+The cluster tests run one, two or four ``rdl_top`` instances in the same ``rdl_tb`` binary, each driven by its own core model, on one L2 model. They are listed in ``dv/tests/top_tests_cluster.txt`` and, for atomics and fences, in ``dv/tests/top_tests_atomv.txt``, and run with the other top-level tests under ``make test-top``. You can run one by hand::
 
     build/dv/obj/rdl_tb cluster_litmus_mp --seed 341
 
@@ -473,7 +473,7 @@ Checks
 
 Every test ends by loading 16 other lines into each set it used, on every core, so that every dirty line leaves with PutM. The checker then takes the final memory image.
 
-The same-address load-load rule and the per-address coherence order are the whole of RVWMO for loads and stores without fences, dependencies or atomics on non-overlapping locations, because every preserved program order rule that then applies relates two accesses to the same address. The litmus model below covers fences as well.
+The same-address load-load rule and the per-address coherence order are the whole of RVWMO for loads and stores without fences, dependencies or atomics on non-overlapping locations, because every preserved program order rule that then applies relates two accesses to the same address. The litmus model below covers fences and atomics as well.
 
 L2 model in the cluster
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -487,7 +487,7 @@ Litmus tests
 
 A litmus test runs one shape many times on random timing. In each iteration the threads are placed on random cores, each variable is a doubleword on one of a few lines (in a quarter of the iterations all variables share one line), and each core starts after a random delay of up to 63 cycles. When every thread has retired and the cluster has been quiet for 24 cycles, one core reads every variable for its final value, and the other cores read some of them, which leaves copies in S for the next iteration. The final read relies on every committed store having drained in those 24 quiet cycles, which holds because a drain gets a pipe slot at least once every 8 cycles. The outcome (the store each load read and the last store of each variable) must be one that RVWMO allows for the shape.
 
-The allowed outcomes come from an independent model in ``cluster_litmus.cpp``. It enumerates every read-from choice and every coherence order of a shape and keeps the executions for which program order on one address with read-from, coherence order and from-read is acyclic (coherence), and preserved program order with external read-from, coherence order and from-read is acyclic (main model). Its preserved program order has rules 1 and 2 of RVWMO and the FENCE rule. ``cluster_self_check`` checks the model against known results, with and without fences.
+The allowed outcomes come from an independent model in ``cluster_litmus.cpp``. It enumerates every SC result, every read-from choice and every coherence order of a shape and keeps the executions for which program order on one address with read-from, coherence order and from-read is acyclic (coherence), preserved program order with external read-from, coherence order and from-read is acyclic (main model), and no store lies between an atomic's write and the store its read took (atomicity). Its preserved program order has rules 1 to 8 of RVWMO: same-address writes and reads, an AMO or SC read by a later load of its thread, the FENCE rule, acquire, release, release before acquire, and a paired LR and SC. The syntactic dependency rules are left out, because the shapes carry no dependencies. ``cluster_self_check`` checks the model against known results, with and without fences and atomics.
 
 .. list-table::
    :header-rows: 1
@@ -514,7 +514,117 @@ The allowed outcomes come from an independent model in ``cluster_litmus.cpp``. I
    * - 2+2W
      - ``st x; st y`` and ``st y; st x``
 
+An AMO in a shape is an ``amoswap.d`` that writes a store id of its own, so it reads one store and is one store. An SC pairs with the latest LR of its thread to the same variable. The design may let an SC fail for reasons the shape cannot see, such as an eviction, so the model accepts either result of every SC, and the outcome records each SC result beside the stores that were read.
+
 ``cluster_litmus_fences`` runs MP with ``fence w,w`` and ``fence r,r``, SB with ``fence rw,rw``, LB with ``fence r,w``, IRIW with ``fence r,r`` in both readers, WRC with ``fence rw,rw`` and ``fence r,r``, and 2+2W with ``fence w,w``, 60 iterations each. Each of them forbids the relaxed outcome of its shape. ``cluster_litmus_mix`` runs 20 random shapes of two to four threads with one to three operations each over two variables, 30 iterations each. Every test prints how often each outcome was seen.
+
+The release and acquire shapes are listed below. Each of them forbids the flag-without-data outcome of MP, or for SB the outcome in which both atomics succeed and both loads read the initial value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Shape
+     - Threads
+   * - MP+swap.rl+lr.aq
+     - ``st x; amoswap.rl y`` and ``lr.aq y; ld x``
+   * - MP+sc.rl+swap.aq
+     - ``st x; lr y; sc.rl y`` and ``amoswap.aq y; ld x``
+   * - MP+sc.aqrl+lr.aq
+     - ``st x; lr y; sc.aqrl y`` and ``lr.aq y; ld x``
+   * - SB+sc.aqrl
+     - ``lr x; sc.aqrl x; ld y`` and ``lr y; sc.aqrl y; ld x``
+   * - SB+swap.aqrl
+     - ``amoswap.aqrl x; ld y`` and ``amoswap.aqrl y; ld x``
+
+``cluster_litmus_fence_mix`` adds a fence with random non-empty R and W sets before about a third of the operations of a random shape, and ``cluster_litmus_atomic_mix`` also turns about half of the operations into an ``amoswap`` or an LR and SC pair with random ``aq`` and ``rl`` bits. Both run 20 shapes of 30 iterations.
+
+Atomics in the cluster
+~~~~~~~~~~~~~~~~~~~~~~
+
+The core model commits LR, SC, AMOs and fences as in the single-core tests, but in the cluster it checks only that an SC writes back 0 or 1 and a fence 0. The cluster checker takes the place of the reference model for atomics:
+
+* An ``amoswap`` is a load of the store it read followed by a store of its own id. Its write must come right after the store it read in the coherence order of each halfword, so the checker joins the two into one node before it looks for a cycle, and two atomics that read the same store are an error.
+* An LR is a load and records, for each halfword, the store it read. A successful SC joins its write to that store and to the stores of its own core in between, so a store of another core that falls between them makes a cycle.
+* The store id of an SC or AMO is registered when the core commits it, because its line can leave the core before its writeback. The value of a failed SC must never be read or reach memory.
+* Lines that hold counts or lock flags rather than store ids can be excluded from the id checks by a test. Their SC results are still checked.
+
+The SC result is checked against the reservation rules of the interface from what the cluster ports of its core showed. The checker notes every SnpInv answer, PutM and Get of the core from the commit of an LR until its SC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - SC result
+     - Rule
+   * - must fail
+     - no LR since the last SC, an SC to another line than the LR, or a SnpInv answer or PutM of the reserved line after the LR wrote back and before the SC was committed
+   * - may fail
+     - between the commit of the LR and the writeback of the SC, a SnpInv answer or PutM of the reserved line, a Get of another line in its set (which may evict it), or a Get of the reserved line without ``holds_shared`` after the LR wrote back
+   * - must succeed
+     - any other case, because only an SC, a SnpInv and an eviction clear the reservation, and a flush leaves it
+
+The test summary counts the SCs whose result the ports left open.
+
+Lock and counter tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+The lock tests run a spin lock whose control flow depends on the values the LSU returns. The testbench appends the next operations of a core to its program only when the result they depend on has retired, as a core would after resolving its branch:
+
+1. ``lr.w.aq`` of the lock word, again while it reads non-zero,
+2. ``sc.w`` of the core number plus one, back to step 1 on failure,
+3. ``ld`` of the counter and of a data doubleword,
+4. ``sd`` of a new store id to the data and of the counter plus one,
+5. release with ``fence rw,w`` and ``sw`` of zero, or with ``amoswap.w.rl`` of zero, on alternate passes.
+
+The expected results come from the lock's own rules. The n-th critical section in counter order must read n and the data id that section n-1 wrote, so no two sections overlapped and each saw the stores of the one before it. An ``amoswap.rl`` release must read the core's own lock value, an LR may read only zero or a core's lock value, and memory must end with the counter equal to the number of sections and the lock free. ``cluster_amoadd_counter`` runs 24 ``amoadd.w`` of 1 and 24 ``amoadd.d`` of the core number plus one on every core, with a load of the word after every other pair. Every old value of the word must be taken exactly once, from 0 to 95, a core's own AMOs and loads never see the word go back, and memory must end with 96 and with the sum of the doubleword operands.
+
+Each core must finish within a bound that is worked out from the interface figures on the quiet L2 model (1 to 4 cycles per message, no backpressure) and the core model without random stalls. You can find the figures in ``cluster_atomics.cpp``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Figure
+     - Cycles
+     - Derivation
+   * - one line move
+     - 121
+     - request, snoop and grant of at most 4 cycles each (12), unheld snoop answer (6) plus a fill on the line port (2), drain hold (3), fill pin (16) and LR hold (64) once each, two grant beats (2), and 16 cycles of testbench allowance for the fill, its GrantAck and the replay
+   * - one committed op
+     - 40
+     - testbench allowance for dispatch, operand issue, commit and writeback of an atomic or fence on a line the core holds
+   * - one lock pass
+     - 1,087
+     - seven line moves (the lock for the LR, for a lost SC and for the release, the counter and data lines for the loads and for the stores) and six committed ops
+   * - one ``amoadd``
+     - 161
+     - one line move and one committed op
+   * - release seen by a spinning LR
+     - 330
+     - two line moves (the storing core takes the line back, then the spinning LR), two committed ops and 8 cycles of drain slot wait
+
+The L2 model serves each line in order, and no core can keep a line past the holds above, so a core waits for at most every other core's pass before its own. The per-core bound of ``cluster_lock_lrsc`` is therefore the number of passes of all cores times one lock pass, and that of ``cluster_amoadd_counter`` the number of AMOs of all cores times one ``amoadd``, plus one line move for each load. Each test prints its slowest core as ``MEASURE <test>_core_cycles_max``.
+
+Reservation tests
+~~~~~~~~~~~~~~~~~
+
+``cluster_lr_spin_release`` checks that a store releases a lock to a core that spins on LR. Core 1 takes the lock with a store, core 0 spins with ``lr.w``, and after one to six spins core 1 stores zero. Core 0 must read zero no later than 330 cycles after core 1 retired the store, and never before. Each spinning LR renews the reservation, so this is the case in which an LR hold could keep the releasing core's snoop waiting for ever.
+
+``cluster_sc_after_flush_snoop`` covers the case of an SC that follows a reservation lost to a snoop during a flush. No single-core test reaches it, because the single-core bench has no snoop source. Core 0 runs ``lr.d``, two loads to other sets, ``sc.d`` to the reserved address and a load of it. A phantom store to the reserved doubleword is sent when the LR retires, and a flush is placed from 1 cycle before the snoop reaches the port to 16 cycles after it, in eight steps. Three variants run eight rounds each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Variant
+     - Expected result
+   * - SC flushed, data 150 cycles after dispatch
+     - The flush discards the SC, and it is committed again after the snoop was answered, which the LR hold (64 cycles) and the fill pin (16 cycles) allow at most 106 cycles after the snoop becomes the oldest. The SC must fail and the load must read the phantom's store.
+   * - SC kept, data 70 cycles after dispatch
+     - The flush discards the load behind the SC. The SC may meet the snoop while the LR hold keeps it waiting, so either result is allowed, and the cluster checker judges it from the ports.
+   * - flush without a snoop
+     - The flush leaves the reservation, so the SC must succeed and the load must read the SC's value.
 
 Tests
 ~~~~~
@@ -526,7 +636,7 @@ Tests
    * - Test
      - What it checks
    * - ``cluster_self_check``
-     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, every fence shape allowing fewer outcomes than its plain shape, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, and a PutM from a core that was never granted the line must be caught.
+     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, every fence shape allowing fewer outcomes than its plain shape, MP with ``amoswap.rl`` and ``lr.aq``, SB with ``sc.aqrl``, two AMOs to one address and an LR/SC pair with another thread's store, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two AMOs that read the same store, an SC that succeeds without an LR, an SC that fails with its reservation intact, another core's store between an LR and its successful SC, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, and a PutM from a core that was never granted the line must be caught.
    * - ``cluster_private``
      - four cores on lines of their own, 1,500 ops each with flushes, evictions in one set and L2 backpressure. No snoop is needed. It also runs from a random initial state.
    * - ``cluster_read_shared``
@@ -551,6 +661,24 @@ Tests
      - 32 snoops of lines filled long before, in M, E or S, with nothing else running. Each answer must show exactly 6 cycles after the snoop's transfer, as the interface states, and an M line must answer with data. It prints ``MEASURE cluster_snoop_latency_max`` and ``_mean``.
    * - ``cluster_livelock``
      - four cores, each storing to its own doubleword of one line and loading the others, 300 ops each. No core may go 3,000 cycles without retiring, and the longest gap is printed as ``MEASURE cluster_livelock_longest_gap``.
+   * - ``cluster_lock_lrsc``
+     - four cores, six passes each through the LR/SC lock with both kinds of release, within the per-core bound of 24 lock passes
+   * - ``cluster_lock_lrsc_2``
+     - the same on two cores with ten passes each
+   * - ``cluster_lock_amo_release``
+     - four cores, six passes each, every release an ``amoswap.w.rl``
+   * - ``cluster_amoadd_counter``
+     - four cores, 24 ``amoadd.w`` and 24 ``amoadd.d`` each, exact final counts and every old value taken once. It also runs from a random initial state.
+   * - ``cluster_lr_spin_release``
+     - 12 rounds of a release store seen by a core spinning on LR within 330 cycles
+   * - ``cluster_sc_after_flush_snoop``
+     - 24 rounds of an SC after an LR whose line is snooped away around a flush, with the results given above
+   * - ``cluster_litmus_mp_fences``, ``cluster_litmus_sb_fences``
+     - MP with ``fence w,w`` and ``fence r,r``, and SB with ``fence rw,rw`` on each core, 200 iterations each
+   * - ``cluster_litmus_mp_swap_rl``, ``_mp_sc_rl``, ``_mp_sc_aqrl``, ``_sb_sc_aqrl``, ``_sb_swap_aqrl``
+     - the release and acquire shapes, 150 iterations each
+   * - ``cluster_litmus_fence_mix``, ``cluster_litmus_atomic_mix``
+     - random shapes with fences, and with fences and atomics; the atomic mix runs with two seeds
 
 Results
 ~~~~~~~

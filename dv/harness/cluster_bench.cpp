@@ -33,6 +33,12 @@ ClusterBench::ClusterBench(const std::string& name, uint64_t seed, int cores, Ve
         retire_hook_(index, op, value, now);
       }
     });
+    cores_.back()->setCommitObserver([this, index](const ProgramOp& op, uint64_t now) {
+      checker_.committed(index, op, now);
+      if (commit_hook_) {
+        commit_hook_(index, op, now);
+      }
+    });
     cores_.back()->setJunkSource([this, index]() { return junk(index); });
   }
   setCoreConfig(CoreConfig());

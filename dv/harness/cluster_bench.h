@@ -58,6 +58,9 @@ class ClusterBench {
   // Called at every retire after the checker has seen it
   using RetireHook = std::function<void(int core, const ProgramOp& op, uint64_t value, uint64_t now)>;
   void setRetireHook(RetireHook hook) { retire_hook_ = std::move(hook); }
+  // Called when a core commits an LR, SC, AMO or fence
+  using CommitHook = std::function<void(int core, const ProgramOp& op, uint64_t now)>;
+  void setCommitHook(CommitHook hook) { commit_hook_ = std::move(hook); }
   // Called every cycle after the models chose their inputs and before they are applied
   using DriveHook = std::function<void(std::vector<L2Drive>& drives)>;
   void setDriveHook(DriveHook hook) { drive_hook_ = std::move(hook); }
@@ -95,6 +98,7 @@ class ClusterBench {
   std::vector<int64_t> next_seq_;
   std::vector<CoreSample> samples_;
   RetireHook retire_hook_;
+  CommitHook commit_hook_;
   DriveHook drive_hook_;
   PortHook port_hook_;
   std::string failure_;
@@ -108,5 +112,6 @@ struct ClusterTestEntry {
 };
 
 const std::vector<ClusterTestEntry>& clusterTestList();
+const std::vector<ClusterTestEntry>& clusterAtomicTestList();
 
 }  // namespace rdl

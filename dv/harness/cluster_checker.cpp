@@ -22,7 +22,8 @@ bool grantDone(const ClusterResp& resp) {
 
 }  // namespace
 
-ClusterChecker::ClusterChecker(int cores) : cores_(cores), lines_(cores + 1) {}
+ClusterChecker::ClusterChecker(int cores)
+    : cores_(cores), lines_(cores + 1), reservations_(cores + 1), events_(cores + 1), commit_cycles_(cores + 1, 0) {}
 
 void ClusterChecker::error(uint64_t now, const std::string& text) {
   if (errors_.size() < 20) {
@@ -75,39 +76,34 @@ void ClusterChecker::order(uint64_t address, uint16_t from, uint16_t to, Why why
   dirty_.insert(address);
 }
 
-void ClusterChecker::retired(int core, const ProgramOp& op, uint64_t value, uint64_t wb_cycle, uint64_t now) {
+void ClusterChecker::committed(int core, const ProgramOp& op, uint64_t now) {
+  commit_cycles_[core] = now;
+  if (op.atomic == kLr) {
+    Reservation& reservation = reservations_[core];
+    reservation = Reservation();
+    reservation.open = true;
+    reservation.line = op.vaddr() / kLineBytes;
+    reservation.commit_cycle = now;
+    events_[core].clear();
+  }
+
+  // Register an atomic write now, because its line can leave the core before its writeback
+  bool writes = op.atomic == kSc || (op.atomic == kAmo && op.amo == AMO_SWAP);
+  if (!writes || excluded(op)) {
+    return;
+  }
+  auto id = static_cast<uint16_t>(op.value & 0xffff);
+  if (id == 0 || stores_.count(id) != 0) {
+    error(now, "atomic store id " + std::to_string(id) + " used twice, fix the test");
+    return;
+  }
+  stores_[id] = StoreRecord{core, now, op.vaddr(), op.size, false};
+}
+
+std::vector<uint16_t> ClusterChecker::readIds(int core, const ProgramOp& op, uint64_t value, uint64_t wb_cycle,
+                                              uint64_t now) {
   uint64_t address = op.vaddr();
-  if (op.size < 2 || (address % op.size) != 0) {
-    ++stats_.unchecked_loads;
-    return;
-  }
   int halves = op.size / 2;
-
-  if (op.is_store) {
-    auto id = static_cast<uint16_t>(op.value & 0xffff);
-    for (int k = 1; k < halves; ++k) {
-      if (static_cast<uint16_t>(op.value >> (16 * k)) != id) {
-        error(now, "store at " + hex(address) + " carries no store id, fix the test");
-        return;
-      }
-    }
-    if (id == 0 || stores_.count(id) != 0) {
-      error(now, "store id " + std::to_string(id) + " used twice, fix the test");
-      return;
-    }
-    stores_[id] = StoreRecord{core, now, address, op.size};
-    ++stats_.stores;
-    for (int k = 0; k < halves; ++k) {
-      uint64_t half = address + 2 * k;
-      Location& location = locations_[half];
-      location.stores.insert(id);
-      uint16_t& bound = location.bound[core];
-      order(half, bound, id, Why::kProgram, core, now);
-      bound = id;
-    }
-    return;
-  }
-
   ++stats_.loads;
   std::vector<uint16_t> ids(halves);
   bool remote = false;
@@ -121,6 +117,11 @@ void ClusterChecker::retired(int core, const ProgramOp& op, uint64_t value, uint
         error(now, "core " + std::to_string(core) + " load at " + hex(address) + " retired " + hex(value) +
                        ": halfword " + hex(half) + " holds " + std::to_string(id) +
                        ", which no retired store wrote");
+        continue;
+      }
+      if (it->second.failed) {
+        error(now, "core " + std::to_string(core) + " load at " + hex(address) + " read " + describe(id) +
+                       ", an SC that failed");
         continue;
       }
       if (!covers(id, half)) {
@@ -153,6 +154,205 @@ void ClusterChecker::retired(int core, const ProgramOp& op, uint64_t value, uint
     }
   }
   seen_[{core, address}] = ids[0];
+  return ids;
+}
+
+// Plain stores, SCs that succeeded and AMOs, in program order
+void ClusterChecker::writeIds(int core, const ProgramOp& op, uint64_t now) {
+  uint64_t address = op.vaddr();
+  int halves = op.size / 2;
+  auto id = static_cast<uint16_t>(op.value & 0xffff);
+  for (int k = 1; k < halves; ++k) {
+    if (static_cast<uint16_t>(op.value >> (16 * k)) != id) {
+      error(now, "store at " + hex(address) + " carries no store id, fix the test");
+      return;
+    }
+  }
+  if (op.atomic == kPlain) {
+    if (id == 0 || stores_.count(id) != 0) {
+      error(now, "store id " + std::to_string(id) + " used twice, fix the test");
+      return;
+    }
+    stores_[id] = StoreRecord{core, now, address, op.size, false};
+  } else if (stores_.count(id) == 0) {
+    error(now, "atomic store id " + std::to_string(id) + " was not seen at its commit");
+    return;
+  }
+  ++stats_.stores;
+  Reservation& reservation = reservations_[core];
+  for (int k = 0; k < halves; ++k) {
+    uint64_t half = address + 2 * k;
+    Location& location = locations_[half];
+    location.stores.insert(id);
+    uint16_t& bound = location.bound[core];
+    order(half, bound, id, Why::kProgram, core, now);
+    bound = id;
+    auto chain = reservation.chains.find(half);
+    if (reservation.valid && chain != reservation.chains.end()) {
+      chain->second.push_back(id);
+    }
+  }
+}
+
+void ClusterChecker::retired(int core, const ProgramOp& op, uint64_t value, uint64_t wb_cycle, uint64_t now) {
+  uint64_t address = op.vaddr();
+  if (op.atomic == kFence || op.atomic == kSfence) {
+    return;
+  }
+  if (op.size < 2 || (address % op.size) != 0) {
+    ++stats_.unchecked_loads;
+    return;
+  }
+  if (op.atomic == kSc) {
+    ++stats_.atomics;
+    scOutcome(core, op, value == 0, wb_cycle, now);
+    return;
+  }
+  if (op.atomic == kLr) {
+    ++stats_.atomics;
+    Reservation& reservation = reservations_[core];
+    reservation.open = false;
+    reservation.valid = true;
+    reservation.wb_cycle = wb_cycle;
+    if (!excluded(op)) {
+      std::vector<uint16_t> ids = readIds(core, op, value, wb_cycle, now);
+      for (size_t k = 0; k < ids.size(); ++k) {
+        reservation.chains[address + 2 * k] = {ids[k]};
+      }
+    }
+    return;
+  }
+  if (excluded(op)) {
+    ++stats_.unchecked_loads;
+    return;
+  }
+  if (op.atomic == kAmo) {
+    ++stats_.atomics;
+    if (op.amo != AMO_SWAP) {
+      error(now, "AMO other than swap at " + hex(address) + " on a line checked by store ids, fix the test");
+      return;
+    }
+    std::vector<uint16_t> ids = readIds(core, op, value, wb_cycle, now);
+    writeIds(core, op, now);
+    for (size_t k = 0; k < ids.size(); ++k) {
+      join(address + 2 * k, {ids[k], static_cast<uint16_t>(op.value & 0xffff)}, core, now);
+    }
+    return;
+  }
+  if (op.is_store) {
+    writeIds(core, op, now);
+    return;
+  }
+  readIds(core, op, value, wb_cycle, now);
+}
+
+// The SC outcome that the reservation rules allow, from what the cluster ports of the core showed
+void ClusterChecker::scOutcome(int core, const ProgramOp& op, bool success, uint64_t wb_cycle, uint64_t now) {
+  Reservation& reservation = reservations_[core];
+  uint64_t commit = commit_cycles_[core];
+  uint64_t line = op.vaddr() / kLineBytes;
+  bool must_fail = !reservation.valid || reservation.line != line;
+  std::string why = !reservation.valid ? "no LR since the last SC" : "the reservation is for line " + hex(reservation.line);
+  bool may_fail = must_fail;
+  std::string risk;
+  for (const PortEvent& event : events_[core]) {
+    bool reserved = reservation.valid && event.line == reservation.line;
+    bool lost = reserved && event.kind != Event::kGet;
+    const char* name = event.kind == Event::kSnoopInv ? "SnpInv" : event.kind == Event::kPutM ? "PutM" : "Get";
+
+    // Lost after the LR wrote back and before the SC was committed
+    if (lost && event.cycle > reservation.wb_cycle && event.cycle < commit && !must_fail) {
+      must_fail = true;
+      why = std::string(name) + " of the reserved line at cycle " + std::to_string(event.cycle);
+    }
+    if (event.cycle < reservation.commit_cycle || event.cycle > wb_cycle) {
+      continue;
+    }
+    bool refetch = reserved && event.kind == Event::kGet && !event.holds_shared && event.cycle > reservation.wb_cycle;
+    bool evicts = reservation.valid && !reserved && event.kind == Event::kGet &&
+                  (event.line % 64) == (reservation.line % 64);
+    if ((lost || refetch || evicts) && !may_fail) {
+      may_fail = true;
+      risk = std::string(name) + " of line " + hex(event.line) + " at cycle " + std::to_string(event.cycle);
+    }
+  }
+
+  std::string text = "core " + std::to_string(core) + " SC at " + hex(op.vaddr()) + " committed at " +
+                     std::to_string(commit) + " ";
+  if (success && must_fail) {
+    error(now, text + "succeeded, but " + why);
+  } else if (!success && !may_fail) {
+    error(now, text + "failed, but the LR of cycle " + std::to_string(reservation.commit_cycle) +
+                   " holds the line and no snoop, PutM or Get in its set was seen");
+  }
+  stats_.sc_open += may_fail && !must_fail ? 1 : 0;
+  ++(success ? stats_.sc_success : stats_.sc_fail);
+
+  std::map<uint64_t, std::vector<uint16_t>> chains = std::move(reservation.chains);
+  reservation = Reservation();
+  if (excluded(op)) {
+    return;
+  }
+  auto id = static_cast<uint16_t>(op.value & 0xffff);
+  if (!success) {
+    auto it = stores_.find(id);
+    if (it != stores_.end()) {
+      it->second.failed = true;
+    }
+    for (int k = 0; k < op.size / 2; ++k) {
+      Location& location = locations_[op.vaddr() + 2 * k];
+      bool seen = location.memory_value == id;
+      for (const auto& entry : location.edges) {
+        for (const Edge& edge : entry.second) {
+          seen = seen || edge.to == id;
+        }
+      }
+      if (seen) {
+        error(now, text + "failed, but its value " + std::to_string(id) + " was seen at " +
+                       hex(op.vaddr() + 2 * k));
+      }
+    }
+    return;
+  }
+  writeIds(core, op, now);
+  for (int k = 0; k < op.size / 2; ++k) {
+    auto chain = chains.find(op.vaddr() + 2 * k);
+    if (chain != chains.end()) {
+      chain->second.push_back(id);
+      join(chain->first, chain->second, core, now);
+    }
+  }
+}
+
+uint16_t ClusterChecker::representative(Location& location, uint16_t id) {
+  auto it = location.joined.find(id);
+  while (it != location.joined.end()) {
+    id = it->second;
+    it = location.joined.find(id);
+  }
+  return id;
+}
+
+// An atomic's write follows the store its read took, with nothing of another core between them, so
+// the chain is one node of the coherence order
+void ClusterChecker::join(uint64_t address, const std::vector<uint16_t>& chain, int core, uint64_t now) {
+  Location& location = locations_[address];
+  uint16_t first = chain.front();
+  auto taken = location.atomic_after.find(first);
+  if (taken != location.atomic_after.end() && taken->second != chain[1]) {
+    error(now, "core " + std::to_string(core) + ": two atomics at halfword " + hex(address) + " both read " +
+                   describe(first) + ": " + describe(taken->second) + " and " + describe(chain[1]));
+    return;
+  }
+  location.atomic_after[first] = chain[1];
+  uint16_t root = representative(location, first);
+  for (size_t i = 1; i < chain.size(); ++i) {
+    uint16_t other = representative(location, chain[i]);
+    if (other != root) {
+      location.joined[other] = root;
+    }
+  }
+  dirty_.insert(address);
 }
 
 void ClusterChecker::phantomStore(uint64_t address, uint64_t value, uint64_t now) {
@@ -186,6 +386,11 @@ void ClusterChecker::memoryWrite(int core, uint64_t line, bool from_snoop, const
                      " into memory at " + hex(half) + ", which no retired store wrote");
       continue;
     }
+    if (id != 0 && it->second.failed) {
+      error(now, std::string(source) + " from core " + std::to_string(core) + " put " + describe(id) + " at " +
+                     hex(half) + ", an SC that failed");
+      continue;
+    }
     if (id != 0 && !covers(id, half)) {
       error(now, std::string(source) + " from core " + std::to_string(core) + " put " + describe(id) + " at " +
                      hex(half) + ", which that store does not write");
@@ -208,10 +413,23 @@ void ClusterChecker::finalImage(const Memory& memory) {
 }
 
 bool ClusterChecker::findCycle(uint64_t address, Location& location) {
+  // Merge each atomic chain into one node
+  std::map<uint16_t, std::vector<Edge>> graph;
+  for (const auto& entry : location.edges) {
+    uint16_t from = representative(location, entry.first);
+    for (const Edge& edge : entry.second) {
+      Edge joined = edge;
+      joined.to = representative(location, edge.to);
+      if (joined.to != from) {
+        graph[from].push_back(joined);
+      }
+    }
+  }
+
   // Iterative depth-first search, white 0, grey 1, black 2
   std::map<uint16_t, int> color;
   std::map<uint16_t, std::pair<uint16_t, const Edge*>> parent;
-  for (const auto& start : location.edges) {
+  for (const auto& start : graph) {
     if (color[start.first] != 0) {
       continue;
     }
@@ -220,8 +438,8 @@ bool ClusterChecker::findCycle(uint64_t address, Location& location) {
     while (!stack.empty()) {
       uint16_t node = stack.back().first;
       size_t& next = stack.back().second;
-      auto edges = location.edges.find(node);
-      if (edges == location.edges.end() || next >= edges->second.size()) {
+      auto edges = graph.find(node);
+      if (edges == graph.end() || next >= edges->second.size()) {
         color[node] = 2;
         stack.pop_back();
         continue;
@@ -245,6 +463,8 @@ bool ClusterChecker::findCycle(uint64_t address, Location& location) {
           out << " " << describe(nodes[i]) << " before " << describe(step->to);
           if (step->why == Why::kProgram) {
             out << " (core " << step->core << " at " << step->cycle << ")";
+          } else if (step->why == Why::kAtomic) {
+            out << " (atomic, core " << step->core << " at " << step->cycle << ")";
           } else if (step->why == Why::kMemory) {
             out << " (memory, from core " << step->core << " at " << step->cycle << ")";
           } else {
@@ -289,6 +509,9 @@ void ClusterChecker::clusterCycle(int core, const L2Drive& drive, const L2Sample
       // A Get shows that the core holds no writable copy, E lines being dropped silently
       mine.gets[req.line_addr] = now;
       mine.get_lines[req.txn_id] = req.line_addr;
+      if (reservations_[core].open || reservations_[core].valid) {
+        events_[core].push_back(PortEvent{Event::kGet, req.line_addr, now, req.holds_shared});
+      }
       mine.writable.erase(req.line_addr);
     } else if (req.op == REQ_PUT_M && req.beat == 0) {
       if (mine.writable.count(req.line_addr) == 0 && mine.gave_data.count(req.line_addr) == 0) {
@@ -298,6 +521,9 @@ void ClusterChecker::clusterCycle(int core, const L2Drive& drive, const L2Sample
       mine.writable.erase(req.line_addr);
       mine.gave_data.erase(req.line_addr);
       mine.puts[req.txn_id] = req.line_addr;
+      if (reservations_[core].open || reservations_[core].valid) {
+        events_[core].push_back(PortEvent{Event::kPutM, req.line_addr, now, false});
+      }
     }
   }
 
@@ -332,6 +558,7 @@ void ClusterChecker::clusterCycle(int core, const L2Drive& drive, const L2Sample
   // Snoops
   if (drive.snoop_valid && sample.snoop_ready) {
     mine.snoops.push_back({drive.snoop.line_addr, now});
+    mine.snoop_ops.push_back(drive.snoop.op);
     ++stats_.snoops;
   }
   if (hold_limit_ > 0 && !mine.snoops.empty() && !mine.snoop_shown) {
@@ -356,6 +583,10 @@ void ClusterChecker::clusterCycle(int core, const L2Drive& drive, const L2Sample
       error(now, "core " + std::to_string(core) + " starts a snoop response with txn_id " +
                      std::to_string(sample.sresp.txn_id) + " and beat " + std::to_string(sample.sresp.beat));
     } else {
+      bool reserving = reservations_[core].open || reservations_[core].valid;
+      if (reserving && mine.snoop_ops.front() == SNOOP_INV) {
+        events_[core].push_back(PortEvent{Event::kSnoopInv, sample.sresp.line_addr, now, false});
+      }
       uint64_t latency = now - std::max(mine.snoops.front().second, mine.head_since);
       stats_.latency_min = std::min(stats_.latency_min, latency);
       stats_.latency_max = std::max(stats_.latency_max, latency);
@@ -377,6 +608,7 @@ void ClusterChecker::clusterCycle(int core, const L2Drive& drive, const L2Sample
       mine.snoop_shown = false;
       if (!mine.snoops.empty() && mine.snoops.front().first == sresp.line_addr) {
         mine.snoops.pop_front();
+        mine.snoop_ops.pop_front();
       }
       mine.head_since = now + 1;
       mine.writable.erase(sresp.line_addr);

@@ -43,21 +43,77 @@ std::vector<LitmusShape> litmusFenceShapes() {
   };
 }
 
-LitmusShape randomShape(std::mt19937_64& rng, int index) {
+std::vector<LitmusShape> litmusAtomicShapes() {
+  enum { x, y };
+  auto atomic = [](LitmusOp::Kind kind, int var, bool aq, bool rl) {
+    LitmusOp op{kind, var, 0, 0};
+    op.aq = aq;
+    op.rl = rl;
+    return op;
+  };
+  return {
+      {"MP+swap.rl+lr.aq", 2, {{st(x), atomic(LitmusOp::kAmo, y, false, true)}, {atomic(LitmusOp::kLr, y, true, false), ld(x)}}},
+      {"MP+sc.rl+swap.aq",
+       2,
+       {{st(x), atomic(LitmusOp::kLr, y, false, false), atomic(LitmusOp::kSc, y, false, true)},
+        {atomic(LitmusOp::kAmo, y, true, false), ld(x)}}},
+      {"MP+sc.aqrl+lr.aq",
+       2,
+       {{st(x), atomic(LitmusOp::kLr, y, false, false), atomic(LitmusOp::kSc, y, true, true)},
+        {atomic(LitmusOp::kLr, y, true, false), ld(x)}}},
+      {"SB+sc.aqrl",
+       2,
+       {{atomic(LitmusOp::kLr, x, false, false), atomic(LitmusOp::kSc, x, true, true), ld(y)},
+        {atomic(LitmusOp::kLr, y, false, false), atomic(LitmusOp::kSc, y, true, true), ld(x)}}},
+      {"SB+swap.aqrl", 2, {{atomic(LitmusOp::kAmo, x, true, true), ld(y)}, {atomic(LitmusOp::kAmo, y, true, true), ld(x)}}},
+  };
+}
+
+LitmusShape randomShape(std::mt19937_64& rng, int index, bool fences, bool atomics) {
   LitmusShape shape;
-  shape.name = "mix" + std::to_string(index);
+  shape.name = std::string(atomics ? "amix" : fences ? "fmix" : "mix") + std::to_string(index);
   shape.vars = 2;
-  // At most five loads and four stores, so that the enumeration stays small
-  int threads = 2 + static_cast<int>(rng() % 3);
-  int loads = 0;
-  int stores = 0;
+  auto pick = [&rng](int count) { return static_cast<int>(rng() % static_cast<uint64_t>(count)); };
+
+  // At most five reads and four writes, so that the enumeration stays small
+  int threads = 2 + pick(3);
+  int reads = 0;
+  int writes = 0;
   for (int thread = 0; thread < threads; ++thread) {
     std::vector<LitmusOp> ops;
-    int count = 1 + static_cast<int>(rng() % (threads == 4 ? 2 : 3));
-    for (int i = 0; i < count && loads + stores < 8; ++i) {
-      bool load = stores >= 4 || (loads < 5 && (rng() % 2) == 0);
-      (load ? loads : stores)++;
-      ops.push_back(load ? ld(static_cast<int>(rng() % 2)) : st(static_cast<int>(rng() % 2)));
+    int count = 1 + pick(threads == 4 ? 2 : 3);
+    for (int i = 0; i < count && reads + writes < 8; ++i) {
+      int var = pick(2);
+      if (fences && !ops.empty() && pick(3) == 0) {
+        uint8_t pred = static_cast<uint8_t>(1 + pick(3));
+        uint8_t succ = static_cast<uint8_t>(1 + pick(3));
+        ops.push_back(LitmusOp{LitmusOp::kFence, 0, pred, succ});
+      }
+      int kind = atomics ? pick(4) : pick(2);
+      if (kind == 2 && reads < 5 && writes < 4) {
+        LitmusOp amo{LitmusOp::kAmo, var, 0, 0};
+        amo.aq = pick(2) == 0;
+        amo.rl = pick(2) == 0;
+        ops.push_back(amo);
+        ++reads;
+        ++writes;
+        continue;
+      }
+      if (kind == 3 && reads < 5 && writes < 4) {
+        LitmusOp lr{LitmusOp::kLr, var, 0, 0};
+        LitmusOp sc{LitmusOp::kSc, var, 0, 0};
+        lr.aq = pick(2) == 0;
+        sc.rl = pick(2) == 0;
+        sc.aq = sc.rl && pick(2) == 0;
+        ops.push_back(lr);
+        ops.push_back(sc);
+        ++reads;
+        ++writes;
+        continue;
+      }
+      bool load = writes >= 4 || (reads < 5 && pick(2) == 0);
+      (load ? reads : writes)++;
+      ops.push_back(load ? ld(var) : st(var));
     }
     if (ops.empty()) {
       break;
@@ -72,68 +128,119 @@ LitmusModel::LitmusModel(const LitmusShape& shape) : shape_(shape), stores_(shap
     for (size_t index = 0; index < shape.threads[thread].size(); ++index) {
       Event event{static_cast<int>(thread), static_cast<int>(index), shape.threads[thread][index]};
       int id = static_cast<int>(events_.size());
-      if (event.op.kind == LitmusOp::kLoad) {
+      if (event.op.reads()) {
         loads_.push_back(id);
-      } else if (event.op.kind == LitmusOp::kStore) {
+      }
+      if (event.op.writes()) {
         stores_[event.op.var].push_back(id);
+      }
+      if (event.op.kind == LitmusOp::kSc) {
+        conditionals_.push_back(id);
       }
       events_.push_back(event);
     }
   }
+  success_.assign(events_.size(), false);
 
-  // Every read-from choice
-  std::vector<int> rf(events_.size(), -1);
-  std::vector<size_t> choice(loads_.size(), 0);
-  while (true) {
+  // Every SC result; an SC without a paired LR can only fail
+  for (uint32_t mask = 0; mask < (1u << conditionals_.size()); ++mask) {
+    bool possible = true;
+    for (size_t i = 0; i < conditionals_.size(); ++i) {
+      success_[conditionals_[i]] = ((mask >> i) & 1) != 0;
+      possible = possible && (!success_[conditionals_[i]] || pairedLr(conditionals_[i]) >= 0);
+    }
+    if (!possible) {
+      continue;
+    }
+    std::vector<std::vector<int>> stores(shape.vars);
+    for (int var = 0; var < shape.vars; ++var) {
+      for (int store : stores_[var]) {
+        if (live(store)) {
+          stores[var].push_back(store);
+        }
+      }
+    }
+
+    // Every read-from choice; an AMO never reads itself
+    std::vector<std::vector<int>> candidates(loads_.size());
     for (size_t i = 0; i < loads_.size(); ++i) {
-      const auto& candidates = stores_[events_[loads_[i]].op.var];
-      rf[loads_[i]] = choice[i] == 0 ? -1 : candidates[choice[i] - 1];
+      candidates[i].push_back(-1);
+      for (int store : stores[events_[loads_[i]].op.var]) {
+        if (store != loads_[i]) {
+          candidates[i].push_back(store);
+        }
+      }
     }
+    std::vector<int> rf(events_.size(), -1);
+    std::vector<size_t> choice(loads_.size(), 0);
+    while (true) {
+      for (size_t i = 0; i < loads_.size(); ++i) {
+        rf[loads_[i]] = candidates[i][choice[i]];
+      }
 
-    // Every coherence order, one permutation per variable
-    std::vector<std::vector<int>> orders = stores_;
-    for (auto& order : orders) {
-      std::sort(order.begin(), order.end());
-    }
-    bool more_orders = true;
-    while (more_orders) {
-      std::vector<int> position(events_.size(), -1);
-      for (const auto& order : orders) {
-        for (size_t i = 0; i < order.size(); ++i) {
-          position[order[i]] = static_cast<int>(i);
-        }
-      }
-      if (consistent(rf, position)) {
-        LitmusOutcome outcome;
-        for (int load : loads_) {
-          outcome.push_back(rf[load]);
-        }
+      // Every coherence order, one permutation per variable
+      std::vector<std::vector<int>> orders = stores;
+      bool more_orders = true;
+      while (more_orders) {
+        std::vector<int> position(events_.size(), -1);
         for (const auto& order : orders) {
-          outcome.push_back(order.empty() ? -1 : order.back());
+          for (size_t i = 0; i < order.size(); ++i) {
+            position[order[i]] = static_cast<int>(i);
+          }
         }
-        allowed_.insert(outcome);
+        if (consistent(rf, position, stores)) {
+          LitmusOutcome outcome;
+          for (int load : loads_) {
+            outcome.push_back(rf[load]);
+          }
+          for (int sc : conditionals_) {
+            outcome.push_back(success_[sc] ? 1 : 0);
+          }
+          for (const auto& order : orders) {
+            outcome.push_back(order.empty() ? -1 : order.back());
+          }
+          allowed_.insert(outcome);
+        }
+        more_orders = false;
+        for (auto& order : orders) {
+          if (std::next_permutation(order.begin(), order.end())) {
+            more_orders = true;
+            break;
+          }
+        }
       }
-      more_orders = false;
-      for (auto& order : orders) {
-        if (std::next_permutation(order.begin(), order.end())) {
-          more_orders = true;
+
+      size_t digit = 0;
+      while (digit < loads_.size()) {
+        if (++choice[digit] < candidates[digit].size()) {
           break;
         }
+        choice[digit++] = 0;
       }
-    }
-
-    size_t digit = 0;
-    while (digit < loads_.size()) {
-      size_t limit = stores_[events_[loads_[digit]].op.var].size() + 1;
-      if (++choice[digit] < limit) {
+      if (digit == loads_.size()) {
         break;
       }
-      choice[digit++] = 0;
-    }
-    if (digit == loads_.size()) {
-      break;
     }
   }
+}
+
+// A memory event of the execution: not a fence, and not an SC that failed
+bool LitmusModel::live(int event) const {
+  const LitmusOp& op = events_[event].op;
+  return op.kind != LitmusOp::kFence && (op.kind != LitmusOp::kSc || success_[event]);
+}
+
+// The latest LR before an SC in its thread, to the same variable, with no SC between them
+int LitmusModel::pairedLr(int sc) const {
+  for (int i = sc - 1; i >= 0 && events_[i].thread == events_[sc].thread; --i) {
+    if (events_[i].op.kind == LitmusOp::kSc) {
+      return -1;
+    }
+    if (events_[i].op.kind == LitmusOp::kLr) {
+      return events_[i].op.var == events_[sc].op.var ? i : -1;
+    }
+  }
+  return -1;
 }
 
 bool LitmusModel::acyclic(const std::vector<std::vector<bool>>& graph) {
@@ -164,51 +271,64 @@ bool LitmusModel::acyclic(const std::vector<std::vector<bool>>& graph) {
   return removed == n;
 }
 
-// Preserved program order of RVWMO for a before b in one thread
+// Preserved program order of RVWMO for a before b in one thread, both memory events
 bool LitmusModel::preserved(int a, int b, const std::vector<int>& rf) const {
-  const Event& first = events_[a];
-  const Event& second = events_[b];
-  if (first.op.kind == LitmusOp::kFence || second.op.kind == LitmusOp::kFence) {
-    return false;
-  }
-  bool same = first.op.var == second.op.var;
+  const LitmusOp& first = events_[a].op;
+  const LitmusOp& second = events_[b].op;
+  bool same = first.var == second.var;
 
-  // Rule 1: a store after any access to the same address
-  if (same && second.op.kind == LitmusOp::kStore) {
+  // Rule 1: a write after any access to the same address
+  if (same && second.writes()) {
     return true;
   }
 
-  // Rule 2: two loads of one address, no store to it between them, reading different stores
-  if (same && first.op.kind == LitmusOp::kLoad && second.op.kind == LitmusOp::kLoad && rf[a] != rf[b]) {
+  // Rule 2: two reads of one address, no write to it between them, reading different stores
+  if (same && first.reads() && second.reads() && rf[a] != rf[b]) {
     bool store_between = false;
     for (int i = a + 1; i < b; ++i) {
-      store_between = store_between || (events_[i].op.kind == LitmusOp::kStore && events_[i].op.var == first.op.var);
+      store_between = store_between || (live(i) && events_[i].op.writes() && events_[i].op.var == first.var);
     }
     if (!store_between) {
       return true;
     }
   }
 
+  // Rule 3: an AMO or SC and a later read that returns its value
+  if ((first.kind == LitmusOp::kAmo || first.kind == LitmusOp::kSc) && second.reads() && rf[b] == a) {
+    return true;
+  }
+
   // Rule 4: a FENCE between them whose sets name both
-  auto in = [](uint8_t set, const LitmusOp& op) { return (set & (op.kind == LitmusOp::kStore ? 1 : 2)) != 0; };
+  auto in = [](uint8_t set, const LitmusOp& op) {
+    return ((set & 1) != 0 && op.writes()) || ((set & 2) != 0 && op.reads());
+  };
   for (int i = a + 1; i < b; ++i) {
     const LitmusOp& fence = events_[i].op;
-    if (fence.kind == LitmusOp::kFence && in(fence.pred, first.op) && in(fence.succ, second.op)) {
+    if (fence.kind == LitmusOp::kFence && in(fence.pred, first) && in(fence.succ, second)) {
       return true;
     }
   }
-  return false;
+
+  // Rules 5 to 7: acquire, release, and release before acquire
+  if (first.aq || second.rl || (first.rl && second.aq)) {
+    return true;
+  }
+
+  // Rule 8: a paired LR and SC
+  return second.kind == LitmusOp::kSc && pairedLr(b) == a;
 }
 
-bool LitmusModel::consistent(const std::vector<int>& rf, const std::vector<int>& co_position) const {
+bool LitmusModel::consistent(const std::vector<int>& rf, const std::vector<int>& co_position,
+                             const std::vector<std::vector<int>>& stores) const {
   size_t n = events_.size();
   std::vector<std::vector<bool>> coherence(n, std::vector<bool>(n, false));
   std::vector<std::vector<bool>> model(n, std::vector<bool>(n, false));
+  auto after = [&co_position](int store, int source) { return source < 0 || co_position[store] > co_position[source]; };
 
   // Coherence order and from-reads
-  for (const auto& stores : stores_) {
-    for (int a : stores) {
-      for (int b : stores) {
+  for (const auto& list : stores) {
+    for (int a : list) {
+      for (int b : list) {
         if (co_position[a] < co_position[b]) {
           coherence[a][b] = model[a][b] = true;
         }
@@ -217,8 +337,8 @@ bool LitmusModel::consistent(const std::vector<int>& rf, const std::vector<int>&
   }
   for (int load : loads_) {
     int source = rf[load];
-    for (int store : stores_[events_[load].op.var]) {
-      if (source < 0 || co_position[store] > co_position[source]) {
+    for (int store : stores[events_[load].op.var]) {
+      if (store != load && after(store, source)) {
         coherence[load][store] = model[load][store] = true;
       }
     }
@@ -228,14 +348,36 @@ bool LitmusModel::consistent(const std::vector<int>& rf, const std::vector<int>&
     }
   }
 
+  // Atomicity: no store between the one an AMO read and the AMO, and no store of another thread
+  // between the one an LR read and its paired SC
+  for (int load : loads_) {
+    const Event& event = events_[load];
+    int writer = event.op.kind == LitmusOp::kAmo ? load : -1;
+    if (event.op.kind == LitmusOp::kLr) {
+      for (int sc : conditionals_) {
+        if (success_[sc] && pairedLr(sc) == load) {
+          writer = sc;
+        }
+      }
+    }
+    if (writer < 0) {
+      continue;
+    }
+    for (int store : stores[event.op.var]) {
+      bool other = event.op.kind == LitmusOp::kAmo || events_[store].thread != event.thread;
+      if (store != writer && other && after(store, rf[load]) && co_position[store] < co_position[writer]) {
+        return false;
+      }
+    }
+  }
+
   // Program order on one address, and preserved program order
   for (size_t a = 0; a < n; ++a) {
     for (size_t b = a + 1; b < n; ++b) {
-      if (events_[a].thread != events_[b].thread) {
+      if (events_[a].thread != events_[b].thread || !live(static_cast<int>(a)) || !live(static_cast<int>(b))) {
         continue;
       }
-      bool memory = events_[a].op.kind != LitmusOp::kFence && events_[b].op.kind != LitmusOp::kFence;
-      if (memory && events_[a].op.var == events_[b].op.var) {
+      if (events_[a].op.var == events_[b].op.var) {
         coherence[a][b] = true;
       }
       if (preserved(static_cast<int>(a), static_cast<int>(b), rf)) {
@@ -258,8 +400,14 @@ std::string LitmusModel::format(const LitmusOutcome& outcome) const {
     const Event& load = events_[loads_[i]];
     out << (i > 0 ? " " : "") << "T" << load.thread << "." << load.index << "=" << name(outcome[i]);
   }
-  for (size_t var = 0; var < stores_.size() && loads_.size() + var < outcome.size(); ++var) {
-    out << " final" << var << "=" << name(outcome[loads_.size() + var]);
+  size_t at = loads_.size();
+  for (size_t i = 0; i < conditionals_.size() && at + i < outcome.size(); ++i) {
+    const Event& sc = events_[conditionals_[i]];
+    out << " T" << sc.thread << "." << sc.index << (outcome[at + i] != 0 ? "=ok" : "=fail");
+  }
+  at += conditionals_.size();
+  for (size_t var = 0; var < stores_.size() && at + var < outcome.size(); ++var) {
+    out << " final" << var << "=" << name(outcome[at + var]);
   }
   return out.str();
 }

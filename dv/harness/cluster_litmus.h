@@ -9,12 +9,19 @@
 
 namespace rdl {
 
+// An AMO is a swap, so that it reads one store and writes a store of its own. An SC pairs with the
+// latest LR of its thread and may succeed or fail.
 struct LitmusOp {
-  enum Kind : uint8_t { kLoad, kStore, kFence };
+  enum Kind : uint8_t { kLoad, kStore, kFence, kAmo, kLr, kSc };
   Kind kind = kLoad;
   int var = 0;
   uint8_t pred = 0;  // fence sets: bit 0 W, bit 1 R
   uint8_t succ = 0;
+  bool aq = false;
+  bool rl = false;
+
+  bool reads() const { return kind == kLoad || kind == kAmo || kind == kLr; }
+  bool writes() const { return kind == kStore || kind == kAmo || kind == kSc; }
 };
 
 struct LitmusShape {
@@ -23,12 +30,13 @@ struct LitmusShape {
   std::vector<std::vector<LitmusOp>> threads;
 };
 
-// For each load in event order the store event it read (-1 for the initial value), then for each
-// variable the last store in coherence order (-1 when it has none)
+// For each load, LR and AMO in event order the store event it read (-1 for the initial value), then
+// for each SC 1 on success and 0 on failure, then for each variable the last store in coherence order
+// (-1 when it has none)
 using LitmusOutcome = std::vector<int>;
 
-// Enumerates every read-from and coherence choice and keeps the executions that satisfy the
-// coherence and main model axioms of RVWMO (the atomicity axiom has no AMO to act on)
+// Enumerates every SC result, read-from and coherence choice and keeps the executions that satisfy
+// the coherence, atomicity and main model axioms of RVWMO
 class LitmusModel {
  public:
   struct Event {
@@ -43,17 +51,23 @@ class LitmusModel {
   const std::set<LitmusOutcome>& outcomes() const { return allowed_; }
   const std::vector<Event>& events() const { return events_; }
   const std::vector<int>& loads() const { return loads_; }
+  const std::vector<int>& conditionals() const { return conditionals_; }
   std::string format(const LitmusOutcome& outcome) const;
 
  private:
-  bool consistent(const std::vector<int>& rf, const std::vector<int>& co_position) const;
+  bool consistent(const std::vector<int>& rf, const std::vector<int>& co_position,
+                  const std::vector<std::vector<int>>& stores) const;
   bool preserved(int a, int b, const std::vector<int>& rf) const;
+  bool live(int event) const;
+  int pairedLr(int sc) const;
   static bool acyclic(const std::vector<std::vector<bool>>& graph);
 
   LitmusShape shape_;
   std::vector<Event> events_;
   std::vector<int> loads_;
-  std::vector<std::vector<int>> stores_;  // per variable
+  std::vector<int> conditionals_;
+  std::vector<bool> success_;  // per event, for the SC choice being enumerated
+  std::vector<std::vector<int>> stores_;  // per variable, every SC included
   std::set<LitmusOutcome> allowed_;
 };
 
@@ -61,7 +75,9 @@ class LitmusModel {
 std::vector<LitmusShape> litmusShapes();
 // The same shapes with the fences that forbid their relaxed outcomes
 std::vector<LitmusShape> litmusFenceShapes();
-// A random shape of two to four threads over two variables
-LitmusShape randomShape(std::mt19937_64& rng, int index);
+// Message passing and store buffering with release and acquire atomics
+std::vector<LitmusShape> litmusAtomicShapes();
+// A random shape of two to four threads over two variables, with fences and atomics when asked
+LitmusShape randomShape(std::mt19937_64& rng, int index, bool fences = false, bool atomics = false);
 
 }  // namespace rdl

@@ -242,13 +242,19 @@ bool runShape(ClusterBench& bench, const LitmusShape& shape, const LitmusModel& 
       const auto& event = events[e];
       int core = cores[event.thread];
       uint64_t at = address[event.op.var];
-      ProgramOp op = event.op.kind == LitmusOp::kStore ? bench.store(core, at) : bench.load(core, at);
+      ProgramOp op = event.op.writes() ? bench.store(core, at) : bench.load(core, at);
       if (event.op.kind == LitmusOp::kFence) {
         op.atomic = kFence;
         op.fence_pred = event.op.pred;
         op.fence_succ = event.op.succ;
         op.base = 0;
         op.offset = 0;
+      } else if (event.op.kind != LitmusOp::kLoad && event.op.kind != LitmusOp::kStore) {
+        op.is_store = false;
+        op.atomic = event.op.kind == LitmusOp::kAmo ? kAmo : event.op.kind == LitmusOp::kLr ? kLr : kSc;
+        op.amo = AMO_SWAP;
+        op.aq = event.op.aq;
+        op.rl = event.op.rl;
       }
       ids[e] = static_cast<uint16_t>(op.value);
       where[e] = {core, op.seq};
@@ -306,6 +312,9 @@ bool runShape(ClusterBench& bench, const LitmusShape& shape, const LitmusModel& 
     for (int load : model.loads()) {
       outcome.push_back(source(events[load].op.var, values[where[load]], problem));
     }
+    for (int sc : model.conditionals()) {
+      outcome.push_back(values[where[sc]] == 0 ? 1 : 0);
+    }
     for (int var = 0; var < shape.vars; ++var) {
       uint64_t value = values[{reader, final_seq[var]}];
       outcome.push_back(source(var, value, problem));
@@ -356,17 +365,25 @@ L2Config litmusL2() {
 
 bool litmusTest(ClusterBench& bench, const char* name, int iterations) {
   LitmusShape shape;
-  for (const LitmusShape& candidate : litmusShapes()) {
+  std::vector<LitmusShape> candidates = litmusShapes();
+  for (const auto& list : {litmusFenceShapes(), litmusAtomicShapes()}) {
+    candidates.insert(candidates.end(), list.begin(), list.end());
+  }
+  for (const LitmusShape& candidate : candidates) {
     if (candidate.name == name) {
       shape = candidate;
     }
+  }
+  if (shape.threads.empty()) {
+    bench.fail(std::string("no litmus shape named ") + name);
+    return false;
   }
   LitmusModel model(shape);
   bench.setCoreConfig(litmusCore());
   bench.l2().setConfig(litmusL2());
   bench.reset(5);
-  std::printf("[%s] %s on %d cores, %d iterations, %zu outcomes allowed without fences\n", bench.name().c_str(),
-              name, bench.cores(), iterations, model.outcomes().size());
+  std::printf("[%s] %s on %d cores, %d iterations, %zu outcomes allowed\n", bench.name().c_str(), name,
+              bench.cores(), iterations, model.outcomes().size());
   std::map<uint64_t, uint16_t> current;
   std::map<LitmusOutcome, int> seen;
   bool ok = runShape(bench, shape, model, iterations, current, seen);
@@ -391,6 +408,14 @@ bool testCorr(ClusterBench& bench, const TestOptions&) { return litmusTest(bench
 bool testCowr(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "CoWR", 200); }
 bool testCoww(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "CoWW", 200); }
 bool test22w(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "2+2W", 200); }
+
+bool testMpFences(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "MP+fences", 200); }
+bool testSbFences(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "SB+fences", 200); }
+bool testMpSwapRelease(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "MP+swap.rl+lr.aq", 150); }
+bool testMpScRelease(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "MP+sc.rl+swap.aq", 150); }
+bool testMpScAqrl(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "MP+sc.aqrl+lr.aq", 150); }
+bool testSbScAqrl(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "SB+sc.aqrl", 150); }
+bool testSbSwapAqrl(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "SB+swap.aqrl", 150); }
 
 bool testLitmusFences(ClusterBench& bench, const TestOptions&) {
   bench.setCoreConfig(litmusCore());
@@ -419,15 +444,16 @@ bool testLitmusFences(ClusterBench& bench, const TestOptions&) {
   return bench.sweepAndCheck(sets);
 }
 
-bool testLitmusMix(ClusterBench& bench, const TestOptions&) {
+bool litmusMix(ClusterBench& bench, bool fences, bool atomics) {
   bench.setCoreConfig(litmusCore());
   bench.l2().setConfig(litmusL2());
   bench.reset(5);
   std::map<uint64_t, uint16_t> current;
   int shapes = 20;
-  std::printf("[%s] %d random shapes on %d cores, 30 iterations each\n", bench.name().c_str(), shapes, bench.cores());
+  std::printf("[%s] %d random shapes%s on %d cores, 30 iterations each\n", bench.name().c_str(), shapes,
+              atomics ? " with fences and atomics" : fences ? " with fences" : "", bench.cores());
   for (int index = 0; index < shapes && !bench.failed(); ++index) {
-    LitmusShape shape = randomShape(bench.rng(), index);
+    LitmusShape shape = randomShape(bench.rng(), index, fences, atomics);
     LitmusModel model(shape);
     std::map<LitmusOutcome, int> seen;
     runShape(bench, shape, model, 30, current, seen);
@@ -443,6 +469,10 @@ bool testLitmusMix(ClusterBench& bench, const TestOptions&) {
   }
   return bench.sweepAndCheck(sets);
 }
+
+bool testLitmusMix(ClusterBench& bench, const TestOptions&) { return litmusMix(bench, false, false); }
+bool testLitmusFenceMix(ClusterBench& bench, const TestOptions&) { return litmusMix(bench, true, false); }
+bool testLitmusAtomicMix(ClusterBench& bench, const TestOptions&) { return litmusMix(bench, true, true); }
 
 // Directed snoop tests
 
@@ -1022,6 +1052,35 @@ bool testClusterSelfCheck(ClusterBench& bench, const TestOptions&) {
            fenced.name + " allows fewer outcomes than " + plain.name);
   }
 
+  // Atomics: release and acquire, atomicity of AMOs and of LR/SC pairs
+  auto atomic = [](LitmusOp::Kind kind, int var, bool aq, bool rl) {
+    LitmusOp op{kind, var, 0, 0};
+    op.aq = aq;
+    op.rl = rl;
+    return op;
+  };
+  LitmusShape mp_release{"MP+swap.rl+lr.aq", 2,
+                         {{{LitmusOp::kStore, 0}, atomic(LitmusOp::kAmo, 1, false, true)},
+                          {atomic(LitmusOp::kLr, 1, true, false), {LitmusOp::kLoad, 0}}}};
+  LitmusModel release(mp_release);
+  expect(!release.allowed({-1, 1, -1, 0, 1}) && release.allowed({-1, 1, 0, 0, 1}),
+         "MP with amoswap.rl and lr.aq forbids the flag without the data");
+  LitmusShape sb_sc{"SB+sc.aqrl", 2,
+                    {{atomic(LitmusOp::kLr, 0, false, false), atomic(LitmusOp::kSc, 0, true, true), {LitmusOp::kLoad, 1}},
+                     {atomic(LitmusOp::kLr, 1, false, false), atomic(LitmusOp::kSc, 1, true, true), {LitmusOp::kLoad, 0}}}};
+  LitmusModel sb_aqrl(sb_sc);
+  expect(!sb_aqrl.allowed({-1, -1, -1, -1, 1, 1, 1, 4}) && sb_aqrl.allowed({-1, -1, -1, -1, 1, 0, 1, -1}),
+         "SB with sc.aqrl forbids both initial values when both SCs succeed");
+  LitmusShape two_amos{"2AMO", 1, {{atomic(LitmusOp::kAmo, 0, false, false)}, {atomic(LitmusOp::kAmo, 0, false, false)}}};
+  LitmusModel amos(two_amos);
+  expect(!amos.allowed({-1, -1, 0}) && !amos.allowed({-1, -1, 1}) && amos.allowed({-1, 0, 1}),
+         "two AMOs to one address never read the same store");
+  LitmusShape lr_sc{"LRSC+W", 1, {{atomic(LitmusOp::kLr, 0, false, false), atomic(LitmusOp::kSc, 0, false, false)},
+                                  {{LitmusOp::kStore, 0}}}};
+  LitmusModel pair(lr_sc);
+  expect(!pair.allowed({-1, 1, 1}) && pair.allowed({-1, 1, 2}) && pair.allowed({-1, 0, 2}),
+         "a successful SC has no store of another thread between it and the store its LR read");
+
   // The checker catches planted faults
   ClusterChecker order(2);
   ProgramOp st;
@@ -1055,6 +1114,47 @@ bool testClusterSelfCheck(ClusterBench& bench, const TestOptions&) {
   store(torn, 0, 2, 11);
   torn.retired(0, ld, 0x0002000200010001ull, 12, 13);
   expect(!torn.ok(), "a torn doubleword load is caught");
+
+  ProgramOp amo = ld;
+  amo.atomic = kAmo;
+  amo.amo = AMO_SWAP;
+  ClusterChecker twin(2);
+  amo.value = ClusterChecker::storeValue(1);
+  twin.committed(0, amo, 10);
+  twin.retired(0, amo, 0, 12, 13);
+  amo.value = ClusterChecker::storeValue(2);
+  twin.committed(1, amo, 14);
+  twin.retired(1, amo, 0, 16, 17);
+  expect(!twin.ok(), "two AMOs that read the same store are caught");
+
+  ProgramOp lr = ld;
+  lr.atomic = kLr;
+  ProgramOp sc = ld;
+  sc.atomic = kSc;
+  ClusterChecker lonely(1);
+  sc.value = ClusterChecker::storeValue(3);
+  lonely.committed(0, sc, 5);
+  lonely.retired(0, sc, 0, 7, 8);
+  expect(!lonely.ok(), "an SC that succeeds without an LR is caught");
+
+  ClusterChecker kept(1);
+  kept.committed(0, lr, 5);
+  kept.retired(0, lr, 0, 8, 9);
+  sc.value = ClusterChecker::storeValue(4);
+  kept.committed(0, sc, 10);
+  kept.retired(0, sc, 1, 12, 13);
+  expect(!kept.ok(), "an SC that fails with its reservation intact is caught");
+
+  ClusterChecker between(2);
+  between.committed(0, lr, 5);
+  between.retired(0, lr, 0, 8, 9);
+  store(between, 1, 5, 9);
+  sc.value = ClusterChecker::storeValue(6);
+  between.committed(0, sc, 10);
+  between.retired(0, sc, 0, 12, 13);
+  between.retired(1, ld, ClusterChecker::storeValue(6), 14, 15);
+  between.checkOrder();
+  expect(!between.ok(), "a store of another core between an LR and its successful SC is caught");
 
   ClusterChecker lost(2);
   store(lost, 0, 1, 10);
@@ -1262,8 +1362,23 @@ const std::vector<ClusterTestEntry>& clusterTestList() {
       {"cluster_shared_then_store", 2, testSharedThenStore},
       {"cluster_snoop_latency", 1, testSnoopLatency},
       {"cluster_livelock", 4, testLivelock},
+      {"cluster_litmus_mp_fences", 4, testMpFences},
+      {"cluster_litmus_sb_fences", 4, testSbFences},
+      {"cluster_litmus_mp_swap_rl", 4, testMpSwapRelease},
+      {"cluster_litmus_mp_sc_rl", 4, testMpScRelease},
+      {"cluster_litmus_mp_sc_aqrl", 4, testMpScAqrl},
+      {"cluster_litmus_sb_sc_aqrl", 4, testSbScAqrl},
+      {"cluster_litmus_sb_swap_aqrl", 4, testSbSwapAqrl},
+      {"cluster_litmus_fence_mix", 4, testLitmusFenceMix},
+      {"cluster_litmus_atomic_mix", 4, testLitmusAtomicMix},
   };
-  return list;
+  static const std::vector<ClusterTestEntry> all = [] {
+    std::vector<ClusterTestEntry> joined = list;
+    const auto& atomics = clusterAtomicTestList();
+    joined.insert(joined.end(), atomics.begin(), atomics.end());
+    return joined;
+  }();
+  return all;
 }
 
 }  // namespace rdl

@@ -407,6 +407,9 @@ void CoreModel::commit(Inst& inst, uint64_t now, RetireOp& op) {
   stats_.amos += inst.op.atomic == kAmo ? 1 : 0;
   stats_.lrs += inst.op.atomic == kLr ? 1 : 0;
   stats_.fences += inst.op.atomic == kFence || inst.op.atomic == kSfence ? 1 : 0;
+  if (commit_observer_) {
+    commit_observer_(inst.op, now);
+  }
 }
 
 void CoreModel::atomicWriteback(Inst& inst, const Writeback& wb, uint64_t now) {
@@ -445,7 +448,17 @@ void CoreModel::atomicWriteback(Inst& inst, const Writeback& wb, uint64_t now) {
   }
   stats_.commit_wait_max = std::max(stats_.commit_wait_max, now - inst.commit_cycle);
 
-  // Value written back
+  // Value written back; in the cluster only the SC result code is checked here
+  if (!config_.check_retire_value) {
+    if (inst.op.atomic == kSc && wb.data > 1) {
+      error(now, describe(inst) + ": SC writeback data " + hex(wb.data) + ", expected 0 or 1");
+    } else if (inst.op.atomic == kSc) {
+      ++(wb.data == 0 ? stats_.sc_success : stats_.sc_fail);
+    } else if ((inst.op.atomic == kFence || inst.op.atomic == kSfence) && wb.data != 0) {
+      error(now, describe(inst) + ": writeback data " + hex(wb.data) + ", expected 0");
+    }
+    return;
+  }
   switch (inst.op.atomic) {
     case kLr:
     case kAmo:
@@ -497,6 +510,9 @@ void CoreModel::retire(const CoreSample& sample, uint64_t now, CoreDrive& drive,
     if (inst.committed) {
       if (!inst.wb_done || inst.wb_cycle >= now) {
         break;
+      }
+      if (retire_observer_) {
+        retire_observer_(inst.op, inst.wb.data, inst.wb_cycle, now);
       }
       window_.pop_front();
       ++retired;

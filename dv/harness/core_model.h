@@ -62,12 +62,15 @@ struct CoreConfig {
   // Predicted modes: a load may write back a stale value if it is replayed before it retires
   bool speculative_loads = false;
   bool allow_faults = false;
-  // Off in the cluster, where other cores' stores decide load values
+  // Off in the cluster, where other cores' stores decide load values, atomic results and SC outcomes
   bool check_retire_value = true;
 };
 
 // Sees every op of the program as it retires, with the load value and its writeback cycle
 using RetireObserver = std::function<void(const ProgramOp& op, uint64_t value, uint64_t wb_cycle, uint64_t now)>;
+
+// Sees every LR, SC, AMO, FENCE and SFENCE.VMA in the cycle the core commits it
+using CommitObserver = std::function<void(const ProgramOp& op, uint64_t now)>;
 
 // Wrong-path op source
 using JunkSource = std::function<ProgramOp()>;
@@ -82,6 +85,7 @@ class CoreModel {
   void setProgram(const std::vector<ProgramOp>* program);
   void setJunkSource(JunkSource source) { junk_source_ = std::move(source); }
   void setRetireObserver(RetireObserver observer) { retire_observer_ = std::move(observer); }
+  void setCommitObserver(CommitObserver observer) { commit_observer_ = std::move(observer); }
   void setFaultSource(FaultSource source) { fault_source_ = std::move(source); }
   // The context may change only while no op is in flight
   void setContext(const XlateCtx& ctx) { xlate_ = ctx; }
@@ -192,6 +196,7 @@ class CoreModel {
   const std::vector<ProgramOp>* program_ = nullptr;
   JunkSource junk_source_;
   RetireObserver retire_observer_;
+  CommitObserver commit_observer_;
   FaultSource fault_source_;
   XlateCtx xlate_;
   size_t next_prog_ = 0;
