@@ -21,7 +21,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Store buffering with fences on two cores: each load performs early as the oldest load, its mark is exempt, and both loads return 0.
      - ordering violation
      - A load younger than a FENCE with W before and R after is not eligible until the fence has written back.
-     - ``sb.fences`` unit test (the fence writes back only after older stores are in the cache); the load hold in the LQ is not yet built, so the cluster test ``top.cluster_litmus_fences`` (SB and MP with fences on two cores) fails and is listed as a known failure
+     - ``sb.fences`` unit test (the fence writes back only after older stores are in the cache); ``top.cluster_litmus_sb_fences`` (SB with ``fence rw,rw`` on each core, 200 iterations on random timing) and ``top.cluster_litmus_fences``. Both fail until the load hold in the LQ is built and are listed as known failures
    * - 3
      - An AMO or SC followed by a load to the same word: the load forwards the atomic's operand or reads the old value and retires a value never stored.
      - data corruption
@@ -46,7 +46,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Message passing with fence r,r: the younger load is ready before the invalidation that marks it and retires a stale value.
      - ordering violation
      - A mark withdraws readiness within two cycles, and the status is final for the store check only.
-     - pipeline model in ``make model``; ``top.cluster_litmus_fences`` exists and fails until the fence load hold is built, and the same marks are exercised without fences by ``top.cluster_litmus_mp`` and ``top.cluster_litmus_iriw``
+     - pipeline model in ``make model``; ``top.cluster_litmus_mp_fences`` (MP with ``fence w,w`` and ``fence r,r``, 200 iterations) and ``top.cluster_litmus_fences`` fail until the LSU executes FENCE, and the same marks are exercised without fences by ``top.cluster_litmus_mp`` and ``top.cluster_litmus_iriw``
    * - 8
      - A clean S line under upgrade is evicted silently by another fill in its set, and the data-less GrantM then names a line the cache no longer holds.
      - data corruption or hang
@@ -91,12 +91,12 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - A core spinning on LR keeps renewing the hold on a snoop to the reserved line, so the store that would release the lock never becomes visible.
      - hang
      - An LR does not extend the hold of a snoop that is already waiting, and the snoop is answered when the hold ends.
-     - ``dc.snoop_resv`` unit test (an LR every 20 cycles does not hold one snoop past 64 cycles); pipeline model in ``make model``; LR/SC at the store buffer not yet built
+     - ``dc.snoop_resv`` unit test (an LR every 20 cycles does not hold one snoop past 64 cycles); pipeline model in ``make model``; ``top.cluster_lr_spin_release`` (a release store must reach a core spinning on LR within 330 cycles), which fails until the LQ side of atomics is built
    * - 17
      - A load after SC.aqrl gets the oldest-at-perform exemption while the store before the SC is still in the store buffer, and retires a value that acquire order forbids.
      - ordering violation
      - The oldest-at-perform bit is set only when no older load is unretired and every older LR, SC and AMO has performed and written back.
-     - not yet built (atomics and retire checker)
+     - ``top.cluster_litmus_mp_sc_aqrl`` and ``top.cluster_litmus_sb_sc_aqrl`` (a load after ``sc.aqrl`` never reads a value older than the SC allows), which fail until the LQ side of atomics is built
    * - 18
      - A core evicts an S line silently and later sends GetM. The L2 takes it for an upgrade, answers without data, and the MSHR waits for data that never comes.
      - hang or data corruption
@@ -116,12 +116,12 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - The check pointer waits for an AMO to perform, but only checked stores move to the store buffer, so the AMO never performs.
      - hang
      - SC and AMO leave for the store buffer at commit unchecked, the check waits behind each until the buffer presents it performed, and LR is passed at once.
-     - ``sq.atomics`` (the top-level atomic tests stay known failures until the LQ side of atomics is built)
+     - ``sq.atomics``; ``top.cluster_lock_lrsc``, ``top.cluster_lock_amo_release`` and ``top.cluster_amoadd_counter`` (AMOs and SCs with younger stores and loads in flight on four cores). The top-level atomic tests stay known failures until the LQ side of atomics is built
    * - 22
      - Two cores spin on LR/SC to one line. Each fill's pin holds the other core's snoop, the LR then performs, and a rule that a held snoop is not held again turns off the LR hold, so the snoop takes the line before the SC and both cores fail forever.
      - livelock
      - A waiting snoop counts pin holds and LR holds apart, at most 16 and 64 cycles, so an LR served by the fill still gets its hold.
-     - ``dc.snoop_pin_lr`` and ``dc.snoop_resv`` unit tests; the two- and four-core LR/SC lock tests are not yet written, because atomics cannot yet be dispatched at the top level
+     - ``dc.snoop_pin_lr`` and ``dc.snoop_resv`` unit tests; ``top.cluster_lock_lrsc_2`` and ``top.cluster_lock_lrsc`` (two- and four-core LR/SC locks, each core within a bound worked out from the hold limits) and ``top.cluster_lock_busy``, which fail until the LQ side of atomics is built
    * - 23
      - A snoop arrives while a store buffer drain of its line is between TAG and its write. The snoop reads the line and invalidates it, and the drain then writes a line this core no longer owns.
      - lost store

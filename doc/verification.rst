@@ -667,6 +667,8 @@ Tests
      - the same on two cores with ten passes each
    * - ``cluster_lock_amo_release``
      - four cores, six passes each, every release an ``amoswap.w.rl``
+   * - ``cluster_lock_busy``
+     - four cores, eight passes each, on the busy L2 of the litmus tests with random core stalls and branch-style flushes. The bound does not apply, and the results must be exact.
    * - ``cluster_amoadd_counter``
      - four cores, 24 ``amoadd.w`` and 24 ``amoadd.d`` each, exact final counts and every old value taken once. It also runs from a random initial state.
    * - ``cluster_lr_spin_release``
@@ -701,6 +703,8 @@ The figures below come from ``make test-top`` on this tree, with the snoop side 
      - fails: a core sends GetM from S for a line while the GrantAck of its fill still waits under snoop response backpressure, which gives two outstanding requests for one line in one cache
    * - ``cluster_litmus_fences``
      - fails: the oldest FENCE is never written back, because the LSU does not yet execute FENCE
+
+The tests of ``dv/tests/top_tests_atomv.txt`` were run with ``make test-top`` on this tree, and all 18 fail for the reasons listed in ``dv/tests/known_failures_cluster.txt``. The LSU does not yet execute LR, SC, AMOs or FENCE, so the first atomic writes back before its commit, or the first FENCE never writes back, or a load writes back before an older FENCE with W before and R after. No bound or outcome of these tests has therefore been measured.
 
 No litmus outcome outside the allowed set has been seen. The store-buffering outcome of SB (both loads read the initial value) occurs in about 40 % of the iterations. The flag-without-data outcome of MP and the outcome of IRIW in which the two readers disagree are allowed without fences but were not seen in 200 iterations, because loads are kept in order by the invalidation marks.
 

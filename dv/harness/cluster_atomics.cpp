@@ -140,22 +140,45 @@ struct LockThread {
   uint64_t finish = 0;
 };
 
-bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_release_only) {
+// The bound holds on the quiet L2 and core only; the busy run adds backpressure, random stalls and
+// branch-style flushes, and is held to the exact results and the watchdog
+bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_release_only, bool busy = false) {
   const uint64_t lock = kLockBase;
   const uint64_t counter = kLockBase + 0x40;
   const uint64_t data = kLockBase + 0x80;
   const uint64_t total = static_cast<uint64_t>(cores) * static_cast<uint64_t>(increments);
   const uint64_t bound = total * kLockRound;
-  bench.l2().setConfig(quietL2());
-  bench.setCoreConfig(quietCore());
+  if (busy) {
+    L2Config l2;
+    l2.req_ready_prob = 0.7;
+    l2.resp_stall_prob = 0.2;
+    l2.sresp_ready_prob = 0.7;
+    l2.snoop_stall_prob = 0.2;
+    l2.min_delay = 2;
+    l2.max_delay = 20;
+    CoreConfig core;
+    core.flush_prob = 0.01;
+    bench.l2().setConfig(l2);
+    bench.setCoreConfig(core);
+  } else {
+    bench.l2().setConfig(quietL2());
+    bench.setCoreConfig(quietCore());
+  }
   bench.reset(5);
-  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  if (!busy) {
+    bench.checker().setHoldLimit(kSnoopHoldLimit);
+  }
   bench.checker().exclude(lock / kLineBytes);
   bench.checker().exclude(counter / kLineBytes);
-  std::printf("[%s] %d cores, %d lock-protected increments each, every core done within %lu cycles "
-              "(%lu increments of %lu cycles)\n",
-              bench.name().c_str(), cores, increments, static_cast<unsigned long>(bound),
-              static_cast<unsigned long>(total), static_cast<unsigned long>(kLockRound));
+  if (busy) {
+    std::printf("[%s] %d cores, %d lock-protected increments each, with backpressure and flushes\n",
+                bench.name().c_str(), cores, increments);
+  } else {
+    std::printf("[%s] %d cores, %d lock-protected increments each, every core done within %lu cycles "
+                "(%lu increments of %lu cycles)\n",
+                bench.name().c_str(), cores, increments, static_cast<unsigned long>(bound),
+                static_cast<unsigned long>(total), static_cast<unsigned long>(kLockRound));
+  }
   std::fflush(stdout);
 
   // Append the next ops of one core once the result they depend on has retired
@@ -186,7 +209,7 @@ bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_releas
     thread.waiting = read.seq;
     thread.step = LockThread::Step::kCritical;
   };
-  auto release = [&](int core, uint64_t count, uint16_t read, uint64_t now) {
+  auto release = [&](int core, uint64_t count, uint16_t read) {
     LockThread& thread = threads[core];
     ProgramOp write = bench.store(core, data);
     ProgramOp bump = bench.store(core, counter);
@@ -212,7 +235,6 @@ bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_releas
     } else {
       thread.step = LockThread::Step::kFinished;
       thread.waiting = -1;
-      thread.finish = now;
     }
   };
 
@@ -263,15 +285,20 @@ bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_releas
           critical(item.core);
         }
       } else if (thread.step == LockThread::Step::kCritical) {
-        release(item.core, thread.counter_value, static_cast<uint16_t>(item.value), item.now);
+        release(item.core, thread.counter_value, static_cast<uint16_t>(item.value));
       }
     }
 
-    // Progress bound of each core
+    // Progress bound of each core, up to the retire of its last release
     finished = true;
     for (int core = 0; core < cores; ++core) {
-      finished = finished && threads[core].step == LockThread::Step::kFinished && bench.core(core).done();
-      if (threads[core].step != LockThread::Step::kFinished && bench.now() - start > bound) {
+      LockThread& thread = threads[core];
+      bool done = thread.step == LockThread::Step::kFinished && bench.core(core).done();
+      if (done && thread.finish == 0) {
+        thread.finish = bench.now();
+      }
+      finished = finished && done;
+      if (!busy && !done && bench.now() - start > bound) {
         bench.fail(where(core) + "finished " + std::to_string(threads[core].done) + " of " +
                    std::to_string(increments) + " increments in the bound of " + std::to_string(bound) + " cycles");
       }
@@ -286,8 +313,10 @@ bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_releas
                 bench.name().c_str(), core, threads[core].done, static_cast<unsigned long>(threads[core].finish - start),
                 threads[core].spins, threads[core].sc_failures);
   }
-  std::printf("MEASURE %s_core_cycles_max %lu target %lu\n", bench.name().c_str(), static_cast<unsigned long>(longest),
-              static_cast<unsigned long>(bound));
+  if (!busy && !bench.failed()) {
+    std::printf("MEASURE %s_core_cycles_max %lu target %lu\n", bench.name().c_str(),
+                static_cast<unsigned long>(longest), static_cast<unsigned long>(bound));
+  }
   std::fflush(stdout);
   if (bench.failed()) {
     return false;
@@ -313,6 +342,8 @@ bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_releas
     bench.fail(std::to_string(sections.size()) + " lock sections ran, expected " + std::to_string(total));
     return false;
   }
+  CoreConfig calm = quietCore();
+  bench.setCoreConfig(calm);
   if (!bench.quiesce(32) || !bench.sweepAndCheck({setOf(lock), setOf(counter), setOf(data)})) {
     return false;
   }
@@ -332,6 +363,7 @@ bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_releas
 bool testLockLrSc(ClusterBench& bench, const TestOptions&) { return lockCounter(bench, 4, 6, false); }
 bool testLockLrScTwo(ClusterBench& bench, const TestOptions&) { return lockCounter(bench, 2, 10, false); }
 bool testLockAmoRelease(ClusterBench& bench, const TestOptions&) { return lockCounter(bench, 4, 6, true); }
+bool testLockBusy(ClusterBench& bench, const TestOptions&) { return lockCounter(bench, 4, 8, false, true); }
 
 // Counters incremented by amoadd on every core
 
@@ -403,13 +435,13 @@ bool testAmoAddCounter(ClusterBench& bench, const TestOptions&) {
   bool ok = bench.run(pointers, bound + 1);
   bench.setRetireHook(nullptr);
   atomicSummary(bench);
+  if (!ok) {
+    return false;
+  }
   uint64_t longest = *std::max_element(finish.begin(), finish.end());
   std::printf("MEASURE %s_core_cycles_max %lu target %lu\n", bench.name().c_str(), static_cast<unsigned long>(longest),
               static_cast<unsigned long>(bound));
   std::fflush(stdout);
-  if (!ok) {
-    return false;
-  }
   if (word_seen.size() != total || *word_seen.rbegin() != total - 1) {
     bench.fail("amoadd.w read " + std::to_string(word_seen.size()) + " distinct values up to " +
                std::to_string(*word_seen.rbegin()) + ", expected 0 to " + std::to_string(total - 1));
@@ -527,12 +559,12 @@ bool testLrSpinRelease(ClusterBench& bench, const TestOptions&) {
     }
   }
   atomicSummary(bench);
-  std::printf("MEASURE cluster_lr_spin_release_seen_max %lu target %lu\n", static_cast<unsigned long>(worst),
-              static_cast<unsigned long>(kReleaseSeen));
-  std::fflush(stdout);
   if (bench.failed()) {
     return false;
   }
+  std::printf("MEASURE cluster_lr_spin_release_seen_max %lu target %lu\n", static_cast<unsigned long>(worst),
+              static_cast<unsigned long>(kReleaseSeen));
+  std::fflush(stdout);
   return bench.sweepAndCheck({setOf(kSpinBase), setOf(kSpinBase) + 1, setOf(kSpinBase) + 2, setOf(kSpinBase) + 3});
 }
 
@@ -657,6 +689,7 @@ const std::vector<ClusterTestEntry>& clusterAtomicTestList() {
       {"cluster_lock_lrsc", 4, testLockLrSc},
       {"cluster_lock_lrsc_2", 4, testLockLrScTwo},
       {"cluster_lock_amo_release", 4, testLockAmoRelease},
+      {"cluster_lock_busy", 4, testLockBusy},
       {"cluster_amoadd_counter", 4, testAmoAddCounter},
       {"cluster_lr_spin_release", 2, testLrSpinRelease},
       {"cluster_sc_after_flush_snoop", 1, testScAfterFlushSnoop},

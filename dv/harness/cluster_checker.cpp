@@ -371,6 +371,9 @@ uint16_t ClusterChecker::lastSeen(int core, uint64_t address) const {
 
 void ClusterChecker::memoryWrite(int core, uint64_t line, bool from_snoop, const Memory& memory, uint64_t now) {
   ++stats_.memory_writes;
+  if (excluded_.count(line) != 0) {
+    return;
+  }
   for (int k = 0; k < kLineBytes / 2; ++k) {
     uint64_t half = line * kLineBytes + 2 * k;
     uint16_t id = static_cast<uint16_t>(memory.read(half) | (memory.read(half + 1) << 8));
