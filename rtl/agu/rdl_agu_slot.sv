@@ -178,7 +178,9 @@ module rdl_agu_slot
     );
 
     // An SFENCE.VMA address is only parked for the commit, and any value is valid
-    assign fresh_fault[pipe] = fresh_addr_fault[pipe] && !fresh_sfence[pipe];
+    // A faulting operand that a barrier holds is parked with its fault, because it must not write
+    // back before the barrier does. Its replay raises the fault again.
+    assign fresh_fault[pipe] = fresh_addr_fault[pipe] && !fresh_sfence[pipe] && !fresh_held[pipe];
 
     // Hold what is younger than a barrier, loads behind either kind and the rest behind an
     // SFENCE.VMA, and everything while a committed barrier waits
@@ -241,10 +243,36 @@ module rdl_agu_slot
     assign agu_lq_park_ag_o[pipe] = '{
             index: issue.index,
             addr: fresh_vaddr[pipe][ADDR_WIDTH-1:0],
-            addr_fault: 1'b0
+            addr_fault: fresh_addr_fault[pipe] && !fresh_sfence[pipe]
         };
     assign agu_sq_park_ag_o[pipe] = agu_lq_park_ag_o[pipe];
   end
+
+  // Cause of a parked fault, ranked as in the address checks
+  // The parked VA keeps bits 47:0 only, so the tval of a VA at or above 2^47 that faulted behind a
+  // barrier is not exact.
+  function automatic exc_cause_e parked_cause(mem_op_e op, mem_size_e size,
+                                              logic [DW_OFFSET_WIDTH-1:0] offset, logic store,
+                                              logic translated);
+    logic atomic;
+    logic unaligned;
+    logic misaligned;
+    atomic = !store && (op inside {MEM_LR, MEM_SC, MEM_AMO});
+    case (size)
+      SIZE_BYTE: unaligned = 1'b0;
+      SIZE_HALF: unaligned = offset[0];
+      SIZE_WORD: unaligned = |offset[1:0];
+      default:   unaligned = |offset;
+    endcase
+    misaligned = atomic ? unaligned : (store && !size_fits_dw(size, offset));
+    if (misaligned) begin
+      return (store || (atomic && (op != MEM_LR))) ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+    end
+    if (translated) begin
+      return store ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
+    end
+    return store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+  endfunction
 
   // Drop flushed replay candidates, and hold a store address behind an SFENCE.VMA
   assign sq_replay_live = sq_agu_issue_valid_ag_i && !(top_agu_flush_valid_i && !sq_ptr_older(
@@ -259,8 +287,16 @@ module rdl_agu_slot
           size: sq_agu_issue_ag_i.info.opcode.size,
           is_unsigned: sq_agu_issue_ag_i.info.opcode.is_unsigned,
           sq_boundary: sq_agu_issue_ag_i.index,
-          exception: 1'b0,
-          cause: CAUSE_STORE_ACCESS,
+          exception: sq_agu_issue_ag_i.addr_fault,
+          cause:
+          parked_cause
+          (
+              sq_agu_issue_ag_i.info.opcode.op,
+              sq_agu_issue_ag_i.info.opcode.size,
+              sq_agu_issue_ag_i.addr[DW_OFFSET_WIDTH-1:0],
+              1'b1,
+              translate
+          ),
           vaddr: widen_vaddr(sq_agu_issue_ag_i.addr, translate),
           mask:
           size_byte_mask
@@ -291,8 +327,16 @@ module rdl_agu_slot
             size: lq_agu_issue_ag_i[candidate].info.opcode.size,
             is_unsigned: lq_agu_issue_ag_i[candidate].info.opcode.is_unsigned,
             sq_boundary: lq_agu_issue_ag_i[candidate].info.sq_boundary,
-            exception: 1'b0,
-            cause: CAUSE_LOAD_ACCESS,
+            exception: lq_agu_issue_ag_i[candidate].addr_fault,
+            cause:
+            parked_cause
+            (
+                lq_agu_issue_ag_i[candidate].info.opcode.op,
+                lq_agu_issue_ag_i[candidate].info.opcode.size,
+                lq_agu_issue_ag_i[candidate].addr[DW_OFFSET_WIDTH-1:0],
+                1'b0,
+                translate
+            ),
             vaddr: widen_vaddr(lq_agu_issue_ag_i[candidate].addr, translate),
             mask:
             size_byte_mask
@@ -306,6 +350,8 @@ module rdl_agu_slot
             split: '{
                 valid:
                 !
+                lq_agu_issue_ag_i[candidate].addr_fault
+                && !
                 size_fits_dw
                 (
                     lq_agu_issue_ag_i[candidate].info.opcode.size,

@@ -475,15 +475,38 @@ module rdl_top
     end
   end
 
+  // Keep a committed operation counted in its queues until its writeback has left the port
+  // The queues free its entries at the commit, but the core counts it until the writeback, so
+  // dispatch ready would otherwise promise an entry the core does not yet see as free.
+  logic commit_pending_q;
+  logic commit_holds_sq_q;
+  logic commit_wb_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_pending_q  <= 1'b0;
+      commit_holds_sq_q <= 1'b0;
+      commit_wb_done_q  <= 1'b0;
+    end else begin
+      commit_wb_done_q <= sb_agu_wb_valid && agu_sb_wb_ready;
+      if (top_sb_barrier_valid) begin
+        commit_pending_q  <= 1'b1;
+        commit_holds_sq_q <= lq_top_commit_info.opcode.op != MEM_FENCE;
+      end else if (commit_wb_done_q) begin
+        commit_pending_q <= 1'b0;
+      end
+    end
+  end
+
   // Ready only when two more ops of any kind fit
   logic [FREE_WIDTH-1:0] lq_space;
   logic [FREE_WIDTH-1:0] sq_space;
   logic dispatch_ready_d;
 
   assign lq_space = {1'b0, lq_top_free_count} - FREE_WIDTH'(lq_alloc_count)
-      - FREE_WIDTH'(lq_accept_count);
+      - FREE_WIDTH'(lq_accept_count) - FREE_WIDTH'(commit_pending_q);
   assign sq_space = {1'b0, sq_top_free_count} - FREE_WIDTH'(sq_alloc_count)
-      - FREE_WIDTH'(sq_accept_count);
+      - FREE_WIDTH'(sq_accept_count) - FREE_WIDTH'(commit_pending_q && commit_holds_sq_q);
   assign dispatch_ready_d = !lq_space[FREE_WIDTH-1] && (lq_space >= FREE_WIDTH'(2))
       && !sq_space[FREE_WIDTH-1] && (sq_space >= FREE_WIDTH'(2))
       && mdp_top_dispatch_ready && !mdp_top_busy;

@@ -179,7 +179,12 @@ package rdl_lq_model_pkg;
     // No store older than the load has an unknown address, or its color is low enough
     // A load that crosses a doubleword is never eligible by its color
     function bit eligible(longint seq, levels_t levels);
-      if (held(seq, levels)) return 1'b0;
+      return eligible_unless_held(seq, levels, held(seq, levels));
+    endfunction
+
+    // The queue decides with the barriers of the cycle, before that cycle's retire and flush
+    function bit eligible_unless_held(longint seq, levels_t levels, bit held_now);
+      if (held_now) return 1'b0;
       return is_atomic(
           seq
       ) || !levels.unknown_valid || (levels.unknown_seq >= entries[seq].boundary_seq) ||
@@ -300,6 +305,9 @@ package rdl_lq_model_pkg;
       bit result_hit[longint];
       longint head_before;
       bit pending_before;
+      bit held_before[longint];
+
+      foreach (entries[entry]) held_before[entry] = held(entry, levels);
 
       // Retire the oldest entries, and keep a committed atomic until its writeback
       head_before = head_seq;
@@ -350,8 +358,8 @@ package rdl_lq_model_pkg;
                     result.wait_kind,
                     result.wait_id,
                     result.wait_store_seq,
-                    eligible(
-                        result.seq, levels
+                    eligible_unless_held(
+                        result.seq, levels, held_before[result.seq]
                     ),
                     levels
                 )) begin
@@ -384,8 +392,8 @@ package rdl_lq_model_pkg;
                   entries[entry].wait_kind,
                   entries[entry].wait_id,
                   entries[entry].wait_store_seq,
-                  eligible(
-                      entry, levels
+                  eligible_unless_held(
+                      entry, levels, held_before[entry]
                   ),
                   levels
               )) begin
