@@ -21,12 +21,12 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Store buffering with fences on two cores: each load performs early as the oldest load, its mark is exempt, and both loads return 0.
      - ordering violation
      - A load younger than a FENCE with W before and R after is not eligible until the fence has written back.
-     - ``sb.fences`` unit test (the fence writes back only after older stores are in the cache); ``top.cluster_litmus_sb_fences`` (SB with ``fence rw,rw`` on each core, 200 iterations on random timing) and ``top.cluster_litmus_fences``. Both fail until the load hold in the LQ is built and are listed as known failures
+     - ``sb.fences`` unit test (the fence writes back only after older stores are in the cache); the LQ barrier proof in ``make formal-lq``; ``top.cluster_litmus_sb_fences`` (SB with ``fence rw,rw`` on each core, 200 iterations on random timing), ``top.cluster_litmus_fences`` and ``top.atomic_fence``
    * - 3
      - An AMO or SC followed by a load to the same word: the load forwards the atomic's operand or reads the old value and retires a value never stored.
      - data corruption
      - SC and AMO entries never forward. A younger overlapping load waits until the atomic has written the L1, and atomics are value-checked with the bytes they write.
-     - ``sb.amo_ops``, ``sb.lr_sc`` and ``sb.check_stall`` unit tests (loads over an unwritten atomic retry, the check carries the written bytes). The top-level tests ``top.atomic_then_load``, ``top.atomic_in_flight`` and ``top.kernel_hash_update_amo`` exist and fail, because the LQ side of atomics is not yet built
+     - ``sb.amo_ops``, ``sb.lr_sc`` and ``sb.check_stall`` unit tests (loads over an unwritten atomic retry, the check carries the written bytes). ``top.atomic_then_load``, ``top.atomic_in_flight`` and ``top.kernel_hash_update_amo``
    * - 4
      - A PTE is rewritten and SFENCE.VMA follows, but younger accesses translate with the stale DTLB entry before the fence commits.
      - data corruption
@@ -116,7 +116,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - The check pointer waits for an AMO to perform, but only checked stores move to the store buffer, so the AMO never performs.
      - hang
      - SC and AMO leave for the store buffer at commit unchecked, the check waits behind each until the buffer presents it performed, and LR is passed at once.
-     - ``sq.atomics``; ``top.cluster_lock_lrsc``, ``top.cluster_lock_amo_release`` and ``top.cluster_amoadd_counter`` (AMOs and SCs with younger stores and loads in flight on four cores). The top-level atomic tests stay known failures until the LQ side of atomics is built
+     - ``sq.atomics``; ``top.cluster_lock_lrsc``, ``top.cluster_lock_amo_release`` and ``top.cluster_amoadd_counter`` (AMOs and SCs with younger stores and loads in flight on four cores). ``top.atomic_amo_ops``, ``top.atomic_lr_sc`` and ``top.atomic_random``
    * - 22
      - Two cores spin on LR/SC to one line. Each fill's pin holds the other core's snoop, the LR then performs, and a rule that a held snoop is not held again turns off the LR hold, so the snoop takes the line before the SC and both cores fail forever.
      - livelock

@@ -286,7 +286,7 @@ These tests in ``tests_check.cpp`` follow the ops of each round through the core
 Atomic and fence tests
 ----------------------
 
-These tests in ``tests_atomic.cpp`` send LR, SC, AMOs, FENCE and SFENCE.VMA through the core ports. The expected values of atomics come from the reference model when the core commits them, and the fence rules are checked by the core model (see Core model). Where a test depends on the predictor mode, the seed modulo 3 selects conservative, basic or aggressive mode. Until the load queue side of atomics is built, every test below except ``atomic_model`` fails and is listed in ``dv/tests/known_failures_core.txt``, and so is ``check_retire_next`` until stores are checked ahead of retire.
+These tests in ``tests_atomic.cpp`` send LR, SC, AMOs, FENCE and SFENCE.VMA through the core ports. The expected values of atomics come from the reference model when the core commits them, and the fence rules are checked by the core model (see Core model). Where a test depends on the predictor mode, the seed modulo 3 selects conservative, basic or aggressive mode. ``atomic_misaligned`` fails and is listed in ``dv/tests/known_failures_core.txt``, because an SC or AMO beyond the physical range still raises the load access fault.
 
 .. list-table::
    :header-rows: 1

@@ -121,9 +121,9 @@ A load or a drain never starts on a pipe whose tag port is blocked (``dc_agu_tag
 
 A drain that is offered but loses pipe 0 is counted. After seven lost cycles it is overdue and ranks as an urgent drain, so a pending drain wins pipe 0 within 8 cycles unless the tag port of pipe 0 is blocked or a faulting fresh operand holds pipe 0.
 
-A fresh load is eligible when ``!sq_agu_oldest_unknown_valid_i || !sq_ptr_older(sq_agu_oldest_unknown_i, sq_boundary)``. A fresh LR, SC or AMO is always eligible by that rule, because it only translates. A fresh operand is not eligible while ``sb_agu_fence_active_i`` is high, or when it is younger than the barrier of its kind from the LQ: a load than ``lq_agu_load_barrier_o``, an atomic than ``lq_agu_sfence_lq_o`` and a store address than ``lq_agu_sfence_sq_o``. The SQ replay candidate is held by the same SFENCE.VMA rule. A fresh SFENCE.VMA address is never eligible and never faults, so it is always parked.
+A fresh load is eligible when ``!sq_agu_oldest_unknown_valid_i || !sq_ptr_older(sq_agu_oldest_unknown_i, sq_boundary)``. A fresh operand that is not eligible, or that does not get its pipe, is parked with its VA (``park_t`` with ``addr = VA[47:0]`` and ``addr_fault = 0``). Parking happens in the same cycle, on the LQ or the SQ port of that slot. A fresh LR, SC or AMO is always eligible by that rule, because it only translates. A fresh operand is not eligible while ``sb_agu_fence_active_i`` is high, or when it is younger than the barrier of its kind from the LQ: a load than ``lq_agu_load_barrier_o``, an atomic than ``lq_agu_sfence_lq_o`` and a store address than ``lq_agu_sfence_sq_o``. The SQ replay candidate is held by the same SFENCE.VMA rule. A fresh SFENCE.VMA address is never eligible and never faults, so it is always parked. A fresh operand that fails a check while it is held is parked with ``addr_fault`` set instead of taking its pipe, and its replay from the LQ or SQ enters the pipe as that exception, with the cause found again from the opcode, the low address bits and the translation mode, and ``tval`` widened from the parked 48 VA bits.
 
-An LR, SC or AMO from the LQ carries the ``atomic`` bit down the pipe. In TAG it sends no bank request, no forwarding lookup and no line to the marks. In DATA it completes like a store once translated, and it requests no MSHR. Its result reaches the LQ as performed, but it writes back only a fault, because its value comes from the store buffer after its commit. A fresh operand that is not eligible, or that does not get its pipe, is parked with its VA (``park_t`` with ``addr = VA[47:0]`` and ``addr_fault = 0``). Parking happens in the same cycle, on the LQ or the SQ port of that slot.
+An LR, SC or AMO from the LQ carries the ``atomic`` bit down the pipe. In TAG it sends no bank request, no forwarding lookup and no line to the marks. In DATA it completes like a store once translated, and it requests no MSHR. Its result reaches the LQ as performed, but it writes back only a fault, because its value comes from the store buffer after its commit.
 
 The range checks settle late in AG, after the 12-bit add and the reductions. The arbitration is therefore made once for each of the four patterns of fresh-operand faults, and the real faults choose one pattern with a final 4:1 select, so the checks do not run through the priority chain.
 
@@ -358,7 +358,7 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
 Not built yet
 -------------
 
-A store that crosses a doubleword still raises address-misaligned, because the SQ keeps one doubleword address per entry, the retire check stages one doubleword per store and the page-crossing side tables are not built. Loads need no side table here, because the LQ records only the first part's address. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits. After the result, invalidation marks compare the line of the first part only. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. A TLB miss waits on ``WAIT_WALK`` and a TLB fault raises a page fault, but ``rdl_tlb`` reports neither in this release. Replay candidates must never carry ``addr_fault``, because the pipe never parks an operand that failed a check.
+A store that crosses a doubleword still raises address-misaligned, because the SQ keeps one doubleword address per entry, the retire check stages one doubleword per store and the page-crossing side tables are not built. Loads need no side table here, because the LQ records only the first part's address. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits. After the result, invalidation marks compare the line of the first part only. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. A TLB miss waits on ``WAIT_WALK`` and a TLB fault raises a page fault, but ``rdl_tlb`` reports neither in this release. A replay candidate carries ``addr_fault`` only for an operand that a barrier held when it failed its check.
 
 Colors, marks and the store race
 --------------------------------

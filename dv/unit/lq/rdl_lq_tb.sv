@@ -752,7 +752,11 @@ module rdl_lq_tb;
         agu_lq_park_ag[pipe].addr = in.park[pipe].addr;
         agu_lq_park_ag[pipe].addr_fault = in.park[pipe].addr_fault;
       end
-      if (addr_waiting.size() > 0 && chance(fresh_percent)) begin
+      // The pipes drop a fresh operand that this cycle's flush removes, so its entry, which may be
+      // allocated again at once as a FENCE, gets no result
+      if (addr_waiting.size() > 0 && chance(
+              fresh_percent
+          ) && !(in.flush_valid && addr_waiting[0] >= in.flush_seq)) begin
         fresh_seq.push_back(addr_waiting.pop_front());
       end
     end
