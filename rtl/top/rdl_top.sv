@@ -475,26 +475,27 @@ module rdl_top
     end
   end
 
-  // Keep a committed operation counted in its queues until its writeback has left the port
-  // The queues free its entries at the commit, but the core counts it until the writeback, so
-  // dispatch ready would otherwise promise an entry the core does not yet see as free.
+  // Keep a committed operation counted in its queues until the core retires past it
+  // The queues free its entries at the commit, but the core counts it in flight until it has seen
+  // the writeback and moved on, which shows here only as the next retire after the writeback.
   logic commit_pending_q;
   logic commit_holds_sq_q;
-  logic commit_wb_done_q;
+  logic commit_written_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_pending_q  <= 1'b0;
       commit_holds_sq_q <= 1'b0;
-      commit_wb_done_q  <= 1'b0;
-    end else begin
-      commit_wb_done_q <= sb_agu_wb_valid && agu_sb_wb_ready;
-      if (top_sb_barrier_valid) begin
-        commit_pending_q  <= 1'b1;
-        commit_holds_sq_q <= lq_top_commit_info.opcode.op != MEM_FENCE;
-      end else if (commit_wb_done_q) begin
-        commit_pending_q <= 1'b0;
-      end
+      commit_written_q  <= 1'b0;
+    end else if (top_sb_barrier_valid) begin
+      commit_pending_q  <= 1'b1;
+      commit_holds_sq_q <= lq_top_commit_info.opcode.op != MEM_FENCE;
+      commit_written_q  <= 1'b0;
+    end else if (commit_written_q && (|retire_valid_q)) begin
+      commit_pending_q <= 1'b0;
+      commit_written_q <= 1'b0;
+    end else if (commit_pending_q && sb_agu_wb_valid && agu_sb_wb_ready) begin
+      commit_written_q <= 1'b1;
     end
   end
 
