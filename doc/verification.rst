@@ -78,6 +78,8 @@ Harness structure
      - directed tests of the retire check, the store check ahead of retire, and atomics and fences
    * - ``tests_xlate.cpp``, ``tests_misalign.cpp``
      - translation, PMP, SFENCE.VMA and misaligned access tests
+   * - ``tests_perf.cpp``, ``tests_reset.cpp``
+     - the stall counter report and its accounting test, store stream measurements, and the reset tests of snoops and predictor modes
    * - ``port_rig.h``
      - the port tracker that follows every op of a directed test through the core ports, and the helpers that build its rounds
    * - ``cluster_bench.h``, ``cluster_bench.cpp``
@@ -221,6 +223,27 @@ Tests
      - CSR accesses from the first cycle after ``rst_ni`` rises, each answered two cycles later, then a short program. It runs once from reset values and once from a random initial state.
 
 The last five tests count their events from the ports. They read the core and cluster ports around every clock edge, outputs before it and inputs after it, so a test can tell, for example, which GetM belongs to which line and which grant answered it.
+
+The tests below are listed in ``dv/tests/top_tests_perfv.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``stall_accounting``
+     - the stall classes add up to the cycle count in random traffic with flushes, wrong-path bursts, misses and random stalls (see `Stall counters`_). Seeds 3, 4 and 5 run the three modes.
+   * - ``store_streams``
+     - streams of 1,200 hits to lines held in M: loads, stores to one, two and eight lines, and two loads to a store on one and two lines. It prints the stall counters and ``MEASURE store_streams_<pattern>_ops_per_cycle`` without a target, and checks the values by a read-back.
+   * - ``ops_per_cycle_mixed``
+     - 10,000 bank-disjoint hits over four lines, one op in three a store, at 1.9 ops per cycle or more (``MEASURE ops_per_cycle_mixed``)
+   * - ``reset_snoop_first_cycle``
+     - a snoop offered from the first cycle after reset, once after an idle reset and four times after a reset of 1 to 4 cycles in mid-traffic, to lines the LSU held in M. Each must be taken in the second cycle after reset, when snoop ready rises, and answered with one SnpAck beat exactly 6 cycles later, because the cache is empty after reset. A second snoop follows at once. Loads then read what the L2 holds, with random values on every input during reset.
+   * - ``reset_predicted_mode``
+     - resets of 1 to 4 cycles in basic-mode (odd seed) or aggressive-mode (even seed) traffic, one of them while a predictor clear requested by ``rdl_mdpctl`` runs. ``rdl_mdpctl`` read in the first cycle after each reset must give ``0x100`` (conservative, sweep running), and 3,000 ops after the last reset run with stale load writebacks counted as errors, as in conservative mode.
+
+The ``reset_`` tests above cover the snoop port and the predictor mode in the first cycle after reset. Dispatch and CSR accesses in that cycle are covered by ``first_cycle_access`` and ``first_cycle_csr``. A walker response or a cluster response cannot come before a request, so the first cycle after reset has no case for them. A reset of one core in four-core traffic is not tested, because the interface says that the L2 must treat every line of the reset core as absent, but not what the L2 sees of a grant, PutAck or snoop that was in flight at the reset, nor what becomes of a dirty line whose only copy was in that cache.
 
 The random tests use 600 to 4,000 ops each, and the whole list runs in under a minute once the harness is built. Each random test prints a line of what it saw (loads served by in-flight stores, upgrades with and without data, cycles with dispatch ready low, flushes together with a dispatch), and fails with ``never reached`` when the case it exists for did not happen, for example no dirty eviction in ``rand_large`` or fewer than 100 cycles with dispatch ready low in ``queue_full``. Every test has a watchdog that fails it when no dispatch, writeback, retire or cluster transfer has taken place for 5,000 cycles (20,000 under heavy backpressure and for kernels), and a cycle limit. A test also fails on any assertion in the design, on an exception inside the harness and on a missing result line.
 
@@ -432,6 +455,85 @@ Kernels
 ``rdl_tb kernel`` runs a trace from :doc:`kernels` through the LSU. The L2 memory is loaded from the ``mem`` records, every load writeback is checked against both the reference model and the trace value, and the run ends with the read-back and the eviction sweep. The core issues each operand as soon as its producer has written back, without random stalls, so the cycle count is a measure of the LSU.
 
 A trace may hold LR, SC, AMOs and fences. The operand of an AMO is taken from its ``# amo`` comment, and an SC fails where the trace has ``# sc_fail``. The value an LR or AMO writes back is compared with the trace as well as with the reference model, and an SC must have the outcome that Spike gave, because the trace cannot follow another path. ``make test-kernel-atomics`` builds ``hash_update`` with ``HASH_USE_AMO=1`` in ``build/amo`` and runs it in the three modes as ``kernel_hash_update_amo``. ``make test-kernels-xlate`` runs every trace again under Sv39 and under Sv48 on remapped pages, as described in :doc:`kernels`.
+
+Stall counters
+~~~~~~~~~~~~~~
+
+The core model counts where the cycles of a run go, from what it sees at the core and cluster ports and from its own state. In every cycle it takes the oldest op that is still unretired after that cycle's retire, and counts the cycle in exactly one class: the first row of the table below whose rule applies. The classes therefore add up to the cycle count, and every kernel run and ``stall_accounting`` fail when they do not, when ``unexplained`` is not zero, or when a slot histogram does not add up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Class
+     - Rule
+   * - ``flush``
+     - a flush is driven in this cycle, or no op is in flight and a flush came after the last dispatch, or the oldest op is a wrong-path op, has written back an exception, or is the first op dispatched after a flush and has not yet written back. Also a load or commit whose only wait is the status port in the cycle after a flush, where the port is ignored.
+   * - ``empty``
+     - no op is in flight and no flush came after the last dispatch
+   * - ``commit``
+     - a committed atomic, FENCE or SFENCE.VMA that has not written back
+   * - ``operand``
+     - the address of the oldest op, or the data of a store whose address has written back (of an atomic or SFENCE.VMA in any case), is not issued, because the load that produces it has not written back. The producer is older and has retired by the time the op is the oldest, so this class stays zero in this testbench, which models no other producers. The ``operand_waits`` counter below shows the operand waits of younger ops.
+   * - ``not_issued``
+     - the same operand is not issued, although its producer has written back or there is none. In kernel runs this is the cycle of dispatch.
+   * - ``issue``
+     - that operand is issued in this cycle. The operand slots have no ready signal, so an operand is taken in the cycle it is issued, and waiting for an address to be accepted comes down to this one cycle.
+   * - ``store``
+     - a store whose address was issued and has not written back
+   * - ``load_miss``
+     - a load that has not written back while a GetS or GetM for its line is open on the cluster port, from the cycle of the Get transfer to that of the GrantAck transfer
+   * - ``load_wait``
+     - a load that has not written back, with no Get open for its line: the four-cycle pipe, bank conflicts and waits for a store or a free MSHR. A writeback counts from the cycle after it is seen, as for retire.
+   * - ``ready_stale``
+     - a load that has written back, is not below ``ready_index`` and wrote back a value that differs from program order, so it must replay
+   * - ``ready_check``
+     - a load that has written back and is not below ``ready_index``, at most 4 cycles after the last cycle in which an older store held both its address writeback and its data. This is the interface's bound for a store's check to show.
+   * - ``ready_other``
+     - a load, or an atomic or fence before its commit, that has written back or has its operands and is not below ``ready_index``, outside the rows above
+   * - ``bandwidth``
+     - the oldest op meets every retire rule, and both retire slots were used in this cycle
+   * - ``retire_hold``
+     - the oldest op meets every retire rule, and the core model held retire in this cycle (a random stall, never in kernel runs)
+   * - ``unexplained``
+     - the oldest op meets every retire rule, a retire slot was free and retire was not held. It must stay zero.
+
+Four more groups are counted beside the classes. They are not part of the sum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Counter
+     - Rule
+   * - ``wanted``
+     - cycles in which the core model has a program op to dispatch
+   * - ``lq_full``, ``sq_full``
+     - of those, cycles with dispatch ready low while the core model's own count of LQ or SQ entries in flight leaves fewer than two free
+   * - ``lq_near_full``, ``sq_near_full``
+     - cycles with dispatch ready low while that count leaves fewer than six free. A dispatch and a retire each reach the queues through the port registers, so the LSU's own count can trail the core model's by two dispatches.
+   * - ``other``
+     - cycles with dispatch ready low although both counts leave six or more free. Retired stores keep their SQ entry until they move to the store buffer, and the predictor's deferred reads and clear sweep hold ready low too. The ports do not show which of these it is.
+   * - ``addr_N``, ``data_1``, ``wb_N``, ``retire_N``
+     - cycles with N address slots, the data slot, N writeback slots or N retire slots in use
+   * - ``replays``
+     - flushes for ``replay_valid``, split into ``stale`` (the load wrote back a value that differs from program order), ``matched`` (it wrote back the right value, so the replay came from a mark or from a check that set a bit) and ``unwritten`` (named before its writeback)
+   * - ``refetched_ops``
+     - ops dispatched again after a flush
+   * - ``early_loads``
+     - load writebacks while an older store had not yet written back its address, which are the loads that the predictor let go ahead. It was zero in every conservative-mode run.
+   * - ``operand_waits``, ``data_waits``
+     - summed over the cycles, the ops in flight whose address or data waits for its producer load, and the stores in flight that have written back their address and have no data yet
+
+Each kernel run prints five lines, with the kernel and mode in the name (``kernel_spill_loop_basic``, for example)::
+
+    MEASURE <name>_retire_stalls cycles <n> empty <n> flush <n> ... unexplained 0
+    MEASURE <name>_dispatch_stalls wanted <n> lq_full <n> sq_full <n> lq_near_full <n> sq_near_full <n> other <n>
+    MEASURE <name>_slots addr_0 <n> addr_1 <n> addr_2 <n> data_1 <n> wb_0 <n> ... retire_2 <n>
+    MEASURE <name>_replays replays <n> stale <n> matched <n> unwritten <n> refetched_ops <n> early_loads <n>
+    MEASURE <name>_waits operand_waits <n> data_waits <n>
+
+These lines carry no target. ``stall_accounting`` runs 4,000 random ops with flushes, wrong-path bursts, late data, misses and random retire stalls in the mode given by the seed, and it fails unless every class but ``empty``, ``operand``, ``commit``, ``ready_stale``, ``ready_check`` and ``unexplained`` occurs, unless ``operand_waits`` and ``data_waits`` are not zero, and unless the retire slots used match the ops retired.
 
 Cluster tests
 -------------

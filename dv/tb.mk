@@ -66,6 +66,6 @@ test-kernels: $(DV_BIN) $(foreach k,$(KERNELS),$(BUILD)/kernels/$(k).checked)
 	  rc=$$?; \
 	  if ! grep -q "^TEST top\.kernel_$$k " $$log; then \
 	    echo "TEST top.kernel_$$k FAIL no result line, exit status $$rc" >> $$log; fi; \
-	  grep -E "^(TEST|KERNEL) " $$log; \
+	  grep -E "^(TEST|KERNEL|MEASURE) " $$log; \
 	  grep -q "^TEST top\.kernel_$$k PASS" $$log || status=1; \
 	done; exit $$status

@@ -73,6 +73,7 @@ Bench::Bench(const std::string& name, uint64_t seed, Memory memory, VerilatedCon
   l2_ = std::make_unique<L2Model>(1, memory, seed * 7 + 1);
   ref_ = std::make_unique<RefModel>(memory);
   core_ = std::make_unique<CoreModel>(*ref_, CoreConfig(), seed * 13 + 5);
+  core_->setMissProbe([this](uint64_t line) { return open_gets_.count(line) != 0; });
 
   // Start with reset high so that its first fall is an edge
   top_->clk_i = 0;
@@ -251,6 +252,8 @@ void Bench::reset(int cycles) {
 
   // Models restart, memory behind the L2 stays
   l2_->resetCore(0);
+  open_gets_.clear();
+  injected_.clear();
   Translator translator = ref_->translator();
   *ref_ = RefModel(l2_->memory());
   ref_->setTranslator(translator);
@@ -427,6 +430,28 @@ void Bench::tick() {
     csr_log_.push_back(record);
   }
   L2Drive l2_drive = l2_->drive(0, cycle_);
+
+  // Show the next injected snoop, and take the answers to injected snoops off the port
+  InjectedSnoop* shown = nullptr;
+  InjectedSnoop* answering = nullptr;
+  for (InjectedSnoop& record : injected_) {
+    if (!record.accepted && shown == nullptr && !l2_drive.snoop_valid) {
+      shown = &record;
+    }
+    bool complete = record.answered && (record.answer.op != SRESP_SNOOP_ACK_DATA || record.beats == 2);
+    if (record.accepted && !complete && answering == nullptr) {
+      answering = &record;
+    }
+  }
+  if (shown != nullptr) {
+    l2_drive.snoop_valid = true;
+    l2_drive.snoop = shown->snoop;
+  }
+  ClusterSresp port_sresp = unpackClusterSresp(fromPort(top_->lsu_l2_sresp_o, ClusterSresp::kWidth));
+  bool answer_taken = answering != nullptr && top_->lsu_l2_sresp_valid_o && port_sresp.op != SRESP_GRANT_ACK;
+  if (answer_taken) {
+    l2_drive.sresp_ready = true;
+  }
   if (cycle_ >= log_from_ && cycle_ <= log_to_) {
     logPorts(drive);
   }
@@ -446,8 +471,27 @@ void Bench::tick() {
 
   // Requests that may end the LR reservation
   L2Sample l2_sample = sampleL2();
+  if (shown != nullptr && l2_sample.snoop_ready) {
+    shown->accepted = true;
+    shown->accepted_cycle = cycle_;
+  }
+  if (answer_taken) {
+    if (!answering->answered) {
+      answering->answered = true;
+      answering->answer_cycle = cycle_;
+      answering->answer = port_sresp;
+    }
+    ++answering->beats;
+    l2_sample.sresp_valid = false;
+  }
   if (l2_sample.req_valid && l2_drive.req_ready) {
     ref_->noteLineRequest(l2_sample.req.op, l2_sample.req.holds_shared, l2_sample.req.line_addr);
+  }
+  if (l2_sample.req_valid && l2_drive.req_ready && l2_sample.req.op != REQ_PUT_M) {
+    open_gets_.insert(l2_sample.req.line_addr);
+  }
+  if (l2_sample.sresp_valid && l2_drive.sresp_ready && l2_sample.sresp.op == SRESP_GRANT_ACK) {
+    open_gets_.erase(l2_sample.sresp.line_addr);
   }
   l2_->edge(0, l2_sample, cycle_);
   l2_->endCycle(cycle_);

@@ -71,6 +71,17 @@ struct CsrModel {
   }
 };
 
+// A snoop shown beside the L2 model, and the answer taken from the port
+struct InjectedSnoop {
+  ClusterSnoop snoop;
+  uint64_t accepted_cycle = 0;
+  bool accepted = false;
+  bool answered = false;
+  uint64_t answer_cycle = 0;  // first beat
+  ClusterSresp answer;
+  int beats = 0;
+};
+
 struct CsrRecord {
   CsrReq req;
   CsrResp expected;
@@ -132,6 +143,13 @@ class Bench {
     corrupt_wb_ = true;
     drop_wb_ = drop;
   }
+  // The single-core L2 model never snoops, so a test can show its own snoops; their responses never reach the model
+  void injectSnoop(const ClusterSnoop& snoop) {
+    InjectedSnoop record;
+    record.snoop = snoop;
+    injected_.push_back(record);
+  }
+  const std::vector<InjectedSnoop>& injected() const { return injected_; }
   void setPortLog(uint64_t from, uint64_t to) {
     log_from_ = from;
     log_to_ = to;
@@ -185,6 +203,8 @@ class Bench {
   uint64_t last_walks_ = 0;
   PmpModel default_pmp_;  // the PMP registers of a test that attaches no model of its own
   PmpModel* pmp_ = nullptr;
+  std::set<uint64_t> open_gets_;
+  std::vector<InjectedSnoop> injected_;  // lines from a GetS or GetM transfer to its GrantAck transfer
 };
 
 }  // namespace rdl

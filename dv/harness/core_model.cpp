@@ -41,12 +41,21 @@ uint8_t opcodeOf(const ProgramOp& op) {
 
 }  // namespace
 
+const char* stallName(int stall) {
+  static const char* const kNames[kStallCount] = {
+      "empty",       "flush",       "not_issued",  "operand", "issue",     "load_miss",   "load_wait",
+      "ready_check", "ready_stale", "ready_other", "store",   "commit",    "bandwidth",   "retire_hold",
+      "unexplained"};
+  return stall >= 0 && stall < kStallCount ? kNames[stall] : "none";
+}
+
 CoreModel::CoreModel(RefModel& ref, const CoreConfig& config, uint64_t seed)
     : ref_(ref), config_(config), rng_(seed) {}
 
 void CoreModel::setProgram(const std::vector<ProgramOp>* program) {
   program_ = program;
   next_prog_ = 0;
+  highest_prog_ = -1;
 }
 
 void CoreModel::reset() {
@@ -61,6 +70,11 @@ void CoreModel::reset() {
   flush_request_ = -1;
   flushed_tags_.clear();
   next_prog_ = 0;
+  retire_held_ = false;
+  flush_since_dispatch_ = false;
+  restart_pending_ = false;
+  highest_prog_ = -1;
+  last_store_known_ = 0;
 }
 
 size_t CoreModel::committedCount() const {
@@ -161,6 +175,9 @@ CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
                        describe(window_[position]));
       }
       int64_t resume = window_[position].prog >= 0 ? window_[position].prog : static_cast<int64_t>(next_prog_);
+      const Inst& named = window_[position];
+      ++(!named.wb_done ? stalls_.replays_unwritten
+                        : named.wb_stale ? stalls_.replays_stale : stalls_.replays_matched);
       flushFrom(position, resume, now, drive);
       ++stats_.replays;
       flushed = true;
@@ -218,6 +235,7 @@ CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
   }
 
   // Ops dispatched with a flush are younger than it
+  countDispatch(sample);
   if (!flushed || chance(config_.dispatch_with_flush_prob)) {
     dispatch(sample, now, drive);
     if (flushed && (drive.dispatch_valid[0] || drive.dispatch_valid[1])) {
@@ -228,6 +246,7 @@ CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
     ++stats_.ready_low_cycles;
   }
   issue(now, drive);
+  countCycle(sample, drive, now, flushed, status_stale);
 
   if (retired > 0) {
     last_progress_ = now;
@@ -308,6 +327,14 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
       error(now, describe(inst) + ": store writeback data " + hex(wb.data) + ", expected 0");
     }
     return;
+  }
+
+  for (size_t i = 0; i < position; ++i) {
+    const Inst& older = window_[i];
+    if (older.op.atomic == kPlain && older.op.is_store && (!older.wb_done || older.wb_cycle >= now)) {
+      ++stalls_.early_loads;
+      break;
+    }
   }
 
   latencies_.push_back(now - inst.addr_cycle);
@@ -486,7 +513,8 @@ void CoreModel::atomicWriteback(Inst& inst, const Writeback& wb, uint64_t now) {
 }
 
 void CoreModel::retire(const CoreSample& sample, uint64_t now, CoreDrive& drive, size_t& retired, bool status_stale) {
-  if (chance(config_.retire_stall_prob)) {
+  retire_held_ = chance(config_.retire_stall_prob);
+  if (retire_held_) {
     return;
   }
   int slot = 0;
@@ -529,6 +557,10 @@ void CoreModel::retire(const CoreSample& sample, uint64_t now, CoreDrive& drive,
         break;
       }
       ref_.commitStore(inst.op);
+      last_store_known_ = std::max(last_store_known_, std::max(inst.wb_cycle, inst.data_cycle));
+      for (Inst& younger : window_) {
+        younger.store_known = std::max(younger.store_known, last_store_known_);
+      }
       op.sq_valid = true;
       op.sq_index = inst.sq;
       ++stats_.stores_retired;
@@ -594,6 +626,8 @@ void CoreModel::flushFrom(size_t position, int64_t resume_prog, uint64_t now, Co
   junk_left_ = 0;
   junk_flush_pending_ = false;
   last_flush_cycle_ = now;
+  flush_since_dispatch_ = true;
+  restart_pending_ = true;
   ++stats_.flushes;
 }
 
@@ -656,6 +690,16 @@ void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& driv
       sq_tail_ = sqAdd(sq_tail_, 1);
     }
     inst.dispatch_cycle = now;
+    inst.store_known = last_store_known_;
+    if (restart_pending_) {
+      inst.restart = true;
+      restart_pending_ = false;
+    }
+    if (inst.prog >= 0 && inst.prog <= highest_prog_) {
+      ++stalls_.refetched_ops;
+    }
+    highest_prog_ = std::max(highest_prog_, inst.prog);
+    flush_since_dispatch_ = false;
     inst.addr_earliest = now + 1 + static_cast<uint64_t>(randomInt(0, config_.addr_delay_max));
     int data_delay = chance(config_.data_late_prob) ? config_.data_late_delay : randomInt(0, config_.data_delay_max);
     inst.data_earliest = now + 1 + static_cast<uint64_t>(data_delay);
@@ -741,7 +785,10 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
     inst.addr_cycle = now;
   }
 
+  ++stalls_.addr_slots[count];
+
   // Store-data slot
+  stalls_.data_slots += data_ready.empty() ? 0 : 1;
   if (!data_ready.empty()) {
     Inst& inst = window_[data_ready.front()];
     drive.data_valid = true;
@@ -749,6 +796,142 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
     drive.data.data = inst.op.value;
     inst.data_issued = true;
     inst.data_cycle = now;
+  }
+}
+
+// Stall of an operand that has not been issued
+int CoreModel::operandStall(const Inst& inst, int64_t dep, uint64_t now) const {
+  return operandReady(inst, dep, now) ? kStallNotIssued : kStallOperand;
+}
+
+// Reason the op cannot retire at the end of this cycle, or kStallNone
+int CoreModel::stallOf(const Inst& inst, const CoreSample& sample, uint64_t now, bool status_stale) const {
+  const ProgramOp& op = inst.op;
+  bool written = inst.wb_done && inst.wb_cycle < now;
+  if (inst.committed) {
+    return written ? kStallNone : kStallCommit;
+  }
+  if (inst.prog < 0 || (inst.wb_done && inst.wb.exception)) {
+    return kStallFlush;
+  }
+
+  // Operands
+  bool restarting = inst.restart && !written;
+  if (op.hasAddr() && !inst.addr_issued) {
+    return restarting ? kStallFlush : operandStall(inst, op.dep_base, now);
+  }
+  if (op.hasAddr() && inst.addr_cycle >= now) {
+    return restarting ? kStallFlush : kStallIssue;
+  }
+  bool data_missing = op.hasData() && !inst.data_issued;
+  bool data_now = op.hasData() && inst.data_issued && inst.data_cycle >= now;
+
+  // Commits: atomics, fences and SFENCE.VMA
+  if (op.commits()) {
+    if (data_missing) {
+      return restarting ? kStallFlush : operandStall(inst, op.dep_data, now);
+    }
+    if (data_now) {
+      return restarting ? kStallFlush : kStallIssue;
+    }
+    if (status_stale) {
+      return kStallFlush;
+    }
+    return lqOlder(inst.lq, sample.status.ready_index) ? kStallNone : kStallReadyOther;
+  }
+
+  // Writeback
+  if (!written) {
+    if (restarting) {
+      return kStallFlush;
+    }
+    if (op.is_store) {
+      return kStallStore;
+    }
+    bool missing = miss_probe_ && miss_probe_((ref_.physical(op.vaddr()) >> 6) & ((1ull << 34) - 1));
+    return missing ? kStallLoadMiss : kStallLoadWait;
+  }
+  if (op.is_store) {
+    if (data_missing) {
+      return operandStall(inst, op.dep_data, now);
+    }
+    return data_now ? kStallIssue : kStallNone;
+  }
+
+  // Load retire status
+  if (status_stale) {
+    return kStallFlush;
+  }
+  if (lqOlder(inst.lq, sample.status.ready_index)) {
+    return kStallNone;
+  }
+  if (inst.wb_stale) {
+    return kStallReadyStale;
+  }
+  return now <= inst.store_known + 4 ? kStallReadyCheck : kStallReadyOther;
+}
+
+void CoreModel::countCycle(const CoreSample& sample, const CoreDrive& drive, uint64_t now, bool flushed,
+                           bool status_stale) {
+  ++stalls_.cycles;
+  int used = (drive.retire_valid[0] ? 1 : 0) + (drive.retire_valid[1] ? 1 : 0);
+  ++stalls_.retired[used];
+  ++stalls_.wb_slots[(sample.wb_valid[0] ? 1 : 0) + (sample.wb_valid[1] ? 1 : 0)];
+
+  // Ops held by operands
+  for (const Inst& inst : window_) {
+    bool address_held = inst.op.hasAddr() && !inst.addr_issued && !operandReady(inst, inst.op.dep_base, now);
+    bool data_held = inst.op.hasData() && !inst.data_issued && !operandReady(inst, inst.op.dep_data, now);
+    stalls_.operand_waits += address_held || data_held ? 1 : 0;
+    bool address_done = inst.wb_done && inst.wb_cycle < now && !inst.wb.exception;
+    stalls_.data_waits += inst.op.is_store && address_done && !inst.data_issued ? 1 : 0;
+  }
+
+  // Classify by the oldest op left after this cycle's retire
+  int stall = kStallEmpty;
+  if (flushed) {
+    stall = kStallFlush;
+  } else if (window_.empty()) {
+    stall = flush_since_dispatch_ ? kStallFlush : kStallEmpty;
+  } else {
+    stall = stallOf(window_.front(), sample, now, status_stale);
+    if (stall == kStallNone) {
+      stall = retire_held_ ? kStallRetireHold : used == 2 ? kStallBandwidth : kStallUnexplained;
+    }
+  }
+  ++stalls_.oldest[stall];
+}
+
+// Dispatch ready low while the core has an op to send
+// The LSU sees a dispatch or a retire two cycles after the core does, through the port registers, so its
+// own count can trail the core model by two dispatches; fewer than 6 free entries counts as near full.
+constexpr int kNearFull = 6;
+
+void CoreModel::countDispatch(const CoreSample& sample) {
+  bool wanted = program_ != nullptr && !junk_flush_pending_ && (next_prog_ < program_->size() || junk_left_ > 0);
+  if (!wanted) {
+    return;
+  }
+  ++stalls_.dispatch_wanted;
+  if (sample.dispatch_ready) {
+    return;
+  }
+  int loads = 0;
+  int stores = 0;
+  for (const Inst& inst : window_) {
+    loads += inst.op.takesLq() ? 1 : 0;
+    stores += inst.op.takesSq() ? 1 : 0;
+  }
+  if (loads + 2 > kLqDepth) {
+    ++stalls_.dispatch_lq_full;
+  } else if (stores + 2 > kSqDepth) {
+    ++stalls_.dispatch_sq_full;
+  } else if (loads + kNearFull > kLqDepth) {
+    ++stalls_.dispatch_lq_near;
+  } else if (stores + kNearFull > kSqDepth) {
+    ++stalls_.dispatch_sq_near;
+  } else {
+    ++stalls_.dispatch_other;
   }
 }
 

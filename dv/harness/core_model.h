@@ -69,6 +69,59 @@ struct CoreConfig {
 // Sees every op of the program as it retires, with the load value and its writeback cycle
 using RetireObserver = std::function<void(const ProgramOp& op, uint64_t value, uint64_t wb_cycle, uint64_t now)>;
 
+// Why the oldest unretired op did not retire in a cycle; every cycle gets exactly one class
+enum StallClass : int {
+  kStallEmpty,
+  kStallFlush,
+  kStallNotIssued,
+  kStallOperand,
+  kStallIssue,
+  kStallLoadMiss,
+  kStallLoadWait,
+  kStallReadyCheck,
+  kStallReadyStale,
+  kStallReadyOther,
+  kStallStore,
+  kStallCommit,
+  kStallBandwidth,
+  kStallRetireHold,
+  kStallUnexplained,
+  kStallCount,
+  kStallNone = kStallCount
+};
+
+const char* stallName(int stall);
+
+struct StallCounters {
+  uint64_t cycles = 0;
+  uint64_t oldest[kStallCount] = {};
+  uint64_t retired[3] = {};  // cycles by the number of retire slots used
+  uint64_t dispatch_wanted = 0;
+  uint64_t dispatch_lq_full = 0;
+  uint64_t dispatch_sq_full = 0;
+  uint64_t dispatch_lq_near = 0;
+  uint64_t dispatch_sq_near = 0;
+  uint64_t dispatch_other = 0;
+  uint64_t addr_slots[3] = {};
+  uint64_t data_slots = 0;
+  uint64_t wb_slots[3] = {};
+  uint64_t replays_stale = 0;    // the load wrote back a value that program order does not give
+  uint64_t replays_matched = 0;  // the load wrote back the program-order value
+  uint64_t replays_unwritten = 0;
+  uint64_t refetched_ops = 0;
+  uint64_t early_loads = 0;  // load writebacks while an older store had no address writeback
+  uint64_t operand_waits = 0;  // op-cycles with an operand held by its producer load
+  uint64_t data_waits = 0;     // op-cycles of stores with an address writeback and no data
+
+  uint64_t oldestSum() const {
+    uint64_t sum = 0;
+    for (uint64_t count : oldest) {
+      sum += count;
+    }
+    return sum;
+  }
+};
+
 // Wrong-path op source
 using JunkSource = std::function<ProgramOp()>;
 
@@ -83,6 +136,8 @@ class CoreModel {
   void setJunkSource(JunkSource source) { junk_source_ = std::move(source); }
   void setRetireObserver(RetireObserver observer) { retire_observer_ = std::move(observer); }
   void setFaultSource(FaultSource source) { fault_source_ = std::move(source); }
+  // Whether a Get for the physical line (PA bits 39:6) is open on the cluster port
+  void setMissProbe(std::function<bool(uint64_t line)> probe) { miss_probe_ = std::move(probe); }
   // The context may change only while no op is in flight
   void setContext(const XlateCtx& ctx) { xlate_ = ctx; }
   const XlateCtx& context() const { return xlate_; }
@@ -143,6 +198,9 @@ class CoreModel {
   const Stats& stats() const { return stats_; }
   void clearStats() { stats_ = Stats(); }
 
+  const StallCounters& stalls() const { return stalls_; }
+  void clearStalls() { stalls_ = StallCounters(); }
+
   // Load-to-use latency of every load that wrote back, in order
   const std::vector<uint64_t>& latencies() const { return latencies_; }
 
@@ -168,6 +226,8 @@ class CoreModel {
     bool committed = false;
     uint64_t commit_cycle = 0;
     uint64_t commit_value = 0;  // rd of an LR or AMO, from the reference model at commit
+    bool restart = false;       // first op dispatched after a flush
+    uint64_t store_known = 0;   // last cycle an older store got both its address writeback and its data
   };
 
   void error(uint64_t now, const std::string& text);
@@ -185,6 +245,10 @@ class CoreModel {
   void atomicWriteback(Inst& inst, const Writeback& wb, uint64_t now);
   size_t committedCount() const;
   std::string describe(const Inst& inst) const;
+  int stallOf(const Inst& inst, const CoreSample& sample, uint64_t now, bool status_stale) const;
+  int operandStall(const Inst& inst, int64_t dep, uint64_t now) const;
+  void countCycle(const CoreSample& sample, const CoreDrive& drive, uint64_t now, bool flushed, bool status_stale);
+  void countDispatch(const CoreSample& sample);
 
   RefModel& ref_;
   CoreConfig config_;
@@ -210,6 +274,13 @@ class CoreModel {
   Stats stats_;
   std::vector<uint64_t> latencies_;
   std::vector<std::string> errors_;
+  std::function<bool(uint64_t)> miss_probe_;
+  StallCounters stalls_;
+  bool retire_held_ = false;
+  bool flush_since_dispatch_ = false;
+  bool restart_pending_ = false;
+  int64_t highest_prog_ = -1;
+  uint64_t last_store_known_ = 0;
 };
 
 }  // namespace rdl

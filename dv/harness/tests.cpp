@@ -1451,6 +1451,7 @@ bool runKernel(Bench& bench, const Trace& trace, uint64_t mode) {
   }
   std::printf("[kernel_%s] mode %s, %zu ops, %lu loads\n", trace.name.c_str(), kModeNames[mode],
               trace.ops.size(), static_cast<unsigned long>(trace.loads));
+  bench.core().clearStalls();
   uint64_t start = bench.now();
   bool ok = bench.runProgram(trace.ops, 5000000);
   uint64_t cycles = bench.now() - start;
@@ -1463,6 +1464,7 @@ bool runKernel(Bench& bench, const Trace& trace, uint64_t mode) {
     std::printf("KERNEL %s mode %s cycles %lu loads %lu flushes_per_1000_loads %.2f\n", trace.name.c_str(),
                 kModeNames[mode], static_cast<unsigned long>(cycles), static_cast<unsigned long>(trace.loads),
                 flushes);
+    ok = reportStalls(bench, "kernel_" + trace.name + "_" + kModeNames[mode], cycles);
   }
   return ok && finish(bench, true);
 }
@@ -1524,6 +1526,8 @@ const std::vector<TestEntry>& testList() {
     appended = true;
     tests.insert(tests.end(), xlateTests().begin(), xlateTests().end());
     tests.insert(tests.end(), misalignTests().begin(), misalignTests().end());
+    tests.insert(tests.end(), perfTests().begin(), perfTests().end());
+    tests.insert(tests.end(), resetTests().begin(), resetTests().end());
   }
   return tests;
 }

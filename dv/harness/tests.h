@@ -58,6 +58,13 @@ bool testAtomicRandom(Bench& bench, const TestOptions& options);
 
 bool runKernel(Bench& bench, const Trace& trace, uint64_t mode);
 
+// Stall counters of the core model as MEASURE lines; fails the bench when they do not add up
+bool reportStalls(Bench& bench, const std::string& prefix, uint64_t cycles);
+
+// Stall accounting and reset tests (tests_perf.cpp, tests_reset.cpp)
+const std::vector<TestEntry>& perfTests();
+const std::vector<TestEntry>& resetTests();
+
 // Translation, PMP and misaligned access tests (tests_xlate.cpp, tests_misalign.cpp)
 const std::vector<TestEntry>& xlateTests();
 const std::vector<TestEntry>& misalignTests();
