@@ -85,38 +85,477 @@ compiler version can shift them slightly.
      - 5233
      - 4605
 
-``make test-kernels`` runs every trace through the LSU in each predictor mode. It measured these cycles, with the flushes per 1,000 loads in parentheses where they are not zero:
+Results
+-------
+
+``make test-kernels`` runs every trace through the LSU in each predictor mode, with the stall counters of the testbench (see :doc:`verification`). The figures below were measured by that target on this tree, with the traces built by GCC 14.2.0 and Spike 0.0.5.dev20. A flush here is a replay named by the load retire status port. No kernel took a trap or any other flush.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 25 25
+   :widths: 24 20 16 14 26
 
    * - Kernel
-     - Conservative
-     - Basic
-     - Aggressive
+     - Mode
+     - Cycles
+     - Loads
+     - Flushes per 1,000 loads
    * - ``spill_loop``
+     - conservative
      - 7884
-     - 7539 (0.39)
-     - 7539 (0.39)
+     - 5118
+     - 0
+   * -
+     - basic
+     - 7583
+     - 5118
+     - 0
+   * -
+     - aggressive
+     - 7583
+     - 5118
+     - 0
    * - ``llist_insert``
+     - conservative
      - 14427
-     - 11389 (1.76)
-     - 11694 (0.88)
+     - 5689
+     - 0
+   * -
+     - basic
+     - 11361
+     - 5689
+     - 2.29
+   * -
+     - aggressive
+     - 11553
+     - 5689
+     - 0.35
    * - ``memcpy_overlap``
+     - conservative
      - 2463
-     - 3107 (1.11)
-     - 3107 (1.11)
+     - 1802
+     - 0
+   * -
+     - basic
+     - 2455
+     - 1802
+     - 1.11
+   * -
+     - aggressive
+     - 2455
+     - 1802
+     - 1.11
    * - ``quicksort``
+     - conservative
      - 6173
-     - 6200 (0.91)
-     - 6190 (0.69)
+     - 4375
+     - 0
+   * -
+     - basic
+     - 6193
+     - 4375
+     - 0.69
+   * -
+     - aggressive
+     - 6195
+     - 4375
+     - 0.69
    * - ``hash_update``
+     - conservative
      - 15509
+     - 5233
+     - 0
+   * -
+     - basic
      - 15057
+     - 5233
+     - 0
+   * -
+     - aggressive
      - 15057
+     - 5233
+     - 0
 
-Over the whole set, basic mode gives 0.81 and aggressive mode 0.54 flushes per 1,000 loads.
+Over the whole set, basic mode gives 0.81 and aggressive mode 0.32 flushes per 1,000 loads (18 and 7 replays in 22,217 loads), within the target of 2. The spill-code loop takes 3.8 % fewer cycles in basic and in aggressive mode than in conservative mode. The target is at least 15 %, so it is missed.
+
+Stall breakdown
+~~~~~~~~~~~~~~~
+
+Each cycle of a run is counted once, by why the oldest unretired op did not retire, with the rules given under Stall counters in :doc:`verification`. The columns add up to the cycle count. ``issue`` joins the classes ``not_issued`` and ``issue``. The classes ``operand``, ``commit``, ``retire_hold`` and ``unexplained`` were zero in every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 8 7 7 8 7 8 9 7 7 6
+
+   * - Kernel
+     - Mode
+     - ``load_wait``
+     - ``load_miss``
+     - ``store``
+     - ``ready_check``
+     - ``ready_stale``
+     - ``ready_other``
+     - ``bandwidth``
+     - ``issue``
+     - ``empty``
+     - ``flush``
+   * - ``spill_loop``
+     - conservative
+     - 2862
+     - 7
+     - 718
+     - 393
+     - 0
+     - 1216
+     - 2454
+     - 79
+     - 155
+     - 0
+   * - 
+     - basic
+     - 1667
+     - 1
+     - 1016
+     - 1036
+     - 0
+     - 799
+     - 2519
+     - 377
+     - 168
+     - 0
+   * - 
+     - aggressive
+     - 1667
+     - 1
+     - 1016
+     - 1036
+     - 0
+     - 799
+     - 2519
+     - 377
+     - 168
+     - 0
+   * - ``llist_insert``
+     - conservative
+     - 10772
+     - 0
+     - 202
+     - 0
+     - 0
+     - 2775
+     - 300
+     - 105
+     - 273
+     - 0
+   * - 
+     - basic
+     - 7662
+     - 0
+     - 202
+     - 12
+     - 0
+     - 1991
+     - 1052
+     - 101
+     - 271
+     - 70
+   * - 
+     - aggressive
+     - 7910
+     - 0
+     - 202
+     - 12
+     - 0
+     - 2049
+     - 996
+     - 101
+     - 271
+     - 12
+   * - ``memcpy_overlap``
+     - conservative
+     - 894
+     - 27
+     - 8
+     - 463
+     - 0
+     - 168
+     - 895
+     - 7
+     - 1
+     - 0
+   * - 
+     - basic
+     - 868
+     - 27
+     - 8
+     - 513
+     - 3
+     - 130
+     - 884
+     - 7
+     - 1
+     - 14
+   * - 
+     - aggressive
+     - 868
+     - 27
+     - 8
+     - 513
+     - 3
+     - 130
+     - 884
+     - 7
+     - 1
+     - 14
+   * - ``quicksort``
+     - conservative
+     - 1604
+     - 0
+     - 554
+     - 113
+     - 0
+     - 1096
+     - 1984
+     - 243
+     - 579
+     - 0
+   * - 
+     - basic
+     - 1517
+     - 0
+     - 642
+     - 169
+     - 1
+     - 1055
+     - 1951
+     - 250
+     - 591
+     - 17
+   * - 
+     - aggressive
+     - 1515
+     - 0
+     - 641
+     - 174
+     - 1
+     - 1052
+     - 1953
+     - 249
+     - 593
+     - 17
+   * - ``hash_update``
+     - conservative
+     - 7440
+     - 0
+     - 1388
+     - 1053
+     - 0
+     - 2410
+     - 1247
+     - 412
+     - 1559
+     - 0
+   * - 
+     - basic
+     - 5466
+     - 0
+     - 2242
+     - 2630
+     - 0
+     - 1256
+     - 1450
+     - 443
+     - 1570
+     - 0
+   * - 
+     - aggressive
+     - 5466
+     - 0
+     - 2242
+     - 2630
+     - 0
+     - 1256
+     - 1450
+     - 443
+     - 1570
+     - 0
+
+The second table gives the cycles in which the core had an op to send and dispatch ready was low, split by how full the core's own count of LQ and SQ entries was, and the loads that wrote back before an older store's address (``early``) with the replays they caused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 9 8 8 8 8 9 9 13
+
+   * - Kernel
+     - Mode
+     - Cycles with an op to send
+     - Ready low, LQ full
+     - Ready low, SQ full
+     - Ready low, LQ near full
+     - Ready low, SQ near full
+     - Ready low, room in both
+     - Early loads
+     - Replays (stale value)
+   * - ``spill_loop``
+     - conservative
+     - 7866
+     - 0
+     - 0
+     - 0
+     - 0
+     - 3881
+     - 0
+     - 0 (0)
+   * - 
+     - basic
+     - 7570
+     - 0
+     - 0
+     - 0
+     - 0
+     - 3585
+     - 547
+     - 0 (0)
+   * - 
+     - aggressive
+     - 7570
+     - 0
+     - 0
+     - 0
+     - 0
+     - 3585
+     - 547
+     - 0 (0)
+   * - ``llist_insert``
+     - conservative
+     - 14379
+     - 2778
+     - 0
+     - 7943
+     - 0
+     - 559
+     - 0
+     - 0 (0)
+   * - 
+     - basic
+     - 11313
+     - 1835
+     - 0
+     - 5572
+     - 0
+     - 657
+     - 1341
+     - 13 (13)
+   * - 
+     - aggressive
+     - 11506
+     - 1889
+     - 0
+     - 5862
+     - 0
+     - 640
+     - 1106
+     - 2 (2)
+   * - ``memcpy_overlap``
+     - conservative
+     - 2450
+     - 279
+     - 88
+     - 146
+     - 369
+     - 44
+     - 0
+     - 0 (0)
+   * - 
+     - basic
+     - 2442
+     - 265
+     - 75
+     - 148
+     - 348
+     - 49
+     - 4
+     - 2 (2)
+   * - 
+     - aggressive
+     - 2442
+     - 265
+     - 75
+     - 148
+     - 348
+     - 49
+     - 4
+     - 2 (2)
+   * - ``quicksort``
+     - conservative
+     - 6160
+     - 48
+     - 0
+     - 259
+     - 7
+     - 2662
+     - 0
+     - 0 (0)
+   * - 
+     - basic
+     - 6180
+     - 39
+     - 0
+     - 223
+     - 7
+     - 2696
+     - 28
+     - 3 (3)
+   * - 
+     - aggressive
+     - 6182
+     - 39
+     - 0
+     - 223
+     - 7
+     - 2698
+     - 28
+     - 3 (3)
+   * - ``hash_update``
+     - conservative
+     - 15502
+     - 0
+     - 0
+     - 0
+     - 0
+     - 10583
+     - 0
+     - 0 (0)
+   * - 
+     - basic
+     - 15050
+     - 0
+     - 0
+     - 0
+     - 0
+     - 10131
+     - 14
+     - 0 (0)
+   * - 
+     - aggressive
+     - 15050
+     - 0
+     - 0
+     - 0
+     - 0
+     - 10131
+     - 14
+     - 0 (0)
+
+Reading the figures
+~~~~~~~~~~~~~~~~~~~
+
+Dispatch ready is low with room in both queues in a large share of the cycles, in every mode. In conservative mode it was so in 3,881 of the 7,866 cycles with an op to send in ``spill_loop`` (49 %), 2,662 of 6,160 in ``quicksort`` (43 %) and 10,583 of 15,502 in ``hash_update`` (68 %). In ``spill_loop`` the core model never had fewer than six LQ or SQ entries free in a cycle with ready low. The ports do not show which queue holds ready low. The ``store_streams`` test points at the store queue: stores that hit lines in M and alternate between two lines, so that none coalesces, retire at 0.227 per cycle with ready low in 4,689 of 5,289 cycles, against 0.998 per cycle for stores to one line. Committed stores keep their SQ entries until the store buffer takes them, so a slow drain fills the SQ. Bank-disjoint hits with one store in three reach 1.60 ops per cycle (``ops_per_cycle_mixed``, a known failure), against 1.997 for loads alone (``ops_per_cycle``).
+
+In ``spill_loop`` the predictor mostly changes which wait is at the head. Only 547 of the 5,118 loads wrote back before an older store's address in basic mode, so most loads find every older store address known in conservative mode as well. Against conservative mode, basic mode moves 1,195 cycles out of ``load_wait`` and 417 out of ``ready_other``, but puts 643 into ``ready_check`` (loads that performed early wait for the older stores' checks, and every spill store takes its data from an earlier load), 298 into ``store`` and 298 into ``issue``, for a net gain of 301 cycles. A larger gain needs dispatch ready to stay high when stores are in flight.
+
+``quicksort`` is 20 cycles slower in basic mode (6,193 against 6,173) and 22 in aggressive mode. Its 28 early loads include 3 that read a stale value and replayed, which cost 17 cycles of ``flush`` and 60 ops fetched again. ``store`` grew by 88 cycles and ``ready_check`` by 56, while ``load_wait`` fell by 87, so the few loads that went ahead saved less than the replays and the store waits cost.
+
+``llist_insert`` replays 13 loads in basic mode, 2.29 per 1,000 of its loads, which is above the set's target of 2 on this kernel alone. All 13 wrote back a value that differs from program order, and none was a mark replay. They are 13 of the 1,341 loads that went ahead of an older store's address, so each is a true collision with an older store that the predictor let the load pass. The replays cost 70 cycles of ``flush`` and 300 ops fetched again, while basic mode still saves 3,066 cycles (21 %) against conservative mode. Aggressive mode replays 2 loads (0.35 per 1,000) and saves 2,874 cycles. In this kernel the LQ is full or near full in most cycles with ready low, because the walk keeps many dependent loads in flight.
 
 A failed self-check ends the run with one of these codes:
 
