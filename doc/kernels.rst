@@ -180,7 +180,7 @@ Over the whole set, basic mode gives 0.81 and aggressive mode 0.32 flushes per 1
 Stall breakdown
 ~~~~~~~~~~~~~~~
 
-Each cycle of a run is counted once, by why the oldest unretired op did not retire, with the rules given under Stall counters in :doc:`verification`. The columns add up to the cycle count. ``issue`` joins the classes ``not_issued`` and ``issue``. The classes ``operand``, ``commit``, ``retire_hold`` and ``unexplained`` were zero in every run.
+Each cycle of a run is counted once, by why the oldest unretired op did not retire, with the rules given under Stall counters in :doc:`verification`. The columns add up to the cycle count, and a cycle that retired two ops counts as ``bandwidth``. ``issue`` joins the classes ``not_issued`` and ``issue``. The classes ``operand``, ``commit``, ``retire_hold`` and ``unexplained`` were zero in every run.
 
 .. list-table::
    :header-rows: 1
@@ -200,183 +200,183 @@ Each cycle of a run is counted once, by why the oldest unretired op did not reti
      - ``flush``
    * - ``spill_loop``
      - conservative
-     - 2862
+     - 2277
      - 7
-     - 718
-     - 393
+     - 679
+     - 189
      - 0
-     - 1216
-     - 2454
+     - 853
+     - 3653
      - 79
-     - 155
+     - 147
      - 0
-   * - 
+   * -
      - basic
-     - 1667
+     - 1269
      - 1
-     - 1016
-     - 1036
+     - 977
+     - 785
      - 0
-     - 799
-     - 2519
-     - 377
-     - 168
+     - 603
+     - 3560
+     - 228
+     - 160
      - 0
-   * - 
+   * -
      - aggressive
-     - 1667
+     - 1269
      - 1
-     - 1016
-     - 1036
+     - 977
+     - 785
      - 0
-     - 799
-     - 2519
-     - 377
-     - 168
+     - 603
+     - 3560
+     - 228
+     - 160
      - 0
    * - ``llist_insert``
      - conservative
-     - 10772
+     - 8163
      - 0
-     - 202
+     - 143
      - 0
      - 0
-     - 2775
-     - 300
+     - 2774
+     - 2989
      - 105
-     - 273
+     - 253
      - 0
-   * - 
+   * -
      - basic
-     - 7662
+     - 5818
      - 0
-     - 202
+     - 143
      - 12
      - 0
-     - 1991
-     - 1052
-     - 101
-     - 271
-     - 70
-   * - 
+     - 1971
+     - 2996
+     - 100
+     - 252
+     - 69
+   * -
      - aggressive
-     - 7910
+     - 5991
      - 0
-     - 202
+     - 143
      - 12
      - 0
-     - 2049
-     - 996
-     - 101
-     - 271
+     - 2032
+     - 3011
+     - 100
+     - 252
      - 12
    * - ``memcpy_overlap``
      - conservative
-     - 894
-     - 27
-     - 8
-     - 463
+     - 700
+     - 26
+     - 4
+     - 53
      - 0
-     - 168
-     - 895
-     - 7
+     - 160
+     - 1513
+     - 6
      - 1
      - 0
-   * - 
+   * -
      - basic
-     - 868
-     - 27
-     - 8
-     - 513
-     - 3
-     - 130
-     - 884
-     - 7
+     - 642
+     - 26
+     - 4
+     - 127
+     - 2
+     - 122
+     - 1512
+     - 6
      - 1
-     - 14
-   * - 
+     - 13
+   * -
      - aggressive
-     - 868
-     - 27
-     - 8
-     - 513
-     - 3
-     - 130
-     - 884
-     - 7
+     - 642
+     - 26
+     - 4
+     - 127
+     - 2
+     - 122
+     - 1512
+     - 6
      - 1
-     - 14
+     - 13
    * - ``quicksort``
      - conservative
-     - 1604
+     - 1343
      - 0
-     - 554
-     - 113
+     - 378
+     - 65
      - 0
-     - 1096
-     - 1984
-     - 243
-     - 579
+     - 776
+     - 2885
+     - 223
+     - 503
      - 0
-   * - 
+   * -
      - basic
-     - 1517
+     - 1265
      - 0
-     - 642
-     - 169
+     - 427
+     - 111
      - 1
-     - 1055
-     - 1951
-     - 250
-     - 591
+     - 760
+     - 2873
+     - 225
+     - 514
      - 17
-   * - 
+   * -
      - aggressive
-     - 1515
+     - 1265
      - 0
-     - 641
-     - 174
+     - 427
+     - 116
      - 1
-     - 1052
-     - 1953
-     - 249
-     - 593
+     - 756
+     - 2872
+     - 225
+     - 516
      - 17
    * - ``hash_update``
      - conservative
-     - 7440
+     - 5623
      - 0
-     - 1388
-     - 1053
+     - 914
+     - 925
      - 0
-     - 2410
-     - 1247
-     - 412
-     - 1559
+     - 1755
+     - 4490
+     - 409
+     - 1393
      - 0
-   * - 
+   * -
      - basic
-     - 5466
+     - 4217
      - 0
-     - 2242
-     - 2630
+     - 1782
+     - 2345
      - 0
-     - 1256
-     - 1450
-     - 443
-     - 1570
+     - 900
+     - 3983
+     - 427
+     - 1403
      - 0
-   * - 
+   * -
      - aggressive
-     - 5466
+     - 4217
      - 0
-     - 2242
-     - 2630
+     - 1782
+     - 2345
      - 0
-     - 1256
-     - 1450
-     - 443
-     - 1570
+     - 900
+     - 3983
+     - 427
+     - 1403
      - 0
 
 The second table gives the cycles in which the core had an op to send and dispatch ready was low, split by how full the core's own count of LQ and SQ entries was, and the loads that wrote back before an older store's address (``early``) with the replays they caused.
@@ -405,7 +405,7 @@ The second table gives the cycles in which the core had an op to send and dispat
      - 3881
      - 0
      - 0 (0)
-   * - 
+   * -
      - basic
      - 7570
      - 0
@@ -415,7 +415,7 @@ The second table gives the cycles in which the core had an op to send and dispat
      - 3585
      - 547
      - 0 (0)
-   * - 
+   * -
      - aggressive
      - 7570
      - 0
@@ -435,7 +435,7 @@ The second table gives the cycles in which the core had an op to send and dispat
      - 559
      - 0
      - 0 (0)
-   * - 
+   * -
      - basic
      - 11313
      - 1835
@@ -445,7 +445,7 @@ The second table gives the cycles in which the core had an op to send and dispat
      - 657
      - 1341
      - 13 (13)
-   * - 
+   * -
      - aggressive
      - 11506
      - 1889
@@ -465,7 +465,7 @@ The second table gives the cycles in which the core had an op to send and dispat
      - 44
      - 0
      - 0 (0)
-   * - 
+   * -
      - basic
      - 2442
      - 265
@@ -475,7 +475,7 @@ The second table gives the cycles in which the core had an op to send and dispat
      - 49
      - 4
      - 2 (2)
-   * - 
+   * -
      - aggressive
      - 2442
      - 265
@@ -495,7 +495,7 @@ The second table gives the cycles in which the core had an op to send and dispat
      - 2662
      - 0
      - 0 (0)
-   * - 
+   * -
      - basic
      - 6180
      - 39
@@ -505,7 +505,7 @@ The second table gives the cycles in which the core had an op to send and dispat
      - 2696
      - 28
      - 3 (3)
-   * - 
+   * -
      - aggressive
      - 6182
      - 39
@@ -525,7 +525,7 @@ The second table gives the cycles in which the core had an op to send and dispat
      - 10583
      - 0
      - 0 (0)
-   * - 
+   * -
      - basic
      - 15050
      - 0
@@ -535,7 +535,7 @@ The second table gives the cycles in which the core had an op to send and dispat
      - 10131
      - 14
      - 0 (0)
-   * - 
+   * -
      - aggressive
      - 15050
      - 0
@@ -551,11 +551,11 @@ Reading the figures
 
 Dispatch ready is low with room in both queues in a large share of the cycles, in every mode. In conservative mode it was so in 3,881 of the 7,866 cycles with an op to send in ``spill_loop`` (49 %), 2,662 of 6,160 in ``quicksort`` (43 %) and 10,583 of 15,502 in ``hash_update`` (68 %). In ``spill_loop`` the core model never had fewer than six LQ or SQ entries free in a cycle with ready low. The ports do not show which queue holds ready low. The ``store_streams`` test points at the store queue: stores that hit lines in M and alternate between two lines, so that none coalesces, retire at 0.227 per cycle with ready low in 4,689 of 5,289 cycles, against 0.998 per cycle for stores to one line. Committed stores keep their SQ entries until the store buffer takes them, so a slow drain fills the SQ. Bank-disjoint hits with one store in three reach 1.60 ops per cycle (``ops_per_cycle_mixed``, a known failure), against 1.997 for loads alone (``ops_per_cycle``).
 
-In ``spill_loop`` the predictor mostly changes which wait is at the head. Only 547 of the 5,118 loads wrote back before an older store's address in basic mode, so most loads find every older store address known in conservative mode as well. Against conservative mode, basic mode moves 1,195 cycles out of ``load_wait`` and 417 out of ``ready_other``, but puts 643 into ``ready_check`` (loads that performed early wait for the older stores' checks, and every spill store takes its data from an earlier load), 298 into ``store`` and 298 into ``issue``, for a net gain of 301 cycles. A larger gain needs dispatch ready to stay high when stores are in flight.
+In ``spill_loop`` the predictor mostly changes which wait is at the head. Only 547 of the 5,118 loads wrote back before an older store's address in basic mode, so most loads find every older store address known in conservative mode as well. Against conservative mode, basic mode moves 1,008 cycles out of ``load_wait`` and 250 out of ``ready_other``, but puts 596 into ``ready_check`` (loads that performed early wait for the older stores' checks, and every spill store takes its data from an earlier load), 298 into ``store`` and 149 into ``issue``, for a net gain of 301 cycles. A larger gain needs dispatch ready to stay high when stores are in flight.
 
-``quicksort`` is 20 cycles slower in basic mode (6,193 against 6,173) and 22 in aggressive mode. Its 28 early loads include 3 that read a stale value and replayed, which cost 17 cycles of ``flush`` and 60 ops fetched again. ``store`` grew by 88 cycles and ``ready_check`` by 56, while ``load_wait`` fell by 87, so the few loads that went ahead saved less than the replays and the store waits cost.
+``quicksort`` is 20 cycles slower in basic mode (6,193 against 6,173) and 22 in aggressive mode. Its 28 early loads include 3 that read a stale value and replayed, which cost 17 cycles of ``flush`` and 60 ops fetched again. ``store`` grew by 49 cycles and ``ready_check`` by 46, while ``load_wait`` fell by 78, so the few loads that went ahead saved less than the replays and the store waits cost.
 
-``llist_insert`` replays 13 loads in basic mode, 2.29 per 1,000 of its loads, which is above the set's target of 2 on this kernel alone. All 13 wrote back a value that differs from program order, and none was a mark replay. They are 13 of the 1,341 loads that went ahead of an older store's address, so each is a true collision with an older store that the predictor let the load pass. The replays cost 70 cycles of ``flush`` and 300 ops fetched again, while basic mode still saves 3,066 cycles (21 %) against conservative mode. Aggressive mode replays 2 loads (0.35 per 1,000) and saves 2,874 cycles. In this kernel the LQ is full or near full in most cycles with ready low, because the walk keeps many dependent loads in flight.
+``llist_insert`` replays 13 loads in basic mode, 2.29 per 1,000 of its loads, which is above the set's target of 2 on this kernel alone. All 13 wrote back a value that differs from program order, and none was a mark replay. They are 13 of the 1,341 loads that went ahead of an older store's address, so each is a true collision with an older store that the predictor let the load pass. The replays cost 69 cycles of ``flush`` and 300 ops fetched again, while basic mode still saves 3,066 cycles (21 %) against conservative mode. Aggressive mode replays 2 loads (0.35 per 1,000) and saves 2,874 cycles. In this kernel the LQ is full or near full in most cycles with ready low, because the walk keeps many dependent loads in flight.
 
 A failed self-check ends the run with one of these codes:
 

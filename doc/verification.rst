@@ -459,7 +459,7 @@ A trace may hold LR, SC, AMOs and fences. The operand of an AMO is taken from it
 Stall counters
 ~~~~~~~~~~~~~~
 
-The core model counts where the cycles of a run go, from what it sees at the core and cluster ports and from its own state. In every cycle it takes the oldest op that is still unretired after that cycle's retire, and counts the cycle in exactly one class: the first row of the table below whose rule applies. The classes therefore add up to the cycle count, and every kernel run and ``stall_accounting`` fail when they do not, when ``unexplained`` is not zero, or when a slot histogram does not add up.
+The core model counts where the cycles of a run go, from what it sees at the core and cluster ports and from its own state. Every cycle is counted in exactly one class. A cycle in which the core drives a flush is ``flush``, and a cycle that used both retire slots is ``bandwidth``, whatever the next op waits for. Any other cycle takes the oldest op that is still unretired after that cycle's retire, and goes to the first row of the table below whose rule applies. The classes therefore add up to the cycle count, and every kernel run and ``stall_accounting`` fail when they do not, when ``unexplained`` is not zero, or when a slot histogram does not add up.
 
 .. list-table::
    :header-rows: 1
@@ -468,7 +468,7 @@ The core model counts where the cycles of a run go, from what it sees at the cor
    * - Class
      - Rule
    * - ``flush``
-     - a flush is driven in this cycle, or no op is in flight and a flush came after the last dispatch, or the oldest op is a wrong-path op, has written back an exception, or is the first op dispatched after a flush and has not yet written back. Also a load or commit whose only wait is the status port in the cycle after a flush, where the port is ignored.
+     - no op is in flight and a flush came after the last dispatch, or the oldest op is a wrong-path op, has written back an exception, or is the first op dispatched after a flush and has not yet written back. Also a load or commit whose only wait is the status port in the cycle after a flush, where the port is ignored.
    * - ``empty``
      - no op is in flight and no flush came after the last dispatch
    * - ``commit``
@@ -492,13 +492,15 @@ The core model counts where the cycles of a run go, from what it sees at the cor
    * - ``ready_other``
      - a load, or an atomic or fence before its commit, that has written back or has its operands and is not below ``ready_index``, outside the rows above
    * - ``bandwidth``
-     - the oldest op meets every retire rule, and both retire slots were used in this cycle
+     - both retire slots were used in this cycle
    * - ``retire_hold``
      - the oldest op meets every retire rule, and the core model held retire in this cycle (a random stall, never in kernel runs)
    * - ``unexplained``
      - the oldest op meets every retire rule, a retire slot was free and retire was not held. It must stay zero.
 
-Four more groups are counted beside the classes. They are not part of the sum.
+In a stream that retires two ops in every cycle, every cycle is ``bandwidth``. The classes ``load_wait`` and ``ready_other`` include the normal latency of the pipe and of the status port: a hit writes back four cycles after its issue, and ``ready_index`` passes it in a later cycle.
+
+More counters are kept beside the classes. They are not part of the sum.
 
 .. list-table::
    :header-rows: 1

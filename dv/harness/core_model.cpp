@@ -175,6 +175,7 @@ CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
                        describe(window_[position]));
       }
       int64_t resume = window_[position].prog >= 0 ? window_[position].prog : static_cast<int64_t>(next_prog_);
+      // Count the replay by what the load wrote back
       const Inst& named = window_[position];
       ++(!named.wb_done ? stalls_.replays_unwritten
                         : named.wb_stale ? stalls_.replays_stale : stalls_.replays_matched);
@@ -329,6 +330,7 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
     return;
   }
 
+  // Count loads that went ahead of an older store address
   for (size_t i = 0; i < position; ++i) {
     const Inst& older = window_[i];
     if (older.op.atomic == kPlain && older.op.is_store && (!older.wb_done || older.wb_cycle >= now)) {
@@ -557,6 +559,7 @@ void CoreModel::retire(const CoreSample& sample, uint64_t now, CoreDrive& drive,
         break;
       }
       ref_.commitStore(inst.op);
+      // Note when younger loads may first see this store's check
       last_store_known_ = std::max(last_store_known_, std::max(inst.wb_cycle, inst.data_cycle));
       for (Inst& younger : window_) {
         younger.store_known = std::max(younger.store_known, last_store_known_);
@@ -690,6 +693,7 @@ void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& driv
       sq_tail_ = sqAdd(sq_tail_, 1);
     }
     inst.dispatch_cycle = now;
+    // Mark the op a flush restarts from, and ops fetched again
     inst.store_known = last_store_known_;
     if (restart_pending_) {
       inst.restart = true;
@@ -887,16 +891,18 @@ void CoreModel::countCycle(const CoreSample& sample, const CoreDrive& drive, uin
     stalls_.data_waits += inst.op.is_store && address_done && !inst.data_issued ? 1 : 0;
   }
 
-  // Classify by the oldest op left after this cycle's retire
+  // Classify by the oldest op left after this cycle's retire, unless both retire slots were used
   int stall = kStallEmpty;
   if (flushed) {
     stall = kStallFlush;
+  } else if (used == 2) {
+    stall = kStallBandwidth;
   } else if (window_.empty()) {
     stall = flush_since_dispatch_ ? kStallFlush : kStallEmpty;
   } else {
     stall = stallOf(window_.front(), sample, now, status_stale);
     if (stall == kStallNone) {
-      stall = retire_held_ ? kStallRetireHold : used == 2 ? kStallBandwidth : kStallUnexplained;
+      stall = retire_held_ ? kStallRetireHold : kStallUnexplained;
     }
   }
   ++stalls_.oldest[stall];
