@@ -551,7 +551,7 @@ Reading the figures
 
 Dispatch ready is low with room in both queues in a large share of the cycles, in every mode. In conservative mode it was so in 3,881 of the 7,866 cycles with an op to send in ``spill_loop`` (49 %), 2,662 of 6,160 in ``quicksort`` (43 %) and 10,583 of 15,502 in ``hash_update`` (68 %). In ``spill_loop`` the core model never had fewer than six LQ or SQ entries free in a cycle with ready low. The ports do not show which queue holds ready low. The ``store_streams`` test points at the store queue: stores that hit lines in M and alternate between two lines, so that none coalesces, retire at 0.227 per cycle with ready low in 4,689 of 5,289 cycles, against 0.998 per cycle for stores to one line. Committed stores keep their SQ entries until the store buffer takes them, so a slow drain fills the SQ. Bank-disjoint hits with one store in three reach 1.60 ops per cycle (``ops_per_cycle_mixed``, a known failure), against 1.997 for loads alone (``ops_per_cycle``).
 
-In ``spill_loop`` the predictor mostly changes which wait is at the head. Only 547 of the 5,118 loads wrote back before an older store's address in basic mode, so most loads find every older store address known in conservative mode as well. Against conservative mode, basic mode moves 1,008 cycles out of ``load_wait`` and 250 out of ``ready_other``, but puts 596 into ``ready_check`` (loads that performed early wait for the older stores' checks, and every spill store takes its data from an earlier load), 298 into ``store`` and 149 into ``issue``, for a net gain of 301 cycles. A larger gain needs dispatch ready to stay high when stores are in flight.
+In ``spill_loop`` the predictor mostly changes which wait is at the head. Only 547 of the 5,118 loads wrote back before an older store's address in basic mode, so most loads find every older store address known in conservative mode as well. Against conservative mode, basic mode moves 1,008 cycles out of ``load_wait`` and 250 out of ``ready_other``, but puts 596 into ``ready_check`` (loads that performed early wait for the older stores' checks, and every spill store takes its data from an earlier load), 298 into ``store`` and 149 into ``issue``, for a net gain of 301 cycles. The two address slots carry an operand in 51 % of their slot-cycles in conservative mode and 53 % in basic mode, so the pipes are not the limit. A larger gain needs dispatch ready to stay high when stores are in flight.
 
 ``quicksort`` is 20 cycles slower in basic mode (6,193 against 6,173) and 22 in aggressive mode. Its 28 early loads include 3 that read a stale value and replayed, which cost 17 cycles of ``flush`` and 60 ops fetched again. ``store`` grew by 49 cycles and ``ready_check`` by 46, while ``load_wait`` fell by 78, so the few loads that went ahead saved less than the replays and the store waits cost.
 
