@@ -239,7 +239,7 @@ The tests below are listed in ``dv/tests/top_tests_perfv.txt``.
    * - ``ops_per_cycle_mixed``
      - 10,000 bank-disjoint hits over four lines, one op in three a store, at 1.9 ops per cycle or more (``MEASURE ops_per_cycle_mixed``)
    * - ``reset_snoop_first_cycle``
-     - a snoop offered from the first cycle after reset, once after an idle reset and four times after a reset of 1 to 4 cycles in mid-traffic, to lines the LSU held in M. Each must be taken in the second cycle after reset, when snoop ready rises, and answered with one SnpAck beat exactly 6 cycles later, because the cache is empty after reset. A second snoop follows at once. Loads then read what the L2 holds, with random values on every input during reset.
+     - a snoop offered from the first cycle after reset, once after an idle reset and four times after a reset of 1 to 4 cycles in mid-traffic, to lines the LSU held in M. The first must be taken in the second cycle after reset, when snoop ready rises, and answered exactly 6 cycles later. A second snoop follows at once. Every answer must be one SnpAck beat, because the cache is empty after reset. Loads then read what the L2 holds, with random values on every input during reset.
    * - ``reset_predicted_mode``
      - resets of 1 to 4 cycles in basic-mode (odd seed) or aggressive-mode (even seed) traffic, one of them while a predictor clear requested by ``rdl_mdpctl`` runs. ``rdl_mdpctl`` read in the first cycle after each reset must give ``0x100`` (conservative, sweep running), and 3,000 ops after the last reset run with stale load writebacks counted as errors, as in conservative mode.
 
