@@ -69,6 +69,9 @@ struct CoreConfig {
 // Sees every op of the program as it retires, with the load value and its writeback cycle
 using RetireObserver = std::function<void(const ProgramOp& op, uint64_t value, uint64_t wb_cycle, uint64_t now)>;
 
+// Sees every LR, SC, AMO, FENCE and SFENCE.VMA in the cycle the core commits it
+using CommitObserver = std::function<void(const ProgramOp& op, uint64_t now)>;
+
 // Why the oldest unretired op did not retire in a cycle; every cycle gets exactly one class
 enum StallClass : int {
   kStallEmpty,
@@ -121,9 +124,6 @@ struct StallCounters {
     return sum;
   }
 };
-
-// Sees every LR, SC, AMO, FENCE and SFENCE.VMA in the cycle the core commits it
-using CommitObserver = std::function<void(const ProgramOp& op, uint64_t now)>;
 
 // Wrong-path op source
 using JunkSource = std::function<ProgramOp()>;
