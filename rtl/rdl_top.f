@@ -41,4 +41,7 @@ rtl/rchk/rdl_rchk_entry.sv
 rtl/rchk/rdl_rchk.sv
 rtl/top/rdl_top_csr.sv
 rtl/top/rdl_top_train.sv
+rtl/top/rdl_top_core.sv
+rtl/top/rdl_top_retire.sv
+rtl/top/rdl_top_cluster.sv
 rtl/top/rdl_top.sv

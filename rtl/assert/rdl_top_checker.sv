@@ -1,4 +1,4 @@
-// Top-level port assertions
+// Cluster port assertions
 
 module rdl_top_checker
   import rdl_pkg::*;
@@ -101,7 +101,7 @@ module rdl_top_checker
 
 endmodule
 
-bind rdl_top rdl_top_checker u_rdl_top_checker (
+bind rdl_top_cluster rdl_top_checker u_rdl_top_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .lsu_l2_req_valid_o(lsu_l2_req_valid_o),
@@ -113,9 +113,9 @@ bind rdl_top rdl_top_checker u_rdl_top_checker (
     .lsu_l2_sresp_valid_o(lsu_l2_sresp_valid_o),
     .lsu_l2_sresp_o(lsu_l2_sresp_o),
     .l2_lsu_sresp_ready_i(l2_lsu_sresp_ready_i),
-    .coh_top_req_valid(coh_top_req_valid),
-    .coh_top_req(coh_top_req),
-    .top_coh_req_ready(top_coh_req_ready),
+    .coh_top_req_valid(coh_top_req_valid_i),
+    .coh_top_req(coh_top_req_i),
+    .top_coh_req_ready(top_coh_req_ready_o),
     .req_head_valid_q(req_head_valid_q),
     .req_skid_valid_q(req_skid_valid_q),
     .req_skid_to_head(req_skid_to_head),

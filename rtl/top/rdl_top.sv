@@ -75,36 +75,7 @@ module rdl_top
     input logic l2_lsu_sresp_ready_i
 );
 
-  localparam int unsigned FREE_WIDTH = LQ_INDEX_WIDTH + 2;
-  localparam int unsigned CSR_WORD_WIDTH = XLEN;
-
-  // CSR access as registered at the port
-  typedef struct packed {
-    logic write;
-    logic [CSR_ADDR_WIDTH-1:0] addr;
-    logic [CSR_WORD_WIDTH-1:0] wdata;
-  } csr_word_t;
-
-  // Request fields a skid entry keeps, the data being read again from the victim entry
-  typedef struct packed {
-    cluster_req_op_e op;
-    logic holds_shared;
-    txn_id_t txn_id;
-    line_addr_t line_addr;
-    logic beat;
-  } req_header_t;
-
-  // Snoop response fields a port buffer entry keeps, the data being read from the snoop line buffer
-  typedef struct packed {
-    cluster_sresp_op_e op;
-    txn_id_t txn_id;
-    line_addr_t line_addr;
-    logic beat;
-  } sresp_header_t;
-
-  // Input registers
-  logic [DISPATCH_WIDTH-1:0] dispatch_valid_q;
-  dispatch_op_t [DISPATCH_WIDTH-1:0] dispatch_op_q;
+  // Registered core inputs
   logic [PIPE_COUNT-1:0] addr_valid_q;
   addr_issue_t [PIPE_COUNT-1:0] addr_q;
   logic data_valid_q;
@@ -115,15 +86,9 @@ module rdl_top
   flush_t flush_q;
   xlate_ctx_t xlate_ctx_q;
   logic csr_valid_q;
-  csr_word_t csr_q;
+  csr_req_t csr_q;
   logic walk_resp_valid_q;
   walk_resp_t walk_resp_q;
-
-  // Output registers
-  logic dispatch_ready_q;
-  lq_ptr_t lq_tail_q;
-  sq_ptr_t sq_tail_q;
-  retire_status_t retire_status_q;
 
   // Unit nets
   lq_ptr_t lq_top_tail;
@@ -272,10 +237,7 @@ module rdl_top
   cluster_snoop_t top_coh_snoop;
   logic coh_top_snoop_ready;
   logic coh_top_sresp_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  // The port buffer reads snoop data from the agent's line buffer, so the data field is unused.
   cluster_sresp_t coh_top_sresp;
-  // verilator lint_on UNUSEDSIGNAL
   logic top_coh_sresp_ready;
   line_data_t coh_top_sresp_data;
   logic top_coh_sresp_data_done;
@@ -342,10 +304,7 @@ module rdl_top
   rchk_setter_t [LQ_DEPTH-1:0] rchk_lq_setter;
   color_t [LQ_DEPTH-1:0] top_lq_setter_color;
   logic [STAGE_COUNT-1:0] rchk_mdp_store_set;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the younger store's index is compared, to choose the setter color.
   mdp_index_t [STAGE_COUNT-1:0] rchk_mdp_store_index;
-  // verilator lint_on UNUSEDSIGNAL
   rchk_line_event_t dc_rchk_line_event;
   logic [LQ_DEPTH-1:0] rchk_lq_mark;
   logic [PIPE_COUNT-1:0][MARK_STAGE_COUNT-1:0] agu_rchk_line_valid;
@@ -356,228 +315,143 @@ module rdl_top
   logic [LQ_DEPTH-1:0] lq_rchk_oldest;
   logic [LQ_DEPTH-1:0] rchk_lq_replay;
 
-  // Register core inputs
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dispatch_valid_q <= '0;
-      addr_valid_q <= '0;
-      data_valid_q <= 1'b0;
-      retire_valid_q <= '0;
-      flush_valid_q <= 1'b0;
-      csr_valid_q <= 1'b0;
-      walk_resp_valid_q <= 1'b0;
-      xlate_ctx_q <= '0;
-    end else begin
-      dispatch_valid_q <= core_lsu_dispatch_valid_i & {DISPATCH_WIDTH{dispatch_ready_q}};
-      addr_valid_q <= core_lsu_addr_valid_i;
-      data_valid_q <= core_lsu_data_valid_i;
-      retire_valid_q <= core_lsu_retire_valid_i;
-      flush_valid_q <= core_lsu_flush_valid_i;
-      csr_valid_q <= core_lsu_csr_valid_i;
-      walk_resp_valid_q <= ptw_lsu_resp_valid_i;
-      xlate_ctx_q <= core_lsu_xlate_ctx_i;
-    end
-  end
-
-  // Capture input payloads
-  always_ff @(posedge clk_i) begin
-    if (|core_lsu_dispatch_valid_i) begin
-      dispatch_op_q <= core_lsu_dispatch_op_i;
-    end
-    if (|core_lsu_addr_valid_i) begin
-      addr_q <= core_lsu_addr_i;
-    end
-    if (core_lsu_data_valid_i) begin
-      data_q <= core_lsu_data_i;
-    end
-    if (|core_lsu_retire_valid_i) begin
-      retire_q <= core_lsu_retire_i;
-    end
-    if (core_lsu_flush_valid_i) begin
-      flush_q <= core_lsu_flush_i;
-    end
-    if (core_lsu_csr_valid_i) begin
-      csr_q <= '{
-          write: core_lsu_csr_i.write,
-          addr: core_lsu_csr_i.addr,
-          wdata: core_lsu_csr_i.wdata[CSR_WORD_WIDTH-1:0]
-      };
-    end
-    if (ptw_lsu_resp_valid_i) begin
-      walk_resp_q <= ptw_lsu_resp_i;
-    end
-  end
-
-  // Route dispatched ops to the queues
-  function automatic logic op_takes_lq(mem_op_e op);
-    return op != MEM_STORE;
-  endfunction
-
-  function automatic logic op_takes_sq(mem_op_e op);
-    return (op != MEM_LOAD) && (op != MEM_FENCE);
-  endfunction
-
-  lq_ptr_t lq_alloc_base;
-  sq_ptr_t sq_alloc_base;
-  logic [1:0] lq_alloc_count;
-  logic [1:0] sq_alloc_count;
-  logic [1:0] lq_accept_count;
-  logic [1:0] sq_accept_count;
-  logic [DISPATCH_WIDTH-1:0] dispatch_accept;
-
-  assign lq_alloc_base = flush_valid_q ? flush_q.lq_index : lq_top_tail;
-  assign sq_alloc_base = flush_valid_q ? flush_q.sq_index : sq_top_tail;
-
-  always_comb begin
-    lq_alloc_count = '0;
-    sq_alloc_count = '0;
-    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-      top_lq_alloc_valid[slot] = dispatch_valid_q[slot] &
-          op_takes_lq(dispatch_op_q[slot].opcode.op);
-      top_sq_alloc_valid[slot] = dispatch_valid_q[slot] &
-          op_takes_sq(dispatch_op_q[slot].opcode.op);
-      top_lq_alloc_info[slot].rob_tag = dispatch_op_q[slot].rob_tag;
-      top_lq_alloc_info[slot].opcode = dispatch_op_q[slot].opcode;
-      top_lq_alloc_info[slot].sq_boundary = sq_ptr_add(sq_alloc_base, {4'b0000, sq_alloc_count});
-      top_lq_alloc_info[slot].mdp_index = pc_mdp_index(dispatch_op_q[slot].pc);
-      top_sq_alloc_info[slot].rob_tag = dispatch_op_q[slot].rob_tag;
-      top_sq_alloc_info[slot].opcode = dispatch_op_q[slot].opcode;
-      top_sq_alloc_info[slot].mdp_index = pc_mdp_index(dispatch_op_q[slot].pc);
-      top_mdp_read_valid[slot] = dispatch_valid_q[slot];
-      top_mdp_read[slot] = '{
-          mdp_index: pc_mdp_index(dispatch_op_q[slot].pc),
-          lq_valid: top_lq_alloc_valid[slot],
-          lq_index: lq_ptr_add(lq_alloc_base, {4'b0000, lq_alloc_count}),
-          sq_valid: top_sq_alloc_valid[slot],
-          sq_index: sq_ptr_add(sq_alloc_base, {4'b0000, sq_alloc_count})
-      };
-      lq_alloc_count = lq_alloc_count + {1'b0, top_lq_alloc_valid[slot]};
-      sq_alloc_count = sq_alloc_count + {1'b0, top_sq_alloc_valid[slot]};
-    end
-  end
-
-  // Count ops accepted this cycle
-  assign dispatch_accept = core_lsu_dispatch_valid_i & {DISPATCH_WIDTH{dispatch_ready_q}};
-
-  always_comb begin
-    lq_accept_count = '0;
-    sq_accept_count = '0;
-    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-      lq_accept_count = lq_accept_count +
-          {1'b0, dispatch_accept[slot] & op_takes_lq(core_lsu_dispatch_op_i[slot].opcode.op)};
-      sq_accept_count = sq_accept_count +
-          {1'b0, dispatch_accept[slot] & op_takes_sq(core_lsu_dispatch_op_i[slot].opcode.op)};
-    end
-  end
-
-  // Ready only when two more ops of any kind fit
-  logic [FREE_WIDTH-1:0] lq_space;
-  logic [FREE_WIDTH-1:0] sq_space;
-  logic dispatch_ready_d;
-
-  assign lq_space = {1'b0, lq_top_free_count} - FREE_WIDTH'(lq_alloc_count)
-      - FREE_WIDTH'(lq_accept_count);
-  assign sq_space = {1'b0, sq_top_free_count} - FREE_WIDTH'(sq_alloc_count)
-      - FREE_WIDTH'(sq_accept_count);
-  assign dispatch_ready_d = !lq_space[FREE_WIDTH-1] && (lq_space >= FREE_WIDTH'(2))
-      && !sq_space[FREE_WIDTH-1] && (sq_space >= FREE_WIDTH'(2))
-      && mdp_top_dispatch_ready && !mdp_top_busy;
-
-  // Fan out retire
-  always_comb begin
-    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
-      top_lq_retire_valid[slot] = retire_valid_q[slot] & retire_q[slot].lq_valid;
-      top_lq_retire_index[slot] = retire_q[slot].lq_index;
-      top_sq_retire_valid[slot] = retire_valid_q[slot] & retire_q[slot].sq_valid;
-      top_sq_retire_index[slot] = retire_q[slot].sq_index;
-    end
-  end
-
-  // Send the colors to the queues
-  always_comb begin
-    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-      top_lq_color_valid[slot] = mdp_top_result_valid[slot] && mdp_top_result[slot].lq_valid;
-      top_lq_color_index[slot] = mdp_top_result[slot].lq_index;
-      top_lq_color[slot] = mdp_top_result[slot].color;
-      top_sq_color_valid[slot] = mdp_top_result_valid[slot] && mdp_top_result[slot].sq_valid;
-      top_sq_color_index[slot] = mdp_top_result[slot].sq_index;
-      top_sq_color[slot] = mdp_top_result[slot].color;
-    end
-  end
-
-  // Hand a committed atomic, FENCE or SFENCE.VMA to the store buffer
-  // Nothing younger retires beside such an operation, so it sits in the last valid retire slot.
-  logic commit_slot;
-
-  function automatic logic op_commits_late(mem_op_e op);
-    return (op == MEM_LR) || (op == MEM_SC) || (op == MEM_AMO) || (op == MEM_FENCE)
-        || (op == MEM_SFENCE);
-  endfunction
-
-  assign commit_slot = retire_valid_q[1];
-  assign top_lq_commit_index = retire_q[commit_slot].lq_index.index;
-  assign top_sq_commit_index = retire_q[commit_slot].sq_index.index;
-  assign top_sb_barrier_valid = retire_valid_q[commit_slot] && retire_q[commit_slot].lq_valid
-      && op_commits_late(
-      lq_top_commit_info.opcode.op
+  // Core port registers and dispatch
+  rdl_top_core u_core (
+      .clk_i,
+      .rst_ni,
+      .core_lsu_dispatch_valid_i,
+      .core_lsu_dispatch_op_i,
+      .lsu_core_dispatch_ready_o,
+      .lsu_core_lq_tail_o,
+      .lsu_core_sq_tail_o,
+      .core_lsu_addr_valid_i,
+      .core_lsu_addr_i,
+      .core_lsu_data_valid_i,
+      .core_lsu_data_i,
+      .lsu_core_wb_valid_o,
+      .lsu_core_wb_o,
+      .core_lsu_retire_valid_i,
+      .core_lsu_retire_i,
+      .core_lsu_flush_valid_i,
+      .core_lsu_flush_i,
+      .core_lsu_xlate_ctx_i,
+      .core_lsu_csr_valid_i,
+      .core_lsu_csr_i,
+      .ptw_lsu_resp_valid_i,
+      .ptw_lsu_resp_i,
+      .top_addr_valid_o(addr_valid_q),
+      .top_addr_o(addr_q),
+      .top_data_valid_o(data_valid_q),
+      .top_data_o(data_q),
+      .top_retire_valid_o(retire_valid_q),
+      .top_retire_o(retire_q),
+      .top_flush_valid_o(flush_valid_q),
+      .top_flush_o(flush_q),
+      .top_xlate_ctx_o(xlate_ctx_q),
+      .top_csr_valid_o(csr_valid_q),
+      .top_csr_o(csr_q),
+      .top_walk_resp_valid_o(walk_resp_valid_q),
+      .top_walk_resp_o(walk_resp_q),
+      .lq_top_tail_i(lq_top_tail),
+      .lq_top_free_count_i(lq_top_free_count),
+      .sq_top_tail_i(sq_top_tail),
+      .sq_top_free_count_i(sq_top_free_count),
+      .top_lq_alloc_valid_o(top_lq_alloc_valid),
+      .top_lq_alloc_info_o(top_lq_alloc_info),
+      .top_sq_alloc_valid_o(top_sq_alloc_valid),
+      .top_sq_alloc_info_o(top_sq_alloc_info),
+      .top_mdp_read_valid_o(top_mdp_read_valid),
+      .top_mdp_read_o(top_mdp_read),
+      .mdp_top_dispatch_ready_i(mdp_top_dispatch_ready),
+      .mdp_top_busy_i(mdp_top_busy),
+      .agu_top_wb_valid_i(agu_top_wb_valid),
+      .agu_top_wb_i(agu_top_wb)
   );
-  assign top_sb_barrier = '{
-          rob_tag: lq_top_commit_info.rob_tag,
-          opcode: lq_top_commit_info.opcode,
-          sq_index: lq_top_commit_info.sq_boundary,
-          mdp_index: lq_top_commit_info.mdp_index,
-          addr: lq_top_commit_addr,
-          data: sq_top_commit_data
-      };
 
+  // Retire fan-out and load retire status
+  rdl_top_retire u_retire (
+      .clk_i,
+      .rst_ni,
+      .top_retire_valid_i(retire_valid_q),
+      .top_retire_i(retire_q),
+      .core_lsu_flush_valid_i,
+      .top_flush_valid_i(flush_valid_q),
+      .top_lq_retire_valid_o(top_lq_retire_valid),
+      .top_lq_retire_index_o(top_lq_retire_index),
+      .top_sq_retire_valid_o(top_sq_retire_valid),
+      .top_sq_retire_index_o(top_sq_retire_index),
+      .mdp_top_result_valid_i(mdp_top_result_valid),
+      .mdp_top_result_i(mdp_top_result),
+      .top_lq_color_valid_o(top_lq_color_valid),
+      .top_lq_color_index_o(top_lq_color_index),
+      .top_lq_color_o(top_lq_color),
+      .top_sq_color_valid_o(top_sq_color_valid),
+      .top_sq_color_index_o(top_sq_color_index),
+      .top_sq_color_o(top_sq_color),
+      .top_lq_commit_index_o(top_lq_commit_index),
+      .lq_top_commit_info_i(lq_top_commit_info),
+      .lq_top_commit_addr_i(lq_top_commit_addr),
+      .top_sq_commit_index_o(top_sq_commit_index),
+      .sq_top_commit_data_i(sq_top_commit_data),
+      .top_sb_barrier_valid_o(top_sb_barrier_valid),
+      .top_sb_barrier_o(top_sb_barrier),
+      .sq_top_check_color_i(sq_top_check_color),
+      .rchk_lq_setter_i(rchk_lq_setter),
+      .rchk_mdp_store_set_i(rchk_mdp_store_set),
+      .rchk_mdp_store_index_i(rchk_mdp_store_index),
+      .top_lq_setter_color_o(top_lq_setter_color),
+      .dc_top_line_gone_valid_i(dc_top_line_gone_valid),
+      .dc_top_line_gone_i(dc_top_line_gone),
+      .dc_rchk_line_event_o(dc_rchk_line_event),
+      .lq_top_status_i(lq_top_status),
+      .lsu_core_retire_status_o
+  );
 
-  // Blame the younger checked store when its index matches the setter. Two stores with one
-  // index share a table entry, so either dispatch color serves.
-  always_comb begin
-    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-      top_lq_setter_color[entry] = sq_top_check_color[0].color;
-      if (rchk_mdp_store_set[1] && (rchk_lq_setter[entry].mdp_index == rchk_mdp_store_index[1])) begin
-        top_lq_setter_color[entry] = sq_top_check_color[1].color;
-      end
-    end
-  end
-
-  // Mark loads to lines that are evicted or invalidated by a snoop
-  assign dc_rchk_line_event = '{valid: dc_top_line_gone_valid, line_addr: dc_top_line_gone};
-
-  // Register core outputs
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dispatch_ready_q <= 1'b0;
-      lq_tail_q <= '0;
-      sq_tail_q <= '0;
-      retire_status_q <= '0;
-    end else begin
-      dispatch_ready_q <= dispatch_ready_d;
-      lq_tail_q <= lq_top_tail;
-      sq_tail_q <= sq_top_tail;
-      retire_status_q <= lq_top_status;
-      // Hide a replay named while a flush arrives or is applied, because the queue state behind
-      // the status still holds the discarded loads in both cycles
-      if (core_lsu_flush_valid_i || flush_valid_q) begin
-        retire_status_q.replay_valid <= 1'b0;
-      end
-    end
-  end
-
-  assign lsu_core_dispatch_ready_o = dispatch_ready_q;
-  assign lsu_core_lq_tail_o = lq_tail_q;
-  assign lsu_core_sq_tail_o = sq_tail_q;
-  assign lsu_core_retire_status_o = retire_status_q;
-  assign lsu_core_wb_valid_o = agu_top_wb_valid;
-  assign lsu_core_wb_o = agu_top_wb;
+  // Cluster and walker port buffers
+  rdl_top_cluster u_cluster (
+      .clk_i,
+      .rst_ni,
+      .tlb_top_walk_req_valid_i(tlb_top_walk_req_valid),
+      .tlb_top_walk_req_i(tlb_top_walk_req),
+      .top_tlb_walk_req_ready_o(top_tlb_walk_req_ready),
+      .lsu_ptw_req_valid_o,
+      .lsu_ptw_req_o,
+      .ptw_lsu_req_ready_i,
+      .coh_top_req_valid_i(coh_top_req_valid),
+      .coh_top_req_i(coh_top_req),
+      .top_coh_req_ready_o(top_coh_req_ready),
+      .mshr_top_victim_data_i(mshr_top_victim_data),
+      .lsu_l2_req_valid_o,
+      .lsu_l2_req_o,
+      .l2_lsu_req_ready_i,
+      .l2_lsu_resp_valid_i,
+      .l2_lsu_resp_i,
+      .lsu_l2_resp_ready_o,
+      .top_coh_resp_valid_o(top_coh_resp_valid),
+      .top_coh_resp_o(top_coh_resp),
+      .coh_top_resp_ready_i(coh_top_resp_ready),
+      .l2_lsu_snoop_valid_i,
+      .l2_lsu_snoop_i,
+      .lsu_l2_snoop_ready_o,
+      .top_coh_snoop_valid_o(top_coh_snoop_valid),
+      .top_coh_snoop_o(top_coh_snoop),
+      .coh_top_snoop_ready_i(coh_top_snoop_ready),
+      .coh_top_sresp_valid_i(coh_top_sresp_valid),
+      .coh_top_sresp_i(coh_top_sresp),
+      .top_coh_sresp_ready_o(top_coh_sresp_ready),
+      .coh_top_sresp_data_i(coh_top_sresp_data),
+      .top_coh_sresp_data_done_o(top_coh_sresp_data_done),
+      .lsu_l2_sresp_valid_o,
+      .lsu_l2_sresp_o,
+      .l2_lsu_sresp_ready_i
+  );
 
   // Control and status registers
   rdl_top_csr u_csr (
       .clk_i,
       .rst_ni,
       .core_csr_valid_i(csr_valid_q),
-      .core_csr_i('{write: csr_q.write, addr: csr_q.addr, wdata: XLEN'(csr_q.wdata)}),
+      .core_csr_i(csr_q),
       .csr_core_valid_o(lsu_core_csr_valid_o),
       .csr_core_o(lsu_core_csr_o),
       .csr_mdp_mode_o(csr_mdp_mode),
@@ -662,168 +536,6 @@ module rdl_top
       .top_mdp_collision_o(top_mdp_collision),
       .mdp_top_collision_ready_i(mdp_top_collision_ready)
   );
-
-  // Walker port buffers
-  rdl_fifo #(
-      .T(walk_req_t),
-      .DEPTH(2)
-  ) u_walk_req_buffer (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(tlb_top_walk_req_valid),
-      .push_data_i (tlb_top_walk_req),
-      .push_ready_o(top_tlb_walk_req_ready),
-      .pop_valid_o (lsu_ptw_req_valid_o),
-      .pop_data_o  (lsu_ptw_req_o),
-      .pop_ready_i (ptw_lsu_req_ready_i)
-  );
-
-  // Request port register and skid
-  // A skid entry keeps no data. A PutM beat is read again from its victim entry when it moves
-  // to the port register, and the entry holds its line until the PutAck, which the L2 sends
-  // only after it has taken both beats. A Get carries no data.
-  logic port_active_q;
-  logic req_head_valid_q;
-  cluster_req_t req_head_q;
-  logic req_skid_valid_q;
-  req_header_t req_skid_q;
-  logic req_push;
-  logic req_pop;
-  logic req_push_to_head;
-  logic req_push_to_skid;
-  logic req_skid_to_head;
-  logic [VICTIM_ID_WIDTH-1:0] req_skid_victim;
-  logic [BEAT_WIDTH-1:0] req_skid_data;
-
-  assign top_coh_req_ready = port_active_q && !req_skid_valid_q;
-  assign req_push = coh_top_req_valid && top_coh_req_ready;
-  assign req_pop = req_head_valid_q && l2_lsu_req_ready_i;
-  assign req_skid_to_head = req_pop && req_skid_valid_q;
-  assign req_push_to_head = req_push && (!req_head_valid_q || req_pop);
-  assign req_push_to_skid = req_push && req_head_valid_q && !req_pop;
-
-  assign req_skid_victim = VICTIM_ID_WIDTH'(req_skid_q.txn_id - txn_id_t'(TXN_VICTIM_BASE));
-  assign req_skid_data = (req_skid_q.op != REQ_PUT_M) ? '0 :
-      mshr_top_victim_data[req_skid_victim][req_skid_q.beat*BEAT_WIDTH+:BEAT_WIDTH];
-
-  // Hold ready low in reset and in the first cycle after it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_active_q <= 1'b0;
-    end else begin
-      port_active_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_head_valid_q <= 1'b0;
-      req_skid_valid_q <= 1'b0;
-    end else begin
-      req_head_valid_q <= req_skid_valid_q || req_push || (req_head_valid_q && !req_pop);
-      req_skid_valid_q <= req_head_valid_q && !req_pop && (req_skid_valid_q || req_push);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (req_skid_to_head) begin
-      req_head_q <= '{
-          op: req_skid_q.op,
-          holds_shared: req_skid_q.holds_shared,
-          txn_id: req_skid_q.txn_id,
-          line_addr: req_skid_q.line_addr,
-          beat: req_skid_q.beat,
-          data: req_skid_data
-      };
-    end else if (req_push_to_head) begin
-      req_head_q <= coh_top_req;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (req_push_to_skid) begin
-      req_skid_q <= '{
-          op: coh_top_req.op,
-          holds_shared: coh_top_req.holds_shared,
-          txn_id: coh_top_req.txn_id,
-          line_addr: coh_top_req.line_addr,
-          beat: coh_top_req.beat
-      };
-    end
-  end
-
-  assign lsu_l2_req_valid_o = req_head_valid_q;
-  assign lsu_l2_req_o = req_head_q;
-
-  // Response port buffer
-
-  rdl_fifo #(
-      .T(cluster_resp_t),
-      .DEPTH(2)
-  ) u_resp_buffer (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(l2_lsu_resp_valid_i),
-      .push_data_i (l2_lsu_resp_i),
-      .push_ready_o(lsu_l2_resp_ready_o),
-      .pop_valid_o (top_coh_resp_valid),
-      .pop_data_o  (top_coh_resp),
-      .pop_ready_i (coh_top_resp_ready)
-  );
-
-  // Snoop port buffer
-  rdl_fifo #(
-      .T(cluster_snoop_t),
-      .DEPTH(2)
-  ) u_snoop_buffer (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(l2_lsu_snoop_valid_i),
-      .push_data_i (l2_lsu_snoop_i),
-      .push_ready_o(lsu_l2_snoop_ready_o),
-      .pop_valid_o (top_coh_snoop_valid),
-      .pop_data_o  (top_coh_snoop),
-      .pop_ready_i (coh_top_snoop_ready)
-  );
-
-  // Snoop response port buffer
-  sresp_header_t sresp_push;
-  sresp_header_t sresp_head;
-  logic sresp_pop;
-  logic sresp_with_data;
-
-  assign sresp_push = '{
-          op: coh_top_sresp.op,
-          txn_id: coh_top_sresp.txn_id,
-          line_addr: coh_top_sresp.line_addr,
-          beat: coh_top_sresp.beat
-      };
-
-  rdl_fifo #(
-      .T(sresp_header_t),
-      .DEPTH(2)
-  ) u_sresp_buffer (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(coh_top_sresp_valid),
-      .push_data_i (sresp_push),
-      .push_ready_o(top_coh_sresp_ready),
-      .pop_valid_o (lsu_l2_sresp_valid_o),
-      .pop_data_o  (sresp_head),
-      .pop_ready_i (l2_lsu_sresp_ready_i)
-  );
-
-  assign sresp_pop = lsu_l2_sresp_valid_o && l2_lsu_sresp_ready_i;
-  assign sresp_with_data = (sresp_head.op == SRESP_SNOOP_ACK_DATA);
-  assign top_coh_sresp_data_done = sresp_pop && sresp_with_data && sresp_head.beat;
-
-  assign lsu_l2_sresp_o = '{
-          op: sresp_head.op,
-          txn_id: sresp_head.txn_id,
-          line_addr: sresp_head.line_addr,
-          beat: sresp_head.beat,
-          data: sresp_with_data ? coh_top_sresp_data[sresp_head.beat*BEAT_WIDTH+:BEAT_WIDTH] : '0
-      };
 
   // Load queue
   rdl_lq u_lq (

@@ -1,0 +1,234 @@
+// Cluster and walker port buffers
+
+module rdl_top_cluster
+  import rdl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Page-table walker requests
+    input logic tlb_top_walk_req_valid_i,
+    input walk_req_t tlb_top_walk_req_i,
+    output logic top_tlb_walk_req_ready_o,
+    output logic lsu_ptw_req_valid_o,
+    output walk_req_t lsu_ptw_req_o,
+    input logic ptw_lsu_req_ready_i,
+
+    // Cluster request channel
+    input logic coh_top_req_valid_i,
+    input cluster_req_t coh_top_req_i,
+    output logic top_coh_req_ready_o,
+    input line_data_t [VICTIM_COUNT-1:0] mshr_top_victim_data_i,
+    output logic lsu_l2_req_valid_o,
+    output cluster_req_t lsu_l2_req_o,
+    input logic l2_lsu_req_ready_i,
+
+    // Cluster response channel
+    input logic l2_lsu_resp_valid_i,
+    input cluster_resp_t l2_lsu_resp_i,
+    output logic lsu_l2_resp_ready_o,
+    output logic top_coh_resp_valid_o,
+    output cluster_resp_t top_coh_resp_o,
+    input logic coh_top_resp_ready_i,
+
+    // Cluster snoop channel
+    input logic l2_lsu_snoop_valid_i,
+    input cluster_snoop_t l2_lsu_snoop_i,
+    output logic lsu_l2_snoop_ready_o,
+    output logic top_coh_snoop_valid_o,
+    output cluster_snoop_t top_coh_snoop_o,
+    input logic coh_top_snoop_ready_i,
+
+    // Cluster snoop response channel
+    input logic coh_top_sresp_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The port buffer reads snoop data from the agent's line buffer, so the data field is unused.
+    input cluster_sresp_t coh_top_sresp_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic top_coh_sresp_ready_o,
+    input line_data_t coh_top_sresp_data_i,
+    output logic top_coh_sresp_data_done_o,
+    output logic lsu_l2_sresp_valid_o,
+    output cluster_sresp_t lsu_l2_sresp_o,
+    input logic l2_lsu_sresp_ready_i
+);
+
+  // Request fields a skid entry keeps, the data being read again from the victim entry
+  typedef struct packed {
+    cluster_req_op_e op;
+    logic holds_shared;
+    txn_id_t txn_id;
+    line_addr_t line_addr;
+    logic beat;
+  } req_header_t;
+
+  // Snoop response fields a port buffer entry keeps, the data being read from the snoop line buffer
+  typedef struct packed {
+    cluster_sresp_op_e op;
+    txn_id_t txn_id;
+    line_addr_t line_addr;
+    logic beat;
+  } sresp_header_t;
+
+  // Walker port buffers
+  rdl_fifo #(
+      .T(walk_req_t),
+      .DEPTH(2)
+  ) u_walk_req_buffer (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(tlb_top_walk_req_valid_i),
+      .push_data_i (tlb_top_walk_req_i),
+      .push_ready_o(top_tlb_walk_req_ready_o),
+      .pop_valid_o (lsu_ptw_req_valid_o),
+      .pop_data_o  (lsu_ptw_req_o),
+      .pop_ready_i (ptw_lsu_req_ready_i)
+  );
+
+  // Request port register and skid
+  // A skid entry keeps no data. A PutM beat is read again from its victim entry when it moves
+  // to the port register, and the entry holds its line until the PutAck, which the L2 sends
+  // only after it has taken both beats. A Get carries no data.
+  logic port_active_q;
+  logic req_head_valid_q;
+  cluster_req_t req_head_q;
+  logic req_skid_valid_q;
+  req_header_t req_skid_q;
+  logic req_push;
+  logic req_pop;
+  logic req_push_to_head;
+  logic req_push_to_skid;
+  logic req_skid_to_head;
+  logic [VICTIM_ID_WIDTH-1:0] req_skid_victim;
+  logic [BEAT_WIDTH-1:0] req_skid_data;
+
+  assign top_coh_req_ready_o = port_active_q && !req_skid_valid_q;
+  assign req_push = coh_top_req_valid_i && top_coh_req_ready_o;
+  assign req_pop = req_head_valid_q && l2_lsu_req_ready_i;
+  assign req_skid_to_head = req_pop && req_skid_valid_q;
+  assign req_push_to_head = req_push && (!req_head_valid_q || req_pop);
+  assign req_push_to_skid = req_push && req_head_valid_q && !req_pop;
+
+  assign req_skid_victim = VICTIM_ID_WIDTH'(req_skid_q.txn_id - txn_id_t'(TXN_VICTIM_BASE));
+  assign req_skid_data = (req_skid_q.op != REQ_PUT_M) ? '0 :
+      mshr_top_victim_data_i[req_skid_victim][req_skid_q.beat*BEAT_WIDTH+:BEAT_WIDTH];
+
+  // Hold ready low in reset and in the first cycle after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_active_q <= 1'b0;
+    end else begin
+      port_active_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_head_valid_q <= 1'b0;
+      req_skid_valid_q <= 1'b0;
+    end else begin
+      req_head_valid_q <= req_skid_valid_q || req_push || (req_head_valid_q && !req_pop);
+      req_skid_valid_q <= req_head_valid_q && !req_pop && (req_skid_valid_q || req_push);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_skid_to_head) begin
+      req_head_q <= '{
+          op: req_skid_q.op,
+          holds_shared: req_skid_q.holds_shared,
+          txn_id: req_skid_q.txn_id,
+          line_addr: req_skid_q.line_addr,
+          beat: req_skid_q.beat,
+          data: req_skid_data
+      };
+    end else if (req_push_to_head) begin
+      req_head_q <= coh_top_req_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_push_to_skid) begin
+      req_skid_q <= '{
+          op: coh_top_req_i.op,
+          holds_shared: coh_top_req_i.holds_shared,
+          txn_id: coh_top_req_i.txn_id,
+          line_addr: coh_top_req_i.line_addr,
+          beat: coh_top_req_i.beat
+      };
+    end
+  end
+
+  assign lsu_l2_req_valid_o = req_head_valid_q;
+  assign lsu_l2_req_o = req_head_q;
+
+  // Response port buffer
+  rdl_fifo #(
+      .T(cluster_resp_t),
+      .DEPTH(2)
+  ) u_resp_buffer (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(l2_lsu_resp_valid_i),
+      .push_data_i (l2_lsu_resp_i),
+      .push_ready_o(lsu_l2_resp_ready_o),
+      .pop_valid_o (top_coh_resp_valid_o),
+      .pop_data_o  (top_coh_resp_o),
+      .pop_ready_i (coh_top_resp_ready_i)
+  );
+
+  // Snoop port buffer
+  rdl_fifo #(
+      .T(cluster_snoop_t),
+      .DEPTH(2)
+  ) u_snoop_buffer (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(l2_lsu_snoop_valid_i),
+      .push_data_i (l2_lsu_snoop_i),
+      .push_ready_o(lsu_l2_snoop_ready_o),
+      .pop_valid_o (top_coh_snoop_valid_o),
+      .pop_data_o  (top_coh_snoop_o),
+      .pop_ready_i (coh_top_snoop_ready_i)
+  );
+
+  // Snoop response port buffer
+  sresp_header_t sresp_push;
+  sresp_header_t sresp_head;
+  logic sresp_pop;
+  logic sresp_with_data;
+
+  assign sresp_push = '{
+          op: coh_top_sresp_i.op,
+          txn_id: coh_top_sresp_i.txn_id,
+          line_addr: coh_top_sresp_i.line_addr,
+          beat: coh_top_sresp_i.beat
+      };
+
+  rdl_fifo #(
+      .T(sresp_header_t),
+      .DEPTH(2)
+  ) u_sresp_buffer (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(coh_top_sresp_valid_i),
+      .push_data_i (sresp_push),
+      .push_ready_o(top_coh_sresp_ready_o),
+      .pop_valid_o (lsu_l2_sresp_valid_o),
+      .pop_data_o  (sresp_head),
+      .pop_ready_i (l2_lsu_sresp_ready_i)
+  );
+
+  assign sresp_pop = lsu_l2_sresp_valid_o && l2_lsu_sresp_ready_i;
+  assign sresp_with_data = (sresp_head.op == SRESP_SNOOP_ACK_DATA);
+  assign top_coh_sresp_data_done_o = sresp_pop && sresp_with_data && sresp_head.beat;
+
+  assign lsu_l2_sresp_o = '{
+          op: sresp_head.op,
+          txn_id: sresp_head.txn_id,
+          line_addr: sresp_head.line_addr,
+          beat: sresp_head.beat,
+          data: sresp_with_data ? coh_top_sresp_data_i[sresp_head.beat*BEAT_WIDTH+:BEAT_WIDTH] : '0
+      };
+
+endmodule
