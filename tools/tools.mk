@@ -186,3 +186,34 @@ gates-reset:
 	  if grep -q "^TEST gates\.reset_known FAIL" $(GATES_DIR)/no_reset.log; then echo "TEST gates.reset_unknown_seen PASS"; \
 	  elif grep -q "^TEST gates\.reset_known PASS" $(GATES_DIR)/no_reset.log; then echo "TEST gates.reset_unknown_seen FAIL the check passed without reset"; exit 1; \
 	  else echo "TEST gates.reset_unknown_seen FAIL no result line, exit status $$rc"; exit 1; fi
+
+# Equivalence of the RTL and an earlier revision of it
+# The netlist of the tree, with the modules of EQ_REV_BOXES as black boxes, is proved against a
+# reference written from the files of EQ_REV, so a change of structure is shown to keep behaviour.
+EQ_REV ?= main
+EQ_REV_TOP ?= $(TOP)
+EQ_REV_BOXES ?=
+EQ_REV_DIR := $(BUILD)/eq_rev
+EQ_REV_WALL ?= 900
+
+.PHONY: equiv-rev
+equiv-rev:
+	@rm -rf $(EQ_REV_DIR)
+	@mkdir -p $(EQ_REV_DIR)/in $(EQ_REV_DIR)/rev
+	@echo "equiv-rev: $(EQ_REV_TOP) of the tree against $(EQ_REV), black boxes: $(or $(EQ_REV_BOXES),none)"
+	@git archive $(EQ_REV) rtl | tar -x -C $(EQ_REV_DIR)/rev
+	@if ! (cd $(EQ_REV_DIR)/rev && $(GATESYN) ref --top $(EQ_REV_TOP) $(addprefix --blackbox ,$(EQ_REV_BOXES)) \
+	    -o ../in/ref.v --findings ../in/findings.txt -f $(RTL_F) $(MACRO_MODELS)) > $(EQ_REV_DIR)/ref.log 2>&1; \
+	  then tail -n 20 $(EQ_REV_DIR)/ref.log; echo "TEST eq.revision FAIL reference refused"; exit 1; fi
+	@echo "equiv-rev: synthesizing the tree, log $(EQ_REV_DIR)/synth.log"
+	@if ! $(GATESYN) --top $(EQ_REV_TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS)) $(addprefix --blackbox ,$(EQ_REV_BOXES)) \
+	    --same-polarity --threads $(SYNTH_THREADS) --stages $(EQ_REV_DIR)/in/stages -o $(EQ_REV_DIR)/in/net.v \
+	    -f $(RTL_F) $(MACRO_MODELS) > $(EQ_REV_DIR)/synth.log 2>&1; \
+	  then tail -n 20 $(EQ_REV_DIR)/synth.log; echo "TEST eq.revision FAIL synthesis stopped"; exit 1; fi
+	@$(PYTHON) tools/eq_job.py --findings $(EQ_REV_DIR)/in/findings.txt --top $(EQ_REV_TOP) --clock clk_i --reset rst_ni \
+	  --wall $(EQ_REV_WALL) --threads $(SYNTH_THREADS) $(addprefix --lib ,$(SYNTH_CELL_LIBS)) \
+	  --output $(EQ_REV_DIR)/job.yaml
+	@echo "equiv-rev: proving, at most $(EQ_REV_WALL) s"
+	@cd $(EQ_REV_DIR) && if $(EQCHECK) --config job.yaml > run.txt 2>&1; \
+	  then grep "Verdict" run.txt; echo "TEST eq.revision PASS"; \
+	  else status=$$?; tail -n 5 run.txt; echo "TEST eq.revision FAIL exit $$status, see $(EQ_REV_DIR)/run.txt"; exit 1; fi
