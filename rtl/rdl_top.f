@@ -4,6 +4,7 @@ rtl/mdp/rdl_mdp_pkg.sv
 rtl/lq/rdl_lq_pkg.sv
 rtl/tlb/rdl_tlb_pkg.sv
 rtl/agu/rdl_agu_pkg.sv
+rtl/mshr/rdl_mshr_pkg.sv
 rtl/common/rdl_fifo.sv
 rtl/common/rdl_sram_1p.sv
 rtl/common/rdl_rf_1r1w.sv
@@ -30,6 +31,8 @@ rtl/dc/rdl_dc_tag_copy.sv
 rtl/dc/rdl_dc_bank.sv
 rtl/dc/rdl_dc_victim.sv
 rtl/dc/rdl_dc.sv
+rtl/mshr/rdl_mshr_victim.sv
+rtl/mshr/rdl_mshr_fill.sv
 rtl/mshr/rdl_mshr.sv
 rtl/coh/rdl_coh_resv.sv
 rtl/coh/rdl_coh.sv

@@ -2,6 +2,7 @@
 
 module rdl_mshr
   import rdl_pkg::*;
+  import rdl_mshr_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -68,13 +69,6 @@ module rdl_mshr
     MSHR_SETTLE  = 3'd6
   } mshr_phase_e;
 
-  typedef enum logic [1:0] {
-    VICTIM_FREE = 2'd0,
-    VICTIM_READ = 2'd1,
-    VICTIM_PUT  = 2'd2,
-    VICTIM_ACK  = 2'd3
-  } victim_phase_e;
-
   typedef struct packed {
     line_parts_t line_addr;
     logic want_m;
@@ -96,6 +90,7 @@ module rdl_mshr
   mshr_entry_t [MSHR_COUNT-1:0] entry_q;
   way_index_t [MSHR_COUNT-1:0] way_q;
 
+  // Victim and fill buffer registers, read from their own modules
   victim_phase_e [VICTIM_COUNT-1:0] victim_phase_q;
   victim_entry_t [VICTIM_COUNT-1:0] victim_q;
 
@@ -252,17 +247,6 @@ module rdl_mshr
   // Free victim entry
   logic victim_free_valid;
   victim_id_t victim_free_id;
-
-  always_comb begin
-    victim_free_valid = 1'b0;
-    victim_free_id = '0;
-    for (int v = VICTIM_COUNT - 1; v >= 0; v--) begin
-      if (victim_phase_q[v] == VICTIM_FREE) begin
-        victim_free_valid = 1'b1;
-        victim_free_id = victim_id_t'(v);
-      end
-    end
-  end
 
   // Pending upgrade grant
   logic upgrade_found;
@@ -458,17 +442,6 @@ module rdl_mshr
   logic put_found;
   victim_id_t put_id;
 
-  always_comb begin
-    put_found = 1'b0;
-    put_id = '0;
-    for (int v = VICTIM_COUNT - 1; v >= 0; v--) begin
-      if (victim_phase_q[v] == VICTIM_PUT) begin
-        put_found = 1'b1;
-        put_id = victim_id_t'(v);
-      end
-    end
-  end
-
   // Drive the request channel
   // A stalled request is presented again unchanged. Its Get is not re-checked against the
   // victim entries, because a line that has an MSHR is never chosen as a victim.
@@ -551,31 +524,20 @@ module rdl_mshr
   assign resp_fire = coh_mshr_resp_valid_i && mshr_coh_resp_ready_o;
 
   // Fill buffer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_half_valid_q <= '0;
-      fill_owner_q <= '0;
-      fill_state_q <= MESI_I;
-    end else if (fill_fire) begin
-      fill_half_valid_q <= '0;
-    end else if (resp_fire && resp_data) begin
-      fill_half_valid_q[coh_mshr_resp_i.beat] <= 1'b1;
-      fill_owner_q <= resp_mshr;
-      unique case (coh_mshr_resp_i.op)
-        RESP_GRANT_S: fill_state_q <= MESI_S;
-        RESP_GRANT_E: fill_state_q <= MESI_E;
-        default: fill_state_q <= MESI_M;
-      endcase
-    end
-  end
-
-  for (genvar b = 0; b < BEAT_COUNT; b++) begin : g_fill_data
-    always_ff @(posedge clk_i) begin
-      if (resp_fire && resp_data && (coh_mshr_resp_i.beat == 1'(b))) begin
-        fill_data_q[b] <= coh_mshr_resp_i.data;
-      end
-    end
-  end
+  rdl_mshr_fill u_fill (
+      .clk_i,
+      .rst_ni,
+      .beat_valid_i(resp_fire && resp_data),
+      .beat_i(coh_mshr_resp_i.beat),
+      .beat_op_i(coh_mshr_resp_i.op),
+      .beat_owner_i(resp_mshr),
+      .beat_data_i(coh_mshr_resp_i.data),
+      .fill_fire_i(fill_fire),
+      .fill_half_valid_o(fill_half_valid_q),
+      .fill_owner_o(fill_owner_q),
+      .fill_state_o(fill_state_q),
+      .fill_data_o(fill_data_q)
+  );
 
   // Pick the next GrantAck
   logic ack_found;
@@ -730,56 +692,30 @@ module rdl_mshr
     end
   end
 
-  // Victim entries
-  for (genvar v = 0; v < VICTIM_COUNT; v++) begin : g_victim
-    logic claim;
-    logic capture;
-    logic put_done;
-    logic put_ack;
-
-    assign claim = evict_fire && line_dirty && (victim_free_id == victim_id_t'(v));
-    assign capture = line_busy_q && (line_op_q == LINE_EVICT) && line_dirty_q &&
-        dc_mshr_line_resp_valid_i &&
-        (line_victim_q == victim_id_t'(v));
-    assign put_done = req_fire && req_put && put_second_q && (req_victim == victim_id_t'(v));
-    assign put_ack = resp_fire && resp_put_ack && (resp_victim == victim_id_t'(v));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        victim_phase_q[v] <= VICTIM_FREE;
-      end else if (claim) begin
-        victim_phase_q[v] <= VICTIM_READ;
-      end else if (capture && (dc_mshr_line_resp_i.state == MESI_M)) begin
-        victim_phase_q[v] <= VICTIM_PUT;
-      end else if (capture) begin
-        victim_phase_q[v] <= VICTIM_FREE;
-      end else if (put_done) begin
-        victim_phase_q[v] <= VICTIM_ACK;
-      end else if (put_ack) begin
-        victim_phase_q[v] <= VICTIM_FREE;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (claim) begin
-        victim_q[v].set <= entry_q[line_id].line_addr.set;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (capture) begin
-        victim_q[v].tag  <= dc_mshr_line_resp_i.tag;
-        victim_q[v].data <= dc_mshr_line_resp_i.data;
-      end
-    end
-  end
-
-  // A snoop finds a victim once its tag is captured, up to the PutAck
-  for (genvar v = 0; v < VICTIM_COUNT; v++) begin : g_victim_data
-    assign mshr_top_victim_data_o[v] = victim_q[v].data;
-    assign mshr_coh_victim_hit_o[v] = ((victim_phase_q[v] == VICTIM_PUT) ||
-        (victim_phase_q[v] == VICTIM_ACK)) &&
-        ({victim_q[v].tag, victim_q[v].set} == coh_mshr_snoop_line_i);
-  end
+  // Victim write-back buffer
+  rdl_mshr_victim u_victim (
+      .clk_i,
+      .rst_ni,
+      .evict_fire_i(evict_fire),
+      .line_dirty_i(line_dirty),
+      .evict_set_i(entry_q[line_id].line_addr.set),
+      .capture_valid_i(line_busy_q && (line_op_q == LINE_EVICT) && line_dirty_q &&
+                       dc_mshr_line_resp_valid_i),
+      .capture_id_i(line_victim_q),
+      .dc_mshr_line_resp_i,
+      .put_done_i(req_fire && req_put && put_second_q),
+      .put_done_id_i(req_victim),
+      .put_ack_i(resp_fire && resp_put_ack),
+      .put_ack_id_i(resp_victim),
+      .victim_phase_o(victim_phase_q),
+      .victim_o(victim_q),
+      .victim_free_valid_o(victim_free_valid),
+      .victim_free_id_o(victim_free_id),
+      .put_found_o(put_found),
+      .put_id_o(put_id),
+      .coh_mshr_snoop_line_i,
+      .mshr_coh_victim_hit_o,
+      .mshr_top_victim_data_o
+  );
 
 endmodule

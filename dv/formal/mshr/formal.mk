@@ -30,19 +30,21 @@ formal-mshr-cover-deep:
 	  echo "TEST formal.mshr_cover_deep FAIL status $${status:-missing}, see $$log"; exit 1; \
 	fi
 
-# Plant each fault in a copy of rdl_mshr.sv and require the proof to fail on it. A fault
-# that the base case cannot reach in five cycles shows up as an induction failure.
+# Plant each fault in a copy of its MSHR source file and require the proof to fail on it. A
+# fault that the base case cannot reach in five cycles shows up as an induction failure.
 formal-mshr-faults:
 	@mkdir -p $(MSHR_FORMAL_DIR)/faults
 	@failed=0; \
 	for fault in $(MSHR_FAULTS); do \
 	  dir=$(MSHR_FORMAL_DIR)/faults/$$fault; \
 	  rm -rf $$dir; mkdir -p $$dir; \
-	  echo "formal: fault $$fault, work folder $$dir"; \
-	  if ! $(PYTHON) dv/formal/mshr/plant_fault.py $$fault rtl/mshr/rdl_mshr.sv $$dir/rdl_mshr.sv; then \
+	  source=$$($(PYTHON) dv/formal/mshr/plant_fault.py --file $$fault); \
+	  copy=$$dir/$$(basename $$source); \
+	  echo "formal: fault $$fault in $$source, work folder $$dir"; \
+	  if ! $(PYTHON) dv/formal/mshr/plant_fault.py $$fault $$source $$copy; then \
 	    echo "TEST formal.mshr_fault.$$fault FAIL fault could not be planted"; failed=1; continue; \
 	  fi; \
-	  sed "s|^rtl/mshr/rdl_mshr.sv$$|$$dir/rdl_mshr.sv|" $(MSHR_FORMAL_SBY) > $$dir/rdl_mshr.sby; \
+	  sed "s|^$$source$$|$$copy|" $(MSHR_FORMAL_SBY) > $$dir/rdl_mshr.sby; \
 	  timeout $(MSHR_FORMAL_TIMEOUT) $(SBY) -f --prefix $$dir/run $$dir/rdl_mshr.sby fault > $$dir/fault.log 2>&1; \
 	  code=$$?; \
 	  status=$$(cut -d' ' -f1 $$dir/run_fault/status 2>/dev/null); \

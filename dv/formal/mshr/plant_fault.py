@@ -1,8 +1,14 @@
 #!/usr/bin/env python3
-"""Write a copy of rdl_mshr.sv with one planted fault."""
+"""Write a copy of one MSHR source file with one planted fault."""
 
 import sys
 from pathlib import Path
+
+VICTIM_FILE = "rtl/mshr/rdl_mshr_victim.sv"
+MSHR_FILE = "rtl/mshr/rdl_mshr.sv"
+
+# File of each fault that is not in rdl_mshr.sv
+FAULT_FILES = {"victim_freed_at_put": VICTIM_FILE}
 
 # Name, text to replace, replacement
 FAULTS = {
@@ -41,8 +47,11 @@ def main():
     if len(sys.argv) == 2 and sys.argv[1] == "--list":
         print(" ".join(FAULTS))
         return 0
+    if len(sys.argv) == 3 and sys.argv[1] == "--file" and sys.argv[2] in FAULTS:
+        print(FAULT_FILES.get(sys.argv[2], MSHR_FILE))
+        return 0
     if len(sys.argv) != 4 or sys.argv[1] not in FAULTS:
-        print("usage: plant_fault.py --list | NAME SOURCE COPY", file=sys.stderr)
+        print("usage: plant_fault.py --list | --file NAME | NAME SOURCE COPY", file=sys.stderr)
         return 2
     old, new = FAULTS[sys.argv[1]]
     text = Path(sys.argv[2]).read_text()

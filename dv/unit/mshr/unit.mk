@@ -6,6 +6,9 @@ MSHR_UNIT_OUT := $(BUILD)/unit_mshr
 MSHR_UNIT_BIN := $(MSHR_UNIT_OUT)/obj/Vrdl_mshr_tb
 MSHR_UNIT_SOURCES := \
 	rtl/pkg/rdl_pkg.sv \
+	rtl/mshr/rdl_mshr_pkg.sv \
+	rtl/mshr/rdl_mshr_victim.sv \
+	rtl/mshr/rdl_mshr_fill.sv \
 	rtl/mshr/rdl_mshr.sv \
 	rtl/coh/rdl_coh_resv.sv \
 	rtl/coh/rdl_coh.sv \
@@ -16,6 +19,9 @@ MSHR_UNIT_SOURCES := \
 MSHR_SNOOP_BIN := $(MSHR_UNIT_OUT)/snoop_obj/Vrdl_mshr_snoop_tb
 MSHR_SNOOP_SOURCES := \
 	rtl/pkg/rdl_pkg.sv \
+	rtl/mshr/rdl_mshr_pkg.sv \
+	rtl/mshr/rdl_mshr_victim.sv \
+	rtl/mshr/rdl_mshr_fill.sv \
 	rtl/mshr/rdl_mshr.sv \
 	rtl/assert/rdl_mshr_checker.sv \
 	$(MSHR_UNIT_DIR)/rdl_mshr_snoop_tb.sv
