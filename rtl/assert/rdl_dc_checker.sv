@@ -178,6 +178,12 @@ module rdl_dc_checker
       (dc_agu_bank_grant_tag_o == '0));
 
   // Drains
+  // The drain merges the bank outputs it read, so nothing else may use its banks in DATA
+  a_drain_banks_idle_in_data :
+  assert property (drain_valid_data_q |->
+      ((((granted_banks[0] | granted_banks[1]) & drain_data.banks) == '0) &&
+      !line_bank_access && !snoop_read_q));
+
   a_one_drain_request :
   assert property (drain_request_count <= 2'd1);
 

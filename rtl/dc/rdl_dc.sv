@@ -153,7 +153,6 @@ module rdl_dc
   drain_track_t drain_data_q;
   logic drain_valid_wb_q;
   drain_track_t drain_wb_q;
-  data_t [BANK_COUNT-1:0] drain_line_wb_q;
   data_t [BANK_COUNT-1:0] drain_merged_wb;
 
   // Line operations
@@ -254,8 +253,11 @@ module rdl_dc
 
   assign dc_agu_tag_block_ag_o = tag_block_q;
 
-  // Hold banks for a line operation, a snoop data read or a drain write
+  // Hold banks for a line operation, a snoop data read or a drain. A drain's banks stay idle
+  // in its DATA cycle too, so their outputs still hold the doublewords it read when it merges
+  // and writes them in WB, and no line register is needed.
   assign bank_busy_tag = {BANK_COUNT{line_slot_q || snoop_read_q}} |
+      (drain_valid_data_q ? drain_data_q.banks : '0) |
       (drain_valid_wb_q ? drain_wb_q.banks : '0);
 
   // Grant whole requests, pipe 0 first. A drain waits while a line
@@ -312,24 +314,17 @@ module rdl_dc
     end
   end
 
-  // Keep the doublewords the drain read in TAG
+  // Merge the store bytes into the doublewords the drain read
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_drain_line
-    always_ff @(posedge clk_i) begin
-      if (drain_valid_data_q && drain_data_q.banks[bank]) begin
-        drain_line_wb_q[bank] <= bank_read_data[bank];
-      end
-    end
-
-    // Merge the store bytes
     for (genvar byte_index = 0; byte_index < DW_BYTES; byte_index++) begin : g_byte
       localparam int unsigned LINE_BYTE = bank * DW_BYTES + byte_index;
       assign drain_merged_wb[bank][byte_index*8+:8] = sb_dc_drain_mask_i[LINE_BYTE] ?
-          sb_dc_drain_data_i[LINE_BYTE*8+:8] : drain_line_wb_q[bank][byte_index*8+:8];
+          sb_dc_drain_data_i[LINE_BYTE*8+:8] : bank_read_data[bank][byte_index*8+:8];
     end
   end
 
   // Show the bytes the drain read to the store buffer's atomic ALU
-  assign dc_sb_drain_line_wb_o = drain_line_wb_q;
+  assign dc_sb_drain_line_wb_o = bank_read_data;
 
   // Raise ready the cycle after a request is seen. The slot owns every bank,
   // so it is not opened for a cycle in which a drain writes. A snoop takes the
