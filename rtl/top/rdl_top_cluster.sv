@@ -70,10 +70,11 @@ module rdl_top_cluster
     logic beat;
   } sresp_header_t;
 
-  // Walker port buffers
+  // Walker port register
+  // One entry is enough, because the TLB has one walk in flight at a time.
   rdl_fifo #(
       .T(walk_req_t),
-      .DEPTH(2)
+      .DEPTH(1)
   ) u_walk_req_buffer (
       .clk_i,
       .rst_ni,

@@ -92,9 +92,16 @@ module rdl_top_core
     logic [CSR_WORD_WIDTH-1:0] wdata;
   } csr_word_t;
 
+  // Dispatched op as registered, with its PC folded into the predictor index
+  typedef struct packed {
+    rob_tag_t rob_tag;
+    mdp_index_t mdp_index;
+    mem_opcode_t opcode;
+  } dispatch_word_t;
+
   // Input registers
   logic [DISPATCH_WIDTH-1:0] dispatch_valid_q;
-  dispatch_op_t [DISPATCH_WIDTH-1:0] dispatch_op_q;
+  dispatch_word_t [DISPATCH_WIDTH-1:0] dispatch_op_q;
   logic [PIPE_COUNT-1:0] addr_valid_q;
   addr_issue_t [PIPE_COUNT-1:0] addr_q;
   logic data_valid_q;
@@ -140,7 +147,13 @@ module rdl_top_core
   // Capture input payloads
   always_ff @(posedge clk_i) begin
     if (|core_lsu_dispatch_valid_i) begin
-      dispatch_op_q <= core_lsu_dispatch_op_i;
+      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+        dispatch_op_q[slot] <= '{
+            rob_tag: core_lsu_dispatch_op_i[slot].rob_tag,
+            mdp_index: pc_mdp_index(core_lsu_dispatch_op_i[slot].pc),
+            opcode: core_lsu_dispatch_op_i[slot].opcode
+        };
+      end
     end
     if (|core_lsu_addr_valid_i) begin
       addr_q <= core_lsu_addr_i;
@@ -213,13 +226,13 @@ module rdl_top_core
       top_lq_alloc_info_o[slot].rob_tag = dispatch_op_q[slot].rob_tag;
       top_lq_alloc_info_o[slot].opcode = dispatch_op_q[slot].opcode;
       top_lq_alloc_info_o[slot].sq_boundary = sq_ptr_add(sq_alloc_base, {4'b0000, sq_alloc_count});
-      top_lq_alloc_info_o[slot].mdp_index = pc_mdp_index(dispatch_op_q[slot].pc);
+      top_lq_alloc_info_o[slot].mdp_index = dispatch_op_q[slot].mdp_index;
       top_sq_alloc_info_o[slot].rob_tag = dispatch_op_q[slot].rob_tag;
       top_sq_alloc_info_o[slot].opcode = dispatch_op_q[slot].opcode;
-      top_sq_alloc_info_o[slot].mdp_index = pc_mdp_index(dispatch_op_q[slot].pc);
+      top_sq_alloc_info_o[slot].mdp_index = dispatch_op_q[slot].mdp_index;
       top_mdp_read_valid_o[slot] = dispatch_valid_q[slot];
       top_mdp_read_o[slot] = '{
-          mdp_index: pc_mdp_index(dispatch_op_q[slot].pc),
+          mdp_index: dispatch_op_q[slot].mdp_index,
           lq_valid: top_lq_alloc_valid[slot],
           lq_index: lq_ptr_add(lq_alloc_base, {4'b0000, lq_alloc_count}),
           sq_valid: top_sq_alloc_valid[slot],
