@@ -30,6 +30,8 @@ rtl/tlb/rdl_tlb.sv
 rtl/dc/rdl_dc_tag_copy.sv
 rtl/dc/rdl_dc_bank.sv
 rtl/dc/rdl_dc_victim.sv
+rtl/dc/rdl_dc_state.sv
+rtl/dc/rdl_dc_pin.sv
 rtl/dc/rdl_dc.sv
 rtl/mshr/rdl_mshr_victim.sv
 rtl/mshr/rdl_mshr_fill.sv

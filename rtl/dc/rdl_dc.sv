@@ -62,13 +62,6 @@ module rdl_dc
   localparam int unsigned BANK_ADDR_WIDTH = SET_INDEX_WIDTH + WAY_INDEX_WIDTH - 1;
   localparam int unsigned HALF_BIT = WAY_INDEX_WIDTH - 1;
   localparam int unsigned EVICT_TAG_COPY = 1;
-  localparam int unsigned MIDDLE_NODE_BASE = 1;
-  localparam int unsigned LEAF_NODE_BASE = 3;
-  localparam int unsigned NODE_INDEX_WIDTH = $clog2(PLRU_WIDTH);
-  localparam int unsigned PIN_COUNT = 8;
-  localparam int unsigned PIN_INDEX_WIDTH = $clog2(PIN_COUNT);
-  localparam int unsigned PIN_TIMER_WIDTH = 4;
-  localparam logic [PIN_TIMER_WIDTH-1:0] PIN_LAST = 4'd15;
 
   typedef logic [BANK_ADDR_WIDTH-1:0] bank_addr_t;
   typedef logic [BANK_COUNT-1:0] bank_mask_t;
@@ -106,26 +99,11 @@ module rdl_dc
     data_t wdata;
   } bank_access_t;
 
-  // Make a way the most recently used. A node bit of 1 points the next
-  // victim at the upper half of its subtree.
-  function automatic plru_t plru_touch(plru_t plru, way_index_t way);
-    plru_t touched;
-    logic [NODE_INDEX_WIDTH-1:0] middle_node;
-    logic [NODE_INDEX_WIDTH-1:0] leaf_node;
-    middle_node = NODE_INDEX_WIDTH'(MIDDLE_NODE_BASE) + NODE_INDEX_WIDTH'(way[2]);
-    leaf_node = NODE_INDEX_WIDTH'(LEAF_NODE_BASE) + NODE_INDEX_WIDTH'(way[2:1]);
-    touched = plru;
-    touched[0] = ~way[2];
-    touched[middle_node] = ~way[1];
-    touched[leaf_node] = ~way[0];
-    return touched;
-  endfunction
-
   function automatic bank_addr_t bank_addr(set_index_t set, logic [HALF_BIT-1:0] way_low);
     return {set, way_low};
   endfunction
 
-  // Cache state
+  // Cache state, held in rdl_dc_state
   set_state_t state_q[SET_COUNT];
   plru_t plru_q[SET_COUNT];
 
@@ -140,8 +118,8 @@ module rdl_dc
   bank_mask_t bank_busy_tag;
   logic [PIPE_COUNT-1:0] bank_grant_tag;
   logic [PIPE_COUNT-1:0] plru_touch_tag;
-  plru_t [PIPE_COUNT-1:0] plru_touched_tag;
-  plru_t plru_second_base_tag;
+  set_index_t [PIPE_COUNT-1:0] plru_set_tag;
+  way_index_t [PIPE_COUNT-1:0] plru_way_tag;
   bank_access_t [BANK_COUNT-1:0] bank_access;
   data_t [BANK_COUNT-1:0] bank_read_data;
   logic [PIPE_COUNT-1:0][BANK_INDEX_WIDTH-1:0] data_bank_data_q;
@@ -198,11 +176,7 @@ module rdl_dc
   set_index_t evict_set_q;
 
   // Fill pins
-  logic [PIN_COUNT-1:0] pin_valid_q;
-  logic [PIN_COUNT-1:0][PIN_TIMER_WIDTH-1:0] pin_timer_q;
-  set_index_t [PIN_COUNT-1:0] pin_set_q;
-  way_index_t [PIN_COUNT-1:0] pin_way_q;
-  logic [PIN_INDEX_WIDTH-1:0] pin_next_q;
+  way_mask_t pin_exclude;
 
   // Tag copies and lookup
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_pipe
@@ -476,44 +450,28 @@ module rdl_dc
     end
   end
 
-  // PLRU updates of both pipes, pipe 1 applied after pipe 0
+  // Touch the ways the granted loads read
   always_comb begin
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       plru_touch_tag[pipe] = bank_grant_tag[pipe] && !agu_dc_bank_req_tag_i[pipe].drain;
-    end
-    plru_touched_tag[0] =
-        plru_touch(plru_q[agu_dc_bank_req_tag_i[0].set], agu_dc_bank_req_tag_i[0].way);
-    plru_second_base_tag = (plru_touch_tag[0] &&
-        (agu_dc_bank_req_tag_i[0].set == agu_dc_bank_req_tag_i[1].set)) ?
-        plru_touched_tag[0] : plru_q[agu_dc_bank_req_tag_i[1].set];
-    plru_touched_tag[1] = plru_touch(plru_second_base_tag, agu_dc_bank_req_tag_i[1].way);
-  end
-
-  // State and PLRU flops
-  for (genvar set = 0; set < SET_COUNT; set++) begin : g_set
-    for (genvar way = 0; way < WAY_COUNT; way++) begin : g_way
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          state_q[set][way] <= MESI_I;
-        end else if (state_write_valid && (state_write_set == set[SET_INDEX_WIDTH-1:0]) &&
-                     (state_write_way == way[WAY_INDEX_WIDTH-1:0])) begin
-          state_q[set][way] <= state_write_value;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        plru_q[set] <= '0;
-      end else if (plru_touch_tag[1] &&
-                   (agu_dc_bank_req_tag_i[1].set == set[SET_INDEX_WIDTH-1:0])) begin
-        plru_q[set] <= plru_touched_tag[1];
-      end else if (plru_touch_tag[0] &&
-                   (agu_dc_bank_req_tag_i[0].set == set[SET_INDEX_WIDTH-1:0])) begin
-        plru_q[set] <= plru_touched_tag[0];
-      end
+      plru_set_tag[pipe]   = agu_dc_bank_req_tag_i[pipe].set;
+      plru_way_tag[pipe]   = agu_dc_bank_req_tag_i[pipe].way;
     end
   end
+
+  rdl_dc_state u_state (
+      .clk_i,
+      .rst_ni,
+      .state_write_valid_i(state_write_valid),
+      .state_write_set_i(state_write_set),
+      .state_write_way_i(state_write_way),
+      .state_write_value_i(state_write_value),
+      .plru_touch_i(plru_touch_tag),
+      .plru_set_i(plru_set_tag),
+      .plru_way_i(plru_way_tag),
+      .state_o(state_q),
+      .plru_o(plru_q)
+  );
 
   // Bank port owners: line operation, drain write, then the pipes
   always_comb begin
@@ -600,56 +558,21 @@ module rdl_dc
     if (drain_valid_wb_q && (drain_wb_q.set == mshr_dc_victim_set_i)) begin
       victim_exclude[drain_wb_q.way] = 1'b1;
     end
-    for (int pin = 0; pin < PIN_COUNT; pin++) begin
-      if (pin_valid_q[pin] && (pin_set_q[pin] == mshr_dc_victim_set_i)) begin
-        victim_exclude[pin_way_q[pin]] = 1'b1;
-      end
-    end
+    victim_exclude |= pin_exclude;
   end
 
-  // Pin each filled way for 16 cycles after its state write. Fills are at
-  // least two cycles apart, so eight pins in turn never cut a live one short.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pin_next_q <= '0;
-    end else if (fill_tag_valid_q) begin
-      pin_next_q <= pin_next_q + 1'b1;
-    end
-  end
-
-  for (genvar pin = 0; pin < PIN_COUNT; pin++) begin : g_pin
-    logic pin_start;
-
-    assign pin_start = fill_tag_valid_q && (pin_next_q == PIN_INDEX_WIDTH'(pin));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pin_valid_q[pin] <= 1'b0;
-        pin_timer_q[pin] <= '0;
-      end else if (pin_start) begin
-        pin_valid_q[pin] <= 1'b1;
-        pin_timer_q[pin] <= PIN_LAST;
-      end else if (pin_valid_q[pin]) begin
-        pin_valid_q[pin] <= (pin_timer_q[pin] != '0);
-        pin_timer_q[pin] <= pin_timer_q[pin] - 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (pin_start) begin
-        pin_set_q[pin] <= fill_tag_q.set;
-        pin_way_q[pin] <= fill_tag_q.way;
-      end
-    end
-  end
-
-  // Tell the agent that the snoop's set holds a pinned line
-  always_comb begin
-    dc_coh_snoop_pinned_o = 1'b0;
-    for (int pin = 0; pin < PIN_COUNT; pin++) begin
-      dc_coh_snoop_pinned_o |= pin_valid_q[pin] && (pin_set_q[pin] == snoop_set);
-    end
-  end
+  // Fill pins
+  rdl_dc_pin u_pin (
+      .clk_i,
+      .rst_ni,
+      .fill_valid_i(fill_tag_valid_q),
+      .fill_set_i(fill_tag_q.set),
+      .fill_way_i(fill_tag_q.way),
+      .mshr_dc_victim_set_i,
+      .pin_exclude_o(pin_exclude),
+      .snoop_set_i(snoop_set),
+      .dc_coh_snoop_pinned_o
+  );
 
   rdl_dc_victim u_victim (
       .set_state_i(state_q[mshr_dc_victim_set_i]),

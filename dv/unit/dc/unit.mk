@@ -19,6 +19,8 @@ DC_UNIT_SOURCES := \
 	rtl/dc/rdl_dc_bank.sv \
 	rtl/dc/rdl_dc_tag_copy.sv \
 	rtl/dc/rdl_dc_victim.sv \
+	rtl/dc/rdl_dc_state.sv \
+	rtl/dc/rdl_dc_pin.sv \
 	rtl/dc/rdl_dc.sv \
 	rtl/assert/rdl_dc_checker.sv \
 	dv/unit/dc/tb_rdl_dc.sv
@@ -31,6 +33,8 @@ DC_SNOOP_SOURCES := \
 	rtl/dc/rdl_dc_bank.sv \
 	rtl/dc/rdl_dc_tag_copy.sv \
 	rtl/dc/rdl_dc_victim.sv \
+	rtl/dc/rdl_dc_state.sv \
+	rtl/dc/rdl_dc_pin.sv \
 	rtl/dc/rdl_dc.sv \
 	rtl/coh/rdl_coh_resv.sv \
 	rtl/coh/rdl_coh.sv \
