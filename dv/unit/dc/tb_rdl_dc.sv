@@ -381,7 +381,7 @@ module tb_rdl_dc;
       reserved[set]   = '0;
       for (int way = 0; way < WAY_COUNT; way++) begin
         model_state[set][way] = MESI_I;
-        pin_until[set][way] = -1;
+        pin_until[set][way]   = -1;
       end
     end
     model_slot = 0;
@@ -459,6 +459,7 @@ module tb_rdl_dc;
   // TAG: expected lookup, bank requests and the expected grants
   function automatic void drive_tag();
     bank_mask_t claimed;
+    bank_mask_t busy;
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       pipe_op_t op;
       op = tag_op[pipe];
@@ -496,14 +497,15 @@ module tb_rdl_dc;
       tag_op[pipe] = op;
     end
 
-    // Line operation and drain write banks first, then pipe 0, then pipe 1
-    claimed = (model_slot ? '1 : '0) | (model_drain_wb.valid ? model_drain_wb.banks : '0);
+    // Line operation and the banks of the drain in DATA or WB first, then pipe 0, then pipe 1
+    busy = (model_slot ? '1 : '0) | (model_drain_data.valid ? model_drain_data.banks : '0) |
+        (model_drain_wb.valid ? model_drain_wb.banks : '0);
+    claimed = busy;
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       tag_op[pipe].grant = 0;
       if (tag_op[pipe].valid && tag_op[pipe].request) begin
         if ((tag_op[pipe].banks & claimed) != '0) begin
-          if ((tag_op[pipe].banks & ((model_slot ? '1 : '0) |
-              (model_drain_wb.valid ? model_drain_wb.banks : '0))) != '0) begin
+          if ((tag_op[pipe].banks & busy) != '0) begin
             counters.busy_denials++;
           end else begin
             counters.pipe_conflicts++;
