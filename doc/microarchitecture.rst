@@ -15,7 +15,7 @@ Units
      - Job
    * - ``rdl_top``
      - port registers, CSRs
-     - core, walker and cluster ports, dispatch routing, retire and flush fan-out, load retire status register
+     - core, walker and cluster ports, dispatch routing, retire and flush fan-out, load retire status register. The core port registers and dispatch routing are in ``rdl_top_core``, the retire, color and commit fan-out with the status register in ``rdl_top_retire``, and the walker and cluster port buffers with the request skid in ``rdl_top_cluster``. ``rdl_top`` itself only connects the units.
    * - ``rdl_agu``
      - both pipes (AG, TAG, DATA, WB)
      - pipe slot arbitration, 64-bit address add, canonical check, forwarding and cache decisions, results and writeback

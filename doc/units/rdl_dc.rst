@@ -25,11 +25,10 @@ Structure
    * - PLRU
      - flip-flops, 7 bits per set
      - tree pseudo-LRU, reset to 0
-   * - Drain buffer
-     - flip-flops, 8 x 64 bits
-     - the doublewords a drain read in TAG, kept for its merge in WB
 
-The module is split into ``rdl_dc`` (state, arbitration, drains and line operations), ``rdl_dc_tag_copy`` (one tag copy with its port select), ``rdl_dc_bank`` (one data bank) and ``rdl_dc_victim`` (the combinational victim choice).
+The module is split into ``rdl_dc`` (arbitration, drains, snoops and line operations), ``rdl_dc_state`` (the MESI state and PLRU flops with their write port and PLRU update), ``rdl_dc_pin`` (the fill pins), ``rdl_dc_tag_copy`` (one tag copy with its port select), ``rdl_dc_bank`` (one data bank) and ``rdl_dc_victim`` (the combinational victim choice).
+
+A drain keeps no copy of the doublewords it read. Its banks are held idle in its DATA cycle, so their macro outputs still show those doublewords in WB, where they are merged with the store bytes and written back.
 
 Pipe timing
 -----------
@@ -47,9 +46,9 @@ Each pipe uses the cache in four stages.
    * - TAG
      - The eight tags are compared with ``agu_dc_lookup_tag_tag_i[p]``, and the state flops of the set are read in this cycle, so a state change made after the tag read is seen. ``dc_agu_lookup_tag_o[p]`` gives hit, way and state. A bank request is granted in the same cycle, and a granted request reads its banks at the end of the cycle.
    * - DATA
-     - ``dc_agu_read_data_o[p]`` carries the doubleword of a granted load. A granted drain has its doublewords captured in the drain buffer.
+     - ``dc_agu_read_data_o[p]`` carries the doubleword of a granted load. A granted drain's banks see no other access, so their outputs hold the doublewords it read.
    * - WB
-     - ``agu_dc_drain_write_valid_wb_i`` merges the drain buffer with ``sb_dc_drain_data_i`` under ``sb_dc_drain_mask_i`` (bit ``i`` selects byte ``i`` of the line), writes every bank in ``banks`` and sets the line to ``MESI_M``.
+     - ``agu_dc_drain_write_valid_wb_i`` merges the bank outputs with ``sb_dc_drain_data_i`` under ``sb_dc_drain_mask_i`` (bit ``i`` selects byte ``i`` of the line), writes every bank in ``banks`` and sets the line to ``MESI_M``.
 
 The lookup result is meaningful only in the cycle after a tag read. A lookup hits on a way whose state is not ``MESI_I`` and whose tag matches. The read data is meaningful only in the cycle after a grant of a load.
 
@@ -59,7 +58,7 @@ Bank arbitration
 Every request is granted whole or not at all. A load names exactly one bank, and a drain names the banks it writes. Banks are taken in this order:
 
 #. A line operation slot (see below) takes all eight banks. No request is granted in that cycle.
-#. The banks of a drain in its WB cycle are not free for a read.
+#. The banks of a drain in its DATA and WB cycles are not free for a read.
 #. Pipe 0 is granted if its banks are free, then pipe 1 if its banks are free of the above and of pipe 0's.
 
 #. A snoop data read in its cycle takes all eight banks, as the slot does.
@@ -225,9 +224,6 @@ Registers
    * - ``plru_q``, PLRU bits
      - 0
      - 448
-   * - ``drain_line_wb_q``, drain buffer
-     - none
-     - 512
    * - ``drain_data_q``, ``drain_wb_q`` and their valid bits
      - valid bits only
      - 36
@@ -257,7 +253,7 @@ Registers
      - 72
    * - Total
      -
-     - 2,226
+     - 1,714
 
 The counts are taken from the RTL. Synthesis reported 2,095 registers before the snoop path and the pins were added, one fewer than the RTL count then, because the fill tag valid bit is the same signal as bit 0 of ``tag_block_q``. ``make synth`` was not run after the change. The eviction set register moved here from ``rdl_top``. The SRAM contents are never relied on. After reset every line is invalid, so nothing read from a macro is used before it was written.
 
