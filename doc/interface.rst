@@ -386,6 +386,8 @@ Cluster ports
 
 The cluster side has four channels with valid and ready. A transfer takes place in a cycle in which both are high. A line travels as two beats of 256 bits, and beat 0 carries bytes 0 to 31 of the line.
 
+The response ready output is high whenever the one-entry response port register is empty, so the LSU takes at most one response transfer every two cycles, and the two beats of a grant are at least two cycles apart.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 10 20 48

@@ -163,10 +163,13 @@ module rdl_top_cluster
   assign lsu_l2_req_valid_o = req_head_valid_q;
   assign lsu_l2_req_o = req_head_q;
 
-  // Response port buffer
+  // Response port register
+  // One entry is kept, because the MSHRs collect both beats of a grant in their fill buffer.
+  // Ready is low in the cycle after a transfer, so the second beat of a grant is taken one
+  // cycle later than with two entries.
   rdl_fifo #(
       .T(cluster_resp_t),
-      .DEPTH(2)
+      .DEPTH(1)
   ) u_resp_buffer (
       .clk_i,
       .rst_ni,
