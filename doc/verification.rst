@@ -701,7 +701,7 @@ Formal proof of the MSHRs
 
     make -f dv/formal/mshr/formal.mk formal-mshr
 
-The top Makefile includes the fragment, so ``make test`` runs it too. The work folder is ``$(BUILD)/formal_mshr``. The proof and a cover run take about two minutes together, and each run is stopped after 300 s. ``TEST formal.mshr PASS`` is printed only when the proof closes by induction and every cover is reached. A failed assertion, an undecided proof, a proof that did not use induction or a time-out prints ``TEST formal.mshr FAIL`` with the reason and the log.
+The top Makefile includes the fragment, so ``make test`` runs it too. The work folder is ``$(BUILD)/formal_mshr``. The proof closes by k-induction at depth 5. It takes about 120 s of processor time (measured on the split MSHR files), and the cover run adds about as much. On a machine shared with other jobs the wall clock can be ten times longer: the proof alone took 1,056 s with a ninth of a core. Each task is therefore stopped after 3,600 s of wall clock (``MSHR_FORMAL_TIMEOUT``), or when a solver has used 600 s of processor time (``MSHR_FORMAL_CPU``). ``TEST formal.mshr PASS`` is printed only when the proof closes by induction and every cover is reached. A failed assertion, an undecided proof, a proof that did not use induction or a time-out prints ``TEST formal.mshr FAIL`` with the reason and the log.
 
 .. list-table::
    :header-rows: 1
@@ -757,7 +757,7 @@ A cover run (depth 10) shows that the assumptions leave the interesting cases op
 Planted faults
 ~~~~~~~~~~~~~~
 
-To see that the proof can fail, run ``make -f dv/formal/mshr/formal.mk formal-mshr-faults``. It writes a copy of ``rdl_mshr.sv`` with one fault into ``$(BUILD)/formal_mshr/faults/<fault>`` and runs the proof on it. The faults are listed in ``dv/formal/mshr/plant_fault.py``. A fault passes its test (``TEST formal.mshr_fault.<fault> PASS``) when the proof fails, either with a trace from reset in the five base-case cycles or in the induction step. The real RTL is never edited.
+To see that the proof can fail, run ``make -f dv/formal/mshr/formal.mk formal-mshr-faults``. It writes a copy of the MSHR source file that holds the fault (``rdl_mshr.sv``, or ``rdl_mshr_victim.sv`` for ``victim_freed_at_put``) into ``$(BUILD)/formal_mshr/faults/<fault>`` and runs the proof on it. The faults and their files are listed in ``dv/formal/mshr/plant_fault.py``. A fault passes its test (``TEST formal.mshr_fault.<fault> PASS``) when the proof fails, either with a trace from reset in the five base-case cycles or in the induction step. The real RTL is never edited.
 
 .. list-table::
    :header-rows: 1

@@ -6,14 +6,19 @@ PYTHON ?= python3
 
 MSHR_FORMAL_DIR := $(BUILD)/formal_mshr
 MSHR_FORMAL_SBY := dv/formal/mshr/rdl_mshr.sby
-MSHR_FORMAL_TIMEOUT ?= 1200
+# The proof at depth 5 takes about 120 s of processor time. On a shared machine it was seen to
+# get a ninth of a core (1,056 s of wall clock for the proof alone), so each task may take up to
+# an hour of wall clock, and each solver is stopped after MSHR_FORMAL_CPU seconds of processor time.
+MSHR_FORMAL_TIMEOUT ?= 3600
+MSHR_FORMAL_CPU ?= 600
 MSHR_FAULTS = $(shell $(PYTHON) dv/formal/mshr/plant_fault.py --list)
 
 .PHONY: formal-mshr formal-mshr-cover-deep formal-mshr-faults
 
 # Prove the four MSHR rules by k-induction, then reach the covers
 formal-mshr:
-	@SBY=$(SBY) dv/formal/prove.sh mshr $(MSHR_FORMAL_SBY) $(MSHR_FORMAL_DIR) $(MSHR_FORMAL_TIMEOUT)
+	@ulimit -t $(MSHR_FORMAL_CPU); \
+	SBY=$(SBY) dv/formal/prove.sh mshr $(MSHR_FORMAL_SBY) $(MSHR_FORMAL_DIR) $(MSHR_FORMAL_TIMEOUT)
 
 # Reach a miss that waits for its own PutAck, which takes longer than the time limit allows
 formal-mshr-cover-deep:
