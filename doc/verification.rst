@@ -701,7 +701,7 @@ Formal proof of the MSHRs
 
     make -f dv/formal/mshr/formal.mk formal-mshr
 
-The top Makefile includes the fragment, so ``make test`` runs it too. The work folder is ``$(BUILD)/formal_mshr``. The proof closes by k-induction at depth 5. It takes about 120 s of processor time (measured on the split MSHR files), and the cover run adds about as much. On a machine shared with other jobs the wall clock can be ten times longer: the proof alone took 1,056 s with a ninth of a core. Each task is therefore stopped after 3,600 s of wall clock (``MSHR_FORMAL_TIMEOUT``), or when a solver has used 600 s of processor time (``MSHR_FORMAL_CPU``). ``TEST formal.mshr PASS`` is printed only when the proof closes by induction and every cover is reached. A failed assertion, an undecided proof, a proof that did not use induction or a time-out prints ``TEST formal.mshr FAIL`` with the reason and the log.
+The top Makefile includes the fragment, so ``make test`` runs it too. The work folder is ``$(BUILD)/formal_mshr``. The proof closes by k-induction at depth 5. It takes 111 to 119 s of processor time, and the cover run 43 s. On a machine shared with other jobs the wall clock can be ten times longer: the proof alone took 755 s and 1,056 s in two runs, and with the earlier limit of 1,200 s a run on the unsplit files timed out as well. Each task is therefore stopped after 3,600 s of wall clock (``MSHR_FORMAL_TIMEOUT``), or when a solver has used 600 s of processor time (``MSHR_FORMAL_CPU``). ``TEST formal.mshr PASS`` is printed only when the proof closes by induction and every cover is reached. A failed assertion, an undecided proof, a proof that did not use induction or a time-out prints ``TEST formal.mshr FAIL`` with the reason and the log.
 
 .. list-table::
    :header-rows: 1
