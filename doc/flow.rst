@@ -222,7 +222,7 @@ The payloads beside them (writeback data, request lines, CSR data and the replay
 Latest figures
 --------------
 
-The synthesis figures below were measured by ``make synth`` on the tree that adds the snoop side, the store check ahead of retire, the store buffer side of atomics, the DTLB with PMP and split loads. The netlist checks and the layout in the third table were measured on the tree before the DTLB was added, by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr`` run one after the other on one netlist, and have not been run again since.
+The synthesis figures below were measured by ``make synth`` on the tree that splits the top level, the MSHRs, the cache, the load queue and the store queue into smaller modules, drops the drain line register of the cache, and keeps one entry in the cluster response and walker request port registers. The netlist checks and the layout in the third table were measured on the tree before the DTLB was added, by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr`` run one after the other on one netlist, and have not been run again since.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
@@ -231,19 +231,19 @@ The synthesis figures below were measured by ``make synth`` on the tree that add
    * - Figure
      - Value
    * - cells
-     - 181,886
+     - 179,311
    * - cell area, macros included
-     - 36,798 um2
+     - 36,405 um2
    * - flops
-     - 24,576 (budget 24,000, missed)
+     - 23,733 (budget 24,000)
    * - latches
      - 0
    * - macros
      - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -77 ps
+     - -36 ps
    * - worst slack, ideal clocks
-     - -956 ps, from the address operand register through the AG stage into the TAG stage register of the pipe
+     - -827 ps, from the address operand register through the AG stage into the issue pointer of the SQ
 
 .. list-table:: Flops against the guides (``make synth``)
    :header-rows: 1
@@ -268,7 +268,7 @@ The synthesis figures below were measured by ``make synth`` on the tree that add
      - 3,153
      - 3,600
    * - cache state, PLRU and pipe registers
-     - 3,207
+     - 2,695
      - 2,500
    * - predictor
      - 304
@@ -277,13 +277,15 @@ The synthesis figures below were measured by ``make synth`` on the tree that add
      - 256
      - 600
    * - AGU, coherence and registered ports
-     - 3,113
+     - 2,782
      - 1,750
    * - total
-     - 24,576
+     - 23,733
      - 24,000
 
-The cache group holds the 2,225 flops of ``rdl_dc`` and the 982 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,739 flops, the snoop port buffers among them), the coherence agent with its snoop line buffer (573) and the CSR block (798, of which 704 are the PMP registers). Five groups are over their guides and the total is 576 flops over the budget. The snoop line buffer, the DTLB and the PMP registers are the new flops of this tree.
+The cache group holds the 1,713 flops of ``rdl_dc`` and the 982 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,408 flops: 806 in ``rdl_top_cluster``, 546 in ``rdl_top_core``, 36 in ``rdl_top_train`` and 20 in ``rdl_top_retire``), the coherence agent with its snoop line buffer (573) and the CSR block (798, of which 704 are the PMP registers). The total is 267 flops under the budget, and five groups are still over their guides.
+
+Three changes took 843 flops out against the tree before. A drain no longer copies the doublewords it read into a 512-bit register, because its banks stay idle in its DATA cycle and their outputs hold the data until the merge in WB (``rdl_dc``, 512). The cluster response port keeps one entry, since the fill buffer of the MSHRs already holds both beats of a grant (``rdl_top_cluster``, 267). The walker request port keeps one entry, as the TLB has one walk in flight, and the dispatch register holds the 12-bit predictor index of each op instead of the PC bits it is folded from (64 together). The PMP address registers keep their 38 bits, because with the 8-byte granule bit 0 still encodes an 8-byte NAPOT region.
 
 .. list-table:: Netlist checks and layout
    :header-rows: 1
@@ -363,7 +365,9 @@ With the DTLB in, the TAG stage is the longest. The DTLB match and its AND-OR mu
 
 In an earlier run of nearly the same RTL the DTLB path to the data macros of ``u_dc`` was the worst, at -439 ps.
 
-With the snoop side, the store check ahead of retire, atomics and split loads in as well, the worst path with ideal clocks runs from the address operand register of ``rdl_top`` (``addr_q``) through the AG stage into the TAG stage register of the pipe (``u_agu/u_tag.tag_q``), at -956 ps, and the estimate of the layout misses the clock by 77 ps. This path has not been analysed yet. The AG stage now holds the split of crossing loads and the park of fresh operands into the SQ, which are its likely new parts.
+With the snoop side, the store check ahead of retire, atomics and split loads in as well, the worst path with ideal clocks runs from the address operand register of ``rdl_top`` (``addr_q``) through the AG stage into the TAG stage register of the pipe (``u_agu/u_tag.tag_q``), at -956 ps, and the estimate of the layout misses the clock by 77 ps. The AG stage now holds the split of crossing loads and the park of fresh operands into the SQ, which are its likely new parts.
+
+On the current tree the same start point is still the worst, now ending in the SQ issue pointer (``u_sq/issue_ptr_q``) at -827 ps, and the estimate of the layout misses the clock by 36 ps. The first path that starts elsewhere runs from the dispatch register in ``rdl_top_core`` (``dispatch_op_q``) through the predictor read queue into ``u_mdp/deferred_count_q``, at -389 ps. The drain merge, which now starts at the bank macro outputs, ends at none of the 500 worst endpoints, which reach down to -300 ps, so its own slack was not measured.
 
 Mutants
 -------
