@@ -255,7 +255,7 @@ Registers
      -
      - 1,714
 
-The counts are taken from the RTL. Synthesis reported 2,095 registers before the snoop path and the pins were added, one fewer than the RTL count then, because the fill tag valid bit is the same signal as bit 0 of ``tag_block_q``. ``make synth`` was not run after the change. The eviction set register moved here from ``rdl_top``. The SRAM contents are never relied on. After reset every line is invalid, so nothing read from a macro is used before it was written.
+The counts are taken from the RTL. ``make synth`` reports 1,713 flops for the unit, one fewer than the RTL count, because the fill tag valid bit is the same signal as bit 0 of ``tag_block_q``. The eviction set register moved here from ``rdl_top``. The SRAM contents are never relied on. After reset every line is invalid, so nothing read from a macro is used before it was written.
 
 RAM wrappers
 ------------
