@@ -60,15 +60,15 @@ A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 d
 | Load-to-use latency, L1 hit | 4 cycles | 4 cycles | `make test` (`top.load_to_use`) |
 | Memory ops per cycle, 10,000 bank-disjoint hits | at least 1.9 | 1.997 | `make test` (`top.ops_per_cycle`) |
 | Snoop latency, snoop taken to first response transfer, not held | 6 cycles (interface) | 6 cycles | `make test` (`top.cluster_snoop_latency`) |
-| Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.81 (`llist_insert` alone 2.29) | `make test` (`test-kernels`) |
-| Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.32 | `make test` (`test-kernels`) |
+| Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.77 (`llist_insert` alone 2.11) | `make test` (`test-kernels`) |
+| Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.36 | `make test` (`test-kernels`) |
 | Spill-code loop, cycles saved against conservative mode | at least 15% | 3.8% (basic and aggressive) | `make test` (`top.kernel_spill_loop`) |
 | Flip-flops outside SRAM macros | at most 24,000 | 23,733 | `make synth` |
 | Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -36 ps | `make synth` |
 | Setup and hold slack after routing, slow and fast corners | 0 ps or more | not run on this release (setup +177 ps, hold +8.9 ps before the DTLB) | `make pnr` |
 | Line and branch points of the RTL hit by the tests | 90% | not run on this release (100% and 100% before it) | `make coverage` (outside CI) |
 
-The kernel figures count replays over all five kernels together. Per kernel, spill_loop takes 7,884 cycles in conservative mode and 7,583 in basic and aggressive mode, memcpy_overlap 2,463 and 2,455, quicksort 6,173 and 6,193, llist_insert 14,427 and 11,361 (basic) or 11,553 (aggressive), and hash_update 15,509 and 15,057. `doc/flow.rst` has the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` says what the coverage figure counts.
+The kernel figures count replays over all five kernels together. Per kernel, spill_loop takes 7,873 cycles in conservative mode and 7,572 in basic and aggressive mode, memcpy_overlap 2,475 and 2,462, quicksort 6,224 and 6,236 (basic) or 6,237 (aggressive), llist_insert 14,542 and 11,374 (basic) or 11,587 (aggressive), and hash_update 15,573 and 15,125. Misses take a cycle longer than before, because the cluster response port now keeps one entry, and a drain holds its banks for one cycle more. `doc/flow.rst` has the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` says what the coverage figure counts.
 
 ## Running
 
@@ -90,8 +90,8 @@ CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab
 
 ## Known issues
 
-- The spill-code loop runs 3.8% faster in basic and aggressive mode than in conservative mode, short of the 15% target. Two designs were tried: the check at retire (4.4%) and the check ahead of retire of this release (3.8%). With the check ahead of retire the overlapping memcpy no longer runs slower in the predicted modes (2,455 cycles against 2,463), but quicksort still does (6,193 against 6,173). The harness has no stall counters yet, so where the remaining cycles go is not measured.
-- `llist_insert` alone replays 2.29 loads per 1,000 in basic mode, over the target of 2, although the kernel set as a whole is at 0.81.
+- The spill-code loop runs 3.8% faster in basic and aggressive mode than in conservative mode, short of the 15% target. Two designs were tried: the check at retire (4.4%) and the check ahead of retire of this release (3.8%). With the check ahead of retire the overlapping memcpy no longer runs slower in the predicted modes (2,462 cycles against 2,475), but quicksort still does (6,236 against 6,224). The harness has no stall counters yet, so where the remaining cycles go is not measured.
+- `llist_insert` alone replays 2.11 loads per 1,000 in basic mode, over the target of 2, although the kernel set as a whole is at 0.77.
 - The block has 23,733 flip-flops, only 267 under the budget of 24,000, and the side tables of split stores and the LQ state of atomics are still to come. Five groups exceed their guides: store buffer 2,693 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,695 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,782 (1,750).
 - The synthesis estimate of the layout misses 400 MHz by 36 ps, and the worst setup slack with ideal clocks is -827 ps, from the address operand register through the AG stage into the SQ issue pointer. The layout, the equivalence check of the netlist and the netlist tests were not run on this release.
 - LR, SC, AMOs, FENCE and SFENCE.VMA must not be dispatched yet: the load queue side of atomics and fences is not built (see Features). Their top-level tests (`top.atomic_*`, `top.kernel_hash_update_amo`, `top.cluster_litmus_fences`) exist and fail, and are listed in `dv/tests/known_failures_core.txt` and `known_failures_cluster.txt`. The LR/SC lock tests on four cores are not written yet.
