@@ -45,6 +45,7 @@ module rdl_sq_checker
     input logic [SQ_DEPTH-1:0] flight,
     input logic [SQ_DEPTH-1:0] known,
     input logic [SQ_DEPTH-1:0] unknown,
+    input logic [SQ_DEPTH-1:0] walk_wait_q,
     input logic [SQ_DEPTH-1:0] issue_pick,
     input logic [SQ_DEPTH-1:0] unknown_pick,
     input logic [PIPE_COUNT-1:0][SQ_DEPTH-1:0] fwd_onehot,
@@ -249,13 +250,13 @@ module rdl_sq_checker
     parked = unknown & ~pending & ~flight;
   end
 
-  // Replay candidate is the oldest parked store
+  // Replay candidate is the oldest parked store that does not wait for a walk
   a_issue_parked :
   assert property (sq_agu_issue_valid_ag_o |-> parked[sq_agu_issue_ag_o.index.index] &&
       (sq_agu_issue_ag_o.info == entry_info[sq_agu_issue_ag_o.index.index]));
   for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_issue_oldest
     a_issue_oldest :
-    assert property (parked[i] && (sq_agu_issue_ag_o.index.index != SQ_INDEX_WIDTH'(i)) |->
+    assert property (parked[i] && !walk_wait_q[i] && (sq_agu_issue_ag_o.index.index != SQ_INDEX_WIDTH'(i)) |->
         sq_agu_issue_valid_ag_o && sq_ptr_older(
         sq_agu_issue_ag_o.index, entry_pointer[i]
     ));

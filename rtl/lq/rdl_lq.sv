@@ -87,6 +87,7 @@ module rdl_lq
   lq_info_t entry_info_q[LQ_DEPTH];
   addr_t entry_addr_q[LQ_DEPTH];
   logic entry_addr_fault_q[LQ_DEPTH];
+  logic entry_translated_q[LQ_DEPTH];
   data_t entry_outcome_q[LQ_DEPTH];
   wait_t entry_wait[LQ_DEPTH];
 
@@ -277,6 +278,7 @@ module rdl_lq
       entry_issue[entry].info = entry_info_q[entry];
       entry_issue[entry].addr = entry_addr_q[entry];
       entry_issue[entry].addr_fault = entry_addr_fault_q[entry];
+      entry_issue[entry].translated = entry_translated_q[entry];
     end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       lq_agu_issue_ag_o[pipe] = '0;
@@ -449,6 +451,13 @@ module rdl_lq
         entry_addr_q[entry] <= result.addr;
       end else if (|park_hit) begin
         entry_addr_q[entry] <= park.addr;
+      end
+      if (|alloc_hit) begin
+        entry_translated_q[entry] <= 1'b0;
+      end else if (|result_hit) begin
+        entry_translated_q[entry] <= result.translated;
+      end else if (|park_hit) begin
+        entry_translated_q[entry] <= 1'b0;
       end
       if (|result_hit) begin
         entry_outcome_q[entry] <= result.performed ? result.lanes : data_t'(result.wait_on);

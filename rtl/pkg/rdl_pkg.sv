@@ -354,6 +354,7 @@ package rdl_pkg;
     lq_info_t info;
     addr_t addr;
     logic addr_fault;
+    logic translated;
   } lq_issue_t;
 
   typedef struct packed {
@@ -361,6 +362,7 @@ package rdl_pkg;
     sq_info_t info;
     addr_t addr;
     logic addr_fault;
+    logic translated;
   } sq_issue_t;
 
   // Predictor color of a queue entry, invalid until the read returns
@@ -402,6 +404,7 @@ package rdl_pkg;
     logic exception;
     wait_t wait_on;
     addr_t addr;
+    logic translated;
     byte_mask_t byte_mask;
     data_t lanes;
     logic marked;
@@ -416,6 +419,7 @@ package rdl_pkg;
     logic exception;
     wait_t wait_on;
     addr_t addr;
+    logic translated;
     byte_mask_t byte_mask;
   } sq_result_t;
 

@@ -39,6 +39,7 @@ module rdl_sq
     // Pipe results
     input logic [PIPE_COUNT-1:0] agu_sq_result_valid_wb_i,
     input sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb_i,
+    input logic tlb_sq_walk_busy_i,
 
     // Forwarding
     input logic [PIPE_COUNT-1:0] agu_sq_fwd_valid_tag_i,
@@ -220,12 +221,14 @@ module rdl_sq
   entry_mask_t live;
   entry_mask_t data_valid_q;
   entry_mask_t set_bits_q;
+  entry_mask_t walk_wait_q;
   addr_state_e addr_state_q[SQ_DEPTH];
 
   // Entry fields, with the VA in addr_q until the PA is known
   entry_info_t info_q[SQ_DEPTH];
   sq_info_t entry_info[SQ_DEPTH];
   addr_t addr_q[SQ_DEPTH];
+  entry_mask_t translated_q;
   data_t data_q[SQ_DEPTH];
   entry_color_t color_q[SQ_DEPTH];
 
@@ -330,6 +333,7 @@ module rdl_sq
       sq_agu_issue_ag_o.info |= entry_info[i] & {$bits(sq_info_t) {issue_pick[i]}};
       sq_agu_issue_ag_o.addr |= addr_q[i] & {$bits(addr_t) {issue_pick[i]}};
       sq_agu_issue_ag_o.addr_fault |= va_fault[i] & issue_pick[i];
+      sq_agu_issue_ag_o.translated |= translated_q[i] & issue_pick[i];
     end
   end
 
@@ -538,6 +542,8 @@ module rdl_sq
   entry_mask_t park_hit;
   entry_mask_t result_hit;
   entry_mask_t data_hit;
+  entry_mask_t result_walk;
+  entry_mask_t result_translated;
   addr_state_e result_state[SQ_DEPTH];
   addr_t park_addr[SQ_DEPTH];
   logic park_addr_fault[SQ_DEPTH];
@@ -552,6 +558,8 @@ module rdl_sq
       data_hit[i] = top_sq_data_valid_i && (top_sq_data_i.index.index == sq_index_t'(i));
       park_hit[i] = 1'b0;
       result_hit[i] = 1'b0;
+      result_walk[i] = 1'b0;
+      result_translated[i] = 1'b0;
       result_state[i] = ADDR_PARKED;
       park_addr[i] = '0;
       park_addr_fault[i] = 1'b0;
@@ -570,6 +578,8 @@ module rdl_sq
         if (agu_sq_result_valid_wb_i[p] && (agu_sq_result_wb_i[p].index.index == sq_index_t'(i))) begin
           result_hit[i]  = 1'b1;
           result_addr[i] = agu_sq_result_wb_i[p].addr;
+          result_walk[i] = agu_sq_result_wb_i[p].wait_on.kind == WAIT_WALK;
+          result_translated[i] = agu_sq_result_wb_i[p].translated;
           if (agu_sq_result_wb_i[p].exception) begin
             result_state[i] = ADDR_FAULT;
           end else if (agu_sq_result_wb_i[p].done) begin
@@ -647,7 +657,9 @@ module rdl_sq
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
-      parked_stay[i] = live[i] && (result_hit[i] ? (result_state[i] == ADDR_PARKED) : parked[i]);
+      // A store that missed the DTLB stays out of the pick until the walk ends
+      parked_stay[i] = live[i] && (result_hit[i] ? (result_state[i] == ADDR_PARKED) : parked[i])
+          && !(tlb_sq_walk_busy_i && (result_hit[i] ? result_walk[i] : walk_wait_q[i]));
     end
     for (int p = 0; p < PIPE_COUNT; p++) begin
       park_live[p] = agu_sq_park_valid_ag_i[p] &&
@@ -859,7 +871,11 @@ module rdl_sq
       if (!rst_ni) begin
         data_valid_q[i] <= 1'b0;
         addr_state_q[i] <= ADDR_PENDING;
+        walk_wait_q[i] <= 1'b0;
       end else begin
+        if (alloc_hit[i] || result_hit[i] || !tlb_sq_walk_busy_i) begin
+          walk_wait_q[i] <= !alloc_hit[i] && result_hit[i] && result_walk[i];
+        end
         if (alloc_hit[i] || data_hit[i]) begin
           data_valid_q[i] <= ~alloc_hit[i];
         end
@@ -882,6 +898,13 @@ module rdl_sq
       end
       if (park_hit[i] || result_hit[i]) begin
         addr_q[i] <= event_addr[i];
+      end
+      if (alloc_hit[i]) begin
+        translated_q[i] <= 1'b0;
+      end else if (result_hit[i]) begin
+        translated_q[i] <= result_translated[i];
+      end else if (park_hit[i]) begin
+        translated_q[i] <= 1'b0;
       end
       if (data_hit[i]) begin
         data_q[i] <= top_sq_data_i.data;

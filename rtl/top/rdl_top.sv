@@ -903,6 +903,7 @@ module rdl_top
       .top_sq_data_i(data_q),
       .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb),
       .agu_sq_result_wb_i(agu_sq_result_wb),
+      .tlb_sq_walk_busy_i(tlb_lq_walk_busy),
       .agu_sq_fwd_valid_tag_i(agu_fwd_valid_tag),
       .agu_sq_fwd_tag_i(agu_fwd_tag),
       .sq_agu_fwd_data_o(sq_agu_fwd_data),

@@ -120,6 +120,7 @@ module tb_rdl_sq;
       .top_sq_data_i(top_sq_data_i),
       .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb_i),
       .agu_sq_result_wb_i(agu_sq_result_wb_i),
+      .tlb_sq_walk_busy_i(1'b0),
       .agu_sq_fwd_valid_tag_i(agu_sq_fwd_valid_tag_i),
       .agu_sq_fwd_tag_i(agu_sq_fwd_tag_i),
       .sq_agu_fwd_data_o(sq_agu_fwd_data_o),
