@@ -363,7 +363,24 @@ With the DTLB in, the TAG stage is the longest. The DTLB match and its AND-OR mu
 
 In an earlier run of nearly the same RTL the DTLB path to the data macros of ``u_dc`` was the worst, at -439 ps.
 
-With the snoop side, the store check ahead of retire, atomics and split loads in as well, the worst path with ideal clocks runs from the address operand register of ``rdl_top`` (``addr_q``) through the AG stage into the TAG stage register of the pipe (``u_agu/u_tag.tag_q``), at -956 ps, and the estimate of the layout misses the clock by 77 ps. This path has not been analysed yet. The AG stage now holds the split of crossing loads and the park of fresh operands into the SQ, which are its likely new parts.
+With the snoop side, the store check ahead of retire, atomics and split loads in as well, the worst path with ideal clocks ran from the address operand register of ``rdl_top`` (``addr_q``) through the AG stage into the TAG stage register of the pipe (``u_agu/u_tag.tag_q``), at -956 ps, and the estimate of the layout missed the clock by 77 ps. The report shows two causes. A bit of the address sum came out of a full-adder cell that drove 46 loads unbuffered and took 1.1 ns, and behind the range and alignment checks the fault pattern chose the slot selects, which then fanned out to the enable and the data of every bit of the TAG register. The arbitration is now made without the faults, and a faulting fresh operand takes its own pipe in the last mux of the TAG payload. The TAG register loads in every cycle, so its enable is gone. The load-to-use latency stays at four cycles.
+
+.. list-table:: Paths from the address operand register after the change (``make synth``)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Path
+     - Slack
+   * - ``addr_q`` to ``u_sq/addr_q`` (park of a fresh store)
+     - -529 ps
+   * - ``addr_q`` to ``u_lq/entry_addr_q`` (park of a fresh load)
+     - -419 ps
+   * - ``addr_q`` to the tag macros of ``u_dc``
+     - -372 ps
+   * - ``addr_q`` to ``u_agu/u_tag.tag_q`` and ``u_tlb/tag_addr_q``
+     - -369 ps
+
+The same run gives -528 ps as the worst slack with ideal clocks, -85 ps by the estimate of the layout (now on the PMP path from ``u_csr/pmp_addr_q`` to ``u_agu/u_wb.wb_q``) and 24,490 flops. The remaining AG paths end in the parked VA, which every LQ and SQ entry loads from the add. A register in front of the park removed them in a trial run, but it delayed each parked load by a cycle and cost a speculative load its window in ``top.check_retire_next``, so it was not kept.
 
 Mutants
 -------

@@ -262,12 +262,12 @@ A hit is checked against the leaf PTE as follows, where a load needs read permis
 
 A, D and the walker faults are never updated or retried by hardware. A fault is cached like a translation until SFENCE.VMA removes it, so you must execute SFENCE.VMA after making a PTE valid, setting its A or D bit, widening its permissions or changing PMP. Page faults carry cause 13 (load) or 15 (store-class) and access faults cause 5 or 7, and ``tval`` is the VA of the faulting part of the access.
 
-A miss sends one walk and parks the access until the walk returns, after which it looks the DTLB up again. Any other access that misses while a walk is in flight waits for that walk and then looks up again, so it may send the next walk. The DTLB walks speculatively, for accesses that are later flushed as well.
+A miss sends one walk and parks the access until the walk returns, after which it looks the DTLB up again. This holds for stores as for loads. An access that was translated and then waits for another reason (a fill, a bank conflict, an older store or its data) keeps its physical address and is not looked up again. Any other access that misses while a walk is in flight waits for that walk and then looks up again, so it may send the next walk. The DTLB walks speculatively, for accesses that are later flushed as well.
 
 Physical memory protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every access, translated or not, is checked against 16 PMP entries (``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0`` to ``pmpaddr15``, see Registers) on each doubleword part of the access. The granule is 8 bytes, so a part lies in exactly one granule. The entry with the lowest number that matches the part decides, and no higher entry is consulted. It grants a load if its R is set and a store-class access if R and W are both set. In machine mode an unlocked matching entry (L clear) grants the access whatever its R and W, and a part that matches nothing is granted. In supervisor and user mode every matching entry applies, and a part that matches nothing fails. A failed check raises an access fault.
+Every access, translated or not, is checked against 16 PMP entries (``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0`` to ``pmpaddr15``, see Registers) on each doubleword part of the access. The granule is 8 bytes, so a part lies in exactly one granule. The entry with the lowest number that matches the part decides, and no higher entry is consulted. It grants a load if its R is set and a store-class access if R and W are both set. In machine mode an unlocked matching entry (L clear) grants the access whatever its R and W, and a part that matches nothing is granted. In supervisor and user mode every matching entry applies, and a part that matches nothing fails. A failed check raises an access fault. An access that passed its check and then waits inside the LSU keeps that result, so a PMP write reaches only the accesses translated after it takes effect.
 
 .. list-table::
    :header-rows: 1

@@ -80,7 +80,9 @@ Slot arbitration in AG gives each pipe one of the following, in priority order:
 #. the fresh operand of the same slot,
 #. a pending non-urgent drain, which is given a slot at least once every 8 cycles.
 
-A fresh operand that loses its slot, or a load that is not eligible, is parked. Its VA and address fault flag are written into its entry in AG, and the entry becomes a replay candidate once it is eligible. A load that crosses an 8-byte boundary is split into two parts, which go down one pipe in consecutive cycles and are reported together by the second part (see :doc:`units/rdl_agu`). A store that crosses one still raises address-misaligned in this release.
+A fresh operand that fails an address check then takes its own pipe from whatever this order placed there, which tries again later (see :doc:`units/rdl_agu`). A fresh operand that loses its slot, or a load that is not eligible, is parked. Its VA and address fault flag are written into its entry in AG, and the entry becomes a replay candidate once it is eligible.
+
+A replay normally starts from the VA in its entry and is translated again. Each LQ and SQ entry also keeps a ``translated`` bit, cleared at allocation and at a park. It is set by a pipe result that writes the PA into the entry: an access that was translated, passed PMP and then has to wait for a fill, a bank, an older store or store data. A replay with the bit set skips the DTLB and the PMP check and uses the PA as it is. A result that waits on a walk, a split load that did not perform and the operand of SFENCE.VMA write the VA and clear the bit. SC and AMO are looked up as stores (W and D permission, store-class causes), LR as a load, and the ``rs1`` operand of SFENCE.VMA is not looked up at all. A load that crosses an 8-byte boundary is split into two parts, which go down one pipe in consecutive cycles and are reported together by the second part (see :doc:`units/rdl_agu`). A store that crosses one still raises address-misaligned in this release.
 
 A flush removes every operation in AG, TAG and DATA whose queue pointer is not older than the flush pointer of its queue. Drains are never flushed.
 
@@ -122,6 +124,9 @@ A load that waits stays in its entry. Every wait is released by a level conditio
    * - ``WAIT_SB_DRAIN``
      - store buffer index
      - that store buffer entry is not valid
+   * - ``WAIT_WALK``
+     - none
+     - the DTLB has no walk in flight (``tlb_lq_walk_busy``), for loads in the LQ and stores in the SQ
 
 Store queue and store buffer
 ----------------------------

@@ -53,7 +53,7 @@ An operand that the core issues in cycle t is in the top's input register in cyc
 Address checks
 --------------
 
-Each fresh operand is checked in AG. A fresh operation that fails a check takes its own pipe ahead of everything else and travels down the pipe as an exception, because a parked entry keeps only 48 VA bits and the exception value (tval) is the full 64-bit VA.
+Each fresh operand is checked in AG. A fresh operation that fails a check takes its own pipe ahead of everything else and travels down the pipe as an exception, because a parked entry keeps only 48 VA bits and the exception value (tval) is the full 64-bit VA. SC and AMO take the store column of the table below and LR the load column. The ``rs1`` operand of SFENCE.VMA is not an access: it gets no check, no TLB lookup and no tag read (see Translated replays and SFENCE.VMA).
 
 .. list-table::
    :header-rows: 1
@@ -86,7 +86,7 @@ Each fresh operand is checked in AG. A fresh operation that fails a check takes 
 
 The boundary and alignment checks rank first. A load that crosses an 8-byte boundary passes the check and is split (see below). The pipe translates when satp selects Sv39 or Sv48 and the privilege is not machine mode.
 
-The checks feed slot arbitration, so none of them waits for the 64-bit sum. The address is built in two parts:
+The checks decide the last gates of slot arbitration, so none of them waits for the 64-bit sum. The address is built in two parts:
 
 .. list-table::
    :header-rows: 1
@@ -110,7 +110,6 @@ Slot arbitration
 
 In AG each pipe is given at most one operation, in this order:
 
-#. the fresh operand of the same slot, when it failed a check,
 #. a store buffer drain on pipe 0, when the buffer marks it urgent or it is overdue,
 #. the second part of a split load whose first part took this pipe in the previous cycle,
 #. the SQ replay candidate, then the LQ replay candidates, oldest first,
@@ -119,11 +118,11 @@ In AG each pipe is given at most one operation, in this order:
 
 A load or a drain never starts on a pipe whose tag port is blocked (``dc_agu_tag_block_ag_i``), except a fresh load that failed a check, which reads no tags. A store address reads no tags either, so the SQ candidate is placed on a blocked free pipe when there is one, which leaves the other pipe to a load. Otherwise each replay candidate takes the lowest free pipe it may use. A drain is offered only while no drain is in TAG, DATA or WB, because the store buffer learns the outcome at WB.
 
+A fresh operand that failed a check then takes its own pipe, whatever the order above gave it. What the order placed on that pipe is not granted: a replay candidate or a drain tries again in a later cycle, and a second part is dropped as described under Split loads. The faults are applied after the arbitration because the range checks settle late in AG, so the add and the checks meet the arbitration only in the grants and in the last mux of the TAG payload.
+
 A drain that is offered but loses pipe 0 is counted. After seven lost cycles it is overdue and ranks as an urgent drain, so a pending drain wins pipe 0 within 8 cycles unless the tag port of pipe 0 is blocked or a faulting fresh operand holds pipe 0.
 
 A fresh load is eligible when ``!sq_agu_oldest_unknown_valid_i || !sq_ptr_older(sq_agu_oldest_unknown_i, sq_boundary)``. A fresh operand that is not eligible, or that does not get its pipe, is parked with its VA (``park_t`` with ``addr = VA[47:0]`` and ``addr_fault = 0``). Parking happens in the same cycle, on the LQ or the SQ port of that slot.
-
-The range checks settle late in AG, after the 12-bit add and the reductions. The arbitration is therefore made once for each of the four patterns of fresh-operand faults, and the real faults choose one pattern with a final 4:1 select, so the checks do not run through the priority chain.
 
 The selects of one pipe are one-hot, so the TAG payload is an AND-OR of the candidates, and a pipe with no winner keeps the fresh operand as its payload. The tag read and TLB lookup valids are taken from the selects and the exception bits of the fresh operand and the second part, the only two that can carry one.
 
@@ -177,7 +176,7 @@ The DATA stage decides one outcome per operation. For a load the order is:
 
 A load that forwards or waits on a store sends no MSHR request. The value is the doubleword shifted right by 8 x PA[2:0] and sign- or zero-extended to 64 bits by size.
 
-A store address ends as an exception, as ``WAIT_WALK`` on a TLB miss, or as done with its physical address.
+A store address ends as an exception, as ``WAIT_WALK`` on a TLB miss, or as done with its physical address. The SQ keeps a store that waits on ``WAIT_WALK`` out of its replay pick while ``tlb_lq_walk_busy_o`` is high, as the LQ does for loads.
 
 A drain whose line hits in E or M with a bank grant writes at WB. A drain that hits in E or M without a grant waits on ``WAIT_RETRY``. A drain that misses or finds S sends an MSHR request with ``want_m = 1``, ``holds_shared`` set for S and ``shared_way`` the way it hit, and waits on ``WAIT_FILL`` or ``WAIT_MSHR_FREE``.
 
@@ -213,7 +212,31 @@ Results
      - ``done`` or ``wait_on``
      - none, and a drain write ``{set, way, banks}`` when done
 
-A load that waits writes back when it completes on a later pass. The result address is the PA zero-extended to 48 bits. The lanes of a load result hold the loaded bytes in their doubleword lanes, with the bytes outside the load cleared.
+A load that waits writes back when it completes on a later pass. The result address is the PA zero-extended to 48 bits, with ``translated`` set, except for the results listed under Translated replays and SFENCE.VMA. The lanes of a load result hold the loaded bytes in their doubleword lanes, with the bytes outside the load cleared.
+
+Translated replays and SFENCE.VMA
+----------------------------------
+
+Each LQ and SQ entry keeps a ``translated`` bit beside its address. The queue clears it at allocation and when a fresh operand is parked, and loads it from the ``translated`` bit of every result. A result carries ``translated`` = 1 and the PA when the access was translated and passed its PMP check, so a load or store that then waits (for a fill, a bank, an older store or store data) keeps its PA. Its replay candidate carries the bit, and the pipe looks it up as physical: the DTLB returns the address unchanged, starts no walk, reports no fault and leaves out the PMP check. The PMP result is thus kept with the entry. A PMP write therefore reaches an access only on its next translation.
+
+The following results carry the VA with ``translated`` = 0, so the replay is translated again:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Result
+     - Address
+   * - ``WAIT_WALK``
+     - the VA of the access
+   * - split load that did not perform
+     - the VA of the first part, because the second part may lie in another page
+   * - SFENCE.VMA
+     - ``rs1`` bits 47:0
+
+The VA travels in the value field of the DATA and WB registers, which a waiting load does not use, and the WB stage picks the PA or that field by the bit. For the second part of a split load the first part's VA is rebuilt from the second part's doubleword address minus one and the split offset. A replay that is physical is never a split load, so its second part needs no translation.
+
+The address operand of SFENCE.VMA (an LQ entry with opcode ``MEM_SFENCE``) goes down its pipe with no check, no tag read and no TLB lookup, and is never split. In DATA it completes at once, and WB writes the LQ result (``performed`` with ``rs1`` as its address) but nothing to the writeback port, because SFENCE.VMA writes back after its commit. ``lq_top_commit_addr_o`` then hands ``rs1`` to the store buffer for the SFENCE.VMA request.
 
 Flush
 -----
@@ -262,7 +285,7 @@ Ports
      - tag port block and tag read
    * - ``agu_tlb_lookup_*``
      - AG
-     - TLB lookup of loads and stores without an AG exception
+     - TLB lookup of loads and stores without an AG exception, SC and AMO as stores, a replay that holds its PA as physical, none for SFENCE.VMA
    * - ``tlb_agu_paddr_tag_i``, ``tlb_agu_fault_tag_i``, ``tlb_agu_miss_tag_i``
      - TAG
      - translation answer
@@ -297,7 +320,7 @@ Ports
 Registers
 ---------
 
-Each pipe register holds a valid bit per operation kind (reset) and a payload that loads only when the stage below it holds a live operation (no reset).
+Each pipe register holds a valid bit per operation kind (reset) and a payload that loads only when the stage below it holds a live operation (no reset). The TAG payload loads in every cycle instead, because its enable would come from the grants and the faults at the end of AG and reach every bit.
 
 .. list-table::
    :header-rows: 1
@@ -323,7 +346,7 @@ Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG 
 Checker
 -------
 
-``rdl_agu_checker`` asserts that each pipe starts at most one operation, that each live fresh operand either starts or parks, that a faulting fresh operand always gets its pipe, that no load or drain reads a blocked tag port, that replay candidates are ordered and granted oldest first, that at most one drain is in flight and an overdue drain wins, that no flushed operation survives into the next stage, and that each result has exactly one outcome and a writeback exactly when it completes. For split loads it asserts that a second part in DATA always meets its held first part in WB of the same pipe and the reverse, and that a held first part sends no result and no writeback.
+``rdl_agu_checker`` asserts that each pipe starts at most one operation, that each live fresh operand either starts or parks, that a faulting fresh operand always gets its pipe, that no load or drain reads a blocked tag port, that replay candidates are ordered and granted oldest first unless a faulting fresh operand takes the older one's pipe, that at most one drain is in flight and an overdue drain wins, that no flushed operation survives into the next stage, and that each result has exactly one outcome and a writeback exactly when it completes. For split loads it asserts that a second part in DATA always meets its held first part in WB of the same pipe and the reverse, and that a held first part sends no result and no writeback.
 
 Testbench
 ---------
@@ -356,7 +379,7 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
 Not built yet
 -------------
 
-Atomics, LR/SC, FENCE and SFENCE.VMA are not handled beyond the alignment check. A store that crosses a doubleword still raises address-misaligned, because the SQ keeps one doubleword address per entry, the retire check stages one doubleword per store and the page-crossing side tables are not built. Loads need no side table here, because the LQ records only the first part's address. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits. After the result, invalidation marks compare the line of the first part only. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. A TLB miss waits on ``WAIT_WALK`` and a TLB fault raises a page fault, but ``rdl_tlb`` reports neither in this release. Replay candidates must never carry ``addr_fault``, because the pipe never parks an operand that failed a check.
+LR, SC and AMO are checked and translated like loads and stores of their class, but the pipe still reads the bank for them and writes back the value, which the core must not see before the commit. FENCE is not handled. A store that crosses a doubleword still raises address-misaligned, because the SQ keeps one doubleword address per entry, the retire check stages one doubleword per store and the page-crossing side tables are not built. Loads need no side table here, because the LQ records only the first part's address. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits. After the result, invalidation marks compare the line of the first part only. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. Replay candidates must never carry ``addr_fault``, because the pipe never parks an operand that failed a check.
 
 Colors, marks and the store race
 --------------------------------

@@ -47,6 +47,10 @@ Ports
      - in
      - AG
      - store-class access (store, SC, AMO)
+   * - ``agu_tlb_lookup_physical_ag_i[p]``
+     - in
+     - AG
+     - the address is already the PA of an earlier lookup of the same access
    * - ``tlb_agu_paddr_tag_o[p]``
      - out
      - TAG
@@ -95,7 +99,7 @@ Ports
 Lookup
 ------
 
-The lookup address and kind are registered at the end of AG, together with the translation context, so the TAG and DATA stages of a lookup see the context of its AG cycle. In TAG every valid entry compares its VPN with VA[47:12] at its own page size (36 bits for 4 KB, 27 for 2 MB, 18 for 1 GB) and its ASID with the context's unless it is global. Beside the compare, each entry builds its PA bits 39:12 (its PPN above the page size and the VA below it) and its page and access fault bits for the pipe's access kind, with its own ``rdl_tlb_perm``. At most one entry matches, so the PA and the fault bits are taken through an AND-OR mux, and only that mux follows the match on the TAG path. When translation is off, the PA is VA[39:0] and the outputs show neither fault nor miss.
+The lookup address and kind are registered at the end of AG, together with the translation context, so the TAG and DATA stages of a lookup see the context of its AG cycle. In TAG every valid entry compares its VPN with VA[47:12] at its own page size (36 bits for 4 KB, 27 for 2 MB, 18 for 1 GB) and its ASID with the context's unless it is global. Beside the compare, each entry builds its PA bits 39:12 (its PPN above the page size and the VA below it) and its page and access fault bits for the pipe's access kind, with its own ``rdl_tlb_perm``. At most one entry matches, so the PA and the fault bits are taken through an AND-OR mux, and only that mux follows the match on the TAG path. When translation is off, the PA is VA[39:0] and the outputs show neither fault nor miss. A physical lookup is treated the same way: it is the replay of an access that was translated and passed PMP before it had to wait, so it returns its address bits 39:0, starts no walk and gets no PMP check in DATA.
 
 The fault bits follow the rules of the interface. A miss sets ``tlb_agu_miss_tag_o`` and leaves the fault output low. A page fault leaves the miss output low and raises no access fault in DATA. The PA, the store bit and the entry's access fault are registered at the end of TAG for the PMP check in DATA. ``tlb_agu_pmp_fault_data_o`` is only meaningful for an access that had neither fault nor miss in TAG, because the pipe ignores it otherwise.
 

@@ -39,7 +39,7 @@ module rdl_agu_addr
   logic crossing;
   logic unaligned;
   logic misaligned;
-  logic misaligned_store;
+  logic store_class;
   logic range_fault;
 
   assign sign = offset_i[OFFSET_WIDTH-1];
@@ -191,7 +191,7 @@ module rdl_agu_addr
   // Stores that cross a doubleword still raise address-misaligned, because the store queue keeps
   // one doubleword address per entry in this release.
   assign misaligned = atomic_i ? unaligned : (crossing && store_i);
-  assign misaligned_store = atomic_i ? atomic_store_i : store_i;
+  assign store_class = atomic_i ? atomic_store_i : store_i;
   assign split_o = crossing && !atomic_i && !store_i;
 
   // Rank misaligned above page and access faults
@@ -199,11 +199,11 @@ module rdl_agu_addr
 
   always_comb begin
     if (misaligned) begin
-      cause_o = misaligned_store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+      cause_o = store_class ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
     end else if (translate_i) begin
-      cause_o = store_i ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
+      cause_o = store_class ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
     end else begin
-      cause_o = store_i ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+      cause_o = store_class ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
     end
   end
 

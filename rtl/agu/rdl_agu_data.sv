@@ -102,6 +102,9 @@ module rdl_agu_data
     data_t first_lanes;
     logic [DW_OFFSET_WIDTH-1:0] align_offset;
     wb_stage_t part_next;
+    wb_stage_t merged;
+    data_t result_vaddr;
+    logic carry_vaddr;
 
     assign stage = data_q[pipe];
     assign paddr = {stage.ppn, stage.vaddr[PAGE_OFFSET_WIDTH-1:0]};
@@ -128,7 +131,8 @@ module rdl_agu_data
 
     rdl_agu_outcome u_outcome (
         .drain_i(data_drain[pipe]),
-        .store_i(data_store_valid_q[pipe]),
+        .store_i(data_store_valid_q[pipe] || stage.address_only),
+        .store_class_i(stage.store_class),
         .exception_i(stage.exception),
         .cause_i(stage.cause),
         .walk_wait_i(stage.walk_wait),
@@ -174,6 +178,14 @@ module rdl_agu_data
     );
     assign align_offset = stage.split.valid ? stage.split.offset : paddr[DW_OFFSET_WIDTH-1:0];
 
+    // Find the VA that a waiting access is replayed from
+    // A walk leaves no PA, and a split load keeps its VA because its parts may lie in two pages.
+    assign result_vaddr = second_part ? first_part_vaddr(
+        stage.vaddr[XLEN-1:DW_OFFSET_WIDTH], stage.split.offset
+    ) : stage.vaddr;
+    assign carry_vaddr = stage.address_only || (!merged.done && !merged.exception && !merged.hold
+        && (stage.walk_wait || stage.split.valid));
+
     assign part_next = '{
             index: stage.index,
             rob_tag: stage.rob_tag,
@@ -182,6 +194,7 @@ module rdl_agu_data
             cause: cause,
             wait_on: wait_on,
             paddr: paddr,
+            translated: 1'b1,
             mask: stage.mask,
             way: stage.lookup.way,
             data: exception ? stage.vaddr : (data_store_valid_q[pipe] ? '0 : value),
@@ -195,36 +208,47 @@ module rdl_agu_data
     // A first part whose second part did not follow ends as a retry, because its bytes alone
     // do not make the value. The second part reports the first fault, or the first wait.
     always_comb begin
-      data_next[pipe] = part_next;
+      merged = part_next;
       if (first_part && !stage.follow && !exception && done) begin
-        data_next[pipe].done = 1'b0;
-        data_next[pipe].wait_on = RETRY;
+        merged.done = 1'b0;
+        merged.wait_on = RETRY;
       end
       if (second_part && !first_present) begin
         if (!exception) begin
-          data_next[pipe].done = 1'b0;
-          data_next[pipe].wait_on = RETRY;
+          merged.done = 1'b0;
+          merged.wait_on = RETRY;
         end
       end else if (second_part) begin
-        data_next[pipe].paddr = first.paddr;
-        data_next[pipe].mask = first.mask | stage.mask;
-        data_next[pipe].marked = part_next.marked || first.marked || wb_line_mark_i[pipe];
-        data_next[pipe].ordered = first.ordered && stage.ordered;
+        merged.paddr = first.paddr;
+        merged.mask = first.mask | stage.mask;
+        merged.marked = part_next.marked || first.marked || wb_line_mark_i[pipe];
+        merged.ordered = first.ordered && stage.ordered;
         if (first.exception) begin
-          data_next[pipe].exception = 1'b1;
-          data_next[pipe].cause = first.cause;
-          data_next[pipe].data = first.data;
-          data_next[pipe].done = 1'b0;
-          data_next[pipe].wait_on = '0;
+          merged.exception = 1'b1;
+          merged.cause = first.cause;
+          merged.data = first.data;
+          merged.done = 1'b0;
+          merged.wait_on = '0;
         end else if (!exception && !first.done) begin
-          data_next[pipe].done = 1'b0;
-          data_next[pipe].wait_on = first.wait_on;
+          merged.done = 1'b0;
+          merged.wait_on = first.wait_on;
         end
       end
     end
 
+    // Return the VA of an access that must be translated again
+    always_comb begin
+      data_next[pipe] = merged;
+      if (carry_vaddr) begin
+        data_next[pipe].translated = 1'b0;
+        data_next[pipe].data = result_vaddr;
+      end
+    end
+
+    // Keep SFENCE.VMA off the writeback port, because it writes back after its commit
     assign data_port_valid[pipe] = (data_load_live[pipe] || data_store_live[pipe])
-        && (data_next[pipe].done || data_next[pipe].exception) && !data_next[pipe].hold;
+        && (data_next[pipe].done || data_next[pipe].exception) && !data_next[pipe].hold
+        && !stage.address_only;
   end
 
   assign data_load_live_o = data_load_live;

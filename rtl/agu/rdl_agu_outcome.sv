@@ -7,6 +7,7 @@ module rdl_agu_outcome
     // Operation in DATA
     input logic drain_i,
     input logic store_i,
+    input logic store_class_i,
     input logic exception_i,
     input exc_cause_e cause_i,
     input logic walk_wait_i,
@@ -59,7 +60,7 @@ module rdl_agu_outcome
     if (exception_i) begin
       cause_o = cause_i;
     end else begin
-      cause_o = store_i ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+      cause_o = store_class_i ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
     end
   end
 

@@ -31,6 +31,9 @@ package rdl_agu_pkg;
     color_t issue_color;
     logic ordered;
     split_part_t split;
+    logic physical;
+    logic store_class;
+    logic address_only;
   } tag_stage_t;
 
   // Operation entering DATA
@@ -53,6 +56,8 @@ package rdl_agu_pkg;
     logic ordered;
     split_part_t split;
     logic follow;
+    logic store_class;
+    logic address_only;
   } data_stage_t;
 
   // Operation in the writeback port register
@@ -64,6 +69,7 @@ package rdl_agu_pkg;
     exc_cause_e cause;
     wait_t wait_on;
     paddr_t paddr;
+    logic translated;
     byte_mask_t mask;
     way_index_t way;
     data_t data;
@@ -115,6 +121,20 @@ package rdl_agu_pkg;
       end
     end
     return {dw_vaddr ^ {all_ones[DW_WIDTH-2:0], 1'b1}, {DW_OFFSET_WIDTH{1'b0}}};
+  endfunction
+
+  // VA of the first part, from the doubleword address of the second part
+  function automatic data_t first_part_vaddr(logic [XLEN-1:DW_OFFSET_WIDTH] dw_vaddr,
+                                             logic [DW_OFFSET_WIDTH-1:0] offset);
+    localparam int unsigned DW_WIDTH = XLEN - DW_OFFSET_WIDTH;
+    logic [DW_WIDTH-1:0] all_zeros;
+    all_zeros = ~dw_vaddr;
+    for (int unsigned span = 1; span < DW_WIDTH; span = span * 2) begin
+      for (int unsigned bit_index = DW_WIDTH - 1; bit_index >= span; bit_index--) begin
+        all_zeros[bit_index] = all_zeros[bit_index] & all_zeros[bit_index-span];
+      end
+    end
+    return {dw_vaddr ^ {all_zeros[DW_WIDTH-2:0], 1'b1}, offset};
   endfunction
 
   // Range check of a whole VA, from its bits above the Sv39 range

@@ -59,6 +59,7 @@ module rdl_agu_slot
     output logic [PIPE_COUNT-1:0] agu_tlb_lookup_valid_ag_o,
     output addr_t [PIPE_COUNT-1:0] agu_tlb_lookup_addr_ag_o,
     output logic [PIPE_COUNT-1:0] agu_tlb_lookup_store_ag_o,
+    output logic [PIPE_COUNT-1:0] agu_tlb_lookup_physical_ag_o,
 
     // Winners entering TAG
     output logic [PIPE_COUNT-1:0] ag_load_o,
@@ -90,6 +91,12 @@ module rdl_agu_slot
   logic [PIPE_COUNT-1:0] fresh_ordered;
   logic [PIPE_COUNT-1:0] fresh_split;
   logic [PIPE_COUNT-1:0] fresh_atomic;
+  logic [PIPE_COUNT-1:0] fresh_store_class;
+  logic [PIPE_COUNT-1:0] fresh_sfence;
+  logic [PIPE_COUNT-1:0] fresh_addr_fault;
+  logic [PIPE_COUNT-1:0] park_lq;
+  logic [PIPE_COUNT-1:0] park_sq;
+  park_t [PIPE_COUNT-1:0] park;
   data_t [PIPE_COUNT-1:0] fresh_vaddr;
   exc_cause_e [PIPE_COUNT-1:0] fresh_cause;
   mem_opcode_t [PIPE_COUNT-1:0] fresh_opcode;
@@ -99,6 +106,7 @@ module rdl_agu_slot
   tag_stage_t sq_replay_stage;
   logic [CANDIDATE_COUNT-1:0] lq_replay_live;
   logic [CANDIDATE_COUNT-1:0] lq_replay_ordered;
+  logic [CANDIDATE_COUNT-1:0] lq_replay_sfence;
   tag_stage_t [CANDIDATE_COUNT-1:0] lq_replay_stage;
 
   logic drain_ready;
@@ -149,6 +157,9 @@ module rdl_agu_slot
     assign rob_tag = fresh_load[pipe] ? lq_info.rob_tag : sq_info.rob_tag;
     assign fresh_atomic[pipe] = fresh_load[pipe]
         && (fresh_opcode[pipe].op inside {MEM_LR, MEM_SC, MEM_AMO});
+    assign fresh_store_class[pipe] = !fresh_load[pipe]
+        || (fresh_opcode[pipe].op inside {MEM_SC, MEM_AMO});
+    assign fresh_sfence[pipe] = fresh_load[pipe] && (fresh_opcode[pipe].op == MEM_SFENCE);
 
     rdl_agu_addr u_addr (
         .base_i(issue.base),
@@ -160,10 +171,13 @@ module rdl_agu_slot
         .translate_i(translate),
         .sv48_i(sv48),
         .vaddr_o(fresh_vaddr[pipe]),
-        .exception_o(fresh_fault[pipe]),
+        .exception_o(fresh_addr_fault[pipe]),
         .cause_o(fresh_cause[pipe]),
         .split_o(fresh_split[pipe])
     );
+
+    // Take the rs1 of SFENCE.VMA whole, because it is not an access
+    assign fresh_fault[pipe] = fresh_addr_fault[pipe] && !fresh_sfence[pipe];
 
     // Drop operands the flush removes
     assign lq_flushed = top_agu_flush_valid_i && lq_younger(issue.index, top_agu_flush_i.lq_index);
@@ -194,24 +208,31 @@ module rdl_agu_slot
             issue_color: mdp_agu_global_color_i,
             ordered: fresh_ordered[pipe],
             split: '{
-                valid: fresh_split[pipe] && !fresh_fault[pipe],
+                valid: fresh_split[pipe] && !fresh_fault[pipe] && !fresh_sfence[pipe],
                 part: 1'b0,
                 offset: fresh_vaddr[pipe][DW_OFFSET_WIDTH-1:0]
-            }
+            },
+            physical: 1'b0,
+            store_class: fresh_store_class[pipe],
+            address_only: fresh_sfence[pipe]
         };
 
     // Park losers with their VA
-    assign agu_lq_park_valid_ag_o[pipe] = fresh_live[pipe] && !fresh_fault[pipe]
-        && !select_fresh[pipe] && fresh_load[pipe];
-    assign agu_sq_park_valid_ag_o[pipe] = fresh_live[pipe] && !fresh_fault[pipe]
-        && !select_fresh[pipe] && !fresh_load[pipe];
-    assign agu_lq_park_ag_o[pipe] = '{
+    assign park_lq[pipe] = fresh_live[pipe] && !fresh_fault[pipe] && !select_fresh[pipe]
+        && fresh_load[pipe];
+    assign park_sq[pipe] = fresh_live[pipe] && !fresh_fault[pipe] && !select_fresh[pipe]
+        && !fresh_load[pipe];
+    assign park[pipe] = '{
             index: issue.index,
             addr: fresh_vaddr[pipe][ADDR_WIDTH-1:0],
             addr_fault: 1'b0
         };
-    assign agu_sq_park_ag_o[pipe] = agu_lq_park_ag_o[pipe];
   end
+
+  assign agu_lq_park_valid_ag_o = park_lq;
+  assign agu_sq_park_valid_ag_o = park_sq;
+  assign agu_lq_park_ag_o = park;
+  assign agu_sq_park_ag_o = park;
 
   // Drop flushed replay candidates
   assign sq_replay_live = sq_agu_issue_valid_ag_i && !(top_agu_flush_valid_i && !sq_ptr_older(
@@ -234,7 +255,10 @@ module rdl_agu_slot
           ),
           issue_color: mdp_agu_global_color_i,
           ordered: 1'b0,
-          split: '0
+          split: '0,
+          physical: sq_agu_issue_ag_i.translated,
+          store_class: 1'b1,
+          address_only: 1'b0
       };
 
   for (genvar candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin : g_lq_replay
@@ -248,6 +272,8 @@ module rdl_agu_slot
         sq_agu_oldest_unknown_i,
         lq_agu_issue_ag_i[candidate].info.sq_boundary
     );
+
+    assign lq_replay_sfence[candidate] = lq_agu_issue_ag_i[candidate].info.opcode.op == MEM_SFENCE;
 
     assign lq_replay_stage[candidate] = '{
             index: QUEUE_PTR_WIDTH'(lq_agu_issue_ag_i[candidate].index),
@@ -269,6 +295,8 @@ module rdl_agu_slot
             split: '{
                 valid:
                 !
+                lq_replay_sfence[candidate]
+                && !
                 size_fits_dw
                 (
                     lq_agu_issue_ag_i[candidate].info.opcode.size,
@@ -276,7 +304,10 @@ module rdl_agu_slot
                 ),
                 part: 1'b0,
                 offset: lq_agu_issue_ag_i[candidate].addr[DW_OFFSET_WIDTH-1:0]
-            }
+            },
+            physical: lq_agu_issue_ag_i[candidate].translated,
+            store_class: lq_agu_issue_ag_i[candidate].info.opcode.op inside {MEM_SC, MEM_AMO},
+            address_only: lq_replay_sfence[candidate]
         };
   end
 
@@ -297,124 +328,105 @@ module rdl_agu_slot
           mask: sb_agu_drain_ag_i.banks,
           issue_color: mdp_agu_global_color_i,
           ordered: 1'b0,
-          split: '0
+          split: '0,
+          physical: 1'b1,
+          store_class: 1'b1,
+          address_only: 1'b0
       };
 
-  // Arbitrate the pipe slots
-  // The range check settles late in AG, so the slots are arbitrated for every pattern of fresh
-  // faults and the real faults choose one pattern at the end.
-  localparam int unsigned FAULT_PATTERNS = 2 ** PIPE_COUNT;
-
-  logic [PIPE_COUNT-1:0] fault_case;
+  // Arbitrate the pipe slots without the fresh faults
   logic [PIPE_COUNT-1:0] taken;
   logic [PIPE_COUNT-1:0] fresh_pick;
   logic [PIPE_COUNT-1:0] sq_pick;
   logic [CANDIDATE_COUNT-1:0][PIPE_COUNT-1:0] lq_pick;
   logic drain_pick;
   logic [PIPE_COUNT-1:0] second_pick;
-  logic [FAULT_PATTERNS-1:0][PIPE_COUNT-1:0] taken_by_fault;
-  logic [FAULT_PATTERNS-1:0][PIPE_COUNT-1:0] fresh_by_fault;
-  logic [FAULT_PATTERNS-1:0][PIPE_COUNT-1:0] sq_by_fault;
-  logic [FAULT_PATTERNS-1:0][CANDIDATE_COUNT-1:0][PIPE_COUNT-1:0] lq_by_fault;
-  logic [FAULT_PATTERNS-1:0] drain_by_fault;
-  logic [FAULT_PATTERNS-1:0][PIPE_COUNT-1:0] second_by_fault;
 
   always_comb begin
-    for (int pattern = 0; pattern < FAULT_PATTERNS; pattern++) begin
-      fault_case = PIPE_COUNT'(pattern);
-      taken = '0;
-      fresh_pick = '0;
-      sq_pick = '0;
-      lq_pick = '0;
-      drain_pick = 1'b0;
-      second_pick = '0;
-      store_placed = 1'b0;
+    taken = '0;
+    fresh_pick = '0;
+    sq_pick = '0;
+    lq_pick = '0;
+    drain_pick = 1'b0;
+    second_pick = '0;
+    store_placed = 1'b0;
+    load_placed = 1'b0;
+
+    // Give an urgent or overdue drain its pipe
+    if (drain_first && !taken[DRAIN_PIPE] && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin
+      drain_pick = 1'b1;
+      taken[DRAIN_PIPE] = 1'b1;
+    end
+
+    // Reserve each pipe for the second part of a split load
+    // A second part that finds the tag port blocked is dropped, and the first part then ends as
+    // a retry.
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (second_live[pipe] && !taken[pipe]) begin
+        second_pick[pipe] = !dc_agu_tag_block_ag_i[pipe];
+        taken[pipe] = 1'b1;
+      end
+    end
+
+    // Place the store replay, on a blocked pipe when one is free, so a load can have the other
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (sq_replay_live && !store_placed && !taken[pipe] && dc_agu_tag_block_ag_i[pipe]) begin
+        sq_pick[pipe] = 1'b1;
+        store_placed  = 1'b1;
+      end
+    end
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (sq_replay_live && !store_placed && !taken[pipe]) begin
+        sq_pick[pipe] = 1'b1;
+        store_placed  = 1'b1;
+      end
+    end
+    taken = taken | sq_pick;
+
+    // Place load replays, oldest first
+    for (int candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin
       load_placed = 1'b0;
-
-      // Keep faulting fresh operands on their own pipe
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-        if (fresh_live[pipe] && fault_case[pipe]) begin
-          fresh_pick[pipe] = 1'b1;
+        if (lq_replay_live[candidate] && !load_placed && !taken[pipe]
+            && !dc_agu_tag_block_ag_i[pipe]) begin
+          lq_pick[candidate][pipe] = 1'b1;
           taken[pipe] = 1'b1;
+          load_placed = 1'b1;
         end
       end
+    end
 
-      // Give an urgent or overdue drain its pipe
-      if (drain_first && !taken[DRAIN_PIPE] && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin
-        drain_pick = 1'b1;
-        taken[DRAIN_PIPE] = 1'b1;
+    // Start fresh operands on their own pipe
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (fresh_live[pipe] && !taken[pipe] && fresh_eligible[pipe]
+          && !(fresh_load[pipe] && dc_agu_tag_block_ag_i[pipe])) begin
+        fresh_pick[pipe] = 1'b1;
+        taken[pipe] = 1'b1;
       end
+    end
 
-      // Reserve each pipe for the second part of a split load
-      // A second part that loses its pipe to a faulting fresh operand or an urgent drain, or finds
-      // the tag port blocked, is dropped, and the first part then ends as a retry.
-      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-        if (second_live[pipe] && !taken[pipe]) begin
-          second_pick[pipe] = !dc_agu_tag_block_ag_i[pipe];
-          taken[pipe] = 1'b1;
-        end
-      end
-
-      // Place the store replay, on a blocked pipe when one is free, so a load can have the other
-      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-        if (sq_replay_live && !store_placed && !taken[pipe] && dc_agu_tag_block_ag_i[pipe]) begin
-          sq_pick[pipe] = 1'b1;
-          store_placed  = 1'b1;
-        end
-      end
-      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-        if (sq_replay_live && !store_placed && !taken[pipe]) begin
-          sq_pick[pipe] = 1'b1;
-          store_placed  = 1'b1;
-        end
-      end
-      taken = taken | sq_pick;
-
-      // Place load replays, oldest first
-      for (int candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin
-        load_placed = 1'b0;
-        for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-          if (lq_replay_live[candidate] && !load_placed && !taken[pipe]
-              && !dc_agu_tag_block_ag_i[pipe]) begin
-            lq_pick[candidate][pipe] = 1'b1;
-            taken[pipe] = 1'b1;
-            load_placed = 1'b1;
-          end
-        end
-      end
-
-      // Start fresh operands on their own pipe
-      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-        if (fresh_live[pipe] && !fault_case[pipe] && !taken[pipe] && fresh_eligible[pipe]
-            && !(fresh_load[pipe] && dc_agu_tag_block_ag_i[pipe])) begin
-          fresh_pick[pipe] = 1'b1;
-          taken[pipe] = 1'b1;
-        end
-      end
-
-      // Fill an idle drain pipe with a pending drain
-      if (drain_ready && !drain_pick && !taken[DRAIN_PIPE]
-          && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin
-        drain_pick = 1'b1;
-        taken[DRAIN_PIPE] = 1'b1;
-      end
-
-      taken_by_fault[pattern] = taken;
-      fresh_by_fault[pattern] = fresh_pick;
-      sq_by_fault[pattern] = sq_pick;
-      lq_by_fault[pattern] = lq_pick;
-      drain_by_fault[pattern] = drain_pick;
-      second_by_fault[pattern] = second_pick;
+    // Fill an idle drain pipe with a pending drain
+    if (drain_ready && !drain_pick && !taken[DRAIN_PIPE] && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin
+      drain_pick = 1'b1;
+      taken[DRAIN_PIPE] = 1'b1;
     end
   end
 
-  // Choose the pattern of the real faults
-  assign pipe_taken = taken_by_fault[fresh_fault];
-  assign select_fresh = fresh_by_fault[fresh_fault];
-  assign select_sq = sq_by_fault[fresh_fault];
-  assign select_lq = lq_by_fault[fresh_fault];
-  assign select_drain = drain_by_fault[fresh_fault];
-  assign select_second = second_by_fault[fresh_fault];
+  // Hand each pipe with a faulting fresh operand to that operand
+  // The operand cannot be parked, because the entry keeps only 48 bits of its VA for tval. What
+  // the arbitration placed on the pipe is not granted and tries again, so the range check meets
+  // the arbitration only in these last gates.
+  logic [PIPE_COUNT-1:0] fault_take;
+
+  assign fault_take = fresh_live & fresh_fault;
+  assign pipe_taken = taken | fault_take;
+  assign select_fresh = fresh_pick | fault_take;
+  assign select_sq = sq_pick & ~fault_take;
+  assign select_drain = drain_pick && !fault_take[DRAIN_PIPE];
+  assign select_second = second_pick & ~fault_take;
+  for (genvar candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin : g_lq_select
+    assign select_lq[candidate] = lq_pick[candidate] & ~fault_take;
+  end
 
   // Count slots left idle while a load waits only for its color
   always_comb begin
@@ -442,12 +454,14 @@ module rdl_agu_slot
   end
 
   // Steer the winners into the pipes
-  // The selects are one-hot per pipe, so the stage is an AND-OR of the candidates rather than a
-  // chain of priority muxes. A pipe with no winner keeps the fresh operand as its payload.
+  // The picks are one-hot per pipe, so the replay payload is an AND-OR of the candidates rather
+  // than a chain of priority muxes. A pipe with no winner keeps the fresh operand as its payload,
+  // and a fault only switches the last mux to the fresh operand.
   logic [PIPE_COUNT-1:0] select_replay;
   logic [PIPE_COUNT-1:0] select_lq_any;
   logic [PIPE_COUNT-1:0] select_drain_pipe;
   logic [PIPE_COUNT-1:0] keep_fresh;
+  tag_stage_t [PIPE_COUNT-1:0] picked_stage;
 
   always_comb begin
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
@@ -463,14 +477,14 @@ module rdl_agu_slot
           || select_second[pipe];
       ag_store[pipe] = (select_fresh[pipe] && !fresh_load[pipe]) || select_sq[pipe];
 
-      ag_stage[pipe] = ({$bits(tag_stage_t) {keep_fresh[pipe]}} & fresh_stage[pipe]) |
-          ({$bits(tag_stage_t) {select_sq[pipe]}} & sq_replay_stage) |
-          ({$bits(tag_stage_t) {select_drain_pipe[pipe]}} & drain_stage) |
-          ({$bits(tag_stage_t) {select_second[pipe]}} & second_stage[pipe]);
+      picked_stage[pipe] = ({$bits(tag_stage_t) {sq_pick[pipe]}} & sq_replay_stage) |
+          ({$bits(tag_stage_t) {(pipe == DRAIN_PIPE) && drain_pick}} & drain_stage) |
+          ({$bits(tag_stage_t) {second_pick[pipe]}} & second_stage[pipe]);
       for (int candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin
-        ag_stage[pipe] |= {$bits(tag_stage_t) {select_lq[candidate][pipe]}} &
+        picked_stage[pipe] |= {$bits(tag_stage_t) {lq_pick[candidate][pipe]}} &
             lq_replay_stage[candidate];
       end
+      ag_stage[pipe] = keep_fresh[pipe] ? fresh_stage[pipe] : picked_stage[pipe];
     end
     ag_drain = select_drain;
   end
@@ -484,13 +498,16 @@ module rdl_agu_slot
 
     assign fresh_access = select_fresh[pipe] && !fresh_fault[pipe];
     assign second_access = select_second[pipe] && !second_stage[pipe].exception;
-    assign agu_dc_tag_read_valid_ag_o[pipe] = (fresh_access && fresh_load[pipe])
-        || select_lq_any[pipe] || select_drain_pipe[pipe] || second_access;
+    assign agu_dc_tag_read_valid_ag_o[pipe] = ((fresh_access && fresh_load[pipe])
+        || select_lq_any[pipe] || select_drain_pipe[pipe] || second_access)
+        && !ag_stage[pipe].address_only;
     assign agu_dc_tag_read_set_ag_o[pipe] =
         ag_stage[pipe].vaddr[LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH];
-    assign agu_tlb_lookup_valid_ag_o[pipe] = fresh_access || select_replay[pipe] || second_access;
+    assign agu_tlb_lookup_valid_ag_o[pipe] = (fresh_access || select_replay[pipe] || second_access)
+        && !ag_stage[pipe].address_only;
     assign agu_tlb_lookup_addr_ag_o[pipe] = ag_stage[pipe].vaddr[ADDR_WIDTH-1:0];
-    assign agu_tlb_lookup_store_ag_o[pipe] = ag_store[pipe];
+    assign agu_tlb_lookup_store_ag_o[pipe] = ag_stage[pipe].store_class;
+    assign agu_tlb_lookup_physical_ag_o[pipe] = ag_stage[pipe].physical;
   end
 
   // Count drain wait cycles

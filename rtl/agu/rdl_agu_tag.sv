@@ -68,16 +68,10 @@ module rdl_agu_tag
     end
   end
 
-  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_tag_payload
-    logic enable;
-
-    assign enable = ag_load_i[pipe] || ag_store_i[pipe] || ((pipe == DRAIN_PIPE) && ag_drain_i);
-
-    always_ff @(posedge clk_i) begin
-      if (enable) begin
-        tag_q[pipe] <= ag_stage_i[pipe];
-      end
-    end
+  // Load the payload every cycle, because an enable from the arbitration and the range check
+  // would fan out to every bit at the end of AG
+  always_ff @(posedge clk_i) begin
+    tag_q <= ag_stage_i;
   end
 
 
@@ -110,13 +104,13 @@ module rdl_agu_tag
 
     // Take the physical address from the TLB or from the drain line
     assign tag_translated[pipe] = (tag_load_valid_q[pipe] || tag_store_valid_q[pipe])
-        && !tag_q[pipe].exception;
+        && !tag_q[pipe].exception && !tag_q[pipe].address_only;
     assign tag_paddr[pipe] = tag_drain[pipe] ? tag_q[pipe].vaddr[PADDR_WIDTH-1:0]
                                              : tlb_agu_paddr_tag_i[pipe];
     assign agu_dc_lookup_tag_tag_o[pipe] = tag_paddr[pipe][PADDR_WIDTH-1:PAGE_OFFSET_WIDTH];
 
     assign tag_access[pipe] = tag_load_live[pipe] && !tag_q[pipe].exception
-        && !tlb_agu_fault_tag_i[pipe] && !tlb_agu_miss_tag_i[pipe];
+        && !tag_q[pipe].address_only && !tlb_agu_fault_tag_i[pipe] && !tlb_agu_miss_tag_i[pipe];
 
     // Request the bank
     assign agu_dc_bank_req_valid_tag_o[pipe] = (tag_access[pipe] && lookup.hit)
@@ -175,7 +169,7 @@ module rdl_agu_tag
             ?
             tag_q[pipe].cause
             : (
-            tag_store_valid_q[pipe] ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE
+            tag_q[pipe].store_class ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE
             ),
             walk_wait:
             tag_translated[pipe]
@@ -193,7 +187,9 @@ module rdl_agu_tag
             issue_color: tag_q[pipe].issue_color,
             ordered: tag_q[pipe].ordered,
             split: tag_q[pipe].split,
-            follow: ag_second_part_i[pipe]
+            follow: ag_second_part_i[pipe],
+            store_class: tag_q[pipe].store_class,
+            address_only: tag_q[pipe].address_only
         };
   end
 

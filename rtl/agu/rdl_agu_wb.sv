@@ -104,6 +104,11 @@ module rdl_agu_wb
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_wb
     data_t lanes;
     byte_mask_t byte_mask;
+    addr_t result_addr;
+
+    // Give the queue the PA, or the VA that a waiting access is replayed from
+    assign result_addr = wb_q[pipe].translated ? ADDR_WIDTH'(wb_q[pipe].paddr)
+                                               : wb_q[pipe].data[ADDR_WIDTH-1:0];
 
     // Return the load bytes to their lanes
     // The lanes of a split load wrap around the doubleword, while its byte mask keeps the
@@ -122,7 +127,8 @@ module rdl_agu_wb
             performed: wb_q[pipe].done,
             exception: wb_q[pipe].exception,
             wait_on: wb_q[pipe].wait_on,
-            addr: ADDR_WIDTH'(wb_q[pipe].paddr),
+            addr: result_addr,
+            translated: wb_q[pipe].translated,
             byte_mask: byte_mask,
             lanes: lanes,
             marked: wb_q[pipe].marked || line_mark_i[pipe],
@@ -136,7 +142,8 @@ module rdl_agu_wb
             done: wb_q[pipe].done,
             exception: wb_q[pipe].exception,
             wait_on: wb_q[pipe].wait_on,
-            addr: ADDR_WIDTH'(wb_q[pipe].paddr),
+            addr: result_addr,
+            translated: wb_q[pipe].translated,
             byte_mask: wb_q[pipe].mask
         };
 

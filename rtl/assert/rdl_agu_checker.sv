@@ -12,11 +12,11 @@ module rdl_agu_checker
     input logic [PIPE_COUNT-1:0] lq_agu_issue_valid_ag_i,
     input lq_issue_t [PIPE_COUNT-1:0] lq_agu_issue_ag_i,
     input logic [PIPE_COUNT-1:0] agu_lq_issue_grant_ag_o,
-    input logic [PIPE_COUNT-1:0] agu_lq_park_valid_ag_o,
+    input logic [PIPE_COUNT-1:0] park_lq,
     input logic sq_agu_issue_valid_ag_i,
     input logic sq_replay_addr_fault,
     input logic agu_sq_issue_grant_ag_o,
-    input logic [PIPE_COUNT-1:0] agu_sq_park_valid_ag_o,
+    input logic [PIPE_COUNT-1:0] park_sq,
     input logic sb_agu_drain_valid_ag_i,
     input logic agu_sb_drain_grant_ag_o,
     input logic [PIPE_COUNT-1:0] dc_agu_tag_block_ag_i,
@@ -81,15 +81,13 @@ module rdl_agu_checker
     assert property ($onehot0(pipe_select));
 
     a_fresh_starts_or_parks :
-    assert property (fresh_live[pipe] |->
-        (select_fresh[pipe] != (agu_lq_park_valid_ag_o[pipe] || agu_sq_park_valid_ag_o[pipe])));
+    assert property (fresh_live[pipe] |-> (select_fresh[pipe] != (park_lq[pipe] || park_sq[pipe])));
 
     a_park_only_live :
-    assert property ((agu_lq_park_valid_ag_o[pipe] || agu_sq_park_valid_ag_o[pipe])
-        |-> fresh_live[pipe] && !fresh_fault[pipe]);
+    assert property ((park_lq[pipe] || park_sq[pipe]) |-> fresh_live[pipe] && !fresh_fault[pipe]);
 
     a_park_one_queue :
-    assert property (!(agu_lq_park_valid_ag_o[pipe] && agu_sq_park_valid_ag_o[pipe]));
+    assert property (!(park_lq[pipe] && park_sq[pipe]));
 
     a_fault_takes_pipe :
     assert property (fresh_live[pipe] && fresh_fault[pipe] |-> select_fresh[pipe]);
@@ -174,10 +172,16 @@ module rdl_agu_checker
         (agu_sq_result_valid_wb_o[pipe] &&
          (agu_sq_result_wb_o[pipe].done || agu_sq_result_wb_o[pipe].exception)));
 
+    // SFENCE.VMA alone gives a performed result with its VA, and writes back after its commit
     a_result_has_writeback :
-    assert property ((agu_lq_result_valid_wb_o[pipe] && (agu_lq_result_wb_o[pipe].wait_on.kind == WAIT_NONE))
+    assert property ((agu_lq_result_valid_wb_o[pipe] && (agu_lq_result_wb_o[pipe].wait_on.kind == WAIT_NONE)
+        && agu_lq_result_wb_o[pipe].translated)
         || (agu_sq_result_valid_wb_o[pipe] && (agu_sq_result_wb_o[pipe].wait_on.kind == WAIT_NONE))
         |-> agu_top_wb_valid_o[pipe]);
+
+    a_sfence_no_writeback :
+    assert property (agu_lq_result_valid_wb_o[pipe] && agu_lq_result_wb_o[pipe].performed
+        && !agu_lq_result_wb_o[pipe].translated |-> !agu_top_wb_valid_o[pipe]);
   end
 
   // Grants
@@ -197,9 +201,10 @@ module rdl_agu_checker
       lq_agu_issue_ag_i[0].index, lq_agu_issue_ag_i[1].index
   ));
 
+  // A faulting fresh operand can take the pipe that the older candidate was placed on
   a_lq_replay_oldest_first :
   assert property (agu_lq_issue_grant_ag_o[1] && lq_agu_issue_valid_ag_i[0]
-      |-> agu_lq_issue_grant_ag_o[0]);
+      && !(|(fresh_live & fresh_fault)) |-> agu_lq_issue_grant_ag_o[0]);
 
   a_sq_grant_one_pipe :
   assert property ($onehot0(select_sq));
@@ -264,11 +269,11 @@ bind rdl_agu rdl_agu_checker u_rdl_agu_checker (
     .lq_agu_issue_valid_ag_i,
     .lq_agu_issue_ag_i,
     .agu_lq_issue_grant_ag_o,
-    .agu_lq_park_valid_ag_o,
+    .park_lq(u_slot.park_lq),
     .sq_agu_issue_valid_ag_i,
     .sq_replay_addr_fault(sq_agu_issue_ag_i.addr_fault),
     .agu_sq_issue_grant_ag_o,
-    .agu_sq_park_valid_ag_o,
+    .park_sq(u_slot.park_sq),
     .sb_agu_drain_valid_ag_i,
     .agu_sb_drain_grant_ag_o,
     .dc_agu_tag_block_ag_i,

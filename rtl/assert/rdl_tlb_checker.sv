@@ -9,9 +9,11 @@ module rdl_tlb_checker
     input priv_e xlate_priv,
     input logic [PIPE_COUNT-1:0] agu_tlb_lookup_valid_ag_i,
     input addr_t [PIPE_COUNT-1:0] agu_tlb_lookup_addr_ag_i,
+    input logic [PIPE_COUNT-1:0] agu_tlb_lookup_physical_ag_i,
     input paddr_t [PIPE_COUNT-1:0] tlb_agu_paddr_tag_o,
     input logic [PIPE_COUNT-1:0] tlb_agu_fault_tag_o,
     input logic [PIPE_COUNT-1:0] tlb_agu_miss_tag_o,
+    input logic [PIPE_COUNT-1:0] tlb_agu_pmp_fault_data_o,
     input logic [PIPE_COUNT-1:0][TLB_ENTRIES-1:0] tag_match,
     input logic tlb_top_walk_req_valid_o,
     input walk_req_t tlb_top_walk_req_o,
@@ -50,6 +52,14 @@ module rdl_tlb_checker
     a_bare_no_fault :
     assert property (agu_tlb_lookup_valid_ag_i[pipe] && bare ##1 bare |->
         !tlb_agu_fault_tag_o[pipe] && !tlb_agu_miss_tag_o[pipe]);
+
+    // Physical lookups pass the address through with no fault, miss or PMP check
+    a_physical_paddr :
+    assert property (agu_tlb_lookup_valid_ag_i[pipe] && agu_tlb_lookup_physical_ag_i[pipe]
+        |=> tlb_agu_paddr_tag_o[pipe] == $past(
+        agu_tlb_lookup_addr_ag_i[pipe][PADDR_WIDTH-1:0]
+    ) && !tlb_agu_fault_tag_o[pipe] && !tlb_agu_miss_tag_o[pipe] ##1
+        !tlb_agu_pmp_fault_data_o[pipe]);
 
     a_fault_or_miss :
     assert property (!(tlb_agu_fault_tag_o[pipe] && tlb_agu_miss_tag_o[pipe]));
@@ -106,9 +116,11 @@ bind rdl_tlb rdl_tlb_checker u_rdl_tlb_checker (
     .xlate_priv(top_tlb_xlate_ctx_i.priv),
     .agu_tlb_lookup_valid_ag_i,
     .agu_tlb_lookup_addr_ag_i,
+    .agu_tlb_lookup_physical_ag_i,
     .tlb_agu_paddr_tag_o,
     .tlb_agu_fault_tag_o,
     .tlb_agu_miss_tag_o,
+    .tlb_agu_pmp_fault_data_o,
     .tag_match,
     .tlb_top_walk_req_valid_o,
     .tlb_top_walk_req_o,

@@ -13,6 +13,7 @@ module rdl_tlb
     input  logic   [PIPE_COUNT-1:0] agu_tlb_lookup_valid_ag_i,
     input  addr_t  [PIPE_COUNT-1:0] agu_tlb_lookup_addr_ag_i,
     input  logic   [PIPE_COUNT-1:0] agu_tlb_lookup_store_ag_i,
+    input  logic   [PIPE_COUNT-1:0] agu_tlb_lookup_physical_ag_i,
     output paddr_t [PIPE_COUNT-1:0] tlb_agu_paddr_tag_o,
     output logic   [PIPE_COUNT-1:0] tlb_agu_fault_tag_o,
     output logic   [PIPE_COUNT-1:0] tlb_agu_miss_tag_o,
@@ -50,6 +51,7 @@ module rdl_tlb
   logic [PIPE_COUNT-1:0] tag_valid_q;
   addr_t [PIPE_COUNT-1:0] tag_addr_q;
   logic [PIPE_COUNT-1:0] tag_store_q;
+  logic [PIPE_COUNT-1:0] tag_physical_q;
 
   logic [PIPE_COUNT-1:0][VPN_WIDTH-1:0] tag_vpn;
   // The match vectors are read by the bound checker only
@@ -59,6 +61,7 @@ module rdl_tlb
   logic [PIPE_COUNT-1:0] tag_hit;
   logic [PIPE_COUNT-1:0][PPN_WIDTH-1:0] tag_ppn;
   logic [PIPE_COUNT-1:0] tag_miss;
+  logic [PIPE_COUNT-1:0] tag_page_fault;
   logic [PIPE_COUNT-1:0] tag_access_fault;
 
   logic [PIPE_COUNT-1:0] data_valid_q;
@@ -103,8 +106,9 @@ module rdl_tlb
   // Load the lookup registers in every cycle, because the lookup valid settles late in AG
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_ag
     always_ff @(posedge clk_i) begin
-      tag_addr_q[pipe]  <= agu_tlb_lookup_addr_ag_i[pipe];
+      tag_addr_q[pipe] <= agu_tlb_lookup_addr_ag_i[pipe];
       tag_store_q[pipe] <= agu_tlb_lookup_store_ag_i[pipe];
+      tag_physical_q[pipe] <= agu_tlb_lookup_physical_ag_i[pipe];
     end
 
     assign tag_vpn[pipe] = tag_addr_q[pipe][ADDR_WIDTH-1:PAGE_OFFSET_WIDTH];
@@ -123,7 +127,7 @@ module rdl_tlb
       .match_o(tag_match),
       .hit_o(tag_hit),
       .hit_ppn_o(tag_ppn),
-      .page_fault_o(tlb_agu_fault_tag_o),
+      .page_fault_o(tag_page_fault),
       .access_fault_o(tag_access_fault),
       .fill_valid_i(fill_valid),
       .fill_tag_i(fill_tag),
@@ -133,10 +137,15 @@ module rdl_tlb
   );
 
   // TAG stage answers
+  // A replay that holds its PA from an earlier lookup passes through untranslated.
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_tag
-    assign tag_miss[pipe] = tag_translate_q && tag_valid_q[pipe] && !tag_hit[pipe];
+    logic translate;
+
+    assign translate = tag_translate_q && !tag_physical_q[pipe];
+    assign tag_miss[pipe] = translate && tag_valid_q[pipe] && !tag_hit[pipe];
     assign tlb_agu_miss_tag_o[pipe] = tag_miss[pipe];
-    assign tlb_agu_paddr_tag_o[pipe] = tag_translate_q
+    assign tlb_agu_fault_tag_o[pipe] = tag_page_fault[pipe] && !tag_physical_q[pipe];
+    assign tlb_agu_paddr_tag_o[pipe] = translate
         ? {tag_ppn[pipe], tag_addr_q[pipe][PAGE_OFFSET_WIDTH-1:0]}
         : tag_addr_q[pipe][PADDR_WIDTH-1:0];
   end
@@ -146,7 +155,7 @@ module rdl_tlb
     if (!rst_ni) begin
       data_valid_q <= '0;
     end else begin
-      data_valid_q <= tag_valid_q;
+      data_valid_q <= tag_valid_q & ~tag_physical_q;
     end
   end
 

@@ -212,6 +212,7 @@ module rdl_top
   logic [PIPE_COUNT-1:0] agu_tlb_lookup_valid_ag;
   addr_t [PIPE_COUNT-1:0] agu_tlb_lookup_addr_ag;
   logic [PIPE_COUNT-1:0] agu_tlb_lookup_store_ag;
+  logic [PIPE_COUNT-1:0] agu_tlb_lookup_physical_ag;
   paddr_t [PIPE_COUNT-1:0] tlb_agu_paddr_tag;
   logic [PIPE_COUNT-1:0] tlb_agu_fault_tag;
   logic [PIPE_COUNT-1:0] tlb_agu_miss_tag;
@@ -1025,6 +1026,7 @@ module rdl_top
       .agu_tlb_lookup_valid_ag_o(agu_tlb_lookup_valid_ag),
       .agu_tlb_lookup_addr_ag_o(agu_tlb_lookup_addr_ag),
       .agu_tlb_lookup_store_ag_o(agu_tlb_lookup_store_ag),
+      .agu_tlb_lookup_physical_ag_o(agu_tlb_lookup_physical_ag),
       .tlb_agu_paddr_tag_i(tlb_agu_paddr_tag),
       .tlb_agu_fault_tag_i(tlb_agu_fault_tag),
       .tlb_agu_miss_tag_i(tlb_agu_miss_tag),
@@ -1058,6 +1060,7 @@ module rdl_top
       .agu_tlb_lookup_valid_ag_i(agu_tlb_lookup_valid_ag),
       .agu_tlb_lookup_addr_ag_i(agu_tlb_lookup_addr_ag),
       .agu_tlb_lookup_store_ag_i(agu_tlb_lookup_store_ag),
+      .agu_tlb_lookup_physical_ag_i(agu_tlb_lookup_physical_ag),
       .tlb_agu_paddr_tag_o(tlb_agu_paddr_tag),
       .tlb_agu_fault_tag_o(tlb_agu_fault_tag),
       .tlb_agu_miss_tag_o(tlb_agu_miss_tag),

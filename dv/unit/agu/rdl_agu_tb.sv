@@ -132,6 +132,7 @@ module rdl_agu_tb;
   logic [PIPE_COUNT-1:0] agu_tlb_lookup_valid_ag;
   addr_t [PIPE_COUNT-1:0] agu_tlb_lookup_addr_ag;
   logic [PIPE_COUNT-1:0] agu_tlb_lookup_store_ag;
+  logic [PIPE_COUNT-1:0] agu_tlb_lookup_physical_ag;
   paddr_t [PIPE_COUNT-1:0] tlb_agu_paddr_tag;
   logic [PIPE_COUNT-1:0] agu_dc_tag_read_valid_ag;
   set_index_t [PIPE_COUNT-1:0] agu_dc_tag_read_set_ag;
@@ -198,6 +199,7 @@ module rdl_agu_tb;
       .agu_tlb_lookup_valid_ag_o(agu_tlb_lookup_valid_ag),
       .agu_tlb_lookup_addr_ag_o(agu_tlb_lookup_addr_ag),
       .agu_tlb_lookup_store_ag_o(agu_tlb_lookup_store_ag),
+      .agu_tlb_lookup_physical_ag_o(agu_tlb_lookup_physical_ag),
       .tlb_agu_paddr_tag_i(tlb_agu_paddr_tag),
       .tlb_agu_fault_tag_i(s_tlb_fault),
       .tlb_agu_miss_tag_i(s_tlb_miss),
@@ -243,6 +245,7 @@ module rdl_agu_tb;
       .agu_tlb_lookup_valid_ag_i(t_lookup_valid),
       .agu_tlb_lookup_addr_ag_i(t_lookup_addr),
       .agu_tlb_lookup_store_ag_i(t_lookup_store),
+      .agu_tlb_lookup_physical_ag_i('0),
       .tlb_agu_paddr_tag_o(t_paddr),
       .tlb_agu_fault_tag_o(t_fault),
       .tlb_agu_miss_tag_o(t_miss),
@@ -692,6 +695,9 @@ module rdl_agu_tb;
     dc_bank_req_t [PIPE_COUNT-1:0] bank_req;
     logic [PIPE_COUNT-1:0] bank_grant;
     logic [PIPE_COUNT-1:0] second_placed;
+    model_op_t fresh_op[PIPE_COUNT];
+    int sq_pipe;
+    int lq_pipe[CANDIDATES];
 
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       ag_op[pipe] = empty_op();
@@ -747,19 +753,17 @@ module rdl_agu_tb;
     end
     drain_ready = s_drain_valid && !drain_in_flight();
 
-    // AG: slot priority, rule by rule
+    // AG: slot priority, rule by rule, with the faults applied at the end
     taken = '0;
     expect_lq_grant = '0;
     expect_sq_grant = 1'b0;
     expect_drain_grant = 1'b0;
     expect_fresh_start = '0;
+    sq_pipe = -1;
+    lq_pipe = '{default: -1};
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      if (fresh_live[pipe] && fresh_fault[pipe]) begin
-        expect_fresh_start[pipe] = 1'b1;
-        taken[pipe] = 1'b1;
-        ag_op[pipe].kind = fresh_is_load[pipe] ? KIND_LOAD : KIND_STORE;
-        cov_ag_fault++;
-      end
+      fresh_op[pipe] = ag_op[pipe];
+      fresh_op[pipe].kind = fresh_is_load[pipe] ? KIND_LOAD : KIND_STORE;
     end
     if (drain_ready && (s_drain_urgent || m_drain_wait >= DRAIN_LIMIT - 1) && !taken[0]
         && !s_block[0]) begin
@@ -790,6 +794,7 @@ module rdl_agu_tb;
       end
       if (chosen >= 0) begin
         expect_sq_grant = 1'b1;
+        sq_pipe = chosen;
         taken[chosen] = 1'b1;
         ag_op[chosen] = empty_op();
         ag_op[chosen].kind = KIND_STORE;
@@ -809,6 +814,7 @@ module rdl_agu_tb;
       end
       if (chosen >= 0) begin
         expect_lq_grant[c] = 1'b1;
+        lq_pipe[c] = chosen;
         taken[chosen] = 1'b1;
         ag_op[chosen] = empty_op();
         ag_op[chosen].kind = KIND_LOAD;
@@ -829,7 +835,7 @@ module rdl_agu_tb;
       end
     end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      if (fresh_live[pipe] && !fresh_fault[pipe] && !taken[pipe] && fresh_eligible[pipe]
+      if (fresh_live[pipe] && !taken[pipe] && fresh_eligible[pipe]
           && !(fresh_is_load[pipe] && s_block[pipe])) begin
         expect_fresh_start[pipe] = 1'b1;
         taken[pipe] = 1'b1;
@@ -846,6 +852,25 @@ module rdl_agu_tb;
       ag_op[0].index = QUEUE_PTR_WIDTH'(s_drain.index);
       ag_op[0].vaddr = {24'd0, s_drain.line_addr, 6'd0};
       ag_op[0].mask = s_drain.banks;
+    end
+
+    // A faulting fresh operand takes its own pipe from whatever was placed there
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (fresh_live[pipe] && fresh_fault[pipe]) begin
+        if (sq_pipe == pipe) expect_sq_grant = 1'b0;
+        for (int c = 0; c < CANDIDATES; c++) begin
+          if (lq_pipe[c] == pipe) expect_lq_grant[c] = 1'b0;
+        end
+        if (pipe == 0) expect_drain_grant = 1'b0;
+        if (second_placed[pipe]) begin
+          second_placed[pipe] = 1'b0;
+          cov_split_dropped++;
+        end
+        expect_fresh_start[pipe] = 1'b1;
+        taken[pipe] = 1'b1;
+        ag_op[pipe] = fresh_op[pipe];
+        cov_ag_fault++;
+      end
     end
     if (taken == '1) cov_both_pipes++;
 
@@ -1505,20 +1530,23 @@ module rdl_agu_tb;
           index: 6'd3,
           info: sq_info_mem[3],
           addr: pool_addr(SIZE_DOUBLE),
-          addr_fault: 1'b0
+          addr_fault: 1'b0,
+          translated: 1'b0
       };
       s_lq_valid = 2'b11;
       s_lq[0] = '{
           index: 6'd8,
           info: lq_info_mem[8],
           addr: pool_addr(SIZE_DOUBLE),
-          addr_fault: 0
+          addr_fault: 0,
+          translated: 0
       };
       s_lq[1] = '{
           index: 6'd9,
           info: lq_info_mem[9],
           addr: pool_addr(SIZE_DOUBLE),
-          addr_fault: 0
+          addr_fault: 0,
+          translated: 0
       };
       s_lq[0].info.opcode.size = SIZE_DOUBLE;
       s_lq[1].info.opcode.size = SIZE_DOUBLE;
@@ -1713,10 +1741,10 @@ module rdl_agu_tb;
     s_drain_urgent = 1'b1;
     s_drain = '{index: 2'd2, line_addr: pool[2], banks: 8'h0F};
     s_sq_valid = 1'b1;
-    s_sq = '{index: 6'd5, info: sq_info_mem[5], addr: pool_addr(SIZE_DOUBLE), addr_fault: 1'b0};
+    s_sq = '{index: 6'd5, info: sq_info_mem[5], addr: pool_addr(SIZE_DOUBLE), addr_fault: 1'b0, translated: 1'b0};
     s_lq_valid = 2'b11;
-    s_lq[0] = '{index: 6'd3, info: lq_info_mem[3], addr: pool_addr(SIZE_DOUBLE), addr_fault: 0};
-    s_lq[1] = '{index: 6'd4, info: lq_info_mem[4], addr: pool_addr(SIZE_DOUBLE), addr_fault: 0};
+    s_lq[0] = '{index: 6'd3, info: lq_info_mem[3], addr: pool_addr(SIZE_DOUBLE), addr_fault: 0, translated: 0};
+    s_lq[1] = '{index: 6'd4, info: lq_info_mem[4], addr: pool_addr(SIZE_DOUBLE), addr_fault: 0, translated: 0};
     s_fresh_valid = 2'b11;
     s_fresh[0] = issue_for(QUEUE_LQ, 6'd10, pool_vaddr(SIZE_DOUBLE));
     s_fresh[1] = issue_for(QUEUE_LQ, 6'd11, pool_vaddr(SIZE_DOUBLE));
@@ -1823,13 +1851,15 @@ module rdl_agu_tb;
             index: 6'd2,
             info: lq_info_mem[2],
             addr: pool_addr(SIZE_DOUBLE),
-            addr_fault: 0
+            addr_fault: 0,
+            translated: 0
         };
         s_lq[1] = '{
             index: 6'd5,
             info: lq_info_mem[5],
             addr: pool_addr(SIZE_DOUBLE),
-            addr_fault: 0
+            addr_fault: 0,
+            translated: 0
         };
         s_drain_valid = 1'b1;
         s_drain_urgent = 1'b1;
@@ -1888,20 +1918,23 @@ module rdl_agu_tb;
           index: random_sq_ptr(),
           info: sq_info_mem[3],
           addr: pool_addr(SIZE_DOUBLE),
-          addr_fault: 1'b0
+          addr_fault: 1'b0,
+          translated: 1'b0
       };
       s_lq_valid = 2'b11;
       s_lq[0] = '{
           index: 6'd1,
           info: lq_info_mem[1],
           addr: pool_addr(SIZE_DOUBLE),
-          addr_fault: 0
+          addr_fault: 0,
+          translated: 0
       };
       s_lq[1] = '{
           index: 6'd2,
           info: lq_info_mem[2],
           addr: pool_addr(SIZE_DOUBLE),
-          addr_fault: 0
+          addr_fault: 0,
+          translated: 0
       };
       s_fresh_valid = 2'b11;
       s_fresh[0] = issue_for(QUEUE_LQ, 6'd3, pool_vaddr(SIZE_DOUBLE));
@@ -2018,7 +2051,8 @@ module rdl_agu_tb;
             index: first,
             info: lq_info_mem[first.index],
             addr: pool_addr(lq_info_mem[first.index].opcode.size),
-            addr_fault: 1'b0
+            addr_fault: 1'b0,
+            translated: 1'b0
         };
         if (chance(50)) begin
           lq_ptr_t second;
@@ -2028,7 +2062,8 @@ module rdl_agu_tb;
               index: second,
               info: lq_info_mem[second.index],
               addr: pool_addr(lq_info_mem[second.index].opcode.size),
-              addr_fault: 1'b0
+              addr_fault: 1'b0,
+              translated: 1'b0
           };
         end
       end
@@ -2040,7 +2075,8 @@ module rdl_agu_tb;
             index: ptr,
             info: sq_info_mem[ptr.index],
             addr: pool_addr(sq_info_mem[ptr.index].opcode.size),
-            addr_fault: 1'b0
+            addr_fault: 1'b0,
+            translated: 1'b0
         };
       end
       s_unknown_valid = chance(40);

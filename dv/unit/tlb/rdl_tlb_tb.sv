@@ -33,6 +33,7 @@ module rdl_tlb_tb;
     logic valid;
     addr_t vaddr;
     logic store;
+    logic physical;
     int parked_cycle;
   } access_t;
 
@@ -52,6 +53,7 @@ module rdl_tlb_tb;
   logic [PIPE_COUNT-1:0] lookup_valid;
   addr_t [PIPE_COUNT-1:0] lookup_addr;
   logic [PIPE_COUNT-1:0] lookup_store;
+  logic [PIPE_COUNT-1:0] lookup_physical;
   paddr_t [PIPE_COUNT-1:0] tlb_paddr;
   logic [PIPE_COUNT-1:0] tlb_fault;
   logic [PIPE_COUNT-1:0] tlb_miss;
@@ -83,6 +85,7 @@ module rdl_tlb_tb;
       .agu_tlb_lookup_valid_ag_i(lookup_valid),
       .agu_tlb_lookup_addr_ag_i(lookup_addr),
       .agu_tlb_lookup_store_ag_i(lookup_store),
+      .agu_tlb_lookup_physical_ag_i(lookup_physical),
       .tlb_agu_paddr_tag_o(tlb_paddr),
       .tlb_agu_fault_tag_o(tlb_fault),
       .tlb_agu_miss_tag_o(tlb_miss),
@@ -147,6 +150,7 @@ module rdl_tlb_tb;
   int errors;
   string first_error;
   int count_lookups;
+  int count_physical;
   int count_hits;
   int count_misses;
   int count_walks;
@@ -442,6 +446,7 @@ module rdl_tlb_tb;
     lookup_valid = '0;
     lookup_addr = '0;
     lookup_store = '0;
+    lookup_physical = '0;
     sfence_valid = 1'b0;
     sfence = '0;
     csr_valid = 1'b0;
@@ -455,8 +460,21 @@ module rdl_tlb_tb;
       data_checked[pipe] = 1'b0;
       access = tag_access[pipe];
       if (!access.valid) continue;
-      result = expect_access(access.vaddr, access.store);
       count_lookups++;
+
+      // A replay that holds its PA passes through, without a walk or a PMP check
+      if (access.physical) begin
+        count_physical++;
+        if (tlb_miss[pipe] || tlb_fault[pipe]) note_error("miss or fault on a physical lookup");
+        if (tlb_paddr[pipe] !== access.vaddr[PADDR_WIDTH-1:0]) begin
+          note_error($sformatf("pipe %0d physical paddr %h, expected %h", pipe, tlb_paddr[pipe],
+                               access.vaddr[PADDR_WIDTH-1:0]));
+        end
+        data_expect_fault[pipe] = 1'b0;
+        data_checked[pipe] = 1'b1;
+        continue;
+      end
+      result = expect_access(access.vaddr, access.store);
 
       if (!result.translate) begin
         if (tlb_miss[pipe] || tlb_fault[pipe]) note_error("miss or fault without translation");
@@ -622,6 +640,7 @@ module rdl_tlb_tb;
           valid: lookup_valid[pipe],
           vaddr: lookup_addr[pipe],
           store: lookup_store[pipe],
+          physical: lookup_physical[pipe],
           parked_cycle: 0
       };
     end
@@ -648,6 +667,10 @@ module rdl_tlb_tb;
         lookup_valid[pipe] = 1'b1;
         lookup_addr[pipe]  = random_vaddr();
         lookup_store[pipe] = 1'($urandom);
+        lookup_physical[pipe] = $urandom_range(0, 99) < 10;
+        if (lookup_physical[pipe]) begin
+          lookup_addr[pipe] = addr_t'(random_vaddr()) & addr_t'({PADDR_WIDTH{1'b1}});
+        end
       end
     end
   endtask
@@ -823,6 +846,7 @@ module rdl_tlb_tb;
     first_error = "";
     cycle = 0;
     count_lookups = 0;
+    count_physical = 0;
     count_hits = 0;
     count_misses = 0;
     count_walks = 0;
@@ -846,8 +870,8 @@ module rdl_tlb_tb;
   task automatic end_case(string name);
     drain();
     $display(
-        "tlb.%s: %0d lookups, %0d hits, %0d misses, %0d walks, %0d page faults, %0d access faults, %0d SFENCE.VMA, %0d stalled request cycles",
-        name, count_lookups, count_hits, count_misses, count_walks, count_page_faults,
+        "tlb.%s: %0d lookups (%0d physical), %0d hits, %0d misses, %0d walks, %0d page faults, %0d access faults, %0d SFENCE.VMA, %0d stalled request cycles",
+        name, count_lookups, count_physical, count_hits, count_misses, count_walks, count_page_faults,
         count_access_faults, count_sfences, count_stall_cycles);
     if (errors == 0) begin
       $display("TEST tlb.%s PASS", name);
@@ -908,6 +932,7 @@ module rdl_tlb_tb;
     require("page fault", count_page_faults);
     require("access fault", count_access_faults);
     require("walker backpressure", count_stall_cycles);
+    require("physical lookup", count_physical);
     end_case(name);
   endtask
 
