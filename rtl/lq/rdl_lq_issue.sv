@@ -13,6 +13,7 @@ module rdl_lq_issue
     input lq_info_t [LQ_DEPTH-1:0] entry_info_i,
     input addr_t [LQ_DEPTH-1:0] entry_addr_i,
     input logic [LQ_DEPTH-1:0] entry_addr_fault_i,
+    input logic [LQ_DEPTH-1:0] entry_translated_i,
     input entry_color_t [LQ_DEPTH-1:0] entry_color_i,
 
     // Older store addresses and colors
@@ -97,6 +98,7 @@ module rdl_lq_issue
       entry_issue[entry].info = entry_info_i[entry];
       entry_issue[entry].addr = entry_addr_i[entry];
       entry_issue[entry].addr_fault = entry_addr_fault_i[entry];
+      entry_issue[entry].translated = entry_translated_i[entry];
     end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       lq_agu_issue_ag_o[pipe] = '0;

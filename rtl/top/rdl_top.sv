@@ -177,6 +177,7 @@ module rdl_top
   logic [PIPE_COUNT-1:0] agu_tlb_lookup_valid_ag;
   addr_t [PIPE_COUNT-1:0] agu_tlb_lookup_addr_ag;
   logic [PIPE_COUNT-1:0] agu_tlb_lookup_store_ag;
+  logic [PIPE_COUNT-1:0] agu_tlb_lookup_physical_ag;
   paddr_t [PIPE_COUNT-1:0] tlb_agu_paddr_tag;
   logic [PIPE_COUNT-1:0] tlb_agu_fault_tag;
   logic [PIPE_COUNT-1:0] tlb_agu_miss_tag;
@@ -615,6 +616,7 @@ module rdl_top
       .top_sq_data_i(data_q),
       .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb),
       .agu_sq_result_wb_i(agu_sq_result_wb),
+      .tlb_sq_walk_busy_i(tlb_lq_walk_busy),
       .agu_sq_fwd_valid_tag_i(agu_fwd_valid_tag),
       .agu_sq_fwd_tag_i(agu_fwd_tag),
       .sq_agu_fwd_data_o(sq_agu_fwd_data),
@@ -736,6 +738,7 @@ module rdl_top
       .agu_tlb_lookup_valid_ag_o(agu_tlb_lookup_valid_ag),
       .agu_tlb_lookup_addr_ag_o(agu_tlb_lookup_addr_ag),
       .agu_tlb_lookup_store_ag_o(agu_tlb_lookup_store_ag),
+      .agu_tlb_lookup_physical_ag_o(agu_tlb_lookup_physical_ag),
       .tlb_agu_paddr_tag_i(tlb_agu_paddr_tag),
       .tlb_agu_fault_tag_i(tlb_agu_fault_tag),
       .tlb_agu_miss_tag_i(tlb_agu_miss_tag),
@@ -769,6 +772,7 @@ module rdl_top
       .agu_tlb_lookup_valid_ag_i(agu_tlb_lookup_valid_ag),
       .agu_tlb_lookup_addr_ag_i(agu_tlb_lookup_addr_ag),
       .agu_tlb_lookup_store_ag_i(agu_tlb_lookup_store_ag),
+      .agu_tlb_lookup_physical_ag_i(agu_tlb_lookup_physical_ag),
       .tlb_agu_paddr_tag_o(tlb_agu_paddr_tag),
       .tlb_agu_fault_tag_o(tlb_agu_fault_tag),
       .tlb_agu_miss_tag_o(tlb_agu_miss_tag),
