@@ -596,7 +596,7 @@ Each core must finish within a bound that is worked out from the interface figur
      - testbench allowance for dispatch, operand issue, commit and writeback of an atomic or fence on a line the core holds
    * - one lock pass
      - 1,087
-     - seven line moves (the lock for the LR, for a lost SC and for the release, the counter and data lines for the loads and for the stores) and six committed ops
+     - seven line moves (the lock for the LR and for the release, the counter and data lines for the loads and for the stores, and one more lock move lost to a spinning LR) and six committed ops
    * - one ``amoadd``
      - 161
      - one line move and one committed op
@@ -604,7 +604,7 @@ Each core must finish within a bound that is worked out from the interface figur
      - 330
      - two line moves (the storing core takes the line back, then the spinning LR), two committed ops and 8 cycles of drain slot wait
 
-The L2 model serves each line in order, and no core can keep a line past the holds above, so a core waits for at most every other core's pass before its own. The per-core bound of ``cluster_lock_lrsc`` is therefore the number of passes of all cores times one lock pass, and that of ``cluster_amoadd_counter`` the number of AMOs of all cores times one ``amoadd``, plus one line move for each load. Each test prints its slowest core as ``MEASURE <test>_core_cycles_max``.
+The L2 model serves each line in order, and no core can keep a line past the holds above, so some core completes a pass in every lock pass time. An LR/SC lock is not fair, and a core may lose the lock to the others again and again, but it still finishes once every pass of every core is done. The per-core bound of ``cluster_lock_lrsc`` is therefore the number of passes of all cores times one lock pass, and that of ``cluster_amoadd_counter`` the number of AMOs of all cores times one ``amoadd``, plus one line move for each load. Each test prints its slowest core as ``MEASURE <test>_core_cycles_max``.
 
 Reservation tests
 ~~~~~~~~~~~~~~~~~
