@@ -596,7 +596,7 @@ Each core must finish within a bound that is worked out from the interface figur
      - testbench allowance for dispatch, operand issue, commit and writeback of an atomic or fence on a line the core holds
    * - one lock pass
      - 1,087
-     - seven line moves (the lock for the LR and for the release, the counter and data lines for the loads and for the stores, and one more lock move lost to a spinning LR) and six committed ops
+     - seven line moves (the lock for the LR and for the release, the counter and data lines for the loads and for the stores, and one more lock move lost to a spinning LR) and six committed ops (the LR, the SC, the release fence or AMO, and three more LRs or SCs that spin or fail)
    * - one ``amoadd``
      - 161
      - one line move and one committed op
@@ -609,7 +609,7 @@ The L2 model serves each line in order, and no core can keep a line past the hol
 Reservation tests
 ~~~~~~~~~~~~~~~~~
 
-``cluster_lr_spin_release`` checks that a store releases a lock to a core that spins on LR. Core 1 takes the lock with a store, core 0 spins with ``lr.w``, and after one to six spins core 1 stores zero. Core 0 must read zero no later than 330 cycles after core 1 retired the store, and never before. Each spinning LR renews the reservation, so this is the case in which an LR hold could keep the releasing core's snoop waiting for ever.
+``cluster_lr_spin_release`` checks that a store releases a lock to a core that spins on LR. Core 1 takes the lock with a store, core 0 spins with ``lr.w``, and after one to six spins core 1 stores zero. Core 0 must read zero no later than 330 cycles after core 1 retired the store, and never before. Each spinning LR renews the reservation, so this is the case in which an LR hold could keep the releasing core's snoop waiting indefinitely.
 
 ``cluster_sc_after_flush_snoop`` covers the case of an SC that follows a reservation lost to a snoop during a flush. No single-core test reaches it, because the single-core bench has no snoop source. Core 0 runs ``lr.d``, two loads to other sets, ``sc.d`` to the reserved address and a load of it. A phantom store to the reserved doubleword is sent when the LR retires, and a flush is placed from 1 cycle before the snoop reaches the port to 16 cycles after it, in eight steps. Three variants run eight rounds each:
 
@@ -636,7 +636,7 @@ Tests
    * - Test
      - What it checks
    * - ``cluster_self_check``
-     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, every fence shape allowing fewer outcomes than its plain shape, MP with ``amoswap.rl`` and ``lr.aq``, SB with ``sc.aqrl``, two AMOs to one address and an LR/SC pair with another thread's store, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two AMOs that read the same store, an SC that succeeds without an LR, an SC that fails with its reservation intact, another core's store between an LR and its successful SC, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, and a PutM from a core that was never granted the line must be caught.
+     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, every fence shape allowing fewer outcomes than its plain shape, MP with ``amoswap.rl`` and ``lr.aq``, SB with ``sc.aqrl``, two AMOs to one address and an LR/SC pair with another thread's store, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two AMOs that read the same store, an SC that succeeds without an LR, an SC that fails with its reservation intact, an SC that succeeds after a SnpInv took its line, another core's store between an LR and its successful SC, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, and a PutM from a core that was never granted the line must be caught.
    * - ``cluster_private``
      - four cores on lines of their own, 1,500 ops each with flushes, evictions in one set and L2 backpressure. No snoop is needed. It also runs from a random initial state.
    * - ``cluster_read_shared``

@@ -19,11 +19,11 @@ constexpr uint64_t kLockBase = 0x80040000ull;
 constexpr uint64_t kSpinBase = 0x80050000ull;
 constexpr uint64_t kFlushBase = 0x80060000ull;
 
-// Worst case for one line to move from one core to another on the quiet L2. Each figure is from the
-// interface, except the last, which is the testbench's own fill-to-replay allowance:
-// request, snoop and grant messages of at most 4 cycles each, an unheld snoop answer of 6 cycles
-// plus 2 for a fill on the line port, the drain, fill pin and LR holds once each (3, 16 and 64
-// cycles), two grant beats, and 16 cycles for the fill, its GrantAck and the replay that uses it.
+// Worst case for one line to move from one core to another: request, snoop and grant messages of
+// at most 4 cycles each on the quiet L2 model; from the interface, an unheld snoop answer of 6 cycles
+// plus 2 for a fill on the line port and the drain, fill pin and LR holds once each (3, 16 and 64
+// cycles); two grant beats; and a testbench allowance of 16 cycles for the fill, its GrantAck and
+// the replay that uses it.
 constexpr uint64_t kLineMove = 3 * 4 + 6 + 2 + 3 + 16 + 64 + 2 + 16;
 
 // Dispatch, operand issue, commit and writeback of one atomic or fence on a line the core holds,
@@ -32,7 +32,7 @@ constexpr uint64_t kCommitted = 40;
 
 // One pass through the lock: the lock line for the LR and again for the release, the counter and
 // data lines for the loads and again for their stores, and one more lock move lost to a spinning
-// LR; the LR, SC, fence or AMO release, and the next LR commit one after another.
+// LR. Six committed ops cover the LR, the SC, the release and three more that spin or fail.
 constexpr uint64_t kLockRound = 7 * kLineMove + 6 * kCommitted;
 
 // One amoadd moves its line once

@@ -1145,6 +1145,28 @@ bool testClusterSelfCheck(ClusterBench& bench, const TestOptions&) {
   kept.retired(0, sc, 1, 12, 13);
   expect(!kept.ok(), "an SC that fails with its reservation intact is caught");
 
+  ClusterChecker snooped(1);
+  snooped.committed(0, lr, 5);
+  snooped.retired(0, lr, 0, 8, 9);
+  L2Drive snoop;
+  snoop.snoop_valid = true;
+  snoop.snoop.op = SNOOP_INV;
+  snoop.snoop.line_addr = lr.vaddr() / kLineBytes;
+  L2Sample taken;
+  taken.snoop_ready = true;
+  snooped.clusterCycle(0, snoop, taken, 10);
+  L2Drive answered;
+  answered.sresp_ready = true;
+  L2Sample answer;
+  answer.sresp_valid = true;
+  answer.sresp.op = SRESP_SNOOP_ACK;
+  answer.sresp.line_addr = lr.vaddr() / kLineBytes;
+  snooped.clusterCycle(0, answered, answer, 16);
+  sc.value = ClusterChecker::storeValue(7);
+  snooped.committed(0, sc, 20);
+  snooped.retired(0, sc, 0, 22, 23);
+  expect(!snooped.ok(), "an SC that succeeds after a SnpInv took its reserved line is caught");
+
   ClusterChecker between(2);
   between.committed(0, lr, 5);
   between.retired(0, lr, 0, 8, 9);
