@@ -35,12 +35,12 @@ help:
 	@echo "tool commands are kept in tools/"
 
 include tools/tools.mk
+-include dv/coverage/coverage.mk
 -include dv/kernels.mk
 -include dv/tb.mk
 include $(UNIT_MK)
 include $(FORMAL_MK)
 -include dv/model/model.mk
--include dv/coverage/coverage.mk
 -include dv/soak.mk
 -include $(sort $(wildcard dv/mk/*.mk))
 
@@ -65,6 +65,7 @@ lint:
 test:
 	@mkdir -p $(BUILD)/logs
 	@rm -f $(BUILD)/logs/test-*.log
+	@rm -rf $(COVERAGE_DATA)
 	@echo "test: building the top-level harness"
 	@$(MAKE) --no-print-directory dv-build BUILD=$(BUILD) > $(BUILD)/logs/dv-build.log 2>&1 || true
 	@echo "test: running $(words $(TEST_TARGETS)) targets, $(TEST_JOBS) at a time"
@@ -75,10 +76,13 @@ test:
 	    grep -q "^TEST .* FAIL" $$log || echo "TEST make.{} FAIL target stopped before reporting, see $$log" >> $$log; \
 	  fi; \
 	  echo "test: {} finished"'
-	@for target in $(TEST_TARGETS); do \
+	@echo "test: coverage of the runs above"
+	@$(MAKE) --no-print-directory coverage-report BUILD=$(BUILD) > $(BUILD)/logs/coverage-report.log 2>&1 || true
+	@grep -E '^(rtl/[a-z_]+/ |total |coverage: )' $(BUILD)/logs/coverage-report.log || true
+	@for target in $(TEST_TARGETS) coverage-report; do \
 	  grep -E '^(TEST|MEASURE|KERNEL) ' $(BUILD)/logs/$$target.log || true; \
 	done
-	@$(PYTHON) dv/scripts/summarize.py $(KNOWN_FAILURES) $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TEST_TARGETS)))
+	@$(PYTHON) dv/scripts/summarize.py $(KNOWN_FAILURES) $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TEST_TARGETS) coverage-report))
 
 # Run every drawn mutant against the test that must catch it
 test-mutants:

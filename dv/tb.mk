@@ -32,7 +32,7 @@ endif
 
 dv-build: $(DV_BIN)
 
-$(DV_BIN): $(DV_HARNESS) $(DV_RTL) $(DV_SIM_F) $(DV_DIR)/tb.mk
+$(DV_BIN): $(DV_HARNESS) $(DV_RTL) $(DV_SIM_F) $(DV_DIR)/tb.mk $(COVERAGE_STAMP)
 	@mkdir -p $(DV_BUILD)
 	@echo "[dv] building the harness in $(DV_OBJ)"
 	@$(VERILATOR) $(DV_VFLAGS) $(COVERAGE_VFLAGS) -f $(DV_SIM_F) $(abspath $(filter %.cpp,$(DV_HARNESS))) \
@@ -62,7 +62,7 @@ test-kernels: $(DV_BIN) $(foreach k,$(KERNELS),$(BUILD)/kernels/$(k).checked)
 	@status=0; for k in $(KERNELS); do \
 	  log=$(DV_BUILD)/logs/kernel_$$k.log; \
 	  echo "[dv] kernel $$k"; \
-	  timeout $(DV_KERNEL_TIMEOUT) $(DV_BIN) kernel --trace $(BUILD)/kernels/$$k.trace --name $$k > $$log 2>&1; \
+	  timeout $(DV_KERNEL_TIMEOUT) $(COVERAGE_RUN) $(DV_BIN) kernel --trace $(BUILD)/kernels/$$k.trace --name $$k > $$log 2>&1; \
 	  rc=$$?; \
 	  if ! grep -q "^TEST top\.kernel_$$k " $$log; then \
 	    echo "TEST top.kernel_$$k FAIL no result line, exit status $$rc" >> $$log; fi; \

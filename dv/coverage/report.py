@@ -12,6 +12,10 @@ RTL_ROOT = "rtl/"
 SKIPPED_DIRS = ("rtl/models/", "rtl/assert/")
 
 
+class ReportError(Exception):
+    """A problem that leaves no figure to report."""
+
+
 def parse_key(key):
     fields = {}
     for part in key.split("\001"):
@@ -54,11 +58,11 @@ def read_points(data_path, root):
                 continue
             match = pattern.match(text)
             if not match:
-                sys.exit(f"TEST coverage.data FAIL unparsed line {number} of {data_path}")
+                raise ReportError(f"unparsed line {number} of {data_path}")
             fields = parse_key(match.group(1))
             for name in ("f", "l", "t"):
                 if name not in fields:
-                    sys.exit(f"TEST coverage.data FAIL point without '{name}' on line {number}")
+                    raise ReportError(f"point without '{name}' on line {number} of {data_path}")
             path = rtl_path(fields["f"], root)
             if not path.startswith(RTL_ROOT) or path.startswith(SKIPPED_DIRS):
                 continue
@@ -80,10 +84,10 @@ def read_exclusions(path):
                 continue
             parts = [part.strip() for part in text.split("|")]
             if len(parts) != 4 or not all(parts):
-                sys.exit(f"TEST coverage.exclusions FAIL line {number} needs file | lines | anchor | reason")
+                raise ReportError(f"exclusion row {number} needs file | lines | anchor | reason")
             span = re.fullmatch(r"(\d+)(?:-(\d+))?", parts[1])
             if not span:
-                sys.exit(f"TEST coverage.exclusions FAIL line {number} has no line range")
+                raise ReportError(f"exclusion row {number} has no line range")
             first = int(span.group(1))
             last = int(span.group(2) or first)
             rows.append({"row": number, "file": parts[0], "first": first, "last": last,
@@ -106,14 +110,24 @@ def main():
     parser.add_argument("--summary", metavar="LABEL",
                         help="end with one line of totals under this label instead of the verdicts")
     args = parser.parse_args()
-
-    if not os.path.isfile(args.data):
-        print(f"TEST coverage.data FAIL no file {args.data}")
+    try:
+        return report(args)
+    except (ReportError, OSError, ValueError) as error:
+        if args.summary:
+            print(f"coverage: {args.summary}: no figures, {error}")
+            return 1
+        print(f"coverage: {error}")
+        for name in ("lines", "branches"):
+            print(f"TEST coverage.{name} FAIL {error}")
         return 1
+
+
+def report(args):
+    if not os.path.isfile(args.data):
+        raise ReportError(f"no file {args.data}")
     points = read_points(args.data, args.root)
     if not points:
-        print("TEST coverage.data FAIL no RTL points in the data")
-        return 1
+        raise ReportError(f"no RTL points in {args.data}")
     exclusions = read_exclusions(args.exclusions)
 
     # Check that every exclusion still sits on its anchor text

@@ -40,6 +40,26 @@ const rdl::ClusterTestEntry* findCluster(const std::string& name) {
   return nullptr;
 }
 
+// Write coverage while the models still exist, because each model owns its counters
+void saveCoverage(VerilatedContext& context, uint64_t part) {
+#if VM_COVERAGE
+  if (context.commandArgsPlusMatch("verilator+coverage+file+")[0] == '\0') {
+    return;
+  }
+  std::string file = context.coverageFilename();
+  if (part > 0) {
+    if (file.size() > 4 && file.compare(file.size() - 4, 4, ".dat") == 0) {
+      file.resize(file.size() - 4);
+    }
+    file += ".part" + std::to_string(part) + ".dat";
+  }
+  context.coveragep()->write(file);
+#else
+  (void)context;
+  (void)part;
+#endif
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -111,6 +131,7 @@ int main(int argc, char** argv) {
           bench.setPortLog(options.log_from, options.log_to);
           passed = rdl::runTranslatedKernel(bench, moved, map, 1);
           reason = bench.failure();
+          saveCoverage(*context, 0);
         }
       } else {
         // Each predictor mode runs on a fresh bench and context, because the kernel changes memory
@@ -126,6 +147,7 @@ int main(int argc, char** argv) {
           bench.setPortLog(options.log_from, options.log_to);
           passed = rdl::runKernel(bench, trace, mode);
           reason = bench.failure();
+          saveCoverage(*context, mode);
           if (context->gotError() && reason.empty()) {
             passed = false;
             reason = "assertion failed in the design (run went on, no other check failed)";
@@ -139,6 +161,7 @@ int main(int argc, char** argv) {
       bench.setStopOnAssert(options.stop_on_assert);
       passed = cluster->run(bench, options);
       reason = bench.failure();
+      saveCoverage(*context, 0);
     } else {
       const rdl::TestEntry* entry = nullptr;
       for (const rdl::TestEntry& candidate : rdl::testList()) {
@@ -160,6 +183,7 @@ int main(int argc, char** argv) {
         bench.setStatusGrace(options.status_grace);
         passed = entry->run(bench, options);
         reason = bench.failure();
+        saveCoverage(*context, 0);
       }
     }
   } catch (const std::exception& error) {
@@ -180,10 +204,6 @@ int main(int argc, char** argv) {
   if (!passed && reason.empty()) {
     reason = "test stopped without a result";
   }
-#if VM_COVERAGE
-  // Write coverage of the last context, named by +verilator+coverage+file+
-  context->coveragep()->write();
-#endif
   if (passed) {
     std::printf("TEST top.%s PASS\n", full_name.c_str());
   } else {

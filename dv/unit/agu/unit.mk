@@ -17,7 +17,7 @@ AGU_VERILATOR_FLAGS := --binary --timing --assert -j 2 --top-module rdl_agu_tb \
 
 .PHONY: test-unit-agu lint-unit-agu
 
-$(AGU_BINARY): $(AGU_SOURCES)
+$(AGU_BINARY): $(AGU_SOURCES) $(COVERAGE_STAMP)
 	@echo "agu: building the testbench"
 	@mkdir -p $(AGU_BUILD)
 	verilator $(AGU_VERILATOR_FLAGS) $(COVERAGE_VFLAGS) -f dv/unit/agu/rdl_agu_tb.f \

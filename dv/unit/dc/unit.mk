@@ -49,19 +49,19 @@ DC_RAM_SOURCES := \
 
 .PHONY: test-unit-dc
 
-$(DC_UNIT_BIN): $(DC_UNIT_SOURCES) dv/unit/dc/unit.mk
+$(DC_UNIT_BIN): $(DC_UNIT_SOURCES) dv/unit/dc/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(DC_UNIT_DIR)
 	verilator $(DC_UNIT_FLAGS) $(COVERAGE_VFLAGS) --top-module tb_rdl_dc --Mdir $(DC_UNIT_DIR)/obj \
 		-o Vtb_rdl_dc $(DC_UNIT_SOURCES) > $(DC_UNIT_DIR)/build.log 2>&1 || \
 		{ cat $(DC_UNIT_DIR)/build.log; exit 1; }
 
-$(DC_RAM_BIN): $(DC_RAM_SOURCES) dv/unit/dc/unit.mk
+$(DC_RAM_BIN): $(DC_RAM_SOURCES) dv/unit/dc/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(DC_UNIT_DIR)
 	verilator $(DC_UNIT_FLAGS) $(COVERAGE_VFLAGS) --top-module tb_rdl_ram --Mdir $(DC_UNIT_DIR)/ram_obj \
 		-o Vtb_rdl_ram $(DC_RAM_SOURCES) > $(DC_UNIT_DIR)/ram_build.log 2>&1 || \
 		{ cat $(DC_UNIT_DIR)/ram_build.log; exit 1; }
 
-$(DC_SNOOP_BIN): $(DC_SNOOP_SOURCES) dv/unit/dc/unit.mk
+$(DC_SNOOP_BIN): $(DC_SNOOP_SOURCES) dv/unit/dc/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(DC_UNIT_DIR)
 	verilator $(DC_UNIT_FLAGS) $(COVERAGE_VFLAGS) --top-module tb_rdl_coh_snoop --Mdir $(DC_UNIT_DIR)/snoop_obj \
 		-o Vtb_rdl_coh_snoop $(DC_SNOOP_SOURCES) > $(DC_UNIT_DIR)/snoop_build.log 2>&1 || \

@@ -28,7 +28,7 @@ lint-unit-lq:
 	@$(SLANG) -q --top rdl_lq_tb -f dv/unit/lq/rdl_lq_tb.f
 	@echo "lq: lint clean"
 
-$(LQ_UNIT_DIR)/Vrdl_lq_tb: $(LQ_UNIT_SOURCES)
+$(LQ_UNIT_DIR)/Vrdl_lq_tb: $(LQ_UNIT_SOURCES) $(COVERAGE_STAMP)
 	@mkdir -p $(LQ_UNIT_DIR)
 	@echo "lq: building the testbench in $(LQ_UNIT_DIR)"
 	@$(VERILATOR) $(LQ_UNIT_FLAGS) $(COVERAGE_VFLAGS) -Mdir $(LQ_UNIT_DIR)/obj -o ../Vrdl_lq_tb \

@@ -36,7 +36,7 @@ lint-unit-mdp:
 	  else cat $(MDP_UNIT_DIR)/lint-verilator.log $(MDP_UNIT_DIR)/lint-slang.log; \
 	    echo "TEST mdp.lint FAIL warnings or errors"; exit 1; fi
 
-$(MDP_UNIT_BIN): $(MDP_UNIT_SOURCES) dv/unit/mdp/unit.mk
+$(MDP_UNIT_BIN): $(MDP_UNIT_SOURCES) dv/unit/mdp/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(MDP_UNIT_DIR)
 	@echo "mdp: building the testbench"
 	@$(VERILATOR) $(MDP_UNIT_FLAGS) $(COVERAGE_VFLAGS) --top-module tb_rdl_mdp --Mdir $(MDP_UNIT_DIR)/obj \

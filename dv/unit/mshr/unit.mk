@@ -30,7 +30,7 @@ MSHR_UNIT_RUNS := \
 
 .PHONY: test-unit-mshr
 
-$(MSHR_UNIT_BIN): $(MSHR_UNIT_SOURCES) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk
+$(MSHR_UNIT_BIN): $(MSHR_UNIT_SOURCES) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(MSHR_UNIT_OUT)
 	@echo "unit mshr: building the testbench"
 	verilator --binary --timing --assert -j 2 $(COVERAGE_VFLAGS) \
@@ -39,7 +39,7 @@ $(MSHR_UNIT_BIN): $(MSHR_UNIT_SOURCES) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(M
 	  $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_SOURCES) \
 	  > $(MSHR_UNIT_OUT)/build.log 2>&1 || { cat $(MSHR_UNIT_OUT)/build.log; exit 1; }
 
-$(MSHR_SNOOP_BIN): $(MSHR_SNOOP_SOURCES) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk
+$(MSHR_SNOOP_BIN): $(MSHR_SNOOP_SOURCES) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(MSHR_UNIT_OUT)
 	@echo "unit mshr: building the snoop testbench"
 	verilator --binary --timing --assert -j 2 $(COVERAGE_VFLAGS) \

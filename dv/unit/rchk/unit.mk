@@ -12,7 +12,7 @@ RCHK_UNIT_SEEDS := 1 7 23
 
 .PHONY: test-unit-rchk
 
-$(RCHK_UNIT_DIR)/Vtb_rdl_rchk: $(RCHK_UNIT_SOURCES) dv/unit/rchk/unit.mk
+$(RCHK_UNIT_DIR)/Vtb_rdl_rchk: $(RCHK_UNIT_SOURCES) dv/unit/rchk/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(RCHK_UNIT_DIR)
 	@echo "rchk: building the testbench, log $(RCHK_UNIT_DIR)/build.log"
 	@$(VERILATOR) --binary --timing --assert --unroll-count 4 -j 2 -Wno-fatal $(COVERAGE_VFLAGS) --top-module tb_rdl_rchk \

@@ -18,7 +18,7 @@ SB_UNIT_SEEDS := 1 7 23
 
 .PHONY: test-unit-sb
 
-$(SB_UNIT_DIR)/V%: dv/unit/sb/%.sv $(SB_UNIT_RTL) dv/unit/sb/unit.mk
+$(SB_UNIT_DIR)/V%: dv/unit/sb/%.sv $(SB_UNIT_RTL) dv/unit/sb/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(SB_UNIT_DIR)
 	@echo "sb: building $*, log $(SB_UNIT_DIR)/$*.build.log"
 	@$(VERILATOR) --binary --timing --assert --unroll-count 4 -j 2 -Wno-fatal $(COVERAGE_VFLAGS) --top-module $* \

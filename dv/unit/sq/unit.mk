@@ -15,7 +15,7 @@ SQ_UNIT_SEEDS := 1 7 23
 
 .PHONY: test-unit-sq
 
-$(SQ_UNIT_DIR)/Vtb_rdl_sq: $(SQ_UNIT_SOURCES) dv/unit/sq/unit.mk
+$(SQ_UNIT_DIR)/Vtb_rdl_sq: $(SQ_UNIT_SOURCES) dv/unit/sq/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(SQ_UNIT_DIR)
 	@echo "sq: building the testbench, log $(SQ_UNIT_DIR)/build.log"
 	@$(VERILATOR) --binary --timing --assert --unroll-count 4 -j 2 -Wno-fatal $(COVERAGE_VFLAGS) --top-module tb_rdl_sq \

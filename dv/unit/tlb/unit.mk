@@ -16,7 +16,7 @@ TLB_VERILATOR_FLAGS := --binary --timing --assert -j 2 --top-module rdl_tlb_tb \
 
 .PHONY: test-unit-tlb lint-unit-tlb
 
-$(TLB_BINARY): $(TLB_SOURCES)
+$(TLB_BINARY): $(TLB_SOURCES) $(COVERAGE_STAMP)
 	@echo "tlb: building the testbench"
 	@mkdir -p $(TLB_BUILD)
 	verilator $(TLB_VERILATOR_FLAGS) $(COVERAGE_VFLAGS) -f dv/unit/tlb/rdl_tlb_tb.f \
