@@ -70,7 +70,7 @@ def apply_fault(tree, row):
 
 def run_target(target, tree, log_path, timeout):
     """Run one make target inside a copy; return (exit code or None on time-out, output)."""
-    command = ["make", "--no-print-directory", target, "BUILD=build"]
+    command = ["make", "--no-print-directory", target, "BUILD=build", "COVERAGE=0"]
     with open(log_path, "w") as log:
         log.write(f"cd {tree} && " + " ".join(command) + "\n")
         log.flush()
