@@ -579,120 +579,80 @@ No litmus outcome outside the allowed set has been seen. The store-buffering out
 What is not covered
 -------------------
 
-The single-core tests attach one LSU, and the coherence of several LSUs is tested by the cluster tests above. The translation tests run against the walker model. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured separately, as described below.
+The single-core tests attach one LSU, and the coherence of several LSUs is tested by the cluster tests above. The translation tests run against the walker model. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured in the same runs, as described below.
 
 The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact slot offsets are covered by ``sb.coalesce_grant``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
 
 Line and branch coverage
 ------------------------
 
-``make coverage`` builds the top-level harness and every unit testbench with line coverage in ``build/cov``, runs ``test-top`` and every ``test-unit-*`` target there with their usual lists and seeds, merges the data of all runs and prints the figures. From the repository root::
-
-    make coverage
-
-Each run writes its own data file into ``build/cov/coverage/data``, and the logs of the targets are kept in ``build/cov/coverage/logs``. To print the report again from the data of the last run, use ``make coverage-report``. The target is 90 % of the lines and 90 % of the branches of the RTL, and the report ends with::
+Coverage is measured in the runs that ``make test`` makes anyway. The top-level harness and every unit testbench are built with Verilator's line and branch counters (``--coverage-line``) at their usual optimization, and every run of ``test-top``, ``test-kernels`` and the ``test-unit-*`` targets writes its own data file into ``$(BUILD)/coverage/data`` through ``dv/coverage/run_one.sh``. When all test targets have finished, ``make test`` runs ``make coverage-report``, which merges the data, applies the exclusions, prints the figures of each folder under ``rtl/`` and ends with::
 
     TEST coverage.lines PASS <percent> target 90
     TEST coverage.branches PASS <percent> target 90
 
-The percentages are truncated to one decimal, so 89.96 % is printed as 89.9 and fails. ``make coverage`` also fails when a test target fails, when a run ends without writing its data, when a file under ``rtl/`` changed while the runs were going on, or when an exclusion no longer matches the source. The coverage run is not yet part of ``make test``. It will join CI once the TLB, the snoop side and atomics run at the top level.
+The target is 90 % of the lines and 90 % of the branches of the RTL. The percentages are truncated to one decimal, so 89.96 % is printed as 89.9 and fails. Both lines are always printed. A figure below the target fails its line, and when there is no data, the merge fails or a data line cannot be parsed, both lines fail with the reason. A run that was stopped before it wrote its data (a time-out or a crash) adds nothing to the figures, and the report names it. ``coverage.exclusions`` fails when an exclusion no longer matches the source.
+
+You can also measure coverage without the proofs and mutants, or print the report again from the data of the last run::
+
+    make coverage            # test-top, test-kernels and test-unit-*, then the report
+    make coverage-report     # report only, from $(BUILD)/coverage/data
+
+``COVERAGE=0`` builds every testbench without counters. The mutant runner uses it, because a mutant run needs no coverage. Switching the counters on or off rebuilds every testbench, since each binary depends on ``$(BUILD)/coverage/vflags``.
+
+The report writes every file's figures to its log (``$(BUILD)/logs/coverage-report.log`` in ``make test``), and each run of missed lines and each missed branch, largest first, to ``$(BUILD)/coverage/holes.txt``. The same figures for the top-level runs alone go to ``$(BUILD)/coverage/top_report.txt`` and ``top_holes.txt``, and their totals are printed with the report.
+
+Cost
+~~~~
+
+The counters cost little in simulation and much in compilation. The figures below are CPU time (user seconds), because the machine was shared and heavily loaded while they were taken, so wall-clock times were three to six times longer. The build was ``make dv-build`` in two build folders of one tree, and the tests were run one at a time on each binary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Step
+     - Without counters
+     - With counters
+   * - Harness build (``make dv-build``)
+     - 845 s
+     - 2,155 s
+   * - Nine top-level tests (``rand_large``, ``rand_small``, ``check_random``, ``atomic_random``, ``cluster_random_shared``, ``rand_sv39``, ``misalign_random``, ``queue_full``, ``flush_storm``)
+     - 59 s
+     - 71 s
+
+Most of the added build time goes to the two ``Vrdl_top_vm_classes_Slow_*.cpp`` files, which construct the model and register every point. They are compiled at -O2 like the rest, because the ``-O2`` that ``dv/tb.mk`` passes with ``-CFLAGS`` comes after ``OPT_SLOW`` on the compile line. Compiled at -O0, the two files took 54 s. A long test pays nothing for its counters (``rand_large`` took 20.8 s without and 20.3 s with them), while every run pays a fixed part for building and writing its data, and a cluster test pays for four instances (``cluster_random_shared`` took 29 s and 38 s). The unit testbenches were not timed without counters.
+
+The report itself merges the data files with ``verilator_coverage`` and then reads the merged file once. For the 107 data files of the top-level tests and the address pipe unit (18 MB) that took 4.5 s of CPU time.
 
 What is counted
 ~~~~~~~~~~~~~~~
 
-Verilator puts a line point on every procedural block and case item, and a branch point on each side of every ``if`` and ``?:``. Toggle coverage is not collected. The report counts the files under ``rtl/`` only. The memory models in ``rtl/models``, the bound checkers in ``rtl/assert`` and the testbenches are left out. The counts of a point are summed over its instances and over all runs, so a line is hit when a block or branch that contains it has run at least once in any instance. A branch is hit when its side has been taken at least once.
+Verilator places a line point on every procedural block, statement run and case item, and a branch point on each side of every ``if`` and ``?:`` inside them. It places none on a continuous assignment, inside an expression or inside a package function (the functions get points in the model, but Verilator 5.052 never writes them out). Of the 8,419 lines under ``rtl/`` that are neither blank nor comments (the models and checkers left out), 2,425 carry a point, that is about three in ten, and none of the 843 lines of the packages does. The figures therefore speak for the procedural code only. Toggle coverage is not collected. The files under ``rtl/models`` and ``rtl/assert`` and the testbenches are left out. The counts of a point are summed over its instances and over all runs, so a line is hit when a block or branch that contains it has run at least once in any instance, and a branch is hit when its side has been taken at least once. A case statement that Verilator turns into a lookup table can keep its points at zero, which shows as a hole that no test can close.
 
-Note that this measure is coarse. Verilator places no point on a continuous assignment or inside an expression, so only about a third of the RTL lines that are not blank or comments carry a point. The functions of the packages (``rdl_pkg``, ``rdl_lq_pkg``, ``rdl_mdp_pkg``) get points in the model, but Verilator 5.052 never writes them out, so they are not measured. A case statement that Verilator turns into a lookup table can keep its points at zero, which shows as a hole that no test can close.
+Cover points of the test plan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The report lists every file, then every folder under ``rtl/``, then the total. It writes each run of missed lines and each missed branch, largest first, to ``build/cov/coverage/holes.txt``. A second table of the top-level tests alone goes to ``build/cov/coverage/top_report.txt`` and ``top_holes.txt``, and its totals are printed with the report.
+The cover points of the test plan are the events that the top-level tests must reach, and they are checked by ``test-top``, not by this report. A random test counts its event from the ports and fails with ``never reached`` when the event did not happen, and a directed test builds its case and checks its outcome. The self-checks of the models (``self_check``, ``l2_model``, ``atomic_model``, ``xlate_model`` and ``cluster_self_check``) have no event in the design.
 
-The cover points of the test plan are the events that each top-level test must reach. A test that misses its event fails with ``never reached`` (see Tests), so these points are checked by ``test-top`` and not by this report.
+Some tests assert no event, so they pass even when their case did not occur:
+
+* in ``dv/tests/top_tests_cluster.txt``, the litmus tests (``cluster_litmus_*``) fail only on a forbidden outcome and print how many of the allowed outcomes they saw, and ``cluster_livelock`` checks its progress bound without requiring a failed SC or a held snoop,
+* in ``dv/tests/top_tests.txt``, ``random_init``, ``reset_mid_traffic``, ``mode_basic`` and ``mode_aggressive`` run random traffic without an event of their own.
+
+The other tests of the four lists, ``top_tests_core.txt`` and ``top_tests_xlate.txt`` included, check their event.
 
 Exclusions
 ~~~~~~~~~~
 
-``dv/coverage/exclusions.txt`` removes the points that start on a range of lines. Each row names the file, the range, a piece of text that must appear on the first line of the range and a one-line reason. Code may be excluded only when no test of this release can reach it, for example logic of a feature that the top level ties off, or when it exists only to feed assertions. A missing test is never a reason. A row whose text has moved away from its first line, or which removes no point, fails the report, so the list must follow edits of the RTL. The report prints every row with the number of points it removed, and how many of them were hit.
+``dv/coverage/exclusions.txt`` removes the points that start on a range of lines. Each row names the file, the range, a piece of text that must appear on the first line of the range and a one-line reason. Code may be excluded only when no test of this release can reach it, for example logic of a feature that the top level ties off. A missing test is never a reason. A row whose text has moved away from its first line, or which removes no point, fails the report, so the list must follow edits of the RTL. The report prints every row with the number of points it removed, and how many of them were hit.
 
-The list is empty in this release, because the features that are not yet built have no code of their own in ``rtl/``. The snoop channel and the walker port are tied off by continuous assignments, which carry no points.
+The list is empty in this release. Every hole that the runs below leave can be reached by a test of this release, so none of them is excluded.
 
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` on the final tree of this release, in a fresh clone, with the 44 top-level tests and the eight unit testbenches, all of which passed. The run took about 20 minutes on a loaded machine. Every line and branch point of the RTL is hit by the merged runs. The top-level tests alone leave one line and one branch, which the unit tests of the predictor reach.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 21 21 21 21
-
-   * - Folder
-     - Lines, all runs
-     - Branches, all runs
-     - Lines, top level
-     - Branches, top level
-   * - ``rtl/agu/``
-     - 270 of 270 (100.0 %)
-     - 78 of 78 (100.0 %)
-     - 270 of 270 (100.0 %)
-     - 78 of 78 (100.0 %)
-   * - ``rtl/common/``
-     - 60 of 60 (100.0 %)
-     - 40 of 40 (100.0 %)
-     - 48 of 48 (100.0 %)
-     - 32 of 32 (100.0 %)
-   * - ``rtl/dc/``
-     - 204 of 204 (100.0 %)
-     - 70 of 70 (100.0 %)
-     - 204 of 204 (100.0 %)
-     - 70 of 70 (100.0 %)
-   * - ``rtl/lq/``
-     - 246 of 246 (100.0 %)
-     - 68 of 68 (100.0 %)
-     - 246 of 246 (100.0 %)
-     - 68 of 68 (100.0 %)
-   * - ``rtl/mdp/``
-     - 157 of 157 (100.0 %)
-     - 58 of 58 (100.0 %)
-     - 156 of 157 (99.3 %)
-     - 57 of 58 (98.2 %)
-   * - ``rtl/mshr/``
-     - 304 of 304 (100.0 %)
-     - 102 of 102 (100.0 %)
-     - 304 of 304 (100.0 %)
-     - 102 of 102 (100.0 %)
-   * - ``rtl/rchk/``
-     - 40 of 40 (100.0 %)
-     - 6 of 6 (100.0 %)
-     - 40 of 40 (100.0 %)
-     - 6 of 6 (100.0 %)
-   * - ``rtl/sb/``
-     - 101 of 101 (100.0 %)
-     - 30 of 30 (100.0 %)
-     - 101 of 101 (100.0 %)
-     - 30 of 30 (100.0 %)
-   * - ``rtl/sq/``
-     - 273 of 273 (100.0 %)
-     - 46 of 46 (100.0 %)
-     - 273 of 273 (100.0 %)
-     - 46 of 46 (100.0 %)
-   * - ``rtl/tlb/``
-     - 4 of 4 (100.0 %)
-     - 2 of 2 (100.0 %)
-     - 4 of 4 (100.0 %)
-     - 2 of 2 (100.0 %)
-   * - ``rtl/top/``
-     - 225 of 225 (100.0 %)
-     - 66 of 66 (100.0 %)
-     - 225 of 225 (100.0 %)
-     - 66 of 66 (100.0 %)
-   * - total
-     - 1884 of 1884 (100.0 %)
-     - 566 of 566 (100.0 %)
-     - 1871 of 1872 (99.9 %)
-     - 557 of 558 (99.8 %)
-
-The hole that the top-level tests leave is a success update of the predictor that is dropped because its update queue is full (``update_drop`` in ``rdl_mdp``). It needs collision updates in most cycles, so that the queue stays full while loads and stores retire, and ``mdp.random_updates`` reaches it at the unit level.
-
-A whole run from a clean ``build/cov`` took 15 minutes on two cores of a loaded machine. The harness is built without C++ optimization in this run, because the coverage counters make its model code much slower to compile, and the top-level tests then run about four times slower than in ``test-top``. Each top-level test is therefore given 900 s (``COVERAGE_TEST_TIMEOUT``) instead of 240 s.
+@@RESULTS@@
 
 Formal proof of the MSHRs
 -------------------------

@@ -82,7 +82,7 @@ You need Verilator 5.052, slang, Python 3, `gcc-riscv64-unknown-elf`, `device-tr
 | `make synth` | full-size synthesis at the ASAP7 slow corner |
 | `make equiv`, `make pnr` | equivalence of netlist and RTL, and layout (outside CI) |
 | `make gates-sim`, `make gates-reset` | a top-level test on the synthesis netlist, and the netlist through reset from an unknown state (outside CI) |
-| `make coverage` | line and branch coverage of the RTL over the unit and top-level tests (outside CI) |
+| `make coverage` | line and branch coverage of the RTL over the unit and top-level tests alone (`make test` measures it too) |
 | `make soak` | the top-level random tests on many more seeds (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 
