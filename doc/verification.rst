@@ -822,7 +822,7 @@ The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers 
 Line and branch coverage
 ------------------------
 
-Coverage is measured in the runs that ``make test`` makes anyway. The top-level harness and every unit testbench are built with Verilator's line and branch counters (``--coverage-line``) at their usual optimization, and every run of ``test-top``, ``test-kernels`` and the ``test-unit-*`` targets writes its own data file into ``$(BUILD)/coverage/data`` through ``dv/coverage/run_one.sh``. When all test targets have finished, ``make test`` runs ``make coverage-report``, which merges the data, applies the exclusions, prints the figures of each folder under ``rtl/`` and ends with::
+Coverage is measured in the runs that ``make test`` makes anyway. The top-level harness and every unit testbench are built with Verilator's line and branch counters (``--coverage-line``) at their usual optimization, and every run of ``test-top``, of the kernel targets (``test-kernels``, ``test-kernels-xlate`` and ``test-kernel-atomics``) and of the ``test-unit-*`` targets writes its own data file into ``$(BUILD)/coverage/data`` through ``dv/coverage/run_one.sh``. When all test targets have finished, ``make test`` runs ``make coverage-report``, which merges the data, applies the exclusions, prints the figures of each folder under ``rtl/`` and ends with::
 
     TEST coverage.lines PASS <percent> target 90
     TEST coverage.branches PASS <percent> target 90
@@ -831,7 +831,7 @@ The target is 90 % of the lines and 90 % of the branches of the RTL. The percent
 
 You can also measure coverage without the proofs and mutants, or print the report again from the data of the last run::
 
-    make coverage            # test-top, test-kernels and test-unit-*, then the report
+    make coverage            # test-top, the kernel targets and test-unit-*, then the report
     make coverage-report     # report only, from $(BUILD)/coverage/data
 
 ``COVERAGE=0`` builds every testbench without counters. The mutant runner uses it, because a mutant run needs no coverage. Switching the counters on or off rebuilds every testbench, since each binary depends on ``$(BUILD)/coverage/vflags``.

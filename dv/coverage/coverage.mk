@@ -6,7 +6,8 @@ COVERAGE ?= 1
 COVERAGE_OUT := $(BUILD)/coverage
 COVERAGE_DATA := $(COVERAGE_OUT)/data
 COVERAGE_STAMP := $(COVERAGE_OUT)/vflags
-COVERAGE_TARGETS := test-top test-kernels $(patsubst dv/unit/%/unit.mk,test-unit-%,$(wildcard dv/unit/*/unit.mk))
+COVERAGE_TARGETS := test-top test-kernels test-kernels-xlate test-kernel-atomics \
+	$(patsubst dv/unit/%/unit.mk,test-unit-%,$(wildcard dv/unit/*/unit.mk))
 
 # Hooks read by dv/tb.mk, the unit makefiles and their run scripts
 ifeq ($(COVERAGE),1)

@@ -15,7 +15,7 @@ test-kernel-atomics: $(DV_BIN)
 	  tail -20 $(DV_BUILD)/logs/kernel_hash_update_amo_build.log; \
 	  echo "TEST top.kernel_hash_update_amo FAIL trace not built"; exit 1; }
 	@log=$(DV_BUILD)/logs/kernel_hash_update_amo.log; \
-	timeout $(DV_KERNEL_TIMEOUT) $(DV_BIN) kernel --trace $(KERNEL_AMO_TRACE) --name hash_update_amo > $$log 2>&1; \
+	timeout $(DV_KERNEL_TIMEOUT) $(COVERAGE_RUN) $(DV_BIN) kernel --trace $(KERNEL_AMO_TRACE) --name hash_update_amo > $$log 2>&1; \
 	rc=$$?; \
 	if ! grep -q "^TEST top\.kernel_hash_update_amo " $$log; then \
 	  echo "TEST top.kernel_hash_update_amo FAIL no result line, exit status $$rc" >> $$log; fi; \

@@ -12,7 +12,7 @@ test-kernels-xlate: $(DV_BIN) $(foreach k,$(KERNELS),$(BUILD)/kernels/$(k).check
 	  name=kernel_$${k}_$$m; \
 	  log=$(DV_BUILD)/logs/$$name.log; \
 	  echo "[dv] kernel $$k under $$m"; \
-	  timeout $(DV_KERNEL_TIMEOUT) $(DV_BIN) kernel --trace $(BUILD)/kernels/$$k.trace --name $$k --xlate $$m > $$log 2>&1; \
+	  timeout $(DV_KERNEL_TIMEOUT) $(COVERAGE_RUN) $(DV_BIN) kernel --trace $(BUILD)/kernels/$$k.trace --name $$k --xlate $$m > $$log 2>&1; \
 	  rc=$$?; \
 	  if ! grep -q "^TEST top\.$$name " $$log; then \
 	    echo "TEST top.$$name FAIL no result line, exit status $$rc" >> $$log; fi; \
