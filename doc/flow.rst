@@ -222,7 +222,7 @@ The payloads beside them (writeback data, request lines, CSR data and the replay
 Latest figures
 --------------
 
-The synthesis figures below were measured by ``make synth`` on the tree that adds the snoop side, the store check ahead of retire, the store buffer side of atomics, the DTLB with PMP and split loads. The netlist checks and the layout in the third table were measured on the tree before the DTLB was added, by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr`` run one after the other on one netlist, and have not been run again since.
+The synthesis figures below were measured by ``make synth`` on the tree that splits the top level, the MSHRs, the cache, the load queue and the store queue into smaller modules, drops the drain line register of the cache, keeps one entry in the cluster response and walker request port registers, and reworks the AG stage. The netlist checks and the layout in the third table were measured on the tree before the DTLB was added, by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr`` run one after the other on one netlist, and have not been run again since.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
@@ -231,19 +231,19 @@ The synthesis figures below were measured by ``make synth`` on the tree that add
    * - Figure
      - Value
    * - cells
-     - 181,886
+     - 180,295
    * - cell area, macros included
-     - 36,798 um2
+     - 36,494 um2
    * - flops
-     - 24,576 (budget 24,000, missed)
+     - 23,647 (budget 24,000)
    * - latches
      - 0
    * - macros
      - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -77 ps
+     - -52 ps, on the PMP path from ``u_csr/pmp_addr_q`` through the PMP check of ``u_tlb`` into ``u_agu/u_wb.wb_q``
    * - worst slack, ideal clocks
-     - -956 ps, from the address operand register through the AG stage into the TAG stage register of the pipe
+     - -386 ps, from the address operand register through the AG stage into the address of a parked store in the SQ
 
 .. list-table:: Flops against the guides (``make synth``)
    :header-rows: 1
@@ -253,10 +253,10 @@ The synthesis figures below were measured by ``make synth`` on the tree that add
      - Flops
      - Guide
    * - load queue
-     - 6,156
+     - 6,188
      - 6,300
    * - store queue
-     - 3,688
+     - 3,736
      - 3,800
    * - store buffer
      - 2,693
@@ -265,10 +265,10 @@ The synthesis figures below were measured by ``make synth`` on the tree that add
      - 2,006
      - 2,000
    * - TLB and PMP
-     - 3,153
+     - 3,155
      - 3,600
    * - cache state, PLRU and pipe registers
-     - 3,207
+     - 2,527
      - 2,500
    * - predictor
      - 304
@@ -277,13 +277,15 @@ The synthesis figures below were measured by ``make synth`` on the tree that add
      - 256
      - 600
    * - AGU, coherence and registered ports
-     - 3,113
+     - 2,782
      - 1,750
    * - total
-     - 24,576
+     - 23,647
      - 24,000
 
-The cache group holds the 2,225 flops of ``rdl_dc`` and the 982 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,739 flops, the snoop port buffers among them), the coherence agent with its snoop line buffer (573) and the CSR block (798, of which 704 are the PMP registers). Five groups are over their guides and the total is 576 flops over the budget. The snoop line buffer, the DTLB and the PMP registers are the new flops of this tree.
+The cache group holds the 1,713 flops of ``rdl_dc`` and the 814 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,408 flops: 806 in ``rdl_top_cluster``, 546 in ``rdl_top_core``, 36 in ``rdl_top_train`` and 20 in ``rdl_top_retire``), the coherence agent with its snoop line buffer (573) and the CSR block (798, of which 704 are the PMP registers). The total is 353 flops under the budget, and five groups are still over their guides.
+
+Three changes took 843 flops out of the cache and the top level. A drain no longer copies the doublewords it read into a 512-bit register, because its banks stay idle in its DATA cycle and their outputs hold the data until the merge in WB (``rdl_dc``, 512). The cluster response port keeps one entry, since the fill buffer of the MSHRs already holds both beats of a grant (``rdl_top_cluster``, 267). The walker request port keeps one entry, as the TLB has one walk in flight, and the dispatch register holds the 12-bit predictor index of each op instead of the PC bits it is folded from (64 together). The PMP address registers keep their 38 bits, because with the 8-byte granule bit 0 still encodes an 8-byte NAPOT region.
 
 .. list-table:: Netlist checks and layout
    :header-rows: 1
@@ -380,7 +382,9 @@ With the snoop side, the store check ahead of retire, atomics and split loads in
    * - ``addr_q`` to ``u_agu/u_tag.tag_q`` and ``u_tlb/tag_addr_q``
      - -369 ps
 
-The same run gives -528 ps as the worst slack with ideal clocks, -85 ps by the estimate of the layout (now on the PMP path from ``u_csr/pmp_addr_q`` to ``u_agu/u_wb.wb_q``) and 24,490 flops. The remaining AG paths end in the parked VA, which every LQ and SQ entry loads from the add. A register in front of the park removed them in a trial run, but it delayed each parked load by a cycle and cost a speculative load its window in ``top.check_retire_next``, so it was not kept.
+The same run gives -528 ps as the worst slack with ideal clocks, -85 ps by the estimate of the layout (now on the PMP path from ``u_csr/pmp_addr_q`` to ``u_agu/u_wb.wb_q``) and 24,490 flops, on a tree without the flop savings above. The remaining AG paths end in the parked VA, which every LQ and SQ entry loads from the add. A register in front of the park removed them in a trial run, but it delayed each parked load by a cycle and cost a speculative load its window in ``top.check_retire_next``, so it was not kept.
+
+On the merged tree of the table above, the worst path with ideal clocks runs from ``addr_q`` in ``rdl_top_core`` to ``u_sq/addr_q`` at -386 ps, followed by ``u_sq/oldest_unknown_q`` to the tag macros of ``u_dc`` (-328 ps), ``addr_q`` to ``u_lq/entry_addr_q`` (-292 ps) and the dispatch register of ``rdl_top_core`` through the predictor read queue into ``u_mdp/deferred_count_q`` (-253 ps). The estimate of the layout misses the clock by 52 ps on the PMP path. The drain merge, which now starts at the bank macro outputs, ends at none of the 500 worst endpoints, which reach down to -114 ps, so its slack is above that but was not read from a report.
 
 Mutants
 -------

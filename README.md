@@ -63,8 +63,8 @@ A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 d
 | Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.77 (`llist_insert` alone 2.11) | `make test` (`test-kernels`) |
 | Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.36 | `make test` (`test-kernels`) |
 | Spill-code loop, cycles saved against conservative mode | at least 15% | 3.8% (basic and aggressive) | `make test` (`top.kernel_spill_loop`) |
-| Flip-flops outside SRAM macros | at most 24,000 | 23,733 | `make synth` |
-| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -36 ps | `make synth` |
+| Flip-flops outside SRAM macros | at most 24,000 | 23,647 | `make synth` |
+| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -52 ps | `make synth` |
 | Setup and hold slack after routing, slow and fast corners | 0 ps or more | not run on this release (setup +177 ps, hold +8.9 ps before the DTLB) | `make pnr` |
 | Line and branch points of the RTL hit by the tests | 90% | not run on this release (100% and 100% before it) | `make coverage` (outside CI) |
 
@@ -92,8 +92,8 @@ CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab
 
 - The spill-code loop runs 3.8% faster in basic and aggressive mode than in conservative mode, short of the 15% target. Two designs were tried: the check at retire (4.4%) and the check ahead of retire of this release (3.8%). With the check ahead of retire the overlapping memcpy no longer runs slower in the predicted modes (2,462 cycles against 2,475), but quicksort still does (6,236 against 6,224). The harness has no stall counters yet, so where the remaining cycles go is not measured.
 - `llist_insert` alone replays 2.11 loads per 1,000 in basic mode, over the target of 2, although the kernel set as a whole is at 0.77.
-- The block has 23,733 flip-flops, only 267 under the budget of 24,000, and the side tables of split stores and the LQ state of atomics are still to come. Five groups exceed their guides: store buffer 2,693 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,695 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,782 (1,750).
-- The synthesis estimate of the layout misses 400 MHz by 36 ps, and the worst setup slack with ideal clocks is -827 ps, from the address operand register through the AG stage into the SQ issue pointer. The layout, the equivalence check of the netlist and the netlist tests were not run on this release.
+- The block has 23,647 flip-flops, only 353 under the budget of 24,000, and the side tables of split stores are still to come. Five groups exceed their guides: store buffer 2,693 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,527 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,782 (1,750).
+- The synthesis estimate of the layout misses 400 MHz by 52 ps, on the PMP path from the PMP address registers through the PMP check into the writeback register of the pipe. The worst setup slack with ideal clocks is -386 ps, from the address operand register through the AG stage into the address of a parked store. The layout, the equivalence check of the netlist and the netlist tests were not run on this release.
 - LR, SC, AMOs, FENCE and SFENCE.VMA must not be dispatched yet: the load queue side of atomics and fences is not built (see Features). Their top-level tests (`top.atomic_*`, `top.kernel_hash_update_amo`, `top.cluster_litmus_fences`) exist and fail, and are listed in `dv/tests/known_failures_core.txt` and `known_failures_cluster.txt`. The LR/SC lock tests on four cores are not written yet.
 - Translated accesses fail at the top level: a load or store that waits after translation is replayed with the physical address in its entry, which the pipe translates again, and the `rs1` operand of SFENCE.VMA is looked up as an address. SC and AMO lookups reach the DTLB and PMP as loads, so an AMO to a page or region without write permission is not faulted, and a misaligned or out-of-range SC or AMO reports the load cause. Stores that miss the DTLB retry at once instead of waiting for the walk. The translation, PMP and misaligned tests and the kernels under Sv39 and Sv48 are listed in `dv/tests/known_failures_xlate.txt`.
 - Stores that cross an 8-byte boundary raise address-misaligned. Split loads are recorded in the LQ as one result, so they are checked and marked on the first part's doubleword and line only, and they therefore wait for every older store address. An invalidation of the second part's line after the load performed does not mark it.
