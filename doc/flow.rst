@@ -29,7 +29,7 @@ You run every step from the repository root. ``BUILD`` defaults to ``build``.
    * - ``make gates-reset``
      - the synthesis netlist from an unknown state through reset, with every control output checked
 
-``make synth`` takes about a minute on two threads. It reads the file list in ``RTL_F`` (``rtl/rdl_top.f`` by default), so every synthesizable source must be listed there. The macro simulation models in ``rtl/models`` are never read by synthesis.
+``make synth`` takes about a minute on two threads of an idle machine, and eight to ten minutes on a machine shared with other jobs. It reads the file list in ``RTL_F`` (``rtl/rdl_top.f`` by default), so every synthesizable source must be listed there. The macro simulation models in ``rtl/models`` are never read by synthesis.
 
 By default each unit is built as written, with the ports of its text, so a unit's flop count does not depend on whether its neighbours read all its outputs yet. Set ``SYNTH_KEEP=used`` to let flops go whose outputs nothing reads in the assembled design, as the layout does. The difference shows fields that are stored but not yet used.
 
