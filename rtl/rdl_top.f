@@ -5,6 +5,7 @@ rtl/mdp/rdl_mdp_pkg.sv
 rtl/lq/rdl_lq_pkg.sv
 rtl/tlb/rdl_tlb_pkg.sv
 rtl/agu/rdl_agu_pkg.sv
+rtl/mshr/rdl_mshr_pkg.sv
 rtl/common/rdl_fifo.sv
 rtl/common/rdl_sram_1p.sv
 rtl/common/rdl_rf_1r1w.sv
@@ -36,7 +37,11 @@ rtl/tlb/rdl_tlb.sv
 rtl/dc/rdl_dc_tag_copy.sv
 rtl/dc/rdl_dc_bank.sv
 rtl/dc/rdl_dc_victim.sv
+rtl/dc/rdl_dc_state.sv
+rtl/dc/rdl_dc_pin.sv
 rtl/dc/rdl_dc.sv
+rtl/mshr/rdl_mshr_victim.sv
+rtl/mshr/rdl_mshr_fill.sv
 rtl/mshr/rdl_mshr.sv
 rtl/coh/rdl_coh_resv.sv
 rtl/coh/rdl_coh.sv
@@ -48,4 +53,7 @@ rtl/rchk/rdl_rchk_entry.sv
 rtl/rchk/rdl_rchk.sv
 rtl/top/rdl_top_csr.sv
 rtl/top/rdl_top_train.sv
+rtl/top/rdl_top_core.sv
+rtl/top/rdl_top_retire.sv
+rtl/top/rdl_top_cluster.sv
 rtl/top/rdl_top.sv

@@ -19,6 +19,8 @@ DC_UNIT_SOURCES := \
 	rtl/dc/rdl_dc_bank.sv \
 	rtl/dc/rdl_dc_tag_copy.sv \
 	rtl/dc/rdl_dc_victim.sv \
+	rtl/dc/rdl_dc_state.sv \
+	rtl/dc/rdl_dc_pin.sv \
 	rtl/dc/rdl_dc.sv \
 	rtl/assert/rdl_dc_checker.sv \
 	dv/unit/dc/tb_rdl_dc.sv
@@ -31,6 +33,8 @@ DC_SNOOP_SOURCES := \
 	rtl/dc/rdl_dc_bank.sv \
 	rtl/dc/rdl_dc_tag_copy.sv \
 	rtl/dc/rdl_dc_victim.sv \
+	rtl/dc/rdl_dc_state.sv \
+	rtl/dc/rdl_dc_pin.sv \
 	rtl/dc/rdl_dc.sv \
 	rtl/coh/rdl_coh_resv.sv \
 	rtl/coh/rdl_coh.sv \
@@ -49,19 +53,19 @@ DC_RAM_SOURCES := \
 
 .PHONY: test-unit-dc
 
-$(DC_UNIT_BIN): $(DC_UNIT_SOURCES) dv/unit/dc/unit.mk
+$(DC_UNIT_BIN): $(DC_UNIT_SOURCES) dv/unit/dc/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(DC_UNIT_DIR)
 	verilator $(DC_UNIT_FLAGS) $(COVERAGE_VFLAGS) --top-module tb_rdl_dc --Mdir $(DC_UNIT_DIR)/obj \
 		-o Vtb_rdl_dc $(DC_UNIT_SOURCES) > $(DC_UNIT_DIR)/build.log 2>&1 || \
 		{ cat $(DC_UNIT_DIR)/build.log; exit 1; }
 
-$(DC_RAM_BIN): $(DC_RAM_SOURCES) dv/unit/dc/unit.mk
+$(DC_RAM_BIN): $(DC_RAM_SOURCES) dv/unit/dc/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(DC_UNIT_DIR)
 	verilator $(DC_UNIT_FLAGS) $(COVERAGE_VFLAGS) --top-module tb_rdl_ram --Mdir $(DC_UNIT_DIR)/ram_obj \
 		-o Vtb_rdl_ram $(DC_RAM_SOURCES) > $(DC_UNIT_DIR)/ram_build.log 2>&1 || \
 		{ cat $(DC_UNIT_DIR)/ram_build.log; exit 1; }
 
-$(DC_SNOOP_BIN): $(DC_SNOOP_SOURCES) dv/unit/dc/unit.mk
+$(DC_SNOOP_BIN): $(DC_SNOOP_SOURCES) dv/unit/dc/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(DC_UNIT_DIR)
 	verilator $(DC_UNIT_FLAGS) $(COVERAGE_VFLAGS) --top-module tb_rdl_coh_snoop --Mdir $(DC_UNIT_DIR)/snoop_obj \
 		-o Vtb_rdl_coh_snoop $(DC_SNOOP_SOURCES) > $(DC_UNIT_DIR)/snoop_build.log 2>&1 || \
