@@ -160,7 +160,7 @@ Atomics, fences and SFENCE.VMA
 
 LR, SC, AMOs, FENCE and SFENCE.VMA hold an LQ entry, and all but FENCE also hold an SQ entry. The address of an LR, SC or AMO goes through a pipe for translation and its checks only. It reads no bank, sends no forwarding lookup and requests no MSHR, and it writes back only a fault. Its LQ entry then waits in ``LQ_COMMIT_WAIT``, which the ready index passes. A FENCE waits there from its allocation, and an SFENCE.VMA once its address is parked. The retire of such an operation is its commit: ``rdl_top`` reads the entry's opcode and address and the SQ entry's operand and hands them to the store buffer, which performs the operation after every older store and writes it back through a free writeback slot of a pipe. The LQ and SQ entries are freed at the commit, and an LR or SFENCE.VMA SQ entry, which writes nothing, leaves the SQ when the store buffer takes the operation. Dispatch ready still counts one entry of each queue the operation held until the cycle after its writeback, because the core counts the operation in flight until it sees that writeback.
 
-A load younger than a FENCE with W before and R after, or younger than an SFENCE.VMA, does not enter a pipe until that barrier has written back, and neither does an atomic or a store address younger than an SFENCE.VMA. Before the commit the LQ holds registered pointers to the oldest barrier of each kind, and every fresh operand, LQ replay and SQ replay compares its pointer with them once. From the commit until the writeback, the store buffer's ``sb_lq_fence_active`` holds every such operation, because all of them are younger. A fresh operand that fails its address checks still takes its pipe and writes back its fault at once, even behind an SFENCE.VMA, because it is never translated. A load gets the oldest-at-perform bit only at the LQ head and while no committed LR, SC or AMO waits for its writeback, so a load after an SC.aqrl or an AMO.aq is never exempt from a mark.
+A load younger than a FENCE with W before and R after, or younger than an SFENCE.VMA, does not enter a pipe until that barrier has written back, and neither does an atomic or a store address younger than an SFENCE.VMA. Before the commit the LQ holds registered pointers to the oldest barrier of each kind, and every fresh operand, LQ replay and SQ replay compares its pointer with them once. From the commit until the writeback, the store buffer's ``sb_lq_fence_active`` holds every such operation, because all of them are younger. A fresh operand that fails its address checks while a barrier holds it is parked with its fault flag and raises the fault on its replay, so it does not write back before the barrier either. The parked address keeps VA bits 47:0 only, so the ``tval`` of such a fault is exact only for a VA below 2\ :sup:`47`. A load gets the oldest-at-perform bit only at the LQ head and while no committed LR, SC or AMO waits for its writeback, so a load after an SC.aqrl or an AMO.aq is never exempt from a mark.
 
 Rules for features not yet built
 --------------------------------

@@ -309,7 +309,7 @@ These tests in ``tests_check.cpp`` follow the ops of each round through the core
 Atomic and fence tests
 ----------------------
 
-These tests in ``tests_atomic.cpp`` send LR, SC, AMOs, FENCE and SFENCE.VMA through the core ports. The expected values of atomics come from the reference model when the core commits them, and the fence rules are checked by the core model (see Core model). Where a test depends on the predictor mode, the seed modulo 3 selects conservative, basic or aggressive mode. ``atomic_random`` fails in every mode and is listed in ``dv/tests/known_failures_core.txt``, because a store that fails its address check behind an SFENCE.VMA writes back its fault before the SFENCE.VMA does.
+These tests in ``tests_atomic.cpp`` send LR, SC, AMOs, FENCE and SFENCE.VMA through the core ports. The expected values of atomics come from the reference model when the core commits them, and the fence rules are checked by the core model (see Core model). Where a test depends on the predictor mode, the seed modulo 3 selects conservative, basic or aggressive mode. 
 
 .. list-table::
    :header-rows: 1

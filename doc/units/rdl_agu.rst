@@ -381,7 +381,7 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
 Not built yet
 -------------
 
-A fresh operand that fails a check while a barrier holds it still takes its pipe and writes back its fault at once, because a parked entry keeps only 48 VA bits, so such a fault can reach the core before an older SFENCE.VMA writes back. A store that crosses a doubleword still raises address-misaligned, because the SQ keeps one doubleword address per entry, the retire check stages one doubleword per store and the page-crossing side tables are not built. Loads need no side table here, because the LQ records only the first part's address. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits. After the result, invalidation marks compare the line of the first part only. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. Replay candidates must never carry ``addr_fault``, because the pipe never parks an operand that failed a check.
+A fresh operand that fails a check while a barrier holds it is parked with ``addr_fault`` set, and its replay from the LQ or SQ enters the pipe as that exception, with the cause found again from the opcode, the low address bits and the translation mode. Its ``tval`` is widened from the parked 48 VA bits, so it is exact only below 2\ :sup:`47`. Any other replay candidate carries no ``addr_fault``. A store that crosses a doubleword still raises address-misaligned, because the SQ keeps one doubleword address per entry, the retire check stages one doubleword per store and the page-crossing side tables are not built. Loads need no side table here, because the LQ records only the first part's address. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits. After the result, invalidation marks compare the line of the first part only. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. 
 
 Colors, marks and the store race
 --------------------------------

@@ -186,7 +186,7 @@ module rdl_agu_slot
     );
 
     // Take the rs1 of SFENCE.VMA whole, because it is not an access
-    assign fresh_fault[pipe] = fresh_addr_fault[pipe] && !fresh_sfence[pipe];
+    assign fresh_fault[pipe] = fresh_addr_fault[pipe] && !fresh_sfence[pipe] && !fresh_held[pipe];
 
     // Drop operands the flush removes
     assign lq_flushed = top_agu_flush_valid_i && lq_younger(issue.index, top_agu_flush_i.lq_index);
@@ -252,7 +252,7 @@ module rdl_agu_slot
     assign park[pipe] = '{
             index: issue.index,
             addr: fresh_vaddr[pipe][ADDR_WIDTH-1:0],
-            addr_fault: 1'b0
+            addr_fault: fresh_addr_fault[pipe] && !fresh_sfence[pipe]
         };
   end
 
@@ -260,6 +260,33 @@ module rdl_agu_slot
   assign agu_sq_park_valid_ag_o = park_sq;
   assign agu_lq_park_ag_o = park;
   assign agu_sq_park_ag_o = park;
+
+  // Cause of a fault parked behind a barrier, ranked as in the address checks
+  // The parked VA keeps bits 47:0 only, so the tval of a VA at or above 2^47 is not exact.
+  function automatic exc_cause_e parked_cause(mem_op_e op, mem_size_e size,
+                                              logic [DW_OFFSET_WIDTH-1:0] offset, logic store,
+                                              logic translated);
+    logic atomic;
+    logic store_class;
+    logic unaligned;
+    logic misaligned;
+    atomic = !store && (op inside {MEM_LR, MEM_SC, MEM_AMO});
+    store_class = store || (op inside {MEM_SC, MEM_AMO});
+    case (size)
+      SIZE_BYTE: unaligned = 1'b0;
+      SIZE_HALF: unaligned = offset[0];
+      SIZE_WORD: unaligned = |offset[1:0];
+      default:   unaligned = |offset;
+    endcase
+    misaligned = atomic ? unaligned : (store && !size_fits_dw(size, offset));
+    if (misaligned) begin
+      return store_class ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+    end
+    if (translated) begin
+      return store_class ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
+    end
+    return store_class ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+  endfunction
 
   // Drop flushed replay candidates, and hold a store address behind an SFENCE.VMA
   assign sq_replay_live = sq_agu_issue_valid_ag_i && !(top_agu_flush_valid_i && !sq_ptr_older(
@@ -274,8 +301,16 @@ module rdl_agu_slot
           size: sq_agu_issue_ag_i.info.opcode.size,
           is_unsigned: sq_agu_issue_ag_i.info.opcode.is_unsigned,
           sq_boundary: sq_agu_issue_ag_i.index,
-          exception: 1'b0,
-          cause: CAUSE_STORE_ACCESS,
+          exception: sq_agu_issue_ag_i.addr_fault,
+          cause:
+          parked_cause
+          (
+              sq_agu_issue_ag_i.info.opcode.op,
+              sq_agu_issue_ag_i.info.opcode.size,
+              sq_agu_issue_ag_i.addr[DW_OFFSET_WIDTH-1:0],
+              1'b1,
+              translate
+          ),
           vaddr: widen_vaddr(sq_agu_issue_ag_i.addr, translate),
           mask:
           size_byte_mask
@@ -311,8 +346,16 @@ module rdl_agu_slot
             size: lq_agu_issue_ag_i[candidate].info.opcode.size,
             is_unsigned: lq_agu_issue_ag_i[candidate].info.opcode.is_unsigned,
             sq_boundary: lq_agu_issue_ag_i[candidate].info.sq_boundary,
-            exception: 1'b0,
-            cause: CAUSE_LOAD_ACCESS,
+            exception: lq_agu_issue_ag_i[candidate].addr_fault,
+            cause:
+            parked_cause
+            (
+                lq_agu_issue_ag_i[candidate].info.opcode.op,
+                lq_agu_issue_ag_i[candidate].info.opcode.size,
+                lq_agu_issue_ag_i[candidate].addr[DW_OFFSET_WIDTH-1:0],
+                1'b0,
+                translate
+            ),
             vaddr: widen_vaddr(lq_agu_issue_ag_i[candidate].addr, translate),
             mask:
             size_byte_mask
@@ -327,6 +370,8 @@ module rdl_agu_slot
                 valid:
                 !
                 lq_replay_sfence[candidate]
+                && !
+                lq_agu_issue_ag_i[candidate].addr_fault
                 && !
                 size_fits_dw
                 (

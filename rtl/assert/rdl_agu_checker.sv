@@ -198,9 +198,6 @@ module rdl_agu_checker
 
     a_lq_grant_valid :
     assert property (agu_lq_issue_grant_ag_o[candidate] |-> lq_agu_issue_valid_ag_i[candidate]);
-
-    a_lq_replay_no_fault :
-    assert property (lq_agu_issue_valid_ag_i[candidate] |-> !lq_agu_issue_ag_i[candidate].addr_fault);
   end
 
   a_lq_replay_order :
@@ -219,8 +216,6 @@ module rdl_agu_checker
   a_sq_grant_valid :
   assert property (agu_sq_issue_grant_ag_o |-> sq_agu_issue_valid_ag_i);
 
-  a_sq_replay_no_fault :
-  assert property (sq_agu_issue_valid_ag_i |-> !sq_replay_addr_fault);
 
   // Drains
   a_drain_grant_valid :
