@@ -859,7 +859,7 @@ The counters cost little in simulation and much in compilation. The figures belo
 
 Most of the added build time goes to the two ``Vrdl_top_vm_classes_Slow_*.cpp`` files, which construct the model and register every point. They are compiled at -O2 like the rest, because the ``-O2`` that ``dv/tb.mk`` passes with ``-CFLAGS`` comes after ``OPT_SLOW`` on the compile line. Compiled at -O0, the two files took 54 s. A long test pays nothing for its counters (``rand_large`` took 20.8 s without and 20.3 s with them), while every run pays a fixed part for building and writing its data, and a cluster test pays for four instances (``cluster_random_shared`` took 29 s and 38 s). The unit testbenches were not timed without counters.
 
-The report itself merges the data files with ``verilator_coverage`` and then reads the merged file once. For the 107 data files of the top-level tests and the address pipe unit (18 MB) that took 4.5 s of CPU time.
+The report itself merges the data files with ``verilator_coverage`` and then reads the merged file once. For the 125 data files of the results below (21 MB) that took 5 s of CPU time.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -888,7 +888,84 @@ The list is empty in this release. Every hole that the runs below leave can be r
 Results
 ~~~~~~~
 
-@@RESULTS@@
+The figures below come from ``make test-top`` and ``make test-unit-agu`` with the counters, followed by ``make coverage-report``, on the tree of this release before the store queue was split into several files. They have not been repeated on the split tree. All 114 tests of the four top-level lists of that tree were run. The other unit targets and the kernel targets were not run with the counters, because the shared machine was too loaded to finish them in time. Under that load the cluster tests ran out of their 240 s in the first pass, so every test without data was run again with ``DV_TEST_TIMEOUT=1200``. Every failing test was a known failure (atomics, fences and translation), and these stop within a few hundred cycles, which is why they add little.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Folder
+     - Lines, all runs
+     - Branches, all runs
+     - Lines, top level
+     - Branches, top level
+   * - ``rtl/agu/``
+     - 317 of 326 (97.2 %)
+     - 96 of 100 (96.0 %)
+     - 311 of 326 (95.3 %)
+     - 96 of 100 (96.0 %)
+   * - ``rtl/coh/``
+     - 65 of 77 (84.4 %)
+     - 31 of 34 (91.1 %)
+     - 65 of 77 (84.4 %)
+     - 31 of 34 (91.1 %)
+   * - ``rtl/common/``
+     - 47 of 48 (97.9 %)
+     - 31 of 32 (96.8 %)
+     - 47 of 48 (97.9 %)
+     - 31 of 32 (96.8 %)
+   * - ``rtl/dc/``
+     - 272 of 272 (100.0 %)
+     - 90 of 90 (100.0 %)
+     - 272 of 272 (100.0 %)
+     - 90 of 90 (100.0 %)
+   * - ``rtl/lq/``
+     - 242 of 250 (96.8 %)
+     - 70 of 70 (100.0 %)
+     - 242 of 250 (96.8 %)
+     - 70 of 70 (100.0 %)
+   * - ``rtl/mdp/``
+     - 156 of 157 (99.3 %)
+     - 57 of 58 (98.2 %)
+     - 156 of 157 (99.3 %)
+     - 57 of 58 (98.2 %)
+   * - ``rtl/mshr/``
+     - 310 of 310 (100.0 %)
+     - 102 of 102 (100.0 %)
+     - 310 of 310 (100.0 %)
+     - 102 of 102 (100.0 %)
+   * - ``rtl/rchk/``
+     - 40 of 40 (100.0 %)
+     - 6 of 6 (100.0 %)
+     - 40 of 40 (100.0 %)
+     - 6 of 6 (100.0 %)
+   * - ``rtl/sb/``
+     - 156 of 189 (82.5 %)
+     - 67 of 86 (77.9 %)
+     - 156 of 189 (82.5 %)
+     - 67 of 86 (77.9 %)
+   * - ``rtl/sq/``
+     - 331 of 340 (97.3 %)
+     - 65 of 68 (95.5 %)
+     - 331 of 340 (97.3 %)
+     - 65 of 68 (95.5 %)
+   * - ``rtl/tlb/``
+     - 159 of 164 (96.9 %)
+     - 41 of 44 (93.1 %)
+     - 159 of 164 (96.9 %)
+     - 41 of 44 (93.1 %)
+   * - ``rtl/top/``
+     - 251 of 252 (99.6 %)
+     - 68 of 70 (97.1 %)
+     - 251 of 252 (99.6 %)
+     - 68 of 70 (97.1 %)
+   * - total
+     - 2,346 of 2,425 (96.7 %)
+     - 724 of 760 (95.2 %)
+     - 2,340 of 2,425 (96.4 %)
+     - 724 of 760 (95.2 %)
+
+The lines of ``rtl/sb/`` and ``rtl/coh/`` fall below 90 % because no atomic performs at the top level yet. The atomic slot of the store buffer, the AMO unit and the LR reservation are reached only by the atomic tests, which fail before they get there, and by unit testbenches that were not run with the counters here. Two holes are not missing tests: the case items of the wake-up function in ``rdl_lq`` and of the load extension in ``rdl_agu_outcome`` show no hit, although the random tests take the paths they select (byte loads, loads that wait on a fill), which looks like Verilator folding the case into a table. The predictor's dropped update (``update_drop`` in ``rdl_mdp``) is reached by the unit case ``mdp.random_updates`` only.
 
 Formal proof of the MSHRs
 -------------------------
