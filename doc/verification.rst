@@ -841,7 +841,7 @@ The report writes every file's figures to its log (``$(BUILD)/logs/coverage-repo
 Cost
 ~~~~
 
-The counters cost little in simulation and much in compilation. The figures below are CPU time (user seconds), because the machine was shared and heavily loaded while they were taken, so wall-clock times were three to six times longer. The build was ``make dv-build`` in two build folders of one tree, and the tests were run one at a time on each binary.
+The counters cost up to a fifth in simulation and much more in compilation. The figures below are CPU time (user seconds), because the machine was shared and heavily loaded while they were taken, so wall-clock times were three to six times longer. The build was ``make dv-build`` in two build folders of one tree, and the tests were run one at a time on each binary.
 
 .. list-table::
    :header-rows: 1
@@ -857,7 +857,7 @@ The counters cost little in simulation and much in compilation. The figures belo
      - 59 s
      - 71 s
 
-Most of the added build time goes to the two ``Vrdl_top_vm_classes_Slow_*.cpp`` files, which construct the model and register every point. They are compiled at -O2 like the rest, because the ``-O2`` that ``dv/tb.mk`` passes with ``-CFLAGS`` comes after ``OPT_SLOW`` on the compile line. Compiled at -O0, the two files took 54 s. A long test pays nothing for its counters (``rand_large`` took 20.8 s without and 20.3 s with them), while every run pays a fixed part for building and writing its data, and a cluster test pays for four instances (``cluster_random_shared`` took 29 s and 38 s). The unit testbenches were not timed without counters.
+Most of the added build time goes to the two ``Vrdl_top_vm_classes_Slow_*.cpp`` files, which construct, initialize and settle the model and register every point. They are compiled at -O2 like the rest, because the ``-O2`` that ``dv/tb.mk`` passes with ``-CFLAGS`` comes after ``OPT_SLOW`` on the compile line. A trial build that gave -O2 through ``OPT_FAST`` only, so that these files were compiled at -O0, took 1,020 s with counters. It was made on a later tree, and there ``rand_large`` took 30.7 s, against 24.9 s for the earlier tree's build with counters run at the same time. Verilator also places some combinational functions that run every cycle (``act_comb``) in these files, which is the likely cause, so the flags were left as they are. The counters add up to about a fifth to a test. ``rand_large`` took 20.8 s without and 20.3 s with them in one pass, and 20.6 s and 24.9 s in another. Every run pays up to about a second to set them up, and a cluster test pays for four instances (``cluster_random_shared`` took 29 s and 38 s). The unit testbenches were not timed without counters.
 
 The report itself merges the data files with ``verilator_coverage`` and then reads the merged file once. For the 125 data files of the results below (21 MB) that took 5 s of CPU time.
 
