@@ -859,7 +859,7 @@ The counters cost up to a fifth in simulation and much more in compilation. The 
 
 Most of the added build time goes to the two ``Vrdl_top_vm_classes_Slow_*.cpp`` files, which construct, initialize and settle the model and register every point. They are compiled at -O2 like the rest, because the ``-O2`` that ``dv/tb.mk`` passes with ``-CFLAGS`` comes after ``OPT_SLOW`` on the compile line. A trial build that gave -O2 through ``OPT_FAST`` only, so that these files were compiled at -O0, took 1,020 s with counters. It was made on a later tree, and there ``rand_large`` took 30.7 s, against 24.9 s for the earlier tree's build with counters run at the same time. Verilator also places some combinational functions that run every cycle (``act_comb``) in these files, which is the likely cause, so the flags were left as they are. The counters add up to about a fifth to a test. ``rand_large`` took 20.8 s without and 20.3 s with them in one pass, and 20.6 s and 24.9 s in another. Every run pays up to about a second to set them up, and a cluster test pays for four instances (``cluster_random_shared`` took 29 s and 38 s). The unit testbenches were not timed without counters.
 
-The report itself merges the data files with ``verilator_coverage`` and then reads the merged file once. For the 125 data files of the results below (21 MB) that took 5 s of CPU time.
+The report itself merges the data files with ``verilator_coverage`` and then reads the merged file once. For the 202 data files of the results below (25 MB) that took about 5 s of CPU time.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -888,7 +888,7 @@ The list is empty in this release. Every hole that the runs below leave can be r
 Results
 ~~~~~~~
 
-The figures below come from ``make test-top`` and ``make test-unit-agu`` with the counters, followed by ``make coverage-report``, on the tree of this release before the store queue was split into several files. They have not been repeated on the split tree. All 114 tests of the four top-level lists of that tree were run. The other unit targets and the kernel targets were not run with the counters, because the shared machine was too loaded to finish them in time. Under that load the cluster tests ran out of their 240 s in the first pass, so every test without data was run again with ``DV_TEST_TIMEOUT=1200``. Every failing test was a known failure (atomics, fences and translation), and these stop within a few hundred cycles, which is why they add little.
+The figures below come from ``make test-top`` and the unit targets ``test-unit-agu``, ``test-unit-dc``, ``test-unit-mdp`` and ``test-unit-sb`` with the counters, followed by ``make coverage-report``, on the tree of this release before the store queue was split into several files. They have not been repeated on the split tree. All 114 tests of the four top-level lists of that tree were run. The other unit targets and the kernel targets were not run with the counters, because the shared machine was too loaded to finish them in time. Under that load the cluster tests ran out of their 240 s in the first pass, so every test without data was run again with ``DV_TEST_TIMEOUT=1200``. Every failing test was a known failure (atomics, fences and translation), and these stop within a few hundred cycles, which is why they add little.
 
 .. list-table::
    :header-rows: 1
@@ -905,13 +905,13 @@ The figures below come from ``make test-top`` and ``make test-unit-agu`` with th
      - 311 of 326 (95.3 %)
      - 96 of 100 (96.0 %)
    * - ``rtl/coh/``
-     - 65 of 77 (84.4 %)
-     - 31 of 34 (91.1 %)
+     - 77 of 77 (100.0 %)
+     - 34 of 34 (100.0 %)
      - 65 of 77 (84.4 %)
      - 31 of 34 (91.1 %)
    * - ``rtl/common/``
-     - 47 of 48 (97.9 %)
-     - 31 of 32 (96.8 %)
+     - 59 of 60 (98.3 %)
+     - 39 of 40 (97.5 %)
      - 47 of 48 (97.9 %)
      - 31 of 32 (96.8 %)
    * - ``rtl/dc/``
@@ -925,8 +925,8 @@ The figures below come from ``make test-top`` and ``make test-unit-agu`` with th
      - 242 of 250 (96.8 %)
      - 70 of 70 (100.0 %)
    * - ``rtl/mdp/``
-     - 156 of 157 (99.3 %)
-     - 57 of 58 (98.2 %)
+     - 157 of 157 (100.0 %)
+     - 58 of 58 (100.0 %)
      - 156 of 157 (99.3 %)
      - 57 of 58 (98.2 %)
    * - ``rtl/mshr/``
@@ -940,8 +940,8 @@ The figures below come from ``make test-top`` and ``make test-unit-agu`` with th
      - 40 of 40 (100.0 %)
      - 6 of 6 (100.0 %)
    * - ``rtl/sb/``
-     - 156 of 189 (82.5 %)
-     - 67 of 86 (77.9 %)
+     - 189 of 189 (100.0 %)
+     - 86 of 86 (100.0 %)
      - 156 of 189 (82.5 %)
      - 67 of 86 (77.9 %)
    * - ``rtl/sq/``
@@ -960,12 +960,12 @@ The figures below come from ``make test-top`` and ``make test-unit-agu`` with th
      - 251 of 252 (99.6 %)
      - 68 of 70 (97.1 %)
    * - total
-     - 2,346 of 2,425 (96.7 %)
-     - 724 of 760 (95.2 %)
+     - 2,404 of 2,437 (98.6 %)
+     - 755 of 768 (98.3 %)
      - 2,340 of 2,425 (96.4 %)
      - 724 of 760 (95.2 %)
 
-The lines of ``rtl/sb/`` and ``rtl/coh/`` fall below 90 % because no atomic performs at the top level yet. The atomic slot of the store buffer, the AMO unit and the LR reservation are reached only by the atomic tests, which fail before they get there, and by unit testbenches that were not run with the counters here. Two holes are not missing tests: the case items of the wake-up function in ``rdl_lq`` and of the load extension in ``rdl_agu_outcome`` show no hit, although the random tests take the paths they select (byte loads, loads that wait on a fill), which looks like Verilator folding the case into a table. The predictor's dropped update (``update_drop`` in ``rdl_mdp``) is reached by the unit case ``mdp.random_updates`` only.
+The top-level tests alone leave ``rtl/sb/`` and ``rtl/coh/`` below 90 % of their lines, because no atomic performs at the top level yet. The atomic slot of the store buffer, the AMO unit and the LR reservation are reached by their unit testbenches. Of the holes that remain, the atomic check staging in ``rdl_sq``, the store buffer's writeback slot in ``rdl_agu_wb``, and the SFENCE.VMA and full-DTLB paths of ``rdl_tlb_entries`` and ``rdl_tlb_walk`` wait for the atomic and translation tests that fail today. Two holes are not missing tests: the case items of the wake-up function in ``rdl_lq`` and of the load extension in ``rdl_agu_outcome`` show no hit, although the random tests take the paths they select (byte loads, loads that wait on a fill), which looks like Verilator folding the case into a table.
 
 Formal proof of the MSHRs
 -------------------------

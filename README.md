@@ -66,7 +66,7 @@ A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 d
 | Flip-flops outside SRAM macros | at most 24,000 | 24,576 | `make synth` |
 | Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -77 ps | `make synth` |
 | Setup and hold slack after routing, slow and fast corners | 0 ps or more | not run on this release (setup +177 ps, hold +8.9 ps before the DTLB) | `make pnr` |
-| Line and branch points of the RTL hit by the tests | 90% | 96.7% of lines, 95.2% of branches (top-level tests and the address pipe unit tests, before the store queue split) | `make test` (`coverage.lines`, `coverage.branches`) |
+| Line and branch points of the RTL hit by the tests | 90% | 98.6% of lines, 98.3% of branches (top-level tests and four unit testbenches, before the store queue split; top-level tests alone 96.4% and 95.2%) | `make test` (`coverage.lines`, `coverage.branches`) |
 
 The kernel figures count replays over all five kernels together. Per kernel, spill_loop takes 7,884 cycles in conservative mode and 7,583 in basic and aggressive mode, memcpy_overlap 2,463 and 2,455, quicksort 6,173 and 6,193, llist_insert 14,427 and 11,361 (basic) or 11,553 (aggressive), and hash_update 15,509 and 15,057. `doc/flow.rst` has the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` says what the coverage figure counts.
 
