@@ -2,18 +2,21 @@
 """Run the unit tests against mutated copies of the RTL."""
 
 import argparse
-import concurrent.futures
+import itertools
 import os
+import queue
 import re
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL)\s*(.*)$")
+TIME_OUT = re.compile(r"time-?out|timed out|exit status 124\b")
 PROBE_LINE = "`rdl_mutant_probe_undefined_macro"
 
 
@@ -33,12 +36,21 @@ def read_table(path):
     return rows
 
 
-def copy_tree(destination):
+def copy_tree(destination, source=REPO):
     """Copy the repository without its build products, so every test sees only the copy."""
     if destination.exists():
         shutil.rmtree(destination)
     destination.parent.mkdir(parents=True, exist_ok=True)
-    shutil.copytree(REPO, destination, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    shutil.copytree(source, destination, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    return destination
+
+
+def copy_seeded(destination, clean_tree):
+    """Copy the clean tree with its build folder, keeping file times, so make rebuilds only what the fault touches."""
+    copy_tree(destination, clean_tree)
+    if (clean_tree / "build").is_dir():
+        shutil.copytree(clean_tree / "build", destination / "build", symlinks=True,
+                        ignore=shutil.ignore_patterns("mutants"))
     return destination
 
 
@@ -68,41 +80,114 @@ def apply_fault(tree, row):
     return None
 
 
-def run_target(target, tree, log_path, timeout):
-    """Run one make target inside a copy; return (exit code or None on time-out, output)."""
+def read_results(output):
+    """Map each test name to (state, reason). A name printed by several seeds fails if any of them fails."""
+    results = {}
+    for line in output.splitlines():
+        match = RESULT.match(line.strip())
+        if match and results.get(match.group(1), ("PASS", ""))[0] == "PASS":
+            results[match.group(1)] = (match.group(2), match.group(3).strip())
+    return results
+
+
+def failure_kind(reason):
+    """build, timeout or check for the reason of a FAIL line."""
+    text = reason.lower()
+    if text.startswith("build"):
+        return "build"
+    if "watchdog" not in text and TIME_OUT.search(text):
+        return "timeout"
+    return "check"
+
+
+def first_kill(results, clean):
+    """The first test that passed on the clean copy and fails here by a check, or None."""
+    for name, (state, reason) in results.items():
+        if state == "FAIL" and clean.get(name) == "PASS" and failure_kind(reason) == "check":
+            return name, reason
+    return None
+
+
+def run_target(target, tree, log_path, timeout, clean=None):
+    """Run one make target inside a copy; return (exit code, or None on time-out, output).
+
+    With the clean results given, the run stops at the first kill, because no later result can change
+    the verdict."""
     command = ["make", "--no-print-directory", target, "BUILD=build"]
     with open(log_path, "w") as log:
         log.write(f"cd {tree} && " + " ".join(command) + "\n")
         log.flush()
         process = subprocess.Popen(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+        deadline = time.monotonic() + timeout
+        code = None
+        while True:
+            try:
+                code = process.wait(timeout=2)
+                break
+            except subprocess.TimeoutExpired:
+                pass
+            if time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                code = None
+                break
+            if clean is not None:
+                output = Path(log_path).read_text(errors="replace")
+                kill = first_kill(read_results(output), clean)
+                if kill:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                    log.write(f"run: stopped after the first kill, {kill[0]}\n")
+                    code = 1
+                    break
     return code, Path(log_path).read_text(errors="replace")
 
 
-def verdict(code, output):
-    """killed, survived, timeout, build-error or no-result, with a detail."""
+def verdict(code, output, clean):
+    """killed, survived, timeout, build-error or no-result, with a detail.
+
+    Only a test that passed on the clean copy can kill, so a known failure never counts."""
+    results = read_results(output)
+    kill = first_kill(results, clean)
+    if kill:
+        return "killed", f"{kill[0]} {kill[1]}".strip()
     if code is None:
         return "timeout", "wall-clock limit reached"
-    results = [RESULT.match(line.strip()) for line in output.splitlines()]
-    results = [match for match in results if match]
-    failures = [match for match in results if match.group(2) == "FAIL"]
-    kills = [match for match in failures if not match.group(3).lower().startswith(("build", "timeout"))]
-    if kills:
-        return "killed", f"{kills[0].group(1)} {kills[0].group(3)}".strip()
-    if failures and failures[0].group(3).lower().startswith("timeout"):
-        return "timeout", f"{failures[0].group(1)} {failures[0].group(3)}"
-    if failures or (code != 0 and not results):
-        return "build-error", f"exit {code}, no testbench result"
-    if code != 0:
-        return "build-error", f"exit {code} after passing results"
+    failures = {name: reason for name, (state, reason) in results.items()
+                if state == "FAIL" and clean.get(name) == "PASS"}
+    timeouts = [name for name, reason in failures.items() if failure_kind(reason) == "timeout"]
+    if timeouts:
+        return "timeout", f"{timeouts[0]} {failures[timeouts[0]]}"
+    if failures:
+        name = next(iter(failures))
+        return "build-error", f"{name} {failures[name]}"
+    missing = [name for name, state in clean.items() if state == "PASS" and name not in results]
+    if missing:
+        return "build-error", f"exit {code}, no result for {missing[0]} and {len(missing) - 1} more"
     if not results:
         return "no-result", "the target printed no TEST line"
-    return "survived", f"{len(results)} results passed"
+    passed = sum(1 for state, _ in results.values() if state == "PASS")
+    return "survived", f"{passed} results passed"
+
+
+def clean_run(target, work, timeout):
+    """Run the target on a clean copy; return its tree, its results and a problem or None."""
+    tree = copy_tree(work / "clean")
+    code, output = run_target(target, tree, work / "clean.log", timeout)
+    results = {name: state for name, (state, _) in read_results(output).items()}
+    if code is None:
+        return tree, results, f"timed out on a clean copy, see {work / 'clean.log'}"
+    if not any(state == "PASS" for state in results.values()):
+        return tree, results, f"no test passed on a clean copy, see {work / 'clean.log'}"
+    return tree, results, None
+
+
+def needs_build(tree, target):
+    """True when make would run a simulator build for the target in this tree."""
+    dry = subprocess.run(["make", "-n", "--no-print-directory", target, "BUILD=build"], cwd=tree,
+                         capture_output=True, text=True)
+    return any("verilator" in line and ("--binary" in line or "--build" in line)
+               for line in dry.stdout.splitlines())
 
 
 def check_target(target, work, timeout):
@@ -111,31 +196,98 @@ def check_target(target, work, timeout):
     for path in (probe / "rtl").rglob("*.sv"):
         if "/models/" not in str(path):
             path.write_text(path.read_text() + "\n" + PROBE_LINE + "\n")
-    code, output = run_target(target, probe, work / "probe.log", timeout)
-    state, _ = verdict(code, output)
-    if state == "survived":
+    code, _ = run_target(target, probe, work / "probe.log", timeout)
+    shutil.rmtree(probe, ignore_errors=True)
+    if code == 0:
         return f"target passed on a copy that cannot compile, see {work / 'probe.log'}"
     return None
 
 
-def run_row(row, work, timeout, target_problem):
-    """Apply one mutant to its own copy and run its test."""
-    started = time.monotonic()
-    folder = work / row["id"]
-    if target_problem[row["target"]]:
-        state, detail = "not-run", target_problem[row["target"]]
-    else:
-        tree = copy_tree(folder / "tree")
-        problem = apply_fault(tree, row)
-        if problem:
-            state, detail = "stale", problem
+class Scheduler:
+    """Worker threads that take the waiting job of lowest priority number first."""
+
+    def __init__(self, jobs):
+        self.waiting = queue.PriorityQueue()
+        self.sequence = itertools.count()
+        for _ in range(jobs):
+            threading.Thread(target=self.work, daemon=True).start()
+
+    def submit(self, priority, function, *arguments):
+        self.waiting.put((priority, next(self.sequence), function, arguments))
+
+    def work(self):
+        while True:
+            _, _, function, arguments = self.waiting.get()
+            function(*arguments)
+
+
+class Target:
+    """One test target: checked on a broken and a clean copy, then its rows are queued."""
+
+    def __init__(self, name, rows, priority, work, timeout):
+        self.name = name
+        self.rows = rows
+        self.priority = priority
+        self.work = work / f"check_{name}"
+        self.row_work = work
+        self.timeout = timeout
+        self.tree = None
+        self.clean = {}
+        self.problem = None
+
+    def run(self, scheduler, finished):
+        try:
+            print(f"run: {self.name} on a broken copy and on a clean one", flush=True)
+            self.problem = check_target(self.name, self.work, self.timeout)
+            if not self.problem:
+                self.tree, self.clean, self.problem = clean_run(self.name, self.work, self.timeout)
+        except Exception as error:  # noqa: BLE001, a crash must still end every row
+            self.problem = f"check crashed: {error}"
+        if self.problem:
+            print(f"run: {self.name}: {self.problem}", flush=True)
         else:
-            print(f"run: {row['id']} {row['file']}:{row['line']} {row['operator']} -> {row['target']}", flush=True)
-            code, output = run_target(row["target"], tree, folder / "log.txt", timeout)
-            state, detail = verdict(code, output)
-            if state == "killed":
-                shutil.rmtree(tree, ignore_errors=True)
-    return row, state, detail, time.monotonic() - started
+            failed = sorted(name for name, state in self.clean.items() if state != "PASS")
+            note = f", {len(failed)} fail there and cannot kill ({', '.join(failed[:3])})" if failed else ""
+            print(f"run: {self.name}: {len(self.clean) - len(failed)} tests pass on a clean copy{note}", flush=True)
+        for row in self.rows:
+            scheduler.submit(self.priority, run_row, row, self.row_work, self.timeout, self, finished)
+
+
+def run_row(row, work, timeout, target, finished):
+    """Apply one mutant to its own copy of the clean tree, run its test and report."""
+    started = time.monotonic()
+    try:
+        state, detail = mutate_and_run(row, work, timeout, target)
+    except Exception as error:  # noqa: BLE001, a crash is reported, never lost
+        state, detail = "error", f"run.py: {error}"
+    finished.put((row, state, detail, time.monotonic() - started))
+
+
+def mutate_and_run(row, work, timeout, target):
+    if target.problem:
+        return "not-run", target.problem
+    folder = work / row["id"]
+    folder.mkdir(parents=True, exist_ok=True)
+    tree = copy_seeded(folder / "tree", target.tree)
+    problem = apply_fault(tree, row)
+    if problem:
+        return "stale", problem
+
+    # Build from scratch when make would rebuild nothing, so a test never runs the clean binary
+    if not needs_build(tree, row["target"]):
+        print(f"run: {row['id']}: the clean build would be reused, building from scratch", flush=True)
+        shutil.rmtree(tree / "build", ignore_errors=True)
+    print(f"run: {row['id']} {row['file']}:{row['line']} {row['operator']} -> {row['target']}", flush=True)
+    code, output = run_target(row["target"], tree, folder / "log.txt", timeout, target.clean)
+    state, detail = verdict(code, output, target.clean)
+    if state == "killed":
+        shutil.rmtree(tree, ignore_errors=True)
+    return state, detail
+
+
+def default_jobs():
+    """Half the cores this process may use, because every build and test run takes two."""
+    return max(1, len(os.sched_getaffinity(0)) // 2)
 
 
 def main():
@@ -148,7 +300,7 @@ def main():
     parser.add_argument("--stale", action="store_true", help="only list rows whose line is gone or has moved")
     parser.add_argument("--renumber", action="store_true",
                         help="rewrite the line number of each row whose text has moved, then stop")
-    parser.add_argument("--jobs", type=int, default=2, help="mutants run at once")
+    parser.add_argument("--jobs", type=int, default=default_jobs(), help="mutants run at once")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -198,23 +350,27 @@ def main():
 
     work = (REPO / args.build / "mutants").resolve()
     work.mkdir(parents=True, exist_ok=True)
+    os.environ.setdefault("CCACHE_DIR", str(work.parent / "ccache"))
     results_path = work / "results.tsv"
-    targets = sorted({row["target"] for row in rows})
+    started = time.monotonic()
 
-    # Check each target once on a clean copy and on a broken one
-    target_problem = {}
-    for target in targets:
-        print(f"run: checking that {target} fails on a broken copy", flush=True)
-        target_problem[target] = check_target(target, work / f"check_{target}", args.timeout)
-        if target_problem[target]:
-            print(f"run: {target}: {target_problem[target]}")
+    # Start the slowest targets first, the top level before the units
+    weight = {}
+    for row in rows:
+        weight[row["target"]] = weight.get(row["target"], 0) + (10 if row["target"] == "test-top" else 1)
+    names = sorted(weight, key=lambda name: (-weight[name], name))
+    print(f"run: {len(rows)} mutants on {len(names)} targets, {args.jobs} at a time", flush=True)
 
     counts = {}
-    with open(results_path, "w") as results, concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+    finished = queue.Queue()
+    scheduler = Scheduler(args.jobs)
+    for priority, name in enumerate(names):
+        target = Target(name, [row for row in rows if row["target"] == name], priority, work, args.timeout)
+        scheduler.submit(priority, target.run, scheduler, finished)
+    with open(results_path, "w") as results:
         results.write("id\tunit\ttarget\tstatus\tseconds\tdetail\n")
-        jobs = [pool.submit(run_row, row, work, args.timeout, target_problem) for row in rows]
-        for job in concurrent.futures.as_completed(jobs):
-            row, state, detail, seconds = job.result()
+        for _ in rows:
+            row, state, detail, seconds = finished.get()
             counts[state] = counts.get(state, 0) + 1
             results.write(f"{row['id']}\t{row['unit']}\t{row['target']}\t{state}\t{seconds:.0f}\t{detail}\n")
             results.flush()
@@ -226,7 +382,7 @@ def main():
                 print(f"TEST mutant.{row['id']} FAIL {state}: {detail}", flush=True)
 
     summary = ", ".join(f"{count} {state}" for state, count in sorted(counts.items()))
-    print(f"run: {len(rows)} mutants: {summary}; results in {results_path}")
+    print(f"run: {len(rows)} mutants in {time.monotonic() - started:.0f} s: {summary}; results in {results_path}")
     return 0 if counts.get("killed", 0) == len(rows) else 1
 
 

@@ -42,11 +42,12 @@ test-unit-lq: $(LQ_UNIT_DIR)/Vrdl_lq_tb
 	    log=$(LQ_UNIT_DIR)/$$case.seed$$seed.log; \
 	    timeout 60 $(COVERAGE_RUN) $(LQ_UNIT_DIR)/Vrdl_lq_tb +test=$$case +seed=$$seed +cycles=$(LQ_UNIT_CYCLES) \
 	      +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
+	    status=$$?; \
 	    count=$$(grep -c "^TEST lq\.$$case " $$log); \
 	    if [ "$$count" = 1 ] && grep -q "^TEST lq\.$$case PASS$$" $$log; then \
 	      passed=$$((passed + 1)); echo "TEST lq.$$case.seed$$seed PASS"; \
 	    else \
-	      failed=$$((failed + 1)); echo "TEST lq.$$case.seed$$seed FAIL see $$log"; \
+	      failed=$$((failed + 1)); echo "TEST lq.$$case.seed$$seed FAIL exit status $$status, see $$log"; \
 	      grep "^TEST lq\.\|ERROR\|Assertion\|Error\|Fatal" $$log | head -n 10; \
 	    fi; \
 	  done; \

@@ -34,11 +34,12 @@ test-unit-sb: $(addprefix $(SB_UNIT_DIR)/V,$(SB_UNIT_BENCHES))
 	    log=$(SB_UNIT_DIR)/$$case.seed$$seed.log; \
 	    timeout 60 $(COVERAGE_RUN) $(SB_UNIT_DIR)/V$$bench +test=$$case +verilator+rand+reset+2 \
 	      +verilator+seed+$$seed > $$log 2>&1; \
+	    status=$$?; \
 	    count=$$(grep -c "^TEST sb\.$$case " $$log); \
 	    if [ "$$count" = 1 ] && grep -q "^TEST sb\.$$case PASS$$" $$log; then \
 	      passed=$$((passed + 1)); echo "TEST sb.$$case.seed$$seed PASS"; \
 	    else \
-	      failed=$$((failed + 1)); echo "TEST sb.$$case.seed$$seed FAIL see $$log"; \
+	      failed=$$((failed + 1)); echo "TEST sb.$$case.seed$$seed FAIL exit status $$status, see $$log"; \
 	      grep "^TEST sb\.\|mismatch\|Assertion\|Error" $$log | head -n 10; \
 	    fi; \
 	  done; \

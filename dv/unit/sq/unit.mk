@@ -30,11 +30,12 @@ test-unit-sq: $(SQ_UNIT_DIR)/Vtb_rdl_sq
 	    log=$(SQ_UNIT_DIR)/$$case.seed$$seed.log; \
 	    timeout 60 $(COVERAGE_RUN) $(SQ_UNIT_DIR)/Vtb_rdl_sq +test=$$case +verilator+rand+reset+2 \
 	      +verilator+seed+$$seed > $$log 2>&1; \
+	    status=$$?; \
 	    count=$$(grep -c "^TEST sq\.$$case " $$log); \
 	    if [ "$$count" = 1 ] && grep -q "^TEST sq\.$$case PASS$$" $$log; then \
 	      passed=$$((passed + 1)); echo "TEST sq.$$case.seed$$seed PASS"; \
 	    else \
-	      failed=$$((failed + 1)); echo "TEST sq.$$case.seed$$seed FAIL see $$log"; \
+	      failed=$$((failed + 1)); echo "TEST sq.$$case.seed$$seed FAIL exit status $$status, see $$log"; \
 	      grep "^TEST sq\.\|mismatch\|Assertion\|Error" $$log | head -n 10; \
 	    fi; \
 	  done; \
