@@ -14,9 +14,23 @@ UNIT_MK := $(wildcard dv/unit/*/unit.mk)
 UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,test-unit-%,$(UNIT_MK))
 FORMAL_MK := $(wildcard dv/formal/*/formal.mk)
 FORMAL_TARGETS := $(patsubst dv/formal/%/formal.mk,formal-%,$(FORMAL_MK))
-MUTANT_JOBS ?= 4
-TEST_JOBS ?= 4
-TEST_TARGETS := $(UNIT_TARGETS) $(FORMAL_TARGETS) test-top test-kernels test-mutants
+# Jobs at once, each of which builds or simulates on two threads
+CORES := $(shell nproc 2> /dev/null || echo 2)
+HALF_CORES := $(shell expr $(CORES) / 2 \| 1)
+MUTANT_JOBS ?= $(HALF_CORES)
+TEST_JOBS ?= $(HALF_CORES)
+
+# The mutants take longest, so they start first
+TEST_TARGETS := test-mutants test-top $(UNIT_TARGETS) $(FORMAL_TARGETS) test-kernels
+
+# Cache the simulator's C++ objects in the build folder. The mutant copies share the cache of the
+# run that made them, and the base folder makes the paths of one copy match those of another.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 
 .PHONY: all lint test elab synth model kernels clean help test-mutants
 
@@ -61,20 +75,31 @@ lint:
 	  else cat $(BUILD)/logs/lint-slang.txt; echo "TEST lint.slang FAIL warnings or errors"; exit 1; fi
 
 # Run every test target, TEST_JOBS at a time, and count the results
-# The shared harness is built first, so parallel targets never build it twice.
+# The mutants start at once and build in copies of their own. The other targets wait for the shared
+# harness, so that parallel targets never build it twice.
+TEST_REST = $(filter-out test-mutants,$(TEST_TARGETS))
+TEST_REST_JOBS := $(shell expr $(TEST_JOBS) - 1 \| 1)
+define run_test_target
+log=$(BUILD)/logs/$$0.log; \
+echo "test: $$0 started"; \
+if ! $(MAKE) --no-print-directory $$0 BUILD=$(BUILD) > $$log 2>&1; then \
+  grep -q "^TEST .* FAIL" $$log || echo "TEST make.$$0 FAIL target stopped before reporting, see $$log" >> $$log; \
+fi; \
+echo "test: $$0 finished"
+endef
+
 test:
 	@mkdir -p $(BUILD)/logs
 	@rm -f $(BUILD)/logs/test-*.log
-	@echo "test: building the top-level harness"
-	@$(MAKE) --no-print-directory dv-build BUILD=$(BUILD) > $(BUILD)/logs/dv-build.log 2>&1 || true
-	@echo "test: running $(words $(TEST_TARGETS)) targets, $(TEST_JOBS) at a time"
-	@printf '%s\n' $(TEST_TARGETS) | xargs -P $(TEST_JOBS) -I{} sh -c '\
-	  log=$(BUILD)/logs/{}.log; \
-	  echo "test: {} started"; \
-	  if ! $(MAKE) --no-print-directory {} BUILD=$(BUILD) > $$log 2>&1; then \
-	    grep -q "^TEST .* FAIL" $$log || echo "TEST make.{} FAIL target stopped before reporting, see $$log" >> $$log; \
-	  fi; \
-	  echo "test: {} finished"'
+	@echo "test: $(words $(TEST_TARGETS)) targets on $(CORES) cores, the mutants with $(MUTANT_JOBS) jobs and the rest $(TEST_REST_JOBS) at a time"
+	@start=$$(date +%s); \
+	sh -c '$(run_test_target)' test-mutants & \
+	mutants=$$!; \
+	echo "test: building the top-level harness"; \
+	$(MAKE) --no-print-directory dv-build BUILD=$(BUILD) > $(BUILD)/logs/dv-build.log 2>&1; \
+	printf '%s\n' $(TEST_REST) | xargs -P $(TEST_REST_JOBS) -n 1 sh -c '$(run_test_target)'; \
+	wait $$mutants; \
+	echo "test: all targets finished in $$(( $$(date +%s) - start )) s"
 	@for target in $(TEST_TARGETS); do \
 	  grep -E '^(TEST|MEASURE|KERNEL) ' $(BUILD)/logs/$$target.log || true; \
 	done
