@@ -5,7 +5,8 @@ The coherence protocol of the cluster and the parts of the load-store
 pipeline that depend on it are checked with two Murphi models before the snoop
 side of the coherence agent is written in RTL. The message model
 (``dv/model/rdl_mesi_msg.m``) contains several L1 caches, the inclusive L2
-directory and the four channels between them. The pipeline model
+directory and the four channels between them, with the fill pin, the LR
+reservation and the LR hold of each cache. The pipeline model
 (``dv/model/rdl_lsu_pipe.m``) contains one L1 cache and its pipeline, clocked
 cycle by cycle, with a remote core that writes through snoops. Both models are
 explored exhaustively with rumur.
@@ -28,7 +29,7 @@ is reached or when the output has no state count. The target stops at the
 first failing run. You can set ``BUILD`` to move the build folder and
 ``MODEL_TIME_LIMIT`` (seconds) to change the limit.
 
-The last four runs are variants that each drop one rule of the protocol. They
+The last five runs are variants that each drop one rule of the protocol. They
 pass only if the checker still finds the counterexample for that rule, which
 shows that the properties can fail. They run on one thread so that the search
 is breadth first and the trace is the shortest one. ``make model-holes`` runs
@@ -157,11 +158,26 @@ records the value of the last completed store to each line.
      - cache to L2
      - SnpAck, SnpAckData (with data), GrantAck
 
+A cache pins the line it has just filled. While the pin lasts, the line is no
+victim and a snoop to it waits in the snoop channel. An LR needs the line in E
+or M. It sets the reservation and starts the LR hold, and while the hold lasts
+a snoop to the reserved line waits too. A later LR restarts the hold. An SC
+succeeds only while the reservation is set, and it clears the reservation and
+ends the hold. The pin and the hold each end by a rule of their own that can
+fire at any time, which stands for the bounded time of the RTL. A waiting
+snoop is held at most once by a pin and at most once by an LR hold, so an LR
+that performs after the snoop's own LR hold has ended leaves it unheld. A
+store, LR or SC to a line waits while a snoop to the line waits unheld, and
+it may go ahead of a snoop that a pin or an LR hold holds.
+
 Two configurations are run. Three caches with one line cover every race on
 one line. Two caches with two lines add the victim entry holding one line
 while a miss to the other line is filled, which is where dirty victims and
-grants could block each other. Three caches with two lines did not finish
-within five minutes (more than ten million states after six minutes), so that
+grants could block each other. The two-line run keeps the pin but has no LR
+and SC (``LR_SC=false``), because with them it passed 1.3 million states in
+200 s with the queue still growing. Three caches
+with two lines did not finish within five minutes even before the pin was
+added (more than ten million states after six minutes), so that
 configuration is not run.
 
 Checks
@@ -190,8 +206,14 @@ without a grant and a snoop response without a snoop.
    * - The directory lists every cache that holds a valid copy, and lists the
        line as EM when the copy is E or M.
      - invariant
+   * - An SC succeeds only when no other cache has written the line since the
+       LR.
+     - ``error`` statement
+   * - A waiting snoop is held at most twice, once by a pin and once by an LR
+       hold.
+     - assertion
    * - From every reachable state a state can be reached where every MSHR,
-       victim entry and fill buffer is free.
+       victim entry and fill buffer is free and no snoop waits.
      - liveness
    * - No state is reached where every enabled rule leaves the state
        unchanged.
@@ -215,6 +237,16 @@ the run fails.
 * A miss to the line in the victim entry is held.
 * A fill is written while the victim entry waits for its PutAck (two-line
   configuration).
+* A snoop arrives while a pin holds its line.
+* A store performs while a pin holds a snoop to its line.
+* A snoop is held by an LR hold after a pin has held it.
+* An SC succeeds while its LR hold holds a snoop, and also after a pin held
+  that snoop first.
+* An LR performs while a snoop whose LR hold has ended waits, and the snoop
+  stays unheld.
+
+The covers of LR and SC count as hit in the two-line run, which has
+neither.
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
@@ -227,7 +259,17 @@ What it leaves out
 * The L2 has no request buffer and never evicts a line from the directory, so
   back-invalidations are not modelled.
 * PutM is one message, and the two beats on the wire are not modelled.
-* Atomics and the LR reservation are not in this model.
+* AMOs are not modelled, and a failing SC is not modelled because it changes
+  nothing.
+* The pin and the LR hold have no length. Each may end at any step, so the
+  model shows that the protocol is safe and can always complete with either
+  ending at any time. The length of the pin and the bound on a snoop's wait
+  are checked by the pipeline model.
+* The liveness properties say that completion is always possible. Because
+  rumur checks no fairness, they do not show that two caches spinning on
+  LR/SC cannot starve each other. The hold bound above is what excludes that
+  livelock.
+* The two-line run has no LR and SC.
 
 Pipeline model
 --------------
@@ -242,8 +284,9 @@ nothing). Every stage reads the registers as they were at the start of the
 cycle, and every write takes effect at the end of the cycle.
 
 The cache holds two lines, ``flag`` and ``data``, each in its own way. The
-program of the core is ``ld flag``, ``fence r,r``, ``ld data``, ``ld data``,
-held in a three-entry load queue in program order. The store buffer holds one
+program of the core is ``ld flag``, ``fence r,r``, ``ld data``, held in a
+load queue in program order. The run ``lsu_pipe_three_loads`` adds a second
+``ld data`` (``LOAD_COUNT=3``). The store buffer holds one
 committed store to another word of the data line. The remote core stores
 ``data`` and then ``flag`` (0 to 1 each). When the directory lists this cache
 for the line, the store first sends a SnpInv, and memory takes the new value
@@ -307,7 +350,8 @@ Checks
      - invariant
    * - When ``ld flag`` retires 1, ``ld data`` after the fence retires 1.
      - assertion at retirement
-   * - The second ``ld data`` never retires an older value than the first.
+   * - The second ``ld data`` never retires an older value than the first
+       (three-load run).
      - assertion at retirement
    * - A snoop is held for at most ``SNOOP_WAIT_LIMIT`` cycles (the pin and
        LR limits plus 8, so 11).
@@ -317,7 +361,7 @@ Checks
      - liveness
 
 The covers require a snoop held after an LR, a snoop held by a fill pin, a
-snoop held by an LR after a pin, a snoop held by a drain or LR in the
+snoop held by an LR after a pin (in the runs with pins and LRs), a snoop held by a drain or LR in the
 pipeline, an eviction that marks a performed load, a marked load that
 retires because it was oldest at perform, a marked load that replays and a run
 where ``flag`` and ``data`` both retire the new value.
@@ -338,11 +382,18 @@ What it leaves out
 * There is one store, no store-to-load forwarding, no SC and no fill bypass
   to loads.
 * One operation issues and one load retires per cycle.
+* The model was cut down to finish within five minutes. The run with the pin
+  and the LRs (``lsu_pipe``) has two loads, so it does not check the order of
+  two loads to one address under pins and LR holds. The run with three loads
+  (``lsu_pipe_three_loads``) checks that order, but without pins and LRs.
+  With three loads, the pin and the LRs the run explored 2.3 million states
+  in about 190 s on four threads and its liveness check had not finished
+  after ten minutes, and without the liveness check it still took longer
+  than five minutes on two threads.
 * The snoop hold is scaled down to 2 cycles and the pin to 1 cycle, and the
-  flag line is never pinned. With a pin of 2 cycles on both lines the run
-  passed the five-minute limit (about two million states, not finished), and
-  with a pin of 1 cycle on both lines it still did, on a machine under a load
-  of about 25.
+  flag line is never pinned. With two loads and both lines pinned
+  (``PIN_FLAG_LINE=true``) the run passed in 320 s on a machine under a load
+  of about 35, over the limit.
 * A pin holds snoops to its line only. The RTL holds snoops to every line of
   the pinned set, which only delays them within the same bound.
 * The pin does not end early when the waiting loads have replayed. The RTL
@@ -351,8 +402,6 @@ What it leaves out
   its line. The livelock of two cores spinning on LR/SC needs two pipelines
   and is not modelled. The unit test ``dc.snoop_pin_lr`` covers the order of
   the pin and the LR hold instead.
-* The message model has no pin and no LR hold, because neither changes the
-  messages, only when a snoop response is sent.
 
 Rules for the RTL
 -----------------
@@ -420,6 +469,9 @@ Pipeline
     two-cycle fill. A run by hand with a lag of four cycles also passed. A
     fill bypass to loads would shorten that path, and the lag must then be
     checked again.
+17. A waiting snoop is held at most once by a pin and at most once by an LR
+    hold. A later LR does not hold it again, even when an SC ended its LR
+    hold early (see the counterexample of the message model below).
 
 Counterexamples
 ---------------
@@ -454,7 +506,9 @@ Dirty eviction hides a remote store from a performed load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The variant ``lsu_pipe_evict_unmarked`` keeps this trace visible. Cycle
-numbers are those of the model.
+numbers are those of the trace found when the rule was added, in the model
+with three loads. The current run finds the same sequence with other cycle
+numbers.
 
 #. Cycle 1 to 3. The drain misses on ``data`` and sends GetM, and
    ``ld flag`` misses and sends GetS. GrantM for ``data`` arrives in cycle 3.
@@ -516,6 +570,27 @@ a TAG miss with the MSHRs after the update of the cycle.
 
 The fix is rule 13, and the model now follows it.
 
+Snoop held again by a spinning LR
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The variant ``mesi_msg_hold_again`` drops the rule that a waiting snoop is
+held at most once by each kind of hold (``HOLD_ONCE=false``).
+
+#. Caches 1 and 2 send GetS. The L2 answers cache 1 with GrantE, and cache 1
+   writes the fill and pins the line.
+#. Cache 1 performs an LR, which starts its LR hold, and sends GrantAck.
+#. The L2 takes the GetS of cache 2 and sends SnpShared to cache 1, where the
+   pin holds it.
+#. Cache 1 performs an SC, which ends its LR hold, then another LR and SC,
+   and the second LR holds the snoop again.
+#. The pin ends, and the snoop has been held three times.
+
+With the rule in place the second LR leaves the snoop unheld, so a core that
+spins on LR and SC cannot keep a line that another core asks for. The unit
+test ``dc.snoop_pin_lr_spin`` repeats LR and SC to a pinned line while a
+SnpInv waits, and requires the response within the pin and one LR hold of
+the fill (16 + 64 cycles, plus the idle latency of 4 and 8 cycles of slack).
+
 Snoop hold bound
 ~~~~~~~~~~~~~~~~
 
@@ -527,7 +602,7 @@ arrived. Rule 15 gives the bound the model checks.
 Checks of the checks
 --------------------
 
-Besides the four variants run by ``make model``, the following changes were
+Besides the variants run by ``make model``, the following changes were
 tried by hand while the models were written. Each was caught except the one
 noted.
 

@@ -9,11 +9,10 @@ MODEL_RUN := MODEL_BUILD=$(MODEL_BUILD) $(MODEL_DIR)/run_model.sh
 define model_pass_runs
 	@$(MODEL_RUN) --name mesi_msg --expect pass $(MODEL_DIR)/rdl_mesi_msg.m
 	@$(MODEL_RUN) --name mesi_msg_two_lines --expect pass \
-		CACHE_COUNT=2 LINE_COUNT=2 $(MODEL_DIR)/rdl_mesi_msg.m
-	@$(MODEL_RUN) --name lsu_pipe --expect pass --deadlock stuck \
-		PIN_FILLS=false $(MODEL_DIR)/rdl_lsu_pipe.m
-	@$(MODEL_RUN) --name lsu_pipe_pinned --expect pass --deadlock stuck \
-		CHECK_PROGRESS=false $(MODEL_DIR)/rdl_lsu_pipe.m
+		CACHE_COUNT=2 LINE_COUNT=2 LR_SC=false $(MODEL_DIR)/rdl_mesi_msg.m
+	@$(MODEL_RUN) --name lsu_pipe --expect pass --deadlock stuck $(MODEL_DIR)/rdl_lsu_pipe.m
+	@$(MODEL_RUN) --name lsu_pipe_three_loads --expect pass --deadlock stuck \
+		LOAD_COUNT=3 PIN_FILLS=false ISSUE_LRS=false $(MODEL_DIR)/rdl_lsu_pipe.m
 endef
 
 # Variants without one rule each, which must still show their counterexample.
@@ -22,6 +21,9 @@ define model_hole_runs
 	@$(MODEL_RUN) --name mesi_msg_unpinned_upgrade --threads 1 \
 		--expect "GrantM without data but the S copy is gone" \
 		PIN_UPGRADE_COPY=false $(MODEL_DIR)/rdl_mesi_msg.m
+	@$(MODEL_RUN) --name mesi_msg_hold_again --threads 1 \
+		--expect "snoop held more than once by a pin and once by an LR hold" \
+		HOLD_ONCE=false $(MODEL_DIR)/rdl_mesi_msg.m
 	@$(MODEL_RUN) --name lsu_pipe_evict_unmarked --deadlock stuck --threads 1 \
 		--expect "flag new but data old after fence r,r" \
 		EVICT_MARKS_LOADS=false $(MODEL_DIR)/rdl_lsu_pipe.m

@@ -1,7 +1,10 @@
 -- LSU pipeline, one cache, cycle level
 
 const
-  LOAD_COUNT : 3;
+  -- ld flag, then ld data after the fence. A third load, a second ld data,
+  -- checks same-address load order but does not finish in five minutes
+  -- together with the pin and the LRs.
+  LOAD_COUNT : 2;
   HOLD_CYCLES : 2;
   PIN_CYCLES : 1;
 
@@ -10,14 +13,14 @@ const
   -- (three stages and the issue cycle) after it ends.
   SNOOP_WAIT_LIMIT : PIN_CYCLES + HOLD_CYCLES + 8;
 
-  -- Pin a filled data line: it is no victim and snoops to it wait. The
-  -- flag line is not pinned, to keep the run under five minutes.
+  -- Pin a filled data line: it is no victim and snoops to it wait.
   PIN_FILLS : true;
 
-  -- Check that the program and the remote stores can always complete. The
-  -- check does not finish in five minutes with the pin, so the pinned run
-  -- leaves it out and a run without the pin keeps it.
-  CHECK_PROGRESS : true;
+  -- Pin the flag line as well
+  PIN_FLAG_LINE : false;
+
+  -- Let the core issue LRs, which reserve the data line and hold snoops
+  ISSUE_LRS : true;
 
   -- Mark the loads to a victim line as a snoop invalidation does. A dirty
   -- victim leaves the directory, so no later snoop would mark them.
@@ -268,7 +271,7 @@ begin
     return drain_pending & !drain_in_flight & !snoop_offered();
   end;
   if issue = ISSUE_LR then
-    return !snoop_offered();
+    return ISSUE_LRS & !snoop_offered();
   end;
   return true;
 end;
@@ -425,17 +428,17 @@ ruleset issue : IssueSelect; ext : ExternalEvent do
         snoop_pin_wait := 0;
         snoop_lr_wait := 0;
       else
+        -- the pin and LR covers apply only to the runs with pins and LRs
+        cover "snoop held after LR" lr_holds_snoop() | !ISSUE_LRS;
         if lr_holds_snoop() then
-          cover "snoop held after LR" true;
           snoop_lr_wait := snoop_lr_wait + 1;
         end;
-        -- the pin covers apply only to the pinned run
         cover "snoop held by a fill pin" pin_holds_snoop() | !PIN_FILLS;
         if pin_holds_snoop() then
           snoop_pin_wait := snoop_pin_wait + 1;
         end;
         cover "snoop held by an LR after a pin"
-          (lr_holds_snoop() & snoop_pin_wait > 0) | !PIN_FILLS;
+          (lr_holds_snoop() & snoop_pin_wait > 0) | !PIN_FILLS | !ISSUE_LRS;
         if !lr_holds_snoop() & !pin_holds_snoop() then
           cover "snoop held by a drain or LR in the pipeline" true;
         end;
@@ -486,7 +489,7 @@ ruleset issue : IssueSelect; ext : ExternalEvent do
       else
         way[l].state := old_fill.state;
         miss[l] := MISS_NONE;
-        if PIN_FILLS & l = DATA_LINE then
+        if PIN_FILLS & (l = DATA_LINE | PIN_FLAG_LINE) then
           pin_timer[l] := PIN_CYCLES;
         end;
         clear_fill();
@@ -643,4 +646,4 @@ invariant "a valid copy holds the current value"
   end;
 
 liveness "the program and the remote stores complete"
-  !CHECK_PROGRESS | (head = LOAD_COUNT & !drain_pending & remote_step = 2);
+  head = LOAD_COUNT & !drain_pending & remote_step = 2;

@@ -9,6 +9,16 @@ const
   -- this to false gives the protocol without that rule, which loses data.
   PIN_UPGRADE_COPY : true;
 
+  -- Pin a filled line for a while: it is no victim and a snoop to it waits
+  PIN_FILLS : true;
+
+  -- Let the caches run LR and SC, with the hold of snoops after an LR
+  LR_SC : true;
+
+  -- A waiting snoop is held at most once by a pin and at most once by an
+  -- LR hold. Setting this to false lets a spinning LR hold it again.
+  HOLD_ONCE : true;
+
 type
   CacheId : scalarset(CACHE_COUNT);
   LineId : scalarset(LINE_COUNT);
@@ -42,6 +52,9 @@ type
     valid : boolean;
     kind : SnoopKind;
     line : LineId;
+    pin_used : boolean;
+    lr_used : boolean;
+    holds : 0 .. 3;
   end;
 
   SnoopResponseSlot : record
@@ -86,6 +99,10 @@ type
     fill : FillEntry;
     grant_ack_due : boolean;
     grant_ack_line : LineId;
+    pinned : boolean;
+    reserved : boolean;
+    hold : boolean;
+    written_since_lr : boolean;
     request : RequestSlot;
     response : ResponseSlot;
     snoop : SnoopSlot;
@@ -135,11 +152,62 @@ begin
     & way_holds(c, cache[c].mshr.line);
 end;
 
+-- A pin or an LR hold holds the waiting snoop to its line
+function held_by_pin(c : CacheId) : boolean;
+begin
+  return cache[c].snoop.valid & cache[c].pinned
+    & way_holds(c, cache[c].snoop.line)
+    & (!HOLD_ONCE | !cache[c].snoop.pin_used);
+end;
+
+function held_by_lr(c : CacheId) : boolean;
+begin
+  return cache[c].snoop.valid & cache[c].hold & cache[c].reserved
+    & way_holds(c, cache[c].snoop.line)
+    & (!HOLD_ONCE | !cache[c].snoop.lr_used);
+end;
+
+-- A store, LR or SC to a line waits while a snoop to it waits unheld
+function snoop_blocks(c : CacheId; l : LineId) : boolean;
+begin
+  return cache[c].snoop.valid & cache[c].snoop.line = l
+    & !held_by_pin(c) & !held_by_lr(c);
+end;
+
+-- Count a hold of the waiting snoop that ends now
+procedure end_lr_hold(c : CacheId);
+begin
+  if held_by_lr(c) then
+    cache[c].snoop.lr_used := true;
+    assert cache[c].snoop.holds < 2 "snoop held more than once by a pin and once by an LR hold";
+    cache[c].snoop.holds := cache[c].snoop.holds + 1;
+  end;
+  cache[c].hold := false;
+end;
+
+procedure end_pin(c : CacheId);
+begin
+  if held_by_pin(c) then
+    cache[c].snoop.pin_used := true;
+    assert cache[c].snoop.holds < 2 "snoop held more than once by a pin and once by an LR hold";
+    cache[c].snoop.holds := cache[c].snoop.holds + 1;
+  end;
+  cache[c].pinned := false;
+end;
+
+procedure clear_reservation(c : CacheId);
+begin
+  cache[c].reserved := false;
+  cache[c].hold := false;
+  cache[c].written_since_lr := false;
+end;
+
 procedure clear_way(c : CacheId);
 begin
   cache[c].way.state := CACHE_I;
   undefine cache[c].way.line;
   undefine cache[c].way.data;
+  clear_reservation(c);
 end;
 
 procedure clear_request(c : CacheId);
@@ -164,6 +232,9 @@ begin
   cache[c].snoop.valid := false;
   undefine cache[c].snoop.kind;
   undefine cache[c].snoop.line;
+  undefine cache[c].snoop.pin_used;
+  undefine cache[c].snoop.lr_used;
+  undefine cache[c].snoop.holds;
 end;
 
 procedure clear_snoop_response(c : CacheId);
@@ -254,7 +325,8 @@ function way_evictable(c : CacheId) : boolean;
 begin
   return cache[c].way.state != CACHE_I
     & (cache[c].way.state != CACHE_M | !cache[c].victim.valid)
-    & (!PIN_UPGRADE_COPY | !upgrade_pending(c));
+    & (!PIN_UPGRADE_COPY | !upgrade_pending(c))
+    & !cache[c].pinned;
 end;
 
 -- Start state
@@ -268,6 +340,8 @@ begin
     clear_fill(c);
     cache[c].grant_ack_due := false;
     undefine cache[c].grant_ack_line;
+    cache[c].pinned := false;
+    clear_reservation(c);
     clear_request(c);
     clear_response(c);
     clear_snoop(c);
@@ -291,11 +365,61 @@ ruleset c : CacheId; l : LineId do
   ruleset v : Value do
     rule "store hit"
       way_writable(c, l)
+      & !snoop_blocks(c, l)
     ==>
     begin
+      cover "store performs while a pin holds a snoop" held_by_pin(c) | !PIN_FILLS;
       cache[c].way.state := CACHE_M;
       cache[c].way.data := v;
       last_store[l] := v;
+      for o : CacheId do
+        if o != c & cache[o].reserved & way_holds(o, l) then
+          cache[o].written_since_lr := true;
+        end;
+      end;
+    end;
+
+    -- Without LR and SC the two rules below do nothing, and only mark their
+    -- covers as hit
+    rule "SC succeeds"
+      way_writable(c, l)
+      & (cache[c].reserved | !LR_SC)
+      & !snoop_blocks(c, l)
+    ==>
+    begin
+      cover "SC succeeds while its LR hold holds a snoop" held_by_lr(c) | !LR_SC;
+      cover "SC succeeds under an LR hold after a pin"
+        (held_by_lr(c) & cache[c].snoop.pin_used) | !LR_SC | !PIN_FILLS;
+      if LR_SC then
+        if cache[c].written_since_lr then
+          error "SC succeeded after another cache wrote the line";
+        end;
+        cache[c].way.state := CACHE_M;
+        cache[c].way.data := v;
+        last_store[l] := v;
+        for o : CacheId do
+          if o != c & cache[o].reserved & way_holds(o, l) then
+            cache[o].written_since_lr := true;
+          end;
+        end;
+        end_lr_hold(c);
+        clear_reservation(c);
+      end;
+    end;
+  end;
+
+  -- LR takes the line in E or M, sets the reservation and restarts the hold
+  rule "LR"
+    way_writable(c, l)
+    & !snoop_blocks(c, l)
+  ==>
+  begin
+    cover "LR after an LR hold leaves the snoop unheld"
+      (cache[c].snoop.valid & cache[c].snoop.line = l & cache[c].snoop.lr_used) | !LR_SC;
+    if LR_SC then
+      cache[c].reserved := true;
+      cache[c].hold := true;
+      cache[c].written_since_lr := false;
     end;
   end;
 
@@ -450,6 +574,22 @@ ruleset c : CacheId do
     clear_mshr(c);
     cache[c].grant_ack_due := true;
     cache[c].grant_ack_line := l;
+    cache[c].pinned := PIN_FILLS;
+  end;
+
+  -- The pin and the LR hold each end after a bounded time
+  rule "pin ends"
+    cache[c].pinned
+  ==>
+  begin
+    end_pin(c);
+  end;
+
+  rule "LR hold ends"
+    cache[c].hold
+  ==>
+  begin
+    end_lr_hold(c);
   end;
 
   rule "send GrantAck"
@@ -466,6 +606,8 @@ ruleset c : CacheId do
   rule "answer snoop"
     cache[c].snoop.valid
     & !cache[c].snoop_response.valid
+    & !held_by_pin(c)
+    & !held_by_lr(c)
   ==>
   var l : LineId;
   begin
@@ -574,6 +716,10 @@ ruleset c : CacheId do
         else
           cache[c].snoop.kind := SNP_SHARED;
         end;
+        cache[c].snoop.pin_used := false;
+        cache[c].snoop.lr_used := false;
+        cache[c].snoop.holds := 0;
+        cover "snoop held by a fill pin" held_by_pin(c) | !PIN_FILLS;
         dir[l].snoop_due[c] := false;
         dir[l].snoop_wait[c] := true;
       end;
@@ -696,7 +842,12 @@ cover "a miss to the line in the victim entry is held"
     & !way_holds(c, cache[c].victim.line)
   end;
 
-liveness "every cache can drain its MSHR and victim entry"
+cover "snoop held by an LR hold after a pin"
+  !LR_SC | !PIN_FILLS
+  | exists c : CacheId do held_by_lr(c) & cache[c].snoop.pin_used end;
+
+liveness "every cache can drain its MSHR and victim entry and answer its snoop"
   forall c : CacheId do
     !cache[c].mshr.valid & !cache[c].victim.valid & !cache[c].fill.valid
+    & !cache[c].snoop.valid
   end;
