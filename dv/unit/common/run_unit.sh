@@ -2,8 +2,14 @@
 # Run unit testbench cases and check their verdict lines
 set -u
 
+# Name each result after its seed when one case runs with several seeds
+seed_names=0
+if [[ "${1:-}" == "--seed-names" ]]; then
+  seed_names=1
+  shift
+fi
 if [[ $# -lt 5 ]]; then
-  echo "usage: run_unit.sh UNIT TIMEOUT BINARY LOG_DIR 'CASE SEED'..."
+  echo "usage: run_unit.sh [--seed-names] UNIT TIMEOUT BINARY LOG_DIR 'CASE SEED'..."
   exit 2
 fi
 unit="$1"
@@ -23,19 +29,23 @@ failures=0
 for run in "${runs[@]}"; do
   read -r name seed <<<"${run}"
   log="${log_dir}/${name}_seed${seed}.log"
+  result="${unit}.${name}"
+  if [[ ${seed_names} -eq 1 ]]; then
+    result="${result}.seed${seed}"
+  fi
   echo "${unit}: running ${name} with seed ${seed}"
   timeout "${limit}" ${COVERAGE_RUN:-} "${binary}" "+case=${name}" "+seed=${seed}" \
     +verilator+rand+reset+2 "+verilator+seed+${seed}" >"${log}" 2>&1
   status=$?
-  verdicts=$(grep -c "^TEST ${unit}\." "${log}")
+  verdicts=$(grep -c "^TEST ${unit}\.${name} " "${log}")
   if [[ ${status} -ne 0 || ${verdicts} -ne 1 ]]; then
-    echo "TEST ${unit}.${name} FAIL exit status ${status}, ${verdicts} verdict lines (see ${log})"
+    echo "TEST ${result} FAIL exit status ${status}, ${verdicts} verdict lines (see ${log})"
     failures=$((failures + 1))
-  elif ! grep -q "^TEST ${unit}\.[a-z_0-9]* PASS\$" "${log}"; then
-    grep "^TEST ${unit}\." "${log}"
+  elif ! grep -q "^TEST ${unit}\.${name} PASS\$" "${log}"; then
+    grep "^TEST ${unit}\.${name} " "${log}" | sed "s/^TEST ${unit}\.${name} /TEST ${result} /"
     failures=$((failures + 1))
   else
-    grep "^TEST ${unit}\." "${log}"
+    echo "TEST ${result} PASS"
   fi
 done
 

@@ -803,6 +803,36 @@ module tb_rdl_coh_snoop;
     check_snoop(SNOOP_INV, line, response);
   endtask
 
+  // Spin on LR and SC to a pinned line while a snoop to it waits
+  task automatic case_pin_lr_spin();
+    int state_write;
+    int start;
+    bit spinning;
+    response_t response;
+    cache_tag_t tag;
+    line_addr_t line;
+    tag  = cache_tag_t'($urandom);
+    line = line_of(tag, 61);
+    fill(set_index_t'(61), way_index_t'(5), tag, MESI_M, random_line(), state_write);
+    start_snoop(SNOOP_INV, line, start);
+    spinning = 1'b1;
+    fork
+      while (spinning) begin
+        lr(line);
+        sc();
+      end
+    join_none
+    wait_response(response);
+    spinning = 1'b0;
+    wait_cycles(6);
+    $display("[%0d] snoop under a spinning LR answered %0d cycles after the fill", cycle,
+             response.first_push - state_write);
+    if (response.first_push > state_write + PIN_CYCLES + LR_HOLD_CYCLES + IDLE_LATENCY + 8) begin
+      fail("snoop held again after its pin and its LR hold");
+    end
+    check_snoop(SNOOP_INV, line, response);
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) begin
       case_name = "snoop_states";
@@ -825,6 +855,7 @@ module tb_rdl_coh_snoop;
       "snoop_drain": case_drain();
       "snoop_resv": case_resv();
       "snoop_pin_lr": case_pin_lr();
+      "snoop_pin_lr_spin": case_pin_lr_spin();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     wait_cycles(5);

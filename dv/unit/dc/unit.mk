@@ -6,12 +6,12 @@ DC_UNIT_DIR := $(BUILD)/unit_dc
 DC_UNIT_BIN := $(DC_UNIT_DIR)/obj/Vtb_rdl_dc
 DC_RAM_BIN := $(DC_UNIT_DIR)/ram_obj/Vtb_rdl_ram
 DC_SNOOP_BIN := $(DC_UNIT_DIR)/snoop_obj/Vtb_rdl_coh_snoop
-DC_SNOOP_CASES := snoop_states snoop_victim snoop_pin snoop_drain snoop_resv snoop_pin_lr
+DC_SNOOP_CASES := snoop_states snoop_victim snoop_pin snoop_drain snoop_resv snoop_pin_lr snoop_pin_lr_spin
 DC_UNIT_CASES := basic conflict line_ops random reset drain_victim_tag drain_victim_data drain_victim_wb
 DC_UNIT_SEEDS := 1 7 23
 DC_UNIT_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique
 
-DC_UNIT_SOURCES := \
+DC_CACHE_SOURCES := \
 	rtl/pkg/rdl_pkg.sv \
 	rtl/models/fakeram_256x64.sv \
 	rtl/models/fakeram7_64x28.sv \
@@ -19,19 +19,13 @@ DC_UNIT_SOURCES := \
 	rtl/dc/rdl_dc_bank.sv \
 	rtl/dc/rdl_dc_tag_copy.sv \
 	rtl/dc/rdl_dc_victim.sv \
-	rtl/dc/rdl_dc.sv \
+	rtl/dc/rdl_dc.sv
+
+DC_UNIT_SOURCES := $(DC_CACHE_SOURCES) \
 	rtl/assert/rdl_dc_checker.sv \
 	dv/unit/dc/tb_rdl_dc.sv
 
-DC_SNOOP_SOURCES := \
-	rtl/pkg/rdl_pkg.sv \
-	rtl/models/fakeram_256x64.sv \
-	rtl/models/fakeram7_64x28.sv \
-	rtl/common/rdl_sram_1p.sv \
-	rtl/dc/rdl_dc_bank.sv \
-	rtl/dc/rdl_dc_tag_copy.sv \
-	rtl/dc/rdl_dc_victim.sv \
-	rtl/dc/rdl_dc.sv \
+DC_SNOOP_SOURCES := $(DC_CACHE_SOURCES) \
 	rtl/coh/rdl_coh_resv.sv \
 	rtl/coh/rdl_coh.sv \
 	rtl/assert/rdl_dc_checker.sv \
@@ -67,7 +61,10 @@ $(DC_SNOOP_BIN): $(DC_SNOOP_SOURCES) dv/unit/dc/unit.mk
 		-o Vtb_rdl_coh_snoop $(DC_SNOOP_SOURCES) > $(DC_UNIT_DIR)/snoop_build.log 2>&1 || \
 		{ cat $(DC_UNIT_DIR)/snoop_build.log; exit 1; }
 
+DC_SNOOP_SEEDS := 5 6
+DC_RUN := bash dv/unit/common/run_unit.sh --seed-names dc 60
+
 test-unit-dc: $(DC_UNIT_BIN) $(DC_RAM_BIN) $(DC_SNOOP_BIN)
-	bash dv/unit/dc/run_cases.sh $(DC_RAM_BIN) $(DC_UNIT_DIR) "ram" "3"
-	bash dv/unit/dc/run_cases.sh $(DC_SNOOP_BIN) $(DC_UNIT_DIR) "$(DC_SNOOP_CASES)" "5 6"
-	bash dv/unit/dc/run_cases.sh $(DC_UNIT_BIN) $(DC_UNIT_DIR) "$(DC_UNIT_CASES)" "$(DC_UNIT_SEEDS)"
+	$(DC_RUN) $(DC_RAM_BIN) $(DC_UNIT_DIR) "ram 3"
+	$(DC_RUN) $(DC_SNOOP_BIN) $(DC_UNIT_DIR) $(foreach c,$(DC_SNOOP_CASES),$(foreach s,$(DC_SNOOP_SEEDS),"$(c) $(s)"))
+	$(DC_RUN) $(DC_UNIT_BIN) $(DC_UNIT_DIR) $(foreach c,$(DC_UNIT_CASES),$(foreach s,$(DC_UNIT_SEEDS),"$(c) $(s)"))

@@ -44,4 +44,4 @@ $(MDP_UNIT_BIN): $(MDP_UNIT_SOURCES) dv/unit/mdp/unit.mk
 		|| { tail -n 30 $(MDP_UNIT_DIR)/build.log; echo "TEST mdp.build FAIL see $(MDP_UNIT_DIR)/build.log"; exit 1; }
 
 test-unit-mdp: lint-unit-mdp $(MDP_UNIT_BIN)
-	@bash dv/unit/mdp/run_cases.sh $(MDP_UNIT_BIN) $(MDP_UNIT_DIR) "$(MDP_UNIT_CASES)"
+	@bash dv/unit/common/run_unit.sh mdp 60 $(MDP_UNIT_BIN) $(MDP_UNIT_DIR) $(foreach r,$(MDP_UNIT_CASES),"$(subst :, ,$(r))")
