@@ -16,6 +16,9 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL)\s*(.*)$")
+# The clean run of a target may take this many row limits, and a row may take this many clean runs
+CLEAN_TIMEOUT_FACTOR = 4
+ROW_TIMEOUT_FACTOR = 2
 TIME_OUT = re.compile(r"time-?out|timed out|exit status 124\b")
 PROBE_LINE = "`rdl_mutant_probe_undefined_macro"
 
@@ -171,15 +174,17 @@ def verdict(code, output, clean):
 
 
 def clean_run(target, work, timeout):
-    """Run the target on a clean copy; return its tree, its results and a problem or None."""
+    """Run the target on a clean copy; return its tree, its results, its seconds and a problem or None."""
     tree = copy_tree(work / "clean")
+    started = time.monotonic()
     code, output = run_target(target, tree, work / "clean.log", timeout)
+    seconds = time.monotonic() - started
     results = {name: state for name, (state, _) in read_results(output).items()}
     if code is None:
-        return tree, results, f"timed out on a clean copy, see {work / 'clean.log'}"
+        return tree, results, seconds, f"timed out on a clean copy, see {work / 'clean.log'}"
     if not any(state == "PASS" for state in results.values()):
-        return tree, results, f"no test passed on a clean copy, see {work / 'clean.log'}"
-    return tree, results, None
+        return tree, results, seconds, f"no test passed on a clean copy, see {work / 'clean.log'}"
+    return tree, results, seconds, None
 
 
 def needs_build(tree, target):
@@ -240,7 +245,9 @@ class Target:
             print(f"run: {self.name} on a broken copy and on a clean one", flush=True)
             self.problem = check_target(self.name, self.work, self.timeout)
             if not self.problem:
-                self.tree, self.clean, self.problem = clean_run(self.name, self.work, self.timeout)
+                self.tree, self.clean, seconds, self.problem = clean_run(self.name, self.work,
+                                                                          CLEAN_TIMEOUT_FACTOR * self.timeout)
+                self.timeout = max(self.timeout, round(ROW_TIMEOUT_FACTOR * seconds))
         except Exception as error:  # noqa: BLE001, a crash must still end every row
             self.problem = f"check crashed: {error}"
         if self.problem:
@@ -248,7 +255,8 @@ class Target:
         else:
             failed = sorted(name for name, state in self.clean.items() if state != "PASS")
             note = f", {len(failed)} fail there and cannot kill ({', '.join(failed[:3])})" if failed else ""
-            print(f"run: {self.name}: {len(self.clean) - len(failed)} tests pass on a clean copy{note}", flush=True)
+            print(f"run: {self.name}: {len(self.clean) - len(failed)} tests pass on a clean copy{note}, "
+                  f"rows limited to {self.timeout} s", flush=True)
         for row in self.rows:
             scheduler.submit(self.priority, run_row, row, self.row_work, self.timeout, self, finished)
 
@@ -296,7 +304,8 @@ def main():
     parser.add_argument("--build", default=os.environ.get("BUILD", "build"))
     parser.add_argument("--unit", action="append", help="units to run (default all)")
     parser.add_argument("--id", action="append", help="row ids to run (default all)")
-    parser.add_argument("--timeout", type=int, default=900, help="seconds for one test run")
+    parser.add_argument("--timeout", type=int, default=900,
+                        help="least seconds for one mutant run (at least twice the clean run of its target)")
     parser.add_argument("--stale", action="store_true", help="only list rows whose line is gone or has moved")
     parser.add_argument("--renumber", action="store_true",
                         help="rewrite the line number of each row whose text has moved, then stop")
