@@ -9,7 +9,7 @@ MODEL_RUN := MODEL_BUILD=$(MODEL_BUILD) $(MODEL_DIR)/run_model.sh
 define model_pass_runs
 	@$(MODEL_RUN) --name mesi_msg --expect pass $(MODEL_DIR)/rdl_mesi_msg.m
 	@$(MODEL_RUN) --name mesi_msg_two_lines --expect pass \
-		CACHE_COUNT=2 LINE_COUNT=2 LR_SC=false $(MODEL_DIR)/rdl_mesi_msg.m
+		CACHE_COUNT=2 LINE_COUNT=2 PIN_FILLS=false LR_SC=false $(MODEL_DIR)/rdl_mesi_msg.m
 	@$(MODEL_RUN) --name lsu_pipe --expect pass --deadlock stuck $(MODEL_DIR)/rdl_lsu_pipe.m
 	@$(MODEL_RUN) --name lsu_pipe_three_loads --expect pass --deadlock stuck \
 		LOAD_COUNT=3 PIN_FILLS=false ISSUE_LRS=false $(MODEL_DIR)/rdl_lsu_pipe.m

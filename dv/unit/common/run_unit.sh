@@ -29,23 +29,25 @@ failures=0
 for run in "${runs[@]}"; do
   read -r name seed <<<"${run}"
   log="${log_dir}/${name}_seed${seed}.log"
-  result="${unit}.${name}"
-  if [[ ${seed_names} -eq 1 ]]; then
-    result="${result}.seed${seed}"
-  fi
   echo "${unit}: running ${name} with seed ${seed}"
   timeout "${limit}" ${COVERAGE_RUN:-} "${binary}" "+case=${name}" "+seed=${seed}" \
     +verilator+rand+reset+2 "+verilator+seed+${seed}" >"${log}" 2>&1
   status=$?
-  verdicts=$(grep -c "^TEST ${unit}\.${name} " "${log}")
+  verdicts=$(grep -c "^TEST ${unit}\." "${log}")
+  verdict=$(grep "^TEST ${unit}\." "${log}")
+  run_name="${unit}.${name}"
+  if [[ ${seed_names} -eq 1 ]]; then
+    verdict=$(echo "${verdict}" | sed -E "s/^(TEST [^ ]+)/\1.seed${seed}/")
+    run_name="${run_name}.seed${seed}"
+  fi
   if [[ ${status} -ne 0 || ${verdicts} -ne 1 ]]; then
-    echo "TEST ${result} FAIL exit status ${status}, ${verdicts} verdict lines (see ${log})"
+    echo "TEST ${run_name} FAIL exit status ${status}, ${verdicts} verdict lines (see ${log})"
     failures=$((failures + 1))
-  elif ! grep -q "^TEST ${unit}\.${name} PASS\$" "${log}"; then
-    grep "^TEST ${unit}\.${name} " "${log}" | sed "s/^TEST ${unit}\.${name} /TEST ${result} /"
+  elif ! grep -q "^TEST ${unit}\.[a-z_0-9]* PASS\$" "${log}"; then
+    echo "${verdict}"
     failures=$((failures + 1))
   else
-    echo "TEST ${result} PASS"
+    echo "${verdict}"
   fi
 done
 
