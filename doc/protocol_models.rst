@@ -35,10 +35,13 @@ shows that the properties can fail. They run on one thread so that the search
 is breadth first and the trace is the shortest one. ``make model-holes`` runs
 only these variants.
 
-The table gives the results measured on the shared eight-core machine, which
-was under a load of eight to twelve. The time is the rumur run time, and the
-range is that of the runs made with the final models. On the pipeline model
-roughly two thirds of it is spent proving the liveness property.
+The table gives the results of one ``make model`` run on the shared
+eight-core machine, under a load of 28 to 38 from other jobs. The time is the
+rumur run time, most of which goes into the liveness check. The whole
+target took 13 minutes 38 s, compiling included. On an idle machine the runs
+are several times faster. Every run of the pipeline model
+is cut down from the full model, which did not finish within five minutes
+(see what the pipeline model leaves out).
 
 .. list-table:: Runs of ``make model``
    :header-rows: 1
@@ -50,68 +53,59 @@ roughly two thirds of it is spent proving the liveness property.
      - Rules fired
      - Time
    * - ``mesi_msg``
-     - 3 caches, 1 line
+     - 3 caches, 1 line, pin, LR and SC
      - pass
-     - 17 404
-     - 53 912
-     - 1 s
+     - 48 998
+     - 219 596
+     - 23 s
    * - ``mesi_msg_two_lines``
-     - 2 caches, 2 lines
+     - 2 caches, 2 lines, no pin, no LR and SC
      - pass
-     - 706 569
-     - 2 869 776
-     - 24 to 34 s
+     - 706 577
+     - 3 528 312
+     - 144 s
    * - ``lsu_pipe``
-     - ``PIN_FILLS=false``
+     - two loads, pin and LRs
      - pass
-     - about 1 902 000, liveness not finished
-     - over 4 859 000
-     - over 300 s
-   * - ``lsu_pipe_pinned``
-     - ``CHECK_PROGRESS=false``
+     - 497 518
+     - 2 134 069
+     - 139 s
+   * - ``lsu_pipe_three_loads``
+     - three loads, no pin, no LRs
      - pass
-     - not finished, over 1 930 000
-     - over 4 550 000
-     - over 300 s
+     - 119 359
+     - 562 692
+     - 52 s
    * - ``mesi_msg_unpinned_upgrade``
      - ``PIN_UPGRADE_COPY=false``
      - GrantM without data but the S copy is gone
-     - 5 132
-     - 14 748
-     - 0 s
+     - 12 620
+     - 50 395
+     - 3 s
+   * - ``mesi_msg_hold_again``
+     - ``HOLD_ONCE=false``
+     - snoop held more than once by a pin and once by an LR hold
+     - 1 410
+     - 6 871
+     - 1 s
    * - ``lsu_pipe_evict_unmarked``
      - ``EVICT_MARKS_LOADS=false``
      - flag new but data old after fence r,r
-     - 959 935
-     - 5 451 296
-     - 39 s
+     - 417 153
+     - 1 830 247
+     - 48 s
    * - ``lsu_pipe_snoop_during_drain``
      - ``SNOOP_WAITS_FOR_DRAIN=false``
      - a drained store is never lost
-     - 11 388
-     - 34 658
+     - 5 918
+     - 18 674
      - 0 s
    * - ``lsu_pipe_victim_under_drain``
      - ``PROTECT_DRAIN_WAY=false``
      - a drained store is never lost
-     - 15 707
-     - 40 819
-     - 1 s
-
-The two pipeline runs were measured after the fill pin and the per-snoop hold
-counts were added, on the same machine under a load of about 25, when the
-message model with two lines also took 174 s instead of 24 to 34 s. Neither
-finished within the five-minute limit, so ``make model`` fails on them there.
-The run without the pin explored every state without an error and was still
-proving the liveness property when it stopped, far more slowly than before
-the change.
-An earlier run of the pinned model with four threads and no time limit
-explored its whole state space (about 2.3 million states, in about 190 s)
-without an error, and its liveness check had not finished after ten minutes,
-which is why the pinned run leaves the liveness property out. The pipeline
-runs must be measured again on a machine under normal load, and cut down
-further if they still pass the limit. The variants without one rule were not
-run again after the change.
+     - 8 136
+     - 21 001
+     - 0 s
 
 Message model
 -------------
@@ -173,9 +167,11 @@ it may go ahead of a snoop that a pin or an LR hold holds.
 Two configurations are run. Three caches with one line cover every race on
 one line. Two caches with two lines add the victim entry holding one line
 while a miss to the other line is filled, which is where dirty victims and
-grants could block each other. The two-line run keeps the pin but has no LR
-and SC (``LR_SC=false``), because with them it passed 1.3 million states in
-200 s with the queue still growing. Three caches
+grants could block each other. The two-line run has neither the pin nor LR
+and SC (``PIN_FILLS=false LR_SC=false``). With both it passed 1.3 million
+states in 200 s with the queue still growing, and with the pin alone it
+explored 1.2 million states and had not finished its liveness check after
+five minutes, on the shared machine under a load of about 35. Three caches
 with two lines did not finish within five minutes even before the pin was
 added (more than ten million states after six minutes), so that
 configuration is not run.
@@ -245,8 +241,8 @@ the run fails.
 * An LR performs while a snoop whose LR hold has ended waits, and the snoop
   stays unheld.
 
-The covers of LR and SC count as hit in the two-line run, which has
-neither.
+The covers of the pin, LR and SC count as hit in the two-line run, which
+has none of them.
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
@@ -269,7 +265,8 @@ What it leaves out
   rumur checks no fairness, they do not show that two caches spinning on
   LR/SC cannot starve each other. The hold bound above is what excludes that
   livelock.
-* The two-line run has no LR and SC.
+* The two-line run has no pin and no LR and SC, so a pin that keeps the way
+  of one line from a miss to the other is not covered.
 
 Pipeline model
 --------------
