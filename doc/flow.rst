@@ -376,7 +376,7 @@ To draw 30 rows, half of them control::
 
     dv/mutants/draw.sh -n 30 -c 15 -s ronda-lsu
 
-``dv/mutants/run.py`` runs the rows, or only those of ``--unit`` or ``--id``. It first checks each test target on a clean copy, which must pass, and on a copy that cannot compile, which must not, so that a target which reads ``rtl/`` instead of the copy is caught. For each row it runs ``make TARGET RTL_ROOT=<copy>/rtl BUILD=<copy>/build`` and records the result in ``$(BUILD)/mutants/results.tsv``.
+``dv/mutants/run.py`` runs the rows, or only those of ``--unit`` or ``--id``. It first checks each test target twice. A copy in which every RTL file is broken must fail, so that a target which reads ``rtl/`` of the repository instead of the copy is caught. A clean copy must then pass, and its results are kept: only a test that passed on the clean copy can kill a mutant, so a known failure never counts as a kill. Each row then gets its own copy of the clean tree, build folder included, with the fault applied, and ``make TARGET BUILD=build`` runs in that copy. Because the copy keeps the file times, make rebuilds only the testbenches that read the changed file. When make would rebuild nothing, the row builds from scratch instead, so a test never runs the clean binary. A row stops at its first kill, because no later result can change the verdict. Every result goes to ``$(BUILD)/mutants/results.tsv``.
 
 .. list-table::
    :header-rows: 1
@@ -385,18 +385,31 @@ To draw 30 rows, half of them control::
    * - Result
      - Meaning
    * - killed
-     - a ``TEST`` line failed, by a check, an assertion or the testbench's cycle watchdog (``TEST mutant.<id> PASS``)
+     - a test that passed on the clean copy failed, by a check, an assertion or the testbench's cycle watchdog (``TEST mutant.<id> PASS``)
    * - survived
-     - every ``TEST`` line passed (``TEST mutant.<id> FAIL survived``)
+     - every test that passed on the clean copy passed again (``TEST mutant.<id> FAIL survived``)
    * - build-error
-     - the target failed without a testbench result, or with one that starts with ``build``
+     - a test failed with a reason that starts with ``build``, or the target stopped before every test had reported
    * - timeout
-     - the wall-clock limit (``--timeout``, 900 s) was reached, or a result starts with ``timeout``
+     - the wall-clock limit of the row was reached, or a single run of the target was stopped by its own wall-clock limit
    * - stale
      - the old text is neither at its line nor exactly once elsewhere in its file
    * - not-run
-     - the target failed its check on the clean or the broken copy
+     - the target passed on the broken copy, printed no passing test on the clean copy or timed out there
+
+A single run counts as timed out when its reason contains ``time-out``, ``timeout``, ``timed out`` or ``exit status 124`` (the status of ``timeout``), and does not name the cycle watchdog. The clean run of a target may take four times ``--timeout`` (900 s by default), and a row may take twice as long as the clean run of its target, but at least ``--timeout``.
+
+Rows and checks run ``--jobs`` at a time, by default half the cores that the process may use (``nproc``), because every build and simulation inside them runs on two threads. The clean run of the top level starts first, and the rows of each target are queued as soon as its clean run has passed, the top-level rows ahead of the others.
 
 A row names its line by number and text. When an edit moves the line, ``run.py`` finds the text if it occurs exactly once in the file and says so, and ``run.py --stale`` lists the rows that moved or are gone. ``run.py --renumber`` writes the new numbers of the moved rows into the table. A line whose text occurs more than once must be renumbered by hand.
 
-Only a kill counts as a pass. A unit's test target must therefore take every RTL path from ``RTL_ROOT`` (default ``rtl``), build into ``$(BUILD)``, print one ``TEST`` line per run, and report a wall-clock time-out with a reason that starts with ``timeout``.
+Only a kill counts as a pass. A test target must therefore build into ``$(BUILD)``, list every file its testbench reads among the prerequisites of its build, print one ``TEST`` line per run under a name that stays the same from one copy to the next, and report a wall-clock time-out with one of the words above.
+
+Test run time
+-------------
+
+``make test`` runs its targets on every core of the machine. It reads the core count with ``nproc`` and runs half as many jobs as there are cores (at least one), because every build and simulation inside a job uses two threads. The mutants start at once with ``MUTANT_JOBS`` jobs of their own, while the shared harness is built. The other targets then run ``TEST_JOBS`` less one at a time (at least one), the top-level tests first. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``. You can set ``TEST_JOBS`` and ``MUTANT_JOBS`` on the command line.
+
+The C++ that Verilator writes is compiled through ccache when it is installed (``.ci/run`` installs it). The cache is ``$(BUILD)/ccache``, so a fresh clone starts cold, and every mutant copy of one run uses the cache of that run. ``CCACHE_BASEDIR`` is the root of each tree, so the harness sources of one copy hash like those of another. A mutant row starts from the clean build of its target (see above), so only the testbenches that read the changed file are rebuilt, and only their changed objects are compiled.
+
+RESULTS_TABLE

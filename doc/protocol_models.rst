@@ -38,10 +38,9 @@ only these variants.
 The table gives the results of one ``make model`` run on the shared
 eight-core machine, under a load of 28 to 38 from other jobs. The time is the
 rumur run time, most of which goes into the liveness check. The whole
-target took 13 minutes 38 s, compiling included. On an idle machine the runs
-are several times faster. Every run of the pipeline model
-is cut down from the full model, which did not finish within five minutes
-(see what the pipeline model leaves out).
+target took 13 minutes 38 s, compiling included. Every run of the pipeline
+model is cut down from the full model, which did not finish within five
+minutes (see what the pipeline model leaves out).
 
 .. list-table:: Runs of ``make model``
    :header-rows: 1

@@ -86,7 +86,7 @@ You need Verilator 5.052, slang, Python 3, `gcc-riscv64-unknown-elf`, `device-tr
 | `make soak` | the top-level random tests on many more seeds (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 
-CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab` and `make test` (which runs its targets `TEST_JOBS` at a time, four by default, after one build of the harness), then prints `N passed, N failed`. The documents start at `doc/index.rst`, and `sw/include/rdl_csr.h` is the register header.
+CI runs `.ci/run`, which installs its packages and runs `make lint` and `make elab` beside `make test` (which starts the mutants first and runs its targets on every core, see `doc/flow.rst`), then prints `N passed, N failed`. The documents start at `doc/index.rst`, and `sw/include/rdl_csr.h` is the register header.
 
 ## Known issues
 
