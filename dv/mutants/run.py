@@ -22,6 +22,9 @@ ROW_TIMEOUT_FACTOR = 2
 TIME_OUT = re.compile(r"time-?out|timed out|exit status 124\b")
 PROBE_LINE = "`rdl_mutant_probe_undefined_macro"
 
+# Extra make variables of a target, set once the job count is known
+TARGET_VARIABLES = {}
+
 
 def read_table(path):
     rows = []
@@ -116,7 +119,7 @@ def run_target(target, tree, log_path, timeout, clean=None):
 
     With the clean results given, the run stops at the first kill, because no later result can change
     the verdict."""
-    command = ["make", "--no-print-directory", target, "BUILD=build"]
+    command = ["make", "--no-print-directory", target, "BUILD=build"] + TARGET_VARIABLES.get(target, [])
     with open(log_path, "w") as log:
         log.write(f"cd {tree} && " + " ".join(command) + "\n")
         log.flush()
@@ -362,6 +365,9 @@ def main():
     os.environ.setdefault("CCACHE_DIR", str(work.parent / "ccache"))
     results_path = work / "results.tsv"
     started = time.monotonic()
+
+    # Let the top-level tests, the longest target, simulate as many tests at once as there are jobs
+    TARGET_VARIABLES["test-top"] = [f"DV_JOBS={max(2, args.jobs)}"]
 
     # Start the slowest targets first, the top level before the units
     weight = {}
