@@ -25,6 +25,9 @@ PROBE_LINE = "`rdl_mutant_probe_undefined_macro"
 # Extra make variables of a target, set once the job count is known
 TARGET_VARIABLES = {}
 
+# Targets whose build can run on its own, so that their rows start beside the clean run of their tests
+BUILD_STEPS = {"test-top": "dv-build"}
+
 
 def read_table(path):
     rows = []
@@ -56,7 +59,7 @@ def copy_seeded(destination, clean_tree):
     copy_tree(destination, clean_tree)
     if (clean_tree / "build").is_dir():
         shutil.copytree(clean_tree / "build", destination / "build", symlinks=True,
-                        ignore=shutil.ignore_patterns("mutants"))
+                        ignore=shutil.ignore_patterns("mutants", "logs"))
     return destination
 
 
@@ -114,11 +117,11 @@ def first_kill(results, clean):
     return None
 
 
-def run_target(target, tree, log_path, timeout, clean=None):
+def run_target(target, tree, log_path, timeout, clean=lambda: None):
     """Run one make target inside a copy; return (exit code, or None on time-out, output).
 
-    With the clean results given, the run stops at the first kill, because no later result can change
-    the verdict."""
+    Once clean() gives the results of the clean copy, the run stops at the first kill, because no later
+    result can change the verdict."""
     command = ["make", "--no-print-directory", target, "BUILD=build"] + TARGET_VARIABLES.get(target, [])
     with open(log_path, "w") as log:
         log.write(f"cd {tree} && " + " ".join(command) + "\n")
@@ -137,9 +140,9 @@ def run_target(target, tree, log_path, timeout, clean=None):
                 process.wait()
                 code = None
                 break
-            if clean is not None:
+            if clean() is not None:
                 output = Path(log_path).read_text(errors="replace")
-                kill = first_kill(read_results(output), clean)
+                kill = first_kill(read_results(output), clean())
                 if kill:
                     os.killpg(process.pid, signal.SIGKILL)
                     process.wait()
@@ -176,9 +179,9 @@ def verdict(code, output, clean):
     return "survived", f"{passed} results passed"
 
 
-def clean_run(target, work, timeout):
+def clean_run(target, work, timeout, tree=None):
     """Run the target on a clean copy; return its tree, its results, its seconds and a problem or None."""
-    tree = copy_tree(work / "clean")
+    tree = tree or copy_tree(work / "clean")
     started = time.monotonic()
     code, output = run_target(target, tree, work / "clean.log", timeout)
     seconds = time.monotonic() - started
@@ -230,7 +233,7 @@ class Scheduler:
 
 
 class Target:
-    """One test target: checked on a broken and a clean copy, then its rows are queued."""
+    """One test target: checked on a broken and a clean copy, with its rows queued once it is built."""
 
     def __init__(self, name, rows, priority, work, timeout):
         self.name = name
@@ -242,14 +245,34 @@ class Target:
         self.tree = None
         self.clean = {}
         self.problem = None
+        self.done = threading.Event()
+
+    def submit_rows(self, scheduler, finished, timeout):
+        for row in self.rows:
+            scheduler.submit(self.priority, run_row, row, self.row_work, timeout, self, finished)
 
     def run(self, scheduler, finished):
+        submitted = False
         try:
             print(f"run: {self.name} on a broken copy and on a clean one", flush=True)
             self.problem = check_target(self.name, self.work, self.timeout)
+
+            # Build a target with a build step first, and start its rows beside its clean tests
+            if not self.problem and self.name in BUILD_STEPS:
+                self.tree = copy_tree(self.work / "clean")
+                code, _ = run_target(BUILD_STEPS[self.name], self.tree, self.work / "clean_build.log",
+                                     CLEAN_TIMEOUT_FACTOR * self.timeout)
+                if code != 0:
+                    self.problem = f"did not build on a clean copy, see {self.work / 'clean_build.log'}"
+                else:
+                    print(f"run: {self.name} built on a clean copy, its rows start beside its clean tests",
+                          flush=True)
+                    self.submit_rows(scheduler, finished, CLEAN_TIMEOUT_FACTOR * self.timeout)
+                    submitted = True
             if not self.problem:
                 self.tree, self.clean, seconds, self.problem = clean_run(self.name, self.work,
-                                                                          CLEAN_TIMEOUT_FACTOR * self.timeout)
+                                                                          CLEAN_TIMEOUT_FACTOR * self.timeout,
+                                                                          self.tree)
                 self.timeout = max(self.timeout, round(ROW_TIMEOUT_FACTOR * seconds))
         except Exception as error:  # noqa: BLE001, a crash must still end every row
             self.problem = f"check crashed: {error}"
@@ -258,10 +281,14 @@ class Target:
         else:
             failed = sorted(name for name, state in self.clean.items() if state != "PASS")
             note = f", {len(failed)} fail there and cannot kill ({', '.join(failed[:3])})" if failed else ""
-            print(f"run: {self.name}: {len(self.clean) - len(failed)} tests pass on a clean copy{note}, "
-                  f"rows limited to {self.timeout} s", flush=True)
-        for row in self.rows:
-            scheduler.submit(self.priority, run_row, row, self.row_work, self.timeout, self, finished)
+            print(f"run: {self.name}: {len(self.clean) - len(failed)} tests pass on a clean copy{note}", flush=True)
+        self.done.set()
+        if not submitted:
+            self.submit_rows(scheduler, finished, self.timeout)
+
+    def clean_results(self):
+        """The results of the clean copy, or None while its run goes on."""
+        return self.clean if self.done.is_set() and not self.problem else None
 
 
 def run_row(row, work, timeout, target, finished):
@@ -289,7 +316,12 @@ def mutate_and_run(row, work, timeout, target):
         print(f"run: {row['id']}: the clean build would be reused, building from scratch", flush=True)
         shutil.rmtree(tree / "build", ignore_errors=True)
     print(f"run: {row['id']} {row['file']}:{row['line']} {row['operator']} -> {row['target']}", flush=True)
-    code, output = run_target(row["target"], tree, folder / "log.txt", timeout, target.clean)
+    code, output = run_target(row["target"], tree, folder / "log.txt", timeout, target.clean_results)
+
+    # Judge only against the finished clean run
+    target.done.wait()
+    if target.problem:
+        return "not-run", target.problem
     state, detail = verdict(code, output, target.clean)
     if state == "killed":
         shutil.rmtree(tree, ignore_errors=True)
