@@ -399,7 +399,7 @@ To draw 30 rows, half of them control::
 
 A single run counts as timed out when its reason contains ``time-out``, ``timeout``, ``timed out`` or ``exit status 124`` (the status of ``timeout``), and does not name the cycle watchdog. The clean run of a target may take four times ``--timeout`` (900 s by default), and a row may take twice as long as the clean run of its target, but at least ``--timeout``. A top-level row, which starts before the clean run has ended, may take as long as the clean run may.
 
-Rows and checks run ``--jobs`` at a time, by default half the cores that the process may use (``nproc``), because every build and simulation inside them runs on two threads. The clean run of the top level starts first, and the rows of each target are queued as soon as its clean run has passed, the top-level rows ahead of the others. The top-level target is the longest, so it runs with ``DV_JOBS`` set to the job count (at least two) and simulates that many tests at once.
+Rows and checks run ``--jobs`` at a time, by default half the cores that the process may use (``nproc``), because every build and simulation inside them runs on two threads. The clean run of the top level starts first, and the rows of each target are queued as soon as its clean run has passed (the top-level rows once the harness is built), the top-level rows ahead of the others. The top-level target is the longest, so it runs with ``DV_JOBS`` set to the job count (at least two) and simulates that many tests at once.
 
 A row names its line by number and text. When an edit moves the line, ``run.py`` finds the text if it occurs exactly once in the file and says so, and ``run.py --stale`` lists the rows that moved or are gone. ``run.py --renumber`` writes the new numbers of the moved rows into the table. A line whose text occurs more than once must be renumbered by hand.
 
@@ -412,4 +412,35 @@ Test run time
 
 The C++ that Verilator writes is compiled through ccache when it is installed (``.ci/run`` installs it). The cache is ``$(BUILD)/ccache``, so a fresh clone starts cold, and every mutant copy of one run uses the cache of that run. ``CCACHE_BASEDIR`` is the root of each tree, so the harness sources of one copy hash like those of another. A mutant row starts from the clean build of its target (see above), so only the testbenches that read the changed file are rebuilt, and only their changed objects are compiled.
 
-RESULTS_TABLE
+The figures below were measured by ``make test-mutants`` in a worktree on the shared eight-core machine, while other jobs kept its load between 26 and 38, so they compare the two versions only roughly. Before is the flow in which every row built its target from scratch, one after another in table order, four at a time. After is the flow above, in the version before the top-level rows started beside the clean run and before ``DV_JOBS`` was raised for them. That version was stopped after 52 minutes, once the final ``make test`` had started beside it, with both top-level rows still rebuilding the harness.
+
+.. list-table:: Mutant step (``make test-mutants``, 39 rows)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before
+     - After
+   * - whole step
+     - 56 min 17 s
+     - not finished (see above)
+   * - ten clean runs and the 37 unit rows
+     - not run (no clean runs), unit rows done at the end
+     - 32 min 37 s
+   * - clean run of the top level, harness build included
+     - not run
+     - 29 min 15 s
+   * - one unit row, median
+     - 149 s
+     - 33 s
+   * - unit rows, summed
+     - 10,907 s
+     - 3,610 s
+   * - top-level rows
+     - both stopped by the 900 s limit (time-out)
+     - harness still building after 23 min
+   * - results
+     - 34 killed, 3 survived, 2 time-outs
+     - 34 killed, 3 survived of the 37 unit rows
+
+The same three rows survive in both (m008, m009 and m030, see ``dv/tests/known_failures.txt``). The unit rows gain most from the clean build and the cache. A top-level row gains little, because a one-line change of the RTL changes most of the C++ that Verilator writes for ``rdl_top``, so the harness build at ``-O2`` (15 to 25 minutes on this machine under that load) is paid again in every top-level row. ``make test`` was not measured as a whole before or after the change.
