@@ -443,4 +443,4 @@ The figures below were measured by ``make test-mutants`` in a worktree on the sh
      - 34 killed, 3 survived, 2 time-outs
      - 34 killed, 3 survived of the 37 unit rows
 
-The same three rows survive in both (m008, m009 and m030, see ``dv/tests/known_failures.txt``). The unit rows gain most from the clean build and the cache. A top-level row gains little, because a one-line change of the RTL changes most of the C++ that Verilator writes for ``rdl_top``, so the harness build at ``-O2`` (15 to 25 minutes on this machine under that load) is paid again in every top-level row. ``make test`` was not measured as a whole before or after the change.
+The same three rows survive in both (m008, m009 and m030, see ``dv/tests/known_failures.txt``). The unit rows gain most from the clean build and the cache. A top-level row gains little. In the m007 copy a one-line change altered 5 of the 30 C++ files that Verilator writes for ``rdl_top``, but Verilator joins the files into one compile unit per build job, so every unit holds a changed file and the whole harness build at ``-O2`` (15 to 25 minutes on this machine under that load) is paid again in every top-level row. ``make test`` was not measured as a whole before or after the change.
