@@ -38,7 +38,10 @@ only these variants.
 The table gives the results of one ``make model`` run on the shared
 eight-core machine, under a load of 28 to 38 from other jobs. The time is the
 rumur run time, most of which goes into the liveness check. The whole
-target took 13 minutes 38 s, compiling included. Every run of the pipeline
+target took 13 minutes 38 s, compiling included. The load changes the times
+a great deal: a later run of ``mesi_msg_two_lines`` under a load of 33 to 35
+explored every state but had not finished its liveness check after five
+minutes. Every run of the pipeline
 model is cut down from the full model, which did not finish within five
 minutes (see what the pipeline model leaves out).
 

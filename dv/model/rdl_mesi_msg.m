@@ -175,12 +175,17 @@ begin
 end;
 
 -- Count a hold of the waiting snoop that ends now
+procedure count_hold(c : CacheId);
+begin
+  assert cache[c].snoop.holds < 2 "snoop held more than once by a pin and once by an LR hold";
+  cache[c].snoop.holds := cache[c].snoop.holds + 1;
+end;
+
 procedure end_lr_hold(c : CacheId);
 begin
   if held_by_lr(c) then
     cache[c].snoop.lr_used := true;
-    assert cache[c].snoop.holds < 2 "snoop held more than once by a pin and once by an LR hold";
-    cache[c].snoop.holds := cache[c].snoop.holds + 1;
+    count_hold(c);
   end;
   cache[c].hold := false;
 end;
@@ -189,10 +194,22 @@ procedure end_pin(c : CacheId);
 begin
   if held_by_pin(c) then
     cache[c].snoop.pin_used := true;
-    assert cache[c].snoop.holds < 2 "snoop held more than once by a pin and once by an LR hold";
-    cache[c].snoop.holds := cache[c].snoop.holds + 1;
+    count_hold(c);
   end;
   cache[c].pinned := false;
+end;
+
+-- A store to a line breaks the reservations of the other caches on it
+procedure store_line(c : CacheId; l : LineId; v : Value);
+begin
+  cache[c].way.state := CACHE_M;
+  cache[c].way.data := v;
+  last_store[l] := v;
+  for o : CacheId do
+    if o != c & cache[o].reserved & way_holds(o, l) then
+      cache[o].written_since_lr := true;
+    end;
+  end;
 end;
 
 procedure clear_reservation(c : CacheId);
@@ -369,14 +386,7 @@ ruleset c : CacheId; l : LineId do
     ==>
     begin
       cover "store performs while a pin holds a snoop" held_by_pin(c) | !PIN_FILLS;
-      cache[c].way.state := CACHE_M;
-      cache[c].way.data := v;
-      last_store[l] := v;
-      for o : CacheId do
-        if o != c & cache[o].reserved & way_holds(o, l) then
-          cache[o].written_since_lr := true;
-        end;
-      end;
+      store_line(c, l, v);
     end;
 
     -- Without LR and SC the two rules below do nothing, and only mark their
@@ -394,14 +404,7 @@ ruleset c : CacheId; l : LineId do
         if cache[c].written_since_lr then
           error "SC succeeded after another cache wrote the line";
         end;
-        cache[c].way.state := CACHE_M;
-        cache[c].way.data := v;
-        last_store[l] := v;
-        for o : CacheId do
-          if o != c & cache[o].reserved & way_holds(o, l) then
-            cache[o].written_since_lr := true;
-          end;
-        end;
+        store_line(c, l, v);
         end_lr_hold(c);
         clear_reservation(c);
       end;
