@@ -49,12 +49,12 @@ help:
 	@echo "tool commands are kept in tools/"
 
 include tools/tools.mk
+-include dv/coverage/coverage.mk
 -include dv/kernels.mk
 -include dv/tb.mk
 include $(UNIT_MK)
 include $(FORMAL_MK)
 -include dv/model/model.mk
--include dv/coverage/coverage.mk
 -include dv/soak.mk
 -include $(sort $(wildcard dv/mk/*.mk))
 
@@ -91,6 +91,7 @@ endef
 test:
 	@mkdir -p $(BUILD)/logs
 	@rm -f $(BUILD)/logs/test-*.log
+	@rm -rf $(COVERAGE_DATA)
 	@echo "test: $(words $(TEST_TARGETS)) targets on $(CORES) cores, the mutants with $(MUTANT_JOBS) jobs and the rest $(TEST_REST_JOBS) at a time"
 	@start=$$(date +%s); \
 	sh -c '$(run_test_target)' test-mutants & \
@@ -100,10 +101,13 @@ test:
 	printf '%s\n' $(TEST_REST) | xargs -P $(TEST_REST_JOBS) -n 1 sh -c '$(run_test_target)'; \
 	wait $$mutants; \
 	echo "test: all targets finished in $$(( $$(date +%s) - start )) s"
-	@for target in $(TEST_TARGETS); do \
+	@echo "test: coverage of the runs above"
+	@$(MAKE) --no-print-directory coverage-report BUILD=$(BUILD) > $(BUILD)/logs/coverage-report.log 2>&1 || true
+	@grep -E '^(rtl/[a-z_]+/ |total |coverage: )' $(BUILD)/logs/coverage-report.log || true
+	@for target in $(TEST_TARGETS) coverage-report; do \
 	  grep -E '^(TEST|MEASURE|KERNEL) ' $(BUILD)/logs/$$target.log || true; \
 	done
-	@$(PYTHON) dv/scripts/summarize.py $(KNOWN_FAILURES) $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TEST_TARGETS)))
+	@$(PYTHON) dv/scripts/summarize.py $(KNOWN_FAILURES) $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TEST_TARGETS) coverage-report))
 
 # Run every drawn mutant against the test that must catch it
 test-mutants:

@@ -8,6 +8,8 @@ Reset
 
 While ``rst_ni`` is low, every valid and ready output is low. In the first cycle after ``rst_ni`` rises they stay low, because they come from registers that were reset. ``lsu_core_dispatch_ready_o`` stays low while the predictor table is cleared after reset, which takes 64 cycles, and rises in the 66th cycle after reset at the earliest. Inputs are ignored while ``rst_ni`` is low. The block has one reset domain, so there is no partial reset. A reset in mid-traffic discards every queued operation, every miss in flight and the contents of the store buffer. The cache state is reset to invalid, so the cache is empty after reset, and the L2 must treat every line of this core as absent.
 
+The cluster port has no reset handshake, so the L2 side of this core's port must be reset in the same cycles as ``rst_ni``. You must drop every request, grant beat, PutM beat, PutAck and snoop in flight on the four channels of this port, and remove this core from every sharer and owner record. Data that only this cache held in M is lost, and the L2's older copy stands. A reset of one core while the other cores of the cluster keep running is therefore safe only for lines that this core has not written since they were last written back. The testbench resets one core only while the whole cluster is in reset, so a reset of one core in mid-traffic on the cluster port is not tested. The walker must be reset with the block too, because the DTLB takes no response after reset for a walk it requested before.
+
 After reset both queue pointers are zero and ``rdl_mdpctl`` selects conservative mode.
 
 Core ports
@@ -262,12 +264,12 @@ A hit is checked against the leaf PTE as follows, where a load needs read permis
 
 A, D and the walker faults are never updated or retried by hardware. A fault is cached like a translation until SFENCE.VMA removes it, so you must execute SFENCE.VMA after making a PTE valid, setting its A or D bit, widening its permissions or changing PMP. Page faults carry cause 13 (load) or 15 (store-class) and access faults cause 5 or 7, and ``tval`` is the VA of the faulting part of the access.
 
-A miss sends one walk and parks the access until the walk returns, after which it looks the DTLB up again. Any other access that misses while a walk is in flight waits for that walk and then looks up again, so it may send the next walk. The DTLB walks speculatively, for accesses that are later flushed as well.
+A miss sends one walk and parks the access until the walk returns, after which it looks the DTLB up again. This holds for stores as for loads. An access that was translated and then waits for another reason (a fill, a bank conflict, an older store or its data) keeps its physical address and is not looked up again. Any other access that misses while a walk is in flight waits for that walk and then looks up again, so it may send the next walk. The DTLB walks speculatively, for accesses that are later flushed as well.
 
 Physical memory protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every access, translated or not, is checked against 16 PMP entries (``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0`` to ``pmpaddr15``, see Registers) on each doubleword part of the access. The granule is 8 bytes, so a part lies in exactly one granule. The entry with the lowest number that matches the part decides, and no higher entry is consulted. It grants a load if its R is set and a store-class access if R and W are both set. In machine mode an unlocked matching entry (L clear) grants the access whatever its R and W, and a part that matches nothing is granted. In supervisor and user mode every matching entry applies, and a part that matches nothing fails. A failed check raises an access fault.
+Every access, translated or not, is checked against 16 PMP entries (``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0`` to ``pmpaddr15``, see Registers) on each doubleword part of the access. The granule is 8 bytes, so a part lies in exactly one granule. The entry with the lowest number that matches the part decides, and no higher entry is consulted. It grants a load if its R is set and a store-class access if R and W are both set. In machine mode an unlocked matching entry (L clear) grants the access whatever its R and W, and a part that matches nothing is granted. In supervisor and user mode every matching entry applies, and a part that matches nothing fails. A failed check raises an access fault. An access that passed its check and then waits inside the LSU keeps that result, so a PMP write reaches only the accesses translated after it takes effect.
 
 .. list-table::
    :header-rows: 1
@@ -385,6 +387,8 @@ Cluster ports
 -------------
 
 The cluster side has four channels with valid and ready. A transfer takes place in a cycle in which both are high. A line travels as two beats of 256 bits, and beat 0 carries bytes 0 to 31 of the line.
+
+The response ready output is high whenever the one-entry response port register is empty, so the LSU takes at most one response transfer every two cycles, and the two beats of a grant are at least two cycles apart.
 
 .. list-table::
    :header-rows: 1

@@ -78,6 +78,8 @@ Harness structure
      - directed tests of the retire check, the store check ahead of retire, and atomics and fences
    * - ``tests_xlate.cpp``, ``tests_misalign.cpp``
      - translation, PMP, SFENCE.VMA and misaligned access tests
+   * - ``tests_perf.cpp``, ``tests_reset.cpp``
+     - the stall counter report and its accounting test, store stream measurements, and the reset tests of snoops and predictor modes
    * - ``port_rig.h``
      - the port tracker that follows every op of a directed test through the core ports, and the helpers that build its rounds
    * - ``cluster_bench.h``, ``cluster_bench.cpp``
@@ -221,6 +223,27 @@ Tests
      - CSR accesses from the first cycle after ``rst_ni`` rises, each answered two cycles later, then a short program. It runs once from reset values and once from a random initial state.
 
 The last five tests count their events from the ports. They read the core and cluster ports around every clock edge, outputs before it and inputs after it, so a test can tell, for example, which GetM belongs to which line and which grant answered it.
+
+The tests below are listed in ``dv/tests/top_tests_perfv.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``stall_accounting``
+     - the stall classes add up to the cycle count in random traffic with flushes, wrong-path bursts, misses and random stalls (see `Stall counters`_). Seeds 3, 4 and 5 run the three modes.
+   * - ``store_streams``
+     - streams of 1,200 hits to lines held in M: loads, stores to one, two and eight lines, and two loads to a store on one and two lines. It prints the stall counters and ``MEASURE store_streams_<pattern>_ops_per_cycle`` without a target, and checks the values by a read-back.
+   * - ``ops_per_cycle_mixed``
+     - 10,000 bank-disjoint hits over four lines, one op in three a store, at 1.9 ops per cycle or more (``MEASURE ops_per_cycle_mixed``)
+   * - ``reset_snoop_first_cycle``
+     - a snoop offered from the first cycle after reset, once after an idle reset and four times after a reset of 1 to 4 cycles in mid-traffic, to lines the LSU held in M. The first must be taken in the second cycle after reset, when snoop ready rises, and answered exactly 6 cycles later. A second snoop follows at once. Every answer must be one SnpAck beat, because the cache is empty after reset. Loads then read what the L2 holds, with random values on every input during reset.
+   * - ``reset_predicted_mode``
+     - resets of 1 to 4 cycles in basic-mode (odd seed) or aggressive-mode (even seed) traffic, one of them while a predictor clear requested by ``rdl_mdpctl`` runs. ``rdl_mdpctl`` read in the first cycle after each reset must give ``0x100`` (conservative, sweep running), and 3,000 ops after the last reset run with stale load writebacks counted as errors, as in conservative mode.
+
+The ``reset_`` tests above cover the snoop port and the predictor mode in the first cycle after reset. Dispatch and CSR accesses in that cycle are covered by ``first_cycle_access`` and ``first_cycle_csr``. A walker response or a cluster response cannot come before a request, so the first cycle after reset has no case for them. A reset of one core in four-core traffic is not tested, because the interface says that the L2 must treat every line of the reset core as absent, but not what the L2 sees of a grant, PutAck or snoop that was in flight at the reset, nor what becomes of a dirty line whose only copy was in that cache.
 
 The random tests use 600 to 4,000 ops each, and the whole list runs in under a minute once the harness is built. Each random test prints a line of what it saw (loads served by in-flight stores, upgrades with and without data, cycles with dispatch ready low, flushes together with a dispatch), and fails with ``never reached`` when the case it exists for did not happen, for example no dirty eviction in ``rand_large`` or fewer than 100 cycles with dispatch ready low in ``queue_full``. Every test has a watchdog that fails it when no dispatch, writeback, retire or cluster transfer has taken place for 5,000 cycles (20,000 under heavy backpressure and for kernels), and a cycle limit. A test also fails on any assertion in the design, on an exception inside the harness and on a missing result line.
 
@@ -433,6 +456,87 @@ Kernels
 
 A trace may hold LR, SC, AMOs and fences. The operand of an AMO is taken from its ``# amo`` comment, and an SC fails where the trace has ``# sc_fail``. The value an LR or AMO writes back is compared with the trace as well as with the reference model, and an SC must have the outcome that Spike gave, because the trace cannot follow another path. ``make test-kernel-atomics`` builds ``hash_update`` with ``HASH_USE_AMO=1`` in ``build/amo`` and runs it in the three modes as ``kernel_hash_update_amo``. ``make test-kernels-xlate`` runs every trace again under Sv39 and under Sv48 on remapped pages, as described in :doc:`kernels`.
 
+Stall counters
+~~~~~~~~~~~~~~
+
+The core model counts where the cycles of a run go, from what it sees at the core and cluster ports and from its own state. Every cycle is counted in exactly one class. A cycle in which the core drives a flush is ``flush``, and a cycle that used both retire slots is ``bandwidth``, whatever the next op waits for. Any other cycle takes the oldest op that is still unretired after that cycle's retire, and goes to the first row of the table below whose rule applies. The classes therefore add up to the cycle count, and every kernel run and ``stall_accounting`` fail when they do not, when ``unexplained`` is not zero, or when a slot histogram does not add up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Class
+     - Rule
+   * - ``flush``
+     - no op is in flight and a flush came after the last dispatch, or the oldest op is a wrong-path op, has written back an exception, or is the first op dispatched after a flush and has not yet written back. Also a load or commit whose only wait is the status port in the cycle after a flush, where the port is ignored.
+   * - ``empty``
+     - no op is in flight and no flush came after the last dispatch
+   * - ``commit``
+     - a committed atomic, FENCE or SFENCE.VMA that has not written back
+   * - ``operand``
+     - the address of the oldest op, or the data of a store whose address has written back (of an atomic or SFENCE.VMA in any case), is not issued, because the load that produces it has not written back. The producer is older and has retired by the time the op is the oldest, so this class stays zero in this testbench, which models no other producers. The ``operand_waits`` counter below shows the operand waits of younger ops.
+   * - ``not_issued``
+     - the same operand is not issued, although its producer has written back or there is none. In kernel runs this is the cycle of dispatch.
+   * - ``issue``
+     - that operand is issued in this cycle. The operand slots have no ready signal, so an operand is taken in the cycle it is issued, and waiting for an address to be accepted comes down to this one cycle.
+   * - ``store``
+     - a store whose address was issued and has not written back
+   * - ``load_miss``
+     - a load that has not written back while a GetS or GetM for its line is open on the cluster port, from the cycle of the Get transfer to that of the GrantAck transfer
+   * - ``load_wait``
+     - a load that has not written back, with no Get open for its line: the four-cycle pipe, bank conflicts and waits for a store or a free MSHR. A writeback counts from the cycle after it is seen, as for retire.
+   * - ``ready_stale``
+     - a load that has written back, is not below ``ready_index`` and wrote back a value that differs from program order, so it must replay
+   * - ``ready_check``
+     - a load that has written back and is not below ``ready_index``, at most 4 cycles after the last cycle in which an older store held both its address writeback and its data. This is the interface's bound for a store's check to show.
+   * - ``ready_other``
+     - a load, or an atomic or fence before its commit, that has written back or has its operands and is not below ``ready_index``, outside the rows above
+   * - ``bandwidth``
+     - both retire slots were used in this cycle
+   * - ``retire_hold``
+     - the oldest op meets every retire rule, and the core model held retire in this cycle (a random stall, never in kernel runs)
+   * - ``unexplained``
+     - the oldest op meets every retire rule, a retire slot was free and retire was not held. It must stay zero.
+
+In a stream that retires two ops in every cycle, every cycle is ``bandwidth``. The classes ``load_wait`` and ``ready_other`` include the normal latency of the pipe and of the status port: a hit writes back four cycles after its issue, and ``ready_index`` passes it in a later cycle.
+
+More counters are kept beside the classes. They are not part of the sum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Counter
+     - Rule
+   * - ``wanted``
+     - cycles in which the core model has a program op to dispatch
+   * - ``lq_full``, ``sq_full``
+     - of those, cycles with dispatch ready low while the core model's own count of LQ or SQ entries in flight leaves fewer than two free
+   * - ``lq_near_full``, ``sq_near_full``
+     - cycles with dispatch ready low while that count leaves fewer than six free. A dispatch and a retire each reach the queues through the port registers, so the LSU's own count can trail the core model's by two dispatches.
+   * - ``other``
+     - cycles with dispatch ready low although both counts leave six or more free. Retired stores keep their SQ entry until they move to the store buffer, and the predictor's deferred reads and clear sweep hold ready low too. The ports do not show which of these it is.
+   * - ``addr_N``, ``data_1``, ``wb_N``, ``retire_N``
+     - cycles with N address slots, the data slot, N writeback slots or N retire slots in use
+   * - ``replays``
+     - flushes for ``replay_valid``, split into ``stale`` (the load wrote back a value that differs from program order), ``matched`` (it wrote back the right value, so the replay came from a mark or from a check that set a bit) and ``unwritten`` (named before its writeback)
+   * - ``refetched_ops``
+     - ops dispatched again after a flush
+   * - ``early_loads``
+     - load writebacks while an older store had not yet written back its address, which are the loads that the predictor let go ahead. It was zero in every conservative-mode run.
+   * - ``operand_waits``, ``data_waits``
+     - summed over the cycles, the ops in flight whose address or data waits for its producer load, and the stores in flight that have written back their address and have no data yet
+
+Each kernel run prints five lines, with the kernel and mode in the name (``kernel_spill_loop_basic``, for example)::
+
+    MEASURE <name>_retire_stalls cycles <n> empty <n> flush <n> ... unexplained 0
+    MEASURE <name>_dispatch_stalls wanted <n> lq_full <n> sq_full <n> lq_near_full <n> sq_near_full <n> other <n>
+    MEASURE <name>_slots addr_0 <n> addr_1 <n> addr_2 <n> data_1 <n> wb_0 <n> ... retire_2 <n>
+    MEASURE <name>_replays replays <n> stale <n> matched <n> unwritten <n> refetched_ops <n> early_loads <n>
+    MEASURE <name>_waits operand_waits <n> data_waits <n>
+
+These lines carry no target. ``stall_accounting`` runs 4,000 random ops with flushes, wrong-path bursts, late data, misses and random retire stalls in the mode given by the seed, and it fails unless every class but ``empty``, ``operand``, ``commit``, ``ready_stale``, ``ready_check`` and ``unexplained`` occurs, unless ``operand_waits`` and ``data_waits`` are not zero, and unless the retire slots used match the ops retired.
+
 Cluster tests
 -------------
 
@@ -596,7 +700,7 @@ Each core must finish within a bound that is worked out from the interface figur
      - testbench allowance for dispatch, operand issue, commit and writeback of an atomic or fence on a line the core holds
    * - one lock pass
      - 1,087
-     - seven line moves (the lock for the LR, for a lost SC and for the release, the counter and data lines for the loads and for the stores) and six committed ops
+     - seven line moves (the lock for the LR and for the release, the counter and data lines for the loads and for the stores, and one more lock move lost to a spinning LR) and six committed ops (the LR, the SC, the release fence or AMO, and three more LRs or SCs that spin or fail)
    * - one ``amoadd``
      - 161
      - one line move and one committed op
@@ -604,12 +708,12 @@ Each core must finish within a bound that is worked out from the interface figur
      - 330
      - two line moves (the storing core takes the line back, then the spinning LR), two committed ops and 8 cycles of drain slot wait
 
-The L2 model serves each line in order, and no core can keep a line past the holds above, so a core waits for at most every other core's pass before its own. The per-core bound of ``cluster_lock_lrsc`` is therefore the number of passes of all cores times one lock pass, and that of ``cluster_amoadd_counter`` the number of AMOs of all cores times one ``amoadd``, plus one line move for each load. Each test prints its slowest core as ``MEASURE <test>_core_cycles_max``.
+The L2 model serves each line in order, and no core can keep a line past the holds above, so some core completes a pass in every lock pass time. An LR/SC lock is not fair, and a core may lose the lock to the others again and again, but it still finishes once every pass of every core is done. The per-core bound of ``cluster_lock_lrsc`` is therefore the number of passes of all cores times one lock pass, and that of ``cluster_amoadd_counter`` the number of AMOs of all cores times one ``amoadd``, plus one line move for each load. Each test prints its slowest core as ``MEASURE <test>_core_cycles_max``.
 
 Reservation tests
 ~~~~~~~~~~~~~~~~~
 
-``cluster_lr_spin_release`` checks that a store releases a lock to a core that spins on LR. Core 1 takes the lock with a store, core 0 spins with ``lr.w``, and after one to six spins core 1 stores zero. Core 0 must read zero no later than 330 cycles after core 1 retired the store, and never before. Each spinning LR renews the reservation, so this is the case in which an LR hold could keep the releasing core's snoop waiting for ever.
+``cluster_lr_spin_release`` checks that a store releases a lock to a core that spins on LR. Core 1 takes the lock with a store, core 0 spins with ``lr.w``, and after one to six spins core 1 stores zero. Core 0 must read zero no later than 330 cycles after core 1 retired the store, and never before. Each spinning LR renews the reservation, so this is the case in which an LR hold could keep the releasing core's snoop waiting indefinitely.
 
 ``cluster_sc_after_flush_snoop`` covers the case of an SC that follows a reservation lost to a snoop during a flush. No single-core test reaches it, because the single-core bench has no snoop source. Core 0 runs ``lr.d``, two loads to other sets, ``sc.d`` to the reserved address and a load of it. A phantom store to the reserved doubleword is sent when the LR retires, and a flush is placed from 1 cycle before the snoop reaches the port to 16 cycles after it, in eight steps. Three variants run eight rounds each:
 
@@ -636,7 +740,7 @@ Tests
    * - Test
      - What it checks
    * - ``cluster_self_check``
-     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, every fence shape allowing fewer outcomes than its plain shape, MP with ``amoswap.rl`` and ``lr.aq``, SB with ``sc.aqrl``, two AMOs to one address and an LR/SC pair with another thread's store, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two AMOs that read the same store, an SC that succeeds without an LR, an SC that fails with its reservation intact, another core's store between an LR and its successful SC, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, and a PutM from a core that was never granted the line must be caught.
+     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, every fence shape allowing fewer outcomes than its plain shape, MP with ``amoswap.rl`` and ``lr.aq``, SB with ``sc.aqrl``, two AMOs to one address and an LR/SC pair with another thread's store, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two AMOs that read the same store, an SC that succeeds without an LR, an SC that fails with its reservation intact, an SC that succeeds after a SnpInv took its line, another core's store between an LR and its successful SC, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, and a PutM from a core that was never granted the line must be caught.
    * - ``cluster_private``
      - four cores on lines of their own, 1,500 ops each with flushes, evictions in one set and L2 backpressure. No snoop is needed. It also runs from a random initial state.
    * - ``cluster_read_shared``
@@ -711,120 +815,80 @@ No litmus outcome outside the allowed set has been seen. The store-buffering out
 What is not covered
 -------------------
 
-The single-core tests attach one LSU, and the coherence of several LSUs is tested by the cluster tests above. The translation tests run against the walker model. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured separately, as described below.
+The single-core tests attach one LSU, and the coherence of several LSUs is tested by the cluster tests above. The translation tests run against the walker model. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured in the same runs, as described below.
 
 The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact slot offsets are covered by ``sb.coalesce_grant``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
 
 Line and branch coverage
 ------------------------
 
-``make coverage`` builds the top-level harness and every unit testbench with line coverage in ``build/cov``, runs ``test-top`` and every ``test-unit-*`` target there with their usual lists and seeds, merges the data of all runs and prints the figures. From the repository root::
-
-    make coverage
-
-Each run writes its own data file into ``build/cov/coverage/data``, and the logs of the targets are kept in ``build/cov/coverage/logs``. To print the report again from the data of the last run, use ``make coverage-report``. The target is 90 % of the lines and 90 % of the branches of the RTL, and the report ends with::
+Coverage is measured in the runs that ``make test`` makes anyway. The top-level harness and every unit testbench are built with Verilator's line and branch counters (``--coverage-line``) at their usual optimization, and every run of ``test-top``, of the kernel targets (``test-kernels``, ``test-kernels-xlate`` and ``test-kernel-atomics``) and of the ``test-unit-*`` targets writes its own data file into ``$(BUILD)/coverage/data`` through ``dv/coverage/run_one.sh``. When all test targets have finished, ``make test`` runs ``make coverage-report``, which merges the data, applies the exclusions, prints the figures of each folder under ``rtl/`` and ends with::
 
     TEST coverage.lines PASS <percent> target 90
     TEST coverage.branches PASS <percent> target 90
 
-The percentages are truncated to one decimal, so 89.96 % is printed as 89.9 and fails. ``make coverage`` also fails when a test target fails, when a run ends without writing its data, when a file under ``rtl/`` changed while the runs were going on, or when an exclusion no longer matches the source. The coverage run is not yet part of ``make test``. It will join CI once the TLB, the snoop side and atomics run at the top level.
+The target is 90 % of the lines and 90 % of the branches of the RTL. The percentages are truncated to one decimal, so 89.96 % is printed as 89.9 and fails. Both lines are always printed. A figure below the target fails its line, and when there is no data, the merge fails or a data line cannot be parsed, both lines fail with the reason. A run that was stopped before it wrote its data (a time-out or a crash) adds nothing to the figures, and the report names it. ``coverage.exclusions`` fails when an exclusion no longer matches the source.
+
+You can also measure coverage without the proofs and mutants, or print the report again from the data of the last run::
+
+    make coverage            # test-top, the kernel targets and test-unit-*, then the report
+    make coverage-report     # report only, from $(BUILD)/coverage/data
+
+``COVERAGE=0`` builds every testbench without counters. The mutant runner uses it, because a mutant run needs no coverage. Switching the counters on or off rebuilds every testbench, since each binary depends on ``$(BUILD)/coverage/vflags``.
+
+The report writes every file's figures to its log (``$(BUILD)/logs/coverage-report.log`` in ``make test``), and each run of missed lines and each missed branch, largest first, to ``$(BUILD)/coverage/holes.txt``. The same figures for the top-level runs alone go to ``$(BUILD)/coverage/top_report.txt`` and ``top_holes.txt``, and their totals are printed with the report.
+
+Cost
+~~~~
+
+The counters cost little in simulation and much in compilation. The figures below are CPU time (user seconds), because the machine was shared and heavily loaded while they were taken, so wall-clock times were three to six times longer. The build was ``make dv-build`` in two build folders of one tree, and the tests were run one at a time on each binary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Step
+     - Without counters
+     - With counters
+   * - Harness build (``make dv-build``)
+     - 845 s
+     - 2,155 s
+   * - Nine top-level tests (``rand_large``, ``rand_small``, ``check_random``, ``atomic_random``, ``cluster_random_shared``, ``rand_sv39``, ``misalign_random``, ``queue_full``, ``flush_storm``)
+     - 59 s
+     - 71 s
+
+Most of the added build time goes to the two ``Vrdl_top_vm_classes_Slow_*.cpp`` files, which construct the model and register every point. They are compiled at -O2 like the rest, because the ``-O2`` that ``dv/tb.mk`` passes with ``-CFLAGS`` comes after ``OPT_SLOW`` on the compile line. Compiled at -O0, the two files took 54 s. A long test pays nothing for its counters (``rand_large`` took 20.8 s without and 20.3 s with them), while every run pays a fixed part for building and writing its data, and a cluster test pays for four instances (``cluster_random_shared`` took 29 s and 38 s). The unit testbenches were not timed without counters.
+
+The report itself merges the data files with ``verilator_coverage`` and then reads the merged file once. For the 107 data files of the top-level tests and the address pipe unit (18 MB) that took 4.5 s of CPU time.
 
 What is counted
 ~~~~~~~~~~~~~~~
 
-Verilator puts a line point on every procedural block and case item, and a branch point on each side of every ``if`` and ``?:``. Toggle coverage is not collected. The report counts the files under ``rtl/`` only. The memory models in ``rtl/models``, the bound checkers in ``rtl/assert`` and the testbenches are left out. The counts of a point are summed over its instances and over all runs, so a line is hit when a block or branch that contains it has run at least once in any instance. A branch is hit when its side has been taken at least once.
+Verilator places a line point on every procedural block, statement run and case item, and a branch point on each side of every ``if`` and ``?:`` inside them. It places none on a continuous assignment, inside an expression or inside a package function (the functions get points in the model, but Verilator 5.052 never writes them out). Of the 8,419 lines under ``rtl/`` that are neither blank nor comments (the models and checkers left out), 2,425 carry a point, that is about three in ten, and none of the 843 lines of the packages does. The figures therefore speak for the procedural code only. Toggle coverage is not collected. The files under ``rtl/models`` and ``rtl/assert`` and the testbenches are left out. The counts of a point are summed over its instances and over all runs, so a line is hit when a block or branch that contains it has run at least once in any instance, and a branch is hit when its side has been taken at least once. A case statement that Verilator turns into a lookup table can keep its points at zero, which shows as a hole that no test can close.
 
-Note that this measure is coarse. Verilator places no point on a continuous assignment or inside an expression, so only about a third of the RTL lines that are not blank or comments carry a point. The functions of the packages (``rdl_pkg``, ``rdl_lq_pkg``, ``rdl_mdp_pkg``) get points in the model, but Verilator 5.052 never writes them out, so they are not measured. A case statement that Verilator turns into a lookup table can keep its points at zero, which shows as a hole that no test can close.
+Cover points of the test plan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The report lists every file, then every folder under ``rtl/``, then the total. It writes each run of missed lines and each missed branch, largest first, to ``build/cov/coverage/holes.txt``. A second table of the top-level tests alone goes to ``build/cov/coverage/top_report.txt`` and ``top_holes.txt``, and its totals are printed with the report.
+The cover points of the test plan are the events that the top-level tests must reach, and they are checked by ``test-top``, not by this report. A random test counts its event from the ports and fails with ``never reached`` when the event did not happen, and a directed test builds its case and checks its outcome. The self-checks of the models (``self_check``, ``l2_model``, ``atomic_model``, ``xlate_model`` and ``cluster_self_check``) have no event in the design.
 
-The cover points of the test plan are the events that each top-level test must reach. A test that misses its event fails with ``never reached`` (see Tests), so these points are checked by ``test-top`` and not by this report.
+Some tests assert no event, so they pass even when their case did not occur:
+
+* in ``dv/tests/top_tests_cluster.txt``, the litmus tests (``cluster_litmus_*``) fail only on a forbidden outcome and print how many of the allowed outcomes they saw, and ``cluster_livelock`` checks its progress bound without requiring a failed SC or a held snoop,
+* in ``dv/tests/top_tests.txt``, ``random_init``, ``reset_mid_traffic``, ``mode_basic`` and ``mode_aggressive`` run random traffic without an event of their own.
+
+The other tests of the four lists, ``top_tests_core.txt`` and ``top_tests_xlate.txt`` included, check their event.
 
 Exclusions
 ~~~~~~~~~~
 
-``dv/coverage/exclusions.txt`` removes the points that start on a range of lines. Each row names the file, the range, a piece of text that must appear on the first line of the range and a one-line reason. Code may be excluded only when no test of this release can reach it, for example logic of a feature that the top level ties off, or when it exists only to feed assertions. A missing test is never a reason. A row whose text has moved away from its first line, or which removes no point, fails the report, so the list must follow edits of the RTL. The report prints every row with the number of points it removed, and how many of them were hit.
+``dv/coverage/exclusions.txt`` removes the points that start on a range of lines. Each row names the file, the range, a piece of text that must appear on the first line of the range and a one-line reason. Code may be excluded only when no test of this release can reach it, for example logic of a feature that the top level ties off. A missing test is never a reason. A row whose text has moved away from its first line, or which removes no point, fails the report, so the list must follow edits of the RTL. The report prints every row with the number of points it removed, and how many of them were hit.
 
-The list is empty in this release, because the features that are not yet built have no code of their own in ``rtl/``. The snoop channel and the walker port are tied off by continuous assignments, which carry no points.
+The list is empty in this release. Every hole that the runs below leave can be reached by a test of this release, so none of them is excluded.
 
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` on the final tree of this release, in a fresh clone, with the 44 top-level tests and the eight unit testbenches, all of which passed. The run took about 20 minutes on a loaded machine. Every line and branch point of the RTL is hit by the merged runs. The top-level tests alone leave one line and one branch, which the unit tests of the predictor reach.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 21 21 21 21
-
-   * - Folder
-     - Lines, all runs
-     - Branches, all runs
-     - Lines, top level
-     - Branches, top level
-   * - ``rtl/agu/``
-     - 270 of 270 (100.0 %)
-     - 78 of 78 (100.0 %)
-     - 270 of 270 (100.0 %)
-     - 78 of 78 (100.0 %)
-   * - ``rtl/common/``
-     - 60 of 60 (100.0 %)
-     - 40 of 40 (100.0 %)
-     - 48 of 48 (100.0 %)
-     - 32 of 32 (100.0 %)
-   * - ``rtl/dc/``
-     - 204 of 204 (100.0 %)
-     - 70 of 70 (100.0 %)
-     - 204 of 204 (100.0 %)
-     - 70 of 70 (100.0 %)
-   * - ``rtl/lq/``
-     - 246 of 246 (100.0 %)
-     - 68 of 68 (100.0 %)
-     - 246 of 246 (100.0 %)
-     - 68 of 68 (100.0 %)
-   * - ``rtl/mdp/``
-     - 157 of 157 (100.0 %)
-     - 58 of 58 (100.0 %)
-     - 156 of 157 (99.3 %)
-     - 57 of 58 (98.2 %)
-   * - ``rtl/mshr/``
-     - 304 of 304 (100.0 %)
-     - 102 of 102 (100.0 %)
-     - 304 of 304 (100.0 %)
-     - 102 of 102 (100.0 %)
-   * - ``rtl/rchk/``
-     - 40 of 40 (100.0 %)
-     - 6 of 6 (100.0 %)
-     - 40 of 40 (100.0 %)
-     - 6 of 6 (100.0 %)
-   * - ``rtl/sb/``
-     - 101 of 101 (100.0 %)
-     - 30 of 30 (100.0 %)
-     - 101 of 101 (100.0 %)
-     - 30 of 30 (100.0 %)
-   * - ``rtl/sq/``
-     - 273 of 273 (100.0 %)
-     - 46 of 46 (100.0 %)
-     - 273 of 273 (100.0 %)
-     - 46 of 46 (100.0 %)
-   * - ``rtl/tlb/``
-     - 4 of 4 (100.0 %)
-     - 2 of 2 (100.0 %)
-     - 4 of 4 (100.0 %)
-     - 2 of 2 (100.0 %)
-   * - ``rtl/top/``
-     - 225 of 225 (100.0 %)
-     - 66 of 66 (100.0 %)
-     - 225 of 225 (100.0 %)
-     - 66 of 66 (100.0 %)
-   * - total
-     - 1884 of 1884 (100.0 %)
-     - 566 of 566 (100.0 %)
-     - 1871 of 1872 (99.9 %)
-     - 557 of 558 (99.8 %)
-
-The hole that the top-level tests leave is a success update of the predictor that is dropped because its update queue is full (``update_drop`` in ``rdl_mdp``). It needs collision updates in most cycles, so that the queue stays full while loads and stores retire, and ``mdp.random_updates`` reaches it at the unit level.
-
-A whole run from a clean ``build/cov`` took 15 minutes on two cores of a loaded machine. The harness is built without C++ optimization in this run, because the coverage counters make its model code much slower to compile, and the top-level tests then run about four times slower than in ``test-top``. Each top-level test is therefore given 900 s (``COVERAGE_TEST_TIMEOUT``) instead of 240 s.
+@@RESULTS@@
 
 Formal proof of the MSHRs
 -------------------------
@@ -833,7 +897,7 @@ Formal proof of the MSHRs
 
     make -f dv/formal/mshr/formal.mk formal-mshr
 
-The top Makefile includes the fragment, so ``make test`` runs it too. The work folder is ``$(BUILD)/formal_mshr``. The proof and a cover run take about two minutes together, and each run is stopped after 300 s. ``TEST formal.mshr PASS`` is printed only when the proof closes by induction and every cover is reached. A failed assertion, an undecided proof, a proof that did not use induction or a time-out prints ``TEST formal.mshr FAIL`` with the reason and the log.
+The top Makefile includes the fragment, so ``make test`` runs it too. The work folder is ``$(BUILD)/formal_mshr``. The proof closes by k-induction at depth 5. It takes 111 to 119 s of processor time, and the cover run 43 s. On a machine shared with other jobs the wall clock can be ten times longer: the proof alone took 755 s and 1,056 s in two runs, and with the earlier limit of 1,200 s a run on the unsplit files timed out as well. Each task is therefore stopped after 3,600 s of wall clock (``MSHR_FORMAL_TIMEOUT``), or when a solver has used 600 s of processor time (``MSHR_FORMAL_CPU``). ``TEST formal.mshr PASS`` is printed only when the proof closes by induction and every cover is reached. A failed assertion, an undecided proof, a proof that did not use induction or a time-out prints ``TEST formal.mshr FAIL`` with the reason and the log.
 
 .. list-table::
    :header-rows: 1
@@ -889,7 +953,7 @@ A cover run (depth 10) shows that the assumptions leave the interesting cases op
 Planted faults
 ~~~~~~~~~~~~~~
 
-To see that the proof can fail, run ``make -f dv/formal/mshr/formal.mk formal-mshr-faults``. It writes a copy of ``rdl_mshr.sv`` with one fault into ``$(BUILD)/formal_mshr/faults/<fault>`` and runs the proof on it. The faults are listed in ``dv/formal/mshr/plant_fault.py``. A fault passes its test (``TEST formal.mshr_fault.<fault> PASS``) when the proof fails, either with a trace from reset in the five base-case cycles or in the induction step. The real RTL is never edited.
+To see that the proof can fail, run ``make -f dv/formal/mshr/formal.mk formal-mshr-faults``. It writes a copy of the MSHR source file that holds the fault (``rdl_mshr.sv``, or ``rdl_mshr_victim.sv`` for ``victim_freed_at_put``) into ``$(BUILD)/formal_mshr/faults/<fault>`` and runs the proof on it. The faults and their files are listed in ``dv/formal/mshr/plant_fault.py``. A fault passes its test (``TEST formal.mshr_fault.<fault> PASS``) when the proof fails, either with a trace from reset in the five base-case cycles or in the induction step. The real RTL is never edited.
 
 .. list-table::
    :header-rows: 1

@@ -122,7 +122,7 @@ def run_target(target, tree, log_path, timeout, clean=lambda: None):
 
     Once clean() gives the results of the clean copy, the run stops at the first kill, because no later
     result can change the verdict."""
-    command = ["make", "--no-print-directory", target, "BUILD=build"] + TARGET_VARIABLES.get(target, [])
+    command = ["make", "--no-print-directory", target, "BUILD=build", "COVERAGE=0"] + TARGET_VARIABLES.get(target, [])
     with open(log_path, "w") as log:
         log.write(f"cd {tree} && " + " ".join(command) + "\n")
         log.flush()
@@ -195,7 +195,7 @@ def clean_run(target, work, timeout, tree=None):
 
 def needs_build(tree, target):
     """True when make would run a simulator build for the target in this tree."""
-    dry = subprocess.run(["make", "-n", "--no-print-directory", target, "BUILD=build"], cwd=tree,
+    dry = subprocess.run(["make", "-n", "--no-print-directory", target, "BUILD=build", "COVERAGE=0"], cwd=tree,
                          capture_output=True, text=True)
     return any("verilator" in line and ("--binary" in line or "--build" in line)
                for line in dry.stdout.splitlines())
