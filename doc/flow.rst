@@ -462,4 +462,4 @@ The figures below were measured by ``make test-mutants`` in a worktree on the sh
 
 The final version, with the top-level rows beside the clean run and ``DV_JOBS=4``, ran once inside ``make test`` on the same machine, so it shared the cores with the other targets. Its mutant step took 60 min 7 s. Both top-level rows were killed by tests that pass on the clean copy (m007 by ``top.bank_conflict``, m033 by ``top.self_check``), 842 s and 829 s after they started, where before both had run into the 900 s limit and would have counted the known failures of the top level as kills. The other 37 rows gave the results above, except m019, which was stale in that run because the tree was updated while it ran. The ``make test`` itself was stopped after 60 minutes, before its own harness build had finished, so ``make test`` was not measured as a whole before or after the change.
 
-The same three rows survive in both (m008, m009 and m030, see ``dv/tests/known_failures.txt``). The unit rows gain most from the clean build and the cache. A top-level row gains little. In the m007 copy a one-line change altered 5 of the 30 C++ files that Verilator writes for ``rdl_top``, but Verilator joins the files into one compile unit per build job, so every unit holds a changed file and the whole harness build at ``-O2`` (15 to 25 minutes on this machine under that load) is paid again in every top-level row.
+The same three rows survive in both (m008, m009 and m030, see ``dv/tests/known_failures.txt``). The unit rows gain most from the clean build and the cache. A top-level row gains little. In the m007 copy a one-line change altered 5 of the 30 C++ files that Verilator writes for ``rdl_top``, but Verilator joins the files into one compile unit per build job, so every unit holds a changed file and the whole harness build at ``-O2`` (10 to 35 minutes on this machine under that load) is paid again in every top-level row.
