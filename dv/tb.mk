@@ -13,13 +13,15 @@ DV_TEST_LIST := $(sort $(wildcard $(DV_DIR)/tests/top_tests*.txt))
 DV_TEST_TIMEOUT ?= 240
 DV_KERNEL_TIMEOUT ?= 400
 DV_JOBS ?= 2
+# The harness build comes before every top-level run, so it takes every core
+DV_BUILD_JOBS ?= $(shell nproc 2> /dev/null || echo 2)
 
 DV_HARNESS := $(wildcard $(DV_DIR)/harness/*.cpp) $(wildcard $(DV_DIR)/harness/*.h)
 DV_RTL := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
 DV_VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique \
-             --top-module rdl_top -j $(DV_JOBS) -Mdir $(DV_OBJ) -o rdl_tb \
+             --top-module rdl_top -j $(DV_BUILD_JOBS) -Mdir $(DV_OBJ) -o rdl_tb \
              -CFLAGS "-O2 -std=c++17 -DVL_USER_STOP -I$(abspath $(DV_DIR)/harness)" \
              -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
 
