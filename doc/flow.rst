@@ -29,7 +29,7 @@ You run every step from the repository root. ``BUILD`` defaults to ``build``.
    * - ``make gates-reset``
      - the synthesis netlist from an unknown state through reset, with every control output checked
 
-``make synth`` takes about a minute on two threads. It reads the file list in ``RTL_F`` (``rtl/rdl_top.f`` by default), so every synthesizable source must be listed there. The macro simulation models in ``rtl/models`` are never read by synthesis.
+``make synth`` takes about a minute on two threads of an idle machine, and eight to ten minutes on a machine shared with other jobs. It reads the file list in ``RTL_F`` (``rtl/rdl_top.f`` by default), so every synthesizable source must be listed there. The macro simulation models in ``rtl/models`` are never read by synthesis.
 
 By default each unit is built as written, with the ports of its text, so a unit's flop count does not depend on whether its neighbours read all its outputs yet. Set ``SYNTH_KEEP=used`` to let flops go whose outputs nothing reads in the assembled design, as the layout does. The difference shows fields that are stored but not yet used.
 
@@ -222,7 +222,7 @@ The payloads beside them (writeback data, request lines, CSR data and the replay
 Latest figures
 --------------
 
-The synthesis figures below were measured by ``make synth`` on the tree that adds the snoop side, the store check ahead of retire, the store buffer side of atomics, the DTLB with PMP and split loads. The netlist checks and the layout in the third table were measured on the tree before the DTLB was added, by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr`` run one after the other on one netlist, and have not been run again since.
+The synthesis figures below were measured by ``make synth`` on the tree that splits the top level, the MSHRs, the cache, the load queue and the store queue into smaller modules, drops the drain line register of the cache, keeps one entry in the cluster response and walker request port registers, and reworks the AG stage. The netlist checks and the layout in the third table were measured on the tree before the DTLB was added, by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr`` run one after the other on one netlist, and have not been run again since.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
@@ -231,19 +231,19 @@ The synthesis figures below were measured by ``make synth`` on the tree that add
    * - Figure
      - Value
    * - cells
-     - 181,886
+     - 180,295
    * - cell area, macros included
-     - 36,798 um2
+     - 36,494 um2
    * - flops
-     - 24,576 (budget 24,000, missed)
+     - 23,647 (budget 24,000)
    * - latches
      - 0
    * - macros
      - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -77 ps
+     - -52 ps, on the PMP path from ``u_csr/pmp_addr_q`` through the PMP check of ``u_tlb`` into ``u_agu/u_wb.wb_q``
    * - worst slack, ideal clocks
-     - -956 ps, from the address operand register through the AG stage into the TAG stage register of the pipe
+     - -386 ps, from the address operand register through the AG stage into the address of a parked store in the SQ
 
 .. list-table:: Flops against the guides (``make synth``)
    :header-rows: 1
@@ -253,10 +253,10 @@ The synthesis figures below were measured by ``make synth`` on the tree that add
      - Flops
      - Guide
    * - load queue
-     - 6,156
+     - 6,188
      - 6,300
    * - store queue
-     - 3,688
+     - 3,736
      - 3,800
    * - store buffer
      - 2,693
@@ -265,10 +265,10 @@ The synthesis figures below were measured by ``make synth`` on the tree that add
      - 2,006
      - 2,000
    * - TLB and PMP
-     - 3,153
+     - 3,155
      - 3,600
    * - cache state, PLRU and pipe registers
-     - 3,207
+     - 2,527
      - 2,500
    * - predictor
      - 304
@@ -277,13 +277,15 @@ The synthesis figures below were measured by ``make synth`` on the tree that add
      - 256
      - 600
    * - AGU, coherence and registered ports
-     - 3,113
+     - 2,782
      - 1,750
    * - total
-     - 24,576
+     - 23,647
      - 24,000
 
-The cache group holds the 2,225 flops of ``rdl_dc`` and the 982 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,739 flops, the snoop port buffers among them), the coherence agent with its snoop line buffer (573) and the CSR block (798, of which 704 are the PMP registers). Five groups are over their guides and the total is 576 flops over the budget. The snoop line buffer, the DTLB and the PMP registers are the new flops of this tree.
+The cache group holds the 1,713 flops of ``rdl_dc`` and the 814 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,408 flops: 806 in ``rdl_top_cluster``, 546 in ``rdl_top_core``, 36 in ``rdl_top_train`` and 20 in ``rdl_top_retire``), the coherence agent with its snoop line buffer (573) and the CSR block (798, of which 704 are the PMP registers). The total is 353 flops under the budget, and five groups are still over their guides.
+
+Three changes took 843 flops out of the cache and the top level. A drain no longer copies the doublewords it read into a 512-bit register, because its banks stay idle in its DATA cycle and their outputs hold the data until the merge in WB (``rdl_dc``, 512). The cluster response port keeps one entry, since the fill buffer of the MSHRs already holds both beats of a grant (``rdl_top_cluster``, 267). The walker request port keeps one entry, as the TLB has one walk in flight, and the dispatch register holds the 12-bit predictor index of each op instead of the PC bits it is folded from (64 together). The PMP address registers keep their 38 bits, because with the 8-byte granule bit 0 still encodes an 8-byte NAPOT region.
 
 .. list-table:: Netlist checks and layout
    :header-rows: 1
@@ -363,7 +365,26 @@ With the DTLB in, the TAG stage is the longest. The DTLB match and its AND-OR mu
 
 In an earlier run of nearly the same RTL the DTLB path to the data macros of ``u_dc`` was the worst, at -439 ps.
 
-With the snoop side, the store check ahead of retire, atomics and split loads in as well, the worst path with ideal clocks runs from the address operand register of ``rdl_top`` (``addr_q``) through the AG stage into the TAG stage register of the pipe (``u_agu/u_tag.tag_q``), at -956 ps, and the estimate of the layout misses the clock by 77 ps. This path has not been analysed yet. The AG stage now holds the split of crossing loads and the park of fresh operands into the SQ, which are its likely new parts.
+With the snoop side, the store check ahead of retire, atomics and split loads in as well, the worst path with ideal clocks ran from the address operand register of ``rdl_top`` (``addr_q``) through the AG stage into the TAG stage register of the pipe (``u_agu/u_tag.tag_q``), at -956 ps, and the estimate of the layout missed the clock by 77 ps. The report shows two causes. A bit of the address sum came out of a full-adder cell that drove 46 loads unbuffered and took 1.1 ns, and behind the range and alignment checks the fault pattern chose the slot selects, which then fanned out to the enable and the data of every bit of the TAG register. The arbitration is now made without the faults, and a faulting fresh operand takes its own pipe in the last mux of the TAG payload. The TAG register loads in every cycle, so its enable is gone. The load-to-use latency stays at four cycles.
+
+.. list-table:: Paths from the address operand register after the change (``make synth``)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Path
+     - Slack
+   * - ``addr_q`` to ``u_sq/addr_q`` (park of a fresh store)
+     - -529 ps
+   * - ``addr_q`` to ``u_lq/entry_addr_q`` (park of a fresh load)
+     - -419 ps
+   * - ``addr_q`` to the tag macros of ``u_dc``
+     - -372 ps
+   * - ``addr_q`` to ``u_agu/u_tag.tag_q`` and ``u_tlb/tag_addr_q``
+     - -369 ps
+
+The same run gives -528 ps as the worst slack with ideal clocks, -85 ps by the estimate of the layout (now on the PMP path from ``u_csr/pmp_addr_q`` to ``u_agu/u_wb.wb_q``) and 24,490 flops, on a tree without the flop savings above. The remaining AG paths end in the parked VA, which every LQ and SQ entry loads from the add. A register in front of the park removed them in a trial run, but it delayed each parked load by a cycle and cost a speculative load its window in ``top.check_retire_next``, so it was not kept.
+
+On the merged tree of the table above, the worst path with ideal clocks runs from ``addr_q`` in ``rdl_top_core`` to ``u_sq/addr_q`` at -386 ps, followed by ``u_sq/oldest_unknown_q`` to the tag macros of ``u_dc`` (-328 ps), ``addr_q`` to ``u_lq/entry_addr_q`` (-292 ps) and the dispatch register of ``rdl_top_core`` through the predictor read queue into ``u_mdp/deferred_count_q`` (-253 ps). The estimate of the layout misses the clock by 52 ps on the PMP path. The drain merge, which now starts at the bank macro outputs, ends at none of the 500 worst endpoints, which reach down to -114 ps, so its slack is above that but was not read from a report.
 
 Mutants
 -------
@@ -376,7 +397,7 @@ To draw 30 rows, half of them control::
 
     dv/mutants/draw.sh -n 30 -c 15 -s ronda-lsu
 
-``dv/mutants/run.py`` runs the rows, or only those of ``--unit`` or ``--id``. It first checks each test target on a clean copy, which must pass, and on a copy that cannot compile, which must not, so that a target which reads ``rtl/`` instead of the copy is caught. For each row it runs ``make TARGET RTL_ROOT=<copy>/rtl BUILD=<copy>/build`` and records the result in ``$(BUILD)/mutants/results.tsv``.
+``dv/mutants/run.py`` runs the rows, or only those of ``--unit`` or ``--id``. It first checks each test target twice. A copy in which every RTL file is broken must fail, so that a target which reads ``rtl/`` of the repository instead of the copy is caught. A clean copy must then pass, and its results are kept: only a test that passed on the clean copy can kill a mutant, so a known failure never counts as a kill. Each row then gets its own copy of the clean tree, build folder included, with the fault applied, and ``make TARGET BUILD=build`` runs in that copy. Because the copy keeps the file times, make rebuilds only the testbenches that read the changed file. When make would rebuild nothing, the row builds from scratch instead, so a test never runs the clean binary. The harness of the top level is built on its own first (``make dv-build``), so the top-level rows start as soon as it is built and run beside the tests of the clean copy. A row is judged once the clean run of its target is done, and from then on it stops at its first kill, because no later result can change the verdict. Every result goes to ``$(BUILD)/mutants/results.tsv``.
 
 .. list-table::
    :header-rows: 1
@@ -385,18 +406,64 @@ To draw 30 rows, half of them control::
    * - Result
      - Meaning
    * - killed
-     - a ``TEST`` line failed, by a check, an assertion or the testbench's cycle watchdog (``TEST mutant.<id> PASS``)
+     - a test that passed on the clean copy failed, by a check, an assertion or the testbench's cycle watchdog (``TEST mutant.<id> PASS``)
    * - survived
-     - every ``TEST`` line passed (``TEST mutant.<id> FAIL survived``)
+     - every test that passed on the clean copy passed again (``TEST mutant.<id> FAIL survived``)
    * - build-error
-     - the target failed without a testbench result, or with one that starts with ``build``
+     - a test failed with a reason that starts with ``build``, or the target stopped before every test had reported
    * - timeout
-     - the wall-clock limit (``--timeout``, 900 s) was reached, or a result starts with ``timeout``
+     - the wall-clock limit of the row was reached, or a single run of the target was stopped by its own wall-clock limit
    * - stale
      - the old text is neither at its line nor exactly once elsewhere in its file
    * - not-run
-     - the target failed its check on the clean or the broken copy
+     - the target passed on the broken copy, printed no passing test on the clean copy or timed out there
+
+A single run counts as timed out when its reason contains ``time-out``, ``timeout``, ``timed out`` or ``exit status 124`` (the status of ``timeout``), and does not name the cycle watchdog. The clean run of a target may take four times ``--timeout`` (900 s by default), and a row may take twice as long as the clean run of its target, but at least ``--timeout``. A top-level row, which starts before the clean run has ended, may take as long as the clean run may.
+
+Rows and checks run ``--jobs`` at a time, by default half the cores that the process may use (``nproc``), because every build and simulation inside them runs on two threads. The clean run of the top level starts first, and the rows of each target are queued as soon as its clean run has passed (the top-level rows once the harness is built), the top-level rows ahead of the others. The top-level target is the longest, so it runs with ``DV_JOBS`` set to the job count (at least two) and simulates that many tests at once.
 
 A row names its line by number and text. When an edit moves the line, ``run.py`` finds the text if it occurs exactly once in the file and says so, and ``run.py --stale`` lists the rows that moved or are gone. ``run.py --renumber`` writes the new numbers of the moved rows into the table. A line whose text occurs more than once must be renumbered by hand.
 
-Only a kill counts as a pass. A unit's test target must therefore take every RTL path from ``RTL_ROOT`` (default ``rtl``), build into ``$(BUILD)``, print one ``TEST`` line per run, and report a wall-clock time-out with a reason that starts with ``timeout``.
+Only a kill counts as a pass. A test target must therefore build into ``$(BUILD)``, list every file its testbench reads among the prerequisites of its build, print one ``TEST`` line per run under a name that stays the same from one copy to the next, and report a wall-clock time-out with one of the words above.
+
+Test run time
+-------------
+
+``make test`` runs its targets on every core of the machine. It reads the core count with ``nproc`` and runs half as many jobs as there are cores (at least one), because every build and simulation inside a job uses two threads. The mutants start at once with ``MUTANT_JOBS`` jobs of their own, while the shared harness is built. The other targets then run ``TEST_JOBS`` less one at a time (at least one), the top-level tests first. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``. You can set ``TEST_JOBS`` and ``MUTANT_JOBS`` on the command line.
+
+The C++ that Verilator writes is compiled through ccache when it is installed (``.ci/run`` installs it). The cache is ``$(BUILD)/ccache``, so a fresh clone starts cold, and every mutant copy of one run uses the cache of that run. ``CCACHE_BASEDIR`` is the root of each tree, so the harness sources of one copy hash like those of another. A mutant row starts from the clean build of its target (see above), so only the testbenches that read the changed file are rebuilt, and only their changed objects are compiled.
+
+The figures below were measured by ``make test-mutants`` in a worktree on the shared eight-core machine, while other jobs kept its load between 26 and 38, so they compare the two versions only roughly. Before is the flow in which every row built its target from scratch, one after another in table order, four at a time. After is the flow above, in the version before the top-level rows started beside the clean run and before ``DV_JOBS`` was raised for them. That version was stopped after 52 minutes, once the final ``make test`` had started beside it, with both top-level rows still rebuilding the harness.
+
+.. list-table:: Mutant step (``make test-mutants``, 39 rows)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before
+     - After
+   * - whole step
+     - 56 min 17 s
+     - not finished (see above)
+   * - ten clean runs and the 37 unit rows
+     - not run (no clean runs), unit rows done at the end
+     - 32 min 37 s
+   * - clean run of the top level, harness build included
+     - not run
+     - 29 min 15 s
+   * - one unit row, median
+     - 149 s
+     - 33 s
+   * - unit rows, summed
+     - 10,907 s
+     - 3,610 s
+   * - top-level rows
+     - both stopped by the 900 s limit (time-out)
+     - harness still building after 23 min
+   * - results
+     - 34 killed, 3 survived, 2 time-outs
+     - 34 killed, 3 survived of the 37 unit rows
+
+The final version, with the top-level rows beside the clean run and ``DV_JOBS=4``, ran once inside ``make test`` on the same machine, so it shared the cores with the other targets. Its mutant step took 60 min 7 s. Both top-level rows were killed by tests that pass on the clean copy (m007 by ``top.bank_conflict``, m033 by ``top.self_check``), 842 s and 829 s after they started, where before both had run into the 900 s limit and would have counted the known failures of the top level as kills. The other 37 rows gave the results above, except m019, which was stale in that run because the tree was updated while it ran. The ``make test`` itself was stopped after 60 minutes, before its own harness build had finished, so ``make test`` was not measured as a whole before or after the change.
+
+The same three rows survive in both (m008, m009 and m030, see ``dv/tests/known_failures.txt``). The unit rows gain most from the clean build and the cache. A top-level row gains little. In the m007 copy a one-line change altered 5 of the 30 C++ files that Verilator writes for ``rdl_top``, but Verilator joins the files into one compile unit per build job, so every unit holds a changed file and the whole harness build at ``-O2`` (10 to 35 minutes on this machine under that load) is paid again in every top-level row.

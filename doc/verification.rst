@@ -239,7 +239,7 @@ The tests below are listed in ``dv/tests/top_tests_perfv.txt``.
    * - ``ops_per_cycle_mixed``
      - 10,000 bank-disjoint hits over four lines, one op in three a store, at 1.9 ops per cycle or more (``MEASURE ops_per_cycle_mixed``)
    * - ``reset_snoop_first_cycle``
-     - a snoop offered from the first cycle after reset, once after an idle reset and four times after a reset of 1 to 4 cycles in mid-traffic, to lines the LSU held in M. Each must be taken in the second cycle after reset, when snoop ready rises, and answered with one SnpAck beat exactly 6 cycles later, because the cache is empty after reset. A second snoop follows at once. Loads then read what the L2 holds, with random values on every input during reset.
+     - a snoop offered from the first cycle after reset, once after an idle reset and four times after a reset of 1 to 4 cycles in mid-traffic, to lines the LSU held in M. The first must be taken in the second cycle after reset, when snoop ready rises, and answered exactly 6 cycles later. A second snoop follows at once. Every answer must be one SnpAck beat, because the cache is empty after reset. Loads then read what the L2 holds, with random values on every input during reset.
    * - ``reset_predicted_mode``
      - resets of 1 to 4 cycles in basic-mode (odd seed) or aggressive-mode (even seed) traffic, one of them while a predictor clear requested by ``rdl_mdpctl`` runs. ``rdl_mdpctl`` read in the first cycle after each reset must give ``0x100`` (conservative, sweep running), and 3,000 ops after the last reset run with stale load writebacks counted as errors, as in conservative mode.
 
@@ -700,7 +700,7 @@ Each core must finish within a bound that is worked out from the interface figur
      - testbench allowance for dispatch, operand issue, commit and writeback of an atomic or fence on a line the core holds
    * - one lock pass
      - 1,087
-     - seven line moves (the lock for the LR, for a lost SC and for the release, the counter and data lines for the loads and for the stores) and six committed ops
+     - seven line moves (the lock for the LR and for the release, the counter and data lines for the loads and for the stores, and one more lock move lost to a spinning LR) and six committed ops (the LR, the SC, the release fence or AMO, and three more LRs or SCs that spin or fail)
    * - one ``amoadd``
      - 161
      - one line move and one committed op
@@ -708,12 +708,12 @@ Each core must finish within a bound that is worked out from the interface figur
      - 330
      - two line moves (the storing core takes the line back, then the spinning LR), two committed ops and 8 cycles of drain slot wait
 
-The L2 model serves each line in order, and no core can keep a line past the holds above, so a core waits for at most every other core's pass before its own. The per-core bound of ``cluster_lock_lrsc`` is therefore the number of passes of all cores times one lock pass, and that of ``cluster_amoadd_counter`` the number of AMOs of all cores times one ``amoadd``, plus one line move for each load. Each test prints its slowest core as ``MEASURE <test>_core_cycles_max``.
+The L2 model serves each line in order, and no core can keep a line past the holds above, so some core completes a pass in every lock pass time. An LR/SC lock is not fair, and a core may lose the lock to the others again and again, but it still finishes once every pass of every core is done. The per-core bound of ``cluster_lock_lrsc`` is therefore the number of passes of all cores times one lock pass, and that of ``cluster_amoadd_counter`` the number of AMOs of all cores times one ``amoadd``, plus one line move for each load. Each test prints its slowest core as ``MEASURE <test>_core_cycles_max``.
 
 Reservation tests
 ~~~~~~~~~~~~~~~~~
 
-``cluster_lr_spin_release`` checks that a store releases a lock to a core that spins on LR. Core 1 takes the lock with a store, core 0 spins with ``lr.w``, and after one to six spins core 1 stores zero. Core 0 must read zero no later than 330 cycles after core 1 retired the store, and never before. Each spinning LR renews the reservation, so this is the case in which an LR hold could keep the releasing core's snoop waiting for ever.
+``cluster_lr_spin_release`` checks that a store releases a lock to a core that spins on LR. Core 1 takes the lock with a store, core 0 spins with ``lr.w``, and after one to six spins core 1 stores zero. Core 0 must read zero no later than 330 cycles after core 1 retired the store, and never before. Each spinning LR renews the reservation, so this is the case in which an LR hold could keep the releasing core's snoop waiting indefinitely.
 
 ``cluster_sc_after_flush_snoop`` covers the case of an SC that follows a reservation lost to a snoop during a flush. No single-core test reaches it, because the single-core bench has no snoop source. Core 0 runs ``lr.d``, two loads to other sets, ``sc.d`` to the reserved address and a load of it. A phantom store to the reserved doubleword is sent when the LR retires, and a flush is placed from 1 cycle before the snoop reaches the port to 16 cycles after it, in eight steps. Three variants run eight rounds each:
 
@@ -740,7 +740,7 @@ Tests
    * - Test
      - What it checks
    * - ``cluster_self_check``
-     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, every fence shape allowing fewer outcomes than its plain shape, MP with ``amoswap.rl`` and ``lr.aq``, SB with ``sc.aqrl``, two AMOs to one address and an LR/SC pair with another thread's store, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two AMOs that read the same store, an SC that succeeds without an LR, an SC that fails with its reservation intact, another core's store between an LR and its successful SC, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, and a PutM from a core that was never granted the line must be caught.
+     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, every fence shape allowing fewer outcomes than its plain shape, MP with ``amoswap.rl`` and ``lr.aq``, SB with ``sc.aqrl``, two AMOs to one address and an LR/SC pair with another thread's store, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two AMOs that read the same store, an SC that succeeds without an LR, an SC that fails with its reservation intact, an SC that succeeds after a SnpInv took its line, another core's store between an LR and its successful SC, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, and a PutM from a core that was never granted the line must be caught.
    * - ``cluster_private``
      - four cores on lines of their own, 1,500 ops each with flushes, evictions in one set and L2 backpressure. No snoop is needed. It also runs from a random initial state.
    * - ``cluster_read_shared``
@@ -974,7 +974,7 @@ Formal proof of the MSHRs
 
     make -f dv/formal/mshr/formal.mk formal-mshr
 
-The top Makefile includes the fragment, so ``make test`` runs it too. The work folder is ``$(BUILD)/formal_mshr``. The proof and a cover run take about two minutes together, and each run is stopped after 300 s. ``TEST formal.mshr PASS`` is printed only when the proof closes by induction and every cover is reached. A failed assertion, an undecided proof, a proof that did not use induction or a time-out prints ``TEST formal.mshr FAIL`` with the reason and the log.
+The top Makefile includes the fragment, so ``make test`` runs it too. The work folder is ``$(BUILD)/formal_mshr``. The proof closes by k-induction at depth 5. It takes 111 to 119 s of processor time, and the cover run 43 s. On a machine shared with other jobs the wall clock can be ten times longer: the proof alone took 755 s and 1,056 s in two runs, and with the earlier limit of 1,200 s a run on the unsplit files timed out as well. Each task is therefore stopped after 3,600 s of wall clock (``MSHR_FORMAL_TIMEOUT``), or when a solver has used 600 s of processor time (``MSHR_FORMAL_CPU``). ``TEST formal.mshr PASS`` is printed only when the proof closes by induction and every cover is reached. A failed assertion, an undecided proof, a proof that did not use induction or a time-out prints ``TEST formal.mshr FAIL`` with the reason and the log.
 
 .. list-table::
    :header-rows: 1
@@ -1030,7 +1030,7 @@ A cover run (depth 10) shows that the assumptions leave the interesting cases op
 Planted faults
 ~~~~~~~~~~~~~~
 
-To see that the proof can fail, run ``make -f dv/formal/mshr/formal.mk formal-mshr-faults``. It writes a copy of ``rdl_mshr.sv`` with one fault into ``$(BUILD)/formal_mshr/faults/<fault>`` and runs the proof on it. The faults are listed in ``dv/formal/mshr/plant_fault.py``. A fault passes its test (``TEST formal.mshr_fault.<fault> PASS``) when the proof fails, either with a trace from reset in the five base-case cycles or in the induction step. The real RTL is never edited.
+To see that the proof can fail, run ``make -f dv/formal/mshr/formal.mk formal-mshr-faults``. It writes a copy of the MSHR source file that holds the fault (``rdl_mshr.sv``, or ``rdl_mshr_victim.sv`` for ``victim_freed_at_put``) into ``$(BUILD)/formal_mshr/faults/<fault>`` and runs the proof on it. The faults and their files are listed in ``dv/formal/mshr/plant_fault.py``. A fault passes its test (``TEST formal.mshr_fault.<fault> PASS``) when the proof fails, either with a trace from reset in the five base-case cycles or in the induction step. The real RTL is never edited.
 
 .. list-table::
    :header-rows: 1

@@ -29,6 +29,8 @@ Structure
      - 1 each
      - keep a stalled message unchanged until it is taken
 
+The fill buffer is built in ``rdl_mshr_fill`` and the victim entries, with their free and PutM picks, in ``rdl_mshr_victim``. Their types are in ``rdl_mshr_pkg``. ``rdl_mshr`` keeps the MSHR entries, the line operation register and the message selects, and reads the two buffers through nets that carry the names of their registers (``victim_phase_q``, ``victim_q``, ``fill_half_valid_q``, ``fill_owner_q``, ``fill_state_q`` and ``fill_data_q``), so that the bound checker and the proof harness read them by the same names.
+
 Every field of an MSHR entry and a victim entry is listed below. The phase and its counters are reset. The data fields have write enables and no reset, because they are only read while the phase says they are valid.
 
 .. list-table:: MSHR entry
@@ -281,7 +283,7 @@ The eviction history keeps only a valid bit per cycle. No line operation is offe
 
 A victim entry keeps its data from the eviction response until the PutAck, and ``mshr_top_victim_data_o`` shows it. The request port skid in ``rdl_top`` depends on this, because it holds no data and reads a waiting PutM beat again from the entry.
 
-Synthesis reports 2,006 flip-flops for ``rdl_mshr``, 6 above the 2,000 guide. The victim and fill data (1,536 bits) make up most of it. The fill buffer cannot share storage with the response port buffer without lowering ``lsu_l2_resp_ready_o`` earlier than today. With a full fill buffer waiting for the cache, the port buffer still takes two more beats.
+Synthesis reports 2,006 flip-flops for ``rdl_mshr``, 6 above the 2,000 guide. The victim and fill data (1,536 bits) make up most of it. The response port in ``rdl_top`` keeps one entry, because the fill buffer already holds both beats of a grant. With a full fill buffer waiting for the cache, the port register still takes one more transfer. Merging the two would save another 256 flops, but the MSHRs would then have to predict ``lsu_l2_resp_ready_o`` from the fill buffer a cycle ahead.
 
 Assertions
 ----------

@@ -87,6 +87,7 @@ module rdl_lq
   lq_info_t entry_info_q[LQ_DEPTH];
   addr_t entry_addr_q[LQ_DEPTH];
   logic entry_addr_fault_q[LQ_DEPTH];
+  logic entry_translated_q[LQ_DEPTH];
   data_t entry_outcome_q[LQ_DEPTH];
   wait_t entry_wait[LQ_DEPTH];
 
@@ -184,6 +185,7 @@ module rdl_lq
   lq_info_t [LQ_DEPTH-1:0] entry_info;
   addr_t [LQ_DEPTH-1:0] entry_addr;
   logic [LQ_DEPTH-1:0] entry_addr_fault;
+  logic [LQ_DEPTH-1:0] entry_translated;
   entry_color_t [LQ_DEPTH-1:0] entry_color;
   logic [LQ_DEPTH-1:0] entry_ordered;
   logic [LQ_DEPTH-1:0] entry_marked;
@@ -199,6 +201,7 @@ module rdl_lq
       entry_info[entry] = entry_info_q[entry];
       entry_addr[entry] = entry_addr_q[entry];
       entry_addr_fault[entry] = entry_addr_fault_q[entry];
+      entry_translated[entry] = entry_translated_q[entry];
       entry_color[entry] = entry_color_q[entry];
       entry_ordered[entry] = entry_ordered_q[entry];
       entry_marked[entry] = entry_marked_q[entry];
@@ -223,6 +226,7 @@ module rdl_lq
       .entry_info_i(entry_info),
       .entry_addr_i(entry_addr),
       .entry_addr_fault_i(entry_addr_fault),
+      .entry_translated_i(entry_translated),
       .entry_color_i(entry_color),
       .sq_lq_oldest_unknown_valid_i(sq_lq_oldest_unknown_valid_i),
       .sq_lq_oldest_unknown_i(sq_lq_oldest_unknown_i),
@@ -433,6 +437,13 @@ module rdl_lq
         entry_addr_q[entry] <= result.addr;
       end else if (|park_hit) begin
         entry_addr_q[entry] <= park.addr;
+      end
+      if (|alloc_hit) begin
+        entry_translated_q[entry] <= 1'b0;
+      end else if (|result_hit) begin
+        entry_translated_q[entry] <= result.translated;
+      end else if (|park_hit) begin
+        entry_translated_q[entry] <= 1'b0;
       end
       if (|result_hit) begin
         entry_outcome_q[entry] <= result.performed ? result.lanes : data_t'(result.wait_on);
