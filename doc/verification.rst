@@ -873,10 +873,11 @@ The cover points of the test plan are the events that the top-level tests must r
 
 Some tests assert no event, so they pass even when their case did not occur:
 
-* in ``dv/tests/top_tests_cluster.txt``, the litmus tests (``cluster_litmus_*``) fail only on a forbidden outcome and print how many of the allowed outcomes they saw, and ``cluster_livelock`` checks its progress bound without requiring a failed SC or a held snoop,
+* in ``dv/tests/top_tests_cluster.txt`` and ``dv/tests/top_tests_atomv.txt``, the litmus tests (``cluster_litmus_*``) fail only on a forbidden outcome and print how many of the allowed outcomes they saw,
+* ``cluster_livelock`` and the lock tests of ``top_tests_atomv.txt`` (``cluster_lock_*``) check progress and mutual exclusion, and print their spins and failed SCs without requiring any,
 * in ``dv/tests/top_tests.txt``, ``random_init``, ``reset_mid_traffic``, ``mode_basic`` and ``mode_aggressive`` run random traffic without an event of their own.
 
-The other tests of the four lists, ``top_tests_core.txt`` and ``top_tests_xlate.txt`` included, check their event.
+The other tests of the six lists check their event, either by a count from the ports or by the outcome of the case they build.
 
 Exclusions
 ~~~~~~~~~~
