@@ -397,7 +397,7 @@ To draw 30 rows, half of them control::
 
     dv/mutants/draw.sh -n 30 -c 15 -s ronda-lsu
 
-``dv/mutants/run.py`` runs the rows, or only those of ``--unit`` or ``--id``. It first checks each test target on a clean copy, which must pass, and on a copy that cannot compile, which must not, so that a target which reads ``rtl/`` instead of the copy is caught. For each row it runs ``make TARGET RTL_ROOT=<copy>/rtl BUILD=<copy>/build`` and records the result in ``$(BUILD)/mutants/results.tsv``.
+``dv/mutants/run.py`` runs the rows, or only those of ``--unit`` or ``--id``. It first checks each test target twice. A copy in which every RTL file is broken must fail, so that a target which reads ``rtl/`` of the repository instead of the copy is caught. A clean copy must then pass, and its results are kept: only a test that passed on the clean copy can kill a mutant, so a known failure never counts as a kill. Each row then gets its own copy of the clean tree, build folder included, with the fault applied, and ``make TARGET BUILD=build`` runs in that copy. Because the copy keeps the file times, make rebuilds only the testbenches that read the changed file. When make would rebuild nothing, the row builds from scratch instead, so a test never runs the clean binary. The harness of the top level is built on its own first (``make dv-build``), so the top-level rows start as soon as it is built and run beside the tests of the clean copy. A row is judged once the clean run of its target is done, and from then on it stops at its first kill, because no later result can change the verdict. Every result goes to ``$(BUILD)/mutants/results.tsv``.
 
 .. list-table::
    :header-rows: 1
@@ -406,18 +406,64 @@ To draw 30 rows, half of them control::
    * - Result
      - Meaning
    * - killed
-     - a ``TEST`` line failed, by a check, an assertion or the testbench's cycle watchdog (``TEST mutant.<id> PASS``)
+     - a test that passed on the clean copy failed, by a check, an assertion or the testbench's cycle watchdog (``TEST mutant.<id> PASS``)
    * - survived
-     - every ``TEST`` line passed (``TEST mutant.<id> FAIL survived``)
+     - every test that passed on the clean copy passed again (``TEST mutant.<id> FAIL survived``)
    * - build-error
-     - the target failed without a testbench result, or with one that starts with ``build``
+     - a test failed with a reason that starts with ``build``, or the target stopped before every test had reported
    * - timeout
-     - the wall-clock limit (``--timeout``, 900 s) was reached, or a result starts with ``timeout``
+     - the wall-clock limit of the row was reached, or a single run of the target was stopped by its own wall-clock limit
    * - stale
      - the old text is neither at its line nor exactly once elsewhere in its file
    * - not-run
-     - the target failed its check on the clean or the broken copy
+     - the target passed on the broken copy, printed no passing test on the clean copy or timed out there
+
+A single run counts as timed out when its reason contains ``time-out``, ``timeout``, ``timed out`` or ``exit status 124`` (the status of ``timeout``), and does not name the cycle watchdog. The clean run of a target may take four times ``--timeout`` (900 s by default), and a row may take twice as long as the clean run of its target, but at least ``--timeout``. A top-level row, which starts before the clean run has ended, may take as long as the clean run may.
+
+Rows and checks run ``--jobs`` at a time, by default half the cores that the process may use (``nproc``), because every build and simulation inside them runs on two threads. The clean run of the top level starts first, and the rows of each target are queued as soon as its clean run has passed (the top-level rows once the harness is built), the top-level rows ahead of the others. The top-level target is the longest, so it runs with ``DV_JOBS`` set to the job count (at least two) and simulates that many tests at once.
 
 A row names its line by number and text. When an edit moves the line, ``run.py`` finds the text if it occurs exactly once in the file and says so, and ``run.py --stale`` lists the rows that moved or are gone. ``run.py --renumber`` writes the new numbers of the moved rows into the table. A line whose text occurs more than once must be renumbered by hand.
 
-Only a kill counts as a pass. A unit's test target must therefore take every RTL path from ``RTL_ROOT`` (default ``rtl``), build into ``$(BUILD)``, print one ``TEST`` line per run, and report a wall-clock time-out with a reason that starts with ``timeout``.
+Only a kill counts as a pass. A test target must therefore build into ``$(BUILD)``, list every file its testbench reads among the prerequisites of its build, print one ``TEST`` line per run under a name that stays the same from one copy to the next, and report a wall-clock time-out with one of the words above.
+
+Test run time
+-------------
+
+``make test`` runs its targets on every core of the machine. It reads the core count with ``nproc`` and runs half as many jobs as there are cores (at least one), because every build and simulation inside a job uses two threads. The mutants start at once with ``MUTANT_JOBS`` jobs of their own, while the shared harness is built. The other targets then run ``TEST_JOBS`` less one at a time (at least one), the top-level tests first. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``. You can set ``TEST_JOBS`` and ``MUTANT_JOBS`` on the command line.
+
+The C++ that Verilator writes is compiled through ccache when it is installed (``.ci/run`` installs it). The cache is ``$(BUILD)/ccache``, so a fresh clone starts cold, and every mutant copy of one run uses the cache of that run. ``CCACHE_BASEDIR`` is the root of each tree, so the harness sources of one copy hash like those of another. A mutant row starts from the clean build of its target (see above), so only the testbenches that read the changed file are rebuilt, and only their changed objects are compiled.
+
+The figures below were measured by ``make test-mutants`` in a worktree on the shared eight-core machine, while other jobs kept its load between 26 and 38, so they compare the two versions only roughly. Before is the flow in which every row built its target from scratch, one after another in table order, four at a time. After is the flow above, in the version before the top-level rows started beside the clean run and before ``DV_JOBS`` was raised for them. That version was stopped after 52 minutes, once the final ``make test`` had started beside it, with both top-level rows still rebuilding the harness.
+
+.. list-table:: Mutant step (``make test-mutants``, 39 rows)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before
+     - After
+   * - whole step
+     - 56 min 17 s
+     - not finished (see above)
+   * - ten clean runs and the 37 unit rows
+     - not run (no clean runs), unit rows done at the end
+     - 32 min 37 s
+   * - clean run of the top level, harness build included
+     - not run
+     - 29 min 15 s
+   * - one unit row, median
+     - 149 s
+     - 33 s
+   * - unit rows, summed
+     - 10,907 s
+     - 3,610 s
+   * - top-level rows
+     - both stopped by the 900 s limit (time-out)
+     - harness still building after 23 min
+   * - results
+     - 34 killed, 3 survived, 2 time-outs
+     - 34 killed, 3 survived of the 37 unit rows
+
+The final version, with the top-level rows beside the clean run and ``DV_JOBS=4``, ran once inside ``make test`` on the same machine, so it shared the cores with the other targets. Its mutant step took 60 min 7 s. Both top-level rows were killed by tests that pass on the clean copy (m007 by ``top.bank_conflict``, m033 by ``top.self_check``), 842 s and 829 s after they started, where before both had run into the 900 s limit and would have counted the known failures of the top level as kills. The other 37 rows gave the results above, except m019, which was stale in that run because the tree was updated while it ran. The ``make test`` itself was stopped after 60 minutes, before its own harness build had finished, so ``make test`` was not measured as a whole before or after the change.
+
+The same three rows survive in both (m008, m009 and m030, see ``dv/tests/known_failures.txt``). The unit rows gain most from the clean build and the cache. A top-level row gains little. In the m007 copy a one-line change altered 5 of the 30 C++ files that Verilator writes for ``rdl_top``, but Verilator joins the files into one compile unit per build job, so every unit holds a changed file and the whole harness build at ``-O2`` (10 to 35 minutes on this machine under that load) is paid again in every top-level row.

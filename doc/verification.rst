@@ -841,7 +841,7 @@ The report writes every file's figures to its log (``$(BUILD)/logs/coverage-repo
 Cost
 ~~~~
 
-The counters cost little in simulation and much in compilation. The figures below are CPU time (user seconds), because the machine was shared and heavily loaded while they were taken, so wall-clock times were three to six times longer. The build was ``make dv-build`` in two build folders of one tree, and the tests were run one at a time on each binary.
+The counters cost up to a fifth in simulation and much more in compilation. The figures below are CPU time (user seconds), because the machine was shared and heavily loaded while they were taken, so wall-clock times were three to six times longer. The build was ``make dv-build`` in two build folders of one tree, and the tests were run one at a time on each binary.
 
 .. list-table::
    :header-rows: 1
@@ -857,9 +857,9 @@ The counters cost little in simulation and much in compilation. The figures belo
      - 59 s
      - 71 s
 
-Most of the added build time goes to the two ``Vrdl_top_vm_classes_Slow_*.cpp`` files, which construct the model and register every point. They are compiled at -O2 like the rest, because the ``-O2`` that ``dv/tb.mk`` passes with ``-CFLAGS`` comes after ``OPT_SLOW`` on the compile line. Compiled at -O0, the two files took 54 s. A long test pays nothing for its counters (``rand_large`` took 20.8 s without and 20.3 s with them), while every run pays a fixed part for building and writing its data, and a cluster test pays for four instances (``cluster_random_shared`` took 29 s and 38 s). The unit testbenches were not timed without counters.
+Most of the added build time goes to the two ``Vrdl_top_vm_classes_Slow_*.cpp`` files, which construct, initialize and settle the model and register every point. They are compiled at -O2 like the rest, because the ``-O2`` that ``dv/tb.mk`` passes with ``-CFLAGS`` comes after ``OPT_SLOW`` on the compile line. A trial build that gave -O2 through ``OPT_FAST`` only, so that these files were compiled at -O0, took 1,020 s with counters. It was made on a later tree, and there ``rand_large`` took 30.7 s, against 24.9 s for the earlier tree's build with counters run at the same time. Verilator also places some combinational functions that run every cycle (``act_comb``) in these files, which is the likely cause, so the flags were left as they are. The counters add up to about a fifth to a test. ``rand_large`` took 20.8 s without and 20.3 s with them in one pass, and 20.6 s and 24.9 s in another. Every run pays up to about a second to set them up, and a cluster test pays for four instances (``cluster_random_shared`` took 29 s and 38 s). The unit testbenches were not timed without counters.
 
-The report itself merges the data files with ``verilator_coverage`` and then reads the merged file once. For the 107 data files of the top-level tests and the address pipe unit (18 MB) that took 4.5 s of CPU time.
+The report itself merges the data files with ``verilator_coverage`` and then reads the merged file once. For the 202 data files of the results below (25 MB) that took about 5 s of CPU time.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -873,10 +873,11 @@ The cover points of the test plan are the events that the top-level tests must r
 
 Some tests assert no event, so they pass even when their case did not occur:
 
-* in ``dv/tests/top_tests_cluster.txt``, the litmus tests (``cluster_litmus_*``) fail only on a forbidden outcome and print how many of the allowed outcomes they saw, and ``cluster_livelock`` checks its progress bound without requiring a failed SC or a held snoop,
+* in ``dv/tests/top_tests_cluster.txt`` and ``dv/tests/top_tests_atomv.txt``, the litmus tests (``cluster_litmus_*``) fail only on a forbidden outcome and print how many of the allowed outcomes they saw,
+* ``cluster_livelock`` and the lock tests of ``top_tests_atomv.txt`` (``cluster_lock_*``) check progress and mutual exclusion, and print their spins and failed SCs without requiring any,
 * in ``dv/tests/top_tests.txt``, ``random_init``, ``reset_mid_traffic``, ``mode_basic`` and ``mode_aggressive`` run random traffic without an event of their own.
 
-The other tests of the four lists, ``top_tests_core.txt`` and ``top_tests_xlate.txt`` included, check their event.
+The other tests of the six lists check their event, either by a count from the ports or by the outcome of the case they build.
 
 Exclusions
 ~~~~~~~~~~
@@ -888,7 +889,84 @@ The list is empty in this release. Every hole that the runs below leave can be r
 Results
 ~~~~~~~
 
-@@RESULTS@@
+The figures below come from ``make test-top`` and the unit targets ``test-unit-agu``, ``test-unit-dc``, ``test-unit-mdp`` and ``test-unit-sb`` with the counters, followed by ``make coverage-report``, on the tree of this release before the store queue was split into several files. They have not been repeated on the split tree. All 114 tests of the four top-level lists of that tree were run. The other unit targets and the kernel targets were not run with the counters, because the shared machine was too loaded to finish them in time. Under that load the cluster tests ran out of their 240 s in the first pass, so every test without data was run again with ``DV_TEST_TIMEOUT=1200``. Every failing test was a known failure (atomics, fences and translation), and these stop within a few hundred cycles, which is why they add little.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Folder
+     - Lines, all runs
+     - Branches, all runs
+     - Lines, top level
+     - Branches, top level
+   * - ``rtl/agu/``
+     - 317 of 326 (97.2 %)
+     - 96 of 100 (96.0 %)
+     - 311 of 326 (95.3 %)
+     - 96 of 100 (96.0 %)
+   * - ``rtl/coh/``
+     - 77 of 77 (100.0 %)
+     - 34 of 34 (100.0 %)
+     - 65 of 77 (84.4 %)
+     - 31 of 34 (91.1 %)
+   * - ``rtl/common/``
+     - 59 of 60 (98.3 %)
+     - 39 of 40 (97.5 %)
+     - 47 of 48 (97.9 %)
+     - 31 of 32 (96.8 %)
+   * - ``rtl/dc/``
+     - 272 of 272 (100.0 %)
+     - 90 of 90 (100.0 %)
+     - 272 of 272 (100.0 %)
+     - 90 of 90 (100.0 %)
+   * - ``rtl/lq/``
+     - 242 of 250 (96.8 %)
+     - 70 of 70 (100.0 %)
+     - 242 of 250 (96.8 %)
+     - 70 of 70 (100.0 %)
+   * - ``rtl/mdp/``
+     - 157 of 157 (100.0 %)
+     - 58 of 58 (100.0 %)
+     - 156 of 157 (99.3 %)
+     - 57 of 58 (98.2 %)
+   * - ``rtl/mshr/``
+     - 310 of 310 (100.0 %)
+     - 102 of 102 (100.0 %)
+     - 310 of 310 (100.0 %)
+     - 102 of 102 (100.0 %)
+   * - ``rtl/rchk/``
+     - 40 of 40 (100.0 %)
+     - 6 of 6 (100.0 %)
+     - 40 of 40 (100.0 %)
+     - 6 of 6 (100.0 %)
+   * - ``rtl/sb/``
+     - 189 of 189 (100.0 %)
+     - 86 of 86 (100.0 %)
+     - 156 of 189 (82.5 %)
+     - 67 of 86 (77.9 %)
+   * - ``rtl/sq/``
+     - 331 of 340 (97.3 %)
+     - 65 of 68 (95.5 %)
+     - 331 of 340 (97.3 %)
+     - 65 of 68 (95.5 %)
+   * - ``rtl/tlb/``
+     - 159 of 164 (96.9 %)
+     - 41 of 44 (93.1 %)
+     - 159 of 164 (96.9 %)
+     - 41 of 44 (93.1 %)
+   * - ``rtl/top/``
+     - 251 of 252 (99.6 %)
+     - 68 of 70 (97.1 %)
+     - 251 of 252 (99.6 %)
+     - 68 of 70 (97.1 %)
+   * - total
+     - 2,404 of 2,437 (98.6 %)
+     - 755 of 768 (98.3 %)
+     - 2,340 of 2,425 (96.4 %)
+     - 724 of 760 (95.2 %)
+
+The top-level tests alone leave ``rtl/sb/`` and ``rtl/coh/`` below 90 % of their lines, because no atomic performs at the top level yet. The atomic slot of the store buffer, the AMO unit and the LR reservation are reached by their unit testbenches. Of the holes that remain, the atomic check staging in ``rdl_sq``, the store buffer's writeback slot in ``rdl_agu_wb``, and the SFENCE.VMA and full-DTLB paths of ``rdl_tlb_entries`` and ``rdl_tlb_walk`` wait for the atomic and translation tests that fail today. Two holes are not missing tests: the case items of the wake-up function in ``rdl_lq`` and of the load extension in ``rdl_agu_outcome`` show no hit, although the random tests take the paths they select (byte loads, loads that wait on a fill), which looks like Verilator folding the case into a table.
 
 Formal proof of the MSHRs
 -------------------------
