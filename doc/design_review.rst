@@ -46,7 +46,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Message passing with fence r,r: the younger load is ready before the invalidation that marks it and retires a stale value.
      - ordering violation
      - A mark withdraws readiness within two cycles, and the status is final for the store check only.
-     - pipeline model in ``make model``; ``top.cluster_litmus_mp_fences`` (MP with ``fence w,w`` and ``fence r,r``, 200 iterations) and ``top.cluster_litmus_fences`` fail until the LSU executes FENCE, and the same marks are exercised without fences by ``top.cluster_litmus_mp`` and ``top.cluster_litmus_iriw``
+     - pipeline model in ``make model``; ``top.cluster_litmus_mp_fences`` (MP with ``fence w,w`` and ``fence r,r``, 200 iterations) and ``top.cluster_litmus_fences``, and the same marks are exercised without fences by ``top.cluster_litmus_mp`` and ``top.cluster_litmus_iriw``
    * - 8
      - A clean S line under upgrade is evicted silently by another fill in its set, and the data-less GrantM then names a line the cache no longer holds.
      - data corruption or hang
