@@ -129,7 +129,7 @@ A split load whose two parts lie in one page, hit in the L1, meet no older store
 
 When a part faults, the access writes back that fault with ``tval`` set to the address of the first byte of the faulting part, which is the access address for part 0 and the access address rounded down to a multiple of 8, plus 8, for part 1. When both parts fault, the access reports one of the two faults, and which one is not specified. A faulting access neither returns nor writes any bytes, even when its other part has already performed.
 
-In this release only loads are split. A store that crosses an 8-byte boundary writes back address-misaligned (cause 6) with ``tval`` equal to its address, and is not performed. A split load waits until every older store address is known, as in conservative mode, whatever the predictor mode, and it needs no page-crossing entry.
+A split store that crosses a line is written into the L1 in two parts, first part first, so another core can see its first part before its second, as RISC-V allows for a misaligned store. In this release a split load waits until every older store address is known, as in conservative mode, whatever the predictor mode, and it needs no page-crossing entry, because the LQ records its two parts as one result.
 
 Retire and load retire status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -533,6 +533,8 @@ Meeting on one address or resource
      - Outcome
    * - load and older store to the same bytes
      - the load returns the store's bytes. It waits for the store's address, then for its data if the store covers the load, or until the store is written into the L1 if it covers the load only in part
+   * - load and an older split store, on either of its doublewords
+     - as for any older store. The load takes the bytes of the part that lies in its doubleword, or waits
    * - load and younger store to the same bytes
      - the load never sees the younger store
    * - two stores to the same bytes

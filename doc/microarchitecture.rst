@@ -80,7 +80,7 @@ Slot arbitration in AG gives each pipe one of the following, in priority order:
 #. the fresh operand of the same slot,
 #. a pending non-urgent drain, which is given a slot at least once every 8 cycles.
 
-A fresh operand that loses its slot, or a load that is not eligible, is parked. Its VA and address fault flag are written into its entry in AG, and the entry becomes a replay candidate once it is eligible. A load that crosses an 8-byte boundary is split into two parts, which go down one pipe in consecutive cycles and are reported together by the second part (see :doc:`units/rdl_agu`). A store that crosses one still raises address-misaligned in this release.
+A fresh operand that loses its slot, or a load that is not eligible, is parked. Its VA and address fault flag are written into its entry in AG, and the entry becomes a replay candidate once it is eligible. A load or store that crosses an 8-byte boundary is split into two parts, which go down one pipe in consecutive cycles and are reported together by the second part (see :doc:`units/rdl_agu`). A split store keeps one SQ entry. Its second doubleword is the next one, or, across a page, the first doubleword of the page whose number the SQ keeps in one of its two side table entries (see :doc:`units/rdl_sq`).
 
 A flush removes every operation in AG, TAG and DATA whose queue pointer is not older than the flush pointer of its queue. Drains are never flushed.
 
@@ -128,9 +128,9 @@ Store queue and store buffer
 
 A store's address arrives through a pipe and is written at WB. Its data arrives on the store-data slot, before or after the address. The SQ reports its oldest entry with an unknown address, so a load in conservative mode is eligible when that entry is not older than the load's ``sq_boundary``.
 
-Forwarding takes a request in TAG (``fwd_req_t``) and answers in DATA (``fwd_resp_t``). Among the stores older than the boundary whose doubleword matches and whose bytes overlap the load, the youngest is chosen. The answer is a hit when it covers every load byte and its data is present, ``WAIT_STORE_DATA`` when it covers them without data, and ``WAIT_SQ_LEAVE`` when it covers them only in part. The store buffer answers the same way with ``WAIT_SB_DRAIN``. A store is visible to forwarding from the cycle after its address is written until the cycle its bytes are written into the data banks.
+Forwarding takes a request in TAG (``fwd_req_t``) and answers in DATA (``fwd_resp_t``). Among the stores older than the boundary that have a part in the load's doubleword whose bytes overlap the load, the youngest is chosen. The answer is a hit when it covers every load byte and its data is present, ``WAIT_STORE_DATA`` when it covers them without data, and ``WAIT_SQ_LEAVE`` when it covers them only in part. The store buffer answers the same way with ``WAIT_SB_DRAIN``. A store is visible to forwarding from the cycle after its address is written until the cycle its bytes are written into the data banks.
 
-Retired stores are marked committed. The head entry moves to the store buffer when it is committed and its data is present. The store buffer coalesces a store into its youngest entry when both name the same line and that entry's drain has not yet won a pipe slot. Only the oldest entry drains. A drain that finds its line in E or M reads the doublewords it writes in DATA and writes the merged doublewords in WB, and the line becomes M. A drain that finds the line in S or missing requests ownership from the MSHRs and waits on the MSHR.
+Retired stores are marked committed. The head entry moves to the store buffer when it is committed and its data is present, a split store in two transfers, one for each doubleword. The store buffer coalesces a store into its youngest entry when both name the same line and that entry's drain has not yet won a pipe slot. Only the oldest entry drains. A drain that finds its line in E or M reads the doublewords it writes in DATA and writes the merged doublewords in WB, and the line becomes M. A drain that finds the line in S or missing requests ownership from the MSHRs and waits on the MSHR.
 
 Cache, misses and fills
 -----------------------
@@ -144,7 +144,7 @@ Speculative loads and the retire check
 
 In basic and aggressive mode a load may also issue when older store addresses are unknown, if its predictor color has arrived and is no higher than the global color in ``rdl_mdp``. Colors are read at dispatch and written into the LQ and SQ entries one or two cycles later. The AGU counts the pipe slots left idle while a load is held back by its color alone and sends the count to the predictor's port monitor.
 
-Every store is compared by ``rdl_rchk`` with the performed younger loads in the LQ once it holds its address and data, in program order and ahead of its retire, using the two oldest unchecked SQ entries staged in registers. A differing byte sets the load's exception bit and an equal byte clears it. Retire moves only checked stores to the store buffer. MSHR evictions mark performed loads to the victim line and the loads in TAG, DATA and WB. A load's status is final once the SQ check pointer has passed its boundary. A load replays when it is final and has an exception bit set, or when it is final, marked and was not the LQ head when it performed. Otherwise it may retire once it is complete and final.
+Every store is compared by ``rdl_rchk`` with the performed younger loads in the LQ once it holds its address and data, in program order and ahead of its retire, using the two oldest unchecked SQ entries staged in registers. A split store fills both staged registers, one for each doubleword. A differing byte sets the load's exception bit and an equal byte clears it. Retire moves only checked stores to the store buffer. MSHR evictions mark performed loads to the victim line and the loads in TAG, DATA and WB. A load's status is final once the SQ check pointer has passed its boundary. A load replays when it is final and has an exception bit set, or when it is final, marked and was not the LQ head when it performed. Otherwise it may retire once it is complete and final.
 
 A load is ordered when no store older than its boundary had an unknown address in its AG cycle. The AGU computes this for every pass through AG, and the LQ keeps it with the performed result. An ordered load read the youngest older overlapping store or the cache, so its value is right with respect to every older store. It may retire as soon as it has performed, without waiting to be final, and its exception bits never replay it, because an older store that a younger older store overwrites can set a bit that is cleared only later. Marks apply to an ordered load as to any other load. A mark on an ordered load that was not the head when it performed withdraws its readiness within two cycles and replays it once it is final. No load is named for replay in the cycle after it could retire, because the core may already be retiring it on the registered status.
 

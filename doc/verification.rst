@@ -122,7 +122,7 @@ Reference model
 
 The reference model keeps the committed memory image. A store enters it when it retires. The expected value of a load at its writeback is the committed image overlaid with every older store still in flight, in program order, including wrong-path stores that are older than the load. It is sign- or zero-extended from the load size. Loads younger than an op that will trap are not checked at writeback, because they are discarded. At retire, every load is checked again against the committed image alone, which is the rule that each load byte equals the youngest older store to that byte or memory. A kernel load is also compared with the value Spike computed.
 
-Exceptions follow the interface: a store that crosses an 8-byte boundary is misaligned (cause 6), and in Bare mode an address with any of bits 63:40 set is an access fault (cause 5 or 7). The ``tval`` is the full virtual address. A load that crosses an 8-byte boundary is split, and its second part, which starts at the next doubleword, gets the same range check with that doubleword address as ``tval``. An atomic must be naturally aligned. LR takes the load causes and SC and AMOs the store causes. FENCE and SFENCE.VMA never fault.
+Exceptions follow the interface: in Bare mode an address with any of bits 63:40 set is an access fault (cause 5 or 7). The ``tval`` is the full virtual address. A load or store that crosses an 8-byte boundary is split, and its second part, which starts at the next doubleword, gets the same range check with that doubleword address as ``tval``. An atomic must be naturally aligned. LR takes the load causes and SC and AMOs the store causes. FENCE and SFENCE.VMA never fault.
 
 Atomics perform on the committed image when the core commits them. LR and AMOs give the old value, sign-extended from a word, and an AMO writes its result there and then. The word functions use the low 32 bits of the operand, and MIN and MAX compare signed. An SC writes back 0 on success and 1 on failure, and writes only on success. The model keeps the reservation of the last committed LR, and every SC clears it. The outcome of an SC is checked when it writes back:
 

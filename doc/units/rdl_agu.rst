@@ -127,10 +127,10 @@ The range checks settle late in AG, after the 12-bit add and the reductions. The
 
 The selects of one pipe are one-hot, so the TAG payload is an AND-OR of the candidates, and a pipe with no winner keeps the fresh operand as its payload. The tag read and TLB lookup valids are taken from the selects and the exception bits of the fresh operand and the second part, the only two that can carry one.
 
-Split loads
------------
+Split accesses
+--------------
 
-A load whose bytes cross an 8-byte boundary is split into two parts. Each part is an ordinary access to one doubleword with its own byte lanes, so it reads its own tags, bank and TLB entry, sends its own forwarding lookup, and meets the store race check on its own bytes.
+A load or store whose bytes cross an 8-byte boundary is split into two parts. Each part is an ordinary access to one doubleword with its own byte lanes and its own TLB lookup. A load part also reads its own tags and bank, sends its own forwarding lookup and meets the store race check on its own bytes.
 
 .. list-table::
    :header-rows: 1
@@ -140,13 +140,13 @@ A load whose bytes cross an 8-byte boundary is split into two parts. Each part i
      - Address
      - Lanes
    * - first
-     - the load address
+     - the access address
      - from VA[2:0] to lane 7
    * - second
      - VA[63:3] + 1, with VA[2:0] = 0, which can lie in the next page
-     - from lane 0 to the last byte of the load, wrapped around the doubleword
+     - from lane 0 to the last byte of the access, wrapped around the doubleword
 
-The first part takes a pipe by the usual rules, as a fresh operand or as an LQ replay. It is copied into a one-entry register of that pipe, and the second part is derived from the register and enters AG in the next cycle, ahead of everything except a faulting fresh operand and an urgent or overdue drain. The second part is translated by its own TLB lookup, and its VA gets the range check of the table above again, because it can cross into the next page or out of the range. A second part that fails the range check travels down the pipe as an exception. The pipe is reserved for it in that cycle even when it cannot start, so a fresh operand on the same slot is parked. A second part that loses its pipe to a faulting fresh operand or to such a drain, or finds its tag port blocked, is dropped. Its first part then ends as ``WAIT_RETRY`` (or with its own wait or exception), and the whole load replays from the LQ.
+The first part takes a pipe by the usual rules, as a fresh operand or as an LQ or SQ replay. It is copied into a one-entry register of that pipe, and the second part is derived from the register and enters AG in the next cycle, ahead of everything except a faulting fresh operand and an urgent or overdue drain. The second part is translated by its own TLB lookup, and its VA gets the range check of the table above again, because it can cross into the next page or out of the range. A second part that fails the range check travels down the pipe as an exception. The pipe is reserved for it in that cycle even when it cannot start, so a fresh operand on the same slot is parked. A second part that loses its pipe to a faulting fresh operand or to such a drain, or (a load only) finds its tag port blocked, is dropped. Its first part then ends as ``WAIT_RETRY`` (or with its own wait or exception), and the whole access replays from its queue.
 
 When the second part follows, the first part is held in the WB register (``hold``) and sends no result and no writeback. The second part meets it there in its DATA cycle and reports for both:
 
@@ -154,13 +154,18 @@ When the second part follows, the first part is held in the WB register (``hold`
 #. an exception of the second part, with tval = VA of the second part,
 #. the wait of the first part, when the first part did not perform,
 #. the wait of the second part, when the second part did not perform,
-#. otherwise the load value.
+#. for a store across a page, ``WAIT_SIDE_TABLE`` when the SQ side table has no room for it (see below),
+#. otherwise the load value, or the store's completion.
 
 The value is built from the first part's lanes (rotated back out of the held value) and the second part's lanes, rotated right by 8 x VA[2:0] and extended by size. The DATA stage rotates for every load, because for an access inside one doubleword the rotation and the old shift give the same extended value. The LQ result of a split load carries the address of the first part, the byte mask of the first part (as the LQ derives it from size and address) and the lanes of both parts. Its ``marked`` bit collects the marks of both parts, and its ``ordered`` bit is set only when both parts were ordered.
 
-A split load that hits in both halves therefore writes back in t+5. Both parts always go down one pipe one cycle apart, and the LQ sees one result, as for any other load. A part that misses still sends its MSHR request, so a load whose two halves miss brings in both lines, then waits on the first part's fill.
+The SQ result of a split store carries the PA of the first part, the lanes of both parts and, in ``second_ppn``, the page number of the second part. The WB register keeps ``second_ppn`` for every operation (28 bits per pipe), so that the store race check can compare the second doubleword of a split store in WB, ``{second_ppn, PA[11:3] + 1}``, with the lanes below the store's offset.
 
-Split loads are never eligible by color, in the AGU or in the LQ, and wait until every older store address is known. The retire check compares the lanes of the first doubleword only, so such a load must be ordered.
+A split store across a page needs an entry of the SQ side table, which the SQ takes when the result arrives at WB. In DATA, the second part lets such a store finish only when ``sq_agu_cross_free_i`` (free entries after this cycle's WB takes) is at least 2, or is 1 and the store is at ``sq_agu_retire_ptr_i``, the oldest unretired store. Pipe 0 is served first, and pipe 1 sees the count less pipe 0's take. Otherwise the store ends as ``WAIT_SIDE_TABLE`` and is parked with the VA of its first part.
+
+A split load that hits in both halves therefore writes back in t+5, and a split store in t+4. Both parts always go down one pipe one cycle apart, and the LQ sees one result, as for any other load. A part that misses still sends its MSHR request, so a load whose two halves miss brings in both lines, then waits on the first part's fill.
+
+Split loads are never eligible by color, in the AGU or in the LQ, and wait until every older store address is known. The retire check compares the lanes of the first doubleword only, so such a load must be ordered. Stores have no eligibility rule, so a split store issues like any other store.
 
 Outcomes
 --------
@@ -339,7 +344,7 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
    * - ``load_to_use``
      - every size, offset and extension of a fresh load hit, written back in t+4 with the value read byte by byte from the memory model
    * - ``faults``
-     - access, misaligned and page faults with full tval, ahead of replays and an urgent drain
+     - access, misaligned and page faults with full tval, ahead of replays and an urgent drain, and a store across a doubleword that writes back once in t+4 without a fault
    * - ``split_load``
      - every size and offset of a split load inside one line, across two lines and across two pages, written back in t+5 with the value read byte by byte from the memory model, the fresh load beside the second part parked, a second part beyond the Bare range faulting with its own tval, and misaligned LR, SC and AMO
    * - ``priority``
@@ -356,7 +361,7 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
 Not built yet
 -------------
 
-Atomics, LR/SC, FENCE and SFENCE.VMA are not handled beyond the alignment check. A store that crosses a doubleword still raises address-misaligned, because the SQ keeps one doubleword address per entry, the retire check stages one doubleword per store and the page-crossing side tables are not built. Loads need no side table here, because the LQ records only the first part's address. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits. After the result, invalidation marks compare the line of the first part only. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. A TLB miss waits on ``WAIT_WALK`` and a TLB fault raises a page fault, but ``rdl_tlb`` reports neither in this release. Replay candidates must never carry ``addr_fault``, because the pipe never parks an operand that failed a check.
+Atomics, LR/SC, FENCE and SFENCE.VMA are not handled beyond the alignment check. Loads need no side table here, because the LQ records only the first part's address. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits. After the result, invalidation marks compare the line of the first part only. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. A TLB miss waits on ``WAIT_WALK`` and a TLB fault raises a page fault, but ``rdl_tlb`` reports neither in this release. Replay candidates must never carry ``addr_fault``, because the pipe never parks an operand that failed a check.
 
 Colors, marks and the store race
 --------------------------------

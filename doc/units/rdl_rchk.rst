@@ -33,7 +33,7 @@ Everything except the staged stores is combinational. The types of the ports are
 Staged stores
 -------------
 
-Each cycle the SQ drives, oldest first, the stores that it checks in the next cycle (``sq_rchk_stage_valid_i``, ``sq_rchk_stage_i``, ``sq_rchk_stage_lanes_i``), with any data written in the current cycle applied. A slot is written when its valid bit is high. Slot 1 can be valid only when slot 0 is, and it must hold the younger store. A flush needs no port of its own, because a checked store that is flushed has checked only loads that are flushed with it.
+Each cycle the SQ drives, oldest first, the stores that it checks in the next cycle (``sq_rchk_stage_valid_i``, ``sq_rchk_stage_i``, ``sq_rchk_stage_lanes_i``), with any data written in the current cycle applied. A slot is written when its valid bit is high. Slot 1 can be valid only when slot 0 is, and it must hold the younger store, or the second doubleword of a split store whose first doubleword is in slot 0. The two parts of a split store carry the same pointer and different doubleword addresses, so a load is younger than both or than neither, and no load byte is written by both. A flush needs no port of its own, because a checked store that is flushed has checked only loads that are flushed with it.
 
 .. list-table:: Staged store record (``rchk_store_t`` and lanes)
    :header-rows: 1
@@ -260,7 +260,7 @@ Verification
 
 ``rtl/assert/rdl_rchk_checker.sv`` is bound to the unit and checks the staging and check order of the inputs, and the set, clear, setter, per-store, mark and replay rules, as concurrent assertions. It also carries the two order properties of the proof below as concurrent assertions.
 
-``make -f dv/formal/rchk/formal.mk formal-rchk`` proves the unit by k-induction (depth 3) at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 in ``build/formal_rchk``. The harness keeps its own copy of the staged stores and computes the expected result from the youngest retiring store that writes each byte. It proves the set and clear masks of every load and byte after one or two checked stores, that no bit is touched for an older or unperformed load, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. Two properties cover loads older than the checked stores: a load older than both is untouched, and a load between the two takes the older store's result alone, also on bytes that the younger store writes. The only assumptions are a reset in the first cycle, that checks name staged slots in order, and that slot 1 holds the younger store. A second run reaches covers of a paired check that both sets and clears bits of one load, of both stores setting bits of one load, of a mark, of a load older than a checked store on the same bytes, and of loads between the two stores on bytes that both write, with a set and with a clear result.
+``make -f dv/formal/rchk/formal.mk formal-rchk`` proves the unit by k-induction (depth 3) at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 in ``build/formal_rchk``. The harness keeps its own copy of the staged stores and computes the expected result from the youngest retiring store that writes each byte. It proves the set and clear masks of every load and byte after one or two checked stores, that no bit is touched for an older or unperformed load, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. Two properties cover loads older than the checked stores: a load older than both is untouched, and a load between the two takes the older store's result alone, also on bytes that the younger store writes. The only assumptions are a reset in the first cycle, that checks name staged slots in order, and that slot 1 holds the younger store or the second doubleword of the store in slot 0. A second run reaches covers of a paired check that both sets and clears bits of one load, of both stores setting bits of one load, of a mark, of a load older than a checked store on the same bytes, of loads between the two stores on bytes that both write, with a set and with a clear result, and of both doublewords of a split store setting bits of two loads.
 
 Connection
 ----------

@@ -50,7 +50,7 @@ The drain state belongs to the head only:
 Commit and coalescing
 ---------------------
 
-A store arrives on ``sq_sb_commit_valid_i`` as a doubleword address, a byte mask and lanes. The buffer merges it into the youngest entry when that entry holds the same line and may still take the store, and newer bytes replace older ones. Otherwise it allocates a new youngest entry at the tail. When neither is possible, because the buffer is full and the youngest entry cannot take the store, ``sb_sq_commit_ready_o`` is low.
+A store arrives on ``sq_sb_commit_valid_i`` as a doubleword address, a byte mask and lanes. A store that crosses a doubleword arrives as two transfers in consecutive commits, first part first, so a store across a line takes two entries in order. The buffer merges it into the youngest entry when that entry holds the same line and may still take the store, and newer bytes replace older ones. Otherwise it allocates a new youngest entry at the tail. When neither is possible, because the buffer is full and the youngest entry cannot take the store, ``sb_sq_commit_ready_o`` is low.
 
 An entry that is not the head takes every store to its line. The head takes stores as follows:
 

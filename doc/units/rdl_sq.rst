@@ -72,6 +72,8 @@ Modules
      - Contents
    * - ``rdl_sq``
      - ring pointers, entry fields and address states, allocation, store data, parks and results, info reads, issue candidate, oldest unknown address
+   * - ``rdl_sq_cross``
+     - page-crossing side table
    * - ``rdl_sq_fwd``
      - forwarding search in TAG, held pick, answer in DATA
    * - ``rdl_sq_stage``
@@ -79,7 +81,7 @@ Modules
    * - ``rdl_sq_commit``
      - retire pointer, committed head, commit to the store buffer, predictor fields of the leaving store, operand read for the store buffer
    * - ``rdl_sq_pkg``
-     - entry mask type and the oldest, youngest and one-hot helpers
+     - entry mask type, side table type, the oldest, youngest and one-hot helpers, and the lanes and second doubleword of a split store
 
 Entry fields
 ------------
@@ -112,7 +114,7 @@ Entry fields
 
 The fence sets (``fence_pred``, ``fence_succ``) of the opcode are not stored, because a FENCE never takes an SQ entry and no operation that does take one carries them. They read as zero on ``sq_agu_info_ag_o`` and in the info of ``sq_agu_issue_ag_o``, and every other field reads back as allocated.
 
-The byte mask of a store is not stored. It is recomputed from the opcode size and PA bits 2:0, which saves 192 flops, and the checker asserts that every ``done`` result carries exactly that mask. The wrap bit of an entry is not stored either. It follows from the head, because every valid entry at or above the head index has the head's wrap bit and every one below it has the opposite bit.
+The byte mask of a store is not stored. It is recomputed from the opcode size and PA bits 2:0, which saves 192 flops, and the checker asserts that every ``done`` result carries exactly that mask (both parts of a split store). The wrap bit of an entry is not stored either. It follows from the head, because every valid entry at or above the head index has the head's wrap bit and every one below it has the opposite bit.
 
 Address states
 --------------
@@ -165,10 +167,30 @@ Replay candidate and oldest unknown address
 
 Both picks, and the forwarding pick, use a prefix OR tree over the two laps of the queue, so their depth grows with the logarithm of the queue size.
 
+Split stores
+------------
+
+A store whose bytes cross an 8-byte boundary keeps one entry. Its address field holds the PA of the first part, and whether it is split, and whether it crosses a page, follows from the size and PA bits 11:0, so the entry needs no field of its own. Both parts use the same 8 byte lanes, because the store data is rotated left by PA[2:0] rather than shifted. The first part takes the lanes from PA[2:0] up, and the second part the lanes below PA[2:0].
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Doubleword
+   * - first
+     - PA[39:3]
+   * - second, same page
+     - {PA[39:12], PA[11:3] + 1}
+   * - second, next page
+     - {side table PPN, 0}
+
+The side table has two entries of valid bit, owner index and the PPN of the second part (34 bits each). ``rdl_sq_cross`` writes an entry when a result with ``done`` arrives for a store that crosses a page, from the result's ``second_ppn``, pipe 0 first, into an entry that was free at the start of the cycle. An entry is freed when its owner leaves for the store buffer or is flushed. The AGU lets such a store finish only when the table has room for it, so a take always finds a free entry, which the checker asserts. ``sq_agu_cross_free_o`` gives the entries free after this cycle's takes, and ``sq_agu_retire_ptr_o`` the oldest unretired store. A store that finds no room comes back as ``WAIT_SIDE_TABLE`` and is parked. A parked store that crosses a page is not offered as the replay candidate while the table would refuse it in the next cycle, that is unless two entries are free, or one is free and the store is at the retire pointer. A store parked from AG in the current cycle is offered without this test, to keep the late park off the path, and if it is granted while the table is full, it waits again. The oldest unretired store therefore always gets an entry, because a younger store takes one only while two are free.
+
 Forwarding
 ----------
 
-You send a lookup in TAG on ``agu_sq_fwd_valid_tag_i[p]`` with the load's ``sq_boundary``, PA and byte mask. The queue answers on ``sq_agu_fwd_data_o[p]`` in the next cycle (DATA). A store is a candidate when it is valid, its address is known, it is older than the boundary, its doubleword (PA bits 39:3) matches and its bytes overlap the load's. The youngest candidate is chosen.
+You send a lookup in TAG on ``agu_sq_fwd_valid_tag_i[p]`` with the load's ``sq_boundary``, PA and byte mask. The queue answers on ``sq_agu_fwd_data_o[p]`` in the next cycle (DATA). A store is a candidate when it is valid, its address is known, it is older than the boundary, and the lanes of its part in the load's doubleword overlap the load's bytes. The youngest candidate is chosen, and covering is tested against the lanes of that part. The second doubleword of a store inside a page is matched by decrementing the lookup's PA[11:3] once per pipe, and that of a page-crossing store by comparing the lookup with the two side table entries.
 
 .. list-table::
    :header-rows: 1
@@ -195,7 +217,7 @@ You send a lookup in TAG on ``agu_sq_fwd_valid_tag_i[p]`` with the load's ``sq_b
      - 0
      - ``WAIT_SQ_LEAVE``, store pointer
 
-On a hit, ``lanes`` holds the store data shifted left by the store's PA offset, so each byte sits in its doubleword lane. ``lanes`` has no meaning without a hit.
+On a hit, ``lanes`` holds the store data rotated left by the store's PA offset, so each byte sits in its doubleword lane. ``lanes`` has no meaning without a hit.
 
 The age test compares the constant index of each entry with the boundary, using the wrap bit derived from the head. An entry whose wrap bit differs from the boundary's counts as older when its index is equal or higher, so an entry a full lap behind the boundary is still older. That case occurs when the queue is full and the boundary equals the tail. The pick and the cover test are made in TAG from the state at the start of the cycle, and the pick is held in a register (overlap, cover, data flag, pointer). Data and offset are read from the picked entry in DATA. This is safe because the entry cannot be rewritten before the end of DATA, even if it moves to the store buffer at the end of TAG. Data that arrives in the TAG cycle is not seen by that lookup.
 
@@ -219,7 +241,7 @@ Stores are checked against the performed loads in program order, ahead of their 
    * - SC, AMO
      - never from the entry, see below
 
-Slot 1 is staged only together with slot 0, so at most two stores are checked per cycle. A store address written back in cycle *t* is in the entry from *t* + 1, so the store is staged in *t* + 1 at the earliest and checked in *t* + 2. A load that passed TAG in *t* - 1 or earlier has recorded its bytes in the LQ by then. The pipes retry a load that overlaps an older store written back in its TAG cycle (``WAIT_RETRY``), so that load is never performed with a stale value after the check.
+Slot 1 is staged only together with slot 0, so at most two stores are checked per cycle. A split store is staged alone in slot 0, with its first part in slot 0 and its second part in slot 1, both with the store's pointer, and the stage pointer advances by one. A split store behind a staged store in slot 0 waits for the next cycle. The two parts name different doublewords, so the pair rule of ``rdl_rchk`` never applies to them, and the check color and ``set_bits_q`` of both slots go to the one entry. A store address written back in cycle *t* is in the entry from *t* + 1, so the store is staged in *t* + 1 at the earliest and checked in *t* + 2. A load that passed TAG in *t* - 1 or earlier has recorded its bytes in the LQ by then. The pipes retry a load that overlaps an older store written back in its TAG cycle (``WAIT_RETRY``), so that load is never performed with a stale value after the check.
 
 SC and AMO leave for the store buffer at commit without a check, and the stage pointer stops at each of them. Once such an entry has left, the stage pointer lies behind the head, and ``sq_sb_atomic_check_ready_o`` is high. The store buffer presents the performed atomic on ``sb_sq_atomic_check_valid_i`` with ``sb_sq_atomic_check_i`` (``atomic_check_t``: SQ pointer, doubleword address, the bytes it wrote, lanes and MDP index). The handshake stages the atomic in slot 0 and advances the stage pointer, and the check follows in the next cycle like any staged store's. The atomic may write back from the cycle after the handshake. The SQ pointer of the payload must equal the stage pointer, which the checker asserts. A failed SC is presented with an empty byte mask.
 
@@ -228,7 +250,7 @@ Each check result is kept in ``set_bits_q`` of the checked entry from the ``rchk
 Commit to the store buffer
 --------------------------
 
-When the head is committed, its data is present and its check is complete (the head is older than the check pointer), ``sq_sb_commit_valid_o`` is set with ``dw_addr`` (PA bits 39:3), the byte mask and the lanes. An SC or AMO head needs no check, and an LR head needs no data. The store buffer drops the transfer of every entry that is not a store. On ``sb_sq_commit_ready_i`` the head entry is freed and the head advances. One store leaves per cycle. The payload is held stable while ready is low. When a store leaves, ``sq_top_leave_valid_o`` and ``sq_top_leave_train_o`` give its MDP index, dispatch color and check result, and the store's predictor update is made then, because its check may come after its retire.
+When the head is committed, its data is present and its check is complete (the head is older than the check pointer), ``sq_sb_commit_valid_o`` is set with ``dw_addr`` (PA bits 39:3), the byte mask and the lanes. An SC or AMO head needs no check, and an LR head needs no data. The store buffer drops the transfer of every entry that is not a store. On ``sb_sq_commit_ready_i`` the head entry is freed and the head advances. One store leaves per cycle. A split store is sent as two transfers, the first part and then the second, each with its own doubleword and lanes, and the entry is freed after the second (``commit_second_q``). A store across a line therefore opens two store buffer entries in order, and a store inside a line coalesces its second part into the entry of its first part unless that entry's drain has already won a pipe slot. The payload is held stable while ready is low. When a store leaves, ``sq_top_leave_valid_o`` and ``sq_top_leave_train_o`` give its MDP index, dispatch color and check result, and the store's predictor update is made then, because its check may come after its retire.
 
 Ports
 -----
@@ -297,11 +319,14 @@ Ports
    * - ``sq_top_leave_valid_o``, ``sq_top_leave_train_o``
      - out
      - predictor fields of the store that leaves
+   * - ``sq_agu_cross_free_o``, ``sq_agu_retire_ptr_o``
+     - out
+     - side table entries free after this cycle's takes, and the oldest unretired store
 
 Size and timing
 ---------------
 
-Synthesis at the slow corner (``make synth``) counts 3,688 flops, against a guide of 3,800.
+Synthesis at the slow corner (``make synth``) counted 3,688 flops before split stores, against a guide of 3,800. Split stores add the 70 flops of the last two rows of the table, counted from the RTL. Synthesis was not run again for them.
 
 .. list-table::
    :header-rows: 1
@@ -335,6 +360,14 @@ Synthesis at the slow corner (``make synth``) counts 3,688 flops, against a guid
      - 1
      - 7
      - 7
+   * - side table (valid, owner, second-part PPN)
+     - 2
+     - 34
+     - 68
+   * - second commit transfer, split pair in the check
+     - 2
+     - 1
+     - 2
 
 An entry keeps no valid bit, no fault bit and no fence sets. A valid bit and a fault bit per entry and a full ``sq_info_t`` would add 240 flops.
 
@@ -379,8 +412,10 @@ Run ``make test-unit-sq`` from the repository root. The target is defined in ``d
      - resets of one to four cycles in the middle of traffic
    * - ``atomics``
      - as ``random_traffic`` with LR, SC and AMO entries, and performed atomics presented on the check port
+   * - ``split_stores``
+     - as ``random_traffic`` with 60% of the stores split, many across a page into one shared next page, and more lookups
 
-The model also keeps the stage and check pointers. It expects a store to be staged exactly in the first cycle in which it is the oldest unchecked entry, holds its address from an earlier cycle and has its data, and it checks the staged fields, the check valid bits, the check pointer, the commit rule and the predictor fields of every store that leaves. A case fails when it did not reach what it is about, for example a queue that was never full or a run without a forwarding hit, a wait on data or a wait on a partial cover.
+Every case splits 10% of the stores. The model computes the lanes and second doubleword of a split store itself, keeps the second-part PPN that it gave each result, and acts as the AGU for the side table: it counts the page-crossing stores whose address is known and gives ``WAIT_SIDE_TABLE`` instead of ``done`` when the rule above refuses a store. The model also keeps the stage and check pointers. It expects a store to be staged exactly in the first cycle in which it is the oldest unchecked entry, holds its address from an earlier cycle and has its data, and it checks the staged fields, the check valid bits, the check pointer, the commit rule and the predictor fields of every store that leaves. A case fails when it did not reach what it is about, for example a queue that was never full or a run without a forwarding hit, a wait on data or a wait on a partial cover.
 
 Not built yet
 -------------

@@ -136,10 +136,9 @@ class RefModel {
     uint64_t va = op.vaddr();
     out.tval = va;
     bool store = op.storeCause();
-    // A load that crosses a doubleword is split; a store that crosses one still raises
-    // address-misaligned in this release, and atomics must be naturally aligned
+    // A load or store that crosses a doubleword is split, and atomics must be naturally aligned
     bool crosses = (va & 7) + static_cast<uint64_t>(op.size) > 8;
-    bool misaligned = op.isAtomic() ? (va & static_cast<uint64_t>(op.size - 1)) != 0 : crosses && store;
+    bool misaligned = op.isAtomic() && (va & static_cast<uint64_t>(op.size - 1)) != 0;
     if (misaligned) {
       out.exception = true;
       out.cause = store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
@@ -148,7 +147,7 @@ class RefModel {
     if (rangeFault(va, store, ctx, out)) {
       return out;
     }
-    // The second part of a split load starts at the next doubleword and is checked on its own
+    // The second part of a split access starts at the next doubleword and is checked on its own
     if (crosses && !op.isAtomic()) {
       uint64_t second = (va & ~static_cast<uint64_t>(7)) + 8;
       if (rangeFault(second, store, ctx, out)) {

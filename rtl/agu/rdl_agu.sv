@@ -54,6 +54,8 @@ module rdl_agu
     output sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb_o,
     input logic sq_agu_oldest_unknown_valid_i,
     input sq_ptr_t sq_agu_oldest_unknown_i,
+    input logic [1:0] sq_agu_cross_free_i,
+    input sq_ptr_t sq_agu_retire_ptr_i,
 
     // Forwarding lookups
     output logic [PIPE_COUNT-1:0] agu_fwd_valid_tag_o,
@@ -238,7 +240,10 @@ module rdl_agu
       .line_valid_o(stage_line_valid[MARK_DATA]),
       .line_o(stage_line[MARK_DATA]),
       .line_mark_i(stage_line_mark[MARK_DATA]),
+      .sq_agu_cross_free_i,
+      .sq_agu_retire_ptr_i,
       .wb_load_valid_i(wb_load_valid),
+      .wb_store_valid_i(wb_store_valid),
       .wb_stage_i(wb_stage),
       .wb_line_mark_i(stage_line_mark[MARK_WB]),
       .data_load_live_o(data_load_live),

@@ -39,7 +39,6 @@ module rdl_agu_addr
   logic crossing;
   logic unaligned;
   logic misaligned;
-  logic misaligned_store;
   logic range_fault;
 
   assign sign = offset_i[OFFSET_WIDTH-1];
@@ -187,19 +186,16 @@ module rdl_agu_addr
     endcase
   end
 
-  // Split loads, and fault atomics off their natural alignment
-  // Stores that cross a doubleword still raise address-misaligned, because the store queue keeps
-  // one doubleword address per entry in this release.
-  assign misaligned = atomic_i ? unaligned : (crossing && store_i);
-  assign misaligned_store = atomic_i ? atomic_store_i : store_i;
-  assign split_o = crossing && !atomic_i && !store_i;
+  // Split loads and stores, and fault atomics off their natural alignment
+  assign misaligned = atomic_i && unaligned;
+  assign split_o = crossing && !atomic_i;
 
   // Rank misaligned above page and access faults
   assign exception_o = misaligned || range_fault;
 
   always_comb begin
     if (misaligned) begin
-      cause_o = misaligned_store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+      cause_o = atomic_store_i ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
     end else if (translate_i) begin
       cause_o = store_i ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
     end else begin

@@ -33,8 +33,13 @@ module rdl_agu_data
     output line_addr_t [PIPE_COUNT-1:0] line_o,
     input logic [PIPE_COUNT-1:0] line_mark_i,
 
-    // First part of a split load in WB
+    // Page-crossing side table room in the store queue
+    input logic [1:0] sq_agu_cross_free_i,
+    input sq_ptr_t sq_agu_retire_ptr_i,
+
+    // First part of a split access in WB
     input logic [PIPE_COUNT-1:0] wb_load_valid_i,
+    input logic [PIPE_COUNT-1:0] wb_store_valid_i,
     input wb_stage_t [PIPE_COUNT-1:0] wb_stage_i,
     input logic [PIPE_COUNT-1:0] wb_line_mark_i,
 
@@ -81,6 +86,25 @@ module rdl_agu_data
   wb_stage_t [PIPE_COUNT-1:0] data_next;
 
   localparam wait_t RETRY = '{kind: WAIT_RETRY, id: '0};
+  localparam wait_t SIDE_TABLE = '{kind: WAIT_SIDE_TABLE, id: '0};
+
+  // Let a page-crossing store finish only when the side table can take it
+  // The last free entry goes only to the oldest unretired store, so that one always gets an
+  // entry. Pipe 0 is served first when both pipes finish one.
+  logic [PIPE_COUNT-1:0] cross_store;
+  logic [PIPE_COUNT-1:0] cross_room;
+
+  always_comb begin
+    logic [1:0] free;
+    free = sq_agu_cross_free_i;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      cross_room[pipe] = (free >= 2'd2) ||
+          ((free == 2'd1) && (sq_ptr_t'(data_q[pipe].index) == sq_agu_retire_ptr_i));
+      if (cross_store[pipe] && cross_room[pipe]) begin
+        free = free - 2'd1;
+      end
+    end
+  end
 
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_data
     data_stage_t stage;
@@ -166,7 +190,9 @@ module rdl_agu_data
     assign first_part = stage.split.valid && !stage.split.part;
     assign second_part = stage.split.valid && stage.split.part;
     assign first = wb_stage_i[pipe];
-    assign first_present = wb_load_valid_i[pipe] && first.hold && (first.index == stage.index);
+    assign first_present = (data_store_valid_q[pipe] ? wb_store_valid_i[pipe] :
+                                                       wb_load_valid_i[pipe])
+        && first.hold && (first.index == stage.index);
     assign first_lanes = rotate_left_bytes(
         first.data, first.paddr[DW_OFFSET_WIDTH-1:0]
     ) & expand_mask(
@@ -182,6 +208,7 @@ module rdl_agu_data
             cause: cause,
             wait_on: wait_on,
             paddr: paddr,
+            second_ppn: stage.ppn,
             mask: stage.mask,
             way: stage.lookup.way,
             data: exception ? stage.vaddr : (data_store_valid_q[pipe] ? '0 : value),
@@ -219,9 +246,17 @@ module rdl_agu_data
         end else if (!exception && !first.done) begin
           data_next[pipe].done = 1'b0;
           data_next[pipe].wait_on = first.wait_on;
+        end else if (cross_store[pipe] && !cross_room[pipe]) begin
+          data_next[pipe].done = 1'b0;
+          data_next[pipe].wait_on = SIDE_TABLE;
         end
       end
     end
+
+    // Find a page-crossing store about to finish
+    assign cross_store[pipe] = data_store_live[pipe] && second_part && first_present
+        && first.done && done && !exception
+        && (&first.paddr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]);
 
     assign data_port_valid[pipe] = (data_load_live[pipe] || data_store_live[pipe])
         && (data_next[pipe].done || data_next[pipe].exception) && !data_next[pipe].hold;

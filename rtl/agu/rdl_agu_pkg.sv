@@ -64,6 +64,7 @@ package rdl_agu_pkg;
     exc_cause_e cause;
     wait_t wait_on;
     paddr_t paddr;
+    logic [PPN_WIDTH-1:0] second_ppn;
     byte_mask_t mask;
     way_index_t way;
     data_t data;

@@ -74,8 +74,9 @@ module rdl_agu_slot
   logic [DRAIN_WAIT_WIDTH-1:0] drain_wait_count_q;
   logic [DRAIN_WAIT_WIDTH-1:0] drain_wait_count_d;
 
-  // Second part of a split load, placed on its pipe in the next cycle
+  // Second part of a split access, placed on its pipe in the next cycle
   logic [PIPE_COUNT-1:0] second_valid_q;
+  logic [PIPE_COUNT-1:0] second_store_q;
   tag_stage_t [PIPE_COUNT-1:0] second_q;
   logic [PIPE_COUNT-1:0] second_live;
   tag_stage_t [PIPE_COUNT-1:0] second_stage;
@@ -234,7 +235,14 @@ module rdl_agu_slot
           ),
           issue_color: mdp_agu_global_color_i,
           ordered: 1'b0,
-          split: '0
+          split: '{
+              valid:
+              !size_fits_dw(
+                  sq_agu_issue_ag_i.info.opcode.size, sq_agu_issue_ag_i.addr[DW_OFFSET_WIDTH-1:0]
+              ),
+              part: 1'b0,
+              offset: sq_agu_issue_ag_i.addr[DW_OFFSET_WIDTH-1:0]
+          }
       };
 
   for (genvar candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin : g_lq_replay
@@ -345,12 +353,13 @@ module rdl_agu_slot
         taken[DRAIN_PIPE] = 1'b1;
       end
 
-      // Reserve each pipe for the second part of a split load
+      // Reserve each pipe for the second part of a split access
       // A second part that loses its pipe to a faulting fresh operand or an urgent drain, or finds
-      // the tag port blocked, is dropped, and the first part then ends as a retry.
+      // the tag port blocked, is dropped, and the first part then ends as a retry. A store reads
+      // no tags, so a blocked port does not drop it.
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
         if (second_live[pipe] && !taken[pipe]) begin
-          second_pick[pipe] = !dc_agu_tag_block_ag_i[pipe];
+          second_pick[pipe] = !dc_agu_tag_block_ag_i[pipe] || second_store_q[pipe];
           taken[pipe] = 1'b1;
         end
       end
@@ -460,8 +469,9 @@ module rdl_agu_slot
       keep_fresh[pipe] = !(select_replay[pipe] || select_drain_pipe[pipe] || select_second[pipe]);
 
       ag_load[pipe] = (select_fresh[pipe] && fresh_load[pipe]) || select_lq_any[pipe]
-          || select_second[pipe];
-      ag_store[pipe] = (select_fresh[pipe] && !fresh_load[pipe]) || select_sq[pipe];
+          || (select_second[pipe] && !second_store_q[pipe]);
+      ag_store[pipe] = (select_fresh[pipe] && !fresh_load[pipe]) || select_sq[pipe]
+          || (select_second[pipe] && second_store_q[pipe]);
 
       ag_stage[pipe] = ({$bits(tag_stage_t) {keep_fresh[pipe]}} & fresh_stage[pipe]) |
           ({$bits(tag_stage_t) {select_sq[pipe]}} & sq_replay_stage) |
@@ -485,7 +495,8 @@ module rdl_agu_slot
     assign fresh_access = select_fresh[pipe] && !fresh_fault[pipe];
     assign second_access = select_second[pipe] && !second_stage[pipe].exception;
     assign agu_dc_tag_read_valid_ag_o[pipe] = (fresh_access && fresh_load[pipe])
-        || select_lq_any[pipe] || select_drain_pipe[pipe] || second_access;
+        || select_lq_any[pipe] || select_drain_pipe[pipe]
+        || (second_access && !second_store_q[pipe]);
     assign agu_dc_tag_read_set_ag_o[pipe] =
         ag_stage[pipe].vaddr[LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH];
     assign agu_tlb_lookup_valid_ag_o[pipe] = fresh_access || select_replay[pipe] || second_access;
@@ -502,16 +513,17 @@ module rdl_agu_slot
     end
   end
 
-  // Hold the first part of each split load for one cycle and derive the second part from it
+  // Hold the first part of each split access for one cycle and derive the second part from it
   // The second part may start on the next page, so its address is checked again. The increment
   // works on the register, away from the address add of the fresh operands.
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_second
     logic first_part;
 
-    assign first_part = ag_load[pipe] && ag_stage[pipe].split.valid && !ag_stage[pipe].split.part;
-    assign second_live[pipe] = second_valid_q[pipe] && !(top_agu_flush_valid_i && lq_younger(
-        second_q[pipe].index, top_agu_flush_i.lq_index
-    ));
+    assign first_part = (ag_load[pipe] || ag_store[pipe]) && ag_stage[pipe].split.valid
+        && !ag_stage[pipe].split.part;
+    assign second_live[pipe] = second_valid_q[pipe] && !(top_agu_flush_valid_i && (
+        second_store_q[pipe] ? sq_younger(second_q[pipe].index, top_agu_flush_i.sq_index) :
+                               lq_younger(second_q[pipe].index, top_agu_flush_i.lq_index)));
 
     always_comb begin
       second_stage[pipe] = second_q[pipe];
@@ -520,14 +532,20 @@ module rdl_agu_slot
       second_stage[pipe].split.part = 1'b1;
       second_stage[pipe].exception =
           range_fault(second_stage[pipe].vaddr[XLEN-1:SV39_TOP_BIT], translate, sv48);
-      second_stage[pipe].cause = translate ? CAUSE_LOAD_PAGE : CAUSE_LOAD_ACCESS;
+      if (second_store_q[pipe]) begin
+        second_stage[pipe].cause = translate ? CAUSE_STORE_PAGE : CAUSE_STORE_ACCESS;
+      end else begin
+        second_stage[pipe].cause = translate ? CAUSE_LOAD_PAGE : CAUSE_LOAD_ACCESS;
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         second_valid_q[pipe] <= 1'b0;
+        second_store_q[pipe] <= 1'b0;
       end else begin
         second_valid_q[pipe] <= first_part;
+        second_store_q[pipe] <= ag_store[pipe];
       end
     end
 

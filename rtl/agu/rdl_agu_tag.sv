@@ -146,15 +146,30 @@ module rdl_agu_tag
         };
 
     // A store address written back in this cycle is not yet seen by forwarding, and its retire
-    // check may run before this load performs, so the load retries instead.
+    // check may run before this load performs, so the load retries instead. The lanes below the
+    // offset of a split store belong to its second doubleword.
     always_comb begin
       store_race = 1'b0;
       for (int other = 0; other < PIPE_COUNT; other++) begin
-        if (wb_store_valid_i[other] && wb_stage_i[other].done && sq_ptr_older(
-                sq_ptr_t'(wb_stage_i[other].index), tag_q[pipe].sq_boundary
-            ) && (wb_stage_i[other].paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH] ==
-                  tag_paddr[pipe][PADDR_WIDTH-1:DW_OFFSET_WIDTH]) &&
-                ((wb_stage_i[other].mask & tag_q[pipe].mask) != '0)) begin
+        // verilator lint_off UNUSEDSIGNAL
+        // Only the address, mask and outcome of the store are compared
+        wb_stage_t store;
+        // verilator lint_on UNUSEDSIGNAL
+        byte_mask_t first_lanes;
+        logic [DW_ADDR_WIDTH-1:0] second_dw;
+        store = wb_stage_i[other];
+        first_lanes = byte_mask_t'('1) << store.paddr[DW_OFFSET_WIDTH-1:0];
+        second_dw = {
+          store.second_ppn,
+          store.paddr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH] + 1'b1
+        };
+        if (wb_store_valid_i[other] && store.done && sq_ptr_older(
+                sq_ptr_t'(store.index), tag_q[pipe].sq_boundary
+            ) && (((store.paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH] ==
+                    tag_paddr[pipe][PADDR_WIDTH-1:DW_OFFSET_WIDTH]) &&
+                   ((store.mask & first_lanes & tag_q[pipe].mask) != '0)) ||
+                  ((second_dw == tag_paddr[pipe][PADDR_WIDTH-1:DW_OFFSET_WIDTH]) &&
+                   ((store.mask & ~first_lanes & tag_q[pipe].mask) != '0)))) begin
           store_race = 1'b1;
         end
       end

@@ -130,14 +130,15 @@ module rdl_agu_wb
             ordered: wb_q[pipe].ordered
         };
 
-    assign agu_sq_result_valid_wb_o[pipe] = wb_store_valid_q[pipe];
+    assign agu_sq_result_valid_wb_o[pipe] = wb_store_valid_q[pipe] && !wb_q[pipe].hold;
     assign agu_sq_result_wb_o[pipe] = '{
             index: sq_ptr_t'(wb_q[pipe].index),
             done: wb_q[pipe].done,
             exception: wb_q[pipe].exception,
             wait_on: wb_q[pipe].wait_on,
             addr: ADDR_WIDTH'(wb_q[pipe].paddr),
-            byte_mask: wb_q[pipe].mask
+            byte_mask: wb_q[pipe].mask,
+            second_ppn: wb_q[pipe].second_ppn
         };
 
     assign agu_top_wb_valid_o[pipe] = wb_port_valid_q[pipe];

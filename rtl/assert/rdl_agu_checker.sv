@@ -232,7 +232,7 @@ module rdl_agu_checker
   a_drain_result_follows_grant :
   assert property (agu_sb_drain_grant_ag_o |=> ##2 agu_sb_drain_result_valid_wb_o);
 
-  // Split loads: the second part runs one cycle behind its held first part on the same pipe
+  // Split accesses: the second part runs one cycle behind its held first part on the same pipe
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_split
     a_second_meets_first :
     assert property (data_second_part[pipe]
@@ -244,14 +244,15 @@ module rdl_agu_checker
 
     a_held_first_silent :
     assert property (wb_first_held[pipe]
-        |-> !agu_lq_result_valid_wb_o[pipe] && !agu_top_wb_valid_o[pipe]);
+        |-> !agu_lq_result_valid_wb_o[pipe] && !agu_sq_result_valid_wb_o[pipe]
+        && !agu_top_wb_valid_o[pipe]);
   end
 
   // Stores never take the load kinds of wait
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_store_wait
     a_store_wait_kind :
     assert property (agu_sq_result_valid_wb_o[pipe] |-> agu_sq_result_wb_o[pipe].wait_on.kind inside {
-        WAIT_NONE, WAIT_WALK});
+        WAIT_NONE, WAIT_RETRY, WAIT_WALK, WAIT_SIDE_TABLE});
   end
 
 endmodule
@@ -303,11 +304,14 @@ bind rdl_agu rdl_agu_checker u_rdl_agu_checker (
     .wb_drain_valid_q(u_wb.wb_drain_valid_q),
     .sb_wb_take(u_wb.sb_wb_take),
     .data_second_part({
-      u_data.data_load_valid_q[1] && u_data.data_q[1].split.valid && u_data.data_q[1].split.part,
-      u_data.data_load_valid_q[0] && u_data.data_q[0].split.valid && u_data.data_q[0].split.part
+      (u_data.data_load_valid_q[1] || u_data.data_store_valid_q[1]) && u_data.data_q[1].split.valid
+          && u_data.data_q[1].split.part,
+      (u_data.data_load_valid_q[0] || u_data.data_store_valid_q[0]) && u_data.data_q[0].split.valid
+          && u_data.data_q[0].split.part
     }),
     .wb_first_held({
-      u_wb.wb_load_valid_q[1] && u_wb.wb_q[1].hold, u_wb.wb_load_valid_q[0] && u_wb.wb_q[0].hold
+      (u_wb.wb_load_valid_q[1] || u_wb.wb_store_valid_q[1]) && u_wb.wb_q[1].hold,
+      (u_wb.wb_load_valid_q[0] || u_wb.wb_store_valid_q[0]) && u_wb.wb_q[0].hold
     }),
     .wb_index({u_wb.wb_q[1].index, u_wb.wb_q[0].index})
 );

@@ -48,10 +48,12 @@ module rdl_rchk_checker
   // Staging and check order
   a_stage_in_order :
   assert property (sq_rchk_stage_valid_i[1] |-> sq_rchk_stage_valid_i[0]);
+  // Both parts of a split store share a pointer and name different doublewords
   a_stage_younger :
   assert property (sq_rchk_stage_valid_i[1] |-> sq_ptr_older(
       sq_rchk_stage_i[0].sq_ptr, sq_rchk_stage_i[1].sq_ptr
-  ));
+  ) || ((sq_rchk_stage_i[0].sq_ptr == sq_rchk_stage_i[1].sq_ptr) &&
+        (sq_rchk_stage_i[0].dw_addr != sq_rchk_stage_i[1].dw_addr)));
   a_check_in_order :
   assert property (sq_rchk_check_valid_i[1] |-> sq_rchk_check_valid_i[0]);
   a_check_staged :

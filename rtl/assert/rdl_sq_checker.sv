@@ -2,6 +2,7 @@
 
 module rdl_sq_checker
   import rdl_pkg::*;
+  import rdl_sq_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -53,7 +54,10 @@ module rdl_sq_checker
     input logic [SQ_DEPTH-1:0] atomic_op,
     input sq_ptr_t stage_ptr_q,
     input logic stage_behind_head,
-    input sq_ptr_t check_ptr_q
+    input sq_ptr_t check_ptr_q,
+    input cross_table_t cross_table,
+    input logic [PIPE_COUNT-1:0] cross_take,
+    input logic cross_take_dropped
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -147,14 +151,17 @@ module rdl_sq_checker
     a_result_wait_kind :
     assert property (agu_sq_result_valid_wb_i[p] && !agu_sq_result_wb_i[p].done
         && !agu_sq_result_wb_i[p].exception |->
-        agu_sq_result_wb_i[p].wait_on.kind inside {WAIT_RETRY, WAIT_WALK});
+        agu_sq_result_wb_i[p].wait_on.kind inside {WAIT_RETRY, WAIT_WALK, WAIT_SIDE_TABLE});
     a_result_byte_mask :
     assert property (agu_sq_result_valid_wb_i[p] && agu_sq_result_wb_i[p].done
         && !agu_sq_result_wb_i[p].exception |->
-        agu_sq_result_wb_i[p].byte_mask == size_byte_mask(
+        agu_sq_result_wb_i[p].byte_mask == (size_byte_mask(
         entry_info[agu_sq_result_wb_i[p].index.index].opcode.size,
         agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]
-    ));
+    ) | second_lanes(
+        entry_info[agu_sq_result_wb_i[p].index.index].opcode.size,
+        agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]
+    )));
     a_fwd_onehot :
     assert property ($onehot0(fwd_onehot[p]));
   end
@@ -288,17 +295,26 @@ module rdl_sq_checker
         end
         i = SQ_INDEX_WIDTH'(position);
         store_addr = rdl_sq.addr_q[i][PADDR_WIDTH-1:0];
-        store_bytes = size_byte_mask(entry_info[i].opcode.size, store_addr[DW_OFFSET_WIDTH-1:0]);
+        store_bytes = '0;
+        if (store_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH] == lookup.paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH])
+        begin
+          store_bytes = size_byte_mask(entry_info[i].opcode.size, store_addr[DW_OFFSET_WIDTH-1:0]);
+        end else if (second_dw(
+                store_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH],
+                crosses_page(entry_info[i].opcode.size, store_addr[PAGE_OFFSET_WIDTH-1:0]),
+                cross_ppn_of(cross_table, i)
+            ) == lookup.paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH]) begin
+          store_bytes = second_lanes(entry_info[i].opcode.size, store_addr[DW_OFFSET_WIDTH-1:0]);
+        end
         if (known[i] && sq_ptr_older(
                 entry_pointer[i], lookup.sq_boundary
-            ) && (store_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH] == lookup.paddr[
-                  PADDR_WIDTH-1:DW_OFFSET_WIDTH]) && ((store_bytes & lookup.byte_mask) != '0)) begin
+            ) && ((store_bytes & lookup.byte_mask) != '0)) begin
           fwd_expect[p] = '{
               overlap: 1'b1,
               covers: (lookup.byte_mask & ~store_bytes) == '0,
               data_present: data_valid_q[i],
               store: entry_pointer[i],
-              lanes: rdl_sq.data_q[i] << {store_addr[DW_OFFSET_WIDTH-1:0], 3'b000}
+              lanes: rotate_lanes(rdl_sq.data_q[i], store_addr[DW_OFFSET_WIDTH-1:0])
           };
         end
       end
@@ -329,21 +345,54 @@ module rdl_sq_checker
     ))));
   end
 
-  // Committed stores leave from the head, one at a time and in order
+  // Committed stores leave from the head, one at a time and in order, a split store in two
+  // transfers, first part first
+  logic commit_second;
+  logic head_split;
+  addr_t head_addr;
+  mem_size_e head_size;
+
+  assign commit_second = rdl_sq.u_commit.commit_second_q;
+  assign head_addr = rdl_sq.addr_q[head.index];
+  assign head_size = entry_info[head.index].opcode.size;
+  assign head_split = store_op[head.index] &&
+      crosses_dw(head_size, head_addr[DW_OFFSET_WIDTH-1:0]);
+
   a_commit_advance :
   assert property (1'b1 |=> head == $past(
-      (sq_sb_commit_valid_o && sb_sq_commit_ready_i) ? sq_ptr_add(
-          head, (SQ_INDEX_WIDTH + 1)'(1)
-      ) : head
+      (sq_sb_commit_valid_o && sb_sq_commit_ready_i && (!head_split || commit_second)) ?
+          sq_ptr_add(head, (SQ_INDEX_WIDTH + 1)'(1)) : head
   ));
+  a_commit_second_split :
+  assert property (commit_second |-> head_split && sq_sb_commit_valid_o);
   a_commit_payload :
   assert property (sq_sb_commit_valid_o && store_op[head.index] |->
-      (sq_sb_commit_o.dw_addr == rdl_sq.addr_q[head.index][PADDR_WIDTH-1:DW_OFFSET_WIDTH]) &&
-      (sq_sb_commit_o.byte_mask ==
-       size_byte_mask(
-      entry_info[head.index].opcode.size, rdl_sq.addr_q[head.index][DW_OFFSET_WIDTH-1:0]
-  )) && (sq_sb_commit_o.lanes ==
-         (rdl_sq.data_q[head.index] << {rdl_sq.addr_q[head.index][DW_OFFSET_WIDTH-1:0], 3'b000})));
+      (sq_sb_commit_o.dw_addr == (commit_second ? second_dw(
+      head_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH],
+      crosses_page(head_size, head_addr[PAGE_OFFSET_WIDTH-1:0]),
+      cross_ppn_of(cross_table, head.index)
+  ) : head_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH])) &&
+      (sq_sb_commit_o.byte_mask == (commit_second ?
+       second_lanes(head_size, head_addr[DW_OFFSET_WIDTH-1:0]) :
+       size_byte_mask(head_size, head_addr[DW_OFFSET_WIDTH-1:0]))) &&
+      (sq_sb_commit_o.lanes == rotate_lanes(rdl_sq.data_q[head.index],
+                                            head_addr[DW_OFFSET_WIDTH-1:0])));
+
+  // Every page-crossing store that finishes finds a side table entry, and each entry belongs
+  // to one live page-crossing store
+  a_cross_take_placed :
+  assert property (!cross_take_dropped);
+  for (genvar k = 0; k < CROSS_ENTRIES; k++) begin : g_cross
+    a_cross_owner_live :
+    assert property (cross_table[k].valid |-> valid[cross_table[k].owner] &&
+        crosses_page(entry_info[cross_table[k].owner].opcode.size,
+                     rdl_sq.addr_q[cross_table[k].owner][PAGE_OFFSET_WIDTH-1:0]));
+    if (k > 0) begin : g_unique
+      a_cross_owner_unique :
+      assert property (cross_table[k].valid && cross_table[0].valid |->
+          cross_table[k].owner != cross_table[0].owner);
+    end
+  end
 
 endmodule
 

@@ -417,6 +417,7 @@ package rdl_pkg;
     wait_t wait_on;
     addr_t addr;
     byte_mask_t byte_mask;
+    logic [PPN_WIDTH-1:0] second_ppn;
   } sq_result_t;
 
   // Forwarding lookup, TAG stage

@@ -85,7 +85,11 @@ module rdl_sq
 
     // Operand of a committed atomic or SFENCE.VMA
     input logic [SQ_INDEX_WIDTH-1:0] top_sq_commit_index_i,
-    output data_t sq_top_commit_data_o
+    output data_t sq_top_commit_data_o,
+
+    // Page-crossing side table room for stores in DATA
+    output logic [CROSS_COUNT_WIDTH-1:0] sq_agu_cross_free_o,
+    output sq_ptr_t sq_agu_retire_ptr_o
 );
 
   typedef sq_mask_t entry_mask_t;
@@ -160,6 +164,7 @@ module rdl_sq
   sq_ptr_t stage_ptr_q;
   logic stage_behind_head;
   sq_mask_t [PIPE_COUNT-1:0] fwd_onehot;
+  logic cross_take_dropped;
   // verilator lint_on UNUSEDSIGNAL
 
   // Entry control, valid from the pointers
@@ -213,6 +218,8 @@ module rdl_sq
   entry_mask_t atomic_op;
   entry_mask_t empty_op;
   byte_mask_t  entry_byte_mask[SQ_DEPTH];
+  entry_mask_t entry_cross;
+  byte_mask_t [SQ_DEPTH-1:0] second_mask_view;
 
   // Packed views for the forwarding, check and commit blocks
   addr_t [SQ_DEPTH-1:0] addr_view;
@@ -240,6 +247,9 @@ module rdl_sq
       entry_info[i] = read_info(info_q[i]);
       entry_byte_mask[i] = known[i] ?
           size_byte_mask(info_q[i].size, addr_q[i][DW_OFFSET_WIDTH-1:0]) : '0;
+      entry_cross[i] = crosses_page(info_q[i].size, addr_q[i][PAGE_OFFSET_WIDTH-1:0]);
+      second_mask_view[i] = known[i] ?
+          second_lanes(info_q[i].size, addr_q[i][DW_OFFSET_WIDTH-1:0]) : '0;
       addr_view[i] = addr_q[i];
       data_view[i] = data_q[i];
       byte_mask_view[i] = entry_byte_mask[i];
@@ -416,6 +426,26 @@ module rdl_sq
 
   assign sq_lq_oldest_unknown_valid_o = oldest_unknown_valid_q;
 
+  // Hold back page-crossing stores that the side table could not take in the next cycle
+  // A store parked in AG is not tested, to keep the late park off this path. If it is granted
+  // while the table is full, DATA sends it back with WAIT_SIDE_TABLE.
+  sq_index_t retire_index_next;
+  entry_mask_t cross_blocked;
+  logic [CROSS_COUNT_WIDTH-1:0] cross_free_next;
+
+  assign retire_index_next = sq_ptr_add(retire_ptr_q, retire_count).index;
+
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      cross_blocked[i] = crosses_page(
+          info_q[i].size, result_hit[i] ? result_addr[i][PAGE_OFFSET_WIDTH-1:0] :
+                                          addr_q[i][PAGE_OFFSET_WIDTH-1:0])
+          && !((cross_free_next >= CROSS_COUNT_WIDTH'(2)) ||
+               ((cross_free_next == CROSS_COUNT_WIDTH'(1)) &&
+                (retire_index_next == sq_index_t'(i))));
+    end
+  end
+
   // Pick the next issue candidate without the late AG decisions first
   // Parked entries that stay parked give two picks, one for a grant of the current candidate and
   // one without. The grant chooses between them, and a fresh operand parked in this cycle wins
@@ -431,7 +461,8 @@ module rdl_sq
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
-      parked_stay[i] = live[i] && (result_hit[i] ? (result_state[i] == ADDR_PARKED) : parked[i]);
+      parked_stay[i] = live[i] && (result_hit[i] ? (result_state[i] == ADDR_PARKED) : parked[i])
+          && !cross_blocked[i];
     end
     for (int p = 0; p < PIPE_COUNT; p++) begin
       park_live[p] = agu_sq_park_valid_ag_i[p] &&
@@ -469,6 +500,45 @@ module rdl_sq
   end
   assign sq_lq_oldest_unknown_o = oldest_unknown_q;
 
+  // Take a side table entry for each page-crossing store done at WB
+  // DATA only lets such a store finish when the table has room for it.
+  cross_table_t cross_table;
+  logic [PIPE_COUNT-1:0] cross_take;
+  sq_index_t [PIPE_COUNT-1:0] cross_take_index;
+  logic [PIPE_COUNT-1:0][PPN_WIDTH-1:0] cross_take_ppn;
+  logic [CROSS_COUNT_WIDTH-1:0] cross_free_after_take;
+
+  always_comb begin
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      cross_take_index[p] = agu_sq_result_wb_i[p].index.index;
+      cross_take_ppn[p] = agu_sq_result_wb_i[p].second_ppn;
+      cross_take[p] = agu_sq_result_valid_wb_i[p] && agu_sq_result_wb_i[p].done &&
+          !agu_sq_result_wb_i[p].exception &&
+          (&agu_sq_result_wb_i[p].addr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]) &&
+          ((agu_sq_result_wb_i[p].byte_mask &
+            ~(byte_mask_t'('1) << agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0])) != '0) &&
+          (|(live & ~alloc_hit & index_onehot(cross_take_index[p])));
+    end
+  end
+
+  rdl_sq_cross u_cross (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .live_i(live),
+      .commit_fire_i(commit_fire),
+      .head_index_i(head.index),
+      .take_valid_i(cross_take),
+      .take_index_i(cross_take_index),
+      .take_ppn_i(cross_take_ppn),
+      .table_o(cross_table),
+      .free_after_take_o(cross_free_after_take),
+      .free_next_o(cross_free_next),
+      .take_dropped_o(cross_take_dropped)
+  );
+
+  assign sq_agu_cross_free_o = cross_free_after_take;
+  assign sq_agu_retire_ptr_o = retire_ptr_q;
+
   // Forwarding search
   rdl_sq_fwd u_fwd (
       .clk_i(clk_i),
@@ -478,6 +548,9 @@ module rdl_sq
       .data_valid_i(data_valid_q),
       .addr_i(addr_view),
       .byte_mask_i(byte_mask_view),
+      .second_mask_i(second_mask_view),
+      .cross_i(entry_cross),
+      .cross_table_i(cross_table),
       .data_i(data_view),
       .agu_sq_fwd_valid_tag_i(agu_sq_fwd_valid_tag_i),
       .agu_sq_fwd_tag_i(agu_sq_fwd_tag_i),
@@ -503,6 +576,7 @@ module rdl_sq
       .addr_i(addr_view),
       .data_i(data_view),
       .color_i(color_view),
+      .cross_table_i(cross_table),
       .top_sq_flush_valid_i(top_sq_flush_valid_i),
       .top_sq_flush_index_i(top_sq_flush_index_i),
       .stage_ptr_o(stage_ptr_q),
@@ -535,6 +609,9 @@ module rdl_sq
       .set_bits_i(set_bits_q),
       .addr_i(addr_view),
       .byte_mask_i(byte_mask_view),
+      .second_mask_i(second_mask_view),
+      .cross_i(entry_cross),
+      .cross_table_i(cross_table),
       .data_i(data_view),
       .mdp_index_i(mdp_index_view),
       .color_i(color_view),

@@ -18,6 +18,9 @@ module rdl_sq_commit
     input sq_mask_t set_bits_i,
     input addr_t [SQ_DEPTH-1:0] addr_i,
     input byte_mask_t [SQ_DEPTH-1:0] byte_mask_i,
+    input byte_mask_t [SQ_DEPTH-1:0] second_mask_i,
+    input sq_mask_t cross_i,
+    input cross_table_t cross_table_i,
     input data_t [SQ_DEPTH-1:0] data_i,
     input mdp_index_t [SQ_DEPTH-1:0] mdp_index_i,
     input entry_color_t [SQ_DEPTH-1:0] color_i,
@@ -51,6 +54,11 @@ module rdl_sq_commit
   data_t head_data;
   addr_t head_addr;
   byte_mask_t head_byte_mask;
+  byte_mask_t head_second_mask;
+  logic head_cross;
+  logic head_split;
+  logic commit_second_q;
+  logic commit_transfer;
 
   logic head_checked;
   logic head_store;
@@ -66,11 +74,13 @@ module rdl_sq_commit
     head_data = '0;
     head_addr = '0;
     head_byte_mask = '0;
+    head_second_mask = '0;
     head_train = '0;
     for (int i = 0; i < SQ_DEPTH; i++) begin
       head_data |= data_i[i] & {$bits(data_t) {head_select[i]}};
       head_addr |= addr_i[i] & {$bits(addr_t) {head_select[i]}};
       head_byte_mask |= byte_mask_i[i] & {$bits(byte_mask_t) {head_select[i]}};
+      head_second_mask |= second_mask_i[i] & {$bits(byte_mask_t) {head_select[i]}};
       head_train.mdp_index |= mdp_index_i[i] & {MDP_INDEX_WIDTH{head_select[i]}};
       head_train.dispatch_color |= color_i[i] & {$bits(entry_color_t) {head_select[i]}};
       head_train.set_bits |= set_bits_i[i] & head_select[i];
@@ -80,7 +90,21 @@ module rdl_sq_commit
   // Move only checked stores, and atomics, which are checked when they perform
   assign head_checked = sq_ptr_older(head_i, check_ptr_i) || (|(atomic_op_i & head_select));
   assign sq_sb_commit_valid_o = head_committed & head_data_valid & head_checked;
-  assign commit_fire_o = sq_sb_commit_valid_o & sb_sq_commit_ready_i;
+  assign commit_transfer = sq_sb_commit_valid_o & sb_sq_commit_ready_i;
+
+  // Send a split store as two transfers, first part first, and free the entry after the second
+  // A line-crossing store then takes two store buffer entries in order.
+  assign head_cross = |(cross_i & head_select);
+  assign head_split = head_second_mask != '0;
+  assign commit_fire_o = commit_transfer && (!head_split || commit_second_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_second_q <= 1'b0;
+    end else if (commit_transfer) begin
+      commit_second_q <= head_split && !commit_second_q;
+    end
+  end
 
   // Train the predictor on the store that leaves
   assign sq_top_leave_valid_o = commit_fire_o & head_store;
@@ -89,7 +113,13 @@ module rdl_sq_commit
   always_comb begin
     sq_sb_commit_o.dw_addr = head_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH];
     sq_sb_commit_o.byte_mask = head_byte_mask;
-    sq_sb_commit_o.lanes = head_data << {head_addr[DW_OFFSET_WIDTH-1:0], 3'b000};
+    sq_sb_commit_o.lanes = rotate_lanes(head_data, head_addr[DW_OFFSET_WIDTH-1:0]);
+    if (commit_second_q) begin
+      sq_sb_commit_o.dw_addr = second_dw(
+          head_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH], head_cross, cross_ppn_of(cross_table_i, head_i.index)
+      );
+      sq_sb_commit_o.byte_mask = head_second_mask;
+    end
   end
 
   // Count retired stores

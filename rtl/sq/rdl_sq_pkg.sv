@@ -61,4 +61,65 @@ package rdl_sq_pkg;
     return onehot;
   endfunction
 
+  // Page-crossing side table
+  localparam int unsigned CROSS_ENTRIES = 2;
+  localparam int unsigned CROSS_COUNT_WIDTH = 2;
+
+  typedef struct packed {
+    logic valid;
+    sq_index_t owner;
+    logic [PPN_WIDTH-1:0] ppn;
+  } cross_entry_t;
+
+  typedef cross_entry_t [CROSS_ENTRIES-1:0] cross_table_t;
+
+  function automatic logic crosses_dw(mem_size_e size, logic [DW_OFFSET_WIDTH-1:0] offset);
+    return !size_fits_dw(size, offset);
+  endfunction
+
+  function automatic logic crosses_page(mem_size_e size, logic [PAGE_OFFSET_WIDTH-1:0] offset);
+    return crosses_dw(size, offset[DW_OFFSET_WIDTH-1:0]) &&
+        (&offset[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]);
+  endfunction
+
+  // Lanes of the second part, which wrap round to lane 0
+  function automatic byte_mask_t second_lanes(mem_size_e size,
+                                              logic [DW_OFFSET_WIDTH-1:0] offset);
+    return byte_mask_t'(({{DW_BYTES{1'b0}}, size_byte_mask(size, '0)} << offset) >> DW_BYTES);
+  endfunction
+
+  // Rotate store data to its lanes, so that the bytes of a second part wrap round to lane 0
+  function automatic data_t rotate_lanes(data_t data, logic [DW_OFFSET_WIDTH-1:0] offset);
+    data_t rotated;
+    logic [DW_OFFSET_WIDTH-1:0] lane;
+    for (int unsigned source = 0; source < DW_BYTES; source++) begin
+      lane = DW_OFFSET_WIDTH'(source) + offset;
+      rotated[lane*8+:8] = data[source*8+:8];
+    end
+    return rotated;
+  endfunction
+
+  // Doubleword of the second part, on the next page when the access crosses one
+  function automatic logic [DW_ADDR_WIDTH-1:0] second_dw(logic [DW_ADDR_WIDTH-1:0] first_dw,
+                                                       logic page_cross,
+                                                       logic [PPN_WIDTH-1:0] cross_ppn);
+    localparam int unsigned PAGE_DW_WIDTH = PAGE_OFFSET_WIDTH - DW_OFFSET_WIDTH;
+    logic [PAGE_DW_WIDTH-1:0] next_dw;
+    next_dw = first_dw[PAGE_DW_WIDTH-1:0] + 1'b1;
+    return {page_cross ? cross_ppn : first_dw[DW_ADDR_WIDTH-1:PAGE_DW_WIDTH], next_dw};
+  endfunction
+
+  // Page number of the second part, held for an entry
+  function automatic logic [PPN_WIDTH-1:0] cross_ppn_of(cross_table_t table_entries,
+                                                        sq_index_t index);
+    logic [PPN_WIDTH-1:0] ppn;
+    ppn = '0;
+    for (int k = 0; k < CROSS_ENTRIES; k++) begin
+      if (table_entries[k].valid && (table_entries[k].owner == index)) begin
+        ppn = ppn | table_entries[k].ppn;
+      end
+    end
+    return ppn;
+  endfunction
+
 endpackage

@@ -23,6 +23,7 @@ module rdl_sq_stage
     input addr_t [SQ_DEPTH-1:0] addr_i,
     input data_t [SQ_DEPTH-1:0] data_i,
     input entry_color_t [SQ_DEPTH-1:0] color_i,
+    input cross_table_t cross_table_i,
 
     // Flush
     input logic top_sq_flush_valid_i,
@@ -69,6 +70,13 @@ module rdl_sq_stage
   logic stage_behind_head;
   logic atomic_fire;
   logic stage_flushed;
+  logic [RETIRE_WIDTH-1:0] stage_split;
+  rchk_store_t [RETIRE_WIDTH-1:0] slot_store;
+  data_t [RETIRE_WIDTH-1:0] slot_lanes;
+  logic [DW_ADDR_WIDTH-1:0] first_second_dw;
+  byte_mask_t first_second_mask;
+  logic check_pair_q;
+  logic check_pair_d;
 
   // The stage pointer is at most a store buffer's depth behind the head and at most a full queue
   // ahead of it, so a full lap ahead must not read as behind, as it would in sq_ptr_older.
@@ -124,11 +132,25 @@ module rdl_sq_stage
       stage_data_valid = |((data_valid_i | data_hit_i) & stage_select);
       stage_ready[slot] = stage_live &&
           (stage_empty || (stage_store && stage_known && stage_data_valid));
+      stage_split[slot] = stage_store &&
+          crosses_dw(mem_size_e'(stage_size), stage_addr[DW_OFFSET_WIDTH-1:0]);
+    end
+
+    // Find the second part of a split store in slot 0
+    if (slot == 0) begin : g_second
+      assign first_second_dw = second_dw(
+          stage_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH],
+          &stage_addr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH],
+          cross_ppn_of(cross_table_i, stage_ptr.index)
+      );
+      assign first_second_mask = second_lanes(
+          mem_size_e'(stage_size), stage_addr[DW_OFFSET_WIDTH-1:0]
+      );
     end
 
     // Take the atomic in slot 0 when the buffer presents it
     always_comb begin
-      sq_rchk_stage_o[slot] = '{
+      slot_store[slot] = '{
           sq_ptr: stage_ptr,
           dw_addr: stage_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH],
           byte_mask:
@@ -138,24 +160,42 @@ module rdl_sq_stage
           : '0,
           mdp_index: stage_mdp_index
       };
-      sq_rchk_stage_lanes_o[slot] = stage_data << {stage_addr[DW_OFFSET_WIDTH-1:0], 3'b000};
+      slot_lanes[slot] = rotate_lanes(stage_data, stage_addr[DW_OFFSET_WIDTH-1:0]);
       if ((slot == 0) && atomic_fire) begin
-        sq_rchk_stage_o[slot] = '{
+        slot_store[slot] = '{
             sq_ptr: sb_sq_atomic_check_i.sq_index,
             dw_addr: sb_sq_atomic_check_i.dw_addr,
             byte_mask: sb_sq_atomic_check_i.byte_mask,
             mdp_index: sb_sq_atomic_check_i.mdp_index
         };
-        sq_rchk_stage_lanes_o[slot] = sb_sq_atomic_check_i.lanes;
+        slot_lanes[slot] = sb_sq_atomic_check_i.lanes;
       end
+    end
+  end
+
+  // Stage both parts of a split store in slot 0 as a pair with one pointer
+  // The parts name different doublewords, so the pair rule of the check never meets both.
+  always_comb begin
+    sq_rchk_stage_o = slot_store;
+    sq_rchk_stage_lanes_o = slot_lanes;
+    check_pair_d = stage_ready[0] && stage_split[0] && !atomic_fire;
+    if (check_pair_d) begin
+      sq_rchk_stage_o[1] = '{
+          sq_ptr: slot_store[0].sq_ptr,
+          dw_addr: first_second_dw,
+          byte_mask: first_second_mask,
+          mdp_index: slot_store[0].mdp_index
+      };
+      sq_rchk_stage_lanes_o[1] = slot_lanes[0];
     end
   end
 
   // Check slot 1 only together with slot 0
   always_comb begin
     check_valid_d[0] = stage_ready[0] || atomic_fire;
-    check_valid_d[1] = stage_ready[0] && stage_ready[1];
-    check_count = (SQ_INDEX_WIDTH + 1)'(check_valid_d[0]) + (SQ_INDEX_WIDTH + 1)'(check_valid_d[1]);
+    check_valid_d[1] = check_pair_d || (stage_ready[0] && stage_ready[1] && !stage_split[1]);
+    check_count = (SQ_INDEX_WIDTH + 1)'(check_valid_d[0]) +
+        (SQ_INDEX_WIDTH + 1)'(check_valid_d[1] && !check_pair_d);
   end
 
   assign sq_rchk_stage_valid_o = check_valid_d;
@@ -183,7 +223,9 @@ module rdl_sq_stage
       stage_ptr_q   <= '0;
       check_ptr_q   <= '0;
       check_valid_q <= '0;
+      check_pair_q <= 1'b0;
     end else begin
+      check_pair_q <= check_pair_d;
       stage_ptr_q   <= stage_ptr_d;
       check_ptr_q   <= stage_flushed ? top_sq_flush_index_i : stage_ptr_q;
       check_valid_q <= check_valid_d;
@@ -200,7 +242,8 @@ module rdl_sq_stage
 
   always_comb begin
     for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
-      check_select[slot] = index_onehot(sq_ptr_add(check_ptr_q, (SQ_INDEX_WIDTH + 1)'(slot)).index);
+      check_select[slot] = index_onehot(
+          sq_ptr_add(check_ptr_q, (SQ_INDEX_WIDTH + 1)'((slot == 1) && !check_pair_q)).index);
       sq_top_check_color_o[slot] = '0;
       for (int i = 0; i < SQ_DEPTH; i++) begin
         sq_top_check_color_o[slot] |= color_i[i] & {$bits(entry_color_t) {check_select[slot][i]}};

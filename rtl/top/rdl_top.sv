@@ -164,6 +164,8 @@ module rdl_top
 
   logic sq_lq_oldest_unknown_valid;
   sq_ptr_t sq_lq_oldest_unknown;
+  logic [1:0] sq_agu_cross_free;
+  sq_ptr_t sq_agu_retire_ptr;
   logic [SQ_DEPTH-1:0] sq_lq_data_valid;
   sq_ptr_t sq_lq_head;
 
@@ -929,7 +931,9 @@ module rdl_top
       .sq_top_leave_valid_o(sq_top_leave_valid),
       .sq_top_leave_train_o(sq_top_leave_train),
       .top_sq_commit_index_i(top_sq_commit_index),
-      .sq_top_commit_data_o(sq_top_commit_data)
+      .sq_top_commit_data_o(sq_top_commit_data),
+      .sq_agu_cross_free_o(sq_agu_cross_free),
+      .sq_agu_retire_ptr_o(sq_agu_retire_ptr)
   );
 
   // Committed store buffer
@@ -1011,6 +1015,8 @@ module rdl_top
       .agu_sq_result_wb_o(agu_sq_result_wb),
       .sq_agu_oldest_unknown_valid_i(sq_lq_oldest_unknown_valid),
       .sq_agu_oldest_unknown_i(sq_lq_oldest_unknown),
+      .sq_agu_cross_free_i(sq_agu_cross_free),
+      .sq_agu_retire_ptr_i(sq_agu_retire_ptr),
       .agu_fwd_valid_tag_o(agu_fwd_valid_tag),
       .agu_fwd_tag_o(agu_fwd_tag),
       .sq_agu_fwd_data_i(sq_agu_fwd_data),

@@ -99,12 +99,15 @@ module rdl_rchk_formal
     end
   end
 
-  // Check only staged stores, in order, the younger one in slot 1
+  // Check only staged stores, in order, the younger one in slot 1, or the two doublewords of
+  // one split store under one pointer
   always_comb begin
     assume (!sq_rchk_check_valid_i[1] || sq_rchk_check_valid_i[0]);
     assume (!sq_rchk_check_valid_i[0] || ref_valid_q[0]);
     assume (!sq_rchk_check_valid_i[1] || ref_valid_q[1]);
-    assume (!ref_valid_q[1] || sq_ptr_older(ref_older_q.sq_ptr, ref_younger_q.sq_ptr));
+    assume (!ref_valid_q[1] || sq_ptr_older(ref_older_q.sq_ptr, ref_younger_q.sq_ptr) ||
+            ((ref_older_q.sq_ptr == ref_younger_q.sq_ptr) &&
+             (ref_older_q.dw_addr != ref_younger_q.dw_addr)));
   end
 
   // Store writes this load byte
@@ -259,7 +262,8 @@ module rdl_rchk_formal
     end
   end
 
-  // Reach both outcomes of a paired check, a mark, and loads older than the checked stores
+  // Reach both outcomes of a paired check, a mark, loads older than the checked stores, and
+  // both doublewords of a split store setting bits
   always_comb begin
     cover (sq_rchk_check_valid_i == 2'b11 && (ref_set[0] != '0) && (ref_clear[0] != '0));
     cover (ref_younger_sets[1] && ref_older_sets[1]);
@@ -269,6 +273,8 @@ module rdl_rchk_formal
         (lq_rchk_load_i[0].dw_addr == ref_older_q.dw_addr));
     cover (ref_between[1] && ((ref_older_set[1] & ref_younger_touch[1]) != '0));
     cover (ref_between[3] && ((ref_older_clear[3] & ref_younger_touch[3]) != '0));
+    cover (sq_rchk_check_valid_i == 2'b11 && (ref_older_q.sq_ptr == ref_younger_q.sq_ptr) &&
+        (ref_set[0] != '0) && (ref_set[1] != '0));
   end
 
 endmodule

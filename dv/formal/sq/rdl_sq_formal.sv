@@ -439,14 +439,20 @@ module rdl_sq_formal
         logic [SQ_INDEX_WIDTH-1:0] result_index;
         park_index   = agu_sq_park_ag_i[p].index[SQ_INDEX_WIDTH-1:0];
         result_index = agu_sq_result_wb_i[p].index.index;
+        // The reference forwards, checks and commits one doubleword per store, so stores that
+        // cross a doubleword are left to the unit testbench
         if (agu_sq_park_valid_ag_i[p]) begin
           assume (ref_live_q[park_index] && (ref_state_q[park_index] == STATE_PENDING));
           assume (count_ptr_t'(agu_sq_park_ag_i[p].index) == entry_pointer[park_index]);
+          assume (size_fits_dw(ref_info_q[park_index].opcode.size,
+                               agu_sq_park_ag_i[p].addr[DW_OFFSET_WIDTH-1:0]));
         end
         if (agu_sq_result_valid_wb_i[p]) begin
           assume (ref_live_q[result_index] && ((ref_state_q[result_index] == STATE_PENDING) ||
                   (ref_state_q[result_index] == STATE_FLIGHT)));
           assume (count_ptr_t'(agu_sq_result_wb_i[p].index) == entry_pointer[result_index]);
+          assume (size_fits_dw(ref_info_q[result_index].opcode.size,
+                               agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]));
         end
       end
       assume (!(&agu_sq_park_valid_ag_i) ||

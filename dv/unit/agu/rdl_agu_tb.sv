@@ -45,6 +45,7 @@ module rdl_agu_tb;
     logic hold;
     data_t lanes;
     byte_mask_t byte_mask;
+    logic [PPN_WIDTH-1:0] second_ppn;
   } model_op_t;
 
   typedef struct {
@@ -81,6 +82,8 @@ module rdl_agu_tb;
   sq_issue_t s_sq;
   logic s_unknown_valid;
   sq_ptr_t s_unknown;
+  logic [1:0] s_cross_free;
+  sq_ptr_t s_retire_ptr;
   logic s_drain_valid;
   logic s_drain_urgent;
   sb_drain_req_t s_drain;
@@ -185,6 +188,8 @@ module rdl_agu_tb;
       .agu_sq_result_wb_o(agu_sq_result_wb),
       .sq_agu_oldest_unknown_valid_i(s_unknown_valid),
       .sq_agu_oldest_unknown_i(s_unknown),
+      .sq_agu_cross_free_i(s_cross_free),
+      .sq_agu_retire_ptr_i(s_retire_ptr),
       .agu_fwd_valid_tag_o(agu_fwd_valid_tag),
       .agu_fwd_tag_o(agu_fwd_tag),
       .sq_agu_fwd_data_i(sq_agu_fwd_data),
@@ -439,6 +444,10 @@ module rdl_agu_tb;
   int unsigned cov_split_wait;
   int unsigned cov_split_fault;
   int unsigned cov_split_dropped;
+  int unsigned cov_split_store;
+  int unsigned cov_cross_done;
+  int unsigned cov_cross_wait;
+  int unsigned cov_race_second;
 
   function automatic void note_error(string text);
     errors++;
@@ -479,7 +488,8 @@ module rdl_agu_tb;
         follow: 1'b0,
         hold: 1'b0,
         lanes: '0,
-        byte_mask: '0
+        byte_mask: '0,
+        second_ppn: '0
     };
     return op;
   endfunction
@@ -517,10 +527,9 @@ module rdl_agu_tb;
     logic misaligned;
     logic range;
     logic atomic;
-    // Loads that cross a doubleword are split, and stores that cross one fault. Atomics must be
-    // naturally aligned.
+    // Loads and stores that cross a doubleword are split. Atomics must be naturally aligned.
     atomic = !store && (op == MEM_LR || op == MEM_SC || op == MEM_AMO);
-    misaligned = int'(vaddr[2:0]) + access_bytes(size) > 8 && store;
+    misaligned = 1'b0;
     if (atomic) begin
       misaligned = (int'(vaddr[2:0]) % access_bytes(size)) != 0;
       store = op != MEM_LR;
@@ -558,7 +567,7 @@ module rdl_agu_tb;
     return int'(vaddr[2:0]) + access_bytes(size) > 8;
   endfunction
 
-  // Second part of a split load: the rest of the bytes, from the next doubleword
+  // Second part of a split access: the rest of the bytes, from the next doubleword
   function automatic model_op_t second_part(model_op_t first);
     model_op_t op;
     op = first;
@@ -567,10 +576,10 @@ module rdl_agu_tb;
     // The second part may start on the next page, where the range check applies again
     if (!translating(s_ctx)) begin
       op.exception = op.vaddr[63:40] != '0;
-      op.cause = CAUSE_LOAD_ACCESS;
+      op.cause = first.kind == KIND_STORE ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
     end else begin
       op.exception = !same_bits(op.vaddr, s_ctx.mode == SATP_SV48 ? 47 : 38);
-      op.cause = CAUSE_LOAD_PAGE;
+      op.cause = first.kind == KIND_STORE ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
     end
     op.mask = '0;
     for (int byte_index = 0; byte_index < access_bytes(first.size); byte_index++) begin
@@ -615,10 +624,13 @@ module rdl_agu_tb;
                     what) \
     if ((actual) !== (expected)) note_error($sformatf("%s: got %h, expected %h", what, actual, expected));
 
-  // Outcome of one part of a split load. The first part is held in WB when the second part
+  // Outcome of one part of a split access. The first part is held in WB when the second part
   // follows it, and otherwise ends as a retry. The second part reports for both: the first
-  // part's fault, then its own, then the first wait, and the value from both parts' bytes.
-  function automatic void split_outcome(inout model_op_t op, input model_op_t first);
+  // part's fault, then its own, then the first wait, and the value from both parts' bytes. A
+  // store across a page finishes only when the side table has room, taking the last free entry
+  // only as the oldest unretired store.
+  function automatic void split_outcome(inout model_op_t op, input model_op_t first,
+                                        inout int cross_free);
     if (!op.part) begin
       op.hold = op.follow;
       if (!op.follow && !op.exception && op.done) begin
@@ -628,7 +640,7 @@ module rdl_agu_tb;
       end
       return;
     end
-    if (!(first.kind == KIND_LOAD && first.hold && first.index == op.index)) begin
+    if (!(first.kind == op.kind && first.hold && first.index == op.index)) begin
       note_error("second part without its first part in WB");
       return;
     end
@@ -649,6 +661,18 @@ module rdl_agu_tb;
       cov_split_wait++;
     end else if (!op.done) begin
       cov_split_wait++;
+    end else if (op.kind == KIND_STORE) begin
+      if (&first.paddr[11:3]) begin
+        if (cross_free >= 2 || (cross_free == 1 && sq_ptr_t'(op.index) == s_retire_ptr)) begin
+          cross_free--;
+          cov_cross_done++;
+        end else begin
+          op.done = 1'b0;
+          op.wait_on = '{kind: WAIT_SIDE_TABLE, id: '0};
+          cov_cross_wait++;
+        end
+      end
+      cov_split_store++;
     end else begin
       data_t value;
       int count;
@@ -665,6 +689,7 @@ module rdl_agu_tb;
       op.data = value;
       cov_split_done++;
     end
+    op.second_ppn = op.paddr[39:12];
     op.paddr = first.paddr;
     op.mask = first.mask | op.mask;
   endfunction
@@ -692,6 +717,7 @@ module rdl_agu_tb;
     dc_bank_req_t [PIPE_COUNT-1:0] bank_req;
     logic [PIPE_COUNT-1:0] bank_grant;
     logic [PIPE_COUNT-1:0] second_placed;
+    int cross_free;
 
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       ag_op[pipe] = empty_op();
@@ -735,8 +761,8 @@ module rdl_agu_tb;
       ag_op[pipe].cause = fresh_cause[pipe];
       ag_op[pipe].vaddr = fresh_vaddr[pipe];
       ag_op[pipe].mask = access_mask(size, fresh_vaddr[pipe][2:0]);
-      ag_op[pipe].split = fresh_is_load[pipe] && !fresh_fault[pipe]
-          && crosses(fresh_vaddr[pipe], size) && linfo.opcode.op == MEM_LOAD;
+      ag_op[pipe].split = !fresh_fault[pipe] && crosses(fresh_vaddr[pipe], size)
+          && (!fresh_is_load[pipe] || linfo.opcode.op == MEM_LOAD);
       ag_op[pipe].offset = fresh_vaddr[pipe][2:0];
     end
 
@@ -769,9 +795,9 @@ module rdl_agu_tb;
     end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       second_placed[pipe] = 1'b0;
-      if (m_second[pipe].kind == KIND_LOAD && !op_flushed(m_second[pipe]) && !taken[pipe]) begin
+      if (m_second[pipe].kind != KIND_NONE && !op_flushed(m_second[pipe]) && !taken[pipe]) begin
         taken[pipe] = 1'b1;
-        if (!s_block[pipe]) begin
+        if (!s_block[pipe] || m_second[pipe].kind == KIND_STORE) begin
           second_placed[pipe] = 1'b1;
           ag_op[pipe] = m_second[pipe];
         end else begin
@@ -799,6 +825,8 @@ module rdl_agu_tb;
         ag_op[chosen].is_unsigned = s_sq.info.opcode.is_unsigned;
         ag_op[chosen].vaddr = widen(s_sq.addr);
         ag_op[chosen].mask = access_mask(s_sq.info.opcode.size, s_sq.addr[2:0]);
+        ag_op[chosen].split = crosses(widen(s_sq.addr), s_sq.info.opcode.size);
+        ag_op[chosen].offset = s_sq.addr[2:0];
       end
     end
     for (int c = 0; c < CANDIDATES; c++) begin
@@ -939,14 +967,26 @@ module rdl_agu_tb;
       op.walk_wait  = translated && !s_tlb_fault[pipe] && s_tlb_miss[pipe];
       // A store address written back in this cycle is not yet visible, so the load retries
       op.store_race = 1'b0;
+      // A split store in WB also covers its second doubleword with the lanes below its offset
       for (int other = 0; other < PIPE_COUNT; other++) begin
         sq_ptr_t store;
+        byte_mask_t first_lanes;
+        logic [39:3] second_dw;
+        logic hit;
         store = sq_ptr_t'(m_wb[other].index);
+        first_lanes = byte_mask_t'(8'hff << m_wb[other].paddr[2:0]);
+        second_dw = m_wb[other].paddr[39:3] + 37'd1;
+        if (m_wb[other].split && m_wb[other].part) begin
+          second_dw = {m_wb[other].second_ppn, m_wb[other].paddr[11:3] + 9'd1};
+        end
+        hit = (m_wb[other].paddr[39:3] == op.paddr[39:3] &&
+               (m_wb[other].mask & first_lanes & op.mask) != '0) ||
+              (second_dw == op.paddr[39:3] && (m_wb[other].mask & ~first_lanes & op.mask) != '0);
         if (m_wb[other].kind == KIND_STORE && m_wb[other].done && (sq_ptr_older(
                 store, op.boundary
-            ) || (store.index == op.boundary.index && store.wrap != op.boundary.wrap)) && m_wb[
-                other].paddr[39:3] == op.paddr[39:3] && (m_wb[other].mask & op.mask) != '0) begin
+            ) || (store.index == op.boundary.index && store.wrap != op.boundary.wrap)) && hit) begin
           op.store_race = 1'b1;
+          if ((m_wb[other].mask & ~first_lanes) != '0) cov_race_second++;
         end
       end
       op.follow = second_placed[pipe];
@@ -958,6 +998,7 @@ module rdl_agu_tb;
     end
 
     // DATA
+    cross_free = int'(s_cross_free);
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       model_op_t op;
       logic live;
@@ -1057,8 +1098,8 @@ module rdl_agu_tb;
           `EXPECT_EQ(agu_mshr_req_data[pipe].shared_way, op.lookup.way, "mshr shared way")
         end
       end
-      if (op.kind == KIND_LOAD && op.split) begin
-        split_outcome(op, m_wb[pipe]);
+      if ((op.kind == KIND_LOAD || op.kind == KIND_STORE) && op.split && live) begin
+        split_outcome(op, m_wb[pipe], cross_free);
       end
       op.port_valid = (op.kind == KIND_LOAD || op.kind == KIND_STORE) && (op.done || op.exception)
           && !op.hold;
@@ -1070,7 +1111,7 @@ module rdl_agu_tb;
       model_op_t op;
       op = m_wb[pipe];
       `EXPECT_EQ(agu_lq_result_valid_wb[pipe], op.kind == KIND_LOAD && !op.hold, "lq result valid")
-      `EXPECT_EQ(agu_sq_result_valid_wb[pipe], op.kind == KIND_STORE, "sq result valid")
+      `EXPECT_EQ(agu_sq_result_valid_wb[pipe], op.kind == KIND_STORE && !op.hold, "sq result valid")
       `EXPECT_EQ(agu_top_wb_valid[pipe], op.port_valid, "writeback valid")
       if (op.kind == KIND_LOAD && !op.hold) begin
         `EXPECT_EQ(agu_lq_result_wb[pipe].index, lq_ptr_t'(op.index), "lq result index")
@@ -1093,7 +1134,7 @@ module rdl_agu_tb;
           end
         end
       end
-      if (op.kind == KIND_STORE) begin
+      if (op.kind == KIND_STORE && !op.hold) begin
         `EXPECT_EQ(agu_sq_result_wb[pipe].index, sq_ptr_t'(op.index), "sq result index")
         `EXPECT_EQ(agu_sq_result_wb[pipe].done, op.done, "sq result done")
         `EXPECT_EQ(agu_sq_result_wb[pipe].exception, op.exception, "sq result exception")
@@ -1101,6 +1142,9 @@ module rdl_agu_tb;
         if (op.done) begin
           `EXPECT_EQ(agu_sq_result_wb[pipe].addr, addr_t'(op.paddr), "sq result addr")
           `EXPECT_EQ(agu_sq_result_wb[pipe].byte_mask, op.mask, "sq result mask")
+          if (op.split) begin
+            `EXPECT_EQ(agu_sq_result_wb[pipe].second_ppn, op.second_ppn, "sq result second page")
+          end
         end
       end
       if (op.port_valid) begin
@@ -1130,8 +1174,8 @@ module rdl_agu_tb;
       m_wb[pipe]   = data_next[pipe];
       m_data[pipe] = tag_next[pipe];
       m_tag[pipe]  = ag_op[pipe];
-      m_second[pipe] = (ag_op[pipe].kind == KIND_LOAD && ag_op[pipe].split && !ag_op[pipe].part)
-          ? second_part(ag_op[pipe]) : empty_op();
+      m_second[pipe] = ((ag_op[pipe].kind == KIND_LOAD || ag_op[pipe].kind == KIND_STORE)
+          && ag_op[pipe].split && !ag_op[pipe].part) ? second_part(ag_op[pipe]) : empty_op();
     end
   endtask
 
@@ -1171,6 +1215,8 @@ module rdl_agu_tb;
     s_sq = '0;
     s_unknown_valid = 1'b0;
     s_unknown = '0;
+    s_cross_free = 2'd2;
+    s_retire_ptr = '0;
     s_drain_valid = 1'b0;
     s_drain_urgent = 1'b0;
     s_drain = '0;
@@ -1238,7 +1284,8 @@ module rdl_agu_tb;
     pick = $urandom_range(99);
     if (pick < 84) return pool_vaddr(size);
     if (pick < 90) return pool_vaddr(size) | 64'(3'($urandom));
-    if (pick < 95) return {$urandom, $urandom};
+    if (pick < 92) return {$urandom, $urandom};
+    if (pick < 95) return pool_vaddr(size) | 64'hff8 | 64'(3'($urandom));
     return pool_vaddr(size) | {1'b1, 63'd0};
   endfunction
 
@@ -1543,7 +1590,7 @@ module rdl_agu_tb;
       s_ctx = '{priv: PRIV_MACHINE, mode: SATP_BARE, asid: '0, sum: 1'b0, mxr: 1'b0};
       lq_info_mem[1].opcode = opcode_of(MEM_LOAD, SIZE_WORD, 1'b0);
     end
-    // A store whose doubleword is crossed
+    // A store whose doubleword is crossed splits and writes back once, in t+4, without a fault
     clear_stimulus();
     vaddr = owned_line_vaddr() | 64'd4;
     s_fresh_valid[1] = 1'b1;
@@ -1553,9 +1600,14 @@ module rdl_agu_tb;
     step();
     step();
     settle();
-    if (!agu_top_wb_valid[1] || agu_top_wb[1].cause !== CAUSE_STORE_MISALIGNED
-        || agu_top_wb[1].data !== vaddr || agu_top_wb[1].rob_tag !== 7'h22) begin
-      failure = "store misaligned writeback";
+    if (agu_top_wb_valid[1] || agu_sq_result_valid_wb[1]) failure = "split store reported its first part";
+    finish_cycle();
+    settle();
+    if (!agu_top_wb_valid[1] || agu_top_wb[1].exception || agu_top_wb[1].data !== '0
+        || agu_top_wb[1].rob_tag !== 7'h22 || !agu_sq_result_valid_wb[1]
+        || !agu_sq_result_wb[1].done || agu_sq_result_wb[1].byte_mask !== 8'hff
+        || agu_sq_result_wb[1].addr !== addr_t'(vaddr)) begin
+      failure = "split store writeback";
     end
     finish_cycle();
     end_case("faults", failure);
@@ -2045,6 +2097,8 @@ module rdl_agu_tb;
       end
       s_unknown_valid = chance(40);
       s_unknown = random_sq_ptr();
+      s_cross_free = 2'($urandom_range(0, 2));
+      s_retire_ptr = (s_sq_valid && chance(50)) ? s_sq.index : random_sq_ptr();
       // Put the unknown store one full SQ before the first replay's boundary now and then
       if (s_lq_valid[0] && chance(10)) begin
         s_unknown_valid = 1'b1;
@@ -2098,6 +2152,8 @@ module rdl_agu_tb;
              cov_ordered, cov_unordered, cov_full_lap);
     $display("agu.%s: split loads done %0d waiting %0d faulted %0d second part dropped %0d", name,
              cov_split_done, cov_split_wait, cov_split_fault, cov_split_dropped);
+    $display("agu.%s: split stores %0d, across a page done %0d waiting for the side table %0d, races on a second doubleword %0d",
+             name, cov_split_store, cov_cross_done, cov_cross_wait, cov_race_second);
     if (resets == 0) failure = "no reset in mid-traffic";
     if (cov_bank_hit == 0 || cov_sq_forward == 0 || cov_sb_forward == 0 || cov_sq_wait == 0
         || cov_sb_wait == 0 || cov_retry == 0 || cov_fill == 0 || cov_mshr_free == 0
@@ -2107,7 +2163,8 @@ module rdl_agu_tb;
         || cov_flush_drop == 0 || cov_both_pipes == 0 || cov_overdue == 0
         || cov_ordered == 0 || cov_unordered == 0 || cov_full_lap == 0
         || cov_split_done == 0 || cov_split_wait == 0 || cov_split_fault == 0
-        || cov_split_dropped == 0) begin
+        || cov_split_dropped == 0 || cov_split_store == 0 || cov_cross_done == 0
+        || cov_cross_wait == 0) begin
       failure = "an outcome was never exercised";
     end
     end_case(name, failure);

@@ -36,6 +36,7 @@ module tb_rdl_rchk;
   int unsigned cycles;
   int unsigned retire_percent;
   int unsigned store_percent;
+  int unsigned split_percent;
   int unsigned reload_percent;
   int unsigned flush_percent;
   int unsigned event_percent;
@@ -182,6 +183,15 @@ module tb_rdl_rchk;
     store.mdp_index = mdp_index;
     pending.push_back(store);
     next_seq++;
+  endfunction
+
+  // Both doublewords of a split store, under one pointer
+  function automatic void push_split(dw_addr_t dw_addr, byte_mask_t first_mask,
+                                     byte_mask_t second_mask, lanes_t lanes,
+                                     mdp_index_t mdp_index);
+    push_store(dw_addr, first_mask, lanes, mdp_index);
+    next_seq--;
+    push_store(dw_addr + 1, second_mask, lanes, mdp_index);
   endfunction
 
   function automatic void set_load(int entry, logic performed, int boundary, dw_addr_t dw_addr,
@@ -616,6 +626,25 @@ module tb_rdl_rchk;
     check_flag(seen_replay[20], 1'b1, "replay after the stores");
   endtask
 
+  // A split store checked as a pair: each doubleword acts on its own loads only
+  task automatic case_split_pair();
+    lanes_t store_lanes;
+    store_lanes = fill_lanes(8'h5a);
+    store_lanes[0] = 8'h11;
+    push_split(DW_BASE + 7, 8'hc0, 8'h03, store_lanes, 12'h601);
+    set_load(3, 1'b1, next_seq, DW_BASE + 7, 8'h80, fill_lanes(8'h77));
+    set_load(4, 1'b1, next_seq, DW_BASE + 8, 8'h03, fill_lanes(8'h5a));
+    set_load(5, 1'b1, next_seq, DW_BASE + 8, 8'h01, fill_lanes(8'h5a));
+    set_load(6, 1'b1, next_seq - 1, DW_BASE + 8, 8'h03, fill_lanes(8'h00));
+    step(0);
+    step(2);
+    check_seen(3, 8'h80, 8'h00, "first doubleword differs");
+    check_seen(4, 8'h01, 8'h02, "second doubleword, one byte differs");
+    check_seen(5, 8'h01, 8'h00, "second doubleword, lane 0 only");
+    check_seen(6, 8'h00, 8'h00, "older load untouched");
+    check_setter(4, 1'b1, 12'h601, "split store");
+  endtask
+
   // Random stores, loads, flushes and line events checked against the model
   task automatic case_random();
     for (int cycle = 0; cycle < int'(cycles); cycle++) begin
@@ -636,6 +665,10 @@ module tb_rdl_rchk;
       if ((pending.size() > 0) && ($urandom_range(99, 0) < flush_percent)) begin
         int keep;
         keep = $urandom_range(pending.size() - 1, 0);
+        // A flush never falls between the two doublewords of a split store
+        if ((keep > 0) && (pending[keep].seq == pending[keep-1].seq)) begin
+          keep--;
+        end
         next_seq = pending[keep].seq;
         while (pending.size() > keep) begin
           void'(pending.pop_back());
@@ -649,7 +682,14 @@ module tb_rdl_rchk;
       end
       store_count = $urandom_range(2, 0);
       for (int k = 0; k < store_count; k++) begin
-        if ((pending.size() < PENDING_LIMIT) && ($urandom_range(99, 0) < store_percent)) begin
+        if ((pending.size() < PENDING_LIMIT - 1) && ($urandom_range(99, 0) < split_percent)) begin
+          byte_mask_t split_mask;
+          split_mask = byte_mask_t'(8'hff << $urandom_range(7, 1));
+          push_split(random_dw_addr(), split_mask, ~split_mask & random_mask(), random_lanes(),
+                     mdp_index_t'($urandom_range(4095, 0)));
+          count_split++;
+        end else if ((pending.size() < PENDING_LIMIT) && ($urandom_range(99, 0) < store_percent))
+        begin
           push_store(random_dw_addr(), random_mask(), random_lanes(), mdp_index_t'($urandom_range(
                      4095, 0)));
         end
@@ -680,6 +720,7 @@ module tb_rdl_rchk;
   int unsigned count_clear;
   int unsigned count_pair;
   int unsigned count_mark;
+  int unsigned count_split;
 
   always @(negedge clk_i) begin
     if (rst_ni) begin
@@ -699,6 +740,7 @@ module tb_rdl_rchk;
     cycles = 20000;
     retire_percent = 60;
     store_percent = 70;
+    split_percent = 10;
     reload_percent = 5;
     flush_percent = 2;
     event_percent = 20;
@@ -707,6 +749,7 @@ module tb_rdl_rchk;
     count_clear = 0;
     count_pair = 0;
     count_mark = 0;
+    count_split = 0;
     $display("rchk: case %s", test_name);
 
     reset_design();
@@ -719,15 +762,17 @@ module tb_rdl_rchk;
       "mark_line": case_mark_line();
       "mark_pipe": case_mark_pipe();
       "back_to_back": case_back_to_back();
+      "split_pair": case_split_pair();
       default: fail($sformatf("unknown case %s", test_name));
     endcase
     step(0);
 
     if (test_name == "random") begin
-      $display("rchk: %0d set results, %0d clear results, %0d paired retires, %0d marks",
-               count_set, count_clear, count_pair, count_mark);
-      if ((count_set == 0) || (count_clear == 0) || (count_pair == 0) || (count_mark == 0)) begin
-        fail("random run did not reach set, clear, paired retire and mark");
+      $display("rchk: %0d set results, %0d clear results, %0d paired retires, %0d marks, %0d split stores",
+               count_set, count_clear, count_pair, count_mark, count_split);
+      if ((count_set == 0) || (count_clear == 0) || (count_pair == 0) || (count_mark == 0) ||
+          (count_split == 0)) begin
+        fail("random run did not reach set, clear, paired retire, mark and split store");
       end
     end
     if (error_count == 0) begin

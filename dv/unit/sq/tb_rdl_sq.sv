@@ -5,7 +5,9 @@ module tb_rdl_sq;
   import rdl_ring_model_pkg::*;
 
   localparam int unsigned PIPE_LATENCY = 3;
-  localparam int unsigned DW_POOL_SIZE = 6;
+  localparam int unsigned DW_POOL_SIZE = 8;
+  localparam int unsigned PAGE_END_DW = 6;
+  localparam int unsigned NEXT_PAGE_DW = 7;
   localparam int unsigned PTR_SPAN = 2 * SQ_DEPTH;
   localparam int unsigned MAX_ERRORS = 8;
 
@@ -49,6 +51,7 @@ module tb_rdl_sq;
   bit full_empty_phases;
   int unsigned atomic_percent;
   int unsigned atomic_check_percent;
+  int unsigned split_percent;
 
   // Design ports
   logic clk_i;
@@ -97,6 +100,8 @@ module tb_rdl_sq;
   logic sq_sb_atomic_check_ready_o;
   logic sq_top_leave_valid_o;
   rdl_rchk_pkg::sq_leave_train_t sq_top_leave_train_o;
+  logic [1:0] sq_agu_cross_free_o;
+  sq_ptr_t sq_agu_retire_ptr_o;
 
   rdl_sq u_dut (
       .clk_i(clk_i),
@@ -146,7 +151,9 @@ module tb_rdl_sq;
       .sq_top_leave_valid_o(sq_top_leave_valid_o),
       .sq_top_leave_train_o(sq_top_leave_train_o),
       .top_sq_commit_index_i('0),
-      .sq_top_commit_data_o()
+      .sq_top_commit_data_o(),
+      .sq_agu_cross_free_o(sq_agu_cross_free_o),
+      .sq_agu_retire_ptr_o(sq_agu_retire_ptr_o)
   );
 
   // Reference model of the queue, entries named by an unbounded sequence number
@@ -166,6 +173,16 @@ module tb_rdl_sq;
   int stage_seq;
   int check_seq;
   logic [RETIRE_WIDTH-1:0] m_check_valid;
+  logic m_check_pair;
+  logic m_commit_second;
+  logic [PPN_WIDTH-1:0] m_second_ppn[SQ_DEPTH];
+  int m_park_cycle[SQ_DEPTH];
+  int n_split_commits;
+  int n_cross_takes;
+  int n_cross_waits;
+  int n_cross_blocked;
+  int n_fwd_second;
+  int n_split_checks;
   int n_checks;
   int n_check_pairs;
   int n_check_late;
@@ -234,6 +251,83 @@ module tb_rdl_sq;
     return size_byte_mask(m_info[s].opcode.size, m_addr[s][DW_OFFSET_WIDTH-1:0]);
   endfunction
 
+  function automatic int access_bytes(mem_size_e size);
+    return 1 << int'(size);
+  endfunction
+
+  // A store whose bytes run past its doubleword, and one that runs past its page
+  function automatic bit is_split(int seq);
+    int s;
+    s = slot_of(seq);
+    return m_info[s].opcode.op == MEM_STORE &&
+        int'(m_addr[s][DW_OFFSET_WIDTH-1:0]) + access_bytes(m_info[s].opcode.size) > 8;
+  endfunction
+
+  function automatic bit is_cross(int seq);
+    return is_split(seq) && (&m_addr[slot_of(seq)][PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]);
+  endfunction
+
+  // Bytes of the second doubleword, at the lanes the store data rotates them to
+  function automatic byte_mask_t second_mask(int seq);
+    int s;
+    int offset;
+    byte_mask_t mask;
+    s = slot_of(seq);
+    offset = int'(m_addr[s][DW_OFFSET_WIDTH-1:0]);
+    mask = '0;
+    if (!is_split(seq)) return mask;
+    for (int b = 0; b < offset; b++) begin
+      if (b + 8 - offset < access_bytes(m_info[s].opcode.size)) mask[b] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [DW_ADDR_WIDTH-1:0] second_dw_of(int seq);
+    int s;
+    s = slot_of(seq);
+    if (is_cross(seq)) return {m_second_ppn[s], {(PAGE_OFFSET_WIDTH - DW_OFFSET_WIDTH) {1'b0}}};
+    return m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH] + 1;
+  endfunction
+
+  function automatic data_t lanes_of(data_t data, int offset);
+    data_t lanes;
+    for (int b = 0; b < 8; b++) lanes[8*((b+offset)%8)+:8] = data[8*b+:8];
+    return lanes;
+  endfunction
+
+  // Side table entries held by page-crossing stores whose address is known
+  function automatic int cross_holders();
+    int count;
+    count = 0;
+    for (int seq = ring.head_seq; seq < ring.tail_seq; seq++) begin
+      if (m_state[slot_of(seq)] == M_KNOWN && is_cross(seq)) count++;
+    end
+    return count;
+  endfunction
+
+  // A page-crossing store may take the last free entry only as the oldest unretired store
+  function automatic bit cross_room(int seq, int taken);
+    int free;
+    free = 2 - cross_holders() - taken;
+    return free >= 2 || (free == 1 && seq == retire_seq);
+  endfunction
+
+  // Oldest parked store the queue offers: a store parked in the last cycle is offered at once,
+  // one that stayed parked only while the side table could take it
+  function automatic int oldest_offered();
+    int s;
+    for (int seq = ring.head_seq; seq < ring.tail_seq; seq++) begin
+      s = slot_of(seq);
+      if (m_state[s] != M_PARKED) continue;
+      if (is_cross(seq) && !cross_room(seq, 0) && m_park_cycle[s] != cycle - 1) begin
+        n_cross_blocked++;
+        continue;
+      end
+      return seq;
+    end
+    return -1;
+  endfunction
+
   // Reset the model with the design
   task automatic model_reset();
     ring.reset();
@@ -241,12 +335,15 @@ module tb_rdl_sq;
     stage_seq = 0;
     check_seq = 0;
     m_check_valid = '0;
+    m_check_pair = 1'b0;
+    m_commit_second = 1'b0;
     pipe_ops.delete();
     fwd_pending = '0;
     for (int i = 0; i < SQ_DEPTH; i++) begin
       m_state[i] = M_PENDING;
       m_fresh_sent[i] = 1'b0;
       m_has_data[i] = 1'b0;
+      m_park_cycle[i] = -10;
     end
   endtask
 
@@ -276,13 +373,19 @@ module tb_rdl_sq;
     sb_sq_atomic_check_i = '0;
   endtask
 
-  // Random store address inside the pool, never crossing a doubleword
-  function automatic addr_t random_addr(mem_size_e size);
+  // Random address inside the pool, aligned to its size or, when asked, crossing a doubleword
+  function automatic addr_t random_addr(mem_size_e size, bit split);
     addr_t addr;
     logic [DW_OFFSET_WIDTH-1:0] offset;
+    int pool_index;
     offset = DW_OFFSET_WIDTH'($urandom) & ~DW_OFFSET_WIDTH'((1 << size) - 1);
+    pool_index = $urandom_range(0, DW_POOL_SIZE - 1);
+    if (split && size != SIZE_BYTE) begin
+      offset = DW_OFFSET_WIDTH'(8 - $urandom_range(1, (1 << size) - 1));
+      pool_index = chance(40) ? PAGE_END_DW : 2 * $urandom_range(0, 2);
+    end
     addr = addr_t'({$urandom, $urandom});
-    addr[PADDR_WIDTH-1:0] = {dw_pool[$urandom_range(0, DW_POOL_SIZE-1)], offset};
+    addr[PADDR_WIDTH-1:0] = {dw_pool[pool_index], offset};
     return addr;
   endfunction
 
@@ -345,27 +448,34 @@ module tb_rdl_sq;
     answer.tail_seq = ring.tail_seq;
     answer.paddr = req.paddr;
     found = -1;
+    store_mask = '0;
     for (int seq = ring.head_seq; seq < ring.tail_seq && seq < boundary_seq; seq++) begin
+      byte_mask_t part_mask;
       s = slot_of(seq);
-      if (m_state[s] == M_KNOWN
-          && m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH] == req.paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH]
-          && (entry_mask(
-              seq
-          ) & req.byte_mask) != '0) begin
+      if (m_state[s] != M_KNOWN) continue;
+      part_mask = '0;
+      if (m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH] == req.paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH]) begin
+        part_mask = entry_mask(seq);
+      end else if (is_split(seq) &&
+                   second_dw_of(seq) == req.paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH]) begin
+        part_mask = second_mask(seq);
+      end
+      if ((part_mask & req.byte_mask) != '0) begin
         found = seq;
+        store_mask = part_mask;
       end
     end
     if (found >= 0) begin
       s = slot_of(found);
-      store_mask = entry_mask(found);
       answer.overlap = 1'b1;
+      if (store_mask != entry_mask(found)) n_fwd_second++;
       if ((req.byte_mask & ~store_mask) != '0) begin
         answer.wait_on = '{kind: WAIT_SQ_LEAVE, id: WAIT_ID_WIDTH'(ptr_of(found))};
       end else if (!m_has_data[s]) begin
         answer.wait_on = '{kind: WAIT_STORE_DATA, id: WAIT_ID_WIDTH'(ptr_of(found))};
       end else begin
         answer.hit   = 1'b1;
-        answer.lanes = m_data[s] << (8 * int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
+        answer.lanes = lanes_of(m_data[s], int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
       end
     end
     return answer;
@@ -395,7 +505,7 @@ module tb_rdl_sq;
       fail($sformatf("check valid %b expected %b", sq_rchk_check_valid_o, m_check_valid));
     end
     for (int k = 0; k < RETIRE_WIDTH; k++) begin
-      seq = check_seq + k;
+      seq = check_seq + ((k == 1 && m_check_pair) ? 0 : k);
       if (m_check_valid[k] && seq >= ring.head_seq && seq < ring.tail_seq &&
           sq_top_check_color_o[k] !== m_color[slot_of(seq)]) begin
         fail($sformatf("check color %0d is %h expected %h", k, sq_top_check_color_o[k],
@@ -405,6 +515,10 @@ module tb_rdl_sq;
     if (sq_sb_atomic_check_ready_o !== (stage_seq < ring.head_seq)) begin
       fail($sformatf("atomic check ready %b with stage %0d head %0d", sq_sb_atomic_check_ready_o,
                      stage_seq, ring.head_seq));
+    end
+
+    if (sq_agu_retire_ptr_o !== ptr_of(retire_seq)) begin
+      fail($sformatf("retire pointer %h expected %h", sq_agu_retire_ptr_o, ptr_of(retire_seq)));
     end
 
     data_expected = '0;
@@ -423,7 +537,7 @@ module tb_rdl_sq;
       fail($sformatf("oldest unknown %h expected %h", sq_lq_oldest_unknown_o, ptr_of(seq)));
     end
 
-    seq = oldest_in(M_PARKED);
+    seq = oldest_offered();
     if (sq_agu_issue_valid_ag_o !== (seq >= 0)) begin
       fail($sformatf("issue valid %b expected %b", sq_agu_issue_valid_ag_o, seq >= 0));
     end else if (seq >= 0) begin
@@ -451,9 +565,10 @@ module tb_rdl_sq;
       fail($sformatf("commit valid %b with head %0d check %0d", sq_sb_commit_valid_o,
                      ring.head_seq, check_seq));
     end else if (sq_sb_commit_valid_o && m_info[s].opcode.op == MEM_STORE) begin
-      mask  = entry_mask(ring.head_seq);
-      lanes = m_data[s] << (8 * int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
-      if (sq_sb_commit_o.dw_addr !== m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH]
+      mask  = m_commit_second ? second_mask(ring.head_seq) : entry_mask(ring.head_seq);
+      lanes = lanes_of(m_data[s], int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
+      if (sq_sb_commit_o.dw_addr !== (m_commit_second ? second_dw_of(ring.head_seq) :
+                                      m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH])
           || sq_sb_commit_o.byte_mask !== mask) begin
         fail($sformatf("commit address %h mask %h", sq_sb_commit_o.dw_addr, sq_sb_commit_o.byte_mask
              ));
@@ -532,7 +647,10 @@ module tb_rdl_sq;
     int live_limit;
     bit atomic_fire;
     bit stage_flushed;
+    bit want_pair;
     int check_count;
+    int cross_taken;
+    bit commit_pop;
 
     drive_idle();
     full_phase   = full_empty_phases && ((cycle / 400) % 2 == 0);
@@ -590,6 +708,7 @@ module tb_rdl_sq;
     for (int i = 0; i < pipe_ops.size(); i++) begin
       if (pipe_ops[i].wb_cycle == cycle) wb_ops.push_back(i);
     end
+    cross_taken = 0;
     foreach (wb_ops[k]) begin
       pipe_op_t op;
       int p;
@@ -600,12 +719,23 @@ module tb_rdl_sq;
       agu_sq_result_valid_wb_i[p] = 1'b1;
       agu_sq_result_wb_i[p].index = ptr_of(op.seq);
       agu_sq_result_wb_i[p].addr = m_addr[s];
-      agu_sq_result_wb_i[p].byte_mask = entry_mask(op.seq);
+      agu_sq_result_wb_i[p].byte_mask = entry_mask(op.seq) | second_mask(op.seq);
+      m_second_ppn[s] = chance(80) ? dw_pool[NEXT_PAGE_DW][DW_ADDR_WIDTH-1-:PPN_WIDTH] :
+          PPN_WIDTH'($urandom);
+      agu_sq_result_wb_i[p].second_ppn = is_cross(op.seq) ? m_second_ppn[s] :
+          m_addr[s][PADDR_WIDTH-1:PAGE_OFFSET_WIDTH];
       outcome = $urandom_range(0, 99);
       if (m_fault[s] || outcome < 3) begin
         agu_sq_result_wb_i[p].exception = 1'b1;
+      end else if (outcome < 75 && is_cross(op.seq) && !cross_room(op.seq, cross_taken)) begin
+        agu_sq_result_wb_i[p].wait_on.kind = WAIT_SIDE_TABLE;
+        n_cross_waits++;
       end else if (outcome < 75) begin
         agu_sq_result_wb_i[p].done = 1'b1;
+        if (is_cross(op.seq) && op.seq < flush_seq) begin
+          cross_taken++;
+          n_cross_takes++;
+        end
       end else if (outcome < 90) begin
         agu_sq_result_wb_i[p].wait_on.kind = WAIT_RETRY;
       end else begin
@@ -617,7 +747,7 @@ module tb_rdl_sq;
     issue_count = 0;
     park_count = 0;
     grant_seq = -1;
-    seq = oldest_in(M_PARKED);
+    seq = oldest_offered();
     if (seq >= 0 && chance(60)) begin
       agu_sq_issue_grant_ag_i = 1'b1;
       grant_seq = seq;
@@ -635,7 +765,7 @@ module tb_rdl_sq;
       if (!chance(50)) continue;
       seq = cand[k];
       s = slot_of(seq);
-      m_addr[s] = random_addr(m_info[s].opcode.size);
+      m_addr[s] = random_addr(m_info[s].opcode.size, chance(split_percent));
       m_fault[s] = chance(2);
       m_fresh_sent[s] = 1'b1;
       if (chance(park_percent)) begin
@@ -643,6 +773,7 @@ module tb_rdl_sq;
         agu_sq_park_ag_i[park_count].index = QUEUE_PTR_WIDTH'(ptr_of(seq));
         agu_sq_park_ag_i[park_count].addr = m_addr[s];
         agu_sq_park_ag_i[park_count].addr_fault = m_fault[s];
+        m_park_cycle[s] = cycle;
         park_count++;
       end else if (seq < flush_seq) begin
         pipe_ops.push_back('{seq: seq, wb_cycle: cycle + PIPE_LATENCY, pipe: issue_count});
@@ -691,7 +822,7 @@ module tb_rdl_sq;
         mem_size_e size;
         addr_t addr;
         size = mem_size_e'($urandom_range(0, 3));
-        addr = random_addr(size);
+        addr = random_addr(size, 1'b0);
         agu_sq_fwd_valid_tag_i[p] = 1'b1;
         agu_sq_fwd_tag_i[p].sq_boundary = ptr_of(boundary_seq[p]);
         agu_sq_fwd_tag_i[p].paddr = addr[PADDR_WIDTH-1:0];
@@ -726,6 +857,10 @@ module tb_rdl_sq;
 
     #1;
     check_outputs();
+    if (int'(sq_agu_cross_free_o) != 2 - cross_holders() - cross_taken) begin
+      fail($sformatf("side table room %0d expected %0d", sq_agu_cross_free_o,
+                     2 - cross_holders() - cross_taken));
+    end
 
     // Stage the oldest unchecked stores that hold their address and data
     live_limit = flush ? flush_seq : ring.tail_seq;
@@ -737,14 +872,16 @@ module tb_rdl_sq;
           (m_info[s].opcode.op == MEM_STORE && m_state[s] == M_KNOWN &&
            m_known_cycle[s] <= cycle - 1 && (m_has_data[s] || data_seq == seq)));
     end
-    want_stage[1] = want_stage[0] && want_stage[1];
+    // A split store takes both slots, so it is staged alone
+    want_pair = want_stage[0] && !atomic_fire && is_split(stage_seq);
+    want_stage[1] = want_pair || (want_stage[0] && want_stage[1] && !is_split(stage_seq + 1));
     want_stage[0] = want_stage[0] || atomic_fire;
-    check_stage(want_stage, atomic_fire, data_seq);
+    check_stage(want_stage, want_pair, atomic_fire, data_seq);
 
     // Train on the store that leaves, with the check result it recorded
     s = slot_of(ring.head_seq);
-    if (sq_top_leave_valid_o !== (sq_sb_commit_valid_o && ready &&
-                                  m_info[s].opcode.op == MEM_STORE)) begin
+    commit_pop = sq_sb_commit_valid_o && ready && (!is_split(ring.head_seq) || m_commit_second);
+    if (sq_top_leave_valid_o !== (commit_pop && m_info[s].opcode.op == MEM_STORE)) begin
       fail($sformatf("leave valid %b", sq_top_leave_valid_o));
     end else if (sq_top_leave_valid_o) begin
       n_leave_train++;
@@ -811,25 +948,35 @@ module tb_rdl_sq;
     end
 
     // Record check results and advance the check pointers
-    for (int k = 0; k < RETIRE_WIDTH; k++) begin
-      if (m_check_valid[k]) m_set_bits[slot_of(check_seq + k)] = rchk_sq_store_set_i[k];
+    if (m_check_pair) begin
+      m_set_bits[slot_of(check_seq)] = rchk_sq_store_set_i[0] || rchk_sq_store_set_i[1];
+    end else begin
+      for (int k = 0; k < RETIRE_WIDTH; k++) begin
+        if (m_check_valid[k]) m_set_bits[slot_of(check_seq + k)] = rchk_sq_store_set_i[k];
+      end
     end
-    check_count = int'(want_stage[0]) + int'(want_stage[1]);
+    check_count = int'(want_stage[0]) + int'(want_stage[1] && !want_pair);
+    if (want_pair) n_split_checks++;
     stage_flushed = flush && (flush_seq < stage_seq);
     if (want_stage[0]) n_checks++;
-    if (want_stage[1]) n_check_pairs++;
+    if (want_stage[1] && !want_pair) n_check_pairs++;
     if (want_stage[0] && !atomic_fire && stage_seq < retire_seq) n_check_late++;
     if (atomic_fire) n_atomic_checks++;
     check_seq = stage_flushed ? flush_seq : stage_seq;
     stage_seq = stage_flushed ? flush_seq : stage_seq + check_count;
     m_check_valid = want_stage;
+    m_check_pair = want_pair;
 
     // Retire, commit and allocate
     retire_seq += retire_count;
-    if (sq_sb_commit_valid_o && ready) begin
+    if (commit_pop) begin
       if (is_atomic(ring.head_seq)) n_atomic_leaves++;
+      if (m_commit_second) n_split_commits++;
       ring.pop();
       n_commits++;
+      m_commit_second = 1'b0;
+    end else if (sq_sb_commit_valid_o && ready) begin
+      m_commit_second = 1'b1;
     end
     for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
       if (top_sq_color_valid_i[slot]) begin
@@ -856,7 +1003,8 @@ module tb_rdl_sq;
   endtask
 
   // Check the staged stores against the model, with this cycle's data applied
-  task automatic check_stage(logic [RETIRE_WIDTH-1:0] want, bit atomic_fire, int data_seq);
+  task automatic check_stage(logic [RETIRE_WIDTH-1:0] want, bit pair, bit atomic_fire,
+                             int data_seq);
     int seq;
     int s;
     byte_mask_t want_mask;
@@ -871,7 +1019,7 @@ module tb_rdl_sq;
     for (int k = 0; k < RETIRE_WIDTH; k++) begin
       if (!want[k]) continue;
       got = sq_rchk_stage_o[k];
-      seq = stage_seq + k;
+      seq = stage_seq + ((pair && k == 1) ? 0 : k);
       s = slot_of(seq);
       n_stage_checked++;
       if (k == 0 && atomic_fire) begin
@@ -894,17 +1042,18 @@ module tb_rdl_sq;
         continue;
       end
       n_stage_addr++;
-      want_mask = entry_mask(seq);
-      if (got.dw_addr !== m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH] || got.byte_mask !== want_mask)
+      want_mask = (pair && k == 1) ? second_mask(seq) : entry_mask(seq);
+      if (got.dw_addr !== ((pair && k == 1) ? second_dw_of(seq) :
+                           m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH]) || got.byte_mask !== want_mask)
           begin
         fail($sformatf("stage %0d doubleword %h mask %h for seq %0d", k, got.dw_addr,
                        got.byte_mask, seq));
       end
       if (data_seq == seq) begin
         n_stage_alloc++;
-        want_lanes = top_sq_data_i.data << (8 * int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
+        want_lanes = lanes_of(top_sq_data_i.data, int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
       end else begin
-        want_lanes = m_data[s] << (8 * int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
+        want_lanes = lanes_of(m_data[s], int'(m_addr[s][DW_OFFSET_WIDTH-1:0]));
       end
       n_stage_data++;
       for (int b = 0; b < DW_BYTES; b++) begin
@@ -947,12 +1096,17 @@ module tb_rdl_sq;
     full_empty_phases = 1'b0;
     atomic_percent = 0;
     atomic_check_percent = 30;
+    split_percent = 10;
     case (test_name)
       "random_traffic": begin
         reset_period = 2500;
       end
       "atomics": begin
         atomic_percent = 12;
+      end
+      "split_stores": begin
+        split_percent = 60;
+        fwd_percent = 80;
       end
       "full_empty": begin
         full_empty_phases = 1'b1;
@@ -991,6 +1145,12 @@ module tb_rdl_sq;
     if (n_check_late == 0) return "no store checked after its retire";
     if (n_commit_held == 0) return "no committed store held for its check";
     if (n_leave_train == 0) return "no store trained as it left";
+    if (n_split_commits == 0 || n_split_checks == 0) return "no split store checked and committed";
+    if (n_cross_takes == 0) return "no page-crossing store took a side table entry";
+    if (test_name == "split_stores" && (n_cross_waits == 0 || n_cross_blocked == 0 ||
+                                        n_fwd_second == 0)) begin
+      return "no page-crossing store waited, or none forwarded from a second doubleword";
+    end
     if (atomic_percent != 0 && (n_atomic_checks == 0 || n_atomic_leaves == 0 || n_check_empty == 0))
         begin
       return "no atomic left unchecked and checked later, or no LR passed";
@@ -1008,10 +1168,15 @@ module tb_rdl_sq;
     string gap;
     ring = new();
     configure();
+    // Pairs of adjacent doublewords, then the last doubleword of a page and the first of another
     for (int i = 0; i < DW_POOL_SIZE; i++) begin
       dw_pool[i] = DW_ADDR_WIDTH'({$urandom, $urandom});
+      if (i % 2 == 0) dw_pool[i][0] = 1'b0;
       if (i % 2 == 1) dw_pool[i] = dw_pool[i-1] ^ DW_ADDR_WIDTH'(1);
     end
+    dw_pool[PAGE_END_DW][PAGE_OFFSET_WIDTH-DW_OFFSET_WIDTH-1:0] = '1;
+    dw_pool[NEXT_PAGE_DW] = DW_ADDR_WIDTH'({$urandom, $urandom});
+    dw_pool[NEXT_PAGE_DW][PAGE_OFFSET_WIDTH-DW_OFFSET_WIDTH-1:0] = '0;
     errors = 0;
     drive_idle();
     rst_ni = 1'b0;
