@@ -807,7 +807,7 @@ Formal proof of the load and store queues
 
 The work folders are ``$(BUILD)/formal_lq`` and ``$(BUILD)/formal_sq``. The proof and cover run take about 40 s for the LQ and about 90 s for the SQ, and each run is stopped after 300 s. As for the MSHRs, ``TEST formal.lq PASS`` and ``TEST formal.sq PASS`` are printed only when the proof closes by induction and every cover is reached.
 
-Both proofs read the unit's own RTL with ``RDL_FORMAL_SMALL`` defined. That macro makes ``rdl_pkg`` set ``LQ_DEPTH`` and ``SQ_DEPTH`` to 4, the index widths to 2 and ``QUEUE_PTR_WIDTH`` to 3. No other build defines it, so the shipped queues keep 32 and 24 entries. Store data is reduced to two bits by an assumption in the SQ harness (every bit of ``top_sq_data_i.data`` above bit 1 is 0), not by a narrower type, so the data path keeps its full width and shifts. Addresses, byte masks, sizes and all other fields are free. The LQ rules below involve no data, and the lanes of its results are free and unchecked.
+Both proofs read the unit's own RTL with ``RDL_FORMAL_SMALL`` defined. That macro makes ``rdl_pkg`` set ``LQ_DEPTH`` and ``SQ_DEPTH`` to 4, the index widths to 2 and ``QUEUE_PTR_WIDTH`` to 3. No other build defines it, so the shipped queues keep 32 and 24 entries. Store data is reduced to two bits by an assumption in the SQ harness (every bit of ``top_sq_data_i.data`` above bit 1 is 0), not by a narrower type, so the data path keeps its full width and shifts. Addresses, sizes and all other fields are free, except that the SQ harness assumes that every park and result names an access inside one doubleword and that a result carries the byte mask of its size and offset. Split stores, the side table and the two-transfer commit are therefore not proved. The harness proves that the side table stays empty and that no store is checked or committed in two parts under these assumptions, and the unit testbench covers split stores. The LQ rules below involve no data, and the lanes of its results are free and unchecked.
 
 Harnesses
 ~~~~~~~~~
@@ -908,7 +908,7 @@ Planted faults
 Concurrent assertions
 ~~~~~~~~~~~~~~~~~~~~~
 
-The rules are also written as concurrent assertions in the bound checkers, at the end of ``rtl/assert/rdl_lq_checker.sv`` and ``rtl/assert/rdl_sq_checker.sv``, and run in every simulation at full size. Rules that were already there (occupancy, span, free count, candidate order, in-flight grant, oldest unknown entry and wrap, one-hot picks, committed entries known) were not repeated. The added LQ assertions are ``a_head_advance``, ``a_tail_advance``, ``a_alloc_info``, ``a_first_candidate_valid``, ``a_second_candidate_valid``, ``a_candidate_entry``, ``a_candidate_conservative``, ``a_first_candidate_oldest`` and ``a_second_candidate_oldest``. The added SQ assertions are ``a_issue_parked``, ``a_issue_oldest``, ``a_fwd_overlap``, ``a_fwd_hit``, ``a_fwd_lanes``, ``a_fwd_wait_store``, ``a_commit_advance`` and ``a_commit_payload``. They read entry fields and ports that the checkers have no port for by upward name (``rdl_lq.entry_info_q``, ``rdl_sq.addr_q`` and others).
+The rules are also written as concurrent assertions in the bound checkers, at the end of ``rtl/assert/rdl_lq_checker.sv`` and ``rtl/assert/rdl_sq_checker.sv``, and run in every simulation at full size. Rules that were already there (occupancy, span, free count, candidate order, in-flight grant, oldest unknown entry and wrap, one-hot picks, committed entries known) were not repeated. The added LQ assertions are ``a_head_advance``, ``a_tail_advance``, ``a_alloc_info``, ``a_first_candidate_valid``, ``a_second_candidate_valid``, ``a_candidate_entry``, ``a_candidate_conservative``, ``a_first_candidate_oldest`` and ``a_second_candidate_oldest``. The added SQ assertions are ``a_issue_parked``, ``a_issue_oldest``, ``a_fwd_overlap``, ``a_fwd_hit``, ``a_fwd_lanes``, ``a_fwd_wait_store``, ``a_commit_advance`` and ``a_commit_payload``, and for split stores ``a_commit_second_split``, ``a_cross_take_placed``, ``a_cross_owner_live`` and ``a_cross_owner_unique``. The forwarding and commit assertions cover both doublewords of a split store. They read entry fields and ports that the checkers have no port for by upward name (``rdl_lq.entry_info_q``, ``rdl_sq.addr_q`` and others).
 
 What the queue proofs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -12,6 +12,7 @@ rtl/common/rdl_ring_ptr.sv
 rtl/lq/rdl_lq_select.sv
 rtl/lq/rdl_lq.sv
 rtl/sq/rdl_sq_cross.sv
+rtl/sq/rdl_sq_pick.sv
 rtl/sq/rdl_sq_fwd.sv
 rtl/sq/rdl_sq_stage.sv
 rtl/sq/rdl_sq_commit.sv

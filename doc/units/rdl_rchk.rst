@@ -242,7 +242,7 @@ Verification
    * - Case
      - What it checks
    * - ``random``
-     - 20,000 cycles of random stores, loads, flushes, checks of zero to two stores and line events, with two lines, three doublewords and three byte values, so that matches and mismatches both occur
+     - 20,000 cycles of random stores (10% of them split stores in two doublewords under one pointer), loads, flushes, checks of zero to two stores and line events, with two lines, three doublewords and three byte values, so that matches and mismatches both occur
    * - ``rewrite_match``
      - a checked store that writes the value the load already read clears the bit, and a later equal store clears a bit set by an earlier one
    * - ``partial_overlap``
@@ -257,6 +257,8 @@ Verification
      - pipe stage loads are marked only when valid and on the line
    * - ``back_to_back``
      - stores checked in consecutive cycles from a refilled stage, then two together
+   * - ``split_pair``
+     - both doublewords of a split store checked as a pair under one pointer, each acting on the loads of its own doubleword, and an older load untouched
 
 ``rtl/assert/rdl_rchk_checker.sv`` is bound to the unit and checks the staging and check order of the inputs, and the set, clear, setter, per-store, mark and replay rules, as concurrent assertions. It also carries the two order properties of the proof below as concurrent assertions.
 

@@ -62,7 +62,7 @@ Head and tail are kept by ``rdl_ring_ptr`` (``rtl/common``), the pointer helper 
 Modules
 -------
 
-``rdl_sq`` holds the entries and instantiates three blocks that read them through packed views. The issue candidate and the oldest unknown address stay with the entries, because both are picked from the next cycle's address states.
+``rdl_sq`` holds the entries and instantiates the blocks below, which read them through packed views. The masks that the picks work on (the next cycle's unknown and parked entries) are formed with the entries, because they come from the address states.
 
 .. list-table::
    :header-rows: 1
@@ -71,7 +71,9 @@ Modules
    * - Module
      - Contents
    * - ``rdl_sq``
-     - ring pointers, entry fields and address states, allocation, store data, parks and results, info reads, issue candidate, oldest unknown address
+     - ring pointers, entry fields and address states, allocation, store data, parks and results, info reads, readout of the replay candidate
+   * - ``rdl_sq_pick``
+     - replay candidate register and its picks, oldest unknown address register
    * - ``rdl_sq_cross``
      - page-crossing side table
    * - ``rdl_sq_fwd``
@@ -81,7 +83,7 @@ Modules
    * - ``rdl_sq_commit``
      - retire pointer, committed head, commit to the store buffer, predictor fields of the leaving store, operand read for the store buffer
    * - ``rdl_sq_pkg``
-     - entry mask type, side table type, the oldest, youngest and one-hot helpers, and the lanes and second doubleword of a split store
+     - entry mask and kept info types, side table type, the oldest, youngest and one-hot helpers, and the lanes and second doubleword of a split store
 
 Entry fields
 ------------

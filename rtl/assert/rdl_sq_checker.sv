@@ -256,13 +256,30 @@ module rdl_sq_checker
     parked = unknown & ~pending & ~flight;
   end
 
-  // Replay candidate is the oldest parked store
+  // Page-crossing stores that the side table would refuse in this cycle
+  logic [SQ_DEPTH-1:0] cross_held_back;
+
+  always_comb begin
+    int unsigned free;
+    free = CROSS_ENTRIES;
+    for (int k = 0; k < CROSS_ENTRIES; k++) begin
+      free = free - int'(cross_table[k].valid);
+    end
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      cross_held_back[i] = crosses_page(entry_info[i].opcode.size,
+                                        rdl_sq.addr_q[i][PAGE_OFFSET_WIDTH-1:0]) &&
+          !((free >= 2) || ((free == 1) && (retire_ptr_q.index == SQ_INDEX_WIDTH'(i))));
+    end
+  end
+
+  // Replay candidate is the oldest parked store that the side table does not hold back
   a_issue_parked :
   assert property (sq_agu_issue_valid_ag_o |-> parked[sq_agu_issue_ag_o.index.index] &&
       (sq_agu_issue_ag_o.info == entry_info[sq_agu_issue_ag_o.index.index]));
   for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_issue_oldest
     a_issue_oldest :
-    assert property (parked[i] && (sq_agu_issue_ag_o.index.index != SQ_INDEX_WIDTH'(i)) |->
+    assert property (parked[i] && !cross_held_back[i] &&
+        (sq_agu_issue_ag_o.index.index != SQ_INDEX_WIDTH'(i)) |->
         sq_agu_issue_valid_ag_o && sq_ptr_older(
         sq_agu_issue_ag_o.index, entry_pointer[i]
     ));

@@ -106,46 +106,6 @@ module rdl_sq
   } addr_state_e;
 
 
-  // Entry info without the fence sets, because no operation that enters the queue has them
-  typedef struct packed {
-    rob_tag_t rob_tag;
-    mem_op_e op;
-    mem_size_e size;
-    logic is_unsigned;
-    amo_op_e amo;
-    logic aq;
-    logic rl;
-    mdp_index_t mdp_index;
-  } entry_info_t;
-
-  function automatic entry_info_t keep_info(sq_info_t info);
-    entry_info_t kept;
-    kept.rob_tag = info.rob_tag;
-    kept.op = info.opcode.op;
-    kept.size = info.opcode.size;
-    kept.is_unsigned = info.opcode.is_unsigned;
-    kept.amo = info.opcode.amo;
-    kept.aq = info.opcode.aq;
-    kept.rl = info.opcode.rl;
-    kept.mdp_index = info.mdp_index;
-    return kept;
-  endfunction
-
-  // Rebuild the port view, with the fence sets reading as zero
-  function automatic sq_info_t read_info(entry_info_t info);
-    sq_info_t view;
-    view = '0;
-    view.rob_tag = info.rob_tag;
-    view.opcode.op = info.op;
-    view.opcode.size = info.size;
-    view.opcode.is_unsigned = info.is_unsigned;
-    view.opcode.amo = info.amo;
-    view.opcode.aq = info.aq;
-    view.opcode.rl = info.rl;
-    view.mdp_index = info.mdp_index;
-    return view;
-  endfunction
-
   // Queue pointers
   sq_ptr_t head;
   sq_ptr_t tail;
@@ -165,6 +125,7 @@ module rdl_sq
   logic stage_behind_head;
   sq_mask_t [PIPE_COUNT-1:0] fwd_onehot;
   logic cross_take_dropped;
+  entry_mask_t unknown_pick;
   // verilator lint_on UNUSEDSIGNAL
 
   // Entry control, valid from the pointers
@@ -282,21 +243,14 @@ module rdl_sq
     end
   end
 
-  // Present the oldest parked address from a register
-  // The pick is made a cycle ahead over the next cycle's parked entries, because a pick from the
-  // head pointer and the entry states reaches the tag RAM address too late.
-  logic issue_valid_q;
-  sq_ptr_t issue_ptr_q;
+  // Present the replay candidate picked in the last cycle
+  sq_ptr_t issue_ptr;
   entry_mask_t issue_pick;
   logic issue_fire;
 
-  assign issue_pick = index_onehot(issue_ptr_q.index) & {SQ_DEPTH{issue_valid_q}};
-  assign issue_fire = sq_agu_issue_valid_ag_o & agu_sq_issue_grant_ag_i;
-  assign sq_agu_issue_valid_ag_o = issue_valid_q;
-
   always_comb begin
     sq_agu_issue_ag_o = '0;
-    sq_agu_issue_ag_o.index = issue_ptr_q;
+    sq_agu_issue_ag_o.index = issue_ptr;
     for (int i = 0; i < SQ_DEPTH; i++) begin
       sq_agu_issue_ag_o.info |= entry_info[i] & {$bits(sq_info_t) {issue_pick[i]}};
       sq_agu_issue_ag_o.addr |= addr_q[i] & {$bits(addr_t) {issue_pick[i]}};
@@ -378,53 +332,19 @@ module rdl_sq
     end
   end
 
-  // Register the oldest unknown address of the next cycle
-  // The pick orders the entries that stay from the head, not from the next head. Only a committed
-  // head can leave, and its address is known, so the order and the wrap bits agree, and the
-  // commit handshake stays off this path. Parks and grants keep an address unknown, so the late
-  // AG decisions are not needed either. Allocated entries are younger than every entry that stays.
+  // Find the unknown addresses of the next cycle
   entry_mask_t unknown_next;
-  entry_mask_t unknown_pick;
   logic [DISPATCH_WIDTH-1:0] alloc_store;
-  logic oldest_unknown_valid_q;
-  sq_ptr_t oldest_unknown_q;
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
       unknown_next[i] = live[i] && (result_hit[i] ? (result_state[i] == ADDR_PARKED) : unknown[i]);
     end
-  end
-
-  assign unknown_pick = pick_oldest(unknown_next, upper);
-
-  always_comb begin
     for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
       alloc_store[slot] = top_sq_alloc_valid_i[slot] &&
           (top_sq_alloc_info_i[slot].opcode.op inside {MEM_STORE, MEM_SC, MEM_AMO});
     end
   end
-
-  // An SC or AMO that has left for the store buffer stays the oldest unknown until its check
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      oldest_unknown_valid_q <= 1'b0;
-      oldest_unknown_q <= '0;
-    end else if (atomic_wait_next) begin
-      oldest_unknown_valid_q <= 1'b1;
-      oldest_unknown_q <= stage_ptr_d;
-    end else if (unknown_next != '0) begin
-      oldest_unknown_valid_q <= 1'b1;
-      oldest_unknown_q <= '{
-          wrap: |(entry_wrap & unknown_pick),
-          index: onehot_index(unknown_pick)
-      };
-    end else begin
-      oldest_unknown_valid_q <= alloc_store != '0;
-      oldest_unknown_q <= alloc_store[0] ? alloc_ptr[0] : alloc_ptr[1];
-    end
-  end
-
-  assign sq_lq_oldest_unknown_valid_o = oldest_unknown_valid_q;
 
   // Hold back page-crossing stores that the side table could not take in the next cycle
   // A store parked in AG is not tested, to keep the late park off this path. If it is granted
@@ -446,18 +366,9 @@ module rdl_sq
     end
   end
 
-  // Pick the next issue candidate without the late AG decisions first
-  // Parked entries that stay parked give two picks, one for a grant of the current candidate and
-  // one without. The grant chooses between them, and a fresh operand parked in this cycle wins
-  // when it is older.
+  // Find the parked entries that stay parked
   entry_mask_t parked_stay;
-  entry_mask_t stay_pick;
-  entry_mask_t stay_pick_granted;
-  sq_ptr_t stay_ptr;
-  sq_ptr_t stay_ptr_granted;
   logic [PIPE_COUNT-1:0] park_live;
-  logic issue_valid_d;
-  sq_ptr_t issue_ptr_d;
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
@@ -470,35 +381,28 @@ module rdl_sq
     end
   end
 
-  assign stay_pick = pick_oldest(parked_stay, upper);
-  assign stay_pick_granted = pick_oldest(parked_stay & ~issue_pick, upper);
-  assign stay_ptr = '{wrap: |(entry_wrap & stay_pick), index: onehot_index(stay_pick)};
-  assign stay_ptr_granted = '{
-          wrap: |(entry_wrap & stay_pick_granted),
-          index: onehot_index(stay_pick_granted)
-      };
-
-  always_comb begin
-    issue_valid_d = issue_fire ? (stay_pick_granted != '0) : (stay_pick != '0);
-    issue_ptr_d = issue_fire ? stay_ptr_granted : stay_ptr;
-    for (int p = 0; p < PIPE_COUNT; p++) begin
-      if (park_live[p] && (!issue_valid_d || sq_ptr_older(park_ptr[p], issue_ptr_d))) begin
-        issue_valid_d = 1'b1;
-        issue_ptr_d = park_ptr[p];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_valid_q <= 1'b0;
-      issue_ptr_q <= '0;
-    end else begin
-      issue_valid_q <= issue_valid_d;
-      issue_ptr_q <= issue_ptr_d;
-    end
-  end
-  assign sq_lq_oldest_unknown_o = oldest_unknown_q;
+  rdl_sq_pick u_pick (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .upper_i(upper),
+      .entry_wrap_i(entry_wrap),
+      .unknown_next_i(unknown_next),
+      .parked_stay_i(parked_stay),
+      .park_live_i(park_live),
+      .park_ptr_i(park_ptr),
+      .issue_grant_i(agu_sq_issue_grant_ag_i),
+      .alloc_store_i(alloc_store),
+      .alloc_ptr_i(alloc_ptr),
+      .atomic_wait_next_i(atomic_wait_next),
+      .stage_ptr_next_i(stage_ptr_d),
+      .issue_valid_o(sq_agu_issue_valid_ag_o),
+      .issue_ptr_o(issue_ptr),
+      .issue_pick_o(issue_pick),
+      .issue_fire_o(issue_fire),
+      .unknown_pick_o(unknown_pick),
+      .oldest_unknown_valid_o(sq_lq_oldest_unknown_valid_o),
+      .oldest_unknown_o(sq_lq_oldest_unknown_o)
+  );
 
   // Take a side table entry for each page-crossing store done at WB
   // DATA only lets such a store finish when the table has room for it.

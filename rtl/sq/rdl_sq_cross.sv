@@ -37,7 +37,8 @@ module rdl_sq_cross
 
   always_comb begin
     for (int k = 0; k < CROSS_ENTRIES; k++) begin
-      release_entry[k] = !live_i[owner_q[k]] || (commit_fire_i && (head_index_i == owner_q[k]));
+      release_entry[k] = !(|(live_i & index_onehot(owner_q[k]))) ||
+          (commit_fire_i && (head_index_i == owner_q[k]));
     end
   end
 

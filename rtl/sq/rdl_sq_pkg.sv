@@ -7,6 +7,46 @@ package rdl_sq_pkg;
   typedef logic [SQ_DEPTH-1:0] sq_mask_t;
   typedef logic [SQ_INDEX_WIDTH-1:0] sq_index_t;
 
+  // Entry info without the fence sets, because no operation that enters the queue has them
+  typedef struct packed {
+    rob_tag_t rob_tag;
+    mem_op_e op;
+    mem_size_e size;
+    logic is_unsigned;
+    amo_op_e amo;
+    logic aq;
+    logic rl;
+    mdp_index_t mdp_index;
+  } entry_info_t;
+
+  function automatic entry_info_t keep_info(sq_info_t info);
+    entry_info_t kept;
+    kept.rob_tag = info.rob_tag;
+    kept.op = info.opcode.op;
+    kept.size = info.opcode.size;
+    kept.is_unsigned = info.opcode.is_unsigned;
+    kept.amo = info.opcode.amo;
+    kept.aq = info.opcode.aq;
+    kept.rl = info.opcode.rl;
+    kept.mdp_index = info.mdp_index;
+    return kept;
+  endfunction
+
+  // Rebuild the port view, with the fence sets reading as zero
+  function automatic sq_info_t read_info(entry_info_t info);
+    sq_info_t view;
+    view = '0;
+    view.rob_tag = info.rob_tag;
+    view.opcode.op = info.op;
+    view.opcode.size = info.size;
+    view.opcode.is_unsigned = info.is_unsigned;
+    view.opcode.amo = info.amo;
+    view.opcode.aq = info.aq;
+    view.opcode.rl = info.rl;
+    view.mdp_index = info.mdp_index;
+    return view;
+  endfunction
+
   // Pick the oldest set bit, counting from the head
   // The bits seen before each position come from a prefix OR tree, because synthesis keeps a
   // written-out scan as a ripple chain that is 48 gates deep.

@@ -453,6 +453,8 @@ module rdl_sq_formal
           assume (count_ptr_t'(agu_sq_result_wb_i[p].index) == entry_pointer[result_index]);
           assume (size_fits_dw(ref_info_q[result_index].opcode.size,
                                agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]));
+          assume (agu_sq_result_wb_i[p].byte_mask == size_byte_mask(
+              ref_info_q[result_index].opcode.size, agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]));
         end
       end
       assume (!(&agu_sq_park_valid_ag_i) ||
@@ -470,8 +472,16 @@ module rdl_sq_formal
   end
 
   // Queue order and occupancy
+  // With no split store, the side table stays empty and no store is sent or checked in two parts.
   always_comb begin
     if (rst_ni) begin
+      assert (!u_dut.u_cross.valid_q[0] && !u_dut.u_cross.valid_q[1]);
+      assert (!u_dut.u_commit.commit_second_q);
+      assert (!u_dut.u_stage.check_pair_q);
+      for (int e = 0; e < SQ_DEPTH; e++) begin
+        assert (!ref_live_q[e] || (ref_state_q[e] == STATE_PENDING) ||
+                size_fits_dw(ref_info_q[e].opcode.size, ref_addr_q[e][DW_OFFSET_WIDTH-1:0]));
+      end
       assert (count_ptr_t'(u_dut.head) == ref_head_q);
       assert (count_ptr_t'(u_dut.retire_ptr_q) == ref_retire_q);
       assert (count_ptr_t'(u_dut.tail) == ref_tail_q);
