@@ -36,7 +36,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Three page-crossing loads, the oldest issued last: the two younger ones hold both side-table entries and the oldest never gets one.
      - hang
      - The last free side-table entry goes only to the oldest unretired operation of its queue.
-     - not yet built (page-crossing side tables). The top-level test ``top.page_cross_youngest_first`` exists and fails
+     - ``sq.split_stores`` and ``agu.random`` unit cases (page-crossing stores refused, held back and taking the last entry as the oldest unretired store). The SQ side table is built. Split loads take no entry in this release, because the LQ records only their first part, so the LQ table is not built. The top-level test ``top.page_cross_youngest_first`` exists and fails, because the pipes replay a translated access with its physical address
    * - 6
      - A store coalesces into the store buffer entry whose drain has already fixed its doublewords, the entry is freed and the store never reaches the L1.
      - lost store
