@@ -323,7 +323,7 @@ Each pipe register holds a valid bit per operation kind (reset) and a payload th
 
 For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register. Synthesis at the ASAP7 slow corner kept 777 flip-flops for the unit before split loads (the pipe registers, the valid bits and the 3-bit drain wait count).
 
-Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe. With them synthesis keeps 983 flip-flops for the unit (``make synth``). The second-part register holds a copy of the first part and loads in every cycle without an enable, because an enable taken from the arbitration and the range check would reach all of its bits at the end of AG. Only its valid bit is reset. The timing of the AG stage in the full design is given in ``doc/flow.rst``.
+Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe. With them synthesis keeps 983 flip-flops for the unit (``make synth``). The second-part register holds a copy of the first part and loads in every cycle without an enable, because an enable taken from the arbitration and the range check would reach all of its bits at the end of AG. Only its valid bit is reset. Split stores add ``second_ppn`` (28 bits) to the WB register and a store bit (``second_store_q``, reset) beside the second-part register of each pipe, 58 flip-flops counted from the RTL. Synthesis was not run again for them. The timing of the AG stage in the full design is given in ``doc/flow.rst``.
 
 Checker
 -------
