@@ -187,12 +187,10 @@ module rdl_agu_addr
     endcase
   end
 
-  // Split loads, and fault atomics off their natural alignment
-  // Stores that cross a doubleword still raise address-misaligned, because the store queue keeps
-  // one doubleword address per entry in this release.
-  assign misaligned = atomic_i ? unaligned : (crossing && store_i);
+  // Split loads and stores, and fault atomics off their natural alignment
+  assign misaligned = atomic_i && unaligned;
   assign store_class = atomic_i ? atomic_store_i : store_i;
-  assign split_o = crossing && !atomic_i && !store_i;
+  assign split_o = crossing && !atomic_i;
 
   // Rank misaligned above page and access faults
   assign exception_o = misaligned || range_fault;

@@ -70,6 +70,7 @@ package rdl_agu_pkg;
     wait_t wait_on;
     paddr_t paddr;
     logic translated;
+    logic [PPN_WIDTH-1:0] second_ppn;
     byte_mask_t mask;
     way_index_t way;
     data_t data;

@@ -421,6 +421,7 @@ package rdl_pkg;
     addr_t addr;
     logic translated;
     byte_mask_t byte_mask;
+    logic [PPN_WIDTH-1:0] second_ppn;
   } sq_result_t;
 
   // Forwarding lookup, TAG stage

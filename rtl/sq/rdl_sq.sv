@@ -86,7 +86,11 @@ module rdl_sq
 
     // Operand of a committed atomic or SFENCE.VMA
     input logic [SQ_INDEX_WIDTH-1:0] top_sq_commit_index_i,
-    output data_t sq_top_commit_data_o
+    output data_t sq_top_commit_data_o,
+
+    // Page-crossing side table room for stores in DATA
+    output logic [CROSS_COUNT_WIDTH-1:0] sq_agu_cross_free_o,
+    output sq_ptr_t sq_agu_retire_ptr_o
 );
 
   typedef sq_mask_t entry_mask_t;
@@ -102,46 +106,6 @@ module rdl_sq
     ADDR_FLIGHT_VA_FAULT = 3'd6
   } addr_state_e;
 
-
-  // Entry info without the fence sets, because no operation that enters the queue has them
-  typedef struct packed {
-    rob_tag_t rob_tag;
-    mem_op_e op;
-    mem_size_e size;
-    logic is_unsigned;
-    amo_op_e amo;
-    logic aq;
-    logic rl;
-    mdp_index_t mdp_index;
-  } entry_info_t;
-
-  function automatic entry_info_t keep_info(sq_info_t info);
-    entry_info_t kept;
-    kept.rob_tag = info.rob_tag;
-    kept.op = info.opcode.op;
-    kept.size = info.opcode.size;
-    kept.is_unsigned = info.opcode.is_unsigned;
-    kept.amo = info.opcode.amo;
-    kept.aq = info.opcode.aq;
-    kept.rl = info.opcode.rl;
-    kept.mdp_index = info.mdp_index;
-    return kept;
-  endfunction
-
-  // Rebuild the port view, with the fence sets reading as zero
-  function automatic sq_info_t read_info(entry_info_t info);
-    sq_info_t view;
-    view = '0;
-    view.rob_tag = info.rob_tag;
-    view.opcode.op = info.op;
-    view.opcode.size = info.size;
-    view.opcode.is_unsigned = info.is_unsigned;
-    view.opcode.amo = info.amo;
-    view.opcode.aq = info.aq;
-    view.opcode.rl = info.rl;
-    view.mdp_index = info.mdp_index;
-    return view;
-  endfunction
 
   // Queue pointers
   sq_ptr_t head;
@@ -161,6 +125,8 @@ module rdl_sq
   sq_ptr_t stage_ptr_q;
   logic stage_behind_head;
   sq_mask_t [PIPE_COUNT-1:0] fwd_onehot;
+  logic cross_take_dropped;
+  entry_mask_t unknown_pick;
   // verilator lint_on UNUSEDSIGNAL
 
   // Entry control, valid from the pointers
@@ -216,6 +182,8 @@ module rdl_sq
   entry_mask_t atomic_op;
   entry_mask_t empty_op;
   byte_mask_t  entry_byte_mask[SQ_DEPTH];
+  entry_mask_t entry_cross;
+  byte_mask_t [SQ_DEPTH-1:0] second_mask_view;
 
   // Packed views for the forwarding, check and commit blocks
   addr_t [SQ_DEPTH-1:0] addr_view;
@@ -243,6 +211,9 @@ module rdl_sq
       entry_info[i] = read_info(info_q[i]);
       entry_byte_mask[i] = known[i] ?
           size_byte_mask(info_q[i].size, addr_q[i][DW_OFFSET_WIDTH-1:0]) : '0;
+      entry_cross[i] = crosses_page(info_q[i].size, addr_q[i][PAGE_OFFSET_WIDTH-1:0]);
+      second_mask_view[i] = known[i] ?
+          second_lanes(info_q[i].size, addr_q[i][DW_OFFSET_WIDTH-1:0]) : '0;
       addr_view[i] = addr_q[i];
       data_view[i] = data_q[i];
       byte_mask_view[i] = entry_byte_mask[i];
@@ -275,21 +246,14 @@ module rdl_sq
     end
   end
 
-  // Present the oldest parked address from a register
-  // The pick is made a cycle ahead over the next cycle's parked entries, because a pick from the
-  // head pointer and the entry states reaches the tag RAM address too late.
-  logic issue_valid_q;
-  sq_ptr_t issue_ptr_q;
+  // Present the replay candidate picked in the last cycle
+  sq_ptr_t issue_ptr;
   entry_mask_t issue_pick;
   logic issue_fire;
 
-  assign issue_pick = index_onehot(issue_ptr_q.index) & {SQ_DEPTH{issue_valid_q}};
-  assign issue_fire = sq_agu_issue_valid_ag_o & agu_sq_issue_grant_ag_i;
-  assign sq_agu_issue_valid_ag_o = issue_valid_q;
-
   always_comb begin
     sq_agu_issue_ag_o = '0;
-    sq_agu_issue_ag_o.index = issue_ptr_q;
+    sq_agu_issue_ag_o.index = issue_ptr;
     for (int i = 0; i < SQ_DEPTH; i++) begin
       sq_agu_issue_ag_o.info |= entry_info[i] & {$bits(sq_info_t) {issue_pick[i]}};
       sq_agu_issue_ag_o.addr |= addr_q[i] & {$bits(addr_t) {issue_pick[i]}};
@@ -378,72 +342,50 @@ module rdl_sq
     end
   end
 
-  // Register the oldest unknown address of the next cycle
-  // The pick orders the entries that stay from the head, not from the next head. Only a committed
-  // head can leave, and its address is known, so the order and the wrap bits agree, and the
-  // commit handshake stays off this path. Parks and grants keep an address unknown, so the late
-  // AG decisions are not needed either. Allocated entries are younger than every entry that stays.
+  // Find the unknown addresses of the next cycle
   entry_mask_t unknown_next;
-  entry_mask_t unknown_pick;
   logic [DISPATCH_WIDTH-1:0] alloc_store;
-  logic oldest_unknown_valid_q;
-  sq_ptr_t oldest_unknown_q;
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
       unknown_next[i] = live[i] && (result_hit[i] ? (result_state[i] == ADDR_PARKED) : unknown[i]);
     end
-  end
-
-  assign unknown_pick = pick_oldest(unknown_next, upper);
-
-  always_comb begin
     for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
       alloc_store[slot] = top_sq_alloc_valid_i[slot] &&
           (top_sq_alloc_info_i[slot].opcode.op inside {MEM_STORE, MEM_SC, MEM_AMO});
     end
   end
 
-  // An SC or AMO that has left for the store buffer stays the oldest unknown until its check
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      oldest_unknown_valid_q <= 1'b0;
-      oldest_unknown_q <= '0;
-    end else if (atomic_wait_next) begin
-      oldest_unknown_valid_q <= 1'b1;
-      oldest_unknown_q <= stage_ptr_d;
-    end else if (unknown_next != '0) begin
-      oldest_unknown_valid_q <= 1'b1;
-      oldest_unknown_q <= '{
-          wrap: |(entry_wrap & unknown_pick),
-          index: onehot_index(unknown_pick)
-      };
-    end else begin
-      oldest_unknown_valid_q <= alloc_store != '0;
-      oldest_unknown_q <= alloc_store[0] ? alloc_ptr[0] : alloc_ptr[1];
+  // Hold back page-crossing stores that the side table could not take in the next cycle
+  // A store parked in AG is not tested, to keep the late park off this path. If it is granted
+  // while the table is full, DATA sends it back with WAIT_SIDE_TABLE.
+  sq_index_t retire_index_next;
+  entry_mask_t cross_blocked;
+  logic [CROSS_COUNT_WIDTH-1:0] cross_free_next;
+
+  assign retire_index_next = sq_ptr_add(retire_ptr_q, retire_count).index;
+
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      cross_blocked[i] = crosses_page(
+          info_q[i].size, result_hit[i] ? result_addr[i][PAGE_OFFSET_WIDTH-1:0] :
+                                          addr_q[i][PAGE_OFFSET_WIDTH-1:0])
+          && !((cross_free_next >= CROSS_COUNT_WIDTH'(2)) ||
+               ((cross_free_next == CROSS_COUNT_WIDTH'(1)) &&
+                (retire_index_next == sq_index_t'(i))));
     end
   end
 
-  assign sq_lq_oldest_unknown_valid_o = oldest_unknown_valid_q;
-
-  // Pick the next issue candidate without the late AG decisions first
-  // Parked entries that stay parked give two picks, one for a grant of the current candidate and
-  // one without. The grant chooses between them, and a fresh operand parked in this cycle wins
-  // when it is older.
+  // Find the parked entries that stay parked
   entry_mask_t parked_stay;
-  entry_mask_t stay_pick;
-  entry_mask_t stay_pick_granted;
-  sq_ptr_t stay_ptr;
-  sq_ptr_t stay_ptr_granted;
   logic [PIPE_COUNT-1:0] park_live;
-  logic issue_valid_d;
-  sq_ptr_t issue_ptr_d;
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
       // A store that missed the DTLB stays out of the pick until the walk ends
       parked_stay[i] = live[i] && (result_hit[i] ? (result_state[i] == ADDR_PARKED) : parked[i])
-          && !(tlb_sq_walk_busy_i && (result_hit[i] ? result_walk[i] : walk_wait_q[i]));
+          && !(tlb_sq_walk_busy_i && (result_hit[i] ? result_walk[i] : walk_wait_q[i]))
+          && !cross_blocked[i];
     end
     for (int p = 0; p < PIPE_COUNT; p++) begin
       park_live[p] = agu_sq_park_valid_ag_i[p] &&
@@ -451,35 +393,67 @@ module rdl_sq
     end
   end
 
-  assign stay_pick = pick_oldest(parked_stay, upper);
-  assign stay_pick_granted = pick_oldest(parked_stay & ~issue_pick, upper);
-  assign stay_ptr = '{wrap: |(entry_wrap & stay_pick), index: onehot_index(stay_pick)};
-  assign stay_ptr_granted = '{
-          wrap: |(entry_wrap & stay_pick_granted),
-          index: onehot_index(stay_pick_granted)
-      };
+  rdl_sq_pick u_pick (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .upper_i(upper),
+      .entry_wrap_i(entry_wrap),
+      .unknown_next_i(unknown_next),
+      .parked_stay_i(parked_stay),
+      .park_live_i(park_live),
+      .park_ptr_i(park_ptr),
+      .issue_grant_i(agu_sq_issue_grant_ag_i),
+      .alloc_store_i(alloc_store),
+      .alloc_ptr_i(alloc_ptr),
+      .atomic_wait_next_i(atomic_wait_next),
+      .stage_ptr_next_i(stage_ptr_d),
+      .issue_valid_o(sq_agu_issue_valid_ag_o),
+      .issue_ptr_o(issue_ptr),
+      .issue_pick_o(issue_pick),
+      .issue_fire_o(issue_fire),
+      .unknown_pick_o(unknown_pick),
+      .oldest_unknown_valid_o(sq_lq_oldest_unknown_valid_o),
+      .oldest_unknown_o(sq_lq_oldest_unknown_o)
+  );
+
+  // Take a side table entry for each page-crossing store done at WB
+  // DATA only lets such a store finish when the table has room for it.
+  cross_table_t cross_table;
+  logic [PIPE_COUNT-1:0] cross_take;
+  sq_index_t [PIPE_COUNT-1:0] cross_take_index;
+  logic [PIPE_COUNT-1:0][PPN_WIDTH-1:0] cross_take_ppn;
+  logic [CROSS_COUNT_WIDTH-1:0] cross_free_after_take;
 
   always_comb begin
-    issue_valid_d = issue_fire ? (stay_pick_granted != '0) : (stay_pick != '0);
-    issue_ptr_d = issue_fire ? stay_ptr_granted : stay_ptr;
     for (int p = 0; p < PIPE_COUNT; p++) begin
-      if (park_live[p] && (!issue_valid_d || sq_ptr_older(park_ptr[p], issue_ptr_d))) begin
-        issue_valid_d = 1'b1;
-        issue_ptr_d = park_ptr[p];
-      end
+      cross_take_index[p] = agu_sq_result_wb_i[p].index.index;
+      cross_take_ppn[p] = agu_sq_result_wb_i[p].second_ppn;
+      cross_take[p] = agu_sq_result_valid_wb_i[p] && agu_sq_result_wb_i[p].done &&
+          !agu_sq_result_wb_i[p].exception &&
+          (&agu_sq_result_wb_i[p].addr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]) &&
+          ((agu_sq_result_wb_i[p].byte_mask &
+            ~(byte_mask_t'('1) << agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0])) != '0) &&
+          (|(live & ~alloc_hit & index_onehot(cross_take_index[p])));
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_valid_q <= 1'b0;
-      issue_ptr_q <= '0;
-    end else begin
-      issue_valid_q <= issue_valid_d;
-      issue_ptr_q <= issue_ptr_d;
-    end
-  end
-  assign sq_lq_oldest_unknown_o = oldest_unknown_q;
+  rdl_sq_cross u_cross (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .live_i(live),
+      .commit_fire_i(commit_fire),
+      .head_index_i(head.index),
+      .take_valid_i(cross_take),
+      .take_index_i(cross_take_index),
+      .take_ppn_i(cross_take_ppn),
+      .table_o(cross_table),
+      .free_after_take_o(cross_free_after_take),
+      .free_next_o(cross_free_next),
+      .take_dropped_o(cross_take_dropped)
+  );
+
+  assign sq_agu_cross_free_o = cross_free_after_take;
+  assign sq_agu_retire_ptr_o = retire_ptr_q;
 
   // Forwarding search
   rdl_sq_fwd u_fwd (
@@ -490,6 +464,9 @@ module rdl_sq
       .data_valid_i(data_valid_q),
       .addr_i(addr_view),
       .byte_mask_i(byte_mask_view),
+      .second_mask_i(second_mask_view),
+      .cross_i(entry_cross),
+      .cross_table_i(cross_table),
       .data_i(data_view),
       .agu_sq_fwd_valid_tag_i(agu_sq_fwd_valid_tag_i),
       .agu_sq_fwd_tag_i(agu_sq_fwd_tag_i),
@@ -515,6 +492,7 @@ module rdl_sq
       .addr_i(addr_view),
       .data_i(data_view),
       .color_i(color_view),
+      .cross_table_i(cross_table),
       .top_sq_flush_valid_i(top_sq_flush_valid_i),
       .top_sq_flush_index_i(top_sq_flush_index_i),
       .stage_ptr_o(stage_ptr_q),
@@ -547,6 +525,9 @@ module rdl_sq
       .set_bits_i(set_bits_q),
       .addr_i(addr_view),
       .byte_mask_i(byte_mask_view),
+      .second_mask_i(second_mask_view),
+      .cross_i(entry_cross),
+      .cross_table_i(cross_table),
       .data_i(data_view),
       .mdp_index_i(mdp_index_view),
       .color_i(color_view),
