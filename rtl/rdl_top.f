@@ -15,6 +15,8 @@ rtl/lq/rdl_lq_barrier.sv
 rtl/lq/rdl_lq_issue.sv
 rtl/lq/rdl_lq_status.sv
 rtl/lq/rdl_lq.sv
+rtl/sq/rdl_sq_cross.sv
+rtl/sq/rdl_sq_pick.sv
 rtl/sq/rdl_sq_fwd.sv
 rtl/sq/rdl_sq_stage.sv
 rtl/sq/rdl_sq_commit.sv

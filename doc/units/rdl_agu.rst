@@ -111,14 +111,14 @@ Slot arbitration
 In AG each pipe is given at most one operation, in this order:
 
 #. a store buffer drain on pipe 0, when the buffer marks it urgent or it is overdue,
-#. the second part of a split load whose first part took this pipe in the previous cycle,
+#. the second part of a split access whose first part took this pipe in the previous cycle,
 #. the SQ replay candidate, then the LQ replay candidates, oldest first,
 #. the fresh operand of the same slot,
 #. a pending drain on pipe 0.
 
 A load or a drain never starts on a pipe whose tag port is blocked (``dc_agu_tag_block_ag_i``), except a fresh load that failed a check, which reads no tags. A store address reads no tags either, so the SQ candidate is placed on a blocked free pipe when there is one, which leaves the other pipe to a load. Otherwise each replay candidate takes the lowest free pipe it may use. A drain is offered only while no drain is in TAG, DATA or WB, because the store buffer learns the outcome at WB.
 
-A fresh operand that failed a check then takes its own pipe, whatever the order above gave it. What the order placed on that pipe is not granted: a replay candidate or a drain tries again in a later cycle, and a second part is dropped as described under Split loads. The faults are applied after the arbitration because the range checks settle late in AG, so the add and the checks meet the arbitration only in the grants and in the last mux of the TAG payload.
+A fresh operand that failed a check then takes its own pipe, whatever the order above gave it. What the order placed on that pipe is not granted: a replay candidate or a drain tries again in a later cycle, and a second part is dropped as described under Split accesses. The faults are applied after the arbitration because the range checks settle late in AG, so the add and the checks meet the arbitration only in the grants and in the last mux of the TAG payload.
 
 A drain that is offered but loses pipe 0 is counted. After seven lost cycles it is overdue and ranks as an urgent drain, so a pending drain wins pipe 0 within 8 cycles unless the tag port of pipe 0 is blocked or a faulting fresh operand holds pipe 0.
 
@@ -128,10 +128,10 @@ An LR, SC or AMO from the LQ carries the ``atomic`` bit down the pipe beside ``s
 
 The selects of one pipe are one-hot, so the TAG payload is an AND-OR of the candidates, and a pipe with no winner keeps the fresh operand as its payload. The tag read and TLB lookup valids are taken from the selects and the exception bits of the fresh operand and the second part, the only two that can carry one.
 
-Split loads
------------
+Split accesses
+--------------
 
-A load whose bytes cross an 8-byte boundary is split into two parts. Each part is an ordinary access to one doubleword with its own byte lanes, so it reads its own tags, bank and TLB entry, sends its own forwarding lookup, and meets the store race check on its own bytes.
+A load or store whose bytes cross an 8-byte boundary is split into two parts. Each part is an ordinary access to one doubleword with its own byte lanes and its own TLB lookup. A load part also reads its own tags and bank, sends its own forwarding lookup and meets the store race check on its own bytes.
 
 .. list-table::
    :header-rows: 1
@@ -141,13 +141,13 @@ A load whose bytes cross an 8-byte boundary is split into two parts. Each part i
      - Address
      - Lanes
    * - first
-     - the load address
+     - the access address
      - from VA[2:0] to lane 7
    * - second
      - VA[63:3] + 1, with VA[2:0] = 0, which can lie in the next page
-     - from lane 0 to the last byte of the load, wrapped around the doubleword
+     - from lane 0 to the last byte of the access, wrapped around the doubleword
 
-The first part takes a pipe by the usual rules, as a fresh operand or as an LQ replay. It is copied into a one-entry register of that pipe, and the second part is derived from the register and enters AG in the next cycle, ahead of everything except a faulting fresh operand and an urgent or overdue drain. The second part is translated by its own TLB lookup, and its VA gets the range check of the table above again, because it can cross into the next page or out of the range. A second part that fails the range check travels down the pipe as an exception. The pipe is reserved for it in that cycle even when it cannot start, so a fresh operand on the same slot is parked. A second part that loses its pipe to a faulting fresh operand or to such a drain, or finds its tag port blocked, is dropped. Its first part then ends as ``WAIT_RETRY`` (or with its own wait or exception), and the whole load replays from the LQ.
+The first part takes a pipe by the usual rules, as a fresh operand or as an LQ or SQ replay. It is copied into a one-entry register of that pipe, and the second part is derived from the register and enters AG in the next cycle, ahead of everything except a faulting fresh operand and an urgent or overdue drain. The second part is translated by its own TLB lookup, and its VA gets the range check of the table above again, because it can cross into the next page or out of the range. A second part that fails the range check travels down the pipe as an exception. The pipe is reserved for it in that cycle even when it cannot start, so a fresh operand on the same slot is parked. A second part that loses its pipe to a faulting fresh operand or to such a drain, or (a load only) finds its tag port blocked, is dropped. Its first part then ends as ``WAIT_RETRY`` (or with its own wait or exception), and the whole access replays from its queue.
 
 When the second part follows, the first part is held in the WB register (``hold``) and sends no result and no writeback. The second part meets it there in its DATA cycle and reports for both:
 
@@ -155,13 +155,18 @@ When the second part follows, the first part is held in the WB register (``hold`
 #. an exception of the second part, with tval = VA of the second part,
 #. the wait of the first part, when the first part did not perform,
 #. the wait of the second part, when the second part did not perform,
-#. otherwise the load value.
+#. for a store across a page, ``WAIT_SIDE_TABLE`` when the SQ side table has no room for it (see below),
+#. otherwise the load value, or the store's completion.
 
 The value is built from the first part's lanes (rotated back out of the held value) and the second part's lanes, rotated right by 8 x VA[2:0] and extended by size. The DATA stage rotates for every load, because for an access inside one doubleword the rotation and the old shift give the same extended value. The LQ result of a split load carries the address of the first part, the byte mask of the first part (as the LQ derives it from size and address) and the lanes of both parts. Its ``marked`` bit collects the marks of both parts, and its ``ordered`` bit is set only when both parts were ordered.
 
-A split load that hits in both halves therefore writes back in t+5. Both parts always go down one pipe one cycle apart, and the LQ sees one result, as for any other load. A part that misses still sends its MSHR request, so a load whose two halves miss brings in both lines, then waits on the first part's fill.
+The SQ result of a split store carries the PA of the first part, the lanes of both parts and, in ``second_ppn``, the page number of the second part. The WB register keeps ``second_ppn`` for every operation (28 bits per pipe), so that the store race check can compare the second doubleword of a split store in WB, ``{second_ppn, PA[11:3] + 1}``, with the lanes below the store's offset.
 
-Split loads are never eligible by color, in the AGU or in the LQ, and wait until every older store address is known. The retire check compares the lanes of the first doubleword only, so such a load must be ordered.
+A split store across a page needs an entry of the SQ side table, which the SQ takes when the result arrives at WB. In DATA, the second part lets such a store finish only when ``sq_agu_cross_free_i`` (free entries after this cycle's WB takes) is at least 2, or is 1 and the store is at ``sq_agu_retire_ptr_i``, the oldest unretired store. Pipe 0 is served first, and pipe 1 sees the count less pipe 0's take. Otherwise the store ends as ``WAIT_SIDE_TABLE`` and is parked with the VA of its first part.
+
+A split load that hits in both halves therefore writes back in t+5, and a split store in t+4. Both parts always go down one pipe one cycle apart, and the LQ sees one result, as for any other load. A part that misses still sends its MSHR request, so a load whose two halves miss brings in both lines, then waits on the first part's fill.
+
+Split loads are never eligible by color, in the AGU or in the LQ, and wait until every older store address is known. The retire check compares the lanes of the first doubleword only, so such a load must be ordered. Stores have no eligibility rule, so a split store issues like any other store.
 
 Outcomes
 --------
@@ -231,12 +236,12 @@ The following results carry the VA with ``translated`` = 0, so the replay is tra
      - Address
    * - ``WAIT_WALK``
      - the VA of the access
-   * - split load that did not perform
+   * - split access that did not complete
      - the VA of the first part, because the second part may lie in another page
    * - SFENCE.VMA
      - ``rs1`` bits 47:0
 
-The VA travels in the value field of the DATA and WB registers, which a waiting load does not use, and the WB stage picks the PA or that field by the bit. For the second part of a split load the first part's VA is rebuilt from the second part's doubleword address minus one and the split offset. A replay that is physical is never a split load, so its second part needs no translation.
+The VA travels in the value field of the DATA and WB registers, which a waiting load does not use, and the WB stage picks the PA or that field by the bit. For the second part of a split access the first part's VA is rebuilt from the second part's doubleword address minus one and the split offset. A replay that is physical is never a split access, so its second part needs no translation.
 
 The address operand of SFENCE.VMA (an LQ entry with opcode ``MEM_SFENCE``) goes down its pipe with no check, no tag read and no TLB lookup, and is never split. In DATA it completes at once, and WB writes the LQ result (``performed`` with ``rs1`` as its address) but nothing to the writeback port, because SFENCE.VMA writes back after its commit. ``lq_top_commit_addr_o`` then hands ``rs1`` to the store buffer for the SFENCE.VMA request.
 
@@ -343,7 +348,7 @@ Each pipe register holds a valid bit per operation kind (reset) and a payload th
 
 For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register. Synthesis at the ASAP7 slow corner kept 777 flip-flops for the unit before split loads (the pipe registers, the valid bits and the 3-bit drain wait count).
 
-Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe. With them synthesis keeps 983 flip-flops for the unit (``make synth``). The second-part register holds a copy of the first part and loads in every cycle without an enable, because an enable taken from the arbitration and the range check would reach all of its bits at the end of AG. Only its valid bit is reset. The timing of the AG stage in the full design is given in ``doc/flow.rst``.
+Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe. With them synthesis keeps 983 flip-flops for the unit (``make synth``). The second-part register holds a copy of the first part and loads in every cycle without an enable, because an enable taken from the arbitration and the range check would reach all of its bits at the end of AG. Only its valid bit is reset. Split stores add ``second_ppn`` (28 bits) to the WB register and a store bit (``second_store_q``, reset) beside the second-part register of each pipe, 58 flip-flops counted from the RTL. Synthesis was not run again for them. The timing of the AG stage in the full design is given in ``doc/flow.rst``.
 
 Checker
 -------
@@ -364,7 +369,7 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
    * - ``load_to_use``
      - every size, offset and extension of a fresh load hit, written back in t+4 with the value read byte by byte from the memory model
    * - ``faults``
-     - access, misaligned and page faults with full tval, ahead of replays and an urgent drain
+     - access, misaligned and page faults with full tval, ahead of replays and an urgent drain, and a store across a doubleword that writes back once in t+4 without a fault
    * - ``split_load``
      - every size and offset of a split load inside one line, across two lines and across two pages, written back in t+5 with the value read byte by byte from the memory model, the fresh load beside the second part parked, a second part beyond the Bare range faulting with its own tval, and misaligned LR, SC and AMO
    * - ``priority``
@@ -381,7 +386,7 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
 Not built yet
 -------------
 
-A fresh operand that fails a check while a barrier holds it is parked with ``addr_fault`` set, and its replay from the LQ or SQ enters the pipe as that exception, with the cause found again from the opcode, the low address bits and the translation mode. Its ``tval`` is widened from the parked 48 VA bits, so it is exact only below 2\ :sup:`47`. Any other replay candidate carries no ``addr_fault``. A store that crosses a doubleword still raises address-misaligned, because the SQ keeps one doubleword address per entry, the retire check stages one doubleword per store and the page-crossing side tables are not built. Loads need no side table here, because the LQ records only the first part's address. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits. After the result, invalidation marks compare the line of the first part only. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. 
+A fresh operand that fails a check while a barrier holds it is parked with ``addr_fault`` set, and its replay from the LQ or SQ enters the pipe as that exception, with the cause found again from the opcode, the low address bits and the translation mode. Its ``tval`` is widened from the parked 48 VA bits, so it is exact only below 2\ :sup:`47`. Any other replay candidate carries no ``addr_fault``. Loads need no side table here, because the LQ records only the first part's address. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits. After the result, invalidation marks compare the line of the first part only. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. 
 
 Colors, marks and the store race
 --------------------------------
