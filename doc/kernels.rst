@@ -886,12 +886,16 @@ Translated runs
 ---------------
 
 Spike runs every kernel bare, and the testbench moves the kernel to a new
-place when it runs the trace under Sv39 and under Sv48. Every 4 KB page that
-the trace touches gets a new virtual and a new physical address. The pages
-are dealt in address order to three regions in turn: a 1 GB page, a 2 MB
-page and a region of single 4 KB pages. In the two superpages a page keeps
-its offset inside the superpage, and the 4 KB pages are scattered over 16 MB
-of virtual space and 16 MB of physical frames. The Sv39 run uses a 2 MB page
+place when it runs the trace under Sv39 and under Sv48. The trace is cut into
+1 KB pieces, and every piece that it holds gets its own new virtual and
+physical 4 KB page, at the same offset inside that page. A kernel keeps its
+code, data and stack in two or three 4 KB pages, which would be too few to
+reach every page size. The pieces that ops touch are dealt in address order
+to three regions in turn: a 1 GB page, a 2 MB page and a region of single
+4 KB pages. The pieces that only the memory image holds follow in the same
+way. In the two superpages a page keeps its offset inside the superpage, and
+the 4 KB pages are scattered over 16 MB of virtual space and 16 MB of
+physical frames. The remapping stops with an error if an op crosses a piece. The Sv39 run uses a 2 MB page
 in the upper half of the address space. The memory image is moved with the
 pages, and every op keeps its offset while its base is moved, so the values
 in the trace stay the expected ones. The run is in user mode under Sv39 and

@@ -19,6 +19,10 @@ std::string hex(uint64_t value) {
   return out.str();
 }
 
+// The kernels keep code, data and stack in two or three 4 KB pages, too few to reach every page size. The
+// trace is therefore moved in 1 KB pieces, each to its own page at its old page offset.
+constexpr int kPieceShift = 10;
+
 }  // namespace
 
 XlateEnv::XlateEnv(Bench& bench, uint64_t seed) : bench_(bench), rng_(seed) {
@@ -142,15 +146,24 @@ std::string remapTrace(const Trace& trace, uint8_t mode, uint64_t seed, Trace& o
   map.priv = mode == SATP_SV39 ? PRIV_USER : PRIV_SUPERVISOR;
   map.mappings.clear();
 
-  // Pages of the trace, in address order
-  std::set<uint64_t> pages;
-  for (const auto& entry : trace.memory.written()) {
-    pages.insert(entry.first >> kPageShift);
-  }
+  // Pieces of the trace, those that ops touch first, each in address order
+  std::vector<uint64_t> pieces;
+  std::set<uint64_t> touched;
   for (const ProgramOp& op : trace.ops) {
-    pages.insert(op.vaddr() >> kPageShift);
-    pages.insert((op.vaddr() + static_cast<uint64_t>(op.size) - 1) >> kPageShift);
+    uint64_t last = op.vaddr() + static_cast<uint64_t>(op.size) - 1;
+    if ((op.vaddr() >> kPieceShift) != (last >> kPieceShift)) {
+      return "op at " + hex(op.vaddr()) + " crosses a 1 KB piece and cannot be remapped";
+    }
+    touched.insert(op.vaddr() >> kPieceShift);
   }
+  std::set<uint64_t> image_only;
+  for (const auto& entry : trace.memory.written()) {
+    if (touched.count(entry.first >> kPieceShift) == 0) {
+      image_only.insert(entry.first >> kPieceShift);
+    }
+  }
+  pieces.assign(touched.begin(), touched.end());
+  pieces.insert(pieces.end(), image_only.begin(), image_only.end());
 
   // One region per page size: the superpages keep page offsets, the 4 KB pages scatter
   uint64_t va_giga = mode == SATP_SV39 ? 0x0000000240000000ull : 0x00007f8000000000ull;
@@ -185,27 +198,27 @@ std::string remapTrace(const Trace& trace, uint8_t mode, uint64_t seed, Trace& o
   std::map<uint64_t, uint64_t> new_pa;
   size_t index = 0;
   size_t counts[3] = {0, 0, 0};
-  for (uint64_t page : pages) {
+  for (uint64_t piece : pieces) {
     size_t kind = index++ % 3;
     size_t n = counts[kind]++;
     if (kind == 0) {
-      new_va[page] = va_giga + giga_slots[n] * kPageBytes;
-      new_pa[page] = pa_giga + giga_slots[n] * kPageBytes;
+      new_va[piece] = va_giga + giga_slots[n] * kPageBytes;
+      new_pa[piece] = pa_giga + giga_slots[n] * kPageBytes;
     } else if (kind == 1) {
       if (n >= mega_slots.size()) {
         return "trace touches too many pages to remap";
       }
-      new_va[page] = va_mega + mega_slots[n] * kPageBytes;
-      new_pa[page] = pa_mega + mega_slots[n] * kPageBytes;
+      new_va[piece] = va_mega + mega_slots[n] * kPageBytes;
+      new_pa[piece] = pa_mega + mega_slots[n] * kPageBytes;
     } else {
       if (n >= small_slots.size()) {
         return "trace touches too many pages to remap";
       }
-      new_va[page] = va_small + small_slots[n] * kPageBytes;
-      new_pa[page] = pa_small + frames[n] * kPageBytes;
+      new_va[piece] = va_small + small_slots[n] * kPageBytes;
+      new_pa[piece] = pa_small + frames[n] * kPageBytes;
       Mapping mapping;
-      mapping.va = new_va[page];
-      mapping.ppn = new_pa[page] >> kPageShift;
+      mapping.va = new_va[piece];
+      mapping.ppn = new_pa[piece] >> kPageShift;
       mapping.level = 0;
       mapping.flags = flags;
       mapping.asid = map.asid;
@@ -224,17 +237,17 @@ std::string remapTrace(const Trace& trace, uint8_t mode, uint64_t seed, Trace& o
   out.loads = trace.loads;
   out.memory = Memory(Memory::Fill::kZero);
   for (const auto& entry : trace.memory.written()) {
-    uint64_t page = entry.first >> kPageShift;
-    out.memory.write(new_pa[page] | (entry.first & (kPageBytes - 1)), entry.second);
+    out.memory.write(new_pa.at(entry.first >> kPieceShift) | (entry.first & (kPageBytes - 1)), entry.second);
   }
   out.ops = trace.ops;
   for (ProgramOp& op : out.ops) {
     uint64_t va = op.vaddr();
-    uint64_t moved = new_va[va >> kPageShift] | (va & (kPageBytes - 1));
+    uint64_t moved = new_va.at(va >> kPieceShift) | (va & (kPageBytes - 1));
     op.base = moved - static_cast<uint64_t>(static_cast<int64_t>(op.offset));
   }
-  std::printf("[kernel_%s] remapped %zu pages: %zu in a 1 GB page, %zu in a 2 MB page, %zu as 4 KB pages\n",
-              trace.name.c_str(), pages.size(), counts[0], counts[1], counts[2]);
+  std::printf("[kernel_%s] remapped %zu pieces of 1 KB, %zu touched by ops: %zu in a 1 GB page, %zu in a 2 MB "
+              "page, %zu as 4 KB pages\n",
+              trace.name.c_str(), pieces.size(), touched.size(), counts[0], counts[1], counts[2]);
   return "";
 }
 

@@ -74,8 +74,8 @@ struct KernelMap {
   std::vector<Mapping> mappings;
 };
 
-// Spike runs the kernels bare. This moves every page of the trace to a new virtual and a new physical
-// place, through 4 KB, 2 MB and 1 GB pages, and relocates the memory image to match.
+// Spike runs the kernels bare. This moves every 1 KB piece of the trace to a new virtual and a new
+// physical page, through 4 KB, 2 MB and 1 GB pages, and relocates the memory image to match.
 std::string remapTrace(const Trace& trace, uint8_t mode, uint64_t seed, Trace& out, KernelMap& map);
 bool runTranslatedKernel(Bench& bench, const Trace& trace, const KernelMap& map, uint64_t mode);
 
