@@ -762,8 +762,17 @@ bool testSfenceWalkInFlight(Bench& bench, const TestOptions& options) {
     bench.core().setProgram(&program);
     uint64_t start = bench.now();
     uint64_t commits = bench.core().stats().commits;
+    uint64_t wrong_ops = bench.core().stats().wrong_path_ops;
+    bool wrong_config = true;
     while (!bench.core().done() && !bench.failed()) {
       bench.tick();
+
+      // Stop after the first burst. With every dispatch opening a burst, the round would never dispatch.
+      if (wrong_config && bench.core().stats().wrong_path_ops > wrong_ops) {
+        bench.core().setConfig(core);
+        wrong_config = false;
+      }
+
       Bits retire = fromPort(bench.top().core_lsu_retire_i, 2 * RetireOp::kWidth);
       for (int slot = 0; slot < 2; ++slot) {
         Unpacker fields(retire.slice(slot * RetireOp::kWidth, RetireOp::kWidth));
