@@ -406,7 +406,7 @@ These tests build their own address spaces. The page tables are written into the
    * - ``misalign_random``
      - 3,000 loads and stores of 2, 4 and 8 bytes across doublewords and lines of a 2 MB page and across 4 KB pages, some of which fault (unmapped, read-only, leaf beyond 2\ :sup:`40`, locked PMP entry), with branch-style flushes. It must see 100 page crossings, 100 line crossings, 20 faults in the second part and 20 loads served by in-flight stores.
    * - ``misalign_in_page``
-     - 3,000 ops in a 2 MB page and in 4 KB pages: split loads that stay inside their page, among aligned loads and stores of every size, with branch-style flushes and no faults. It must see 500 split loads, 50 of them across a line, and 20 loads served by in-flight stores. This is the part of ``misalign_random`` that does not need split stores or page crossings.
+     - 3,000 ops in a 2 MB page and in 4 KB pages: split loads that stay inside their page, among aligned loads and stores of every size, with branch-style flushes and no faults. A third of the loads that are not split read inside one of the two stores last generated before them. It must see 500 split loads, 50 of them across a line, and 20 loads served by in-flight stores. This is the part of ``misalign_random`` that does not need split stores or page crossings.
    * - ``misalign_part_fault``
      - 28 rounds of a load or store across a page whose second part faults (page fault, permission fault, PA width and PMP), after an SFENCE.VMA emptied the DTLB and the first part's page and line were made to hit. Walks take 60 to 80 cycles, so the first part has performed long before. The fault must carry the second part's address and arrive no earlier than 60 cycles after issue.
    * - ``misalign_store_check``
@@ -424,7 +424,7 @@ These tests build their own address spaces. The page tables are written into the
    * - ``sfence_forms``
      - each of nine operand forms against a global and a non-global page in the DTLB. With three pages in use no entry is replaced, so a page must walk again exactly when the form removes its entry.
    * - ``sfence_walk_in_flight``
-     - a wrong-path load starts a 150-cycle walk that reads the old PTE, then a store rewrites the PTE and SFENCE.VMA commits while that walk is in flight. The next loads must see the new frame. Two of eight rounds must have the walk in flight at the commit.
+     - a wrong-path load starts a 150-cycle walk that reads the old PTE, then a store rewrites the PTE and SFENCE.VMA commits while that walk is in flight. Each round dispatches that one wrong-path load ahead of its program and no other. The next loads must see the new frame. Two of eight rounds must have the walk in flight at the commit.
 
 Each kind of error that translation and misaligned accesses can raise is covered at the ports by ``xlate_errors``, and also by the tests below.
 

@@ -254,8 +254,10 @@ bool testMisalignInPage(Bench& bench, const TestOptions& options) {
     lines.push_back(sparePage(index) + 64 + pick(rng, 62) * 64);
   }
   std::vector<ProgramOp> program;
+  std::vector<ProgramOp> recent_stores;
   uint64_t split = 0;
   uint64_t line_cross = 0;
+  uint64_t store_followers = 0;
   for (int n = 0; n < 3000; ++n) {
     int size = 1 << pick(rng, 4);
     uint64_t line = lines[pick(rng, lines.size())];
@@ -265,15 +267,32 @@ bool testMisalignInPage(Bench& bench, const TestOptions& options) {
       va += 8 - pick(rng, static_cast<uint64_t>(size) - 1) - 1;
       ++split;
       line_cross += ((va & 63) + static_cast<uint64_t>(size) > 64) ? 1 : 0;
+    } else if (!is_store && !recent_stores.empty() && pick(rng, 3) == 0) {
+      // Put a third of the other loads inside one of the last two stores, so that some meet it in the
+      // SQ. Spread over 512 doublewords, a load seldom does.
+      const ProgramOp& store = recent_stores[pick(rng, recent_stores.size())];
+      size = std::min(size, store.size);
+      va = store.vaddr() + pick(rng, static_cast<uint64_t>(store.size / size)) * static_cast<uint64_t>(size);
+      ++store_followers;
     } else {
       va += pick(rng, 8 / static_cast<uint64_t>(size)) * static_cast<uint64_t>(size);
     }
     ProgramOp op = makeAccess(n, is_store, va, size, rng());
     op.is_unsigned = !is_store && size < 8 && (rng() & 1);
     program.push_back(op);
+
+    // Keep the last two stores
+    if (is_store) {
+      recent_stores.push_back(op);
+      if (recent_stores.size() > 2) {
+        recent_stores.erase(recent_stores.begin());
+      }
+    }
   }
-  std::printf("[misalign_in_page] 3000 ops: %lu split loads, %lu of them across a line\n",
-              static_cast<unsigned long>(split), static_cast<unsigned long>(line_cross));
+  std::printf("[misalign_in_page] 3000 ops: %lu split loads, %lu of them across a line, %lu aligned loads inside a "
+              "recent store\n",
+              static_cast<unsigned long>(split), static_cast<unsigned long>(line_cross),
+              static_cast<unsigned long>(store_followers));
   if (!bench.runProgram(program, 2000000)) {
     return false;
   }
