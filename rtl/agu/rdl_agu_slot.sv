@@ -279,7 +279,7 @@ module rdl_agu_slot
       SIZE_WORD: unaligned = |offset[1:0];
       default:   unaligned = |offset;
     endcase
-    misaligned = atomic ? unaligned : (store && !size_fits_dw(size, offset));
+    misaligned = atomic && unaligned;
     if (misaligned) begin
       return store_class ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
     end
@@ -323,7 +323,7 @@ module rdl_agu_slot
           atomic: 1'b0,
           split: '{
               valid:
-              !size_fits_dw(
+              !sq_agu_issue_ag_i.addr_fault && !size_fits_dw(
                   sq_agu_issue_ag_i.info.opcode.size, sq_agu_issue_ag_i.addr[DW_OFFSET_WIDTH-1:0]
               ),
               part: 1'b0,
