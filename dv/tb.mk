@@ -19,11 +19,14 @@ DV_BUILD_JOBS ?= $(shell nproc 2> /dev/null || echo 2)
 DV_HARNESS := $(wildcard $(DV_DIR)/harness/*.cpp) $(wildcard $(DV_DIR)/harness/*.h)
 DV_RTL := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
+# Setup code is compiled at -O1 and long functions are split, because the coverage counters made
+# single setup files take over 20 minutes at -O2
 DV_VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique \
              --top-module rdl_top -j $(DV_BUILD_JOBS) -Mdir $(DV_OBJ) -o rdl_tb \
-             -CFLAGS "-O2 -std=c++17 -DVL_USER_STOP -I$(abspath $(DV_DIR)/harness)" \
-             -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
+             --output-split-cfuncs 1000 \
+             -CFLAGS "-std=c++17 -DVL_USER_STOP -I$(abspath $(DV_DIR)/harness)" \
+             -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
 
 # Kernel list from the trace flow when it is not already known
 ifeq ($(KERNELS),)
