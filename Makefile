@@ -77,9 +77,12 @@ lint:
 	  else cat $(BUILD)/logs/lint-slang.txt; echo "TEST lint.slang FAIL warnings or errors"; exit 1; fi
 
 # Run every test target, TEST_JOBS at a time, and count the results
-# The mutants start at once and build in copies of their own. The other targets wait for the shared
-# harness, so that parallel targets never build it twice.
+# The mutants start at once and build in copies of their own, and the unit and proof targets start
+# beside the shared harness build. The targets that run the harness wait for it, so that parallel
+# targets never build it twice.
 TEST_REST = $(filter-out test-mutants,$(TEST_TARGETS))
+TEST_HARNESS = $(filter test-top test-kernel%,$(TEST_REST))
+TEST_OTHER = $(filter-out $(TEST_HARNESS),$(TEST_REST))
 TEST_REST_JOBS := $(shell expr $(TEST_JOBS) - 1 \| 1)
 define run_test_target
 log=$(BUILD)/logs/$$0.log; \
@@ -94,13 +97,18 @@ test:
 	@mkdir -p $(BUILD)/logs
 	@rm -f $(BUILD)/logs/test-*.log
 	@rm -rf $(COVERAGE_DATA)
+	@$(MAKE) --no-print-directory $(COVERAGE_STAMP) BUILD=$(BUILD)
 	@echo "test: $(words $(TEST_TARGETS)) targets on $(CORES) cores, the mutants with $(MUTANT_JOBS) jobs and the rest $(TEST_REST_JOBS) at a time"
 	@start=$$(date +%s); \
 	sh -c '$(run_test_target)' test-mutants & \
 	mutants=$$!; \
+	printf '%s\n' $(TEST_OTHER) | xargs -P $(TEST_REST_JOBS) -n 1 sh -c '$(run_test_target)' & \
+	others=$$!; \
 	echo "test: building the top-level harness"; \
 	$(MAKE) --no-print-directory dv-build BUILD=$(BUILD) > $(BUILD)/logs/dv-build.log 2>&1; \
-	printf '%s\n' $(TEST_REST) | xargs -P $(TEST_REST_JOBS) -n 1 sh -c '$(run_test_target)'; \
+	echo "test: harness built after $$(( $$(date +%s) - start )) s"; \
+	printf '%s\n' $(TEST_HARNESS) | xargs -P $(TEST_REST_JOBS) -n 1 sh -c '$(run_test_target)'; \
+	wait $$others; \
 	wait $$mutants; \
 	echo "test: all targets finished in $$(( $$(date +%s) - start )) s"
 	@echo "test: coverage of the runs above"
