@@ -292,17 +292,31 @@ bool runShape(ClusterBench& bench, const LitmusShape& shape, const LitmusModel& 
       break;
     }
 
-    // Name each value by the event that stored it
+    // Name each value by the store, AMO or SC that wrote it
     auto source = [&](int var, uint64_t value, std::string& problem) {
       auto id = static_cast<uint16_t>(value);
+      std::string at = std::to_string(id) + " at " + std::to_string(address[var]);
+      if (value != ClusterChecker::storeValue(id)) {
+        std::ostringstream text;
+        text << "value 0x" << std::hex << value << " at " << std::dec << address[var] << " is not the data of one store";
+        problem = text.str();
+        return -1;
+      }
       for (size_t e = 0; e < events.size(); ++e) {
-        if (events[e].op.kind == LitmusOp::kStore && events[e].op.var == var && ids[e] == id) {
-          return static_cast<int>(e);
+        if (!events[e].op.writes() || events[e].op.var != var || ids[e] != id) {
+          continue;
         }
+
+        // A failed SC writes nothing, so its data must never be read
+        auto result = values.find(where[e]);
+        if (events[e].op.kind == LitmusOp::kSc && (result == values.end() || result->second != 0)) {
+          problem = "value " + at + " is the data of the SC of thread " + std::to_string(events[e].thread) +
+                    " op " + std::to_string(events[e].index) + ", which did not succeed";
+        }
+        return static_cast<int>(e);
       }
       if (id != current[address[var]]) {
-        problem = "value " + std::to_string(id) + " at " + std::to_string(address[var]) +
-                  " is neither the initial value " + std::to_string(current[address[var]]) +
+        problem = "value " + at + " is neither the initial value " + std::to_string(current[address[var]]) +
                   " nor a store of this iteration";
       }
       return -1;
