@@ -19,8 +19,8 @@ CORES := $(shell nproc 2> /dev/null || echo 2)
 HALF_CORES := $(shell expr $(CORES) / 2 \| 1)
 MUTANT_JOBS ?= $(HALF_CORES)
 TEST_JOBS ?= $(HALF_CORES)
-# Top-level simulations run one per core, since the whole suite waits for them
-DV_JOBS ?= $(CORES)
+# Top-level simulations run on half the cores, beside the mutants and the other targets
+DV_JOBS ?= $(HALF_CORES)
 
 # The mutants take longest, so they start first
 TEST_TARGETS := test-mutants test-top $(UNIT_TARGETS) $(FORMAL_TARGETS) test-kernels

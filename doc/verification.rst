@@ -11,7 +11,7 @@ From the repository root::
     make test-top        # build in build/dv, run every top-level test and measurement
     make test-kernels    # run the kernel traces (builds them first, see kernels)
 
-``test-top`` runs the list in ``dv/tests/top_tests.txt`` two tests at a time, each under a time-out of 240 s, and fails if any test fails or prints no result line. A whole run takes about two minutes on two cores, most of it the Verilator build. You can run one test by hand::
+``test-top`` runs the lists in ``dv/tests/top_tests*.txt``, two tests at a time by default and on half the cores under ``make test``, each under a wall-clock time-out of 600 s, and fails if any test fails or prints no result line. The time-out only guards against a stuck process. A hang of the design is caught by the harness's cycle watchdog, because a loaded machine can make a test several times slower. You can run one test by hand::
 
     build/dv/obj/rdl_tb rand_large --seed 31
     build/dv/obj/rdl_tb random_init --seed 91 +verilator+rand+reset+2 +verilator+seed+91

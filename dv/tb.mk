@@ -10,7 +10,7 @@ DV_OBJ := $(DV_BUILD)/obj
 DV_BIN := $(DV_OBJ)/rdl_tb
 DV_SIM_F ?= $(DV_DIR)/rdl_top_sim.f
 DV_TEST_LIST := $(sort $(wildcard $(DV_DIR)/tests/top_tests*.txt))
-DV_TEST_TIMEOUT ?= 240
+DV_TEST_TIMEOUT ?= 600
 DV_KERNEL_TIMEOUT ?= 400
 DV_JOBS ?= 2
 # The harness build comes before every top-level run, so it takes every core

@@ -39,15 +39,12 @@ Ronda-LSU is the load-store unit and 32 KB L1 data cache of a four-wide out-of-o
 - Eight MSHRs with merging of misses to one line, a one-line fill buffer, two victim entries and PutM write-back.
 - Snoops: SnpInv and SnpShared answered with SnpAck or SnpAckData six cycles after they are taken, against the cache, the MSHRs in flight and the victim buffer, with holds for drains, a 16-cycle pin on freshly filled lines and a bounded LR hold, each taken at most once by a waiting snoop.
 - 32-entry fully associative DTLB for Sv39 and Sv48 with 4 KB, 2 MB and 1 GB pages, ASID and global bits, U, S, SUM and MXR checks, A and D faults, one page-table walk at a time with a level wake-up of the waiting loads, SFENCE.VMA in its four forms, and 16 PMP entries (TOR and NAPOT, 8-byte granule, lock bits) with their CSRs.
-- Loads that cross an 8-byte boundary are split into two parts in one pipe, within a line, across lines and across pages, and write back five cycles after issue when both parts hit.
+- Loads and stores that cross an 8-byte boundary are split into two parts in one pipe, within a line, across lines and across pages. A split load writes back five cycles after issue when both parts hit. A split store keeps both parts in one SQ entry, is forwarded from and checked on both doublewords, and commits into two store buffer entries when it crosses a line. The SQ keeps the second page number of a store that crosses a page in a two-entry side table, whose last free entry goes only to the oldest unretired store.
+- Atomics and fences: LR, SC and every AMO in .W and .D, with aq and rl, take an LQ and an SQ entry, are translated and checked in a pipe, wait for their commit and perform at the head of the store buffer with the line in M. The coherence agent holds the LR reservation. FENCE (with its predecessor and successor bits, and FENCE.TSO) and SFENCE.VMA wait in the LQ for their commit. Loads younger than a FENCE with W before and R after, and every address younger than an SFENCE.VMA, wait until it has written back.
+- Translation at the top level: an access that waits after translation is replayed with the physical address in its entry and skips the DTLB, stores that miss the DTLB wait for the walk, and SC and AMO are looked up as stores.
 - LSU CSRs (`sw/include/rdl_csr.h`).
 
-Built in part, and not yet usable at the top level:
-
-- Atomics and fences. The store buffer performs LR, SC, every AMO, FENCE and SFENCE.VMA at its head, the coherence agent holds the LR reservation, and the store queue checks a performed SC or AMO with the bytes it wrote. The load queue side (an atomic's entry taking its address only, the load hold behind a FENCE or SFENCE.VMA, the oldest-at-perform rule for atomics, and the no-forward wait of a younger load) is not built, so these operations must not be dispatched yet.
-- Translation at the top level. The DTLB, PMP and walker work in their unit testbench, but the pipes replay a translated access with its physical address as if it were virtual, and look up the `rs1` operand of SFENCE.VMA as an address, so translated traffic fails at the top level.
-
-Not yet built: stores that cross an 8-byte boundary (they raise address-misaligned), the page-crossing side tables, per-part recording of split loads (a split load therefore waits for every older store address, whatever the predictor mode).
+Not yet built: per-part recording of split loads. The LQ records a split load as one result, so it is checked and marked on the first part's doubleword and line only, and it waits for every older store address whatever the predictor mode. The LQ side table is not built, because no LQ entry keeps a second page number yet.
 
 ## Verification
 
@@ -90,18 +87,21 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 
 ## Known issues
 
-- The spill-code loop runs 3.8% faster in basic and aggressive mode than in conservative mode, short of the 15% target. Two designs were tried: the check at retire (4.4%) and the check ahead of retire of this release (3.8%). With the check ahead of retire the overlapping memcpy no longer runs slower in the predicted modes (2,462 cycles against 2,475), but quicksort still does (6,236 against 6,224). The harness has no stall counters yet, so where the remaining cycles go is not measured.
-- `llist_insert` alone replays 2.11 loads per 1,000 in basic mode, over the target of 2, although the kernel set as a whole is at 0.77.
-- The block has 23,647 flip-flops, only 353 under the budget of 24,000, and the side tables of split stores are still to come. Five groups exceed their guides: store buffer 2,693 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,527 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,782 (1,750).
-- The synthesis estimate of the layout misses 400 MHz by 52 ps, on the PMP path from the PMP address registers through the PMP check into the writeback register of the pipe. The worst setup slack with ideal clocks is -386 ps, from the address operand register through the AG stage into the address of a parked store. The layout, the equivalence check of the netlist and the netlist tests were not run on this release.
-- LR, SC, AMOs, FENCE and SFENCE.VMA must not be dispatched yet: the load queue side of atomics and fences is not built (see Features). Their top-level tests (`top.atomic_*`, `top.kernel_hash_update_amo`, `top.cluster_litmus_fences`) exist and fail, and are listed in `dv/tests/known_failures_core.txt` and `known_failures_cluster.txt`. The LR/SC lock tests on four cores are not written yet.
-- Translated accesses fail at the top level: a load or store that waits after translation is replayed with the physical address in its entry, which the pipe translates again, and the `rs1` operand of SFENCE.VMA is looked up as an address. SC and AMO lookups reach the DTLB and PMP as loads, so an AMO to a page or region without write permission is not faulted, and a misaligned or out-of-range SC or AMO reports the load cause. Stores that miss the DTLB retry at once instead of waiting for the walk. The translation, PMP and misaligned tests and the kernels under Sv39 and Sv48 are listed in `dv/tests/known_failures_xlate.txt`.
-- Stores that cross an 8-byte boundary raise address-misaligned. Split loads are recorded in the LQ as one result, so they are checked and marked on the first part's doubleword and line only, and they therefore wait for every older store address. An invalidation of the second part's line after the load performed does not mark it.
+- The spill-code loop runs 3.8% faster in basic and aggressive mode than in conservative mode, short of the 15% target. Two designs were tried: the check at retire (4.4%) and the check ahead of retire of this release (3.8%). The stall counters of the harness (`doc/kernels.rst`) show where the cycles go. Dispatch ready is low with room in both queues in about half of the cycles with an op to send, in every mode, because committed stores keep their SQ entries until the store buffer takes them and the buffer drains about one entry every 4.4 cycles when stores do not coalesce. The predictor moves about 1,000 cycles of load waits into store-check and store waits, for a net gain of about 300 cycles. quicksort is 20 cycles slower in basic mode than in conservative mode, because 3 of its 28 early loads replay.
+- Bank-disjoint hits with one store in three run at 1.60 operations per cycle (`top.ops_per_cycle_mixed`, listed in `dv/tests/known_failures_perfv.txt`), for the same drain rate. The 1.9 target for loads alone is met.
+- `llist_insert` alone replays 2.29 loads per 1,000 in basic mode, over the target of 2, although the kernel set as a whole is at 0.81. Every replay is a true collision with an older store.
+- The block has 23,801 flip-flops, under the budget of 24,000, but six groups exceed their guides: store queue 3,806 (3,800), store buffer 2,693 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,587 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,785 (1,750).
+- The synthesis estimate of the layout misses 400 MHz by 108 ps, and the worst setup slack with ideal clocks is -657 ps, from the dispatch register through the new FENCE and SFENCE.VMA barrier compare into the SQ issue pointer (-507 ps into the LQ barrier registers). The AG stage path of the last release was cut from -956 ps to -369 ps, and an earlier tree of this release reached -52 ps by the estimate, so this is the second attempt at the clock and the miss is listed. The layout, the equivalence check of the netlist and the netlist tests were not run on this release.
+- Split loads are recorded in the LQ as one result, so they are checked and marked on the first part's doubleword and line only and wait for every older store address. An invalidation of the second part's line after the load performed does not mark it, which can let a split load retire a value that another core has overwritten. `top.misalign_store_check` and `top.misalign_store_check_2` fail on this, and `top.misalign_random` does not reach the number of loads served by in-flight stores that it requires.
+- A load that overlaps an older SC or AMO does not wait for the atomic in basic and aggressive mode. It may read the old value and is then replayed by the atomic's check, which is correct but costs a flush.
+- `formal-sq` proves the store queue with split stores, the side table and the walk wait assumed away. The LQ mutant rows were not run on the final LQ, and no mutant rows were drawn for the LQ side of atomics, split stores or the translated replay path.
 - The fill pin lasts its full 16 cycles and covers the whole set, not only the line, and it does not end early when the waiting operations have replayed. Snoops are answered one at a time.
-- `rdl_top` (1,200 lines), `rdl_sq` (892), `rdl_mshr` (785), `rdl_dc` (668) and `rdl_lq` (640) are past the 600 lines at which a module is split. A split of `rdl_mshr` into the MSHR file, victim buffer and fill buffer was built, but not kept, because its proof did not finish within the time limit.
-- The Murphi models were updated with the fill pin and the LR hold, but the pipeline model no longer finishes within five minutes, and the message model does not yet have the pin. `doc/protocol_models.rst` says what each model leaves out.
+- `rdl_mshr` (721 lines) and `rdl_agu_slot` (670) are still somewhat past the 600 lines at which a module is split. `rdl_top` (943 lines) holds only the unit instances and their nets.
+- The Murphi pipeline model was cut down to finish within five minutes: its run with the pin and LRs has two loads, and its three-load run has neither pins nor LRs. The two-cache, two-line run of the message model has no pin. `doc/protocol_models.rst` says what each model leaves out.
+- Some top-level tests assert no cover event: the litmus tests fail only on a forbidden outcome and do not require each allowed outcome to appear, the lock and livelock tests require no failed SC or held snoop, and `random_init`, `reset_mid_traffic`, `mode_basic` and `mode_aggressive` require no event.
+- A reset of one core in mid-traffic on the cluster port is not tested. `doc/interface.rst` states what the L2 and the walker must do at a reset.
 - The unit testbenches were written by the designers of their units. The top-level harness, the cluster harness and their reference models were written from the specification alone.
-- Coverage counts only the points Verilator places (procedural blocks, case items and both sides of each `if` and `?:`), about a third of the RTL lines, and no point inside package functions. It is not yet part of CI.
-- `.ci/run` took 41 minutes on an eight-core machine, over the half hour aimed at. The mutant rows, each a rebuild of its test, take most of it, and the two top-level rows rebuild the whole harness.
+- Coverage counts only the points Verilator places (procedural blocks, case items and both sides of each `if` and `?:`), about a third of the RTL lines, and no point inside package functions.
+- CI_TIME_PLACEHOLDER
 - The netlist checks (`make equiv`, `make gates-sim`, `make gates-reset`, `make pnr`) run outside CI. No routed netlist is simulated, and no simulation uses cell delays.
 - The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one. It has 39 rows: the 30 first drawn, less one whose line is gone, and shares drawn for the store buffer atomics, the coherence agent and the DTLB. Mutants m008 and m009 are waived as equivalent. Mutant m030 (the reset value of the MSHR eviction history) survives its test and is proved equivalent inside the LSU by `formal-mutant_m030`, not at the MSHR's own ports. `dv/tests/known_failures.txt` gives the reasons.
