@@ -31,12 +31,12 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - A PTE is rewritten and SFENCE.VMA follows, but younger accesses translate with the stale DTLB entry before the fence commits.
      - data corruption
      - No load or store address younger than an SFENCE.VMA enters a pipe until it has written back.
-     - ``tlb.sfence`` unit test (each of the four forms removes exactly its entries, a walk in flight or answering in the SFENCE.VMA cycle is dropped, and the next walk is kept). The top-level test ``top.sfence_remap`` exists and fails, because the pipes replay a translated access with its physical address
+     - ``tlb.sfence`` unit test (each of the four forms removes exactly its entries, a walk in flight or answering in the SFENCE.VMA cycle is dropped, and the next walk is kept). ``top.sfence_remap`` and ``top.sfence_forms`` at the top level
    * - 5
      - Three page-crossing loads, the oldest issued last: the two younger ones hold both side-table entries and the oldest never gets one.
      - hang
      - The last free side-table entry goes only to the oldest unretired operation of its queue.
-     - ``sq.split_stores`` and ``agu.random`` unit cases (page-crossing stores refused, held back and taking the last entry as the oldest unretired store). The SQ side table is built. Split loads take no entry in this release, because the LQ records only their first part, so the LQ table is not built. The top-level test ``top.page_cross_youngest_first`` exists and fails, because the pipes replay a translated access with its physical address
+     - ``sq.split_stores`` and ``agu.random`` unit cases (page-crossing stores refused, held back and taking the last entry as the oldest unretired store). The SQ side table is built. Split loads take no entry in this release, because the LQ records only their first part, so the LQ table is not built. ``top.page_cross_youngest_first`` at the top level
    * - 6
      - A store coalesces into the store buffer entry whose drain has already fixed its doublewords, the entry is freed and the store never reaches the L1.
      - lost store
@@ -91,12 +91,12 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - A core spinning on LR keeps renewing the hold on a snoop to the reserved line, so the store that would release the lock never becomes visible.
      - hang
      - An LR does not extend the hold of a snoop that is already waiting, and the snoop is answered when the hold ends.
-     - ``dc.snoop_resv`` unit test (an LR every 20 cycles does not hold one snoop past 64 cycles); pipeline model in ``make model``; ``top.cluster_lr_spin_release`` (a release store must reach a core spinning on LR within 330 cycles), which fails until the LQ side of atomics is built
+     - ``dc.snoop_resv`` unit test (an LR every 20 cycles does not hold one snoop past 64 cycles); pipeline model in ``make model``; ``top.cluster_lr_spin_release`` (a release store must reach a core spinning on LR within 330 cycles)
    * - 17
      - A load after SC.aqrl gets the oldest-at-perform exemption while the store before the SC is still in the store buffer, and retires a value that acquire order forbids.
      - ordering violation
      - The oldest-at-perform bit is set only when no older load is unretired and every older LR, SC and AMO has performed and written back.
-     - ``top.cluster_litmus_mp_sc_aqrl`` and ``top.cluster_litmus_sb_sc_aqrl`` (a load after ``sc.aqrl`` never reads a value older than the SC allows), which fail until the LQ side of atomics is built
+     - ``top.cluster_litmus_mp_sc_aqrl`` and ``top.cluster_litmus_sb_sc_aqrl`` (a load after ``sc.aqrl`` never reads a value older than the SC allows)
    * - 18
      - A core evicts an S line silently and later sends GetM. The L2 takes it for an upgrade, answers without data, and the MSHR waits for data that never comes.
      - hang or data corruption
@@ -121,7 +121,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Two cores spin on LR/SC to one line. Each fill's pin holds the other core's snoop, the LR then performs, and a rule that a held snoop is not held again turns off the LR hold, so the snoop takes the line before the SC and both cores fail forever.
      - livelock
      - A waiting snoop counts pin holds and LR holds apart, at most 16 and 64 cycles, so an LR served by the fill still gets its hold.
-     - ``dc.snoop_pin_lr`` and ``dc.snoop_resv`` unit tests; ``top.cluster_lock_lrsc_2`` and ``top.cluster_lock_lrsc`` (two- and four-core LR/SC locks, each core within a bound worked out from the hold limits) and ``top.cluster_lock_busy``, which fail until the LQ side of atomics is built
+     - ``dc.snoop_pin_lr`` and ``dc.snoop_resv`` unit tests; ``top.cluster_lock_lrsc_2`` and ``top.cluster_lock_lrsc`` (two- and four-core LR/SC locks, each core within a bound worked out from the hold limits) and ``top.cluster_lock_busy``
    * - 23
      - A snoop arrives while a store buffer drain of its line is between TAG and its write. The snoop reads the line and invalidates it, and the drain then writes a line this core no longer owns.
      - lost store

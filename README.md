@@ -92,7 +92,8 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 - `llist_insert` alone replays 2.29 loads per 1,000 in basic mode, over the target of 2, although the kernel set as a whole is at 0.81. Every replay is a true collision with an older store.
 - The block has 23,801 flip-flops, under the budget of 24,000, but six groups exceed their guides: store queue 3,806 (3,800), store buffer 2,693 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,587 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,785 (1,750).
 - The synthesis estimate of the layout misses 400 MHz by 108 ps, and the worst setup slack with ideal clocks is -657 ps, from the dispatch register through the new FENCE and SFENCE.VMA barrier compare into the SQ issue pointer (-507 ps into the LQ barrier registers). The AG stage path of the last release was cut from -956 ps to -369 ps, and an earlier tree of this release reached -52 ps by the estimate, so this is the second attempt at the clock and the miss is listed. The layout, the equivalence check of the netlist and the netlist tests were not run on this release.
-- Split loads are recorded in the LQ as one result, so they are checked and marked on the first part's doubleword and line only and wait for every older store address. An invalidation of the second part's line after the load performed does not mark it, which can let a split load retire a value that another core has overwritten. `top.misalign_store_check` and `top.misalign_store_check_2` fail on this, and `top.misalign_random` does not reach the number of loads served by in-flight stores that it requires.
+- Split loads are recorded in the LQ as one result, so they are checked and marked on the first part's doubleword and line only and wait for every older store address. An invalidation of the second part's line after the load performed does not mark it, which can let a split load retire a value that another core has overwritten. `top.misalign_store_check` and `top.misalign_store_check_2` fail on this.
+- `top.misalign_random` does not reach the 20 loads served by in-flight stores that it requires (9), and `top.sfence_walk_in_flight` does not reach two rounds with a walk in flight at the SFENCE.VMA commit. Their data and ordering checks pass, and the cause of the low counts was not analysed.
 - A load that overlaps an older SC or AMO does not wait for the atomic in basic and aggressive mode. It may read the old value and is then replayed by the atomic's check, which is correct but costs a flush.
 - `formal-sq` proves the store queue with split stores, the side table and the walk wait assumed away. The LQ mutant rows were not run on the final LQ, and no mutant rows were drawn for the LQ side of atomics, split stores or the translated replay path.
 - The fill pin lasts its full 16 cycles and covers the whole set, not only the line, and it does not end early when the waiting operations have replayed. Snoops are answered one at a time.
