@@ -87,9 +87,9 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 
 ## Known issues
 
-- The spill-code loop runs 3.8% faster in basic and aggressive mode than in conservative mode, short of the 15% target. Two designs were tried: the check at retire (4.4%) and the check ahead of retire of this release (3.8%). The stall counters of the harness (`doc/kernels.rst`) show where the cycles go. Dispatch ready is low with room in both queues in about half of the cycles with an op to send, in every mode, because committed stores keep their SQ entries until the store buffer takes them and the buffer drains about one entry every 4.4 cycles when stores do not coalesce. The predictor moves about 1,000 cycles of load waits into store-check and store waits, for a net gain of about 300 cycles. quicksort is 20 cycles slower in basic mode than in conservative mode, because 3 of its 28 early loads replay.
+- The spill-code loop runs 3.8% faster in basic and aggressive mode than in conservative mode, short of the 15% target. Two designs were tried: the check at retire (4.4%) and the check ahead of retire of this release (3.8%). The stall counters of the harness (`doc/kernels.rst`) show where the cycles go. Dispatch ready is low with room in both queues in about half of the cycles with an op to send, in every mode. The ports do not show which queue holds it low, but the `top.store_streams` measurement points at the store queue: committed stores keep their SQ entries until the store buffer takes them, and the buffer drains about one entry every 4.4 cycles when stores do not coalesce. The predictor moves about 1,000 cycles of load waits into store-check and store waits, for a net gain of about 300 cycles. quicksort is 12 cycles slower in basic mode than in conservative mode (6,236 against 6,224), because 3 of its early loads replay.
 - Bank-disjoint hits with one store in three run at 1.60 operations per cycle (`top.ops_per_cycle_mixed`, listed in `dv/tests/known_failures_perfv.txt`), for the same drain rate. The 1.9 target for loads alone is met.
-- `llist_insert` alone replays 2.29 loads per 1,000 in basic mode, over the target of 2, although the kernel set as a whole is at 0.81. Every replay is a true collision with an older store.
+- `llist_insert` alone replays 2.11 loads per 1,000 in basic mode, over the target of 2, although the kernel set as a whole is at 0.77. Every replay is a true collision with an older store.
 - The block has 23,801 flip-flops, under the budget of 24,000, but six groups exceed their guides: store queue 3,806 (3,800), store buffer 2,693 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,587 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,785 (1,750).
 - The synthesis estimate of the layout misses 400 MHz by 108 ps, and the worst setup slack with ideal clocks is -657 ps, from the dispatch register through the new FENCE and SFENCE.VMA barrier compare into the SQ issue pointer (-507 ps into the LQ barrier registers). The AG stage path of the last release was cut from -956 ps to -369 ps, and an earlier tree of this release reached -52 ps by the estimate, so this is the second attempt at the clock and the miss is listed. The layout, the equivalence check of the netlist and the netlist tests were not run on this release.
 - Split loads are recorded in the LQ as one result, so they are checked and marked on the first part's doubleword and line only and wait for every older store address. An invalidation of the second part's line after the load performed does not mark it, which can let a split load retire a value that another core has overwritten. `top.misalign_store_check` and `top.misalign_store_check_2` fail on this.
