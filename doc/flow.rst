@@ -224,6 +224,8 @@ Latest figures
 
 The synthesis figures below were measured by ``make synth`` on the tree that splits the top level, the MSHRs, the cache, the load queue and the store queue into smaller modules, drops the drain line register of the cache, keeps one entry in the cluster response and walker request port registers, and reworks the AG stage. The netlist checks and the layout in the third table were measured on the tree before the DTLB was added, by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr`` run one after the other on one netlist, and have not been run again since.
 
+The tables below are of that tree, before the split stores and the load queue side of atomics and fences were merged. On the final tree of this release, ``make synth`` gave 23,801 flops (load queue 6,209, store queue 3,806, the rest as below), an estimate of the layout that misses the clock by 108 ps, and -657 ps with ideal clocks. The new worst paths run from the dispatch register (``u_core.dispatch_op_q``) through the compare against the oldest FENCE and SFENCE.VMA into the SQ issue pointer (``u_sq/u_pick.issue_ptr_q``) and into the barrier registers of the LQ (-507 ps). They were not reworked in this release.
+
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
    :widths: 50 50

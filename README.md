@@ -48,7 +48,7 @@ Not yet built: per-part recording of split loads. The LQ records a split load as
 
 ## Verification
 
-A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 directory model and a transaction-level reference model written from `doc/interface.rst`. Five kernels built with `gcc-riscv64-unknown-elf` run on Spike with `--log-commits`, and every retired load is checked against the commit log in all three predictor modes. Directed top-level tests force the retire check corner cases and the store check ahead of retire at every issue offset of an aliasing store and load. Four `rdl_top` instances on a snooping L2 directory model run litmus shapes (MP, SB, LB, IRIW, WRC, CoRR, CoWR, CoWW, 2+2W and random mixes) and random shared traffic, with a checker for per-address coherence order, load values, single writable copies and snoop response order, and an enumerating model of the outcomes RVWMO allows. The LQ, SQ, store buffer, cache with its snoop paths, MSHRs, pipes, DTLB, predictor and retire check have unit testbenches. SymbiYosys proves the retire check (including loads older than the checked stores), the load queue and the store queue at four entries and two-bit data, and the MSHR rules, by k-induction. Drawn mutants run against the unit tests, and two Murphi models of the protocol run with `make model`. `doc/verification.rst` lists every test.
+A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 directory model and a transaction-level reference model written from `doc/interface.rst`. Five kernels built with `gcc-riscv64-unknown-elf` run on Spike with `--log-commits`, and every retired load is checked against the commit log in all three predictor modes. Directed top-level tests force the retire check corner cases and the store check ahead of retire at every issue offset of an aliasing store and load. Four `rdl_top` instances on a snooping L2 directory model run litmus shapes (MP, SB, LB, IRIW, WRC, CoRR, CoWR, CoWW, 2+2W and random mixes) and random shared traffic, with a checker for per-address coherence order, load values, single writable copies and snoop response order, and an enumerating model of the outcomes RVWMO allows, including AMOs and LR/SC. Lock-protected counters with LR/SC and with amoadd, a core spinning on LR against a releasing store, and fence, release and acquire litmus shapes run on four cores. The core model counts why the oldest operation did not retire in each cycle, so every kernel run prints its stall breakdown. The LQ, SQ, store buffer, cache with its snoop paths, MSHRs, pipes, DTLB, predictor and retire check have unit testbenches. SymbiYosys proves the retire check (including loads older than the checked stores), the load queue and the store queue at four entries and two-bit data, and the MSHR rules, by k-induction. Drawn mutants run against the unit tests, and two Murphi models of the protocol run with `make model`. `make test` also measures line and branch coverage over the same runs. `doc/verification.rst` lists every test.
 
 ## Measured results
 
@@ -60,8 +60,8 @@ A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 d
 | Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.77 (`llist_insert` alone 2.11) | `make test` (`test-kernels`) |
 | Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.36 | `make test` (`test-kernels`) |
 | Spill-code loop, cycles saved against conservative mode | at least 15% | 3.8% (basic and aggressive) | `make test` (`top.kernel_spill_loop`) |
-| Flip-flops outside SRAM macros | at most 24,000 | 23,647 | `make synth` |
-| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -52 ps | `make synth` |
+| Flip-flops outside SRAM macros | at most 24,000 | 23,801 | `make synth` |
+| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -108 ps | `make synth` |
 | Setup and hold slack after routing, slow and fast corners | 0 ps or more | not run on this release (setup +177 ps, hold +8.9 ps before the DTLB) | `make pnr` |
 | Line and branch points of the RTL hit by the tests | 90% | 98.6% of lines, 98.3% of branches (top-level tests and four unit testbenches, before the store queue split; top-level tests alone 96.4% and 95.2%) | `make test` (`coverage.lines`, `coverage.branches`) |
 
