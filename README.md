@@ -63,7 +63,7 @@ A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 d
 | Flip-flops outside SRAM macros | at most 24,000 | 23,801 | `make synth` |
 | Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -108 ps | `make synth` |
 | Setup and hold slack after routing, slow and fast corners | 0 ps or more | not run on this release (setup +177 ps, hold +8.9 ps before the DTLB) | `make pnr` |
-| Line and branch points of the RTL hit by the tests | 90% | 98.6% of lines, 98.3% of branches (top-level tests and four unit testbenches, before the store queue split; top-level tests alone 96.4% and 95.2%) | `make test` (`coverage.lines`, `coverage.branches`) |
+| Line and branch points of the RTL hit by the tests | 90% | 99.4% of lines, 99.2% of branches (every top-level, kernel and unit run of `make test`) | `make test` (`coverage.lines`, `coverage.branches`) |
 
 The kernel figures count replays over all five kernels together. Per kernel, spill_loop takes 7,873 cycles in conservative mode and 7,572 in basic and aggressive mode, memcpy_overlap 2,475 and 2,462, quicksort 6,224 and 6,236 (basic) or 6,237 (aggressive), llist_insert 14,542 and 11,374 (basic) or 11,587 (aggressive), and hash_update 15,573 and 15,125. Misses take a cycle longer than before, because the cluster response port now keeps one entry, and a drain holds its banks for one cycle more. `doc/flow.rst` has the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` says what the coverage figure counts.
 
@@ -103,6 +103,6 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 - A reset of one core in mid-traffic on the cluster port is not tested. `doc/interface.rst` states what the L2 and the walker must do at a reset.
 - The unit testbenches were written by the designers of their units. The top-level harness, the cluster harness and their reference models were written from the specification alone.
 - Coverage counts only the points Verilator places (procedural blocks, case items and both sides of each `if` and `?:`), about a third of the RTL lines, and no point inside package functions.
-- CI_TIME_PLACEHOLDER
+- `.ci/run` took 36 minutes on an eight-core machine (`make test` 2,135 s, of which 965 s went to the harness build beside the mutant builds), over the half hour aimed at. The two top-level mutant rows still rebuild the whole harness.
 - The netlist checks (`make equiv`, `make gates-sim`, `make gates-reset`, `make pnr`) run outside CI. No routed netlist is simulated, and no simulation uses cell delays.
 - The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one. It has 39 rows: the 30 first drawn, less one whose line is gone, and shares drawn for the store buffer atomics, the coherence agent and the DTLB. Mutants m008 and m009 are waived as equivalent. Mutant m030 (the reset value of the MSHR eviction history) survives its test and is proved equivalent inside the LSU by `formal-mutant_m030`, not at the MSHR's own ports. `dv/tests/known_failures.txt` gives the reasons.
