@@ -167,8 +167,7 @@ module rdl_lq
 
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-      entry_ptr[entry].index = LQ_INDEX_WIDTH'(entry);
-      entry_ptr[entry].wrap = (LQ_INDEX_WIDTH'(entry) >= head_q.index) ? head_q.wrap : ~head_q.wrap;
+      entry_ptr[entry] = lq_entry_pointer(LQ_INDEX_WIDTH'(entry), head_q);
     end
   end
 

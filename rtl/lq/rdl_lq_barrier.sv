@@ -2,6 +2,7 @@
 
 module rdl_lq_barrier
   import rdl_pkg::*;
+  import rdl_lq_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -79,11 +80,6 @@ module rdl_lq_barrier
     end
   end
 
-  // Give an entry index its wrap bit from the head
-  function automatic lq_ptr_t entry_pointer(logic [LQ_INDEX_WIDTH-1:0] index, lq_ptr_t head);
-    return '{wrap: (index >= head.index) ? head.wrap : ~head.wrap, index: index};
-  endfunction
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_barrier_valid_o <= 1'b0;
@@ -93,9 +89,9 @@ module rdl_lq_barrier
       sfence_sq_o <= '0;
     end else begin
       load_barrier_valid_o <= load_valid_d;
-      load_barrier_o <= entry_pointer(load_index_d, head_next_i);
+      load_barrier_o <= lq_entry_pointer(load_index_d, head_next_i);
       sfence_valid_o <= sfence_valid_d;
-      sfence_lq_o <= entry_pointer(sfence_index_d, head_next_i);
+      sfence_lq_o <= lq_entry_pointer(sfence_index_d, head_next_i);
       sfence_sq_o <= sfence_sq_d;
     end
   end

@@ -34,6 +34,11 @@ package rdl_lq_pkg;
     color_t store_dispatch_color;
   } lq_collision_t;
 
+  // Give an entry index its wrap bit from the head
+  function automatic lq_ptr_t lq_entry_pointer(logic [LQ_INDEX_WIDTH-1:0] index, lq_ptr_t head);
+    return '{wrap: (index >= head.index) ? head.wrap : ~head.wrap, index: index};
+  endfunction
+
   function automatic logic lq_state_complete(lq_state_e state);
     return (state == LQ_PERFORMED) || (state == LQ_FAULTED) || (state == LQ_COMMIT_WAIT);
   endfunction
