@@ -127,11 +127,11 @@ Misaligned accesses
 
 A load or store whose bytes cross an 8-byte boundary is split into two parts. Part 0 runs from the address to the end of its doubleword, and part 1 holds the remaining bytes from the start of the next doubleword. The parts may lie in different lines and in different pages. You see the access as one operation: a load writes back once with the same value that an aligned load of the same bytes would return, and a store writes back once and reaches the L1 once, in program order with the other stores. Every rule of this page for loads and stores applies to each part on its own bytes, including forwarding and waiting on older stores, the retire check and replays after an eviction.
 
-A split load whose two parts lie in one page, hit in the L1, meet no older store with an unknown address and win their data banks writes back exactly five cycles after the cycle of its operand-issue transfer. Part 1 follows part 0 through the same address slot one cycle later, so an operand issued in that slot in the next cycle does not get the four-cycle latency. The latency of an access that crosses a page is not specified. It needs one of the two page-crossing entries of its queue, and it waits while both are in use, except that the oldest unretired operation of each queue always gets one.
+A split load whose two parts lie in one page, hit in the L1, meet no older store with an unknown address and win their data banks writes back exactly five cycles after the cycle of its operand-issue transfer. Part 1 follows part 0 through the same address slot one cycle later, so an operand issued in that slot in the next cycle does not get the four-cycle latency. The latency of an access that crosses a page is not specified. It needs one of the two page-crossing entries of its queue, and it waits while both are in use. The last free entry of the SQ goes only to the oldest unretired store, and the last free entry of the LQ only to the oldest unretired load, LR or AMO, so the oldest such operation always gets one.
 
 When a part faults, the access writes back that fault with ``tval`` set to the address of the first byte of the faulting part, which is the access address for part 0 and the access address rounded down to a multiple of 8, plus 8, for part 1. When both parts fault, the access reports one of the two faults, and which one is not specified. A faulting access neither returns nor writes any bytes, even when its other part has already performed.
 
-A split store that crosses a line is written into the L1 in two parts, first part first, so another core can see its first part before its second, as RISC-V allows for a misaligned store. In this release a split load waits until every older store address is known, as in conservative mode, whatever the predictor mode, and it needs no page-crossing entry, because the LQ records its two parts as one result.
+A split store that crosses a line is written into the L1 in two parts, first part first, so another core can see its first part before its second, as RISC-V allows for a misaligned store.
 
 Retire and load retire status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1098,6 +1098,8 @@ Each harness keeps its own reference queue and compares the unit with it every c
      - With colors disabled, no candidate has a store with an unknown address older than its ``sq_boundary``. A store one full lap behind the boundary counts as older. The eligibility used by the select rule also includes the color rule.
    * - Retire status
      - ``ready_index`` lies between head and tail, and a replay names an ``LQ_PERFORMED`` entry with its right wrap bit.
+   * - Side table
+     - No take is dropped. Each valid entry belongs to an ``LQ_PERFORMED`` page-crossing load, the two entries have different owners, and every performed page-crossing load owns one. ``lq_agu_oldest_load_o`` names the oldest live load, LR or AMO, found by age. When both entries are in use, one of them belongs to that oldest entry, so the oldest page-crossing load is never shut out.
 
 .. list-table::
    :header-rows: 1
@@ -1134,8 +1136,10 @@ The environment rules below are the only assumptions, besides a reset in the fir
      - A park names a live entry waiting for its address, and a result a live entry whose address is pending or in flight, each with the right wrap bit. An entry dropped by the flush in that cycle may be named too. The two pipes never name one entry in the same cycle. An LQ result is never both performed and an exception, and names a wait when it is neither.
    * - Grant and data
      - A grant is given only to a valid candidate. SQ store data names a live entry that has no data yet, and only its two low bits can be set.
+   * - Page-crossing loads
+     - A performed load result whose address and size cross a page is given only when two side table entries are free at the start of the cycle, or one is and the load is the oldest live load, LR or AMO. Pipe 0 is counted first. The pipe applies this rule in DATA with the registered free count and oldest pointer of the LQ.
 
-A cover run (depth 10) reaches, for the LQ, a full queue, a flush with two allocations and two retires in one cycle, two candidates wrapped past the last entry, a replay, and loads held back and issued while a store address is unknown. For the SQ it reaches a full queue, a forwarding hit with nonzero lanes, a partial cover, a commit in a cycle with a flush and two allocations, a store exactly one lap behind a boundary equal to the tail, and an oldest unknown address below the head index.
+A cover run (depth 10) reaches, for the LQ, a full queue, a flush with two allocations and two retires in one cycle, two candidates wrapped past the last entry, a replay, loads held back and issued while a store address is unknown, and a full side table. For the SQ it reaches a full queue, a forwarding hit with nonzero lanes, a partial cover, a commit in a cycle with a flush and two allocations, a store exactly one lap behind a boundary equal to the tail, and an oldest unknown address below the head index.
 
 Planted faults
 ~~~~~~~~~~~~~~

@@ -14,6 +14,7 @@ rtl/lq/rdl_lq_select.sv
 rtl/lq/rdl_lq_barrier.sv
 rtl/lq/rdl_lq_issue.sv
 rtl/lq/rdl_lq_status.sv
+rtl/lq/rdl_lq_cross.sv
 rtl/lq/rdl_lq.sv
 rtl/sq/rdl_sq_cross.sv
 rtl/sq/rdl_sq_pick.sv

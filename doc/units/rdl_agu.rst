@@ -155,18 +155,24 @@ When the second part follows, the first part is held in the WB register (``hold`
 #. an exception of the second part, with tval = VA of the second part,
 #. the wait of the first part, when the first part did not perform,
 #. the wait of the second part, when the second part did not perform,
-#. for a store across a page, ``WAIT_SIDE_TABLE`` when the SQ side table has no room for it (see below),
+#. for an access across a page, ``WAIT_SIDE_TABLE`` when the side table of its queue has no room for it (see below),
 #. otherwise the load value, or the store's completion.
 
-The value is built from the first part's lanes (rotated back out of the held value) and the second part's lanes, rotated right by 8 x VA[2:0] and extended by size. The DATA stage rotates for every load, because for an access inside one doubleword the rotation and the old shift give the same extended value. The LQ result of a split load carries the address of the first part, the byte mask of the first part (as the LQ derives it from size and address) and the lanes of both parts. Its ``marked`` bit collects the marks of both parts, and its ``ordered`` bit is set only when both parts were ordered.
+The value is built from the first part's lanes (rotated back out of the held value) and the second part's lanes, rotated right by 8 x VA[2:0] and extended by size. The DATA stage rotates for every load, because for an access inside one doubleword the rotation and the old shift give the same extended value. The LQ result of a split load carries the address of the first part, the byte mask of the first part (as the LQ derives it from size and address), the lanes of both parts and, in ``second_ppn``, the page number of the second part. Its ``ordered`` bit is set only when both parts were ordered.
+
+Its ``marked`` bit collects the marks of both parts in every stage. Each part offers its own line in TAG and DATA, and the held first part offers its line in WB. The merged result in WB keeps the first part's PA, so WB offers the second part's line as a second line (``MARK_WB_SECOND``), rebuilt as ``{second_ppn, PA[11:6] + 1}`` when PA[5:3] is 7 and as ``{second_ppn, PA[11:6]}`` otherwise. The second line is offered for every load in WB whose mask has lanes below its offset.
+
+The first part of a split load reaches the LQ one cycle later than a load that passes TAG in the same cycle, so the TAG race check alone does not cover it. A store written back in the cycle in which the first part is in DATA could be checked before the load is recorded, and the load would keep the old bytes. The first part of a split load that is not ordered therefore also retries (``WAIT_RETRY``) when a store in WB of either pipe writes one of its bytes, on either doubleword of a split store. DATA holds no SQ boundary, so the store's age is not compared, and a younger store costs a retry only.
 
 The SQ result of a split store carries the PA of the first part, the lanes of both parts and, in ``second_ppn``, the page number of the second part. The WB register keeps ``second_ppn`` for every operation (28 bits per pipe), so that the store race check can compare the second doubleword of a split store in WB, ``{second_ppn, PA[11:3] + 1}``, with the lanes below the store's offset.
 
 A split store across a page needs an entry of the SQ side table, which the SQ takes when the result arrives at WB. In DATA, the second part lets such a store finish only when ``sq_agu_cross_free_i`` (free entries after this cycle's WB takes) is at least 2, or is 1 and the store is at ``sq_agu_retire_ptr_i``, the oldest unretired store. Pipe 0 is served first, and pipe 1 sees the count less pipe 0's take. Otherwise the store ends as ``WAIT_SIDE_TABLE`` and is parked with the VA of its first part.
 
+A split load across a page needs an entry of the LQ side table in the same way. The second part lets it perform only when ``lq_agu_cross_free_i`` is at least 2, or is 1 and the load is at ``lq_agu_oldest_load_i``, the oldest load, LR or AMO in the LQ. Both pipes share the count as for stores. Otherwise the load ends as ``WAIT_SIDE_TABLE`` with the VA of its first part.
+
 A split load that hits in both halves therefore writes back in t+5, and a split store in t+4. Both parts always go down one pipe one cycle apart, and the LQ sees one result, as for any other load. A part that misses still sends its MSHR request, so a load whose two halves miss brings in both lines, then waits on the first part's fill.
 
-Split loads are never eligible by color, in the AGU or in the LQ, and wait until every older store address is known. The retire check compares the lanes of the first doubleword only, so such a load must be ordered. Stores have no eligibility rule, so a split store issues like any other store.
+Split loads are eligible by color like any other load, in the AGU and in the LQ, because the retire check and the marks cover both of their doublewords. Stores have no eligibility rule, so a split store issues like any other store.
 
 Outcomes
 --------
@@ -284,6 +290,12 @@ Ports
    * - ``sq_agu_oldest_unknown_*``
      - AG
      - conservative eligibility
+   * - ``sq_agu_cross_free_i``, ``sq_agu_retire_ptr_i``
+     - DATA
+     - SQ side table room and the oldest unretired store
+   * - ``lq_agu_cross_free_i``, ``lq_agu_oldest_load_valid_i``, ``lq_agu_oldest_load_i``
+     - DATA
+     - LQ side table room and the oldest load, LR or AMO
    * - ``sb_agu_drain_*``, ``agu_sb_drain_grant_ag_o``
      - AG
      - drain request and grant, pipe 0
@@ -348,7 +360,7 @@ Each pipe register holds a valid bit per operation kind (reset) and a payload th
 
 For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register. Synthesis at the ASAP7 slow corner kept 777 flip-flops for the unit before split loads (the pipe registers, the valid bits and the 3-bit drain wait count).
 
-Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe. With them synthesis keeps 983 flip-flops for the unit (``make synth``). The second-part register holds a copy of the first part and loads in every cycle without an enable, because an enable taken from the arbitration and the range check would reach all of its bits at the end of AG. Only its valid bit is reset. Split stores add ``second_ppn`` (28 bits) to the WB register and a store bit (``second_store_q``, reset) beside the second-part register of each pipe, 58 flip-flops counted from the RTL. Synthesis was not run again for them. The timing of the AG stage in the full design is given in ``doc/flow.rst``.
+Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe. With them synthesis keeps 983 flip-flops for the unit (``make synth``). The second-part register holds a copy of the first part and loads in every cycle without an enable, because an enable taken from the arbitration and the range check would reach all of its bits at the end of AG. Only its valid bit is reset. Split stores add ``second_ppn`` (28 bits) to the WB register and a store bit (``second_store_q``, reset) beside the second-part register of each pipe, 58 flip-flops counted from the RTL. Synthesis was not run again for them. The side table rule for loads, the second line offered in WB and the retry of the first part add no flip-flops, because they read registers that are already there. The timing of the AG stage in the full design is given in ``doc/flow.rst``.
 
 Checker
 -------
@@ -371,7 +383,7 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
    * - ``faults``
      - access, misaligned and page faults with full tval, ahead of replays and an urgent drain, and a store across a doubleword that writes back once in t+4 without a fault
    * - ``split_load``
-     - every size and offset of a split load inside one line, across two lines and across two pages, written back in t+5 with the value read byte by byte from the memory model, the fresh load beside the second part parked, a second part beyond the Bare range faulting with its own tval, and misaligned LR, SC and AMO
+     - every size and offset of a split load inside one line, across two lines and across two pages, written back in t+5 with the value read byte by byte from the memory model, the fresh load beside the second part parked, a second part beyond the Bare range faulting with its own tval, the first part of an unordered split load retried beside a store in WB while an ordered one performs, and misaligned LR, SC and AMO
    * - ``priority``
      - drain, replay and fresh order, the blocked tag port, parking of losers and of an ineligible load
    * - ``flush``
@@ -381,12 +393,12 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
    * - ``tlb_bare``
      - ``rdl_tlb`` pass-through
    * - ``random``
-     - 20,000 cycles for each of four seeds with tag port blocks, bank conflicts, MSHR refusals, TLB and PMP faults, flushes and resets in mid-traffic, and a count of every outcome, including split loads that complete, wait, fault and lose their second part
+     - 20,000 cycles for each of four seeds with tag port blocks, bank conflicts, MSHR refusals, TLB and PMP faults, flushes and resets in mid-traffic, and a count of every outcome, including split loads that complete, wait, fault and lose their second part, page-crossing loads that take the last side table entry as the oldest load or wait for the table, and the second line of each split load in WB with its page number in the result
 
 Not built yet
 -------------
 
-A fresh operand that fails a check while a barrier holds it is parked with ``addr_fault`` set, and its replay from the LQ or SQ enters the pipe as that exception, with the cause found again from the opcode, the low address bits and the translation mode. Its ``tval`` is widened from the parked 48 VA bits, so it is exact only below 2\ :sup:`47`. Any other replay candidate carries no ``addr_fault``. Loads need no side table here, because the LQ records only the first part's address. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits. After the result, invalidation marks compare the line of the first part only. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. 
+A fresh operand that fails a check while a barrier holds it is parked with ``addr_fault`` set, and its replay from the LQ or SQ enters the pipe as that exception, with the cause found again from the opcode, the low address bits and the translation mode. Its ``tval`` is widened from the parked 48 VA bits, so it is exact only below 2\ :sup:`47`. Any other replay candidate carries no ``addr_fault``. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits, and a part that waits makes the whole load replay. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. 
 
 Colors, marks and the store race
 --------------------------------

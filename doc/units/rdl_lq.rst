@@ -19,6 +19,8 @@ Every entry is a set of flip-flops, because each cycle compares all of them at o
      - final and ready rules, the ready index, the replay and collision fields, training fields of retiring loads
    * - ``rdl_lq_barrier``
      - registered pointers to the oldest FENCE and SFENCE.VMA barriers, and the atomic in flight after its commit
+   * - ``rdl_lq_cross``
+     - the page-crossing side table and the registered pointer to the oldest load, LR or AMO
    * - ``rdl_lq_select``
      - oldest-first two-way select, used for the candidates, the status and the barriers
    * - ``rdl_lq_pkg``
@@ -82,9 +84,9 @@ Each entry holds the fields below. The flip-flop figures are for 32 entries, and
      - 32
      - the entry could retire in the previous cycle
 
-The barrier pointers add 21 flip-flops: the load barrier (valid and LQ pointer, 7), the SFENCE.VMA barrier (valid, LQ and SQ pointers, 13) and the atomic-in-flight bit. The queue holds 6,177 flip-flops in all. The state, color, exception, mark and ordered bits, the retire-allowed vector and the pointers are reset. The other fields are written before they are read, as the state tells.
+The barrier pointers add 21 flip-flops: the load barrier (valid and LQ pointer, 7), the SFENCE.VMA barrier (valid, LQ and SQ pointers, 13) and the atomic-in-flight bit. The side table adds 75: two entries of a valid bit, the owner's index and the second page number (1 + 5 + 28 each), and the oldest load pointer (valid and LQ pointer, 7). The queue holds 6,252 flip-flops in all, counted from the RTL. The state, color, exception, mark and ordered bits, the retire-allowed vector and the pointers are reset. The other fields are written before they are read, as the state tells.
 
-The byte mask that the retire check sees is not stored. It is decoded from the access size in the opcode and the low three address bits. The AGU builds the byte mask of a result in the same way, and the checker asserts that every performed result agrees. The wait of a result and the lanes of a performed load share ``entry_outcome_q``, because only an ``LQ_WAITING`` entry reads its wait and the retire check ignores the lanes of an entry that has not performed. Note that ``lq_rchk_load_o`` and ``lq_rchk_load_lanes_o`` therefore hold meaningful address, mask and lane values only while ``performed`` is high.
+The byte masks that the retire check sees are not stored. They are decoded from the access size in the opcode and the low three address bits: the first part's mask from the offset upward, and for a split load the second part's mask from lane 0 to the last byte of the access. A split load whose address lies in the last doubleword of a page is flagged as page-crossing, and the check is given the side table entry that it owns. The AGU builds the byte mask of a result in the same way, and the checker asserts that every performed result agrees. The wait of a result and the lanes of a performed load share ``entry_outcome_q``, because only an ``LQ_WAITING`` entry reads its wait and the retire check ignores the lanes of an entry that has not performed. Note that ``lq_rchk_load_o`` and ``lq_rchk_load_lanes_o`` therefore hold meaningful address, mask and lane values only while ``performed`` is high.
 
 .. list-table::
    :header-rows: 1
@@ -146,6 +148,15 @@ Ports
    * - ``sq_lq_oldest_unknown_valid_i``, ``sq_lq_oldest_unknown_i``
      - in
      - oldest store with an unknown address
+   * - ``lq_agu_cross_free_o``
+     - out
+     - side table entries free after this cycle's takes
+   * - ``lq_agu_oldest_load_valid_o``, ``lq_agu_oldest_load_o``
+     - out
+     - oldest load, LR or AMO in the queue (registered)
+   * - ``lq_rchk_side_ppn_o``
+     - out
+     - second page number of each side table entry
    * - ``sq_lq_data_valid_i``, ``sq_lq_head_i``
      - in
      - store data present per SQ entry, SQ head
@@ -257,9 +268,12 @@ A wait is released by a level condition that is evaluated every cycle, including
    * - ``WAIT_ELIGIBLE``
      - none
      - the load is eligible
-   * - ``WAIT_WALK``, ``WAIT_SIDE_TABLE``
+   * - ``WAIT_SIDE_TABLE``
+     - none
+     - at least two side table entries are free after this cycle's takes, or one is and the entry is the oldest load, LR or AMO
+   * - ``WAIT_WALK``
      - any
-     - at once, because this release has no wake-up input for them
+     - ``tlb_lq_walk_busy_i`` is low
 
 Load retire status
 ------------------
@@ -302,7 +316,7 @@ Retire check and predictor fields
 
 Each entry also holds its predictor color (valid bit and two bits, written by the color result and cleared at allocation), eight exception bits, the mark bit, the oldest-at-perform bit, the ordered bit, the global color at issue and the MDP index and dispatch color of the last store that set an exception bit. The exception bits take ``(bits & ~clear) | set`` from the retire check in every cycle. The mark is set by the retire check or by a result that carries one, except the result of an LR, SC or AMO. The oldest-at-perform bit is set when the entry is the head in the cycle its result is written and no committed LR, SC or AMO waits for its writeback. An atomic leaves the queue at its commit, so the queue keeps one bit from the retire of an LR, SC or AMO entry until ``sb_lq_wb_done_i``. A load at the head behind an unretired FENCE or SFENCE.VMA does not get the bit either, which only costs a replay when the load is marked. The ordered bit is written by every result, as ``performed && ordered``, and is cleared at allocation. It is reset because it decides readiness.
 
-A load is eligible when its older store addresses are known, or when colors are enabled and its color is valid and no higher than the global color. A load whose address crosses an 8-byte boundary is never eligible by color, because the retire check sees only the lanes of its first doubleword, and it is not counted as held by its color. ``lq_agu_color_held_ag_o`` is high when some ``LQ_READY`` entry is held back by its color alone.
+A load is eligible when its older store addresses are known, or when colors are enabled and its color is valid and no higher than the global color. A split load follows the same rule, because the retire check and the marks see both of its doublewords. ``lq_agu_color_held_ag_o`` is high when some ``LQ_READY`` entry is held back by its color alone.
 
 A load is final when the SQ's check pointer (``sq_lq_check_ptr_i``) has reached its ``sq_boundary``, that is when every older store has been checked. Because stores are checked ahead of retire, the check pointer can be a full queue ahead of the boundary of an old load, and the pointers then have the same index. The queue therefore compares the distances of both pointers from the SQ head (``sq_lq_head_i``). While the check pointer lies behind the SQ head, which happens only while it waits for an SC or AMO that has left for the store buffer, no load younger than that atomic is final. A performed load whose ordered bit is set is an ordered load. It started after every older store address was known, so its value cannot be changed by a later retire check. An exception bit on it can still be set by an older store that a younger older store overwrites, and that younger store clears the bit only at its own check. The queue therefore applies two rules to each entry:
 
@@ -324,9 +338,23 @@ An LR, SC, AMO, FENCE or SFENCE.VMA entry may retire (commit) once it is ``LQ_CO
 
 ``ready_index`` is the oldest entry that may not retire, and the replay fields name the oldest performed, final entry with a replay cause. Entries retiring in the same cycle are left out of both. An entry that could retire in the previous cycle is also left out of the replay, because the core retires on the registered status and its retire reaches the queue one cycle later. A mark in that cycle would otherwise name a load that the core has already retired. A 32-bit register holds the entries that could retire, and a load that was not retired is named one cycle later. A mark withdraws readiness from every load within two cycles, because the mark bit is written at the end of the mark's cycle and the status port register at the top shows the change one cycle later. An ordered load that is marked before it is final waits to be final before it is named for replay, like any other load. The collision fields are valid only for a load that is not ordered and has an exception bit set, so the predictor is never trained on a replay that exception bits did not cause. The training fields of each retiring load (``lq_retire_train_t``) give its MDP index, issue color, dispatch color and ordered bit, and the retire side sends no success update for an ordered load.
 
+The random case also puts one result in seven at the end of a page and refuses a page-crossing load that the side table could not take, as the pipe does. The model keeps the second page number of every load that holds an entry and checks, in every cycle, the free count after the takes, the oldest load pointer, the second mask and page-crossing flag of every performed entry and the page number that the retire check sees for it. The case fails unless it has seen page-crossing loads performed and refused, the last entry taken by the oldest load, a full table and a released ``WAIT_SIDE_TABLE``.
+
 The unit testbench drives the check pointer, which runs ahead of the load boundaries up to the SQ tail, the replay decision, the colors, marks on performed loads, random exception set and clear masks with the setter of each set, and the ordered and mark bits of results. A result carries the byte mask of its size and address, as the AGU builds it, with random lanes and issue color. The model keeps the ordered, mark, oldest and exception bits, the byte mask, lanes, issue color and setter of each entry. It checks the ready index, the replay and collision fields (store index and color included), the MDP index, ordered bit and both colors of each retiring load, the color reads and the held flag. It also checks the view of the retire check in every cycle: the performed flag of every entry (a free entry must never look performed), the boundary, mark and exception bits of every live entry, and the doubleword address, byte mask, lanes and oldest bit of every performed entry. It flushes from a named replay now and then, as the core does, because a marked ordered load would otherwise be named until a random flush removed it. The random case fails unless it has seen an ordered load ready before it is final, an ordered load that stays ready while ``rchk_lq_replay_i`` is high, an ordered load replayed by its mark, a collision, a flush from a replay, a replay held back for a cycle and the retire of an ordered load.
 
 The checker asserts that an ordered load is named for replay only when it is marked and was not the head when it performed, and that no collision names an ordered load.
+
+Page-crossing side table
+------------------------
+
+The second part of a split load whose first doubleword is the last of its page lies in another page. The queue keeps the page number of that part in one of two side table entries, so that the retire check and the marks can find the second doubleword. The entry holds its owner's index and the page number (``second_ppn`` of the result), and the owner finds its entry by comparing the two owner fields, so the load entry holds no extra field.
+
+A performed page-crossing result takes the first entry that was free at the start of the cycle, pipe 0 first. The entry is freed in the cycle its owner retires or is flushed. The pipe lets such a load perform only when the table has room, so a take is never dropped (the checker asserts it):
+
+* at least two entries are free after this cycle's takes (``lq_agu_cross_free_o``), or
+* one is free and the load is the oldest load, LR or AMO in the queue (``lq_agu_oldest_load_o``).
+
+The last entry therefore always goes to the oldest load-class entry. A full table always holds the entry of that entry, so the oldest page-crossing load always gets one once the older loads, LRs and AMOs have retired, none of which needs the table to do so. FENCE, SFENCE.VMA and SC entries are skipped, because they never need the table. The oldest pointer is found from the next cycle's states and head with ``rdl_lq_select`` and registered, as the barrier pointers are. A load refused by the pipe waits on ``WAIT_SIDE_TABLE`` until the same rule holds for it.
 
 Atomics and overlapping loads
 -----------------------------

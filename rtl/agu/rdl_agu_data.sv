@@ -2,6 +2,7 @@
 
 module rdl_agu_data
   import rdl_pkg::*;
+  import rdl_rchk_pkg::*;
   import rdl_agu_pkg::*;
 (
     input logic clk_i,
@@ -36,6 +37,11 @@ module rdl_agu_data
     // Page-crossing side table room in the store queue
     input logic [1:0] sq_agu_cross_free_i,
     input sq_ptr_t sq_agu_retire_ptr_i,
+
+    // Page-crossing side table room in the load queue
+    input logic [SIDE_INDEX_WIDTH:0] lq_agu_cross_free_i,
+    input logic lq_agu_oldest_load_valid_i,
+    input lq_ptr_t lq_agu_oldest_load_i,
 
     // First part of a split access in WB
     input logic [PIPE_COUNT-1:0] wb_load_valid_i,
@@ -106,6 +112,23 @@ module rdl_agu_data
     end
   end
 
+  // Let a page-crossing load finish by the same rule on the load queue's table, where the last
+  // entry goes to the oldest load-class entry
+  logic [PIPE_COUNT-1:0] cross_load;
+  logic [PIPE_COUNT-1:0] cross_load_room;
+
+  always_comb begin
+    logic [SIDE_INDEX_WIDTH:0] free;
+    free = lq_agu_cross_free_i;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      cross_load_room[pipe] = (free >= (SIDE_INDEX_WIDTH + 1)'(2)) || ((free != '0) &&
+          lq_agu_oldest_load_valid_i && (lq_ptr_t'(data_q[pipe].index) == lq_agu_oldest_load_i));
+      if (cross_load[pipe] && cross_load_room[pipe]) begin
+        free = free - (SIDE_INDEX_WIDTH + 1)'(1);
+      end
+    end
+  end
+
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_data
     data_stage_t stage;
     paddr_t paddr;
@@ -116,6 +139,7 @@ module rdl_agu_data
     wait_t wait_on;
     data_t value;
     fwd_resp_t sq_answer;
+    logic late_race;
     logic first_part;
     logic second_part;
     logic first_present;
@@ -144,9 +168,24 @@ module rdl_agu_data
     assign data_drain[pipe] = (pipe == DRAIN_PIPE) && data_drain_valid_q;
 
     // Retry a load that met a store address in flight
+    // The first part of a split load is recorded a cycle later than a load that passed TAG with
+    // it, so it also retries on a store in WB now, which could otherwise be checked before the
+    // load is recorded. The store's age is not compared here, because DATA has no SQ boundary.
+    always_comb begin
+      late_race = 1'b0;
+      for (int other = 0; other < PIPE_COUNT; other++) begin
+        if (wb_store_valid_i[other] && store_meets_load(
+                wb_stage_i[other], paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH], stage.mask
+            )) begin
+          late_race = 1'b1;
+        end
+      end
+      late_race = late_race && first_part && stage.follow && !stage.ordered;
+    end
+
     always_comb begin
       sq_answer = sq_agu_fwd_data_i[pipe];
-      if (stage.store_race) begin
+      if (stage.store_race || late_race) begin
         sq_answer.overlap = 1'b1;
         sq_answer.hit = 1'b0;
         sq_answer.wait_on = '{kind: WAIT_RETRY, id: '0};
@@ -260,15 +299,19 @@ module rdl_agu_data
         end else if (!exception && !first.done) begin
           merged.done = 1'b0;
           merged.wait_on = first.wait_on;
-        end else if (cross_store[pipe] && !cross_room[pipe]) begin
+        end else if ((cross_store[pipe] && !cross_room[pipe]) ||
+                     (cross_load[pipe] && !cross_load_room[pipe])) begin
           merged.done = 1'b0;
           merged.wait_on = SIDE_TABLE;
         end
       end
     end
 
-    // Find a page-crossing store about to finish
+    // Find a page-crossing access about to finish
     assign cross_store[pipe] = data_store_live[pipe] && second_part && first_present
+        && first.done && done && !exception
+        && (&first.paddr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]);
+    assign cross_load[pipe] = data_load_live[pipe] && second_part && first_present
         && first.done && done && !exception
         && (&first.paddr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]);
 

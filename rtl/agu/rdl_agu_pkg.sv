@@ -97,6 +97,20 @@ package rdl_agu_pkg;
     return !unknown_valid || !sq_ptr_older(unknown, boundary);
   endfunction
 
+  // Store in WB that writes a byte of a load part, on either doubleword of a split store
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic store_meets_load(wb_stage_t store, logic [DW_ADDR_WIDTH-1:0] load_dw,
+                                            byte_mask_t load_mask);
+    byte_mask_t first_lanes;
+    logic [DW_ADDR_WIDTH-1:0] second_dw;
+    first_lanes = byte_mask_t'('1) << store.paddr[DW_OFFSET_WIDTH-1:0];
+    second_dw   = {store.second_ppn, store.paddr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH] + 1'b1};
+    return store.done && (((store.paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH] == load_dw) &&
+          ((store.mask & first_lanes & load_mask) != '0)) ||
+         ((second_dw == load_dw) && ((store.mask & ~first_lanes & load_mask) != '0)));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   function automatic logic state_owned(mesi_e state);
     return (state == MESI_E) || (state == MESI_M);
   endfunction

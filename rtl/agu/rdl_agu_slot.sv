@@ -216,7 +216,7 @@ module rdl_agu_slot
     assign fresh_eligible[pipe] = !fresh_held[pipe] && (!fresh_load[pipe] || fresh_atomic[pipe]
         || !sq_agu_oldest_unknown_valid_i || !sq_ptr_older(
         sq_agu_oldest_unknown_i, lq_info.sq_boundary
-    ) || (mdp_agu_color_enable_i && !fresh_split[pipe] && lq_agu_color_ag_i[pipe].valid &&
+    ) || (mdp_agu_color_enable_i && lq_agu_color_ag_i[pipe].valid &&
           (lq_agu_color_ag_i[pipe].color <= mdp_agu_global_color_i)));
     assign fresh_ordered[pipe] = fresh_load[pipe] && stores_known(
         sq_agu_oldest_unknown_valid_i, sq_agu_oldest_unknown_i, lq_info.sq_boundary

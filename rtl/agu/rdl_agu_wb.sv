@@ -37,6 +37,9 @@ module rdl_agu_wb
     output logic [PIPE_COUNT-1:0] line_valid_o,
     output line_addr_t [PIPE_COUNT-1:0] line_o,
     input logic [PIPE_COUNT-1:0] line_mark_i,
+    output logic [PIPE_COUNT-1:0] second_line_valid_o,
+    output line_addr_t [PIPE_COUNT-1:0] second_line_o,
+    input logic [PIPE_COUNT-1:0] second_line_mark_i,
 
     // Store addresses for the TAG race check
     output logic [PIPE_COUNT-1:0] wb_load_valid_o,
@@ -131,7 +134,8 @@ module rdl_agu_wb
             translated: wb_q[pipe].translated,
             byte_mask: byte_mask,
             lanes: lanes,
-            marked: wb_q[pipe].marked || line_mark_i[pipe],
+            second_ppn: wb_q[pipe].second_ppn,
+            marked: wb_q[pipe].marked || line_mark_i[pipe] || second_line_mark_i[pipe],
             issue_color: wb_q[pipe].issue_color,
             ordered: wb_q[pipe].ordered
         };
@@ -157,10 +161,22 @@ module rdl_agu_wb
         };
   end
 
-  // Offer the line of each load for marking
+  // Offer the line of each load for marking, and the line of the second part of a split load
+  // The merged result keeps the first part's PA, so the second line is rebuilt from the next
+  // doubleword and the second part's page number.
+  localparam int unsigned LINE_PAGE_WIDTH = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH;
+
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_mark
+    logic [LINE_PAGE_WIDTH-1:0] second_line_page;
+
     assign line_valid_o[pipe] = wb_load_valid_q[pipe];
     assign line_o[pipe] = wb_q[pipe].paddr[PADDR_WIDTH-1:LINE_OFFSET_WIDTH];
+
+    assign second_line_page = wb_q[pipe].paddr[PAGE_OFFSET_WIDTH-1:LINE_OFFSET_WIDTH] +
+        LINE_PAGE_WIDTH'(&wb_q[pipe].paddr[LINE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]);
+    assign second_line_valid_o[pipe] = wb_load_valid_q[pipe] && !wb_q[pipe].hold &&
+        ((wb_q[pipe].mask & ~(FULL_MASK << wb_q[pipe].paddr[DW_OFFSET_WIDTH-1:0])) != '0);
+    assign second_line_o[pipe] = {wb_q[pipe].second_ppn, second_line_page};
   end
 
   // Report the drain and write its banks

@@ -301,11 +301,8 @@ module rdl_lq_checker
                lq_ptr_older(rdl_lq.lq_agu_load_barrier_o, entry_ptr[entry])));
       stores_known = !rdl_lq.sq_lq_oldest_unknown_valid_i ||
           !sq_ptr_older(rdl_lq.sq_lq_oldest_unknown_i, rdl_lq.entry_info_q[entry].sq_boundary);
-      // A load that crosses a doubleword never issues by its color
       color_low = rdl_lq.mdp_lq_color_enable_i && rdl_lq.entry_color_q[entry].valid &&
-          (rdl_lq.entry_color_q[entry].color <= rdl_lq.mdp_lq_global_color_i) &&
-          size_fits_dw(rdl_lq.entry_info_q[entry].opcode.size,
-                       rdl_lq.entry_addr_q[entry][DW_OFFSET_WIDTH-1:0]);
+          (rdl_lq.entry_color_q[entry].color <= rdl_lq.mdp_lq_global_color_i);
       ready_eligible[entry] = (entry_state_q[entry] == LQ_READY) && !held &&
           (entry_atomic[entry] || stores_known || color_low);
     end
@@ -415,6 +412,52 @@ module rdl_lq_checker
         rdl_lq.entry_info_q[entry].opcode
     ) || (rdl_lq.entry_info_q[entry].opcode.op == MEM_SFENCE)))
     else $error("LQ load barrier names entry %0d, which is no barrier", entry);
+  end
+
+  // Side table entries belong to performed page-crossing loads
+  a_side_take_placed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rdl_lq.side_take_dropped)
+  else $error("LQ side table dropped the take of a page-crossing load");
+
+  for (genvar k = 0; k < SIDE_TABLE_DEPTH; k++) begin : g_side
+    a_side_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rdl_lq.side_valid[k] |->
+        (entry_state_q[rdl_lq.side_owner[k]] == LQ_PERFORMED) &&
+        lq_crosses_page(
+        rdl_lq.entry_info_q[rdl_lq.side_owner[k]].opcode.size,
+        rdl_lq.entry_addr_q[rdl_lq.side_owner[k]][PAGE_OFFSET_WIDTH-1:0]
+    ))
+    else $error("LQ side table entry %0d has no performed page-crossing owner", k);
+  end
+
+  a_side_owners_differ :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (&rdl_lq.side_valid) |->
+      (rdl_lq.side_owner[0] != rdl_lq.side_owner[SIDE_TABLE_DEPTH-1]))
+  else $error("LQ side table holds two entries for one load");
+
+  // Only the oldest load-class entry takes the last free side table entry
+  logic [PIPE_COUNT-1:0] side_last_take;
+
+  always_comb begin
+    int free;
+    free = 0;
+    for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+      free = free + int'(!rdl_lq.side_valid[k]);
+    end
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      side_last_take[p] = rdl_lq.cross_take[p] && (free == 1);
+      if (rdl_lq.cross_take[p]) begin
+        free = free - 1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < PIPE_COUNT; p++) begin : g_side_last
+    a_side_last_oldest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) side_last_take[p] |->
+        rdl_lq.lq_agu_oldest_load_valid_o &&
+        (rdl_lq.lq_agu_oldest_load_o.index == rdl_lq.cross_take_index[p]))
+    else $error("LQ pipe %0d took the last side table entry for a load that is not the oldest", p);
   end
 
   // The ready index passes every entry that waits for its commit

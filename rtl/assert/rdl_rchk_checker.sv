@@ -16,6 +16,7 @@ module rdl_rchk_checker
     input logic [STAGE_COUNT-1:0] sq_rchk_check_valid_i,
     input rchk_load_t [LQ_ENTRIES-1:0] lq_rchk_load_i,
     input logic [LQ_ENTRIES-1:0][DW_BYTES-1:0][BYTE_WIDTH-1:0] lq_rchk_load_lanes_i,
+    input ppn_t [SIDE_TABLE_DEPTH-1:0] lq_rchk_side_ppn_i,
     input byte_mask_t [LQ_ENTRIES-1:0] rchk_lq_set_o,
     input byte_mask_t [LQ_ENTRIES-1:0] rchk_lq_clear_o,
     input rchk_setter_t [LQ_ENTRIES-1:0] rchk_lq_setter_o,
@@ -59,11 +60,20 @@ module rdl_rchk_checker
   a_check_staged :
   assert property ((sq_rchk_check_valid_i & ~stage_valid_q) == '0);
 
-  // Store writes this load byte
+  // Doubleword of the second part of a split load
+  function automatic dw_addr_t second_dw(rchk_load_t load);
+    return load.page_cross ?
+        {lq_rchk_side_ppn_i[load.side], (PAGE_OFFSET_WIDTH - DW_OFFSET_WIDTH)'(0)} :
+        load.dw_addr + dw_addr_t'(1);
+  endfunction
+
+  // Store writes this load byte, in either part
   function automatic logic writes_byte(logic checked, rchk_store_t store, rchk_load_t load,
                                        int unsigned lane);
     return checked && load.performed && sq_ptr_older(store.sq_ptr, load.sq_boundary) &&
-        (store.dw_addr == load.dw_addr) && store.byte_mask[lane] && load.byte_mask[lane];
+        store.byte_mask[lane] &&
+        (((store.dw_addr == load.dw_addr) && load.byte_mask[lane]) ||
+         ((store.dw_addr == second_dw(load)) && load.second_mask[lane]));
   endfunction
 
   // Expected result from the youngest checked store that writes each byte
@@ -103,8 +113,11 @@ module rdl_rchk_checker
         end
       end
       expect_mark[e] = dc_rchk_line_event_i.valid && lq_rchk_load_i[e].performed &&
-          ((lq_rchk_load_i[e].dw_addr >> DW_LINE_LSB) ==
-           DW_ADDR_WIDTH'(dc_rchk_line_event_i.line_addr));
+          (((lq_rchk_load_i[e].dw_addr >> DW_LINE_LSB) ==
+            DW_ADDR_WIDTH'(dc_rchk_line_event_i.line_addr)) ||
+           ((lq_rchk_load_i[e].second_mask != '0) &&
+            ((second_dw(lq_rchk_load_i[e]) >> DW_LINE_LSB) ==
+             DW_ADDR_WIDTH'(dc_rchk_line_event_i.line_addr))));
     end
   end
 

@@ -59,6 +59,11 @@ module rdl_lq
     output lq_ptr_t lq_agu_sfence_lq_o,
     output sq_ptr_t lq_agu_sfence_sq_o,
 
+    // Page-crossing side table room for loads in DATA
+    output logic [SIDE_INDEX_WIDTH:0] lq_agu_cross_free_o,
+    output logic lq_agu_oldest_load_valid_o,
+    output lq_ptr_t lq_agu_oldest_load_o,
+
     // Retire and flush
     input logic [RETIRE_WIDTH-1:0] top_lq_retire_valid_i,
     input lq_ptr_t [RETIRE_WIDTH-1:0] top_lq_retire_index_i,
@@ -68,6 +73,7 @@ module rdl_lq
     // Retire check
     output rchk_load_t [LQ_DEPTH-1:0] lq_rchk_load_o,
     output data_t [LQ_DEPTH-1:0] lq_rchk_load_lanes_o,
+    output ppn_t [SIDE_TABLE_DEPTH-1:0] lq_rchk_side_ppn_o,
     input byte_mask_t [LQ_DEPTH-1:0] rchk_lq_set_i,
     input byte_mask_t [LQ_DEPTH-1:0] rchk_lq_clear_i,
     input rchk_setter_t [LQ_DEPTH-1:0] rchk_lq_setter_i,
@@ -272,7 +278,7 @@ module rdl_lq
       WAIT_SQ_LEAVE: return sq_ptr_older(store, sq_lq_head_i);
       WAIT_SB_DRAIN: return !sb_lq_valid_i[wait_on.id[SB_INDEX_WIDTH-1:0]];
       WAIT_WALK: return !tlb_lq_walk_busy_i;
-      WAIT_ELIGIBLE: return 1'b0;
+      WAIT_ELIGIBLE, WAIT_SIDE_TABLE: return 1'b0;
       // Events with no wake-up input in this release are retried at once
       default: return 1'b1;
     endcase
@@ -281,11 +287,75 @@ module rdl_lq
   // Release of the waits arriving with this cycle's results
   logic [PIPE_COUNT-1:0] result_released;
   logic [PIPE_COUNT-1:0] result_waits_eligible;
+  logic [PIPE_COUNT-1:0] result_waits_side;
 
   always_comb begin
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       result_released[pipe] = wait_released(agu_lq_result_wb_i[pipe].wait_on);
       result_waits_eligible[pipe] = (agu_lq_result_wb_i[pipe].wait_on.kind == WAIT_ELIGIBLE);
+      result_waits_side[pipe] = (agu_lq_result_wb_i[pipe].wait_on.kind == WAIT_SIDE_TABLE);
+    end
+  end
+
+  // Take a side table entry for each page-crossing load performed at WB
+  // DATA lets such a load finish only when the table has room for it, and the last free entry
+  // goes only to the oldest load-class entry.
+  logic [LQ_DEPTH-1:0] entry_leave;
+  logic [LQ_DEPTH-1:0] load_class_next;
+  logic [PIPE_COUNT-1:0] cross_take;
+  logic [PIPE_COUNT-1:0][LQ_INDEX_WIDTH-1:0] cross_take_index;
+  ppn_t [PIPE_COUNT-1:0] cross_take_ppn;
+  logic [SIDE_TABLE_DEPTH-1:0] side_valid;
+  logic [SIDE_TABLE_DEPTH-1:0][LQ_INDEX_WIDTH-1:0] side_owner;
+  logic [SIDE_INDEX_WIDTH:0] side_free;
+  // Checked by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic side_take_dropped;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      cross_take_index[pipe] = agu_lq_result_wb_i[pipe].index.index;
+      cross_take_ppn[pipe] = agu_lq_result_wb_i[pipe].second_ppn;
+      cross_take[pipe] = agu_lq_result_valid_wb_i[pipe] && agu_lq_result_wb_i[pipe].performed &&
+          !agu_lq_result_wb_i[pipe].exception &&
+          (entry_info_q[cross_take_index[pipe]].opcode.op == MEM_LOAD) &&
+          lq_crosses_page(
+        entry_info_q[cross_take_index[pipe]].opcode.size,
+        agu_lq_result_wb_i[pipe].addr[PAGE_OFFSET_WIDTH-1:0]
+      ) && (entry_state_q[cross_take_index[pipe]] != LQ_EMPTY) &&
+          !entry_leave[cross_take_index[pipe]];
+    end
+  end
+
+  rdl_lq_cross u_cross (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .entry_leave_i(entry_leave),
+      .take_valid_i(cross_take),
+      .take_index_i(cross_take_index),
+      .take_ppn_i(cross_take_ppn),
+      .head_next_i(head_d),
+      .load_class_next_i(load_class_next),
+      .valid_o(side_valid),
+      .owner_o(side_owner),
+      .ppn_o(lq_rchk_side_ppn_o),
+      .free_after_take_o(side_free),
+      .oldest_load_valid_o(lq_agu_oldest_load_valid_o),
+      .oldest_load_o(lq_agu_oldest_load_o),
+      .take_dropped_o(side_take_dropped)
+  );
+
+  assign lq_agu_cross_free_o = side_free;
+
+  // Release a side table wait when the table has room for the entry
+  logic [LQ_DEPTH-1:0] side_room;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      side_room[entry] = (side_free >= (SIDE_INDEX_WIDTH + 1)'(2)) ||
+          ((side_free != '0) && lq_agu_oldest_load_valid_o &&
+           (lq_agu_oldest_load_o == entry_ptr[entry]));
     end
   end
 
@@ -388,15 +458,14 @@ module rdl_lq
     // Check the wait being written as well as the one held
     always_comb begin
       held_released = wait_released(entry_wait[entry]) ||
-          ((entry_wait[entry].kind == WAIT_ELIGIBLE) && entry_eligible[entry]);
+          ((entry_wait[entry].kind == WAIT_ELIGIBLE) && entry_eligible[entry]) ||
+          ((entry_wait[entry].kind == WAIT_SIDE_TABLE) && side_room[entry]);
       release_level = held_released;
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
         if (result_hit[pipe]) begin
-          release_level = result_released[pipe] || (result_waits_eligible[pipe] &&
-              !entry_held[entry] && (entry_atomic || entry_stores_known[entry] ||
-              (mdp_lq_color_enable_i && entry_color_low[entry] &&
-              size_fits_dw(entry_info_q[entry].opcode.size,
-                           agu_lq_result_wb_i[pipe].addr[DW_OFFSET_WIDTH-1:0]))));
+          release_level = result_released[pipe] || (result_waits_side[pipe] && side_room[entry]) ||
+              (result_waits_eligible[pipe] && !entry_held[entry] && (entry_atomic ||
+              entry_stores_known[entry] || (mdp_lq_color_enable_i && entry_color_low[entry])));
         end
       end
     end
@@ -405,6 +474,7 @@ module rdl_lq
     assign entry_atomic = lq_op_atomic(entry_info_q[entry].opcode.op);
     assign entry_commits = lq_op_commits(entry_info_q[entry].opcode.op);
     assign entry_retiring[entry] = |retire_hit;
+    assign entry_leave[entry] = (|retire_hit) || flush_drop[entry];
     assign entry_atomic_retiring[entry] = entry_atomic && (|retire_hit);
 
     // Next state: allocation, then flush and retire, then pipe events
@@ -476,6 +546,8 @@ module rdl_lq
     assign opcode_d = (|alloc_hit) ? alloc_info.opcode : entry_info_q[entry].opcode;
     assign fence_next[entry] = (state_d != LQ_EMPTY) && lq_fence_orders(opcode_d);
     assign sfence_next[entry] = (state_d != LQ_EMPTY) && (opcode_d.op == MEM_SFENCE);
+    assign load_class_next[entry] = (state_d != LQ_EMPTY) &&
+        (opcode_d.op inside {MEM_LOAD, MEM_LR, MEM_AMO});
     assign boundary_next[entry] = (|alloc_hit) ? alloc_info.sq_boundary :
         entry_info_q[entry].sq_boundary;
 
@@ -516,17 +588,36 @@ module rdl_lq
   end
 
   // Present performed loads to the retire check
-  byte_mask_t [LQ_DEPTH-1:0] entry_byte_mask;
+  // Both masks follow from the size and the address, and a page-crossing load names the side
+  // table entry it owns.
+  byte_mask_t  [LQ_DEPTH-1:0] entry_byte_mask;
+  byte_mask_t  [LQ_DEPTH-1:0] entry_second_mask;
+  side_index_t [LQ_DEPTH-1:0] entry_side;
 
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
       entry_byte_mask[entry] =
           size_byte_mask(entry_info_q[entry].opcode.size, entry_addr_q[entry][DW_OFFSET_WIDTH-1:0]);
+      entry_second_mask[entry] = split_second_mask(entry_info_q[entry].opcode.size,
+                                                   entry_addr_q[entry][DW_OFFSET_WIDTH-1:0]);
+      entry_side[entry] = '0;
+      for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+        if (side_valid[k] && (side_owner[k] == LQ_INDEX_WIDTH'(entry))) begin
+          entry_side[entry] = side_index_t'(k);
+        end
+      end
       lq_rchk_load_o[entry] = '{
           performed: entry_state_q[entry] == LQ_PERFORMED,
           sq_boundary: entry_info_q[entry].sq_boundary,
           dw_addr: entry_addr_q[entry][PADDR_WIDTH-1:DW_OFFSET_WIDTH],
-          byte_mask: entry_byte_mask[entry]
+          byte_mask: entry_byte_mask[entry],
+          second_mask: entry_second_mask[entry],
+          page_cross:
+          lq_crosses_page
+          (
+            entry_info_q[entry].opcode.size, entry_addr_q[entry][PAGE_OFFSET_WIDTH-1:0]
+          ),
+          side: entry_side[entry]
       };
       lq_rchk_load_lanes_o[entry] = entry_outcome_q[entry];
       lq_rchk_exception_o[entry] = entry_exception_q[entry];

@@ -65,7 +65,6 @@ module rdl_lq_issue
 
   // Eligible when older store addresses are known, or by color
   logic [LQ_DEPTH-1:0] entry_color_held;
-  logic [LQ_DEPTH-1:0] entry_split;
 
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
@@ -73,17 +72,12 @@ module rdl_lq_issue
           !sq_ptr_older(sq_lq_oldest_unknown_i, entry_info_i[entry].sq_boundary);
       entry_color_low_o[entry] = entry_color_i[entry].valid &&
           (entry_color_i[entry].color <= mdp_lq_global_color_i);
-      // A split load waits for every older store address, because the retire check compares
-      // the lanes of its first doubleword only.
-      entry_split[entry] =
-          !size_fits_dw(entry_info_i[entry].opcode.size, entry_addr_i[entry][DW_OFFSET_WIDTH-1:0]);
       entry_eligible_o[entry] = !entry_held_o[entry] && (entry_atomic[entry] ||
-          entry_stores_known_o[entry] ||
-          (mdp_lq_color_enable_i && entry_color_low_o[entry] && !entry_split[entry]));
+          entry_stores_known_o[entry] || (mdp_lq_color_enable_i && entry_color_low_o[entry]));
       entry_color_held[entry] = (entry_state_i[entry] == LQ_READY) &&
           entry_load[entry] && !entry_held_o[entry] &&
           !entry_stores_known_o[entry] && entry_color_i[entry].valid &&
-          !entry_color_low_o[entry] && !entry_split[entry];
+          !entry_color_low_o[entry];
     end
   end
 

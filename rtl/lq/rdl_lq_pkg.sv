@@ -39,6 +39,12 @@ package rdl_lq_pkg;
     return '{wrap: (index >= head.index) ? head.wrap : ~head.wrap, index: index};
   endfunction
 
+  // Access whose second part lies in the next page
+  function automatic logic lq_crosses_page(mem_size_e size, logic [PAGE_OFFSET_WIDTH-1:0] offset);
+    return !size_fits_dw(size, offset[DW_OFFSET_WIDTH-1:0]) &&
+        (&offset[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]);
+  endfunction
+
   function automatic logic lq_state_complete(lq_state_e state);
     return (state == LQ_PERFORMED) || (state == LQ_FAULTED) || (state == LQ_COMMIT_WAIT);
   endfunction

@@ -407,6 +407,7 @@ package rdl_pkg;
     logic translated;
     byte_mask_t byte_mask;
     data_t lanes;
+    logic [PPN_WIDTH-1:0] second_ppn;
     logic marked;
     color_t issue_color;
     logic ordered;
@@ -599,6 +600,12 @@ package rdl_pkg;
       default:   base_mask = 8'b1111_1111;
     endcase
     return base_mask << offset;
+  endfunction
+
+  // Lanes of the second part of a split access, wrapped round to lane 0
+  function automatic byte_mask_t split_second_mask(mem_size_e size,
+                                                   logic [DW_OFFSET_WIDTH-1:0] offset);
+    return byte_mask_t'(({{DW_BYTES{1'b0}}, size_byte_mask(size, '0)} << offset) >> DW_BYTES);
   endfunction
 
   // Access stays inside one doubleword

@@ -21,6 +21,7 @@ module rdl_rchk
     // Load entries
     input rchk_load_t [LQ_ENTRIES-1:0] lq_rchk_load_i,
     input logic [LQ_ENTRIES-1:0][DW_BYTES-1:0][BYTE_WIDTH-1:0] lq_rchk_load_lanes_i,
+    input ppn_t [SIDE_TABLE_DEPTH-1:0] lq_rchk_side_ppn_i,
 
     // Check result per load entry
     output byte_mask_t   [LQ_ENTRIES-1:0] rchk_lq_set_o,
@@ -46,6 +47,32 @@ module rdl_rchk
 );
 
   typedef logic [DW_BYTES-1:0][BYTE_WIDTH-1:0] lanes_t;
+
+  localparam int unsigned LINE_PAGE_WIDTH = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH;
+  localparam int unsigned DW_PAGE_WIDTH = PAGE_OFFSET_WIDTH - DW_OFFSET_WIDTH;
+
+  // Subtract one with a prefix borrow, because a plain decrement synthesizes as a ripple chain
+  function automatic dw_addr_t dw_before(dw_addr_t dw);
+    dw_addr_t borrow;
+    borrow = ~dw;
+    for (int unsigned span = 1; span < DW_ADDR_WIDTH; span = span * 2) begin
+      for (int unsigned bit_index = DW_ADDR_WIDTH - 1; bit_index >= span; bit_index--) begin
+        borrow[bit_index] = borrow[bit_index] & borrow[bit_index-span];
+      end
+    end
+    return dw ^ {borrow[DW_ADDR_WIDTH-2:0], 1'b1};
+  endfunction
+
+  function automatic line_addr_t line_before(line_addr_t line);
+    line_addr_t borrow;
+    borrow = ~line;
+    for (int unsigned span = 1; span < LINE_ADDR_WIDTH; span = span * 2) begin
+      for (int unsigned bit_index = LINE_ADDR_WIDTH - 1; bit_index >= span; bit_index--) begin
+        borrow[bit_index] = borrow[bit_index] & borrow[bit_index-span];
+      end
+    end
+    return line ^ {borrow[LINE_ADDR_WIDTH-2:0], 1'b1};
+  endfunction
 
   // Hold the staged stores
   logic [STAGE_COUNT-1:0] stage_valid_q;
@@ -74,6 +101,21 @@ module rdl_rchk
 
   assign check_fire = sq_rchk_check_valid_i & stage_valid_q;
 
+  // Find the second parts each staged store can meet
+  // One shared decrement per store stands in for an increment per load entry.
+  dw_addr_t [STAGE_COUNT-1:0] store_dw_before;
+  logic [STAGE_COUNT-1:0][SIDE_TABLE_DEPTH-1:0] store_side_hit;
+
+  always_comb begin
+    for (int s = 0; s < STAGE_COUNT; s++) begin
+      store_dw_before[s] = dw_before(stage_q[s].dw_addr);
+      for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+        store_side_hit[s][k] = (stage_q[s].dw_addr[DW_PAGE_WIDTH-1:0] == '0) &&
+            (stage_q[s].dw_addr[DW_ADDR_WIDTH-1:DW_PAGE_WIDTH] == lq_rchk_side_ppn_i[k]);
+      end
+    end
+  end
+
   // Compare every load entry
   logic [LQ_ENTRIES-1:0][STAGE_COUNT-1:0] entry_store_set;
 
@@ -84,6 +126,8 @@ module rdl_rchk
         .check_fire_i(check_fire),
         .store_i(stage_q),
         .store_lanes_i(stage_lanes_q),
+        .store_dw_before_i(store_dw_before),
+        .store_side_hit_i(store_side_hit),
         .load_i(lq_rchk_load_i[e]),
         .load_lanes_i(lq_rchk_load_lanes_i[e]),
         .set_o(rchk_lq_set_o[e]),
@@ -105,10 +149,35 @@ module rdl_rchk
     assign rchk_mdp_store_index_o[s] = stage_q[s].mdp_index;
   end
 
-  // Mark performed loads to the line
+  // Mark performed loads with a part in the line
+  line_addr_t event_line_before;
+  logic [SIDE_TABLE_DEPTH-1:0] event_side_hit;
+
+  always_comb begin
+    event_line_before = line_before(dc_rchk_line_event_i.line_addr);
+    for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+      event_side_hit[k] = (dc_rchk_line_event_i.line_addr[LINE_PAGE_WIDTH-1:0] == '0) &&
+          (dc_rchk_line_event_i.line_addr[LINE_ADDR_WIDTH-1:LINE_PAGE_WIDTH] ==
+           lq_rchk_side_ppn_i[k]);
+    end
+  end
+
   for (genvar e = 0; e < LQ_ENTRIES; e++) begin : g_mark
-    assign rchk_lq_mark_o[e] = dc_rchk_line_event_i.valid && lq_rchk_load_i[e].performed &&
-        (lq_rchk_load_i[e].dw_addr[DW_ADDR_WIDTH-1:DW_LINE_LSB] == dc_rchk_line_event_i.line_addr);
+    // The boundary and the first mask do not decide a mark
+    // verilator lint_off UNUSEDSIGNAL
+    rchk_load_t load;
+    // verilator lint_on UNUSEDSIGNAL
+    line_addr_t first_line;
+    logic first_hit;
+    logic second_hit;
+
+    assign load = lq_rchk_load_i[e];
+    assign first_line = load.dw_addr[DW_ADDR_WIDTH-1:DW_LINE_LSB];
+    assign first_hit = first_line == dc_rchk_line_event_i.line_addr;
+    assign second_hit = (load.second_mask != '0) && (load.page_cross ? event_side_hit[load.side] :
+        ((&load.dw_addr[DW_LINE_LSB-1:0]) && (first_line == event_line_before)));
+    assign rchk_lq_mark_o[e] = dc_rchk_line_event_i.valid && load.performed &&
+        (first_hit || second_hit);
   end
 
   // Mark loads in the pipes

@@ -10,6 +10,8 @@ module rdl_rchk_entry
     input logic [STAGE_COUNT-1:0] check_fire_i,
     input rchk_store_t [STAGE_COUNT-1:0] store_i,
     input logic [STAGE_COUNT-1:0][DW_BYTES-1:0][BYTE_WIDTH-1:0] store_lanes_i,
+    input dw_addr_t [STAGE_COUNT-1:0] store_dw_before_i,
+    input logic [STAGE_COUNT-1:0][SIDE_TABLE_DEPTH-1:0] store_side_hit_i,
 
     // Load entry
     input rchk_load_t load_i,
@@ -22,17 +24,25 @@ module rdl_rchk_entry
     output logic [STAGE_COUNT-1:0] store_set_o
 );
 
+  logic [STAGE_COUNT-1:0] store_older;
   logic [STAGE_COUNT-1:0] store_hit;
+  logic [STAGE_COUNT-1:0] store_second_hit;
   byte_mask_t [STAGE_COUNT-1:0] store_touch;
   byte_mask_t [STAGE_COUNT-1:0] store_differ;
   byte_mask_t [STAGE_COUNT-1:0] store_decides;
 
   // Match age, doubleword and bytes
+  // The second part of a split load lies in the doubleword after the first, so it is matched
+  // against the store's doubleword less one, or across a page against the side table.
   always_comb begin
     for (int s = 0; s < STAGE_COUNT; s++) begin
-      store_hit[s] = check_fire_i[s] && load_i.performed && sq_ptr_older(
-          store_i[s].sq_ptr, load_i.sq_boundary) && (store_i[s].dw_addr == load_i.dw_addr);
-      store_touch[s] = store_i[s].byte_mask & load_i.byte_mask & {DW_BYTES{store_hit[s]}};
+      store_older[s] = check_fire_i[s] && load_i.performed &&
+          sq_ptr_older(store_i[s].sq_ptr, load_i.sq_boundary);
+      store_hit[s] = store_older[s] && (store_i[s].dw_addr == load_i.dw_addr);
+      store_second_hit[s] = store_older[s] && (load_i.page_cross ? store_side_hit_i[s][load_i.side] :
+          (store_dw_before_i[s] == load_i.dw_addr));
+      store_touch[s] = store_i[s].byte_mask & ((load_i.byte_mask & {DW_BYTES{store_hit[s]}}) |
+          (load_i.second_mask & {DW_BYTES{store_second_hit[s]}}));
       for (int b = 0; b < DW_BYTES; b++) begin
         store_differ[s][b] = store_lanes_i[s][b] != load_lanes_i[b];
       end

@@ -131,6 +131,9 @@ module rdl_top
   sq_ptr_t sq_lq_oldest_unknown;
   logic [1:0] sq_agu_cross_free;
   sq_ptr_t sq_agu_retire_ptr;
+  logic [SIDE_INDEX_WIDTH:0] lq_agu_cross_free;
+  logic lq_agu_oldest_load_valid;
+  lq_ptr_t lq_agu_oldest_load;
   logic [SQ_DEPTH-1:0] sq_lq_data_valid;
   sq_ptr_t sq_lq_head;
 
@@ -307,6 +310,7 @@ module rdl_top
   logic [STAGE_COUNT-1:0] sq_rchk_check_valid;
   rchk_load_t [LQ_DEPTH-1:0] lq_rchk_load;
   data_t [LQ_DEPTH-1:0] lq_rchk_load_lanes;
+  ppn_t [SIDE_TABLE_DEPTH-1:0] lq_rchk_side_ppn;
   byte_mask_t [LQ_DEPTH-1:0] rchk_lq_set;
   byte_mask_t [LQ_DEPTH-1:0] rchk_lq_clear;
   rchk_setter_t [LQ_DEPTH-1:0] rchk_lq_setter;
@@ -513,6 +517,7 @@ module rdl_top
       .sq_rchk_check_valid_i(sq_rchk_check_valid),
       .lq_rchk_load_i(lq_rchk_load),
       .lq_rchk_load_lanes_i(lq_rchk_load_lanes),
+      .lq_rchk_side_ppn_i(lq_rchk_side_ppn),
       .rchk_lq_set_o(rchk_lq_set),
       .rchk_lq_clear_o(rchk_lq_clear),
       .rchk_lq_setter_o(rchk_lq_setter),
@@ -587,12 +592,16 @@ module rdl_top
       .lq_agu_sfence_valid_o(lq_agu_sfence_valid),
       .lq_agu_sfence_lq_o(lq_agu_sfence_lq),
       .lq_agu_sfence_sq_o(lq_agu_sfence_sq),
+      .lq_agu_cross_free_o(lq_agu_cross_free),
+      .lq_agu_oldest_load_valid_o(lq_agu_oldest_load_valid),
+      .lq_agu_oldest_load_o(lq_agu_oldest_load),
       .top_lq_retire_valid_i(top_lq_retire_valid),
       .top_lq_retire_index_i(top_lq_retire_index),
       .top_lq_flush_valid_i(flush_valid_q),
       .top_lq_flush_index_i(flush_q.lq_index),
       .lq_rchk_load_o(lq_rchk_load),
       .lq_rchk_load_lanes_o(lq_rchk_load_lanes),
+      .lq_rchk_side_ppn_o(lq_rchk_side_ppn),
       .rchk_lq_set_i(rchk_lq_set),
       .rchk_lq_clear_i(rchk_lq_clear),
       .rchk_lq_setter_i(rchk_lq_setter),
@@ -752,6 +761,9 @@ module rdl_top
       .sb_agu_fence_active_i(sb_lq_fence_active),
       .sq_agu_cross_free_i(sq_agu_cross_free),
       .sq_agu_retire_ptr_i(sq_agu_retire_ptr),
+      .lq_agu_cross_free_i(lq_agu_cross_free),
+      .lq_agu_oldest_load_valid_i(lq_agu_oldest_load_valid),
+      .lq_agu_oldest_load_i(lq_agu_oldest_load),
       .agu_fwd_valid_tag_o(agu_fwd_valid_tag),
       .agu_fwd_tag_o(agu_fwd_tag),
       .sq_agu_fwd_data_i(sq_agu_fwd_data),

@@ -72,6 +72,10 @@ module rdl_lq_formal
   logic lq_agu_sfence_valid_o;
   lq_ptr_t lq_agu_sfence_lq_o;
   sq_ptr_t lq_agu_sfence_sq_o;
+  logic [SIDE_INDEX_WIDTH:0] lq_agu_cross_free_o;
+  logic lq_agu_oldest_load_valid_o;
+  lq_ptr_t lq_agu_oldest_load_o;
+  ppn_t [SIDE_TABLE_DEPTH-1:0] lq_rchk_side_ppn_o;
 
   rdl_lq u_dut (
       .clk_i(clk_i),
@@ -111,12 +115,16 @@ module rdl_lq_formal
       .lq_agu_sfence_valid_o(lq_agu_sfence_valid_o),
       .lq_agu_sfence_lq_o(lq_agu_sfence_lq_o),
       .lq_agu_sfence_sq_o(lq_agu_sfence_sq_o),
+      .lq_agu_cross_free_o(lq_agu_cross_free_o),
+      .lq_agu_oldest_load_valid_o(lq_agu_oldest_load_valid_o),
+      .lq_agu_oldest_load_o(lq_agu_oldest_load_o),
       .top_lq_retire_valid_i(top_lq_retire_valid_i),
       .top_lq_retire_index_i(top_lq_retire_index_i),
       .top_lq_flush_valid_i(top_lq_flush_valid_i),
       .top_lq_flush_index_i(top_lq_flush_index_i),
       .lq_rchk_load_o(lq_rchk_load_o),
       .lq_rchk_load_lanes_o(lq_rchk_load_lanes_o),
+      .lq_rchk_side_ppn_o(lq_rchk_side_ppn_o),
       .rchk_lq_set_i(rchk_lq_set_i),
       .rchk_lq_clear_i(rchk_lq_clear_i),
       .rchk_lq_setter_i(rchk_lq_setter_i),
@@ -347,11 +355,9 @@ module rdl_lq_formal
     for (int e = 0; e < LQ_DEPTH; e++) begin
       stores_known[e] = !sq_lq_oldest_unknown_valid_i ||
           !store_older(sq_lq_oldest_unknown_i, info[e].sq_boundary);
-      // A load that crosses a doubleword is never eligible by its color, and an atomic only
-      // translates, so it does not wait for older store addresses
+      // An atomic only translates, so it does not wait for older store addresses
       eligible[e] = !held[e] && (atomic[e] || stores_known[e] || (mdp_lq_color_enable_i &&
-          color[e].valid && (color[e].color <= mdp_lq_global_color_i) &&
-          size_fits_dw(info[e].opcode.size, addr[e][DW_OFFSET_WIDTH-1:0])));
+          color[e].valid && (color[e].color <= mdp_lq_global_color_i)));
       request[e] = (state[e] == LQ_READY) && eligible[e];
     end
   end
@@ -464,6 +470,90 @@ module rdl_lq_formal
     end
   end
 
+  // Side table: the oldest load-class entry, found by age
+  logic ref_oldest_valid;
+  logic [LQ_INDEX_WIDTH-1:0] ref_oldest_index;
+  logic [LQ_DEPTH-1:0] load_class;
+  logic [LQ_DEPTH-1:0] page_cross;
+
+  always_comb begin
+    ref_oldest_valid = 1'b0;
+    ref_oldest_index = '0;
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      load_class[e] = ref_live_q[e] && (info[e].opcode.op inside {MEM_LOAD, MEM_LR, MEM_AMO});
+      page_cross[e] = (info[e].opcode.op == MEM_LOAD) &&
+          lq_crosses_page(info[e].opcode.size, addr[e][PAGE_OFFSET_WIDTH-1:0]);
+    end
+    for (int age = LQ_DEPTH - 1; age >= 0; age--) begin
+      for (int e = 0; e < LQ_DEPTH; e++) begin
+        if (load_class[e] && (entry_age[e] == count_ptr_t'(age))) begin
+          ref_oldest_valid = 1'b1;
+          ref_oldest_index = LQ_INDEX_WIDTH'(e);
+        end
+      end
+    end
+  end
+
+  // Environment: the pipe lets a page-crossing load perform only when the table has room at the
+  // start of the cycle, the last entry only for the oldest load-class entry, pipe 0 first
+  logic [PIPE_COUNT-1:0] take;
+  int side_free;
+
+  always_comb begin
+    side_free = 0;
+    for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+      side_free = side_free + int'(!u_dut.u_cross.valid_q[k]);
+    end
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      logic [LQ_INDEX_WIDTH-1:0] index;
+      index = agu_lq_result_wb_i[p].index.index;
+      take[p] = agu_lq_result_valid_wb_i[p] && agu_lq_result_wb_i[p].performed &&
+          !agu_lq_result_wb_i[p].exception && (info[index].opcode.op == MEM_LOAD) &&
+          lq_crosses_page(info[index].opcode.size, agu_lq_result_wb_i[p].addr[PAGE_OFFSET_WIDTH-1:0]
+          ) && !dropped[index] && !retired[index];
+      if (rst_ni && take[p]) begin
+        assume ((side_free >= 2) || ((side_free == 1) && ref_oldest_valid &&
+                                     (index == ref_oldest_index)));
+        side_free = side_free - 1;
+      end
+    end
+  end
+
+  // The table never drops a take, each entry belongs to one performed page-crossing load, the
+  // oldest pointer names the oldest load-class entry, and a full table always holds the entry
+  // of the oldest load-class entry, so that one is never shut out
+  always_comb begin
+    if (rst_ni) begin
+      logic oldest_owns;
+      assert (!u_dut.side_take_dropped);
+      assert (lq_agu_oldest_load_valid_o == ref_oldest_valid);
+      if (ref_oldest_valid) begin
+        assert (lq_agu_oldest_load_o.index == ref_oldest_index);
+        assert (count_ptr_t'(lq_agu_oldest_load_o) == entry_pointer[ref_oldest_index]);
+      end
+      oldest_owns = 1'b0;
+      for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+        if (u_dut.u_cross.valid_q[k]) begin
+          assert (state[u_dut.u_cross.owner_q[k]] == LQ_PERFORMED);
+          assert (page_cross[u_dut.u_cross.owner_q[k]]);
+          if (ref_oldest_valid && (u_dut.u_cross.owner_q[k] == ref_oldest_index)) begin
+            oldest_owns = 1'b1;
+          end
+        end
+      end
+      if (&u_dut.u_cross.valid_q) begin
+        assert (u_dut.u_cross.owner_q[0] != u_dut.u_cross.owner_q[1]);
+        assert (oldest_owns);
+      end
+      for (int e = 0; e < LQ_DEPTH; e++) begin
+        if (ref_live_q[e] && (state[e] == LQ_PERFORMED) && page_cross[e]) begin
+          assert ((u_dut.u_cross.valid_q[0] && (u_dut.u_cross.owner_q[0] == LQ_INDEX_WIDTH'(e))) ||
+                  (u_dut.u_cross.valid_q[1] && (u_dut.u_cross.owner_q[1] == LQ_INDEX_WIDTH'(e))));
+        end
+      end
+    end
+  end
+
   // Reach a full queue, a flush with allocation and retire, wrapped candidates, a replay and
   // loads held back or issued while a store address is unknown
   always_comb begin
@@ -479,6 +569,8 @@ module rdl_lq_formal
              !sb_lq_fence_active_i && lq_agu_issue_valid_ag_o[0]);
       cover ((state[0] == LQ_COMMIT_WAIT) && (lq_top_status_o.ready_index.index != 0) &&
              (ref_live_q[1] && atomic[1]));
+      cover ((&u_dut.u_cross.valid_q) && (take == '0) && (state[2] == LQ_PERFORMED) &&
+             page_cross[2]);
     end
   end
 

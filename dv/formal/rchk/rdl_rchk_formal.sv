@@ -12,6 +12,7 @@ module rdl_rchk_formal
     input logic [STAGE_COUNT-1:0] sq_rchk_check_valid_i,
     input rchk_load_t [3:0] lq_rchk_load_i,
     input logic [3:0][DW_BYTES-1:0][1:0] lq_rchk_load_lanes_i,
+    input ppn_t [SIDE_TABLE_DEPTH-1:0] lq_rchk_side_ppn_i,
     input rchk_line_event_t dc_rchk_line_event_i,
     input logic [PIPE_COUNT-1:0][MARK_STAGE_COUNT-1:0] agu_rchk_line_valid_i,
     input line_addr_t [PIPE_COUNT-1:0][MARK_STAGE_COUNT-1:0] agu_rchk_line_i,
@@ -44,6 +45,7 @@ module rdl_rchk_formal
       .sq_rchk_check_valid_i(sq_rchk_check_valid_i),
       .lq_rchk_load_i(lq_rchk_load_i),
       .lq_rchk_load_lanes_i(lq_rchk_load_lanes_i),
+      .lq_rchk_side_ppn_i(lq_rchk_side_ppn_i),
       .rchk_lq_set_o(rchk_lq_set_o),
       .rchk_lq_clear_o(rchk_lq_clear_o),
       .rchk_lq_setter_o(rchk_lq_setter_o),
@@ -110,6 +112,21 @@ module rdl_rchk_formal
              (ref_older_q.dw_addr != ref_younger_q.dw_addr)));
   end
 
+  // Doubleword of the second part of a split load: the next one, or doubleword 0 of the page
+  // that the side table names
+  function automatic dw_addr_t second_dw(rchk_load_t load);
+    if (load.page_cross) begin
+      return {lq_rchk_side_ppn_i[load.side], (PAGE_OFFSET_WIDTH - DW_OFFSET_WIDTH)'(0)};
+    end
+    return load.dw_addr + dw_addr_t'(1);
+  endfunction
+
+  // Load byte in the store's doubleword, in either part
+  function automatic logic load_byte_in(rchk_store_t store, rchk_load_t load, int unsigned lane);
+    return ((store.dw_addr == load.dw_addr) && load.byte_mask[lane]) ||
+        ((store.dw_addr == second_dw(load)) && load.second_mask[lane]);
+  endfunction
+
   // Store writes this load byte
   function automatic logic writes_byte(logic checked, rchk_store_t store, rchk_load_t load,
                                        int unsigned lane);
@@ -119,7 +136,7 @@ module rdl_rchk_formal
     if (!sq_ptr_older(store.sq_ptr, load.sq_boundary)) begin
       return 1'b0;
     end
-    return (store.dw_addr == load.dw_addr) && store.byte_mask[lane] && load.byte_mask[lane];
+    return store.byte_mask[lane] && load_byte_in(store, load, lane);
   endfunction
 
   // Expected result, from the youngest checked store that writes each byte
@@ -204,8 +221,7 @@ module rdl_rchk_formal
         ref_older_clear[e][b] = writes_byte(1'b1, ref_older_q, lq_rchk_load_i[e], b) &&
             (ref_older_lanes_q[b] == lq_rchk_load_lanes_i[e][b]);
         ref_younger_touch[e][b] = lq_rchk_load_i[e].performed &&
-            (ref_younger_q.dw_addr == lq_rchk_load_i[e].dw_addr) &&
-            ref_younger_q.byte_mask[b] && lq_rchk_load_i[e].byte_mask[b];
+            ref_younger_q.byte_mask[b] && load_byte_in(ref_younger_q, lq_rchk_load_i[e], b);
       end
     end
   end
@@ -244,7 +260,11 @@ module rdl_rchk_formal
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       assert (rchk_lq_mark_o[e] == (dc_rchk_line_event_i.valid && lq_rchk_load_i[e].performed &&
-          (lq_rchk_load_i[e].dw_addr >> DW_LINE_LSB) == DW_ADDR_WIDTH'(dc_rchk_line_event_i.line_addr)));
+          (((lq_rchk_load_i[e].dw_addr >> DW_LINE_LSB) ==
+            DW_ADDR_WIDTH'(dc_rchk_line_event_i.line_addr)) ||
+           ((lq_rchk_load_i[e].second_mask != '0) &&
+            ((second_dw(lq_rchk_load_i[e]) >> DW_LINE_LSB) ==
+             DW_ADDR_WIDTH'(dc_rchk_line_event_i.line_addr))))));
     end
     for (int p = 0; p < PIPE_COUNT; p++) begin
       for (int t = 0; t < MARK_STAGE_COUNT; t++) begin
@@ -275,6 +295,14 @@ module rdl_rchk_formal
     cover (ref_between[3] && ((ref_older_clear[3] & ref_younger_touch[3]) != '0));
     cover (sq_rchk_check_valid_i == 2'b11 && (ref_older_q.sq_ptr == ref_younger_q.sq_ptr) &&
         (ref_set[0] != '0) && (ref_set[1] != '0));
+    cover (!lq_rchk_load_i[0].page_cross &&
+        ((ref_set[0] & lq_rchk_load_i[0].second_mask) != '0) &&
+        ((ref_clear[0] & lq_rchk_load_i[0].byte_mask) != '0));
+    cover (lq_rchk_load_i[1].page_cross && lq_rchk_load_i[1].side &&
+        ((ref_set[1] & lq_rchk_load_i[1].second_mask) != '0));
+    cover (rchk_lq_mark_o[2] && lq_rchk_load_i[2].page_cross &&
+        ((lq_rchk_load_i[2].dw_addr >> DW_LINE_LSB) !=
+         DW_ADDR_WIDTH'(dc_rchk_line_event_i.line_addr)));
   end
 
 endmodule

@@ -46,6 +46,7 @@ module rdl_agu_tb;
     data_t lanes;
     byte_mask_t byte_mask;
     logic [PPN_WIDTH-1:0] second_ppn;
+    line_addr_t second_line;
   } model_op_t;
 
   typedef struct {
@@ -84,6 +85,9 @@ module rdl_agu_tb;
   sq_ptr_t s_unknown;
   logic [1:0] s_cross_free;
   sq_ptr_t s_retire_ptr;
+  logic [1:0] s_load_cross_free;
+  logic s_oldest_load_valid;
+  lq_ptr_t s_oldest_load;
   logic s_drain_valid;
   logic s_drain_urgent;
   sb_drain_req_t s_drain;
@@ -197,6 +201,9 @@ module rdl_agu_tb;
       .sb_agu_fence_active_i(1'b0),
       .sq_agu_cross_free_i(s_cross_free),
       .sq_agu_retire_ptr_i(s_retire_ptr),
+      .lq_agu_cross_free_i(s_load_cross_free),
+      .lq_agu_oldest_load_valid_i(s_oldest_load_valid),
+      .lq_agu_oldest_load_i(s_oldest_load),
       .agu_fwd_valid_tag_o(agu_fwd_valid_tag),
       .agu_fwd_tag_o(agu_fwd_tag),
       .sq_agu_fwd_data_i(sq_agu_fwd_data),
@@ -457,6 +464,11 @@ module rdl_agu_tb;
   int unsigned cov_cross_done;
   int unsigned cov_cross_wait;
   int unsigned cov_race_second;
+  int unsigned cov_load_cross_done;
+  int unsigned cov_load_cross_wait;
+  int unsigned cov_load_cross_oldest;
+  int unsigned cov_late_race;
+  int unsigned cov_second_line;
 
   function automatic void note_error(string text);
     errors++;
@@ -498,7 +510,8 @@ module rdl_agu_tb;
         hold: 1'b0,
         lanes: '0,
         byte_mask: '0,
-        second_ppn: '0
+        second_ppn: '0,
+        second_line: '0
     };
     return op;
   endfunction
@@ -577,19 +590,24 @@ module rdl_agu_tb;
   endfunction
 
   // Second part of a split access: the rest of the bytes, from the next doubleword
+  // The second part may start on the next page, where the range check applies again, with the
+  // translation context of its own AG cycle
+  function automatic void second_range(inout model_op_t op);
+    if (!translating(s_ctx)) begin
+      op.exception = op.vaddr[63:40] != '0;
+      op.cause = op.kind == KIND_STORE ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+    end else begin
+      op.exception = !same_bits(op.vaddr, s_ctx.mode == SATP_SV48 ? 47 : 38);
+      op.cause = op.kind == KIND_STORE ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
+    end
+  endfunction
+
   function automatic model_op_t second_part(model_op_t first);
     model_op_t op;
     op = first;
     op.part = 1'b1;
     op.vaddr = {first.vaddr[63:3] + 61'd1, 3'd0};
-    // The second part may start on the next page, where the range check applies again
-    if (!translating(s_ctx)) begin
-      op.exception = op.vaddr[63:40] != '0;
-      op.cause = first.kind == KIND_STORE ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
-    end else begin
-      op.exception = !same_bits(op.vaddr, s_ctx.mode == SATP_SV48 ? 47 : 38);
-      op.cause = first.kind == KIND_STORE ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
-    end
+    second_range(op);
     op.mask = '0;
     for (int byte_index = 0; byte_index < access_bytes(first.size); byte_index++) begin
       if (int'(first.offset) + byte_index >= 8) op.mask[int'(first.offset)+byte_index-8] = 1'b1;
@@ -637,9 +655,10 @@ module rdl_agu_tb;
   // follows it, and otherwise ends as a retry. The second part reports for both: the first
   // part's fault, then its own, then the first wait, and the value from both parts' bytes. A
   // store across a page finishes only when the side table has room, taking the last free entry
-  // only as the oldest unretired store.
+  // only as the oldest unretired store, and a load across a page by the same rule on the load
+  // queue's table, where the last entry goes to the oldest load-class entry.
   function automatic void split_outcome(inout model_op_t op, input model_op_t first,
-                                        inout int cross_free);
+                                        inout int cross_free, inout int load_cross_free);
     if (!op.part) begin
       op.hold = op.follow;
       if (!op.follow && !op.exception && op.done) begin
@@ -682,9 +701,19 @@ module rdl_agu_tb;
         end
       end
       cov_split_store++;
+    end else if ((&first.paddr[11:3]) && !(load_cross_free >= 2 || (load_cross_free == 1 &&
+                 s_oldest_load_valid && lq_ptr_t'(op.index) == s_oldest_load))) begin
+      op.done = 1'b0;
+      op.wait_on = '{kind: WAIT_SIDE_TABLE, id: '0};
+      cov_load_cross_wait++;
     end else begin
       data_t value;
       int count;
+      if (&first.paddr[11:3]) begin
+        if (load_cross_free == 1) cov_load_cross_oldest++;
+        load_cross_free--;
+        cov_load_cross_done++;
+      end
       count = access_bytes(op.size);
       value = '0;
       for (int byte_index = 0; byte_index < count; byte_index++) begin
@@ -699,6 +728,7 @@ module rdl_agu_tb;
       cov_split_done++;
     end
     op.second_ppn = op.paddr[39:12];
+    op.second_line = op.paddr[39:6];
     op.paddr = first.paddr;
     op.mask = first.mask | op.mask;
   endfunction
@@ -730,6 +760,7 @@ module rdl_agu_tb;
     int sq_pipe;
     int lq_pipe[CANDIDATES];
     int cross_free;
+    int load_cross_free;
 
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       ag_op[pipe] = empty_op();
@@ -810,6 +841,7 @@ module rdl_agu_tb;
         if (!s_block[pipe] || m_second[pipe].kind == KIND_STORE) begin
           second_placed[pipe] = 1'b1;
           ag_op[pipe] = m_second[pipe];
+          second_range(ag_op[pipe]);
         end else begin
           cov_split_dropped++;
         end
@@ -1030,6 +1062,7 @@ module rdl_agu_tb;
 
     // DATA
     cross_free = int'(s_cross_free);
+    load_cross_free = int'(s_load_cross_free);
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       model_op_t op;
       logic live;
@@ -1075,6 +1108,27 @@ module rdl_agu_tb;
           cov_store_done++;
         end else begin
           sq_fwd = sq_answer(op.boundary, op.paddr, op.mask);
+          // The first part of a split load that is not ordered also retries on any store in WB
+          // that writes its bytes, whatever its age
+          if (op.split && !op.part && op.follow && !op.ordered && !op.store_race) begin
+            for (int other = 0; other < PIPE_COUNT; other++) begin
+              byte_mask_t first_lanes;
+              logic [39:3] second_dw;
+              first_lanes = byte_mask_t'(8'hff << m_wb[other].paddr[2:0]);
+              second_dw = m_wb[other].paddr[39:3] + 37'd1;
+              if (m_wb[other].split && m_wb[other].part) begin
+                second_dw = {m_wb[other].second_ppn, m_wb[other].paddr[11:3] + 9'd1};
+              end
+              if (m_wb[other].kind == KIND_STORE && m_wb[other].done &&
+                  ((m_wb[other].paddr[39:3] == op.paddr[39:3] &&
+                    (m_wb[other].mask & first_lanes & op.mask) != '0) ||
+                   (second_dw == op.paddr[39:3] &&
+                    (m_wb[other].mask & ~first_lanes & op.mask) != '0))) begin
+                op.store_race = 1'b1;
+                cov_late_race++;
+              end
+            end
+          end
           if (op.store_race) begin
             sq_fwd.overlap = 1'b1;
             sq_fwd.hit = 1'b0;
@@ -1130,7 +1184,7 @@ module rdl_agu_tb;
         end
       end
       if ((op.kind == KIND_LOAD || op.kind == KIND_STORE) && op.split && live) begin
-        split_outcome(op, m_wb[pipe], cross_free);
+        split_outcome(op, m_wb[pipe], cross_free, load_cross_free);
       end
       op.port_valid = (op.kind == KIND_LOAD || op.kind == KIND_STORE) && (op.done || op.exception)
           && !op.hold;
@@ -1152,6 +1206,16 @@ module rdl_agu_tb;
         `EXPECT_EQ(agu_lq_result_wb[pipe].marked, 1'b0, "lq result mark without a line event")
         `EXPECT_EQ(agu_lq_result_wb[pipe].issue_color, 2'd0, "lq result issue color")
         `EXPECT_EQ(agu_lq_result_wb[pipe].ordered, op.ordered, "lq result ordered")
+        `EXPECT_EQ(agu_rchk_line_valid[pipe][rdl_rchk_pkg::MARK_WB_SECOND], op.split && op.part,
+                   "second line of a split load offered in WB")
+        if (op.split && op.part && op.done) begin
+          `EXPECT_EQ(agu_rchk_line[pipe][rdl_rchk_pkg::MARK_WB_SECOND], op.second_line,
+                     "second line of a split load")
+          cov_second_line++;
+        end
+        if (op.done && op.split) begin
+          `EXPECT_EQ(agu_lq_result_wb[pipe].second_ppn, op.second_ppn, "lq result second page")
+        end
         if (op.done && op.ordered) cov_ordered++;
         if (op.done && !op.ordered) cov_unordered++;
         if (op.done) begin
@@ -1248,6 +1312,9 @@ module rdl_agu_tb;
     s_unknown = '0;
     s_cross_free = 2'd2;
     s_retire_ptr = '0;
+    s_load_cross_free = 2'd2;
+    s_oldest_load_valid = 1'b0;
+    s_oldest_load = '0;
     s_drain_valid = 1'b0;
     s_drain_urgent = 1'b0;
     s_drain = '0;
@@ -1317,6 +1384,7 @@ module rdl_agu_tb;
     if (pick < 90) return pool_vaddr(size) | 64'(3'($urandom));
     if (pick < 92) return {$urandom, $urandom};
     if (pick < 95) return pool_vaddr(size) | 64'hff8 | 64'(3'($urandom));
+    if (pick < 98) return {24'd0, pool[POOL_LINES-2], 3'd7, 3'($urandom)};
     return pool_vaddr(size) | {1'b1, 63'd0};
   endfunction
 
@@ -1359,6 +1427,9 @@ module rdl_agu_tb;
     end
     for (int line = 0; line < POOL_LINES; line++) begin
       pool[line] = {cache_tag_t'($urandom), SET_INDEX_WIDTH'(line * 5)};
+      // The last two pool lines end one page and start the next, for accesses across a page
+      if (line == POOL_LINES - 2) pool[line][5:0] = '1;
+      if (line == POOL_LINES - 1) pool[line] = {pool[line-1][33:6] + 28'd1, 6'd0};
       if (chance(70)) begin
         int way;
         way = $urandom_range(WAY_COUNT - 1);
@@ -1755,6 +1826,56 @@ module rdl_agu_tb;
     end
     lq_info_mem[21].opcode = opcode_of(MEM_LOAD, SIZE_WORD, 1'b0);
 
+    // A store in WB meets the first part of a split load in DATA. The load passed TAG a cycle
+    // before the store's address was written, so it must retry unless it is ordered. The load
+    // comes as an LQ replay, which the pipe takes whatever the older store addresses.
+    for (int scenario = 0; scenario < 2; scenario++) begin
+      logic ordered;
+      logic retried;
+      ordered = scenario == 1;
+      retried = 1'b0;
+      lq_info_mem[22].opcode = opcode_of(MEM_LOAD, SIZE_DOUBLE, 1'b0);
+      lq_info_mem[22].sq_boundary = 6'd10;
+      sq_info_mem[3].opcode = opcode_of(MEM_STORE, SIZE_BYTE, 1'b0);
+      for (int stage = 0; stage < 7; stage++) begin
+        clear_stimulus();
+        s_unknown_valid = !ordered;
+        s_unknown = 6'd5;
+        if (stage == 0) begin
+          s_fresh_valid[0] = 1'b1;
+          s_fresh[0] = issue_for(QUEUE_SQ, 6'd3, owned_line_vaddr() + 64'd6);
+        end
+        if (stage == 1) begin
+          s_lq_valid[0] = 1'b1;
+          s_lq[0] = '{
+              index: lq_ptr_t'(6'd22),
+              info: lq_info_mem[22],
+              addr: addr_t'(owned_line_vaddr() + 64'd5),
+              addr_fault: 1'b0,
+              translated: 1'b0
+          };
+        end
+        settle();
+        if (stage == 5) begin
+          checked++;
+          if (!agu_lq_result_valid_wb[0]) begin
+            failure = "no result of the split load beside the store";
+          end else begin
+            retried = !agu_lq_result_wb[0].performed &&
+                (agu_lq_result_wb[0].wait_on.kind == WAIT_RETRY);
+            if (retried == ordered) begin
+              failure = $sformatf("split load beside a store in WB, ordered %0b, retried %0b",
+                                  ordered, retried);
+            end
+          end
+        end
+        finish_cycle();
+      end
+      $display("agu.split_load: first part meets a store in WB, ordered %0b, retried %0b",
+               ordered, retried);
+    end
+    clear_stimulus();
+
     // Misaligned atomics
     for (int scenario = 0; scenario < 3; scenario++) begin
       logic [63:0] vaddr;
@@ -2141,6 +2262,12 @@ module rdl_agu_tb;
       s_unknown = random_sq_ptr();
       s_cross_free = 2'($urandom_range(0, 2));
       s_retire_ptr = (s_sq_valid && chance(50)) ? s_sq.index : random_sq_ptr();
+      s_load_cross_free = 2'($urandom_range(0, 2));
+      s_oldest_load_valid = chance(90);
+      s_oldest_load = lq_ptr_t'($urandom);
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (m_data[pipe].kind == KIND_LOAD && chance(50)) s_oldest_load = lq_ptr_t'(m_data[pipe].index);
+      end
       // Put the unknown store one full SQ before the first replay's boundary now and then
       if (s_lq_valid[0] && chance(10)) begin
         s_unknown_valid = 1'b1;
@@ -2196,6 +2323,9 @@ module rdl_agu_tb;
              cov_split_done, cov_split_wait, cov_split_fault, cov_split_dropped);
     $display("agu.%s: split stores %0d, across a page done %0d waiting for the side table %0d, races on a second doubleword %0d",
              name, cov_split_store, cov_cross_done, cov_cross_wait, cov_race_second);
+    $display("agu.%s: split loads across a page done %0d (last entry %0d) waiting for the side table %0d, first parts retried on a store in WB %0d, second lines offered %0d",
+             name, cov_load_cross_done, cov_load_cross_oldest, cov_load_cross_wait, cov_late_race,
+             cov_second_line);
     if (resets == 0) failure = "no reset in mid-traffic";
     if (cov_bank_hit == 0 || cov_sq_forward == 0 || cov_sb_forward == 0 || cov_sq_wait == 0
         || cov_sb_wait == 0 || cov_retry == 0 || cov_fill == 0 || cov_mshr_free == 0
@@ -2206,7 +2336,8 @@ module rdl_agu_tb;
         || cov_ordered == 0 || cov_unordered == 0 || cov_full_lap == 0
         || cov_split_done == 0 || cov_split_wait == 0 || cov_split_fault == 0
         || cov_split_dropped == 0 || cov_split_store == 0 || cov_cross_done == 0
-        || cov_cross_wait == 0) begin
+        || cov_cross_wait == 0 || cov_load_cross_done == 0 || cov_load_cross_oldest == 0
+        || cov_load_cross_wait == 0 || cov_second_line == 0) begin
       failure = "an outcome was never exercised";
     end
     end_case(name, failure);

@@ -61,6 +61,7 @@ package rdl_lq_model_pkg;
     addr_t addr;
     byte_mask_t byte_mask;
     data_t lanes;
+    logic [PPN_WIDTH-1:0] second_ppn;
     color_t issue_color;
     bit ordered;
     bit marked;
@@ -120,6 +121,11 @@ package rdl_lq_model_pkg;
     longint head_seq;
     longint tail_seq;
     bit atomic_pending;
+    // Second-part page numbers of the page-crossing loads that hold a side table entry
+    logic [PPN_WIDTH-1:0] side_ppn[longint];
+    // Side table room and oldest load-class entry of the cycle being stepped
+    int side_free_after_take;
+    longint side_oldest;
 
     function new();
       reset();
@@ -127,6 +133,9 @@ package rdl_lq_model_pkg;
 
     function void reset();
       entries.delete();
+      side_ppn.delete();
+      side_free_after_take = SIDE_TABLE_DEPTH;
+      side_oldest = -1;
       head_seq = 0;
       tail_seq = 0;
       atomic_pending = 1'b0;
@@ -139,6 +148,30 @@ package rdl_lq_model_pkg;
 
     function bit is_atomic(longint seq);
       return entries[seq].info.opcode.op inside {MEM_LR, MEM_SC, MEM_AMO};
+    endfunction
+
+    function bit is_load_class(longint seq);
+      return entries[seq].info.opcode.op inside {MEM_LOAD, MEM_LR, MEM_AMO};
+    endfunction
+
+    // Oldest load, LR or AMO in the queue, else -1
+    function longint oldest_load();
+      for (longint entry = head_seq; entry < tail_seq; entry++) begin
+        if (is_load_class(entry)) return entry;
+      end
+      return -1;
+    endfunction
+
+    // The second part of the load lies in the next page
+    function bit crosses_page(longint seq, addr_t addr);
+      return (addr[11:3] == '1) &&
+          (int'(addr[2:0]) + (1 << int'(entries[seq].info.opcode.size)) > 8);
+    endfunction
+
+    // A page-crossing load may take a side table entry when two are free, or the last one when
+    // it is the oldest load-class entry
+    function bit side_room(longint seq, int free, longint oldest);
+      return (free >= 2) || ((free >= 1) && (seq == oldest));
     endfunction
 
     function bit is_sfence(longint seq);
@@ -189,20 +222,14 @@ package rdl_lq_model_pkg;
           seq
       ) || !levels.unknown_valid || (levels.unknown_seq >= entries[seq].boundary_seq) ||
           (levels.color_enable && entries[seq].color_valid &&
-           entries[seq].color <= levels.global_color && !crosses(
-          seq
-      ));
+           entries[seq].color <= levels.global_color);
     endfunction
 
     // Held back by its color alone
     function bit color_held(longint seq, levels_t levels);
       return entries[seq].state == M_READY && is_load(seq) && !held(seq, levels) &&
           levels.unknown_valid && (levels.unknown_seq < entries[seq].boundary_seq) &&
-          entries[seq].color_valid && entries[seq].color > levels.global_color && !crosses(seq);
-    endfunction
-
-    function bit crosses(longint seq);
-      return int'(entries[seq].addr[2:0]) + (1 << int'(entries[seq].info.opcode.size)) > 8;
+          entries[seq].color_valid && entries[seq].color > levels.global_color;
     endfunction
 
     // Every older store has retired and been checked
@@ -236,7 +263,7 @@ package rdl_lq_model_pkg;
     endfunction
 
     function bit released(wait_event_e kind, int id, longint store_seq, bit entry_eligible,
-                          levels_t levels);
+                          levels_t levels, bit entry_side_room = 1'b0);
       case (kind)
         WAIT_FILL: return !levels.mshr_busy[id];
         WAIT_MSHR_FREE: return levels.mshr_busy != '1;
@@ -245,6 +272,7 @@ package rdl_lq_model_pkg;
         WAIT_SQ_LEAVE: return store_seq < levels.sq_head_seq;
         WAIT_SB_DRAIN: return !levels.sb_valid[id];
         WAIT_ELIGIBLE: return entry_eligible;
+        WAIT_SIDE_TABLE: return entry_side_room;
         default: return 1'b1;
       endcase
     endfunction
@@ -308,6 +336,8 @@ package rdl_lq_model_pkg;
       bit held_before[longint];
 
       foreach (entries[entry]) held_before[entry] = held(entry, levels);
+      side_oldest = oldest_load();
+      side_free_after_take = SIDE_TABLE_DEPTH - side_ppn.size();
 
       // Retire the oldest entries, and keep a committed atomic until its writeback
       head_before = head_seq;
@@ -319,6 +349,7 @@ package rdl_lq_model_pkg;
         end
         if (is_atomic(head_seq)) atomic_pending = 1'b1;
         entries.delete(head_seq);
+        side_ppn.delete(head_seq);
         head_seq++;
       end
 
@@ -326,8 +357,28 @@ package rdl_lq_model_pkg;
       if (in.flush_valid) begin
         for (longint entry = in.flush_seq; entry < tail_seq; entry++) begin
           entries.delete(entry);
+          side_ppn.delete(entry);
         end
         tail_seq = in.flush_seq;
+      end
+
+      // Page-crossing loads performed now take their side table entries
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        result_in_t result;
+        result = in.result[pipe];
+        if (result.valid && entries.exists(
+                result.seq
+            ) && result.performed && !result.exception && is_load(
+                result.seq
+            ) && crosses_page(
+                result.seq, result.addr
+            )) begin
+          side_ppn[result.seq] = result.second_ppn;
+          side_free_after_take--;
+        end
+      end
+      if (side_ppn.size() > SIDE_TABLE_DEPTH) begin
+        $fatal(1, "model: %0d side table entries in use", side_ppn.size());
       end
 
       // Pipe results
@@ -361,7 +412,9 @@ package rdl_lq_model_pkg;
                     eligible_unless_held(
                         result.seq, levels, held_before[result.seq]
                     ),
-                    levels
+                    levels,
+                    side_room(
+                        result.seq, side_free_after_take, side_oldest)
                 )) begin
               entries[result.seq].state = M_READY;
             end
@@ -395,7 +448,9 @@ package rdl_lq_model_pkg;
                   eligible_unless_held(
                       entry, levels, held_before[entry]
                   ),
-                  levels
+                  levels,
+                  side_room(
+                      entry, side_free_after_take, side_oldest)
               )) begin
             entries[entry].state = M_READY;
           end

@@ -63,6 +63,10 @@ module rdl_lq_tb;
   logic lq_agu_sfence_valid;
   lq_ptr_t lq_agu_sfence_lq;
   sq_ptr_t lq_agu_sfence_sq;
+  logic [rdl_rchk_pkg::SIDE_INDEX_WIDTH:0] lq_agu_cross_free;
+  logic lq_agu_oldest_load_valid;
+  lq_ptr_t lq_agu_oldest_load;
+  rdl_rchk_pkg::ppn_t [SIDE_TABLE_DEPTH-1:0] lq_rchk_side_ppn;
 
   rdl_lq u_dut (
       .clk_i(clk_i),
@@ -102,12 +106,16 @@ module rdl_lq_tb;
       .lq_agu_sfence_valid_o(lq_agu_sfence_valid),
       .lq_agu_sfence_lq_o(lq_agu_sfence_lq),
       .lq_agu_sfence_sq_o(lq_agu_sfence_sq),
+      .lq_agu_cross_free_o(lq_agu_cross_free),
+      .lq_agu_oldest_load_valid_o(lq_agu_oldest_load_valid),
+      .lq_agu_oldest_load_o(lq_agu_oldest_load),
       .top_lq_retire_valid_i(top_lq_retire_valid),
       .top_lq_retire_index_i(top_lq_retire_index),
       .top_lq_flush_valid_i(top_lq_flush_valid),
       .top_lq_flush_index_i(top_lq_flush_index),
       .lq_rchk_load_o(lq_rchk_load),
       .lq_rchk_load_lanes_o(lq_rchk_load_lanes),
+      .lq_rchk_side_ppn_o(lq_rchk_side_ppn),
       .rchk_lq_set_i(rchk_lq_set),
       .rchk_lq_clear_i(rchk_lq_clear),
       .rchk_lq_setter_i(rchk_lq_setter),
@@ -192,6 +200,11 @@ module rdl_lq_tb;
   int count_commit_retire;
   int count_atomic_commit_wait;
   int count_oldest_after_atomic;
+  int count_cross_performed;
+  int count_cross_refused;
+  int count_cross_last_oldest;
+  int count_side_full;
+  int side_takes;
   int count_wait_written[wait_event_e];
   int count_wait_held_release[wait_event_e];
 
@@ -338,8 +351,11 @@ module rdl_lq_tb;
   task automatic make_result(longint seq, output result_in_t result);
     int pick;
     result.valid = 1'b1;
-    result.seq = seq;
-    result.addr = addr_t'({$urandom, $urandom});
+    result.seq   = seq;
+    result.addr  = addr_t'({$urandom, $urandom});
+    // Put the load at the end of a page now and then, so that its second part crosses it
+    if (chance(15)) result.addr[11:3] = '1;
+    result.second_ppn = (PPN_WIDTH)'({$urandom, $urandom});
     // The pipe reads the bytes that the size and address name
     result.byte_mask =
         size_byte_mask(model.entries[seq].info.opcode.size, result.addr[DW_OFFSET_WIDTH-1:0]);
@@ -413,6 +429,7 @@ module rdl_lq_tb;
     packed_result.addr = result.addr;
     packed_result.byte_mask = result.byte_mask;
     packed_result.lanes = result.lanes;
+    packed_result.second_ppn = result.second_ppn;
     packed_result.marked = result.marked;
     packed_result.issue_color = result.issue_color;
     packed_result.ordered = result.ordered;
@@ -548,6 +565,18 @@ module rdl_lq_tb;
               256'(model.entries[sfence].info.sq_boundary));
       end
     end
+    // Side table room and the oldest load-class entry
+    begin
+      longint oldest;
+      oldest = model.oldest_load();
+      check("side table room after takes", 256'(lq_agu_cross_free),
+            256'(SIDE_TABLE_DEPTH - model.side_ppn.size() - side_takes));
+      check("oldest load valid", 256'(lq_agu_oldest_load_valid), 256'(oldest >= 0));
+      if (oldest >= 0) begin
+        check("oldest load", 256'(lq_agu_oldest_load), 256'(seq_to_lq_ptr(oldest)));
+      end
+    end
+
     // Free entries must never look performed to the retire check
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
       if (!model_live(entry)) begin
@@ -567,6 +596,15 @@ module rdl_lq_tb;
               256'(model.entries[seq].byte_mask));
         check($sformatf("lanes of %0d", seq), 256'(lq_rchk_load_lanes[seq%LQ_DEPTH]),
               256'(model.entries[seq].lanes));
+        check($sformatf("second mask of %0d", seq), 256'(lq_rchk_load[seq%LQ_DEPTH].second_mask),
+              256'(byte_mask_t'((16'(size_byte_mask(model.entries[seq].info.opcode.size, '0
+              )) << model.entries[seq].addr[2:0]) >> 8)));
+        check($sformatf("page crossing of %0d", seq), 256'(lq_rchk_load[seq%LQ_DEPTH].page_cross),
+              256'(model.crosses_page(seq, model.entries[seq].addr)));
+        if (model.side_ppn.exists(seq)) begin
+          check($sformatf("side table page of %0d", seq),
+                256'(lq_rchk_side_ppn[lq_rchk_load[seq%LQ_DEPTH].side]), 256'(model.side_ppn[seq]));
+        end
       end
       check($sformatf("mark of %0d", seq), 256'(lq_rchk_marked[seq%LQ_DEPTH]),
             256'(model.entries[seq].marked));
@@ -708,6 +746,37 @@ module rdl_lq_tb;
         pipe_ops.delete(op);
         op--;
         result_count++;
+      end
+    end
+
+    // Refuse a page-crossing load that the side table cannot take, as the pipe does in DATA
+    begin
+      int free;
+      longint oldest;
+      free = SIDE_TABLE_DEPTH - model.side_ppn.size();
+      oldest = model.oldest_load();
+      side_takes = 0;
+      if (free == 0) count_side_full++;
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (in.result[pipe].valid && in.result[pipe].performed && !in.result[pipe].exception &&
+            model.is_load(
+                in.result[pipe].seq
+            ) && model.crosses_page(
+                in.result[pipe].seq, in.result[pipe].addr
+            )) begin
+          if (model.side_room(in.result[pipe].seq, free, oldest)) begin
+            count_cross_performed++;
+            if (free == 1) count_cross_last_oldest++;
+            free--;
+            if (!(in.flush_valid && in.result[pipe].seq >= in.flush_seq)) side_takes++;
+          end else begin
+            count_cross_refused++;
+            in.result[pipe].performed = 1'b0;
+            in.result[pipe].wait_kind = WAIT_SIDE_TABLE;
+            count_wait_written[WAIT_SIDE_TABLE]++;
+            agu_lq_result_wb[pipe] = pack_result(in.result[pipe]);
+          end
+        end
       end
     end
     drive_levels();
@@ -873,7 +942,9 @@ module rdl_lq_tb;
                 model.eligible(
                     seq, levels
                 ),
-                levels
+                levels,
+                model.side_room(
+                    seq, SIDE_TABLE_DEPTH - model.side_ppn.size() - side_takes, model.oldest_load())
             )) begin
           count_wait_held_release[entry.wait_kind]++;
         end
@@ -1107,6 +1178,10 @@ module rdl_lq_tb;
     require_reached("collision named", count_collision);
     require_reached("flush from a replay", count_replay_flush);
     require_reached("replay held after a ready cycle", count_replay_held);
+    require_reached("page-crossing load performed", count_cross_performed);
+    require_reached("page-crossing load refused", count_cross_refused);
+    require_reached("last side entry to the oldest load", count_cross_last_oldest);
+    require_reached("side table full", count_side_full);
     report_waits();
   endtask
 
@@ -1124,6 +1199,7 @@ module rdl_lq_tb;
         WAIT_ELIGIBLE
     };
     wait_event_e held[] = '{
+        WAIT_SIDE_TABLE,
         WAIT_FILL,
         WAIT_STORE_DATA,
         WAIT_SQ_LEAVE,

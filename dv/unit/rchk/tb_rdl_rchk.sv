@@ -25,6 +25,9 @@ module tb_rdl_rchk;
     int boundary;
     dw_addr_t dw_addr;
     byte_mask_t byte_mask;
+    byte_mask_t second_mask;
+    logic page_cross;
+    int side;
     lanes_t lanes;
     byte_mask_t bits;
     logic marked;
@@ -40,6 +43,7 @@ module tb_rdl_rchk;
   int unsigned reload_percent;
   int unsigned flush_percent;
   int unsigned event_percent;
+  int unsigned split_load_percent;
 
   // Design ports
   logic clk_i;
@@ -50,6 +54,7 @@ module tb_rdl_rchk;
   logic [STAGE_COUNT-1:0] sq_rchk_check_valid_i;
   rchk_load_t [ENTRIES-1:0] lq_rchk_load_i;
   lanes_t [ENTRIES-1:0] lq_rchk_load_lanes_i;
+  ppn_t [SIDE_TABLE_DEPTH-1:0] lq_rchk_side_ppn_i;
   byte_mask_t [ENTRIES-1:0] rchk_lq_set_o;
   byte_mask_t [ENTRIES-1:0] rchk_lq_clear_o;
   rchk_setter_t [ENTRIES-1:0] rchk_lq_setter_o;
@@ -77,6 +82,7 @@ module tb_rdl_rchk;
       .sq_rchk_check_valid_i(sq_rchk_check_valid_i),
       .lq_rchk_load_i(lq_rchk_load_i),
       .lq_rchk_load_lanes_i(lq_rchk_load_lanes_i),
+      .lq_rchk_side_ppn_i(lq_rchk_side_ppn_i),
       .rchk_lq_set_o(rchk_lq_set_o),
       .rchk_lq_clear_o(rchk_lq_clear_o),
       .rchk_lq_setter_o(rchk_lq_setter_o),
@@ -117,21 +123,48 @@ module tb_rdl_rchk;
   logic [PIPE_COUNT-1:0][MARK_STAGE_COUNT-1:0] expect_pipe_mark;
 
   // Small address and value pools, so that matches and mismatches both occur
+  // The pool also holds the last doubleword of a page, the first one of the next page and the
+  // first one of an unrelated page, which the side table can name for a page-crossing load.
   localparam dw_addr_t DW_BASE = 37'h0_1234_5670;
+  localparam int unsigned DW_PAGE_BITS = PAGE_OFFSET_WIDTH - DW_OFFSET_WIDTH;
+  localparam dw_addr_t PAGE_END = DW_BASE | dw_addr_t'((1 << DW_PAGE_BITS) - 1);
+  localparam ppn_t BASE_PPN = ppn_t'(DW_BASE >> DW_PAGE_BITS);
+  localparam ppn_t FAR_PPN = BASE_PPN + ppn_t'(5);
   localparam logic [LANE_WIDTH-1:0] VALUE_POOL[3] = '{8'h00, 8'ha5, 8'h5a};
+
+  ppn_t side_ppn[SIDE_TABLE_DEPTH];
+
+  function automatic dw_addr_t page_start(ppn_t ppn);
+    return {ppn, DW_PAGE_BITS'(0)};
+  endfunction
 
   function automatic dw_addr_t random_dw_addr();
     dw_addr_t line_part;
     dw_addr_t dw_part;
     int unsigned pick;
     line_part = dw_addr_t'($urandom_range(1, 0)) << DW_LINE_LSB;
-    pick = $urandom_range(2, 0);
+    pick = $urandom_range(5, 0);
     case (pick)
       0: dw_part = 0;
       1: dw_part = 1;
-      default: dw_part = 7;
+      2: dw_part = 7;
+      3: return PAGE_END;
+      4: return PAGE_END + 1;
+      default: return page_start(FAR_PPN) + dw_addr_t'($urandom_range(1, 0));
     endcase
     return DW_BASE + line_part + dw_part;
+  endfunction
+
+  // Doubleword of the second part, by the load's own rule
+  function automatic dw_addr_t second_dw(model_load_t load);
+    return load.page_cross ? page_start(side_ppn[load.side]) : load.dw_addr + 1;
+  endfunction
+
+  // Pick new side table pages, sometimes the next page and sometimes an unrelated one
+  function automatic void random_side();
+    for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+      side_ppn[k] = $urandom_range(1, 0) ? BASE_PPN + 1 : FAR_PPN;
+    end
   endfunction
 
   function automatic lanes_t random_lanes();
@@ -200,10 +233,21 @@ module tb_rdl_rchk;
     loads[entry].boundary = boundary;
     loads[entry].dw_addr = dw_addr;
     loads[entry].byte_mask = byte_mask;
+    loads[entry].second_mask = '0;
+    loads[entry].page_cross = 1'b0;
+    loads[entry].side = 0;
     loads[entry].lanes = lanes;
     loads[entry].bits = '0;
     loads[entry].marked = 1'b0;
     loads[entry].oldest = 1'b0;
+  endfunction
+
+  // A split load of the given size whose first part starts at the offset
+  function automatic void make_split(int entry, mem_size_e size, int offset, int side);
+    loads[entry].byte_mask = size_byte_mask(size, DW_OFFSET_WIDTH'(offset));
+    loads[entry].second_mask = byte_mask_t'((16'(size_byte_mask(size, '0)) << offset) >> DW_BYTES);
+    loads[entry].page_cross = (loads[entry].dw_addr == PAGE_END);
+    loads[entry].side = side;
   endfunction
 
   function automatic void random_load(int entry);
@@ -214,6 +258,13 @@ module tb_rdl_rchk;
     end
     set_load(entry, $urandom_range(99, 0) < 75, boundary, random_dw_addr(), random_mask(),
              random_lanes());
+    if ($urandom_range(99, 0) < split_load_percent) begin
+      mem_size_e size;
+      size = mem_size_e'($urandom_range(3, 1));
+      make_split(entry, size, 8 - int'($urandom_range((1 << size) - 1, 1)),
+                 int'($urandom_range(SIDE_TABLE_DEPTH - 1, 0)));
+      count_split_load++;
+    end
     loads[entry].oldest = 1'($urandom_range(1, 0));
   endfunction
 
@@ -235,10 +286,12 @@ module tb_rdl_rchk;
         owner[b] = -1;
       end
       for (int k = 0; k < retire_count; k++) begin
-        if (loads[e].performed && (staged[k].seq < loads[e].boundary) &&
-            (staged[k].dw_addr == loads[e].dw_addr)) begin
+        if (loads[e].performed && (staged[k].seq < loads[e].boundary)) begin
           for (int b = 0; b < DW_BYTES; b++) begin
-            if (staged[k].byte_mask[b] && loads[e].byte_mask[b]) begin
+            if (staged[k].byte_mask[b] &&
+                ((loads[e].byte_mask[b] && (staged[k].dw_addr == loads[e].dw_addr)) ||
+                 (loads[e].second_mask[b] && (staged[k].dw_addr == second_dw(loads[e]))))) begin
+              count_second_touch += loads[e].second_mask[b] ? 1 : 0;
               owner[b] = k;
               expect_set[e][b] = staged[k].lanes[b] != loads[e].lanes[b];
               expect_clear[e][b] = staged[k].lanes[b] == loads[e].lanes[b];
@@ -256,7 +309,13 @@ module tb_rdl_rchk;
       expect_setter_valid[e] = setter >= 0;
       expect_setter_index[e] = (setter >= 0) ? staged[setter].mdp_index : '0;
       expect_mark[e] = dc_rchk_line_event_i.valid && loads[e].performed &&
-          (line_addr_t'(loads[e].dw_addr >> DW_LINE_LSB) == dc_rchk_line_event_i.line_addr);
+          ((line_addr_t'(loads[e].dw_addr >> DW_LINE_LSB) == dc_rchk_line_event_i.line_addr) ||
+           ((loads[e].second_mask != '0) &&
+            (line_addr_t'(second_dw(loads[e]) >> DW_LINE_LSB) == dc_rchk_line_event_i.line_addr)));
+      if (expect_mark[e] && (line_addr_t'(loads[e].dw_addr >> DW_LINE_LSB) !=
+                             dc_rchk_line_event_i.line_addr)) begin
+        count_second_mark++;
+      end
       expect_replay[e] = (loads[e].bits != '0) || (loads[e].marked && !loads[e].oldest);
     end
     for (int p = 0; p < PIPE_COUNT; p++) begin
@@ -273,10 +332,16 @@ module tb_rdl_rchk;
       lq_rchk_load_i[e].sq_boundary = seq_to_ptr(loads[e].boundary);
       lq_rchk_load_i[e].dw_addr = loads[e].dw_addr;
       lq_rchk_load_i[e].byte_mask = loads[e].byte_mask;
+      lq_rchk_load_i[e].second_mask = loads[e].second_mask;
+      lq_rchk_load_i[e].page_cross = loads[e].page_cross;
+      lq_rchk_load_i[e].side = side_index_t'(loads[e].side);
       lq_rchk_load_lanes_i[e] = loads[e].lanes;
       lq_rchk_exception_i[e] = loads[e].bits;
       lq_rchk_marked_i[e] = loads[e].marked;
       lq_rchk_oldest_i[e] = loads[e].oldest;
+    end
+    for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+      lq_rchk_side_ppn_i[k] = side_ppn[k];
     end
   endfunction
 
@@ -415,6 +480,8 @@ module tb_rdl_rchk;
     pending.delete();
     staged.delete();
     next_seq = 5;
+    side_ppn[0] = FAR_PPN;
+    side_ppn[1] = BASE_PPN + 1;
     for (int e = 0; e < ENTRIES; e++) begin
       set_load(e, 1'b0, next_seq, DW_BASE, '0, '0);
     end
@@ -645,6 +712,50 @@ module tb_rdl_rchk;
     check_setter(4, 1'b1, 12'h601, "split store");
   endtask
 
+  // A split load is checked and marked on both doublewords, each on its own lanes
+  task automatic case_split_load();
+    lanes_t load_lanes;
+    line_addr_t next_line;
+    load_lanes = fill_lanes(8'h33);
+    side_ppn[0] = FAR_PPN;
+    side_ppn[1] = BASE_PPN + 1;
+    // Eight bytes at offset 5 of the last doubleword of a line, and at offset 3 of the last
+    // doubleword of a page whose second part lies in the unrelated page of side entry 0
+    set_load(0, 1'b1, next_seq + 4, DW_BASE + 7, '0, load_lanes);
+    make_split(0, SIZE_DOUBLE, 5, 0);
+    set_load(1, 1'b1, next_seq + 4, PAGE_END, '0, load_lanes);
+    make_split(1, SIZE_DOUBLE, 3, 0);
+    set_load(2, 1'b1, next_seq + 4, PAGE_END, '0, load_lanes);
+    make_split(2, SIZE_WORD, 6, 1);
+    push_store(DW_BASE + 8, 8'h44, fill_lanes(8'h44), 12'h701);
+    push_store(DW_BASE + 7, 8'h40, fill_lanes(8'h33), 12'h702);
+    step(0);
+    step(2);
+    check_seen(0, 8'h04, 8'h40, "second part differs, first part equal");
+    check_setter(0, 1'b1, 12'h701, "second part setter");
+    push_store(PAGE_END + 1, 8'h03, fill_lanes(8'h44), 12'h703);
+    push_store(page_start(FAR_PPN), 8'h06, fill_lanes(8'h44), 12'h704);
+    step(0);
+    step(2);
+    check_seen(1, 8'h06, 8'h00, "page crossing, side table page");
+    check_seen(2, 8'h03, 8'h00, "page crossing, next page in side entry 1");
+    check_setter(1, 1'b1, 12'h704, "side table page setter");
+    next_line = line_addr_t'((DW_BASE + 8) >> DW_LINE_LSB);
+    dc_rchk_line_event_i = '{valid: 1'b1, line_addr: next_line};
+    step(0);
+    check_flag(seen_mark[0], 1'b1, "line of the second part");
+    check_flag(seen_mark[1], 1'b0, "page crossing load, other line");
+    dc_rchk_line_event_i = '{valid: 1'b1, line_addr: line_addr_t'(page_start(FAR_PPN) >> DW_LINE_LSB)};
+    step(0);
+    check_flag(seen_mark[1], 1'b1, "line of the side table page");
+    check_flag(seen_mark[2], 1'b0, "side entry 1 names the next page");
+    dc_rchk_line_event_i = '{valid: 1'b1, line_addr: line_addr_t'((PAGE_END + 1) >> DW_LINE_LSB)};
+    step(0);
+    check_flag(seen_mark[1], 1'b0, "next page not named by side entry 0");
+    check_flag(seen_mark[2], 1'b1, "next page named by side entry 1");
+    dc_rchk_line_event_i = '0;
+  endtask
+
   // Random stores, loads, flushes and line events checked against the model
   task automatic case_random();
     for (int cycle = 0; cycle < int'(cycles); cycle++) begin
@@ -653,6 +764,9 @@ module tb_rdl_rchk;
       int store_count;
       if ((cycle % 5000) == 0) begin
         $display("rchk: cycle %0d, %0d errors", cycle, error_count);
+      end
+      if ($urandom_range(999, 0) < 5) begin
+        random_side();
       end
       for (int e = 0; e < ENTRIES; e++) begin
         if (($urandom_range(
@@ -721,6 +835,9 @@ module tb_rdl_rchk;
   int unsigned count_pair;
   int unsigned count_mark;
   int unsigned count_split;
+  int unsigned count_split_load;
+  int unsigned count_second_touch;
+  int unsigned count_second_mark;
 
   always @(negedge clk_i) begin
     if (rst_ni) begin
@@ -750,6 +867,10 @@ module tb_rdl_rchk;
     count_pair = 0;
     count_mark = 0;
     count_split = 0;
+    count_split_load = 0;
+    count_second_touch = 0;
+    count_second_mark = 0;
+    split_load_percent = 25;
     $display("rchk: case %s", test_name);
 
     reset_design();
@@ -763,6 +884,7 @@ module tb_rdl_rchk;
       "mark_pipe": case_mark_pipe();
       "back_to_back": case_back_to_back();
       "split_pair": case_split_pair();
+      "split_load": case_split_load();
       default: fail($sformatf("unknown case %s", test_name));
     endcase
     step(0);
@@ -770,9 +892,11 @@ module tb_rdl_rchk;
     if (test_name == "random") begin
       $display("rchk: %0d set results, %0d clear results, %0d paired retires, %0d marks, %0d split stores",
                count_set, count_clear, count_pair, count_mark, count_split);
+      $display("rchk: %0d split loads, %0d second-part bytes checked, %0d second-part marks",
+               count_split_load, count_second_touch, count_second_mark);
       if ((count_set == 0) || (count_clear == 0) || (count_pair == 0) || (count_mark == 0) ||
-          (count_split == 0)) begin
-        fail("random run did not reach set, clear, paired retire, mark and split store");
+          (count_split == 0) || (count_second_touch == 0) || (count_second_mark == 0)) begin
+        fail("random run did not reach set, clear, paired retire, mark, split store and both parts of a split load");
       end
     end
     if (error_count == 0) begin

@@ -1,0 +1,139 @@
+// Page-crossing side table of the load queue
+
+module rdl_lq_cross
+  import rdl_pkg::*;
+  import rdl_lq_pkg::*;
+  import rdl_rchk_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Entries that retire or are flushed in this cycle
+    input logic [LQ_DEPTH-1:0] entry_leave_i,
+
+    // Page-crossing loads performed at WB
+    input logic [PIPE_COUNT-1:0] take_valid_i,
+    input logic [PIPE_COUNT-1:0][LQ_INDEX_WIDTH-1:0] take_index_i,
+    input ppn_t [PIPE_COUNT-1:0] take_ppn_i,
+
+    // Next cycle's head and load-class entries
+    input lq_ptr_t head_next_i,
+    input logic [LQ_DEPTH-1:0] load_class_next_i,
+
+    // Table, free entries and the oldest load-class entry
+    output logic [SIDE_TABLE_DEPTH-1:0] valid_o,
+    output logic [SIDE_TABLE_DEPTH-1:0][LQ_INDEX_WIDTH-1:0] owner_o,
+    output ppn_t [SIDE_TABLE_DEPTH-1:0] ppn_o,
+    output logic [SIDE_INDEX_WIDTH:0] free_after_take_o,
+    output logic oldest_load_valid_o,
+    output lq_ptr_t oldest_load_o,
+    output logic take_dropped_o
+);
+
+  localparam int unsigned COUNT_WIDTH = SIDE_INDEX_WIDTH + 1;
+
+  logic [SIDE_TABLE_DEPTH-1:0] valid_q;
+  logic [SIDE_TABLE_DEPTH-1:0] valid_d;
+  logic [SIDE_TABLE_DEPTH-1:0][LQ_INDEX_WIDTH-1:0] owner_q;
+  ppn_t [SIDE_TABLE_DEPTH-1:0] ppn_q;
+  logic [SIDE_TABLE_DEPTH-1:0] write;
+  logic [SIDE_TABLE_DEPTH-1:0][LQ_INDEX_WIDTH-1:0] write_owner;
+  ppn_t [SIDE_TABLE_DEPTH-1:0] write_ppn;
+
+  // Free the entries of loads that retire or are flushed
+  logic [SIDE_TABLE_DEPTH-1:0] release_entry;
+
+  always_comb begin
+    for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+      release_entry[k] = entry_leave_i[owner_q[k]];
+    end
+  end
+
+  // Give each take the first entry that was free at the start of the cycle
+  logic [PIPE_COUNT-1:0] placed;
+
+  always_comb begin
+    write = '0;
+    write_owner = owner_q;
+    write_ppn = ppn_q;
+    placed = '0;
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+        if (take_valid_i[p] && !placed[p] && !valid_q[k] && !write[k]) begin
+          write[k] = 1'b1;
+          write_owner[k] = take_index_i[p];
+          write_ppn[k] = take_ppn_i[p];
+          placed[p] = 1'b1;
+        end
+      end
+    end
+    valid_d = (valid_q & ~release_entry) | write;
+  end
+
+  assign take_dropped_o = |(take_valid_i & ~placed);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (valid_d != valid_q) begin
+      valid_q <= valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+      if (write[k]) begin
+        owner_q[k] <= write_owner[k];
+        ppn_q[k]   <= write_ppn[k];
+      end
+    end
+  end
+
+  // Count the entries left for DATA after this cycle's takes
+  always_comb begin
+    free_after_take_o = COUNT_WIDTH'(SIDE_TABLE_DEPTH);
+    for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+      free_after_take_o = free_after_take_o - COUNT_WIDTH'(valid_q[k] || write[k]);
+    end
+  end
+
+  assign valid_o = valid_q;
+  assign owner_o = owner_q;
+  assign ppn_o   = ppn_q;
+
+  // Find the oldest load-class entry a cycle ahead
+  // Only this load may take the last free entry, so the oldest page-crossing load always gets one.
+  logic oldest_valid_d;
+  logic [LQ_INDEX_WIDTH-1:0] oldest_index_d;
+  // Only the first pick is used
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LQ_DEPTH-1:0] oldest_onehot_d;
+  logic second_valid;
+  logic [LQ_DEPTH-1:0] second_onehot;
+  logic [LQ_INDEX_WIDTH-1:0] second_index;
+  // verilator lint_on UNUSEDSIGNAL
+
+  rdl_lq_select #(
+      .ENTRY_COUNT(LQ_DEPTH)
+  ) u_oldest_select (
+      .request_i(load_class_next_i),
+      .head_index_i(head_next_i.index),
+      .first_valid_o(oldest_valid_d),
+      .first_onehot_o(oldest_onehot_d),
+      .first_index_o(oldest_index_d),
+      .second_valid_o(second_valid),
+      .second_onehot_o(second_onehot),
+      .second_index_o(second_index)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_load_valid_o <= 1'b0;
+      oldest_load_o <= '0;
+    end else begin
+      oldest_load_valid_o <= oldest_valid_d;
+      oldest_load_o <= lq_entry_pointer(oldest_index_d, head_next_i);
+    end
+  end
+
+endmodule
