@@ -277,4 +277,4 @@ Verification
 Connection
 ----------
 
-``rdl_top`` instantiates the unit. The SQ drives the staged stores and the check valid bits, and takes back the per-store results. The line event is raised in the cycle after an MSHR eviction is accepted by the cache, when the victim was valid, with the victim tag from the cache's eviction response. Note that a load whose TAG lookup falls in the cycle in which an older store's address is written back does not see that store through forwarding and could perform after the store's check. The AGU makes such a load retry (``WAIT_RETRY``), and the SQ checks a store no earlier than the second cycle after its address writeback.
+``rdl_top`` instantiates the unit. The SQ drives the staged stores and the check valid bits, and takes back the per-store results. The line event is raised in the cycle after an MSHR eviction is accepted by the cache, when the victim was valid, with the victim tag from the cache's eviction response. Note that a load whose TAG lookup falls in the cycle in which an older store's address is written back does not see that store through forwarding and could perform after the store's check. The AGU makes such a load retry (``WAIT_RETRY``), and the SQ checks a store no earlier than the second cycle after its address writeback. The first part of a split load is recorded one cycle after the part that follows it passed TAG, so the AGU also makes it retry when a store that writes its bytes is in WB while the first part is in DATA.

@@ -610,14 +610,14 @@ module rdl_lq
           performed: entry_state_q[entry] == LQ_PERFORMED,
           sq_boundary: entry_info_q[entry].sq_boundary,
           dw_addr: entry_addr_q[entry][PADDR_WIDTH-1:DW_OFFSET_WIDTH],
-          byte_mask: entry_byte_mask[entry],
           second_mask: entry_second_mask[entry],
           page_cross:
           lq_crosses_page
           (
             entry_info_q[entry].opcode.size, entry_addr_q[entry][PAGE_OFFSET_WIDTH-1:0]
           ),
-          side: entry_side[entry]
+          side: entry_side[entry],
+          byte_mask: entry_byte_mask[entry]
       };
       lq_rchk_load_lanes_o[entry] = entry_outcome_q[entry];
       lq_rchk_exception_o[entry] = entry_exception_q[entry];

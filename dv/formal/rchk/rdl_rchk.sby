@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang rdl_pkg.sv rdl_rchk_pkg.sv rdl_rchk_entry.sv rdl_rchk.sv rdl_rchk_formal.sv --top rdl_rchk_formal
