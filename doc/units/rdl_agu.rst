@@ -1,7 +1,7 @@
 rdl_agu
 =======
 
-``rdl_agu`` holds the two address pipes of Ronda-LSU. Each pipe carries one operation per stage through AG, TAG, DATA and WB, and the WB register of each pipe is the writeback port register seen by the core. An operation is a load, a store address or a store buffer drain. Drains run on pipe 0 only, and at most one drain is in the pipes at a time.
+``rdl_agu`` holds the two address pipes of Ronda-LSU. Each pipe carries one operation per stage through AG, TAG, DATA and WB, and the WB register of each pipe is the writeback port register seen by the core. An operation is a load, a store address or a store buffer drain. Drains run on pipe 0 only, and up to three of them can follow one another through TAG, DATA and WB.
 
 The unit is built from these modules:
 
@@ -116,7 +116,7 @@ In AG each pipe is given at most one operation, in this order:
 #. the fresh operand of the same slot,
 #. a pending drain on pipe 0.
 
-A load or a drain never starts on a pipe whose tag port is blocked (``dc_agu_tag_block_ag_i``), except a fresh load that failed a check, which reads no tags. A store address reads no tags either, so the SQ candidate is placed on a blocked free pipe when there is one, which leaves the other pipe to a load. Otherwise each replay candidate takes the lowest free pipe it may use. A drain is offered only while no drain is in TAG, DATA or WB, because the store buffer learns the outcome at WB.
+A load or a drain never starts on a pipe whose tag port is blocked (``dc_agu_tag_block_ag_i``), except a fresh load that failed a check, which reads no tags. A store address reads no tags either, so the SQ candidate is placed on a blocked free pipe when there is one, which leaves the other pipe to a load. Otherwise each replay candidate takes the lowest free pipe it may use. A drain is offered only when its banks are disjoint from those of a drain in TAG or DATA, because the cache keeps a drain's banks reserved in DATA and WB and would refuse it. At WB a drain is written only when its entry is the store buffer head (``sb_agu_drain_head_i``). A drain that was granted behind one that failed therefore ends as ``WAIT_RETRY`` without writing, and the store buffer offers it again in order.
 
 A fresh operand that failed a check then takes its own pipe, whatever the order above gave it. What the order placed on that pipe is not granted: a replay candidate or a drain tries again in a later cycle, and a second part is dropped as described under Split accesses. The faults are applied after the arbitration because the range checks settle late in AG, so the add and the checks meet the arbitration only in the grants and in the last mux of the TAG payload.
 
@@ -353,7 +353,7 @@ Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG 
 Checker
 -------
 
-``rdl_agu_checker`` asserts that each pipe starts at most one operation, that each live fresh operand either starts or parks, that a faulting fresh operand always gets its pipe, that no load or drain reads a blocked tag port, that replay candidates are ordered and granted oldest first unless a faulting fresh operand takes the older one's pipe, that at most one drain is in flight and an overdue drain wins, that no flushed operation survives into the next stage, and that each result has exactly one outcome and a writeback exactly when it completes. For split loads it asserts that a second part in DATA always meets its held first part in WB of the same pipe and the reverse, and that a held first part sends no result and no writeback.
+``rdl_agu_checker`` asserts that each pipe starts at most one operation, that each live fresh operand either starts or parks, that a faulting fresh operand always gets its pipe, that no load or drain reads a blocked tag port, that replay candidates are ordered and granted oldest first unless a faulting fresh operand takes the older one's pipe, that drains in consecutive stages never share a bank, that a drain writes only for the store buffer head, that an overdue drain wins, that no flushed operation survives into the next stage, and that each result has exactly one outcome and a writeback exactly when it completes. For split loads it asserts that a second part in DATA always meets its held first part in WB of the same pipe and the reverse, and that a held first part sends no result and no writeback.
 
 Testbench
 ---------

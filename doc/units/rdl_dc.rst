@@ -67,7 +67,7 @@ A drain request is also refused while ``mshr_dc_line_valid_i`` is high, and from
 
 A granted load updates the PLRU bits of the request's set to make its way the most recently used. When both pipes update the same set in one cycle, pipe 1's update is applied on top of pipe 0's. Drains do not change the PLRU bits.
 
-Only one drain can be in the pipes at a time. The unit tracks the granted drain's set, way and banks through DATA and WB, and the WB write must name the same set, way and banks.
+Drains can follow one another in consecutive cycles. The unit tracks each granted drain's set, way and banks through DATA and WB, and the WB write must name the same set, way and banks. Because those banks are busy for reads, a drain in DATA and one in WB never share a bank, and a later drain to the same doubleword reads it only after the earlier drain has written it.
 
 Line operations
 ---------------

@@ -25,7 +25,7 @@ Entry fields
      - 64
      - bytes written by the coalesced stores
 
-The drain state belongs to the head only:
+The drain control is shared by the entries:
 
 .. list-table::
    :header-rows: 1
@@ -37,42 +37,47 @@ The drain state belongs to the head only:
    * - ``u_ring.head_q``, ``u_ring.tail_q``
      - 3 each
      - ring pointers with wrap bit (reset)
-   * - ``head_closed_q``
-     - 1
-     - the head's drain has won a pipe slot, so from the next cycle on it takes no more stores
+   * - ``request_ptr_q``
+     - 3
+     - next entry to offer for draining, between the head and the tail (reset)
+   * - ``closed_ptr_q``
+     - 3
+     - entries from the head up to this pointer have won a pipe slot and take no more stores (reset)
    * - ``drain_state_q``
      - 2
-     - ``DRAIN_REQUEST``, ``DRAIN_FLIGHT``, ``DRAIN_WAIT_FILL`` or ``DRAIN_WAIT_FREE``
+     - ``DRAIN_REQUEST``, ``DRAIN_FLIGHT`` (an atomic only), ``DRAIN_WAIT_FILL`` or ``DRAIN_WAIT_FREE``
    * - ``drain_fill_id_q``
      - 3
-     - MSHR id of a ``WAIT_FILL``
+     - MSHR id of a ``WAIT_FILL`` of the head
 
 Commit and coalescing
 ---------------------
 
 A store arrives on ``sq_sb_commit_valid_i`` as a doubleword address, a byte mask and lanes. A store that crosses a doubleword arrives as two transfers in consecutive commits, first part first, so a store across a line takes two entries in order. The buffer merges it into the youngest entry when that entry holds the same line and may still take the store, and newer bytes replace older ones. Otherwise it allocates a new youngest entry at the tail. When neither is possible, because the buffer is full and the youngest entry cannot take the store, ``sb_sq_commit_ready_o`` is low.
 
-An entry that is not the head takes every store to its line. The head takes stores as follows:
+The youngest entry takes stores to its line as follows:
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
-   * - Head state
-     - Store to the head's line
-   * - drain requested, never granted
+   * - Youngest entry
+     - Store to its line
+   * - not yet offered for draining
+     - merges
+   * - offered (``request_ptr_q`` points at it), never granted
      - merges only into a doubleword that already holds a byte of the entry, otherwise it takes a new entry
-   * - granted at least once (``head_closed_q``)
-     - takes a new entry until the head is freed, also when the drain is retried
+   * - granted at least once (behind ``closed_ptr_q``)
+     - takes a new entry, also when its drain is retried
 
-The merge decision does not look at the grant of the same cycle (``agu_sb_drain_grant_ag_i``), which arrives late in AG. A grant fixes the drain's banks from the request of that cycle, and the cache writes those banks at WB from the head's bytes of the WB cycle. A store merged in the grant cycle into a doubleword that is already in the request therefore reaches the cache, and the doubleword rule keeps every merge of that cycle inside the granted banks. From the next cycle on the entry is closed by ``head_closed_q``.
+The merge decision does not look at the grant of the same cycle (``agu_sb_drain_grant_ag_i``), which arrives late in AG. A grant fixes the drain's banks from the request of that cycle, and the cache writes those banks at WB from the entry's bytes of the WB cycle. A store merged in the grant cycle into a doubleword that is already in the request therefore reaches the cache, and the doubleword rule keeps every merge of that cycle inside the granted banks. From the next cycle on the entry is closed by ``closed_ptr_q``, which never moves back.
 
 Drain
 -----
 
-``sb_agu_drain_valid_ag_o`` asks for a pipe slot while the head is valid and in ``DRAIN_REQUEST``. The request carries the head index, its line address and ``banks``, one bit per doubleword with any byte set. ``sb_agu_drain_urgent_ag_o`` is set while all four entries are valid.
+Entries drain in order, and a drain can start while older ones are still in the pipe. ``sb_agu_drain_valid_ag_o`` asks for a pipe slot while ``request_ptr_q`` points at a valid entry and the state is ``DRAIN_REQUEST``. The request carries that entry's index, its line address and ``banks``, one bit per doubleword with any byte set. A grant moves ``request_ptr_q`` to the next entry, so with slots to spare one entry is offered every cycle. ``sb_agu_drain_urgent_ag_o`` is set while all four entries are valid, and while the atomic slot holds an operation, because a fence or an atomic there waits for the ring to drain.
 
-A grant moves the head to ``DRAIN_FLIGHT``, and it waits for its result at WB. ``sb_dc_drain_data_o`` and ``sb_dc_drain_mask_o`` show the head entry's bytes and mask combinationally, and the cache merges them in the WB cycle of the drain.
+The pipe writes a drain at WB only while its entry is the head, which it learns from ``sb_agu_drain_head_o``. Results therefore arrive in grant order, and a drain that was granted behind one that failed finds that entry still at the head and comes back as ``WAIT_RETRY``. ``sb_dc_drain_data_o`` and ``sb_dc_drain_mask_o`` show the head entry's bytes and mask combinationally, and the cache merges them in the WB cycle of the drain.
 
 .. list-table::
    :header-rows: 1
@@ -80,16 +85,22 @@ A grant moves the head to ``DRAIN_FLIGHT``, and it waits for its result at WB. `
 
    * - Result
      - Next
-   * - ``done``
+   * - ``done`` (always the head)
      - the head is freed at the end of the WB cycle and the next entry becomes the head
-   * - ``WAIT_RETRY``
+   * - a wait of the head
+     - ``request_ptr_q`` moves back to the head, and the drains still in the pipe behind it will end as retries
+   * - ``WAIT_RETRY`` of the head
      - request again from the next cycle
-   * - ``WAIT_FILL`` with an MSHR id
+   * - ``WAIT_FILL`` of the head, with an MSHR id
      - request again once ``mshr_sb_busy_i[id]`` is low
-   * - ``WAIT_MSHR_FREE``
+   * - ``WAIT_MSHR_FREE`` of the head
      - request again once any ``mshr_sb_busy_i`` bit is low
+   * - any wait of another entry
+     - nothing, because that drain followed a failed head
 
-A wait is released by the busy levels in every cycle, including the WB cycle that reports it, so a release in that cycle is not missed.
+A wait is released by the busy levels in every cycle, including the WB cycle that reports it, so a release in that cycle is not missed. A drain of a younger entry that misses still sends its ownership request in DATA, so its line is often owned by the time the entry reaches the head.
+
+Two drains in flight never share a bank. The pipe does not start a drain whose banks overlap those of a drain in TAG or DATA (see :doc:`rdl_agu`), and the cache keeps the banks of a drain reserved through DATA and WB. A later drain to the same line therefore reads the doublewords it merges after the earlier drain has written its own, or it reads other doublewords.
 
 Forwarding
 ----------
@@ -117,7 +128,7 @@ You send a lookup in TAG on ``agu_sb_fwd_valid_tag_i[p]`` and get the answer on 
      - 0
      - ``WAIT_SB_DRAIN``, entry index
 
-On a hit, ``lanes`` is the entry's doubleword. A head being drained stays valid, and therefore visible, through the WB cycle of its ``done`` result.
+On a hit, ``lanes`` is the entry's doubleword. An entry being drained stays valid, and therefore visible, through the WB cycle of its ``done`` result.
 
 The pick, cover test, entry index and doubleword number are registered in TAG, and the doubleword is read from the entry in DATA. A freed entry is rewritten no earlier than the end of DATA, so the bytes seen are those of the TAG cycle, with one exception. A store that merges in the TAG cycle can appear in the lanes. It is older than the load, because it has already retired, so its bytes are the ones the load must see.
 
@@ -206,6 +217,9 @@ Ports
    * - ``agu_sb_drain_result_valid_wb_i``, ``agu_sb_drain_result_wb_i``
      - in
      - drain outcome at WB
+   * - ``sb_agu_drain_head_o``
+     - out
+     - index of the head, the only entry the pipe may write
    * - ``sb_dc_drain_data_o``, ``sb_dc_drain_mask_o``
      - out
      - head bytes for the drain write
@@ -249,17 +263,17 @@ Ports
 Size and timing
 ---------------
 
-Synthesis at the slow corner counted 2,466 flops before the atomic slot was added, against a guide of 2,550. The entries take 2,440 of them (610 each), the ring pointers 6, the drain control 6 and the two forwarding pick registers 14. The merge decision does not depend on the drain grant, so the paths into the data and mask registers start at the commit port and the buffer's own registers. The grant still sets ``head_closed_q`` and ``drain_state_q``, so those two registers are the latest endpoints of the unit (``doc/flow.rst`` gives the figures). By a count of its fields the atomic slot adds about 235 flops (the record 157, the result 64, the written mask 8, the state 3 and the drain owner and hazard bits 3), which puts the unit about 150 over its guide. This count has not been checked with ``make synth``. The ALU sits in the WB cycle of the drain, between the cache's registered read data and the bank write data, with a 64-bit add or compare and two muxes on the path.
+Synthesis at the slow corner counted 2,466 flops before the atomic slot was added, against a guide of 2,550. The entries take 2,440 of them (610 each), the ring pointers 6, the drain control 6 and the two forwarding pick registers 14. The merge decision does not depend on the drain grant, so the paths into the data and mask registers start at the commit port and the buffer's own registers. The grant still sets ``request_ptr_q``, ``closed_ptr_q`` and ``drain_state_q``, so those registers are the latest endpoints of the unit (``doc/flow.rst`` gives the figures). By a count of its fields the atomic slot adds about 235 flops (the record 157, the result 64, the written mask 8, the state 3 and the drain owner and hazard bits 3), which puts the unit about 150 over its guide. This count has not been checked with ``make synth``. Draining back to back replaced the one-bit ``head_closed_q`` with the two 3-bit pointers ``request_ptr_q`` and ``closed_ptr_q``, 5 flops more by a count of the RTL, which was not checked with ``make synth`` either. The ALU sits in the WB cycle of the drain, between the cache's registered read data and the bank write data, with a 64-bit add or compare and two muxes on the path.
 
 Assertions
 ----------
 
-``rtl/assert/rdl_sb_checker.sv`` is bound into every instance. It checks that the valid bits match a decode of the ring indexes, that ready is high whenever an entry is free, that a merge only targets the youngest entry and never a closed head, that a merge into a requesting head stays inside the requested banks, that the banks of a granted request do not change in the next cycle, that the head's bytes stay stable while it is closed, that a request is held until granted, that a result arrives only for the in-flight head and names a legal wait, and that the forwarding pick is one-hot. For the slot it checks that a record arrives only while the slot is empty, that an atomic asks for the drain only with an empty ring, that no store commits while an atomic's drain is in flight, that an atomic writes at most one doubleword, that the check and the writeback are held until taken, that the check never overlaps the writeback, and that the SFENCE.VMA request lasts one cycle.
+``rtl/assert/rdl_sb_checker.sv`` is bound into every instance. It checks that the valid bits match a decode of the ring indexes, that ready is high whenever an entry is free, that the head, request, closed and tail pointers stay in that order, that a merge only targets the youngest entry and never a closed one, that a merge into a requested entry stays inside the requested banks, that the head's bytes stay stable while it is closed, that a request is held until granted unless the head fails, that a result names a valid entry and a legal wait, that only the head completes and only a head that was granted fails, that the urgent flag is set exactly when the ring is full or the slot is busy, and that the forwarding pick is one-hot. For the slot it checks that a record arrives only while the slot is empty, that an atomic asks for the drain only with an empty ring, that no store commits while an atomic's drain is in flight, that an atomic writes at most one doubleword, that the check and the writeback are held until taken, that the check never overlaps the writeback, and that the SFENCE.VMA request lasts one cycle.
 
 Unit testbench
 --------------
 
-Run ``make test-unit-sb`` from the repository root. The target is defined in ``dv/unit/sb/unit.mk``, and ``BUILD`` sets the build folder (``build`` by default). It builds two testbenches, ``tb_rdl_sb`` for the ring and ``tb_rdl_sb_atomic`` for the slot. Each case runs with seeds 1, 7 and 23 and with random initial register values, and it ends with one ``TEST sb.<case> PASS`` or ``FAIL`` line. The testbench model holds the entries in order and predicts ready, the drain request, the head bytes and every forwarding answer in every cycle. Entry indexes, the valid bits and the full and empty flags come from ``ring_model`` in ``dv/unit/common/rdl_ring_model_pkg.sv``, the ring model that the store queue testbench also uses. A separate store-once checker keeps, for every byte address, the list of committed stores that have not drained. Each finished drain must consume exactly the stores merged into that entry, in commit order, and must carry the newest value of each byte. A drained byte outside the banks of the last grant fails as lost, and only bytes inside them reach the drained image. At the end of a case the buffer is drained, every list must be empty and the drained memory image must equal the image of all commits applied in order.
+Run ``make test-unit-sb`` from the repository root. The target is defined in ``dv/unit/sb/unit.mk``, and ``BUILD`` sets the build folder (``build`` by default). It builds two testbenches, ``tb_rdl_sb`` for the ring and ``tb_rdl_sb_atomic`` for the slot. Each case runs with seeds 1, 7 and 23 and with random initial register values, and it ends with one ``TEST sb.<case> PASS`` or ``FAIL`` line. The testbench model holds the entries in order and predicts ready, the drain request, the head bytes and every forwarding answer in every cycle. It acts as the pipe, with every granted drain answered three cycles later and a drain whose entry is not the head at that time answered as a retry. Entry indexes, the valid bits and the full and empty flags come from ``ring_model`` in ``dv/unit/common/rdl_ring_model_pkg.sv``, the ring model that the store queue testbench also uses. A separate store-once checker keeps, for every byte address, the list of committed stores that have not drained. Each finished drain must consume exactly the stores merged into that entry, in commit order, and must carry the newest value of each byte. A drained byte outside the banks of its own grant fails as lost, and only bytes inside them reach the drained image. At the end of a case the buffer is drained, every list must be empty and the drained memory image must equal the image of all commits applied in order.
 
 .. list-table::
    :header-rows: 1
@@ -275,6 +289,10 @@ Run ``make test-unit-sb`` from the repository root. The target is defined in ``d
      - a store stream into one line with the first grant forced at each offset from 0 to 9, then random traffic. The case fails unless a store merged into the head in its grant cycle and a store to a new doubleword of a requesting head took a new entry
    * - ``reset_traffic``
      - resets of one to four cycles in the middle of traffic
+   * - ``back_to_back``
+     - grants in 90% of the cycles, so drains follow one another in consecutive cycles. The case fails unless at least 20 heads missed with a younger drain in flight behind them, and at least 20 drains behind a failed head came back as retries
+
+Every case fails if no drain was granted behind one in flight.
 
 ``tb_rdl_sb_atomic`` keeps two memory images, the cache as the drains leave it and program order as retire leaves it, and an SQ model that holds retired stores and a head pointer. The SQ model frees an operation's own entry by itself or presents it on the commit port with a random payload, which must not reach the cache. Each operation is preceded by up to four retired stores, often one over the atomic's own doubleword with a value from a list of sign edge cases (0, 1, -1, the largest and smallest 32-bit and 64-bit numbers and their neighbours). The expected result, written bytes and check lanes come from the testbench's own reference ALU on signed and unsigned integers, applied to program order at the commit. A drain result is ``done``, a retry, a fill wait or an MSHR wait at random, and the check, writeback and TLB answer at random. The testbench checks the drain request, the written mask and bytes, the check record, the writeback value and tag, the reservation pulses, the fence-active flag, the ``WAIT_RETRY`` answer to loads over an unwritten atomic, and that nothing writes back or asks the TLB before older stores are in the cache image. A FENCE without W before and R after must write back by the second cycle after its commit.
 

@@ -225,6 +225,8 @@ The age test compares the constant index of each entry with the boundary, using 
 
 Committed stores keep forwarding until they leave for the store buffer.
 
+An SC or AMO is never a candidate, because its address is written into its LQ entry and never into its SQ entry, which stays in ``ADDR_PENDING``. The atomic therefore counts as an unknown address for a younger load, from its allocation until its check at the store buffer head. In conservative mode such a load is not eligible before that check, so it reads the L1 after the atomic has written it. In basic and aggressive mode the load can issue by color, as past any store whose address is unknown. If it overlaps the atomic and issues before the atomic has committed, it reads the old value and performs, and the atomic's check sets its bits and replays it at retire. Only the store buffer holds such a load back, with ``WAIT_RETRY`` from the atomic's commit until its write (see :doc:`rdl_sb`). Making the load wait earlier would need the atomic's PA in its SQ entry, which the pipes do not send, because the WB stage does not carry the atomic's SQ pointer.
+
 Store check
 -----------
 
@@ -418,12 +420,6 @@ Run ``make test-unit-sq`` from the repository root. The target is defined in ``d
      - as ``random_traffic`` with 60% of the stores split, many across a page into one shared next page, and more lookups
 
 Every case splits 10% of the stores. The model computes the lanes and second doubleword of a split store itself, keeps the second-part PPN that it gave each result, and acts as the AGU for the side table: it counts the page-crossing stores whose address is known and gives ``WAIT_SIDE_TABLE`` instead of ``done`` when the rule above refuses a store. The model also keeps the stage and check pointers. It expects a store to be staged exactly in the first cycle in which it is the oldest unchecked entry, holds its address from an earlier cycle and has its data, and it checks the staged fields, the check valid bits, the check pointer, the commit rule and the predictor fields of every store that leaves. A case fails when it did not reach what it is about, for example a queue that was never full or a run without a forwarding hit, a wait on data or a wait on a partial cover.
-
-Not built yet
--------------
-
-* ``WAIT_WALK`` is released at once, like ``WAIT_RETRY``. With translation the queue will need a walk-done input.
-* The store buffer does not perform atomics yet, so the atomic check port is idle in ``rdl_top``. The unit testbench drives it.
 
 Predictor ports
 ---------------

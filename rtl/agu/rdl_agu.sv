@@ -71,13 +71,14 @@ module rdl_agu
     input fwd_resp_t [PIPE_COUNT-1:0] sq_agu_fwd_data_i,
     input fwd_resp_t [PIPE_COUNT-1:0] sb_agu_fwd_data_i,
 
-    // Offer a drain only when none is in flight
+    // Store buffer drains
     input logic sb_agu_drain_valid_ag_i,
     input logic sb_agu_drain_urgent_ag_i,
     input sb_drain_req_t sb_agu_drain_ag_i,
     output logic agu_sb_drain_grant_ag_o,
     output logic agu_sb_drain_result_valid_wb_o,
     output sb_drain_result_t agu_sb_drain_result_wb_o,
+    input sb_index_t sb_agu_drain_head_i,
 
     // Translation
     output logic   [PIPE_COUNT-1:0] agu_tlb_lookup_valid_ag_o,
@@ -138,7 +139,6 @@ module rdl_agu
   logic [PIPE_COUNT-1:0] wb_load_valid;
   logic [PIPE_COUNT-1:0] wb_store_valid;
   wb_stage_t [PIPE_COUNT-1:0] wb_stage;
-  logic wb_drain_valid;
 
   logic drain_busy;
 
@@ -146,8 +146,10 @@ module rdl_agu
   line_addr_t [MARK_STAGE_COUNT-1:0][PIPE_COUNT-1:0] stage_line;
   logic [MARK_STAGE_COUNT-1:0][PIPE_COUNT-1:0] stage_line_mark;
 
-  // Hold a new drain back while one is in flight
-  assign drain_busy = tag_drain_valid || data_drain_valid || wb_drain_valid;
+  // Hold a drain back while an earlier one in TAG or DATA will still reserve one of its banks
+  assign drain_busy = (tag_drain_valid
+      && ((tag_next[DRAIN_PIPE].mask & sb_agu_drain_ag_i.banks) != '0))
+      || (data_drain_valid && ((data_next[DRAIN_PIPE].mask & sb_agu_drain_ag_i.banks) != '0));
 
   // AG
   rdl_agu_slot u_slot (
@@ -284,6 +286,7 @@ module rdl_agu
       .agu_sq_result_wb_o,
       .agu_sb_drain_result_valid_wb_o,
       .agu_sb_drain_result_wb_o,
+      .sb_agu_drain_head_i,
       .agu_dc_drain_write_valid_wb_o,
       .agu_dc_drain_write_wb_o,
       .sb_agu_wb_valid_i,
@@ -296,8 +299,7 @@ module rdl_agu
       .line_mark_i(stage_line_mark[MARK_WB]),
       .wb_load_valid_o(wb_load_valid),
       .wb_store_valid_o(wb_store_valid),
-      .wb_stage_o(wb_stage),
-      .wb_drain_valid_o(wb_drain_valid)
+      .wb_stage_o(wb_stage)
   );
 
   // Regroup the line marks by pipe

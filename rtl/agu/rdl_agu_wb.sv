@@ -21,6 +21,7 @@ module rdl_agu_wb
     output sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb_o,
     output logic agu_sb_drain_result_valid_wb_o,
     output sb_drain_result_t agu_sb_drain_result_wb_o,
+    input sb_index_t sb_agu_drain_head_i,
     output logic agu_dc_drain_write_valid_wb_o,
     output dc_drain_write_t agu_dc_drain_write_wb_o,
 
@@ -41,8 +42,7 @@ module rdl_agu_wb
     // Store addresses for the TAG race check
     output logic [PIPE_COUNT-1:0] wb_load_valid_o,
     output logic [PIPE_COUNT-1:0] wb_store_valid_o,
-    output wb_stage_t [PIPE_COUNT-1:0] wb_stage_o,
-    output logic wb_drain_valid_o
+    output wb_stage_t [PIPE_COUNT-1:0] wb_stage_o
 );
 
   logic [PIPE_COUNT-1:0] wb_load_valid_q;
@@ -164,13 +164,20 @@ module rdl_agu_wb
   end
 
   // Report the drain and write its banks
+  // Drains write in buffer order. One whose entry is not the head followed a drain that failed,
+  // so it is turned into a retry.
+  logic drain_in_order;
+  logic drain_done;
+
+  assign drain_in_order = sb_index_t'(wb_q[DRAIN_PIPE].index) == sb_agu_drain_head_i;
+  assign drain_done = wb_q[DRAIN_PIPE].done && drain_in_order;
   assign agu_sb_drain_result_valid_wb_o = wb_drain_valid_q;
   assign agu_sb_drain_result_wb_o = '{
           index: sb_index_t'(wb_q[DRAIN_PIPE].index),
-          done: wb_q[DRAIN_PIPE].done,
-          wait_on: wb_q[DRAIN_PIPE].wait_on
+          done: drain_done,
+          wait_on: drain_in_order ? wb_q[DRAIN_PIPE].wait_on : '{kind: WAIT_RETRY, id: '0}
       };
-  assign agu_dc_drain_write_valid_wb_o = wb_drain_valid_q && wb_q[DRAIN_PIPE].done;
+  assign agu_dc_drain_write_valid_wb_o = wb_drain_valid_q && drain_done;
   assign agu_dc_drain_write_wb_o = '{
           set: wb_q[DRAIN_PIPE].paddr[LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH],
           way: wb_q[DRAIN_PIPE].way,
@@ -180,6 +187,5 @@ module rdl_agu_wb
   assign wb_load_valid_o = wb_load_valid_q;
   assign wb_store_valid_o = wb_store_valid_q;
   assign wb_stage_o = wb_q;
-  assign wb_drain_valid_o = wb_drain_valid_q;
 
 endmodule

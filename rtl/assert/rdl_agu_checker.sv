@@ -52,6 +52,10 @@ module rdl_agu_checker
     input logic data_drain_valid_q,
     input logic [PIPE_COUNT-1:0][QUEUE_PTR_WIDTH-1:0] data_index,
     input logic wb_drain_valid_q,
+    input logic [PIPE_COUNT-1:0][BANK_COUNT-1:0] stage_drain_banks,
+    input logic [BANK_COUNT-1:0] wb_drain_banks,
+    input logic [SB_INDEX_WIDTH-1:0] wb_drain_entry,
+    input sb_index_t sb_agu_drain_head_i,
     input logic [PIPE_COUNT-1:0] sb_wb_take,
     input logic [PIPE_COUNT-1:0] data_second_part,
     input logic [PIPE_COUNT-1:0] wb_first_held,
@@ -221,8 +225,19 @@ module rdl_agu_checker
   a_drain_grant_valid :
   assert property (agu_sb_drain_grant_ag_o |-> sb_agu_drain_valid_ag_i && drain_ready);
 
-  a_one_drain_in_flight :
-  assert property ($onehot0({tag_drain_valid_q, data_drain_valid_q, wb_drain_valid_q}));
+  // Drains in flight one behind another never share a bank
+  a_drain_tag_data_banks :
+  assert property (tag_drain_valid_q && data_drain_valid_q |->
+      (stage_drain_banks[0] & stage_drain_banks[1]) == '0);
+  a_drain_tag_wb_banks :
+  assert property (tag_drain_valid_q && wb_drain_valid_q |->
+      (stage_drain_banks[0] & wb_drain_banks) == '0);
+  a_drain_data_wb_banks :
+  assert property (data_drain_valid_q && wb_drain_valid_q |->
+      (stage_drain_banks[1] & wb_drain_banks) == '0);
+
+  a_drain_write_head :
+  assert property (agu_dc_drain_write_valid_wb_o |-> wb_drain_entry == sb_agu_drain_head_i);
 
   a_drain_overdue_wins :
   assert property (drain_ready && drain_overdue && !dc_agu_tag_block_ag_i[0] && !(fresh_live[0] && fresh_fault[0])
@@ -310,6 +325,10 @@ bind rdl_agu rdl_agu_checker u_rdl_agu_checker (
     .data_drain_valid_q(u_data.data_drain_valid_q),
     .data_index({u_data.data_q[1].index, u_data.data_q[0].index}),
     .wb_drain_valid_q(u_wb.wb_drain_valid_q),
+    .stage_drain_banks({u_data.data_q[0].mask, u_tag.tag_q[0].mask}),
+    .wb_drain_banks(u_wb.wb_q[0].mask),
+    .wb_drain_entry(u_wb.wb_q[0].index[rdl_pkg::SB_INDEX_WIDTH-1:0]),
+    .sb_agu_drain_head_i,
     .sb_wb_take(u_wb.sb_wb_take),
     .data_second_part({
       (u_data.data_load_valid_q[1] || u_data.data_store_valid_q[1]) && u_data.data_q[1].split.valid

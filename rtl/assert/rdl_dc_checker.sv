@@ -63,7 +63,6 @@ module rdl_dc_checker
   fill_view_t fill_tag;
   logic [BANK_COUNT-1:0] granted_banks[PIPE_COUNT];
   logic [BANK_COUNT-1:0] drain_write_banks;
-  logic drain_request_tag;
   logic [1:0] drain_request_count;
   logic fill_duplicate;
   logic reset_active;
@@ -77,12 +76,10 @@ module rdl_dc_checker
 
   // Banks taken in TAG
   always_comb begin
-    drain_request_tag   = 1'b0;
     drain_request_count = '0;
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       granted_banks[pipe] = dc_agu_bank_grant_tag_o[pipe] ? agu_dc_bank_req_tag_i[pipe].banks : '0;
       if (agu_dc_bank_req_valid_tag_i[pipe] && agu_dc_bank_req_tag_i[pipe].drain) begin
-        drain_request_tag   = 1'b1;
         drain_request_count = drain_request_count + 1'b1;
       end
     end
@@ -187,8 +184,10 @@ module rdl_dc_checker
   a_one_drain_request :
   assert property (drain_request_count <= 2'd1);
 
-  a_one_drain_in_pipes :
-  assert property (drain_request_tag |-> !drain_valid_data_q && !drain_valid_wb_q);
+  // Drains follow one another, one per stage, on banks of their own
+  a_drains_apart :
+  assert property (drain_valid_data_q && drain_valid_wb_q |->
+      ((drain_data.banks & drain_wb.banks) == '0));
 
   a_drain_write_tracked :
   assert property (agu_dc_drain_write_valid_wb_i |-> drain_valid_wb_q &&

@@ -17,6 +17,7 @@ module rdl_sb_checker
     input logic agu_sb_drain_grant_ag_i,
     input logic agu_sb_drain_result_valid_wb_i,
     input sb_drain_result_t agu_sb_drain_result_wb_i,
+    input sb_index_t sb_agu_drain_head_o,
     input line_data_t sb_dc_drain_data_o,
     input line_mask_t sb_dc_drain_mask_o,
     input logic [MSHR_COUNT-1:0] mshr_sb_busy_i,
@@ -34,11 +35,15 @@ module rdl_sb_checker
     input logic [SB_DEPTH-1:0] valid,
     input sb_index_t head,
     input sb_index_t tail,
-    input logic head_closed_q,
+    input logic [SB_INDEX_WIDTH:0] head_ptr,
+    input logic [SB_INDEX_WIDTH:0] tail_ptr,
+    input logic [SB_INDEX_WIDTH:0] request_ptr_q,
+    input logic [SB_INDEX_WIDTH:0] closed_ptr_q,
     input logic drain_requesting,
     input logic drain_in_flight,
     input logic drain_grant,
     input logic drain_done,
+    input logic drain_failed,
     input logic merge,
     input logic alloc,
     input logic commit_fire,
@@ -84,9 +89,19 @@ module rdl_sb_checker
   a_empty :
   assert property (sb_top_empty_o == (valid == '0));
   a_urgent_full :
-  assert property (sb_agu_drain_urgent_ag_o == ((valid == '1) || atomic_drain_valid));
-  a_closed_head_valid :
-  assert property (head_closed_q |-> valid[head]);
+  assert property (sb_agu_drain_urgent_ag_o == ((valid == '1) || barrier_busy));
+
+  // Head, request, closed and tail pointers stay in that order
+  logic [SB_INDEX_WIDTH:0] request_distance;
+  logic [SB_INDEX_WIDTH:0] closed_distance;
+  logic [SB_INDEX_WIDTH:0] tail_distance;
+
+  assign request_distance = request_ptr_q - head_ptr;
+  assign closed_distance = closed_ptr_q - head_ptr;
+  assign tail_distance = tail_ptr - head_ptr;
+
+  a_pointer_order :
+  assert property ((request_distance <= closed_distance) && (closed_distance <= tail_distance));
 
   // Commit handshake
   a_ready_when_room :
@@ -96,30 +111,28 @@ module rdl_sb_checker
   a_merge_youngest :
   assert property (merge |-> valid[commit_entry] && (commit_entry == tail - 1'b1));
 
-  // A store never merges into a head whose drain has won a slot
+  // A store never merges into an entry whose drain has won a slot
   a_merge_open :
-  assert property (commit_fire && merge |-> !((commit_entry == head) && head_closed_q));
+  assert property (commit_fire && merge |-> (closed_distance < tail_distance));
 
-  // A store merges into a requesting head only within the requested banks
+  // A store merges into a requested entry only within the requested banks
   a_merge_request_banks :
-  assert property (commit_fire && merge && (commit_entry == head) && sb_agu_drain_valid_ag_o |->
-      sb_agu_drain_ag_o.banks[commit_dw]);
-  a_grant_banks_stable :
-  assert property (drain_grant |=> $stable(sb_agu_drain_ag_o.banks));
+  assert property (commit_fire && merge && (commit_entry == sb_agu_drain_ag_o.index)
+      && sb_agu_drain_valid_ag_o |-> sb_agu_drain_ag_o.banks[commit_dw]);
   a_closed_head_stable :
-  assert property (head_closed_q && !drain_done |=> $stable(
+  assert property ((closed_distance != '0) && !drain_done && !drain_atomic_q |=> $stable(
       sb_dc_drain_mask_o
   ) && $stable(
       sb_dc_drain_data_o
   ));
 
   // Drain request and result
-  a_drain_head :
-  assert property (sb_agu_drain_valid_ag_o |-> valid[head] || (valid == '0));
+  a_drain_entry :
+  assert property (sb_agu_drain_valid_ag_o |-> valid[sb_agu_drain_ag_o.index] || (valid == '0));
   a_drain_grant :
   assert property (agu_sb_drain_grant_ag_i |-> sb_agu_drain_valid_ag_o);
   a_drain_hold :
-  assert property (sb_agu_drain_valid_ag_o && !agu_sb_drain_grant_ag_i |=>
+  assert property (sb_agu_drain_valid_ag_o && !agu_sb_drain_grant_ag_i && !drain_failed |=>
       sb_agu_drain_valid_ag_o && $stable(
       sb_agu_drain_ag_o.index
   ) && $stable(
@@ -127,14 +140,17 @@ module rdl_sb_checker
   ));
   a_drain_banks :
   assert property (sb_agu_drain_valid_ag_o |-> sb_agu_drain_ag_o.banks != '0);
-  a_result_in_flight :
-  assert property (agu_sb_drain_result_valid_wb_i |->
-      drain_in_flight && (agu_sb_drain_result_wb_i.index == head));
+  a_result_live :
+  assert property (agu_sb_drain_result_valid_wb_i |-> valid[agu_sb_drain_result_wb_i.index]
+      || drain_atomic_q);
+  a_done_head :
+  assert property (agu_sb_drain_result_valid_wb_i && agu_sb_drain_result_wb_i.done |->
+      (agu_sb_drain_result_wb_i.index == head) && (drain_in_flight == drain_atomic_q));
+  a_failed_head_granted :
+  assert property (drain_failed && !drain_atomic_q |-> (request_distance != '0));
   a_result_wait_kind :
   assert property (agu_sb_drain_result_valid_wb_i && !agu_sb_drain_result_wb_i.done |->
       agu_sb_drain_result_wb_i.wait_on.kind inside {WAIT_RETRY, WAIT_FILL, WAIT_MSHR_FREE});
-  a_granted_closed :
-  assert property (!drain_requesting && !drain_atomic_q |-> head_closed_q);
 
   // Atomics and fences
   a_one_barrier :

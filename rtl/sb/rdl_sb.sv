@@ -17,10 +17,8 @@ module rdl_sb
     output sb_drain_req_t sb_agu_drain_ag_o,
     input logic agu_sb_drain_grant_ag_i,
     input logic agu_sb_drain_result_valid_wb_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // The result index is only checked by the bound checker
     input sb_drain_result_t agu_sb_drain_result_wb_i,
-    // verilator lint_on UNUSEDSIGNAL
+    output sb_index_t sb_agu_drain_head_o,
 
     // Head entry bytes for the drain write
     output line_data_t sb_dc_drain_data_o,
@@ -74,6 +72,7 @@ module rdl_sb
 
   typedef logic [SB_DEPTH-1:0] entry_mask_t;
   typedef logic [BANK_INDEX_WIDTH-1:0] dw_index_t;
+  typedef logic [SB_INDEX_WIDTH:0] sb_ptr_t;
 
   typedef enum logic [1:0] {
     DRAIN_REQUEST   = 2'd0,
@@ -124,8 +123,11 @@ module rdl_sb
   logic empty;
   logic full;
   logic drain_done;
+  logic drain_failed;
   logic alloc;
-  logic head_closed_q;
+  sb_ptr_t request_ptr_q;
+  sb_ptr_t closed_ptr_q;
+  sb_index_t request;
   logic drain_atomic_q;
   drain_state_e drain_state_q;
   mshr_id_t drain_fill_id_q;
@@ -163,14 +165,13 @@ module rdl_sb
   assign tail = tail_ptr[SB_INDEX_WIDTH-1:0];
   assign empty = (head_ptr == tail_ptr);
   assign full = (head == tail) && (head_ptr[SB_INDEX_WIDTH] != tail_ptr[SB_INDEX_WIDTH]);
+  assign request = request_ptr_q[SB_INDEX_WIDTH-1:0];
   assign sb_lq_valid_o = valid;
   assign sb_top_empty_o = empty;
+  assign sb_agu_drain_head_o = head;
 
   // Atomic and fence slot
-  // verilator lint_off UNUSEDSIGNAL
-  // The busy flag is read by the bound checker only
   logic barrier_busy;
-  // verilator lint_on UNUSEDSIGNAL
   logic barrier_own_entry;
   logic atomic_drain_valid;
   line_addr_t atomic_drain_line;
@@ -218,21 +219,25 @@ module rdl_sb
       .sb_lq_fence_active_o(sb_lq_fence_active_o)
   );
 
-  // Present the head, or the atomic once the ring is empty, for draining
+  // Offer the next entry not yet granted, or the atomic once the ring is empty
   // An atomic asks only while the ring is empty, and no store commits behind it before its
-  // writeback, so the two never compete for the request.
+  // writeback, so the two never compete for the request. Entries drain back to back, and the pipe
+  // writes a drain only while its entry is the head, so a drain behind one that fails ends as a
+  // retry and is offered again after the rewind below.
   logic drain_grant;
-  logic [BANK_COUNT-1:0] head_banks;
+  logic [BANK_COUNT-1:0] request_banks;
   line_mask_t atomic_line_mask;
 
-  assign sb_agu_drain_valid_ag_o = (!empty || atomic_drain_valid)
+  assign sb_agu_drain_valid_ag_o = ((request_ptr_q != tail_ptr) || atomic_drain_valid)
       && (drain_state_q == DRAIN_REQUEST);
-  assign sb_agu_drain_urgent_ag_o = full || atomic_drain_valid;
+  assign sb_agu_drain_urgent_ag_o = full || barrier_busy;
   assign drain_grant = sb_agu_drain_valid_ag_o & agu_sb_drain_grant_ag_i;
   assign drain_done = agu_sb_drain_result_valid_wb_i & agu_sb_drain_result_wb_i.done
       & ~drain_atomic_q;
   assign atomic_drain_done = agu_sb_drain_result_valid_wb_i & agu_sb_drain_result_wb_i.done
       & drain_atomic_q;
+  assign drain_failed = agu_sb_drain_result_valid_wb_i & ~agu_sb_drain_result_wb_i.done
+      & (agu_sb_drain_result_wb_i.index == head);
 
   // Write the atomic's bytes in place of the head's
   assign atomic_line_mask = line_mask_t'(atomic_write_mask) << {atomic_fwd_dw_addr[BANK_INDEX_WIDTH-1:0], 3'b000};
@@ -241,15 +246,18 @@ module rdl_sb
 
   always_comb begin
     for (int dw = 0; dw < LINE_DW_COUNT; dw++) begin
-      head_banks[dw] = (mask_q[head][dw*DW_BYTES+:DW_BYTES] != '0);
+      request_banks[dw] = (mask_q[request][dw*DW_BYTES+:DW_BYTES] != '0);
     end
-    sb_agu_drain_ag_o.index = head;
-    sb_agu_drain_ag_o.line_addr = empty ? atomic_drain_line : line_q[head];
-    sb_agu_drain_ag_o.banks = empty ? atomic_drain_banks : head_banks;
+    sb_agu_drain_ag_o.index = request;
+    sb_agu_drain_ag_o.line_addr = empty ? atomic_drain_line : line_q[request];
+    sb_agu_drain_ag_o.banks = empty ? atomic_drain_banks : request_banks;
   end
 
   // Decide the next drain state
+  // A failed head holds every request until its wait is released. Results of drains that were
+  // behind it are retries of entries that are not the head, and they change nothing.
   drain_state_e drain_state_d;
+  drain_state_e drain_wait_state;
   logic drain_released;
 
   always_comb begin
@@ -259,22 +267,24 @@ module rdl_sb
       WAIT_MSHR_FREE: drain_released = (mshr_sb_busy_i != '1);
       default: drain_released = 1'b1;
     endcase
+    drain_wait_state = (agu_sb_drain_result_wb_i.wait_on.kind == WAIT_FILL) ? DRAIN_WAIT_FILL
+                                                                            : DRAIN_WAIT_FREE;
 
     drain_state_d = drain_state_q;
     case (drain_state_q)
       DRAIN_REQUEST: begin
-        if (drain_grant) begin
+        if (drain_failed && !drain_released) begin
+          drain_state_d = drain_wait_state;
+        end else if (drain_grant && empty) begin
           drain_state_d = DRAIN_FLIGHT;
         end
       end
       DRAIN_FLIGHT: begin
         if (agu_sb_drain_result_valid_wb_i) begin
-          if (drain_done || drain_released) begin
+          if (atomic_drain_done || drain_released) begin
             drain_state_d = DRAIN_REQUEST;
-          end else if (agu_sb_drain_result_wb_i.wait_on.kind == WAIT_FILL) begin
-            drain_state_d = DRAIN_WAIT_FILL;
           end else begin
-            drain_state_d = DRAIN_WAIT_FREE;
+            drain_state_d = drain_wait_state;
           end
         end
       end
@@ -293,7 +303,7 @@ module rdl_sb
 
   // Merge into the youngest entry or allocate a new one
   sb_index_t youngest;
-  logic youngest_head;
+  logic youngest_requested;
   logic youngest_open;
   logic youngest_dw_written;
   dw_index_t commit_dw;
@@ -317,15 +327,15 @@ module rdl_sb
     end
   end
 
-  // Merge into a requesting head only within the doublewords of its drain request. The grant
+  // Merge into a requested entry only within the doublewords of its drain request. The grant
   // of this cycle fixes those banks, and the bank write at WB takes their bytes then, so the
-  // merge needs no look at the grant.
+  // merge needs no look at the grant. An entry that has won a slot once takes no more stores.
   assign commit_dw = sq_sb_commit_i.dw_addr[BANK_INDEX_WIDTH-1:0];
-  assign youngest_head = (youngest == head);
-  assign youngest_open = !empty && !(youngest_head && head_closed_q);
+  assign youngest_requested = (request_ptr_q == tail_ptr - 1'b1);
+  assign youngest_open = (closed_ptr_q != tail_ptr);
   assign youngest_dw_written = (mask_q[youngest][commit_dw*DW_BYTES+:DW_BYTES] != '0);
   assign merge = youngest_open && (line_q[youngest] == commit_line)
-      && (!youngest_head || youngest_dw_written);
+      && (!youngest_requested || youngest_dw_written);
   // Take and drop the SQ entry of the operation in the slot, which is no store
   assign sb_sq_commit_ready_o = merge || !full || barrier_own_entry;
   assign commit_fire = sq_sb_commit_valid_i & sb_sq_commit_ready_o & ~barrier_own_entry;
@@ -333,21 +343,29 @@ module rdl_sb
   assign commit_entry = merge ? youngest : tail;
 
   // Update drain control
+  // The request pointer moves back to the head when the head's drain fails. The closed pointer
+  // never moves back, so a retried entry still takes no stores.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_closed_q   <= 1'b0;
+      request_ptr_q   <= '0;
+      closed_ptr_q    <= '0;
       drain_atomic_q  <= 1'b0;
       drain_state_q   <= DRAIN_REQUEST;
       drain_fill_id_q <= '0;
     end else begin
-      if ((drain_grant && !empty) || drain_done) begin
-        head_closed_q <= ~drain_done;
+      if (drain_failed) begin
+        request_ptr_q <= head_ptr;
+      end else if (drain_grant && !empty) begin
+        request_ptr_q <= request_ptr_q + 1'b1;
+      end
+      if (drain_grant && !empty && (request_ptr_q == closed_ptr_q)) begin
+        closed_ptr_q <= closed_ptr_q + 1'b1;
       end
       if (drain_grant) begin
         drain_atomic_q <= empty;
       end
       drain_state_q <= drain_state_d;
-      if (agu_sb_drain_result_valid_wb_i) begin
+      if (drain_failed) begin
         drain_fill_id_q <= mshr_id_t'(agu_sb_drain_result_wb_i.wait_on.id);
       end
     end

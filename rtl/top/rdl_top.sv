@@ -148,6 +148,7 @@ module rdl_top
   logic agu_sb_drain_grant_ag;
   logic agu_sb_drain_result_valid_wb;
   sb_drain_result_t agu_sb_drain_result_wb;
+  sb_index_t sb_agu_drain_head;
   line_data_t sb_dc_drain_data;
   line_mask_t sb_dc_drain_mask;
   logic [SB_DEPTH-1:0] sb_lq_valid;
@@ -678,6 +679,7 @@ module rdl_top
       .agu_sb_drain_grant_ag_i(agu_sb_drain_grant_ag),
       .agu_sb_drain_result_valid_wb_i(agu_sb_drain_result_valid_wb),
       .agu_sb_drain_result_wb_i(agu_sb_drain_result_wb),
+      .sb_agu_drain_head_o(sb_agu_drain_head),
       .sb_dc_drain_data_o(sb_dc_drain_data),
       .sb_dc_drain_mask_o(sb_dc_drain_mask),
       .agu_sb_fwd_valid_tag_i(agu_fwd_valid_tag),
@@ -762,6 +764,7 @@ module rdl_top
       .agu_sb_drain_grant_ag_o(agu_sb_drain_grant_ag),
       .agu_sb_drain_result_valid_wb_o(agu_sb_drain_result_valid_wb),
       .agu_sb_drain_result_wb_o(agu_sb_drain_result_wb),
+      .sb_agu_drain_head_i(sb_agu_drain_head),
       .agu_tlb_lookup_valid_ag_o(agu_tlb_lookup_valid_ag),
       .agu_tlb_lookup_addr_ag_o(agu_tlb_lookup_addr_ag),
       .agu_tlb_lookup_store_ag_o(agu_tlb_lookup_store_ag),

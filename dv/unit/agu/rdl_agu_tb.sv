@@ -87,6 +87,9 @@ module rdl_agu_tb;
   logic s_drain_valid;
   logic s_drain_urgent;
   sb_drain_req_t s_drain;
+  sb_index_t s_drain_head;
+  logic s_head_follows;
+  sb_index_t s_head_other;
   logic [PIPE_COUNT-1:0] s_block;
   logic [PIPE_COUNT-1:0] s_tlb_fault;
   logic [PIPE_COUNT-1:0] s_tlb_miss;
@@ -204,6 +207,7 @@ module rdl_agu_tb;
       .sb_agu_drain_valid_ag_i(s_drain_valid),
       .sb_agu_drain_urgent_ag_i(s_drain_urgent),
       .sb_agu_drain_ag_i(s_drain),
+      .sb_agu_drain_head_i(s_drain_head),
       .agu_sb_drain_grant_ag_o(agu_sb_drain_grant_ag),
       .agu_sb_drain_result_valid_wb_o(agu_sb_drain_result_valid_wb),
       .agu_sb_drain_result_wb_o(agu_sb_drain_result_wb),
@@ -441,6 +445,7 @@ module rdl_agu_tb;
   int unsigned cov_drain_done;
   int unsigned cov_drain_retry;
   int unsigned cov_drain_miss;
+  int unsigned cov_drain_behind;
   int unsigned cov_park_load;
   int unsigned cov_park_store;
   int unsigned cov_flush_drop;
@@ -623,10 +628,16 @@ module rdl_agu_tb;
     return translating(s_ctx) ? {{16{addr[47]}}, addr} : {16'd0, addr};
   endfunction
 
-  function automatic logic drain_in_flight();
-    return m_tag[0].kind == KIND_DRAIN || m_data[0].kind == KIND_DRAIN
-        || m_wb[0].kind == KIND_DRAIN;
+  localparam wait_t DRAIN_RETRY = '{kind: WAIT_RETRY, id: '0};
+
+  // A drain waits while one in TAG or DATA holds one of its banks
+  function automatic logic drain_held(logic [BANK_COUNT-1:0] banks);
+    return (m_tag[0].kind == KIND_DRAIN && (m_tag[0].mask & banks) != '0)
+        || (m_data[0].kind == KIND_DRAIN && (m_data[0].mask & banks) != '0);
   endfunction
+
+  // The store buffer head follows the drain in WB unless a case asks for another entry
+  assign s_drain_head = s_head_follows ? agu_sb_drain_result_wb.index : s_head_other;
 
   // Compare helpers
   `define EXPECT_EQ(actual, expected,
@@ -718,6 +729,7 @@ module rdl_agu_tb;
     logic [PIPE_COUNT-1:0] expect_lq_grant;
     logic expect_sq_grant;
     logic expect_drain_grant;
+    logic drain_in_order;
     logic [PIPE_COUNT-1:0] expect_fresh_start;
     logic drain_ready;
     logic sq_live;
@@ -783,7 +795,7 @@ module rdl_agu_tb;
     for (int c = 0; c < CANDIDATES; c++) begin
       lq_live[c] = s_lq_valid[c] && !lq_flushed(QUEUE_PTR_WIDTH'(s_lq[c].index));
     end
-    drain_ready = s_drain_valid && !drain_in_flight();
+    drain_ready = s_drain_valid && !drain_held(s_drain.banks);
 
     // AG: slot priority, rule by rule, with the faults applied at the end
     taken = '0;
@@ -1187,14 +1199,18 @@ module rdl_agu_tb;
         `EXPECT_EQ(agu_top_wb[pipe].data, op.data, "writeback data")
       end
     end
+    // A drain writes only while its entry is the head, and otherwise ends as a retry
+    drain_in_order = sb_index_t'(m_wb[0].index) == s_drain_head;
     `EXPECT_EQ(agu_sb_drain_result_valid_wb, m_wb[0].kind == KIND_DRAIN, "drain result valid")
-    `EXPECT_EQ(agu_dc_drain_write_valid_wb, m_wb[0].kind == KIND_DRAIN && m_wb[0].done,
-               "drain write valid")
+    `EXPECT_EQ(agu_dc_drain_write_valid_wb, m_wb[0].kind == KIND_DRAIN && m_wb[0].done
+               && drain_in_order, "drain write valid")
     if (m_wb[0].kind == KIND_DRAIN) begin
       `EXPECT_EQ(agu_sb_drain_result_wb.index, sb_index_t'(m_wb[0].index), "drain index")
-      `EXPECT_EQ(agu_sb_drain_result_wb.done, m_wb[0].done, "drain done")
-      `EXPECT_EQ(agu_sb_drain_result_wb.wait_on, m_wb[0].wait_on, "drain wait")
-      if (m_wb[0].done) begin
+      `EXPECT_EQ(agu_sb_drain_result_wb.done, m_wb[0].done && drain_in_order, "drain done")
+      `EXPECT_EQ(agu_sb_drain_result_wb.wait_on, drain_in_order ? m_wb[0].wait_on : DRAIN_RETRY,
+                "drain wait")
+      if (!drain_in_order) cov_drain_behind++;
+      if (m_wb[0].done && drain_in_order) begin
         `EXPECT_EQ(agu_dc_drain_write_wb, dc_drain_write_t'({
                    m_wb[0].paddr[11:6], m_wb[0].lookup.way, m_wb[0].mask}), "drain write")
       end
@@ -1251,6 +1267,8 @@ module rdl_agu_tb;
     s_drain_valid = 1'b0;
     s_drain_urgent = 1'b0;
     s_drain = '0;
+    s_head_follows = 1'b1;
+    s_head_other = '0;
     s_block = '0;
     s_tlb_fault = '0;
     s_tlb_miss = '0;
@@ -2001,7 +2019,7 @@ module rdl_agu_tb;
       s_drain = '{index: 2'd1, line_addr: pool[$urandom_range(POOL_LINES-1)], banks: 8'h03};
       s_grant = 2'($urandom);
       settle();
-      if (!drain_in_flight()) begin
+      if (!drain_held(s_drain.banks)) begin
         if (agu_sb_drain_grant_ag) begin
           grants++;
           losses = 0;
@@ -2156,6 +2174,8 @@ module rdl_agu_tb;
         };
       end
       s_drain_valid = drain_pending || (drain_busy_tb && chance(50));
+      s_head_follows = chance(80);
+      s_head_other = sb_index_t'($urandom);
       s_drain_urgent = s_drain_valid && chance(20);
       s_block = {1'(chance(10)), 1'(chance(10))};
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
@@ -2190,6 +2210,7 @@ module rdl_agu_tb;
         name, cov_ag_fault, cov_tlb_fault, cov_pmp_fault, cov_walk, cov_store_done, cov_drain_done,
         cov_drain_retry, cov_drain_miss, cov_park_load, cov_park_store, cov_flush_drop,
         cov_both_pipes, cov_overdue);
+    $display("agu.%s: drains ended as retries behind a failed head %0d", name, cov_drain_behind);
     $display("agu.%s: performed loads ordered %0d unordered %0d, replays a full SQ past %0d", name,
              cov_ordered, cov_unordered, cov_full_lap);
     $display("agu.%s: split loads done %0d waiting %0d faulted %0d second part dropped %0d", name,
@@ -2201,7 +2222,8 @@ module rdl_agu_tb;
         || cov_sb_wait == 0 || cov_retry == 0 || cov_fill == 0 || cov_mshr_free == 0
         || cov_ag_fault == 0 || cov_tlb_fault == 0 || cov_pmp_fault == 0 || cov_walk == 0
         || cov_store_done == 0 || cov_drain_done == 0 || cov_drain_retry == 0
-        || cov_drain_miss == 0 || cov_park_load == 0 || cov_park_store == 0
+        || cov_drain_miss == 0 || cov_drain_behind == 0 || cov_park_load == 0
+        || cov_park_store == 0
         || cov_flush_drop == 0 || cov_both_pipes == 0 || cov_overdue == 0
         || cov_ordered == 0 || cov_unordered == 0 || cov_full_lap == 0
         || cov_split_done == 0 || cov_split_wait == 0 || cov_split_fault == 0

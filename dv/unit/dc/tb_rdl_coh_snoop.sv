@@ -653,6 +653,93 @@ module tb_rdl_coh_snoop;
     $display("[%0d] drain refused under a snoop, snoop latency %0d", cycle, latency);
   endtask
 
+  // Put one drain's bytes into the model line
+  task automatic model_drain(set_index_t set, way_index_t way, logic [BANK_COUNT-1:0] banks,
+                             line_data_t data, line_mask_t mask);
+    for (int line_byte = 0; line_byte < LINE_BYTES; line_byte++) begin
+      if (banks[line_byte/DW_BYTES] && mask[line_byte]) begin
+        model_data[set][way][line_byte*8+:8] = data[line_byte*8+:8];
+      end
+    end
+    model_state[set][way] = MESI_M;
+  endtask
+
+  // Two drains in consecutive cycles, on other banks of one line, with an invalidation offered at
+  // each cycle around them. A granted drain writes before the snoop reads the line, and a drain
+  // offered while the snoop waits is refused. The snoop leaves the way invalid for the next fill.
+  task automatic case_drain_pair();
+    localparam set_index_t SET = set_index_t'(52);
+    localparam way_index_t WAY = way_index_t'(2);
+    localparam logic [BANK_COUNT-1:0] BANKS_A = 8'b0000_0011;
+    localparam logic [BANK_COUNT-1:0] BANKS_B = 8'b0000_1100;
+    int state_write;
+    int start;
+    int between;
+    int both;
+    response_t response;
+    cache_tag_t tag;
+    line_data_t data_a;
+    line_data_t data_b;
+    line_mask_t mask_a;
+    line_mask_t mask_b;
+    logic granted_a;
+    logic granted_b;
+    tag = cache_tag_t'($urandom);
+    between = 0;
+    both = 0;
+    for (int offset = 0; offset < 5; offset++) begin
+      fill(SET, WAY, tag, MESI_E, random_line(), state_write);
+      wait_cycles(PIN_CYCLES + 2);
+      data_a = random_line();
+      data_b = random_line();
+      mask_a = {$urandom, $urandom};
+      mask_b = {$urandom, $urandom};
+      fork
+        begin
+          // A in TAG, then B in TAG while A is in DATA
+          @(negedge clk);
+          agu_dc_bank_req_valid_tag[0] = 1'b1;
+          agu_dc_bank_req_tag[0] = '{banks: BANKS_A, set: SET, way: WAY, drain: 1'b1};
+          #1;
+          granted_a = dc_agu_bank_grant_tag[0];
+          @(negedge clk);
+          agu_dc_bank_req_tag[0] = '{banks: BANKS_B, set: SET, way: WAY, drain: 1'b1};
+          #1;
+          granted_b = dc_agu_bank_grant_tag[0];
+          @(negedge clk);
+          agu_dc_bank_req_valid_tag[0] = 1'b0;
+          agu_dc_drain_write_valid_wb = granted_a;
+          agu_dc_drain_write_wb = '{set: SET, way: WAY, banks: BANKS_A};
+          sb_dc_drain_data = data_a;
+          sb_dc_drain_mask = mask_a;
+          @(negedge clk);
+          agu_dc_drain_write_valid_wb = granted_b;
+          agu_dc_drain_write_wb = '{set: SET, way: WAY, banks: BANKS_B};
+          sb_dc_drain_data = data_b;
+          sb_dc_drain_mask = mask_b;
+          @(negedge clk);
+          agu_dc_drain_write_valid_wb = 1'b0;
+        end
+        begin
+          wait_cycles(offset);
+          start_snoop(SNOOP_INV, line_of(tag, SET), start);
+        end
+      join
+      if (granted_a) model_drain(SET, WAY, BANKS_A, data_a, mask_a);
+      if (granted_b) model_drain(SET, WAY, BANKS_B, data_b, mask_b);
+      if (granted_a && !granted_b) between++;
+      if (granted_a && granted_b) both++;
+      if (!granted_a && granted_b) fail("the younger drain was granted without the older one");
+      wait_response(response);
+      $display("[%0d] snoop offered at offset %0d: drains granted %b%b, answered after %0d cycles",
+               cycle, offset, granted_a, granted_b, response.first_push - start);
+      check_snoop(SNOOP_INV, line_of(tag, SET), response);
+    end
+    if (between == 0 || both == 0) begin
+      fail($sformatf("snoop between the drains %0d times, after both %0d times", between, both));
+    end
+  endtask
+
   // Reservation rules and the LR hold
   task automatic lr(line_addr_t line);
     @(negedge clk);
@@ -853,6 +940,7 @@ module tb_rdl_coh_snoop;
       "snoop_victim": case_victim();
       "snoop_pin": case_pin();
       "snoop_drain": case_drain();
+      "snoop_drain_pair": case_drain_pair();
       "snoop_resv": case_resv();
       "snoop_pin_lr": case_pin_lr();
       "snoop_pin_lr_spin": case_pin_lr_spin();

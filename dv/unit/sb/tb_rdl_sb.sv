@@ -11,7 +11,6 @@ module tb_rdl_sb;
 
   typedef enum int {
     M_REQUEST,
-    M_FLIGHT,
     M_WAIT_FILL,
     M_WAIT_FREE
   } drain_state_e;
@@ -21,8 +20,17 @@ module tb_rdl_sb;
     line_addr_t line;
     logic [7:0] bytes[LINE_BYTES];
     line_mask_t mask;
+    bit closed;
     int commits[$];
   } model_entry_t;
+
+  // Drain between its grant and its result
+  typedef struct {
+    int index;
+    int result_cycle;
+    logic [BANK_COUNT-1:0] banks;
+    bit behind;
+  } flight_t;
 
   typedef struct {
     int id;
@@ -50,6 +58,7 @@ module tb_rdl_sb;
   int unsigned fwd_percent;
   int unsigned reset_period;
   int unsigned done_percent;
+  int unsigned miss_percent;
 
   // Design ports
   logic clk_i;
@@ -63,6 +72,7 @@ module tb_rdl_sb;
   logic agu_sb_drain_grant_ag_i;
   logic agu_sb_drain_result_valid_wb_i;
   sb_drain_result_t agu_sb_drain_result_wb_i;
+  sb_index_t sb_agu_drain_head_o;
   line_data_t sb_dc_drain_data_o;
   line_mask_t sb_dc_drain_mask_o;
   logic [PIPE_COUNT-1:0] agu_sb_fwd_valid_tag_i;
@@ -84,6 +94,7 @@ module tb_rdl_sb;
       .agu_sb_drain_grant_ag_i(agu_sb_drain_grant_ag_i),
       .agu_sb_drain_result_valid_wb_i(agu_sb_drain_result_valid_wb_i),
       .agu_sb_drain_result_wb_i(agu_sb_drain_result_wb_i),
+      .sb_agu_drain_head_o(sb_agu_drain_head_o),
       .sb_dc_drain_data_o(sb_dc_drain_data_o),
       .sb_dc_drain_mask_o(sb_dc_drain_mask_o),
       .agu_sb_fwd_valid_tag_i(agu_sb_fwd_valid_tag_i),
@@ -117,10 +128,9 @@ module tb_rdl_sb;
   model_entry_t entries[$];
   ring_model #(SB_DEPTH) ring;
   drain_state_e drain_state;
-  bit head_closed;
-  logic [BANK_COUNT-1:0] granted_banks;
+  int request_position;
+  flight_t flights[$];
   int fill_id;
-  int result_cycle;
   line_addr_t line_pool[LINE_POOL_SIZE];
 
   // Committed bytes waiting for their drain, per byte address, in commit order
@@ -158,6 +168,9 @@ module tb_rdl_sb;
   int n_resets;
   int n_grant_merge;
   int n_request_split;
+  int n_back_to_back;
+  int n_stale;
+  int n_miss_behind;
 
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;
@@ -181,8 +194,8 @@ module tb_rdl_sb;
     entries.delete();
     ring.reset();
     drain_state = M_REQUEST;
-    head_closed = 1'b0;
-    result_cycle = -1;
+    request_position = 0;
+    flights.delete();
     holding = 1'b0;
     fwd_pending = '0;
     pending_commits.delete();
@@ -222,16 +235,20 @@ module tb_rdl_sb;
     return banks;
   endfunction
 
-  // The youngest entry takes a store of its line unless it is a head whose drain has won a
-  // slot. A head still requesting its drain takes it only into a doubleword it already holds.
+  // The youngest entry takes a store of its line unless its drain has won a slot. An entry
+  // whose drain is being requested takes it only into a doubleword it already holds.
   function automatic bit merge_allowed(sb_commit_t commit);
     int dw;
     if (entries.size() == 0) return 1'b0;
     if (entries[$].line != commit.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH]) return 1'b0;
-    if (entries.size() > 1) return 1'b1;
-    if (head_closed) return 1'b0;
+    if (entries[$].closed) return 1'b0;
+    if (request_position != entries.size() - 1) return 1'b1;
     dw = int'(commit.dw_addr[BANK_INDEX_WIDTH-1:0]);
-    return entry_banks(entries[0]) [dw];
+    return entry_banks(entries[$]) [dw];
+  endfunction
+
+  function automatic bit drain_requested();
+    return request_position < entries.size() && drain_state == M_REQUEST;
   endfunction
 
   function automatic fwd_expect_t expect_fwd(fwd_req_t req);
@@ -285,17 +302,22 @@ module tb_rdl_sb;
     if (sq_sb_commit_valid_i && sb_sq_commit_ready_o !== expect_ready) begin
       fail($sformatf("ready %b expected %b", sb_sq_commit_ready_o, expect_ready));
     end
-    if (sb_agu_drain_valid_ag_o !== (entries.size() > 0 && drain_state == M_REQUEST)) begin
+    if (sb_agu_drain_valid_ag_o !== drain_requested()) begin
       fail($sformatf("drain valid %b", sb_agu_drain_valid_ag_o));
     end
-    if (entries.size() > 0) begin
-      head  = entries[0];
-      banks = entry_banks(head);
-      if (sb_agu_drain_valid_ag_o && (sb_agu_drain_ag_o.index !== SB_INDEX_WIDTH'(head.index)
-          || sb_agu_drain_ag_o.line_addr !== head.line || sb_agu_drain_ag_o.banks !== banks))
+    if (drain_requested()) begin
+      model_entry_t requested;
+      requested = entries[request_position];
+      banks = entry_banks(requested);
+      if (sb_agu_drain_ag_o.index !== SB_INDEX_WIDTH'(requested.index)
+          || sb_agu_drain_ag_o.line_addr !== requested.line || sb_agu_drain_ag_o.banks !== banks)
       begin
         fail($sformatf("drain request %h", sb_agu_drain_ag_o));
       end
+    end
+    if (entries.size() > 0) begin
+      head = entries[0];
+      if (sb_agu_drain_head_o !== SB_INDEX_WIDTH'(head.index)) fail("drain head");
       if (sb_dc_drain_mask_o !== head.mask) fail("drain mask");
       for (int b = 0; b < LINE_BYTES; b++) begin
         if (head.mask[b] && sb_dc_drain_data_o[8*b+:8] !== head.bytes[b]) begin
@@ -344,7 +366,7 @@ module tb_rdl_sb;
   endtask
 
   // Check a finished drain against the commits merged into it, byte by byte in order
-  task automatic check_drain(model_entry_t head);
+  task automatic check_drain(model_entry_t head, logic [BANK_COUNT-1:0] granted_banks);
     logic [7:0] expected[LINE_BYTES];
     line_mask_t union_mask;
     string key;
@@ -409,6 +431,10 @@ module tb_rdl_sb;
     bit expect_merge;
     bit fire;
     bit result_now;
+    bit result_head;
+    bit rewound;
+    int grant_position;
+    flight_t flight;
     int outcome;
     bit done;
     bit [PIPE_COUNT-1:0] fwd_now;
@@ -422,24 +448,32 @@ module tb_rdl_sb;
       if (chance(20)) mshr_sb_busy_i[m] = ~mshr_sb_busy_i[m];
     end
 
-    // Drain result at WB
-    result_now = (result_cycle == cycle);
+    // Drain result at WB, written only while its entry is the head as the pipe does
+    result_now = flights.size() > 0 && flights[0].result_cycle == cycle;
+    result_head = 1'b0;
     done = 1'b0;
     if (result_now) begin
+      flight = flights.pop_front();
+      result_head = flight.index == entries[0].index;
       agu_sb_drain_result_valid_wb_i = 1'b1;
-      agu_sb_drain_result_wb_i.index = SB_INDEX_WIDTH'(entries[0].index);
+      agu_sb_drain_result_wb_i.index = SB_INDEX_WIDTH'(flight.index);
       outcome = $urandom_range(0, 99);
-      if (outcome < int'(done_percent)) begin
+      if (!result_head) begin
+        agu_sb_drain_result_wb_i.wait_on.kind = WAIT_RETRY;
+        n_stale++;
+      end else if (outcome < int'(done_percent)) begin
         agu_sb_drain_result_wb_i.done = 1'b1;
         done = 1'b1;
-      end else if (outcome < int'(done_percent) + (100 - int'(done_percent)) / 3) begin
-        agu_sb_drain_result_wb_i.wait_on.kind = WAIT_RETRY;
-      end else if (outcome < int'(done_percent) + 2 * (100 - int'(done_percent)) / 3) begin
+      end else if (outcome < int'(done_percent) + int'(miss_percent)) begin
         agu_sb_drain_result_wb_i.wait_on = '{
             kind: WAIT_FILL,
             id: WAIT_ID_WIDTH'($urandom_range(0, MSHR_COUNT - 1))
         };
         n_wait_fill++;
+        if (flight.behind) n_miss_behind++;
+      end else if (outcome < int'(done_percent) + int'(miss_percent)
+                   + (100 - int'(done_percent) - int'(miss_percent)) / 2) begin
+        agu_sb_drain_result_wb_i.wait_on.kind = WAIT_RETRY;
       end else begin
         agu_sb_drain_result_wb_i.wait_on.kind = WAIT_MSHR_FREE;
         n_wait_free++;
@@ -452,7 +486,8 @@ module tb_rdl_sb;
     end else begin
       grant = chance(grant_percent);
     end
-    grant = grant && entries.size() > 0 && drain_state == M_REQUEST;
+    grant = grant && drain_requested();
+    grant_position = request_position;
     agu_sb_drain_grant_ag_i = grant;
 
     // Committed store from the SQ
@@ -464,8 +499,9 @@ module tb_rdl_sb;
     sq_sb_commit_i = holding ? held_commit : sb_commit_t'('0);
     expect_merge = holding && merge_allowed(held_commit);
     expect_ready = expect_merge || !ring.full();
-    if (holding && entries.size() == 1 && !head_closed
-        && entries[0].line == held_commit.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH]) begin
+    if (holding && entries.size() > 0 && !entries[$].closed
+        && request_position == entries.size() - 1
+        && entries[$].line == held_commit.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH]) begin
       if (expect_merge && grant) n_grant_merge++;
       if (!expect_merge) n_request_split++;
     end
@@ -497,12 +533,16 @@ module tb_rdl_sb;
     if (ring.full()) n_full++;
 
     // Drain result and release of waits
-    if (result_now) begin
-      result_cycle = -1;
+    // A failed head takes the request back to itself, and later results of drains that were
+    // behind it change nothing.
+    rewound = 1'b0;
+    if (result_now && result_head) begin
       if (done) begin
-        check_drain(entries[0]);
+        check_drain(entries[0], flight.banks);
         n_drains++;
       end else begin
+        request_position = 0;
+        rewound = 1'b1;
         case (agu_sb_drain_result_wb_i.wait_on.kind)
           WAIT_FILL: begin
             fill_id = int'(agu_sb_drain_result_wb_i.wait_on.id);
@@ -522,11 +562,17 @@ module tb_rdl_sb;
       drain_state = M_REQUEST;
     end
 
+    // A grant in the cycle of a rewind still closes its entry, and its drain will come back as a
+    // retry
     if (grant) begin
-      drain_state   = M_FLIGHT;
-      head_closed   = 1'b1;
-      granted_banks = entry_banks(entries[0]);
-      result_cycle  = cycle + PIPE_LATENCY;
+      flight.index = entries[grant_position].index;
+      flight.banks = entry_banks(entries[grant_position]);
+      flight.result_cycle = cycle + PIPE_LATENCY;
+      flight.behind = flights.size() > 0;
+      if (flight.behind) n_back_to_back++;
+      flights.push_back(flight);
+      entries[grant_position].closed = 1'b1;
+      if (!rewound) request_position++;
     end
 
     // Accepted commit merges or allocates
@@ -549,6 +595,7 @@ module tb_rdl_sb;
         fresh.index = ring.index_of(ring.push());
         fresh.line  = record.line;
         fresh.mask  = '0;
+        fresh.closed = 1'b0;
         entries.push_back(fresh);
       end else begin
         n_merges++;
@@ -576,8 +623,7 @@ module tb_rdl_sb;
     if (done) begin
       void'(entries.pop_front());
       ring.pop();
-      drain_state = M_REQUEST;
-      head_closed = 1'b0;
+      request_position--;
     end
   endtask
 
@@ -589,6 +635,7 @@ module tb_rdl_sb;
     fwd_percent = 70;
     reset_period = 0;
     done_percent = 55;
+    miss_percent = 15;
     forced_grant_cycle = -1;
     stream_one_line = 1'b0;
     case (test_name)
@@ -606,6 +653,12 @@ module tb_rdl_sb;
       end
       "reset_traffic": begin
         reset_period = 120;
+      end
+      "back_to_back": begin
+        commit_percent = 90;
+        grant_percent = 90;
+        done_percent = 75;
+        miss_percent = 10;
       end
       default: begin
         $display("TEST sb.%s FAIL unknown test", test_name);
@@ -629,6 +682,10 @@ module tb_rdl_sb;
       return "no store split from a requesting head";
     end
     if (test_name == "reset_traffic" && n_resets < 5) return "too few resets";
+    if (n_back_to_back == 0) return "no drain granted behind one in flight";
+    if (test_name == "back_to_back" && (n_stale < 20 || n_miss_behind < 20)) begin
+      return "too few drains behind a failed one, or misses behind one in flight";
+    end
     return "";
   endfunction
 

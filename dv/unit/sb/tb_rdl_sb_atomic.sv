@@ -98,6 +98,7 @@ module tb_rdl_sb_atomic;
       .agu_sb_drain_grant_ag_i(agu_sb_drain_grant_ag_i),
       .agu_sb_drain_result_valid_wb_i(agu_sb_drain_result_valid_wb_i),
       .agu_sb_drain_result_wb_i(agu_sb_drain_result_wb_i),
+      .sb_agu_drain_head_o(),
       .sb_dc_drain_data_o(sb_dc_drain_data_o),
       .sb_dc_drain_mask_o(sb_dc_drain_mask_o),
       .agu_sb_fwd_valid_tag_i(agu_sb_fwd_valid_tag_i),
@@ -168,6 +169,7 @@ module tb_rdl_sb_atomic;
   int drain_result_cycle;
   line_addr_t drain_line;
   logic [BANK_COUNT-1:0] drain_banks;
+  sb_index_t drain_index;
 
   // Reservation model standing in for the coherence agent
   bit resv_valid;
@@ -493,7 +495,7 @@ module tb_rdl_sb_atomic;
     if (result_now) begin
       int outcome;
       agu_sb_drain_result_valid_wb_i = 1'b1;
-      agu_sb_drain_result_wb_i.index = sb_agu_drain_ag_o.index;
+      agu_sb_drain_result_wb_i.index = drain_index;
       outcome = $urandom_range(0, 99);
       if (outcome < int'(done_percent)) begin
         agu_sb_drain_result_wb_i.done = 1'b1;
@@ -673,6 +675,7 @@ module tb_rdl_sb_atomic;
       drain_result_cycle = cycle + PIPE_LATENCY;
       drain_line = sb_agu_drain_ag_o.line_addr;
       drain_banks = sb_agu_drain_ag_o.banks;
+      drain_index = sb_agu_drain_ag_o.index;
       drain_atomic = sb_top_empty_o;
     end
 
