@@ -101,81 +101,81 @@ Results
      - Flushes per 1,000 loads
    * - ``spill_loop``
      - conservative
-     - 7884
+     - 5439
      - 5118
      - 0
    * -
      - basic
-     - 7583
+     - 5451
      - 5118
      - 0
    * -
      - aggressive
-     - 7583
+     - 5451
      - 5118
      - 0
    * - ``llist_insert``
      - conservative
-     - 14427
+     - 14547
      - 5689
      - 0
    * -
      - basic
-     - 11361
+     - 11568
      - 5689
-     - 2.29
+     - 2.64
    * -
      - aggressive
-     - 11553
+     - 11801
      - 5689
-     - 0.35
+     - 1.23
    * - ``memcpy_overlap``
      - conservative
-     - 2463
+     - 2506
      - 1802
      - 0
    * -
      - basic
-     - 2455
+     - 2485
      - 1802
      - 1.11
    * -
      - aggressive
-     - 2455
+     - 2485
      - 1802
      - 1.11
    * - ``quicksort``
      - conservative
-     - 6173
+     - 5307
      - 4375
      - 0
    * -
      - basic
-     - 6193
+     - 5269
      - 4375
-     - 0.69
+     - 0.91
    * -
      - aggressive
-     - 6195
+     - 5269
      - 4375
-     - 0.69
+     - 0.91
    * - ``hash_update``
      - conservative
-     - 15509
+     - 10044
      - 5233
      - 0
    * -
      - basic
-     - 15057
+     - 10019
      - 5233
      - 0
    * -
      - aggressive
-     - 15057
+     - 10019
      - 5233
      - 0
 
-Over the whole set, basic mode gives 0.81 and aggressive mode 0.32 flushes per 1,000 loads (18 and 7 replays in 22,217 loads), within the target of 2. The spill-code loop takes 3.8 % fewer cycles in basic and in aggressive mode than in conservative mode. The target is at least 15 %, so it is missed.
+Over the whole set, basic mode gives 0.95 and aggressive mode 0.59 flushes per 1,000 loads (21 and 13 replays in 22,217 loads), within the target of 2. The spill-code loop takes 0.2 % more cycles in basic and in aggressive mode than in conservative mode (5,451 against 5,439). The target is at least 15 % fewer, so it is missed.
 
 Stall breakdown
 ~~~~~~~~~~~~~~~
@@ -200,183 +200,183 @@ Each cycle of a run is counted once, by why the oldest unretired op did not reti
      - ``flush``
    * - ``spill_loop``
      - conservative
-     - 2277
-     - 7
-     - 679
-     - 189
+     - 768
      - 0
-     - 853
-     - 3653
-     - 79
-     - 147
+     - 95
+     - 12
+     - 0
+     - 464
+     - 3901
+     - 53
+     - 146
      - 0
    * -
      - basic
-     - 1269
-     - 1
-     - 977
-     - 785
+     - 797
      - 0
-     - 603
-     - 3560
-     - 228
-     - 160
+     - 95
+     - 21
+     - 0
+     - 451
+     - 3880
+     - 53
+     - 154
      - 0
    * -
      - aggressive
-     - 1269
-     - 1
-     - 977
-     - 785
+     - 797
      - 0
-     - 603
-     - 3560
-     - 228
-     - 160
+     - 95
+     - 21
+     - 0
+     - 451
+     - 3880
+     - 53
+     - 154
      - 0
    * - ``llist_insert``
      - conservative
-     - 8163
+     - 8151
      - 0
-     - 143
+     - 166
      - 0
      - 0
-     - 2774
-     - 2989
-     - 105
-     - 253
+     - 2760
+     - 3010
+     - 79
+     - 381
      - 0
    * -
      - basic
-     - 5818
+     - 5865
      - 0
-     - 143
-     - 12
+     - 166
+     - 8
      - 0
-     - 1971
-     - 2996
-     - 100
-     - 252
-     - 69
+     - 1976
+     - 3012
+     - 79
+     - 378
+     - 84
    * -
      - aggressive
-     - 5991
+     - 6077
      - 0
-     - 143
-     - 12
+     - 166
+     - 8
      - 0
-     - 2032
-     - 3011
-     - 100
-     - 252
-     - 12
+     - 2047
+     - 3017
+     - 79
+     - 378
+     - 29
    * - ``memcpy_overlap``
      - conservative
-     - 700
-     - 26
+     - 712
+     - 43
      - 4
-     - 53
+     - 57
      - 0
-     - 160
+     - 172
      - 1513
-     - 6
-     - 1
+     - 5
+     - 0
      - 0
    * -
      - basic
-     - 642
-     - 26
+     - 675
+     - 43
      - 4
-     - 127
-     - 2
-     - 122
-     - 1512
-     - 6
-     - 1
+     - 64
+     - 4
+     - 161
+     - 1516
+     - 5
+     - 0
      - 13
    * -
      - aggressive
-     - 642
-     - 26
+     - 675
+     - 43
      - 4
-     - 127
-     - 2
-     - 122
-     - 1512
-     - 6
-     - 1
+     - 64
+     - 4
+     - 161
+     - 1516
+     - 5
+     - 0
      - 13
    * - ``quicksort``
      - conservative
-     - 1343
+     - 884
      - 0
-     - 378
-     - 65
+     - 292
+     - 60
      - 0
-     - 776
-     - 2885
-     - 223
-     - 503
+     - 499
+     - 2957
+     - 96
+     - 519
      - 0
    * -
      - basic
-     - 1265
+     - 801
      - 0
-     - 427
-     - 111
+     - 320
+     - 75
      - 1
-     - 760
-     - 2873
-     - 225
-     - 514
-     - 17
+     - 464
+     - 2974
+     - 96
+     - 519
+     - 19
    * -
      - aggressive
-     - 1265
+     - 801
      - 0
-     - 427
-     - 116
+     - 320
+     - 75
      - 1
-     - 756
-     - 2872
-     - 225
-     - 516
-     - 17
+     - 464
+     - 2974
+     - 96
+     - 519
+     - 19
    * - ``hash_update``
      - conservative
-     - 5623
+     - 1837
      - 0
-     - 914
-     - 925
+     - 778
+     - 165
      - 0
-     - 1755
-     - 4490
-     - 409
-     - 1393
+     - 582
+     - 4691
+     - 243
+     - 1748
      - 0
    * -
      - basic
-     - 4217
+     - 1502
      - 0
-     - 1782
-     - 2345
+     - 778
+     - 528
      - 0
-     - 900
-     - 3983
-     - 427
-     - 1403
+     - 568
+     - 4655
+     - 243
+     - 1745
      - 0
    * -
      - aggressive
-     - 4217
+     - 1502
      - 0
-     - 1782
-     - 2345
+     - 778
+     - 528
      - 0
-     - 900
-     - 3983
-     - 427
-     - 1403
+     - 568
+     - 4655
+     - 243
+     - 1745
      - 0
 
 The second table gives the cycles in which the core had an op to send and dispatch ready was low, split by how full the core's own count of LQ and SQ entries was, and the loads that wrote back before an older store's address (``early``) with the replays they caused.
@@ -397,165 +397,167 @@ The second table gives the cycles in which the core had an op to send and dispat
      - Replays (stale value)
    * - ``spill_loop``
      - conservative
-     - 7866
+     - 5419
+     - 154
      - 0
+     - 800
      - 0
-     - 0
-     - 0
-     - 3881
+     - 480
      - 0
      - 0 (0)
    * -
      - basic
-     - 7570
+     - 5431
+     - 148
      - 0
+     - 820
      - 0
-     - 0
-     - 0
-     - 3585
-     - 547
+     - 478
+     - 2
      - 0 (0)
    * -
      - aggressive
-     - 7570
+     - 5431
+     - 148
      - 0
+     - 820
      - 0
-     - 0
-     - 0
-     - 3585
-     - 547
+     - 478
+     - 2
      - 0 (0)
    * - ``llist_insert``
      - conservative
-     - 14379
-     - 2778
+     - 14499
+     - 2803
      - 0
-     - 7943
+     - 7931
      - 0
-     - 559
+     - 666
      - 0
      - 0 (0)
    * -
      - basic
-     - 11313
-     - 1835
+     - 11520
+     - 1849
      - 0
-     - 5572
+     - 5613
      - 0
-     - 657
-     - 1341
-     - 13 (13)
+     - 767
+     - 1357
+     - 15 (15)
    * -
      - aggressive
-     - 11506
-     - 1889
+     - 11754
+     - 1926
      - 0
-     - 5862
+     - 5895
      - 0
-     - 640
-     - 1106
-     - 2 (2)
+     - 756
+     - 1141
+     - 7 (7)
    * - ``memcpy_overlap``
      - conservative
-     - 2450
-     - 279
-     - 88
-     - 146
-     - 369
-     - 44
+     - 2493
+     - 273
+     - 86
+     - 154
+     - 376
+     - 80
      - 0
      - 0 (0)
    * -
      - basic
-     - 2442
-     - 265
+     - 2471
+     - 277
      - 75
-     - 148
-     - 348
-     - 49
-     - 4
+     - 150
+     - 379
+     - 30
+     - 2
      - 2 (2)
    * -
      - aggressive
-     - 2442
-     - 265
+     - 2471
+     - 277
      - 75
-     - 148
-     - 348
-     - 49
-     - 4
+     - 150
+     - 379
+     - 30
+     - 2
      - 2 (2)
    * - ``quicksort``
      - conservative
-     - 6160
-     - 48
-     - 0
-     - 259
-     - 7
-     - 2662
+     - 5294
+     - 209
+     - 1
+     - 667
+     - 29
+     - 1204
      - 0
      - 0 (0)
    * -
      - basic
-     - 6180
-     - 39
-     - 0
-     - 223
-     - 7
-     - 2696
-     - 28
-     - 3 (3)
+     - 5256
+     - 172
+     - 6
+     - 601
+     - 27
+     - 1202
+     - 50
+     - 4 (4)
    * -
      - aggressive
-     - 6182
-     - 39
-     - 0
-     - 223
-     - 7
-     - 2698
-     - 28
-     - 3 (3)
+     - 5256
+     - 172
+     - 6
+     - 601
+     - 27
+     - 1202
+     - 50
+     - 4 (4)
    * - ``hash_update``
      - conservative
-     - 15502
-     - 0
-     - 0
-     - 0
-     - 0
-     - 10583
+     - 10037
+     - 12
+     - 31
+     - 36
+     - 106
+     - 4933
      - 0
      - 0 (0)
    * -
      - basic
-     - 15050
-     - 0
-     - 0
-     - 0
-     - 0
-     - 10131
-     - 14
+     - 10012
+     - 4
+     - 11
+     - 12
+     - 66
+     - 5000
+     - 41
      - 0 (0)
    * -
      - aggressive
-     - 15050
-     - 0
-     - 0
-     - 0
-     - 0
-     - 10131
-     - 14
+     - 10012
+     - 4
+     - 11
+     - 12
+     - 66
+     - 5000
+     - 41
      - 0 (0)
 
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
 
-Dispatch ready is low with room in both queues in a large share of the cycles, in every mode. In conservative mode it was so in 3,881 of the 7,866 cycles with an op to send in ``spill_loop`` (49 %), 2,662 of 6,160 in ``quicksort`` (43 %) and 10,583 of 15,502 in ``hash_update`` (68 %). In ``spill_loop`` the core model never had fewer than six LQ or SQ entries free in a cycle with ready low. The ports do not show which queue holds ready low. The ``store_streams`` test points at the store queue: stores that hit lines in M and alternate between two lines, so that none coalesces, retire at 0.227 per cycle with ready low in 4,689 of 5,289 cycles, against 0.998 per cycle for stores to one line. Committed stores keep their SQ entries until the store buffer takes them, so a slow drain fills the SQ. Bank-disjoint hits with one store in three reach 1.60 ops per cycle (``ops_per_cycle_mixed``, a known failure), against 1.997 for loads alone (``ops_per_cycle``).
+The store buffer drains back to back in this tree. Before, it offered a drain only when none was in the pipes, so one line left every 4.4 cycles and committed stores held their SQ entries. The figures of that tree, for comparison, were 7,873, 6,224 and 15,573 cycles in conservative mode for ``spill_loop``, ``quicksort`` and ``hash_update``. They fell to 5,439, 5,307 and 10,044 cycles, by 31 %, 15 % and 36 %, and ``memcpy_overlap`` and ``llist_insert`` stayed within 2 %. In ``store_streams``, stores that hit lines in M and alternate between two lines, so that none coalesces, now retire at 0.451 per cycle against 0.227 before. Two stores to the same bank still drain three cycles apart, because the cache keeps a drain's banks through DATA and WB. Bank-disjoint hits with one store in three still reach only 1.60 ops per cycle (``ops_per_cycle_mixed``, a known failure), against 1.997 for loads alone (``ops_per_cycle``). That run needs 1,471 line drains beside its 10,000 ops, and each drain takes a pipe 0 slot, so two pipes cannot pass 1.74 ops per cycle. Its loads also retry on the banks that drains reserve, and the load queue fills.
 
-In ``spill_loop`` the predictor mostly changes which wait is at the head. Only 547 of the 5,118 loads wrote back before an older store's address in basic mode, so most loads find every older store address known in conservative mode as well. Against conservative mode, basic mode moves 1,008 cycles out of ``load_wait`` and 250 out of ``ready_other``, but puts 596 into ``ready_check`` (loads that performed early wait for the older stores' checks, and every spill store takes its data from an earlier load), 298 into ``store`` and 149 into ``issue``, for a net gain of 301 cycles. The two address slots carry an operand in 51 % of their slot-cycles in conservative mode and 53 % in basic mode, so the pipes are not the limit. A larger gain needs dispatch ready to stay high when stores are in flight.
+The cycles in which dispatch ready is low with room in both queues are now a small share in ``spill_loop`` (480 of 5,419 cycles with an op to send in conservative mode) and a large one in ``quicksort`` (1,204 of 5,294) and ``hash_update`` (4,933 of 10,037). The core model frees an entry at retire, while the LSU counts a committed store until the store buffer takes it and sees a retire only through its port registers. A cycle trace of the dispatch ready terms and of the store buffer, printed from a copy of this tree, shows that over the three runs of ``hash_update`` ready was low for load queue space in 57 % of the cycles in which it was low and for store queue space in 40 %, and that the store buffer was full and refused a committed store in about a quarter of the cycles. Its stores seldom share a line, so nearly every store takes a drain of its own. A drain slot policy that made drains urgent from three valid entries instead of four was tried in the same copy and was slower in conservative mode on the four kernels it ran (5,653 cycles for ``spill_loop`` and 5,479 for ``quicksort``) and on ``ops_per_cycle_mixed`` (1.43), because urgent drains take pipe 0 from replays and coalesce less. The policy of the architecture is kept.
 
-``quicksort`` is 20 cycles slower in basic mode (6,193 against 6,173) and 22 in aggressive mode. Its 28 early loads include 3 that read a stale value and replayed, which cost 17 cycles of ``flush`` and 60 ops fetched again. ``store`` grew by 49 cycles and ``ready_check`` by 46, while ``load_wait`` fell by 78, so the few loads that went ahead saved less than the replays and the store waits cost.
+In ``spill_loop`` the predictor has little left to do. With the store queue no longer full, only 2 of the 5,118 loads wrote back before an older store's address in basic mode, so basic mode behaves as conservative mode and is 12 cycles slower. Dispatch now stops mostly on load queue space (954 of the 1,434 cycles with ready low), and the two address slots carry an operand in 73 % of their slot-cycles in both modes. The 15 % target needs more loads in flight rather than a better predictor.
 
-``llist_insert`` replays 13 loads in basic mode, 2.29 per 1,000 of its loads, which is above the set's target of 2 on this kernel alone. All 13 wrote back a value that differs from program order, and none was a mark replay. They are 13 of the 1,341 loads that went ahead of an older store's address, so each is a true collision with an older store that the predictor let the load pass. The replays cost 69 cycles of ``flush`` and 300 ops fetched again, while basic mode still saves 3,066 cycles (21 %) against conservative mode. Aggressive mode replays 2 loads (0.35 per 1,000) and saves 2,874 cycles. In this kernel the LQ is full or near full in most cycles with ready low, because the walk keeps many dependent loads in flight.
+``quicksort`` is 38 cycles faster in basic mode (5,269 against 5,307). Its 50 early loads include 4 that read a stale value and replayed, which cost 19 cycles of ``flush``.
+
+``llist_insert`` replays 15 loads in basic mode, 2.64 per 1,000 of its loads, which is above the set's target of 2 on this kernel alone. They are 15 of the 1,357 loads that went ahead of an older store's address, and each wrote back a value that differs from program order, so each is a true collision with an older store that the predictor let the load pass. The replays cost 84 cycles of ``flush``, while basic mode still saves 2,979 cycles (20 %) against conservative mode. Aggressive mode replays 7 loads (1.23 per 1,000) and saves 2,746 cycles. In this kernel the LQ is full or near full in most cycles with ready low, because the walk keeps many dependent loads in flight.
 
 A failed self-check ends the run with one of these codes:
 
