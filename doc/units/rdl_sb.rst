@@ -185,7 +185,7 @@ The ALU works on 64 bits. A word operation takes the word at ``addr[2]``, extend
      - old value
      - unchanged
 
-The reservation granule is the 64-byte line. The SC compares ``coh_sb_resv_line_i`` with its line in the WB cycle, and the reservation pulses come in that cycle too.
+The reservation granule is the 64-byte line, and the reservation itself is kept in ``rdl_coh``. The SC compares ``coh_sb_resv_line_i`` with its line in the WB cycle, and the reservation pulses come in that cycle too.
 
 After an SC or AMO has performed, its written bytes replace the operand in the slot, and ``sb_sq_atomic_check_o`` carries them with the SQ index, doubleword address and predictor index for the retire check of younger loads. A failed SC is presented with an empty mask. The writeback is requested from the cycle after the check handshake. LR, FENCE and SFENCE.VMA write back without a check.
 
@@ -314,8 +314,3 @@ Every case fails if no drain was granted behind one in flight.
      - every kind, with a reset of one to three cycles while an operation is in the slot
    * - ``alu_sweep``
      - a second ``rdl_sb_amo`` compared with the reference for every operation, both sizes and both word halves, on every pair of edge values and 400 random pairs each, as AMO and as SC
-
-Not built yet
--------------
-
-The reservation is held in ``rdl_coh``. In ``rdl_top`` the store queue takes the atomic check at once, and an SFENCE.VMA is answered in the next cycle, because the store queue's check port and the TLB's fence port are not yet connected. The load queue does not yet hold younger loads while ``sb_lq_fence_active_o`` is high, and it does not yet treat an atomic's LQ entry as an address only, so atomics must not be dispatched at the top level in this release.
