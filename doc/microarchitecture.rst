@@ -135,7 +135,7 @@ A store's address arrives through a pipe and is written at WB. Its data arrives 
 
 Forwarding takes a request in TAG (``fwd_req_t``) and answers in DATA (``fwd_resp_t``). Among the stores older than the boundary that have a part in the load's doubleword whose bytes overlap the load, the youngest is chosen. The answer is a hit when it covers every load byte and its data is present, ``WAIT_STORE_DATA`` when it covers them without data, and ``WAIT_SQ_LEAVE`` when it covers them only in part. The store buffer answers the same way with ``WAIT_SB_DRAIN``. A store is visible to forwarding from the cycle after its address is written until the cycle its bytes are written into the data banks.
 
-Retired stores are marked committed. The head entry moves to the store buffer when it is committed and its data is present, a split store in two transfers, one for each doubleword. The store buffer coalesces a store into its youngest entry when both name the same line and that entry's drain has not yet won a pipe slot. Only the oldest entry drains. A drain that finds its line in E or M reads the doublewords it writes in DATA and writes the merged doublewords in WB, and the line becomes M. A drain that finds the line in S or missing requests ownership from the MSHRs and waits on the MSHR.
+Retired stores are marked committed. The head entry moves to the store buffer when it is committed and its data is present, a split store in two transfers, one for each doubleword. The store buffer coalesces a store into its youngest entry when both name the same line and that entry's drain has not yet won a pipe slot. Entries drain in order, one after another in consecutive cycles when their banks differ, and only the oldest entry is written. A drain that finds its line in E or M reads the doublewords it writes in DATA and writes the merged doublewords in WB, and the line becomes M. A drain that finds the line in S or missing requests ownership from the MSHRs, and the oldest entry then waits on the MSHR. A drain that follows a failed one ends as a retry without writing.
 
 Cache, misses and fills
 -----------------------

@@ -350,8 +350,8 @@ The cases of :doc:`design_review` that can be run in this release have directed 
      - dirty victims with grants ahead of held PutAcks
      - ``top.dirty_victims_grants_first``, ``mshr.all_dirty``, ``mshr.all_dirty_one_set``
    * - 6
-     - a store stream into a line whose drain wins its slot
-     - ``top.coalesce_drain``, ``sb.coalesce_grant``
+     - a store stream into a line whose drain wins its slot, also with drains of older entries still in the pipe
+     - ``top.coalesce_drain``, ``sb.coalesce_grant``, ``sb.back_to_back``
    * - 3
      - loads to the same and overlapping bytes right behind an AMO, a successful SC and a failed SC
      - ``top.atomic_then_load``, ``top.atomic_in_flight``
@@ -371,8 +371,8 @@ The cases of :doc:`design_review` that can be run in this release have directed 
      - a snoop held by a fill pin, then by the LR that the fill served, and an LR spinning against one snoop
      - ``dc.snoop_pin_lr``, ``dc.snoop_resv``
    * - 23
-     - a snoop arriving while a drain is between TAG and its write, and a drain offered while a snoop waits
-     - ``dc.snoop_drain``
+     - a snoop arriving while a drain is between TAG and its write, a drain offered while a snoop waits, and a snoop offered at each cycle around two back-to-back drains
+     - ``dc.snoop_drain``, ``dc.snoop_drain_pair``
    * - 24
      - a snoop against a dirty victim after its read, before and after its PutM, and before its read
      - ``mshr.snoop_victim``, ``mshr.snoop_cancel``, ``dc.snoop_victim``
