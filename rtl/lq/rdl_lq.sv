@@ -300,18 +300,21 @@ module rdl_lq
 
   // Barrier entries and atomics between commit and writeback
   logic [LQ_DEPTH-1:0] entry_atomic_retiring;
-  logic [LQ_DEPTH-1:0] fence_next;
-  logic [LQ_DEPTH-1:0] sfence_next;
-  sq_ptr_t [LQ_DEPTH-1:0] boundary_next;
+  logic [LQ_DEPTH-1:0] fence_stay;
+  logic [LQ_DEPTH-1:0] sfence_stay;
+  sq_ptr_t [LQ_DEPTH-1:0] entry_boundary;
   logic atomic_pending;
 
   rdl_lq_barrier u_barrier (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .head_next_i(head_d),
-      .fence_next_i(fence_next),
-      .sfence_next_i(sfence_next),
-      .boundary_next_i(boundary_next),
+      .fence_stay_i(fence_stay),
+      .sfence_stay_i(sfence_stay),
+      .boundary_i(entry_boundary),
+      .alloc_valid_i(top_lq_alloc_valid_i),
+      .alloc_ptr_i(alloc_ptr),
+      .alloc_info_i(top_lq_alloc_info_i),
       .atomic_commit_i(|entry_atomic_retiring),
       .sb_lq_wb_done_i(sb_lq_wb_done_i),
       .load_barrier_valid_o(lq_agu_load_barrier_valid_o),
@@ -344,7 +347,7 @@ module rdl_lq
     logic entry_atomic;
     logic entry_commits;
     lq_state_e state_d;
-    mem_opcode_t opcode_d;
+    logic entry_stays;
 
     // Decode requests aimed at this entry
     always_comb begin
@@ -472,12 +475,12 @@ module rdl_lq
       end
     end
 
-    // Report the barriers this entry holds in the next cycle
-    assign opcode_d = (|alloc_hit) ? alloc_info.opcode : entry_info_q[entry].opcode;
-    assign fence_next[entry] = (state_d != LQ_EMPTY) && lq_fence_orders(opcode_d);
-    assign sfence_next[entry] = (state_d != LQ_EMPTY) && (opcode_d.op == MEM_SFENCE);
-    assign boundary_next[entry] = (|alloc_hit) ? alloc_info.sq_boundary :
-        entry_info_q[entry].sq_boundary;
+    // Report the barriers this entry still holds in the next cycle
+    // An allocated entry was empty or is flushed now, so allocation need not be decoded here.
+    assign entry_stays = entry_live && !flush_drop[entry] && !(|retire_hit);
+    assign fence_stay[entry] = entry_stays && lq_fence_orders(entry_info_q[entry].opcode);
+    assign sfence_stay[entry] = entry_stays && (entry_info_q[entry].opcode.op == MEM_SFENCE);
+    assign entry_boundary[entry] = entry_info_q[entry].sq_boundary;
 
     // Update data fields
     always_ff @(posedge clk_i) begin

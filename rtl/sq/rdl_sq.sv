@@ -417,7 +417,8 @@ module rdl_sq
   );
 
   // Take a side table entry for each page-crossing store done at WB
-  // DATA only lets such a store finish when the table has room for it.
+  // DATA only lets such a store finish when the table has room for it. Allocation never reaches
+  // a live entry, so the dispatch decode is kept off this path.
   cross_table_t cross_table;
   logic [PIPE_COUNT-1:0] cross_take;
   sq_index_t [PIPE_COUNT-1:0] cross_take_index;
@@ -433,7 +434,7 @@ module rdl_sq
           (&agu_sq_result_wb_i[p].addr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]) &&
           ((agu_sq_result_wb_i[p].byte_mask &
             ~(byte_mask_t'('1) << agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0])) != '0) &&
-          (|(live & ~alloc_hit & index_onehot(cross_take_index[p])));
+          (|(live & index_onehot(cross_take_index[p])));
     end
   end
 

@@ -107,6 +107,8 @@ module rdl_top_core
   // Input registers
   logic [DISPATCH_WIDTH-1:0] dispatch_valid_q;
   dispatch_word_t [DISPATCH_WIDTH-1:0] dispatch_op_q;
+  logic [DISPATCH_WIDTH-1:0] dispatch_lq_q;
+  logic [DISPATCH_WIDTH-1:0] dispatch_sq_q;
   logic [PIPE_COUNT-1:0] addr_valid_q;
   addr_issue_t [PIPE_COUNT-1:0] addr_q;
   logic data_valid_q;
@@ -125,6 +127,15 @@ module rdl_top_core
   logic dispatch_ready_q;
   lq_ptr_t lq_tail_q;
   sq_ptr_t sq_tail_q;
+
+  // Queues each opcode takes
+  function automatic logic op_takes_lq(mem_op_e op);
+    return op != MEM_STORE;
+  endfunction
+
+  function automatic logic op_takes_sq(mem_op_e op);
+    return (op != MEM_LOAD) && (op != MEM_FENCE);
+  endfunction
 
   // Register core inputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -150,6 +161,8 @@ module rdl_top_core
   end
 
   // Capture input payloads
+  // The queue of each op is decoded here, because the opcode register fans out to both queues,
+  // the predictor and the barrier logic of the LQ, and a decode behind it did not fit the cycle.
   always_ff @(posedge clk_i) begin
     if (|core_lsu_dispatch_valid_i) begin
       for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
@@ -158,6 +171,8 @@ module rdl_top_core
             mdp_index: pc_mdp_index(core_lsu_dispatch_op_i[slot].pc),
             opcode: core_lsu_dispatch_op_i[slot].opcode
         };
+        dispatch_lq_q[slot] <= op_takes_lq(core_lsu_dispatch_op_i[slot].opcode.op);
+        dispatch_sq_q[slot] <= op_takes_sq(core_lsu_dispatch_op_i[slot].opcode.op);
       end
     end
     if (|core_lsu_addr_valid_i) begin
@@ -199,14 +214,6 @@ module rdl_top_core
   assign top_walk_resp_o = walk_resp_q;
 
   // Route dispatched ops to the queues
-  function automatic logic op_takes_lq(mem_op_e op);
-    return op != MEM_STORE;
-  endfunction
-
-  function automatic logic op_takes_sq(mem_op_e op);
-    return (op != MEM_LOAD) && (op != MEM_FENCE);
-  endfunction
-
   lq_ptr_t lq_alloc_base;
   sq_ptr_t sq_alloc_base;
   logic [1:0] lq_alloc_count;
@@ -224,10 +231,8 @@ module rdl_top_core
     lq_alloc_count = '0;
     sq_alloc_count = '0;
     for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-      top_lq_alloc_valid[slot] = dispatch_valid_q[slot] &
-          op_takes_lq(dispatch_op_q[slot].opcode.op);
-      top_sq_alloc_valid[slot] = dispatch_valid_q[slot] &
-          op_takes_sq(dispatch_op_q[slot].opcode.op);
+      top_lq_alloc_valid[slot] = dispatch_valid_q[slot] & dispatch_lq_q[slot];
+      top_sq_alloc_valid[slot] = dispatch_valid_q[slot] & dispatch_sq_q[slot];
       top_lq_alloc_info_o[slot].rob_tag = dispatch_op_q[slot].rob_tag;
       top_lq_alloc_info_o[slot].opcode = dispatch_op_q[slot].opcode;
       top_lq_alloc_info_o[slot].sq_boundary = sq_ptr_add(sq_alloc_base, {4'b0000, sq_alloc_count});
