@@ -44,6 +44,8 @@ rtl/dc/rdl_dc_pin.sv
 rtl/dc/rdl_dc.sv
 rtl/mshr/rdl_mshr_victim.sv
 rtl/mshr/rdl_mshr_fill.sv
+rtl/mshr/rdl_mshr_alloc.sv
+rtl/mshr/rdl_mshr_line.sv
 rtl/mshr/rdl_mshr.sv
 rtl/coh/rdl_coh_resv.sv
 rtl/coh/rdl_coh.sv

@@ -333,6 +333,6 @@ bind rdl_mshr rdl_mshr_checker u_rdl_mshr_checker (
     }),
     .evict_fire(evict_fire),
     .evict_owner(line_id),
-    .evict_skip(evict_found && evict_port && !evict_ready),
-    .evict_skip_id(evict_id)
+    .evict_skip(u_line.evict_found && u_line.evict_port && !u_line.evict_ready),
+    .evict_skip_id(u_line.evict_id)
 );

@@ -54,35 +54,6 @@ module rdl_mshr
   localparam int unsigned HALF_WIDTH = LINE_WIDTH / BEAT_COUNT;
   localparam int unsigned EVICT_HISTORY = 2;
 
-  typedef struct packed {
-    cache_tag_t tag;
-    set_index_t set;
-  } line_parts_t;
-
-  typedef enum logic [2:0] {
-    MSHR_IDLE    = 3'd0,
-    MSHR_VICTIM  = 3'd1,
-    MSHR_GET     = 3'd2,
-    MSHR_GRANT   = 3'd3,
-    MSHR_UPGRADE = 3'd4,
-    MSHR_WRITE   = 3'd5,
-    MSHR_SETTLE  = 3'd6
-  } mshr_phase_e;
-
-  typedef struct packed {
-    line_parts_t line_addr;
-    logic want_m;
-    logic holds_shared;
-  } mshr_entry_t;
-
-  typedef struct packed {
-    set_index_t set;
-    cache_tag_t tag;
-    line_data_t data;
-  } victim_entry_t;
-
-  typedef logic [VICTIM_ID_WIDTH-1:0] victim_id_t;
-
   // Entry state
   mshr_phase_e [MSHR_COUNT-1:0] phase_q;
   logic [MSHR_COUNT-1:0][SETTLE_WIDTH-1:0] settle_q;
@@ -99,16 +70,19 @@ module rdl_mshr
   mesi_e fill_state_q;
   logic [BEAT_COUNT-1:0][HALF_WIDTH-1:0] fill_data_q;
 
+  // Line operation held or in flight, from its own module
+  // The held flag is read only by the checker and the proof.
+  // verilator lint_off UNUSEDSIGNAL
   logic line_present_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic line_busy_q;
   line_op_e line_op_q;
   mshr_id_t line_owner_q;
   way_index_t line_way_q;
   logic line_dirty_q;
   victim_id_t line_victim_q;
-  logic [EVICT_HISTORY-1:0] evict_history_q;
 
-  mshr_id_t evict_next_q;
+  logic [EVICT_HISTORY-1:0] evict_history_q;
   mshr_id_t get_next_q;
   logic req_stall_q;
   logic req_put_q;
@@ -141,237 +115,76 @@ module rdl_mshr
     assign request_line[p] = agu_mshr_req_data_i[p].line_addr;
   end
 
-  logic [PIPE_COUNT-1:0] request_merge;
-  logic [PIPE_COUNT-1:0] request_blocked;
-  mshr_id_t [PIPE_COUNT-1:0] merge_id;
-
-  always_comb begin
-    request_merge = '0;
-    request_blocked = '0;
-    merge_id = '0;
-    for (int p = 0; p < PIPE_COUNT; p++) begin
-      for (int k = 0; k < MSHR_COUNT; k++) begin
-        if (!entry_free[k] && (entry_q[k].line_addr == agu_mshr_req_data_i[p].line_addr)) begin
-          request_merge[p]   = request_merge[p] | entry_busy[k];
-          request_blocked[p] = request_blocked[p] | entry_settled[k];
-          if (entry_busy[k]) begin
-            merge_id[p] = mshr_id_t'(k);
-          end
-        end
-      end
-    end
-  end
-
-  // Pick two free entries, lowest first
-  logic first_free_valid;
-  logic second_free_valid;
-  mshr_id_t first_free_id;
-  mshr_id_t second_free_id;
-
-  always_comb begin
-    first_free_valid = 1'b0;
-    second_free_valid = 1'b0;
-    first_free_id = '0;
-    second_free_id = '0;
-    for (int k = MSHR_COUNT - 1; k >= 0; k--) begin
-      if (entry_free[k]) begin
-        second_free_valid = first_free_valid;
-        second_free_id = first_free_id;
-        first_free_valid = 1'b1;
-        first_free_id = mshr_id_t'(k);
-      end
-    end
-  end
-
-  // Answer both pipes
-  logic same_line;
+  // Allocate or merge the miss of each pipe
   logic [PIPE_COUNT-1:0] request_alloc;
   mshr_id_t [PIPE_COUNT-1:0] alloc_id;
+  line_parts_t [MSHR_COUNT-1:0] entry_line;
 
-  assign same_line = (&agu_mshr_req_valid_data_i) &&
-      (agu_mshr_req_data_i[0].line_addr == agu_mshr_req_data_i[1].line_addr);
-
-  assign request_alloc[0] = agu_mshr_req_valid_data_i[0] && !request_merge[0] &&
-      !request_blocked[0] && first_free_valid;
-  assign alloc_id[0] = first_free_id;
-  assign request_alloc[1] = agu_mshr_req_valid_data_i[1] && !request_merge[1] &&
-      !request_blocked[1] && !same_line &&
-      (request_alloc[0] ? second_free_valid : first_free_valid);
-  assign alloc_id[1] = request_alloc[0] ? second_free_id : first_free_id;
-
-  always_comb begin
-    mshr_agu_resp_data_o = '0;
-    for (int p = 0; p < PIPE_COUNT; p++) begin
-      if (agu_mshr_req_valid_data_i[p] && request_merge[p]) begin
-        mshr_agu_resp_data_o[p] = '{accepted: 1'b1, id: merge_id[p]};
-      end else if (request_alloc[p]) begin
-        mshr_agu_resp_data_o[p] = '{accepted: 1'b1, id: alloc_id[p]};
-      end
-    end
-    if (same_line && !request_merge[1] && request_alloc[0]) begin
-      mshr_agu_resp_data_o[1] = '{accepted: 1'b1, id: alloc_id[0]};
-    end
+  for (genvar k = 0; k < MSHR_COUNT; k++) begin : g_entry_line
+    assign entry_line[k] = entry_q[k].line_addr;
   end
 
-  // Victim query for the next waiting entry
-  logic evict_found;
-  mshr_id_t evict_id;
-  set_index_t evict_set;
-  logic [WAY_COUNT-1:0] evict_exclude;
+  rdl_mshr_alloc u_alloc (
+      .agu_mshr_req_valid_data_i,
+      .agu_mshr_req_data_i,
+      .mshr_agu_resp_data_o,
+      .entry_free_i(entry_free),
+      .entry_busy_i(entry_busy),
+      .entry_settled_i(entry_settled),
+      .entry_line_i(entry_line),
+      .request_alloc_o(request_alloc),
+      .alloc_id_o(alloc_id)
+  );
 
-  always_comb begin
-    evict_found = 1'b0;
-    evict_id = evict_next_q;
-    for (int n = MSHR_COUNT - 1; n >= 0; n--) begin
-      if (phase_q[evict_next_q+mshr_id_t'(n)] == MSHR_VICTIM) begin
-        evict_found = 1'b1;
-        evict_id = evict_next_q + mshr_id_t'(n);
-      end
-    end
-  end
-
-  assign evict_set = entry_q[evict_id].line_addr.set;
-
-  always_comb begin
-    evict_exclude = '0;
-    for (int k = 0; k < MSHR_COUNT; k++) begin
-      if (entry_reserves_way[k] && (entry_q[k].line_addr.set == evict_set)) begin
-        evict_exclude[way_q[k]] = 1'b1;
-      end
-    end
-  end
-
-  assign mshr_dc_victim_set_o = evict_set;
-  assign mshr_dc_victim_exclude_o = evict_exclude;
-
-  // Free victim entry
+  // Choose and track the line operations on the cache
   logic victim_free_valid;
   victim_id_t victim_free_id;
-
-  // Pending upgrade grant
-  logic upgrade_found;
-  mshr_id_t upgrade_id;
-
-  always_comb begin
-    upgrade_found = 1'b0;
-    upgrade_id = '0;
-    for (int k = MSHR_COUNT - 1; k >= 0; k--) begin
-      if (phase_q[k] == MSHR_UPGRADE) begin
-        upgrade_found = 1'b1;
-        upgrade_id = mshr_id_t'(k);
-      end
-    end
-  end
-
-  // Choose a fill, an upgrade or an eviction, in that order
-  logic fill_full;
-  logic evict_dirty;
-  logic evict_ready;
-  logic evict_port;
-  logic line_fire;
-  logic fill_fire;
-  logic upgrade_fire;
-  logic evict_fire;
   line_op_e line_op;
   mshr_id_t line_id;
   way_index_t line_way;
   logic line_dirty;
+  logic fill_fire;
+  logic upgrade_fire;
+  logic evict_fire;
 
-  assign fill_full = &fill_half_valid_q;
-  assign evict_dirty = (dc_mshr_victim_state_i == MESI_M);
-  assign evict_ready = evict_found && dc_mshr_victim_valid_i && (!evict_dirty || victim_free_valid);
-  assign evict_port = !line_present_q && !line_busy_q && !fill_full && !upgrade_found;
-
-  always_comb begin
-    line_op = LINE_EVICT;
-    line_id = evict_id;
-    line_way = dc_mshr_victim_way_i;
-    line_dirty = evict_dirty;
-    if (line_present_q) begin
-      line_op = line_op_q;
-      line_id = line_owner_q;
-      line_way = line_way_q;
-      line_dirty = line_dirty_q;
-    end else if (fill_full) begin
-      line_op = LINE_FILL;
-      line_id = fill_owner_q;
-      line_way = way_q[fill_owner_q];
-      line_dirty = 1'b0;
-    end else if (upgrade_found) begin
-      line_op = LINE_UPGRADE;
-      line_id = upgrade_id;
-      line_way = way_q[upgrade_id];
-      line_dirty = 1'b0;
-    end
-  end
-
-  // Offer the request, held unchanged until ready
-  always_comb begin
-    mshr_dc_line_o = '0;
-    mshr_dc_line_o.op = line_op;
-    mshr_dc_line_o.set = entry_q[line_id].line_addr.set;
-    mshr_dc_line_o.way = line_way;
-    mshr_dc_line_o.tag = entry_q[line_id].line_addr.tag;
-    unique case (line_op)
-      LINE_FILL: begin
-        mshr_dc_line_o.state = fill_state_q;
-        mshr_dc_line_o.data  = fill_data_q;
-      end
-      LINE_UPGRADE: mshr_dc_line_o.state = MESI_M;
-      default: mshr_dc_line_o.state = MESI_I;
-    endcase
-  end
-
-  assign mshr_dc_line_valid_o = line_present_q ||
-      (!line_busy_q && (fill_full || upgrade_found || evict_ready));
-  assign line_fire = mshr_dc_line_valid_o && dc_mshr_line_ready_i;
-  assign fill_fire = line_fire && (line_op == LINE_FILL);
-  assign upgrade_fire = line_fire && (line_op == LINE_UPGRADE);
-  assign evict_fire = line_fire && (line_op == LINE_EVICT);
-
-  // Track the operation offered and in flight
-  logic line_finish;
-
-  assign line_finish = line_busy_q &&
-      ((line_op_q == LINE_EVICT) ? dc_mshr_line_resp_valid_i : dc_mshr_line_done_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_present_q <= 1'b0;
-      line_busy_q <= 1'b0;
-      line_op_q <= LINE_EVICT;
-      line_owner_q <= '0;
-      line_way_q <= '0;
-      line_dirty_q <= 1'b0;
-      line_victim_q <= '0;
-    end else begin
-      line_present_q <= mshr_dc_line_valid_o && !dc_mshr_line_ready_i;
-      if (line_fire || line_finish) begin
-        line_busy_q <= line_fire;
-      end
-      if (mshr_dc_line_valid_o) begin
-        line_op_q <= line_op;
-        line_owner_q <= line_id;
-        line_way_q <= line_way;
-        line_dirty_q <= line_dirty;
-        line_victim_q <= victim_free_id;
-      end
-    end
-  end
-
-  // Rotate past an entry once it has been tried
-  // An eviction that the cache holds off is taken from the line operation register, so the
-  // pointer moves past the held owner then. Otherwise the lowest entries after the pointer win
-  // every time and an entry further on can wait for ever behind misses to a busy set.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evict_next_q <= '0;
-    end else if (evict_fire) begin
-      evict_next_q <= line_id + 1'b1;
-    end else if (evict_found && evict_port && !evict_ready) begin
-      evict_next_q <= evict_id + 1'b1;
-    end
-  end
+  rdl_mshr_line u_line (
+      .clk_i,
+      .rst_ni,
+      .phase_i(phase_q),
+      .entry_line_i(entry_line),
+      .way_i(way_q),
+      .entry_reserves_way_i(entry_reserves_way),
+      .fill_half_valid_i(fill_half_valid_q),
+      .fill_owner_i(fill_owner_q),
+      .fill_state_i(fill_state_q),
+      .fill_data_i(fill_data_q),
+      .victim_free_valid_i(victim_free_valid),
+      .victim_free_id_i(victim_free_id),
+      .mshr_dc_victim_set_o,
+      .mshr_dc_victim_exclude_o,
+      .dc_mshr_victim_valid_i,
+      .dc_mshr_victim_way_i,
+      .dc_mshr_victim_state_i,
+      .mshr_dc_line_valid_o,
+      .mshr_dc_line_o,
+      .dc_mshr_line_ready_i,
+      .dc_mshr_line_resp_valid_i,
+      .dc_mshr_line_done_i,
+      .line_op_o(line_op),
+      .line_id_o(line_id),
+      .line_way_o(line_way),
+      .line_dirty_o(line_dirty),
+      .fill_fire_o(fill_fire),
+      .upgrade_fire_o(upgrade_fire),
+      .evict_fire_o(evict_fire),
+      .line_present_o(line_present_q),
+      .line_busy_o(line_busy_q),
+      .line_op_held_o(line_op_q),
+      .line_owner_o(line_owner_q),
+      .line_way_held_o(line_way_q),
+      .line_dirty_held_o(line_dirty_q),
+      .line_victim_o(line_victim_q)
+  );
 
   // Remember recent evictions
   // Only the cycles are kept. No line operation is offered in the cycle after a fire, so the

@@ -40,35 +40,38 @@ module rdl_mshr_victim
   victim_phase_e [VICTIM_COUNT-1:0] victim_phase_q;
   victim_entry_t [VICTIM_COUNT-1:0] victim_q;
 
-  // Free victim entry
-  logic victim_free_valid;
-  victim_id_t victim_free_id;
+  // Lowest entry in one phase
+  typedef struct packed {
+    logic found;
+    victim_id_t id;
+  } victim_pick_t;
 
-  always_comb begin
-    victim_free_valid = 1'b0;
-    victim_free_id = '0;
+  function automatic victim_pick_t lowest_in_phase(victim_phase_e [VICTIM_COUNT-1:0] phases,
+                                                   victim_phase_e phase);
+    victim_pick_t pick;
+    pick = '0;
     for (int v = VICTIM_COUNT - 1; v >= 0; v--) begin
-      if (victim_phase_q[v] == VICTIM_FREE) begin
-        victim_free_valid = 1'b1;
-        victim_free_id = victim_id_t'(v);
+      if (phases[v] == phase) begin
+        pick = '{found: 1'b1, id: victim_id_t'(v)};
       end
     end
-  end
+    return pick;
+  endfunction
 
-  // Pick the next PutM
+  // Pick a free entry and the next PutM
+  victim_pick_t free_pick;
+  victim_pick_t put_pick;
+  logic victim_free_valid;
+  victim_id_t victim_free_id;
   logic put_found;
   victim_id_t put_id;
 
-  always_comb begin
-    put_found = 1'b0;
-    put_id = '0;
-    for (int v = VICTIM_COUNT - 1; v >= 0; v--) begin
-      if (victim_phase_q[v] == VICTIM_PUT) begin
-        put_found = 1'b1;
-        put_id = victim_id_t'(v);
-      end
-    end
-  end
+  assign free_pick = lowest_in_phase(victim_phase_q, VICTIM_FREE);
+  assign put_pick = lowest_in_phase(victim_phase_q, VICTIM_PUT);
+  assign victim_free_valid = free_pick.found;
+  assign victim_free_id = free_pick.id;
+  assign put_found = put_pick.found;
+  assign put_id = put_pick.id;
 
   // Victim entries
   for (genvar v = 0; v < VICTIM_COUNT; v++) begin : g_victim

@@ -5,16 +5,24 @@ import sys
 from pathlib import Path
 
 VICTIM_FILE = "rtl/mshr/rdl_mshr_victim.sv"
+ALLOC_FILE = "rtl/mshr/rdl_mshr_alloc.sv"
+LINE_FILE = "rtl/mshr/rdl_mshr_line.sv"
 MSHR_FILE = "rtl/mshr/rdl_mshr.sv"
 
 # File of each fault that is not in rdl_mshr.sv
-FAULT_FILES = {"victim_freed_at_put": VICTIM_FILE}
+FAULT_FILES = {
+    "merge_skips_line_compare": ALLOC_FILE,
+    "pipes_skip_same_line": ALLOC_FILE,
+    "pipe1_gets_own_id": ALLOC_FILE,
+    "line_op_ignores_busy": LINE_FILE,
+    "victim_freed_at_put": VICTIM_FILE,
+}
 
 # Name, text to replace, replacement
 FAULTS = {
     "merge_skips_line_compare": (
-        "if (!entry_free[k] && (entry_q[k].line_addr == agu_mshr_req_data_i[p].line_addr)) begin",
-        "if (!entry_free[k] && 1'b0) begin",
+        "if (!entry_free_i[k] && (entry_line_i[k] == agu_mshr_req_data_i[p].line_addr)) begin",
+        "if (!entry_free_i[k] && 1'b0) begin",
     ),
     "pipes_skip_same_line": (
         "!request_blocked[1] && !same_line &&",

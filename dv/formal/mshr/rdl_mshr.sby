@@ -18,10 +18,10 @@ cover_deep: depth 13
 smtbmc bitwuzla
 
 [script]
-prove: read_slang rdl_pkg.sv rdl_mshr_pkg.sv rdl_mshr_victim.sv rdl_mshr_fill.sv rdl_mshr.sv rdl_mshr_formal.sv --top rdl_mshr_formal
-fault: read_slang rdl_pkg.sv rdl_mshr_pkg.sv rdl_mshr_victim.sv rdl_mshr_fill.sv rdl_mshr.sv rdl_mshr_formal.sv --top rdl_mshr_formal
-cover: read_slang rdl_pkg.sv rdl_mshr_pkg.sv rdl_mshr_victim.sv rdl_mshr_fill.sv rdl_mshr.sv rdl_mshr_formal.sv --top rdl_mshr_formal
-cover_deep: read_slang -D RDL_MSHR_COVER_DEEP rdl_pkg.sv rdl_mshr_pkg.sv rdl_mshr_victim.sv rdl_mshr_fill.sv rdl_mshr.sv rdl_mshr_formal.sv --top rdl_mshr_formal
+prove: read_slang rdl_pkg.sv rdl_mshr_pkg.sv rdl_mshr_victim.sv rdl_mshr_fill.sv rdl_mshr_alloc.sv rdl_mshr_line.sv rdl_mshr.sv rdl_mshr_formal.sv --top rdl_mshr_formal
+fault: read_slang rdl_pkg.sv rdl_mshr_pkg.sv rdl_mshr_victim.sv rdl_mshr_fill.sv rdl_mshr_alloc.sv rdl_mshr_line.sv rdl_mshr.sv rdl_mshr_formal.sv --top rdl_mshr_formal
+cover: read_slang rdl_pkg.sv rdl_mshr_pkg.sv rdl_mshr_victim.sv rdl_mshr_fill.sv rdl_mshr_alloc.sv rdl_mshr_line.sv rdl_mshr.sv rdl_mshr_formal.sv --top rdl_mshr_formal
+cover_deep: read_slang -D RDL_MSHR_COVER_DEEP rdl_pkg.sv rdl_mshr_pkg.sv rdl_mshr_victim.sv rdl_mshr_fill.sv rdl_mshr_alloc.sv rdl_mshr_line.sv rdl_mshr.sv rdl_mshr_formal.sv --top rdl_mshr_formal
 prep -top rdl_mshr_formal
 
 [files]
@@ -29,5 +29,7 @@ rtl/pkg/rdl_pkg.sv
 rtl/mshr/rdl_mshr_pkg.sv
 rtl/mshr/rdl_mshr_victim.sv
 rtl/mshr/rdl_mshr_fill.sv
+rtl/mshr/rdl_mshr_alloc.sv
+rtl/mshr/rdl_mshr_line.sv
 rtl/mshr/rdl_mshr.sv
 dv/formal/mshr/rdl_mshr_formal.sv

@@ -9,6 +9,8 @@ MSHR_UNIT_SOURCES := \
 	rtl/mshr/rdl_mshr_pkg.sv \
 	rtl/mshr/rdl_mshr_victim.sv \
 	rtl/mshr/rdl_mshr_fill.sv \
+	rtl/mshr/rdl_mshr_alloc.sv \
+	rtl/mshr/rdl_mshr_line.sv \
 	rtl/mshr/rdl_mshr.sv \
 	rtl/coh/rdl_coh_resv.sv \
 	rtl/coh/rdl_coh.sv \
@@ -22,6 +24,8 @@ MSHR_SNOOP_SOURCES := \
 	rtl/mshr/rdl_mshr_pkg.sv \
 	rtl/mshr/rdl_mshr_victim.sv \
 	rtl/mshr/rdl_mshr_fill.sv \
+	rtl/mshr/rdl_mshr_alloc.sv \
+	rtl/mshr/rdl_mshr_line.sv \
 	rtl/mshr/rdl_mshr.sv \
 	rtl/assert/rdl_mshr_checker.sv \
 	$(MSHR_UNIT_DIR)/rdl_mshr_snoop_tb.sv
