@@ -1528,6 +1528,7 @@ const std::vector<TestEntry>& testList() {
     tests.insert(tests.end(), misalignTests().begin(), misalignTests().end());
     tests.insert(tests.end(), perfTests().begin(), perfTests().end());
     tests.insert(tests.end(), resetTests().begin(), resetTests().end());
+    tests.insert(tests.end(), barrierTests().begin(), barrierTests().end());
   }
   return tests;
 }

@@ -68,5 +68,6 @@ const std::vector<TestEntry>& resetTests();
 // Translation, PMP and misaligned access tests (tests_xlate.cpp, tests_misalign.cpp)
 const std::vector<TestEntry>& xlateTests();
 const std::vector<TestEntry>& misalignTests();
+const std::vector<TestEntry>& barrierTests();
 
 }  // namespace rdl
