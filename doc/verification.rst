@@ -389,7 +389,7 @@ The cases of :doc:`design_review` that can be run in this release have directed 
 Translation, PMP and misaligned access tests
 --------------------------------------------
 
-These tests build their own address spaces. The page tables are written into the memory behind the L2 before the reset, from a pool of 4 KB frames at physical ``0x0100_0000``, and the walker model on the walker port walks them in the committed image of the reference model. It takes a request only when ready is high, which is drawn at random (60 % by default), answers each walk after 2 to 24 cycles, reads every PTE as a supervisor load under PMP, and reports the page and access faults of the interface. It fails a test on a request that is withdrawn or changed while not taken, on a second request before the response to the first, and on any request while the context does not translate. The PMP registers are modelled behind the CSR port as the interface specifies them, and every CSR response is checked against that model. Supervisor and user mode need a PMP entry, so each test first makes entry 15 grant everything. All tests in this section except ``xlate_model`` fail on the current design, which does not translate (see ``dv/tests/known_failures_xlate.txt``).
+These tests build their own address spaces. The page tables are written into the memory behind the L2 before the reset, from a pool of 4 KB frames at physical ``0x0100_0000``, and the walker model on the walker port walks them in the committed image of the reference model. It takes a request only when ready is high, which is drawn at random (60 % by default), answers each walk after 2 to 24 cycles, reads every PTE as a supervisor load under PMP, and reports the page and access faults of the interface. It fails a test on a request that is withdrawn or changed while not taken, on a second request before the response to the first, and on any request while the context does not translate. The PMP registers are modelled behind the CSR port as the interface specifies them, and every CSR response is checked against that model. Supervisor and user mode need a PMP entry, so each test first makes entry 15 grant everything. The tests in this section that fail on the current design are listed with their reasons in ``dv/tests/known_failures_xlate.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -404,7 +404,7 @@ These tests build their own address spaces. The page tables are written into the
    * - ``pmp_random``
      - three rounds of 16 random PMP entries (OFF, TOR and NAPOT over 128 KB at the 8-byte granule, a quarter locked), written through the CSR port. Locked entries are written again and all unlocked entries cleared and set once more, and every register is read back. Then 400 ops each in machine, supervisor and user mode without translation, half of them at region edges. A reset ends each round, because locks hold until reset.
    * - ``misalign_random``
-     - 3,000 loads and stores of 2, 4 and 8 bytes across doublewords and lines of a 2 MB page and across 4 KB pages, some of which fault (unmapped, read-only, leaf beyond 2\ :sup:`40`, locked PMP entry), with branch-style flushes. It must see 100 page crossings, 100 line crossings, 20 faults in the second part and 20 loads served by in-flight stores.
+     - 3,000 loads and stores of 2, 4 and 8 bytes across doublewords and lines of a 2 MB page and across 4 KB pages, some of which fault (unmapped, read-only, leaf beyond 2\ :sup:`40`, locked PMP entry), with branch-style flushes. A third of the loads lie inside one of the last two stores generated before them, across the same boundary when that store crosses one, because two random accesses at one boundary seldom cover each other. It must see 100 page crossings, 100 line crossings, 20 faults in the second part and 20 loads served by in-flight stores.
    * - ``misalign_in_page``
      - 3,000 ops in a 2 MB page and in 4 KB pages: split loads that stay inside their page, among aligned loads and stores of every size, with branch-style flushes and no faults. A third of the loads that are not split read inside one of the two stores last generated before them. It must see 500 split loads, 50 of them across a line, and 20 loads served by in-flight stores. This is the part of ``misalign_random`` that does not need split stores or page crossings.
    * - ``misalign_part_fault``
@@ -424,7 +424,7 @@ These tests build their own address spaces. The page tables are written into the
    * - ``sfence_forms``
      - each of nine operand forms against a global and a non-global page in the DTLB. With three pages in use no entry is replaced, so a page must walk again exactly when the form removes its entry.
    * - ``sfence_walk_in_flight``
-     - a wrong-path load starts a 150-cycle walk that reads the old PTE, then a store rewrites the PTE and SFENCE.VMA commits while that walk is in flight. Each round dispatches that one wrong-path load ahead of its program and no other. The next loads must see the new frame. Two of eight rounds must have the walk in flight at the commit.
+     - a wrong-path load starts a 150-cycle walk that reads the old PTE, then a store rewrites the PTE and SFENCE.VMA commits while that walk is in flight. Each round dispatches that one wrong-path load ahead of its program and no other, and first loads the table page again, because the SFENCE.VMA of the round before removed it and a PTE store that misses would wait behind the wrong-path walk. The next loads must see the new frame. Two of eight rounds must have the walk in flight at the commit, which the test takes from the walker model in the cycle the core commits the SFENCE.VMA.
 
 Each kind of error that translation and misaligned accesses can raise is covered at the ports by ``xlate_errors``, and also by the tests below.
 

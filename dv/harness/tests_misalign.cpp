@@ -189,18 +189,37 @@ bool testMisalignRandom(Bench& bench, const TestOptions& options) {
   }
   edges.push_back(kSmallVa);
   std::vector<ProgramOp> program;
+  std::vector<ProgramOp> recent_stores;
   uint64_t page_cross = 0;
   uint64_t line_cross = 0;
   uint64_t part_faults = 0;
+  uint64_t store_followers = 0;
   for (int n = 0; n < 3000; ++n) {
     int size = 2 << pick(rng, 3);
+    bool is_store = pick(rng, 5) < 2;
     uint64_t edge = edges[pick(rng, edges.size())];
     uint64_t va = edge - 1 - pick(rng, static_cast<uint64_t>(size) - 1);
-    if (pick(rng, 5) == 0) {
+    if (!is_store && !recent_stores.empty() && pick(rng, 3) == 0) {
+      // Put a third of the loads inside one of the last two stores, across the same boundary when the
+      // store crosses one. Two random accesses at one boundary seldom cover each other.
+      const ProgramOp& store = recent_stores[pick(rng, recent_stores.size())];
+      uint64_t start = store.vaddr();
+      uint64_t end = start + static_cast<uint64_t>(store.size);
+      uint64_t boundary = (start | 7) + 1;
+      size = std::min(size, store.size);
+      if (boundary < end) {
+        uint64_t low = std::max(start, boundary - static_cast<uint64_t>(size) + 1);
+        uint64_t high = std::min(end - static_cast<uint64_t>(size), boundary - 1);
+        va = low + pick(rng, high - low + 1);
+      } else {
+        va = start + pick(rng, static_cast<uint64_t>(store.size / size)) * static_cast<uint64_t>(size);
+      }
+      ++store_followers;
+    } else if (pick(rng, 5) == 0) {
       va = edge + pick(rng, 8) * static_cast<uint64_t>(size) - 32;
       va &= ~static_cast<uint64_t>(size - 1);
     }
-    ProgramOp op = makeAccess(n, pick(rng, 5) < 2, va, size, rng());
+    ProgramOp op = makeAccess(n, is_store, va, size, rng());
     op.is_unsigned = !op.is_store && size < 8 && (rng() & 1);
     uint64_t last = va + static_cast<uint64_t>(size) - 1;
     if ((va >> kPageShift) != (last >> kPageShift)) {
@@ -209,6 +228,14 @@ bool testMisalignRandom(Bench& bench, const TestOptions& options) {
       ++line_cross;
     }
     program.push_back(op);
+
+    // Keep the last two stores
+    if (is_store) {
+      recent_stores.push_back(op);
+      if (recent_stores.size() > 2) {
+        recent_stores.erase(recent_stores.begin());
+      }
+    }
   }
   for (const ProgramOp& op : program) {
     Fault fault = env.model().fault(op);
@@ -216,9 +243,10 @@ bool testMisalignRandom(Bench& bench, const TestOptions& options) {
       ++part_faults;
     }
   }
-  std::printf("[misalign_random] 3000 ops: %lu cross a page, %lu cross a line, %lu fault in their second part\n",
+  std::printf("[misalign_random] 3000 ops: %lu cross a page, %lu cross a line, %lu fault in their second part, "
+              "%lu loads inside a recent store\n",
               static_cast<unsigned long>(page_cross), static_cast<unsigned long>(line_cross),
-              static_cast<unsigned long>(part_faults));
+              static_cast<unsigned long>(part_faults), static_cast<unsigned long>(store_followers));
   if (!bench.runProgram(program, 2000000)) {
     return false;
   }

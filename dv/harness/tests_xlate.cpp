@@ -736,8 +736,10 @@ bool testSfenceWalkInFlight(Bench& bench, const TestOptions& options) {
 
   int in_flight = 0;
   for (int round = 0; round < 8 && !bench.failed(); ++round) {
-    // Empty the DTLB of the page, then let a wrong-path load to it start the walk
-    std::vector<ProgramOp> drop = {sfenceOp(0, true, kRemapVa, false, 0)};
+    // Empty the DTLB of the page, then let a wrong-path load to it start the walk. The table page is
+    // loaded again because the SFENCE.VMA of the last round removed it, and a PTE store that misses
+    // would wait behind the wrong-path walk and commit the SFENCE.VMA only after it.
+    std::vector<ProgramOp> drop = {sfenceOp(0, true, kRemapVa, false, 0), access(1, false, pte_va, 8)};
     if (!bench.runProgram(drop, 20000) || !bench.idleFor(300)) {
       return false;
     }
@@ -764,6 +766,11 @@ bool testSfenceWalkInFlight(Bench& bench, const TestOptions& options) {
     uint64_t commits = bench.core().stats().commits;
     uint64_t wrong_ops = bench.core().stats().wrong_path_ops;
     bool wrong_config = true;
+
+    // Note the walker at the commit
+    bench.core().setCommitObserver([&](const ProgramOp& op, uint64_t) {
+      busy_at_commit = busy_at_commit || (op.atomic == kSfence && env.walker().busy());
+    });
     while (!bench.core().done() && !bench.failed()) {
       bench.tick();
 
@@ -773,21 +780,12 @@ bool testSfenceWalkInFlight(Bench& bench, const TestOptions& options) {
         wrong_config = false;
       }
 
-      Bits retire = fromPort(bench.top().core_lsu_retire_i, 2 * RetireOp::kWidth);
-      for (int slot = 0; slot < 2; ++slot) {
-        Unpacker fields(retire.slice(slot * RetireOp::kWidth, RetireOp::kWidth));
-        bool lq_valid = fields.field(1) != 0;
-        fields.field(6);
-        bool sq_valid = fields.field(1) != 0;
-        if (((bench.top().core_lsu_retire_valid_i >> slot) & 1) && lq_valid && sq_valid && env.walker().busy()) {
-          busy_at_commit = true;
-        }
-      }
       if (bench.now() - start > 20000) {
         bench.fail("cycle limit reached");
       }
     }
     bench.core().setJunkSource(nullptr);
+    bench.core().setCommitObserver(nullptr);
     bench.core().setConfig(core);
     if (bench.failed() || !bench.idleFor(300)) {
       return false;
