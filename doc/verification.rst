@@ -88,6 +88,8 @@ Harness structure
      - load values, coherence order, writable copies and snoop responses across the cluster
    * - ``cluster_litmus.h``, ``cluster_litmus.cpp``, ``cluster_tests.cpp``
      - litmus shapes with their allowed outcomes, and the cluster tests
+   * - ``cluster_misalign.cpp``
+     - cluster tests of split loads against invalidations, with their outcomes from the litmus enumerator
 
 Each cycle the bench samples every output, lets the models compute the inputs, applies them and evaluates the design once more before the clock edge. If any output changes at that point, the test fails, because every output must come from a register. The bench also checks every cycle that:
 
@@ -408,13 +410,21 @@ These tests build their own address spaces. The page tables are written into the
    * - ``misalign_in_page``
      - 3,000 ops in a 2 MB page and in 4 KB pages: split loads that stay inside their page, among aligned loads and stores of every size, with branch-style flushes and no faults. A third of the loads that are not split read inside one of the two stores last generated before them. It must see 500 split loads, 50 of them across a line, and 20 loads served by in-flight stores. This is the part of ``misalign_random`` that does not need split stores or page crossings.
    * - ``misalign_part_fault``
-     - 28 rounds of a load or store across a page whose second part faults (page fault, permission fault, PA width and PMP), after an SFENCE.VMA emptied the DTLB and the first part's page and line were made to hit. Walks take 60 to 80 cycles, so the first part has performed long before. The fault must carry the second part's address and arrive no earlier than 60 cycles after issue.
+     - 28 rounds of a load or store across a page whose second part faults (page fault, permission fault, PA width and PMP), after an SFENCE.VMA emptied the DTLB and the first part's page and line were made to hit. Walks take 60 to 80 cycles, so the first part has performed long before. The fault must carry the second part's address and arrive no earlier than 60 cycles after issue. In every load round the first part must hit, which the test sees as no Get on the cluster port and no walk of the first part's page during the round.
    * - ``misalign_store_check``
-     - 16 rounds in basic (odd seeds) or aggressive mode, each after an SFENCE.VMA: a split load whose first part hits while its second part waits for a 150-cycle walk, and an older 2-byte store to the first part whose address waits on a miss. A store that rewrites equal bytes must not replay the load, and one that changes them must.
+     - 16 rounds in basic (odd seeds) or aggressive mode, each after an SFENCE.VMA and with PCs of its own: a split load from the last line of the 2 MB page into the first 4 KB page, whose first part hits while its second part waits for a 150-cycle walk, behind an older 2-byte store to the first part whose address waits on a miss. A store that rewrites equal bytes must not replay the load. A round whose store changes the bytes reaches its case when the load writes back the old bytes, which shows that it read its first part before the store was known, and such a load must replay. Half of the changing rounds must reach the case.
+   * - ``misalign_store_check_second``
+     - as ``misalign_store_check``, with the store to the second part while the first part waits for the walk of the 2 MB page. The older miss lies in a 4 KB page that stays in the DTLB, so that it does not wait for the same walk.
    * - ``misalign_evict_first``
      - eight rounds, each after an SFENCE.VMA, of a split load whose first part hits in the last line of a 2 MB page and whose second part waits for a 200-cycle walk, behind an older load that misses, while 16 younger loads fill the first part's set. At least one round must replay the split load.
    * - ``page_cross_youngest_first``
-     - design review row 5: twelve rounds of three page-crossing loads or three page-crossing stores whose addresses issue youngest first (the oldest waits on a miss, the middle one on a hit). Ten rounds must keep that order, and every round must finish.
+     - design review row 5: twelve rounds of three page-crossing loads or three page-crossing stores whose addresses issue youngest first (the oldest waits on a miss, the middle one on a hit). Ten rounds, five of them of loads, must keep that order, and every round must finish. An op that has written back holds a side-table entry of its queue until it retires, so no more than two of the three may have written back and not retired at any cycle. The test takes both cycles of each op from its retire.
+   * - ``misalign_color_random``
+     - about 750 groups in basic (odd seeds) or aggressive mode, each of a load that misses, a store whose base waits for that load, up to two other ops and a split load across one doubleword of the store, with the store in its first or second part at random. The boundaries are doublewords and lines of the 2 MB page, the 2 MB page into the first 4 KB page, and a run of adjacent 4 KB pages. A split load that issues by color writes back the old bytes of the part that holds the store, and the retire check must replay it before it retires. The test sorts the stale writebacks of split loads by the part whose bytes differ, and must see 20 of each.
+   * - ``cluster_split_inv_first``
+     - on the four-core cluster bench, 40 rounds of message passing with a FENCE W,W at the writer and a FENCE R,R at the reader, where the data is read by the first part of a split load across two lines. The reader's flag load has its address issued 100 to 160 cycles after dispatch, and the second part waits for the data of an older store of the reader, issued 220 cycles after dispatch. The data line is in the reader's cache, so the first part hits, and the writer's store invalidates it while the second part waits. Each part counts as a load of its own after the fence, and the outcome of every round is checked against the RVWMO outcomes of that shape from the litmus enumerator. Half of the rounds must read the new flag with the invalidation in that window, seen at the reader's ports.
+   * - ``cluster_split_inv_second``
+     - as ``cluster_split_inv_first``, with the data in the second part of the split load and no older store at the reader, so that the split load hits in both lines and writes back the old data before the writer's store invalidates the second line.
    * - ``split_hit_latency``
      - split loads that hit in both halves, one at a time. Across a doubleword and across a line, inside one page, each must write back exactly five cycles after issue (``MEASURE split_hit_latency_dword_cycles`` and ``_line_cycles``, target 5). The page-crossing latency is printed only.
    * - ``xlate_errors``

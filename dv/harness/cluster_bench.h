@@ -113,5 +113,6 @@ struct ClusterTestEntry {
 
 const std::vector<ClusterTestEntry>& clusterTestList();
 const std::vector<ClusterTestEntry>& clusterAtomicTestList();
+const std::vector<ClusterTestEntry>& clusterMisalignTestList();
 
 }  // namespace rdl

@@ -1412,6 +1412,8 @@ const std::vector<ClusterTestEntry>& clusterTestList() {
     std::vector<ClusterTestEntry> joined = list;
     const auto& atomics = clusterAtomicTestList();
     joined.insert(joined.end(), atomics.begin(), atomics.end());
+    const auto& misaligned = clusterMisalignTestList();
+    joined.insert(joined.end(), misaligned.begin(), misaligned.end());
     return joined;
   }();
   return all;

@@ -367,6 +367,9 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
   if (expected != ref_.loadValue(inst.op, {})) {
     ++stats_.forwarded_loads;
   }
+  if (writeback_observer_) {
+    writeback_observer_(inst.op, wb.data, expected, now);
+  }
   if (wb.data != expected && (config_.speculative_loads || predicted_mode_seen_)) {
     inst.wb_stale = true;
     ++stats_.stale_writebacks;

@@ -72,6 +72,9 @@ using RetireObserver = std::function<void(const ProgramOp& op, uint64_t value, u
 // Sees every LR, SC, AMO, FENCE and SFENCE.VMA in the cycle the core commits it
 using CommitObserver = std::function<void(const ProgramOp& op, uint64_t now)>;
 
+// Sees every load writeback whose value is checked, with the value program order gives
+using WritebackObserver = std::function<void(const ProgramOp& op, uint64_t data, uint64_t expected, uint64_t now)>;
+
 // Why the oldest unretired op did not retire in a cycle; every cycle gets exactly one class
 enum StallClass : int {
   kStallEmpty,
@@ -139,6 +142,7 @@ class CoreModel {
   void setJunkSource(JunkSource source) { junk_source_ = std::move(source); }
   void setRetireObserver(RetireObserver observer) { retire_observer_ = std::move(observer); }
   void setCommitObserver(CommitObserver observer) { commit_observer_ = std::move(observer); }
+  void setWritebackObserver(WritebackObserver observer) { writeback_observer_ = std::move(observer); }
   void setFaultSource(FaultSource source) { fault_source_ = std::move(source); }
   // Whether a Get for the physical line (PA bits 39:6) is open on the cluster port
   void setMissProbe(std::function<bool(uint64_t line)> probe) { miss_probe_ = std::move(probe); }
@@ -261,6 +265,7 @@ class CoreModel {
   JunkSource junk_source_;
   RetireObserver retire_observer_;
   CommitObserver commit_observer_;
+  WritebackObserver writeback_observer_;
   FaultSource fault_source_;
   XlateCtx xlate_;
   size_t next_prog_ = 0;

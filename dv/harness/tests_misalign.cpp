@@ -359,6 +359,8 @@ bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
                         {kFaultNoPmp, true}};
   int rounds = 0;
   int slow = 0;
+  int load_rounds = 0;
+  int first_hits = 0;
   for (int round = 0; round < 28 && !bench.failed(); ++round) {
     const Case& chosen = cases[round % 7];
     int size = 2 << pick(rng, 3);
@@ -380,6 +382,8 @@ bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
     uint64_t issue = 0;
     uint64_t written = 0;
     bool seen = false;
+    uint64_t gets = bench.l2().getCount();
+    uint64_t first_walks = env.walker().walksOf((boundary - 8) >> kPageShift);
     bool ok = runCore(bench, program, 20000, [&](const CoreActivity& activity) {
       for (int slot = 0; slot < 2; ++slot) {
         if (activity.addr[slot] && activity.addr_va[slot] == va) {
@@ -402,19 +406,28 @@ bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
     if (written >= issue + 60) {
       ++slow;
     }
+
+    // The first part of a load performed if its page and line hit, since the second part cannot fault sooner
+    bool first_hit = bench.l2().getCount() == gets &&
+                     env.walker().walksOf((boundary - 8) >> kPageShift) == first_walks;
+    if (!chosen.is_store) {
+      ++load_rounds;
+      first_hits += first_hit ? 1 : 0;
+    }
     std::printf("[misalign_part_fault] round %d: %s of %d bytes at %s, cause %d, written back %lu cycles after "
-                "issue\n",
+                "issue, first part %s\n",
                 round, chosen.is_store ? "store" : "load", size, hex(va).c_str(), expected.cause,
-                static_cast<unsigned long>(written - issue));
+                static_cast<unsigned long>(written - issue), first_hit ? "hit" : "missed");
   }
   return finishMisalign(bench, env) &&
-         reachedMisalign(bench, slow == rounds, "every fault after the walk of the second part");
+         reachedMisalign(bench, slow == rounds, "every fault after the walk of the second part") &&
+         reachedMisalign(bench, load_rounds > 0 && first_hits == load_rounds,
+                         "a first part that hit in the TLB and the L1 in every load round");
 }
 
-// An older store whose address waits on a miss rewrites bytes of a split load's first part, while the
-// second part waits for a slow walk. An equal value must not replay the load, a different one must.
-bool testMisalignStoreCheck(Bench& bench, const TestOptions& options) {
-  std::mt19937_64 rng(options.seed);
+// An older store whose address waits on a miss rewrites bytes of one part of a split load, while the other
+// part waits for a slow walk. An equal value must not replay the load, a different one must.
+bool storeCheckPart(Bench& bench, const TestOptions& options, bool second, const char* name) {
   XlateEnv env(bench, options.seed);
   buildLayout(env, 0x21);
   env.attach();
@@ -432,55 +445,83 @@ bool testMisalignStoreCheck(Bench& bench, const TestOptions& options) {
   }
   bench.core().notePredictedMode();
 
+  // The split load crosses from the last line of the 2 MB page into the first 4 KB page. The part that
+  // is checked hits, and the other part waits for the walk of its page.
+  uint64_t boundary = kSmallVa;
+  uint64_t va = boundary - 4;
+  uint64_t store_va = second ? boundary : boundary - 4;
+  uint64_t hit_page = second ? boundary : boundary - 8;
+
   int equal_rounds = 0;
   int equal_clean = 0;
   int differ_rounds = 0;
+  int differ_stale = 0;
   int differ_replayed = 0;
   for (int round = 0; round < 16 && !bench.failed(); ++round) {
-    // The first part lies in the last line of the 2 MB page and hits, the second needs a walk
-    uint64_t boundary = kSmallVa;
-    uint64_t va = boundary - 4;
-    uint64_t miss_line = kMegaVa + 0x100000 + static_cast<uint64_t>(round) * 0x1000;
-    std::vector<ProgramOp> warm = {makeAccess(0, false, boundary - 8, 8)};
+    // The older miss lies in a page that stays in the TLB, so that it does not wait for the same walk
+    uint64_t miss_line = second ? sparePage(5) + static_cast<uint64_t>(round + 1) * 0x40
+                                : kMegaVa + 0x100000 + static_cast<uint64_t>(round) * 0x1000;
+    std::vector<ProgramOp> warm = {makeAccess(0, false, hit_page, 8), makeAccess(1, false, sparePage(5), 8)};
     if (!flushTlb(bench) || !bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
       return false;
     }
     bool equal = round % 2 == 0;
-    uint64_t current = bench.ref().loadValue(makeAccess(0, false, boundary - 4, 2, 0), {}) & 0xffff;
+    uint64_t current = bench.ref().loadValue(makeAccess(0, false, store_va, 2, 0), {}) & 0xffff;
     uint64_t value = equal ? current : (current ^ 0x5a);
 
+    // Each round has its own PCs, so that no color trained by an earlier replay holds the load back
     std::vector<ProgramOp> program;
     program.push_back(makeAccess(0, false, miss_line, 8));
-    ProgramOp store = makeAccess(1, true, boundary - 4, 2, value);
+    ProgramOp store = makeAccess(1, true, store_va, 2, value);
     store.dep_base = 0;
     program.push_back(store);
     program.push_back(makeAccess(2, false, va, 8));
+    for (ProgramOp& op : program) {
+      op.pc += static_cast<uint64_t>(round) * 0x40;
+    }
     uint64_t replays = bench.core().stats().replays;
+    uint64_t stale = bench.core().stats().stale_writebacks;
     if (!bench.runProgram(program, 20000) || !bench.idleFor(8)) {
       return false;
     }
     bool replayed = bench.core().stats().replays > replays;
+    bool read_early = bench.core().stats().stale_writebacks > stale;
     if (equal) {
       ++equal_rounds;
       equal_clean += replayed ? 0 : 1;
     } else {
       ++differ_rounds;
-      differ_replayed += replayed ? 1 : 0;
+      differ_stale += read_early ? 1 : 0;
+      differ_replayed += read_early && replayed ? 1 : 0;
     }
-    std::printf("[misalign_store_check] round %d: store %s the first part, load %s\n", round,
-                equal ? "rewrites" : "changes", replayed ? "replayed" : "not replayed");
+    std::printf("[%s] round %d: store %s the %s part, load %s, %s\n", name, round, equal ? "rewrites" : "changes",
+                second ? "second" : "first", read_early ? "wrote back the old bytes" : "wrote back the new bytes",
+                replayed ? "replayed" : "not replayed");
   }
   if (!finishMisalign(bench, env)) {
     return false;
   }
+
+  // A stale writeback shows that the part was read before the store's address was known
   if (equal_clean != equal_rounds) {
     bench.fail(std::to_string(equal_rounds - equal_clean) + " of " + std::to_string(equal_rounds) +
-               " split loads replayed after a store that rewrote their first part with equal bytes");
-  } else if (differ_replayed != differ_rounds) {
-    bench.fail(std::to_string(differ_rounds - differ_replayed) + " of " + std::to_string(differ_rounds) +
-               " split loads not replayed after a store that changed their first part");
+               " split loads replayed after a store that rewrote their " + (second ? "second" : "first") +
+               " part with equal bytes");
+  } else if (differ_replayed != differ_stale) {
+    bench.fail(std::to_string(differ_stale - differ_replayed) + " of " + std::to_string(differ_stale) +
+               " split loads that read the old bytes were not replayed");
   }
-  return !bench.failed();
+  return reachedMisalign(bench, 2 * differ_stale >= differ_rounds,
+                         std::string("split loads that read their ") + (second ? "second" : "first") +
+                             " part before the store, in half of the rounds that change it");
+}
+
+bool testMisalignStoreCheck(Bench& bench, const TestOptions& options) {
+  return storeCheckPart(bench, options, false, "misalign_store_check");
+}
+
+bool testMisalignStoreCheckSecond(Bench& bench, const TestOptions& options) {
+  return storeCheckPart(bench, options, true, "misalign_store_check_second");
 }
 
 // The line of a split load's first part is evicted while its second part waits for a slow walk. An older
@@ -557,6 +598,8 @@ bool testPageCrossYoungestFirst(Bench& bench, const TestOptions& options) {
   }
 
   int orders_seen = 0;
+  int load_rounds = 0;
+  int over_limit = 0;
   for (int round = 0; round < 12 && !bench.failed(); ++round) {
     bool stores = round % 2 == 1;
 
@@ -572,6 +615,13 @@ bool testPageCrossYoungestFirst(Bench& bench, const TestOptions& options) {
       op.dep_base = i == 0 ? 0 : (i == 1 ? 1 : -1);
       program.push_back(op);
     }
+    // Writeback and retire cycle of each crossing op
+    std::vector<std::pair<uint64_t, uint64_t>> spans;
+    bench.core().setRetireObserver([&](const ProgramOp& op, uint64_t, uint64_t wb_cycle, uint64_t now) {
+      if (op.seq >= 2) {
+        spans.push_back({wb_cycle, now});
+      }
+    });
     std::vector<uint64_t> issued;
     bool ok = runCore(bench, program, 20000, [&](const CoreActivity& activity) {
       for (int slot = 0; slot < 2; ++slot) {
@@ -582,16 +632,158 @@ bool testPageCrossYoungestFirst(Bench& bench, const TestOptions& options) {
         }
       }
     });
+    bench.core().setRetireObserver(nullptr);
     if (!ok || !bench.idleFor(8)) {
       return false;
     }
     bool youngest_first = issued.size() == 3 && issued[0] == 2 && issued[2] == 0;
     orders_seen += youngest_first ? 1 : 0;
-    std::printf("[page_cross_youngest_first] round %d: three page-crossing %s issued %s\n", round,
-                stores ? "stores" : "loads", youngest_first ? "youngest first" : "in another order");
+
+    // Count the crossing ops that have written back and not retired, at the cycle where most do. Each of
+    // them holds a side-table entry from its writeback until it retires.
+    int peak = 0;
+    for (const auto& span : spans) {
+      int held = 0;
+      for (const auto& other : spans) {
+        held += other.first <= span.first && span.first < other.second ? 1 : 0;
+      }
+      peak = std::max(peak, held);
+    }
+    load_rounds += !stores && youngest_first ? 1 : 0;
+    over_limit += peak > 2 ? 1 : 0;
+    std::printf("[page_cross_youngest_first] round %d: three page-crossing %s issued %s, at most %d written back "
+                "and not retired\n",
+                round, stores ? "stores" : "loads", youngest_first ? "youngest first" : "in another order", peak);
   }
+  if (!finishMisalign(bench, env)) {
+    return false;
+  }
+  if (over_limit > 0) {
+    bench.fail(std::to_string(over_limit) + " rounds had three page-crossing ops written back and not retired, "
+               "beyond the two side-table entries of their queue");
+    return false;
+  }
+  return reachedMisalign(bench, orders_seen >= 10, "ten rounds issued youngest first") &&
+         reachedMisalign(bench, load_rounds >= 5, "five rounds of loads issued youngest first");
+}
+
+// Split loads behind stores whose addresses wait on a miss, in basic or aggressive mode. A split load
+// that issues by color reads a part before the store is known, and the check must catch it on the
+// doubleword where the store lies.
+bool testMisalignColorRandom(Bench& bench, const TestOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  XlateEnv env(bench, options.seed);
+  buildLayout(env, 0x21);
+  env.attach();
+  CoreConfig core;
+  core.speculative_loads = true;
+  core.flush_prob = 0.005;
+  L2Config l2;
+  l2.min_delay = 10;
+  l2.max_delay = 40;
+  bool basic = options.seed % 2 == 1;
+  if (!startDirected(bench, env, core, l2, WalkerConfig()) || !env.writeCsr(0x7C0, basic ? 1 : 2)) {
+    return false;
+  }
+  bench.core().notePredictedMode();
+
+  // Boundaries: doublewords and lines of the 2 MB page, the 2 MB page into the first 4 KB page, and the
+  // run of adjacent 4 KB pages
+  std::vector<uint64_t> edges;
+  for (int i = 0; i < 16; ++i) {
+    edges.push_back(kMegaVa + 0x1000 + pick(rng, 0x40000 / 8) * 8);
+  }
+  for (int i = 0; i < 8; ++i) {
+    edges.push_back(kMegaVa + 0x1000 + pick(rng, 0x40000 / 64) * 64);
+  }
+  edges.push_back(kSmallVa);
+  for (int index = 1; index < kSpareCount; ++index) {
+    edges.push_back(sparePage(index));
+  }
+
+  // Groups of a missing load, a store whose base waits for it, up to two other ops and a split load
+  // across one of the store's doublewords
+  std::vector<ProgramOp> program;
+  uint64_t groups = 0;
+  uint64_t against_first = 0;
+  uint64_t against_second = 0;
+  while (program.size() < 3000) {
+    int64_t seq = static_cast<int64_t>(program.size());
+    uint64_t miss = kMegaVa + 0x100000 + pick(rng, 0x100000 / 64) * 64;
+    program.push_back(makeAccess(seq, false, miss, 8));
+
+    uint64_t edge = edges[pick(rng, edges.size())];
+    bool second = pick(rng, 2) == 0;
+    int store_size = 1 << pick(rng, 4);
+    uint64_t dword = second ? edge : edge - 8;
+    uint64_t store_va = dword + pick(rng, 8 / static_cast<uint64_t>(store_size)) * static_cast<uint64_t>(store_size);
+    ProgramOp store = makeAccess(seq + 1, true, store_va, store_size, rng());
+    store.dep_base = seq;
+    program.push_back(store);
+    for (uint64_t n = pick(rng, 3); n > 0; --n) {
+      uint64_t other = kMegaVa + 0x80000 + pick(rng, 0x1000 / 8) * 8;
+      program.push_back(makeAccess(static_cast<int64_t>(program.size()), pick(rng, 2) == 0, other, 8, rng()));
+    }
+
+    // The split load covers at least one byte of the store
+    int size = 2 << pick(rng, 3);
+    uint64_t va = 0;
+    for (int attempt = 0; attempt < 16; ++attempt) {
+      va = edge - 1 - pick(rng, static_cast<uint64_t>(size) - 1);
+      if (va < store_va + static_cast<uint64_t>(store_size) && store_va < va + static_cast<uint64_t>(size)) {
+        break;
+      }
+      va = 0;
+    }
+    if (va == 0) {
+      size = 8;
+      va = second ? edge - 1 : edge - 7;
+    }
+    ProgramOp load = makeAccess(static_cast<int64_t>(program.size()), false, va, size);
+    load.is_unsigned = size < 8 && (rng() & 1);
+    program.push_back(load);
+    ++groups;
+    ++(second ? against_second : against_first);
+  }
+  std::printf("[misalign_color_random] %s mode, %zu ops in %lu groups, %lu stores in the first part of their split "
+              "load and %lu in the second\n",
+              basic ? "basic" : "aggressive", program.size(), static_cast<unsigned long>(groups),
+              static_cast<unsigned long>(against_first), static_cast<unsigned long>(against_second));
+
+  // Sort each stale writeback of a split load by the part whose bytes differ
+  uint64_t stale_first = 0;
+  uint64_t stale_second = 0;
+  uint64_t split_checked = 0;
+  bench.core().setWritebackObserver([&](const ProgramOp& op, uint64_t data, uint64_t expected, uint64_t) {
+    uint64_t offset = op.vaddr() & 7;
+    if (op.seq < 0 || op.is_store || offset + static_cast<uint64_t>(op.size) <= 8) {
+      return;
+    }
+    ++split_checked;
+    bool first = false;
+    bool later = false;
+    for (int i = 0; i < op.size; ++i) {
+      if (((data ^ expected) >> (8 * i) & 0xff) != 0) {
+        (static_cast<uint64_t>(i) < 8 - offset ? first : later) = true;
+      }
+    }
+    stale_first += first ? 1 : 0;
+    stale_second += later ? 1 : 0;
+  });
+  bool ok = bench.runProgram(program, 2000000);
+  bench.core().setWritebackObserver(nullptr);
+  if (!ok) {
+    return false;
+  }
+  const auto& stats = bench.core().stats();
+  std::printf("[misalign_color_random] %lu loads and %lu stores retired, %lu replays, %lu split load writebacks "
+              "checked, %lu stale in the first part and %lu in the second\n",
+              static_cast<unsigned long>(stats.loads_retired), static_cast<unsigned long>(stats.stores_retired),
+              static_cast<unsigned long>(stats.replays), static_cast<unsigned long>(split_checked),
+              static_cast<unsigned long>(stale_first), static_cast<unsigned long>(stale_second));
   return finishMisalign(bench, env) &&
-         reachedMisalign(bench, orders_seen >= 10, "ten rounds issued youngest first");
+         reachedMisalign(bench, stale_first >= 20, "20 split loads stale in their first part") &&
+         reachedMisalign(bench, stale_second >= 20, "20 split loads stale in their second part");
 }
 
 // Split loads that hit in both halves. The interface gives five cycles when both parts lie in one page
@@ -736,8 +928,10 @@ const std::vector<TestEntry>& misalignTests() {
       {"misalign_in_page", testMisalignInPage},
       {"misalign_part_fault", testMisalignPartFault},
       {"misalign_store_check", testMisalignStoreCheck},
+      {"misalign_store_check_second", testMisalignStoreCheckSecond},
       {"misalign_evict_first", testMisalignEvictFirst},
       {"page_cross_youngest_first", testPageCrossYoungestFirst},
+      {"misalign_color_random", testMisalignColorRandom},
       {"split_hit_latency", testSplitHitLatency},
       {"xlate_errors", testXlateErrors},
   };
