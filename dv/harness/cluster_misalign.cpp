@@ -23,9 +23,8 @@ LitmusOp litmusLoad(int var) { return LitmusOp{LitmusOp::kLoad, var, 0, 0}; }
 LitmusOp litmusStore(int var) { return LitmusOp{LitmusOp::kStore, var, 0, 0}; }
 LitmusOp litmusFence(uint8_t pred, uint8_t succ) { return LitmusOp{LitmusOp::kFence, 0, pred, succ}; }
 
-// Message passing with fences on both sides, the data read by one part of a split load. RVWMO lets a
-// misaligned load be performed as one access per part with no order between them, so each part is a
-// load of its own after the fence r,r.
+// Message passing with fences, the data read by one part of a split load. RVWMO lets a misaligned load
+// perform as one access per part in any order, so each part is a load of its own after the fence r,r.
 LitmusShape splitShape(bool data_first) {
   const uint8_t w = 1;
   const uint8_t r = 2;
@@ -55,10 +54,9 @@ struct SplitRound {
   bool refetched = false;
 };
 
-// Flag at core A, split load at core B. With data_first the split load reads the data in its first part
-// while its second part waits for the data of an older store of B; otherwise it reads the data in its
-// second part and performs whole before A writes. Either way A's store of the data invalidates the line
-// of that part at B while the split load is unretired behind the older load of the flag.
+// Writer A, reader B. The data lies in the first part, whose line A invalidates while the second part
+// waits for the data of an older store of B, or in the second part, invalidated after the whole load
+// performed. Either way the split load is still unretired behind the load of the flag.
 bool splitMessagePassing(ClusterBench& bench, bool data_first) {
   LitmusShape shape = splitShape(data_first);
   LitmusModel model(shape);
@@ -74,7 +72,6 @@ bool splitMessagePassing(ClusterBench& bench, bool data_first) {
   std::mt19937_64& rng = bench.rng();
   std::printf("[%s] %s, %zu outcomes allowed\n", bench.name().c_str(), shape.name.c_str(), model.outcomes().size());
 
-  // The split load covers the last four bytes of one line and the first four of the next
   std::map<uint64_t, uint16_t> current;
   std::set<int> sets;
   std::map<LitmusOutcome, int> seen;
@@ -96,7 +93,7 @@ bool splitMessagePassing(ClusterBench& bench, bool data_first) {
     int writer = static_cast<int>(rng() % 4);
     int reader = static_cast<int>((static_cast<uint64_t>(writer) + 1 + rng() % 3) % 4);
 
-    // Bring both lines of the split load into the reader
+    // Warm both lines at the reader
     std::vector<const std::vector<ProgramOp>*> programs(bench.cores(), nullptr);
     std::vector<ProgramOp> warm = {bench.load(reader, line), bench.load(reader, line + 64)};
     programs[reader] = &warm;
@@ -104,7 +101,7 @@ bool splitMessagePassing(ClusterBench& bench, bool data_first) {
       break;
     }
 
-    // Programs, with the store id of each store event
+    // Build the two threads
     std::vector<std::vector<ProgramOp>> threads(2);
     std::vector<int64_t> seq(events.size(), -1);
     std::vector<uint16_t> ids(events.size(), 0);
@@ -145,8 +142,7 @@ bool splitMessagePassing(ClusterBench& bench, bool data_first) {
       threads[event.thread].push_back(op);
     }
 
-    // Port events at the reader: the split load's address, an old value written back, the data of its
-    // older store and the invalidation of the data line
+    // Watch the reader's ports
     uint64_t old_split = data_first ? (ClusterChecker::storeValue(current[data_va]) & 0xffffffffull) |
                                           (other_value << 32)
                                     : (ClusterChecker::storeValue(current[other_va]) & 0xffffffffull) |
@@ -213,7 +209,7 @@ bool splitMessagePassing(ClusterBench& bench, bool data_first) {
       break;
     }
 
-    // Final values, read by a third core
+    // Read the final values on a third core
     int final_reader = static_cast<int>((static_cast<uint64_t>(reader) + 1 + rng() % 3) % 4);
     std::vector<ProgramOp> finals;
     for (int var = 0; var < 3; ++var) {
@@ -233,7 +229,7 @@ bool splitMessagePassing(ClusterBench& bench, bool data_first) {
       break;
     }
 
-    // Name each value by the store that wrote it, the initial value by -1
+    // Name each value by its store, -1 for the initial value
     std::string problem;
     auto source = [&](int var, uint64_t value) {
       uint16_t id = static_cast<uint16_t>(value);
@@ -280,8 +276,7 @@ bool splitMessagePassing(ClusterBench& bench, bool data_first) {
     }
     ++seen[outcome];
 
-    // The case needs the new flag, and the invalidation while the part that read the data was held:
-    // before the other part's data arrived, or after the whole load wrote back the old data
+    // Count the rounds with the new flag and the invalidation in the window
     bool new_flag = source(kFlag, values[flag_seq]) >= 0;
     bool in_window = watch.snooped && !watch.refetched && watch.split_issued &&
                      (data_first ? watch.snoop >= watch.split_issue + 4 && watch.other_data_seen &&

@@ -200,8 +200,8 @@ bool testMisalignRandom(Bench& bench, const TestOptions& options) {
     uint64_t edge = edges[pick(rng, edges.size())];
     uint64_t va = edge - 1 - pick(rng, static_cast<uint64_t>(size) - 1);
     if (!is_store && !recent_stores.empty() && pick(rng, 3) == 0) {
-      // Put a third of the loads inside one of the last two stores, across the same boundary when the
-      // store crosses one. Two random accesses at one boundary seldom cover each other.
+      // Put a third of the loads inside a recent store, because two random accesses at one boundary
+      // seldom cover each other
       const ProgramOp& store = recent_stores[pick(rng, recent_stores.size())];
       uint64_t start = store.vaddr();
       uint64_t end = start + static_cast<uint64_t>(store.size);
@@ -407,7 +407,7 @@ bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
       ++slow;
     }
 
-    // The first part of a load performed if its page and line hit, since the second part cannot fault sooner
+    // Check that the first part hit
     bool first_hit = bench.l2().getCount() == gets &&
                      env.walker().walksOf((boundary - 8) >> kPageShift) == first_walks;
     if (!chosen.is_store) {
@@ -445,8 +445,7 @@ bool storeCheckPart(Bench& bench, const TestOptions& options, bool second, const
   }
   bench.core().notePredictedMode();
 
-  // The split load crosses from the last line of the 2 MB page into the first 4 KB page. The part that
-  // is checked hits, and the other part waits for the walk of its page.
+  // Split the load from the 2 MB page into the first 4 KB page
   uint64_t boundary = kSmallVa;
   uint64_t va = boundary - 4;
   uint64_t store_va = second ? boundary : boundary - 4;
@@ -615,7 +614,7 @@ bool testPageCrossYoungestFirst(Bench& bench, const TestOptions& options) {
       op.dep_base = i == 0 ? 0 : (i == 1 ? 1 : -1);
       program.push_back(op);
     }
-    // Writeback and retire cycle of each crossing op
+    // Record when each crossing op wrote back and retired
     std::vector<std::pair<uint64_t, uint64_t>> spans;
     bench.core().setRetireObserver([&](const ProgramOp& op, uint64_t, uint64_t wb_cycle, uint64_t now) {
       if (op.seq >= 2) {
@@ -639,8 +638,7 @@ bool testPageCrossYoungestFirst(Bench& bench, const TestOptions& options) {
     bool youngest_first = issued.size() == 3 && issued[0] == 2 && issued[2] == 0;
     orders_seen += youngest_first ? 1 : 0;
 
-    // Count the crossing ops that have written back and not retired, at the cycle where most do. Each of
-    // them holds a side-table entry from its writeback until it retires.
+    // Count the entries held at once, from writeback to retire
     int peak = 0;
     for (const auto& span : spans) {
       int held = 0;
@@ -687,8 +685,7 @@ bool testMisalignColorRandom(Bench& bench, const TestOptions& options) {
   }
   bench.core().notePredictedMode();
 
-  // Boundaries: doublewords and lines of the 2 MB page, the 2 MB page into the first 4 KB page, and the
-  // run of adjacent 4 KB pages
+  // Pick the boundaries
   std::vector<uint64_t> edges;
   for (int i = 0; i < 16; ++i) {
     edges.push_back(kMegaVa + 0x1000 + pick(rng, 0x40000 / 8) * 8);
@@ -701,8 +698,7 @@ bool testMisalignColorRandom(Bench& bench, const TestOptions& options) {
     edges.push_back(sparePage(index));
   }
 
-  // Groups of a missing load, a store whose base waits for it, up to two other ops and a split load
-  // across one of the store's doublewords
+  // Build the groups
   std::vector<ProgramOp> program;
   uint64_t groups = 0;
   uint64_t against_first = 0;
@@ -725,7 +721,7 @@ bool testMisalignColorRandom(Bench& bench, const TestOptions& options) {
       program.push_back(makeAccess(static_cast<int64_t>(program.size()), pick(rng, 2) == 0, other, 8, rng()));
     }
 
-    // The split load covers at least one byte of the store
+    // Cover at least one byte of the store
     int size = 2 << pick(rng, 3);
     uint64_t va = 0;
     for (int attempt = 0; attempt < 16; ++attempt) {

@@ -736,9 +736,8 @@ bool testSfenceWalkInFlight(Bench& bench, const TestOptions& options) {
 
   int in_flight = 0;
   for (int round = 0; round < 8 && !bench.failed(); ++round) {
-    // Empty the DTLB of the page, then let a wrong-path load to it start the walk. The table page is
-    // loaded again because the SFENCE.VMA of the last round removed it, and a PTE store that misses
-    // would wait behind the wrong-path walk and commit the SFENCE.VMA only after it.
+    // Drop the page from the DTLB and load the table page again. The last round's SFENCE.VMA removed the
+    // table page, and a PTE store that misses would wait behind the wrong-path walk.
     std::vector<ProgramOp> drop = {sfenceOp(0, true, kRemapVa, false, 0), access(1, false, pte_va, 8)};
     if (!bench.runProgram(drop, 20000) || !bench.idleFor(300)) {
       return false;
