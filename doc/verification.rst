@@ -422,7 +422,7 @@ These tests build their own address spaces. The page tables are written into the
    * - ``misalign_color_random``
      - about 750 groups in basic (odd seeds) or aggressive mode, each of a load that misses, a store whose base waits for that load, up to two other ops and a split load across one doubleword of the store, with the store in its first or second part at random. The boundaries are doublewords and lines of the 2 MB page, the 2 MB page into the first 4 KB page, and a run of adjacent 4 KB pages. A split load that issues by color writes back the old bytes of the part that holds the store, and the retire check must replay it before it retires. The test sorts the stale writebacks of split loads by the part whose bytes differ, and must see 20 of each.
    * - ``cluster_split_inv_first``
-     - on the four-core cluster bench, 40 rounds of message passing with a FENCE W,W at the writer and a FENCE R,R at the reader, where the data is read by the first part of a split load across two lines. The reader's flag load has its address issued 100 to 160 cycles after dispatch, and the second part waits for the data of an older store of the reader, issued 220 cycles after dispatch. The data line is in the reader's cache, so the first part hits, and the writer's store invalidates it while the second part waits. Each part counts as a load of its own after the fence, and the outcome of every round is checked against the RVWMO outcomes of that shape from the litmus enumerator. Half of the rounds must read the new flag with the invalidation in that window, seen at the reader's ports.
+     - on the four-core cluster bench, 40 rounds of message passing with a FENCE W,W at the writer and a FENCE R,R at the reader, where the data is read by the first part of a split load across two lines. The reader's flag load has its address issued 100 to 160 cycles after dispatch, and the second part waits for the data of a store of the reader between the fence and the split load, issued 220 cycles after dispatch. The data line is in the reader's cache, so the first part hits, and the writer's store invalidates it while the second part waits. The flag load retires before that data arrives, so the split load is the oldest load when its second part performs, and it may not be exempt from the mark, because it was not the oldest when its first part read. Each part counts as a load of its own after the fence, and the outcome of every round is checked against the RVWMO outcomes of that shape from the litmus enumerator. Half of the rounds must read the new flag with the invalidation in that window, seen at the reader's ports.
    * - ``cluster_split_inv_second``
      - as ``cluster_split_inv_first``, with the data in the second part of the split load and no older store at the reader, so that the split load hits in both lines and writes back the old data before the writer's store invalidates the second line.
    * - ``split_hit_latency``

@@ -34,7 +34,7 @@ LitmusShape splitShape(bool data_first) {
   std::vector<LitmusOp> writer = {litmusStore(kData), litmusFence(w, w), litmusStore(kFlag)};
   std::vector<LitmusOp> reader;
   if (data_first) {
-    reader = {litmusStore(kOther), litmusLoad(kFlag), litmusFence(r, r), litmusLoad(kData), litmusLoad(kOther)};
+    reader = {litmusLoad(kFlag), litmusFence(r, r), litmusStore(kOther), litmusLoad(kData), litmusLoad(kOther)};
   } else {
     reader = {litmusLoad(kFlag), litmusFence(r, r), litmusLoad(kOther), litmusLoad(kData)};
   }
@@ -192,9 +192,11 @@ bool splitMessagePassing(ClusterBench& bench, bool data_first) {
       }
     });
     std::map<int64_t, uint64_t> values;
-    bench.setRetireHook([&](int index, const ProgramOp& op, uint64_t value, uint64_t) {
+    uint64_t flag_retire = 0;
+    bench.setRetireHook([&](int index, const ProgramOp& op, uint64_t value, uint64_t now) {
       if (index == reader) {
         values[op.seq] = value;
+        flag_retire = op.seq == flag_seq ? now : flag_retire;
       }
     });
     programs.assign(bench.cores(), nullptr);
@@ -276,11 +278,13 @@ bool splitMessagePassing(ClusterBench& bench, bool data_first) {
     }
     ++seen[outcome];
 
-    // Count the rounds with the new flag and the invalidation in the window
+    // Count the rounds with the new flag and the invalidation in the window. With the data first, the
+    // flag load also retires before the second part can read, so the split load is the oldest load when
+    // its second part performs and only its first part decides the oldest-at-perform bit.
     bool new_flag = source(kFlag, values[flag_seq]) >= 0;
     bool in_window = watch.snooped && !watch.refetched && watch.split_issued &&
                      (data_first ? watch.snoop >= watch.split_issue + 4 && watch.other_data_seen &&
-                                       watch.snoop < watch.other_data
+                                       watch.snoop < watch.other_data && flag_retire < watch.other_data
                                  : watch.old_value_seen && watch.snoop > watch.old_value_wb);
     flag_new += new_flag ? 1 : 0;
     reached += new_flag && in_window ? 1 : 0;
