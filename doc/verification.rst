@@ -416,7 +416,9 @@ These tests build their own address spaces. The page tables are written into the
    * - ``misalign_store_check_second``
      - as ``misalign_store_check``, with the store to the second part while the first part waits for the walk of the 2 MB page. The older miss lies in a 4 KB page that stays in the DTLB, so that it does not wait for the same walk.
    * - ``misalign_evict_first``
-     - eight rounds, each after an SFENCE.VMA, of a split load whose first part hits in the last line of a 2 MB page and whose second part waits for a 200-cycle walk, behind an older load that misses, while 16 younger loads fill the first part's set. At least one round must replay the split load.
+     - eight rounds, each after an SFENCE.VMA, of a split load whose first part hits in the last line of a 2 MB page and whose second part waits for a 200-cycle walk, behind an older load that misses, while 16 younger loads fill the first part's set. The younger loads evict each other and replay as well, so the test counts the split load's own writebacks, and a second one shows its replay. A Get for the first line during the round shows its eviction, because the split load reads that line again either way. At least one round must evict the line, and at least one must replay the split load.
+   * - ``misalign_evict_second``
+     - eight rounds of a split load across two lines of the 2 MB page, both in the cache, so that it performs whole and writes back after five cycles. An older hit has its address issued 400 cycles after dispatch, so the split load is not the oldest when it performs, and 16 younger loads fill the set of the second line. A load of the second line after the round shows by its Get whether the line was evicted. Half of the rounds must evict it, and the split load must replay in every round that does.
    * - ``page_cross_youngest_first``
      - design review row 5: twelve rounds of three page-crossing loads or three page-crossing stores whose addresses issue youngest first (the oldest waits on a miss, the middle one on a hit). Ten rounds, five of them of loads, must keep that order, and every round must finish. An op that has written back holds a side-table entry of its queue until it retires, so no more than two of the three may have written back and not retired at any cycle. The test takes both cycles of each op from its retire.
    * - ``misalign_color_random``

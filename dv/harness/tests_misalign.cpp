@@ -104,6 +104,22 @@ bool reachedMisalign(Bench& bench, bool condition, const std::string& what) {
   return !bench.failed();
 }
 
+// Runs a program, counts the checked writebacks of one of its ops and notes a Get for one line. A second
+// writeback means that the op was dispatched again, because it or an older op replayed.
+bool runCounting(Bench& bench, const std::vector<ProgramOp>& program, int64_t seq, uint64_t line, int& writebacks,
+                 bool& fetched) {
+  writebacks = 0;
+  bench.core().setWritebackObserver([&](const ProgramOp& op, uint64_t, uint64_t, uint64_t) {
+    writebacks += op.seq == seq ? 1 : 0;
+  });
+  bool ok = runCore(bench, program, 40000, [&](const CoreActivity&) {
+    ClusterReq req = unpackClusterReq(fromPort(bench.top().lsu_l2_req_o, ClusterReq::kWidth));
+    fetched = fetched || (bench.top().lsu_l2_req_valid_o && req.op != REQ_PUT_M && req.line_addr == line);
+  });
+  bench.core().setWritebackObserver(nullptr);
+  return ok && bench.idleFor(8);
+}
+
 // Sv39 space of the directed tests, with PMP open except for one page
 void buildLayout(XlateEnv& env, uint16_t asid) {
   env.space(asid, SATP_SV39);
@@ -543,6 +559,7 @@ bool testMisalignEvictFirst(Bench& bench, const TestOptions& options) {
 
   int rounds = 0;
   int replayed_rounds = 0;
+  int evicted_rounds = 0;
   for (int round = 0; round < 8 && !bench.failed(); ++round) {
     // The first part lies in the last line of the 2 MB page, the second in the 4 KB page after it
     uint64_t split_va = kSmallVa - 4;
@@ -560,17 +577,87 @@ bool testMisalignEvictFirst(Bench& bench, const TestOptions& options) {
       uint64_t line = kMegaVa + static_cast<uint64_t>(round * 16 + k) * 0x1000 + set_offset;
       program.push_back(makeAccess(2 + k, false, line, 8));
     }
-    uint64_t replays = bench.core().stats().replays;
-    if (!bench.runProgram(program, 40000) || !bench.idleFor(8)) {
+    // Count the split load's own replays, because the younger loads evict each other and replay too. The
+    // split load reads its first line again in either case, so a Get for it shows the eviction.
+    int writebacks = 0;
+    bool fetched = false;
+    if (!runCounting(bench, program, 1, bench.ref().physical(split_va) >> 6, writebacks, fetched)) {
       return false;
     }
     ++rounds;
-    bool replayed = bench.core().stats().replays > replays;
+    bool replayed = writebacks > 1;
     replayed_rounds += replayed ? 1 : 0;
-    std::printf("[misalign_evict_first] round %d: split load %s\n", round, replayed ? "replayed" : "not replayed");
+    evicted_rounds += fetched ? 1 : 0;
+    std::printf("[misalign_evict_first] round %d: first line %s, split load %s\n", round,
+                fetched ? "evicted" : "kept", replayed ? "replayed" : "not replayed");
   }
-  return finishMisalign(bench, env) &&
+  return finishMisalign(bench, env) && reachedMisalign(bench, evicted_rounds > 0, "an eviction of the first line") &&
          reachedMisalign(bench, replayed_rounds > 0, "a split load replayed after its first line was evicted");
+}
+
+// The line of a split load's second part is evicted after the whole load performed. An older load whose
+// address comes late keeps the split load from being the oldest, so the eviction mark must replay it.
+bool testMisalignEvictSecond(Bench& bench, const TestOptions& options) {
+  XlateEnv env(bench, options.seed);
+  buildLayout(env, 0x21);
+  env.attach();
+  CoreConfig core = steadyCore();
+  L2Config l2;
+  l2.min_delay = 30;
+  l2.max_delay = 40;
+  if (!startDirected(bench, env, core, l2, WalkerConfig())) {
+    return false;
+  }
+
+  const int rounds = 8;
+  int replayed_rounds = 0;
+  int evicted_rounds = 0;
+  int writebacks_probe = 0;
+  for (int round = 0; round < rounds && !bench.failed(); ++round) {
+    // Split the load across two lines of the 2 MB page and warm both
+    uint64_t first_line = kMegaVa + 0x40000 + static_cast<uint64_t>(round) * 0x2080;
+    uint64_t split_va = first_line + 60;
+    uint64_t set_offset = (first_line + 64) & 0xfc0;
+    std::vector<ProgramOp> warm = {makeAccess(0, false, first_line, 8), makeAccess(1, false, first_line + 64, 8),
+                                   makeAccess(2, false, kMegaVa + 0x20, 8)};
+    if (!bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
+      return false;
+    }
+
+    // Issue an older hit late, then the split load, then sixteen new lines of the second part's set
+    std::vector<ProgramOp> program;
+    ProgramOp older = makeAccess(0, false, kMegaVa + 0x20, 8);
+    older.addr_delay = 400;
+    program.push_back(older);
+    program.push_back(makeAccess(1, false, split_va, 8));
+    for (int k = 0; k < 16; ++k) {
+      uint64_t line = kMegaVa + 0x100000 + static_cast<uint64_t>(round * 16 + k) * 0x1000 + set_offset;
+      program.push_back(makeAccess(2 + k, false, line, 8));
+    }
+    // Load the second line again afterwards, so that a Get shows its eviction
+    int writebacks = 0;
+    bool fetched = false;
+    uint64_t second_line = bench.ref().physical(first_line + 64) >> 6;
+    std::vector<ProgramOp> probe = {makeAccess(0, false, first_line + 64, 8)};
+    if (!runCounting(bench, program, 1, second_line, writebacks, fetched) ||
+        !runCounting(bench, probe, -2, second_line, writebacks_probe, fetched)) {
+      return false;
+    }
+    bool replayed = writebacks > 1;
+    replayed_rounds += replayed && fetched ? 1 : 0;
+    evicted_rounds += fetched ? 1 : 0;
+    std::printf("[misalign_evict_second] round %d: second line %s, split load written back %d times\n", round,
+                fetched ? "evicted" : "kept", writebacks);
+  }
+  if (!finishMisalign(bench, env) ||
+      !reachedMisalign(bench, 2 * evicted_rounds >= rounds, "an eviction of the second line in half of the rounds")) {
+    return false;
+  }
+  if (replayed_rounds != evicted_rounds) {
+    bench.fail(std::to_string(evicted_rounds - replayed_rounds) + " of " + std::to_string(evicted_rounds) +
+               " split loads were not replayed after the line of their second part was evicted");
+  }
+  return !bench.failed();
 }
 
 // Three page-crossing loads and three page-crossing stores, issued youngest first
@@ -926,6 +1013,7 @@ const std::vector<TestEntry>& misalignTests() {
       {"misalign_store_check", testMisalignStoreCheck},
       {"misalign_store_check_second", testMisalignStoreCheckSecond},
       {"misalign_evict_first", testMisalignEvictFirst},
+      {"misalign_evict_second", testMisalignEvictSecond},
       {"page_cross_youngest_first", testPageCrossYoungestFirst},
       {"misalign_color_random", testMisalignColorRandom},
       {"split_hit_latency", testSplitHitLatency},
