@@ -411,6 +411,8 @@ These tests build their own address spaces. The page tables are written into the
      - 3,000 ops in a 2 MB page and in 4 KB pages: split loads that stay inside their page, among aligned loads and stores of every size, with branch-style flushes and no faults. A third of the loads that are not split read inside one of the two stores last generated before them. It must see 500 split loads, 50 of them across a line, and 20 loads served by in-flight stores. This is the part of ``misalign_random`` that does not need split stores or page crossings.
    * - ``misalign_part_fault``
      - 28 rounds of a load or store across a page whose second part faults (page fault, permission fault, PA width and PMP), after an SFENCE.VMA emptied the DTLB and the first part's page and line were made to hit. Walks take 60 to 80 cycles, so the first part has performed long before. The fault must carry the second part's address and arrive no earlier than 60 cycles after issue. In every load round the first part must hit, which the test sees as no Get on the cluster port and no walk of the first part's page during the round.
+   * - ``misalign_first_part_fault``
+     - as ``misalign_part_fault``, with the first part on the faulting page and the second part in the open page after it, where it hits and performs first. The fault must carry the access address, and the second part must hit in every load round.
    * - ``misalign_store_check``
      - 16 rounds in basic (odd seeds) or aggressive mode, each after an SFENCE.VMA and with PCs of its own: a split load from the last line of the 2 MB page into the first 4 KB page, whose first part hits while its second part waits for a 150-cycle walk, behind an older 2-byte store to the first part whose address waits on a miss. A store that rewrites equal bytes must not replay the load. A round whose store changes the bytes reaches its case when the load writes back the old bytes, which shows that it read its first part before the store was known, and such a load must replay. Half of the changing rounds must reach the case.
    * - ``misalign_store_check_second``

@@ -349,9 +349,9 @@ bool testMisalignInPage(Bench& bench, const TestOptions& options) {
          reachedMisalign(bench, stats.forwarded_loads > 20, "20 loads served by in-flight stores");
 }
 
-// A load across a page whose second part faults after its first part performed. The first part hits
-// in the TLB and the L1, and the walk for the second part takes 60 to 80 cycles.
-bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
+// An access across a page whose one part faults after the other part performed. The other part hits in
+// the TLB and the L1, and the walk for the faulting part takes 60 to 80 cycles.
+bool partFault(Bench& bench, const TestOptions& options, bool first_faults, const char* name) {
   std::mt19937_64 rng(options.seed);
   XlateEnv env(bench, options.seed);
   buildLayout(env, 0x21);
@@ -376,36 +376,39 @@ bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
   int rounds = 0;
   int slow = 0;
   int load_rounds = 0;
-  int first_hits = 0;
+  int other_hits = 0;
   for (int round = 0; round < 28 && !bench.failed(); ++round) {
     const Case& chosen = cases[round % 7];
     int size = 2 << pick(rng, 3);
-    uint64_t boundary = faultPage(chosen.kind);
+    uint64_t boundary = first_faults ? faultPage(chosen.kind) + kPageBytes : faultPage(chosen.kind);
     uint64_t va = boundary - 1 - pick(rng, static_cast<uint64_t>(size) - 1);
+    uint64_t fault_tval = first_faults ? va : boundary;
+    uint64_t hit_dword = first_faults ? boundary : boundary - 8;
 
-    // Empty the TLB, then warm the TLB and the line of the first part
-    std::vector<ProgramOp> warm = {makeAccess(0, false, boundary - 8, 8)};
+    // Empty the TLB, then warm the TLB and the line of the part that hits
+    std::vector<ProgramOp> warm = {makeAccess(0, false, hit_dword, 8)};
     if (!flushTlb(bench) || !bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
       return false;
     }
 
     std::vector<ProgramOp> program = {makeAccess(0, chosen.is_store, va, size, rng())};
     Fault expected = env.model().fault(program[0]);
-    if (!expected.exception || expected.tval != boundary) {
-      bench.fail("model gives no second-part fault for " + hex(va) + " size " + std::to_string(size));
+    if (!expected.exception || expected.tval != fault_tval) {
+      bench.fail("model gives no fault with tval " + hex(fault_tval) + " for " + hex(va) + " size " +
+                 std::to_string(size));
       return false;
     }
     uint64_t issue = 0;
     uint64_t written = 0;
     bool seen = false;
     uint64_t gets = bench.l2().getCount();
-    uint64_t first_walks = env.walker().walksOf((boundary - 8) >> kPageShift);
+    uint64_t hit_walks = env.walker().walksOf(hit_dword >> kPageShift);
     bool ok = runCore(bench, program, 20000, [&](const CoreActivity& activity) {
       for (int slot = 0; slot < 2; ++slot) {
         if (activity.addr[slot] && activity.addr_va[slot] == va) {
           issue = bench.now() - 1;
         }
-        if (activity.wb[slot] && activity.wb_op[slot].exception && activity.wb_op[slot].data == boundary) {
+        if (activity.wb[slot] && activity.wb_op[slot].exception && activity.wb_op[slot].data == fault_tval) {
           written = bench.now() - 1;
           seen = true;
         }
@@ -415,7 +418,7 @@ bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
       return false;
     }
     if (!seen) {
-      bench.fail("round " + std::to_string(round) + ": no exception writeback with tval " + hex(boundary));
+      bench.fail("round " + std::to_string(round) + ": no exception writeback with tval " + hex(fault_tval));
       return false;
     }
     ++rounds;
@@ -423,22 +426,29 @@ bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
       ++slow;
     }
 
-    // Check that the first part hit
-    bool first_hit = bench.l2().getCount() == gets &&
-                     env.walker().walksOf((boundary - 8) >> kPageShift) == first_walks;
+    // Check that the other part hit
+    bool other_hit = bench.l2().getCount() == gets && env.walker().walksOf(hit_dword >> kPageShift) == hit_walks;
     if (!chosen.is_store) {
       ++load_rounds;
-      first_hits += first_hit ? 1 : 0;
+      other_hits += other_hit ? 1 : 0;
     }
-    std::printf("[misalign_part_fault] round %d: %s of %d bytes at %s, cause %d, written back %lu cycles after "
-                "issue, first part %s\n",
-                round, chosen.is_store ? "store" : "load", size, hex(va).c_str(), expected.cause,
-                static_cast<unsigned long>(written - issue), first_hit ? "hit" : "missed");
+    std::printf("[%s] round %d: %s of %d bytes at %s, cause %d, written back %lu cycles after issue, other part "
+                "%s\n",
+                name, round, chosen.is_store ? "store" : "load", size, hex(va).c_str(), expected.cause,
+                static_cast<unsigned long>(written - issue), other_hit ? "hit" : "missed");
   }
   return finishMisalign(bench, env) &&
-         reachedMisalign(bench, slow == rounds, "every fault after the walk of the second part") &&
-         reachedMisalign(bench, load_rounds > 0 && first_hits == load_rounds,
-                         "a first part that hit in the TLB and the L1 in every load round");
+         reachedMisalign(bench, slow == rounds, "every fault after the walk of the faulting part") &&
+         reachedMisalign(bench, load_rounds > 0 && other_hits == load_rounds,
+                         "the other part hitting in the TLB and the L1 in every load round");
+}
+
+bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
+  return partFault(bench, options, false, "misalign_part_fault");
+}
+
+bool testMisalignFirstPartFault(Bench& bench, const TestOptions& options) {
+  return partFault(bench, options, true, "misalign_first_part_fault");
 }
 
 // An older store whose address waits on a miss rewrites bytes of one part of a split load, while the other
@@ -1010,6 +1020,7 @@ const std::vector<TestEntry>& misalignTests() {
       {"misalign_random", testMisalignRandom},
       {"misalign_in_page", testMisalignInPage},
       {"misalign_part_fault", testMisalignPartFault},
+      {"misalign_first_part_fault", testMisalignFirstPartFault},
       {"misalign_store_check", testMisalignStoreCheck},
       {"misalign_store_check_second", testMisalignStoreCheckSecond},
       {"misalign_evict_first", testMisalignEvictFirst},
