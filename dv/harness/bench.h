@@ -120,6 +120,7 @@ class Bench {
   L2Model& l2() { return *l2_; }
   RefModel& ref() { return *ref_; }
   Vrdl_top& top() { return *top_; }
+  VerilatedContext& context() { return *context_; }
   std::mt19937_64& rng() { return rng_; }
   const CoreSample& lastSample() const { return sample_; }
 

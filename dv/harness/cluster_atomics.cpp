@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "cluster_bench.h"
+#include "cluster_common.h"
 #include "tests.h"
 
 namespace rdl {
@@ -35,6 +36,12 @@ constexpr uint64_t kCommitted = 40;
 // LR. Six committed ops cover the LR, the SC, the release and three more that spin or fail.
 constexpr uint64_t kLockRound = 7 * kLineMove + 6 * kCommitted;
 
+// A quarter of the SCs have their data issued this many cycles or more after dispatch, past the LR
+// hold, so that another core can take the lock line between LR and SC
+constexpr int kScStallMin = 100;
+constexpr int kScStallSpan = 60;
+constexpr uint64_t kLockRoundStalled = kLockRound + kScStallMin + kScStallSpan;
+
 // One amoadd moves its line once
 constexpr uint64_t kAmoRound = kLineMove + kCommitted;
 
@@ -42,24 +49,6 @@ constexpr uint64_t kAmoRound = kLineMove + kCommitted;
 // (one move, the spinner's LR hold included), waits at most 8 cycles for a drain slot, then the
 // spinner's next LR moves the line again and commits.
 constexpr uint64_t kReleaseSeen = 2 * kLineMove + 2 * kCommitted + 8;
-
-// Snoop answer limit of the interface, with the unheld answer time
-constexpr uint64_t kSnoopHoldLimit = 100 + 6;
-
-L2Config quietL2() {
-  L2Config config;
-  config.min_delay = 1;
-  config.max_delay = 4;
-  return config;
-}
-
-CoreConfig quietCore() {
-  CoreConfig core = steadyCore();
-  core.oldest_first = false;
-  return core;
-}
-
-int setOf(uint64_t address) { return static_cast<int>((address >> 6) & 63); }
 
 std::string where(int core) { return "core " + std::to_string(core) + " "; }
 
@@ -82,14 +71,6 @@ ProgramOp fenceOp(ClusterBench& bench, int core, uint8_t pred, uint8_t succ) {
   return op;
 }
 
-uint16_t phantomStore(ClusterBench& bench, uint64_t address) {
-  uint16_t id = bench.checker().newStoreId();
-  uint64_t value = ClusterChecker::storeValue(id);
-  bench.checker().phantomStore(address, value, bench.now());
-  bench.l2().phantomStore(address, value);
-  return id;
-}
-
 void atomicSummary(ClusterBench& bench) {
   const auto& stats = bench.checker().stats();
   std::ostringstream out;
@@ -102,13 +83,6 @@ void atomicSummary(ClusterBench& bench) {
   out << " " << bench.l2().snoopCount() << " snoops; " << stats.sc_open << " SC outcomes left open by the ports";
   std::printf("%s\n", out.str().c_str());
   std::fflush(stdout);
-}
-
-bool reached(ClusterBench& bench, bool condition, const std::string& what) {
-  if (!condition && !bench.failed()) {
-    bench.fail("never reached: " + what);
-  }
-  return !bench.failed();
 }
 
 struct Retired {
@@ -147,18 +121,11 @@ bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_releas
   const uint64_t counter = kLockBase + 0x40;
   const uint64_t data = kLockBase + 0x80;
   const uint64_t total = static_cast<uint64_t>(cores) * static_cast<uint64_t>(increments);
-  const uint64_t bound = total * kLockRound;
+  const uint64_t bound = total * kLockRoundStalled;
   if (busy) {
-    L2Config l2;
-    l2.req_ready_prob = 0.7;
-    l2.resp_stall_prob = 0.2;
-    l2.sresp_ready_prob = 0.7;
-    l2.snoop_stall_prob = 0.2;
-    l2.min_delay = 2;
-    l2.max_delay = 20;
     CoreConfig core;
     core.flush_prob = 0.01;
-    bench.l2().setConfig(l2);
+    bench.l2().setConfig(busyL2());
     bench.setCoreConfig(core);
   } else {
     bench.l2().setConfig(quietL2());
@@ -177,7 +144,7 @@ bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_releas
     std::printf("[%s] %d cores, %d lock-protected increments each, every core done within %lu cycles "
                 "(%lu increments of %lu cycles)\n",
                 bench.name().c_str(), cores, increments, static_cast<unsigned long>(bound),
-                static_cast<unsigned long>(total), static_cast<unsigned long>(kLockRound));
+                static_cast<unsigned long>(total), static_cast<unsigned long>(kLockRoundStalled));
   }
   std::fflush(stdout);
 
@@ -195,6 +162,9 @@ bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_releas
   auto conditional = [&](int core) {
     LockThread& thread = threads[core];
     ProgramOp sc = atomicOp(bench, core, kSc, lock, 4, static_cast<uint64_t>(core + 1));
+    if (bench.rng()() % 4 == 0) {
+      sc.data_delay = kScStallMin + static_cast<int>(bench.rng()() % kScStallSpan);
+    }
     thread.program.push_back(sc);
     thread.waiting = sc.seq;
     thread.step = LockThread::Step::kSc;
@@ -317,6 +287,15 @@ bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_releas
     std::printf("MEASURE %s_core_cycles_max %lu target %lu\n", bench.name().c_str(),
                 static_cast<unsigned long>(longest), static_cast<unsigned long>(bound));
   }
+
+  // Contention: cores lost the lock to each other and snoops met the holds
+  int sc_failures = 0;
+  for (const LockThread& thread : threads) {
+    sc_failures += thread.sc_failures;
+  }
+  uint64_t held = bench.checker().stats().held_snoops;
+  std::printf("[%s] %d failed SCs, %lu snoops held past the unheld latency\n", bench.name().c_str(), sc_failures,
+              static_cast<unsigned long>(held));
   std::fflush(stdout);
   if (bench.failed()) {
     return false;
@@ -357,7 +336,7 @@ bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_releas
                ", expected " + std::to_string(total) + " and 0");
     return false;
   }
-  return true;
+  return reached(bench, sc_failures > 0, "a failed SC") && reached(bench, held > 0, "a snoop held past the unheld latency");
 }
 
 bool testLockLrSc(ClusterBench& bench, const TestOptions&) { return lockCounter(bench, 4, 6, false); }

@@ -16,7 +16,14 @@ constexpr int kSweepLinesPerSet = 16;
 }  // namespace
 
 ClusterBench::ClusterBench(const std::string& name, uint64_t seed, int cores, VerilatedContext* context)
-    : name_(name), context_(context), checker_(cores), rng_(seed), next_seq_(cores, 0), samples_(cores) {
+    : name_(name),
+      context_(context),
+      checker_(cores),
+      rng_(seed),
+      next_seq_(cores, 0),
+      reset_left_(cores, 0),
+      reset_end_(cores, ~0ull),
+      samples_(cores) {
   Memory memory(Memory::Fill::kZero);
   l2_ = std::make_unique<L2Model>(cores, memory, seed * 7 + 1);
   l2_->setWriteHook([this](int core, uint64_t line, bool from_snoop, uint64_t cycle) {
@@ -211,6 +218,57 @@ void ClusterBench::reset(int cycles) {
   last_progress_ = cycle_;
 }
 
+void ClusterBench::resetCore(int index, int cycles) {
+  tops_[index]->rst_ni = 0;
+  tops_[index]->eval();
+  l2_->resetCore(index, cycle_);
+  checker_.resetCore(index);
+  cores_[index]->reset();
+  static const std::vector<ProgramOp> empty;
+  cores_[index]->setProgram(&empty);
+  reset_left_[index] = cycles;
+  checkResetOutputs(index, "while rst_ni is low");
+}
+
+// Random values on every input of a core in reset, which it must ignore
+void ClusterBench::randomizeInputs(int index) {
+  Vrdl_top& top = *tops_[index];
+  auto noise = [this](int width) {
+    Bits bits(width);
+    for (int i = 0; i < width; ++i) {
+      bits.setBit(i, rng_() & 1);
+    }
+    return bits;
+  };
+  top.core_lsu_dispatch_valid_i = rng_() & 3;
+  toPort(top.core_lsu_dispatch_op_i, noise(2 * DispatchOp::kWidth));
+  top.core_lsu_addr_valid_i = rng_() & 3;
+  toPort(top.core_lsu_addr_i, noise(2 * AddrIssue::kWidth));
+  top.core_lsu_data_valid_i = rng_() & 1;
+  toPort(top.core_lsu_data_i, noise(DataIssue::kWidth));
+  top.core_lsu_retire_valid_i = rng_() & 3;
+  toPort(top.core_lsu_retire_i, noise(2 * RetireOp::kWidth));
+  top.core_lsu_flush_valid_i = rng_() & 1;
+  toPort(top.core_lsu_flush_i, noise(Flush::kWidth));
+  top.l2_lsu_req_ready_i = rng_() & 1;
+  top.l2_lsu_resp_valid_i = rng_() & 1;
+  toPort(top.l2_lsu_resp_i, noise(ClusterResp::kWidth));
+  top.l2_lsu_snoop_valid_i = rng_() & 1;
+  toPort(top.l2_lsu_snoop_i, noise(ClusterSnoop::kWidth));
+  top.l2_lsu_sresp_ready_i = rng_() & 1;
+}
+
+// No valid or ready output while rst_ni is low and in the first cycle after it
+void ClusterBench::checkResetOutputs(int index, const char* when) {
+  CoreSample core = sampleCore(index);
+  L2Sample l2 = sampleL2(index);
+  bool high = core.dispatch_ready || core.wb_valid[0] || core.wb_valid[1] || core.csr_valid || core.ptw_req_valid ||
+              l2.req_valid || l2.resp_ready || l2.snoop_ready || l2.sresp_valid;
+  if (high) {
+    fail("core " + std::to_string(index) + ": a valid or ready output is high " + when);
+  }
+}
+
 void ClusterBench::tick() {
   int count = cores();
   std::vector<CoreSample> samples(count);
@@ -218,10 +276,17 @@ void ClusterBench::tick() {
   std::vector<CoreDrive> drives(count);
   std::vector<L2Drive> l2_drives(count);
 
-  // Models choose this cycle's inputs from the registered outputs
+  // Models choose this cycle's inputs from the registered outputs; a core in reset gets none
   for (int index = 0; index < count; ++index) {
     samples[index] = sampleCore(index);
     before[index] = outputWords(*tops_[index]);
+    if (reset_left_[index] > 0) {
+      checkResetOutputs(index, "while rst_ni is low");
+      continue;
+    }
+    if (cycle_ == reset_end_[index]) {
+      checkResetOutputs(index, "in the first cycle after reset");
+    }
     drives[index] = cores_[index]->cycle(samples[index], cycle_);
     l2_drives[index] = l2_->drive(index, cycle_);
   }
@@ -237,6 +302,9 @@ void ClusterBench::tick() {
   for (int index = 0; index < count; ++index) {
     applyCore(index, drives[index]);
     applyL2(index, l2_drives[index]);
+    if (reset_left_[index] > 0) {
+      randomizeInputs(index);
+    }
     tops_[index]->eval();
     if (outputWords(*tops_[index]) != before[index]) {
       fail("core " + std::to_string(index) + ": an output changed with this cycle's inputs");
@@ -245,6 +313,9 @@ void ClusterBench::tick() {
 
   // Account the cluster transfers of the edge
   for (int index = 0; index < count; ++index) {
+    if (reset_left_[index] > 0) {
+      continue;
+    }
     L2Sample sample = sampleL2(index);
     l2_->edge(index, sample, cycle_);
     checker_.clusterCycle(index, l2_drives[index], sample, cycle_);
@@ -265,6 +336,17 @@ void ClusterBench::tick() {
     top->eval();
   }
   ++cycle_;
+
+  // Release the cores whose reset has run its cycles
+  for (int index = 0; index < count; ++index) {
+    if (reset_left_[index] > 0 && --reset_left_[index] == 0) {
+      applyCore(index, CoreDrive());
+      applyL2(index, L2Drive());
+      tops_[index]->rst_ni = 1;
+      tops_[index]->eval();
+      reset_end_[index] = cycle_;
+    }
+  }
 
   if (context_->gotError() && !assert_seen_) {
     assert_seen_ = true;

@@ -27,6 +27,12 @@ class ClusterBench {
   int cores() const { return static_cast<int>(tops_.size()); }
   void reset(int cycles);
   void tick();
+  // Holds one core in reset for `cycles` cycles from now while the others run. The L2 side of its
+  // port, its core model and its checker state are reset at once; its stores must all have left.
+  void resetCore(int index, int cycles);
+  bool inReset(int index) const { return reset_left_[index] > 0; }
+  // First cycle after the last reset of one core ended
+  uint64_t resetEnd(int index) const { return reset_end_[index]; }
 
   // Runs one program per core (nullptr for none), each core starting after its delay
   bool run(const std::vector<const std::vector<ProgramOp>*>& programs, uint64_t max_cycles,
@@ -78,6 +84,8 @@ class ClusterBench {
   void applyCore(int index, const CoreDrive& drive);
   void applyL2(int index, const L2Drive& drive);
   ProgramOp junk(int core);
+  void randomizeInputs(int index);
+  void checkResetOutputs(int index, const char* when);
 
   std::string name_;
   VerilatedContext* context_;
@@ -96,6 +104,8 @@ class ClusterBench {
   bool assert_seen_ = false;
   bool junk_ = false;
   std::vector<int64_t> next_seq_;
+  std::vector<int> reset_left_;
+  std::vector<uint64_t> reset_end_;
   std::vector<CoreSample> samples_;
   RetireHook retire_hook_;
   CommitHook commit_hook_;

@@ -14,6 +14,9 @@ std::string hex(uint64_t value) {
   return out.str();
 }
 
+// Unheld snoop answer of the interface, plus the 2 cycles a fill, eviction or upgrade on the line port adds
+constexpr uint64_t kHeldAfter = 6 + 2;
+
 bool isGrant(uint8_t op) { return op <= RESP_GRANT_M_CLEAN; }
 
 bool grantDone(const ClusterResp& resp) {
@@ -496,6 +499,12 @@ bool ClusterChecker::checkOrder() {
   return ok();
 }
 
+void ClusterChecker::resetCore(int core) {
+  lines_[core] = CoreLines();
+  reservations_[core] = Reservation();
+  events_[core].clear();
+}
+
 void ClusterChecker::clusterCycle(int core, const L2Drive& drive, const L2Sample& sample, uint64_t now) {
   CoreLines& mine = lines_[core];
 
@@ -576,6 +585,9 @@ void ClusterChecker::clusterCycle(int core, const L2Drive& drive, const L2Sample
 
   // Snoop responses and GrantAcks
   bool snoop_resp = sample.sresp_valid && sample.sresp.op != SRESP_GRANT_ACK;
+  if (sample.sresp_valid && !snoop_resp && !mine.snoops.empty() && !mine.snoop_shown) {
+    mine.channel_used = true;
+  }
   if (snoop_resp && !mine.snoop_shown) {
     mine.snoop_shown = true;
     if (mine.snoops.empty() || mine.snoops.front().first != sample.sresp.line_addr) {
@@ -591,6 +603,9 @@ void ClusterChecker::clusterCycle(int core, const L2Drive& drive, const L2Sample
         events_[core].push_back(PortEvent{Event::kSnoopInv, sample.sresp.line_addr, now, false});
       }
       uint64_t latency = now - std::max(mine.snoops.front().second, mine.head_since);
+      if (latency > kHeldAfter && !mine.channel_used) {
+        ++stats_.held_snoops;
+      }
       stats_.latency_min = std::min(stats_.latency_min, latency);
       stats_.latency_max = std::max(stats_.latency_max, latency);
       stats_.latency_sum += latency;
@@ -614,6 +629,7 @@ void ClusterChecker::clusterCycle(int core, const L2Drive& drive, const L2Sample
         mine.snoop_ops.pop_front();
       }
       mine.head_since = now + 1;
+      mine.channel_used = false;
       mine.writable.erase(sresp.line_addr);
       if (sresp.op == SRESP_SNOOP_ACK_DATA) {
         mine.gave_data.insert(sresp.line_addr);

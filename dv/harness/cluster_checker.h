@@ -37,6 +37,8 @@ class ClusterChecker {
 
   // Cluster ports of one core, after the handshakes of the cycle are known
   void clusterCycle(int core, const L2Drive& drive, const L2Sample& sample, uint64_t now);
+  // A reset of one core ends every port transaction and the reservation; its program order goes on
+  void resetCore(int core);
 
   // Every coherence order is acyclic; returns false with errors on a cycle
   bool checkOrder();
@@ -56,6 +58,9 @@ class ClusterChecker {
     uint64_t latency_max = 0;
     uint64_t latency_sum = 0;
     uint64_t latency_count = 0;
+    // Answered more than the unheld latency plus 2 after becoming the oldest, with the response
+    // channel idle until then, so held by a drain, a fill pin or an LR
+    uint64_t held_snoops = 0;
     uint64_t max_writers_seen = 0;
     uint64_t atomics = 0;
     uint64_t sc_success = 0;
@@ -128,6 +133,7 @@ class ClusterChecker {
     std::deque<uint8_t> snoop_ops;
     bool snoop_shown = false;
     uint64_t head_since = 0;  // cycle the oldest waiting snoop became the oldest
+    bool channel_used = false;  // a GrantAck or stall on the response channel since then
   };
 
   void error(uint64_t now, const std::string& text);

@@ -142,6 +142,16 @@ LitmusModel::LitmusModel(const LitmusShape& shape) : shape_(shape), stores_(shap
   }
   success_.assign(events_.size(), false);
 
+  // Sequentially consistent outcomes, for the cover of each shape
+  Run start;
+  start.next.assign(shape.threads.size(), 0);
+  start.memory.assign(static_cast<size_t>(shape.vars), -1);
+  start.rf.assign(events_.size(), -1);
+  start.success.assign(events_.size(), false);
+  start.reserved.assign(shape.threads.size(), -1);
+  interleave(start, true, serial_);
+  interleave(start, false, interleaved_);
+
   // Every SC result; an SC without a paired LR can only fail
   for (uint32_t mask = 0; mask < (1u << conditionals_.size()); ++mask) {
     bool possible = true;
@@ -220,6 +230,98 @@ LitmusModel::LitmusModel(const LitmusShape& shape) : shape_(shape), stores_(shap
       if (digit == loads_.size()) {
         break;
       }
+    }
+  }
+}
+
+// Event id of a thread's next operation
+void LitmusModel::perform(Run& run, int thread, bool success) const {
+  int event = 0;
+  for (int t = 0; t < thread; ++t) {
+    event += static_cast<int>(shape_.threads[t].size());
+  }
+  event += static_cast<int>(run.next[thread]++);
+  const LitmusOp& op = events_[event].op;
+  if (op.kind == LitmusOp::kFence) {
+    return;
+  }
+  if (op.reads()) {
+    run.rf[event] = run.memory[op.var];
+  }
+  if (op.kind == LitmusOp::kLr) {
+    run.reserved[thread] = event;
+  }
+  if (op.kind == LitmusOp::kSc) {
+    run.success[event] = success;
+    run.reserved[thread] = -1;
+    if (!success) {
+      return;
+    }
+  }
+  if (op.writes()) {
+    run.memory[op.var] = event;
+
+    // A write by another thread ends the reservations on its variable
+    for (size_t t = 0; t < run.reserved.size(); ++t) {
+      int lr = run.reserved[t];
+      if (static_cast<int>(t) != thread && lr >= 0 && events_[lr].op.var == op.var) {
+        run.reserved[t] = -1;
+      }
+    }
+  }
+}
+
+// Depth-first over the thread choices; a serial run finishes the thread it has started
+void LitmusModel::interleave(Run& run, bool serial, std::set<LitmusOutcome>& outcomes) const {
+  int threads = static_cast<int>(shape_.threads.size());
+  int started = -1;
+  bool finished = true;
+  for (int t = 0; t < threads; ++t) {
+    size_t size = shape_.threads[t].size();
+    finished = finished && run.next[t] == size;
+    if (run.next[t] > 0 && run.next[t] < size) {
+      started = t;
+    }
+  }
+  if (finished) {
+    LitmusOutcome outcome;
+    for (int load : loads_) {
+      outcome.push_back(run.rf[load]);
+    }
+    for (int sc : conditionals_) {
+      outcome.push_back(run.success[sc] ? 1 : 0);
+    }
+    for (int value : run.memory) {
+      outcome.push_back(value);
+    }
+    outcomes.insert(outcome);
+    return;
+  }
+  for (int t = 0; t < threads; ++t) {
+    if (run.next[t] == shape_.threads[t].size() || (serial && started >= 0 && t != started)) {
+      continue;
+    }
+
+    // An SC can succeed when its paired LR still holds the reservation
+    int event = 0;
+    for (int u = 0; u < t; ++u) {
+      event += static_cast<int>(shape_.threads[u].size());
+    }
+    event += static_cast<int>(run.next[t]);
+    bool conditional = events_[event].op.kind == LitmusOp::kSc;
+    int lr = conditional ? pairedLr(event) : -1;
+    bool can_succeed = lr >= 0 && run.reserved[t] == lr;
+    for (int attempt = 0; attempt < 2; ++attempt) {
+      bool success = attempt == 0;
+      if (conditional && success && !can_succeed) {
+        continue;
+      }
+      if ((!conditional || (serial && can_succeed)) && !success) {
+        continue;
+      }
+      Run branch = run;
+      perform(branch, t, success);
+      interleave(branch, serial, outcomes);
     }
   }
 }

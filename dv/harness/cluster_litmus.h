@@ -49,6 +49,10 @@ class LitmusModel {
 
   bool allowed(const LitmusOutcome& outcome) const { return allowed_.count(outcome) != 0; }
   const std::set<LitmusOutcome>& outcomes() const { return allowed_; }
+  // Outcomes of the threads run one after another in every order, with every SC that has its LR
+  // succeeding, and of every interleaving of their operations with either SC result
+  const std::set<LitmusOutcome>& serialOutcomes() const { return serial_; }
+  const std::set<LitmusOutcome>& interleavedOutcomes() const { return interleaved_; }
   const std::vector<Event>& events() const { return events_; }
   const std::vector<int>& loads() const { return loads_; }
   const std::vector<int>& conditionals() const { return conditionals_; }
@@ -62,6 +66,17 @@ class LitmusModel {
   int pairedLr(int sc) const;
   static bool acyclic(const std::vector<std::vector<bool>>& graph);
 
+  // One sequentially consistent execution in progress
+  struct Run {
+    std::vector<size_t> next;    // per thread, its next operation
+    std::vector<int> memory;     // per variable, the last write event
+    std::vector<int> rf;         // per event, the write it read
+    std::vector<bool> success;   // per event, the SC result
+    std::vector<int> reserved;   // per thread, the LR event holding a reservation, or -1
+  };
+  void interleave(Run& run, bool serial, std::set<LitmusOutcome>& outcomes) const;
+  void perform(Run& run, int thread, bool success) const;
+
   LitmusShape shape_;
   std::vector<Event> events_;
   std::vector<int> loads_;
@@ -69,6 +84,8 @@ class LitmusModel {
   std::vector<bool> success_;  // per event, for the SC choice being enumerated
   std::vector<std::vector<int>> stores_;  // per variable, every SC included
   std::set<LitmusOutcome> allowed_;
+  std::set<LitmusOutcome> serial_;
+  std::set<LitmusOutcome> interleaved_;
 };
 
 // The named shapes, without fences

@@ -8,6 +8,7 @@
 #include <sstream>
 
 #include "cluster_bench.h"
+#include "cluster_common.h"
 #include "cluster_litmus.h"
 #include "tests.h"
 
@@ -15,91 +16,7 @@ namespace rdl {
 
 namespace {
 
-constexpr uint64_t kSharedBase = 0x80000000ull;
-constexpr uint64_t kConflictBase = 0x80010000ull;
 constexpr uint64_t kPrivateBase = 0x90000000ull;
-
-// Interface figures: an unheld snoop's answer shows 6 cycles after its transfer, and no snoop waits
-// more than 100 cycles at the head of the snoop buffer
-constexpr uint64_t kSnoopLatency = 6;
-constexpr uint64_t kSnoopHoldLimit = 100 + kSnoopLatency;
-
-int setOf(uint64_t address) { return static_cast<int>((address >> 6) & 63); }
-
-bool chance(std::mt19937_64& rng, double probability) {
-  return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < probability;
-}
-
-// Random cluster traffic
-
-struct SharedMix {
-  std::vector<uint64_t> lines;
-  int doublewords = 4;
-  double store_prob = 0.4;
-  double dep_prob = 0.1;
-};
-
-std::vector<ProgramOp> sharedProgram(ClusterBench& bench, int core, const SharedMix& mix, int count,
-                                     std::set<int>& sets) {
-  std::mt19937_64& rng = bench.rng();
-  std::vector<ProgramOp> program;
-  std::vector<int64_t> loads;
-  for (int i = 0; i < count; ++i) {
-    uint64_t line = mix.lines[rng() % mix.lines.size()];
-    sets.insert(setOf(line));
-    int size = 2 << (rng() % 3);
-    uint64_t address = line + (rng() % mix.doublewords) * 8 + (rng() % (8 / size)) * size;
-    bool is_store = chance(rng, mix.store_prob);
-    ProgramOp op = is_store ? bench.store(core, address, size) : bench.load(core, address, size);
-    if (!loads.empty() && chance(rng, mix.dep_prob)) {
-      (is_store && chance(rng, 0.5) ? op.dep_data : op.dep_base) = loads[rng() % loads.size()];
-    }
-    if (!is_store) {
-      loads.push_back(static_cast<int64_t>(program.size()));
-      if (loads.size() > 8) {
-        loads.erase(loads.begin());
-      }
-    }
-    program.push_back(op);
-  }
-  return program;
-}
-
-void summary(ClusterBench& bench) {
-  const auto& stats = bench.checker().stats();
-  std::ostringstream out;
-  out << "[" << bench.name() << "] cycle " << bench.now() << ":";
-  for (int index = 0; index < bench.cores(); ++index) {
-    const auto& core = bench.core(index).stats();
-    out << " core " << index << " " << core.loads_retired << " loads " << core.stores_retired << " stores "
-        << core.flushes << " flushes (" << core.replays << " replays);";
-  }
-  out << " L2 " << bench.l2().getCount() << " gets, " << bench.l2().putCount() << " puts ("
-      << bench.l2().stalePutCount() << " stale), " << bench.l2().snoopCount() << " snoops ("
-      << bench.l2().snoopDataCount() << " with data), " << bench.l2().upgradeCount() << " upgrades; "
-      << stats.remote_reads << " loads read another core's store";
-  if (stats.latency_count > 0) {
-    out << "; snoop answers " << stats.latency_min << " to " << stats.latency_max << " cycles after they were "
-        << "oldest";
-  }
-  std::printf("%s\n", out.str().c_str());
-  std::fflush(stdout);
-}
-
-bool reached(ClusterBench& bench, bool condition, const std::string& what) {
-  if (!condition && !bench.failed()) {
-    bench.fail("never reached: " + what);
-  }
-  return !bench.failed();
-}
-
-std::vector<uint64_t> lineRange(uint64_t base, int count, uint64_t stride) {
-  std::vector<uint64_t> lines;
-  for (int i = 0; i < count; ++i) {
-    lines.push_back(base + static_cast<uint64_t>(i) * stride);
-  }
-  return lines;
-}
 
 bool randomCluster(ClusterBench& bench, const SharedMix& mix, int count, const CoreConfig& core,
                    const L2Config& l2, bool private_lines, int min_snoops) {
@@ -136,25 +53,6 @@ bool randomCluster(ClusterBench& bench, const SharedMix& mix, int count, const C
   }
   return reached(bench, bench.l2().snoopCount() >= static_cast<uint64_t>(min_snoops),
                  std::to_string(min_snoops) + " snoops");
-}
-
-SharedMix sharedLines() {
-  SharedMix mix;
-  mix.lines = lineRange(kSharedBase, 4, 64);
-  std::vector<uint64_t> conflict = lineRange(kConflictBase, 10, 4096);
-  mix.lines.insert(mix.lines.end(), conflict.begin(), conflict.end());
-  return mix;
-}
-
-L2Config busyL2() {
-  L2Config config;
-  config.req_ready_prob = 0.7;
-  config.resp_stall_prob = 0.2;
-  config.sresp_ready_prob = 0.7;
-  config.snoop_stall_prob = 0.2;
-  config.min_delay = 2;
-  config.max_delay = 20;
-  return config;
 }
 
 bool testPrivate(ClusterBench& bench, const TestOptions&) {
@@ -363,6 +261,33 @@ void printOutcomes(ClusterBench& bench, const LitmusShape& shape, const LitmusMo
   std::fflush(stdout);
 }
 
+// Prints how many serial, interleaved and relaxed outcomes a shape showed, and returns the cover
+// requirement it missed, if any
+std::string litmusCover(ClusterBench& bench, const LitmusShape& shape, const LitmusModel& model,
+                        const std::map<LitmusOutcome, int>& seen, bool every_serial, bool relaxed_required) {
+  size_t serial = 0;
+  size_t interleaved = 0;
+  int relaxed = 0;
+  for (const auto& entry : seen) {
+    serial += model.serialOutcomes().count(entry.first);
+    interleaved += model.interleavedOutcomes().count(entry.first);
+    relaxed += model.interleavedOutcomes().count(entry.first) == 0 ? entry.second : 0;
+  }
+  std::printf("[%s] %s cover: %zu of %zu serial outcomes, %zu of %zu interleaved outcomes, %d iterations with a "
+              "relaxed outcome\n",
+              bench.name().c_str(), shape.name.c_str(), serial, model.serialOutcomes().size(), interleaved,
+              model.interleavedOutcomes().size(), relaxed);
+  std::fflush(stdout);
+  size_t needed = every_serial ? model.serialOutcomes().size() : std::min<size_t>(2, model.serialOutcomes().size());
+  if (serial < needed) {
+    return shape.name + ": " + std::to_string(needed) + " serial outcomes, " + std::to_string(serial) + " seen";
+  }
+  if (relaxed_required && relaxed == 0) {
+    return shape.name + ": an outcome that no interleaving gives";
+  }
+  return "";
+}
+
 CoreConfig litmusCore() {
   CoreConfig core;
   core.dispatch_stall_prob = 0.2;
@@ -406,11 +331,14 @@ bool litmusTest(ClusterBench& bench, const char* name, int iterations) {
   if (!ok) {
     return false;
   }
+
+  // Store buffering is the one relaxation the interface lets a core show, so only SB must show it
+  std::string missed = litmusCover(bench, shape, model, seen, true, shape.name == "SB");
   std::set<int> sets;
   for (const auto& entry : current) {
     sets.insert(setOf(entry.first));
   }
-  return bench.sweepAndCheck(sets);
+  return bench.sweepAndCheck(sets) && reached(bench, missed.empty(), missed);
 }
 
 bool testMp(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "MP", 200); }
@@ -436,6 +364,7 @@ bool testLitmusFences(ClusterBench& bench, const TestOptions&) {
   bench.l2().setConfig(litmusL2());
   bench.reset(5);
   std::map<uint64_t, uint16_t> current;
+  std::string missed;
   for (const LitmusShape& shape : litmusFenceShapes()) {
     LitmusModel model(shape);
     std::map<LitmusOutcome, int> seen;
@@ -446,6 +375,8 @@ bool testLitmusFences(ClusterBench& bench, const TestOptions&) {
     if (bench.failed()) {
       break;
     }
+    std::string text = litmusCover(bench, shape, model, seen, false, false);
+    missed = missed.empty() ? text : missed;
   }
   summary(bench);
   if (bench.failed()) {
@@ -455,7 +386,7 @@ bool testLitmusFences(ClusterBench& bench, const TestOptions&) {
   for (const auto& entry : current) {
     sets.insert(setOf(entry.first));
   }
-  return bench.sweepAndCheck(sets);
+  return bench.sweepAndCheck(sets) && reached(bench, missed.empty(), missed);
 }
 
 bool litmusMix(ClusterBench& bench, bool fences, bool atomics) {
@@ -466,12 +397,15 @@ bool litmusMix(ClusterBench& bench, bool fences, bool atomics) {
   int shapes = 20;
   std::printf("[%s] %d random shapes%s on %d cores, 30 iterations each\n", bench.name().c_str(), shapes,
               atomics ? " with fences and atomics" : fences ? " with fences" : "", bench.cores());
+  std::string missed;
   for (int index = 0; index < shapes && !bench.failed(); ++index) {
     LitmusShape shape = randomShape(bench.rng(), index, fences, atomics);
     LitmusModel model(shape);
     std::map<LitmusOutcome, int> seen;
     runShape(bench, shape, model, 30, current, seen);
     printOutcomes(bench, shape, model, seen);
+    std::string text = litmusCover(bench, shape, model, seen, false, false);
+    missed = missed.empty() ? text : missed;
   }
   summary(bench);
   if (bench.failed()) {
@@ -481,7 +415,7 @@ bool litmusMix(ClusterBench& bench, bool fences, bool atomics) {
   for (const auto& entry : current) {
     sets.insert(setOf(entry.first));
   }
-  return bench.sweepAndCheck(sets);
+  return bench.sweepAndCheck(sets) && reached(bench, missed.empty(), missed);
 }
 
 bool testLitmusMix(ClusterBench& bench, const TestOptions&) { return litmusMix(bench, false, false); }
@@ -496,30 +430,9 @@ bool runOn(ClusterBench& bench, int core, const std::vector<ProgramOp>& program,
   return bench.run(programs, limit);
 }
 
-uint16_t phantomStore(ClusterBench& bench, uint64_t address) {
-  uint16_t id = bench.checker().newStoreId();
-  uint64_t value = ClusterChecker::storeValue(id);
-  bench.checker().phantomStore(address, value, bench.now());
-  bench.l2().phantomStore(address, value);
-  return id;
-}
-
 ClusterReq requestShown(ClusterBench& bench, int core, bool& valid) {
   valid = bench.top(core).lsu_l2_req_valid_o;
   return unpackClusterReq(fromPort(bench.top(core).lsu_l2_req_o, ClusterReq::kWidth));
-}
-
-L2Config quietL2() {
-  L2Config config;
-  config.min_delay = 1;
-  config.max_delay = 4;
-  return config;
-}
-
-CoreConfig quietCore() {
-  CoreConfig core = steadyCore();
-  core.oldest_first = false;
-  return core;
 }
 
 // Snoop and grant events of one core on one line, from the cluster ports
@@ -1003,10 +916,13 @@ bool testLivelock(ClusterBench& bench, const TestOptions&) {
   summary(bench);
   std::printf("MEASURE cluster_livelock_longest_gap %lu target %lu\n", static_cast<unsigned long>(worst),
               static_cast<unsigned long>(bound));
+  uint64_t held = bench.checker().stats().held_snoops;
+  std::printf("[%s] %lu snoops, %lu held past the unheld latency\n", bench.name().c_str(),
+              static_cast<unsigned long>(bench.checker().stats().snoops), static_cast<unsigned long>(held));
   if (!ok) {
     return false;
   }
-  return bench.quiesce(32) && bench.sweepAndCheck({0});
+  return bench.quiesce(32) && bench.sweepAndCheck({0}) && reached(bench, held > 0, "a snoop held past the unheld latency");
 }
 
 // Self-check of the model and the checker, without the design
@@ -1046,6 +962,30 @@ bool testClusterSelfCheck(ClusterBench& bench, const TestOptions&) {
   expect(lb.allowed({3, 1, 3, 1}), "LB allows both loads to read the other store");
   LitmusModel iriw(shapeNamed("IRIW"));
   expect(iriw.allowed({0, -1, 1, -1, 0, 1}), "IRIW without fences allows the readers to disagree");
+  // The interleaving model, against the known results and the RVWMO enumeration
+  expect(mp.serialOutcomes().size() == 2 && mp.interleavedOutcomes().size() == 3 && !mp.interleavedOutcomes().count({1, -1, 0, 1}),
+         "MP runs one after another give two outcomes, interleavings three, never the flag without the data");
+  expect(sb.serialOutcomes().size() == 2 && sb.interleavedOutcomes().size() == 3 &&
+             !sb.interleavedOutcomes().count({-1, -1, 0, 2}),
+         "SB runs one after another give two outcomes, interleavings add both stores first, never both initial");
+  expect(!lb.interleavedOutcomes().count({3, 1, 3, 1}), "LB interleavings never read both other stores");
+  bool nested = true;
+  std::vector<LitmusShape> named = litmusShapes();
+  for (const auto& list : {litmusFenceShapes(), litmusAtomicShapes()}) {
+    named.insert(named.end(), list.begin(), list.end());
+  }
+  for (const LitmusShape& shape : named) {
+    LitmusModel model(shape);
+    for (const LitmusOutcome& outcome : model.serialOutcomes()) {
+      nested = nested && model.interleavedOutcomes().count(outcome) != 0;
+    }
+    for (const LitmusOutcome& outcome : model.interleavedOutcomes()) {
+      nested = nested && model.allowed(outcome);
+    }
+    nested = nested && !model.serialOutcomes().empty();
+  }
+  expect(nested, "every named shape: serial outcomes are interleavings, and interleavings are allowed by RVWMO");
+
   LitmusModel corr(shapeNamed("CoRR"));
   bool corr_forbids = true;
   for (const LitmusOutcome& outcome : corr.outcomes()) {
@@ -1398,6 +1338,7 @@ const std::vector<ClusterTestEntry>& clusterTestList() {
       {"cluster_shared_then_store", 2, testSharedThenStore},
       {"cluster_snoop_latency", 1, testSnoopLatency},
       {"cluster_livelock", 4, testLivelock},
+      {"cluster_reset_one_core", 4, testResetOneCore},
       {"cluster_litmus_mp_fences", 4, testMpFences},
       {"cluster_litmus_sb_fences", 4, testSbFences},
       {"cluster_litmus_mp_swap_rl", 4, testMpSwapRelease},

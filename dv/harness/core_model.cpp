@@ -75,6 +75,7 @@ void CoreModel::reset() {
   restart_pending_ = false;
   highest_prog_ = -1;
   last_store_known_ = 0;
+  first_dispatch_since_reset_ = 0;
 }
 
 size_t CoreModel::committedCount() const {
@@ -667,7 +668,8 @@ void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& driv
                    " stores in flight");
     return;
   }
-  if (chance(config_.dispatch_stall_prob)) {
+  bool first = config_.dispatch_first_ready && first_dispatch_since_reset_ == 0;
+  if (!first && chance(config_.dispatch_stall_prob)) {
     return;
   }
 
@@ -746,6 +748,9 @@ void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& driv
 
     if (stats_.dispatched == 0) {
       stats_.first_dispatch_cycle = now;
+    }
+    if (first_dispatch_since_reset_ == 0) {
+      first_dispatch_since_reset_ = now;
     }
     ++stats_.dispatched;
     last_progress_ = now;

@@ -64,6 +64,8 @@ struct CoreConfig {
   bool allow_faults = false;
   // Off in the cluster, where other cores' stores decide load values, atomic results and SC outcomes
   bool check_retire_value = true;
+  // Reset tests: no dispatch stall in the first cycle with dispatch ready high after a reset
+  bool dispatch_first_ready = false;
 };
 
 // Sees every op of the program as it retires, with the load value and its writeback cycle
@@ -171,6 +173,9 @@ class CoreModel {
   uint8_t sqTail() const { return sq_tail_; }
   std::string oldestState() const;
   uint64_t lastFlushCycle() const { return last_flush_cycle_; }
+  // Ops dispatched and not yet retired or flushed, and the first dispatch cycle since reset (0 for none)
+  size_t inFlight() const { return window_.size(); }
+  uint64_t firstDispatchSinceReset() const { return first_dispatch_since_reset_; }
 
   struct Stats {
     uint64_t dispatched = 0;
@@ -286,6 +291,7 @@ class CoreModel {
   bool restart_pending_ = false;
   int64_t highest_prog_ = -1;
   uint64_t last_store_known_ = 0;
+  uint64_t first_dispatch_since_reset_ = 0;
 };
 
 }  // namespace rdl

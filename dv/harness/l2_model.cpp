@@ -217,7 +217,7 @@ void L2Model::accept(int core, const ClusterReq& req, uint64_t cycle) {
   if (txn.kind == Kind::kGetS && req.holds_shared) {
     error(cycle, "GetS with holds_shared set");
   }
-  state.grants[req.txn_id].push_back(Grant{req.line_addr, false, false});
+  state.grants[req.txn_id].push_back(Grant{req.line_addr, false, false, req.op == REQ_GET_M});
   upgrade_count_ += req.op == REQ_GET_M && req.holds_shared ? 1 : 0;
   lines_[req.line_addr].waiting.push_back(txn);
   ++get_count_;
@@ -263,17 +263,21 @@ void L2Model::acceptSresp(int core, const ClusterSresp& sresp, uint64_t cycle) {
       error(cycle, "SnpAckData beat 1 without beat 0 for line " + hex(sresp.line_addr));
     }
     state.snoop_beat_open = sresp.beat == 0;
-    for (int i = 0; i < kBeatBytes; ++i) {
-      uint64_t address = sresp.line_addr * kLineBytes + sresp.beat * kBeatBytes + i;
+
+    // Keep beat 0 until beat 1 arrives, so that a reset of the core between the beats leaves memory whole
+    if (sresp.beat == 0) {
+      state.snoop_beat0 = sresp.data;
+      return;
+    }
+    for (int i = 0; i < kLineBytes; ++i) {
+      uint64_t address = sresp.line_addr * kLineBytes + i;
+      uint8_t byte = i < kBeatBytes ? state.snoop_beat0[i] : sresp.data[i - kBeatBytes];
       if (owner) {
-        memory_.write(address, sresp.data[i]);
-      } else if (memory_.read(address) != sresp.data[i]) {
+        memory_.write(address, byte);
+      } else if (memory_.read(address) != byte) {
         error(cycle, "SnpAckData from a sharer differs from memory at " + hex(address));
         break;
       }
-    }
-    if (sresp.beat == 0) {
-      return;
     }
     ++snoop_data_count_;
     if (owner && write_hook_) {
@@ -286,11 +290,17 @@ void L2Model::acceptSresp(int core, const ClusterSresp& sresp, uint64_t cycle) {
     state.snoops_out.erase(it);
     state.snooped_owner.erase(sresp.line_addr);
   }
-  LineState& line_state = lines_[sresp.line_addr];
-  if (line_state.busy && line_state.active.snoops_pending > 0) {
-    if (--line_state.active.snoops_pending == 0) {
-      grant(line_state, cycle);
-    }
+  snoopDone(lines_[sresp.line_addr], cycle);
+}
+
+void L2Model::snoopDone(LineState& line_state, uint64_t cycle) {
+  if (!line_state.busy || line_state.active.snoops_pending == 0 || --line_state.active.snoops_pending > 0) {
+    return;
+  }
+  if (line_state.active.cancelled) {
+    line_state.busy = false;
+  } else {
+    grant(line_state, cycle);
   }
 }
 
@@ -447,8 +457,14 @@ void L2Model::endCycle(uint64_t cycle) {
   }
 }
 
-void L2Model::resetCore(int core) {
+void L2Model::resetCore(int core, uint64_t cycle) {
   CoreState& state = core_state_[core];
+
+  // Snoops to this core count as answered, without data, so the requests behind them go on
+  std::map<uint64_t, int> unanswered = state.snoops_out;
+  for (const SnoopMessage& message : state.snoops) {
+    ++unanswered[message.snoop.line_addr];
+  }
   state = CoreState();
   last_drive_[core] = L2Drive();
   uint32_t bit = 1u << core;
@@ -465,10 +481,44 @@ void L2Model::resetCore(int core) {
       }
     }
     line_state.waiting = kept;
+
+    // A request of this core still waiting for snoops ends when they are answered, without a grant
     if (line_state.busy && line_state.active.core == core) {
-      line_state.busy = false;
+      line_state.active.cancelled = true;
+      if (line_state.active.snoops_pending == 0) {
+        line_state.busy = false;
+      }
     }
   }
+  for (const auto& entry : unanswered) {
+    for (int n = 0; n < entry.second; ++n) {
+      ++dropped_snoop_count_;
+      snoopDone(lines_[entry.first], cycle);
+    }
+  }
+}
+
+size_t L2Model::openGets(int core, bool exclusive_only) const {
+  size_t count = 0;
+  for (const auto& entry : core_state_[core].grants) {
+    for (const Grant& pending : entry.second) {
+      count += !pending.fully_sent && (pending.exclusive || !exclusive_only) ? 1 : 0;
+    }
+  }
+  return count;
+}
+
+size_t L2Model::openSnoops(int core) const {
+  size_t count = core_state_[core].snoops.size();
+  for (const auto& entry : core_state_[core].snoops_out) {
+    count += static_cast<size_t>(entry.second);
+  }
+  return count;
+}
+
+bool L2Model::owns(int core, uint64_t line) const {
+  auto it = lines_.find(line);
+  return it != lines_.end() && it->second.owner == core;
 }
 
 bool L2Model::idle() const {

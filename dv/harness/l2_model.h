@@ -73,8 +73,17 @@ class L2Model {
   // The testbench changed this cycle's outputs, only ever to stall a channel
   void overrideDrive(int core, const L2Drive& drive) { last_drive_[core] = drive; }
 
-  // Drop everything a core had in flight, keeping memory
-  void resetCore(int core);
+  // Drop everything a core had in flight and remove it from the directory, keeping memory
+  void resetCore(int core, uint64_t cycle = 0);
+  // Gets of one core whose grant has not been fully delivered (GetM only when asked), snoops to it
+  // queued or not yet answered, and responses queued for it
+  size_t openGets(int core, bool exclusive_only) const;
+  size_t openSnoops(int core) const;
+  size_t queuedResponses(int core) const { return core_state_[core].responses.size(); }
+  // Lines the directory lists the core as owner of (E or M granted)
+  bool owns(int core, uint64_t line) const;
+  bool putPending(int core) const { return !core_state_[core].puts.empty() || core_state_[core].put_open; }
+  uint64_t droppedSnoopCount() const { return dropped_snoop_count_; }
 
   bool idle() const;
   // Snoops queued or shown but not yet accepted, over every core
@@ -114,6 +123,7 @@ class L2Model {
     int snoops_pending = 0;
     uint64_t store_address = 0;
     uint64_t store_value = 0;
+    bool cancelled = false;  // requester reset while its snoops were out
   };
 
   struct Message {
@@ -131,6 +141,7 @@ class L2Model {
     uint64_t line = 0;
     bool acked = false;
     bool fully_sent = false;
+    bool exclusive = false;
   };
 
   struct LineState {
@@ -152,6 +163,7 @@ class L2Model {
     std::map<uint64_t, int> snoops_out;
     std::map<uint64_t, bool> snooped_owner;
     bool snoop_beat_open = false;
+    Beat snoop_beat0{};
     bool req_hold = false;
     ClusterReq req_held;
     bool sresp_hold = false;
@@ -163,6 +175,7 @@ class L2Model {
   void acceptSresp(int core, const ClusterSresp& sresp, uint64_t cycle);
   void start(LineState& line_state, uint64_t cycle);
   void grant(LineState& line_state, uint64_t cycle);
+  void snoopDone(LineState& line_state, uint64_t cycle);
   void queueResponse(int core, std::vector<ClusterResp> beats, uint64_t cycle, uint64_t line);
   uint64_t delay();
   bool chance(double probability);
@@ -186,6 +199,7 @@ class L2Model {
   uint64_t snoop_count_ = 0;
   uint64_t snoop_data_count_ = 0;
   uint64_t stale_put_count_ = 0;
+  uint64_t dropped_snoop_count_ = 0;
   WriteHook write_hook_;
   std::map<uint64_t, uint64_t> line_delay_;
 };

@@ -414,7 +414,9 @@ bool testUpgrade(Bench& bench, const TestOptions&) {
 
 bool testResetMidTraffic(Bench& bench, const TestOptions& options) {
   CoreConfig core;
+  core.dispatch_first_ready = true;
   bench.core().setConfig(core);
+  ResetCover cover;
   GenConfig gen = largeFootprint();
   gen.lines.resize(256);
   std::vector<uint64_t> small = spreadLines(kDataBase, 8, 64);
@@ -424,6 +426,10 @@ bool testResetMidTraffic(Bench& bench, const TestOptions& options) {
   for (int round = 0; round < 4 && !bench.failed(); ++round) {
     Generator generator(gen, options.seed + static_cast<uint64_t>(round));
     std::vector<ProgramOp> program = generator.program(2000);
+    if (round > 0) {
+      cover.after(bench);
+      cover.before(bench);
+    }
     bench.reset(3 + static_cast<int>(rng() % 6));
     bench.setCsrTraffic(0.02);
     bench.noteTouched(program);
@@ -443,11 +449,14 @@ bool testResetMidTraffic(Bench& bench, const TestOptions& options) {
   // Fresh traffic after the last reset
   Generator generator(gen, options.seed + 100);
   std::vector<ProgramOp> program = generator.program(2000);
+  cover.after(bench);
+  cover.before(bench);
   bench.reset(4);
   std::printf("[reset_mid_traffic] full run after reset\n");
   bool ok = bench.runProgram(program, 1000000);
   report(bench, "reset_mid_traffic");
-  return ok && finish(bench, true);
+  cover.after(bench);
+  return ok && finish(bench, true) && cover.check(bench, "reset_mid_traffic", true, true);
 }
 
 bool testLoadToUse(Bench& bench, const TestOptions&) {
@@ -658,7 +667,17 @@ bool testRandomInit(Bench& bench, const TestOptions& options) {
   GenConfig gen = smallFootprint();
   std::vector<uint64_t> more = spreadLines(kDataBase + 0x100000, 128, 4096 + 64);
   gen.lines.insert(gen.lines.end(), more.begin(), more.end());
-  return randomRun(bench, "random_init", gen, CoreConfig(), L2Config(), 2500, options.seed, true);
+  CoreConfig core;
+  core.dispatch_first_ready = true;
+  bool ok = randomRun(bench, "random_init", gen, core, L2Config(), 2500, options.seed, true);
+
+  // Cover: a random initial state was asked for, and the first dispatch met the first ready cycle
+  ResetCover cover;
+  cover.after(bench);
+  int random_state = bench.context().randReset();
+  std::printf("[random_init] initial state mode %d (2 is random)\n", random_state);
+  return ok && reached(bench, random_state == 2, "a random initial state (+verilator+rand+reset+2)") &&
+         cover.check(bench, "random_init", false, true);
 }
 
 bool testModeRandom(Bench& bench, const TestOptions& options, uint64_t mode, const char* name) {
@@ -680,12 +699,18 @@ bool testModeRandom(Bench& bench, const TestOptions& options, uint64_t mode, con
   Generator generator(gen, options.seed);
   std::vector<ProgramOp> program = generator.program(3000);
   std::printf("[%s] predictor mode %lu, 3000 ops\n", name, static_cast<unsigned long>(mode));
+  bench.core().clearStalls();
   bool ok = bench.runProgram(program, 1000000);
   report(bench, name);
-  std::printf("[%s] %lu replays, %lu stale writebacks replayed\n", name,
-              static_cast<unsigned long>(bench.core().stats().replays),
-              static_cast<unsigned long>(bench.core().stats().stale_writebacks));
-  return ok && finish(bench, false);
+  const StallCounters& stalls = bench.core().stalls();
+  std::printf("[%s] %lu replays, %lu stale writebacks replayed; %lu loads wrote back before an older store "
+              "address, %lu replays of a stale writeback\n",
+              name, static_cast<unsigned long>(bench.core().stats().replays),
+              static_cast<unsigned long>(bench.core().stats().stale_writebacks),
+              static_cast<unsigned long>(stalls.early_loads), static_cast<unsigned long>(stalls.replays_stale));
+  return ok && finish(bench, false) &&
+         reached(bench, stalls.early_loads > 0, "a load written back before an older store address was known") &&
+         reached(bench, stalls.replays_stale > 0, "a replay of a load that wrote back a stale value");
 }
 
 bool testModeBasic(Bench& bench, const TestOptions& options) { return testModeRandom(bench, options, 1, "mode_basic"); }

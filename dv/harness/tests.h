@@ -61,6 +61,23 @@ bool runKernel(Bench& bench, const Trace& trace, uint64_t mode);
 // Stall counters of the core model as MEASURE lines; fails the bench when they do not add up
 bool reportStalls(Bench& bench, const std::string& prefix, uint64_t cycles);
 
+// What each reset met in flight at the ports, and the dispatch after it (tests_reset.cpp)
+struct ResetCover {
+  int resets = 0;
+  int with_ops = 0;
+  int with_misses = 0;
+  int with_store_buffer = 0;
+  int dispatched = 0;
+  int first_cycle = 0;
+  // Before a reset in mid-traffic
+  void before(Bench& bench);
+  // Before the next reset or at the end, once the core has dispatched since the last reset
+  void after(Bench& bench);
+  // Fails with "never reached" unless every reset met ops in flight, one a miss and one a store
+  // buffer entry, and every dispatch after a reset came in the first cycle with ready high
+  bool check(Bench& bench, const char* name, bool in_flight, bool first_dispatch);
+};
+
 // Stall accounting and reset tests (tests_perf.cpp, tests_reset.cpp)
 const std::vector<TestEntry>& perfTests();
 const std::vector<TestEntry>& resetTests();

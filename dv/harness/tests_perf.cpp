@@ -141,8 +141,8 @@ bool testStallAccounting(Bench& bench, const TestOptions& options) {
   return bench.idleFor(64) && bench.readBack(400000);
 }
 
-// Store streams of hits, to show how fast committed stores leave the store queue
-bool testStoreStreams(Bench& bench, const TestOptions&) {
+// Reset with a steady core and a fast L2 that grants E, then store once to every line to own it in M
+bool ownLinesInM(Bench& bench, const std::vector<uint64_t>& lines, bool numbered) {
   bench.core().setConfig(steadyCore());
   L2Config l2;
   l2.grant_shared_prob = 0.0;
@@ -150,9 +150,6 @@ bool testStoreStreams(Bench& bench, const TestOptions&) {
   l2.max_delay = 2;
   bench.l2().setConfig(l2);
   bench.reset(5);
-  std::vector<uint64_t> lines = spreadLines(kPerfBase + 0x40000, 8, 64);
-
-  // Own every line in M
   std::vector<ProgramOp> warm;
   for (size_t i = 0; i < lines.size(); ++i) {
     ProgramOp op;
@@ -160,10 +157,16 @@ bool testStoreStreams(Bench& bench, const TestOptions&) {
     op.pc = 0x80004000ull;
     op.is_store = true;
     op.base = lines[i];
-    op.value = i;
+    op.value = numbered ? i : 0;
     warm.push_back(op);
   }
-  if (!bench.runProgram(warm, 20000) || !bench.idleFor(64)) {
+  return bench.runProgram(warm, 20000) && bench.idleFor(64);
+}
+
+// Store streams of hits, to show how fast committed stores leave the store queue
+bool testStoreStreams(Bench& bench, const TestOptions&) {
+  std::vector<uint64_t> lines = spreadLines(kPerfBase + 0x40000, 8, 64);
+  if (!ownLinesInM(bench, lines, true)) {
     return false;
   }
 
@@ -218,24 +221,8 @@ bool testStoreStreams(Bench& bench, const TestOptions&) {
 
 // The 1.9 ops per cycle of bank-disjoint hits, with one op in three a store
 bool testOpsPerCycleMixed(Bench& bench, const TestOptions&) {
-  bench.core().setConfig(steadyCore());
-  L2Config l2;
-  l2.grant_shared_prob = 0.0;
-  l2.min_delay = 1;
-  l2.max_delay = 2;
-  bench.l2().setConfig(l2);
-  bench.reset(5);
   std::vector<uint64_t> lines = spreadLines(kPerfBase + 0x48000, 4, 64);
-  std::vector<ProgramOp> warm;
-  for (size_t i = 0; i < lines.size(); ++i) {
-    ProgramOp op;
-    op.seq = static_cast<int64_t>(i);
-    op.pc = 0x80004000ull;
-    op.is_store = true;
-    op.base = lines[i];
-    warm.push_back(op);
-  }
-  if (!bench.runProgram(warm, 20000) || !bench.idleFor(64)) {
+  if (!ownLinesInM(bench, lines, false)) {
     return false;
   }
 

@@ -96,6 +96,8 @@ bool testResetSnoopFirstCycle(Bench& bench, const TestOptions& options) {
   bench.setResetNoise(true);
   std::mt19937_64 rng(options.seed);
 
+  ResetCover cover;
+
   // Idle reset, then a snoop from the first cycle
   bench.reset(5);
   uint64_t reset_end = bench.now();
@@ -137,6 +139,7 @@ bool testResetSnoopFirstCycle(Bench& bench, const TestOptions& options) {
     }
     uint64_t dispatched = bench.core().stats().dispatched;
     int length = 1 + static_cast<int>(rng() % 4);
+    cover.before(bench);
     bench.reset(length);
     reset_end = bench.now();
     std::printf("[reset_snoop_first_cycle] round %d: reset of %d cycles at cycle %lu after %lu ops dispatched\n",
@@ -163,7 +166,8 @@ bool testResetSnoopFirstCycle(Bench& bench, const TestOptions& options) {
       return false;
     }
   }
-  return bench.idleFor(64) && bench.readBack(200000) && bench.sweepAndCompare(400000);
+  return bench.idleFor(64) && bench.readBack(200000) && bench.sweepAndCompare(400000) &&
+         cover.check(bench, "reset_snoop_first_cycle", true, false);
 }
 
 // Resets of 1 to 3 cycles in predicted-mode traffic; every reset returns the predictor to conservative mode
@@ -181,9 +185,13 @@ bool testResetPredictedMode(Bench& bench, const TestOptions& options) {
   core.data_late_prob = 0.3;
   core.addr_delay_max = 12;
   bench.setResetNoise(true);
+  ResetCover cover;
 
   for (int round = 0; round < 5 && !bench.failed(); ++round) {
     int length = round == 4 ? 4 : 1 + round % 3;
+    if (round > 0) {
+      cover.before(bench);
+    }
     bench.reset(length);
     uint64_t first = bench.now();
 
@@ -250,10 +258,56 @@ bool testResetPredictedMode(Bench& bench, const TestOptions& options) {
   }
   std::printf("[reset_predicted_mode] %lu load writebacks while an older store address was open\n",
               static_cast<unsigned long>(bench.core().stalls().early_loads));
-  return bench.idleFor(64) && bench.readBack(400000) && bench.sweepAndCompare(400000);
+  return bench.idleFor(64) && bench.readBack(400000) && bench.sweepAndCompare(400000) &&
+         cover.check(bench, "reset_predicted_mode", true, false);
 }
 
 }  // namespace
+
+// A GetM is sent only for a committed store or atomic at the store buffer, so one in flight shows an entry
+void ResetCover::before(Bench& bench) {
+  ++resets;
+  with_ops += bench.core().inFlight() > 0 ? 1 : 0;
+  with_misses += bench.l2().openGets(0, false) > 0 ? 1 : 0;
+  with_store_buffer += bench.l2().openGets(0, true) > 0 ? 1 : 0;
+  std::printf("[cover] reset at cycle %lu: %zu ops in flight, %zu Gets without grant (%zu GetM)\n",
+              static_cast<unsigned long>(bench.now()), bench.core().inFlight(), bench.l2().openGets(0, false),
+              bench.l2().openGets(0, true));
+  std::fflush(stdout);
+}
+
+void ResetCover::after(Bench& bench) {
+  uint64_t first = bench.core().firstDispatchSinceReset();
+  if (first == 0) {
+    return;
+  }
+  ++dispatched;
+  first_cycle += first == bench.firstReadyCycle() ? 1 : 0;
+  std::printf("[cover] dispatch ready from cycle %lu, first dispatch at %lu\n",
+              static_cast<unsigned long>(bench.firstReadyCycle()), static_cast<unsigned long>(first));
+  std::fflush(stdout);
+}
+
+bool ResetCover::check(Bench& bench, const char* name, bool in_flight, bool first_dispatch) {
+  std::printf("[%s] %d resets in traffic: %d with ops in flight, %d with a miss, %d with a store buffer entry; "
+              "%d of %d first dispatches in the first cycle with ready high\n",
+              name, resets, with_ops, with_misses, with_store_buffer, first_cycle, dispatched);
+  std::fflush(stdout);
+  std::string missed;
+  if (in_flight && (resets == 0 || with_ops < resets)) {
+    missed = "ops in flight at every reset";
+  } else if (in_flight && with_misses == 0) {
+    missed = "a reset with a miss in flight";
+  } else if (in_flight && with_store_buffer == 0) {
+    missed = "a reset with a GetM in flight for the store buffer";
+  } else if (first_dispatch && (dispatched == 0 || first_cycle < dispatched)) {
+    missed = "a dispatch in the first cycle with dispatch ready high after every reset";
+  }
+  if (!missed.empty() && !bench.failed()) {
+    bench.fail("never reached: " + missed);
+  }
+  return !bench.failed();
+}
 
 const std::vector<TestEntry>& resetTests() {
   static const std::vector<TestEntry> tests = {
