@@ -87,7 +87,11 @@ Harness structure
    * - ``cluster_checker.h``, ``cluster_checker.cpp``
      - load values, coherence order, writable copies and snoop responses across the cluster
    * - ``cluster_litmus.h``, ``cluster_litmus.cpp``, ``cluster_tests.cpp``
-     - litmus shapes with their allowed outcomes, and the cluster tests
+     - litmus shapes with their allowed, interleaved and serial outcomes, and the cluster tests
+   * - ``cluster_common.h``, ``cluster_common.cpp``
+     - settings, random shared traffic and helpers used by every cluster test
+   * - ``cluster_atomics.cpp``, ``cluster_reset.cpp``
+     - the lock, counter and reservation tests, and the reset of one core in cluster traffic
 
 Each cycle the bench samples every output, lets the models compute the inputs, applies them and evaluates the design once more before the clock edge. If any output changes at that point, the test fails, because every output must come from a register. The bench also checks every cycle that:
 
@@ -156,7 +160,7 @@ Every channel has random backpressure, and every response a random delay, so gra
 
 A Get may reuse the ``txn_id`` of a grant whose GrantAck has not yet been taken from the snoop response channel. The model then matches GrantAcks to grants in order and counts such reuses in the test summary.
 
-Reset in mid-traffic keeps the L2 memory. The directory forgets this core, and the reference model takes its image from the L2 memory, because dirty lines in the cache are lost.
+A reset of one core keeps the L2 memory and removes the core from every sharer and owner record. The L2 model drops every message queued for the core and every request of the core that has not started. A snoop to the core that was queued or not yet answered counts as answered without data, so the request that sent it goes on. A request of the core that still waits for snoops of other cores ends without a grant when they have been answered. Memory takes the data of a SnpAckData only when both beats have arrived, so a reset between the beats leaves the older copy whole. In the single-core tests the reference model then takes its image from the L2 memory, because dirty lines in the cache are lost.
 
 Tests
 -----
@@ -206,11 +210,11 @@ Tests
    * - ``address_edges``
      - loads and stores of every size at physical address 0 and just below 2\ :sup:`40`, offsets of -2048 and 2047, addresses at and above 2\ :sup:`40`, and a base plus offset that wraps past 2\ :sup:`64`
    * - ``reset_mid_traffic``
-     - four resets at random points of random traffic, with random values on every input while ``rst_ni`` is low and random CSR accesses, then a full run, read-back and eviction
+     - four resets at random points of random traffic, with random values on every input while ``rst_ni`` is low and random CSR accesses, then a full run, read-back and eviction. Every reset in traffic must find ops in flight, at least one a Get without its grant and one a GetM (a store buffer entry), and the first dispatch after every reset must come in the first cycle with dispatch ready high.
    * - ``random_init``
-     - random traffic from a random initial state, with random values on every input during reset
+     - random traffic from a random initial state, with random values on every input during reset. The run must have a random initial state (``+verilator+rand+reset+2``) and dispatch in the first cycle with dispatch ready high.
    * - ``mode_basic``, ``mode_aggressive``
-     - random mix after selecting the other predictor modes, which behave as conservative mode in this release
+     - random mix after selecting the other predictor modes. At least one load must write back while an older store has no address writeback, and at least one load that wrote back a stale value must be replayed.
    * - ``getm_after_silent_evict``
      - in four sets, a line granted in S is evicted silently by loads to sixteen other lines of its set and then stored to. Its GetM must carry ``holds_shared`` = 0 and be answered with data, although in this test the L2 model answers every upgrade from a listed sharer without data. A pass of loads to eight other lines of the set without a Get shows that the line was gone. A store to a line still held in S must send GetM with ``holds_shared`` = 1.
    * - ``dirty_victims_grants_first``
@@ -239,11 +243,13 @@ The tests below are listed in ``dv/tests/top_tests_perfv.txt``.
    * - ``ops_per_cycle_mixed``
      - 10,000 bank-disjoint hits over four lines, one op in three a store, at 1.9 ops per cycle or more (``MEASURE ops_per_cycle_mixed``)
    * - ``reset_snoop_first_cycle``
-     - a snoop offered from the first cycle after reset, once after an idle reset and four times after a reset of 1 to 4 cycles in mid-traffic, to lines the LSU held in M. The first must be taken in the second cycle after reset, when snoop ready rises, and answered exactly 6 cycles later. A second snoop follows at once. Every answer must be one SnpAck beat, because the cache is empty after reset. Loads then read what the L2 holds, with random values on every input during reset.
+     - a snoop offered from the first cycle after reset, once after an idle reset and four times after a reset of 1 to 4 cycles in mid-traffic, to lines the LSU held in M. The first must be taken in the second cycle after reset, when snoop ready rises, and answered exactly 6 cycles later. A second snoop follows at once. Every answer must be one SnpAck beat, because the cache is empty after reset. Loads then read what the L2 holds, with random values on every input during reset. The resets in traffic have the cover of ``reset_mid_traffic``, except the first dispatch, because the first access after each of them is the snoop.
    * - ``reset_predicted_mode``
-     - resets of 1 to 4 cycles in basic-mode (odd seed) or aggressive-mode (even seed) traffic, one of them while a predictor clear requested by ``rdl_mdpctl`` runs. ``rdl_mdpctl`` read in the first cycle after each reset must give ``0x100`` (conservative, sweep running), and 3,000 ops after the last reset run with stale load writebacks counted as errors, as in conservative mode.
+     - resets of 1 to 4 cycles in basic-mode (odd seed) or aggressive-mode (even seed) traffic, one of them while a predictor clear requested by ``rdl_mdpctl`` runs. ``rdl_mdpctl`` read in the first cycle after each reset must give ``0x100`` (conservative, sweep running), and 3,000 ops after the last reset run with stale load writebacks counted as errors, as in conservative mode. The four resets in traffic have the cover of ``reset_mid_traffic``, except the first dispatch, because the first access after each of them is the CSR read.
 
-The ``reset_`` tests above cover the snoop port and the predictor mode in the first cycle after reset. Dispatch and CSR accesses in that cycle are covered by ``first_cycle_access`` and ``first_cycle_csr``. A walker response or a cluster response cannot come before a request, so the first cycle after reset has no case for them. A reset of one core in four-core traffic is not tested, because the interface says that the L2 must treat every line of the reset core as absent, but not what the L2 sees of a grant, PutAck or snoop that was in flight at the reset, nor what becomes of a dirty line whose only copy was in that cache.
+The ``reset_`` tests above cover the snoop port and the predictor mode in the first cycle after reset. Dispatch and CSR accesses in that cycle are covered by ``first_cycle_access`` and ``first_cycle_csr``. A walker response or a cluster response cannot come before a request, so the first cycle after reset has no case for them. A reset of one core while the other cores of its cluster run is tested by ``cluster_reset_one_core`` (see Cluster tests).
+
+The cover of a reset is read from the ports. An op is in flight when it was dispatched and has neither retired nor been flushed, so it holds a queue entry. A miss is a GetS or GetM whose grant has not been fully delivered. A GetM stands for a store buffer entry, because only a committed store or atomic at the store buffer asks for ownership. Before each reset in traffic the tests run on until ops are in flight and a Get waits for its grant (before every other reset a GetM), for at most 3,000 cycles in ``reset_mid_traffic``, 400 in ``reset_snoop_first_cycle`` and 2,000 in ``reset_predicted_mode``. The tests that check the first dispatch run the core model without a dispatch stall in the first cycle with dispatch ready high (``dispatch_first_ready``).
 
 The random tests use 600 to 4,000 ops each, and the whole list runs in under a minute once the harness is built. Each random test prints a line of what it saw (loads served by in-flight stores, upgrades with and without data, cycles with dispatch ready low, flushes together with a dispatch), and fails with ``never reached`` when the case it exists for did not happen, for example no dirty eviction in ``rand_large`` or fewer than 100 cycles with dispatch ready low in ``queue_full``. Every test has a watchdog that fails it when no dispatch, writeback, retire or cluster transfer has taken place for 5,000 cycles (20,000 under heavy backpressure and for kernels), and a cycle limit. A test also fails on any assertion in the design, on an exception inside the harness and on a missing result line.
 
@@ -589,7 +595,7 @@ The single-core snoop tests use a phantom requester, which has no port. It asks 
 Litmus tests
 ~~~~~~~~~~~~
 
-A litmus test runs one shape many times on random timing. In each iteration the threads are placed on random cores, each variable is a doubleword on one of a few lines (in a quarter of the iterations all variables share one line), and each core starts after a random delay of up to 63 cycles. When every thread has retired and the cluster has been quiet for 24 cycles, one core reads every variable for its final value, and the other cores read some of them, which leaves copies in S for the next iteration. The final read relies on every committed store having drained in those 24 quiet cycles, which holds because a drain gets a pipe slot at least once every 8 cycles. The outcome (the store each load read and the last store of each variable) must be one that RVWMO allows for the shape.
+A litmus test runs one shape many times on random timing. In each iteration the threads are placed on random cores, each variable is a doubleword on one of a few lines (in a quarter of the iterations all variables share one line). In two thirds of the iterations each core starts after a random delay of up to 63 cycles, so that the threads race. In the other third the threads start 250 cycles apart in a random order, which is longer than a thread with two misses takes, so that they run one after another. When every thread has retired and the cluster has been quiet for 24 cycles, one core reads every variable for its final value, and the other cores read some of them, which leaves copies in S for the next iteration. The final read relies on every committed store having drained in those 24 quiet cycles, which holds because a drain gets a pipe slot at least once every 8 cycles. The outcome (the store each load read and the last store of each variable) must be one that RVWMO allows for the shape.
 
 The allowed outcomes come from an independent model in ``cluster_litmus.cpp``. It enumerates every SC result, every read-from choice and every coherence order of a shape and keeps the executions for which program order on one address with read-from, coherence order and from-read is acyclic (coherence), preserved program order with external read-from, coherence order and from-read is acyclic (main model), and no store lies between an atomic's write and the store its read took (atomicity). Its preserved program order has rules 1 to 8 of RVWMO: same-address writes and reads, an AMO or SC read by a later load of its thread, the FENCE rule, acquire, release, release before acquire, and a paired LR and SC. The syntactic dependency rules are left out, because the shapes carry no dependencies. ``cluster_self_check`` checks the model against known results, with and without fences and atomics.
 
@@ -621,6 +627,14 @@ The allowed outcomes come from an independent model in ``cluster_litmus.cpp``. I
 An AMO in a shape is an ``amoswap.d`` that writes a store id of its own, so it reads one store and is one store. An SC pairs with the latest LR of its thread to the same variable. The design may let an SC fail for reasons the shape cannot see, such as an eviction, so the model accepts either result of every SC, and the outcome records each SC result beside the stores that were read.
 
 ``cluster_litmus_fences`` runs MP with ``fence w,w`` and ``fence r,r``, SB with ``fence rw,rw``, LB with ``fence r,w``, IRIW with ``fence r,r`` in both readers, WRC with ``fence rw,rw`` and ``fence r,r``, and 2+2W with ``fence w,w``, 60 iterations each. Each of them forbids the relaxed outcome of its shape. ``cluster_litmus_mix`` runs 20 random shapes of two to four threads with one to three operations each over two variables, 30 iterations each. Every test prints how often each outcome was seen.
+
+The same model also runs each shape as a sequentially consistent machine. It enumerates every interleaving of the threads' operations, with either result of an SC whose LR still holds its reservation, and every order of whole threads one after another, with every such SC succeeding. These give the interleaved and the serial outcomes of the shape. An outcome that RVWMO allows and no interleaving gives is relaxed. Every litmus test prints, for each shape, how many of the serial and interleaved outcomes it saw and in how many iterations the outcome was relaxed, and it requires the following:
+
+* the named shapes (200 or 150 iterations) must show every serial outcome,
+* each shape of ``cluster_litmus_fences`` (60 iterations) and of the random mixes (30 iterations) must show two serial outcomes, or one when it has only one,
+* SB must show its relaxed outcome.
+
+The interface keeps loads in order by the invalidation marks and lets stores leave only after retire and in program order, so store buffering is the one relaxation a core can show. SB is the only named shape whose relaxed outcome needs nothing else, and the other shapes print their relaxed count without a requirement.
 
 The release and acquire shapes are listed below. Each of them forbids the flag-without-data outcome of MP, or for SB the outcome in which both atomics succeed and both loads read the initial value.
 
@@ -707,8 +721,13 @@ Each core must finish within a bound that is worked out from the interface figur
    * - release seen by a spinning LR
      - 330
      - two line moves (the storing core takes the line back, then the spinning LR), two committed ops and 8 cycles of drain slot wait
+   * - SC stall
+     - 160
+     - the longest data delay of a stalled SC (see below)
 
-The L2 model serves each line in order, and no core can keep a line past the holds above, so some core completes a pass in every lock pass time. An LR/SC lock is not fair, and a core may lose the lock to the others again and again, but it still finishes once every pass of every core is done. The per-core bound of ``cluster_lock_lrsc`` is therefore the number of passes of all cores times one lock pass, and that of ``cluster_amoadd_counter`` the number of AMOs of all cores times one ``amoadd``, plus one line move for each load. Each test prints its slowest core as ``MEASURE <test>_core_cycles_max``.
+The L2 model serves each line in order, and no core can keep a line past the holds above, so some core completes a pass in every lock pass time. An LR/SC lock is not fair, and a core may lose the lock to the others again and again, but it still finishes once every pass of every core is done. The per-core bound of ``cluster_lock_lrsc`` is therefore the number of passes of all cores times one lock pass and one SC stall, and that of ``cluster_amoadd_counter`` the number of AMOs of all cores times one ``amoadd``, plus one line move for each load. Each test prints its slowest core as ``MEASURE <test>_core_cycles_max``.
+
+A lock is only tested when the cores contend for it. In a quarter of the passes the SC gets its data 100 to 159 cycles after its dispatch, which is longer than the LR hold of 64 cycles, so another core can take the lock line between the LR and the SC. Every lock test must see at least one failed SC and one held snoop. A snoop counts as held when its answer shows more than 8 cycles (the unheld latency of 6 and the 2 cycles that a fill, eviction or upgrade on the line port can add) after it became the oldest snoop of its core, and no GrantAck was shown on the snoop response channel in between.
 
 Reservation tests
 ~~~~~~~~~~~~~~~~~
@@ -730,6 +749,24 @@ Reservation tests
    * - flush without a snoop
      - The flush leaves the reservation, so the SC must succeed and the load must read the SC's value.
 
+Reset of one core
+~~~~~~~~~~~~~~~~~
+
+``cluster_reset_one_core`` resets one core (the seed modulo 4 selects it) six times while the other three run. The other cores load and store doublewords of four shared lines and, twice as often, of fourteen lines of their own, and get more ops until the last reset is over. Only doubleword accesses are used, because a partly covered load waits for the in-order drain, and retire is in order, so such waits would stop a core for hundreds of cycles. Between two resets the reset core runs one round:
+
+1. four stores to a line of its own, and a ``fence rw,rw``,
+2. loads of sixteen other lines of that set, which evict the line with PutM,
+3. 300 loads of the shared lines and of 24 lines in two sets that no core writes, which keep missing.
+
+The reset comes in step 3, once the line of step 1 has left the cache (the L2 no longer lists the core as its owner and no PutM of the core is open) and the core has ops in flight. The interface allows a reset of one core only for lines that it has not written since they were last written back, and the reset core then holds no dirty line. In alternate rounds the reset waits for a snoop to the reset core or for a Get of it to be in flight, unless the round is within 80 ops of its end. The reset lasts 1 to 4 cycles, with random values on every input of the core. The L2 model treats the core as the L2 Model section above describes, and the cluster checker forgets its open port transactions and its reservation, while its program order goes on.
+
+The test checks that no valid or ready output of the core is high during the reset and in the first cycle after it, and that dispatch ready rises no earlier than the 66th cycle after reset. The next round is ready before reset ends. The cluster checker checks every load and the coherence order of every core, and the test ends with the eviction of every line and the check of memory. The test must reach the following:
+
+* ops in flight at every reset,
+* a Get of the reset core without its grant at one reset, and a snoop to it at another,
+* the first dispatch after every reset in the first cycle with dispatch ready high,
+* other cores retiring ops between every reset and that first dispatch.
+
 Tests
 ~~~~~
 
@@ -740,7 +777,7 @@ Tests
    * - Test
      - What it checks
    * - ``cluster_self_check``
-     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, every fence shape allowing fewer outcomes than its plain shape, MP with ``amoswap.rl`` and ``lr.aq``, SB with ``sc.aqrl``, two AMOs to one address and an LR/SC pair with another thread's store, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two AMOs that read the same store, an SC that succeeds without an LR, an SC that fails with its reservation intact, an SC that succeeds after a SnpInv took its line, another core's store between an LR and its successful SC, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, and a PutM from a core that was never granted the line must be caught.
+     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, the serial and interleaved outcomes of MP, SB and LB, every serial outcome of a named shape an interleaved one and every interleaved one allowed by RVWMO, every fence shape allowing fewer outcomes than its plain shape, MP with ``amoswap.rl`` and ``lr.aq``, SB with ``sc.aqrl``, two AMOs to one address and an LR/SC pair with another thread's store, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two AMOs that read the same store, an SC that succeeds without an LR, an SC that fails with its reservation intact, an SC that succeeds after a SnpInv took its line, another core's store between an LR and its successful SC, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, and a PutM from a core that was never granted the line must be caught.
    * - ``cluster_private``
      - four cores on lines of their own, 1,500 ops each with flushes, evictions in one set and L2 backpressure. No snoop is needed. It also runs from a random initial state.
    * - ``cluster_read_shared``
@@ -764,15 +801,17 @@ Tests
    * - ``cluster_snoop_latency``
      - 32 snoops of lines filled long before, in M, E or S, with nothing else running. Each answer must show exactly 6 cycles after the snoop's transfer, as the interface states, and an M line must answer with data. It prints ``MEASURE cluster_snoop_latency_max`` and ``_mean``.
    * - ``cluster_livelock``
-     - four cores, each storing to its own doubleword of one line and loading the others, 300 ops each. No core may go 3,000 cycles without retiring, and the longest gap is printed as ``MEASURE cluster_livelock_longest_gap``.
+     - four cores, each storing to its own doubleword of one line and loading the others, 300 ops each. No core may go 3,000 cycles without retiring, and the longest gap is printed as ``MEASURE cluster_livelock_longest_gap``. At least one snoop must be held (by a drain or a fill pin).
    * - ``cluster_lock_lrsc``
-     - four cores, six passes each through the LR/SC lock with both kinds of release, within the per-core bound of 24 lock passes
+     - four cores, six passes each through the LR/SC lock with both kinds of release, within the per-core bound of 24 lock passes and SC stalls
    * - ``cluster_lock_lrsc_2``
      - the same on two cores with ten passes each
    * - ``cluster_lock_amo_release``
      - four cores, six passes each, every release an ``amoswap.w.rl``
    * - ``cluster_lock_busy``
      - four cores, eight passes each, on the busy L2 of the litmus tests with random core stalls and branch-style flushes. The bound does not apply, and the results must be exact.
+   * - ``cluster_reset_one_core``
+     - six resets of one core while the other three run, see Reset of one core
    * - ``cluster_amoadd_counter``
      - four cores, 24 ``amoadd.w`` and 24 ``amoadd.d`` each, exact final counts and every old value taken once. It also runs from a random initial state.
    * - ``cluster_lr_spin_release``
@@ -865,13 +904,7 @@ Cover points of the test plan
 
 The cover points of the test plan are the events that the top-level tests must reach, and they are checked by ``test-top``, not by this report. A random test counts its event from the ports and fails with ``never reached`` when the event did not happen, and a directed test builds its case and checks its outcome. The self-checks of the models (``self_check``, ``l2_model``, ``atomic_model``, ``xlate_model`` and ``cluster_self_check``) have no event in the design.
 
-Some tests assert no event, so they pass even when their case did not occur:
-
-* in ``dv/tests/top_tests_cluster.txt`` and ``dv/tests/top_tests_atomv.txt``, the litmus tests (``cluster_litmus_*``) fail only on a forbidden outcome and print how many of the allowed outcomes they saw,
-* ``cluster_livelock`` and the lock tests of ``top_tests_atomv.txt`` (``cluster_lock_*``) check progress and mutual exclusion, and print their spins and failed SCs without requiring any,
-* in ``dv/tests/top_tests.txt``, ``random_init``, ``reset_mid_traffic``, ``mode_basic`` and ``mode_aggressive`` run random traffic without an event of their own.
-
-The other tests of the six lists check their event, either by a count from the ports or by the outcome of the case they build.
+Every test of the top-level lists checks its event, either by a count from the ports or by the outcome of the case it builds. The litmus tests require their serial outcomes and SB its relaxed outcome, the lock tests a failed SC and a held snoop, ``cluster_livelock`` a held snoop, the reset tests ops in flight at the reset and an access in the first cycle after it, and the predictor mode tests an early load and its replay (see the tables above and Cluster tests). A cover that a test does not reach fails it, and such a test is listed with its reason in ``dv/tests/known_failures_cluster.txt`` or ``known_failures_core.txt``.
 
 Exclusions
 ~~~~~~~~~~

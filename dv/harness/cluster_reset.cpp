@@ -36,7 +36,7 @@ struct ResetRecord {
   uint64_t others_retired = 0;
 };
 
-// Stores to one private line, a fence, then loads that evict the line, then loads of the shared lines
+// Build one round: stores to a line of its own, a fence, loads that evict the line, then reads
 std::vector<ProgramOp> resetRound(ClusterBench& bench, int core, int round, const SharedMix& shared,
                                   std::set<int>& sets, uint64_t& written, size_t& write_ops) {
   std::mt19937_64& rng = bench.rng();
@@ -58,7 +58,7 @@ std::vector<ProgramOp> resetRound(ClusterBench& bench, int core, int round, cons
   }
   write_ops = program.size();
 
-  // Reads of the shared lines, and of 24 lines in two sets that no core writes, which keep missing
+  // Read the shared lines and 24 lines in two sets that no core writes, which keep missing
   SharedMix reads = shared;
   std::vector<uint64_t> cold = lineRange(kResetColdBase, 12, 4096);
   std::vector<uint64_t> cold_next = lineRange(kResetColdBase + 64, 12, 4096);
@@ -88,10 +88,10 @@ bool testResetOneCore(ClusterBench& bench, const TestOptions& options) {
   bench.reset(5);
   std::mt19937_64& rng = bench.rng();
 
-  // The other cores load and store doublewords of four shared lines, and twice as often of lines of
-  // their own, which hit. Retire is in order, so a partly covered load behind a drain or a set that many
-  // lines share would stop them for hundreds of cycles and hide whether they keep running through a
-  // reset. They get more ops until the last reset is over.
+  // Keep the other cores on doublewords of four shared lines and, twice as often, of lines of their own,
+  // adding ops until the last reset is over. Retire is in order, so a partly covered load behind a drain,
+  // or a set that many lines share, would stop a core for hundreds of cycles and hide whether it keeps
+  // running through a reset.
   std::vector<uint64_t> shared_lines = lineRange(kSharedBase, 4, 64);
   SharedMix shared;
   shared.lines = shared_lines;
@@ -222,7 +222,7 @@ bool testResetOneCore(ClusterBench& bench, const TestOptions& options) {
     records.push_back(record);
   }
 
-  // Everyone finishes, then every line leaves and memory is checked
+  // Let every core finish, then evict every line and check memory
   bool ok = !bench.failed();
   while (ok && !bench.failed()) {
     bool done = true;
@@ -246,7 +246,7 @@ bool testResetOneCore(ClusterBench& bench, const TestOptions& options) {
     return false;
   }
 
-  // Cover: the state each reset met, and the first access after it
+  // Check what each reset met and the first access after it
   size_t with_gets = 0;
   size_t with_snoops = 0;
   bool all_busy = true;

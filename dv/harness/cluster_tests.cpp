@@ -18,6 +18,10 @@ namespace {
 
 constexpr uint64_t kPrivateBase = 0x90000000ull;
 
+// Start spacing of litmus threads run one after another, longer than a thread with two misses takes
+// on the busy L2 model
+constexpr uint64_t kSerialGap = 250;
+
 bool randomCluster(ClusterBench& bench, const SharedMix& mix, int count, const CoreConfig& core,
                    const L2Config& l2, bool private_lines, int min_snoops) {
   bench.setCoreConfig(core);
@@ -159,10 +163,18 @@ bool runShape(ClusterBench& bench, const LitmusShape& shape, const LitmusModel& 
       programs[core].push_back(op);
     }
     std::vector<const std::vector<ProgramOp>*> pointers(bench.cores(), nullptr);
+    // Threads race within 63 cycles, or in a third of the iterations start one after another in a
+    // random order, far enough apart to give the serial outcomes
     std::vector<uint64_t> delays(bench.cores(), 0);
+    bool serial = chance(rng, 1.0 / 3.0);
+    std::vector<int> order(threads);
+    for (int thread = 0; thread < threads; ++thread) {
+      order[thread] = thread;
+    }
+    std::shuffle(order.begin(), order.end(), rng);
     for (int thread = 0; thread < threads; ++thread) {
       pointers[cores[thread]] = &programs[cores[thread]];
-      delays[cores[thread]] = rng() % 64;
+      delays[cores[thread]] = serial ? kSerialGap * static_cast<uint64_t>(order[thread]) + rng() % 32 : rng() % 64;
     }
     if (!bench.run(pointers, 200000, delays) || !bench.quiesce(24)) {
       break;

@@ -438,6 +438,9 @@ bool testResetMidTraffic(Bench& bench, const TestOptions& options) {
     while (bench.now() < stop && !bench.core().done() && !bench.failed()) {
       bench.tick();
     }
+
+    // Run on into a miss, every other time a GetM, before the next reset
+    cover.aim(bench, round % 2 == 1, 3000);
     std::printf("[reset_mid_traffic] round %d: reset at cycle %lu after %lu ops dispatched\n", round,
                 static_cast<unsigned long>(bench.now()),
                 static_cast<unsigned long>(bench.core().stats().dispatched));

@@ -69,6 +69,9 @@ struct ResetCover {
   int with_store_buffer = 0;
   int dispatched = 0;
   int first_cycle = 0;
+  // Runs on, for at most `limit` cycles, until ops are in flight and a Get (a GetM when asked) waits
+  // for its grant, so that the next reset meets them
+  void aim(Bench& bench, bool getm, uint64_t limit);
   // Before a reset in mid-traffic
   void before(Bench& bench);
   // Before the next reset or at the end, once the core has dispatched since the last reset

@@ -137,6 +137,7 @@ bool testResetSnoopFirstCycle(Bench& bench, const TestOptions& options) {
     while (bench.now() < stop && !bench.core().done() && !bench.failed()) {
       bench.tick();
     }
+    cover.aim(bench, round % 2 == 1, 400);
     uint64_t dispatched = bench.core().stats().dispatched;
     int length = 1 + static_cast<int>(rng() % 4);
     cover.before(bench);
@@ -187,9 +188,12 @@ bool testResetPredictedMode(Bench& bench, const TestOptions& options) {
   bench.setResetNoise(true);
   ResetCover cover;
 
+  // Programs outlive their round, because the core runs on until the next reset
+  std::vector<std::vector<ProgramOp>> programs(5);
   for (int round = 0; round < 5 && !bench.failed(); ++round) {
     int length = round == 4 ? 4 : 1 + round % 3;
     if (round > 0) {
+      cover.aim(bench, round % 2 == 0, 2000);
       cover.before(bench);
     }
     bench.reset(length);
@@ -227,7 +231,8 @@ bool testResetPredictedMode(Bench& bench, const TestOptions& options) {
     core.speculative_loads = true;
     bench.core().setConfig(core);
     Generator generator(gen, options.seed + static_cast<uint64_t>(round));
-    std::vector<ProgramOp> program = generator.program(1500);
+    std::vector<ProgramOp>& program = programs[round];
+    program = generator.program(1500);
     bench.noteTouched(program);
     bench.core().setProgram(&program);
     uint64_t stop = bench.now() + 400 + rng() % 1200;
@@ -263,6 +268,16 @@ bool testResetPredictedMode(Bench& bench, const TestOptions& options) {
 }
 
 }  // namespace
+
+void ResetCover::aim(Bench& bench, bool getm, uint64_t limit) {
+  uint64_t end = bench.now() + limit;
+  while (bench.now() < end && !bench.core().done() && !bench.failed()) {
+    if (bench.core().inFlight() > 0 && bench.l2().openGets(0, getm) > 0) {
+      return;
+    }
+    bench.tick();
+  }
+}
 
 // A GetM is sent only for a committed store or atomic at the store buffer, so one in flight shows an entry
 void ResetCover::before(Bench& bench) {
