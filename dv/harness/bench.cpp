@@ -198,35 +198,37 @@ void Bench::resetNote(const std::string& text) {
 }
 
 // Random values on every input; the design must ignore them under reset
-void Bench::randomizeInputs() {
-  auto noise = [this](int width) {
+void randomInputs(Vrdl_top& top, std::mt19937_64& rng) {
+  auto noise = [&rng](int width) {
     Bits bits(width);
     for (int i = 0; i < width; ++i) {
-      bits.setBit(i, rng_() & 1);
+      bits.setBit(i, rng() & 1);
     }
     return bits;
   };
-  top_->core_lsu_dispatch_valid_i = rng_() & 3;
-  toPort(top_->core_lsu_dispatch_op_i, noise(2 * DispatchOp::kWidth));
-  top_->core_lsu_addr_valid_i = rng_() & 3;
-  toPort(top_->core_lsu_addr_i, noise(2 * AddrIssue::kWidth));
-  top_->core_lsu_data_valid_i = rng_() & 1;
-  toPort(top_->core_lsu_data_i, noise(DataIssue::kWidth));
-  top_->core_lsu_retire_valid_i = rng_() & 3;
-  toPort(top_->core_lsu_retire_i, noise(2 * RetireOp::kWidth));
-  top_->core_lsu_flush_valid_i = rng_() & 1;
-  toPort(top_->core_lsu_flush_i, noise(Flush::kWidth));
-  top_->core_lsu_csr_valid_i = rng_() & 1;
-  toPort(top_->core_lsu_csr_i, noise(CsrReq::kWidth));
-  top_->ptw_lsu_resp_valid_i = rng_() & 1;
-  toPort(top_->ptw_lsu_resp_i, noise(WalkResp::kWidth));
-  top_->l2_lsu_req_ready_i = rng_() & 1;
-  top_->l2_lsu_resp_valid_i = rng_() & 1;
-  toPort(top_->l2_lsu_resp_i, noise(ClusterResp::kWidth));
-  top_->l2_lsu_snoop_valid_i = rng_() & 1;
-  toPort(top_->l2_lsu_snoop_i, noise(ClusterSnoop::kWidth));
-  top_->l2_lsu_sresp_ready_i = rng_() & 1;
+  top.core_lsu_dispatch_valid_i = rng() & 3;
+  toPort(top.core_lsu_dispatch_op_i, noise(2 * DispatchOp::kWidth));
+  top.core_lsu_addr_valid_i = rng() & 3;
+  toPort(top.core_lsu_addr_i, noise(2 * AddrIssue::kWidth));
+  top.core_lsu_data_valid_i = rng() & 1;
+  toPort(top.core_lsu_data_i, noise(DataIssue::kWidth));
+  top.core_lsu_retire_valid_i = rng() & 3;
+  toPort(top.core_lsu_retire_i, noise(2 * RetireOp::kWidth));
+  top.core_lsu_flush_valid_i = rng() & 1;
+  toPort(top.core_lsu_flush_i, noise(Flush::kWidth));
+  top.core_lsu_csr_valid_i = rng() & 1;
+  toPort(top.core_lsu_csr_i, noise(CsrReq::kWidth));
+  top.ptw_lsu_resp_valid_i = rng() & 1;
+  toPort(top.ptw_lsu_resp_i, noise(WalkResp::kWidth));
+  top.l2_lsu_req_ready_i = rng() & 1;
+  top.l2_lsu_resp_valid_i = rng() & 1;
+  toPort(top.l2_lsu_resp_i, noise(ClusterResp::kWidth));
+  top.l2_lsu_snoop_valid_i = rng() & 1;
+  toPort(top.l2_lsu_snoop_i, noise(ClusterSnoop::kWidth));
+  top.l2_lsu_sresp_ready_i = rng() & 1;
 }
+
+void Bench::randomizeInputs() { randomInputs(*top_, rng_); }
 
 void Bench::reset(int cycles) {
   in_reset_ = true;

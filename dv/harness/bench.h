@@ -20,6 +20,8 @@ namespace rdl {
 
 // Raw copy of every output port of one instance
 std::vector<uint32_t> outputWords(Vrdl_top& top);
+// Random values on every input of one instance, for the cycles it is in reset
+void randomInputs(Vrdl_top& top, std::mt19937_64& rng);
 
 // Register model from the interface description
 struct CsrModel {

@@ -230,34 +230,6 @@ void ClusterBench::resetCore(int index, int cycles) {
   checkResetOutputs(index, "while rst_ni is low");
 }
 
-// Random values on every input of a core in reset, which it must ignore
-void ClusterBench::randomizeInputs(int index) {
-  Vrdl_top& top = *tops_[index];
-  auto noise = [this](int width) {
-    Bits bits(width);
-    for (int i = 0; i < width; ++i) {
-      bits.setBit(i, rng_() & 1);
-    }
-    return bits;
-  };
-  top.core_lsu_dispatch_valid_i = rng_() & 3;
-  toPort(top.core_lsu_dispatch_op_i, noise(2 * DispatchOp::kWidth));
-  top.core_lsu_addr_valid_i = rng_() & 3;
-  toPort(top.core_lsu_addr_i, noise(2 * AddrIssue::kWidth));
-  top.core_lsu_data_valid_i = rng_() & 1;
-  toPort(top.core_lsu_data_i, noise(DataIssue::kWidth));
-  top.core_lsu_retire_valid_i = rng_() & 3;
-  toPort(top.core_lsu_retire_i, noise(2 * RetireOp::kWidth));
-  top.core_lsu_flush_valid_i = rng_() & 1;
-  toPort(top.core_lsu_flush_i, noise(Flush::kWidth));
-  top.l2_lsu_req_ready_i = rng_() & 1;
-  top.l2_lsu_resp_valid_i = rng_() & 1;
-  toPort(top.l2_lsu_resp_i, noise(ClusterResp::kWidth));
-  top.l2_lsu_snoop_valid_i = rng_() & 1;
-  toPort(top.l2_lsu_snoop_i, noise(ClusterSnoop::kWidth));
-  top.l2_lsu_sresp_ready_i = rng_() & 1;
-}
-
 // No valid or ready output while rst_ni is low and in the first cycle after it
 void ClusterBench::checkResetOutputs(int index, const char* when) {
   CoreSample core = sampleCore(index);
@@ -303,7 +275,7 @@ void ClusterBench::tick() {
     applyCore(index, drives[index]);
     applyL2(index, l2_drives[index]);
     if (reset_left_[index] > 0) {
-      randomizeInputs(index);
+      randomInputs(*tops_[index], rng_);
     }
     tops_[index]->eval();
     if (outputWords(*tops_[index]) != before[index]) {

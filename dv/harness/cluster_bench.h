@@ -84,7 +84,6 @@ class ClusterBench {
   void applyCore(int index, const CoreDrive& drive);
   void applyL2(int index, const L2Drive& drive);
   ProgramOp junk(int core);
-  void randomizeInputs(int index);
   void checkResetOutputs(int index, const char* when);
 
   std::string name_;
