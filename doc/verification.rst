@@ -777,7 +777,7 @@ Tests
    * - Test
      - What it checks
    * - ``cluster_self_check``
-     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, the serial and interleaved outcomes of MP, SB and LB, every serial outcome of a named shape an interleaved one and every interleaved one allowed by RVWMO, every fence shape allowing fewer outcomes than its plain shape, MP with ``amoswap.rl`` and ``lr.aq``, SB with ``sc.aqrl``, two AMOs to one address and an LR/SC pair with another thread's store, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two AMOs that read the same store, an SC that succeeds without an LR, an SC that fails with its reservation intact, an SC that succeeds after a SnpInv took its line, another core's store between an LR and its successful SC, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, and a PutM from a core that was never granted the line must be caught.
+     - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, the serial and interleaved outcomes of MP, SB and LB, every serial outcome of a named shape an interleaved one and every interleaved one allowed by RVWMO, every fence shape allowing fewer outcomes than its plain shape, MP with ``amoswap.rl`` and ``lr.aq``, SB with ``sc.aqrl``, two AMOs to one address and an LR/SC pair with another thread's store, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two AMOs that read the same store, an SC that succeeds without an LR, an SC that fails with its reservation intact, an SC that succeeds after a SnpInv took its line, another core's store between an LR and its successful SC, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, a reset of an owner that has not answered its SnpInv must let the GetM behind it go on with the L2's copy, a reset between the two beats of a SnpAckData must leave memory as it was, and a PutM from a core that was never granted the line must be caught.
    * - ``cluster_private``
      - four cores on lines of their own, 1,500 ops each with flushes, evictions in one set and L2 backpressure. No snoop is needed. It also runs from a random initial state.
    * - ``cluster_read_shared``

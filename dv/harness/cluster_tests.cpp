@@ -1216,6 +1216,7 @@ bool testClusterSelfCheck(ClusterBench& bench, const TestOptions&) {
   std::deque<L2Sample> out[2];
   Beat snoop_data[2][2];
   uint8_t snoop_reply[2] = {SRESP_SNOOP_ACK, SRESP_SNOOP_ACK};
+  int snoop_beats[2] = {2, 2};  // beats of a SnpAckData a core sends before it stops answering
   auto request = [&](int core, uint8_t op, uint8_t txn, uint8_t beat, const Beat& data) {
     L2Sample sample;
     sample.req_valid = true;
@@ -1255,7 +1256,7 @@ bool testClusterSelfCheck(ClusterBench& bench, const TestOptions&) {
           out[core].push_back(done);
         }
         if (drive.snoop_valid) {
-          int beats = snoop_reply[core] == SRESP_SNOOP_ACK_DATA ? 2 : 1;
+          int beats = snoop_reply[core] == SRESP_SNOOP_ACK_DATA ? snoop_beats[core] : std::min(1, snoop_beats[core]);
           for (int beat = beats - 1; beat >= 0; --beat) {
             L2Sample reply;
             reply.sresp_valid = true;
@@ -1310,6 +1311,46 @@ bool testClusterSelfCheck(ClusterBench& bench, const TestOptions&) {
     std::printf("[%s]   %s\n", bench.name().c_str(), text.c_str());
   }
   expect(l2.errors().empty() && script.checkOrder(), "a protocol-correct exchange raises no error");
+
+  // Reset core 0 while its answer to core 1's SnpInv is missing, then core 1 while half its SnpAckData is in
+  auto resetScripted = [&](int core) {
+    l2.resetCore(core, cycle);
+    script.resetCore(core);
+    out[core].clear();
+    snoop_beats[core] = 2;
+  };
+  snoop_reply[1] = SRESP_SNOOP_ACK_DATA;
+  snoop_beats[1] = 2;
+  request(0, REQ_GET_M, 1, 0, Beat{});
+  settle();
+  uint64_t before = l2.memory().readDouble(line * kLineBytes);
+  snoop_reply[0] = SRESP_SNOOP_ACK_DATA;
+  snoop_beats[0] = 0;
+  request(1, REQ_GET_M, 1, 0, Beat{});
+  settle();
+  bool held = !l2.idle() && l2.openSnoops(0) == 1;
+  resetScripted(0);
+  settle();
+  expect(held && l2.idle() && l2.droppedSnoopCount() == 1 && l2.owns(1, line) &&
+             l2.memory().readDouble(line * kLineBytes) == before,
+         "a reset of the snooped owner lets the GetM behind it go on with the L2's copy");
+  Beat other{};
+  other[0] = 0x5a;
+  snoop_data[1][0] = other;
+  snoop_beats[1] = 1;
+  request(0, REQ_GET_S, 2, 0, Beat{});
+  settle();
+  resetScripted(1);
+  settle();
+  expect(l2.idle() && l2.droppedSnoopCount() == 2 && l2.memory().readDouble(line * kLineBytes) == before,
+         "a reset between the two SnpAckData beats leaves memory as it was");
+  for (const std::string& text : l2.errors()) {
+    std::printf("[%s]   %s\n", bench.name().c_str(), text.c_str());
+  }
+  for (const std::string& text : script.errors()) {
+    std::printf("[%s]   %s\n", bench.name().c_str(), text.c_str());
+  }
+  expect(l2.errors().empty() && script.ok(), "the resets raise no error");
 
   // A PutM from a core that holds nothing writable
   request(0, REQ_PUT_M, 9, 0, dirty);
