@@ -336,7 +336,8 @@ bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_releas
                ", expected " + std::to_string(total) + " and 0");
     return false;
   }
-  return reached(bench, sc_failures > 0, "a failed SC") && reached(bench, held > 0, "a snoop held past the unheld latency");
+  return reached(bench, sc_failures > 0, "a failed SC") &&
+         reached(bench, held > 0, "a snoop held past the unheld latency");
 }
 
 bool testLockLrSc(ClusterBench& bench, const TestOptions&) { return lockCounter(bench, 4, 6, false); }

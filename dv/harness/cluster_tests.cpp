@@ -934,7 +934,8 @@ bool testLivelock(ClusterBench& bench, const TestOptions&) {
   if (!ok) {
     return false;
   }
-  return bench.quiesce(32) && bench.sweepAndCheck({0}) && reached(bench, held > 0, "a snoop held past the unheld latency");
+  return bench.quiesce(32) && bench.sweepAndCheck({0}) &&
+         reached(bench, held > 0, "a snoop held past the unheld latency");
 }
 
 // Self-check of the model and the checker, without the design
@@ -975,7 +976,8 @@ bool testClusterSelfCheck(ClusterBench& bench, const TestOptions&) {
   LitmusModel iriw(shapeNamed("IRIW"));
   expect(iriw.allowed({0, -1, 1, -1, 0, 1}), "IRIW without fences allows the readers to disagree");
   // The interleaving model, against the known results and the RVWMO enumeration
-  expect(mp.serialOutcomes().size() == 2 && mp.interleavedOutcomes().size() == 3 && !mp.interleavedOutcomes().count({1, -1, 0, 1}),
+  expect(mp.serialOutcomes().size() == 2 && mp.interleavedOutcomes().size() == 3 &&
+             !mp.interleavedOutcomes().count({1, -1, 0, 1}),
          "MP runs one after another give two outcomes, interleavings three, never the flag without the data");
   expect(sb.serialOutcomes().size() == 2 && sb.interleavedOutcomes().size() == 3 &&
              !sb.interleavedOutcomes().count({-1, -1, 0, 2}),
