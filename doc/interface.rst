@@ -8,7 +8,11 @@ Reset
 
 While ``rst_ni`` is low, every valid and ready output is low. In the first cycle after ``rst_ni`` rises they stay low, because they come from registers that were reset. ``lsu_core_dispatch_ready_o`` stays low while the predictor table is cleared after reset, which takes 64 cycles, and rises in the 66th cycle after reset at the earliest. Inputs are ignored while ``rst_ni`` is low. The block has one reset domain, so there is no partial reset. A reset in mid-traffic discards every queued operation, every miss in flight and the contents of the store buffer. The cache state is reset to invalid, so the cache is empty after reset, and the L2 must treat every line of this core as absent.
 
-The cluster port has no reset handshake, so the L2 side of this core's port must be reset in the same cycles as ``rst_ni``. You must drop every request, grant beat, PutM beat, PutAck and snoop in flight on the four channels of this port, and remove this core from every sharer and owner record. Data that only this cache held in M is lost, and the L2's older copy stands. A reset of one core while the other cores of the cluster keep running is therefore safe only for lines that this core has not written since they were last written back. The testbench resets one core only while the whole cluster is in reset, so a reset of one core in mid-traffic on the cluster port is not tested. The walker must be reset with the block too, because the DTLB takes no response after reset for a walk it requested before.
+The cluster port has no reset handshake, so the L2 side of this core's port must be reset in the same cycles as ``rst_ni``. You must drop every request, grant beat, PutM beat, PutAck and snoop in flight on the four channels of this port, and remove this core from every sharer and owner record. Data that only this cache held in M is lost, and the L2's older copy stands. A reset of one core while the other cores of the cluster keep running is therefore safe only for lines that this core has not written since they were last written back. A store that this core has retired counts as a write from its retire, even while it waits in the store buffer.
+
+When you reset one core while the others run, the L2 must also do the following. A snoop to this core that is queued, offered or accepted and not fully answered counts as answered with SnpAck, so the request behind it goes on with the L2's copy. The data of a SnpAckData of which only beat 0 was taken is discarded. A GetS or GetM of this core that waits for snoops to other cores ends without a grant once they are answered, and a line whose grant to this core waits for its GrantAck is free at once. A PutM of this core that the L2 has not yet performed, including one whose two beats it has taken, is discarded. After reset the core holds no line, so the L2 snoops it only for lines it requests again.
+
+The walker must be reset with the block too, because the DTLB takes no response after reset for a walk it requested before.
 
 After reset both queue pointers are zero and ``rdl_mdpctl`` selects conservative mode.
 
