@@ -16,9 +16,12 @@ module rdl_lq_cross
     input logic [PIPE_COUNT-1:0][LQ_INDEX_WIDTH-1:0] take_index_i,
     input ppn_t [PIPE_COUNT-1:0] take_ppn_i,
 
-    // Next cycle's head and load-class entries
+    // Next cycle's head, the load-class entries that stay and this cycle's allocation
     input lq_ptr_t head_next_i,
-    input logic [LQ_DEPTH-1:0] load_class_next_i,
+    input logic [LQ_DEPTH-1:0] load_class_stay_i,
+    input logic [DISPATCH_WIDTH-1:0] alloc_valid_i,
+    input lq_ptr_t [DISPATCH_WIDTH-1:0] alloc_ptr_i,
+    input lq_info_t [DISPATCH_WIDTH-1:0] alloc_info_i,
 
     // Table, free entries and the oldest load-class entry
     output logic [SIDE_TABLE_DEPTH-1:0] valid_o,
@@ -103,11 +106,13 @@ module rdl_lq_cross
 
   // Find the oldest load-class entry a cycle ahead
   // Only this load may take the last free entry, so the oldest page-crossing load always gets one.
-  logic oldest_valid_d;
-  logic [LQ_INDEX_WIDTH-1:0] oldest_index_d;
+  // The entries allocated in this cycle are registered on their own and used only when no older
+  // entry stays, as for the barrier pointers, to keep the dispatch decode off the select.
+  logic queued_valid_d;
+  logic [LQ_INDEX_WIDTH-1:0] queued_index_d;
   // Only the first pick is used
   // verilator lint_off UNUSEDSIGNAL
-  logic [LQ_DEPTH-1:0] oldest_onehot_d;
+  logic [LQ_DEPTH-1:0] queued_onehot_d;
   logic second_valid;
   logic [LQ_DEPTH-1:0] second_onehot;
   logic [LQ_INDEX_WIDTH-1:0] second_index;
@@ -116,24 +121,54 @@ module rdl_lq_cross
   rdl_lq_select #(
       .ENTRY_COUNT(LQ_DEPTH)
   ) u_oldest_select (
-      .request_i(load_class_next_i),
+      .request_i(load_class_stay_i),
       .head_index_i(head_next_i.index),
-      .first_valid_o(oldest_valid_d),
-      .first_onehot_o(oldest_onehot_d),
-      .first_index_o(oldest_index_d),
+      .first_valid_o(queued_valid_d),
+      .first_onehot_o(queued_onehot_d),
+      .first_index_o(queued_index_d),
       .second_valid_o(second_valid),
       .second_onehot_o(second_onehot),
       .second_index_o(second_index)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      oldest_load_valid_o <= 1'b0;
-      oldest_load_o <= '0;
-    end else begin
-      oldest_load_valid_o <= oldest_valid_d;
-      oldest_load_o <= lq_entry_pointer(oldest_index_d, head_next_i);
+  // Pick the first load-class allocation, slot 0 first
+  logic dispatched_valid_d;
+  lq_ptr_t dispatched_d;
+
+  always_comb begin
+    dispatched_valid_d = 1'b0;
+    dispatched_d = alloc_ptr_i[0];
+    for (int slot = DISPATCH_WIDTH - 1; slot >= 0; slot--) begin
+      if (alloc_valid_i[slot] && (alloc_info_i[slot].opcode.op inside {MEM_LOAD, MEM_LR, MEM_AMO}))
+      begin
+        dispatched_valid_d = 1'b1;
+        dispatched_d = alloc_ptr_i[slot];
+      end
     end
   end
+
+  logic queued_valid_q;
+  lq_ptr_t queued_q;
+  logic dispatched_valid_q;
+  lq_ptr_t dispatched_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_valid_q <= 1'b0;
+      queued_q <= '0;
+      dispatched_valid_q <= 1'b0;
+      dispatched_q <= '0;
+    end else begin
+      queued_valid_q <= queued_valid_d;
+      queued_q <= lq_entry_pointer(queued_index_d, head_next_i);
+      dispatched_valid_q <= dispatched_valid_d;
+      if (dispatched_valid_d) begin
+        dispatched_q <= dispatched_d;
+      end
+    end
+  end
+
+  assign oldest_load_valid_o = queued_valid_q || dispatched_valid_q;
+  assign oldest_load_o = queued_valid_q ? queued_q : dispatched_q;
 
 endmodule
