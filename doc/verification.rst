@@ -1141,7 +1141,7 @@ Formal proof of the load and store queues
     make -f dv/formal/lq/formal.mk formal-lq
     make -f dv/formal/sq/formal.mk formal-sq
 
-The work folders are ``$(BUILD)/formal_lq`` and ``$(BUILD)/formal_sq``. The proof and cover run take about 40 s for the LQ and about 90 s for the SQ, and each run is stopped after 300 s. As for the MSHRs, ``TEST formal.lq PASS`` and ``TEST formal.sq PASS`` are printed only when the proof closes by induction and every cover is reached.
+The work folders are ``$(BUILD)/formal_lq`` and ``$(BUILD)/formal_sq``. The proof and cover run take about 90 s for the SQ. For the LQ they took about 40 s before the side table and about 4 minutes with it, on a loaded shared machine. Each run is stopped after 1,200 s. As for the MSHRs, ``TEST formal.lq PASS`` and ``TEST formal.sq PASS`` are printed only when the proof closes by induction and every cover is reached.
 
 Both proofs read the unit's own RTL with ``RDL_FORMAL_SMALL`` defined. That macro makes ``rdl_pkg`` set ``LQ_DEPTH`` and ``SQ_DEPTH`` to 4, the index widths to 2 and ``QUEUE_PTR_WIDTH`` to 3. No other build defines it, so the shipped queues keep 32 and 24 entries. Store data is reduced to two bits by an assumption in the SQ harness (every bit of ``top_sq_data_i.data`` above bit 1 is 0), not by a narrower type, so the data path keeps its full width and shifts. Addresses, sizes and all other fields are free, except that the SQ harness assumes that every park and result names an access inside one doubleword and that a result carries the byte mask of its size and offset. Split stores, the side table and the two-transfer commit are therefore not proved. The harness proves that the side table stays empty and that no store is checked or committed in two parts under these assumptions, and the unit testbench covers split stores. The LQ rules below involve no data, and the lanes of its results are free and unchecked.
 

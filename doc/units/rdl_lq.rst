@@ -84,7 +84,7 @@ Each entry holds the fields below. The flip-flop figures are for 32 entries, and
      - 32
      - the entry could retire in the previous cycle
 
-The barrier pointers add 21 flip-flops: the load barrier (valid and LQ pointer, 7), the SFENCE.VMA barrier (valid, LQ and SQ pointers, 13) and the atomic-in-flight bit. The side table adds 75: two entries of a valid bit, the owner's index and the second page number (1 + 5 + 28 each), and the oldest load pointer (valid and LQ pointer, 7). The queue holds 6,252 flip-flops in all, counted from the RTL. The state, color, exception, mark and ordered bits, the retire-allowed vector and the pointers are reset. The other fields are written before they are read, as the state tells.
+The barrier pointers add 21 flip-flops: the load barrier (valid and LQ pointer, 7), the SFENCE.VMA barrier (valid, LQ and SQ pointers, 13) and the atomic-in-flight bit. The queue held 6,177 flip-flops in all before the side table. The side table adds 82, counted from the RTL: two entries of a valid bit, the owner's index and the second page number (1 + 5 + 28 each), and two registers of the oldest load pointer (valid and LQ pointer, 7 each). The state, color, exception, mark and ordered bits, the retire-allowed vector and the pointers are reset. The other fields are written before they are read, as the state tells.
 
 The byte masks that the retire check sees are not stored. They are decoded from the access size in the opcode and the low three address bits: the first part's mask from the offset upward, and for a split load the second part's mask from lane 0 to the last byte of the access. A split load whose address lies in the last doubleword of a page is flagged as page-crossing, and the check is given the side table entry that it owns. The AGU builds the byte mask of a result in the same way, and the checker asserts that every performed result agrees. The wait of a result and the lanes of a performed load share ``entry_outcome_q``, because only an ``LQ_WAITING`` entry reads its wait and the retire check ignores the lanes of an entry that has not performed. Note that ``lq_rchk_load_o`` and ``lq_rchk_load_lanes_o`` therefore hold meaningful address, mask and lane values only while ``performed`` is high.
 
@@ -354,7 +354,7 @@ A performed page-crossing result takes the first entry that was free at the star
 * at least two entries are free after this cycle's takes (``lq_agu_cross_free_o``), or
 * one is free and the load is the oldest load, LR or AMO in the queue (``lq_agu_oldest_load_o``).
 
-The last entry therefore always goes to the oldest load-class entry. A full table always holds the entry of that entry, so the oldest page-crossing load always gets one once the older loads, LRs and AMOs have retired, none of which needs the table to do so. FENCE, SFENCE.VMA and SC entries are skipped, because they never need the table. The oldest pointer is found from the next cycle's states and head with ``rdl_lq_select`` and registered, as the barrier pointers are. A load refused by the pipe waits on ``WAIT_SIDE_TABLE`` until the same rule holds for it.
+The last entry therefore always goes to the oldest load-class entry. A full table always holds the entry of that entry, so the oldest page-crossing load always gets one once the older loads, LRs and AMOs have retired, none of which needs the table to do so. FENCE, SFENCE.VMA and SC entries are skipped, because they never need the table. The oldest pointer is found a cycle ahead, as the barrier pointers are: ``rdl_lq_select`` picks the oldest load-class entry that stays after this cycle's retire and flush, the first load-class allocation of the cycle is picked apart, and both are registered. The pointer is the first one, or the second when no load-class entry stays. A load refused by the pipe waits on ``WAIT_SIDE_TABLE`` until the same rule holds for it.
 
 Atomics and overlapping loads
 -----------------------------

@@ -1401,7 +1401,7 @@ module rdl_agu_tb;
     if (pick < 84) return pool_vaddr(size);
     if (pick < 90) return pool_vaddr(size) | 64'(3'($urandom));
     if (pick < 92) return {$urandom, $urandom};
-    if (pick < 95) return pool_vaddr(size) | 64'hff8 | 64'(3'($urandom));
+    if (pick < 94) return pool_vaddr(size) | 64'hff8 | 64'(3'($urandom));
     if (pick < 98) return {24'd0, pool[POOL_LINES-2], 3'd7, 3'($urandom)};
     return pool_vaddr(size) | {1'b1, 63'd0};
   endfunction
@@ -1448,7 +1448,7 @@ module rdl_agu_tb;
       // The last two pool lines end one page and start the next, for accesses across a page
       if (line == POOL_LINES - 2) pool[line][5:0] = '1;
       if (line == POOL_LINES - 1) pool[line] = {pool[line-1][33:6] + 28'd1, 6'd0};
-      if (chance(70)) begin
+      if (chance(70) || line >= POOL_LINES - 2) begin
         int way;
         way = $urandom_range(WAY_COUNT - 1);
         cache_tag[pool[line][5:0]][way] = pool[line][33:6];
