@@ -287,7 +287,7 @@ A larger shape without a macro stops elaboration. The simulation models in ``rtl
 Assertions
 ----------
 
-``rtl/assert/rdl_dc_checker.sv`` is bound into ``rdl_dc``. It checks that no tag read starts on a blocked port, that the hit vector is one-hot or empty, that no bank goes to two readers or to a reader while a drain writes it or a line operation owns it, that pipe 0 wins when its banks are free, that at most one drain is in the pipes and its WB write matches the tracked drain, that a line request stays stable until ready, that a fill goes into an invalid way that no drain is using, that no two valid ways of a set hold the same tag after a fill, and that the victim is never an excluded way. For snoops it checks that no drain is granted while one is pending, that the snoop's state write and data read meet no other state write, line operation or bank grant, and that snoop and eviction never report a line in the same cycle.
+``rtl/assert/rdl_dc_checker.sv`` is bound into ``rdl_dc``. It checks that no tag read starts on a blocked port, that the hit vector is one-hot or empty, that no bank goes to two readers or to a reader while a drain writes it or a line operation owns it, that pipe 0 wins when its banks are free, that a drain in DATA and one in WB never share a bank and the WB write matches the tracked drain, that a line request stays stable until ready, that a fill goes into an invalid way that no drain is using, that no two valid ways of a set hold the same tag after a fill, and that the victim is never an excluded way. For snoops it checks that no drain is granted while one is pending, that the snoop's state write and data read meet no other state write, line operation or bank grant, and that snoop and eviction never report a line in the same cycle.
 
 Testing
 -------
