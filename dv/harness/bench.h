@@ -20,6 +20,8 @@ namespace rdl {
 
 // Raw copy of every output port of one instance
 std::vector<uint32_t> outputWords(Vrdl_top& top);
+// Random values on every input of one instance, for the cycles it is in reset
+void randomInputs(Vrdl_top& top, std::mt19937_64& rng);
 
 // Register model from the interface description
 struct CsrModel {
@@ -120,6 +122,7 @@ class Bench {
   L2Model& l2() { return *l2_; }
   RefModel& ref() { return *ref_; }
   Vrdl_top& top() { return *top_; }
+  VerilatedContext& context() { return *context_; }
   std::mt19937_64& rng() { return rng_; }
   const CoreSample& lastSample() const { return sample_; }
 

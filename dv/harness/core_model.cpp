@@ -75,6 +75,7 @@ void CoreModel::reset() {
   restart_pending_ = false;
   highest_prog_ = -1;
   last_store_known_ = 0;
+  first_dispatch_since_reset_ = 0;
 }
 
 size_t CoreModel::committedCount() const {
@@ -366,6 +367,9 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
   ++stats_.wb_checked;
   if (expected != ref_.loadValue(inst.op, {})) {
     ++stats_.forwarded_loads;
+  }
+  if (writeback_observer_) {
+    writeback_observer_(inst.op, wb.data, expected, now);
   }
   if (wb.data != expected && (config_.speculative_loads || predicted_mode_seen_)) {
     inst.wb_stale = true;
@@ -667,7 +671,8 @@ void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& driv
                    " stores in flight");
     return;
   }
-  if (chance(config_.dispatch_stall_prob)) {
+  bool first = config_.dispatch_first_ready && first_dispatch_since_reset_ == 0;
+  if (!first && chance(config_.dispatch_stall_prob)) {
     return;
   }
 
@@ -746,6 +751,9 @@ void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& driv
 
     if (stats_.dispatched == 0) {
       stats_.first_dispatch_cycle = now;
+    }
+    if (first_dispatch_since_reset_ == 0) {
+      first_dispatch_since_reset_ = now;
     }
     ++stats_.dispatched;
     last_progress_ = now;
