@@ -133,7 +133,6 @@ module rdl_agu
   logic [PIPE_COUNT-1:0] data_load_live;
   logic [PIPE_COUNT-1:0] data_store_live;
   logic data_drain_valid;
-  logic [BANK_COUNT-1:0] data_drain_banks;
   logic [PIPE_COUNT-1:0] data_port_valid;
   wb_stage_t [PIPE_COUNT-1:0] data_next;
 
@@ -148,11 +147,9 @@ module rdl_agu
   logic [MARK_STAGE_COUNT-1:0][PIPE_COUNT-1:0] stage_line_mark;
 
   // Hold a drain back while an earlier one in TAG or DATA will still reserve one of its banks
-  // The DATA banks come straight from the stage register, because the merged DATA payload put
-  // this hold about 110 ps later into the AG arbitration.
   assign drain_busy = (tag_drain_valid
       && ((tag_next[DRAIN_PIPE].mask & sb_agu_drain_ag_i.banks) != '0))
-      || (data_drain_valid && ((data_drain_banks & sb_agu_drain_ag_i.banks) != '0));
+      || (data_drain_valid && ((data_next[DRAIN_PIPE].mask & sb_agu_drain_ag_i.banks) != '0));
 
   // AG
   rdl_agu_slot u_slot (
@@ -270,7 +267,6 @@ module rdl_agu
       .data_load_live_o(data_load_live),
       .data_store_live_o(data_store_live),
       .data_drain_valid_o(data_drain_valid),
-      .data_drain_banks_o(data_drain_banks),
       .data_port_valid_o(data_port_valid),
       .data_next_o(data_next)
   );

@@ -47,7 +47,6 @@ module rdl_agu_data
     output logic [PIPE_COUNT-1:0] data_load_live_o,
     output logic [PIPE_COUNT-1:0] data_store_live_o,
     output logic data_drain_valid_o,
-    output logic [BANK_COUNT-1:0] data_drain_banks_o,
     output logic [PIPE_COUNT-1:0] data_port_valid_o,
     output wb_stage_t [PIPE_COUNT-1:0] data_next_o
 );
@@ -292,7 +291,6 @@ module rdl_agu_data
   assign data_load_live_o = data_load_live;
   assign data_store_live_o = data_store_live;
   assign data_drain_valid_o = data_drain_valid_q;
-  assign data_drain_banks_o = data_q[DRAIN_PIPE].mask;
   assign data_port_valid_o = data_port_valid;
   assign data_next_o = data_next;
 
