@@ -109,10 +109,10 @@ bool testBarrierPair(Bench& bench, const TestOptions& options) {
     reached += paired ? 1 : 0;
     reached_store += store_next ? 1 : 0;
     std::printf("[%s] %s: %s dispatched in %ld, younger load dispatched in %ld, issued in %ld, "
-                "barrier wrote back in %ld, load in %ld\n",
+                "barrier committed in %ld, load wrote back in %ld\n",
                 name, label.c_str(), kind.name, static_cast<long>(barrier->dispatch_cycle),
                 static_cast<long>(load->dispatch_cycle), static_cast<long>(load->addr_cycle),
-                static_cast<long>(barrier->wb_cycle), static_cast<long>(load->wb_cycle));
+                static_cast<long>(barrier->retire_cycle), static_cast<long>(load->wb_cycle));
     if (bench.failed() || !bench.idleFor(16)) {
       return false;
     }
