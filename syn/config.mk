@@ -26,9 +26,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 # The core holds 34 macros (about 13,100 um2, 19,000 um2 with halos) and
-# about 20,000 um2 of standard cells today, with room for the units that
-# are still to come.
-export DIE_AREA = 0 0 260 260
-export CORE_AREA = 5 5 255 255
+# about 24,600 um2 of standard cells after synthesis, before the layout
+# adds its buffers.
+export DIE_AREA = 0 0 280 280
+export CORE_AREA = 5 5 275 275
 export MACRO_PLACE_HALO = 2 2
-export PLACE_DENSITY = 0.50
+export PLACE_DENSITY = 0.60
