@@ -72,7 +72,9 @@ pnr:
 # Equivalence of the synthesis netlist and the RTL
 EQCHECK ?= eqcheck
 EQ_DIR := $(SYNTH_DIR)/eq
-EQ_WALL ?= 540
+# The proof took about 14 minutes of wall clock on a shared machine under a load of 20, so the
+# limit leaves room over that.
+EQ_WALL ?= 1800
 
 # Prove the netlist of make synth against a reference read from the RTL
 equiv:
