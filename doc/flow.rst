@@ -33,7 +33,7 @@ You run every step from the repository root. ``BUILD`` defaults to ``build``.
 
 By default each unit is built as written, with the ports of its text, so a unit's flop count does not depend on whether its neighbours read all its outputs yet. Set ``SYNTH_KEEP=used`` to let flops go whose outputs nothing reads in the assembled design, as the layout does. The difference shows fields that are stored but not yet used.
 
-``make equiv`` needs the netlist of ``make synth`` and the same sources. It fails when a source listed in ``RTL_F`` or the constraints changed after synthesis, when the proof finds a difference, and when the proof is not decided within ``EQ_WALL`` seconds (540 by default). It takes about two minutes. Places where the RTL leaves a value open (a read past the end of an array, for example) let the netlist take any value there, and the job prints them.
+``make equiv`` needs the netlist of ``make synth`` and the same sources. It fails when a source listed in ``RTL_F`` or the constraints changed after synthesis, when the proof finds a difference, and when the proof is not decided within ``EQ_WALL`` seconds (1,800 by default). It took about two minutes on an earlier, smaller netlist, and about 14 minutes on the netlist of this release on a shared machine. Places where the RTL leaves a value open (a read past the end of an array, for example) let the netlist take any value there, and the job prints them.
 
 ``make pnr`` needs the netlist of ``make synth``. Set ``PNR_TARGET=grt`` to stop after global routing, which is the sensible limit for a two-core machine, and ``PNR_TARGET=finish`` (the default) to go to GDS.
 
@@ -158,7 +158,7 @@ The summary ends with ``TEST`` lines. ``synth.reports`` fails, and ``make synth`
 Layout
 ------
 
-``syn/config.mk`` sets up the stock OpenROAD flow for the asap7 platform. It takes the synthesis netlist through ``SYNTH_NETLIST_FILES``, adds the LEF and Liberty files of the three macro types, and times the WC and BC corners with the macros in both. The die is 260 um square with a 5 um margin. The 34 macros take about 13,100 um2, or 19,000 um2 with their 2 um halos. With the predictor and the retire check in, the core is 51 % full, which leaves room for the TLB. ``make pnr`` prints the worst setup and hold slack, area, utilization and routing faults from the flow's metrics.
+``syn/config.mk`` sets up the stock OpenROAD flow for the asap7 platform. It takes the synthesis netlist through ``SYNTH_NETLIST_FILES``, adds the LEF and Liberty files of the three macro types, and times the WC and BC corners with the macros in both. The block is taken whole, at full size. The die is 280 um square with a 5 um margin, and the placement density is 0.60. The 34 macros take about 13,100 um2, or 19,000 um2 with their 2 um halos, and the standard cells about 24,600 um2 after synthesis. ``make pnr`` prints the worst setup and hold slack, area, utilization and routing faults from the flow's metrics, and ends with ``TEST pnr.setup``, ``TEST pnr.hold`` and ``TEST pnr.routing``, which fail on negative slack, on routing faults and on a run that stopped before routing.
 
 Netlist checks
 --------------
@@ -222,30 +222,28 @@ The payloads beside them (writeback data, request lines, CSR data and the replay
 Latest figures
 --------------
 
-The synthesis figures below were measured by ``make synth`` on the tree that splits the top level, the MSHRs, the cache, the load queue and the store queue into smaller modules, drops the drain line register of the cache, keeps one entry in the cluster response and walker request port registers, and reworks the AG stage. The netlist checks and the layout in the third table were measured on the tree before the DTLB was added, by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr`` run one after the other on one netlist, and have not been run again since.
-
-The tables below are of that tree, before the split stores and the load queue side of atomics and fences were merged. On the final tree of this release, ``make synth`` gave 23,801 flops (load queue 6,209, store queue 3,806, the rest as below), an estimate of the layout that misses the clock by 108 ps, and -657 ps with ideal clocks. The new worst paths run from the dispatch register (``u_core.dispatch_op_q``) through the compare against the oldest FENCE and SFENCE.VMA into the SQ issue pointer (``u_sq/u_pick.issue_ptr_q``) and into the barrier registers of the LQ (-507 ps). They were not reworked in this release.
+The figures below were measured on the final tree of this release, which registers the dispatched barriers and the queue decode of dispatch (see Timing) and splits ``rdl_mshr`` into allocation, line operation, fill and victim modules. The netlist checks and the layout were run by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr``, one after the other on the netlist of that ``make synth``.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 60
 
    * - Figure
      - Value
    * - cells
-     - 180,295
+     - 192,536
    * - cell area, macros included
-     - 36,494 um2
+     - 37,696 um2
    * - flops
-     - 23,647 (budget 24,000)
+     - 23,825 (budget 24,000)
    * - latches
      - 0
    * - macros
      - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -52 ps, on the PMP path from ``u_csr/pmp_addr_q`` through the PMP check of ``u_tlb`` into ``u_agu/u_wb.wb_q``
+     - -71 ps, latest path from the TAG stage register ``u_agu/u_tag.tag_q`` through the tag read valid of the AG arbitration into ``u_dc/tag_set_tag_q``
    * - worst slack, ideal clocks
-     - -386 ps, from the address operand register through the AG stage into the address of a parked store in the SQ
+     - -1,168 ps, from the address operand register ``u_core.addr_q`` through the AG stage into ``u_sq/u_pick.issue_ptr_q``
 
 .. list-table:: Flops against the guides (``make synth``)
    :header-rows: 1
@@ -255,10 +253,10 @@ The tables below are of that tree, before the split stores and the load queue si
      - Flops
      - Guide
    * - load queue
-     - 6,188
+     - 6,229
      - 6,300
    * - store queue
-     - 3,736
+     - 3,806
      - 3,800
    * - store buffer
      - 2,693
@@ -270,7 +268,7 @@ The tables below are of that tree, before the split stores and the load queue si
      - 3,155
      - 3,600
    * - cache state, PLRU and pipe registers
-     - 2,527
+     - 2,587
      - 2,500
    * - predictor
      - 304
@@ -279,15 +277,15 @@ The tables below are of that tree, before the split stores and the load queue si
      - 256
      - 600
    * - AGU, coherence and registered ports
-     - 2,782
+     - 2,789
      - 1,750
    * - total
-     - 23,647
+     - 23,825
      - 24,000
 
-The cache group holds the 1,713 flops of ``rdl_dc`` and the 814 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,408 flops: 806 in ``rdl_top_cluster``, 546 in ``rdl_top_core``, 36 in ``rdl_top_train`` and 20 in ``rdl_top_retire``), the coherence agent with its snoop line buffer (573) and the CSR block (798, of which 704 are the PMP registers). The total is 353 flops under the budget, and five groups are still over their guides.
+The cache group holds the 1,713 flops of ``rdl_dc`` and the 874 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,415 flops: 806 in ``rdl_top_cluster``, 553 in ``rdl_top_core``, 36 in ``rdl_top_train`` and 20 in ``rdl_top_retire``), 3 other flops of ``rdl_agu``, the coherence agent with its snoop line buffer (573) and the CSR block (798, of which 704 are the PMP registers). The total is 175 flops under the budget, and six groups are over their guides. The barrier registers of this release add 20 flops to the load queue and the queue decode of dispatch 4 to ``rdl_top_core``.
 
-Three changes took 843 flops out of the cache and the top level. A drain no longer copies the doublewords it read into a 512-bit register, because its banks stay idle in its DATA cycle and their outputs hold the data until the merge in WB (``rdl_dc``, 512). The cluster response port keeps one entry, since the fill buffer of the MSHRs already holds both beats of a grant (``rdl_top_cluster``, 267). The walker request port keeps one entry, as the TLB has one walk in flight, and the dispatch register holds the 12-bit predictor index of each op instead of the PC bits it is folded from (64 together). The PMP address registers keep their 38 bits, because with the 8-byte granule bit 0 still encodes an 8-byte NAPOT region.
+The worst end registers with ideal clocks are all reached from ``u_core.addr_q`` through the address add of the AG stage: ``u_sq/u_pick.issue_ptr_q`` (-1,168 ps), ``u_agu/u_tag.tag_q`` (-991 ps), the tag macros of ``u_dc`` (-981 ps), ``u_dc/tag_set_tag_q`` (-838 ps) and ``u_tlb/tag_addr_q`` (-754 ps). In this run one bit of the sum comes out of a full-adder cell that drives 42 loads unbuffered and takes 1,144 ps, which the layout estimate buffers.
 
 .. list-table:: Netlist checks and layout
    :header-rows: 1
@@ -297,33 +295,83 @@ Three changes took 843 flops out of the cache and the top level. A drain no long
      - Result
      - Make target
    * - equivalence
-     - equivalent, from two clocks of reset, 34 macros compared at their pins
+     - equivalent, from two clocks of reset, 34 macros compared at their pins, in 1,046 s with a limit of 1,800 s. The first run, with the earlier limit of 540 s, ended undecided (exit 2) and failed.
      - ``make equiv``
    * - netlist test
-     - ``rand_small`` (seed 21) passes in 7,715 cycles, as on the RTL
+     - ``rand_small`` (seed 21) passes in 7,220 cycles, as on the RTL
      - ``make gates-sim``
    * - reset from unknown
      - all 12 control outputs known in each of 200 cycles after reset, and the run without reset fails as it must
      - ``make gates-reset``
    * - layout, setup
-     - +177 ps worst slack, no negative slack, at the WC and BC corners
+     - +170.8 ps worst slack over the WC and BC corners, no negative slack (shortest period 2,329 ps)
      - ``make pnr``
    * - layout, hold
-     - +8.9 ps worst slack, no violation
+     - +10.4 ps worst slack over both corners, no violation
      - ``make pnr``
    * - layout, area
-     - 32,030 um2 of instances, 51.3 % of the core
+     - 40,182 um2 of instances, 55.2 % of the core
      - ``make pnr``
    * - layout, routing
-     - every net routed, 0 routing rule faults
+     - every net routed, 0 routing rule faults, 0 antenna faults
      - ``make pnr``
 
-The equivalence job lets the netlist take any value in two places of ``rdl_top`` (an index and a constant), which the RTL leaves open. A copy of an earlier netlist with two writeback data bits swapped at the port of ``u_agu`` failed ``rand_small`` at cycle 137 with a wrong load value, and the equivalence job found it not equivalent at ``lsu_core_wb_o[3]``, which shows that both checks can fail.
+The layout took 39 minutes on four threads of the shared machine. It meets the clock with margin where the synthesis estimate misses it by 71 ps. The estimate gives each border of a kept unit a guessed share of the period, and its latest path crosses one such border, while the layout times the block as a whole.
+
+The equivalence job lets the netlist take any value in two places of ``rdl_top`` (an index and a constant), which the RTL leaves open. In an earlier release, a copy of a netlist with two writeback data bits swapped at the port of ``u_agu`` failed ``rand_small`` at cycle 137 with a wrong load value, and the equivalence job found it not equivalent at ``lsu_core_wb_o[3]``, which shows that both checks can fail.
 
 Not run: a simulation of the routed netlist, and any simulation with cell delays (the netlist runs use ``-nospecify`` or no timing at all). The reset check drives idle inputs only, so it says nothing about an input that is unknown during reset.
 
 Timing
 ------
+
+Dispatch and barrier paths
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+As merged, this release missed the clock by 108 ps by the layout estimate and by 657 ps with ideal clocks. The worst paths started at the opcode bits of the dispatch register (``u_core.dispatch_op_q``), where one bit drove 97 loads through a single inverter (530 ps). The path report shows two groups behind it. The first ran through the SQ side table: a store that takes a side-table entry at WB had to lie in an entry that was not being allocated, so the allocation decode reached the free count of the table, the page-crossing hold of every parked store and the issue pick (``u_sq/u_pick.issue_ptr_q``, -657 ps), and through the free count the writeback register of the pipes (-373 ps). The second ran through the allocation decode into the select of the oldest FENCE and SFENCE.VMA in the LQ (``u_lq/u_barrier``, -507 ps).
+
+Three changes took these paths out:
+
+- The dispatch port register holds the queues that each op takes, decoded from the opcode at the port, so no decode follows the opcode register (4 flops).
+- The side-table take no longer tests allocation. Allocation never reaches a live entry, which the SQ checker asserts (``a_alloc_fits``).
+- The barrier pointers of the LQ select the oldest barrier among the entries that stay, and the oldest barrier of the dispatched pair is registered beside them (20 flops). Every allocated entry is younger than every entry that stays, so the queued barrier is used when there is one, and the dispatched one otherwise. The pointers are the same as before in every cycle, so a load or store address issued in the first cycle after its barrier's dispatch is still held. ``barrier_pair`` checks exactly that case.
+
+The second attempt compared each fresh store that may park with the parked-store pick ahead of time, so that the parks of AG only steered the last mux of the SQ issue pick. The synthesis then built a longer path from the flush register through the pick (-611 ps), so the change was dropped.
+
+.. list-table:: Runs of ``make synth`` on this release
+   :header-rows: 1
+   :widths: 40 12 12 12 24
+
+   * - Tree
+     - Flops
+     - Estimate
+     - Ideal clocks
+     - Worst end register, ideal clocks
+   * - as merged
+     - 23,801
+     - -108 ps
+     - -657 ps
+     - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.dispatch_op_q``
+   * - with the three changes
+     - 23,825
+     - -56 ps
+     - -394 ps
+     - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.addr_q``
+   * - second attempt, not kept
+     - 23,825
+     - -76 ps
+     - -611 ps
+     - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.flush_valid_q``
+   * - final tree, with the MSHR split
+     - 23,825
+     - -71 ps
+     - -1,168 ps
+     - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.addr_q``
+
+The final tree differs from the second row only by the split of ``rdl_mshr``, which moves logic between modules and changes none of it. The ideal-clock figure still moved by 774 ps, because in that run the synthesis left a full-adder output of the AG address sum driving 42 loads unbuffered. With the three changes, the only paths from the dispatch register among the 500 worst endpoints end in the predictor read queue. In the second row the next paths ran from the LQ head pointer through the replay pick and the AG arbitration into the tag macros (-297 ps) and from the dispatch register through the predictor read queue into ``u_mdp/deferred_count_q`` (-252 ps). In every run the latest path of the layout estimate goes from the TAG stage register (``u_agu/u_tag.tag_q``) through the tag read valid of the AG arbitration into ``u_dc``, which none of these changes touch, so the miss of 56 to 76 ps by the estimate stands. The layout of the final tree meets the clock at both corners (see Latest figures).
+
+Earlier trees
+~~~~~~~~~~~~~
 
 Before the DTLB was added, the layout met 400 MHz with +177 ps and the synthesis estimate with +82 ps. With the DTLB and PMP the estimate misses the clock by 7 ps (78 ps in an earlier run of nearly the same RTL). The worst slacks with ideal clocks, which leave the long nets unbuffered, are listed below, first for the tree before the DTLB and then for the current one. They move by 100 ps and more between runs of nearly the same RTL, because the synthesis picks different structures for the long AG and TAG paths.
 

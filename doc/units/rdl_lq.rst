@@ -18,7 +18,7 @@ Every entry is a set of flip-flops, because each cycle compares all of them at o
    * - ``rdl_lq_status``
      - final and ready rules, the ready index, the replay and collision fields, training fields of retiring loads
    * - ``rdl_lq_barrier``
-     - registered pointers to the oldest FENCE and SFENCE.VMA barriers, and the atomic in flight after its commit
+     - registered pointers to the oldest FENCE and SFENCE.VMA barriers, queued and just dispatched, and the atomic in flight after its commit
    * - ``rdl_lq_select``
      - oldest-first two-way select, used for the candidates, the status and the barriers
    * - ``rdl_lq_pkg``
@@ -82,7 +82,7 @@ Each entry holds the fields below. The flip-flop figures are for 32 entries, and
      - 32
      - the entry could retire in the previous cycle
 
-The barrier pointers add 21 flip-flops: the load barrier (valid and LQ pointer, 7), the SFENCE.VMA barrier (valid, LQ and SQ pointers, 13) and the atomic-in-flight bit. The queue holds 6,177 flip-flops in all. The state, color, exception, mark and ordered bits, the retire-allowed vector and the pointers are reset. The other fields are written before they are read, as the state tells.
+The barrier pointers add 41 flip-flops: the load barrier (valid and LQ pointer, 7) and the SFENCE.VMA barrier (valid, LQ and SQ pointers, 13), each once for the queued entries and once for the dispatched pair, and the atomic-in-flight bit. The queue holds 6,229 flip-flops in all (``make synth``). The state, color, exception, mark and ordered bits, the retire-allowed vector and the pointers are reset. The other fields are written before they are read, as the state tells.
 
 The byte mask that the retire check sees is not stored. It is decoded from the access size in the opcode and the low three address bits. The AGU builds the byte mask of a result in the same way, and the checker asserts that every performed result agrees. The wait of a result and the lanes of a performed load share ``entry_outcome_q``, because only an ``LQ_WAITING`` entry reads its wait and the retire check ignores the lanes of an entry that has not performed. Note that ``lq_rchk_load_o`` and ``lq_rchk_load_lanes_o`` therefore hold meaningful address, mask and lane values only while ``performed`` is high.
 
@@ -220,7 +220,7 @@ In conservative mode a load is eligible when no store older than its ``sq_bounda
 
 An LR, SC or AMO only translates in the pipe, so it is eligible whatever the older store addresses and its color.
 
-Two barriers hold younger entries. A load younger than a FENCE with W in its predecessor set and R in its successor set, or younger than an SFENCE.VMA, is not eligible. An LR, SC or AMO younger than an SFENCE.VMA is not eligible. While ``sb_lq_fence_active_i`` is high, no entry is eligible, because every entry left in the queue is younger than the committed barrier. Each entry makes one pointer comparison against the oldest barrier of its kind. ``rdl_lq_barrier`` finds both oldest barriers from the next cycle's entry states and head, so the pointers are registers and a barrier allocated in one cycle holds a load whose operand arrives in the next. The AGU applies the same pointers to fresh operands and to the SQ replay candidate (see :doc:`rdl_agu`). FENCE.TSO and a FENCE without W before R hold nothing.
+Two barriers hold younger entries. A load younger than a FENCE with W in its predecessor set and R in its successor set, or younger than an SFENCE.VMA, is not eligible. An LR, SC or AMO younger than an SFENCE.VMA is not eligible. While ``sb_lq_fence_active_i`` is high, no entry is eligible, because every entry left in the queue is younger than the committed barrier. Each entry makes one pointer comparison against the oldest barrier of its kind. ``rdl_lq_barrier`` finds both oldest barriers among the entries that stay into the next cycle, from their registered states and the next head, and registers the oldest barrier of each kind in the dispatched pair beside them, so no select follows the dispatch decode. The queued barrier is used when there is one, because every allocated entry is younger, and the dispatched one otherwise. A barrier allocated in one cycle therefore holds a load whose operand arrives in the next. The AGU applies the same pointers to fresh operands and to the SQ replay candidate (see :doc:`rdl_agu`). FENCE.TSO and a FENCE without W before R hold nothing.
 
 Candidate 0 is the oldest ``LQ_READY`` entry that is eligible, and candidate 1 the next oldest. Oldest means nearest the head. The select lays the request vector out twice, first the entries from the head upward and then the entries below the head, and finds the first and second set bits with a log-depth prefix OR. The chosen entries' fields are read through a one-hot AND-OR. A grant in the cycle a candidate is presented makes that entry ``LQ_IN_FLIGHT`` from the next cycle, so it is never presented twice.
 

@@ -29,7 +29,7 @@ Structure
      - 1 each
      - keep a stalled message unchanged until it is taken
 
-The fill buffer is built in ``rdl_mshr_fill`` and the victim entries, with their free and PutM picks, in ``rdl_mshr_victim``. Their types are in ``rdl_mshr_pkg``. ``rdl_mshr`` keeps the MSHR entries, the line operation register and the message selects, and reads the two buffers through nets that carry the names of their registers (``victim_phase_q``, ``victim_q``, ``fill_half_valid_q``, ``fill_owner_q``, ``fill_state_q`` and ``fill_data_q``), so that the bound checker and the proof harness read them by the same names.
+The allocation and merge of misses are built in ``rdl_mshr_alloc``, and the victim query, the choice of fill, upgrade or eviction and the line operation register in ``rdl_mshr_line``. The fill buffer is built in ``rdl_mshr_fill`` and the victim entries in ``rdl_mshr_victim``, where one function makes both the free-entry pick and the PutM pick. The types are in ``rdl_mshr_pkg``. ``rdl_mshr`` keeps the MSHR entries, the eviction history and the message selects, and reads the other modules through nets that carry the names of their registers (``victim_phase_q``, ``victim_q``, ``fill_half_valid_q``, ``fill_owner_q``, ``fill_state_q``, ``fill_data_q``, ``line_present_q``, ``line_busy_q``, ``line_op_q``, ``line_owner_q``, ``line_way_q``, ``line_dirty_q`` and ``line_victim_q``), so that the bound checker and the proof harness read them by the same names.
 
 Every field of an MSHR entry and a victim entry is listed below. The phase and its counters are reset. The data fields have write enables and no reset, because they are only read while the phase says they are valid.
 
