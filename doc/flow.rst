@@ -334,7 +334,7 @@ Three changes took these paths out:
 
 - The dispatch port register holds the queues that each op takes, decoded from the opcode at the port, so no decode follows the opcode register (4 flops).
 - The side-table take no longer tests allocation. Allocation never reaches a live entry, which the SQ checker asserts (``a_alloc_fits``).
-- The barrier pointers of the LQ select the oldest barrier among the entries that stay, and the oldest barrier of the dispatched pair is registered beside them (20 flops). Every allocated entry is younger than every entry that stays, so the queued barrier is used when there is one, and the dispatched one otherwise. The pointers are the same as before in every cycle, so a load or store address issued in the first cycle after its barrier's dispatch is still held. ``barrier_pair`` checks exactly that case.
+- The barrier pointers of the LQ select the oldest barrier among the entries that stay, and the oldest barrier of the dispatched pair is registered beside them (20 flops). Every allocated entry is younger than every entry that stays, so the queued barrier is used when there is one, and the dispatched one otherwise. The pointers are the same as before in every cycle, so a load or store address issued in the first cycle that the interface allows after its barrier's dispatch is still held. ``barrier_pair`` checks exactly that case.
 
 The second attempt compared each fresh store that may park with the parked-store pick ahead of time, so that the parks of AG only steered the last mux of the SQ issue pick. The synthesis then built a longer path from the flush register through the pick (-611 ps), so the change was dropped.
 
@@ -357,7 +357,7 @@ The second attempt compared each fresh store that may park with the parked-store
      - -56 ps
      - -394 ps
      - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.addr_q``
-   * - second attempt, not kept
+   * - second attempt, with the MSHR split, not kept
      - 23,825
      - -76 ps
      - -611 ps
