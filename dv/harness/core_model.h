@@ -64,6 +64,8 @@ struct CoreConfig {
   bool allow_faults = false;
   // Off in the cluster, where other cores' stores decide load values, atomic results and SC outcomes
   bool check_retire_value = true;
+  // Reset tests: no dispatch stall in the first cycle with dispatch ready high after a reset
+  bool dispatch_first_ready = false;
 };
 
 // Sees every op of the program as it retires, with the load value and its writeback cycle
@@ -71,6 +73,9 @@ using RetireObserver = std::function<void(const ProgramOp& op, uint64_t value, u
 
 // Sees every LR, SC, AMO, FENCE and SFENCE.VMA in the cycle the core commits it
 using CommitObserver = std::function<void(const ProgramOp& op, uint64_t now)>;
+
+// Sees every load writeback whose value is checked, with the value program order gives
+using WritebackObserver = std::function<void(const ProgramOp& op, uint64_t data, uint64_t expected, uint64_t now)>;
 
 // Why the oldest unretired op did not retire in a cycle; every cycle gets exactly one class
 enum StallClass : int {
@@ -139,6 +144,7 @@ class CoreModel {
   void setJunkSource(JunkSource source) { junk_source_ = std::move(source); }
   void setRetireObserver(RetireObserver observer) { retire_observer_ = std::move(observer); }
   void setCommitObserver(CommitObserver observer) { commit_observer_ = std::move(observer); }
+  void setWritebackObserver(WritebackObserver observer) { writeback_observer_ = std::move(observer); }
   void setFaultSource(FaultSource source) { fault_source_ = std::move(source); }
   // Whether a Get for the physical line (PA bits 39:6) is open on the cluster port
   void setMissProbe(std::function<bool(uint64_t line)> probe) { miss_probe_ = std::move(probe); }
@@ -171,6 +177,9 @@ class CoreModel {
   uint8_t sqTail() const { return sq_tail_; }
   std::string oldestState() const;
   uint64_t lastFlushCycle() const { return last_flush_cycle_; }
+  // Ops dispatched and not yet retired or flushed, and the first dispatch cycle since reset (0 for none)
+  size_t inFlight() const { return window_.size(); }
+  uint64_t firstDispatchSinceReset() const { return first_dispatch_since_reset_; }
 
   struct Stats {
     uint64_t dispatched = 0;
@@ -261,6 +270,7 @@ class CoreModel {
   JunkSource junk_source_;
   RetireObserver retire_observer_;
   CommitObserver commit_observer_;
+  WritebackObserver writeback_observer_;
   FaultSource fault_source_;
   XlateCtx xlate_;
   size_t next_prog_ = 0;
@@ -286,6 +296,7 @@ class CoreModel {
   bool restart_pending_ = false;
   int64_t highest_prog_ = -1;
   uint64_t last_store_known_ = 0;
+  uint64_t first_dispatch_since_reset_ = 0;
 };
 
 }  // namespace rdl
