@@ -204,6 +204,8 @@ def command_candidates(args):
         unit, path, target = row.split()
         if args.unit and unit not in args.unit:
             continue
+        if args.file and path not in args.file:
+            continue
         declared = declared_names(path)
         for number, raw in candidate_lines(path):
             if (path, str(number)) in taken or not faults_for(raw, declared):
@@ -227,7 +229,7 @@ def command_emit(args):
         table.write_text(
             "# Deliberate test bugs, one line each. run.py applies each to a copy of the repository in the build\n"
             "# folder and runs the named test; the repository's RTL is never changed.\n"
-            "id\tunit\tfile\tline\tclass\toperator\told\tnew\ttarget\n"
+            "id\tunit\tfile\tline\tclass\toperator\told\tnew\ttarget\ttest\n"
         )
     rows = []
     for drawn in sys.stdin.read().splitlines():
@@ -240,7 +242,7 @@ def command_emit(args):
         # Take the operator used least so far, to spread the faults over the list
         operator, new = min(options, key=lambda option: (used[option[0]], OPERATORS.index(option[0])))
         used[operator] += 1
-        rows.append(f"m{next_id:03d}\t{unit}\t{path}\t{number}\t{kind}\t{operator}\t{raw.strip()}\t{new}\t{target}")
+        rows.append(f"m{next_id:03d}\t{unit}\t{path}\t{number}\t{kind}\t{operator}\t{raw.strip()}\t{new}\t{target}\t-")
         next_id += 1
     with open(table, "a") as handle:
         for row in rows:
@@ -255,6 +257,7 @@ def main():
     candidates.add_argument("--units", required=True)
     candidates.add_argument("--table")
     candidates.add_argument("--unit", action="append")
+    candidates.add_argument("--file", action="append")
     emit = commands.add_parser("emit")
     emit.add_argument("--table", required=True)
     args = parser.parse_args()
