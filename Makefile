@@ -22,7 +22,6 @@ TEST_JOBS ?= $(HALF_CORES)
 # Top-level simulations run on half the cores, beside the mutants and the other targets
 DV_JOBS ?= $(HALF_CORES)
 
-# The mutants take longest, so they start first
 TEST_TARGETS := test-mutants test-top $(UNIT_TARGETS) $(FORMAL_TARGETS) test-kernels
 
 # Cache the simulator's C++ objects in the build folder. The mutant copies share the cache of the
@@ -76,21 +75,23 @@ lint:
 	  then echo "TEST lint.slang PASS"; \
 	  else cat $(BUILD)/logs/lint-slang.txt; echo "TEST lint.slang FAIL warnings or errors"; exit 1; fi
 
-# Run every test target, TEST_JOBS at a time, and count the results
-# The mutants start at once and build in copies of their own, and the unit and proof targets start
-# beside the shared harness build. The targets that run the harness wait for it, so that parallel
-# targets never build it twice.
+# Run every test target and count the results
+# The mutants start at once with jobs of their own. The other targets share TEST_JOBS slots in the
+# order of TEST_ORDER, the longest first, and the targets that run the harness wait for its build,
+# so that parallel targets never build it twice.
 TEST_REST = $(filter-out test-mutants,$(TEST_TARGETS))
 TEST_HARNESS = $(filter test-top test-kernel%,$(TEST_REST))
-TEST_OTHER = $(filter-out $(TEST_HARNESS),$(TEST_REST))
-TEST_REST_JOBS := $(shell expr $(TEST_JOBS) - 1 \| 1)
+TEST_LONG := test-top formal-mshr test-unit-lq test-unit-dc test-unit-tlb formal-sq test-unit-agu
+TEST_ORDER = dv-build $(filter $(TEST_LONG),$(TEST_REST)) $(filter-out $(TEST_LONG),$(TEST_REST))
+TEST_RUNS = $(addprefix run-,$(TEST_ORDER))
 define run_test_target
 log=$(BUILD)/logs/$$0.log; \
+begin=$$(date +%s); \
 echo "test: $$0 started"; \
 if ! $(MAKE) --no-print-directory $$0 BUILD=$(BUILD) > $$log 2>&1; then \
   grep -q "^TEST .* FAIL" $$log || echo "TEST make.$$0 FAIL target stopped before reporting, see $$log" >> $$log; \
 fi; \
-echo "test: $$0 finished"
+echo "test: $$0 finished after $$(( $$(date +%s) - begin )) s"
 endef
 
 test:
@@ -98,17 +99,11 @@ test:
 	@rm -f $(BUILD)/logs/test-*.log
 	@rm -rf $(COVERAGE_DATA)
 	@$(MAKE) --no-print-directory $(COVERAGE_STAMP) BUILD=$(BUILD)
-	@echo "test: $(words $(TEST_TARGETS)) targets on $(CORES) cores, the mutants with $(MUTANT_JOBS) jobs and the rest $(TEST_REST_JOBS) at a time"
+	@echo "test: $(words $(TEST_TARGETS)) targets on $(CORES) cores, the mutants with $(MUTANT_JOBS) jobs and the rest $(TEST_JOBS) at a time"
 	@start=$$(date +%s); \
 	sh -c '$(run_test_target)' test-mutants & \
 	mutants=$$!; \
-	printf '%s\n' $(TEST_OTHER) | xargs -P $(TEST_REST_JOBS) -n 1 sh -c '$(run_test_target)' & \
-	others=$$!; \
-	echo "test: building the top-level harness"; \
-	$(MAKE) --no-print-directory dv-build BUILD=$(BUILD) > $(BUILD)/logs/dv-build.log 2>&1; \
-	echo "test: harness built after $$(( $$(date +%s) - start )) s"; \
-	printf '%s\n' $(TEST_HARNESS) | xargs -P $(TEST_REST_JOBS) -n 1 sh -c '$(run_test_target)'; \
-	wait $$others; \
+	$(MAKE) --no-print-directory -j $(TEST_JOBS) $(TEST_RUNS) BUILD=$(BUILD); \
 	wait $$mutants; \
 	echo "test: all targets finished in $$(( $$(date +%s) - start )) s"
 	@echo "test: coverage of the runs above"
@@ -118,6 +113,13 @@ test:
 	  grep -E '^(TEST|MEASURE|KERNEL) ' $(BUILD)/logs/$$target.log || true; \
 	done
 	@$(PYTHON) dv/scripts/summarize.py $(KNOWN_FAILURES) $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TEST_TARGETS) coverage-report))
+
+# Run one target of make test into its log
+.PHONY: $(TEST_RUNS)
+$(TEST_RUNS): run-%:
+	@sh -c '$(run_test_target)' $*
+
+$(addprefix run-,$(TEST_HARNESS)): run-dv-build
 
 # Run every drawn mutant against the test that must catch it
 test-mutants:

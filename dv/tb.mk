@@ -13,6 +13,7 @@ DV_TEST_LIST := $(sort $(wildcard $(DV_DIR)/tests/top_tests*.txt))
 DV_TEST_TIMEOUT ?= 600
 DV_KERNEL_TIMEOUT ?= 400
 DV_JOBS ?= 2
+DV_TESTS ?=
 # The harness build comes before every top-level run, so it takes every core
 DV_BUILD_JOBS ?= $(shell nproc 2> /dev/null || echo 2)
 
@@ -24,7 +25,7 @@ DV_RTL := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/n
 DV_VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique \
              --top-module rdl_top -j $(DV_BUILD_JOBS) -Mdir $(DV_OBJ) -o rdl_tb \
-             --output-split-cfuncs 1000 \
+             --output-split-cfuncs 1000 --output-groups 0 \
              -CFLAGS "-std=c++17 -DVL_USER_STOP -I$(abspath $(DV_DIR)/harness)" \
              -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
 
@@ -46,10 +47,18 @@ $(DV_BIN): $(DV_HARNESS) $(DV_RTL) $(DV_SIM_F) $(DV_DIR)/tb.mk $(COVERAGE_STAMP)
 	@echo "[dv] harness built"
 
 # Each list line: name, test, seed, then plusargs for the simulator
+# DV_TESTS names the lines to run, all of them when it is empty.
 test-top: $(DV_BIN)
 	@mkdir -p $(DV_BUILD)/logs
-	@echo "[dv] running $$(cat $(DV_TEST_LIST) | grep -v '^#' | grep -cv '^ *$$') top-level tests, $(DV_JOBS) at a time"
 	@cat $(DV_TEST_LIST) | grep -v '^#' | grep -v '^ *$$' | \
+	  awk -v names="$(DV_TESTS)" 'BEGIN { count = split(names, list, " "); for (i = 1; i <= count; i++) wanted[list[i]] = 1 } \
+	    count == 0 || ($$1 in wanted)' > $(DV_BUILD)/tests.txt
+	@status=0; for name in $(DV_TESTS); do \
+	  if ! awk '{ print $$1 }' $(DV_BUILD)/tests.txt | grep -qx "$$name"; then \
+	    echo "TEST top.$$name FAIL not in $(DV_TEST_LIST)"; status=1; fi; \
+	done; exit $$status
+	@echo "[dv] running $$(wc -l < $(DV_BUILD)/tests.txt) top-level tests, $(DV_JOBS) at a time"
+	@cat $(DV_BUILD)/tests.txt | \
 	  xargs -P $(DV_JOBS) -L 1 sh -c 'name=$$0; test=$$1; seed=$$2; shift 2; \
 	    log=$(DV_BUILD)/logs/$$name.log; \
 	    timeout $(DV_TEST_TIMEOUT) $(COVERAGE_RUN) $(DV_BIN) $$test --seed $$seed --as $$name "$$@" > $$log 2>&1; \
@@ -59,7 +68,7 @@ test-top: $(DV_BIN)
 	      else reason="no result line, exit status $$status"; fi; \
 	      echo "TEST top.$$name FAIL $$reason" >> $$log; fi; \
 	    grep -E "^(TEST|MEASURE) " $$log'
-	@$(DV_DIR)/tests/tally.sh $(DV_BUILD)/logs $(DV_TEST_LIST)
+	@$(DV_DIR)/tests/tally.sh $(DV_BUILD)/logs $(DV_BUILD)/tests.txt
 
 test-kernels: $(DV_BIN) $(foreach k,$(KERNELS),$(BUILD)/kernels/$(k).checked)
 	@mkdir -p $(DV_BUILD)/logs

@@ -28,6 +28,9 @@ TARGET_VARIABLES = {}
 # Targets whose build can run on its own, so that their rows start beside the clean run of their tests
 BUILD_STEPS = {"test-top": "dv-build"}
 
+# Targets that can run named tests alone: the make variable and the prefix of a result name
+TEST_FILTERS = {"test-top": ("DV_TESTS", "top.")}
+
 
 def read_table(path):
     rows = []
@@ -117,12 +120,23 @@ def first_kill(results, clean):
     return None
 
 
-def run_target(target, tree, log_path, timeout, clean=lambda: None):
+def test_filter(target, names):
+    """Make variables that run only the named tests of a target, or none when it cannot."""
+    if target not in TEST_FILTERS or not names or "-" in names:
+        return []
+    variable, prefix = TEST_FILTERS[target]
+    if not all(name.startswith(prefix) for name in names):
+        return []
+    return [f"{variable}={' '.join(sorted({name[len(prefix):] for name in names}))}"]
+
+
+def run_target(target, tree, log_path, timeout, clean=lambda: None, variables=()):
     """Run one make target inside a copy; return (exit code, or None on time-out, output).
 
     Once clean() gives the results of the clean copy, the run stops at the first kill, because no later
     result can change the verdict."""
-    command = ["make", "--no-print-directory", target, "BUILD=build", "COVERAGE=0"] + TARGET_VARIABLES.get(target, [])
+    command = (["make", "--no-print-directory", target, "BUILD=build", "COVERAGE=0"] +
+               TARGET_VARIABLES.get(target, []) + list(variables))
     with open(log_path, "w") as log:
         log.write(f"cd {tree} && " + " ".join(command) + "\n")
         log.flush()
@@ -179,11 +193,11 @@ def verdict(code, output, clean):
     return "survived", f"{passed} results passed"
 
 
-def clean_run(target, work, timeout, tree=None):
+def clean_run(target, work, timeout, tree=None, variables=()):
     """Run the target on a clean copy; return its tree, its results, its seconds and a problem or None."""
     tree = tree or copy_tree(work / "clean")
     started = time.monotonic()
-    code, output = run_target(target, tree, work / "clean.log", timeout)
+    code, output = run_target(target, tree, work / "clean.log", timeout, variables=variables)
     seconds = time.monotonic() - started
     results = {name: state for name, (state, _) in read_results(output).items()}
     if code is None:
@@ -201,13 +215,13 @@ def needs_build(tree, target):
                for line in dry.stdout.splitlines())
 
 
-def check_target(target, work, timeout):
+def check_target(target, work, timeout, variables=()):
     """A copy with every RTL file broken must fail, so a target cannot pass without reading the copy."""
     probe = copy_tree(work / "probe")
     for path in (probe / "rtl").rglob("*.sv"):
         if "/models/" not in str(path):
             path.write_text(path.read_text() + "\n" + PROBE_LINE + "\n")
-    code, _ = run_target(target, probe, work / "probe.log", timeout)
+    code, _ = run_target(target, probe, work / "probe.log", timeout, variables=variables)
     shutil.rmtree(probe, ignore_errors=True)
     if code == 0:
         return f"target passed on a copy that cannot compile, see {work / 'probe.log'}"
@@ -245,7 +259,11 @@ class Target:
         self.tree = None
         self.clean = {}
         self.problem = None
+        self.seconds = 0
         self.done = threading.Event()
+
+        # Run only the tests that the rows name, when every row names one and the target can
+        self.variables = test_filter(name, [row.get("test", "-") for row in rows])
 
     def submit_rows(self, scheduler, finished, timeout):
         for row in self.rows:
@@ -255,24 +273,27 @@ class Target:
         submitted = False
         try:
             print(f"run: {self.name} on a broken copy and on a clean one", flush=True)
-            self.problem = check_target(self.name, self.work, self.timeout)
+            self.problem = check_target(self.name, self.work, self.timeout, self.variables)
 
             # Build a target with a build step first, and start its rows beside its clean tests
             if not self.problem and self.name in BUILD_STEPS:
                 self.tree = copy_tree(self.work / "clean")
+                started = time.monotonic()
                 code, _ = run_target(BUILD_STEPS[self.name], self.tree, self.work / "clean_build.log",
                                      CLEAN_TIMEOUT_FACTOR * self.timeout)
+                self.seconds = time.monotonic() - started
                 if code != 0:
                     self.problem = f"did not build on a clean copy, see {self.work / 'clean_build.log'}"
                 else:
-                    print(f"run: {self.name} built on a clean copy, its rows start beside its clean tests",
-                          flush=True)
+                    print(f"run: {self.name} built on a clean copy in {self.seconds:.0f} s, its rows start beside "
+                          "its clean tests", flush=True)
                     self.submit_rows(scheduler, finished, CLEAN_TIMEOUT_FACTOR * self.timeout)
                     submitted = True
             if not self.problem:
                 self.tree, self.clean, seconds, self.problem = clean_run(self.name, self.work,
                                                                           CLEAN_TIMEOUT_FACTOR * self.timeout,
-                                                                          self.tree)
+                                                                          self.tree, self.variables)
+                self.seconds += seconds
                 self.timeout = max(self.timeout, round(ROW_TIMEOUT_FACTOR * seconds))
         except Exception as error:  # noqa: BLE001, a crash must still end every row
             self.problem = f"check crashed: {error}"
@@ -281,7 +302,8 @@ class Target:
         else:
             failed = sorted(name for name, state in self.clean.items() if state != "PASS")
             note = f", {len(failed)} fail there and cannot kill ({', '.join(failed[:3])})" if failed else ""
-            print(f"run: {self.name}: {len(self.clean) - len(failed)} tests pass on a clean copy{note}", flush=True)
+            print(f"run: {self.name}: {len(self.clean) - len(failed)} tests pass on a clean copy{note}, "
+                  f"{self.seconds:.0f} s", flush=True)
         self.done.set()
         if not submitted:
             self.submit_rows(scheduler, finished, self.timeout)
@@ -304,6 +326,7 @@ def run_row(row, work, timeout, target, finished):
 def mutate_and_run(row, work, timeout, target):
     if target.problem:
         return "not-run", target.problem
+    variables = test_filter(target.name, [row.get("test", "-")]) if target.variables else []
     folder = work / row["id"]
     folder.mkdir(parents=True, exist_ok=True)
     tree = copy_seeded(folder / "tree", target.tree)
@@ -316,13 +339,18 @@ def mutate_and_run(row, work, timeout, target):
         print(f"run: {row['id']}: the clean build would be reused, building from scratch", flush=True)
         shutil.rmtree(tree / "build", ignore_errors=True)
     print(f"run: {row['id']} {row['file']}:{row['line']} {row['operator']} -> {row['target']}", flush=True)
-    code, output = run_target(row["target"], tree, folder / "log.txt", timeout, target.clean_results)
+    code, output = run_target(row["target"], tree, folder / "log.txt", timeout, target.clean_results, variables)
 
-    # Judge only against the finished clean run
+    # Judge only against the finished clean run, and a row that runs one test only against that test
     target.done.wait()
     if target.problem:
         return "not-run", target.problem
-    state, detail = verdict(code, output, target.clean)
+    clean = target.clean
+    if variables:
+        clean = {name: state for name, state in clean.items() if name == row["test"]}
+        if clean.get(row["test"]) != "PASS":
+            return "not-run", f"{row['test']} does not pass on a clean copy"
+    state, detail = verdict(code, output, clean)
     if state == "killed":
         shutil.rmtree(tree, ignore_errors=True)
     return state, detail
@@ -345,6 +373,8 @@ def main():
     parser.add_argument("--renumber", action="store_true",
                         help="rewrite the line number of each row whose text has moved, then stop")
     parser.add_argument("--jobs", type=int, default=default_jobs(), help="mutants run at once")
+    parser.add_argument("--record", action="store_true",
+                        help="write the test that killed each row into its test column")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -409,6 +439,7 @@ def main():
     print(f"run: {len(rows)} mutants on {len(names)} targets, {args.jobs} at a time", flush=True)
 
     counts = {}
+    killers = {}
     finished = queue.Queue()
     scheduler = Scheduler(args.jobs)
     for priority, name in enumerate(names):
@@ -422,11 +453,25 @@ def main():
             results.write(f"{row['id']}\t{row['unit']}\t{row['target']}\t{state}\t{seconds:.0f}\t{detail}\n")
             results.flush()
             if state == "killed":
+                killers[row["id"]] = detail.split()[0]
                 print(f"TEST mutant.{row['id']} PASS", flush=True)
             elif state == "survived":
                 print(f"TEST mutant.{row['id']} FAIL survived", flush=True)
             else:
                 print(f"TEST mutant.{row['id']} FAIL {state}: {detail}", flush=True)
+
+    # Name the killing test of each row in the table
+    if args.record and killers:
+        table_lines = Path(args.table).read_text().split("\n")
+        header = next(line.split("\t") for line in table_lines if line.startswith("id\t"))
+        column = header.index("test")
+        for index, line in enumerate(table_lines):
+            fields = line.split("\t")
+            if fields[0] in killers and fields[column] != killers[fields[0]]:
+                fields[column] = killers[fields[0]]
+                table_lines[index] = "\t".join(fields)
+        Path(args.table).write_text("\n".join(table_lines))
+        print(f"run: killing tests of {len(killers)} rows written to {args.table}")
 
     summary = ", ".join(f"{count} {state}" for state, count in sorted(counts.items()))
     print(f"run: {len(rows)} mutants in {time.monotonic() - started:.0f} s: {summary}; results in {results_path}")

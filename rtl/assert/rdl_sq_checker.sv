@@ -413,6 +413,96 @@ module rdl_sq_checker
     end
   end
 
+  // Keep the page of the second part that each finished store was given
+  logic [SQ_DEPTH-1:0][PPN_WIDTH-1:0] result_page_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      if (agu_sq_result_valid_wb_i[p] && agu_sq_result_wb_i[p].done) begin
+        result_page_q[agu_sq_result_wb_i[p].index.index] <= agu_sq_result_wb_i[p].second_ppn;
+      end
+    end
+  end
+
+  // Every finished page-crossing store owns a side table entry with the page of its second part
+  for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_cross_store
+    logic owned;
+
+    always_comb begin
+      owned = 1'b0;
+      for (int k = 0; k < CROSS_ENTRIES; k++) begin
+        owned |= cross_table[k].valid && (cross_table[k].owner == SQ_INDEX_WIDTH'(i));
+      end
+    end
+
+    a_cross_owned :
+    assert property (known[i] && store_op[i] &&
+        crosses_page(entry_info[i].opcode.size, rdl_sq.addr_q[i][PAGE_OFFSET_WIDTH-1:0]) |-> owned);
+  end
+  for (genvar k = 0; k < CROSS_ENTRIES; k++) begin : g_cross_page
+    a_cross_page :
+    assert property (cross_table[k].valid |->
+        cross_table[k].ppn == result_page_q[cross_table[k].owner]);
+  end
+
+  // A full side table holds a store that is not younger than the oldest unretired one, so that
+  // store can always take an entry once the committed ones have left
+  logic [CROSS_ENTRIES-1:0] owner_unretired;
+
+  always_comb begin
+    for (int k = 0; k < CROSS_ENTRIES; k++) begin
+      owner_unretired[k] = ahead(head, entry_pointer[cross_table[k].owner]) > ahead(head, retire_ptr_q);
+    end
+  end
+
+  a_cross_full_oldest :
+  assert property (&{cross_table[1].valid, cross_table[0].valid} |-> !(&owner_unretired));
+
+  // Parked stores held back by a busy walk or by the side table are not offered, unless parked
+  // from AG in the last cycle
+  logic [SQ_DEPTH-1:0] parked_fresh;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_fresh <= '0;
+    end else begin
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        parked_fresh[i] <= rdl_sq.park_hit[i] && !rdl_sq.result_hit[i];
+      end
+    end
+  end
+
+  a_issue_walk_held :
+  assert property (sq_agu_issue_valid_ag_o |->
+      !($past(rdl_sq.tlb_sq_walk_busy_i) && walk_wait_q[sq_agu_issue_ag_o.index.index]));
+  a_issue_side_held :
+  assert property (sq_agu_issue_valid_ag_o && !parked_fresh[sq_agu_issue_ag_o.index.index] |->
+      !cross_held_back[sq_agu_issue_ag_o.index.index]);
+
+  // A split store is checked alone, its first part in slot 0 and its second in slot 1
+  sq_index_t stage_index;
+  logic stage_atomic;
+  addr_t stage_addr;
+  mem_size_e stage_size;
+
+  assign stage_index = stage_ptr_q.index;
+  assign stage_atomic = sb_sq_atomic_check_valid_i && sq_sb_atomic_check_ready_o;
+  assign stage_addr = rdl_sq.addr_q[stage_index];
+  assign stage_size = entry_info[stage_index].opcode.size;
+
+  a_stage_split_pair :
+  assert property (sq_rchk_stage_valid_o[0] && !stage_atomic && store_op[stage_index] &&
+      crosses_dw(stage_size, stage_addr[DW_OFFSET_WIDTH-1:0]) |->
+      sq_rchk_stage_valid_o[1] &&
+      (rdl_sq.sq_rchk_stage_o[0].sq_ptr == stage_ptr_q) &&
+      (rdl_sq.sq_rchk_stage_o[1].sq_ptr == stage_ptr_q) &&
+      (rdl_sq.sq_rchk_stage_o[1].dw_addr == second_dw(
+      stage_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH],
+      crosses_page(stage_size, stage_addr[PAGE_OFFSET_WIDTH-1:0]),
+      result_page_q[stage_index]
+  )) && (rdl_sq.sq_rchk_stage_o[1].byte_mask ==
+         second_lanes(stage_size, stage_addr[DW_OFFSET_WIDTH-1:0])));
+
 endmodule
 
 bind rdl_sq rdl_sq_checker u_checker (.*);

@@ -3,6 +3,7 @@
 module rdl_sq_formal
   import rdl_pkg::*;
   import rdl_rchk_pkg::*;
+  import rdl_sq_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -28,7 +29,8 @@ module rdl_sq_formal
     input logic sb_sq_commit_ready_i,
     input logic [RETIRE_WIDTH-1:0] rchk_sq_store_set_i,
     input logic sb_sq_atomic_check_valid_i,
-    input atomic_check_t sb_sq_atomic_check_i
+    input atomic_check_t sb_sq_atomic_check_i,
+    input logic tlb_sq_walk_busy_i
 );
 
   // Pointers are plain counters modulo two laps when the depth is a power of two
@@ -96,7 +98,7 @@ module rdl_sq_formal
       .top_sq_data_i(top_sq_data_i),
       .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb_i),
       .agu_sq_result_wb_i(agu_sq_result_wb_i),
-      .tlb_sq_walk_busy_i(1'b0),
+      .tlb_sq_walk_busy_i(tlb_sq_walk_busy_i),
       .agu_sq_fwd_valid_tag_i(agu_sq_fwd_valid_tag_i),
       .agu_sq_fwd_tag_i(agu_sq_fwd_tag_i),
       .sq_agu_fwd_data_o(sq_agu_fwd_data_o),
@@ -137,11 +139,28 @@ module rdl_sq_formal
     end
   end
 
-  // Byte lanes of a store, written out again from the access size
-  function automatic byte_mask_t store_bytes(mem_size_e size, logic [DW_OFFSET_WIDTH-1:0] offset);
+  // Byte lanes of both parts of a store, written out again from the access size
+  function automatic logic [2*DW_BYTES-1:0] access_bytes(mem_size_e size,
+                                                         logic [DW_OFFSET_WIDTH-1:0] offset);
     logic [2*DW_BYTES-1:0] wide;
     wide = ((2 * DW_BYTES)'(1) << (1 << size)) - (2 * DW_BYTES)'(1);
-    return byte_mask_t'(wide << offset);
+    return wide << offset;
+  endfunction
+
+  function automatic byte_mask_t store_bytes(mem_size_e size, logic [DW_OFFSET_WIDTH-1:0] offset);
+    return byte_mask_t'(access_bytes(size, offset));
+  endfunction
+
+  function automatic byte_mask_t second_bytes(mem_size_e size, logic [DW_OFFSET_WIDTH-1:0] offset);
+    return byte_mask_t'(access_bytes(size, offset) >> DW_BYTES);
+  endfunction
+
+  // Doubleword of the second part, the next one in the page or the first of the next page
+  function automatic dw_addr_t second_doubleword(addr_t addr, logic [PPN_WIDTH-1:0] next_page);
+    if (&addr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]) begin
+      return {next_page, {(PAGE_OFFSET_WIDTH - DW_OFFSET_WIDTH) {1'b0}}};
+    end
+    return dw_addr_t'(addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH]) + dw_addr_t'(1);
   endfunction
 
   // Read the entry array
@@ -176,6 +195,11 @@ module rdl_sq_formal
   addr_t [SQ_DEPTH-1:0] ref_addr_q;
   logic [SQ_DEPTH-1:0] ref_addr_fault_q;
   small_data_t [SQ_DEPTH-1:0] ref_data_q;
+  logic [SQ_DEPTH-1:0][PPN_WIDTH-1:0] ref_next_page_q;
+  logic [SQ_DEPTH-1:0] ref_walk_q;
+  logic [SQ_DEPTH-1:0] ref_fresh_q;
+  logic walk_busy_q;
+  logic ref_second_q;
 
   count_ptr_t occupancy;
   count_ptr_t [SQ_DEPTH-1:0] entry_age;
@@ -185,10 +209,18 @@ module rdl_sq_formal
   logic [SQ_DEPTH-1:0] unknown;
   logic [SQ_DEPTH-1:0] parked;
   logic [SQ_DEPTH-1:0] known;
+  logic [SQ_DEPTH-1:0] split;
+  logic [SQ_DEPTH-1:0] page_cross;
+  logic [SQ_DEPTH-1:0] owns_side_entry;
   byte_mask_t [SQ_DEPTH-1:0] entry_bytes;
+  byte_mask_t [SQ_DEPTH-1:0] entry_second_bytes;
+  dw_addr_t [SQ_DEPTH-1:0] entry_dw;
+  dw_addr_t [SQ_DEPTH-1:0] entry_second_dw;
+  logic [CROSS_COUNT_WIDTH-1:0] side_free;
 
   always_comb begin
     occupancy = ref_tail_q - ref_head_q;
+    side_free = CROSS_COUNT_WIDTH'(CROSS_ENTRIES);
     for (int e = 0; e < SQ_DEPTH; e++) begin
       entry_age[e] = count_ptr_t'(e) - {1'b0, ref_head_q[SQ_INDEX_WIDTH-1:0]};
       entry_age[e][SQ_INDEX_WIDTH] = 1'b0;
@@ -199,20 +231,43 @@ module rdl_sq_formal
       parked[e] = ref_live_q[e] && (ref_state_q[e] == STATE_PARKED);
       known[e] = ref_live_q[e] && (ref_state_q[e] == STATE_KNOWN);
       entry_bytes[e] = store_bytes(ref_info_q[e].opcode.size, ref_addr_q[e][DW_OFFSET_WIDTH-1:0]);
+      entry_second_bytes[e] = second_bytes(ref_info_q[e].opcode.size,
+                                           ref_addr_q[e][DW_OFFSET_WIDTH-1:0]);
+      split[e] = entry_second_bytes[e] != '0;
+      page_cross[e] = split[e] && (&ref_addr_q[e][PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]);
+      owns_side_entry[e] = known[e] && page_cross[e];
+      entry_dw[e] = dw_addr_t'(ref_addr_q[e][PADDR_WIDTH-1:DW_OFFSET_WIDTH]);
+      entry_second_dw[e] = second_doubleword(ref_addr_q[e], ref_next_page_q[e]);
+      side_free = side_free - CROSS_COUNT_WIDTH'(owns_side_entry[e]);
     end
   end
 
-  // Oldest unknown and oldest parked entries, by age
+  // Parked stores that may be offered: parked in AG in the last cycle, or neither waiting for a
+  // walk that is still busy nor refused by the side table
+  logic [SQ_DEPTH-1:0] side_refused;
+  logic [SQ_DEPTH-1:0] offered;
+
+  always_comb begin
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      side_refused[e] = page_cross[e] &&
+          !((side_free >= CROSS_COUNT_WIDTH'(2)) ||
+            ((side_free == CROSS_COUNT_WIDTH'(1)) && (entry_pointer[e] == ref_retire_q)));
+      offered[e] = parked[e] &&
+          (ref_fresh_q[e] || (!(walk_busy_q && ref_walk_q[e]) && !side_refused[e]));
+    end
+  end
+
+  // Oldest unknown and oldest offered entries, by age
   logic unknown_found;
   logic [SQ_INDEX_WIDTH-1:0] unknown_index;
-  logic parked_found;
-  logic [SQ_INDEX_WIDTH-1:0] parked_index;
+  logic offered_found;
+  logic [SQ_INDEX_WIDTH-1:0] offered_index;
 
   always_comb begin
     unknown_found = 1'b0;
     unknown_index = '0;
-    parked_found  = 1'b0;
-    parked_index  = '0;
+    offered_found = 1'b0;
+    offered_index = '0;
     for (int age = SQ_DEPTH - 1; age >= 0; age--) begin
       for (int e = 0; e < SQ_DEPTH; e++) begin
         if (entry_age[e] == count_ptr_t'(age)) begin
@@ -220,9 +275,9 @@ module rdl_sq_formal
             unknown_found = 1'b1;
             unknown_index = SQ_INDEX_WIDTH'(e);
           end
-          if (parked[e]) begin
-            parked_found = 1'b1;
-            parked_index = SQ_INDEX_WIDTH'(e);
+          if (offered[e]) begin
+            offered_found = 1'b1;
+            offered_index = SQ_INDEX_WIDTH'(e);
           end
         end
       end
@@ -235,12 +290,17 @@ module rdl_sq_formal
   count_ptr_t retire_after;
   count_ptr_t alloc_base;
   count_ptr_t [DISPATCH_WIDTH-1:0] alloc_pointer;
+  logic commit_transfer;
   logic commit_fire;
   logic [SQ_DEPTH-1:0] dropped;
   logic [SQ_DEPTH-1:0] allocated;
   sq_info_t [SQ_DEPTH-1:0] allocated_info;
+  logic [SQ_INDEX_WIDTH-1:0] head_index;
 
-  assign commit_fire = sq_sb_commit_valid_o && sb_sq_commit_ready_i;
+  // A split store leaves with its second transfer
+  assign head_index = ref_head_q[SQ_INDEX_WIDTH-1:0];
+  assign commit_transfer = sq_sb_commit_valid_o && sb_sq_commit_ready_i;
+  assign commit_fire = commit_transfer && (!split[head_index] || ref_second_q);
 
   always_comb begin
     retire_count = '0;
@@ -275,18 +335,22 @@ module rdl_sq_formal
   // Decode parks, results and data per entry
   logic [SQ_DEPTH-1:0] park_hit;
   logic [SQ_DEPTH-1:0] result_hit;
+  logic [SQ_DEPTH-1:0] result_walk;
   logic [SQ_DEPTH-1:0] data_hit;
   logic [SQ_DEPTH-1:0][2:0] next_state;
   addr_t [SQ_DEPTH-1:0] next_addr;
   logic [SQ_DEPTH-1:0] next_addr_fault;
+  logic [SQ_DEPTH-1:0][PPN_WIDTH-1:0] next_page;
 
   always_comb begin
     for (int e = 0; e < SQ_DEPTH; e++) begin
       park_hit[e] = 1'b0;
       result_hit[e] = 1'b0;
+      result_walk[e] = 1'b0;
       next_state[e] = ref_state_q[e];
       next_addr[e] = ref_addr_q[e];
       next_addr_fault[e] = ref_addr_fault_q[e];
+      next_page[e] = ref_next_page_q[e];
       data_hit[e] = top_sq_data_valid_i && (top_sq_data_i.index.index == SQ_INDEX_WIDTH'(e));
       for (int p = 0; p < PIPE_COUNT; p++) begin
         if (agu_sq_park_valid_ag_i[p] &&
@@ -299,8 +363,10 @@ module rdl_sq_formal
       for (int p = 0; p < PIPE_COUNT; p++) begin
         if (agu_sq_result_valid_wb_i[p] && (agu_sq_result_wb_i[p].index.index == SQ_INDEX_WIDTH'(e))) begin
           result_hit[e] = 1'b1;
+          result_walk[e] = agu_sq_result_wb_i[p].wait_on.kind == WAIT_WALK;
           next_addr[e] = agu_sq_result_wb_i[p].addr;
           next_addr_fault[e] = 1'b0;
+          next_page[e] = agu_sq_result_wb_i[p].second_ppn;
           next_state[e] = agu_sq_result_wb_i[p].exception ? STATE_FAULT :
               (agu_sq_result_wb_i[p].done ? STATE_KNOWN : STATE_PARKED);
         end
@@ -309,19 +375,25 @@ module rdl_sq_formal
         next_state[e] = STATE_PENDING;
       end else if (!result_hit[e] && park_hit[e]) begin
         next_state[e] = STATE_PARKED;
-      end else if (!result_hit[e] && agu_sq_issue_grant_ag_i && parked_found &&
-                   (parked_index == SQ_INDEX_WIDTH'(e))) begin
+      end else if (!result_hit[e] && agu_sq_issue_grant_ag_i && offered_found &&
+                   (offered_index == SQ_INDEX_WIDTH'(e))) begin
         next_state[e] = STATE_FLIGHT;
       end
     end
   end
 
   // Stage the two oldest unchecked stores that hold address and data
+  // A split store is staged alone in slot 0, with its second part in slot 1.
   count_ptr_t ref_stage_q;
   count_ptr_t ref_check_q;
   logic [RETIRE_WIDTH-1:0] ref_check_valid_q;
+  logic ref_pair_q;
   logic [RETIRE_WIDTH-1:0] stage_ready;
+  logic [RETIRE_WIDTH-1:0] stage_split;
+  logic [RETIRE_WIDTH-1:0][SQ_INDEX_WIDTH-1:0] stage_entry;
   logic [RETIRE_WIDTH-1:0] stage_expect;
+  logic stage_pair;
+  count_ptr_t stage_count;
   count_ptr_t live_span;
   logic stage_flushed;
 
@@ -329,13 +401,16 @@ module rdl_sq_formal
     live_span = (top_sq_flush_valid_i ? count_ptr_t'(top_sq_flush_index_i) : ref_tail_q) - ref_head_q;
     for (int k = 0; k < RETIRE_WIDTH; k++) begin
       count_ptr_t pointer;
-      logic [SQ_INDEX_WIDTH-1:0] entry;
       pointer = ref_stage_q + count_ptr_t'(k);
-      entry = pointer[SQ_INDEX_WIDTH-1:0];
-      stage_ready[k] = ((pointer - ref_head_q) < live_span) && known[entry] &&
-          (ref_data_valid_q[entry] || data_hit[entry]);
+      stage_entry[k] = pointer[SQ_INDEX_WIDTH-1:0];
+      stage_ready[k] = ((pointer - ref_head_q) < live_span) && known[stage_entry[k]] &&
+          (ref_data_valid_q[stage_entry[k]] || data_hit[stage_entry[k]]);
+      stage_split[k] = split[stage_entry[k]];
     end
-    stage_expect = {stage_ready[0] && stage_ready[1], stage_ready[0]};
+    stage_pair = stage_ready[0] && stage_split[0];
+    stage_expect = {stage_pair || (stage_ready[0] && stage_ready[1] && !stage_split[1]),
+                    stage_ready[0]};
+    stage_count = count_ptr_t'(stage_expect[0]) + count_ptr_t'(stage_expect[1] && !stage_pair);
     stage_flushed = top_sq_flush_valid_i &&
         ((count_ptr_t'(top_sq_flush_index_i) - ref_head_q) < (ref_stage_q - ref_head_q));
   end
@@ -345,11 +420,12 @@ module rdl_sq_formal
       ref_stage_q <= '0;
       ref_check_q <= '0;
       ref_check_valid_q <= '0;
+      ref_pair_q <= 1'b0;
     end else begin
-      ref_stage_q <= stage_flushed ? count_ptr_t'(top_sq_flush_index_i) :
-          ref_stage_q + count_ptr_t'(stage_expect[0]) + count_ptr_t'(stage_expect[1]);
+      ref_stage_q <= stage_flushed ? count_ptr_t'(top_sq_flush_index_i) : ref_stage_q + stage_count;
       ref_check_q <= stage_flushed ? count_ptr_t'(top_sq_flush_index_i) : ref_stage_q;
       ref_check_valid_q <= stage_expect;
+      ref_pair_q <= stage_pair;
     end
   end
 
@@ -361,6 +437,7 @@ module rdl_sq_formal
       assert (!sq_sb_atomic_check_ready_o);
       assert (sq_rchk_stage_valid_o == stage_expect);
       assert (sq_rchk_check_valid_o == ref_check_valid_q);
+      assert (u_dut.u_stage.check_pair_q == ref_pair_q);
       assert (count_ptr_t'(sq_lq_check_ptr_o) == ref_check_q);
       assert (count_ptr_t'(u_dut.stage_ptr_q) == ref_stage_q);
       for (int e = 0; e < SQ_DEPTH; e++) begin
@@ -372,7 +449,12 @@ module rdl_sq_formal
       assert ((ref_stage_q - ref_head_q) <= occupancy);
       for (int k = 0; k < RETIRE_WIDTH; k++) begin
         if (stage_expect[k]) begin
-          assert (count_ptr_t'(sq_rchk_stage_o[k].sq_ptr) == ref_stage_q + count_ptr_t'(k));
+          assert (count_ptr_t'(sq_rchk_stage_o[k].sq_ptr) ==
+                  ref_stage_q + count_ptr_t'((k == 1) && !stage_pair));
+          assert (sq_rchk_stage_o[k].dw_addr ==
+                  (((k == 1) && stage_pair) ? entry_second_dw[stage_entry[0]] : entry_dw[stage_entry[k]]));
+          assert (sq_rchk_stage_o[k].byte_mask ==
+                  (((k == 1) && stage_pair) ? entry_second_bytes[stage_entry[0]] : entry_bytes[stage_entry[k]]));
         end
       end
     end
@@ -387,15 +469,27 @@ module rdl_sq_formal
       ref_live_q <= '0;
       ref_data_valid_q <= '0;
       ref_state_q <= '0;
+      ref_walk_q <= '0;
+      ref_fresh_q <= '0;
+      walk_busy_q <= 1'b0;
+      ref_second_q <= 1'b0;
     end else begin
       ref_head_q   <= ref_head_q + count_ptr_t'(commit_fire);
       ref_retire_q <= retire_after;
       ref_tail_q   <= alloc_base + alloc_count;
+      walk_busy_q  <= tlb_sq_walk_busy_i;
+      if (commit_transfer) begin
+        ref_second_q <= split[head_index] && !ref_second_q;
+      end
       for (int e = 0; e < SQ_DEPTH; e++) begin
         ref_live_q[e] <= allocated[e] ||
             (ref_live_q[e] && !dropped[e] && !(commit_fire && (entry_age[e] == '0)));
         ref_data_valid_q[e] <= !allocated[e] && (ref_data_valid_q[e] || data_hit[e]);
         ref_state_q[e] <= next_state[e];
+        if (allocated[e] || result_hit[e] || !tlb_sq_walk_busy_i) begin
+          ref_walk_q[e] <= !allocated[e] && result_hit[e] && result_walk[e];
+        end
+        ref_fresh_q[e] <= park_hit[e] && !result_hit[e];
       end
     end
   end
@@ -406,6 +500,9 @@ module rdl_sq_formal
       if (park_hit[e] || result_hit[e]) begin
         ref_addr_q[e] <= next_addr[e];
         ref_addr_fault_q[e] <= next_addr_fault[e];
+      end
+      if (result_hit[e]) begin
+        ref_next_page_q[e] <= next_page[e];
       end
       if (data_hit[e]) begin
         ref_data_q[e] <= small_data_t'(top_sq_data_i.data);
@@ -440,22 +537,23 @@ module rdl_sq_formal
         logic [SQ_INDEX_WIDTH-1:0] result_index;
         park_index   = agu_sq_park_ag_i[p].index[SQ_INDEX_WIDTH-1:0];
         result_index = agu_sq_result_wb_i[p].index.index;
-        // The reference forwards, checks and commits one doubleword per store, so stores that
-        // cross a doubleword are left to the unit testbench
         if (agu_sq_park_valid_ag_i[p]) begin
           assume (ref_live_q[park_index] && (ref_state_q[park_index] == STATE_PENDING));
           assume (count_ptr_t'(agu_sq_park_ag_i[p].index) == entry_pointer[park_index]);
-          assume (size_fits_dw(ref_info_q[park_index].opcode.size,
-                               agu_sq_park_ag_i[p].addr[DW_OFFSET_WIDTH-1:0]));
         end
         if (agu_sq_result_valid_wb_i[p]) begin
           assume (ref_live_q[result_index] && ((ref_state_q[result_index] == STATE_PENDING) ||
                   (ref_state_q[result_index] == STATE_FLIGHT)));
           assume (count_ptr_t'(agu_sq_result_wb_i[p].index) == entry_pointer[result_index]);
-          assume (size_fits_dw(ref_info_q[result_index].opcode.size,
-                               agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]));
-          assume (agu_sq_result_wb_i[p].byte_mask == size_byte_mask(
-              ref_info_q[result_index].opcode.size, agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]));
+        end
+        // A finished store carries the lanes of both its parts
+        if (agu_sq_result_valid_wb_i[p] && agu_sq_result_wb_i[p].done &&
+            !agu_sq_result_wb_i[p].exception) begin
+          assume (agu_sq_result_wb_i[p].byte_mask ==
+                  (store_bytes(ref_info_q[result_index].opcode.size,
+                               agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]) |
+                   second_bytes(ref_info_q[result_index].opcode.size,
+                                agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0])));
         end
       end
       assume (!(&agu_sq_park_valid_ag_i) ||
@@ -472,17 +570,32 @@ module rdl_sq_formal
     assume (top_sq_data_i.data[XLEN-1:DATA_WIDTH] == '0);
   end
 
+  // Environment: a page-crossing store finishes only when the side table can take it
+  // The pipes give the last free entry only to the oldest unretired store, pipe 0 first. They
+  // decide a cycle earlier, against no more free entries than the queue holds now.
+  always_comb begin
+    logic [CROSS_COUNT_WIDTH-1:0] free;
+    free = side_free;
+    if (rst_ni) begin
+      for (int p = 0; p < PIPE_COUNT; p++) begin
+        logic [SQ_INDEX_WIDTH-1:0] result_index;
+        result_index = agu_sq_result_wb_i[p].index.index;
+        if (agu_sq_result_valid_wb_i[p] && agu_sq_result_wb_i[p].done &&
+            !agu_sq_result_wb_i[p].exception && !dropped[result_index] &&
+            (second_bytes(ref_info_q[result_index].opcode.size,
+                          agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]) != '0) &&
+            (&agu_sq_result_wb_i[p].addr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH])) begin
+          assume ((free >= CROSS_COUNT_WIDTH'(2)) ||
+                  ((free == CROSS_COUNT_WIDTH'(1)) && (entry_pointer[result_index] == ref_retire_q)));
+          free = free - CROSS_COUNT_WIDTH'(1);
+        end
+      end
+    end
+  end
+
   // Queue order and occupancy
-  // With no split store, the side table stays empty and no store is sent or checked in two parts.
   always_comb begin
     if (rst_ni) begin
-      assert (!u_dut.u_cross.valid_q[0] && !u_dut.u_cross.valid_q[1]);
-      assert (!u_dut.u_commit.commit_second_q);
-      assert (!u_dut.u_stage.check_pair_q);
-      for (int e = 0; e < SQ_DEPTH; e++) begin
-        assert (!ref_live_q[e] || (ref_state_q[e] == STATE_PENDING) ||
-                size_fits_dw(ref_info_q[e].opcode.size, ref_addr_q[e][DW_OFFSET_WIDTH-1:0]));
-      end
       assert (count_ptr_t'(u_dut.head) == ref_head_q);
       assert (count_ptr_t'(u_dut.retire_ptr_q) == ref_retire_q);
       assert (count_ptr_t'(u_dut.tail) == ref_tail_q);
@@ -495,6 +608,7 @@ module rdl_sq_formal
         assert (valid[e] == ref_live_q[e]);
         assert (ref_live_q[e] == in_span[e]);
         assert (sq_lq_data_valid_o[e] == (ref_live_q[e] && ref_data_valid_q[e]));
+        assert (u_dut.walk_wait_q[e] == ref_walk_q[e]);
         if (ref_live_q[e]) begin
           assert (info[e] == ref_info_q[e]);
           assert (addr_state[e] == ref_state_q[e]);
@@ -514,29 +628,67 @@ module rdl_sq_formal
     end
   end
 
-  // Oldest unknown address and oldest parked store
+  // Side table: every finished page-crossing store holds exactly one entry with the page of its
+  // second part, every valid entry belongs to such a store, and a full table holds a store that
+  // is not younger than the oldest unretired one
+  logic [CROSS_ENTRIES-1:0] side_valid;
+  logic [CROSS_ENTRIES-1:0][SQ_INDEX_WIDTH-1:0] side_owner;
+  logic [CROSS_ENTRIES-1:0][PPN_WIDTH-1:0] side_page;
+  logic [CROSS_ENTRIES-1:0] side_owner_unretired;
+
+  for (genvar k = 0; k < CROSS_ENTRIES; k++) begin : g_side
+    assign side_valid[k] = u_dut.u_cross.valid_q[k];
+    assign side_owner[k] = u_dut.u_cross.owner_q[k];
+    assign side_page[k] = u_dut.u_cross.ppn_q[k];
+    assign side_owner_unretired[k] = entry_age[side_owner[k]] > (ref_retire_q - ref_head_q);
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (!u_dut.cross_take_dropped);
+      for (int k = 0; k < CROSS_ENTRIES; k++) begin
+        if (side_valid[k]) begin
+          assert (owns_side_entry[side_owner[k]]);
+          assert (side_page[k] == ref_next_page_q[side_owner[k]]);
+        end
+      end
+      for (int e = 0; e < SQ_DEPTH; e++) begin
+        if (owns_side_entry[e]) begin
+          assert ((side_valid[0] && (side_owner[0] == SQ_INDEX_WIDTH'(e))) !=
+                  (side_valid[1] && (side_owner[1] == SQ_INDEX_WIDTH'(e))));
+        end
+      end
+      if (&side_valid) begin
+        assert (side_owner[0] != side_owner[1]);
+        assert (!(&side_owner_unretired));
+      end
+    end
+  end
+
+  // Oldest unknown address and oldest offered store
   always_comb begin
     if (rst_ni) begin
       assert (sq_lq_oldest_unknown_valid_o == unknown_found);
       if (unknown_found) begin
         assert (count_ptr_t'(sq_lq_oldest_unknown_o) == entry_pointer[unknown_index]);
       end
-      assert (sq_agu_issue_valid_ag_o == parked_found);
-      if (parked_found) begin
-        assert (count_ptr_t'(sq_agu_issue_ag_o.index) == entry_pointer[parked_index]);
-        assert (sq_agu_issue_ag_o.info == ref_info_q[parked_index]);
-        assert (sq_agu_issue_ag_o.addr == ref_addr_q[parked_index]);
-        assert (sq_agu_issue_ag_o.addr_fault == ref_addr_fault_q[parked_index]);
+      assert (sq_agu_issue_valid_ag_o == offered_found);
+      if (offered_found) begin
+        assert (count_ptr_t'(sq_agu_issue_ag_o.index) == entry_pointer[offered_index]);
+        assert (sq_agu_issue_ag_o.info == ref_info_q[offered_index]);
+        assert (sq_agu_issue_ag_o.addr == ref_addr_q[offered_index]);
+        assert (sq_agu_issue_ag_o.addr_fault == ref_addr_fault_q[offered_index]);
       end
     end
   end
 
-  // Forwarding reference, youngest older overlapping store at TAG
+  // Forwarding reference, youngest older store with a part that overlaps the load at TAG
   typedef struct packed {
     logic lookup;
     logic overlap;
     logic covers;
     logic data_present;
+    logic second;
     count_ptr_t store;
     small_data_t data;
     logic [DW_OFFSET_WIDTH-1:0] offset;
@@ -547,20 +699,28 @@ module rdl_sq_formal
 
   always_comb begin
     for (int p = 0; p < PIPE_COUNT; p++) begin
+      dw_addr_t load_dw;
+      load_dw = dw_addr_t'(agu_sq_fwd_tag_i[p].paddr >> DW_OFFSET_WIDTH);
       fwd_expect[p] = '0;
       fwd_expect[p].lookup = agu_sq_fwd_valid_tag_i[p];
       for (int age = 0; age < SQ_DEPTH; age++) begin
         for (int e = 0; e < SQ_DEPTH; e++) begin
           count_ptr_t gap;
+          byte_mask_t part_bytes;
           gap = count_ptr_t'(agu_sq_fwd_tag_i[p].sq_boundary) - entry_pointer[e];
+          part_bytes = '0;
+          if (entry_dw[e] == load_dw) begin
+            part_bytes = entry_bytes[e];
+          end else if (split[e] && (entry_second_dw[e] == load_dw)) begin
+            part_bytes = entry_second_bytes[e];
+          end
           if ((entry_age[e] == count_ptr_t'(age)) && known[e] && (gap != '0) &&
               (gap <= count_ptr_t'(SQ_DEPTH)) &&
-              (dw_addr_t'(ref_addr_q[e] >> DW_OFFSET_WIDTH) ==
-               dw_addr_t'(agu_sq_fwd_tag_i[p].paddr >> DW_OFFSET_WIDTH)) &&
-              ((entry_bytes[e] & agu_sq_fwd_tag_i[p].byte_mask) != '0)) begin
+              ((part_bytes & agu_sq_fwd_tag_i[p].byte_mask) != '0)) begin
             fwd_expect[p].overlap = agu_sq_fwd_valid_tag_i[p];
-            fwd_expect[p].covers = (agu_sq_fwd_tag_i[p].byte_mask & ~entry_bytes[e]) == '0;
+            fwd_expect[p].covers = (agu_sq_fwd_tag_i[p].byte_mask & ~part_bytes) == '0;
             fwd_expect[p].data_present = ref_data_valid_q[e];
+            fwd_expect[p].second = entry_dw[e] != load_dw;
             fwd_expect[p].store = entry_pointer[e];
             fwd_expect[p].data = ref_data_q[e];
             fwd_expect[p].offset = ref_addr_q[e][DW_OFFSET_WIDTH-1:0];
@@ -579,6 +739,7 @@ module rdl_sq_formal
   end
 
   // Forwarding answer in DATA
+  // Two-bit data sits in the lowest byte, so the rotation to the store's lanes is a shift.
   always_comb begin
     if (rst_ni) begin
       for (int p = 0; p < PIPE_COUNT; p++) begin
@@ -602,18 +763,20 @@ module rdl_sq_formal
     end
   end
 
-  // Committed stores leave from the head in order
-  logic [SQ_INDEX_WIDTH-1:0] head_index;
-
-  assign head_index = ref_head_q[SQ_INDEX_WIDTH-1:0];
-
+  // Committed stores leave from the head in order, a split store in two transfers
   always_comb begin
     if (rst_ni) begin
       assert (sq_sb_commit_valid_o == ((ref_retire_q != ref_head_q) && ref_data_valid_q[head_index] &&
               (ref_check_q != ref_head_q)));
+      assert (u_dut.u_commit.commit_second_q == ref_second_q);
+      if (ref_second_q) begin
+        assert (split[head_index] && (ref_retire_q != ref_head_q));
+      end
       if (sq_sb_commit_valid_o) begin
-        assert (sq_sb_commit_o.dw_addr == dw_addr_t'(ref_addr_q[head_index] >> DW_OFFSET_WIDTH));
-        assert (sq_sb_commit_o.byte_mask == entry_bytes[head_index]);
+        assert (sq_sb_commit_o.dw_addr ==
+                (ref_second_q ? entry_second_dw[head_index] : entry_dw[head_index]));
+        assert (sq_sb_commit_o.byte_mask ==
+                (ref_second_q ? entry_second_bytes[head_index] : entry_bytes[head_index]));
         assert (sq_sb_commit_o.lanes ==
                 (data_t'(ref_data_q[head_index]) << {ref_addr_q[head_index][DW_OFFSET_WIDTH-1:0], 3'b000}));
       end
@@ -621,7 +784,8 @@ module rdl_sq_formal
   end
 
   // Reach a full queue, a forwarding hit, a partial cover, a commit with a flush, a store one
-  // lap behind the boundary and a wrapped oldest unknown address
+  // lap behind the boundary, a wrapped oldest unknown address, split stores in the check, the
+  // commit and forwarding, a full side table and candidates held back
   always_comb begin
     if (rst_ni) begin
       cover (occupancy == count_ptr_t'(SQ_DEPTH));
@@ -634,6 +798,12 @@ module rdl_sq_formal
       cover (unknown_found && (unknown_index < head_index));
       cover (stage_expect == 2'b11);
       cover ((ref_retire_q != ref_head_q) && ref_data_valid_q[head_index] && (ref_check_q == ref_head_q));
+      cover (stage_pair);
+      cover (commit_transfer && ref_second_q && page_cross[head_index]);
+      cover (sq_agu_fwd_data_o[0].hit && fwd_expect_q[0].second);
+      cover (&side_valid);
+      cover (parked[0] && walk_busy_q && ref_walk_q[0] && sq_agu_issue_valid_ag_o);
+      cover (parked[0] && side_refused[0] && !ref_fresh_q[0] && sq_agu_issue_valid_ag_o);
     end
   end
 
