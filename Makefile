@@ -81,7 +81,7 @@ lint:
 # so that parallel targets never build it twice.
 TEST_REST = $(filter-out test-mutants,$(TEST_TARGETS))
 TEST_HARNESS = $(filter test-top test-kernel%,$(TEST_REST))
-TEST_LONG := test-top formal-mshr test-unit-lq test-unit-dc test-unit-tlb formal-sq test-unit-agu
+TEST_LONG := test-top formal-mshr formal-sq test-unit-lq test-unit-dc test-unit-tlb test-unit-agu
 TEST_ORDER = dv-build $(filter $(TEST_LONG),$(TEST_REST)) $(filter-out $(TEST_LONG),$(TEST_REST))
 TEST_RUNS = $(addprefix run-,$(TEST_ORDER))
 define run_test_target

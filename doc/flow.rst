@@ -399,6 +399,17 @@ To draw 30 rows, half of them control::
 
     dv/mutants/draw.sh -n 30 -c 15 -s ronda-lsu
 
+A share for new logic is drawn from its files alone with ``-f``. The shares for the LQ side of atomics and fences, for split stores with the SQ side table, and for the translated replay path of the AGU were drawn with four rows each, two of them control::
+
+    dv/mutants/draw.sh -n 4 -c 2 -s lq-atomics -f rtl/lq/rdl_lq_issue.sv \
+        -f rtl/lq/rdl_lq_status.sv -f rtl/lq/rdl_lq_barrier.sv
+    dv/mutants/draw.sh -n 4 -c 2 -s sq-split -f rtl/sq/rdl_sq_cross.sv \
+        -f rtl/sq/rdl_sq_commit.sv -f rtl/sq/rdl_sq_fwd.sv -f rtl/sq/rdl_sq_stage.sv
+    dv/mutants/draw.sh -n 4 -c 2 -s agu-replay -f rtl/agu/rdl_agu_addr.sv \
+        -f rtl/agu/rdl_agu_wb.sv -f rtl/agu/rdl_agu_data.sv
+
+Each row gives its unit, file, line, class, operator, old and new text, the make target of its tests and, in ``test``, the test that kills it. A new row has ``-`` there until a run has killed it, and ``run.py --record`` writes the killing test of every killed row into the table. A top-level row runs the test it names alone (``make test-top DV_TESTS=<name>``), and the clean run of the top level then runs only the tests that its rows name. A row of a unit target runs the whole target.
+
 ``dv/mutants/run.py`` runs the rows, or only those of ``--unit`` or ``--id``. It first checks each test target twice. A copy in which every RTL file is broken must fail, so that a target which reads ``rtl/`` of the repository instead of the copy is caught. A clean copy must then pass, and its results are kept: only a test that passed on the clean copy can kill a mutant, so a known failure never counts as a kill. Each row then gets its own copy of the clean tree, build folder included, with the fault applied, and ``make TARGET BUILD=build`` runs in that copy. Because the copy keeps the file times, make rebuilds only the testbenches that read the changed file. When make would rebuild nothing, the row builds from scratch instead, so a test never runs the clean binary. The harness of the top level is built on its own first (``make dv-build``), so the top-level rows start as soon as it is built and run beside the tests of the clean copy. A row is judged once the clean run of its target is done, and from then on it stops at its first kill, because no later result can change the verdict. Every result goes to ``$(BUILD)/mutants/results.tsv``.
 
 .. list-table::

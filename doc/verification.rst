@@ -1073,14 +1073,14 @@ Formal proof of the load and store queues
     make -f dv/formal/lq/formal.mk formal-lq
     make -f dv/formal/sq/formal.mk formal-sq
 
-The work folders are ``$(BUILD)/formal_lq`` and ``$(BUILD)/formal_sq``. The proof and cover run take about 40 s for the LQ and about 90 s for the SQ, and each run is stopped after 300 s. As for the MSHRs, ``TEST formal.lq PASS`` and ``TEST formal.sq PASS`` are printed only when the proof closes by induction and every cover is reached.
+The work folders are ``$(BUILD)/formal_lq`` and ``$(BUILD)/formal_sq``. The proof and cover run take about 40 s for the LQ. For the SQ, the proof took 318 s (445 s of processor time) and the cover run 58 s on the shared machine, and each SQ run is stopped after 2,400 s (``SQ_FORMAL_TIMEOUT``). As for the MSHRs, ``TEST formal.lq PASS`` and ``TEST formal.sq PASS`` are printed only when the proof closes by induction and every cover is reached.
 
-Both proofs read the unit's own RTL with ``RDL_FORMAL_SMALL`` defined. That macro makes ``rdl_pkg`` set ``LQ_DEPTH`` and ``SQ_DEPTH`` to 4, the index widths to 2 and ``QUEUE_PTR_WIDTH`` to 3. No other build defines it, so the shipped queues keep 32 and 24 entries. Store data is reduced to two bits by an assumption in the SQ harness (every bit of ``top_sq_data_i.data`` above bit 1 is 0), not by a narrower type, so the data path keeps its full width and shifts. Addresses, sizes and all other fields are free, except that the SQ harness assumes that every park and result names an access inside one doubleword and that a result carries the byte mask of its size and offset. Split stores, the side table and the two-transfer commit are therefore not proved. The harness proves that the side table stays empty and that no store is checked or committed in two parts under these assumptions, and the unit testbench covers split stores. The LQ rules below involve no data, and the lanes of its results are free and unchecked.
+Both proofs read the unit's own RTL with ``RDL_FORMAL_SMALL`` defined. That macro makes ``rdl_pkg`` set ``LQ_DEPTH`` and ``SQ_DEPTH`` to 4, the index widths to 2 and ``QUEUE_PTR_WIDTH`` to 3. No other build defines it, so the shipped queues keep 32 and 24 entries. Store data is reduced to two bits by an assumption in the SQ harness (every bit of ``top_sq_data_i.data`` above bit 1 is 0), not by a narrower type, so the data path keeps its full width and shifts. Addresses, sizes and all other fields are free, so the SQ proof includes stores that cross a doubleword or a page, the side table, the two-transfer commit and the walk busy input. A finished store carries the byte lanes of both its parts, as the AGU sends them. Every allocated SQ entry is a store, so atomics are left to the unit testbench. The LQ rules below involve no data, and the lanes of its results are free and unchecked.
 
 Harnesses
 ~~~~~~~~~
 
-Each harness keeps its own reference queue and compares the unit with it every cycle. Because four is a power of two, a pointer (wrap bit and index) is a 3-bit counter modulo two laps, so the reference computes ages, spans and the flush range with plain subtraction instead of the package's pointer helpers. Elaboration stops with an error if the harness is built at another depth. From the ports alone, the reference applies each cycle's retire, flush and allocation to a live bit per entry and records the dispatch info written by each allocation. The SQ reference also follows the address state, address, fault flag, data flag and two data bits of every entry through parks, grants, results and store data, and moves its head on each commit handshake. The harnesses read the entry registers by hierarchical name, and the SQ harness repeats the address state encoding of ``rdl_sq``, so both must follow a change to those names.
+Each harness keeps its own reference queue and compares the unit with it every cycle. Because four is a power of two, a pointer (wrap bit and index) is a 3-bit counter modulo two laps, so the reference computes ages, spans and the flush range with plain subtraction instead of the package's pointer helpers. Elaboration stops with an error if the harness is built at another depth. From the ports alone, the reference applies each cycle's retire, flush and allocation to a live bit per entry and records the dispatch info written by each allocation. The SQ reference also follows the address state, address, fault flag, data flag, two data bits, walk flag and second-part page (``second_ppn`` of the finished result) of every entry through parks, grants, results and store data. It works out the doubleword and lanes of both parts of a store itself, and it moves its head on the last commit handshake of each store. The harnesses read the entry registers by hierarchical name, and the SQ harness repeats the address state encoding of ``rdl_sq``, so both must follow a change to those names.
 
 .. list-table::
    :header-rows: 1
@@ -1110,11 +1110,15 @@ Each harness keeps its own reference queue and compares the unit with it every c
    * - Oldest unknown address
      - ``sq_lq_oldest_unknown_valid_o`` is high exactly when a live entry has an unknown address, and ``sq_lq_oldest_unknown_o`` is the pointer of the oldest such entry.
    * - Replay candidate
-     - The issue candidate is the oldest parked entry, with its pointer, info, address and fault flag.
+     - The issue candidate is the oldest parked entry that was parked from AG in the last cycle, or that neither waited for a walk while ``tlb_sq_walk_busy_i`` was high in the last cycle nor is refused by the side table. It carries its pointer, info, address and fault flag. The walk flag of every entry matches the reference.
    * - Forwarding
-     - The answer in DATA equals a reference computed in TAG from the youngest live store with a known address that is older than the boundary, in the same doubleword and with an overlapping byte. ``hit`` is set only when that store covers every load byte and had its data, so a partly covering store never forwards. On a hit the lanes are its data shifted to its offset. Otherwise the wait kind and store pointer follow the table in :doc:`units/rdl_sq`.
+     - The answer in DATA equals a reference computed in TAG from the youngest live store with a known address that is older than the boundary and has a part in the same doubleword with an overlapping byte. Both parts of a split store are matched, the second through the reference's own record of its page. ``hit`` is set only when that store covers every load byte and had its data, so a partly covering store never forwards. On a hit the lanes are its data shifted to its offset. Otherwise the wait kind and store pointer follow the table in :doc:`units/rdl_sq`.
+   * - Store check
+     - The staged stores, their pointers, doublewords and byte masks, the check valid bits and the check pointer follow a reference of the staging rule. A split store is staged alone, its first part in slot 0 and its second part in slot 1, both with its pointer.
    * - Commit order
-     - ``sq_sb_commit_valid_o`` is high exactly when the head is committed and has its data, and the payload is the head's doubleword address, byte mask and shifted data. With the pointer rule, the head moves by one entry per handshake, so committed stores leave in program order.
+     - ``sq_sb_commit_valid_o`` is high exactly when the head is committed, has its data and is checked. The payload is the head's doubleword address, byte mask and shifted data, and a split store sends its first part and then its second, each with its own doubleword and byte mask. With the pointer rule, the head moves by one entry on the last handshake of each store, so committed stores leave in program order.
+   * - Side table
+     - No take is dropped. Every store with a known address that crosses a page holds exactly one entry, which holds the page of its second part, and every valid entry belongs to such a store, so an entry is freed when its store leaves or is flushed. When both entries are valid, one belongs to a store that is not younger than the retire pointer, so the oldest unretired store gets an entry once the committed ones have left.
 
 The environment rules below are the only assumptions, besides a reset in the first cycle. The wake-up levels, colors, retire check inputs, forwarding lookups and commit ready are free.
 
@@ -1134,8 +1138,10 @@ The environment rules below are the only assumptions, besides a reset in the fir
      - A park names a live entry waiting for its address, and a result a live entry whose address is pending or in flight, each with the right wrap bit. An entry dropped by the flush in that cycle may be named too. The two pipes never name one entry in the same cycle. An LQ result is never both performed and an exception, and names a wait when it is neither.
    * - Grant and data
      - A grant is given only to a valid candidate. SQ store data names a live entry that has no data yet, and only its two low bits can be set.
+   * - Side table
+     - A finished page-crossing store takes the side table only while it has room: two free entries, or one when the store is the oldest unretired one, pipe 0 before pipe 1. The free entries are counted from the stores that hold one at the start of the cycle. The pipes decide a cycle earlier on ``sq_agu_cross_free_o``, which never counts more.
 
-A cover run (depth 10) reaches, for the LQ, a full queue, a flush with two allocations and two retires in one cycle, two candidates wrapped past the last entry, a replay, and loads held back and issued while a store address is unknown. For the SQ it reaches a full queue, a forwarding hit with nonzero lanes, a partial cover, a commit in a cycle with a flush and two allocations, a store exactly one lap behind a boundary equal to the tail, and an oldest unknown address below the head index.
+A cover run (depth 10) reaches, for the LQ, a full queue, a flush with two allocations and two retires in one cycle, two candidates wrapped past the last entry, a replay, and loads held back and issued while a store address is unknown. For the SQ it reaches a full queue, a forwarding hit with nonzero lanes, a partial cover, a commit in a cycle with a flush and two allocations, a store exactly one lap behind a boundary equal to the tail, an oldest unknown address below the head index, a split store staged as a pair, the second transfer of a page-crossing store, a forwarding hit from a second part, a full side table, and parked stores held back by a walk and by the side table.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -1172,16 +1178,30 @@ Planted faults
      - the youngest unknown address is reported
    * - ``sq: flush_spares_tail``
      - the flush mask includes the tail index
+   * - ``sq: side_table_keeps_flushed``
+     - a side table entry is freed only when its store leaves
+   * - ``sq: side_table_last_to_any``
+     - a page-crossing store is offered with one free entry even when it is not the oldest unretired store
+   * - ``sq: walk_wait_ignored``
+     - a store waiting for a walk is offered while the walk is busy
+   * - ``sq: split_leaves_after_first``
+     - a split store leaves after its first transfer
+   * - ``sq: second_commit_first_lanes``
+     - the second transfer carries the byte mask of the first part
+   * - ``sq: second_part_same_page``
+     - the second part of a page-crossing store stays on the first page
+   * - ``sq: split_not_paired``
+     - a split store is checked with its first part only
 
 Concurrent assertions
 ~~~~~~~~~~~~~~~~~~~~~
 
-The rules are also written as concurrent assertions in the bound checkers, at the end of ``rtl/assert/rdl_lq_checker.sv`` and ``rtl/assert/rdl_sq_checker.sv``, and run in every simulation at full size. Rules that were already there (occupancy, span, free count, candidate order, in-flight grant, oldest unknown entry and wrap, one-hot picks, committed entries known) were not repeated. The added LQ assertions are ``a_head_advance``, ``a_tail_advance``, ``a_alloc_info``, ``a_first_candidate_valid``, ``a_second_candidate_valid``, ``a_candidate_entry``, ``a_candidate_conservative``, ``a_first_candidate_oldest`` and ``a_second_candidate_oldest``. The added SQ assertions are ``a_issue_parked``, ``a_issue_oldest``, ``a_fwd_overlap``, ``a_fwd_hit``, ``a_fwd_lanes``, ``a_fwd_wait_store``, ``a_commit_advance`` and ``a_commit_payload``, and for split stores ``a_commit_second_split``, ``a_cross_take_placed``, ``a_cross_owner_live`` and ``a_cross_owner_unique``. The forwarding and commit assertions cover both doublewords of a split store. They read entry fields and ports that the checkers have no port for by upward name (``rdl_lq.entry_info_q``, ``rdl_sq.addr_q`` and others).
+The rules are also written as concurrent assertions in the bound checkers, at the end of ``rtl/assert/rdl_lq_checker.sv`` and ``rtl/assert/rdl_sq_checker.sv``, and run in every simulation at full size. Rules that were already there (occupancy, span, free count, candidate order, in-flight grant, oldest unknown entry and wrap, one-hot picks, committed entries known) were not repeated. The added LQ assertions are ``a_head_advance``, ``a_tail_advance``, ``a_alloc_info``, ``a_first_candidate_valid``, ``a_second_candidate_valid``, ``a_candidate_entry``, ``a_candidate_conservative``, ``a_first_candidate_oldest`` and ``a_second_candidate_oldest``. The added SQ assertions are ``a_issue_parked``, ``a_issue_oldest``, ``a_fwd_overlap``, ``a_fwd_hit``, ``a_fwd_lanes``, ``a_fwd_wait_store``, ``a_commit_advance`` and ``a_commit_payload``, and for split stores ``a_commit_second_split``, ``a_cross_take_placed``, ``a_cross_owner_live`` and ``a_cross_owner_unique``. The side table, walk and pair rules added with split stores in the proof are ``a_cross_owned``, ``a_cross_page``, ``a_cross_full_oldest``, ``a_issue_walk_held``, ``a_issue_side_held`` and ``a_stage_split_pair``. The checker keeps the ``second_ppn`` of each finished store for them. The forwarding and commit assertions cover both doublewords of a split store. They read entry fields and ports that the checkers have no port for by upward name (``rdl_lq.entry_info_q``, ``rdl_sq.addr_q`` and others).
 
 What the queue proofs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The proofs run at four entries only, so the index wrap of the 24-entry SQ (index 23 back to 0) and the 32-entry select are checked by simulation and the checker assertions alone. The LQ ready index is only shown to lie between head and tail, not to be the oldest entry that may not retire. The wait release rules, the retire check and predictor fields, the collision fields, the info read ports, the SQ colors and the staged stores for the retire check are not proved. The proofs cover safety only, so they do not show that a load or store ever issues or commits.
+The proofs run at four entries only, so the index wrap of the 24-entry SQ (index 23 back to 0) and the 32-entry select are checked by simulation and the checker assertions alone. The LQ ready index is only shown to lie between head and tail, not to be the oldest entry that may not retire. The wait release rules, the retire check and predictor fields, the collision fields, the info read ports, the SQ colors and the lanes of the staged stores are not proved. The side table rule of the pipes is assumed, because the AGU is not part of the SQ proof, and the SQ proof leaves out SC, AMO, LR and SFENCE.VMA entries and the atomic check port. The proofs cover safety only, so they do not show that a load or store ever issues or commits.
 
 Equivalence of mutant m030
 --------------------------

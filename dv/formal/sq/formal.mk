@@ -6,7 +6,7 @@ PYTHON ?= python3
 
 SQ_FORMAL_DIR := $(BUILD)/formal_sq
 SQ_FORMAL_SBY := dv/formal/sq/rdl_sq.sby
-SQ_FORMAL_TIMEOUT ?= 1200
+SQ_FORMAL_TIMEOUT ?= 2400
 
 .PHONY: formal-sq
 
