@@ -442,41 +442,35 @@ Only a kill counts as a pass. A test target must therefore build into ``$(BUILD)
 Test run time
 -------------
 
-``make test`` runs its targets on every core of the machine. It reads the core count with ``nproc`` and runs half as many jobs as there are cores (at least one), because every build and simulation inside a job uses two threads. The mutants start at once with ``MUTANT_JOBS`` jobs of their own, while the shared harness is built. The other targets then run ``TEST_JOBS`` less one at a time (at least one), the top-level tests first. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``. You can set ``TEST_JOBS`` and ``MUTANT_JOBS`` on the command line.
+``make test`` runs its targets on every core of the machine. It reads the core count with ``nproc`` and runs half as many jobs as there are cores (at least one), because every build and simulation inside a job uses two threads. The mutants start at once with ``MUTANT_JOBS`` jobs of their own. The other targets share ``TEST_JOBS`` slots in one ``make -j`` run, in the order of ``TEST_ORDER``: the harness build first, then the targets of ``TEST_LONG``, which took longest in earlier runs, then the rest. The targets that run the harness wait for its build, and while they wait their slots go to the targets behind them. ``make test`` prints when each target starts and how many seconds it took, and each target writes its output to ``$(BUILD)/logs/<target>.log``. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``. You can set ``TEST_JOBS``, ``MUTANT_JOBS`` and ``TEST_LONG`` on the command line.
 
-The C++ that Verilator writes is compiled through ccache when it is installed (``.ci/run`` installs it). The cache is ``$(BUILD)/ccache``, so a fresh clone starts cold, and every mutant copy of one run uses the cache of that run. ``CCACHE_BASEDIR`` is the root of each tree, so the harness sources of one copy hash like those of another. A mutant row starts from the clean build of its target (see above), so only the testbenches that read the changed file are rebuilt, and only their changed objects are compiled.
+The C++ that Verilator writes is compiled through ccache when it is installed (``.ci/run`` installs it). The cache is ``$(BUILD)/ccache``, so a fresh clone starts cold, and every mutant copy of one run uses the cache of that run. ``CCACHE_BASEDIR`` is the root of each tree, so the harness sources of one copy hash like those of another. A mutant row starts from the clean build of its target (see above), so only the testbenches that read the changed file are rebuilt, and only their changed objects are compiled. The harness is built with one C++ file per split of the model (``--output-groups 0``) rather than one file per build job.
 
-The figures below were measured by ``make test-mutants`` in a worktree on the shared eight-core machine, while other jobs kept its load between 26 and 38, so they compare the two versions only roughly. Before is the flow in which every row built its target from scratch, one after another in table order, four at a time. After is the flow above, in the version before the top-level rows started beside the clean run and before ``DV_JOBS`` was raised for them. That version was stopped after 52 minutes, once the final ``make test`` had started beside it, with both top-level rows still rebuilding the harness.
+Note that ccache saves little on a top-level row. After the one-line change of m007, 35 of the 45 C++ files of the model differ, the root header among them, because Verilator renumbers its temporaries and regroups its variables. Every top-level row therefore compiles the model again. The top-level rows save their time in the simulations instead, because each runs only the test that it names, and the clean run of the top level runs only those tests rather than the whole list.
 
-.. list-table:: Mutant step (``make test-mutants``, 39 rows)
+The figures below were measured on the shared eight-core machine while other jobs kept its load between 8 and 24, so the wall-clock times compare the two versions only roughly. Processor time is the sum of user time over all processes of the step. ``.ci/run`` as a whole was not run on this version.
+
+.. list-table:: Build and run pieces
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 46 27 27
 
-   * - Figure
+   * - Piece
      - Before
      - After
-   * - whole step
-     - 56 min 17 s
-     - not finished (see above)
-   * - ten clean runs and the 37 unit rows
-     - not run (no clean runs), unit rows done at the end
-     - 32 min 37 s
-   * - clean run of the top level, harness build included
-     - not run
-     - 29 min 15 s
-   * - one unit row, median
-     - 149 s
-     - 33 s
-   * - unit rows, summed
-     - 10,907 s
-     - 3,610 s
-   * - top-level rows
-     - both stopped by the 900 s limit (time-out)
-     - harness still building after 23 min
-   * - results
-     - 34 killed, 3 survived, 2 time-outs
-     - 34 killed, 3 survived of the 37 unit rows
+   * - harness build without counters, two threads, empty cache
+     - 200 s, 300 s processor time (one file per build job)
+     - 221 s, 284 s processor time (one file per split)
+   * - the same build after the change of m007, full cache
+     - 192 s, 140 s processor time, 16 of 54 compiles from the cache
+     - 92 s, 151 s processor time, 16 of 63 compiles from the cache
+   * - top-level mutant step (``run.py --unit top``), harness built three times on two threads
+     - the whole list of 141 tests in the clean run and in both rows until the clean run ended
+     - TOPMUT
+   * - ``formal-sq``, proof and cover run
+     - about 90 s without split stores
+     - 318 s proof (445 s processor time) and 58 s cover run
+   * - ``test-kernel-atomics`` and ``formal-mutant_m030`` in the shared pool, two slots
+     - not measured
+     - 72 s and 115 s
 
-The final version, with the top-level rows beside the clean run and ``DV_JOBS=4``, ran once inside ``make test`` on the same machine, so it shared the cores with the other targets. Its mutant step took 60 min 7 s. Both top-level rows were killed by tests that pass on the clean copy (m007 by ``top.bank_conflict``, m033 by ``top.self_check``), 842 s and 829 s after they started, where before both had run into the 900 s limit and would have counted the known failures of the top level as kills. The other 37 rows gave the results above, except m019, which was stale in that run because the tree was updated while it ran. The ``make test`` itself was stopped after 60 minutes, before its own harness build had finished, so ``make test`` was not measured as a whole before or after the change.
-
-The same three rows survive in both (m008, m009 and m030, see ``dv/tests/known_failures.txt``). The unit rows gain most from the clean build and the cache. A top-level row gains little. In the m007 copy a one-line change altered 5 of the 30 C++ files that Verilator writes for ``rdl_top``, but Verilator joins the files into one compile unit per build job, so every unit holds a changed file and the whole harness build at ``-O2`` (10 to 35 minutes on this machine under that load) is paid again in every top-level row.
+The last ``.ci/run`` before these changes took 36 minutes, and its ``make test`` took 2,135 s, of which the harness build took 965 s beside the mutant builds. In that run the units and proofs shared three slots to the end, while the top-level targets had three slots of their own, so the last proofs ran on three slots of an otherwise idle machine. The mutant step of that run built the harness three times (the clean copy and the two top-level rows) and ran the whole top-level list about three times without counters, beside the ``test-top`` of ``make test``.

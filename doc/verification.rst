@@ -1146,7 +1146,7 @@ A cover run (depth 10) reaches, for the LQ, a full queue, a flush with two alloc
 Planted faults
 ~~~~~~~~~~~~~~
 
-``make -f dv/formal/lq/formal.mk formal-lq-faults`` and ``formal-sq-faults`` plant each fault of ``dv/formal/lq/faults.tsv`` and ``dv/formal/sq/faults.tsv`` (with ``dv/formal/plant_fault.py``) in a copy of the source in ``$(BUILD)/formal_lq/faults`` or ``$(BUILD)/formal_sq/faults`` and run the proof on it, as for the MSHRs. A fault passes its test when the proof fails on it. Every fault below gives a trace from reset within the six base-case cycles. The faults name lines of the current RTL, so a fault whose text has changed fails as not planted.
+``make -f dv/formal/lq/formal.mk formal-lq-faults`` and ``formal-sq-faults`` plant each fault of ``dv/formal/lq/faults.tsv`` and ``dv/formal/sq/faults.tsv`` (with ``dv/formal/plant_fault.py``) in a copy of the source in ``$(BUILD)/formal_lq/faults`` or ``$(BUILD)/formal_sq/faults`` and run the proof on it, as for the MSHRs. A fault passes its test when the proof fails on it. Every fault below gives a trace from reset within the six base-case cycles, except ``split_leaves_after_first`` and ``second_commit_first_lanes``, for which the induction no longer closes, because a split store needs more than six cycles from reset to reach its commit. The faults name lines of the current RTL, so a fault whose text has changed fails as not planted.
 
 .. list-table::
    :header-rows: 1
@@ -1217,6 +1217,15 @@ The mutant is not equivalent at the ports of ``rdl_mshr``. A bounded run (depth 
 The mutant is equivalent inside the LSU. The cache resets every line to I, and a pipe sets ``holds_shared`` only after a tag read that hit in S, which needs a fill first, so no request can claim a shared copy in the two cycles after reset. With that rule as the only added assumption (for the two cycles after every reset), the miter is proved by k-induction (depth 4) in about 20 s. Helper assertions make the induction close: the registers of the two copies are equal apart from the history, the newer history slot agrees from the first cycle after reset and the whole history from the second. The miter lists the MSHR registers by name and must follow a change to them.
 
 ``TEST formal.mutant_m030 PASS`` is printed when the bounded run finds the difference at the ports and the proof in context closes. Anything else, including a bounded run that no longer finds the difference, prints ``TEST formal.mutant_m030 FAIL`` with the reason, because the description above would then be out of date.
+
+Equivalence of mutant m057
+--------------------------
+
+Mutant m057 turns the AND of the ``ordered`` bits of the two parts of a split load in ``rdl_agu_data`` into an OR. The AGU testbench does not catch it, because the two bits never differ: the second part of a split access is a copy of the first part's AG stage register, ``ordered`` included, and no later stage changes the bit. ``dv/formal/mutant_m057/`` proves this on ``rdl_agu`` with every input free::
+
+    make -f dv/formal/mutant_m057/formal.mk formal-mutant_m057
+
+A checker bound into ``rdl_agu_data`` asserts on both pipes that a second part and the held first part it merges with have equal ``ordered`` bits. The proof closes by k-induction (depth 6) in about 30 s, and a cover run reaches the merge of an ordered split load on both pipes in four cycles. The mutant differs from the RTL only in the merged bit, and only where the two bits differ, so the two designs behave alike. A copy in which the second part takes the inverted bit fails the proof from reset in four cycles. The target first checks with ``run.py --stale`` that the row still names its line, and it prints ``TEST formal.mutant_m057 PASS`` only when that holds and the proof closes and both covers are reached.
 
 Seed sweep
 ----------
