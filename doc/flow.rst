@@ -464,8 +464,8 @@ The figures below were measured on the shared eight-core machine while other job
      - 192 s, 140 s processor time, 16 of 54 compiles from the cache
      - 92 s, 151 s processor time, 16 of 63 compiles from the cache
    * - top-level mutant step (``run.py --unit top``), harness built three times on two threads
-     - the whole list of 141 tests in the clean run and in both rows until the clean run ended
-     - TOPMUT
+     - the whole list of 141 tests in the clean run, and in both rows until the clean run ended (the clean run took 29 min and the rows about 14 min each when last measured, under a heavier load)
+     - 496 s, 570 s processor time: clean build 315 s, then m007 in 138 s and m033 in 40 s, one test each
    * - ``formal-sq``, proof and cover run
      - about 90 s without split stores
      - 318 s proof (445 s processor time) and 58 s cover run

@@ -1146,7 +1146,7 @@ A cover run (depth 10) reaches, for the LQ, a full queue, a flush with two alloc
 Planted faults
 ~~~~~~~~~~~~~~
 
-``make -f dv/formal/lq/formal.mk formal-lq-faults`` and ``formal-sq-faults`` plant each fault of ``dv/formal/lq/faults.tsv`` and ``dv/formal/sq/faults.tsv`` (with ``dv/formal/plant_fault.py``) in a copy of the source in ``$(BUILD)/formal_lq/faults`` or ``$(BUILD)/formal_sq/faults`` and run the proof on it, as for the MSHRs. A fault passes its test when the proof fails on it. Every fault below gives a trace from reset within the six base-case cycles, except ``split_leaves_after_first`` and ``second_commit_first_lanes``, for which the induction no longer closes, because a split store needs more than six cycles from reset to reach its commit. The faults name lines of the current RTL, so a fault whose text has changed fails as not planted.
+``make -f dv/formal/lq/formal.mk formal-lq-faults`` and ``formal-sq-faults`` plant each fault of ``dv/formal/lq/faults.tsv`` and ``dv/formal/sq/faults.tsv`` (with ``dv/formal/plant_fault.py``) in a copy of the source in ``$(BUILD)/formal_lq/faults`` or ``$(BUILD)/formal_sq/faults`` and run the proof on it, as for the MSHRs. A fault passes its test when the proof fails on it. Every fault below gives a trace from reset within the six base-case cycles, except ``split_leaves_after_first`` and ``second_commit_first_lanes``, for which the induction no longer closes, because a split store needs more than six cycles from reset to reach its commit. The faults name lines of the current RTL, so a fault whose text has changed fails as not planted. On the harness with split stores, the seven faults from ``side_table_keeps_flushed`` on and ``fwd_picks_oldest`` and ``fwd_lap_not_older`` were run, and the other SQ faults were last run on the harness without split stores.
 
 .. list-table::
    :header-rows: 1
