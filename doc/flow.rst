@@ -473,4 +473,4 @@ The figures below were measured on the shared eight-core machine while other job
      - not measured
      - 72 s and 115 s
 
-The last ``.ci/run`` before these changes took 36 minutes, and its ``make test`` took 2,135 s, of which the harness build took 965 s beside the mutant builds. In that run the units and proofs shared three slots to the end, while the top-level targets had three slots of their own, so the last proofs ran on three slots of an otherwise idle machine. The mutant step of that run built the harness three times (the clean copy and the two top-level rows) and ran the whole top-level list about three times without counters, beside the ``test-top`` of ``make test``.
+The last ``.ci/run`` before these changes took 36 minutes, and its ``make test`` took 2,135 s, of which the harness build took 965 s beside the mutant builds. In that run the units and proofs shared three slots to the end, while the top-level targets had three slots of their own, so the last proofs ran on three slots after every other target had finished. The mutant step of that run built the harness three times (the clean copy and the two top-level rows) and ran the whole top-level list about three times without counters, beside the ``test-top`` of ``make test``.
