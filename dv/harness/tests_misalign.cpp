@@ -104,6 +104,22 @@ bool reachedMisalign(Bench& bench, bool condition, const std::string& what) {
   return !bench.failed();
 }
 
+// Runs a program, counts the checked writebacks of one of its ops and notes a Get for one line. A second
+// writeback means that the op was dispatched again, because it or an older op replayed.
+bool runCounting(Bench& bench, const std::vector<ProgramOp>& program, int64_t seq, uint64_t line, int& writebacks,
+                 bool& fetched) {
+  writebacks = 0;
+  bench.core().setWritebackObserver([&](const ProgramOp& op, uint64_t, uint64_t, uint64_t) {
+    writebacks += op.seq == seq ? 1 : 0;
+  });
+  bool ok = runCore(bench, program, 40000, [&](const CoreActivity&) {
+    ClusterReq req = unpackClusterReq(fromPort(bench.top().lsu_l2_req_o, ClusterReq::kWidth));
+    fetched = fetched || (bench.top().lsu_l2_req_valid_o && req.op != REQ_PUT_M && req.line_addr == line);
+  });
+  bench.core().setWritebackObserver(nullptr);
+  return ok && bench.idleFor(8);
+}
+
 // Sv39 space of the directed tests, with PMP open except for one page
 void buildLayout(XlateEnv& env, uint16_t asid) {
   env.space(asid, SATP_SV39);
@@ -189,18 +205,37 @@ bool testMisalignRandom(Bench& bench, const TestOptions& options) {
   }
   edges.push_back(kSmallVa);
   std::vector<ProgramOp> program;
+  std::vector<ProgramOp> recent_stores;
   uint64_t page_cross = 0;
   uint64_t line_cross = 0;
   uint64_t part_faults = 0;
+  uint64_t store_followers = 0;
   for (int n = 0; n < 3000; ++n) {
     int size = 2 << pick(rng, 3);
+    bool is_store = pick(rng, 5) < 2;
     uint64_t edge = edges[pick(rng, edges.size())];
     uint64_t va = edge - 1 - pick(rng, static_cast<uint64_t>(size) - 1);
-    if (pick(rng, 5) == 0) {
+    if (!is_store && !recent_stores.empty() && pick(rng, 3) == 0) {
+      // Put a third of the loads inside a recent store, because two random accesses at one boundary
+      // seldom cover each other
+      const ProgramOp& store = recent_stores[pick(rng, recent_stores.size())];
+      uint64_t start = store.vaddr();
+      uint64_t end = start + static_cast<uint64_t>(store.size);
+      uint64_t boundary = (start | 7) + 1;
+      size = std::min(size, store.size);
+      if (boundary < end) {
+        uint64_t low = std::max(start, boundary - static_cast<uint64_t>(size) + 1);
+        uint64_t high = std::min(end - static_cast<uint64_t>(size), boundary - 1);
+        va = low + pick(rng, high - low + 1);
+      } else {
+        va = start + pick(rng, static_cast<uint64_t>(store.size / size)) * static_cast<uint64_t>(size);
+      }
+      ++store_followers;
+    } else if (pick(rng, 5) == 0) {
       va = edge + pick(rng, 8) * static_cast<uint64_t>(size) - 32;
       va &= ~static_cast<uint64_t>(size - 1);
     }
-    ProgramOp op = makeAccess(n, pick(rng, 5) < 2, va, size, rng());
+    ProgramOp op = makeAccess(n, is_store, va, size, rng());
     op.is_unsigned = !op.is_store && size < 8 && (rng() & 1);
     uint64_t last = va + static_cast<uint64_t>(size) - 1;
     if ((va >> kPageShift) != (last >> kPageShift)) {
@@ -209,6 +244,14 @@ bool testMisalignRandom(Bench& bench, const TestOptions& options) {
       ++line_cross;
     }
     program.push_back(op);
+
+    // Keep the last two stores
+    if (is_store) {
+      recent_stores.push_back(op);
+      if (recent_stores.size() > 2) {
+        recent_stores.erase(recent_stores.begin());
+      }
+    }
   }
   for (const ProgramOp& op : program) {
     Fault fault = env.model().fault(op);
@@ -216,9 +259,10 @@ bool testMisalignRandom(Bench& bench, const TestOptions& options) {
       ++part_faults;
     }
   }
-  std::printf("[misalign_random] 3000 ops: %lu cross a page, %lu cross a line, %lu fault in their second part\n",
+  std::printf("[misalign_random] 3000 ops: %lu cross a page, %lu cross a line, %lu fault in their second part, "
+              "%lu loads inside a recent store\n",
               static_cast<unsigned long>(page_cross), static_cast<unsigned long>(line_cross),
-              static_cast<unsigned long>(part_faults));
+              static_cast<unsigned long>(part_faults), static_cast<unsigned long>(store_followers));
   if (!bench.runProgram(program, 2000000)) {
     return false;
   }
@@ -305,9 +349,9 @@ bool testMisalignInPage(Bench& bench, const TestOptions& options) {
          reachedMisalign(bench, stats.forwarded_loads > 20, "20 loads served by in-flight stores");
 }
 
-// A load across a page whose second part faults after its first part performed. The first part hits
-// in the TLB and the L1, and the walk for the second part takes 60 to 80 cycles.
-bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
+// An access across a page whose one part faults after the other part performed. The other part hits in
+// the TLB and the L1, and the walk for the faulting part takes 60 to 80 cycles.
+bool partFault(Bench& bench, const TestOptions& options, bool first_faults, const char* name) {
   std::mt19937_64 rng(options.seed);
   XlateEnv env(bench, options.seed);
   buildLayout(env, 0x21);
@@ -331,33 +375,40 @@ bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
                         {kFaultNoPmp, true}};
   int rounds = 0;
   int slow = 0;
+  int load_rounds = 0;
+  int other_hits = 0;
   for (int round = 0; round < 28 && !bench.failed(); ++round) {
     const Case& chosen = cases[round % 7];
     int size = 2 << pick(rng, 3);
-    uint64_t boundary = faultPage(chosen.kind);
+    uint64_t boundary = first_faults ? faultPage(chosen.kind) + kPageBytes : faultPage(chosen.kind);
     uint64_t va = boundary - 1 - pick(rng, static_cast<uint64_t>(size) - 1);
+    uint64_t fault_tval = first_faults ? va : boundary;
+    uint64_t hit_dword = first_faults ? boundary : boundary - 8;
 
-    // Empty the TLB, then warm the TLB and the line of the first part
-    std::vector<ProgramOp> warm = {makeAccess(0, false, boundary - 8, 8)};
+    // Empty the TLB, then warm the TLB and the line of the part that hits
+    std::vector<ProgramOp> warm = {makeAccess(0, false, hit_dword, 8)};
     if (!flushTlb(bench) || !bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
       return false;
     }
 
     std::vector<ProgramOp> program = {makeAccess(0, chosen.is_store, va, size, rng())};
     Fault expected = env.model().fault(program[0]);
-    if (!expected.exception || expected.tval != boundary) {
-      bench.fail("model gives no second-part fault for " + hex(va) + " size " + std::to_string(size));
+    if (!expected.exception || expected.tval != fault_tval) {
+      bench.fail("model gives no fault with tval " + hex(fault_tval) + " for " + hex(va) + " size " +
+                 std::to_string(size));
       return false;
     }
     uint64_t issue = 0;
     uint64_t written = 0;
     bool seen = false;
+    uint64_t gets = bench.l2().getCount();
+    uint64_t hit_walks = env.walker().walksOf(hit_dword >> kPageShift);
     bool ok = runCore(bench, program, 20000, [&](const CoreActivity& activity) {
       for (int slot = 0; slot < 2; ++slot) {
         if (activity.addr[slot] && activity.addr_va[slot] == va) {
           issue = bench.now() - 1;
         }
-        if (activity.wb[slot] && activity.wb_op[slot].exception && activity.wb_op[slot].data == boundary) {
+        if (activity.wb[slot] && activity.wb_op[slot].exception && activity.wb_op[slot].data == fault_tval) {
           written = bench.now() - 1;
           seen = true;
         }
@@ -367,26 +418,42 @@ bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
       return false;
     }
     if (!seen) {
-      bench.fail("round " + std::to_string(round) + ": no exception writeback with tval " + hex(boundary));
+      bench.fail("round " + std::to_string(round) + ": no exception writeback with tval " + hex(fault_tval));
       return false;
     }
     ++rounds;
     if (written >= issue + 60) {
       ++slow;
     }
-    std::printf("[misalign_part_fault] round %d: %s of %d bytes at %s, cause %d, written back %lu cycles after "
-                "issue\n",
-                round, chosen.is_store ? "store" : "load", size, hex(va).c_str(), expected.cause,
-                static_cast<unsigned long>(written - issue));
+
+    // Check that the other part hit
+    bool other_hit = bench.l2().getCount() == gets && env.walker().walksOf(hit_dword >> kPageShift) == hit_walks;
+    if (!chosen.is_store) {
+      ++load_rounds;
+      other_hits += other_hit ? 1 : 0;
+    }
+    std::printf("[%s] round %d: %s of %d bytes at %s, cause %d, written back %lu cycles after issue, other part "
+                "%s\n",
+                name, round, chosen.is_store ? "store" : "load", size, hex(va).c_str(), expected.cause,
+                static_cast<unsigned long>(written - issue), other_hit ? "hit" : "missed");
   }
   return finishMisalign(bench, env) &&
-         reachedMisalign(bench, slow == rounds, "every fault after the walk of the second part");
+         reachedMisalign(bench, slow == rounds, "every fault after the walk of the faulting part") &&
+         reachedMisalign(bench, load_rounds > 0 && other_hits == load_rounds,
+                         "the other part hitting in the TLB and the L1 in every load round");
 }
 
-// An older store whose address waits on a miss rewrites bytes of a split load's first part, while the
-// second part waits for a slow walk. An equal value must not replay the load, a different one must.
-bool testMisalignStoreCheck(Bench& bench, const TestOptions& options) {
-  std::mt19937_64 rng(options.seed);
+bool testMisalignPartFault(Bench& bench, const TestOptions& options) {
+  return partFault(bench, options, false, "misalign_part_fault");
+}
+
+bool testMisalignFirstPartFault(Bench& bench, const TestOptions& options) {
+  return partFault(bench, options, true, "misalign_first_part_fault");
+}
+
+// An older store whose address waits on a miss rewrites bytes of one part of a split load, while the other
+// part waits for a slow walk. An equal value must not replay the load, a different one must.
+bool storeCheckPart(Bench& bench, const TestOptions& options, bool second, const char* name) {
   XlateEnv env(bench, options.seed);
   buildLayout(env, 0x21);
   env.attach();
@@ -404,55 +471,82 @@ bool testMisalignStoreCheck(Bench& bench, const TestOptions& options) {
   }
   bench.core().notePredictedMode();
 
+  // Split the load from the 2 MB page into the first 4 KB page
+  uint64_t boundary = kSmallVa;
+  uint64_t va = boundary - 4;
+  uint64_t store_va = second ? boundary : boundary - 4;
+  uint64_t hit_page = second ? boundary : boundary - 8;
+
   int equal_rounds = 0;
   int equal_clean = 0;
   int differ_rounds = 0;
+  int differ_stale = 0;
   int differ_replayed = 0;
   for (int round = 0; round < 16 && !bench.failed(); ++round) {
-    // The first part lies in the last line of the 2 MB page and hits, the second needs a walk
-    uint64_t boundary = kSmallVa;
-    uint64_t va = boundary - 4;
-    uint64_t miss_line = kMegaVa + 0x100000 + static_cast<uint64_t>(round) * 0x1000;
-    std::vector<ProgramOp> warm = {makeAccess(0, false, boundary - 8, 8)};
+    // The older miss lies in a page that stays in the TLB, so that it does not wait for the same walk
+    uint64_t miss_line = second ? sparePage(5) + static_cast<uint64_t>(round + 1) * 0x40
+                                : kMegaVa + 0x100000 + static_cast<uint64_t>(round) * 0x1000;
+    std::vector<ProgramOp> warm = {makeAccess(0, false, hit_page, 8), makeAccess(1, false, sparePage(5), 8)};
     if (!flushTlb(bench) || !bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
       return false;
     }
     bool equal = round % 2 == 0;
-    uint64_t current = bench.ref().loadValue(makeAccess(0, false, boundary - 4, 2, 0), {}) & 0xffff;
+    uint64_t current = bench.ref().loadValue(makeAccess(0, false, store_va, 2, 0), {}) & 0xffff;
     uint64_t value = equal ? current : (current ^ 0x5a);
 
+    // Each round has its own PCs, so that no color trained by an earlier replay holds the load back
     std::vector<ProgramOp> program;
     program.push_back(makeAccess(0, false, miss_line, 8));
-    ProgramOp store = makeAccess(1, true, boundary - 4, 2, value);
+    ProgramOp store = makeAccess(1, true, store_va, 2, value);
     store.dep_base = 0;
     program.push_back(store);
     program.push_back(makeAccess(2, false, va, 8));
+    for (ProgramOp& op : program) {
+      op.pc += static_cast<uint64_t>(round) * 0x40;
+    }
     uint64_t replays = bench.core().stats().replays;
+    uint64_t stale = bench.core().stats().stale_writebacks;
     if (!bench.runProgram(program, 20000) || !bench.idleFor(8)) {
       return false;
     }
     bool replayed = bench.core().stats().replays > replays;
+    bool read_early = bench.core().stats().stale_writebacks > stale;
     if (equal) {
       ++equal_rounds;
       equal_clean += replayed ? 0 : 1;
     } else {
       ++differ_rounds;
-      differ_replayed += replayed ? 1 : 0;
+      differ_stale += read_early ? 1 : 0;
+      differ_replayed += read_early && replayed ? 1 : 0;
     }
-    std::printf("[misalign_store_check] round %d: store %s the first part, load %s\n", round,
-                equal ? "rewrites" : "changes", replayed ? "replayed" : "not replayed");
+    std::printf("[%s] round %d: store %s the %s part, load %s, %s\n", name, round, equal ? "rewrites" : "changes",
+                second ? "second" : "first", read_early ? "wrote back the old bytes" : "wrote back the new bytes",
+                replayed ? "replayed" : "not replayed");
   }
   if (!finishMisalign(bench, env)) {
     return false;
   }
+
+  // A stale writeback shows that the part was read before the store's address was known
   if (equal_clean != equal_rounds) {
     bench.fail(std::to_string(equal_rounds - equal_clean) + " of " + std::to_string(equal_rounds) +
-               " split loads replayed after a store that rewrote their first part with equal bytes");
-  } else if (differ_replayed != differ_rounds) {
-    bench.fail(std::to_string(differ_rounds - differ_replayed) + " of " + std::to_string(differ_rounds) +
-               " split loads not replayed after a store that changed their first part");
+               " split loads replayed after a store that rewrote their " + (second ? "second" : "first") +
+               " part with equal bytes");
+  } else if (differ_replayed != differ_stale) {
+    bench.fail(std::to_string(differ_stale - differ_replayed) + " of " + std::to_string(differ_stale) +
+               " split loads that read the old bytes were not replayed");
   }
-  return !bench.failed();
+  return reachedMisalign(bench, 2 * differ_stale >= differ_rounds,
+                         std::string("split loads that read their ") + (second ? "second" : "first") +
+                             " part before the store, in half of the rounds that change it");
+}
+
+bool testMisalignStoreCheck(Bench& bench, const TestOptions& options) {
+  return storeCheckPart(bench, options, false, "misalign_store_check");
+}
+
+bool testMisalignStoreCheckSecond(Bench& bench, const TestOptions& options) {
+  return storeCheckPart(bench, options, true, "misalign_store_check_second");
 }
 
 // The line of a split load's first part is evicted while its second part waits for a slow walk. An older
@@ -475,6 +569,7 @@ bool testMisalignEvictFirst(Bench& bench, const TestOptions& options) {
 
   int rounds = 0;
   int replayed_rounds = 0;
+  int evicted_rounds = 0;
   for (int round = 0; round < 8 && !bench.failed(); ++round) {
     // The first part lies in the last line of the 2 MB page, the second in the 4 KB page after it
     uint64_t split_va = kSmallVa - 4;
@@ -492,17 +587,87 @@ bool testMisalignEvictFirst(Bench& bench, const TestOptions& options) {
       uint64_t line = kMegaVa + static_cast<uint64_t>(round * 16 + k) * 0x1000 + set_offset;
       program.push_back(makeAccess(2 + k, false, line, 8));
     }
-    uint64_t replays = bench.core().stats().replays;
-    if (!bench.runProgram(program, 40000) || !bench.idleFor(8)) {
+    // Count the split load's own replays, because the younger loads evict each other and replay too. The
+    // split load reads its first line again in either case, so a Get for it shows the eviction.
+    int writebacks = 0;
+    bool fetched = false;
+    if (!runCounting(bench, program, 1, bench.ref().physical(split_va) >> 6, writebacks, fetched)) {
       return false;
     }
     ++rounds;
-    bool replayed = bench.core().stats().replays > replays;
+    bool replayed = writebacks > 1;
     replayed_rounds += replayed ? 1 : 0;
-    std::printf("[misalign_evict_first] round %d: split load %s\n", round, replayed ? "replayed" : "not replayed");
+    evicted_rounds += fetched ? 1 : 0;
+    std::printf("[misalign_evict_first] round %d: first line %s, split load %s\n", round,
+                fetched ? "evicted" : "kept", replayed ? "replayed" : "not replayed");
   }
-  return finishMisalign(bench, env) &&
+  return finishMisalign(bench, env) && reachedMisalign(bench, evicted_rounds > 0, "an eviction of the first line") &&
          reachedMisalign(bench, replayed_rounds > 0, "a split load replayed after its first line was evicted");
+}
+
+// The line of a split load's second part is evicted after the whole load performed. An older load whose
+// address comes late keeps the split load from being the oldest, so the eviction mark must replay it.
+bool testMisalignEvictSecond(Bench& bench, const TestOptions& options) {
+  XlateEnv env(bench, options.seed);
+  buildLayout(env, 0x21);
+  env.attach();
+  CoreConfig core = steadyCore();
+  L2Config l2;
+  l2.min_delay = 30;
+  l2.max_delay = 40;
+  if (!startDirected(bench, env, core, l2, WalkerConfig())) {
+    return false;
+  }
+
+  const int rounds = 8;
+  int replayed_rounds = 0;
+  int evicted_rounds = 0;
+  int writebacks_probe = 0;
+  for (int round = 0; round < rounds && !bench.failed(); ++round) {
+    // Split the load across two lines of the 2 MB page and warm both
+    uint64_t first_line = kMegaVa + 0x40000 + static_cast<uint64_t>(round) * 0x2080;
+    uint64_t split_va = first_line + 60;
+    uint64_t set_offset = (first_line + 64) & 0xfc0;
+    std::vector<ProgramOp> warm = {makeAccess(0, false, first_line, 8), makeAccess(1, false, first_line + 64, 8),
+                                   makeAccess(2, false, kMegaVa + 0x20, 8)};
+    if (!bench.runProgram(warm, 20000) || !bench.idleFor(8)) {
+      return false;
+    }
+
+    // Issue an older hit late, then the split load, then sixteen new lines of the second part's set
+    std::vector<ProgramOp> program;
+    ProgramOp older = makeAccess(0, false, kMegaVa + 0x20, 8);
+    older.addr_delay = 400;
+    program.push_back(older);
+    program.push_back(makeAccess(1, false, split_va, 8));
+    for (int k = 0; k < 16; ++k) {
+      uint64_t line = kMegaVa + 0x100000 + static_cast<uint64_t>(round * 16 + k) * 0x1000 + set_offset;
+      program.push_back(makeAccess(2 + k, false, line, 8));
+    }
+    // Load the second line again afterwards, so that a Get shows its eviction
+    int writebacks = 0;
+    bool fetched = false;
+    uint64_t second_line = bench.ref().physical(first_line + 64) >> 6;
+    std::vector<ProgramOp> probe = {makeAccess(0, false, first_line + 64, 8)};
+    if (!runCounting(bench, program, 1, second_line, writebacks, fetched) ||
+        !runCounting(bench, probe, -2, second_line, writebacks_probe, fetched)) {
+      return false;
+    }
+    bool replayed = writebacks > 1;
+    replayed_rounds += replayed && fetched ? 1 : 0;
+    evicted_rounds += fetched ? 1 : 0;
+    std::printf("[misalign_evict_second] round %d: second line %s, split load written back %d times\n", round,
+                fetched ? "evicted" : "kept", writebacks);
+  }
+  if (!finishMisalign(bench, env) ||
+      !reachedMisalign(bench, 2 * evicted_rounds >= rounds, "an eviction of the second line in half of the rounds")) {
+    return false;
+  }
+  if (replayed_rounds != evicted_rounds) {
+    bench.fail(std::to_string(evicted_rounds - replayed_rounds) + " of " + std::to_string(evicted_rounds) +
+               " split loads were not replayed after the line of their second part was evicted");
+  }
+  return !bench.failed();
 }
 
 // Three page-crossing loads and three page-crossing stores, issued youngest first
@@ -529,6 +694,8 @@ bool testPageCrossYoungestFirst(Bench& bench, const TestOptions& options) {
   }
 
   int orders_seen = 0;
+  int load_rounds = 0;
+  int over_limit = 0;
   for (int round = 0; round < 12 && !bench.failed(); ++round) {
     bool stores = round % 2 == 1;
 
@@ -544,6 +711,13 @@ bool testPageCrossYoungestFirst(Bench& bench, const TestOptions& options) {
       op.dep_base = i == 0 ? 0 : (i == 1 ? 1 : -1);
       program.push_back(op);
     }
+    // Record when each crossing op wrote back and retired
+    std::vector<std::pair<uint64_t, uint64_t>> spans;
+    bench.core().setRetireObserver([&](const ProgramOp& op, uint64_t, uint64_t wb_cycle, uint64_t now) {
+      if (op.seq >= 2) {
+        spans.push_back({wb_cycle, now});
+      }
+    });
     std::vector<uint64_t> issued;
     bool ok = runCore(bench, program, 20000, [&](const CoreActivity& activity) {
       for (int slot = 0; slot < 2; ++slot) {
@@ -554,16 +728,155 @@ bool testPageCrossYoungestFirst(Bench& bench, const TestOptions& options) {
         }
       }
     });
+    bench.core().setRetireObserver(nullptr);
     if (!ok || !bench.idleFor(8)) {
       return false;
     }
     bool youngest_first = issued.size() == 3 && issued[0] == 2 && issued[2] == 0;
     orders_seen += youngest_first ? 1 : 0;
-    std::printf("[page_cross_youngest_first] round %d: three page-crossing %s issued %s\n", round,
-                stores ? "stores" : "loads", youngest_first ? "youngest first" : "in another order");
+
+    // Count the entries held at once, from writeback to retire
+    int peak = 0;
+    for (const auto& span : spans) {
+      int held = 0;
+      for (const auto& other : spans) {
+        held += other.first <= span.first && span.first < other.second ? 1 : 0;
+      }
+      peak = std::max(peak, held);
+    }
+    load_rounds += !stores && youngest_first ? 1 : 0;
+    over_limit += peak > 2 ? 1 : 0;
+    std::printf("[page_cross_youngest_first] round %d: three page-crossing %s issued %s, at most %d written back "
+                "and not retired\n",
+                round, stores ? "stores" : "loads", youngest_first ? "youngest first" : "in another order", peak);
   }
+  if (!finishMisalign(bench, env)) {
+    return false;
+  }
+  if (over_limit > 0) {
+    bench.fail(std::to_string(over_limit) + " rounds had three page-crossing ops written back and not retired, "
+               "beyond the two side-table entries of their queue");
+    return false;
+  }
+  return reachedMisalign(bench, orders_seen >= 10, "ten rounds issued youngest first") &&
+         reachedMisalign(bench, load_rounds >= 5, "five rounds of loads issued youngest first");
+}
+
+// Split loads behind stores whose addresses wait on a miss, in basic or aggressive mode. A split load
+// that issues by color reads a part before the store is known, and the check must catch it on the
+// doubleword where the store lies.
+bool testMisalignColorRandom(Bench& bench, const TestOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  XlateEnv env(bench, options.seed);
+  buildLayout(env, 0x21);
+  env.attach();
+  CoreConfig core;
+  core.speculative_loads = true;
+  core.flush_prob = 0.005;
+  L2Config l2;
+  l2.min_delay = 10;
+  l2.max_delay = 40;
+  bool basic = options.seed % 2 == 1;
+  if (!startDirected(bench, env, core, l2, WalkerConfig()) || !env.writeCsr(0x7C0, basic ? 1 : 2)) {
+    return false;
+  }
+  bench.core().notePredictedMode();
+
+  // Pick the boundaries
+  std::vector<uint64_t> edges;
+  for (int i = 0; i < 16; ++i) {
+    edges.push_back(kMegaVa + 0x1000 + pick(rng, 0x40000 / 8) * 8);
+  }
+  for (int i = 0; i < 8; ++i) {
+    edges.push_back(kMegaVa + 0x1000 + pick(rng, 0x40000 / 64) * 64);
+  }
+  edges.push_back(kSmallVa);
+  for (int index = 1; index < kSpareCount; ++index) {
+    edges.push_back(sparePage(index));
+  }
+
+  // Build the groups
+  std::vector<ProgramOp> program;
+  uint64_t groups = 0;
+  uint64_t against_first = 0;
+  uint64_t against_second = 0;
+  while (program.size() < 3000) {
+    int64_t seq = static_cast<int64_t>(program.size());
+    uint64_t miss = kMegaVa + 0x100000 + pick(rng, 0x100000 / 64) * 64;
+    program.push_back(makeAccess(seq, false, miss, 8));
+
+    uint64_t edge = edges[pick(rng, edges.size())];
+    bool second = pick(rng, 2) == 0;
+    int store_size = 1 << pick(rng, 4);
+    uint64_t dword = second ? edge : edge - 8;
+    uint64_t store_va = dword + pick(rng, 8 / static_cast<uint64_t>(store_size)) * static_cast<uint64_t>(store_size);
+    ProgramOp store = makeAccess(seq + 1, true, store_va, store_size, rng());
+    store.dep_base = seq;
+    program.push_back(store);
+    for (uint64_t n = pick(rng, 3); n > 0; --n) {
+      uint64_t other = kMegaVa + 0x80000 + pick(rng, 0x1000 / 8) * 8;
+      program.push_back(makeAccess(static_cast<int64_t>(program.size()), pick(rng, 2) == 0, other, 8, rng()));
+    }
+
+    // Cover at least one byte of the store
+    int size = 2 << pick(rng, 3);
+    uint64_t va = 0;
+    for (int attempt = 0; attempt < 16; ++attempt) {
+      va = edge - 1 - pick(rng, static_cast<uint64_t>(size) - 1);
+      if (va < store_va + static_cast<uint64_t>(store_size) && store_va < va + static_cast<uint64_t>(size)) {
+        break;
+      }
+      va = 0;
+    }
+    if (va == 0) {
+      size = 8;
+      va = second ? edge - 1 : edge - 7;
+    }
+    ProgramOp load = makeAccess(static_cast<int64_t>(program.size()), false, va, size);
+    load.is_unsigned = size < 8 && (rng() & 1);
+    program.push_back(load);
+    ++groups;
+    ++(second ? against_second : against_first);
+  }
+  std::printf("[misalign_color_random] %s mode, %zu ops in %lu groups, %lu stores in the first part of their split "
+              "load and %lu in the second\n",
+              basic ? "basic" : "aggressive", program.size(), static_cast<unsigned long>(groups),
+              static_cast<unsigned long>(against_first), static_cast<unsigned long>(against_second));
+
+  // Sort each stale writeback of a split load by the part whose bytes differ
+  uint64_t stale_first = 0;
+  uint64_t stale_second = 0;
+  uint64_t split_checked = 0;
+  bench.core().setWritebackObserver([&](const ProgramOp& op, uint64_t data, uint64_t expected, uint64_t) {
+    uint64_t offset = op.vaddr() & 7;
+    if (op.seq < 0 || op.is_store || offset + static_cast<uint64_t>(op.size) <= 8) {
+      return;
+    }
+    ++split_checked;
+    bool first = false;
+    bool later = false;
+    for (int i = 0; i < op.size; ++i) {
+      if (((data ^ expected) >> (8 * i) & 0xff) != 0) {
+        (static_cast<uint64_t>(i) < 8 - offset ? first : later) = true;
+      }
+    }
+    stale_first += first ? 1 : 0;
+    stale_second += later ? 1 : 0;
+  });
+  bool ok = bench.runProgram(program, 2000000);
+  bench.core().setWritebackObserver(nullptr);
+  if (!ok) {
+    return false;
+  }
+  const auto& stats = bench.core().stats();
+  std::printf("[misalign_color_random] %lu loads and %lu stores retired, %lu replays, %lu split load writebacks "
+              "checked, %lu stale in the first part and %lu in the second\n",
+              static_cast<unsigned long>(stats.loads_retired), static_cast<unsigned long>(stats.stores_retired),
+              static_cast<unsigned long>(stats.replays), static_cast<unsigned long>(split_checked),
+              static_cast<unsigned long>(stale_first), static_cast<unsigned long>(stale_second));
   return finishMisalign(bench, env) &&
-         reachedMisalign(bench, orders_seen >= 10, "ten rounds issued youngest first");
+         reachedMisalign(bench, stale_first >= 20, "20 split loads stale in their first part") &&
+         reachedMisalign(bench, stale_second >= 20, "20 split loads stale in their second part");
 }
 
 // Split loads that hit in both halves. The interface gives five cycles when both parts lie in one page
@@ -707,9 +1020,13 @@ const std::vector<TestEntry>& misalignTests() {
       {"misalign_random", testMisalignRandom},
       {"misalign_in_page", testMisalignInPage},
       {"misalign_part_fault", testMisalignPartFault},
+      {"misalign_first_part_fault", testMisalignFirstPartFault},
       {"misalign_store_check", testMisalignStoreCheck},
+      {"misalign_store_check_second", testMisalignStoreCheckSecond},
       {"misalign_evict_first", testMisalignEvictFirst},
+      {"misalign_evict_second", testMisalignEvictSecond},
       {"page_cross_youngest_first", testPageCrossYoungestFirst},
+      {"misalign_color_random", testMisalignColorRandom},
       {"split_hit_latency", testSplitHitLatency},
       {"xlate_errors", testXlateErrors},
   };
