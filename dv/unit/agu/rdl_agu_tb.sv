@@ -1800,6 +1800,74 @@ module rdl_agu_tb;
     end_case("split_load", failure);
   endtask
 
+  // Translated loads at the edges of the canonical range, each reached from a base on the other
+  // side of the edge, so that the carry into the upper bits and the offset sign differ
+  task automatic case_range_edges();
+    string failure;
+    int checked;
+    logic [63:0] edges[6];
+    logic [11:0] offsets[4];
+    failure = "";
+    checked = 0;
+    start_case("range_edges");
+    lq_info_mem[1].opcode = opcode_of(MEM_LOAD, SIZE_BYTE, 1'b0);
+    offsets = '{12'h7F0, 12'h010, 12'hFF0, 12'h810};
+    for (int mode = 0; mode < 2; mode++) begin
+      int top;
+      top = (mode == 0) ? 38 : 47;
+      edges = '{
+          (64'd1 << top) - 64'd1,
+          64'd1 << top,
+          -(64'd1 << top),
+          -(64'd1 << top) - 64'd1,
+          64'hFFFF_FFFF_FFFF_FFF8,
+          64'd8
+      };
+      foreach (edges[e]) begin
+        foreach (offsets[o]) begin
+          int pipe;
+          logic range_fault;
+          pipe = (e + o) % PIPE_COUNT;
+          range_fault = !same_bits(edges[e], top);
+
+          // Issue the load with the chosen offset, base on the far side of the edge
+          clear_stimulus();
+          s_ctx = '{priv: PRIV_SUPERVISOR, mode: (mode == 0) ? SATP_SV39 : SATP_SV48, asid: '0,
+                    sum: 1'b0, mxr: 1'b0};
+          s_fresh_valid[pipe] = 1'b1;
+          s_fresh[pipe] = '{
+              target: QUEUE_LQ,
+              index: 6'd1,
+              offset: offsets[o],
+              base: edges[e] - {{52{offsets[o][11]}}, offsets[o]}
+          };
+          settle();
+          finish_cycle();
+          clear_stimulus();
+          step();
+          step();
+
+          // Expect a page fault with the VA in tval exactly outside the range
+          settle();
+          checked++;
+          if (range_fault && (!agu_top_wb_valid[pipe] || !agu_top_wb[pipe].exception
+                              || agu_top_wb[pipe].cause !== CAUSE_LOAD_PAGE
+                              || agu_top_wb[pipe].data !== edges[e]))
+            failure = $sformatf("no page fault for %h with offset %h", edges[e], offsets[o]);
+          if (!range_fault && agu_top_wb_valid[pipe] && agu_top_wb[pipe].exception)
+            failure = $sformatf("page fault for canonical %h with offset %h", edges[e], offsets[o]);
+          finish_cycle();
+          clear_stimulus();
+          repeat (4) step();
+        end
+      end
+    end
+    s_ctx = '{priv: PRIV_MACHINE, mode: SATP_BARE, asid: '0, sum: 1'b0, mxr: 1'b0};
+    lq_info_mem[1].opcode = opcode_of(MEM_LOAD, SIZE_WORD, 1'b0);
+    $display("agu.range_edges: %0d loads checked", checked);
+    end_case("range_edges", failure);
+  endtask
+
   task automatic case_priority();
     string failure;
     failure = "";
@@ -2253,6 +2321,7 @@ module rdl_agu_tb;
       "flush": case_flush();
       "drain_fairness": case_drain_fairness();
       "tlb_bare": case_tlb_bare();
+      "range_edges": case_range_edges();
       "random": case_random($sformatf("random_seed%0d", seed), 20000);
       default: $display("TEST agu.%s FAIL unknown case", name);
     endcase
