@@ -81,8 +81,8 @@ lint:
 # so that parallel targets never build it twice.
 TEST_REST = $(filter-out test-mutants,$(TEST_TARGETS))
 TEST_HARNESS = $(filter test-top test-kernel%,$(TEST_REST))
-TEST_LONG := test-top formal-mshr formal-sq test-unit-lq test-unit-dc test-unit-tlb test-unit-agu
-TEST_ORDER = dv-build $(filter $(TEST_LONG),$(TEST_REST)) $(filter-out $(TEST_LONG),$(TEST_REST))
+TEST_LONG := test-top formal-mshr formal-sq test-unit-lq test-unit-dc test-kernels-xlate test-kernels test-unit-tlb test-unit-agu
+TEST_ORDER = dv-build $(filter $(TEST_REST),$(TEST_LONG)) $(filter-out $(TEST_LONG),$(TEST_REST))
 TEST_RUNS = $(addprefix run-,$(TEST_ORDER))
 define run_test_target
 log=$(BUILD)/logs/$$0.log; \
