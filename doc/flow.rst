@@ -33,7 +33,7 @@ You run every step from the repository root. ``BUILD`` defaults to ``build``.
 
 By default each unit is built as written, with the ports of its text, so a unit's flop count does not depend on whether its neighbours read all its outputs yet. Set ``SYNTH_KEEP=used`` to let flops go whose outputs nothing reads in the assembled design, as the layout does. The difference shows fields that are stored but not yet used.
 
-``make equiv`` needs the netlist of ``make synth`` and the same sources. It fails when a source listed in ``RTL_F`` or the constraints changed after synthesis, when the proof finds a difference, and when the proof is not decided within ``EQ_WALL`` seconds (540 by default). It takes about two minutes. Places where the RTL leaves a value open (a read past the end of an array, for example) let the netlist take any value there, and the job prints them.
+``make equiv`` needs the netlist of ``make synth`` and the same sources. It fails when a source listed in ``RTL_F`` or the constraints changed after synthesis, when the proof finds a difference, and when the proof is not decided within ``EQ_WALL`` seconds (1,800 by default). It took about two minutes on an earlier, smaller netlist, and about 14 minutes on the netlist of this release on a shared machine. Places where the RTL leaves a value open (a read past the end of an array, for example) let the netlist take any value there, and the job prints them.
 
 ``make pnr`` needs the netlist of ``make synth``. Set ``PNR_TARGET=grt`` to stop after global routing, which is the sensible limit for a two-core machine, and ``PNR_TARGET=finish`` (the default) to go to GDS.
 
@@ -158,7 +158,7 @@ The summary ends with ``TEST`` lines. ``synth.reports`` fails, and ``make synth`
 Layout
 ------
 
-``syn/config.mk`` sets up the stock OpenROAD flow for the asap7 platform. It takes the synthesis netlist through ``SYNTH_NETLIST_FILES``, adds the LEF and Liberty files of the three macro types, and times the WC and BC corners with the macros in both. The die is 260 um square with a 5 um margin. The 34 macros take about 13,100 um2, or 19,000 um2 with their 2 um halos. With the predictor and the retire check in, the core is 51 % full, which leaves room for the TLB. ``make pnr`` prints the worst setup and hold slack, area, utilization and routing faults from the flow's metrics.
+``syn/config.mk`` sets up the stock OpenROAD flow for the asap7 platform. It takes the synthesis netlist through ``SYNTH_NETLIST_FILES``, adds the LEF and Liberty files of the three macro types, and times the WC and BC corners with the macros in both. The block is taken whole, at full size. The die is 280 um square with a 5 um margin, and the placement density is 0.60. The 34 macros take about 13,100 um2, or 19,000 um2 with their 2 um halos, and the standard cells about 24,600 um2 after synthesis. ``make pnr`` prints the worst setup and hold slack, area, utilization and routing faults from the flow's metrics, and ends with ``TEST pnr.setup``, ``TEST pnr.hold`` and ``TEST pnr.routing``, which fail on negative slack, on routing faults and on a run that stopped before routing.
 
 Netlist checks
 --------------
@@ -222,30 +222,28 @@ The payloads beside them (writeback data, request lines, CSR data and the replay
 Latest figures
 --------------
 
-The synthesis figures below were measured by ``make synth`` on the tree that splits the top level, the MSHRs, the cache, the load queue and the store queue into smaller modules, drops the drain line register of the cache, keeps one entry in the cluster response and walker request port registers, and reworks the AG stage. The netlist checks and the layout in the third table were measured on the tree before the DTLB was added, by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr`` run one after the other on one netlist, and have not been run again since.
-
-The tables below are of that tree, before the split stores and the load queue side of atomics and fences were merged. On the final tree of this release, ``make synth`` gave 23,801 flops (load queue 6,209, store queue 3,806, the rest as below), an estimate of the layout that misses the clock by 108 ps, and -657 ps with ideal clocks. The new worst paths run from the dispatch register (``u_core.dispatch_op_q``) through the compare against the oldest FENCE and SFENCE.VMA into the SQ issue pointer (``u_sq/u_pick.issue_ptr_q``) and into the barrier registers of the LQ (-507 ps). They were not reworked in this release.
+The figures below were measured on the final tree of this release, which registers the dispatched barriers and the queue decode of dispatch (see Timing) and splits ``rdl_mshr`` into allocation, line operation, fill and victim modules. The netlist checks and the layout were run by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr``, one after the other on the netlist of that ``make synth``.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 60
 
    * - Figure
      - Value
    * - cells
-     - 180,295
+     - 192,536
    * - cell area, macros included
-     - 36,494 um2
+     - 37,696 um2
    * - flops
-     - 23,647 (budget 24,000)
+     - 23,825 (budget 24,000)
    * - latches
      - 0
    * - macros
      - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -52 ps, on the PMP path from ``u_csr/pmp_addr_q`` through the PMP check of ``u_tlb`` into ``u_agu/u_wb.wb_q``
+     - -71 ps, latest path from the TAG stage register ``u_agu/u_tag.tag_q`` through the tag read valid of the AG arbitration into ``u_dc/tag_set_tag_q``
    * - worst slack, ideal clocks
-     - -386 ps, from the address operand register through the AG stage into the address of a parked store in the SQ
+     - -1,168 ps, from the address operand register ``u_core.addr_q`` through the AG stage into ``u_sq/u_pick.issue_ptr_q``
 
 .. list-table:: Flops against the guides (``make synth``)
    :header-rows: 1
@@ -255,10 +253,10 @@ The tables below are of that tree, before the split stores and the load queue si
      - Flops
      - Guide
    * - load queue
-     - 6,188
+     - 6,229
      - 6,300
    * - store queue
-     - 3,736
+     - 3,806
      - 3,800
    * - store buffer
      - 2,693
@@ -270,7 +268,7 @@ The tables below are of that tree, before the split stores and the load queue si
      - 3,155
      - 3,600
    * - cache state, PLRU and pipe registers
-     - 2,527
+     - 2,587
      - 2,500
    * - predictor
      - 304
@@ -279,15 +277,15 @@ The tables below are of that tree, before the split stores and the load queue si
      - 256
      - 600
    * - AGU, coherence and registered ports
-     - 2,782
+     - 2,789
      - 1,750
    * - total
-     - 23,647
+     - 23,825
      - 24,000
 
-The cache group holds the 1,713 flops of ``rdl_dc`` and the 814 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,408 flops: 806 in ``rdl_top_cluster``, 546 in ``rdl_top_core``, 36 in ``rdl_top_train`` and 20 in ``rdl_top_retire``), the coherence agent with its snoop line buffer (573) and the CSR block (798, of which 704 are the PMP registers). The total is 353 flops under the budget, and five groups are still over their guides.
+The cache group holds the 1,713 flops of ``rdl_dc`` and the 874 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,415 flops: 806 in ``rdl_top_cluster``, 553 in ``rdl_top_core``, 36 in ``rdl_top_train`` and 20 in ``rdl_top_retire``), 3 other flops of ``rdl_agu``, the coherence agent with its snoop line buffer (573) and the CSR block (798, of which 704 are the PMP registers). The total is 175 flops under the budget, and six groups are over their guides. The barrier registers of this release add 20 flops to the load queue and the queue decode of dispatch 4 to ``rdl_top_core``.
 
-Three changes took 843 flops out of the cache and the top level. A drain no longer copies the doublewords it read into a 512-bit register, because its banks stay idle in its DATA cycle and their outputs hold the data until the merge in WB (``rdl_dc``, 512). The cluster response port keeps one entry, since the fill buffer of the MSHRs already holds both beats of a grant (``rdl_top_cluster``, 267). The walker request port keeps one entry, as the TLB has one walk in flight, and the dispatch register holds the 12-bit predictor index of each op instead of the PC bits it is folded from (64 together). The PMP address registers keep their 38 bits, because with the 8-byte granule bit 0 still encodes an 8-byte NAPOT region.
+The worst end registers with ideal clocks are all reached from ``u_core.addr_q`` through the address add of the AG stage: ``u_sq/u_pick.issue_ptr_q`` (-1,168 ps), ``u_agu/u_tag.tag_q`` (-991 ps), the tag macros of ``u_dc`` (-981 ps), ``u_dc/tag_set_tag_q`` (-838 ps) and ``u_tlb/tag_addr_q`` (-754 ps). In this run one bit of the sum comes out of a full-adder cell that drives 42 loads unbuffered and takes 1,144 ps, which the layout estimate buffers.
 
 .. list-table:: Netlist checks and layout
    :header-rows: 1
@@ -297,33 +295,83 @@ Three changes took 843 flops out of the cache and the top level. A drain no long
      - Result
      - Make target
    * - equivalence
-     - equivalent, from two clocks of reset, 34 macros compared at their pins
+     - equivalent, from two clocks of reset, 34 macros compared at their pins, in 1,046 s with a limit of 1,800 s. The first run, with the earlier limit of 540 s, ended undecided (exit 2) and failed.
      - ``make equiv``
    * - netlist test
-     - ``rand_small`` (seed 21) passes in 7,715 cycles, as on the RTL
+     - ``rand_small`` (seed 21) passes in 7,220 cycles, as on the RTL
      - ``make gates-sim``
    * - reset from unknown
      - all 12 control outputs known in each of 200 cycles after reset, and the run without reset fails as it must
      - ``make gates-reset``
    * - layout, setup
-     - +177 ps worst slack, no negative slack, at the WC and BC corners
+     - +170.8 ps worst slack over the WC and BC corners, no negative slack (shortest period 2,329 ps)
      - ``make pnr``
    * - layout, hold
-     - +8.9 ps worst slack, no violation
+     - +10.4 ps worst slack over both corners, no violation
      - ``make pnr``
    * - layout, area
-     - 32,030 um2 of instances, 51.3 % of the core
+     - 40,182 um2 of instances, 55.2 % of the core
      - ``make pnr``
    * - layout, routing
-     - every net routed, 0 routing rule faults
+     - every net routed, 0 routing rule faults, 0 antenna faults
      - ``make pnr``
 
-The equivalence job lets the netlist take any value in two places of ``rdl_top`` (an index and a constant), which the RTL leaves open. A copy of an earlier netlist with two writeback data bits swapped at the port of ``u_agu`` failed ``rand_small`` at cycle 137 with a wrong load value, and the equivalence job found it not equivalent at ``lsu_core_wb_o[3]``, which shows that both checks can fail.
+The layout took 39 minutes on four threads of the shared machine. It meets the clock with margin where the synthesis estimate misses it by 71 ps. The estimate gives each border of a kept unit a guessed share of the period, and its latest path crosses one such border, while the layout times the block as a whole.
+
+The equivalence job lets the netlist take any value in two places of ``rdl_top`` (an index and a constant), which the RTL leaves open. In an earlier release, a copy of a netlist with two writeback data bits swapped at the port of ``u_agu`` failed ``rand_small`` at cycle 137 with a wrong load value, and the equivalence job found it not equivalent at ``lsu_core_wb_o[3]``, which shows that both checks can fail.
 
 Not run: a simulation of the routed netlist, and any simulation with cell delays (the netlist runs use ``-nospecify`` or no timing at all). The reset check drives idle inputs only, so it says nothing about an input that is unknown during reset.
 
 Timing
 ------
+
+Dispatch and barrier paths
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+As merged, this release missed the clock by 108 ps by the layout estimate and by 657 ps with ideal clocks. The worst paths started at the opcode bits of the dispatch register (``u_core.dispatch_op_q``), where one bit drove 97 loads through a single inverter (530 ps). The path report shows two groups behind it. The first ran through the SQ side table: a store that takes a side-table entry at WB had to lie in an entry that was not being allocated, so the allocation decode reached the free count of the table, the page-crossing hold of every parked store and the issue pick (``u_sq/u_pick.issue_ptr_q``, -657 ps), and through the free count the writeback register of the pipes (-373 ps). The second ran through the allocation decode into the select of the oldest FENCE and SFENCE.VMA in the LQ (``u_lq/u_barrier``, -507 ps).
+
+Three changes took these paths out:
+
+- The dispatch port register holds the queues that each op takes, decoded from the opcode at the port, so no decode follows the opcode register (4 flops).
+- The side-table take no longer tests allocation. Allocation never reaches a live entry, which the SQ checker asserts (``a_alloc_fits``).
+- The barrier pointers of the LQ select the oldest barrier among the entries that stay, and the oldest barrier of the dispatched pair is registered beside them (20 flops). Every allocated entry is younger than every entry that stays, so the queued barrier is used when there is one, and the dispatched one otherwise. The pointers are the same as before in every cycle, so a load or store address issued in the first cycle that the interface allows after its barrier's dispatch is still held. ``barrier_pair`` checks exactly that case.
+
+The second attempt compared each fresh store that may park with the parked-store pick ahead of time, so that the parks of AG only steered the last mux of the SQ issue pick. The synthesis then built a longer path from the flush register through the pick (-611 ps), so the change was dropped.
+
+.. list-table:: Runs of ``make synth`` on this release
+   :header-rows: 1
+   :widths: 40 12 12 12 24
+
+   * - Tree
+     - Flops
+     - Estimate
+     - Ideal clocks
+     - Worst end register, ideal clocks
+   * - as merged
+     - 23,801
+     - -108 ps
+     - -657 ps
+     - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.dispatch_op_q``
+   * - with the three changes
+     - 23,825
+     - -56 ps
+     - -394 ps
+     - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.addr_q``
+   * - second attempt, with the MSHR split, not kept
+     - 23,825
+     - -76 ps
+     - -611 ps
+     - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.flush_valid_q``
+   * - final tree, with the MSHR split
+     - 23,825
+     - -71 ps
+     - -1,168 ps
+     - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.addr_q``
+
+The final tree differs from the second row only by the split of ``rdl_mshr``, which moves logic between modules and changes none of it. The ideal-clock figure still moved by 774 ps, because in that run the synthesis left a full-adder output of the AG address sum driving 42 loads unbuffered. With the three changes, the only paths from the dispatch register among the 500 worst endpoints end in the predictor read queue. In the second row the next paths ran from the LQ head pointer through the replay pick and the AG arbitration into the tag macros (-297 ps) and from the dispatch register through the predictor read queue into ``u_mdp/deferred_count_q`` (-252 ps). In every run the latest path of the layout estimate goes from the TAG stage register (``u_agu/u_tag.tag_q``) through the tag read valid of the AG arbitration into ``u_dc``, which none of these changes touch, so the miss of 56 to 76 ps by the estimate stands. The layout of the final tree meets the clock at both corners (see Latest figures).
+
+Earlier trees
+~~~~~~~~~~~~~
 
 Before the DTLB was added, the layout met 400 MHz with +177 ps and the synthesis estimate with +82 ps. With the DTLB and PMP the estimate misses the clock by 7 ps (78 ps in an earlier run of nearly the same RTL). The worst slacks with ideal clocks, which leave the long nets unbuffered, are listed below, first for the tree before the DTLB and then for the current one. They move by 100 ps and more between runs of nearly the same RTL, because the synthesis picks different structures for the long AG and TAG paths.
 
@@ -399,6 +447,21 @@ To draw 30 rows, half of them control::
 
     dv/mutants/draw.sh -n 30 -c 15 -s ronda-lsu
 
+A share for new logic is drawn from its files alone with ``-f``. The shares for the LQ side of atomics and fences, for split stores with the SQ side table, and for the translated replay path of the AGU were drawn with four rows each, two of them control::
+
+    dv/mutants/draw.sh -n 4 -c 2 -s lq-atomics -f rtl/lq/rdl_lq_issue.sv \
+        -f rtl/lq/rdl_lq_status.sv -f rtl/lq/rdl_lq_barrier.sv
+    dv/mutants/draw.sh -n 4 -c 2 -s sq-split -f rtl/sq/rdl_sq_cross.sv \
+        -f rtl/sq/rdl_sq_commit.sv -f rtl/sq/rdl_sq_fwd.sv -f rtl/sq/rdl_sq_stage.sv
+    dv/mutants/draw.sh -n 4 -c 2 -s agu-replay -f rtl/agu/rdl_agu_addr.sv \
+        -f rtl/agu/rdl_agu_wb.sv -f rtl/agu/rdl_agu_data.sv
+
+Three rows of the AGU share later left the table: m056 because the AGU target does not build with it, and m053 and m055 because their lines were rewritten. Their places were drawn from the same files with the seeds ``agu-replay-2`` (one data row, m057) and ``agu-replay-3`` (one row of each class, m058 and m059).
+
+Each row gives its unit, file, line, class, operator, old and new text, the make target of its tests and, in ``test``, the test that kills it. A new row has ``-`` there until a run has killed it, and ``run.py --record`` writes the killing test of every killed row into the table. A top-level row runs the test it names alone (``make test-top DV_TESTS=<name>``), and the clean run of the top level then runs only the tests that its rows name. A row of a unit target runs the whole target.
+
+On the tree of this release, the rows of the LQ and of the three new shares, the two top-level rows and the rows of every file that the last merges changed (the MSHRs, ``rdl_sq.sv``, ``rdl_sb.sv``, ``rdl_agu_wb.sv`` and ``rdl_top_core.sv``) were run, and each of them names its killing test. Every one was killed by a test that passes on the clean copy, except m030 and m057, which are proved equivalent (see :doc:`verification`). Mutant m058, a negated condition in the Sv39 and Sv48 range check, first survived the AGU tests and is now killed by their ``range_edges`` case, which was written from the range rule of :doc:`units/rdl_agu`. The other rows were last run in the CI run of the previous release, and their ``test`` column is still ``-``.
+
 ``dv/mutants/run.py`` runs the rows, or only those of ``--unit`` or ``--id``. It first checks each test target twice. A copy in which every RTL file is broken must fail, so that a target which reads ``rtl/`` of the repository instead of the copy is caught. A clean copy must then pass, and its results are kept: only a test that passed on the clean copy can kill a mutant, so a known failure never counts as a kill. Each row then gets its own copy of the clean tree, build folder included, with the fault applied, and ``make TARGET BUILD=build`` runs in that copy. Because the copy keeps the file times, make rebuilds only the testbenches that read the changed file. When make would rebuild nothing, the row builds from scratch instead, so a test never runs the clean binary. The harness of the top level is built on its own first (``make dv-build``), so the top-level rows start as soon as it is built and run beside the tests of the clean copy. A row is judged once the clean run of its target is done, and from then on it stops at its first kill, because no later result can change the verdict. Every result goes to ``$(BUILD)/mutants/results.tsv``.
 
 .. list-table::
@@ -431,41 +494,35 @@ Only a kill counts as a pass. A test target must therefore build into ``$(BUILD)
 Test run time
 -------------
 
-``make test`` runs its targets on every core of the machine. It reads the core count with ``nproc`` and runs half as many jobs as there are cores (at least one), because every build and simulation inside a job uses two threads. The mutants start at once with ``MUTANT_JOBS`` jobs of their own, while the shared harness is built. The other targets then run ``TEST_JOBS`` less one at a time (at least one), the top-level tests first. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``. You can set ``TEST_JOBS`` and ``MUTANT_JOBS`` on the command line.
+``make test`` runs its targets on every core of the machine. It reads the core count with ``nproc`` and runs half as many jobs as there are cores (at least one), because every build and simulation inside a job uses two threads. The mutants start at once with ``MUTANT_JOBS`` jobs of their own. The other targets share ``TEST_JOBS`` slots in one ``make -j`` run, in the order of ``TEST_ORDER``: the harness build first, then the targets of ``TEST_LONG``, which took longest in earlier runs, then the rest. The targets that run the harness wait for its build, and while they wait their slots go to the targets behind them. ``make test`` prints when each target starts and how many seconds it took, and each target writes its output to ``$(BUILD)/logs/<target>.log``. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``. You can set ``TEST_JOBS``, ``MUTANT_JOBS`` and ``TEST_LONG`` on the command line.
 
-The C++ that Verilator writes is compiled through ccache when it is installed (``.ci/run`` installs it). The cache is ``$(BUILD)/ccache``, so a fresh clone starts cold, and every mutant copy of one run uses the cache of that run. ``CCACHE_BASEDIR`` is the root of each tree, so the harness sources of one copy hash like those of another. A mutant row starts from the clean build of its target (see above), so only the testbenches that read the changed file are rebuilt, and only their changed objects are compiled.
+The C++ that Verilator writes is compiled through ccache when it is installed (``.ci/run`` installs it). The cache is ``$(BUILD)/ccache``, so a fresh clone starts cold, and every mutant copy of one run uses the cache of that run. ``CCACHE_BASEDIR`` is the root of each tree, so the harness sources of one copy hash like those of another. A mutant row starts from the clean build of its target (see above), so only the testbenches that read the changed file are rebuilt, and only their changed objects are compiled. The harness is built with one C++ file per split of the model (``--output-groups 0``) rather than one file per build job.
 
-The figures below were measured by ``make test-mutants`` in a worktree on the shared eight-core machine, while other jobs kept its load between 26 and 38, so they compare the two versions only roughly. Before is the flow in which every row built its target from scratch, one after another in table order, four at a time. After is the flow above, in the version before the top-level rows started beside the clean run and before ``DV_JOBS`` was raised for them. That version was stopped after 52 minutes, once the final ``make test`` had started beside it, with both top-level rows still rebuilding the harness.
+Note that ccache saves little on a top-level row. After the one-line change of m007, 35 of the 45 C++ files of the model differ, the root header among them, because Verilator renumbers its temporaries and regroups its variables. Every top-level row therefore compiles the model again. The top-level rows save their time in the simulations instead, because each runs only the test that it names, and the clean run of the top level runs only those tests rather than the whole list.
 
-.. list-table:: Mutant step (``make test-mutants``, 39 rows)
+The figures below were measured on the shared eight-core machine while other jobs kept its load between 8 and 24, so the wall-clock times compare the two versions only roughly. Processor time is the sum of user time over all processes of the step. ``.ci/run`` as a whole was not run on this version.
+
+.. list-table:: Build and run pieces
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 46 27 27
 
-   * - Figure
+   * - Piece
      - Before
      - After
-   * - whole step
-     - 56 min 17 s
-     - not finished (see above)
-   * - ten clean runs and the 37 unit rows
-     - not run (no clean runs), unit rows done at the end
-     - 32 min 37 s
-   * - clean run of the top level, harness build included
-     - not run
-     - 29 min 15 s
-   * - one unit row, median
-     - 149 s
-     - 33 s
-   * - unit rows, summed
-     - 10,907 s
-     - 3,610 s
-   * - top-level rows
-     - both stopped by the 900 s limit (time-out)
-     - harness still building after 23 min
-   * - results
-     - 34 killed, 3 survived, 2 time-outs
-     - 34 killed, 3 survived of the 37 unit rows
+   * - harness build without counters, two threads, empty cache
+     - 200 s, 300 s processor time (one file per build job)
+     - 221 s, 284 s processor time (one file per split)
+   * - the same build after the change of m007, full cache
+     - 192 s, 140 s processor time, 16 of 54 compiles from the cache
+     - 92 s, 151 s processor time, 16 of 63 compiles from the cache
+   * - top-level mutant step (``run.py --unit top``), harness built three times on two threads
+     - the whole list of 141 tests in the clean run, and in both rows until the clean run ended (the clean run took 29 min and the rows about 14 min each when last measured, under a heavier load)
+     - 496 s, 570 s processor time: clean build 315 s, then m007 in 138 s and m033 in 40 s, one test each
+   * - ``formal-sq``, proof and cover run
+     - about 90 s without split stores
+     - 318 s proof (445 s processor time) and 58 s cover run
+   * - ``test-kernel-atomics`` and ``formal-mutant_m030`` in the shared pool, two slots
+     - not measured
+     - 72 s and 115 s
 
-The final version, with the top-level rows beside the clean run and ``DV_JOBS=4``, ran once inside ``make test`` on the same machine, so it shared the cores with the other targets. Its mutant step took 60 min 7 s. Both top-level rows were killed by tests that pass on the clean copy (m007 by ``top.bank_conflict``, m033 by ``top.self_check``), 842 s and 829 s after they started, where before both had run into the 900 s limit and would have counted the known failures of the top level as kills. The other 37 rows gave the results above, except m019, which was stale in that run because the tree was updated while it ran. The ``make test`` itself was stopped after 60 minutes, before its own harness build had finished, so ``make test`` was not measured as a whole before or after the change.
-
-The same three rows survive in both (m008, m009 and m030, see ``dv/tests/known_failures.txt``). The unit rows gain most from the clean build and the cache. A top-level row gains little. In the m007 copy a one-line change altered 5 of the 30 C++ files that Verilator writes for ``rdl_top``, but Verilator joins the files into one compile unit per build job, so every unit holds a changed file and the whole harness build at ``-O2`` (10 to 35 minutes on this machine under that load) is paid again in every top-level row.
+The last ``.ci/run`` before these changes took 36 minutes, and its ``make test`` took 2,135 s, of which the harness build took 965 s beside the mutant builds. In that run the units and proofs shared three slots to the end, while the top-level targets had three slots of their own, so the last proofs ran on three slots after every other target had finished. The mutant step of that run built the harness three times (the clean copy and the two top-level rows) and ran the whole top-level list about three times without counters, beside the ``test-top`` of ``make test``.
