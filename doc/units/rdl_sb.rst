@@ -263,7 +263,7 @@ Ports
 Size and timing
 ---------------
 
-Synthesis at the slow corner counted 2,466 flops before the atomic slot was added, against a guide of 2,550. The entries take 2,440 of them (610 each), the ring pointers 6, the drain control 6 and the two forwarding pick registers 14. The merge decision does not depend on the drain grant, so the paths into the data and mask registers start at the commit port and the buffer's own registers. The grant still sets ``request_ptr_q``, ``closed_ptr_q`` and ``drain_state_q``, so those registers are the latest endpoints of the unit (``doc/flow.rst`` gives the figures). By a count of its fields the atomic slot adds about 235 flops (the record 157, the result 64, the written mask 8, the state 3 and the drain owner and hazard bits 3), which puts the unit about 150 over its guide. ``make synth`` counted 2,693 flops for the unit with the slot, before the change below. Draining back to back replaced the one-bit ``head_closed_q`` with the two 3-bit pointers ``request_ptr_q`` and ``closed_ptr_q``. ``make synth`` counted 2,698 flops for the unit with them, 5 more than before. The request banks now also feed the drain hold in AG, from ``request_ptr_q`` through a 4-to-1 mux of the entry masks and an overlap test. In the same run the set index of pipe 0's tag read (``u_dc/tag_set_tag_q``) ended at -453 ps with ideal clocks on a path from the operand register (``u_core.addr_q``), where the tree before this change had -306 ps there, on a path from the atomic slot. The path report does not show which signal of the arbitration added the delay. The ALU sits in the WB cycle of the drain, between the cache's registered read data and the bank write data, with a 64-bit add or compare and two muxes on the path.
+Synthesis at the slow corner counted 2,466 flops before the atomic slot was added, against a guide of 2,550. The entries take 2,440 of them (610 each), the ring pointers 6, the drain control 6 and the two forwarding pick registers 14. The merge decision does not depend on the drain grant, so the paths into the data and mask registers start at the commit port and the buffer's own registers. The grant still sets ``request_ptr_q``, ``closed_ptr_q`` and ``drain_state_q``, so those registers are the latest endpoints of the unit (``doc/flow.rst`` gives the figures). By a count of its fields the atomic slot adds about 235 flops (the record 157, the result 64, the written mask 8, the state 3 and the drain owner and hazard bits 3), which puts the unit about 150 over its guide. ``make synth`` counted 2,693 flops for the unit with the slot, before the change below. Draining back to back replaced the one-bit ``head_closed_q`` with the two 3-bit pointers ``request_ptr_q`` and ``closed_ptr_q``. ``make synth`` counted 2,698 flops for the unit with them, 5 more than before. The request banks now also feed the drain hold in AG, from ``request_ptr_q`` through a 4-to-1 mux of the entry masks and an overlap test. The set index of the tag reads (``u_dc/tag_set_tag_q``) is the endpoint that this touches. Before the change its worst slack with ideal clocks was -306 ps, on a path from the atomic slot. Two runs with the change put it at -453 ps and -476 ps, once from the operand register (``u_core.addr_q``) and once from the atomic slot through the fence-active level and the load queue, so the paths into the AG arbitration lie close together and the share of the drain hold was not isolated. The ALU sits in the WB cycle of the drain, between the cache's registered read data and the bank write data, with a 64-bit add or compare and two muxes on the path.
 
 Assertions
 ----------
