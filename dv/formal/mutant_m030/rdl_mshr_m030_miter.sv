@@ -129,7 +129,7 @@ module rdl_mshr_m030_miter
     copy.victim_phase_q, copy.victim_q, copy.fill_half_valid_q, copy.fill_owner_q, \
     copy.fill_state_q, copy.fill_data_q, copy.line_present_q, copy.line_busy_q, copy.line_op_q, \
     copy.line_owner_q, copy.line_way_q, copy.line_dirty_q, copy.line_victim_q, \
-    copy.evict_next_q, copy.get_next_q, copy.req_stall_q, copy.req_put_q, copy.req_mshr_q, \
+    copy.u_line.evict_next_q, copy.get_next_q, copy.req_stall_q, copy.req_put_q, copy.req_mshr_q, \
     copy.req_victim_q, copy.put_second_q, copy.ack_stall_q, copy.ack_id_q}
 
   // Start both copies from one power-up state. Registers without a reset would otherwise
