@@ -222,7 +222,7 @@ The payloads beside them (writeback data, request lines, CSR data and the replay
 Latest figures
 --------------
 
-The figures below were measured on the final tree of this release, which registers the dispatched barriers and the queue decode of dispatch (see Timing) and splits ``rdl_mshr`` into allocation, line operation, fill and victim modules. The netlist checks and the layout were run by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr``, one after the other on the netlist of that ``make synth``.
+The synthesis figures below were measured by ``make synth`` on the final tree of this release, which registers the dispatched barriers and the queue decode of dispatch (see Timing), splits ``rdl_mshr`` into allocation, line operation, fill and victim modules and drains the store buffer back to back. The netlist checks and the layout in the third table were run by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr``, one after the other on the netlist of the tree just before the back-to-back drain and a change of the AGU writeback stage were merged. On the final tree, ``make gates-sim`` passes ``rand_small`` (seed 21) in 5,904 cycles, as on the RTL, and ``make gates-reset`` passes both of its runs. ``make equiv`` on the final netlist had not finished when this page was written, so the equivalence of the final tree is not shown. The layout was not run again on the final tree.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
@@ -231,19 +231,19 @@ The figures below were measured on the final tree of this release, which registe
    * - Figure
      - Value
    * - cells
-     - 192,536
+     - 192,117
    * - cell area, macros included
-     - 37,696 um2
+     - 37,700 um2
    * - flops
-     - 23,825 (budget 24,000)
+     - 23,830 (budget 24,000)
    * - latches
      - 0
    * - macros
      - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -71 ps, latest path from the TAG stage register ``u_agu/u_tag.tag_q`` through the tag read valid of the AG arbitration into ``u_dc/tag_set_tag_q``
+     - -81 ps, latest path from the TAG stage register ``u_agu/u_tag.tag_q`` through the tag read valid of the AG arbitration into ``u_dc/tag_set_tag_q``
    * - worst slack, ideal clocks
-     - -1,168 ps, from the address operand register ``u_core.addr_q`` through the AG stage into ``u_sq/u_pick.issue_ptr_q``
+     - -476 ps, from the atomic slot of the store buffer ``u_sb/u_atomic.slot_q`` through the AG arbitration into ``u_dc/tag_set_tag_q``
 
 .. list-table:: Flops against the guides (``make synth``)
    :header-rows: 1
@@ -259,7 +259,7 @@ The figures below were measured on the final tree of this release, which registe
      - 3,806
      - 3,800
    * - store buffer
-     - 2,693
+     - 2,698
      - 2,550
    * - MSHRs, fill and victim buffers
      - 2,006
@@ -280,12 +280,12 @@ The figures below were measured on the final tree of this release, which registe
      - 2,789
      - 1,750
    * - total
-     - 23,825
+     - 23,830
      - 24,000
 
-The cache group holds the 1,713 flops of ``rdl_dc`` and the 874 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,415 flops: 806 in ``rdl_top_cluster``, 553 in ``rdl_top_core``, 36 in ``rdl_top_train`` and 20 in ``rdl_top_retire``), 3 other flops of ``rdl_agu``, the coherence agent with its snoop line buffer (573) and the CSR block (798, of which 704 are the PMP registers). The total is 175 flops under the budget, and six groups are over their guides. The barrier registers of this release add 20 flops to the load queue and the queue decode of dispatch 4 to ``rdl_top_core``.
+The cache group holds the 1,713 flops of ``rdl_dc`` and the 874 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,415 flops: 806 in ``rdl_top_cluster``, 553 in ``rdl_top_core``, 36 in ``rdl_top_train`` and 20 in ``rdl_top_retire``), 3 other flops of ``rdl_agu``, the coherence agent with its snoop line buffer (573) and the CSR block (798, of which 704 are the PMP registers). The total is 170 flops under the budget, and six groups are over their guides. The barrier registers of this release add 20 flops to the load queue and the queue decode of dispatch 4 to ``rdl_top_core``.
 
-The worst end registers with ideal clocks are all reached from ``u_core.addr_q`` through the address add of the AG stage: ``u_sq/u_pick.issue_ptr_q`` (-1,168 ps), ``u_agu/u_tag.tag_q`` (-991 ps), the tag macros of ``u_dc`` (-981 ps), ``u_dc/tag_set_tag_q`` (-838 ps) and ``u_tlb/tag_addr_q`` (-754 ps). In this run one bit of the sum comes out of a full-adder cell that drives 42 loads unbuffered and takes 1,144 ps, which the layout estimate buffers.
+The worst end registers with ideal clocks are reached from the atomic slot of the store buffer (``u_sb/u_atomic.slot_q``) through the AG arbitration: ``u_dc/tag_set_tag_q`` (-476 ps), the tag macros of ``u_dc`` (-468 ps), ``u_agu/u_tag.tag_q`` (-448 ps) and ``u_tlb/tag_valid_q`` (-376 ps). Next come the paths from the flush register of ``rdl_top_core`` through the parked-store pick into ``u_sq/u_pick.issue_ptr_q`` (-299 ps). The 500 worst endpoints reach down to -285 ps, and none of them starts at the dispatch register.
 
 .. list-table:: Netlist checks and layout
    :header-rows: 1
@@ -362,13 +362,18 @@ The second attempt compared each fresh store that may park with the parked-store
      - -76 ps
      - -611 ps
      - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.flush_valid_q``
-   * - final tree, with the MSHR split
+   * - with the MSHR split
      - 23,825
      - -71 ps
      - -1,168 ps
      - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.addr_q``
+   * - final tree, with the back-to-back drain merged
+     - 23,830
+     - -81 ps
+     - -476 ps
+     - ``u_dc/tag_set_tag_q`` from ``u_sb/u_atomic.slot_q``
 
-The final tree differs from the second row only by the split of ``rdl_mshr``, which moves logic between modules and changes none of it. The ideal-clock figure still moved by 774 ps, because in that run the synthesis left a full-adder output of the AG address sum driving 42 loads unbuffered. With the three changes, the only paths from the dispatch register among the 500 worst endpoints end in the predictor read queue. In the second row the next paths ran from the LQ head pointer through the replay pick and the AG arbitration into the tag macros (-297 ps) and from the dispatch register through the predictor read queue into ``u_mdp/deferred_count_q`` (-252 ps). In every run the latest path of the layout estimate goes from the TAG stage register (``u_agu/u_tag.tag_q``) through the tag read valid of the AG arbitration into ``u_dc``, which none of these changes touch, so the miss of 56 to 76 ps by the estimate stands. The layout of the final tree meets the clock at both corners (see Latest figures).
+The fourth row differs from the second only by the split of ``rdl_mshr``, which moves logic between modules and changes none of it. The ideal-clock figure still moved by 774 ps, because in that run the synthesis left a full-adder output of the AG address sum driving 42 loads unbuffered. With the three changes, the only paths from the dispatch register among the 500 worst endpoints end in the predictor read queue. In the second row the next paths ran from the LQ head pointer through the replay pick and the AG arbitration into the tag macros (-297 ps) and from the dispatch register through the predictor read queue into ``u_mdp/deferred_count_q`` (-252 ps). In every run the latest path of the layout estimate goes from the TAG stage register (``u_agu/u_tag.tag_q``) through the tag read valid of the AG arbitration into ``u_dc``, which none of these changes touch, so the miss of 56 to 76 ps by the estimate stands. The layout of the fourth row meets the clock at both corners (see Latest figures).
 
 Earlier trees
 ~~~~~~~~~~~~~
