@@ -341,6 +341,8 @@ These tests in ``tests_atomic.cpp`` send LR, SC, AMOs, FENCE and SFENCE.VMA thro
      - LR, SC and AMOs of both sizes at every misalignment of a word and at three of a doubleword, and at an address with bit 40 set, between aligned atomics. Each must trap with its cause and ``tval``.
    * - ``atomic_random``
      - 3,000 random ops over five lines, two of them in one set, with 12 % atomics (most SCs take the address of the last LR), 3 % fences, rare misaligned accesses, branch-style flushes and wrong-path bursts.
+   * - ``barrier_pair``
+     - 40 rounds of a store and a load, then a FENCE (RW,RW, W,R, TSO or R,R) or an SFENCE.VMA dispatched in one pair with a younger load, then a store and a load. The younger addresses are issued in the first cycle the interface allows, so they meet the barrier in the cycle after it took its entry. The core model checks that nothing the barrier orders writes back before it, and the test requires that half the rounds reach the pair. Seeds 501 to 503 (``dv/tests/top_tests_timing.txt``) run the conservative, basic and aggressive modes.
 
 Design review cases
 -------------------
