@@ -222,7 +222,7 @@ The payloads beside them (writeback data, request lines, CSR data and the replay
 Latest figures
 --------------
 
-The synthesis figures below were measured by ``make synth`` on the final tree of this release, which registers the dispatched barriers and the queue decode of dispatch (see Timing), splits ``rdl_mshr`` into allocation, line operation, fill and victim modules and drains the store buffer back to back. The netlist checks and the layout in the third table were run by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr``, one after the other on the netlist of the tree just before the back-to-back drain and a change of the AGU writeback stage were merged. On the final tree, ``make gates-sim`` passes ``rand_small`` (seed 21) in 5,904 cycles, as on the RTL, and ``make gates-reset`` passes both of its runs. ``make equiv`` on the final netlist had not finished when this page was written, so the equivalence of the final tree is not shown. The layout was not run again on the final tree.
+The synthesis figures below were measured by ``make synth`` on the final tree of this release, which registers the dispatched barriers and the queue decode of dispatch (see Timing), splits ``rdl_mshr`` into allocation, line operation, fill and victim modules and drains the store buffer back to back. The netlist checks and the layout in the third table were run by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr``, one after the other on the netlist of the tree just before the back-to-back drain and a change of the AGU writeback stage were merged. On the final tree, ``make gates-sim`` passes ``rand_small`` (seed 21) in 5,904 cycles, as on the RTL, and ``make gates-reset`` passes both of its runs. ``make equiv`` proves the final netlist equivalent, in about six minutes of proof. The layout was not run again on the final tree.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
