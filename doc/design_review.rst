@@ -36,7 +36,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Three page-crossing loads, the oldest issued last: the two younger ones hold both side-table entries and the oldest never gets one.
      - hang
      - The last free side-table entry goes only to the oldest unretired operation of its queue.
-     - ``sq.split_stores`` and ``agu.random`` unit cases (page-crossing stores refused, held back and taking the last entry as the oldest unretired store). The SQ side table is built. Split loads take no entry in this release, because the LQ records only their first part, so the LQ table is not built. ``top.page_cross_youngest_first`` at the top level
+     - ``sq.split_stores``, ``agu.random`` and ``lq.random`` unit cases (page-crossing stores and loads refused, held back and taking the last entry as the oldest unretired store or the oldest load-class entry), the side table properties of ``formal-lq`` and ``formal-sq``, and ``top.page_cross_youngest_first`` (three page-crossing loads and three page-crossing stores issued youngest first)
    * - 6
      - A store coalesces into the store buffer entry whose drain has already fixed its doublewords, the entry is freed and the store never reaches the L1.
      - lost store
@@ -85,8 +85,8 @@ The architecture plan was reviewed before design work began, by reviewers who ha
    * - 15
      - A load crossing a line performs its first part, then waits on a miss for the second. An older store to the first part retires in between and is not checked against the unperformed load.
      - data corruption
-     - Each part counts as performed once its bytes are read, and its lanes are checked and marked while the other part waits. This release avoids the case instead: the second part reads one cycle after the first on the same pipe and reports both, a part that waits makes the whole load replay, and a split load issues only when every older store address is known.
-     - ``agu.split_load`` and ``agu.random`` unit tests (split loads that complete, wait and fault); per-part recording not yet built
+     - Each part counts as performed once its bytes are read, and its lanes are checked and marked while the other part waits. This release builds part of it: both doublewords of a performed split load are checked and both lines are marked, and split loads issue by color. The parts are still recorded together, so a part that waits makes the whole load replay, and part 0 of a split load that issued by color retries beside a store in WB that writes one of its bytes.
+     - ``rchk.split_load``, ``rchk.random``, ``formal-rchk``, ``agu.split_load``, ``top.misalign_color_random``, ``top.cluster_split_inv_first``, ``top.cluster_split_inv_second`` and ``top.misalign_evict_second``. Per-part perform is not yet built, and ``top.misalign_store_check``, ``top.misalign_store_check_second`` and ``top.misalign_evict_first``, which need it, fail and are listed
    * - 16
      - A core spinning on LR keeps renewing the hold on a snoop to the reserved line, so the store that would release the lock never becomes visible.
      - hang

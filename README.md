@@ -34,17 +34,17 @@ Ronda-LSU is the load-store unit and 32 KB L1 data cache of a four-wide out-of-o
 - Color-set memory dependence predictor with 4,096 two-bit colors in two register-file macros, a global color and a port-utilization monitor. Basic and aggressive policies and a conservative mode are selected at run time through `rdl_mdpctl`.
 - Value-matched violation check ahead of retire: stores are checked in program order once they have their address and data, up to two a cycle, and each check sets or clears per-byte exception bits of the performed younger loads, so stores issue fully out of order. An eviction or a snoop invalidation marks the performed loads to its line. A violated load is replayed through the load retire status port.
 - Store queue with independent address and data capture and forwarding from the youngest older overlapping store. A partially covering store makes the load wait.
-- Committed store buffer with same-line coalescing and in-order drain with read-modify-write of partly written doublewords.
+- Committed store buffer with same-line coalescing and in-order drain with read-modify-write of partly written doublewords. Drains of successive entries follow one another through the pipe when their banks differ, and each is written only when its entry is the head.
 - 8-way 32 KB cache with two tag copies, eight data banks in ASAP7 SRAM macros, PLRU replacement and MESI state.
 - Eight MSHRs with merging of misses to one line, a one-line fill buffer, two victim entries and PutM write-back.
 - Snoops: SnpInv and SnpShared answered with SnpAck or SnpAckData six cycles after they are taken, against the cache, the MSHRs in flight and the victim buffer, with holds for drains, a 16-cycle pin on freshly filled lines and a bounded LR hold, each taken at most once by a waiting snoop.
 - 32-entry fully associative DTLB for Sv39 and Sv48 with 4 KB, 2 MB and 1 GB pages, ASID and global bits, U, S, SUM and MXR checks, A and D faults, one page-table walk at a time with a level wake-up of the waiting loads, SFENCE.VMA in its four forms, and 16 PMP entries (TOR and NAPOT, 8-byte granule, lock bits) with their CSRs.
-- Loads and stores that cross an 8-byte boundary are split into two parts in one pipe, within a line, across lines and across pages. A split load writes back five cycles after issue when both parts hit. A split store keeps both parts in one SQ entry, is forwarded from and checked on both doublewords, and commits into two store buffer entries when it crosses a line. The SQ keeps the second page number of a store that crosses a page in a two-entry side table, whose last free entry goes only to the oldest unretired store.
+- Loads and stores that cross an 8-byte boundary are split into two parts in one pipe, within a line, across lines and across pages. A split load writes back five cycles after issue when both parts hit. A split store keeps both parts in one SQ entry, is forwarded from and checked on both doublewords, and commits into two store buffer entries when it crosses a line. A split load is checked and marked on both doublewords and lines and issues by color like any other load. The SQ and the LQ each keep the second page number of an access that crosses a page in a two-entry side table, whose last free entry goes only to the oldest unretired store, or to the oldest load, LR or AMO.
 - Atomics and fences: LR, SC and every AMO in .W and .D, with aq and rl, take an LQ and an SQ entry, are translated and checked in a pipe, wait for their commit and perform at the head of the store buffer with the line in M. The coherence agent holds the LR reservation. FENCE (with its predecessor and successor bits, and FENCE.TSO) and SFENCE.VMA wait in the LQ for their commit. Loads younger than a FENCE with W before and R after, and every address younger than an SFENCE.VMA, wait until it has written back.
 - Translation at the top level: an access that waits after translation is replayed with the physical address in its entry and skips the DTLB, stores that miss the DTLB wait for the walk, and SC and AMO are looked up as stores.
 - LSU CSRs (`sw/include/rdl_csr.h`).
 
-Not yet built: per-part recording of split loads. The LQ records a split load as one result, so it is checked and marked on the first part's doubleword and line only, and it waits for every older store address whatever the predictor mode. The LQ side table is not built, because no LQ entry keeps a second page number yet.
+Not yet built: per-part perform of split loads. The LQ records a split load as one result, so a part that waits makes the whole load replay, and a part that has read its bytes is not checked or marked while the other part waits.
 
 ## Verification
 
