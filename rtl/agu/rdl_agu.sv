@@ -56,6 +56,9 @@ module rdl_agu
     input sq_ptr_t sq_agu_oldest_unknown_i,
     input logic [1:0] sq_agu_cross_free_i,
     input sq_ptr_t sq_agu_retire_ptr_i,
+    input logic [SIDE_INDEX_WIDTH:0] lq_agu_cross_free_i,
+    input logic lq_agu_oldest_load_valid_i,
+    input lq_ptr_t lq_agu_oldest_load_i,
 
     // Barriers to younger operations
     input logic lq_agu_load_barrier_valid_i,
@@ -260,6 +263,9 @@ module rdl_agu
       .line_mark_i(stage_line_mark[MARK_DATA]),
       .sq_agu_cross_free_i,
       .sq_agu_retire_ptr_i,
+      .lq_agu_cross_free_i,
+      .lq_agu_oldest_load_valid_i,
+      .lq_agu_oldest_load_i,
       .wb_load_valid_i(wb_load_valid),
       .wb_store_valid_i(wb_store_valid),
       .wb_stage_i(wb_stage),
@@ -297,6 +303,9 @@ module rdl_agu
       .line_valid_o(stage_line_valid[MARK_WB]),
       .line_o(stage_line[MARK_WB]),
       .line_mark_i(stage_line_mark[MARK_WB]),
+      .second_line_valid_o(stage_line_valid[MARK_WB_SECOND]),
+      .second_line_o(stage_line[MARK_WB_SECOND]),
+      .second_line_mark_i(stage_line_mark[MARK_WB_SECOND]),
       .wb_load_valid_o(wb_load_valid),
       .wb_store_valid_o(wb_store_valid),
       .wb_stage_o(wb_stage)
