@@ -460,7 +460,7 @@ Three rows of the AGU share later left the table: m056 because the AGU target do
 
 Each row gives its unit, file, line, class, operator, old and new text, the make target of its tests and, in ``test``, the test that kills it. A new row has ``-`` there until a run has killed it, and ``run.py --record`` writes the killing test of every killed row into the table. A top-level row runs the test it names alone (``make test-top DV_TESTS=<name>``), and the clean run of the top level then runs only the tests that its rows name. A row of a unit target runs the whole target.
 
-On the tree of this release, the rows of the LQ and of the three new shares, the two top-level rows and the rows of every file that the last merges changed (the MSHRs, ``rdl_sq.sv``, ``rdl_sb.sv``, ``rdl_agu_wb.sv`` and ``rdl_top_core.sv``) were run, and each of them names its killing test. Every one was killed by a test that passes on the clean copy, except m030 and m057, which are proved equivalent (see :doc:`verification`). Mutant m058, a negated condition in the Sv39 and Sv48 range check, first survived the AGU tests and is now killed by their ``range_edges`` case, which was written from the range rule of :doc:`units/rdl_agu`. The other rows were last run in the last CI run before these changes, and their ``test`` column is still ``-``.
+On the tree of this release, the rows of the LQ and of the three new shares, the two top-level rows and the rows of every file that the last merges changed (the MSHRs, ``rdl_sq.sv``, ``rdl_sb.sv``, the AGU slot, DATA and WB files, ``rdl_lq.sv``, ``rdl_lq_issue.sv``, ``rdl_rchk_entry.sv`` and ``rdl_top_core.sv``) were run, and each of them names its killing test. Every one was killed by a test that passes on the clean copy, except m030 and m057, which are proved equivalent (see :doc:`verification`). Mutant m058, a negated condition in the Sv39 and Sv48 range check, first survived the AGU tests and is now killed by their ``range_edges`` case, which was written from the range rule of :doc:`units/rdl_agu`. The other rows were last run in the last CI run before these changes, and their ``test`` column is still ``-``.
 
 ``dv/mutants/run.py`` runs the rows, or only those of ``--unit`` or ``--id``. It first checks each test target twice. A copy in which every RTL file is broken must fail, so that a target which reads ``rtl/`` of the repository instead of the copy is caught. A clean copy must then pass, and its results are kept: only a test that passed on the clean copy can kill a mutant, so a known failure never counts as a kill. Each row then gets its own copy of the clean tree, build folder included, with the fault applied, and ``make TARGET BUILD=build`` runs in that copy. Because the copy keeps the file times, make rebuilds only the testbenches that read the changed file. When make would rebuild nothing, the row builds from scratch instead, so a test never runs the clean binary. The harness of the top level is built on its own first (``make dv-build``), so the top-level rows start as soon as it is built and run beside the tests of the clean copy. A row is judged once the clean run of its target is done, and from then on it stops at its first kill, because no later result can change the verdict. Every result goes to ``$(BUILD)/mutants/results.tsv``.
 

@@ -1141,7 +1141,7 @@ Formal proof of the load and store queues
     make -f dv/formal/lq/formal.mk formal-lq
     make -f dv/formal/sq/formal.mk formal-sq
 
-The work folders are ``$(BUILD)/formal_lq`` and ``$(BUILD)/formal_sq``. The proof and cover run of the LQ took about 40 s before its side table and about 4 minutes with it, on a loaded shared machine, and each LQ run is stopped after 1,200 s. For the SQ, the proof took 318 s (445 s of processor time) and the cover run 58 s on the shared machine, and 1,166 s (560 s) and 221 s (105 s) in a later run at a load of about 22. Each SQ run is therefore stopped only after 2,400 s (``SQ_FORMAL_TIMEOUT``). As for the MSHRs, ``TEST formal.lq PASS`` and ``TEST formal.sq PASS`` are printed only when the proof closes by induction and every cover is reached.
+The work folders are ``$(BUILD)/formal_lq`` and ``$(BUILD)/formal_sq``. The proof and cover run of the LQ took about 40 s before its side table and about 4 minutes with it, on a loaded shared machine, and each LQ run is stopped after 1,200 s. For the SQ, the proof took 318 s (445 s of processor time) and the cover run 58 s on the shared machine, 1,166 s (560 s) and 221 s (105 s) in a later run at a load of about 22, and 411 s and 84 s on the final tree. Each SQ run is therefore stopped only after 2,400 s (``SQ_FORMAL_TIMEOUT``). As for the MSHRs, ``TEST formal.lq PASS`` and ``TEST formal.sq PASS`` are printed only when the proof closes by induction and every cover is reached.
 
 Both proofs read the unit's own RTL with ``RDL_FORMAL_SMALL`` defined. That macro makes ``rdl_pkg`` set ``LQ_DEPTH`` and ``SQ_DEPTH`` to 4, the index widths to 2 and ``QUEUE_PTR_WIDTH`` to 3. No other build defines it, so the shipped queues keep 32 and 24 entries. Store data is reduced to two bits by an assumption in the SQ harness (every bit of ``top_sq_data_i.data`` above bit 1 is 0), not by a narrower type, so the data path keeps its full width and shifts. Addresses, sizes and all other fields are free, so the SQ proof includes stores that cross a doubleword or a page, the side table, the two-transfer commit and the walk busy input. A finished store carries the byte lanes of both its parts, as the AGU sends them. Every allocated SQ entry is a store, so atomics are left to the unit testbench. The LQ rules below involve no data, and the lanes of its results are free and unchecked.
 
