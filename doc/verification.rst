@@ -217,6 +217,8 @@ Tests
      - random traffic from a random initial state, with random values on every input during reset. The run must have a random initial state (``+verilator+rand+reset+2``) and dispatch in the first cycle with dispatch ready high.
    * - ``mode_basic``, ``mode_aggressive``
      - random mix after selecting the other predictor modes. At least one load must write back while an older store has no address writeback, and at least one load that wrote back a stale value must be replayed.
+   * - ``starve_oldest``
+     - 1,200 loads and stores, half of them stores, over twelve lines of set 0, with grants after 20 to 60 cycles, PutAcks after 40 to 200 cycles and request ready at 80 %. One load in eight has its address issued 30 to 59 cycles late, so younger misses to the set reach the MSHRs first. The oldest unretired load must write back within 1,296 cycles of being both oldest and issued: five rounds of the two victim entries (PutAck delay plus 16), two misses of 84 cycles, the 16-cycle pin and 32 cycles of slack. The test prints the longest wait as ``MEASURE top.<name>.longest_oldest_wait`` and fails unless a quarter of the loads waited as the oldest and 100 PutMs were sent.
    * - ``getm_after_silent_evict``
      - in four sets, a line granted in S is evicted silently by loads to sixteen other lines of its set and then stored to. Its GetM must carry ``holds_shared`` = 0 and be answered with data, although in this test the L2 model answers every upgrade from a listed sharer without data. A pass of loads to eight other lines of the set without a Get shows that the line was gone. A store to a line still held in S must send GetM with ``holds_shared`` = 1.
    * - ``dirty_victims_grants_first``

@@ -1557,6 +1557,7 @@ const std::vector<TestEntry>& testList() {
     tests.insert(tests.end(), perfTests().begin(), perfTests().end());
     tests.insert(tests.end(), resetTests().begin(), resetTests().end());
     tests.insert(tests.end(), barrierTests().begin(), barrierTests().end());
+    tests.insert(tests.end(), starveTests().begin(), starveTests().end());
   }
   return tests;
 }

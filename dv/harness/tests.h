@@ -90,4 +90,7 @@ const std::vector<TestEntry>& xlateTests();
 const std::vector<TestEntry>& misalignTests();
 const std::vector<TestEntry>& barrierTests();
 
+// Progress of the oldest miss (tests_starve.cpp)
+const std::vector<TestEntry>& starveTests();
+
 }  // namespace rdl
