@@ -37,6 +37,11 @@ const rdl::ClusterTestEntry* findCluster(const std::string& name) {
       return &entry;
     }
   }
+  for (const rdl::ClusterTestEntry& entry : rdl::starveClusterTests()) {
+    if (name == entry.name) {
+      return &entry;
+    }
+  }
   return nullptr;
 }
 

@@ -90,7 +90,9 @@ const std::vector<TestEntry>& xlateTests();
 const std::vector<TestEntry>& misalignTests();
 const std::vector<TestEntry>& barrierTests();
 
-// Progress of the oldest miss (tests_starve.cpp)
+// Progress of the oldest miss, on one core and in the cluster (tests_starve.cpp)
+struct ClusterTestEntry;
 const std::vector<TestEntry>& starveTests();
+const std::vector<ClusterTestEntry>& starveClusterTests();
 
 }  // namespace rdl

@@ -2,9 +2,12 @@
 #include <algorithm>
 #include <cstdio>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
+#include "cluster_bench.h"
+#include "cluster_common.h"
 #include "port_rig.h"
 #include "tests.h"
 
@@ -165,7 +168,9 @@ bool testStarveOldest(Bench& bench, const TestOptions& options) {
               static_cast<long long>(kWaitBound), static_cast<long long>(wait.waited),
               static_cast<long long>(wait.slow), static_cast<unsigned long long>(bench.l2().getCount()),
               static_cast<unsigned long long>(bench.l2().putCount()));
-  std::printf("MEASURE top.%s.longest_oldest_wait %lld\n", name, static_cast<long long>(wait.longest));
+  std::printf("MEASURE top.%s.seed%llu.longest_oldest_wait %lld bound %lld\n", name,
+              static_cast<unsigned long long>(options.seed), static_cast<long long>(wait.longest),
+              static_cast<long long>(kWaitBound));
   if (!ran) {
     return false;
   }
@@ -180,11 +185,155 @@ bool testStarveOldest(Bench& bench, const TestOptions& options) {
   return finishRun(bench);
 }
 
+
+// Four lines of core 0 alone beside the ten shared lines of set 0, so that core 0 misses into the
+// set while the other cores take its shared lines away with snoops
+constexpr uint64_t kOwnBase = 0x80700000ull;
+constexpr int kOwnLines = 4;
+
+// Each Get of core 0 can wait at the L2 behind one request of every other core to its line, and
+// each of those behind a held snoop and a miss. The slack covers the issue delay and the retire.
+constexpr int64_t kClusterBound = kWaitBound + 3 * (static_cast<int64_t>(kSnoopHoldLimit) + kMissTime) + 64;
+
+// With accesses of 2 and 4 bytes a load covered in part by an older store waits until that store
+// is written into the L1, behind every older drain. Each of the 24 SQ and 4 store buffer entries
+// ahead may need one GetM with its dirty victim, served like a miss of core 0.
+constexpr int64_t kDrainBound =
+    kClusterBound + 28 * (kVictimHold + kMissTime + 3 * (static_cast<int64_t>(kSnoopHoldLimit) + kMissTime));
+
+// Core 0 is followed from its retires: a load retires soon after its writeback, and it becomes the
+// oldest unretired load at the retire of the load before it, so the gap between two load retires
+// holds its whole wait as the oldest.
+bool starveCluster(ClusterBench& bench, const TestOptions& options, bool doublewords) {
+  const char* name = bench.name().c_str();
+  const int64_t bound = doublewords ? kClusterBound : kDrainBound;
+  CoreConfig core;
+  core.addr_delay_max = 6;
+  bench.setCoreConfig(core);
+  L2Config l2 = slowL2();
+  l2.snoop_stall_prob = 0.2;
+  l2.sresp_ready_prob = 0.7;
+  bench.l2().setConfig(l2);
+  bench.reset(5);
+
+  // Programs over set 0
+  std::set<int> sets;
+  SharedMix shared = sharedLines();
+  shared.lines.erase(shared.lines.begin(), shared.lines.begin() + 4);
+  shared.doublewords = 8;
+  shared.store_prob = 0.5;
+  SharedMix own = shared;
+  std::vector<uint64_t> private_lines = lineRange(kOwnBase, kOwnLines, 4096);
+  own.lines.insert(own.lines.end(), private_lines.begin(), private_lines.end());
+  std::vector<std::vector<ProgramOp>> programs(bench.cores());
+  std::vector<const std::vector<ProgramOp>*> pointers;
+  for (int index = 0; index < bench.cores(); ++index) {
+    programs[index] = sharedProgram(bench, index, index == 0 ? own : shared, 1000, sets);
+    pointers.push_back(&programs[index]);
+  }
+
+  // Widen every access to its doubleword, so that no load waits for a drain
+  for (std::vector<ProgramOp>& program : programs) {
+    for (ProgramOp& op : program) {
+      if (doublewords) {
+        uint64_t doubleword = op.vaddr() & ~7ull;
+        op.size = 8;
+        op.base = doubleword - static_cast<uint64_t>(static_cast<int64_t>(op.offset));
+      }
+    }
+  }
+  size_t own_loads = 0;
+  for (const ProgramOp& op : programs[0]) {
+    own_loads += op.is_store ? 0 : 1;
+  }
+  std::printf("[%s] %d cores over %zu shared lines of set %d, core 0 also over %d lines of its own, %s, "
+              "bound on the oldest load of core 0 %lld cycles\n",
+              name, bench.cores(), shared.lines.size(), setOf(shared.lines.front()), kOwnLines,
+              doublewords ? "doublewords" : "2, 4 and 8 bytes", static_cast<long long>(bound));
+
+  // Gap between two load retires of core 0
+  int64_t last_retire = static_cast<int64_t>(bench.now());
+  int64_t longest = 0;
+  int64_t longest_seq = -1;
+  size_t retired = 0;
+  bench.setRetireHook([&](int index, const ProgramOp& op, uint64_t, uint64_t now) {
+    if (index != 0 || op.is_store || op.commits()) {
+      return;
+    }
+    int64_t gap = static_cast<int64_t>(now) - last_retire;
+    if (gap > longest) {
+      longest = gap;
+      longest_seq = op.seq;
+    }
+    if (gap > bound) {
+      bench.fail("core 0 load " + std::to_string(op.seq) + " to " + hexText(op.vaddr()) + " retired " +
+                 std::to_string(gap) + " cycles after the load before it, bound " + std::to_string(bound));
+    }
+    last_retire = static_cast<int64_t>(now);
+    ++retired;
+    if (retired % 100 == 0) {
+      std::printf("[%s] cycle %llu: %zu of %zu loads of core 0 retired, longest wait %lld cycles\n", name,
+                  static_cast<unsigned long long>(now), retired, own_loads, static_cast<long long>(longest));
+      std::fflush(stdout);
+    }
+  });
+
+  // Check the bound while a load waits too, because a hung load stops every retire of core 0
+  bool core_done = false;
+  bench.setPortHook([&](int index, const L2Drive&, const L2Sample&) {
+    if (index != 0 || bench.failed()) {
+      return;
+    }
+    core_done = core_done || retired == own_loads;
+    int64_t gap = static_cast<int64_t>(bench.now()) - last_retire;
+    if (!core_done && gap > bound) {
+      bench.fail("no load of core 0 retired for " + std::to_string(gap) + " cycles after load " +
+                 std::to_string(retired) + " of " + std::to_string(own_loads) + ", bound " +
+                 std::to_string(bound) + "; " + bench.core(0).oldestState());
+    }
+  });
+  bool ok = bench.run(pointers, 3000000);
+  bench.setRetireHook(nullptr);
+  bench.setPortHook(nullptr);
+  summary(bench);
+  std::printf("[%s] longest wait of the oldest load of core 0 %lld cycles (load %lld), bound %lld, %llu snoops\n",
+              name, static_cast<long long>(longest), static_cast<long long>(longest_seq),
+              static_cast<long long>(bound), static_cast<unsigned long long>(bench.l2().snoopCount()));
+  std::printf("MEASURE top.%s.seed%llu.longest_oldest_wait %lld bound %lld\n",
+              doublewords ? "starve_cluster" : "starve_cluster_mixed", static_cast<unsigned long long>(options.seed), static_cast<long long>(longest),
+              static_cast<long long>(bound));
+  if (!ok) {
+    return false;
+  }
+  if (retired != own_loads) {
+    bench.fail(std::to_string(retired) + " of " + std::to_string(own_loads) + " loads of core 0 retired");
+    return false;
+  }
+  if (!reached(bench, bench.l2().snoopCount() >= 200, "200 snoops")) {
+    return false;
+  }
+  return bench.quiesce(64) && bench.sweepAndCheck(sets);
+}
+
+bool testStarveCluster(ClusterBench& bench, const TestOptions& options) { return starveCluster(bench, options, true); }
+
+bool testStarveClusterMixed(ClusterBench& bench, const TestOptions& options) {
+  return starveCluster(bench, options, false);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& starveTests() {
   static const std::vector<TestEntry> tests = {
       {"starve_oldest", testStarveOldest},
+  };
+  return tests;
+}
+
+const std::vector<ClusterTestEntry>& starveClusterTests() {
+  static const std::vector<ClusterTestEntry> tests = {
+      {"starve_cluster", 4, testStarveCluster},
+      {"starve_cluster_mixed", 4, testStarveClusterMixed},
   };
   return tests;
 }
