@@ -218,7 +218,9 @@ Tests
    * - ``mode_basic``, ``mode_aggressive``
      - random mix after selecting the other predictor modes. At least one load must write back while an older store has no address writeback, and at least one load that wrote back a stale value must be replayed.
    * - ``starve_oldest``
-     - 1,200 loads and stores, half of them stores, over twelve lines of set 0, with grants after 20 to 60 cycles, PutAcks after 40 to 200 cycles and request ready at 80 %. One load in eight has its address issued 30 to 59 cycles late, so younger misses to the set reach the MSHRs first. The oldest unretired load must write back within 1,296 cycles of being both oldest and issued: five rounds of the two victim entries (PutAck delay plus 16), two misses of 84 cycles, the 16-cycle pin and 32 cycles of slack. The test prints the longest wait as ``MEASURE top.<name>.longest_oldest_wait`` and fails unless a quarter of the loads waited as the oldest and 100 PutMs were sent.
+     - 1,200 doubleword loads and stores, half of them stores, over twelve lines of set 0, with grants after 20 to 60 cycles, PutAcks after 40 to 200 cycles and request ready at 80 %. One load in eight has its address issued 30 to 59 cycles late, so younger misses to the set reach the MSHRs first. The oldest unretired load must write back within 1,296 cycles of being both oldest and issued: five rounds of the two victim entries (PutAck delay plus 16), two misses of 84 cycles, the 16-cycle pin and 32 cycles of slack. The test prints the longest wait as ``MEASURE top.starve_oldest.seed<N>.longest_oldest_wait`` and fails unless a quarter of the loads waited as the oldest and 100 PutMs were sent.
+   * - ``starve_oldest_mixed``
+     - the same with accesses of 1 to 8 bytes. A load covered in part by an older store waits until that store is written into the L1, behind every older drain, so the bound grows by one GetM with a dirty victim for each of the 28 SQ and store buffer entries, to 9,696 cycles. Its seeds are those on which waits of this kind passed 1,296 cycles.
    * - ``starve_cluster``
      - four cores on the same slow L2, with snoops stalled 20 % of the time, 1,000 doubleword loads and stores each, half of them stores, over the ten shared lines of set 0. Core 0 also uses four lines of its own in that set. No load of core 0 may retire more than 1,930 cycles after its previous load, which adds to the bound of ``starve_oldest`` a wait at the L2 behind one request of each other core (the 106-cycle snoop limit and one miss) and 64 cycles for issue and retire. It prints the longest gap and needs 200 snoops.
    * - ``starve_cluster_mixed``

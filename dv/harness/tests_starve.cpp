@@ -43,6 +43,12 @@ constexpr int64_t kMissTime = kGrantMax + 24;
 constexpr int64_t kWaitBound =
     (kMshrs / kVictimEntries + 1) * kVictimHold + 2 * kMissTime + kPinCycles + 32;
 
+// A load covered in part by an older store waits until that store is written into the L1, behind
+// every older drain. Each of the 24 SQ and 4 store buffer entries ahead may need one GetM with its
+// dirty victim.
+constexpr int64_t kStoreEntries = 28;
+constexpr int64_t kOneDrainBound = kWaitBound + kStoreEntries * (kVictimHold + kMissTime);
+
 struct OldestWait {
   size_t cursor = 0;
   int64_t since = 0;
@@ -64,10 +70,15 @@ L2Config slowL2() {
   return config;
 }
 
-// Loads and stores drawn over the lines of one set. Every eighth load has its address issued
-// late, so that the younger misses behind it reach the MSHRs first.
-std::vector<ProgramOp> setProgram(uint64_t seed, int count) {
+// Loads and stores over the lines of one set, doublewords only or of every size. One load in
+// eight has its address issued late, so that the younger misses behind it reach the MSHRs first.
+std::vector<ProgramOp> setProgram(uint64_t seed, int count, bool doublewords) {
   GenConfig gen;
+  if (doublewords) {
+    gen.size_weights[0] = 0;
+    gen.size_weights[1] = 0;
+    gen.size_weights[2] = 0;
+  }
   gen.lines = spreadLines(kStarveBase, kStarveLines, 4096);
   gen.store_prob = 0.5;
   gen.dep_prob = 0.1;
@@ -85,7 +96,7 @@ std::vector<ProgramOp> setProgram(uint64_t seed, int count) {
 // Follows the oldest unretired load and fails when it waits past the bound. The wait starts when
 // the load is both the oldest unretired load and issued, and ends at its writeback.
 void followOldest(Bench& bench, const PortTracker& tracker, const std::vector<ProgramOp>& program,
-                  const std::vector<size_t>& loads, OldestWait& wait) {
+                  const std::vector<size_t>& loads, int64_t bound, OldestWait& wait) {
   int64_t now = static_cast<int64_t>(bench.now());
   while (wait.cursor < loads.size()) {
     size_t prog = loads[wait.cursor];
@@ -101,11 +112,11 @@ void followOldest(Bench& bench, const PortTracker& tracker, const std::vector<Pr
       wait.longest = length;
       wait.longest_prog = static_cast<int64_t>(prog);
     }
-    if (pass->wb_cycle < 0 && length > kWaitBound) {
+    if (pass->wb_cycle < 0 && length > bound) {
       bench.fail("oldest load " + std::to_string(prog) + " to " + hexText(program[prog].vaddr()) +
                  " issued in " + std::to_string(pass->addr_cycle) + " and oldest since " +
                  std::to_string(wait.since) + " has not written back after " + std::to_string(length) +
-                 " cycles, bound " + std::to_string(kWaitBound) + "; " + bench.core().oldestState());
+                 " cycles, bound " + std::to_string(bound) + "; " + bench.core().oldestState());
       return;
     }
     if (pass->retire_cycle < 0) {
@@ -116,7 +127,7 @@ void followOldest(Bench& bench, const PortTracker& tracker, const std::vector<Pr
     if (length > 0) {
       ++wait.waited;
     }
-    if (length > kWaitBound / 2) {
+    if (length > bound / 2) {
       ++wait.slow;
     }
     ++wait.cursor;
@@ -124,8 +135,9 @@ void followOldest(Bench& bench, const PortTracker& tracker, const std::vector<Pr
   }
 }
 
-bool testStarveOldest(Bench& bench, const TestOptions& options) {
-  const char* name = "starve_oldest";
+bool starveOldest(Bench& bench, const TestOptions& options, bool doublewords) {
+  const char* name = doublewords ? "starve_oldest" : "starve_oldest_mixed";
+  const int64_t bound = doublewords ? kWaitBound : kOneDrainBound;
   CoreConfig core;
   core.addr_delay_max = 6;
   bench.core().setConfig(core);
@@ -134,17 +146,17 @@ bool testStarveOldest(Bench& bench, const TestOptions& options) {
 
   // Static because the core model keeps a pointer to the program it last ran
   static std::vector<ProgramOp> program;
-  program = setProgram(options.seed, 1200);
+  program = setProgram(options.seed, 1200, doublewords);
   std::vector<size_t> loads;
   for (size_t i = 0; i < program.size(); ++i) {
     if (!program[i].is_store) {
       loads.push_back(i);
     }
   }
-  std::printf("[%s] %zu ops, %zu loads over %d lines of set 0, grants %d to %d cycles, PutAcks %d to %d, "
+  std::printf("[%s] %zu ops, %zu loads over %d lines of set 0, %s, grants %d to %d cycles, PutAcks %d to %d, "
               "bound on the oldest load %lld cycles\n",
-              name, program.size(), loads.size(), kStarveLines, kGrantMin, kGrantMax, kPutAckMin, kPutAckMax,
-              static_cast<long long>(kWaitBound));
+              name, program.size(), loads.size(), kStarveLines, doublewords ? "doublewords" : "1 to 8 bytes", kGrantMin, kGrantMax, kPutAckMin, kPutAckMax,
+              static_cast<long long>(bound));
 
   // Run with the oldest load followed every cycle
   PortTracker tracker(bench, program);
@@ -152,7 +164,7 @@ bool testStarveOldest(Bench& bench, const TestOptions& options) {
   wait.since = static_cast<int64_t>(bench.now());
   uint64_t next_report = bench.now() + 2000;
   bool ran = runTracked(bench, tracker, program, 200000, [&]() {
-    followOldest(bench, tracker, program, loads, wait);
+    followOldest(bench, tracker, program, loads, bound, wait);
     if (bench.now() >= next_report) {
       next_report += 2000;
       std::printf("[%s] cycle %llu: %zu of %zu loads retired, longest wait %lld cycles, %llu gets, %llu puts\n",
@@ -165,12 +177,12 @@ bool testStarveOldest(Bench& bench, const TestOptions& options) {
   std::printf("[%s] longest wait of the oldest load %lld cycles (load %lld), bound %lld, %lld loads waited as "
               "oldest, %lld past half the bound, %llu gets, %llu puts\n",
               name, static_cast<long long>(wait.longest), static_cast<long long>(wait.longest_prog),
-              static_cast<long long>(kWaitBound), static_cast<long long>(wait.waited),
+              static_cast<long long>(bound), static_cast<long long>(wait.waited),
               static_cast<long long>(wait.slow), static_cast<unsigned long long>(bench.l2().getCount()),
               static_cast<unsigned long long>(bench.l2().putCount()));
   std::printf("MEASURE top.%s.seed%llu.longest_oldest_wait %lld bound %lld\n", name,
               static_cast<unsigned long long>(options.seed), static_cast<long long>(wait.longest),
-              static_cast<long long>(kWaitBound));
+              static_cast<long long>(bound));
   if (!ran) {
     return false;
   }
@@ -185,6 +197,12 @@ bool testStarveOldest(Bench& bench, const TestOptions& options) {
   return finishRun(bench);
 }
 
+
+bool testStarveOldest(Bench& bench, const TestOptions& options) { return starveOldest(bench, options, true); }
+
+bool testStarveOldestMixed(Bench& bench, const TestOptions& options) {
+  return starveOldest(bench, options, false);
+}
 
 // Four lines of core 0 alone beside the ten shared lines of set 0, so that core 0 misses into the
 // set while the other cores take its shared lines away with snoops
@@ -326,6 +344,7 @@ bool testStarveClusterMixed(ClusterBench& bench, const TestOptions& options) {
 const std::vector<TestEntry>& starveTests() {
   static const std::vector<TestEntry> tests = {
       {"starve_oldest", testStarveOldest},
+      {"starve_oldest_mixed", testStarveOldestMixed},
   };
   return tests;
 }
