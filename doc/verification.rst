@@ -1151,7 +1151,11 @@ Formal proof of the load and store queues
     make -f dv/formal/lq/formal.mk formal-lq
     make -f dv/formal/sq/formal.mk formal-sq
 
+<<<<<<< HEAD
+The work folders are ``$(BUILD)/formal_lq`` and ``$(BUILD)/formal_sq``. The proof and cover run take about 90 s for the SQ. For the LQ they took about 40 s before the side table and about 4 minutes with it, on a loaded shared machine. Each run is stopped after 1,200 s. As for the MSHRs, ``TEST formal.lq PASS`` and ``TEST formal.sq PASS`` are printed only when the proof closes by induction and every cover is reached.
+=======
 The work folders are ``$(BUILD)/formal_lq`` and ``$(BUILD)/formal_sq``. The proof and cover run take about 40 s for the LQ. For the SQ, the proof took 318 s (445 s of processor time) and the cover run 58 s on the shared machine, and 1,166 s (560 s) and 221 s (105 s) in a later run at a load of about 22. Each SQ run is therefore stopped only after 2,400 s (``SQ_FORMAL_TIMEOUT``). As for the MSHRs, ``TEST formal.lq PASS`` and ``TEST formal.sq PASS`` are printed only when the proof closes by induction and every cover is reached.
+>>>>>>> main
 
 Both proofs read the unit's own RTL with ``RDL_FORMAL_SMALL`` defined. That macro makes ``rdl_pkg`` set ``LQ_DEPTH`` and ``SQ_DEPTH`` to 4, the index widths to 2 and ``QUEUE_PTR_WIDTH`` to 3. No other build defines it, so the shipped queues keep 32 and 24 entries. Store data is reduced to two bits by an assumption in the SQ harness (every bit of ``top_sq_data_i.data`` above bit 1 is 0), not by a narrower type, so the data path keeps its full width and shifts. Addresses, sizes and all other fields are free, so the SQ proof includes stores that cross a doubleword or a page, the side table, the two-transfer commit and the walk busy input. A finished store carries the byte lanes of both its parts, as the AGU sends them. Every allocated SQ entry is a store, so atomics are left to the unit testbench. The LQ rules below involve no data, and the lanes of its results are free and unchecked.
 
@@ -1176,6 +1180,8 @@ Each harness keeps its own reference queue and compares the unit with it every c
      - With colors disabled, no candidate has a store with an unknown address older than its ``sq_boundary``. A store one full lap behind the boundary counts as older. The eligibility used by the select rule also includes the color rule.
    * - Retire status
      - ``ready_index`` lies between head and tail, and a replay names an ``LQ_PERFORMED`` entry with its right wrap bit.
+   * - Side table
+     - No take is dropped. Each valid entry belongs to an ``LQ_PERFORMED`` page-crossing load, the two entries have different owners, and every performed page-crossing load owns one. ``lq_agu_oldest_load_o`` names the oldest live load, LR or AMO, found by age. When both entries are in use, one of them belongs to that oldest entry, so the oldest page-crossing load is never shut out.
 
 .. list-table::
    :header-rows: 1
@@ -1216,10 +1222,17 @@ The environment rules below are the only assumptions, besides a reset in the fir
      - A park names a live entry waiting for its address, and a result a live entry whose address is pending or in flight, each with the right wrap bit. An entry dropped by the flush in that cycle may be named too. The two pipes never name one entry in the same cycle. An LQ result is never both performed and an exception, and names a wait when it is neither.
    * - Grant and data
      - A grant is given only to a valid candidate. SQ store data names a live entry that has no data yet, and only its two low bits can be set.
+<<<<<<< HEAD
+   * - Page-crossing loads
+     - A performed load result whose address and size cross a page is given only when two side table entries are free at the start of the cycle, or one is and the load is the oldest live load, LR or AMO. Pipe 0 is counted first. The pipe applies this rule in DATA with the registered free count and oldest pointer of the LQ.
+
+A cover run (depth 10) reaches, for the LQ, a full queue, a flush with two allocations and two retires in one cycle, two candidates wrapped past the last entry, a replay, loads held back and issued while a store address is unknown, and a full side table. For the SQ it reaches a full queue, a forwarding hit with nonzero lanes, a partial cover, a commit in a cycle with a flush and two allocations, a store exactly one lap behind a boundary equal to the tail, and an oldest unknown address below the head index.
+=======
    * - Side table
      - A finished page-crossing store takes the side table only while it has room: two free entries, or one when the store is the oldest unretired one, pipe 0 before pipe 1. The free entries are counted from the stores that hold one at the start of the cycle. The pipes decide a cycle earlier on ``sq_agu_cross_free_o``, which never counts more.
 
 A cover run (depth 10) reaches, for the LQ, a full queue, a flush with two allocations and two retires in one cycle, two candidates wrapped past the last entry, a replay, and loads held back and issued while a store address is unknown. For the SQ it reaches a full queue, a forwarding hit with nonzero lanes, a partial cover, a commit in a cycle with a flush and two allocations, a store exactly one lap behind a boundary equal to the tail, an oldest unknown address below the head index, a split store staged as a pair, the second transfer of a page-crossing store, a forwarding hit from a second part, a full side table, and parked stores held back by a walk and by the side table.
+>>>>>>> main
 
 Planted faults
 ~~~~~~~~~~~~~~
