@@ -398,7 +398,7 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
 Not built yet
 -------------
 
-A fresh operand that fails a check while a barrier holds it is parked with ``addr_fault`` set, and its replay from the LQ or SQ enters the pipe as that exception, with the cause found again from the opcode, the low address bits and the translation mode. Its ``tval`` is widened from the parked 48 VA bits, so it is exact only below 2\ :sup:`47`. Any other replay candidate carries no ``addr_fault``. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits, and a part that waits makes the whole load replay. Only the conservative dependence mode exists, so the predictor index in the entry fields is not used. 
+A fresh operand that fails a check while a barrier holds it is parked with ``addr_fault`` set, and its replay from the LQ or SQ enters the pipe as that exception, with the cause found again from the opcode, the low address bits and the translation mode. Its ``tval`` is widened from the parked 48 VA bits, so it is exact only below 2\ :sup:`47`. Any other replay candidate carries no ``addr_fault``. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits, and a part that waits makes the whole load replay.
 
 Colors, marks and the store race
 --------------------------------

@@ -318,4 +318,4 @@ Run ``make -f dv/unit/dc/unit.mk test-unit-dc`` from the repository root. It bui
 Not built yet
 -------------
 
-Atomics and fences do not reach the cache in this release. The random testbench does not send snoops, which have their own testbench. Line operations are taken one at a time, with at least two cycles each. There is no parity or ECC on the arrays.
+The random testbench does not send snoops, which have their own testbench. Line operations are taken one at a time, with at least two cycles each. There is no parity or ECC on the arrays.
