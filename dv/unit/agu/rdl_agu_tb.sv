@@ -654,8 +654,10 @@ module rdl_agu_tb;
         || (m_data[0].kind == KIND_DRAIN && (m_data[0].mask & banks) != '0);
   endfunction
 
-  // The store buffer head follows the drain in WB unless a case asks for another entry
-  assign s_drain_head = s_head_follows ? agu_sb_drain_result_wb.index : s_head_other;
+  // The store buffer head follows the drain in WB unless a case asks for another entry.
+  // The index is taken from the WB register, not from the result port, because the port's done and
+  // wait fields depend on the head and the coverage build sees the whole structure as a loop.
+  assign s_drain_head = s_head_follows ? sb_index_t'(u_dut.u_wb.wb_q[rdl_agu_pkg::DRAIN_PIPE].index) : s_head_other;
 
   // Compare helpers
   `define EXPECT_EQ(actual, expected,
