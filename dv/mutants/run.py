@@ -14,6 +14,17 @@ import threading
 import time
 from pathlib import Path
 
+# Print whole lines from the worker threads. print() writes the text and its newline apart, so two
+# threads could join their lines and hide a TEST line from the tally.
+PRINT_LOCK = threading.Lock()
+
+
+def say(text):
+    with PRINT_LOCK:
+        sys.stdout.write(text + "\n")
+        sys.stdout.flush()
+
+
 REPO = Path(__file__).resolve().parents[2]
 RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL)\s*(.*)$")
 # The clean run of a target may take this many row limits, and a row may take this many clean runs
@@ -85,7 +96,7 @@ def apply_fault(tree, row):
     if number is None:
         return f"old text not at line {row['line']} of {row['file']} and not found once elsewhere"
     if number != int(row["line"]):
-        print(f"run: {row['id']} old text moved from line {row['line']} to {number}", flush=True)
+        say(f"run: {row['id']} old text moved from line {row['line']} to {number}")
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     path.write_text("\n".join(lines))
@@ -272,7 +283,7 @@ class Target:
     def run(self, scheduler, finished):
         submitted = False
         try:
-            print(f"run: {self.name} on a broken copy and on a clean one", flush=True)
+            say(f"run: {self.name} on a broken copy and on a clean one")
             self.problem = check_target(self.name, self.work, self.timeout, self.variables)
 
             # Build a target with a build step first, and start its rows beside its clean tests
@@ -285,8 +296,8 @@ class Target:
                 if code != 0:
                     self.problem = f"did not build on a clean copy, see {self.work / 'clean_build.log'}"
                 else:
-                    print(f"run: {self.name} built on a clean copy in {self.seconds:.0f} s, its rows start beside "
-                          "its clean tests", flush=True)
+                    say(f"run: {self.name} built on a clean copy in {self.seconds:.0f} s, its rows start beside "
+                          "its clean tests")
                     self.submit_rows(scheduler, finished, CLEAN_TIMEOUT_FACTOR * self.timeout)
                     submitted = True
             if not self.problem:
@@ -298,12 +309,12 @@ class Target:
         except Exception as error:  # noqa: BLE001, a crash must still end every row
             self.problem = f"check crashed: {error}"
         if self.problem:
-            print(f"run: {self.name}: {self.problem}", flush=True)
+            say(f"run: {self.name}: {self.problem}")
         else:
             failed = sorted(name for name, state in self.clean.items() if state != "PASS")
             note = f", {len(failed)} fail there and cannot kill ({', '.join(failed[:3])})" if failed else ""
-            print(f"run: {self.name}: {len(self.clean) - len(failed)} tests pass on a clean copy{note}, "
-                  f"{self.seconds:.0f} s", flush=True)
+            say(f"run: {self.name}: {len(self.clean) - len(failed)} tests pass on a clean copy{note}, "
+                  f"{self.seconds:.0f} s")
         self.done.set()
         if not submitted:
             self.submit_rows(scheduler, finished, self.timeout)
@@ -336,9 +347,9 @@ def mutate_and_run(row, work, timeout, target):
 
     # Build from scratch when make would rebuild nothing, so a test never runs the clean binary
     if not needs_build(tree, row["target"]):
-        print(f"run: {row['id']}: the clean build would be reused, building from scratch", flush=True)
+        say(f"run: {row['id']}: the clean build would be reused, building from scratch")
         shutil.rmtree(tree / "build", ignore_errors=True)
-    print(f"run: {row['id']} {row['file']}:{row['line']} {row['operator']} -> {row['target']}", flush=True)
+    say(f"run: {row['id']} {row['file']}:{row['line']} {row['operator']} -> {row['target']}")
     code, output = run_target(row["target"], tree, folder / "log.txt", timeout, target.clean_results, variables)
 
     # Judge only against the finished clean run, and a row that runs one test only against that test
@@ -436,7 +447,7 @@ def main():
     for row in rows:
         weight[row["target"]] = weight.get(row["target"], 0) + (10 if row["target"] == "test-top" else 1)
     names = sorted(weight, key=lambda name: (-weight[name], name))
-    print(f"run: {len(rows)} mutants on {len(names)} targets, {args.jobs} at a time", flush=True)
+    say(f"run: {len(rows)} mutants on {len(names)} targets, {args.jobs} at a time")
 
     counts = {}
     killers = {}
@@ -454,11 +465,11 @@ def main():
             results.flush()
             if state == "killed":
                 killers[row["id"]] = detail.split()[0]
-                print(f"TEST mutant.{row['id']} PASS", flush=True)
+                say(f"TEST mutant.{row['id']} PASS")
             elif state == "survived":
-                print(f"TEST mutant.{row['id']} FAIL survived", flush=True)
+                say(f"TEST mutant.{row['id']} FAIL survived")
             else:
-                print(f"TEST mutant.{row['id']} FAIL {state}: {detail}", flush=True)
+                say(f"TEST mutant.{row['id']} FAIL {state}: {detail}")
 
     # Name the killing test of each row in the table
     if args.record and killers:
@@ -471,10 +482,10 @@ def main():
                 fields[column] = killers[fields[0]]
                 table_lines[index] = "\t".join(fields)
         Path(args.table).write_text("\n".join(table_lines))
-        print(f"run: killing tests of {len(killers)} rows written to {args.table}")
+        say(f"run: killing tests of {len(killers)} rows written to {args.table}")
 
     summary = ", ".join(f"{count} {state}" for state, count in sorted(counts.items()))
-    print(f"run: {len(rows)} mutants in {time.monotonic() - started:.0f} s: {summary}; results in {results_path}")
+    say(f"run: {len(rows)} mutants in {time.monotonic() - started:.0f} s: {summary}; results in {results_path}")
     return 0 if counts.get("killed", 0) == len(rows) else 1
 
 
