@@ -48,7 +48,7 @@ Not yet built: per-part perform of split loads. The LQ records a split load as o
 
 ## Verification
 
-A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 directory model and a transaction-level reference model written from `doc/interface.rst`. Five kernels built with `gcc-riscv64-unknown-elf` run on Spike with `--log-commits`, and every retired load is checked against the commit log in all three predictor modes. Directed top-level tests force the retire check corner cases and the store check ahead of retire at every issue offset of an aliasing store and load. Four `rdl_top` instances on a snooping L2 directory model run litmus shapes (MP, SB, LB, IRIW, WRC, CoRR, CoWR, CoWW, 2+2W and random mixes) and random shared traffic, with a checker for per-address coherence order, load values, single writable copies and snoop response order, and an enumerating model of the outcomes RVWMO allows, including AMOs and LR/SC. Lock-protected counters with LR/SC and with amoadd, a core spinning on LR against a releasing store, and fence, release and acquire litmus shapes run on four cores. The core model counts why the oldest operation did not retire in each cycle, so every kernel run prints its stall breakdown. The LQ, SQ, store buffer, cache with its snoop paths, MSHRs, pipes, DTLB, predictor and retire check have unit testbenches. SymbiYosys proves the retire check (including loads older than the checked stores), the load queue and the store queue at four entries and two-bit data, and the MSHR rules, by k-induction. Drawn mutants run against the unit tests, and two Murphi models of the protocol run with `make model`. `make test` also measures line and branch coverage over the same runs. `doc/verification.rst` lists every test.
+A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 directory model and a transaction-level reference model written from `doc/interface.rst`. Five kernels built with `gcc-riscv64-unknown-elf` run on Spike with `--log-commits`, and every retired load is checked against the commit log in all three predictor modes. Directed top-level tests force the retire check corner cases and the store check ahead of retire at every issue offset of an aliasing store and load. Four `rdl_top` instances on a snooping L2 directory model run litmus shapes (MP, SB, LB, IRIW, WRC, CoRR, CoWR, CoWW, 2+2W and random mixes) and random shared traffic, with a checker for per-address coherence order, load values, single writable copies and snoop response order, and an enumerating model of the outcomes RVWMO allows, including AMOs and LR/SC. Lock-protected counters with LR/SC and with amoadd, a core spinning on LR against a releasing store, fence, release and acquire litmus shapes, split loads against invalidations of either line, and a reset of one core while the other three run are tested on four cores. Litmus, lock, reset and mode tests also require cover events that show their stimulus reached its case. The core model counts why the oldest operation did not retire in each cycle, so every kernel run prints its stall breakdown. The LQ, SQ, store buffer, cache with its snoop paths, MSHRs, pipes, DTLB, predictor and retire check have unit testbenches. SymbiYosys proves the retire check (including loads older than the checked stores and split loads), the load queue with its side table and the store queue with split stores and its side table at four entries and two-bit data, and the MSHR rules, by k-induction. Drawn mutants run against the unit tests, and two Murphi models of the protocol run with `make model`. `make test` also measures line and branch coverage over the same runs. `doc/verification.rst` lists every test.
 
 ## Measured results
 
@@ -57,15 +57,15 @@ A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 d
 | Load-to-use latency, L1 hit | 4 cycles | 4 cycles | `make test` (`top.load_to_use`) |
 | Memory ops per cycle, 10,000 bank-disjoint hits | at least 1.9 | 1.997 | `make test` (`top.ops_per_cycle`) |
 | Snoop latency, snoop taken to first response transfer, not held | 6 cycles (interface) | 6 cycles | `make test` (`top.cluster_snoop_latency`) |
-| Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.77 (`llist_insert` alone 2.11) | `make test` (`test-kernels`) |
-| Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.36 | `make test` (`test-kernels`) |
-| Spill-code loop, cycles saved against conservative mode | at least 15% | 3.8% (basic and aggressive) | `make test` (`top.kernel_spill_loop`) |
-| Flip-flops outside SRAM macros | at most 24,000 | 23,801 | `make synth` |
-| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -108 ps | `make synth` |
-| Setup and hold slack after routing, slow and fast corners | 0 ps or more | not run on this release (setup +177 ps, hold +8.9 ps before the DTLB) | `make pnr` |
+| Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.95 (`llist_insert` alone 2.64) | `make test` (`test-kernels`) |
+| Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.59 | `make test` (`test-kernels`) |
+| Spill-code loop, cycles saved against conservative mode | at least 15% | -0.2% (basic and aggressive take 5,451 cycles against 5,439) | `make test` (`top.kernel_spill_loop`) |
+| Flip-flops outside SRAM macros | at most 24,000 | 23,912 | `make synth` |
+| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -106 ps | `make synth` |
+| Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +170.8 ps, hold +10.4 ps, whole block, on the tree before the back-to-back drain and the split-load checks | `make pnr` |
 | Line and branch points of the RTL hit by the tests | 90% | 99.4% of lines, 99.2% of branches (every top-level, kernel and unit run of `make test`) | `make test` (`coverage.lines`, `coverage.branches`) |
 
-The kernel figures count replays over all five kernels together. Per kernel, spill_loop takes 7,873 cycles in conservative mode and 7,572 in basic and aggressive mode, memcpy_overlap 2,475 and 2,462, quicksort 6,224 and 6,236 (basic) or 6,237 (aggressive), llist_insert 14,542 and 11,374 (basic) or 11,587 (aggressive), and hash_update 15,573 and 15,125. Misses take a cycle longer than before, because the cluster response port now keeps one entry, and a drain holds its banks for one cycle more. `doc/flow.rst` has the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` says what the coverage figure counts.
+The kernel figures count replays over all five kernels together. Per kernel in conservative, basic and aggressive mode, spill_loop takes 5,439, 5,451 and 5,451 cycles, memcpy_overlap 2,506, 2,485 and 2,485, quicksort 5,307, 5,269 and 5,269, llist_insert 14,547, 11,568 and 11,801, and hash_update 10,044, 10,019 and 10,019. Drains of successive store buffer entries now follow one another, so a stream of stores to two alternating lines retires 0.451 stores a cycle (0.227 before, `top.store_streams`) and spill_loop, quicksort and hash_update run 15 to 36% faster than in the last release, in every mode. `doc/flow.rst` has the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` says what the coverage figure counts.
 
 ## Running
 
@@ -87,22 +87,21 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 
 ## Known issues
 
-- The spill-code loop runs 3.8% faster in basic and aggressive mode than in conservative mode, short of the 15% target. Two designs were tried: the check at retire (4.4%) and the check ahead of retire of this release (3.8%). The stall counters of the harness (`doc/kernels.rst`) show where the cycles go. Dispatch ready is low with room in both queues in about half of the cycles with an op to send, in every mode. The ports do not show which queue holds it low, but the `top.store_streams` measurement points at the store queue: committed stores keep their SQ entries until the store buffer takes them, and the buffer drains about one entry every 4.4 cycles when stores do not coalesce. The predictor moves about 1,000 cycles of load waits into store-check and store waits, for a net gain of about 300 cycles. quicksort is 12 cycles slower in basic mode than in conservative mode (6,236 against 6,224), because 3 of its early loads replay.
-- Bank-disjoint hits with one store in three run at 1.60 operations per cycle (`top.ops_per_cycle_mixed`, listed in `dv/tests/known_failures_perfv.txt`), for the same drain rate. The 1.9 target for loads alone is met.
-- `llist_insert` alone replays 2.11 loads per 1,000 in basic mode, over the target of 2, although the kernel set as a whole is at 0.77. Every replay is a true collision with an older store.
-- The block has 23,801 flip-flops, under the budget of 24,000, but six groups exceed their guides: store queue 3,806 (3,800), store buffer 2,693 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,587 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,785 (1,750).
-- The synthesis estimate of the layout misses 400 MHz by 108 ps, and the worst setup slack with ideal clocks is -657 ps, from the dispatch register through the new FENCE and SFENCE.VMA barrier compare into the SQ issue pointer (-507 ps into the LQ barrier registers). The AG stage path of the last release was cut from -956 ps to -369 ps, and an earlier tree of this release reached -52 ps by the estimate, so this is the second attempt at the clock and the miss is listed. The layout, the equivalence check of the netlist and the netlist tests were not run on this release.
-- Split loads are recorded in the LQ as one result, so they are checked and marked on the first part's doubleword and line only and wait for every older store address. An invalidation of the second part's line after the load performed does not mark it, which can let a split load retire a value that another core has overwritten. `top.misalign_store_check` and `top.misalign_store_check_2` fail on this.
-- `top.misalign_random` does not reach the 20 loads served by in-flight stores that it requires (9), and `top.sfence_walk_in_flight` does not reach two rounds with a walk in flight at the SFENCE.VMA commit. Their data and ordering checks pass, and the cause of the low counts was not analysed.
-- A load that overlaps an older SC or AMO does not wait for the atomic in basic and aggressive mode. It may read the old value and is then replayed by the atomic's check, which is correct but costs a flush.
-- `formal-sq` proves the store queue with split stores, the side table and the walk wait assumed away. The LQ mutant rows were not run on the final LQ, and no mutant rows were drawn for the LQ side of atomics, split stores or the translated replay path.
+- Per-part perform of split loads is not built. A split load is recorded as one result, so a part that waits makes the whole load replay, and a part that has read its bytes is not checked or marked on its own while the other part waits. Both doublewords are checked and both lines are marked once the load has performed, so no stale value is retired, but `top.misalign_store_check`, `_2`, `top.misalign_store_check_second`, `_2` and `top.misalign_evict_first`, which need the per-part rule, fail (`dv/tests/known_failures_xlate.txt`).
+- The spill-code loop takes 0.2% more cycles in basic and aggressive mode than in conservative mode (5,451 against 5,439), against a target of 15% fewer. Three designs were tried: the check at retire (4.4% fewer), the check ahead of retire (3.8%), and the back-to-back drains of this release, which cut the loop by 31% in every mode. With the store queue no longer full, only 2 of its 5,118 loads issue ahead of an older store address, so the predictor has nothing left to gain, and dispatch now stops on load queue space. The stall counters (`doc/kernels.rst`) show where the cycles go.
+- Bank-disjoint hits with one store in three run at 1.60 operations per cycle (`top.ops_per_cycle_mixed`, listed in `dv/tests/known_failures_perfv.txt`). Each of the 1,471 line drains takes a pipe 0 slot, which caps the test at 1.74, and loads that meet the banks a drain holds in DATA and WB retry. The 1.9 target for loads alone is met.
+- `llist_insert` alone replays 2.64 loads per 1,000 in basic mode, over the target of 2, although the kernel set as a whole is at 0.95. Every replay is a true collision with an older store.
+- The block has 23,912 flip-flops, under the budget of 24,000, but seven groups exceed their guides: load queue 6,311 (6,300), store queue 3,806 (3,800), store buffer 2,698 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,587 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,789 (1,750).
+- The synthesis estimate of the layout misses 400 MHz by 106 ps on the TAG stage path into the tag read of the cache, and the worst setup slack with ideal clocks is -382 ps, from the SQ head through the store buffer into the SQ issue pointer. The dispatch paths of the last release (-657 ps) were taken off the barrier and side table compares. Two attempts at the clock were made in this release, so the miss is listed. The layout met the clock at both corners (setup +170.8 ps, hold +10.4 ps) on the tree before the back-to-back drain and the split-load checks, and was not run again on the final tree. `make equiv`, `make gates-sim` and `make gates-reset` pass on the netlist of that tree.
+- A load that overlaps an older SC or AMO does not wait for the atomic in basic and aggressive mode. The atomic's address is written into its LQ entry only, so the SQ treats it as an unknown address until its check, and the load can issue by color as past any such store. It may read the old value and is then replayed by the atomic's check, which is correct but costs a flush.
+- A load covered in part by an older store waits until that store is written into the L1, behind every older drain. In a four-core cluster with contested lines the oldest load of a core waited 7,137 cycles (`top.starve_cluster_mixed`), and the core's retire stops for that long.
+- `formal-sq` proves the store queue with split stores, the side table, the two-transfer commit and the walk wait by k-induction at depth 6. It assumes that the pipes give the last side table entry only to the oldest unretired store, and it leaves SC, AMO, LR and SFENCE.VMA entries out.
 - The fill pin lasts its full 16 cycles and covers the whole set, not only the line, and it does not end early when the waiting operations have replayed. Snoops are answered one at a time.
-- `rdl_mshr` (721 lines) and `rdl_agu_slot` (670) are still somewhat past the 600 lines at which a module is split. `rdl_top` (943 lines) holds only the unit instances and their nets.
+- `rdl_lq` (674 lines, 557 of logic) and `rdl_agu_slot` (670, 541 of logic) are near the 600 lines of logic at which a module is split. `rdl_top` (958 lines) holds only the unit instances and their nets.
 - The Murphi pipeline model was cut down to finish within five minutes: its run with the pin and LRs has two loads, and its three-load run has neither pins nor LRs. The two-cache, two-line run of the message model has no pin. `doc/protocol_models.rst` says what each model leaves out.
-- Some top-level tests assert no cover event: the litmus tests fail only on a forbidden outcome and do not require each allowed outcome to appear, the lock and livelock tests require no failed SC or held snoop, and `random_init`, `reset_mid_traffic`, `mode_basic` and `mode_aggressive` require no event.
-- A reset of one core in mid-traffic on the cluster port is not tested. `doc/interface.rst` states what the L2 and the walker must do at a reset.
+- The litmus tests require a relaxed outcome of SB only, because the interface lets a core show only store buffering, and the random mixes require two serial outcomes per shape. The one-core reset test never resets a core that holds a dirty line, because the interface makes that unsafe.
 - The unit testbenches were written by the designers of their units. The top-level harness, the cluster harness and their reference models were written from the specification alone.
 - Coverage counts only the points Verilator places (procedural blocks, case items and both sides of each `if` and `?:`), about a third of the RTL lines, and no point inside package functions.
-- `.ci/run` took 36 minutes on an eight-core machine (`make test` 2,135 s, of which 965 s went to the harness build beside the mutant builds), over the half hour aimed at. The two top-level mutant rows still rebuild the whole harness.
+- `.ci/run` took 34 minutes on an eight-core machine (lint, elaboration and `make test` 2,041 s), over the half hour aimed at. The harness build took 884 s beside the mutant builds, and the mutants 1,772 s. The test targets share one job pool, longest first, and each top-level mutant row runs only the test it names, but a top-level row still compiles the whole harness.
 - The netlist checks (`make equiv`, `make gates-sim`, `make gates-reset`, `make pnr`) run outside CI. No routed netlist is simulated, and no simulation uses cell delays.
-- The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one. It has 39 rows: the 30 first drawn, less one whose line is gone, and shares drawn for the store buffer atomics, the coherence agent and the DTLB. Mutants m008 and m009 are waived as equivalent. Mutant m030 (the reset value of the MSHR eviction history) survives its test and is proved equivalent inside the LSU by `formal-mutant_m030`, not at the MSHR's own ports. `dv/tests/known_failures.txt` gives the reasons.
+- The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one. It has 51 rows: the 30 first drawn, less one whose line is gone, and shares for the store buffer atomics, the coherence agent, the DTLB, the LQ side of atomics and fences, split stores with the SQ side table, and the AGU replay path (three rows left the new shares because they did not build or their lines were rewritten, and were drawn again). Mutants m008 and m009 are waived as equivalent. Mutants m030 and m057 survive their tests and are proved equivalent by `formal-mutant_m030` (inside the LSU, not at the MSHR's own ports) and `formal-mutant_m057`. `dv/tests/known_failures.txt` gives the reasons.
