@@ -224,6 +224,8 @@ Latest figures
 
 The synthesis figures below were measured by ``make synth`` on the final tree of this release, which registers the dispatched barriers and the queue decode of dispatch (see Timing), splits ``rdl_mshr`` into allocation, line operation, fill and victim modules and drains the store buffer back to back. The netlist checks and the layout in the third table were run by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr``, one after the other on the netlist of the tree just before the back-to-back drain and a change of the AGU writeback stage were merged. On the final tree, ``make gates-sim`` passes ``rand_small`` (seed 21) in 5,904 cycles, as on the RTL, and ``make gates-reset`` passes both of its runs. ``make equiv`` proves the final netlist equivalent, in about six minutes of proof. The layout was not run again on the final tree.
 
+The tables below are of that tree. The split-load checks and the LQ side table were merged after it, and ``make synth`` on the tree that holds them gave 23,912 flops (the load queue 6,311, over its guide of 6,300, the other groups as below), an estimate of the layout that misses the clock by 106 ps, and -382 ps with ideal clocks. Its worst path runs from the SQ head (``u_sq/u_ring.head_q``) through the store buffer into ``u_sq/u_pick.issue_ptr_q``, and the next from the deferred read queue of the predictor into ``u_mdp/deferred_count_q`` (-318 ps). The netlist checks and the layout were not run on that tree.
+
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
    :widths: 40 60
