@@ -92,7 +92,7 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 - Bank-disjoint hits with one store in three run at 1.60 operations per cycle (`top.ops_per_cycle_mixed`, listed in `dv/tests/known_failures_perfv.txt`). Each of the 1,471 line drains takes a pipe 0 slot, which caps the test at 1.74, and loads that meet the banks a drain holds in DATA and WB retry. The 1.9 target for loads alone is met.
 - `llist_insert` alone replays 2.64 loads per 1,000 in basic mode, over the target of 2, although the kernel set as a whole is at 0.95. Every replay is a true collision with an older store.
 - The block has 23,912 flip-flops, under the budget of 24,000, but seven groups exceed their guides: load queue 6,311 (6,300), store queue 3,806 (3,800), store buffer 2,698 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,587 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,789 (1,750).
-- The synthesis estimate of the layout misses 400 MHz by 106 ps on the TAG stage path into the tag read of the cache, and the worst setup slack with ideal clocks is -382 ps, from the SQ head through the store buffer into the SQ issue pointer. The dispatch paths of the last release (-657 ps) were taken off the barrier and side table compares. Two attempts at the clock were made in this release, so the miss is listed. The layout met the clock at both corners (setup +170.8 ps, hold +10.4 ps) on the tree before the back-to-back drain and the split-load checks, and was not run again on the final tree. `make equiv`, `make gates-sim` and `make gates-reset` pass on the netlist of that tree.
+- The synthesis estimate of the layout misses 400 MHz by 106 ps on the TAG stage path into the tag read of the cache, and the worst setup slack with ideal clocks is -382 ps, from the SQ head through the store buffer into the SQ issue pointer. The dispatch paths of the last release (-657 ps) were taken off the barrier and side table compares. Two attempts at the clock were made in this release, so the miss is listed. The layout met the clock at both corners (setup +170.8 ps, hold +10.4 ps) on the tree before the back-to-back drain and the split-load checks, and was not run again on the final tree. `make equiv`, `make gates-sim` and `make gates-reset` passed on the netlist of the tree with the back-to-back drain, before the split-load checks were merged, and were not run on the final tree.
 - A load that overlaps an older SC or AMO does not wait for the atomic in basic and aggressive mode. The atomic's address is written into its LQ entry only, so the SQ treats it as an unknown address until its check, and the load can issue by color as past any such store. It may read the old value and is then replayed by the atomic's check, which is correct but costs a flush.
 - A load covered in part by an older store waits until that store is written into the L1, behind every older drain. In a four-core cluster with contested lines the oldest load of a core waited 7,137 cycles (`top.starve_cluster_mixed`), and the core's retire stops for that long.
 - `formal-sq` proves the store queue with split stores, the side table, the two-transfer commit and the walk wait by k-induction at depth 6. It assumes that the pipes give the last side table entry only to the oldest unretired store, and it leaves SC, AMO, LR and SFENCE.VMA entries out.
