@@ -102,6 +102,6 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 - The litmus tests require a relaxed outcome of SB only, because the interface lets a core show only store buffering, and the random mixes require two serial outcomes per shape. The one-core reset test never resets a core that holds a dirty line, because the interface makes that unsafe.
 - The unit testbenches were written by the designers of their units. The top-level harness, the cluster harness and their reference models were written from the specification alone.
 - Coverage counts only the points Verilator places (procedural blocks, case items and both sides of each `if` and `?:`), about a third of the RTL lines, and no point inside package functions.
-- `.ci/run` took 34 minutes on an eight-core machine (lint, elaboration and `make test` 2,041 s), over the half hour aimed at. The harness build took 884 s beside the mutant builds, and the mutants 1,772 s. The test targets share one job pool, longest first, and each top-level mutant row runs only the test it names, but a top-level row still compiles the whole harness.
+- `.ci/run` took 36 minutes on an eight-core machine (lint, elaboration and `make test` 2,132 s), over the half hour aimed at. The harness build took 909 s beside the mutant builds, and the mutants 1,822 s. The test targets share one job pool, longest first, and each top-level mutant row runs only the test it names, but a top-level row still compiles the whole harness.
 - The netlist checks (`make equiv`, `make gates-sim`, `make gates-reset`, `make pnr`) run outside CI. No routed netlist is simulated, and no simulation uses cell delays.
 - The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one. It has 51 rows: the 30 first drawn, less one whose line is gone, and shares for the store buffer atomics, the coherence agent, the DTLB, the LQ side of atomics and fences, split stores with the SQ side table, and the AGU replay path (three rows left the new shares because they did not build or their lines were rewritten, and were drawn again). Mutants m008 and m009 are waived as equivalent. Mutants m030 and m057 survive their tests and are proved equivalent by `formal-mutant_m030` (inside the LSU, not at the MSHR's own ports) and `formal-mutant_m057`. `dv/tests/known_failures.txt` gives the reasons.
