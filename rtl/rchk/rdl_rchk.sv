@@ -63,15 +63,9 @@ module rdl_rchk
     return dw ^ {borrow[DW_ADDR_WIDTH-2:0], 1'b1};
   endfunction
 
+  // Take the line before through its doubleword 0, whose decrement borrows into the line bits
   function automatic line_addr_t line_before(line_addr_t line);
-    line_addr_t borrow;
-    borrow = ~line;
-    for (int unsigned span = 1; span < LINE_ADDR_WIDTH; span = span * 2) begin
-      for (int unsigned bit_index = LINE_ADDR_WIDTH - 1; bit_index >= span; bit_index--) begin
-        borrow[bit_index] = borrow[bit_index] & borrow[bit_index-span];
-      end
-    end
-    return line ^ {borrow[LINE_ADDR_WIDTH-2:0], 1'b1};
+    return line_addr_t'(dw_before({line, DW_LINE_LSB'(0)}) >> DW_LINE_LSB);
   endfunction
 
   // Hold the staged stores
