@@ -462,6 +462,29 @@ package rdl_pkg;
     logic [BANK_COUNT-1:0] banks;
   } dc_drain_write_t;
 
+  // Way of a line held in E or M, recorded by a store that hit it in TAG
+  typedef struct packed {
+    logic known;
+    way_index_t way;
+  } store_way_t;
+
+  // Line that left its way or lost E or M, reported by the cache in the cycle its state changes
+  typedef struct packed {
+    logic valid;
+    set_index_t set;
+    way_index_t way;
+  } dc_way_drop_t;
+
+  // Drain start beside the pipes, store buffer to the bank arbiter
+  typedef struct packed {
+    sb_index_t index;
+    set_index_t set;
+    way_index_t way;
+    logic [BANK_COUNT-1:0] full_banks;
+    logic [BANK_COUNT-1:0] partial_banks;
+    logic reserve;
+  } dc_drain_start_t;
+
   // Store buffer drain request, AG stage
   typedef struct packed {
     sb_index_t index;
