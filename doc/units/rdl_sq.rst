@@ -187,7 +187,7 @@ A store whose bytes cross an 8-byte boundary keeps one entry. Its address field 
    * - second, next page
      - {side table PPN, 0}
 
-The side table has two entries of valid bit, owner index and the PPN of the second part (34 bits each). ``rdl_sq_cross`` writes an entry when a result with ``done`` arrives for a store that crosses a page, from the result's ``second_ppn``, pipe 0 first, into an entry that was free at the start of the cycle. An entry is freed when its owner leaves for the store buffer or is flushed. The AGU lets such a store finish only when the table has room for it, so a take always finds a free entry, which the checker asserts. ``sq_agu_cross_free_o`` gives the entries free after this cycle's takes, and ``sq_agu_retire_ptr_o`` the oldest unretired store. A store that finds no room comes back as ``WAIT_SIDE_TABLE`` and is parked. A parked store that crosses a page is not offered as the replay candidate while the table would refuse it in the next cycle, that is unless two entries are free, or one is free and the store is at the retire pointer. A store parked from AG in the current cycle is offered without this test, to keep the late park off the path, and if it is granted while the table is full, it waits again. The oldest unretired store therefore always gets an entry, because a younger store takes one only while two are free.
+The side table has two entries of valid bit, owner index and the PPN of the second part (34 bits each). ``rdl_sq_cross`` writes an entry when a result with ``done`` arrives for a store that crosses a page, from the result's ``second_ppn``, pipe 0 first, into an entry that was free at the start of the cycle. An entry is freed when its owner leaves for the store buffer or is flushed. The AGU lets such a store finish only when the table has room for it, so a take always finds a free entry, which the checker asserts. ``sq_agu_cross_free_o`` gives the entries free after this cycle's takes, and ``sq_agu_retire_ptr_o`` the oldest unretired store. A store that finds no room comes back as ``WAIT_SIDE_TABLE`` and is parked. A parked store that crosses a page is not offered as the replay candidate while the table would refuse it in the next cycle, that is unless two entries are free, or one is free and the store is at the retire pointer. The entry that a leaving store frees counts as free one cycle later, so the commit handshake with the store buffer does not reach the candidate register. A store parked from AG in the current cycle is offered without this test, to keep the late park off the path, and if it is granted while the table is full, it waits again. The oldest unretired store therefore always gets an entry, because a younger store takes one only while two are free.
 
 Forwarding
 ----------

@@ -258,13 +258,28 @@ module rdl_sq_checker
   end
 
   // Page-crossing stores that the side table would refuse in this cycle
+  // An entry freed by the commit of the last cycle still counts as taken, because the pick was
+  // made before the commit handshake.
   logic [SQ_DEPTH-1:0] cross_held_back;
+  logic commit_freed_q;
+
+  always_ff @(posedge clk_i) begin
+    commit_freed_q <= 1'b0;
+    for (int k = 0; k < CROSS_ENTRIES; k++) begin
+      if (rdl_sq.commit_fire && cross_table[k].valid && (cross_table[k].owner == head.index)) begin
+        commit_freed_q <= 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     int unsigned free;
     free = CROSS_ENTRIES;
     for (int k = 0; k < CROSS_ENTRIES; k++) begin
       free = free - int'(cross_table[k].valid);
+    end
+    if (commit_freed_q && (free != 0)) begin
+      free = free - 1;
     end
     for (int i = 0; i < SQ_DEPTH; i++) begin
       cross_held_back[i] = crosses_page(entry_info[i].opcode.size,

@@ -361,7 +361,7 @@ module rdl_sq
   // while the table is full, DATA sends it back with WAIT_SIDE_TABLE.
   sq_index_t retire_index_next;
   entry_mask_t cross_blocked;
-  logic [CROSS_COUNT_WIDTH-1:0] cross_free_next;
+  logic [CROSS_COUNT_WIDTH-1:0] cross_free_kept;
 
   assign retire_index_next = sq_ptr_add(retire_ptr_q, retire_count).index;
 
@@ -370,8 +370,8 @@ module rdl_sq
       cross_blocked[i] = crosses_page(
           info_q[i].size, result_hit[i] ? result_addr[i][PAGE_OFFSET_WIDTH-1:0] :
                                           addr_q[i][PAGE_OFFSET_WIDTH-1:0])
-          && !((cross_free_next >= CROSS_COUNT_WIDTH'(2)) ||
-               ((cross_free_next == CROSS_COUNT_WIDTH'(1)) &&
+          && !((cross_free_kept >= CROSS_COUNT_WIDTH'(2)) ||
+               ((cross_free_kept == CROSS_COUNT_WIDTH'(1)) &&
                 (retire_index_next == sq_index_t'(i))));
     end
   end
@@ -449,7 +449,7 @@ module rdl_sq
       .take_ppn_i(cross_take_ppn),
       .table_o(cross_table),
       .free_after_take_o(cross_free_after_take),
-      .free_next_o(cross_free_next),
+      .free_kept_o(cross_free_kept),
       .take_dropped_o(cross_take_dropped)
   );
 

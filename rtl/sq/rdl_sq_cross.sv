@@ -20,7 +20,7 @@ module rdl_sq_cross
     // Table and free entries
     output cross_table_t table_o,
     output logic [CROSS_COUNT_WIDTH-1:0] free_after_take_o,
-    output logic [CROSS_COUNT_WIDTH-1:0] free_next_o,
+    output logic [CROSS_COUNT_WIDTH-1:0] free_kept_o,
     output logic take_dropped_o
 );
 
@@ -33,12 +33,13 @@ module rdl_sq_cross
   logic [CROSS_ENTRIES-1:0][PPN_WIDTH-1:0] write_ppn;
 
   // Free the entries of flushed owners and of the store that leaves
+  logic [CROSS_ENTRIES-1:0] owner_gone;
   logic [CROSS_ENTRIES-1:0] release_entry;
 
   always_comb begin
     for (int k = 0; k < CROSS_ENTRIES; k++) begin
-      release_entry[k] = !(|(live_i & index_onehot(owner_q[k]))) ||
-          (commit_fire_i && (head_index_i == owner_q[k]));
+      owner_gone[k] = !(|(live_i & index_onehot(owner_q[k])));
+      release_entry[k] = owner_gone[k] || (commit_fire_i && (head_index_i == owner_q[k]));
     end
   end
 
@@ -83,12 +84,14 @@ module rdl_sq_cross
   end
 
   // Count free entries
+  // The kept count leaves out the entry that the commit frees, so the issue pick does not wait for
+  // the store buffer handshake. Such an entry counts as free one cycle later.
   always_comb begin
     free_after_take_o = CROSS_COUNT_WIDTH'(CROSS_ENTRIES);
-    free_next_o = CROSS_COUNT_WIDTH'(CROSS_ENTRIES);
+    free_kept_o = CROSS_COUNT_WIDTH'(CROSS_ENTRIES);
     for (int k = 0; k < CROSS_ENTRIES; k++) begin
       free_after_take_o = free_after_take_o - CROSS_COUNT_WIDTH'(valid_q[k] || write[k]);
-      free_next_o = free_next_o - CROSS_COUNT_WIDTH'(valid_d[k]);
+      free_kept_o = free_kept_o - CROSS_COUNT_WIDTH'((valid_q[k] && !owner_gone[k]) || write[k]);
     end
   end
 

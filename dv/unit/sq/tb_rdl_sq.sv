@@ -182,6 +182,8 @@ module tb_rdl_sq;
   int n_cross_takes;
   int n_cross_waits;
   int n_cross_blocked;
+  // A side table entry freed by the last cycle's commit is offered to the pick one cycle later
+  bit m_cross_freed;
   int n_fwd_second;
   int n_split_checks;
   int n_checks;
@@ -313,6 +315,13 @@ module tb_rdl_sq;
     return free >= 2 || (free == 1 && seq == retire_seq);
   endfunction
 
+  // The pick still counts an entry freed by the last cycle's commit as taken
+  function automatic bit cross_offer_room(int seq);
+    int free;
+    free = 2 - cross_holders() - int'(m_cross_freed);
+    return free >= 2 || (free == 1 && seq == retire_seq);
+  endfunction
+
   // Oldest parked store the queue offers: a store parked in the last cycle is offered at once,
   // one that stayed parked only while the side table could take it
   function automatic int oldest_offered();
@@ -320,7 +329,7 @@ module tb_rdl_sq;
     for (int seq = ring.head_seq; seq < ring.tail_seq; seq++) begin
       s = slot_of(seq);
       if (m_state[s] != M_PARKED) continue;
-      if (is_cross(seq) && !cross_room(seq, 0) && m_park_cycle[s] != cycle - 1) begin
+      if (is_cross(seq) && !cross_offer_room(seq) && m_park_cycle[s] != cycle - 1) begin
         n_cross_blocked++;
         continue;
       end
@@ -337,6 +346,7 @@ module tb_rdl_sq;
     check_seq = 0;
     m_check_valid = '0;
     m_check_pair = 1'b0;
+    m_cross_freed = 1'b0;
     m_commit_second = 1'b0;
     pipe_ops.delete();
     fwd_pending = '0;
@@ -970,6 +980,8 @@ module tb_rdl_sq;
 
     // Retire, commit and allocate
     retire_seq += retire_count;
+    m_cross_freed = commit_pop && m_state[slot_of(ring.head_seq)] == M_KNOWN &&
+        is_cross(ring.head_seq);
     if (commit_pop) begin
       if (is_atomic(ring.head_seq)) n_atomic_leaves++;
       if (m_commit_second) n_split_commits++;
