@@ -210,23 +210,31 @@ module rdl_mdp
   end
 
   // Count events
+  // The deferred reads and dropped updates are counted a cycle late, because both are decided
+  // at the end of long paths and the 16-bit adders would add to them.
   mdp_count_t deferred_count_q;
   mdp_count_t update_count_q;
   mdp_count_t drop_count_q;
+  logic [1:0] deferred_event_q;
+  logic drop_event_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       deferred_count_q <= '0;
       update_count_q <= '0;
       drop_count_q <= '0;
+      deferred_event_q <= '0;
+      drop_event_q <= 1'b0;
     end else begin
-      if (read_deferred_count != '0) begin
-        deferred_count_q <= deferred_count_q + mdp_count_t'(read_deferred_count);
+      deferred_event_q <= read_deferred_count;
+      drop_event_q <= update_drop;
+      if (deferred_event_q != '0) begin
+        deferred_count_q <= deferred_count_q + mdp_count_t'(deferred_event_q);
       end
       if (update_bank_write_valid) begin
         update_count_q <= update_count_q + mdp_count_t'(1);
       end
-      if (update_drop) begin
+      if (drop_event_q) begin
         drop_count_q <= drop_count_q + mdp_count_t'(1);
       end
     end

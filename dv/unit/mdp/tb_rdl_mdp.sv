@@ -112,6 +112,9 @@ module tb_rdl_mdp;
   int model_deferred;
   int model_made;
   int model_dropped;
+  // Deferred reads and drops reach their counters a cycle late
+  int model_deferred_shown;
+  int model_dropped_shown;
 
   // Run bookkeeping
   string case_name;
@@ -191,6 +194,8 @@ module tb_rdl_mdp;
     model_deferred = 0;
     model_made = 0;
     model_dropped = 0;
+    model_deferred_shown = 0;
+    model_dropped_shown = 0;
     admit_pipe = '0;
     collision_pending = 0;
   endfunction
@@ -227,15 +232,17 @@ module tb_rdl_mdp;
     if (color_enable !== (mode == MDP_BASIC || mode == MDP_AGGRESSIVE)) begin
       fail("color enable");
     end
-    if (int'(deferred_count) != (model_deferred & COUNT_MASK)) begin
-      fail($sformatf("deferred count %0d, model %0d", deferred_count, model_deferred));
+    if (int'(deferred_count) != (model_deferred_shown & COUNT_MASK)) begin
+      fail($sformatf("deferred count %0d, model %0d", deferred_count, model_deferred_shown));
     end
     if (int'(update_count) != (model_made & COUNT_MASK)) begin
       fail($sformatf("update count %0d, model %0d", update_count, model_made));
     end
-    if (int'(drop_count) != (model_dropped & COUNT_MASK)) begin
-      fail($sformatf("drop count %0d, model %0d", drop_count, model_dropped));
+    if (int'(drop_count) != (model_dropped_shown & COUNT_MASK)) begin
+      fail($sformatf("drop count %0d, model %0d", drop_count, model_dropped_shown));
     end
+    model_deferred_shown = model_deferred;
+    model_dropped_shown = model_dropped;
 
     // Check the color results
     for (int k = 0; k < DISPATCH_WIDTH; k++) begin
