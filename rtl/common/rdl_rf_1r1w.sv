@@ -2,7 +2,8 @@
 
 module rdl_rf_1r1w #(
     parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 64
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned FLOP_LIMIT_BITS = 4096
 ) (
     input logic clk_i,
 
@@ -15,8 +16,6 @@ module rdl_rf_1r1w #(
     input logic [WIDTH-1:0] write_data_i,
     input logic [WIDTH-1:0] write_mask_i
 );
-
-  localparam int unsigned FLOP_LIMIT_BITS = 4096;
 
   if ((DEPTH == 64) && (WIDTH == 64)) begin : g_fakeregfile_64x64
     fakeregfile_64x64 u_macro (
@@ -47,6 +46,28 @@ module rdl_rf_1r1w #(
         read_data_o <= storage_q[read_addr_i];
       end
     end
+  end else if ((DEPTH <= 32) && (WIDTH <= 46)) begin : g_fakeregfile_32x46
+    // Pad the address and the word, and never write the unused bits
+    logic [45:0] read_word;
+
+    fakeregfile_32x46 u_macro (
+        .rclk(clk_i),
+        .wclk(clk_i),
+        .ren_in(read_enable_i),
+        .raddr_in(5'(read_addr_i)),
+        .rdata_out(read_word),
+        .wen_in(write_enable_i),
+        .waddr_in(5'(write_addr_i)),
+        .wdata_in(46'(write_data_i)),
+        .wmask_in(46'(write_mask_i))
+    );
+
+    assign read_data_o = read_word[WIDTH-1:0];
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_read_bits;
+    assign unused_read_bits = ^read_word;
+    // verilator lint_on UNUSEDSIGNAL
   end else begin : g_no_macro
     $fatal(
         1, "rdl_rf_1r1w: no macro for %0d x %0d, and it is too large for flip-flops", DEPTH, WIDTH
