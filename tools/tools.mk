@@ -31,7 +31,8 @@ SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/, \
 SYNTH_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/, \
   fakeram_256x64.lib \
   fakeram7_64x28.lib \
-  fakeregfile_64x64.lib)
+  fakeregfile_64x64.lib \
+  fakeregfile_32x46.lib)
 SYNTH_REPORTS := results.txt area.txt cells.txt paths.txt paths_end.txt estimate.txt registers.tsv \
   flops.tsv worst_paths.tsv summary.txt rdl_top.v synth.log sources.sha256
 
