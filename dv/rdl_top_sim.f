@@ -2,6 +2,7 @@
 rtl/models/fakeram7_64x28.sv
 rtl/models/fakeram_256x64.sv
 rtl/models/fakeregfile_64x64.sv
+rtl/models/fakeregfile_32x46.sv
 rtl/assert/rdl_agu_checker.sv
 rtl/assert/rdl_coh_checker.sv
 rtl/assert/rdl_dc_checker.sv

@@ -9,6 +9,7 @@ rtl/mshr/rdl_mshr_pkg.sv
 rtl/common/rdl_fifo.sv
 rtl/common/rdl_sram_1p.sv
 rtl/common/rdl_rf_1r1w.sv
+rtl/common/rdl_rf_pair.sv
 rtl/common/rdl_ring_ptr.sv
 rtl/lq/rdl_lq_select.sv
 rtl/lq/rdl_lq_barrier.sv

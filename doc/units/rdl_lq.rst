@@ -44,9 +44,9 @@ Each entry holds the fields below. The flip-flop figures are for 32 entries, and
      - 96
      - life-cycle state, below (``LQ_EMPTY`` marks a free entry)
    * - ``entry_info_q``
-     - 45
-     - 1,440
-     - ``lq_info_t`` from dispatch: ROB tag, opcode, ``sq_boundary``, MDP index
+     - 33
+     - 1,056
+     - ``lq_kept_info_t`` from dispatch: ROB tag, opcode, ``sq_boundary``
    * - ``entry_addr_q``
      - 48
      - 1,536
@@ -85,6 +85,29 @@ Each entry holds the fields below. The flip-flop figures are for 32 entries, and
      - the entry could retire in the previous cycle
 
 The barrier pointers add 41 flip-flops: the load barrier (valid and LQ pointer, 7) and the SFENCE.VMA barrier (valid, LQ and SQ pointers, 13), each once for the queued entries and once for the dispatched pair, and the atomic-in-flight bit. The queue held 6,229 flip-flops in all (``make synth``) before the side table. The side table adds 82, counted from the RTL: two entries of a valid bit, the owner's index and the second page number (1 + 5 + 28 each), and two registers of the oldest load pointer (valid and LQ pointer, 7 each). The state, color, exception, mark and ordered bits, the retire-allowed vector and the pointers are reset. The other fields are written before they are read, as the state tells.
+
+Predictor index
+~~~~~~~~~~~~~~~
+
+The MDP index of each entry (12 bits) is not held in flip-flops. It is read by index only, never compared across entries, so it is written at allocation into register files behind ``rdl_rf_pair``. Each copy is split into an even and an odd bank of 16 words, because the two allocations of a cycle always name one even and one odd entry, and a 1R1W bank takes one write per cycle. A read names one entry and returns that entry and the next one, one from each bank, a cycle later. Each bank maps to a ``fakeregfile_32x46`` macro with 16 of its 32 words and 12 of its 46 bits in use. In the four-entry build of the proofs the banks are flip-flops with the same registered read.
+
+A 1R1W macro has one registered read port, so each reader that needs its own address has a copy of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Copy
+     - Read address
+     - Readers
+   * - ``u_head_mdp_index``
+     - next head, every cycle
+     - training fields of both retire slots (``lq_top_retire_train_o``) and the committed entry (``lq_top_commit_info_o``). Both name the head or the entry after it, which the copy returns.
+   * - ``u_collision_mdp_index``
+     - replay index, when ``top_lq_collision_take_i`` is high
+     - ``lq_top_collision_load_index_o``, which stands in for the load index register of the held collision in ``rdl_top_train``
+
+Two readers change their time. The collision load index is read on the take and appears in the next cycle, together with the valid of the held collision, so the predictor sees it in the same cycle as before, but it is no longer part of ``lq_top_collision_o``. The pipe ports (``lq_agu_info_ag_o`` and the info of ``lq_agu_issue_ag_o``) carry a zero MDP index, because the pipes never read it. A macro returns an unknown word when the word it reads is written on the same edge. The head copy therefore registers such a write beside each bank (a valid bit and 12 data bits) and returns it instead, so it reads exactly what flip-flops would hold, even for a FENCE that retires soon after its allocation. The collision copy needs no such register, because a load named for replay is never allocated on the edge of the take. The two copies replace 384 flip-flops with four macros, 27 flip-flops (the two bypass registers and the parity of the taken collision) and the decode of the banks.
 
 The byte masks that the retire check sees are not stored. They are decoded from the access size in the opcode and the low three address bits: the first part's mask from the offset upward, and for a split load the second part's mask from lane 0 to the last byte of the access. A split load whose address lies in the last doubleword of a page is flagged as page-crossing, and the check is given the side table entry that it owns. The AGU builds the byte mask of a result in the same way, and the checker asserts that every performed result agrees. The wait of a result and the lanes of a performed load share ``entry_outcome_q``, because only an ``LQ_WAITING`` entry reads its wait and the retire check ignores the lanes of an entry that has not performed. Note that ``lq_rchk_load_o`` and ``lq_rchk_load_lanes_o`` therefore hold meaningful address, mask and lane values only while ``performed`` is high.
 

@@ -340,10 +340,10 @@ Synthesis at the slow corner (``make synth``) counted 3,688 flops before split s
      - Count
      - Width
      - Flops
-   * - entries (fields listed above, with the 3-bit predictor color)
+   * - entries (fields listed above, with the 3-bit predictor color, without the MDP index)
      - 24
-     - 151
-     - 3,624
+     - 139
+     - 3,336
    * - head, tail, retire, stage and check pointers
      - 5
      - 6
@@ -374,6 +374,24 @@ Synthesis at the slow corner (``make synth``) counted 3,688 flops before split s
      - 2
 
 An entry keeps no valid bit, no fault bit and no fence sets. A valid bit and a fault bit per entry and a full ``sq_info_t`` would add 240 flops.
+
+The MDP index of each entry (12 bits) is kept in register files behind ``rdl_rf_pair`` instead of flip-flops, which replaces 288 flops with four macros and 52 bypass flops. It is written at allocation and read by index only. Each copy has an even and an odd bank of 12 words, because the two allocations of a cycle name one even and one odd entry and a 1R1W bank takes one write per cycle, and a read returns the named entry and the next one a cycle later. Each bank maps to a ``fakeregfile_32x46`` macro, and the four-entry build of the proofs keeps them in flip-flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Copy
+     - Read address
+     - Readers
+   * - ``u_stage_mdp_index``
+     - next stage pointer, every cycle
+     - the two staged stores (``sq_rchk_stage_o``)
+   * - ``u_head_mdp_index``
+     - head, every cycle
+     - the leave training of the head (``sq_top_leave_train_o``). The head of the next cycle is the head or the entry after it, so the commit handshake stays off the read address.
+
+The pipe ports (``sq_agu_info_ag_o`` and the info of ``sq_agu_issue_ag_o``) carry a zero MDP index, because the pipes never read it. A macro returns an unknown word when the word it reads is written on the same edge, which happens when an LR or SFENCE.VMA is staged in the cycle after its allocation. Each bank of both copies therefore registers such a write (a valid bit and 12 data bits) and returns it instead, so the copies read exactly what flip-flops would hold.
 
 .. list-table::
    :header-rows: 1

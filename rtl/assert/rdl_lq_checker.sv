@@ -278,8 +278,8 @@ module rdl_lq_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) top_lq_alloc_valid_i[slot] |=>
         rdl_lq.entry_info_q[$past(
         alloc_expected[slot].index
-    )] == $past(
-        rdl_lq.top_lq_alloc_info_i[slot]
+    )] == lq_keep_info(
+        $past(rdl_lq.top_lq_alloc_info_i[slot])
     ))
     else $error("LQ allocation slot %0d did not write its entry", slot);
   end
@@ -325,7 +325,10 @@ module rdl_lq_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) lq_agu_issue_valid_ag_o[pipe] |->
         ready_eligible[lq_agu_issue_ag_o[pipe].index.index] &&
         (lq_agu_issue_ag_o[pipe].index == entry_ptr[lq_agu_issue_ag_o[pipe].index.index]) &&
-        (lq_agu_issue_ag_o[pipe].info == rdl_lq.entry_info_q[lq_agu_issue_ag_o[pipe].index.index]))
+        (lq_agu_issue_ag_o[pipe].info ==
+         lq_read_info(
+        rdl_lq.entry_info_q[lq_agu_issue_ag_o[pipe].index.index]
+    )))
     else $error("LQ candidate %0d is not an eligible ready entry", pipe);
 
     a_candidate_conservative :

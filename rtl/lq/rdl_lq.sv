@@ -88,6 +88,8 @@ module rdl_lq
     output retire_status_t lq_top_status_o,
     output lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train_o,
     output lq_collision_t lq_top_collision_o,
+    input logic top_lq_collision_take_i,
+    output mdp_index_t lq_top_collision_load_index_o,
 
     // Entry of a committed atomic, FENCE or SFENCE.VMA
     input logic [LQ_INDEX_WIDTH-1:0] top_lq_commit_index_i,
@@ -99,7 +101,7 @@ module rdl_lq
 
   // Entry array
   lq_state_e entry_state_q[LQ_DEPTH];
-  lq_info_t entry_info_q[LQ_DEPTH];
+  lq_kept_info_t entry_info_q[LQ_DEPTH];
   addr_t entry_addr_q[LQ_DEPTH];
   logic entry_addr_fault_q[LQ_DEPTH];
   logic entry_translated_q[LQ_DEPTH];
@@ -212,7 +214,7 @@ module rdl_lq
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
       entry_state[entry] = entry_state_q[entry];
-      entry_info[entry] = entry_info_q[entry];
+      entry_info[entry] = lq_read_info(entry_info_q[entry]);
       entry_addr[entry] = entry_addr_q[entry];
       entry_addr_fault[entry] = entry_addr_fault_q[entry];
       entry_translated[entry] = entry_translated_q[entry];
@@ -560,7 +562,7 @@ module rdl_lq
     // Update data fields
     always_ff @(posedge clk_i) begin
       if (|alloc_hit) begin
-        entry_info_q[entry] <= alloc_info;
+        entry_info_q[entry] <= lq_keep_info(alloc_info);
       end
       if (|alloc_hit) begin
         entry_addr_fault_q[entry] <= 1'b0;
@@ -632,6 +634,64 @@ module rdl_lq
     end
   end
 
+  // Predictor index of each entry, in register files written at allocation
+  // One copy is read at the next head, for the retiring and committed entries, which are the head
+  // and the one after it. The other is read at the collision that the predictor takes, and its
+  // output stands in for the index register of that collision.
+  localparam int unsigned FIELD_FLOP_LIMIT_BITS = 64;
+
+  logic [DISPATCH_WIDTH-1:0][LQ_INDEX_WIDTH-1:0] alloc_index;
+  mdp_index_t [DISPATCH_WIDTH-1:0] alloc_mdp_index;
+  mdp_index_t [1:0] head_mdp_index;
+  mdp_index_t [1:0] collision_mdp_index;
+  logic collision_parity_q;
+
+  always_comb begin
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      alloc_index[slot] = alloc_ptr[slot].index;
+      alloc_mdp_index[slot] = top_lq_alloc_info_i[slot].mdp_index;
+    end
+  end
+
+  rdl_rf_pair #(
+      .DEPTH(LQ_DEPTH),
+      .WIDTH(MDP_INDEX_WIDTH),
+      .WRITE_COUNT(DISPATCH_WIDTH),
+      .FLOP_LIMIT_BITS(FIELD_FLOP_LIMIT_BITS),
+      .WRITE_BYPASS(1'b1)
+  ) u_head_mdp_index (
+      .clk_i(clk_i),
+      .write_valid_i(top_lq_alloc_valid_i),
+      .write_index_i(alloc_index),
+      .write_data_i(alloc_mdp_index),
+      .read_enable_i(1'b1),
+      .read_index_i(head_d.index),
+      .read_data_o(head_mdp_index)
+  );
+
+  rdl_rf_pair #(
+      .DEPTH(LQ_DEPTH),
+      .WIDTH(MDP_INDEX_WIDTH),
+      .WRITE_COUNT(DISPATCH_WIDTH),
+      .FLOP_LIMIT_BITS(FIELD_FLOP_LIMIT_BITS)
+  ) u_collision_mdp_index (
+      .clk_i(clk_i),
+      .write_valid_i(top_lq_alloc_valid_i),
+      .write_index_i(alloc_index),
+      .write_data_i(alloc_mdp_index),
+      .read_enable_i(top_lq_collision_take_i),
+      .read_index_i(lq_top_collision_o.index.index),
+      .read_data_o(collision_mdp_index)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (top_lq_collision_take_i) begin
+      collision_parity_q <= lq_top_collision_o.index.index[0];
+    end
+  end
+
+  assign lq_top_collision_load_index_o = collision_mdp_index[collision_parity_q];
+
   // Load retire status and predictor fields
   rdl_lq_status u_status (
       .clk_i(clk_i),
@@ -651,6 +711,7 @@ module rdl_lq
       .entry_issue_color_i(entry_issue_color),
       .entry_setter_i(entry_setter),
       .entry_setter_color_i(entry_setter_color),
+      .head_mdp_index_i(head_mdp_index),
       .sq_lq_check_ptr_i(sq_lq_check_ptr_i),
       .sq_lq_head_i(sq_lq_head_i),
       .rchk_lq_replay_i(rchk_lq_replay_i),
@@ -662,7 +723,11 @@ module rdl_lq
   );
 
   // Read the committed entry for the store buffer
-  assign lq_top_commit_info_o = entry_info_q[top_lq_commit_index_i];
+  // The committed entry is the head or the one after it, whose index comes from the head pair.
+  always_comb begin
+    lq_top_commit_info_o = lq_read_info(entry_info_q[top_lq_commit_index_i]);
+    lq_top_commit_info_o.mdp_index = head_mdp_index[top_lq_commit_index_i[0]];
+  end
   assign lq_top_commit_addr_o = entry_addr_q[top_lq_commit_index_i];
 
   // Retire indices are checked by the bound checker only

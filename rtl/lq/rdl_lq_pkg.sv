@@ -24,11 +24,31 @@ package rdl_lq_pkg;
     logic ordered;
   } lq_retire_train_t;
 
-  // Predictor fields of the load named for replay
+  // Entry info held in flops, with the predictor index in a register file
+  typedef struct packed {
+    rob_tag_t rob_tag;
+    mem_opcode_t opcode;
+    sq_ptr_t sq_boundary;
+  } lq_kept_info_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic lq_kept_info_t lq_keep_info(lq_info_t info);
+    return '{rob_tag: info.rob_tag, opcode: info.opcode, sq_boundary: info.sq_boundary};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Rebuild the port view, with the predictor index reading as zero
+  function automatic lq_info_t lq_read_info(lq_kept_info_t kept);
+    return
+    '{rob_tag: kept.rob_tag, opcode: kept.opcode, sq_boundary: kept.sq_boundary, mdp_index: '0}
+    ;
+  endfunction
+
+  // Predictor fields of the load named for replay, without the load index, which follows a
+  // cycle after the take
   typedef struct packed {
     logic valid;
     lq_ptr_t index;
-    mdp_index_t load_index;
     color_t load_issue_color;
     mdp_index_t store_index;
     color_t store_dispatch_color;

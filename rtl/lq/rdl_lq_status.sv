@@ -26,6 +26,9 @@ module rdl_lq_status
     input mdp_index_t [LQ_DEPTH-1:0] entry_setter_i,
     input color_t [LQ_DEPTH-1:0] entry_setter_color_i,
 
+    // Predictor index of the head entry and the next one, by entry parity
+    input mdp_index_t [1:0] head_mdp_index_i,
+
     // Store check progress and replay decision
     input sq_ptr_t sq_lq_check_ptr_i,
     input sq_ptr_t sq_lq_head_i,
@@ -167,7 +170,6 @@ module rdl_lq_status
         lq_top_collision_o = '{
             valid: !entry_ordered_i[entry] && (entry_exception_i[entry] != '0),
             index: entry_ptr_i[entry],
-            load_index: entry_info_i[entry].mdp_index,
             load_issue_color: entry_issue_color_i[entry],
             store_index: entry_setter_i[entry],
             store_dispatch_color: entry_setter_color_i[entry]
@@ -180,7 +182,7 @@ module rdl_lq_status
   always_comb begin
     for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
       lq_top_retire_train_o[slot] = '{
-          mdp_index: entry_info_i[retire_ptr_i[slot].index].mdp_index,
+          mdp_index: head_mdp_index_i[retire_ptr_i[slot].index[0]],
           issue_color: entry_issue_color_i[retire_ptr_i[slot].index],
           dispatch_color: entry_color_i[retire_ptr_i[slot].index],
           ordered: entry_ordered_i[retire_ptr_i[slot].index]

@@ -190,7 +190,6 @@ module rdl_sq
   data_t [SQ_DEPTH-1:0] data_view;
   byte_mask_t [SQ_DEPTH-1:0] byte_mask_view;
   mem_size_e [SQ_DEPTH-1:0] size_view;
-  mdp_index_t [SQ_DEPTH-1:0] mdp_index_view;
   entry_color_t [SQ_DEPTH-1:0] color_view;
 
   always_comb begin
@@ -218,7 +217,6 @@ module rdl_sq
       data_view[i] = data_q[i];
       byte_mask_view[i] = entry_byte_mask[i];
       size_view[i] = info_q[i].size;
-      mdp_index_view[i] = info_q[i].mdp_index;
       color_view[i] = color_q[i];
     end
     // LR, SC, AMO and SFENCE.VMA take their address in the LQ entry. An SC or AMO still counts
@@ -475,6 +473,56 @@ module rdl_sq
       .fwd_onehot_o(fwd_onehot)
   );
 
+  // Predictor index of each entry, in register files written at allocation
+  // The stage copy is read at the next stage pointer, for the two staged entries. The commit copy
+  // is read at the head, because the next head is the head or the entry after it, and the commit
+  // handshake is then kept off the read address.
+  localparam int unsigned FIELD_FLOP_LIMIT_BITS = 64;
+
+  logic [DISPATCH_WIDTH-1:0][SQ_INDEX_WIDTH-1:0] alloc_index;
+  mdp_index_t [DISPATCH_WIDTH-1:0] alloc_mdp_index;
+  mdp_index_t [1:0] stage_mdp_index;
+  mdp_index_t [1:0] head_mdp_index;
+
+  always_comb begin
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      alloc_index[slot] = alloc_ptr[slot].index;
+      alloc_mdp_index[slot] = top_sq_alloc_info_i[slot].mdp_index;
+    end
+  end
+
+  rdl_rf_pair #(
+      .DEPTH(SQ_DEPTH),
+      .WIDTH(MDP_INDEX_WIDTH),
+      .WRITE_COUNT(DISPATCH_WIDTH),
+      .FLOP_LIMIT_BITS(FIELD_FLOP_LIMIT_BITS),
+      .WRITE_BYPASS(1'b1)
+  ) u_stage_mdp_index (
+      .clk_i(clk_i),
+      .write_valid_i(top_sq_alloc_valid_i),
+      .write_index_i(alloc_index),
+      .write_data_i(alloc_mdp_index),
+      .read_enable_i(1'b1),
+      .read_index_i(stage_ptr_d.index),
+      .read_data_o(stage_mdp_index)
+  );
+
+  rdl_rf_pair #(
+      .DEPTH(SQ_DEPTH),
+      .WIDTH(MDP_INDEX_WIDTH),
+      .WRITE_COUNT(DISPATCH_WIDTH),
+      .FLOP_LIMIT_BITS(FIELD_FLOP_LIMIT_BITS),
+      .WRITE_BYPASS(1'b1)
+  ) u_head_mdp_index (
+      .clk_i(clk_i),
+      .write_valid_i(top_sq_alloc_valid_i),
+      .write_index_i(alloc_index),
+      .write_data_i(alloc_mdp_index),
+      .read_enable_i(1'b1),
+      .read_index_i(head.index),
+      .read_data_o(head_mdp_index)
+  );
+
   // Check pointer and staging
   rdl_sq_stage u_stage (
       .clk_i(clk_i),
@@ -489,7 +537,7 @@ module rdl_sq
       .data_hit_i(data_hit),
       .write_data_i(top_sq_data_i.data),
       .size_i(size_view),
-      .mdp_index_i(mdp_index_view),
+      .stage_mdp_index_i(stage_mdp_index),
       .addr_i(addr_view),
       .data_i(data_view),
       .color_i(color_view),
@@ -530,7 +578,7 @@ module rdl_sq
       .cross_i(entry_cross),
       .cross_table_i(cross_table),
       .data_i(data_view),
-      .mdp_index_i(mdp_index_view),
+      .head_mdp_index_i(head_mdp_index),
       .color_i(color_view),
       .top_sq_retire_valid_i(top_sq_retire_valid_i),
       .retire_ptr_o(retire_ptr_q),

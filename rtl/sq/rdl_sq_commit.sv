@@ -22,7 +22,7 @@ module rdl_sq_commit
     input sq_mask_t cross_i,
     input cross_table_t cross_table_i,
     input data_t [SQ_DEPTH-1:0] data_i,
-    input mdp_index_t [SQ_DEPTH-1:0] mdp_index_i,
+    input mdp_index_t [1:0] head_mdp_index_i,
     input entry_color_t [SQ_DEPTH-1:0] color_i,
 
     // Retire
@@ -76,12 +76,12 @@ module rdl_sq_commit
     head_byte_mask = '0;
     head_second_mask = '0;
     head_train = '0;
+    head_train.mdp_index = head_mdp_index_i[head_i.index[0]];
     for (int i = 0; i < SQ_DEPTH; i++) begin
       head_data |= data_i[i] & {$bits(data_t) {head_select[i]}};
       head_addr |= addr_i[i] & {$bits(addr_t) {head_select[i]}};
       head_byte_mask |= byte_mask_i[i] & {$bits(byte_mask_t) {head_select[i]}};
       head_second_mask |= second_mask_i[i] & {$bits(byte_mask_t) {head_select[i]}};
-      head_train.mdp_index |= mdp_index_i[i] & {MDP_INDEX_WIDTH{head_select[i]}};
       head_train.dispatch_color |= color_i[i] & {$bits(entry_color_t) {head_select[i]}};
       head_train.set_bits |= set_bits_i[i] & head_select[i];
     end

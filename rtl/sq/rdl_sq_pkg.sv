@@ -7,7 +7,8 @@ package rdl_sq_pkg;
   typedef logic [SQ_DEPTH-1:0] sq_mask_t;
   typedef logic [SQ_INDEX_WIDTH-1:0] sq_index_t;
 
-  // Entry info without the fence sets, because no operation that enters the queue has them
+  // Entry info without the fence sets, because no operation that enters the queue has them, and
+  // without the predictor index, which is held in register files
   typedef struct packed {
     rob_tag_t rob_tag;
     mem_op_e op;
@@ -16,9 +17,9 @@ package rdl_sq_pkg;
     amo_op_e amo;
     logic aq;
     logic rl;
-    mdp_index_t mdp_index;
   } entry_info_t;
 
+  // verilator lint_off UNUSEDSIGNAL
   function automatic entry_info_t keep_info(sq_info_t info);
     entry_info_t kept;
     kept.rob_tag = info.rob_tag;
@@ -28,11 +29,11 @@ package rdl_sq_pkg;
     kept.amo = info.opcode.amo;
     kept.aq = info.opcode.aq;
     kept.rl = info.opcode.rl;
-    kept.mdp_index = info.mdp_index;
     return kept;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
-  // Rebuild the port view, with the fence sets reading as zero
+  // Rebuild the port view, with the fence sets and the predictor index reading as zero
   function automatic sq_info_t read_info(entry_info_t info);
     sq_info_t view;
     view = '0;
@@ -43,7 +44,6 @@ package rdl_sq_pkg;
     view.opcode.amo = info.amo;
     view.opcode.aq = info.aq;
     view.opcode.rl = info.rl;
-    view.mdp_index = info.mdp_index;
     return view;
   endfunction
 

@@ -19,7 +19,7 @@ module rdl_sq_stage
     input sq_mask_t data_hit_i,
     input data_t write_data_i,
     input mem_size_e [SQ_DEPTH-1:0] size_i,
-    input mdp_index_t [SQ_DEPTH-1:0] mdp_index_i,
+    input mdp_index_t [1:0] stage_mdp_index_i,
     input addr_t [SQ_DEPTH-1:0] addr_i,
     input data_t [SQ_DEPTH-1:0] data_i,
     input entry_color_t [SQ_DEPTH-1:0] color_i,
@@ -105,6 +105,7 @@ module rdl_sq_stage
     data_t stage_data;
 
     assign stage_ptr = sq_ptr_add(stage_ptr_q, (SQ_INDEX_WIDTH + 1)'(slot));
+    assign stage_mdp_index = stage_mdp_index_i[stage_ptr.index[0]];
     assign stage_select = index_onehot(stage_ptr.index);
     assign stage_live = !stage_behind_head &&
         ((stage_distance + (SQ_INDEX_WIDTH + 2)'(slot)) <
@@ -115,12 +116,10 @@ module rdl_sq_stage
     // Read the entry with this cycle's data applied
     always_comb begin
       stage_size = '0;
-      stage_mdp_index = '0;
       stage_addr = '0;
       stage_data = '0;
       for (int i = 0; i < SQ_DEPTH; i++) begin
         stage_size |= size_i[i] & {2{stage_select[i]}};
-        stage_mdp_index |= mdp_index_i[i] & {MDP_INDEX_WIDTH{stage_select[i]}};
         stage_addr |= addr_i[i] & {$bits(addr_t) {stage_select[i]}};
         stage_data |= (data_hit_i[i] ? write_data_i : data_i[i]) & {$bits(
             data_t

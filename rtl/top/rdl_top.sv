@@ -303,6 +303,8 @@ module rdl_top
   sq_leave_train_t sq_top_leave_train;
   lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train;
   lq_collision_t lq_top_collision;
+  logic top_lq_collision_take;
+  mdp_index_t lq_top_collision_load_index;
   sq_ptr_t sq_lq_check_ptr;
 
   logic [STAGE_COUNT-1:0] sq_rchk_stage_valid;
@@ -544,6 +546,8 @@ module rdl_top
       .sq_top_leave_valid_i(sq_top_leave_valid),
       .sq_top_leave_train_i(sq_top_leave_train),
       .lq_top_collision_i(lq_top_collision),
+      .top_lq_collision_take_o(top_lq_collision_take),
+      .lq_top_collision_load_index_i(lq_top_collision_load_index),
       .top_flush_valid_i(flush_valid_q),
       .csr_mdp_mode_i(csr_mdp_mode),
       .mdp_top_global_color_i(mdp_top_global_color),
@@ -615,6 +619,8 @@ module rdl_top
       .lq_top_status_o(lq_top_status),
       .lq_top_retire_train_o(lq_top_retire_train),
       .lq_top_collision_o(lq_top_collision),
+      .top_lq_collision_take_i(top_lq_collision_take),
+      .lq_top_collision_load_index_o(lq_top_collision_load_index),
       .top_lq_commit_index_i(top_lq_commit_index),
       .lq_top_commit_info_o(lq_top_commit_info),
       .lq_top_commit_addr_o(lq_top_commit_addr)

@@ -19,6 +19,8 @@ module rdl_top_train
 
     // Replay named by the load queue
     input lq_collision_t lq_top_collision_i,
+    output logic top_lq_collision_take_o,
+    input mdp_index_t lq_top_collision_load_index_i,
     input logic top_flush_valid_i,
 
     // Predictor
@@ -81,7 +83,9 @@ module rdl_top_train
 
   // Hold one collision until the predictor takes it
   logic collision_valid_q;
-  mdp_collision_t collision_q;
+  color_t load_color_q;
+  mdp_index_t store_index_q;
+  color_t store_color_q;
   logic sent_valid_q;
   lq_ptr_t sent_index_q;
   logic collision_new;
@@ -108,19 +112,24 @@ module rdl_top_train
     end
   end
 
+  // The load index is read from the load queue on the take and held there
   always_ff @(posedge clk_i) begin
     if (collision_new) begin
-      collision_q <= '{
-          load_index: lq_top_collision_i.load_index,
-          load_issue_color: lq_top_collision_i.load_issue_color,
-          store_index: lq_top_collision_i.store_index,
-          store_dispatch_color: lq_top_collision_i.store_dispatch_color
-      };
-      sent_index_q <= lq_top_collision_i.index;
+      load_color_q  <= lq_top_collision_i.load_issue_color;
+      store_index_q <= lq_top_collision_i.store_index;
+      store_color_q <= lq_top_collision_i.store_dispatch_color;
+      sent_index_q  <= lq_top_collision_i.index;
     end
   end
 
+  assign top_lq_collision_take_o = collision_new;
   assign top_mdp_collision_valid_o = collision_valid_q;
-  assign top_mdp_collision_o = collision_q;
+
+  assign top_mdp_collision_o = '{
+          load_index: lq_top_collision_load_index_i,
+          load_issue_color: load_color_q,
+          store_index: store_index_q,
+          store_dispatch_color: store_color_q
+      };
 
 endmodule

@@ -56,6 +56,13 @@ module rdl_lq_tb;
   color_t [LQ_DEPTH-1:0] top_lq_setter_color;
   rdl_lq_pkg::lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train;
   rdl_lq_pkg::lq_collision_t lq_top_collision;
+  logic collision_take_enable;
+  logic top_lq_collision_take;
+  mdp_index_t lq_top_collision_load_index;
+
+  // Take a collision as the predictor would, never beside a flush
+  assign top_lq_collision_take = lq_top_collision.valid && collision_take_enable &&
+      !top_lq_flush_valid;
   logic sb_lq_fence_active;
   logic sb_lq_wb_done;
   logic lq_agu_load_barrier_valid;
@@ -128,6 +135,8 @@ module rdl_lq_tb;
       .lq_top_status_o(lq_top_status),
       .lq_top_retire_train_o(lq_top_retire_train),
       .lq_top_collision_o(lq_top_collision),
+      .top_lq_collision_take_i(top_lq_collision_take),
+      .lq_top_collision_load_index_o(lq_top_collision_load_index),
       .top_lq_commit_index_i('0),
       .lq_top_commit_info_o(),
       .lq_top_commit_addr_o()
@@ -192,6 +201,9 @@ module rdl_lq_tb;
   int count_ordered_mark_replay;
   int count_train_ordered;
   int count_collision;
+  int count_collision_index;
+  bit collision_expect_valid;
+  mdp_index_t collision_expect;
   int count_replay_flush;
   int count_replay_held;
   int count_barrier_hold;
@@ -207,6 +219,14 @@ module rdl_lq_tb;
   int side_takes;
   int count_wait_written[wait_event_e];
   int count_wait_held_release[wait_event_e];
+
+  // The pipes are given no predictor index, which the queue keeps in register files
+  function automatic lq_info_t pipe_info(lq_info_t info);
+    lq_info_t view;
+    view = info;
+    view.mdp_index = '0;
+    return view;
+  endfunction
 
   function automatic bit chance(int percent);
     return int'($urandom_range(99)) < percent;
@@ -464,7 +484,7 @@ module rdl_lq_tb;
         check($sformatf("candidate %0d index", pipe), 256'(lq_agu_issue_ag[pipe].index),
               256'(seq_to_lq_ptr(candidate_seq[pipe])));
         check($sformatf("candidate %0d info", pipe), 256'(lq_agu_issue_ag[pipe].info),
-              256'(entry.info));
+              256'(pipe_info(entry.info)));
         check($sformatf("candidate %0d addr", pipe), 256'(lq_agu_issue_ag[pipe].addr),
               256'(entry.addr));
         check($sformatf("candidate %0d addr fault", pipe), 256'(lq_agu_issue_ag[pipe].addr_fault),
@@ -472,7 +492,7 @@ module rdl_lq_tb;
       end
       if (info_seq[pipe] >= 0) begin
         check($sformatf("info read %0d", pipe), 256'(lq_agu_info_ag[pipe]),
-              256'(model.entries[info_seq[pipe]].info));
+              256'(pipe_info(model.entries[info_seq[pipe]].info)));
       end
     end
     // Clamp to a flush applied in this cycle
@@ -490,12 +510,20 @@ module rdl_lq_tb;
       count_replay++;
       if (model.ordered(replay)) count_ordered_mark_replay++;
     end
+    // The load index of a taken collision follows a cycle later and is held until the next take
+    if (collision_expect_valid) begin
+      check("collision load index", 256'(lq_top_collision_load_index), 256'(collision_expect));
+      count_collision_index++;
+    end
+    collision_expect_valid = 1'b0;
     check("collision valid", 256'(lq_top_collision.valid), 256'(replay >= 0 && !model.ordered(replay
           ) && model.entries[replay].exception != '0));
     if (replay >= 0) begin
       check("collision index", 256'(lq_top_collision.index), 256'(seq_to_lq_ptr(replay)));
-      check("collision load index", 256'(lq_top_collision.load_index),
-            256'(model.entries[replay].info.mdp_index));
+      if (top_lq_collision_take) begin
+        collision_expect_valid = 1'b1;
+        collision_expect = model.entries[replay].info.mdp_index;
+      end
       check("collision load color", 256'(lq_top_collision.load_issue_color),
             256'(model.entries[replay].issue_color));
       if (lq_top_collision.valid) begin
@@ -650,6 +678,8 @@ module rdl_lq_tb;
     @(negedge clk_i);
     cycle++;
     drive_idle();
+    // Refuse every third collision without drawing from the random stream of the case
+    collision_take_enable = (cycle % 3) != 0;
     update_levels();
     restore_busy = 1'b0;
     restore_id = 0;
@@ -1176,6 +1206,7 @@ module rdl_lq_tb;
     require_reached("ordered load replayed by a mark", count_ordered_mark_replay);
     require_reached("ordered load retired", count_train_ordered);
     require_reached("collision named", count_collision);
+    require_reached("collision load index read", count_collision_index);
     require_reached("flush from a replay", count_replay_flush);
     require_reached("replay held after a ready cycle", count_replay_held);
     require_reached("page-crossing load performed", count_cross_performed);

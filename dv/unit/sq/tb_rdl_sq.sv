@@ -225,6 +225,14 @@ module tb_rdl_sq;
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;
 
+  // The pipes are given no predictor index, which the queue keeps in register files
+  function automatic sq_info_t pipe_info(sq_info_t info);
+    sq_info_t view;
+    view = info;
+    view.mdp_index = '0;
+    return view;
+  endfunction
+
   function automatic sq_ptr_t ptr_of(int seq);
     return '{wrap: ring.wrap_of(seq), index: SQ_INDEX_WIDTH'(ring.index_of(seq))};
   endfunction
@@ -555,7 +563,7 @@ module tb_rdl_sq;
       s = slot_of(seq);
       if (sq_agu_issue_ag_o.index !== ptr_of(
               seq
-          ) || sq_agu_issue_ag_o.info !== m_info[s] || sq_agu_issue_ag_o.addr !== m_addr[s] ||
+          ) || sq_agu_issue_ag_o.info !== pipe_info(m_info[s]) || sq_agu_issue_ag_o.addr !== m_addr[s] ||
               sq_agu_issue_ag_o.addr_fault !== m_fault[s]) begin
         fail($sformatf("issue candidate %h expected seq %0d", sq_agu_issue_ag_o, seq));
       end
@@ -564,7 +572,7 @@ module tb_rdl_sq;
     for (int p = 0; p < PIPE_COUNT; p++) begin
       if (ring.tail_seq > ring.head_seq) begin
         s = agu_sq_info_index_ag_i[p].index;
-        if (sq_agu_info_ag_o[p] !== m_info[s]) begin
+        if (sq_agu_info_ag_o[p] !== pipe_info(m_info[s])) begin
           fail($sformatf("info read %0d pipe %0d", s, p));
         end
       end

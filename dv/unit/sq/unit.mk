@@ -6,6 +6,7 @@ RTL_ROOT ?= rtl
 
 SQ_UNIT_DIR := $(BUILD)/unit_sq
 SQ_UNIT_SOURCES := $(RTL_ROOT)/pkg/rdl_pkg.sv $(RTL_ROOT)/rchk/rdl_rchk_pkg.sv $(RTL_ROOT)/common/rdl_ring_ptr.sv \
+	$(RTL_ROOT)/common/rdl_rf_1r1w.sv $(RTL_ROOT)/common/rdl_rf_pair.sv $(RTL_ROOT)/models/fakeregfile_32x46.sv \
 	$(addprefix $(RTL_ROOT)/sq/,rdl_sq_pkg.sv rdl_sq_cross.sv rdl_sq_pick.sv rdl_sq_fwd.sv rdl_sq_stage.sv rdl_sq_commit.sv rdl_sq.sv) \
 	$(RTL_ROOT)/assert/rdl_sq_checker.sv \
 	dv/unit/common/rdl_ring_model_pkg.sv \
