@@ -257,6 +257,12 @@ module rdl_sq_checker
     parked = unknown & ~pending & ~flight;
   end
 
+  // The registered upper mask names the entries at or above the head index
+  for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_upper
+    a_upper_head :
+    assert property (rdl_sq.upper_q[i] == (SQ_INDEX_WIDTH'(i) >= head.index));
+  end
+
   // Page-crossing stores that the side table would refuse in this cycle
   // An entry freed by the commit of the last cycle still counts as taken, because the pick was
   // made before the commit handshake.

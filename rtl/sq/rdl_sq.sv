@@ -192,9 +192,31 @@ module rdl_sq
   mem_size_e [SQ_DEPTH-1:0] size_view;
   entry_color_t [SQ_DEPTH-1:0] color_view;
 
+  // Keep the entries at or above the head index in a register, so the picks do not start with a
+  // compare of the head pointer. The head moves by one entry at most, on the commit.
+  entry_mask_t upper_q;
+  entry_mask_t upper_after_pop;
+  sq_index_t index_after_pop;
+
+  assign index_after_pop = sq_ptr_add(head, (SQ_INDEX_WIDTH + 1)'(1)).index;
+
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
-      upper[i] = sq_index_t'(i) >= head.index;
+      upper_after_pop[i] = sq_index_t'(i) >= index_after_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upper_q <= '1;
+    end else if (commit_fire) begin
+      upper_q <= upper_after_pop;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      upper[i] = upper_q[i];
       entry_wrap[i] = upper[i] ? head.wrap : ~head.wrap;
       pending[i] = valid[i] && (addr_state_q[i] == ADDR_PENDING);
       parked[i] = valid[i] &&
