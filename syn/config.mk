@@ -27,7 +27,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# The core holds 34 macros (about 13,100 um2, 19,000 um2 with halos) and
+# The core holds 42 macros (about 13,900 um2, 20,700 um2 with halos) and
 # about 24,600 um2 of standard cells after synthesis, before the layout
 # adds its buffers.
 export DIE_AREA = 0 0 280 280

@@ -107,7 +107,7 @@ A 1R1W macro has one registered read port, so each reader that needs its own add
      - replay index, when ``top_lq_collision_take_i`` is high
      - ``lq_top_collision_load_index_o``, which stands in for the load index register of the held collision in ``rdl_top_train``
 
-Two readers change their time. The collision load index is read on the take and appears in the next cycle, together with the valid of the held collision, so the predictor sees it in the same cycle as before, but it is no longer part of ``lq_top_collision_o``. The pipe ports (``lq_agu_info_ag_o`` and the info of ``lq_agu_issue_ag_o``) carry a zero MDP index, because the pipes never read it. A macro returns an unknown word when the word it reads is written on the same edge. The head copy therefore registers such a write beside each bank (a valid bit and 12 data bits) and returns it instead, so it reads exactly what flip-flops would hold, even for a FENCE that retires soon after its allocation. The collision copy needs no such register, because a load named for replay is never allocated on the edge of the take. The two copies replace 384 flip-flops with four macros, 27 flip-flops (the two bypass registers and the parity of the taken collision) and the decode of the banks.
+One reader changes its time. The collision load index is read on the take and appears in the next cycle, together with the valid of the held collision, so the predictor sees it in the same cycle as before, but it is no longer part of ``lq_top_collision_o``. The pipe ports (``lq_agu_info_ag_o`` and the info of ``lq_agu_issue_ag_o``) carry a zero MDP index, because the pipes never read it. A macro returns an unknown word when the word it reads is written on the same edge. The head copy therefore registers such a write beside each bank (a valid bit and 12 data bits) and returns it instead, so it reads exactly what flip-flops would hold, even for a FENCE that retires soon after its allocation. The collision copy needs no such register, because a load named for replay is never allocated on the edge of the take. The two copies replace 384 flip-flops with four macros, 27 flip-flops (the two bypass registers and the parity of the taken collision) and the decode of the banks.
 
 The byte masks that the retire check sees are not stored. They are decoded from the access size in the opcode and the low three address bits: the first part's mask from the offset upward, and for a split load the second part's mask from lane 0 to the last byte of the access. A split load whose address lies in the last doubleword of a page is flagged as page-crossing, and the check is given the side table entry that it owns. The AGU builds the byte mask of a result in the same way, and the checker asserts that every performed result agrees. The wait of a result and the lanes of a performed load share ``entry_outcome_q``, because only an ``LQ_WAITING`` entry reads its wait and the retire check ignores the lanes of an entry that has not performed. Note that ``lq_rchk_load_o`` and ``lq_rchk_load_lanes_o`` therefore hold meaningful address, mask and lane values only while ``performed`` is high.
 
@@ -210,6 +210,12 @@ Ports
    * - ``lq_top_status_o``
      - out
      - load retire status, combinational from registers
+   * - ``lq_top_retire_train_o``, ``lq_top_collision_o``
+     - out
+     - predictor fields of the retiring loads and of the load named for replay
+   * - ``top_lq_collision_take_i``, ``lq_top_collision_load_index_o``
+     - in, out
+     - the predictor takes the collision, and the MDP index of the taken load follows in the next cycle and is held until the next take
 
 Allocation, retire and flush
 ----------------------------

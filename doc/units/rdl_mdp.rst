@@ -224,7 +224,7 @@ Ports
 Counters
 --------
 
-The counters are 16 bits wide, wrap around, and are reset only by ``rst_ni``.
+The counters are 16 bits wide, wrap around, and are reset only by ``rst_ni``. Deferred reads and dropped updates are counted one cycle after the event, because both are decided late in the cycle. The update counter counts in the cycle of the write.
 
 .. list-table::
    :header-rows: 1
@@ -267,8 +267,8 @@ Outside the two register file macros the RTL holds 305 flip-flops, against a bud
      - 9
      - global color, busy flag, sweep row
    * - counters
-     - 48
-     - three 16-bit counters
+     - 51
+     - three 16-bit counters, and the registered deferred and drop events
 
 Assertions
 ----------
