@@ -1168,6 +1168,8 @@ Each harness keeps its own reference queue and compares the unit with it every c
      - What is proved
    * - Order and occupancy
      - ``head_q``, ``tail_q`` and ``lq_top_tail_o`` equal the reference, the occupancy is at most 4 and the free count is 4 less the occupancy. An entry is live exactly when it lies between head and tail and exactly when the reference has it live after the cycle's retire, flush and allocation, so nothing is lost or duplicated. A live entry holds the info of its own allocation.
+   * - MDP index
+     - The head copy of the register file holds the MDP index of every live entry, the pair read at the head returns the index of the head and of the entry after it when they are live, and each retiring load's training fields carry its own index. The bank words are flops at four entries, with the registered read and the bypass of the full-size build.
    * - Oldest-first select
      - Candidate 0 is valid exactly when some ``LQ_READY`` entry is eligible and names the oldest such entry, and candidate 1 names the next oldest. Each candidate carries that entry's pointer (with its wrap bit), info, address and fault flag.
    * - One entry per pipe slot
@@ -1190,11 +1192,11 @@ Each harness keeps its own reference queue and compares the unit with it every c
    * - Oldest unknown address
      - ``sq_lq_oldest_unknown_valid_o`` is high exactly when a live entry has an unknown address, and ``sq_lq_oldest_unknown_o`` is the pointer of the oldest such entry.
    * - Replay candidate
-     - The issue candidate is the oldest parked entry that was parked from AG in the last cycle, or that neither waited for a walk while ``tlb_sq_walk_busy_i`` was high in the last cycle nor is refused by the side table. It carries its pointer, info, address and fault flag. The walk flag of every entry matches the reference.
+     - The issue candidate is the oldest parked entry that was parked from AG in the last cycle, or that neither waited for a walk while ``tlb_sq_walk_busy_i`` was high in the last cycle nor is refused by the side table, where an entry freed by the last cycle's commit still counts as taken. The registered mask of entries at or above the head index matches a compare with the head. It carries its pointer, info, address and fault flag. The walk flag of every entry matches the reference.
    * - Forwarding
      - The answer in DATA equals a reference computed in TAG from the youngest live store with a known address that is older than the boundary and has a part in the same doubleword with an overlapping byte. Both parts of a split store are matched, the second through the reference's own record of its page. ``hit`` is set only when that store covers every load byte and had its data, so a partly covering store never forwards. On a hit the lanes are its data shifted to its offset. Otherwise the wait kind and store pointer follow the table in :doc:`units/rdl_sq`.
    * - Store check
-     - The staged stores, their pointers, doublewords and byte masks, the check valid bits and the check pointer follow a reference of the staging rule. A split store is staged alone, its first part in slot 0 and its second part in slot 1, both with its pointer.
+     - The staged stores, their pointers, doublewords, byte masks and MDP indexes, the check valid bits and the check pointer follow a reference of the staging rule. The stage copy of the register file holds the MDP index of every live entry. A split store is staged alone, its first part in slot 0 and its second part in slot 1, both with its pointer.
    * - Commit order
      - ``sq_sb_commit_valid_o`` is high exactly when the head is committed, has its data and is checked. The payload is the head's doubleword address, byte mask and shifted data, and a split store sends its first part and then its second, each with its own doubleword and byte mask. With the pointer rule, the head moves by one entry on the last handshake of each store, so committed stores leave in program order.
    * - Side table

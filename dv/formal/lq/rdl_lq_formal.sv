@@ -161,7 +161,7 @@ module rdl_lq_formal
 
   for (genvar e = 0; e < LQ_DEPTH; e++) begin : g_read
     assign state[e] = u_dut.entry_state_q[e];
-    assign info[e] = u_dut.entry_info_q[e];
+    assign info[e] = lq_read_info(u_dut.entry_info_q[e]);
     assign color[e] = u_dut.entry_color_q[e];
     assign addr[e] = u_dut.entry_addr_q[e];
     assign addr_fault[e] = u_dut.entry_addr_fault_q[e];
@@ -315,7 +315,39 @@ module rdl_lq_formal
         assert ((state[e] != LQ_EMPTY) == ref_live_q[e]);
         assert (ref_live_q[e] == in_span[e]);
         if (ref_live_q[e]) begin
-          assert (info[e] == ref_info_q[e]);
+          assert (u_dut.entry_info_q[e] == lq_keep_info(ref_info_q[e]));
+        end
+      end
+    end
+  end
+
+  // The MDP index of each retiring load comes from the head copy of the register file. The bank
+  // words of the live entries and the pair read at the head hold their allocated index.
+  mdp_index_t [LQ_DEPTH-1:0] head_rf_word;
+
+  for (genvar e = 0; e < LQ_DEPTH; e++) begin : g_head_rf
+    assign head_rf_word[e] = u_dut.u_head_mdp_index.g_bank[e%2].u_rf.g_flops.storage_q[e/2];
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int e = 0; e < LQ_DEPTH; e++) begin
+        if (ref_live_q[e]) begin
+          assert (head_rf_word[e] == ref_info_q[e].mdp_index);
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (ref_live_q[LQ_INDEX_WIDTH'(ref_head_q+count_ptr_t'(k))]) begin
+          assert (u_dut.head_mdp_index[(ref_head_q[0]+k)%2] ==
+                  ref_info_q[LQ_INDEX_WIDTH'(ref_head_q+count_ptr_t'(k))].mdp_index);
+        end
+      end
+      for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+        if (top_lq_retire_valid_i[slot]) begin
+          assert (lq_top_retire_train_o[slot].mdp_index ==
+                  ref_info_q[LQ_INDEX_WIDTH'(
+                      ref_head_q + count_ptr_t'((slot != 0) && top_lq_retire_valid_i[0])
+                  )].mdp_index);
         end
       end
     end

@@ -163,6 +163,14 @@ module rdl_sq_formal
     return dw_addr_t'(addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH]) + dw_addr_t'(1);
   endfunction
 
+  // The pipes see the info without the MDP index, which the queue keeps in register files
+  function automatic sq_info_t pipe_view(sq_info_t full);
+    sq_info_t view;
+    view = full;
+    view.mdp_index = '0;
+    return view;
+  endfunction
+
   // Read the entry array
   logic [SQ_DEPTH-1:0] valid;
   logic [SQ_DEPTH-1:0] data_valid;
@@ -244,14 +252,21 @@ module rdl_sq_formal
 
   // Parked stores that may be offered: parked in AG in the last cycle, or neither waiting for a
   // walk that is still busy nor refused by the side table
+  // The pick counts an entry freed by the last cycle's commit as taken
   logic [SQ_DEPTH-1:0] side_refused;
   logic [SQ_DEPTH-1:0] offered;
+  logic ref_cross_freed_q;
+  logic [CROSS_COUNT_WIDTH-1:0] side_free_pick;
 
   always_comb begin
+    side_free_pick = side_free;
+    if (ref_cross_freed_q && (side_free != '0)) begin
+      side_free_pick = side_free - 1'b1;
+    end
     for (int e = 0; e < SQ_DEPTH; e++) begin
       side_refused[e] = page_cross[e] &&
-          !((side_free >= CROSS_COUNT_WIDTH'(2)) ||
-            ((side_free == CROSS_COUNT_WIDTH'(1)) && (entry_pointer[e] == ref_retire_q)));
+          !((side_free_pick >= CROSS_COUNT_WIDTH'(2)) ||
+            ((side_free_pick == CROSS_COUNT_WIDTH'(1)) && (entry_pointer[e] == ref_retire_q)));
       offered[e] = parked[e] &&
           (ref_fresh_q[e] || (!(walk_busy_q && ref_walk_q[e]) && !side_refused[e]));
     end
@@ -429,6 +444,12 @@ module rdl_sq_formal
     end
   end
 
+  mdp_index_t [SQ_DEPTH-1:0] stage_rf_word;
+
+  for (genvar e = 0; e < SQ_DEPTH; e++) begin : g_stage_rf
+    assign stage_rf_word[e] = u_dut.u_stage_mdp_index.g_bank[e%2].u_rf.g_flops.storage_q[e/2];
+  end
+
   // Stores only, so the atomic check port is never ready
   always_comb begin
     if (rst_ni) begin
@@ -443,6 +464,23 @@ module rdl_sq_formal
       for (int e = 0; e < SQ_DEPTH; e++) begin
         if (ref_live_q[e]) begin
           assert (ref_info_q[e].opcode.op == MEM_STORE);
+        end
+      end
+      // The registered upper mask names the entries at or above the head index
+      for (int e = 0; e < SQ_DEPTH; e++) begin
+        assert (u_dut.upper_q[e] == (SQ_INDEX_WIDTH'(e) >= head_index));
+      end
+      // The staged stores take their MDP index from the stage copy of the register file, whose
+      // bank words of the live entries hold their allocated index
+      for (int e = 0; e < SQ_DEPTH; e++) begin
+        if (ref_live_q[e]) begin
+          assert (stage_rf_word[e] == ref_info_q[e].mdp_index);
+        end
+      end
+      for (int k = 0; k < RETIRE_WIDTH; k++) begin
+        if (stage_expect[k]) begin
+          assert (sq_rchk_stage_o[k].mdp_index ==
+                  ref_info_q[stage_entry[(k == 1) && stage_pair ? 0 : k]].mdp_index);
         end
       end
       assert ((ref_check_q - ref_head_q) <= (ref_stage_q - ref_head_q));
@@ -473,7 +511,9 @@ module rdl_sq_formal
       ref_fresh_q <= '0;
       walk_busy_q <= 1'b0;
       ref_second_q <= 1'b0;
+      ref_cross_freed_q <= 1'b0;
     end else begin
+      ref_cross_freed_q <= commit_fire && owns_side_entry[head_index];
       ref_head_q   <= ref_head_q + count_ptr_t'(commit_fire);
       ref_retire_q <= retire_after;
       ref_tail_q   <= alloc_base + alloc_count;
@@ -610,7 +650,7 @@ module rdl_sq_formal
         assert (sq_lq_data_valid_o[e] == (ref_live_q[e] && ref_data_valid_q[e]));
         assert (u_dut.walk_wait_q[e] == ref_walk_q[e]);
         if (ref_live_q[e]) begin
-          assert (info[e] == ref_info_q[e]);
+          assert (info[e] == pipe_view(ref_info_q[e]));
           assert (addr_state[e] == ref_state_q[e]);
           assert (data_valid[e] == ref_data_valid_q[e]);
           if (ref_state_q[e] != STATE_PENDING) begin
@@ -675,7 +715,7 @@ module rdl_sq_formal
       assert (sq_agu_issue_valid_ag_o == offered_found);
       if (offered_found) begin
         assert (count_ptr_t'(sq_agu_issue_ag_o.index) == entry_pointer[offered_index]);
-        assert (sq_agu_issue_ag_o.info == ref_info_q[offered_index]);
+        assert (sq_agu_issue_ag_o.info == pipe_view(ref_info_q[offered_index]));
         assert (sq_agu_issue_ag_o.addr == ref_addr_q[offered_index]);
         assert (sq_agu_issue_ag_o.addr_fault == ref_addr_fault_q[offered_index]);
       end
