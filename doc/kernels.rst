@@ -5,10 +5,12 @@ The kernel set is five small bare-metal RV64 programs whose memory traffic
 looks like that of compiled code: register spills, pointer chasing,
 overlapping copies, a recursive sort and read-modify-write updates of a hash
 table. Each kernel runs on Spike, and its commit log is converted into a
-trace that lists every memory operation in program order together with the
-value Spike computed for it. You use the traces to drive the LSU and the L1
-data cache from the testbench (see :doc:`verification`), which compares
-every load the RTL returns with the value in the trace.
+trace that lists every committed instruction in program order with its
+class and registers, and every memory operation with the value Spike
+computed for it. You use the traces to drive the LSU and the L1 data cache
+from the testbench (see :doc:`verification`), whose four-wide core model
+runs every instruction and compares every load the RTL returns with the
+value in the trace.
 
 Every kernel checks its own result. A kernel that computes a wrong result on
 Spike stops the build instead of producing a trace.
@@ -26,16 +28,17 @@ data, the HTIF words, ``.bss`` and an 8 KiB stack in one 2 MiB RAM region at
 ``0x80000000``, which is where the Spike boot ROM jumps to. No kernel uses
 floating point.
 
-The op counts include the start-up code (the ``.bss`` clearing loop and the
-final ``tohost`` store). They were measured with GCC 14.2.0, and another
-compiler version can shift them slightly.
+The counts include the start-up code (the ``.bss`` clearing loop and the
+final ``tohost`` store) and end with that store. They were measured with
+GCC 14.2.0, and another compiler version can shift them slightly.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 54 10 10 10
+   :widths: 16 46 10 8 10 10
 
    * - Kernel
      - Memory traffic
+     - Instructions
      - Ops
      - Loads
      - Stores
@@ -47,6 +50,7 @@ compiler version can shift them slightly.
        later, and spilled values are reloaded, updated and stored back to
        the same slot. Each of the 150 iterations also makes three
        independent table loads.
+     - 26657
      - 7969
      - 5118
      - 2851
@@ -55,6 +59,7 @@ compiler version can shift them slightly.
        list. Each step of the walk loads a ``next`` pointer and then the key
        at that address, so almost every load has a ``dep_base``. Two stores
        splice each node in.
+     - 16476
      - 6198
      - 5689
      - 509
@@ -65,6 +70,7 @@ compiler version can shift them slightly.
        bytes, words and doublewords with ``dst = src + 1, 3, 8, 12`` re-read
        what they have just written. After each copy, 64 ``ld`` read the
        whole buffer back.
+     - 12277
      - 3047
      - 1802
      - 1245
@@ -72,6 +78,7 @@ compiler version can shift them slightly.
      - Recursive Hoare-partition quicksort of 256 unsigned 64-bit values,
        recursing on the smaller part. The traffic is converging load scans,
        swaps and call frames on the stack.
+     - 34732
      - 6368
      - 4375
      - 1993
@@ -81,6 +88,7 @@ compiler version can shift them slightly.
        probe loads, a key store to claim an empty bucket and read-modify-write
        of ``count`` (``ld`` and ``sd``) and of a 32-bit shadow counter
        (``lw`` and ``sw``).
+     - 94482
      - 9838
      - 5233
      - 4605
@@ -650,7 +658,7 @@ You can set these variables on the make command line:
      - Time-out of one Spike run in seconds.
 
 Each kernel goes through five steps, and each step prints a line such as
-``[kernels] quicksort: spike``. At the end the op counts of every kernel are
+``[kernels] quicksort: spike``. At the end the counts of every kernel are
 printed. A change of the compiler flags or of ``HASH_USE_AMO`` rebuilds
 every kernel.
 
@@ -698,7 +706,7 @@ You can also run the two scripts by hand::
     python3 dv/scripts/spike_trace.py --elf <name>.elf --log <name>.log --out <name>.trace
     python3 dv/scripts/trace_check.py <name>.trace [<more>.trace ...]
 
-The converter prints one summary line with the op counts unless you give
+The converter prints one summary line with the counts unless you give
 ``--quiet``. Both scripts exit with status 1 on any failure.
 
 Trace format
@@ -716,7 +724,8 @@ without leading zeros unless a fixed width is given.
      - Meaning
    * - ``# <text>``
      - Comment, allowed on any line. The header comments name the kernel
-       and its ELF and give the op counts.
+       and its ELF and give the op counts and the instruction count of each
+       class.
    * - ``mem <paddr> <bytes>``
      - Initial memory image, one doubleword per record. ``paddr`` is hex
        and 8-byte aligned. ``bytes`` is exactly 16 hex digits holding a
@@ -724,18 +733,47 @@ without leading zeros unless a fixed width is given.
        significant. Every doubleword of every loadable segment is listed
        (``.text``, ``.rodata``, ``.tohost``, ``.data`` and ``.bss`` as
        zeros) except the stack region. Memory that is not listed is zero.
-       All ``mem`` records come before the first ``op`` record.
+       All ``mem`` records come before the first ``insn`` record.
+   * - ``insn <pc> <class> <rd> <rs1> <rs2>``
+     - One record for every committed instruction in program order,
+       including the start-up code. An instruction of class ``mem`` is
+       followed by its ``op`` record.
    * - ``op <seq> <pc> <kind> <size> <unsigned> <vaddr> <base> <offset> <value> <dep_base> <dep_data>``
-     - One record for every retired memory instruction in program order,
-       including the start-up code.
+     - One record for every retired memory instruction, right after its
+       ``insn`` record.
    * - ``op <seq> <pc> fence 0 0 0 0 0 <ps> -1 -1``
      - A ``fence``. ``ps`` is two hex digits with the predecessor set in
        the high digit and the successor set in the low digit, where I, O,
        R and W are the bits 8, 4, 2 and 1 (``fence rw,w`` gives ``31`` and
        ``fence`` gives ``ff``). A ``fence.tso`` gives ``33`` and is followed
        by a ``# fence.tso <seq>`` comment.
-   * - ``end <count>``
-     - Last line, with the number of ``op`` records.
+   * - ``end <ops> <insns>``
+     - Last line, with the number of ``op`` records and of ``insn``
+       records.
+
+The fields of an ``insn`` record are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Field
+     - Meaning
+   * - ``pc``
+     - Hex address of the instruction.
+   * - ``class``
+     - ``alu`` (integer ALU ops, ``lui`` and ``auipc``), ``branch``
+       (branches, ``jal`` and ``jalr``), ``mul`` (``mul*``), ``div``
+       (``div*`` and ``rem*``), ``mem`` (loads, stores, atomics and
+       ``fence``), ``system`` (CSR instructions, ``ecall``, ``ebreak``,
+       ``mret``, ``wfi`` and ``fence.i``) or ``fp`` (floating-point
+       instructions, which no kernel uses and the core model refuses).
+   * - ``rd``
+     - Decimal number of the integer destination register, 0 for none.
+   * - ``rs1``, ``rs2``
+     - Decimal numbers of the integer source registers, 0 for none. For a
+       ``mem`` instruction ``rs1`` is the address base and ``rs2`` the store
+       data.
 
 The fields of an ``op`` record are:
 
@@ -803,12 +841,15 @@ not inherit the dependencies of that store.
 What the trace leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Three things are left out on purpose, and the first two are counted in a
+Four things are left out on purpose, and the first three are counted in a
 header comment:
 
-* The memory ops of the Spike boot ROM. Its one load at ``0x100c`` fetches
-  the entry address, and the boot ROM is not part of the ELF image. The
-  destination register of such a load is tracked with -1.
+* The instructions of the Spike boot ROM, its one load at ``0x100c``
+  included, which fetches the entry address. The boot ROM is not part of
+  the ELF image. The destination register of such a load is tracked with
+  -1.
+* The instructions after the ``tohost`` store. Spike polls ``tohost`` only
+  every few thousand instructions, so the kernel spins until then.
 * ``fence.i``, because it orders instruction fetch and not data.
 * The stack region in the ``mem`` records, because it starts out zero like
   any memory that is not listed.
@@ -821,7 +862,9 @@ The converter ``spike_trace.py`` reads the ELF itself, without binutils. The
 gives the address where the kernel reports. It follows the commit log one
 instruction at a time, keeps its own copy of the integer registers from the
 logged writes and decodes every instruction word, compressed forms included.
-It stops with exit status 1 and the log line number when:
+It writes an ``insn`` record for every instruction up to the ``tohost``
+store, with the class and registers it decoded. It stops with exit status
+1 and the log line number when:
 
 * a log line is not a commit, disassembly, ``>>>>`` symbol, exception or
   ``tval`` line, or the log comes from more than one hart,
@@ -830,7 +873,8 @@ It stops with exit status 1 and the log line number when:
 * a logged store value differs from the source register,
 * the logged destination register differs from the decoded one,
 * the instruction word differs from the ELF,
-* a non-memory instruction has memory accesses in the log,
+* a non-memory instruction has memory accesses in the log, or an
+  instruction after the ``tohost`` store has any,
 * an ``sc`` or AMO in the log is inconsistent with its operands,
 * the kernel trapped, never wrote ``tohost`` or wrote a failure code.
 
@@ -843,7 +887,11 @@ to it or else the initial image, and the bytes are extended to 64 bits by
 every record, the ``seq`` numbering, the ``end`` count,
 ``base + offset == vaddr``, the 12-bit offset range, natural alignment, store
 values that fit their size and that ``dep_base`` and ``dep_data`` point to
-earlier load ops. It prints ``OK``
+earlier load ops. It pairs every ``op`` record with the ``mem`` instruction
+of the same ``pc`` before it, counts the ``insn`` records against the
+``end`` record and follows the registers of the ``insn`` records with the
+rule of `Dependency tracking`_, which must give the ``dep_base`` and
+``dep_data`` of every op. It prints ``OK``
 with the counts, or ``FAIL`` with the first ten bad ops. If you change one
 load value in a trace by hand, it reports that op. If you change one store
 value, it reports the later loads that read it.
@@ -933,7 +981,7 @@ Adding a kernel
    20,000 memory ops.
 #. Add ``<name>`` to ``KERNELS`` in ``dv/kernels.mk``, with a
    ``KERNEL_CFLAGS_<name>`` line if it needs extra flags.
-#. Run ``make -f dv/kernels.mk kernels`` and add the op counts to the
+#. Run ``make -f dv/kernels.mk kernels`` and add the counts to the
    kernel table.
 
 Two kernels compare with a value computed outside Spike. If you change

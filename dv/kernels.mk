@@ -55,7 +55,8 @@ KERNEL_CHECKED := $(patsubst %,$(KERNEL_OUT)/%.checked,$(KERNELS))
 kernels: $(KERNEL_CHECKED)
 	@echo "[kernels] all $(words $(KERNELS)) kernels passed; traces in $(KERNEL_OUT)/:"
 	@for k in $(KERNELS); do \
-	  printf '[kernels]   %-15s %s\n' $$k "$$(sed -n 's/^# ops /ops /p' $(KERNEL_OUT)/$$k.trace)"; \
+	  printf '[kernels]   %-15s %s %s\n' $$k "$$(sed -n 's/^# insns \([0-9]*\).*/insns \1/p' $(KERNEL_OUT)/$$k.trace)" \
+	    "$$(sed -n 's/^# ops /ops /p' $(KERNEL_OUT)/$$k.trace)"; \
 	done
 
 # Remove the kernel outputs

@@ -122,6 +122,11 @@ std::vector<uint64_t> spreadLines(uint64_t base, int count, uint64_t stride) {
   return lines;
 }
 
+const char* insnClassName(int cls) {
+  static const char* const kNames[kInsnClassCount] = {"alu", "branch", "mul", "div", "mem", "system"};
+  return cls >= 0 && cls < kInsnClassCount ? kNames[cls] : "none";
+}
+
 std::string readTrace(const std::string& path, Trace& trace) {
   std::ifstream in(path);
   if (!in) {
@@ -130,6 +135,7 @@ std::string readTrace(const std::string& path, Trace& trace) {
   std::string line;
   int number = 0;
   bool ended = false;
+  bool mem_insn_open = false;
   std::set<size_t> amo_operands;
   while (std::getline(in, line)) {
     ++number;
@@ -171,7 +177,35 @@ std::string readTrace(const std::string& path, Trace& trace) {
     if (ended) {
       return where + "record after end";
     }
-    if (record == "mem") {
+    if (mem_insn_open && record != "op") {
+      return where + "mem instruction without its op record";
+    }
+    if (record == "insn") {
+      std::string pc, cls;
+      int rd = -1, rs1 = -1, rs2 = -1;
+      fields >> pc >> cls >> rd >> rs1 >> rs2;
+      if (!fields || rd < 0 || rd > 31 || rs1 < 0 || rs1 > 31 || rs2 < 0 || rs2 > 31) {
+        return where + "bad insn record";
+      }
+      CoreInsn insn;
+      insn.pc = std::stoull(pc, nullptr, 16);
+      insn.rd = static_cast<uint8_t>(rd);
+      insn.rs1 = static_cast<uint8_t>(rs1);
+      insn.rs2 = static_cast<uint8_t>(rs2);
+      int found = kInsnClassCount;
+      for (int n = 0; n < kInsnClassCount; ++n) {
+        found = cls == insnClassName(n) ? n : found;
+      }
+      if (found == kInsnClassCount) {
+        return where + "instruction class " + cls + " has no latency in the core model";
+      }
+      insn.cls = static_cast<InsnClass>(found);
+      mem_insn_open = insn.cls == kInsnMem;
+      if (mem_insn_open) {
+        insn.op = static_cast<int64_t>(trace.ops.size());
+      }
+      trace.insns.push_back(insn);
+    } else if (record == "mem") {
       std::string addr_text;
       std::string bytes_text;
       fields >> addr_text >> bytes_text;
@@ -192,6 +226,11 @@ std::string readTrace(const std::string& path, Trace& trace) {
       if (seq != static_cast<int64_t>(trace.ops.size())) {
         return where + "seq out of order";
       }
+      bool paired = mem_insn_open && trace.insns.back().pc == std::stoull(pc, nullptr, 16);
+      if (!trace.insns.empty() && !paired) {
+        return where + "op record without a mem instruction of its pc before it";
+      }
+      mem_insn_open = false;
       ProgramOp op;
       op.seq = seq;
       op.pc = std::stoull(pc, nullptr, 16);
@@ -243,9 +282,13 @@ std::string readTrace(const std::string& path, Trace& trace) {
       trace.ops.push_back(op);
     } else if (record == "end") {
       size_t count = 0;
+      size_t insns = 0;
       fields >> count;
       if (count != trace.ops.size()) {
         return where + "end count differs from the op records";
+      }
+      if (fields >> insns ? insns != trace.insns.size() : !trace.insns.empty()) {
+        return where + "end count differs from the insn records";
       }
       ended = true;
     } else {
@@ -254,6 +297,14 @@ std::string readTrace(const std::string& path, Trace& trace) {
   }
   if (!ended) {
     return path + ": no end record";
+  }
+  size_t mem_insns = 0;
+  for (const CoreInsn& insn : trace.insns) {
+    mem_insns += insn.cls == kInsnMem ? 1 : 0;
+  }
+  if (!trace.insns.empty() && mem_insns != trace.ops.size()) {
+    return path + ": " + std::to_string(mem_insns) + " mem instructions for " + std::to_string(trace.ops.size()) +
+           " op records";
   }
   for (const ProgramOp& op : trace.ops) {
     if (op.atomic == kAmo && amo_operands.count(static_cast<size_t>(op.seq)) == 0) {

@@ -46,10 +46,26 @@ class Generator {
 // Lines spread over a footprint, starting at base
 std::vector<uint64_t> spreadLines(uint64_t base, int count, uint64_t stride);
 
+// Instruction classes of the four-wide core model
+enum InsnClass : uint8_t { kInsnAlu, kInsnBranch, kInsnMul, kInsnDiv, kInsnMem, kInsnSystem, kInsnClassCount };
+
+const char* insnClassName(int cls);
+
+// One committed instruction; x0 stands for no register
+struct CoreInsn {
+  uint64_t pc = 0;
+  InsnClass cls = kInsnAlu;
+  uint8_t rd = 0;
+  uint8_t rs1 = 0;  // address base of a memory op
+  uint8_t rs2 = 0;  // store data of a memory op
+  int64_t op = -1;  // memory op of a kInsnMem instruction
+};
+
 struct Trace {
   std::string name;
   Memory memory{Memory::Fill::kZero};
   std::vector<ProgramOp> ops;
+  std::vector<CoreInsn> insns;  // empty for a trace of memory ops only
   uint64_t loads = 0;
 };
 

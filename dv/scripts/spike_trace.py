@@ -94,15 +94,17 @@ def bits(w, hi, lo):
 class Insn:
     # The dep field says how rd is tracked. "prop" takes the youngest load
     # among srcs, "none" clears it and "load" gives rd the seq of this op.
-    __slots__ = ("mem", "srcs", "rd", "dep", "note", "fp")
+    # The class sets the latency the core model gives the instruction.
+    __slots__ = ("mem", "srcs", "rd", "dep", "note", "fp", "cls")
 
-    def __init__(self, mem=None, srcs=(), rd=None, dep="prop", note=None, fp=False):
+    def __init__(self, mem=None, srcs=(), rd=None, dep="prop", note=None, fp=False, cls="alu"):
         self.mem = mem
         self.srcs = tuple(srcs)
         self.rd = rd if rd else None      # x0 is never a destination
         self.dep = dep
         self.note = note
         self.fp = fp                      # rd is an x register only when logged
+        self.cls = "mem" if mem is not None else ("fp" if fp else cls)
 
 
 def fp_mem_error(name):
@@ -159,22 +161,26 @@ def decode32(w):
                        pred=bits(w, 27, 24), succ=bits(w, 23, 20), fm=fm)
             return Insn(mem, (), None)
         if f3 == 1:
-            return Insn(None, (), None, note="fence.i")
+            return Insn(None, (), None, note="fence.i", cls="system")
         raise TraceError("unsupported MISC-MEM funct3 %d (cache-block op?)" % f3)
     if op in (0x13, 0x1B):                            # OP-IMM, OP-IMM-32
         return Insn(None, (rs1,), rd)
     if op in (0x33, 0x3B):                            # OP, OP-32 (incl. M)
-        return Insn(None, (rs1, rs2), rd)
+        cls = "alu"
+        if bits(w, 31, 25) == 1:
+            cls = "mul" if f3 < 4 else "div"
+        return Insn(None, (rs1, rs2), rd, cls=cls)
     if op in (0x37, 0x17):                            # LUI, AUIPC
         return Insn(None, (), rd, "none")
     if op == 0x6F:                                    # JAL
-        return Insn(None, (), rd, "none")
+        return Insn(None, (), rd, "none", cls="branch")
     if op == 0x67:                                    # JALR
-        return Insn(None, (rs1,), rd, "none")
+        return Insn(None, (rs1,), rd, "none", cls="branch")
     if op == 0x63:                                    # BRANCH
-        return Insn(None, (rs1, rs2), None)
+        return Insn(None, (rs1, rs2), None, cls="branch")
     if op == 0x73:                                    # SYSTEM (CSR, ecall, mret, wfi)
-        return Insn(None, (rs1,) if f3 in (1, 2, 3) else (), rd if f3 else None, "none")
+        return Insn(None, (rs1,) if f3 in (1, 2, 3) else (), rd if f3 else None, "none",
+                    cls="system")
     if op in (0x53, 0x43, 0x47, 0x4B, 0x4F):          # FP compute (may write x reg)
         return Insn(None, (), rd, "none", fp=True)
     raise TraceError("cannot decode instruction 0x%08x (opcode 0x%02x)" % (w, op))
@@ -224,8 +230,8 @@ def decode16(h):
                 return Insn(None, (rs1p,), rs1p)
             return Insn(None, (rs1p, rdp), rs1p)      # c.sub/xor/or/and/subw/addw
         if f3 == 5:                                   # c.j
-            return Insn(None, (), None)
-        return Insn(None, (rs1p,), None)              # c.beqz / c.bnez
+            return Insn(None, (), None, cls="branch")
+        return Insn(None, (rs1p,), None, cls="branch")  # c.beqz / c.bnez
     # Quadrant 2
     if f3 == 0:                                       # c.slli
         return Insn(None, (rd,), rd)
@@ -246,12 +252,12 @@ def decode16(h):
     if f3 == 4:
         if bits(h, 12, 12) == 0:
             if rs2 == 0:                              # c.jr
-                return Insn(None, (rd,), None)
+                return Insn(None, (rd,), None, cls="branch")
             return Insn(None, (rs2,), rd)             # c.mv
         if rs2 == 0 and rd == 0:                      # c.ebreak
-            return Insn(None, (), None)
+            return Insn(None, (), None, cls="system")
         if rs2 == 0:                                  # c.jalr
-            return Insn(None, (rd,), 1, "none")
+            return Insn(None, (rd,), 1, "none", cls="branch")
         return Insn(None, (rd, rs2), rd)              # c.add
     if f3 == 6:                                       # c.swsp
         imm = (bits(h, 12, 9) << 2) | (bits(h, 8, 7) << 6)
@@ -374,6 +380,10 @@ class Converter:
         self.nops = 0
         self.counts = {"ld": 0, "st": 0, "lr": 0, "sc": 0, "amo": 0, "fence": 0}
         self.skipped = 0
+        self.skipped_insns = 0
+        self.after_tohost = 0
+        self.ninsns = 0
+        self.classes = {}
         self.fence_i = 0
         self.exceptions = []
         self.tohost = elf.symbols.get("tohost")
@@ -426,6 +436,15 @@ class Converter:
         except TraceError as e:
             raise TraceError("line %d (pc 0x%x, insn 0x%s): %s" % (lineno, pc, hexword, e))
 
+        # Drop the spin after the pass or fail report, because Spike only
+        # polls tohost every few thousand instructions.
+        if self.tohost_value is not None:
+            if reads or writes:
+                raise TraceError("line %d (pc 0x%x): memory access after the tohost store"
+                                 % (lineno, pc))
+            self.after_tohost += 1
+            return
+
         # Compare the word with the ELF
         in_elf = self.elf.contains(pc)
         if in_elf:
@@ -448,6 +467,18 @@ class Converter:
         # Count fence.i
         if insn.note == "fence.i" and in_elf:
             self.fence_i += 1
+
+        # List every instruction of the image with its registers
+        if in_elf:
+            if insn.mem is not None:
+                srcs = [insn.mem["rs1"] or 0, insn.mem["rs2"] or 0]
+            else:
+                srcs = [s for s in insn.srcs if s] + [0, 0]
+            self.ops.append("insn %x %s %d %d %d" % (pc, insn.cls, rd or 0, srcs[0], srcs[1]))
+            self.ninsns += 1
+            self.classes[insn.cls] = self.classes.get(insn.cls, 0) + 1
+        else:
+            self.skipped_insns += 1
 
         # Trace memory ops inside the image
         seq = None
@@ -638,23 +669,30 @@ def convert(elf_path, log_path, out_path, name=None, quiet=False):
                 % (conv.nops, loads, stores, c["amo"], c["fence"]))
         f.write("# dep_base/dep_data: youngest load feeding the register, tracked through "
                 "integer ALU instructions\n")
+        f.write("# insns %d %s\n" % (conv.ninsns, " ".join(
+            "%s %d" % (k, conv.classes[k]) for k in sorted(conv.classes))))
         if conv.skipped:
             f.write("# %d memory op(s) outside the ELF image (Spike boot ROM) not traced\n"
                     % conv.skipped)
+        if conv.after_tohost:
+            f.write("# %d instruction(s) after the tohost store not traced\n" % conv.after_tohost)
+        if conv.skipped_insns:
+            f.write("# %d instruction(s) outside the ELF image (Spike boot ROM) not traced\n"
+                    % conv.skipped_insns)
         if conv.fence_i:
             f.write("# %d fence.i instruction(s) not traced\n" % conv.fence_i)
         for line in mems:
             f.write(line + "\n")
         for line in conv.ops:
             f.write(line + "\n")
-        f.write("end %d\n" % conv.nops)
+        f.write("end %d %d\n" % (conv.nops, conv.ninsns))
     os.replace(tmp, out_path)
 
     # Report the summary
     if not quiet:
-        print("spike_trace: %-15s %6d ops: %6d loads, %6d stores, %d amo, %d fence; "
-              "%d mem records -> %s" % (name, conv.nops, loads, stores, c["amo"], c["fence"],
-                                         len(mems), out_path))
+        print("spike_trace: %-15s %6d insns, %6d ops: %6d loads, %6d stores, %d amo, %d fence; "
+              "%d mem records -> %s" % (name, conv.ninsns, conv.nops, loads, stores, c["amo"],
+                                         c["fence"], len(mems), out_path))
     return conv
 
 

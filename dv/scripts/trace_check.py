@@ -11,6 +11,7 @@ LOAD_KINDS = {"ld", "lr"}
 AMO_KINDS = {"amo_swap", "amo_add", "amo_xor", "amo_and", "amo_or",
              "amo_min", "amo_max", "amo_minu", "amo_maxu"}
 ALL_KINDS = {"ld", "st", "lr", "sc", "fence"} | AMO_KINDS
+INSN_CLASSES = {"alu", "branch", "mul", "div", "mem", "system", "fp"}
 MAX_REPORT = 10
 
 
@@ -71,12 +72,15 @@ def amo_new(kind, old, src, size):
 
 
 def parse(path):
-    """Return (image {addr: byte}, ops [dict], sc_fail {seq}, amo_note {seq: (rs2, wdata)})."""
+    """Return (image, ops, sc_fail {seq}, amo_note {seq: (rs2, wdata)}, insns)."""
     image = {}
     ops = []
+    insns = []
     sc_fail = set()
     amo_note = {}
     end_count = None
+    end_insns = None
+    mem_insn = None
 
     # Split into lines
     with open(path) as f:
@@ -100,13 +104,18 @@ def parse(path):
                     hexnum(t[2][4:], "rs2", lineno), hexnum(t[3][6:], "wdata", lineno))
             continue
 
-        # Load the initial image
+        # Pair every op record with the mem instruction just before it
         t = line.split(" ")
+        if mem_insn is not None and t[0] != "op":
+            raise BadTrace("line %d: mem instruction on line %d has no op record after it"
+                           % (lineno, mem_insn["line"]))
+
+        # Load the initial image
         if t[0] == "mem":
             if len(t) != 3:
                 raise BadTrace("line %d: mem record needs 2 fields" % lineno)
-            if ops:
-                raise BadTrace("line %d: mem record after the first op record" % lineno)
+            if ops or insns:
+                raise BadTrace("line %d: mem record after the first op or insn record" % lineno)
             addr = hexnum(t[1], "paddr", lineno)
             if addr % 8:
                 raise BadTrace("line %d: paddr %x not 8-byte aligned" % (lineno, addr))
@@ -139,13 +148,35 @@ def parse(path):
             )
             if op["seq"] != len(ops):
                 raise BadTrace("line %d: seq %d, expected %d" % (lineno, op["seq"], len(ops)))
+            if mem_insn is None or mem_insn["pc"] != op["pc"]:
+                raise BadTrace("line %d: op record without a mem instruction of its pc before it"
+                               % lineno)
+            op["insn"] = mem_insn
+            mem_insn["seq"] = op["seq"]
+            mem_insn = None
             ops.append(op)
 
-        # Take the end count
+        # Parse an instruction record
+        elif t[0] == "insn":
+            if len(t) != 6:
+                raise BadTrace("line %d: insn record needs 5 fields, has %d" % (lineno, len(t) - 1))
+            insn = dict(line=lineno, pc=hexnum(t[1], "pc", lineno), cls=t[2],
+                        rd=decnum(t[3], "rd", lineno), rs1=decnum(t[4], "rs1", lineno),
+                        rs2=decnum(t[5], "rs2", lineno), seq=None)
+            if insn["cls"] not in INSN_CLASSES:
+                raise BadTrace("line %d: unknown instruction class %r" % (lineno, insn["cls"]))
+            if not all(0 <= insn[r] < 32 for r in ("rd", "rs1", "rs2")):
+                raise BadTrace("line %d: register number outside 0 to 31" % lineno)
+            if insn["cls"] == "mem":
+                mem_insn = insn
+            insns.append(insn)
+
+        # Take the end counts
         elif t[0] == "end":
-            if len(t) != 2:
-                raise BadTrace("line %d: end record needs 1 field" % lineno)
+            if len(t) != 3:
+                raise BadTrace("line %d: end record needs 2 fields" % lineno)
             end_count = decnum(t[1], "count", lineno)
+            end_insns = decnum(t[2], "insn count", lineno)
         else:
             raise BadTrace("line %d: unknown record %r" % (lineno, t[0]))
 
@@ -154,7 +185,39 @@ def parse(path):
         raise BadTrace("no end record (truncated trace?)")
     if end_count != len(ops):
         raise BadTrace("end says %d ops, trace has %d" % (end_count, len(ops)))
-    return image, ops, sc_fail, amo_note
+    if end_insns != len(insns):
+        raise BadTrace("end says %d instructions, trace has %d" % (end_insns, len(insns)))
+    return image, ops, sc_fail, amo_note, insns
+
+
+def check_registers(insns, ops):
+    """Follow load dependences through the instruction records and compare each op's."""
+    errors = []
+    youngest = [-1] * 32
+    for insn in insns:
+        cls, rd = insn["cls"], insn["rd"]
+        value = -1
+        if cls == "mem":
+            op = ops[insn["seq"]]
+            k = op["kind"]
+            want = (youngest[insn["rs1"]], youngest[insn["rs2"]] if k not in LOAD_KINDS else -1)
+            if k == "fence":
+                want = (-1, -1)
+            if (op["dep_base"], op["dep_data"]) != want:
+                errors.append("line %d: op %d: dep_base %d dep_data %d, the registers give %d %d"
+                              % (op["line"], op["seq"], op["dep_base"], op["dep_data"],
+                                 want[0], want[1]))
+            if rd and k in ("st", "fence"):
+                errors.append("line %d: %s with destination x%d" % (insn["line"], k, rd))
+            if k in LOAD_KINDS or k in AMO_KINDS:
+                value = op["seq"]
+
+        # Link registers, CSR reads and floating-point results carry no load
+        elif cls in ("alu", "mul", "div"):
+            value = max(youngest[insn["rs1"]], youngest[insn["rs2"]])
+        if rd:
+            youngest[rd] = value
+    return errors
 
 
 def check_fields(op, ops):
@@ -205,9 +268,9 @@ def check_fields(op, ops):
 
 
 def check(path):
-    image, ops, sc_fail, amo_note = parse(path)
+    image, ops, sc_fail, amo_note, insns = parse(path)
     mem = dict(image)
-    errors = []
+    errors = check_registers(insns, ops)
     n_load = n_store = n_amo = n_fence = 0
 
     def read(addr, size):
@@ -254,7 +317,7 @@ def check(path):
         if err is not None:
             errors.append("line %d: op %d (pc %x %s %d @ %x): %s"
                           % (op["line"], op["seq"], op["pc"], k, size, a, err))
-    return len(ops), n_load, n_store, n_amo, n_fence, len(image) // 8, errors
+    return len(ops), len(insns), n_load, n_store, n_amo, n_fence, len(image) // 8, errors
 
 
 def main(argv):
@@ -271,7 +334,7 @@ def main(argv):
     status = 0
     for path in args.traces:
         try:
-            n, nl, ns, na, nf, nmem, errors = check(path)
+            n, ni, nl, ns, na, nf, nmem, errors = check(path)
         except (BadTrace, OSError) as e:
             print("trace_check: %s: FAIL: %s" % (path, e))
             status = 1
@@ -286,8 +349,9 @@ def main(argv):
                 print("  ... %d more" % (len(errors) - MAX_REPORT))
             status = 1
         else:
-            print("trace_check: %s: OK: %d ops (%d loads checked, %d stores, %d amo, %d fence) "
-                  "against %d initial doublewords" % (path, n, nl, ns, na, nf, nmem))
+            print("trace_check: %s: OK: %d instructions, %d ops (%d loads checked, %d stores, "
+                  "%d amo, %d fence) against %d initial doublewords" % (path, ni, n, nl, ns, na,
+                                                                         nf, nmem))
     return status
 
 
