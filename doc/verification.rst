@@ -482,14 +482,62 @@ Each kind of error that translation and misaligned accesses can raise is covered
 Kernels
 -------
 
-``rdl_tb kernel`` runs a trace from :doc:`kernels` through the LSU. The L2 memory is loaded from the ``mem`` records, every load writeback is checked against both the reference model and the trace value, and the run ends with the read-back and the eviction sweep. The core issues each operand as soon as its producer has written back, without random stalls, so the cycle count is a measure of the LSU.
+``rdl_tb kernel`` runs a trace from :doc:`kernels` through the LSU. The L2 memory is loaded from the ``mem`` records, every load writeback is checked against both the reference model and the trace value, every load is compared with the trace value again when it retires, and the run ends with the read-back and the eviction sweep. A run fails unless every instruction of the trace retired and every load was compared with the trace at its retire, in each of the three modes and under translation.
+
+For kernels the core model is the four-wide core that the LSU serves. It reads the ``insn`` records of the trace, so every committed instruction takes its place in the core, not only the memory ops. The model follows these rules, without random stalls:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Step
+     - Rule
+   * - Dispatch
+     - In program order, four instructions a cycle, at most two of them memory ops. A memory op also needs dispatch ready, and an instruction that cannot dispatch holds back every younger one.
+   * - Window
+     - 128 instructions from dispatch to retire. An entry that retires in a cycle can take a dispatch in the same cycle.
+   * - Issue
+     - From the cycle after dispatch, once the source registers are ready. Any number of instructions other than memory ops can issue in a cycle. Memory ops issue their address and store data through the LSU's two address slots and one data slot, oldest first.
+   * - Latency
+     - 1 cycle for integer ALU ops, jumps, branches and system instructions, 3 for multiplies and 20 for divides. A value that a load, LR, SC or AMO writes can be used from the cycle after its writeback.
+   * - Retire
+     - In program order, four instructions a cycle, at most two of them memory ops through the LSU's retire port. An instruction other than a memory op retires from the cycle its result is ready, and a memory op under the rules of the retire port.
+   * - Flush
+     - A replay flushes the named load and every younger instruction, and dispatch starts again at the load in the same cycle.
+
+The other top-level tests keep the core model of memory ops alone, which issues them in random dataflow order with the stalls and flushes described above.
+
+``core_model_rules`` (in ``dv/tests/top_tests_coremodel.txt``) runs the five sequences of ``dv/tests/cases/core_model/`` on the four-wide core model alone. A stand-in for the LSU holds dispatch ready high, writes every op back four cycles after its address and reports every dispatched load as ready to retire. The header of each file works out its cycle count from the rules above, and the test fails when the model takes another count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Case
+     - Sequence and the rules it depends on
+     - Cycles
+   * - ``width``
+     - 40 independent ALU ops: dispatch and retire width, ALU latency
+     - 12
+   * - ``latency``
+     - a chain of two multiplies, a divide, an ALU op and a branch
+     - 30
+   * - ``window``
+     - a chain of 200 ALU ops and then seven dependent divides, which dispatch one cycle later for each window entry fewer
+     - 216
+   * - ``mem_dispatch``
+     - six loads behind a divide, then two divides: memory ops per dispatch cycle
+     - 44
+   * - ``mem_retire``
+     - five loads whose oldest waits for a divide: memory ops per retire cycle and the load-to-use rule
+     - 29
 
 A trace may hold LR, SC, AMOs and fences. The operand of an AMO is taken from its ``# amo`` comment, and an SC fails where the trace has ``# sc_fail``. The value an LR or AMO writes back is compared with the trace as well as with the reference model, and an SC must have the outcome that Spike gave, because the trace cannot follow another path. ``make test-kernel-atomics`` builds ``hash_update`` with ``HASH_USE_AMO=1`` in ``build/amo`` and runs it in the three modes as ``kernel_hash_update_amo``. ``make test-kernels-xlate`` runs every trace again under Sv39 and under Sv48 on remapped pages, as described in :doc:`kernels`.
 
 Stall counters
 ~~~~~~~~~~~~~~
 
-The core model counts where the cycles of a run go, from what it sees at the core and cluster ports and from its own state. Every cycle is counted in exactly one class. A cycle in which the core drives a flush is ``flush``, and a cycle that used both retire slots is ``bandwidth``, whatever the next op waits for. Any other cycle takes the oldest op that is still unretired after that cycle's retire, and goes to the first row of the table below whose rule applies. The classes therefore add up to the cycle count, and every kernel run and ``stall_accounting`` fail when they do not, when ``unexplained`` is not zero, or when a slot histogram does not add up.
+The core model counts where the cycles of a run go, from what it sees at the core and cluster ports and from its own state. Every cycle is counted in exactly one class. A cycle in which the core drives a flush is ``flush``, and a cycle that used both retire slots, or in a kernel run retired four instructions, is ``bandwidth``, whatever the next op waits for. Any other cycle takes the oldest op that is still unretired after that cycle's retire, and goes to the first row of the table below whose rule applies. In a kernel run the oldest instruction can be one other than a memory op, and that cycle is ``execute``. The classes therefore add up to the cycle count, and every kernel run and ``stall_accounting`` fail when they do not, when ``unexplained`` is not zero, or when a slot histogram does not add up.
 
 .. list-table::
    :header-rows: 1
@@ -504,7 +552,7 @@ The core model counts where the cycles of a run go, from what it sees at the cor
    * - ``commit``
      - a committed atomic, FENCE or SFENCE.VMA that has not written back
    * - ``operand``
-     - the address of the oldest op, or the data of a store whose address has written back (of an atomic or SFENCE.VMA in any case), is not issued, because the load that produces it has not written back. The producer is older and has retired by the time the op is the oldest, so this class stays zero in this testbench, which models no other producers. The ``operand_waits`` counter below shows the operand waits of younger ops.
+     - the address of the oldest op, or the data of a store whose address has written back (of an atomic or SFENCE.VMA in any case), is not issued, because the instruction that produces it has no result yet. The producer is older and has retired by the time the op is the oldest, so this class stays zero. The ``operand_waits`` counter below shows the operand waits of younger ops.
    * - ``not_issued``
      - the same operand is not issued, although its producer has written back or there is none. In kernel runs this is the cycle of dispatch.
    * - ``issue``
@@ -527,6 +575,8 @@ The core model counts where the cycles of a run go, from what it sees at the cor
      - the oldest op meets every retire rule, and the core model held retire in this cycle (a random stall, never in kernel runs)
    * - ``unexplained``
      - the oldest op meets every retire rule, a retire slot was free and retire was not held. It must stay zero.
+   * - ``execute``
+     - in a kernel run, the oldest instruction is not a memory op and its result is not ready, because it waits for a source or for its latency
 
 In a stream that retires two ops in every cycle, every cycle is ``bandwidth``. The classes ``load_wait`` and ``ready_other`` include the normal latency of the pipe and of the status port: a hit writes back four cycles after its issue, and ``ready_index`` passes it in a later cycle.
 
@@ -539,7 +589,7 @@ More counters are kept beside the classes. They are not part of the sum.
    * - Counter
      - Rule
    * - ``wanted``
-     - cycles in which the core model has a program op to dispatch
+     - cycles in which the core model has a program op to dispatch, in a kernel run a memory op among the next four instructions
    * - ``lq_full``, ``sq_full``
      - of those, cycles with dispatch ready low while the core model's own count of LQ or SQ entries in flight leaves fewer than two free
    * - ``lq_near_full``, ``sq_near_full``
@@ -555,15 +605,22 @@ More counters are kept beside the classes. They are not part of the sum.
    * - ``early_loads``
      - load writebacks while an older store had not yet written back its address, which are the loads that the predictor let go ahead. It was zero in every conservative-mode run.
    * - ``operand_waits``, ``data_waits``
-     - summed over the cycles, the ops in flight whose address or data waits for its producer load, and the stores in flight that have written back their address and have no data yet
+     - summed over the cycles, the ops in flight whose address or data waits for its producer, and the stores in flight that have written back their address and have no data yet
+   * - ``insns``, ``ipc``
+     - in a kernel run, the instructions of the trace and the instructions retired per cycle
+   * - ``window_full``, ``mem_ready_low``, ``mem_pair``
+     - cycles in which the four-wide core stopped dispatch because the window was full, at a memory op while dispatch ready was low, or at a third memory op
+   * - ``retire_0`` to ``retire_4`` (``_core`` line)
+     - cycles with 0 to 4 instructions retired
 
-Each kernel run prints five lines, with the kernel and mode in the name (``kernel_spill_loop_basic``, for example)::
+Each kernel run prints six lines, with the kernel and mode in the name (``kernel_spill_loop_basic``, for example)::
 
     MEASURE <name>_retire_stalls cycles <n> empty <n> flush <n> ... unexplained 0
     MEASURE <name>_dispatch_stalls wanted <n> lq_full <n> sq_full <n> lq_near_full <n> sq_near_full <n> other <n>
     MEASURE <name>_slots addr_0 <n> addr_1 <n> addr_2 <n> data_1 <n> wb_0 <n> ... retire_2 <n>
     MEASURE <name>_replays replays <n> stale <n> matched <n> unwritten <n> refetched_ops <n> early_loads <n>
     MEASURE <name>_waits operand_waits <n> data_waits <n>
+    MEASURE <name>_core insns <n> ipc <x> window_full <n> mem_ready_low <n> mem_pair <n> retire_0 <n> ... retire_4 <n>
 
 These lines carry no target. ``stall_accounting`` runs 4,000 random ops with flushes, wrong-path bursts, late data, misses and random retire stalls in the mode given by the seed, and it fails unless every class but ``empty``, ``operand``, ``commit``, ``ready_stale``, ``ready_check`` and ``unexplained`` occurs, unless ``operand_waits`` and ``data_waits`` are not zero, and unless the retire slots used match the ops retired.
 

@@ -537,9 +537,11 @@ void Bench::tick() {
   collectErrors();
 }
 
-bool Bench::runProgram(const std::vector<ProgramOp>& program, uint64_t max_cycles) {
+bool Bench::runProgram(const std::vector<ProgramOp>& program, uint64_t max_cycles,
+                       const std::vector<CoreInsn>* insns) {
   noteTouched(program);
-  core_->setProgram(&program);
+  core_->setProgram(&program, insns);
+  collectErrors();
   uint64_t start = cycle_;
   uint64_t next_report = cycle_ + 20000;
   while (!core_->done() && !failed()) {

@@ -101,7 +101,9 @@ class Bench {
   // Cycle control
   void reset(int cycles);
   void tick();
-  bool runProgram(const std::vector<ProgramOp>& program, uint64_t max_cycles);
+  // With instructions, the core model is the four-wide core
+  bool runProgram(const std::vector<ProgramOp>& program, uint64_t max_cycles,
+                  const std::vector<CoreInsn>* insns = nullptr);
   bool idleFor(uint64_t cycles);
   bool failed() const { return !failure_.empty(); }
   const std::string& failure() const { return failure_; }

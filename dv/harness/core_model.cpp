@@ -39,23 +39,76 @@ uint8_t opcodeOf(const ProgramOp& op) {
   }
 }
 
+// Four-wide core
+constexpr int kWideWidth = 4;
+constexpr int kWideMemWidth = 2;
+constexpr size_t kWideWindow = 128;
+constexpr uint64_t kNotReady = ~0ull;
+
+uint64_t latencyOf(InsnClass cls) {
+  switch (cls) {
+    case kInsnMul:
+      return 3;
+    case kInsnDiv:
+      return 20;
+    default:
+      return 1;
+  }
+}
+
 }  // namespace
 
 const char* stallName(int stall) {
   static const char* const kNames[kStallCount] = {
       "empty",       "flush",       "not_issued",  "operand", "issue",     "load_miss",   "load_wait",
       "ready_check", "ready_stale", "ready_other", "store",   "commit",    "bandwidth",   "retire_hold",
-      "unexplained"};
+      "unexplained", "execute"};
   return stall >= 0 && stall < kStallCount ? kNames[stall] : "none";
 }
 
 CoreModel::CoreModel(RefModel& ref, const CoreConfig& config, uint64_t seed)
     : ref_(ref), config_(config), rng_(seed) {}
 
-void CoreModel::setProgram(const std::vector<ProgramOp>* program) {
+void CoreModel::setProgram(const std::vector<ProgramOp>* program, const std::vector<CoreInsn>* insns) {
   program_ = program;
   next_prog_ = 0;
   highest_prog_ = -1;
+  insns_ = insns;
+  insn_head_ = 0;
+  insn_next_ = 0;
+  if (insns == nullptr) {
+    return;
+  }
+
+  // Link each source to its producer and each memory op to its instruction
+  size_t count = insns->size();
+  int64_t writer[32];
+  std::fill(writer, writer + 32, -1);
+  producer_[0].assign(count, -1);
+  producer_[1].assign(count, -1);
+  op_insn_.clear();
+  ready_at_.assign(count, kNotReady);
+  dispatch_at_.assign(count, 0);
+  for (size_t i = 0; i < count; ++i) {
+    const CoreInsn& insn = (*insns)[i];
+    producer_[0][i] = insn.rs1 != 0 ? writer[insn.rs1] : -1;
+    producer_[1][i] = insn.rs2 != 0 ? writer[insn.rs2] : -1;
+    if (insn.rd != 0) {
+      writer[insn.rd] = static_cast<int64_t>(i);
+    }
+    if (insn.cls == kInsnMem) {
+      if (insn.op != static_cast<int64_t>(op_insn_.size())) {
+        error(0, "instruction " + std::to_string(i) + " names memory op " + std::to_string(insn.op) + ", expected " +
+                     std::to_string(op_insn_.size()));
+      }
+      op_insn_.push_back(static_cast<int64_t>(i));
+    }
+  }
+  if (program == nullptr || op_insn_.size() != program->size()) {
+    error(0, std::to_string(op_insn_.size()) + " memory instructions for a program of " +
+                 std::to_string(program == nullptr ? 0 : program->size()) + " ops");
+    insns_ = nullptr;
+  }
 }
 
 void CoreModel::reset() {
@@ -76,6 +129,8 @@ void CoreModel::reset() {
   highest_prog_ = -1;
   last_store_known_ = 0;
   first_dispatch_since_reset_ = 0;
+  insn_head_ = 0;
+  insn_next_ = 0;
 }
 
 size_t CoreModel::committedCount() const {
@@ -88,7 +143,7 @@ size_t CoreModel::committedCount() const {
 
 bool CoreModel::done() const {
   return program_ != nullptr && next_prog_ >= program_->size() && window_.empty() && junk_left_ == 0 &&
-         !junk_flush_pending_;
+         !junk_flush_pending_ && (insns_ == nullptr || insn_head_ >= insns_->size());
 }
 
 void CoreModel::error(uint64_t now, const std::string& text) {
@@ -154,7 +209,11 @@ CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
 
   // Retire the oldest ops
   size_t retired = 0;
-  retire(sample, now, drive, retired, last_flush_cycle_ != ~0ull && now == last_flush_cycle_ + 1);
+  if (wide()) {
+    retireWide(sample, now, drive, retired, last_flush_cycle_ != ~0ull && now == last_flush_cycle_ + 1);
+  } else {
+    retire(sample, now, drive, retired, last_flush_cycle_ != ~0ull && now == last_flush_cycle_ + 1);
+  }
 
   bool flushed = false;
 
@@ -238,7 +297,10 @@ CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
 
   // Ops dispatched with a flush are younger than it
   countDispatch(sample);
-  if (!flushed || chance(config_.dispatch_with_flush_prob)) {
+  if (wide()) {
+    dispatchWide(sample, now, drive);
+    executeWide(now);
+  } else if (!flushed || chance(config_.dispatch_with_flush_prob)) {
     dispatch(sample, now, drive);
     if (flushed && (drive.dispatch_valid[0] || drive.dispatch_valid[1])) {
       ++stats_.flush_with_dispatch;
@@ -292,6 +354,9 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
   inst.wb_done = true;
   inst.wb = wb;
   inst.wb_cycle = now;
+  if (wide() && inst.prog >= 0) {
+    ready_at_[static_cast<size_t>(op_insn_[static_cast<size_t>(inst.prog)])] = now + 1;
+  }
 
   // Barriers: nothing younger than an SFENCE.VMA is translated, and no load younger than a FENCE
   // with W before and R after performs, until the barrier has written back. FENCE.TSO does not
@@ -457,6 +522,9 @@ void CoreModel::atomicWriteback(Inst& inst, const Writeback& wb, uint64_t now) {
   inst.wb_done = true;
   inst.wb = wb;
   inst.wb_cycle = now;
+  if (wide() && inst.prog >= 0) {
+    ready_at_[static_cast<size_t>(op_insn_[static_cast<size_t>(inst.prog)])] = now + 1;
+  }
 
   // Faults come before the commit, and a committed op never faults
   if (wb.exception) {
@@ -538,81 +606,134 @@ void CoreModel::retire(const CoreSample& sample, uint64_t now, CoreDrive& drive,
   }
   int slot = 0;
   while (slot < 2 && !window_.empty()) {
-    Inst& inst = window_.front();
+    RetireResult result = retireFront(sample, now, drive, slot, status_stale);
+    if (result == kRetireBlocked) {
+      break;
+    }
+    ++retired;
+    if (result == kRetireCommitted) {
+      break;
+    }
+    slot += result == kRetireDone ? 1 : 0;
+  }
+}
 
-    // A committed op leaves with its writeback, and nothing younger retires before it
-    if (inst.committed) {
-      if (!inst.wb_done || inst.wb_cycle >= now) {
+// Program order over every instruction, four a cycle, memory ops through the two retire slots
+void CoreModel::retireWide(const CoreSample& sample, uint64_t now, CoreDrive& drive, size_t& retired,
+                           bool status_stale) {
+  wide_retired_ = 0;
+  retire_held_ = chance(config_.retire_stall_prob);
+  if (retire_held_) {
+    return;
+  }
+  int slot = 0;
+  while (wide_retired_ < static_cast<size_t>(kWideWidth) && insn_head_ < insn_next_) {
+    const CoreInsn& insn = (*insns_)[insn_head_];
+    if (insn.cls != kInsnMem) {
+      if (ready_at_[insn_head_] > now) {
         break;
       }
-      if (retire_observer_) {
-        retire_observer_(inst.op, inst.wb.data, inst.wb_cycle, now);
-      }
-      window_.pop_front();
-      ++retired;
+      ++insn_head_;
+      ++wide_retired_;
       continue;
     }
-    if (inst.prog < 0) {
+    if (window_.empty() || window_.front().prog != insn.op) {
+      error(now, "instruction " + std::to_string(insn_head_) + " is memory op " + std::to_string(insn.op) +
+                     ", which is not the oldest op in flight");
       break;
     }
+    if (slot == kWideMemWidth && !window_.front().committed) {
+      break;
+    }
+    RetireResult result = retireFront(sample, now, drive, slot, status_stale);
+    if (result == kRetireBlocked || result == kRetireCommitted) {
+      retired += result == kRetireCommitted ? 1 : 0;
+      break;
+    }
+    ++retired;
+    ++insn_head_;
+    ++wide_retired_;
+    slot += result == kRetireDone ? 1 : 0;
+  }
+  stalls_.insns_retired += wide_retired_;
+  ++stalls_.insn_retire[wide_retired_];
+}
 
-    // Commit once its entry counts as ready and its operands are in
-    if (inst.op.commits()) {
-      if (inst.wb_done || status_stale || !lqOlder(inst.lq, sample.status.ready_index) ||
-          (inst.op.hasAddr() && (!inst.addr_issued || inst.addr_cycle >= now)) ||
-          (inst.op.hasData() && (!inst.data_issued || inst.data_cycle >= now))) {
-        break;
-      }
-      RetireOp op;
-      commit(inst, now, op);
-      drive.retire_valid[slot] = true;
-      drive.retire[slot] = op;
-      ++retired;
-      break;
+CoreModel::RetireResult CoreModel::retireFront(const CoreSample& sample, uint64_t now, CoreDrive& drive, int slot,
+                                               bool status_stale) {
+  Inst& inst = window_.front();
+
+  // A committed op leaves with its writeback, and nothing younger retires before it
+  if (inst.committed) {
+    if (!inst.wb_done || inst.wb_cycle >= now) {
+      return kRetireBlocked;
     }
-    if (!inst.wb_done || inst.wb_cycle >= now || inst.wb.exception) {
-      break;
-    }
-    RetireOp op;
-    if (inst.op.is_store) {
-      if (!inst.data_issued || inst.data_cycle >= now) {
-        break;
-      }
-      ref_.commitStore(inst.op);
-      // Note when younger loads may first see this store's check
-      last_store_known_ = std::max(last_store_known_, std::max(inst.wb_cycle, inst.data_cycle));
-      for (Inst& younger : window_) {
-        younger.store_known = std::max(younger.store_known, last_store_known_);
-      }
-      op.sq_valid = true;
-      op.sq_index = inst.sq;
-      ++stats_.stores_retired;
-    } else {
-      if (status_stale || !lqOlder(inst.lq, sample.status.ready_index)) {
-        break;
-      }
-      uint64_t expected = ref_.loadValue(inst.op, {});
-      bool check = config_.check_retire_value;
-      if (check && inst.wb.data != expected) {
-        error(now, "retired " + describe(inst) + ": value " + hex(inst.wb.data) + ", program order gives " +
-                       hex(expected) + (inst.wb_stale ? " (stale writeback not replayed)" : ""));
-      } else if (check && inst.op.has_value && inst.wb.data != inst.op.value) {
-        error(now, "retired " + describe(inst) + ": value " + hex(inst.wb.data) + ", the trace has " +
-                       hex(inst.op.value));
-      }
-      op.lq_valid = true;
-      op.lq_index = inst.lq;
-      ++stats_.loads_retired;
-    }
-    drive.retire_valid[slot] = true;
-    drive.retire[slot] = op;
     if (retire_observer_) {
       retire_observer_(inst.op, inst.wb.data, inst.wb_cycle, now);
     }
     window_.pop_front();
-    ++retired;
-    ++slot;
+    return kRetireLeft;
   }
+  if (inst.prog < 0) {
+    return kRetireBlocked;
+  }
+
+  // Commit once its entry counts as ready and its operands are in
+  if (inst.op.commits()) {
+    if (inst.wb_done || status_stale || !lqOlder(inst.lq, sample.status.ready_index) ||
+        (inst.op.hasAddr() && (!inst.addr_issued || inst.addr_cycle >= now)) ||
+        (inst.op.hasData() && (!inst.data_issued || inst.data_cycle >= now))) {
+      return kRetireBlocked;
+    }
+    RetireOp op;
+    commit(inst, now, op);
+    drive.retire_valid[slot] = true;
+    drive.retire[slot] = op;
+    return kRetireCommitted;
+  }
+  if (!inst.wb_done || inst.wb_cycle >= now || inst.wb.exception) {
+    return kRetireBlocked;
+  }
+  RetireOp op;
+  if (inst.op.is_store) {
+    if (!inst.data_issued || inst.data_cycle >= now) {
+      return kRetireBlocked;
+    }
+    ref_.commitStore(inst.op);
+    // Note when younger loads may first see this store's check
+    last_store_known_ = std::max(last_store_known_, std::max(inst.wb_cycle, inst.data_cycle));
+    for (Inst& younger : window_) {
+      younger.store_known = std::max(younger.store_known, last_store_known_);
+    }
+    op.sq_valid = true;
+    op.sq_index = inst.sq;
+    ++stats_.stores_retired;
+  } else {
+    if (status_stale || !lqOlder(inst.lq, sample.status.ready_index)) {
+      return kRetireBlocked;
+    }
+    uint64_t expected = ref_.loadValue(inst.op, {});
+    bool check = config_.check_retire_value;
+    if (check && inst.wb.data != expected) {
+      error(now, "retired " + describe(inst) + ": value " + hex(inst.wb.data) + ", program order gives " +
+                     hex(expected) + (inst.wb_stale ? " (stale writeback not replayed)" : ""));
+    } else if (check && inst.op.has_value && inst.wb.data != inst.op.value) {
+      error(now, "retired " + describe(inst) + ": value " + hex(inst.wb.data) + ", the trace has " +
+                     hex(inst.op.value));
+    } else if (check && inst.op.has_value) {
+      ++stats_.trace_checked;
+    }
+    op.lq_valid = true;
+    op.lq_index = inst.lq;
+    ++stats_.loads_retired;
+  }
+  drive.retire_valid[slot] = true;
+  drive.retire[slot] = op;
+  if (retire_observer_) {
+    retire_observer_(inst.op, inst.wb.data, inst.wb_cycle, now);
+  }
+  window_.pop_front();
+  return kRetireDone;
 }
 
 void CoreModel::flushFrom(size_t position, int64_t resume_prog, uint64_t now, CoreDrive& drive) {
@@ -636,6 +757,15 @@ void CoreModel::flushFrom(size_t position, int64_t resume_prog, uint64_t now, Co
     }
     flushed_tags_.insert(inst.rob);
   }
+  // The four-wide core restarts at the flushed op's instruction, with what is younger
+  if (wide() && position < window_.size()) {
+    int64_t prog = window_[position].prog;
+    if (prog < 0 || resume_prog != prog) {
+      error(now, "the four-wide core model restarts only at the op it flushes, " + describe(window_[position]));
+    } else {
+      insn_next_ = static_cast<size_t>(op_insn_[static_cast<size_t>(prog)]);
+    }
+  }
   drive.flush_valid = true;
   drive.flush.lq_index = lq;
   drive.flush.sq_index = sq;
@@ -654,21 +784,24 @@ void CoreModel::flushFrom(size_t position, int64_t resume_prog, uint64_t now, Co
   ++stats_.flushes;
 }
 
-void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& drive) {
-  if (!sample.dispatch_ready) {
-    return;
-  }
-
-  // Ready promises room for two more ops
+// Ready promises room for two more ops
+bool CoreModel::roomChecked(const CoreSample& sample, uint64_t now) {
   int loads = 0;
   int stores = 0;
   for (const Inst& inst : window_) {
     loads += inst.op.takesLq() ? 1 : 0;
     stores += inst.op.takesSq() ? 1 : 0;
   }
-  if (loads + 2 > kLqDepth || stores + 2 > kSqDepth) {
+  if (sample.dispatch_ready && (loads + 2 > kLqDepth || stores + 2 > kSqDepth)) {
     error(now, "dispatch ready with " + std::to_string(loads) + " loads and " + std::to_string(stores) +
                    " stores in flight");
+    return false;
+  }
+  return sample.dispatch_ready;
+}
+
+void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& drive) {
+  if (!roomChecked(sample, now)) {
     return;
   }
   bool first = config_.dispatch_first_ready && first_dispatch_since_reset_ == 0;
@@ -679,90 +812,156 @@ void CoreModel::dispatch(const CoreSample& sample, uint64_t now, CoreDrive& driv
   int count = chance(config_.single_dispatch_prob) ? 1 : 2;
   int first_slot = (count == 1 && chance(0.5)) ? 1 : 0;
   for (int n = 0; n < count; ++n) {
-    Inst inst;
     if (junk_left_ == 0 && !junk_flush_pending_ && junk_source_ && next_prog_ < program_->size() &&
         chance(config_.wrong_path_prob)) {
       junk_left_ = randomInt(1, config_.wrong_path_max);
     }
-    if (junk_left_ > 0) {
-      inst.prog = -1;
-      inst.op = junk_source_();
-      ++stats_.wrong_path_ops;
-      if (--junk_left_ == 0) {
-        junk_flush_pending_ = true;
-        junk_flush_cycle_ = now + static_cast<uint64_t>(randomInt(1, 25));
-      }
-    } else if (!junk_flush_pending_ && program_ != nullptr && next_prog_ < program_->size()) {
-      inst.prog = static_cast<int64_t>(next_prog_);
-      inst.op = (*program_)[next_prog_];
-      ++next_prog_;
-    } else {
+    bool junk = junk_left_ > 0;
+    if (!junk && (junk_flush_pending_ || program_ == nullptr || next_prog_ >= program_->size())) {
       break;
     }
-    inst.fault = faultOf(inst.op);
-    if (inst.fault.exception && inst.prog >= 0 && !config_.allow_faults) {
-      error(now, "program op faults unexpectedly: " + describe(inst));
-    }
-    inst.rob = rob_next_;
-    rob_next_ = static_cast<uint8_t>((rob_next_ + 1) % kRobTags);
-    if (inst.op.takesLq()) {
-      inst.lq = lq_tail_;
-      lq_tail_ = lqAdd(lq_tail_, 1);
-    }
-    if (inst.op.takesSq()) {
-      inst.sq = sq_tail_;
-      sq_tail_ = sqAdd(sq_tail_, 1);
-    }
-    inst.dispatch_cycle = now;
-    // Mark the op a flush restarts from, and ops fetched again
-    inst.store_known = last_store_known_;
-    if (restart_pending_) {
-      inst.restart = true;
-      restart_pending_ = false;
-    }
-    if (inst.prog >= 0 && inst.prog <= highest_prog_) {
-      ++stalls_.refetched_ops;
-    }
-    highest_prog_ = std::max(highest_prog_, inst.prog);
-    flush_since_dispatch_ = false;
-    inst.addr_earliest = now + 1 + static_cast<uint64_t>(randomInt(0, config_.addr_delay_max));
-    int data_delay = chance(config_.data_late_prob) ? config_.data_late_delay : randomInt(0, config_.data_delay_max);
-    inst.data_earliest = now + 1 + static_cast<uint64_t>(data_delay);
-    if (inst.op.addr_delay >= 0) {
-      inst.addr_earliest = now + static_cast<uint64_t>(std::max(1, inst.op.addr_delay));
-    }
-    if (inst.op.data_delay >= 0) {
-      inst.data_earliest = now + static_cast<uint64_t>(std::max(1, inst.op.data_delay));
-    }
-
-    int slot = first_slot + n;
-    DispatchOp& op = drive.dispatch[slot];
-    op.rob_tag = inst.rob;
-    op.pc = inst.op.pc;
-    op.opcode.op = opcodeOf(inst.op);
-    op.opcode.size = static_cast<uint8_t>(sizeLog2(inst.op.size));
-    op.opcode.is_unsigned = inst.op.is_unsigned;
-    op.opcode.amo = inst.op.atomic == kAmo ? inst.op.amo : (inst.op.fence_tso ? 1 : 0);
-    op.opcode.aq = inst.op.aq;
-    op.opcode.rl = inst.op.rl;
-    op.opcode.fence_pred = inst.op.fence_pred;
-    op.opcode.fence_succ = inst.op.fence_succ;
-    drive.dispatch_valid[slot] = true;
-
-    if (stats_.dispatched == 0) {
-      stats_.first_dispatch_cycle = now;
-    }
-    if (first_dispatch_since_reset_ == 0) {
-      first_dispatch_since_reset_ = now;
-    }
-    ++stats_.dispatched;
-    last_progress_ = now;
-    window_.push_back(inst);
+    dispatchOp(now, first_slot + n, drive);
   }
 }
 
-bool CoreModel::operandReady(const Inst& inst, int64_t dep, uint64_t now) const {
-  if (dep < 0 || inst.prog < 0) {
+// In program order, up to four instructions a cycle into the 128-entry window, at most two of them memory ops
+void CoreModel::dispatchWide(const CoreSample& sample, uint64_t now, CoreDrive& drive) {
+  bool ready = roomChecked(sample, now);
+  int slots = 0;
+  int memory = 0;
+  while (slots < kWideWidth && insn_next_ < insns_->size()) {
+    if (insn_next_ - insn_head_ >= kWideWindow) {
+      ++stalls_.window_full;
+      break;
+    }
+    const CoreInsn& insn = (*insns_)[insn_next_];
+    if (insn.cls == kInsnMem) {
+      if (!ready || memory == kWideMemWidth) {
+        ++(!ready ? stalls_.mem_ready_low : stalls_.mem_pair);
+        break;
+      }
+      if (static_cast<int64_t>(next_prog_) != insn.op) {
+        error(now, "instruction " + std::to_string(insn_next_) + " is memory op " + std::to_string(insn.op) +
+                       ", the next op to dispatch is " + std::to_string(next_prog_));
+        return;
+      }
+      dispatchOp(now, memory, drive);
+      ++memory;
+    }
+    ready_at_[insn_next_] = kNotReady;
+    dispatch_at_[insn_next_] = now;
+    flush_since_dispatch_ = false;
+    ++insn_next_;
+    ++slots;
+  }
+  if (slots > 0) {
+    last_progress_ = now;
+  }
+}
+
+// Result of each instruction other than a memory op, once its sources are ready
+void CoreModel::executeWide(uint64_t now) {
+  for (size_t i = insn_head_; i < insn_next_; ++i) {
+    const CoreInsn& insn = (*insns_)[i];
+    if (insn.cls == kInsnMem || ready_at_[i] != kNotReady || dispatch_at_[i] >= now) {
+      continue;
+    }
+    if (sourceReady(i, 0, now) && sourceReady(i, 1, now)) {
+      ready_at_[i] = now + latencyOf(insn.cls);
+    }
+  }
+}
+
+bool CoreModel::sourceReady(size_t insn, int source, uint64_t now) const {
+  int64_t producer = producer_[source][insn];
+  return producer < static_cast<int64_t>(insn_head_) || ready_at_[static_cast<size_t>(producer)] <= now;
+}
+
+// One op from the program, or from the wrong path while a burst is open
+void CoreModel::dispatchOp(uint64_t now, int slot, CoreDrive& drive) {
+  Inst inst;
+  if (junk_left_ > 0) {
+    inst.prog = -1;
+    inst.op = junk_source_();
+    ++stats_.wrong_path_ops;
+    if (--junk_left_ == 0) {
+      junk_flush_pending_ = true;
+      junk_flush_cycle_ = now + static_cast<uint64_t>(randomInt(1, 25));
+    }
+  } else {
+    inst.prog = static_cast<int64_t>(next_prog_);
+    inst.op = (*program_)[next_prog_];
+    ++next_prog_;
+  }
+  inst.fault = faultOf(inst.op);
+  if (inst.fault.exception && inst.prog >= 0 && !config_.allow_faults) {
+    error(now, "program op faults unexpectedly: " + describe(inst));
+  }
+  inst.rob = rob_next_;
+  rob_next_ = static_cast<uint8_t>((rob_next_ + 1) % kRobTags);
+  if (inst.op.takesLq()) {
+    inst.lq = lq_tail_;
+    lq_tail_ = lqAdd(lq_tail_, 1);
+  }
+  if (inst.op.takesSq()) {
+    inst.sq = sq_tail_;
+    sq_tail_ = sqAdd(sq_tail_, 1);
+  }
+  inst.dispatch_cycle = now;
+  // Mark the op a flush restarts from, and ops fetched again
+  inst.store_known = last_store_known_;
+  if (restart_pending_) {
+    inst.restart = true;
+    restart_pending_ = false;
+  }
+  if (inst.prog >= 0 && inst.prog <= highest_prog_) {
+    ++stalls_.refetched_ops;
+  }
+  highest_prog_ = std::max(highest_prog_, inst.prog);
+  flush_since_dispatch_ = false;
+  inst.addr_earliest = now + 1 + static_cast<uint64_t>(randomInt(0, config_.addr_delay_max));
+  int data_delay = chance(config_.data_late_prob) ? config_.data_late_delay : randomInt(0, config_.data_delay_max);
+  inst.data_earliest = now + 1 + static_cast<uint64_t>(data_delay);
+  if (inst.op.addr_delay >= 0) {
+    inst.addr_earliest = now + static_cast<uint64_t>(std::max(1, inst.op.addr_delay));
+  }
+  if (inst.op.data_delay >= 0) {
+    inst.data_earliest = now + static_cast<uint64_t>(std::max(1, inst.op.data_delay));
+  }
+
+  DispatchOp& op = drive.dispatch[slot];
+  op.rob_tag = inst.rob;
+  op.pc = inst.op.pc;
+  op.opcode.op = opcodeOf(inst.op);
+  op.opcode.size = static_cast<uint8_t>(sizeLog2(inst.op.size));
+  op.opcode.is_unsigned = inst.op.is_unsigned;
+  op.opcode.amo = inst.op.atomic == kAmo ? inst.op.amo : (inst.op.fence_tso ? 1 : 0);
+  op.opcode.aq = inst.op.aq;
+  op.opcode.rl = inst.op.rl;
+  op.opcode.fence_pred = inst.op.fence_pred;
+  op.opcode.fence_succ = inst.op.fence_succ;
+  drive.dispatch_valid[slot] = true;
+
+  if (stats_.dispatched == 0) {
+    stats_.first_dispatch_cycle = now;
+  }
+  if (first_dispatch_since_reset_ == 0) {
+    first_dispatch_since_reset_ = now;
+  }
+  ++stats_.dispatched;
+  last_progress_ = now;
+  window_.push_back(inst);
+}
+
+bool CoreModel::operandReady(const Inst& inst, bool data, uint64_t now) const {
+  if (inst.prog < 0) {
+    return true;
+  }
+  if (wide()) {
+    return sourceReady(static_cast<size_t>(op_insn_[static_cast<size_t>(inst.prog)]), data ? 1 : 0, now);
+  }
+  int64_t dep = data ? inst.op.dep_data : inst.op.dep_base;
+  if (dep < 0) {
     return true;
   }
   for (const Inst& other : window_) {
@@ -781,11 +980,11 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
     bool addr_exact = inst.op.addr_delay >= 0;
     bool data_exact = inst.op.data_delay >= 0;
     if (inst.op.hasAddr() && !inst.addr_issued && inst.addr_earliest <= now &&
-        operandReady(inst, inst.op.dep_base, now) && (addr_exact || !chance(config_.issue_skip_prob))) {
+        operandReady(inst, false, now) && (addr_exact || !chance(config_.issue_skip_prob))) {
       addr_ready.push_back(i);
     }
     if (inst.op.hasData() && !inst.data_issued && inst.data_earliest <= now &&
-        operandReady(inst, inst.op.dep_data, now) && (data_exact || !chance(config_.issue_skip_prob))) {
+        operandReady(inst, true, now) && (data_exact || !chance(config_.issue_skip_prob))) {
       data_ready.push_back(i);
     }
   }
@@ -828,8 +1027,8 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
 }
 
 // Stall of an operand that has not been issued
-int CoreModel::operandStall(const Inst& inst, int64_t dep, uint64_t now) const {
-  return operandReady(inst, dep, now) ? kStallNotIssued : kStallOperand;
+int CoreModel::operandStall(const Inst& inst, bool data, uint64_t now) const {
+  return operandReady(inst, data, now) ? kStallNotIssued : kStallOperand;
 }
 
 // Reason the op cannot retire at the end of this cycle, or kStallNone
@@ -846,7 +1045,7 @@ int CoreModel::stallOf(const Inst& inst, const CoreSample& sample, uint64_t now,
   // Operands
   bool restarting = inst.restart && !written;
   if (op.hasAddr() && !inst.addr_issued) {
-    return restarting ? kStallFlush : operandStall(inst, op.dep_base, now);
+    return restarting ? kStallFlush : operandStall(inst, false, now);
   }
   if (op.hasAddr() && inst.addr_cycle >= now) {
     return restarting ? kStallFlush : kStallIssue;
@@ -857,7 +1056,7 @@ int CoreModel::stallOf(const Inst& inst, const CoreSample& sample, uint64_t now,
   // Commits: atomics, fences and SFENCE.VMA
   if (op.commits()) {
     if (data_missing) {
-      return restarting ? kStallFlush : operandStall(inst, op.dep_data, now);
+      return restarting ? kStallFlush : operandStall(inst, true, now);
     }
     if (data_now) {
       return restarting ? kStallFlush : kStallIssue;
@@ -881,7 +1080,7 @@ int CoreModel::stallOf(const Inst& inst, const CoreSample& sample, uint64_t now,
   }
   if (op.is_store) {
     if (data_missing) {
-      return operandStall(inst, op.dep_data, now);
+      return operandStall(inst, true, now);
     }
     return data_now ? kStallIssue : kStallNone;
   }
@@ -908,8 +1107,8 @@ void CoreModel::countCycle(const CoreSample& sample, const CoreDrive& drive, uin
 
   // Ops held by operands
   for (const Inst& inst : window_) {
-    bool address_held = inst.op.hasAddr() && !inst.addr_issued && !operandReady(inst, inst.op.dep_base, now);
-    bool data_held = inst.op.hasData() && !inst.data_issued && !operandReady(inst, inst.op.dep_data, now);
+    bool address_held = inst.op.hasAddr() && !inst.addr_issued && !operandReady(inst, false, now);
+    bool data_held = inst.op.hasData() && !inst.data_issued && !operandReady(inst, true, now);
     stalls_.operand_waits += address_held || data_held ? 1 : 0;
     bool address_done = inst.wb_done && inst.wb_cycle < now && !inst.wb.exception;
     stalls_.data_waits += inst.op.is_store && address_done && !inst.data_issued ? 1 : 0;
@@ -917,10 +1116,17 @@ void CoreModel::countCycle(const CoreSample& sample, const CoreDrive& drive, uin
 
   // Classify by the oldest op left after this cycle's retire, unless both retire slots were used
   int stall = kStallEmpty;
+  bool wide_empty = wide() && insn_head_ == insn_next_;
+  bool wide_head = wide() && !wide_empty && (*insns_)[insn_head_].cls != kInsnMem;
   if (flushed) {
     stall = kStallFlush;
-  } else if (used == 2) {
+  } else if (used == 2 || (wide() && wide_retired_ == static_cast<size_t>(kWideWidth))) {
     stall = kStallBandwidth;
+  } else if (wide_empty) {
+    stall = flush_since_dispatch_ ? kStallFlush : kStallEmpty;
+  } else if (wide_head) {
+    // The oldest instruction waits for a source or for its latency
+    stall = ready_at_[insn_head_] > now ? kStallExecute : retire_held_ ? kStallRetireHold : kStallUnexplained;
   } else if (window_.empty()) {
     stall = flush_since_dispatch_ ? kStallFlush : kStallEmpty;
   } else {
@@ -939,6 +1145,13 @@ constexpr int kNearFull = 6;
 
 void CoreModel::countDispatch(const CoreSample& sample) {
   bool wanted = program_ != nullptr && !junk_flush_pending_ && (next_prog_ < program_->size() || junk_left_ > 0);
+  // The four-wide core wants a dispatch slot of the LSU when a memory op is among its next four instructions
+  if (wide()) {
+    wanted = false;
+    for (size_t i = insn_next_; i < insns_->size() && i < insn_next_ + kWideWidth && !wanted; ++i) {
+      wanted = (*insns_)[i].cls == kInsnMem;
+    }
+  }
   if (!wanted) {
     return;
   }

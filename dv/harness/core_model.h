@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "ports.h"
+#include "program.h"
 #include "ref_model.h"
 
 namespace rdl {
@@ -94,6 +95,7 @@ enum StallClass : int {
   kStallBandwidth,
   kStallRetireHold,
   kStallUnexplained,
+  kStallExecute,
   kStallCount,
   kStallNone = kStallCount
 };
@@ -121,6 +123,13 @@ struct StallCounters {
   uint64_t operand_waits = 0;  // op-cycles with an operand held by its producer load
   uint64_t data_waits = 0;     // op-cycles of stores with an address writeback and no data
 
+  // Four-wide core only
+  uint64_t insns_retired = 0;
+  uint64_t insn_retire[5] = {};  // cycles by the number of instructions retired
+  uint64_t window_full = 0;      // cycles in which dispatch stopped on a full window
+  uint64_t mem_ready_low = 0;    // cycles in which dispatch stopped at a memory op with ready low
+  uint64_t mem_pair = 0;         // cycles in which dispatch stopped at a third memory op
+
   uint64_t oldestSum() const {
     uint64_t sum = 0;
     for (uint64_t count : oldest) {
@@ -140,7 +149,9 @@ class CoreModel {
  public:
   CoreModel(RefModel& ref, const CoreConfig& config, uint64_t seed);
 
-  void setProgram(const std::vector<ProgramOp>* program);
+  // With instructions, the model is the four-wide core and program holds their memory ops in order
+  void setProgram(const std::vector<ProgramOp>* program, const std::vector<CoreInsn>* insns = nullptr);
+  bool wide() const { return insns_ != nullptr; }
   void setJunkSource(JunkSource source) { junk_source_ = std::move(source); }
   void setRetireObserver(RetireObserver observer) { retire_observer_ = std::move(observer); }
   void setCommitObserver(CommitObserver observer) { commit_observer_ = std::move(observer); }
@@ -194,6 +205,7 @@ class CoreModel {
     uint64_t load_to_use_min = ~0ull;
     uint64_t load_to_use_max = 0;
     uint64_t wb_checked = 0;
+    uint64_t trace_checked = 0;  // retired loads compared with the trace value
     uint64_t forwarded_loads = 0;  // loads with a byte from an older store still in flight
     uint64_t ready_low_cycles = 0;
     uint64_t flush_with_dispatch = 0;
@@ -248,10 +260,18 @@ class CoreModel {
   int randomInt(int low, int high);
   void writeback(const Writeback& wb, uint64_t now);
   void flushFrom(size_t position, int64_t resume_prog, uint64_t now, CoreDrive& drive);
-  bool operandReady(const Inst& inst, int64_t dep, uint64_t now) const;
+  bool operandReady(const Inst& inst, bool data, uint64_t now) const;
   void issue(uint64_t now, CoreDrive& drive);
+  enum RetireResult { kRetireBlocked, kRetireDone, kRetireLeft, kRetireCommitted };
   void retire(const CoreSample& sample, uint64_t now, CoreDrive& drive, size_t& retired, bool status_stale);
+  RetireResult retireFront(const CoreSample& sample, uint64_t now, CoreDrive& drive, int slot, bool status_stale);
+  void retireWide(const CoreSample& sample, uint64_t now, CoreDrive& drive, size_t& retired, bool status_stale);
   void dispatch(const CoreSample& sample, uint64_t now, CoreDrive& drive);
+  void dispatchWide(const CoreSample& sample, uint64_t now, CoreDrive& drive);
+  bool roomChecked(const CoreSample& sample, uint64_t now);
+  void dispatchOp(uint64_t now, int slot, CoreDrive& drive);
+  void executeWide(uint64_t now);
+  bool sourceReady(size_t insn, int source, uint64_t now) const;
   bool expectedLoad(size_t position, uint64_t& value) const;
   uint8_t bytePast(uint64_t addr, size_t position, bool& open) const;
   void commit(Inst& inst, uint64_t now, RetireOp& op);
@@ -259,7 +279,7 @@ class CoreModel {
   size_t committedCount() const;
   std::string describe(const Inst& inst) const;
   int stallOf(const Inst& inst, const CoreSample& sample, uint64_t now, bool status_stale) const;
-  int operandStall(const Inst& inst, int64_t dep, uint64_t now) const;
+  int operandStall(const Inst& inst, bool data, uint64_t now) const;
   void countCycle(const CoreSample& sample, const CoreDrive& drive, uint64_t now, bool flushed, bool status_stale);
   void countDispatch(const CoreSample& sample);
 
@@ -297,6 +317,16 @@ class CoreModel {
   int64_t highest_prog_ = -1;
   uint64_t last_store_known_ = 0;
   uint64_t first_dispatch_since_reset_ = 0;
+
+  // Four-wide core: every instruction from insn_head_ (oldest unretired) to insn_next_ is in the window
+  const std::vector<CoreInsn>* insns_ = nullptr;
+  std::vector<int64_t> producer_[2];  // youngest older writer of rs1 and rs2, or -1
+  std::vector<int64_t> op_insn_;      // instruction of each memory op
+  std::vector<uint64_t> ready_at_;    // first cycle a consumer can issue, ~0 until known
+  std::vector<uint64_t> dispatch_at_;
+  size_t insn_head_ = 0;
+  size_t insn_next_ = 0;
+  size_t wide_retired_ = 0;  // instructions retired in this cycle
 };
 
 }  // namespace rdl

@@ -1450,6 +1450,45 @@ bool testSelfCheck(Bench& bench, const TestOptions& options) {
 
 }  // namespace
 
+// Every instruction retired, and every load was compared with the trace when it retired
+bool checkKernelRetired(Bench& bench, const Trace& trace) {
+  const auto& stats = bench.core().stats();
+  const StallCounters& stalls = bench.core().stalls();
+  if (stalls.insns_retired != trace.insns.size()) {
+    bench.fail(std::to_string(stalls.insns_retired) + " of " + std::to_string(trace.insns.size()) +
+               " instructions retired");
+  } else if (stats.trace_checked + stats.lrs != trace.loads) {
+    bench.fail(std::to_string(stats.trace_checked + stats.lrs) + " loads compared with the trace, which has " +
+               std::to_string(trace.loads));
+  }
+  std::printf("[kernel_%s] %lu instructions retired, %lu loads compared with the trace at retire\n",
+              trace.name.c_str(), static_cast<unsigned long>(stalls.insns_retired),
+              static_cast<unsigned long>(stats.trace_checked + stats.lrs));
+  return !bench.failed();
+}
+
+// Dispatch and retire of the four-wide core
+bool reportCore(Bench& bench, const std::string& prefix, uint64_t cycles, const Trace& trace) {
+  const StallCounters& stalls = bench.core().stalls();
+  std::printf("MEASURE %s_core insns %lu ipc %.3f window_full %lu mem_ready_low %lu mem_pair %lu retire_0 %lu "
+              "retire_1 %lu retire_2 %lu retire_3 %lu retire_4 %lu\n",
+              prefix.c_str(), static_cast<unsigned long>(trace.insns.size()),
+              cycles == 0 ? 0.0 : static_cast<double>(stalls.insns_retired) / static_cast<double>(cycles),
+              static_cast<unsigned long>(stalls.window_full), static_cast<unsigned long>(stalls.mem_ready_low),
+              static_cast<unsigned long>(stalls.mem_pair), static_cast<unsigned long>(stalls.insn_retire[0]),
+              static_cast<unsigned long>(stalls.insn_retire[1]), static_cast<unsigned long>(stalls.insn_retire[2]),
+              static_cast<unsigned long>(stalls.insn_retire[3]), static_cast<unsigned long>(stalls.insn_retire[4]));
+  uint64_t sum = 0;
+  for (uint64_t count : stalls.insn_retire) {
+    sum += count;
+  }
+  if (sum != cycles) {
+    bench.fail(prefix + ": the instruction retire histogram adds up to " + std::to_string(sum) + " over " +
+               std::to_string(cycles) + " cycles");
+  }
+  return !bench.failed();
+}
+
 bool runKernel(Bench& bench, const Trace& trace, uint64_t mode) {
   static const char* const kModeNames[] = {"conservative", "basic", "aggressive"};
   // Operands issue as soon as their producers have written back
@@ -1477,11 +1516,15 @@ bool runKernel(Bench& bench, const Trace& trace, uint64_t mode) {
     bench.fail("dispatch ready never rose after reset");
     return false;
   }
-  std::printf("[kernel_%s] mode %s, %zu ops, %lu loads\n", trace.name.c_str(), kModeNames[mode],
-              trace.ops.size(), static_cast<unsigned long>(trace.loads));
+  if (trace.insns.empty()) {
+    bench.fail("the trace has no insn records for the four-wide core model");
+    return false;
+  }
+  std::printf("[kernel_%s] mode %s, %zu instructions, %zu ops, %lu loads\n", trace.name.c_str(), kModeNames[mode],
+              trace.insns.size(), trace.ops.size(), static_cast<unsigned long>(trace.loads));
   bench.core().clearStalls();
   uint64_t start = bench.now();
-  bool ok = bench.runProgram(trace.ops, 5000000);
+  bool ok = bench.runProgram(trace.ops, 5000000, &trace.insns) && checkKernelRetired(bench, trace);
   uint64_t cycles = bench.now() - start;
   const auto& stats = bench.core().stats();
   double flushes = trace.loads == 0 ? 0.0 : 1000.0 * static_cast<double>(stats.replays) / trace.loads;
@@ -1492,7 +1535,8 @@ bool runKernel(Bench& bench, const Trace& trace, uint64_t mode) {
     std::printf("KERNEL %s mode %s cycles %lu loads %lu flushes_per_1000_loads %.2f\n", trace.name.c_str(),
                 kModeNames[mode], static_cast<unsigned long>(cycles), static_cast<unsigned long>(trace.loads),
                 flushes);
-    ok = reportStalls(bench, "kernel_" + trace.name + "_" + kModeNames[mode], cycles);
+    ok = reportStalls(bench, "kernel_" + trace.name + "_" + kModeNames[mode], cycles) &&
+         reportCore(bench, "kernel_" + trace.name + "_" + kModeNames[mode], cycles, trace);
   }
   return ok && finish(bench, true);
 }
@@ -1558,6 +1602,7 @@ const std::vector<TestEntry>& testList() {
     tests.insert(tests.end(), resetTests().begin(), resetTests().end());
     tests.insert(tests.end(), barrierTests().begin(), barrierTests().end());
     tests.insert(tests.end(), starveTests().begin(), starveTests().end());
+    tests.insert(tests.end(), wideTests().begin(), wideTests().end());
   }
   return tests;
 }

@@ -57,6 +57,8 @@ bool testAtomicMisaligned(Bench& bench, const TestOptions& options);
 bool testAtomicRandom(Bench& bench, const TestOptions& options);
 
 bool runKernel(Bench& bench, const Trace& trace, uint64_t mode);
+bool checkKernelRetired(Bench& bench, const Trace& trace);
+bool reportCore(Bench& bench, const std::string& prefix, uint64_t cycles, const Trace& trace);
 
 // Stall counters of the core model as MEASURE lines; fails the bench when they do not add up
 bool reportStalls(Bench& bench, const std::string& prefix, uint64_t cycles);
@@ -83,6 +85,7 @@ struct ResetCover {
 
 // Stall accounting and reset tests (tests_perf.cpp, tests_reset.cpp)
 const std::vector<TestEntry>& perfTests();
+const std::vector<TestEntry>& wideTests();
 const std::vector<TestEntry>& resetTests();
 
 // Translation, PMP and misaligned access tests (tests_xlate.cpp, tests_misalign.cpp)

@@ -240,6 +240,7 @@ std::string remapTrace(const Trace& trace, uint8_t mode, uint64_t seed, Trace& o
     out.memory.write(new_pa.at(entry.first >> kPieceShift) | (entry.first & (kPageBytes - 1)), entry.second);
   }
   out.ops = trace.ops;
+  out.insns = trace.insns;
   for (ProgramOp& op : out.ops) {
     uint64_t va = op.vaddr();
     uint64_t moved = new_va.at(va >> kPieceShift) | (va & (kPageBytes - 1));
@@ -279,8 +280,13 @@ bool runTranslatedKernel(Bench& bench, const Trace& trace, const KernelMap& map,
   std::printf("[kernel_%s_%s] mode %s, %zu ops, %lu loads, %s\n", trace.name.c_str(), space, kModeNames[mode],
               trace.ops.size(), static_cast<unsigned long>(trace.loads),
               map.priv == PRIV_USER ? "user mode" : "supervisor mode");
+  if (trace.insns.empty()) {
+    bench.fail("the trace has no insn records for the four-wide core model");
+    return false;
+  }
+  bench.core().clearStalls();
   uint64_t start = bench.now();
-  bool ok = bench.runProgram(trace.ops, 5000000);
+  bool ok = bench.runProgram(trace.ops, 5000000, &trace.insns) && checkKernelRetired(bench, trace);
   uint64_t cycles = bench.now() - start;
   const auto& stats = bench.core().stats();
   std::printf("[kernel_%s_%s] %lu cycles, %lu walks, %lu replays, %lu loads retired\n", trace.name.c_str(), space,
