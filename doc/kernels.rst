@@ -96,103 +96,135 @@ GCC 14.2.0, and another compiler version can shift them slightly.
 Results
 -------
 
-``make test-kernels`` runs every trace through the LSU in each predictor mode, with the stall counters of the testbench (see :doc:`verification`). The figures below were measured by that target on this tree, with the traces built by GCC 14.2.0 and Spike 0.0.5.dev20. A flush here is a replay named by the load retire status port. No kernel took a trap or any other flush.
+``make test-kernels`` runs every trace through the LSU in each predictor mode, on the four-wide core model described under Kernels in :doc:`verification`, and prints the stall counters of each run. It ends with the figures below and two checks against the targets, ``kernel_flush_rate`` (at most 2 flushes per 1,000 loads over the set in basic and in aggressive mode) and ``kernel_spill_saving`` (at least 15 % fewer cycles for ``spill_loop`` in both modes than in conservative mode). The figures were measured by that target on this tree, with the traces built by GCC 14.2.0 and Spike 0.0.5.dev20. A flush here is a replay named by the load retire status port. No kernel took a trap or any other flush. IPC is the number of instructions retired per cycle.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 20 16 14 26
+   :widths: 22 16 12 10 12 12 16
 
    * - Kernel
      - Mode
      - Cycles
+     - IPC
      - Loads
+     - Replays
      - Flushes per 1,000 loads
    * - ``spill_loop``
      - conservative
-     - 5439
+     - 7034
+     - 3.790
      - 5118
      - 0
+     - 0.00
    * -
      - basic
-     - 5451
+     - 7038
+     - 3.788
      - 5118
-     - 0
+     - 1
+     - 0.20
    * -
      - aggressive
-     - 5451
+     - 7038
+     - 3.788
      - 5118
-     - 0
+     - 1
+     - 0.20
    * - ``llist_insert``
      - conservative
-     - 14547
+     - 14333
+     - 1.150
      - 5689
      - 0
+     - 0.00
    * -
      - basic
-     - 11568
+     - 11180
+     - 1.474
      - 5689
-     - 2.64
+     - 4
+     - 0.70
    * -
      - aggressive
-     - 11801
+     - 11641
+     - 1.415
      - 5689
-     - 1.23
+     - 3
+     - 0.53
    * - ``memcpy_overlap``
      - conservative
-     - 2506
+     - 5573
+     - 2.203
      - 1802
      - 0
+     - 0.00
    * -
      - basic
-     - 2485
+     - 5563
+     - 2.207
      - 1802
-     - 1.11
+     - 1
+     - 0.55
    * -
      - aggressive
-     - 2485
+     - 5563
+     - 2.207
      - 1802
-     - 1.11
+     - 1
+     - 0.55
    * - ``quicksort``
      - conservative
-     - 5307
+     - 9333
+     - 3.721
      - 4375
      - 0
+     - 0.00
    * -
      - basic
-     - 5269
+     - 9347
+     - 3.716
      - 4375
-     - 0.91
+     - 3
+     - 0.69
    * -
      - aggressive
-     - 5269
+     - 9340
+     - 3.719
      - 4375
-     - 0.91
+     - 2
+     - 0.46
    * - ``hash_update``
      - conservative
-     - 10044
+     - 25912
+     - 3.646
      - 5233
      - 0
+     - 0.00
    * -
      - basic
-     - 10019
+     - 25674
+     - 3.680
      - 5233
      - 0
+     - 0.00
    * -
      - aggressive
-     - 10019
+     - 25674
+     - 3.680
      - 5233
      - 0
+     - 0.00
 
-Over the whole set, basic mode gives 0.95 and aggressive mode 0.59 flushes per 1,000 loads (21 and 13 replays in 22,217 loads), within the target of 2. The spill-code loop takes 0.2 % more cycles in basic and in aggressive mode than in conservative mode (5,451 against 5,439). The target is at least 15 % fewer, so it is missed.
+Over the whole set, basic mode gives 0.41 and aggressive mode 0.32 flushes per 1,000 loads (9 and 7 replays in 22,217 loads), within the target of 2, and each kernel is within 2 on its own. The spill-code loop takes 0.06 % more cycles in basic and in aggressive mode than in conservative mode (7,038 against 7,034). The target is at least 15 % fewer, so it is missed, and ``kernel_spill_saving`` is listed in ``dv/tests/known_failures_perfv.txt``.
 
 Stall breakdown
 ~~~~~~~~~~~~~~~
 
-Each cycle of a run is counted once, by why the oldest unretired op did not retire, with the rules given under Stall counters in :doc:`verification`. The columns add up to the cycle count, and a cycle that retired two ops counts as ``bandwidth``. ``issue`` joins the classes ``not_issued`` and ``issue``. The classes ``operand``, ``commit``, ``retire_hold`` and ``unexplained`` were zero in every run.
+Each cycle of a run is counted once, by why the oldest unretired instruction did not retire, with the rules given under Stall counters in :doc:`verification`. The columns add up to the cycle count. A cycle that retired four instructions, or two memory ops, counts as ``bandwidth``, and a cycle whose oldest instruction is not a memory op and has no result yet counts as ``execute``. ``issue`` joins the classes ``not_issued`` and ``issue``. The classes ``operand``, ``commit``, ``retire_hold`` and ``unexplained`` were zero in every run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 8 7 7 8 7 8 9 7 7 6
+   :widths: 16 10 7 7 7 7 7 7 7 7 7 7 7
 
    * - Kernel
      - Mode
@@ -202,200 +234,218 @@ Each cycle of a run is counted once, by why the oldest unretired op did not reti
      - ``ready_check``
      - ``ready_stale``
      - ``ready_other``
+     - ``execute``
      - ``bandwidth``
      - ``issue``
      - ``empty``
      - ``flush``
    * - ``spill_loop``
      - conservative
-     - 768
+     - 27
      - 0
-     - 95
-     - 12
+     - 10
      - 0
-     - 464
-     - 3901
-     - 53
-     - 146
+     - 0
+     - 29
+     - 192
+     - 6693
+     - 70
+     - 13
      - 0
    * -
      - basic
-     - 797
+     - 20
      - 0
-     - 95
-     - 21
+     - 10
+     - 17
      - 0
-     - 451
-     - 3880
-     - 53
-     - 154
-     - 0
+     - 11
+     - 192
+     - 6691
+     - 67
+     - 24
+     - 6
    * -
      - aggressive
-     - 797
+     - 20
      - 0
-     - 95
-     - 21
+     - 10
+     - 17
      - 0
-     - 451
-     - 3880
-     - 53
-     - 154
-     - 0
+     - 11
+     - 192
+     - 6691
+     - 67
+     - 24
+     - 6
    * - ``llist_insert``
      - conservative
-     - 8151
+     - 8036
      - 0
-     - 166
-     - 0
-     - 0
-     - 2760
-     - 3010
-     - 79
-     - 381
-     - 0
-   * -
-     - basic
-     - 5865
-     - 0
-     - 166
-     - 8
-     - 0
-     - 1976
-     - 3012
-     - 79
-     - 378
-     - 84
-   * -
-     - aggressive
-     - 6077
-     - 0
-     - 166
-     - 8
-     - 0
-     - 2047
-     - 3017
-     - 79
-     - 378
-     - 29
-   * - ``memcpy_overlap``
-     - conservative
-     - 712
-     - 43
-     - 4
      - 57
      - 0
-     - 172
-     - 1513
-     - 5
      - 0
+     - 2666
+     - 4
+     - 3435
+     - 26
+     - 109
      - 0
    * -
      - basic
-     - 675
-     - 43
-     - 4
-     - 64
-     - 4
-     - 161
-     - 1516
-     - 5
+     - 5481
      - 0
-     - 13
+     - 60
+     - 4
+     - 0
+     - 1853
+     - 4
+     - 3636
+     - 26
+     - 109
+     - 7
    * -
      - aggressive
-     - 675
-     - 43
-     - 4
-     - 64
-     - 4
-     - 161
-     - 1516
-     - 5
+     - 5850
      - 0
-     - 13
+     - 60
+     - 4
+     - 0
+     - 1974
+     - 4
+     - 3609
+     - 26
+     - 109
+     - 5
+   * - ``memcpy_overlap``
+     - conservative
+     - 352
+     - 14
+     - 4
+     - 0
+     - 0
+     - 85
+     - 2612
+     - 2505
+     - 0
+     - 1
+     - 0
+   * -
+     - basic
+     - 356
+     - 12
+     - 4
+     - 24
+     - 2
+     - 63
+     - 2585
+     - 2509
+     - 0
+     - 1
+     - 7
+   * -
+     - aggressive
+     - 356
+     - 12
+     - 4
+     - 24
+     - 2
+     - 63
+     - 2585
+     - 2509
+     - 0
+     - 1
+     - 7
    * - ``quicksort``
      - conservative
-     - 884
+     - 5
      - 0
-     - 292
-     - 60
+     - 73
      - 0
-     - 499
-     - 2957
-     - 96
-     - 519
+     - 0
+     - 1
+     - 241
+     - 8579
+     - 273
+     - 161
      - 0
    * -
      - basic
-     - 801
+     - 15
      - 0
-     - 320
-     - 75
-     - 1
-     - 464
-     - 2974
-     - 96
-     - 519
-     - 19
+     - 73
+     - 0
+     - 0
+     - 8
+     - 241
+     - 8572
+     - 273
+     - 161
+     - 4
    * -
      - aggressive
-     - 801
+     - 10
      - 0
-     - 320
-     - 75
-     - 1
-     - 464
-     - 2974
-     - 96
-     - 519
-     - 19
+     - 73
+     - 0
+     - 0
+     - 5
+     - 241
+     - 8575
+     - 273
+     - 161
+     - 2
    * - ``hash_update``
      - conservative
-     - 1837
+     - 469
      - 0
-     - 778
-     - 165
+     - 271
+     - 427
      - 0
-     - 582
-     - 4691
-     - 243
-     - 1748
+     - 373
+     - 30
+     - 23113
+     - 615
+     - 614
      - 0
    * -
      - basic
-     - 1502
+     - 391
      - 0
-     - 778
-     - 528
+     - 271
+     - 346
      - 0
-     - 568
-     - 4655
-     - 243
-     - 1745
+     - 431
+     - 30
+     - 23457
+     - 133
+     - 615
      - 0
    * -
      - aggressive
-     - 1502
+     - 391
      - 0
-     - 778
-     - 528
+     - 271
+     - 346
      - 0
-     - 568
-     - 4655
-     - 243
-     - 1745
+     - 431
+     - 30
+     - 23457
+     - 133
+     - 615
      - 0
 
-The second table gives the cycles in which the core had an op to send and dispatch ready was low, split by how full the core's own count of LQ and SQ entries was, and the loads that wrote back before an older store's address (``early``) with the replays they caused.
+The second table gives the cycles in which dispatch stopped on a full window or at a third memory op, the cycles in which a memory op was among the next four instructions to dispatch, and of those the cycles with dispatch ready low, split by how full the core's own count of LQ and SQ entries was. The last columns give the loads that wrote back before an older store's address (``early``) and the replays they caused.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 9 8 8 8 8 9 9 13
+   :widths: 14 11 8 8 8 7 7 7 7 7 8 10
 
    * - Kernel
      - Mode
-     - Cycles with an op to send
+     - Window full
+     - Third memory op
+     - Memory op to send
      - Ready low, LQ full
      - Ready low, SQ full
      - Ready low, LQ near full
@@ -405,167 +455,195 @@ The second table gives the cycles in which the core had an op to send and dispat
      - Replays (stale value)
    * - ``spill_loop``
      - conservative
-     - 5419
-     - 154
+     - 58
+     - 303
+     - 5599
      - 0
-     - 800
-     - 0
-     - 480
+     - 27
+     - 9
+     - 63
+     - 120
      - 0
      - 0 (0)
    * -
      - basic
-     - 5431
-     - 148
      - 0
-     - 820
+     - 305
+     - 5634
      - 0
-     - 478
+     - 27
      - 2
-     - 0 (0)
+     - 63
+     - 129
+     - 457
+     - 1 (1)
    * -
      - aggressive
-     - 5431
-     - 148
      - 0
-     - 820
+     - 305
+     - 5634
      - 0
-     - 478
+     - 27
      - 2
-     - 0 (0)
+     - 63
+     - 129
+     - 457
+     - 1 (1)
    * - ``llist_insert``
      - conservative
-     - 14499
-     - 2803
      - 0
-     - 7931
+     - 87
+     - 14115
+     - 2754
      - 0
-     - 666
+     - 7779
+     - 0
+     - 228
      - 0
      - 0 (0)
    * -
      - basic
-     - 11520
-     - 1849
      - 0
-     - 5613
+     - 87
+     - 10954
+     - 1747
      - 0
-     - 767
-     - 1357
-     - 15 (15)
+     - 5337
+     - 0
+     - 273
+     - 1301
+     - 4 (4)
    * -
      - aggressive
-     - 11754
-     - 1926
      - 0
-     - 5895
+     - 86
+     - 11419
+     - 1918
      - 0
-     - 756
-     - 1141
-     - 7 (7)
+     - 5677
+     - 0
+     - 276
+     - 1098
+     - 3 (3)
    * - ``memcpy_overlap``
      - conservative
-     - 2493
-     - 273
-     - 86
-     - 154
-     - 376
-     - 80
+     - 2876
+     - 1
+     - 2434
+     - 0
+     - 0
+     - 0
+     - 69
+     - 22
      - 0
      - 0 (0)
    * -
      - basic
-     - 2471
-     - 277
-     - 75
-     - 150
-     - 379
-     - 30
+     - 2865
+     - 1
+     - 2432
+     - 0
+     - 0
+     - 0
+     - 55
      - 2
-     - 2 (2)
+     - 0
+     - 1 (1)
    * -
      - aggressive
-     - 2471
-     - 277
-     - 75
-     - 150
-     - 379
-     - 30
+     - 2865
+     - 1
+     - 2432
+     - 0
+     - 0
+     - 0
+     - 55
      - 2
-     - 2 (2)
+     - 0
+     - 1 (1)
    * - ``quicksort``
      - conservative
-     - 5294
-     - 209
-     - 1
-     - 667
-     - 29
-     - 1204
+     - 384
+     - 291
+     - 5461
+     - 0
+     - 0
+     - 4
+     - 0
+     - 295
      - 0
      - 0 (0)
    * -
      - basic
-     - 5256
-     - 172
-     - 6
-     - 601
-     - 27
-     - 1202
-     - 50
-     - 4 (4)
+     - 384
+     - 296
+     - 5471
+     - 0
+     - 0
+     - 0
+     - 0
+     - 293
+     - 12
+     - 3 (3)
    * -
      - aggressive
-     - 5256
-     - 172
-     - 6
-     - 601
-     - 27
-     - 1202
-     - 50
-     - 4 (4)
+     - 384
+     - 294
+     - 5466
+     - 0
+     - 0
+     - 0
+     - 0
+     - 293
+     - 9
+     - 2 (2)
    * - ``hash_update``
      - conservative
-     - 10037
-     - 12
-     - 31
-     - 36
-     - 106
-     - 4933
+     - 1951
+     - 240
+     - 9094
+     - 0
+     - 0
+     - 3
+     - 0
+     - 1014
      - 0
      - 0 (0)
    * -
      - basic
-     - 10012
-     - 4
-     - 11
-     - 12
-     - 66
-     - 5000
-     - 41
+     - 1174
+     - 223
+     - 9038
+     - 0
+     - 0
+     - 2
+     - 0
+     - 1016
+     - 1201
      - 0 (0)
    * -
      - aggressive
-     - 10012
-     - 4
-     - 11
-     - 12
-     - 66
-     - 5000
-     - 41
+     - 1174
+     - 223
+     - 9038
+     - 0
+     - 0
+     - 2
+     - 0
+     - 1016
+     - 1201
      - 0 (0)
 
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
 
-The store buffer drains back to back in this tree. Before, it offered a drain only when none was in the pipes, so one line left every 4.4 cycles and committed stores held their SQ entries. The figures of that tree, for comparison, were 7,873, 6,224 and 15,573 cycles in conservative mode for ``spill_loop``, ``quicksort`` and ``hash_update``. They fell to 5,439, 5,307 and 10,044 cycles, by 31 %, 15 % and 36 %, and ``memcpy_overlap`` and ``llist_insert`` stayed within 2 %. In ``store_streams``, stores that hit lines in M and alternate between two lines, so that none coalesces, now retire at 0.451 per cycle against 0.227 before. Two stores to the same bank still drain three cycles apart, because the cache keeps a drain's banks through DATA and WB. Bank-disjoint hits with one store in three still reach only 1.60 ops per cycle (``ops_per_cycle_mixed``, a known failure), against 1.997 for loads alone (``ops_per_cycle``). That run needs 1,471 line drains beside its 10,000 ops, and each drain takes a pipe 0 slot, so two pipes cannot pass 1.74 ops per cycle. Its loads also retry on the banks that drains reserve, and the load queue fills.
+The spill-code loop retires 26,657 instructions, so at four a cycle it cannot take fewer than 6,665 cycles, whatever the LSU does. Conservative mode takes 7,034 cycles, of which 6,693 retire four instructions or two memory ops (``bandwidth``). A predicted mode can therefore save at most 369 cycles, 5.2 % of the conservative count, and the 15 % target cannot be reached on this kernel by the LSU. The rule that holds it back is the core's retire width of four instructions a cycle. Of its 7,969 memory ops, 7,387 address off ``sp``, whose value is ready long before they dispatch, so store addresses are seldom late and conservative mode holds few loads. Of the 341 cycles that are not ``bandwidth``, only 66 wait on the oldest memory op (``load_wait``, ``ready_other`` and ``store``), and 192 are ``execute``. In basic mode 457 loads wrote back ahead of an older store's address and one of them replayed, without a gain in cycles.
 
-The cycles in which dispatch ready is low with room in both queues are now a small share in ``spill_loop`` (480 of 5,419 cycles with an op to send in conservative mode) and a large one in ``quicksort`` (1,204 of 5,294) and ``hash_update`` (4,933 of 10,037). The core model frees an entry at retire, while the LSU counts a committed store until the store buffer takes it and sees a retire only through its port registers. A cycle trace of the dispatch ready terms and of the store buffer, printed from a copy of this tree, shows that over the three runs of ``hash_update`` ready was low for load queue space in 57 % of the cycles in which it was low and for store queue space in 40 %, and that the store buffer was full and refused a committed store in about a quarter of the cycles. Its stores seldom share a line, so nearly every store takes a drain of its own. A drain slot policy that made drains urgent from three valid entries instead of four was tried in the same copy and was slower in conservative mode on the four kernels it ran (5,653 cycles for ``spill_loop`` and 5,479 for ``quicksort``) and on ``ops_per_cycle_mixed`` (1.43), because urgent drains take pipe 0 from replays and coalesce less. The policy of the architecture is kept.
+``llist_insert`` is the kernel where the predictor pays. Its walk is a chain of dependent loads, the LQ is full or near full in most cycles with dispatch ready low, and basic mode saves 3,153 cycles (22 %) against conservative mode and aggressive mode 2,692 (19 %). Basic mode replays 4 loads (0.70 per 1,000).
 
-In ``spill_loop`` the predictor has little left to do. With the store queue no longer full, only 2 of the 5,118 loads wrote back before an older store's address in basic mode, so basic mode behaves as conservative mode and is 12 cycles slower. Dispatch now stops mostly on load queue space (954 of the 1,434 cycles with ready low), and the two address slots carry an operand in 73 % of their slot-cycles in both modes. The 15 % target needs more loads in flight rather than a better predictor.
+``quicksort`` and ``hash_update`` are close to the width limit in every mode (IPC 3.72 and 3.65 to 3.68). ``hash_update`` is 0.9 % faster in basic mode. ``quicksort`` is 0.15 % slower in basic mode, where 3 loads replayed.
 
-``quicksort`` is 38 cycles faster in basic mode (5,269 against 5,307). Its 50 early loads include 4 that read a stale value and replayed, which cost 19 cycles of ``flush``.
-
-``llist_insert`` replays 15 loads in basic mode, 2.64 per 1,000 of its loads, which is above the set's target of 2 on this kernel alone. They are 15 of the 1,357 loads that went ahead of an older store's address, and each wrote back a value that differs from program order, so each is a true collision with an older store that the predictor let the load pass. The replays cost 84 cycles of ``flush``, while basic mode still saves 2,979 cycles (20 %) against conservative mode. Aggressive mode replays 7 loads (1.23 per 1,000) and saves 2,746 cycles. In this kernel the LQ is full or near full in most cycles with ready low, because the walk keeps many dependent loads in flight.
+``memcpy_overlap`` spends most of its cycles in the checksum loop after each copy, whose ``xor``, ``mul``, ``srli``, ``xor`` chain takes six cycles a doubleword. The oldest instruction then waits for its result (``execute``, 2,612 cycles in conservative mode) while the window fills behind it (2,876 cycles with the window full).
 
 A failed self-check ends the run with one of these codes:
 

@@ -82,4 +82,6 @@ test-kernels: $(DV_BIN) $(foreach k,$(KERNELS),$(BUILD)/kernels/$(k).checked)
 	    echo "TEST top.kernel_$$k FAIL no result line, exit status $$rc" >> $$log; fi; \
 	  grep -E "^(TEST|KERNEL|MEASURE) " $$log; \
 	  grep -q "^TEST top\.kernel_$$k PASS" $$log || status=1; \
-	done; exit $$status
+	done; \
+	$(PYTHON) $(DV_DIR)/scripts/kernel_figures.py $(DV_BUILD)/logs $(KERNELS) || status=1; \
+	exit $$status

@@ -48,7 +48,7 @@ Not yet built: per-part perform of split loads. The LQ records a split load as o
 
 ## Verification
 
-A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 directory model and a transaction-level reference model written from `doc/interface.rst`. Five kernels built with `gcc-riscv64-unknown-elf` run on Spike with `--log-commits`, and every retired load is checked against the commit log in all three predictor modes. Directed top-level tests force the retire check corner cases and the store check ahead of retire at every issue offset of an aliasing store and load. Four `rdl_top` instances on a snooping L2 directory model run litmus shapes (MP, SB, LB, IRIW, WRC, CoRR, CoWR, CoWW, 2+2W and random mixes) and random shared traffic, with a checker for per-address coherence order, load values, single writable copies and snoop response order, and an enumerating model of the outcomes RVWMO allows, including AMOs and LR/SC. Lock-protected counters with LR/SC and with amoadd, a core spinning on LR against a releasing store, fence, release and acquire litmus shapes, split loads against invalidations of either line, and a reset of one core while the other three run are tested on four cores. Litmus, lock, reset and mode tests also require cover events that show their stimulus reached its case. The core model counts why the oldest operation did not retire in each cycle, so every kernel run prints its stall breakdown. The LQ, SQ, store buffer, cache with its snoop paths, MSHRs, pipes, DTLB, predictor and retire check have unit testbenches. SymbiYosys proves the retire check (including loads older than the checked stores and split loads), the load queue with its side table and the store queue with split stores and its side table at four entries and two-bit data, and the MSHR rules, by k-induction. Drawn mutants run against the unit tests, and two Murphi models of the protocol run with `make model`. `make test` also measures line and branch coverage over the same runs. `doc/verification.rst` lists every test.
+A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 directory model and a transaction-level reference model written from `doc/interface.rst`. Five kernels built with `gcc-riscv64-unknown-elf` run on Spike with `--log-commits`, every instruction of the log runs on a model of the four-wide core, and every retired load is checked against the commit log in all three predictor modes and under Sv39 and Sv48. Directed top-level tests force the retire check corner cases and the store check ahead of retire at every issue offset of an aliasing store and load. Four `rdl_top` instances on a snooping L2 directory model run litmus shapes (MP, SB, LB, IRIW, WRC, CoRR, CoWR, CoWW, 2+2W and random mixes) and random shared traffic, with a checker for per-address coherence order, load values, single writable copies and snoop response order, and an enumerating model of the outcomes RVWMO allows, including AMOs and LR/SC. Lock-protected counters with LR/SC and with amoadd, a core spinning on LR against a releasing store, fence, release and acquire litmus shapes, split loads against invalidations of either line, and a reset of one core while the other three run are tested on four cores. Litmus, lock, reset and mode tests also require cover events that show their stimulus reached its case. The core model counts why the oldest operation did not retire in each cycle, so every kernel run prints its stall breakdown. The LQ, SQ, store buffer, cache with its snoop paths, MSHRs, pipes, DTLB, predictor and retire check have unit testbenches. SymbiYosys proves the retire check (including loads older than the checked stores and split loads), the load queue with its side table and the store queue with split stores and its side table at four entries and two-bit data, and the MSHR rules, by k-induction. Drawn mutants run against the unit tests, and two Murphi models of the protocol run with `make model`. `make test` also measures line and branch coverage over the same runs. `doc/verification.rst` lists every test.
 
 ## Measured results
 
@@ -57,15 +57,15 @@ A C++ harness drives the Verilator build of `rdl_top` with a core model, an L2 d
 | Load-to-use latency, L1 hit | 4 cycles | 4 cycles | `make test` (`top.load_to_use`) |
 | Memory ops per cycle, 10,000 bank-disjoint hits | at least 1.9 | 1.997 | `make test` (`top.ops_per_cycle`) |
 | Snoop latency, snoop taken to first response transfer, not held | 6 cycles (interface) | 6 cycles | `make test` (`top.cluster_snoop_latency`) |
-| Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.95 (`llist_insert` alone 2.64) | `make test` (`test-kernels`) |
-| Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.59 | `make test` (`test-kernels`) |
-| Spill-code loop, cycles saved against conservative mode | at least 15% | -0.2% (basic and aggressive take 5,451 cycles against 5,439) | `make test` (`top.kernel_spill_loop`) |
+| Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.41 (every kernel 0.70 or less) | `make test-kernels` (`top.kernel_flush_rate`) |
+| Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.32 | `make test-kernels` (`top.kernel_flush_rate`) |
+| Spill-code loop, cycles saved against conservative mode | at least 15% | -0.06% (basic and aggressive take 7,038 cycles against 7,034) | `make test-kernels` (`top.kernel_spill_saving`) |
 | Flip-flops outside SRAM macros | at most 24,000 | 23,912 | `make synth` |
 | Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -106 ps | `make synth` |
 | Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +170.8 ps, hold +10.4 ps, whole block, on the tree before the back-to-back drain and the split-load checks | `make pnr` |
 | Line and branch points of the RTL hit by the tests | 90% | 99.4% of lines, 99.2% of branches (every top-level, kernel and unit run of `make test`) | `make test` (`coverage.lines`, `coverage.branches`) |
 
-The kernel figures count replays over all five kernels together. Per kernel in conservative, basic and aggressive mode, spill_loop takes 5,439, 5,451 and 5,451 cycles, memcpy_overlap 2,506, 2,485 and 2,485, quicksort 5,307, 5,269 and 5,269, llist_insert 14,547, 11,568 and 11,801, and hash_update 10,044, 10,019 and 10,019. Drains of successive store buffer entries now follow one another, so a stream of stores to two alternating lines retires 0.451 stores a cycle (0.227 before, `top.store_streams`) and spill_loop, quicksort and hash_update run 15 to 36% faster than in the last release, in every mode. `doc/flow.rst` has the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` says what the coverage figure counts.
+The kernel figures run every instruction of the Spike commit log on a model of the four-wide core (four instructions dispatched and retired a cycle, at most two of them memory ops, a 128-entry window and 1, 3 and 20 cycle latencies for ALU ops, multiplies and divides), and count replays over all five kernels together. Per kernel in conservative, basic and aggressive mode, spill_loop takes 7,034, 7,038 and 7,038 cycles, memcpy_overlap 5,573, 5,563 and 5,563, quicksort 9,333, 9,347 and 9,340, llist_insert 14,333, 11,180 and 11,641, and hash_update 25,912, 25,674 and 25,674. Drains of successive store buffer entries follow one another, so a stream of stores to two alternating lines retires 0.451 stores a cycle (`top.store_streams`). `doc/flow.rst` has the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` says what the coverage figure counts.
 
 ## Running
 
@@ -88,9 +88,8 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 ## Known issues
 
 - Per-part perform of split loads is not built. A split load is recorded as one result, so a part that waits makes the whole load replay, and a part that has read its bytes is not checked or marked on its own while the other part waits. Both doublewords are checked and both lines are marked once the load has performed, so no stale value is retired, but `top.misalign_store_check`, `_2`, `top.misalign_store_check_second`, `_2` and `top.misalign_evict_first`, which need the per-part rule, fail (`dv/tests/known_failures_xlate.txt`).
-- The spill-code loop takes 0.2% more cycles in basic and aggressive mode than in conservative mode (5,451 against 5,439), against a target of 15% fewer. Three designs were tried: the check at retire (4.4% fewer), the check ahead of retire (3.8%), and the back-to-back drains of this release, which cut the loop by 31% in every mode. With the store queue no longer full, only 2 of its 5,118 loads issue ahead of an older store address, so the predictor has nothing left to gain, and dispatch now stops on load queue space. The stall counters (`doc/kernels.rst`) show where the cycles go.
+- The spill-code loop takes 0.06% more cycles in basic and aggressive mode than in conservative mode (7,038 against 7,034) on the four-wide core model, against a target of 15% fewer (`top.kernel_spill_saving`, listed in `dv/tests/known_failures_perfv.txt`). Its 26,657 instructions need at least 6,665 cycles at four a cycle, so no LSU mode can save more than 5.2%, and 6,693 of the conservative cycles already retire four instructions or two memory ops. Nearly all of its memory ops address off `sp`, so store addresses are seldom late. The stall counters (`doc/kernels.rst`) show where the cycles go.
 - Bank-disjoint hits with one store in three run at 1.60 operations per cycle (`top.ops_per_cycle_mixed`, listed in `dv/tests/known_failures_perfv.txt`). Each of the 1,471 line drains takes a pipe 0 slot, which caps the test at 1.74, and loads that meet the banks a drain holds in DATA and WB retry. The 1.9 target for loads alone is met.
-- `llist_insert` alone replays 2.64 loads per 1,000 in basic mode, over the target of 2, although the kernel set as a whole is at 0.95. Every replay is a true collision with an older store.
 - The block has 23,912 flip-flops, under the budget of 24,000, but seven groups exceed their guides: load queue 6,311 (6,300), store queue 3,806 (3,800), store buffer 2,698 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,587 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,789 (1,750).
 - The synthesis estimate of the layout misses 400 MHz by 106 ps on the TAG stage path into the tag read of the cache, and the worst setup slack with ideal clocks is -382 ps, from the SQ head through the store buffer into the SQ issue pointer. The dispatch paths of the last release (-657 ps) were taken off the barrier and side table compares. Two attempts at the clock were made in this release, so the miss is listed. The layout met the clock at both corners (setup +170.8 ps, hold +10.4 ps) on the tree before the back-to-back drain and the split-load checks, and was not run again on the final tree. `make equiv`, `make gates-sim` and `make gates-reset` passed on the netlist of the tree with the back-to-back drain, before the split-load checks were merged, and were not run on the final tree.
 - A load that overlaps an older SC or AMO does not wait for the atomic in basic and aggressive mode. The atomic's address is written into its LQ entry only, so the SQ treats it as an unknown address until its check, and the load can issue by color as past any such store. It may read the old value and is then replayed by the atomic's check, which is correct but costs a flush.
