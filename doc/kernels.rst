@@ -982,7 +982,7 @@ the isa check fails if a kernel contains one.
 
 With ``HASH_USE_AMO=1`` the kernel ``hash_update`` is built with
 ``-DHASH_USE_AMO``. It then claims buckets with ``lr.d`` and ``sc.d`` and
-counts with ``amoadd.d``, which gives 8788 ops (4183 loads including 150
+counts with ``amoadd.d``, which gives 94,932 instructions and 8788 ops (4183 loads including 150
 ``lr``, 3405 stores including 150 ``sc``, and 1200 ``amo_add``).
 
 The ``op`` record of an AMO carries only the old value. The converter adds

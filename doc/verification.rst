@@ -59,7 +59,7 @@ Harness structure
    * - ``bench.h``, ``bench.cpp``
      - clock and reset, port copies, per-cycle checks, watchdog, read-back, eviction sweep and memory comparison
    * - ``core_model.h``, ``core_model.cpp``
-     - dispatch, operand issue, writeback checks, retire, flush and replay
+     - dispatch, operand issue, writeback checks, retire, flush and replay, of memory ops alone or of every instruction of a kernel on the four-wide core
    * - ``l2_model.h``, ``l2_model.cpp``
      - inclusive directory, cluster channel protocol checks
    * - ``ref_model.h``
@@ -80,6 +80,8 @@ Harness structure
      - translation, PMP, SFENCE.VMA and misaligned access tests
    * - ``tests_perf.cpp``, ``tests_reset.cpp``
      - the stall counter report and its accounting test, store stream measurements, and the reset tests of snoops and predictor modes
+   * - ``tests_wide.cpp``
+     - the hand-counted sequences of the four-wide core model
    * - ``port_rig.h``
      - the port tracker that follows every op of a directed test through the core ports, and the helpers that build its rounds
    * - ``cluster_bench.h``, ``cluster_bench.cpp``
@@ -508,6 +510,8 @@ For kernels the core model is the four-wide core that the LSU serves. It reads t
 The other top-level tests keep the core model of memory ops alone, which issues them in random dataflow order with the stalls and flushes described above.
 
 ``core_model_rules`` (in ``dv/tests/top_tests_coremodel.txt``) runs the five sequences of ``dv/tests/cases/core_model/`` on the four-wide core model alone. A stand-in for the LSU holds dispatch ready high, writes every op back four cycles after its address and reports every dispatched load as ready to retire. The header of each file works out its cycle count from the rules above, and the test fails when the model takes another count.
+
+The test was run against copies of the core model with one rule changed at a time: a divide latency of 19, a multiply latency of 4, an ALU latency of 2, a width of 3, a window of 127 or of 129 entries, and one memory op a cycle. It failed on every copy.
 
 .. list-table::
    :header-rows: 1
