@@ -657,6 +657,9 @@ void CoreModel::retireWide(const CoreSample& sample, uint64_t now, CoreDrive& dr
   }
   stalls_.insns_retired += wide_retired_;
   ++stalls_.insn_retire[wide_retired_];
+  if (wide_retired_ > 0) {
+    last_progress_ = now;
+  }
 }
 
 CoreModel::RetireResult CoreModel::retireFront(const CoreSample& sample, uint64_t now, CoreDrive& drive, int slot,

@@ -1491,7 +1491,7 @@ bool reportCore(Bench& bench, const std::string& prefix, uint64_t cycles, const 
 
 bool runKernel(Bench& bench, const Trace& trace, uint64_t mode) {
   static const char* const kModeNames[] = {"conservative", "basic", "aggressive"};
-  // Operands issue as soon as their producers have written back
+  // The trace gives the four-wide core every instruction, and nothing stalls at random
   CoreConfig core = steadyCore();
   core.speculative_loads = mode != 0;
   bench.core().setConfig(core);
