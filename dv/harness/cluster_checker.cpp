@@ -202,7 +202,10 @@ void ClusterChecker::retired(int core, const ProgramOp& op, uint64_t value, uint
   if (op.atomic == kFence || op.atomic == kSfence) {
     return;
   }
-  if (op.size < 2 || (address % op.size) != 0) {
+  // A plain store needs only halfword alignment, because each halfword carries its id. Other
+  // misaligned accesses are left out.
+  uint64_t alignment = op.atomic == kPlain && op.is_store ? 2 : static_cast<uint64_t>(op.size);
+  if (op.size < 2 || (address % alignment) != 0) {
     ++stats_.unchecked_loads;
     return;
   }

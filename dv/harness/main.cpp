@@ -42,6 +42,11 @@ const rdl::ClusterTestEntry* findCluster(const std::string& name) {
       return &entry;
     }
   }
+  for (const rdl::ClusterTestEntry& entry : rdl::drainClusterTests()) {
+    if (name == entry.name) {
+      return &entry;
+    }
+  }
   return nullptr;
 }
 

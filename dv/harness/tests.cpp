@@ -1603,6 +1603,7 @@ const std::vector<TestEntry>& testList() {
     tests.insert(tests.end(), barrierTests().begin(), barrierTests().end());
     tests.insert(tests.end(), starveTests().begin(), starveTests().end());
     tests.insert(tests.end(), wideTests().begin(), wideTests().end());
+    tests.insert(tests.end(), drainTests().begin(), drainTests().end());
   }
   return tests;
 }

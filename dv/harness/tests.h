@@ -98,4 +98,8 @@ struct ClusterTestEntry;
 const std::vector<TestEntry>& starveTests();
 const std::vector<ClusterTestEntry>& starveClusterTests();
 
+// Store buffer drains against snoops, evictions, split stores, flushes and resets (tests_drain.cpp)
+const std::vector<TestEntry>& drainTests();
+const std::vector<ClusterTestEntry>& drainClusterTests();
+
 }  // namespace rdl
