@@ -49,6 +49,17 @@ constexpr int64_t kWaitBound =
 constexpr int64_t kStoreEntries = 28;
 constexpr int64_t kOneDrainBound = kWaitBound + kStoreEntries * (kVictimHold + kMissTime);
 
+// Interface bound on the oldest load behind a partly covering store, in cycles counted while this
+// core has no request, grant, PutAck or snoop answer outstanding on the cluster port
+constexpr int64_t kCountedBound = 1500;
+
+struct CountedWait {
+  size_t cursor = ~static_cast<size_t>(0);
+  int64_t count = 0;
+  int64_t longest = 0;
+  int64_t longest_prog = -1;
+};
+
 struct OldestWait {
   size_t cursor = 0;
   int64_t since = 0;
@@ -135,6 +146,50 @@ void followOldest(Bench& bench, const PortTracker& tracker, const std::vector<Pr
   }
 }
 
+// Counts the cycles of the interface rule for the oldest load: it is the oldest unretired load, its
+// address is issued and every older store has retired, and the cluster port of the core is idle
+void countOldest(Bench& bench, const PortTracker& tracker, const std::vector<ProgramOp>& program,
+                 const std::vector<size_t>& loads, const std::vector<int64_t>& older_store, const OldestWait& wait,
+                 CountedWait& counted) {
+  if (wait.cursor >= loads.size()) {
+    return;
+  }
+  if (counted.cursor != wait.cursor) {
+    counted.cursor = wait.cursor;
+    counted.count = 0;
+  }
+  size_t prog = loads[wait.cursor];
+  int64_t now = static_cast<int64_t>(bench.now());
+  std::vector<const Pass*> passes = tracker.passes(prog);
+  const Pass* pass = passes.empty() ? nullptr : passes.back();
+  if (pass == nullptr || pass->flush_cycle >= 0 || pass->addr_cycle < 0 || pass->addr_cycle >= now ||
+      pass->wb_cycle >= 0 || now <= wait.since) {
+    return;
+  }
+  int64_t store = older_store[wait.cursor];
+  if (store >= 0) {
+    std::vector<const Pass*> store_passes = tracker.passes(static_cast<size_t>(store));
+    if (store_passes.empty() || store_passes.back()->retire_cycle < 0 || store_passes.back()->retire_cycle >= now) {
+      return;
+    }
+  }
+  bool busy = bench.top().lsu_l2_req_valid_o || bench.l2().openGets(0, false) > 0 || bench.l2().putPending(0) ||
+              bench.l2().openSnoops(0) > 0;
+  if (busy) {
+    return;
+  }
+  ++counted.count;
+  if (counted.count > counted.longest) {
+    counted.longest = counted.count;
+    counted.longest_prog = static_cast<int64_t>(prog);
+  }
+  if (counted.count > kCountedBound) {
+    bench.fail("oldest load " + std::to_string(prog) + " to " + hexText(program[prog].vaddr()) + " has waited " +
+               std::to_string(counted.count) + " counted cycles with the cluster port idle, interface bound " +
+               std::to_string(kCountedBound) + "; " + bench.core().oldestState());
+  }
+}
+
 bool starveOldest(Bench& bench, const TestOptions& options, bool doublewords) {
   const char* name = doublewords ? "starve_oldest" : "starve_oldest_mixed";
   const int64_t bound = doublewords ? kWaitBound : kOneDrainBound;
@@ -148,9 +203,14 @@ bool starveOldest(Bench& bench, const TestOptions& options, bool doublewords) {
   static std::vector<ProgramOp> program;
   program = setProgram(options.seed, 1200, doublewords);
   std::vector<size_t> loads;
+  std::vector<int64_t> older_store;
+  int64_t last_store = -1;
   for (size_t i = 0; i < program.size(); ++i) {
     if (!program[i].is_store) {
       loads.push_back(i);
+      older_store.push_back(last_store);
+    } else {
+      last_store = static_cast<int64_t>(i);
     }
   }
   std::printf("[%s] %zu ops, %zu loads over %d lines of set 0, %s, grants %d to %d cycles, PutAcks %d to %d, "
@@ -161,9 +221,13 @@ bool starveOldest(Bench& bench, const TestOptions& options, bool doublewords) {
   // Run with the oldest load followed every cycle
   PortTracker tracker(bench, program);
   OldestWait wait;
+  CountedWait counted;
   wait.since = static_cast<int64_t>(bench.now());
   uint64_t next_report = bench.now() + 2000;
   bool ran = runTracked(bench, tracker, program, 200000, [&]() {
+    if (!doublewords) {
+      countOldest(bench, tracker, program, loads, older_store, wait, counted);
+    }
     followOldest(bench, tracker, program, loads, bound, wait);
     if (bench.now() >= next_report) {
       next_report += 2000;
@@ -183,6 +247,11 @@ bool starveOldest(Bench& bench, const TestOptions& options, bool doublewords) {
   std::printf("MEASURE top.%s.seed%llu.longest_oldest_wait %lld bound %lld\n", name,
               static_cast<unsigned long long>(options.seed), static_cast<long long>(wait.longest),
               static_cast<long long>(bound));
+  if (!doublewords) {
+    std::printf("MEASURE top.%s.seed%llu.oldest_counted_wait %lld bound %lld (load %lld)\n", name,
+                static_cast<unsigned long long>(options.seed), static_cast<long long>(counted.longest),
+                static_cast<long long>(kCountedBound), static_cast<long long>(counted.longest_prog));
+  }
   if (!ran) {
     return false;
   }
@@ -269,13 +338,23 @@ bool starveCluster(ClusterBench& bench, const TestOptions& options, bool doublew
               name, bench.cores(), shared.lines.size(), setOf(shared.lines.front()), kOwnLines,
               doublewords ? "doublewords" : "2, 4 and 8 bytes", static_cast<long long>(bound));
 
-  // Gap between two load retires of core 0
+  // Gap between two load retires of core 0, and the cycles of the interface count since the last retire
   int64_t last_retire = static_cast<int64_t>(bench.now());
+  int64_t last_any_retire = last_retire;
+  int64_t count = 0;
+  int64_t longest_count = 0;
+  int64_t longest_count_seq = -1;
+  int snoops_open = 0;
   int64_t longest = 0;
   int64_t longest_seq = -1;
   size_t retired = 0;
   bench.setRetireHook([&](int index, const ProgramOp& op, uint64_t, uint64_t now) {
-    if (index != 0 || op.is_store || op.commits()) {
+    if (index != 0) {
+      return;
+    }
+    last_any_retire = static_cast<int64_t>(now);
+    count = 0;
+    if (op.is_store || op.commits()) {
       return;
     }
     int64_t gap = static_cast<int64_t>(now) - last_retire;
@@ -298,11 +377,35 @@ bool starveCluster(ClusterBench& bench, const TestOptions& options, bool doublew
 
   // Check the bound while a load waits too, because a hung load stops every retire of core 0
   bool core_done = false;
-  bench.setPortHook([&](int index, const L2Drive&, const L2Sample&) {
+  bench.setPortHook([&](int index, const L2Drive& drive, const L2Sample& sample) {
     if (index != 0 || bench.failed()) {
       return;
     }
     core_done = core_done || retired == own_loads;
+
+    // Count the cycle when core 0 has nothing outstanding on its cluster port. Every op that retires
+    // while a load is unretired is older than it, so the count restarts at each retire of core 0,
+    // and it includes the address issue delay of the load, which the interface rule leaves out.
+    if (drive.snoop_valid && sample.snoop_ready) {
+      ++snoops_open;
+    }
+    if (sample.sresp_valid && drive.sresp_ready &&
+        (sample.sresp.op == SRESP_SNOOP_ACK || (sample.sresp.op == SRESP_SNOOP_ACK_DATA && sample.sresp.beat == 1))) {
+      --snoops_open;
+    }
+    bool busy = sample.req_valid || bench.l2().openGets(0, false) > 0 || bench.l2().putPending(0) || snoops_open > 0;
+    if (!doublewords && !core_done && static_cast<int64_t>(bench.now()) > last_any_retire && !busy) {
+      ++count;
+      if (count > longest_count) {
+        longest_count = count;
+        longest_count_seq = static_cast<int64_t>(retired);
+      }
+      if (count > kCountedBound) {
+        bench.fail("core 0 load " + std::to_string(retired) + " of " + std::to_string(own_loads) + " waited " +
+                   std::to_string(count) + " counted cycles with the cluster port idle, interface bound " +
+                   std::to_string(kCountedBound) + "; " + bench.core(0).oldestState());
+      }
+    }
     int64_t gap = static_cast<int64_t>(bench.now()) - last_retire;
     if (!core_done && gap > bound) {
       bench.fail("no load of core 0 retired for " + std::to_string(gap) + " cycles after load " +
@@ -320,6 +423,11 @@ bool starveCluster(ClusterBench& bench, const TestOptions& options, bool doublew
   std::printf("MEASURE top.%s.seed%llu.longest_oldest_wait %lld bound %lld\n",
               doublewords ? "starve_cluster" : "starve_cluster_mixed", static_cast<unsigned long long>(options.seed), static_cast<long long>(longest),
               static_cast<long long>(bound));
+  if (!doublewords) {
+    std::printf("MEASURE top.starve_cluster_mixed.seed%llu.oldest_counted_wait %lld bound %lld (load %lld)\n",
+                static_cast<unsigned long long>(options.seed), static_cast<long long>(longest_count),
+                static_cast<long long>(kCountedBound), static_cast<long long>(longest_count_seq));
+  }
   if (!ok) {
     return false;
   }
