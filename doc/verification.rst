@@ -96,6 +96,8 @@ Harness structure
      - the lock, counter and reservation tests, and the reset of one core in cluster traffic
    * - ``cluster_misalign.cpp``
      - cluster tests of split loads against invalidations, with their outcomes from the litmus enumerator
+   * - ``tests_drain.cpp``
+     - store buffer drains against snoops, evictions, split stores, flushes and resets, on one core and on the cluster bench
 
 Each cycle the bench samples every output, lets the models compute the inputs, applies them and evaluates the design once more before the clock edge. If any output changes at that point, the test fails, because every output must come from a register. The bench also checks every cycle that:
 
@@ -222,11 +224,11 @@ Tests
    * - ``starve_oldest``
      - 1,200 doubleword loads and stores, half of them stores, over twelve lines of set 0, with grants after 20 to 60 cycles, PutAcks after 40 to 200 cycles and request ready at 80 %. One load in eight has its address issued 30 to 59 cycles late, so younger misses to the set reach the MSHRs first. The oldest unretired load must write back within 1,296 cycles of being both oldest and issued: five rounds of the two victim entries (PutAck delay plus 16), two misses of 84 cycles, the 16-cycle pin and 32 cycles of slack. The test prints the longest wait as ``MEASURE top.starve_oldest.seed<N>.longest_oldest_wait`` and fails unless a quarter of the loads waited as the oldest and 100 PutMs were sent.
    * - ``starve_oldest_mixed``
-     - the same with accesses of 1 to 8 bytes. A load covered in part by an older store waits until that store is written into the L1, behind every older drain, so the bound grows by one GetM with a dirty victim for each of the 28 SQ and store buffer entries, to 9,696 cycles. Its seeds are those on which waits of this kind passed 1,296 cycles.
+     - the same with accesses of 1 to 8 bytes. A load covered in part by an older store waits until that store is written into the L1, behind every older drain, so the bound grows by one GetM with a dirty victim for each of the 28 SQ and store buffer entries, to 9,696 cycles. Its seeds are those on which waits of this kind passed 1,296 cycles. It also checks the bound of :doc:`interface` on the oldest load behind a partly covering store: from the cycle in which the load is the oldest unretired load, its address is issued and every older store has retired, at most 1,500 cycles may pass before its writeback in which the cluster port has no request offered, no Get waiting for its grant, no PutM waiting for its PutAck and no snoop being answered. It prints the longest such count as ``oldest_counted_wait``.
    * - ``starve_cluster``
      - four cores on the same slow L2, with snoops stalled 20 % of the time, 1,000 doubleword loads and stores each, half of them stores, over the ten shared lines of set 0. Core 0 also uses four lines of its own in that set. No load of core 0 may retire more than 1,930 cycles after its previous load, which adds to the bound of ``starve_oldest`` a wait at the L2 behind one request of each other core (the 106-cycle snoop limit and one miss) and 64 cycles for issue and retire. It prints the longest gap and needs 200 snoops.
    * - ``starve_cluster_mixed``
-     - the same with accesses of 2, 4 and 8 bytes. A load covered in part by an older store then waits until that store is written into the L1, behind every older drain, so the bound grows by one GetM with a dirty victim and the wait at the L2 for each of the 28 SQ and store buffer entries, to 26,290 cycles.
+     - the same with accesses of 2, 4 and 8 bytes. A load covered in part by an older store then waits until that store is written into the L1, behind every older drain, so the bound grows by one GetM with a dirty victim and the wait at the L2 for each of the 28 SQ and store buffer entries, to 26,290 cycles. It also checks the 1,500-cycle count of ``starve_oldest_mixed`` on core 0, read from its cluster port. The cluster bench does not see operand issue, so the count starts at the last retire of core 0 and includes the load's address delay, which makes it slightly stricter than the interface rule.
    * - ``getm_after_silent_evict``
      - in four sets, a line granted in S is evicted silently by loads to sixteen other lines of its set and then stored to. Its GetM must carry ``holds_shared`` = 0 and be answered with data, although in this test the L2 model answers every upgrade from a listed sharer without data. A pass of loads to eight other lines of the set without a Get shows that the line was gone. A store to a line still held in S must send GetM with ``holds_shared`` = 1.
    * - ``dirty_victims_grants_first``
@@ -262,6 +264,37 @@ The tests below are listed in ``dv/tests/top_tests_perfv.txt``.
 The ``reset_`` tests above cover the snoop port and the predictor mode in the first cycle after reset. Dispatch and CSR accesses in that cycle are covered by ``first_cycle_access`` and ``first_cycle_csr``. A walker response or a cluster response cannot come before a request, so the first cycle after reset has no case for them. A reset of one core while the other cores of its cluster run is tested by ``cluster_reset_one_core`` (see Cluster tests).
 
 The cover of a reset is read from the ports. An op is in flight when it was dispatched and has neither retired nor been flushed, so it holds a queue entry. A miss is a GetS or GetM whose grant has not been fully delivered. A GetM stands for a store buffer entry, because only a committed store or atomic at the store buffer asks for ownership. Before each reset in traffic the tests run on until ops are in flight and a Get waits for its grant (before every other reset a GetM), for at most 3,000 cycles in ``reset_mid_traffic``, 400 in ``reset_snoop_first_cycle`` and 2,000 in ``reset_predicted_mode``. The tests that check the first dispatch run the core model without a dispatch stall in the first cycle with dispatch ready high (``dispatch_first_ready``).
+
+The block has one reset domain, so every test below resets the whole block. The list shows which of them reset it in mid-traffic, what was in flight at those resets, and which access each makes in the first cycle after reset ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Test
+     - Reset in mid-traffic with
+     - Access right after reset
+   * - ``reset_outputs``, ``first_cycle_access``, ``first_cycle_csr``, ``random_init``
+     - idle resets only
+     - dispatch (``first_cycle_access``, ``random_init``) or a CSR access (``first_cycle_csr``)
+   * - ``reset_mid_traffic``
+     - ops, a miss and a store buffer GetM
+     - dispatch in the first cycle with ready high
+   * - ``reset_snoop_first_cycle``
+     - ops, a miss and a store buffer GetM
+     - a snoop from the first cycle
+   * - ``reset_predicted_mode``
+     - ops, a miss and a store buffer GetM, in a predicted mode and once during a table clear
+     - a CSR read in the first cycle
+   * - ``drain_reset_mid_drain``
+     - store buffer drains of hit stores, 1 to 16 cycles after their retire, younger ops and a miss, and in half of the resets a missing store at the head of the buffer, whose GetM must be in flight at one reset at least
+     - a CSR read and a snoop from the first cycle, and dispatch in the first cycle with ready high
+   * - ``drain_reset_walk_in_flight``
+     - a page-table walk, ops, a miss, a store buffer GetM (every other reset) and a snoop taken and not yet answered
+     - a CSR read in the first cycle, and dispatch in the first cycle with ready high of an access to the page whose walk the reset cut off
+   * - ``cluster_reset_one_core``
+     - ops, a Get and a snoop to the reset core, while three other cores run
+     - dispatch in the first cycle with ready high
 
 The random tests use 600 to 4,000 ops each, and the whole list runs in under a minute once the harness is built. Each random test prints a line of what it saw (loads served by in-flight stores, upgrades with and without data, cycles with dispatch ready low, flushes together with a dispatch), and fails with ``never reached`` when the case it exists for did not happen, for example no dirty eviction in ``rand_large`` or fewer than 100 cycles with dispatch ready low in ``queue_full``. Every test has a watchdog that fails it when no dispatch, writeback, retire or cluster transfer has taken place for 5,000 cycles (20,000 under heavy backpressure and for kernels), and a cycle limit. A test also fails on any assertion in the design, on an exception inside the harness and on a missing result line.
 
@@ -405,6 +438,18 @@ The cases of :doc:`design_review` that can be run in this release have directed 
    * - 27
      - SnpShared of an M line, then SnpShared and SnpInv of its S copy
      - ``dc.snoop_states``
+   * - 28
+     - SnpShared and SnpInv at every offset from 0 to 15 cycles after the retire of the store at the head, and a miss aimed at the head's way
+     - ``top.drain_head_snoop``, ``top.drain_head_victim``, ``top.drain_contested_random``
+   * - 29
+     - SnpShared, SnpInv and an eviction around a store's move into the buffer, its coalescing and the head's lookup
+     - ``top.drain_way_behind``, ``top.drain_way_coalesce``, ``top.drain_way_lookup``
+   * - 30
+     - line-crossing and page-crossing stores with both lines resident, then loads of both lines, and random misaligned stores
+     - ``top.drain_split_store_resident``, ``top.drain_split_store_random``
+   * - 31
+     - one-word stores to a new line every third op among bank-disjoint hits
+     - ``top.drain_ops_per_cycle_new_line``
 
 Translation, PMP and misaligned access tests
 --------------------------------------------
@@ -480,6 +525,88 @@ Each kind of error that translation and misaligned accesses can raise is covered
      - every test above with unmapped pages
    * - walker access fault
      - ``xlate_model``
+
+Store buffer drain tests
+------------------------
+
+These tests, in ``tests_drain.cpp`` and the list ``dv/tests/top_tests_drain.txt``, exercise the store buffer drains that run beside the address pipes (design review rows 28 to 31). The single-core tests check every load against the reference model and end with the read-back and the eviction sweep, which shows that every committed store reached memory exactly once and in program order. The cluster tests run on the cluster bench, whose checker follows every store by its id and fails on a second writable copy of a line, and they end with an eviction of their sets and the check of the final memory image.
+
+Most of them sweep an event over the cycles after the retire of a store S to a line L, because the drain start cannot be seen at the ports. A snoop is placed in its cycle by queueing its request at the L2 model before S retires and holding the snoop channel low until the chosen offset. SnpShared comes from a load of L on core 1, SnpInv from a store of the L2's phantom requester to another doubleword of L. Each test prints the offsets at which the snoops were shown, and whether the answer (the data of the SnpAckData, or the value core 1 read) held S or not.
+
+An eviction of L is aimed at its way. L and seven other lines are filled one after the other into an empty set, and after S the seven others are loaded again in the same order, so that the tree PLRU points at L's way whatever ways the fills took. A load to a ninth line of the set then misses. The test steps S's data, and so its retire, from 28 cycles to 1 cycle after dispatch, in two passes with the miss issued 22 and 24 cycles after dispatch (one pass for a split store, which takes two sets a round), and prints the offsets from S's retire at which the Get of the miss left and whether L was evicted (its PutM). Two control rounds first run the same sequence with a load of L in place of S, and one of them must evict L, which shows that the misses aim at L's way. On the current design the earliest Get of such a miss leaves 6 or 7 cycles after S's retire, so the sweep cannot place a victim choice before that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``drain_ops_per_cycle_new_line``
+     - row 31: ``ops_per_cycle_mixed`` with its stores made one-word stores, each to another of 24 lines held in M. 10,000 bank-disjoint hits, one op in three a store. It prints ``MEASURE drain_ops_per_cycle_new_line`` and fails below 1.9 memory ops per cycle.
+   * - ``drain_head_snoop``
+     - row 28: S alone in the store buffer, so it becomes the head at once. SnpShared and SnpInv of L are shown at every offset from 0 to 15 cycles after S's retire, with L in M and in E. Every offset must be hit for each kind, and the answers must include both outcomes, without and with S in the line.
+   * - ``drain_head_victim``
+     - row 28: S alone in the store buffer and a miss in L's set aimed at L's way, 56 rounds after the two control rounds. The misses must leave at 12 offsets up to 20 cycles after the retire and once later.
+   * - ``drain_way_behind``
+     - row 29: S moves from the SQ into an entry behind a head that waits 60 cycles for the grant of its own line. SnpShared and SnpInv at every offset from 0 to 15 (at least half must find S not yet written), and the eviction sweep of ``drain_head_victim``.
+   * - ``drain_way_coalesce``
+     - row 29: as ``drain_way_behind``, with S coalescing into an entry opened by an earlier store to L.
+   * - ``drain_way_lookup``
+     - rows 29 and 30: S is an 8-byte store at offset 60 of L, so its parts lie in L and the next line, both in M, and its entries take a lookup at the head. The snoop sweep (both outcomes needed) and the eviction sweep act on L.
+   * - ``drain_split_store_resident``
+     - row 30: 32 rounds of line-crossing and page-crossing stores of 2, 4 and 8 bytes, with both lines held in E or M and a different number of other lines placed in each set first, so that the parts tend to sit in different ways. Loads of the part's doubleword, the next line and the split address follow at once, and loads of all 16 doublewords after 40 cycles. At least 12 rounds of each kind must have no Get, so both lines were resident.
+   * - ``drain_split_store_random``
+     - row 30: 3,000 random loads and stores of 2, 4 and 8 bytes around four page ends and four line ends inside pages, and over ten lines of one set, with branch-style flushes. It needs 200 line-crossing stores, 80 of them across a page, and 20 dirty evictions.
+   * - ``drain_contested_random``
+     - rows 28 to 30: four cores, 1,200 ops each, two thirds stores, over four adjacent lines shared by all cores (some stores across two of them) and nine lines of one set. It needs 300 snoops, 100 with data and 200 stores across two lines.
+   * - ``drain_coalesce_offsets``
+     - a second store to the line of a first store retires at every offset from 0 to 16 cycles after it, overlapping it, in another doubleword, or followed by a third store. Loads of the line follow at once and after the drain.
+   * - ``drain_flush_mid_drain``
+     - two committed stores, then a branch-style flush of a younger store and younger loads 1 to 16 cycles after the second store's retire. Every offset must be hit.
+   * - ``drain_reset_mid_drain``
+     - a reset of 1 to 4 cycles, 1 to 16 cycles after four hit stores retire, with a miss and younger ops in flight, and in every other round behind a missing store at the head of the buffer. A CSR read and a snoop are offered from the first cycle after reset and a program is dispatched as soon as ready rises, then the lines are loaded from what the L2 holds. It has the cover of ``reset_mid_traffic``, including the first dispatch, and needs every offset.
+   * - ``drain_reset_walk_in_flight``
+     - six resets in Sv39 traffic over 48 pages, with walks of 40 to 90 cycles. Each reset waits for a walk, a Get (a GetM every other time) and ops in flight, and a SnpShared is taken 3 cycles before it. After reset the PMP and the context are written during the predictor sweep, and the first dispatch (in the first cycle with ready high) goes to the page of the walk that the reset cut off, which must be walked again. It needs a walk at every reset and an open snoop at one.
+
+Each check of these tests was seen to fire. The current design fails the rate of ``drain_ops_per_cycle_new_line`` (1.497 ops a cycle). For the other checks a fault was planted in a scratch copy of the harness and the test run with its list seed. Every run below failed with the reason given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Fault planted
+     - Tests
+     - Failed with
+   * - the reference model drops the bytes of a store that lie in its second line
+     - ``drain_split_store_resident``, ``drain_split_store_random``
+     - a load writeback that differs from the reference
+   * - the reference model drops the second byte of every 2-byte store
+     - ``drain_coalesce_offsets``, ``drain_flush_mid_drain``
+     - a load writeback that differs from the reference
+   * - the reference model is not reloaded from the L2 memory at reset, so it keeps the stores the reset discards
+     - ``drain_reset_mid_drain``, ``drain_reset_walk_in_flight``
+     - a wrong load value, an unexpected fault
+   * - the walk count of the page is taken too high before the access after reset
+     - ``drain_reset_walk_in_flight``
+     - the page used after reset without a new walk
+   * - the L2 model drops the data of SnpAckData
+     - ``drain_head_snoop``, ``drain_way_behind``, ``drain_way_coalesce``, ``drain_way_lookup``, ``drain_contested_random``
+     - the L2 model's check of later snoop data against memory
+   * - the L2 model grants a GetS without snooping the owner
+     - ``drain_head_snoop``, ``drain_contested_random``
+     - a grant while another core may still write the line
+   * - the L2 model drops the data of PutM
+     - ``drain_head_victim``
+     - a halfword that went back to its initial value after a store
+   * - the snoop is released one cycle late
+     - ``drain_head_snoop``, ``drain_way_behind``, ``drain_way_coalesce``, ``drain_way_lookup``
+     - never reached: a snoop at every offset from 0 to 15
+   * - the seven other lines are touched in reverse order
+     - ``drain_head_victim``
+     - never reached: a control miss that evicts L
+   * - the counted bound is 20 cycles instead of 1,500
+     - ``starve_oldest_mixed``, ``starve_cluster_mixed``
+     - the counted wait past the bound
 
 Kernels
 -------
