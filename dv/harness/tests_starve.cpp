@@ -383,9 +383,9 @@ bool starveCluster(ClusterBench& bench, const TestOptions& options, bool doublew
     }
     core_done = core_done || retired == own_loads;
 
-    // Count the cycle when core 0 has nothing outstanding on its cluster port. Every op that retires
-    // while a load is unretired is older than it, so the count restarts at each retire of core 0,
-    // and it includes the address issue delay of the load, which the interface rule leaves out.
+    // Count the cycle when core 0 has ops in flight and nothing outstanding on its cluster port. Every
+    // op that retires while a load is unretired is older than it, so the count restarts at each
+    // retire of core 0, and it includes the address issue delay of the load, which the rule leaves out.
     if (drive.snoop_valid && sample.snoop_ready) {
       ++snoops_open;
     }
@@ -394,7 +394,8 @@ bool starveCluster(ClusterBench& bench, const TestOptions& options, bool doublew
       --snoops_open;
     }
     bool busy = sample.req_valid || bench.l2().openGets(0, false) > 0 || bench.l2().putPending(0) || snoops_open > 0;
-    if (!doublewords && !core_done && static_cast<int64_t>(bench.now()) > last_any_retire && !busy) {
+    if (!doublewords && !core_done && bench.core(0).inFlight() > 0 &&
+        static_cast<int64_t>(bench.now()) > last_any_retire && !busy) {
       ++count;
       if (count > longest_count) {
         longest_count = count;
