@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work began, by reviewers who had no part in it and worked concrete cases through it. A second review of the plan followed later, and a third one reviewed the change that checks stores ahead of retire and adds the fill pin (rows 19 to 22). Rows 23 to 27 are cases of the snoop side that were worked through against the plan and the protocol models while it was designed. Rows 28 to 31 come from a review of the change that moves store buffer drains beside the address pipes, by a reviewer who had no part in it. Each row below is a case that broke the plan, the fix that the design now carries, and the test or run that covers it. "Not yet built" means the feature that the case concerns lands in a later release, and the rule is already part of the specification.
+The architecture plan was reviewed before design work began, by reviewers who had no part in it and worked concrete cases through it. A second review of the plan followed later, and a third one reviewed the change that checks stores ahead of retire and adds the fill pin (rows 19 to 22). Rows 23 to 27 are cases of the snoop side that were worked through against the plan and the protocol models while it was designed. Rows 28 to 31 come from a review of the change that moves store buffer drains beside the pipes. Each row below is a case that broke the plan, the fix that the design now carries, and the test or run that covers it. "Not yet built" means the feature that the case concerns lands in a later release, and the rule is already part of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -148,22 +148,22 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - SnpShared leaves the line in S, so the drain sees S in TAG and asks for an upgrade.
      - ``dc.snoop_states`` unit test (M to S with data, then SnpShared and SnpInv of the S copy); ``top.cluster_shared_then_store``
    * - 28
-     - A SnpShared reads the tags of an E line in cycle n, and the store buffer head for that line starts its drain in n+1, before the snoop writes the state. The E-to-M write and the S write collide, so the store lands in an S line that is later dropped, or the line stays M here while another core holds S. A fill victim chosen in the cycle the head starts can also take the head's way and overwrite its bytes.
+     - A SnpShared for a line in E reads the tags, and the store buffer head that holds the line's way starts its drain before the snoop's state write. The E to M write and the snoop's S write collide, so the store lands in a line that is later dropped silently, or the line stays M while the requester holds S. An eviction of that way chosen in the start cycle overwrites the head's bytes with the fill.
      - lost store, two writable copies
-     - The head's way is no victim while it is known, and a drain does not start while a snoop to its set is between its tag read and its state write.
-     - ``top.drain_head_snoop`` (SnpShared and SnpInv at every offset from 0 to 15 cycles after the store's retire, E and M), ``top.drain_head_victim`` (a miss aimed at the head's way), ``top.drain_contested_random`` (four cores, contested lines, single-writer check)
+     - The head's known way is no victim, and a drain does not start while a snoop is between its acceptance and its data read. A started drain keeps the snoop slot and the line slot closed until its last doubleword is written.
+     - ``dc.drain_pipeline`` unit test (starts on lines the model holds in E or M, the head's way kept from the victim choice, every write checked in the data image), the drain assertions of ``rtl/assert/rdl_dc_checker.sv``; ``top.drain_head_snoop`` (SnpShared and SnpInv at every offset from 0 to 15 cycles after the store's retire, E and M), ``top.drain_head_victim`` (a miss aimed at the head's way), ``top.drain_contested_random`` (four cores, contested lines, single-writer check)
    * - 29
-     - A store's SQ entry holds a way, and in the cycle it moves into a new store buffer entry the eviction of that way is reported. The SQ entry drops its way, but the new entry is written with it, and the drain later writes the store into the line that refilled the way. The coalescing path and the head's own lookup have the same gap.
+     - A store's SQ entry holds way 2 of set 9. In the cycle the store moves to a new buffer entry, the eviction of that way is reported, the SQ entry drops its way, but the buffer entry is written with it. Another line fills way 2 in S, and the drain writes the store's bytes into it. The same can happen on the coalescing path and on the head's own lookup.
      - data corruption, lost store
-     - Every path that carries a way compares it with the report of its cycle and writes it as unknown on a match.
-     - ``top.drain_way_behind`` (move into the buffer behind a waiting head), ``top.drain_way_coalesce``, ``top.drain_way_lookup`` (the head's lookup), each with SnpShared and SnpInv at every offset from 0 to 15 cycles after the retire and a sweep of misses aimed at the way
+     - Every path that carries a way compares it with the drop report of its cycle and writes it as unknown on a match.
+     - ``sq.way_drop``, ``agu.way_drop`` (drops aimed at TAG, DATA and WB), ``sb.way_drop`` (drops on the commit port, on a coalescing store and on the head's lookup) unit tests, and the way drop property of ``formal-sq``; ``top.drain_way_behind`` (move into the buffer behind a waiting head), ``top.drain_way_coalesce``, ``top.drain_way_lookup`` (the head's lookup), each with SnpShared and SnpInv at every offset from 0 to 15 cycles after the retire and misses aimed at the way
    * - 30
-     - An 8-byte store at line offset 60 hits both lines in different ways. The second part's way overwrites the single way field, both entries take it, and the first line's entry writes bytes 60 to 63 into an unrelated line.
+     - An sd at line offset 0x3C hits way 2 of set s with its first part and way 6 of set s+1 with its second, which overwrites the single way field, so both buffer entries take way 6 and the set-s entry writes its bytes into an unrelated line.
      - data corruption, lost store
-     - A store whose parts lie in two lines records no way, and its entries take a lookup.
-     - ``top.drain_split_store_resident`` (line-crossing and page-crossing stores with both lines resident, then loads of both lines), ``top.drain_split_store_random``, ``top.drain_way_lookup``, ``top.drain_contested_random``
+     - A store whose two parts lie in different lines records no way, and its entries take a lookup.
+     - ``agu.random`` and ``agu.way_drop`` unit cases (split stores checked to carry no way across a line); ``top.drain_split_store_resident`` (line-crossing and page-crossing stores with both lines resident, then loads of both lines), ``top.drain_split_store_random``, ``top.drain_way_lookup``, ``top.drain_contested_random``
    * - 31
-     - One-word stores to a new line every third op. Each entry needs a start, a bank read and a merged write, so one entry at a time drains at most a store every three cycles, the buffer fills and the mix runs near 1.0 ops a cycle.
+     - Stores of one word to a new line every third op need a start, a bank read and a merged write each, so one head at a time drains at most a store every three cycles and the mix runs near 1.0 ops a cycle.
      - target missed
-     - The drain is a pipeline of start, bank read and bank write that takes a new entry every cycle, in order. An entry that needs a bank the entry ahead still uses waits a cycle.
-     - ``top.ops_per_cycle_mixed`` and ``top.drain_ops_per_cycle_new_line`` (``MEASURE drain_ops_per_cycle_new_line``, target 1.9, ``make test-top``)
+     - The drain is a pipeline (start, read, write) that takes a new entry each cycle, in order, and an entry that needs a bank the entry ahead still writes waits a cycle.
+     - ``sb.back_to_back`` and ``dc.drain_pipeline`` unit tests, ``top.ops_per_cycle_mixed``; ``top.drain_ops_per_cycle_new_line`` (``MEASURE drain_ops_per_cycle_new_line``, target 1.9, ``make test-top``)
