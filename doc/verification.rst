@@ -426,6 +426,18 @@ The cases of :doc:`design_review` that can be run in this release have directed 
    * - 23
      - a snoop arriving while a drain is between TAG and its write, a drain offered while a snoop waits, and a snoop offered at each cycle around two back-to-back drains
      - ``dc.snoop_drain``, ``dc.snoop_drain_pair``
+   * - 28
+     - drain starts on lines held in E or M beside loads, misses and evictions, with the head's way kept from a victim choice that would take it
+     - ``dc.drain_pipeline``, ``top.drain_head_snoop``, ``top.drain_head_victim``, ``top.drain_contested_random``
+   * - 29
+     - way drops aimed at SQ entries and the commit port, at stores in TAG, DATA and WB, at buffer entries, coalescing stores and the head's lookup
+     - ``sq.way_drop``, ``agu.way_drop``, ``sb.way_drop``, ``formal-sq``, ``top.drain_way_behind``, ``top.drain_way_coalesce``, ``top.drain_way_lookup``
+   * - 30
+     - split stores across a line, which must carry no way
+     - ``agu.random``, ``agu.way_drop``, ``top.drain_split_store_resident``, ``top.drain_split_store_random``, ``top.drain_way_lookup``
+   * - 31
+     - entries starting in consecutive cycles, and bank-disjoint hits with one store in three
+     - ``sb.back_to_back``, ``dc.drain_pipeline``, ``top.ops_per_cycle_mixed``, ``top.drain_ops_per_cycle_new_line``
    * - 24
      - a snoop against a dirty victim after its read, before and after its PutM, and before its read
      - ``mshr.snoop_victim``, ``mshr.snoop_cancel``, ``dc.snoop_victim``
@@ -438,18 +450,6 @@ The cases of :doc:`design_review` that can be run in this release have directed 
    * - 27
      - SnpShared of an M line, then SnpShared and SnpInv of its S copy
      - ``dc.snoop_states``
-   * - 28
-     - SnpShared and SnpInv at every offset from 0 to 15 cycles after the retire of the store at the head, and a miss aimed at the head's way
-     - ``top.drain_head_snoop``, ``top.drain_head_victim``, ``top.drain_contested_random``
-   * - 29
-     - SnpShared, SnpInv and an eviction around a store's move into the buffer, its coalescing and the head's lookup
-     - ``top.drain_way_behind``, ``top.drain_way_coalesce``, ``top.drain_way_lookup``
-   * - 30
-     - line-crossing and page-crossing stores with both lines resident, then loads of both lines, and random misaligned stores
-     - ``top.drain_split_store_resident``, ``top.drain_split_store_random``
-   * - 31
-     - one-word stores to a new line every third op among bank-disjoint hits
-     - ``top.drain_ops_per_cycle_new_line``
 
 Translation, PMP and misaligned access tests
 --------------------------------------------
