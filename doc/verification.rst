@@ -568,7 +568,7 @@ An eviction of L is aimed at its way. L and seven other lines are filled one aft
    * - ``drain_reset_walk_in_flight``
      - six resets in Sv39 traffic over 48 pages, with walks of 40 to 90 cycles. Each reset waits for a walk, a Get (a GetM every other time) and ops in flight, and a SnpShared is taken 3 cycles before it. After reset the PMP and the context are written during the predictor sweep, and the first dispatch (in the first cycle with ready high) goes to the page of the walk that the reset cut off, which must be walked again. It needs a walk at every reset and an open snoop at one.
 
-Each check of these tests was seen to fire. The current design fails the rate of ``drain_ops_per_cycle_new_line`` (1.497 ops a cycle). For the other checks a fault was planted in a scratch copy of the harness and the test run with its list seed. Every run below failed with the reason given.
+On the current design every line of ``dv/tests/top_tests_drain.txt`` passes with its seed except ``drain_ops_per_cycle_new_line``, which measures 1.497 ops a cycle (listed in ``dv/tests/known_failures_drain.txt``). Each check of these tests was seen to fire, the rate check on the current design and the others with a fault planted in a scratch copy of the harness, in runs with the list seeds. Every run below failed with the reason given.
 
 .. list-table::
    :header-rows: 1
