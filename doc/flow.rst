@@ -1,7 +1,7 @@
 Implementation flow
 ===================
 
-Ronda-LSU is synthesized as one block, ``rdl_top``, at the ASAP7 slow corner with a 400 MHz clock (2.5 ns on ``clk_i``). The 32 data and tag RAMs and the two predictor register files are platform macros that synthesis treats as library cells, and each unit stays a module of its own in the netlist so that flops and area can be counted per unit. Eight instances sit on each chip, so flop count and area are tracked as closely as timing. The tool behind each step is listed in ``tools/README.rst``.
+Ronda-LSU is synthesized as one block, ``rdl_top``, at the ASAP7 slow corner with a 400 MHz clock (2.5 ns on ``clk_i``). The 32 data and tag RAMs, the two predictor register files and the eight register files that hold the MDP index of the LQ and SQ entries are platform macros that synthesis treats as library cells, and each unit stays a module of its own in the netlist so that flops and area can be counted per unit. Eight instances sit on each chip, so flop count and area are tracked as closely as timing. The tool behind each step is listed in ``tools/README.rst``.
 
 Running the flow
 ----------------
@@ -118,7 +118,7 @@ The summary ends with ``TEST`` lines. ``synth.reports`` fails, and ``make synth`
    * - ``synth.setup``
      - the estimate of the layout meets the clock
    * - ``synth.macros``
-     - there are exactly 16 ``fakeram_256x64`` and 16 ``fakeram7_64x28``, and 2 ``fakeregfile_64x64`` once the predictor is built
+     - there are exactly 16 ``fakeram_256x64``, 16 ``fakeram7_64x28`` and 8 ``fakeregfile_32x46``, and 2 ``fakeregfile_64x64`` once the predictor is built
 
 .. list-table:: Flop guides
    :header-rows: 1
@@ -158,7 +158,7 @@ The summary ends with ``TEST`` lines. ``synth.reports`` fails, and ``make synth`
 Layout
 ------
 
-``syn/config.mk`` sets up the stock OpenROAD flow for the asap7 platform. It takes the synthesis netlist through ``SYNTH_NETLIST_FILES``, adds the LEF and Liberty files of the three macro types, and times the WC and BC corners with the macros in both. The block is taken whole, at full size. The die is 280 um square with a 5 um margin, and the placement density is 0.60. The 34 macros take about 13,100 um2, or 19,000 um2 with their 2 um halos, and the standard cells about 24,600 um2 after synthesis. ``make pnr`` prints the worst setup and hold slack, area, utilization and routing faults from the flow's metrics, and ends with ``TEST pnr.setup``, ``TEST pnr.hold`` and ``TEST pnr.routing``, which fail on negative slack, on routing faults and on a run that stopped before routing.
+``syn/config.mk`` sets up the stock OpenROAD flow for the asap7 platform. It takes the synthesis netlist through ``SYNTH_NETLIST_FILES``, adds the LEF and Liberty files of the four macro types, and times the WC and BC corners with the macros in both. The block is taken whole, at full size. The die is 280 um square with a 5 um margin, and the placement density is 0.60. The 42 macros take about 13,900 um2, or 20,700 um2 with their 2 um halos, and the standard cells about 24,600 um2 after synthesis. ``make pnr`` prints the worst setup and hold slack, area, utilization and routing faults from the flow's metrics, and ends with ``TEST pnr.setup``, ``TEST pnr.hold`` and ``TEST pnr.routing``, which fail on negative slack, on routing faults and on a run that stopped before routing.
 
 Netlist checks
 --------------
@@ -219,12 +219,101 @@ Every run prints the digest of ``$(BUILD)/synth/sources.sha256`` (the first 16 h
 
 The payloads beside them (writeback data, request lines, CSR data and the replay fields) are not judged, because they may stay unknown until their valid is first asserted. The testbench prints how many bits of the cluster request and the writebacks are still unknown at the end.
 
+Flop budget
+-----------
+
+The MDP index of every LQ and SQ entry (12 bits) is held in register files rather than flops. It is written at allocation and read by index only, never compared across entries. The ROB tag, the opcode and the SQ boundary stay in flops, because the pipes read them in the AG cycle through the issue picks, and the boundary and opcode are compared across entries. The setter index and the issue color of an LQ entry also stay in flops, because the retire check can write many entries in one cycle and two pipes can write two entries of the same parity, while a 1R1W macro takes one write per cycle.
+
+Each copy (``rdl_rf_pair``) is an even and an odd bank, so that the two allocations of a cycle, which always name one even and one odd entry, need one write port each. A read names one entry and returns it and the next one a cycle later. Each bank is a ``fakeregfile_32x46`` macro, of which 16 (LQ) or 12 (SQ) words and 12 bits are used. The wrapper ``rdl_rf_1r1w`` maps an array to that macro when it is larger than the flop limit that its user gives and fits 32 words of 46 bits. The queues give a limit of 64 bits, so the four-entry build of the proofs keeps its banks in flops with the same registered read. The macro's LEF and Liberty files are listed in ``syn/config.mk``, and its simulation model is ``rtl/models/fakeregfile_32x46.sv``. A macro has one registered read port, so every reader with an address of its own has a copy. The readers and their read times are given below and in the unit pages (``doc/units/rdl_lq.rst``, ``doc/units/rdl_sq.rst``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Copy
+     - Read address
+     - Read time
+   * - LQ ``u_head_mdp_index``
+     - next head
+     - unchanged: the retire training and the committed entry read the head or the entry after it in the same cycle as before
+   * - LQ ``u_collision_mdp_index``
+     - replay index, on the predictor's take
+     - unchanged at the predictor: the macro output stands in for the load index register of the held collision, so the load index leaves ``lq_top_collision_o`` and arrives a cycle after the take
+   * - SQ ``u_stage_mdp_index``
+     - next stage pointer
+     - unchanged for the two staged stores
+   * - SQ ``u_head_mdp_index``
+     - head
+     - unchanged for the leave training, because the next head is the head or the entry after it
+
+The pipes never read the index, so the info ports of the pipes carry zero in its place. The head and stage copies hold a bypass register per bank (13 flops) that returns a word written on the edge of the read, which the macro leaves unknown. The four copies free 684 flops (384 in the LQ, 288 in the SQ and the 12 of the collision register) for 8 macros, 79 bypass and parity flops and the bank decode.
+
+.. list-table:: Flops by group, before and after the move (``make synth``)
+   :header-rows: 1
+   :widths: 44 16 16 12 12
+
+   * - Group
+     - Before (929e8dc)
+     - After (99192db)
+     - Change
+     - Guide
+   * - load queue
+     - 6,311
+     - 5,954
+     - -357
+     - 6,300
+   * - store queue
+     - 3,806
+     - 3,568
+     - -238
+     - 3,800
+   * - store buffer
+     - 2,698
+     - 2,698
+     - 0
+     - 2,550
+   * - MSHRs, fill and victim buffers
+     - 2,006
+     - 2,006
+     - 0
+     - 2,000
+   * - TLB and PMP
+     - 3,155
+     - 3,155
+     - 0
+     - 3,600
+   * - cache state, PLRU and pipe registers
+     - 2,587
+     - 2,587
+     - 0
+     - 2,500
+   * - predictor
+     - 304
+     - 307
+     - +3
+     - 300
+   * - retire check
+     - 256
+     - 256
+     - 0
+     - 600
+   * - AGU, coherence and registered ports
+     - 2,789
+     - 2,777
+     - -12
+     - 1,750
+   * - total
+     - 23,912
+     - 23,308
+     - -604
+     - 24,000
+
+The store queue figure after the move includes the registered upper mask (see Timing), which added 22 flops between the two runs, and the predictor figure the 3 flops of its delayed event counts. The move alone took the total to 23,286 (``make synth`` on a2b184b), 626 flops below the tree before it. The total leaves 692 flops under the budget of 24,000.
+
 Latest figures
 --------------
 
-The synthesis figures below were measured by ``make synth`` on the final tree of this release, which registers the dispatched barriers and the queue decode of dispatch (see Timing), splits ``rdl_mshr`` into allocation, line operation, fill and victim modules and drains the store buffer back to back. The netlist checks and the layout in the third table were run by ``make equiv``, ``make gates-sim``, ``make gates-reset`` and ``make pnr``, one after the other on the netlist of the tree just before the back-to-back drain and a change of the AGU writeback stage were merged. On the final tree, ``make gates-sim`` passes ``rand_small`` (seed 21) in 5,904 cycles, as on the RTL, and ``make gates-reset`` passes both of its runs. ``make equiv`` proves the final netlist equivalent, in about six minutes of proof. The layout was not run again on the final tree.
-
-The tables below are of that tree. The split-load checks and the LQ side table were merged after it, and ``make synth`` on the tree that holds them gave 23,912 flops (the load queue 6,311, over its guide of 6,300, the other groups as below), an estimate of the layout that misses the clock by 106 ps, and -382 ps with ideal clocks. Its worst path runs from the SQ head (``u_sq/u_ring.head_q``) through the store buffer into ``u_sq/u_pick.issue_ptr_q``, and the next from the deferred read queue of the predictor into ``u_mdp/deferred_count_q`` (-318 ps). The netlist checks and the layout were not run on that tree.
+The figures below were measured on commit 99192db, the tree with the split-load checks, the LQ side table, the LQ and SQ predictor indexes in register files and the timing changes described under Timing. ``make synth`` ran first, and ``make equiv``, ``make pnr``, ``make gates-sim`` and ``make gates-reset`` then ran on its netlist (sources digest ec886594cb0e4359). The later commits of this tree change documents and proof harnesses only.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
@@ -233,63 +322,23 @@ The tables below are of that tree. The split-load checks and the LQ side table w
    * - Figure
      - Value
    * - cells
-     - 192,117
+     - 193,333
    * - cell area, macros included
-     - 37,700 um2
+     - 38,482 um2
    * - flops
-     - 23,830 (budget 24,000)
+     - 23,308 (budget 24,000)
    * - latches
      - 0
    * - macros
-     - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 2 ``fakeregfile_64x64``
+     - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -81 ps, latest path from the TAG stage register ``u_agu/u_tag.tag_q`` through the tag read valid of the AG arbitration into ``u_dc/tag_set_tag_q``
+     - -107 ps, latest path from the PMP address registers ``u_csr/pmp_addr_q`` through the PMP check of ``u_tlb`` into the writeback register ``u_agu/u_wb.wb_q``
    * - worst slack, ideal clocks
-     - -476 ps, from the atomic slot of the store buffer ``u_sb/u_atomic.slot_q`` through the AG arbitration into ``u_dc/tag_set_tag_q``
+     - -762 ps, from ``u_core.addr_q`` through the AG address sum, whose full-adder output drives 53 loads unbuffered, into the tag macro address of ``u_dc``
 
-.. list-table:: Flops against the guides (``make synth``)
-   :header-rows: 1
-   :widths: 50 25 25
+The flops of each group and their guides are given under Flop budget. Five groups are over their guides: the store buffer, the MSHRs, the cache state with the pipe registers, the predictor and the port group. The cache group holds the 1,713 flops of ``rdl_dc`` and the 874 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,403 flops: 806 in ``rdl_top_cluster``, 553 in ``rdl_top_core``, 24 in ``rdl_top_train`` and 20 in ``rdl_top_retire``), 3 other flops of ``rdl_agu``, the coherence agent with its snoop line buffer (573) and the CSR block (798). Of the 500 worst endpoints with ideal clocks, 352 start at ``u_core.addr_q``, and the others at the LQ head (from -266 ps, into the AGU slot and the tag macros) and the PMP registers.
 
-   * - Group
-     - Flops
-     - Guide
-   * - load queue
-     - 6,229
-     - 6,300
-   * - store queue
-     - 3,806
-     - 3,800
-   * - store buffer
-     - 2,698
-     - 2,550
-   * - MSHRs, fill and victim buffers
-     - 2,006
-     - 2,000
-   * - TLB and PMP
-     - 3,155
-     - 3,600
-   * - cache state, PLRU and pipe registers
-     - 2,587
-     - 2,500
-   * - predictor
-     - 304
-     - 300
-   * - retire check
-     - 256
-     - 600
-   * - AGU, coherence and registered ports
-     - 2,789
-     - 1,750
-   * - total
-     - 23,830
-     - 24,000
-
-The cache group holds the 1,713 flops of ``rdl_dc`` and the 874 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,415 flops: 806 in ``rdl_top_cluster``, 553 in ``rdl_top_core``, 36 in ``rdl_top_train`` and 20 in ``rdl_top_retire``), 3 other flops of ``rdl_agu``, the coherence agent with its snoop line buffer (573) and the CSR block (798, of which 704 are the PMP registers). The total is 170 flops under the budget, and six groups are over their guides. The barrier registers of this release add 20 flops to the load queue and the queue decode of dispatch 4 to ``rdl_top_core``.
-
-The worst end registers with ideal clocks are reached from the atomic slot of the store buffer (``u_sb/u_atomic.slot_q``) through the AG arbitration: ``u_dc/tag_set_tag_q`` (-476 ps), the tag macros of ``u_dc`` (-468 ps), ``u_agu/u_tag.tag_q`` (-448 ps) and ``u_tlb/tag_valid_q`` (-376 ps). Next come the paths from the flush register of ``rdl_top_core`` through the parked-store pick into ``u_sq/u_pick.issue_ptr_q`` (-299 ps). The 500 worst endpoints reach down to -285 ps, and none of them starts at the dispatch register.
-
-.. list-table:: Netlist checks and layout
+.. list-table:: Netlist checks and layout of 99192db
    :header-rows: 1
    :widths: 24 58 18
 
@@ -297,28 +346,28 @@ The worst end registers with ideal clocks are reached from the atomic slot of th
      - Result
      - Make target
    * - equivalence
-     - equivalent, from two clocks of reset, 34 macros compared at their pins, in 1,046 s with a limit of 1,800 s. The first run, with the earlier limit of 540 s, ended undecided (exit 2) and failed.
+     - equivalent, from two clocks of reset, 42 macros compared at their pins, in 194 s with a limit of 1,800 s
      - ``make equiv``
    * - netlist test
-     - ``rand_small`` (seed 21) passes in 7,220 cycles, as on the RTL
+     - ``rand_small`` (seed 21) passes in 5,904 cycles, 3,031 writebacks checked against the reference model
      - ``make gates-sim``
    * - reset from unknown
      - all 12 control outputs known in each of 200 cycles after reset, and the run without reset fails as it must
      - ``make gates-reset``
    * - layout, setup
-     - +170.8 ps worst slack over the WC and BC corners, no negative slack (shortest period 2,329 ps)
+     - +149.7 ps worst slack, at the WC corner, no negative slack (shortest period 2,350 ps)
      - ``make pnr``
    * - layout, hold
-     - +10.4 ps worst slack over both corners, no violation
+     - +12.4 ps worst slack, at the BC corner, no violation
      - ``make pnr``
    * - layout, area
-     - 40,182 um2 of instances, 55.2 % of the core
+     - 41,125 um2 of instances, 56.5 % of the core
      - ``make pnr``
    * - layout, routing
      - every net routed, 0 routing rule faults, 0 antenna faults
      - ``make pnr``
 
-The layout took 39 minutes on four threads of the shared machine. It meets the clock with margin where the synthesis estimate misses it by 71 ps. The estimate gives each border of a kept unit a guessed share of the period, and its latest path crosses one such border, while the layout times the block as a whole.
+The layout took 649 s of flow time on two threads of the shared machine, with ``make equiv`` running beside it. It meets the clock with margin where the synthesis estimate misses it by 107 ps, as in earlier releases. The estimate gives each border of a kept unit a guessed share of the period, and its latest path crosses two such borders, while the layout times the block as a whole.
 
 The equivalence job lets the netlist take any value in two places of ``rdl_top`` (an index and a constant), which the RTL leaves open. In an earlier release, a copy of a netlist with two writeback data bits swapped at the port of ``u_agu`` failed ``rand_small`` at cycle 137 with a wrong load value, and the equivalence job found it not equivalent at ``lsu_core_wb_o[3]``, which shows that both checks can fail.
 
@@ -326,6 +375,42 @@ Not run: a simulation of the routed netlist, and any simulation with cell delays
 
 Timing
 ------
+
+Store buffer handshake, predictor counters and SQ head
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the tree with the split-load checks, the worst path with ideal clocks (-382 ps) ran from the SQ head through the commit payload into the store buffer, back as its commit ready, and through the free count of the SQ side table into the page-crossing hold of the replay pick (``u_sq/u_pick.issue_ptr_q``). The next ran from the deferred read queue of the predictor into its 16-bit event counters (-318 ps into ``u_mdp/deferred_count_q``, -220 ps into ``u_mdp/drop_count_q``). Three changes were made, none of them a timing exception:
+
+- The pick counts the side-table entry that a leaving store frees as free one cycle later, so the commit handshake no longer reaches the candidate register. A page-crossing store can wait one cycle longer for its replay. The SQ checker and the unit model apply the same rule.
+- The predictor registers the count of deferred reads and of dropped updates before adding it, so both counters show an event one cycle later (3 flops).
+- The SQ keeps the mask of entries at or above the head index in a register, which follows the head on each commit, instead of comparing every index with the head pointer at the start of the picks (22 flops). The checker asserts that the register matches the compare.
+
+.. list-table:: Runs of ``make synth`` for these changes
+   :header-rows: 1
+   :widths: 30 12 12 12 34
+
+   * - Tree
+     - Flops
+     - Estimate
+     - Ideal clocks
+     - Worst end register, ideal clocks
+   * - before (929e8dc)
+     - 23,912
+     - -106 ps
+     - -382 ps
+     - ``u_sq/u_pick.issue_ptr_q`` from ``u_sq/u_ring.head_q``, through ``u_sb``
+   * - first two changes and the register files (a2b184b)
+     - 23,286
+     - -130 ps
+     - -273 ps
+     - ``u_sq/u_pick.issue_ptr_q`` from ``u_sq/u_ring.head_q``, inside ``u_sq``
+   * - with the upper mask register (99192db)
+     - 23,308
+     - -107 ps
+     - -762 ps
+     - tag macro address in ``u_dc`` from ``u_core.addr_q``, through the AG address sum
+
+After the first run the path through the store buffer and the counter paths were gone from the 500 worst endpoints. After the second no path from the SQ head is among them. The ideal-clock figure of the second run is no measure of the RTL change: the synthesis left a full-adder output of the AG address sum driving 53 loads unbuffered (1,410 ps for one cell), as it did once before (see below), and 352 of the 500 worst endpoints start at that register. Apart from them, the worst endpoint is reached from the LQ head through the replay pick into the AGU slot (-266 ps into ``u_agu/u_slot.second_valid_q``). The worst path of the layout estimate in both runs goes from the PMP address registers of ``u_csr`` through the PMP check of ``u_tlb`` into the writeback register of the pipes (``u_agu/u_wb.wb_q``), which these changes do not touch. The path from the TAG stage register through the tag read valid of the AG arbitration into ``u_dc`` misses its share of the period at the border of ``u_dc`` by 18 ps in the estimate and was not changed here, because it lies in the AG arbitration of ``rdl_agu``.
 
 Dispatch and barrier paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -375,7 +460,7 @@ The second attempt compared each fresh store that may park with the parked-store
      - -476 ps
      - ``u_dc/tag_set_tag_q`` from ``u_sb/u_atomic.slot_q``
 
-The fourth row differs from the second only by the split of ``rdl_mshr``, which moves logic between modules and changes none of it. The ideal-clock figure still moved by 774 ps, because in that run the synthesis left a full-adder output of the AG address sum driving 42 loads unbuffered. With the three changes, the only paths from the dispatch register among the 500 worst endpoints end in the predictor read queue. In the second row the next paths ran from the LQ head pointer through the replay pick and the AG arbitration into the tag macros (-297 ps) and from the dispatch register through the predictor read queue into ``u_mdp/deferred_count_q`` (-252 ps). In every run the latest path of the layout estimate goes from the TAG stage register (``u_agu/u_tag.tag_q``) through the tag read valid of the AG arbitration into ``u_dc``, which none of these changes touch, so the miss of 56 to 76 ps by the estimate stands. The layout of the fourth row meets the clock at both corners (see Latest figures).
+The fourth row differs from the second only by the split of ``rdl_mshr``, which moves logic between modules and changes none of it. The ideal-clock figure still moved by 774 ps, because in that run the synthesis left a full-adder output of the AG address sum driving 42 loads unbuffered. With the three changes, the only paths from the dispatch register among the 500 worst endpoints end in the predictor read queue. In the second row the next paths ran from the LQ head pointer through the replay pick and the AG arbitration into the tag macros (-297 ps) and from the dispatch register through the predictor read queue into ``u_mdp/deferred_count_q`` (-252 ps). In every run the latest path of the layout estimate goes from the TAG stage register (``u_agu/u_tag.tag_q``) through the tag read valid of the AG arbitration into ``u_dc``, which none of these changes touch, so the miss of 56 to 76 ps by the estimate stands. The layout of the fourth row met the clock at both corners (setup +170.8 ps, hold +10.4 ps).
 
 Earlier trees
 ~~~~~~~~~~~~~
