@@ -313,7 +313,7 @@ The store queue figure after the move includes the registered upper mask (see Ti
 Latest figures
 --------------
 
-The figures below were measured on commit 99192db, the tree with the split-load checks, the LQ side table, the LQ and SQ predictor indexes in register files and the timing changes described under Timing. ``make synth`` ran first, and ``make equiv``, ``make pnr``, ``make gates-sim`` and ``make gates-reset`` then ran on its netlist (sources digest ec886594cb0e4359). The later commits of this tree change documents and proof harnesses only.
+The figures below were measured on commit 99192db, the tree with the split-load checks, the LQ side table, the LQ and SQ predictor indexes in register files and the timing changes described under Timing. ``make synth`` ran first, and ``make equiv``, ``make pnr``, ``make gates-sim`` and ``make gates-reset`` then ran on its netlist (sources digest ec886594cb0e4359). The later commits of this tree change no RTL, constraints or layout settings: they change documents and proof harnesses, and bring in the testbench changes of main.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
