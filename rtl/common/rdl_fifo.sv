@@ -31,7 +31,14 @@ module rdl_fifo #(
   assign pop = pop_valid_o & pop_ready_i;
   assign push_ready_o = active_q && (count_q != COUNT_WIDTH'(DEPTH));
   assign pop_valid_o = (count_q != '0);
-  assign pop_data_o = storage_q[read_ptr_q];
+
+  // Read the head entry
+  // A one-entry FIFO reads entry 0 by name, because its one-bit pointer could name an entry past the end.
+  if (DEPTH == 1) begin : g_read_single
+    assign pop_data_o = storage_q[0];
+  end else begin : g_read_indexed
+    assign pop_data_o = storage_q[read_ptr_q];
+  end
 
   // Hold ready low in reset and in the first cycle after it
   always_ff @(posedge clk_i or negedge rst_ni) begin
