@@ -4,8 +4,9 @@ GATESYN ?= gatesyn
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 MACRO_MODELS := $(sort $(wildcard rtl/models/*.sv))
 ELAB_LOG := $(BUILD)/logs/elab.txt
+ELAB_WAIVERS := tools/elab_waivers.txt
 
-# Read the whole design as synthesis does
+# Read the whole design as synthesis does, then match every warning to a waiver
 elab:
 	@mkdir -p $(BUILD)/logs
 	@echo "elab: reading $(RTL_F) for latches, loops and drivers"
@@ -13,6 +14,7 @@ elab:
 	    $(addprefix --ours ,$(MACRO_MODELS)) -f $(RTL_F) > $(ELAB_LOG) 2>&1; \
 	  then cat $(ELAB_LOG); echo "TEST elab.design PASS"; \
 	  else cat $(ELAB_LOG); echo "TEST elab.design FAIL design refused"; exit 1; fi
+	@$(PYTHON) tools/elab_check.py $(ELAB_LOG) $(ELAB_WAIVERS)
 
 .PHONY: equiv pnr gates-sim gates-reset
 
