@@ -20,29 +20,72 @@ DV_BUILD_JOBS ?= $(shell nproc 2> /dev/null || echo 2)
 DV_HARNESS := $(wildcard $(DV_DIR)/harness/*.cpp) $(wildcard $(DV_DIR)/harness/*.h)
 DV_RTL := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
+# Harness objects, built apart from the model so that a new model links against them unchanged
+DV_HARNESS_DIR := $(DV_BUILD)/harness
+DV_INCLUDE := $(DV_BUILD)/include
+DV_HARNESS_SRC := $(wildcard $(DV_DIR)/harness/*.cpp)
+DV_HARNESS_OBJS := $(patsubst $(DV_DIR)/harness/%.cpp,$(DV_HARNESS_DIR)/%.o,$(DV_HARNESS_SRC))
+DV_VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2> /dev/null)
+DV_CXX := $(if $(OBJCACHE),$(OBJCACHE) ,)$(CXX)
+DV_CXXFLAGS := -std=c++17 -O2 -MMD -MP -DVERILATOR=1 -DVL_USER_STOP -faligned-new -fcf-protection=none \
+               -Wno-bool-operation -Wno-int-in-bool-context -Wno-shadow -Wno-sign-compare \
+               -Wno-subobject-linkage -Wno-tautological-compare -Wno-uninitialized \
+               -Wno-unused-but-set-parameter -Wno-unused-but-set-variable -Wno-unused-parameter \
+               -Wno-unused-variable -I$(DV_INCLUDE) -I$(DV_DIR)/harness \
+               -I$(DV_VERILATOR_ROOT)/include -I$(DV_VERILATOR_ROOT)/include/vltstd
+# Only the runner reads the coverage switch, so the other objects are alike with and without counters
+DV_COVERAGE_DEFINE := -DVM_COVERAGE=$(if $(COVERAGE_VFLAGS),1,0)
+
 # Setup code is compiled at -O1 and long functions are split, because the coverage counters made
 # single setup files take over 20 minutes at -O2
-DV_VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
+DV_VFLAGS := --cc --exe --assert -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique \
              --top-module rdl_top -j $(DV_BUILD_JOBS) -Mdir $(DV_OBJ) -o rdl_tb \
              --output-split-cfuncs 1000 --output-groups 0 \
-             -CFLAGS "-std=c++17 -DVL_USER_STOP -I$(abspath $(DV_DIR)/harness)" \
-             -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+             -CFLAGS "-std=c++17 -DVL_USER_STOP"
+# The harness objects stand in for the user objects of the model's makefile, so they link first
+DV_MODEL_MAKE := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2 VK_USER_OBJS="$(abspath $(DV_HARNESS_OBJS))"
 
 # Kernel list from the trace flow when it is not already known
 ifeq ($(KERNELS),)
 -include $(DV_DIR)/kernels.mk
 endif
 
-.PHONY: dv-build test-top test-kernels
+.PHONY: dv-build dv-harness test-top test-kernels
 
 dv-build: $(DV_BIN)
 
-$(DV_BIN): $(DV_HARNESS) $(DV_RTL) $(DV_SIM_F) $(DV_DIR)/tb.mk $(COVERAGE_STAMP)
-	@mkdir -p $(DV_BUILD)
+# Write the model's C++, and keep the harness's copy of its header unless the ports changed
+$(DV_OBJ)/Vrdl_top.mk: $(DV_RTL) $(DV_SIM_F) $(DV_DIR)/tb.mk $(COVERAGE_STAMP)
+	@mkdir -p $(DV_BUILD) $(DV_INCLUDE)
+	@echo "[dv] writing the model in $(DV_OBJ)"
+	@$(VERILATOR) $(DV_VFLAGS) $(COVERAGE_VFLAGS) -f $(DV_SIM_F) > $(DV_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(DV_BUILD)/build.log; \
+	  echo "TEST top.build FAIL harness or design did not build, see $(DV_BUILD)/build.log"; exit 1; }
+	@cmp -s $(DV_OBJ)/Vrdl_top.h $(DV_INCLUDE)/Vrdl_top.h || cp $(DV_OBJ)/Vrdl_top.h $(DV_INCLUDE)/Vrdl_top.h
+
+# Compile one harness file once the model header is there
+$(DV_HARNESS_DIR)/%.o: $(DV_DIR)/harness/%.cpp $(DV_DIR)/tb.mk | $(DV_OBJ)/Vrdl_top.mk
+	@mkdir -p $(@D)
+	@$(DV_CXX) $(DV_CXXFLAGS) -c -o $@ $< >> $(DV_BUILD)/harness.log 2>&1 \
+	  || { tail -40 $(DV_BUILD)/harness.log; \
+	  echo "TEST top.build FAIL harness file $< did not compile, see $(DV_BUILD)/harness.log"; exit 1; }
+
+$(DV_HARNESS_DIR)/main.o: $(COVERAGE_STAMP)
+$(DV_HARNESS_DIR)/main.o: DV_CXXFLAGS += $(DV_COVERAGE_DEFINE)
+
+-include $(wildcard $(DV_HARNESS_OBJS:.o=.d))
+
+dv-harness: $(DV_HARNESS_OBJS)
+
+# Compile the harness and the model, each on DV_BUILD_JOBS jobs, and link them
+$(DV_BIN): $(DV_OBJ)/Vrdl_top.mk $(DV_HARNESS)
 	@echo "[dv] building the harness in $(DV_OBJ)"
-	@$(VERILATOR) $(DV_VFLAGS) $(COVERAGE_VFLAGS) -f $(DV_SIM_F) $(abspath $(filter %.cpp,$(DV_HARNESS))) \
-	  > $(DV_BUILD)/build.log 2>&1 || { tail -40 $(DV_BUILD)/build.log; \
+	@rm -f $(DV_BUILD)/harness.log
+	@$(MAKE) --no-print-directory -f $(DV_DIR)/tb.mk -j $(DV_BUILD_JOBS) dv-harness BUILD=$(BUILD) \
+	  COVERAGE_STAMP=$(COVERAGE_STAMP) COVERAGE_VFLAGS="$(COVERAGE_VFLAGS)"
+	@$(MAKE) --no-print-directory -C $(DV_OBJ) -f Vrdl_top.mk -j $(DV_BUILD_JOBS) $(DV_MODEL_MAKE) \
+	  >> $(DV_BUILD)/build.log 2>&1 || { tail -40 $(DV_BUILD)/build.log; \
 	  echo "TEST top.build FAIL harness or design did not build, see $(DV_BUILD)/build.log"; exit 1; }
 	@echo "[dv] harness built"
 

@@ -222,7 +222,7 @@ def needs_build(tree, target):
     """True when make would run a simulator build for the target in this tree."""
     dry = subprocess.run(["make", "-n", "--no-print-directory", target, "BUILD=build", "COVERAGE=0"], cwd=tree,
                          capture_output=True, text=True)
-    return any("verilator" in line and ("--binary" in line or "--build" in line)
+    return any("verilator" in line and ("--binary" in line or "--build" in line or "--exe" in line)
                for line in dry.stdout.splitlines())
 
 
