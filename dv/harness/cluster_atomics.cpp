@@ -125,15 +125,9 @@ bool lockCounter(ClusterBench& bench, int cores, int increments, bool amo_releas
   if (busy) {
     CoreConfig core;
     core.flush_prob = 0.01;
-    bench.l2().setConfig(busyL2());
-    bench.setCoreConfig(core);
+    startCluster(bench, core, busyL2());
   } else {
-    bench.l2().setConfig(quietL2());
-    bench.setCoreConfig(quietCore());
-  }
-  bench.reset(5);
-  if (!busy) {
-    bench.checker().setHoldLimit(kSnoopHoldLimit);
+    startQuiet(bench);
   }
   bench.checker().exclude(lock / kLineBytes);
   bench.checker().exclude(counter / kLineBytes);
@@ -354,10 +348,7 @@ bool testAmoAddCounter(ClusterBench& bench, const TestOptions&) {
   const uint64_t total = static_cast<uint64_t>(bench.cores()) * increments;
   const uint64_t loads = static_cast<uint64_t>(bench.cores()) * (increments / 2);
   const uint64_t bound = total * 2 * kAmoRound + loads * kLineMove;
-  bench.l2().setConfig(quietL2());
-  bench.setCoreConfig(quietCore());
-  bench.reset(5);
-  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  startQuiet(bench);
   bench.checker().exclude(word / kLineBytes);
   bench.checker().exclude(wide / kLineBytes);
   std::printf("[%s] %d cores, %d amoadd.w and %d amoadd.d each, every core done within %lu cycles\n",
@@ -447,10 +438,7 @@ bool testAmoAddCounter(ClusterBench& bench, const TestOptions&) {
 
 bool testLrSpinRelease(ClusterBench& bench, const TestOptions&) {
   const int rounds = 12;
-  bench.l2().setConfig(quietL2());
-  bench.setCoreConfig(quietCore());
-  bench.reset(5);
-  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  startQuiet(bench);
   std::mt19937_64& rng = bench.rng();
   std::printf("[%s] %d rounds, the release must reach the spinning LR within %lu cycles\n", bench.name().c_str(),
               rounds, static_cast<unsigned long>(kReleaseSeen));
@@ -555,10 +543,7 @@ bool testScAfterFlushSnoop(ClusterBench& bench, const TestOptions&) {
   static const char* const kVariantNames[] = {"SC flushed and committed after the snoop",
                                               "SC committed while the snoop may be held", "flush without a snoop"};
   static const int kOffsets[] = {-1, 0, 1, 2, 3, 5, 8, 16};
-  bench.l2().setConfig(quietL2());
-  bench.setCoreConfig(quietCore());
-  bench.reset(5);
-  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  startQuiet(bench);
   int round = 0;
   int flushed_during_snoop = 0;
   int late_rounds = 0;

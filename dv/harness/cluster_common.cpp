@@ -38,6 +38,17 @@ CoreConfig quietCore() {
   return core;
 }
 
+void startCluster(ClusterBench& bench, const CoreConfig& core, const L2Config& l2) {
+  bench.setCoreConfig(core);
+  bench.l2().setConfig(l2);
+  bench.reset(5);
+}
+
+void startQuiet(ClusterBench& bench, const L2Config& l2) {
+  startCluster(bench, quietCore(), l2);
+  bench.checker().setHoldLimit(kSnoopHoldLimit);
+}
+
 bool reached(ClusterBench& bench, bool condition, const std::string& what) {
   if (!condition && !bench.failed()) {
     bench.fail("never reached: " + what);

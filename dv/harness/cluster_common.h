@@ -31,6 +31,11 @@ L2Config busyL2();
 // Core model without random stalls, issuing in random order
 CoreConfig quietCore();
 
+// Sets the core and L2 models of every core and resets the cluster
+void startCluster(ClusterBench& bench, const CoreConfig& core, const L2Config& l2);
+// Starts on quiet cores and holds every snoop to the limit of the interface
+void startQuiet(ClusterBench& bench, const L2Config& l2 = quietL2());
+
 // Fails the test with "never reached" when a cover requirement is not met
 bool reached(ClusterBench& bench, bool condition, const std::string& what);
 

@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -24,9 +25,7 @@ constexpr uint64_t kSerialGap = 250;
 
 bool randomCluster(ClusterBench& bench, const SharedMix& mix, int count, const CoreConfig& core,
                    const L2Config& l2, bool private_lines, int min_snoops) {
-  bench.setCoreConfig(core);
-  bench.l2().setConfig(l2);
-  bench.reset(5);
+  startCluster(bench, core, l2);
   std::set<int> sets;
   std::vector<std::vector<ProgramOp>> programs(bench.cores());
   std::vector<const std::vector<ProgramOp>*> pointers;
@@ -314,6 +313,43 @@ L2Config litmusL2() {
   return l2;
 }
 
+// Sweeps the sets of every litmus location and checks the cover of the shapes
+bool sweepLitmus(ClusterBench& bench, const std::map<uint64_t, uint16_t>& current, const std::string& missed) {
+  std::set<int> sets;
+  for (const auto& entry : current) {
+    sets.insert(setOf(entry.first));
+  }
+  return bench.sweepAndCheck(sets) && reached(bench, missed.empty(), missed);
+}
+
+// Runs shapes one after another, then sweeps and checks the cover of all of them
+bool runShapes(ClusterBench& bench, int count, int iterations, bool announce,
+               const std::function<LitmusShape(int)>& shapeAt) {
+  std::map<uint64_t, uint16_t> current;
+  std::string missed;
+  for (int index = 0; index < count; ++index) {
+    LitmusShape shape = shapeAt(index);
+    LitmusModel model(shape);
+    std::map<LitmusOutcome, int> seen;
+    if (announce) {
+      std::printf("[%s] %s, %d iterations, %zu outcomes allowed\n", bench.name().c_str(), shape.name.c_str(),
+                  iterations, model.outcomes().size());
+    }
+    runShape(bench, shape, model, iterations, current, seen);
+    printOutcomes(bench, shape, model, seen);
+    if (bench.failed()) {
+      break;
+    }
+    std::string text = litmusCover(bench, shape, model, seen, false, false);
+    missed = missed.empty() ? text : missed;
+  }
+  summary(bench);
+  if (bench.failed()) {
+    return false;
+  }
+  return sweepLitmus(bench, current, missed);
+}
+
 bool litmusTest(ClusterBench& bench, const char* name, int iterations) {
   LitmusShape shape;
   std::vector<LitmusShape> candidates = litmusShapes();
@@ -330,9 +366,7 @@ bool litmusTest(ClusterBench& bench, const char* name, int iterations) {
     return false;
   }
   LitmusModel model(shape);
-  bench.setCoreConfig(litmusCore());
-  bench.l2().setConfig(litmusL2());
-  bench.reset(5);
+  startCluster(bench, litmusCore(), litmusL2());
   std::printf("[%s] %s on %d cores, %d iterations, %zu outcomes allowed\n", bench.name().c_str(), name,
               bench.cores(), iterations, model.outcomes().size());
   std::map<uint64_t, uint16_t> current;
@@ -346,11 +380,7 @@ bool litmusTest(ClusterBench& bench, const char* name, int iterations) {
 
   // Store buffering is the one relaxation the interface lets a core show, so only SB must show it
   std::string missed = litmusCover(bench, shape, model, seen, true, shape.name == "SB");
-  std::set<int> sets;
-  for (const auto& entry : current) {
-    sets.insert(setOf(entry.first));
-  }
-  return bench.sweepAndCheck(sets) && reached(bench, missed.empty(), missed);
+  return sweepLitmus(bench, current, missed);
 }
 
 bool testMp(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "MP", 200); }
@@ -372,62 +402,18 @@ bool testSbScAqrl(ClusterBench& bench, const TestOptions&) { return litmusTest(b
 bool testSbSwapAqrl(ClusterBench& bench, const TestOptions&) { return litmusTest(bench, "SB+swap.aqrl", 150); }
 
 bool testLitmusFences(ClusterBench& bench, const TestOptions&) {
-  bench.setCoreConfig(litmusCore());
-  bench.l2().setConfig(litmusL2());
-  bench.reset(5);
-  std::map<uint64_t, uint16_t> current;
-  std::string missed;
-  for (const LitmusShape& shape : litmusFenceShapes()) {
-    LitmusModel model(shape);
-    std::map<LitmusOutcome, int> seen;
-    std::printf("[%s] %s, 60 iterations, %zu outcomes allowed\n", bench.name().c_str(), shape.name.c_str(),
-                model.outcomes().size());
-    runShape(bench, shape, model, 60, current, seen);
-    printOutcomes(bench, shape, model, seen);
-    if (bench.failed()) {
-      break;
-    }
-    std::string text = litmusCover(bench, shape, model, seen, false, false);
-    missed = missed.empty() ? text : missed;
-  }
-  summary(bench);
-  if (bench.failed()) {
-    return false;
-  }
-  std::set<int> sets;
-  for (const auto& entry : current) {
-    sets.insert(setOf(entry.first));
-  }
-  return bench.sweepAndCheck(sets) && reached(bench, missed.empty(), missed);
+  startCluster(bench, litmusCore(), litmusL2());
+  const std::vector<LitmusShape> shapes = litmusFenceShapes();
+  return runShapes(bench, static_cast<int>(shapes.size()), 60, true, [&](int index) { return shapes[index]; });
 }
 
 bool litmusMix(ClusterBench& bench, bool fences, bool atomics) {
-  bench.setCoreConfig(litmusCore());
-  bench.l2().setConfig(litmusL2());
-  bench.reset(5);
-  std::map<uint64_t, uint16_t> current;
+  startCluster(bench, litmusCore(), litmusL2());
   int shapes = 20;
   std::printf("[%s] %d random shapes%s on %d cores, 30 iterations each\n", bench.name().c_str(), shapes,
               atomics ? " with fences and atomics" : fences ? " with fences" : "", bench.cores());
-  std::string missed;
-  for (int index = 0; index < shapes && !bench.failed(); ++index) {
-    LitmusShape shape = randomShape(bench.rng(), index, fences, atomics);
-    LitmusModel model(shape);
-    std::map<LitmusOutcome, int> seen;
-    runShape(bench, shape, model, 30, current, seen);
-    printOutcomes(bench, shape, model, seen);
-    std::string text = litmusCover(bench, shape, model, seen, false, false);
-    missed = missed.empty() ? text : missed;
-  }
-  summary(bench);
-  if (bench.failed()) {
-    return false;
-  }
-  std::set<int> sets;
-  for (const auto& entry : current) {
-    sets.insert(setOf(entry.first));
-  }
-  return bench.sweepAndCheck(sets) && reached(bench, missed.empty(), missed);
+  return runShapes(bench, shapes, 30, false,
+                   [&](int index) { return randomShape(bench.rng(), index, fences, atomics); });
 }
 
 bool testLitmusMix(ClusterBench& bench, const TestOptions&) { return litmusMix(bench, false, false); }
@@ -499,10 +485,7 @@ struct LineWatch {
 bool testInvMshrLoad(ClusterBench& bench, const TestOptions&) {
   L2Config l2 = quietL2();
   l2.grant_shared_prob = 1.0;
-  bench.l2().setConfig(l2);
-  bench.setCoreConfig(quietCore());
-  bench.reset(5);
-  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  startQuiet(bench, l2);
   const int rounds = 12;
   int reached_case = 0;
   for (int round = 0; round < rounds && !bench.failed(); ++round) {
@@ -592,10 +575,7 @@ bool testInvMshrLoad(ClusterBench& bench, const TestOptions&) {
 
 // Phantom stores to a line while core 0 streams committed stores into it
 bool testSnoopDrain(ClusterBench& bench, const TestOptions&) {
-  bench.l2().setConfig(quietL2());
-  bench.setCoreConfig(quietCore());
-  bench.reset(5);
-  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  startQuiet(bench);
   std::mt19937_64& rng = bench.rng();
   const int rounds = 40;
   for (int round = 0; round < rounds && !bench.failed(); ++round) {
@@ -637,10 +617,7 @@ bool testSnoopDrain(ClusterBench& bench, const TestOptions&) {
 bool testSnoopVictim(ClusterBench& bench, const TestOptions&) {
   L2Config l2 = quietL2();
   l2.grant_shared_prob = 0.0;
-  bench.l2().setConfig(l2);
-  bench.setCoreConfig(quietCore());
-  bench.reset(5);
-  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  startQuiet(bench, l2);
   static const char* const kStates[] = {"PutM waiting", "PutM half sent", "PutAck pending"};
   int reached_states[3] = {0, 0, 0};
   for (int round = 0; round < 18 && !bench.failed(); ++round) {
@@ -718,10 +695,7 @@ bool testSnoopVictim(ClusterBench& bench, const TestOptions&) {
 bool testSnoopFillPin(ClusterBench& bench, const TestOptions&) {
   L2Config l2 = quietL2();
   l2.grant_shared_prob = 0.0;
-  bench.l2().setConfig(l2);
-  bench.setCoreConfig(quietCore());
-  bench.reset(5);
-  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  startQuiet(bench, l2);
   uint64_t pinned_max = 0;
   uint64_t free_max = 0;
   int pinned = 0;
@@ -786,10 +760,7 @@ bool testSnoopFillPin(ClusterBench& bench, const TestOptions&) {
 
 // SnpShared takes an M line down to S, then the same core stores to it again
 bool testSharedThenStore(ClusterBench& bench, const TestOptions&) {
-  bench.l2().setConfig(quietL2());
-  bench.setCoreConfig(quietCore());
-  bench.reset(5);
-  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  startQuiet(bench);
   std::mt19937_64& rng = bench.rng();
   int upgrades = 0;
   for (int round = 0; round < 20 && !bench.failed(); ++round) {
@@ -833,10 +804,7 @@ bool testSharedThenStore(ClusterBench& bench, const TestOptions&) {
 bool testSnoopLatency(ClusterBench& bench, const TestOptions&) {
   L2Config l2 = quietL2();
   l2.grant_shared_prob = 0.5;
-  bench.l2().setConfig(l2);
-  bench.setCoreConfig(quietCore());
-  bench.reset(5);
-  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  startQuiet(bench, l2);
   std::mt19937_64& rng = bench.rng();
   std::vector<uint64_t> latencies;
   int dirty_without_data = 0;
@@ -894,10 +862,7 @@ bool testSnoopLatency(ClusterBench& bench, const TestOptions&) {
 // Four cores load and store one line in tight loops; each must keep retiring
 bool testLivelock(ClusterBench& bench, const TestOptions&) {
   const uint64_t bound = 3000;
-  bench.l2().setConfig(quietL2());
-  bench.setCoreConfig(quietCore());
-  bench.reset(5);
-  bench.checker().setHoldLimit(kSnoopHoldLimit);
+  startQuiet(bench);
   uint64_t line = kSharedBase;
   std::vector<std::vector<ProgramOp>> programs(bench.cores());
   std::vector<const std::vector<ProgramOp>*> pointers;

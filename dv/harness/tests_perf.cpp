@@ -163,6 +163,28 @@ bool ownLinesInM(Bench& bench, const std::vector<uint64_t>& lines, bool numbered
   return bench.runProgram(warm, 20000) && bench.idleFor(64);
 }
 
+// One op of a hit stream, with its PC cycling through 64 instructions
+ProgramOp streamOp(int seq, uint64_t pc_base, bool is_store, uint64_t address, uint64_t value) {
+  ProgramOp op;
+  op.seq = seq;
+  op.pc = pc_base + static_cast<uint64_t>(seq % 64) * 4;
+  op.is_store = is_store;
+  op.base = address;
+  op.value = value;
+  return op;
+}
+
+// Runs a stream from cleared stall counters and reports them, giving its cycles or 0 on a failure
+uint64_t runStream(Bench& bench, const std::vector<ProgramOp>& program, uint64_t limit, const std::string& prefix) {
+  bench.core().clearStalls();
+  uint64_t start = bench.now();
+  if (!bench.runProgram(program, limit)) {
+    return 0;
+  }
+  uint64_t cycles = bench.now() - start;
+  return reportStalls(bench, prefix, cycles) ? cycles : 0;
+}
+
 // Store streams of hits, to show how fast committed stores leave the store queue
 bool testStoreStreams(Bench& bench, const TestOptions&) {
   std::vector<uint64_t> lines = spreadLines(kPerfBase + 0x40000, 8, 64);
@@ -186,29 +208,19 @@ bool testStoreStreams(Bench& bench, const TestOptions&) {
     std::vector<ProgramOp> program;
     int stores = 0;
     for (int i = 0; i < kOps; ++i) {
-      ProgramOp op;
-      op.seq = i;
-      op.pc = 0x80005000ull + static_cast<uint64_t>(i % 64) * 4;
-      op.is_store = !pattern.loads_only && i % pattern.store_every == 0;
-      int index = op.is_store ? stores++ : i;
+      bool is_store = !pattern.loads_only && i % pattern.store_every == 0;
+      int index = is_store ? stores++ : i;
       uint64_t line = lines[static_cast<size_t>(index % pattern.lines)];
       uint64_t dword = static_cast<uint64_t>((index / pattern.lines) % 8);
       if (pattern.loads_only) {
         line = lines[static_cast<size_t>((i / 8) % pattern.lines)];
         dword = static_cast<uint64_t>(i % 8);
       }
-      op.base = line + dword * 8;
-      op.value = 0x1000ull * static_cast<uint64_t>(i) + 7;
-      program.push_back(op);
+      program.push_back(streamOp(i, 0x80005000ull, is_store, line + dword * 8, 0x1000ull * static_cast<uint64_t>(i) + 7));
     }
-    bench.core().clearStalls();
-    uint64_t start = bench.now();
-    if (!bench.runProgram(program, 200000)) {
-      return false;
-    }
-    uint64_t cycles = bench.now() - start;
     std::string prefix = std::string("store_streams_") + pattern.name;
-    if (!reportStalls(bench, prefix, cycles)) {
+    uint64_t cycles = runStream(bench, program, 200000, prefix);
+    if (cycles == 0) {
       return false;
     }
     std::printf("MEASURE %s_ops_per_cycle %.3f\n", prefix.c_str(), static_cast<double>(kOps) / cycles);
@@ -230,21 +242,11 @@ bool testOpsPerCycleMixed(Bench& bench, const TestOptions&) {
   constexpr int kOps = 10000;
   std::vector<ProgramOp> program;
   for (int i = 0; i < kOps; ++i) {
-    ProgramOp op;
-    op.seq = i;
-    op.pc = 0x80006000ull + static_cast<uint64_t>(i % 64) * 4;
-    op.is_store = i % 3 == 2;
-    op.base = lines[static_cast<size_t>((i / 8) % lines.size())] + static_cast<uint64_t>(i % 8) * 8;
-    op.value = 0x10001ull * static_cast<uint64_t>(i);
-    program.push_back(op);
+    uint64_t address = lines[static_cast<size_t>((i / 8) % lines.size())] + static_cast<uint64_t>(i % 8) * 8;
+    program.push_back(streamOp(i, 0x80006000ull, i % 3 == 2, address, 0x10001ull * static_cast<uint64_t>(i)));
   }
   bench.core().clearStats();
-  bench.core().clearStalls();
-  uint64_t start = bench.now();
-  if (!bench.runProgram(program, 400000)) {
-    return false;
-  }
-  if (!reportStalls(bench, "ops_per_cycle_mixed", bench.now() - start)) {
+  if (runStream(bench, program, 400000, "ops_per_cycle_mixed") == 0) {
     return false;
   }
   const auto& stats = bench.core().stats();
