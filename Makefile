@@ -108,7 +108,7 @@ test:
 	echo "test: all targets finished in $$(( $$(date +%s) - start )) s"
 	@echo "test: coverage of the runs above"
 	@$(MAKE) --no-print-directory coverage-report BUILD=$(BUILD) > $(BUILD)/logs/coverage-report.log 2>&1 || true
-	@grep -E '^(rtl/[a-z_]+/ |total |coverage: )' $(BUILD)/logs/coverage-report.log || true
+	@grep -E '^(rtl/[a-z_]+/ |total |coverage: |COVER )' $(BUILD)/logs/coverage-report.log || true
 	@for target in $(TEST_TARGETS) coverage-report; do \
 	  grep -E '^(TEST|MEASURE|KERNEL) ' $(BUILD)/logs/$$target.log || true; \
 	done

@@ -17,7 +17,7 @@ From the repository root::
     build/dv/obj/rdl_tb random_init --seed 91 +verilator+rand+reset+2 +verilator+seed+91
     build/dv/obj/rdl_tb kernel --trace build/kernels/quicksort.trace --name quicksort
 
-Failures seen on the current design are described, with the command that reproduces each, in ``dv/FAILURES.md``. The options below help you to triage a failure. None of them is used by ``test-top``.
+Tests that fail on the current design are listed with their reasons in ``dv/tests/known_failures*.txt``, and ``make test`` counts them as known issues. The options below help you to triage a failure. None of them is used by ``test-top``.
 
 .. list-table::
    :header-rows: 1
@@ -849,47 +849,6 @@ Tests
    * - ``cluster_litmus_fence_mix``, ``cluster_litmus_atomic_mix``
      - random shapes with fences, and with fences and atomics; the atomic mix runs with two seeds
 
-Results
-~~~~~~~
-
-The figures below come from ``make test-top`` in the CI run of this release. Every cluster test of ``dv/tests/top_tests_cluster.txt`` and ``dv/tests/top_tests_atomv.txt`` passes, the seven atomic litmus shapes after a fix of the value-source check of the harness that was run on the final tree test by test.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 36 64
-
-   * - Test
-     - Result
-   * - ``cluster_snoop_latency``
-     - ``MEASURE cluster_snoop_latency_max 6 target 6``, every unheld snoop answered in exactly 6 cycles
-   * - ``cluster_snoop_fill_pin``
-     - ``MEASURE cluster_pinned_snoop_latency_max 18 target 22``
-   * - ``cluster_livelock``
-     - ``MEASURE cluster_livelock_longest_gap 116 target 3000``
-
-The cover requirements and ``cluster_reset_one_core`` came after that run. Their figures below come from running each test of the two lists, and the reset and mode tests of ``dv/tests/top_tests.txt`` and ``top_tests_perfv.txt``, by hand on the list seeds with the harness of this tree. All of them pass, and ``ops_per_cycle_mixed`` fails as listed in ``dv/tests/known_failures_perfv.txt``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 36 64
-
-   * - Test
-     - Cover reached
-   * - ``cluster_litmus_*``
-     - every serial outcome of each named shape, including 14 of IRIW and 18 of CoRR. SB shows its relaxed outcome in 59 of 200 iterations, and no other named shape shows one
-   * - ``cluster_lock_lrsc``, ``_lrsc_2``, ``_amo_release``, ``_busy``
-     - 4, 14, 6 and 16 failed SCs, and 110, 47, 124 and 143 held snoops
-   * - ``cluster_livelock``
-     - 22 of 32 snoops held
-   * - ``cluster_reset_one_core``
-     - 6 resets with ops in flight, 6 with a Get and 5 with a snoop in flight (4 of 6 from a random initial state), every first dispatch in the first cycle with dispatch ready high
-   * - ``reset_mid_traffic``
-     - 4 resets with ops in flight, 4 with a miss and 4 with a GetM, and 5 first dispatches in the first ready cycle
-   * - ``mode_basic``, ``mode_aggressive``
-     - 1,078 and 844 loads written back before an older store address, and 66 and 49 replays of a stale writeback
-
-No litmus outcome outside the allowed set has been seen. The store-buffering outcome of SB (both loads read the initial value) occurs in about 40 % of the iterations. The flag-without-data outcome of MP and the outcome of IRIW in which the two readers disagree are allowed without fences but were not seen in 200 iterations, because loads are kept in order by the invalidation marks.
-
 What is not covered
 -------------------
 
@@ -900,10 +859,12 @@ The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers 
 Line and branch coverage
 ------------------------
 
-Coverage is measured in the runs that ``make test`` makes anyway. The top-level harness and every unit testbench are built with Verilator's line and branch counters (``--coverage-line``) at their usual optimization, and every run of ``test-top``, of the kernel targets (``test-kernels``, ``test-kernels-xlate`` and ``test-kernel-atomics``) and of the ``test-unit-*`` targets writes its own data file into ``$(BUILD)/coverage/data`` through ``dv/coverage/run_one.sh``. When all test targets have finished, ``make test`` runs ``make coverage-report``, which merges the data, applies the exclusions, prints the figures of each folder under ``rtl/`` and ends with::
+Coverage is measured in the runs that ``make test`` makes anyway. The top-level harness and every unit testbench are built with Verilator's line and branch counters (``--coverage-line``) at their usual optimization, and every run of ``test-top``, of the kernel targets (``test-kernels``, ``test-kernels-xlate`` and ``test-kernel-atomics``) and of the ``test-unit-*`` targets writes its own data file into ``$(BUILD)/coverage/data`` through ``dv/coverage/run_one.sh``. When all test targets have finished, ``make test`` runs ``make coverage-report``, which merges the data, applies the exclusions, prints the figures of each folder under ``rtl/``, counts the cover points of the test plan (see below) and ends with::
 
+    TEST coverage.exclusions PASS <rows> rows
     TEST coverage.lines PASS <percent> target 90
     TEST coverage.branches PASS <percent> target 90
+    TEST coverage.cover_points PASS <count> points hit
 
 The target is 90 % of the lines and 90 % of the branches of the RTL. The percentages are truncated to one decimal, so 89.96 % is printed as 89.9 and fails. Both lines are always printed. A figure below the target fails its line, and when there is no data, the merge fails or a data line cannot be parsed, both lines fail with the reason. A run that was stopped before it wrote its data (a time-out or a crash) adds nothing to the figures, and the report names it. ``coverage.exclusions`` fails when an exclusion no longer matches the source.
 
@@ -912,133 +873,147 @@ You can also measure coverage without the proofs and mutants, or print the repor
     make coverage            # test-top, the kernel targets and test-unit-*, then the report
     make coverage-report     # report only, from $(BUILD)/coverage/data
 
-``COVERAGE=0`` builds every testbench without counters. The mutant runner uses it, because a mutant run needs no coverage. Switching the counters on or off rebuilds every testbench, since each binary depends on ``$(BUILD)/coverage/vflags``.
+``COVERAGE=0`` builds every testbench without counters. The mutant runner uses it, because a mutant run needs no coverage. Switching the counters on or off rebuilds every testbench, since each binary depends on ``$(BUILD)/coverage/vflags``. The counters make a test up to a fifth slower and more than double the processor time of the harness build.
 
 The report writes every file's figures to its log (``$(BUILD)/logs/coverage-report.log`` in ``make test``), and each run of missed lines and each missed branch, largest first, to ``$(BUILD)/coverage/holes.txt``. The same figures for the top-level runs alone go to ``$(BUILD)/coverage/top_report.txt`` and ``top_holes.txt``, and their totals are printed with the report.
-
-Cost
-~~~~
-
-The counters cost up to a fifth in simulation and much more in compilation. The figures below are CPU time (user seconds), because the machine was shared and heavily loaded while they were taken, so wall-clock times were three to six times longer. The build was ``make dv-build`` in two build folders of one tree, and the tests were run one at a time on each binary.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Step
-     - Without counters
-     - With counters
-   * - Harness build (``make dv-build``)
-     - 845 s
-     - 2,155 s
-   * - Nine top-level tests (``rand_large``, ``rand_small``, ``check_random``, ``atomic_random``, ``cluster_random_shared``, ``rand_sv39``, ``misalign_random``, ``queue_full``, ``flush_storm``)
-     - 59 s
-     - 71 s
-
-Most of the added build time goes to the two ``Vrdl_top_vm_classes_Slow_*.cpp`` files, which construct, initialize and settle the model and register every point. They are compiled at -O2 like the rest, because the ``-O2`` that ``dv/tb.mk`` passes with ``-CFLAGS`` comes after ``OPT_SLOW`` on the compile line. A trial build that gave -O2 through ``OPT_FAST`` only, so that these files were compiled at -O0, took 1,020 s with counters. It was made on a later tree, and there ``rand_large`` took 30.7 s, against 24.9 s for the earlier tree's build with counters run at the same time. Verilator also places some combinational functions that run every cycle (``act_comb``) in these files, which is the likely cause, so the flags were left as they are. The counters add up to about a fifth to a test. ``rand_large`` took 20.8 s without and 20.3 s with them in one pass, and 20.6 s and 24.9 s in another. Every run pays up to about a second to set them up, and a cluster test pays for four instances (``cluster_random_shared`` took 29 s and 38 s). The unit testbenches were not timed without counters.
-
-The report itself merges the data files with ``verilator_coverage`` and then reads the merged file once. For the 202 data files of the results below (25 MB) that took about 5 s of CPU time.
 
 What is counted
 ~~~~~~~~~~~~~~~
 
-Verilator places a line point on every procedural block, statement run and case item, and a branch point on each side of every ``if`` and ``?:`` inside them. It places none on a continuous assignment, inside an expression or inside a package function (the functions get points in the model, but Verilator 5.052 never writes them out). Of the 8,419 lines under ``rtl/`` that are neither blank nor comments (the models and checkers left out), 2,425 carry a point, that is about three in ten, and none of the 843 lines of the packages does. The figures therefore speak for the procedural code only. Toggle coverage is not collected. The files under ``rtl/models`` and ``rtl/assert`` and the testbenches are left out. The counts of a point are summed over its instances and over all runs, so a line is hit when a block or branch that contains it has run at least once in any instance, and a branch is hit when its side has been taken at least once. A case statement that Verilator turns into a lookup table can keep its points at zero, which shows as a hole that no test can close.
+Verilator places a line point on every procedural block, statement run and case item, and a branch point on each side of every ``if`` and ``?:`` inside a procedural block. The figures count those points only. The following RTL lines carry no point, so no test can hit or miss them:
 
-Cover points of the test plan
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+* continuous assignments (``assign``) and the port connections of instances,
+* declarations, parameters, types and generate statements (the procedural blocks inside a generate count),
+* every line of ``rtl/pkg/rdl_pkg.sv``, functions included, because Verilator 5.052 places points in package functions but never writes them out,
+* the terms of an expression, so a condition of several terms is one branch and a ``?:`` inside a continuous assignment is none,
+* the memory models in ``rtl/models`` and the checkers in ``rtl/assert``, which the report leaves out.
 
-The cover points of the test plan are the events that the top-level tests must reach, and they are checked by ``test-top``, not by this report. A random test counts its event from the ports and fails with ``never reached`` when the event did not happen, and a directed test builds its case and checks its outcome. The self-checks of the models (``self_check``, ``l2_model``, ``atomic_model``, ``xlate_model`` and ``cluster_self_check``) have no event in the design.
+About three in ten of the RTL lines that are neither blank nor comments carry a point. Toggle coverage is not collected. The count of a point is summed over its instances and over all runs, so a line is hit when a block or branch that contains it has run at least once in any instance, and a branch is hit when its side has been taken at least once. A case statement that Verilator turns into a lookup table can keep its points at zero, which shows as a hole that no test can close.
 
-Every test of the top-level lists checks its event, either by a count from the ports or by the outcome of the case it builds. The litmus tests require their serial outcomes and SB its relaxed outcome, the lock tests a failed SC and a held snoop, ``cluster_livelock`` a held snoop, the reset tests ops in flight at the reset and an access in the first cycle after it, and the predictor mode tests an early load and its replay (see the tables above and Cluster tests). A cover that a test does not reach fails it, and such a test is listed with its reason in ``dv/tests/known_failures_cluster.txt`` or ``known_failures_core.txt``.
+Cover points
+~~~~~~~~~~~~
+
+A cover point is an event that a top-level test must reach for its stimulus to have done its job. The test counts the event from the ports or from its models and prints the count in its log. ``dv/coverage/cover_points.tsv`` gives for each point the test line that counts it and the pattern of the log line that holds the count, and ``dv/coverage/cover_points.py`` reads the logs of the last ``test-top`` run in ``$(BUILD)/dv/logs``. The report prints one line per point::
+
+    COVER <point> <count> (<test>)
+
+A point with a count of zero fails ``coverage.cover_points``. So does a point whose test was not in that run, whose log is older than the run or holds no count line, and a point that is listed in the table below but not in ``cover_points.tsv``, or the other way round. Most tests also fail on their own when their event is missing (``never reached``), often with a higher threshold, so a point that is not hit normally fails its test as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Point
+     - Test
+     - Event
+   * - ``forwarded_load``
+     - ``rand_small``
+     - a load served by an in-flight store
+   * - ``dirty_eviction``
+     - ``rand_large``
+     - a dirty line evicted with PutM
+   * - ``conflict_eviction``
+     - ``rand_conflict``
+     - a dirty line evicted from one of two contested sets
+   * - ``upgrade_without_data``
+     - ``upgrade``
+     - an upgrade answered by GrantM_CLEAN
+   * - ``dispatch_ready_low``
+     - ``queue_full``
+     - a cycle with dispatch ready low
+   * - ``backpressure_txn_reuse``
+     - ``backpressure``
+     - a Get that reuses a txn_id before its GrantAck is taken
+   * - ``flush_with_dispatch``
+     - ``flush``
+     - a flush in a cycle with a dispatch
+   * - ``wrong_path_op``
+     - ``flush_storm``
+     - a wrong-path op dispatched and flushed
+   * - ``trap``
+     - ``exceptions``
+     - a trap of a faulting load or store
+   * - ``basic_early_load``
+     - ``mode_basic``
+     - a load written back before an older store address, basic mode
+   * - ``basic_stale_replay``
+     - ``mode_basic``
+     - a replay of a load that wrote back a stale value, basic mode
+   * - ``aggressive_early_load``
+     - ``mode_aggressive``
+     - a load written back before an older store address, aggressive mode
+   * - ``aggressive_stale_replay``
+     - ``mode_aggressive``
+     - a replay of a load that wrote back a stale value, aggressive mode
+   * - ``reset_ops_in_flight``
+     - ``reset_mid_traffic``
+     - a reset with ops in flight
+   * - ``reset_miss``
+     - ``reset_mid_traffic``
+     - a reset with a Get waiting for its grant
+   * - ``reset_store_buffer``
+     - ``reset_mid_traffic``
+     - a reset with a GetM of the store buffer in flight
+   * - ``reset_first_dispatch``
+     - ``reset_mid_traffic``
+     - a first dispatch in the first cycle with dispatch ready high
+   * - ``litmus_mp_serial``
+     - ``cluster_litmus_mp``
+     - a serial outcome of MP
+   * - ``litmus_sb_relaxed``
+     - ``cluster_litmus_sb``
+     - the store-buffering outcome of SB
+   * - ``litmus_lb_serial``
+     - ``cluster_litmus_lb``
+     - a serial outcome of LB
+   * - ``litmus_iriw_serial``
+     - ``cluster_litmus_iriw``
+     - a serial outcome of IRIW
+   * - ``litmus_wrc_serial``
+     - ``cluster_litmus_wrc``
+     - a serial outcome of WRC
+   * - ``litmus_corr_serial``
+     - ``cluster_litmus_corr``
+     - a serial outcome of CoRR
+   * - ``litmus_cowr_serial``
+     - ``cluster_litmus_cowr``
+     - a serial outcome of CoWR
+   * - ``litmus_coww_serial``
+     - ``cluster_litmus_coww``
+     - a serial outcome of CoWW
+   * - ``litmus_2p2w_serial``
+     - ``cluster_litmus_2p2w``
+     - a serial outcome of 2+2W
+   * - ``lock_sc_failure``
+     - ``cluster_lock_lrsc``
+     - a failed SC of a lock acquire
+   * - ``lock_snoop_held``
+     - ``cluster_lock_lrsc``
+     - a snoop held past the unheld latency by an LR or a drain
+   * - ``lock_busy_sc_failure``
+     - ``cluster_lock_busy``
+     - a failed SC under backpressure and flushes
+   * - ``reservation_lost``
+     - ``cluster_sc_after_flush_snoop``
+     - a reservation lost to a snoop between LR and SC
+   * - ``livelock_snoop_held``
+     - ``cluster_livelock``
+     - a snoop held while the cores contend for a line
+   * - ``core_reset_get``
+     - ``cluster_reset_one_core``
+     - a reset of one core with its Get in flight
+   * - ``core_reset_snoop``
+     - ``cluster_reset_one_core``
+     - a reset of one core with a snoop to it in flight
+
+The self-checks of the models (``self_check``, ``l2_model``, ``atomic_model``, ``xlate_model`` and ``cluster_self_check``) have no event in the design. The directed tests build their case and check its outcome, so their cases are given in the test tables above and not repeated here.
 
 Exclusions
 ~~~~~~~~~~
 
-``dv/coverage/exclusions.txt`` removes the points that start on a range of lines. Each row names the file, the range, a piece of text that must appear on the first line of the range and a one-line reason. Code may be excluded only when no test of this release can reach it, for example logic of a feature that the top level ties off. A missing test is never a reason. A row whose text has moved away from its first line, or which removes no point, fails the report, so the list must follow edits of the RTL. The report prints every row with the number of points it removed, and how many of them were hit.
+``dv/coverage/exclusions.txt`` removes the points that start on a range of lines. Each row names the file, the range, a piece of text that must appear on the first line of the range and a one-line reason. Code may be excluded only when no test can reach it, for example logic of a feature that the top level ties off. A missing test is never a reason. A row whose text has moved away from its first line, or which removes no point, fails the report, so the list must follow edits of the RTL. The report prints every row with the number of points it removed, and how many of them were hit.
 
-The list is empty in this release. Every hole that the runs below leave can be reached by a test of this release, so none of them is excluded.
-
-Results
-~~~~~~~
-
-The figures below come from ``make test-top`` and the unit targets ``test-unit-agu``, ``test-unit-dc``, ``test-unit-mdp`` and ``test-unit-sb`` with the counters, followed by ``make coverage-report``, on the tree of this release before the store queue was split into several files. They have not been repeated on the split tree. All 114 tests of the four top-level lists of that tree were run. The other unit targets and the kernel targets were not run with the counters, because the shared machine was too loaded to finish them in time. Under that load the cluster tests ran out of their 240 s in the first pass, so every test without data was run again with ``DV_TEST_TIMEOUT=1200``. Every failing test was a known failure (atomics, fences and translation), and these stop within a few hundred cycles, which is why they add little.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 21 21 21 21
-
-   * - Folder
-     - Lines, all runs
-     - Branches, all runs
-     - Lines, top level
-     - Branches, top level
-   * - ``rtl/agu/``
-     - 317 of 326 (97.2 %)
-     - 96 of 100 (96.0 %)
-     - 311 of 326 (95.3 %)
-     - 96 of 100 (96.0 %)
-   * - ``rtl/coh/``
-     - 77 of 77 (100.0 %)
-     - 34 of 34 (100.0 %)
-     - 65 of 77 (84.4 %)
-     - 31 of 34 (91.1 %)
-   * - ``rtl/common/``
-     - 59 of 60 (98.3 %)
-     - 39 of 40 (97.5 %)
-     - 47 of 48 (97.9 %)
-     - 31 of 32 (96.8 %)
-   * - ``rtl/dc/``
-     - 272 of 272 (100.0 %)
-     - 90 of 90 (100.0 %)
-     - 272 of 272 (100.0 %)
-     - 90 of 90 (100.0 %)
-   * - ``rtl/lq/``
-     - 242 of 250 (96.8 %)
-     - 70 of 70 (100.0 %)
-     - 242 of 250 (96.8 %)
-     - 70 of 70 (100.0 %)
-   * - ``rtl/mdp/``
-     - 157 of 157 (100.0 %)
-     - 58 of 58 (100.0 %)
-     - 156 of 157 (99.3 %)
-     - 57 of 58 (98.2 %)
-   * - ``rtl/mshr/``
-     - 310 of 310 (100.0 %)
-     - 102 of 102 (100.0 %)
-     - 310 of 310 (100.0 %)
-     - 102 of 102 (100.0 %)
-   * - ``rtl/rchk/``
-     - 40 of 40 (100.0 %)
-     - 6 of 6 (100.0 %)
-     - 40 of 40 (100.0 %)
-     - 6 of 6 (100.0 %)
-   * - ``rtl/sb/``
-     - 189 of 189 (100.0 %)
-     - 86 of 86 (100.0 %)
-     - 156 of 189 (82.5 %)
-     - 67 of 86 (77.9 %)
-   * - ``rtl/sq/``
-     - 331 of 340 (97.3 %)
-     - 65 of 68 (95.5 %)
-     - 331 of 340 (97.3 %)
-     - 65 of 68 (95.5 %)
-   * - ``rtl/tlb/``
-     - 159 of 164 (96.9 %)
-     - 41 of 44 (93.1 %)
-     - 159 of 164 (96.9 %)
-     - 41 of 44 (93.1 %)
-   * - ``rtl/top/``
-     - 251 of 252 (99.6 %)
-     - 68 of 70 (97.1 %)
-     - 251 of 252 (99.6 %)
-     - 68 of 70 (97.1 %)
-   * - total
-     - 2,404 of 2,437 (98.6 %)
-     - 755 of 768 (98.3 %)
-     - 2,340 of 2,425 (96.4 %)
-     - 724 of 760 (95.2 %)
-
-The top-level tests alone leave ``rtl/sb/`` and ``rtl/coh/`` below 90 % of their lines, because no atomic performs at the top level yet. The atomic slot of the store buffer, the AMO unit and the LR reservation are reached by their unit testbenches. Of the holes that remain, the atomic check staging in ``rdl_sq``, the store buffer's writeback slot in ``rdl_agu_wb``, and the SFENCE.VMA and full-DTLB paths of ``rdl_tlb_entries`` and ``rdl_tlb_walk`` wait for the atomic and translation tests that fail today. Two holes are not missing tests: the case items of the wake-up function in ``rdl_lq`` and of the load extension in ``rdl_agu_outcome`` show no hit, although the random tests take the paths they select (byte loads, loads that wait on a fill), which looks like Verilator folding the case into a table.
+The list is empty. Every hole that the runs of ``make test`` leave can be reached by a test, so none of them is excluded.
 
 Formal proof of the MSHRs
 -------------------------
@@ -1285,6 +1260,278 @@ What the queue proofs do not cover
 
 The proofs run at four entries only, so the index wrap of the 24-entry SQ (index 23 back to 0) and the 32-entry select are checked by simulation and the checker assertions alone. The LQ ready index is only shown to lie between head and tail, not to be the oldest entry that may not retire. The wait release rules, the retire check and predictor fields, the collision fields, the info read ports, the SQ colors and the lanes of the staged stores are not proved. The side table rule of the pipes is assumed, because the AGU is not part of the SQ proof, and the SQ proof leaves out SC, AMO, LR and SFENCE.VMA entries and the atomic check port. The proofs cover safety only, so they do not show that a load or store ever issues or commits.
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` lists one-line faults of the RTL that the tests must catch. ``make test`` runs every row with ``dv/mutants/run.py``, which applies the fault to a copy of the tree in ``$(BUILD)/mutants/<id>``, builds the row's test target there and runs it. A row passes (``TEST mutant.<id> PASS``) only when a test that passes on the unchanged copy fails on the mutant by a check, an assertion or the cycle watchdog. A build error, a time-out or a row whose line is gone fails it. :doc:`flow` describes how the rows are drawn and how the runner schedules them.
+
+Every row must be killed, except the four listed with their reasons in ``dv/tests/known_failures.txt``. Mutants m008 and m009 are equivalent by inspection, m057 is proved equivalent below, and m030 is proved equivalent inside the LSU, though not at the ports of ``rdl_mshr``. ``dv/mutants/run.py --rst`` prints the table below from ``mutants.tsv``. Its test column names the test that killed the row, where a run has recorded it with ``run.py --record``, and is ``-`` otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 8 22 28
+
+   * - Row
+     - Line
+     - Class
+     - Fault
+     - Target and killing test
+   * - m001
+     - ``agu/rdl_agu_slot.sv:441``
+     - control
+     - ``and_or``
+     - ``test-unit-agu``, ``agu.load_to_use``
+   * - m003
+     - ``agu/rdl_agu_wb.sv:81``
+     - control
+     - ``const_plus_one``
+     - ``test-unit-agu``, ``agu.load_to_use``
+   * - m004
+     - ``mshr/rdl_mshr.sv:308``
+     - control
+     - ``and_or``
+     - ``test-unit-mshr``, ``mshr.single.seed11``
+   * - m006
+     - ``mshr/rdl_mshr.sv:292``
+     - control
+     - ``negate_condition``
+     - ``test-unit-mshr``, ``mshr.snoop_upgrade_same_cycle.seed3``
+   * - m007
+     - ``top/rdl_top_core.sv:252``
+     - control
+     - ``const_plus_one``
+     - ``test-top``, ``top.bank_conflict``
+   * - m008
+     - ``mdp/rdl_mdp_read.sv:175``
+     - control
+     - ``const_plus_one``
+     - ``test-unit-mdp``, -
+   * - m009
+     - ``agu/rdl_agu_slot.sv:411``
+     - control
+     - ``const_plus_one``
+     - ``test-unit-agu``, -
+   * - m010
+     - ``agu/rdl_agu_slot.sv:555``
+     - control
+     - ``index_off_by_one``
+     - ``test-unit-agu``, ``agu.split_load``
+   * - m011
+     - ``mdp/rdl_mdp.sv:58``
+     - control
+     - ``const_plus_one``
+     - ``test-unit-mdp``, -
+   * - m012
+     - ``lq/rdl_lq_status.sv:78``
+     - control
+     - ``and_or``
+     - ``test-unit-lq``, ``lq.full_queue.seed1``
+   * - m014
+     - ``mshr/rdl_mshr.sv:436``
+     - control
+     - ``eq_ne``
+     - ``test-unit-mshr``, ``mshr.snoop_upgrade_same_cycle.seed3``
+   * - m015
+     - ``agu/rdl_agu_outcome.sv:79``
+     - control
+     - ``const_plus_one``
+     - ``test-unit-agu``, -
+   * - m016
+     - ``sq/rdl_sq.sv:570``
+     - data
+     - ``index_off_by_one``
+     - ``test-unit-sq``, ``sq.random_traffic.seed1``
+   * - m017
+     - ``dc/rdl_dc_victim.sv:60``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-dc``, -
+   * - m018
+     - ``sb/rdl_sb.sv:248``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-sb``, ``sb.random_traffic.seed1``
+   * - m019
+     - ``sq/rdl_sq.sv:240``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-sq``, ``sq.random_traffic.seed1``
+   * - m021
+     - ``mshr/rdl_mshr.sv:248``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-mshr``, ``mshr.snoop_upgrade_same_cycle.seed3``
+   * - m022
+     - ``rchk/rdl_rchk_entry.sv:64``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-rchk``, ``rchk.random``
+   * - m023
+     - ``mshr/rdl_mshr_victim.sv:94``
+     - data
+     - ``index_off_by_one``
+     - ``test-unit-mshr``, ``mshr.single.seed11``
+   * - m024
+     - ``lq/rdl_lq.sv:293``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-lq``, ``lq.full_queue.seed1``
+   * - m025
+     - ``lq/rdl_lq_issue.sv:118``
+     - data
+     - ``index_off_by_one``
+     - ``test-unit-lq``, ``lq.full_queue.seed1``
+   * - m026
+     - ``mdp/rdl_mdp_update.sv:94``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-mdp``, -
+   * - m027
+     - ``sb/rdl_sb.sv:410``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-sb``, ``sb.random_traffic.seed1``
+   * - m029
+     - ``lq/rdl_lq_issue.sv:77``
+     - data
+     - ``eq_ne``
+     - ``test-unit-lq``, ``lq.full_queue.seed1``
+   * - m030
+     - ``mshr/rdl_mshr.sv:197``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-mshr``, -
+   * - m031
+     - ``sb/rdl_sb.sv:432``
+     - control
+     - ``negate_condition``
+     - ``test-unit-sb``, ``sb.random_traffic.seed1``
+   * - m032
+     - ``mshr/rdl_mshr.sv:210``
+     - control
+     - ``eq_ne``
+     - ``test-unit-mshr``, ``mshr.random_s1.seed81``
+   * - m033
+     - ``top/rdl_top_csr.sv:72``
+     - data
+     - ``const_plus_one``
+     - ``test-top``, ``top.self_check``
+   * - m034
+     - ``lq/rdl_lq.sv:626``
+     - data
+     - ``index_off_by_one``
+     - ``test-unit-lq``, ``lq.full_queue.seed1``
+   * - m035
+     - ``sb/rdl_sb_amo.sv:60``
+     - control
+     - ``negate_condition``
+     - ``test-unit-sb``, -
+   * - m036
+     - ``sb/rdl_sb_atomic.sv:92``
+     - data
+     - ``eq_ne``
+     - ``test-unit-sb``, -
+   * - m037
+     - ``sb/rdl_sb_atomic.sv:162``
+     - data
+     - ``index_off_by_one``
+     - ``test-unit-sb``, -
+   * - m038
+     - ``coh/rdl_coh.sv:123``
+     - control
+     - ``eq_ne``
+     - ``test-unit-dc``, -
+   * - m039
+     - ``coh/rdl_coh.sv:140``
+     - control
+     - ``negate_condition``
+     - ``test-unit-dc``, -
+   * - m040
+     - ``coh/rdl_coh.sv:178``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-dc``, -
+   * - m041
+     - ``coh/rdl_coh_resv.sv:53``
+     - data
+     - ``eq_ne``
+     - ``test-unit-dc``, -
+   * - m042
+     - ``tlb/rdl_tlb.sv:155``
+     - control
+     - ``negate_condition``
+     - ``test-unit-tlb``, -
+   * - m043
+     - ``tlb/rdl_tlb_perm.sv:38``
+     - control
+     - ``and_or``
+     - ``test-unit-tlb``, -
+   * - m044
+     - ``tlb/rdl_tlb_entries.sv:119``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-tlb``, -
+   * - m045
+     - ``lq/rdl_lq_status.sv:75``
+     - control
+     - ``negate_condition``
+     - ``test-unit-lq``, ``lq.full_queue.seed1``
+   * - m046
+     - ``lq/rdl_lq_status.sv:144``
+     - control
+     - ``negate_condition``
+     - ``test-unit-lq``, ``lq.full_queue.seed1``
+   * - m047
+     - ``lq/rdl_lq_status.sv:172``
+     - data
+     - ``index_off_by_one``
+     - ``test-unit-lq``, ``lq.flush_alloc_retire.seed1``
+   * - m048
+     - ``lq/rdl_lq_status.sv:165``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-lq``, ``lq.random.seed1``
+   * - m049
+     - ``sq/rdl_sq_stage.sv:230``
+     - control
+     - ``swap_neighbour``
+     - ``test-unit-sq``, ``sq.random_traffic.seed1``
+   * - m050
+     - ``sq/rdl_sq_fwd.sv:148``
+     - control
+     - ``and_or``
+     - ``test-unit-sq``, ``sq.random_traffic.seed1``
+   * - m051
+     - ``sq/rdl_sq_cross.sv:96``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-sq``, ``sq.random_traffic.seed1``
+   * - m052
+     - ``sq/rdl_sq_stage.sv:247``
+     - data
+     - ``index_off_by_one``
+     - ``test-unit-sq``, ``sq.random_traffic.seed1``
+   * - m054
+     - ``agu/rdl_agu_addr.sv:128``
+     - control
+     - ``eq_ne``
+     - ``test-unit-agu``, ``agu.load_to_use``
+   * - m057
+     - ``agu/rdl_agu_data.sv:292``
+     - data
+     - ``and_or``
+     - ``test-unit-agu``, -
+   * - m058
+     - ``agu/rdl_agu_addr.sv:152``
+     - control
+     - ``negate_condition``
+     - ``test-unit-agu``, ``agu.range_edges``
+   * - m059
+     - ``agu/rdl_agu_addr.sv:65``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-agu``, ``agu.priority``
+
 Equivalence of mutant m030
 --------------------------
 
@@ -1343,12 +1590,3 @@ The target builds the harness in ``$(BUILD)/dv/obj`` as ``test-top`` does and ru
      - time-out of one run in seconds
 
 The default tests are ``rand_small``, ``rand_large``, ``rand_conflict``, ``random_init``, ``reset_mid_traffic``, ``backpressure``, ``mode_basic``, ``mode_aggressive``, ``retire_with_flush``, the four ``retire_*`` tests of the retire check and both ``mdp_*`` tests. No test takes the predictor mode on its command line. The ``rand_*`` tests run in conservative mode, ``mode_basic`` and ``mode_aggressive`` select the other two modes, and the retire check tests alternate between basic and aggressive mode with the parity of the seed.
-
-Results
-~~~~~~~
-
-The first sweep ran the fifteen default tests on seeds 1000 to 1064 (the last in part), from reset values and from a random initial state, 1,951 runs in about 70 minutes on two cores. Seeds 1000 to 1035 ran on one build of the design and seeds 1036 to 1064 on a later one. That is fewer than the 200 seeds of the default, so the sweep should be run again to the full count. Every run passed except ``rand_large`` on seeds 1008, 1035, 1041 and 1051, which fail in both initial states and on both builds with ``cycle limit of 400000 reached``. The failure is kept in the list as ``rand_large_2`` (seed 1008).
-
-All eight failing runs hang in the read-back, where the loads move from the consecutive lines below ``0x80140000`` to the 24 lines of set 0 at ``0x80200000``. In the two seeds examined at the cluster ports (1008 and 1035), the oldest load misses, to a line that left the cache with PutM and was acknowledged long before. It never writes back, and no GetS for its line is sent, so ``ready_index`` stays on it. The younger loads keep missing in set 0, evict each other and are replayed, about one replay every 18 cycles. These flushes keep the watchdog quiet, so the run ends at the cycle limit. After that point at least two of the eight MSHR ids are never used again. The interface gives no other way for the oldest load to complete, so this is a design failure. You can reproduce it with ``build/dv/obj/rdl_tb rand_large --seed 1008 --log-ports 66600 66720``, which shows the load at LQ pointer 52 (``0x8013ffe8``) issued in cycle 66651 and held from then on.
-
-The cause was in ``rdl_mshr``. Its eviction pointer moved only when an eviction was offered from the search, never when the cache took one a cycle later from the held line operation, so the search always started at the same MSHR and one MSHR waiting to evict its victim was passed over for as long as younger misses kept arriving. The pointer now moves on every eviction, and the assertion ``a_evict_not_starved`` bounds the number of other evictions an MSHR can see while it waits. After the fix, ``rand_large`` passes on seeds 1008, 1035, 1041 and 1051. The sweep has not been repeated on the fixed design.

@@ -6,6 +6,7 @@ COVERAGE ?= 1
 COVERAGE_OUT := $(BUILD)/coverage
 COVERAGE_DATA := $(COVERAGE_OUT)/data
 COVERAGE_STAMP := $(COVERAGE_OUT)/vflags
+COVER_POINTS := dv/coverage/cover_points.tsv
 COVERAGE_TARGETS := test-top test-kernels test-kernels-xlate test-kernel-atomics \
 	$(patsubst dv/unit/%/unit.mk,test-unit-%,$(wildcard dv/unit/*/unit.mk))
 
@@ -44,7 +45,7 @@ coverage: coverage-clean
 	$(MAKE) --no-print-directory coverage-report BUILD=$(BUILD) || status=1; \
 	exit $$status
 
-# Merge the data of every run and apply the exclusions
+# Merge the data of every run, apply the exclusions and count the cover points
 coverage-report:
 	@files=$$(find $(COVERAGE_DATA) -name '*.dat' -size +0 2>/dev/null | sort); \
 	top_files=$$(find $(COVERAGE_DATA) -name 'rdl_tb.*.dat' -size +0 2>/dev/null | sort); \
@@ -67,4 +68,6 @@ coverage-report:
 	fi; \
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_OUT)/merged.dat \
 	  --exclusions dv/coverage/exclusions.txt --holes $(COVERAGE_OUT)/holes.txt || status=1; \
+	$(PYTHON) dv/coverage/cover_points.py --table $(COVER_POINTS) --logs $(BUILD)/dv/logs \
+	  --tests $(BUILD)/dv/tests.txt --doc doc/verification.rst || status=1; \
 	exit $$status

@@ -386,6 +386,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=default_jobs(), help="mutants run at once")
     parser.add_argument("--record", action="store_true",
                         help="write the test that killed each row into its test column")
+    parser.add_argument("--rst", action="store_true", help="print the rows as the table of the test plan, then stop")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -397,6 +398,21 @@ def main():
         print("run: no rows selected")
         print("TEST mutant.selection FAIL no rows")
         return 1
+
+    # Print the table of doc/verification.rst
+    if args.rst:
+        print(".. list-table::")
+        print("   :header-rows: 1")
+        print("   :widths: 8 34 8 22 28")
+        print()
+        for cells in [("Row", "Line", "Class", "Fault", "Target and killing test")] + [
+                (row["id"], f"``{row['file'].removeprefix('rtl/')}:{row['line']}``", row["class"],
+                 f"``{row['operator']}``",
+                 f"``{row['target']}``, " + (f"``{row['test']}``" if row["test"] != "-" else "-")) for row in rows]:
+            print(f"   * - {cells[0]}")
+            for cell in cells[1:]:
+                print(f"     - {cell}")
+        return 0
 
     # Rewrite moved line numbers in the table, keeping every other field
     if args.renumber:
