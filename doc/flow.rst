@@ -33,7 +33,7 @@ You run every step from the repository root. ``BUILD`` defaults to ``build``.
 
 By default each unit is built as written, with the ports of its text, so a unit's flop count does not depend on whether its neighbours read all its outputs yet. Set ``SYNTH_KEEP=used`` to let flops go whose outputs nothing reads in the assembled design, as the layout does. The difference shows fields that are stored but not yet used.
 
-``make equiv`` needs the netlist of ``make synth`` and the same sources. It fails when a source listed in ``RTL_F`` or the constraints changed after synthesis, when the proof finds a difference, and when the proof is not decided within ``EQ_WALL`` seconds (1,800 by default). It took about two minutes on an earlier, smaller netlist, and 6 to 14 minutes on the netlists of this release on a shared machine. Places where the RTL leaves a value open (a read past the end of an array, for example) let the netlist take any value there, and the job prints them.
+``make equiv`` needs the netlist of ``make synth`` and the same sources. It fails when a source listed in ``RTL_F`` or the constraints changed after synthesis, when the proof finds a difference, and when the proof is not decided within ``EQ_WALL`` seconds (1,800 by default). It took 6 to 14 minutes on a shared machine. Places where the RTL leaves a value open (a read past the end of an array, for example) let the netlist take any value there, and the job prints them.
 
 ``make pnr`` needs the netlist of ``make synth``. Set ``PNR_TARGET=grt`` to stop after global routing, which is the sensible limit for a two-core machine, and ``PNR_TARGET=finish`` (the default) to go to GDS.
 
@@ -377,70 +377,6 @@ The second attempt compared each fresh store that may park with the parked-store
 
 The fourth row differs from the second only by the split of ``rdl_mshr``, which moves logic between modules and changes none of it. The ideal-clock figure still moved by 774 ps, because in that run the synthesis left a full-adder output of the AG address sum driving 42 loads unbuffered. With the three changes, the only paths from the dispatch register among the 500 worst endpoints end in the predictor read queue. In the second row the next paths ran from the LQ head pointer through the replay pick and the AG arbitration into the tag macros (-297 ps) and from the dispatch register through the predictor read queue into ``u_mdp/deferred_count_q`` (-252 ps). In every run the latest path of the layout estimate goes from the TAG stage register (``u_agu/u_tag.tag_q``) through the tag read valid of the AG arbitration into ``u_dc``, which none of these changes touch, so the miss of 56 to 76 ps by the estimate stands. The layout of the fourth row meets the clock at both corners (see Latest figures).
 
-Earlier trees
-~~~~~~~~~~~~~
-
-Before the DTLB was added, the layout met 400 MHz with +177 ps and the synthesis estimate with +82 ps. With the DTLB and PMP the estimate misses the clock by 7 ps (78 ps in an earlier run of nearly the same RTL). The worst slacks with ideal clocks, which leave the long nets unbuffered, are listed below, first for the tree before the DTLB and then for the current one. They move by 100 ps and more between runs of nearly the same RTL, because the synthesis picks different structures for the long AG and TAG paths.
-
-The predictor path ran from the clear-sweep state through the write data of the register-file macro. One color bit was copied to every slot of both banks, so a single gate drove 64 macro pins. Each data pin now has its own gate, fed by the slot decode and the color, and the path is gone from the report. The SQ paths start at the head pointer, pass the parked-store pick and the AGU slot arbitration, and end in the tag macros, the AG-stage registers and the LQ.
-
-.. list-table:: Worst end registers with ideal clocks (``make synth``)
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Path
-     - Slack
-   * - ``u_mdp/sweep_busy_q`` to the predictor macro write data
-     - -437 ps
-   * - ``u_sq/u_ring.head_q`` to the tag macros of ``u_dc``
-     - -389 ps
-   * - ``u_sq/u_ring.head_q`` to ``u_agu/tag_q``
-     - -280 ps
-   * - ``u_sq/u_ring.head_q`` to ``u_lq/entry_state_q``
-     - -248 ps
-   * - ``u_sq/u_ring.head_q`` to ``u_sb/mask_q``
-     - -199 ps
-
-With the DTLB in, the TAG stage is the longest. The DTLB match and its AND-OR mux take about 630 ps to the physical address, and the cache tag compare, the bank arbitration and the MSHR conflict check follow in the same cycle. The DTLB keeps only the mux behind the match: each entry builds its own PA bits and fault bits beside the compare, and the context is registered with the lookup. The PMP check in DATA feeds the pipe's fault decision and writeback register.
-
-.. list-table:: Worst end registers with ideal clocks, with the DTLB (``make synth``)
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Path
-     - Slack
-   * - ``u_sq/u_ring.head_q`` to ``u_agu/u_tag.tag_q``
-     - -266 ps
-   * - ``u_mdp/u_read.defer_head_q`` to ``u_mdp/deferred_count_q``
-     - -230 ps
-   * - ``u_csr/pmp_addr_q`` to ``u_agu/u_wb.wb_q``
-     - -222 ps
-   * - ``u_sq/retire_ptr_q`` to ``u_mdp/drop_count_q``
-     - -213 ps
-   * - ``u_tlb/tag_addr_q`` to ``u_dc/plru_q``
-     - -176 ps
-
-In an earlier run of nearly the same RTL the DTLB path to the data macros of ``u_dc`` was the worst, at -439 ps.
-
-With the snoop side, the store check ahead of retire, atomics and split loads in as well, the worst path with ideal clocks ran from the address operand register of ``rdl_top`` (``addr_q``) through the AG stage into the TAG stage register of the pipe (``u_agu/u_tag.tag_q``), at -956 ps, and the estimate of the layout missed the clock by 77 ps. The report shows two causes. A bit of the address sum came out of a full-adder cell that drove 46 loads unbuffered and took 1.1 ns, and behind the range and alignment checks the fault pattern chose the slot selects, which then fanned out to the enable and the data of every bit of the TAG register. The arbitration is now made without the faults, and a faulting fresh operand takes its own pipe in the last mux of the TAG payload. The TAG register loads in every cycle, so its enable is gone. The load-to-use latency stays at four cycles.
-
-.. list-table:: Paths from the address operand register after the change (``make synth``)
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Path
-     - Slack
-   * - ``addr_q`` to ``u_sq/addr_q`` (park of a fresh store)
-     - -529 ps
-   * - ``addr_q`` to ``u_lq/entry_addr_q`` (park of a fresh load)
-     - -419 ps
-   * - ``addr_q`` to the tag macros of ``u_dc``
-     - -372 ps
-   * - ``addr_q`` to ``u_agu/u_tag.tag_q`` and ``u_tlb/tag_addr_q``
-     - -369 ps
-
-The same run gives -528 ps as the worst slack with ideal clocks, -85 ps by the estimate of the layout (now on the PMP path from ``u_csr/pmp_addr_q`` to ``u_agu/u_wb.wb_q``) and 24,490 flops, on a tree without the flop savings above. The remaining AG paths end in the parked VA, which every LQ and SQ entry loads from the add. A register in front of the park removed them in a trial run, but it delayed each parked load by a cycle and cost a speculative load its window in ``top.check_retire_next``, so it was not kept.
-
 On the merged tree of the table above, the worst path with ideal clocks runs from ``addr_q`` in ``rdl_top_core`` to ``u_sq/addr_q`` at -386 ps, followed by ``u_sq/oldest_unknown_q`` to the tag macros of ``u_dc`` (-328 ps), ``addr_q`` to ``u_lq/entry_addr_q`` (-292 ps) and the dispatch register of ``rdl_top_core`` through the predictor read queue into ``u_mdp/deferred_count_q`` (-253 ps). The estimate of the layout misses the clock by 52 ps on the PMP path. The drain merge, which now starts at the bank macro outputs, ends at none of the 500 worst endpoints, which reach down to -114 ps, so its slack is above that but was not read from a report.
 
 Mutants
@@ -467,7 +403,7 @@ Three rows of the AGU share later left the table: m056 because the AGU target do
 
 Each row gives its unit, file, line, class, operator, old and new text, the make target of its tests and, in ``test``, the test that kills it. A new row has ``-`` there until a run has killed it, and ``run.py --record`` writes the killing test of every killed row into the table. A top-level row runs the test it names alone (``make test-top DV_TESTS=<name>``), and the clean run of the top level then runs only the tests that its rows name. A row of a unit target runs the whole target.
 
-On the tree of this release, the rows of the LQ and of the three new shares, the two top-level rows and the rows of every file that the last merges changed (the MSHRs, ``rdl_sq.sv``, ``rdl_sb.sv``, the AGU slot, DATA and WB files, ``rdl_lq.sv``, ``rdl_lq_issue.sv``, ``rdl_rchk_entry.sv`` and ``rdl_top_core.sv``) were run, and each of them names its killing test. Every one was killed by a test that passes on the clean copy, except m030 and m057, which are proved equivalent (see :doc:`verification`). Mutant m058, a negated condition in the Sv39 and Sv48 range check, first survived the AGU tests and is now killed by their ``range_edges`` case, which was written from the range rule of :doc:`units/rdl_agu`. The other rows were last run in the last CI run before these changes, and their ``test`` column is still ``-``.
+The test plan (:doc:`verification`) lists every row with its target and the test that killed it.
 
 ``dv/mutants/run.py`` runs the rows, or only those of ``--unit`` or ``--id``. It first checks each test target twice. A copy in which every RTL file is broken must fail, so that a target which reads ``rtl/`` of the repository instead of the copy is caught. A clean copy must then pass, and its results are kept: only a test that passed on the clean copy can kill a mutant, so a known failure never counts as a kill. Each row then gets its own copy of the clean tree, build folder included, with the fault applied, and ``make TARGET BUILD=build`` runs in that copy. Because the copy keeps the file times, make rebuilds only the testbenches that read the changed file. When make would rebuild nothing, the row builds from scratch instead, so a test never runs the clean binary. The harness of the top level is built on its own first (``make dv-build``), so the top-level rows start as soon as it is built and run beside the tests of the clean copy. A row is judged once the clean run of its target is done, and from then on it stops at its first kill, because no later result can change the verdict. Every result goes to ``$(BUILD)/mutants/results.tsv``.
 
@@ -501,35 +437,29 @@ Only a kill counts as a pass. A test target must therefore build into ``$(BUILD)
 Test run time
 -------------
 
-``make test`` runs its targets on every core of the machine. It reads the core count with ``nproc`` and runs half as many jobs as there are cores (at least one), because every build and simulation inside a job uses two threads. The mutants start at once with ``MUTANT_JOBS`` jobs of their own. The other targets share ``TEST_JOBS`` slots in one ``make -j`` run, in the order of ``TEST_ORDER``: the harness build first, then the targets of ``TEST_LONG``, which took longest in earlier runs, then the rest. The targets that run the harness wait for its build, and while they wait their slots go to the targets behind them. ``make test`` prints when each target starts and how many seconds it took, and each target writes its output to ``$(BUILD)/logs/<target>.log``. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``. You can set ``TEST_JOBS``, ``MUTANT_JOBS`` and ``TEST_LONG`` on the command line.
+``make test`` runs its targets on every core of the machine. It reads the core count with ``nproc`` and runs half as many jobs as there are cores (at least one), because every build and simulation inside a job uses two threads. The mutants start at once with ``MUTANT_JOBS`` jobs of their own. The other targets share ``TEST_JOBS`` slots in one ``make -j`` run, in the order of ``TEST_ORDER``: the harness build first, then the targets of ``TEST_LONG``, which take longest, then the rest. The targets that run the harness wait for its build, and while they wait their slots go to the targets behind them. ``make test`` prints when each target starts and how many seconds it took, and each target writes its output to ``$(BUILD)/logs/<target>.log``. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``. You can set ``TEST_JOBS``, ``MUTANT_JOBS`` and ``TEST_LONG`` on the command line.
 
-The C++ that Verilator writes is compiled through ccache when it is installed (``.ci/run`` installs it). The cache is ``$(BUILD)/ccache``, so a fresh clone starts cold, and every mutant copy of one run uses the cache of that run. ``CCACHE_BASEDIR`` is the root of each tree, so the harness sources of one copy hash like those of another. A mutant row starts from the clean build of its target (see above), so only the testbenches that read the changed file are rebuilt, and only their changed objects are compiled. The harness is built with one C++ file per split of the model (``--output-groups 0``) rather than one file per build job.
+The harness is built in two parts by ``dv/tb.mk``. Verilator writes the model's C++ into ``$(BUILD)/dv/obj``, and the harness sources are compiled on their own into ``$(BUILD)/dv/harness``, against a copy of the model's top header in ``$(BUILD)/dv/include``. That copy is replaced only when its text changes, which happens only when the ports of ``rdl_top`` change. The model's makefile then compiles the model and links it with the harness objects. A change of the RTL therefore recompiles the model alone, and a change of the harness recompiles the harness files that include it. Only ``main.cpp`` reads the coverage switch, so every other harness object is the same with and without counters.
 
-Note that ccache saves little on a top-level row. After the one-line change of m007, 35 of the 45 C++ files of the model differ, the root header among them, because Verilator renumbers its temporaries and regroups its variables. Every top-level row therefore compiles the model again. The top-level rows save their time in the simulations instead, because each runs only the test that it names, and the clean run of the top level runs only those tests rather than the whole list.
+The C++ of both parts is compiled through ccache when it is installed (``.ci/run`` installs it). The cache is ``$(BUILD)/ccache``, so a fresh clone starts cold, and every mutant copy of one run uses the cache of that run. ``CCACHE_BASEDIR`` is the root of each tree, and the harness is compiled from that root with relative paths, so the harness objects of one copy hash like those of another. A mutant row starts from the clean build of its target, with the file times kept, so only the testbenches that read the changed file are rebuilt. In a top-level row the harness objects are already up to date and are linked as they are. The model is compiled again, but ccache serves most of its files, because the one-line change of a row leaves most of them as they were.
 
-The figures below were measured on the shared eight-core machine while other jobs kept its load between 8 and 24, so the wall-clock times compare the two versions only roughly. Processor time is the sum of user time over all processes of the step. ``.ci/run`` as a whole was not run on this version.
+The figures below compare the tree before the split with the tree after it, each built with ``make dv-build COVERAGE=0 DV_BUILD_JOBS=2`` from an empty cache of its own, and then rebuilt in a copy of the tree with its build folder, as ``dv/mutants/run.py`` makes it, after the change of mutant m007. Processor time is the user and system time of every process of the step. The machine was shared with other jobs at a load of 11 to 15 on eight cores, which makes processor times vary by up to a fifth from run to run, so only large differences count. ``.ci/run`` as a whole was not run on the split tree.
 
-.. list-table:: Build and run pieces
+.. list-table:: Harness build, processor time (wall clock)
    :header-rows: 1
-   :widths: 46 27 27
+   :widths: 40 30 30
 
-   * - Piece
-     - Before
-     - After
-   * - harness build without counters, two threads, empty cache
-     - 200 s, 300 s processor time (one file per build job)
-     - 221 s, 284 s processor time (one file per split)
-   * - the same build after the change of m007, full cache
-     - 192 s, 140 s processor time, 16 of 54 compiles from the cache
-     - 92 s, 151 s processor time, 16 of 63 compiles from the cache
-   * - top-level mutant step (``run.py --unit top``), harness built three times on two threads
-     - the whole list of 141 tests in the clean run, and in both rows until the clean run ended (the clean run took 29 min and the rows about 14 min each when last measured, under a heavier load)
-     - 496 s, 570 s processor time: clean build 315 s, then m007 in 138 s and m033 in 40 s, one test each
-   * - ``formal-sq``, proof and cover run
-     - about 90 s without split stores
-     - 318 s proof (445 s processor time) and 58 s cover run
-   * - ``test-kernel-atomics`` and ``formal-mutant_m030`` in the shared pool, two slots
-     - not measured
-     - 72 s and 115 s
+   * - Step
+     - Before the split
+     - After the split
+   * - harness build, empty cache
+     - 308 s (250 s)
+     - 240 s (148 s)
+   * - rebuild after the change of m007
+     - 37 s (34 s), 73 compiles, 5 of them not in the cache
+     - 27 s (21 s), 54 compiles of the model only, 5 of them not in the cache
+   * - ``bank_conflict`` (seed 1) on the m007 build
+     - fails at cycle 250 (killed)
+     - fails at cycle 250 (killed)
 
-The last ``.ci/run`` before these changes took 36 minutes, and its ``make test`` took 2,135 s, of which the harness build took 965 s beside the mutant builds. In that run the units and proofs shared three slots to the end, while the top-level targets had three slots of their own, so the last proofs ran on three slots after every other target had finished. The mutant step of that run built the harness three times (the clean copy and the two top-level rows) and ran the whole top-level list about three times without counters, beside the ``test-top`` of ``make test``.
+The last ``.ci/run`` before the split took 36 minutes, of which ``make test`` took 2,132 s. The harness build with counters took 909 s of it, beside the mutant builds, and the mutants 1,822 s. A top-level row costs little either way, so most of the mutant time lies in the unit targets, whose rows each rebuild a unit testbench and run the whole target.

@@ -549,11 +549,11 @@ The second table gives the cycles in which the core had an op to send and dispat
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
 
-The store buffer drains back to back in this tree. Before, it offered a drain only when none was in the pipes, so one line left every 4.4 cycles and committed stores held their SQ entries. The figures of that tree, for comparison, were 7,873, 6,224 and 15,573 cycles in conservative mode for ``spill_loop``, ``quicksort`` and ``hash_update``. They fell to 5,439, 5,307 and 10,044 cycles, by 31 %, 15 % and 36 %, and ``memcpy_overlap`` and ``llist_insert`` stayed within 2 %. In ``store_streams``, stores that hit lines in M and alternate between two lines, so that none coalesces, now retire at 0.451 per cycle against 0.227 before. Two stores to the same bank still drain three cycles apart, because the cache keeps a drain's banks through DATA and WB. Bank-disjoint hits with one store in three still reach only 1.60 ops per cycle (``ops_per_cycle_mixed``, a known failure), against 1.997 for loads alone (``ops_per_cycle``). That run needs 1,471 line drains beside its 10,000 ops, and each drain takes a pipe 0 slot, so two pipes cannot pass 1.74 ops per cycle. Its loads also retry on the banks that drains reserve, and the load queue fills.
+The store buffer drains back to back. In ``store_streams``, stores that hit lines in M and alternate between two lines, so that none coalesces, retire at 0.451 per cycle. Two stores to the same bank drain three cycles apart, because the cache keeps a drain's banks through DATA and WB. Bank-disjoint hits with one store in three reach only 1.60 ops per cycle (``ops_per_cycle_mixed``, a known failure), against 1.997 for loads alone (``ops_per_cycle``). That run needs 1,471 line drains beside its 10,000 ops, and each drain takes a pipe 0 slot, so two pipes cannot pass 1.74 ops per cycle. Its loads also retry on the banks that drains reserve, and the load queue fills.
 
-The cycles in which dispatch ready is low with room in both queues are now a small share in ``spill_loop`` (480 of 5,419 cycles with an op to send in conservative mode) and a large one in ``quicksort`` (1,204 of 5,294) and ``hash_update`` (4,933 of 10,037). The core model frees an entry at retire, while the LSU counts a committed store until the store buffer takes it and sees a retire only through its port registers. A cycle trace of the dispatch ready terms and of the store buffer, printed from a copy of this tree, shows that over the three runs of ``hash_update`` ready was low for load queue space in 57 % of the cycles in which it was low and for store queue space in 40 %, and that the store buffer was full and refused a committed store in about a quarter of the cycles. Its stores seldom share a line, so nearly every store takes a drain of its own. A drain slot policy that made drains urgent from three valid entries instead of four was tried in the same copy and was slower in conservative mode on the four kernels it ran (5,653 cycles for ``spill_loop`` and 5,479 for ``quicksort``) and on ``ops_per_cycle_mixed`` (1.43), because urgent drains take pipe 0 from replays and coalesce less. The policy of the architecture is kept.
+The cycles in which dispatch ready is low with room in both queues are a small share in ``spill_loop`` (480 of 5,419 cycles with an op to send in conservative mode) and a large one in ``quicksort`` (1,204 of 5,294) and ``hash_update`` (4,933 of 10,037). The core model frees an entry at retire, while the LSU counts a committed store until the store buffer takes it and sees a retire only through its port registers. A cycle trace of the dispatch ready terms and of the store buffer, printed from a copy of this tree, shows that over the three runs of ``hash_update`` ready was low for load queue space in 57 % of the cycles in which it was low and for store queue space in 40 %, and that the store buffer was full and refused a committed store in about a quarter of the cycles. Its stores seldom share a line, so nearly every store takes a drain of its own. A drain slot policy that made drains urgent from three valid entries instead of four was tried in the same copy and was slower in conservative mode on the four kernels it ran (5,653 cycles for ``spill_loop`` and 5,479 for ``quicksort``) and on ``ops_per_cycle_mixed`` (1.43), because urgent drains take pipe 0 from replays and coalesce less. The policy of the architecture is kept.
 
-In ``spill_loop`` the predictor has little left to do. With the store queue no longer full, only 2 of the 5,118 loads wrote back before an older store's address in basic mode, so basic mode behaves as conservative mode and is 12 cycles slower. Dispatch now stops mostly on load queue space (954 of the 1,434 cycles with ready low), and the two address slots carry an operand in 73 % of their slot-cycles in both modes. The 15 % target needs more loads in flight rather than a better predictor.
+In ``spill_loop`` the predictor has little left to do. The store queue has room, and only 2 of the 5,118 loads wrote back before an older store's address in basic mode, so basic mode behaves as conservative mode and is 12 cycles slower. Dispatch stops mostly on load queue space (954 of the 1,434 cycles with ready low), and the two address slots carry an operand in 73 % of their slot-cycles in both modes. The 15 % target needs more loads in flight rather than a better predictor.
 
 ``quicksort`` is 38 cycles faster in basic mode (5,269 against 5,307). Its 50 early loads include 4 that read a stale value and replayed, which cost 19 cycles of ``flush``.
 
