@@ -9,7 +9,8 @@ DC_SNOOP_BIN := $(DC_UNIT_DIR)/snoop_obj/Vtb_rdl_coh_snoop
 DC_SNOOP_CASES := snoop_states snoop_victim snoop_pin snoop_drain snoop_drain_pair snoop_resv snoop_pin_lr snoop_pin_lr_spin
 DC_UNIT_CASES := basic conflict line_ops random reset drain_victim_tag drain_victim_data drain_victim_wb
 DC_UNIT_SEEDS := 1 7 23
-DC_UNIT_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique
+DC_UNIT_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique -Idv/unit/dc
+DC_PORTS := dv/unit/dc/tb_rdl_dc_ports.svh
 
 DC_CACHE_SOURCES := \
 	rtl/pkg/rdl_pkg.sv \
@@ -45,7 +46,7 @@ DC_RAM_SOURCES := \
 
 .PHONY: test-unit-dc
 
-$(DC_UNIT_BIN): $(DC_UNIT_SOURCES) dv/unit/dc/unit.mk $(COVERAGE_STAMP)
+$(DC_UNIT_BIN): $(DC_UNIT_SOURCES) $(DC_PORTS) dv/unit/dc/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(DC_UNIT_DIR)
 	verilator $(DC_UNIT_FLAGS) $(COVERAGE_VFLAGS) --top-module tb_rdl_dc --Mdir $(DC_UNIT_DIR)/obj \
 		-o Vtb_rdl_dc $(DC_UNIT_SOURCES) > $(DC_UNIT_DIR)/build.log 2>&1 || \
@@ -57,7 +58,7 @@ $(DC_RAM_BIN): $(DC_RAM_SOURCES) dv/unit/dc/unit.mk $(COVERAGE_STAMP)
 		-o Vtb_rdl_ram $(DC_RAM_SOURCES) > $(DC_UNIT_DIR)/ram_build.log 2>&1 || \
 		{ cat $(DC_UNIT_DIR)/ram_build.log; exit 1; }
 
-$(DC_SNOOP_BIN): $(DC_SNOOP_SOURCES) dv/unit/dc/unit.mk $(COVERAGE_STAMP)
+$(DC_SNOOP_BIN): $(DC_SNOOP_SOURCES) $(DC_PORTS) dv/unit/dc/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(DC_UNIT_DIR)
 	verilator $(DC_UNIT_FLAGS) $(COVERAGE_VFLAGS) --top-module tb_rdl_coh_snoop --Mdir $(DC_UNIT_DIR)/snoop_obj \
 		-o Vtb_rdl_coh_snoop $(DC_SNOOP_SOURCES) > $(DC_UNIT_DIR)/snoop_build.log 2>&1 || \

@@ -60,69 +60,18 @@ module tb_rdl_sb;
   int unsigned done_percent;
   int unsigned miss_percent;
 
-  // Design ports
-  logic clk_i;
-  logic rst_ni;
-  logic sq_sb_commit_valid_i;
-  sb_commit_t sq_sb_commit_i;
-  logic sb_sq_commit_ready_o;
-  logic sb_agu_drain_valid_ag_o;
-  logic sb_agu_drain_urgent_ag_o;
-  sb_drain_req_t sb_agu_drain_ag_o;
-  logic agu_sb_drain_grant_ag_i;
-  logic agu_sb_drain_result_valid_wb_i;
-  sb_drain_result_t agu_sb_drain_result_wb_i;
-  sb_index_t sb_agu_drain_head_o;
-  line_data_t sb_dc_drain_data_o;
-  line_mask_t sb_dc_drain_mask_o;
-  logic [PIPE_COUNT-1:0] agu_sb_fwd_valid_tag_i;
-  fwd_req_t [PIPE_COUNT-1:0] agu_sb_fwd_tag_i;
-  fwd_resp_t [PIPE_COUNT-1:0] sb_agu_fwd_data_o;
-  logic [MSHR_COUNT-1:0] mshr_sb_busy_i;
-  logic [SB_DEPTH-1:0] sb_lq_valid_o;
-  logic sb_top_empty_o;
+  `include "tb_rdl_sb_ports.svh"
 
-  rdl_sb u_dut (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .sq_sb_commit_valid_i(sq_sb_commit_valid_i),
-      .sq_sb_commit_i(sq_sb_commit_i),
-      .sb_sq_commit_ready_o(sb_sq_commit_ready_o),
-      .sb_agu_drain_valid_ag_o(sb_agu_drain_valid_ag_o),
-      .sb_agu_drain_urgent_ag_o(sb_agu_drain_urgent_ag_o),
-      .sb_agu_drain_ag_o(sb_agu_drain_ag_o),
-      .agu_sb_drain_grant_ag_i(agu_sb_drain_grant_ag_i),
-      .agu_sb_drain_result_valid_wb_i(agu_sb_drain_result_valid_wb_i),
-      .agu_sb_drain_result_wb_i(agu_sb_drain_result_wb_i),
-      .sb_agu_drain_head_o(sb_agu_drain_head_o),
-      .sb_dc_drain_data_o(sb_dc_drain_data_o),
-      .sb_dc_drain_mask_o(sb_dc_drain_mask_o),
-      .agu_sb_fwd_valid_tag_i(agu_sb_fwd_valid_tag_i),
-      .agu_sb_fwd_tag_i(agu_sb_fwd_tag_i),
-      .sb_agu_fwd_data_o(sb_agu_fwd_data_o),
-      .mshr_sb_busy_i(mshr_sb_busy_i),
-      .sb_lq_valid_o(sb_lq_valid_o),
-      .sb_top_empty_o(sb_top_empty_o),
-      .top_sb_barrier_valid_i(1'b0),
-      .top_sb_barrier_i('0),
-      .sq_sb_head_i('0),
-      .sb_lq_fence_active_o(),
-      .dc_sb_drain_line_wb_i('0),
-      .sb_coh_lr_valid_o(),
-      .sb_coh_lr_line_o(),
-      .sb_coh_sc_valid_o(),
-      .coh_sb_resv_valid_i(1'b0),
-      .coh_sb_resv_line_i('0),
-      .sb_sq_atomic_check_valid_o(),
-      .sb_sq_atomic_check_o(),
-      .sq_sb_atomic_check_ready_i(1'b0),
-      .sb_tlb_sfence_valid_o(),
-      .sb_tlb_sfence_o(),
-      .tlb_sb_sfence_done_i(1'b0),
-      .sb_agu_wb_valid_o(),
-      .sb_agu_wb_o(),
-      .agu_sb_wb_ready_i(1'b0)
-  );
+  // Atomics, fences and the coherence side have a testbench of their own
+  assign top_sb_barrier_valid_i = 1'b0;
+  assign top_sb_barrier_i = '0;
+  assign sq_sb_head_i = '0;
+  assign dc_sb_drain_line_wb_i = '0;
+  assign coh_sb_resv_valid_i = 1'b0;
+  assign coh_sb_resv_line_i = '0;
+  assign sq_sb_atomic_check_ready_i = 1'b0;
+  assign tlb_sb_sfence_done_i = 1'b0;
+  assign agu_sb_wb_ready_i = 1'b0;
 
   // Reference model, oldest entry first
   model_entry_t entries[$];
@@ -171,9 +120,6 @@ module tb_rdl_sb;
   int n_back_to_back;
   int n_stale;
   int n_miss_behind;
-
-  initial clk_i = 1'b0;
-  always #5 clk_i = ~clk_i;
 
   function automatic bit chance(int unsigned percent);
     return $urandom_range(0, 99) < percent;

@@ -18,10 +18,10 @@ SB_UNIT_SEEDS := 1 7 23
 
 .PHONY: test-unit-sb
 
-$(SB_UNIT_DIR)/V%: dv/unit/sb/%.sv $(SB_UNIT_RTL) dv/unit/sb/unit.mk $(COVERAGE_STAMP)
+$(SB_UNIT_DIR)/V%: dv/unit/sb/%.sv dv/unit/sb/tb_rdl_sb_ports.svh $(SB_UNIT_RTL) dv/unit/sb/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(SB_UNIT_DIR)
 	@echo "sb: building $*, log $(SB_UNIT_DIR)/$*.build.log"
-	@$(VERILATOR) --binary --timing --assert --unroll-count 4 -j 2 -Wno-fatal $(COVERAGE_VFLAGS) --top-module $* \
+	@$(VERILATOR) --binary --timing --assert --unroll-count 4 -j 2 -Wno-fatal -Idv/unit/sb $(COVERAGE_VFLAGS) --top-module $* \
 		-Mdir $(SB_UNIT_DIR)/obj_$* -o ../V$* $(SB_UNIT_RTL) dv/unit/sb/$*.sv > $(SB_UNIT_DIR)/$*.build.log 2>&1 \
 		|| (tail -n 30 $(SB_UNIT_DIR)/$*.build.log; echo "TEST sb.build FAIL $* did not build"; exit 1)
 
