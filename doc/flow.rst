@@ -443,11 +443,11 @@ The harness is built in two parts by ``dv/tb.mk``. Verilator writes the model's 
 
 The C++ of both parts is compiled through ccache when it is installed (``.ci/run`` installs it). The cache is ``$(BUILD)/ccache``, so a fresh clone starts cold, and every mutant copy of one run uses the cache of that run. ``CCACHE_BASEDIR`` is the root of each tree, and the harness is compiled from that root with relative paths, so the harness objects of one copy hash like those of another. A mutant row starts from the clean build of its target, with the file times kept, so only the testbenches that read the changed file are rebuilt. In a top-level row the harness objects are already up to date and are linked as they are. The model is compiled again, but ccache serves most of its files, because the one-line change of a row leaves most of them as they were.
 
-The figures below compare the tree before the split with the tree after it, each built with ``make dv-build COVERAGE=0 DV_BUILD_JOBS=2`` from an empty cache of its own, and then rebuilt in a copy of the tree with its build folder, as ``dv/mutants/run.py`` makes it, after the change of mutant m007. Processor time is the user and system time of every process of the step. The machine was shared with other jobs at a load of 11 to 15 on eight cores, which makes processor times vary by up to a fifth from run to run, so only large differences count. ``.ci/run`` as a whole was not run on the split tree.
+The figures below compare the tree before the split with the tree after it. Each tree was built with ``make dv-build COVERAGE=0 DV_BUILD_JOBS=2`` from an empty cache of its own. It was then copied with its build folder, as ``dv/mutants/run.py`` copies it, and rebuilt after one line of the RTL was changed: the lines of mutants m007 and m033, and three more lines of ``rdl_top_csr.sv`` and ``rdl_top_core.sv`` (x1 to x3). The mutant step of the two top-level rows was also run alone, with ``run.py --id m007 --id m033 --jobs 1`` from an empty cache. Processor time is the user and system time of every process of the step. The machine was shared with other jobs at a load of 10 to 18 on eight cores, which makes processor times vary by up to a fifth from run to run, so only large differences count. ``.ci/run`` as a whole was not run on the split tree.
 
-.. list-table:: Harness build, processor time (wall clock)
+.. list-table:: Harness builds, processor time (wall clock)
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 33 33
 
    * - Step
      - Before the split
@@ -455,11 +455,25 @@ The figures below compare the tree before the split with the tree after it, each
    * - harness build, empty cache
      - 308 s (250 s)
      - 240 s (148 s)
-   * - rebuild after the change of m007
-     - 37 s (34 s), 73 compiles, 5 of them not in the cache
-     - 27 s (21 s), 54 compiles of the model only, 5 of them not in the cache
-   * - ``bank_conflict`` (seed 1) on the m007 build
-     - fails at cycle 250 (killed)
-     - fails at cycle 250 (killed)
+   * - top-level mutant step, empty cache
+     - 308 s (192 s), 227 compiles, 87 not in the cache
+     - 347 s (254 s), 189 compiles, 87 not in the cache
+   * - rebuild after the line of m007
+     - 37 s, 73 compiles, 5 not in the cache
+     - 27 s, 54 compiles, 5 not in the cache
+   * - rebuild after the line of m033
+     - 25 s, 73 compiles, 1 not in the cache
+     - 24 s, 54 compiles, 1 not in the cache
+   * - rebuild after x1
+     - 31 s, 73 compiles, 1 not in the cache
+     - 127 s, 54 compiles, 52 not in the cache
+   * - rebuild after x2
+     - 126 s, 73 compiles, 52 not in the cache
+     - 105 s, 54 compiles, 52 not in the cache
+   * - rebuild after x3
+     - 129 s, 73 compiles, 52 not in the cache
+     - 132 s, 54 compiles, 52 not in the cache
 
-The last ``.ci/run`` before the split took 36 minutes, of which ``make test`` took 2,132 s. The harness build with counters took 909 s of it, beside the mutant builds, and the mutants 1,822 s. A top-level row costs little either way, so most of the mutant time lies in the unit targets, whose rows each rebuild a unit testbench and run the whole target.
+Both trees kill m007 with ``bank_conflict`` and m033 with ``self_check``. The split takes the 19 harness compiles out of every rebuild, but before the split they were served by the cache as well, so they cost little. The time of a rebuild is set by the model files that Verilator writes differently after the change. For some lines that is one to five files, and for others it is 52, because Verilator then renumbers its temporaries across the model, and the same line can fall either way on two trees whose RTL differs elsewhere (x1). A top-level row therefore takes 20 to 130 s of processor time in either flow, and the split does not shorten the mutant step measurably.
+
+The last ``.ci/run`` before the split took 36 minutes, of which ``make test`` took 2,132 s. The harness build with counters took 909 s of it, beside the mutant builds, and the mutants 1,822 s. By the figures above the two top-level rows take a few minutes of processor time at most, so most of the mutant time must lie in the unit targets, whose rows each rebuild a unit testbench and run the whole target. That split of the time was not measured.

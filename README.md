@@ -96,6 +96,6 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 - The litmus tests require a relaxed outcome of SB only, because the interface lets a core show only store buffering, and the random mixes require two serial outcomes per shape. The one-core reset test never resets a core that holds a dirty line, because the interface makes that unsafe.
 - The unit testbenches follow the unit specifications and may share their assumptions. The top-level harness, the cluster harness and their reference models are written from the specification alone.
 - Coverage counts only the points Verilator places (procedural blocks, case items and both sides of each `if` and `?:`), about a third of the RTL lines, and no point inside package functions.
-- `.ci/run` took 36 minutes on an eight-core machine in its last run (lint, elaboration and `make test` 2,132 s), over the half hour aimed at. The harness build with counters took 909 s of it beside the mutant builds, and the mutants 1,822 s. The harness objects are now built apart from the model, so a mutant copy recompiles the model alone (27 s of processor time for a top-level row against 37 s, `doc/flow.rst`), but `.ci/run` has not been run again, so it is not known whether it now ends within 30 minutes.
+- `.ci/run` took 36 minutes on an eight-core machine in its last run (lint, elaboration and `make test` 2,132 s), over the half hour aimed at. The harness build with counters took 909 s of it beside the mutant builds, and the mutants 1,822 s. The harness objects are now built apart from the model, so a mutant copy recompiles the model alone, but a one-line change often makes Verilator rewrite most model files, so a top-level row still takes 20 to 130 s of processor time (`doc/flow.rst`). `.ci/run` has not been run again, so it is not known whether it now ends within 30 minutes.
 - The netlist checks (`make equiv`, `make gates-sim`, `make gates-reset`, `make pnr`) run outside CI. No routed netlist is simulated, and no simulation uses cell delays.
 - The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one. It has 51 rows, with shares for the store buffer atomics, the coherence agent, the DTLB, the LQ side of atomics and fences, split stores with the SQ side table, and the AGU replay path. Mutants m008 and m009 are waived as equivalent. Mutants m030 and m057 survive their tests and are proved equivalent by `formal-mutant_m030` (inside the LSU, not at the MSHR's own ports) and `formal-mutant_m057`. `dv/tests/known_failures.txt` gives the reasons.
