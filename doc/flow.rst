@@ -455,6 +455,9 @@ The figures below compare the tree before the split with the tree after it. Each
    * - harness build, empty cache
      - 308 s (250 s)
      - 240 s (148 s)
+   * - harness build with counters (``COVERAGE=1``), empty cache
+     - 327 s (173 s)
+     - 277 s (165 s)
    * - top-level mutant step, empty cache
      - 308 s (192 s), 227 compiles, 87 not in the cache
      - 347 s (254 s), 189 compiles, 87 not in the cache
@@ -476,4 +479,4 @@ The figures below compare the tree before the split with the tree after it. Each
 
 Both trees kill m007 with ``bank_conflict`` and m033 with ``self_check``. The split takes the 19 harness compiles out of every rebuild, but before the split they were served by the cache as well, so they cost little. The time of a rebuild is set by the model files that Verilator writes differently after the change. For some lines that is one to five files, and for others it is 52, because Verilator then renumbers its temporaries across the model, and the same line can fall either way on two trees whose RTL differs elsewhere (x1). A top-level row therefore takes 20 to 130 s of processor time in either flow, and the split does not shorten the mutant step measurably.
 
-The last ``.ci/run`` before the split took 36 minutes, of which ``make test`` took 2,132 s. The harness build with counters took 909 s of it, beside the mutant builds, and the mutants 1,822 s. By the figures above the two top-level rows take a few minutes of processor time at most, so most of the mutant time must lie in the unit targets, whose rows each rebuild a unit testbench and run the whole target. That split of the time was not measured.
+The build with counters took 909 s of wall clock in the last ``.ci/run``, against under three minutes on two threads here, so in CI it most likely spent most of that time waiting for cores that the mutant builds and the other targets held. The last ``.ci/run`` before the split took 36 minutes, of which ``make test`` took 2,132 s. The mutants took 1,822 s of it. By the figures above the two top-level rows take a few minutes of processor time at most, so most of the mutant time must lie in the unit targets, whose rows each rebuild a unit testbench and run the whole target. That split of the time was not measured.
