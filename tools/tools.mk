@@ -219,3 +219,4 @@ equiv-rev:
 	@cd $(EQ_REV_DIR) && if $(EQCHECK) --config job.yaml > run.txt 2>&1; \
 	  then grep "Verdict" run.txt; echo "TEST eq.revision PASS"; \
 	  else status=$$?; tail -n 5 run.txt; echo "TEST eq.revision FAIL exit $$status, see $(EQ_REV_DIR)/run.txt"; exit 1; fi
+include tools/sim.mk
