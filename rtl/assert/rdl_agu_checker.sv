@@ -277,6 +277,14 @@ module rdl_agu_checker
         WAIT_NONE, WAIT_RETRY, WAIT_WALK, WAIT_SIDE_TABLE});
   end
 
+  // A second part meets its held first part with the same order bit
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_split_order
+    a_split_order_match :
+    assert property (rdl_agu.u_data.g_data[pipe].second_part
+        && rdl_agu.u_data.g_data[pipe].first_present |->
+        rdl_agu.u_data.g_data[pipe].first.ordered == rdl_agu.u_data.g_data[pipe].stage.ordered);
+  end
+
 endmodule
 
 bind rdl_agu rdl_agu_checker u_rdl_agu_checker (

@@ -65,10 +65,12 @@ module rdl_coh_checker
       (coh_mshr_req_ready_o == top_coh_req_ready_i) &&
       (!mshr_coh_req_valid_i || coh_top_req_o == mshr_coh_req_i));
 
+  // Compare ready by identity, because the MSHR ready reads the beat field of an idle response,
+  // which can be x in a four-state run
   a_resp_through :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (coh_mshr_resp_valid_o == top_coh_resp_valid_i) &&
-      (coh_top_resp_ready_o == mshr_coh_resp_ready_i) &&
+      (coh_top_resp_ready_o === mshr_coh_resp_ready_i) &&
       (!top_coh_resp_valid_i || coh_mshr_resp_o == top_coh_resp_i));
 
   a_req_stable :

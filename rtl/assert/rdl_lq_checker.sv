@@ -467,6 +467,28 @@ module rdl_lq_checker
       entry_state_q[lq_top_status_o.ready_index.index] != LQ_COMMIT_WAIT)
   else $error("LQ ready index stops at an entry that waits for its commit");
 
+  // Proof rules without a name above, restated under labels for the simulator runs
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_proof_grant
+    a_grant_in_flight :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        agu_lq_issue_grant_ag_i[pipe] && !flush_drop[lq_agu_issue_ag_o[pipe].index.index] |=>
+        entry_state_q[$past(
+        lq_agu_issue_ag_o[pipe].index.index
+    )] == LQ_IN_FLIGHT);
+  end
+
+  a_ready_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lq_ptr_distance(
+      head_q, lq_top_status_o.ready_index
+  ) <= lq_ptr_distance(
+      head_q, tail_q
+  ));
+
+  a_replay_performed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lq_top_status_o.replay_valid |->
+      (entry_state_q[lq_top_status_o.replay_index.index] == LQ_PERFORMED) &&
+      (lq_top_status_o.replay_index == entry_ptr[lq_top_status_o.replay_index.index]));
+
 endmodule
 
 bind rdl_lq rdl_lq_checker u_lq_checker (

@@ -181,6 +181,104 @@ module rdl_sb_checker
     assert property ($onehot0(fwd_onehot[p]));
   end
 
+  // Drain order against a shadow FIFO of committed stores
+  // Each group stands for one entry and holds the bytes of the stores merged into it. The bank
+  // write of the head must carry exactly the oldest group's bytes, within the banks of its grant.
+  typedef struct packed {
+    line_addr_t line;
+    line_mask_t mask;
+    line_data_t data;
+  } drain_group_t;
+
+  drain_group_t [SB_DEPTH-1:0] group_q;
+  logic [SB_INDEX_WIDTH:0] group_count_q;
+  logic [SB_INDEX_WIDTH:0] group_youngest;
+  logic [SB_DEPTH-1:0][BANK_COUNT-1:0] grant_banks_q;
+  line_addr_t [SB_DEPTH-1:0] grant_line_q;
+  line_addr_t store_line;
+  line_mask_t store_mask;
+  line_mask_t write_mask;
+  line_data_t write_bits;
+  logic group_write;
+
+  assign group_youngest = group_count_q - 1'b1;
+  assign store_line = rdl_sb.sq_sb_commit_i.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH];
+  assign store_mask = line_mask_t'(rdl_sb.sq_sb_commit_i.byte_mask)
+      << {rdl_sb.sq_sb_commit_i.dw_addr[BANK_INDEX_WIDTH-1:0], 3'b000};
+  assign group_write = drain_done && (group_count_q != '0);
+
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      write_mask[b] = sb_dc_drain_mask_o[b]
+          && grant_banks_q[agu_sb_drain_result_wb_i.index][b/DW_BYTES];
+      write_bits[b*8+:8] = {8{group_q[0].mask[b]}};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_q <= '0;
+      group_count_q <= '0;
+      grant_banks_q <= '0;
+      grant_line_q <= '0;
+    end else begin
+      drain_group_t [SB_DEPTH-1:0] groups;
+      logic [SB_INDEX_WIDTH:0] count;
+      groups = group_q;
+      count  = group_count_q;
+
+      // Add the store to the youngest group or start a group
+      if (commit_fire && merge && (count != '0)) begin
+        groups[group_youngest].mask = groups[group_youngest].mask | store_mask;
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (store_mask[b]) begin
+            groups[group_youngest].data[b*8+:8] = rdl_sb.sq_sb_commit_i.lanes[(b%DW_BYTES)*8+:8];
+          end
+        end
+      end else if (commit_fire && !merge && (count < (SB_INDEX_WIDTH + 1)'(SB_DEPTH))) begin
+        groups[count] = '{line: store_line, mask: store_mask, data: '0};
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (store_mask[b]) begin
+            groups[count].data[b*8+:8] = rdl_sb.sq_sb_commit_i.lanes[(b%DW_BYTES)*8+:8];
+          end
+        end
+        count = count + 1'b1;
+      end
+
+      // Retire the oldest group at its bank write
+      if (group_write) begin
+        for (int g = 0; g < SB_DEPTH - 1; g++) begin
+          groups[g] = groups[g+1];
+        end
+        groups[SB_DEPTH-1] = '0;
+        count = count - 1'b1;
+      end
+      group_q <= groups;
+      group_count_q <= count;
+
+      // Keep the banks and line of each entry's last grant
+      if (drain_grant && !rdl_sb.empty) begin
+        grant_banks_q[sb_agu_drain_ag_o.index] <= sb_agu_drain_ag_o.banks;
+        grant_line_q[sb_agu_drain_ag_o.index]  <= sb_agu_drain_ag_o.line_addr;
+      end
+    end
+  end
+
+  a_drain_group_room :
+  assert property (commit_fire && !merge |->
+      (group_count_q - (SB_INDEX_WIDTH + 1)'(group_write)) < (SB_INDEX_WIDTH + 1)'(SB_DEPTH));
+  a_drain_merge_line :
+  assert property (commit_fire && merge |->
+      (group_count_q != '0) && (group_q[group_youngest].line == store_line)
+      && !(drain_done && (group_count_q == 1)));
+  a_drain_in_order :
+  assert property (drain_done |-> (group_count_q != '0)
+      && (grant_line_q[agu_sb_drain_result_wb_i.index] == group_q[0].line)
+      && (write_mask == group_q[0].mask)
+      && ((sb_dc_drain_data_o & write_bits) == group_q[0].data));
+  a_drain_nothing_left :
+  assert property (sb_top_empty_o |-> (group_count_q == '0));
+
 endmodule
 
 bind rdl_sb rdl_sb_checker u_checker (

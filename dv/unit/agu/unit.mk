@@ -35,3 +35,9 @@ lint-unit-agu:
 
 test-unit-agu: lint-unit-agu $(AGU_BINARY)
 	bash dv/unit/common/run_unit.sh agu 60 $(AGU_BINARY) $(AGU_BUILD)/logs $(AGU_UNIT_RUNS)
+
+# Simulator bench with the checkers bound
+SIM_BENCHES += agu
+SIM_TOP_agu := rdl_agu_tb
+SIM_ARGS_agu := +case=random +seed=1
+SIM_FILES_agu := $(filter %.sv,$(AGU_SOURCES))

@@ -70,3 +70,12 @@ test-unit-dc: $(DC_UNIT_BIN) $(DC_RAM_BIN) $(DC_SNOOP_BIN)
 	$(DC_RUN) $(DC_RAM_BIN) $(DC_UNIT_DIR) "ram 3"
 	$(DC_RUN) $(DC_SNOOP_BIN) $(DC_UNIT_DIR) $(foreach c,$(DC_SNOOP_CASES),$(foreach s,$(DC_SNOOP_SEEDS),"$(c) $(s)"))
 	$(DC_RUN) $(DC_UNIT_BIN) $(DC_UNIT_DIR) $(foreach c,$(DC_UNIT_CASES),$(foreach s,$(DC_UNIT_SEEDS),"$(c) $(s)"))
+
+# Simulator benches with the checkers bound
+SIM_BENCHES += dc dc_snoop
+SIM_TOP_dc := tb_rdl_dc
+SIM_ARGS_dc := +case=random +seed=1
+SIM_FILES_dc := $(DC_UNIT_SOURCES)
+SIM_TOP_dc_snoop := tb_rdl_coh_snoop
+SIM_ARGS_dc_snoop := +case=snoop_drain +seed=5
+SIM_FILES_dc_snoop := $(DC_SNOOP_SOURCES)

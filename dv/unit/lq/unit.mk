@@ -78,3 +78,9 @@ coverage-unit-lq: $(LQ_UNIT_DIR)/coverage/Vrdl_lq_tb
 	missed=$$(grep -cE '^%[0-9]{6}' $$file); \
 	echo "lq: rdl_lq.sv $$((total - missed)) of $$total lines with coverage points hit"; \
 	grep -nE '^%[0-9]{6}' $$file || true
+
+# Simulator bench with the checker bound
+SIM_BENCHES += lq
+SIM_TOP_lq := rdl_lq_tb
+SIM_ARGS_lq := +test=random +seed=2 +cycles=20000
+SIM_FILES_lq := $(LQ_UNIT_RTL) rtl/assert/rdl_lq_checker.sv dv/unit/lq/rdl_lq_model_pkg.sv dv/unit/lq/rdl_lq_tb.sv

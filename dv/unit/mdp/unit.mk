@@ -45,3 +45,9 @@ $(MDP_UNIT_BIN): $(MDP_UNIT_SOURCES) dv/unit/mdp/unit.mk $(COVERAGE_STAMP)
 
 test-unit-mdp: lint-unit-mdp $(MDP_UNIT_BIN)
 	@bash dv/unit/common/run_unit.sh mdp 60 $(MDP_UNIT_BIN) $(MDP_UNIT_DIR) $(foreach r,$(MDP_UNIT_CASES),"$(subst :, ,$(r))")
+
+# Simulator bench with the checker bound
+SIM_BENCHES += mdp
+SIM_TOP_mdp := tb_rdl_mdp
+SIM_ARGS_mdp := +case=random_pairs +seed=11
+SIM_FILES_mdp := $(MDP_UNIT_SOURCES)

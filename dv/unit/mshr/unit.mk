@@ -99,3 +99,12 @@ test-unit-mshr: $(MSHR_UNIT_BIN) $(MSHR_SNOOP_BIN)
 	else \
 	  echo "unit mshr: $$(grep -c ' PASS' $(MSHR_UNIT_OUT)/results.txt) runs passed"; \
 	fi
+
+# Simulator benches with the checkers bound
+SIM_BENCHES += mshr mshr_snoop
+SIM_TOP_mshr := rdl_mshr_tb
+SIM_ARGS_mshr := +TEST=random_s1 +SEED=81
+SIM_FILES_mshr := $(MSHR_UNIT_SOURCES)
+SIM_TOP_mshr_snoop := rdl_mshr_snoop_tb
+SIM_ARGS_mshr_snoop := +case=snoop_victim
+SIM_FILES_mshr_snoop := $(MSHR_SNOOP_SOURCES)

@@ -50,3 +50,9 @@ test-unit-rchk: $(RCHK_UNIT_DIR)/Vtb_rdl_rchk
 	  fi; \
 	done; \
 	[ $$failed = 0 ]
+
+# Simulator bench with the checker bound
+SIM_BENCHES += rchk
+SIM_TOP_rchk := tb_rdl_rchk
+SIM_ARGS_rchk := +test=random
+SIM_FILES_rchk := $(RCHK_UNIT_SOURCES)

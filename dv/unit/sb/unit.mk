@@ -46,3 +46,12 @@ test-unit-sb: $(addprefix $(SB_UNIT_DIR)/V,$(SB_UNIT_BENCHES))
 	done; \
 	echo "sb: $$passed passed, $$failed failed"; \
 	[ $$failed = 0 ]
+
+# Simulator benches with the checker bound
+SIM_BENCHES += sb sb_atomic
+SIM_TOP_sb := tb_rdl_sb
+SIM_ARGS_sb := +test=random_traffic
+SIM_FILES_sb := $(SB_UNIT_RTL) dv/unit/sb/tb_rdl_sb.sv
+SIM_TOP_sb_atomic := tb_rdl_sb_atomic
+SIM_ARGS_sb_atomic := +test=mixed_reset
+SIM_FILES_sb_atomic := $(SB_UNIT_RTL) dv/unit/sb/tb_rdl_sb_atomic.sv

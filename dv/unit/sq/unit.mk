@@ -42,3 +42,12 @@ test-unit-sq: $(SQ_UNIT_DIR)/Vtb_rdl_sq
 	done; \
 	echo "sq: $$passed passed, $$failed failed"; \
 	[ $$failed = 0 ]
+
+# Simulator benches with the checker bound
+SIM_BENCHES += sq sq_split
+SIM_TOP_sq := tb_rdl_sq
+SIM_ARGS_sq := +test=random_traffic
+SIM_FILES_sq := $(SQ_UNIT_SOURCES)
+SIM_TOP_sq_split := tb_rdl_sq
+SIM_ARGS_sq_split := +test=split_stores
+SIM_FILES_sq_split := $(SQ_UNIT_SOURCES)

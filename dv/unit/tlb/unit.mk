@@ -32,3 +32,9 @@ lint-unit-tlb:
 
 test-unit-tlb: lint-unit-tlb $(TLB_BINARY)
 	bash dv/unit/common/run_unit.sh tlb 300 $(TLB_BINARY) $(TLB_BUILD)/logs $(TLB_UNIT_RUNS)
+
+# Simulator bench with the checker bound
+SIM_BENCHES += tlb
+SIM_TOP_tlb := rdl_tlb_tb
+SIM_ARGS_tlb := +case=random +seed=1
+SIM_FILES_tlb := $(filter %.sv,$(TLB_SOURCES))
