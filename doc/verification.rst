@@ -1309,6 +1309,231 @@ Mutant m057 turns the AND of the ``ordered`` bits of the two parts of a split lo
 
 A checker bound into ``rdl_agu_data`` asserts on both pipes that a second part and the held first part it merges with have equal ``ordered`` bits. The proof closes by k-induction (depth 6) in about 30 s, and a cover run reaches the merge of an ordered split load on both pipes in four cycles. The mutant differs from the RTL only in the merged bit, and only where the two bits differ, so the two designs behave alike. A copy in which the second part takes the inverted bit fails the proof from reset in four cycles. The target first checks with ``run.py --stale`` that the row still names its line, and it prints ``TEST formal.mutant_m057 PASS`` only when that holds and the proof closes and both covers are reached.
 
+Formal proof of the store buffer
+--------------------------------
+
+``dv/formal/sb/`` proves that ``rdl_sb`` writes every committed store into the banks exactly once and in commit order. From the repository root::
+
+    make -f dv/formal/sb/formal.mk formal-sb
+
+The proof runs at two entries. The package has no switch for the store buffer depth, so the target writes a copy of ``rdl_pkg.sv`` with ``SB_DEPTH`` 2 and ``SB_INDEX_WIDTH`` 1 into ``$(BUILD)/formal_sb`` and points the proof at it, and it fails if either line is not found. The shipped package is not changed. Store data is reduced to two bits per byte by an assumption (bits 7 to 2 of every byte of ``sq_sb_commit_i.lanes`` are 0), so the entry data keeps its full width. Addresses and byte masks are free. The proof closes by k-induction at depth 8 with the bitwuzla solver, in 230 s of wall clock (193 s of processor time) on the shared machine, and the cover run takes 40 s. Each run is stopped after 1,800 s (``SB_FORMAL_TIMEOUT``). ``TEST formal.sb PASS`` is printed only when the proof closes by induction and every cover is reached. The work folder is ``$(BUILD)/formal_sb``.
+
+Harness
+~~~~~~~
+
+``rdl_sb_formal.sv`` instantiates the unit with every input free and keeps a shadow FIFO of the committed stores, one group per store buffer entry. A group holds the line, the byte mask and the two-bit value of every byte written by its stores, the later store winning. At each commit handshake the store is added to the youngest group when the unit merges it (the harness reads ``rdl_sb.merge``) and starts a new group otherwise. At each bank write the oldest group is compared with what the pipe writes and then dropped. The merge decision is the unit's own choice, so the harness takes it from the unit and checks everything else against its record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - What is proved
+   * - Merge
+     - A merged store goes to a group that exists and has the store's line, and never into the only group in the cycle of its bank write.
+   * - Room
+     - A store that starts a group finds fewer than two groups after this cycle's bank write.
+   * - Bank write
+     - A bank write comes only while a group exists. Its line (from the grant three cycles earlier) is the oldest group's line, the bytes written (the drain mask within the banks of that grant) are exactly the group's bytes, and every written byte has the group's value. The group is then dropped, so no store is written twice and none is passed over.
+   * - Empty
+     - When the unit reports itself empty, no group is left.
+
+The environment rules below are the only assumptions. Forwarding lookups, the MSHR busy bits and the values of the drain results are free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Interface
+     - Assumption
+   * - Reset
+     - ``rst_ni`` is low in the first cycle and high afterwards.
+   * - Barriers
+     - No atomic, FENCE or SFENCE.VMA arrives (``top_sb_barrier_valid_i`` is low), so every commit handshake is a store.
+   * - Drain grant
+     - A grant is given only while a drain is offered.
+   * - Drain result
+     - Every grant is answered in WB three cycles later with the granted index, and nothing else is answered. A result marked done names the head (``sb_agu_drain_head_o``). A result that is not done waits for a retry, a fill or a free MSHR.
+
+Helper assertions tie the record to the unit: the number of groups equals the number of valid entries and the distance from head to tail, the request, closed and tail pointers keep their order, the valid bits are the span from the head, each group matches the line, mask and byte values of its entry counted from the head, and groups beyond the count are zero. Every drain in the pipe names a live entry that has won its slot, with that entry's line and with the entry's bytes inside the banks of its grant, and a drain of the head is in the pipe only while the request pointer is past the head. The atomic slot stays idle. They are proved like the rules, not assumed. Note that two drains of one entry can be in the pipe at once: a drain granted in the cycle of the head's failure is retried while its new grant follows. The harness reads ``head``, ``head_ptr``, ``tail_ptr``, ``request_ptr_q``, ``closed_ptr_q``, ``valid``, ``line_q``, ``mask_q``, ``data_q``, ``merge``, ``drain_atomic_q``, ``barrier_busy`` and ``barrier_own_entry`` by hierarchical name.
+
+The cover run (depth 12) reaches a merge into the second entry (step 3), a bank write while both entries hold the same line (step 5), a failed drain with a second drain behind it in the pipe (step 5), and a merge in the cycle of a grant (step 2).
+
+``make -f dv/formal/sb/formal.mk formal-sb-faults`` plants the faults of ``dv/formal/sb/faults.tsv`` in a copy of ``rdl_sb.sv`` and requires the proof to fail on each, as for the queues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Fault
+     - Change
+     - Result
+   * - ``merge_outside_banks``
+     - a store merges into the offered entry in a doubleword that the entry has not written
+     - the helper on the banks of a grant fails from reset in 3 cycles
+   * - ``merge_after_grant``
+     - a store merges into an entry that has won its slot, or into no entry
+     - the merge check fails from reset in 1 cycle (a merge with no group)
+   * - ``merge_any_line``
+     - a store merges into the youngest open entry whatever its line
+     - the merge check fails from reset in 2 cycles (another line)
+
+The proof leaves out atomics, fences and the atomic drain, the forwarding answers and reset in traffic. It covers safety only, so it does not show that an entry ever drains. The store buffer that drains beside the pipes will need a new pipe model in the harness (drain start, the way carried in transit and a dropped way), while the shadow FIFO and the bank write check stay as they are.
+
+Proved properties in the simulator
+----------------------------------
+
+Each rule of the proofs is also a concurrent assertion in the checker of its unit, bound through the simulation file lists, so it runs at full size in every unit and top-level simulation. ``make test-twins`` shows that these assertions hold and can fire. It runs every unit bench of the ``SIM_BENCHES`` hooks in ``dv/unit/*/unit.mk`` in the simulator with the checkers bound, one case and seed each, and then every row of ``dv/formal/twins.tsv``: the fault of the row is planted in a copy of its source file (with ``dv/formal/twin_runs.py``, which reads the proof fault tables and ``dv/formal/twin_faults.tsv``) and the row's bench is run on the copy. It prints one result line per run. A clean run passes when no assertion fires and the bench passes. A fault passes only when the assertion of its row fires, whatever else fires with it. ``make test`` includes the target, and the whole target took about 35 s. The LQ bench runs with seed 2 because with seed 1 the simulator's random sequence misses two cases that the bench requires (the last side table entry taken by the oldest load, and a full side table).
+
+A simulation checker names only labelled assertions, so the LQ grant, ready index and replay rules, which were unlabelled assertions, are restated under labels in the block at the end of ``rdl_lq_checker.sv``. The m057 order rule and the store buffer drain order are new assertions at the end of ``rdl_agu_checker.sv`` and ``rdl_sb_checker.sv``. The store buffer checker keeps the same shadow FIFO as the proof at full depth and with full bytes, and it takes the banks and line of each entry's last grant instead of a pipe model. Every proof below is by k-induction at the depth given, except the bounded m030 run at the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 10 26 30
+
+   * - Proof
+     - Rule
+     - Depth
+     - Concurrent twin
+     - Planted fault
+   * - ``formal-lq``
+     - Order and occupancy
+     - 6
+     - ``a_head_advance``
+     - ``retire_slot0_only``
+   * - ``formal-lq``
+     - Oldest-first select
+     - 6
+     - ``a_first_candidate_oldest``
+     - ``lq_wrapped_first``
+   * - ``formal-lq``
+     - One entry per pipe slot
+     - 6
+     - ``a_grant_in_flight``
+     - ``grant_ignored``
+   * - ``formal-lq``
+     - Conservative rule
+     - 6
+     - ``a_candidate_conservative``
+     - ``stores_ignored``
+   * - ``formal-lq``
+     - Retire status (ready index)
+     - 6
+     - ``a_ready_inside``
+     - ``lq_ready_past_tail``
+   * - ``formal-lq``
+     - Retire status (replay)
+     - 6
+     - ``a_replay_performed``
+     - ``lq_replay_not_ready_entry``
+   * - ``formal-lq``
+     - Side table
+     - 6
+     - ``a_side_owner``
+     - ``lq_side_never_released``
+   * - ``formal-sq``
+     - Order and occupancy
+     - 6
+     - ``a_valid_matches_pointers``
+     - ``flush_spares_tail``
+   * - ``formal-sq``
+     - Oldest unknown address
+     - 6
+     - ``a_unknown_oldest``
+     - ``unknown_picks_youngest``
+   * - ``formal-sq``
+     - Replay candidate
+     - 6
+     - ``a_issue_side_held``
+     - ``side_table_last_to_any``
+   * - ``formal-sq``
+     - Forwarding
+     - 6
+     - ``a_fwd_hit``
+     - ``fwd_partial_covers``
+   * - ``formal-sq``
+     - Store check
+     - 6
+     - ``a_stage_split_pair``
+     - ``split_not_paired``
+   * - ``formal-sq``
+     - Commit order
+     - 6
+     - ``a_commit_payload``
+     - ``second_commit_first_lanes``
+   * - ``formal-sq``
+     - Side table
+     - 6
+     - ``a_cross_owner_live``
+     - ``side_table_keeps_flushed``
+   * - ``formal-mshr``
+     - Uniqueness
+     - 5
+     - ``a_line_unique``
+     - ``alloc_line_pipe0``
+   * - ``formal-mshr``
+     - Answers
+     - 5
+     - ``a_new_entry_holds_line``
+     - ``alloc_line_flipped``
+   * - ``formal-mshr``
+     - Get after PutAck
+     - 5
+     - ``a_get_after_put_ack``
+     - ``get_ignores_victims``
+   * - ``formal-mshr``
+     - One line operation
+     - 5
+     - ``a_one_line_operation``
+     - ``line_op_ignores_busy``
+   * - ``formal-rchk``
+     - Set and clear masks
+     - 3
+     - ``a_set``
+     - ``rchk_differ_inverted``
+   * - ``formal-rchk``
+     - Older or unperformed load untouched
+     - 3
+     - ``a_untouched``
+     - ``rchk_unperformed_checked``
+   * - ``formal-rchk``
+     - Load older than both stores
+     - 3
+     - ``a_before_untouched``
+     - ``rchk_boundary_ignored``
+   * - ``formal-rchk``
+     - Setter
+     - 3
+     - ``a_setter_younger``
+     - ``rchk_setter_first_slot``
+   * - ``formal-rchk``
+     - Per-store result
+     - 3
+     - ``a_store_set``
+     - ``rchk_store_set_touch``
+   * - ``formal-rchk``
+     - Mark rule
+     - 3
+     - ``a_mark``
+     - ``rchk_mark_unperformed``
+   * - ``formal-rchk``
+     - Replay rule
+     - 3
+     - ``a_replay``
+     - ``rchk_replay_oldest_marked``
+   * - ``formal-mutant_m057``
+     - Split order bits
+     - 6
+     - ``a_split_order_match``
+     - ``second_part_order_inverted``
+   * - ``formal-sb``
+     - Drain order
+     - 8
+     - ``a_drain_in_order``
+     - ``merge_after_grant``
+
+The faults from ``lq_wrapped_first`` on in the LQ, all RCHK faults, ``alloc_line_pipe0``, ``alloc_line_flipped`` and ``second_part_order_inverted`` are in ``dv/formal/twin_faults.tsv`` and were run in the simulator only. The others come from the fault tables of the proofs. The LQ fault ``head_entry_younger`` and the MSHR faults ``merge_skips_line_compare``, ``pipes_skip_same_line`` and ``pipe1_gets_own_id`` fail their proofs but fire no checker assertion in these benches. With each of them the bench reports its own error first (for ``head_entry_younger`` a wrong oldest load from cycle 20) and ends the run. The m030 proof is an equivalence of a mutant with the design, not a rule of the design, so it has no twin.
+
 Seed sweep
 ----------
 
