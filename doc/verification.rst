@@ -1096,7 +1096,7 @@ About 60 helper assertions make the induction close. They tie the fill buffer to
 
 The 256-bit beats and the 512-bit lines feed none of the assertions. The proof's netlist therefore drops the victim and fill data without any change to the RTL or the harness.
 
-A cover run (depth 10) shows that the assumptions leave the interesting cases open. It reaches two allocations in one cycle, a merge, an upgrade taken by the cache and the second PutM beat of the followed line (9 cycles after reset). One more cover is kept out of ``formal-mshr`` because its run takes about twelve minutes: a new miss for the followed line that waits in ``MSHR_GET`` while the dirty copy is still in its victim entry. It is reached 12 cycles after reset by::
+A cover run (depth 10) shows that the assumptions leave the interesting cases open. It reaches two allocations in one cycle, a merge, an upgrade taken by the cache and the second PutM beat of the followed line (9 cycles after reset). One more cover is kept out of ``formal-mshr`` because its run takes about twelve minutes: a new miss for the followed line that waits in ``MSHR_GET`` while the dirty copy is still in its victim entry. It is reached 12 cycles after reset, in a run of depth 13, by::
 
     make -f dv/formal/mshr/formal.mk formal-mshr-cover-deep
 
@@ -1307,7 +1307,7 @@ Mutant m057 turns the AND of the ``ordered`` bits of the two parts of a split lo
 
     make -f dv/formal/mutant_m057/formal.mk formal-mutant_m057
 
-A checker bound into ``rdl_agu_data`` asserts on both pipes that a second part and the held first part it merges with have equal ``ordered`` bits. The proof closes by k-induction (depth 6) in about 30 s, and a cover run reaches the merge of an ordered split load on both pipes in four cycles. The mutant differs from the RTL only in the merged bit, and only where the two bits differ, so the two designs behave alike. A copy in which the second part takes the inverted bit fails the proof from reset in four cycles. The target first checks with ``run.py --stale`` that the row still names its line, and it prints ``TEST formal.mutant_m057 PASS`` only when that holds and the proof closes and both covers are reached.
+A checker bound into ``rdl_agu_data`` asserts on both pipes that a second part and the held first part it merges with have equal ``ordered`` bits. The proof closes by k-induction (depth 6) in about 30 s, and a cover run (depth 12) reaches the merge of an ordered split load on both pipes in four cycles. The mutant differs from the RTL only in the merged bit, and only where the two bits differ, so the two designs behave alike. A copy in which the second part takes the inverted bit fails the proof from reset in four cycles. The target first checks with ``run.py --stale`` that the row still names its line, and it prints ``TEST formal.mutant_m057 PASS`` only when that holds and the proof closes and both covers are reached.
 
 Formal proof of the store buffer
 --------------------------------
@@ -1385,7 +1385,7 @@ Proved properties in the simulator
 
 Each rule of the proofs is also a concurrent assertion in the checker of its unit, bound through the simulation file lists, so it runs at full size in every unit and top-level simulation. ``make test-twins`` shows that these assertions hold and can fire. It runs every unit bench of the ``SIM_BENCHES`` hooks in ``dv/unit/*/unit.mk`` in the simulator with the checkers bound, one case and seed each, and then every row of ``dv/formal/twins.tsv``: the fault of the row is planted in a copy of its source file (with ``dv/formal/twin_runs.py``, which reads the proof fault tables and ``dv/formal/twin_faults.tsv``) and the row's bench is run on the copy. It prints one result line per run. A clean run passes when no assertion fires and the bench passes. A fault passes only when the assertion of its row fires, whatever else fires with it. ``make test`` includes the target, and the whole target took about 35 s. The LQ bench runs with seed 2 because with seed 1 the simulator's random sequence misses two cases that the bench requires (the last side table entry taken by the oldest load, and a full side table).
 
-A simulation checker names only labelled assertions, so the LQ grant, ready index and replay rules, which were unlabelled assertions, are restated under labels in the block at the end of ``rdl_lq_checker.sv``. The m057 order rule and the store buffer drain order are new assertions at the end of ``rdl_agu_checker.sv`` and ``rdl_sb_checker.sv``. The store buffer checker keeps the same shadow FIFO as the proof at full depth and with full bytes, and it takes the banks and line of each entry's last grant instead of a pipe model. Every proof below is by k-induction at the depth given, except the bounded m030 run at the ports.
+A simulation checker names only labelled assertions, so the LQ grant, ready index and replay rules, which were unlabelled assertions, are restated under labels in the block at the end of ``rdl_lq_checker.sv``. The m057 order rule and the store buffer drain order are new assertions at the end of ``rdl_agu_checker.sv`` and ``rdl_sb_checker.sv``. The store buffer checker keeps the same shadow FIFO as the proof at full depth and with full bytes, and it takes the banks and line of each entry's last grant instead of a pipe model. Every proof below is by k-induction at the depth given. The retire check proof and its cover run (depth 4) are described in :doc:`units/rdl_rchk`.
 
 .. list-table::
    :header-rows: 1
