@@ -477,12 +477,12 @@ package rdl_pkg;
 
   // Drain start beside the pipes, store buffer to the bank arbiter
   typedef struct packed {
-    sb_index_t index;
     set_index_t set;
     way_index_t way;
     logic [BANK_COUNT-1:0] full_banks;
     logic [BANK_COUNT-1:0] partial_banks;
     logic reserve;
+    logic fresh;
   } dc_drain_start_t;
 
   // Store buffer drain request, AG stage
@@ -504,6 +504,7 @@ package rdl_pkg;
     logic [DW_ADDR_WIDTH-1:0] dw_addr;
     byte_mask_t byte_mask;
     data_t lanes;
+    store_way_t way;
   } sb_commit_t;
 
   // Committed LR, SC, AMO, FENCE or SFENCE.VMA, taken by the store buffer at its commit

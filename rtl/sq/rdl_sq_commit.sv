@@ -114,6 +114,7 @@ module rdl_sq_commit
     sq_sb_commit_o.dw_addr = head_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH];
     sq_sb_commit_o.byte_mask = head_byte_mask;
     sq_sb_commit_o.lanes = rotate_lanes(head_data, head_addr[DW_OFFSET_WIDTH-1:0]);
+    sq_sb_commit_o.way = '0;
     if (commit_second_q) begin
       sq_sb_commit_o.dw_addr = second_dw(
           head_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH], head_cross, cross_ppn_of(cross_table_i, head_i.index)

@@ -224,6 +224,7 @@ module tb_rdl_sb;
     commit.dw_addr = {line, BANK_INDEX_WIDTH'($urandom)};
     commit.byte_mask = size_byte_mask(size, offset);
     commit.lanes = {$urandom, $urandom};
+    commit.way = '0;
     return commit;
   endfunction
 
