@@ -462,7 +462,7 @@ The snoop ready output is high whenever the snoop port buffer (two entries) has 
 Snoop latency
 ~~~~~~~~~~~~~
 
-A snoop transferred in cycle A has the first transfer of its response valid on the port in cycle A + 6 when it is not held, no earlier snoop is still waiting in the LSU, and the snoop response port buffer is empty. A fill, eviction or upgrade that already holds the cache line port can delay it by at most two cycles more.
+A snoop transferred in cycle A has the first transfer of its response valid on the port in cycle A + 6 when it is not held, no earlier snoop is still waiting in the LSU, and the snoop response port buffer is empty. A fill, eviction or upgrade that already holds the cache line port can delay it by at most two cycles more. A store buffer drain of this core that has started, to any line, or the lookup of the store buffer head that leads to one, can delay it by at most eight cycles more.
 
 A snoop is held, and its response delayed beyond that, only by the three cases below. A snoop that is not answered within 100 cycles of reaching the head of the snoop port buffer, with the snoop response channel always ready, is a fault.
 
@@ -473,7 +473,7 @@ A snoop is held, and its response delayed beyond that, only by the three cases b
    * - Hold
      - Rule
    * - drain
-     - A store buffer drain or an atomic of this core is between its tag lookup and its write. This lasts at most three cycles, and no drain enters its tag lookup while a snoop waits.
+     - A store buffer drain of this core is between its start and the write of its last doubleword, the store buffer head's own lookup has found its line in E or M and its drain has not yet started, or an atomic of this core is between its tag lookup and its write. The hold applies to a snoop to any line and lasts at most eight cycles. A snoop that has waited three cycles keeps further drains from starting until it is taken, except the drain that follows the head's own lookup.
    * - fill pin
      - A line written by a fill is pinned for 16 cycles from the cycle after its state write. A snoop to any line of a set that holds a pinned line waits while the pin lasts, for at most 16 cycles in all. The pinned way is never chosen as a victim.
    * - LR hold
@@ -487,6 +487,16 @@ Invalidation marks and the reservation
 A ``SNOOP_INV`` that finds the line in S, E or M marks every performed load to the line, and the loads to it in the TAG, DATA and WB stages of both pipes, as an eviction does. A marked load that was not the oldest unretired load when it performed replays at retire, and a mark withdraws readiness at the load retire status port within two cycles. ``SNOOP_SHARED`` marks no load, because the line keeps its value until a later ``SNOOP_INV`` takes it.
 
 The reservation of LR is cleared by an SC of this core (whether it succeeds or not), by a ``SNOOP_INV`` to the reserved line and by an eviction of the line. ``SNOOP_SHARED`` and a flush leave it in place.
+
+Oldest load behind a partly covering store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load that an older store covers only in part waits until the store buffer entry of that store is written into the L1. Every store older than the load reaches the L1 first, in program order, so the wait of the oldest load grows with the stores ahead of it and with the time the L2 takes to grant their lines. It is bounded because each store buffer entry finishes once it is the head, by this design rule:
+
+* A head whose line is held in E or M with a known way writes its last doubleword within 12 cycles.
+* A head with no known way gets a pipe slot for its lookup within 8 cycles. A lookup that finds its line in S or missing sends at most one GetM, or waits for the GetS or GetM already in flight for the line. After the grant the line is pinned until the head's next lookup has passed TAG, and from that lookup until the drain's last write every snoop waits, so the head never needs a second request for the same line.
+
+To check the bound at the ports, start counting in the first cycle in which the load is the oldest unretired load-class operation, its operand has been issued and every older store has retired. Count a cycle only when no GetS, GetM or PutM of this core is offered on the request channel or waits for its grant or PutAck, and no snoop to this core is between its transfer and the last transfer of its response. The load writes back before the count exceeds 1,500 cycles. This covers 48 cycles for each of the 24 store queue entries and 4 store buffer entries, and the load's own replay. Cycles spent waiting for the L2 are not bounded by the LSU, which is why a four-core run with contended lines can show waits of several thousand cycles.
 
 Registers
 ---------
@@ -552,7 +562,11 @@ Meeting on one address or resource
    * - a fill and a load to one set
      - the fill takes every bank for one cycle and the load retries; a load that missed the line before the fill's tag write merges into the same MSHR and replays
    * - a store buffer drain and a load to one line
-     - the load takes the committed store's bytes from the store buffer until the cycle in which they are written into the L1, and from the L1 after it
+     - the load takes the committed store's bytes from the store buffer until the cycle in which the last byte of the store buffer entry is written into the L1, and from the L1 after it. A load that the entry covers only in part waits until that cycle
+   * - a store buffer drain and a load to the same data bank
+     - the drain takes the bank only when no pipe reads it in that cycle, unless the drain reserves its banks (store buffer full, a fence or atomic waiting, a snoop or line operation waiting, or 8 cycles of waiting). A load that meets reserved banks retries, as after a bank conflict
+   * - a store buffer drain and a snoop, eviction or downgrade of its line
+     - the drain writes only into a line that this core holds in E or M. A way that the store or the store buffer head recorded for the line is forgotten in the cycle the line is evicted, invalidated or downgraded, and the entry then looks the line up again and asks for ownership
    * - retire and flush in one cycle
      - the retire applies to the older operations and the flush to the younger ones
    * - two loads to the same address

@@ -70,15 +70,17 @@ Each pipe carries one operation per stage. A load hit writes back four cycles af
    * - DATA
      - bank read data, forwarding answers, alignment and sign extension, miss request to the MSHRs
    * - WB
-     - writeback port register, result written to the LQ, the SQ or the store buffer, drain write into the banks
+     - writeback port register, result written to the LQ, the SQ or the store buffer, atomic write into the banks
 
 Slot arbitration in AG gives each pipe one of the following, in priority order:
 
 #. nothing that needs the tag port while ``rdl_dc`` blocks that pipe's tag port,
-#. a store buffer drain when the buffer marks it urgent,
+#. a store buffer head lookup (its way is unknown, or it is an atomic) when the buffer marks it urgent,
 #. the SQ replay candidate, then the LQ replay candidates, oldest first,
 #. the fresh operand of the same slot,
-#. a pending non-urgent drain, which is given a slot at least once every 8 cycles.
+#. a pending non-urgent head lookup, which is given a slot at least once every 8 cycles.
+
+A store buffer entry whose way is known takes no slot. It drains through the bank arbiter of ``rdl_dc`` beside the pipes.
 
 A fresh operand that fails an address check then takes its own pipe from whatever this order placed there, which tries again later (see :doc:`units/rdl_agu`). A fresh operand that loses its slot, or a load that is not eligible, is parked. Its VA and address fault flag are written into its entry in AG, and the entry becomes a replay candidate once it is eligible.
 
@@ -135,14 +137,18 @@ A store's address arrives through a pipe and is written at WB. Its data arrives 
 
 Forwarding takes a request in TAG (``fwd_req_t``) and answers in DATA (``fwd_resp_t``). Among the stores older than the boundary that have a part in the load's doubleword whose bytes overlap the load, the youngest is chosen. The answer is a hit when it covers every load byte and its data is present, ``WAIT_STORE_DATA`` when it covers them without data, and ``WAIT_SQ_LEAVE`` when it covers them only in part. The store buffer answers the same way with ``WAIT_SB_DRAIN``. A store is visible to forwarding from the cycle after its address is written until the cycle its bytes are written into the data banks.
 
-Retired stores are marked committed. The head entry moves to the store buffer when it is committed and its data is present, a split store in two transfers, one for each doubleword. The store buffer coalesces a store into its youngest entry when both name the same line and that entry's drain has not yet won a pipe slot. Entries drain in order, one after another in consecutive cycles when their banks differ, and only the oldest entry is written. A drain that finds its line in E or M reads the doublewords it writes in DATA and writes the merged doublewords in WB, and the line becomes M. A drain that finds the line in S or missing requests ownership from the MSHRs, and the oldest entry then waits on the MSHR. A drain that follows a failed one ends as a retry without writing.
+Retired stores are marked committed. The head entry moves to the store buffer when it is committed and its data is present, a split store in two transfers, one for each doubleword. The store buffer coalesces a store into its youngest entry when both name the same line and that entry has not started to drain.
+
+A store that finds its line in E or M in TAG records the way in its SQ entry, unless its two parts lie in different lines. The way travels with the store to the store buffer, and a buffer entry takes the way of the store that opened it, or of a later coalescing store when it has none. ``rdl_dc`` reports every line that leaves its way or loses E or M (eviction, SnpInv and SnpShared) by set and way on ``dc_way_drop_t`` in the cycle of its state write. Every holder of a way drops a match in that cycle: SQ entries, store buffer entries, stores in DATA and WB, the commit transfer to the store buffer, a coalescing store and the head's lookup in the pipe. A held way therefore always names a line in E or M.
+
+Entries drain in order through a pipeline beside the pipes, with a start, a bank read and a bank write stage, and a new entry can start every cycle. The start closes the entry to coalescing and writes its line to M. In the read stage the entry writes its fully written doublewords and reads its partly written ones, and in the write stage it writes those merged with its bytes, after which it is freed. The read stage takes only banks that no pipe is granted in that cycle and that the entry ahead does not write. It takes them ahead of the pipes when it reserves them: while the buffer is full, a fence or atomic waits, a snoop or line operation waits, or it has waited 8 cycles. A head with no known way, and every atomic, takes a pipe slot. A lookup that finds the line in E or M gives the head its way, and the head starts in the next cycle that allows it. A lookup that finds S or a miss requests ownership from the MSHRs, and the head waits on the MSHR and looks up again.
 
 Cache, misses and fills
 -----------------------
 
 Tags are kept in two copies, one per pipe, read in AG with VA[11:6]. MESI state and PLRU are flip-flops. Data sits in eight banks selected by PA[5:3], each of two 256 x 64 macros. Bank arbitration is decided in TAG for the DATA cycle. Fills and victim reads take all eight banks and win. When both pipes want one bank, pipe 0 wins and pipe 1 retries.
 
-A miss allocates an MSHR, or merges into the MSHR that already holds its line, in DATA. The MSHR picks its victim way when it sends the request, evicts it at once and reserves the way for its fill. A way with an upgrade in flight, a way reserved for another fill and a way with a drain between its TAG lookup and its write are never chosen. A dirty victim is read into one of two victim entries and leaves with PutM. A request whose victim is dirty waits for a free victim entry, and a request for a line that is still in a victim entry waits for that line's PutAck. The fill buffer holds one line. Its data is written into the banks in one cycle and its tag and state in the next. The MSHR stays busy, and keeps accepting merges for its line, until the second cycle after that tag write, because a load that read the old tags may still be between TAG and DATA.
+A miss allocates an MSHR, or merges into the MSHR that already holds its line, in DATA. The MSHR picks its victim way when it sends the request, evicts it at once and reserves the way for its fill. A way with an upgrade in flight, a way reserved for another fill, the known way of the store buffer head, and the way of a drain between its start or lookup and its last write are never chosen. A dirty victim is read into one of two victim entries and leaves with PutM. A request whose victim is dirty waits for a free victim entry, and a request for a line that is still in a victim entry waits for that line's PutAck. The fill buffer holds one line. Its data is written into the banks in one cycle and its tag and state in the next. The MSHR stays busy, and keeps accepting merges for its line, until the second cycle after that tag write, because a load that read the old tags may still be between TAG and DATA.
 
 Speculative loads and the retire check
 --------------------------------------
@@ -169,4 +175,3 @@ The following rules come from reviews of the plan. They are part of the specific
 
 * A load split across an 8-byte boundary counts as performed for each part once that part's bytes are read. The retire check and the invalidation marks apply to the lanes of a performed part while the other part still waits, and the oldest-at-perform bit is set only if it held when the first part was read. This release checks and marks both parts of a split load once the whole load has performed, and a part that waits makes the whole load replay.
 * An LR never extends the hold of a snoop that is already waiting for its line. When the hold ends, the snoop is answered before another LR to the line performs.
-* A snoop waits while a drain, an atomic or an LR to its line is between its TAG lookup and its write, and no such operation starts while the snoop waits.

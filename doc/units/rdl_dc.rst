@@ -28,7 +28,7 @@ Structure
 
 The module is split into ``rdl_dc`` (arbitration, drains, snoops and line operations), ``rdl_dc_state`` (the MESI state and PLRU flops with their write port and PLRU update), ``rdl_dc_pin`` (the fill pins), ``rdl_dc_tag_copy`` (one tag copy with its port select), ``rdl_dc_bank`` (one data bank) and ``rdl_dc_victim`` (the combinational victim choice).
 
-A drain keeps no copy of the doublewords it read. Its banks are held idle in its DATA cycle, so their macro outputs still show those doublewords in WB, where they are merged with the store bytes and written back.
+Store buffer entries drain beside the pipes through a three-stage pipeline in ``rdl_dc_drain``, described below. The pipe path of a drain remains for atomics and for the lookup of a store buffer head whose way is unknown. That path keeps no copy of the doublewords it read. Its banks are held idle in its DATA cycle, so their macro outputs still show those doublewords in WB, where they are merged with the atomic's bytes and written back.
 
 Pipe timing
 -----------
@@ -58,8 +58,10 @@ Bank arbitration
 Every request is granted whole or not at all. A load names exactly one bank, and a drain names the banks it writes. Banks are taken in this order:
 
 #. A line operation slot (see below) takes all eight banks. No request is granted in that cycle.
-#. The banks of a drain in its DATA and WB cycles are not free for a read.
+#. The banks of a pipe drain in its DATA and WB cycles, and the partly written banks of the drain pipeline's write stage, are not free for a read.
+#. A drain read stage that reserves its banks takes them next, whole or not at all.
 #. Pipe 0 is granted if its banks are free, then pipe 1 if its banks are free of the above and of pipe 0's.
+#. A drain read stage that does not reserve takes its banks if they are free of all of the above.
 
 #. A snoop data read in its cycle takes all eight banks, as the slot does.
 
@@ -68,6 +70,35 @@ A drain request is also refused while ``mshr_dc_line_valid_i`` is high, and from
 A granted load updates the PLRU bits of the request's set to make its way the most recently used. When both pipes update the same set in one cycle, pipe 1's update is applied on top of pipe 0's. Drains do not change the PLRU bits.
 
 Drains can follow one another in consecutive cycles. The unit tracks each granted drain's set, way and banks through DATA and WB, and the WB write must name the same set, way and banks. Because those banks are busy for reads, a drain in DATA and one in WB never share a bank, and a later drain to the same doubleword reads it only after the earlier drain has written it.
+
+Drain pipeline
+--------------
+
+The store buffer offers its next entry whose way is known on ``sb_dc_drain_start_valid_i`` with ``dc_drain_start_t``: set, way, the banks whose doublewords the entry writes in full (``full_banks``), the banks it writes in part (``partial_banks``), ``reserve`` and ``fresh``. ``dc_sb_drain_start_ready_o`` is combinational, and the entry starts in a cycle in which both are high. Entries start in buffer order, at most one a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - start
+     - The state of the line is written to ``MESI_M``. The store buffer closes the entry to coalescing.
+   * - read
+     - The entry takes the banks in ``full_banks`` or ``partial_banks`` from the arbiter. It writes its full doublewords from ``sb_dc_drain_read_data_i`` and reads its partial ones. When the arbiter refuses, the entry stays in the stage and tries again the next cycle.
+   * - write
+     - The partial doublewords, still on the macro outputs, are merged with ``sb_dc_drain_data_i`` under ``sb_dc_drain_mask_i`` and written. ``dc_sb_drain_done_o`` frees the head entry at the end of the cycle. The stage never waits, because no other access is granted to its banks.
+
+The entry in the write stage is always the store buffer head, and the entry in the read stage is the head when the write stage is empty and the entry after it otherwise, which ``sb_dc_drain_read_data_i`` follows. An entry with no partial bank passes the write stage without an access. The read stage refuses banks that the write stage writes in that cycle, so entries write each doubleword in order, and a later entry reads a doubleword only after the entry ahead has written it.
+
+A start is ready when the read stage is empty or moves on in that cycle, no snoop is between its acceptance and its data read, no line operation holds the slot, no fill writes its tags and state, and no pipe drain writes the state array in WB. A start is also refused while ``mshr_dc_line_valid_i`` is high, and once a snoop has waited three cycles, except when ``fresh`` is set. ``fresh`` marks the head right after its own lookup found the line in E or M. From the DATA cycle of that lookup until the last write of the drain, the line operation slot and the snoop slot stay closed, so the head keeps the line it was just granted.
+
+The read stage reserves its banks when ``reserve`` was set at the start (store buffer full, fence or atomic waiting), when a snoop or line operation waits, or after it has waited 8 cycles. Loads that meet reserved banks get no grant and retry. While any stage holds an entry, the line operation slot and the snoop slot are not opened.
+
+Way drops
+---------
+
+``dc_way_drop_o`` reports the set and way of every line that leaves its way or loses E or M, in the cycle of the state write: the state write of an eviction, the tag and state write of a fill, and the state write of a snoop that hits (``SNOOP_INV`` and ``SNOOP_SHARED``, whatever state the line had). At most one state write happens in a cycle, so one report is enough. The drain's own write to ``MESI_M`` and an upgrade are not reported.
 
 Line operations
 ---------------
@@ -121,7 +152,7 @@ Each fill pins its set and way for 16 cycles, starting in the cycle after its ta
 Victim choice
 -------------
 
-``dc_mshr_victim_valid_o``, ``dc_mshr_victim_way_o`` and ``dc_mshr_victim_state_o`` are combinational from the state and PLRU flops of ``mshr_dc_victim_set_i``. A way is allowed unless it is set in ``mshr_dc_victim_exclude_i``, is pinned, or is the way of a drain between its TAG lookup and its WB write. The drain in TAG is taken from the bank request, whether it is granted or not.
+``dc_mshr_victim_valid_o``, ``dc_mshr_victim_way_o`` and ``dc_mshr_victim_state_o`` are combinational from the state and PLRU flops of ``mshr_dc_victim_set_i``. A way is allowed unless it is set in ``mshr_dc_victim_exclude_i``, is pinned, is the known way of the store buffer head (``sb_dc_head_way_i``), is the way of a pipe drain between its TAG lookup and its WB write, or is the way of an entry in the drain pipeline. The pipe drain in TAG is taken from the bank request, whether it is granted or not.
 
 #. If any allowed way is invalid, the lowest such way is chosen.
 #. Otherwise the PLRU tree is walked from the root. Node 0 is the root, nodes 1 and 2 cover ways 0 to 3 and 4 to 7, and nodes 3 to 6 cover the way pairs in order. A node bit of 1 points at the upper half of its subtree. Where the pointed half holds no allowed way, the walk turns to the other half.
@@ -168,6 +199,21 @@ The port list is the one wired in ``rdl_top``.
    * - ``sb_dc_drain_data_i``, ``sb_dc_drain_mask_i``
      - in
      - store bytes and byte mask of the draining line
+   * - ``sb_dc_drain_start_valid_i``, ``sb_dc_drain_start_i``, ``dc_sb_drain_start_ready_o``
+     - in, in, out
+     - ``dc_drain_start_t`` drain start beside the pipes
+   * - ``sb_dc_drain_read_data_i``
+     - in
+     - bytes of the entry in the read stage
+   * - ``dc_sb_drain_done_o``
+     - out
+     - the head's last doubleword is written in this cycle
+   * - ``sb_dc_head_way_i``
+     - in
+     - ``dc_way_drop_t`` set and way of the head while its way is known, never a victim
+   * - ``dc_way_drop_o``
+     - out
+     - ``dc_way_drop_t`` line that left its way or lost E or M in this cycle
    * - ``mshr_dc_victim_set_i``, ``mshr_dc_victim_exclude_i``
      - in
      - victim query

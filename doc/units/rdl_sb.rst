@@ -24,6 +24,9 @@ Entry fields
    * - ``mask_q``
      - 64
      - bytes written by the coalesced stores
+   * - ``way_q``
+     - 4
+     - ``store_way_t``, the way of the line in the cache while it is held in E or M (reset)
 
 The drain control is shared by the entries:
 
@@ -37,15 +40,15 @@ The drain control is shared by the entries:
    * - ``u_ring.head_q``, ``u_ring.tail_q``
      - 3 each
      - ring pointers with wrap bit (reset)
-   * - ``request_ptr_q``
+   * - ``start_ptr_q``
      - 3
-     - next entry to offer for draining, between the head and the tail (reset)
-   * - ``closed_ptr_q``
-     - 3
-     - entries from the head up to this pointer have won a pipe slot and take no more stores (reset)
+     - next entry to start in the drain pipeline, between the head and the tail. Entries from the head up to it have started and take no more stores (reset)
+   * - ``fresh_q``
+     - 1
+     - the head's way came from its own lookup and it has not started (reset)
    * - ``drain_state_q``
      - 2
-     - ``DRAIN_REQUEST``, ``DRAIN_FLIGHT`` (an atomic only), ``DRAIN_WAIT_FILL`` or ``DRAIN_WAIT_FREE``
+     - ``DRAIN_REQUEST``, ``DRAIN_FLIGHT`` (a lookup or an atomic in the pipe), ``DRAIN_WAIT_FILL`` or ``DRAIN_WAIT_FREE`` (reset)
    * - ``drain_fill_id_q``
      - 3
      - MSHR id of a ``WAIT_FILL`` of the head
@@ -63,44 +66,42 @@ The youngest entry takes stores to its line as follows:
 
    * - Youngest entry
      - Store to its line
-   * - not yet offered for draining
+   * - not offered for a start
      - merges
-   * - offered (``request_ptr_q`` points at it), never granted
+   * - offered for a start (``start_ptr_q`` points at it and its way is known)
      - merges only into a doubleword that already holds a byte of the entry, otherwise it takes a new entry
-   * - granted at least once (behind ``closed_ptr_q``)
-     - takes a new entry, also when its drain is retried
+   * - started (behind ``start_ptr_q``)
+     - takes a new entry
 
-The merge decision does not look at the grant of the same cycle (``agu_sb_drain_grant_ag_i``), which arrives late in AG. A grant fixes the drain's banks from the request of that cycle, and the cache writes those banks at WB from the entry's bytes of the WB cycle. A store merged in the grant cycle into a doubleword that is already in the request therefore reaches the cache, and the doubleword rule keeps every merge of that cycle inside the granted banks. From the next cycle on the entry is closed by ``closed_ptr_q``, which never moves back.
+The merge decision does not look at the start ready of the same cycle. A start fixes the entry's banks, and the cache writes them from the entry's bytes of the read and write cycles, so a store merged in the start cycle into a doubleword of the start reaches the cache. A merge that turns a partial doubleword into a full one is still read and merged, which writes the same bytes.
+
+The entry takes the way of the store that opens it. A coalescing store gives the entry its way when the entry has none. A way on the commit port, or held in an entry, that matches ``dc_way_drop_i`` in a cycle is written as unknown in that cycle.
 
 Drain
 -----
 
-Entries drain in order, and a drain can start while older ones are still in the pipe. ``sb_agu_drain_valid_ag_o`` asks for a pipe slot while ``request_ptr_q`` points at a valid entry and the state is ``DRAIN_REQUEST``. The request carries that entry's index, its line address and ``banks``, one bit per doubleword with any byte set. A grant moves ``request_ptr_q`` to the next entry, so with slots to spare one entry is offered every cycle. ``sb_agu_drain_urgent_ag_o`` is set while all four entries are valid, and while the atomic slot holds an operation, because a fence or an atomic there waits for the ring to drain.
+Entries drain in order. ``start_ptr_q`` walks from the head to the tail, and each entry behind it has started in the drain pipeline of the cache (see :doc:`rdl_dc`). The entry at ``start_ptr_q`` is offered on ``sb_dc_drain_start_valid_o`` while its way is known and the atomic slot is empty. The start carries its set and way, its fully written and partly written doublewords as bank masks, ``reserve`` and ``fresh``. ``reserve`` is set while all four entries are valid and while the atomic slot holds an operation, because a fence or an atomic there waits for the ring to drain. A start moves ``start_ptr_q`` to the next entry, so one entry can start every cycle. ``dc_sb_drain_done_i`` frees the head, which is always the entry in the write stage. ``sb_dc_drain_data_o`` and ``sb_dc_drain_mask_o`` show the head's bytes and mask, and ``sb_dc_drain_read_data_o`` shows the bytes of the entry in the read stage.
 
-The pipe writes a drain at WB only while its entry is the head, which it learns from ``sb_agu_drain_head_o``. Results therefore arrive in grant order, and a drain that was granted behind one that failed finds that entry still at the head and comes back as ``WAIT_RETRY``. ``sb_dc_drain_data_o`` and ``sb_dc_drain_mask_o`` show the head entry's bytes and mask combinationally, and the cache merges them in the WB cycle of the drain.
+A head with no known way, which has not started, asks the pipe for a lookup on ``sb_agu_drain_valid_ag_o`` with its line address and empty ``banks``. ``sb_agu_drain_urgent_ag_o`` follows ``reserve``. The result comes at WB on ``agu_sb_drain_result_wb_i`` with the way on ``agu_sb_drain_way_wb_i``, which the pipe has already written as unknown if it met a matching drop.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Result
+   * - Lookup result
      - Next
-   * - ``done`` (always the head)
-     - the head is freed at the end of the WB cycle and the next entry becomes the head
-   * - a wait of the head
-     - ``request_ptr_q`` moves back to the head, and the drains still in the pipe behind it will end as retries
-   * - ``WAIT_RETRY`` of the head
+   * - ``done`` with a known way
+     - the head takes the way and ``fresh_q`` is set, and it is offered for a start from the next cycle
+   * - ``done`` whose way was dropped on the way
      - request again from the next cycle
-   * - ``WAIT_FILL`` of the head, with an MSHR id
+   * - ``WAIT_RETRY``
+     - request again from the next cycle
+   * - ``WAIT_FILL``, with an MSHR id
      - request again once ``mshr_sb_busy_i[id]`` is low
-   * - ``WAIT_MSHR_FREE`` of the head
+   * - ``WAIT_MSHR_FREE``
      - request again once any ``mshr_sb_busy_i`` bit is low
-   * - any wait of another entry
-     - nothing, because that drain followed a failed head
 
-A wait is released by the busy levels in every cycle, including the WB cycle that reports it, so a release in that cycle is not missed. A drain of a younger entry that misses still sends its ownership request in DATA, so its line is often owned by the time the entry reaches the head.
-
-Two drains in flight never share a bank. The pipe does not start a drain whose banks overlap those of a drain in TAG or DATA (see :doc:`rdl_agu`), and the cache keeps the banks of a drain reserved through DATA and WB. A later drain to the same line therefore reads the doublewords it merges after the earlier drain has written its own, or it reads other doublewords.
+A wait is released by the busy levels in every cycle, including the WB cycle that reports it, so a release in that cycle is not missed. ``sb_dc_head_way_o`` gives the head's set and way while it is known, and the cache never chooses that way as a victim.
 
 Forwarding
 ----------
@@ -128,7 +129,7 @@ You send a lookup in TAG on ``agu_sb_fwd_valid_tag_i[p]`` and get the answer on 
      - 0
      - ``WAIT_SB_DRAIN``, entry index
 
-On a hit, ``lanes`` is the entry's doubleword. An entry being drained stays valid, and therefore visible, through the WB cycle of its ``done`` result.
+On a hit, ``lanes`` is the entry's doubleword. An entry being drained stays valid, and therefore visible, through the cycle in which the cache writes its last doubleword (``dc_sb_drain_done_i``). A load waiting with ``WAIT_SB_DRAIN`` wakes when the entry's valid bit falls.
 
 The pick, cover test, entry index and doubleword number are registered in TAG, and the doubleword is read from the entry in DATA. A freed entry is rewritten no earlier than the end of DATA, so the bytes seen are those of the TAG cycle, with one exception. A store that merges in the TAG cycle can appear in the lanes. It is older than the load, because it has already retired, so its bytes are the ones the load must see.
 

@@ -187,6 +187,11 @@ A store whose bytes cross an 8-byte boundary keeps one entry. Its address field 
    * - second, next page
      - {side table PPN, 0}
 
+Store way
+---------
+
+Each entry keeps a ``store_way_t`` of 4 bits in flip-flops (``way_q``, reset), because every entry compares it with the cache's way drop in every cycle. A store result with ``done`` writes the way that the pipe sends with it on ``agu_sq_way_wb_i[p]``. The pipe sets ``known`` when the store found its line in E or M in TAG, its parts lie in one line and no drop of that set and way came while it was in TAG, DATA or WB. An entry whose way is known and whose address, bits 11:6, and way match ``dc_way_drop_i`` in a cycle clears ``known`` at the end of that cycle. The commit transfer carries the head's way, so the store buffer sees the same drops in the same cycle. Allocation clears ``known``.
+
 The side table has two entries of valid bit, owner index and the PPN of the second part (34 bits each). ``rdl_sq_cross`` writes an entry when a result with ``done`` arrives for a store that crosses a page, from the result's ``second_ppn``, pipe 0 first, into an entry that was free at the start of the cycle. An entry is freed when its owner leaves for the store buffer or is flushed. The AGU lets such a store finish only when the table has room for it, so a take always finds a free entry, which the checker asserts. ``sq_agu_cross_free_o`` gives the entries free after this cycle's takes, and ``sq_agu_retire_ptr_o`` the oldest unretired store. A store that finds no room comes back as ``WAIT_SIDE_TABLE`` and is parked. A parked store that crosses a page is not offered as the replay candidate while the table would refuse it in the next cycle, that is unless two entries are free, or one is free and the store is at the retire pointer. A store parked from AG in the current cycle is offered without this test, to keep the late park off the path, and if it is granted while the table is full, it waits again. The oldest unretired store therefore always gets an entry, because a younger store takes one only while two are free.
 
 Forwarding
@@ -254,7 +259,7 @@ Each check result is kept in ``set_bits_q`` of the checked entry from the ``rchk
 Commit to the store buffer
 --------------------------
 
-When the head is committed, its data is present and its check is complete (the head is older than the check pointer), ``sq_sb_commit_valid_o`` is set with ``dw_addr`` (PA bits 39:3), the byte mask and the lanes. An SC or AMO head needs no check, and an LR head needs no data. The store buffer drops the transfer of every entry that is not a store. On ``sb_sq_commit_ready_i`` the head entry is freed and the head advances. One store leaves per cycle. A split store is sent as two transfers, the first part and then the second, each with its own doubleword and lanes, and the entry is freed after the second (``commit_second_q``). A store across a line therefore opens two store buffer entries in order, and a store inside a line coalesces its second part into the entry of its first part unless that entry's drain has already won a pipe slot. The payload is held stable while ready is low. When a store leaves, ``sq_top_leave_valid_o`` and ``sq_top_leave_train_o`` give its MDP index, dispatch color and check result, and the store's predictor update is made then, because its check may come after its retire.
+When the head is committed, its data is present and its check is complete (the head is older than the check pointer), ``sq_sb_commit_valid_o`` is set with ``dw_addr`` (PA bits 39:3), the byte mask and the lanes. An SC or AMO head needs no check, and an LR head needs no data. The store buffer drops the transfer of every entry that is not a store. On ``sb_sq_commit_ready_i`` the head entry is freed and the head advances. One store leaves per cycle. A split store is sent as two transfers, the first part and then the second, each with its own doubleword and lanes, and the entry is freed after the second (``commit_second_q``). A store across a line therefore opens two store buffer entries in order, and a store inside a line coalesces its second part into the entry of its first part unless that entry has already started to drain. Both transfers carry the entry's way. The payload is held stable while ready is low. When a store leaves, ``sq_top_leave_valid_o`` and ``sq_top_leave_train_o`` give its MDP index, dispatch color and check result, and the store's predictor update is made then, because its check may come after its retire.
 
 Ports
 -----
