@@ -217,11 +217,12 @@ module rdl_sq_checker
   end
 
   // Commit handshake
+  // The way alone may change while the payload waits, and only to unknown
   a_commit_hold :
   assert property (sq_sb_commit_valid_o && !sb_sq_commit_ready_i |=>
-      sq_sb_commit_valid_o && $stable(
-      sq_sb_commit_o
-  ));
+      sq_sb_commit_valid_o && $stable(sq_sb_commit_o.dw_addr) &&
+      $stable(sq_sb_commit_o.byte_mask) && $stable(sq_sb_commit_o.lanes) &&
+      $stable(sq_sb_commit_o.way.way) && !$rose(sq_sb_commit_o.way.known));
   a_commit_head :
   assert property (sq_sb_commit_valid_o |-> (head != retire_ptr_q) &&
       (data_valid_q[head.index] || (entry_info[head.index].opcode.op == MEM_LR)));

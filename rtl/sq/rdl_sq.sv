@@ -40,7 +40,11 @@ module rdl_sq
     // Pipe results
     input logic [PIPE_COUNT-1:0] agu_sq_result_valid_wb_i,
     input sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb_i,
+    input store_way_t [PIPE_COUNT-1:0] agu_sq_way_wb_i,
     input logic tlb_sq_walk_busy_i,
+
+    // Lines that left their way or lost E or M
+    input dc_way_drop_t dc_way_drop_i,
 
     // Forwarding
     input logic [PIPE_COUNT-1:0] agu_sq_fwd_valid_tag_i,
@@ -141,6 +145,7 @@ module rdl_sq
   entry_info_t info_q[SQ_DEPTH];
   sq_info_t entry_info[SQ_DEPTH];
   addr_t addr_q[SQ_DEPTH];
+  store_way_t way_q[SQ_DEPTH];
   entry_mask_t translated_q;
   data_t data_q[SQ_DEPTH];
   entry_color_t color_q[SQ_DEPTH];
@@ -532,6 +537,7 @@ module rdl_sq
       .data_i(data_view),
       .mdp_index_i(mdp_index_view),
       .color_i(color_view),
+      .head_way_i(way_q[head.index]),
       .top_sq_retire_valid_i(top_sq_retire_valid_i),
       .retire_ptr_o(retire_ptr_q),
       .retire_count_o(retire_count),
@@ -612,6 +618,37 @@ module rdl_sq
       end
       if (data_hit[i]) begin
         data_q[i] <= top_sq_data_i.data;
+      end
+    end
+  end
+
+  // Record the way of a store that found its line in E or M, and drop it when the line goes
+  // The pipe has already dropped a match in the WB cycle, so a result needs no compare here.
+  store_way_t result_way[SQ_DEPTH];
+
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      result_way[i] = '0;
+      for (int p = 0; p < PIPE_COUNT; p++) begin
+        if (agu_sq_result_valid_wb_i[p] && (agu_sq_result_wb_i[p].index.index == sq_index_t'(i))
+            && agu_sq_result_wb_i[p].done && !agu_sq_result_wb_i[p].exception) begin
+          result_way[i] = agu_sq_way_wb_i[p];
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_way
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        way_q[i] <= '0;
+      end else if (alloc_hit[i]) begin
+        way_q[i] <= '0;
+      end else if (result_hit[i]) begin
+        way_q[i] <= result_way[i];
+      end else if (dc_way_drop_i.valid && (dc_way_drop_i.way == way_q[i].way)
+                   && (dc_way_drop_i.set == addr_q[i][LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH])) begin
+        way_q[i].known <= 1'b0;
       end
     end
   end

@@ -24,6 +24,7 @@ module rdl_sq_commit
     input data_t [SQ_DEPTH-1:0] data_i,
     input mdp_index_t [SQ_DEPTH-1:0] mdp_index_i,
     input entry_color_t [SQ_DEPTH-1:0] color_i,
+    input store_way_t head_way_i,
 
     // Retire
     input logic [RETIRE_WIDTH-1:0] top_sq_retire_valid_i,
@@ -114,7 +115,7 @@ module rdl_sq_commit
     sq_sb_commit_o.dw_addr = head_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH];
     sq_sb_commit_o.byte_mask = head_byte_mask;
     sq_sb_commit_o.lanes = rotate_lanes(head_data, head_addr[DW_OFFSET_WIDTH-1:0]);
-    sq_sb_commit_o.way = '0;
+    sq_sb_commit_o.way = head_way_i;
     if (commit_second_q) begin
       sq_sb_commit_o.dw_addr = second_dw(
           head_addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH], head_cross, cross_ppn_of(cross_table_i, head_i.index)

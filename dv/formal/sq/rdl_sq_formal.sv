@@ -20,6 +20,8 @@ module rdl_sq_formal
     input data_issue_t top_sq_data_i,
     input logic [PIPE_COUNT-1:0] agu_sq_result_valid_wb_i,
     input sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb_i,
+    input store_way_t [PIPE_COUNT-1:0] agu_sq_way_wb_i,
+    input dc_way_drop_t dc_way_drop_i,
     input logic [PIPE_COUNT-1:0] agu_sq_fwd_valid_tag_i,
     input fwd_req_t [PIPE_COUNT-1:0] agu_sq_fwd_tag_i,
     input logic [RETIRE_WIDTH-1:0] top_sq_retire_valid_i,
@@ -98,6 +100,8 @@ module rdl_sq_formal
       .top_sq_data_i(top_sq_data_i),
       .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb_i),
       .agu_sq_result_wb_i(agu_sq_result_wb_i),
+      .agu_sq_way_wb_i(agu_sq_way_wb_i),
+      .dc_way_drop_i(dc_way_drop_i),
       .tlb_sq_walk_busy_i(tlb_sq_walk_busy_i),
       .agu_sq_fwd_valid_tag_i(agu_sq_fwd_valid_tag_i),
       .agu_sq_fwd_tag_i(agu_sq_fwd_tag_i),
@@ -760,6 +764,30 @@ module rdl_sq_formal
           assert (sq_agu_fwd_data_o[p].wait_on.id == WAIT_ID_WIDTH'(fwd_expect_q[p].store));
         end
       end
+    end
+  end
+
+  // A way that meets a matching drop is unknown from the next cycle, unless the entry was
+  // written again in that cycle
+  logic [SQ_DEPTH-1:0] way_drop_hit_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      way_drop_hit_q[i] <= rst_ni && dc_way_drop_i.valid && u_dut.way_q[i].known
+          && (dc_way_drop_i.way == u_dut.way_q[i].way)
+          && (dc_way_drop_i.set == u_dut.addr_q[i][LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH])
+          && !u_dut.alloc_hit[i] && !u_dut.result_hit[i];
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        if (way_drop_hit_q[i]) begin
+          assert (!u_dut.way_q[i].known);
+        end
+      end
+      cover (way_drop_hit_q != '0);
     end
   end
 

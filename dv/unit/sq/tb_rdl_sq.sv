@@ -71,6 +71,8 @@ module tb_rdl_sq;
   data_issue_t top_sq_data_i;
   logic [PIPE_COUNT-1:0] agu_sq_result_valid_wb_i;
   sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb_i;
+  store_way_t [PIPE_COUNT-1:0] agu_sq_way_wb_i;
+  dc_way_drop_t dc_way_drop_i;
   logic [PIPE_COUNT-1:0] agu_sq_fwd_valid_tag_i;
   fwd_req_t [PIPE_COUNT-1:0] agu_sq_fwd_tag_i;
   fwd_resp_t [PIPE_COUNT-1:0] sq_agu_fwd_data_o;
@@ -125,6 +127,8 @@ module tb_rdl_sq;
       .top_sq_data_i(top_sq_data_i),
       .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb_i),
       .agu_sq_result_wb_i(agu_sq_result_wb_i),
+      .agu_sq_way_wb_i(agu_sq_way_wb_i),
+      .dc_way_drop_i(dc_way_drop_i),
       .tlb_sq_walk_busy_i(1'b0),
       .agu_sq_fwd_valid_tag_i(agu_sq_fwd_valid_tag_i),
       .agu_sq_fwd_tag_i(agu_sq_fwd_tag_i),
@@ -163,6 +167,7 @@ module tb_rdl_sq;
   model_state_e m_state[SQ_DEPTH];
   sq_info_t m_info[SQ_DEPTH];
   addr_t m_addr[SQ_DEPTH];
+  store_way_t m_way[SQ_DEPTH];
   logic m_fault[SQ_DEPTH];
   logic m_fresh_sent[SQ_DEPTH];
   logic m_has_data[SQ_DEPTH];
@@ -219,6 +224,11 @@ module tb_rdl_sq;
   int n_fwd_wait_leave;
   int n_resets;
   int n_results;
+  int n_way_commits;
+  int n_way_drops;
+  int n_way_drop_commit;
+  int n_way_drop_result;
+  int unsigned drop_percent;
 
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;
@@ -345,6 +355,7 @@ module tb_rdl_sq;
       m_fresh_sent[i] = 1'b0;
       m_has_data[i] = 1'b0;
       m_park_cycle[i] = -10;
+      m_way[i] = '0;
     end
   endtask
 
@@ -359,6 +370,8 @@ module tb_rdl_sq;
     top_sq_data_i = '0;
     agu_sq_result_valid_wb_i = '0;
     agu_sq_result_wb_i = '0;
+    agu_sq_way_wb_i = '0;
+    dc_way_drop_i = '0;
     agu_sq_fwd_valid_tag_i = '0;
     agu_sq_fwd_tag_i = '0;
     top_sq_retire_valid_i = '0;
@@ -579,6 +592,12 @@ module tb_rdl_sq;
           fail($sformatf("commit lane %0d %h expected %h", b, sq_sb_commit_o.lanes, lanes));
         end
       end
+      if (sq_sb_commit_o.way.known !== m_way[s].known
+          || (m_way[s].known && sq_sb_commit_o.way.way !== m_way[s].way)) begin
+        fail($sformatf("commit way %b/%0d expected %b/%0d", sq_sb_commit_o.way.known,
+                       sq_sb_commit_o.way.way, m_way[s].known, m_way[s].way));
+      end
+      if (m_way[s].known) n_way_commits++;
     end
 
     for (int p = 0; p < PIPE_COUNT; p++) begin
@@ -718,6 +737,7 @@ module tb_rdl_sq;
       p = op.pipe;
       s = slot_of(op.seq);
       agu_sq_result_valid_wb_i[p] = 1'b1;
+      agu_sq_way_wb_i[p] = '{known: chance(70), way: way_index_t'($urandom)};
       agu_sq_result_wb_i[p].index = ptr_of(op.seq);
       agu_sq_result_wb_i[p].addr = m_addr[s];
       agu_sq_result_wb_i[p].byte_mask = entry_mask(op.seq) | second_mask(op.seq);
@@ -741,6 +761,19 @@ module tb_rdl_sq;
         agu_sq_result_wb_i[p].wait_on.kind = WAIT_RETRY;
       end else begin
         agu_sq_result_wb_i[p].wait_on.kind = WAIT_WALK;
+      end
+    end
+
+    // Report a line leaving its way, often the way of a live entry or of the head
+    if (chance(drop_percent)) begin
+      int pick;
+      dc_way_drop_i.valid = 1'b1;
+      dc_way_drop_i.set = set_index_t'($urandom);
+      dc_way_drop_i.way = way_index_t'($urandom);
+      if (ring.tail_seq > ring.head_seq && chance(70)) begin
+        pick = chance(40) ? ring.head_seq : rand_range(ring.head_seq, ring.tail_seq - 1);
+        dc_way_drop_i.set = m_addr[slot_of(pick)][LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH];
+        dc_way_drop_i.way = m_way[slot_of(pick)].way;
       end
     end
 
@@ -909,6 +942,19 @@ module tb_rdl_sq;
     if (flush) n_flushes++;
     if (flush && alloc_count > 0 && retire_count > 0) n_flush_alloc_retire++;
 
+    // Drop matching ways, then let results of this cycle write theirs
+    if (dc_way_drop_i.valid) begin
+      for (int q = ring.head_seq; q < ring.tail_seq; q++) begin
+        s = slot_of(q);
+        if (m_way[s].known && m_way[s].way == dc_way_drop_i.way
+            && m_addr[s][LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH] == dc_way_drop_i.set) begin
+          m_way[s].known = 1'b0;
+          n_way_drops++;
+          if (q == ring.head_seq && sq_sb_commit_valid_o) n_way_drop_commit++;
+        end
+      end
+    end
+
     // Apply WB results to surviving entries
     foreach (wb_ops[k]) begin
       pipe_op_t op;
@@ -920,6 +966,11 @@ module tb_rdl_sq;
         else if (agu_sq_result_wb_i[op.pipe].done) begin
           m_state[s] = M_KNOWN;
           m_known_cycle[s] = cycle;
+          m_way[s] = agu_sq_way_wb_i[op.pipe];
+          if (dc_way_drop_i.valid && dc_way_drop_i.way == m_way[s].way
+              && dc_way_drop_i.set == m_addr[s][LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH]) begin
+            n_way_drop_result++;
+          end
         end else m_state[s] = M_PARKED;
       end
     end
@@ -989,6 +1040,7 @@ module tb_rdl_sq;
         s = slot_of(ring.push());
         m_color[s] = '0;
         m_state[s] = M_PENDING;
+        m_way[s] = '0;
         m_info[s] = top_sq_alloc_info_i[slot];
         // Fence sets are not kept and read as zero
         m_info[s].opcode.fence_pred = '0;
@@ -1098,6 +1150,7 @@ module tb_rdl_sq;
     atomic_percent = 0;
     atomic_check_percent = 30;
     split_percent = 10;
+    drop_percent = 5;
     case (test_name)
       "random_traffic": begin
         reset_period = 2500;
@@ -1123,6 +1176,10 @@ module tb_rdl_sq;
       "reset_traffic": begin
         reset_period  = 150;
         ready_percent = 40;
+      end
+      "way_drop": begin
+        drop_percent  = 40;
+        ready_percent = 50;
       end
       default: begin
         $display("TEST sq.%s FAIL unknown test", test_name);
@@ -1161,6 +1218,11 @@ module tb_rdl_sq;
       return "no flush with allocation and retire";
     end
     if (test_name == "reset_traffic" && n_resets < 5) return "too few resets";
+    if (n_way_commits == 0) return "no store committed with a known way";
+    if (test_name == "way_drop" && (n_way_drops < 50 || n_way_drop_commit == 0
+                                    || n_way_drop_result == 0)) begin
+      return "no way dropped at the commit port or in the cycle of its result";
+    end
     if (test_name == "random_traffic" && n_flushes == 0) return "no flush";
     return "";
   endfunction

@@ -10,7 +10,7 @@ SQ_UNIT_SOURCES := $(RTL_ROOT)/pkg/rdl_pkg.sv $(RTL_ROOT)/rchk/rdl_rchk_pkg.sv $
 	$(RTL_ROOT)/assert/rdl_sq_checker.sv \
 	dv/unit/common/rdl_ring_model_pkg.sv \
 	dv/unit/sq/tb_rdl_sq.sv
-SQ_UNIT_CASES := random_traffic full_empty flush_alloc_retire reset_traffic atomics split_stores
+SQ_UNIT_CASES := random_traffic full_empty flush_alloc_retire reset_traffic atomics split_stores way_drop
 SQ_UNIT_SEEDS := 1 7 23
 
 .PHONY: test-unit-sq
