@@ -52,6 +52,7 @@ module rdl_agu
     output park_t [PIPE_COUNT-1:0] agu_sq_park_ag_o,
     output logic [PIPE_COUNT-1:0] agu_sq_result_valid_wb_o,
     output sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb_o,
+    output store_way_t [PIPE_COUNT-1:0] agu_sq_way_wb_o,
     input logic sq_agu_oldest_unknown_valid_i,
     input sq_ptr_t sq_agu_oldest_unknown_i,
     input logic [1:0] sq_agu_cross_free_i,
@@ -82,6 +83,7 @@ module rdl_agu
     output logic agu_sb_drain_result_valid_wb_o,
     output sb_drain_result_t agu_sb_drain_result_wb_o,
     input sb_index_t sb_agu_drain_head_i,
+    output store_way_t agu_sb_drain_way_wb_o,
 
     // Translation
     output logic   [PIPE_COUNT-1:0] agu_tlb_lookup_valid_ag_o,
@@ -105,6 +107,7 @@ module rdl_agu
     input data_t [PIPE_COUNT-1:0] dc_agu_read_data_i,
     output logic agu_dc_drain_write_valid_wb_o,
     output dc_drain_write_t agu_dc_drain_write_wb_o,
+    input dc_way_drop_t dc_way_drop_i,
 
     // Misses
     output logic [PIPE_COUNT-1:0] agu_mshr_req_valid_data_o,
@@ -310,6 +313,72 @@ module rdl_agu
       .wb_store_valid_o(wb_store_valid),
       .wb_stage_o(wb_stage)
   );
+
+  // Carry the way a store or a head lookup found in E or M, dropping it on a matching report
+  // A store reads the tags only when its port is free, and a store whose parts lie in two lines
+  // keeps no way, because one way field cannot name both lines.
+  localparam byte_mask_t FULL_MASK = '1;
+
+  logic [PIPE_COUNT-1:0] way_read_tag_q;
+  logic [PIPE_COUNT-1:0] way_known_tag;
+  logic [PIPE_COUNT-1:0] way_known_data_q;
+  logic [PIPE_COUNT-1:0] way_known_data;
+  logic [PIPE_COUNT-1:0] way_known_wb_q;
+  logic [PIPE_COUNT-1:0] way_known_wb;
+
+  function automatic logic way_dropped(dc_way_drop_t drop, set_index_t set, way_index_t way);
+    return drop.valid && (drop.set == set) && (drop.way == way);
+  endfunction
+
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_way
+    logic tag_carries;
+    logic data_carries;
+    logic line_cross;
+
+    assign tag_carries = tag_store_live[pipe] || ((pipe == DRAIN_PIPE) && tag_drain_valid);
+    assign data_carries = data_store_live[pipe] || ((pipe == DRAIN_PIPE) && data_drain_valid);
+
+    assign way_known_tag[pipe] = way_read_tag_q[pipe] && tag_next[pipe].lookup.hit && state_owned(
+        tag_next[pipe].lookup.state
+    ) && !way_dropped(
+        dc_way_drop_i,
+        tag_next[pipe].vaddr[LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH],
+        tag_next[pipe].lookup.way
+    );
+    assign way_known_data[pipe] = way_known_data_q[pipe] && !way_dropped(
+        dc_way_drop_i,
+        data_next[pipe].paddr[LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH],
+        data_next[pipe].way
+    );
+
+    assign line_cross = (&wb_stage[pipe].paddr[LINE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH])
+        && ((wb_stage[pipe].mask & ~(FULL_MASK << wb_stage[pipe].paddr[DW_OFFSET_WIDTH-1:0])) != '0);
+    assign way_known_wb[pipe] = way_known_wb_q[pipe] && !way_dropped(
+        dc_way_drop_i, wb_stage[pipe].paddr[LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH], wb_stage[pipe].way
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        way_read_tag_q[pipe]   <= 1'b0;
+        way_known_data_q[pipe] <= 1'b0;
+        way_known_wb_q[pipe]   <= 1'b0;
+      end else begin
+        way_read_tag_q[pipe]   <= agu_dc_tag_read_valid_ag_o[pipe];
+        way_known_data_q[pipe] <= tag_carries && way_known_tag[pipe];
+        way_known_wb_q[pipe]   <= data_carries && way_known_data[pipe];
+      end
+    end
+
+    assign agu_sq_way_wb_o[pipe] = '{
+            known: way_known_wb[pipe] && !line_cross,
+            way: wb_stage[pipe].way
+        };
+  end
+
+  assign agu_sb_drain_way_wb_o = '{
+          known: way_known_wb[DRAIN_PIPE],
+          way: wb_stage[DRAIN_PIPE].way
+      };
 
   // Regroup the line marks by pipe
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_mark

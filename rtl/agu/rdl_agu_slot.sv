@@ -586,7 +586,8 @@ module rdl_agu_slot
     assign second_access = select_second[pipe] && !second_stage[pipe].exception;
     assign agu_dc_tag_read_valid_ag_o[pipe] = ((fresh_access && fresh_load[pipe])
         || select_lq_any[pipe] || select_drain_pipe[pipe]
-        || (second_access && !second_store_q[pipe]))
+        || (second_access && !second_store_q[pipe])
+        || (ag_store[pipe] && !dc_agu_tag_block_ag_i[pipe]))
         && !ag_stage[pipe].address_only;
     assign agu_dc_tag_read_set_ag_o[pipe] =
         ag_stage[pipe].vaddr[LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH];

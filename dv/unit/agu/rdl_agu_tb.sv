@@ -47,6 +47,8 @@ module rdl_agu_tb;
     byte_mask_t byte_mask;
     logic [PPN_WIDTH-1:0] second_ppn;
     line_addr_t second_line;
+    logic tag_read;
+    logic way_known;
   } model_op_t;
 
   typedef struct {
@@ -160,6 +162,10 @@ module rdl_agu_tb;
   logic [PIPE_COUNT-1:0] agu_top_wb_valid;
   writeback_t [PIPE_COUNT-1:0] agu_top_wb;
 
+  store_way_t [PIPE_COUNT-1:0] agu_sq_way_wb;
+  store_way_t agu_sb_drain_way_wb;
+  dc_way_drop_t dc_way_drop;
+
   rdl_agu u_dut (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -194,6 +200,7 @@ module rdl_agu_tb;
       .agu_sq_park_ag_o(agu_sq_park_ag),
       .agu_sq_result_valid_wb_o(agu_sq_result_valid_wb),
       .agu_sq_result_wb_o(agu_sq_result_wb),
+      .agu_sq_way_wb_o(agu_sq_way_wb),
       .sq_agu_oldest_unknown_valid_i(s_unknown_valid),
       .sq_agu_oldest_unknown_i(s_unknown),
       .lq_agu_load_barrier_valid_i(1'b0),
@@ -215,6 +222,7 @@ module rdl_agu_tb;
       .sb_agu_drain_urgent_ag_i(s_drain_urgent),
       .sb_agu_drain_ag_i(s_drain),
       .sb_agu_drain_head_i(s_drain_head),
+      .agu_sb_drain_way_wb_o(agu_sb_drain_way_wb),
       .agu_sb_drain_grant_ag_o(agu_sb_drain_grant_ag),
       .agu_sb_drain_result_valid_wb_o(agu_sb_drain_result_valid_wb),
       .agu_sb_drain_result_wb_o(agu_sb_drain_result_wb),
@@ -237,6 +245,7 @@ module rdl_agu_tb;
       .dc_agu_read_data_i(dc_agu_read_data),
       .agu_dc_drain_write_valid_wb_o(agu_dc_drain_write_valid_wb),
       .agu_dc_drain_write_wb_o(agu_dc_drain_write_wb),
+      .dc_way_drop_i(dc_way_drop),
       .agu_mshr_req_valid_data_o(agu_mshr_req_valid_data),
       .agu_mshr_req_data_o(agu_mshr_req_data),
       .mshr_agu_resp_data_i(mshr_agu_resp_data),
@@ -474,6 +483,22 @@ module rdl_agu_tb;
   int unsigned cov_load_cross_oldest;
   int unsigned cov_late_race;
   int unsigned cov_second_line;
+  int unsigned cov_way_known;
+  int unsigned cov_way_drop_tag;
+  int unsigned cov_way_drop_data;
+  int unsigned cov_way_drop_wb;
+  int unsigned cov_drain_way;
+  int unsigned drop_percent;
+
+  int drop_seed;
+
+  function automatic int drop_draw(int range);
+    return int'($unsigned($random(drop_seed)) % range);
+  endfunction
+
+  function automatic logic drop_hits(set_index_t set, way_index_t way);
+    return dc_way_drop.valid && dc_way_drop.set == set && dc_way_drop.way == way;
+  endfunction
 
   function automatic void note_error(string text);
     errors++;
@@ -516,7 +541,9 @@ module rdl_agu_tb;
         lanes: '0,
         byte_mask: '0,
         second_ppn: '0,
-        second_line: '0
+        second_line: '0,
+        tag_read: 1'b0,
+        way_known: 1'b0
     };
     return op;
   endfunction
@@ -981,7 +1008,8 @@ module rdl_agu_tb;
         end
       end
       tag_read = (ag_op[pipe].kind == KIND_LOAD && !ag_op[pipe].exception)
-          || ag_op[pipe].kind == KIND_DRAIN;
+          || ag_op[pipe].kind == KIND_DRAIN || (ag_op[pipe].kind == KIND_STORE && !s_block[pipe]);
+      ag_op[pipe].tag_read = tag_read;
       lookup = (ag_op[pipe].kind == KIND_LOAD || ag_op[pipe].kind == KIND_STORE)
           && !ag_op[pipe].exception;
       `EXPECT_EQ(agu_dc_tag_read_valid_ag[pipe], tag_read, "tag read valid")
@@ -1017,6 +1045,14 @@ module rdl_agu_tb;
       if ((op.kind == KIND_LOAD && !op.exception) || op.kind == KIND_DRAIN) begin
         `EXPECT_EQ(agu_dc_lookup_tag_tag[pipe], op.paddr[39:12], "lookup tag")
         op.lookup = cache_lookup(op.paddr);
+      end
+      // A store keeps the way of a line it finds in E or M, unless the line goes meanwhile
+      if (op.kind == KIND_STORE && op.tag_read && !op.exception) op.lookup = cache_lookup(op.paddr);
+      op.way_known = op.tag_read && (op.kind == KIND_STORE || op.kind == KIND_DRAIN)
+          && op.lookup.hit && (op.lookup.state == MESI_E || op.lookup.state == MESI_M);
+      if (op.way_known && drop_hits(op.paddr[11:6], op.lookup.way)) begin
+        op.way_known = 1'b0;
+        cov_way_drop_tag++;
       end
       access = live && op.kind == KIND_LOAD && !op.exception && !s_tlb_fault[pipe]
           && !s_tlb_miss[pipe];
@@ -1202,6 +1238,10 @@ module rdl_agu_tb;
       end
       op.port_valid = (op.kind == KIND_LOAD || op.kind == KIND_STORE) && (op.done || op.exception)
           && !op.hold;
+      if (op.way_known && drop_hits(op.paddr[11:6], op.lookup.way)) begin
+        op.way_known = 1'b0;
+        cov_way_drop_data++;
+      end
       data_next[pipe] = live ? op : empty_op();
     end
 
@@ -1241,6 +1281,24 @@ module rdl_agu_tb;
                          op.data[((byte_index-int'(op.paddr[2:0]))&7)*8+:8], "lq result lanes")
             end
           end
+        end
+      end
+      if (op.way_known && drop_hits(op.paddr[11:6], op.lookup.way)) begin
+        op.way_known = 1'b0;
+        cov_way_drop_wb++;
+      end
+      if (op.kind == KIND_STORE && !op.hold && op.done && !op.split) begin
+        `EXPECT_EQ(agu_sq_way_wb[pipe].known, op.way_known, "sq result way known")
+        if (op.way_known) begin
+          `EXPECT_EQ(agu_sq_way_wb[pipe].way, op.lookup.way, "sq result way")
+          cov_way_known++;
+        end
+      end
+      if (op.kind == KIND_DRAIN && pipe == 0) begin
+        `EXPECT_EQ(agu_sb_drain_way_wb.known, op.way_known, "drain lookup way known")
+        if (op.way_known) begin
+          `EXPECT_EQ(agu_sb_drain_way_wb.way, op.lookup.way, "drain lookup way")
+          cov_drain_way++;
         end
       end
       if (op.kind == KIND_STORE && !op.hold) begin
@@ -1339,6 +1397,7 @@ module rdl_agu_tb;
     s_head_follows = 1'b1;
     s_head_other = '0;
     s_block = '0;
+    dc_way_drop = '0;
     s_tlb_fault = '0;
     s_tlb_miss = '0;
     s_grant = '1;
@@ -2387,6 +2446,24 @@ module rdl_agu_tb;
       end
       s_flush_valid = chance(4);
       s_flush = random_flush();
+      // Drops draw from their own random stream, so the rest of the traffic is unchanged
+      dc_way_drop = '0;
+      if (drop_draw(100) < drop_percent) begin
+        model_op_t target;
+        dc_lookup_t found;
+        int stage;
+        int pipe;
+        stage = drop_draw(3);
+        pipe = drop_draw(PIPE_COUNT);
+        target = stage == 0 ? m_tag[pipe] : (stage == 1 ? m_data[pipe] : m_wb[pipe]);
+        dc_way_drop = '{valid: 1'b1, set: set_index_t'(drop_draw(SET_COUNT)),
+                        way: way_index_t'(drop_draw(WAY_COUNT))};
+        if (target.kind != KIND_NONE) begin
+          dc_way_drop.set = target.vaddr[11:6];
+          found = cache_lookup(target.vaddr[39:0]);
+          dc_way_drop.way = stage == 0 ? found.way : target.lookup.way;
+        end
+      end
       settle();
       if (agu_sb_drain_grant_ag) begin
         drain_pending = 1'b0;
@@ -2429,8 +2506,16 @@ module rdl_agu_tb;
         || cov_split_done == 0 || cov_split_wait == 0 || cov_split_fault == 0
         || cov_split_dropped == 0 || cov_split_store == 0 || cov_cross_done == 0
         || cov_cross_wait == 0 || cov_load_cross_done == 0 || cov_load_cross_oldest == 0
-        || cov_load_cross_wait == 0 || cov_second_line == 0) begin
+        || cov_load_cross_wait == 0 || cov_second_line == 0 || cov_way_known == 0
+        || cov_drain_way == 0) begin
       failure = "an outcome was never exercised";
+    end
+    $display("agu.%s: stores with a known way %0d, drain lookups with a way %0d, ways dropped in TAG %0d DATA %0d WB %0d",
+             name, cov_way_known, cov_drain_way, cov_way_drop_tag, cov_way_drop_data,
+             cov_way_drop_wb);
+    if (drop_percent >= 30 && (cov_way_drop_tag == 0 || cov_way_drop_data == 0
+                               || cov_way_drop_wb == 0)) begin
+      failure = "no way dropped in one of TAG, DATA and WB";
     end
     end_case(name, failure);
   endtask
@@ -2445,6 +2530,7 @@ module rdl_agu_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("case=%s", name)) name = "random";
     void'($urandom(seed));
+    drop_seed = 977 * seed + 13;
     $display("agu: case %s, seed %0d", name, seed);
     case (name)
       "load_to_use": case_load_to_use();
@@ -2455,7 +2541,14 @@ module rdl_agu_tb;
       "drain_fairness": case_drain_fairness();
       "tlb_bare": case_tlb_bare();
       "range_edges": case_range_edges();
-      "random": case_random($sformatf("random_seed%0d", seed), 20000);
+      "random": begin
+        drop_percent = 5;
+        case_random($sformatf("random_seed%0d", seed), 20000);
+      end
+      "way_drop": begin
+        drop_percent = 40;
+        case_random("way_drop", 20000);
+      end
       default: $display("TEST agu.%s FAIL unknown case", name);
     endcase
     $finish;
