@@ -28,6 +28,9 @@ module rdl_dc
     input line_mask_t sb_dc_drain_mask_i,
     output line_data_t dc_sb_drain_line_wb_o,
 
+    // Known way of the store buffer head, never a victim
+    input dc_way_drop_t sb_dc_head_way_i,
+
     // Victim choice
     input set_index_t mshr_dc_victim_set_i,
     input logic [WAY_COUNT-1:0] mshr_dc_victim_exclude_i,
@@ -56,7 +59,10 @@ module rdl_dc
     output logic dc_top_line_gone_valid_o,
     output line_addr_t dc_top_line_gone_o,
     output logic dc_mshr_snoop_inv_valid_o,
-    output line_addr_t dc_mshr_snoop_inv_line_o
+    output line_addr_t dc_mshr_snoop_inv_line_o,
+
+    // Lines that left their way or lost E or M
+    output dc_way_drop_t dc_way_drop_o
 );
 
   localparam int unsigned BANK_ADDR_WIDTH = SET_INDEX_WIDTH + WAY_INDEX_WIDTH - 1;
@@ -450,6 +456,13 @@ module rdl_dc
     end
   end
 
+  // Report every state write that takes a line out of its way or out of E or M
+  // Only the drain's own write to M and an upgrade keep the line owned in its way.
+  assign dc_way_drop_o.valid = snoop_state_write || fill_tag_valid_q
+      || (line_accept && (mshr_dc_line_i.op == LINE_EVICT));
+  assign dc_way_drop_o.set = state_write_set;
+  assign dc_way_drop_o.way = state_write_way;
+
   // Touch the ways the granted loads read
   always_comb begin
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
@@ -557,6 +570,9 @@ module rdl_dc
     end
     if (drain_valid_wb_q && (drain_wb_q.set == mshr_dc_victim_set_i)) begin
       victim_exclude[drain_wb_q.way] = 1'b1;
+    end
+    if (sb_dc_head_way_i.valid && (sb_dc_head_way_i.set == mshr_dc_victim_set_i)) begin
+      victim_exclude[sb_dc_head_way_i.way] = 1'b1;
     end
     victim_exclude |= pin_exclude;
   end

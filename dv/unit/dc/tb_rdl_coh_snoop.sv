@@ -90,6 +90,8 @@ module tb_rdl_coh_snoop;
   line_data_t coh_top_sresp_data;
   logic sresp_data_done;
 
+  dc_way_drop_t dc_way_drop;
+
   rdl_dc u_dc (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -107,6 +109,7 @@ module tb_rdl_coh_snoop;
       .sb_dc_drain_data_i(sb_dc_drain_data),
       .sb_dc_drain_mask_i(sb_dc_drain_mask),
       .dc_sb_drain_line_wb_o(),
+      .sb_dc_head_way_i('0),
       .mshr_dc_victim_set_i(mshr_dc_victim_set),
       .mshr_dc_victim_exclude_i(mshr_dc_victim_exclude),
       .dc_mshr_victim_valid_o(dc_mshr_victim_valid),
@@ -128,7 +131,8 @@ module tb_rdl_coh_snoop;
       .dc_top_line_gone_valid_o(dc_top_line_gone_valid),
       .dc_top_line_gone_o(dc_top_line_gone),
       .dc_mshr_snoop_inv_valid_o(dc_mshr_snoop_inv_valid),
-      .dc_mshr_snoop_inv_line_o(dc_mshr_snoop_inv_line)
+      .dc_mshr_snoop_inv_line_o(dc_mshr_snoop_inv_line),
+      .dc_way_drop_o(dc_way_drop)
   );
 
   rdl_coh u_coh (

@@ -88,6 +88,7 @@ module tb_rdl_dc;
     int drain_probes;
     int drain_way_first;
     int drain_lines_checked;
+    int way_drops;
   } counters_t;
 
   logic clk;
@@ -127,6 +128,8 @@ module tb_rdl_dc;
   logic dc_mshr_snoop_inv_valid;
   line_addr_t dc_mshr_snoop_inv_line;
 
+  dc_way_drop_t dc_way_drop;
+
   rdl_dc u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -144,6 +147,7 @@ module tb_rdl_dc;
       .sb_dc_drain_data_i(sb_dc_drain_data),
       .sb_dc_drain_mask_i(sb_dc_drain_mask),
       .dc_sb_drain_line_wb_o(),
+      .sb_dc_head_way_i('0),
       .mshr_dc_victim_set_i(mshr_dc_victim_set),
       .mshr_dc_victim_exclude_i(mshr_dc_victim_exclude),
       .dc_mshr_victim_valid_o(dc_mshr_victim_valid),
@@ -165,7 +169,8 @@ module tb_rdl_dc;
       .dc_top_line_gone_valid_o(dc_top_line_gone_valid),
       .dc_top_line_gone_o(dc_top_line_gone),
       .dc_mshr_snoop_inv_valid_o(dc_mshr_snoop_inv_valid),
-      .dc_mshr_snoop_inv_line_o(dc_mshr_snoop_inv_line)
+      .dc_mshr_snoop_inv_line_o(dc_mshr_snoop_inv_line),
+      .dc_way_drop_o(dc_way_drop)
   );
 
   initial clk = 1'b0;
@@ -735,6 +740,7 @@ module tb_rdl_dc;
     logic next_done;
     logic next_slot;
     logic accept;
+    dc_way_drop_t drop_expect;
     logic [PIPE_COUNT-1:0] next_block;
 
     next_drain_data = '0;
@@ -789,6 +795,7 @@ module tb_rdl_dc;
 
     // Line operation taken in the slot
     accept = model_slot && line_present;
+    drop_expect = '0;
     if (line_present && !model_slot) begin
       counters.backpressure++;
     end
@@ -809,6 +816,7 @@ module tb_rdl_dc;
             counters.evicts_clean++;
           end
           model_state[set][way] = MESI_I;
+          drop_expect = '{valid: 1'b1, set: set, way: way};
         end
         LINE_FILL: begin
           model_data[set][way] = line_current.data;
@@ -830,6 +838,7 @@ module tb_rdl_dc;
 
     // Fill tag and state write
     if (model_fill.valid) begin
+      drop_expect = '{valid: 1'b1, set: model_fill.set, way: model_fill.way};
       model_tag[model_fill.set][model_fill.way] = model_fill.tag;
       model_state[model_fill.set][model_fill.way] = model_fill.state;
       reserved[model_fill.set][model_fill.way] = 1'b0;
@@ -838,6 +847,14 @@ module tb_rdl_dc;
       next_done = 1;
       counters.fills++;
     end
+
+    // Every eviction and fill state write is reported as a way drop in its cycle
+    if ((dc_way_drop.valid !== drop_expect.valid) || (drop_expect.valid
+        && ((dc_way_drop.set !== drop_expect.set) || (dc_way_drop.way !== drop_expect.way)))) begin
+      fail($sformatf("way drop %b %0d %0d, expected %b %0d %0d", dc_way_drop.valid, dc_way_drop.set,
+                     dc_way_drop.way, drop_expect.valid, drop_expect.set, drop_expect.way));
+    end
+    if (drop_expect.valid) counters.way_drops++;
 
     next_slot  = line_present && !model_slot && !model_drain_data.valid;
     next_block = '0;
@@ -1169,6 +1186,7 @@ module tb_rdl_dc;
   function automatic string missing_events();
     if (counters.loads_checked == 0) return "no load data was checked";
     if (counters.fills == 0) return "no fill";
+    if (counters.way_drops == 0) return "no way drop";
     case (profile.name)
       "conflict": begin
         if (counters.pipe_conflicts == 0) return "no pipe conflict";
