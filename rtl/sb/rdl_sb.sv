@@ -18,6 +18,7 @@ module rdl_sb
     input logic agu_sb_drain_grant_ag_i,
     input logic agu_sb_drain_result_valid_wb_i,
     input sb_drain_result_t agu_sb_drain_result_wb_i,
+    input store_way_t agu_sb_drain_way_wb_i,
     output sb_index_t sb_agu_drain_head_o,
 
     // Head entry bytes for the drain write
@@ -31,6 +32,10 @@ module rdl_sb
 
     // Ownership wait
     input logic [MSHR_COUNT-1:0] mshr_sb_busy_i,
+
+    // Line ways
+    input  dc_way_drop_t dc_way_drop_i,
+    output dc_way_drop_t sb_dc_head_way_o,
 
     // Occupancy
     output logic [SB_DEPTH-1:0] sb_lq_valid_o,
@@ -136,6 +141,7 @@ module rdl_sb
   line_addr_t line_q[SB_DEPTH];
   line_data_t data_q[SB_DEPTH];
   line_mask_t mask_q[SB_DEPTH];
+  store_way_t way_q[SB_DEPTH];
 
   // Keep the ring, one allocation and one drain per cycle
   rdl_ring_ptr #(
@@ -392,6 +398,62 @@ module rdl_sb
       end
     end
   end
+
+  // Keep the way of each entry's line while it is held in E or M
+  // A way on the commit port is compared with the drop of this cycle as the entry's own is, so
+  // a line that goes in the cycle of the commit is not written with its old way.
+  store_way_t commit_way;
+
+  logic lookup_way;
+
+  function automatic logic way_dropped(dc_way_drop_t drop, set_index_t set, store_way_t way);
+    return drop.valid && way.known && (drop.set == set) && (drop.way == way.way);
+  endfunction
+
+  assign commit_way = '{
+          known:
+          sq_sb_commit_i.way.known
+          && !
+          way_dropped
+          (
+              dc_way_drop_i, commit_line[SET_INDEX_WIDTH-1:0], sq_sb_commit_i.way
+          ),
+          way: sq_sb_commit_i.way.way
+      };
+
+  // Take the way of the head's own lookup, which the pipe has already compared with the drops
+  assign lookup_way = agu_sb_drain_result_valid_wb_i && !drain_atomic_q && !drain_done
+      && (agu_sb_drain_result_wb_i.index == head) && agu_sb_drain_way_wb_i.known;
+
+  for (genvar i = 0; i < SB_DEPTH; i++) begin : g_way
+    logic write;
+    logic keep;
+
+    assign write = commit_fire && (commit_entry == sb_index_t'(i));
+    assign keep = way_q[i].known && !way_dropped(
+        dc_way_drop_i, line_q[i][SET_INDEX_WIDTH-1:0], way_q[i]
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        way_q[i] <= '0;
+      end else if (write && !merge) begin
+        way_q[i] <= commit_way;
+      end else if (write && !keep) begin
+        way_q[i] <= commit_way;
+      end else if (lookup_way && (head == sb_index_t'(i))) begin
+        way_q[i] <= agu_sb_drain_way_wb_i;
+      end else if (!keep) begin
+        way_q[i].known <= 1'b0;
+      end
+    end
+  end
+
+  assign sb_dc_head_way_o = '{
+          valid: !empty && way_q[head].known,
+          set: line_q[head][SET_INDEX_WIDTH-1:0],
+          way: way_q[head].way
+      };
 
   // Find the youngest overlapping entry
   fwd_pick_t [PIPE_COUNT-1:0] fwd_pick;

@@ -98,6 +98,7 @@ module tb_rdl_sb_atomic;
       .agu_sb_drain_grant_ag_i(agu_sb_drain_grant_ag_i),
       .agu_sb_drain_result_valid_wb_i(agu_sb_drain_result_valid_wb_i),
       .agu_sb_drain_result_wb_i(agu_sb_drain_result_wb_i),
+      .agu_sb_drain_way_wb_i('0),
       .sb_agu_drain_head_o(),
       .sb_dc_drain_data_o(sb_dc_drain_data_o),
       .sb_dc_drain_mask_o(sb_dc_drain_mask_o),
@@ -105,6 +106,10 @@ module tb_rdl_sb_atomic;
       .agu_sb_fwd_tag_i(agu_sb_fwd_tag_i),
       .sb_agu_fwd_data_o(sb_agu_fwd_data_o),
       .mshr_sb_busy_i(mshr_sb_busy_i),
+      .dc_way_drop_i('0),
+      // verilator lint_off PINCONNECTEMPTY
+      .sb_dc_head_way_o(),
+      // verilator lint_on PINCONNECTEMPTY
       .sb_lq_valid_o(sb_lq_valid_o),
       .sb_top_empty_o(sb_top_empty_o),
       .top_sb_barrier_valid_i(top_sb_barrier_valid_i),
