@@ -144,6 +144,10 @@ module rdl_top
 
   logic sq_sb_commit_valid;
   sb_commit_t sq_sb_commit;
+  store_way_t [PIPE_COUNT-1:0] agu_sq_way_wb;
+  store_way_t agu_sb_drain_way_wb;
+  dc_way_drop_t dc_way_drop;
+  dc_way_drop_t sb_dc_head_way;
   logic sb_sq_commit_ready;
   logic sb_agu_drain_valid_ag;
   logic sb_agu_drain_urgent_ag;
@@ -643,6 +647,8 @@ module rdl_top
       .top_sq_data_i(data_q),
       .agu_sq_result_valid_wb_i(agu_sq_result_valid_wb),
       .agu_sq_result_wb_i(agu_sq_result_wb),
+      .agu_sq_way_wb_i(agu_sq_way_wb),
+      .dc_way_drop_i(dc_way_drop),
       .tlb_sq_walk_busy_i(tlb_lq_walk_busy),
       .agu_sq_fwd_valid_tag_i(agu_fwd_valid_tag),
       .agu_sq_fwd_tag_i(agu_fwd_tag),
@@ -688,6 +694,7 @@ module rdl_top
       .agu_sb_drain_grant_ag_i(agu_sb_drain_grant_ag),
       .agu_sb_drain_result_valid_wb_i(agu_sb_drain_result_valid_wb),
       .agu_sb_drain_result_wb_i(agu_sb_drain_result_wb),
+      .agu_sb_drain_way_wb_i(agu_sb_drain_way_wb),
       .sb_agu_drain_head_o(sb_agu_drain_head),
       .sb_dc_drain_data_o(sb_dc_drain_data),
       .sb_dc_drain_mask_o(sb_dc_drain_mask),
@@ -695,6 +702,8 @@ module rdl_top
       .agu_sb_fwd_tag_i(agu_fwd_tag),
       .sb_agu_fwd_data_o(sb_agu_fwd_data),
       .mshr_sb_busy_i(mshr_busy),
+      .dc_way_drop_i(dc_way_drop),
+      .sb_dc_head_way_o(sb_dc_head_way),
       .sb_lq_valid_o(sb_lq_valid),
       .sb_top_empty_o(sb_top_empty),
       .top_sb_barrier_valid_i(top_sb_barrier_valid),
@@ -753,6 +762,7 @@ module rdl_top
       .agu_sq_park_ag_o(agu_sq_park_ag),
       .agu_sq_result_valid_wb_o(agu_sq_result_valid_wb),
       .agu_sq_result_wb_o(agu_sq_result_wb),
+      .agu_sq_way_wb_o(agu_sq_way_wb),
       .sq_agu_oldest_unknown_valid_i(sq_lq_oldest_unknown_valid),
       .sq_agu_oldest_unknown_i(sq_lq_oldest_unknown),
       .lq_agu_load_barrier_valid_i(lq_agu_load_barrier_valid),
@@ -777,6 +787,7 @@ module rdl_top
       .agu_sb_drain_result_valid_wb_o(agu_sb_drain_result_valid_wb),
       .agu_sb_drain_result_wb_o(agu_sb_drain_result_wb),
       .sb_agu_drain_head_i(sb_agu_drain_head),
+      .agu_sb_drain_way_wb_o(agu_sb_drain_way_wb),
       .agu_tlb_lookup_valid_ag_o(agu_tlb_lookup_valid_ag),
       .agu_tlb_lookup_addr_ag_o(agu_tlb_lookup_addr_ag),
       .agu_tlb_lookup_store_ag_o(agu_tlb_lookup_store_ag),
@@ -796,6 +807,7 @@ module rdl_top
       .dc_agu_read_data_i(dc_agu_read_data),
       .agu_dc_drain_write_valid_wb_o(agu_dc_drain_write_valid_wb),
       .agu_dc_drain_write_wb_o(agu_dc_drain_write_wb),
+      .dc_way_drop_i(dc_way_drop),
       .agu_mshr_req_valid_data_o(agu_mshr_req_valid_data),
       .agu_mshr_req_data_o(agu_mshr_req_data),
       .mshr_agu_resp_data_i(mshr_agu_resp_data),
@@ -850,6 +862,7 @@ module rdl_top
       .sb_dc_drain_data_i(sb_dc_drain_data),
       .sb_dc_drain_mask_i(sb_dc_drain_mask),
       .dc_sb_drain_line_wb_o(dc_sb_drain_line_wb),
+      .sb_dc_head_way_i(sb_dc_head_way),
       .mshr_dc_victim_set_i(mshr_dc_victim_set),
       .mshr_dc_victim_exclude_i(mshr_dc_victim_exclude),
       .dc_mshr_victim_valid_o(dc_mshr_victim_valid),
@@ -871,7 +884,8 @@ module rdl_top
       .dc_top_line_gone_valid_o(dc_top_line_gone_valid),
       .dc_top_line_gone_o(dc_top_line_gone),
       .dc_mshr_snoop_inv_valid_o(dc_mshr_snoop_inv_valid),
-      .dc_mshr_snoop_inv_line_o(dc_mshr_snoop_inv_line)
+      .dc_mshr_snoop_inv_line_o(dc_mshr_snoop_inv_line),
+      .dc_way_drop_o(dc_way_drop)
   );
 
   // Misses
