@@ -42,6 +42,7 @@ rtl/dc/rdl_dc_bank.sv
 rtl/dc/rdl_dc_victim.sv
 rtl/dc/rdl_dc_state.sv
 rtl/dc/rdl_dc_pin.sv
+rtl/dc/rdl_dc_drain.sv
 rtl/dc/rdl_dc.sv
 rtl/mshr/rdl_mshr_victim.sv
 rtl/mshr/rdl_mshr_fill.sv

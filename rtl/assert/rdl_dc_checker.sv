@@ -42,7 +42,21 @@ module rdl_dc_checker
     input logic snoop_state_write,
     input logic snoop_read_q,
     input logic snoop_result_valid_q,
-    input logic evict_resp_valid_q
+    input logic evict_resp_valid_q,
+    input logic start_fire,
+    input dc_drain_start_t sb_dc_drain_start_i,
+    input logic read_valid,
+    input logic read_fits,
+    input logic read_reserve,
+    input logic read_grant,
+    input logic [BANK_COUNT-1:0] read_banks,
+    input set_index_t read_set,
+    input way_index_t read_way,
+    input logic write_valid,
+    input logic [BANK_COUNT-1:0] write_banks,
+    input set_index_t write_set,
+    input way_index_t write_way,
+    input logic snoop_compare_q
 );
 
   typedef struct packed {
@@ -124,10 +138,6 @@ module rdl_dc_checker
         agu_dc_bank_req_tag_i[pipe].banks
     ));
 
-    a_drain_some_bank :
-    assert property (agu_dc_bank_req_valid_tag_i[pipe] && agu_dc_bank_req_tag_i[pipe].drain |->
-        (agu_dc_bank_req_tag_i[pipe].banks != '0));
-
     a_grant_has_request :
     assert property (dc_agu_bank_grant_tag_o[pipe] |-> agu_dc_bank_req_valid_tag_i[pipe]);
 
@@ -142,7 +152,8 @@ module rdl_dc_checker
   a_pipe0_wins :
   assert property (agu_dc_bank_req_valid_tag_i[0] &&
       ((agu_dc_bank_req_tag_i[0].banks & bank_busy_tag) == '0) &&
-      !(agu_dc_bank_req_tag_i[0].drain && (mshr_dc_line_valid_i || snoop_busy)) |->
+      !(agu_dc_bank_req_tag_i[0].drain && (mshr_dc_line_valid_i || snoop_busy)) &&
+      !(read_fits && read_reserve && ((agu_dc_bank_req_tag_i[0].banks & read_banks) != '0)) |->
       dc_agu_bank_grant_tag_o[0]);
 
   // Snoops own the line slot, the state write port and every bank when they need them
@@ -203,6 +214,33 @@ module rdl_dc_checker
   a_drain_line_valid :
   assert property (agu_dc_drain_write_valid_wb_i |->
       (state_q[agu_dc_drain_write_wb_i.set][agu_dc_drain_write_wb_i.way] inside {MESI_E, MESI_M}));
+
+  // Drain pipeline beside the pipes
+  // A started drain owns its line in M and its banks, and no snoop or line operation meets it
+  a_drain_start_owned :
+  assert property (start_fire |->
+      (state_q[sb_dc_drain_start_i.set][sb_dc_drain_start_i.way] inside {MESI_E, MESI_M}));
+  a_drain_read_owned :
+  assert property (read_valid |-> (state_q[read_set][read_way] == MESI_M));
+  a_drain_write_owned :
+  assert property (write_valid |-> (state_q[write_set][write_way] == MESI_M));
+  a_drain_read_banks_free :
+  assert property (read_grant |-> read_valid &&
+      (((granted_banks[0] | granted_banks[1] | drain_write_banks) & read_banks) == '0) &&
+      !(write_valid && ((write_banks & read_banks) != '0)) && !line_bank_access && !snoop_read_q);
+  a_drain_write_banks_free :
+  assert property (write_valid |->
+      (((granted_banks[0] | granted_banks[1] | drain_write_banks) & write_banks) == '0) &&
+      !line_bank_access && !snoop_read_q);
+  a_drain_write_after_read :
+  assert property (write_valid |-> $past(read_grant));
+  a_drain_alone :
+  assert property (read_valid || write_valid || start_fire |->
+      !snoop_slot_q && !snoop_compare_q && !snoop_read_q && !line_accept && !fill_tag_valid_q);
+  a_drain_not_victim :
+  assert property (dc_mshr_victim_valid_o |->
+      !(read_valid && (read_set == mshr_dc_victim_set_i) && (read_way == dc_mshr_victim_way_o)) &&
+      !(write_valid && (write_set == mshr_dc_victim_set_i) && (write_way == dc_mshr_victim_way_o)));
 
   // Line operations
   a_line_request_held :
@@ -301,5 +339,19 @@ bind rdl_dc rdl_dc_checker u_rdl_dc_checker (
     .snoop_state_write(snoop_state_write),
     .snoop_read_q(snoop_read_q),
     .snoop_result_valid_q(snoop_result_valid_q),
-    .evict_resp_valid_q(evict_resp_valid_q)
+    .evict_resp_valid_q(evict_resp_valid_q),
+    .start_fire(start_fire),
+    .sb_dc_drain_start_i(sb_dc_drain_start_i),
+    .read_valid(read_valid),
+    .read_fits(read_fits),
+    .read_reserve(read_reserve),
+    .read_grant(read_grant),
+    .read_banks(read_banks),
+    .read_set(read_set),
+    .read_way(read_way),
+    .write_valid(write_valid),
+    .write_banks(write_banks),
+    .write_set(write_set),
+    .write_way(write_way),
+    .snoop_compare_q(snoop_compare_q)
 );

@@ -28,6 +28,13 @@ module rdl_dc
     input line_mask_t sb_dc_drain_mask_i,
     output line_data_t dc_sb_drain_line_wb_o,
 
+    // Drains beside the pipes
+    input logic sb_dc_drain_start_valid_i,
+    input dc_drain_start_t sb_dc_drain_start_i,
+    output logic dc_sb_drain_start_ready_o,
+    input line_data_t sb_dc_drain_next_data_i,
+    output logic dc_sb_drain_done_o,
+
     // Known way of the store buffer head, never a victim
     input dc_way_drop_t sb_dc_head_way_i,
 
@@ -184,6 +191,23 @@ module rdl_dc
   // Fill pins
   way_mask_t pin_exclude;
 
+  // Drain pipeline beside the pipes
+  logic start_fire;
+  logic read_valid;
+  logic read_reserve;
+  set_index_t read_set;
+  way_index_t read_way;
+  bank_mask_t read_full_banks;
+  bank_mask_t read_partial_banks;
+  bank_mask_t read_banks;
+  logic read_fits;
+  logic read_grant;
+  logic write_valid;
+  set_index_t write_set;
+  way_index_t write_way;
+  bank_mask_t write_banks;
+  line_data_t read_data;
+
   // Tag copies and lookup
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_pipe
     // Hold the set read in AG for the compare
@@ -238,16 +262,22 @@ module rdl_dc
   // and writes them in WB, and no line register is needed.
   assign bank_busy_tag = {BANK_COUNT{line_slot_q || snoop_read_q}} |
       (drain_valid_data_q ? drain_data_q.banks : '0) |
-      (drain_valid_wb_q ? drain_wb_q.banks : '0);
+      (drain_valid_wb_q ? drain_wb_q.banks : '0) |
+      (write_valid ? write_banks : '0);
 
   // Grant whole requests, pipe 0 first. A drain waits while a line
   // operation or a snoop is pending, so it cannot write a line that is being
   // evicted or snooped.
   assign snoop_busy = coh_dc_snoop_valid_i || snoop_slot_q || snoop_compare_q || snoop_read_q;
 
+  // The drain read stage takes its banks ahead of the pipes when it reserves them, and
+  // otherwise only banks that neither pipe is granted.
+  assign read_banks = read_full_banks | read_partial_banks;
+  assign read_fits = read_valid && ((read_banks & bank_busy_tag) == '0);
+
   always_comb begin
     bank_mask_t claimed;
-    claimed = bank_busy_tag;
+    claimed = bank_busy_tag | ((read_fits && read_reserve) ? read_banks : '0);
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       bank_grant_tag[pipe] = agu_dc_bank_req_valid_tag_i[pipe] &&
           ((agu_dc_bank_req_tag_i[pipe].banks & claimed) == '0) &&
@@ -256,7 +286,38 @@ module rdl_dc
         claimed |= agu_dc_bank_req_tag_i[pipe].banks;
       end
     end
+    read_grant = read_fits && (read_reserve || ((read_banks & claimed) == '0));
   end
+
+  // Run the drain pipeline: start, bank read, bank write
+  rdl_dc_drain u_drain (
+      .clk_i,
+      .rst_ni,
+      .start_valid_i(sb_dc_drain_start_valid_i),
+      .start_i(sb_dc_drain_start_i),
+      .start_ready_o(dc_sb_drain_start_ready_o),
+      .start_fire_o(start_fire),
+      .snoop_taken_i(snoop_slot_q || snoop_compare_q || snoop_read_q),
+      .snoop_waiting_i(coh_dc_snoop_valid_i),
+      .line_waiting_i(mshr_dc_line_valid_i),
+      .line_busy_i(line_slot_q),
+      .state_write_busy_i(fill_tag_valid_q || agu_dc_drain_write_valid_wb_i),
+      .read_valid_o(read_valid),
+      .read_reserve_o(read_reserve),
+      .read_set_o(read_set),
+      .read_way_o(read_way),
+      .read_full_banks_o(read_full_banks),
+      .read_partial_banks_o(read_partial_banks),
+      .read_grant_i(read_grant),
+      .write_valid_o(write_valid),
+      .write_set_o(write_set),
+      .write_way_o(write_way),
+      .write_banks_o(write_banks)
+  );
+
+  // Write full doublewords from the entry in the read stage, which follows the head
+  assign read_data = write_valid ? sb_dc_drain_next_data_i : sb_dc_drain_data_i;
+  assign dc_sb_drain_done_o = write_valid;
 
   assign dc_agu_bank_grant_tag_o = bank_grant_tag;
 
@@ -309,7 +370,11 @@ module rdl_dc
   // Raise ready the cycle after a request is seen. The slot owns every bank,
   // so it is not opened for a cycle in which a drain writes. A snoop takes the
   // slot first and keeps later slots closed until its data read is done.
-  assign slot_free = !line_slot_q && !drain_valid_data_q && !snoop_slot_q && !snoop_compare_q;
+  // A drain in the pipeline, a start and the head's lookup from its DATA cycle to its start also
+  // keep the slot closed, so the head keeps the line its lookup found.
+  assign slot_free = !line_slot_q && !drain_valid_data_q && !drain_valid_wb_q && !snoop_slot_q
+      && !snoop_compare_q && !read_valid && !write_valid && !start_fire
+      && !(sb_dc_drain_start_valid_i && sb_dc_drain_start_i.fresh);
   assign snoop_slot_d = coh_dc_snoop_valid_i && slot_free;
   assign line_slot_d = mshr_dc_line_valid_i && slot_free && !coh_dc_snoop_valid_i;
   assign line_accept = line_slot_q && mshr_dc_line_valid_i;
@@ -453,6 +518,10 @@ module rdl_dc
       state_write_value = (mshr_dc_line_i.op == LINE_EVICT) ? MESI_I : MESI_M;
     end else if (agu_dc_drain_write_valid_wb_i) begin
       state_write_valid = 1'b1;
+    end else if (start_fire) begin
+      state_write_valid = 1'b1;
+      state_write_set   = sb_dc_drain_start_i.set;
+      state_write_way   = sb_dc_drain_start_i.way;
     end
   end
 
@@ -507,6 +576,18 @@ module rdl_dc
         bank_access[bank].addr =
             bank_addr(agu_dc_drain_write_wb_i.set, agu_dc_drain_write_wb_i.way[HALF_BIT-1:0]);
         bank_access[bank].wdata = drain_merged_wb[bank];
+      end else if (write_valid && write_banks[bank]) begin
+        bank_access[bank].valid = 1'b1;
+        bank_access[bank].write = 1'b1;
+        bank_access[bank].half  = write_way[HALF_BIT];
+        bank_access[bank].addr  = bank_addr(write_set, write_way[HALF_BIT-1:0]);
+        bank_access[bank].wdata = drain_merged_wb[bank];
+      end else if (read_grant && read_banks[bank]) begin
+        bank_access[bank].valid = 1'b1;
+        bank_access[bank].write = read_full_banks[bank];
+        bank_access[bank].half  = read_way[HALF_BIT];
+        bank_access[bank].addr  = bank_addr(read_set, read_way[HALF_BIT-1:0]);
+        bank_access[bank].wdata = read_data[bank*XLEN+:XLEN];
       end else begin
         for (int pipe = PIPE_COUNT - 1; pipe >= 0; pipe--) begin
           if (bank_grant_tag[pipe] && agu_dc_bank_req_tag_i[pipe].banks[bank]) begin
@@ -573,6 +654,12 @@ module rdl_dc
     end
     if (sb_dc_head_way_i.valid && (sb_dc_head_way_i.set == mshr_dc_victim_set_i)) begin
       victim_exclude[sb_dc_head_way_i.way] = 1'b1;
+    end
+    if (read_valid && (read_set == mshr_dc_victim_set_i)) begin
+      victim_exclude[read_way] = 1'b1;
+    end
+    if (write_valid && (write_set == mshr_dc_victim_set_i)) begin
+      victim_exclude[write_way] = 1'b1;
     end
     victim_exclude |= pin_exclude;
   end

@@ -69,6 +69,7 @@ module tb_rdl_dc;
     int present_percent;
     int reset_percent_x100;
     int probe_stage;
+    int sb_percent;
   } profile_t;
 
   // Events the case must reach
@@ -89,6 +90,14 @@ module tb_rdl_dc;
     int drain_way_first;
     int drain_lines_checked;
     int way_drops;
+    int sb_starts;
+    int sb_fresh_starts;
+    int sb_partial_writes;
+    int sb_back_to_back;
+    int sb_read_waits;
+    int sb_reserved_reads;
+    int sb_head_excluded;
+    int sb_entries_dropped;
   } counters_t;
 
   logic clk;
@@ -107,6 +116,22 @@ module tb_rdl_dc;
   dc_drain_write_t agu_dc_drain_write_wb;
   line_data_t sb_dc_drain_data;
   line_mask_t sb_dc_drain_mask;
+  logic sb_dc_drain_start_valid;
+  dc_drain_start_t sb_dc_drain_start;
+  logic dc_sb_drain_start_ready;
+  line_data_t sb_dc_drain_next_data;
+  logic dc_sb_drain_done;
+  dc_way_drop_t sb_dc_head_way;
+
+  // Store buffer entries offered to the drain pipeline, oldest first
+  typedef struct {
+    set_index_t set;
+    way_index_t way;
+    line_data_t data;
+    line_mask_t mask;
+    bit started;
+  } sb_entry_t;
+  sb_entry_t sb_entries[$];
   set_index_t mshr_dc_victim_set;
   way_mask_t mshr_dc_victim_exclude;
   logic dc_mshr_victim_valid;
@@ -147,7 +172,12 @@ module tb_rdl_dc;
       .sb_dc_drain_data_i(sb_dc_drain_data),
       .sb_dc_drain_mask_i(sb_dc_drain_mask),
       .dc_sb_drain_line_wb_o(),
-      .sb_dc_head_way_i('0),
+      .sb_dc_drain_start_valid_i(sb_dc_drain_start_valid),
+      .sb_dc_drain_start_i(sb_dc_drain_start),
+      .dc_sb_drain_start_ready_o(dc_sb_drain_start_ready),
+      .sb_dc_drain_next_data_i(sb_dc_drain_next_data),
+      .dc_sb_drain_done_o(dc_sb_drain_done),
+      .sb_dc_head_way_i(sb_dc_head_way),
       .mshr_dc_victim_set_i(mshr_dc_victim_set),
       .mshr_dc_victim_exclude_i(mshr_dc_victim_exclude),
       .dc_mshr_victim_valid_o(dc_mshr_victim_valid),
@@ -406,6 +436,7 @@ module tb_rdl_dc;
     line_present = 0;
     line_current = '0;
     transactions = 0;
+    sb_entries.delete();
   endfunction
 
   function automatic void drive_idle();
@@ -418,6 +449,10 @@ module tb_rdl_dc;
     agu_dc_drain_write_wb = '0;
     sb_dc_drain_data = '0;
     sb_dc_drain_mask = '0;
+    sb_dc_drain_start_valid = 1'b0;
+    sb_dc_drain_start = '0;
+    sb_dc_drain_next_data = '0;
+    sb_dc_head_way = '0;
     mshr_dc_victim_set = '0;
     mshr_dc_victim_exclude = '0;
     mshr_dc_line_valid = 1'b0;
@@ -570,6 +605,155 @@ module tb_rdl_dc;
     return ways;
   endfunction
 
+  function automatic way_mask_t sb_ways_in(set_index_t set);
+    way_mask_t ways;
+    ways = '0;
+    foreach (sb_entries[k]) begin
+      if ((k == 0 || sb_entries[k].started) && sb_entries[k].set == set) begin
+        ways[sb_entries[k].way] = 1'b1;
+      end
+    end
+    return ways;
+  endfunction
+
+  // Store buffer side: open entries on lines held in E or M, offer the oldest unstarted one
+  function automatic void drive_sb();
+    int started;
+    if (profile.sb_percent == 0) return;
+    if (sb_entries.size() < SB_DEPTH && chance(profile.sb_percent)) begin
+      set_index_t set;
+      way_mask_t owned;
+      set = pick_set();
+      owned = '0;
+      for (int way = 0; way < WAY_COUNT; way++) begin
+        owned[way] = (model_state[set][way] inside {MESI_E, MESI_M}) && !reserved[set][way];
+      end
+      if (owned != '0) begin
+        sb_entry_t entry;
+        int way;
+        do begin
+          way = $urandom_range(WAY_COUNT - 1, 0);
+        end while (!owned[way]);
+        entry.set = set;
+        entry.way = way_index_t'(way);
+        entry.data = random_line();
+        entry.mask = '0;
+        for (int dw = 0; dw < BANK_COUNT; dw++) begin
+          if (chance(25)) begin
+            entry.mask[dw*DW_BYTES+:DW_BYTES] = chance(50) ? '1 : byte_mask_t'($urandom);
+          end
+        end
+        if (entry.mask == '0) entry.mask[DW_BYTES-1:0] = '1;
+        entry.started = 1'b0;
+        sb_entries.push_back(entry);
+      end
+    end
+    started = 0;
+    foreach (sb_entries[k]) begin
+      if (sb_entries[k].started) started++;
+    end
+    sb_dc_drain_start_valid = started < sb_entries.size();
+    sb_dc_drain_start = '0;
+    if (sb_dc_drain_start_valid) begin
+      sb_entry_t next;
+      next = sb_entries[started];
+      sb_dc_drain_start.set = next.set;
+      sb_dc_drain_start.way = next.way;
+      for (int dw = 0; dw < BANK_COUNT; dw++) begin
+        sb_dc_drain_start.full_banks[dw] = next.mask[dw*DW_BYTES+:DW_BYTES] == '1;
+        sb_dc_drain_start.partial_banks[dw] = (next.mask[dw*DW_BYTES+:DW_BYTES] != '0)
+            && (next.mask[dw*DW_BYTES+:DW_BYTES] != '1);
+      end
+      sb_dc_drain_start.reserve = chance(15);
+      sb_dc_drain_start.fresh = (started == 0) && chance(20);
+    end
+    sb_dc_head_way = '0;
+    if (sb_entries.size() != 0) begin
+      sb_dc_head_way = '{valid: 1'b1, set: sb_entries[0].set, way: sb_entries[0].way};
+      sb_dc_drain_data = sb_entries[0].data;
+      sb_dc_drain_mask = sb_entries[0].mask;
+    end
+    sb_dc_drain_next_data = sb_entries.size() > 1 ? sb_entries[1].data : random_line();
+  endfunction
+
+  // Expected pipe grants once the drain pipeline has claimed its banks in this cycle
+  function automatic void regrant();
+    bank_mask_t busy;
+    bank_mask_t claimed;
+    busy = (model_slot ? '1 : '0) | (model_drain_data.valid ? model_drain_data.banks : '0) |
+        (model_drain_wb.valid ? model_drain_wb.banks : '0) |
+        (u_dut.write_valid ? u_dut.write_banks : '0);
+    claimed = busy | ((u_dut.read_fits && u_dut.read_reserve) ? u_dut.read_banks : '0);
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      tag_op[pipe].grant = 0;
+      if (tag_op[pipe].valid && tag_op[pipe].request && ((tag_op[pipe].banks & claimed) == '0)
+          && !(tag_op[pipe].drain && line_present)) begin
+        tag_op[pipe].grant = 1;
+        claimed |= tag_op[pipe].banks;
+      end
+    end
+  endfunction
+
+  // Apply the drain pipeline's writes of this edge: full doublewords in the read stage, the
+  // merged partial ones in the write stage
+  function automatic void step_sb();
+    int started;
+    if (profile.sb_percent == 0) return;
+    started = 0;
+    foreach (sb_entries[k]) begin
+      if (sb_entries[k].started) started++;
+    end
+    if (u_dut.read_valid && !u_dut.read_grant) counters.sb_read_waits++;
+    if (u_dut.read_grant) begin
+      sb_entry_t reader;
+      int position;
+      position = dc_sb_drain_done ? 1 : 0;
+      reader = sb_entries[position];
+      if (u_dut.read_reserve) counters.sb_reserved_reads++;
+      for (int dw = 0; dw < BANK_COUNT; dw++) begin
+        if (reader.mask[dw*DW_BYTES+:DW_BYTES] == '1) begin
+          model_data[reader.set][reader.way][dw*XLEN+:XLEN] = reader.data[dw*XLEN+:XLEN];
+        end
+      end
+    end
+    if (dc_sb_drain_done) begin
+      sb_entry_t head;
+      head = sb_entries.pop_front();
+      started--;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (head.mask[b]) begin
+          model_data[head.set][head.way][b*8+:8] = head.data[b*8+:8];
+          if (head.mask[(b/DW_BYTES)*DW_BYTES+:DW_BYTES] != '1) counters.sb_partial_writes++;
+        end
+      end
+    end
+    if (sb_dc_drain_start_valid && dc_sb_drain_start_ready) begin
+      if (model_state[sb_dc_drain_start.set][sb_dc_drain_start.way] inside {MESI_E, MESI_M}) begin
+        model_state[sb_dc_drain_start.set][sb_dc_drain_start.way] = MESI_M;
+      end else begin
+        fail("a drain started on a line that is not held in E or M");
+      end
+      sb_entries[started].started = 1'b1;
+      counters.sb_starts++;
+      if (started > 0) counters.sb_back_to_back++;
+      if (sb_dc_drain_start.fresh) counters.sb_fresh_starts++;
+    end
+
+    // A drop forgets the way of an entry that has not started, and never meets a started one
+    if (dc_way_drop.valid) begin
+      for (int k = sb_entries.size() - 1; k >= 0; k--) begin
+        if (sb_entries[k].set == dc_way_drop.set && sb_entries[k].way == dc_way_drop.way) begin
+          if (sb_entries[k].started) begin
+            fail("a line in the drain pipeline was dropped");
+          end else begin
+            sb_entries.delete(k);
+            counters.sb_entries_dropped++;
+          end
+        end
+      end
+    end
+  endfunction
+
   // Victim port: start a miss, an upgrade, or only probe the choice
   function automatic void drive_victim();
     set_index_t set;
@@ -592,9 +776,17 @@ module tb_rdl_dc;
     mshr_dc_victim_set = set;
     mshr_dc_victim_exclude = exclude;
 
-    // The unit adds the ways of the drain in flight
-    drain_ways = drain_ways_in(set);
+    // The unit adds the ways of the drain in flight, the store buffer head's way and the ways in
+    // the drain pipeline, which are the started entries
+    drain_ways = drain_ways_in(set) | sb_ways_in(set);
     model_victim(set, exclude | drain_ways, valid, way, state);
+    if (sb_entries.size() != 0 && sb_entries[0].set == set && valid) begin
+      logic plain_valid;
+      way_index_t plain_way;
+      mesi_e plain_state;
+      model_victim(set, exclude | drain_ways_in(set), plain_valid, plain_way, plain_state);
+      if (plain_valid && plain_way == sb_entries[0].way) counters.sb_head_excluded++;
+    end
     if (!valid) begin
       counters.victim_none++;
     end
@@ -856,7 +1048,9 @@ module tb_rdl_dc;
     end
     if (drop_expect.valid) counters.way_drops++;
 
-    next_slot  = line_present && !model_slot && !model_drain_data.valid;
+    next_slot  = line_present && !model_slot && !model_drain_data.valid && !model_drain_wb.valid
+        && !u_dut.read_valid && !u_dut.write_valid
+        && !(sb_dc_drain_start_valid && (dc_sb_drain_start_ready || sb_dc_drain_start.fresh));
     next_block = '0;
     if (accept && (line_current.op == LINE_FILL)) begin
       next_block = '1;
@@ -1174,6 +1368,13 @@ module tb_rdl_dc;
         counters.busy_denials, counters.drain_writes, counters.evicts_dirty, counters.evicts_clean,
         counters.fills, counters.upgrades, counters.victim_none, counters.backpressure,
         counters.resets);
+    if (profile.sb_percent != 0) begin
+      $display(
+          "[%0d] %s drain starts %0d (back to back %0d, fresh %0d), read waits %0d, reserved reads %0d, partial bytes merged %0d, head way kept from the victim %0d, entries dropped %0d",
+          cycle, label, counters.sb_starts, counters.sb_back_to_back, counters.sb_fresh_starts,
+          counters.sb_read_waits, counters.sb_reserved_reads, counters.sb_partial_writes,
+          counters.sb_head_excluded, counters.sb_entries_dropped);
+    end
     if (profile.probe_stage >= 0) begin
       $display(
           "[%0d] %s drain queries %0d, drained way first choice %0d, drained lines checked %0d",
@@ -1208,6 +1409,16 @@ module tb_rdl_dc;
       "reset": begin
         if (counters.resets < 2) return "fewer than two resets in traffic";
       end
+      "drain_pipeline": begin
+        if (counters.sb_starts < 100) return "too few drain starts";
+        if (counters.sb_back_to_back == 0) return "no start behind a drain in the pipeline";
+        if (counters.sb_partial_writes == 0) return "no partial doubleword merged";
+        if (counters.sb_read_waits == 0) return "no read stage waited for its banks";
+        if (counters.sb_reserved_reads == 0) return "no read stage reserved its banks";
+        if (counters.sb_fresh_starts == 0) return "no fresh start";
+        if (counters.sb_head_excluded == 0) return "the head's way was never kept from being the victim";
+        if (counters.sb_entries_dropped == 0) return "no waiting entry lost its way";
+      end
       "drain_victim_tag", "drain_victim_data", "drain_victim_wb": begin
         if (counters.drain_probes != DRAIN_ITERATIONS)
           return "too few victim queries during drains";
@@ -1237,6 +1448,7 @@ module tb_rdl_dc;
     profile.present_percent = 80;
     profile.reset_percent_x100 = 0;
     profile.probe_stage = -1;
+    profile.sb_percent = 0;
     case (name)
       "basic": begin
         profile.cycles = 5000;
@@ -1265,6 +1477,13 @@ module tb_rdl_dc;
       end
       "reset": begin
         profile.reset_percent_x100 = 5;
+      end
+      "drain_pipeline": begin
+        profile.drain_percent = 0;
+        profile.sb_percent = 40;
+        profile.op_percent = 90;
+        profile.set_pool = 3;
+        profile.miss_percent = 10;
       end
       "drain_victim_tag", "drain_victim_data", "drain_victim_wb": begin
         profile.set_pool = SET_COUNT;
@@ -1319,9 +1538,12 @@ module tb_rdl_dc;
       drive_wb();
       drive_tag();
       drive_ag();
+      drive_sb();
       drive_victim();
       #1;
+      if (profile.sb_percent != 0) regrant();
       check_outputs();
+      step_sb();
       step_model();
       if ((cycle % PROGRESS_INTERVAL) == 0) begin
         print_counters("progress");
