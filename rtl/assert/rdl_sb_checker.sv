@@ -20,6 +20,10 @@ module rdl_sb_checker
     input sb_index_t sb_agu_drain_head_o,
     input line_data_t sb_dc_drain_data_o,
     input line_mask_t sb_dc_drain_mask_o,
+    input logic sb_dc_drain_start_valid_o,
+    input dc_drain_start_t sb_dc_drain_start_o,
+    input logic dc_sb_drain_start_ready_i,
+    input logic dc_sb_drain_done_i,
     input logic [MSHR_COUNT-1:0] mshr_sb_busy_i,
     input logic sb_top_empty_o,
     input logic top_sb_barrier_valid_i,
@@ -37,13 +41,16 @@ module rdl_sb_checker
     input sb_index_t tail,
     input logic [SB_INDEX_WIDTH:0] head_ptr,
     input logic [SB_INDEX_WIDTH:0] tail_ptr,
-    input logic [SB_INDEX_WIDTH:0] request_ptr_q,
-    input logic [SB_INDEX_WIDTH:0] closed_ptr_q,
+    input logic [SB_INDEX_WIDTH:0] start_ptr_q,
+    input sb_index_t start_entry,
+    input store_way_t way_q[SB_DEPTH],
+    input line_addr_t line_q[SB_DEPTH],
+    input logic fresh_q,
     input logic drain_requesting,
     input logic drain_in_flight,
     input logic drain_grant,
     input logic drain_done,
-    input logic drain_failed,
+    input logic lookup_done,
     input logic merge,
     input logic alloc,
     input logic commit_fire,
@@ -91,17 +98,15 @@ module rdl_sb_checker
   a_urgent_full :
   assert property (sb_agu_drain_urgent_ag_o == ((valid == '1) || barrier_busy));
 
-  // Head, request, closed and tail pointers stay in that order
-  logic [SB_INDEX_WIDTH:0] request_distance;
-  logic [SB_INDEX_WIDTH:0] closed_distance;
+  // Head, start and tail pointers stay in that order, with at most two entries started
+  logic [SB_INDEX_WIDTH:0] start_distance;
   logic [SB_INDEX_WIDTH:0] tail_distance;
 
-  assign request_distance = request_ptr_q - head_ptr;
-  assign closed_distance = closed_ptr_q - head_ptr;
+  assign start_distance = start_ptr_q - head_ptr;
   assign tail_distance = tail_ptr - head_ptr;
 
   a_pointer_order :
-  assert property ((request_distance <= closed_distance) && (closed_distance <= tail_distance));
+  assert property ((start_distance <= tail_distance) && (start_distance <= 2));
 
   // Commit handshake
   a_ready_when_room :
@@ -111,20 +116,38 @@ module rdl_sb_checker
   a_merge_youngest :
   assert property (merge |-> valid[commit_entry] && (commit_entry == tail - 1'b1));
 
-  // A store never merges into an entry whose drain has won a slot
+  // A store never merges into a started entry, and into an offered one only within its banks
   a_merge_open :
-  assert property (commit_fire && merge |-> (closed_distance < tail_distance));
-
-  // A store merges into a requested entry only within the requested banks
-  a_merge_request_banks :
-  assert property (commit_fire && merge && (commit_entry == sb_agu_drain_ag_o.index)
-      && sb_agu_drain_valid_ag_o |-> sb_agu_drain_ag_o.banks[commit_dw]);
-  a_closed_head_stable :
-  assert property ((closed_distance != '0) && !drain_done && !drain_atomic_q |=> $stable(
+  assert property (commit_fire && merge |-> (start_distance < tail_distance));
+  a_merge_start_banks :
+  assert property (commit_fire && merge && sb_dc_drain_start_valid_o
+      && (commit_entry == start_entry) |->
+      sb_dc_drain_start_o.full_banks[commit_dw] || sb_dc_drain_start_o.partial_banks[commit_dw]);
+  a_started_head_stable :
+  assert property ((start_distance != '0) && !drain_done && !drain_atomic_q |=> $stable(
       sb_dc_drain_mask_o
   ) && $stable(
       sb_dc_drain_data_o
   ));
+
+  // Starts carry a known way, in order, and the head leaves only after it started
+  a_start_known_way :
+  assert property (sb_dc_drain_start_valid_o |-> way_q[start_entry].known
+      && (sb_dc_drain_start_o.way == way_q[start_entry].way)
+      && (sb_dc_drain_start_o.set == line_q[start_entry][SET_INDEX_WIDTH-1:0]));
+  a_start_banks :
+  assert property (sb_dc_drain_start_valid_o |->
+      ((sb_dc_drain_start_o.full_banks & sb_dc_drain_start_o.partial_banks) == '0)
+      && ((sb_dc_drain_start_o.full_banks | sb_dc_drain_start_o.partial_banks) != '0));
+  a_done_started :
+  assert property (drain_done |-> (start_distance != '0));
+  a_fresh_head :
+  assert property (sb_dc_drain_start_valid_o && sb_dc_drain_start_o.fresh |->
+      (start_entry == head));
+
+  // A started entry keeps its way, because the cache reports no drop for its line meanwhile
+  a_started_way_kept :
+  assert property ((start_distance != '0) |-> way_q[head].known);
 
   // Drain request and result
   a_drain_entry :
@@ -132,22 +155,23 @@ module rdl_sb_checker
   a_drain_grant :
   assert property (agu_sb_drain_grant_ag_i |-> sb_agu_drain_valid_ag_o);
   a_drain_hold :
-  assert property (sb_agu_drain_valid_ag_o && !agu_sb_drain_grant_ag_i && !drain_failed |=>
-      sb_agu_drain_valid_ag_o && $stable(
+  assert property (sb_agu_drain_valid_ag_o && !agu_sb_drain_grant_ag_i && !commit_fire
+      |=> sb_agu_drain_valid_ag_o && $stable(
       sb_agu_drain_ag_o.index
   ) && $stable(
       sb_agu_drain_ag_o.line_addr
   ));
   a_drain_banks :
-  assert property (sb_agu_drain_valid_ag_o |-> sb_agu_drain_ag_o.banks != '0);
+  assert property (sb_agu_drain_valid_ag_o |-> (sb_agu_drain_ag_o.banks != '0) == (valid == '0));
+  a_lookup_head_only :
+  assert property (sb_agu_drain_valid_ag_o && (valid != '0) |->
+      (sb_agu_drain_ag_o.index == head) && (start_distance == '0) && !way_q[head].known);
   a_result_live :
   assert property (agu_sb_drain_result_valid_wb_i |-> valid[agu_sb_drain_result_wb_i.index]
       || drain_atomic_q);
   a_done_head :
   assert property (agu_sb_drain_result_valid_wb_i && agu_sb_drain_result_wb_i.done |->
-      (agu_sb_drain_result_wb_i.index == head) && (drain_in_flight == drain_atomic_q));
-  a_failed_head_granted :
-  assert property (drain_failed && !drain_atomic_q |-> (request_distance != '0));
+      (agu_sb_drain_result_wb_i.index == head) && drain_in_flight);
   a_result_wait_kind :
   assert property (agu_sb_drain_result_valid_wb_i && !agu_sb_drain_result_wb_i.done |->
       agu_sb_drain_result_wb_i.wait_on.kind inside {WAIT_RETRY, WAIT_FILL, WAIT_MSHR_FREE});
@@ -185,6 +209,8 @@ endmodule
 
 bind rdl_sb rdl_sb_checker u_checker (
     .*,
+    .way_q(way_q),
+    .line_q(line_q),
     .drain_requesting(drain_state_q == DRAIN_REQUEST),
     .drain_in_flight (drain_state_q == DRAIN_FLIGHT)
 );

@@ -25,6 +25,13 @@ module rdl_sb
     output line_data_t sb_dc_drain_data_o,
     output line_mask_t sb_dc_drain_mask_o,
 
+    // Drains beside the pipes
+    output logic sb_dc_drain_start_valid_o,
+    output dc_drain_start_t sb_dc_drain_start_o,
+    input logic dc_sb_drain_start_ready_i,
+    output line_data_t sb_dc_drain_next_data_o,
+    input logic dc_sb_drain_done_i,
+
     // Forwarding
     input logic [PIPE_COUNT-1:0] agu_sb_fwd_valid_tag_i,
     input fwd_req_t [PIPE_COUNT-1:0] agu_sb_fwd_tag_i,
@@ -128,11 +135,13 @@ module rdl_sb
   logic empty;
   logic full;
   logic drain_done;
-  logic drain_failed;
+  logic lookup_done;
   logic alloc;
-  sb_ptr_t request_ptr_q;
-  sb_ptr_t closed_ptr_q;
-  sb_index_t request;
+  sb_ptr_t start_ptr_q;
+  sb_index_t start_entry;
+  logic start_fire;
+  logic fresh_q;
+  logic lookup_way;
   logic drain_atomic_q;
   drain_state_e drain_state_q;
   mshr_id_t drain_fill_id_q;
@@ -171,7 +180,7 @@ module rdl_sb
   assign tail = tail_ptr[SB_INDEX_WIDTH-1:0];
   assign empty = (head_ptr == tail_ptr);
   assign full = (head == tail) && (head_ptr[SB_INDEX_WIDTH] != tail_ptr[SB_INDEX_WIDTH]);
-  assign request = request_ptr_q[SB_INDEX_WIDTH-1:0];
+  assign start_entry = start_ptr_q[SB_INDEX_WIDTH-1:0];
   assign sb_lq_valid_o = valid;
   assign sb_top_empty_o = empty;
   assign sb_agu_drain_head_o = head;
@@ -225,43 +234,59 @@ module rdl_sb
       .sb_lq_fence_active_o(sb_lq_fence_active_o)
   );
 
-  // Offer the next entry not yet granted, or the atomic once the ring is empty
-  // An atomic asks only while the ring is empty, and no store commits behind it before its
-  // writeback, so the two never compete for the request. Entries drain back to back, and the pipe
-  // writes a drain only while its entry is the head, so a drain behind one that fails ends as a
-  // retry and is offered again after the rewind below.
+  // Ask a pipe to look up the head whose way is unknown, or to perform the atomic
+  // The head is looked up only while nothing has started, and an atomic asks only while the ring
+  // is empty, so one lookup at a time is in the pipe.
   logic drain_grant;
-  logic [BANK_COUNT-1:0] request_banks;
+  logic head_lookup;
   line_mask_t atomic_line_mask;
 
-  assign sb_agu_drain_valid_ag_o = ((request_ptr_q != tail_ptr) || atomic_drain_valid)
+  assign head_lookup = !empty && (start_ptr_q == head_ptr) && !way_q[head].known;
+  assign sb_agu_drain_valid_ag_o = (head_lookup || atomic_drain_valid)
       && (drain_state_q == DRAIN_REQUEST);
   assign sb_agu_drain_urgent_ag_o = full || barrier_busy;
   assign drain_grant = sb_agu_drain_valid_ag_o & agu_sb_drain_grant_ag_i;
-  assign drain_done = agu_sb_drain_result_valid_wb_i & agu_sb_drain_result_wb_i.done
-      & ~drain_atomic_q;
+  assign lookup_done = agu_sb_drain_result_valid_wb_i & agu_sb_drain_result_wb_i.done
+      & ~drain_atomic_q & (agu_sb_drain_result_wb_i.index == head);
   assign atomic_drain_done = agu_sb_drain_result_valid_wb_i & agu_sb_drain_result_wb_i.done
       & drain_atomic_q;
-  assign drain_failed = agu_sb_drain_result_valid_wb_i & ~agu_sb_drain_result_wb_i.done
-      & (agu_sb_drain_result_wb_i.index == head);
+  assign drain_done = dc_sb_drain_done_i;
+
+  assign sb_agu_drain_ag_o.index = head;
+  assign sb_agu_drain_ag_o.line_addr = empty ? atomic_drain_line : line_q[head];
+  assign sb_agu_drain_ag_o.banks = empty ? atomic_drain_banks : '0;
 
   // Write the atomic's bytes in place of the head's
   assign atomic_line_mask = line_mask_t'(atomic_write_mask) << {atomic_fwd_dw_addr[BANK_INDEX_WIDTH-1:0], 3'b000};
   assign sb_dc_drain_data_o = drain_atomic_q ? {LINE_DW_COUNT{atomic_write_lanes}} : data_q[head];
   assign sb_dc_drain_mask_o = drain_atomic_q ? atomic_line_mask : mask_q[head];
+  assign sb_dc_drain_next_data_o = data_q[head+1'b1];
+
+  // Offer the next entry with a known way to the drain pipeline
+  logic [BANK_COUNT-1:0] start_written;
+  logic [BANK_COUNT-1:0] start_full;
 
   always_comb begin
     for (int dw = 0; dw < LINE_DW_COUNT; dw++) begin
-      request_banks[dw] = (mask_q[request][dw*DW_BYTES+:DW_BYTES] != '0);
+      start_written[dw] = (mask_q[start_entry][dw*DW_BYTES+:DW_BYTES] != '0);
+      start_full[dw] = (mask_q[start_entry][dw*DW_BYTES+:DW_BYTES] == '1);
     end
-    sb_agu_drain_ag_o.index = request;
-    sb_agu_drain_ag_o.line_addr = empty ? atomic_drain_line : line_q[request];
-    sb_agu_drain_ag_o.banks = empty ? atomic_drain_banks : request_banks;
   end
 
+  assign sb_dc_drain_start_valid_o = (start_ptr_q != tail_ptr) && way_q[start_entry].known;
+  assign sb_dc_drain_start_o = '{
+          set: line_q[start_entry][SET_INDEX_WIDTH-1:0],
+          way: way_q[start_entry].way,
+          full_banks: start_full,
+          partial_banks: start_written & ~start_full,
+          reserve: full || barrier_busy,
+          fresh: fresh_q && (start_ptr_q == head_ptr)
+      };
+  assign start_fire = sb_dc_drain_start_valid_o && dc_sb_drain_start_ready_i;
+
   // Decide the next drain state
-  // A failed head holds every request until its wait is released. Results of drains that were
-  // behind it are retries of entries that are not the head, and they change nothing.
+  // Each lookup or atomic waits in the pipe for its result, and a failed one holds the next
+  // request until its wait is released.
   drain_state_e drain_state_d;
   drain_state_e drain_wait_state;
   logic drain_released;
@@ -279,15 +304,13 @@ module rdl_sb
     drain_state_d = drain_state_q;
     case (drain_state_q)
       DRAIN_REQUEST: begin
-        if (drain_failed && !drain_released) begin
-          drain_state_d = drain_wait_state;
-        end else if (drain_grant && empty) begin
+        if (drain_grant) begin
           drain_state_d = DRAIN_FLIGHT;
         end
       end
       DRAIN_FLIGHT: begin
         if (agu_sb_drain_result_valid_wb_i) begin
-          if (atomic_drain_done || drain_released) begin
+          if (agu_sb_drain_result_wb_i.done || drain_released) begin
             drain_state_d = DRAIN_REQUEST;
           end else begin
             drain_state_d = drain_wait_state;
@@ -309,7 +332,7 @@ module rdl_sb
 
   // Merge into the youngest entry or allocate a new one
   sb_index_t youngest;
-  logic youngest_requested;
+  logic youngest_offered;
   logic youngest_open;
   logic youngest_dw_written;
   dw_index_t commit_dw;
@@ -333,15 +356,16 @@ module rdl_sb
     end
   end
 
-  // Merge into a requested entry only within the doublewords of its drain request. The grant
-  // of this cycle fixes those banks, and the bank write at WB takes their bytes then, so the
-  // merge needs no look at the grant. An entry that has won a slot once takes no more stores.
+  // Merge into an entry offered for a start only within the doublewords it already holds. The
+  // start of this cycle fixes those banks, and the cache writes them from the entry's bytes of
+  // later cycles, so the merge needs no look at the start ready. A started entry takes no more
+  // stores.
   assign commit_dw = sq_sb_commit_i.dw_addr[BANK_INDEX_WIDTH-1:0];
-  assign youngest_requested = (request_ptr_q == tail_ptr - 1'b1);
-  assign youngest_open = (closed_ptr_q != tail_ptr);
+  assign youngest_offered = (start_ptr_q == tail_ptr - 1'b1) && way_q[youngest].known;
+  assign youngest_open = (start_ptr_q != tail_ptr);
   assign youngest_dw_written = (mask_q[youngest][commit_dw*DW_BYTES+:DW_BYTES] != '0);
   assign merge = youngest_open && (line_q[youngest] == commit_line)
-      && (!youngest_requested || youngest_dw_written);
+      && (!youngest_offered || youngest_dw_written);
   // Take and drop the SQ entry of the operation in the slot, which is no store
   assign sb_sq_commit_ready_o = merge || !full || barrier_own_entry;
   assign commit_fire = sq_sb_commit_valid_i & sb_sq_commit_ready_o & ~barrier_own_entry;
@@ -349,29 +373,31 @@ module rdl_sb
   assign commit_entry = merge ? youngest : tail;
 
   // Update drain control
-  // The request pointer moves back to the head when the head's drain fails. The closed pointer
-  // never moves back, so a retried entry still takes no stores.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      request_ptr_q   <= '0;
-      closed_ptr_q    <= '0;
+      start_ptr_q     <= '0;
+      fresh_q         <= 1'b0;
       drain_atomic_q  <= 1'b0;
       drain_state_q   <= DRAIN_REQUEST;
       drain_fill_id_q <= '0;
     end else begin
-      if (drain_failed) begin
-        request_ptr_q <= head_ptr;
-      end else if (drain_grant && !empty) begin
-        request_ptr_q <= request_ptr_q + 1'b1;
+      if (start_fire) begin
+        start_ptr_q <= start_ptr_q + 1'b1;
       end
-      if (drain_grant && !empty && (request_ptr_q == closed_ptr_q)) begin
-        closed_ptr_q <= closed_ptr_q + 1'b1;
+      if (start_fire) begin
+        fresh_q <= 1'b0;
+      end else if (lookup_way) begin
+        fresh_q <= 1'b1;
+      end else if (!way_q[head].known) begin
+        fresh_q <= 1'b0;
       end
       if (drain_grant) begin
         drain_atomic_q <= empty;
+      end else if (agu_sb_drain_result_valid_wb_i && drain_atomic_q) begin
+        drain_atomic_q <= 1'b0;
       end
       drain_state_q <= drain_state_d;
-      if (drain_failed) begin
+      if (agu_sb_drain_result_valid_wb_i) begin
         drain_fill_id_q <= mshr_id_t'(agu_sb_drain_result_wb_i.wait_on.id);
       end
     end
@@ -404,7 +430,6 @@ module rdl_sb
   // a line that goes in the cycle of the commit is not written with its old way.
   store_way_t commit_way;
 
-  logic lookup_way;
 
   function automatic logic way_dropped(dc_way_drop_t drop, set_index_t set, store_way_t way);
     return drop.valid && way.known && (drop.set == set) && (drop.way == way.way);
@@ -422,8 +447,9 @@ module rdl_sb
       };
 
   // Take the way of the head's own lookup, which the pipe has already compared with the drops
-  assign lookup_way = agu_sb_drain_result_valid_wb_i && !drain_atomic_q && !drain_done
-      && (agu_sb_drain_result_wb_i.index == head) && agu_sb_drain_way_wb_i.known;
+  // A head that a coalescing store gave a way may start while its lookup is still in the pipe
+  assign lookup_way = lookup_done && agu_sb_drain_way_wb_i.known && (start_ptr_q == head_ptr)
+      && !start_fire;
 
   for (genvar i = 0; i < SB_DEPTH; i++) begin : g_way
     logic write;

@@ -11,6 +11,7 @@ module tb_rdl_sb;
 
   typedef enum int {
     M_REQUEST,
+    M_FLIGHT,
     M_WAIT_FILL,
     M_WAIT_FREE
   } drain_state_e;
@@ -20,17 +21,10 @@ module tb_rdl_sb;
     line_addr_t line;
     logic [7:0] bytes[LINE_BYTES];
     line_mask_t mask;
-    bit closed;
+    store_way_t way;
+    logic [BANK_COUNT-1:0] start_banks;
     int commits[$];
   } model_entry_t;
-
-  // Drain between its grant and its result
-  typedef struct {
-    int index;
-    int result_cycle;
-    logic [BANK_COUNT-1:0] banks;
-    bit behind;
-  } flight_t;
 
   typedef struct {
     int id;
@@ -59,6 +53,10 @@ module tb_rdl_sb;
   int unsigned reset_period;
   int unsigned done_percent;
   int unsigned miss_percent;
+  int unsigned known_percent;
+  int unsigned drop_percent;
+  int unsigned ready_percent;
+  int unsigned read_percent;
 
   // Design ports
   logic clk_i;
@@ -75,6 +73,14 @@ module tb_rdl_sb;
   sb_index_t sb_agu_drain_head_o;
   line_data_t sb_dc_drain_data_o;
   line_mask_t sb_dc_drain_mask_o;
+  store_way_t agu_sb_drain_way_wb_i;
+  dc_way_drop_t dc_way_drop_i;
+  dc_way_drop_t sb_dc_head_way_o;
+  logic sb_dc_drain_start_valid_o;
+  dc_drain_start_t sb_dc_drain_start_o;
+  logic dc_sb_drain_start_ready_i;
+  line_data_t sb_dc_drain_next_data_o;
+  logic dc_sb_drain_done_i;
   logic [PIPE_COUNT-1:0] agu_sb_fwd_valid_tag_i;
   fwd_req_t [PIPE_COUNT-1:0] agu_sb_fwd_tag_i;
   fwd_resp_t [PIPE_COUNT-1:0] sb_agu_fwd_data_o;
@@ -94,18 +100,21 @@ module tb_rdl_sb;
       .agu_sb_drain_grant_ag_i(agu_sb_drain_grant_ag_i),
       .agu_sb_drain_result_valid_wb_i(agu_sb_drain_result_valid_wb_i),
       .agu_sb_drain_result_wb_i(agu_sb_drain_result_wb_i),
-      .agu_sb_drain_way_wb_i('0),
+      .agu_sb_drain_way_wb_i(agu_sb_drain_way_wb_i),
       .sb_agu_drain_head_o(sb_agu_drain_head_o),
       .sb_dc_drain_data_o(sb_dc_drain_data_o),
       .sb_dc_drain_mask_o(sb_dc_drain_mask_o),
+      .sb_dc_drain_start_valid_o(sb_dc_drain_start_valid_o),
+      .sb_dc_drain_start_o(sb_dc_drain_start_o),
+      .dc_sb_drain_start_ready_i(dc_sb_drain_start_ready_i),
+      .sb_dc_drain_next_data_o(sb_dc_drain_next_data_o),
+      .dc_sb_drain_done_i(dc_sb_drain_done_i),
       .agu_sb_fwd_valid_tag_i(agu_sb_fwd_valid_tag_i),
       .agu_sb_fwd_tag_i(agu_sb_fwd_tag_i),
       .sb_agu_fwd_data_o(sb_agu_fwd_data_o),
       .mshr_sb_busy_i(mshr_sb_busy_i),
-      .dc_way_drop_i('0),
-      // verilator lint_off PINCONNECTEMPTY
-      .sb_dc_head_way_o(),
-      // verilator lint_on PINCONNECTEMPTY
+      .dc_way_drop_i(dc_way_drop_i),
+      .sb_dc_head_way_o(sb_dc_head_way_o),
       .sb_lq_valid_o(sb_lq_valid_o),
       .sb_top_empty_o(sb_top_empty_o),
       .top_sb_barrier_valid_i(1'b0),
@@ -133,9 +142,15 @@ module tb_rdl_sb;
   model_entry_t entries[$];
   ring_model #(SB_DEPTH) ring;
   drain_state_e drain_state;
-  int request_position;
-  flight_t flights[$];
+  int lookup_cycle;
+  int start_position;
+  bit fresh;
   int fill_id;
+
+  // Cache side of the drain pipeline, by position from the head
+  bit read_valid;
+  int read_wait;
+  bit write_valid;
   line_addr_t line_pool[LINE_POOL_SIZE];
 
   // Committed bytes waiting for their drain, per byte address, in commit order
@@ -158,7 +173,7 @@ module tb_rdl_sb;
   int errors;
   bit in_reset;
   int reset_left;
-  int forced_grant_cycle;
+  int forced_start_cycle;
   bit stream_one_line;
 
   // Coverage counters
@@ -171,11 +186,18 @@ module tb_rdl_sb;
   int n_wait_fill;
   int n_wait_free;
   int n_resets;
-  int n_grant_merge;
-  int n_request_split;
+  int n_start_merge;
+  int n_offer_split;
   int n_back_to_back;
-  int n_stale;
-  int n_miss_behind;
+  int n_lookups;
+  int n_lookup_way;
+  int n_lookup_dropped;
+  int n_fresh_starts;
+  int n_drop_entry;
+  int n_drop_commit;
+  int n_drop_merge;
+  int n_merge_way;
+  int n_partial_reads;
 
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;
@@ -199,8 +221,11 @@ module tb_rdl_sb;
     entries.delete();
     ring.reset();
     drain_state = M_REQUEST;
-    request_position = 0;
-    flights.delete();
+    start_position = 0;
+    fresh = 1'b0;
+    read_valid = 1'b0;
+    write_valid = 1'b0;
+    read_wait = 0;
     holding = 1'b0;
     fwd_pending = '0;
     pending_commits.delete();
@@ -214,6 +239,10 @@ module tb_rdl_sb;
     agu_sb_drain_grant_ag_i = 1'b0;
     agu_sb_drain_result_valid_wb_i = 1'b0;
     agu_sb_drain_result_wb_i = '0;
+    agu_sb_drain_way_wb_i = '0;
+    dc_way_drop_i = '0;
+    dc_sb_drain_start_ready_i = 1'b0;
+    dc_sb_drain_done_i = 1'b0;
     agu_sb_fwd_valid_tag_i = '0;
     agu_sb_fwd_tag_i = '0;
   endtask
@@ -229,7 +258,7 @@ module tb_rdl_sb;
     commit.dw_addr = {line, BANK_INDEX_WIDTH'($urandom)};
     commit.byte_mask = size_byte_mask(size, offset);
     commit.lanes = {$urandom, $urandom};
-    commit.way = '0;
+    commit.way = '{known: chance(known_percent), way: way_index_t'($urandom_range(0, 1))};
     return commit;
   endfunction
 
@@ -241,20 +270,40 @@ module tb_rdl_sb;
     return banks;
   endfunction
 
-  // The youngest entry takes a store of its line unless its drain has won a slot. An entry
-  // whose drain is being requested takes it only into a doubleword it already holds.
+  function automatic logic [BANK_COUNT-1:0] full_banks(model_entry_t entry);
+    logic [BANK_COUNT-1:0] banks;
+    for (int dw = 0; dw < LINE_DW_COUNT; dw++) begin
+      banks[dw] = entry.mask[dw*DW_BYTES+:DW_BYTES] == '1;
+    end
+    return banks;
+  endfunction
+
+  function automatic bit offered(int position);
+    return position == start_position && position < entries.size()
+        && entries[position].way.known;
+  endfunction
+
+  // The youngest entry takes a store of its line until it starts. An entry offered for a start
+  // takes it only into a doubleword it already holds.
   function automatic bit merge_allowed(sb_commit_t commit);
     int dw;
     if (entries.size() == 0) return 1'b0;
     if (entries[$].line != commit.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH]) return 1'b0;
-    if (entries[$].closed) return 1'b0;
-    if (request_position != entries.size() - 1) return 1'b1;
+    if (start_position >= entries.size()) return 1'b0;
+    if (!offered(entries.size() - 1)) return 1'b1;
     dw = int'(commit.dw_addr[BANK_INDEX_WIDTH-1:0]);
     return entry_banks(entries[$]) [dw];
   endfunction
 
-  function automatic bit drain_requested();
-    return request_position < entries.size() && drain_state == M_REQUEST;
+  // Only the head is looked up, and only while nothing has started and its way is unknown
+  function automatic bit lookup_requested();
+    return entries.size() > 0 && start_position == 0 && !entries[0].way.known
+        && drain_state == M_REQUEST;
+  endfunction
+
+  function automatic logic way_dropped(line_addr_t line, store_way_t way);
+    return dc_way_drop_i.valid && way.known && dc_way_drop_i.set == line[SET_INDEX_WIDTH-1:0]
+        && dc_way_drop_i.way == way.way;
   endfunction
 
   function automatic fwd_expect_t expect_fwd(fwd_req_t req);
@@ -305,20 +354,48 @@ module tb_rdl_sb;
     end
     if (sb_top_empty_o !== ring.empty()) fail("empty flag");
     if (sb_agu_drain_urgent_ag_o !== ring.full()) fail("urgent flag");
+    if (sb_dc_head_way_o.valid !== (entries.size() > 0 && entries[0].way.known)) begin
+      fail("head way valid");
+    end else if (sb_dc_head_way_o.valid && (sb_dc_head_way_o.way !== entries[0].way.way
+        || sb_dc_head_way_o.set !== entries[0].line[SET_INDEX_WIDTH-1:0])) begin
+      fail($sformatf("head way %0d, expected %0d", sb_dc_head_way_o.way, entries[0].way.way));
+    end
+    if (sb_dc_drain_start_valid_o !== offered(start_position)) begin
+      fail($sformatf("start valid %b", sb_dc_drain_start_valid_o));
+    end else if (offered(start_position)) begin
+      model_entry_t next;
+      next = entries[start_position];
+      if (sb_dc_drain_start_o.set !== next.line[SET_INDEX_WIDTH-1:0]
+          || sb_dc_drain_start_o.way !== next.way.way
+          || sb_dc_drain_start_o.full_banks !== full_banks(next)
+          || sb_dc_drain_start_o.partial_banks !== (entry_banks(next) & ~full_banks(next))
+          || sb_dc_drain_start_o.reserve !== ring.full()
+          || sb_dc_drain_start_o.fresh !== (fresh && start_position == 0)) begin
+        fail($sformatf("start %h, expected way %0d full %b partial %b reserve %b fresh %b",
+                       sb_dc_drain_start_o, next.way.way, full_banks(next),
+                       entry_banks(next) & ~full_banks(next), ring.full(),
+                       fresh && start_position == 0));
+      end
+    end
     if (sq_sb_commit_valid_i && sb_sq_commit_ready_o !== expect_ready) begin
       fail($sformatf("ready %b expected %b", sb_sq_commit_ready_o, expect_ready));
     end
-    if (sb_agu_drain_valid_ag_o !== drain_requested()) begin
-      fail($sformatf("drain valid %b", sb_agu_drain_valid_ag_o));
+    if (sb_agu_drain_valid_ag_o !== lookup_requested()) begin
+      fail($sformatf("lookup valid %b", sb_agu_drain_valid_ag_o));
     end
-    if (drain_requested()) begin
-      model_entry_t requested;
-      requested = entries[request_position];
-      banks = entry_banks(requested);
-      if (sb_agu_drain_ag_o.index !== SB_INDEX_WIDTH'(requested.index)
-          || sb_agu_drain_ag_o.line_addr !== requested.line || sb_agu_drain_ag_o.banks !== banks)
+    if (lookup_requested()) begin
+      if (sb_agu_drain_ag_o.index !== SB_INDEX_WIDTH'(entries[0].index)
+          || sb_agu_drain_ag_o.line_addr !== entries[0].line || sb_agu_drain_ag_o.banks !== '0)
       begin
-        fail($sformatf("drain request %h", sb_agu_drain_ag_o));
+        fail($sformatf("lookup request %h", sb_agu_drain_ag_o));
+      end
+    end
+    if (entries.size() > 1) begin
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (entries[1].mask[b] && sb_dc_drain_next_data_o[8*b+:8] !== entries[1].bytes[b]) begin
+          fail($sformatf("next entry byte %0d", b));
+          break;
+        end
       end
     end
     if (entries.size() > 0) begin
@@ -399,10 +476,10 @@ module tb_rdl_sb;
     if (sb_dc_drain_mask_o !== union_mask) begin
       fail($sformatf("drained mask %h expected %h", sb_dc_drain_mask_o, union_mask));
     end
-    // The cache writes only the banks fixed at the grant, so a byte outside them is lost
+    // The cache writes only the banks fixed at the start, so a byte outside them is lost
     for (int b = 0; b < LINE_BYTES; b++) begin
       if (union_mask[b] && !granted_banks[b/DW_BYTES]) begin
-        fail($sformatf("drained byte %0d outside the granted banks %b", b, granted_banks));
+        fail($sformatf("drained byte %0d outside the started banks %b", b, granted_banks));
         union_mask[b] = 1'b0;
       end
     end
@@ -432,20 +509,22 @@ module tb_rdl_sb;
   endtask
 
   task automatic step();
-    bit grant;
     bit expect_ready;
     bit expect_merge;
     bit fire;
     bit result_now;
-    bit result_head;
-    bit rewound;
-    int grant_position;
-    flight_t flight;
+    bit done_result;
+    bit start;
+    bit read_grant;
+    bit drain_done;
     int outcome;
-    bit done;
     bit [PIPE_COUNT-1:0] fwd_now;
     bit released;
+    bit grant;
     commit_record_t record;
+    store_way_t result_way;
+    store_way_t commit_way;
+    bit head_known;
 
     drive_idle();
 
@@ -454,29 +533,25 @@ module tb_rdl_sb;
       if (chance(20)) mshr_sb_busy_i[m] = ~mshr_sb_busy_i[m];
     end
 
-    // Drain result at WB, written only while its entry is the head as the pipe does
-    result_now = flights.size() > 0 && flights[0].result_cycle == cycle;
-    result_head = 1'b0;
-    done = 1'b0;
+    // Lookup result at WB, three cycles after its grant
+    result_now = drain_state == M_FLIGHT && cycle == lookup_cycle + PIPE_LATENCY;
+    done_result = 1'b0;
+    result_way = '0;
     if (result_now) begin
-      flight = flights.pop_front();
-      result_head = flight.index == entries[0].index;
       agu_sb_drain_result_valid_wb_i = 1'b1;
-      agu_sb_drain_result_wb_i.index = SB_INDEX_WIDTH'(flight.index);
+      agu_sb_drain_result_wb_i.index = SB_INDEX_WIDTH'(entries[0].index);
       outcome = $urandom_range(0, 99);
-      if (!result_head) begin
-        agu_sb_drain_result_wb_i.wait_on.kind = WAIT_RETRY;
-        n_stale++;
-      end else if (outcome < int'(done_percent)) begin
+      if (outcome < int'(done_percent)) begin
         agu_sb_drain_result_wb_i.done = 1'b1;
-        done = 1'b1;
+        done_result = 1'b1;
+        result_way = '{known: chance(85), way: way_index_t'($urandom_range(0, 1))};
+        agu_sb_drain_way_wb_i = result_way;
       end else if (outcome < int'(done_percent) + int'(miss_percent)) begin
         agu_sb_drain_result_wb_i.wait_on = '{
             kind: WAIT_FILL,
             id: WAIT_ID_WIDTH'($urandom_range(0, MSHR_COUNT - 1))
         };
         n_wait_fill++;
-        if (flight.behind) n_miss_behind++;
       end else if (outcome < int'(done_percent) + int'(miss_percent)
                    + (100 - int'(done_percent) - int'(miss_percent)) / 2) begin
         agu_sb_drain_result_wb_i.wait_on.kind = WAIT_RETRY;
@@ -486,15 +561,39 @@ module tb_rdl_sb;
       end
     end
 
-    // Drain grant, forced at one chosen cycle in the directed case
-    if (forced_grant_cycle >= 0) begin
-      grant = (cycle == forced_grant_cycle) || (cycle > forced_grant_cycle && chance(50));
-    end else begin
-      grant = chance(grant_percent);
-    end
-    grant = grant && drain_requested();
-    grant_position = request_position;
+    // Lookup grant
+    grant = lookup_requested() && chance(grant_percent);
     agu_sb_drain_grant_ag_i = grant;
+
+    // Cache side: the write stage finishes the head, the read stage may wait, and a start is
+    // taken only when the read stage moves on. A forced cycle holds starts back until then.
+    drain_done = write_valid;
+    dc_sb_drain_done_i = drain_done;
+    read_grant = read_valid && chance(read_percent);
+    dc_sb_drain_start_ready_i = (!read_valid || read_grant) && chance(ready_percent)
+        && (forced_start_cycle < 0 || cycle >= forced_start_cycle);
+    start = dc_sb_drain_start_ready_i && offered(start_position);
+
+    // Drop a way now and then, aimed at an entry that has not started or at the commit
+    if (chance(drop_percent)) begin
+      int target;
+      dc_way_drop_i = '{valid: 1'b1, set: set_index_t'($urandom), way: way_index_t'($urandom_range(0, 1))};
+      target = $urandom_range(start_position, entries.size());
+      if (target < entries.size()) begin
+        dc_way_drop_i.set = entries[target].line[SET_INDEX_WIDTH-1:0];
+        dc_way_drop_i.way = entries[target].way.way;
+      end else if (holding) begin
+        dc_way_drop_i.set = held_commit.dw_addr[BANK_INDEX_WIDTH+:SET_INDEX_WIDTH];
+        dc_way_drop_i.way = held_commit.way.way;
+      end
+      // A started entry owns its line, so the cache reports no drop for it
+      for (int k = 0; k < start_position + (start ? 1 : 0) && k < entries.size(); k++) begin
+        if (entries[k].line[SET_INDEX_WIDTH-1:0] == dc_way_drop_i.set
+            && entries[k].way.way == dc_way_drop_i.way) begin
+          dc_way_drop_i.valid = 1'b0;
+        end
+      end
+    end
 
     // Committed store from the SQ
     if (!holding && chance(commit_percent)) begin
@@ -505,11 +604,10 @@ module tb_rdl_sb;
     sq_sb_commit_i = holding ? held_commit : sb_commit_t'('0);
     expect_merge = holding && merge_allowed(held_commit);
     expect_ready = expect_merge || !ring.full();
-    if (holding && entries.size() > 0 && !entries[$].closed
-        && request_position == entries.size() - 1
+    if (holding && offered(entries.size() - 1)
         && entries[$].line == held_commit.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH]) begin
-      if (expect_merge && grant) n_grant_merge++;
-      if (!expect_merge) n_request_split++;
+      if (expect_merge && start) n_start_merge++;
+      if (!expect_merge) n_offer_split++;
     end
 
     // Forwarding lookups
@@ -532,23 +630,45 @@ module tb_rdl_sb;
     #1;
     check_outputs(expect_ready);
 
+    // The read stage writes full doublewords from the head, or from the next entry behind the
+    // head in the write stage
+    if (read_grant) begin
+      model_entry_t reader;
+      line_data_t shown;
+      int position;
+      position = write_valid ? 1 : 0;
+      reader = entries[position];
+      shown = write_valid ? sb_dc_drain_next_data_o : sb_dc_drain_data_o;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (full_banks(reader) [b/DW_BYTES] && shown[8*b+:8] !== reader.bytes[b]) begin
+          fail($sformatf("full doubleword byte %0d of the read stage", b));
+          break;
+        end
+      end
+      if ((entry_banks(reader) & ~full_banks(reader)) != '0) n_partial_reads++;
+    end
+
     for (int p = 0; p < PIPE_COUNT; p++) begin
       fwd_pending[p] = fwd_now[p];
       if (fwd_now[p]) fwd_expect[p] = expect_fwd(agu_sb_fwd_tag_i[p]);
     end
     if (ring.full()) n_full++;
 
-    // Drain result and release of waits
-    // A failed head takes the request back to itself, and later results of drains that were
-    // behind it change nothing.
-    rewound = 1'b0;
-    if (result_now && result_head) begin
-      if (done) begin
-        check_drain(entries[0], flight.banks);
-        n_drains++;
+    // The write stage hands over the head's bytes and frees it
+    if (drain_done) begin
+      check_drain(entries[0], entries[0].start_banks);
+      n_drains++;
+    end
+
+    // Lookup state
+    if (grant) begin
+      drain_state = M_FLIGHT;
+      lookup_cycle = cycle;
+      n_lookups++;
+    end else if (result_now) begin
+      if (done_result) begin
+        drain_state = M_REQUEST;
       end else begin
-        request_position = 0;
-        rewound = 1'b1;
         case (agu_sb_drain_result_wb_i.wait_on.kind)
           WAIT_FILL: begin
             fill_id = int'(agu_sb_drain_result_wb_i.wait_on.id);
@@ -568,21 +688,56 @@ module tb_rdl_sb;
       drain_state = M_REQUEST;
     end
 
-    // A grant in the cycle of a rewind still closes its entry, and its drain will come back as a
-    // retry
-    if (grant) begin
-      flight.index = entries[grant_position].index;
-      flight.banks = entry_banks(entries[grant_position]);
-      flight.result_cycle = cycle + PIPE_LATENCY;
-      flight.behind = flights.size() > 0;
-      if (flight.behind) n_back_to_back++;
-      flights.push_back(flight);
-      entries[grant_position].closed = 1'b1;
-      if (!rewound) request_position++;
+    // Start into the read stage
+    if (start) begin
+      entries[start_position].start_banks = entry_banks(entries[start_position]);
+      if (start_position > 0 || read_valid) n_back_to_back++;
+      if (sb_dc_drain_start_o.fresh) n_fresh_starts++;
     end
 
     // Accepted commit merges or allocates
     fire = holding && expect_ready;
+    commit_way = holding ? held_commit.way : store_way_t'('0);
+    if (way_dropped(held_commit.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH], commit_way)) begin
+      commit_way.known = 1'b0;
+      if (fire) n_drop_commit++;
+    end
+
+    head_known = entries.size() > 0 && entries[0].way.known;
+
+    // Ways: an entry keeps its way unless dropped, a write gives it the store's, and the head
+    // takes the way of its own lookup
+    for (int k = 0; k < entries.size(); k++) begin
+      bit written;
+      bit keep;
+      written = fire && expect_merge && k == entries.size() - 1;
+      keep = entries[k].way.known && !way_dropped(entries[k].line, entries[k].way);
+      if (entries[k].way.known && !keep) n_drop_entry++;
+      if (written && !keep) begin
+        if (entries[k].way.known) n_drop_merge++;
+        if (commit_way.known) n_merge_way++;
+        entries[k].way = commit_way;
+      end else if (k == 0 && done_result && result_way.known && start_position == 0 && !start)
+          begin
+        entries[k].way = result_way;
+      end else if (!keep) begin
+        entries[k].way.known = 1'b0;
+      end
+    end
+    if (done_result) begin
+      if (result_way.known) n_lookup_way++;
+      else n_lookup_dropped++;
+    end
+
+    // Fresh marks the head that just took the way of its own lookup
+    if (start) begin
+      fresh = 1'b0;
+    end else if (done_result && result_way.known && start_position == 0) begin
+      fresh = 1'b1;
+    end else if (!head_known) begin
+      fresh = 1'b0;
+    end
+
     if (fire) begin
       record.id = next_commit_id++;
       record.line = held_commit.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH];
@@ -597,12 +752,13 @@ module tb_rdl_sb;
       end
       commit_log[record.id] = record;
       if (!expect_merge) begin
-        model_entry_t fresh;
-        fresh.index = ring.index_of(ring.push());
-        fresh.line  = record.line;
-        fresh.mask  = '0;
-        fresh.closed = 1'b0;
-        entries.push_back(fresh);
+        model_entry_t fresh_entry;
+        fresh_entry.index = ring.index_of(ring.push());
+        fresh_entry.line  = record.line;
+        fresh_entry.mask  = '0;
+        fresh_entry.way   = commit_way;
+        fresh_entry.start_banks = '0;
+        entries.push_back(fresh_entry);
       end else begin
         n_merges++;
       end
@@ -626,10 +782,18 @@ module tb_rdl_sb;
       end
     end
 
-    if (done) begin
+    // Advance the drain pipeline
+    write_valid = read_grant;
+    if (start) begin
+      read_valid = 1'b1;
+      start_position++;
+    end else if (read_grant) begin
+      read_valid = 1'b0;
+    end
+    if (drain_done) begin
       void'(entries.pop_front());
       ring.pop();
-      request_position--;
+      start_position--;
     end
   endtask
 
@@ -642,7 +806,11 @@ module tb_rdl_sb;
     reset_period = 0;
     done_percent = 55;
     miss_percent = 15;
-    forced_grant_cycle = -1;
+    known_percent = 50;
+    drop_percent = 10;
+    ready_percent = 70;
+    read_percent = 70;
+    forced_start_cycle = -1;
     stream_one_line = 1'b0;
     case (test_name)
       "random_traffic": begin
@@ -651,11 +819,14 @@ module tb_rdl_sb;
       "full_urgent": begin
         commit_percent = 95;
         grant_percent  = 10;
+        ready_percent  = 15;
       end
-      "coalesce_grant": begin
+      "coalesce_start": begin
         stream_one_line = 1'b1;
         commit_percent = 100;
         done_percent = 100;
+        known_percent = 60;
+        drop_percent = 0;
       end
       "reset_traffic": begin
         reset_period = 120;
@@ -665,6 +836,14 @@ module tb_rdl_sb;
         grant_percent = 90;
         done_percent = 75;
         miss_percent = 10;
+        known_percent = 90;
+        drop_percent = 2;
+        ready_percent = 95;
+        read_percent = 95;
+      end
+      "way_drop": begin
+        drop_percent = 60;
+        known_percent = 80;
       end
       default: begin
         $display("TEST sb.%s FAIL unknown test", test_name);
@@ -683,15 +862,19 @@ module tb_rdl_sb;
     if (test_name == "random_traffic" && (n_wait_fill == 0 || n_wait_free == 0)) begin
       return "no ownership wait";
     end
-    if (test_name == "coalesce_grant" && n_grant_merge == 0) return "no merge in a grant cycle";
-    if (test_name == "coalesce_grant" && n_request_split == 0) begin
-      return "no store split from a requesting head";
+    if (test_name == "coalesce_start" && n_start_merge == 0) return "no merge in a start cycle";
+    if (test_name == "coalesce_start" && n_offer_split == 0) begin
+      return "no store split from an offered entry";
     end
     if (test_name == "reset_traffic" && n_resets < 5) return "too few resets";
-    if (n_back_to_back == 0) return "no drain granted behind one in flight";
-    if (test_name == "back_to_back" && (n_stale < 20 || n_miss_behind < 20)) begin
-      return "too few drains behind a failed one, or misses behind one in flight";
+    if (n_back_to_back == 0) return "no drain started behind one in the pipeline";
+    if (n_lookup_way == 0 || n_fresh_starts == 0) return "no head started after its own lookup";
+    if (test_name == "back_to_back" && n_back_to_back < 200) return "too few back-to-back starts";
+    if (test_name == "way_drop" && (n_drop_entry < 50 || n_drop_commit == 0 || n_drop_merge == 0
+                                    || n_merge_way == 0 || n_lookup_dropped == 0)) begin
+      return "a way was not dropped on one of the entry, commit and coalescing paths";
     end
+    if (n_partial_reads == 0) return "no partial doubleword read";
     return "";
   endfunction
 
@@ -726,7 +909,9 @@ module tb_rdl_sb;
   task automatic drain_out(int limit);
     commit_percent = 0;
     grant_percent = 100;
-    forced_grant_cycle = -1;
+    ready_percent = 100;
+    read_percent = 100;
+    forced_start_cycle = -1;
     resets_enabled = 1'b0;
     for (int k = 0; k < limit && (entries.size() > 0 || holding || in_reset); k++) begin
       @(posedge clk_i);
@@ -754,20 +939,24 @@ module tb_rdl_sb;
     $display("sb.%s: start", test_name);
     @(posedge clk_i);
 
-    if (test_name == "coalesce_grant") begin
-      // Stream stores into one line and force the first grant at each offset
+    if (test_name == "coalesce_start") begin
+      // Stream stores into one line and hold starts back until each offset
       for (int offset = 0; offset < 2 * SB_DEPTH + 2; offset++) begin
-        forced_grant_cycle = cycle + 1 + offset;
+        forced_start_cycle = cycle + 1 + offset;
         commit_percent = 100;
+        ready_percent = 70;
+        read_percent = 70;
         running = 1'b1;
         repeat (24) @(posedge clk_i);
         drain_out(400);
-        $display("sb.%s: grant at offset %0d, commits %0d merges %0d grant merges %0d errors %0d",
-                 test_name, offset, n_commits, n_merges, n_grant_merge, errors);
+        $display("sb.%s: start at offset %0d, commits %0d merges %0d start merges %0d errors %0d",
+                 test_name, offset, n_commits, n_merges, n_start_merge, errors);
       end
-      forced_grant_cycle = -1;
+      forced_start_cycle = -1;
       commit_percent = 60;
       grant_percent = 40;
+      ready_percent = 70;
+      read_percent = 70;
       cycles = 1000;
     end
 

@@ -60,6 +60,13 @@ module tb_rdl_sb_atomic;
   sb_drain_result_t agu_sb_drain_result_wb_i;
   line_data_t sb_dc_drain_data_o;
   line_mask_t sb_dc_drain_mask_o;
+  store_way_t agu_sb_drain_way_wb_i;
+  logic sb_dc_drain_start_valid_o;
+  dc_drain_start_t sb_dc_drain_start_o;
+  logic dc_sb_drain_start_ready_i;
+  logic dc_sb_drain_done_i;
+  bit dc_read_q;
+  bit dc_write_q;
   logic [PIPE_COUNT-1:0] agu_sb_fwd_valid_tag_i;
   fwd_req_t [PIPE_COUNT-1:0] agu_sb_fwd_tag_i;
   fwd_resp_t [PIPE_COUNT-1:0] sb_agu_fwd_data_o;
@@ -98,10 +105,17 @@ module tb_rdl_sb_atomic;
       .agu_sb_drain_grant_ag_i(agu_sb_drain_grant_ag_i),
       .agu_sb_drain_result_valid_wb_i(agu_sb_drain_result_valid_wb_i),
       .agu_sb_drain_result_wb_i(agu_sb_drain_result_wb_i),
-      .agu_sb_drain_way_wb_i('0),
+      .agu_sb_drain_way_wb_i(agu_sb_drain_way_wb_i),
       .sb_agu_drain_head_o(),
       .sb_dc_drain_data_o(sb_dc_drain_data_o),
       .sb_dc_drain_mask_o(sb_dc_drain_mask_o),
+      .sb_dc_drain_start_valid_o(sb_dc_drain_start_valid_o),
+      .sb_dc_drain_start_o(sb_dc_drain_start_o),
+      .dc_sb_drain_start_ready_i(dc_sb_drain_start_ready_i),
+      // verilator lint_off PINCONNECTEMPTY
+      .sb_dc_drain_next_data_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .dc_sb_drain_done_i(dc_sb_drain_done_i),
       .agu_sb_fwd_valid_tag_i(agu_sb_fwd_valid_tag_i),
       .agu_sb_fwd_tag_i(agu_sb_fwd_tag_i),
       .sb_agu_fwd_data_o(sb_agu_fwd_data_o),
@@ -311,6 +325,9 @@ module tb_rdl_sb_atomic;
     agu_sb_drain_grant_ag_i = 1'b0;
     agu_sb_drain_result_valid_wb_i = 1'b0;
     agu_sb_drain_result_wb_i = '0;
+    agu_sb_drain_way_wb_i = '0;
+    dc_sb_drain_start_ready_i = 1'b1;
+    dc_sb_drain_done_i = dc_write_q;
     agu_sb_fwd_valid_tag_i = '0;
     agu_sb_fwd_tag_i = '0;
     top_sb_barrier_valid_i = 1'b0;
@@ -330,6 +347,8 @@ module tb_rdl_sb_atomic;
     sq_holds_barrier = 1'b0;
     drain_in_flight = 1'b0;
     drain_result_cycle = -1;
+    dc_read_q = 1'b0;
+    dc_write_q = 1'b0;
     resv_valid = 1'b0;
     sfence_done_cycle = -1;
     busy = 1'b0;
@@ -504,6 +523,7 @@ module tb_rdl_sb_atomic;
       outcome = $urandom_range(0, 99);
       if (outcome < int'(done_percent)) begin
         agu_sb_drain_result_wb_i.done = 1'b1;
+        agu_sb_drain_way_wb_i = '{known: !drain_atomic, way: '0};
         done = 1'b1;
         for (int dw = 0; dw < LINE_DW_COUNT; dw++) begin
           if (drain_banks[dw]) begin
@@ -632,8 +652,17 @@ module tb_rdl_sb_atomic;
     end
     if (!busy && sb_lq_fence_active_o) fail("fence active with no fence");
 
-    // Drain outcome: write the merged bytes into the cache model
-    if (done) begin
+    // A store buffer entry is written by the drain pipeline beside the pipes
+    if (dc_write_q) begin
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (sb_dc_drain_mask_o[b]) begin
+          memory_cache[byte_key({sb_agu_drain_ag_o.line_addr, 6'(b)})] = sb_dc_drain_data_o[8*b+:8];
+        end
+      end
+    end
+
+    // Atomic outcome: write the merged bytes into the cache model
+    if (done && drain_atomic) begin
       for (int b = 0; b < LINE_BYTES; b++) begin
         if (sb_dc_drain_mask_o[b]) begin
           if (!result_banks[b/DW_BYTES]) begin
@@ -670,6 +699,10 @@ module tb_rdl_sb_atomic;
       sc_pulses++;
       resv_valid = 1'b0;
     end
+
+    // Drain pipeline bookkeeping, every start read and written in the next two cycles
+    dc_write_q = dc_read_q;
+    dc_read_q  = sb_dc_drain_start_valid_o && dc_sb_drain_start_ready_i;
 
     // Drain pipe bookkeeping
     if (result_now) begin
