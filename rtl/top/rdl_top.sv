@@ -148,6 +148,11 @@ module rdl_top
   store_way_t agu_sb_drain_way_wb;
   dc_way_drop_t dc_way_drop;
   dc_way_drop_t sb_dc_head_way;
+  logic sb_dc_drain_start_valid;
+  dc_drain_start_t sb_dc_drain_start;
+  logic dc_sb_drain_start_ready;
+  line_data_t sb_dc_drain_next_data;
+  logic dc_sb_drain_done;
   logic sb_sq_commit_ready;
   logic sb_agu_drain_valid_ag;
   logic sb_agu_drain_urgent_ag;
@@ -698,6 +703,11 @@ module rdl_top
       .sb_agu_drain_head_o(sb_agu_drain_head),
       .sb_dc_drain_data_o(sb_dc_drain_data),
       .sb_dc_drain_mask_o(sb_dc_drain_mask),
+      .sb_dc_drain_start_valid_o(sb_dc_drain_start_valid),
+      .sb_dc_drain_start_o(sb_dc_drain_start),
+      .dc_sb_drain_start_ready_i(dc_sb_drain_start_ready),
+      .sb_dc_drain_next_data_o(sb_dc_drain_next_data),
+      .dc_sb_drain_done_i(dc_sb_drain_done),
       .agu_sb_fwd_valid_tag_i(agu_fwd_valid_tag),
       .agu_sb_fwd_tag_i(agu_fwd_tag),
       .sb_agu_fwd_data_o(sb_agu_fwd_data),
@@ -862,6 +872,11 @@ module rdl_top
       .sb_dc_drain_data_i(sb_dc_drain_data),
       .sb_dc_drain_mask_i(sb_dc_drain_mask),
       .dc_sb_drain_line_wb_o(dc_sb_drain_line_wb),
+      .sb_dc_drain_start_valid_i(sb_dc_drain_start_valid),
+      .sb_dc_drain_start_i(sb_dc_drain_start),
+      .dc_sb_drain_start_ready_o(dc_sb_drain_start_ready),
+      .sb_dc_drain_next_data_i(sb_dc_drain_next_data),
+      .dc_sb_drain_done_o(dc_sb_drain_done),
       .sb_dc_head_way_i(sb_dc_head_way),
       .mshr_dc_victim_set_i(mshr_dc_victim_set),
       .mshr_dc_victim_exclude_i(mshr_dc_victim_exclude),
