@@ -488,6 +488,7 @@ module rdl_agu_tb;
   int unsigned cov_way_drop_data;
   int unsigned cov_way_drop_wb;
   int unsigned cov_drain_way;
+  int unsigned cov_way_cross;
   int unsigned drop_percent;
 
   int drop_seed;
@@ -1293,6 +1294,11 @@ module rdl_agu_tb;
           `EXPECT_EQ(agu_sq_way_wb[pipe].way, op.lookup.way, "sq result way")
           cov_way_known++;
         end
+      end
+      // One way field cannot name two lines, so a store across a line keeps none
+      if (op.kind == KIND_STORE && !op.hold && op.done && op.split && (&op.paddr[5:3])) begin
+        `EXPECT_EQ(agu_sq_way_wb[pipe].known, 1'b0, "sq result way across a line")
+        cov_way_cross++;
       end
       if (op.kind == KIND_DRAIN && pipe == 0) begin
         `EXPECT_EQ(agu_sb_drain_way_wb.known, op.way_known, "drain lookup way known")
@@ -2507,12 +2513,12 @@ module rdl_agu_tb;
         || cov_split_dropped == 0 || cov_split_store == 0 || cov_cross_done == 0
         || cov_cross_wait == 0 || cov_load_cross_done == 0 || cov_load_cross_oldest == 0
         || cov_load_cross_wait == 0 || cov_second_line == 0 || cov_way_known == 0
-        || cov_drain_way == 0) begin
+        || cov_way_cross == 0 || cov_drain_way == 0) begin
       failure = "an outcome was never exercised";
     end
-    $display("agu.%s: stores with a known way %0d, drain lookups with a way %0d, ways dropped in TAG %0d DATA %0d WB %0d",
-             name, cov_way_known, cov_drain_way, cov_way_drop_tag, cov_way_drop_data,
-             cov_way_drop_wb);
+    $display("agu.%s: stores with a known way %0d, across a line %0d, drain lookups with a way %0d, ways dropped in TAG %0d DATA %0d WB %0d",
+             name, cov_way_known, cov_way_cross, cov_drain_way, cov_way_drop_tag,
+             cov_way_drop_data, cov_way_drop_wb);
     if (drop_percent >= 30 && (cov_way_drop_tag == 0 || cov_way_drop_data == 0
                                || cov_way_drop_wb == 0)) begin
       failure = "no way dropped in one of TAG, DATA and WB";
