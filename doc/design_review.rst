@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work began, by reviewers who had no part in it and worked concrete cases through it. A second review of the plan followed later, and a third one reviewed the change that checks stores ahead of retire and adds the fill pin (rows 19 to 22). Rows 23 to 27 are cases of the snoop side that were worked through against the plan and the protocol models while it was designed. Each row below is a case that broke the plan, the fix that the design now carries, and the test or run that covers it. "Not yet built" means the feature that the case concerns lands in a later release, and the rule is already part of the specification.
+The architecture plan was reviewed before design work began, by reviewers who had no part in it and worked concrete cases through it. A second review of the plan followed later, and a third one reviewed the change that checks stores ahead of retire and adds the fill pin (rows 19 to 22). Rows 23 to 27 are cases of the snoop side that were worked through against the plan and the protocol models while it was designed. Rows 28 to 31 come from a review of the change that moves store buffer drains beside the pipes. Each row below is a case that broke the plan, the fix that the design now carries, and the test or run that covers it. "Not yet built" means the feature that the case concerns lands in a later release, and the rule is already part of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -40,8 +40,8 @@ The architecture plan was reviewed before design work began, by reviewers who ha
    * - 6
      - A store coalesces into the store buffer entry whose drain has already fixed its doublewords, the entry is freed and the store never reaches the L1.
      - lost store
-     - An entry stops accepting stores in the cycle its drain wins a pipe slot.
-     - ``sb.coalesce_grant`` unit test with the grant forced at each offset, store-once checker in the store buffer testbench, ``top.coalesce_drain``
+     - An entry stops accepting stores in the cycle its drain starts, and an entry offered for a start takes stores only into the doublewords it already holds.
+     - ``sb.coalesce_start`` unit test with the start held back to each offset, store-once checker in the store buffer testbench, ``top.coalesce_drain``
    * - 7
      - Message passing with fence r,r: the younger load is ready before the invalidation that marks it and retires a stale value.
      - ordering violation
@@ -147,3 +147,23 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - lost store
      - SnpShared leaves the line in S, so the drain sees S in TAG and asks for an upgrade.
      - ``dc.snoop_states`` unit test (M to S with data, then SnpShared and SnpInv of the S copy); ``top.cluster_shared_then_store``
+   * - 28
+     - A SnpShared for a line in E reads the tags, and the store buffer head that holds the line's way starts its drain before the snoop's state write. The E to M write and the snoop's S write collide, so the store lands in a line that is later dropped silently, or the line stays M while the requester holds S. An eviction of that way chosen in the start cycle overwrites the head's bytes with the fill.
+     - lost store, two writable copies
+     - The head's known way is no victim, and a drain does not start while a snoop is between its acceptance and its data read. A started drain keeps the snoop slot and the line slot closed until its last doubleword is written.
+     - ``dc.drain_pipeline`` unit test (starts on lines the model holds in E or M, the head's way kept from the victim choice, every write checked in the data image), the drain assertions of ``rtl/assert/rdl_dc_checker.sv``
+   * - 29
+     - A store's SQ entry holds way 2 of set 9. In the cycle the store moves to a new buffer entry, the eviction of that way is reported, the SQ entry drops its way, but the buffer entry is written with it. Another line fills way 2 in S, and the drain writes the store's bytes into it. The same can happen on the coalescing path and on the head's own lookup.
+     - data corruption, lost store
+     - Every path that carries a way compares it with the drop report of its cycle and writes it as unknown on a match.
+     - ``sq.way_drop``, ``agu.way_drop`` (drops aimed at TAG, DATA and WB), ``sb.way_drop`` (drops on the commit port, on a coalescing store and on the head's lookup) unit tests, and the way drop property of ``formal-sq``
+   * - 30
+     - An sd at line offset 0x3C hits way 2 of set s with its first part and way 6 of set s+1 with its second, which overwrites the single way field, so both buffer entries take way 6 and the set-s entry writes its bytes into an unrelated line.
+     - data corruption, lost store
+     - A store whose two parts lie in different lines records no way, and its entries take a lookup.
+     - ``agu.random`` and ``agu.way_drop`` unit cases (split stores checked to carry no way across a line)
+   * - 31
+     - Stores of one word to a new line every third op need a start, a bank read and a merged write each, so one head at a time drains at most a store every three cycles and the mix runs near 1.0 ops a cycle.
+     - target missed
+     - The drain is a pipeline (start, read, write) that takes a new entry each cycle, in order, and an entry that needs a bank the entry ahead still writes waits a cycle.
+     - ``sb.back_to_back`` and ``dc.drain_pipeline`` unit tests, ``top.ops_per_cycle_mixed``

@@ -369,7 +369,7 @@ The cases of :doc:`design_review` that can be run in this release have directed 
      - ``top.dirty_victims_grants_first``, ``mshr.all_dirty``, ``mshr.all_dirty_one_set``
    * - 6
      - a store stream into a line whose drain wins its slot, also with drains of older entries still in the pipe
-     - ``top.coalesce_drain``, ``sb.coalesce_grant``, ``sb.back_to_back``
+     - ``top.coalesce_drain``, ``sb.coalesce_start``, ``sb.back_to_back``
    * - 3
      - loads to the same and overlapping bytes right behind an AMO, a successful SC and a failed SC
      - ``top.atomic_then_load``, ``top.atomic_in_flight``
@@ -895,7 +895,7 @@ What is not covered
 
 The single-core tests attach one LSU, and the coherence of several LSUs is tested by the cluster tests above. The translation tests run against the walker model. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured in the same runs, as described below.
 
-The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact slot offsets are covered by ``sb.coalesce_grant``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
+The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact start offsets are covered by ``sb.coalesce_start``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
 
 Line and branch coverage
 ------------------------

@@ -26,7 +26,7 @@ Structure
      - flip-flops, 7 bits per set
      - tree pseudo-LRU, reset to 0
 
-The module is split into ``rdl_dc`` (arbitration, drains, snoops and line operations), ``rdl_dc_state`` (the MESI state and PLRU flops with their write port and PLRU update), ``rdl_dc_pin`` (the fill pins), ``rdl_dc_tag_copy`` (one tag copy with its port select), ``rdl_dc_bank`` (one data bank) and ``rdl_dc_victim`` (the combinational victim choice).
+The module is split into ``rdl_dc`` (arbitration, drains, snoops and line operations), ``rdl_dc_drain`` (the stage registers of the drain pipeline and its start and reserve rules), ``rdl_dc_state`` (the MESI state and PLRU flops with their write port and PLRU update), ``rdl_dc_pin`` (the fill pins), ``rdl_dc_tag_copy`` (one tag copy with its port select), ``rdl_dc_bank`` (one data bank) and ``rdl_dc_victim`` (the combinational victim choice).
 
 Store buffer entries drain beside the pipes through a three-stage pipeline in ``rdl_dc_drain``, described below. The pipe path of a drain remains for atomics and for the lookup of a store buffer head whose way is unknown. That path keeps no copy of the doublewords it read. Its banks are held idle in its DATA cycle, so their macro outputs still show those doublewords in WB, where they are merged with the atomic's bytes and written back.
 
@@ -85,11 +85,11 @@ The store buffer offers its next entry whose way is known on ``sb_dc_drain_start
    * - start
      - The state of the line is written to ``MESI_M``. The store buffer closes the entry to coalescing.
    * - read
-     - The entry takes the banks in ``full_banks`` or ``partial_banks`` from the arbiter. It writes its full doublewords from ``sb_dc_drain_read_data_i`` and reads its partial ones. When the arbiter refuses, the entry stays in the stage and tries again the next cycle.
+     - The entry takes the banks in ``full_banks`` or ``partial_banks`` from the arbiter. It writes its full doublewords and reads its partial ones. When the arbiter refuses, the entry stays in the stage and tries again the next cycle.
    * - write
      - The partial doublewords, still on the macro outputs, are merged with ``sb_dc_drain_data_i`` under ``sb_dc_drain_mask_i`` and written. ``dc_sb_drain_done_o`` frees the head entry at the end of the cycle. The stage never waits, because no other access is granted to its banks.
 
-The entry in the write stage is always the store buffer head, and the entry in the read stage is the head when the write stage is empty and the entry after it otherwise, which ``sb_dc_drain_read_data_i`` follows. An entry with no partial bank passes the write stage without an access. The read stage refuses banks that the write stage writes in that cycle, so entries write each doubleword in order, and a later entry reads a doubleword only after the entry ahead has written it.
+The entry in the write stage is always the store buffer head, and the entry in the read stage is the head when the write stage is empty and the entry after it otherwise. The read stage therefore writes its full doublewords from ``sb_dc_drain_data_i`` or from ``sb_dc_drain_next_data_i``, the bytes of the entry after the head. An entry with no partial bank passes the write stage without an access. The read stage refuses banks that the write stage writes in that cycle, so entries write each doubleword in order, and a later entry reads a doubleword only after the entry ahead has written it.
 
 A start is ready when the read stage is empty or moves on in that cycle, no snoop is between its acceptance and its data read, no line operation holds the slot, no fill writes its tags and state, and no pipe drain writes the state array in WB. A start is also refused while ``mshr_dc_line_valid_i`` is high, and once a snoop has waited three cycles, except when ``fresh`` is set. ``fresh`` marks the head right after its own lookup found the line in E or M. From the DATA cycle of that lookup until the last write of the drain, the line operation slot and the snoop slot stay closed, so the head keeps the line it was just granted.
 
@@ -202,9 +202,9 @@ The port list is the one wired in ``rdl_top``.
    * - ``sb_dc_drain_start_valid_i``, ``sb_dc_drain_start_i``, ``dc_sb_drain_start_ready_o``
      - in, in, out
      - ``dc_drain_start_t`` drain start beside the pipes
-   * - ``sb_dc_drain_read_data_i``
+   * - ``sb_dc_drain_next_data_i``
      - in
-     - bytes of the entry in the read stage
+     - bytes of the entry after the head, for a read stage behind the write stage
    * - ``dc_sb_drain_done_o``
      - out
      - the head's last doubleword is written in this cycle
@@ -276,6 +276,9 @@ Registers
    * - ``fill_tag_q`` and its valid bit
      - valid bit only
      - 40
+   * - ``u_drain``: read stage (valid, reserve, set, way, full and partial banks, wait count), write stage (valid, set, way, banks), snoop wait count
+     - valid bits and counts
+     - 51
    * - ``tag_set_tag_q``, ``data_bank_data_q``, bank macro select
      - none
      - 26
@@ -299,7 +302,7 @@ Registers
      - 72
    * - Total
      -
-     - 1,714
+     - 1,765
 
 The counts are taken from the RTL. ``make synth`` reports 1,713 flops for the unit, one fewer than the RTL count, because the fill tag valid bit is the same signal as bit 0 of ``tag_block_q``. The eviction set register moved here from ``rdl_top``. The SRAM contents are never relied on. After reset every line is invalid, so nothing read from a macro is used before it was written.
 
@@ -333,12 +336,12 @@ A larger shape without a macro stops elaboration. The simulation models in ``rtl
 Assertions
 ----------
 
-``rtl/assert/rdl_dc_checker.sv`` is bound into ``rdl_dc``. It checks that no tag read starts on a blocked port, that the hit vector is one-hot or empty, that no bank goes to two readers or to a reader while a drain writes it or a line operation owns it, that pipe 0 wins when its banks are free, that a drain in DATA and one in WB never share a bank and the WB write matches the tracked drain, that a line request stays stable until ready, that a fill goes into an invalid way that no drain is using, that no two valid ways of a set hold the same tag after a fill, and that the victim is never an excluded way. For snoops it checks that no drain is granted while one is pending, that the snoop's state write and data read meet no other state write, line operation or bank grant, and that snoop and eviction never report a line in the same cycle.
+``rtl/assert/rdl_dc_checker.sv`` is bound into ``rdl_dc``. It checks that no tag read starts on a blocked port, that the hit vector is one-hot or empty, that no bank goes to two readers or to a reader while a drain writes it or a line operation owns it, that pipe 0 wins when its banks are free, that a drain in DATA and one in WB never share a bank and the WB write matches the tracked drain, that a line request stays stable until ready, that a fill goes into an invalid way that no drain is using, that no two valid ways of a set hold the same tag after a fill, and that the victim is never an excluded way. For snoops it checks that no drain is granted while one is pending, that the snoop's state write and data read meet no other state write, line operation or bank grant, and that snoop and eviction never report a line in the same cycle. For the drain pipeline it checks that a drain starts only on a line held in E or M, that the read and write stages find their line in M, that their banks are granted to no pipe, pipe drain, line operation or snoop read in their cycle, that a write follows a granted read, that no snoop or line operation meets a drain in the pipeline, and that a way in the pipeline is never the victim.
 
 Testing
 -------
 
-Run ``make -f dv/unit/dc/unit.mk test-unit-dc`` from the repository root. It builds the testbenches with Verilator into ``$(BUILD)/unit_dc`` and runs every cache case with seeds 1, 7 and 23 and random initial state. The testbench keeps its own model of tags, states, PLRU bits and line data. It drives random tag reads, lookups and bank requests on both pipes, drains, evictions, fills, upgrades and victim queries, and compares lookups, grants, read data, victims, ready, blocks, responses and done pulses every cycle. Each case fails unless it reaches the events listed for it.
+Run ``make -f dv/unit/dc/unit.mk test-unit-dc`` from the repository root. It builds the testbenches with Verilator into ``$(BUILD)/unit_dc`` and runs every cache case with seeds 1, 7 and 23 and random initial state. The testbench keeps its own model of tags, states, PLRU bits and line data. It drives random tag reads, lookups and bank requests on both pipes, drains, evictions, fills, upgrades and victim queries, and compares lookups, grants, read data, victims, ready, blocks, responses, done pulses and way drops every cycle. The drain pipeline's grants are taken from the unit in the ``drain_pipeline`` case, and the rules for them are checked by the assertions. Each case fails unless it reaches the events listed for it.
 
 .. list-table::
    :header-rows: 1
@@ -356,7 +359,8 @@ Run ``make -f dv/unit/dc/unit.mk test-unit-dc`` from the repository root. It bui
      - mixed traffic on sixteen sets
    * - ``reset``
      - mixed traffic with resets in the middle of it
-   * - ``snoop_*``
+   * - ``drain_pipeline``
+     - the testbench acts as the store buffer and opens up to four entries on lines its model holds in E or M, with full and partial doublewords, random reserve and fresh bits, beside loads on three sets. It applies the full doublewords in the cycle the read stage is granted and the merged ones at ``dc_sb_drain_done_o``, so every later load is checked against the written bytes, and it adds the reserved read banks and the write banks to its expected grants. An entry whose way is dropped before it starts is withdrawn. The case fails unless drains start back to back, merge partial doublewords, wait in the read stage and reserve their banks, and unless the head's way was kept from a victim choice that would otherwise have taken it
      - snoops with ``rdl_coh`` (testbench ``tb_rdl_coh_snoop``, seeds 5 and 6), listed in :doc:`rdl_coh`
    * - ``ram``
      - random reads and writes on both wrappers, for the three macro shapes and two flip-flop shapes, checked against a memory model (testbench ``tb_rdl_ram``, one seed)

@@ -80,7 +80,7 @@ The entry takes the way of the store that opens it. A coalescing store gives the
 Drain
 -----
 
-Entries drain in order. ``start_ptr_q`` walks from the head to the tail, and each entry behind it has started in the drain pipeline of the cache (see :doc:`rdl_dc`). The entry at ``start_ptr_q`` is offered on ``sb_dc_drain_start_valid_o`` while its way is known and the atomic slot is empty. The start carries its set and way, its fully written and partly written doublewords as bank masks, ``reserve`` and ``fresh``. ``reserve`` is set while all four entries are valid and while the atomic slot holds an operation, because a fence or an atomic there waits for the ring to drain. A start moves ``start_ptr_q`` to the next entry, so one entry can start every cycle. ``dc_sb_drain_done_i`` frees the head, which is always the entry in the write stage. ``sb_dc_drain_data_o`` and ``sb_dc_drain_mask_o`` show the head's bytes and mask, and ``sb_dc_drain_read_data_o`` shows the bytes of the entry in the read stage.
+Entries drain in order. ``start_ptr_q`` walks from the head to the tail, and each entry between the head and it has started in the drain pipeline of the cache (see :doc:`rdl_dc`). The entry at ``start_ptr_q`` is offered on ``sb_dc_drain_start_valid_o`` while its way is known and the atomic slot is empty. The start carries its set and way, its fully written and partly written doublewords as bank masks, ``reserve`` and ``fresh``. ``reserve`` is set while all four entries are valid and while the atomic slot holds an operation, because a fence or an atomic there waits for the ring to drain. A start moves ``start_ptr_q`` to the next entry, so one entry can start every cycle. ``dc_sb_drain_done_i`` frees the head, which is always the entry in the write stage. ``sb_dc_drain_data_o`` and ``sb_dc_drain_mask_o`` show the head's bytes and mask, and ``sb_dc_drain_next_data_o`` shows the bytes of the entry after the head, which the read stage uses while the head is in the write stage.
 
 A head with no known way, which has not started, asks the pipe for a lookup on ``sb_agu_drain_valid_ag_o`` with its line address and empty ``banks``. ``sb_agu_drain_urgent_ag_o`` follows ``reserve``. The result comes at WB on ``agu_sb_drain_result_wb_i`` with the way on ``agu_sb_drain_way_wb_i``, which the pipe has already written as unknown if it met a matching drop.
 
@@ -211,19 +211,28 @@ Ports
      - committed store from the store queue
    * - ``sb_agu_drain_valid_ag_o``, ``sb_agu_drain_urgent_ag_o``, ``sb_agu_drain_ag_o``
      - out
-     - drain request for a pipe slot
+     - lookup of the head, or the atomic, asking for a pipe slot
    * - ``agu_sb_drain_grant_ag_i``
      - in
-     - drain won a slot in AG
-   * - ``agu_sb_drain_result_valid_wb_i``, ``agu_sb_drain_result_wb_i``
+     - the lookup won a slot in AG
+   * - ``agu_sb_drain_result_valid_wb_i``, ``agu_sb_drain_result_wb_i``, ``agu_sb_drain_way_wb_i``
      - in
-     - drain outcome at WB
+     - lookup or atomic outcome at WB, with the way the lookup found
    * - ``sb_agu_drain_head_o``
      - out
-     - index of the head, the only entry the pipe may write
-   * - ``sb_dc_drain_data_o``, ``sb_dc_drain_mask_o``
+     - index of the head
+   * - ``sb_dc_drain_start_valid_o``, ``sb_dc_drain_start_o``, ``dc_sb_drain_start_ready_i``
+     - out, out, in
+     - drain start beside the pipes
+   * - ``dc_sb_drain_done_i``
+     - in
+     - the head's last doubleword is written, and the head is freed
+   * - ``sb_dc_drain_data_o``, ``sb_dc_drain_mask_o``, ``sb_dc_drain_next_data_o``
      - out
-     - head bytes for the drain write
+     - head bytes and mask for the write stage and the atomic, bytes of the entry after the head
+   * - ``dc_way_drop_i``, ``sb_dc_head_way_o``
+     - in, out
+     - way drops from the cache, the head's known way for the victim choice
    * - ``agu_sb_fwd_valid_tag_i``, ``agu_sb_fwd_tag_i``, ``sb_agu_fwd_data_o``
      - in, out
      - forwarding lookup in TAG, answer in DATA
@@ -264,17 +273,17 @@ Ports
 Size and timing
 ---------------
 
-Synthesis at the slow corner counted 2,466 flops before the atomic slot was added, against a guide of 2,550. The entries take 2,440 of them (610 each), the ring pointers 6, the drain control 6 and the two forwarding pick registers 14. The merge decision does not depend on the drain grant, so the paths into the data and mask registers start at the commit port and the buffer's own registers. The grant still sets ``request_ptr_q``, ``closed_ptr_q`` and ``drain_state_q``, so those registers are the latest endpoints of the unit (``doc/flow.rst`` gives the figures). By a count of its fields the atomic slot adds about 235 flops (the record 157, the result 64, the written mask 8, the state 3 and the drain owner and hazard bits 3), which puts the unit about 150 over its guide. ``make synth`` counted 2,693 flops for the unit with the slot, before the change below. Draining back to back replaced the one-bit ``head_closed_q`` with the two 3-bit pointers ``request_ptr_q`` and ``closed_ptr_q``. ``make synth`` counted 2,698 flops for the unit with them, 5 more than before. The request banks now also feed the drain hold in AG, from ``request_ptr_q`` through a 4-to-1 mux of the entry masks and an overlap test. The set index of the tag reads (``u_dc/tag_set_tag_q``) is the endpoint that this touches. Before the change its worst slack with ideal clocks was -306 ps, on a path from the atomic slot. Two runs with the change put it at -453 ps and -476 ps, once from the operand register (``u_core.addr_q``) and once from the atomic slot through the fence-active level and the load queue, so the paths into the AG arbitration lie close together and the share of the drain hold was not isolated. The ALU sits in the WB cycle of the drain, between the cache's registered read data and the bank write data, with a 64-bit add or compare and two muxes on the path.
+Synthesis at the slow corner counted 2,698 flops for the unit before the drain moved beside the pipes. By a count of the RTL the move adds 16 flops of way fields (4 per entry) and ``fresh_q``, and replaces ``request_ptr_q`` and ``closed_ptr_q`` with ``start_ptr_q``, 3 fewer, so the unit grows by 14. The start offer is a mux of one entry's mask and way, and the start ready comes back late from the bank arbitration of the cache, so ``start_ptr_q`` is the latest endpoint of the unit. The merge decision does not depend on the start ready.
 
 Assertions
 ----------
 
-``rtl/assert/rdl_sb_checker.sv`` is bound into every instance. It checks that the valid bits match a decode of the ring indexes, that ready is high whenever an entry is free, that the head, request, closed and tail pointers stay in that order, that a merge only targets the youngest entry and never a closed one, that a merge into a requested entry stays inside the requested banks, that the head's bytes stay stable while it is closed, that a request is held until granted unless the head fails, that a result names a valid entry and a legal wait, that only the head completes and only a head that was granted fails, that the urgent flag is set exactly when the ring is full or the slot is busy, and that the forwarding pick is one-hot. For the slot it checks that a record arrives only while the slot is empty, that an atomic asks for the drain only with an empty ring, that no store commits while an atomic's drain is in flight, that an atomic writes at most one doubleword, that the check and the writeback are held until taken, that the check never overlaps the writeback, and that the SFENCE.VMA request lasts one cycle.
+``rtl/assert/rdl_sb_checker.sv`` is bound into every instance. It checks that the valid bits match a decode of the ring indexes, that ready is high whenever an entry is free, that at most two entries have started and the start pointer lies between head and tail, that a merge only targets the youngest entry and never a started one, that a merge into an offered entry stays inside its banks, that the head's bytes stay stable once it has started, that a start carries the entry's known way, its set and disjoint full and partial banks, that only a started head is freed and a fresh start is the head's, that a started head keeps its way, that a lookup is asked only for an unstarted head with an unknown way and is held until granted, that a result names the head and a legal wait, that the urgent flag is set exactly when the ring is full or the slot is busy, and that the forwarding pick is one-hot. For the slot it checks that a record arrives only while the slot is empty, that an atomic asks for the drain only with an empty ring, that no store commits while an atomic's drain is in flight, that an atomic writes at most one doubleword, that the check and the writeback are held until taken, that the check never overlaps the writeback, and that the SFENCE.VMA request lasts one cycle.
 
 Unit testbench
 --------------
 
-Run ``make test-unit-sb`` from the repository root. The target is defined in ``dv/unit/sb/unit.mk``, and ``BUILD`` sets the build folder (``build`` by default). It builds two testbenches, ``tb_rdl_sb`` for the ring and ``tb_rdl_sb_atomic`` for the slot. Each case runs with seeds 1, 7 and 23 and with random initial register values, and it ends with one ``TEST sb.<case> PASS`` or ``FAIL`` line. The testbench model holds the entries in order and predicts ready, the drain request, the head bytes and every forwarding answer in every cycle. It acts as the pipe, with every granted drain answered three cycles later and a drain whose entry is not the head at that time answered as a retry. Entry indexes, the valid bits and the full and empty flags come from ``ring_model`` in ``dv/unit/common/rdl_ring_model_pkg.sv``, the ring model that the store queue testbench also uses. A separate store-once checker keeps, for every byte address, the list of committed stores that have not drained. Each finished drain must consume exactly the stores merged into that entry, in commit order, and must carry the newest value of each byte. A drained byte outside the banks of its own grant fails as lost, and only bytes inside them reach the drained image. At the end of a case the buffer is drained, every list must be empty and the drained memory image must equal the image of all commits applied in order.
+Run ``make test-unit-sb`` from the repository root. The target is defined in ``dv/unit/sb/unit.mk``, and ``BUILD`` sets the build folder (``build`` by default). It builds two testbenches, ``tb_rdl_sb`` for the ring and ``tb_rdl_sb_atomic`` for the slot. Each case runs with seeds 1, 7 and 23 and with random initial register values, and it ends with one ``TEST sb.<case> PASS`` or ``FAIL`` line. The testbench model holds the entries in order, with their ways, and predicts ready, the lookup request, the start offer with its banks, reserve and fresh bits, the head's way, the head and next bytes and every forwarding answer in every cycle. It acts as the pipe, answering each lookup three cycles after its grant with a way that is known or dropped on the way, and as the cache, with a start ready, a read stage that waits at random and a write stage that frees the head. It drives way drops aimed at unstarted entries and at the store on the commit port, never at a started entry, whose line the cache holds. Entry indexes, the valid bits and the full and empty flags come from ``ring_model`` in ``dv/unit/common/rdl_ring_model_pkg.sv``, the ring model that the store queue testbench also uses. A separate store-once checker keeps, for every byte address, the list of committed stores that have not drained. Each finished drain must consume exactly the stores merged into that entry, in commit order, and must carry the newest value of each byte, and the read stage must show the newest bytes of its full doublewords. A drained byte outside the banks of its own start fails as lost. At the end of a case the buffer is drained, every list must be empty and the drained memory image must equal the image of all commits applied in order.
 
 .. list-table::
    :header-rows: 1
@@ -283,19 +292,21 @@ Run ``make test-unit-sb`` from the repository root. The target is defined in ``d
    * - Case
      - Traffic
    * - ``random_traffic``
-     - stores to three lines, random grants, every drain outcome, busy MSHRs, forwarding and a rare reset
+     - stores to three lines, half of them with a known way, random lookup grants and outcomes, busy MSHRs, forwarding and a rare reset
    * - ``full_urgent``
-     - heavy commits with few grants, so the buffer fills and ready drops
-   * - ``coalesce_grant``
-     - a store stream into one line with the first grant forced at each offset from 0 to 9, then random traffic. The case fails unless a store merged into the head in its grant cycle and a store to a new doubleword of a requesting head took a new entry
+     - heavy commits with few grants and starts, so the buffer fills and ready drops
+   * - ``coalesce_start``
+     - a store stream into one line with starts held back until each offset from 0 to 9, then random traffic. The case fails unless a store merged into an entry in its start cycle and a store to a new doubleword of an offered entry took a new entry
    * - ``reset_traffic``
      - resets of one to four cycles in the middle of traffic
    * - ``back_to_back``
-     - grants in 90% of the cycles, so drains follow one another in consecutive cycles. The case fails unless at least 20 heads missed with a younger drain in flight behind them, and at least 20 drains behind a failed head came back as retries
+     - known ways, starts ready and reads granted in 95% of the cycles, so entries start in consecutive cycles. The case fails unless at least 200 entries started behind one in the pipeline
+   * - ``way_drop``
+     - drops in 60% of the cycles. The case fails unless ways were dropped in entries, on the commit port, on a coalescing store that then gave the entry its own way, and on the head's lookup
 
-Every case fails if no drain was granted behind one in flight.
+Every case fails unless a head started right after its own lookup, a drain started behind one in the pipeline and a partial doubleword was read.
 
-``tb_rdl_sb_atomic`` keeps two memory images, the cache as the drains leave it and program order as retire leaves it, and an SQ model that holds retired stores and a head pointer. The SQ model frees an operation's own entry by itself or presents it on the commit port with a random payload, which must not reach the cache. Each operation is preceded by up to four retired stores, often one over the atomic's own doubleword with a value from a list of sign edge cases (0, 1, -1, the largest and smallest 32-bit and 64-bit numbers and their neighbours). The expected result, written bytes and check lanes come from the testbench's own reference ALU on signed and unsigned integers, applied to program order at the commit. A drain result is ``done``, a retry, a fill wait or an MSHR wait at random, and the check, writeback and TLB answer at random. The testbench checks the drain request, the written mask and bytes, the check record, the writeback value and tag, the reservation pulses, the fence-active flag, the ``WAIT_RETRY`` answer to loads over an unwritten atomic, and that nothing writes back or asks the TLB before older stores are in the cache image. A FENCE without W before and R after must write back by the second cycle after its commit.
+``tb_rdl_sb_atomic`` keeps two memory images, the cache as the drains leave it and program order as retire leaves it, and an SQ model that holds retired stores and a head pointer. The SQ model frees an operation's own entry by itself or presents it on the commit port with a random payload, which must not reach the cache. Each operation is preceded by up to four retired stores, often one over the atomic's own doubleword with a value from a list of sign edge cases (0, 1, -1, the largest and smallest 32-bit and 64-bit numbers and their neighbours). The expected result, written bytes and check lanes come from the testbench's own reference ALU on signed and unsigned integers, applied to program order at the commit. A drain result is ``done``, a retry, a fill wait or an MSHR wait at random, a done lookup gives the head a known way, every start is read and written in the next two cycles, and the check, writeback and TLB answer at random. The testbench checks the drain request, the written mask and bytes, the check record, the writeback value and tag, the reservation pulses, the fence-active flag, the ``WAIT_RETRY`` answer to loads over an unwritten atomic, and that nothing writes back or asks the TLB before older stores are in the cache image. A FENCE without W before and R after must write back by the second cycle after its commit.
 
 .. list-table::
    :header-rows: 1

@@ -423,8 +423,10 @@ Run ``make test-unit-sq`` from the repository root. The target is defined in ``d
      - as ``random_traffic`` with LR, SC and AMO entries, and performed atomics presented on the check port
    * - ``split_stores``
      - as ``random_traffic`` with 60% of the stores split, many across a page into one shared next page, and more lookups
+   * - ``way_drop``
+     - as ``random_traffic`` with a way drop in 40% of the cycles, most of them aimed at a live entry or the head. The case fails unless ways were dropped in entries, at the commit port and in the cycle of a store's own result
 
-Every case splits 10% of the stores. The model computes the lanes and second doubleword of a split store itself, keeps the second-part PPN that it gave each result, and acts as the AGU for the side table: it counts the page-crossing stores whose address is known and gives ``WAIT_SIDE_TABLE`` instead of ``done`` when the rule above refuses a store. The model also keeps the stage and check pointers. It expects a store to be staged exactly in the first cycle in which it is the oldest unchecked entry, holds its address from an earlier cycle and has its data, and it checks the staged fields, the check valid bits, the check pointer, the commit rule and the predictor fields of every store that leaves. A case fails when it did not reach what it is about, for example a queue that was never full or a run without a forwarding hit, a wait on data or a wait on a partial cover.
+Every case splits 10% of the stores. The model computes the lanes and second doubleword of a split store itself, keeps the second-part PPN that it gave each result, and acts as the AGU for the side table: it counts the page-crossing stores whose address is known and gives ``WAIT_SIDE_TABLE`` instead of ``done`` when the rule above refuses a store. The model also keeps the stage and check pointers. It expects a store to be staged exactly in the first cycle in which it is the oldest unchecked entry, holds its address from an earlier cycle and has its data, and it checks the staged fields, the check valid bits, the check pointer, the commit rule and the predictor fields of every store that leaves. Every result carries a random way, known in 70% of the cases, and every case drops ways in 5% of the cycles. The model keeps each entry's way and compares the way on the commit port. A case fails when it did not reach what it is about, for example a queue that was never full or a run without a forwarding hit, a wait on data or a wait on a partial cover.
 
 Predictor ports
 ---------------
