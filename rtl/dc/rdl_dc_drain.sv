@@ -54,6 +54,8 @@ module rdl_dc_drain
   logic snoop_overdue;
 
   // Count how long the oldest snoop has waited to be taken
+  // Cycles in which an earlier snoop holds the slot do not count, so drains still start between
+  // snoops that arrive back to back.
   assign snoop_overdue = (snoop_wait_q == 2'(SNOOP_WAIT_LIMIT));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -61,7 +63,7 @@ module rdl_dc_drain
       snoop_wait_q <= '0;
     end else if (!snoop_waiting_i) begin
       snoop_wait_q <= '0;
-    end else if (!snoop_overdue) begin
+    end else if (!snoop_overdue && !snoop_taken_i) begin
       snoop_wait_q <= snoop_wait_q + 1'b1;
     end
   end
