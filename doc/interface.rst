@@ -473,7 +473,7 @@ A snoop is held, and its response delayed beyond that, only by the three cases b
    * - Hold
      - Rule
    * - drain
-     - A store buffer drain of this core is between its start and the write of its last doubleword, the store buffer head's own lookup has found its line in E or M and its drain has not yet started, or an atomic of this core is between its tag lookup and its write. The hold applies to a snoop to any line and lasts at most eight cycles. A snoop that has waited three cycles keeps further drains from starting until it is taken, except the drain that follows the head's own lookup.
+     - A store buffer drain of this core is between its start and the write of its last doubleword, the store buffer head's own lookup has found its line in E or M and its drain has not yet started, or an atomic of this core is between its tag lookup and its write. The hold applies to a snoop to any line and lasts at most eight cycles. A snoop that has waited three cycles, not counting the cycles in which an earlier snoop is served, keeps further drains from starting until it is taken, except the drain that follows the head's own lookup.
    * - fill pin
      - A line written by a fill is pinned for 16 cycles from the cycle after its state write. A snoop to any line of a set that holds a pinned line waits while the pin lasts, for at most 16 cycles in all. The pinned way is never chosen as a victim.
    * - LR hold
@@ -493,7 +493,7 @@ Oldest load behind a partly covering store
 
 A load that an older store covers only in part waits until the store buffer entry of that store is written into the L1. Every store older than the load reaches the L1 first, in program order, so the wait of the oldest load grows with the stores ahead of it and with the time the L2 takes to grant their lines. It is bounded because each store buffer entry finishes once it is the head, by this design rule:
 
-* A head whose line is held in E or M with a known way writes its last doubleword within 12 cycles.
+* A head whose line is held in E or M with a known way starts as soon as no snoop or line operation is being served, and its bank read waits at most 8 cycles before it reserves its banks ahead of the loads.
 * A head with no known way gets a pipe slot for its lookup within 8 cycles. A lookup that finds its line in S or missing sends at most one GetM, or waits for the GetS or GetM already in flight for the line. After the grant the line is pinned until the head's next lookup has passed TAG, and from that lookup until the drain's last write every snoop waits, so the head never needs a second request for the same line.
 
 To check the bound at the ports, start counting in the first cycle in which the load is the oldest unretired load-class operation, its operand has been issued and every older store has retired. Count a cycle only when no GetS, GetM or PutM of this core is offered on the request channel or waits for its grant or PutAck, and no snoop to this core is between its transfer and the last transfer of its response. The load writes back before the count exceeds 1,500 cycles. This covers 48 cycles for each of the 24 store queue entries and 4 store buffer entries, and the load's own replay. Cycles spent waiting for the L2 are not bounded by the LSU, which is why a four-core run with contended lines can show waits of several thousand cycles.
