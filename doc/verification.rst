@@ -391,6 +391,18 @@ The cases of :doc:`design_review` that can be run in this release have directed 
    * - 23
      - a snoop arriving while a drain is between TAG and its write, a drain offered while a snoop waits, and a snoop offered at each cycle around two back-to-back drains
      - ``dc.snoop_drain``, ``dc.snoop_drain_pair``
+   * - 28
+     - drain starts on lines held in E or M beside loads, misses and evictions, with the head's way kept from a victim choice that would take it
+     - ``dc.drain_pipeline``
+   * - 29
+     - way drops aimed at SQ entries and the commit port, at stores in TAG, DATA and WB, at buffer entries, coalescing stores and the head's lookup
+     - ``sq.way_drop``, ``agu.way_drop``, ``sb.way_drop``, ``formal-sq``
+   * - 30
+     - split stores across a line, which must carry no way
+     - ``agu.random``, ``agu.way_drop``
+   * - 31
+     - entries starting in consecutive cycles, and bank-disjoint hits with one store in three
+     - ``sb.back_to_back``, ``dc.drain_pipeline``, ``top.ops_per_cycle_mixed``
    * - 24
      - a snoop against a dirty victim after its read, before and after its PutM, and before its read
      - ``mshr.snoop_victim``, ``mshr.snoop_cancel``, ``dc.snoop_victim``
@@ -1197,6 +1209,8 @@ Each harness keeps its own reference queue and compares the unit with it every c
      - The staged stores, their pointers, doublewords and byte masks, the check valid bits and the check pointer follow a reference of the staging rule. A split store is staged alone, its first part in slot 0 and its second part in slot 1, both with its pointer.
    * - Commit order
      - ``sq_sb_commit_valid_o`` is high exactly when the head is committed, has its data and is checked. The payload is the head's doubleword address, byte mask and shifted data, and a split store sends its first part and then its second, each with its own doubleword and byte mask. With the pointer rule, the head moves by one entry on the last handshake of each store, so committed stores leave in program order.
+   * - Store way
+     - An entry whose known way matches the drop report of a cycle, and that is neither allocated nor written by a result in that cycle, has no known way in the next cycle. The drop report and the ways of the results are free.
    * - Side table
      - No take is dropped. Every store with a known address that crosses a page holds exactly one entry, which holds the page of its second part, and every valid entry belongs to such a store, so an entry is freed when its store leaves or is flushed. When both entries are valid, one belongs to a store that is not younger than the retire pointer, so the oldest unretired store gets an entry once the committed ones have left.
 
