@@ -146,6 +146,7 @@ module rdl_sq
   sq_info_t entry_info[SQ_DEPTH];
   addr_t addr_q[SQ_DEPTH];
   store_way_t way_q[SQ_DEPTH];
+  store_way_t head_way;
   entry_mask_t translated_q;
   data_t data_q[SQ_DEPTH];
   entry_color_t color_q[SQ_DEPTH];
@@ -537,7 +538,7 @@ module rdl_sq
       .data_i(data_view),
       .mdp_index_i(mdp_index_view),
       .color_i(color_view),
-      .head_way_i(way_q[head.index]),
+      .head_way_i(head_way),
       .top_sq_retire_valid_i(top_sq_retire_valid_i),
       .retire_ptr_o(retire_ptr_q),
       .retire_count_o(retire_count),
@@ -625,6 +626,16 @@ module rdl_sq
   // Record the way of a store that found its line in E or M, and drop it when the line goes
   // The pipe has already dropped a match in the WB cycle, so a result needs no compare here.
   store_way_t result_way[SQ_DEPTH];
+
+  // Select the head's way by comparing every index, so that no read passes the last entry
+  always_comb begin
+    head_way = '0;
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      if (head.index == sq_index_t'(i)) begin
+        head_way = way_q[i];
+      end
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
