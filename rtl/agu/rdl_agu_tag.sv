@@ -28,6 +28,7 @@ module rdl_agu_tag
     input dc_lookup_t [PIPE_COUNT-1:0] dc_agu_lookup_tag_i,
     output logic [PIPE_COUNT-1:0] agu_dc_bank_req_valid_tag_o,
     output dc_bank_req_t [PIPE_COUNT-1:0] agu_dc_bank_req_tag_o,
+    output logic [PIPE_COUNT-1:0][BANK_COUNT-1:0] agu_dc_bank_hint_tag_o,
     input logic [PIPE_COUNT-1:0] dc_agu_bank_grant_tag_i,
 
     // Forwarding lookups
@@ -132,6 +133,11 @@ module rdl_agu_tag
             way: lookup.way,
             drain: tag_drain[pipe]
         };
+
+    // Name every bank the operation in TAG may request, from registers only
+    assign agu_dc_bank_hint_tag_o[pipe] = tag_drain[pipe] ? tag_q[pipe].mask :
+        (tag_load_valid_q[pipe] ? BANK_COUNT'(1) << tag_q[pipe].vaddr[DW_OFFSET_WIDTH+:BANK_INDEX_WIDTH]
+                                : '0);
 
     // Send the forwarding lookup
     assign agu_fwd_valid_tag_o[pipe] = tag_access[pipe];

@@ -162,6 +162,7 @@ module rdl_agu_tb;
   logic [PIPE_COUNT-1:0] agu_top_wb_valid;
   writeback_t [PIPE_COUNT-1:0] agu_top_wb;
 
+  logic [PIPE_COUNT-1:0][BANK_COUNT-1:0] agu_dc_bank_hint_tag;
   store_way_t [PIPE_COUNT-1:0] agu_sq_way_wb;
   store_way_t agu_sb_drain_way_wb;
   dc_way_drop_t dc_way_drop;
@@ -241,6 +242,7 @@ module rdl_agu_tb;
       .dc_agu_lookup_tag_i(dc_agu_lookup_tag),
       .agu_dc_bank_req_valid_tag_o(agu_dc_bank_req_valid_tag),
       .agu_dc_bank_req_tag_o(agu_dc_bank_req_tag),
+      .agu_dc_bank_hint_tag_o(agu_dc_bank_hint_tag),
       .dc_agu_bank_grant_tag_i(dc_agu_bank_grant_tag),
       .dc_agu_read_data_i(dc_agu_read_data),
       .agu_dc_drain_write_valid_wb_o(agu_dc_drain_write_valid_wb),
@@ -1066,6 +1068,9 @@ module rdl_agu_tb;
           drain: op.kind == KIND_DRAIN
       };
       `EXPECT_EQ(agu_dc_bank_req_valid_tag[pipe], bank_valid[pipe], "bank request valid")
+      if (bank_valid[pipe]) begin
+        `EXPECT_EQ(bank_req[pipe].banks & ~agu_dc_bank_hint_tag[pipe], '0, "bank request inside the hint")
+      end
       if (bank_valid[pipe]) begin
         `EXPECT_EQ(agu_dc_bank_req_tag[pipe], bank_req[pipe], "bank request")
       end
