@@ -59,9 +59,9 @@ Every request is granted whole or not at all. A load names exactly one bank, and
 
 #. A line operation slot (see below) takes all eight banks. No request is granted in that cycle.
 #. The banks of a pipe drain in its DATA and WB cycles, and the partly written banks of the drain pipeline's write stage, are not free for a read.
-#. A drain read stage that reserves its banks takes them next, whole or not at all.
+#. A drain read stage that reserves its banks takes them next, whole or not at all, and a drain read stage granted by the last item below keeps them from the pipes too.
 #. Pipe 0 is granted if its banks are free, then pipe 1 if its banks are free of the above and of pipe 0's.
-#. A drain read stage that does not reserve takes its banks if they are free of all of the above.
+#. A drain read stage that does not reserve takes its banks if they are free of the first two items and neither pipe names one of them in its hint.
 
 #. A snoop data read in its cycle takes all eight banks, as the slot does.
 
@@ -187,6 +187,9 @@ The port list is the one wired in ``rdl_top``.
    * - ``agu_dc_bank_req_valid_tag_i[p]``, ``agu_dc_bank_req_tag_i[p]``
      - in
      - ``dc_bank_req_t`` banks, set, way and drain flag
+   * - ``agu_dc_bank_hint_tag_i[p]``
+     - in
+     - every bank the operation in TAG may request, from registers. A request must lie inside its hint
    * - ``dc_agu_bank_grant_tag_o[p]``
      - out
      - the request reads its banks at the end of TAG
@@ -336,7 +339,7 @@ A larger shape without a macro stops elaboration. The simulation models in ``rtl
 Assertions
 ----------
 
-``rtl/assert/rdl_dc_checker.sv`` is bound into ``rdl_dc``. It checks that no tag read starts on a blocked port, that the hit vector is one-hot or empty, that no bank goes to two readers or to a reader while a drain writes it or a line operation owns it, that pipe 0 wins when its banks are free, that a drain in DATA and one in WB never share a bank and the WB write matches the tracked drain, that a line request stays stable until ready, that a fill goes into an invalid way that no drain is using, that no two valid ways of a set hold the same tag after a fill, and that the victim is never an excluded way. For snoops it checks that no drain is granted while one is pending, that the snoop's state write and data read meet no other state write, line operation or bank grant, and that snoop and eviction never report a line in the same cycle. For the drain pipeline it checks that a drain starts only on a line held in E or M, that the read and write stages find their line in M, that their banks are granted to no pipe, pipe drain, line operation or snoop read in their cycle, that a write follows a granted read, that no snoop or line operation meets a drain in the pipeline, and that a way in the pipeline is never the victim.
+``rtl/assert/rdl_dc_checker.sv`` is bound into ``rdl_dc``. It checks that no tag read starts on a blocked port, that the hit vector is one-hot or empty, that no bank goes to two readers or to a reader while a drain writes it or a line operation owns it, that pipe 0 wins when its banks are free, that a drain in DATA and one in WB never share a bank and the WB write matches the tracked drain, that a line request stays stable until ready, that a fill goes into an invalid way that no drain is using, that no two valid ways of a set hold the same tag after a fill, and that the victim is never an excluded way. For snoops it checks that no drain is granted while one is pending, that the snoop's state write and data read meet no other state write, line operation or bank grant, and that snoop and eviction never report a line in the same cycle. For the drain pipeline it checks that a drain starts only on a line held in E or M, that the read and write stages find their line in M, that their banks are granted to no pipe, pipe drain, line operation or snoop read in their cycle, that a write follows a granted read, that no snoop or line operation meets a drain in the pipeline, and that a way in the pipeline is never the victim. It also checks that every pipe request lies inside its hint.
 
 Testing
 -------

@@ -56,7 +56,8 @@ module rdl_dc_checker
     input logic [BANK_COUNT-1:0] write_banks,
     input set_index_t write_set,
     input way_index_t write_way,
-    input logic snoop_compare_q
+    input logic snoop_compare_q,
+    input logic [PIPE_COUNT-1:0][BANK_COUNT-1:0] agu_dc_bank_hint_tag_i
 );
 
   typedef struct packed {
@@ -138,6 +139,10 @@ module rdl_dc_checker
         agu_dc_bank_req_tag_i[pipe].banks
     ));
 
+    a_request_in_hint :
+    assert property (agu_dc_bank_req_valid_tag_i[pipe] |->
+        ((agu_dc_bank_req_tag_i[pipe].banks & ~agu_dc_bank_hint_tag_i[pipe]) == '0));
+
     a_grant_has_request :
     assert property (dc_agu_bank_grant_tag_o[pipe] |-> agu_dc_bank_req_valid_tag_i[pipe]);
 
@@ -153,7 +158,7 @@ module rdl_dc_checker
   assert property (agu_dc_bank_req_valid_tag_i[0] &&
       ((agu_dc_bank_req_tag_i[0].banks & bank_busy_tag) == '0) &&
       !(agu_dc_bank_req_tag_i[0].drain && (mshr_dc_line_valid_i || snoop_busy)) &&
-      !(read_fits && read_reserve && ((agu_dc_bank_req_tag_i[0].banks & read_banks) != '0)) |->
+      !(read_grant && ((agu_dc_bank_req_tag_i[0].banks & read_banks) != '0)) |->
       dc_agu_bank_grant_tag_o[0]);
 
   // Snoops own the line slot, the state write port and every bank when they need them
@@ -353,5 +358,6 @@ bind rdl_dc rdl_dc_checker u_rdl_dc_checker (
     .write_banks(write_banks),
     .write_set(write_set),
     .write_way(write_way),
-    .snoop_compare_q(snoop_compare_q)
+    .snoop_compare_q(snoop_compare_q),
+    .agu_dc_bank_hint_tag_i(agu_dc_bank_hint_tag_i)
 );

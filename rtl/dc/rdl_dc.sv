@@ -16,6 +16,7 @@ module rdl_dc
     output dc_lookup_t [PIPE_COUNT-1:0] dc_agu_lookup_tag_o,
     input logic [PIPE_COUNT-1:0] agu_dc_bank_req_valid_tag_i,
     input dc_bank_req_t [PIPE_COUNT-1:0] agu_dc_bank_req_tag_i,
+    input logic [PIPE_COUNT-1:0][BANK_COUNT-1:0] agu_dc_bank_hint_tag_i,
     output logic [PIPE_COUNT-1:0] dc_agu_bank_grant_tag_o,
 
     // Bank read data, DATA stage
@@ -271,13 +272,16 @@ module rdl_dc
   assign snoop_busy = coh_dc_snoop_valid_i || snoop_slot_q || snoop_compare_q || snoop_read_q;
 
   // The drain read stage takes its banks ahead of the pipes when it reserves them, and
-  // otherwise only banks that neither pipe is granted.
+  // otherwise only banks that neither pipe may request. The pipes' hints come from registers, so
+  // the grant, and the drain start behind it, do not wait for the TLB and the tag compare.
   assign read_banks = read_full_banks | read_partial_banks;
   assign read_fits = read_valid && ((read_banks & bank_busy_tag) == '0);
+  assign read_grant = read_fits && (read_reserve ||
+      ((read_banks & (agu_dc_bank_hint_tag_i[0] | agu_dc_bank_hint_tag_i[1])) == '0));
 
   always_comb begin
     bank_mask_t claimed;
-    claimed = bank_busy_tag | ((read_fits && read_reserve) ? read_banks : '0);
+    claimed = bank_busy_tag | (read_grant ? read_banks : '0);
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       bank_grant_tag[pipe] = agu_dc_bank_req_valid_tag_i[pipe] &&
           ((agu_dc_bank_req_tag_i[pipe].banks & claimed) == '0) &&
@@ -286,7 +290,6 @@ module rdl_dc
         claimed |= agu_dc_bank_req_tag_i[pipe].banks;
       end
     end
-    read_grant = read_fits && (read_reserve || ((read_banks & claimed) == '0));
   end
 
   // Run the drain pipeline: start, bank read, bank write

@@ -30,6 +30,14 @@ module tb_rdl_coh_snoop;
   dc_lookup_t [PIPE_COUNT-1:0] dc_agu_lookup_tag;
   logic [PIPE_COUNT-1:0] agu_dc_bank_req_valid_tag;
   dc_bank_req_t [PIPE_COUNT-1:0] agu_dc_bank_req_tag;
+  logic [PIPE_COUNT-1:0][BANK_COUNT-1:0] bank_hint;
+
+  // Every request names its own banks in the hint
+  always_comb begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      bank_hint[pipe] = agu_dc_bank_req_valid_tag[pipe] ? agu_dc_bank_req_tag[pipe].banks : '0;
+    end
+  end
   logic [PIPE_COUNT-1:0] dc_agu_bank_grant_tag;
   data_t [PIPE_COUNT-1:0] dc_agu_read_data;
   logic agu_dc_drain_write_valid_wb;
@@ -102,6 +110,7 @@ module tb_rdl_coh_snoop;
       .dc_agu_lookup_tag_o(dc_agu_lookup_tag),
       .agu_dc_bank_req_valid_tag_i(agu_dc_bank_req_valid_tag),
       .agu_dc_bank_req_tag_i(agu_dc_bank_req_tag),
+      .agu_dc_bank_hint_tag_i(bank_hint),
       .dc_agu_bank_grant_tag_o(dc_agu_bank_grant_tag),
       .dc_agu_read_data_o(dc_agu_read_data),
       .agu_dc_drain_write_valid_wb_i(agu_dc_drain_write_valid_wb),

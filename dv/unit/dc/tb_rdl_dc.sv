@@ -115,6 +115,7 @@ module tb_rdl_dc;
   logic agu_dc_drain_write_valid_wb;
   dc_drain_write_t agu_dc_drain_write_wb;
   line_data_t sb_dc_drain_data;
+  logic [PIPE_COUNT-1:0][BANK_COUNT-1:0] agu_dc_bank_hint_tag;
   line_mask_t sb_dc_drain_mask;
   logic sb_dc_drain_start_valid;
   dc_drain_start_t sb_dc_drain_start;
@@ -165,6 +166,7 @@ module tb_rdl_dc;
       .dc_agu_lookup_tag_o(dc_agu_lookup_tag),
       .agu_dc_bank_req_valid_tag_i(agu_dc_bank_req_valid_tag),
       .agu_dc_bank_req_tag_i(agu_dc_bank_req_tag),
+      .agu_dc_bank_hint_tag_i(agu_dc_bank_hint_tag),
       .dc_agu_bank_grant_tag_o(dc_agu_bank_grant_tag),
       .dc_agu_read_data_o(dc_agu_read_data),
       .agu_dc_drain_write_valid_wb_i(agu_dc_drain_write_valid_wb),
@@ -505,6 +507,7 @@ module tb_rdl_dc;
       op = tag_op[pipe];
       agu_dc_lookup_tag_tag[pipe] = op.valid ? op.tag : cache_tag_t'($urandom);
       agu_dc_bank_req_valid_tag[pipe] = 1'b0;
+      agu_dc_bank_hint_tag[pipe] = '0;
       agu_dc_bank_req_tag[pipe].banks = bank_mask_t'($urandom);
       agu_dc_bank_req_tag[pipe].set = set_index_t'($urandom);
       agu_dc_bank_req_tag[pipe].way = way_index_t'($urandom);
@@ -526,6 +529,8 @@ module tb_rdl_dc;
           op.request = op.hit && chance(profile.request_percent);
           op.banks   = bank_mask_t'(1) << $urandom_range(profile.bank_pool - 1, 0);
         end
+        // The hint names the banks of every operation in TAG, requesting or not
+        agu_dc_bank_hint_tag[pipe] = op.banks;
         if (op.request) begin
           agu_dc_bank_req_valid_tag[pipe] = 1'b1;
           agu_dc_bank_req_tag[pipe].banks = op.banks;
@@ -683,7 +688,7 @@ module tb_rdl_dc;
     busy = (model_slot ? '1 : '0) | (model_drain_data.valid ? model_drain_data.banks : '0) |
         (model_drain_wb.valid ? model_drain_wb.banks : '0) |
         (u_dut.write_valid ? u_dut.write_banks : '0);
-    claimed = busy | ((u_dut.read_fits && u_dut.read_reserve) ? u_dut.read_banks : '0);
+    claimed = busy | (u_dut.read_grant ? u_dut.read_banks : '0);
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       tag_op[pipe].grant = 0;
       if (tag_op[pipe].valid && tag_op[pipe].request && ((tag_op[pipe].banks & claimed) == '0)
