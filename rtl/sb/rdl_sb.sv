@@ -11,7 +11,7 @@ module rdl_sb
     input sb_commit_t sq_sb_commit_i,
     output logic sb_sq_commit_ready_o,
 
-    // Drain requests to the pipes
+    // Head lookups and atomics in the pipes
     output logic sb_agu_drain_valid_ag_o,
     output logic sb_agu_drain_urgent_ag_o,
     output sb_drain_req_t sb_agu_drain_ag_o,

@@ -215,6 +215,7 @@ module rdl_top
   cache_tag_t [PIPE_COUNT-1:0] agu_dc_lookup_tag_tag;
   dc_lookup_t [PIPE_COUNT-1:0] dc_agu_lookup_tag;
   logic [PIPE_COUNT-1:0] agu_dc_bank_req_valid_tag;
+  logic [PIPE_COUNT-1:0][BANK_COUNT-1:0] agu_dc_bank_hint_tag;
   dc_bank_req_t [PIPE_COUNT-1:0] agu_dc_bank_req_tag;
   logic [PIPE_COUNT-1:0] dc_agu_bank_grant_tag;
   data_t [PIPE_COUNT-1:0] dc_agu_read_data;
@@ -813,6 +814,7 @@ module rdl_top
       .dc_agu_lookup_tag_i(dc_agu_lookup_tag),
       .agu_dc_bank_req_valid_tag_o(agu_dc_bank_req_valid_tag),
       .agu_dc_bank_req_tag_o(agu_dc_bank_req_tag),
+      .agu_dc_bank_hint_tag_o(agu_dc_bank_hint_tag),
       .dc_agu_bank_grant_tag_i(dc_agu_bank_grant_tag),
       .dc_agu_read_data_i(dc_agu_read_data),
       .agu_dc_drain_write_valid_wb_o(agu_dc_drain_write_valid_wb),
@@ -865,6 +867,7 @@ module rdl_top
       .dc_agu_lookup_tag_o(dc_agu_lookup_tag),
       .agu_dc_bank_req_valid_tag_i(agu_dc_bank_req_valid_tag),
       .agu_dc_bank_req_tag_i(agu_dc_bank_req_tag),
+      .agu_dc_bank_hint_tag_i(agu_dc_bank_hint_tag),
       .dc_agu_bank_grant_tag_o(dc_agu_bank_grant_tag),
       .dc_agu_read_data_o(dc_agu_read_data),
       .agu_dc_drain_write_valid_wb_i(agu_dc_drain_write_valid_wb),
