@@ -566,7 +566,7 @@ Meeting on one address or resource
    * - a store buffer drain and a load to the same data bank
      - the drain takes the bank only when no pipe reads it in that cycle, unless the drain reserves its banks (store buffer full, a fence or atomic waiting, a snoop or line operation waiting, or 8 cycles of waiting). A load that meets reserved banks retries, as after a bank conflict
    * - a store buffer drain and a snoop, eviction or downgrade of its line
-     - the drain writes only into a line that this core holds in E or M. A way that the store or the store buffer head recorded for the line is forgotten in the cycle the line is evicted, invalidated or downgraded, and the entry then looks the line up again and asks for ownership
+     - the drain writes only into a line that this core holds in E or M. A way that the store or the store buffer head recorded for the line is forgotten when the line is evicted, invalidated or downgraded, before any drain could use it, and the entry then looks the line up again and asks for ownership
    * - retire and flush in one cycle
      - the retire applies to the older operations and the flush to the younger ones
    * - two loads to the same address

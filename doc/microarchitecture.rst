@@ -139,7 +139,7 @@ Forwarding takes a request in TAG (``fwd_req_t``) and answers in DATA (``fwd_res
 
 Retired stores are marked committed. The head entry moves to the store buffer when it is committed and its data is present, a split store in two transfers, one for each doubleword. The store buffer coalesces a store into its youngest entry when both name the same line and that entry has not started to drain.
 
-A store that finds its line in E or M in TAG records the way in its SQ entry, unless its two parts lie in different lines. The way travels with the store to the store buffer, and a buffer entry takes the way of the store that opened it, or of a later coalescing store when it has none. ``rdl_dc`` reports every line that leaves its way or loses E or M (eviction, SnpInv and SnpShared) by set and way on ``dc_way_drop_t`` in the cycle of its state write. Every holder of a way drops a match in that cycle: SQ entries, store buffer entries, stores in DATA and WB, the commit transfer to the store buffer, a coalescing store and the head's lookup in the pipe. A held way therefore always names a line in E or M.
+A store that finds its line in E or M in TAG records the way in its SQ entry, unless its two parts lie in different lines. The way travels with the store to the store buffer, and a buffer entry takes the way of the store that opened it, or of a later coalescing store when it has none. ``rdl_dc`` reports every line that leaves its way or loses E or M (fill, SnpInv and SnpShared in the cycle of the state write, an eviction in the cycle after it) by set and way on ``dc_way_drop_t``. Every holder of a way drops a match in that cycle: SQ entries, store buffer entries, stores in DATA and WB, the commit transfer to the store buffer, a coalescing store and the head's lookup in the pipe. A held way therefore always names a line in E or M.
 
 Entries drain in order through a pipeline beside the pipes, with a start, a bank read and a bank write stage, and a new entry can start every cycle. The start closes the entry to coalescing and writes its line to M. In the read stage the entry writes its fully written doublewords and reads its partly written ones, and in the write stage it writes those merged with its bytes, after which it is freed. The read stage takes only banks that the entry ahead does not write and that neither pipe may request in that cycle, which each pipe names from its TAG registers. It takes them ahead of the pipes when it reserves them: while the buffer is full, a fence or atomic waits, a snoop or line operation waits, or it has waited 8 cycles. A head with no known way, and every atomic, takes a pipe slot. A lookup that finds the line in E or M gives the head its way, and the head starts in the next cycle that allows it. A lookup that finds S or a miss requests ownership from the MSHRs, and the head waits on the MSHR and looks up again.
 

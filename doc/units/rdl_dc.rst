@@ -91,14 +91,14 @@ The store buffer offers its next entry whose way is known on ``sb_dc_drain_start
 
 The entry in the write stage is always the store buffer head, and the entry in the read stage is the head when the write stage is empty and the entry after it otherwise. The read stage therefore writes its full doublewords from ``sb_dc_drain_data_i`` or from ``sb_dc_drain_next_data_i``, the bytes of the entry after the head. An entry with no partial bank passes the write stage without an access. The read stage refuses banks that the write stage writes in that cycle, so entries write each doubleword in order, and a later entry reads a doubleword only after the entry ahead has written it.
 
-A start is ready when the read stage is empty or moves on in that cycle, no snoop is between its acceptance and its data read, no line operation holds the slot, no fill writes its tags and state, and no pipe drain writes the state array in WB. A start is also refused while ``mshr_dc_line_valid_i`` is high, and once a snoop has waited three cycles, not counting the cycles in which an earlier snoop holds the slot, except when ``fresh`` is set. ``fresh`` marks the head right after its own lookup found the line in E or M. From the DATA cycle of that lookup until the last write of the drain, the line operation slot and the snoop slot stay closed, so the head keeps the line it was just granted.
+A start is ready when the read stage is empty or moves on in that cycle, no snoop is between its acceptance and its data read, no line operation holds the slot, no eviction reports its way drop, no fill writes its tags and state, and no pipe drain writes the state array in WB. A start is also refused while ``mshr_dc_line_valid_i`` is high, and once a snoop has waited three cycles, not counting the cycles in which an earlier snoop holds the slot, except when ``fresh`` is set. ``fresh`` marks the head right after its own lookup found the line in E or M. From the DATA cycle of that lookup until the last write of the drain, the line operation slot and the snoop slot stay closed, so the head keeps the line it was just granted.
 
 The read stage reserves its banks when ``reserve`` was set at the start (store buffer full, fence or atomic waiting), when a snoop or line operation waits, or after it has waited 8 cycles. Loads that meet reserved banks get no grant and retry. While any stage holds an entry, the line operation slot and the snoop slot are not opened.
 
 Way drops
 ---------
 
-``dc_way_drop_o`` reports the set and way of every line that leaves its way or loses E or M, in the cycle of the state write: the state write of an eviction, the tag and state write of a fill, and the state write of a snoop that hits (``SNOOP_INV`` and ``SNOOP_SHARED``, whatever state the line had). At most one state write happens in a cycle, so one report is enough. The drain's own write to ``MESI_M`` and an upgrade are not reported.
+``dc_way_drop_o`` reports the set and way of every line that leaves its way or loses E or M: a fill and a snoop that hits (``SNOOP_INV`` and ``SNOOP_SHARED``, whatever state the line had) in the cycle of their state write, and an eviction one cycle after its state write, in the cycle of its response. The eviction's report comes from registers, because the line request arrives late in its cycle from the victim choice. A store in TAG in the cycle of the eviction read the state before the write, and it meets the report in DATA, and no drain starts in the cycle of the report, so no way of the evicted line is used after the write. At most one report falls in a cycle. The drain's own write to ``MESI_M`` and an upgrade are not reported.
 
 Line operations
 ---------------

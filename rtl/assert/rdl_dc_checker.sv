@@ -177,6 +177,10 @@ module rdl_dc_checker
   assert property (snoop_read_q |-> !line_bank_access && !agu_dc_drain_write_valid_wb_i &&
       (dc_agu_bank_grant_tag_o == '0));
 
+  // One way drop a cycle covers every report
+  a_drop_one_source :
+  assert property (evict_resp_valid_q |-> !snoop_state_write && !fill_tag_valid_q);
+
   a_line_gone_one_source :
   assert property (!(snoop_result_valid_q && evict_resp_valid_q));
 

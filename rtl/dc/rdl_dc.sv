@@ -303,7 +303,7 @@ module rdl_dc
       .snoop_taken_i(snoop_slot_q || snoop_compare_q || snoop_read_q),
       .snoop_waiting_i(coh_dc_snoop_valid_i),
       .line_waiting_i(mshr_dc_line_valid_i),
-      .line_busy_i(line_slot_q),
+      .line_busy_i(line_slot_q || evict_resp_valid_q),
       .state_write_busy_i(fill_tag_valid_q || agu_dc_drain_write_valid_wb_i),
       .read_valid_o(read_valid),
       .read_reserve_o(read_reserve),
@@ -529,11 +529,19 @@ module rdl_dc
   end
 
   // Report every state write that takes a line out of its way or out of E or M
-  // Only the drain's own write to M and an upgrade keep the line owned in its way.
-  assign dc_way_drop_o.valid = snoop_state_write || fill_tag_valid_q
-      || (line_accept && (mshr_dc_line_i.op == LINE_EVICT));
-  assign dc_way_drop_o.set = state_write_set;
-  assign dc_way_drop_o.way = state_write_way;
+  // Only the drain's own write to M and an upgrade keep the line owned in its way. An eviction
+  // is reported in the cycle of its response, from registers, because its request arrives late
+  // from the victim choice, and no drain starts in that cycle.
+  always_comb begin
+    dc_way_drop_o = '0;
+    if (snoop_state_write) begin
+      dc_way_drop_o = '{valid: 1'b1, set: snoop_set, way: snoop_hit_way};
+    end else if (fill_tag_valid_q) begin
+      dc_way_drop_o = '{valid: 1'b1, set: fill_tag_q.set, way: fill_tag_q.way};
+    end else if (evict_resp_valid_q) begin
+      dc_way_drop_o = '{valid: 1'b1, set: evict_set_q, way: evict_resp_q.way};
+    end
+  end
 
   // Touch the ways the granted loads read
   always_comb begin

@@ -220,6 +220,7 @@ module tb_rdl_dc;
   logic [PIPE_COUNT-1:0] model_block;
   fill_tag_t model_fill;
   evict_resp_t model_evict;
+  dc_way_drop_t model_evict_drop;
   logic model_done;
   drain_track_t model_drain_data;
   drain_track_t model_drain_wb;
@@ -428,6 +429,7 @@ module tb_rdl_dc;
     model_done = 0;
     model_drain_data = '0;
     model_drain_wb = '0;
+    model_evict_drop = '0;
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       ag_op[pipe]   = '0;
       tag_op[pipe]  = '0;
@@ -938,6 +940,7 @@ module tb_rdl_dc;
     logic next_slot;
     logic accept;
     dc_way_drop_t drop_expect;
+    dc_way_drop_t next_evict_drop;
     logic [PIPE_COUNT-1:0] next_block;
 
     next_drain_data = '0;
@@ -992,7 +995,8 @@ module tb_rdl_dc;
 
     // Line operation taken in the slot
     accept = model_slot && line_present;
-    drop_expect = '0;
+    drop_expect = model_evict_drop;
+    next_evict_drop = '0;
     if (line_present && !model_slot) begin
       counters.backpressure++;
     end
@@ -1013,7 +1017,7 @@ module tb_rdl_dc;
             counters.evicts_clean++;
           end
           model_state[set][way] = MESI_I;
-          drop_expect = '{valid: 1'b1, set: set, way: way};
+          next_evict_drop = '{valid: 1'b1, set: set, way: way};
         end
         LINE_FILL: begin
           model_data[set][way] = line_current.data;
@@ -1071,6 +1075,7 @@ module tb_rdl_dc;
     model_block = next_block;
     model_fill = next_fill;
     model_evict = next_evict;
+    model_evict_drop = next_evict_drop;
     model_done = next_done;
     model_drain_wb = model_drain_data;
     model_drain_data = next_drain_data;
