@@ -40,8 +40,8 @@ The architecture plan was reviewed before design work began, by reviewers who ha
    * - 6
      - A store coalesces into the store buffer entry whose drain has already fixed its doublewords, the entry is freed and the store never reaches the L1.
      - lost store
-     - An entry stops accepting stores in the cycle its drain wins a pipe slot.
-     - ``sb.coalesce_grant`` unit test with the grant forced at each offset, store-once checker in the store buffer testbench, ``top.coalesce_drain``
+     - An entry stops accepting stores in the cycle its drain starts, and an entry offered for a start takes stores only into the doublewords it already holds.
+     - ``sb.coalesce_start`` unit test with the start held back to each offset, store-once checker in the store buffer testbench, ``top.coalesce_drain``
    * - 7
      - Message passing with fence r,r: the younger load is ready before the invalidation that marks it and retires a stale value.
      - ordering violation

@@ -404,7 +404,7 @@ The cases of :doc:`design_review` that can be run in this release have directed 
      - ``top.dirty_victims_grants_first``, ``mshr.all_dirty``, ``mshr.all_dirty_one_set``
    * - 6
      - a store stream into a line whose drain wins its slot, also with drains of older entries still in the pipe
-     - ``top.coalesce_drain``, ``sb.coalesce_grant``, ``sb.back_to_back``
+     - ``top.coalesce_drain``, ``sb.coalesce_start``, ``sb.back_to_back``
    * - 3
      - loads to the same and overlapping bytes right behind an AMO, a successful SC and a failed SC
      - ``top.atomic_then_load``, ``top.atomic_in_flight``
@@ -1042,7 +1042,7 @@ What is not covered
 
 The single-core tests attach one LSU, and the coherence of several LSUs is tested by the cluster tests above. The translation tests run against the walker model. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured in the same runs, as described below.
 
-The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact slot offsets are covered by ``sb.coalesce_grant``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
+The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact start offsets are covered by ``sb.coalesce_start``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
 
 Line and branch coverage
 ------------------------
@@ -1362,6 +1362,8 @@ Each harness keeps its own reference queue and compares the unit with it every c
      - The staged stores, their pointers, doublewords, byte masks and MDP indexes, the check valid bits and the check pointer follow a reference of the staging rule. The stage copy of the register file holds the MDP index of every live entry. A split store is staged alone, its first part in slot 0 and its second part in slot 1, both with its pointer.
    * - Commit order
      - ``sq_sb_commit_valid_o`` is high exactly when the head is committed, has its data and is checked. The payload is the head's doubleword address, byte mask and shifted data, and a split store sends its first part and then its second, each with its own doubleword and byte mask. With the pointer rule, the head moves by one entry on the last handshake of each store, so committed stores leave in program order.
+   * - Store way
+     - An entry whose known way matches the drop report of a cycle, and that is neither allocated nor written by a result in that cycle, has no known way in the next cycle. The drop report and the ways of the results are free.
    * - Side table
      - No take is dropped. Every store with a known address that crosses a page holds exactly one entry, which holds the page of its second part, and every valid entry belongs to such a store, so an entry is freed when its store leaves or is flushed. When both entries are valid, one belongs to a store that is not younger than the retire pointer, so the oldest unretired store gets an entry once the committed ones have left.
 

@@ -26,9 +26,9 @@ Structure
      - flip-flops, 7 bits per set
      - tree pseudo-LRU, reset to 0
 
-The module is split into ``rdl_dc`` (arbitration, drains, snoops and line operations), ``rdl_dc_state`` (the MESI state and PLRU flops with their write port and PLRU update), ``rdl_dc_pin`` (the fill pins), ``rdl_dc_tag_copy`` (one tag copy with its port select), ``rdl_dc_bank`` (one data bank) and ``rdl_dc_victim`` (the combinational victim choice).
+The module is split into ``rdl_dc`` (arbitration, drains, snoops and line operations), ``rdl_dc_drain`` (the stage registers of the drain pipeline and its start and reserve rules), ``rdl_dc_state`` (the MESI state and PLRU flops with their write port and PLRU update), ``rdl_dc_pin`` (the fill pins), ``rdl_dc_tag_copy`` (one tag copy with its port select), ``rdl_dc_bank`` (one data bank) and ``rdl_dc_victim`` (the combinational victim choice).
 
-A drain keeps no copy of the doublewords it read. Its banks are held idle in its DATA cycle, so their macro outputs still show those doublewords in WB, where they are merged with the store bytes and written back.
+Store buffer entries drain beside the pipes through a three-stage pipeline in ``rdl_dc_drain``, described below. The pipe path of a drain remains for atomics and for the lookup of a store buffer head whose way is unknown. That path keeps no copy of the doublewords it read. Its banks are held idle in its DATA cycle, so their macro outputs still show those doublewords in WB, where they are merged with the atomic's bytes and written back.
 
 Pipe timing
 -----------
@@ -58,8 +58,10 @@ Bank arbitration
 Every request is granted whole or not at all. A load names exactly one bank, and a drain names the banks it writes. Banks are taken in this order:
 
 #. A line operation slot (see below) takes all eight banks. No request is granted in that cycle.
-#. The banks of a drain in its DATA and WB cycles are not free for a read.
+#. The banks of a pipe drain in its DATA and WB cycles, and the partly written banks of the drain pipeline's write stage, are not free for a read.
+#. A drain read stage that reserves its banks takes them next, whole or not at all, and a drain read stage granted by the last item below keeps them from the pipes too.
 #. Pipe 0 is granted if its banks are free, then pipe 1 if its banks are free of the above and of pipe 0's.
+#. A drain read stage that does not reserve takes its banks if they are free of the first two items and neither pipe names one of them in its hint.
 
 #. A snoop data read in its cycle takes all eight banks, as the slot does.
 
@@ -68,6 +70,35 @@ A drain request is also refused while ``mshr_dc_line_valid_i`` is high, and from
 A granted load updates the PLRU bits of the request's set to make its way the most recently used. When both pipes update the same set in one cycle, pipe 1's update is applied on top of pipe 0's. Drains do not change the PLRU bits.
 
 Drains can follow one another in consecutive cycles. The unit tracks each granted drain's set, way and banks through DATA and WB, and the WB write must name the same set, way and banks. Because those banks are busy for reads, a drain in DATA and one in WB never share a bank, and a later drain to the same doubleword reads it only after the earlier drain has written it.
+
+Drain pipeline
+--------------
+
+The store buffer offers its next entry whose way is known on ``sb_dc_drain_start_valid_i`` with ``dc_drain_start_t``: set, way, the banks whose doublewords the entry writes in full (``full_banks``), the banks it writes in part (``partial_banks``), ``reserve`` and ``fresh``. ``dc_sb_drain_start_ready_o`` is combinational, and the entry starts in a cycle in which both are high. Entries start in buffer order, at most one a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - start
+     - The state of the line is written to ``MESI_M``. The store buffer closes the entry to coalescing.
+   * - read
+     - The entry takes the banks in ``full_banks`` or ``partial_banks`` from the arbiter. It writes its full doublewords and reads its partial ones. When the arbiter refuses, the entry stays in the stage and tries again the next cycle.
+   * - write
+     - The partial doublewords, still on the macro outputs, are merged with ``sb_dc_drain_data_i`` under ``sb_dc_drain_mask_i`` and written. ``dc_sb_drain_done_o`` frees the head entry at the end of the cycle. The stage never waits, because no other access is granted to its banks.
+
+The entry in the write stage is always the store buffer head, and the entry in the read stage is the head when the write stage is empty and the entry after it otherwise. The read stage therefore writes its full doublewords from ``sb_dc_drain_data_i`` or from ``sb_dc_drain_next_data_i``, the bytes of the entry after the head. An entry with no partial bank passes the write stage without an access. The read stage refuses banks that the write stage writes in that cycle, so entries write each doubleword in order, and a later entry reads a doubleword only after the entry ahead has written it.
+
+A start is ready when the read stage is empty or moves on in that cycle, no snoop is between its acceptance and its data read, no line operation holds the slot, no eviction reports its way drop, no fill writes its tags and state, and no pipe drain writes the state array in WB. A start is also refused while ``mshr_dc_line_valid_i`` is high, and once a snoop has waited three cycles, not counting the cycles in which an earlier snoop holds the slot, except when ``fresh`` is set. ``fresh`` marks the head right after its own lookup found the line in E or M. From the DATA cycle of that lookup until the last write of the drain, the line operation slot and the snoop slot stay closed, so the head keeps the line it was just granted.
+
+The read stage reserves its banks when ``reserve`` was set at the start (store buffer full, fence or atomic waiting), when a snoop or line operation waits, or after it has waited 8 cycles. Loads that meet reserved banks get no grant and retry. While any stage holds an entry, the line operation slot and the snoop slot are not opened.
+
+Way drops
+---------
+
+``dc_way_drop_o`` reports the set and way of every line that leaves its way or loses E or M: a fill and a snoop that hits (``SNOOP_INV`` and ``SNOOP_SHARED``, whatever state the line had) in the cycle of their state write, and an eviction one cycle after its state write, in the cycle of its response. The eviction's report comes from registers, because the line request arrives late in its cycle from the victim choice. A store in TAG in the cycle of the eviction read the state before the write, and it meets the report in DATA, and no drain starts in the cycle of the report, so no way of the evicted line is used after the write. At most one report falls in a cycle. The drain's own write to ``MESI_M`` and an upgrade are not reported.
 
 Line operations
 ---------------
@@ -121,7 +152,7 @@ Each fill pins its set and way for 16 cycles, starting in the cycle after its ta
 Victim choice
 -------------
 
-``dc_mshr_victim_valid_o``, ``dc_mshr_victim_way_o`` and ``dc_mshr_victim_state_o`` are combinational from the state and PLRU flops of ``mshr_dc_victim_set_i``. A way is allowed unless it is set in ``mshr_dc_victim_exclude_i``, is pinned, or is the way of a drain between its TAG lookup and its WB write. The drain in TAG is taken from the bank request, whether it is granted or not.
+``dc_mshr_victim_valid_o``, ``dc_mshr_victim_way_o`` and ``dc_mshr_victim_state_o`` are combinational from the state and PLRU flops of ``mshr_dc_victim_set_i``. A way is allowed unless it is set in ``mshr_dc_victim_exclude_i``, is pinned, is the known way of the store buffer head (``sb_dc_head_way_i``), is the way of a pipe drain between its TAG lookup and its WB write, or is the way of an entry in the drain pipeline. The pipe drain in TAG is taken from the bank request, whether it is granted or not.
 
 #. If any allowed way is invalid, the lowest such way is chosen.
 #. Otherwise the PLRU tree is walked from the root. Node 0 is the root, nodes 1 and 2 cover ways 0 to 3 and 4 to 7, and nodes 3 to 6 cover the way pairs in order. A node bit of 1 points at the upper half of its subtree. Where the pointed half holds no allowed way, the walk turns to the other half.
@@ -156,6 +187,9 @@ The port list is the one wired in ``rdl_top``.
    * - ``agu_dc_bank_req_valid_tag_i[p]``, ``agu_dc_bank_req_tag_i[p]``
      - in
      - ``dc_bank_req_t`` banks, set, way and drain flag
+   * - ``agu_dc_bank_hint_tag_i[p]``
+     - in
+     - every bank the operation in TAG may request, from registers. A request must lie inside its hint
    * - ``dc_agu_bank_grant_tag_o[p]``
      - out
      - the request reads its banks at the end of TAG
@@ -168,6 +202,21 @@ The port list is the one wired in ``rdl_top``.
    * - ``sb_dc_drain_data_i``, ``sb_dc_drain_mask_i``
      - in
      - store bytes and byte mask of the draining line
+   * - ``sb_dc_drain_start_valid_i``, ``sb_dc_drain_start_i``, ``dc_sb_drain_start_ready_o``
+     - in, in, out
+     - ``dc_drain_start_t`` drain start beside the pipes
+   * - ``sb_dc_drain_next_data_i``
+     - in
+     - bytes of the entry after the head, for a read stage behind the write stage
+   * - ``dc_sb_drain_done_o``
+     - out
+     - the head's last doubleword is written in this cycle
+   * - ``sb_dc_head_way_i``
+     - in
+     - ``dc_way_drop_t`` set and way of the head while its way is known, never a victim
+   * - ``dc_way_drop_o``
+     - out
+     - ``dc_way_drop_t`` line that left its way or lost E or M in this cycle
    * - ``mshr_dc_victim_set_i``, ``mshr_dc_victim_exclude_i``
      - in
      - victim query
@@ -230,6 +279,9 @@ Registers
    * - ``fill_tag_q`` and its valid bit
      - valid bit only
      - 40
+   * - ``u_drain``: read stage (valid, reserve, set, way, full and partial banks, wait count), write stage (valid, set, way, banks), snoop wait count
+     - valid bits and counts
+     - 51
    * - ``tag_set_tag_q``, ``data_bank_data_q``, bank macro select
      - none
      - 26
@@ -253,7 +305,7 @@ Registers
      - 72
    * - Total
      -
-     - 1,714
+     - 1,765
 
 The counts are taken from the RTL. ``make synth`` reports 1,713 flops for the unit, one fewer than the RTL count, because the fill tag valid bit is the same signal as bit 0 of ``tag_block_q``. The eviction set register moved here from ``rdl_top``. The SRAM contents are never relied on. After reset every line is invalid, so nothing read from a macro is used before it was written.
 
@@ -287,12 +339,12 @@ A larger shape without a macro stops elaboration. The simulation models in ``rtl
 Assertions
 ----------
 
-``rtl/assert/rdl_dc_checker.sv`` is bound into ``rdl_dc``. It checks that no tag read starts on a blocked port, that the hit vector is one-hot or empty, that no bank goes to two readers or to a reader while a drain writes it or a line operation owns it, that pipe 0 wins when its banks are free, that a drain in DATA and one in WB never share a bank and the WB write matches the tracked drain, that a line request stays stable until ready, that a fill goes into an invalid way that no drain is using, that no two valid ways of a set hold the same tag after a fill, and that the victim is never an excluded way. For snoops it checks that no drain is granted while one is pending, that the snoop's state write and data read meet no other state write, line operation or bank grant, and that snoop and eviction never report a line in the same cycle.
+``rtl/assert/rdl_dc_checker.sv`` is bound into ``rdl_dc``. It checks that no tag read starts on a blocked port, that the hit vector is one-hot or empty, that no bank goes to two readers or to a reader while a drain writes it or a line operation owns it, that pipe 0 wins when its banks are free, that a drain in DATA and one in WB never share a bank and the WB write matches the tracked drain, that a line request stays stable until ready, that a fill goes into an invalid way that no drain is using, that no two valid ways of a set hold the same tag after a fill, and that the victim is never an excluded way. For snoops it checks that no drain is granted while one is pending, that the snoop's state write and data read meet no other state write, line operation or bank grant, and that snoop and eviction never report a line in the same cycle. For the drain pipeline it checks that a drain starts only on a line held in E or M, that the read and write stages find their line in M, that their banks are granted to no pipe, pipe drain, line operation or snoop read in their cycle, that a write follows a granted read, that no snoop or line operation meets a drain in the pipeline, and that a way in the pipeline is never the victim. It also checks that every pipe request lies inside its hint.
 
 Testing
 -------
 
-Run ``make -f dv/unit/dc/unit.mk test-unit-dc`` from the repository root. It builds the testbenches with Verilator into ``$(BUILD)/unit_dc`` and runs every cache case with seeds 1, 7 and 23 and random initial state. The testbench keeps its own model of tags, states, PLRU bits and line data. It drives random tag reads, lookups and bank requests on both pipes, drains, evictions, fills, upgrades and victim queries, and compares lookups, grants, read data, victims, ready, blocks, responses and done pulses every cycle. Each case fails unless it reaches the events listed for it.
+Run ``make -f dv/unit/dc/unit.mk test-unit-dc`` from the repository root. It builds the testbenches with Verilator into ``$(BUILD)/unit_dc`` and runs every cache case with seeds 1, 7 and 23 and random initial state. The testbench keeps its own model of tags, states, PLRU bits and line data. It drives random tag reads, lookups and bank requests on both pipes, drains, evictions, fills, upgrades and victim queries, and compares lookups, grants, read data, victims, ready, blocks, responses, done pulses and way drops every cycle. The drain pipeline's grants are taken from the unit in the ``drain_pipeline`` case, and the rules for them are checked by the assertions. Each case fails unless it reaches the events listed for it.
 
 .. list-table::
    :header-rows: 1
@@ -310,7 +362,8 @@ Run ``make -f dv/unit/dc/unit.mk test-unit-dc`` from the repository root. It bui
      - mixed traffic on sixteen sets
    * - ``reset``
      - mixed traffic with resets in the middle of it
-   * - ``snoop_*``
+   * - ``drain_pipeline``
+     - the testbench acts as the store buffer and opens up to four entries on lines its model holds in E or M, with full and partial doublewords, random reserve and fresh bits, beside loads on three sets. It applies the full doublewords in the cycle the read stage is granted and the merged ones at ``dc_sb_drain_done_o``, so every later load is checked against the written bytes, and it adds the reserved read banks and the write banks to its expected grants. An entry whose way is dropped before it starts is withdrawn. The case fails unless drains start back to back, merge partial doublewords, wait in the read stage and reserve their banks, and unless the head's way was kept from a victim choice that would otherwise have taken it
      - snoops with ``rdl_coh`` (testbench ``tb_rdl_coh_snoop``, seeds 5 and 6), listed in :doc:`rdl_coh`
    * - ``ram``
      - random reads and writes on both wrappers, for the three macro shapes and two flip-flop shapes, checked against a memory model (testbench ``tb_rdl_ram``, one seed)

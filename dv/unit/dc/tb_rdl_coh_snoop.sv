@@ -25,6 +25,20 @@ module tb_rdl_coh_snoop;
 
   `include "tb_rdl_dc_ports.svh"
 
+  // Every request names its own banks in the hint
+  always_comb begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      agu_dc_bank_hint_tag[pipe] =
+          agu_dc_bank_req_valid_tag[pipe] ? agu_dc_bank_req_tag[pipe].banks : '0;
+    end
+  end
+
+  // No store buffer drains here
+  assign sb_dc_drain_start_valid = 1'b0;
+  assign sb_dc_drain_start = '0;
+  assign sb_dc_drain_next_data = '0;
+  assign sb_dc_head_way = '0;
+
   // Pipe side lookups carry no tag here
   assign agu_dc_lookup_tag_tag = '0;
 

@@ -8,12 +8,22 @@
   dc_lookup_t [PIPE_COUNT-1:0] dc_agu_lookup_tag;
   logic [PIPE_COUNT-1:0] agu_dc_bank_req_valid_tag;
   dc_bank_req_t [PIPE_COUNT-1:0] agu_dc_bank_req_tag;
+  logic [PIPE_COUNT-1:0][BANK_COUNT-1:0] agu_dc_bank_hint_tag;
   logic [PIPE_COUNT-1:0] dc_agu_bank_grant_tag;
   data_t [PIPE_COUNT-1:0] dc_agu_read_data;
   logic agu_dc_drain_write_valid_wb;
   dc_drain_write_t agu_dc_drain_write_wb;
   line_data_t sb_dc_drain_data;
   line_mask_t sb_dc_drain_mask;
+
+  // Drain side
+  logic sb_dc_drain_start_valid;
+  dc_drain_start_t sb_dc_drain_start;
+  logic dc_sb_drain_start_ready;
+  line_data_t sb_dc_drain_next_data;
+  logic dc_sb_drain_done;
+  dc_way_drop_t sb_dc_head_way;
+  dc_way_drop_t dc_way_drop;
 
   // MSHR side
   set_index_t mshr_dc_victim_set;
@@ -51,6 +61,7 @@
       .dc_agu_lookup_tag_o(dc_agu_lookup_tag),
       .agu_dc_bank_req_valid_tag_i(agu_dc_bank_req_valid_tag),
       .agu_dc_bank_req_tag_i(agu_dc_bank_req_tag),
+      .agu_dc_bank_hint_tag_i(agu_dc_bank_hint_tag),
       .dc_agu_bank_grant_tag_o(dc_agu_bank_grant_tag),
       .dc_agu_read_data_o(dc_agu_read_data),
       .agu_dc_drain_write_valid_wb_i(agu_dc_drain_write_valid_wb),
@@ -58,6 +69,12 @@
       .sb_dc_drain_data_i(sb_dc_drain_data),
       .sb_dc_drain_mask_i(sb_dc_drain_mask),
       .dc_sb_drain_line_wb_o(),
+      .sb_dc_drain_start_valid_i(sb_dc_drain_start_valid),
+      .sb_dc_drain_start_i(sb_dc_drain_start),
+      .dc_sb_drain_start_ready_o(dc_sb_drain_start_ready),
+      .sb_dc_drain_next_data_i(sb_dc_drain_next_data),
+      .dc_sb_drain_done_o(dc_sb_drain_done),
+      .sb_dc_head_way_i(sb_dc_head_way),
       .mshr_dc_victim_set_i(mshr_dc_victim_set),
       .mshr_dc_victim_exclude_i(mshr_dc_victim_exclude),
       .dc_mshr_victim_valid_o(dc_mshr_victim_valid),
@@ -79,5 +96,6 @@
       .dc_top_line_gone_valid_o(dc_top_line_gone_valid),
       .dc_top_line_gone_o(dc_top_line_gone),
       .dc_mshr_snoop_inv_valid_o(dc_mshr_snoop_inv_valid),
-      .dc_mshr_snoop_inv_line_o(dc_mshr_snoop_inv_line)
+      .dc_mshr_snoop_inv_line_o(dc_mshr_snoop_inv_line),
+      .dc_way_drop_o(dc_way_drop)
   );

@@ -48,6 +48,13 @@ module tb_rdl_sb_atomic;
 
   `include "tb_rdl_sb_ports.svh"
 
+  // Cache side of the drain pipeline
+  bit dc_read_q;
+  bit dc_write_q;
+
+  // No cache reports a lost way here
+  assign dc_way_drop_i = '0;
+
   // Second ALU for the sweep of every operation over the edge values
   mem_op_e sweep_op;
   amo_op_e sweep_amo;
@@ -223,6 +230,9 @@ module tb_rdl_sb_atomic;
     agu_sb_drain_grant_ag_i = 1'b0;
     agu_sb_drain_result_valid_wb_i = 1'b0;
     agu_sb_drain_result_wb_i = '0;
+    agu_sb_drain_way_wb_i = '0;
+    dc_sb_drain_start_ready_i = 1'b1;
+    dc_sb_drain_done_i = dc_write_q;
     agu_sb_fwd_valid_tag_i = '0;
     agu_sb_fwd_tag_i = '0;
     top_sb_barrier_valid_i = 1'b0;
@@ -242,6 +252,8 @@ module tb_rdl_sb_atomic;
     sq_holds_barrier = 1'b0;
     drain_in_flight = 1'b0;
     drain_result_cycle = -1;
+    dc_read_q = 1'b0;
+    dc_write_q = 1'b0;
     resv_valid = 1'b0;
     sfence_done_cycle = -1;
     busy = 1'b0;
@@ -416,6 +428,7 @@ module tb_rdl_sb_atomic;
       outcome = $urandom_range(0, 99);
       if (outcome < int'(done_percent)) begin
         agu_sb_drain_result_wb_i.done = 1'b1;
+        agu_sb_drain_way_wb_i = '{known: !drain_atomic, way: '0};
         done = 1'b1;
         for (int dw = 0; dw < LINE_DW_COUNT; dw++) begin
           if (drain_banks[dw]) begin
@@ -544,8 +557,17 @@ module tb_rdl_sb_atomic;
     end
     if (!busy && sb_lq_fence_active_o) fail("fence active with no fence");
 
-    // Drain outcome: write the merged bytes into the cache model
-    if (done) begin
+    // A store buffer entry is written by the drain pipeline beside the pipes
+    if (dc_write_q) begin
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (sb_dc_drain_mask_o[b]) begin
+          memory_cache[byte_key({sb_agu_drain_ag_o.line_addr, 6'(b)})] = sb_dc_drain_data_o[8*b+:8];
+        end
+      end
+    end
+
+    // Atomic outcome: write the merged bytes into the cache model
+    if (done && drain_atomic) begin
       for (int b = 0; b < LINE_BYTES; b++) begin
         if (sb_dc_drain_mask_o[b]) begin
           if (!result_banks[b/DW_BYTES]) begin
@@ -582,6 +604,10 @@ module tb_rdl_sb_atomic;
       sc_pulses++;
       resv_valid = 1'b0;
     end
+
+    // Drain pipeline bookkeeping, every start read and written in the next two cycles
+    dc_write_q = dc_read_q;
+    dc_read_q  = sb_dc_drain_start_valid_o && dc_sb_drain_start_ready_i;
 
     // Drain pipe bookkeeping
     if (result_now) begin

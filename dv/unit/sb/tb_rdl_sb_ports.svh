@@ -15,10 +15,18 @@
   sb_index_t sb_agu_drain_head_o;
   line_data_t sb_dc_drain_data_o;
   line_mask_t sb_dc_drain_mask_o;
+  store_way_t agu_sb_drain_way_wb_i;
+  logic sb_dc_drain_start_valid_o;
+  dc_drain_start_t sb_dc_drain_start_o;
+  logic dc_sb_drain_start_ready_i;
+  line_data_t sb_dc_drain_next_data_o;
+  logic dc_sb_drain_done_i;
   logic [PIPE_COUNT-1:0] agu_sb_fwd_valid_tag_i;
   fwd_req_t [PIPE_COUNT-1:0] agu_sb_fwd_tag_i;
   fwd_resp_t [PIPE_COUNT-1:0] sb_agu_fwd_data_o;
   logic [MSHR_COUNT-1:0] mshr_sb_busy_i;
+  dc_way_drop_t dc_way_drop_i;
+  dc_way_drop_t sb_dc_head_way_o;
   logic [SB_DEPTH-1:0] sb_lq_valid_o;
   logic sb_top_empty_o;
   logic top_sb_barrier_valid_i;
@@ -53,13 +61,21 @@
       .agu_sb_drain_grant_ag_i(agu_sb_drain_grant_ag_i),
       .agu_sb_drain_result_valid_wb_i(agu_sb_drain_result_valid_wb_i),
       .agu_sb_drain_result_wb_i(agu_sb_drain_result_wb_i),
+      .agu_sb_drain_way_wb_i(agu_sb_drain_way_wb_i),
       .sb_agu_drain_head_o(sb_agu_drain_head_o),
       .sb_dc_drain_data_o(sb_dc_drain_data_o),
       .sb_dc_drain_mask_o(sb_dc_drain_mask_o),
+      .sb_dc_drain_start_valid_o(sb_dc_drain_start_valid_o),
+      .sb_dc_drain_start_o(sb_dc_drain_start_o),
+      .dc_sb_drain_start_ready_i(dc_sb_drain_start_ready_i),
+      .sb_dc_drain_next_data_o(sb_dc_drain_next_data_o),
+      .dc_sb_drain_done_i(dc_sb_drain_done_i),
       .agu_sb_fwd_valid_tag_i(agu_sb_fwd_valid_tag_i),
       .agu_sb_fwd_tag_i(agu_sb_fwd_tag_i),
       .sb_agu_fwd_data_o(sb_agu_fwd_data_o),
       .mshr_sb_busy_i(mshr_sb_busy_i),
+      .dc_way_drop_i(dc_way_drop_i),
+      .sb_dc_head_way_o(sb_dc_head_way_o),
       .sb_lq_valid_o(sb_lq_valid_o),
       .sb_top_empty_o(sb_top_empty_o),
       .top_sb_barrier_valid_i(top_sb_barrier_valid_i),
