@@ -1751,16 +1751,18 @@ A checker bound into ``rdl_agu_data`` asserts on both pipes that a second part a
 Formal proof of the store buffer
 --------------------------------
 
-``dv/formal/sb/`` proves that ``rdl_sb`` writes every committed store into the banks exactly once and in commit order. From the repository root::
+``dv/formal/sb/`` proves that ``rdl_sb`` writes every committed store into the banks exactly once, in commit order, and in the way that holds its line. From the repository root::
 
     make -f dv/formal/sb/formal.mk formal-sb
 
-The proof runs at two entries. The package has no switch for the store buffer depth, so the target writes a copy of ``rdl_pkg.sv`` with ``SB_DEPTH`` 2 and ``SB_INDEX_WIDTH`` 1 into ``$(BUILD)/formal_sb`` and points the proof at it, and it fails if either line is not found. The shipped package is not changed. Store data is reduced to two bits per byte by an assumption (bits 7 to 2 of every byte of ``sq_sb_commit_i.lanes`` are 0), so the entry data keeps its full width. Addresses and byte masks are free. The proof closes by k-induction at depth 8 with the bitwuzla solver, in 230 s of wall clock (193 s of processor time) on the shared machine, and the cover run takes 40 s. Each run is stopped after 1,800 s (``SB_FORMAL_TIMEOUT``). ``TEST formal.sb PASS`` is printed only when the proof closes by induction and every cover is reached. The work folder is ``$(BUILD)/formal_sb``.
+The proof runs at two entries. The package has no switch for the store buffer depth, so the target writes a copy of ``rdl_pkg.sv`` with ``SB_DEPTH`` 2 and ``SB_INDEX_WIDTH`` 1 into ``$(BUILD)/formal_sb`` and points the proof at it, and it fails if either line is not found. The shipped package is not changed. Store data is reduced to two bits per byte by an assumption (bits 7 to 2 of every byte of ``sq_sb_commit_i.lanes`` are 0), so the entry data keeps its full width. Addresses, byte masks and ways are free. The proof closes by k-induction at depth 8 with the bitwuzla solver, and the cover run has depth 12. Each run is stopped after 1,800 s (``SB_FORMAL_TIMEOUT``). ``TEST formal.sb PASS`` is printed only when the proof closes by induction and every cover is reached. The work folder is ``$(BUILD)/formal_sb``.
 
 Harness
 ~~~~~~~
 
-``rdl_sb_formal.sv`` instantiates the unit with every input free and keeps a shadow FIFO of the committed stores, one group per store buffer entry. A group holds the line, the byte mask and the two-bit value of every byte written by its stores, the later store winning. At each commit handshake the store is added to the youngest group when the unit merges it (the harness reads ``rdl_sb.merge``) and starts a new group otherwise. At each bank write the oldest group is compared with what the pipe writes and then dropped. The merge decision is the unit's own choice, so the harness takes it from the unit and checks everything else against its record.
+``rdl_sb_formal.sv`` instantiates the unit with every input free and keeps a shadow FIFO of the committed stores, one group per store buffer entry. A group holds the line, the byte mask and the two-bit value of every byte written by its stores (the later store winning), the way last reported for its line and whether its drain has started. At each commit handshake the store is added to the youngest group when the unit merges it (the harness reads ``rdl_sb.merge``) and starts a new group otherwise. The merge decision is the unit's own choice, so the harness takes it from the unit and checks everything else against its record.
+
+A group takes its way from the store that opens it, from a store that merges into it while it has none, or from the head's lookup result, and forgets it when ``dc_way_drop_i`` names that set and way. The harness also models the cache side of the drain. A start enters a read stage, which leaves when the free input ``read_go`` is high, and the write stage that follows lasts one cycle and raises ``dc_sb_drain_done_i``. Head lookups run through a three-stage pipe, so each grant is answered in WB three cycles later, and a way dropped while the lookup is in the pipe comes back unknown. At each bank write the oldest group is compared with what the unit writes and then dropped.
 
 .. list-table::
    :header-rows: 1
@@ -1769,15 +1771,17 @@ Harness
    * - Check
      - What is proved
    * - Merge
-     - A merged store goes to a group that exists and has the store's line, and never into the only group in the cycle of its bank write.
+     - A merged store goes to a group that exists, has the store's line and has not started. A store that merges in the cycle in which its entry starts lies within the banks of that start.
    * - Room
      - A store that starts a group finds fewer than two groups after this cycle's bank write.
+   * - Start
+     - A start names the oldest group that has not started, with that group's set and its known way.
    * - Bank write
-     - A bank write comes only while a group exists. Its line (from the grant three cycles earlier) is the oldest group's line, the bytes written (the drain mask within the banks of that grant) are exactly the group's bytes, and every written byte has the group's value. The group is then dropped, so no store is written twice and none is passed over.
+     - A bank write comes only while a started group exists. The bytes written (the drain mask within the banks of the start) are exactly the oldest group's bytes, and every written byte has the group's value. The group is then dropped, so no store is written twice and none is passed over.
    * - Empty
      - When the unit reports itself empty, no group is left.
 
-The environment rules below are the only assumptions. Forwarding lookups, the MSHR busy bits and the values of the drain results are free.
+The environment rules below are the only assumptions. Forwarding lookups and the MSHR busy bits are free.
 
 .. list-table::
    :header-rows: 1
@@ -1790,41 +1794,43 @@ The environment rules below are the only assumptions. Forwarding lookups, the MS
    * - Barriers
      - No atomic, FENCE or SFENCE.VMA arrives (``top_sb_barrier_valid_i`` is low), so every commit handshake is a store.
    * - Drain grant
-     - A grant is given only while a drain is offered.
-   * - Drain result
-     - Every grant is answered in WB three cycles later with the granted index, and nothing else is answered. A result marked done names the head (``sb_agu_drain_head_o``). A result that is not done waits for a retry, a fill or a free MSHR.
+     - A grant is given only while a lookup is offered.
+   * - Lookup result
+     - Every grant is answered in WB three cycles later with the head's index, and nothing else is answered. A result that is not done waits for a retry, a fill or a free MSHR. A result with a known way is done, and its way was not dropped while the lookup was in the pipe.
+   * - Cache drain
+     - A start is taken only when the read stage is empty or leaves in that cycle, and ``dc_sb_drain_done_i`` follows the write stage. No way is dropped while the read or the write stage holds an entry.
+   * - Ways
+     - A known way given for a line by a store or a lookup equals the known way that a group of that line already holds.
 
-Helper assertions tie the record to the unit: the number of groups equals the number of valid entries and the distance from head to tail, the request, closed and tail pointers keep their order, the valid bits are the span from the head, each group matches the line, mask and byte values of its entry counted from the head, and groups beyond the count are zero. Every drain in the pipe names a live entry that has won its slot, with that entry's line and with the entry's bytes inside the banks of its grant, and a drain of the head is in the pipe only while the request pointer is past the head. The atomic slot stays idle. They are proved like the rules, not assumed. Note that two drains of one entry can be in the pipe at once: a drain granted in the cycle of the head's failure is retried while its new grant follows. The harness reads ``head``, ``head_ptr``, ``tail_ptr``, ``request_ptr_q``, ``closed_ptr_q``, ``valid``, ``line_q``, ``mask_q``, ``data_q``, ``merge``, ``drain_atomic_q``, ``barrier_busy`` and ``barrier_own_entry`` by hierarchical name.
+Helper assertions tie the record to the unit: the number of groups equals the distance from head to tail, the started groups are those below the start pointer and match the entries in the read and write stages, the valid bits are the span from the head, and each group matches the line, mask, way and byte values of its entry counted from the head, with the groups beyond the count zero. The banks of the read and the write stage cover the bytes of their entries, and the atomic slot stays idle. They are proved like the rules, not assumed. The harness reads ``head``, ``head_ptr``, ``tail_ptr``, ``start_ptr_q``, ``valid``, ``line_q``, ``mask_q``, ``data_q``, ``way_q``, ``merge``, ``drain_atomic_q``, ``barrier_busy`` and ``barrier_own_entry`` by hierarchical name.
 
-The cover run (depth 12) reaches a merge into the second entry (step 3), a bank write while both entries hold the same line (step 5), a failed drain with a second drain behind it in the pipe (step 5), and a merge in the cycle of a grant (step 2).
+The cover run reaches a merge into the second entry, a start while the entry ahead is in the write stage, a lookup answered with a known way, a merge in the cycle of a start, and a bank write while both entries hold the same line.
 
 ``make -f dv/formal/sb/formal.mk formal-sb-faults`` plants the faults of ``dv/formal/sb/faults.tsv`` in a copy of ``rdl_sb.sv`` and requires the proof to fail on each, as for the queues.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 40 30
+   :widths: 30 70
 
    * - Fault
      - Change
-     - Result
    * - ``merge_outside_banks``
      - a store merges into the offered entry in a doubleword that the entry has not written
-     - the helper on the banks of a grant fails from reset in 3 cycles
-   * - ``merge_after_grant``
-     - a store merges into an entry that has won its slot, or into no entry
-     - the merge check fails from reset in 1 cycle (a merge with no group)
+   * - ``merge_after_start``
+     - a store merges into the youngest entry of its line even after that entry has started
    * - ``merge_any_line``
      - a store merges into the youngest open entry whatever its line
-     - the merge check fails from reset in 2 cycles (another line)
+   * - ``dropped_way_kept``
+     - an entry keeps its way when the cache reports that way dropped
 
-The proof leaves out atomics, fences and the atomic drain, the forwarding answers and reset in traffic. It covers safety only, so it does not show that an entry ever drains. The store buffer that drains beside the pipes will need a new pipe model in the harness (drain start, the way carried in transit and a dropped way), while the shadow FIFO and the bank write check stay as they are.
+The proof leaves out atomics, fences and the atomic drain, the forwarding answers and reset in traffic. It covers safety only, so it does not show that an entry ever drains.
 
 Proved properties in the simulator
 ----------------------------------
 
 Each rule of the proofs is also a concurrent assertion in the checker of its unit, bound through the simulation file lists, so it runs at full size in every unit and top-level simulation. ``make test-twins`` shows that these assertions hold and can fire. It runs every unit bench of the ``SIM_BENCHES`` hooks in ``dv/unit/*/unit.mk`` in the simulator with the checkers bound, one case and seed each, and then every row of ``dv/formal/twins.tsv``: the fault of the row is planted in a copy of its source file (with ``dv/formal/twin_runs.py``, which reads the proof fault tables and ``dv/formal/twin_faults.tsv``) and the row's bench is run on the copy. It prints one result line per run. A clean run passes when no assertion fires and the bench passes. A fault passes only when the assertion of its row fires, whatever else fires with it. ``make test`` includes the target, and the whole target took about 35 s. The LQ bench runs with seed 2 because with seed 1 the simulator's random sequence misses two cases that the bench requires (the last side table entry taken by the oldest load, and a full side table).
 
-A simulation checker names only labelled assertions, so the LQ grant, ready index and replay rules, which were unlabelled assertions, are restated under labels in the block at the end of ``rdl_lq_checker.sv``. The m057 order rule and the store buffer drain order are new assertions at the end of ``rdl_agu_checker.sv`` and ``rdl_sb_checker.sv``. The store buffer checker keeps the same shadow FIFO as the proof at full depth and with full bytes, and it takes the banks and line of each entry's last grant instead of a pipe model. Every proof below is by k-induction at the depth given. The retire check proof and its cover run (depth 4) are described in :doc:`units/rdl_rchk`.
+A simulation checker names only labelled assertions, so the LQ grant, ready index and replay rules, which were unlabelled assertions, are restated under labels in the block at the end of ``rdl_lq_checker.sv``. The m057 order rule and the store buffer drain order are new assertions at the end of ``rdl_agu_checker.sv`` and ``rdl_sb_checker.sv``. The store buffer checker keeps the same shadow FIFO as the proof at full depth and with full bytes, and it takes the banks and line of each entry's start instead of a pipe model. Every proof below is by k-induction at the depth given. The retire check proof and its cover run (depth 4) are described in :doc:`units/rdl_rchk`.
 
 .. list-table::
    :header-rows: 1
@@ -1969,7 +1975,7 @@ A simulation checker names only labelled assertions, so the LQ grant, ready inde
      - Drain order
      - 8
      - ``a_drain_in_order``
-     - ``merge_after_grant``
+     - ``merge_after_start``
 
 The faults from ``lq_wrapped_first`` on in the LQ, all RCHK faults, ``alloc_line_pipe0``, ``alloc_line_flipped`` and ``second_part_order_inverted`` are in ``dv/formal/twin_faults.tsv`` and were run in the simulator only. The others come from the fault tables of the proofs. The LQ fault ``head_entry_younger`` and the MSHR faults ``merge_skips_line_compare``, ``pipes_skip_same_line`` and ``pipe1_gets_own_id`` fail their proofs but fire no checker assertion in these benches. With each of them the bench reports its own error first (for ``head_entry_younger`` a wrong oldest load from cycle 20) and ends the run. The m030 proof is an equivalence of a mutant with the design, not a rule of the design, so it has no twin.
 
