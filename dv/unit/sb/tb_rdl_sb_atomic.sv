@@ -268,6 +268,9 @@ module tb_rdl_sb_atomic;
     store.commit.dw_addr = addr[PADDR_WIDTH-1:DW_OFFSET_WIDTH];
     store.commit.byte_mask = size_byte_mask(size, addr[DW_OFFSET_WIDTH-1:0]);
     store.commit.lanes = value << (8 * addr[DW_OFFSET_WIDTH-1:0]);
+
+    // Commit with no known way, so the head takes a lookup in the pipe
+    store.commit.way = '0;
     store.index = sq_alloc;
     sq_alloc = sq_ptr_add(sq_alloc, 1);
     for (int b = 0; b < DW_BYTES; b++) begin
