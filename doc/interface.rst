@@ -564,7 +564,7 @@ Meeting on one address or resource
    * - a store buffer drain and a load to one line
      - the load takes the committed store's bytes from the store buffer until the cycle in which the last byte of the store buffer entry is written into the L1, and from the L1 after it. A load that the entry covers only in part waits until that cycle
    * - a store buffer drain and a load to the same data bank
-     - the drain takes the bank only when no pipe reads it in that cycle, unless the drain reserves its banks (store buffer full, a fence or atomic waiting, a snoop or line operation waiting, or 8 cycles of waiting). A load that meets reserved banks retries, as after a bank conflict
+     - the drain takes the bank only when no pipe reads it in that cycle, unless the drain reserves its banks (store buffer full, a fence or atomic waiting, a snoop or line operation waiting, or 8 cycles of waiting). A load that meets reserved banks retries, as after a bank conflict. The drain's write stage takes the banks of its partly written doublewords ahead of the pipes for one cycle
    * - a store buffer drain and a snoop, eviction or downgrade of its line
      - the drain writes only into a line that this core holds in E or M. A way that the store or the store buffer head recorded for the line is forgotten when the line is evicted, invalidated or downgraded, before any drain could use it, and the entry then looks the line up again and asks for ownership
    * - retire and flush in one cycle

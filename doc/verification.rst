@@ -234,7 +234,7 @@ Tests
    * - ``dirty_victims_grants_first``
      - 512 stores make every way of every set dirty, then 576 loads miss with grant and PutAck delays drawn from 1 to 300 cycles. It must see eight loads to lines never used before waiting for data at once, which holds every MSHR, and a grant while both victim entries wait for their PutAcks.
    * - ``coalesce_drain``
-     - 80 streams of eight overlapping stores of mixed sizes into one line, with 0 to 9 load hits between the stores and up to six before them, so that the drain wins its slot at different points of the stream. The streams must retire over at least eight different spans, including one of 16 cycles or more, which the drain's slot guarantee splits across store buffer entries, and one below 8 cycles.
+     - 80 streams of eight overlapping stores of mixed sizes into one line, with 0 to 9 load hits between the stores and up to six before them, so that the drain starts at different points of the stream. The streams must retire over at least eight different spans, including one of 16 cycles or more, which a drain start splits across store buffer entries, and one below 8 cycles.
    * - ``retire_with_flush``
      - branch-style flushes and traps in random traffic. At least 20 flushes must fall in a cycle that retires a store, 20 in a cycle that retires a load, and one in a cycle that retires two ops.
    * - ``first_cycle_csr``
@@ -403,7 +403,7 @@ The cases of :doc:`design_review` that can be run in this release have directed 
      - dirty victims with grants ahead of held PutAcks
      - ``top.dirty_victims_grants_first``, ``mshr.all_dirty``, ``mshr.all_dirty_one_set``
    * - 6
-     - a store stream into a line whose drain wins its slot, also with drains of older entries still in the pipe
+     - a store stream into a line whose drain starts, also with drains of older entries still in the drain pipeline
      - ``top.coalesce_drain``, ``sb.coalesce_start``, ``sb.back_to_back``
    * - 3
      - loads to the same and overlapping bytes right behind an AMO, a successful SC and a failed SC
@@ -807,7 +807,7 @@ The single-core snoop tests use a phantom requester, which has no port. It asks 
 Litmus tests
 ~~~~~~~~~~~~
 
-A litmus test runs one shape many times on random timing. In each iteration the threads are placed on random cores, each variable is a doubleword on one of a few lines (in a quarter of the iterations all variables share one line). In two thirds of the iterations each core starts after a random delay of up to 63 cycles, so that the threads race. In the other third the threads start 250 cycles apart in a random order, which is longer than a thread with two misses takes, so that they run one after another. When every thread has retired and the cluster has been quiet for 24 cycles, one core reads every variable for its final value, and the other cores read some of them, which leaves copies in S for the next iteration. The final read relies on every committed store having drained in those 24 quiet cycles, which holds because a drain gets a pipe slot at least once every 8 cycles. The outcome (the store each load read and the last store of each variable) must be one that RVWMO allows for the shape.
+A litmus test runs one shape many times on random timing. In each iteration the threads are placed on random cores, each variable is a doubleword on one of a few lines (in a quarter of the iterations all variables share one line). In two thirds of the iterations each core starts after a random delay of up to 63 cycles, so that the threads race. In the other third the threads start 250 cycles apart in a random order, which is longer than a thread with two misses takes, so that they run one after another. When every thread has retired and the cluster has been quiet for 24 cycles, one core reads every variable for its final value, and the other cores read some of them, which leaves copies in S for the next iteration. The final read relies on every committed store having drained in those 24 quiet cycles, which holds because with the pipes and the snoop channel idle no drain start is held, and a head lookup wins pipe 0 within 8 cycles. The outcome (the store each load read and the last store of each variable) must be one that RVWMO allows for the shape.
 
 The allowed outcomes come from an independent model in ``cluster_litmus.cpp``. It enumerates every SC result, every read-from choice and every coherence order of a shape and keeps the executions for which program order on one address with read-from, coherence order and from-read is acyclic (coherence), preserved program order with external read-from, coherence order and from-read is acyclic (main model), and no store lies between an atomic's write and the store its read took (atomicity). Its preserved program order has rules 1 to 8 of RVWMO: same-address writes and reads, an AMO or SC read by a later load of its thread, the FENCE rule, acquire, release, release before acquire, and a paired LR and SC. The syntactic dependency rules are left out, because the shapes carry no dependencies. ``cluster_self_check`` checks the model against known results, with and without fences and atomics.
 
@@ -1042,7 +1042,7 @@ What is not covered
 
 The single-core tests attach one LSU, and the coherence of several LSUs is tested by the cluster tests above. The translation tests run against the walker model. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured in the same runs, as described below.
 
-The drain's pipe slot cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact start offsets are covered by ``sb.coalesce_start``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
+The drain start cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact start offsets are covered by ``sb.coalesce_start``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
 
 Line and branch coverage
 ------------------------
@@ -1755,7 +1755,7 @@ Formal proof of the store buffer
 
     make -f dv/formal/sb/formal.mk formal-sb
 
-The proof runs at two entries. The package has no switch for the store buffer depth, so the target writes a copy of ``rdl_pkg.sv`` with ``SB_DEPTH`` 2 and ``SB_INDEX_WIDTH`` 1 into ``$(BUILD)/formal_sb`` and points the proof at it, and it fails if either line is not found. The shipped package is not changed. Store data is reduced to two bits per byte by an assumption (bits 7 to 2 of every byte of ``sq_sb_commit_i.lanes`` are 0), so the entry data keeps its full width. Addresses, byte masks and ways are free. The proof closes by k-induction at depth 8 with the bitwuzla solver, and the cover run has depth 12. Each run is stopped after 1,800 s (``SB_FORMAL_TIMEOUT``). ``TEST formal.sb PASS`` is printed only when the proof closes by induction and every cover is reached. The work folder is ``$(BUILD)/formal_sb``.
+The proof runs at two entries. The package has no switch for the store buffer depth, so the target writes a copy of ``rdl_pkg.sv`` with ``SB_DEPTH`` 2 and ``SB_INDEX_WIDTH`` 1 into ``$(BUILD)/formal_sb`` and points the proof at it, and it fails if either line is not found. The shipped package is not changed. Store data is reduced to two bits per byte by an assumption (bits 7 to 2 of every byte of ``sq_sb_commit_i.lanes`` are 0), so the entry data keeps its full width. Addresses, byte masks and ways are free. The proof closes by k-induction at depth 8 with the bitwuzla solver, in 174 s of wall clock (193 s of processor time) on the shared machine, and the cover run (depth 12) takes 85 s. Each run is stopped after 1,800 s (``SB_FORMAL_TIMEOUT``). ``TEST formal.sb PASS`` is printed only when the proof closes by induction and every cover is reached. The work folder is ``$(BUILD)/formal_sb``.
 
 Harness
 ~~~~~~~
@@ -1804,7 +1804,7 @@ The environment rules below are the only assumptions. Forwarding lookups and the
 
 Helper assertions tie the record to the unit: the number of groups equals the distance from head to tail, the started groups are those below the start pointer and match the entries in the read and write stages, the valid bits are the span from the head, and each group matches the line, mask, way and byte values of its entry counted from the head, with the groups beyond the count zero. The banks of the read and the write stage cover the bytes of their entries, and the atomic slot stays idle. They are proved like the rules, not assumed. The harness reads ``head``, ``head_ptr``, ``tail_ptr``, ``start_ptr_q``, ``valid``, ``line_q``, ``mask_q``, ``data_q``, ``way_q``, ``merge``, ``drain_atomic_q``, ``barrier_busy`` and ``barrier_own_entry`` by hierarchical name.
 
-The cover run reaches a merge into the second entry, a start while the entry ahead is in the write stage, a lookup answered with a known way, a merge in the cycle of a start, and a bank write while both entries hold the same line.
+The cover run reaches a merge into the second entry (step 3), a start while the entry ahead is in the write stage (step 4), a lookup answered with a known way (step 5), a merge in the cycle of a start (step 2), and a bank write while both entries hold the same line (step 4).
 
 ``make -f dv/formal/sb/formal.mk formal-sb-faults`` plants the faults of ``dv/formal/sb/faults.tsv`` in a copy of ``rdl_sb.sv`` and requires the proof to fail on each, as for the queues.
 

@@ -34,7 +34,7 @@ Ronda-LSU is the load-store unit and 32 KB L1 data cache of a four-wide out-of-o
 - Color-set memory dependence predictor with 4,096 two-bit colors in two register-file macros, a global color and a port-utilization monitor. Basic and aggressive policies and a conservative mode are selected at run time through `rdl_mdpctl`.
 - Value-matched violation check ahead of retire: stores are checked in program order once they have their address and data, up to two a cycle, and each check sets or clears per-byte exception bits of the performed younger loads, so stores issue fully out of order. An eviction or a snoop invalidation marks the performed loads to its line. A violated load is replayed through the load retire status port.
 - Store queue with independent address and data capture and forwarding from the youngest older overlapping store. A partially covering store makes the load wait.
-- Committed store buffer with same-line coalescing and in-order drain with read-modify-write of partly written doublewords. Drains of successive entries follow one another through the pipe when their banks differ, and each is written only when its entry is the head.
+- Committed store buffer with same-line coalescing and an in-order drain beside the address pipes. An entry whose way is known starts a three-stage drain (start, bank read, bank write) that takes a new entry every cycle, writes full doublewords in its read stage and merges partly written ones in its write stage. A head with no known way takes a pipe slot for its lookup, and atomics still read-modify-write through the pipe.
 - 8-way 32 KB cache with two tag copies, eight data banks in ASAP7 SRAM macros, PLRU replacement and MESI state.
 - Eight MSHRs with merging of misses to one line, a one-line fill buffer, two victim entries and PutM write-back.
 - Snoops: SnpInv and SnpShared answered with SnpAck or SnpAckData six cycles after they are taken, against the cache, the MSHRs in flight and the victim buffer, with holds for drains, a 16-cycle pin on freshly filled lines and a bounded LR hold, each taken at most once by a waiting snoop.
