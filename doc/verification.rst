@@ -568,7 +568,7 @@ An eviction of L is aimed at its way. L and seven other lines are filled one aft
    * - ``drain_reset_walk_in_flight``
      - six resets in Sv39 traffic over 48 pages, with walks of 40 to 90 cycles. Each reset waits for a walk, a Get (a GetM every other time) and ops in flight, and a SnpShared is taken 3 cycles before it. After reset the PMP and the context are written during the predictor sweep, and the first dispatch (in the first cycle with ready high) goes to the page of the walk that the reset cut off, which must be walked again. It needs a walk at every reset and an open snoop at one.
 
-With the drain beside the pipes every line of ``dv/tests/top_tests_drain.txt`` passes with its seed, and ``drain_ops_per_cycle_new_line`` measures 1.993 ops a cycle. Each check of these tests was seen to fire, the rate check on the drain through the pipe (1.497 ops a cycle) and the others with a fault planted in a scratch copy of the harness, in runs with the list seeds. Every run below failed with the reason given.
+With the drain beside the pipes every line of ``dv/tests/top_tests_drain.txt`` passes with its seed except ``drain_way_lookup`` (listed in ``dv/tests/known_failures_drain.txt``). Its misses in L's set were sent at offsets 7 to 9, 13, 16, 17 and 23 to 29 cycles after the retire, six offsets up to 20 where it needs twelve, so its cover check fails. ``drain_ops_per_cycle_new_line`` measures 1.993 ops a cycle. Each check of these tests was seen to fire, the rate check on the drain through the pipe (1.497 ops a cycle) and the others with a fault planted in a scratch copy of the harness, in runs with the list seeds. Every run below failed with the reason given.
 
 .. list-table::
    :header-rows: 1

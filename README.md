@@ -83,6 +83,7 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 
 - Per-part perform of split loads is not built. A split load is recorded as one result, so a part that waits makes the whole load replay, and a part that has read its bytes is not checked or marked on its own while the other part waits. Both doublewords are checked and both lines are marked once the load has performed, so no stale value is retired, but `top.misalign_store_check`, `_2`, `top.misalign_store_check_second`, `_2` and `top.misalign_evict_first`, which need the per-part rule, fail (`dv/tests/known_failures_xlate.txt`).
 - The spill-code loop takes 0.06% more cycles in basic and aggressive mode than in conservative mode (7,038 against 7,034) on the four-wide core model, against a target of 15% fewer (`top.kernel_spill_saving`, listed in `dv/tests/known_failures_perfv.txt`). Its 26,657 instructions need at least 6,665 cycles at four a cycle, so no LSU mode can save more than 5.2%, and 6,693 of the conservative cycles already retire four instructions or two memory ops. Nearly all of its memory ops address off `sp`, so store addresses are seldom late. The stall counters (`doc/kernels.rst`) show where the cycles go.
+- `top.drain_way_lookup` fails its cover check (`dv/tests/known_failures_drain.txt`). With the drain beside the pipes its misses in the store's set are sent at only six offsets up to 20 cycles after the retire, where it needs twelve.
 - The block has 23,912 flip-flops, under the budget of 24,000, but seven groups exceed their guides: load queue 6,311 (6,300), store queue 3,806 (3,800), store buffer 2,698 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,587 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,789 (1,750).
 - The synthesis estimate of the layout misses 400 MHz by 106 ps on the TAG stage path into the tag read of the cache, and the worst setup slack with ideal clocks is -382 ps, from the SQ head through the store buffer into the SQ issue pointer. The layout met the clock at both corners (setup +170.8 ps, hold +10.4 ps) on the tree before the back-to-back drain and the split-load checks, and was not run again on the final tree. `make equiv`, `make gates-sim` and `make gates-reset` passed on the netlist of the tree with the back-to-back drain, before the split-load checks were merged, and were not run on the final tree.
 - A load that overlaps an older SC or AMO does not wait for the atomic in basic and aggressive mode. The atomic's address is written into its LQ entry only, so the SQ treats it as an unknown address until its check, and the load can issue by color as past any such store. It may read the old value and is then replayed by the atomic's check, which is correct but costs a flush.
