@@ -96,7 +96,7 @@ GCC 14.2.0, and another compiler version can shift them slightly.
 Results
 -------
 
-``make test-kernels`` runs every trace through the LSU in each predictor mode, on the four-wide core model described under Kernels in :doc:`verification`, and prints the stall counters of each run. It ends with the figures below and two checks against the targets, ``kernel_flush_rate`` (at most 2 flushes per 1,000 loads over the set in basic and in aggressive mode) and ``kernel_spill_saving`` (at least 15 % fewer cycles for ``spill_loop`` in both modes than in conservative mode). The figures were measured by that target on this tree, with the traces built by GCC 14.2.0 and Spike 0.0.5.dev20. A flush here is a replay named by the load retire status port. No kernel took a trap or any other flush. IPC is the number of instructions retired per cycle.
+``make test-kernels`` runs every trace through the LSU in each predictor mode, on the four-wide core model described under Kernels in :doc:`verification`, and prints the stall counters of each run. It ends with the figures below and two checks against the targets, ``kernel_flush_rate`` (at most 2 flushes per 1,000 loads over the set in basic and in aggressive mode) and ``kernel_spill_saving`` (at least 15 % fewer cycles for ``spill_loop`` in both modes than in conservative mode). The figures below were measured by that target on the tree before the drain moved beside the pipes, with the traces built by GCC 14.2.0 and Spike 0.0.5.dev20. A flush here is a replay named by the load retire status port. No kernel took a trap or any other flush. IPC is the number of instructions retired per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -216,6 +216,8 @@ Results
      - 0.00
 
 Over the whole set, basic mode gives 0.41 and aggressive mode 0.32 flushes per 1,000 loads (9 and 7 replays in 22,217 loads), within the target of 2, and each kernel is within 2 on its own. The spill-code loop takes 0.06 % more cycles in basic and in aggressive mode than in conservative mode (7,038 against 7,034). The target is at least 15 % fewer, so it is missed, and ``kernel_spill_saving`` is listed in ``dv/tests/known_failures_perfv.txt``.
+
+With the drain beside the pipes, ``make test-kernels`` gave these cycles in conservative, basic and aggressive mode: ``spill_loop`` 7,114, 7,134 and 7,134, ``llist_insert`` 14,534, 11,377 and 11,887, ``memcpy_overlap`` 5,554, 5,540 and 5,540, ``quicksort`` 9,701, 9,722 and 9,701, and ``hash_update`` 26,919, 26,584 and 26,584. ``memcpy_overlap`` runs 0.3 % to 0.4 % faster than in the table above, and the other kernels take 1.1 % to 4.0 % more cycles, with more cycles in which the window is empty and more in which dispatch ready is low while the LQ and SQ are not near full (``hash_update`` in conservative mode has 1,474 ``empty`` cycles against 614, and 2,167 such dispatch cycles against 1,014). The set gives 0.45 flushes per 1,000 loads in basic mode and 0.32 in aggressive mode, and ``spill_loop`` takes 0.3 % more cycles in both modes than in conservative mode. The stall breakdown below was not measured again.
 
 Stall breakdown
 ~~~~~~~~~~~~~~~

@@ -51,15 +51,15 @@ Ronda-LSU is the load-store unit and 32 KB L1 data cache of a four-wide out-of-o
 | Load-to-use latency, L1 hit | 4 cycles | 4 cycles | `make test` (`top.load_to_use`) |
 | Memory ops per cycle, 10,000 bank-disjoint hits | at least 1.9 | 1.997 | `make test` (`top.ops_per_cycle`) |
 | Snoop latency, snoop taken to first response transfer, not held | 6 cycles (interface) | 6 cycles | `make test` (`top.cluster_snoop_latency`) |
-| Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.41 (every kernel 0.70 or less) | `make test-kernels` (`top.kernel_flush_rate`) |
+| Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.45 (every kernel 0.91 or less) | `make test-kernels` (`top.kernel_flush_rate`) |
 | Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.32 | `make test-kernels` (`top.kernel_flush_rate`) |
-| Spill-code loop, cycles saved against conservative mode | at least 15% | -0.06% (basic and aggressive take 7,038 cycles against 7,034) | `make test-kernels` (`top.kernel_spill_saving`) |
+| Spill-code loop, cycles saved against conservative mode | at least 15% | -0.3% (basic and aggressive take 7,134 cycles against 7,114) | `make test-kernels` (`top.kernel_spill_saving`) |
 | Flip-flops outside SRAM macros | at most 24,000 | 23,912 | `make synth` |
 | Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -106 ps | `make synth` |
 | Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +170.8 ps, hold +10.4 ps, whole block, on the tree before the back-to-back drain and the split-load checks | `make pnr` |
 | Line and branch points of the RTL hit by the tests | 90% | 99.4% of lines, 99.2% of branches (every top-level, kernel and unit run of `make test`) | `make test` (`coverage.lines`, `coverage.branches`) |
 
-The kernel figures run every instruction of the Spike commit log on a model of the four-wide core (four instructions dispatched and retired a cycle, at most two of them memory ops, a 128-entry window and 1, 3 and 20 cycle latencies for ALU ops, multiplies and divides), and count replays over all five kernels together. Per kernel in conservative, basic and aggressive mode, spill_loop takes 7,034, 7,038 and 7,038 cycles, memcpy_overlap 5,573, 5,563 and 5,563, quicksort 9,333, 9,347 and 9,340, llist_insert 14,333, 11,180 and 11,641, and hash_update 25,912, 25,674 and 25,674. `doc/kernels.rst` has the stall breakdown of every kernel, `doc/flow.rst` the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` the test plan and what the coverage figure counts.
+The kernel figures run every instruction of the Spike commit log on a model of the four-wide core (four instructions dispatched and retired a cycle, at most two of them memory ops, a 128-entry window and 1, 3 and 20 cycle latencies for ALU ops, multiplies and divides), and count replays over all five kernels together. Per kernel in conservative, basic and aggressive mode, spill_loop takes 7,114, 7,134 and 7,134 cycles, memcpy_overlap 5,554, 5,540 and 5,540, quicksort 9,701, 9,722 and 9,701, llist_insert 14,534, 11,377 and 11,887, and hash_update 26,919, 26,584 and 26,584. `doc/kernels.rst` has the stall breakdown of every kernel, measured before the drain moved beside the pipes, `doc/flow.rst` the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` the test plan and what the coverage figure counts.
 
 ## Running
 
@@ -82,7 +82,7 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 ## Known issues
 
 - Per-part perform of split loads is not built. A split load is recorded as one result, so a part that waits makes the whole load replay, and a part that has read its bytes is not checked or marked on its own while the other part waits. Both doublewords are checked and both lines are marked once the load has performed, so no stale value is retired, but `top.misalign_store_check`, `_2`, `top.misalign_store_check_second`, `_2` and `top.misalign_evict_first`, which need the per-part rule, fail (`dv/tests/known_failures_xlate.txt`).
-- The spill-code loop takes 0.06% more cycles in basic and aggressive mode than in conservative mode (7,038 against 7,034) on the four-wide core model, against a target of 15% fewer (`top.kernel_spill_saving`, listed in `dv/tests/known_failures_perfv.txt`). Its 26,657 instructions need at least 6,665 cycles at four a cycle, so no LSU mode can save more than 5.2%, and 6,693 of the conservative cycles already retire four instructions or two memory ops. Nearly all of its memory ops address off `sp`, so store addresses are seldom late. The stall counters (`doc/kernels.rst`) show where the cycles go.
+- The spill-code loop takes 0.3% more cycles in basic and aggressive mode than in conservative mode (7,134 against 7,114) on the four-wide core model, against a target of 15% fewer (`top.kernel_spill_saving`, listed in `dv/tests/known_failures_perfv.txt`). Its 26,657 instructions need at least 6,665 cycles at four a cycle, so no LSU mode can save more than 6.3%, and 6,692 of the conservative cycles already retire four instructions or two memory ops. Nearly all of its memory ops address off `sp`, so store addresses are seldom late. The stall counters (`doc/kernels.rst`) show where the cycles go.
 - `top.drain_way_lookup` fails its cover check (`dv/tests/known_failures_drain.txt`). With the drain beside the pipes its misses in the store's set are sent at only six offsets up to 20 cycles after the retire, where it needs twelve.
 - The block has 23,912 flip-flops, under the budget of 24,000, but seven groups exceed their guides: load queue 6,311 (6,300), store queue 3,806 (3,800), store buffer 2,698 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,587 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,789 (1,750).
 - The synthesis estimate of the layout misses 400 MHz by 106 ps on the TAG stage path into the tag read of the cache, and the worst setup slack with ideal clocks is -382 ps, from the SQ head through the store buffer into the SQ issue pointer. The layout met the clock at both corners (setup +170.8 ps, hold +10.4 ps) on the tree before the back-to-back drain and the split-load checks, and was not run again on the final tree. `make equiv`, `make gates-sim` and `make gates-reset` passed on the netlist of the tree with the back-to-back drain, before the split-load checks were merged, and were not run on the final tree.
