@@ -87,7 +87,7 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 - The block has 23,912 flip-flops, under the budget of 24,000, but seven groups exceed their guides: load queue 6,311 (6,300), store queue 3,806 (3,800), store buffer 2,698 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,587 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,789 (1,750).
 - The synthesis estimate of the layout misses 400 MHz by 106 ps on the TAG stage path into the tag read of the cache, and the worst setup slack with ideal clocks is -382 ps, from the SQ head through the store buffer into the SQ issue pointer. The layout met the clock at both corners (setup +170.8 ps, hold +10.4 ps) on the tree before the back-to-back drain and the split-load checks, and was not run again on the final tree. `make equiv`, `make gates-sim` and `make gates-reset` passed on the netlist of the tree with the back-to-back drain, before the split-load checks were merged, and were not run on the final tree.
 - A load that overlaps an older SC or AMO does not wait for the atomic in basic and aggressive mode. The atomic's address is written into its LQ entry only, so the SQ treats it as an unknown address until its check, and the load can issue by color as past any such store. It may read the old value and is then replayed by the atomic's check, which is correct but costs a flush.
-- A load covered in part by an older store waits until that store is written into the L1, behind every older drain. In a four-core cluster with contested lines the oldest load of a core waited 7,137 cycles (`top.starve_cluster_mixed`), and the core's retire stops for that long.
+- A load covered in part by an older store waits until that store is written into the L1, behind every older drain. In a four-core cluster with contested lines the oldest load of a core waited 7,023 cycles (`top.starve_cluster_mixed`, seed 421), and the core's retire stops for that long.
 - `formal-sq` proves the store queue with split stores, the side table, the two-transfer commit and the walk wait by k-induction at depth 6. It assumes that the pipes give the last side table entry only to the oldest unretired store, and it leaves SC, AMO, LR and SFENCE.VMA entries out.
 - The fill pin lasts its full 16 cycles and covers the whole set, not only the line, and it does not end early when the waiting operations have replayed. Snoops are answered one at a time.
 - `rdl_lq` (674 lines, 557 of logic) and `rdl_agu_slot` (670, 541 of logic) are near the 600 lines of logic at which a module is split. `rdl_top` (958 lines) holds only the unit instances and their nets.
