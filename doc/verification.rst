@@ -1810,18 +1810,23 @@ The cover run reaches a merge into the second entry (step 3), a start while the 
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 40 30
 
    * - Fault
      - Change
+     - Result
    * - ``merge_outside_banks``
      - a store merges into the offered entry in a doubleword that the entry has not written
+     - the merge check on the banks of a start fails from reset in 2 cycles
    * - ``merge_after_start``
      - a store merges into the youngest entry of its line even after that entry has started
+     - the merge check fails from reset in 1 cycle (a merge with no group)
    * - ``merge_any_line``
      - a store merges into the youngest open entry whatever its line
+     - the merge check fails from reset in 2 cycles (another line)
    * - ``dropped_way_kept``
      - an entry keeps its way when the cache reports that way dropped
+     - the start check fails from reset in 3 cycles (a start with no known way), with the helper on the entry's way
 
 The proof leaves out atomics, fences and the atomic drain, the forwarding answers and reset in traffic. It covers safety only, so it does not show that an entry ever drains.
 
