@@ -349,6 +349,12 @@ package rdl_pkg;
     mdp_index_t mdp_index;
   } sq_info_t;
 
+  // One part of a split load: replayed alone, or performed alone while the other part waits
+  typedef struct packed {
+    logic valid;
+    logic second;
+  } lq_part_t;
+
   typedef struct packed {
     lq_ptr_t index;
     lq_info_t info;
