@@ -29,6 +29,10 @@ module rdl_agu
     output park_t [PIPE_COUNT-1:0] agu_lq_park_ag_o,
     output logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb_o,
     output lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb_o,
+    output logic [PIPE_COUNT-1:0] agu_lq_held_valid_wb_o,
+    output lq_ptr_t [PIPE_COUNT-1:0] agu_lq_part_index_data_o,
+    input logic [PIPE_COUNT-1:0] lq_agu_part_data_i,
+    input data_t [PIPE_COUNT-1:0] lq_agu_part_lanes_data_i,
 
     // Color eligibility and port monitor
     input entry_color_t [PIPE_COUNT-1:0] lq_agu_color_ag_i,
@@ -270,6 +274,9 @@ module rdl_agu
       .wb_store_valid_i(wb_store_valid),
       .wb_stage_i(wb_stage),
       .wb_line_mark_i(stage_line_mark[MARK_WB]),
+      .agu_lq_part_index_data_o,
+      .lq_agu_part_data_i,
+      .lq_agu_part_lanes_data_i,
       .data_load_live_o(data_load_live),
       .data_store_live_o(data_store_live),
       .data_drain_valid_o(data_drain_valid),
@@ -288,6 +295,7 @@ module rdl_agu
       .data_next_i(data_next),
       .agu_lq_result_valid_wb_o,
       .agu_lq_result_wb_o,
+      .agu_lq_held_valid_wb_o,
       .agu_sq_result_valid_wb_o,
       .agu_sq_result_wb_o,
       .agu_sb_drain_result_valid_wb_o,

@@ -49,6 +49,11 @@ module rdl_agu_data
     input wb_stage_t [PIPE_COUNT-1:0] wb_stage_i,
     input logic [PIPE_COUNT-1:0] wb_line_mark_i,
 
+    // Split load part that replays alone, and the lanes of its performed part
+    output lq_ptr_t [PIPE_COUNT-1:0] agu_lq_part_index_data_o,
+    input logic [PIPE_COUNT-1:0] lq_agu_part_data_i,
+    input data_t [PIPE_COUNT-1:0] lq_agu_part_lanes_data_i,
+
     // Operations entering WB
     output logic [PIPE_COUNT-1:0] data_load_live_o,
     output logic [PIPE_COUNT-1:0] data_store_live_o,
@@ -90,6 +95,8 @@ module rdl_agu_data
   logic [PIPE_COUNT-1:0] data_drain;
   logic [PIPE_COUNT-1:0] data_port_valid;
   wb_stage_t [PIPE_COUNT-1:0] data_next;
+  logic [PIPE_COUNT-1:0] data_lone;
+  logic [PIPE_COUNT-1:0] part_done;
 
   localparam wait_t RETRY = '{kind: WAIT_RETRY, id: '0};
   localparam wait_t SIDE_TABLE = '{kind: WAIT_SIDE_TABLE, id: '0};
@@ -201,7 +208,8 @@ module rdl_agu_data
         .walk_wait_i(stage.walk_wait),
         .offset_i(align_offset),
         .lane_mask_i(stage.mask),
-        .other_lanes_i(second_part ? first_lanes : '0),
+        .other_lanes_i(data_lone[pipe] ? (lq_agu_part_lanes_data_i[pipe] & ~expand_mask(stage.mask))
+            : (second_part ? first_lanes : '0)),
         .size_i(stage.size),
         .is_unsigned_i(stage.is_unsigned),
         .hit_i(stage.lookup.hit),
@@ -232,6 +240,10 @@ module rdl_agu_data
     // Find the first part of a split access, one cycle ahead in WB
     assign first_part = stage.split.valid && !stage.split.part;
     assign second_part = stage.split.valid && stage.split.part;
+
+    // A load whose entry holds a performed part is the other part, replayed alone
+    assign agu_lq_part_index_data_o[pipe] = lq_ptr_t'(stage.index);
+    assign data_lone[pipe] = data_load_valid_q[pipe] && lq_agu_part_data_i[pipe];
     assign first = wb_stage_i[pipe];
     assign first_present = (data_store_valid_q[pipe] ? wb_store_valid_i[pipe] :
                                                        wb_load_valid_i[pipe])
@@ -245,11 +257,14 @@ module rdl_agu_data
 
     // Find the VA that a waiting access is replayed from
     // A walk leaves no PA, and a split access keeps its VA because its parts may lie in two pages.
-    assign result_vaddr = second_part ? first_part_vaddr(
+    // A second part that replays alone keeps its own VA with the offset of the access, and so
+    // does a held first part that did not perform, for the entry to replay it from.
+    assign result_vaddr = (!second_part || merged.part == WB_FIRST_DONE || data_lone[pipe]) ?
+        {stage.vaddr[XLEN-1:DW_OFFSET_WIDTH], align_offset} : first_part_vaddr(
         stage.vaddr[XLEN-1:DW_OFFSET_WIDTH], stage.split.offset
-    ) : stage.vaddr;
-    assign carry_vaddr = stage.address_only || (!merged.done && !merged.exception && !merged.hold
-        && (stage.walk_wait || stage.split.valid));
+    );
+    assign carry_vaddr = stage.address_only || (!merged.done && !merged.exception &&
+        (merged.hold || ((stage.walk_wait || stage.split.valid) && merged.part != WB_SECOND_DONE)));
 
     assign part_next = '{
             index: stage.index,
@@ -263,12 +278,14 @@ module rdl_agu_data
             second_ppn: stage.ppn,
             mask: stage.mask,
             way: stage.lookup.way,
-            data: exception ? stage.vaddr : (data_store_valid_q[pipe] ? '0 : value),
+            data: exception ? {stage.vaddr[XLEN-1:DW_OFFSET_WIDTH], second_part ? '0 : align_offset} :
+                (data_store_valid_q[pipe] ? '0 : value),
             marked: stage.marked || line_mark_i[pipe],
             issue_color: stage.issue_color,
             ordered: stage.ordered,
             atomic: stage.atomic,
-            hold: first_part && stage.follow
+            hold: first_part && stage.follow,
+            part: data_lone[pipe] ? WB_LONE : WB_WHOLE
         };
 
     // Merge the parts of a split access
@@ -280,12 +297,12 @@ module rdl_agu_data
         merged.done = 1'b0;
         merged.wait_on = RETRY;
       end
-      if (second_part && !first_present) begin
+      if (second_part && !first_present && !data_lone[pipe]) begin
         if (!exception) begin
           merged.done = 1'b0;
           merged.wait_on = RETRY;
         end
-      end else if (second_part) begin
+      end else if (second_part && !data_lone[pipe]) begin
         merged.paddr = first.paddr;
         merged.mask = first.mask | stage.mask;
         merged.marked = part_next.marked || first.marked || wb_line_mark_i[pipe];
@@ -296,11 +313,16 @@ module rdl_agu_data
           merged.data = first.data;
           merged.done = 1'b0;
           merged.wait_on = '0;
+        end else if (part_done[pipe] && cross_load_room[pipe]) begin
+          merged.done = 1'b0;
+          merged.wait_on = first.done ? wait_on : first.wait_on;
+          merged.mask = first.done ? first.mask : stage.mask;
+          merged.part = first.done ? WB_FIRST_DONE : WB_SECOND_DONE;
         end else if (!exception && !first.done) begin
           merged.done = 1'b0;
           merged.wait_on = first.wait_on;
         end else if ((cross_store[pipe] && !cross_room[pipe]) ||
-                     (cross_load[pipe] && !cross_load_room[pipe])) begin
+                     (cross_load[pipe] && !cross_load_room[pipe] && !part_done[pipe])) begin
           merged.done = 1'b0;
           merged.wait_on = SIDE_TABLE;
         end
@@ -312,8 +334,13 @@ module rdl_agu_data
         && first.done && done && !exception
         && (&first.paddr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]);
     assign cross_load[pipe] = data_load_live[pipe] && second_part && first_present
-        && first.done && done && !exception
-        && (&first.paddr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]);
+        && ((first.done && done && !exception && (&first.paddr[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]))
+        || part_done[pipe]);
+
+    // Let one part of a split load perform while the other waits, when the side table can
+    // take the performed part's page number
+    assign part_done[pipe] = data_load_live[pipe] && second_part && first_present && !stage.atomic
+        && !exception && !first.exception && (first.done != done);
 
     // Return the VA of an access that must be translated again
     always_comb begin

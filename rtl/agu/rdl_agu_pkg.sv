@@ -62,6 +62,15 @@ package rdl_agu_pkg;
     logic address_only;
   } data_stage_t;
 
+  // Split load parts at WB: a part that replayed alone, or one part performed while the other
+  // waits
+  typedef enum logic [1:0] {
+    WB_WHOLE       = 2'd0,
+    WB_LONE        = 2'd1,
+    WB_FIRST_DONE  = 2'd2,
+    WB_SECOND_DONE = 2'd3
+  } wb_part_e;
+
   // Operation in the writeback port register
   typedef struct packed {
     logic [QUEUE_PTR_WIDTH-1:0] index;
@@ -81,6 +90,7 @@ package rdl_agu_pkg;
     logic ordered;
     logic atomic;
     logic hold;
+    wb_part_e part;
   } wb_stage_t;
 
   function automatic logic lq_younger(logic [QUEUE_PTR_WIDTH-1:0] index, lq_ptr_t flush_index);

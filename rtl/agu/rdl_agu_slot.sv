@@ -366,7 +366,12 @@ module rdl_agu_slot
             ),
             vaddr: widen_vaddr(lq_agu_issue_ag_i[candidate].addr, translate),
             mask:
-            size_byte_mask
+            lq_agu_issue_ag_i[candidate].part.second
+            ? second_part_mask
+            (
+                lq_agu_issue_ag_i[candidate].info.opcode.size,
+                lq_agu_issue_ag_i[candidate].addr[DW_OFFSET_WIDTH-1:0]
+            ) : size_byte_mask
             (
                 lq_agu_issue_ag_i[candidate].info.opcode.size,
                 lq_agu_issue_ag_i[candidate].addr[DW_OFFSET_WIDTH-1:0]
@@ -385,8 +390,11 @@ module rdl_agu_slot
                 (
                     lq_agu_issue_ag_i[candidate].info.opcode.size,
                     lq_agu_issue_ag_i[candidate].addr[DW_OFFSET_WIDTH-1:0]
-                ),
-                part: 1'b0,
+                )
+                && !
+                lq_agu_issue_ag_i[candidate].part.valid
+                || lq_agu_issue_ag_i[candidate].part.second,
+                part: lq_agu_issue_ag_i[candidate].part.second,
                 offset: lq_agu_issue_ag_i[candidate].addr[DW_OFFSET_WIDTH-1:0]
             },
             physical: lq_agu_issue_ag_i[candidate].translated,

@@ -17,6 +17,7 @@ module rdl_agu_wb
     // Results
     output logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb_o,
     output lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb_o,
+    output logic [PIPE_COUNT-1:0] agu_lq_held_valid_wb_o,
     output logic [PIPE_COUNT-1:0] agu_sq_result_valid_wb_o,
     output sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb_o,
     output logic agu_sb_drain_result_valid_wb_o,
@@ -124,7 +125,10 @@ module rdl_agu_wb
     assign byte_mask = wb_q[pipe].mask & (FULL_MASK << wb_q[pipe].paddr[DW_OFFSET_WIDTH-1:0]);
 
     // Hold back the first part of a split load, which the second part reports
+    // The held first part still gives the queue its lanes, or the VA it did not perform from,
+    // because the second part's result carries either the lanes or the VA of one part only.
     assign agu_lq_result_valid_wb_o[pipe] = wb_load_valid_q[pipe] && !wb_q[pipe].hold;
+    assign agu_lq_held_valid_wb_o[pipe] = wb_load_valid_q[pipe] && wb_q[pipe].hold;
     assign agu_lq_result_wb_o[pipe] = '{
             index: lq_ptr_t'(wb_q[pipe].index),
             performed: wb_q[pipe].done,
@@ -134,10 +138,16 @@ module rdl_agu_wb
             translated: wb_q[pipe].translated,
             byte_mask: byte_mask,
             lanes: lanes,
-            second_ppn: wb_q[pipe].second_ppn,
+            second_ppn:
+            (wb_q[pipe].part == WB_FIRST_DONE)
+            ? wb_q[pipe].paddr[PADDR_WIDTH-1:PAGE_OFFSET_WIDTH] : wb_q[pipe].second_ppn,
             marked: wb_q[pipe].marked || line_mark_i[pipe] || second_line_mark_i[pipe],
             issue_color: wb_q[pipe].issue_color,
-            ordered: wb_q[pipe].ordered
+            ordered: wb_q[pipe].ordered,
+            part: '{
+                valid: wb_q[pipe].part inside {WB_FIRST_DONE, WB_SECOND_DONE},
+                second: wb_q[pipe].part == WB_SECOND_DONE
+            }
         };
 
     assign agu_sq_result_valid_wb_o[pipe] = wb_store_valid_q[pipe] && !wb_q[pipe].hold;
@@ -163,7 +173,7 @@ module rdl_agu_wb
 
   // Offer the line of each load for marking, and the line of the second part of a split load
   // The merged result keeps the first part's PA, so the second line is rebuilt from the next
-  // doubleword and the second part's page number.
+  // doubleword and the second part's page number. A part that replayed alone has its own PA.
   localparam int unsigned LINE_PAGE_WIDTH = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH;
 
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_mark
@@ -175,6 +185,7 @@ module rdl_agu_wb
     assign second_line_page = wb_q[pipe].paddr[PAGE_OFFSET_WIDTH-1:LINE_OFFSET_WIDTH] +
         LINE_PAGE_WIDTH'(&wb_q[pipe].paddr[LINE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]);
     assign second_line_valid_o[pipe] = wb_load_valid_q[pipe] && !wb_q[pipe].hold &&
+        (wb_q[pipe].part != WB_LONE) &&
         ((wb_q[pipe].mask & ~(FULL_MASK << wb_q[pipe].paddr[DW_OFFSET_WIDTH-1:0])) != '0);
     assign second_line_o[pipe] = {wb_q[pipe].second_ppn, second_line_page};
   end

@@ -332,9 +332,9 @@ bind rdl_agu rdl_agu_checker u_rdl_agu_checker (
     .sb_wb_take(u_wb.sb_wb_take),
     .data_second_part({
       (u_data.data_load_valid_q[1] || u_data.data_store_valid_q[1]) && u_data.data_q[1].split.valid
-          && u_data.data_q[1].split.part,
+          && u_data.data_q[1].split.part && !u_data.data_lone[1],
       (u_data.data_load_valid_q[0] || u_data.data_store_valid_q[0]) && u_data.data_q[0].split.valid
-          && u_data.data_q[0].split.part
+          && u_data.data_q[0].split.part && !u_data.data_lone[0]
     }),
     .wb_first_held({
       (u_wb.wb_load_valid_q[1] || u_wb.wb_store_valid_q[1]) && u_wb.wb_q[1].hold,

@@ -159,9 +159,10 @@ module rdl_lq_checker
     else $error("LQ result on pipe %0d is both performed and an exception", pipe);
 
     // The queue rebuilds the byte mask from the size and address
+    // A part that replayed alone carries the lanes of that part only.
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         agu_lq_result_valid_wb_i[pipe] && agu_lq_result_wb_i[pipe].performed &&
-        !flush_drop[result_index] |->
+        !flush_drop[result_index] && !rdl_lq.entry_part_q[result_index] |->
         agu_lq_result_wb_i[pipe].byte_mask == size_byte_mask(
         rdl_lq.entry_info_q[result_index].opcode.size,
         agu_lq_result_wb_i[pipe].addr[DW_OFFSET_WIDTH-1:0]
@@ -422,12 +423,51 @@ module rdl_lq_checker
   for (genvar k = 0; k < SIDE_TABLE_DEPTH; k++) begin : g_side
     a_side_owner :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rdl_lq.side_valid[k] |->
-        (entry_state_q[rdl_lq.side_owner[k]] == LQ_PERFORMED) &&
-        lq_crosses_page(
+        rdl_lq.entry_part_q[rdl_lq.side_owner[k]] ||
+        ((entry_state_q[rdl_lq.side_owner[k]] == LQ_PERFORMED) && lq_crosses_page(
         rdl_lq.entry_info_q[rdl_lq.side_owner[k]].opcode.size,
         rdl_lq.entry_addr_q[rdl_lq.side_owner[k]][PAGE_OFFSET_WIDTH-1:0]
-    ))
+    )))
     else $error("LQ side table entry %0d has no performed page-crossing owner", k);
+  end
+
+  // A split load with one part performed is a live load that owns a side table entry, and
+  // its other part replays alone
+  for (genvar entry = 0; entry < LQ_DEPTH; entry++) begin : g_part
+    logic owns_side;
+
+    always_comb begin
+      owns_side = 1'b0;
+      for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+        owns_side = owns_side || (rdl_lq.side_valid[k] &&
+            (rdl_lq.side_owner[k] == LQ_INDEX_WIDTH'(entry)));
+      end
+    end
+
+    a_part_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rdl_lq.entry_part_q[entry] |->
+        (entry_state_q[entry] inside {LQ_READY, LQ_IN_FLIGHT, LQ_WAITING, LQ_PERFORMED}) &&
+        (rdl_lq.entry_info_q[entry].opcode.op == MEM_LOAD) && owns_side &&
+        !size_fits_dw(
+        rdl_lq.entry_info_q[entry].opcode.size, rdl_lq.entry_addr_q[entry][DW_OFFSET_WIDTH-1:0]
+    ))
+    else $error("LQ entry %0d holds a performed part but is no waiting split load", entry);
+  end
+
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_held
+    a_held_in_flight :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rdl_lq.agu_lq_held_valid_wb_i[pipe] &&
+        !flush_drop[rdl_lq.agu_lq_result_wb_i[pipe].index.index] |->
+        (entry_state_q[rdl_lq.agu_lq_result_wb_i[pipe].index.index] inside
+         {LQ_ADDR_WAIT, LQ_IN_FLIGHT}) && !rdl_lq.entry_part_q[rdl_lq.agu_lq_result_wb_i[pipe].index.index])
+    else $error("LQ held first part on pipe %0d names an entry that is not in a pipe", pipe);
+
+    a_part_result_split :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) agu_lq_result_valid_wb_i[pipe] &&
+        agu_lq_result_wb_i[pipe].part.valid |-> !agu_lq_result_wb_i[pipe].performed &&
+        !agu_lq_result_wb_i[pipe].exception &&
+        !rdl_lq.entry_part_q[agu_lq_result_wb_i[pipe].index.index])
+    else $error("LQ part result on pipe %0d is not one part of a whole split load", pipe);
   end
 
   a_side_owners_differ :

@@ -60,11 +60,37 @@ module rdl_rchk_checker
   a_check_staged :
   assert property ((sq_rchk_check_valid_i & ~stage_valid_q) == '0);
 
-  // Doubleword of the second part of a split load
+  // Doublewords of both parts of a split load
+  // A part performed alone lies in its side table page, next to the other part's doubleword.
+  function automatic dw_addr_t first_dw(rchk_load_t load);
+    if (load.part.valid && !load.part.second) begin
+      return {lq_rchk_side_ppn_i[load.side], load.dw_addr[DW_PAGE_WIDTH-1:0] - DW_PAGE_WIDTH'(1)};
+    end
+    return load.dw_addr;
+  endfunction
+
   function automatic dw_addr_t second_dw(rchk_load_t load);
-    return load.page_cross ?
-        {lq_rchk_side_ppn_i[load.side], (PAGE_OFFSET_WIDTH - DW_OFFSET_WIDTH)'(0)} :
+    if (load.part.valid) begin
+      return load.part.second ?
+          {lq_rchk_side_ppn_i[load.side], load.dw_addr[DW_PAGE_WIDTH-1:0] + DW_PAGE_WIDTH'(1)} :
+          load.dw_addr;
+    end
+    return load.page_cross ? {lq_rchk_side_ppn_i[load.side], DW_PAGE_WIDTH'(0)} :
         load.dw_addr + dw_addr_t'(1);
+  endfunction
+
+  // Line of a part, which the side table part marks whatever its mask
+  function automatic logic part_in_line(rchk_load_t load, logic second, line_addr_t line);
+    logic side_part;
+    byte_mask_t mask;
+    dw_addr_t dw;
+    side_part = load.part.valid && (load.part.second == second);
+    mask = second ? load.second_mask : load.byte_mask;
+    dw = second ? second_dw(load) : first_dw(load);
+    if (!load.part.valid && !second) begin
+      side_part = 1'b1;
+    end
+    return (side_part || (mask != '0)) && ((dw >> DW_LINE_LSB) == DW_ADDR_WIDTH'(line));
   endfunction
 
   // Store writes this load byte, in either part
@@ -72,7 +98,7 @@ module rdl_rchk_checker
                                        int unsigned lane);
     return checked && load.performed && sq_ptr_older(store.sq_ptr, load.sq_boundary) &&
         store.byte_mask[lane] &&
-        (((store.dw_addr == load.dw_addr) && load.byte_mask[lane]) ||
+        (((store.dw_addr == first_dw(load)) && load.byte_mask[lane]) ||
          ((store.dw_addr == second_dw(load)) && load.second_mask[lane]));
   endfunction
 
@@ -113,11 +139,8 @@ module rdl_rchk_checker
         end
       end
       expect_mark[e] = dc_rchk_line_event_i.valid && lq_rchk_load_i[e].performed &&
-          (((lq_rchk_load_i[e].dw_addr >> DW_LINE_LSB) ==
-            DW_ADDR_WIDTH'(dc_rchk_line_event_i.line_addr)) ||
-           ((lq_rchk_load_i[e].second_mask != '0) &&
-            ((second_dw(lq_rchk_load_i[e]) >> DW_LINE_LSB) ==
-             DW_ADDR_WIDTH'(dc_rchk_line_event_i.line_addr))));
+          (part_in_line(lq_rchk_load_i[e], 1'b0, dc_rchk_line_event_i.line_addr) ||
+           part_in_line(lq_rchk_load_i[e], 1'b1, dc_rchk_line_event_i.line_addr));
     end
   end
 

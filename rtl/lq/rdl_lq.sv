@@ -30,6 +30,12 @@ module rdl_lq
     // Pipe results
     input logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb_i,
     input lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb_i,
+    input logic [PIPE_COUNT-1:0] agu_lq_held_valid_wb_i,
+
+    // Split load parts in DATA and the lanes their entries hold
+    input lq_ptr_t [PIPE_COUNT-1:0] agu_lq_part_index_data_i,
+    output logic [PIPE_COUNT-1:0] lq_agu_part_data_o,
+    output data_t [PIPE_COUNT-1:0] lq_agu_part_lanes_data_o,
 
     // Predictor colors
     input logic [DISPATCH_WIDTH-1:0] top_lq_color_valid_i,
@@ -106,6 +112,10 @@ module rdl_lq
   data_t entry_outcome_q[LQ_DEPTH];
   wait_t entry_wait[LQ_DEPTH];
 
+  // Split load with one part performed, and whether that part is the second
+  logic entry_part_q[LQ_DEPTH];
+  logic entry_part_second_q[LQ_DEPTH];
+
   // Retire check and predictor fields
   entry_color_t entry_color_q[LQ_DEPTH];
   byte_mask_t entry_exception_q[LQ_DEPTH];
@@ -119,6 +129,7 @@ module rdl_lq
 
   lq_ptr_t head_q;
   lq_ptr_t tail_q;
+  logic retired_q;
 
   // Allocation base after a same-cycle flush
   lq_ptr_t alloc_base;
@@ -155,7 +166,9 @@ module rdl_lq
     if (!rst_ni) begin
       head_q <= '0;
       tail_q <= '0;
+      retired_q <= 1'b0;
     end else begin
+      retired_q <= |top_lq_retire_valid_i;
       if (|top_lq_retire_valid_i) begin
         head_q <= head_d;
       end
@@ -208,6 +221,8 @@ module rdl_lq
   color_t [LQ_DEPTH-1:0] entry_issue_color;
   mdp_index_t [LQ_DEPTH-1:0] entry_setter;
   color_t [LQ_DEPTH-1:0] entry_setter_color;
+  logic [LQ_DEPTH-1:0] entry_part;
+  lq_part_t [LQ_DEPTH-1:0] entry_replay_part;
 
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
@@ -224,6 +239,8 @@ module rdl_lq
       entry_issue_color[entry] = entry_issue_color_q[entry];
       entry_setter[entry] = entry_setter_q[entry];
       entry_setter_color[entry] = entry_setter_color_q[entry];
+      entry_part[entry] = entry_part_q[entry];
+      entry_replay_part[entry] = '{valid: entry_part_q[entry], second: entry_part_q[entry] && !entry_part_second_q[entry]};
     end
   end
 
@@ -243,6 +260,7 @@ module rdl_lq
       .entry_addr_fault_i(entry_addr_fault),
       .entry_translated_i(entry_translated),
       .entry_color_i(entry_color),
+      .entry_part_i(entry_replay_part),
       .sq_lq_oldest_unknown_valid_i(sq_lq_oldest_unknown_valid_i),
       .sq_lq_oldest_unknown_i(sq_lq_oldest_unknown_i),
       .mdp_lq_color_enable_i(mdp_lq_color_enable_i),
@@ -297,10 +315,12 @@ module rdl_lq
     end
   end
 
-  // Take a side table entry for each page-crossing load performed at WB
+  // Take a side table entry for each page-crossing load performed at WB, and for each split
+  // load part performed alone, whose page number the entry then holds
   // DATA lets such a load finish only when the table has room for it, and the last free entry
   // goes only to the oldest load-class entry.
   logic [LQ_DEPTH-1:0] entry_leave;
+  logic [LQ_DEPTH-1:0] part_fault;
   logic [LQ_DEPTH-1:0] load_class_stay;
   logic [PIPE_COUNT-1:0] cross_take;
   logic [PIPE_COUNT-1:0][LQ_INDEX_WIDTH-1:0] cross_take_index;
@@ -317,21 +337,23 @@ module rdl_lq
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       cross_take_index[pipe] = agu_lq_result_wb_i[pipe].index.index;
       cross_take_ppn[pipe] = agu_lq_result_wb_i[pipe].second_ppn;
-      cross_take[pipe] = agu_lq_result_valid_wb_i[pipe] && agu_lq_result_wb_i[pipe].performed &&
-          !agu_lq_result_wb_i[pipe].exception &&
+      cross_take[pipe] = agu_lq_result_valid_wb_i[pipe] && !agu_lq_result_wb_i[pipe].exception &&
           (entry_info_q[cross_take_index[pipe]].opcode.op == MEM_LOAD) &&
-          lq_crosses_page(
+          ((agu_lq_result_wb_i[pipe].performed && !entry_part[cross_take_index[pipe]] &&
+            lq_crosses_page(
         entry_info_q[cross_take_index[pipe]].opcode.size,
         agu_lq_result_wb_i[pipe].addr[PAGE_OFFSET_WIDTH-1:0]
-      ) && (entry_state_q[cross_take_index[pipe]] != LQ_EMPTY) &&
+      )) || (agu_lq_result_wb_i[pipe].part.valid && !agu_lq_result_wb_i[pipe].performed)) &&
+          (entry_state_q[cross_take_index[pipe]] != LQ_EMPTY) &&
           !entry_leave[cross_take_index[pipe]];
     end
   end
 
+  // A part that faults discards the performed part, and with it the side table entry
   rdl_lq_cross u_cross (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .entry_leave_i(entry_leave),
+      .entry_leave_i(entry_leave | part_fault),
       .take_valid_i(cross_take),
       .take_index_i(cross_take_index),
       .take_ppn_i(cross_take_ppn),
@@ -364,10 +386,25 @@ module rdl_lq
 
   // The outcome field holds the loaded lanes of a performed load and the wait of any other
   // result. Only a waiting entry reads the wait, and the retire check reads the lanes of
-  // performed entries only.
+  // performed entries only. A split load with one part performed keeps that part's lanes and
+  // packs its wait into lane 0 after a first part, or lane 7 after a second part, which that
+  // part never uses.
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-      entry_wait[entry] = wait_t'(entry_outcome_q[entry][$bits(wait_t)-1:0]);
+      if (entry_part_q[entry]) begin
+        entry_wait[entry] = lq_part_wait_unpack(entry_part_second_q[entry] ?
+            entry_outcome_q[entry][XLEN-1-:8] : entry_outcome_q[entry][7:0]);
+      end else begin
+        entry_wait[entry] = wait_t'(entry_outcome_q[entry][$bits(wait_t)-1:0]);
+      end
+    end
+  end
+
+  // Lanes of the performed part for the part that replays alone
+  always_comb begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      lq_agu_part_data_o[pipe] = entry_part_q[agu_lq_part_index_data_i[pipe].index];
+      lq_agu_part_lanes_data_o[pipe] = entry_outcome_q[agu_lq_part_index_data_i[pipe].index];
     end
   end
 
@@ -398,12 +435,26 @@ module rdl_lq
       .atomic_pending_o(atomic_pending)
   );
 
+  // Byte masks of both parts, from the size and the address
+  byte_mask_t [LQ_DEPTH-1:0] entry_byte_mask;
+  byte_mask_t [LQ_DEPTH-1:0] entry_second_mask;
+  side_index_t [LQ_DEPTH-1:0] entry_side;
+
+  function automatic data_t expand_lanes(byte_mask_t mask);
+    data_t lanes;
+    for (int lane = 0; lane < DW_BYTES; lane++) begin
+      lanes[lane*8+:8] = {8{mask[lane]}};
+    end
+    return lanes;
+  endfunction
+
   // Per-entry update
   for (genvar entry = 0; entry < LQ_DEPTH; entry++) begin : g_entry
     logic [DISPATCH_WIDTH-1:0] alloc_hit;
     logic [RETIRE_WIDTH-1:0] retire_hit;
     logic [PIPE_COUNT-1:0] park_hit;
     logic [PIPE_COUNT-1:0] result_hit;
+    logic [PIPE_COUNT-1:0] held_hit;
     logic [PIPE_COUNT-1:0] grant_hit;
     logic [DISPATCH_WIDTH-1:0] color_hit;
     color_t color_value;
@@ -413,7 +464,13 @@ module rdl_lq
     // verilator lint_off UNUSEDSIGNAL
     park_t park;
     lq_result_t result;
+    lq_result_t held;
     // verilator lint_on UNUSEDSIGNAL
+    logic part_result;
+    logic split_result;
+    logic result_reads;
+    data_t side_lanes;
+    logic [7:0] packed_wait;
     logic held_released;
     logic release_level;
     logic entry_live;
@@ -446,12 +503,18 @@ module rdl_lq
       end
       park   = agu_lq_park_ag_i[0];
       result = agu_lq_result_wb_i[0];
+      held   = agu_lq_result_wb_i[0];
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
         park_hit[pipe] = agu_lq_park_valid_ag_i[pipe] &&
             (agu_lq_park_ag_i[pipe].index[LQ_INDEX_WIDTH-1:0] == LQ_INDEX_WIDTH'(entry));
         result_hit[pipe] = agu_lq_result_valid_wb_i[pipe] &&
             (agu_lq_result_wb_i[pipe].index.index == LQ_INDEX_WIDTH'(entry));
+        held_hit[pipe] = agu_lq_held_valid_wb_i[pipe] &&
+            (agu_lq_result_wb_i[pipe].index.index == LQ_INDEX_WIDTH'(entry));
         grant_hit[pipe] = agu_lq_issue_grant_ag_i[pipe] && candidate_onehot[pipe][entry];
+        if (held_hit[pipe]) begin
+          held = agu_lq_result_wb_i[pipe];
+        end
         if (park_hit[pipe]) begin
           park = agu_lq_park_ag_i[pipe];
         end
@@ -482,6 +545,21 @@ module rdl_lq
     assign entry_retiring[entry] = |retire_hit;
     assign entry_leave[entry] = (|retire_hit) || flush_drop[entry];
     assign entry_atomic_retiring[entry] = entry_atomic && (|retire_hit);
+
+    // Tell a part performed alone from a lone part's result and from a whole split load
+    // Both parts of a split result were read, the first two cycles before the result, so the
+    // oldest bit also needs the head to have stayed in the last cycle.
+    assign part_result = (|result_hit) && result.part.valid && !result.performed &&
+        !result.exception;
+    assign split_result = !entry_part_q[entry] && (split_second_mask(
+        entry_info_q[entry].opcode.size, result.addr[DW_OFFSET_WIDTH-1:0]
+    ) != '0);
+    assign result_reads = (|result_hit) && (result.performed || part_result);
+    assign part_fault[entry] = (|result_hit) && result.exception && entry_part_q[entry];
+    assign packed_wait = lq_part_wait_pack(result.wait_on);
+    assign side_lanes = entry_outcome_q[entry] & expand_lanes(
+        entry_part_second_q[entry] ? entry_second_mask[entry] : entry_byte_mask[entry]
+    );
 
     // Next state: allocation, then flush and retire, then pipe events
     // A FENCE has no operand, so it waits for its commit at once. An SFENCE.VMA waits once its
@@ -519,6 +597,7 @@ module rdl_lq
         entry_exception_q[entry] <= '0;
         entry_marked_q[entry] <= 1'b0;
         entry_ordered_q[entry] <= 1'b0;
+        entry_part_q[entry] <= 1'b0;
       end else begin
         if (state_d != entry_state_q[entry]) begin
           entry_state_q[entry] <= state_d;
@@ -536,14 +615,20 @@ module rdl_lq
         end
         if (|alloc_hit) begin
           entry_marked_q[entry] <= 1'b0;
-        end else if (rchk_lq_mark_i[entry] ||
-            ((|result_hit) && result.performed && result.marked && !entry_commits)) begin
+        end else if (rchk_lq_mark_i[entry] || (result_reads && result.marked && !entry_commits)) begin
           entry_marked_q[entry] <= 1'b1;
         end
+        // Keep the ordered bit of a performed part while the other part waits
         if (|alloc_hit) begin
           entry_ordered_q[entry] <= 1'b0;
+        end else if ((|result_hit) && !(entry_part_q[entry] && !result.performed)) begin
+          entry_ordered_q[entry] <= result_reads && result.ordered && !entry_commits &&
+              (!entry_part_q[entry] || entry_ordered_q[entry]);
+        end
+        if ((|alloc_hit) || entry_leave[entry]) begin
+          entry_part_q[entry] <= 1'b0;
         end else if (|result_hit) begin
-          entry_ordered_q[entry] <= result.performed && result.ordered && !entry_commits;
+          entry_part_q[entry] <= !result.exception && (entry_part_q[entry] || part_result);
         end
       end
     end
@@ -567,23 +652,47 @@ module rdl_lq
       end else if (|park_hit) begin
         entry_addr_fault_q[entry] <= park.addr_fault;
       end
-      if (|result_hit) begin
+      // A second part performed alone keeps the first part's VA, which its held first part wrote
+      if ((|result_hit) && !(part_result && result.part.second)) begin
         entry_addr_q[entry] <= result.addr;
+      end else if (|held_hit) begin
+        entry_addr_q[entry] <= held.addr;
       end else if (|park_hit) begin
         entry_addr_q[entry] <= park.addr;
       end
       if (|alloc_hit) begin
         entry_translated_q[entry] <= 1'b0;
-      end else if (|result_hit) begin
+      end else if ((|result_hit) && !(part_result && result.part.second)) begin
         entry_translated_q[entry] <= result.translated;
+      end else if (|held_hit) begin
+        entry_translated_q[entry] <= held.translated;
       end else if (|park_hit) begin
         entry_translated_q[entry] <= 1'b0;
       end
-      if (|result_hit) begin
+
+      // Write the lanes and the wait, keeping the lanes of a part performed alone
+      if (part_result) begin
+        entry_outcome_q[entry] <= result.part.second ? {packed_wait, result.lanes[XLEN-9:0]} :
+            {entry_outcome_q[entry][XLEN-1:8], packed_wait};
+      end else if ((|result_hit) && entry_part_q[entry] && result.performed) begin
+        entry_outcome_q[entry] <= result.lanes | side_lanes;
+      end else if ((|result_hit) && entry_part_q[entry]) begin
+        entry_outcome_q[entry] <= entry_part_second_q[entry] ?
+            {packed_wait, entry_outcome_q[entry][XLEN-9:0]} :
+            {entry_outcome_q[entry][XLEN-1:8], packed_wait};
+      end else if (|result_hit) begin
         entry_outcome_q[entry] <= result.performed ? result.lanes : data_t'(result.wait_on);
+      end else if (|held_hit) begin
+        entry_outcome_q[entry] <= held.lanes;
       end
-      if ((|result_hit) && result.performed) begin
-        entry_oldest_q[entry] <= (head_q.index == LQ_INDEX_WIDTH'(entry)) && !atomic_pending;
+      if (part_result) begin
+        entry_part_second_q[entry] <= result.part.second;
+      end
+
+      // Set the oldest bit only if it held when the first part was read
+      if (result_reads) begin
+        entry_oldest_q[entry] <= (head_q.index == LQ_INDEX_WIDTH'(entry)) && !atomic_pending &&
+            !(split_result && retired_q) && (!entry_part_q[entry] || entry_oldest_q[entry]);
         entry_issue_color_q[entry] <= result.issue_color;
       end
       if (rchk_lq_setter_i[entry].valid) begin
@@ -593,12 +702,12 @@ module rdl_lq
     end
   end
 
-  // Present performed loads to the retire check
+  // Present performed loads and performed parts to the retire check
   // Both masks follow from the size and the address, and a page-crossing load names the side
-  // table entry it owns.
-  byte_mask_t  [LQ_DEPTH-1:0] entry_byte_mask;
-  byte_mask_t  [LQ_DEPTH-1:0] entry_second_mask;
-  side_index_t [LQ_DEPTH-1:0] entry_side;
+  // table entry it owns. A split load with a part performed alone shows that part's mask, and
+  // names the side table entry that holds its page number.
+  logic [LQ_DEPTH-1:0] entry_first_done;
+  logic [LQ_DEPTH-1:0] entry_second_done;
 
   always_comb begin
     for (int entry = 0; entry < LQ_DEPTH; entry++) begin
@@ -612,18 +721,24 @@ module rdl_lq
           entry_side[entry] = side_index_t'(k);
         end
       end
+      entry_first_done[entry] = (entry_state_q[entry] == LQ_PERFORMED) ||
+          (entry_part_q[entry] && !entry_part_second_q[entry]);
+      entry_second_done[entry] = (entry_state_q[entry] == LQ_PERFORMED) ||
+          (entry_part_q[entry] && entry_part_second_q[entry]);
       lq_rchk_load_o[entry] = '{
-          performed: entry_state_q[entry] == LQ_PERFORMED,
+          performed: (entry_state_q[entry] == LQ_PERFORMED) || entry_part_q[entry],
           sq_boundary: entry_info_q[entry].sq_boundary,
           dw_addr: entry_addr_q[entry][PADDR_WIDTH-1:DW_OFFSET_WIDTH],
-          second_mask: entry_second_mask[entry],
+          second_mask: entry_second_done[entry] ? entry_second_mask[entry] : '0,
           page_cross:
-          lq_crosses_page
+          !entry_part_q[entry]
+          && lq_crosses_page
           (
             entry_info_q[entry].opcode.size, entry_addr_q[entry][PAGE_OFFSET_WIDTH-1:0]
           ),
           side: entry_side[entry],
-          byte_mask: entry_byte_mask[entry]
+          part: '{valid: entry_part_q[entry], second: entry_part_second_q[entry]},
+          byte_mask: entry_first_done[entry] ? entry_byte_mask[entry] : '0
       };
       lq_rchk_load_lanes_o[entry] = entry_outcome_q[entry];
       lq_rchk_exception_o[entry] = entry_exception_q[entry];

@@ -15,6 +15,7 @@ module rdl_lq_issue
     input logic [LQ_DEPTH-1:0] entry_addr_fault_i,
     input logic [LQ_DEPTH-1:0] entry_translated_i,
     input entry_color_t [LQ_DEPTH-1:0] entry_color_i,
+    input lq_part_t [LQ_DEPTH-1:0] entry_part_i,
 
     // Older store addresses and colors
     input logic sq_lq_oldest_unknown_valid_i,
@@ -119,6 +120,7 @@ module rdl_lq_issue
       entry_issue[entry].addr = entry_addr_i[entry];
       entry_issue[entry].addr_fault = entry_addr_fault_i[entry];
       entry_issue[entry].translated = entry_translated_i[entry];
+      entry_issue[entry].part = entry_part_i[entry];
     end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       lq_agu_issue_ag_o[pipe] = '0;

@@ -45,6 +45,22 @@ package rdl_lq_pkg;
         (&offset[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]);
   endfunction
 
+  // Pack the wait of a split load part into the lane that the performed part leaves free
+  // A store wait keeps its whole SQ pointer, and every other kind keeps three bits of its id.
+  function automatic logic [7:0] lq_part_wait_pack(wait_t wait_on);
+    if (wait_on.kind inside {WAIT_STORE_DATA, WAIT_SQ_LEAVE}) begin
+      return {1'b1, wait_on.kind == WAIT_SQ_LEAVE, wait_on.id[5:0]};
+    end
+    return {1'b0, wait_on.kind, wait_on.id[2:0]};
+  endfunction
+
+  function automatic wait_t lq_part_wait_unpack(logic [7:0] packed_wait);
+    if (packed_wait[7]) begin
+      return '{kind: packed_wait[6] ? WAIT_SQ_LEAVE : WAIT_STORE_DATA, id: packed_wait[5:0]};
+    end
+    return '{kind: wait_event_e'(packed_wait[6:3]), id: WAIT_ID_WIDTH'(packed_wait[2:0])};
+  endfunction
+
   function automatic logic lq_state_complete(lq_state_e state);
     return (state == LQ_PERFORMED) || (state == LQ_FAULTED) || (state == LQ_COMMIT_WAIT);
   endfunction

@@ -361,6 +361,7 @@ package rdl_pkg;
     addr_t addr;
     logic addr_fault;
     logic translated;
+    lq_part_t part;
   } lq_issue_t;
 
   typedef struct packed {
@@ -417,6 +418,7 @@ package rdl_pkg;
     logic marked;
     color_t issue_color;
     logic ordered;
+    lq_part_t part;
   } lq_result_t;
 
   // Store address result at WB

@@ -48,9 +48,6 @@ module rdl_rchk
 
   typedef logic [DW_BYTES-1:0][BYTE_WIDTH-1:0] lanes_t;
 
-  localparam int unsigned LINE_PAGE_WIDTH = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH;
-  localparam int unsigned DW_PAGE_WIDTH = PAGE_OFFSET_WIDTH - DW_OFFSET_WIDTH;
-
   // Subtract one with a prefix borrow, because a plain decrement synthesizes as a ripple chain
   function automatic dw_addr_t dw_before(dw_addr_t dw);
     dw_addr_t borrow;
@@ -96,16 +93,22 @@ module rdl_rchk
   assign check_fire = sq_rchk_check_valid_i & stage_valid_q;
 
   // Find the second parts each staged store can meet
-  // One shared decrement per store stands in for an increment per load entry.
+  // One shared decrement per store stands in for an increment per load entry. A part performed
+  // alone lies in a side table page, one doubleword from the page offset of the other part.
   dw_addr_t [STAGE_COUNT-1:0] store_dw_before;
+  logic [STAGE_COUNT-1:0][DW_PAGE_WIDTH-1:0] store_dw_after;
+  logic [STAGE_COUNT-1:0][SIDE_TABLE_DEPTH-1:0] store_side_page;
   logic [STAGE_COUNT-1:0][SIDE_TABLE_DEPTH-1:0] store_side_hit;
 
   always_comb begin
     for (int s = 0; s < STAGE_COUNT; s++) begin
       store_dw_before[s] = dw_before(stage_q[s].dw_addr);
+      store_dw_after[s] = stage_q[s].dw_addr[DW_PAGE_WIDTH-1:0] + DW_PAGE_WIDTH'(1);
       for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+        store_side_page[s][k] =
+            stage_q[s].dw_addr[DW_ADDR_WIDTH-1:DW_PAGE_WIDTH] == lq_rchk_side_ppn_i[k];
         store_side_hit[s][k] = (stage_q[s].dw_addr[DW_PAGE_WIDTH-1:0] == '0) &&
-            (stage_q[s].dw_addr[DW_ADDR_WIDTH-1:DW_PAGE_WIDTH] == lq_rchk_side_ppn_i[k]);
+            store_side_page[s][k];
       end
     end
   end
@@ -122,6 +125,8 @@ module rdl_rchk
         .store_lanes_i(stage_lanes_q),
         .store_dw_before_i(store_dw_before),
         .store_side_hit_i(store_side_hit),
+        .store_side_page_i(store_side_page),
+        .store_dw_after_i(store_dw_after),
         .load_i(lq_rchk_load_i[e]),
         .load_lanes_i(lq_rchk_load_lanes_i[e]),
         .set_o(rchk_lq_set_o[e]),
@@ -145,14 +150,21 @@ module rdl_rchk
 
   // Mark performed loads with a part in the line
   line_addr_t event_line_before;
+  logic [SIDE_TABLE_DEPTH-1:0] event_side_page;
   logic [SIDE_TABLE_DEPTH-1:0] event_side_hit;
+  logic [LINE_PAGE_WIDTH-1:0] event_line_index;
+  logic [LINE_PAGE_WIDTH-1:0] event_line_index_after;
+  logic [LINE_PAGE_WIDTH-1:0] event_line_index_before;
 
   always_comb begin
     event_line_before = line_before(dc_rchk_line_event_i.line_addr);
+    event_line_index = dc_rchk_line_event_i.line_addr[LINE_PAGE_WIDTH-1:0];
+    event_line_index_after = event_line_index + LINE_PAGE_WIDTH'(1);
+    event_line_index_before = event_line_index - LINE_PAGE_WIDTH'(1);
     for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
-      event_side_hit[k] = (dc_rchk_line_event_i.line_addr[LINE_PAGE_WIDTH-1:0] == '0) &&
-          (dc_rchk_line_event_i.line_addr[LINE_ADDR_WIDTH-1:LINE_PAGE_WIDTH] ==
-           lq_rchk_side_ppn_i[k]);
+      event_side_page[k] = dc_rchk_line_event_i.line_addr[LINE_ADDR_WIDTH-1:LINE_PAGE_WIDTH] ==
+          lq_rchk_side_ppn_i[k];
+      event_side_hit[k] = (event_line_index == '0) && event_side_page[k];
     end
   end
 
@@ -162,16 +174,35 @@ module rdl_rchk
     rchk_load_t load;
     // verilator lint_on UNUSEDSIGNAL
     line_addr_t first_line;
+    logic [LINE_PAGE_WIDTH-1:0] line_index;
     logic first_hit;
     logic second_hit;
+    logic side_line_hit;
+    logic part_hit;
 
     assign load = lq_rchk_load_i[e];
     assign first_line = load.dw_addr[DW_ADDR_WIDTH-1:DW_LINE_LSB];
     assign first_hit = first_line == dc_rchk_line_event_i.line_addr;
     assign second_hit = (load.second_mask != '0) && (load.page_cross ? event_side_hit[load.side] :
         ((&load.dw_addr[DW_LINE_LSB-1:0]) && (first_line == event_line_before)));
+
+    // Place the part performed alone in its side table page, in the line before or after the
+    // other part's when the two parts lie in different lines
+    assign line_index = load.dw_addr[DW_PAGE_WIDTH-1:DW_LINE_LSB];
+    always_comb begin
+      if (load.part.second) begin
+        side_line_hit = (&load.dw_addr[DW_LINE_LSB-1:0]) ?
+            (event_line_index_before == line_index) : (event_line_index == line_index);
+      end else begin
+        side_line_hit = (load.dw_addr[DW_LINE_LSB-1:0] == '0) ?
+            (event_line_index_after == line_index) : (event_line_index == line_index);
+      end
+    end
+    assign part_hit = (event_side_page[load.side] && side_line_hit) || (first_hit &&
+        ((load.part.second ? load.byte_mask : load.second_mask) != '0));
+
     assign rchk_lq_mark_o[e] = dc_rchk_line_event_i.valid && load.performed &&
-        (first_hit || second_hit);
+        (load.part.valid ? part_hit : (first_hit || second_hit));
   end
 
   // Mark loads in the pipes

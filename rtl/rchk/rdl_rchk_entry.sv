@@ -12,6 +12,8 @@ module rdl_rchk_entry
     input logic [STAGE_COUNT-1:0][DW_BYTES-1:0][BYTE_WIDTH-1:0] store_lanes_i,
     input dw_addr_t [STAGE_COUNT-1:0] store_dw_before_i,
     input logic [STAGE_COUNT-1:0][SIDE_TABLE_DEPTH-1:0] store_side_hit_i,
+    input logic [STAGE_COUNT-1:0][SIDE_TABLE_DEPTH-1:0] store_side_page_i,
+    input logic [STAGE_COUNT-1:0][DW_PAGE_WIDTH-1:0] store_dw_after_i,
 
     // Load entry
     input rchk_load_t load_i,
@@ -25,6 +27,9 @@ module rdl_rchk_entry
 );
 
   logic [STAGE_COUNT-1:0] store_older;
+  logic [STAGE_COUNT-1:0] store_dw_hit;
+  logic [STAGE_COUNT-1:0] store_side_first;
+  logic [STAGE_COUNT-1:0] store_side_second;
   logic [STAGE_COUNT-1:0] store_hit;
   logic [STAGE_COUNT-1:0] store_second_hit;
   byte_mask_t [STAGE_COUNT-1:0] store_touch;
@@ -33,14 +38,28 @@ module rdl_rchk_entry
 
   // Match age, doubleword and bytes
   // The second part of a split load lies in the doubleword after the first, so it is matched
-  // against the store's doubleword less one, or across a page against the side table.
+  // against the store's doubleword less one, or across a page against the side table. A part
+  // performed alone is matched by its page number in the side table and by its page offset,
+  // one doubleword before or after the other part's.
   always_comb begin
     for (int s = 0; s < STAGE_COUNT; s++) begin
       store_older[s] = check_fire_i[s] && load_i.performed &&
           sq_ptr_older(store_i[s].sq_ptr, load_i.sq_boundary);
-      store_hit[s] = store_older[s] && (store_i[s].dw_addr == load_i.dw_addr);
-      store_second_hit[s] = store_older[s] && (load_i.page_cross ? store_side_hit_i[s][load_i.side] :
-          (store_dw_before_i[s] == load_i.dw_addr));
+      store_dw_hit[s] = store_i[s].dw_addr == load_i.dw_addr;
+      store_side_first[s] = store_side_page_i[s][load_i.side] &&
+          (store_dw_after_i[s] == load_i.dw_addr[DW_PAGE_WIDTH-1:0]);
+      store_side_second[s] = store_side_page_i[s][load_i.side] &&
+          (store_dw_before_i[s][DW_PAGE_WIDTH-1:0] == load_i.dw_addr[DW_PAGE_WIDTH-1:0]);
+      if (load_i.part.valid) begin
+        store_hit[s] = store_older[s] && (load_i.part.second ? store_dw_hit[s] :
+            store_side_first[s]);
+        store_second_hit[s] = store_older[s] && (load_i.part.second ? store_side_second[s] :
+            store_dw_hit[s]);
+      end else begin
+        store_hit[s] = store_older[s] && store_dw_hit[s];
+        store_second_hit[s] = store_older[s] && (load_i.page_cross ?
+            store_side_hit_i[s][load_i.side] : (store_dw_before_i[s] == load_i.dw_addr));
+      end
       store_touch[s] = store_i[s].byte_mask & ((load_i.byte_mask & {DW_BYTES{store_hit[s]}}) |
           (load_i.second_mask & {DW_BYTES{store_second_hit[s]}}));
       for (int b = 0; b < DW_BYTES; b++) begin

@@ -20,8 +20,10 @@ package rdl_rchk_pkg;
   typedef logic [SIDE_INDEX_WIDTH-1:0] side_index_t;
   typedef logic [PPN_WIDTH-1:0] ppn_t;
 
-  // Line address bits inside a doubleword address
+  // Line address bits inside a doubleword address, and address bits inside a page
   localparam int unsigned DW_LINE_LSB = LINE_OFFSET_WIDTH - DW_OFFSET_WIDTH;
+  localparam int unsigned LINE_PAGE_WIDTH = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH;
+  localparam int unsigned DW_PAGE_WIDTH = PAGE_OFFSET_WIDTH - DW_OFFSET_WIDTH;
 
   typedef logic [DW_ADDR_WIDTH-1:0] dw_addr_t;
 
@@ -35,7 +37,9 @@ package rdl_rchk_pkg;
 
   // Load fields that do not depend on the lane width
   // A split load has its first part in dw_addr and byte_mask and its second part in second_mask,
-  // in the next doubleword or, across a page, in doubleword 0 of the side table page.
+  // in the next doubleword or, across a page, in doubleword 0 of the side table page. When one
+  // part performed alone (part), the side table entry holds that part's page number, and
+  // dw_addr names the other part's doubleword, whose page offset places both parts.
   typedef struct packed {
     logic performed;
     sq_ptr_t sq_boundary;
@@ -44,6 +48,7 @@ package rdl_rchk_pkg;
     byte_mask_t second_mask;
     logic page_cross;
     side_index_t side;
+    lq_part_t part;
   } rchk_load_t;
 
   typedef struct packed {

@@ -116,6 +116,10 @@ module rdl_top
   park_t [PIPE_COUNT-1:0] agu_lq_park_ag;
   logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb;
   lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb;
+  logic [PIPE_COUNT-1:0] agu_lq_held_valid_wb;
+  lq_ptr_t [PIPE_COUNT-1:0] agu_lq_part_index_data;
+  logic [PIPE_COUNT-1:0] lq_agu_part_data;
+  data_t [PIPE_COUNT-1:0] lq_agu_part_lanes_data;
 
   sq_ptr_t [PIPE_COUNT-1:0] agu_sq_info_index_ag;
   sq_info_t [PIPE_COUNT-1:0] sq_agu_info_ag;
@@ -571,6 +575,10 @@ module rdl_top
       .agu_lq_park_ag_i(agu_lq_park_ag),
       .agu_lq_result_valid_wb_i(agu_lq_result_valid_wb),
       .agu_lq_result_wb_i(agu_lq_result_wb),
+      .agu_lq_held_valid_wb_i(agu_lq_held_valid_wb),
+      .agu_lq_part_index_data_i(agu_lq_part_index_data),
+      .lq_agu_part_data_o(lq_agu_part_data),
+      .lq_agu_part_lanes_data_o(lq_agu_part_lanes_data),
       .top_lq_color_valid_i(top_lq_color_valid),
       .top_lq_color_index_i(top_lq_color_index),
       .top_lq_color_i(top_lq_color),
@@ -736,6 +744,10 @@ module rdl_top
       .agu_lq_park_ag_o(agu_lq_park_ag),
       .agu_lq_result_valid_wb_o(agu_lq_result_valid_wb),
       .agu_lq_result_wb_o(agu_lq_result_wb),
+      .agu_lq_held_valid_wb_o(agu_lq_held_valid_wb),
+      .agu_lq_part_index_data_o(agu_lq_part_index_data),
+      .lq_agu_part_data_i(lq_agu_part_data),
+      .lq_agu_part_lanes_data_i(lq_agu_part_lanes_data),
       .lq_agu_color_ag_i(lq_agu_color_ag),
       .lq_agu_color_held_ag_i(lq_agu_color_held_ag),
       .mdp_agu_color_enable_i(mdp_top_color_enable),

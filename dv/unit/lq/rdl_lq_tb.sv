@@ -24,6 +24,10 @@ module rdl_lq_tb;
   park_t [PIPE_COUNT-1:0] agu_lq_park_ag;
   logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb;
   lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb;
+  logic [PIPE_COUNT-1:0] agu_lq_held_valid_wb;
+  lq_ptr_t [PIPE_COUNT-1:0] agu_lq_part_index_data;
+  logic [PIPE_COUNT-1:0] lq_agu_part_data;
+  data_t [PIPE_COUNT-1:0] lq_agu_part_lanes_data;
   logic sq_lq_oldest_unknown_valid;
   sq_ptr_t sq_lq_oldest_unknown;
   logic [SQ_DEPTH-1:0] sq_lq_data_valid;
@@ -84,6 +88,10 @@ module rdl_lq_tb;
       .agu_lq_park_ag_i(agu_lq_park_ag),
       .agu_lq_result_valid_wb_i(agu_lq_result_valid_wb),
       .agu_lq_result_wb_i(agu_lq_result_wb),
+      .agu_lq_held_valid_wb_i(agu_lq_held_valid_wb),
+      .agu_lq_part_index_data_i(agu_lq_part_index_data),
+      .lq_agu_part_data_o(lq_agu_part_data),
+      .lq_agu_part_lanes_data_o(lq_agu_part_lanes_data),
       .top_lq_color_valid_i(top_lq_color_valid),
       .top_lq_color_index_i(top_lq_color_index),
       .top_lq_color_i(top_lq_color),
@@ -247,6 +255,8 @@ module rdl_lq_tb;
     agu_lq_park_ag = '0;
     agu_lq_result_valid_wb = '0;
     agu_lq_result_wb = '0;
+    agu_lq_held_valid_wb = '0;
+    agu_lq_part_index_data = '0;
     top_lq_retire_valid = '0;
     top_lq_retire_index = '0;
     top_lq_flush_valid = 1'b0;
@@ -433,6 +443,7 @@ module rdl_lq_tb;
     packed_result.marked = result.marked;
     packed_result.issue_color = result.issue_color;
     packed_result.ordered = result.ordered;
+    packed_result.part = '0;
     return packed_result;
   endfunction
 
@@ -1121,6 +1132,203 @@ module rdl_lq_tb;
     hold_busy = 1'b0;
   endtask
 
+  // Directed: split loads with one part performed alone, driven without the model
+  // The expected fields follow the specification: the performed part is checked on its own lanes
+  // and its page number goes to the side table, the other part replays alone with the address
+  // the result gave, and its lone result completes the load with the lanes of both parts.
+  localparam logic [27:0] PART_PPN_A = 28'h0123456;
+  localparam logic [27:0] PART_PPN_B = 28'h0abcdef;
+  localparam addr_t PART_VA_FIRST = 48'h0000_7fff_fffc;
+  localparam addr_t PART_VA_SECOND = 48'h0000_8000_0004;
+
+  task automatic part_step();
+    @(posedge clk_i);
+    @(negedge clk_i);
+    drive_idle();
+    #1;
+  endtask
+
+  task automatic part_alloc(int slot);
+    top_lq_alloc_valid[slot] = 1'b1;
+    top_lq_alloc_info[slot] = '0;
+    top_lq_alloc_info[slot].opcode.op = MEM_LOAD;
+    top_lq_alloc_info[slot].opcode.size = SIZE_DOUBLE;
+    top_lq_alloc_info[slot].rob_tag = rob_tag_t'(slot + 5);
+  endtask
+
+  function automatic lq_result_t part_result(int entry, logic performed, wait_t wait_on,
+                                             addr_t addr, logic translated, data_t lanes,
+                                             lq_part_t part, logic [27:0] ppn);
+    lq_result_t result;
+    result = '0;
+    result.index = '{wrap: 1'b0, index: LQ_INDEX_WIDTH'(entry)};
+    result.performed = performed;
+    result.wait_on = wait_on;
+    result.addr = addr;
+    result.translated = translated;
+    result.lanes = lanes;
+    result.part = part;
+    result.second_ppn = ppn;
+    result.byte_mask = size_byte_mask(SIZE_DOUBLE, addr[DW_OFFSET_WIDTH-1:0]);
+    result.ordered = 1'b1;
+    return result;
+  endfunction
+
+  task automatic part_check_view(int entry, logic performed, byte_mask_t first_mask,
+                                 byte_mask_t second_mask, lq_part_t part, string what);
+    check({what, ": performed"}, 256'(lq_rchk_load[entry].performed), 256'(performed));
+    check({what, ": first mask"}, 256'(lq_rchk_load[entry].byte_mask), 256'(first_mask));
+    check({what, ": second mask"}, 256'(lq_rchk_load[entry].second_mask), 256'(second_mask));
+    check({what, ": part"}, 256'(lq_rchk_load[entry].part), 256'(part));
+  endtask
+
+  task automatic test_split_part();
+    wait_t fill_wait;
+    wait_t store_wait;
+    $display("[lq] directed: split loads with one part performed alone");
+    levels.mshr_busy = '0;
+    levels.mshr_busy[5] = 1'b1;
+    levels.data_valid = '0;
+    levels.unknown_valid = 1'b0;
+    drive_levels();
+    sq_lq_head = '{wrap: 1'b1, index: '0};
+    sq_lq_check_ptr = '{wrap: 1'b1, index: '0};
+    fill_wait = '{kind: WAIT_FILL, id: WAIT_ID_WIDTH'(5)};
+    store_wait = '{kind: WAIT_STORE_DATA, id: WAIT_ID_WIDTH'({1'b1, SQ_INDEX_WIDTH'(12)})};
+    @(negedge clk_i);
+    drive_idle();
+
+    // Entry 0 holds the head, entry 1 is an eight-byte load at offset 4 of a page's last doubleword
+    part_alloc(0);
+    part_alloc(1);
+    part_step();
+
+    // The held first part gives its lanes, then the second part waits on a fill
+    agu_lq_held_valid_wb[0] = 1'b1;
+    agu_lq_result_wb[0] = part_result(1, 1'b1, '0, {8'h0, PART_PPN_A, 12'hffc}, 1'b1,
+                                      64'h4433_2211_0000_0000, '0, '0);
+    part_step();
+    check("side table free before the part", 256'(lq_agu_cross_free), 256'(2));
+    agu_lq_result_valid_wb[0] = 1'b1;
+    agu_lq_result_wb[0] = part_result(1, 1'b0, fill_wait, PART_VA_SECOND, 1'b0, '0,
+                                      '{valid: 1'b1, second: 1'b0}, PART_PPN_A);
+    part_step();
+    part_check_view(1, 1'b1, 8'hf0, 8'h00, '{valid: 1'b1, second: 1'b0}, "first part alone");
+    check("first part lanes", 256'(lq_rchk_load_lanes[1][63:32]), 256'(32'h4433_2211));
+    check("first part page in the side table", 256'(lq_rchk_side_ppn[lq_rchk_load[1].side]),
+          256'(PART_PPN_A));
+    check("side table free after the part", 256'(lq_agu_cross_free), 256'(1));
+    check("page offset of the waiting part", 256'(lq_rchk_load[1].dw_addr[8:0]), 256'(0));
+    check("not oldest behind entry 0", 256'(lq_rchk_oldest[1]), 256'(0));
+    agu_lq_part_index_data[1] = '{wrap: 1'b0, index: LQ_INDEX_WIDTH'(1)};
+    #1;
+    check("part read in DATA", 256'(lq_agu_part_data[1]), 256'(1));
+    check("part lanes in DATA", 256'(lq_agu_part_lanes_data[1][63:32]), 256'(32'h4433_2211));
+    part_step();
+    check("no candidate while the fill is busy", 256'(lq_agu_issue_valid_ag), 256'(0));
+
+    $display("[lq]   at %0t", $time);
+    // The fill ends and the second part replays alone from its VA
+    mshr_lq_busy[5] = 1'b0;
+    part_step();
+    part_step();
+    check("second part candidate", 256'(lq_agu_issue_valid_ag[0]), 256'(1));
+    check("second part candidate entry", 256'(lq_agu_issue_ag[0].index.index), 256'(1));
+    check("second part replays alone", 256'(lq_agu_issue_ag[0].part),
+          256'(2'b11));
+    check("second part VA", 256'(lq_agu_issue_ag[0].addr), 256'(PART_VA_SECOND));
+    check("second part is translated again", 256'(lq_agu_issue_ag[0].translated), 256'(0));
+    agu_lq_issue_grant_ag[0] = 1'b1;
+    part_step();
+    agu_lq_result_valid_wb[1] = 1'b1;
+    agu_lq_result_wb[1] = part_result(1, 1'b1, '0, {8'h0, PART_PPN_B, 12'h004}, 1'b1,
+                                      64'h0000_0000_8877_6655, '0, '0);
+    part_step();
+    part_check_view(1, 1'b1, 8'hf0, 8'h0f, '{valid: 1'b1, second: 1'b0}, "whole after the second part");
+    check("lanes of both parts", 256'(lq_rchk_load_lanes[1]), 256'(64'h4433_2211_8877_6655));
+    check("second part PA", 256'(lq_rchk_load[1].dw_addr), 256'({PART_PPN_B, 9'h0}));
+    check("first part page kept", 256'(lq_rchk_side_ppn[lq_rchk_load[1].side]), 256'(PART_PPN_A));
+    check("oldest only if it held at the first part", 256'(lq_rchk_oldest[1]), 256'(0));
+    agu_lq_result_valid_wb[0] = 1'b1;
+    agu_lq_result_wb[0] = part_result(0, 1'b1, '0, {8'h0, PART_PPN_B, 12'h100}, 1'b1, '0, '0, '0);
+    part_step();
+
+    $display("[lq]   at %0t", $time);
+    // Retire both, which frees the side table entry
+    top_lq_retire_valid = 2'b11;
+    top_lq_retire_index[0] = '{wrap: 1'b0, index: LQ_INDEX_WIDTH'(0)};
+    top_lq_retire_index[1] = '{wrap: 1'b0, index: LQ_INDEX_WIDTH'(1)};
+    part_step();
+    check("side table free after retire", 256'(lq_agu_cross_free), 256'(2));
+
+    $display("[lq]   at %0t", $time);
+    // Entry 2 is the head: its first part waits on store data and its second part performed
+    part_alloc(0);
+    part_step();
+    part_step();
+    agu_lq_held_valid_wb[1] = 1'b1;
+    agu_lq_result_wb[1] = part_result(2, 1'b0, '0, PART_VA_FIRST, 1'b0, 64'hdead_beef_dead_beef,
+                                      '0, '0);
+    part_step();
+    agu_lq_result_valid_wb[1] = 1'b1;
+    agu_lq_result_wb[1] = part_result(2, 1'b0, store_wait, {8'h0, PART_PPN_A, 12'hffc}, 1'b1,
+                                      64'h0000_0000_8877_6655, '{valid: 1'b1, second: 1'b1},
+                                      PART_PPN_B);
+    part_step();
+    part_check_view(2, 1'b1, 8'h00, 8'h0f, '{valid: 1'b1, second: 1'b1}, "second part alone");
+    check("second part lanes", 256'(lq_rchk_load_lanes[2][31:0]), 256'(32'h8877_6655));
+    check("second part page in the side table", 256'(lq_rchk_side_ppn[lq_rchk_load[2].side]),
+          256'(PART_PPN_B));
+    check("page offset of the waiting first part", 256'(lq_rchk_load[2].dw_addr[8:0]), 256'(9'h1ff));
+    check("oldest at the head", 256'(lq_rchk_oldest[2]), 256'(1));
+    part_step();
+    check("no candidate before the store data", 256'(lq_agu_issue_valid_ag), 256'(0));
+    sq_lq_data_valid[12] = 1'b1;
+    part_step();
+    part_step();
+    check("first part candidate", 256'(lq_agu_issue_valid_ag[0]), 256'(1));
+    check("first part replays alone", 256'(lq_agu_issue_ag[0].part),
+          256'(2'b10));
+    check("first part VA", 256'(lq_agu_issue_ag[0].addr), 256'(PART_VA_FIRST));
+    agu_lq_issue_grant_ag[0] = 1'b1;
+    part_step();
+    agu_lq_result_valid_wb[0] = 1'b1;
+    agu_lq_result_wb[0] = part_result(2, 1'b1, '0, {8'h0, PART_PPN_A, 12'hffc}, 1'b1,
+                                      64'h4433_2211_0000_0000, '0, '0);
+    part_step();
+    part_check_view(2, 1'b1, 8'hf0, 8'h0f, '{valid: 1'b1, second: 1'b1}, "whole after the first part");
+    check("lanes of both parts, first part last", 256'(lq_rchk_load_lanes[2]),
+          256'(64'h4433_2211_8877_6655));
+    check("oldest kept", 256'(lq_rchk_oldest[2]), 256'(1));
+
+    $display("[lq]   at %0t", $time);
+    // Entry 3: the first part performed, then the second part faults alone
+    top_lq_retire_valid = 2'b01;
+    top_lq_retire_index[0] = '{wrap: 1'b0, index: LQ_INDEX_WIDTH'(2)};
+    part_alloc(0);
+    part_step();
+    agu_lq_held_valid_wb[0] = 1'b1;
+    agu_lq_result_wb[0] = part_result(3, 1'b1, '0, {8'h0, PART_PPN_A, 12'hffc}, 1'b1,
+                                      64'h4433_2211_0000_0000, '0, '0);
+    part_step();
+    agu_lq_result_valid_wb[0] = 1'b1;
+    agu_lq_result_wb[0] = part_result(3, 1'b0, '{kind: WAIT_RETRY, id: '0}, PART_VA_SECOND, 1'b0,
+                                      '0, '{valid: 1'b1, second: 1'b0}, PART_PPN_A);
+    part_step();
+    check("side table entry taken", 256'(lq_agu_cross_free), 256'(1));
+    check("retried second part candidate", 256'(lq_agu_issue_ag[0].part),
+          256'(2'b11));
+    agu_lq_issue_grant_ag[0] = 1'b1;
+    part_step();
+    agu_lq_result_valid_wb[0] = 1'b1;
+    agu_lq_result_wb[0] = part_result(3, 1'b0, '0, PART_VA_SECOND, 1'b0, '0, '0, '0);
+    agu_lq_result_wb[0].exception = 1'b1;
+    part_step();
+    part_check_view(3, 1'b0, 8'h00, 8'h00, '0, "fault discards the first part");
+    drive_levels();
+    part_step();
+  endtask
+
   task automatic require_reached(string name, int count);
     $display("[lq]   %-34s %0d", name, count);
     if (count == 0) begin
@@ -1256,6 +1464,7 @@ module rdl_lq_tb;
       "full_queue": test_full_queue();
       "flush_alloc_retire": test_flush_alloc_retire();
       "same_cycle_wake": test_same_cycle_wake();
+      "split_part": test_split_part();
       "random": test_random(random_cycles);
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -28,6 +28,8 @@ module tb_rdl_rchk;
     byte_mask_t second_mask;
     logic page_cross;
     int side;
+    logic part;
+    logic part_second;
     lanes_t lanes;
     byte_mask_t bits;
     logic marked;
@@ -44,6 +46,7 @@ module tb_rdl_rchk;
   int unsigned flush_percent;
   int unsigned event_percent;
   int unsigned split_load_percent;
+  int unsigned part_load_percent;
 
   // Design ports
   logic clk_i;
@@ -155,9 +158,36 @@ module tb_rdl_rchk;
     return DW_BASE + line_part + dw_part;
   endfunction
 
-  // Doubleword of the second part, by the load's own rule
+  // Doublewords of both parts, by the load's own rule
+  // A part performed alone lies in the page of its side table entry, one doubleword before or
+  // after the page offset of the other part, which the load's address names.
+  function automatic dw_addr_t first_dw(model_load_t load);
+    if (load.part && !load.part_second) begin
+      return page_start(side_ppn[load.side]) + dw_addr_t'((load.dw_addr - 1) % (1 << DW_PAGE_BITS));
+    end
+    return load.dw_addr;
+  endfunction
+
   function automatic dw_addr_t second_dw(model_load_t load);
+    if (load.part) begin
+      return load.part_second ?
+          page_start(side_ppn[load.side]) + dw_addr_t'((load.dw_addr + 1) % (1 << DW_PAGE_BITS)) :
+          load.dw_addr;
+    end
     return load.page_cross ? page_start(side_ppn[load.side]) : load.dw_addr + 1;
+  endfunction
+
+  // A part counts for a mark when it has performed, and the side table part always has
+  function automatic logic part_marked(model_load_t load, logic second, line_addr_t line);
+    logic counts;
+    counts = second ? (load.second_mask != '0) : (load.byte_mask != '0);
+    if (!load.part && !second) begin
+      counts = 1'b1;
+    end
+    if (load.part && (load.part_second == second)) begin
+      counts = 1'b1;
+    end
+    return counts && (line_addr_t'((second ? second_dw(load) : first_dw(load)) >> DW_LINE_LSB) == line);
   endfunction
 
   // Pick new side table pages, sometimes the next page and sometimes an unrelated one
@@ -236,6 +266,8 @@ module tb_rdl_rchk;
     loads[entry].second_mask = '0;
     loads[entry].page_cross = 1'b0;
     loads[entry].side = 0;
+    loads[entry].part = 1'b0;
+    loads[entry].part_second = 1'b0;
     loads[entry].lanes = lanes;
     loads[entry].bits = '0;
     loads[entry].marked = 1'b0;
@@ -248,6 +280,40 @@ module tb_rdl_rchk;
     loads[entry].second_mask = byte_mask_t'((16'(size_byte_mask(size, '0)) << offset) >> DW_BYTES);
     loads[entry].page_cross = (loads[entry].dw_addr == PAGE_END);
     loads[entry].side = side;
+  endfunction
+
+  // Turn a split load into one whose given part performed alone, when a side table entry holds
+  // that part's page. The other part has performed too, or names a doubleword in another page
+  // with its lanes left out.
+  function automatic logic make_part(int entry, logic second, logic other_done);
+    dw_addr_t part_dw;
+    dw_addr_t other_dw;
+    int side;
+    part_dw  = second ? second_dw(loads[entry]) : loads[entry].dw_addr;
+    other_dw = second ? loads[entry].dw_addr : second_dw(loads[entry]);
+    side = -1;
+    for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
+      if (side_ppn[k] == ppn_t'(part_dw >> DW_PAGE_BITS)) begin
+        side = k;
+      end
+    end
+    if (side < 0) begin
+      return 1'b0;
+    end
+    loads[entry].part = 1'b1;
+    loads[entry].part_second = second;
+    loads[entry].side = side;
+    loads[entry].page_cross = 1'b0;
+    loads[entry].dw_addr = other_dw;
+    if (!other_done) begin
+      loads[entry].dw_addr = page_start(FAR_PPN + 3) + dw_addr_t'(other_dw % (1 << DW_PAGE_BITS));
+      if (second) begin
+        loads[entry].byte_mask = '0;
+      end else begin
+        loads[entry].second_mask = '0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   function automatic void random_load(int entry);
@@ -264,6 +330,9 @@ module tb_rdl_rchk;
       make_split(entry, size, 8 - int'($urandom_range((1 << size) - 1, 1)),
                  int'($urandom_range(SIDE_TABLE_DEPTH - 1, 0)));
       count_split_load++;
+      if ($urandom_range(99, 0) < part_load_percent) begin
+        count_part_load += make_part(entry, 1'($urandom_range(1, 0)), 1'($urandom_range(1, 0)));
+      end
     end
     loads[entry].oldest = 1'($urandom_range(1, 0));
   endfunction
@@ -289,9 +358,11 @@ module tb_rdl_rchk;
         if (loads[e].performed && (staged[k].seq < loads[e].boundary)) begin
           for (int b = 0; b < DW_BYTES; b++) begin
             if (staged[k].byte_mask[b] &&
-                ((loads[e].byte_mask[b] && (staged[k].dw_addr == loads[e].dw_addr)) ||
+                ((loads[e].byte_mask[b] && (staged[k].dw_addr == first_dw(loads[e]))) ||
                  (loads[e].second_mask[b] && (staged[k].dw_addr == second_dw(loads[e]))))) begin
               count_second_touch += loads[e].second_mask[b] ? 1 : 0;
+              count_part_touch += (loads[e].part &&
+                  ((loads[e].part_second ? loads[e].second_mask[b] : loads[e].byte_mask[b]))) ? 1 : 0;
               owner[b] = k;
               expect_set[e][b] = staged[k].lanes[b] != loads[e].lanes[b];
               expect_clear[e][b] = staged[k].lanes[b] == loads[e].lanes[b];
@@ -309,12 +380,15 @@ module tb_rdl_rchk;
       expect_setter_valid[e] = setter >= 0;
       expect_setter_index[e] = (setter >= 0) ? staged[setter].mdp_index : '0;
       expect_mark[e] = dc_rchk_line_event_i.valid && loads[e].performed &&
-          ((line_addr_t'(loads[e].dw_addr >> DW_LINE_LSB) == dc_rchk_line_event_i.line_addr) ||
-           ((loads[e].second_mask != '0) &&
-            (line_addr_t'(second_dw(loads[e]) >> DW_LINE_LSB) == dc_rchk_line_event_i.line_addr)));
-      if (expect_mark[e] && (line_addr_t'(loads[e].dw_addr >> DW_LINE_LSB) !=
-                             dc_rchk_line_event_i.line_addr)) begin
+          (part_marked(loads[e], 1'b0, dc_rchk_line_event_i.line_addr) ||
+           part_marked(loads[e], 1'b1, dc_rchk_line_event_i.line_addr));
+      if (expect_mark[e] && !loads[e].part &&
+          (line_addr_t'(loads[e].dw_addr >> DW_LINE_LSB) != dc_rchk_line_event_i.line_addr)) begin
         count_second_mark++;
+      end
+      if (expect_mark[e] && loads[e].part &&
+          part_marked(loads[e], loads[e].part_second, dc_rchk_line_event_i.line_addr)) begin
+        count_part_mark++;
       end
       expect_replay[e] = (loads[e].bits != '0) || (loads[e].marked && !loads[e].oldest);
     end
@@ -335,6 +409,7 @@ module tb_rdl_rchk;
       lq_rchk_load_i[e].second_mask = loads[e].second_mask;
       lq_rchk_load_i[e].page_cross = loads[e].page_cross;
       lq_rchk_load_i[e].side = side_index_t'(loads[e].side);
+      lq_rchk_load_i[e].part = '{valid: loads[e].part, second: loads[e].part_second};
       lq_rchk_load_lanes_i[e] = loads[e].lanes;
       lq_rchk_exception_i[e] = loads[e].bits;
       lq_rchk_marked_i[e] = loads[e].marked;
@@ -756,6 +831,52 @@ module tb_rdl_rchk;
     dc_rchk_line_event_i = '0;
   endtask
 
+  // A part performed alone is checked and marked in its side table page while the other part
+  // waits, and both parts once the other part has performed
+  task automatic case_part_load();
+    lanes_t load_lanes;
+    load_lanes = fill_lanes(8'h33);
+    side_ppn[0] = BASE_PPN;
+    side_ppn[1] = BASE_PPN + 1;
+    // Eight bytes at offset 4 of the last doubleword of a page: the first part performed, the
+    // second waits with its VA in the address
+    set_load(0, 1'b1, next_seq + 6, PAGE_END, '0, load_lanes);
+    make_split(0, SIZE_DOUBLE, 4, 1);
+    check_flag(make_part(0, 1'b0, 1'b0), 1'b1, "first part placed in side entry 0");
+    // The same access with its second part performed and the first part waiting
+    set_load(1, 1'b1, next_seq + 6, PAGE_END, '0, load_lanes);
+    make_split(1, SIZE_DOUBLE, 4, 1);
+    check_flag(make_part(1, 1'b1, 1'b0), 1'b1, "second part placed in side entry 1");
+    // A split load inside one page whose first part performed and whose second part is done too
+    set_load(2, 1'b1, next_seq + 6, DW_BASE + 7, '0, load_lanes);
+    make_split(2, SIZE_WORD, 6, 0);
+    check_flag(make_part(2, 1'b0, 1'b1), 1'b1, "first part of a line-crossing load");
+    push_store(PAGE_END, 8'hf0, fill_lanes(8'h44), 12'h801);
+    push_store(PAGE_END + 1, 8'h0f, fill_lanes(8'h44), 12'h802);
+    step(0);
+    step(2);
+    check_seen(0, 8'hf0, 8'h00, "first part alone, second part left out");
+    check_seen(1, 8'h0f, 8'h00, "second part alone, first part left out");
+    check_setter(0, 1'b1, 12'h801, "first part setter");
+    push_store(DW_BASE + 7, 8'hc0, fill_lanes(8'h33), 12'h803);
+    push_store(DW_BASE + 8, 8'h03, fill_lanes(8'h44), 12'h804);
+    step(0);
+    step(2);
+    check_seen(2, 8'h03, 8'hc0, "both parts after the second part performed");
+    dc_rchk_line_event_i = '{valid: 1'b1, line_addr: line_addr_t'(PAGE_END >> DW_LINE_LSB)};
+    step(0);
+    check_flag(seen_mark[0], 1'b1, "line of the first part alone");
+    check_flag(seen_mark[1], 1'b0, "line of a first part that waits");
+    dc_rchk_line_event_i = '{valid: 1'b1, line_addr: line_addr_t'((PAGE_END + 1) >> DW_LINE_LSB)};
+    step(0);
+    check_flag(seen_mark[0], 1'b0, "line of a second part that waits");
+    check_flag(seen_mark[1], 1'b1, "line of the second part alone");
+    dc_rchk_line_event_i = '{valid: 1'b1, line_addr: line_addr_t'((DW_BASE + 8) >> DW_LINE_LSB)};
+    step(0);
+    check_flag(seen_mark[2], 1'b1, "line of the second part after it performed");
+    dc_rchk_line_event_i = '0;
+  endtask
+
   // Random stores, loads, flushes and line events checked against the model
   task automatic case_random();
     for (int cycle = 0; cycle < int'(cycles); cycle++) begin
@@ -838,6 +959,9 @@ module tb_rdl_rchk;
   int unsigned count_split_load;
   int unsigned count_second_touch;
   int unsigned count_second_mark;
+  int unsigned count_part_load;
+  int unsigned count_part_touch;
+  int unsigned count_part_mark;
 
   always @(negedge clk_i) begin
     if (rst_ni) begin
@@ -871,6 +995,10 @@ module tb_rdl_rchk;
     count_second_touch = 0;
     count_second_mark = 0;
     split_load_percent = 25;
+    part_load_percent = 40;
+    count_part_load = 0;
+    count_part_touch = 0;
+    count_part_mark = 0;
     $display("rchk: case %s", test_name);
 
     reset_design();
@@ -885,6 +1013,7 @@ module tb_rdl_rchk;
       "back_to_back": case_back_to_back();
       "split_pair": case_split_pair();
       "split_load": case_split_load();
+      "part_load": case_part_load();
       default: fail($sformatf("unknown case %s", test_name));
     endcase
     step(0);
@@ -894,9 +1023,14 @@ module tb_rdl_rchk;
                count_set, count_clear, count_pair, count_mark, count_split);
       $display("rchk: %0d split loads, %0d second-part bytes checked, %0d second-part marks",
                count_split_load, count_second_touch, count_second_mark);
+      $display("rchk: %0d loads with one part performed alone, %0d of its bytes checked, %0d marks of it",
+               count_part_load, count_part_touch, count_part_mark);
       if ((count_set == 0) || (count_clear == 0) || (count_pair == 0) || (count_mark == 0) ||
           (count_split == 0) || (count_second_touch == 0) || (count_second_mark == 0)) begin
         fail("random run did not reach set, clear, paired retire, mark, split store and both parts of a split load");
+      end
+      if ((count_part_load == 0) || (count_part_touch == 0) || (count_part_mark == 0)) begin
+        fail("random run did not check and mark a part performed alone");
       end
     end
     if (error_count == 0) begin

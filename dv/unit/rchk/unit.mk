@@ -7,7 +7,7 @@ RCHK_UNIT_DIR := $(BUILD)/unit_rchk
 RCHK_UNIT_SOURCES := rtl/pkg/rdl_pkg.sv rtl/rchk/rdl_rchk_pkg.sv rtl/rchk/rdl_rchk_entry.sv \
 	rtl/rchk/rdl_rchk.sv rtl/assert/rdl_rchk_checker.sv dv/unit/rchk/tb_rdl_rchk.sv
 RCHK_UNIT_CASES := random rewrite_match partial_overlap pair_same_byte boundary_age mark_line \
-	mark_pipe back_to_back split_pair split_load
+	mark_pipe back_to_back split_pair split_load part_load
 RCHK_UNIT_SEEDS := 1 7 23
 
 .PHONY: test-unit-rchk
