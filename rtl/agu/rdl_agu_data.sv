@@ -319,8 +319,10 @@ module rdl_agu_data
           merged.mask = first.done ? first.mask : stage.mask;
           merged.part = first.done ? WB_FIRST_DONE : WB_SECOND_DONE;
         end else if (!exception && !first.done) begin
+          // Retry at once when the second part retries, so that it can perform alone while
+          // the first part still waits
           merged.done = 1'b0;
-          merged.wait_on = first.wait_on;
+          merged.wait_on = (!done && (wait_on.kind == WAIT_RETRY)) ? wait_on : first.wait_on;
         end else if ((cross_store[pipe] && !cross_room[pipe]) ||
                      (cross_load[pipe] && !cross_load_room[pipe] && !part_done[pipe])) begin
           merged.done = 1'b0;
