@@ -208,8 +208,9 @@ module rdl_agu_data
         .walk_wait_i(stage.walk_wait),
         .offset_i(align_offset),
         .lane_mask_i(stage.mask),
-        .other_lanes_i(data_lone[pipe] ? (lq_agu_part_lanes_data_i[pipe] & ~expand_mask(stage.mask))
-            : (second_part ? first_lanes : '0)),
+        .other_lanes_i(data_lone[pipe] ? (lq_agu_part_lanes_data_i[pipe] & ~expand_mask(
+            stage.mask
+        )) : (second_part ? first_lanes : '0)),
         .size_i(stage.size),
         .is_unsigned_i(stage.is_unsigned),
         .hit_i(stage.lookup.hit),
@@ -278,8 +279,13 @@ module rdl_agu_data
             second_ppn: stage.ppn,
             mask: stage.mask,
             way: stage.lookup.way,
-            data: exception ? {stage.vaddr[XLEN-1:DW_OFFSET_WIDTH], second_part ? '0 : align_offset} :
-                (data_store_valid_q[pipe] ? '0 : value),
+            data:
+            exception
+            ?
+            {stage.vaddr[XLEN-1:DW_OFFSET_WIDTH], second_part ? '0 : align_offset}
+            : (
+            data_store_valid_q[pipe] ? '0 : value
+            ),
             marked: stage.marked || line_mark_i[pipe],
             issue_color: stage.issue_color,
             ordered: stage.ordered,

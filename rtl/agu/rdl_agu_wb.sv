@@ -139,8 +139,12 @@ module rdl_agu_wb
             byte_mask: byte_mask,
             lanes: lanes,
             second_ppn:
-            (wb_q[pipe].part == WB_FIRST_DONE)
-            ? wb_q[pipe].paddr[PADDR_WIDTH-1:PAGE_OFFSET_WIDTH] : wb_q[pipe].second_ppn,
+            (
+            wb_q[pipe].part == WB_FIRST_DONE
+            ) ?
+            wb_q[pipe].paddr[PADDR_WIDTH-1:PAGE_OFFSET_WIDTH]
+            :
+            wb_q[pipe].second_ppn,
             marked: wb_q[pipe].marked || line_mark_i[pipe] || second_line_mark_i[pipe],
             issue_color: wb_q[pipe].issue_color,
             ordered: wb_q[pipe].ordered,

@@ -240,7 +240,10 @@ module rdl_lq
       entry_setter[entry] = entry_setter_q[entry];
       entry_setter_color[entry] = entry_setter_color_q[entry];
       entry_part[entry] = entry_part_q[entry];
-      entry_replay_part[entry] = '{valid: entry_part_q[entry], second: entry_part_q[entry] && !entry_part_second_q[entry]};
+      entry_replay_part[entry] = '{
+          valid: entry_part_q[entry],
+          second: entry_part_q[entry] && !entry_part_second_q[entry]
+      };
     end
   end
 
@@ -436,8 +439,8 @@ module rdl_lq
   );
 
   // Byte masks of both parts, from the size and the address
-  byte_mask_t [LQ_DEPTH-1:0] entry_byte_mask;
-  byte_mask_t [LQ_DEPTH-1:0] entry_second_mask;
+  byte_mask_t  [LQ_DEPTH-1:0] entry_byte_mask;
+  byte_mask_t  [LQ_DEPTH-1:0] entry_second_mask;
   side_index_t [LQ_DEPTH-1:0] entry_side;
 
   function automatic data_t expand_lanes(byte_mask_t mask);
@@ -731,8 +734,10 @@ module rdl_lq
           dw_addr: entry_addr_q[entry][PADDR_WIDTH-1:DW_OFFSET_WIDTH],
           second_mask: entry_second_done[entry] ? entry_second_mask[entry] : '0,
           page_cross:
-          !entry_part_q[entry]
-          && lq_crosses_page
+          !
+          entry_part_q[entry]
+          &&
+          lq_crosses_page
           (
             entry_info_q[entry].opcode.size, entry_addr_q[entry][PAGE_OFFSET_WIDTH-1:0]
           ),

@@ -103,7 +103,7 @@ module rdl_rchk
   always_comb begin
     for (int s = 0; s < STAGE_COUNT; s++) begin
       store_dw_before[s] = dw_before(stage_q[s].dw_addr);
-      store_dw_after[s] = stage_q[s].dw_addr[DW_PAGE_WIDTH-1:0] + DW_PAGE_WIDTH'(1);
+      store_dw_after[s]  = stage_q[s].dw_addr[DW_PAGE_WIDTH-1:0] + DW_PAGE_WIDTH'(1);
       for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
         store_side_page[s][k] =
             stage_q[s].dw_addr[DW_ADDR_WIDTH-1:DW_PAGE_WIDTH] == lq_rchk_side_ppn_i[k];

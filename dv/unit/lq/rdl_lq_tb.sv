@@ -1227,7 +1227,6 @@ module rdl_lq_tb;
     part_step();
     check("no candidate while the fill is busy", 256'(lq_agu_issue_valid_ag), 256'(0));
 
-    $display("[lq]   at %0t", $time);
     // The fill ends and the second part replays alone from its VA
     mshr_lq_busy[5] = 1'b0;
     part_step();
@@ -1253,7 +1252,6 @@ module rdl_lq_tb;
     agu_lq_result_wb[0] = part_result(0, 1'b1, '0, {8'h0, PART_PPN_B, 12'h100}, 1'b1, '0, '0, '0);
     part_step();
 
-    $display("[lq]   at %0t", $time);
     // Retire both, which frees the side table entry
     top_lq_retire_valid = 2'b11;
     top_lq_retire_index[0] = '{wrap: 1'b0, index: LQ_INDEX_WIDTH'(0)};
@@ -1261,7 +1259,6 @@ module rdl_lq_tb;
     part_step();
     check("side table free after retire", 256'(lq_agu_cross_free), 256'(2));
 
-    $display("[lq]   at %0t", $time);
     // Entry 2 is the head: its first part waits on store data and its second part performed
     part_alloc(0);
     part_step();
@@ -1301,7 +1298,6 @@ module rdl_lq_tb;
           256'(64'h4433_2211_8877_6655));
     check("oldest kept", 256'(lq_rchk_oldest[2]), 256'(1));
 
-    $display("[lq]   at %0t", $time);
     // Entry 3: the first part performed, then the second part faults alone
     top_lq_retire_valid = 2'b01;
     top_lq_retire_index[0] = '{wrap: 1'b0, index: LQ_INDEX_WIDTH'(2)};
