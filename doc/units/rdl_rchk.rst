@@ -63,7 +63,7 @@ Each cycle the SQ drives, oldest first, the stores that it checks in the next cy
 The check
 ---------
 
-The LQ drives one record per entry (``lq_rchk_load_i`` and ``lq_rchk_load_lanes_i``): the performed bit, ``sq_boundary``, the doubleword address and byte mask of the first part, the byte mask of the second part, the page-crossing flag, the side table entry and the value read, in byte lanes. An empty entry must drive ``performed`` low. A checked store affects a load only when the load is performed and younger than the store, which is tested as ``sq_ptr_older(store sq_ptr, load sq_boundary)``.
+The LQ drives one record per entry (``lq_rchk_load_i`` and ``lq_rchk_load_lanes_i``): the performed bit, ``sq_boundary``, the doubleword address and byte mask of the first part, the byte mask of the second part, the page-crossing flag, the side table entry, the part field and the value read, in byte lanes. An empty entry must drive ``performed`` low. A checked store affects a load only when the load is performed and younger than the store, which is tested as ``sq_ptr_older(store sq_ptr, load sq_boundary)``.
 
 A load byte belongs to the first part when it is in ``byte_mask`` and to the second part when it is in ``second_mask``. The two masks never share a lane, and ``second_mask`` is 0 for a load inside one doubleword. A store touches a first-part byte when it names the load's doubleword, and a second-part byte when it names the doubleword after it. For a page-crossing load (``page_cross``), the second doubleword is doubleword 0 of the page held in side table entry ``side`` (``lq_rchk_side_ppn_i``) instead. For every byte that the store writes and the load touches in this way, the result is:
 
@@ -88,6 +88,8 @@ A load byte belongs to the first part when it is in ``byte_mask`` and to the sec
      - 0
      - none
 
+A split load with one part performed alone sets ``part.valid``, and ``part.second`` when that part is the second. Its ``performed`` bit is high and the mask of the part that has not performed is 0. The side table entry ``side`` then holds the page number of the performed part, and ``dw_addr`` names the doubleword of the other part, whose page offset is valid even while it holds a VA. The performed first part is doubleword ``dw_addr[8:0] - 1`` and the performed second part doubleword ``dw_addr[8:0] + 1`` of the side table page, both modulo the 512 doublewords of a page. Once the other part has performed, its mask is given and ``dw_addr`` is its PA, so that part is matched on ``dw_addr`` like the first part of any other load.
+
 The pair rule and the age rule apply to each byte in the same way, whichever part it belongs to. When two stores are checked in the same cycle and both write a byte of a load that is younger than both, the younger store's result stands for that byte. A load between the two stores takes the older store's result alone. This is the result that the load would have seen had the two stores been checked one after the other. The LQ applies the masks as ``bits = (bits & ~clear) | set``. ``rchk_lq_setter_o`` is valid when any bit of the entry is set in the cycle, and it carries the MDP index of the youngest checked store that set a bit for that entry. The LQ should keep it as the store to blame when the load replays.
 
 For the predictor, ``rchk_mdp_store_set_o`` is high for a checked store that set at least one bit in any entry, counting only the bytes on which its result stands. ``rchk_mdp_store_index_o`` gives the MDP index of each staged store, so the predictor does not need to read it from the SQ.
@@ -95,7 +97,7 @@ For the predictor, ``rchk_mdp_store_set_o`` is high for a checked store that set
 Timing
 ------
 
-The second doubleword is not computed for each load. Each staged store instead gives one decrement of its doubleword address, with a prefix borrow, and one match of doubleword 0 of a page against each side table entry. A load entry then compares its own doubleword address with the store's address and with the decremented address, in parallel, and picks the side table match for a page-crossing load. The marks use a decrement of the event's line address in the same way.
+The second doubleword is not computed for each load. Each staged store instead gives one decrement of its doubleword address, with a prefix borrow, a 9-bit increment of its page offset, and one match of its page number against each side table entry, alone and with doubleword 0 of the page. A load entry then compares its own doubleword address with the store's address and with the decremented address, in parallel, and picks the side table match for a page-crossing load. The marks use a decrement of the event's line address in the same way.
 
 The compare starts from the staged store registers and the LQ's entry flops and ends at the LQ's exception bit flops, so the LQ must write the result at the end of the check cycle. The new bits are then visible from the next cycle, and the status port shows them in the second cycle after the check. A load whose performed bit is written in the check cycle or later is not seen by that check. Such a load passed TAG after the store's address was written, so forwarding or the store buffer gave it the store's bytes.
 
@@ -104,7 +106,7 @@ Synthesis of the unit alone at the slow corner, with 150 ps of input delay for t
 Marks and the retire decision
 -----------------------------
 
-An invalidation or eviction arrives as ``dc_rchk_line_event_i`` (valid and line address PA[39:6]). In the same cycle, ``rchk_lq_mark_o`` is high for every performed entry with a part in that line, and the LQ sets its mark bit. The second part of a split load lies in the line after the first part's line when the first doubleword is the last of its line, or in line 0 of the side table page for a page-crossing load. Loads in the TAG, DATA and WB stages of both pipes are not yet performed, so their line addresses come in on ``agu_rchk_line_valid_i`` and ``agu_rchk_line_i``, indexed by pipe and stage (``MARK_TAG``, ``MARK_DATA``, ``MARK_WB``, and ``MARK_WB_SECOND`` for the second part of a split load in WB). ``rchk_agu_line_mark_o`` returns a mark bit for each, which the pipe carries with the load until it writes back.
+An invalidation or eviction arrives as ``dc_rchk_line_event_i`` (valid and line address PA[39:6]). In the same cycle, ``rchk_lq_mark_o`` is high for every performed entry with a part in that line, and the LQ sets its mark bit. The second part of a split load lies in the line after the first part's line when the first doubleword is the last of its line, or in line 0 of the side table page for a page-crossing load. A part performed alone is marked when the event names its side table page and its line there, which is the other part's line or, when the two parts lie in different lines, the line before or after it. The other part of such a load is marked on its own line once it has performed. Loads in the TAG, DATA and WB stages of both pipes are not yet performed, so their line addresses come in on ``agu_rchk_line_valid_i`` and ``agu_rchk_line_i``, indexed by pipe and stage (``MARK_TAG``, ``MARK_DATA``, ``MARK_WB``, and ``MARK_WB_SECOND`` for the second part of a split load in WB). ``rchk_agu_line_mark_o`` returns a mark bit for each, which the pipe carries with the load until it writes back.
 
 ``rchk_lq_replay_o`` is computed from the LQ's state alone. An entry replays at retire when any of its exception bits is set, or when it is marked and its oldest-at-perform bit is low. The oldest-at-perform bit is high when no older load, LR or AMO was unretired when the load performed.
 
@@ -250,7 +252,7 @@ Verification
    * - Case
      - What it checks
    * - ``random``
-     - 20,000 cycles of random stores (10% of them split stores in two doublewords under one pointer), loads (a quarter of them split, some across a page), flushes, checks of zero to two stores and line events, with two lines, three doublewords, the last doubleword of a page, the first of the next page and of an unrelated page, two side table pages drawn from those two, and three byte values, so that matches and mismatches both occur. It fails unless second-part bytes were checked and second-part lines marked
+     - 20,000 cycles of random stores (10% of them split stores in two doublewords under one pointer), loads (a quarter of them split, some across a page), flushes, checks of zero to two stores and line events, with two lines, three doublewords, the last doubleword of a page, the first of the next page and of an unrelated page, two side table pages drawn from those two, and three byte values, so that matches and mismatches both occur. In two fifths of the split loads one part has performed alone, in the page of a side table entry, and the other part has performed too or names a doubleword of an unrelated page with its mask left out. It fails unless second-part bytes were checked and second-part lines marked, and unless bytes and lines of parts performed alone were
    * - ``rewrite_match``
      - a checked store that writes the value the load already read clears the bit, and a later equal store clears a bit set by an earlier one
    * - ``partial_overlap``
@@ -269,10 +271,12 @@ Verification
      - both doublewords of a split store checked as a pair under one pointer, each acting on the loads of its own doubleword, and an older load untouched
    * - ``split_load``
      - split loads across a line and across a page checked on each doubleword with its own lanes, a store to a second doubleword that writes a first-part lane left out, a store to the next page ignored when the side table names another page, and marks from the line of each part
+   * - ``part_load``
+     - a first part performed alone across a page and a second part performed alone, each checked on its own lanes in its side table page while a store to the waiting part is left out, a line-crossing load whose other part has performed checked on both doublewords, and marks from the line of each performed part and none from the line of a waiting part
 
 ``rtl/assert/rdl_rchk_checker.sv`` is bound to the unit and checks the staging and check order of the inputs, and the set, clear, setter, per-store, mark and replay rules, as concurrent assertions. It also carries the two order properties of the proof below as concurrent assertions.
 
-``make -f dv/formal/rchk/formal.mk formal-rchk`` proves the unit by k-induction (depth 3) at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 in ``build/formal_rchk``. The solver is bitwuzla, because yices did not finish the base case within the 1,200 s limit once split loads were checked on both doublewords. On the shared machine the proof then took about 100 s and the cover run about 20 s. The harness keeps its own copy of the staged stores and computes the expected result from the youngest retiring store that writes each byte. It proves the set and clear masks of every load and byte after one or two checked stores, that no bit is touched for an older or unperformed load, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. Two properties cover loads older than the checked stores: a load older than both is untouched, and a load between the two takes the older store's result alone, also on bytes that the younger store writes. The reference finds the second doubleword of a split load by adding one to the first, or from the side table page, and the RTL's shared decrement is not used in it. The only assumptions are a reset in the first cycle, that checks name staged slots in order, and that slot 1 holds the younger store or the second doubleword of the store in slot 0. The load records, including both masks, the page-crossing flag and the side table pages, are free. A second run reaches covers of a paired check that both sets and clears bits of one load, of both stores setting bits of one load, of a mark, of a load older than a checked store on the same bytes, of loads between the two stores on bytes that both write, with a set and with a clear result, of both doublewords of a split store setting bits of two loads, of a split load with a set bit in its second part and a clear bit in its first, of a page-crossing load set through side table entry 1, and of a page-crossing load marked by the line of its second part.
+``make -f dv/formal/rchk/formal.mk formal-rchk`` proves the unit by k-induction (depth 3) at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 in ``build/formal_rchk``. The solver is bitwuzla, because yices did not finish the base case within the 1,200 s limit once split loads were checked on both doublewords. On the shared machine the proof then took about 100 s and the cover run about 20 s. The harness keeps its own copy of the staged stores and computes the expected result from the youngest retiring store that writes each byte. It proves the set and clear masks of every load and byte after one or two checked stores, that no bit is touched for an older or unperformed load, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. Two properties cover loads older than the checked stores: a load older than both is untouched, and a load between the two takes the older store's result alone, also on bytes that the younger store writes. The reference finds the second doubleword of a split load by adding one to the first, or from the side table page, and a part performed alone by adding one to or subtracting one from the page offset of the other part in its side table page. The RTL's shared decrement and increment are not used in it. The only assumptions are a reset in the first cycle, that checks name staged slots in order, and that slot 1 holds the younger store or the second doubleword of the store in slot 0. The load records, including both masks, the page-crossing flag, the part field and the side table pages, are free, so loads with one part performed alone are included. A second run reaches covers of a paired check that both sets and clears bits of one load, of both stores setting bits of one load, of a mark, of a load older than a checked store on the same bytes, of loads between the two stores on bytes that both write, with a set and with a clear result, of both doublewords of a split store setting bits of two loads, of a split load with a set bit in its second part and a clear bit in its first, of a page-crossing load set through side table entry 1, of a page-crossing load marked by the line of its second part, of a first part performed alone set by a store, of a second part performed alone cleared through side table entry 1, and of a load with a second part performed alone marked by the line of that part.
 
 Connection
 ----------

@@ -113,8 +113,25 @@ module rdl_rchk_formal
   end
 
   // Doubleword of the second part of a split load: the next one, or doubleword 0 of the page
-  // that the side table names
+  // that the side table names. A part performed alone lies in its side table page, one
+  // doubleword after or before the page offset of the other part, which dw_addr names.
+  localparam int unsigned PAGE_DW = PAGE_OFFSET_WIDTH - DW_OFFSET_WIDTH;
+
+  function automatic dw_addr_t first_dw(rchk_load_t load);
+    logic [PAGE_DW-1:0] offset;
+    offset = load.dw_addr[PAGE_DW-1:0] - PAGE_DW'(1);
+    if (load.part.valid && !load.part.second) begin
+      return {lq_rchk_side_ppn_i[load.side], offset};
+    end
+    return load.dw_addr;
+  endfunction
+
   function automatic dw_addr_t second_dw(rchk_load_t load);
+    logic [PAGE_DW-1:0] offset;
+    offset = load.dw_addr[PAGE_DW-1:0] + PAGE_DW'(1);
+    if (load.part.valid) begin
+      return load.part.second ? {lq_rchk_side_ppn_i[load.side], offset} : load.dw_addr;
+    end
     if (load.page_cross) begin
       return {lq_rchk_side_ppn_i[load.side], (PAGE_OFFSET_WIDTH - DW_OFFSET_WIDTH)'(0)};
     end
@@ -123,8 +140,20 @@ module rdl_rchk_formal
 
   // Load byte in the store's doubleword, in either part
   function automatic logic load_byte_in(rchk_store_t store, rchk_load_t load, int unsigned lane);
-    return ((store.dw_addr == load.dw_addr) && load.byte_mask[lane]) ||
+    return ((store.dw_addr == first_dw(load)) && load.byte_mask[lane]) ||
         ((store.dw_addr == second_dw(load)) && load.second_mask[lane]);
+  endfunction
+
+  // A part marks the load when the event names its line: the first part of any load and a part
+  // performed alone whatever their masks, any other part when its mask is not empty
+  function automatic logic part_in_line(rchk_load_t load, logic second, line_addr_t line);
+    logic counts;
+    counts = second ? (load.second_mask != '0) : (load.byte_mask != '0);
+    if ((!load.part.valid && !second) || (load.part.valid && (load.part.second == second))) begin
+      counts = 1'b1;
+    end
+    return counts && (((second ? second_dw(load) : first_dw(load)) >> DW_LINE_LSB) ==
+                      DW_ADDR_WIDTH'(line));
   endfunction
 
   // Store writes this load byte
@@ -260,11 +289,8 @@ module rdl_rchk_formal
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       assert (rchk_lq_mark_o[e] == (dc_rchk_line_event_i.valid && lq_rchk_load_i[e].performed &&
-          (((lq_rchk_load_i[e].dw_addr >> DW_LINE_LSB) ==
-            DW_ADDR_WIDTH'(dc_rchk_line_event_i.line_addr)) ||
-           ((lq_rchk_load_i[e].second_mask != '0) &&
-            ((second_dw(lq_rchk_load_i[e]) >> DW_LINE_LSB) ==
-             DW_ADDR_WIDTH'(dc_rchk_line_event_i.line_addr))))));
+          (part_in_line(lq_rchk_load_i[e], 1'b0, dc_rchk_line_event_i.line_addr) ||
+           part_in_line(lq_rchk_load_i[e], 1'b1, dc_rchk_line_event_i.line_addr))));
     end
     for (int p = 0; p < PIPE_COUNT; p++) begin
       for (int t = 0; t < MARK_STAGE_COUNT; t++) begin
@@ -303,6 +329,13 @@ module rdl_rchk_formal
     cover (rchk_lq_mark_o[2] && lq_rchk_load_i[2].page_cross &&
         ((lq_rchk_load_i[2].dw_addr >> DW_LINE_LSB) !=
          DW_ADDR_WIDTH'(dc_rchk_line_event_i.line_addr)));
+    cover (lq_rchk_load_i[0].part.valid && !lq_rchk_load_i[0].part.second &&
+        (lq_rchk_load_i[0].second_mask == '0) && ((ref_set[0] & lq_rchk_load_i[0].byte_mask) != '0) &&
+        (lq_rchk_load_i[0].dw_addr[PAGE_DW-1:0] == '0));
+    cover (lq_rchk_load_i[1].part.valid && lq_rchk_load_i[1].part.second && lq_rchk_load_i[1].side &&
+        (lq_rchk_load_i[1].byte_mask == '0) && ((ref_clear[1] & lq_rchk_load_i[1].second_mask) != '0));
+    cover (rchk_lq_mark_o[3] && lq_rchk_load_i[3].part.valid && (lq_rchk_load_i[3].byte_mask == '0) &&
+        ((lq_rchk_load_i[3].dw_addr >> DW_LINE_LSB) != DW_ADDR_WIDTH'(dc_rchk_line_event_i.line_addr)));
   end
 
 endmodule
