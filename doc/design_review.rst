@@ -85,8 +85,8 @@ The architecture plan was reviewed before design work began, by reviewers who ha
    * - 15
      - A load crossing a line performs its first part, then waits on a miss for the second. An older store to the first part retires in between and is not checked against the unperformed load.
      - data corruption
-     - Each part counts as performed once its bytes are read, and its lanes are checked and marked while the other part waits. This release builds part of it: both doublewords of a performed split load are checked and both lines are marked, and split loads issue by color. The parts are still recorded together, so a part that waits makes the whole load replay, and part 0 of a split load that issued by color retries beside a store in WB that writes one of its bytes.
-     - ``rchk.split_load``, ``rchk.random``, ``formal-rchk``, ``agu.split_load``, ``top.misalign_color_random``, ``top.cluster_split_inv_first``, ``top.cluster_split_inv_second`` and ``top.misalign_evict_second``. Per-part perform is not yet built, and ``top.misalign_store_check``, ``top.misalign_store_check_second`` and ``top.misalign_evict_first``, which need it, fail and are listed
+     - Each part counts as performed once its bytes are read, and its lanes are checked and marked while the other part waits. The LQ keeps the performed part's lanes and its page number in a side table entry, and the other part replays alone. Both doublewords of a performed split load are checked and both lines are marked, and split loads issue by color. Part 0 of a split load that issued by color retries beside a store in WB that writes one of its bytes. A part performs alone only when the side table has room for its page number, and otherwise the whole load waits and replays.
+     - ``rchk.split_load``, ``rchk.part_load``, ``rchk.random``, ``lq.split_part``, ``formal-rchk``, ``formal-lq``, ``agu.split_load``, ``top.misalign_color_random``, ``top.cluster_split_inv_first``, ``top.cluster_split_inv_second``, ``top.misalign_evict_second``, ``top.misalign_store_check``, ``top.misalign_store_check_second`` and ``top.misalign_evict_first``
    * - 16
      - A core spinning on LR keeps renewing the hold on a snoop to the reserved line, so the store that would release the lock never becomes visible.
      - hang

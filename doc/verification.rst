@@ -1177,7 +1177,9 @@ Each harness keeps its own reference queue and compares the unit with it every c
    * - Retire status
      - ``ready_index`` lies between head and tail, and a replay names an ``LQ_PERFORMED`` entry with its right wrap bit.
    * - Side table
-     - No take is dropped. Each valid entry belongs to an ``LQ_PERFORMED`` page-crossing load, the two entries have different owners, and every performed page-crossing load owns one. ``lq_agu_oldest_load_o`` names the oldest live load, LR or AMO, found by age. When both entries are in use, one of them belongs to that oldest entry, so the oldest page-crossing load is never shut out.
+     - No take is dropped. Each valid entry belongs to an ``LQ_PERFORMED`` page-crossing load or to a split load with one part performed, the two entries have different owners, and every such load owns one. ``lq_agu_oldest_load_o`` names the oldest live load, LR or AMO, found by age. When both entries are in use, one of them belongs to that oldest entry, so the oldest page-crossing load is never shut out.
+   * - Split load parts
+     - The pipe may report one part of a split load performed alone (a part result), send the held first part's fields, and report the lone part's results, each on an entry in the right state. The harness keeps its own record of the entries with a part performed, set by a part result and cleared by a fault, a retire or a flush, and the queue's part bits equal it. Such an entry shows the retire check its performed bit, its part field and no mask for the part that has not performed, and its replay candidate names the other part.
 
 .. list-table::
    :header-rows: 1

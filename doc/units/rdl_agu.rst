@@ -149,10 +149,11 @@ A load or store whose bytes cross an 8-byte boundary is split into two parts. Ea
 
 The first part takes a pipe by the usual rules, as a fresh operand or as an LQ or SQ replay. It is copied into a one-entry register of that pipe, and the second part is derived from the register and enters AG in the next cycle, ahead of everything except a faulting fresh operand and an urgent or overdue drain. The second part is translated by its own TLB lookup, and its VA gets the range check of the table above again, because it can cross into the next page or out of the range. A second part that fails the range check travels down the pipe as an exception. The pipe is reserved for it in that cycle even when it cannot start, so a fresh operand on the same slot is parked. A second part that loses its pipe to a faulting fresh operand or to such a drain, or (a load only) finds its tag port blocked, is dropped. Its first part then ends as ``WAIT_RETRY`` (or with its own wait or exception), and the whole access replays from its queue.
 
-When the second part follows, the first part is held in the WB register (``hold``) and sends no result and no writeback. The second part meets it there in its DATA cycle and reports for both:
+When the second part follows, the first part is held in the WB register (``hold``) and sends no result and no writeback. It gives the LQ its lanes and its address on the result port, flagged by ``agu_lq_held_valid_wb_o``, and a held first part that did not perform keeps its VA for that. The second part meets it there in its DATA cycle and reports for both:
 
 #. an exception of the first part, with the first part's cause and tval,
 #. an exception of the second part, with tval = VA of the second part,
+#. for a load whose one part performed while the other did not, a part result when the LQ side table has room for the performed part's page number (see below),
 #. the wait of the first part, when the first part did not perform,
 #. the wait of the second part, when the second part did not perform,
 #. for an access across a page, ``WAIT_SIDE_TABLE`` when the side table of its queue has no room for it (see below),
@@ -169,6 +170,8 @@ The SQ result of a split store carries the PA of the first part, the lanes of bo
 A split store across a page needs an entry of the SQ side table, which the SQ takes when the result arrives at WB. In DATA, the second part lets such a store finish only when ``sq_agu_cross_free_i`` (free entries after this cycle's WB takes) is at least 2, or is 1 and the store is at ``sq_agu_retire_ptr_i``, the oldest unretired store. Pipe 0 is served first, and pipe 1 sees the count less pipe 0's take. Otherwise the store ends as ``WAIT_SIDE_TABLE`` and is parked with the VA of its first part.
 
 A split load across a page needs an entry of the LQ side table in the same way. The second part lets it perform only when ``lq_agu_cross_free_i`` is at least 2, or is 1 and the load is at ``lq_agu_oldest_load_i``, the oldest load, LR or AMO in the LQ. Both pipes share the count as for stores. Otherwise the load ends as ``WAIT_SIDE_TABLE`` with the VA of its first part.
+
+A load part result (``part.valid`` in the LQ result, ``part.second`` when the second part performed) carries the wait of the other part and, in ``second_ppn``, the performed part's page number. After a performed first part its address is the VA of the second part with the access offset in bits 2:0, and after a performed second part its lanes are the second part's. It takes an LQ side table entry by the rule below. The LQ then replays the other part alone, as an access of that part's lanes: a first part is not split, and a second part keeps its split descriptor with the access offset. In DATA such a part reads the lanes of the performed part from its LQ entry (``lq_agu_part_lanes_data_i``, named by ``agu_lq_part_index_data_o``), so the value it writes back holds both parts. A fault of either part writes back that fault and discards the other part.
 
 A split load that hits in both halves therefore writes back in t+5, and a split store in t+4. Both parts always go down one pipe one cycle apart, and the LQ sees one result, as for any other load. A part that misses still sends its MSHR request, so a load whose two halves miss brings in both lines, then waits on the first part's fill.
 
@@ -360,7 +363,7 @@ Each pipe register holds a valid bit per operation kind (reset) and a payload th
 
 For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register. Synthesis at the ASAP7 slow corner kept 777 flip-flops for the unit before split loads (the pipe registers, the valid bits and the 3-bit drain wait count).
 
-Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe. With them synthesis keeps 983 flip-flops for the unit (``make synth``). The second-part register holds a copy of the first part and loads in every cycle without an enable, because an enable taken from the arbitration and the range check would reach all of its bits at the end of AG. Only its valid bit is reset. Split stores add ``second_ppn`` (28 bits) to the WB register and a store bit (``second_store_q``, reset) beside the second-part register of each pipe, 58 flip-flops counted from the RTL. Synthesis was not run again for them. The side table rule for loads, the second line offered in WB and the retry of the first part add no flip-flops, because they read registers that are already there. The timing of the AG stage in the full design is given in ``doc/flow.rst``.
+Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe. With them synthesis keeps 983 flip-flops for the unit (``make synth``). The second-part register holds a copy of the first part and loads in every cycle without an enable, because an enable taken from the arbitration and the range check would reach all of its bits at the end of AG. Only its valid bit is reset. Split stores add ``second_ppn`` (28 bits) to the WB register and a store bit (``second_store_q``, reset) beside the second-part register of each pipe, 58 flip-flops counted from the RTL. Synthesis was not run again for them. Per-part perform of split loads adds a 2-bit part field to the WB register of each pipe (a part that replayed alone, or which part performed alone), 4 flip-flops counted from the RTL. The side table rule for loads, the second line offered in WB and the retry of the first part add no flip-flops, because they read registers that are already there. The timing of the AG stage in the full design is given in ``doc/flow.rst``.
 
 Checker
 -------
@@ -398,7 +401,7 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
 Not built yet
 -------------
 
-A fresh operand that fails a check while a barrier holds it is parked with ``addr_fault`` set, and its replay from the LQ or SQ enters the pipe as that exception, with the cause found again from the opcode, the low address bits and the translation mode. Its ``tval`` is widened from the parked 48 VA bits, so it is exact only below 2\ :sup:`47`. Any other replay candidate carries no ``addr_fault``. A split load records its two parts in the LQ together, at the end of the second part, so a part that has read its bytes is not yet checked or marked on its own while the other part waits, and a part that waits makes the whole load replay.
+A fresh operand that fails a check while a barrier holds it is parked with ``addr_fault`` set, and its replay from the LQ or SQ enters the pipe as that exception, with the cause found again from the opcode, the low address bits and the translation mode. Its ``tval`` is widened from the parked 48 VA bits, so it is exact only below 2\ :sup:`47`. Any other replay candidate carries no ``addr_fault``. A split load whose one part waits while the LQ side table has no room for the other part's page number replays whole.
 
 Colors, marks and the store race
 --------------------------------

@@ -39,12 +39,10 @@ Ronda-LSU is the load-store unit and 32 KB L1 data cache of a four-wide out-of-o
 - Eight MSHRs with merging of misses to one line, a one-line fill buffer, two victim entries and PutM write-back.
 - Snoops: SnpInv and SnpShared answered with SnpAck or SnpAckData six cycles after they are taken, against the cache, the MSHRs in flight and the victim buffer, with holds for drains, a 16-cycle pin on freshly filled lines and a bounded LR hold, each taken at most once by a waiting snoop.
 - 32-entry fully associative DTLB for Sv39 and Sv48 with 4 KB, 2 MB and 1 GB pages, ASID and global bits, U, S, SUM and MXR checks, A and D faults, one page-table walk at a time with a level wake-up of the waiting loads, SFENCE.VMA in its four forms, and 16 PMP entries (TOR and NAPOT, 8-byte granule, lock bits) with their CSRs.
-- Loads and stores that cross an 8-byte boundary are split into two parts in one pipe, within a line, across lines and across pages. A split load writes back five cycles after issue when both parts hit. A split store keeps both parts in one SQ entry, is forwarded from and checked on both doublewords, and commits into two store buffer entries when it crosses a line. A split load is checked and marked on both doublewords and lines and issues by color like any other load. The SQ and the LQ each keep the second page number of an access that crosses a page in a two-entry side table, whose last free entry goes only to the oldest unretired store, or to the oldest load, LR or AMO.
+- Loads and stores that cross an 8-byte boundary are split into two parts in one pipe, within a line, across lines and across pages. A split load writes back five cycles after issue when both parts hit. A split store keeps both parts in one SQ entry, is forwarded from and checked on both doublewords, and commits into two store buffer entries when it crosses a line. Each part of a split load performs on its own: a part that has read its bytes is checked and marked while the other part waits, and the other part replays alone. A split load is checked and marked on both doublewords and lines and issues by color like any other load. The SQ and the LQ each keep the second page number of an access that crosses a page in a two-entry side table, whose last free entry goes only to the oldest unretired store, or to the oldest load, LR or AMO.
 - Atomics and fences: LR, SC and every AMO in .W and .D, with aq and rl, take an LQ and an SQ entry, are translated and checked in a pipe, wait for their commit and perform at the head of the store buffer with the line in M. The coherence agent holds the LR reservation. FENCE (with its predecessor and successor bits, and FENCE.TSO) and SFENCE.VMA wait in the LQ for their commit. Loads younger than a FENCE with W before and R after, and every address younger than an SFENCE.VMA, wait until it has written back.
 - Translation at the top level: an access that waits after translation is replayed with the physical address in its entry and skips the DTLB, stores that miss the DTLB wait for the walk, and SC and AMO are looked up as stores.
 - LSU CSRs (`sw/include/rdl_csr.h`).
-
-Not yet built: per-part perform of split loads. The LQ records a split load as one result, so a part that waits makes the whole load replay, and a part that has read its bytes is not checked or marked while the other part waits.
 
 ## Verification
 
@@ -87,7 +85,7 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 
 ## Known issues
 
-- Per-part perform of split loads is not built. A split load is recorded as one result, so a part that waits makes the whole load replay, and a part that has read its bytes is not checked or marked on its own while the other part waits. Both doublewords are checked and both lines are marked once the load has performed, so no stale value is retired, but `top.misalign_store_check`, `_2`, `top.misalign_store_check_second`, `_2` and `top.misalign_evict_first`, which need the per-part rule, fail (`dv/tests/known_failures_xlate.txt`).
+- A split load performs one part alone only when the LQ side table, which has two entries, can take that part's page number by the rule for page-crossing loads. Otherwise the whole load waits on the part that waits and replays, as a split load did before per-part perform.
 - The spill-code loop takes 0.2% more cycles in basic and aggressive mode than in conservative mode (5,451 against 5,439), against a target of 15% fewer. Three designs were tried: the check at retire (4.4% fewer), the check ahead of retire (3.8%), and the back-to-back drains of this release, which cut the loop by 31% in every mode. With the store queue no longer full, only 2 of its 5,118 loads issue ahead of an older store address, so the predictor has nothing left to gain, and dispatch now stops on load queue space. The stall counters (`doc/kernels.rst`) show where the cycles go.
 - Bank-disjoint hits with one store in three run at 1.60 operations per cycle (`top.ops_per_cycle_mixed`, listed in `dv/tests/known_failures_perfv.txt`). Each of the 1,471 line drains takes a pipe 0 slot, which caps the test at 1.74, and loads that meet the banks a drain holds in DATA and WB retry. The 1.9 target for loads alone is met.
 - `llist_insert` alone replays 2.64 loads per 1,000 in basic mode, over the target of 2, although the kernel set as a whole is at 0.95. Every replay is a true collision with an older store.
