@@ -177,6 +177,10 @@ module rdl_agu_tb;
       .agu_lq_park_ag_o(agu_lq_park_ag),
       .agu_lq_result_valid_wb_o(agu_lq_result_valid_wb),
       .agu_lq_result_wb_o(agu_lq_result_wb),
+      .agu_lq_held_valid_wb_o(),
+      .agu_lq_part_index_data_o(),
+      .lq_agu_part_data_i('0),
+      .lq_agu_part_lanes_data_i('0),
       .lq_agu_color_ag_i('0),
       .lq_agu_color_held_ag_i(1'b0),
       .mdp_agu_color_enable_i(1'b0),
@@ -1683,14 +1687,16 @@ module rdl_agu_tb;
           info: lq_info_mem[8],
           addr: pool_addr(SIZE_DOUBLE),
           addr_fault: 0,
-          translated: 0
+          translated: 0,
+          part: '0
       };
       s_lq[1] = '{
           index: 6'd9,
           info: lq_info_mem[9],
           addr: pool_addr(SIZE_DOUBLE),
           addr_fault: 0,
-          translated: 0
+          translated: 0,
+          part: '0
       };
       s_lq[0].info.opcode.size = SIZE_DOUBLE;
       s_lq[1].info.opcode.size = SIZE_DOUBLE;
@@ -1872,7 +1878,8 @@ module rdl_agu_tb;
               info: lq_info_mem[22],
               addr: addr_t'(owned_line_vaddr() + 64'd5),
               addr_fault: 1'b0,
-              translated: 1'b0
+              translated: 1'b0,
+              part: '0
           };
         end
         settle();
@@ -2010,8 +2017,8 @@ module rdl_agu_tb;
     s_sq_valid = 1'b1;
     s_sq = '{index: 6'd5, info: sq_info_mem[5], addr: pool_addr(SIZE_DOUBLE), addr_fault: 1'b0, translated: 1'b0};
     s_lq_valid = 2'b11;
-    s_lq[0] = '{index: 6'd3, info: lq_info_mem[3], addr: pool_addr(SIZE_DOUBLE), addr_fault: 0, translated: 0};
-    s_lq[1] = '{index: 6'd4, info: lq_info_mem[4], addr: pool_addr(SIZE_DOUBLE), addr_fault: 0, translated: 0};
+    s_lq[0] = '{index: 6'd3, info: lq_info_mem[3], addr: pool_addr(SIZE_DOUBLE), addr_fault: 0, translated: 0, part: '0};
+    s_lq[1] = '{index: 6'd4, info: lq_info_mem[4], addr: pool_addr(SIZE_DOUBLE), addr_fault: 0, translated: 0, part: '0};
     s_fresh_valid = 2'b11;
     s_fresh[0] = issue_for(QUEUE_LQ, 6'd10, pool_vaddr(SIZE_DOUBLE));
     s_fresh[1] = issue_for(QUEUE_LQ, 6'd11, pool_vaddr(SIZE_DOUBLE));
@@ -2119,14 +2126,16 @@ module rdl_agu_tb;
             info: lq_info_mem[2],
             addr: pool_addr(SIZE_DOUBLE),
             addr_fault: 0,
-            translated: 0
+            translated: 0,
+            part: '0
         };
         s_lq[1] = '{
             index: 6'd5,
             info: lq_info_mem[5],
             addr: pool_addr(SIZE_DOUBLE),
             addr_fault: 0,
-            translated: 0
+            translated: 0,
+            part: '0
         };
         s_drain_valid = 1'b1;
         s_drain_urgent = 1'b1;
@@ -2194,14 +2203,16 @@ module rdl_agu_tb;
           info: lq_info_mem[1],
           addr: pool_addr(SIZE_DOUBLE),
           addr_fault: 0,
-          translated: 0
+          translated: 0,
+          part: '0
       };
       s_lq[1] = '{
           index: 6'd2,
           info: lq_info_mem[2],
           addr: pool_addr(SIZE_DOUBLE),
           addr_fault: 0,
-          translated: 0
+          translated: 0,
+          part: '0
       };
       s_fresh_valid = 2'b11;
       s_fresh[0] = issue_for(QUEUE_LQ, 6'd3, pool_vaddr(SIZE_DOUBLE));
@@ -2319,7 +2330,8 @@ module rdl_agu_tb;
             info: lq_info_mem[first.index],
             addr: pool_addr(lq_info_mem[first.index].opcode.size),
             addr_fault: 1'b0,
-            translated: 1'b0
+            translated: 1'b0,
+            part: '0
         };
         if (chance(50)) begin
           lq_ptr_t second;
@@ -2330,7 +2342,8 @@ module rdl_agu_tb;
               info: lq_info_mem[second.index],
               addr: pool_addr(lq_info_mem[second.index].opcode.size),
               addr_fault: 1'b0,
-              translated: 1'b0
+              translated: 1'b0,
+              part: '0
           };
         end
       end
