@@ -121,6 +121,8 @@ package rdl_lq_model_pkg;
     longint head_seq;
     longint tail_seq;
     bit atomic_pending;
+    // The head moved in the last cycle
+    bit retired_last;
     // Second-part page numbers of the page-crossing loads that hold a side table entry
     logic [PPN_WIDTH-1:0] side_ppn[longint];
     // Side table room and oldest load-class entry of the cycle being stepped
@@ -136,6 +138,7 @@ package rdl_lq_model_pkg;
       side_ppn.delete();
       side_free_after_take = SIDE_TABLE_DEPTH;
       side_oldest = -1;
+      retired_last = 1'b0;
       head_seq = 0;
       tail_seq = 0;
       atomic_pending = 1'b0;
@@ -333,6 +336,7 @@ package rdl_lq_model_pkg;
       bit result_hit[longint];
       longint head_before;
       bit pending_before;
+      bit retired_before;
       bit held_before[longint];
 
       foreach (entries[entry]) held_before[entry] = held(entry, levels);
@@ -342,6 +346,8 @@ package rdl_lq_model_pkg;
       // Retire the oldest entries, and keep a committed atomic until its writeback
       head_before = head_seq;
       pending_before = atomic_pending;
+      retired_before = retired_last;
+      retired_last = in.retire_count > 0;
       if (in.wb_done) atomic_pending = 1'b0;
       for (int slot = 0; slot < in.retire_count; slot++) begin
         if (!entries.exists(head_seq) || !complete(head_seq)) begin
@@ -395,7 +401,11 @@ package rdl_lq_model_pkg;
             entries[result.seq].state = M_COMMIT_WAIT;
           end else if (result.performed) begin
             entries[result.seq].state = M_PERFORMED;
-            entries[result.seq].oldest = (result.seq == head_before) && !pending_before;
+            // A split load read its first part two cycles before its result, so it is oldest
+            // only if the head did not move in the last cycle either
+            entries[result.seq].oldest = (result.seq == head_before) && !pending_before &&
+                !((int'(result.addr[2:0]) + (1 << int'(entries[result.seq].info.opcode.size)) > 8) &&
+                  retired_before);
             entries[result.seq].byte_mask = result.byte_mask;
             entries[result.seq].lanes = result.lanes;
             entries[result.seq].issue_color = result.issue_color;
