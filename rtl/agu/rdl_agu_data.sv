@@ -322,7 +322,6 @@ module rdl_agu_data
         end else if (part_done[pipe] && cross_load_room[pipe]) begin
           merged.done = 1'b0;
           merged.wait_on = first.done ? wait_on : first.wait_on;
-          merged.mask = first.done ? first.mask : stage.mask;
           merged.part = first.done ? WB_FIRST_DONE : WB_SECOND_DONE;
         end else if (!exception && !first.done) begin
           // Retry at once when the second part retries, so that it can perform alone while

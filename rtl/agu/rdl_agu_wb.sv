@@ -117,10 +117,12 @@ module rdl_agu_wb
     // Return the load bytes to their lanes
     // The lanes of a split load wrap around the doubleword, while its byte mask keeps the
     // first part only, as the queue derives it from the size and address.
+    // A second part performed alone gives the lanes below the offset only
     assign lanes = rotate_left_bytes(
         wb_q[pipe].data, wb_q[pipe].paddr[DW_OFFSET_WIDTH-1:0]
     ) & expand_mask(
-        wb_q[pipe].mask
+        wb_q[pipe].mask & ((wb_q[pipe].part == WB_SECOND_DONE) ?
+            ~(FULL_MASK << wb_q[pipe].paddr[DW_OFFSET_WIDTH-1:0]) : FULL_MASK)
     );
     assign byte_mask = wb_q[pipe].mask & (FULL_MASK << wb_q[pipe].paddr[DW_OFFSET_WIDTH-1:0]);
 
