@@ -149,7 +149,7 @@ Speculative loads and the retire check
 
 In basic and aggressive mode a load may also issue when older store addresses are unknown, if its predictor color has arrived and is no higher than the global color in ``rdl_mdp``. Colors are read at dispatch and written into the LQ and SQ entries one or two cycles later. The AGU counts the pipe slots left idle while a load is held back by its color alone and sends the count to the predictor's port monitor.
 
-Every store is compared by ``rdl_rchk`` with the performed younger loads in the LQ once it holds its address and data, in program order and ahead of its retire, using the two oldest unchecked SQ entries staged in registers. A split store fills both staged registers, one for each doubleword, and a split load is compared on both of its doublewords, each with its own lanes. A differing byte sets the load's exception bit and an equal byte clears it. Retire moves only checked stores to the store buffer. MSHR evictions mark performed loads with a part in the victim line and the loads in TAG, DATA and WB, where the merged result of a split load offers the line of each part. A load split across an 8-byte boundary counts as performed for each part once that part's bytes are read. Each part forwards, waits and performs on its own lanes, and the retire check and the invalidation marks apply to the lanes of a performed part while the other part still waits. The LQ keeps the performed part's lanes and page number, and the other part replays alone. The oldest-at-perform bit is set only if it held when the first part was read. If either part faults, the load writes back that fault with ``tval`` set to the VA of the faulting part, and the results of the other part are discarded. A split load whose two parts hit writes back five cycles after issue. A load's status is final once the SQ check pointer has passed its boundary. A load replays when it is final and has an exception bit set, or when it is final, marked and was not the LQ head when it performed. Otherwise it may retire once it is complete and final.
+Every store is compared by ``rdl_rchk`` with the performed younger loads in the LQ once it holds its address and data, in program order and ahead of its retire, using the two oldest unchecked SQ entries staged in registers. A split store fills both staged registers, one for each doubleword, and a split load is compared on both of its doublewords, each with its own lanes. A differing byte sets the load's exception bit and an equal byte clears it. Retire moves only checked stores to the store buffer. MSHR evictions mark performed loads with a part in the victim line and the loads in TAG, DATA and WB, where the merged result of a split load offers the line of each part. A load split across an 8-byte boundary counts as performed for each part once that part's bytes are read. Each part forwards, waits and performs on its own lanes, and the retire check and the invalidation marks apply to the lanes of a performed part while the other part still waits. The LQ keeps the performed part's lanes and page number, and the other part replays alone. The oldest-at-perform bit is set only if it held when the first part was read. If either part faults, the load writes back that fault with ``tval`` set to the VA of the faulting part, and the results of the other part are discarded. A split load whose two parts hit writes back five cycles after issue (measured by ``top.split_hit_latency`` in ``make test``). A load's status is final once the SQ check pointer has passed its boundary. A load replays when it is final and has an exception bit set, or when it is final, marked and was not the LQ head when it performed. Otherwise it may retire once it is complete and final.
 
 A load is ordered when no store older than its boundary had an unknown address in its AG cycle. The AGU computes this for every pass through AG, and the LQ keeps it with the performed result. An ordered load read the youngest older overlapping store or the cache, so its value is right with respect to every older store. It may retire as soon as it has performed, without waiting to be final, and its exception bits never replay it, because an older store that a younger older store overwrites can set a bit that is cleared only later. Marks apply to an ordered load as to any other load. A mark on an ordered load that was not the head when it performed withdraws its readiness within two cycles and replays it once it is final. No load is named for replay in the cycle after it could retire, because the core may already be retiring it on the registered status.
 

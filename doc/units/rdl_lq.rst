@@ -29,7 +29,7 @@ Every entry is a set of flip-flops, because each cycle compares all of them at o
 Entries
 -------
 
-Each entry holds the fields below. The flip-flop figures are for 32 entries, and the head and tail pointers add 12 more.
+Each entry holds the fields below. The flip-flop figures are for 32 entries, and the head and tail pointers add 12 more, with one bit that records a retire in the last cycle.
 
 .. list-table::
    :header-rows: 1
@@ -83,10 +83,14 @@ Each entry holds the fields below. The flip-flop figures are for 32 entries, and
      - 1
      - 32
      - the entry could retire in the previous cycle
+   * - ``entry_part_q``, ``entry_part_second_q``
+     - 2
+     - 64
+     - a split load has one part performed, and that part is the second
 
-The barrier pointers add 41 flip-flops: the load barrier (valid and LQ pointer, 7) and the SFENCE.VMA barrier (valid, LQ and SQ pointers, 13), each once for the queued entries and once for the dispatched pair, and the atomic-in-flight bit. The queue held 6,229 flip-flops in all (``make synth``) before the side table. The side table adds 82, counted from the RTL: two entries of a valid bit, the owner's index and the second page number (1 + 5 + 28 each), and two registers of the oldest load pointer (valid and LQ pointer, 7 each). The state, color, exception, mark and ordered bits, the retire-allowed vector and the pointers are reset. The other fields are written before they are read, as the state tells.
+The barrier pointers add 41 flip-flops: the load barrier (valid and LQ pointer, 7) and the SFENCE.VMA barrier (valid, LQ and SQ pointers, 13), each once for the queued entries and once for the dispatched pair, and the atomic-in-flight bit. The queue held 6,229 flip-flops in all (``make synth``) before the side table. The side table adds 82, counted from the RTL: two entries of a valid bit, the owner's index and the second page number (1 + 5 + 28 each), and two registers of the oldest load pointer (valid and LQ pointer, 7 each). Per-part perform of split loads adds 65 flip-flops, counted from the RTL: the two part bits of each entry and the retire bit. The state, color, exception, mark, ordered and part bits, the retire-allowed vector and the pointers are reset. The other fields are written before they are read, as the state tells.
 
-The byte masks that the retire check sees are not stored. They are decoded from the access size in the opcode and the low three address bits: the first part's mask from the offset upward, and for a split load the second part's mask from lane 0 to the last byte of the access. A split load whose address lies in the last doubleword of a page is flagged as page-crossing, and the check is given the side table entry that it owns. The AGU builds the byte mask of a result in the same way, and the checker asserts that every performed result agrees. The wait of a result and the lanes of a performed load share ``entry_outcome_q``, because only an ``LQ_WAITING`` entry reads its wait and the retire check ignores the lanes of an entry that has not performed. Note that ``lq_rchk_load_o`` and ``lq_rchk_load_lanes_o`` therefore hold meaningful address, mask and lane values only while ``performed`` is high.
+The byte masks that the retire check sees are not stored. They are decoded from the access size in the opcode and the low three address bits: the first part's mask from the offset upward, and for a split load the second part's mask from lane 0 to the last byte of the access. A split load with one part performed shows the mask of that part alone, and the other mask once the other part has performed (see Split loads below). A split load whose address lies in the last doubleword of a page is flagged as page-crossing, and the check is given the side table entry that it owns. The AGU builds the byte mask of a result in the same way, and the checker asserts that every performed result agrees. The wait of a result and the lanes of a performed load share ``entry_outcome_q``, because only an ``LQ_WAITING`` entry reads its wait and the retire check ignores the lanes of an entry that has not performed. Note that ``lq_rchk_load_o`` and ``lq_rchk_load_lanes_o`` therefore hold meaningful address, mask and lane values only while ``performed`` is high.
 
 .. list-table::
    :header-rows: 1
@@ -145,6 +149,12 @@ Ports
    * - ``agu_lq_result_valid_wb_i``, ``agu_lq_result_wb_i``
      - in
      - pipe results at WB
+   * - ``agu_lq_held_valid_wb_i``
+     - in
+     - the result fields of a pipe carry the held first part of a split load
+   * - ``agu_lq_part_index_data_i``, ``lq_agu_part_data_o``, ``lq_agu_part_lanes_data_o``
+     - in, out
+     - the entry of each load in DATA holds a performed part, and its lanes, read combinationally
    * - ``sq_lq_oldest_unknown_valid_i``, ``sq_lq_oldest_unknown_i``
      - in
      - oldest store with an unknown address
@@ -221,8 +231,45 @@ A result may come back for an ``LQ_ADDR_WAIT`` entry, when the fresh operand wen
      - ``LQ_FAULTED``
    * - ``performed``
      - ``LQ_PERFORMED``, lanes written, or ``LQ_COMMIT_WAIT`` for an LR, SC, AMO or SFENCE.VMA
+   * - ``part.valid``
+     - one part of a split load performed, as for a wait below (see Split loads)
    * - otherwise
      - ``wait_on`` written, and ``LQ_WAITING`` unless the wait is already released in this cycle, which gives ``LQ_READY``
+
+Split loads
+-----------
+
+A split load goes down one pipe as two parts in consecutive cycles (see :doc:`rdl_agu`). Each part counts as performed once its bytes are read, so a result can perform one part while the other waits. The result's ``part`` field then names the performed part (``part.valid``, and ``part.second`` for the second), and ``wait_on`` gives the wait of the other part. The entry keeps the performed part's lanes and sets ``entry_part_q``, and the part's page number goes to a side table entry (below). The other part replays alone, and its result completes the load.
+
+While the second part is in DATA, the held first part in WB presents its fields on the result port with ``agu_lq_held_valid_wb_i``. The queue writes its lanes and its address into the entry and changes nothing else, because the second part's result carries the lanes or the VA of one part only. A first part that did not perform gives its VA. The fields of a split load with one part performed are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Field
+     - First part performed
+     - Second part performed
+   * - ``entry_outcome_q``
+     - lanes of the first part, the wait in lane 0
+     - lanes of the second part, the wait in lane 7
+   * - ``entry_addr_q``
+     - VA of the second part, with the access offset in bits 2:0
+     - VA of the first part, from the held first part
+   * - side table entry
+     - page number of the first part
+     - page number of the second part
+   * - ``entry_part_second_q``
+     - 0
+     - 1
+
+The performed part never uses the lane that holds the wait, because every split access starts at offset 1 or above and ends at offset 6 or below. The wait is packed into 8 bits: bit 7 marks a store wait, which keeps bit 6 for ``WAIT_SQ_LEAVE`` and the whole SQ pointer in bits 5:0, and any other wait keeps its kind in bits 6:3 and the low three bits of its id.
+
+The replay candidate of such an entry carries ``part`` with the other part (``part.second`` set to replay the second part). The AGU reads the stored lanes through ``lq_agu_part_lanes_data_o`` when that part reaches DATA, so the value it writes back holds the bytes of both parts. A result for the entry is the lone part's result. A performed one writes its lanes beside the kept lanes and its PA into ``entry_addr_q``, and the entry keeps ``entry_part_q`` so that the retire check still finds the first performed part through the side table. A waiting one writes its wait into the same lane and its address. A fault writes ``LQ_FAULTED``, clears ``entry_part_q`` and frees the side table entry, so the performed part is discarded.
+
+A part performs alone only when the side table can take its page number, by the rule for page-crossing loads below. Otherwise the pipe reports the wait of the part that waits, and the whole load replays.
+
+The oldest-at-perform bit is written when a part performs alone, and the lone part's result keeps it only if it is still set. A result that holds both parts of a split load, or one part performed alone, reaches the queue two cycles after its first part was read, so it sets the bit only if the head did not move in the previous cycle. The ordered bit is kept from the part result in the same way, so a split load is ordered only if both of its parts were.
 
 Eligibility and candidates
 --------------------------
@@ -301,7 +348,7 @@ Each case runs as its own simulation and prints one ``TEST lq.<case> PASS`` or `
    * - ``make -f dv/unit/lq/unit.mk lint-unit-lq``
      - Verilator ``-Wall`` on the unit, and slang on the unit, checker and testbench
    * - ``make -f dv/unit/lq/unit.mk test-unit-lq``
-     - the cases ``full_queue``, ``flush_alloc_retire``, ``same_cycle_wake`` and ``random`` (20,000 cycles) with seeds 1, 2 and 3, each from a random power-up state
+     - the cases ``full_queue``, ``flush_alloc_retire``, ``same_cycle_wake``, ``split_part`` and ``random`` (20,000 cycles) with seeds 1, 2 and 3, each from a random power-up state
    * - ``make -f dv/unit/lq/unit.mk coverage-unit-lq``
      - one random run of 50,000 cycles with line and branch coverage
 
@@ -309,7 +356,11 @@ Results are written to ``build/unit_lq``. The random case fails if any of the ca
 
 The case items of the wait release function are reported as never hit by the coverage tool, because it does not count lines inside that function. Every wait kind is released in the test, which prints how often each was released.
 
+The ``split_part`` case drives split loads with one part performed, without the model, and checks the values that the rules of Split loads give: a first part performed across a page with its second part waiting on a fill, a second part performed at the head with its first part waiting on store data (a store wait with the wrap bit set), and a first part whose second part then faults. It checks the masks, lanes, part fields, page offset and oldest bit that the retire check sees, the side table page and free count, the read of the stored lanes in DATA, the lone part's candidate with its address, the lanes of both parts after the lone result, and the discarded part after the fault. The random case never sends a part result.
+
 The testbench allocates loads only. The LR, SC, AMO, FENCE and SFENCE.VMA kinds are covered by the proof and by the top-level atomic and fence tests. The proof (``make formal-lq``) allocates every opcode. Its reference holds an entry when a live barrier of its kind is older, by a search over all entries rather than by a pointer, and it asserts that a FENCE never leaves ``LQ_COMMIT_WAIT``, that an SFENCE.VMA never enters a pipe, that an atomic never becomes ``LQ_PERFORMED`` and that the ready index never stops at an entry in ``LQ_COMMIT_WAIT``. The checker asserts in simulation that both barrier pointers name the oldest barrier of their kind.
+
+The proof's harness also sends part results, held first parts and the results of parts that replay alone, each on a split load in the right state, and keeps its own record of the entries with a part performed. It proves that the queue's part bits follow that record, that such an entry shows the retire check its performed bit, its part field and no mask for the part that has not performed, that its replay candidate names the other part, and that it owns a side table entry. The values of the lanes, the packed wait and the address of a part are not checked by the proof, and the unit case ``split_part`` checks them. The checker asserts in simulation that an entry with a part performed is a live split load that owns a side table entry, and that a held first part names an entry in a pipe.
 
 Retire check and predictor fields
 ---------------------------------
@@ -347,7 +398,7 @@ The checker asserts that an ordered load is named for replay only when it is mar
 Page-crossing side table
 ------------------------
 
-The second part of a split load whose first doubleword is the last of its page lies in another page. The queue keeps the page number of that part in one of two side table entries, so that the retire check and the marks can find the second doubleword. The entry holds its owner's index and the page number (``second_ppn`` of the result), and the owner finds its entry by comparing the two owner fields, so the load entry holds no extra field.
+The second part of a split load whose first doubleword is the last of its page lies in another page. The queue keeps the page number of that part in one of two side table entries, so that the retire check and the marks can find the second doubleword. A split load with one part performed alone also takes an entry, for the page number of that part, which it keeps until it retires, is flushed or faults. The entry holds its owner's index and the page number (``second_ppn`` of the result), and the owner finds its entry by comparing the two owner fields, so the load entry holds no extra field.
 
 A performed page-crossing result takes the first entry that was free at the start of the cycle, pipe 0 first. The entry is freed in the cycle its owner retires or is flushed. The pipe lets such a load perform only when the table has room, so a take is never dropped (the checker asserts it):
 

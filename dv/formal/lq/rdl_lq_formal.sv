@@ -15,6 +15,8 @@ module rdl_lq_formal
     input park_t [PIPE_COUNT-1:0] agu_lq_park_ag_i,
     input logic [PIPE_COUNT-1:0] agu_lq_result_valid_wb_i,
     input lq_result_t [PIPE_COUNT-1:0] agu_lq_result_wb_i,
+    input logic [PIPE_COUNT-1:0] agu_lq_held_valid_wb_i,
+    input lq_ptr_t [PIPE_COUNT-1:0] agu_lq_part_index_data_i,
     input logic [DISPATCH_WIDTH-1:0] top_lq_color_valid_i,
     input lq_ptr_t [DISPATCH_WIDTH-1:0] top_lq_color_index_i,
     input color_t [DISPATCH_WIDTH-1:0] top_lq_color_i,
@@ -76,6 +78,8 @@ module rdl_lq_formal
   logic lq_agu_oldest_load_valid_o;
   lq_ptr_t lq_agu_oldest_load_o;
   ppn_t [SIDE_TABLE_DEPTH-1:0] lq_rchk_side_ppn_o;
+  logic [PIPE_COUNT-1:0] lq_agu_part_data_o;
+  data_t [PIPE_COUNT-1:0] lq_agu_part_lanes_data_o;
 
   rdl_lq u_dut (
       .clk_i(clk_i),
@@ -93,6 +97,10 @@ module rdl_lq_formal
       .agu_lq_park_ag_i(agu_lq_park_ag_i),
       .agu_lq_result_valid_wb_i(agu_lq_result_valid_wb_i),
       .agu_lq_result_wb_i(agu_lq_result_wb_i),
+      .agu_lq_held_valid_wb_i(agu_lq_held_valid_wb_i),
+      .agu_lq_part_index_data_i(agu_lq_part_index_data_i),
+      .lq_agu_part_data_o(lq_agu_part_data_o),
+      .lq_agu_part_lanes_data_o(lq_agu_part_lanes_data_o),
       .top_lq_color_valid_i(top_lq_color_valid_i),
       .top_lq_color_index_i(top_lq_color_index_i),
       .top_lq_color_i(top_lq_color_i),
@@ -172,6 +180,8 @@ module rdl_lq_formal
   count_ptr_t ref_tail_q;
   logic [LQ_DEPTH-1:0] ref_live_q;
   lq_info_t [LQ_DEPTH-1:0] ref_info_q;
+  logic [LQ_DEPTH-1:0] ref_part_q;
+  logic [LQ_DEPTH-1:0] ref_part_second_q;
 
   count_ptr_t occupancy;
   count_ptr_t [LQ_DEPTH-1:0] entry_age;
@@ -294,11 +304,38 @@ module rdl_lq_formal
           assume (agu_lq_result_wb_i[p].performed || agu_lq_result_wb_i[p].exception ||
                   (agu_lq_result_wb_i[p].wait_on.kind != WAIT_NONE));
         end
+
+        // A part performed alone comes from a whole split load, and a part that replays alone
+        // reports as a whole access. The held first part shares its pipe's WB with no result.
+        if (agu_lq_result_valid_wb_i[p] && agu_lq_result_wb_i[p].part.valid) begin
+          assume (!agu_lq_result_wb_i[p].performed && !agu_lq_result_wb_i[p].exception);
+          assume (info[result_index].opcode.op == MEM_LOAD);
+          assume (!ref_part_q[result_index]);
+          assume (!size_fits_dw(
+              info[result_index].opcode.size, agu_lq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]));
+        end
+        if (agu_lq_result_valid_wb_i[p] && ref_part_q[result_index]) begin
+          assume (!size_fits_dw(
+              info[result_index].opcode.size, agu_lq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]));
+        end
+        if (agu_lq_held_valid_wb_i[p]) begin
+          assume (!agu_lq_result_valid_wb_i[p]);
+          assume (!dropped[result_index]);
+          assume ((state[result_index] == LQ_ADDR_WAIT) || (state[result_index] == LQ_IN_FLIGHT));
+          assume (info[result_index].opcode.op == MEM_LOAD);
+          assume (!ref_part_q[result_index]);
+          assume (count_ptr_t'(agu_lq_result_wb_i[p].index) == entry_pointer[result_index]);
+          assume (!size_fits_dw(
+              info[result_index].opcode.size, agu_lq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]));
+        end
         assume (!agu_lq_issue_grant_ag_i[p] || lq_agu_issue_valid_ag_o[p]);
       end
       assume (!(&agu_lq_park_valid_ag_i) ||
               (agu_lq_park_ag_i[0].index != agu_lq_park_ag_i[1].index));
       assume (!(&agu_lq_result_valid_wb_i) ||
+              (agu_lq_result_wb_i[0].index != agu_lq_result_wb_i[1].index));
+      assume (!((agu_lq_result_valid_wb_i[0] || agu_lq_held_valid_wb_i[0]) &&
+                (agu_lq_result_valid_wb_i[1] || agu_lq_held_valid_wb_i[1])) ||
               (agu_lq_result_wb_i[0].index != agu_lq_result_wb_i[1].index));
     end
   end
@@ -470,6 +507,68 @@ module rdl_lq_formal
     end
   end
 
+  // Reference of the split loads with one part performed: set by a part result, kept by the
+  // results of the part that replays alone, and cleared by a fault, a retire or a flush
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ref_part_q <= '0;
+    end else begin
+      for (int e = 0; e < LQ_DEPTH; e++) begin
+        for (int p = 0; p < PIPE_COUNT; p++) begin
+          if (agu_lq_result_valid_wb_i[p] && (agu_lq_result_wb_i[p].index.index == e)) begin
+            if (agu_lq_result_wb_i[p].exception) begin
+              ref_part_q[e] <= 1'b0;
+            end else if (agu_lq_result_wb_i[p].part.valid) begin
+              ref_part_q[e] <= 1'b1;
+              ref_part_second_q[e] <= agu_lq_result_wb_i[p].part.second;
+            end
+          end
+        end
+        if (retired[e] || dropped[e] || allocated[e]) begin
+          ref_part_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The performed part is seen by the retire check with its own mask only, and the other part
+  // is the replay candidate
+  always_comb begin
+    if (rst_ni) begin
+      for (int e = 0; e < LQ_DEPTH; e++) begin
+        assert (u_dut.entry_part_q[e] == (ref_part_q[e] && ref_live_q[e]));
+        assert (!ref_part_q[e] || ref_live_q[e]);
+        if (ref_part_q[e] && ref_live_q[e]) begin
+          assert (info[e].opcode.op == MEM_LOAD);
+          assert (state[e] inside {LQ_READY, LQ_IN_FLIGHT, LQ_WAITING, LQ_PERFORMED});
+          assert (lq_rchk_load_o[e].performed);
+          assert (lq_rchk_load_o[e].part.valid);
+          assert (lq_rchk_load_o[e].part.second == ref_part_second_q[e]);
+          assert (u_dut.entry_part_second_q[e] == ref_part_second_q[e]);
+          assert (!lq_rchk_load_o[e].page_cross);
+          if (state[e] != LQ_PERFORMED) begin
+            assert ((ref_part_second_q[e] ? lq_rchk_load_o[e].byte_mask :
+                     lq_rchk_load_o[e].second_mask) == '0);
+          end
+        end
+        if (ref_live_q[e] && !ref_part_q[e]) begin
+          assert (!lq_rchk_load_o[e].part.valid);
+        end
+        if (state[e] == LQ_EMPTY) begin
+          assert (!lq_rchk_load_o[e].performed);
+        end
+      end
+      for (int p = 0; p < PIPE_COUNT; p++) begin
+        if (lq_agu_issue_valid_ag_o[p]) begin
+          assert (lq_agu_issue_ag_o[p].part.valid == ref_part_q[pick_index[p]]);
+          if (ref_part_q[pick_index[p]]) begin
+            assert (lq_agu_issue_ag_o[p].part.second == !ref_part_second_q[pick_index[p]]);
+          end
+        end
+      end
+    end
+  end
+
   // Side table: the oldest load-class entry, found by age
   logic ref_oldest_valid;
   logic [LQ_INDEX_WIDTH-1:0] ref_oldest_index;
@@ -507,10 +606,11 @@ module rdl_lq_formal
     for (int p = 0; p < PIPE_COUNT; p++) begin
       logic [LQ_INDEX_WIDTH-1:0] index;
       index = agu_lq_result_wb_i[p].index.index;
-      take[p] = agu_lq_result_valid_wb_i[p] && agu_lq_result_wb_i[p].performed &&
-          !agu_lq_result_wb_i[p].exception && (info[index].opcode.op == MEM_LOAD) &&
-          lq_crosses_page(info[index].opcode.size, agu_lq_result_wb_i[p].addr[PAGE_OFFSET_WIDTH-1:0]
-          ) && !dropped[index] && !retired[index];
+      take[p] = agu_lq_result_valid_wb_i[p] && !agu_lq_result_wb_i[p].exception &&
+          (info[index].opcode.op == MEM_LOAD) && ((agu_lq_result_wb_i[p].performed &&
+          !ref_part_q[index] && lq_crosses_page(
+          info[index].opcode.size, agu_lq_result_wb_i[p].addr[PAGE_OFFSET_WIDTH-1:0]
+          )) || agu_lq_result_wb_i[p].part.valid) && !dropped[index] && !retired[index];
       if (rst_ni && take[p]) begin
         assume ((side_free >= 2) || ((side_free == 1) && ref_oldest_valid &&
                                      (index == ref_oldest_index)));
@@ -533,9 +633,11 @@ module rdl_lq_formal
       end
       oldest_owns = 1'b0;
       for (int k = 0; k < SIDE_TABLE_DEPTH; k++) begin
-        if (u_dut.u_cross.valid_q[k]) begin
+        if (u_dut.u_cross.valid_q[k] && !ref_part_q[u_dut.u_cross.owner_q[k]]) begin
           assert (state[u_dut.u_cross.owner_q[k]] == LQ_PERFORMED);
           assert (page_cross[u_dut.u_cross.owner_q[k]]);
+        end
+        if (u_dut.u_cross.valid_q[k]) begin
           if (ref_oldest_valid && (u_dut.u_cross.owner_q[k] == ref_oldest_index)) begin
             oldest_owns = 1'b1;
           end
@@ -546,7 +648,7 @@ module rdl_lq_formal
         assert (oldest_owns);
       end
       for (int e = 0; e < LQ_DEPTH; e++) begin
-        if (ref_live_q[e] && (state[e] == LQ_PERFORMED) && page_cross[e]) begin
+        if (ref_live_q[e] && (((state[e] == LQ_PERFORMED) && page_cross[e]) || ref_part_q[e])) begin
           assert ((u_dut.u_cross.valid_q[0] && (u_dut.u_cross.owner_q[0] == LQ_INDEX_WIDTH'(e))) ||
                   (u_dut.u_cross.valid_q[1] && (u_dut.u_cross.owner_q[1] == LQ_INDEX_WIDTH'(e))));
         end
@@ -571,6 +673,10 @@ module rdl_lq_formal
              (ref_live_q[1] && atomic[1]));
       cover ((&u_dut.u_cross.valid_q) && (take == '0) && (state[2] == LQ_PERFORMED) &&
              page_cross[2]);
+      cover (ref_part_q[1] && ref_live_q[1] && (state[1] == LQ_WAITING) && ref_part_q[2] &&
+             ref_live_q[2] && (state[2] == LQ_PERFORMED));
+      cover (ref_part_q[0] && ref_part_second_q[0] && lq_agu_issue_valid_ag_o[0] &&
+             (pick_index[0] == 0));
     end
   end
 
