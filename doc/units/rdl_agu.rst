@@ -154,7 +154,7 @@ When the second part follows, the first part is held in the WB register (``hold`
 #. an exception of the first part, with the first part's cause and tval,
 #. an exception of the second part, with tval = VA of the second part,
 #. for a load whose one part performed while the other did not, a part result when the LQ side table has room for the performed part's page number (see below),
-#. the wait of the first part, when the first part did not perform,
+#. the wait of the first part, when the first part did not perform, or ``WAIT_RETRY`` when the second part retries, so that the second part can perform alone at once,
 #. the wait of the second part, when the second part did not perform,
 #. for an access across a page, ``WAIT_SIDE_TABLE`` when the side table of its queue has no room for it (see below),
 #. otherwise the load value, or the store's completion.

@@ -701,8 +701,11 @@ module rdl_agu_tb;
     end else if (op.exception) begin
       cov_split_fault++;
     end else if (!first.done) begin
+      // A second part that retries makes the access retry at once
+      if (op.done || (op.wait_on.kind != WAIT_RETRY)) begin
+        op.wait_on = first.wait_on;
+      end
       op.done = 1'b0;
-      op.wait_on = first.wait_on;
       cov_split_wait++;
     end else if (!op.done) begin
       cov_split_wait++;
