@@ -349,12 +349,19 @@ package rdl_pkg;
     mdp_index_t mdp_index;
   } sq_info_t;
 
+  // One part of a split load: replayed alone, or performed alone while the other part waits
+  typedef struct packed {
+    logic valid;
+    logic second;
+  } lq_part_t;
+
   typedef struct packed {
     lq_ptr_t index;
     lq_info_t info;
     addr_t addr;
     logic addr_fault;
     logic translated;
+    lq_part_t part;
   } lq_issue_t;
 
   typedef struct packed {
@@ -411,6 +418,7 @@ package rdl_pkg;
     logic marked;
     color_t issue_color;
     logic ordered;
+    lq_part_t part;
   } lq_result_t;
 
   // Store address result at WB
