@@ -313,7 +313,7 @@ The store queue figure after the move includes the registered upper mask (see Ti
 Latest figures
 --------------
 
-The figures below were measured on commit 99192db, the tree with the split-load checks, the LQ side table, the LQ and SQ predictor indexes in register files and the timing changes described under Timing. ``make synth`` ran first, and ``make equiv``, ``make pnr``, ``make gates-sim`` and ``make gates-reset`` then ran on its netlist (sources digest ec886594cb0e4359). The later commits of this tree change no RTL, constraints or layout settings: they change documents and proof harnesses, and bring in the testbench changes of main.
+The figures below were measured on commit cacfb59, the tree with the drain beside the pipes, per-part perform of split loads and the LQ and SQ predictor indexes in register files. ``make synth`` ran first, and ``make pnr``, ``make equiv``, ``make gates-sim`` and ``make gates-reset`` then ran on its netlist, one after another, beside a run of ``.ci/run``. The later commits of this release change no RTL, constraints or layout settings.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
@@ -322,23 +322,61 @@ The figures below were measured on commit 99192db, the tree with the split-load 
    * - Figure
      - Value
    * - cells
-     - 193,333
+     - 215,869
    * - cell area, macros included
-     - 38,482 um2
+     - 40,937 um2
    * - flops
-     - 23,308 (budget 24,000)
+     - 23,547 (budget 24,000)
    * - latches
      - 0
    * - macros
      - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -107 ps, latest path from the PMP address registers ``u_csr/pmp_addr_q`` through the PMP check of ``u_tlb`` into the writeback register ``u_agu/u_wb.wb_q``
+     - -155 ps, latest path from the eviction pointer of the MSHRs ``u_mshr/u_line.evict_next_q`` through the victim set of ``u_dc`` into the PLRU bits ``u_dc/u_state.plru_q``, over three unit borders
    * - worst slack, ideal clocks
-     - -762 ps, from ``u_core.addr_q`` through the AG address sum, whose full-adder output drives 53 loads unbuffered, into the tag macro address of ``u_dc``
+     - -800 ps, from the WB register ``u_agu/u_wb.wb_q`` through the SQ replay pick into ``u_sq/u_pick.issue_ptr_q``, where one WB bit drives 69 loads through an inverter and then 99 loads through one gate before any repair
 
-The flops of each group and their guides are given under Flop budget. Five groups are over their guides: the store buffer, the MSHRs, the cache state with the pipe registers, the predictor and the port group. The cache group holds the 1,713 flops of ``rdl_dc`` and the 874 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,403 flops: 806 in ``rdl_top_cluster``, 553 in ``rdl_top_core``, 24 in ``rdl_top_train`` and 20 in ``rdl_top_retire``), 3 other flops of ``rdl_agu``, the coherence agent with its snoop line buffer (573) and the CSR block (798). Of the 500 worst endpoints with ideal clocks, 352 start at ``u_core.addr_q``, and the others at the LQ head (from -266 ps, into the AGU slot and the tag macros) and the PMP registers.
+.. list-table:: Flops by group (``make synth`` on cacfb59)
+   :header-rows: 1
+   :widths: 60 20 20
 
-.. list-table:: Netlist checks and layout of 99192db
+   * - Group
+     - Flops
+     - Guide
+   * - load queue
+     - 6,019
+     - 6,300
+   * - store queue
+     - 3,664
+     - 3,800
+   * - store buffer
+     - 2,712
+     - 2,550
+   * - MSHRs, fill and victim buffers
+     - 2,006
+     - 2,000
+   * - TLB and PMP
+     - 3,155
+     - 3,600
+   * - cache state, PLRU and pipe registers
+     - 2,651
+     - 2,500
+   * - predictor
+     - 307
+     - 300
+   * - retire check
+     - 256
+     - 600
+   * - AGU, coherence and registered ports
+     - 2,777
+     - 1,750
+   * - total
+     - 23,547
+     - 24,000
+
+Five groups are over their guides: the store buffer, the MSHRs, the cache state with the pipe registers, the predictor and the port group. The cache group holds the 1,764 flops of ``rdl_dc``, with the drain pipeline, and the 887 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,403 flops), 3 other flops of ``rdl_agu``, the coherence agent with its snoop line buffer (573) and the CSR block (798).
+
+.. list-table:: Netlist checks and layout of cacfb59
    :header-rows: 1
    :widths: 24 58 18
 
@@ -346,30 +384,30 @@ The flops of each group and their guides are given under Flop budget. Five group
      - Result
      - Make target
    * - equivalence
-     - equivalent, from two clocks of reset, 42 macros compared at their pins, in 194 s with a limit of 1,800 s
+     - equivalent, 42 macros compared at their pins, in about 180 s with a limit of 1,800 s
      - ``make equiv``
    * - netlist test
-     - ``rand_small`` (seed 21) passes in 5,904 cycles, 3,031 writebacks checked against the reference model
+     - ``rand_small`` (seed 21) passes in 5,209 cycles, 3,106 writebacks checked against the reference model
      - ``make gates-sim``
    * - reset from unknown
      - all 12 control outputs known in each of 200 cycles after reset, and the run without reset fails as it must
      - ``make gates-reset``
    * - layout, setup
-     - +149.7 ps worst slack, at the WC corner, no negative slack (shortest period 2,350 ps)
+     - +136.4 ps worst slack over the WC and BC corners, no negative slack
      - ``make pnr``
    * - layout, hold
-     - +12.4 ps worst slack, at the BC corner, no violation
+     - +12.1 ps worst slack over both corners, no violation
      - ``make pnr``
    * - layout, area
-     - 41,125 um2 of instances, 56.5 % of the core
+     - 43,834 um2 of instances, 60.2 % of the core
      - ``make pnr``
    * - layout, routing
-     - every net routed, 0 routing rule faults, 0 antenna faults
+     - every net routed, 0 routing rule faults
      - ``make pnr``
 
-The layout took 649 s of flow time on two threads of the shared machine, with ``make equiv`` running beside it. It meets the clock with margin where the synthesis estimate misses it by 107 ps, as in earlier releases. The estimate gives each border of a kept unit a guessed share of the period, and its latest path crosses two such borders, while the layout times the block as a whole.
+The layout took 1,739 s of flow time on two threads at low priority, beside the CI run. It meets the clock with margin where the synthesis estimate misses it by 155 ps, as in earlier releases. The estimate gives each border of a kept unit a guessed share of the period, and its latest path crosses three such borders, while the layout times the block as a whole.
 
-The equivalence job lets the netlist take any value in two places of ``rdl_top`` (an index and a constant), which the RTL leaves open. In an earlier release, a copy of a netlist with two writeback data bits swapped at the port of ``u_agu`` failed ``rand_small`` at cycle 137 with a wrong load value, and the equivalence job found it not equivalent at ``lsu_core_wb_o[3]``, which shows that both checks can fail.
+The equivalence job lets the netlist take any value in the places of ``rdl_top`` that the RTL leaves open (an index and a constant). In an earlier release, a copy of a netlist with two writeback data bits swapped at the port of ``u_agu`` failed ``rand_small`` with a wrong load value, and the equivalence job found it not equivalent at ``lsu_core_wb_o[3]``, which shows that both checks can fail.
 
 Not run: a simulation of the routed netlist, and any simulation with cell delays (the netlist runs use ``-nospecify`` or no timing at all). The reset check drives idle inputs only, so it says nothing about an input that is unknown during reset.
 

@@ -50,16 +50,19 @@ Ronda-LSU is the load-store unit and 32 KB L1 data cache of a four-wide out-of-o
 |---|---|---|---|
 | Load-to-use latency, L1 hit | 4 cycles | 4 cycles | `make test` (`top.load_to_use`) |
 | Memory ops per cycle, 10,000 bank-disjoint hits | at least 1.9 | 1.997 | `make test` (`top.ops_per_cycle`) |
+| Memory ops per cycle, bank-disjoint hits with one store in three | at least 1.9 | 1.995, and 1.993 with each store to a new line | `make test` (`top.ops_per_cycle_mixed`, `top.drain_ops_per_cycle_new_line`) |
+| Split load hitting in both parts, issue to writeback | 5 cycles (interface) | 5 cycles | `make test` (`top.split_hit_latency`) |
 | Snoop latency, snoop taken to first response transfer, not held | 6 cycles (interface) | 6 cycles | `make test` (`top.cluster_snoop_latency`) |
 | Flushes per 1,000 loads, kernel set, basic mode | at most 2 | 0.45 (every kernel 0.91 or less) | `make test-kernels` (`top.kernel_flush_rate`) |
 | Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.32 | `make test-kernels` (`top.kernel_flush_rate`) |
 | Spill-code loop, cycles saved against conservative mode | at least 15% | -0.3% (basic and aggressive take 7,134 cycles against 7,114) | `make test-kernels` (`top.kernel_spill_saving`) |
-| Flip-flops outside SRAM macros | at most 24,000 | 23,912 | `make synth` |
-| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -106 ps | `make synth` |
-| Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +170.8 ps, hold +10.4 ps, whole block, on the tree before the back-to-back drain and the split-load checks | `make pnr` |
+| Flip-flops outside SRAM macros | at most 24,000 | 23,547 | `make synth` |
+| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -155 ps | `make synth` |
+| Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +136.4 ps, hold +12.1 ps, whole block, every net routed, no routing rule fault | `make pnr` |
 | Line and branch points of the RTL hit by the tests | 90% | 99.4% of lines, 99.2% of branches (every top-level, kernel and unit run of `make test`) | `make test` (`coverage.lines`, `coverage.branches`) |
+| Cover points of the test plan | every point hit | 33 of 33 | `make test` (`coverage.cover_points`) |
 
-The kernel figures run every instruction of the Spike commit log on a model of the four-wide core (four instructions dispatched and retired a cycle, at most two of them memory ops, a 128-entry window and 1, 3 and 20 cycle latencies for ALU ops, multiplies and divides), and count replays over all five kernels together. Per kernel in conservative, basic and aggressive mode, spill_loop takes 7,114, 7,134 and 7,134 cycles, memcpy_overlap 5,554, 5,540 and 5,540, quicksort 9,701, 9,722 and 9,701, llist_insert 14,534, 11,377 and 11,887, and hash_update 26,919, 26,584 and 26,584. `doc/kernels.rst` has the stall breakdown of every kernel, measured before the drain moved beside the pipes, `doc/flow.rst` the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` the test plan and what the coverage figure counts.
+The synthesis, layout and kernel figures are of commit cacfb59, whose RTL is that of this release. The kernel figures run every instruction of the Spike commit log on a model of the four-wide core (four instructions dispatched and retired a cycle, at most two of them memory ops, a 128-entry window and 1, 3 and 20 cycle latencies for ALU ops, multiplies and divides), and count replays over all five kernels together. Per kernel in conservative, basic and aggressive mode, spill_loop takes 7,114, 7,134 and 7,134 cycles, memcpy_overlap 5,554, 5,540 and 5,540, quicksort 9,701, 9,722 and 9,701, llist_insert 14,534, 11,377 and 11,887, and hash_update 26,919, 26,584 and 26,584. `doc/kernels.rst` has the stall breakdown of every kernel, `doc/flow.rst` the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` the test plan and what the coverage figure counts.
 
 ## Running
 
@@ -84,17 +87,17 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 - A split load performs one part alone only when the LQ side table, which has two entries, can take that part's page number by the rule for page-crossing loads. Otherwise the whole load waits on the part that waits and replays, as a split load did before per-part perform.
 - The spill-code loop takes 0.3% more cycles in basic and aggressive mode than in conservative mode (7,134 against 7,114) on the four-wide core model, against a target of 15% fewer (`top.kernel_spill_saving`, listed in `dv/tests/known_failures_perfv.txt`). Its 26,657 instructions need at least 6,665 cycles at four a cycle, so no LSU mode can save more than 6.3%, and 6,692 of the conservative cycles already retire four instructions or two memory ops. Nearly all of its memory ops address off `sp`, so store addresses are seldom late. The stall counters (`doc/kernels.rst`) show where the cycles go.
 - `top.drain_way_lookup` fails its cover check (`dv/tests/known_failures_drain.txt`). With the drain beside the pipes its misses in the store's set are sent at only six offsets up to 20 cycles after the retire, where it needs twelve.
-- The block has 23,912 flip-flops, under the budget of 24,000, but seven groups exceed their guides: load queue 6,311 (6,300), store queue 3,806 (3,800), store buffer 2,698 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,587 (2,500), predictor 304 (300), and AGU, coherence and registered ports 2,789 (1,750).
-- The synthesis estimate of the layout misses 400 MHz by 106 ps on the TAG stage path into the tag read of the cache, and the worst setup slack with ideal clocks is -382 ps, from the SQ head through the store buffer into the SQ issue pointer. The layout met the clock at both corners (setup +170.8 ps, hold +10.4 ps) on the tree before the back-to-back drain and the split-load checks, and was not run again on the final tree. `make equiv`, `make gates-sim` and `make gates-reset` passed on the netlist of the tree with the back-to-back drain, before the split-load checks were merged, and were not run on the final tree.
+- The block has 23,547 flip-flops, under the budget of 24,000, but five groups exceed their guides: store buffer 2,712 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,651 (2,500), predictor 307 (300), and AGU, coherence and registered ports 2,777 (1,750). The MDP index of every LQ and SQ entry moved into register-file macros to make room for the drain beside the pipes.
+- The synthesis estimate of the layout misses 400 MHz by 155 ps, and the worst setup slack with ideal clocks is -800 ps, from the WB register of the pipes through the SQ replay pick into `u_sq/u_pick.issue_ptr_q`, where one WB bit drives 99 loads unbuffered before repair. Two attempts at the clock were made in this release (the SQ head and predictor counter paths of the last release were fixed), so the miss is listed. The layout of the same RTL meets the clock at both corners (`make pnr`, setup +136.4 ps, hold +12.1 ps).
 - A load that overlaps an older SC or AMO does not wait for the atomic in basic and aggressive mode. The atomic's address is written into its LQ entry only, so the SQ treats it as an unknown address until its check, and the load can issue by color as past any such store. It may read the old value and is then replayed by the atomic's check, which is correct but costs a flush.
-- A load covered in part by an older store waits until that store is written into the L1, behind every older drain. In a four-core cluster with contested lines the oldest load of a core waited 7,023 cycles (`top.starve_cluster_mixed`, seed 421), and the core's retire stops for that long.
+- A load covered in part by an older store waits until that store is written into the L1, behind every older drain. The interface bounds that wait at 1,500 cycles in which nothing of the core waits on the L2 or answers a snoop, and `top.starve_oldest_mixed` and `top.starve_cluster_mixed` check it, but the wait in cycles is not bounded by the LSU. In a four-core cluster with contested lines the oldest load of a core waited 7,023 cycles (`top.starve_cluster_mixed`, seed 421), and the core's retire stops for that long.
 - `formal-sq` proves the store queue with split stores, the side table, the two-transfer commit and the walk wait by k-induction at depth 6. It assumes that the pipes give the last side table entry only to the oldest unretired store, and it leaves SC, AMO, LR and SFENCE.VMA entries out.
-- The fill pin lasts its full 16 cycles and covers the whole set, not only the line, and it does not end early when the waiting operations have replayed. Snoops are answered one at a time.
-- `rdl_lq` (674 lines, 557 of logic) and `rdl_agu_slot` (670, 541 of logic) are near the 600 lines of logic at which a module is split. `rdl_top` (958 lines) holds only the unit instances and their nets.
+- The fill pin lasts its full 16 cycles and covers the whole set, not only the line, and it does not end early when the waiting operations have replayed. A started store buffer drain holds snoops to any line, not only its own, for up to eight cycles. Snoops are answered one at a time.
+- `rdl_lq` (859 lines, 706 of logic) is past the 600 lines of logic at which a module is split, and is not split. `rdl_sq` (737 lines, 596 of logic), `rdl_dc` (700, 561) and `rdl_agu_slot` (679, 550) are near it. `rdl_top` (1,008 lines) holds only the unit instances and their nets.
 - The Murphi pipeline model was cut down to finish within five minutes: its run with the pin and LRs has two loads, and its three-load run has neither pins nor LRs. The two-cache, two-line run of the message model has no pin. `doc/protocol_models.rst` says what each model leaves out.
 - The litmus tests require a relaxed outcome of SB only, because the interface lets a core show only store buffering, and the random mixes require two serial outcomes per shape. The one-core reset test never resets a core that holds a dirty line, because the interface makes that unsafe.
 - The unit testbenches follow the unit specifications and may share their assumptions. The top-level harness, the cluster harness and their reference models are written from the specification alone.
 - Coverage counts only the points Verilator places (procedural blocks, case items and both sides of each `if` and `?:`), about a third of the RTL lines, and no point inside package functions.
-- `.ci/run` took 36 minutes on an eight-core machine in its last run (lint, elaboration and `make test` 2,132 s), over the half hour aimed at. The harness build with counters took 909 s of it beside the mutant builds, and the mutants 1,822 s. The harness objects are now built apart from the model, so a mutant copy recompiles the model alone, but a one-line change often makes Verilator rewrite most model files, so a top-level row still takes 20 to 130 s of processor time (`doc/flow.rst`). `.ci/run` has not been run again, so it is not known whether it now ends within 30 minutes.
+- `.ci/run` in a fresh clone of cacfb59 with an empty HOME took 2,063 s for lint, elaboration and `make test` (34 minutes) on an eight-core machine, with the layout running beside it at low priority, over the half hour aimed at. The mutants took 1,767 s of it. The harness objects are built apart from the model, so a mutant copy recompiles the model alone, but a one-line change often makes Verilator rewrite most model files, so a top-level row still takes 20 to 130 s of processor time (`doc/flow.rst`).
 - The netlist checks (`make equiv`, `make gates-sim`, `make gates-reset`, `make pnr`) run outside CI. No routed netlist is simulated, and no simulation uses cell delays.
 - The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one. It has 51 rows, with shares for the store buffer atomics, the coherence agent, the DTLB, the LQ side of atomics and fences, split stores with the SQ side table, and the AGU replay path. Mutants m008 and m009 are waived as equivalent. Mutants m030 and m057 survive their tests and are proved equivalent by `formal-mutant_m030` (inside the LSU, not at the MSHR's own ports) and `formal-mutant_m057`. `dv/tests/known_failures.txt` gives the reasons.
