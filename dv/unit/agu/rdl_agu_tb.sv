@@ -103,6 +103,8 @@ module rdl_agu_tb;
   logic [PIPE_COUNT-1:0] s_pmp;
   logic [PIPE_COUNT-1:0] s_accept;
   mshr_id_t [PIPE_COUNT-1:0] s_mshr_id;
+  logic s_sb_wb_valid;
+  writeback_t s_sb_wb;
 
   // Stand-in state
   lq_info_t lq_info_mem[LQ_DEPTH];
@@ -161,6 +163,7 @@ module rdl_agu_tb;
   mshr_resp_t [PIPE_COUNT-1:0] mshr_agu_resp_data;
   logic [PIPE_COUNT-1:0] agu_top_wb_valid;
   writeback_t [PIPE_COUNT-1:0] agu_top_wb;
+  logic agu_sb_wb_ready;
 
   logic [PIPE_COUNT-1:0][BANK_COUNT-1:0] agu_dc_bank_hint_tag;
   store_way_t [PIPE_COUNT-1:0] agu_sq_way_wb;
@@ -255,9 +258,9 @@ module rdl_agu_tb;
       .agu_mshr_req_valid_data_o(agu_mshr_req_valid_data),
       .agu_mshr_req_data_o(agu_mshr_req_data),
       .mshr_agu_resp_data_i(mshr_agu_resp_data),
-      .sb_agu_wb_valid_i(1'b0),
-      .sb_agu_wb_i('0),
-      .agu_sb_wb_ready_o(),
+      .sb_agu_wb_valid_i(s_sb_wb_valid),
+      .sb_agu_wb_i(s_sb_wb),
+      .agu_sb_wb_ready_o(agu_sb_wb_ready),
       .agu_top_wb_valid_o(agu_top_wb_valid),
       .agu_top_wb_o(agu_top_wb)
   );
@@ -495,6 +498,7 @@ module rdl_agu_tb;
   int unsigned cov_way_drop_wb;
   int unsigned cov_drain_way;
   int unsigned cov_way_cross;
+  int unsigned cov_sb_wb_beside[PIPE_COUNT];
   int unsigned drop_percent;
 
   int drop_seed;
@@ -812,6 +816,7 @@ module rdl_agu_tb;
     int lq_pipe[CANDIDATES];
     int cross_free;
     int load_cross_free;
+    int sb_wb_pipe;
 
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       ag_op[pipe] = empty_op();
@@ -1258,6 +1263,27 @@ module rdl_agu_tb;
       data_next[pipe] = live ? op : empty_op();
     end
 
+    // Store buffer writeback on a pipe with nothing in DATA, pipe 1 first
+    sb_wb_pipe = -1;
+    if (s_sb_wb_valid) begin
+      for (int pipe = PIPE_COUNT - 1; pipe >= 0; pipe--) begin
+        if (sb_wb_pipe < 0 && data_next[pipe].kind == KIND_NONE) sb_wb_pipe = pipe;
+      end
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (data_next[pipe].kind != KIND_NONE && data_next[1-pipe].kind == KIND_NONE) begin
+          cov_sb_wb_beside[pipe]++;
+        end
+      end
+    end
+    `EXPECT_EQ(agu_sb_wb_ready, sb_wb_pipe >= 0, "store buffer writeback ready")
+    if (sb_wb_pipe >= 0) begin
+      data_next[sb_wb_pipe].port_valid = 1'b1;
+      data_next[sb_wb_pipe].rob_tag = s_sb_wb.rob_tag;
+      data_next[sb_wb_pipe].exception = s_sb_wb.exception;
+      data_next[sb_wb_pipe].cause = s_sb_wb.cause;
+      data_next[sb_wb_pipe].data = s_sb_wb.data;
+    end
+
     // WB
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       model_op_t op;
@@ -1422,6 +1448,8 @@ module rdl_agu_tb;
     s_pmp = '0;
     s_accept = '1;
     s_mshr_id = '0;
+    s_sb_wb_valid = 1'b0;
+    s_sb_wb = '0;
     t_lookup_valid = '0;
     t_lookup_addr = '0;
     t_lookup_store = '0;
@@ -2345,6 +2373,68 @@ module rdl_agu_tb;
   // Random traffic
   // ---------------------------------------------------------------------------------------------
 
+  function automatic writeback_t random_writeback();
+    writeback_t offer;
+    offer.rob_tag = rob_tag_t'($urandom);
+    offer.exception = chance(20);
+    offer.cause = offer.exception ? CAUSE_STORE_ACCESS : exc_cause_e'(0);
+    offer.data = {$urandom, $urandom};
+    return offer;
+  endfunction
+
+  // Store buffer writebacks offered while loads and stores hold one pipe, both or neither
+  task automatic case_store_writeback();
+    string failure;
+    writeback_t offer;
+    int accepted;
+    failure  = "";
+    accepted = 0;
+    start_case("store_writeback");
+    clear_stores();
+    place_line(pool[0], MESI_M, 3);
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) cov_sb_wb_beside[pipe] = 0;
+    for (int slot = 4; slot < 8; slot++) begin
+      lq_info_mem[slot].opcode = opcode_of(MEM_LOAD, SIZE_DOUBLE, 1'b0);
+      sq_info_mem[slot].opcode = opcode_of(MEM_STORE, SIZE_DOUBLE, 1'b0);
+    end
+    offer = random_writeback();
+    for (int round = 0; round < 400; round++) begin
+      int busy;
+      busy = int'($urandom_range(3));
+      clear_stimulus();
+
+      // Issue a load or store on each busy pipe
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (busy[pipe]) begin
+          int slot;
+          logic [63:0] vaddr;
+          slot = 4 + 2 * pipe + int'($urandom_range(1));
+          vaddr = owned_line_vaddr() | {58'd0, 6'(8 * (slot - 4))};
+          s_fresh_valid[pipe] = 1'b1;
+          s_fresh[pipe] =
+              issue_for(chance(50) ? QUEUE_LQ : QUEUE_SQ, QUEUE_PTR_WIDTH'(slot), vaddr);
+        end
+      end
+
+      // Offer the writeback, keeping it until taken
+      s_sb_wb_valid = chance(80);
+      s_sb_wb = offer;
+      settle();
+      if (s_sb_wb_valid && agu_sb_wb_ready) begin
+        accepted++;
+        offer = random_writeback();
+      end
+      finish_cycle();
+    end
+    $display(
+        "agu.store_writeback: %0d writebacks taken, %0d offers beside pipe 0, %0d beside pipe 1",
+        accepted, cov_sb_wb_beside[0], cov_sb_wb_beside[1]);
+    if (cov_sb_wb_beside[0] == 0 || cov_sb_wb_beside[1] == 0) begin
+      failure = "no writeback offered while exactly one pipe held a load or store in DATA";
+    end
+    end_case("store_writeback", failure);
+  endtask
+
   task automatic case_random(string name, int cycles);
     string failure;
     logic drain_pending;
@@ -2568,6 +2658,7 @@ module rdl_agu_tb;
       "drain_fairness": case_drain_fairness();
       "tlb_bare": case_tlb_bare();
       "range_edges": case_range_edges();
+      "store_writeback": case_store_writeback();
       "random": begin
         drop_percent = 5;
         case_random($sformatf("random_seed%0d", seed), 20000);
