@@ -1459,7 +1459,7 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` lists one-line faults of the RTL that the tests must catch. ``make test`` runs every row with ``dv/mutants/run.py``, which applies the fault to a copy of the tree in ``$(BUILD)/mutants/<id>``, builds the row's test target there and runs it. A row passes (``TEST mutant.<id> PASS``) only when a test that passes on the unchanged copy fails on the mutant by a check, an assertion or the cycle watchdog. A build error, a time-out or a row whose line is gone fails it. :doc:`flow` describes how the rows are drawn and how the runner schedules them.
 
-Every row must be killed, except the four listed with their reasons in ``dv/tests/known_failures.txt``. Mutants m008 and m009 are equivalent by inspection, m057 is proved equivalent below, and m030 is proved equivalent inside the LSU, though not at the ports of ``rdl_mshr``. ``dv/mutants/run.py --rst`` prints the table below from ``mutants.tsv``. Its test column names the test that killed the row, where a run has recorded it with ``run.py --record``, and is ``-`` otherwise.
+Every row must be killed, except the five listed with their reasons in ``dv/tests/known_failures.txt``. Mutants m008 and m009 are equivalent by inspection, m057 and m062 are proved equivalent below, and m030 is proved equivalent inside the LSU, though not at the ports of ``rdl_mshr``. ``dv/mutants/run.py --rst`` prints the table below from ``mutants.tsv``. Its test column names the test that killed the row, where a run has recorded it with ``run.py --record``, and is ``-`` otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1749,6 +1749,24 @@ Mutant m057 turns the AND of the ``ordered`` bits of the two parts of a split lo
     make -f dv/formal/mutant_m057/formal.mk formal-mutant_m057
 
 A checker bound into ``rdl_agu_data`` asserts on both pipes that a second part and the held first part it merges with have equal ``ordered`` bits. The proof closes by k-induction (depth 6) in about 30 s, and a cover run (depth 12) reaches the merge of an ordered split load on both pipes in four cycles. The mutant differs from the RTL only in the merged bit, and only where the two bits differ, so the two designs behave alike. A copy in which the second part takes the inverted bit fails the proof from reset in four cycles. The target first checks with ``run.py --stale`` that the row still names its line, and it prints ``TEST formal.mutant_m057 PASS`` only when that holds and the proof closes and both covers are reached.
+
+Equivalence of mutant m062
+--------------------------
+
+Mutant m062 moves the reset of the LQ ``ordered`` bit from each entry to the next, so the bit of entry 0 keeps its old value through reset (the reset write of the last entry falls outside the array). The LQ testbench does not catch it, because every path from that bit to a defined output needs the entry to have been written first:
+
+* The replay rules read it only for a performed entry.
+* The collision fields read it only for the entry named for replay, which is complete.
+* The training fields are defined only for a retiring load, and only a complete entry retires.
+* A result writes the bit without reading it unless the entry holds a performed part.
+
+Allocation clears the bit, and a result writes it, so after the first write the two designs hold the same value. The mutant is not equivalent at the ports, though. After reset the first retire slot points at entry 0, so ``lq_top_retire_train_o[0].ordered`` shows the bit that reset left alone while nothing retires.
+
+``dv/formal/mutant_m062/`` proves the argument on the LQ proof harness at four entries, with its assumptions on retire, flush, allocation and results::
+
+    make -f dv/formal/mutant_m062/formal.mk formal-mutant_m062
+
+A checker bound into ``rdl_lq`` tracks entry 0 from reset to the first allocation or result that hits it. In that time it asserts that the entry is empty, holds no part, is not named for replay, and is not retired on either slot. The harness assertions of ``formal-lq`` are checked along with it. A cover run reaches the retire of an ordered load from entry 0. A copy in which reset sets the part bit of every entry fails the checker in the first cycle after reset. The target first checks with ``run.py --stale`` that the row still names its line, and it prints ``TEST formal.mutant_m062 PASS`` only when that holds and the proof closes by k-induction (depth 6) and every cover is reached. The proof took 271 s and the cover run 84 s on the shared machine, and each run is stopped after 1,200 s (``M062_FORMAL_TIMEOUT``).
 
 Formal proof of the store buffer
 --------------------------------

@@ -395,6 +395,8 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
      - a pending drain wins pipe 0 within 8 cycles under full replay traffic
    * - ``tlb_bare``
      - ``rdl_tlb`` pass-through
+   * - ``store_writeback``
+     - 400 cycles of store buffer writebacks offered while fresh loads and stores hold neither pipe, one or both in DATA, each held until it is taken. The ready and the writeback of each pipe are checked against the model, which takes pipe 1 first. The case fails unless a writeback was offered while only pipe 0 and while only pipe 1 held an operation
    * - ``way_drop``
      - as ``random``, with a way drop in 40% of the cycles aimed at the operation in TAG, DATA or WB of either pipe. The case fails unless a way was dropped in each of the three stages
    * - ``random``
