@@ -1471,12 +1471,12 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - Fault
      - Target and killing test
    * - m001
-     - ``agu/rdl_agu_slot.sv:441``
+     - ``agu/rdl_agu_slot.sv:449``
      - control
      - ``and_or``
      - ``test-unit-agu``, ``agu.load_to_use``
    * - m003
-     - ``agu/rdl_agu_wb.sv:81``
+     - ``agu/rdl_agu_wb.sv:82``
      - control
      - ``const_plus_one``
      - ``test-unit-agu``, ``agu.load_to_use``
@@ -1501,12 +1501,12 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``const_plus_one``
      - ``test-unit-mdp``, -
    * - m009
-     - ``agu/rdl_agu_slot.sv:411``
+     - ``agu/rdl_agu_slot.sv:419``
      - control
      - ``const_plus_one``
      - ``test-unit-agu``, -
    * - m010
-     - ``agu/rdl_agu_slot.sv:555``
+     - ``agu/rdl_agu_slot.sv:563``
      - control
      - ``index_off_by_one``
      - ``test-unit-agu``, ``agu.split_load``
@@ -1514,9 +1514,9 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``mdp/rdl_mdp.sv:58``
      - control
      - ``const_plus_one``
-     - ``test-unit-mdp``, -
+     - ``test-unit-mdp``, ``mdp.three_ports``
    * - m012
-     - ``lq/rdl_lq_status.sv:78``
+     - ``lq/rdl_lq_status.sv:81``
      - control
      - ``and_or``
      - ``test-unit-lq``, ``lq.full_queue.seed1``
@@ -1529,9 +1529,9 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``agu/rdl_agu_outcome.sv:79``
      - control
      - ``const_plus_one``
-     - ``test-unit-agu``, -
+     - ``test-unit-agu``, ``agu.flush``
    * - m016
-     - ``sq/rdl_sq.sv:570``
+     - ``sq/rdl_sq.sv:647``
      - data
      - ``index_off_by_one``
      - ``test-unit-sq``, ``sq.random_traffic.seed1``
@@ -1539,14 +1539,14 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``dc/rdl_dc_victim.sv:60``
      - data
      - ``const_plus_one``
-     - ``test-unit-dc``, -
+     - ``test-unit-dc``, ``dc.basic.seed1``
    * - m018
-     - ``sb/rdl_sb.sv:248``
+     - ``sb/rdl_sb.sv:270``
      - data
      - ``const_plus_one``
      - ``test-unit-sb``, ``sb.random_traffic.seed1``
    * - m019
-     - ``sq/rdl_sq.sv:240``
+     - ``sq/rdl_sq.sv:266``
      - data
      - ``const_plus_one``
      - ``test-unit-sq``, ``sq.random_traffic.seed1``
@@ -1556,7 +1556,7 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``const_plus_one``
      - ``test-unit-mshr``, ``mshr.snoop_upgrade_same_cycle.seed3``
    * - m022
-     - ``rchk/rdl_rchk_entry.sv:64``
+     - ``rchk/rdl_rchk_entry.sv:83``
      - data
      - ``const_plus_one``
      - ``test-unit-rchk``, ``rchk.random``
@@ -1566,12 +1566,12 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``index_off_by_one``
      - ``test-unit-mshr``, ``mshr.single.seed11``
    * - m024
-     - ``lq/rdl_lq.sv:293``
+     - ``lq/rdl_lq.sv:316``
      - data
      - ``const_plus_one``
      - ``test-unit-lq``, ``lq.full_queue.seed1``
    * - m025
-     - ``lq/rdl_lq_issue.sv:118``
+     - ``lq/rdl_lq_issue.sv:119``
      - data
      - ``index_off_by_one``
      - ``test-unit-lq``, ``lq.full_queue.seed1``
@@ -1579,14 +1579,14 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``mdp/rdl_mdp_update.sv:94``
      - data
      - ``const_plus_one``
-     - ``test-unit-mdp``, -
+     - ``test-unit-mdp``, ``mdp.alias_collision``
    * - m027
-     - ``sb/rdl_sb.sv:410``
+     - ``sb/rdl_sb.sv:498``
      - data
      - ``const_plus_one``
      - ``test-unit-sb``, ``sb.random_traffic.seed1``
    * - m029
-     - ``lq/rdl_lq_issue.sv:77``
+     - ``lq/rdl_lq_issue.sv:78``
      - data
      - ``eq_ne``
      - ``test-unit-lq``, ``lq.full_queue.seed1``
@@ -1596,7 +1596,7 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``const_plus_one``
      - ``test-unit-mshr``, -
    * - m031
-     - ``sb/rdl_sb.sv:432``
+     - ``sb/rdl_sb.sv:520``
      - control
      - ``negate_condition``
      - ``test-unit-sb``, ``sb.random_traffic.seed1``
@@ -1610,83 +1610,78 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - data
      - ``const_plus_one``
      - ``test-top``, ``top.self_check``
-   * - m034
-     - ``lq/rdl_lq.sv:626``
-     - data
-     - ``index_off_by_one``
-     - ``test-unit-lq``, ``lq.full_queue.seed1``
    * - m035
      - ``sb/rdl_sb_amo.sv:60``
      - control
      - ``negate_condition``
-     - ``test-unit-sb``, -
+     - ``test-unit-sb``, ``sb.amo_ops.seed1``
    * - m036
      - ``sb/rdl_sb_atomic.sv:92``
      - data
      - ``eq_ne``
-     - ``test-unit-sb``, -
+     - ``test-unit-sb``, ``sb.fences.seed1``
    * - m037
      - ``sb/rdl_sb_atomic.sv:162``
      - data
      - ``index_off_by_one``
-     - ``test-unit-sb``, -
+     - ``test-unit-sb``, ``sb.fences.seed1``
    * - m038
      - ``coh/rdl_coh.sv:123``
      - control
      - ``eq_ne``
-     - ``test-unit-dc``, -
+     - ``test-unit-dc``, ``dc.snoop_resv.seed5``
    * - m039
      - ``coh/rdl_coh.sv:140``
      - control
      - ``negate_condition``
-     - ``test-unit-dc``, -
+     - ``test-unit-dc``, ``dc.snoop_pin.seed5``
    * - m040
      - ``coh/rdl_coh.sv:178``
      - data
      - ``const_plus_one``
-     - ``test-unit-dc``, -
+     - ``test-unit-dc``, ``dc.snoop_states.seed5``
    * - m041
      - ``coh/rdl_coh_resv.sv:53``
      - data
      - ``eq_ne``
-     - ``test-unit-dc``, -
+     - ``test-unit-dc``, ``dc.snoop_resv.seed5``
    * - m042
      - ``tlb/rdl_tlb.sv:155``
      - control
      - ``negate_condition``
-     - ``test-unit-tlb``, -
+     - ``test-unit-tlb``, ``tlb.pmp``
    * - m043
      - ``tlb/rdl_tlb_perm.sv:38``
      - control
      - ``and_or``
-     - ``test-unit-tlb``, -
+     - ``test-unit-tlb``, ``tlb.perm``
    * - m044
      - ``tlb/rdl_tlb_entries.sv:119``
      - data
      - ``const_plus_one``
-     - ``test-unit-tlb``, -
+     - ``test-unit-tlb``, ``tlb.perm``
    * - m045
-     - ``lq/rdl_lq_status.sv:75``
+     - ``lq/rdl_lq_status.sv:78``
      - control
      - ``negate_condition``
      - ``test-unit-lq``, ``lq.full_queue.seed1``
    * - m046
-     - ``lq/rdl_lq_status.sv:144``
+     - ``lq/rdl_lq_status.sv:147``
      - control
      - ``negate_condition``
      - ``test-unit-lq``, ``lq.full_queue.seed1``
    * - m047
-     - ``lq/rdl_lq_status.sv:172``
+     - ``lq/rdl_lq_status.sv:174``
      - data
      - ``index_off_by_one``
      - ``test-unit-lq``, ``lq.flush_alloc_retire.seed1``
    * - m048
-     - ``lq/rdl_lq_status.sv:165``
+     - ``lq/rdl_lq_status.sv:168``
      - data
      - ``const_plus_one``
      - ``test-unit-lq``, ``lq.random.seed1``
    * - m049
-     - ``sq/rdl_sq_stage.sv:230``
+     - ``sq/rdl_sq_stage.sv:229``
      - control
      - ``swap_neighbour``
      - ``test-unit-sq``, ``sq.random_traffic.seed1``
@@ -1696,12 +1691,12 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``and_or``
      - ``test-unit-sq``, ``sq.random_traffic.seed1``
    * - m051
-     - ``sq/rdl_sq_cross.sv:96``
+     - ``sq/rdl_sq_cross.sv:99``
      - data
      - ``const_plus_one``
      - ``test-unit-sq``, ``sq.random_traffic.seed1``
    * - m052
-     - ``sq/rdl_sq_stage.sv:247``
+     - ``sq/rdl_sq_stage.sv:246``
      - data
      - ``index_off_by_one``
      - ``test-unit-sq``, ``sq.random_traffic.seed1``
@@ -1711,7 +1706,7 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``eq_ne``
      - ``test-unit-agu``, ``agu.load_to_use``
    * - m057
-     - ``agu/rdl_agu_data.sv:292``
+     - ``agu/rdl_agu_data.sv:315``
      - data
      - ``and_or``
      - ``test-unit-agu``, -
@@ -1724,6 +1719,96 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``agu/rdl_agu_addr.sv:65``
      - data
      - ``const_plus_one``
+     - ``test-unit-agu``, ``agu.priority``
+   * - m060
+     - ``lq/rdl_lq.sv:585``
+     - control
+     - ``negate_condition``
+     - ``test-unit-lq``, ``lq.full_queue.seed1``
+   * - m061
+     - ``lq/rdl_lq.sv:523``
+     - control
+     - ``index_off_by_one``
+     - ``test-unit-lq``, ``lq.full_queue.seed1``
+   * - m062
+     - ``lq/rdl_lq.sv:604``
+     - data
+     - ``index_off_by_one``
+     - ``test-unit-lq``, -
+   * - m063
+     - ``lq/rdl_lq_cross.sv:144``
+     - control
+     - ``const_plus_one``
+     - ``test-unit-lq``, ``lq.full_queue.seed1``
+   * - m064
+     - ``lq/rdl_lq_cross.sv:90``
+     - data
+     - ``index_off_by_one``
+     - ``test-unit-lq``, ``lq.full_queue.seed1``
+   * - m065
+     - ``common/rdl_rf_pair.sv:44``
+     - data
+     - ``const_plus_one``
+     - ``test-unit-lq``, ``lq.full_queue.seed1``
+   * - m066
+     - ``rchk/rdl_rchk.sv:65``
+     - control
+     - ``const_plus_one``
+     - ``test-unit-rchk``, ``rchk.random``
+   * - m067
+     - ``rchk/rdl_rchk.sv:219``
+     - data
+     - ``and_or``
+     - ``test-unit-rchk``, ``rchk.random``
+   * - m069
+     - ``agu/rdl_agu_wb.sv:67``
+     - data
+     - ``index_off_by_one``
+     - ``test-unit-agu``, ``agu.store_writeback``
+   * - m070
+     - ``sb/rdl_sb.sv:535``
+     - control
+     - ``and_or``
+     - ``test-unit-sb``, ``sb.random_traffic.seed1``
+   * - m071
+     - ``sb/rdl_sb.sv:471``
+     - data
+     - ``index_off_by_one``
+     - ``test-unit-sb``, ``sb.random_traffic.seed1``
+   * - m072
+     - ``dc/rdl_dc.sv:453``
+     - control
+     - ``and_or``
+     - ``test-unit-dc``, ``dc.snoop_states.seed5``
+   * - m073
+     - ``sq/rdl_sq.sv:226``
+     - control
+     - ``negate_condition``
+     - ``test-unit-sq``, ``sq.random_traffic.seed1``
+   * - m074
+     - ``sq/rdl_sq.sv:678``
+     - data
+     - ``index_off_by_one``
+     - ``test-unit-sq``, ``sq.random_traffic.seed1``
+   * - m075
+     - ``dc/rdl_dc_drain.sv:65``
+     - control
+     - ``const_plus_one``
+     - ``test-unit-dc``, ``dc.drain_pipeline.seed1``
+   * - m076
+     - ``dc/rdl_dc_drain.sv:98``
+     - control
+     - ``const_plus_one``
+     - ``test-unit-dc``, ``dc.drain_pipeline.seed1``
+   * - m077
+     - ``dc/rdl_dc.sv:447``
+     - data
+     - ``eq_ne``
+     - ``test-unit-dc``, ``dc.snoop_states.seed5``
+   * - m078
+     - ``agu/rdl_agu_data.sv:85``
+     - control
+     - ``eq_ne``
      - ``test-unit-agu``, ``agu.priority``
 
 Equivalence of mutant m030

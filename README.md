@@ -100,4 +100,4 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 - Coverage counts only the points Verilator places (procedural blocks, case items and both sides of each `if` and `?:`), about a third of the RTL lines, and no point inside package functions.
 - `.ci/run` in a fresh clone of cacfb59 with an empty HOME took 2,063 s for lint, elaboration and `make test` (34 minutes) on an eight-core machine, with the layout running beside it at low priority, over the half hour aimed at. The mutants took 1,767 s of it. The harness objects are built apart from the model, so a mutant copy recompiles the model alone, but a one-line change often makes Verilator rewrite most model files, so a top-level row still takes 20 to 130 s of processor time (`doc/flow.rst`).
 - The netlist checks (`make equiv`, `make gates-sim`, `make gates-reset`, `make pnr`) run outside CI. No routed netlist is simulated, and no simulation uses cell delays.
-- The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one. It has 51 rows, with shares for the store buffer atomics, the coherence agent, the DTLB, the LQ side of atomics and fences, split stores with the SQ side table, and the AGU replay path. Mutants m008 and m009 are waived as equivalent. Mutants m030 and m057 survive their tests and are proved equivalent by `formal-mutant_m030` (inside the LSU, not at the MSHR's own ports) and `formal-mutant_m057`. `dv/tests/known_failures.txt` gives the reasons.
+- The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one. It has 68 rows: the 30 first drawn, less one whose line is gone, and shares for the store buffer atomics, the coherence agent, the DTLB, the LQ side of atomics and fences, split stores with the SQ side table, the AGU replay path, and in this release per-part perform of split loads, the LQ side table, the register files of the predictor indexes and the drain beside the pipes (rows that did not build or whose lines were rewritten were drawn again, as the table's header says). Mutants m008 and m009 are waived as equivalent. Mutants m030, m057 and m062 survive their tests and are proved equivalent by `formal-mutant_m030` (inside the LSU, not at the MSHR's own ports), `formal-mutant_m057` and `formal-mutant_m062` (wherever the bit is read, not at the raw training port, which is defined only for a retiring load). `dv/tests/known_failures.txt` gives the reasons.
