@@ -96,7 +96,7 @@ GCC 14.2.0, and another compiler version can shift them slightly.
 Results
 -------
 
-``make test-kernels`` runs every trace through the LSU in each predictor mode, on the four-wide core model described under Kernels in :doc:`verification`, and prints the stall counters of each run. It ends with the figures below and two checks against the targets, ``kernel_flush_rate`` (at most 2 flushes per 1,000 loads over the set in basic and in aggressive mode) and ``kernel_spill_saving`` (at least 15 % fewer cycles for ``spill_loop`` in both modes than in conservative mode). The figures below were measured by that target on the tree before the drain moved beside the pipes, with the traces built by GCC 14.2.0 and Spike 0.0.5.dev20. A flush here is a replay named by the load retire status port. No kernel took a trap or any other flush. IPC is the number of instructions retired per cycle.
+``make test-kernels`` runs every trace through the LSU in each predictor mode, on the four-wide core model described under Kernels in :doc:`verification`, and prints the stall counters of each run. It ends with the figures below and two checks against the targets, ``kernel_flush_rate`` (at most 2 flushes per 1,000 loads over the set in basic and in aggressive mode) and ``kernel_spill_saving`` (at least 15 % fewer cycles for ``spill_loop`` in both modes than in conservative mode). The figures below were measured by that target on commit ``cacfb59``, with the traces built by GCC 14.2.0 and Spike 0.0.5.dev20. A flush here is a replay named by the load retire status port. No kernel took a trap or any other flush. IPC is the number of instructions retired per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -111,113 +111,111 @@ Results
      - Flushes per 1,000 loads
    * - ``spill_loop``
      - conservative
-     - 7034
-     - 3.790
+     - 7114
+     - 3.747
      - 5118
      - 0
      - 0.00
    * -
      - basic
-     - 7038
-     - 3.788
+     - 7134
+     - 3.737
      - 5118
-     - 1
-     - 0.20
+     - 2
+     - 0.39
    * -
      - aggressive
-     - 7038
-     - 3.788
+     - 7134
+     - 3.737
      - 5118
-     - 1
-     - 0.20
+     - 2
+     - 0.39
    * - ``llist_insert``
      - conservative
-     - 14333
-     - 1.150
+     - 14534
+     - 1.134
      - 5689
      - 0
      - 0.00
    * -
      - basic
-     - 11180
-     - 1.474
+     - 11377
+     - 1.448
      - 5689
-     - 4
-     - 0.70
+     - 3
+     - 0.53
    * -
      - aggressive
-     - 11641
-     - 1.415
+     - 11887
+     - 1.386
      - 5689
      - 3
      - 0.53
    * - ``memcpy_overlap``
      - conservative
-     - 5573
-     - 2.203
+     - 5554
+     - 2.210
      - 1802
      - 0
      - 0.00
    * -
      - basic
-     - 5563
-     - 2.207
+     - 5540
+     - 2.216
      - 1802
      - 1
      - 0.55
    * -
      - aggressive
-     - 5563
-     - 2.207
+     - 5540
+     - 2.216
      - 1802
      - 1
      - 0.55
    * - ``quicksort``
      - conservative
-     - 9333
-     - 3.721
+     - 9701
+     - 3.580
      - 4375
      - 0
      - 0.00
    * -
      - basic
-     - 9347
-     - 3.716
+     - 9722
+     - 3.573
      - 4375
-     - 3
-     - 0.69
+     - 4
+     - 0.91
    * -
      - aggressive
-     - 9340
-     - 3.719
+     - 9701
+     - 3.580
      - 4375
-     - 2
-     - 0.46
+     - 1
+     - 0.23
    * - ``hash_update``
      - conservative
-     - 25912
-     - 3.646
+     - 26919
+     - 3.510
      - 5233
      - 0
      - 0.00
    * -
      - basic
-     - 25674
-     - 3.680
+     - 26584
+     - 3.554
      - 5233
      - 0
      - 0.00
    * -
      - aggressive
-     - 25674
-     - 3.680
+     - 26584
+     - 3.554
      - 5233
      - 0
      - 0.00
 
-Over the whole set, basic mode gives 0.41 and aggressive mode 0.32 flushes per 1,000 loads (9 and 7 replays in 22,217 loads), within the target of 2, and each kernel is within 2 on its own. The spill-code loop takes 0.06 % more cycles in basic and in aggressive mode than in conservative mode (7,038 against 7,034). The target is at least 15 % fewer, so it is missed, and ``kernel_spill_saving`` is listed in ``dv/tests/known_failures_perfv.txt``.
-
-With the drain beside the pipes, ``make test-kernels`` gave these cycles in conservative, basic and aggressive mode: ``spill_loop`` 7,114, 7,134 and 7,134, ``llist_insert`` 14,534, 11,377 and 11,887, ``memcpy_overlap`` 5,554, 5,540 and 5,540, ``quicksort`` 9,701, 9,722 and 9,701, and ``hash_update`` 26,919, 26,584 and 26,584. ``memcpy_overlap`` runs 0.3 % to 0.4 % faster than in the table above, and the other kernels take 1.1 % to 4.0 % more cycles, with more cycles in which the window is empty and more in which dispatch ready is low while the LQ and SQ are not near full (``hash_update`` in conservative mode has 1,474 ``empty`` cycles against 614, and 2,167 such dispatch cycles against 1,014). The set gives 0.45 flushes per 1,000 loads in basic mode and 0.32 in aggressive mode, and ``spill_loop`` takes 0.3 % more cycles in both modes than in conservative mode. The stall breakdown below was not measured again.
+Over the whole set, basic mode gives 0.45 and aggressive mode 0.32 flushes per 1,000 loads (10 and 7 replays in 22,217 loads), within the target of 2, and each kernel is within 2 on its own. The spill-code loop takes 0.3 % more cycles in basic and in aggressive mode than in conservative mode (7,134 against 7,114). The target is at least 15 % fewer, so it is missed, and ``kernel_spill_saving`` is listed in ``dv/tests/known_failures_perfv.txt``.
 
 Stall breakdown
 ~~~~~~~~~~~~~~~
@@ -243,198 +241,198 @@ Each cycle of a run is counted once, by why the oldest unretired instruction did
      - ``flush``
    * - ``spill_loop``
      - conservative
-     - 27
+     - 42
+     - 3
+     - 35
+     - 2
      - 0
-     - 10
-     - 0
-     - 0
-     - 29
-     - 192
-     - 6693
-     - 70
-     - 13
+     - 17
+     - 175
+     - 6692
+     - 75
+     - 73
      - 0
    * -
      - basic
-     - 20
+     - 32
      - 0
-     - 10
+     - 37
+     - 26
+     - 0
      - 17
-     - 0
-     - 11
-     - 192
-     - 6691
-     - 67
-     - 24
-     - 6
+     - 176
+     - 6687
+     - 73
+     - 78
+     - 8
    * -
      - aggressive
-     - 20
+     - 32
      - 0
-     - 10
+     - 37
+     - 26
+     - 0
      - 17
-     - 0
-     - 11
-     - 192
-     - 6691
-     - 67
-     - 24
-     - 6
+     - 176
+     - 6687
+     - 73
+     - 78
+     - 8
    * - ``llist_insert``
      - conservative
-     - 8036
+     - 7969
      - 0
-     - 57
+     - 91
      - 0
      - 0
-     - 2666
+     - 2662
      - 4
-     - 3435
-     - 26
-     - 109
+     - 3448
+     - 47
+     - 313
      - 0
    * -
      - basic
-     - 5481
+     - 5427
      - 0
-     - 60
-     - 4
+     - 94
+     - 8
      - 0
-     - 1853
+     - 1835
      - 4
      - 3636
-     - 26
-     - 109
-     - 7
+     - 47
+     - 321
+     - 5
    * -
      - aggressive
-     - 5850
+     - 5834
      - 0
-     - 60
-     - 4
+     - 94
+     - 8
      - 0
-     - 1974
+     - 1972
      - 4
-     - 3609
-     - 26
-     - 109
+     - 3602
+     - 47
+     - 321
      - 5
    * - ``memcpy_overlap``
      - conservative
-     - 352
-     - 14
+     - 343
+     - 17
      - 4
+     - 23
      - 0
-     - 0
-     - 85
-     - 2612
-     - 2505
+     - 60
+     - 2596
+     - 2510
      - 0
      - 1
      - 0
    * -
      - basic
-     - 356
-     - 12
+     - 343
+     - 17
      - 4
      - 24
      - 2
-     - 63
-     - 2585
-     - 2509
+     - 60
+     - 2569
+     - 2513
      - 0
      - 1
      - 7
    * -
      - aggressive
-     - 356
-     - 12
+     - 343
+     - 17
      - 4
      - 24
      - 2
-     - 63
-     - 2585
-     - 2509
+     - 60
+     - 2569
+     - 2513
      - 0
      - 1
      - 7
    * - ``quicksort``
      - conservative
-     - 5
+     - 6
      - 0
-     - 73
+     - 126
      - 0
      - 0
-     - 1
-     - 241
-     - 8579
-     - 273
-     - 161
+     - 2
+     - 233
+     - 8586
+     - 288
+     - 460
      - 0
    * -
      - basic
+     - 19
+     - 0
+     - 126
+     - 0
+     - 0
      - 15
-     - 0
-     - 73
-     - 0
-     - 0
-     - 8
-     - 241
-     - 8572
-     - 273
-     - 161
-     - 4
+     - 233
+     - 8574
+     - 288
+     - 460
+     - 7
    * -
      - aggressive
-     - 10
+     - 6
      - 0
-     - 73
+     - 126
      - 0
      - 0
-     - 5
-     - 241
-     - 8575
-     - 273
-     - 161
+     - 2
+     - 233
+     - 8584
+     - 288
+     - 460
      - 2
    * - ``hash_update``
      - conservative
-     - 469
+     - 338
      - 0
-     - 271
-     - 427
+     - 401
+     - 495
      - 0
-     - 373
-     - 30
-     - 23113
-     - 615
-     - 614
+     - 288
+     - 95
+     - 23088
+     - 740
+     - 1474
      - 0
    * -
      - basic
-     - 391
+     - 188
      - 0
-     - 271
-     - 346
+     - 402
+     - 440
      - 0
-     - 431
-     - 30
-     - 23457
-     - 133
-     - 615
+     - 342
+     - 95
+     - 23432
+     - 206
+     - 1479
      - 0
    * -
      - aggressive
-     - 391
+     - 188
      - 0
-     - 271
-     - 346
+     - 402
+     - 440
      - 0
-     - 431
-     - 30
-     - 23457
-     - 133
-     - 615
+     - 342
+     - 95
+     - 23432
+     - 206
+     - 1479
      - 0
 
 The second table gives the cycles in which dispatch stopped on a full window or at a third memory op, the cycles in which a memory op was among the next four instructions to dispatch, and of those the cycles with dispatch ready low, split by how full the core's own count of LQ and SQ entries was. The last columns give the loads that wrote back before an older store's address (``early``) and the replays they caused.
@@ -457,195 +455,195 @@ The second table gives the cycles in which dispatch stopped on a full window or 
      - Replays (stale value)
    * - ``spill_loop``
      - conservative
-     - 58
-     - 303
-     - 5599
      - 0
-     - 27
-     - 9
-     - 63
-     - 120
+     - 303
+     - 5713
+     - 0
+     - 15
+     - 2
+     - 23
+     - 275
      - 0
      - 0 (0)
    * -
      - basic
      - 0
      - 305
-     - 5634
+     - 5728
      - 0
-     - 27
-     - 2
-     - 63
-     - 129
-     - 457
-     - 1 (1)
+     - 15
+     - 0
+     - 23
+     - 278
+     - 747
+     - 2 (2)
    * -
      - aggressive
      - 0
      - 305
-     - 5634
+     - 5728
      - 0
-     - 27
-     - 2
-     - 63
-     - 129
-     - 457
-     - 1 (1)
+     - 15
+     - 0
+     - 23
+     - 278
+     - 747
+     - 2 (2)
    * - ``llist_insert``
      - conservative
      - 0
-     - 87
-     - 14115
-     - 2754
+     - 85
+     - 14315
+     - 2653
      - 0
-     - 7779
+     - 7768
      - 0
-     - 228
+     - 541
      - 0
      - 0 (0)
    * -
      - basic
      - 0
      - 87
-     - 10954
-     - 1747
+     - 11154
+     - 1722
      - 0
-     - 5337
+     - 5260
      - 0
-     - 273
-     - 1301
-     - 4 (4)
+     - 582
+     - 1292
+     - 3 (3)
    * -
      - aggressive
      - 0
-     - 86
-     - 11419
-     - 1918
+     - 83
+     - 11663
+     - 1900
      - 0
-     - 5677
+     - 5634
      - 0
-     - 276
-     - 1098
+     - 582
+     - 1085
      - 3 (3)
    * - ``memcpy_overlap``
      - conservative
-     - 2876
+     - 2885
      - 1
-     - 2434
+     - 2406
      - 0
      - 0
      - 0
-     - 69
-     - 22
+     - 52
+     - 11
      - 0
      - 0 (0)
    * -
      - basic
-     - 2865
+     - 2828
      - 1
-     - 2432
+     - 2428
      - 0
      - 0
      - 0
-     - 55
-     - 2
+     - 51
+     - 13
      - 0
      - 1 (1)
    * -
      - aggressive
-     - 2865
+     - 2828
      - 1
-     - 2432
+     - 2428
      - 0
      - 0
      - 0
-     - 55
-     - 2
+     - 51
+     - 13
      - 0
      - 1 (1)
    * - ``quicksort``
      - conservative
-     - 384
+     - 372
      - 291
-     - 5461
+     - 5836
      - 0
      - 0
      - 4
      - 0
-     - 295
+     - 669
      - 0
      - 0 (0)
    * -
      - basic
-     - 384
-     - 296
-     - 5471
+     - 372
+     - 295
+     - 5848
      - 0
      - 0
      - 0
      - 0
-     - 293
-     - 12
-     - 3 (3)
+     - 667
+     - 11
+     - 4 (4)
    * -
      - aggressive
-     - 384
-     - 294
-     - 5466
+     - 372
+     - 292
+     - 5835
      - 0
      - 0
      - 0
      - 0
-     - 293
-     - 9
-     - 2 (2)
+     - 667
+     - 10
+     - 1 (1)
    * - ``hash_update``
      - conservative
-     - 1951
-     - 240
-     - 9094
+     - 1848
+     - 261
+     - 10265
      - 0
      - 0
      - 3
      - 0
-     - 1014
+     - 2167
      - 0
      - 0 (0)
    * -
      - basic
-     - 1174
-     - 223
-     - 9038
+     - 908
+     - 226
+     - 10097
      - 0
      - 0
      - 2
      - 0
-     - 1016
-     - 1201
+     - 2167
+     - 1199
      - 0 (0)
    * -
      - aggressive
-     - 1174
-     - 223
-     - 9038
+     - 908
+     - 226
+     - 10097
      - 0
      - 0
      - 2
      - 0
-     - 1016
-     - 1201
+     - 2167
+     - 1199
      - 0 (0)
 
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
 
-The spill-code loop retires 26,657 instructions, so at four a cycle it cannot take fewer than 6,665 cycles, whatever the LSU does. Conservative mode takes 7,034 cycles, of which 6,693 retire four instructions or two memory ops (``bandwidth``). A predicted mode can therefore save at most 369 cycles, 5.2 % of the conservative count, and the 15 % target cannot be reached on this kernel by the LSU. The rule that holds it back is the core's retire width of four instructions a cycle. Of its 7,969 memory ops, 7,387 address off ``sp``, whose value is ready long before they dispatch, so store addresses are seldom late and conservative mode holds few loads. Of the 341 cycles that are not ``bandwidth``, only 66 wait on the oldest memory op (``load_wait``, ``ready_other`` and ``store``), and 192 are ``execute``. In basic mode 457 loads wrote back ahead of an older store's address and one of them replayed, without a gain in cycles.
+The spill-code loop retires 26,657 instructions, so at four a cycle it cannot take fewer than 6,665 cycles, whatever the LSU does. Conservative mode takes 7,114 cycles, of which 6,692 retire four instructions or two memory ops (``bandwidth``). A predicted mode can therefore save at most 449 cycles, 6.3 % of the conservative count, and the 15 % target cannot be reached on this kernel by the LSU. The rule that holds it back is the core's retire width of four instructions a cycle. Most of its memory ops address off ``sp``, whose value is ready long before they dispatch, so store addresses are seldom late and conservative mode holds few loads. Of the 422 cycles in conservative mode that are not ``bandwidth``, only 99 wait on the oldest memory op (``load_wait``, ``load_miss``, ``store``, ``ready_check`` and ``ready_other``), and 175 are ``execute``. In basic mode 747 loads wrote back ahead of an older store's address and two of them replayed, without a gain in cycles.
 
-``llist_insert`` is the kernel where the predictor pays. Its walk is a chain of dependent loads, the LQ is full or near full in most cycles with dispatch ready low, and basic mode saves 3,153 cycles (22 %) against conservative mode and aggressive mode 2,692 (19 %). Basic mode replays 4 loads (0.70 per 1,000).
+``llist_insert`` is the kernel where the predictor pays. Its walk is a chain of dependent loads, the LQ is full or near full in most cycles with dispatch ready low, and basic mode saves 3,157 cycles (22 %) against conservative mode and aggressive mode 2,647 (18 %). Basic mode replays 3 loads (0.53 per 1,000).
 
-``quicksort`` and ``hash_update`` are close to the width limit in every mode (IPC 3.72 and 3.65 to 3.68). ``hash_update`` is 0.9 % faster in basic mode. ``quicksort`` is 0.15 % slower in basic mode, where 3 loads replayed.
+``quicksort`` and ``hash_update`` are close to the width limit in every mode (IPC 3.57 to 3.58 and 3.51 to 3.55). ``hash_update`` is 1.2 % faster in basic and in aggressive mode. ``quicksort`` is 0.2 % slower in basic mode, where 4 loads replayed, and takes the same 9,701 cycles in aggressive mode as in conservative mode.
 
-``memcpy_overlap`` spends most of its cycles in the checksum loop after each copy, whose ``xor``, ``mul``, ``srli``, ``xor`` chain takes six cycles a doubleword. The oldest instruction then waits for its result (``execute``, 2,612 cycles in conservative mode) while the window fills behind it (2,876 cycles with the window full).
+``memcpy_overlap`` spends most of its cycles in the checksum loop after each copy, whose ``xor``, ``mul``, ``srli``, ``xor`` chain takes six cycles a doubleword. The oldest instruction then waits for its result (``execute``, 2,596 cycles in conservative mode) while the window fills behind it (2,885 cycles with the window full).
 
 A failed self-check ends the run with one of these codes:
 
