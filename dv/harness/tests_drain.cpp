@@ -86,6 +86,16 @@ ProgramOp memOp(int64_t seq, bool is_store, uint64_t va, int size, uint64_t valu
   return op;
 }
 
+// Store to each line so the core holds it in M, then let the drains finish
+bool ownLines(Bench& bench, std::mt19937_64& rng, uint64_t base, int count, std::vector<uint64_t>& lines) {
+  lines = spreadLines(base, count, 64);
+  std::vector<ProgramOp> warm;
+  for (size_t i = 0; i < lines.size(); ++i) {
+    warm.push_back(memOp(static_cast<int64_t>(i), true, lines[i], 8, rng()));
+  }
+  return bench.runProgram(warm, 20000) && bench.idleFor(16);
+}
+
 bool reachedBench(Bench& bench, bool condition, const std::string& what) {
   if (!condition && !bench.failed()) {
     bench.fail("never reached: " + what);
@@ -321,12 +331,8 @@ bool testCoalesceOffsets(Bench& bench, const TestOptions& options) {
   bench.l2().setConfig(fastL2());
   bench.reset(5);
   std::mt19937_64 rng(options.seed);
-  std::vector<uint64_t> lines = spreadLines(kDrainBase + 0x10000, 8, 64);
-  std::vector<ProgramOp> warm;
-  for (size_t i = 0; i < lines.size(); ++i) {
-    warm.push_back(memOp(static_cast<int64_t>(i), true, lines[i], 8, rng()));
-  }
-  if (!bench.runProgram(warm, 20000) || !bench.idleFor(16)) {
+  std::vector<uint64_t> lines;
+  if (!ownLines(bench, rng, kDrainBase + 0x10000, 8, lines)) {
     return false;
   }
 
@@ -383,12 +389,8 @@ bool testFlushMidDrain(Bench& bench, const TestOptions& options) {
   bench.l2().setConfig(fastL2());
   bench.reset(5);
   std::mt19937_64 rng(options.seed);
-  std::vector<uint64_t> lines = spreadLines(kDrainBase + 0x20000, 8, 64);
-  std::vector<ProgramOp> warm;
-  for (size_t i = 0; i < lines.size(); ++i) {
-    warm.push_back(memOp(static_cast<int64_t>(i), true, lines[i], 8, rng()));
-  }
-  if (!bench.runProgram(warm, 20000) || !bench.idleFor(16)) {
+  std::vector<uint64_t> lines;
+  if (!ownLines(bench, rng, kDrainBase + 0x20000, 8, lines)) {
     return false;
   }
 
@@ -499,12 +501,8 @@ bool testResetMidDrain(Bench& bench, const TestOptions& options) {
   std::vector<std::vector<ProgramOp>> programs(kSnoopWindow);
   for (int round = 0; round < kSnoopWindow && !bench.failed(); ++round) {
     uint64_t region = kResetBase + static_cast<uint64_t>(round) * 0x1000;
-    std::vector<uint64_t> lines = spreadLines(region, 4, 64);
-    std::vector<ProgramOp> warm;
-    for (size_t i = 0; i < lines.size(); ++i) {
-      warm.push_back(memOp(static_cast<int64_t>(i), true, lines[i], 8, rng()));
-    }
-    if (!bench.runProgram(warm, 20000) || !bench.idleFor(16)) {
+    std::vector<uint64_t> lines;
+    if (!ownLines(bench, rng, region, 4, lines)) {
       return false;
     }
     cover.after(bench);
