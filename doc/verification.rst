@@ -261,7 +261,7 @@ The tests below are listed in ``dv/tests/top_tests_perfv.txt``.
    * - ``reset_predicted_mode``
      - resets of 1 to 4 cycles in basic-mode (odd seed) or aggressive-mode (even seed) traffic, one of them while a predictor clear requested by ``rdl_mdpctl`` runs. ``rdl_mdpctl`` read in the first cycle after each reset must give ``0x100`` (conservative, sweep running), and 3,000 ops after the last reset run with stale load writebacks counted as errors, as in conservative mode. The four resets in traffic have the cover of ``reset_mid_traffic``, except the first dispatch, because the first access after each of them is the CSR read.
 
-The ``reset_`` tests above cover the snoop port and the predictor mode in the first cycle after reset. Dispatch and CSR accesses in that cycle are covered by ``first_cycle_access`` and ``first_cycle_csr``. A walker response or a cluster response cannot come before a request, so the first cycle after reset has no case for them. A reset of one core while the other cores of its cluster run is tested by ``cluster_reset_one_core`` (see Cluster tests).
+The ``reset_`` tests above exercise the snoop port and the predictor mode in the first cycle after reset. Dispatch and CSR accesses in that cycle are tested by ``first_cycle_access`` and ``first_cycle_csr``. A walker response or a cluster response cannot come before a request, so the first cycle after reset has no case for them. A reset of one core while the other cores of its cluster run is tested by ``cluster_reset_one_core`` (see Cluster tests).
 
 The cover of a reset is read from the ports. An op is in flight when it was dispatched and has neither retired nor been flushed, so it holds a queue entry. A miss is a GetS or GetM whose grant has not been fully delivered. A GetM stands for a store buffer entry, because only a committed store or atomic at the store buffer asks for ownership. Before each reset in traffic the tests run on until ops are in flight and a Get waits for its grant (before every other reset a GetM), for at most 3,000 cycles in ``reset_mid_traffic``, 400 in ``reset_snoop_first_cycle`` and 2,000 in ``reset_predicted_mode``. The tests that check the first dispatch run the core model without a dispatch stall in the first cycle with dispatch ready high (``dispatch_first_ready``).
 
@@ -296,7 +296,7 @@ The block has one reset domain, so every test below resets the whole block. The 
      - ops, a Get and a snoop to the reset core, while three other cores run
      - dispatch in the first cycle with ready high
 
-The random tests use 600 to 4,000 ops each, and the whole list runs in under a minute once the harness is built. Each random test prints a line of what it saw (loads served by in-flight stores, upgrades with and without data, cycles with dispatch ready low, flushes together with a dispatch), and fails with ``never reached`` when the case it exists for did not happen, for example no dirty eviction in ``rand_large`` or fewer than 100 cycles with dispatch ready low in ``queue_full``. Every test has a watchdog that fails it when no dispatch, writeback, retire or cluster transfer has taken place for 5,000 cycles (20,000 under heavy backpressure and for kernels), and a cycle limit. A test also fails on any assertion in the design, on an exception inside the harness and on a missing result line.
+The random tests use 600 to 4,000 ops each. Each random test prints a line of what it saw (loads served by in-flight stores, upgrades with and without data, cycles with dispatch ready low, flushes together with a dispatch), and fails with ``never reached`` when the case it exists for did not happen, for example no dirty eviction in ``rand_large`` or fewer than 100 cycles with dispatch ready low in ``queue_full``. Every test has a watchdog that fails it when no dispatch, writeback, retire or cluster transfer has taken place for 5,000 cycles (20,000 under heavy backpressure and for kernels), and a cycle limit. A test also fails on any assertion in the design, on an exception inside the harness and on a missing result line.
 
 Retire check and predictor tests
 --------------------------------
@@ -390,7 +390,7 @@ These tests in ``tests_atomic.cpp`` send LR, SC, AMOs, FENCE and SFENCE.VMA thro
 Design review cases
 -------------------
 
-The cases of :doc:`design_review` that can be run in this release have directed tests, listed below. To run one unit case alone, name it on the command line, for example ``make test-unit-dc DC_UNIT_CASES=drain_victim_data`` or ``make test-unit-mshr MSHR_UNIT_RUNS=victim_hold:91``.
+The cases of :doc:`design_review` listed below have directed tests. To run one unit case alone, name it on the command line, for example ``make test-unit-dc DC_UNIT_CASES=drain_victim_data`` or ``make test-unit-mshr MSHR_UNIT_RUNS=victim_hold:91``.
 
 .. list-table::
    :header-rows: 1
@@ -503,7 +503,7 @@ These tests build their own address spaces. The page tables are written into the
    * - ``sfence_walk_in_flight``
      - a wrong-path load starts a 150-cycle walk that reads the old PTE, then a store rewrites the PTE and SFENCE.VMA commits while that walk is in flight. Each round dispatches that one wrong-path load ahead of its program and no other, and first loads the table page again, because the SFENCE.VMA of the round before removed it and a PTE store that misses would wait behind the wrong-path walk. The next loads must see the new frame. Two of eight rounds must have the walk in flight at the commit, which the test takes from the walker model in the cycle the core commits the SFENCE.VMA.
 
-Each kind of error that translation and misaligned accesses can raise is covered at the ports by ``xlate_errors``, and also by the tests below.
+Each kind of error that translation and misaligned accesses can raise is checked at the ports by ``xlate_errors``, and also by the tests below.
 
 .. list-table::
    :header-rows: 1
@@ -568,7 +568,7 @@ An eviction of L is aimed at its way. L and seven other lines are filled one aft
    * - ``drain_reset_walk_in_flight``
      - six resets in Sv39 traffic over 48 pages, with walks of 40 to 90 cycles. Each reset waits for a walk, a Get (a GetM every other time) and ops in flight, and a SnpShared is taken 3 cycles before it. After reset the PMP and the context are written during the predictor sweep, and the first dispatch (in the first cycle with ready high) goes to the page of the walk that the reset cut off, which must be walked again. It needs a walk at every reset and an open snoop at one.
 
-With the drain beside the pipes every line of ``dv/tests/top_tests_drain.txt`` passes with its seed except ``drain_way_lookup`` (listed in ``dv/tests/known_failures_drain.txt``). Its misses in L's set were sent at offsets 7 to 9, 13, 16, 17 and 23 to 29 cycles after the retire, six offsets up to 20 where it needs twelve, so its cover check fails. ``drain_ops_per_cycle_new_line`` measures 1.993 ops a cycle. Each check of these tests was seen to fire, the rate check on the drain through the pipe (1.497 ops a cycle) and the others with a fault planted in a scratch copy of the harness, in runs with the list seeds. Every run below failed with the reason given.
+``drain_way_lookup`` is listed with its reason in ``dv/tests/known_failures_drain.txt``. Each check of these tests other than the rate check was seen to fire with a fault planted in a scratch copy of the harness, in runs with the list seeds, and every run below failed with the reason given. The rate check of ``drain_ops_per_cycle_new_line`` was seen to fail on a design whose drains take a pipe slot.
 
 .. list-table::
    :header-rows: 1
@@ -734,7 +734,7 @@ More counters are kept beside the classes. They are not part of the sum.
    * - ``refetched_ops``
      - ops dispatched again after a flush
    * - ``early_loads``
-     - load writebacks while an older store had not yet written back its address, which are the loads that the predictor let go ahead. It was zero in every conservative-mode run.
+     - load writebacks while an older store had not yet written back its address, which are the loads that the predictor let go ahead. It stays zero in conservative mode.
    * - ``operand_waits``, ``data_waits``
      - summed over the cycles, the ops in flight whose address or data waits for its producer, and the stores in flight that have written back their address and have no data yet
    * - ``insns``, ``ipc``
@@ -783,7 +783,7 @@ Checks
    * - Single access
      - Two halfwords of one load never come from two different stores that both write both halfwords.
    * - Coherence order
-     - For each halfword the checker collects edges between stores: the stores of each core and the stores its loads read, in program order (which covers CoRR, CoWR, CoRW and CoWW); the order in which memory takes new values from PutM and SnpAckData; and, at the end, every store before the value memory ends with. The edges must allow one total order of the stores. This is checked every 2,000 cycles and at the end, and a cycle is reported with the core and cycle behind each of its edges.
+     - For each halfword the checker collects edges between stores: the stores of each core and the stores its loads read, in program order (which covers CoRR, CoWR, CoRW and CoWW), then the order in which memory takes new values from PutM and SnpAckData, and at the end every store before the value memory ends with. The edges must allow one total order of the stores. This is checked every 2,000 cycles and at the end, and a cycle is reported with the core and cycle behind each of its edges.
    * - Memory side
      - A store id reaches memory only after its store retired, and a halfword never returns to zero. A store that reaches memory twice or out of program order makes a cycle in the coherence order.
    * - Writable copies
@@ -946,7 +946,7 @@ Reservation tests
 
 ``cluster_lr_spin_release`` checks that a store releases a lock to a core that spins on LR. Core 1 takes the lock with a store, core 0 spins with ``lr.w``, and after one to six spins core 1 stores zero. Core 0 must read zero no later than 330 cycles after core 1 retired the store, and never before. Each spinning LR renews the reservation, so this is the case in which an LR hold could keep the releasing core's snoop waiting indefinitely.
 
-``cluster_sc_after_flush_snoop`` covers the case of an SC that follows a reservation lost to a snoop during a flush. No single-core test reaches it, because the single-core bench has no snoop source. Core 0 runs ``lr.d``, two loads to other sets, ``sc.d`` to the reserved address and a load of it. A phantom store to the reserved doubleword is sent when the LR retires, and a flush is placed from 1 cycle before the snoop reaches the port to 16 cycles after it, in eight steps. Three variants run eight rounds each:
+``cluster_sc_after_flush_snoop`` tests the case of an SC that follows a reservation lost to a snoop during a flush. No single-core test reaches it, because the single-core bench has no snoop source. Core 0 runs ``lr.d``, two loads to other sets, ``sc.d`` to the reserved address and a load of it. A phantom store to the reserved doubleword is sent when the LR retires, and a flush is placed from 1 cycle before the snoop reaches the port to 16 cycles after it, in eight steps. Three variants run eight rounds each:
 
 .. list-table::
    :header-rows: 1
@@ -1035,14 +1035,14 @@ Tests
    * - ``cluster_litmus_mp_swap_rl``, ``_mp_sc_rl``, ``_mp_sc_aqrl``, ``_sb_sc_aqrl``, ``_sb_swap_aqrl``
      - the release and acquire shapes, 150 iterations each
    * - ``cluster_litmus_fence_mix``, ``cluster_litmus_atomic_mix``
-     - random shapes with fences, and with fences and atomics; the atomic mix runs with two seeds
+     - random shapes with fences, and with fences and atomics. The atomic mix runs with two seeds.
 
 What is not covered
 -------------------
 
 The single-core tests attach one LSU, and the coherence of several LSUs is tested by the cluster tests above. The translation tests run against the walker model. The basic and aggressive predictor modes are run, and the retire check tests and the kernels replay loads through the status port. Line and branch coverage are measured in the same runs, as described below.
 
-The drain start cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact start offsets are covered by ``sb.coalesce_start``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
+The drain start cannot be seen at the ports, so ``coalesce_drain`` infers that a stream was split from how long it took to retire, and the exact start offsets are checked by ``sb.coalesce_start``. The L2 model draws the delays of grants and PutAcks from one range, so in ``dirty_victims_grants_first`` a PutAck is held back only when its delay happens to be long. The counts in the test summary show how often that occurred.
 
 Line and branch coverage
 ------------------------
@@ -1201,7 +1201,7 @@ Exclusions
 
 ``dv/coverage/exclusions.txt`` removes the points that start on a range of lines. Each row names the file, the range, a piece of text that must appear on the first line of the range and a one-line reason. Code may be excluded only when no test can reach it, for example logic of a feature that the top level ties off. A missing test is never a reason. A row whose text has moved away from its first line, or which removes no point, fails the report, so the list must follow edits of the RTL. The report prints every row with the number of points it removed, and how many of them were hit.
 
-The list is empty. Every hole that the runs of ``make test`` leave can be reached by a test, so none of them is excluded.
+The list is empty, so every hole that the runs of ``make test`` leave counts against the figures.
 
 Formal proof of the MSHRs
 -------------------------
@@ -1210,7 +1210,7 @@ Formal proof of the MSHRs
 
     make -f dv/formal/mshr/formal.mk formal-mshr
 
-The top Makefile includes the fragment, so ``make test`` runs it too. The work folder is ``$(BUILD)/formal_mshr``. The proof closes by k-induction at depth 5. It takes 111 to 119 s of processor time, and the cover run 43 s. On a machine shared with other jobs the wall clock can be ten times longer: the proof alone took 755 s and 1,056 s in two runs, and with the earlier limit of 1,200 s a run on the unsplit files timed out as well. Each task is therefore stopped after 3,600 s of wall clock (``MSHR_FORMAL_TIMEOUT``), or when a solver has used 600 s of processor time (``MSHR_FORMAL_CPU``). ``TEST formal.mshr PASS`` is printed only when the proof closes by induction and every cover is reached. A failed assertion, an undecided proof, a proof that did not use induction or a time-out prints ``TEST formal.mshr FAIL`` with the reason and the log.
+The top Makefile includes the fragment, so ``make test`` runs it too. The work folder is ``$(BUILD)/formal_mshr``. A loaded machine can make the wall clock many times the processor time, so each task is stopped only after 3,600 s of wall clock (``MSHR_FORMAL_TIMEOUT``), or when a solver has used 600 s of processor time (``MSHR_FORMAL_CPU``). ``TEST formal.mshr PASS`` is printed only when the proof closes by induction and every cover is reached. A failed assertion, an undecided proof, a proof that did not use induction or a time-out prints ``TEST formal.mshr FAIL`` with the reason and the log.
 
 .. list-table::
    :header-rows: 1
@@ -1259,7 +1259,7 @@ About 60 helper assertions make the induction close. They tie the fill buffer to
 
 The 256-bit beats and the 512-bit lines feed none of the assertions. The proof's netlist therefore drops the victim and fill data without any change to the RTL or the harness.
 
-A cover run (depth 10) shows that the assumptions leave the interesting cases open. It reaches two allocations in one cycle, a merge, an upgrade taken by the cache and the second PutM beat of the followed line (9 cycles after reset). One more cover is kept out of ``formal-mshr`` because its run takes about twelve minutes: a new miss for the followed line that waits in ``MSHR_GET`` while the dirty copy is still in its victim entry. It is reached 12 cycles after reset, in a run of depth 13, by::
+A cover run (depth 10) shows that the assumptions leave the interesting cases open. It reaches two allocations in one cycle, a merge, an upgrade taken by the cache and the second PutM beat of the followed line (9 cycles after reset). One more cover is kept out of ``formal-mshr`` because its run is long: a new miss for the followed line that waits in ``MSHR_GET`` while the dirty copy is still in its victim entry. It is reached 12 cycles after reset, in a run of depth 13, by::
 
     make -f dv/formal/mshr/formal.mk formal-mshr-cover-deep
 
@@ -1297,9 +1297,9 @@ To see that the proof can fail, run ``make -f dv/formal/mshr/formal.mk formal-ms
      - a new line operation is offered while one is in flight
      - one line operation fails from reset in 3 cycles
 
-Shortening the settle count (busy falling two cycles after the done pulse instead of three) was also tried, and the proof still closes. The settled MSHR refuses requests for its line until it is free, and by then a tag read shows the fill. The third cycle only turns that refusal into a merge.
+A shorter settle count (busy falling two cycles after the done pulse instead of three) was also tried, and the proof closes with it. The settled MSHR refuses requests for its line until it is free, and by then a tag read shows the fill. The third cycle only turns that refusal into a merge.
 
-The uniqueness, line operation and PutAck rules were already concurrent assertions in ``rtl/assert/rdl_mshr_checker.sv`` (``a_line_unique``, ``a_one_line_operation`` and ``a_get_after_put_ack``). The answer rule is written there as ``a_merge_holds_line`` and ``a_new_entry_holds_line``. The ``VICTIM_READ`` part of the third rule is covered by the proof only, because a simulation checker does not know the tag before the response.
+The uniqueness, line operation and PutAck rules are also concurrent assertions in ``rtl/assert/rdl_mshr_checker.sv`` (``a_line_unique``, ``a_one_line_operation`` and ``a_get_after_put_ack``). The answer rule is written there as ``a_merge_holds_line`` and ``a_new_entry_holds_line``. The ``VICTIM_READ`` part of the third rule is checked by the proof only, because a simulation checker does not know the tag before the response.
 
 What the proof does not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1314,7 +1314,7 @@ Formal proof of the load and store queues
     make -f dv/formal/lq/formal.mk formal-lq
     make -f dv/formal/sq/formal.mk formal-sq
 
-The work folders are ``$(BUILD)/formal_lq`` and ``$(BUILD)/formal_sq``. The proof and cover run of the LQ took about 40 s before its side table and about 4 minutes with it, on a loaded shared machine, and each LQ run is stopped after 1,200 s. For the SQ, the proof took 318 s (445 s of processor time) and the cover run 58 s on the shared machine, 1,166 s (560 s) and 221 s (105 s) in a later run at a load of about 22, and 411 s and 84 s on the final tree. Each SQ run is therefore stopped only after 2,400 s (``SQ_FORMAL_TIMEOUT``). As for the MSHRs, ``TEST formal.lq PASS`` and ``TEST formal.sq PASS`` are printed only when the proof closes by induction and every cover is reached.
+The work folders are ``$(BUILD)/formal_lq`` and ``$(BUILD)/formal_sq``. Each LQ run is stopped after 1,200 s, and each SQ run after 2,400 s (``SQ_FORMAL_TIMEOUT``). As for the MSHRs, ``TEST formal.lq PASS`` and ``TEST formal.sq PASS`` are printed only when the proof closes by induction and every cover is reached.
 
 Both proofs read the unit's own RTL with ``RDL_FORMAL_SMALL`` defined. That macro makes ``rdl_pkg`` set ``LQ_DEPTH`` and ``SQ_DEPTH`` to 4, the index widths to 2 and ``QUEUE_PTR_WIDTH`` to 3. No other build defines it, so the shipped queues keep 32 and 24 entries. Store data is reduced to two bits by an assumption in the SQ harness (every bit of ``top_sq_data_i.data`` above bit 1 is 0), not by a narrower type, so the data path keeps its full width and shifts. Addresses, sizes and all other fields are free, so the SQ proof includes stores that cross a doubleword or a page, the side table, the two-transfer commit and the walk busy input. A finished store carries the byte lanes of both its parts, as the AGU sends them. Every allocated SQ entry is a store, so atomics are left to the unit testbench. The LQ rules below involve no data, and the lanes of its results are free and unchecked.
 
@@ -1397,7 +1397,7 @@ A cover run (depth 10) reaches, for the LQ, a full queue, a flush with two alloc
 Planted faults
 ~~~~~~~~~~~~~~
 
-``make -f dv/formal/lq/formal.mk formal-lq-faults`` and ``formal-sq-faults`` plant each fault of ``dv/formal/lq/faults.tsv`` and ``dv/formal/sq/faults.tsv`` (with ``dv/formal/plant_fault.py``) in a copy of the source in ``$(BUILD)/formal_lq/faults`` or ``$(BUILD)/formal_sq/faults`` and run the proof on it, as for the MSHRs. A fault passes its test when the proof fails on it. Every fault below gives a trace from reset within the six base-case cycles, except ``split_leaves_after_first`` and ``second_commit_first_lanes``, for which the induction no longer closes, because a split store needs more than six cycles from reset to reach its commit. The faults name lines of the current RTL, so a fault whose text has changed fails as not planted. On the harness with split stores, the seven faults from ``side_table_keeps_flushed`` on and ``fwd_picks_oldest`` and ``fwd_lap_not_older`` were run, and the other SQ faults were last run on the harness without split stores.
+``make -f dv/formal/lq/formal.mk formal-lq-faults`` and ``formal-sq-faults`` plant each fault of ``dv/formal/lq/faults.tsv`` and ``dv/formal/sq/faults.tsv`` (with ``dv/formal/plant_fault.py``) in a copy of the source in ``$(BUILD)/formal_lq/faults`` or ``$(BUILD)/formal_sq/faults`` and run the proof on it, as for the MSHRs. A fault passes its test when the proof fails on it. Every fault below gives a trace from reset within the six base-case cycles, except ``split_leaves_after_first`` and ``second_commit_first_lanes``, for which the induction no longer closes, because a split store needs more than six cycles from reset to reach its commit. The faults name lines of the RTL, so a fault whose text has changed fails as not planted. The seven SQ faults from ``side_table_keeps_flushed`` on, ``fwd_picks_oldest`` and ``fwd_lap_not_older`` were run on the harness with split stores. The other SQ faults were run only on a harness without split stores.
 
 .. list-table::
    :header-rows: 1
@@ -1447,7 +1447,7 @@ Planted faults
 Concurrent assertions
 ~~~~~~~~~~~~~~~~~~~~~
 
-The rules are also written as concurrent assertions in the bound checkers, at the end of ``rtl/assert/rdl_lq_checker.sv`` and ``rtl/assert/rdl_sq_checker.sv``, and run in every simulation at full size. Rules that were already there (occupancy, span, free count, candidate order, in-flight grant, oldest unknown entry and wrap, one-hot picks, committed entries known) were not repeated. The added LQ assertions are ``a_head_advance``, ``a_tail_advance``, ``a_alloc_info``, ``a_first_candidate_valid``, ``a_second_candidate_valid``, ``a_candidate_entry``, ``a_candidate_conservative``, ``a_first_candidate_oldest`` and ``a_second_candidate_oldest``. The added SQ assertions are ``a_issue_parked``, ``a_issue_oldest``, ``a_fwd_overlap``, ``a_fwd_hit``, ``a_fwd_lanes``, ``a_fwd_wait_store``, ``a_commit_advance`` and ``a_commit_payload``, and for split stores ``a_commit_second_split``, ``a_cross_take_placed``, ``a_cross_owner_live`` and ``a_cross_owner_unique``. The side table, walk and pair rules added with split stores in the proof are ``a_cross_owned``, ``a_cross_page``, ``a_cross_full_oldest``, ``a_issue_walk_held``, ``a_issue_side_held`` and ``a_stage_split_pair``. The checker keeps the ``second_ppn`` of each finished store for them. The forwarding and commit assertions cover both doublewords of a split store. They read entry fields and ports that the checkers have no port for by upward name (``rdl_lq.entry_info_q``, ``rdl_sq.addr_q`` and others).
+The rules are also written as concurrent assertions in the bound checkers, at the end of ``rtl/assert/rdl_lq_checker.sv`` and ``rtl/assert/rdl_sq_checker.sv``, and run in every simulation at full size. Rules that the checkers state elsewhere (occupancy, span, free count, candidate order, in-flight grant, oldest unknown entry and wrap, one-hot picks, committed entries known) are not repeated. The LQ assertions of this block are ``a_head_advance``, ``a_tail_advance``, ``a_alloc_info``, ``a_first_candidate_valid``, ``a_second_candidate_valid``, ``a_candidate_entry``, ``a_candidate_conservative``, ``a_first_candidate_oldest`` and ``a_second_candidate_oldest``. The SQ assertions are ``a_issue_parked``, ``a_issue_oldest``, ``a_fwd_overlap``, ``a_fwd_hit``, ``a_fwd_lanes``, ``a_fwd_wait_store``, ``a_commit_advance`` and ``a_commit_payload``, and for split stores ``a_commit_second_split``, ``a_cross_take_placed``, ``a_cross_owner_live`` and ``a_cross_owner_unique``. The side table, walk and pair rules of split stores are ``a_cross_owned``, ``a_cross_page``, ``a_cross_full_oldest``, ``a_issue_walk_held``, ``a_issue_side_held`` and ``a_stage_split_pair``. The checker keeps the ``second_ppn`` of each finished store for them. The forwarding and commit assertions cover both doublewords of a split store. They read entry fields and ports that the checkers have no port for by upward name (``rdl_lq.entry_info_q``, ``rdl_sq.addr_q`` and others).
 
 What the queue proofs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1814,15 +1814,15 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
 Equivalence of mutant m030
 --------------------------
 
-Mutant m030 changes the reset value of the MSHR eviction history from ``'0`` to ``'1``. Its test does not catch it, so it was claimed to be equivalent. ``dv/formal/mutant_m030/`` checks the claim with a miter::
+Mutant m030 changes the reset value of the MSHR eviction history from ``'0`` to ``'1``. Its test does not catch it, and ``dv/formal/mutant_m030/`` checks with a miter whether it is equivalent::
 
     make -f dv/formal/mutant_m030/formal.mk formal-mutant_m030
 
 ``make_copy.py`` applies the m030 row of ``dv/mutants/mutants.tsv`` to a copy of ``rdl_mshr.sv`` in ``$(BUILD)/formal_m030`` (found the same way as by ``dv/mutants/run.py``, even if the line has moved), and renames its module ``rdl_mshr_m030``. The miter drives the original and the copy from the same free inputs and asserts every cycle that the outputs agree. A payload (line operation, cluster request, grant acknowledge, MSHR id of an answer) is compared only while its valid or accepted bit is high, because a payload without valid is never read. Both copies are reset in the first cycle and start from one power-up state. Without that assumption the registers that have no reset would start apart and differ for a reason other than the mutation.
 
-The mutant is not equivalent at the ports of ``rdl_mshr``. A bounded run (depth 8) finds a difference two cycles after reset, in about 5 s. In the trace of the current run, reset is applied in cycle 0. In cycle 1 both pipes send valid upgrade misses (``want_m`` and ``holds_shared`` set, ``shared_way`` 7), and the one on pipe 1 is for a line in set 63. The reset value of the mutant's history marks way 7 of set 63 as evicted in both history slots, so the mutant drops the claim on the S copy of that request and treats it as a plain GetM miss, while the original keeps it as an upgrade. In cycle 2 the copies present different victim requests to the cache (``mshr_dc_victim_set_o`` is 31 in the original and 63 in the mutant, and ``mshr_dc_victim_exclude_o`` differs). The trace is ``$(BUILD)/formal_m030/m030_ports/engine_0/trace.vcd``.
+The mutant is not equivalent at the ports of ``rdl_mshr``. A bounded run (depth 8) finds a difference two cycles after reset. In its trace, reset is applied in cycle 0. In cycle 1 both pipes send valid upgrade misses (``want_m`` and ``holds_shared`` set, ``shared_way`` 7), and the one on pipe 1 is for a line in set 63. The reset value of the mutant's history marks way 7 of set 63 as evicted in both history slots, so the mutant drops the claim on the S copy of that request and treats it as a plain GetM miss, while the original keeps it as an upgrade. In cycle 2 the copies present different victim requests to the cache (``mshr_dc_victim_set_o`` is 31 in the original and 63 in the mutant, and ``mshr_dc_victim_exclude_o`` differs). The trace is ``$(BUILD)/formal_m030/m030_ports/engine_0/trace.vcd``.
 
-The mutant is equivalent inside the LSU. The cache resets every line to I, and a pipe sets ``holds_shared`` only after a tag read that hit in S, which needs a fill first, so no request can claim a shared copy in the two cycles after reset. With that rule as the only added assumption (for the two cycles after every reset), the miter is proved by k-induction (depth 4) in about 20 s. Helper assertions make the induction close: the registers of the two copies are equal apart from the history, the newer history slot agrees from the first cycle after reset and the whole history from the second. The miter lists the MSHR registers by name and must follow a change to them.
+The mutant is equivalent inside the LSU. The cache resets every line to I, and a pipe sets ``holds_shared`` only after a tag read that hit in S, which needs a fill first, so no request can claim a shared copy in the two cycles after reset. With that rule as the only added assumption (for the two cycles after every reset), the miter is proved by k-induction (depth 4). Helper assertions make the induction close: the registers of the two copies are equal apart from the history, the newer history slot agrees from the first cycle after reset and the whole history from the second. The miter lists the MSHR registers by name and must follow a change to them.
 
 ``TEST formal.mutant_m030 PASS`` is printed when the bounded run finds the difference at the ports and the proof in context closes. Anything else, including a bounded run that no longer finds the difference, prints ``TEST formal.mutant_m030 FAIL`` with the reason, because the description above would then be out of date.
 
@@ -1833,7 +1833,7 @@ Mutant m057 turns the AND of the ``ordered`` bits of the two parts of a split lo
 
     make -f dv/formal/mutant_m057/formal.mk formal-mutant_m057
 
-A checker bound into ``rdl_agu_data`` asserts on both pipes that a second part and the held first part it merges with have equal ``ordered`` bits. The proof closes by k-induction (depth 6) in about 30 s, and a cover run (depth 12) reaches the merge of an ordered split load on both pipes in four cycles. The mutant differs from the RTL only in the merged bit, and only where the two bits differ, so the two designs behave alike. A copy in which the second part takes the inverted bit fails the proof from reset in four cycles. The target first checks with ``run.py --stale`` that the row still names its line, and it prints ``TEST formal.mutant_m057 PASS`` only when that holds and the proof closes and both covers are reached.
+A checker bound into ``rdl_agu_data`` asserts on both pipes that a second part and the held first part it merges with have equal ``ordered`` bits. The proof is by k-induction (depth 6), and a cover run (depth 12) reaches the merge of an ordered split load on both pipes in four cycles. The mutant differs from the RTL only in the merged bit, and only where the two bits differ, so the two designs behave alike. A copy in which the second part takes the inverted bit fails the proof from reset in four cycles. The target first checks with ``run.py --stale`` that the row still names its line, and it prints ``TEST formal.mutant_m057 PASS`` only when that holds and the proof closes and both covers are reached.
 
 Equivalence of mutant m062
 --------------------------
@@ -1851,7 +1851,7 @@ Allocation clears the bit, and a result writes it, so after the first write the 
 
     make -f dv/formal/mutant_m062/formal.mk formal-mutant_m062
 
-A checker bound into ``rdl_lq`` tracks entry 0 from reset to the first allocation or result that hits it. In that time it asserts that the entry is empty, holds no part, is not named for replay, and is not retired on either slot. The harness assertions of ``formal-lq`` are checked along with it. A cover run reaches the retire of an ordered load from entry 0. A copy in which reset sets the part bit of every entry fails the checker in the first cycle after reset. The target first checks with ``run.py --stale`` that the row still names its line, and it prints ``TEST formal.mutant_m062 PASS`` only when that holds and the proof closes by k-induction (depth 6) and every cover is reached. The proof took 271 s and the cover run 84 s on the shared machine, and each run is stopped after 1,200 s (``M062_FORMAL_TIMEOUT``).
+A checker bound into ``rdl_lq`` tracks entry 0 from reset to the first allocation or result that hits it. In that time it asserts that the entry is empty, holds no part, is not named for replay, and is not retired on either slot. The harness assertions of ``formal-lq`` are checked along with it. A cover run reaches the retire of an ordered load from entry 0. A copy in which reset sets the part bit of every entry fails the checker in the first cycle after reset. The target first checks with ``run.py --stale`` that the row still names its line, and it prints ``TEST formal.mutant_m062 PASS`` only when that holds and the proof closes by k-induction (depth 6) and every cover is reached. Each run is stopped after 1,200 s (``M062_FORMAL_TIMEOUT``).
 
 Formal proof of the store buffer
 --------------------------------
@@ -1860,7 +1860,7 @@ Formal proof of the store buffer
 
     make -f dv/formal/sb/formal.mk formal-sb
 
-The proof runs at two entries. The package has no switch for the store buffer depth, so the target writes a copy of ``rdl_pkg.sv`` with ``SB_DEPTH`` 2 and ``SB_INDEX_WIDTH`` 1 into ``$(BUILD)/formal_sb`` and points the proof at it, and it fails if either line is not found. The shipped package is not changed. Store data is reduced to two bits per byte by an assumption (bits 7 to 2 of every byte of ``sq_sb_commit_i.lanes`` are 0), so the entry data keeps its full width. Addresses, byte masks and ways are free. The proof closes by k-induction at depth 8 with the bitwuzla solver, in 174 s of wall clock (193 s of processor time) on the shared machine, and the cover run (depth 12) takes 85 s. Each run is stopped after 1,800 s (``SB_FORMAL_TIMEOUT``). ``TEST formal.sb PASS`` is printed only when the proof closes by induction and every cover is reached. The work folder is ``$(BUILD)/formal_sb``.
+The proof runs at two entries. The package has no switch for the store buffer depth, so the target writes a copy of ``rdl_pkg.sv`` with ``SB_DEPTH`` 2 and ``SB_INDEX_WIDTH`` 1 into ``$(BUILD)/formal_sb`` and points the proof at it, and it fails if either line is not found. The shipped package is not changed. Store data is reduced to two bits per byte by an assumption (bits 7 to 2 of every byte of ``sq_sb_commit_i.lanes`` are 0), so the entry data keeps its full width. Addresses, byte masks and ways are free. The proof is by k-induction at depth 8 with the bitwuzla solver, and the cover run has depth 12. Each run is stopped after 1,800 s (``SB_FORMAL_TIMEOUT``). ``TEST formal.sb PASS`` is printed only when the proof closes by induction and every cover is reached. The work folder is ``$(BUILD)/formal_sb``.
 
 Harness
 ~~~~~~~
@@ -1938,9 +1938,9 @@ The proof leaves out atomics, fences and the atomic drain, the forwarding answer
 Proved properties in the simulator
 ----------------------------------
 
-Each rule of the proofs is also a concurrent assertion in the checker of its unit, bound through the simulation file lists, so it runs at full size in every unit and top-level simulation. ``make test-twins`` shows that these assertions hold and can fire. It runs every unit bench of the ``SIM_BENCHES`` hooks in ``dv/unit/*/unit.mk`` in the simulator with the checkers bound, one case and seed each, and then every row of ``dv/formal/twins.tsv``: the fault of the row is planted in a copy of its source file (with ``dv/formal/twin_runs.py``, which reads the proof fault tables and ``dv/formal/twin_faults.tsv``) and the row's bench is run on the copy. It prints one result line per run. A clean run passes when no assertion fires and the bench passes. A fault passes only when the assertion of its row fires, whatever else fires with it. ``make test`` includes the target, and the whole target took about 35 s. The LQ bench runs with seed 2 because with seed 1 the simulator's random sequence misses two cases that the bench requires (the last side table entry taken by the oldest load, and a full side table).
+Each rule of the proofs is also a concurrent assertion in the checker of its unit, bound through the simulation file lists, so it runs at full size in every unit and top-level simulation. ``make test-twins`` shows that these assertions hold and can fire. It runs every unit bench of the ``SIM_BENCHES`` hooks in ``dv/unit/*/unit.mk`` in the simulator with the checkers bound, one case and seed each, and then every row of ``dv/formal/twins.tsv``: the fault of the row is planted in a copy of its source file (with ``dv/formal/twin_runs.py``, which reads the proof fault tables and ``dv/formal/twin_faults.tsv``) and the row's bench is run on the copy. It prints one result line per run. A clean run passes when no assertion fires and the bench passes. A fault passes only when the assertion of its row fires, whatever else fires with it. ``make test`` includes the target. The LQ bench runs with seed 2 because with seed 1 the simulator's random sequence misses two cases that the bench requires (the last side table entry taken by the oldest load, and a full side table).
 
-A simulation checker names only labelled assertions, so the LQ grant, ready index and replay rules, which were unlabelled assertions, are restated under labels in the block at the end of ``rdl_lq_checker.sv``. The m057 order rule and the store buffer drain order are new assertions at the end of ``rdl_agu_checker.sv`` and ``rdl_sb_checker.sv``. The store buffer checker keeps the same shadow FIFO as the proof at full depth and with full bytes, and it takes the banks and line of each entry's start instead of a pipe model. Every proof below is by k-induction at the depth given. The retire check proof and its cover run (depth 4) are described in :doc:`units/rdl_rchk`.
+A simulation checker names only labelled assertions, so the LQ grant, ready index and replay rules, which the checker body states without labels, are restated under labels in the block at the end of ``rdl_lq_checker.sv``. The m057 order rule and the store buffer drain order are assertions at the end of ``rdl_agu_checker.sv`` and ``rdl_sb_checker.sv``. The store buffer checker keeps the same shadow FIFO as the proof at full depth and with full bytes, and it takes the banks and line of each entry's start instead of a pipe model. Every proof below is by k-induction at the depth given. The retire check proof and its cover run (depth 4) are described in :doc:`units/rdl_rchk`.
 
 .. list-table::
    :header-rows: 1
