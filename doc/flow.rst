@@ -31,9 +31,9 @@ You run every step from the repository root. ``BUILD`` defaults to ``build``.
 
 ``make synth`` takes about a minute on two threads of an idle machine, and eight to ten minutes on a machine shared with other jobs. It reads the file list in ``RTL_F`` (``rtl/rdl_top.f`` by default), so every synthesizable source must be listed there. The macro simulation models in ``rtl/models`` are never read by synthesis.
 
-By default each unit is built as written, with the ports of its text, so a unit's flop count does not depend on whether its neighbours read all its outputs yet. Set ``SYNTH_KEEP=used`` to let flops go whose outputs nothing reads in the assembled design, as the layout does. The difference shows fields that are stored but not yet used.
+By default each unit is built as written, with the ports of its text, so a unit's flop count does not depend on whether its neighbours read all its outputs. Set ``SYNTH_KEEP=used`` to let flops go whose outputs nothing reads in the assembled design, as the layout does. The difference shows fields that are stored but never read.
 
-``make equiv`` needs the netlist of ``make synth`` and the same sources. It fails when a source listed in ``RTL_F`` or the constraints changed after synthesis, when the proof finds a difference, and when the proof is not decided within ``EQ_WALL`` seconds (1,800 by default). It took 6 to 14 minutes on a shared machine. Places where the RTL leaves a value open (a read past the end of an array, for example) let the netlist take any value there, and the job prints them.
+``make equiv`` needs the netlist of ``make synth`` and the same sources. It fails when a source listed in ``RTL_F`` or the constraints changed after synthesis, when the proof finds a difference, and when the proof is not decided within ``EQ_WALL`` seconds (1,800 by default). Places where the RTL leaves a value open (a read past the end of an array, for example) let the netlist take any value there, and the job prints them.
 
 ``make pnr`` needs the netlist of ``make synth``. Set ``PNR_TARGET=grt`` to stop after global routing, which is the sensible limit for a two-core machine, and ``PNR_TARGET=finish`` (the default) to go to GDS.
 
@@ -59,7 +59,7 @@ Constraints
    * - output load
      - 3 fF
 
-The minimum input delay includes the latency of the clock tree, because the logic that drives the inputs sits on the same tree and launches about 170 ps after the source edge at the fast corner. The hold uncertainty is kept at 20 ps, since the setup uncertainty already holds the margin for the layout. A first layout with 100 ps for both and a 50 ps minimum input delay inserted over 22,000 hold buffers, mostly on short paths between flops.
+The minimum input delay includes the latency of the clock tree, because the logic that drives the inputs sits on the same tree and launches about 170 ps after the source edge at the fast corner. The hold uncertainty is kept at 20 ps, since the setup uncertainty already holds the margin for the layout. A layout with 100 ps for both and a 50 ps minimum input delay inserted over 22,000 hold buffers, mostly on short paths between flops.
 
 The only exception is a false path from ``rst_ni``. Before placement the reset is one unbuffered net that reaches every control flop, so its recovery and removal timing would be meaningless. The block therefore requires that ``rst_ni`` is released synchronously to ``clk_i`` by the reset controller outside it. Data pins are timed from the start.
 
@@ -235,85 +235,23 @@ Each copy (``rdl_rf_pair``) is an even and an odd bank, so that the two allocati
      - Read time
    * - LQ ``u_head_mdp_index``
      - next head
-     - unchanged: the retire training and the committed entry read the head or the entry after it in the same cycle as before
+     - every cycle, for the retire training and the committed entry, which read the head or the entry after it
    * - LQ ``u_collision_mdp_index``
      - replay index, on the predictor's take
-     - unchanged at the predictor: the macro output stands in for the load index register of the held collision, so the load index leaves ``lq_top_collision_o`` and arrives a cycle after the take
+     - a cycle after the take, together with the valid of the held collision. The macro output stands in for the load index register of the held collision, so the load index is not part of ``lq_top_collision_o``.
    * - SQ ``u_stage_mdp_index``
      - next stage pointer
-     - unchanged for the two staged stores
+     - every cycle, for the two staged stores
    * - SQ ``u_head_mdp_index``
      - head
-     - unchanged for the leave training, because the next head is the head or the entry after it
+     - every cycle, for the leave training. The next head is the head or the entry after it, so the commit handshake stays off the read address.
 
-The pipes never read the index, so the info ports of the pipes carry zero in its place. The head and stage copies hold a bypass register per bank (13 flops) that returns a word written on the edge of the read, which the macro leaves unknown. The four copies free 684 flops (384 in the LQ, 288 in the SQ and the 12 of the collision register) for 8 macros, 79 bypass and parity flops and the bank decode.
+The pipes never read the index, so the info ports of the pipes carry zero in its place. The head and stage copies hold a bypass register per bank (13 flops) that returns a word written on the edge of the read, which the macro leaves unknown. The four copies hold in 8 macros what would otherwise take 684 flops (384 in the LQ, 288 in the SQ and the 12 of the collision register), and they add 79 bypass and parity flops and the bank decode.
 
-.. list-table:: Flops by group, before and after the move (``make synth``)
-   :header-rows: 1
-   :widths: 44 16 16 12 12
+Measured figures
+----------------
 
-   * - Group
-     - Before (929e8dc)
-     - After (99192db)
-     - Change
-     - Guide
-   * - load queue
-     - 6,311
-     - 5,954
-     - -357
-     - 6,300
-   * - store queue
-     - 3,806
-     - 3,568
-     - -238
-     - 3,800
-   * - store buffer
-     - 2,698
-     - 2,698
-     - 0
-     - 2,550
-   * - MSHRs, fill and victim buffers
-     - 2,006
-     - 2,006
-     - 0
-     - 2,000
-   * - TLB and PMP
-     - 3,155
-     - 3,155
-     - 0
-     - 3,600
-   * - cache state, PLRU and pipe registers
-     - 2,587
-     - 2,587
-     - 0
-     - 2,500
-   * - predictor
-     - 304
-     - 307
-     - +3
-     - 300
-   * - retire check
-     - 256
-     - 256
-     - 0
-     - 600
-   * - AGU, coherence and registered ports
-     - 2,789
-     - 2,777
-     - -12
-     - 1,750
-   * - total
-     - 23,912
-     - 23,308
-     - -604
-     - 24,000
-
-The store queue figure after the move includes the registered upper mask (see Timing), which added 22 flops between the two runs, and the predictor figure the 3 flops of its delayed event counts. The move alone took the total to 23,286 (``make synth`` on a2b184b), 626 flops below the tree before it. The total leaves 692 flops under the budget of 24,000.
-
-Latest figures
---------------
-
-The figures below were measured on commit cacfb59, the tree with the drain beside the pipes, per-part perform of split loads and the LQ and SQ predictor indexes in register files. ``make synth`` ran first, and ``make pnr``, ``make equiv``, ``make gates-sim`` and ``make gates-reset`` then ran on its netlist, one after another, beside a run of ``.ci/run``. The later commits of this release change no RTL, constraints or layout settings.
+The figures below were measured on commit cacfb59. ``make synth`` ran first, and ``make pnr``, ``make equiv``, ``make gates-sim`` and ``make gates-reset`` then ran on its netlist, one after another, beside a run of ``.ci/run``. The later commits change no RTL, constraints or layout settings.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
@@ -405,102 +343,25 @@ Five groups are over their guides: the store buffer, the MSHRs, the cache state 
      - every net routed, 0 routing rule faults
      - ``make pnr``
 
-The layout took 1,739 s of flow time on two threads at low priority, beside the CI run. It meets the clock with margin where the synthesis estimate misses it by 155 ps, as in earlier releases. The estimate gives each border of a kept unit a guessed share of the period, and its latest path crosses three such borders, while the layout times the block as a whole.
+The layout took 1,739 s of flow time on two threads at low priority, beside the CI run. It meets the clock with margin where the synthesis estimate misses it by 155 ps. The estimate gives each border of a kept unit a guessed share of the period, and its latest path crosses three such borders, while the layout times the block as a whole.
 
-The equivalence job lets the netlist take any value in the places of ``rdl_top`` that the RTL leaves open (an index and a constant). In an earlier release, a copy of a netlist with two writeback data bits swapped at the port of ``u_agu`` failed ``rand_small`` with a wrong load value, and the equivalence job found it not equivalent at ``lsu_core_wb_o[3]``, which shows that both checks can fail.
+The equivalence job lets the netlist take any value in the places of ``rdl_top`` that the RTL leaves open (an index and a constant). Both checks were seen to fail on a copy of a netlist with two writeback data bits swapped at the port of ``u_agu``. ``rand_small`` failed with a wrong load value, and the equivalence job found the copy not equivalent at ``lsu_core_wb_o[3]``. That copy was made from the netlist of an older tree, and the check was not repeated on cacfb59.
 
-Not run: a simulation of the routed netlist, and any simulation with cell delays (the netlist runs use ``-nospecify`` or no timing at all). The reset check drives idle inputs only, so it says nothing about an input that is unknown during reset.
+No simulation of the routed netlist was run, and no simulation with cell delays (the netlist runs use no cell timing). The reset check drives idle inputs only, so it says nothing about an input that is unknown during reset.
 
 Timing
 ------
 
-Store buffer handshake, predictor counters and SQ head
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Several paths are cut in the RTL, none of them by a timing exception:
 
-On the tree with the split-load checks, the worst path with ideal clocks (-382 ps) ran from the SQ head through the commit payload into the store buffer, back as its commit ready, and through the free count of the SQ side table into the page-crossing hold of the replay pick (``u_sq/u_pick.issue_ptr_q``). The next ran from the deferred read queue of the predictor into its 16-bit event counters (-318 ps into ``u_mdp/deferred_count_q``, -220 ps into ``u_mdp/drop_count_q``). Three changes were made, none of them a timing exception:
-
-- The pick counts the side-table entry that a leaving store frees as free one cycle later, so the commit handshake no longer reaches the candidate register. A page-crossing store can wait one cycle longer for its replay. The SQ checker and the unit model apply the same rule.
-- The predictor registers the count of deferred reads and of dropped updates before adding it, so both counters show an event one cycle later (3 flops).
+- The SQ replay pick counts the side-table entry that a leaving store frees as free one cycle later, so the commit handshake of the store buffer does not reach the candidate register. A page-crossing store can wait one cycle longer for its replay. The SQ checker and the unit model apply the same rule.
+- The predictor registers the count of deferred reads and of dropped updates before adding it, so both event counters show an event one cycle late (3 flops).
 - The SQ keeps the mask of entries at or above the head index in a register, which follows the head on each commit, instead of comparing every index with the head pointer at the start of the picks (22 flops). The checker asserts that the register matches the compare.
-
-.. list-table:: Runs of ``make synth`` for these changes
-   :header-rows: 1
-   :widths: 30 12 12 12 34
-
-   * - Tree
-     - Flops
-     - Estimate
-     - Ideal clocks
-     - Worst end register, ideal clocks
-   * - before (929e8dc)
-     - 23,912
-     - -106 ps
-     - -382 ps
-     - ``u_sq/u_pick.issue_ptr_q`` from ``u_sq/u_ring.head_q``, through ``u_sb``
-   * - first two changes and the register files (a2b184b)
-     - 23,286
-     - -130 ps
-     - -273 ps
-     - ``u_sq/u_pick.issue_ptr_q`` from ``u_sq/u_ring.head_q``, inside ``u_sq``
-   * - with the upper mask register (99192db)
-     - 23,308
-     - -107 ps
-     - -762 ps
-     - tag macro address in ``u_dc`` from ``u_core.addr_q``, through the AG address sum
-
-After the first run the path through the store buffer and the counter paths were gone from the 500 worst endpoints. After the second no path from the SQ head is among them. The ideal-clock figure of the second run is no measure of the RTL change: the synthesis left a full-adder output of the AG address sum driving 53 loads unbuffered (1,410 ps for one cell), as it did once before (see below), and 352 of the 500 worst endpoints start at that register. Apart from them, the worst endpoint is reached from the LQ head through the replay pick into the AGU slot (-266 ps into ``u_agu/u_slot.second_valid_q``). The worst path of the layout estimate in both runs goes from the PMP address registers of ``u_csr`` through the PMP check of ``u_tlb`` into the writeback register of the pipes (``u_agu/u_wb.wb_q``), which these changes do not touch. The path from the TAG stage register through the tag read valid of the AG arbitration into ``u_dc`` misses its share of the period at the border of ``u_dc`` by 18 ps in the estimate and was not changed here, because it lies in the AG arbitration of ``rdl_agu``.
-
-Dispatch and barrier paths
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-As merged, this release missed the clock by 108 ps by the layout estimate and by 657 ps with ideal clocks. The worst paths started at the opcode bits of the dispatch register (``u_core.dispatch_op_q``), where one bit drove 97 loads through a single inverter (530 ps). The path report shows two groups behind it. The first ran through the SQ side table: a store that takes a side-table entry at WB had to lie in an entry that was not being allocated, so the allocation decode reached the free count of the table, the page-crossing hold of every parked store and the issue pick (``u_sq/u_pick.issue_ptr_q``, -657 ps), and through the free count the writeback register of the pipes (-373 ps). The second ran through the allocation decode into the select of the oldest FENCE and SFENCE.VMA in the LQ (``u_lq/u_barrier``, -507 ps).
-
-Three changes took these paths out:
-
 - The dispatch port register holds the queues that each op takes, decoded from the opcode at the port, so no decode follows the opcode register (4 flops).
-- The side-table take no longer tests allocation. Allocation never reaches a live entry, which the SQ checker asserts (``a_alloc_fits``).
-- The barrier pointers of the LQ select the oldest barrier among the entries that stay, and the oldest barrier of the dispatched pair is registered beside them (20 flops). Every allocated entry is younger than every entry that stays, so the queued barrier is used when there is one, and the dispatched one otherwise. The pointers are the same as before in every cycle, so a load or store address issued in the first cycle that the interface allows after its barrier's dispatch is still held. ``barrier_pair`` checks exactly that case.
+- The side-table take does not test allocation. Allocation never reaches a live entry, which the SQ checker asserts (``a_alloc_fits``).
+- The barrier pointers of the LQ select the oldest barrier among the entries that stay, and the oldest barrier of the dispatched pair is registered beside them (20 flops). Every allocated entry is younger than every entry that stays, so the queued barrier is used when there is one, and the dispatched one otherwise. A load or store address issued in the first cycle that the interface allows after its barrier's dispatch is held, and ``barrier_pair`` checks exactly that case.
 
-The second attempt compared each fresh store that may park with the parked-store pick ahead of time, so that the parks of AG only steered the last mux of the SQ issue pick. The synthesis then built a longer path from the flush register through the pick (-611 ps), so the change was dropped.
-
-.. list-table:: Runs of ``make synth`` on this release
-   :header-rows: 1
-   :widths: 40 12 12 12 24
-
-   * - Tree
-     - Flops
-     - Estimate
-     - Ideal clocks
-     - Worst end register, ideal clocks
-   * - as merged
-     - 23,801
-     - -108 ps
-     - -657 ps
-     - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.dispatch_op_q``
-   * - with the three changes
-     - 23,825
-     - -56 ps
-     - -394 ps
-     - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.addr_q``
-   * - second attempt, with the MSHR split, not kept
-     - 23,825
-     - -76 ps
-     - -611 ps
-     - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.flush_valid_q``
-   * - with the MSHR split
-     - 23,825
-     - -71 ps
-     - -1,168 ps
-     - ``u_sq/u_pick.issue_ptr_q`` from ``u_core.addr_q``
-   * - final tree, with the back-to-back drain merged
-     - 23,830
-     - -81 ps
-     - -476 ps
-     - ``u_dc/tag_set_tag_q`` from ``u_sb/u_atomic.slot_q``
-
-The fourth row differs from the second only by the split of ``rdl_mshr``, which moves logic between modules and changes none of it. The ideal-clock figure still moved by 774 ps, because in that run the synthesis left a full-adder output of the AG address sum driving 42 loads unbuffered. With the three changes, the only paths from the dispatch register among the 500 worst endpoints end in the predictor read queue. In the second row the next paths ran from the LQ head pointer through the replay pick and the AG arbitration into the tag macros (-297 ps) and from the dispatch register through the predictor read queue into ``u_mdp/deferred_count_q`` (-252 ps). In every run the latest path of the layout estimate goes from the TAG stage register (``u_agu/u_tag.tag_q``) through the tag read valid of the AG arbitration into ``u_dc``, which none of these changes touch, so the miss of 56 to 76 ps by the estimate stands. The layout of the fourth row met the clock at both corners (setup +170.8 ps, hold +10.4 ps).
-
-On the merged tree of the table above, the worst path with ideal clocks runs from ``addr_q`` in ``rdl_top_core`` to ``u_sq/addr_q`` at -386 ps, followed by ``u_sq/oldest_unknown_q`` to the tag macros of ``u_dc`` (-328 ps), ``addr_q`` to ``u_lq/entry_addr_q`` (-292 ps) and the dispatch register of ``rdl_top_core`` through the predictor read queue into ``u_mdp/deferred_count_q`` (-253 ps). The estimate of the layout misses the clock by 52 ps on the PMP path. The drain merge, which now starts at the bank macro outputs, ends at none of the 500 worst endpoints, which reach down to -114 ps, so its slack is above that but was not read from a report.
+The slack with ideal clocks can move by several hundred picoseconds between runs of ``make synth`` without a change of the logic, because the synthesis sometimes leaves a full-adder output of the AG address sum driving 42 to 53 loads unbuffered. Read that figure together with the path report.
 
 Mutants
 -------
