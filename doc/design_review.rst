@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work began, by reviewers who had no part in it and worked concrete cases through it. A second review of the plan followed later, and a third one reviewed the change that checks stores ahead of retire and adds the fill pin (rows 19 to 22). Rows 23 to 27 are cases of the snoop side that were worked through against the plan and the protocol models while it was designed. Rows 28 to 31 come from a review of the change that moves store buffer drains beside the pipes. Each row below is a case that broke the plan, the fix that the design now carries, and the test or run that covers it. "Not yet built" means the feature that the case concerns lands in a later release, and the rule is already part of the specification.
+The architecture plan was reviewed before design work began, by reviewers who had no part in it and worked concrete cases through it. A second review of the plan followed later, and a third one reviewed the change that checks stores ahead of retire and adds the fill pin (rows 19 to 22). Rows 23 to 27 are cases of the snoop side that were worked through against the plan and the protocol models while it was designed. Rows 28 to 31 come from a review of the change that moves store buffer drains beside the pipes. Each row below is a case that broke the plan, the fix that the design carries, and the tests or runs that check it.
 
 .. list-table::
    :header-rows: 1
@@ -11,7 +11,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - 1
      - Dirty victims fill both victim entries, the next grant waits in the fill buffer for a victim entry, and the PutAcks that would free them queue behind it. Every core that wants those lines hangs.
      - hang
@@ -21,7 +21,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Store buffering with fences on two cores: each load performs early as the oldest load, its mark is exempt, and both loads return 0.
      - ordering violation
      - A load younger than a FENCE with W before and R after is not eligible until the fence has written back.
-     - ``sb.fences`` unit test (the fence writes back only after older stores are in the cache); the LQ barrier proof in ``make formal-lq``; ``top.cluster_litmus_sb_fences`` (SB with ``fence rw,rw`` on each core, 200 iterations on random timing), ``top.cluster_litmus_fences`` and ``top.atomic_fence``
+     - ``sb.fences`` unit test (the fence writes back only after older stores are in the cache), the LQ barrier proof in ``make formal-lq``, ``top.cluster_litmus_sb_fences`` (SB with ``fence rw,rw`` on each core, 200 iterations on random timing), ``top.cluster_litmus_fences`` and ``top.atomic_fence``
    * - 3
      - An AMO or SC followed by a load to the same word: the load forwards the atomic's operand or reads the old value and retires a value never stored.
      - data corruption
@@ -46,7 +46,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - Message passing with fence r,r: the younger load is ready before the invalidation that marks it and retires a stale value.
      - ordering violation
      - A mark withdraws readiness within two cycles, and the status is final for the store check only.
-     - pipeline model in ``make model``; ``top.cluster_litmus_mp_fences`` (MP with ``fence w,w`` and ``fence r,r``, 200 iterations) and ``top.cluster_litmus_fences``, and the same marks are exercised without fences by ``top.cluster_litmus_mp`` and ``top.cluster_litmus_iriw``
+     - pipeline model in ``make model``, ``top.cluster_litmus_mp_fences`` (MP with ``fence w,w`` and ``fence r,r``, 200 iterations) and ``top.cluster_litmus_fences``, and the same marks are exercised without fences by ``top.cluster_litmus_mp`` and ``top.cluster_litmus_iriw``
    * - 8
      - A clean S line under upgrade is evicted silently by another fill in its set, and the data-less GrantM then names a line the cache no longer holds.
      - data corruption or hang
@@ -70,7 +70,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
    * - 12
      - The plan's own fields exceed the per-unit flip-flop guides.
      - budget
-     - Guides were reset to the counted figures, leaving a margin of about 600.
+     - The guides are set to the counted figures and add up to 23,400, about 600 under the budget.
      - ``make synth`` flip-flop report per unit
    * - 13
      - A drain holds its line in E at TAG and writes it at WB, while a miss to the same set evicts that line silently in between. The drain writes into a way that no longer holds the line, and the committed store is lost.
@@ -91,7 +91,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - A core spinning on LR keeps renewing the hold on a snoop to the reserved line, so the store that would release the lock never becomes visible.
      - hang
      - An LR does not extend the hold of a snoop that is already waiting, and the snoop is answered when the hold ends.
-     - ``dc.snoop_resv`` unit test (an LR every 20 cycles does not hold one snoop past 64 cycles); pipeline model in ``make model``; ``top.cluster_lr_spin_release`` (a release store must reach a core spinning on LR within 330 cycles)
+     - ``dc.snoop_resv`` unit test (an LR every 20 cycles does not hold one snoop past 64 cycles), pipeline model in ``make model``, ``top.cluster_lr_spin_release`` (a release store must reach a core spinning on LR within 330 cycles)
    * - 17
      - A load after SC.aqrl gets the oldest-at-perform exemption while the store before the SC is still in the store buffer, and retires a value that acquire order forbids.
      - ordering violation
@@ -116,12 +116,12 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - The check pointer waits for an AMO to perform, but only checked stores move to the store buffer, so the AMO never performs.
      - hang
      - SC and AMO leave for the store buffer at commit unchecked, the check waits behind each until the buffer presents it performed, and LR is passed at once.
-     - ``sq.atomics``; ``top.cluster_lock_lrsc``, ``top.cluster_lock_amo_release`` and ``top.cluster_amoadd_counter`` (AMOs and SCs with younger stores and loads in flight on four cores). ``top.atomic_amo_ops``, ``top.atomic_lr_sc`` and ``top.atomic_random``
+     - ``sq.atomics``, ``top.cluster_lock_lrsc``, ``top.cluster_lock_amo_release`` and ``top.cluster_amoadd_counter`` (AMOs and SCs with younger stores and loads in flight on four cores). ``top.atomic_amo_ops``, ``top.atomic_lr_sc`` and ``top.atomic_random``
    * - 22
      - Two cores spin on LR/SC to one line. Each fill's pin holds the other core's snoop, the LR then performs, and a rule that a held snoop is not held again turns off the LR hold, so the snoop takes the line before the SC and both cores fail forever.
      - livelock
      - A waiting snoop counts pin holds and LR holds apart, at most 16 and 64 cycles, so an LR served by the fill still gets its hold.
-     - ``dc.snoop_pin_lr`` and ``dc.snoop_resv`` unit tests; ``top.cluster_lock_lrsc_2`` and ``top.cluster_lock_lrsc`` (two- and four-core LR/SC locks, each core within a bound worked out from the hold limits) and ``top.cluster_lock_busy``
+     - ``dc.snoop_pin_lr`` and ``dc.snoop_resv`` unit tests, ``top.cluster_lock_lrsc_2`` and ``top.cluster_lock_lrsc`` (two- and four-core LR/SC locks, each core within a bound worked out from the hold limits) and ``top.cluster_lock_busy``
    * - 23
      - A snoop arrives while a store buffer drain of its line is between TAG and its write. The snoop reads the line and invalidates it, and the drain then writes a line this core no longer owns.
      - lost store
@@ -136,7 +136,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - SnpInv hits an S line with an upgrade in flight and a performed load to it. The upgrade's GetM still claims the S copy, and the load keeps a value the other core is about to overwrite.
      - data corruption
      - The invalidation clears the MSHR's holds-shared bit (a GetM already offered is answered with data by the L2) and marks every performed load to the line and those in TAG, DATA and WB.
-     - ``mshr.snoop_upgrade_same_cycle``, ``mshr.snoop_upgrade_offered`` and ``dc.snoop_states`` unit tests; ``top.cluster_inv_mshr_load`` at the top level
+     - ``mshr.snoop_upgrade_same_cycle``, ``mshr.snoop_upgrade_offered`` and ``dc.snoop_states`` unit tests, ``top.cluster_inv_mshr_load`` at the top level
    * - 26
      - A fill is evicted again, or snooped away, before the oldest load waiting on it has replayed, and the load misses again forever.
      - hang
@@ -146,24 +146,24 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - SnpShared takes the data of an M line, and a local store then drains into the line as if it still held M.
      - lost store
      - SnpShared leaves the line in S, so the drain sees S in TAG and asks for an upgrade.
-     - ``dc.snoop_states`` unit test (M to S with data, then SnpShared and SnpInv of the S copy); ``top.cluster_shared_then_store``
+     - ``dc.snoop_states`` unit test (M to S with data, then SnpShared and SnpInv of the S copy), ``top.cluster_shared_then_store``
    * - 28
      - A SnpShared for a line in E reads the tags, and the store buffer head that holds the line's way starts its drain before the snoop's state write. The E to M write and the snoop's S write collide, so the store lands in a line that is later dropped silently, or the line stays M while the requester holds S. An eviction of that way chosen in the start cycle overwrites the head's bytes with the fill.
      - lost store, two writable copies
      - The head's known way is no victim, and a drain does not start while a snoop is between its acceptance and its data read. A started drain keeps the snoop slot and the line slot closed until its last doubleword is written.
-     - ``dc.drain_pipeline`` unit test (starts on lines the model holds in E or M, the head's way kept from the victim choice, every write checked in the data image), the drain assertions of ``rtl/assert/rdl_dc_checker.sv``; ``top.drain_head_snoop`` (SnpShared and SnpInv at every offset from 0 to 15 cycles after the store's retire, E and M), ``top.drain_head_victim`` (a miss aimed at the head's way), ``top.drain_contested_random`` (four cores, contested lines, single-writer check)
+     - ``dc.drain_pipeline`` unit test (starts on lines the model holds in E or M, the head's way kept from the victim choice, every write checked in the data image), the drain assertions of ``rtl/assert/rdl_dc_checker.sv``, ``top.drain_head_snoop`` (SnpShared and SnpInv at every offset from 0 to 15 cycles after the store's retire, E and M), ``top.drain_head_victim`` (a miss aimed at the head's way), ``top.drain_contested_random`` (four cores, contested lines, single-writer check)
    * - 29
      - A store's SQ entry holds way 2 of set 9. In the cycle the store moves to a new buffer entry, the eviction of that way is reported, the SQ entry drops its way, but the buffer entry is written with it. Another line fills way 2 in S, and the drain writes the store's bytes into it. The same can happen on the coalescing path and on the head's own lookup.
      - data corruption, lost store
      - Every path that carries a way compares it with the drop report of its cycle and writes it as unknown on a match.
-     - ``sq.way_drop``, ``agu.way_drop`` (drops aimed at TAG, DATA and WB), ``sb.way_drop`` (drops on the commit port, on a coalescing store and on the head's lookup) unit tests, and the way drop property of ``formal-sq``; ``top.drain_way_behind`` (move into the buffer behind a waiting head), ``top.drain_way_coalesce``, ``top.drain_way_lookup`` (the head's lookup), each with SnpShared and SnpInv at every offset from 0 to 15 cycles after the retire and misses aimed at the way
+     - ``sq.way_drop``, ``agu.way_drop`` (drops aimed at TAG, DATA and WB), ``sb.way_drop`` (drops on the commit port, on a coalescing store and on the head's lookup) unit tests, and the way drop property of ``formal-sq``, ``top.drain_way_behind`` (move into the buffer behind a waiting head), ``top.drain_way_coalesce``, ``top.drain_way_lookup`` (the head's lookup), each with SnpShared and SnpInv at every offset from 0 to 15 cycles after the retire and misses aimed at the way
    * - 30
      - An sd at line offset 0x3C hits way 2 of set s with its first part and way 6 of set s+1 with its second, which overwrites the single way field, so both buffer entries take way 6 and the set-s entry writes its bytes into an unrelated line.
      - data corruption, lost store
      - A store whose two parts lie in different lines records no way, and its entries take a lookup.
-     - ``agu.random`` and ``agu.way_drop`` unit cases (split stores checked to carry no way across a line); ``top.drain_split_store_resident`` (line-crossing and page-crossing stores with both lines resident, then loads of both lines), ``top.drain_split_store_random``, ``top.drain_way_lookup``, ``top.drain_contested_random``
+     - ``agu.random`` and ``agu.way_drop`` unit cases (split stores checked to carry no way across a line), ``top.drain_split_store_resident`` (line-crossing and page-crossing stores with both lines resident, then loads of both lines), ``top.drain_split_store_random``, ``top.drain_way_lookup``, ``top.drain_contested_random``
    * - 31
      - Stores of one word to a new line every third op need a start, a bank read and a merged write each, so one head at a time drains at most a store every three cycles and the mix runs near 1.0 ops a cycle.
      - target missed
      - The drain is a pipeline (start, read, write) that takes a new entry each cycle, in order, and an entry that needs a bank the entry ahead still writes waits a cycle.
-     - ``sb.back_to_back`` and ``dc.drain_pipeline`` unit tests, ``top.ops_per_cycle_mixed``; ``top.drain_ops_per_cycle_new_line`` (``MEASURE drain_ops_per_cycle_new_line``, target 1.9, ``make test-top``)
+     - ``sb.back_to_back`` and ``dc.drain_pipeline`` unit tests, ``top.ops_per_cycle_mixed``, ``top.drain_ops_per_cycle_new_line`` (``MEASURE drain_ops_per_cycle_new_line``, target 1.9, ``make test-top``)
