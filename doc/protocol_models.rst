@@ -2,8 +2,7 @@ Protocol models
 ===============
 
 The coherence protocol of the cluster and the parts of the load-store
-pipeline that depend on it are checked with two Murphi models before the snoop
-side of the coherence agent is written in RTL. The message model
+pipeline that depend on it are checked with two Murphi models. The message model
 (``dv/model/rdl_mesi_msg.m``) contains several L1 caches, the inclusive L2
 directory and the four channels between them, with the fill pin, the LR
 reservation and the LR hold of each cache. The pipeline model
@@ -35,15 +34,11 @@ shows that the properties can fail. They run on one thread so that the search
 is breadth first and the trace is the shortest one. ``make model-holes`` runs
 only these variants.
 
-The table gives the results of one ``make model`` run on the shared
-eight-core machine, under a load of 28 to 38 from other jobs. The time is the
-rumur run time, most of which goes into the liveness check. The whole
-target took 13 minutes 38 s, compiling included. The load changes the times
-a great deal: a later run of ``mesi_msg_two_lines`` under a load of 33 to 35
-explored every state but had not finished its liveness check after five
-minutes. Every run of the pipeline
-model is cut down from the full model, which did not finish within five
-minutes (see what the pipeline model leaves out).
+The table gives the state and rule counts of one run of ``make model``. Most of the run time goes into the
+liveness check, and on a loaded machine ``mesi_msg_two_lines`` can reach the
+five-minute limit before that check ends, so raise ``MODEL_TIME_LIMIT`` there.
+Every run of the pipeline model is cut down from the full model, which does
+not finish within five minutes (see what the pipeline model leaves out).
 
 .. list-table:: Runs of ``make model``
    :header-rows: 1
@@ -53,61 +48,51 @@ minutes (see what the pipeline model leaves out).
      - Expected result
      - States
      - Rules fired
-     - Time
    * - ``mesi_msg``
      - 3 caches, 1 line, pin, LR and SC
      - pass
      - 48 998
      - 219 596
-     - 23 s
    * - ``mesi_msg_two_lines``
      - 2 caches, 2 lines, no pin, no LR and SC
      - pass
      - 706 577
      - 3 528 312
-     - 144 s
    * - ``lsu_pipe``
      - two loads, pin and LRs
      - pass
      - 497 518
      - 2 134 069
-     - 139 s
    * - ``lsu_pipe_three_loads``
      - three loads, no pin, no LRs
      - pass
      - 119 359
      - 562 692
-     - 52 s
    * - ``mesi_msg_unpinned_upgrade``
      - ``PIN_UPGRADE_COPY=false``
      - GrantM without data but the S copy is gone
      - 12 620
      - 50 395
-     - 3 s
    * - ``mesi_msg_hold_again``
      - ``HOLD_ONCE=false``
      - snoop held more than once by a pin and once by an LR hold
      - 1 410
      - 6 871
-     - 1 s
    * - ``lsu_pipe_evict_unmarked``
      - ``EVICT_MARKS_LOADS=false``
      - flag new but data old after fence r,r
      - 417 153
      - 1 830 247
-     - 48 s
    * - ``lsu_pipe_snoop_during_drain``
      - ``SNOOP_WAITS_FOR_DRAIN=false``
      - a drained store is never lost
      - 5 918
      - 18 674
-     - 0 s
    * - ``lsu_pipe_victim_under_drain``
      - ``PROTECT_DRAIN_WAY=false``
      - a drained store is never lost
      - 8 136
      - 21 001
-     - 0 s
 
 Message model
 -------------
@@ -170,13 +155,9 @@ Two configurations are run. Three caches with one line cover every race on
 one line. Two caches with two lines add the victim entry holding one line
 while a miss to the other line is filled, which is where dirty victims and
 grants could block each other. The two-line run has neither the pin nor LR
-and SC (``PIN_FILLS=false LR_SC=false``). With both it passed 1.3 million
-states in 200 s with the queue still growing, and with the pin alone it
-explored 1.2 million states and had not finished its liveness check after
-five minutes, on the shared machine under a load of about 35. Three caches
-with two lines did not finish within five minutes even before the pin was
-added (more than ten million states after six minutes), so that
-configuration is not run.
+and SC (``PIN_FILLS=false LR_SC=false``). With both, or with the pin alone, the
+two-line run does not finish within five minutes, and three caches with two
+lines do not finish either, so those configurations are not run.
 
 Checks
 ~~~~~~
@@ -326,7 +307,7 @@ marked and without oldest-at-perform, it is replayed.
 After an LR, a snoop to the reserved line is held for ``HOLD_CYCLES`` cycles
 (2 in the model), counted from the cycle after the LR leaves WB. Every LR
 restarts the hold. The tag and state write of a fill of the data line pins
-the line for ``PIN_CYCLES`` cycles (1 in the model): the line is not evicted
+the line for ``PIN_CYCLES`` cycles (1 in the model). The line is not evicted,
 and a snoop to it waits. The waiting snoop counts the cycles it was held by a pin and by an
 LR hold apart, and neither kind holds it once its count has reached the
 kind's limit. A drain or an LR may enter TAG while the snoop is held by a pin
@@ -376,7 +357,7 @@ What it leaves out
   load that hits in TAG and reads another line's data in DATA after a refill is
   not modelled.
 * A dirty eviction writes memory in the same cycle. The victim entry and the
-  PutM race are covered by the message model only.
+  PutM race are checked by the message model only.
 * The remote core only stores, so SnpShared is not modelled in the pipeline.
 * There is one store, no store-to-load forwarding, no SC and no fill bypass
   to loads.
@@ -385,21 +366,18 @@ What it leaves out
   and the LRs (``lsu_pipe``) has two loads, so it does not check the order of
   two loads to one address under pins and LR holds. The run with three loads
   (``lsu_pipe_three_loads``) checks that order, but without pins and LRs.
-  With three loads, the pin and the LRs the run explored 2.3 million states
-  in about 190 s on four threads and its liveness check had not finished
-  after ten minutes, and without the liveness check it still took longer
-  than five minutes on two threads.
+  A run with three loads, the pin and the LRs does not finish within five
+  minutes, with or without the liveness check.
 * The snoop hold is scaled down to 2 cycles and the pin to 1 cycle, and the
-  flag line is never pinned. With two loads and both lines pinned
-  (``PIN_FLAG_LINE=true``) the run passed in 320 s on a machine under a load
-  of about 35, over the limit.
+  flag line is never pinned. A run with two loads and both lines pinned
+  (``PIN_FLAG_LINE=true``) passed, but it took longer than the limit.
 * A pin holds snoops to its line only. The RTL holds snoops to every line of
   the pinned set, which only delays them within the same bound.
 * The pin does not end early when the waiting loads have replayed. The RTL
   does not either.
 * There is no SC, so the model does not show that the LR hold gives the SC
   its line. The livelock of two cores spinning on LR/SC needs two pipelines
-  and is not modelled. The unit test ``dc.snoop_pin_lr`` covers the order of
+  and is not modelled. The unit test ``dc.snoop_pin_lr`` checks the order of
   the pin and the LR hold instead.
 
 Rules for the RTL
@@ -458,9 +436,9 @@ Pipeline
 15. A snoop is held for at most the pin limit plus the LR hold limit plus
     eight cycles. A drain or LR may enter TAG while a pin or an LR hold holds
     the snoop, and the snoop then waits for it to reach WB, up to four cycles
-    after each kind of hold. The first run with a limit of the two holds plus
-    four failed on a trace with a pin, an LR issued under it, the LR hold and
-    a drain issued under that. An LR that performs while a snoop waits restarts the
+    after each kind of hold. A limit of the two holds plus four fails on a
+    trace with a pin, an LR issued under it, the LR hold and a drain issued
+    under that. An LR that performs while a snoop waits restarts the
     hold, and the snoop's own count of LR hold cycles ends it, so a snoop held
     by a pin still gives the LR served by the fill its hold.
 16. The ready index may lag a new mark by two cycles. This is safe in the
@@ -475,9 +453,9 @@ Pipeline
 Counterexamples
 ---------------
 
-Each counterexample below was found by the models while they were written. A
-top-level directed test should reproduce each sequence and check that the RTL
-with the rule in place does not fail.
+Each counterexample below was found by the models while they were written.
+Where a row of :doc:`design_review` concerns the same rule, it names the RTL
+tests that check it.
 
 Upgrade loses its S copy
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -497,17 +475,16 @@ silently. The variant ``mesi_msg_unpinned_upgrade`` keeps it visible.
    without data.
 #. Cache 1 receives a writable grant for a line it no longer holds.
 
-The fix is rule 1. An alternative, sending data for every upgrade, costs a
-data transfer on every upgrade and was not chosen. The fixed protocol passes
+The fix is rule 1. Sending data for every upgrade would also close the hole,
+but it costs a data transfer on every upgrade. With rule 1 the protocol passes
 in both configurations.
 
 Dirty eviction hides a remote store from a performed load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The variant ``lsu_pipe_evict_unmarked`` keeps this trace visible. Cycle
-numbers are those of the trace found when the rule was added, in the model
-with three loads. The current run finds the same sequence with other cycle
-numbers.
+The variant ``lsu_pipe_evict_unmarked`` keeps this trace visible. The cycle
+numbers are those of the trace in the model with three loads, and the variant
+can find the same sequence with other cycle numbers.
 
 #. Cycle 1 to 3. The drain misses on ``data`` and sends GetM, and
    ``ld flag`` misses and sends GetS. GrantM for ``data`` arrives in cycle 3.
@@ -556,8 +533,8 @@ depends on rule 12.
 New request on a completing fill
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This trace came from the first version of the pipeline model, which compared
-a TAG miss with the MSHRs after the update of the cycle.
+This trace appears when the pipeline model compares a TAG miss with the
+MSHRs after the update of the cycle.
 
 #. ``ld data`` misses, and the drain hits E after the fill of ``data`` and
    writes the line to M.
@@ -567,7 +544,7 @@ a TAG miss with the MSHRs after the update of the cycle.
 #. GrantS for ``data`` arrives with the memory data, and the fill overwrites
    the M line, which loses the store.
 
-The fix is rule 13, and the model now follows it.
+The fix is rule 13, which the model follows.
 
 Snoop held again by a spinning LR
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -593,7 +570,7 @@ the fill (16 + 64 cycles, plus the idle latency of 4 and 8 cycles of slack).
 Snoop hold bound
 ~~~~~~~~~~~~~~~~
 
-A first bound of three cycles failed. A drain is in TAG when the SnpInv
+A bound of three cycles fails. A drain is in TAG when the SnpInv
 arrives, and in the same cycle an LR issues because issue sees no waiting
 snoop yet. The snoop then waits until the LR leaves WB, four cycles after it
 arrived. Rule 15 gives the bound the model checks.
