@@ -1,7 +1,7 @@
 Ronda-LSU
 =========
 
-Ronda-LSU is the load-store unit and 32 KB L1 data cache of a four-wide out-of-order RV64GC core. These pages specify its ports and registers, describe its units, and explain how it is verified and implemented.
+Ronda-LSU is the load-store unit and 32 KB L1 data cache of a four-wide out-of-order RV64GC core. These pages specify its ports and registers, describe its units, and explain how it is tested and implemented.
 
 .. toctree::
    :maxdepth: 1

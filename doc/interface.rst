@@ -31,7 +31,7 @@ Dispatch
      - Meaning
    * - ``core_lsu_dispatch_valid_i[1:0]``
      - in
-     - slot valid; slot 0 is older than slot 1, and slot 1 may be valid alone
+     - slot valid. Slot 0 is older than slot 1, and slot 1 may be valid alone.
    * - ``core_lsu_dispatch_op_i[1:0]``
      - in
      - ``dispatch_op_t``: ``rob_tag``, ``pc``, ``opcode``
@@ -149,7 +149,7 @@ Retire and load retire status
      - Meaning
    * - ``core_lsu_retire_valid_i[1:0]``
      - in
-     - retire slot valid; slot 0 is older
+     - retire slot valid. Slot 0 is older.
    * - ``core_lsu_retire_i[1:0]``
      - in
      - ``retire_op_t``: ``lq_valid``, ``lq_index``, ``sq_valid``, ``sq_index``
@@ -286,7 +286,7 @@ Every access, translated or not, is checked against 16 PMP entries (``pmpcfg0``,
    * - 1, TOR
      - ``pmpaddr(i-1)`` x 4 <= PA < ``pmpaddr(i)`` x 4, with ``pmpaddr(-1)`` = 0 and bit 0 of both addresses taken as 0
    * - 2, NA4
-     - not selectable; a write of 2 is stored as 0 (OFF)
+     - not selectable. A write of 2 is stored as 0 (OFF).
    * - 3, NAPOT
      - ``pmpaddr(i)`` with k trailing ones covers 2^(k+3) bytes aligned to its size
 
@@ -558,9 +558,9 @@ Meeting on one address or resource
    * - two stores to the same bytes
      - they reach the L1 in program order, so the younger one's bytes remain
    * - two loads to one data bank in one cycle
-     - the load in pipe 0 reads, the load in pipe 1 retries in a later cycle; both return correct data, and only latency differs
+     - the load in pipe 0 reads, and the load in pipe 1 retries in a later cycle. Both return correct data, and only latency differs.
    * - a fill and a load to one set
-     - the fill takes every bank for one cycle and the load retries; a load that missed the line before the fill's tag write merges into the same MSHR and replays
+     - the fill takes every bank for one cycle and the load retries. A load that missed the line before the fill's tag write merges into the same MSHR and replays.
    * - a store buffer drain and a load to one line
      - the load takes the committed store's bytes from the store buffer until the cycle in which the last byte of the store buffer entry is written into the L1, and from the L1 after it. A load that the entry covers only in part waits until that cycle
    * - a store buffer drain and a load to the same data bank
@@ -570,11 +570,11 @@ Meeting on one address or resource
    * - retire and flush in one cycle
      - the retire applies to the older operations and the flush to the younger ones
    * - two loads to the same address
-     - they may perform in any order; both return the same value when no store intervenes in program order
+     - they may perform in any order. Both return the same value when no store intervenes in program order.
    * - misses to the same line
      - they share one MSHR, so at most one request per line is outstanding
    * - two accesses miss the DTLB in one cycle
-     - the access in pipe 0 sends the walk when no walk is in flight; the other waits for it and looks up again
+     - the access in pipe 0 sends the walk when no walk is in flight. The other waits for it and looks up again.
    * - accesses miss the DTLB on one page
      - one walk is sent, and the others hit the new entry when they look up again
    * - a walk response and an SFENCE.VMA in one cycle

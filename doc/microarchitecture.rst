@@ -1,7 +1,7 @@
 Microarchitecture
 =================
 
-Ronda-LSU is built from eleven units around two symmetric address pipes. This page describes what each unit does and the rules that hold between units. The port-level behaviour seen by the core and the cluster is specified in :doc:`interface`. Shared widths, structures and opcodes are in ``rdl_pkg``.
+Ronda-LSU is built from eleven units around two symmetric address pipes. The port-level behaviour seen by the core and the cluster is specified in :doc:`interface`. Shared widths, structures and opcodes are in ``rdl_pkg``.
 
 Units
 -----
@@ -45,7 +45,7 @@ Units
      - color-set memory dependence prediction
    * - ``rdl_rchk``
      - compare logic
-     - retire-time value-matched violation check
+     - value-matched violation check of the stores ahead of retire
 
 Queue pointers
 --------------
@@ -168,9 +168,9 @@ LR, SC, AMOs, FENCE and SFENCE.VMA hold an LQ entry, and all but FENCE also hold
 
 A load younger than a FENCE with W before and R after, or younger than an SFENCE.VMA, does not enter a pipe until that barrier has written back, and neither does an atomic or a store address younger than an SFENCE.VMA. Before the commit the LQ holds registered pointers to the oldest barrier of each kind, and every fresh operand, LQ replay and SQ replay compares its pointer with them once. From the commit until the writeback, the store buffer's ``sb_lq_fence_active`` holds every such operation, because all of them are younger. A fresh operand that fails its address checks while a barrier holds it is parked with its fault flag and raises the fault on its replay, so it does not write back before the barrier either. The parked address keeps VA bits 47:0 only, so the ``tval`` of such a fault is exact only for a VA below 2\ :sup:`47`. A load gets the oldest-at-perform bit only at the LQ head and while no committed LR, SC or AMO waits for its writeback, so a load after an SC.aqrl or an AMO.aq is never exempt from a mark.
 
-Rules for features not yet built
---------------------------------
+Rules from the plan reviews
+---------------------------
 
-The following rules come from reviews of the plan. They are part of the specification for the features that land later, and each has a directed test in the test plan of :doc:`verification`.
+The following rule comes from a review of the plan. Row 16 of :doc:`design_review` names the tests that check it.
 
 * An LR never extends the hold of a snoop that is already waiting for its line. When the hold ends, the snoop is answered before another LR to the line performs.
