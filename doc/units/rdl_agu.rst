@@ -361,9 +361,9 @@ Each pipe register holds a valid bit per operation kind (reset) and a payload th
      - pointer (6), rob tag (7), done (1), exception (1), cause (4), wait (10), PA (40), mask (8), way (3), value or tval (64)
      - 144
 
-For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register. Synthesis at the ASAP7 slow corner kept 777 flip-flops for the unit before split loads (the pipe registers, the valid bits and the 3-bit drain wait count).
+For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register.
 
-Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe. With them synthesis keeps 983 flip-flops for the unit (``make synth``). The second-part register holds a copy of the first part and loads in every cycle without an enable, because an enable taken from the arbitration and the range check would reach all of its bits at the end of AG. Only its valid bit is reset. Split stores add ``second_ppn`` (28 bits) to the WB register and a store bit (``second_store_q``, reset) beside the second-part register of each pipe, 58 flip-flops counted from the RTL. Synthesis was not run again for them. Per-part perform of split loads adds a 2-bit part field to the WB register of each pipe (a part that replayed alone, or which part performed alone), 4 flip-flops counted from the RTL. The side table rule for loads, the second line offered in WB and the retry of the first part add no flip-flops, because they read registers that are already there. The timing of the AG stage in the full design is given in ``doc/flow.rst``.
+Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe. The second-part register holds a copy of the first part and loads in every cycle without an enable, because an enable taken from the arbitration and the range check would reach all of its bits at the end of AG. Only its valid bit is reset. Split stores add ``second_ppn`` (28 bits) to the WB register and a store bit (``second_store_q``, reset) beside the second-part register of each pipe, 58 flip-flops counted from the RTL. Per-part perform of split loads adds a 2-bit part field to the WB register of each pipe (a part that replayed alone, or which part performed alone), 4 flip-flops counted from the RTL. The side table rule for loads, the second line offered in WB and the retry of the first part add no flip-flops, because they read registers that are already there. ``make synth`` on cacfb59 keeps 890 flip-flops for the unit, 887 of them counted as pipe registers. The flip-flop groups and the timing of the AG stage in the full design are given in ``doc/flow.rst``.
 
 Checker
 -------
@@ -402,8 +402,8 @@ You run the unit tests with ``make -f dv/unit/agu/unit.mk test-unit-agu``, which
    * - ``random``
      - 20,000 cycles for each of four seeds with tag port blocks, bank conflicts, MSHR refusals, TLB and PMP faults, flushes and resets in mid-traffic, and a count of every outcome, including split loads that complete, wait, fault and lose their second part, page-crossing loads that take the last side table entry as the oldest load or wait for the table, and the second line of each split load in WB with its page number in the result. Every run checks the way of each store result and head lookup against the cache model and the drops (5% of the cycles in ``random``), and that a store across a line carries none
 
-Not built yet
--------------
+Limitations
+-----------
 
 A fresh operand that fails a check while a barrier holds it is parked with ``addr_fault`` set, and its replay from the LQ or SQ enters the pipe as that exception, with the cause found again from the opcode, the low address bits and the translation mode. Its ``tval`` is widened from the parked 48 VA bits, so it is exact only below 2\ :sup:`47`. Any other replay candidate carries no ``addr_fault``. A split load whose one part waits while the LQ side table has no room for the other part's page number replays whole.
 

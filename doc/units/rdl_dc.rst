@@ -307,7 +307,7 @@ Registers
      -
      - 1,765
 
-The counts are taken from the RTL. ``make synth`` reports 1,713 flops for the unit, one fewer than the RTL count, because the fill tag valid bit is the same signal as bit 0 of ``tag_block_q``. The eviction set register moved here from ``rdl_top``. The SRAM contents are never relied on. After reset every line is invalid, so nothing read from a macro is used before it was written.
+The counts are taken from the RTL. ``make synth`` on cacfb59 reports 1,764 flops for the unit, one fewer than the RTL count, because the fill tag valid bit is the same signal as bit 0 of ``tag_block_q``. The eviction set register is part of this unit. The SRAM contents are never relied on. After reset every line is invalid, so nothing read from a macro is used before it was written.
 
 RAM wrappers
 ------------
@@ -364,11 +364,12 @@ Run ``make -f dv/unit/dc/unit.mk test-unit-dc`` from the repository root. It bui
      - mixed traffic with resets in the middle of it
    * - ``drain_pipeline``
      - the testbench acts as the store buffer and opens up to four entries on lines its model holds in E or M, with full and partial doublewords, random reserve and fresh bits, beside loads on three sets. It applies the full doublewords in the cycle the read stage is granted and the merged ones at ``dc_sb_drain_done_o``, so every later load is checked against the written bytes, and it adds the reserved read banks and the write banks to its expected grants. An entry whose way is dropped before it starts is withdrawn. The case fails unless drains start back to back, merge partial doublewords, wait in the read stage and reserve their banks, and unless the head's way was kept from a victim choice that would otherwise have taken it
+   * - ``snoop_*``
      - snoops with ``rdl_coh`` (testbench ``tb_rdl_coh_snoop``, seeds 5 and 6), listed in :doc:`rdl_coh`
    * - ``ram``
      - random reads and writes on both wrappers, for the three macro shapes and two flip-flop shapes, checked against a memory model (testbench ``tb_rdl_ram``, one seed)
 
-Not built yet
--------------
+Limitations
+-----------
 
 The random testbench does not send snoops, which have their own testbench. Line operations are taken one at a time, with at least two cycles each. There is no parity or ECC on the arrays.

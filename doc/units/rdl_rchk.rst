@@ -101,7 +101,7 @@ The second doubleword is not computed for each load. Each staged store instead g
 
 The compare starts from the staged store registers and the LQ's entry flops and ends at the LQ's exception bit flops, so the LQ must write the result at the end of the check cycle. The new bits are then visible from the next cycle, and the status port shows them in the second cycle after the check. A load whose performed bit is written in the check cycle or later is not seen by that check. Such a load passed TAG after the store's address was written, so forwarding or the store buffer gave it the store's bytes.
 
-Synthesis of the unit alone at the slow corner, with 150 ps of input delay for the LQ's flops and 600 ps of output delay for the LQ's update logic and setup, met the 2.5 ns clock with 509 ps to spare (ideal clocks) before split loads were checked on both doublewords. It has not been repeated since, so the figures below do not include the shared decrement and the second compare. The set and clear masks arrive about 1.0 ns after the clock edge and the setter about 1.26 ns after it, inside the check's budget of about 1.9 ns. The slowest output is ``rchk_mdp_store_set_o`` at 1.29 ns, because it reduces over all entries.
+The check has a budget of about 1.9 ns of the 2.5 ns clock, which leaves 600 ps for the LQ's update logic and setup. The unit is timed with the block by ``make synth``, and no synthesis of the unit alone was run with the shared decrement and the second compare. Its slowest output is ``rchk_mdp_store_set_o``, because it reduces over all entries.
 
 Marks and the retire decision
 -----------------------------

@@ -335,7 +335,7 @@ Ports
 Size and timing
 ---------------
 
-Synthesis at the slow corner (``make synth``) counted 3,688 flops before split stores, against a guide of 3,800. Split stores add the 70 flops of the last two rows of the table, counted from the RTL. Synthesis was not run again for them.
+``make synth`` on cacfb59 keeps 3,664 flops for the unit, against a guide of 3,800. The table counts the main registers from the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -411,7 +411,7 @@ The pipe ports (``sq_agu_info_ag_o`` and the info of ``sq_agu_issue_ag_o``) carr
    * - ``u_ring.head_q`` through the valid mask and the forwarding pick to ``fwd_pick_q``
      - 658 ps
 
-``sq_lq_oldest_unknown_o``, the replay candidate and the staged stores no longer carry the head pointer into other units. In ``make synth`` with ideal clocks, the head path into the tag RAM address (-494 ps with the combinational pick) is gone, but the merge of a same-cycle park into the candidate register fails by 485 ps on the path from the operand register through the AG stage (``addr_q`` to ``issue_ptr_q``), which is now the worst path of the design. Taking a parked store into the registered pick one cycle after its park would remove it.
+``sq_lq_oldest_unknown_o``, the replay candidate and the staged stores do not carry the head pointer into other units. A park of the same cycle is merged into the candidate register ``issue_ptr_q``, where the worst path of the design with ideal clocks ends (see ``doc/flow.rst``). Taking a parked store into the registered pick one cycle after its park would remove that merge.
 
 Assertions
 ----------

@@ -70,7 +70,7 @@ Ports
    * - ``tlb_lq_walk_busy_o``
      - out
      - none
-     - a walk is in flight; an entry waiting with ``WAIT_WALK`` is released while it is low
+     - a walk is in flight. An entry waiting with ``WAIT_WALK`` is released while it is low.
    * - ``tlb_top_walk_req_valid_o``, ``tlb_top_walk_req_o``, ``top_tlb_walk_req_ready_i``
      - out, out, in
      - none
@@ -130,10 +130,10 @@ Entries
      - 4 KB, 2 MB or 1 GB
    * - ppn
      - 28
-     - PA bits 39:12; the bits below the page size are taken from the VA
+     - PA bits 39:12. The bits below the page size are taken from the VA.
    * - u, r, w, x, d
      - 5
-     - PTE bits; r, w and x clear mark a page-fault entry
+     - PTE bits. An entry with r, w and x clear is a page-fault entry.
    * - access
      - 1
      - the access faults in DATA: walker access fault, or leaf PPN bits above PA bit 39
@@ -164,7 +164,7 @@ PMP
 Registers
 ---------
 
-The DTLB entries, the lookup registers of both pipes, the PMP stage registers and the walk state are flip-flops. The entries were not moved into register-file macros, because the PA of a hit is needed in TAG, and a macro read would only deliver it in DATA.
+The DTLB entries, the lookup registers of both pipes, the PMP stage registers and the walk state are flip-flops. The entries are not held in register-file macros, because the PA of a hit is needed in TAG, and a macro read would only deliver it in DATA.
 
 .. list-table:: Flip-flops (``make synth``)
    :header-rows: 1
