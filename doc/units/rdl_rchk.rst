@@ -276,7 +276,7 @@ Verification
 
 ``rtl/assert/rdl_rchk_checker.sv`` is bound to the unit and checks the staging and check order of the inputs, and the set, clear, setter, per-store, mark and replay rules, as concurrent assertions. It also carries the two order properties of the proof below as concurrent assertions.
 
-``make -f dv/formal/rchk/formal.mk formal-rchk`` proves the unit by k-induction (depth 3) at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 in ``build/formal_rchk``. The solver is bitwuzla, because yices did not finish the base case within the 1,200 s limit once split loads were checked on both doublewords. On the shared machine the proof then took about 100 s and the cover run about 20 s. The harness keeps its own copy of the staged stores and computes the expected result from the youngest retiring store that writes each byte. It proves the set and clear masks of every load and byte after one or two checked stores, that no bit is touched for an older or unperformed load, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. Two properties cover loads older than the checked stores: a load older than both is untouched, and a load between the two takes the older store's result alone, also on bytes that the younger store writes. The reference finds the second doubleword of a split load by adding one to the first, or from the side table page, and a part performed alone by adding one to or subtracting one from the page offset of the other part in its side table page. The RTL's shared decrement and increment are not used in it. The only assumptions are a reset in the first cycle, that checks name staged slots in order, and that slot 1 holds the younger store or the second doubleword of the store in slot 0. The load records, including both masks, the page-crossing flag, the part field and the side table pages, are free, so loads with one part performed alone are included. A second run reaches covers of a paired check that both sets and clears bits of one load, of both stores setting bits of one load, of a mark, of a load older than a checked store on the same bytes, of loads between the two stores on bytes that both write, with a set and with a clear result, of both doublewords of a split store setting bits of two loads, of a split load with a set bit in its second part and a clear bit in its first, of a page-crossing load set through side table entry 1, of a page-crossing load marked by the line of its second part, of a first part performed alone set by a store, of a second part performed alone cleared through side table entry 1, and of a load with a second part performed alone marked by the line of that part.
+``make -f dv/formal/rchk/formal.mk formal-rchk`` proves the unit by k-induction (depth 3) at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 in ``build/formal_rchk``. The solver is bitwuzla, because yices does not finish the base case within the 1,200 s limit with both doublewords of split loads checked. The harness keeps its own copy of the staged stores and computes the expected result from the youngest retiring store that writes each byte. It proves the set and clear masks of every load and byte after one or two checked stores, that no bit is touched for an older or unperformed load, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. Two properties cover loads older than the checked stores: a load older than both is untouched, and a load between the two takes the older store's result alone, also on bytes that the younger store writes. The reference finds the second doubleword of a split load by adding one to the first, or from the side table page, and a part performed alone by adding one to or subtracting one from the page offset of the other part in its side table page. The RTL's shared decrement and increment are not used in it. The only assumptions are a reset in the first cycle, that checks name staged slots in order, and that slot 1 holds the younger store or the second doubleword of the store in slot 0. The load records, including both masks, the page-crossing flag, the part field and the side table pages, are free, so loads with one part performed alone are included. A second run reaches covers of a paired check that both sets and clears bits of one load, of both stores setting bits of one load, of a mark, of a load older than a checked store on the same bytes, of loads between the two stores on bytes that both write, with a set and with a clear result, of both doublewords of a split store setting bits of two loads, of a split load with a set bit in its second part and a clear bit in its first, of a page-crossing load set through side table entry 1, of a page-crossing load marked by the line of its second part, of a first part performed alone set by a store, of a second part performed alone cleared through side table entry 1, and of a load with a second part performed alone marked by the line of that part.
 
 Connection
 ----------
