@@ -116,10 +116,10 @@ Retire follows the rules of the interface. A load retires after its writeback wh
 
 The model flushes in four ways:
 
-* a trap, when the oldest op wrote back an exception: the op is dropped and the program goes on after it,
+* a trap, when the oldest op wrote back an exception, which drops the op and lets the program go on after it,
 * a replay, when ``replay_valid`` names a live load,
 * a branch-style flush at a random point, after which the same ops are dispatched again,
-* a wrong-path burst: a few random ops are dispatched and issued, then flushed, and must never change memory.
+* a wrong-path burst, in which a few random ops are dispatched and issued, then flushed, and must never change memory.
 
 ROB tags are reused after a flush, as a real core would do, and half of the flushes come with a dispatch in the same cycle. A writeback in the cycle after a flush that names a discarded tag is ignored.
 
@@ -134,7 +134,7 @@ Reference model
 
 The reference model keeps the committed memory image. A store enters it when it retires. The expected value of a load at its writeback is the committed image overlaid with every older store still in flight, in program order, including wrong-path stores that are older than the load. It is sign- or zero-extended from the load size. Loads younger than an op that will trap are not checked at writeback, because they are discarded. At retire, every load is checked again against the committed image alone, which is the rule that each load byte equals the youngest older store to that byte or memory. A kernel load is also compared with the value Spike computed.
 
-Exceptions follow the interface: in Bare mode an address with any of bits 63:40 set is an access fault (cause 5 or 7). The ``tval`` is the full virtual address. A load or store that crosses an 8-byte boundary is split, and its second part, which starts at the next doubleword, gets the same range check with that doubleword address as ``tval``. An atomic must be naturally aligned. LR takes the load causes and SC and AMOs the store causes. FENCE and SFENCE.VMA never fault.
+Exceptions follow the interface. In Bare mode an address with any of bits 63:40 set is an access fault (cause 5 or 7). The ``tval`` is the full virtual address. A load or store that crosses an 8-byte boundary is split, and its second part, which starts at the next doubleword, gets the same range check with that doubleword address as ``tval``. An atomic must be naturally aligned. LR takes the load causes and SC and AMOs the store causes. FENCE and SFENCE.VMA never fault.
 
 Atomics perform on the committed image when the core commits them. LR and AMOs give the old value, sign-extended from a word, and an AMO writes its result there and then. The word functions use the low 32 bits of the operand, and MIN and MAX compare signed. An SC writes back 0 on success and 1 on failure, and writes only on success. The model keeps the reservation of the last committed LR, and every SC clears it. The outcome of an SC is checked when it writes back:
 
@@ -224,7 +224,7 @@ Tests
    * - ``starve_oldest``
      - 1,200 doubleword loads and stores, half of them stores, over twelve lines of set 0, with grants after 20 to 60 cycles, PutAcks after 40 to 200 cycles and request ready at 80 %. One load in eight has its address issued 30 to 59 cycles late, so younger misses to the set reach the MSHRs first. The oldest unretired load must write back within 1,296 cycles of being both oldest and issued: five rounds of the two victim entries (PutAck delay plus 16), two misses of 84 cycles, the 16-cycle pin and 32 cycles of slack. The test prints the longest wait as ``MEASURE top.starve_oldest.seed<N>.longest_oldest_wait`` and fails unless a quarter of the loads waited as the oldest and 100 PutMs were sent.
    * - ``starve_oldest_mixed``
-     - the same with accesses of 1 to 8 bytes. A load covered in part by an older store waits until that store is written into the L1, behind every older drain, so the bound grows by one GetM with a dirty victim for each of the 28 SQ and store buffer entries, to 9,696 cycles. Its seeds are those on which waits of this kind passed 1,296 cycles. It also checks the bound of :doc:`interface` on the oldest load behind a partly covering store: from the cycle in which the load is the oldest unretired load, its address is issued and every older store has retired, at most 1,500 cycles may pass before its writeback in which the cluster port has no request offered, no Get waiting for its grant, no PutM waiting for its PutAck and no snoop being answered. It prints the longest such count as ``oldest_counted_wait``.
+     - the same with accesses of 1 to 8 bytes. A load covered in part by an older store waits until that store is written into the L1, behind every older drain, so the bound grows by one GetM with a dirty victim for each of the 28 SQ and store buffer entries, to 9,696 cycles. Its seeds are those on which waits of this kind passed 1,296 cycles. It also checks the bound of :doc:`interface` on the oldest load behind a partly covering store. From the cycle in which the load is the oldest unretired load, its address is issued and every older store has retired, at most 1,500 cycles may pass before its writeback in which the cluster port has no request offered, no Get waiting for its grant, no PutM waiting for its PutAck and no snoop being answered. It prints the longest such count as ``oldest_counted_wait``.
    * - ``starve_cluster``
      - four cores on the same slow L2, with snoops stalled 20 % of the time, 1,000 doubleword loads and stores each, half of them stores, over the ten shared lines of set 0. Core 0 also uses four lines of its own in that set. No load of core 0 may retire more than 1,930 cycles after its previous load, which adds to the bound of ``starve_oldest`` a wait at the L2 behind one request of each other core (the 106-cycle snoop limit and one miss) and 64 cycles for issue and retire. It prints the longest gap and needs 200 snoops.
    * - ``starve_cluster_mixed``
@@ -709,7 +709,7 @@ The core model counts where the cycles of a run go, from what it sees at the cor
    * - ``execute``
      - in a kernel run, the oldest instruction is not a memory op and its result is not ready, because it waits for a source or for its latency
 
-In a stream that retires two ops in every cycle, every cycle is ``bandwidth``. The classes ``load_wait`` and ``ready_other`` include the normal latency of the pipe and of the status port: a hit writes back four cycles after its issue, and ``ready_index`` passes it in a later cycle.
+In a stream that retires two ops in every cycle, every cycle is ``bandwidth``. The classes ``load_wait`` and ``ready_other`` include the normal latency of the pipe and of the status port, because a hit writes back four cycles after its issue, and ``ready_index`` passes it in a later cycle.
 
 More counters are kept beside the classes. They are not part of the sum.
 
@@ -1230,7 +1230,7 @@ The top Makefile includes the fragment, so ``make test`` runs it too. The work f
 Harness
 ~~~~~~~
 
-``rdl_mshr_formal.sv`` instantiates the unit with every input free and keeps its own record of the environment from the ports. The cache is represented by one watched slot: the solver picks a set and a way, which stay fixed for the run, and the harness follows the tag and state held there through evictions, fills, upgrades and store drains. Its contents of one, two and three cycles earlier stand for the pipes' tag reads. Because the slot is arbitrary, every rule about it holds for every way of the cache. The solver also picks one dirty eviction of the slot, and the harness follows that line until the PutAck of its PutM. The third rule is checked on that line. Counters of Gets, grant beats and PutM beats in flight complete the record.
+``rdl_mshr_formal.sv`` instantiates the unit with every input free and keeps its own record of the environment from the ports. The cache is represented by one watched slot. The solver picks a set and a way, which stay fixed for the run, and the harness follows the tag and state held there through evictions, fills, upgrades and store drains. Its contents of one, two and three cycles earlier stand for the pipes' tag reads. Because the slot is arbitrary, every rule about it holds for every way of the cache. The solver also picks one dirty eviction of the slot, and the harness follows that line until the PutAck of its PutM. The third rule is checked on that line. Counters of Gets, grant beats and PutM beats in flight complete the record.
 
 The environment rules below are the only assumptions. Each is written as an ``assume`` with its reason in the harness.
 
