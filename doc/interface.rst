@@ -129,7 +129,7 @@ A load that hits in the L1, meets no older store with an unknown address and win
 Misaligned accesses
 ~~~~~~~~~~~~~~~~~~~
 
-A load or store whose bytes cross an 8-byte boundary is split into two parts. Part 0 runs from the address to the end of its doubleword, and part 1 holds the remaining bytes from the start of the next doubleword. The parts may lie in different lines and in different pages. You see the access as one operation: a load writes back once with the same value that an aligned load of the same bytes would return, and a store writes back once and reaches the L1 once, in program order with the other stores. Every rule of this page for loads and stores applies to each part on its own bytes, including forwarding and waiting on older stores, the retire check and replays after an eviction.
+A load or store whose bytes cross an 8-byte boundary is split into two parts. Part 0 runs from the address to the end of its doubleword, and part 1 holds the remaining bytes from the start of the next doubleword. The parts may lie in different lines and in different pages. You see the access as one operation. A load writes back once with the same value that an aligned load of the same bytes would return, and a store writes back once and reaches the L1 once, in program order with the other stores. Every rule of this page for loads and stores applies to each part on its own bytes, including forwarding and waiting on older stores, the retire check and replays after an eviction.
 
 A split load whose two parts lie in one page, hit in the L1, meet no older store with an unknown address and win their data banks writes back exactly five cycles after the cycle of its operand-issue transfer. Part 1 follows part 0 through the same address slot one cycle later, so an operand issued in that slot in the next cycle does not get the four-cycle latency. The latency of an access that crosses a page is not specified. It needs one of the two page-crossing entries of its queue, and it waits while both are in use. The last free entry of the SQ goes only to the oldest unretired store, and the last free entry of the LQ only to the oldest unretired load, LR or AMO, so the oldest such operation always gets one.
 
@@ -368,7 +368,7 @@ Page-table walker
      - in
      - ``walk_resp_t``: ``pte``, ``level``, ``page_fault``, ``access_fault``
 
-A request is held, unchanged, until a cycle in which ready is high. The LSU has at most one walk outstanding: it sends no request from the cycle a request is taken until the cycle after its response. You must answer each taken request with exactly one response, at least one cycle later, and never send a response without a request. Ready may be low for any number of cycles.
+A request is held, unchanged, until a cycle in which ready is high. The LSU has at most one walk outstanding. It sends no request from the cycle a request is taken until the cycle after its response. You must answer each taken request with exactly one response, at least one cycle later, and never send a response without a request. Ready may be low for any number of cycles.
 
 The walker walks the page table of the satp in force when it takes the request, for the address whose VA bits 47:12 are ``vpn``. A walk can still be in flight when the translation context changes, because it may belong to a flushed access. The LSU drops a response that arrives after the context's ``mode`` or ``asid`` has changed since the request. Under Sv39 only ``vpn`` bits 26:0 are used. ``is_store`` is set when the access that missed was store-class. It is a hint only, because the answer serves every later access to the page, so it must not change the response.
 
@@ -385,7 +385,7 @@ The walker walks the page table of the satp in force when it takes the request, 
    * - neither
      - ``pte`` is the leaf PTE (V set, R or X set) and ``level`` is its level: 0 for 4 KB, 1 for 2 MB, 2 for 1 GB, 3 for 512 GB (Sv48 only)
 
-At most one of ``page_fault`` and ``access_fault`` is set. The walker checks nothing of the leaf beyond the table above: the LSU checks A, D, U, R, W, X and the PA width itself, and a leaf with A clear is valid to return. The walker sets no A or D bit.
+At most one of ``page_fault`` and ``access_fault`` is set. The walker checks nothing of the leaf beyond the table above. The LSU checks A, D, U, R, W, X and the PA width itself, and a leaf with A clear is valid to return. The walker sets no A or D bit.
 
 Cluster ports
 -------------
@@ -453,7 +453,7 @@ The LSU answers every snoop with one response on the snoop response channel, in 
      - absent
      - absent
 
-A line that answered from a victim entry still leaves with its PutM, or has already left. The L2 must treat a PutM from a core that its directory no longer lists as the owner as stale: it discards the data and sends the PutAck as usual. A snoop that takes a dirty line out of the cache before its eviction has read it cancels that eviction, so no PutM is sent for it.
+A line that answered from a victim entry still leaves with its PutM, or has already left. The L2 must treat a PutM from a core that its directory no longer lists as the owner as stale, discard its data and send the PutAck as usual. A snoop that takes a dirty line out of the cache before its eviction has read it cancels that eviction, so no PutM is sent for it.
 
 A snoop to a line with a GetS or GetM in flight is answered from the state the cache holds, because the L2 sends no snoop for a line before the GrantAck of its grant. When ``SNOOP_INV`` takes the S copy of a line whose upgrade is waiting, the GetM carries ``holds_shared`` clear if it was not yet offered on the request channel. A GetM that was already offered keeps ``holds_shared`` set and must be answered with data, by the rule above, because the directory no longer lists the core as a sharer. ``SNOOP_SHARED`` leaves the S copy, and the upgrade stands.
 

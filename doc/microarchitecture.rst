@@ -84,7 +84,7 @@ A store buffer entry whose way is known takes no slot. It drains through the ban
 
 A fresh operand that fails an address check then takes its own pipe from whatever this order placed there, which tries again later (see :doc:`units/rdl_agu`). A fresh operand that loses its slot, or a load that is not eligible, is parked. Its VA and address fault flag are written into its entry in AG, and the entry becomes a replay candidate once it is eligible.
 
-A replay normally starts from the VA in its entry and is translated again. Each LQ and SQ entry also keeps a ``translated`` bit, cleared at allocation and at a park. It is set by a pipe result that writes the PA into the entry: an access that was translated, passed PMP and then has to wait for a fill, a bank, an older store or store data. A replay with the bit set skips the DTLB and the PMP check and uses the PA as it is. A result that waits on a walk, a split access that did not complete and the operand of SFENCE.VMA write the VA and clear the bit. SC and AMO are looked up as stores (W and D permission, store-class causes), LR as a load, and the ``rs1`` operand of SFENCE.VMA is not looked up at all. A load or store that crosses an 8-byte boundary is split into two parts, which go down one pipe in consecutive cycles and are reported together by the second part (see :doc:`units/rdl_agu`). A split store keeps one SQ entry and a split load one LQ entry. The second doubleword is the next one, or, across a page, the first doubleword of the page whose number the queue keeps in one of its two side table entries (see :doc:`units/rdl_sq` and :doc:`units/rdl_lq`). The last free side table entry goes only to the oldest unretired store of the SQ, or to the oldest load, LR or AMO of the LQ.
+A replay normally starts from the VA in its entry and is translated again. Each LQ and SQ entry also keeps a ``translated`` bit, cleared at allocation and at a park. It is set by a pipe result that writes the PA into the entry, which is the result of an access that was translated, passed PMP and then has to wait for a fill, a bank, an older store or store data. A replay with the bit set skips the DTLB and the PMP check and uses the PA as it is. A result that waits on a walk, a split access that did not complete and the operand of SFENCE.VMA write the VA and clear the bit. SC and AMO are looked up as stores (W and D permission, store-class causes), LR as a load, and the ``rs1`` operand of SFENCE.VMA is not looked up at all. A load or store that crosses an 8-byte boundary is split into two parts, which go down one pipe in consecutive cycles and are reported together by the second part (see :doc:`units/rdl_agu`). A split store keeps one SQ entry and a split load one LQ entry. The second doubleword is the next one, or, across a page, the first doubleword of the page whose number the queue keeps in one of its two side table entries (see :doc:`units/rdl_sq` and :doc:`units/rdl_lq`). The last free side table entry goes only to the oldest unretired store of the SQ, or to the oldest load, LR or AMO of the LQ.
 
 A flush removes every operation in AG, TAG and DATA whose queue pointer is not older than the flush pointer of its queue. Drains are never flushed.
 
@@ -164,7 +164,7 @@ A load in TAG in the cycle in which an older store to the same bytes writes back
 Atomics, fences and SFENCE.VMA
 ------------------------------
 
-LR, SC, AMOs, FENCE and SFENCE.VMA hold an LQ entry, and all but FENCE also hold an SQ entry. The address of an LR, SC or AMO goes through a pipe for translation and its checks only. It reads no bank, sends no forwarding lookup and requests no MSHR, and it writes back only a fault. Its LQ entry then waits in ``LQ_COMMIT_WAIT``, which the ready index passes. A FENCE waits there from its allocation, and an SFENCE.VMA once its address is parked. The retire of such an operation is its commit: ``rdl_top`` reads the entry's opcode and address and the SQ entry's operand and hands them to the store buffer, which performs the operation after every older store and writes it back through a free writeback slot of a pipe. The LQ and SQ entries are freed at the commit, and an LR or SFENCE.VMA SQ entry, which writes nothing, leaves the SQ when the store buffer takes the operation. Dispatch ready still counts one entry of each queue the operation held until the cycle after its writeback, because the core counts the operation in flight until it sees that writeback.
+LR, SC, AMOs, FENCE and SFENCE.VMA hold an LQ entry, and all but FENCE also hold an SQ entry. The address of an LR, SC or AMO goes through a pipe for translation and its checks only. It reads no bank, sends no forwarding lookup and requests no MSHR, and it writes back only a fault. Its LQ entry then waits in ``LQ_COMMIT_WAIT``, which the ready index passes. A FENCE waits there from its allocation, and an SFENCE.VMA once its address is parked. The retire of such an operation is its commit. ``rdl_top`` reads the entry's opcode and address and the SQ entry's operand and hands them to the store buffer, which performs the operation after every older store and writes it back through a free writeback slot of a pipe. The LQ and SQ entries are freed at the commit, and an LR or SFENCE.VMA SQ entry, which writes nothing, leaves the SQ when the store buffer takes the operation. Dispatch ready still counts one entry of each queue the operation held until the cycle after its writeback, because the core counts the operation in flight until it sees that writeback.
 
 A load younger than a FENCE with W before and R after, or younger than an SFENCE.VMA, does not enter a pipe until that barrier has written back, and neither does an atomic or a store address younger than an SFENCE.VMA. Before the commit the LQ holds registered pointers to the oldest barrier of each kind, and every fresh operand, LQ replay and SQ replay compares its pointer with them once. From the commit until the writeback, the store buffer's ``sb_lq_fence_active`` holds every such operation, because all of them are younger. A fresh operand that fails its address checks while a barrier holds it is parked with its fault flag and raises the fault on its replay, so it does not write back before the barrier either. The parked address keeps VA bits 47:0 only, so the ``tval`` of such a fault is exact only for a VA below 2\ :sup:`47`. A load gets the oldest-at-perform bit only at the LQ head and while no committed LR, SC or AMO waits for its writeback, so a load after an SC.aqrl or an AMO.aq is never exempt from a mark.
 
