@@ -53,7 +53,7 @@ An operand that the core issues in cycle t is in the top's input register in cyc
 Address checks
 --------------
 
-Each fresh operand is checked in AG. A fresh operation that fails a check takes its own pipe ahead of everything else and travels down the pipe as an exception, because a parked entry keeps only 48 VA bits and the exception value (tval) is the full 64-bit VA. SC and AMO take the store column of the table below and LR the load column. The ``rs1`` operand of SFENCE.VMA is not an access: it gets no check, no TLB lookup and no tag read (see Translated replays and SFENCE.VMA).
+Each fresh operand is checked in AG. A fresh operation that fails a check takes its own pipe ahead of everything else and travels down the pipe as an exception, because a parked entry keeps only 48 VA bits and the exception value (tval) is the full 64-bit VA. SC and AMO take the store column of the table below and LR the load column. The ``rs1`` operand of SFENCE.VMA is not an access, so it gets no check, no TLB lookup and no tag read (see Translated replays and SFENCE.VMA).
 
 .. list-table::
    :header-rows: 1
@@ -118,7 +118,7 @@ In AG each pipe is given at most one operation, in this order:
 
 A load or a drain never starts on a pipe whose tag port is blocked (``dc_agu_tag_block_ag_i``), except a fresh load that failed a check, which reads no tags. A store address reads the tags only when its port is free, and it is never held back for them, so the SQ candidate is placed on a blocked free pipe when there is one, which leaves the other pipe to a load. ``agu_dc_bank_hint_tag_o[p]`` names, from the TAG stage registers, the bank a load in TAG may read or the banks of a drain, so the cache can give the drain pipeline banks without waiting for the tag compare. The way a store finds in E or M is carried through DATA and WB beside the stage registers and given to the SQ on ``agu_sq_way_wb_o`` with the result, and the way a store buffer head's lookup finds goes to the store buffer on ``agu_sb_drain_way_wb_o``. The way is written as unknown when ``dc_way_drop_i`` names its set and way in TAG, DATA or WB, when the store read no tags, and when the parts of a split store lie in two lines. Otherwise each replay candidate takes the lowest free pipe it may use. A drain is offered only when its banks are disjoint from those of a drain in TAG or DATA, because the cache keeps a drain's banks reserved in DATA and WB and would refuse it. At WB a drain is written only when its entry is the store buffer head (``sb_agu_drain_head_i``). A drain that was granted behind one that failed therefore ends as ``WAIT_RETRY`` without writing, and the store buffer offers it again in order.
 
-A fresh operand that failed a check then takes its own pipe, whatever the order above gave it. What the order placed on that pipe is not granted: a replay candidate or a drain tries again in a later cycle, and a second part is dropped as described under Split accesses. The faults are applied after the arbitration because the range checks settle late in AG, so the add and the checks meet the arbitration only in the grants and in the last mux of the TAG payload.
+A fresh operand that failed a check then takes its own pipe, whatever the order above gave it. What the order placed on that pipe is not granted. A replay candidate or a drain tries again in a later cycle, and a second part is dropped as described under Split accesses. The faults are applied after the arbitration because the range checks settle late in AG, so the add and the checks meet the arbitration only in the grants and in the last mux of the TAG payload.
 
 A drain that is offered but loses pipe 0 is counted. After seven lost cycles it is overdue and ranks as an urgent drain, so a pending drain wins pipe 0 within 8 cycles unless the tag port of pipe 0 is blocked or a faulting fresh operand holds pipe 0.
 

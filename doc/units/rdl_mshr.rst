@@ -128,7 +128,7 @@ Both pipes can send a miss in DATA (``mshr_req_t``). The answer comes back in th
 
 A request that is accepted waits on ``WAIT_FILL`` with the id and replays when that busy bit falls. It can miss again, for example when it needs M and the fill brought S. Because a request for a held line is either merged or refused, no two MSHRs ever hold the same line.
 
-``mshr_busy_o[id]`` rises in the cycle after the allocation. It falls in the third cycle after ``dc_mshr_line_done_i``, so a request sent in DATA up to two cycles after the done pulse still merges. The entry is free for a new allocation from the cycle after both of these hold: the busy bit is low, and the GrantAck has been taken. With a GrantAck that is taken at once, the busy bit and the entry are freed in the same cycle.
+``mshr_busy_o[id]`` rises in the cycle after the allocation. It falls in the third cycle after ``dc_mshr_line_done_i``, so a request sent in DATA up to two cycles after the done pulse still merges. The entry is free for a new allocation from the cycle after the busy bit is low and the GrantAck has been taken. With a GrantAck that is taken at once, the busy bit and the entry are freed in the same cycle.
 
 An upgrade is a request with ``want_m`` and ``holds_shared``. The pipe hit the line in S in ``shared_way``, so the MSHR reserves that way, evicts nothing and sends GetM with ``holds_shared`` set. A pipe reads its tags two cycles before it asks for an MSHR, so the way may have been evicted in between. An upgrade is therefore treated as an ordinary GetM miss, with its own victim, when its shared way is offered for eviction in the same cycle or was evicted in one of the two cycles before.
 
