@@ -977,8 +977,8 @@ value, it reports the later loads that read it.
 Atomics
 -------
 
-The default build has no atomics, because the LSU does not accept them, and
-the isa check fails if a kernel contains one.
+The default build has no atomics, and the isa check fails if a kernel
+contains one. ``make test-kernel-atomics`` runs the build described below.
 
 With ``HASH_USE_AMO=1`` the kernel ``hash_update`` is built with
 ``-DHASH_USE_AMO``. It then claims buckets with ``lr.d`` and ``sc.d`` and
