@@ -734,7 +734,7 @@ More counters are kept beside the classes. They are not part of the sum.
    * - ``refetched_ops``
      - ops dispatched again after a flush
    * - ``early_loads``
-     - load writebacks while an older store had not yet written back its address, which are the loads that the predictor let go ahead. It stays zero in conservative mode.
+     - load writebacks while an older store had not yet written back its address, which are the loads that the predictor let go ahead.
    * - ``operand_waits``, ``data_waits``
      - summed over the cycles, the ops in flight whose address or data waits for its producer, and the stores in flight that have written back their address and have no data yet
    * - ``insns``, ``ipc``
