@@ -37,7 +37,7 @@ only these variants.
 The table gives the state and rule counts of one run of ``make model``. Most of the run time goes into the
 liveness check, and on a loaded machine ``mesi_msg_two_lines`` can reach the
 five-minute limit before that check ends, so raise ``MODEL_TIME_LIMIT`` there.
-Every run of the pipeline model is cut down from the full model, which does
+Every run of the pipeline model is cut down from the full model, which did
 not finish within five minutes (see what the pipeline model leaves out).
 
 .. list-table:: Runs of ``make model``
@@ -156,8 +156,8 @@ one line. Two caches with two lines add the victim entry holding one line
 while a miss to the other line is filled, which is where dirty victims and
 grants could block each other. The two-line run has neither the pin nor LR
 and SC (``PIN_FILLS=false LR_SC=false``). With both, or with the pin alone, the
-two-line run does not finish within five minutes, and three caches with two
-lines do not finish either, so those configurations are not run.
+two-line run did not finish within five minutes, and neither did three caches
+with two lines, so those configurations are not run.
 
 Checks
 ~~~~~~
@@ -366,7 +366,7 @@ What it leaves out
   and the LRs (``lsu_pipe``) has two loads, so it does not check the order of
   two loads to one address under pins and LR holds. The run with three loads
   (``lsu_pipe_three_loads``) checks that order, but without pins and LRs.
-  A run with three loads, the pin and the LRs does not finish within five
+  A run with three loads, the pin and the LRs did not finish within five
   minutes, with or without the liveness check.
 * The snoop hold is scaled down to 2 cycles and the pin to 1 cycle, and the
   flag line is never pinned. A run with two loads and both lines pinned
