@@ -54,15 +54,15 @@ A dispatch transfer takes place in a cycle in which ready is high. Ready is high
    * - ``op``
      - LQ entry
      - SQ entry
-     - This release
+     - Operands
    * - ``MEM_LOAD``
      - yes
      - no
-     - supported
+     - address to the LQ entry
    * - ``MEM_STORE``
      - no
      - yes
-     - supported
+     - address and data to the SQ entry
    * - ``MEM_LR``, ``MEM_SC``, ``MEM_AMO``
      - yes
      - yes
