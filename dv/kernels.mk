@@ -85,14 +85,14 @@ $(KERNEL_OUT)/%.elf: $(KERNEL_SRC_DIR)/%.c $(KERNEL_COMMON) $(KERNEL_OUT)/flags.
 $(KERNEL_OUT)/%.elf: $(KERNEL_SRC_DIR)/%.S $(KERNEL_COMMON) $(KERNEL_OUT)/flags.txt
 	$(KERNEL_ELF_RECIPE)
 
-# Refuse floating-point memory ops and unrequested atomics
+# Refuse floating-point memory ops, and atomics unless asked for
 $(KERNEL_OUT)/%.dis: $(KERNEL_OUT)/%.elf
 	@echo "[kernels] $*: isa check"
 	@$(KERNEL_OBJDUMP) -d $< > $@.tmp
 	@if grep -En '$(KERNEL_FP_MEM_RE)' $@.tmp; then \
 	  echo "[kernels] $*: FAIL: floating-point memory instructions in the kernel" >&2; exit 1; fi
 	@if [ "$(HASH_USE_AMO)" != 1 ] && grep -En '$(KERNEL_ATOMIC_RE)' $@.tmp; then \
-	  echo "[kernels] $*: FAIL: atomics in the kernel (the LSU does not accept them; build with HASH_USE_AMO=1 to allow)" >&2; exit 1; fi
+	  echo "[kernels] $*: FAIL: atomics in a kernel built without HASH_USE_AMO=1" >&2; exit 1; fi
 	@mv $@.tmp $@
 
 # Run the kernel on Spike
