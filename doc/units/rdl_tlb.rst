@@ -185,7 +185,7 @@ The DTLB entries, the lookup registers of both pipes, the PMP stage registers an
    * - PMP registers in ``rdl_top_csr`` (96 configuration and 608 address bits)
      - 704
 
-Together the unit and its PMP registers hold 3,857 flops, over the guide of 3,600, while the block total stays within its budget.
+The PMP registers sit in ``rdl_top_csr``, so the flop budget in ``doc/flow.rst`` counts them in the port group, not with the TLB.
 
 Testbench
 ---------
