@@ -552,7 +552,7 @@ An eviction of L is aimed at its way. L and seven other lines are filled one aft
    * - ``drain_way_coalesce``
      - row 29: as ``drain_way_behind``, with S coalescing into an entry opened by an earlier store to L.
    * - ``drain_way_lookup``
-     - rows 29 and 30: S is an 8-byte store at offset 60 of L, so its parts lie in L and the next line, both in M, and its entries take a lookup at the head. The snoop sweep (both outcomes needed) and the eviction sweep act on L.
+     - rows 29 and 30: S is an 8-byte store at offset 60 of L, so its parts lie in L and the next line, both in M, and its entries take a lookup at the head. The snoop sweep (both outcomes needed) and the eviction sweep act on L. In the eviction sweep S's data comes 35 to 8 cycles after dispatch, 7 cycles later than in the other tests. S retires no earlier than 7 cycles after dispatch, so shorter delays would repeat one round, and the later retire lets the misses leave from the retire on, before and during the head's lookup.
    * - ``drain_split_store_resident``
      - row 30: 32 rounds of line-crossing and page-crossing stores of 2, 4 and 8 bytes, with both lines held in E or M and a different number of other lines placed in each set first, so that the parts tend to sit in different ways. Loads of the part's doubleword, the next line and the split address follow at once, and loads of all 16 doublewords after 40 cycles. At least 12 rounds of each kind must have no Get, so both lines were resident.
    * - ``drain_split_store_random``
@@ -568,7 +568,7 @@ An eviction of L is aimed at its way. L and seven other lines are filled one aft
    * - ``drain_reset_walk_in_flight``
      - six resets in Sv39 traffic over 48 pages, with walks of 40 to 90 cycles. Each reset waits for a walk, a Get (a GetM every other time) and ops in flight, and a SnpShared is taken 3 cycles before it. After reset the PMP and the context are written during the predictor sweep, and the first dispatch (in the first cycle with ready high) goes to the page of the walk that the reset cut off, which must be walked again. It needs a walk at every reset and an open snoop at one.
 
-With the drain beside the pipes every line of ``dv/tests/top_tests_drain.txt`` passes with its seed except ``drain_way_lookup`` (listed in ``dv/tests/known_failures_drain.txt``). Its misses in L's set were sent at offsets 7 to 9, 13, 16, 17 and 23 to 29 cycles after the retire, six offsets up to 20 where it needs twelve, so its cover check fails. ``drain_ops_per_cycle_new_line`` measures 1.993 ops a cycle. Each check of these tests was seen to fire, the rate check on the drain through the pipe (1.497 ops a cycle) and the others with a fault planted in a scratch copy of the harness, in runs with the list seeds. Every run below failed with the reason given.
+With the drain beside the pipes every line of ``dv/tests/top_tests_drain.txt`` passes with its seed. The misses of ``drain_way_lookup`` were sent at offsets 0 to 9, 13, 16, 17 and 23 to 27 cycles after the retire. With its data stepped from 28 cycles to 1, as in the other tests, they were sent at only six offsets up to 20 (7 to 9, 13, 16 and 17), and its cover check failed. ``drain_ops_per_cycle_new_line`` measures 1.993 ops a cycle. Each check of these tests was seen to fire, the rate check on the drain through the pipe (1.497 ops a cycle) and the others with a fault planted in a scratch copy of the harness, in runs with the list seeds. Every run below failed with the reason given.
 
 .. list-table::
    :header-rows: 1

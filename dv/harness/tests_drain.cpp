@@ -39,6 +39,11 @@ constexpr int kSnoopWindow = 16;
 constexpr int kEvictDelays = 28;
 constexpr int kMissDelay = 22;
 
+// A split store steps its data from 35 cycles down to 8 instead. It retires no earlier than 7 cycles
+// after dispatch, so the shortest delays would repeat one round, and the later retire lets the misses
+// also leave in the first cycles after it, before and during the head's lookup.
+constexpr int kSplitDataLater = 7;
+
 std::string hex(uint64_t value) {
   std::ostringstream out;
   out << "0x" << std::hex << value;
@@ -866,7 +871,7 @@ bool sweepRound(ClusterBench& bench, const SweepRound& round, SweepStats& stats)
   uint16_t store_id = static_cast<uint16_t>(store.value);
   int64_t store_seq = store.seq;
   if (evict) {
-    store.data_delay = kEvictDelays - round.offset;
+    store.data_delay = kEvictDelays - round.offset + (split ? kSplitDataLater : 0);
   }
   program.push_back(store);
 
