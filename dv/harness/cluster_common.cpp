@@ -127,4 +127,23 @@ void summary(ClusterBench& bench) {
   std::fflush(stdout);
 }
 
+bool settleAndCheck(ClusterBench& bench, const CoreConfig& core, const std::set<int>& sets) {
+  CoreConfig calm = core;
+  calm.flush_prob = 0.0;
+  calm.wrong_path_prob = 0.0;
+  bench.setCoreConfig(calm);
+  return bench.quiesce(64) && bench.sweepAndCheck(sets);
+}
+
+bool runAndCheck(ClusterBench& bench, const std::vector<std::vector<ProgramOp>>& programs, const CoreConfig& core,
+                 const std::set<int>& sets) {
+  std::vector<const std::vector<ProgramOp>*> pointers;
+  for (const std::vector<ProgramOp>& program : programs) {
+    pointers.push_back(&program);
+  }
+  bool ok = bench.run(pointers, 3000000);
+  summary(bench);
+  return ok && settleAndCheck(bench, core, sets);
+}
+
 }  // namespace rdl

@@ -59,6 +59,12 @@ std::vector<uint64_t> lineRange(uint64_t base, int count, uint64_t stride);
 // Prints what every core and the L2 did
 void summary(ClusterBench& bench);
 
+// Stops flushes and wrong-path bursts, waits until the cluster is quiet and checks the given sets
+bool settleAndCheck(ClusterBench& bench, const CoreConfig& core, const std::set<int>& sets);
+// Runs one program per core, prints the summary, then settles the cluster and checks the sets
+bool runAndCheck(ClusterBench& bench, const std::vector<std::vector<ProgramOp>>& programs, const CoreConfig& core,
+                 const std::set<int>& sets);
+
 // A core held in reset while the others run
 bool testResetOneCore(ClusterBench& bench, const TestOptions& options);
 

@@ -239,10 +239,7 @@ bool testResetOneCore(ClusterBench& bench, const TestOptions& options) {
   if (bench.failed()) {
     return false;
   }
-  CoreConfig calm = core;
-  calm.flush_prob = 0.0;
-  bench.setCoreConfig(calm);
-  if (!bench.quiesce(64) || !bench.sweepAndCheck(sets)) {
+  if (!settleAndCheck(bench, core, sets)) {
     return false;
   }
 

@@ -28,7 +28,6 @@ bool randomCluster(ClusterBench& bench, const SharedMix& mix, int count, const C
   startCluster(bench, core, l2);
   std::set<int> sets;
   std::vector<std::vector<ProgramOp>> programs(bench.cores());
-  std::vector<const std::vector<ProgramOp>*> pointers;
   for (int index = 0; index < bench.cores(); ++index) {
     SharedMix own = mix;
     if (private_lines) {
@@ -37,21 +36,11 @@ bool randomCluster(ClusterBench& bench, const SharedMix& mix, int count, const C
       }
     }
     programs[index] = sharedProgram(bench, index, own, count, sets);
-    pointers.push_back(&programs[index]);
   }
   std::printf("[%s] %d cores, %d ops each over %zu lines%s\n", bench.name().c_str(), bench.cores(), count,
               mix.lines.size(), private_lines ? " of their own" : " shared by all");
   std::fflush(stdout);
-  bool ok = bench.run(pointers, 3000000);
-  summary(bench);
-  if (!ok) {
-    return false;
-  }
-  CoreConfig calm = core;
-  calm.flush_prob = 0.0;
-  calm.wrong_path_prob = 0.0;
-  bench.setCoreConfig(calm);
-  if (!bench.quiesce(64) || !bench.sweepAndCheck(sets)) {
+  if (!runAndCheck(bench, programs, core, sets)) {
     return false;
   }
   return reached(bench, bench.l2().snoopCount() >= static_cast<uint64_t>(min_snoops),

@@ -1133,7 +1133,6 @@ bool testContestedRandom(ClusterBench& bench, const TestOptions&) {
   }
   sets.insert(setOf(conflict[0]));
   std::vector<std::vector<ProgramOp>> programs(bench.cores());
-  std::vector<const std::vector<ProgramOp>*> pointers;
   int splits = 0;
   for (int index = 0; index < bench.cores(); ++index) {
     for (int i = 0; i < 1200; ++i) {
@@ -1152,20 +1151,11 @@ bool testContestedRandom(ClusterBench& bench, const TestOptions&) {
       }
       programs[index].push_back(is_store ? bench.store(index, address, size) : bench.load(index, address, size));
     }
-    pointers.push_back(&programs[index]);
   }
   std::printf("[%s] %d cores, 1200 ops each, %d stores across two contested lines\n", bench.name().c_str(),
               bench.cores(), splits);
   std::fflush(stdout);
-  bool ok = bench.run(pointers, 3000000);
-  summary(bench);
-  if (!ok) {
-    return false;
-  }
-  CoreConfig calm = core;
-  calm.flush_prob = 0.0;
-  bench.setCoreConfig(calm);
-  if (!bench.quiesce(64) || !bench.sweepAndCheck(sets)) {
+  if (!runAndCheck(bench, programs, core, sets)) {
     return false;
   }
   const auto& stats = bench.checker().stats();
