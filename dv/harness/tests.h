@@ -83,6 +83,9 @@ struct ResetCover {
   bool check(Bench& bench, const char* name, bool in_flight, bool first_dispatch);
 };
 
+// Ticks until every injected snoop from `first` on has its answer, for at most 200 cycles
+void waitForAnswers(Bench& bench, size_t first);
+
 // Stall accounting and reset tests (tests_perf.cpp, tests_reset.cpp)
 const std::vector<TestEntry>& perfTests();
 const std::vector<TestEntry>& wideTests();

@@ -116,6 +116,13 @@ L2Config fastL2() {
   return l2;
 }
 
+// Resets on a steady core and a fast L2 that grants E
+void startSteady(Bench& bench) {
+  bench.core().setConfig(steadyCore());
+  bench.l2().setConfig(fastL2());
+  bench.reset(5);
+}
+
 bool finishBench(Bench& bench) {
   return !bench.failed() && bench.idleFor(64) && bench.checkTails() && bench.readBack(400000) &&
          bench.sweepAndCompare(400000);
@@ -200,9 +207,7 @@ bool testOpsPerCycleNewLine(Bench& bench, const TestOptions&) {
 
 // Case 30: split stores whose two lines are both resident, then loads of both lines
 bool testSplitStoreResident(Bench& bench, const TestOptions& options) {
-  bench.core().setConfig(steadyCore());
-  bench.l2().setConfig(fastL2());
-  bench.reset(5);
+  startSteady(bench);
   std::mt19937_64 rng(options.seed);
   struct Shape {
     int offset;
@@ -332,9 +337,7 @@ bool testSplitStoreRandom(Bench& bench, const TestOptions& options) {
 
 // A second store to a line retires from 0 to 20 cycles after the first, so it meets every drain start offset
 bool testCoalesceOffsets(Bench& bench, const TestOptions& options) {
-  bench.core().setConfig(steadyCore());
-  bench.l2().setConfig(fastL2());
-  bench.reset(5);
+  startSteady(bench);
   std::mt19937_64 rng(options.seed);
   std::vector<uint64_t> lines;
   if (!ownLines(bench, rng, kDrainBase + 0x10000, 8, lines)) {
@@ -390,9 +393,7 @@ bool testCoalesceOffsets(Bench& bench, const TestOptions& options) {
 
 // A branch-style flush of younger ops from 1 to 16 cycles after committed stores retire
 bool testFlushMidDrain(Bench& bench, const TestOptions& options) {
-  bench.core().setConfig(steadyCore());
-  bench.l2().setConfig(fastL2());
-  bench.reset(5);
+  startSteady(bench);
   std::mt19937_64 rng(options.seed);
   std::vector<uint64_t> lines;
   if (!ownLines(bench, rng, kDrainBase + 0x20000, 8, lines)) {
@@ -448,16 +449,7 @@ bool testFlushMidDrain(Bench& bench, const TestOptions& options) {
 
 // Wait for the injected snoops from `first` on, each must be one SnpAck beat for a line reset left absent
 bool snoopsAfterReset(Bench& bench, const char* name, size_t first, uint64_t reset_end) {
-  for (int i = 0; i < 200 && !bench.failed(); ++i) {
-    bool open = false;
-    for (size_t n = first; n < bench.injected().size(); ++n) {
-      open = open || !bench.injected()[n].answered;
-    }
-    if (!open) {
-      break;
-    }
-    bench.tick();
-  }
+  waitForAnswers(bench, first);
   for (size_t n = first; n < bench.injected().size() && !bench.failed(); ++n) {
     const InjectedSnoop& record = bench.injected()[n];
     if (!record.answered) {

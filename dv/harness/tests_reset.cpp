@@ -34,16 +34,7 @@ uint64_t lineOf(uint64_t pa) { return (pa >> 6) & ((1ull << 34) - 1); }
 
 // Wait until every injected snoop is answered, then check each answer
 bool checkSnoops(Bench& bench, const char* name, size_t first, uint64_t reset_end, bool exact_first) {
-  for (uint64_t i = 0; i < 200 && !bench.failed(); ++i) {
-    bool open = false;
-    for (size_t n = first; n < bench.injected().size(); ++n) {
-      open = open || !bench.injected()[n].answered;
-    }
-    if (!open) {
-      break;
-    }
-    bench.tick();
-  }
+  waitForAnswers(bench, first);
   for (size_t n = first; n < bench.injected().size() && !bench.failed(); ++n) {
     const InjectedSnoop& record = bench.injected()[n];
     std::string what = std::string(record.snoop.op == SNOOP_INV ? "SnpInv" : "SnpShared") + " of line " +
@@ -268,6 +259,19 @@ bool testResetPredictedMode(Bench& bench, const TestOptions& options) {
 }
 
 }  // namespace
+
+void waitForAnswers(Bench& bench, size_t first) {
+  for (int i = 0; i < 200 && !bench.failed(); ++i) {
+    bool open = false;
+    for (size_t n = first; n < bench.injected().size(); ++n) {
+      open = open || !bench.injected()[n].answered;
+    }
+    if (!open) {
+      break;
+    }
+    bench.tick();
+  }
+}
 
 void ResetCover::aim(Bench& bench, bool getm, uint64_t limit) {
   uint64_t end = bench.now() + limit;
