@@ -34,6 +34,14 @@ ProgramOp makeOp(int64_t seq, bool is_store, uint64_t va, int size, uint64_t val
   return op;
 }
 
+std::vector<ProgramOp> loadsOf(const std::vector<uint64_t>& addresses) {
+  std::vector<ProgramOp> program;
+  for (size_t i = 0; i < addresses.size(); ++i) {
+    program.push_back(makeOp(static_cast<int64_t>(i), false, addresses[i], 8));
+  }
+  return program;
+}
+
 }  // namespace
 
 // Core without random stalls, for timing measurements
@@ -352,10 +360,7 @@ bool testBankConflict(Bench& bench, const TestOptions& options) {
   std::vector<uint64_t> lines = spreadLines(kDataBase + 0x4000, 8, 64);
 
   // Warm the lines
-  std::vector<ProgramOp> warm;
-  for (size_t i = 0; i < lines.size(); ++i) {
-    warm.push_back(makeOp(static_cast<int64_t>(i), false, lines[i], 8));
-  }
+  std::vector<ProgramOp> warm = loadsOf(lines);
   if (!bench.runProgram(warm, 50000) || !bench.idleFor(32)) {
     return false;
   }
@@ -497,10 +502,7 @@ bool testOpsPerCycle(Bench& bench, const TestOptions&) {
   bench.l2().setConfig(quickL2());
   bench.reset(5);
   std::vector<uint64_t> lines = spreadLines(kDataBase + 0xA000, 4, 64);
-  std::vector<ProgramOp> warm;
-  for (size_t i = 0; i < lines.size(); ++i) {
-    warm.push_back(makeOp(static_cast<int64_t>(i), false, lines[i], 8));
-  }
+  std::vector<ProgramOp> warm = loadsOf(lines);
   if (!bench.runProgram(warm, 20000) || !bench.idleFor(32)) {
     return false;
   }
@@ -963,14 +965,6 @@ bool idleWatched(Bench& bench, uint64_t cycles, Watch&& watch) {
     }
   }
   return !bench.failed();
-}
-
-std::vector<ProgramOp> loadsOf(const std::vector<uint64_t>& addresses) {
-  std::vector<ProgramOp> program;
-  for (size_t i = 0; i < addresses.size(); ++i) {
-    program.push_back(makeOp(static_cast<int64_t>(i), false, addresses[i], 8));
-  }
-  return program;
 }
 
 // Store to lines evicted silently from S, whose GetM must not claim S, and to lines still in S, whose GetM must

@@ -65,6 +65,16 @@ const char* modeText(uint64_t mode) {
   return kNames[mode % 3];
 }
 
+// Resets with loads speculative unless the seed picks conservative mode, then selects that mode
+uint64_t startInMode(Bench& bench, CoreConfig core, uint64_t seed) {
+  uint64_t mode = atomicMode(seed);
+  core.speculative_loads = mode != 0;
+  bench.core().setConfig(core);
+  bench.reset(5);
+  selectMode(bench, mode);
+  return mode;
+}
+
 void atomicReport(Bench& bench, const char* name) {
   const auto& stats = bench.core().stats();
   std::printf("[%s] cycle %lu: %lu commits (%lu AMOs, %lu LRs, %lu SC successes, %lu SC failures, %lu fences), "
@@ -360,12 +370,7 @@ bool testAtomicThenLoad(Bench& bench, const TestOptions& options) {
   const char* name = "atomic_then_load";
   std::mt19937_64 rng(options.seed);
   PcPool pcs;
-  uint64_t mode = atomicMode(options.seed);
-  CoreConfig core = steadyCore();
-  core.speculative_loads = mode != 0;
-  bench.core().setConfig(core);
-  bench.reset(5);
-  selectMode(bench, mode);
+  uint64_t mode = startInMode(bench, steadyCore(), options.seed);
   std::printf("[%s] predictor mode %s\n", name, modeText(mode));
   constexpr int kRounds = 16;
   for (int round = 0; round < kRounds && !bench.failed(); ++round) {
@@ -419,12 +424,7 @@ bool testAtomicInFlight(Bench& bench, const TestOptions& options) {
   const char* name = "atomic_in_flight";
   std::mt19937_64 rng(options.seed);
   PcPool pcs;
-  uint64_t mode = atomicMode(options.seed);
-  CoreConfig core;
-  core.speculative_loads = mode != 0;
-  bench.core().setConfig(core);
-  bench.reset(5);
-  selectMode(bench, mode);
+  uint64_t mode = startInMode(bench, CoreConfig(), options.seed);
   std::printf("[%s] predictor mode %s, random operand delays and late store data\n", name, modeText(mode));
   std::vector<ProgramOp> program;
   constexpr int kRounds = 60;
@@ -475,12 +475,7 @@ bool testAtomicFence(Bench& bench, const TestOptions& options) {
   const char* name = "atomic_fence";
   std::mt19937_64 rng(options.seed);
   PcPool pcs;
-  uint64_t mode = atomicMode(options.seed);
-  CoreConfig core;
-  core.speculative_loads = mode != 0;
-  bench.core().setConfig(core);
-  bench.reset(5);
-  selectMode(bench, mode);
+  uint64_t mode = startInMode(bench, CoreConfig(), options.seed);
   std::printf("[%s] predictor mode %s\n", name, modeText(mode));
   struct Sets {
     uint8_t pred;
