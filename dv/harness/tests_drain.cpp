@@ -39,6 +39,11 @@ constexpr int kSnoopWindow = 16;
 constexpr int kEvictDelays = 28;
 constexpr int kMissDelay = 22;
 
+// A split store steps its data from 35 cycles down to 8 instead. It retires no earlier than 7 cycles
+// after dispatch, so the shortest delays would repeat one round, and the later retire lets the misses
+// also leave in the first cycles after it, before and during the head's lookup.
+constexpr int kSplitDataLater = 7;
+
 std::string hex(uint64_t value) {
   std::ostringstream out;
   out << "0x" << std::hex << value;
@@ -109,6 +114,13 @@ L2Config fastL2() {
   l2.min_delay = 1;
   l2.max_delay = 3;
   return l2;
+}
+
+// Resets on a steady core and a fast L2 that grants E
+void startSteady(Bench& bench) {
+  bench.core().setConfig(steadyCore());
+  bench.l2().setConfig(fastL2());
+  bench.reset(5);
 }
 
 bool finishBench(Bench& bench) {
@@ -195,9 +207,7 @@ bool testOpsPerCycleNewLine(Bench& bench, const TestOptions&) {
 
 // Case 30: split stores whose two lines are both resident, then loads of both lines
 bool testSplitStoreResident(Bench& bench, const TestOptions& options) {
-  bench.core().setConfig(steadyCore());
-  bench.l2().setConfig(fastL2());
-  bench.reset(5);
+  startSteady(bench);
   std::mt19937_64 rng(options.seed);
   struct Shape {
     int offset;
@@ -327,9 +337,7 @@ bool testSplitStoreRandom(Bench& bench, const TestOptions& options) {
 
 // A second store to a line retires from 0 to 20 cycles after the first, so it meets every drain start offset
 bool testCoalesceOffsets(Bench& bench, const TestOptions& options) {
-  bench.core().setConfig(steadyCore());
-  bench.l2().setConfig(fastL2());
-  bench.reset(5);
+  startSteady(bench);
   std::mt19937_64 rng(options.seed);
   std::vector<uint64_t> lines;
   if (!ownLines(bench, rng, kDrainBase + 0x10000, 8, lines)) {
@@ -385,9 +393,7 @@ bool testCoalesceOffsets(Bench& bench, const TestOptions& options) {
 
 // A branch-style flush of younger ops from 1 to 16 cycles after committed stores retire
 bool testFlushMidDrain(Bench& bench, const TestOptions& options) {
-  bench.core().setConfig(steadyCore());
-  bench.l2().setConfig(fastL2());
-  bench.reset(5);
+  startSteady(bench);
   std::mt19937_64 rng(options.seed);
   std::vector<uint64_t> lines;
   if (!ownLines(bench, rng, kDrainBase + 0x20000, 8, lines)) {
@@ -443,16 +449,7 @@ bool testFlushMidDrain(Bench& bench, const TestOptions& options) {
 
 // Wait for the injected snoops from `first` on, each must be one SnpAck beat for a line reset left absent
 bool snoopsAfterReset(Bench& bench, const char* name, size_t first, uint64_t reset_end) {
-  for (int i = 0; i < 200 && !bench.failed(); ++i) {
-    bool open = false;
-    for (size_t n = first; n < bench.injected().size(); ++n) {
-      open = open || !bench.injected()[n].answered;
-    }
-    if (!open) {
-      break;
-    }
-    bench.tick();
-  }
+  waitForAnswers(bench, first);
   for (size_t n = first; n < bench.injected().size() && !bench.failed(); ++n) {
     const InjectedSnoop& record = bench.injected()[n];
     if (!record.answered) {
@@ -866,7 +863,7 @@ bool sweepRound(ClusterBench& bench, const SweepRound& round, SweepStats& stats)
   uint16_t store_id = static_cast<uint16_t>(store.value);
   int64_t store_seq = store.seq;
   if (evict) {
-    store.data_delay = kEvictDelays - round.offset;
+    store.data_delay = kEvictDelays - round.offset + (split ? kSplitDataLater : 0);
   }
   program.push_back(store);
 
@@ -1128,7 +1125,6 @@ bool testContestedRandom(ClusterBench& bench, const TestOptions&) {
   }
   sets.insert(setOf(conflict[0]));
   std::vector<std::vector<ProgramOp>> programs(bench.cores());
-  std::vector<const std::vector<ProgramOp>*> pointers;
   int splits = 0;
   for (int index = 0; index < bench.cores(); ++index) {
     for (int i = 0; i < 1200; ++i) {
@@ -1147,20 +1143,11 @@ bool testContestedRandom(ClusterBench& bench, const TestOptions&) {
       }
       programs[index].push_back(is_store ? bench.store(index, address, size) : bench.load(index, address, size));
     }
-    pointers.push_back(&programs[index]);
   }
   std::printf("[%s] %d cores, 1200 ops each, %d stores across two contested lines\n", bench.name().c_str(),
               bench.cores(), splits);
   std::fflush(stdout);
-  bool ok = bench.run(pointers, 3000000);
-  summary(bench);
-  if (!ok) {
-    return false;
-  }
-  CoreConfig calm = core;
-  calm.flush_prob = 0.0;
-  bench.setCoreConfig(calm);
-  if (!bench.quiesce(64) || !bench.sweepAndCheck(sets)) {
+  if (!runAndCheck(bench, programs, core, sets)) {
     return false;
   }
   const auto& stats = bench.checker().stats();
