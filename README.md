@@ -86,7 +86,6 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 
 - A split load performs one part alone only when the LQ side table, which has two entries, can take that part's page number by the rule for page-crossing loads. Otherwise the whole load waits on the part that waits and replays.
 - The spill-code loop takes 0.3% more cycles in basic and aggressive mode than in conservative mode on the four-wide core model, against a target of 15% fewer (`top.kernel_spill_saving`, listed in `dv/tests/known_failures_perfv.txt`). Its 26,657 instructions need at least 6,665 cycles at four a cycle, so no LSU mode can save more than 6.3%, and 6,692 of the conservative cycles already retire four instructions or two memory ops. Nearly all of its memory ops address off `sp`, so store addresses are seldom late. The stall counters (`doc/kernels.rst`) show where the cycles go.
-- `top.drain_way_lookup` fails its cover check (`dv/tests/known_failures_drain.txt`). Its misses in the store's set are sent at only six offsets up to 20 cycles after the retire, where it needs twelve.
 - The block is under its flip-flop budget, but five groups exceed their guides: store buffer 2,712 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,651 (2,500), predictor 307 (300), and AGU, coherence and registered ports 2,777 (1,750).
 - The synthesis estimate of the layout misses 400 MHz, and the worst setup slack with ideal clocks is -800 ps (`make synth`), from the WB register of the pipes through the SQ replay pick into `u_sq/u_pick.issue_ptr_q`, where one WB bit drives 99 loads unbuffered before repair. The layout of the same RTL meets the clock at both corners (`make pnr`).
 - A load that overlaps an older SC or AMO does not wait for the atomic in basic and aggressive mode. The atomic's address is written into its LQ entry only, so the SQ treats it as an unknown address until its check, and the load can issue by color as past any such store. It may read the old value and is then replayed by the atomic's check, which is correct but costs a flush.
