@@ -259,6 +259,8 @@ module rdl_mshr_checker
 
 endmodule
 
+// Name the victim phases by their package. The wildcard import of rdl_mshr brings in only the
+// names that its own code uses, and it never uses VICTIM_PUT or VICTIM_ACK.
 bind rdl_mshr rdl_mshr_checker u_rdl_mshr_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -307,12 +309,16 @@ bind rdl_mshr rdl_mshr_checker u_rdl_mshr_checker (
     }),
     .request_alloc(request_alloc),
     .alloc_id(alloc_id),
-    .victim_reading({victim_phase_q[1] == VICTIM_READ, victim_phase_q[0] == VICTIM_READ}),
-    .victim_known({
-      victim_phase_q[1] == VICTIM_PUT || victim_phase_q[1] == VICTIM_ACK,
-      victim_phase_q[0] == VICTIM_PUT || victim_phase_q[0] == VICTIM_ACK
+    .victim_reading({
+      victim_phase_q[1] == rdl_mshr_pkg::VICTIM_READ, victim_phase_q[0] == rdl_mshr_pkg::VICTIM_READ
     }),
-    .victim_waiting_ack({victim_phase_q[1] == VICTIM_ACK, victim_phase_q[0] == VICTIM_ACK}),
+    .victim_known({
+      victim_phase_q[1] == rdl_mshr_pkg::VICTIM_PUT || victim_phase_q[1] == rdl_mshr_pkg::VICTIM_ACK,
+      victim_phase_q[0] == rdl_mshr_pkg::VICTIM_PUT || victim_phase_q[0] == rdl_mshr_pkg::VICTIM_ACK
+    }),
+    .victim_waiting_ack({
+      victim_phase_q[1] == rdl_mshr_pkg::VICTIM_ACK, victim_phase_q[0] == rdl_mshr_pkg::VICTIM_ACK
+    }),
     .victim_line({victim_q[1].tag, victim_q[1].set, victim_q[0].tag, victim_q[0].set}),
     .mshr_top_victim_data_o(mshr_top_victim_data_o),
     .fill_half_valid_q(fill_half_valid_q),
