@@ -1596,7 +1596,7 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``const_plus_one``
      - ``test-unit-mshr``, -
    * - m031
-     - ``sb/rdl_sb.sv:520``
+     - ``sb/rdl_sb.sv:524``
      - control
      - ``negate_condition``
      - ``test-unit-sb``, ``sb.random_traffic.seed1``
@@ -1766,12 +1766,12 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``index_off_by_one``
      - ``test-unit-agu``, ``agu.store_writeback``
    * - m070
-     - ``sb/rdl_sb.sv:535``
+     - ``sb/rdl_sb.sv:539``
      - control
      - ``and_or``
      - ``test-unit-sb``, ``sb.random_traffic.seed1``
    * - m071
-     - ``sb/rdl_sb.sv:471``
+     - ``sb/rdl_sb.sv:475``
      - data
      - ``index_off_by_one``
      - ``test-unit-sb``, ``sb.random_traffic.seed1``

@@ -75,7 +75,7 @@ The youngest entry takes stores to its line as follows:
 
 The merge decision does not look at the start ready of the same cycle. A start fixes the entry's banks, and the cache writes them from the entry's bytes of the read and write cycles, so a store merged in the start cycle into a doubleword of the start reaches the cache. A merge that turns a partial doubleword into a full one is still read and merged, which writes the same bytes.
 
-The entry takes the way of the store that opens it. A coalescing store gives the entry its way when the entry has none. A way on the commit port, or held in an entry, that matches ``dc_way_drop_i`` in a cycle is written as unknown in that cycle.
+The entry takes the way of the store that opens it. A coalescing store gives the entry its way when the entry has none. When the head's own lookup returns a way in the cycle that a store without a known way coalesces into it, the head takes the lookup's way and is not looked up again. A way on the commit port, or held in an entry, that matches ``dc_way_drop_i`` in a cycle is written as unknown in that cycle.
 
 Drain
 -----
@@ -303,6 +303,8 @@ Run ``make test-unit-sb`` from the repository root. The target is defined in ``d
      - known ways, starts ready and reads granted in 95% of the cycles, so entries start in consecutive cycles. The case fails unless at least 200 entries started behind one in the pipeline
    * - ``way_drop``
      - drops in 60% of the cycles. The case fails unless ways were dropped in entries, on the commit port, on a coalescing store that then gave the entry its own way, and on the head's lookup
+   * - ``lookup_merge``
+     - a store without a way is sent into the head in the cycle that its lookup returns a way, and in a quarter of those cycles the found way is dropped, so the lookup comes back unknown. A head that took the found way must start with it and must not ask for another lookup. The case fails unless 200 such heads drained and 50 dropped ones were seen
 
 Every case fails unless a head started right after its own lookup, a drain started behind one in the pipeline and a partial doubleword was read.
 

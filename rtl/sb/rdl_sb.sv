@@ -454,20 +454,24 @@ module rdl_sb
   for (genvar i = 0; i < SB_DEPTH; i++) begin : g_way
     logic write;
     logic keep;
+    logic lookup_here;
 
     assign write = commit_fire && (commit_entry == sb_index_t'(i));
     assign keep = way_q[i].known && !way_dropped(
         dc_way_drop_i, line_q[i][SET_INDEX_WIDTH-1:0], way_q[i]
     );
+    assign lookup_here = lookup_way && (head == sb_index_t'(i));
 
+    // A coalescing store without a way leaves the head's lookup result of the same cycle in
+    // place, so the head is not looked up twice. Both ways were compared with this cycle's drop.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         way_q[i] <= '0;
       end else if (write && !merge) begin
         way_q[i] <= commit_way;
-      end else if (write && !keep) begin
+      end else if (write && !keep && (commit_way.known || !lookup_here)) begin
         way_q[i] <= commit_way;
-      end else if (lookup_way && (head == sb_index_t'(i))) begin
+      end else if (lookup_here) begin
         way_q[i] <= agu_sb_drain_way_wb_i;
       end else if (!keep) begin
         way_q[i].known <= 1'b0;

@@ -232,6 +232,8 @@ module rdl_sb_formal
       group_t [GROUPS-1:0] groups;
       logic [COUNT_WIDTH-1:0] count;
       store_way_t youngest_way;
+      store_way_t commit_way;
+      logic lookup_taken;
       groups = group_q;
       count  = count_q;
 
@@ -245,8 +247,9 @@ module rdl_sb_formal
       youngest_way = groups[youngest].way;
 
       // Take the way of the head's lookup, unless the head has started with the way of a store
-      if (agu_sb_drain_result_valid_wb_i && agu_sb_drain_way_wb_i.known && (count != '0)
-          && !groups[0].started && !(start_fire && (first_unstarted == '0))) begin
+      lookup_taken = agu_sb_drain_result_valid_wb_i && agu_sb_drain_way_wb_i.known && (count != '0)
+          && !groups[0].started && !(start_fire && (first_unstarted == '0));
+      if (lookup_taken) begin
         groups[0].way = agu_sb_drain_way_wb_i;
       end
 
@@ -261,19 +264,20 @@ module rdl_sb_formal
         for (int b = 0; b < LINE_BYTES; b++) begin
           if (commit_mask[b]) groups[youngest].data[b] = commit_values[b];
         end
-        // A store that coalesces into an entry with no way gives it its own way, known or not,
-        // in place of a lookup result of the same cycle
-        if (!youngest_way.known) begin
-          groups[youngest].way = '{
-              known:
-              sq_sb_commit_i.way.known
-              && !
-              same_way
-              (
-                dc_way_drop_i, commit_line, sq_sb_commit_i.way
-              ),
-              way: sq_sb_commit_i.way.way
-          };
+        // A store that coalesces into an entry with no way gives it its own way. A store without
+        // one leaves a lookup result of the same cycle in place.
+        commit_way = '{
+            known:
+            sq_sb_commit_i.way.known
+            && !
+            same_way
+            (
+              dc_way_drop_i, commit_line, sq_sb_commit_i.way
+            ),
+            way: sq_sb_commit_i.way.way
+        };
+        if (!youngest_way.known && (commit_way.known || !(lookup_taken && (youngest == '0)))) begin
+          groups[youngest].way = commit_way;
         end
       end else if (commit_fire && !merge && (count < COUNT_WIDTH'(GROUPS))) begin
         groups[count] = '{

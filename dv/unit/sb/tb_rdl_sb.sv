@@ -57,6 +57,7 @@ module tb_rdl_sb;
   int unsigned drop_percent;
   int unsigned ready_percent;
   int unsigned read_percent;
+  bit lookup_merge_steer;
 
   `include "tb_rdl_sb_ports.svh"
 
@@ -131,6 +132,15 @@ module tb_rdl_sb;
   int n_drop_merge;
   int n_merge_way;
   int n_partial_reads;
+  int n_lookup_merge;
+  int n_lookup_merge_dropped;
+  int n_found_way_drains;
+
+  // Head that took its lookup's way in the cycle a store without a way merged into it
+  bit watch_valid;
+  int watch_index;
+  way_index_t watch_way;
+  bit watch_started;
 
   function automatic bit chance(int unsigned percent);
     return $urandom_range(0, 99) < percent;
@@ -158,6 +168,7 @@ module tb_rdl_sb;
     read_wait = 0;
     holding = 1'b0;
     fwd_pending = '0;
+    watch_valid = 1'b0;
     pending_commits.delete();
     memory_committed.delete();
     memory_drained.delete();
@@ -455,8 +466,11 @@ module tb_rdl_sb;
     store_way_t result_way;
     store_way_t commit_way;
     bit head_known;
+    bit lookup_takes;
+    bit steered_drop;
 
     drive_idle();
+    steered_drop = 1'b0;
 
     // Ownership state of the MSHRs
     for (int m = 0; m < MSHR_COUNT; m++) begin
@@ -525,6 +539,23 @@ module tb_rdl_sb;
       end
     end
 
+    // Send a store without a way into the head in the cycle its lookup returns, and now and then
+    // drop the found way in that cycle, which the pipe reports as unknown
+    if (lookup_merge_steer && done_result && result_way.known && !holding
+        && entries.size() == 1 && start_position == 0 && !entries[0].way.known) begin
+      holding = 1'b1;
+      held_commit = random_commit();
+      held_commit.dw_addr[DW_ADDR_WIDTH-1:BANK_INDEX_WIDTH] = entries[0].line;
+      held_commit.way = '{known: 1'b0, way: way_index_t'($urandom_range(0, 1))};
+      if (chance(25)) begin
+        dc_way_drop_i = '{valid: 1'b1, set: entries[0].line[SET_INDEX_WIDTH-1:0],
+                          way: result_way.way};
+        result_way.known = 1'b0;
+        agu_sb_drain_way_wb_i = result_way;
+        steered_drop = 1'b1;
+      end
+    end
+
     // Committed store from the SQ
     if (!holding && chance(commit_percent)) begin
       holding = 1'b1;
@@ -560,6 +591,23 @@ module tb_rdl_sb;
     #1;
     check_outputs(expect_ready);
 
+    // The watched head must not be looked up again and must start with the found way
+    if (watch_valid && entries.size() > 0 && entries[0].index == watch_index) begin
+      if (sb_agu_drain_valid_ag_o) begin
+        fail($sformatf("entry %0d asks a second lookup after its lookup found way %0d",
+                       watch_index, watch_way));
+        watch_valid = 1'b0;
+      end else if (!watch_started && start_position == 0 && dc_sb_drain_start_ready_i) begin
+        if (!sb_dc_drain_start_valid_o || sb_dc_drain_start_o.way !== watch_way) begin
+          fail($sformatf("entry %0d starts with valid %b way %0d, expected way %0d", watch_index,
+                         sb_dc_drain_start_valid_o, sb_dc_drain_start_o.way, watch_way));
+          watch_valid = 1'b0;
+        end else begin
+          watch_started = 1'b1;
+        end
+      end
+    end
+
     // The read stage writes full doublewords from the head, or from the next entry behind the
     // head in the write stage
     if (read_grant) begin
@@ -588,6 +636,11 @@ module tb_rdl_sb;
     if (drain_done) begin
       check_drain(entries[0], entries[0].start_banks);
       n_drains++;
+      if (watch_valid && entries[0].index == watch_index) begin
+        if (watch_started) n_found_way_drains++;
+        else fail($sformatf("entry %0d drained without its start being seen", watch_index));
+        watch_valid = 1'b0;
+      end
     end
 
     // Lookup state
@@ -634,26 +687,35 @@ module tb_rdl_sb;
     end
 
     head_known = entries.size() > 0 && entries[0].way.known;
+    lookup_takes = entries.size() > 0 && done_result && result_way.known && start_position == 0
+        && !start;
 
     // Ways: an entry keeps its way unless dropped, a write gives it the store's, and the head
-    // takes the way of its own lookup
+    // takes the way of its own lookup unless a store of the same cycle brings a known way
     for (int k = 0; k < entries.size(); k++) begin
       bit written;
       bit keep;
       written = fire && expect_merge && k == entries.size() - 1;
       keep = entries[k].way.known && !way_dropped(entries[k].line, entries[k].way);
       if (entries[k].way.known && !keep) n_drop_entry++;
-      if (written && !keep) begin
+      if (written && !keep && (commit_way.known || !(k == 0 && lookup_takes))) begin
         if (entries[k].way.known) n_drop_merge++;
         if (commit_way.known) n_merge_way++;
         entries[k].way = commit_way;
-      end else if (k == 0 && done_result && result_way.known && start_position == 0 && !start)
-          begin
+      end else if (k == 0 && lookup_takes) begin
+        if (written && !keep) begin
+          n_lookup_merge++;
+          watch_valid = 1'b1;
+          watch_index = entries[0].index;
+          watch_way = result_way.way;
+          watch_started = 1'b0;
+        end
         entries[k].way = result_way;
       end else if (!keep) begin
         entries[k].way.known = 1'b0;
       end
     end
+    if (steered_drop && fire && expect_merge) n_lookup_merge_dropped++;
     if (done_result) begin
       if (result_way.known) n_lookup_way++;
       else n_lookup_dropped++;
@@ -742,6 +804,7 @@ module tb_rdl_sb;
     read_percent = 70;
     forced_start_cycle = -1;
     stream_one_line = 1'b0;
+    lookup_merge_steer = 1'b0;
     case (test_name)
       "random_traffic": begin
         reset_period = 2000;
@@ -775,6 +838,16 @@ module tb_rdl_sb;
         drop_percent = 60;
         known_percent = 80;
       end
+      "lookup_merge": begin
+        lookup_merge_steer = 1'b1;
+        stream_one_line = 1'b1;
+        commit_percent = 25;
+        grant_percent = 80;
+        done_percent = 90;
+        miss_percent = 5;
+        known_percent = 20;
+        drop_percent = 0;
+      end
       default: begin
         $display("TEST sb.%s FAIL unknown test", test_name);
         $finish;
@@ -805,6 +878,10 @@ module tb_rdl_sb;
       return "a way was not dropped on one of the entry, commit and coalescing paths";
     end
     if (n_partial_reads == 0) return "no partial doubleword read";
+    if (test_name == "lookup_merge" && (n_found_way_drains < 200 || n_lookup_merge_dropped < 50))
+    begin
+      return "too few heads that took their lookup's way beside a merge, or no drop in that cycle";
+    end
     return "";
   endfunction
 
@@ -902,6 +979,10 @@ module tb_rdl_sb;
     drain_out(400);
     running = 1'b0;
 
+    if (lookup_merge_steer) begin
+      $display("sb.%s: lookups %0d, merges beside a found way %0d, drained %0d, dropped %0d",
+               test_name, n_lookups, n_lookup_merge, n_found_way_drains, n_lookup_merge_dropped);
+    end
     gap = coverage_gap();
     if (errors != 0) begin
       $display("TEST sb.%s FAIL %0d mismatches", test_name, errors);

@@ -11,7 +11,7 @@ SB_UNIT_RTL := $(RTL_ROOT)/pkg/rdl_pkg.sv $(RTL_ROOT)/common/rdl_ring_ptr.sv $(R
 	$(RTL_ROOT)/assert/rdl_sb_checker.sv
 SB_UNIT_BENCHES := tb_rdl_sb tb_rdl_sb_atomic
 SB_UNIT_CASES := tb_rdl_sb:random_traffic tb_rdl_sb:full_urgent tb_rdl_sb:coalesce_start \
-	tb_rdl_sb:reset_traffic tb_rdl_sb:back_to_back tb_rdl_sb:way_drop tb_rdl_sb_atomic:amo_ops tb_rdl_sb_atomic:lr_sc tb_rdl_sb_atomic:fences \
+	tb_rdl_sb:reset_traffic tb_rdl_sb:back_to_back tb_rdl_sb:way_drop tb_rdl_sb:lookup_merge tb_rdl_sb_atomic:amo_ops tb_rdl_sb_atomic:lr_sc tb_rdl_sb_atomic:fences \
 	tb_rdl_sb_atomic:check_stall tb_rdl_sb_atomic:mixed_reset \
 	tb_rdl_sb_atomic:alu_sweep
 SB_UNIT_SEEDS := 1 7 23
