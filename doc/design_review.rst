@@ -156,7 +156,7 @@ The architecture plan was reviewed before design work began, by reviewers who ha
      - A store's SQ entry holds way 2 of set 9. In the cycle the store moves to a new buffer entry, the eviction of that way is reported, the SQ entry drops its way, but the buffer entry is written with it. Another line fills way 2 in S, and the drain writes the store's bytes into it. The same can happen on the coalescing path and on the head's own lookup.
      - data corruption, lost store
      - Every path that carries a way compares it with the drop report of its cycle and writes it as unknown on a match.
-     - ``sq.way_drop``, ``agu.way_drop`` (drops aimed at TAG, DATA and WB), ``sb.way_drop`` (drops on the commit port, on a coalescing store and on the head's lookup) unit tests, and the way drop property of ``formal-sq``, ``top.drain_way_behind`` (move into the buffer behind a waiting head), ``top.drain_way_coalesce``, ``top.drain_way_lookup`` (the head's lookup), each with SnpShared and SnpInv at every offset from 0 to 15 cycles after the retire and misses aimed at the way
+     - ``sq.way_drop``, ``agu.way_drop`` (drops aimed at TAG, DATA and WB), ``sb.way_drop`` (drops on the commit port, on a coalescing store and on the head's lookup) and ``sb.lookup_merge`` (a store without a way coalescing into the head as its lookup returns, with and without a drop) unit tests, and the way drop property of ``formal-sq``, ``top.drain_way_behind`` (move into the buffer behind a waiting head), ``top.drain_way_coalesce``, ``top.drain_way_lookup`` (the head's lookup), each with SnpShared and SnpInv at every offset from 0 to 15 cycles after the retire and misses aimed at the way
    * - 30
      - An sd at line offset 0x3C hits way 2 of set s with its first part and way 6 of set s+1 with its second, which overwrites the single way field, so both buffer entries take way 6 and the set-s entry writes its bytes into an unrelated line.
      - data corruption, lost store

@@ -431,7 +431,7 @@ The cases of :doc:`design_review` listed below have directed tests. To run one u
      - ``dc.drain_pipeline``, ``top.drain_head_snoop``, ``top.drain_head_victim``, ``top.drain_contested_random``
    * - 29
      - way drops aimed at SQ entries and the commit port, at stores in TAG, DATA and WB, at buffer entries, coalescing stores and the head's lookup
-     - ``sq.way_drop``, ``agu.way_drop``, ``sb.way_drop``, ``formal-sq``, ``top.drain_way_behind``, ``top.drain_way_coalesce``, ``top.drain_way_lookup``
+     - ``sq.way_drop``, ``agu.way_drop``, ``sb.way_drop``, ``sb.lookup_merge``, ``formal-sq``, ``formal-sb``, ``top.drain_way_behind``, ``top.drain_way_coalesce``, ``top.drain_way_lookup``
    * - 30
      - split stores across a line, which must carry no way
      - ``agu.random``, ``agu.way_drop``, ``top.drain_split_store_resident``, ``top.drain_split_store_random``, ``top.drain_way_lookup``
@@ -1867,7 +1867,7 @@ Harness
 
 ``rdl_sb_formal.sv`` instantiates the unit with every input free and keeps a shadow FIFO of the committed stores, one group per store buffer entry. A group holds the line, the byte mask and the two-bit value of every byte written by its stores (the later store winning), the way last reported for its line and whether its drain has started. At each commit handshake the store is added to the youngest group when the unit merges it (the harness reads ``rdl_sb.merge``) and starts a new group otherwise. The merge decision is the unit's own choice, so the harness takes it from the unit and checks everything else against its record.
 
-A group takes its way from the store that opens it, from a store that merges into it while it has none, or from the head's lookup result, and forgets it when ``dc_way_drop_i`` names that set and way. The harness also models the cache side of the drain. A start enters a read stage, which leaves when the free input ``read_go`` is high, and the write stage that follows lasts one cycle and raises ``dc_sb_drain_done_i``. Head lookups run through a three-stage pipe, so each grant is answered in WB three cycles later, and a way dropped while the lookup is in the pipe comes back unknown. At each bank write the oldest group is compared with what the unit writes and then dropped.
+A group takes its way from the store that opens it, from a store with a known way that merges into it while it has none, or from the head's lookup result (which a merging store without a way leaves in place), and forgets it when ``dc_way_drop_i`` names that set and way. The harness also models the cache side of the drain. A start enters a read stage, which leaves when the free input ``read_go`` is high, and the write stage that follows lasts one cycle and raises ``dc_sb_drain_done_i``. Head lookups run through a three-stage pipe, so each grant is answered in WB three cycles later, and a way dropped while the lookup is in the pipe comes back unknown. At each bank write the oldest group is compared with what the unit writes and then dropped.
 
 .. list-table::
    :header-rows: 1
