@@ -12,6 +12,9 @@ KNOWN_FAILURES := dv/tests
 
 UNIT_MK := $(wildcard dv/unit/*/unit.mk)
 UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,test-unit-%,$(UNIT_MK))
+# Result names of the unit runs to run, such as lq.random.seed1, or empty for every run
+UNIT_TESTS ?=
+export UNIT_TESTS
 FORMAL_MK := $(wildcard dv/formal/*/formal.mk)
 FORMAL_TARGETS := $(patsubst dv/formal/%/formal.mk,formal-%,$(FORMAL_MK))
 # Jobs at once, each of which builds or simulates on two threads

@@ -26,8 +26,23 @@ fi
 
 mkdir -p "${log_dir}"
 failures=0
+selected=0
 for run in "${runs[@]}"; do
   read -r name seed <<<"${run}"
+  run_name="${unit}.${name}"
+  if [[ ${seed_names} -eq 1 ]]; then
+    run_name="${run_name}.seed${seed}"
+  fi
+
+  # Skip runs that a non-empty UNIT_TESTS does not name. A case that prints its seed in its name (agu and
+  # tlb random) is selected by that name or by the name of the case, which selects every seed.
+  selection=" ${UNIT_TESTS:-} "
+  if [[ -n "${selection// /}" && "${selection}" != *" ${run_name} "* &&
+    "${selection}" != *" ${unit}.${name}_seed${seed} "* ]]; then
+    continue
+  fi
+  selected=$((selected + 1))
+
   log="${log_dir}/${name}_seed${seed}.log"
   echo "${unit}: running ${name} with seed ${seed}"
   timeout "${limit}" ${COVERAGE_RUN:-} "${binary}" "+case=${name}" "+seed=${seed}" \
@@ -35,10 +50,8 @@ for run in "${runs[@]}"; do
   status=$?
   verdicts=$(grep -c "^TEST ${unit}\." "${log}")
   verdict=$(grep "^TEST ${unit}\." "${log}")
-  run_name="${unit}.${name}"
   if [[ ${seed_names} -eq 1 ]]; then
     verdict=$(echo "${verdict}" | sed -E "s/^(TEST [^ ]+)/\1.seed${seed}/")
-    run_name="${run_name}.seed${seed}"
   fi
   if [[ ${status} -ne 0 || ${verdicts} -ne 1 ]]; then
     echo "TEST ${run_name} FAIL exit status ${status}, ${verdicts} verdict lines (see ${log})"
@@ -52,7 +65,7 @@ for run in "${runs[@]}"; do
 done
 
 if [[ ${failures} -ne 0 ]]; then
-  echo "${unit}: ${failures} of ${#runs[@]} runs failed"
+  echo "${unit}: ${failures} of ${selected} runs failed"
   exit 1
 fi
-echo "${unit}: all ${#runs[@]} runs passed"
+echo "${unit}: all ${selected} runs passed"

@@ -40,6 +40,7 @@ test-unit-lq: $(LQ_UNIT_DIR)/Vrdl_lq_tb
 	@passed=0; failed=0; \
 	for case in $(LQ_UNIT_CASES); do \
 	  for seed in $(LQ_UNIT_SEEDS); do \
+	    case " $(strip $(UNIT_TESTS)) " in "  "|*" lq.$$case.seed$$seed "*) ;; *) continue ;; esac; \
 	    log=$(LQ_UNIT_DIR)/$$case.seed$$seed.log; \
 	    timeout 60 $(COVERAGE_RUN) $(LQ_UNIT_DIR)/Vrdl_lq_tb +test=$$case +seed=$$seed +cycles=$(LQ_UNIT_CYCLES) \
 	      +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \

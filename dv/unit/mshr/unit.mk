@@ -59,9 +59,10 @@ $(MSHR_SNOOP_BIN): $(MSHR_SNOOP_SOURCES) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $
 	  > $(MSHR_UNIT_OUT)/snoop_build.log 2>&1 || { cat $(MSHR_UNIT_OUT)/snoop_build.log; exit 1; }
 
 test-unit-mshr: $(MSHR_UNIT_BIN) $(MSHR_SNOOP_BIN)
-	@rm -f $(MSHR_UNIT_OUT)/results.txt
+	@mkdir -p $(MSHR_UNIT_OUT) && : > $(MSHR_UNIT_OUT)/results.txt
 	@for run in $(MSHR_SNOOP_RUNS); do \
 	  name=$${run%%:*}; seed=$${run##*:}; \
+	  case " $(strip $(UNIT_TESTS)) " in "  "|*" mshr.$$name.seed$$seed "*) ;; *) continue ;; esac; \
 	  log=$(MSHR_UNIT_OUT)/$$name.$$seed.log; \
 	  echo "unit mshr: $$name, seed $$seed"; \
 	  timeout 60 $(COVERAGE_RUN) $(MSHR_SNOOP_BIN) +case=$$name \
@@ -69,7 +70,7 @@ test-unit-mshr: $(MSHR_UNIT_BIN) $(MSHR_SNOOP_BIN)
 	  status=$$?; \
 	  result=$$(grep "^TEST mshr\.$$name " $$log); \
 	  if [ $$status -ne 0 ] || [ $$(grep -c "^TEST " $$log) -ne 1 ] || [ -z "$$result" ]; then \
-	    echo "TEST mshr.$$name FAIL seed $$seed exit status $$status or no single result line" \
+	    echo "TEST mshr.$$name.seed$$seed FAIL exit status $$status or no single result line" \
 	      >> $(MSHR_UNIT_OUT)/results.txt; \
 	  else \
 	    echo "$$result" | sed "s/^TEST mshr\.$$name /TEST mshr.$$name.seed$$seed /" >> $(MSHR_UNIT_OUT)/results.txt; \
@@ -78,6 +79,7 @@ test-unit-mshr: $(MSHR_UNIT_BIN) $(MSHR_SNOOP_BIN)
 	done
 	@for run in $(MSHR_UNIT_RUNS); do \
 	  name=$${run%%:*}; seed=$${run##*:}; \
+	  case " $(strip $(UNIT_TESTS)) " in "  "|*" mshr.$$name.seed$$seed "*) ;; *) continue ;; esac; \
 	  log=$(MSHR_UNIT_OUT)/$$name.$$seed.log; \
 	  echo "unit mshr: $$name, seed $$seed"; \
 	  timeout 60 $(COVERAGE_RUN) $(MSHR_UNIT_BIN) +TEST=$$name +SEED=$$seed \
@@ -85,10 +87,10 @@ test-unit-mshr: $(MSHR_UNIT_BIN) $(MSHR_SNOOP_BIN)
 	  status=$$?; \
 	  result=$$(grep "^TEST mshr\.$$name " $$log); \
 	  if [ $$status -ne 0 ]; then \
-	    echo "TEST mshr.$$name FAIL seed $$seed exit status $$status" >> $(MSHR_UNIT_OUT)/results.txt; \
+	    echo "TEST mshr.$$name.seed$$seed FAIL exit status $$status" >> $(MSHR_UNIT_OUT)/results.txt; \
 	    grep -m 3 -i "error\|assert" $$log; \
 	  elif [ $$(grep -c "^TEST " $$log) -ne 1 ] || [ -z "$$result" ]; then \
-	    echo "TEST mshr.$$name FAIL seed $$seed no single result line" >> $(MSHR_UNIT_OUT)/results.txt; \
+	    echo "TEST mshr.$$name.seed$$seed FAIL no single result line" >> $(MSHR_UNIT_OUT)/results.txt; \
 	  else \
 	    echo "$$result" | sed "s/^TEST mshr\.$$name /TEST mshr.$$name.seed$$seed /" >> $(MSHR_UNIT_OUT)/results.txt; \
 	  fi; \

@@ -24,6 +24,7 @@ $(RCHK_UNIT_DIR)/Vtb_rdl_rchk: $(RCHK_UNIT_SOURCES) dv/unit/rchk/unit.mk $(COVER
 test-unit-rchk: $(RCHK_UNIT_DIR)/Vtb_rdl_rchk
 	@failed=0; \
 	for case in $(RCHK_UNIT_CASES); do \
+	  case " $(strip $(UNIT_TESTS)) " in "  "|*" rchk.$$case "*) ;; *) continue ;; esac; \
 	  reason=""; \
 	  for seed in $(RCHK_UNIT_SEEDS); do \
 	    log=$(RCHK_UNIT_DIR)/$$case.seed$$seed.log; \

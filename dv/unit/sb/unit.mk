@@ -31,6 +31,7 @@ test-unit-sb: $(addprefix $(SB_UNIT_DIR)/V,$(SB_UNIT_BENCHES))
 	for entry in $(SB_UNIT_CASES); do \
 	  bench=$${entry%%:*}; case=$${entry#*:}; \
 	  for seed in $(SB_UNIT_SEEDS); do \
+	    case " $(strip $(UNIT_TESTS)) " in "  "|*" sb.$$case.seed$$seed "*) ;; *) continue ;; esac; \
 	    log=$(SB_UNIT_DIR)/$$case.seed$$seed.log; \
 	    timeout 60 $(COVERAGE_RUN) $(SB_UNIT_DIR)/V$$bench +test=$$case +verilator+rand+reset+2 \
 	      +verilator+seed+$$seed > $$log 2>&1; \

@@ -28,6 +28,7 @@ test-unit-sq: $(SQ_UNIT_DIR)/Vtb_rdl_sq
 	@passed=0; failed=0; \
 	for case in $(SQ_UNIT_CASES); do \
 	  for seed in $(SQ_UNIT_SEEDS); do \
+	    case " $(strip $(UNIT_TESTS)) " in "  "|*" sq.$$case.seed$$seed "*) ;; *) continue ;; esac; \
 	    log=$(SQ_UNIT_DIR)/$$case.seed$$seed.log; \
 	    timeout 60 $(COVERAGE_RUN) $(SQ_UNIT_DIR)/Vtb_rdl_sq +test=$$case +verilator+rand+reset+2 \
 	      +verilator+seed+$$seed > $$log 2>&1; \
