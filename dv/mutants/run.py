@@ -36,11 +36,20 @@ PROBE_LINE = "`rdl_mutant_probe_undefined_macro"
 # Extra make variables of a target, set once the job count is known
 TARGET_VARIABLES = {}
 
-# Targets whose build can run on its own, so that their rows start beside the clean run of their tests
-BUILD_STEPS = {"test-top": "dv-build"}
+# Targets whose build can run on its own, so that their rows start beside the clean run of their tests:
+# the make target and its variables
+BUILD_STEPS = {"test-top": ("dv-build", [])}
 
-# Targets that can run named tests alone: the make variable and the prefix of a result name
-TEST_FILTERS = {"test-top": ("DV_TESTS", "top.")}
+# Targets that can run named tests alone: the make variable, the prefix of a result name and whether the
+# variable takes the name without its prefix
+TEST_FILTERS = {"test-top": ("DV_TESTS", "top.", True)}
+
+# Name the runs of a unit target in UNIT_TESTS. Given a name that none of its runs has, the target builds
+# and lints its testbenches and runs nothing, which makes its build step.
+for unit_makefile in sorted((REPO / "dv" / "unit").glob("*/unit.mk")):
+    unit_target = f"test-unit-{unit_makefile.parent.name}"
+    TEST_FILTERS[unit_target] = ("UNIT_TESTS", f"{unit_makefile.parent.name}.", False)
+    BUILD_STEPS[unit_target] = (unit_target, ["UNIT_TESTS=none"])
 
 
 def read_table(path):
@@ -72,8 +81,13 @@ def copy_seeded(destination, clean_tree):
     """Copy the clean tree with its build folder, keeping file times, so make rebuilds only what the fault touches."""
     copy_tree(destination, clean_tree)
     if (clean_tree / "build").is_dir():
-        shutil.copytree(clean_tree / "build", destination / "build", symlinks=True,
-                        ignore=shutil.ignore_patterns("mutants", "logs"))
+        try:
+            shutil.copytree(clean_tree / "build", destination / "build", symlinks=True,
+                            ignore=shutil.ignore_patterns("mutants", "logs"))
+        except shutil.Error as error:
+            # Skip files that the clean run, which may still go on, removed during the copy
+            if any(Path(source).exists() for source, _, _ in error.args[0]):
+                raise
     return destination
 
 
@@ -135,10 +149,10 @@ def test_filter(target, names):
     """Make variables that run only the named tests of a target, or none when it cannot."""
     if target not in TEST_FILTERS or not names or "-" in names:
         return []
-    variable, prefix = TEST_FILTERS[target]
+    variable, prefix, strip = TEST_FILTERS[target]
     if not all(name.startswith(prefix) for name in names):
         return []
-    return [f"{variable}={' '.join(sorted({name[len(prefix):] for name in names}))}"]
+    return [f"{variable}={' '.join(sorted({name[len(prefix):] if strip else name for name in names}))}"]
 
 
 def run_target(target, tree, log_path, timeout, clean=lambda: None, variables=()):
@@ -260,7 +274,7 @@ class Scheduler:
 class Target:
     """One test target: checked on a broken and a clean copy, with its rows queued once it is built."""
 
-    def __init__(self, name, rows, priority, work, timeout):
+    def __init__(self, name, rows, priority, work, timeout, whole=False):
         self.name = name
         self.rows = rows
         self.priority = priority
@@ -272,12 +286,14 @@ class Target:
         self.problem = None
         self.seconds = 0
         self.done = threading.Event()
+        self.whole = whole
 
         # Run only the tests that the rows name, when every row names one and the target can
-        self.variables = test_filter(name, [row.get("test", "-") for row in rows])
+        self.variables = [] if whole else test_filter(name, [row.get("test", "-") for row in rows])
 
     def submit_rows(self, scheduler, finished, timeout):
-        for row in self.rows:
+        # Queue the rows that run the whole target first, because they take longest
+        for row in sorted(self.rows, key=lambda row: row.get("test", "-") != "-"):
             scheduler.submit(self.priority, run_row, row, self.row_work, timeout, self, finished)
 
     def run(self, scheduler, finished):
@@ -290,8 +306,9 @@ class Target:
             if not self.problem and self.name in BUILD_STEPS:
                 self.tree = copy_tree(self.work / "clean")
                 started = time.monotonic()
-                code, _ = run_target(BUILD_STEPS[self.name], self.tree, self.work / "clean_build.log",
-                                     CLEAN_TIMEOUT_FACTOR * self.timeout)
+                step, step_variables = BUILD_STEPS[self.name]
+                code, _ = run_target(step, self.tree, self.work / "clean_build.log",
+                                     CLEAN_TIMEOUT_FACTOR * self.timeout, variables=step_variables)
                 self.seconds = time.monotonic() - started
                 if code != 0:
                     self.problem = f"did not build on a clean copy, see {self.work / 'clean_build.log'}"
@@ -337,7 +354,7 @@ def run_row(row, work, timeout, target, finished):
 def mutate_and_run(row, work, timeout, target):
     if target.problem:
         return "not-run", target.problem
-    variables = test_filter(target.name, [row.get("test", "-")]) if target.variables else []
+    variables = [] if target.whole else test_filter(target.name, [row.get("test", "-")])
     folder = work / row["id"]
     folder.mkdir(parents=True, exist_ok=True)
     tree = copy_seeded(folder / "tree", target.tree)
@@ -362,6 +379,8 @@ def mutate_and_run(row, work, timeout, target):
         if clean.get(row["test"]) != "PASS":
             return "not-run", f"{row['test']} does not pass on a clean copy"
     state, detail = verdict(code, output, clean)
+    if state == "survived" and variables:
+        detail += f", only {row['test']} ran (--whole runs every test of the target)"
     if state == "killed":
         shutil.rmtree(tree, ignore_errors=True)
     return state, detail
@@ -384,6 +403,8 @@ def main():
     parser.add_argument("--renumber", action="store_true",
                         help="rewrite the line number of each row whose text has moved, then stop")
     parser.add_argument("--jobs", type=int, default=default_jobs(), help="mutants run at once")
+    parser.add_argument("--whole", action="store_true",
+                        help="run every test of the target for each row, not only the test it names")
     parser.add_argument("--record", action="store_true",
                         help="write the test that killed each row into its test column")
     parser.add_argument("--rst", action="store_true", help="print the rows as the table of the test plan, then stop")
@@ -470,7 +491,8 @@ def main():
     finished = queue.Queue()
     scheduler = Scheduler(args.jobs)
     for priority, name in enumerate(names):
-        target = Target(name, [row for row in rows if row["target"] == name], priority, work, args.timeout)
+        target = Target(name, [row for row in rows if row["target"] == name], priority, work, args.timeout,
+                        args.whole)
         scheduler.submit(priority, target.run, scheduler, finished)
     with open(results_path, "w") as results:
         results.write("id\tunit\ttarget\tstatus\tseconds\tdetail\n")
