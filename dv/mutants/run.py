@@ -287,6 +287,8 @@ class Target:
         self.seconds = 0
         self.done = threading.Event()
         self.whole = whole
+        self.every_test = None
+        self.every_test_lock = threading.Lock()
 
         # Run only the tests that the rows name, when every row names one and the target can
         self.variables = [] if whole else test_filter(name, [row.get("test", "-") for row in rows])
@@ -340,6 +342,22 @@ class Target:
         """The results of the clean copy, or None while its run goes on."""
         return self.clean if self.done.is_set() and not self.problem else None
 
+    def every_test_results(self):
+        """The results of every test on the clean copy, run once when the clean run ran only named tests.
+
+        An empty dictionary means that they could not be had."""
+        with self.every_test_lock:
+            if self.every_test is None:
+                if not self.variables:
+                    self.every_test = self.clean
+                else:
+                    say(f"run: {self.name}: every test on the clean copy")
+                    log_path = self.work / "clean_every_test.log"
+                    code, output = run_target(self.name, self.tree, log_path, CLEAN_TIMEOUT_FACTOR * self.timeout)
+                    results = {name: state for name, (state, _) in read_results(output).items()}
+                    self.every_test = results if code is not None else {}
+            return self.every_test
+
 
 def run_row(row, work, timeout, target, finished):
     """Apply one mutant to its own copy of the clean tree, run its test and report."""
@@ -379,8 +397,17 @@ def mutate_and_run(row, work, timeout, target):
         if clean.get(row["test"]) != "PASS":
             return "not-run", f"{row['test']} does not pass on a clean copy"
     state, detail = verdict(code, output, clean)
+
+    # Run every test when the named one no longer kills, so that a stale name never turns a kill into a survivor
     if state == "survived" and variables:
-        detail += f", only {row['test']} ran (--whole runs every test of the target)"
+        every_test = target.every_test_results()
+        if not every_test:
+            return state, f"{detail}, only {row['test']} ran, every test failed to run on a clean copy"
+        say(f"run: {row['id']}: {row['test']} passed, running every test of {row['target']}")
+        code, output = run_target(row["target"], tree, folder / "log_every_test.txt", timeout, lambda: every_test)
+        state, detail = verdict(code, output, every_test)
+        if state == "killed":
+            detail += f" (the table names {row['test']}, which passed)"
     if state == "killed":
         shutil.rmtree(tree, ignore_errors=True)
     return state, detail
