@@ -84,7 +84,7 @@ lint:
 # so that parallel targets never build it twice.
 TEST_REST = $(filter-out test-mutants,$(TEST_TARGETS))
 TEST_HARNESS = $(filter test-top test-kernel%,$(TEST_REST))
-TEST_LONG := test-top formal-mshr formal-sq test-unit-lq test-unit-dc test-kernels-xlate test-kernels test-unit-tlb test-unit-agu
+TEST_LONG := test-top formal-sq test-unit-lq formal-lq test-unit-dc formal-sb formal-mshr formal-rchk test-unit-tlb
 TEST_ORDER = dv-build $(filter $(TEST_REST),$(TEST_LONG)) $(filter-out $(TEST_LONG),$(TEST_REST))
 TEST_RUNS = $(addprefix run-,$(TEST_ORDER))
 define run_test_target
