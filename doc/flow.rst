@@ -524,11 +524,13 @@ A share for new logic is drawn from its files alone with ``-f``. The shares for 
 
 Three rows of the AGU share later left the table: m056 because the AGU target does not build with it, and m053 and m055 because their lines were rewritten. Their places were drawn from the same files with the seeds ``agu-replay-2`` (one data row, m057) and ``agu-replay-3`` (one row of each class, m058 and m059).
 
-Each row gives its unit, file, line, class, operator, old and new text, the make target of its tests and, in ``test``, the test that kills it. A new row has ``-`` there until a run has killed it, and ``run.py --record`` writes the killing test of every killed row into the table. A top-level row runs the test it names alone (``make test-top DV_TESTS=<name>``), and the clean run of the top level then runs only the tests that its rows name. A row of a unit target runs the whole target.
+Each row gives its unit, file, line, class, operator, old and new text, the make target of its tests and, in ``test``, the test that kills it. A new row has ``-`` there until a run has killed it, and ``run.py --record`` writes the killing test of every killed row into the table. A row that names a test runs that test alone, with ``make test-top DV_TESTS=<name>`` at the top level and ``make test-unit-<unit> UNIT_TESTS=<name>`` in a unit (see :ref:`unit-test-names`). The clean run of a target then runs only the tests that its rows name. A row with ``-`` runs every test of its target, and the clean run of that target does too. New rows are written that way, and so are the survivors that are waived or proved equivalent.
+
+When the named test passes on a row, because a change of the design or of a testbench moved the kill to another test, the row runs every test of its target before it is judged, against a clean run of every test that is made once for the target. When another test kills the row, its detail also names the test of the table, and ``run.py --record`` writes the new killing test into the table. ``run.py --whole`` runs every test of the target for every row and for every clean run.
 
 The test plan (:doc:`verification`) lists every row with its target and the test that killed it.
 
-``dv/mutants/run.py`` runs the rows, or only those of ``--unit`` or ``--id``. It first checks each test target twice. A copy in which every RTL file is broken must fail, so that a target which reads ``rtl/`` of the repository instead of the copy is caught. A clean copy must then pass, and its results are kept: only a test that passed on the clean copy can kill a mutant, so a known failure never counts as a kill. Each row then gets its own copy of the clean tree, build folder included, with the fault applied, and ``make TARGET BUILD=build`` runs in that copy. Because the copy keeps the file times, make rebuilds only the testbenches that read the changed file. When make would rebuild nothing, the row builds from scratch instead, so a test never runs the clean binary. The harness of the top level is built on its own first (``make dv-build``), so the top-level rows start as soon as it is built and run beside the tests of the clean copy. A row is judged once the clean run of its target is done, and from then on it stops at its first kill, because no later result can change the verdict. Every result goes to ``$(BUILD)/mutants/results.tsv``.
+``dv/mutants/run.py`` runs the rows, or only those of ``--unit`` or ``--id``. It first checks each test target twice. A copy in which every RTL file is broken must fail, so that a target which reads ``rtl/`` of the repository instead of the copy is caught. A clean copy must then pass, and its results are kept: only a test that passed on the clean copy can kill a mutant, so a known failure never counts as a kill. Each row then gets its own copy of the clean tree, build folder included, with the fault applied, and ``make TARGET BUILD=build`` runs in that copy. Because the copy keeps the file times, make rebuilds only the testbenches that read the changed file. When make would rebuild nothing, the row builds from scratch instead, so a test never runs the clean binary. Every target of the table is built on its own first, the top level with ``make dv-build`` and a unit with ``UNIT_TESTS=none``, a name that no run has, so that the unit target builds and lints its testbenches and runs nothing. The rows of a target start as soon as it is built and run beside the tests of the clean copy. A row is judged once the clean run of its target is done, and from then on it stops at its first kill, because no later result can change the verdict. Every result goes to ``$(BUILD)/mutants/results.tsv``.
 
 .. list-table::
    :header-rows: 1
@@ -549,57 +551,97 @@ The test plan (:doc:`verification`) lists every row with its target and the test
    * - not-run
      - the target passed on the broken copy, printed no passing test on the clean copy or timed out there
 
-A single run counts as timed out when its reason contains ``time-out``, ``timeout``, ``timed out`` or ``exit status 124`` (the status of ``timeout``), and does not name the cycle watchdog. The clean run of a target may take four times ``--timeout`` (900 s by default), and a row may take twice as long as the clean run of its target, but at least ``--timeout``. A top-level row, which starts before the clean run has ended, may take as long as the clean run may.
+A single run counts as timed out when its reason contains ``time-out``, ``timeout``, ``timed out`` or ``exit status 124`` (the status of ``timeout``), and does not name the cycle watchdog. The clean run of a target may take four times ``--timeout`` (900 s by default). A row starts before the clean run of its target has ended, so it may take as long as the clean run may. A target without a build step of its own would queue its rows after its clean run, and each row would then get twice the time of the clean run, but at least ``--timeout``.
 
-Rows and checks run ``--jobs`` at a time, by default half the cores that the process may use (``nproc``), because every build and simulation inside them runs on two threads. The clean run of the top level starts first, and the rows of each target are queued as soon as its clean run has passed (the top-level rows once the harness is built), the top-level rows ahead of the others. The top-level target is the longest, so it runs with ``DV_JOBS`` set to the job count (at least two) and simulates that many tests at once.
+Rows and checks run ``--jobs`` at a time, by default half the cores that the process may use (``nproc``), because every build and simulation inside them runs on two threads. The targets with the most rows start first, the top level ahead of the units, and the rows of each target are queued as soon as it is built. Within a target the rows that run every test are queued first, because they take longest. The top-level target is the longest, so it runs with ``DV_JOBS`` set to the job count (at least two) and simulates that many tests at once.
 
 A row names its line by number and text. When an edit moves the line, ``run.py`` finds the text if it occurs exactly once in the file and says so, and ``run.py --stale`` lists the rows that moved or are gone. ``run.py --renumber`` writes the new numbers of the moved rows into the table. A line whose text occurs more than once must be renumbered by hand.
 
-Only a kill counts as a pass. A test target must therefore build into ``$(BUILD)``, list every file its testbench reads among the prerequisites of its build, print one ``TEST`` line per run under a name that stays the same from one copy to the next, and report a wall-clock time-out with one of the words above.
+Only a kill counts as a pass. A test target must therefore build into ``$(BUILD)``, list every file its testbench reads among the prerequisites of its build, print one ``TEST`` line per run under a name that stays the same from one copy to the next and from a pass to a failure, run only the named results when ``UNIT_TESTS`` is set (a unit target), and report a wall-clock time-out with one of the words above.
 
 Test run time
 -------------
 
-``make test`` runs its targets on every core of the machine. It reads the core count with ``nproc`` and runs half as many jobs as there are cores (at least one), because every build and simulation inside a job uses two threads. The mutants start at once with ``MUTANT_JOBS`` jobs of their own. The other targets share ``TEST_JOBS`` slots in one ``make -j`` run, in the order of ``TEST_ORDER``: the harness build first, then the targets of ``TEST_LONG``, which take longest, then the rest. The targets that run the harness wait for its build, and while they wait their slots go to the targets behind them. ``make test`` prints when each target starts and how many seconds it took, and each target writes its output to ``$(BUILD)/logs/<target>.log``. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``. You can set ``TEST_JOBS``, ``MUTANT_JOBS`` and ``TEST_LONG`` on the command line.
+``make test`` runs its targets on every core of the machine, as counted by ``nproc``. The mutants start at once with ``MUTANT_JOBS`` jobs of their own. The other targets share ``TEST_JOBS`` slots in one ``make -j`` run, in the order of ``TEST_ORDER``: the harness build first, then the targets of ``TEST_LONG``, which take longest, then the rest. The targets that run the harness wait for its build, and while they wait their slots go to the targets behind them. ``make test`` prints when each target starts and how many seconds it took, and each target writes its output to ``$(BUILD)/logs/<target>.log``. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``, and must finish within 30 minutes on a machine with eight cores.
+
+The mutants and the other targets get half the cores each, because every build and simulation inside a job uses two threads. A mutant row runs one test and spends most of its time rebuilding the testbench that reads the changed file. The top-level tests run ``DV_JOBS`` simulations at once inside their slot. You can set these variables on the command line:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 50
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``MUTANT_JOBS``
+     - half the cores, at least one
+     - rows and checks of ``dv/mutants/run.py`` at once
+   * - ``TEST_JOBS``
+     - half the cores, at least one
+     - slots of the other targets
+   * - ``DV_JOBS``
+     - half the cores
+     - top-level simulations at once inside ``test-top``
+   * - ``TEST_LONG``
+     - ``test-top``, the longest proofs and the longest unit targets
+     - targets that start right after the harness build, in this order
+   * - ``UNIT_TESTS``
+     - empty
+     - result names of the unit runs to run, every run when empty
+
+Most of the time of ``test-unit-lq`` goes into the build of its testbench, and its 15 runs take a small part of it. Verilator expands the tasks of the testbench at every call in its initial process, which gives one C++ function of about 100,000 lines, and the compiler takes minutes to optimize it. ``make build/unit_lq/Vrdl_lq_tb COVERAGE=0`` took about 520 s of processor time from an empty cache. A mutant row of the LQ recompiles that function whenever the fault changes the text that Verilator writes for it, and ccache serves it otherwise. Verilator keeps a task as a function of its own only when it reads no variable of the module, which none of these tasks meets.
+
+.. _unit-test-names:
+
+Running named unit tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit target takes ``UNIT_TESTS``, a list of result names as the target prints them on its ``TEST`` lines, and runs only the runs with those names. Names of other units are skipped, so that one list can serve several targets, and the lint step of a target runs in every case. For example::
+
+    make test-unit-lq UNIT_TESTS="lq.full_queue.seed1 lq.random.seed1"
+
+A unit target given no name of its own builds and lints its testbenches and runs nothing. The result names have these forms:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Target
+     - Result name
+     - Example
+   * - ``test-unit-agu``
+     - ``agu.<case>``, and ``agu.random_seed<n>`` for the random case, which ``agu.random`` selects with every seed
+     - ``agu.random_seed2``
+   * - ``test-unit-dc``
+     - ``dc.<case>.seed<n>``
+     - ``dc.snoop_states.seed5``
+   * - ``test-unit-lq``
+     - ``lq.<case>.seed<n>``
+     - ``lq.full_queue.seed1``
+   * - ``test-unit-mdp``
+     - ``mdp.<case>``
+     - ``mdp.three_ports``
+   * - ``test-unit-mshr``
+     - ``mshr.<case>.seed<n>``
+     - ``mshr.single.seed11``
+   * - ``test-unit-rchk``
+     - ``rchk.<case>``, one result for all three seeds
+     - ``rchk.random``
+   * - ``test-unit-sb``
+     - ``sb.<case>.seed<n>``
+     - ``sb.fences.seed1``
+   * - ``test-unit-sq``
+     - ``sq.<case>.seed<n>``
+     - ``sq.random_traffic.seed1``
+   * - ``test-unit-tlb``
+     - ``tlb.<case>``, and ``tlb.random_seed<n>`` for the random case, which ``tlb.random`` selects with every seed
+     - ``tlb.perm``
+
+Harness builds
+~~~~~~~~~~~~~~
 
 The harness is built in two parts by ``dv/tb.mk``. Verilator writes the model's C++ into ``$(BUILD)/dv/obj``, and the harness sources are compiled on their own into ``$(BUILD)/dv/harness``, against a copy of the model's top header in ``$(BUILD)/dv/include``. That copy is replaced only when its text changes, which happens only when the ports of ``rdl_top`` change. The model's makefile then compiles the model and links it with the harness objects. A change of the RTL therefore recompiles the model alone, and a change of the harness recompiles the harness files that include it. Only ``main.cpp`` reads the coverage switch, so every other harness object is the same with and without counters.
 
 The C++ of both parts is compiled through ccache when it is installed (``.ci/run`` installs it). The cache is ``$(BUILD)/ccache``, so a fresh clone starts cold, and every mutant copy of one run uses the cache of that run. ``CCACHE_BASEDIR`` is the root of each tree, and the harness is compiled from that root with relative paths, so the harness objects of one copy hash like those of another. A mutant row starts from the clean build of its target, with the file times kept, so only the testbenches that read the changed file are rebuilt. In a top-level row the harness objects are already up to date and are linked as they are. The model is compiled again, but ccache serves most of its files, because the one-line change of a row leaves most of them as they were.
 
-The figures below compare the tree before the split with the tree after it. Each tree was built with ``make dv-build COVERAGE=0 DV_BUILD_JOBS=2`` from an empty cache of its own. It was then copied with its build folder, as ``dv/mutants/run.py`` copies it, and rebuilt after one line of the RTL was changed: the lines of mutants m007 and m033, and three more lines of ``rdl_top_csr.sv`` and ``rdl_top_core.sv`` (x1 to x3). The mutant step of the two top-level rows was also run alone, with ``run.py --id m007 --id m033 --jobs 1`` from an empty cache. Processor time is the user and system time of every process of the step. The machine was shared with other jobs at a load of 10 to 18 on eight cores, which makes processor times vary by up to a fifth from run to run, so only large differences count. ``.ci/run`` as a whole was not run on the split tree.
-
-.. list-table:: Harness builds, processor time (wall clock)
-   :header-rows: 1
-   :widths: 34 33 33
-
-   * - Step
-     - Before the split
-     - After the split
-   * - harness build, empty cache
-     - 308 s (250 s)
-     - 240 s (148 s)
-   * - harness build with counters (``COVERAGE=1``), empty cache
-     - 327 s (173 s)
-     - 277 s (165 s)
-   * - top-level mutant step, empty cache
-     - 308 s (192 s), 227 compiles, 87 not in the cache
-     - 347 s (254 s), 189 compiles, 87 not in the cache
-   * - rebuild after the line of m007
-     - 37 s, 73 compiles, 5 not in the cache
-     - 27 s, 54 compiles, 5 not in the cache
-   * - rebuild after the line of m033
-     - 25 s, 73 compiles, 1 not in the cache
-     - 24 s, 54 compiles, 1 not in the cache
-   * - rebuild after x1
-     - 31 s, 73 compiles, 1 not in the cache
-     - 127 s, 54 compiles, 52 not in the cache
-   * - rebuild after x2
-     - 126 s, 73 compiles, 52 not in the cache
-     - 105 s, 54 compiles, 52 not in the cache
-   * - rebuild after x3
-     - 129 s, 73 compiles, 52 not in the cache
-     - 132 s, 54 compiles, 52 not in the cache
-
-Both trees kill m007 with ``bank_conflict`` and m033 with ``self_check``. The split takes the 19 harness compiles out of every rebuild, but before the split they were served by the cache as well, so they cost little. The time of a rebuild is set by the model files that Verilator writes differently after the change. For some lines that is one to five files, and for others it is 52, because Verilator then renumbers its temporaries across the model, and the same line can fall either way on two trees whose RTL differs elsewhere (x1). A top-level row therefore takes 20 to 130 s of processor time in either flow, and the split does not shorten the mutant step measurably.
-
-The build with counters took 909 s of wall clock in the last ``.ci/run``, against under three minutes on two threads here, so in CI it most likely spent most of that time waiting for cores that the mutant builds and the other targets held. The last ``.ci/run`` before the split took 36 minutes, of which ``make test`` took 2,132 s. The mutants took 1,822 s of it. By the figures above the two top-level rows take a few minutes of processor time at most, so most of the mutant time must lie in the unit targets, whose rows each rebuild a unit testbench and run the whole target. That split of the time was not measured.
+The time of a rebuild is set by the model files that Verilator writes differently after the change. For some lines that is a few files, and for others most of the model, because Verilator then renumbers its temporaries across the model.
