@@ -12,6 +12,9 @@ KNOWN_FAILURES := dv/tests
 
 UNIT_MK := $(wildcard dv/unit/*/unit.mk)
 UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,test-unit-%,$(UNIT_MK))
+# Result names of the unit runs to run, such as lq.random.seed1, or empty for every run
+UNIT_TESTS ?=
+export UNIT_TESTS
 FORMAL_MK := $(wildcard dv/formal/*/formal.mk)
 FORMAL_TARGETS := $(patsubst dv/formal/%/formal.mk,formal-%,$(FORMAL_MK))
 # Jobs at once, each of which builds or simulates on two threads
@@ -81,7 +84,7 @@ lint:
 # so that parallel targets never build it twice.
 TEST_REST = $(filter-out test-mutants,$(TEST_TARGETS))
 TEST_HARNESS = $(filter test-top test-kernel%,$(TEST_REST))
-TEST_LONG := test-top formal-mshr formal-sq test-unit-lq test-unit-dc test-kernels-xlate test-kernels test-unit-tlb test-unit-agu
+TEST_LONG := test-top formal-sq test-unit-lq formal-lq test-unit-dc formal-sb formal-mshr formal-rchk test-unit-tlb
 TEST_ORDER = dv-build $(filter $(TEST_REST),$(TEST_LONG)) $(filter-out $(TEST_LONG),$(TEST_REST))
 TEST_RUNS = $(addprefix run-,$(TEST_ORDER))
 define run_test_target
