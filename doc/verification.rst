@@ -1447,7 +1447,7 @@ Planted faults
 Concurrent assertions
 ~~~~~~~~~~~~~~~~~~~~~
 
-The rules are also written as concurrent assertions in the bound checkers, at the end of ``rtl/assert/rdl_lq_checker.sv`` and ``rtl/assert/rdl_sq_checker.sv``, and run in every simulation at full size. Rules that were already there (occupancy, span, free count, candidate order, in-flight grant, oldest unknown entry and wrap, one-hot picks, committed entries known) were not repeated. The added LQ assertions are ``a_head_advance``, ``a_tail_advance``, ``a_alloc_info``, ``a_first_candidate_valid``, ``a_second_candidate_valid``, ``a_candidate_entry``, ``a_candidate_conservative``, ``a_first_candidate_oldest`` and ``a_second_candidate_oldest``. The added SQ assertions are ``a_issue_parked``, ``a_issue_oldest``, ``a_fwd_overlap``, ``a_fwd_hit``, ``a_fwd_lanes``, ``a_fwd_wait_store``, ``a_commit_advance`` and ``a_commit_payload``, and for split stores ``a_commit_second_split``, ``a_cross_take_placed``, ``a_cross_owner_live`` and ``a_cross_owner_unique``. The side table, walk and pair rules added with split stores in the proof are ``a_cross_owned``, ``a_cross_page``, ``a_cross_full_oldest``, ``a_issue_walk_held``, ``a_issue_side_held`` and ``a_stage_split_pair``. The checker keeps the ``second_ppn`` of each finished store for them. The forwarding and commit assertions cover both doublewords of a split store. They read entry fields and ports that the checkers have no port for by upward name (``rdl_lq.entry_info_q``, ``rdl_sq.addr_q`` and others).
+The rules are also written as concurrent assertions in the bound checkers, at the end of ``rtl/assert/rdl_lq_checker.sv`` and ``rtl/assert/rdl_sq_checker.sv``, and run in every simulation at full size. Rules that were already there (occupancy, span, free count, candidate order, in-flight grant, oldest unknown entry and wrap, one-hot picks, committed entries known) were not repeated. The added LQ assertions are ``a_head_advance``, ``a_tail_advance``, ``a_alloc_info``, ``a_first_candidate_valid``, ``a_second_candidate_valid``, ``a_candidate_entry``, ``a_candidate_conservative``, ``a_first_candidate_oldest`` and ``a_second_candidate_oldest``. The added SQ assertions are ``a_issue_parked``, ``a_issue_oldest``, ``a_fwd_overlap``, ``a_fwd_hit``, ``a_fwd_lanes``, ``a_fwd_wait_store``, ``a_commit_advance`` and ``a_commit_payload``, and for split stores ``a_commit_second_split``, ``a_cross_take_placed``, ``a_cross_owner_live`` and ``a_cross_owner_unique``. The side table, walk and pair rules added with split stores in the proof are ``a_cross_owned``, ``a_cross_page``, ``a_cross_full_oldest``, ``a_issue_walk_held``, ``a_issue_side_held`` and ``a_stage_split_pair``. The checker keeps the ``second_ppn`` of each finished store for them. The forwarding and commit assertions cover both doublewords of a split store. They read entry fields and ports that the checkers have no port for by upward name (``rdl_lq.u_entries.entry_info_q``, ``rdl_sq.addr_q`` and others).
 
 What the queue proofs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1566,7 +1566,7 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``index_off_by_one``
      - ``test-unit-mshr``, ``mshr.single.seed11``
    * - m024
-     - ``lq/rdl_lq.sv:316``
+     - ``lq/rdl_lq_entries.sv:176``
      - data
      - ``const_plus_one``
      - ``test-unit-lq``, ``lq.full_queue.seed1``
@@ -1721,17 +1721,17 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``const_plus_one``
      - ``test-unit-agu``, ``agu.priority``
    * - m060
-     - ``lq/rdl_lq.sv:585``
+     - ``lq/rdl_lq_entries.sv:349``
      - control
      - ``negate_condition``
      - ``test-unit-lq``, ``lq.full_queue.seed1``
    * - m061
-     - ``lq/rdl_lq.sv:523``
+     - ``lq/rdl_lq_entries.sv:287``
      - control
      - ``index_off_by_one``
      - ``test-unit-lq``, ``lq.full_queue.seed1``
    * - m062
-     - ``lq/rdl_lq.sv:604``
+     - ``lq/rdl_lq_entries.sv:368``
      - data
      - ``index_off_by_one``
      - ``test-unit-lq``, -

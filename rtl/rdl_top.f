@@ -16,6 +16,7 @@ rtl/lq/rdl_lq_barrier.sv
 rtl/lq/rdl_lq_issue.sv
 rtl/lq/rdl_lq_status.sv
 rtl/lq/rdl_lq_cross.sv
+rtl/lq/rdl_lq_entries.sv
 rtl/lq/rdl_lq.sv
 rtl/sq/rdl_sq_cross.sv
 rtl/sq/rdl_sq_pick.sv

@@ -12,7 +12,9 @@ Every entry is a set of flip-flops, because each cycle compares all of them at o
    * - Module
      - Contents
    * - ``rdl_lq``
-     - entry fields and their update, head and tail, flush, parks, results, waits, the view of the retire check
+     - head and tail, allocation, retire and flush pointers, the side table take, the predictor index register files, the committed entry read
+   * - ``rdl_lq_entries``
+     - entry fields and their update from allocation, parks, results, retire and flush, the wake-up of waiting entries, the view of the retire check
    * - ``rdl_lq_issue``
      - eligibility, barrier holds, the two replay candidates and the entry fields for fresh operands
    * - ``rdl_lq_status``
@@ -29,7 +31,7 @@ Every entry is a set of flip-flops, because each cycle compares all of them at o
 Entries
 -------
 
-Each entry holds the fields below. The flip-flop figures are for 32 entries, and the head and tail pointers add 12 more, with one bit that records a retire in the last cycle.
+Each entry holds the fields below, in ``rdl_lq_entries`` (instance ``u_entries``). The flip-flop figures are for 32 entries, and the head and tail pointers add 12 more, with one bit that records a retire in the last cycle.
 
 .. list-table::
    :header-rows: 1

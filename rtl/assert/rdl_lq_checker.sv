@@ -162,9 +162,9 @@ module rdl_lq_checker
     // A part that replayed alone carries the lanes of that part only.
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         agu_lq_result_valid_wb_i[pipe] && agu_lq_result_wb_i[pipe].performed &&
-        !flush_drop[result_index] && !rdl_lq.entry_part_q[result_index] |->
+        !flush_drop[result_index] && !rdl_lq.u_entries.entry_part_q[result_index] |->
         agu_lq_result_wb_i[pipe].byte_mask == size_byte_mask(
-        rdl_lq.entry_info_q[result_index].opcode.size,
+        rdl_lq.u_entries.entry_info_q[result_index].opcode.size,
         agu_lq_result_wb_i[pipe].addr[DW_OFFSET_WIDTH-1:0]
     ))
     else $error("LQ result on pipe %0d reads bytes other than its size and address name", pipe);
@@ -277,7 +277,7 @@ module rdl_lq_checker
   for (genvar slot = 0; slot < DISPATCH_WIDTH; slot++) begin : g_alloc_info
     a_alloc_info :
     assert property (@(posedge clk_i) disable iff (!rst_ni) top_lq_alloc_valid_i[slot] |=>
-        rdl_lq.entry_info_q[$past(
+        rdl_lq.u_entries.entry_info_q[$past(
         alloc_expected[slot].index
     )] == lq_keep_info(
         $past(rdl_lq.top_lq_alloc_info_i[slot])
@@ -295,15 +295,15 @@ module rdl_lq_checker
       logic stores_known;
       logic color_low;
       logic held;
-      entry_atomic[entry] = lq_op_atomic(rdl_lq.entry_info_q[entry].opcode.op);
+      entry_atomic[entry] = lq_op_atomic(rdl_lq.u_entries.entry_info_q[entry].opcode.op);
       held = rdl_lq.sb_lq_fence_active_i || (entry_atomic[entry] ?
           (rdl_lq.lq_agu_sfence_valid_o && lq_ptr_older(rdl_lq.lq_agu_sfence_lq_o, entry_ptr[entry])
           ) : (rdl_lq.lq_agu_load_barrier_valid_o &&
                lq_ptr_older(rdl_lq.lq_agu_load_barrier_o, entry_ptr[entry])));
-      stores_known = !rdl_lq.sq_lq_oldest_unknown_valid_i ||
-          !sq_ptr_older(rdl_lq.sq_lq_oldest_unknown_i, rdl_lq.entry_info_q[entry].sq_boundary);
-      color_low = rdl_lq.mdp_lq_color_enable_i && rdl_lq.entry_color_q[entry].valid &&
-          (rdl_lq.entry_color_q[entry].color <= rdl_lq.mdp_lq_global_color_i);
+      stores_known = !rdl_lq.sq_lq_oldest_unknown_valid_i || !sq_ptr_older(
+          rdl_lq.sq_lq_oldest_unknown_i, rdl_lq.u_entries.entry_info_q[entry].sq_boundary);
+      color_low = rdl_lq.mdp_lq_color_enable_i && rdl_lq.u_entries.entry_color_q[entry].valid &&
+          (rdl_lq.u_entries.entry_color_q[entry].color <= rdl_lq.mdp_lq_global_color_i);
       ready_eligible[entry] = (entry_state_q[entry] == LQ_READY) && !held &&
           (entry_atomic[entry] || stores_known || color_low);
     end
@@ -328,7 +328,7 @@ module rdl_lq_checker
         (lq_agu_issue_ag_o[pipe].index == entry_ptr[lq_agu_issue_ag_o[pipe].index.index]) &&
         (lq_agu_issue_ag_o[pipe].info ==
          lq_read_info(
-        rdl_lq.entry_info_q[lq_agu_issue_ag_o[pipe].index.index]
+        rdl_lq.u_entries.entry_info_q[lq_agu_issue_ag_o[pipe].index.index]
     )))
     else $error("LQ candidate %0d is not an eligible ready entry", pipe);
 
@@ -370,8 +370,8 @@ module rdl_lq_checker
     logic sfence;
 
     assign live = entry_state_q[entry] != LQ_EMPTY;
-    assign fence_orders = live && lq_fence_orders(rdl_lq.entry_info_q[entry].opcode);
-    assign sfence = live && (rdl_lq.entry_info_q[entry].opcode.op == MEM_SFENCE);
+    assign fence_orders = live && lq_fence_orders(rdl_lq.u_entries.entry_info_q[entry].opcode);
+    assign sfence = live && (rdl_lq.u_entries.entry_info_q[entry].opcode.op == MEM_SFENCE);
 
     a_load_barrier_oldest :
     assert property (@(posedge clk_i) disable iff (!rst_ni) fence_orders || sfence |->
@@ -391,7 +391,7 @@ module rdl_lq_checker
     // A FENCE needs no operand, and SFENCE.VMA and atomics never perform as loads
     a_fence_waits_commit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        live && (rdl_lq.entry_info_q[entry].opcode.op == MEM_FENCE) |->
+        live && (rdl_lq.u_entries.entry_info_q[entry].opcode.op == MEM_FENCE) |->
         entry_state_q[entry] == LQ_COMMIT_WAIT)
     else $error("LQ FENCE entry %0d left the commit wait", entry);
 
@@ -413,8 +413,8 @@ module rdl_lq_checker
         (rdl_lq.lq_agu_load_barrier_o.index == LQ_INDEX_WIDTH'(entry)) |->
         (entry_state_q[entry] != LQ_EMPTY) &&
         (lq_fence_orders(
-        rdl_lq.entry_info_q[entry].opcode
-    ) || (rdl_lq.entry_info_q[entry].opcode.op == MEM_SFENCE)))
+        rdl_lq.u_entries.entry_info_q[entry].opcode
+    ) || (rdl_lq.u_entries.entry_info_q[entry].opcode.op == MEM_SFENCE)))
     else $error("LQ load barrier names entry %0d, which is no barrier", entry);
   end
 
@@ -426,10 +426,10 @@ module rdl_lq_checker
   for (genvar k = 0; k < SIDE_TABLE_DEPTH; k++) begin : g_side
     a_side_owner :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rdl_lq.side_valid[k] |->
-        rdl_lq.entry_part_q[rdl_lq.side_owner[k]] ||
+        rdl_lq.u_entries.entry_part_q[rdl_lq.side_owner[k]] ||
         ((entry_state_q[rdl_lq.side_owner[k]] == LQ_PERFORMED) && lq_crosses_page(
-        rdl_lq.entry_info_q[rdl_lq.side_owner[k]].opcode.size,
-        rdl_lq.entry_addr_q[rdl_lq.side_owner[k]][PAGE_OFFSET_WIDTH-1:0]
+        rdl_lq.u_entries.entry_info_q[rdl_lq.side_owner[k]].opcode.size,
+        rdl_lq.u_entries.entry_addr_q[rdl_lq.side_owner[k]][PAGE_OFFSET_WIDTH-1:0]
     )))
     else $error("LQ side table entry %0d has no performed page-crossing owner", k);
   end
@@ -448,11 +448,12 @@ module rdl_lq_checker
     end
 
     a_part_live :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rdl_lq.entry_part_q[entry] |->
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rdl_lq.u_entries.entry_part_q[entry] |->
         (entry_state_q[entry] inside {LQ_READY, LQ_IN_FLIGHT, LQ_WAITING, LQ_PERFORMED}) &&
-        (rdl_lq.entry_info_q[entry].opcode.op == MEM_LOAD) && owns_side &&
+        (rdl_lq.u_entries.entry_info_q[entry].opcode.op == MEM_LOAD) && owns_side &&
         !size_fits_dw(
-        rdl_lq.entry_info_q[entry].opcode.size, rdl_lq.entry_addr_q[entry][DW_OFFSET_WIDTH-1:0]
+        rdl_lq.u_entries.entry_info_q[entry].opcode.size,
+        rdl_lq.u_entries.entry_addr_q[entry][DW_OFFSET_WIDTH-1:0]
     ))
     else $error("LQ entry %0d holds a performed part but is no waiting split load", entry);
   end
@@ -462,14 +463,14 @@ module rdl_lq_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) rdl_lq.agu_lq_held_valid_wb_i[pipe] &&
         !flush_drop[rdl_lq.agu_lq_result_wb_i[pipe].index.index] |->
         (entry_state_q[rdl_lq.agu_lq_result_wb_i[pipe].index.index] inside
-         {LQ_ADDR_WAIT, LQ_IN_FLIGHT}) && !rdl_lq.entry_part_q[rdl_lq.agu_lq_result_wb_i[pipe].index.index])
+         {LQ_ADDR_WAIT, LQ_IN_FLIGHT}) && !rdl_lq.u_entries.entry_part_q[rdl_lq.agu_lq_result_wb_i[pipe].index.index])
     else $error("LQ held first part on pipe %0d names an entry that is not in a pipe", pipe);
 
     a_part_result_split :
     assert property (@(posedge clk_i) disable iff (!rst_ni) agu_lq_result_valid_wb_i[pipe] &&
         agu_lq_result_wb_i[pipe].part.valid |-> !agu_lq_result_wb_i[pipe].performed &&
         !agu_lq_result_wb_i[pipe].exception &&
-        !rdl_lq.entry_part_q[agu_lq_result_wb_i[pipe].index.index])
+        !rdl_lq.u_entries.entry_part_q[agu_lq_result_wb_i[pipe].index.index])
     else $error("LQ part result on pipe %0d is not one part of a whole split load", pipe);
   end
 
@@ -553,10 +554,10 @@ bind rdl_lq rdl_lq_checker u_lq_checker (
     .top_lq_flush_index_i(top_lq_flush_index_i),
     .lq_top_status_o(lq_top_status_o),
     .lq_top_collision_o(lq_top_collision_o),
-    .entry_state_q(entry_state_q),
-    .entry_ordered_q(entry_ordered_q),
-    .entry_marked_q(entry_marked_q),
-    .entry_oldest_q(entry_oldest_q),
+    .entry_state_q(u_entries.entry_state_q),
+    .entry_ordered_q(u_entries.entry_ordered_q),
+    .entry_marked_q(u_entries.entry_marked_q),
+    .entry_oldest_q(u_entries.entry_oldest_q),
     .head_q(head_q),
     .tail_q(tail_q),
     .flush_drop(flush_drop)

@@ -168,11 +168,11 @@ module rdl_lq_formal
   logic [LQ_DEPTH-1:0] addr_fault;
 
   for (genvar e = 0; e < LQ_DEPTH; e++) begin : g_read
-    assign state[e] = u_dut.entry_state_q[e];
-    assign info[e] = lq_read_info(u_dut.entry_info_q[e]);
-    assign color[e] = u_dut.entry_color_q[e];
-    assign addr[e] = u_dut.entry_addr_q[e];
-    assign addr_fault[e] = u_dut.entry_addr_fault_q[e];
+    assign state[e] = u_dut.u_entries.entry_state_q[e];
+    assign info[e] = lq_read_info(u_dut.u_entries.entry_info_q[e]);
+    assign color[e] = u_dut.u_entries.entry_color_q[e];
+    assign addr[e] = u_dut.u_entries.entry_addr_q[e];
+    assign addr_fault[e] = u_dut.u_entries.entry_addr_fault_q[e];
   end
 
   // Reference queue, kept by counting
@@ -352,7 +352,7 @@ module rdl_lq_formal
         assert ((state[e] != LQ_EMPTY) == ref_live_q[e]);
         assert (ref_live_q[e] == in_span[e]);
         if (ref_live_q[e]) begin
-          assert (u_dut.entry_info_q[e] == lq_keep_info(ref_info_q[e]));
+          assert (u_dut.u_entries.entry_info_q[e] == lq_keep_info(ref_info_q[e]));
         end
       end
     end
@@ -568,7 +568,7 @@ module rdl_lq_formal
   always_comb begin
     if (rst_ni) begin
       for (int e = 0; e < LQ_DEPTH; e++) begin
-        assert (u_dut.entry_part_q[e] == (ref_part_q[e] && ref_live_q[e]));
+        assert (u_dut.u_entries.entry_part_q[e] == (ref_part_q[e] && ref_live_q[e]));
         assert (!ref_part_q[e] || ref_live_q[e]);
         if (ref_part_q[e] && ref_live_q[e]) begin
           assert (info[e].opcode.op == MEM_LOAD);
@@ -576,7 +576,7 @@ module rdl_lq_formal
           assert (lq_rchk_load_o[e].performed);
           assert (lq_rchk_load_o[e].part.valid);
           assert (lq_rchk_load_o[e].part.second == ref_part_second_q[e]);
-          assert (u_dut.entry_part_second_q[e] == ref_part_second_q[e]);
+          assert (u_dut.u_entries.entry_part_second_q[e] == ref_part_second_q[e]);
           assert (!lq_rchk_load_o[e].page_cross);
           if (state[e] != LQ_PERFORMED) begin
             assert ((ref_part_second_q[e] ? lq_rchk_load_o[e].byte_mask :

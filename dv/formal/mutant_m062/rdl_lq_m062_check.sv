@@ -51,9 +51,9 @@ endmodule
 bind rdl_lq rdl_lq_m062_check u_m062 (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .write_i((|g_entry[0].alloc_hit) || (|g_entry[0].result_hit)),
-    .state_i(entry_state_q[0]),
-    .part_i(entry_part_q[0]),
+    .write_i((|u_entries.g_entry[0].alloc_hit) || (|u_entries.g_entry[0].result_hit)),
+    .state_i(u_entries.entry_state_q[0]),
+    .part_i(u_entries.entry_part_q[0]),
     .replay_i(u_status.replay_onehot[0]),
     .retire_valid_i(top_lq_retire_valid_i),
     .retire_ptr_i(retire_ptr),

@@ -7,7 +7,7 @@ SLANG ?= slang
 
 LQ_UNIT_DIR := $(BUILD)/unit_lq
 LQ_UNIT_RTL := rtl/pkg/rdl_pkg.sv rtl/rchk/rdl_rchk_pkg.sv rtl/common/rdl_rf_1r1w.sv \
-	rtl/common/rdl_rf_pair.sv rtl/models/fakeregfile_32x46.sv rtl/lq/rdl_lq_pkg.sv rtl/lq/rdl_lq_select.sv rtl/lq/rdl_lq_barrier.sv rtl/lq/rdl_lq_issue.sv rtl/lq/rdl_lq_status.sv rtl/lq/rdl_lq_cross.sv rtl/lq/rdl_lq.sv
+	rtl/common/rdl_rf_pair.sv rtl/models/fakeregfile_32x46.sv rtl/lq/rdl_lq_pkg.sv rtl/lq/rdl_lq_select.sv rtl/lq/rdl_lq_barrier.sv rtl/lq/rdl_lq_issue.sv rtl/lq/rdl_lq_status.sv rtl/lq/rdl_lq_cross.sv rtl/lq/rdl_lq_entries.sv rtl/lq/rdl_lq.sv
 LQ_UNIT_SOURCES := $(LQ_UNIT_RTL) rtl/lq/rdl_lq.f rtl/assert/rdl_lq_checker.sv \
 	dv/unit/lq/rdl_lq_model_pkg.sv dv/unit/lq/rdl_lq_tb.sv dv/unit/lq/rdl_lq_tb.f \
 	dv/unit/lq/rdl_lq_waivers.vlt dv/unit/lq/unit.mk
