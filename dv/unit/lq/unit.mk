@@ -75,11 +75,13 @@ coverage-unit-lq: $(LQ_UNIT_DIR)/coverage/Vrdl_lq_tb
 	@rm -rf $(LQ_UNIT_DIR)/coverage/annotated
 	@$(VERILATOR_COVERAGE) --annotate $(LQ_UNIT_DIR)/coverage/annotated --annotate-min 1 \
 		$(LQ_UNIT_DIR)/coverage/coverage.dat > $(LQ_UNIT_DIR)/coverage/summary.txt
-	@file=$(LQ_UNIT_DIR)/coverage/annotated/rdl_lq.sv; \
-	total=$$(grep -cE '^[ %][0-9]{6}' $$file); \
-	missed=$$(grep -cE '^%[0-9]{6}' $$file); \
-	echo "lq: rdl_lq.sv $$((total - missed)) of $$total lines with coverage points hit"; \
-	grep -nE '^%[0-9]{6}' $$file || true
+	@for name in rdl_lq.sv rdl_lq_entries.sv; do \
+	  file=$(LQ_UNIT_DIR)/coverage/annotated/$$name; \
+	  total=$$(grep -cE '^[ %][0-9]{6}' $$file); \
+	  missed=$$(grep -cE '^%[0-9]{6}' $$file); \
+	  echo "lq: $$name $$((total - missed)) of $$total lines with coverage points hit"; \
+	  grep -nE '^%[0-9]{6}' $$file || true; \
+	done
 
 # Simulator bench with the checker bound
 SIM_BENCHES += lq
