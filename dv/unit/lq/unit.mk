@@ -11,8 +11,11 @@ LQ_UNIT_RTL := rtl/pkg/rdl_pkg.sv rtl/rchk/rdl_rchk_pkg.sv rtl/common/rdl_rf_1r1
 LQ_UNIT_SOURCES := $(LQ_UNIT_RTL) rtl/lq/rdl_lq.f rtl/assert/rdl_lq_checker.sv \
 	dv/unit/lq/rdl_lq_model_pkg.sv dv/unit/lq/rdl_lq_tb.sv dv/unit/lq/rdl_lq_tb.f \
 	dv/unit/lq/rdl_lq_waivers.vlt dv/unit/lq/unit.mk
+# Compile without optimization. The simulator inlines the testbench tasks into one coroutine of about
+# 109,000 lines, which takes the compiler about 470 s at -O1 and 25 s at -O0, while the 15 runs take
+# about 85 s at -O0 against 27 s at -O1.
 LQ_UNIT_FLAGS := --binary --timing --assert -j 2 --top-module rdl_lq_tb \
-	-x-initial unique -x-assign unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	-x-initial unique -x-assign unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	dv/unit/lq/rdl_lq_waivers.vlt -f dv/unit/lq/rdl_lq_tb.f
 LQ_UNIT_CASES := full_queue flush_alloc_retire same_cycle_wake split_part random
 LQ_UNIT_SEEDS := 1 2 3
