@@ -92,7 +92,7 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 - A load covered in part by an older store waits until that store is written into the L1, behind every older drain. The interface bounds that wait at 1,500 cycles in which nothing of the core waits on the L2 or answers a snoop, and `top.starve_oldest_mixed` and `top.starve_cluster_mixed` check it, but the wait in cycles is not bounded by the LSU. In `top.starve_cluster_mixed` with seed 421 the oldest load of a core in a four-core cluster with contested lines waits 7,023 cycles, and the core's retire stops for that long.
 - `formal-sq` proves the store queue with split stores, the side table, the two-transfer commit and the walk wait by k-induction at depth 6. It assumes that the pipes give the last side table entry only to the oldest unretired store, and it leaves SC, AMO, LR and SFENCE.VMA entries out.
 - The fill pin lasts its full 16 cycles and covers the whole set, not only the line, and it does not end early when the waiting operations have replayed. A started store buffer drain holds snoops to any line, not only its own, for up to eight cycles. Snoops are answered one at a time.
-- `rdl_lq` (859 lines, 706 of logic) is past the 600 lines of logic at which a module is split, and is not split. `rdl_sq` (737 lines, 596 of logic), `rdl_dc` (700, 561) and `rdl_agu_slot` (679, 550) are near it. `rdl_top` (1,008 lines) holds only the unit instances and their nets.
+- `rdl_top` is 1,008 lines long, past the 600 lines at which a module is split, but it holds only the unit instances and their nets, one port connection a line, with no logic of its own. `rdl_sq` has 596 lines of logic, at the split guide.
 - The Murphi pipeline model was cut down to finish within five minutes: its run with the pin and LRs has two loads, and its three-load run has neither pins nor LRs. The two-cache, two-line run of the message model has no pin. `doc/protocol_models.rst` says what each model leaves out.
 - The litmus tests require a relaxed outcome of SB only, because the interface lets a core show only store buffering, and the random mixes require two serial outcomes per shape. The one-core reset test never resets a core that holds a dirty line, because the interface makes that unsafe.
 - The unit testbenches follow the unit specifications and may share their assumptions. The top-level harness, the cluster harness and their reference models are written from the specification alone.
