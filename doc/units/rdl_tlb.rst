@@ -177,11 +177,11 @@ The DTLB entries, the lookup registers of both pipes, the PMP stage registers an
    * - lookup and context registers, AG to TAG and TAG to DATA
      - 127
    * - PMP stage registers
-     - 80
+     - 82
    * - walk state, replacement pointer, SFENCE.VMA acknowledge
      - 66
    * - ``rdl_tlb`` total
-     - 3,153
+     - 3,155
    * - PMP registers in ``rdl_top_csr`` (96 configuration and 608 address bits)
      - 704
 
