@@ -1674,7 +1674,7 @@ Every row must be killed, except the five listed with their reasons in ``dv/test
      - ``lq/rdl_lq_status.sv:174``
      - data
      - ``index_off_by_one``
-     - ``test-unit-lq``, ``lq.flush_alloc_retire.seed1``
+     - ``test-unit-lq``, ``lq.full_queue.seed1``
    * - m048
      - ``lq/rdl_lq_status.sv:168``
      - data
