@@ -28,6 +28,12 @@ void usage() {
   for (const rdl::ClusterTestEntry& entry : rdl::clusterTestList()) {
     std::printf(" %s", entry.name);
   }
+  for (const rdl::ClusterTestEntry& entry : rdl::starveClusterTests()) {
+    std::printf(" %s", entry.name);
+  }
+  for (const rdl::ClusterTestEntry& entry : rdl::drainClusterTests()) {
+    std::printf(" %s", entry.name);
+  }
   std::printf("\n");
 }
 
