@@ -47,7 +47,9 @@ out=${2:?usage: soak.sh BIN OUTDIR [TEST...]}
 shift 2
 tests=${*:-"rand_small rand_large rand_conflict random_init reset_mid_traffic backpressure
   retire_with_flush retire_rewrite_match retire_partial_mismatch retire_pair_same_byte
-  retire_store_then_load mdp_alias_collision mdp_collision_observed mode_basic mode_aggressive"}
+  retire_store_then_load mdp_alias_collision mdp_collision_observed mode_basic mode_aggressive
+  check_random atomic_random cluster_private cluster_random_shared cluster_random_backpressure
+  misalign_random misalign_in_page misalign_color_random drain_split_store_random drain_contested_random"}
 first=${SOAK_FIRST:-1000}
 count=${SOAK_COUNT:-200}
 variants=${SOAK_VARIANTS:-"plain randinit"}
@@ -71,13 +73,17 @@ mkdir -p "$out/logs"
 results=$out/results.txt
 : > "$results"
 
-# Write one line per run: test, seed, variant
+# Write one line per run: test, seed, variant. random_init fails by design without a random
+# initial state, so it runs in the randinit variant alone.
 runs=$out/runs.txt
 : > "$runs"
 last=$((first + count - 1))
 for seed in $(seq "$first" "$last"); do
   for test in $tests; do
     for variant in $variants; do
+      if [ "$test" = random_init ] && [ "$variant" != randinit ]; then
+        continue
+      fi
       echo "$test $seed $variant" >> "$runs"
     done
   done
