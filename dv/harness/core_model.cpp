@@ -239,6 +239,14 @@ CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
       const Inst& named = window_[position];
       ++(!named.wb_done ? stalls_.replays_unwritten
                         : named.wb_stale ? stalls_.replays_stale : stalls_.replays_matched);
+
+      // Flush a wrong-path load with the older ops of its burst, because the flush that would have ended
+      // the burst is dropped, and a burst op left behind would block retire and restart the program at 0
+      if (named.prog < 0) {
+        while (position > 0 && window_[position - 1].prog < 0) {
+          --position;
+        }
+      }
       flushFrom(position, resume, now, drive);
       ++stats_.replays;
       flushed = true;
