@@ -6,73 +6,10 @@ module rdl_mshr_snoop_tb;
   localparam int HALF_WIDTH = LINE_WIDTH / BEAT_COUNT;
   localparam int WAIT_LIMIT = 50;
 
-  logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  `include "tb_rdl_mshr_ports.svh"
 
-  always #5 clk_i = ~clk_i;
-
-  logic [PIPE_COUNT-1:0] agu_mshr_req_valid_data;
-  mshr_req_t [PIPE_COUNT-1:0] agu_mshr_req_data;
-  mshr_resp_t [PIPE_COUNT-1:0] mshr_agu_resp_data;
-  logic [MSHR_COUNT-1:0] mshr_busy;
-  set_index_t mshr_dc_victim_set;
-  logic [WAY_COUNT-1:0] mshr_dc_victim_exclude;
-  logic dc_mshr_victim_valid;
-  way_index_t dc_mshr_victim_way;
-  mesi_e dc_mshr_victim_state;
-  logic mshr_dc_line_valid;
-  dc_line_req_t mshr_dc_line;
-  logic dc_mshr_line_ready;
-  logic dc_mshr_line_resp_valid;
-  dc_line_resp_t dc_mshr_line_resp;
-  logic dc_mshr_line_done;
-  logic mshr_coh_req_valid;
-  cluster_req_t mshr_coh_req;
-  logic coh_mshr_req_ready;
-  logic coh_mshr_resp_valid;
-  cluster_resp_t coh_mshr_resp;
-  logic mshr_coh_resp_ready;
-  logic mshr_coh_grant_ack_valid;
-  cluster_sresp_t mshr_coh_grant_ack;
-  logic dc_mshr_snoop_inv_valid;
-  line_addr_t dc_mshr_snoop_inv_line;
-  line_addr_t coh_mshr_snoop_line;
-  logic [VICTIM_COUNT-1:0] mshr_coh_victim_hit;
-  line_data_t [VICTIM_COUNT-1:0] mshr_top_victim_data;
-
-  rdl_mshr u_dut (
-      .clk_i,
-      .rst_ni,
-      .agu_mshr_req_valid_data_i(agu_mshr_req_valid_data),
-      .agu_mshr_req_data_i(agu_mshr_req_data),
-      .mshr_agu_resp_data_o(mshr_agu_resp_data),
-      .mshr_busy_o(mshr_busy),
-      .mshr_dc_victim_set_o(mshr_dc_victim_set),
-      .mshr_dc_victim_exclude_o(mshr_dc_victim_exclude),
-      .dc_mshr_victim_valid_i(dc_mshr_victim_valid),
-      .dc_mshr_victim_way_i(dc_mshr_victim_way),
-      .dc_mshr_victim_state_i(dc_mshr_victim_state),
-      .mshr_dc_line_valid_o(mshr_dc_line_valid),
-      .mshr_dc_line_o(mshr_dc_line),
-      .dc_mshr_line_ready_i(dc_mshr_line_ready),
-      .dc_mshr_line_resp_valid_i(dc_mshr_line_resp_valid),
-      .dc_mshr_line_resp_i(dc_mshr_line_resp),
-      .dc_mshr_line_done_i(dc_mshr_line_done),
-      .mshr_coh_req_valid_o(mshr_coh_req_valid),
-      .mshr_coh_req_o(mshr_coh_req),
-      .coh_mshr_req_ready_i(coh_mshr_req_ready),
-      .coh_mshr_resp_valid_i(coh_mshr_resp_valid),
-      .coh_mshr_resp_i(coh_mshr_resp),
-      .mshr_coh_resp_ready_o(mshr_coh_resp_ready),
-      .mshr_coh_grant_ack_valid_o(mshr_coh_grant_ack_valid),
-      .mshr_coh_grant_ack_o(mshr_coh_grant_ack),
-      .coh_mshr_grant_ack_ready_i(1'b1),
-      .dc_mshr_snoop_inv_valid_i(dc_mshr_snoop_inv_valid),
-      .dc_mshr_snoop_inv_line_i(dc_mshr_snoop_inv_line),
-      .coh_mshr_snoop_line_i(coh_mshr_snoop_line),
-      .mshr_coh_victim_hit_o(mshr_coh_victim_hit),
-      .mshr_top_victim_data_o(mshr_top_victim_data)
-  );
+  // Grant acknowledgements are always taken
+  assign coh_mshr_grant_ack_ready = 1'b1;
 
   int errors = 0;
   int cycle = 0;
@@ -257,7 +194,7 @@ module rdl_mshr_snoop_tb;
     miss({cache_tag_t'($urandom), set_index_t'(11)}, 1'b0, 1'b0, '0, 1'b0, id);
     take_eviction(victim_tag, MESI_S, '0);
     #1;
-    if (u_dut.victim_phase_q[0] != 2'd0) begin
+    if (u_mshr.victim_phase_q[0] != 2'd0) begin
       fail("victim entry kept after the snoop took its line");
     end
     if (mshr_coh_victim_hit != '0) begin
@@ -301,7 +238,7 @@ module rdl_mshr_snoop_tb;
     dc_mshr_snoop_inv_line  = line;
     @(negedge clk_i);
     dc_mshr_snoop_inv_valid = 1'b0;
-    if (!u_dut.entry_q[id].holds_shared) begin
+    if (!u_mshr.entry_q[id].holds_shared) begin
       fail("snoop changed the holds-shared bit of an upgrade already offered");
     end
     open_requests(2);

@@ -7,37 +7,13 @@ module rdl_mshr_tb;
   localparam longint WATCHDOG_CYCLES = 3000;
   localparam longint NEVER = -1000;
 
-  // Clock and reset
-  logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  `include "tb_rdl_mshr_ports.svh"
 
-  always #5 clk_i = ~clk_i;
+  // The cache reports no snoop invalidations here
+  assign dc_mshr_snoop_inv_valid = 1'b0;
+  assign dc_mshr_snoop_inv_line = '0;
 
-  // Unit ports
-  logic [PIPE_COUNT-1:0] agu_mshr_req_valid_data;
-  mshr_req_t [PIPE_COUNT-1:0] agu_mshr_req_data;
-  mshr_resp_t [PIPE_COUNT-1:0] mshr_agu_resp_data;
-  logic [MSHR_COUNT-1:0] mshr_busy;
-  set_index_t mshr_dc_victim_set;
-  logic [WAY_COUNT-1:0] mshr_dc_victim_exclude;
-  logic dc_mshr_victim_valid;
-  way_index_t dc_mshr_victim_way;
-  mesi_e dc_mshr_victim_state;
-  logic mshr_dc_line_valid;
-  dc_line_req_t mshr_dc_line;
-  logic dc_mshr_line_ready;
-  logic dc_mshr_line_resp_valid;
-  dc_line_resp_t dc_mshr_line_resp;
-  logic dc_mshr_line_done;
-  logic mshr_coh_req_valid;
-  cluster_req_t mshr_coh_req;
-  logic coh_mshr_req_ready;
-  logic coh_mshr_resp_valid;
-  cluster_resp_t coh_mshr_resp;
-  logic mshr_coh_resp_ready;
-  logic mshr_coh_grant_ack_valid;
-  cluster_sresp_t mshr_coh_grant_ack;
-  logic coh_mshr_grant_ack_ready;
+  // Coherence agent ports
   logic coh_top_req_valid;
   cluster_req_t coh_top_req;
   logic top_coh_req_ready;
@@ -50,48 +26,11 @@ module rdl_mshr_tb;
   logic coh_top_sresp_valid;
   cluster_sresp_t coh_top_sresp;
   logic top_coh_sresp_ready;
-  line_data_t [VICTIM_COUNT-1:0] mshr_top_victim_data;
-  logic [VICTIM_COUNT-1:0] mshr_coh_victim_hit;
-  line_addr_t coh_mshr_snoop_line;
   logic coh_dc_snoop_valid;
   cluster_snoop_t coh_dc_snoop;
   logic coh_sb_resv_valid;
   line_addr_t coh_sb_resv_line;
   line_data_t coh_top_sresp_data;
-
-  rdl_mshr u_mshr (
-      .clk_i,
-      .rst_ni,
-      .agu_mshr_req_valid_data_i(agu_mshr_req_valid_data),
-      .agu_mshr_req_data_i(agu_mshr_req_data),
-      .mshr_agu_resp_data_o(mshr_agu_resp_data),
-      .mshr_busy_o(mshr_busy),
-      .mshr_dc_victim_set_o(mshr_dc_victim_set),
-      .mshr_dc_victim_exclude_o(mshr_dc_victim_exclude),
-      .dc_mshr_victim_valid_i(dc_mshr_victim_valid),
-      .dc_mshr_victim_way_i(dc_mshr_victim_way),
-      .dc_mshr_victim_state_i(dc_mshr_victim_state),
-      .mshr_dc_line_valid_o(mshr_dc_line_valid),
-      .mshr_dc_line_o(mshr_dc_line),
-      .dc_mshr_line_ready_i(dc_mshr_line_ready),
-      .dc_mshr_line_resp_valid_i(dc_mshr_line_resp_valid),
-      .dc_mshr_line_resp_i(dc_mshr_line_resp),
-      .dc_mshr_line_done_i(dc_mshr_line_done),
-      .mshr_coh_req_valid_o(mshr_coh_req_valid),
-      .mshr_coh_req_o(mshr_coh_req),
-      .coh_mshr_req_ready_i(coh_mshr_req_ready),
-      .coh_mshr_resp_valid_i(coh_mshr_resp_valid),
-      .coh_mshr_resp_i(coh_mshr_resp),
-      .mshr_coh_resp_ready_o(mshr_coh_resp_ready),
-      .mshr_coh_grant_ack_valid_o(mshr_coh_grant_ack_valid),
-      .mshr_coh_grant_ack_o(mshr_coh_grant_ack),
-      .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready),
-      .dc_mshr_snoop_inv_valid_i(1'b0),
-      .dc_mshr_snoop_inv_line_i('0),
-      .coh_mshr_snoop_line_i(coh_mshr_snoop_line),
-      .mshr_coh_victim_hit_o(mshr_coh_victim_hit),
-      .mshr_top_victim_data_o(mshr_top_victim_data)
-  );
 
   rdl_coh u_coh (
       .clk_i,

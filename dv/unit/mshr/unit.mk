@@ -4,6 +4,7 @@ BUILD ?= build
 MSHR_UNIT_DIR := dv/unit/mshr
 MSHR_UNIT_OUT := $(BUILD)/unit_mshr
 MSHR_UNIT_BIN := $(MSHR_UNIT_OUT)/obj/Vrdl_mshr_tb
+MSHR_PORTS := $(MSHR_UNIT_DIR)/tb_rdl_mshr_ports.svh
 MSHR_UNIT_SOURCES := \
 	rtl/pkg/rdl_pkg.sv \
 	rtl/mshr/rdl_mshr_pkg.sv \
@@ -40,20 +41,20 @@ MSHR_UNIT_RUNS := \
 
 .PHONY: test-unit-mshr
 
-$(MSHR_UNIT_BIN): $(MSHR_UNIT_SOURCES) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk $(COVERAGE_STAMP)
+$(MSHR_UNIT_BIN): $(MSHR_UNIT_SOURCES) $(MSHR_PORTS) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(MSHR_UNIT_OUT)
 	@echo "unit mshr: building the testbench"
 	verilator --binary --timing --assert -j 2 $(COVERAGE_VFLAGS) \
-	  --x-assign unique --x-initial unique \
+	  --x-assign unique --x-initial unique -I$(MSHR_UNIT_DIR) \
 	  --top-module rdl_mshr_tb -Mdir $(MSHR_UNIT_OUT)/obj \
 	  $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_SOURCES) \
 	  > $(MSHR_UNIT_OUT)/build.log 2>&1 || { cat $(MSHR_UNIT_OUT)/build.log; exit 1; }
 
-$(MSHR_SNOOP_BIN): $(MSHR_SNOOP_SOURCES) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk $(COVERAGE_STAMP)
+$(MSHR_SNOOP_BIN): $(MSHR_SNOOP_SOURCES) $(MSHR_PORTS) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(MSHR_UNIT_OUT)
 	@echo "unit mshr: building the snoop testbench"
 	verilator --binary --timing --assert -j 2 $(COVERAGE_VFLAGS) \
-	  --x-assign unique --x-initial unique \
+	  --x-assign unique --x-initial unique -I$(MSHR_UNIT_DIR) \
 	  --top-module rdl_mshr_snoop_tb -Mdir $(MSHR_UNIT_OUT)/snoop_obj \
 	  $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_SNOOP_SOURCES) \
 	  > $(MSHR_UNIT_OUT)/snoop_build.log 2>&1 || { cat $(MSHR_UNIT_OUT)/snoop_build.log; exit 1; }
