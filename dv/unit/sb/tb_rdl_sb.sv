@@ -2,6 +2,7 @@
 
 module tb_rdl_sb;
   import rdl_pkg::*;
+  import rdl_unit_result_pkg::*;
   import rdl_ring_model_pkg::*;
 
   localparam int unsigned PIPE_LATENCY = 3;
@@ -142,20 +143,11 @@ module tb_rdl_sb;
   way_index_t watch_way;
   bit watch_started;
 
-  function automatic bit chance(int unsigned percent);
-    return $urandom_range(0, 99) < percent;
-  endfunction
+  `include "tb_rdl_sb_steps.svh"
 
   function automatic string byte_key(line_addr_t line, int offset);
     return $sformatf("%h.%0d", line, offset);
   endfunction
-
-  task automatic fail(string reason);
-    errors++;
-    if (errors <= MAX_ERRORS) begin
-      $display("[%0d] mismatch: %s", cycle, reason);
-    end
-  endtask
 
   task automatic model_reset();
     entries.delete();
@@ -175,12 +167,7 @@ module tb_rdl_sb;
   endtask
 
   task automatic drive_idle();
-    sq_sb_commit_valid_i = 1'b0;
-    sq_sb_commit_i = '0;
-    agu_sb_drain_grant_ag_i = 1'b0;
-    agu_sb_drain_result_valid_wb_i = 1'b0;
-    agu_sb_drain_result_wb_i = '0;
-    agu_sb_drain_way_wb_i = '0;
+    idle_commit_and_drain();
     dc_way_drop_i = '0;
     dc_sb_drain_start_ready_i = 1'b0;
     dc_sb_drain_done_i = 1'b0;
@@ -898,9 +885,7 @@ module tb_rdl_sb;
         in_reset   = 1'b1;
         reset_left = $urandom_range(1, 4);
         n_resets++;
-        drive_idle();
-        rst_ni = 1'b0;
-        model_reset();
+        enter_reset();
       end else if (in_reset) begin
         reset_left--;
         if (reset_left == 0) begin
@@ -928,7 +913,6 @@ module tb_rdl_sb;
   endtask
 
   initial begin
-    string gap;
     ring = new();
     configure();
     for (int i = 0; i < LINE_POOL_SIZE; i++) begin
@@ -937,13 +921,7 @@ module tb_rdl_sb;
     errors = 0;
     next_commit_id = 0;
     mshr_sb_busy_i = '0;
-    drive_idle();
-    rst_ni = 1'b0;
-    model_reset();
-    repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
-    cycle  = 0;
-    $display("sb.%s: start", test_name);
+    reset_and_start();
     @(posedge clk_i);
 
     if (test_name == "coalesce_start") begin
@@ -983,14 +961,7 @@ module tb_rdl_sb;
       $display("sb.%s: lookups %0d, merges beside a found way %0d, drained %0d, dropped %0d",
                test_name, n_lookups, n_lookup_merge, n_found_way_drains, n_lookup_merge_dropped);
     end
-    gap = coverage_gap();
-    if (errors != 0) begin
-      $display("TEST sb.%s FAIL %0d mismatches", test_name, errors);
-    end else if (gap != "") begin
-      $display("TEST sb.%s FAIL %s", test_name, gap);
-    end else begin
-      $display("TEST sb.%s PASS", test_name);
-    end
+    report_result({"sb.", test_name}, errors, coverage_gap());
     $finish;
   end
 

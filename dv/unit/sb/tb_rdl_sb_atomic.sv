@@ -2,6 +2,7 @@
 
 module tb_rdl_sb_atomic;
   import rdl_pkg::*;
+  import rdl_unit_result_pkg::*;
 
   localparam int unsigned PIPE_LATENCY = 3;
   localparam int unsigned LINE_POOL_SIZE = 2;
@@ -143,20 +144,11 @@ module tb_rdl_sb_atomic;
   int n_check_stall;
   int n_resets;
 
-  function automatic bit chance(int unsigned percent);
-    return $urandom_range(0, 99) < percent;
-  endfunction
+  `include "tb_rdl_sb_steps.svh"
 
   function automatic string byte_key(logic [PADDR_WIDTH-1:0] byte_addr);
     return $sformatf("%h", byte_addr);
   endfunction
-
-  task automatic fail(string reason);
-    errors++;
-    if (errors <= MAX_ERRORS) begin
-      $display("[%0d] mismatch: %s", cycle, reason);
-    end
-  endtask
 
   // Bytes never written hold a fixed pattern of their address
   function automatic logic [7:0] initial_byte(logic [PADDR_WIDTH-1:0] byte_addr);
@@ -225,12 +217,7 @@ module tb_rdl_sb_atomic;
   endfunction
 
   task automatic drive_idle();
-    sq_sb_commit_valid_i = 1'b0;
-    sq_sb_commit_i = '0;
-    agu_sb_drain_grant_ag_i = 1'b0;
-    agu_sb_drain_result_valid_wb_i = 1'b0;
-    agu_sb_drain_result_wb_i = '0;
-    agu_sb_drain_way_wb_i = '0;
+    idle_commit_and_drain();
     dc_sb_drain_start_ready_i = 1'b1;
     dc_sb_drain_done_i = dc_write_q;
     agu_sb_fwd_valid_tag_i = '0;
@@ -843,16 +830,13 @@ module tb_rdl_sb_atomic;
         in_reset   = 1'b1;
         reset_left = $urandom_range(1, 3);
         n_resets++;
-        drive_idle();
-        rst_ni = 1'b0;
-        model_reset();
+        enter_reset();
       end
       if (!in_reset) step();
     end
   end
 
   initial begin
-    string gap;
     configure();
     for (int i = 0; i < LINE_POOL_SIZE; i++) begin
       line_pool[i] = line_addr_t'({$urandom, $urandom});
@@ -873,13 +857,7 @@ module tb_rdl_sb_atomic;
     memory_seed = $urandom;
     mshr_sb_busy_i = '0;
     pending_valid = 1'b0;
-    drive_idle();
-    rst_ni = 1'b0;
-    model_reset();
-    repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
-    cycle  = 0;
-    $display("sb.%s: start", test_name);
+    reset_and_start();
     running = 1'b1;
 
     if (test_name == "alu_sweep") alu_sweep();
@@ -938,14 +916,7 @@ module tb_rdl_sb_atomic;
       fail("reservation pulses without LR or SC");
     end
 
-    gap = coverage_gap();
-    if (errors != 0) begin
-      $display("TEST sb.%s FAIL %0d mismatches", test_name, errors);
-    end else if (gap != "") begin
-      $display("TEST sb.%s FAIL %s", test_name, gap);
-    end else begin
-      $display("TEST sb.%s PASS", test_name);
-    end
+    report_result({"sb.", test_name}, errors, coverage_gap());
     $finish;
   end
 

@@ -8,6 +8,7 @@ SB_UNIT_DIR := $(BUILD)/unit_sb
 SB_UNIT_RTL := $(RTL_ROOT)/pkg/rdl_pkg.sv $(RTL_ROOT)/common/rdl_ring_ptr.sv $(RTL_ROOT)/sb/rdl_sb_amo.sv \
 	$(RTL_ROOT)/sb/rdl_sb_atomic.sv $(RTL_ROOT)/sb/rdl_sb.sv \
 	dv/unit/common/rdl_ring_model_pkg.sv \
+	dv/unit/common/rdl_unit_result_pkg.sv \
 	$(RTL_ROOT)/assert/rdl_sb_checker.sv
 SB_UNIT_BENCHES := tb_rdl_sb tb_rdl_sb_atomic
 SB_UNIT_CASES := tb_rdl_sb:random_traffic tb_rdl_sb:full_urgent tb_rdl_sb:coalesce_start \
@@ -18,7 +19,7 @@ SB_UNIT_SEEDS := 1 7 23
 
 .PHONY: test-unit-sb
 
-$(SB_UNIT_DIR)/V%: dv/unit/sb/%.sv dv/unit/sb/tb_rdl_sb_ports.svh $(SB_UNIT_RTL) dv/unit/sb/unit.mk $(COVERAGE_STAMP)
+$(SB_UNIT_DIR)/V%: dv/unit/sb/%.sv dv/unit/sb/tb_rdl_sb_ports.svh dv/unit/sb/tb_rdl_sb_steps.svh $(SB_UNIT_RTL) dv/unit/sb/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(SB_UNIT_DIR)
 	@echo "sb: building $*, log $(SB_UNIT_DIR)/$*.build.log"
 	@$(VERILATOR) --binary --timing --assert --unroll-count 4 -j 2 -Wno-fatal -Idv/unit/sb $(COVERAGE_VFLAGS) --top-module $* \

@@ -2,6 +2,7 @@
 
 module tb_rdl_sq;
   import rdl_pkg::*;
+  import rdl_unit_result_pkg::*;
   import rdl_ring_model_pkg::*;
 
   localparam int unsigned PIPE_LATENCY = 3;
@@ -1248,7 +1249,6 @@ module tb_rdl_sq;
   endfunction
 
   initial begin
-    string gap;
     ring = new();
     configure();
     // Pairs of adjacent doublewords, then the last doubleword of a page and the first of another
@@ -1295,14 +1295,7 @@ module tb_rdl_sq;
       if (errors > int'(MAX_ERRORS)) break;
     end
 
-    gap = coverage_gap();
-    if (errors != 0) begin
-      $display("TEST sq.%s FAIL %0d mismatches", test_name, errors);
-    end else if (gap != "") begin
-      $display("TEST sq.%s FAIL %s", test_name, gap);
-    end else begin
-      $display("TEST sq.%s PASS", test_name);
-    end
+    report_result({"sq.", test_name}, errors, coverage_gap());
     $finish;
   end
 

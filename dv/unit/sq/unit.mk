@@ -10,6 +10,7 @@ SQ_UNIT_SOURCES := $(RTL_ROOT)/pkg/rdl_pkg.sv $(RTL_ROOT)/rchk/rdl_rchk_pkg.sv $
 	$(addprefix $(RTL_ROOT)/sq/,rdl_sq_pkg.sv rdl_sq_cross.sv rdl_sq_pick.sv rdl_sq_fwd.sv rdl_sq_stage.sv rdl_sq_commit.sv rdl_sq.sv) \
 	$(RTL_ROOT)/assert/rdl_sq_checker.sv \
 	dv/unit/common/rdl_ring_model_pkg.sv \
+	dv/unit/common/rdl_unit_result_pkg.sv \
 	dv/unit/sq/tb_rdl_sq.sv
 SQ_UNIT_CASES := random_traffic full_empty flush_alloc_retire reset_traffic atomics split_stores way_drop
 SQ_UNIT_SEEDS := 1 7 23
