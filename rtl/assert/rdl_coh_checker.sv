@@ -172,4 +172,9 @@ module rdl_coh_checker
 
 endmodule
 
-bind rdl_coh rdl_coh_checker u_rdl_coh_checker (.*);
+// Connect phase_q by name, because its enum type is local to rdl_coh and an implicit connection
+// must join equivalent types.
+bind rdl_coh rdl_coh_checker u_rdl_coh_checker (
+    .*,
+    .phase_q(phase_q)
+);
