@@ -168,6 +168,8 @@ module tb_rdl_coh_snoop;
   end
 
   // Port buffer and response collection
+  logic pop_now;
+
   assign sresp_ready = (sresp_queue.size() < 2);
 
   always_comb begin
@@ -177,8 +179,6 @@ module tb_rdl_coh_snoop;
       sresp_data_done = 1'b1;
     end
   end
-
-  logic pop_now;
 
   always @(negedge clk) begin
     pop_now <= ($urandom_range(99, 0) < pop_percent);

@@ -1356,7 +1356,11 @@ module rdl_lq_tb;
   endtask
 
   task automatic require_reached(string name, int count);
-    $display("[lq]   %-34s %0d", name, count);
+    string label;
+    // Pad by hand, because a left-justify flag is not part of the standard formats
+    label = name;
+    while (label.len() < 34) label = {label, " "};
+    $display("[lq]   %s %0d", label, count);
     if (count == 0) begin
       fail($sformatf("case never reached: %s", name));
     end

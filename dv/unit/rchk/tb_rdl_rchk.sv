@@ -107,6 +107,19 @@ module tb_rdl_rchk;
     forever #5 clk_i = ~clk_i;
   end
 
+  // Coverage of the random run
+  int unsigned count_set;
+  int unsigned count_clear;
+  int unsigned count_pair;
+  int unsigned count_mark;
+  int unsigned count_split;
+  int unsigned count_split_load;
+  int unsigned count_second_touch;
+  int unsigned count_second_mark;
+  int unsigned count_part_load;
+  int unsigned count_part_touch;
+  int unsigned count_part_mark;
+
   // Model state
   model_store_t pending[$];
   model_store_t staged[$];
@@ -949,19 +962,6 @@ module tb_rdl_rchk;
       step(retire_count);
     end
   endtask
-
-  // Coverage of the random run
-  int unsigned count_set;
-  int unsigned count_clear;
-  int unsigned count_pair;
-  int unsigned count_mark;
-  int unsigned count_split;
-  int unsigned count_split_load;
-  int unsigned count_second_touch;
-  int unsigned count_second_mark;
-  int unsigned count_part_load;
-  int unsigned count_part_touch;
-  int unsigned count_part_mark;
 
   always @(negedge clk_i) begin
     if (rst_ni) begin

@@ -442,6 +442,10 @@ module rdl_tlb_tb;
   // Cycle control
   // ---------------------------------------------------------------------------------------------
 
+  logic tag_miss_seen;
+  logic [PIPE_COUNT-1:0] data_check_q;
+  logic [PIPE_COUNT-1:0] data_expect_q;
+
   task automatic clear_stimulus();
     lookup_valid = '0;
     lookup_addr = '0;
@@ -551,10 +555,6 @@ module rdl_tlb_tb;
       if (expected[pipe]) count_access_faults++;
     end
   endtask
-
-  logic tag_miss_seen;
-  logic [PIPE_COUNT-1:0] data_check_q;
-  logic [PIPE_COUNT-1:0] data_expect_q;
 
   // One clock: drive the walker, check both stages, capture requests, advance the pipes
   task automatic step();
