@@ -22,6 +22,7 @@ test-twins: twin-plan
 	  if [ "$$expect" = - ]; then \
 	    if [ $$rc -eq 124 ]; then result="FAIL time-out after $(TWIN_TIMEOUT) s"; \
 	    elif [ -n "$$fired" ]; then result="FAIL assertions fired: $$fired"; \
+	    elif grep -q 'warning: ' $$log; then result="FAIL $$(grep -m1 'warning: ' $$log)"; \
 	    elif grep -q '^TEST .* FAIL' $$log; then result="FAIL $$(grep -m1 '^TEST .* FAIL' $$log)"; \
 	    elif [ $$rc -ne 0 ]; then result="FAIL exit status $$rc, see $$log"; \
 	    elif ! grep -q '^TEST .* PASS' $$log; then result="FAIL no result line, see $$log"; \
