@@ -1938,7 +1938,7 @@ The proof leaves out atomics, fences and the atomic drain, the forwarding answer
 Proved properties in the simulator
 ----------------------------------
 
-Each rule of the proofs is also a concurrent assertion in the checker of its unit, bound through the simulation file lists, so it runs at full size in every unit and top-level simulation. ``make test-twins`` shows that these assertions hold and can fire. It runs every unit bench of the ``SIM_BENCHES`` hooks in ``dv/unit/*/unit.mk`` in the simulator with the checkers bound, one case and seed each, and then every row of ``dv/formal/twins.tsv``: the fault of the row is planted in a copy of its source file (with ``dv/formal/twin_runs.py``, which reads the proof fault tables and ``dv/formal/twin_faults.tsv``) and the row's bench is run on the copy. It prints one result line per run. A clean run passes when no assertion fires and the bench passes. A fault passes only when the assertion of its row fires, whatever else fires with it. ``make test`` includes the target. The LQ bench runs with seed 2 because with seed 1 the simulator's random sequence misses two cases that the bench requires (the last side table entry taken by the oldest load, and a full side table).
+Each rule of the proofs is also a concurrent assertion in the checker of its unit, bound through the simulation file lists, so it runs at full size in every unit and top-level simulation. ``make test-twins`` shows that these assertions hold and can fire. It runs every unit bench of the ``SIM_BENCHES`` hooks in ``dv/unit/*/unit.mk`` in the simulator with the checkers bound, one case and seed each, and then every row of ``dv/formal/twins.tsv``: the fault of the row is planted in a copy of its source file (with ``dv/formal/twin_runs.py``, which reads the proof fault tables and ``dv/formal/twin_faults.tsv``) and the row's bench is run on the copy. It prints one result line per run. A clean run passes when no assertion fires, the simulator prints no warning and the bench passes. A fault passes only when the assertion of its row fires, whatever else fires with it. ``make test`` includes the target. The LQ bench runs with seed 2 because with seed 1 the simulator's random sequence misses two cases that the bench requires (the last side table entry taken by the oldest load, and a full side table).
 
 A simulation checker names only labelled assertions, so the LQ grant, ready index and replay rules, which the checker body states without labels, are restated under labels in the block at the end of ``rdl_lq_checker.sv``. The m057 order rule and the store buffer drain order are assertions at the end of ``rdl_agu_checker.sv`` and ``rdl_sb_checker.sv``. The store buffer checker keeps the same shadow FIFO as the proof at full depth and with full bytes, and it takes the banks and line of each entry's start instead of a pipe model. Every proof below is by k-induction at the depth given. The retire check proof and its cover run (depth 4) are described in :doc:`units/rdl_rchk`.
 
