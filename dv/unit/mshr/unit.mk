@@ -5,14 +5,15 @@ MSHR_UNIT_DIR := dv/unit/mshr
 MSHR_UNIT_OUT := $(BUILD)/unit_mshr
 MSHR_UNIT_BIN := $(MSHR_UNIT_OUT)/obj/Vrdl_mshr_tb
 MSHR_PORTS := $(MSHR_UNIT_DIR)/tb_rdl_mshr_ports.svh
-MSHR_UNIT_SOURCES := \
+MSHR_RTL := \
 	rtl/pkg/rdl_pkg.sv \
 	rtl/mshr/rdl_mshr_pkg.sv \
 	rtl/mshr/rdl_mshr_victim.sv \
 	rtl/mshr/rdl_mshr_fill.sv \
 	rtl/mshr/rdl_mshr_alloc.sv \
 	rtl/mshr/rdl_mshr_line.sv \
-	rtl/mshr/rdl_mshr.sv \
+	rtl/mshr/rdl_mshr.sv
+MSHR_UNIT_SOURCES := $(MSHR_RTL) \
 	rtl/coh/rdl_coh_resv.sv \
 	rtl/coh/rdl_coh.sv \
 	rtl/assert/rdl_mshr_checker.sv \
@@ -20,14 +21,7 @@ MSHR_UNIT_SOURCES := \
 	$(MSHR_UNIT_DIR)/rdl_mshr_tb.sv
 
 MSHR_SNOOP_BIN := $(MSHR_UNIT_OUT)/snoop_obj/Vrdl_mshr_snoop_tb
-MSHR_SNOOP_SOURCES := \
-	rtl/pkg/rdl_pkg.sv \
-	rtl/mshr/rdl_mshr_pkg.sv \
-	rtl/mshr/rdl_mshr_victim.sv \
-	rtl/mshr/rdl_mshr_fill.sv \
-	rtl/mshr/rdl_mshr_alloc.sv \
-	rtl/mshr/rdl_mshr_line.sv \
-	rtl/mshr/rdl_mshr.sv \
+MSHR_SNOOP_SOURCES := $(MSHR_RTL) \
 	rtl/assert/rdl_mshr_checker.sv \
 	$(MSHR_UNIT_DIR)/rdl_mshr_snoop_tb.sv
 MSHR_SNOOP_RUNS := snoop_victim:3 snoop_cancel:3 snoop_upgrade_same_cycle:3 snoop_upgrade_offered:3
