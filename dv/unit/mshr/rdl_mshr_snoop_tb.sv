@@ -45,15 +45,7 @@ module rdl_mshr_snoop_tb;
   endfunction
 
   task automatic idle_inputs();
-    agu_mshr_req_valid_data = '0;
-    agu_mshr_req_data = '0;
-    dc_mshr_victim_valid = 1'b1;
-    dc_mshr_victim_way = '0;
-    dc_mshr_victim_state = MESI_I;
-    dc_mshr_line_ready = 1'b0;
-    dc_mshr_line_resp_valid = 1'b0;
-    dc_mshr_line_resp = '0;
-    dc_mshr_line_done = 1'b0;
+    idle_pipe_and_cache(1'b1);
     coh_mshr_req_ready = 1'b0;
     coh_mshr_resp_valid = 1'b0;
     coh_mshr_resp = '0;

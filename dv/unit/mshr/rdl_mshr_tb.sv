@@ -1372,15 +1372,7 @@ module rdl_mshr_tb;
     end
     burst_left = burst_count;
     traffic_on = 1'b0;
-    agu_mshr_req_valid_data = '0;
-    agu_mshr_req_data = '0;
-    dc_mshr_victim_valid = 1'b0;
-    dc_mshr_victim_way = '0;
-    dc_mshr_victim_state = MESI_I;
-    dc_mshr_line_ready = 1'b0;
-    dc_mshr_line_resp_valid = 1'b0;
-    dc_mshr_line_resp = '0;
-    dc_mshr_line_done = 1'b0;
+    idle_pipe_and_cache(1'b0);
     top_coh_req_ready = 1'b0;
     top_coh_resp_valid = 1'b0;
     top_coh_resp = '0;

@@ -72,3 +72,16 @@
       .mshr_coh_victim_hit_o(mshr_coh_victim_hit),
       .mshr_top_victim_data_o(mshr_top_victim_data)
   );
+
+  // Idle the pipe requests and the cache answers
+  task automatic idle_pipe_and_cache(logic victim_valid);
+    agu_mshr_req_valid_data = '0;
+    agu_mshr_req_data = '0;
+    dc_mshr_victim_valid = victim_valid;
+    dc_mshr_victim_way = '0;
+    dc_mshr_victim_state = MESI_I;
+    dc_mshr_line_ready = 1'b0;
+    dc_mshr_line_resp_valid = 1'b0;
+    dc_mshr_line_resp = '0;
+    dc_mshr_line_done = 1'b0;
+  endtask
