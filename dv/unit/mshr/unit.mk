@@ -4,14 +4,16 @@ BUILD ?= build
 MSHR_UNIT_DIR := dv/unit/mshr
 MSHR_UNIT_OUT := $(BUILD)/unit_mshr
 MSHR_UNIT_BIN := $(MSHR_UNIT_OUT)/obj/Vrdl_mshr_tb
-MSHR_UNIT_SOURCES := \
+MSHR_PORTS := $(MSHR_UNIT_DIR)/tb_rdl_mshr_ports.svh
+MSHR_RTL := \
 	rtl/pkg/rdl_pkg.sv \
 	rtl/mshr/rdl_mshr_pkg.sv \
 	rtl/mshr/rdl_mshr_victim.sv \
 	rtl/mshr/rdl_mshr_fill.sv \
 	rtl/mshr/rdl_mshr_alloc.sv \
 	rtl/mshr/rdl_mshr_line.sv \
-	rtl/mshr/rdl_mshr.sv \
+	rtl/mshr/rdl_mshr.sv
+MSHR_UNIT_SOURCES := $(MSHR_RTL) \
 	rtl/coh/rdl_coh_resv.sv \
 	rtl/coh/rdl_coh.sv \
 	rtl/assert/rdl_mshr_checker.sv \
@@ -19,14 +21,7 @@ MSHR_UNIT_SOURCES := \
 	$(MSHR_UNIT_DIR)/rdl_mshr_tb.sv
 
 MSHR_SNOOP_BIN := $(MSHR_UNIT_OUT)/snoop_obj/Vrdl_mshr_snoop_tb
-MSHR_SNOOP_SOURCES := \
-	rtl/pkg/rdl_pkg.sv \
-	rtl/mshr/rdl_mshr_pkg.sv \
-	rtl/mshr/rdl_mshr_victim.sv \
-	rtl/mshr/rdl_mshr_fill.sv \
-	rtl/mshr/rdl_mshr_alloc.sv \
-	rtl/mshr/rdl_mshr_line.sv \
-	rtl/mshr/rdl_mshr.sv \
+MSHR_SNOOP_SOURCES := $(MSHR_RTL) \
 	rtl/assert/rdl_mshr_checker.sv \
 	$(MSHR_UNIT_DIR)/rdl_mshr_snoop_tb.sv
 MSHR_SNOOP_RUNS := snoop_victim:3 snoop_cancel:3 snoop_upgrade_same_cycle:3 snoop_upgrade_offered:3
@@ -40,20 +35,20 @@ MSHR_UNIT_RUNS := \
 
 .PHONY: test-unit-mshr
 
-$(MSHR_UNIT_BIN): $(MSHR_UNIT_SOURCES) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk $(COVERAGE_STAMP)
+$(MSHR_UNIT_BIN): $(MSHR_UNIT_SOURCES) $(MSHR_PORTS) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(MSHR_UNIT_OUT)
 	@echo "unit mshr: building the testbench"
 	verilator --binary --timing --assert -j 2 $(COVERAGE_VFLAGS) \
-	  --x-assign unique --x-initial unique \
+	  --x-assign unique --x-initial unique -I$(MSHR_UNIT_DIR) \
 	  --top-module rdl_mshr_tb -Mdir $(MSHR_UNIT_OUT)/obj \
 	  $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_SOURCES) \
 	  > $(MSHR_UNIT_OUT)/build.log 2>&1 || { cat $(MSHR_UNIT_OUT)/build.log; exit 1; }
 
-$(MSHR_SNOOP_BIN): $(MSHR_SNOOP_SOURCES) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk $(COVERAGE_STAMP)
+$(MSHR_SNOOP_BIN): $(MSHR_SNOOP_SOURCES) $(MSHR_PORTS) $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_UNIT_DIR)/unit.mk $(COVERAGE_STAMP)
 	@mkdir -p $(MSHR_UNIT_OUT)
 	@echo "unit mshr: building the snoop testbench"
 	verilator --binary --timing --assert -j 2 $(COVERAGE_VFLAGS) \
-	  --x-assign unique --x-initial unique \
+	  --x-assign unique --x-initial unique -I$(MSHR_UNIT_DIR) \
 	  --top-module rdl_mshr_snoop_tb -Mdir $(MSHR_UNIT_OUT)/snoop_obj \
 	  $(MSHR_UNIT_DIR)/rdl_mshr_waivers.vlt $(MSHR_SNOOP_SOURCES) \
 	  > $(MSHR_UNIT_OUT)/snoop_build.log 2>&1 || { cat $(MSHR_UNIT_OUT)/snoop_build.log; exit 1; }
