@@ -259,7 +259,7 @@ The tests below are listed in ``dv/tests/top_tests_perfv.txt``.
    * - ``reset_snoop_first_cycle``
      - a snoop offered from the first cycle after reset, once after an idle reset and four times after a reset of 1 to 4 cycles in mid-traffic, to lines the LSU held in M. The first must be taken in the second cycle after reset, when snoop ready rises, and answered exactly 6 cycles later. A second snoop follows at once. Every answer must be one SnpAck beat, because the cache is empty after reset. Loads then read what the L2 holds, with random values on every input during reset. The resets in traffic have the cover of ``reset_mid_traffic``, except the first dispatch, because the first access after each of them is the snoop.
    * - ``reset_predicted_mode``
-     - resets of 1 to 4 cycles in basic-mode (odd seed) or aggressive-mode (even seed) traffic, one of them while a predictor clear requested by ``rdl_mdpctl`` runs. ``rdl_mdpctl`` read in the first cycle after each reset must give ``0x100`` (conservative, sweep running), and 3,000 ops after the last reset run with stale load writebacks counted as errors, as in conservative mode. The four resets in traffic have the cover of ``reset_mid_traffic``, except the first dispatch, because the first access after each of them is the CSR read.
+     - resets of 1 to 4 cycles in basic-mode (odd seed) or aggressive-mode (even seed) traffic, one of them while a predictor clear requested by ``rdl_mdpctl`` runs. That reset must fall in the 64 cycles of the sweep, which starts in the third cycle after the request, or the test fails with ``never reached``. ``rdl_mdpctl`` read in the first cycle after each reset must give ``0x100`` (conservative, sweep running), and 3,000 ops after the last reset run with stale load writebacks counted as errors, as in conservative mode. The four resets in traffic have the cover of ``reset_mid_traffic``, except the first dispatch, because the first access after each of them is the CSR read.
 
 The ``reset_`` tests above exercise the snoop port and the predictor mode in the first cycle after reset. Dispatch and CSR accesses in that cycle are tested by ``first_cycle_access`` and ``first_cycle_csr``. A walker response or a cluster response cannot come before a request, so the first cycle after reset has no case for them. A reset of one core while the other cores of its cluster run is tested by ``cluster_reset_one_core`` (see Cluster tests).
 

@@ -162,6 +162,25 @@ bool testResetSnoopFirstCycle(Bench& bench, const TestOptions& options) {
          cover.check(bench, "reset_snoop_first_cycle", true, false);
 }
 
+// Tell whether the reset that starts now falls inside the sweep of the last table clear requested
+bool resetInClear(Bench& bench) {
+  const std::vector<CsrRecord>& log = bench.csrLog();
+  for (auto record = log.rbegin(); record != log.rend(); ++record) {
+    if (!record->req.write || record->req.addr != 0x7C0 || (record->req.wdata & 0x100) == 0) {
+      continue;
+    }
+    uint64_t start = record->cycle + CsrModel::kClearStartDelay;
+    uint64_t last = start + CsrModel::kSweepCycles - 1;
+    std::printf("[reset_predicted_mode] table clear requested at cycle %lu sweeps cycles %lu to %lu, reset at %lu\n",
+                static_cast<unsigned long>(record->cycle), static_cast<unsigned long>(start),
+                static_cast<unsigned long>(last), static_cast<unsigned long>(bench.now()));
+    return bench.now() >= start && bench.now() <= last;
+  }
+  std::printf("[reset_predicted_mode] no table clear requested before the reset at cycle %lu\n",
+              static_cast<unsigned long>(bench.now()));
+  return false;
+}
+
 // Resets of 1 to 3 cycles in predicted-mode traffic; every reset returns the predictor to conservative mode
 bool testResetPredictedMode(Bench& bench, const TestOptions& options) {
   uint64_t mode = options.seed % 2 == 1 ? 1 : 2;
@@ -178,6 +197,7 @@ bool testResetPredictedMode(Bench& bench, const TestOptions& options) {
   core.addr_delay_max = 12;
   bench.setResetNoise(true);
   ResetCover cover;
+  bool clear_reset = false;
 
   // Programs outlive their round, because the core runs on until the next reset
   std::vector<std::vector<ProgramOp>> programs(5);
@@ -186,6 +206,9 @@ bool testResetPredictedMode(Bench& bench, const TestOptions& options) {
     if (round > 0) {
       cover.aim(bench, round % 2 == 0, 2000);
       cover.before(bench);
+    }
+    if (round == 3) {
+      clear_reset = resetInClear(bench);
     }
     bench.reset(length);
     uint64_t first = bench.now();
@@ -237,6 +260,9 @@ bool testResetPredictedMode(Bench& bench, const TestOptions& options) {
     std::printf("[reset_predicted_mode] round %d: %lu ops dispatched, %lu replays before the reset\n", round,
                 static_cast<unsigned long>(bench.core().stats().dispatched),
                 static_cast<unsigned long>(bench.core().stats().replays));
+  }
+  if (!bench.failed() && !clear_reset) {
+    bench.fail("never reached: a reset while the predictor table clear runs");
   }
   if (bench.failed()) {
     return false;
