@@ -182,7 +182,7 @@ Tests
    * - ``l2_model``
      - the L2 model alone with two scripted cores: GrantE to a lone reader, a snoop of the owner before GrantS, an upgrade that invalidates the other sharer and gets GrantM_CLEAN, dirty data taken from a snooped owner, and a reported protocol error
    * - ``reset_outputs``
-     - no valid or ready output high while ``rst_ni`` is low or in the first cycle after, snoop ready never high, dispatch ready rises within 40 cycles, tails zero, a second reset while idle
+     - no valid or ready output high while ``rst_ni`` is low or in the first cycle after, snoop ready never high, tails zero, a second reset while idle. After both resets dispatch ready must stay low until the 66th cycle after reset, as :doc:`interface` requires, and must be high by the 104th cycle, 40 cycles after the last cycle of the sweep. The interface gives no latest cycle, so that limit is the test's own.
    * - ``first_cycle_access``
      - ops dispatched in the very first cycle with dispatch ready high
    * - ``csr``

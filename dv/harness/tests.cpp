@@ -14,6 +14,7 @@ namespace rdl {
 namespace {
 
 constexpr uint64_t kDataBase = 0x80000000ull;
+constexpr uint64_t kReadyAfterSweep = 40;
 
 std::string hex(uint64_t value) {
   std::ostringstream out;
@@ -174,31 +175,45 @@ GenConfig conflictFootprint() {
 
 // Directed tests
 
+// Check when dispatch ready rises after reset
+// It may rise from the 66th cycle after reset (reset_end + 65). No latest cycle is given for it, so the
+// limit of 40 cycles after the last cycle of the sweep is the test's own.
+bool readyAfterReset(Bench& bench, uint64_t reset_end) {
+  uint64_t earliest = reset_end + CsrModel::kSweepCycles + 1;
+  uint64_t latest = reset_end + CsrModel::kSweepCycles - 1 + kReadyAfterSweep;
+  uint64_t ready = bench.firstReadyCycle();
+  if (ready == 0 || ready > latest) {
+    bench.fail("dispatch ready did not rise by cycle " + std::to_string(latest) + ", " +
+               std::to_string(kReadyAfterSweep) + " cycles after the end of the reset sweep");
+  } else if (ready < earliest) {
+    bench.fail("dispatch ready rose at cycle " + std::to_string(ready) + ", before the 66th cycle after reset (" +
+               std::to_string(earliest) + ")");
+  } else {
+    std::printf("[reset_outputs] dispatch ready first high at cycle %lu, cycle %lu after reset\n",
+                static_cast<unsigned long>(ready), static_cast<unsigned long>(ready - reset_end + 1));
+  }
+  return !bench.failed();
+}
+
 bool testResetOutputs(Bench& bench, const TestOptions&) {
   bench.setStrictResetOutputs(true);
   bench.reset(5);
-  // Dispatch ready stays low while the predictor table is cleared after reset
-  for (int i = 0; i < 40 + static_cast<int>(CsrModel::kSweepCycles) && !bench.failed(); ++i) {
+  uint64_t reset_end = bench.now();
+
+  // Wait out the sweep after reset and the slack after it
+  while (bench.now() < reset_end + CsrModel::kSweepCycles + kReadyAfterSweep && !bench.failed()) {
     bench.tick();
   }
-  if (bench.failed()) {
-    return false;
-  }
-  if (bench.firstReadyCycle() == 0) {
-    bench.fail("dispatch ready never rose within 40 cycles of the end of the reset sweep");
-    return false;
-  }
-  std::printf("[reset_outputs] dispatch ready first high at cycle %lu\n",
-              static_cast<unsigned long>(bench.firstReadyCycle()));
-  if (!bench.checkTails()) {
+  if (bench.failed() || !readyAfterReset(bench, reset_end) || !bench.checkTails()) {
     return false;
   }
 
   // Reset again while idle, then a short program
   bench.reset(3);
+  reset_end = bench.now();
   std::vector<ProgramOp> program = {makeOp(0, true, kDataBase, 8, 0x1122334455667788ull),
                                     makeOp(1, false, kDataBase, 8)};
-  return bench.runProgram(program, 20000) && finish(bench, false);
+  return bench.runProgram(program, 20000) && readyAfterReset(bench, reset_end) && finish(bench, false);
 }
 
 bool testFirstCycleAccess(Bench& bench, const TestOptions&) {
