@@ -216,7 +216,7 @@ Tests
    * - ``address_edges``
      - loads and stores of every size at physical address 0 and just below 2\ :sup:`40`, offsets of -2048 and 2047, addresses at and above 2\ :sup:`40`, and a base plus offset that wraps past 2\ :sup:`64`
    * - ``reset_mid_traffic``
-     - four resets at random points of random traffic, with random values on every input while ``rst_ni`` is low and random CSR accesses, then a full run, read-back and eviction. Every reset in traffic must find ops in flight, at least one a Get without its grant and one a GetM (a store buffer entry), and the first dispatch after every reset must come in the first cycle with dispatch ready high.
+     - four resets at random points of random traffic, with random values on every input while ``rst_ni`` is low and random CSR accesses, then a full run, read-back and eviction. The traffic includes sixteen lines of one set, so that misses there evict dirty lines. Every reset in traffic must find ops in flight, at least one a Get without its grant, one a GetM (a store buffer entry) and one a PutM whose PutAck has not been delivered. Before every other reset the test runs on, for at most 3,000 more cycles, until a PutM waits as well. The first dispatch after every reset must come in the first cycle with dispatch ready high.
    * - ``random_init``
      - random traffic from a random initial state, with random values on every input during reset. The run must have a random initial state (``+verilator+rand+reset+2``) and dispatch in the first cycle with dispatch ready high.
    * - ``mode_basic``, ``mode_aggressive``
@@ -278,7 +278,7 @@ The block has one reset domain, so every test below resets the whole block. The 
      - idle resets only
      - dispatch (``first_cycle_access``, ``random_init``) or a CSR access (``first_cycle_csr``)
    * - ``reset_mid_traffic``
-     - ops, a miss and a store buffer GetM
+     - ops, a miss, a store buffer GetM and a PutM waiting for its PutAck
      - dispatch in the first cycle with ready high
    * - ``reset_snoop_first_cycle``
      - ops, a miss and a store buffer GetM

@@ -441,14 +441,20 @@ bool testResetMidTraffic(Bench& bench, const TestOptions& options) {
   gen.lines.resize(256);
   std::vector<uint64_t> small = spreadLines(kDataBase, 8, 64);
   gen.lines.insert(gen.lines.end(), small.begin(), small.end());
+
+  // Add sixteen lines of one set, so that misses there evict dirty lines
+  std::vector<uint64_t> conflict = spreadLines(kDataBase + 0x200000, 16, 4096);
+  gen.lines.insert(gen.lines.end(), conflict.begin(), conflict.end());
   std::mt19937_64 rng(options.seed);
   bench.setResetNoise(true);
+  int put_resets = 0;
   for (int round = 0; round < 4 && !bench.failed(); ++round) {
     Generator generator(gen, options.seed + static_cast<uint64_t>(round));
     std::vector<ProgramOp> program = generator.program(2000);
     if (round > 0) {
       cover.after(bench);
       cover.before(bench);
+      put_resets += bench.l2().putPending(0) ? 1 : 0;
     }
     bench.reset(3 + static_cast<int>(rng() % 6));
     bench.setCsrTraffic(0.02);
@@ -461,9 +467,19 @@ bool testResetMidTraffic(Bench& bench, const TestOptions& options) {
 
     // Run on into a miss, every other time a GetM, before the next reset
     cover.aim(bench, round % 2 == 1, 3000);
-    std::printf("[reset_mid_traffic] round %d: reset at cycle %lu after %lu ops dispatched\n", round,
-                static_cast<unsigned long>(bench.now()),
-                static_cast<unsigned long>(bench.core().stats().dispatched));
+
+    // Run on in even rounds until a PutM also waits for its PutAck
+    uint64_t limit = bench.now() + 3000;
+    while (round % 2 == 0 && bench.now() < limit && !bench.core().done() && !bench.failed() &&
+           !(bench.l2().putPending(0) && bench.core().inFlight() > 0 && bench.l2().openGets(0, false) > 0)) {
+      bench.tick();
+    }
+    if (round % 2 == 0 && !bench.l2().putPending(0)) {
+      cover.aim(bench, false, 3000);
+    }
+    std::printf("[reset_mid_traffic] round %d: reset at cycle %lu after %lu ops dispatched, PutM %s\n", round,
+                static_cast<unsigned long>(bench.now()), static_cast<unsigned long>(bench.core().stats().dispatched),
+                bench.l2().putPending(0) ? "waiting for its PutAck" : "not in flight");
   }
   if (bench.failed()) {
     return false;
@@ -474,12 +490,15 @@ bool testResetMidTraffic(Bench& bench, const TestOptions& options) {
   std::vector<ProgramOp> program = generator.program(2000);
   cover.after(bench);
   cover.before(bench);
+  put_resets += bench.l2().putPending(0) ? 1 : 0;
   bench.reset(4);
   std::printf("[reset_mid_traffic] full run after reset\n");
   bool ok = bench.runProgram(program, 1000000);
   report(bench, "reset_mid_traffic");
   cover.after(bench);
-  return ok && finish(bench, true) && cover.check(bench, "reset_mid_traffic", true, true);
+  std::printf("[reset_mid_traffic] %d of 4 resets with a PutM waiting for its PutAck\n", put_resets);
+  return ok && finish(bench, true) && cover.check(bench, "reset_mid_traffic", true, true) &&
+         reached(bench, put_resets > 0, "a reset with a PutM waiting for its PutAck");
 }
 
 bool testLoadToUse(Bench& bench, const TestOptions&) {
