@@ -182,7 +182,7 @@ Tests
    * - ``l2_model``
      - the L2 model alone with two scripted cores: GrantE to a lone reader, a snoop of the owner before GrantS, an upgrade that invalidates the other sharer and gets GrantM_CLEAN, dirty data taken from a snooped owner, and a reported protocol error
    * - ``reset_outputs``
-     - no valid or ready output high while ``rst_ni`` is low or in the first cycle after, snoop ready never high, dispatch ready rises within 40 cycles, tails zero, a second reset while idle
+     - no valid or ready output high while ``rst_ni`` is low or in the first cycle after, snoop ready never high, tails zero, a second reset while idle. After both resets dispatch ready must stay low until the 66th cycle after reset, as :doc:`interface` requires, and must be high by the 104th cycle, 40 cycles after the last cycle of the sweep. The interface gives no latest cycle, so that limit is the test's own.
    * - ``first_cycle_access``
      - ops dispatched in the very first cycle with dispatch ready high
    * - ``csr``
@@ -216,7 +216,7 @@ Tests
    * - ``address_edges``
      - loads and stores of every size at physical address 0 and just below 2\ :sup:`40`, offsets of -2048 and 2047, addresses at and above 2\ :sup:`40`, and a base plus offset that wraps past 2\ :sup:`64`
    * - ``reset_mid_traffic``
-     - four resets at random points of random traffic, with random values on every input while ``rst_ni`` is low and random CSR accesses, then a full run, read-back and eviction. Every reset in traffic must find ops in flight, at least one a Get without its grant and one a GetM (a store buffer entry), and the first dispatch after every reset must come in the first cycle with dispatch ready high.
+     - four resets at random points of random traffic, with random values on every input while ``rst_ni`` is low and random CSR accesses, then a full run, read-back and eviction. The traffic includes sixteen lines of one set, so that misses there evict dirty lines. Every reset in traffic must find ops in flight, at least one a Get without its grant, one a GetM (a store buffer entry) and one a PutM whose PutAck has not been delivered. Before every other reset the test runs on, for at most 3,000 more cycles, until a PutM waits as well. The first dispatch after every reset must come in the first cycle with dispatch ready high.
    * - ``random_init``
      - random traffic from a random initial state, with random values on every input during reset. The run must have a random initial state (``+verilator+rand+reset+2``) and dispatch in the first cycle with dispatch ready high.
    * - ``mode_basic``, ``mode_aggressive``
@@ -259,7 +259,7 @@ The tests below are listed in ``dv/tests/top_tests_perfv.txt``.
    * - ``reset_snoop_first_cycle``
      - a snoop offered from the first cycle after reset, once after an idle reset and four times after a reset of 1 to 4 cycles in mid-traffic, to lines the LSU held in M. The first must be taken in the second cycle after reset, when snoop ready rises, and answered exactly 6 cycles later. A second snoop follows at once. Every answer must be one SnpAck beat, because the cache is empty after reset. Loads then read what the L2 holds, with random values on every input during reset. The resets in traffic have the cover of ``reset_mid_traffic``, except the first dispatch, because the first access after each of them is the snoop.
    * - ``reset_predicted_mode``
-     - resets of 1 to 4 cycles in basic-mode (odd seed) or aggressive-mode (even seed) traffic, one of them while a predictor clear requested by ``rdl_mdpctl`` runs. ``rdl_mdpctl`` read in the first cycle after each reset must give ``0x100`` (conservative, sweep running), and 3,000 ops after the last reset run with stale load writebacks counted as errors, as in conservative mode. The four resets in traffic have the cover of ``reset_mid_traffic``, except the first dispatch, because the first access after each of them is the CSR read.
+     - resets of 1 to 4 cycles in basic-mode (odd seed) or aggressive-mode (even seed) traffic, one of them while a predictor clear requested by ``rdl_mdpctl`` runs. That reset must fall in the 64 cycles of the sweep, which starts in the third cycle after the request, or the test fails with ``never reached``. ``rdl_mdpctl`` read in the first cycle after each reset must give ``0x100`` (conservative, sweep running), and 3,000 ops after the last reset run with stale load writebacks counted as errors, as in conservative mode. The four resets in traffic have the cover of ``reset_mid_traffic``, except the first dispatch, because the first access after each of them is the CSR read.
 
 The ``reset_`` tests above exercise the snoop port and the predictor mode in the first cycle after reset. Dispatch and CSR accesses in that cycle are tested by ``first_cycle_access`` and ``first_cycle_csr``. A walker response or a cluster response cannot come before a request, so the first cycle after reset has no case for them. A reset of one core while the other cores of its cluster run is tested by ``cluster_reset_one_core`` (see Cluster tests).
 
@@ -278,7 +278,7 @@ The block has one reset domain, so every test below resets the whole block. The 
      - idle resets only
      - dispatch (``first_cycle_access``, ``random_init``) or a CSR access (``first_cycle_csr``)
    * - ``reset_mid_traffic``
-     - ops, a miss and a store buffer GetM
+     - ops, a miss, a store buffer GetM and a PutM waiting for its PutAck
      - dispatch in the first cycle with ready high
    * - ``reset_snoop_first_cycle``
      - ops, a miss and a store buffer GetM

@@ -14,6 +14,7 @@ namespace rdl {
 namespace {
 
 constexpr uint64_t kDataBase = 0x80000000ull;
+constexpr uint64_t kReadyAfterSweep = 40;
 
 std::string hex(uint64_t value) {
   std::ostringstream out;
@@ -174,31 +175,45 @@ GenConfig conflictFootprint() {
 
 // Directed tests
 
+// Check when dispatch ready rises after reset
+// It may rise from the 66th cycle after reset (reset_end + 65). No latest cycle is given for it, so the
+// limit of 40 cycles after the last cycle of the sweep is the test's own.
+bool readyAfterReset(Bench& bench, uint64_t reset_end) {
+  uint64_t earliest = reset_end + CsrModel::kSweepCycles + 1;
+  uint64_t latest = reset_end + CsrModel::kSweepCycles - 1 + kReadyAfterSweep;
+  uint64_t ready = bench.firstReadyCycle();
+  if (ready == 0 || ready > latest) {
+    bench.fail("dispatch ready did not rise by cycle " + std::to_string(latest) + ", " +
+               std::to_string(kReadyAfterSweep) + " cycles after the end of the reset sweep");
+  } else if (ready < earliest) {
+    bench.fail("dispatch ready rose at cycle " + std::to_string(ready) + ", before the 66th cycle after reset (" +
+               std::to_string(earliest) + ")");
+  } else {
+    std::printf("[reset_outputs] dispatch ready first high at cycle %lu, cycle %lu after reset\n",
+                static_cast<unsigned long>(ready), static_cast<unsigned long>(ready - reset_end + 1));
+  }
+  return !bench.failed();
+}
+
 bool testResetOutputs(Bench& bench, const TestOptions&) {
   bench.setStrictResetOutputs(true);
   bench.reset(5);
-  // Dispatch ready stays low while the predictor table is cleared after reset
-  for (int i = 0; i < 40 + static_cast<int>(CsrModel::kSweepCycles) && !bench.failed(); ++i) {
+  uint64_t reset_end = bench.now();
+
+  // Wait out the sweep after reset and the slack after it
+  while (bench.now() < reset_end + CsrModel::kSweepCycles + kReadyAfterSweep && !bench.failed()) {
     bench.tick();
   }
-  if (bench.failed()) {
-    return false;
-  }
-  if (bench.firstReadyCycle() == 0) {
-    bench.fail("dispatch ready never rose within 40 cycles of the end of the reset sweep");
-    return false;
-  }
-  std::printf("[reset_outputs] dispatch ready first high at cycle %lu\n",
-              static_cast<unsigned long>(bench.firstReadyCycle()));
-  if (!bench.checkTails()) {
+  if (bench.failed() || !readyAfterReset(bench, reset_end) || !bench.checkTails()) {
     return false;
   }
 
   // Reset again while idle, then a short program
   bench.reset(3);
+  reset_end = bench.now();
   std::vector<ProgramOp> program = {makeOp(0, true, kDataBase, 8, 0x1122334455667788ull),
                                     makeOp(1, false, kDataBase, 8)};
-  return bench.runProgram(program, 20000) && finish(bench, false);
+  return bench.runProgram(program, 20000) && readyAfterReset(bench, reset_end) && finish(bench, false);
 }
 
 bool testFirstCycleAccess(Bench& bench, const TestOptions&) {
@@ -426,14 +441,20 @@ bool testResetMidTraffic(Bench& bench, const TestOptions& options) {
   gen.lines.resize(256);
   std::vector<uint64_t> small = spreadLines(kDataBase, 8, 64);
   gen.lines.insert(gen.lines.end(), small.begin(), small.end());
+
+  // Add sixteen lines of one set, so that misses there evict dirty lines
+  std::vector<uint64_t> conflict = spreadLines(kDataBase + 0x200000, 16, 4096);
+  gen.lines.insert(gen.lines.end(), conflict.begin(), conflict.end());
   std::mt19937_64 rng(options.seed);
   bench.setResetNoise(true);
+  int put_resets = 0;
   for (int round = 0; round < 4 && !bench.failed(); ++round) {
     Generator generator(gen, options.seed + static_cast<uint64_t>(round));
     std::vector<ProgramOp> program = generator.program(2000);
     if (round > 0) {
       cover.after(bench);
       cover.before(bench);
+      put_resets += bench.l2().putPending(0) ? 1 : 0;
     }
     bench.reset(3 + static_cast<int>(rng() % 6));
     bench.setCsrTraffic(0.02);
@@ -446,9 +467,19 @@ bool testResetMidTraffic(Bench& bench, const TestOptions& options) {
 
     // Run on into a miss, every other time a GetM, before the next reset
     cover.aim(bench, round % 2 == 1, 3000);
-    std::printf("[reset_mid_traffic] round %d: reset at cycle %lu after %lu ops dispatched\n", round,
-                static_cast<unsigned long>(bench.now()),
-                static_cast<unsigned long>(bench.core().stats().dispatched));
+
+    // Run on in even rounds until a PutM also waits for its PutAck
+    uint64_t limit = bench.now() + 3000;
+    while (round % 2 == 0 && bench.now() < limit && !bench.core().done() && !bench.failed() &&
+           !(bench.l2().putPending(0) && bench.core().inFlight() > 0 && bench.l2().openGets(0, false) > 0)) {
+      bench.tick();
+    }
+    if (round % 2 == 0 && !bench.l2().putPending(0)) {
+      cover.aim(bench, false, 3000);
+    }
+    std::printf("[reset_mid_traffic] round %d: reset at cycle %lu after %lu ops dispatched, PutM %s\n", round,
+                static_cast<unsigned long>(bench.now()), static_cast<unsigned long>(bench.core().stats().dispatched),
+                bench.l2().putPending(0) ? "waiting for its PutAck" : "not in flight");
   }
   if (bench.failed()) {
     return false;
@@ -459,12 +490,15 @@ bool testResetMidTraffic(Bench& bench, const TestOptions& options) {
   std::vector<ProgramOp> program = generator.program(2000);
   cover.after(bench);
   cover.before(bench);
+  put_resets += bench.l2().putPending(0) ? 1 : 0;
   bench.reset(4);
   std::printf("[reset_mid_traffic] full run after reset\n");
   bool ok = bench.runProgram(program, 1000000);
   report(bench, "reset_mid_traffic");
   cover.after(bench);
-  return ok && finish(bench, true) && cover.check(bench, "reset_mid_traffic", true, true);
+  std::printf("[reset_mid_traffic] %d of 4 resets with a PutM waiting for its PutAck\n", put_resets);
+  return ok && finish(bench, true) && cover.check(bench, "reset_mid_traffic", true, true) &&
+         reached(bench, put_resets > 0, "a reset with a PutM waiting for its PutAck");
 }
 
 bool testLoadToUse(Bench& bench, const TestOptions&) {
