@@ -263,7 +263,7 @@ The tests below are listed in ``dv/tests/top_tests_perfv.txt``.
 
 The ``reset_`` tests above exercise the snoop port and the predictor mode in the first cycle after reset. Dispatch and CSR accesses in that cycle are tested by ``first_cycle_access`` and ``first_cycle_csr``. A walker response or a cluster response cannot come before a request, so the first cycle after reset has no case for them. A reset of one core while the other cores of its cluster run is tested by ``cluster_reset_one_core`` (see Cluster tests).
 
-The cover of a reset is read from the ports. An op is in flight when it was dispatched and has neither retired nor been flushed, so it holds a queue entry. A miss is a GetS or GetM whose grant has not been fully delivered. A GetM stands for a store buffer entry, because only a committed store or atomic at the store buffer asks for ownership. Before each reset in traffic the tests run on until ops are in flight and a Get waits for its grant (before every other reset a GetM), for at most 3,000 cycles in ``reset_mid_traffic``, 400 in ``reset_snoop_first_cycle`` and 2,000 in ``reset_predicted_mode``. The tests that check the first dispatch run the core model without a dispatch stall in the first cycle with dispatch ready high (``dispatch_first_ready``).
+The cover of a reset is read from the ports. An op is in flight when it was dispatched and has neither retired nor been flushed, so it holds a queue entry. A miss is a GetS or GetM whose grant has not been fully delivered. A GetM stands for a store buffer entry, because only a committed store or atomic at the store buffer asks for ownership. Before each reset in traffic the tests run on until ops are in flight and a Get waits for its grant (before every other reset a GetM), for at most 3,000 cycles in ``reset_mid_traffic``, 400 in ``reset_snoop_first_cycle`` and 2,000 in ``reset_predicted_mode``. ``reset_mid_traffic`` then runs on for at most 3,000 more cycles, before every other reset, until a PutM waits for its PutAck as well. The tests that check the first dispatch run the core model without a dispatch stall in the first cycle with dispatch ready high (``dispatch_first_ready``).
 
 The block has one reset domain, so every test below resets the whole block. The list shows which of them reset it in mid-traffic, what was in flight at those resets, and which access each makes in the first cycle after reset ends.
 

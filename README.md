@@ -94,6 +94,7 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 - The fill pin lasts its full 16 cycles and covers the whole set, not only the line, and it does not end early when the waiting operations have replayed. A started store buffer drain holds snoops to any line, not only its own, for up to eight cycles. Snoops are answered one at a time.
 - `rdl_top` is 1,008 lines long, past the 600 lines at which a module is split, but it holds only the unit instances and their nets, one port connection a line, with no logic of its own. `rdl_sq` has 596 lines of logic, at the split guide.
 - The Murphi pipeline model was cut down to finish within five minutes: its run with the pin and LRs has two loads, and its three-load run has neither pins nor LRs. The two-cache, two-line run of the message model has no pin. `doc/protocol_models.rst` says what each model leaves out.
+- `reset_predicted_mode` places its reset inside the predictor table clear only by the timing of its traffic. With its list seeds it lands there, but on other seeds (603, 607 and 608 of those tried) the wait for a miss outlasts the 64-cycle sweep, and the test fails its cover.
 - The litmus tests require a relaxed outcome of SB only, because the interface lets a core show only store buffering, and the random mixes require two serial outcomes per shape. The one-core reset test never resets a core that holds a dirty line, because the interface makes that unsafe.
 - The unit testbenches follow the unit specifications and may share their assumptions. The top-level harness, the cluster harness and their reference models are written from the specification alone.
 - Coverage counts only the points Verilator places (procedural blocks, case items and both sides of each `if` and `?:`), about a third of the RTL lines, and no point inside package functions.
