@@ -80,12 +80,14 @@ lint:
 
 # Run every test target and count the results
 # The mutants start at once with jobs of their own. The other targets share TEST_JOBS slots in the
-# order of TEST_ORDER, the longest first, and the targets that run the harness wait for its build,
-# so that parallel targets never build it twice.
+# order of TEST_ORDER, the longest first. test-top builds the harness in its own slot, and the other
+# targets that run the harness start once it has finished, so that the harness is never built twice.
+# Nothing may hold test-top back, because make queues a target that waits behind every target that
+# could start meanwhile.
 TEST_REST = $(filter-out test-mutants,$(TEST_TARGETS))
 TEST_HARNESS = $(filter test-top test-kernel%,$(TEST_REST))
 TEST_LONG := test-top formal-sq test-unit-lq formal-lq test-unit-dc formal-sb formal-mshr formal-rchk test-unit-tlb
-TEST_ORDER = dv-build $(filter $(TEST_REST),$(TEST_LONG)) $(filter-out $(TEST_LONG),$(TEST_REST))
+TEST_ORDER = $(filter $(TEST_REST),$(TEST_LONG)) $(filter-out $(TEST_LONG),$(TEST_REST))
 TEST_RUNS = $(addprefix run-,$(TEST_ORDER))
 define run_test_target
 log=$(BUILD)/logs/$$0.log; \
@@ -122,7 +124,7 @@ test:
 $(TEST_RUNS): run-%:
 	@sh -c '$(run_test_target)' $*
 
-$(addprefix run-,$(TEST_HARNESS)): run-dv-build
+$(addprefix run-,$(filter-out test-top,$(TEST_HARNESS))): run-test-top
 
 # Run every drawn mutant against the test that must catch it
 test-mutants:
