@@ -12,6 +12,9 @@ namespace {
 
 constexpr uint64_t kSweepBase = 0xC0000000ull;
 constexpr int kSweepLinesPerSet = 16;
+constexpr int kSweepRounds = 4;
+constexpr int kSetCount = 64;
+constexpr uint64_t kSweepCoreSpan = 0x100000ull;
 
 }  // namespace
 
@@ -431,23 +434,48 @@ bool ClusterBench::sweepAndCheck(const std::set<int>& sets) {
   std::printf("[%s] evicting %zu sets from every core, then checking memory and coherence order\n", name_.c_str(),
               sets.size());
   std::fflush(stdout);
-  sweep_programs_.assign(cores(), {});
-  std::vector<const std::vector<ProgramOp>*> programs;
-  for (int index = 0; index < cores(); ++index) {
-    for (int way = 0; way < kSweepLinesPerSet; ++way) {
-      for (int set : sets) {
-        // Lines of its own for every core, so that the sweep needs no snoop
-        uint64_t address = kSweepBase + static_cast<uint64_t>(index) * 0x100000ull +
-                           static_cast<uint64_t>(way) * 4096 + static_cast<uint64_t>(set) * 64;
-        sweep_programs_[index].push_back(load(index, address));
-      }
-    }
-    programs.push_back(&sweep_programs_[index]);
-  }
   CoreConfig calm;
   setCoreConfig(calm);
-  if (!run(programs, 400000) || !quiesce(200)) {
-    return false;
+  for (int round = 0; round < kSweepRounds; ++round) {
+    sweep_programs_.assign(cores(), {});
+    std::vector<const std::vector<ProgramOp>*> programs;
+    for (int index = 0; index < cores(); ++index) {
+      for (int way = 0; way < kSweepLinesPerSet; ++way) {
+        for (int set : sets) {
+          // Lines of its own for every core, so that the sweep needs no snoop, and new ones every round
+          uint64_t line_number = static_cast<uint64_t>(round * kSweepLinesPerSet + way);
+          uint64_t address = kSweepBase + static_cast<uint64_t>(index) * kSweepCoreSpan + line_number * 4096 +
+                             static_cast<uint64_t>(set) * 64;
+          sweep_programs_[index].push_back(load(index, address));
+        }
+      }
+      programs.push_back(&sweep_programs_[index]);
+    }
+    if (!run(programs, 400000) || !quiesce(200)) {
+      return false;
+    }
+
+    // Sweep again while the directory still lists a core as the owner of a test line in the swept sets
+    // The tree PLRU is touched only by load hits, so one round can leave a way unchosen. A clean line
+    // that left without a Put stays listed too, so the count is only a reason to sweep again.
+    size_t listed = 0;
+    for (int index = 0; index < cores(); ++index) {
+      for (uint64_t line : l2_->ownedLines(index)) {
+        uint64_t address = line * kLineBytes;
+        bool sweep_line = address >= kSweepBase && address < kSweepBase + kSweepCoreSpan * cores();
+        if (!sweep_line && sets.count(static_cast<int>(line % kSetCount)) != 0) {
+          ++listed;
+        }
+      }
+    }
+    if (listed == 0) {
+      break;
+    }
+    if (round + 1 < kSweepRounds) {
+      std::printf("[%s] sweep round %d left %zu owned lines listed in the swept sets, sweeping again\n",
+                  name_.c_str(), round + 1, listed);
+      std::fflush(stdout);
+    }
   }
   checker_.finalImage(l2_->memory());
   checker_.checkOrder();

@@ -521,6 +521,16 @@ bool L2Model::owns(int core, uint64_t line) const {
   return it != lines_.end() && it->second.owner == core;
 }
 
+std::vector<uint64_t> L2Model::ownedLines(int core) const {
+  std::vector<uint64_t> owned;
+  for (const auto& entry : lines_) {
+    if (entry.second.owner == core) {
+      owned.push_back(entry.first);
+    }
+  }
+  return owned;
+}
+
 bool L2Model::idle() const {
   for (const CoreState& state : core_state_) {
     if (!state.responses.empty() || !state.puts.empty() || state.put_open || !state.snoops.empty() ||

@@ -82,6 +82,7 @@ class L2Model {
   size_t queuedResponses(int core) const { return core_state_[core].responses.size(); }
   // Lines the directory lists the core as owner of (E or M granted)
   bool owns(int core, uint64_t line) const;
+  std::vector<uint64_t> ownedLines(int core) const;
   bool putPending(int core) const { return !core_state_[core].puts.empty() || core_state_[core].put_open; }
   uint64_t droppedSnoopCount() const { return dropped_snoop_count_; }
 
