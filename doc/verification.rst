@@ -793,7 +793,7 @@ Checks
    * - Snoop responses
      - Each snoop is answered in the order the snoops were accepted, with ``txn_id`` zero, starting with beat 0. In the directed tests, whose snoop response channel is always ready, a snoop must be answered within 106 cycles (the 100 cycles the interface allows at the head of the snoop buffer, plus the unheld latency of 6) of becoming the oldest unanswered snoop of its core.
 
-Every test ends by loading 16 other lines into each set it used, on every core, so that every dirty line leaves with PutM. The checker then takes the final memory image.
+Every test ends by loading 16 other lines into each set it used, on every core, so that every dirty line leaves with PutM. The tree PLRU is updated only by load hits, and several of these misses can choose their victims from the same PLRU bits, so one round can leave a dirty way unchosen. The sweep is therefore repeated with new lines, up to four rounds in all, while the L2 directory lists a core as the owner of a test line in those sets. A clean line that left without a Put stays listed as well, so the count only decides whether to sweep again. The checker then takes the final memory image.
 
 The same-address load-load rule and the per-address coherence order are the whole of RVWMO for loads and stores without fences, dependencies or atomics on non-overlapping locations, because every preserved program order rule that then applies relates two accesses to the same address. The litmus model below covers fences and atomics as well.
 
@@ -991,7 +991,7 @@ Tests
    * - ``cluster_self_check``
      - the litmus model against known outcomes of MP, SB (both also with fences), LB, IRIW, CoRR, CoWR, CoWW and 2+2W, the serial and interleaved outcomes of MP, SB and LB, every serial outcome of a named shape an interleaved one and every interleaved one allowed by RVWMO, every fence shape allowing fewer outcomes than its plain shape, MP with ``amoswap.rl`` and ``lr.aq``, SB with ``sc.aqrl``, two AMOs to one address and an LR/SC pair with another thread's store, and faults planted in the checker: two stores read in the wrong order, a store read before it retired, a value never stored, a torn load, a lost store, a store that reaches memory twice, two AMOs that read the same store, an SC that succeeds without an LR, an SC that fails with its reservation intact, an SC that succeeds after a SnpInv took its line, another core's store between an LR and its successful SC, two writable grants and a second Get for one line. Two scripted cores then run the L2 model with the checker: a PutM that loses its line to a snoop must be stale, a phantom store must reach memory after the owner's SnpAckData, neither may raise an error, a reset of an owner that has not answered its SnpInv must let the GetM behind it go on with the L2's copy, a reset between the two beats of a SnpAckData must leave memory as it was, and a PutM from a core that was never granted the line must be caught.
    * - ``cluster_private``
-     - four cores on lines of their own, 1,500 ops each with flushes, evictions in one set and L2 backpressure. No snoop is needed. It also runs from a random initial state.
+     - four cores on lines of their own, 1,500 ops each with flushes, evictions in one set and L2 backpressure. No snoop is needed. It also runs from a random initial state, and on seeds 1006 and 1031 (``cluster_private_2`` and ``cluster_private_3``), in which the first sweep round leaves a dirty line in the cache that a later round evicts.
    * - ``cluster_read_shared``
      - four cores loading six shared lines that the L2 always grants in S, so no snoop is needed
    * - ``cluster_random_shared``
