@@ -251,7 +251,7 @@ The pipes never read the index, so the info ports of the pipes carry zero in its
 Measured figures
 ----------------
 
-The figures below were measured on commit cacfb59. ``make synth`` ran first, and ``make pnr``, ``make equiv``, ``make gates-sim`` and ``make gates-reset`` then ran on its netlist, one after another, beside a run of ``.ci/run``. The later commits change no RTL, constraints or layout settings.
+The figures below were measured on commit 5bd6ae3. ``make synth SYNTH_THREADS=4`` ran first, and ``make pnr PNR_CORES=4``, ``make equiv``, ``make gates-reset`` and ``make gates-sim`` then ran on its netlist. The synthesized sources of release 1.0 (``rtl/rdl_top.f``, every file it lists, and the constraints) are the same as those of 5bd6ae3, which you can check with ``sha256sum --check build/synth/sources.sha256`` after a ``make synth``.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
@@ -260,7 +260,7 @@ The figures below were measured on commit cacfb59. ``make synth`` ran first, and
    * - Figure
      - Value
    * - cells
-     - 215,869
+     - 216,131
    * - cell area, macros included
      - 40,937 um2
    * - flops
@@ -270,11 +270,11 @@ The figures below were measured on commit cacfb59. ``make synth`` ran first, and
    * - macros
      - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -155 ps, latest path from the eviction pointer of the MSHRs ``u_mshr/u_line.evict_next_q`` through the victim set of ``u_dc`` into the PLRU bits ``u_dc/u_state.plru_q``, over three unit borders
+     - -262 ps, latest path from the DTLB tags ``u_tlb/u_entries.tag_q`` through the TAG stage of ``u_agu`` and the victim choice of ``u_dc`` into the PLRU bits ``u_dc/u_state.plru_q``, over six unit borders
    * - worst slack, ideal clocks
-     - -800 ps, from the WB register ``u_agu/u_wb.wb_q`` through the SQ replay pick into ``u_sq/u_pick.issue_ptr_q``, where one WB bit drives 69 loads through an inverter and then 99 loads through one gate before any repair
+     - -568 ps, from the WB register ``u_agu/u_wb.wb_q`` through the SQ replay pick into ``u_sq/u_pick.issue_ptr_q``, where one WB bit drives the age compares of every load before any repair
 
-.. list-table:: Flops by group (``make synth`` on cacfb59)
+.. list-table:: Flops by group (``make synth`` on 5bd6ae3)
    :header-rows: 1
    :widths: 60 20 20
 
@@ -314,7 +314,7 @@ The figures below were measured on commit cacfb59. ``make synth`` ran first, and
 
 Five groups are over their guides: the store buffer, the MSHRs, the cache state with the pipe registers, the predictor and the port group. The cache group holds the 1,764 flops of ``rdl_dc``, with the drain pipeline, and the 887 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,403 flops), 3 other flops of ``rdl_agu``, the coherence agent with its snoop line buffer (573) and the CSR block (798).
 
-.. list-table:: Netlist checks and layout of cacfb59
+.. list-table:: Netlist checks and layout of 5bd6ae3
    :header-rows: 1
    :widths: 24 58 18
 
@@ -322,7 +322,7 @@ Five groups are over their guides: the store buffer, the MSHRs, the cache state 
      - Result
      - Make target
    * - equivalence
-     - equivalent, 42 macros compared at their pins, in about 180 s with a limit of 1,800 s
+     - equivalent, 42 macros compared at their pins, registers free, from reset, with a limit of 1,800 s
      - ``make equiv``
    * - netlist test
      - ``rand_small`` (seed 21) passes in 5,209 cycles, 3,106 writebacks checked against the reference model
@@ -331,21 +331,21 @@ Five groups are over their guides: the store buffer, the MSHRs, the cache state 
      - all 12 control outputs known in each of 200 cycles after reset, and the run without reset fails as it must
      - ``make gates-reset``
    * - layout, setup
-     - +136.4 ps worst slack over the WC and BC corners, no negative slack
+     - +117.7 ps worst slack over the WC and BC corners, no negative slack
      - ``make pnr``
    * - layout, hold
-     - +12.1 ps worst slack over both corners, no violation
+     - +10.5 ps worst slack over both corners, no violation
      - ``make pnr``
    * - layout, area
-     - 43,834 um2 of instances, 60.2 % of the core
+     - 43,963 um2 of instances, 60.4 % of the core
      - ``make pnr``
    * - layout, routing
      - every net routed, 0 routing rule faults
      - ``make pnr``
 
-The layout took 1,739 s of flow time on two threads at low priority, beside the CI run. It meets the clock with margin where the synthesis estimate misses it by 155 ps. The estimate gives each border of a kept unit a guessed share of the period, and its latest path crosses three such borders, while the layout times the block as a whole.
+The layout meets the clock with margin where the synthesis estimate misses it. The estimate gives each border of a kept unit a guessed share of the period, and its latest path crosses six such borders, while the layout times the block as a whole.
 
-The equivalence job lets the netlist take any value in the places of ``rdl_top`` that the RTL leaves open (an index and a constant). Both checks were seen to fail on a copy of a netlist with two writeback data bits swapped at the port of ``u_agu``. ``rand_small`` failed with a wrong load value, and the equivalence job found the copy not equivalent at ``lsu_core_wb_o[3]``. That copy was made from the netlist of an older tree, and the check was not repeated on cacfb59.
+The equivalence job lets the netlist take any value in the places of ``rdl_top`` that the RTL leaves open (an index and a constant). Both checks were seen to fail on a copy of a netlist with two writeback data bits swapped at the port of ``u_agu``. ``rand_small`` failed with a wrong load value, and the equivalence job found the copy not equivalent at ``lsu_core_wb_o[3]``. That copy was made from the netlist of an older tree, and the check was not repeated on 5bd6ae3.
 
 No simulation of the routed netlist was run, and no simulation with cell delays (the netlist runs use no cell timing). The reset check drives idle inputs only, so it says nothing about an input that is unknown during reset.
 

@@ -57,12 +57,14 @@ Ronda-LSU is the load-store unit and 32 KB L1 data cache of a four-wide out-of-o
 | Flushes per 1,000 loads, kernel set, aggressive mode | at most 2 | 0.32 | `make test-kernels` (`top.kernel_flush_rate`) |
 | Spill-code loop, cycles saved against conservative mode | at least 15% | -0.3% (basic and aggressive take 7,134 cycles against 7,114) | `make test-kernels` (`top.kernel_spill_saving`) |
 | Flip-flops outside SRAM macros | at most 24,000 | 23,547 | `make synth` |
-| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -155 ps | `make synth` |
-| Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +136.4 ps, hold +12.1 ps, whole block, every net routed, no routing rule fault | `make pnr` |
+| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -262 ps | `make synth` |
+| Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +117.7 ps, hold +10.5 ps, whole block, every net routed, no routing rule fault | `make pnr` |
+| Synthesis netlist against the RTL | equivalent | equivalent | `make equiv` |
+| Synthesis netlist, one top-level test and reset from an unknown state | pass | `rand_small` passes, every control output known after reset | `make gates-sim`, `make gates-reset` |
 | Line and branch points of the RTL hit by the tests | 90% | 99.4% of lines, 99.2% of branches (every top-level, kernel and unit run of `make test`) | `make test` (`coverage.lines`, `coverage.branches`) |
 | Cover points of the test plan | every point hit | 33 of 33 | `make test` (`coverage.cover_points`) |
 
-The synthesis, layout and kernel figures are of commit cacfb59, which has the same RTL as this tree. The kernel figures run every instruction of the Spike commit log on a model of the four-wide core (four instructions dispatched and retired a cycle, at most two of them memory ops, a 128-entry window and 1, 3 and 20 cycle latencies for ALU ops, multiplies and divides), and count replays over all five kernels together. Per kernel in conservative, basic and aggressive mode, spill_loop takes 7,114, 7,134 and 7,134 cycles, memcpy_overlap 5,554, 5,540 and 5,540, quicksort 9,701, 9,722 and 9,701, llist_insert 14,534, 11,377 and 11,887, and hash_update 26,919, 26,584 and 26,584. `doc/kernels.rst` has the stall breakdown of every kernel, `doc/flow.rst` the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` the test plan and what the coverage figure counts.
+The synthesis, layout and netlist figures were measured on commit 5bd6ae3, whose synthesized sources are those of this tree (`doc/flow.rst`). The kernel figures run every instruction of the Spike commit log on a model of the four-wide core (four instructions dispatched and retired a cycle, at most two of them memory ops, a 128-entry window and 1, 3 and 20 cycle latencies for ALU ops, multiplies and divides), and count replays over all five kernels together. Per kernel in conservative, basic and aggressive mode, spill_loop takes 7,114, 7,134 and 7,134 cycles, memcpy_overlap 5,554, 5,540 and 5,540, quicksort 9,701, 9,722 and 9,701, llist_insert 14,534, 11,377 and 11,887, and hash_update 26,919, 26,584 and 26,584. `doc/kernels.rst` has the stall breakdown of every kernel, `doc/flow.rst` the per-unit flip-flop counts, the worst paths and the layout, and `doc/verification.rst` the test plan and what the coverage figure counts.
 
 ## Running
 
