@@ -445,12 +445,12 @@ The mutants and the other targets get half the cores each, because every build a
      - top-level simulations at once inside ``test-top``
    * - ``TEST_LONG``
      - ``test-top``, the longest proofs and the longest unit targets
-     - targets that start right after the harness build, in this order
+     - targets that start first, in this order
    * - ``UNIT_TESTS``
      - empty
      - result names of the unit runs to run, every run when empty
 
-Most of the time of ``test-unit-lq`` goes into the build of its testbench, and its 15 runs take a small part of it. Verilator expands the tasks of the testbench at every call in its initial process, which gives one C++ function of about 100,000 lines, and the compiler takes minutes to optimize it. ``make build/unit_lq/Vrdl_lq_tb COVERAGE=0`` took about 520 s of processor time from an empty cache. A mutant row of the LQ recompiles that function whenever the fault changes the text that Verilator writes for it, and ccache serves it otherwise. Verilator keeps a task as a function of its own only when it reads no variable of the module, which none of these tasks meets.
+The LQ unit testbench is compiled without optimization. Verilator expands the tasks of the testbench at every call in its initial process, which gives one C++ function of about 100,000 lines. The compiler took about 470 s on that file at ``-O1`` and 25 s at ``-O0``, and the 15 runs take about 85 s at ``-O0`` against 27 s at ``-O1``, so the unoptimized build is far quicker in ``make test`` and in every mutant row of the LQ, which recompiles that function whenever the fault changes the text that Verilator writes for it. Verilator keeps a task as a function of its own only when it reads no variable of the module, which none of these tasks meets.
 
 .. _unit-test-names:
 
