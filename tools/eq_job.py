@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the eqcheck job that proves the synthesis netlist against the RTL."""
+"""Write the eqcheck job that proves a netlist against the RTL."""
 
 import argparse
 import sys

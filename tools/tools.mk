@@ -16,7 +16,7 @@ elab:
 	  else cat $(ELAB_LOG); echo "TEST elab.design FAIL design refused"; exit 1; fi
 	@$(PYTHON) tools/elab_check.py $(ELAB_LOG) $(ELAB_WAIVERS)
 
-.PHONY: equiv pnr gates-sim gates-reset
+.PHONY: equiv equiv-routed pnr gates-sim gates-reset
 
 # Synthesis at the slow corner, macros as library cells
 SYNTH_DIR := $(BUILD)/synth
@@ -102,6 +102,50 @@ equiv:
 	@cd $(EQ_DIR) && if $(EQCHECK) --config job.yaml > run.txt 2>&1; \
 	  then grep "Verdict" run.txt; echo "TEST eq.netlist PASS"; \
 	  else status=$$?; tail -n 5 run.txt; echo "TEST eq.netlist FAIL exit $$status, see $(EQ_DIR)/run.txt"; exit 1; fi
+
+# Equivalence of the routed netlist and the RTL
+EQ_ROUTED_DIR ?= $(PNR_DIR)/eq
+EQ_ROUTED_RESULTS = $(PNR_DIR)/results/asap7/$(TOP)/base
+EQ_ROUTED_NETLIST ?= $(EQ_ROUTED_RESULTS)/6_final.v
+EQ_ROUTED_INPUT = $(EQ_ROUTED_RESULTS)/1_2_yosys.v
+EQ_ROUTED_WALL ?= 1800
+# The flow already writes 6_final.v without physical-only cells. These patterns
+# drop any that a changed flow leaves in, because the libraries give them no function.
+EQ_PHYSICAL_CELLS := FILLER* DECAP* TAPCELL*
+
+# Prove the netlist of make pnr against a reference read from the RTL
+equiv-routed:
+	@if [ ! -f $(EQ_ROUTED_NETLIST) ] || [ ! -f $(EQ_ROUTED_INPUT) ]; then \
+	  echo "TEST eq.routed FAIL no routed netlist, run make pnr first"; exit 1; fi
+	@if [ ! -f $(SYNTH_DIR)/rdl_top.v ] || [ ! -d $(SYNTH_DIR)/stages ]; then \
+	  echo "TEST eq.routed FAIL no netlist or stages, run make synth first"; exit 1; fi
+	@if ! cmp -s $(EQ_ROUTED_INPUT) $(SYNTH_DIR)/rdl_top.v; then \
+	  echo "TEST eq.routed FAIL the layout was made from another netlist than that of make synth"; exit 1; fi
+	@if [ $(EQ_ROUTED_NETLIST) -ot $(EQ_ROUTED_INPUT) ]; then \
+	  echo "TEST eq.routed FAIL the routed netlist is older than the netlist the layout read"; exit 1; fi
+	@if ! sha256sum --check --quiet $(SYNTH_DIR)/sources.sha256; then \
+	  echo "TEST eq.routed FAIL the sources changed since the netlist of the layout was made"; exit 1; fi
+	@rm -rf $(EQ_ROUTED_DIR)
+	@mkdir -p $(EQ_ROUTED_DIR)/in
+	@echo "equiv-routed: writing the reference from $(RTL_F)"
+	@if ! $(GATESYN) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) --hierarchical \
+	    -o $(EQ_ROUTED_DIR)/in/ref.v --findings $(EQ_ROUTED_DIR)/in/findings.txt -f $(RTL_F) > $(EQ_ROUTED_DIR)/ref.log 2>&1; \
+	  then tail -n 20 $(EQ_ROUTED_DIR)/ref.log; echo "TEST eq.routed FAIL reference refused"; exit 1; fi
+	@if ! sha256sum --check --quiet $(SYNTH_DIR)/sources.sha256; then \
+	  echo "TEST eq.routed FAIL the sources changed while the reference was written"; exit 1; fi
+	@if ! $(PYTHON) tools/routed_netlist.py $(EQ_ROUTED_NETLIST) $(addprefix --drop ,$(EQ_PHYSICAL_CELLS)) \
+	    --output $(EQ_ROUTED_DIR)/in/net.v; then \
+	  echo "TEST eq.routed FAIL the routed netlist could not be prepared"; exit 1; fi
+	@cp -r $(SYNTH_DIR)/stages $(EQ_ROUTED_DIR)/in/stages
+	@$(PYTHON) tools/eq_job.py --findings $(EQ_ROUTED_DIR)/in/findings.txt --top $(TOP) --clock clk_i --reset rst_ni \
+	  --wall $(EQ_ROUTED_WALL) --threads $(SYNTH_THREADS) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+	  --output $(EQ_ROUTED_DIR)/job.yaml
+	@echo "equiv-routed: proving $(EQ_ROUTED_NETLIST), at most $(EQ_ROUTED_WALL) s"
+	@cd $(EQ_ROUTED_DIR) && start=$$(date +%s); \
+	  if $(EQCHECK) --config job.yaml > run.txt 2>&1; \
+	  then grep "Verdict" run.txt; echo "equiv-routed: took $$(( $$(date +%s) - start )) s"; echo "TEST eq.routed PASS"; \
+	  else status=$$?; tail -n 5 run.txt; echo "equiv-routed: took $$(( $$(date +%s) - start )) s"; \
+	    echo "TEST eq.routed FAIL exit $$status, see $(EQ_ROUTED_DIR)/run.txt"; exit 1; fi
 
 # Netlist simulation with the platform's cell models and the SRAM models of rtl/models
 POPPY ?= poppy
