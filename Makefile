@@ -22,8 +22,9 @@ CORES := $(shell nproc 2> /dev/null || echo 2)
 HALF_CORES := $(shell expr $(CORES) / 2 \| 1)
 MUTANT_JOBS ?= $(HALF_CORES)
 TEST_JOBS ?= $(HALF_CORES)
-# Top-level simulations run on half the cores, beside the mutants and the other targets
-DV_JOBS ?= $(HALF_CORES)
+# Top-level simulations run on every core. They share the cores with the other targets while those
+# run, and have them to themselves at the end, where test-top finishes last.
+DV_JOBS ?= $(CORES)
 
 TEST_TARGETS := test-mutants test-top $(UNIT_TARGETS) $(FORMAL_TARGETS) test-kernels
 
@@ -82,12 +83,13 @@ lint:
 # The mutants start at once with jobs of their own. The other targets share TEST_JOBS slots in the
 # order of TEST_ORDER, the longest first. test-top builds the harness in its own slot, and the other
 # targets that run the harness start once it has finished, so that the harness is never built twice.
+# The kernel traces are built first, because two kernel targets read them and would build them at once.
 # Nothing may hold test-top back, because make queues a target that waits behind every target that
 # could start meanwhile.
 TEST_REST = $(filter-out test-mutants,$(TEST_TARGETS))
 TEST_HARNESS = $(filter test-top test-kernel%,$(TEST_REST))
 TEST_LONG := test-top formal-sq test-unit-lq formal-lq test-unit-dc formal-sb formal-mshr formal-rchk test-unit-tlb
-TEST_ORDER = $(filter $(TEST_REST),$(TEST_LONG)) $(filter-out $(TEST_LONG),$(TEST_REST))
+TEST_ORDER = kernels $(filter $(TEST_REST),$(TEST_LONG)) $(filter-out $(TEST_LONG),$(TEST_REST))
 TEST_RUNS = $(addprefix run-,$(TEST_ORDER))
 define run_test_target
 log=$(BUILD)/logs/$$0.log; \
@@ -124,7 +126,7 @@ test:
 $(TEST_RUNS): run-%:
 	@sh -c '$(run_test_target)' $*
 
-$(addprefix run-,$(filter-out test-top,$(TEST_HARNESS))): run-test-top
+$(addprefix run-,$(filter-out test-top,$(TEST_HARNESS))): run-test-top run-kernels
 
 # Run every drawn mutant against the test that must catch it
 test-mutants:

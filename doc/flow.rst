@@ -423,9 +423,9 @@ Only a kill counts as a pass. A test target must therefore build into ``$(BUILD)
 Test run time
 -------------
 
-``make test`` runs its targets on every core of the machine, as counted by ``nproc``. The mutants start at once with ``MUTANT_JOBS`` jobs of their own. The other targets share ``TEST_JOBS`` slots in one ``make -j`` run, in the order of ``TEST_ORDER``: the targets of ``TEST_LONG``, which take longest, then the rest. ``test-top`` comes first and builds the harness in its own slot. The other targets that run the harness (the kernels) start after ``test-top`` has finished, so the harness is built once. Note that make starts a target that waited for another only after every target queued meanwhile, so the first target of ``TEST_LONG`` must not wait for anything. ``make test`` prints when each target starts and how many seconds it took, and each target writes its output to ``$(BUILD)/logs/<target>.log``. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``, and must finish within 30 minutes on a machine with eight cores.
+``make test`` runs its targets on every core of the machine, as counted by ``nproc``. The mutants start at once with ``MUTANT_JOBS`` jobs of their own. The other targets share ``TEST_JOBS`` slots in one ``make -j`` run, in the order of ``TEST_ORDER``: the kernel traces (``make kernels``), then the targets of ``TEST_LONG``, which take longest, then the rest. ``test-top`` builds the harness in its own slot. The other targets that run the harness (the kernels) start after ``test-top`` has finished and the traces are built, so the harness and the traces are built once. Note that make starts a target that waited for another only after every target queued meanwhile, so the first target of ``TEST_LONG`` must not wait for anything. ``make test`` prints when each target starts and how many seconds it took, and each target writes its output to ``$(BUILD)/logs/<target>.log``. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``, and must finish within 30 minutes on a machine with eight cores.
 
-The mutants and the other targets get half the cores each, because every build and simulation inside a job uses two threads. A mutant row runs one test and spends most of its time rebuilding the testbench that reads the changed file. The top-level tests run ``DV_JOBS`` simulations at once inside their slot. You can set these variables on the command line:
+The mutants and the other targets get half the cores each, because every build and simulation inside a job uses two threads. A mutant row runs one test and spends most of its time rebuilding the testbench that reads the changed file. The top-level tests run ``DV_JOBS`` simulations at once inside their slot, one for each core, because they finish last and then have the machine to themselves. You can set these variables on the command line:
 
 .. list-table::
    :header-rows: 1
@@ -441,7 +441,7 @@ The mutants and the other targets get half the cores each, because every build a
      - half the cores, at least one
      - slots of the other targets
    * - ``DV_JOBS``
-     - half the cores
+     - every core
      - top-level simulations at once inside ``test-top``
    * - ``TEST_LONG``
      - ``test-top``, the longest proofs and the longest unit targets
