@@ -21,6 +21,9 @@ LQ_UNIT_CASES := full_queue flush_alloc_retire same_cycle_wake split_part random
 LQ_UNIT_SEEDS := 1 2 3
 LQ_UNIT_CYCLES ?= 20000
 LQ_UNIT_COVERAGE_CYCLES ?= 50000
+# Wall-clock limit of one run. A random run of the unoptimized build with coverage counters took over
+# 60 s on a machine loaded by the rest of make test.
+LQ_UNIT_TIMEOUT ?= 300
 
 .PHONY: test-unit-lq lint-unit-lq coverage-unit-lq
 
@@ -45,7 +48,7 @@ test-unit-lq: $(LQ_UNIT_DIR)/Vrdl_lq_tb
 	  for seed in $(LQ_UNIT_SEEDS); do \
 	    case " $(strip $(UNIT_TESTS)) " in "  "|*" lq.$$case.seed$$seed "*) ;; *) continue ;; esac; \
 	    log=$(LQ_UNIT_DIR)/$$case.seed$$seed.log; \
-	    timeout 60 $(COVERAGE_RUN) $(LQ_UNIT_DIR)/Vrdl_lq_tb +test=$$case +seed=$$seed +cycles=$(LQ_UNIT_CYCLES) \
+	    timeout $(LQ_UNIT_TIMEOUT) $(COVERAGE_RUN) $(LQ_UNIT_DIR)/Vrdl_lq_tb +test=$$case +seed=$$seed +cycles=$(LQ_UNIT_CYCLES) \
 	      +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
 	    status=$$?; \
 	    count=$$(grep -c "^TEST lq\.$$case " $$log); \
