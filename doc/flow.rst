@@ -251,7 +251,7 @@ The pipes never read the index, so the info ports of the pipes carry zero in its
 Measured figures
 ----------------
 
-The figures below were measured on commit 5bd6ae3. ``make synth SYNTH_THREADS=4`` ran first, and ``make pnr PNR_CORES=4``, ``make equiv``, ``make gates-reset`` and ``make gates-sim`` then ran on its netlist. The synthesized sources of release 1.0 (``rtl/rdl_top.f``, every file it lists, and the constraints) are the same as those of 5bd6ae3, which you can check with ``sha256sum --check build/synth/sources.sha256`` after a ``make synth``.
+The figures below were measured on commit 5bd6ae3. ``make synth SYNTH_THREADS=4`` ran first, and ``make pnr PNR_CORES=4``, ``make equiv``, ``make gates-reset`` and ``make gates-sim`` then ran on its netlist. ``make equiv-routed`` ran on a copy of that layout. The synthesized sources of release 1.0 (``rtl/rdl_top.f``, every file it lists, and the constraints) are the same as those of 5bd6ae3, which you can check with ``sha256sum --check build/synth/sources.sha256`` after a ``make synth``.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
@@ -324,6 +324,9 @@ Five groups are over their guides: the store buffer, the MSHRs, the cache state 
    * - equivalence
      - equivalent, 42 macros compared at their pins, registers free, from reset, with a limit of 1,800 s
      - ``make equiv``
+   * - routed netlist equivalence
+     - equivalent, with the clock tree, hold and repair buffers proved as logic, 42 macros compared at their pins, registers free, from reset, in about 250 s with a limit of 1,800 s
+     - ``make equiv-routed``
    * - netlist test
      - ``rand_small`` (seed 21) passes in 5,209 cycles, 3,106 writebacks checked against the reference model
      - ``make gates-sim``

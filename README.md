@@ -60,6 +60,7 @@ Ronda-LSU is the load-store unit and 32 KB L1 data cache of a four-wide out-of-o
 | Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -262 ps | `make synth` |
 | Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +117.7 ps, hold +10.5 ps, whole block, every net routed, no routing rule fault | `make pnr` |
 | Synthesis netlist against the RTL | equivalent | equivalent | `make equiv` |
+| Routed netlist against the RTL | equivalent | equivalent | `make equiv-routed` |
 | Synthesis netlist, one top-level test and reset from an unknown state | pass | `rand_small` passes, every control output known after reset | `make gates-sim`, `make gates-reset` |
 | Line and branch points of the RTL hit by the tests | 90% | 99.4% of lines, 99.2% of branches (every top-level, kernel and unit run of `make test`) | `make test` (`coverage.lines`, `coverage.branches`) |
 | Cover points of the test plan | every point hit | 33 of 33 | `make test` (`coverage.cover_points`) |
@@ -76,7 +77,7 @@ You need Verilator 5.052, slang, Python 3, `gcc-riscv64-unknown-elf`, `device-tr
 | `make elab` | synthesis read of the whole design for latches, loops and driver faults |
 | `make test` | unit testbenches, formal proofs, top-level tests, the Spike kernels, the mutants, and the line, branch and cover point report |
 | `make synth` | full-size synthesis at the ASAP7 slow corner |
-| `make equiv`, `make pnr` | equivalence of netlist and RTL, and layout (outside CI) |
+| `make equiv`, `make equiv-routed`, `make pnr` | equivalence of the synthesis and routed netlists with the RTL, and layout (outside CI) |
 | `make gates-sim`, `make gates-reset` | a top-level test on the synthesis netlist, and the netlist through reset from an unknown state (outside CI) |
 | `make coverage` | line, branch and cover point report over the unit and top-level tests alone (`make test` measures it too) |
 | `make soak` | the top-level random tests on many more seeds (outside CI) |
@@ -101,5 +102,5 @@ CI runs `.ci/run`, which installs its packages and runs `make lint` and `make el
 - The unit testbenches follow the unit specifications and may share their assumptions. The top-level harness, the cluster harness and their reference models are written from the specification alone.
 - Coverage counts only the points Verilator places (procedural blocks, case items and both sides of each `if` and `?:`), about a third of the RTL lines, and no point inside package functions.
 - `.ci/run` in a fresh clone of cacfb59 with an empty HOME took 2,063 s for lint, elaboration and `make test` (34 minutes) on an eight-core machine, with the layout running beside it at low priority, over the half hour aimed at. The mutants took 1,767 s of it. The harness objects are built apart from the model, so a mutant copy recompiles the model alone, but a one-line change often makes Verilator rewrite most model files, so a top-level row still takes 20 to 130 s of processor time (`doc/flow.rst`).
-- The netlist checks (`make equiv`, `make gates-sim`, `make gates-reset`, `make pnr`) run outside CI. No routed netlist is simulated, and no simulation uses cell delays.
+- The netlist checks (`make equiv`, `make equiv-routed`, `make gates-sim`, `make gates-reset`, `make pnr`) run outside CI. No routed netlist is simulated, and no simulation uses cell delays. A fault planted in a copy of the routed netlist took `make equiv-routed` up to 1,588 s against its limit of 1,800 s, so on a busy machine a real fault can end the check with no answer, which fails without a counterexample.
 - The mutant table classifies lines as control or data by a name pattern, and most drawn faults change a constant by one. It has 68 rows: 29 of a first draw over the RTL, and shares for the store buffer atomics, the coherence agent, the DTLB, the LQ side of atomics and fences, split stores with the SQ side table, the AGU replay path, per-part perform of split loads, the LQ side table, the register files of the predictor indexes and the drain beside the pipes. Rows that did not build or whose lines were rewritten were drawn again, as the table's header says. Mutants m008 and m009 are waived as equivalent. Mutants m030, m057 and m062 survive their tests and are proved equivalent by `formal-mutant_m030` (inside the LSU, not at the MSHR's own ports), `formal-mutant_m057` and `formal-mutant_m062` (wherever the bit is read, not at the raw training port, which is defined only for a retiring load). `dv/tests/known_failures.txt` gives the reasons.
