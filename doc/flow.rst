@@ -24,6 +24,8 @@ You run every step from the repository root. ``BUILD`` defaults to ``build``.
      - proves the synthesis netlist equal to the RTL
    * - ``make pnr``
      - placement and routing of the synthesis netlist with the settings in ``syn/config.mk``, into ``$(BUILD)/pnr``
+   * - ``make equiv-routed``
+     - proves the routed netlist of ``make pnr`` equal to the RTL
    * - ``make gates-sim``
      - one top-level test of the harness on the synthesis netlist, into ``$(BUILD)/netlist``
    * - ``make gates-reset``
@@ -34,6 +36,8 @@ You run every step from the repository root. ``BUILD`` defaults to ``build``.
 By default each unit is built as written, with the ports of its text, so a unit's flop count does not depend on whether its neighbours read all its outputs. Set ``SYNTH_KEEP=used`` to let flops go whose outputs nothing reads in the assembled design, as the layout does. The difference shows fields that are stored but never read.
 
 ``make equiv`` needs the netlist of ``make synth`` and the same sources. It fails when a source listed in ``RTL_F`` or the constraints changed after synthesis, when the proof finds a difference, and when the proof is not decided within ``EQ_WALL`` seconds (1,800 by default). Places where the RTL leaves a value open (a read past the end of an array, for example) let the netlist take any value there, and the job prints them.
+
+``make equiv-routed`` needs a finished ``make pnr`` whose netlist came from the current ``make synth``, and the same sources. It keeps the rules of ``make equiv`` (limit ``EQ_ROUTED_WALL``, 1,800 s by default), and ``tools/README.rst`` says how the routed netlist is prepared.
 
 ``make pnr`` needs the netlist of ``make synth``. Set ``PNR_TARGET=grt`` to stop after global routing, which is the sensible limit for a two-core machine, and ``PNR_TARGET=finish`` (the default) to go to GDS.
 
