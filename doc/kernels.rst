@@ -96,7 +96,7 @@ GCC 14.2.0, and another compiler version can shift them slightly.
 Results
 -------
 
-``make test-kernels`` runs every trace through the LSU in each predictor mode, on the four-wide core model described under Kernels in :doc:`verification`, and prints the stall counters of each run. It ends with the figures below and two checks against the targets, ``kernel_flush_rate`` (at most 2 flushes per 1,000 loads over the set in basic and in aggressive mode) and ``kernel_spill_saving`` (at least 15 % fewer cycles for ``spill_loop`` in both modes than in conservative mode). The figures below were measured by that target on commit ``cacfb59``, with the traces built by GCC 14.2.0 and Spike 0.0.5.dev20. A flush here is a replay named by the load retire status port. No kernel took a trap or any other flush. IPC is the number of instructions retired per cycle.
+``make test-kernels`` runs every trace through the LSU in each predictor mode, on the four-wide core model described under Kernels in :doc:`verification`, and prints the stall counters of each run. It ends with the figures below and two checks against the targets, ``kernel_flush_rate`` (at most 2 flushes per 1,000 loads over the set in basic and in aggressive mode) and ``kernel_spill_saving`` (at least 15 % fewer cycles for ``spill_loop`` in both modes than in conservative mode). The figures below were measured by that target in ``.ci/run`` on commit ``8756071``, with the traces built by GCC 14.2.0 and Spike 0.0.5.dev20. A flush here is a replay named by the load retire status port. No kernel took a trap or any other flush. IPC is the number of instructions retired per cycle.
 
 .. list-table::
    :header-rows: 1
