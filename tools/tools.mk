@@ -79,6 +79,29 @@ EQ_DIR := $(SYNTH_DIR)/eq
 # limit leaves room over that.
 EQ_WALL ?= 1800
 
+# Write the reference from the RTL into $(1)/in, for result $(2) and progress label $(3)
+define eq_reference
+@echo "$(3): writing the reference from $(RTL_F)"
+@if ! $(GATESYN) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) --hierarchical \
+    -o $(1)/in/ref.v --findings $(1)/in/findings.txt -f $(RTL_F) > $(1)/ref.log 2>&1; \
+  then tail -n 20 $(1)/ref.log; echo "TEST $(2) FAIL reference refused"; exit 1; fi
+@if ! sha256sum --check --quiet $(SYNTH_DIR)/sources.sha256; then \
+  echo "TEST $(2) FAIL the sources changed while the reference was written"; exit 1; fi
+endef
+
+# Write the job and prove $(1)/in/net.v, copied from $(4), within $(5) seconds
+define eq_prove
+@$(PYTHON) tools/eq_job.py --findings $(1)/in/findings.txt --top $(TOP) --clock clk_i --reset rst_ni \
+  --wall $(5) --threads $(SYNTH_THREADS) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+  --output $(1)/job.yaml
+@echo "$(3): proving $(4), at most $(5) s"
+@cd $(1) && start=$$(date +%s); \
+  if $(EQCHECK) --config job.yaml > run.txt 2>&1; \
+  then grep "Verdict" run.txt; echo "$(3): took $$(( $$(date +%s) - start )) s"; echo "TEST $(2) PASS"; \
+  else status=$$?; tail -n 5 run.txt; echo "$(3): took $$(( $$(date +%s) - start )) s"; \
+    echo "TEST $(2) FAIL exit $$status, see $(1)/run.txt"; exit 1; fi
+endef
+
 # Prove the netlist of make synth against a reference read from the RTL
 equiv:
 	@if [ ! -f $(SYNTH_DIR)/rdl_top.v ] || [ ! -d $(SYNTH_DIR)/stages ]; then \
@@ -87,21 +110,10 @@ equiv:
 	  echo "TEST eq.netlist FAIL the sources changed since make synth"; exit 1; fi
 	@rm -rf $(EQ_DIR)
 	@mkdir -p $(EQ_DIR)/in
-	@echo "equiv: writing the reference from $(RTL_F)"
-	@if ! $(GATESYN) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) --hierarchical \
-	    -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/findings.txt -f $(RTL_F) > $(EQ_DIR)/ref.log 2>&1; \
-	  then tail -n 20 $(EQ_DIR)/ref.log; echo "TEST eq.netlist FAIL reference refused"; exit 1; fi
-	@if ! sha256sum --check --quiet $(SYNTH_DIR)/sources.sha256; then \
-	  echo "TEST eq.netlist FAIL the sources changed while the reference was written"; exit 1; fi
+	$(call eq_reference,$(EQ_DIR),eq.netlist,equiv)
 	@cp $(SYNTH_DIR)/rdl_top.v $(EQ_DIR)/in/net.v
 	@cp -r $(SYNTH_DIR)/stages $(EQ_DIR)/in/stages
-	@$(PYTHON) tools/eq_job.py --findings $(EQ_DIR)/in/findings.txt --top $(TOP) --clock clk_i --reset rst_ni \
-	  --wall $(EQ_WALL) --threads $(SYNTH_THREADS) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
-	  --output $(EQ_DIR)/job.yaml
-	@echo "equiv: proving $(SYNTH_DIR)/rdl_top.v, at most $(EQ_WALL) s"
-	@cd $(EQ_DIR) && if $(EQCHECK) --config job.yaml > run.txt 2>&1; \
-	  then grep "Verdict" run.txt; echo "TEST eq.netlist PASS"; \
-	  else status=$$?; tail -n 5 run.txt; echo "TEST eq.netlist FAIL exit $$status, see $(EQ_DIR)/run.txt"; exit 1; fi
+	$(call eq_prove,$(EQ_DIR),eq.netlist,equiv,$(SYNTH_DIR)/rdl_top.v,$(EQ_WALL))
 
 # Equivalence of the routed netlist and the RTL
 EQ_ROUTED_DIR ?= $(PNR_DIR)/eq
@@ -127,25 +139,12 @@ equiv-routed:
 	  echo "TEST eq.routed FAIL the sources changed since the netlist of the layout was made"; exit 1; fi
 	@rm -rf $(EQ_ROUTED_DIR)
 	@mkdir -p $(EQ_ROUTED_DIR)/in
-	@echo "equiv-routed: writing the reference from $(RTL_F)"
-	@if ! $(GATESYN) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) --hierarchical \
-	    -o $(EQ_ROUTED_DIR)/in/ref.v --findings $(EQ_ROUTED_DIR)/in/findings.txt -f $(RTL_F) > $(EQ_ROUTED_DIR)/ref.log 2>&1; \
-	  then tail -n 20 $(EQ_ROUTED_DIR)/ref.log; echo "TEST eq.routed FAIL reference refused"; exit 1; fi
-	@if ! sha256sum --check --quiet $(SYNTH_DIR)/sources.sha256; then \
-	  echo "TEST eq.routed FAIL the sources changed while the reference was written"; exit 1; fi
+	$(call eq_reference,$(EQ_ROUTED_DIR),eq.routed,equiv-routed)
 	@if ! $(PYTHON) tools/routed_netlist.py $(EQ_ROUTED_NETLIST) $(addprefix --drop ,$(EQ_PHYSICAL_CELLS)) \
 	    --output $(EQ_ROUTED_DIR)/in/net.v; then \
 	  echo "TEST eq.routed FAIL the routed netlist could not be prepared"; exit 1; fi
 	@cp -r $(SYNTH_DIR)/stages $(EQ_ROUTED_DIR)/in/stages
-	@$(PYTHON) tools/eq_job.py --findings $(EQ_ROUTED_DIR)/in/findings.txt --top $(TOP) --clock clk_i --reset rst_ni \
-	  --wall $(EQ_ROUTED_WALL) --threads $(SYNTH_THREADS) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
-	  --output $(EQ_ROUTED_DIR)/job.yaml
-	@echo "equiv-routed: proving $(EQ_ROUTED_NETLIST), at most $(EQ_ROUTED_WALL) s"
-	@cd $(EQ_ROUTED_DIR) && start=$$(date +%s); \
-	  if $(EQCHECK) --config job.yaml > run.txt 2>&1; \
-	  then grep "Verdict" run.txt; echo "equiv-routed: took $$(( $$(date +%s) - start )) s"; echo "TEST eq.routed PASS"; \
-	  else status=$$?; tail -n 5 run.txt; echo "equiv-routed: took $$(( $$(date +%s) - start )) s"; \
-	    echo "TEST eq.routed FAIL exit $$status, see $(EQ_ROUTED_DIR)/run.txt"; exit 1; fi
+	$(call eq_prove,$(EQ_ROUTED_DIR),eq.routed,equiv-routed,$(EQ_ROUTED_NETLIST),$(EQ_ROUTED_WALL))
 
 # Netlist simulation with the platform's cell models and the SRAM models of rtl/models
 POPPY ?= poppy
