@@ -90,10 +90,10 @@ Operand issue
    * - Signal
      - Dir
      - Meaning
-   * - ``core_lsu_addr_valid_i[1:0]``
+   * - ``core_lsu_addr_valid_i[2:0]``
      - in
      - address slot valid
-   * - ``core_lsu_addr_i[1:0]``
+   * - ``core_lsu_addr_i[2:0]``
      - in
      - ``addr_issue_t``: ``target`` (``QUEUE_LQ`` or ``QUEUE_SQ``), ``index`` (the pointer), ``base``, ``offset`` (12-bit, sign-extended)
    * - ``core_lsu_data_valid_i``
@@ -103,7 +103,9 @@ Operand issue
      - in
      - ``data_issue_t``: ``index`` (SQ pointer), ``data`` (register value, the low bytes are stored)
 
-The operand slots have no ready signal, because every operation already owns its entry. Each operand of an operation must be issued exactly once, no earlier than the cycle after the operation's dispatch transfer, in any order and in any slot. The address is ``base + offset`` on 64 bits.
+The operand slots have no ready signal, because every operation already owns its entry. Each operand of an operation must be issued exactly once, no earlier than the cycle after the operation's dispatch transfer, in any order. Address slots 0 and 1 take the address of any operation. Address slot 2 takes the address of a plain load only (``MEM_LOAD``, a split load included), never of a store, LR, SC, AMO, FENCE or SFENCE.VMA. The address is ``base + offset`` on 64 bits.
+
+Slot 2 feeds the load pipe (pipe 2), and slots 0 and 1 feed pipes 0 and 1. While the load pipe is turned off in ``rdl_lsuctl``, an operand on slot 2 is still accepted. It is kept in its LQ entry and issued later into pipe 0 or 1, so the load completes with a longer latency. An operand on slot 2 whose operation is not a plain load is a protocol error of the core. The LSU ignores it, so that operation never completes until its address is issued again on slot 0 or 1, and the testbench's checker stops the simulation on it.
 
 Writeback
 ~~~~~~~~~
@@ -115,16 +117,18 @@ Writeback
    * - Signal
      - Dir
      - Meaning
-   * - ``lsu_core_wb_valid_o[1:0]``
+   * - ``lsu_core_wb_valid_o[2:0]``
      - out
      - writeback slot valid
-   * - ``lsu_core_wb_o[1:0]``
+   * - ``lsu_core_wb_o[2:0]``
      - out
      - ``writeback_t``: ``rob_tag``, ``exception``, ``cause``, ``data``
 
-Every writeback must be accepted. A load writes back once, when it has its value, with ``data`` sign-extended or zero-extended from its size as RISC-V defines for ``rd``. A store writes back once, when its address has been translated without fault, with ``data`` zero. An exception carries the cause and the full 64-bit virtual address in ``data`` (``tval``). The two slots carry no order between them.
+Every writeback must be accepted. A load writes back once, when it has its value, with ``data`` sign-extended or zero-extended from its size as RISC-V defines for ``rd``. A store writes back once, when its address has been translated without fault, with ``data`` zero. An exception carries the cause and the full 64-bit virtual address in ``data`` (``tval``). The three slots carry no order between them. Slot n carries the writebacks of pipe n, so slot 2 carries loads only.
 
-A load that hits in the L1, meets no older store with an unknown address and wins its data bank writes back exactly four cycles after the cycle of its operand-issue transfer.
+A load that hits in the L1, meets no older store with an unknown address and wins its data bank writes back exactly four cycles after the cycle of its operand-issue transfer, on every address slot. On slot 2 this holds while the load pipe is on and no LQ replay takes pipe 2 in that cycle, because replays come before the slot 2 operand. On slots 0 and 1 it holds when no store buffer lookup or replay takes the pipe.
+
+Thirty loads that hit in the L1 in distinct banks in groups of three, dispatched ahead of their operands with no store in the SQ, whose operands you issue three a cycle, write back the last load no later than 14 cycles after the first operand issue.
 
 Misaligned accesses
 ~~~~~~~~~~~~~~~~~~~
@@ -519,6 +523,10 @@ The LSU owns the CSRs below. An access to any other address answers with ``error
      - ``rdl_mdpmon``
      - ``0x0010_0040``
      - bits 15:0 port monitor window in cycles, bits 31:16 threshold in idle slots
+   * - ``0x7C2``
+     - ``rdl_lsuctl``
+     - 1
+     - bit 0 load pipe enable. Bits 63:1 read 0 and ignore writes
    * - ``0x3A0``
      - ``pmpcfg0``
      - 0
@@ -537,6 +545,8 @@ Each PMP configuration byte holds R (bit 0), W (bit 1), X (bit 2), A (bits 4:3) 
 A set L bit locks its entry until reset. A write to a locked configuration byte leaves that byte unchanged while the other bytes of the register are written, and a write to a locked entry's ``pmpaddr`` is ignored. When entry i+1 is locked and its A field is TOR, a write to ``pmpaddr(i)`` is ignored as well. A write takes effect for accesses in DATA from the second cycle after the request cycle, so you must not change PMP while a memory operation is in flight.
 
 The predictor sweep takes 64 cycles. It runs from the first cycle after reset, and from the third cycle after the request cycle of a write that sets bit 8 (a write during a sweep starts it again). A read reports the sweep state of the cycle after its request. Write ``0x103`` to clear the table without changing the mode. Dispatch ready is low while the sweep runs, and the other ports keep working.
+
+While bit 0 of ``rdl_lsuctl`` is clear, no load enters pipe 2. Loads already in pipe 2 finish, operands on slot 2 are kept in their entries, and the LQ issues every load into pipe 0 or 1. The bit takes effect for loads entering the pipes from the second cycle after the request cycle of the write, and you may change it at any time, with memory operations in flight.
 
 In basic and aggressive mode a load may perform before older store addresses are known, when its predicted color is no higher than the global color. Its writeback can then carry a stale value, which is corrected by a replay before the load retires.
 
@@ -557,8 +567,8 @@ Meeting on one address or resource
      - the load never sees the younger store
    * - two stores to the same bytes
      - they reach the L1 in program order, so the younger one's bytes remain
-   * - two loads to one data bank in one cycle
-     - the load in pipe 0 reads, and the load in pipe 1 retries in a later cycle. Both return correct data, and only latency differs.
+   * - two or three loads to one data bank in one cycle
+     - the oldest load in program order (by LQ pointer) reads, whichever pipe it is in, and the younger ones retry in a later cycle. Every load returns correct data, and only latency differs.
    * - a fill and a load to one set
      - the fill takes every bank for one cycle and the load retries. A load that missed the line before the fill's tag write merges into the same MSHR and replays.
    * - a store buffer drain and a load to one line
@@ -572,9 +582,11 @@ Meeting on one address or resource
    * - two loads to the same address
      - they may perform in any order. Both return the same value when no store intervenes in program order.
    * - misses to the same line
-     - they share one MSHR, so at most one request per line is outstanding
-   * - two accesses miss the DTLB in one cycle
-     - the access in pipe 0 sends the walk when no walk is in flight. The other waits for it and looks up again.
+     - they share one MSHR, so at most one request per line is outstanding, also when up to three pipes miss on the line in one cycle
+   * - three misses to three new lines in one cycle
+     - at most two MSHRs are allocated in a cycle. The miss to the third line retries in a later cycle, as does any miss that finds no free MSHR
+   * - two or three accesses miss the DTLB in one cycle
+     - the access in the lowest-numbered pipe sends the walk when no walk is in flight. The others wait for it and look up again.
    * - accesses miss the DTLB on one page
      - one walk is sent, and the others hit the new entry when they look up again
    * - a walk response and an SFENCE.VMA in one cycle

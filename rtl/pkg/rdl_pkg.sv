@@ -11,7 +11,10 @@ package rdl_pkg;
   localparam int unsigned CAUSE_WIDTH = 4;
   localparam int unsigned DISPATCH_WIDTH = 2;
   localparam int unsigned RETIRE_WIDTH = 2;
-  localparam int unsigned PIPE_COUNT = 2;
+  // Pipes 0 and 1 take every address, pipe 2 plain loads only
+  localparam int unsigned PIPE_COUNT = 3;
+  localparam int unsigned ADDR_PIPE_COUNT = 2;
+  localparam int unsigned LOAD_PIPE = 2;
 
   // Queues
 `ifdef RDL_FORMAL_SMALL
@@ -251,6 +254,10 @@ package rdl_pkg;
   localparam logic [CSR_ADDR_WIDTH-1:0] CSR_PMPADDR0 = 12'h3B0;
   localparam logic [CSR_ADDR_WIDTH-1:0] CSR_MDPCTL = 12'h7C0;
   localparam logic [CSR_ADDR_WIDTH-1:0] CSR_MDPMON = 12'h7C1;
+  localparam logic [CSR_ADDR_WIDTH-1:0] CSR_LSUCTL = 12'h7C2;
+
+  // rdl_lsuctl fields
+  localparam int unsigned LSUCTL_LOAD_PIPE_BIT = 0;
 
   typedef enum logic [1:0] {
     MDP_CONSERVATIVE = 2'd0,
@@ -455,12 +462,14 @@ package rdl_pkg;
     mesi_e state;
   } dc_lookup_t;
 
-  // Bank request, TAG stage
+  // Bank request, TAG stage. The request loses a shared bank to every pipe whose yield bit is set,
+  // which the AGU decides in AG by the LQ ages of the loads, so the oldest load is never held back.
   typedef struct packed {
     logic [BANK_COUNT-1:0] banks;
     set_index_t set;
     way_index_t way;
     logic drain;
+    logic [PIPE_COUNT-1:0] yields;
   } dc_bank_req_t;
 
   // Drain write, WB stage

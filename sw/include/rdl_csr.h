@@ -6,6 +6,7 @@
 /* CSR addresses */
 #define RDL_CSR_MDPCTL 0x7C0u
 #define RDL_CSR_MDPMON 0x7C1u
+#define RDL_CSR_LSUCTL 0x7C2u
 #define RDL_CSR_PMPCFG0 0x3A0u
 #define RDL_CSR_PMPCFG2 0x3A2u
 #define RDL_CSR_PMPADDR(n) (0x3B0u + (n))
@@ -26,6 +27,11 @@
 #define RDL_MDPMON_THRESHOLD_SHIFT 16u
 #define RDL_MDPMON_THRESHOLD_MASK 0xFFFFu
 #define RDL_MDPMON_RESET 0x00100040u
+
+/* rdl_lsuctl fields */
+/* Load pipe enable, set at reset; while clear, no load enters pipe 2 */
+#define RDL_LSUCTL_LOAD_PIPE (1u << 0)
+#define RDL_LSUCTL_RESET 0x1u
 
 /* PMP configuration byte of entry n, in pmpcfg0 (n < 8) or pmpcfg2 */
 #define RDL_PMPCFG_CSR(n) ((n) < 8u ? RDL_CSR_PMPCFG0 : RDL_CSR_PMPCFG2)
