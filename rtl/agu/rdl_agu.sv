@@ -19,6 +19,9 @@ module rdl_agu
     input logic   top_agu_flush_valid_i,
     input flush_t top_agu_flush_i,
 
+    // Load pipe enable from rdl_lsuctl
+    input logic top_agu_load_pipe_enable_i,
+
     // Load queue
     output lq_ptr_t [PIPE_COUNT-1:0] agu_lq_info_index_ag_o,
     input lq_info_t [PIPE_COUNT-1:0] lq_agu_info_ag_i,
@@ -131,7 +134,7 @@ module rdl_agu
 
   // Stage links
   logic [PIPE_COUNT-1:0] ag_load;
-  logic [PIPE_COUNT-1:0] ag_store;
+  logic [ADDR_PIPE_COUNT-1:0] ag_store;
   logic [PIPE_COUNT-1:0] ag_second_part;
   logic ag_drain;
   tag_stage_t [PIPE_COUNT-1:0] ag_stage;
@@ -171,6 +174,7 @@ module rdl_agu
       .top_agu_xlate_ctx_i,
       .top_agu_flush_valid_i,
       .top_agu_flush_i,
+      .top_agu_load_pipe_enable_i,
       .agu_lq_info_index_ag_o,
       .lq_agu_info_ag_i,
       .lq_agu_issue_valid_ag_i,
@@ -326,21 +330,22 @@ module rdl_agu
 
   // Carry the way a store or a head lookup found in E or M, dropping it on a matching report
   // A store reads the tags only when its port is free, and a store whose parts lie in two lines
-  // keeps no way, because one way field cannot name both lines.
+  // keeps no way, because one way field cannot name both lines. The load pipe carries no store,
+  // so it keeps no way and its port is tied off.
   localparam byte_mask_t FULL_MASK = '1;
 
-  logic [PIPE_COUNT-1:0] way_read_tag_q;
-  logic [PIPE_COUNT-1:0] way_known_tag;
-  logic [PIPE_COUNT-1:0] way_known_data_q;
-  logic [PIPE_COUNT-1:0] way_known_data;
-  logic [PIPE_COUNT-1:0] way_known_wb_q;
-  logic [PIPE_COUNT-1:0] way_known_wb;
+  logic [ADDR_PIPE_COUNT-1:0] way_read_tag_q;
+  logic [ADDR_PIPE_COUNT-1:0] way_known_tag;
+  logic [ADDR_PIPE_COUNT-1:0] way_known_data_q;
+  logic [ADDR_PIPE_COUNT-1:0] way_known_data;
+  logic [ADDR_PIPE_COUNT-1:0] way_known_wb_q;
+  logic [ADDR_PIPE_COUNT-1:0] way_known_wb;
 
   function automatic logic way_dropped(dc_way_drop_t drop, set_index_t set, way_index_t way);
     return drop.valid && (drop.set == set) && (drop.way == way);
   endfunction
 
-  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_way
+  for (genvar pipe = 0; pipe < ADDR_PIPE_COUNT; pipe++) begin : g_way
     logic tag_carries;
     logic data_carries;
     logic line_cross;
@@ -383,6 +388,10 @@ module rdl_agu
             known: way_known_wb[pipe] && !line_cross,
             way: wb_stage[pipe].way
         };
+  end
+
+  for (genvar pipe = ADDR_PIPE_COUNT; pipe < PIPE_COUNT; pipe++) begin : g_no_way
+    assign agu_sq_way_wb_o[pipe] = '0;
   end
 
   assign agu_sb_drain_way_wb_o = '{

@@ -63,7 +63,8 @@ module rdl_agu_data
 );
 
   logic [PIPE_COUNT-1:0] data_load_valid_q;
-  logic [PIPE_COUNT-1:0] data_store_valid_q;
+  logic [ADDR_PIPE_COUNT-1:0] data_store_valid_q;
+  logic [PIPE_COUNT-1:0] data_store_valid;
   logic data_drain_valid_q;
   data_stage_t [PIPE_COUNT-1:0] data_q;
 
@@ -75,10 +76,12 @@ module rdl_agu_data
       data_drain_valid_q <= 1'b0;
     end else begin
       data_load_valid_q  <= tag_load_live_i;
-      data_store_valid_q <= tag_store_live_i;
+      data_store_valid_q <= tag_store_live_i[ADDR_PIPE_COUNT-1:0];
       data_drain_valid_q <= tag_drain_valid_i;
     end
   end
+
+  assign data_store_valid = PIPE_COUNT'(data_store_valid_q);
 
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_data_payload
     always_ff @(posedge clk_i) begin
@@ -168,7 +171,7 @@ module rdl_agu_data
     assign data_load_live[pipe] = data_load_valid_q[pipe] && !(top_agu_flush_valid_i && lq_younger(
         stage.index, top_agu_flush_i.lq_index
     ));
-    assign data_store_live[pipe] = data_store_valid_q[pipe]
+    assign data_store_live[pipe] = data_store_valid[pipe]
         && !(top_agu_flush_valid_i && sq_younger(
         stage.index, top_agu_flush_i.sq_index
     ));
@@ -201,7 +204,7 @@ module rdl_agu_data
 
     rdl_agu_outcome u_outcome (
         .drain_i(data_drain[pipe]),
-        .store_i(data_store_valid_q[pipe] || stage.address_only || stage.atomic),
+        .store_i(data_store_valid[pipe] || stage.address_only || stage.atomic),
         .store_class_i(stage.store_class),
         .exception_i(stage.exception),
         .cause_i(stage.cause),
@@ -246,7 +249,7 @@ module rdl_agu_data
     assign agu_lq_part_index_data_o[pipe] = lq_ptr_t'(stage.index);
     assign data_lone[pipe] = data_load_valid_q[pipe] && lq_agu_part_data_i[pipe];
     assign first = wb_stage_i[pipe];
-    assign first_present = (data_store_valid_q[pipe] ? wb_store_valid_i[pipe] :
+    assign first_present = (data_store_valid[pipe] ? wb_store_valid_i[pipe] :
                                                        wb_load_valid_i[pipe])
         && first.hold && (first.index == stage.index);
     assign first_lanes = rotate_left_bytes(
@@ -284,7 +287,7 @@ module rdl_agu_data
             ?
             {stage.vaddr[XLEN-1:DW_OFFSET_WIDTH], second_part ? '0 : align_offset}
             : (
-            data_store_valid_q[pipe] ? '0 : value
+            data_store_valid[pipe] ? '0 : value
             ),
             marked: stage.marked || line_mark_i[pipe],
             issue_color: stage.issue_color,

@@ -18,6 +18,9 @@ module rdl_agu_slot
     input logic   top_agu_flush_valid_i,
     input flush_t top_agu_flush_i,
 
+    // Load pipe enable from rdl_lsuctl
+    input logic top_agu_load_pipe_enable_i,
+
     // Load queue
     output lq_ptr_t [PIPE_COUNT-1:0] agu_lq_info_index_ag_o,
     input lq_info_t [PIPE_COUNT-1:0] lq_agu_info_ag_i,
@@ -72,7 +75,7 @@ module rdl_agu_slot
     // Winners entering TAG
     output logic [PIPE_COUNT-1:0] ag_load_o,
     output logic [PIPE_COUNT-1:0] ag_second_part_o,
-    output logic [PIPE_COUNT-1:0] ag_store_o,
+    output logic [ADDR_PIPE_COUNT-1:0] ag_store_o,
     output logic ag_drain_o,
     output tag_stage_t [PIPE_COUNT-1:0] ag_stage_o
 );
@@ -85,7 +88,8 @@ module rdl_agu_slot
 
   // Second part of a split access, placed on its pipe in the next cycle
   logic [PIPE_COUNT-1:0] second_valid_q;
-  logic [PIPE_COUNT-1:0] second_store_q;
+  logic [ADDR_PIPE_COUNT-1:0] second_store_q;
+  logic [PIPE_COUNT-1:0] second_store;
   tag_stage_t [PIPE_COUNT-1:0] second_q;
   logic [PIPE_COUNT-1:0] second_live;
   tag_stage_t [PIPE_COUNT-1:0] second_stage;
@@ -94,6 +98,7 @@ module rdl_agu_slot
   logic sv48;
 
   logic [PIPE_COUNT-1:0] fresh_load;
+  logic [PIPE_COUNT-1:0] fresh_accepted;
   logic [PIPE_COUNT-1:0] fresh_live;
   logic [PIPE_COUNT-1:0] fresh_fault;
   logic [PIPE_COUNT-1:0] fresh_eligible;
@@ -115,6 +120,7 @@ module rdl_agu_slot
   logic sq_replay_live;
   tag_stage_t sq_replay_stage;
   logic [CANDIDATE_COUNT-1:0] lq_replay_live;
+  logic [CANDIDATE_COUNT-1:0] lq_replay_plain;
   logic [CANDIDATE_COUNT-1:0] lq_replay_ordered;
   logic [CANDIDATE_COUNT-1:0] lq_replay_sfence;
   tag_stage_t [CANDIDATE_COUNT-1:0] lq_replay_stage;
@@ -123,7 +129,8 @@ module rdl_agu_slot
   logic drain_first;
   tag_stage_t drain_stage;
 
-  logic [PIPE_COUNT-1:0] pipe_taken;
+  logic [PIPE_COUNT-1:0] pipe_open;
+  logic [PIPE_COUNT-1:0] pipe_entered;
   logic [PIPE_COUNT-1:0] select_fresh;
   logic [PIPE_COUNT-1:0] select_sq;
   logic [CANDIDATE_COUNT-1:0][PIPE_COUNT-1:0] select_lq;
@@ -135,12 +142,24 @@ module rdl_agu_slot
   logic [PIPE_COUNT-1:0] ag_load;
   logic [PIPE_COUNT-1:0] ag_store;
   logic ag_drain;
+  logic [PIPE_COUNT-1:0] ag_drain_pipe;
   tag_stage_t [PIPE_COUNT-1:0] ag_stage;
 
   // Decode the translation context
   assign translate = (top_agu_xlate_ctx_i.priv != PRIV_MACHINE)
       && (top_agu_xlate_ctx_i.mode != SATP_BARE);
   assign sv48 = top_agu_xlate_ctx_i.mode == SATP_SV48;
+
+  // Open the address pipes always and the load pipe by its enable
+  // A second part follows its first part whatever the enable, because that load is already in
+  // the pipe.
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_open
+    if (pipe < ADDR_PIPE_COUNT) begin : g_address
+      assign pipe_open[pipe] = 1'b1;
+    end else begin : g_load
+      assign pipe_open[pipe] = top_agu_load_pipe_enable_i;
+    end
+  end
 
   // Add and check the fresh operands
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_fresh
@@ -160,11 +179,23 @@ module rdl_agu_slot
 
     // Read the entry fields
     assign agu_lq_info_index_ag_o[pipe] = lq_ptr_t'(issue.index);
-    assign agu_sq_info_index_ag_o[pipe] = sq_ptr_t'(issue.index);
 
-    assign fresh_load[pipe] = issue.target == QUEUE_LQ;
-    assign fresh_opcode[pipe] = fresh_load[pipe] ? lq_info.opcode : sq_info.opcode;
-    assign rob_tag = fresh_load[pipe] ? lq_info.rob_tag : sq_info.rob_tag;
+    // Take any operation on slots 0 and 1, and plain loads only on the load pipe's slot
+    // Anything else on the load slot is a protocol error of the core. It is ignored, neither
+    // started nor parked, and reads no SQ entry.
+    if (pipe < ADDR_PIPE_COUNT) begin : g_address_slot
+      assign agu_sq_info_index_ag_o[pipe] = sq_ptr_t'(issue.index);
+      assign fresh_load[pipe] = issue.target == QUEUE_LQ;
+      assign fresh_accepted[pipe] = 1'b1;
+      assign fresh_opcode[pipe] = fresh_load[pipe] ? lq_info.opcode : sq_info.opcode;
+      assign rob_tag = fresh_load[pipe] ? lq_info.rob_tag : sq_info.rob_tag;
+    end else begin : g_load_slot
+      assign agu_sq_info_index_ag_o[pipe] = '0;
+      assign fresh_load[pipe] = 1'b1;
+      assign fresh_accepted[pipe] = (issue.target == QUEUE_LQ) && (lq_info.opcode.op == MEM_LOAD);
+      assign fresh_opcode[pipe] = lq_info.opcode;
+      assign rob_tag = lq_info.rob_tag;
+    end
     assign fresh_atomic[pipe] = fresh_load[pipe]
         && (fresh_opcode[pipe].op inside {MEM_LR, MEM_SC, MEM_AMO});
     assign fresh_store_class[pipe] = !fresh_load[pipe]
@@ -192,7 +223,7 @@ module rdl_agu_slot
     // Drop operands the flush removes
     assign lq_flushed = top_agu_flush_valid_i && lq_younger(issue.index, top_agu_flush_i.lq_index);
     assign sq_flushed = top_agu_flush_valid_i && sq_younger(issue.index, top_agu_flush_i.sq_index);
-    assign fresh_live[pipe] = top_agu_issue_valid_ag_i[pipe]
+    assign fresh_live[pipe] = top_agu_issue_valid_ag_i[pipe] && fresh_accepted[pipe]
         && !(fresh_load[pipe] ? lq_flushed : sq_flushed);
 
     // Hold what is younger than a barrier, loads behind either kind and the rest behind an
@@ -246,21 +277,26 @@ module rdl_agu_slot
         };
 
     // Park losers with their VA
-    assign park_lq[pipe] = fresh_live[pipe] && !fresh_fault[pipe] && !select_fresh[pipe]
-        && fresh_load[pipe];
-    assign park_sq[pipe] = fresh_live[pipe] && !fresh_fault[pipe] && !select_fresh[pipe]
-        && !fresh_load[pipe];
+    // A faulting operand on the closed load pipe is parked with its fault, as behind a barrier.
+    assign park_lq[pipe] = fresh_live[pipe] && !select_fresh[pipe] && fresh_load[pipe];
     assign park[pipe] = '{
             index: issue.index,
             addr: fresh_vaddr[pipe][ADDR_WIDTH-1:0],
             addr_fault: fresh_addr_fault[pipe] && !fresh_sfence[pipe]
         };
+
+    if (pipe < ADDR_PIPE_COUNT) begin : g_address_park
+      assign park_sq[pipe] = fresh_live[pipe] && !select_fresh[pipe] && !fresh_load[pipe];
+      assign agu_sq_park_ag_o[pipe] = park[pipe];
+    end else begin : g_load_park
+      assign park_sq[pipe] = 1'b0;
+      assign agu_sq_park_ag_o[pipe] = '0;
+    end
   end
 
   assign agu_lq_park_valid_ag_o = park_lq;
   assign agu_sq_park_valid_ag_o = park_sq;
   assign agu_lq_park_ag_o = park;
-  assign agu_sq_park_ag_o = park;
 
   // Cause of a fault parked behind a barrier, ranked as in the address checks
   // The parked VA keeps bits 47:0 only, so the tval of a VA at or above 2^47 is not exact.
@@ -347,6 +383,7 @@ module rdl_agu_slot
     );
 
     assign lq_replay_sfence[candidate] = lq_agu_issue_ag_i[candidate].info.opcode.op == MEM_SFENCE;
+    assign lq_replay_plain[candidate] = lq_agu_issue_ag_i[candidate].info.opcode.op == MEM_LOAD;
 
     assign lq_replay_stage[candidate] = '{
             index: QUEUE_PTR_WIDTH'(lq_agu_issue_ag_i[candidate].index),
@@ -456,19 +493,19 @@ module rdl_agu_slot
     // a retry. A store reads no tags, so a blocked port does not drop it.
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       if (second_live[pipe] && !taken[pipe]) begin
-        second_pick[pipe] = !dc_agu_tag_block_ag_i[pipe] || second_store_q[pipe];
+        second_pick[pipe] = !dc_agu_tag_block_ag_i[pipe] || second_store[pipe];
         taken[pipe] = 1'b1;
       end
     end
 
     // Place the store replay, on a blocked pipe when one is free, so a load can have the other
-    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+    for (int pipe = 0; pipe < ADDR_PIPE_COUNT; pipe++) begin
       if (sq_replay_live && !store_placed && !taken[pipe] && dc_agu_tag_block_ag_i[pipe]) begin
         sq_pick[pipe] = 1'b1;
         store_placed  = 1'b1;
       end
     end
-    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+    for (int pipe = 0; pipe < ADDR_PIPE_COUNT; pipe++) begin
       if (sq_replay_live && !store_placed && !taken[pipe]) begin
         sq_pick[pipe] = 1'b1;
         store_placed  = 1'b1;
@@ -476,12 +513,13 @@ module rdl_agu_slot
     end
     taken = taken | sq_pick;
 
-    // Place load replays, oldest first
+    // Place load replays, oldest first, each on the lowest free pipe it may use
     for (int candidate = 0; candidate < CANDIDATE_COUNT; candidate++) begin
       load_placed = 1'b0;
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
         if (lq_replay_live[candidate] && !load_placed && !taken[pipe]
-            && !dc_agu_tag_block_ag_i[pipe]) begin
+            && !dc_agu_tag_block_ag_i[pipe] && pipe_open[pipe]
+            && ((pipe < ADDR_PIPE_COUNT) || lq_replay_plain[candidate])) begin
           lq_pick[candidate][pipe] = 1'b1;
           taken[pipe] = 1'b1;
           load_placed = 1'b1;
@@ -491,7 +529,7 @@ module rdl_agu_slot
 
     // Start fresh operands on their own pipe
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      if (fresh_live[pipe] && !taken[pipe] && fresh_eligible[pipe]
+      if (fresh_live[pipe] && !taken[pipe] && fresh_eligible[pipe] && pipe_open[pipe]
           && !(fresh_load[pipe] && dc_agu_tag_block_ag_i[pipe])) begin
         fresh_pick[pipe] = 1'b1;
         taken[pipe] = 1'b1;
@@ -511,8 +549,7 @@ module rdl_agu_slot
   // the arbitration only in these last gates.
   logic [PIPE_COUNT-1:0] fault_take;
 
-  assign fault_take = fresh_live & fresh_fault;
-  assign pipe_taken = taken | fault_take;
+  assign fault_take = fresh_live & fresh_fault & pipe_open;
   assign select_fresh = fresh_pick | fault_take;
   assign select_sq = sq_pick & ~fault_take;
   assign select_drain = drain_pick && !fault_take[DRAIN_PIPE];
@@ -522,11 +559,23 @@ module rdl_agu_slot
   end
 
   // Count slots left idle while a load waits only for its color
+  // The count is taken against the two-wide sustained rate, not the three pipes, because the load
+  // pipe is idle in most cycles only for lack of dispatch bandwidth.
+  localparam int unsigned ENTERED_WIDTH = $clog2(PIPE_COUNT + 1);
+  localparam logic [ENTERED_WIDTH-1:0] SUSTAINED_OPS = ENTERED_WIDTH'(ADDR_PIPE_COUNT);
+
+  logic [ENTERED_WIDTH-1:0] entered_count;
+
+  assign pipe_entered = ag_load | PIPE_COUNT'(ag_store) | ag_drain_pipe;
+
   always_comb begin
-    agu_mdp_idle_slots_ag_o = '0;
+    entered_count = '0;
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      agu_mdp_idle_slots_ag_o = agu_mdp_idle_slots_ag_o +
-          IDLE_WIDTH'(lq_agu_color_held_ag_i && !pipe_taken[pipe]);
+      entered_count = entered_count + ENTERED_WIDTH'(pipe_entered[pipe]);
+    end
+    agu_mdp_idle_slots_ag_o = '0;
+    if (lq_agu_color_held_ag_i && (entered_count < SUSTAINED_OPS)) begin
+      agu_mdp_idle_slots_ag_o = IDLE_WIDTH'(SUSTAINED_OPS - entered_count);
     end
   end
 
@@ -567,9 +616,9 @@ module rdl_agu_slot
       keep_fresh[pipe] = !(select_replay[pipe] || select_drain_pipe[pipe] || select_second[pipe]);
 
       ag_load[pipe] = (select_fresh[pipe] && fresh_load[pipe]) || select_lq_any[pipe]
-          || (select_second[pipe] && !second_store_q[pipe]);
+          || (select_second[pipe] && !second_store[pipe]);
       ag_store[pipe] = (select_fresh[pipe] && !fresh_load[pipe]) || select_sq[pipe]
-          || (select_second[pipe] && second_store_q[pipe]);
+          || (select_second[pipe] && second_store[pipe]);
 
       picked_stage[pipe] = ({$bits(tag_stage_t) {sq_pick[pipe]}} & sq_replay_stage) |
           ({$bits(tag_stage_t) {(pipe == DRAIN_PIPE) && drain_pick}} & drain_stage) |
@@ -581,6 +630,7 @@ module rdl_agu_slot
       ag_stage[pipe] = keep_fresh[pipe] ? fresh_stage[pipe] : picked_stage[pipe];
     end
     ag_drain = select_drain;
+    ag_drain_pipe = select_drain_pipe;
   end
 
   // Start tag reads and TLB lookups
@@ -594,7 +644,7 @@ module rdl_agu_slot
     assign second_access = select_second[pipe] && !second_stage[pipe].exception;
     assign agu_dc_tag_read_valid_ag_o[pipe] = ((fresh_access && fresh_load[pipe])
         || select_lq_any[pipe] || select_drain_pipe[pipe]
-        || (second_access && !second_store_q[pipe])
+        || (second_access && !second_store[pipe])
         || (ag_store[pipe] && !dc_agu_tag_block_ag_i[pipe]))
         && !ag_stage[pipe].address_only;
     assign agu_dc_tag_read_set_ag_o[pipe] =
@@ -624,7 +674,7 @@ module rdl_agu_slot
     assign first_part = (ag_load[pipe] || ag_store[pipe]) && ag_stage[pipe].split.valid
         && !ag_stage[pipe].split.part;
     assign second_live[pipe] = second_valid_q[pipe] && !(top_agu_flush_valid_i && (
-        second_store_q[pipe] ? sq_younger(second_q[pipe].index, top_agu_flush_i.sq_index) :
+        second_store[pipe] ? sq_younger(second_q[pipe].index, top_agu_flush_i.sq_index) :
                                lq_younger(second_q[pipe].index, top_agu_flush_i.lq_index)));
 
     always_comb begin
@@ -634,7 +684,7 @@ module rdl_agu_slot
       second_stage[pipe].split.part = 1'b1;
       second_stage[pipe].exception =
           range_fault(second_stage[pipe].vaddr[XLEN-1:SV39_TOP_BIT], translate, sv48);
-      if (second_store_q[pipe]) begin
+      if (second_store[pipe]) begin
         second_stage[pipe].cause = translate ? CAUSE_STORE_PAGE : CAUSE_STORE_ACCESS;
       end else begin
         second_stage[pipe].cause = translate ? CAUSE_LOAD_PAGE : CAUSE_LOAD_ACCESS;
@@ -644,11 +694,23 @@ module rdl_agu_slot
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         second_valid_q[pipe] <= 1'b0;
-        second_store_q[pipe] <= 1'b0;
       end else begin
         second_valid_q[pipe] <= first_part;
-        second_store_q[pipe] <= ag_store[pipe];
       end
+    end
+
+    // Keep the store bit on the address pipes only, because the load pipe carries no store
+    if (pipe < ADDR_PIPE_COUNT) begin : g_store_bit
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          second_store_q[pipe] <= 1'b0;
+        end else begin
+          second_store_q[pipe] <= ag_store[pipe];
+        end
+      end
+      assign second_store[pipe] = second_store_q[pipe];
+    end else begin : g_no_store_bit
+      assign second_store[pipe] = 1'b0;
     end
 
     // Load the payload every cycle, because an enable from the arbitration and the range check
@@ -660,7 +722,7 @@ module rdl_agu_slot
 
   assign ag_second_part_o = select_second;
   assign ag_load_o = ag_load;
-  assign ag_store_o = ag_store;
+  assign ag_store_o = ag_store[ADDR_PIPE_COUNT-1:0];
   assign ag_drain_o = ag_drain;
   assign ag_stage_o = ag_stage;
 

@@ -9,7 +9,7 @@ module rdl_agu_tag
 
     // Winners from AG
     input logic [PIPE_COUNT-1:0] ag_load_i,
-    input logic [PIPE_COUNT-1:0] ag_store_i,
+    input logic [ADDR_PIPE_COUNT-1:0] ag_store_i,
     input logic ag_drain_i,
     input tag_stage_t [PIPE_COUNT-1:0] ag_stage_i,
     input logic [PIPE_COUNT-1:0] ag_second_part_i,
@@ -52,9 +52,11 @@ module rdl_agu_tag
 );
 
   logic [PIPE_COUNT-1:0] tag_load_valid_q;
-  logic [PIPE_COUNT-1:0] tag_store_valid_q;
+  logic [ADDR_PIPE_COUNT-1:0] tag_store_valid_q;
+  logic [PIPE_COUNT-1:0] tag_store_valid;
   logic tag_drain_valid_q;
   tag_stage_t [PIPE_COUNT-1:0] tag_q;
+  logic [PIPE_COUNT-1:0][PIPE_COUNT-1:0] tag_yields;
 
   // AG to TAG
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -73,6 +75,38 @@ module rdl_agu_tag
   // would fan out to every bit at the end of AG
   always_ff @(posedge clk_i) begin
     tag_q <= ag_stage_i;
+  end
+
+  assign tag_store_valid = PIPE_COUNT'(tag_store_valid_q);
+
+  // Order the bank requests of each pair of pipes
+  // Between two loads the younger yields, so the oldest load is never held back by a younger one
+  // in a lower pipe. Otherwise the higher pipe yields. The age compare is made in AG and only its
+  // result is registered, so the bank arbiter in TAG sees a flop.
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_yield_self
+    assign tag_yields[pipe][pipe] = 1'b0;
+  end
+
+  for (genvar high = 1; high < PIPE_COUNT; high++) begin : g_yield_high
+    for (genvar low = 0; low < high; low++) begin : g_yield_low
+      logic high_older;
+      logic high_older_q;
+
+      assign high_older = ag_load_i[high] && ag_load_i[low] && lq_ptr_older(
+          lq_ptr_t'(ag_stage_i[high].index), lq_ptr_t'(ag_stage_i[low].index)
+      );
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          high_older_q <= 1'b0;
+        end else begin
+          high_older_q <= high_older;
+        end
+      end
+
+      assign tag_yields[high][low] = !high_older_q;
+      assign tag_yields[low][high] = high_older_q;
+    end
   end
 
 
@@ -98,13 +132,13 @@ module rdl_agu_tag
     assign tag_load_live[pipe] = tag_load_valid_q[pipe] && !(top_agu_flush_valid_i && lq_younger(
         tag_q[pipe].index, top_agu_flush_i.lq_index
     ));
-    assign tag_store_live[pipe] = tag_store_valid_q[pipe] && !(top_agu_flush_valid_i && sq_younger(
+    assign tag_store_live[pipe] = tag_store_valid[pipe] && !(top_agu_flush_valid_i && sq_younger(
         tag_q[pipe].index, top_agu_flush_i.sq_index
     ));
     assign tag_drain[pipe] = (pipe == DRAIN_PIPE) && tag_drain_valid_q;
 
     // Take the physical address from the TLB or from the drain line
-    assign tag_translated[pipe] = (tag_load_valid_q[pipe] || tag_store_valid_q[pipe])
+    assign tag_translated[pipe] = (tag_load_valid_q[pipe] || tag_store_valid[pipe])
         && !tag_q[pipe].exception && !tag_q[pipe].address_only;
     assign tag_paddr[pipe] = tag_drain[pipe] ? tag_q[pipe].vaddr[PADDR_WIDTH-1:0]
                                              : tlb_agu_paddr_tag_i[pipe];
@@ -131,7 +165,8 @@ module rdl_agu_tag
             tag_paddr[pipe][DW_OFFSET_WIDTH+:BANK_INDEX_WIDTH],
             set: tag_paddr[pipe][LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH],
             way: lookup.way,
-            drain: tag_drain[pipe]
+            drain: tag_drain[pipe],
+            yields: tag_yields[pipe]
         };
 
     // Name every bank the operation in TAG may request, from registers only

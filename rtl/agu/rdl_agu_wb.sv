@@ -50,18 +50,20 @@ module rdl_agu_wb
 );
 
   logic [PIPE_COUNT-1:0] wb_load_valid_q;
-  logic [PIPE_COUNT-1:0] wb_store_valid_q;
+  logic [ADDR_PIPE_COUNT-1:0] wb_store_valid_q;
+  logic [PIPE_COUNT-1:0] wb_store_valid;
   logic wb_drain_valid_q;
   logic [PIPE_COUNT-1:0] wb_port_valid_q;
   wb_stage_t [PIPE_COUNT-1:0] wb_q;
 
-  // Take the store buffer writeback on a pipe with nothing in DATA, pipe 1 first
+  // Take the store buffer writeback on an address pipe with nothing in DATA, pipe 1 first
+  // Writeback slot 2 carries the load pipe's loads only.
   logic [PIPE_COUNT-1:0] sb_wb_take;
   wb_stage_t sb_wb_stage;
 
   always_comb begin
     sb_wb_take = '0;
-    for (int pipe = PIPE_COUNT - 1; pipe >= 0; pipe--) begin
+    for (int pipe = ADDR_PIPE_COUNT - 1; pipe >= 0; pipe--) begin
       if (sb_agu_wb_valid_i && (sb_wb_take == '0) && !data_load_live_i[pipe]
           && !data_store_live_i[pipe] && !((pipe == DRAIN_PIPE) && data_drain_valid_i)) begin
         sb_wb_take[pipe] = 1'b1;
@@ -85,7 +87,7 @@ module rdl_agu_wb
       wb_port_valid_q  <= '0;
     end else begin
       wb_load_valid_q  <= data_load_live_i;
-      wb_store_valid_q <= data_store_live_i;
+      wb_store_valid_q <= data_store_live_i[ADDR_PIPE_COUNT-1:0];
       wb_drain_valid_q <= data_drain_valid_i;
       wb_port_valid_q  <= data_port_valid_i | sb_wb_take;
     end
@@ -104,6 +106,8 @@ module rdl_agu_wb
   // WB stage
 
   localparam byte_mask_t FULL_MASK = '1;
+
+  assign wb_store_valid = PIPE_COUNT'(wb_store_valid_q);
 
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_wb
     data_t lanes;
@@ -156,17 +160,23 @@ module rdl_agu_wb
             }
         };
 
-    assign agu_sq_result_valid_wb_o[pipe] = wb_store_valid_q[pipe] && !wb_q[pipe].hold;
-    assign agu_sq_result_wb_o[pipe] = '{
-            index: sq_ptr_t'(wb_q[pipe].index),
-            done: wb_q[pipe].done,
-            exception: wb_q[pipe].exception,
-            wait_on: wb_q[pipe].wait_on,
-            addr: result_addr,
-            translated: wb_q[pipe].translated,
-            byte_mask: wb_q[pipe].mask,
-            second_ppn: wb_q[pipe].second_ppn
-        };
+    // Give the SQ the results of the address pipes, and tie off the load pipe's port
+    if (pipe < ADDR_PIPE_COUNT) begin : g_store_result
+      assign agu_sq_result_valid_wb_o[pipe] = wb_store_valid[pipe] && !wb_q[pipe].hold;
+      assign agu_sq_result_wb_o[pipe] = '{
+              index: sq_ptr_t'(wb_q[pipe].index),
+              done: wb_q[pipe].done,
+              exception: wb_q[pipe].exception,
+              wait_on: wb_q[pipe].wait_on,
+              addr: result_addr,
+              translated: wb_q[pipe].translated,
+              byte_mask: wb_q[pipe].mask,
+              second_ppn: wb_q[pipe].second_ppn
+          };
+    end else begin : g_no_store_result
+      assign agu_sq_result_valid_wb_o[pipe] = 1'b0;
+      assign agu_sq_result_wb_o[pipe] = '0;
+    end
 
     assign agu_top_wb_valid_o[pipe] = wb_port_valid_q[pipe];
     assign agu_top_wb_o[pipe] = '{
@@ -218,7 +228,7 @@ module rdl_agu_wb
       };
 
   assign wb_load_valid_o = wb_load_valid_q;
-  assign wb_store_valid_o = wb_store_valid_q;
+  assign wb_store_valid_o = wb_store_valid;
   assign wb_stage_o = wb_q;
 
 endmodule
