@@ -2,6 +2,7 @@
 
 module rdl_agu_checker
   import rdl_pkg::*;
+  import rdl_agu_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -9,6 +10,10 @@ module rdl_agu_checker
     // Ports
     input logic top_agu_flush_valid_i,
     input flush_t top_agu_flush_i,
+    input logic top_agu_load_pipe_enable_i,
+    input logic [PIPE_COUNT-1:0] top_agu_issue_valid_ag_i,
+    input addr_issue_t [PIPE_COUNT-1:0] top_agu_issue_ag_i,
+    input lq_info_t [PIPE_COUNT-1:0] lq_agu_info_ag_i,
     input logic [PIPE_COUNT-1:0] lq_agu_issue_valid_ag_i,
     input lq_issue_t [PIPE_COUNT-1:0] lq_agu_issue_ag_i,
     input logic [PIPE_COUNT-1:0] agu_lq_issue_grant_ag_o,
@@ -32,7 +37,8 @@ module rdl_agu_checker
     input wait_event_e drain_result_wait,
     input logic agu_dc_drain_write_valid_wb_o,
     input logic [PIPE_COUNT-1:0] agu_top_wb_valid_o,
-    input logic [PIPE_COUNT-1:0] wb_atomic,
+    input dc_bank_req_t [PIPE_COUNT-1:0] agu_dc_bank_req_tag_o,
+    input logic [PIPE_COUNT-1:0] agu_sq_park_valid_ag_o,
 
     // Internal state
     input logic [PIPE_COUNT-1:0] fresh_live,
@@ -41,26 +47,51 @@ module rdl_agu_checker
     input logic [PIPE_COUNT-1:0] select_sq,
     input logic [PIPE_COUNT-1:0][PIPE_COUNT-1:0] select_lq,
     input logic select_drain,
+    input logic [PIPE_COUNT-1:0] select_second,
+    input logic [PIPE_COUNT-1:0] ag_load,
     input logic drain_ready,
     input logic drain_overdue,
     input logic [PIPE_COUNT-1:0] tag_load_valid_q,
-    input logic [PIPE_COUNT-1:0] tag_store_valid_q,
+    input logic [PIPE_COUNT-1:0] tag_store_valid,
     input logic tag_drain_valid_q,
-    input logic [PIPE_COUNT-1:0][QUEUE_PTR_WIDTH-1:0] tag_index,
+    input tag_stage_t [PIPE_COUNT-1:0] tag_q,
     input logic [PIPE_COUNT-1:0] data_load_valid_q,
-    input logic [PIPE_COUNT-1:0] data_store_valid_q,
+    input logic [PIPE_COUNT-1:0] data_store_valid,
     input logic data_drain_valid_q,
-    input logic [PIPE_COUNT-1:0][QUEUE_PTR_WIDTH-1:0] data_index,
+    input data_stage_t [PIPE_COUNT-1:0] data_q,
+    input logic [PIPE_COUNT-1:0] data_lone,
+    input logic [PIPE_COUNT-1:0] wb_load_valid_q,
+    input logic [PIPE_COUNT-1:0] wb_store_valid,
     input logic wb_drain_valid_q,
-    input logic [PIPE_COUNT-1:0][BANK_COUNT-1:0] stage_drain_banks,
-    input logic [BANK_COUNT-1:0] wb_drain_banks,
-    input logic [SB_INDEX_WIDTH-1:0] wb_drain_entry,
+    input wb_stage_t [PIPE_COUNT-1:0] wb_q,
     input sb_index_t sb_agu_drain_head_i,
-    input logic [PIPE_COUNT-1:0] sb_wb_take,
-    input logic [PIPE_COUNT-1:0] data_second_part,
-    input logic [PIPE_COUNT-1:0] wb_first_held,
-    input logic [PIPE_COUNT-1:0][QUEUE_PTR_WIDTH-1:0] wb_index
+    input logic [PIPE_COUNT-1:0] sb_wb_take
 );
+
+  // Derive the stage views the properties compare
+  logic [PIPE_COUNT-1:0][QUEUE_PTR_WIDTH-1:0] tag_index;
+  logic [PIPE_COUNT-1:0][QUEUE_PTR_WIDTH-1:0] data_index;
+  logic [PIPE_COUNT-1:0][QUEUE_PTR_WIDTH-1:0] wb_index;
+  logic [PIPE_COUNT-1:0] wb_atomic;
+  logic [PIPE_COUNT-1:0] data_second_part;
+  logic [PIPE_COUNT-1:0] wb_first_held;
+  logic [1:0][BANK_COUNT-1:0] stage_drain_banks;
+  logic [BANK_COUNT-1:0] wb_drain_banks;
+  logic [SB_INDEX_WIDTH-1:0] wb_drain_entry;
+
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_view
+    assign tag_index[pipe] = tag_q[pipe].index;
+    assign data_index[pipe] = data_q[pipe].index;
+    assign wb_index[pipe] = wb_q[pipe].index;
+    assign wb_atomic[pipe] = wb_q[pipe].atomic;
+    assign data_second_part[pipe] = (data_load_valid_q[pipe] || data_store_valid[pipe])
+        && data_q[pipe].split.valid && data_q[pipe].split.part && !data_lone[pipe];
+    assign wb_first_held[pipe] = (wb_load_valid_q[pipe] || wb_store_valid[pipe]) && wb_q[pipe].hold;
+  end
+
+  assign stage_drain_banks = {data_q[DRAIN_PIPE].mask, tag_q[DRAIN_PIPE].mask};
+  assign wb_drain_banks = wb_q[DRAIN_PIPE].mask;
+  assign wb_drain_entry = wb_q[DRAIN_PIPE].index[SB_INDEX_WIDTH-1:0];
 
   default clocking @(posedge clk_i);
   endclocking
@@ -74,13 +105,12 @@ module rdl_agu_checker
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_pipe
     logic [PIPE_COUNT+2:0] pipe_select;
 
-    assign pipe_select = {
-      select_fresh[pipe],
-      select_sq[pipe],
-      (pipe == 0) && select_drain,
-      select_lq[0][pipe],
-      select_lq[PIPE_COUNT-1][pipe]
-    };
+    always_comb begin
+      pipe_select = {select_fresh[pipe], select_sq[pipe], (pipe == 0) && select_drain, PIPE_COUNT'(0)};
+      for (int candidate = 0; candidate < PIPE_COUNT; candidate++) begin
+        pipe_select[candidate] = select_lq[candidate][pipe];
+      end
+    end
 
     a_one_op_per_pipe :
     assert property ($onehot0(pipe_select));
@@ -88,14 +118,17 @@ module rdl_agu_checker
     a_fresh_starts_or_parks :
     assert property (fresh_live[pipe] |-> (select_fresh[pipe] != (park_lq[pipe] || park_sq[pipe])));
 
+    // A faulting operand parks only on the closed load pipe
     a_park_only_live :
-    assert property ((park_lq[pipe] || park_sq[pipe]) |-> fresh_live[pipe] && !fresh_fault[pipe]);
+    assert property ((park_lq[pipe] || park_sq[pipe]) |-> fresh_live[pipe]
+        && (!fresh_fault[pipe] || ((pipe == LOAD_PIPE) && !top_agu_load_pipe_enable_i)));
 
     a_park_one_queue :
     assert property (!(park_lq[pipe] && park_sq[pipe]));
 
     a_fault_takes_pipe :
-    assert property (fresh_live[pipe] && fresh_fault[pipe] |-> select_fresh[pipe]);
+    assert property (fresh_live[pipe] && fresh_fault[pipe]
+        && ((pipe != LOAD_PIPE) || top_agu_load_pipe_enable_i) |-> select_fresh[pipe]);
 
     a_tag_port_free :
     assert property (agu_dc_tag_read_valid_ag_o[pipe] |-> !dc_agu_tag_block_ag_i[pipe]);
@@ -106,12 +139,12 @@ module rdl_agu_checker
     // Stage contents
     a_tag_one_kind :
     assert property ($onehot0(
-        {tag_load_valid_q[pipe], tag_store_valid_q[pipe], (pipe == 0) && tag_drain_valid_q}
+        {tag_load_valid_q[pipe], tag_store_valid[pipe], (pipe == 0) && tag_drain_valid_q}
     ));
 
     a_data_one_kind :
     assert property ($onehot0(
-        {data_load_valid_q[pipe], data_store_valid_q[pipe], (pipe == 0) && data_drain_valid_q}
+        {data_load_valid_q[pipe], data_store_valid[pipe], (pipe == 0) && data_drain_valid_q}
     ));
 
     // Flush leaves no younger operation behind
@@ -121,7 +154,7 @@ module rdl_agu_checker
     )));
 
     a_flush_tag_store :
-    assert property (top_agu_flush_valid_i |=> !(tag_store_valid_q[pipe] && !sq_ptr_older(
+    assert property (top_agu_flush_valid_i |=> !(tag_store_valid[pipe] && !sq_ptr_older(
         sq_ptr_t'(tag_index[pipe]), $past(top_agu_flush_i.sq_index)
     )));
 
@@ -131,7 +164,7 @@ module rdl_agu_checker
     )));
 
     a_flush_data_store :
-    assert property (top_agu_flush_valid_i |=> !(data_store_valid_q[pipe] && !sq_ptr_older(
+    assert property (top_agu_flush_valid_i |=> !(data_store_valid[pipe] && !sq_ptr_older(
         sq_ptr_t'(data_index[pipe]), $past(top_agu_flush_i.sq_index)
     )));
 
@@ -204,15 +237,26 @@ module rdl_agu_checker
     assert property (agu_lq_issue_grant_ag_o[candidate] |-> lq_agu_issue_valid_ag_i[candidate]);
   end
 
-  a_lq_replay_order :
-  assert property (lq_agu_issue_valid_ag_i[0] && lq_agu_issue_valid_ag_i[1] |-> lq_ptr_older(
-      lq_agu_issue_ag_i[0].index, lq_agu_issue_ag_i[1].index
-  ));
+  // A faulting fresh operand can take the pipe that the older candidate was placed on, and a
+  // candidate that is not a plain load may find only the load pipe free
+  for (genvar candidate = 1; candidate < PIPE_COUNT; candidate++) begin : g_candidate_order
+    logic older_plain;
 
-  // A faulting fresh operand can take the pipe that the older candidate was placed on
-  a_lq_replay_oldest_first :
-  assert property (agu_lq_issue_grant_ag_o[1] && lq_agu_issue_valid_ag_i[0]
-      && !(|(fresh_live & fresh_fault)) |-> agu_lq_issue_grant_ag_o[0]);
+    assign older_plain = lq_agu_issue_ag_i[candidate-1].info.opcode.op == MEM_LOAD;
+
+    a_lq_replay_order :
+    assert property (lq_agu_issue_valid_ag_i[candidate-1] && lq_agu_issue_valid_ag_i[candidate]
+        |-> lq_ptr_older(lq_agu_issue_ag_i[candidate-1].index, lq_agu_issue_ag_i[candidate].index));
+
+    a_lq_replay_oldest_first :
+    assert property (agu_lq_issue_grant_ag_o[candidate] && lq_agu_issue_valid_ag_i[candidate-1]
+        && older_plain && !(|(fresh_live & fresh_fault)) |-> agu_lq_issue_grant_ag_o[candidate-1]);
+
+    // An older candidate is never placed on a higher pipe than a younger one
+    a_lq_replay_lower_pipe :
+    assert property (agu_lq_issue_grant_ag_o[candidate] && agu_lq_issue_grant_ag_o[candidate-1]
+        |-> select_lq[candidate-1] < select_lq[candidate]);
+  end
 
   a_sq_grant_one_pipe :
   assert property ($onehot0(select_sq));
@@ -226,6 +270,70 @@ module rdl_agu_checker
   assert property (agu_sb_drain_grant_ag_o |-> sb_agu_drain_valid_ag_i && drain_ready);
 
   // Drains in flight one behind another never share a bank
+  // Load pipe: plain loads only, nothing new while it is turned off
+  a_load_pipe_fresh_plain :
+  assert property (fresh_live[LOAD_PIPE] |-> (top_agu_issue_ag_i[LOAD_PIPE].target == QUEUE_LQ)
+      && (lq_agu_info_ag_i[LOAD_PIPE].opcode.op == MEM_LOAD));
+
+  a_load_pipe_ignores_other :
+  assert property (top_agu_issue_valid_ag_i[LOAD_PIPE] &&
+      !((top_agu_issue_ag_i[LOAD_PIPE].target == QUEUE_LQ)
+      && (lq_agu_info_ag_i[LOAD_PIPE].opcode.op == MEM_LOAD))
+      |-> !select_fresh[LOAD_PIPE] && !park_lq[LOAD_PIPE] && !park_sq[LOAD_PIPE]);
+
+  a_load_pipe_no_sq_park :
+  assert property (!agu_sq_park_valid_ag_o[LOAD_PIPE]);
+
+  a_load_pipe_no_store :
+  assert property (!select_sq[LOAD_PIPE] && !tag_store_valid[LOAD_PIPE]
+      && !data_store_valid[LOAD_PIPE] && !wb_store_valid[LOAD_PIPE]
+      && !agu_sq_result_valid_wb_o[LOAD_PIPE] && !sb_wb_take[LOAD_PIPE]);
+
+  a_load_pipe_closed :
+  assert property (!top_agu_load_pipe_enable_i
+      |-> !(ag_load[LOAD_PIPE] && !select_second[LOAD_PIPE]));
+
+  a_load_pipe_closed_parks :
+  assert property (!top_agu_load_pipe_enable_i && fresh_live[LOAD_PIPE] |-> park_lq[LOAD_PIPE]);
+
+  a_load_pipe_tag_plain :
+  assert property (tag_load_valid_q[LOAD_PIPE] |-> !tag_q[LOAD_PIPE].atomic
+      && !tag_q[LOAD_PIPE].store_class && !tag_q[LOAD_PIPE].address_only);
+
+  a_load_pipe_data_plain :
+  assert property (data_load_valid_q[LOAD_PIPE] |-> !data_q[LOAD_PIPE].atomic
+      && !data_q[LOAD_PIPE].store_class && !data_q[LOAD_PIPE].address_only);
+
+  a_load_pipe_wb_plain :
+  assert property (wb_load_valid_q[LOAD_PIPE] |-> !wb_q[LOAD_PIPE].atomic);
+
+  for (genvar candidate = 0; candidate < PIPE_COUNT; candidate++) begin : g_load_pipe_grant
+    a_load_pipe_replay_plain :
+    assert property (select_lq[candidate][LOAD_PIPE]
+        |-> lq_agu_issue_ag_i[candidate].info.opcode.op == MEM_LOAD);
+  end
+
+  // Bank yields: the younger of two loads, otherwise the higher pipe
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_yield
+    a_yield_not_self :
+    assert property (!agu_dc_bank_req_tag_o[pipe].yields[pipe]);
+
+    for (genvar other = pipe + 1; other < PIPE_COUNT; other++) begin : g_other
+      logic both_loads;
+      logic other_older;
+
+      assign both_loads = tag_load_valid_q[pipe] && tag_load_valid_q[other];
+      assign other_older = lq_ptr_older(lq_ptr_t'(tag_q[other].index), lq_ptr_t'(tag_q[pipe].index));
+
+      a_yield_one_way :
+      assert property (agu_dc_bank_req_tag_o[pipe].yields[other]
+          != agu_dc_bank_req_tag_o[other].yields[pipe]);
+
+      a_yield_by_age :
+      assert property (agu_dc_bank_req_tag_o[other].yields[pipe] == !(both_loads && other_older));
+    end
+  end
+
   a_drain_tag_data_banks :
   assert property (tag_drain_valid_q && data_drain_valid_q |->
       (stage_drain_banks[0] & stage_drain_banks[1]) == '0);
@@ -292,6 +400,10 @@ bind rdl_agu rdl_agu_checker u_rdl_agu_checker (
     .rst_ni,
     .top_agu_flush_valid_i,
     .top_agu_flush_i,
+    .top_agu_load_pipe_enable_i,
+    .top_agu_issue_valid_ag_i,
+    .top_agu_issue_ag_i,
+    .lq_agu_info_ag_i,
     .lq_agu_issue_valid_ag_i,
     .lq_agu_issue_ag_i,
     .agu_lq_issue_grant_ag_o,
@@ -315,38 +427,31 @@ bind rdl_agu rdl_agu_checker u_rdl_agu_checker (
     .drain_result_wait(agu_sb_drain_result_wb_o.wait_on.kind),
     .agu_dc_drain_write_valid_wb_o,
     .agu_top_wb_valid_o,
-    .wb_atomic({u_wb.wb_q[1].atomic, u_wb.wb_q[0].atomic}),
+    .agu_dc_bank_req_tag_o,
+    .agu_sq_park_valid_ag_o,
     .fresh_live(u_slot.fresh_live),
     .fresh_fault(u_slot.fresh_fault),
     .select_fresh(u_slot.select_fresh),
     .select_sq(u_slot.select_sq),
     .select_lq(u_slot.select_lq),
     .select_drain(u_slot.select_drain),
+    .select_second(u_slot.select_second),
+    .ag_load(u_slot.ag_load),
     .drain_ready(u_slot.drain_ready),
     .drain_overdue(u_slot.drain_wait_count_q == u_slot.DRAIN_WAIT_LIMIT),
     .tag_load_valid_q(u_tag.tag_load_valid_q),
-    .tag_store_valid_q(u_tag.tag_store_valid_q),
+    .tag_store_valid(u_tag.tag_store_valid),
     .tag_drain_valid_q(u_tag.tag_drain_valid_q),
-    .tag_index({u_tag.tag_q[1].index, u_tag.tag_q[0].index}),
+    .tag_q(u_tag.tag_q),
     .data_load_valid_q(u_data.data_load_valid_q),
-    .data_store_valid_q(u_data.data_store_valid_q),
+    .data_store_valid(u_data.data_store_valid),
     .data_drain_valid_q(u_data.data_drain_valid_q),
-    .data_index({u_data.data_q[1].index, u_data.data_q[0].index}),
+    .data_q(u_data.data_q),
+    .data_lone(u_data.data_lone),
+    .wb_load_valid_q(u_wb.wb_load_valid_q),
+    .wb_store_valid(u_wb.wb_store_valid),
     .wb_drain_valid_q(u_wb.wb_drain_valid_q),
-    .stage_drain_banks({u_data.data_q[0].mask, u_tag.tag_q[0].mask}),
-    .wb_drain_banks(u_wb.wb_q[0].mask),
-    .wb_drain_entry(u_wb.wb_q[0].index[rdl_pkg::SB_INDEX_WIDTH-1:0]),
+    .wb_q(u_wb.wb_q),
     .sb_agu_drain_head_i,
-    .sb_wb_take(u_wb.sb_wb_take),
-    .data_second_part({
-      (u_data.data_load_valid_q[1] || u_data.data_store_valid_q[1]) && u_data.data_q[1].split.valid
-          && u_data.data_q[1].split.part && !u_data.data_lone[1],
-      (u_data.data_load_valid_q[0] || u_data.data_store_valid_q[0]) && u_data.data_q[0].split.valid
-          && u_data.data_q[0].split.part && !u_data.data_lone[0]
-    }),
-    .wb_first_held({
-      (u_wb.wb_load_valid_q[1] || u_wb.wb_store_valid_q[1]) && u_wb.wb_q[1].hold,
-      (u_wb.wb_load_valid_q[0] || u_wb.wb_store_valid_q[0]) && u_wb.wb_q[0].hold
-    }),
-    .wb_index({u_wb.wb_q[1].index, u_wb.wb_q[0].index})
+    .sb_wb_take(u_wb.sb_wb_take)
 );

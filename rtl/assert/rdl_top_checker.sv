@@ -1,4 +1,4 @@
-// Cluster port assertions
+// Top-level port assertions
 
 module rdl_top_checker
   import rdl_pkg::*;
@@ -22,7 +22,12 @@ module rdl_top_checker
     input logic req_head_valid_q,
     input logic req_skid_valid_q,
     input logic req_skid_to_head,
-    input logic req_push_to_skid
+    input logic req_push_to_skid,
+
+    // Load pipe operand slot, as registered, with the entry it names
+    input logic load_slot_valid_q,
+    input addr_issue_t load_slot_q,
+    input lq_info_t load_slot_info
 );
 
   logic [BEAT_WIDTH-1:0] skid_data_q;
@@ -99,9 +104,16 @@ module rdl_top_checker
       (lsu_l2_sresp_o.op == SRESP_SNOOP_ACK_DATA) && !lsu_l2_sresp_o.beat |=>
       lsu_l2_sresp_valid_o && (lsu_l2_sresp_o.op == SRESP_SNOOP_ACK_DATA) && lsu_l2_sresp_o.beat);
 
+  // Operand slot 2 carries plain loads only
+  // The LSU ignores anything else there, so the operation would never complete.
+  a_load_slot_plain_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_slot_valid_q |-> (load_slot_q.target == QUEUE_LQ)
+      && (load_slot_info.opcode.op == MEM_LOAD));
+
 endmodule
 
-bind rdl_top_cluster rdl_top_checker u_rdl_top_checker (
+bind rdl_top rdl_top_checker u_rdl_top_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .lsu_l2_req_valid_o(lsu_l2_req_valid_o),
@@ -113,11 +125,14 @@ bind rdl_top_cluster rdl_top_checker u_rdl_top_checker (
     .lsu_l2_sresp_valid_o(lsu_l2_sresp_valid_o),
     .lsu_l2_sresp_o(lsu_l2_sresp_o),
     .l2_lsu_sresp_ready_i(l2_lsu_sresp_ready_i),
-    .coh_top_req_valid(coh_top_req_valid_i),
-    .coh_top_req(coh_top_req_i),
-    .top_coh_req_ready(top_coh_req_ready_o),
-    .req_head_valid_q(req_head_valid_q),
-    .req_skid_valid_q(req_skid_valid_q),
-    .req_skid_to_head(req_skid_to_head),
-    .req_push_to_skid(req_push_to_skid)
+    .coh_top_req_valid(u_cluster.coh_top_req_valid_i),
+    .coh_top_req(u_cluster.coh_top_req_i),
+    .top_coh_req_ready(u_cluster.top_coh_req_ready_o),
+    .req_head_valid_q(u_cluster.req_head_valid_q),
+    .req_skid_valid_q(u_cluster.req_skid_valid_q),
+    .req_skid_to_head(u_cluster.req_skid_to_head),
+    .req_push_to_skid(u_cluster.req_push_to_skid),
+    .load_slot_valid_q(addr_valid_q[rdl_pkg::LOAD_PIPE]),
+    .load_slot_q(addr_q[rdl_pkg::LOAD_PIPE]),
+    .load_slot_info(lq_agu_info_ag[rdl_pkg::LOAD_PIPE])
 );

@@ -294,6 +294,7 @@ module rdl_top
   logic [MDP_MONITOR_WIDTH-1:0] csr_mdp_window;
   logic [MDP_MONITOR_WIDTH-1:0] csr_mdp_threshold;
   logic csr_mdp_clear;
+  logic top_load_pipe_enable;
   logic mdp_top_busy;
   color_t mdp_top_global_color;
   logic mdp_top_color_enable;
@@ -491,6 +492,7 @@ module rdl_top
       .csr_mdp_threshold_o(csr_mdp_threshold),
       .csr_mdp_clear_o(csr_mdp_clear),
       .mdp_csr_busy_i(mdp_top_busy),
+      .csr_top_load_pipe_enable_o(top_load_pipe_enable),
       .csr_tlb_pmp_cfg_o(csr_tlb_pmp_cfg),
       .csr_tlb_pmp_addr_o(csr_tlb_pmp_addr)
   );
@@ -761,6 +763,7 @@ module rdl_top
       .top_agu_xlate_ctx_i(xlate_ctx_q),
       .top_agu_flush_valid_i(flush_valid_q),
       .top_agu_flush_i(flush_q),
+      .top_agu_load_pipe_enable_i(top_load_pipe_enable),
       .agu_lq_info_index_ag_o(agu_lq_info_index_ag),
       .lq_agu_info_ag_i(lq_agu_info_ag),
       .lq_agu_issue_valid_ag_i(lq_agu_issue_valid_ag),

@@ -18,6 +18,8 @@ module rdl_top_csr
     output logic csr_mdp_clear_o,
     input logic mdp_csr_busy_i,
 
+    output logic csr_top_load_pipe_enable_o,
+
     output pmp_cfg_t  [PMP_ENTRIES-1:0] csr_tlb_pmp_cfg_o,
     output pmp_addr_t [PMP_ENTRIES-1:0] csr_tlb_pmp_addr_o
 );
@@ -31,11 +33,13 @@ module rdl_top_csr
   logic [15:0] mdp_window_q;
   logic [15:0] mdp_threshold_q;
   logic mdp_clear_q;
+  logic load_pipe_enable_q;
   logic resp_valid_q;
   csr_resp_t resp_q;
 
   logic is_mdpctl;
   logic is_mdpmon;
+  logic is_lsuctl;
   logic is_pmpcfg;
   logic is_pmpaddr;
   logic cfg_high;
@@ -51,6 +55,7 @@ module rdl_top_csr
 
   assign is_mdpctl  = (core_csr_i.addr == CSR_MDPCTL);
   assign is_mdpmon  = (core_csr_i.addr == CSR_MDPMON);
+  assign is_lsuctl  = (core_csr_i.addr == CSR_LSUCTL);
   assign is_pmpcfg  = (core_csr_i.addr == CSR_PMPCFG0) || (core_csr_i.addr == CSR_PMPCFG2);
   assign is_pmpaddr = (core_csr_i.addr[CSR_ADDR_WIDTH-1:4] == CSR_PMPADDR0[CSR_ADDR_WIDTH-1:4]);
   assign cfg_high   = (core_csr_i.addr == CSR_PMPCFG2);
@@ -64,6 +69,8 @@ module rdl_top_csr
       resp_d.rdata = XLEN'({mdp_csr_busy_i, 6'd0, mdp_mode_q});
     end else if (is_mdpmon) begin
       resp_d.rdata = {32'd0, mdp_threshold_q, mdp_window_q};
+    end else if (is_lsuctl) begin
+      resp_d.rdata = XLEN'(load_pipe_enable_q) << LSUCTL_LOAD_PIPE_BIT;
     end else if (is_pmpcfg) begin
       resp_d.rdata = cfg_rdata;
     end else if (is_pmpaddr) begin
@@ -143,6 +150,17 @@ module rdl_top_csr
     end
   end
 
+  // Write the load pipe enable
+  // The register is read by the pipes in the cycle after the write, which is the second cycle
+  // after the core's request because the request passes the input register first.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_pipe_enable_q <= 1'b1;
+    end else if (core_csr_valid_i && core_csr_i.write && is_lsuctl) begin
+      load_pipe_enable_q <= core_csr_i.wdata[LSUCTL_LOAD_PIPE_BIT];
+    end
+  end
+
   // Pulse the predictor clear
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,6 +192,7 @@ module rdl_top_csr
   assign csr_mdp_window_o = mdp_window_q;
   assign csr_mdp_threshold_o = mdp_threshold_q;
   assign csr_mdp_clear_o = mdp_clear_q;
+  assign csr_top_load_pipe_enable_o = load_pipe_enable_q;
   assign csr_tlb_pmp_cfg_o = pmp_cfg_q;
   assign csr_tlb_pmp_addr_o = pmp_addr_q;
 
