@@ -105,6 +105,8 @@ module rdl_agu_tb;
   mshr_id_t [PIPE_COUNT-1:0] s_mshr_id;
   logic s_sb_wb_valid;
   writeback_t s_sb_wb;
+  logic s_load_pipe_enable;
+  logic s_color_held;
 
   // Stand-in state
   lq_info_t lq_info_mem[LQ_DEPTH];
@@ -178,6 +180,7 @@ module rdl_agu_tb;
       .top_agu_xlate_ctx_i(s_ctx),
       .top_agu_flush_valid_i(s_flush_valid),
       .top_agu_flush_i(s_flush),
+      .top_agu_load_pipe_enable_i(s_load_pipe_enable),
       .agu_lq_info_index_ag_o(agu_lq_info_index_ag),
       .lq_agu_info_ag_i(lq_agu_info_ag),
       .lq_agu_issue_valid_ag_i(s_lq_valid),
@@ -192,7 +195,7 @@ module rdl_agu_tb;
       .lq_agu_part_data_i('0),
       .lq_agu_part_lanes_data_i('0),
       .lq_agu_color_ag_i('0),
-      .lq_agu_color_held_ag_i(1'b0),
+      .lq_agu_color_held_ag_i(s_color_held),
       .mdp_agu_color_enable_i(1'b0),
       .mdp_agu_global_color_i(2'd0),
       .agu_mdp_idle_slots_ag_o(agu_mdp_idle_slots_ag),
@@ -380,8 +383,16 @@ module rdl_agu_tb;
                                                         dc_bank_req_t [PIPE_COUNT-1:0] req,
                                                         logic [PIPE_COUNT-1:0] available);
     logic [PIPE_COUNT-1:0] grant;
-    grant[0] = valid[0] && available[0];
-    grant[1] = valid[1] && available[1] && !(valid[0] && (req[0].banks & req[1].banks) != '0);
+    // A request loses a shared bank to every pipe it yields to
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      grant[pipe] = valid[pipe] && available[pipe];
+      for (int other = 0; other < PIPE_COUNT; other++) begin
+        if (other != pipe && valid[other] && req[pipe].yields[other]
+            && (req[pipe].banks & req[other].banks) != '0) begin
+          grant[pipe] = 1'b0;
+        end
+      end
+    end
     return grant;
   endfunction
 
@@ -499,6 +510,12 @@ module rdl_agu_tb;
   int unsigned cov_drain_way;
   int unsigned cov_way_cross;
   int unsigned cov_sb_wb_beside[PIPE_COUNT];
+  int unsigned cov_load_pipe_fresh;
+  int unsigned cov_load_pipe_replay;
+  int unsigned cov_load_pipe_closed_park;
+  int unsigned cov_load_slot_ignored;
+  int unsigned cov_monitor_entered[PIPE_COUNT+1];
+  int unsigned cov_bank_age_lost;
   int unsigned drop_percent;
 
   int drop_seed;
@@ -788,6 +805,23 @@ module rdl_agu_tb;
   endfunction
 
   // One model cycle: predict every output of this cycle, compare, advance
+  // Yield bits of a pipe in TAG: between two loads the younger yields, otherwise the higher pipe
+  function automatic logic [PIPE_COUNT-1:0] expected_yields(int pipe);
+    logic [PIPE_COUNT-1:0] yields;
+    yields = '0;
+    for (int other = 0; other < PIPE_COUNT; other++) begin
+      if (other == pipe) continue;
+      // The random traffic can give two pipes one LQ pointer, which then counts as no order
+      if (m_tag[pipe].kind == KIND_LOAD && m_tag[other].kind == KIND_LOAD
+          && m_tag[pipe].index != m_tag[other].index) begin
+        yields[other] = lq_ptr_older(lq_ptr_t'(m_tag[other].index), lq_ptr_t'(m_tag[pipe].index));
+      end else begin
+        yields[other] = other < pipe;
+      end
+    end
+    return yields;
+  endfunction
+
   task automatic model_cycle();
     model_op_t ag_op[PIPE_COUNT];
     model_op_t tag_next[PIPE_COUNT];
@@ -798,8 +832,11 @@ module rdl_agu_tb;
     logic [PIPE_COUNT-1:0] fresh_is_load;
     exc_cause_e fresh_cause[PIPE_COUNT];
     logic [63:0] fresh_vaddr[PIPE_COUNT];
+    logic [PIPE_COUNT-1:0] open;
     logic [PIPE_COUNT-1:0] taken;
     logic [PIPE_COUNT-1:0] expect_lq_grant;
+    int entered;
+    logic [1:0] expect_idle;
     logic expect_sq_grant;
     logic expect_drain_grant;
     logic drain_in_order;
@@ -829,7 +866,8 @@ module rdl_agu_tb;
       lq_info_t  linfo;
       sq_info_t  sinfo;
       mem_size_e size;
-      fresh_is_load[pipe] = s_fresh[pipe].target == QUEUE_LQ;
+      // The load slot takes plain loads only and ignores anything else
+      fresh_is_load[pipe] = (pipe == LOAD_PIPE) || (s_fresh[pipe].target == QUEUE_LQ);
       linfo = lq_info_mem[s_fresh[pipe].index[LQ_INDEX_WIDTH-1:0]];
       sinfo = (int'(s_fresh[pipe].index[SQ_INDEX_WIDTH-1:0]) < SQ_DEPTH)
           ? sq_info_mem[s_fresh[pipe].index[SQ_INDEX_WIDTH-1:0]] : '0;
@@ -841,9 +879,18 @@ module rdl_agu_tb;
                      fresh_fault[pipe], fresh_cause[pipe]);
       fresh_live[pipe] = s_fresh_valid[pipe] && !(
           fresh_is_load[pipe] ? lq_flushed(s_fresh[pipe].index) : sq_flushed(s_fresh[pipe].index));
-      if (s_fresh_valid[pipe] && !fresh_live[pipe]) cov_flush_drop++;
+      if (pipe == LOAD_PIPE && !(s_fresh[pipe].target == QUEUE_LQ && linfo.opcode.op == MEM_LOAD))
+      begin
+        if (s_fresh_valid[pipe]) cov_load_slot_ignored++;
+        fresh_live[pipe] = 1'b0;
+      end else if (s_fresh_valid[pipe] && !fresh_live[pipe]) begin
+        cov_flush_drop++;
+      end
       fresh_eligible[pipe] = !fresh_is_load[pipe] || !s_unknown_valid ||
           !sq_ptr_older(s_unknown, linfo.sq_boundary);
+      if (pipe == LOAD_PIPE) begin
+        `EXPECT_EQ(agu_sq_info_index_ag[pipe], sq_ptr_t'(0), "no sq info read on the load slot")
+      end
       if (fresh_is_load[pipe]) begin
         `EXPECT_EQ(agu_lq_info_index_ag[pipe], lq_ptr_t'(s_fresh[pipe].index), "lq info index")
       end else begin
@@ -873,6 +920,8 @@ module rdl_agu_tb;
     drain_ready = s_drain_valid && !drain_held(s_drain.banks);
 
     // AG: slot priority, rule by rule, with the faults applied at the end
+    open = '1;
+    open[LOAD_PIPE] = s_load_pipe_enable;
     taken = '0;
     expect_lq_grant = '0;
     expect_sq_grant = 1'b0;
@@ -906,10 +955,10 @@ module rdl_agu_tb;
     if (sq_live) begin
       int chosen;
       chosen = -1;
-      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      for (int pipe = 0; pipe < ADDR_PIPE_COUNT; pipe++) begin
         if (chosen < 0 && !taken[pipe] && s_block[pipe]) chosen = pipe;
       end
-      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      for (int pipe = 0; pipe < ADDR_PIPE_COUNT; pipe++) begin
         if (chosen < 0 && !taken[pipe]) chosen = pipe;
       end
       if (chosen >= 0) begin
@@ -932,11 +981,15 @@ module rdl_agu_tb;
       int chosen;
       chosen = -1;
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-        if (lq_live[c] && chosen < 0 && !taken[pipe] && !s_block[pipe]) chosen = pipe;
+        if (lq_live[c] && chosen < 0 && !taken[pipe] && !s_block[pipe] && open[pipe]
+            && (pipe != LOAD_PIPE || s_lq[c].info.opcode.op == MEM_LOAD)) begin
+          chosen = pipe;
+        end
       end
       if (chosen >= 0) begin
         expect_lq_grant[c] = 1'b1;
         lq_pipe[c] = chosen;
+        if (chosen == LOAD_PIPE) cov_load_pipe_replay++;
         taken[chosen] = 1'b1;
         ag_op[chosen] = empty_op();
         ag_op[chosen].kind = KIND_LOAD;
@@ -957,7 +1010,7 @@ module rdl_agu_tb;
       end
     end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      if (fresh_live[pipe] && !taken[pipe] && fresh_eligible[pipe]
+      if (fresh_live[pipe] && !taken[pipe] && fresh_eligible[pipe] && open[pipe]
           && !(fresh_is_load[pipe] && s_block[pipe])) begin
         expect_fresh_start[pipe] = 1'b1;
         taken[pipe] = 1'b1;
@@ -976,9 +1029,10 @@ module rdl_agu_tb;
       ag_op[0].mask = s_drain.banks;
     end
 
-    // A faulting fresh operand takes its own pipe from whatever was placed there
+    // A faulting fresh operand takes its own pipe from whatever was placed there, unless that
+    // is the closed load pipe
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      if (fresh_live[pipe] && fresh_fault[pipe]) begin
+      if (fresh_live[pipe] && fresh_fault[pipe] && open[pipe]) begin
         if (sq_pipe == pipe) expect_sq_grant = 1'b0;
         for (int c = 0; c < CANDIDATES; c++) begin
           if (lq_pipe[c] == pipe) expect_lq_grant[c] = 1'b0;
@@ -995,6 +1049,17 @@ module rdl_agu_tb;
       end
     end
     if (taken == '1) cov_both_pipes++;
+    if (expect_fresh_start[LOAD_PIPE]) cov_load_pipe_fresh++;
+    if (fresh_live[LOAD_PIPE] && !open[LOAD_PIPE]) cov_load_pipe_closed_park++;
+
+    // AG: port monitor, two minus the ops entering when a load is held by its color
+    entered = 0;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (ag_op[pipe].kind != KIND_NONE) entered++;
+    end
+    expect_idle = (s_color_held && entered < 2) ? 2'(2 - entered) : 2'd0;
+    if (s_color_held) cov_monitor_entered[entered]++;
+    `EXPECT_EQ(agu_mdp_idle_slots_ag, expect_idle, "idle slots")
 
     // AG: compare grants, parks, tag reads and lookups
     `EXPECT_EQ(agu_lq_issue_grant_ag, expect_lq_grant, "lq grant")
@@ -1004,7 +1069,7 @@ module rdl_agu_tb;
       logic park;
       logic tag_read;
       logic lookup;
-      park = fresh_live[pipe] && !fresh_fault[pipe] && !expect_fresh_start[pipe];
+      park = fresh_live[pipe] && !expect_fresh_start[pipe];
       `EXPECT_EQ(agu_lq_park_valid_ag[pipe], park && fresh_is_load[pipe], "lq park valid")
       `EXPECT_EQ(agu_sq_park_valid_ag[pipe], park && !fresh_is_load[pipe], "sq park valid")
       if (park) begin
@@ -1012,7 +1077,7 @@ module rdl_agu_tb;
         expected_park = '{
             index: s_fresh[pipe].index,
             addr: fresh_vaddr[pipe][47:0],
-            addr_fault: 1'b0
+            addr_fault: fresh_fault[pipe]
         };
         if (fresh_is_load[pipe]) begin
           `EXPECT_EQ(agu_lq_park_ag[pipe], expected_park, "lq park")
@@ -1021,6 +1086,9 @@ module rdl_agu_tb;
           `EXPECT_EQ(agu_sq_park_ag[pipe], expected_park, "sq park")
           cov_park_store++;
         end
+      end
+      if (pipe == LOAD_PIPE) begin
+        `EXPECT_EQ(agu_sq_park_ag[pipe], park_t'(0), "no sq park on the load slot")
       end
       tag_read = (ag_op[pipe].kind == KIND_LOAD && !ag_op[pipe].exception)
           || ag_op[pipe].kind == KIND_DRAIN || (ag_op[pipe].kind == KIND_STORE && !s_block[pipe]);
@@ -1077,7 +1145,8 @@ module rdl_agu_tb;
           banks: op.kind == KIND_DRAIN ? op.mask : byte_mask_t'(1) << op.paddr[5:3],
           set: op.paddr[11:6],
           way: op.lookup.way,
-          drain: op.kind == KIND_DRAIN
+          drain: op.kind == KIND_DRAIN,
+          yields: expected_yields(pipe)
       };
       `EXPECT_EQ(agu_dc_bank_req_valid_tag[pipe], bank_valid[pipe], "bank request valid")
       if (bank_valid[pipe]) begin
@@ -1124,6 +1193,14 @@ module rdl_agu_tb;
       tag_next[pipe] = live ? op : empty_op();
     end
     bank_grant = bank_grants(bank_valid, bank_req, s_grant);
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      for (int other = pipe + 1; other < PIPE_COUNT; other++) begin
+        if (bank_valid[pipe] && bank_valid[other] && bank_req[pipe].yields[other]
+            && (bank_req[pipe].banks & bank_req[other].banks) != '0) begin
+          cov_bank_age_lost++;
+        end
+      end
+    end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       tag_next[pipe].grant = bank_grant[pipe];
     end
@@ -1263,13 +1340,13 @@ module rdl_agu_tb;
       data_next[pipe] = live ? op : empty_op();
     end
 
-    // Store buffer writeback on a pipe with nothing in DATA, pipe 1 first
+    // Store buffer writeback on an address pipe with nothing in DATA, pipe 1 first
     sb_wb_pipe = -1;
     if (s_sb_wb_valid) begin
-      for (int pipe = PIPE_COUNT - 1; pipe >= 0; pipe--) begin
+      for (int pipe = ADDR_PIPE_COUNT - 1; pipe >= 0; pipe--) begin
         if (sb_wb_pipe < 0 && data_next[pipe].kind == KIND_NONE) sb_wb_pipe = pipe;
       end
-      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      for (int pipe = 0; pipe < ADDR_PIPE_COUNT; pipe++) begin
         if (data_next[pipe].kind != KIND_NONE && data_next[1-pipe].kind == KIND_NONE) begin
           cov_sb_wb_beside[pipe]++;
         end
@@ -1291,6 +1368,10 @@ module rdl_agu_tb;
       `EXPECT_EQ(agu_lq_result_valid_wb[pipe], op.kind == KIND_LOAD && !op.hold, "lq result valid")
       `EXPECT_EQ(agu_sq_result_valid_wb[pipe], op.kind == KIND_STORE && !op.hold, "sq result valid")
       `EXPECT_EQ(agu_top_wb_valid[pipe], op.port_valid, "writeback valid")
+      if (pipe == LOAD_PIPE) begin
+        `EXPECT_EQ(agu_sq_result_wb[pipe], sq_result_t'(0), "no sq result on the load pipe")
+        `EXPECT_EQ(agu_sq_way_wb[pipe], store_way_t'(0), "no store way on the load pipe")
+      end
       if (op.kind == KIND_LOAD && !op.hold) begin
         `EXPECT_EQ(agu_lq_result_wb[pipe].index, lq_ptr_t'(op.index), "lq result index")
         `EXPECT_EQ(agu_lq_result_wb[pipe].performed, op.done, "lq result performed")
@@ -1450,6 +1531,8 @@ module rdl_agu_tb;
     s_mshr_id = '0;
     s_sb_wb_valid = 1'b0;
     s_sb_wb = '0;
+    s_load_pipe_enable = 1'b1;
+    s_color_held = 1'b0;
     t_lookup_valid = '0;
     t_lookup_addr = '0;
     t_lookup_store = '0;
@@ -1772,6 +1855,8 @@ module rdl_agu_tb;
         end
       endcase
       expected_tval = vaddr;
+      // Keep the replays on the address pipes, so the fault must take one from them
+      s_load_pipe_enable = 1'b0;
       s_fresh_valid[pipe] = 1'b1;
       s_fresh[pipe] = issue_for(QUEUE_LQ, 6'd1, vaddr);
       s_sq_valid = 1'b1;
@@ -1782,7 +1867,7 @@ module rdl_agu_tb;
           addr_fault: 1'b0,
           translated: 1'b0
       };
-      s_lq_valid = 2'b11;
+      s_lq_valid = 3'b011;
       s_lq[0] = '{
           index: 6'd8,
           info: lq_info_mem[8],
@@ -2110,22 +2195,24 @@ module rdl_agu_tb;
       sq_info_mem[entry].opcode.size = SIZE_DOUBLE;
     end
 
-    // Urgent drain, store replay, two load replays and two fresh loads
+    // Urgent drain, store replay, two load replays and two fresh loads, with the load pipe off
+    // so that the address pipes alone are arbitrated
     clear_stimulus();
+    s_load_pipe_enable = 1'b0;
     s_drain_valid = 1'b1;
     s_drain_urgent = 1'b1;
     s_drain = '{index: 2'd2, line_addr: pool[2], banks: 8'h0F};
     s_sq_valid = 1'b1;
     s_sq = '{index: 6'd5, info: sq_info_mem[5], addr: pool_addr(SIZE_DOUBLE), addr_fault: 1'b0, translated: 1'b0};
-    s_lq_valid = 2'b11;
+    s_lq_valid = 3'b011;
     s_lq[0] = '{index: 6'd3, info: lq_info_mem[3], addr: pool_addr(SIZE_DOUBLE), addr_fault: 0, translated: 0, part: '0};
     s_lq[1] = '{index: 6'd4, info: lq_info_mem[4], addr: pool_addr(SIZE_DOUBLE), addr_fault: 0, translated: 0, part: '0};
-    s_fresh_valid = 2'b11;
+    s_fresh_valid = 3'b011;
     s_fresh[0] = issue_for(QUEUE_LQ, 6'd10, pool_vaddr(SIZE_DOUBLE));
     s_fresh[1] = issue_for(QUEUE_LQ, 6'd11, pool_vaddr(SIZE_DOUBLE));
     settle();
-    if (!agu_sb_drain_grant_ag || !agu_sq_issue_grant_ag || agu_lq_issue_grant_ag != 2'b00
-        || agu_lq_park_valid_ag != 2'b11) begin
+    if (!agu_sb_drain_grant_ag || !agu_sq_issue_grant_ag || agu_lq_issue_grant_ag != 3'b000
+        || agu_lq_park_valid_ag != 3'b011) begin
       failure = "drain then store replay expected";
     end
     finish_cycle();
@@ -2133,54 +2220,55 @@ module rdl_agu_tb;
     // No drain: store replay and the oldest load replay, fresh loads parked
     s_drain_valid = 1'b0;
     settle();
-    if (!agu_sq_issue_grant_ag || agu_lq_issue_grant_ag != 2'b01 || agu_lq_park_valid_ag != 2'b11)
+    if (!agu_sq_issue_grant_ag || agu_lq_issue_grant_ag != 3'b001 || agu_lq_park_valid_ag != 3'b011)
     begin
       failure = "store and oldest load replay expected";
     end
     finish_cycle();
 
     // Pipe 1 tag port blocked: the store replay takes it, the load replay takes pipe 0
-    s_block = 2'b10;
+    s_block = 3'b010;
     settle();
-    if (!agu_sq_issue_grant_ag || agu_lq_issue_grant_ag != 2'b01
-        || agu_dc_tag_read_valid_ag != 2'b01 || agu_tlb_lookup_store_ag != 2'b10) begin
+    if (!agu_sq_issue_grant_ag || agu_lq_issue_grant_ag != 3'b001
+        || agu_dc_tag_read_valid_ag != 3'b001 || agu_tlb_lookup_store_ag != 3'b010) begin
       failure = "store replay should move to the blocked pipe";
     end
     finish_cycle();
 
     // Load replays only: fresh loads lose both pipes
-    s_block = 2'b00;
+    s_block = 3'b000;
     s_sq_valid = 1'b0;
     settle();
-    if (agu_lq_issue_grant_ag != 2'b11 || agu_lq_park_valid_ag != 2'b11) begin
+    if (agu_lq_issue_grant_ag != 3'b011 || agu_lq_park_valid_ag != 3'b011) begin
       failure = "both load replays expected";
     end
     finish_cycle();
 
     // One replay: fresh slot 1 keeps its pipe, fresh slot 0 parks
-    s_lq_valid = 2'b01;
+    s_lq_valid = 3'b001;
     settle();
-    if (agu_lq_issue_grant_ag != 2'b01 || agu_lq_park_valid_ag != 2'b01) begin
+    if (agu_lq_issue_grant_ag != 3'b001 || agu_lq_park_valid_ag != 3'b001) begin
       failure = "fresh slot 1 should start";
     end
     finish_cycle();
 
     // Both tag ports blocked: loads wait, a fresh store still starts
-    s_block = 2'b11;
+    s_block = 3'b011;
     s_fresh[1] = issue_for(QUEUE_SQ, 6'd7, pool_vaddr(SIZE_DOUBLE));
     settle();
-    if (agu_lq_issue_grant_ag != 2'b00 || agu_lq_park_valid_ag != 2'b01
-        || agu_sq_park_valid_ag != 2'b00 || agu_tlb_lookup_valid_ag != 2'b10) begin
+    if (agu_lq_issue_grant_ag != 3'b000 || agu_lq_park_valid_ag != 3'b001
+        || agu_sq_park_valid_ag != 3'b000 || agu_tlb_lookup_valid_ag != 3'b010) begin
       failure = "blocked tag ports mishandled";
     end
     finish_cycle();
 
     // Ineligible fresh load parks with its VA on an idle pipe
     clear_stimulus();
+    s_load_pipe_enable = 1'b0;
     lq_info_mem[12].sq_boundary = '{wrap: 1'b0, index: 5'd10};
     s_unknown_valid = 1'b1;
     s_unknown = '{wrap: 1'b0, index: 5'd9};
-    s_fresh_valid = 2'b01;
+    s_fresh_valid = 3'b001;
     s_fresh[0] = issue_for(QUEUE_LQ, 6'd12, pool_vaddr(SIZE_DOUBLE));
     settle();
     if (!agu_lq_park_valid_ag[0] || agu_dc_tag_read_valid_ag[0]
@@ -2212,7 +2300,7 @@ module rdl_agu_tb;
     // Loads 0..7 enter two per cycle, then a flush at load 4 with more loads arriving
     for (int pair = 0; pair < 4; pair++) begin
       clear_stimulus();
-      s_fresh_valid = 2'b11;
+      s_fresh_valid = 3'b011;
       s_fresh[0] = issue_for(QUEUE_LQ, QUEUE_PTR_WIDTH'(2 * pair), pool_vaddr(SIZE_DOUBLE));
       s_fresh[1] = issue_for(QUEUE_LQ, QUEUE_PTR_WIDTH'(2 * pair + 1), pool_vaddr(SIZE_DOUBLE));
       if (pair == 3) begin
@@ -2221,7 +2309,7 @@ module rdl_agu_tb;
             lq_index: '{wrap: 1'b0, index: 5'd4},
             sq_index: '{wrap: 1'b0, index: 5'd0}
         };
-        s_lq_valid = 2'b11;
+        s_lq_valid = 3'b011;
         s_lq[0] = '{
             index: 6'd2,
             info: lq_info_mem[2],
@@ -2244,7 +2332,7 @@ module rdl_agu_tb;
       end
       settle();
       if (pair == 3) begin
-        if (agu_lq_park_valid_ag != 2'b00) failure = "flushed fresh load parked";
+        if (agu_lq_park_valid_ag != 3'b000) failure = "flushed fresh load parked";
         if (agu_lq_issue_grant_ag[1]) failure = "flushed replay granted";
         if (!agu_lq_issue_grant_ag[0]) failure = "older replay not granted in the flush cycle";
         if (!agu_sb_drain_grant_ag) failure = "drain not granted in the flush cycle";
@@ -2298,7 +2386,7 @@ module rdl_agu_tb;
           addr_fault: 1'b0,
           translated: 1'b0
       };
-      s_lq_valid = 2'b11;
+      s_lq_valid = 3'b011;
       s_lq[0] = '{
           index: 6'd1,
           info: lq_info_mem[1],
@@ -2315,12 +2403,12 @@ module rdl_agu_tb;
           translated: 0,
           part: '0
       };
-      s_fresh_valid = 2'b11;
+      s_fresh_valid = 3'b011;
       s_fresh[0] = issue_for(QUEUE_LQ, 6'd3, pool_vaddr(SIZE_DOUBLE));
       s_fresh[1] = issue_for(QUEUE_LQ, 6'd4, pool_vaddr(SIZE_DOUBLE));
       s_drain_valid = 1'b1;
       s_drain = '{index: 2'd1, line_addr: pool[$urandom_range(POOL_LINES-1)], banks: 8'h03};
-      s_grant = 2'($urandom);
+      s_grant = 3'($urandom);
       settle();
       if (!drain_held(s_drain.banks)) begin
         if (agu_sb_drain_grant_ag) begin
@@ -2348,9 +2436,9 @@ module rdl_agu_tb;
     start_case("tlb_bare");
     for (int count = 0; count < 1000; count++) begin
       clear_stimulus();
-      t_lookup_valid = 2'($urandom);
-      t_lookup_addr  = {$urandom, $urandom, $urandom};
-      t_lookup_store = 2'($urandom);
+      t_lookup_valid = 3'($urandom);
+      t_lookup_addr  = 144'({$urandom, $urandom, $urandom, $urandom, $urandom});
+      t_lookup_store = 3'($urandom);
       settle();
       // The address of a lookup shows in the cycle after it only
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
@@ -2476,6 +2564,8 @@ module rdl_agu_tb;
         logic [QUEUE_PTR_WIDTH-1:0] index;
         mem_size_e size;
         target = chance(60) ? QUEUE_LQ : QUEUE_SQ;
+        // The load slot carries loads, with a rare store as a protocol error to be ignored
+        if (pipe == LOAD_PIPE) target = chance(97) ? QUEUE_LQ : QUEUE_SQ;
         index = target == QUEUE_LQ ? QUEUE_PTR_WIDTH'(random_lq_ptr())
                                    : QUEUE_PTR_WIDTH'(random_sq_ptr());
         size = target == QUEUE_LQ ? lq_info_mem[index[4:0]].opcode.size
@@ -2486,7 +2576,7 @@ module rdl_agu_tb;
       s_lq_valid = '0;
       if (chance(35)) begin
         lq_ptr_t first;
-        first = lq_ptr_add(lq_window_head, 6'($urandom_range(LQ_DEPTH - 9)));
+        first = lq_ptr_add(lq_window_head, 6'($urandom_range(LQ_DEPTH - 13)));
         s_lq_valid[0] = 1'b1;
         s_lq[0] = '{
             index: first,
@@ -2508,6 +2598,19 @@ module rdl_agu_tb;
               translated: 1'b0,
               part: '0
           };
+          if (chance(40)) begin
+            lq_ptr_t third;
+            third = lq_ptr_add(second, 6'($urandom_range(1, 4)));
+            s_lq_valid[2] = 1'b1;
+            s_lq[2] = '{
+                index: third,
+                info: lq_info_mem[third.index],
+                addr: pool_addr(lq_info_mem[third.index].opcode.size),
+                addr_fault: 1'b0,
+                translated: 1'b0,
+                part: '0
+            };
+          end
         end
       end
       s_sq_valid = chance(25);
@@ -2524,6 +2627,9 @@ module rdl_agu_tb;
       end
       s_unknown_valid = chance(40);
       s_unknown = random_sq_ptr();
+      // Turn the load pipe off and on now and then, and hold loads by color
+      if (chance(3)) s_load_pipe_enable = !s_load_pipe_enable;
+      s_color_held = chance(30);
       s_cross_free = 2'($urandom_range(0, 2));
       s_retire_ptr = (s_sq_valid && chance(50)) ? s_sq.index : random_sq_ptr();
       s_load_cross_free = 2'($urandom_range(0, 2));
@@ -2550,7 +2656,7 @@ module rdl_agu_tb;
       s_head_follows = chance(80);
       s_head_other = sb_index_t'($urandom);
       s_drain_urgent = s_drain_valid && chance(20);
-      s_block = {1'(chance(10)), 1'(chance(10))};
+      s_block = {1'(chance(10)), 1'(chance(10)), 1'(chance(10))};
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
         int pick;
         pick = $urandom_range(99);
@@ -2611,7 +2717,19 @@ module rdl_agu_tb;
     $display("agu.%s: split loads across a page done %0d (last entry %0d) waiting for the side table %0d, first parts retried on a store in WB %0d, second lines offered %0d",
              name, cov_load_cross_done, cov_load_cross_oldest, cov_load_cross_wait, cov_late_race,
              cov_second_line);
+    $display("agu.%s: load pipe fresh %0d replays %0d parked while off %0d ignored on its slot %0d, loads that lost a bank by age %0d",
+             name, cov_load_pipe_fresh, cov_load_pipe_replay, cov_load_pipe_closed_park,
+             cov_load_slot_ignored, cov_bank_age_lost);
+    $display("agu.%s: color-held cycles with 0, 1, 2 and 3 ops entering %0d %0d %0d %0d", name,
+             cov_monitor_entered[0], cov_monitor_entered[1], cov_monitor_entered[2],
+             cov_monitor_entered[3]);
     if (resets == 0) failure = "no reset in mid-traffic";
+    if (cov_load_pipe_fresh == 0 || cov_load_pipe_replay == 0 || cov_load_pipe_closed_park == 0
+        || cov_load_slot_ignored == 0 || cov_bank_age_lost == 0 || cov_monitor_entered[0] == 0
+        || cov_monitor_entered[1] == 0 || cov_monitor_entered[2] == 0
+        || cov_monitor_entered[3] == 0) begin
+      failure = "a load pipe outcome was never exercised";
+    end
     if (cov_bank_hit == 0 || cov_sq_forward == 0 || cov_sb_forward == 0 || cov_sq_wait == 0
         || cov_sb_wait == 0 || cov_retry == 0 || cov_fill == 0 || cov_mshr_free == 0
         || cov_ag_fault == 0 || cov_tlb_fault == 0 || cov_pmp_fault == 0 || cov_walk == 0
