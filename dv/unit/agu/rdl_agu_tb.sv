@@ -2755,6 +2755,287 @@ module rdl_agu_tb;
     end_case(name, failure);
   endtask
 
+
+  // An LQ replay candidate for a directed case, with the entry's own fields
+  function automatic lq_issue_t replay_of(int entry, logic [63:0] vaddr);
+    return '{
+        index: lq_ptr_t'(entry),
+        info: lq_info_mem[entry],
+        addr: vaddr[47:0],
+        addr_fault: 1'b0,
+        translated: 1'b0,
+        part: '0
+    };
+  endfunction
+
+  task automatic check_bits(inout string failure, input logic [PIPE_COUNT-1:0] actual,
+                            input logic [PIPE_COUNT-1:0] expected, input string what);
+    if (actual !== expected && failure == "") begin
+      failure = $sformatf("%s: got %b, expected %b", what, actual, expected);
+    end
+  endtask
+
+  task automatic case_load_pipe();
+    string failure;
+    logic [63:0] vaddr[PIPE_COUNT];
+    logic [63:0] replay_vaddr[CANDIDATES];
+    failure = "";
+    start_case("load_pipe");
+    clear_stores();
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      lq_info_mem[entry].opcode = opcode_of(MEM_LOAD, SIZE_DOUBLE, 1'b0);
+    end
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) vaddr[pipe] = pool_vaddr(SIZE_DOUBLE);
+    for (int c = 0; c < CANDIDATES; c++) replay_vaddr[c] = pool_vaddr(SIZE_DOUBLE);
+
+    // Replay before the slot 2 operand: the address pipes are blocked, so the replay takes pipe 2
+    $display("agu.load_pipe: replay ahead of the slot 2 operand");
+    clear_stimulus();
+    s_block = 3'b011;
+    s_fresh_valid = 3'b111;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      s_fresh[pipe] = issue_for(QUEUE_LQ, QUEUE_PTR_WIDTH'(10 + pipe), vaddr[pipe]);
+    end
+    s_lq_valid = 3'b001;
+    s_lq[0] = replay_of(3, replay_vaddr[0]);
+    settle();
+    check_bits(failure, agu_lq_issue_grant_ag, 3'b001, "replay grant on pipe 2");
+    check_bits(failure, agu_lq_park_valid_ag, 3'b111, "parks beside the replay");
+    check_bits(failure, agu_tlb_lookup_valid_ag, 3'b100, "lookup of the replay");
+    if (agu_tlb_lookup_addr_ag[2] !== replay_vaddr[0][47:0] && failure == "") begin
+      failure = "pipe 2 should look up the replay";
+    end
+    finish_cycle();
+
+    // Without the replay the slot 2 operand takes pipe 2
+    s_lq_valid = '0;
+    settle();
+    check_bits(failure, agu_lq_park_valid_ag, 3'b011, "slot 2 operand should start");
+    if (agu_tlb_lookup_addr_ag[2] !== vaddr[2][47:0] && failure == "") begin
+      failure = "pipe 2 should look up the slot 2 operand";
+    end
+    finish_cycle();
+
+    // The load pipe off: the slot 2 operand parks, and only two replays are placed
+    $display("agu.load_pipe: load pipe off");
+    s_load_pipe_enable = 1'b0;
+    settle();
+    check_bits(failure, agu_lq_park_valid_ag, 3'b111, "slot 2 operand parks while off");
+    check_bits(failure, agu_tlb_lookup_valid_ag, 3'b000, "no lookup while off and blocked");
+    if (agu_lq_park_ag[2].addr !== vaddr[2][47:0] && failure == "") failure = "parked VA";
+    finish_cycle();
+    s_block = '0;
+    s_fresh_valid = '0;
+    s_lq_valid = 3'b111;
+    for (int c = 0; c < CANDIDATES; c++) s_lq[c] = replay_of(3 + c, replay_vaddr[c]);
+    settle();
+    check_bits(failure, agu_lq_issue_grant_ag, 3'b011, "two replays while off");
+    check_bits(failure, agu_tlb_lookup_valid_ag, 3'b011, "no lookup on pipe 2 while off");
+    finish_cycle();
+
+    // A faulting slot 2 operand parks with its fault while off, and takes pipe 2 while on
+    clear_stimulus();
+    s_load_pipe_enable = 1'b0;
+    s_fresh_valid = 3'b100;
+    s_fresh[2] = issue_for(QUEUE_LQ, 6'd14, 64'h0000_0100_0000_0010);
+    settle();
+    check_bits(failure, agu_lq_park_valid_ag, 3'b100, "faulting operand parks while off");
+    if (!agu_lq_park_ag[2].addr_fault && failure == "") failure = "parked fault not marked";
+    finish_cycle();
+    s_load_pipe_enable = 1'b1;
+    settle();
+    check_bits(failure, agu_lq_park_valid_ag, 3'b000, "faulting operand takes pipe 2 while on");
+    finish_cycle();
+
+    // Candidates go oldest first to the lowest free pipe
+    $display("agu.load_pipe: replay placement");
+    clear_stimulus();
+    s_block = 3'b001;
+    s_lq_valid = 3'b011;
+    s_lq[0] = replay_of(5, replay_vaddr[0]);
+    s_lq[1] = replay_of(6, replay_vaddr[1]);
+    settle();
+    check_bits(failure, agu_lq_issue_grant_ag, 3'b011, "two replays beside a blocked pipe 0");
+    if ((agu_tlb_lookup_addr_ag[1] !== replay_vaddr[0][47:0]
+         || agu_tlb_lookup_addr_ag[2] !== replay_vaddr[1][47:0]) && failure == "") begin
+      failure = "the older replay should take pipe 1 and the younger pipe 2";
+    end
+    finish_cycle();
+
+    // An LR candidate never takes pipe 2, and a younger plain load may
+    lq_info_mem[7].opcode = opcode_of(MEM_LR, SIZE_DOUBLE, 1'b0);
+    s_block = 3'b011;
+    s_lq[0] = replay_of(7, replay_vaddr[0]);
+    s_lq[1] = replay_of(8, replay_vaddr[1]);
+    settle();
+    check_bits(failure, agu_lq_issue_grant_ag, 3'b010, "LR kept off pipe 2");
+    if (agu_tlb_lookup_addr_ag[2] !== replay_vaddr[1][47:0] && failure == "") begin
+      failure = "the plain load should take pipe 2";
+    end
+    finish_cycle();
+
+    // A split load on pipe 2 keeps it for its second part, also once the pipe is turned off
+    $display("agu.load_pipe: second part on pipe 2");
+    clear_stimulus();
+    place_line(pool[1], MESI_E, 2);
+    s_fresh_valid = 3'b100;
+    s_fresh[2] = issue_for(QUEUE_LQ, 6'd15, {24'd0, pool[1], 6'd4});
+    settle();
+    check_bits(failure, agu_lq_park_valid_ag, 3'b000, "split load starts on pipe 2");
+    finish_cycle();
+    s_load_pipe_enable = 1'b0;
+    s_fresh[2] = issue_for(QUEUE_LQ, 6'd16, vaddr[2]);
+    settle();
+    check_bits(failure, agu_lq_park_valid_ag, 3'b100, "slot 2 parks beside the second part");
+    check_bits(failure, agu_tlb_lookup_valid_ag, 3'b100, "second part looks up on pipe 2");
+    finish_cycle();
+    s_load_pipe_enable = 1'b1;
+    s_fresh_valid = '0;
+
+    // Slot 2 ignores a store and an LR: neither parked nor started
+    $display("agu.load_pipe: protocol errors on slot 2");
+    clear_stimulus();
+    s_fresh_valid = 3'b100;
+    s_fresh[2] = issue_for(QUEUE_SQ, 6'd2, vaddr[2]);
+    settle();
+    check_bits(failure, agu_lq_park_valid_ag | agu_sq_park_valid_ag | agu_tlb_lookup_valid_ag,
+               3'b000, "store on slot 2 ignored");
+    finish_cycle();
+    s_fresh[2] = issue_for(QUEUE_LQ, 6'd7, vaddr[2]);
+    settle();
+    check_bits(failure, agu_lq_park_valid_ag | agu_sq_park_valid_ag | agu_tlb_lookup_valid_ag,
+               3'b000, "LR on slot 2 ignored");
+    finish_cycle();
+    end_case("load_pipe", failure);
+  endtask
+
+  // Two and three loads on one bank in every age order across the pipes
+  task automatic case_bank_age();
+    string failure;
+    int orders[6][3];
+    int checked;
+    lq_ptr_t base;
+    failure = "";
+    checked = 0;
+    orders = '{'{0, 1, 2}, '{0, 2, 1}, '{1, 0, 2}, '{1, 2, 0}, '{2, 0, 1}, '{2, 1, 0}};
+    start_case("bank_age");
+    clear_stores();
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) place_line(pool[pipe], MESI_E, pipe + 1);
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      lq_info_mem[entry].opcode = opcode_of(MEM_LOAD, SIZE_DOUBLE, 1'b0);
+    end
+    // Use every set of pipes with two or three loads
+    for (int loads = 3; loads <= 7; loads++) begin
+      logic [PIPE_COUNT-1:0] present;
+      logic [1:0] pair_seen;
+      present = PIPE_COUNT'(loads);
+      pair_seen = '0;
+      if (!(present inside {3'b011, 3'b101, 3'b110, 3'b111})) continue;
+      for (int order = 0; order < 6; order++) begin
+        int rank[PIPE_COUNT];
+        int oldest;
+        logic [5:3] bank;
+        logic [PIPE_COUNT-1:0] expected_grant;
+        // Take each relative order of a two-load set once
+        if (present != 3'b111) begin
+          int low;
+          int high;
+          low = present[0] ? 0 : 1;
+          high = present[2] ? 2 : 1;
+          if (pair_seen[orders[order][low] < orders[order][high]]) continue;
+          pair_seen[orders[order][low] < orders[order][high]] = 1'b1;
+        end
+        base = lq_ptr_add(lq_window_head, 6'($urandom_range(LQ_DEPTH - 4)));
+        bank = 3'($urandom);
+        clear_stimulus();
+        oldest = -1;
+        for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+          rank[pipe] = orders[order][pipe];
+          s_fresh_valid[pipe] = present[pipe];
+          s_fresh[pipe] = issue_for(QUEUE_LQ, QUEUE_PTR_WIDTH'(lq_ptr_add(base, 6'(rank[pipe]))),
+                                    {24'd0, pool[pipe], bank, 3'd0});
+          if (present[pipe] && (oldest < 0 || rank[pipe] < rank[oldest])) oldest = pipe;
+        end
+        step();
+        clear_stimulus();
+        settle();
+        expected_grant = '0;
+        expected_grant[oldest] = 1'b1;
+        check_bits(failure, agu_dc_bank_req_valid_tag, present, "bank requests");
+        check_bits(failure, dc_agu_bank_grant_tag, expected_grant, "oldest load wins the bank");
+        for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+          logic [PIPE_COUNT-1:0] expected_yields;
+          if (!present[pipe]) continue;
+          expected_yields = '0;
+          for (int other = 0; other < PIPE_COUNT; other++) begin
+            if (other == pipe) continue;
+            expected_yields[other] = present[other] ? rank[other] < rank[pipe] : other < pipe;
+          end
+          check_bits(failure, agu_dc_bank_req_tag[pipe].yields, expected_yields,
+                     $sformatf("yields of pipe %0d with ages %0d %0d %0d", pipe, rank[0], rank[1],
+                               rank[2]));
+        end
+        checked++;
+        finish_cycle();
+        repeat (3) step();
+      end
+    end
+    $display("agu.bank_age: %0d load sets checked", checked);
+    if (checked != 12 && failure == "") failure = $sformatf("%0d load sets checked", checked);
+    end_case("bank_age", failure);
+  endtask
+
+  // Port monitor count with zero to three ops entering
+  task automatic case_monitor();
+    string failure;
+    failure = "";
+    start_case("monitor");
+    clear_stores();
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      lq_info_mem[entry].opcode = opcode_of(MEM_LOAD, SIZE_DOUBLE, 1'b0);
+    end
+    for (int held = 0; held < 2; held++) begin
+      for (int ops = 0; ops <= PIPE_COUNT; ops++) begin
+        for (int replays = 0; replays < 2; replays++) begin
+          logic [1:0] expected;
+          clear_stimulus();
+          s_color_held = 1'(held);
+          for (int op = 0; op < ops; op++) begin
+            if (replays == 1) begin
+              s_lq_valid[op] = 1'b1;
+              s_lq[op] = replay_of(20 + op, pool_vaddr(SIZE_DOUBLE));
+            end else begin
+              s_fresh_valid[op] = 1'b1;
+              s_fresh[op] = issue_for(QUEUE_LQ, QUEUE_PTR_WIDTH'(10 + op), pool_vaddr(SIZE_DOUBLE));
+            end
+          end
+          expected = (held == 1 && ops < 2) ? 2'(2 - ops) : 2'd0;
+          settle();
+          if (agu_mdp_idle_slots_ag !== expected && failure == "") begin
+            failure = $sformatf("held %0d, %0d ops entering: count %0d, expected %0d", held, ops,
+                                agu_mdp_idle_slots_ag, expected);
+          end
+          $display("agu.monitor: held %0d, %0d %s entering, count %0d", held, ops,
+                   replays == 1 ? "replays" : "fresh loads", agu_mdp_idle_slots_ag);
+          finish_cycle();
+        end
+      end
+    end
+
+    // Three loads offered with the load pipe off: two enter, so nothing is counted
+    clear_stimulus();
+    s_color_held = 1'b1;
+    s_load_pipe_enable = 1'b0;
+    s_fresh_valid = 3'b111;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      s_fresh[pipe] = issue_for(QUEUE_LQ, QUEUE_PTR_WIDTH'(10 + pipe), pool_vaddr(SIZE_DOUBLE));
+    end
+    settle();
+    if (agu_mdp_idle_slots_ag !== 2'd0 && failure == "") failure = "count with the load pipe off";
+    finish_cycle();
+    end_case("monitor", failure);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------------------------
@@ -2777,6 +3058,9 @@ module rdl_agu_tb;
       "tlb_bare": case_tlb_bare();
       "range_edges": case_range_edges();
       "store_writeback": case_store_writeback();
+      "load_pipe": case_load_pipe();
+      "bank_age": case_bank_age();
+      "monitor": case_monitor();
       "random": begin
         drop_percent = 5;
         case_random($sformatf("random_seed%0d", seed), 20000);
