@@ -41,15 +41,10 @@ module rdl_lq_barrier
   logic [LQ_DEPTH-1:0] sfence_onehot_d;
   logic [LQ_INDEX_WIDTH-1:0] sfence_index_d;
   sq_ptr_t sfence_sq_d;
-  // Only the oldest barrier of each kind is used
+
+  // Only the index is used
   // verilator lint_off UNUSEDSIGNAL
   logic [LQ_DEPTH-1:0] load_onehot_d;
-  logic load_second_valid;
-  logic [LQ_DEPTH-1:0] load_second_onehot;
-  logic [LQ_INDEX_WIDTH-1:0] load_second_index;
-  logic sfence_second_valid;
-  logic [LQ_DEPTH-1:0] sfence_second_onehot;
-  logic [LQ_INDEX_WIDTH-1:0] sfence_second_index;
   // verilator lint_on UNUSEDSIGNAL
 
   rdl_lq_select #(
@@ -57,12 +52,9 @@ module rdl_lq_barrier
   ) u_load_select (
       .request_i(fence_stay_i | sfence_stay_i),
       .head_index_i(head_next_i.index),
-      .first_valid_o(load_valid_d),
-      .first_onehot_o(load_onehot_d),
-      .first_index_o(load_index_d),
-      .second_valid_o(load_second_valid),
-      .second_onehot_o(load_second_onehot),
-      .second_index_o(load_second_index)
+      .valid_o(load_valid_d),
+      .onehot_o(load_onehot_d),
+      .index_o(load_index_d)
   );
 
   rdl_lq_select #(
@@ -70,12 +62,9 @@ module rdl_lq_barrier
   ) u_sfence_select (
       .request_i(sfence_stay_i),
       .head_index_i(head_next_i.index),
-      .first_valid_o(sfence_valid_d),
-      .first_onehot_o(sfence_onehot_d),
-      .first_index_o(sfence_index_d),
-      .second_valid_o(sfence_second_valid),
-      .second_onehot_o(sfence_second_onehot),
-      .second_index_o(sfence_second_index)
+      .valid_o(sfence_valid_d),
+      .onehot_o(sfence_onehot_d),
+      .index_o(sfence_index_d)
   );
 
   // Read the SQ pointer of the oldest SFENCE.VMA, which owns the SQ entry at its boundary

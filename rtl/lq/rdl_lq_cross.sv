@@ -110,12 +110,10 @@ module rdl_lq_cross
   // entry stays, as for the barrier pointers, to keep the dispatch decode off the select.
   logic queued_valid_d;
   logic [LQ_INDEX_WIDTH-1:0] queued_index_d;
-  // Only the first pick is used
+
+  // Only the index is used
   // verilator lint_off UNUSEDSIGNAL
   logic [LQ_DEPTH-1:0] queued_onehot_d;
-  logic second_valid;
-  logic [LQ_DEPTH-1:0] second_onehot;
-  logic [LQ_INDEX_WIDTH-1:0] second_index;
   // verilator lint_on UNUSEDSIGNAL
 
   rdl_lq_select #(
@@ -123,12 +121,9 @@ module rdl_lq_cross
   ) u_oldest_select (
       .request_i(load_class_stay_i),
       .head_index_i(head_next_i.index),
-      .first_valid_o(queued_valid_d),
-      .first_onehot_o(queued_onehot_d),
-      .first_index_o(queued_index_d),
-      .second_valid_o(second_valid),
-      .second_onehot_o(second_onehot),
-      .second_index_o(second_index)
+      .valid_o(queued_valid_d),
+      .onehot_o(queued_onehot_d),
+      .index_o(queued_index_d)
   );
 
   // Pick the first load-class allocation, slot 0 first

@@ -84,11 +84,13 @@ module rdl_lq_issue
 
   assign lq_agu_color_held_ag_o = |entry_color_held;
 
-  // Pick the two oldest ready entries
+  // Pick the three oldest ready entries
   logic [LQ_DEPTH-1:0] ready_request;
+  logic [PIPE_COUNT-1:0] pick_valid;
+  logic [PIPE_COUNT-1:0][LQ_DEPTH-1:0] pick_onehot;
   // The candidates are read through their one-hot vectors
   // verilator lint_off UNUSEDSIGNAL
-  logic [PIPE_COUNT-1:0][LQ_INDEX_WIDTH-1:0] candidate_index;
+  logic [PIPE_COUNT-1:0][LQ_INDEX_WIDTH-1:0] pick_index;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
@@ -98,17 +100,31 @@ module rdl_lq_issue
   end
 
   rdl_lq_select #(
-      .ENTRY_COUNT(LQ_DEPTH)
+      .ENTRY_COUNT(LQ_DEPTH),
+      .PICK_COUNT (PIPE_COUNT)
   ) u_candidate_select (
       .request_i(ready_request),
       .head_index_i(head_index_i),
-      .first_valid_o(lq_agu_issue_valid_ag_o[0]),
-      .first_onehot_o(candidate_onehot_o[0]),
-      .first_index_o(candidate_index[0]),
-      .second_valid_o(lq_agu_issue_valid_ag_o[1]),
-      .second_onehot_o(candidate_onehot_o[1]),
-      .second_index_o(candidate_index[1])
+      .valid_o(pick_valid),
+      .onehot_o(pick_onehot),
+      .index_o(pick_index)
   );
+
+  // Offer a pick past the address pipes only when it is a plain load
+  // The AGU gives the candidates the free pipes in order, so such a pick can only land in the load
+  // pipe. An LR or AMO there is withheld rather than searched past, which keeps the third pick at
+  // the depth of the first two.
+  always_comb begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (pipe < ADDR_PIPE_COUNT) begin
+        candidate_onehot_o[pipe] = pick_onehot[pipe];
+        lq_agu_issue_valid_ag_o[pipe] = pick_valid[pipe];
+      end else begin
+        candidate_onehot_o[pipe] = pick_onehot[pipe] & entry_load;
+        lq_agu_issue_valid_ag_o[pipe] = |candidate_onehot_o[pipe];
+      end
+    end
+  end
 
   // Read candidate fields through one-hot AND-OR
   lq_issue_t [LQ_DEPTH-1:0] entry_issue;

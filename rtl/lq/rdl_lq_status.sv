@@ -103,15 +103,10 @@ module rdl_lq_status
   logic replay_valid;
   logic [LQ_DEPTH-1:0] replay_onehot;
   logic [LQ_INDEX_WIDTH-1:0] replay_index;
-  // Only the first pick of each select is used.
+
+  // Only the index is used
   // verilator lint_off UNUSEDSIGNAL
   logic [LQ_DEPTH-1:0] not_ready_onehot;
-  logic not_ready_second_valid;
-  logic [LQ_DEPTH-1:0] not_ready_second_onehot;
-  logic [LQ_INDEX_WIDTH-1:0] not_ready_second_index;
-  logic replay_second_valid;
-  logic [LQ_DEPTH-1:0] replay_second_onehot;
-  logic [LQ_INDEX_WIDTH-1:0] replay_second_index;
   // verilator lint_on UNUSEDSIGNAL
 
   rdl_lq_select #(
@@ -119,12 +114,9 @@ module rdl_lq_status
   ) u_not_ready_select (
       .request_i(not_ready),
       .head_index_i(head_i.index),
-      .first_valid_o(not_ready_valid),
-      .first_onehot_o(not_ready_onehot),
-      .first_index_o(not_ready_index),
-      .second_valid_o(not_ready_second_valid),
-      .second_onehot_o(not_ready_second_onehot),
-      .second_index_o(not_ready_second_index)
+      .valid_o(not_ready_valid),
+      .onehot_o(not_ready_onehot),
+      .index_o(not_ready_index)
   );
 
   rdl_lq_select #(
@@ -132,12 +124,9 @@ module rdl_lq_status
   ) u_replay_select (
       .request_i(replay_request),
       .head_index_i(head_i.index),
-      .first_valid_o(replay_valid),
-      .first_onehot_o(replay_onehot),
-      .first_index_o(replay_index),
-      .second_valid_o(replay_second_valid),
-      .second_onehot_o(replay_second_onehot),
-      .second_index_o(replay_second_index)
+      .valid_o(replay_valid),
+      .onehot_o(replay_onehot),
+      .index_o(replay_index)
   );
 
   // Load retire status
