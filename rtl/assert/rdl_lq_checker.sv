@@ -193,23 +193,48 @@ module rdl_lq_checker
     else $error("LQ granted candidate %0d is not in flight", pipe);
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(agu_lq_park_valid_ag_i[0] && agu_lq_park_valid_ag_i[1] &&
-        (agu_lq_park_ag_i[0].index == agu_lq_park_ag_i[1].index)))
-  else $error("LQ parks from both pipes name one entry");
+  for (genvar pipe = 1; pipe < PIPE_COUNT; pipe++) begin : g_pipe_pair
+    for (genvar other = 0; other < pipe; other++) begin : g_other
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(agu_lq_park_valid_ag_i[other] && agu_lq_park_valid_ag_i[pipe] &&
+            (agu_lq_park_ag_i[other].index == agu_lq_park_ag_i[pipe].index)))
+      else $error("LQ parks from pipes %0d and %0d name one entry", other, pipe);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(agu_lq_result_valid_wb_i[0] && agu_lq_result_valid_wb_i[1] &&
-        (agu_lq_result_wb_i[0].index == agu_lq_result_wb_i[1].index)))
-  else $error("LQ results from both pipes name one entry");
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(agu_lq_result_valid_wb_i[other] && agu_lq_result_valid_wb_i[pipe] &&
+            (agu_lq_result_wb_i[other].index == agu_lq_result_wb_i[pipe].index)))
+      else $error("LQ results from pipes %0d and %0d name one entry", other, pipe);
+    end
 
-  // Candidates are ordered and distinct
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lq_agu_issue_valid_ag_o[1] |-> lq_agu_issue_valid_ag_o[0] &&
-      lq_ptr_older(
-      lq_agu_issue_ag_o[0].index, lq_agu_issue_ag_o[1].index
-  ))
-  else $error("LQ candidates out of age order");
+    // Candidates are ordered and distinct
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lq_agu_issue_valid_ag_o[pipe] |-> lq_agu_issue_valid_ag_o[pipe-1] &&
+        lq_ptr_older(
+        lq_agu_issue_ag_o[pipe-1].index, lq_agu_issue_ag_o[pipe].index
+    ))
+    else $error("LQ candidates %0d and %0d out of age order", pipe - 1, pipe);
+  end
+
+  // The load pipe sees plain loads only: its parks, its results and the candidate only it can take
+  for (genvar pipe = ADDR_PIPE_COUNT; pipe < PIPE_COUNT; pipe++) begin : g_load_pipe
+    a_load_pipe_candidate_plain :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lq_agu_issue_valid_ag_o[pipe] |->
+        lq_agu_issue_ag_o[pipe].info.opcode.op == MEM_LOAD)
+    else $error("LQ candidate %0d for the load pipe is not a plain load", pipe);
+
+    a_load_pipe_park_plain :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) agu_lq_park_valid_ag_i[pipe] &&
+        !flush_drop[agu_lq_park_ag_i[pipe].index[LQ_INDEX_WIDTH-1:0]] |->
+        rdl_lq.u_entries.entry_info_q[agu_lq_park_ag_i[pipe].index[LQ_INDEX_WIDTH-1:0]].opcode.op ==
+        MEM_LOAD)
+    else $error("LQ park from the load pipe names an entry that is not a plain load");
+
+    a_load_pipe_result_plain :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) agu_lq_result_valid_wb_i[pipe] &&
+        !flush_drop[agu_lq_result_wb_i[pipe].index.index] |->
+        rdl_lq.u_entries.entry_info_q[agu_lq_result_wb_i[pipe].index.index].opcode.op == MEM_LOAD)
+    else $error("LQ result from the load pipe names an entry that is not a plain load");
+  end
 
   // Load retire status
   assert property (@(posedge clk_i) disable iff (!rst_ni) lq_ptr_distance(
@@ -320,6 +345,40 @@ module rdl_lq_checker
       ready_eligible
   ) > 1))
   else $error("LQ second candidate valid does not match the eligible ready entries");
+
+  // Find the eligible ready entry with every address pipe candidate older than it
+  logic past_address_valid;
+  logic [LQ_INDEX_WIDTH-1:0] past_address_index;
+
+  always_comb begin
+    int found;
+    found = 0;
+    past_address_valid = 1'b0;
+    past_address_index = '0;
+    for (int offset = 0; offset < LQ_DEPTH; offset++) begin
+      logic [LQ_INDEX_WIDTH-1:0] entry;
+      entry = head_q.index + LQ_INDEX_WIDTH'(offset);
+      if (ready_eligible[entry]) begin
+        if (found == ADDR_PIPE_COUNT) begin
+          past_address_valid = 1'b1;
+          past_address_index = entry;
+        end
+        found++;
+      end
+    end
+  end
+
+  a_third_candidate_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_agu_issue_valid_ag_o[ADDR_PIPE_COUNT] == (past_address_valid &&
+      (rdl_lq.u_entries.entry_info_q[past_address_index].opcode.op == MEM_LOAD)))
+  else $error("LQ load pipe candidate valid does not match the third eligible ready entry");
+
+  a_third_candidate_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_agu_issue_valid_ag_o[ADDR_PIPE_COUNT] |->
+      (lq_agu_issue_ag_o[ADDR_PIPE_COUNT].index.index == past_address_index))
+  else $error("LQ load pipe candidate is not the third eligible ready entry");
 
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_candidate
     a_candidate_entry :

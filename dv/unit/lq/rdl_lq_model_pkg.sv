@@ -280,7 +280,8 @@ package rdl_lq_model_pkg;
       endcase
     endfunction
 
-    // Two oldest replay candidates
+    // Three oldest replay candidates. A pick past the address pipes can only go to the load
+    // pipe, so it is offered only when it is a plain load.
     function void candidates(levels_t levels, output bit valid[PIPE_COUNT],
                              output longint seq[PIPE_COUNT]);
       int found;
@@ -291,10 +292,13 @@ package rdl_lq_model_pkg;
       end
       for (longint entry = head_seq; entry < tail_seq; entry++) begin
         if (found < PIPE_COUNT && entries[entry].state == M_READY && eligible(entry, levels)) begin
-          valid[found] = 1'b1;
+          valid[found] = (found < ADDR_PIPE_COUNT) || is_load(entry);
           seq[found]   = entry;
           found++;
         end
+      end
+      for (int pick = 0; pick < PIPE_COUNT; pick++) begin
+        if (!valid[pick]) seq[pick] = -1;
       end
     endfunction
 

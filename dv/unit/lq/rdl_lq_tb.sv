@@ -200,6 +200,11 @@ module rdl_lq_tb;
   int count_retire_slot1_only;
   int count_grant_slot1_only;
   int count_grant_both;
+  int count_grant_three;
+  int count_grant_load_pipe_gap;
+  int count_third_withheld;
+  int count_load_pipe_park;
+  int count_load_pipe_result;
   int count_full_sq_boundary;
   int count_color_written;
   int count_replay;
@@ -767,9 +772,26 @@ module rdl_lq_tb;
       if (pipe_ops[op].due <= cycle) begin
         int pipe;
         result_in_t result;
-        // A lone result goes to pipe 1 now and then
-        pipe = (result_count == 0 && chance(30)) ? 1 : 0;
-        if (in.result[pipe].valid) pipe = 1 - pipe;
+        // Put the result on a random free pipe, the load pipe only for a plain load
+        pipe = int'($urandom_range(PIPE_COUNT - 1));
+        for (int tries = 0; tries < PIPE_COUNT; tries++) begin
+          if (!in.result[pipe].valid && (pipe < ADDR_PIPE_COUNT || !model.entries.exists(
+                  pipe_ops[op].seq
+              ) || model.is_load(
+                  pipe_ops[op].seq
+              ))) begin
+            break;
+          end
+          pipe = (pipe + 1) % PIPE_COUNT;
+        end
+        if (in.result[pipe].valid || (pipe >= ADDR_PIPE_COUNT && model.entries.exists(
+                pipe_ops[op].seq
+            ) && !model.is_load(
+                pipe_ops[op].seq
+            ))) begin
+          continue;
+        end
+        if (pipe >= ADDR_PIPE_COUNT) count_load_pipe_result++;
         make_result(pipe_ops[op].seq, result);
         if (force_same_cycle_wake && result.wait_kind == WAIT_FILL && !restore_busy) begin
           // Drop the busy bit for this one cycle only
@@ -852,7 +874,21 @@ module rdl_lq_tb;
     // Parks and fresh issues of entries still waiting for an address
     addr_waiting.shuffle();
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      if (addr_waiting.size() > 0 && chance(park_percent)) begin
+      // Slot 2 carries plain loads only, so bring one to the front for the load pipe
+      if (pipe >= ADDR_PIPE_COUNT) begin
+        foreach (addr_waiting[index]) begin
+          if (model.is_load(addr_waiting[index])) begin
+            longint load_seq;
+            load_seq = addr_waiting[index];
+            addr_waiting.delete(index);
+            addr_waiting.push_front(load_seq);
+            break;
+          end
+        end
+      end
+      if (addr_waiting.size() > 0 && chance(park_percent) &&
+          (pipe < ADDR_PIPE_COUNT || model.is_load(addr_waiting[0]))) begin
+        if (pipe >= ADDR_PIPE_COUNT) count_load_pipe_park++;
         in.park[pipe].valid = 1'b1;
         in.park[pipe].seq = addr_waiting.pop_front();
         in.park[pipe].addr = addr_t'({$urandom, $urandom});
@@ -902,6 +938,18 @@ module rdl_lq_tb;
     end
     if (in.grant[0] && in.grant[1]) count_grant_both++;
     if (!in.grant[0] && in.grant[1]) count_grant_slot1_only++;
+    if (in.grant[0] && in.grant[1] && in.grant[2]) count_grant_three++;
+    if (in.grant[2] && !(in.grant[0] && in.grant[1])) count_grant_load_pipe_gap++;
+    begin
+      int eligible_count;
+      eligible_count = 0;
+      foreach (model.entries[seq]) begin
+        if (model.entries[seq].state == M_READY && model.eligible(seq, levels)) begin
+          if (eligible_count == ADDR_PIPE_COUNT && !model.is_load(seq)) count_third_withheld++;
+          eligible_count++;
+        end
+      end
+    end
 
     // Allocation after the flush
     alloc_base = in.flush_valid ? in.flush_seq : model.tail_seq;
@@ -1399,6 +1447,11 @@ module rdl_lq_tb;
     require_reached("retire in slot 1 only", count_retire_slot1_only);
     require_reached("grant of candidate 1 only", count_grant_slot1_only);
     require_reached("grant of both candidates", count_grant_both);
+    require_reached("grant of all three candidates", count_grant_three);
+    require_reached("grant of candidate 2 with a gap", count_grant_load_pipe_gap);
+    require_reached("third pick withheld, not a load", count_third_withheld);
+    require_reached("park from the load pipe", count_load_pipe_park);
+    require_reached("result on the load pipe", count_load_pipe_result);
     require_reached("load held by a FENCE or SFENCE.VMA", count_barrier_hold);
     require_reached("atomic held by an SFENCE.VMA", count_atomic_hold);
     require_reached("entry held by a committed barrier", count_fence_active_hold);
