@@ -330,13 +330,27 @@ module rdl_lq_formal
         end
         assume (!agu_lq_issue_grant_ag_i[p] || lq_agu_issue_valid_ag_o[p]);
       end
-      assume (!(&agu_lq_park_valid_ag_i) ||
-              (agu_lq_park_ag_i[0].index != agu_lq_park_ag_i[1].index));
-      assume (!(&agu_lq_result_valid_wb_i) ||
-              (agu_lq_result_wb_i[0].index != agu_lq_result_wb_i[1].index));
-      assume (!((agu_lq_result_valid_wb_i[0] || agu_lq_held_valid_wb_i[0]) &&
-                (agu_lq_result_valid_wb_i[1] || agu_lq_held_valid_wb_i[1])) ||
-              (agu_lq_result_wb_i[0].index != agu_lq_result_wb_i[1].index));
+      for (int p = 1; p < PIPE_COUNT; p++) begin
+        for (int q = 0; q < p; q++) begin
+          assume (!(agu_lq_park_valid_ag_i[q] && agu_lq_park_valid_ag_i[p]) ||
+                  (agu_lq_park_ag_i[q].index != agu_lq_park_ag_i[p].index));
+          assume (!((agu_lq_result_valid_wb_i[q] || agu_lq_held_valid_wb_i[q]) &&
+                    (agu_lq_result_valid_wb_i[p] || agu_lq_held_valid_wb_i[p])) ||
+                  (agu_lq_result_wb_i[q].index != agu_lq_result_wb_i[p].index));
+        end
+      end
+
+      // The load pipe carries plain loads only
+      for (int p = ADDR_PIPE_COUNT; p < PIPE_COUNT; p++) begin
+        if (agu_lq_park_valid_ag_i[p] && !dropped[agu_lq_park_ag_i[p].index[LQ_INDEX_WIDTH-1:0]])
+        begin
+          assume (info[agu_lq_park_ag_i[p].index[LQ_INDEX_WIDTH-1:0]].opcode.op == MEM_LOAD);
+        end
+        if ((agu_lq_result_valid_wb_i[p] || agu_lq_held_valid_wb_i[p]) &&
+            !dropped[agu_lq_result_wb_i[p].index.index]) begin
+          assume (info[agu_lq_result_wb_i[p].index.index].opcode.op == MEM_LOAD);
+        end
+      end
     end
   end
 
@@ -431,9 +445,11 @@ module rdl_lq_formal
     end
   end
 
-  // Find the two oldest requests by age
+  // Find the three oldest requests by age
+  // The third goes only to the load pipe, so it counts only when it is a plain load.
   logic [PIPE_COUNT-1:0] pick_valid;
   logic [PIPE_COUNT-1:0][LQ_INDEX_WIDTH-1:0] pick_index;
+  logic third_found;
 
   always_comb begin
     pick_valid = '0;
@@ -441,12 +457,18 @@ module rdl_lq_formal
     for (int age = LQ_DEPTH - 1; age >= 0; age--) begin
       for (int e = 0; e < LQ_DEPTH; e++) begin
         if (request[e] && (entry_age[e] == count_ptr_t'(age))) begin
-          pick_valid[1] = pick_valid[0];
-          pick_index[1] = pick_index[0];
+          for (int p = PIPE_COUNT - 1; p > 0; p--) begin
+            pick_valid[p] = pick_valid[p-1];
+            pick_index[p] = pick_index[p-1];
+          end
           pick_valid[0] = 1'b1;
           pick_index[0] = LQ_INDEX_WIDTH'(e);
         end
       end
+    end
+    third_found = pick_valid[ADDR_PIPE_COUNT];
+    for (int p = ADDR_PIPE_COUNT; p < PIPE_COUNT; p++) begin
+      pick_valid[p] = pick_valid[p] && (info[pick_index[p]].opcode.op == MEM_LOAD);
     end
   end
 
@@ -470,7 +492,11 @@ module rdl_lq_formal
                   !store_older(sq_lq_oldest_unknown_i, lq_agu_issue_ag_o[p].info.sq_boundary));
         end
       end
-      assert ((u_dut.candidate_onehot[0] & u_dut.candidate_onehot[1]) == '0);
+      for (int p = 1; p < PIPE_COUNT; p++) begin
+        for (int q = 0; q < p; q++) begin
+          assert ((u_dut.candidate_onehot[q] & u_dut.candidate_onehot[p]) == '0);
+        end
+      end
     end
   end
 
@@ -695,6 +721,10 @@ module rdl_lq_formal
       cover (occupancy == count_ptr_t'(LQ_DEPTH));
       cover (top_lq_flush_valid_i && (alloc_count == 2) && (retire_count == 2));
       cover (&lq_agu_issue_valid_ag_o && (pick_index[1] < pick_index[0]));
+      cover (&lq_agu_issue_valid_ag_o && (pick_index[2] < pick_index[1]));
+      cover (&agu_lq_issue_grant_ag_i);
+      cover (third_found && !lq_agu_issue_valid_ag_o[2]);
+      cover (&take);
       cover (lq_top_status_o.replay_valid);
       cover (!mdp_lq_color_enable_i && sq_lq_oldest_unknown_valid_i && lq_agu_issue_valid_ag_o[0]);
       cover (!mdp_lq_color_enable_i && ((state[0] == LQ_READY) && !stores_known[0]) &&

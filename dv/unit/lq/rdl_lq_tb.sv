@@ -1403,6 +1403,488 @@ module rdl_lq_tb;
     part_step();
   endtask
 
+  // Directed cases driven cycle by cycle, with every output compared with the model
+  cycle_in_t directed_in;
+  int directed_alloc_count;
+
+  task automatic directed_begin();
+    @(negedge clk_i);
+    cycle++;
+    drive_idle();
+    collision_take_enable = 1'b1;
+    directed_alloc_count = 0;
+    side_takes = 0;
+    directed_in.retire_count = 0;
+    directed_in.flush_valid = 1'b0;
+    directed_in.flush_seq = 0;
+    directed_in.wb_done = 1'b0;
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      directed_in.alloc[slot].valid = 1'b0;
+      directed_in.color_valid[slot] = 1'b0;
+      directed_in.color_seq[slot] = -1;
+      directed_in.color[slot] = 0;
+    end
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      directed_in.park[pipe].valid = 1'b0;
+      directed_in.grant[pipe] = 1'b0;
+      directed_in.grant_seq[pipe] = -1;
+      directed_in.result[pipe].valid = 1'b0;
+    end
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      directed_in.mark[entry] = 1'b0;
+      directed_in.set[entry] = '0;
+      directed_in.clear[entry] = '0;
+      directed_in.setter_valid[entry] = 1'b0;
+      directed_in.setter[entry] = '0;
+      directed_in.setter_color[entry] = '0;
+    end
+    drive_levels();
+  endtask
+
+  task automatic directed_end();
+    longint info_seq[PIPE_COUNT];
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) info_seq[pipe] = -1;
+    #1;
+    compare_outputs(info_seq, directed_in.retire_count, directed_in.flush_valid,
+                    directed_in.flush_seq);
+    @(posedge clk_i);
+    model.step(directed_in, levels);
+    allowed_before = allowed_now;
+  endtask
+
+  // Allocate an operation of the given kind and return its sequence number
+  task automatic directed_alloc(mem_op_e op, output longint seq);
+    int slot;
+    slot = directed_alloc_count;
+    seq = model.tail_seq + slot;
+    directed_alloc_count++;
+    directed_in.alloc[slot].valid = 1'b1;
+    directed_in.alloc[slot].boundary_seq = sq_tail_seq;
+    directed_in.alloc[slot].info = '0;
+    directed_in.alloc[slot].info.rob_tag = rob_tag_t'($urandom);
+    directed_in.alloc[slot].info.opcode.op = op;
+    directed_in.alloc[slot].info.opcode.size = SIZE_DOUBLE;
+    directed_in.alloc[slot].info.mdp_index = mdp_index_t'($urandom);
+    directed_in.alloc[slot].info.sq_boundary = seq_to_sq_ptr(sq_tail_seq);
+    top_lq_alloc_valid[slot] = 1'b1;
+    top_lq_alloc_info[slot] = directed_in.alloc[slot].info;
+  endtask
+
+  task automatic directed_park(int pipe, longint seq, addr_t addr);
+    directed_in.park[pipe] = '{valid: 1'b1, seq: seq, addr: addr, addr_fault: 1'b0};
+    agu_lq_park_valid_ag[pipe] = 1'b1;
+    agu_lq_park_ag[pipe].index = QUEUE_PTR_WIDTH'(seq_to_lq_ptr(seq));
+    agu_lq_park_ag[pipe].addr = addr;
+    agu_lq_park_ag[pipe].addr_fault = 1'b0;
+  endtask
+
+  task automatic directed_grant(int pipe, longint seq);
+    directed_in.grant[pipe] = 1'b1;
+    directed_in.grant_seq[pipe] = seq;
+    agu_lq_issue_grant_ag[pipe] = 1'b1;
+  endtask
+
+  // A result of a doubleword access, performed or waiting
+  function automatic result_in_t directed_outcome(longint seq, bit performed, addr_t addr,
+                                                  wait_event_e wait_kind, int wait_id);
+    result_in_t result;
+    result.valid = 1'b1;
+    result.seq = seq;
+    result.performed = performed;
+    result.exception = 1'b0;
+    result.wait_kind = performed ? WAIT_NONE : wait_kind;
+    result.wait_id = wait_id;
+    result.wait_store_seq = 0;
+    result.addr = addr;
+    result.byte_mask = size_byte_mask(SIZE_DOUBLE, addr[DW_OFFSET_WIDTH-1:0]);
+    result.lanes = data_t'({$urandom, $urandom});
+    result.second_ppn = (PPN_WIDTH)'({$urandom, $urandom});
+    result.issue_color = '0;
+    result.ordered = 1'b1;
+    result.marked = 1'b0;
+    return result;
+  endfunction
+
+  task automatic directed_result(int pipe, result_in_t result);
+    directed_in.result[pipe] = result;
+    agu_lq_result_valid_wb[pipe] = 1'b1;
+    agu_lq_result_wb[pipe] = pack_result(result);
+  endtask
+
+  task automatic directed_retire(int count);
+    directed_in.retire_count = count;
+    for (int slot = 0; slot < count; slot++) begin
+      top_lq_retire_valid[slot] = 1'b1;
+      top_lq_retire_index[slot] = seq_to_lq_ptr(model.head_seq + slot);
+    end
+  endtask
+
+  // Grant every offered candidate, as the AGU does with three free pipes
+  task automatic directed_grant_offered(output int granted);
+    bit candidate_valid[PIPE_COUNT];
+    longint candidate_seq[PIPE_COUNT];
+    granted = 0;
+    model.candidates(levels, candidate_valid, candidate_seq);
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (candidate_valid[pipe]) begin
+        directed_grant(pipe, candidate_seq[pipe]);
+        granted++;
+      end
+    end
+  endtask
+
+  // Perform every entry in flight or waiting for its address, three a cycle, then retire all
+  task automatic directed_drain();
+    for (int step = 0; step < 80 && model.occupancy() > 0; step++) begin
+      int pipe;
+      int complete_at_head;
+      directed_begin();
+      pipe = 0;
+      foreach (model.entries[seq]) begin
+        if (pipe < PIPE_COUNT && model.entries[seq].state inside {M_ADDR_WAIT, M_IN_FLIGHT} &&
+            !(model.is_sfence(seq))) begin
+          directed_result(pipe, directed_outcome(seq, 1'b1, addr_t'(seq * 8), WAIT_NONE, 0));
+          pipe++;
+        end
+      end
+      complete_at_head = 0;
+      while (complete_at_head < RETIRE_WIDTH && complete_at_head < model.occupancy() &&
+             model.may_retire(model.head_seq + complete_at_head, levels)) begin
+        complete_at_head++;
+      end
+      directed_retire(complete_at_head);
+      begin
+        longint replay;
+        int granted;
+        // Flush from a named replay, as the core does, and replay the rest
+        replay = model.replay_seq(levels, complete_at_head, allowed_before);
+        if (replay >= 0) begin
+          directed_in.flush_valid = 1'b1;
+          directed_in.flush_seq = replay;
+          top_lq_flush_valid = 1'b1;
+          top_lq_flush_index = seq_to_lq_ptr(replay);
+        end else begin
+          directed_grant_offered(granted);
+        end
+      end
+      directed_in.wb_done = model.atomic_pending;
+      sb_lq_wb_done = model.atomic_pending;
+      directed_end();
+    end
+    if (model.occupancy() != 0) fail("directed case did not drain the queue");
+  endtask
+
+  // Move the head to an index by allocating and retiring loads
+  task automatic directed_head_to(int index);
+    directed_advance((index - int'(model.head_seq % LQ_DEPTH) + LQ_DEPTH) % LQ_DEPTH);
+  endtask
+
+  task automatic directed_advance(int count);
+    for (int done = 0; done < count; done += DISPATCH_WIDTH) begin
+      longint seq;
+      directed_begin();
+      for (int slot = 0; slot < DISPATCH_WIDTH && done + slot < count; slot++) begin
+        directed_alloc(MEM_LOAD, seq);
+      end
+      directed_end();
+    end
+    directed_drain();
+  endtask
+
+  function automatic string kind_name(mem_op_e op);
+    return (op == MEM_LOAD) ? "ld" : (op == MEM_LR) ? "lr" : "amo";
+  endfunction
+
+  // Directed: three picks in one cycle for every age order, across the wrap
+  // Three operations get their addresses on the three pipes in every assignment, or one a cycle
+  // in every order, and the candidates must still come out oldest first. An LR or AMO in each
+  // position shows the load pipe pick withheld.
+  task automatic test_three_picks();
+    int orders[6][3] = '{'{0, 1, 2}, '{0, 2, 1}, '{1, 0, 2}, '{1, 2, 0}, '{2, 0, 1}, '{2, 1, 0}};
+    mem_op_e kinds[4][3] = '{
+        '{MEM_LOAD, MEM_LOAD, MEM_LOAD},
+        '{MEM_LR, MEM_LOAD, MEM_LOAD},
+        '{MEM_LOAD, MEM_AMO, MEM_LOAD},
+        '{MEM_LOAD, MEM_LOAD, MEM_LR}
+    };
+    int three_seen;
+    int withheld_seen;
+    $display("[lq] directed: three picks in one cycle in every age order");
+    three_seen = 0;
+    withheld_seen = 0;
+    for (int wrap = 0; wrap < 2; wrap++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        for (int order = 0; order < 6; order++) begin
+          for (int staggered = 0; staggered < 2; staggered++) begin
+            longint seq[3];
+            int granted;
+            // Put the three entries across the end of the queue on the second pass
+            directed_head_to(wrap == 1 ? LQ_DEPTH - 1 - (order % 2) : order + kind);
+            directed_begin();
+            directed_alloc(kinds[kind][0], seq[0]);
+            directed_alloc(kinds[kind][1], seq[1]);
+            directed_end();
+            directed_begin();
+            directed_alloc(kinds[kind][2], seq[2]);
+            directed_end();
+            if (staggered == 0) begin
+              // All three in one cycle, the k-th oldest on pipe orders[order][k], except that an
+              // LR or AMO trades the load pipe with the next load
+              int pipe_of[3];
+              for (int k = 0; k < 3; k++) pipe_of[k] = orders[order][k];
+              for (int k = 0; k < 3; k++) begin
+                if (kinds[kind][k] != MEM_LOAD && pipe_of[k] == LOAD_PIPE) begin
+                  pipe_of[k] = pipe_of[(k+1)%3];
+                  pipe_of[(k+1)%3] = LOAD_PIPE;
+                end
+              end
+              directed_begin();
+              for (int k = 0; k < 3; k++) directed_park(pipe_of[k], seq[k], addr_t'(seq[k] * 64));
+              directed_end();
+            end else begin
+              // One a cycle, youngest first for some orders, plain loads on the load pipe
+              for (int step = 0; step < 3; step++) begin
+                int k;
+                k = orders[order][step];
+                directed_begin();
+                directed_park(kinds[kind][k] == MEM_LOAD ? LOAD_PIPE : step % ADDR_PIPE_COUNT,
+                              seq[k], addr_t'(seq[k] * 64));
+                directed_end();
+              end
+            end
+            directed_begin();
+            #1;
+            if (kinds[kind][2] == MEM_LOAD) begin
+              check($sformatf("%s %s %s order %0d: three candidates", kind_name(kinds[kind][0]),
+                              kind_name(kinds[kind][1]), kind_name(kinds[kind][2]), order),
+                    256'(lq_agu_issue_valid_ag), 256'(3'b111));
+              if (lq_agu_issue_valid_ag == 3'b111) three_seen++;
+            end else begin
+              check($sformatf("order %0d: load pipe pick withheld for an LR", order),
+                    256'(lq_agu_issue_valid_ag), 256'(3'b011));
+              if (lq_agu_issue_valid_ag == 3'b011) withheld_seen++;
+            end
+            for (int k = 0; k < 2; k++) begin
+              check($sformatf("order %0d: candidate %0d", order, k),
+                    256'(lq_agu_issue_ag[k].index), 256'(seq_to_lq_ptr(seq[k])));
+            end
+            directed_grant_offered(granted);
+            directed_end();
+            directed_drain();
+          end
+        end
+      end
+    end
+    $display("[lq] three candidates %0d times, load pipe pick withheld %0d times", three_seen,
+             withheld_seen);
+    if (three_seen != 2 * 3 * 6 * 2) fail("three candidates not offered in every order");
+    if (withheld_seen != 2 * 6 * 2) fail("load pipe pick not withheld in every order");
+  endtask
+
+  // Directed: parks and marks on the load pipe
+  // A mark on a load in TAG, DATA or WB of a pipe reaches the queue as the mark bit of that
+  // load's result, so each stage is one result with the bit set, here on the load pipe beside
+  // clean results on pipes 0 and 1. The retire check marks the load once it has performed.
+  task automatic test_load_pipe_marks();
+    string stages[4] = '{"TAG", "DATA", "WB", "after WB"};
+    int marked_seen;
+    $display("[lq] directed: marks on the load pipe");
+    marked_seen = 0;
+    for (int stage = 0; stage < 4; stage++) begin
+      for (int position = 0; position < 3; position++) begin
+        longint seq[4];
+        int granted;
+        // An older load at the head keeps the three loads from being oldest at perform
+        directed_begin();
+        directed_alloc(MEM_LOAD, seq[3]);
+        directed_alloc(MEM_LOAD, seq[0]);
+        directed_end();
+        directed_begin();
+        directed_alloc(MEM_LOAD, seq[1]);
+        directed_alloc(MEM_LOAD, seq[2]);
+        directed_end();
+        directed_begin();
+        for (int k = 0; k < 3; k++) directed_park(k, seq[k], addr_t'(seq[k] * 64));
+        directed_end();
+        directed_begin();
+        directed_grant_offered(granted);
+        if (granted != 3) fail("three loads not offered for the marks");
+        directed_end();
+        // The load in the given position returns on the load pipe
+        directed_begin();
+        for (int k = 0; k < 3; k++) begin
+          result_in_t result;
+          int pipe;
+          pipe = (k == position) ? LOAD_PIPE : (k < position ? k : k - 1);
+          result = directed_outcome(seq[k], 1'b1, addr_t'(seq[k] * 64), WAIT_NONE, 0);
+          result.marked = (k == position) && (stage < 3);
+          directed_result(pipe, result);
+        end
+        directed_end();
+        if (stage == 3) begin
+          directed_begin();
+          directed_in.mark[seq[position]%LQ_DEPTH] = 1'b1;
+          rchk_lq_mark[seq[position]%LQ_DEPTH] = 1'b1;
+          directed_end();
+        end
+        directed_begin();
+        check($sformatf("%s mark, position %0d: marked bit", stages[stage], position),
+              256'(lq_rchk_marked[seq[position]%LQ_DEPTH]), 256'(1));
+        for (int k = 0; k < 3; k++) begin
+          if (k != position) begin
+            check($sformatf("%s mark, position %0d: load %0d clean", stages[stage], position, k),
+                  256'(lq_rchk_marked[seq[k]%LQ_DEPTH]), 256'(0));
+          end
+        end
+        if (lq_rchk_marked[seq[position]%LQ_DEPTH]) marked_seen++;
+        directed_end();
+        directed_drain();
+      end
+    end
+    if (marked_seen != 12) fail("a load pipe mark was not kept");
+  endtask
+
+  // Page-crossing results, refused by the rule of DATA when the table has no room for them
+  task automatic directed_side_rule(output int takes);
+    int free;
+    longint oldest;
+    free = SIDE_TABLE_DEPTH - model.side_ppn.size();
+    oldest = model.oldest_load();
+    takes = 0;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (directed_in.result[pipe].valid && directed_in.result[pipe].performed &&
+          model.crosses_page(directed_in.result[pipe].seq, directed_in.result[pipe].addr)) begin
+        if (model.side_room(directed_in.result[pipe].seq, free, oldest)) begin
+          free--;
+          takes++;
+        end else begin
+          directed_in.result[pipe].performed = 1'b0;
+          directed_in.result[pipe].wait_kind = WAIT_SIDE_TABLE;
+          agu_lq_result_wb[pipe] = pack_result(directed_in.result[pipe]);
+        end
+      end
+    end
+    side_takes = takes;
+  endtask
+
+  // Directed: three side table takes in one cycle
+  // Three page-crossing loads perform together with both entries free. The oldest load-class
+  // entry may sit on any pipe, or be an older load that does not cross, and only the oldest
+  // may take the last entry.
+  task automatic test_side_three();
+    addr_t cross_addr;
+    int taken_total;
+    $display("[lq] directed: three side table takes in one cycle");
+    taken_total = 0;
+    for (int oldest_pipe = 0; oldest_pipe <= PIPE_COUNT; oldest_pipe++) begin
+      longint seq[3];
+      longint older;
+      int pipe_of[3];
+      int takes;
+      int free_before;
+      older = -1;
+      directed_begin();
+      if (oldest_pipe == PIPE_COUNT) directed_alloc(MEM_LOAD, older);
+      directed_alloc(MEM_LOAD, seq[0]);
+      directed_end();
+      directed_begin();
+      directed_alloc(MEM_LOAD, seq[1]);
+      directed_alloc(MEM_LOAD, seq[2]);
+      directed_end();
+      // The oldest of the three goes to the given pipe, the others fill the rest in order
+      for (int k = 0, next = 0; k < 3; k++) begin
+        if (k == 0 && oldest_pipe < PIPE_COUNT) begin
+          pipe_of[k] = oldest_pipe;
+        end else begin
+          if (oldest_pipe < PIPE_COUNT && next == oldest_pipe) next++;
+          pipe_of[k] = next;
+          next++;
+        end
+      end
+      free_before = SIDE_TABLE_DEPTH - model.side_ppn.size();
+      directed_begin();
+      for (int k = 0; k < 3; k++) begin
+        cross_addr = addr_t'({seq[k][15:0], 12'hffc});
+        directed_result(pipe_of[k], directed_outcome(seq[k], 1'b1, cross_addr, WAIT_NONE, 0));
+      end
+      directed_side_rule(takes);
+      directed_end();
+      taken_total += takes;
+      // DATA counts the takes in pipe order, so the oldest gets the last entry only behind
+      // another load
+      check($sformatf("oldest on pipe %0d: takes", oldest_pipe), 256'(takes),
+            256'((oldest_pipe == 1 || oldest_pipe == 2) ? 2 : 1));
+      check($sformatf("oldest on pipe %0d: free before", oldest_pipe), 256'(free_before), 256'(2));
+      directed_begin();
+      #1;
+      check($sformatf("oldest on pipe %0d: free after", oldest_pipe), 256'(lq_agu_cross_free),
+            256'(SIDE_TABLE_DEPTH - takes));
+      directed_end();
+      // The refused loads wait for room, which the retire of the owners gives
+      directed_drain();
+    end
+    if (taken_total != 6) fail("side table takes do not follow the last entry rule");
+  endtask
+
+  // Directed: a fill wakes eight merged loads
+  // They replay oldest first, three a cycle, and the last must pass TAG within the fill's pin.
+  localparam int unsigned FILL_MSHR = 3;
+  localparam int unsigned FILL_PIN_CYCLES = 16;
+  localparam int unsigned MERGED_LOADS = 8;
+
+  task automatic test_fill_wake();
+    longint seq[MERGED_LOADS];
+    int replayed;
+    int fill_cycle;
+    int last_tag_cycle;
+    int per_cycle[$];
+    $display("[lq] directed: a fill wakes eight merged loads");
+    levels.mshr_busy = '0;
+    levels.mshr_busy[FILL_MSHR] = 1'b1;
+    for (int k = 0; k < MERGED_LOADS; k += DISPATCH_WIDTH) begin
+      directed_begin();
+      directed_alloc(MEM_LOAD, seq[k]);
+      directed_alloc(MEM_LOAD, seq[k+1]);
+      directed_end();
+    end
+    // Fresh operands on the three pipes miss and merge into the MSHR
+    for (int k = 0; k < MERGED_LOADS; k += PIPE_COUNT) begin
+      directed_begin();
+      for (int pipe = 0; pipe < PIPE_COUNT && k + pipe < MERGED_LOADS; pipe++) begin
+        directed_result(pipe, directed_outcome(seq[k+pipe], 1'b0, addr_t'(seq[k+pipe] * 8),
+                                               WAIT_FILL, FILL_MSHR));
+      end
+      directed_end();
+    end
+    repeat (2) begin
+      directed_begin();
+      #1;
+      check("no candidate while the fill is busy", 256'(lq_agu_issue_valid_ag), 256'(0));
+      directed_end();
+    end
+    // The fill ends, and each cycle the AGU takes every candidate
+    levels.mshr_busy[FILL_MSHR] = 1'b0;
+    fill_cycle = int'(cycle) + 1;
+    replayed = 0;
+    last_tag_cycle = 0;
+    for (int step = 0; step < FILL_PIN_CYCLES && replayed < MERGED_LOADS; step++) begin
+      int granted;
+      directed_begin();
+      directed_grant_offered(granted);
+      if (granted > 0) per_cycle.push_back(granted);
+      replayed += granted;
+      last_tag_cycle = int'(cycle) + 1;
+      directed_end();
+    end
+    $display("[lq] fill at cycle %0d, replays per cycle %p, last in TAG at cycle %0d", fill_cycle,
+             per_cycle, last_tag_cycle);
+    check("merged loads replayed", 256'(replayed), 256'(MERGED_LOADS));
+    check("cycles of replay", 256'(per_cycle.size()), 256'((MERGED_LOADS + PIPE_COUNT - 1) /
+                                                           PIPE_COUNT));
+    if (last_tag_cycle - fill_cycle >= FILL_PIN_CYCLES) fail("last merged load passed TAG after the pin");
+    directed_drain();
+  endtask
+
   task automatic require_reached(string name, int count);
     string label;
     // Pad by hand, because a left-justify flag is not part of the standard formats
@@ -1549,6 +2031,10 @@ module rdl_lq_tb;
       "flush_alloc_retire": test_flush_alloc_retire();
       "same_cycle_wake": test_same_cycle_wake();
       "split_part": test_split_part();
+      "three_picks": test_three_picks();
+      "load_pipe_marks": test_load_pipe_marks();
+      "side_three": test_side_three();
+      "fill_wake": test_fill_wake();
       "random": test_random(random_cycles);
       default: fail($sformatf("unknown test %s", test_name));
     endcase

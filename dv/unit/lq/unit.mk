@@ -17,7 +17,8 @@ LQ_UNIT_SOURCES := $(LQ_UNIT_RTL) rtl/lq/rdl_lq.f rtl/assert/rdl_lq_checker.sv \
 LQ_UNIT_FLAGS := --binary --timing --assert -j 2 --top-module rdl_lq_tb \
 	-x-initial unique -x-assign unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	dv/unit/lq/rdl_lq_waivers.vlt -f dv/unit/lq/rdl_lq_tb.f
-LQ_UNIT_CASES := full_queue flush_alloc_retire same_cycle_wake split_part random
+LQ_UNIT_CASES := full_queue flush_alloc_retire same_cycle_wake split_part three_picks \
+	load_pipe_marks side_three fill_wake random
 LQ_UNIT_SEEDS := 1 2 3
 LQ_UNIT_CYCLES ?= 20000
 LQ_UNIT_COVERAGE_CYCLES ?= 50000
