@@ -724,7 +724,7 @@ module rdl_lq_formal
       cover (&lq_agu_issue_valid_ag_o && (pick_index[2] < pick_index[1]));
       cover (&agu_lq_issue_grant_ag_i);
       cover (third_found && !lq_agu_issue_valid_ag_o[2]);
-      cover (&take);
+      cover (take[LOAD_PIPE] && (take[0] || take[1]));
       cover (lq_top_status_o.replay_valid);
       cover (!mdp_lq_color_enable_i && sq_lq_oldest_unknown_valid_i && lq_agu_issue_valid_ag_o[0]);
       cover (!mdp_lq_color_enable_i && ((state[0] == LQ_READY) && !stores_known[0]) &&
