@@ -6,6 +6,9 @@ module rdl_dc
     input logic clk_i,
     input logic rst_ni,
 
+    // Load pipe enable, rdl_lsuctl bit 0
+    input logic top_dc_load_pipe_enable_i,
+
     // Tag reads, AG stage
     output logic [PIPE_COUNT-1:0] dc_agu_tag_block_ag_o,
     input logic [PIPE_COUNT-1:0] agu_dc_tag_read_valid_ag_i,
@@ -62,6 +65,7 @@ module rdl_dc
     output logic dc_coh_snoop_result_valid_o,
     output mesi_e dc_coh_snoop_state_o,
     output line_data_t dc_coh_snoop_data_o,
+    input logic [BEAT_COUNT-1:0] coh_dc_snoop_data_wait_i,
 
     // Lines leaving the cache
     output logic dc_top_line_gone_valid_o,
@@ -75,13 +79,15 @@ module rdl_dc
 
   localparam int unsigned BANK_ADDR_WIDTH = SET_INDEX_WIDTH + WAY_INDEX_WIDTH - 1;
   localparam int unsigned HALF_BIT = WAY_INDEX_WIDTH - 1;
-  localparam int unsigned EVICT_TAG_COPY = 1;
+  localparam int unsigned PIPE_INDEX_WIDTH = $clog2(PIPE_COUNT);
+  localparam int unsigned BEAT_BANKS = BANK_COUNT / BEAT_COUNT;
 
   typedef logic [BANK_ADDR_WIDTH-1:0] bank_addr_t;
   typedef logic [BANK_COUNT-1:0] bank_mask_t;
   typedef logic [WAY_COUNT-1:0] way_mask_t;
   typedef logic [PLRU_WIDTH-1:0] plru_t;
   typedef mesi_e [WAY_COUNT-1:0] set_state_t;
+  typedef logic [PIPE_INDEX_WIDTH-1:0] pipe_index_t;
 
   // Drain between its bank grant and its write
   typedef struct packed {
@@ -130,10 +136,17 @@ module rdl_dc
 
   // Bank arbitration
   bank_mask_t bank_busy_tag;
+  bank_mask_t snoop_banks_tag;
+  bank_mask_t hint_any_tag;
+  bank_mask_t outside_busy_tag;
+  logic drain_held_tag;
+  logic [PIPE_COUNT-1:0] contend_tag;
+  logic [PIPE_COUNT-1:0][PIPE_COUNT-1:0] wins_tag;
   logic [PIPE_COUNT-1:0] bank_grant_tag;
-  logic [PIPE_COUNT-1:0] plru_touch_tag;
-  set_index_t [PIPE_COUNT-1:0] plru_set_tag;
-  way_index_t [PIPE_COUNT-1:0] plru_way_tag;
+  logic [PIPE_COUNT-1:0] load_grant_tag;
+  logic [PIPE_COUNT-1:0] plru_touch_data_q;
+  set_index_t [PIPE_COUNT-1:0] plru_set_data_q;
+  way_index_t [PIPE_COUNT-1:0] plru_way_data_q;
   bank_access_t [BANK_COUNT-1:0] bank_access;
   data_t [BANK_COUNT-1:0] bank_read_data;
   logic [PIPE_COUNT-1:0][BANK_INDEX_WIDTH-1:0] data_bank_data_q;
@@ -169,6 +182,10 @@ module rdl_dc
   // Victim choice
   way_mask_t victim_exclude;
 
+  // Tag copy of snoops and evictions
+  pipe_index_t side_copy_d;
+  pipe_index_t side_copy_q;
+
   // Snoop lookup
   set_index_t snoop_set;
   cache_tag_t snoop_tag;
@@ -177,6 +194,8 @@ module rdl_dc
   logic snoop_slot_q;
   logic snoop_compare_q;
   logic snoop_read_q;
+  logic snoop_second_q;
+  logic snoop_data_wait;
   logic snoop_result_valid_q;
   logic snoop_busy;
   way_mask_t snoop_hit_ways;
@@ -220,7 +239,7 @@ module rdl_dc
 
     logic snoop_read_tags;
 
-    assign snoop_read_tags = (pipe == EVICT_TAG_COPY) && snoop_slot_q;
+    assign snoop_read_tags = (side_copy_q == PIPE_INDEX_WIDTH'(pipe)) && snoop_slot_q;
 
     // Serve the fill tag write, the eviction tag read or the snoop set read on a blocked port
     rdl_dc_tag_copy u_tag_copy (
@@ -261,34 +280,77 @@ module rdl_dc
   // Hold banks for a line operation, a snoop data read or a drain. A drain's banks stay idle
   // in its DATA cycle too, so their outputs still hold the doublewords it read when it merges
   // and writes them in WB, and no line register is needed.
-  assign bank_busy_tag = {BANK_COUNT{line_slot_q || snoop_read_q}} |
+  assign bank_busy_tag = {BANK_COUNT{line_slot_q}} | snoop_banks_tag |
       (drain_valid_data_q ? drain_data_q.banks : '0) |
       (drain_valid_wb_q ? drain_wb_q.banks : '0) |
       (write_valid ? write_banks : '0);
 
-  // Grant whole requests, pipe 0 first. A drain waits while a line
-  // operation or a snoop is pending, so it cannot write a line that is being
-  // evicted or snooped.
-  assign snoop_busy = coh_dc_snoop_valid_i || snoop_slot_q || snoop_compare_q || snoop_read_q;
+  // Keep the banks of a snoop beat idle from its read until the agent has taken it, so the
+  // bank outputs still hold the beat when the response register is free.
+  always_comb begin
+    for (int bank = 0; bank < BANK_COUNT; bank++) begin
+      snoop_banks_tag[bank] = coh_dc_snoop_data_wait_i[bank/BEAT_BANKS] ||
+          ((bank < BEAT_BANKS) ? snoop_read_q : snoop_second_q);
+    end
+  end
+
+  assign snoop_data_wait = coh_dc_snoop_data_wait_i != '0;
+
+  // A drain waits while a line operation or a snoop is pending, so it cannot write a line that
+  // is being evicted or snooped.
+  assign snoop_busy = coh_dc_snoop_valid_i || snoop_slot_q || snoop_compare_q || snoop_read_q
+      || snoop_second_q || snoop_data_wait;
 
   // The drain read stage takes its banks ahead of the pipes when it reserves them, and
-  // otherwise only banks that neither pipe may request. The pipes' hints come from registers, so
+  // otherwise only banks that no pipe may request. The pipes' hints come from registers, so
   // the grant, and the drain start behind it, do not wait for the TLB and the tag compare.
+  always_comb begin
+    hint_any_tag = '0;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      hint_any_tag |= agu_dc_bank_hint_tag_i[pipe];
+    end
+  end
+
   assign read_banks = read_full_banks | read_partial_banks;
   assign read_fits = read_valid && ((read_banks & bank_busy_tag) == '0);
-  assign read_grant = read_fits && (read_reserve ||
-      ((read_banks & (agu_dc_bank_hint_tag_i[0] | agu_dc_bank_hint_tag_i[1])) == '0));
+  assign read_grant = read_fits && (read_reserve || ((read_banks & hint_any_tag) == '0));
+
+  // Arbitrate between the pipes on their hints, so the grant waits for no tag compare
+  // A pipe loses a shared bank to every pipe its request yields to. The AGU sets the yield
+  // bits by LQ age, so the oldest load wins whatever its pipe. A pair with no yield bit goes
+  // to the lower pipe, and a pair with both set to neither, so no bank is granted twice.
+  assign outside_busy_tag = bank_busy_tag | (read_grant ? read_banks : '0);
+  assign drain_held_tag = mshr_dc_line_valid_i || snoop_busy;
 
   always_comb begin
-    bank_mask_t claimed;
-    claimed = bank_busy_tag | (read_grant ? read_banks : '0);
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      bank_grant_tag[pipe] = agu_dc_bank_req_valid_tag_i[pipe] &&
-          ((agu_dc_bank_req_tag_i[pipe].banks & claimed) == '0) &&
-          !(agu_dc_bank_req_tag_i[pipe].drain && (mshr_dc_line_valid_i || snoop_busy));
-      if (bank_grant_tag[pipe]) begin
-        claimed |= agu_dc_bank_req_tag_i[pipe].banks;
+      contend_tag[pipe] = (agu_dc_bank_hint_tag_i[pipe] != '0) &&
+          ((agu_dc_bank_hint_tag_i[pipe] & outside_busy_tag) == '0) &&
+          !(agu_dc_bank_req_tag_i[pipe].drain && drain_held_tag);
+    end
+  end
+
+  always_comb begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      for (int other = 0; other < PIPE_COUNT; other++) begin
+        wins_tag[pipe][other] = !agu_dc_bank_req_tag_i[pipe].yields[other] &&
+            ((pipe < other) || agu_dc_bank_req_tag_i[other].yields[pipe]);
       end
+    end
+  end
+
+  always_comb begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int other = 0; other < PIPE_COUNT; other++) begin
+        if ((other != pipe) && contend_tag[other] && !wins_tag[pipe][other] &&
+            ((agu_dc_bank_hint_tag_i[pipe] & agu_dc_bank_hint_tag_i[other]) != '0)) begin
+          beaten = 1'b1;
+        end
+      end
+      bank_grant_tag[pipe] = agu_dc_bank_req_valid_tag_i[pipe] && contend_tag[pipe] && !beaten;
+      load_grant_tag[pipe] = bank_grant_tag[pipe] && !agu_dc_bank_req_tag_i[pipe].drain;
     end
   end
 
@@ -300,7 +362,8 @@ module rdl_dc
       .start_i(sb_dc_drain_start_i),
       .start_ready_o(dc_sb_drain_start_ready_o),
       .start_fire_o(start_fire),
-      .snoop_taken_i(snoop_slot_q || snoop_compare_q || snoop_read_q),
+      .snoop_taken_i(snoop_slot_q || snoop_compare_q || snoop_read_q || snoop_second_q ||
+                     snoop_data_wait),
       .snoop_waiting_i(coh_dc_snoop_valid_i),
       .line_waiting_i(mshr_dc_line_valid_i),
       .line_busy_i(line_slot_q || evict_resp_valid_q),
@@ -372,11 +435,11 @@ module rdl_dc
 
   // Raise ready the cycle after a request is seen. The slot owns every bank,
   // so it is not opened for a cycle in which a drain writes. A snoop takes the
-  // slot first and keeps later slots closed until its data read is done.
+  // slot first and keeps later slots closed until the agent holds both beats of its data.
   // A drain in the pipeline, a start and the head's lookup from its DATA cycle to its start also
   // keep the slot closed, so the head keeps the line its lookup found.
   assign slot_free = !line_slot_q && !drain_valid_data_q && !drain_valid_wb_q && !snoop_slot_q
-      && !snoop_compare_q && !read_valid && !write_valid && !start_fire
+      && !snoop_compare_q && !snoop_read_q && !snoop_second_q && !snoop_data_wait && !read_valid && !write_valid && !start_fire
       && !(sb_dc_drain_start_valid_i && sb_dc_drain_start_i.fresh);
   assign snoop_slot_d = coh_dc_snoop_valid_i && slot_free;
   assign line_slot_d = mshr_dc_line_valid_i && slot_free && !coh_dc_snoop_valid_i;
@@ -385,14 +448,25 @@ module rdl_dc
   assign line_bank_access = line_accept && ((mshr_dc_line_i.op == LINE_FILL) ||
       ((mshr_dc_line_i.op == LINE_EVICT) && (line_state == MESI_M)));
 
-  // Block tag ports: one copy for the eviction tag read, both for the fill tag write
+  // Read snoop and eviction tags from the load pipe's copy, or from pipe 0's while it is off
+  assign side_copy_d = top_dc_load_pipe_enable_i ? PIPE_INDEX_WIDTH'(LOAD_PIPE) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_copy_q <= '0;
+    end else if (snoop_slot_d || line_slot_d) begin
+      side_copy_q <= side_copy_d;
+    end
+  end
+
+  // Block tag ports: one copy for the eviction tag read, every copy for the fill tag write
   always_comb begin
     tag_block_d = '0;
     if (line_accept && (mshr_dc_line_i.op == LINE_FILL)) begin
       tag_block_d = '1;
     end
     if ((line_slot_d && (mshr_dc_line_i.op == LINE_EVICT)) || snoop_slot_d) begin
-      tag_block_d[EVICT_TAG_COPY] = 1'b1;
+      tag_block_d[side_copy_d] = 1'b1;
     end
   end
 
@@ -429,7 +503,7 @@ module rdl_dc
   assign dc_mshr_line_ready_o = line_slot_q;
   assign dc_mshr_line_done_o = line_done_q;
   assign dc_mshr_line_resp_valid_o = evict_resp_valid_q;
-  assign dc_mshr_line_resp_o.tag = tags_tag[EVICT_TAG_COPY][evict_resp_q.way];
+  assign dc_mshr_line_resp_o.tag = tags_tag[side_copy_q][evict_resp_q.way];
   assign dc_mshr_line_resp_o.state = evict_resp_q.state;
   assign dc_mshr_line_resp_o.data = bank_read_data;
 
@@ -444,7 +518,7 @@ module rdl_dc
     hit_state = '0;
     for (int way = 0; way < WAY_COUNT; way++) begin
       snoop_hit_ways[way] = (state_q[snoop_set][way] != MESI_I) &&
-          (tags_tag[EVICT_TAG_COPY][way] == snoop_tag);
+          (tags_tag[side_copy_q][way] == snoop_tag);
       if (snoop_hit_ways[way]) begin
         hit_way |= way[WAY_INDEX_WIDTH-1:0];
         hit_state |= state_q[snoop_set][way];
@@ -458,17 +532,19 @@ module rdl_dc
   assign snoop_new_state   = (coh_dc_snoop_i.op == SNOOP_INV) ? MESI_I : MESI_S;
   assign snoop_state_write = snoop_hit;
 
-  // Advance the snoop: set read, compare and state write, data read
+  // Advance the snoop: set read, compare and state write, then one data read per beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snoop_slot_q <= 1'b0;
       snoop_compare_q <= 1'b0;
       snoop_read_q <= 1'b0;
+      snoop_second_q <= 1'b0;
       snoop_result_valid_q <= 1'b0;
     end else begin
       snoop_slot_q <= snoop_slot_d;
       snoop_compare_q <= snoop_slot_q;
       snoop_read_q <= snoop_hit && (snoop_hit_state == MESI_M);
+      snoop_second_q <= snoop_read_q;
       snoop_result_valid_q <= snoop_compare_q;
     end
   end
@@ -494,7 +570,7 @@ module rdl_dc
   assign dc_top_line_gone_valid_o = snoop_inv_done ||
       (evict_resp_valid_q && (evict_resp_q.state != MESI_I));
   assign dc_top_line_gone_o = snoop_inv_done ? coh_dc_snoop_i.line_addr :
-      {tags_tag[EVICT_TAG_COPY][evict_resp_q.way], evict_set_q};
+      {tags_tag[side_copy_q][evict_resp_q.way], evict_set_q};
   assign dc_mshr_snoop_inv_valid_o = snoop_inv_done;
   assign dc_mshr_snoop_inv_line_o = coh_dc_snoop_i.line_addr;
 
@@ -543,12 +619,21 @@ module rdl_dc
     end
   end
 
-  // Touch the ways the granted loads read
-  always_comb begin
-    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      plru_touch_tag[pipe] = bank_grant_tag[pipe] && !agu_dc_bank_req_tag_i[pipe].drain;
-      plru_set_tag[pipe]   = agu_dc_bank_req_tag_i[pipe].set;
-      plru_way_tag[pipe]   = agu_dc_bank_req_tag_i[pipe].way;
+  // Register the ways the granted loads read, and touch them in DATA
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plru_touch_data_q <= '0;
+    end else begin
+      plru_touch_data_q <= load_grant_tag;
+    end
+  end
+
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_touch
+    always_ff @(posedge clk_i) begin
+      if (load_grant_tag[pipe]) begin
+        plru_set_data_q[pipe] <= agu_dc_bank_req_tag_i[pipe].set;
+        plru_way_data_q[pipe] <= agu_dc_bank_req_tag_i[pipe].way;
+      end
     end
   end
 
@@ -559,9 +644,9 @@ module rdl_dc
       .state_write_set_i(state_write_set),
       .state_write_way_i(state_write_way),
       .state_write_value_i(state_write_value),
-      .plru_touch_i(plru_touch_tag),
-      .plru_set_i(plru_set_tag),
-      .plru_way_i(plru_way_tag),
+      .plru_touch_i(plru_touch_data_q),
+      .plru_set_i(plru_set_data_q),
+      .plru_way_i(plru_way_data_q),
       .state_o(state_q),
       .plru_o(plru_q)
   );
@@ -570,7 +655,7 @@ module rdl_dc
   always_comb begin
     for (int bank = 0; bank < BANK_COUNT; bank++) begin
       bank_access[bank] = '0;
-      if (snoop_read_q) begin
+      if ((bank < BEAT_BANKS) ? snoop_read_q : snoop_second_q) begin
         bank_access[bank].valid = 1'b1;
         bank_access[bank].half  = snoop_way_q[HALF_BIT];
         bank_access[bank].addr  = bank_addr(snoop_set, snoop_way_q[HALF_BIT-1:0]);
@@ -640,7 +725,7 @@ module rdl_dc
     end
 
     always_ff @(posedge clk_i) begin
-      if (plru_touch_tag[pipe]) begin
+      if (load_grant_tag[pipe]) begin
         data_bank_data_q[pipe] <= load_bank_tag;
       end
     end

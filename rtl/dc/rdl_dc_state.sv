@@ -12,7 +12,7 @@ module rdl_dc_state
     input way_index_t state_write_way_i,
     input mesi_e state_write_value_i,
 
-    // Ways used by the pipes, TAG stage
+    // Ways read by the pipes, registered at the end of TAG
     input logic [PIPE_COUNT-1:0] plru_touch_i,
     input set_index_t [PIPE_COUNT-1:0] plru_set_i,
     input way_index_t [PIPE_COUNT-1:0] plru_way_i,
@@ -46,16 +46,6 @@ module rdl_dc_state
 
   set_state_t state_q[SET_COUNT];
   plru_t plru_q[SET_COUNT];
-  plru_t [PIPE_COUNT-1:0] plru_touched;
-  plru_t plru_second_base;
-
-  // PLRU updates of both pipes, pipe 1 applied after pipe 0
-  always_comb begin
-    plru_touched[0] = plru_touch(plru_q[plru_set_i[0]], plru_way_i[0]);
-    plru_second_base = (plru_touch_i[0] && (plru_set_i[0] == plru_set_i[1])) ?
-        plru_touched[0] : plru_q[plru_set_i[1]];
-    plru_touched[1] = plru_touch(plru_second_base, plru_way_i[1]);
-  end
 
   // State and PLRU flops
   for (genvar set = 0; set < SET_COUNT; set++) begin : g_set
@@ -70,13 +60,25 @@ module rdl_dc_state
       end
     end
 
+    logic [PIPE_COUNT-1:0] set_touch;
+    plru_t set_plru_next;
+
+    // Apply the touches to this set in pipe order, so a later pipe's path wins on a shared node
+    always_comb begin
+      set_plru_next = plru_q[set];
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        set_touch[pipe] = plru_touch_i[pipe] && (plru_set_i[pipe] == set[SET_INDEX_WIDTH-1:0]);
+        if (set_touch[pipe]) begin
+          set_plru_next = plru_touch(set_plru_next, plru_way_i[pipe]);
+        end
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         plru_q[set] <= '0;
-      end else if (plru_touch_i[1] && (plru_set_i[1] == set[SET_INDEX_WIDTH-1:0])) begin
-        plru_q[set] <= plru_touched[1];
-      end else if (plru_touch_i[0] && (plru_set_i[0] == set[SET_INDEX_WIDTH-1:0])) begin
-        plru_q[set] <= plru_touched[0];
+      end else if (|set_touch) begin
+        plru_q[set] <= set_plru_next;
       end
     end
   end
