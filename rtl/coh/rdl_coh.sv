@@ -30,6 +30,7 @@ module rdl_coh
     input logic dc_coh_snoop_result_valid_i,
     input mesi_e dc_coh_snoop_state_i,
     input line_data_t dc_coh_snoop_data_i,
+    output logic [BEAT_COUNT-1:0] coh_dc_snoop_data_wait_o,
     input logic dc_coh_line_gone_valid_i,
     input line_addr_t dc_coh_line_gone_i,
 
@@ -40,7 +41,7 @@ module rdl_coh
     output logic coh_sb_resv_valid_o,
     output line_addr_t coh_sb_resv_line_o,
 
-    // Cluster side, behind the port buffers
+    // Cluster side, behind the port buffers. The snoop response register is the port register.
     output logic coh_top_req_valid_o,
     output cluster_req_t coh_top_req_o,
     input logic top_coh_req_ready_i,
@@ -52,9 +53,7 @@ module rdl_coh
     output logic coh_top_snoop_ready_o,
     output logic coh_top_sresp_valid_o,
     output cluster_sresp_t coh_top_sresp_o,
-    input logic top_coh_sresp_ready_i,
-    output line_data_t coh_top_sresp_data_o,
-    input logic top_coh_sresp_data_done_i
+    input logic top_coh_sresp_ready_i
 );
 
   localparam int unsigned PIN_WAIT_CYCLES = 16;
@@ -63,30 +62,37 @@ module rdl_coh
   localparam int unsigned LR_WAIT_WIDTH = $clog2(LR_WAIT_CYCLES + 1);
 
   typedef enum logic [1:0] {
-    SNOOP_IDLE    = 2'd0,
-    SNOOP_LOOKUP  = 2'd1,
-    SNOOP_CAPTURE = 2'd2,
-    SNOOP_SEND    = 2'd3
+    SNOOP_IDLE   = 2'd0,
+    SNOOP_LOOKUP = 2'd1,
+    SNOOP_FIRST  = 2'd2,
+    SNOOP_SECOND = 2'd3
   } snoop_phase_e;
 
   snoop_phase_e phase_q;
   logic state_m_q;
   logic [VICTIM_COUNT-1:0] victim_hit_q;
   logic with_data;
-  logic beat_q;
-  logic line_busy_q;
-  line_data_t line_q;
+  logic [BEAT_COUNT-1:0] data_wait_q;
   logic [PIN_WAIT_WIDTH-1:0] pin_wait_q;
   logic [LR_WAIT_WIDTH-1:0] lr_wait_q;
+
+  logic sresp_valid_q;
+  cluster_sresp_t sresp_q;
+  logic sresp_free;
+  logic sresp_load;
+  cluster_sresp_t sresp_next;
+  logic grant_ack_ready;
+  logic grant_ack_load;
+  logic beat_load;
+  logic beat_index;
+  logic [BEAT_WIDTH-1:0] beat_data;
 
   logic resv_valid;
   line_addr_t resv_line;
   logic resv_hold;
   logic pin_hold;
   logic lr_hold;
-  logic send_valid;
-  logic send_fire;
-  logic send_last;
+  logic snoop_done;
 
   // Requests
   assign coh_top_req_valid_o = mshr_coh_req_valid_i;
@@ -122,9 +128,9 @@ module rdl_coh
   assign lr_hold = resv_hold && (resv_line == top_coh_snoop_i.line_addr) &&
       (lr_wait_q != LR_WAIT_WIDTH'(LR_WAIT_CYCLES));
 
-  // Start the lookup once the line buffer is free
-  assign coh_dc_snoop_valid_o = top_coh_snoop_valid_i && (phase_q == SNOOP_IDLE) &&
-      !line_busy_q && !pin_hold && !lr_hold;
+  // Start the lookup of the head snoop
+  assign coh_dc_snoop_valid_o = top_coh_snoop_valid_i && (phase_q == SNOOP_IDLE) && !pin_hold &&
+      !lr_hold;
   assign coh_dc_snoop_o = top_coh_snoop_i;
   assign coh_mshr_snoop_line_o = top_coh_snoop_i.line_addr;
 
@@ -133,7 +139,7 @@ module rdl_coh
     if (!rst_ni) begin
       pin_wait_q <= '0;
       lr_wait_q  <= '0;
-    end else if (send_fire && send_last) begin
+    end else if (snoop_done) begin
       pin_wait_q <= '0;
       lr_wait_q  <= '0;
     end else if (top_coh_snoop_valid_i && (phase_q == SNOOP_IDLE)) begin
@@ -146,16 +152,68 @@ module rdl_coh
     end
   end
 
-  // Snoop phases
-  assign with_data  = state_m_q || (|victim_hit_q);
-  assign send_valid = (phase_q == SNOOP_CAPTURE) || (phase_q == SNOOP_SEND);
-  assign send_fire  = send_valid && top_coh_sresp_ready_i;
-  assign send_last  = !with_data || beat_q;
+  // Load the response register when it is empty or being taken
+  // Beat 0 or the SnpAck is loaded in the cycle after the lookup result, beat 1 when beat 0
+  // is taken. A GrantAck enters only while no snoop response is due, and only into an empty
+  // register, so the L2's ready does not reach into the MSHRs.
+  assign with_data = state_m_q || (|victim_hit_q);
+  assign sresp_free = !sresp_valid_q || top_coh_sresp_ready_i;
+  assign beat_load = sresp_free && ((phase_q == SNOOP_FIRST) || (phase_q == SNOOP_SECOND));
+  assign beat_index = (phase_q == SNOOP_SECOND);
+  assign snoop_done = beat_load && (beat_index || !with_data);
+  assign grant_ack_ready = !sresp_valid_q && ((phase_q == SNOOP_IDLE) || (phase_q == SNOOP_LOOKUP));
+  assign grant_ack_load = mshr_coh_grant_ack_valid_i && grant_ack_ready;
+  assign sresp_load = beat_load || grant_ack_load;
+
+  // Take the beat from the bank outputs or from the victim entry
+  always_comb begin
+    beat_data = '0;
+    if (state_m_q) begin
+      beat_data = dc_coh_snoop_data_i[beat_index*BEAT_WIDTH+:BEAT_WIDTH];
+    end
+    for (int v = 0; v < VICTIM_COUNT; v++) begin
+      if (victim_hit_q[v]) begin
+        beat_data = mshr_coh_victim_data_i[v][beat_index*BEAT_WIDTH+:BEAT_WIDTH];
+      end
+    end
+  end
+
+  always_comb begin
+    sresp_next = mshr_coh_grant_ack_i;
+    if (beat_load) begin
+      sresp_next = '0;
+      sresp_next.op = with_data ? SRESP_SNOOP_ACK_DATA : SRESP_SNOOP_ACK;
+      sresp_next.line_addr = top_coh_snoop_i.line_addr;
+      sresp_next.beat = beat_index;
+      sresp_next.data = with_data ? beat_data : '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      sresp_valid_q <= 1'b0;
+    end else if (sresp_load) begin
+      sresp_valid_q <= 1'b1;
+    end else if (top_coh_sresp_ready_i) begin
+      sresp_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sresp_load) begin
+      sresp_q <= sresp_next;
+    end
+  end
+
+  assign coh_top_sresp_valid_o = sresp_valid_q;
+  assign coh_top_sresp_o = sresp_q;
+  assign coh_mshr_grant_ack_ready_o = grant_ack_ready;
+  assign coh_top_snoop_ready_o = snoop_done;
+
+  // Snoop phases
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       phase_q <= SNOOP_IDLE;
-      beat_q  <= 1'b0;
     end else begin
       unique case (phase_q)
         SNOOP_IDLE: begin
@@ -165,18 +223,17 @@ module rdl_coh
         end
         SNOOP_LOOKUP: begin
           if (dc_coh_snoop_result_valid_i) begin
-            phase_q <= SNOOP_CAPTURE;
+            phase_q <= SNOOP_FIRST;
+          end
+        end
+        SNOOP_FIRST: begin
+          if (beat_load) begin
+            phase_q <= with_data ? SNOOP_SECOND : SNOOP_IDLE;
           end
         end
         default: begin
-          if (send_fire && send_last) begin
+          if (beat_load) begin
             phase_q <= SNOOP_IDLE;
-            beat_q  <= 1'b0;
-          end else begin
-            phase_q <= SNOOP_SEND;
-            if (send_fire) begin
-              beat_q <= 1'b1;
-            end
           end
         end
       endcase
@@ -191,50 +248,17 @@ module rdl_coh
     end
   end
 
-  // Take the line from the banks or from the victim entry. The buffer stays
-  // busy until its second beat has left the port buffer.
-  line_data_t victim_line;
-
-  always_comb begin
-    victim_line = '0;
-    for (int v = 0; v < VICTIM_COUNT; v++) begin
-      if (victim_hit_q[v]) begin
-        victim_line = mshr_coh_victim_data_i[v];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if ((phase_q == SNOOP_CAPTURE) && with_data) begin
-      line_q <= state_m_q ? dc_coh_snoop_data_i : victim_line;
-    end
-  end
-
+  // Tell the cache which beats of its banks are still to be taken, so it keeps them idle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_busy_q <= 1'b0;
-    end else if ((phase_q == SNOOP_CAPTURE) && with_data) begin
-      line_busy_q <= 1'b1;
-    end else if (top_coh_sresp_data_done_i) begin
-      line_busy_q <= 1'b0;
+      data_wait_q <= '0;
+    end else if ((phase_q == SNOOP_LOOKUP) && dc_coh_snoop_result_valid_i) begin
+      data_wait_q <= {BEAT_COUNT{dc_coh_snoop_state_i == MESI_M}};
+    end else if (beat_load) begin
+      data_wait_q[beat_index] <= 1'b0;
     end
   end
 
-  assign coh_top_sresp_data_o  = line_q;
-  assign coh_top_snoop_ready_o = send_fire && send_last;
-
-  // Snoop responses go ahead of GrantAck, and the two beats stay together
-  always_comb begin
-    coh_top_sresp_o = mshr_coh_grant_ack_i;
-    if (send_valid) begin
-      coh_top_sresp_o = '0;
-      coh_top_sresp_o.op = with_data ? SRESP_SNOOP_ACK_DATA : SRESP_SNOOP_ACK;
-      coh_top_sresp_o.line_addr = top_coh_snoop_i.line_addr;
-      coh_top_sresp_o.beat = beat_q;
-    end
-  end
-
-  assign coh_top_sresp_valid_o = send_valid || mshr_coh_grant_ack_valid_i;
-  assign coh_mshr_grant_ack_ready_o = top_coh_sresp_ready_i && !send_valid;
+  assign coh_dc_snoop_data_wait_o = data_wait_q;
 
 endmodule
