@@ -27,7 +27,6 @@ module rdl_coh_checker
     input logic coh_top_sresp_valid_o,
     input cluster_sresp_t coh_top_sresp_o,
     input logic top_coh_sresp_ready_i,
-    input logic top_coh_sresp_data_done_i,
     input logic coh_dc_snoop_valid_o,
     input logic dc_coh_snoop_accept_i,
     input logic dc_coh_snoop_result_valid_i,
@@ -36,10 +35,12 @@ module rdl_coh_checker
     input logic sb_coh_lr_valid_i,
     input logic sb_coh_sc_valid_i,
     input logic [1:0] phase_q,
-    input logic line_busy_q,
-    input logic send_valid,
     input logic with_data,
-    input logic beat_q,
+    input logic state_m_q,
+    input logic beat_load,
+    input logic beat_index,
+    input logic sresp_load,
+    input logic [BEAT_COUNT-1:0] coh_dc_snoop_data_wait_o,
     input logic pin_hold,
     input logic lr_hold,
     input logic resv_valid,
@@ -48,19 +49,26 @@ module rdl_coh_checker
 
   localparam logic [1:0] PHASE_IDLE = 2'd0;
   localparam logic [1:0] PHASE_LOOKUP = 2'd1;
+  localparam logic [1:0] PHASE_FIRST = 2'd2;
+  localparam logic [1:0] PHASE_SECOND = 2'd3;
   localparam int unsigned HOLD_LIMIT = 16 + 64;
 
+  logic reset_active;
   logic req_fire;
   logic sresp_fire;
-  logic snoop_sent;
+  logic snoop_response_due;
+  logic snoop_beat0_taken;
 
-  assign req_fire   = coh_top_req_valid_o && top_coh_req_ready_i;
+  assign reset_active = !rst_ni;
+  assign req_fire = coh_top_req_valid_o && top_coh_req_ready_i;
   assign sresp_fire = coh_top_sresp_valid_o && top_coh_sresp_ready_i;
-  assign snoop_sent = send_valid && top_coh_sresp_ready_i;
+  assign snoop_response_due = (phase_q == PHASE_FIRST) || (phase_q == PHASE_SECOND);
+  assign snoop_beat0_taken = sresp_fire && (coh_top_sresp_o.op == SRESP_SNOOP_ACK_DATA) &&
+      !coh_top_sresp_o.beat;
 
   // Request and response channels pass without a bubble
   a_req_through :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (reset_active)
       (coh_top_req_valid_o == mshr_coh_req_valid_i) &&
       (coh_mshr_req_ready_o == top_coh_req_ready_i) &&
       (!mshr_coh_req_valid_i || coh_top_req_o == mshr_coh_req_i));
@@ -68,86 +76,110 @@ module rdl_coh_checker
   // Compare ready by identity, because the MSHR ready reads the beat field of an idle response,
   // which can be x in a four-state run
   a_resp_through :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (reset_active)
       (coh_mshr_resp_valid_o == top_coh_resp_valid_i) &&
       (coh_top_resp_ready_o === mshr_coh_resp_ready_i) &&
       (!top_coh_resp_valid_i || coh_mshr_resp_o == top_coh_resp_i));
 
   a_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (reset_active)
       coh_top_req_valid_o && !top_coh_req_ready_i |=>
       coh_top_req_valid_o && $stable(
       coh_top_req_o
   ));
 
   a_put_beats_adjacent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (reset_active)
       req_fire && (coh_top_req_o.op == REQ_PUT_M) && !coh_top_req_o.beat |=>
       coh_top_req_valid_o && (coh_top_req_o.op == REQ_PUT_M) && coh_top_req_o.beat);
 
-  // GrantAck goes out only when no snoop response is being sent
-  a_grant_ack_through :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !send_valid |-> (coh_top_sresp_valid_o == mshr_coh_grant_ack_valid_i) &&
-      (coh_mshr_grant_ack_ready_o == top_coh_sresp_ready_i) &&
-      (!mshr_coh_grant_ack_valid_i || coh_top_sresp_o == mshr_coh_grant_ack_i));
+  // The response register is the port register: it holds its transfer until the L2 takes it
+  a_sresp_stable :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      coh_top_sresp_valid_o && !top_coh_sresp_ready_i |=> coh_top_sresp_valid_o && $stable(
+      coh_top_sresp_o
+  ));
 
-  a_grant_ack_waits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid |-> !coh_mshr_grant_ack_ready_o);
+  a_sresp_load_free :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      sresp_load |-> !coh_top_sresp_valid_o || top_coh_sresp_ready_i);
+
+  // A GrantAck enters an empty register and never while a snoop response is due
+  a_grant_ack_empty :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      coh_mshr_grant_ack_ready_o |-> !coh_top_sresp_valid_o && !snoop_response_due);
+
+  a_grant_ack_load :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      mshr_coh_grant_ack_valid_i && coh_mshr_grant_ack_ready_o |=> coh_top_sresp_valid_o &&
+      (coh_top_sresp_o == $past(
+      mshr_coh_grant_ack_i
+  )));
 
   // Snoop responses
   a_snoop_resp_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      send_valid |-> (coh_top_sresp_o.op == (with_data ? SRESP_SNOOP_ACK_DATA : SRESP_SNOOP_ACK)) &&
-      (coh_top_sresp_o.line_addr == top_coh_snoop_i.line_addr) && (coh_top_sresp_o.txn_id == '0));
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      beat_load |=> (coh_top_sresp_o.op == ($past(
+      with_data
+  ) ? SRESP_SNOOP_ACK_DATA : SRESP_SNOOP_ACK)) && (coh_top_sresp_o.line_addr == $past(
+      top_coh_snoop_i.line_addr
+  )) && (coh_top_sresp_o.txn_id == '0) && (coh_top_sresp_o.beat == $past(
+      beat_index
+  )));
 
   a_snoop_ack_one_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      send_valid && !with_data |-> !coh_top_sresp_o.beat);
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      beat_load && !with_data |-> !beat_index);
 
   a_snoop_beats_adjacent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      snoop_sent && with_data && !beat_q |=> send_valid && beat_q &&
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      snoop_beat0_taken |=> coh_top_sresp_valid_o && coh_top_sresp_o.beat &&
       (coh_top_sresp_o.op == SRESP_SNOOP_ACK_DATA));
 
   a_snoop_pop_with_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      coh_top_snoop_ready_o |-> snoop_sent && (!with_data || beat_q));
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      coh_top_snoop_ready_o |-> beat_load && (!with_data || beat_index));
+
+  // Bank beats are waited for only while the line came from the banks in M
+  a_data_wait_from_banks :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      (coh_dc_snoop_data_wait_o != '0) |-> state_m_q && snoop_response_due);
+
+  a_data_wait_in_order :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      coh_dc_snoop_data_wait_o[0] |-> coh_dc_snoop_data_wait_o[1]);
 
   a_snoop_pop_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (reset_active)
       coh_top_snoop_ready_o |-> top_coh_snoop_valid_i);
 
   a_snoop_head_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (reset_active)
       top_coh_snoop_valid_i && !coh_top_snoop_ready_o |=> top_coh_snoop_valid_i && $stable(
       top_coh_snoop_i
   ));
 
   // Lookups
   a_lookup_from_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      coh_dc_snoop_valid_o |-> (phase_q == PHASE_IDLE) && !line_busy_q && !pin_hold && !lr_hold);
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      coh_dc_snoop_valid_o |-> (phase_q == PHASE_IDLE) && !pin_hold && !lr_hold);
 
   a_result_in_lookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (reset_active)
       dc_coh_snoop_result_valid_i |-> (phase_q == PHASE_LOOKUP));
 
   a_lookup_answers :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (reset_active)
       coh_dc_snoop_valid_o && dc_coh_snoop_accept_i |-> ##3 dc_coh_snoop_result_valid_i);
 
   // A line is in the cache or in a victim entry, never both
   a_line_in_one_place :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (reset_active)
       dc_coh_snoop_result_valid_i && (dc_coh_snoop_state_i != MESI_I) |->
       (mshr_coh_victim_hit_i == '0));
 
   a_victim_hit_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mshr_coh_victim_hit_i));
-
-  a_data_done_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) top_coh_sresp_data_done_i |-> line_busy_q);
+  assert property (@(posedge clk_i) disable iff (reset_active) $onehot0(mshr_coh_victim_hit_i));
 
   // Holds of a waiting snoop end
   logic head_held;
@@ -155,18 +187,18 @@ module rdl_coh_checker
   assign head_held = top_coh_snoop_valid_i && (phase_q == PHASE_IDLE) && (pin_hold || lr_hold);
 
   a_hold_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (reset_active)
       head_held |-> ##[1:HOLD_LIMIT] !head_held);
 
   // Reservation
   a_lr_sc_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sb_coh_lr_valid_i && sb_coh_sc_valid_i));
+  assert property (@(posedge clk_i) disable iff (reset_active) !(sb_coh_lr_valid_i && sb_coh_sc_valid_i));
 
   a_hold_needs_reservation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) resv_hold |-> resv_valid);
+  assert property (@(posedge clk_i) disable iff (reset_active) resv_hold |-> resv_valid);
 
   a_sresp_fire_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sresp_fire |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (reset_active) sresp_fire |-> !$isunknown(
       coh_top_sresp_o.op
   ));
 

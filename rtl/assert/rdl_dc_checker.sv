@@ -57,7 +57,14 @@ module rdl_dc_checker
     input set_index_t write_set,
     input way_index_t write_way,
     input logic snoop_compare_q,
-    input logic [PIPE_COUNT-1:0][BANK_COUNT-1:0] agu_dc_bank_hint_tag_i
+    input logic [PIPE_COUNT-1:0][BANK_COUNT-1:0] agu_dc_bank_hint_tag_i,
+    input set_index_t [PIPE_COUNT-1:0] tag_set_tag_q,
+    input cache_tag_t [PIPE_COUNT-1:0][WAY_COUNT-1:0] tags_tag,
+    input logic [$clog2(PIPE_COUNT)-1:0] side_copy_q,
+    input logic top_dc_load_pipe_enable_i,
+    input set_index_t snoop_set,
+    input logic snoop_second_q,
+    input logic [BEAT_COUNT-1:0] coh_dc_snoop_data_wait_i
 );
 
   typedef struct packed {
@@ -77,6 +84,8 @@ module rdl_dc_checker
   drain_view_t drain_wb;
   fill_view_t fill_tag;
   logic [BANK_COUNT-1:0] granted_banks[PIPE_COUNT];
+  logic [BANK_COUNT-1:0] granted_any;
+  logic [PIPE_COUNT-1:0] drain_granted;
   logic [BANK_COUNT-1:0] drain_write_banks;
   logic [1:0] drain_request_count;
   logic fill_duplicate;
@@ -92,8 +101,11 @@ module rdl_dc_checker
   // Banks taken in TAG
   always_comb begin
     drain_request_count = '0;
+    granted_any = '0;
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       granted_banks[pipe] = dc_agu_bank_grant_tag_o[pipe] ? agu_dc_bank_req_tag_i[pipe].banks : '0;
+      granted_any |= granted_banks[pipe];
+      drain_granted[pipe] = dc_agu_bank_grant_tag_o[pipe] && agu_dc_bank_req_tag_i[pipe].drain;
       if (agu_dc_bank_req_valid_tag_i[pipe] && agu_dc_bank_req_tag_i[pipe].drain) begin
         drain_request_count = drain_request_count + 1'b1;
       end
@@ -151,20 +163,54 @@ module rdl_dc_checker
   end
 
   // Bank arbitration
-  a_bank_one_reader :
-  assert property ((granted_banks[0] & granted_banks[1]) == '0);
+  // Grants are decided by age: a load never takes a bank that an older load in another pipe
+  // asks for in the same cycle, and no bank is read by two pipes.
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_pair
+    for (genvar other = 0; other < PIPE_COUNT; other++) begin : g_other
+      if (other != pipe) begin : g_distinct
+        a_bank_one_reader :
+        assert property ((granted_banks[pipe] & granted_banks[other]) == '0);
 
-  a_pipe0_wins :
-  assert property (agu_dc_bank_req_valid_tag_i[0] &&
-      ((agu_dc_bank_req_tag_i[0].banks & bank_busy_tag) == '0) &&
-      !(agu_dc_bank_req_tag_i[0].drain && (mshr_dc_line_valid_i || snoop_busy)) &&
-      !(read_grant && ((agu_dc_bank_req_tag_i[0].banks & read_banks) != '0)) |->
-      dc_agu_bank_grant_tag_o[0]);
+        a_older_load_first :
+        assert property (dc_agu_bank_grant_tag_o[pipe] && !agu_dc_bank_req_tag_i[pipe].drain &&
+            agu_dc_bank_req_valid_tag_i[other] && !agu_dc_bank_req_tag_i[other].drain &&
+            ((agu_dc_bank_req_tag_i[pipe].banks & agu_dc_bank_req_tag_i[other].banks) != '0)
+            |-> !agu_dc_bank_req_tag_i[pipe].yields[other]);
+
+        // The AGU orders every pair of loads one way
+        a_yields_one_way :
+        assert property (agu_dc_bank_req_valid_tag_i[pipe] && !agu_dc_bank_req_tag_i[pipe].drain &&
+            agu_dc_bank_req_valid_tag_i[other] && !agu_dc_bank_req_tag_i[other].drain |->
+            (agu_dc_bank_req_tag_i[pipe].yields[other] !=
+             agu_dc_bank_req_tag_i[other].yields[pipe]));
+      end
+    end
+  end
+
+  // The oldest of the loads in TAG gets its bank unless something outside the pipes holds it
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_oldest
+    logic oldest;
+
+    always_comb begin
+      oldest = agu_dc_bank_req_valid_tag_i[pipe] && !agu_dc_bank_req_tag_i[pipe].drain;
+      for (int other = 0; other < PIPE_COUNT; other++) begin
+        if ((other != pipe) && ((agu_dc_bank_hint_tag_i[other] &
+                                 agu_dc_bank_req_tag_i[pipe].banks) != '0)) begin
+          oldest &= !agu_dc_bank_req_tag_i[pipe].yields[other] &&
+              agu_dc_bank_req_tag_i[other].yields[pipe] && !agu_dc_bank_req_tag_i[other].drain;
+        end
+      end
+    end
+
+    a_oldest_load_wins :
+    assert property (oldest && ((agu_dc_bank_req_tag_i[pipe].banks & bank_busy_tag) == '0) &&
+        !(read_grant && ((agu_dc_bank_req_tag_i[pipe].banks & read_banks) != '0)) |->
+        dc_agu_bank_grant_tag_o[pipe]);
+  end
 
   // Snoops own the line slot, the state write port and every bank when they need them
   a_snoop_no_drain_grant :
-  assert property (snoop_busy |-> !(|(dc_agu_bank_grant_tag_o &
-      {agu_dc_bank_req_tag_i[1].drain, agu_dc_bank_req_tag_i[0].drain})));
+  assert property (snoop_busy |-> (drain_granted == '0));
 
   a_snoop_slot_alone :
   assert property (snoop_slot_q |-> !line_accept);
@@ -174,8 +220,45 @@ module rdl_dc_checker
       !agu_dc_drain_write_valid_wb_i);
 
   a_snoop_read_alone :
-  assert property (snoop_read_q |-> !line_bank_access && !agu_dc_drain_write_valid_wb_i &&
-      (dc_agu_bank_grant_tag_o == '0));
+  assert property (snoop_read_q || snoop_second_q || (coh_dc_snoop_data_wait_i != '0) |->
+      !line_bank_access && !agu_dc_drain_write_valid_wb_i && !dc_mshr_line_ready_o &&
+      !write_valid && !read_grant);
+
+  // The banks of a snoop beat stay idle until the agent has taken the beat
+  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_snoop_bank
+    localparam int unsigned BEAT = bank / (BANK_COUNT / BEAT_COUNT);
+
+    a_snoop_beat_banks_idle :
+    assert property (coh_dc_snoop_data_wait_i[BEAT] |-> !granted_any[bank]);
+  end
+
+  // Tag copies: snoops and evictions read the load pipe's copy, or pipe 0's while it is off
+  a_side_copy :
+  assert property (snoop_slot_q |-> (side_copy_q == ($past(
+      top_dc_load_pipe_enable_i
+  ) ? ($clog2(
+      PIPE_COUNT
+  ))'(LOAD_PIPE) : '0)));
+
+  a_fill_writes_every_copy :
+  assert property (fill_tag_valid_q |-> (dc_agu_tag_block_ag_o == '1));
+
+  // Every copy holds the tags the fills wrote, so the copies are equal after each write
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_copy
+    for (genvar way = 0; way < WAY_COUNT; way++) begin : g_way
+      a_pipe_copy_tag :
+      assert property ($past(
+          agu_dc_tag_read_valid_ag_i[pipe]
+      ) && (state_q[tag_set_tag_q[pipe]][way] != MESI_I) |->
+          (tags_tag[pipe][way] == shadow_tag_q[tag_set_tag_q[pipe]][way]));
+
+      a_snoop_copy_tag :
+      assert property (snoop_compare_q && (side_copy_q == ($clog2(
+          PIPE_COUNT
+      ))'(pipe)) && (state_q[snoop_set][way] != MESI_I) |->
+          (tags_tag[pipe][way] == shadow_tag_q[snoop_set][way]));
+    end
+  end
 
   // One way drop a cycle covers every report
   a_drop_one_source :
@@ -188,7 +271,7 @@ module rdl_dc_checker
   assert property (dc_mshr_line_ready_o |-> (dc_agu_bank_grant_tag_o == '0));
 
   a_drain_write_not_read :
-  assert property (((granted_banks[0] | granted_banks[1]) & drain_write_banks) == '0);
+  assert property ((granted_any & drain_write_banks) == '0);
 
   a_line_access_alone :
   assert property (line_bank_access |-> !agu_dc_drain_write_valid_wb_i &&
@@ -198,7 +281,7 @@ module rdl_dc_checker
   // The drain merges the bank outputs it read, so nothing else may use its banks in DATA
   a_drain_banks_idle_in_data :
   assert property (drain_valid_data_q |->
-      ((((granted_banks[0] | granted_banks[1]) & drain_data.banks) == '0) &&
+      (((granted_any & drain_data.banks) == '0) &&
       !line_bank_access && !snoop_read_q));
 
   a_one_drain_request :
@@ -235,11 +318,11 @@ module rdl_dc_checker
   assert property (write_valid |-> (state_q[write_set][write_way] == MESI_M));
   a_drain_read_banks_free :
   assert property (read_grant |-> read_valid &&
-      (((granted_banks[0] | granted_banks[1] | drain_write_banks) & read_banks) == '0) &&
+      (((granted_any | drain_write_banks) & read_banks) == '0) &&
       !(write_valid && ((write_banks & read_banks) != '0)) && !line_bank_access && !snoop_read_q);
   a_drain_write_banks_free :
   assert property (write_valid |->
-      (((granted_banks[0] | granted_banks[1] | drain_write_banks) & write_banks) == '0) &&
+      (((granted_any | drain_write_banks) & write_banks) == '0) &&
       !line_bank_access && !snoop_read_q);
   a_drain_write_after_read :
   assert property (write_valid |-> $past(read_grant));
@@ -363,5 +446,12 @@ bind rdl_dc rdl_dc_checker u_rdl_dc_checker (
     .write_set(write_set),
     .write_way(write_way),
     .snoop_compare_q(snoop_compare_q),
-    .agu_dc_bank_hint_tag_i(agu_dc_bank_hint_tag_i)
+    .agu_dc_bank_hint_tag_i(agu_dc_bank_hint_tag_i),
+    .tag_set_tag_q(tag_set_tag_q),
+    .tags_tag(tags_tag),
+    .side_copy_q(side_copy_q),
+    .top_dc_load_pipe_enable_i(top_dc_load_pipe_enable_i),
+    .snoop_set(snoop_set),
+    .snoop_second_q(snoop_second_q),
+    .coh_dc_snoop_data_wait_i(coh_dc_snoop_data_wait_i)
 );
