@@ -72,12 +72,16 @@ module rdl_mshr_checker
     end
   end
 
-  // Both pipes on one line share the answer
-  a_same_line_same_answer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (&agu_mshr_req_valid_data_i) &&
-      (agu_mshr_req_data_i[0].line_addr == agu_mshr_req_data_i[1].line_addr) |->
-      mshr_agu_resp_data_o[0] == mshr_agu_resp_data_o[1]);
+  // Pipes on one line share the answer
+  for (genvar p = 1; p < PIPE_COUNT; p++) begin : g_same_line
+    for (genvar q = 0; q < p; q++) begin : g_lower
+      a_same_line_same_answer :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          agu_mshr_req_valid_data_i[p] && agu_mshr_req_valid_data_i[q] &&
+          (agu_mshr_req_data_i[p].line_addr == agu_mshr_req_data_i[q].line_addr) |->
+          mshr_agu_resp_data_o[p] == mshr_agu_resp_data_o[q]);
+    end
+  end
 
   // Answers only for requests
   for (genvar p = 0; p < PIPE_COUNT; p++) begin : g_pipe
@@ -109,19 +113,43 @@ module rdl_mshr_checker
         request_alloc[p] |-> entry_free[alloc_id[p]]);
   end
 
-  a_two_allocations_differ :
+  // At most two allocations a cycle, each to its own entry
+  localparam int unsigned ALLOC_LIMIT = 2;
+
+  a_alloc_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      &request_alloc |-> alloc_id[0] != alloc_id[1]);
+      $countones(request_alloc) <= ALLOC_LIMIT);
+
+  for (genvar p = 1; p < PIPE_COUNT; p++) begin : g_alloc_pair
+    for (genvar q = 0; q < p; q++) begin : g_lower
+      a_two_allocations_differ :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          request_alloc[p] && request_alloc[q] |-> alloc_id[p] != alloc_id[q]);
+
+      a_allocations_new_lines :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          request_alloc[p] && request_alloc[q] |->
+          agu_mshr_req_data_i[p].line_addr != agu_mshr_req_data_i[q].line_addr);
+    end
+  end
 
   // Busy rises only after allocation
   for (genvar k = 0; k < MSHR_COUNT; k++) begin : g_busy
+    logic [PIPE_COUNT-1:0] alloc_here;
+
+    for (genvar p = 0; p < PIPE_COUNT; p++) begin : g_pipe
+      assign alloc_here[p] = request_alloc[p] && (alloc_id[p] == mshr_id_t'(k));
+    end
+
+    logic alloc_before_q;
+
+    always_ff @(posedge clk_i) begin
+      alloc_before_q <= |alloc_here;
+    end
+
     a_busy_after_alloc :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !mshr_busy_o[k] ##1 mshr_busy_o[k] |->
-        $past(
-        (request_alloc[0] && alloc_id[0] == mshr_id_t'(k)) ||
-              (request_alloc[1] && alloc_id[1] == mshr_id_t'(k))
-    ));
+        !mshr_busy_o[k] ##1 mshr_busy_o[k] |-> alloc_before_q);
   end
 
   // Victim choice and line operations

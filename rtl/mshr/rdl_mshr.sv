@@ -395,8 +395,7 @@ module rdl_mshr
 
   // Entry phases
   for (genvar k = 0; k < MSHR_COUNT; k++) begin : g_entry
-    logic alloc_pipe0;
-    logic alloc_pipe1;
+    logic [PIPE_COUNT-1:0] alloc_pipe;
     logic alloc;
     logic done;
     line_addr_t alloc_line;
@@ -407,13 +406,24 @@ module rdl_mshr
     logic [SETTLE_WIDTH-1:0] settle_d;
     logic ack_pending_d;
 
-    assign alloc_pipe0 = request_alloc[0] && (alloc_id[0] == mshr_id_t'(k));
-    assign alloc_pipe1 = request_alloc[1] && (alloc_id[1] == mshr_id_t'(k));
-    assign alloc = alloc_pipe0 || alloc_pipe1;
-    assign alloc_line = agu_mshr_req_data_i[alloc_pipe0?0 : 1].line_addr;
-    assign request_want_m = agu_mshr_req_data_i[alloc_pipe0?0 : 1].want_m;
-    assign request_way = agu_mshr_req_data_i[alloc_pipe0?0 : 1].shared_way;
-    assign upgrade = alloc_pipe0 ? request_upgrade[0] : request_upgrade[1];
+    // Take the fields of the one pipe that allocates this entry
+    always_comb begin
+      alloc_line = '0;
+      request_want_m = 1'b0;
+      request_way = '0;
+      upgrade = 1'b0;
+      for (int p = 0; p < PIPE_COUNT; p++) begin
+        alloc_pipe[p] = request_alloc[p] && (alloc_id[p] == mshr_id_t'(k));
+        if (alloc_pipe[p]) begin
+          alloc_line = alloc_line | agu_mshr_req_data_i[p].line_addr;
+          request_want_m = request_want_m | agu_mshr_req_data_i[p].want_m;
+          request_way = request_way | agu_mshr_req_data_i[p].shared_way;
+          upgrade = upgrade | request_upgrade[p];
+        end
+      end
+    end
+
+    assign alloc = |alloc_pipe;
     assign done = line_busy_q && (line_op_q != LINE_EVICT) && dc_mshr_line_done_i &&
         (line_owner_q == mshr_id_t'(k));
 

@@ -20,6 +20,8 @@ module rdl_mshr_alloc
     output mshr_id_t [PIPE_COUNT-1:0] alloc_id_o
 );
 
+  localparam int unsigned ALLOC_RANK_WIDTH = $clog2(PIPE_COUNT + 1);
+
   // Match the line of each pipe
   logic [PIPE_COUNT-1:0] request_merge;
   logic [PIPE_COUNT-1:0] request_blocked;
@@ -63,33 +65,72 @@ module rdl_mshr_alloc
     end
   end
 
-  // Answer both pipes
-  logic same_line;
+  // Find the lowest pipe asking for the same line
+  // A pipe that shares its line with a lower pipe follows that pipe's answer. The comparisons do
+  // not look at the MSHRs, so they run beside the entry match.
+  logic [PIPE_COUNT-1:0] request_follows;
+  logic [PIPE_COUNT-1:0][PIPE_COUNT-1:0] request_leader;
+
+  always_comb begin
+    request_follows = '0;
+    request_leader  = '0;
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      for (int q = p - 1; q >= 0; q--) begin
+        if (agu_mshr_req_valid_data_i[p] && agu_mshr_req_valid_data_i[q] &&
+            (agu_mshr_req_data_i[p].line_addr == agu_mshr_req_data_i[q].line_addr)) begin
+          request_follows[p] = 1'b1;
+          request_leader[p]  = '0;
+          request_leader[p][q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Rank the new lines by pipe
+  // Two new lines are allocated at most. The third gets no MSHR and its pipe retries.
+  logic [PIPE_COUNT-1:0] request_new;
+  logic [PIPE_COUNT-1:0][ALLOC_RANK_WIDTH-1:0] request_rank;
   logic [PIPE_COUNT-1:0] request_alloc;
   mshr_id_t [PIPE_COUNT-1:0] alloc_id;
 
-  assign same_line = (&agu_mshr_req_valid_data_i) &&
-      (agu_mshr_req_data_i[0].line_addr == agu_mshr_req_data_i[1].line_addr);
+  always_comb begin
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      request_new[p] = agu_mshr_req_valid_data_i[p] && !request_merge[p] &&
+          !request_blocked[p] && !request_follows[p];
+    end
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      request_rank[p] = '0;
+      for (int q = 0; q < p; q++) begin
+        request_rank[p] = request_rank[p] + ALLOC_RANK_WIDTH'(request_new[q]);
+      end
+      request_alloc[p] = request_new[p] && (request_rank[p] == '0 ? first_free_valid :
+          (request_rank[p] == ALLOC_RANK_WIDTH'(1)) && second_free_valid);
+      alloc_id[p] = (request_rank[p] == '0) ? first_free_id : second_free_id;
+    end
+  end
 
-  assign request_alloc[0] = agu_mshr_req_valid_data_i[0] && !request_merge[0] &&
-      !request_blocked[0] && first_free_valid;
-  assign alloc_id[0] = first_free_id;
-  assign request_alloc[1] = agu_mshr_req_valid_data_i[1] && !request_merge[1] &&
-      !request_blocked[1] && !same_line &&
-      (request_alloc[0] ? second_free_valid : first_free_valid);
-  assign alloc_id[1] = request_alloc[0] ? second_free_id : first_free_id;
+  // Answer every pipe
+  mshr_resp_t [PIPE_COUNT-1:0] own_answer;
 
   always_comb begin
-    mshr_agu_resp_data_o = '0;
+    own_answer = '0;
     for (int p = 0; p < PIPE_COUNT; p++) begin
       if (agu_mshr_req_valid_data_i[p] && request_merge[p]) begin
-        mshr_agu_resp_data_o[p] = '{accepted: 1'b1, id: merge_id[p]};
+        own_answer[p] = '{accepted: 1'b1, id: merge_id[p]};
       end else if (request_alloc[p]) begin
-        mshr_agu_resp_data_o[p] = '{accepted: 1'b1, id: alloc_id[p]};
+        own_answer[p] = '{accepted: 1'b1, id: alloc_id[p]};
       end
     end
-    if (same_line && !request_merge[1] && request_alloc[0]) begin
-      mshr_agu_resp_data_o[1] = '{accepted: 1'b1, id: alloc_id[0]};
+  end
+
+  always_comb begin
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      mshr_agu_resp_data_o[p] = own_answer[p];
+      for (int q = 0; q < p; q++) begin
+        if (request_leader[p][q]) begin
+          mshr_agu_resp_data_o[p] = own_answer[q];
+        end
+      end
     end
   end
 

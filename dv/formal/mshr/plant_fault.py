@@ -14,6 +14,8 @@ FAULT_FILES = {
     "merge_skips_line_compare": ALLOC_FILE,
     "pipes_skip_same_line": ALLOC_FILE,
     "pipe1_gets_own_id": ALLOC_FILE,
+    "same_line_skips_pipe0": ALLOC_FILE,
+    "third_line_takes_second": ALLOC_FILE,
     "line_op_ignores_busy": LINE_FILE,
     "victim_freed_at_put": VICTIM_FILE,
 }
@@ -25,12 +27,22 @@ FAULTS = {
         "if (!entry_free_i[k] && 1'b0) begin",
     ),
     "pipes_skip_same_line": (
-        "!request_blocked[1] && !same_line &&",
-        "!request_blocked[1] &&",
+        "!request_blocked[p] && !request_follows[p];",
+        "!request_blocked[p];",
     ),
     "pipe1_gets_own_id": (
-        "mshr_agu_resp_data_o[1] = '{accepted: 1'b1, id: alloc_id[0]};",
-        "mshr_agu_resp_data_o[1] = '{accepted: 1'b1, id: alloc_id[1]};",
+        "mshr_agu_resp_data_o[p] = own_answer[q];",
+        "mshr_agu_resp_data_o[p] = '{accepted: own_answer[q].accepted, id: alloc_id[p]};",
+    ),
+    # Only a third requester shows these two: pipe 2 compares its line with pipe 1 alone, and a
+    # third new line takes the second free entry.
+    "same_line_skips_pipe0": (
+        "for (int q = p - 1; q >= 0; q--) begin",
+        "for (int q = p - 1; (q >= 0) && (q + 1 >= p); q--) begin",
+    ),
+    "third_line_takes_second": (
+        "(request_rank[p] == ALLOC_RANK_WIDTH'(1)) && second_free_valid);",
+        "second_free_valid);",
     ),
     "get_ignores_victims": (
         "== MSHR_GET) && !get_held[get_next_q+mshr_id_t'(n)]) begin",

@@ -6,6 +6,7 @@ module rdl_mshr_tb;
   localparam int unsigned HALF_WIDTH = LINE_WIDTH / BEAT_COUNT;
   localparam longint WATCHDOG_CYCLES = 3000;
   localparam longint NEVER = -1000;
+  localparam int unsigned MSHR_ALLOC_LIMIT = 2;
 
   `include "tb_rdl_mshr_ports.svh"
 
@@ -122,6 +123,7 @@ module rdl_mshr_tb;
   bit grants_first;
   bit prefill_dirty;
   int unsigned burst_count;
+  int unsigned group_percent;
   longint traffic_cycles;
   longint reset_cycle;
 
@@ -148,6 +150,9 @@ module rdl_mshr_tb;
   int unsigned count_miss_while_put_held;
   int unsigned count_get_held;
   int unsigned count_hold_refill;
+  int unsigned count_same_three;
+  int unsigned count_third_refused;
+  int unsigned count_three_new[4];
 
   // Victim hold script state
   typedef enum int {
@@ -392,6 +397,43 @@ module rdl_mshr_tb;
   // Drive the pipes
   int unsigned burst_left;
 
+  // Send new lines on every pipe at once, at a rate that alternates between heavy and light so
+  // the number of free MSHRs sweeps its range
+  task automatic drive_group();
+    int unsigned percent = ((cycle / 150) % 2 == 0) ? group_percent : group_percent / 6;
+    if (!chance(percent)) begin
+      return;
+    end
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      line_addr_t line;
+      mesi_e seen;
+      int way;
+      bit fresh;
+      int unsigned tries = 0;
+      do begin
+        line = make_line(random_below(SET_COUNT), cache_tag_t'(32'h200 + random_below(tag_pool)));
+        way = pipe_view(line, seen);
+        fresh = (seen == MESI_I) && (model_find(line) < 0);
+        for (int lower = 0; lower < pipe; lower++) begin
+          if (agu_mshr_req_data[lower].line_addr == line) begin
+            fresh = 1'b0;
+          end
+        end
+        tries++;
+      end while (!fresh && tries < 20);
+      if (!fresh) begin
+        continue;
+      end
+      agu_mshr_req_valid_data[pipe] = 1'b1;
+      agu_mshr_req_data[pipe] = '{
+          line_addr: line,
+          want_m: chance(want_m_percent),
+          holds_shared: 1'b0,
+          shared_way: way_index_t'(random_below(WAY_COUNT))
+      };
+    end
+  endtask
+
   task automatic drive_requests();
     agu_mshr_req_valid_data = '0;
     agu_mshr_req_data = '0;
@@ -400,6 +442,10 @@ module rdl_mshr_tb;
     end
     if (test_name == "victim_hold") begin
       drive_hold_script();
+      return;
+    end
+    if (group_percent != 0) begin
+      drive_group();
       return;
     end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
@@ -414,9 +460,15 @@ module rdl_mshr_tb;
       end else if (!chance(request_percent)) begin
         continue;
       end
-      if (pipe == 1 && agu_mshr_req_valid_data[0] && chance(same_line_percent)) begin
-        agu_mshr_req_valid_data[1] = 1'b1;
-        agu_mshr_req_data[1] = agu_mshr_req_data[0];
+      // Copy the request of a random lower pipe
+      if (pipe != 0 && (agu_mshr_req_valid_data & ((1 << pipe) - 1)) != '0 &&
+          chance(same_line_percent)) begin
+        int source;
+        do begin
+          source = random_below(pipe);
+        end while (!agu_mshr_req_valid_data[source]);
+        agu_mshr_req_valid_data[pipe] = 1'b1;
+        agu_mshr_req_data[pipe] = agu_mshr_req_data[source];
         continue;
       end
       line = make_line(
@@ -583,14 +635,32 @@ module rdl_mshr_tb;
   int alloc_pipe[PIPE_COUNT];
 
   task automatic check_requests();
-    int taken = -1;
+    bit taken[MSHR_COUNT] = '{default: 1'b0};
+    int new_lines = 0;
+    int free_before = 0;
+    int same_leader = -1;
+    int distinct_new = 0;
+    for (int k = 0; k < MSHR_COUNT; k++) begin
+      if (!model_mshr[k].valid) begin
+        free_before++;
+      end
+    end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       mshr_resp_t answer = mshr_agu_resp_data[pipe];
       line_addr_t line = agu_mshr_req_data[pipe].line_addr;
       int id = model_find(line);
+      int leader = -1;
       alloc_pipe[pipe] = -1;
       if (!agu_mshr_req_valid_data[pipe]) begin
+        if (answer.accepted) begin
+          fail($sformatf("pipe %0d answered without a request", pipe));
+        end
         continue;
+      end
+      for (int lower = pipe - 1; lower >= 0; lower--) begin
+        if (agu_mshr_req_valid_data[lower] && agu_mshr_req_data[lower].line_addr == line) begin
+          leader = lower;
+        end
       end
       if (id >= 0) begin
         if (model_busy(id)) begin
@@ -602,35 +672,51 @@ module rdl_mshr_tb;
           fail($sformatf("pipe %0d line %h accepted while MSHR %0d still holds it", pipe, line, id
                ));
         end
-      end else if (pipe == 1 && agu_mshr_req_valid_data[0] &&
-                   agu_mshr_req_data[0].line_addr == line) begin
-        if (answer != mshr_agu_resp_data[0]) begin
-          fail("both pipes asked for one new line and got different answers");
+      end else if (leader >= 0) begin
+        if (answer != mshr_agu_resp_data[leader]) begin
+          fail($sformatf("pipes %0d and %0d asked for one new line and got different answers",
+                         leader, pipe));
         end
         if (answer.accepted) begin
           count_same_cycle++;
+          if (pipe == 2 && leader == 0 && agu_mshr_req_data[1].line_addr == line &&
+              agu_mshr_req_valid_data[1]) begin
+            count_same_three++;
+          end
         end
       end else begin
         int free_count = 0;
+        new_lines++;
+        distinct_new++;
         for (int k = 0; k < MSHR_COUNT; k++) begin
-          if (!model_mshr[k].valid && k != taken) begin
+          if (!model_mshr[k].valid && !taken[k]) begin
             free_count++;
           end
         end
-        if (free_count == 0) begin
+        if (new_lines > MSHR_ALLOC_LIMIT) begin
+          if (answer.accepted) begin
+            fail($sformatf("pipe %0d got a third new MSHR in one cycle", pipe));
+          end
+          if (free_count != 0) begin
+            count_third_refused++;
+          end
+        end else if (free_count == 0) begin
           if (answer.accepted) begin
             fail($sformatf("pipe %0d accepted with no free MSHR", pipe));
           end
           count_refused++;
         end else if (!answer.accepted) begin
           fail($sformatf("pipe %0d refused with %0d free MSHRs", pipe, free_count));
-        end else if (model_mshr[answer.id].valid || int'(answer.id) == taken) begin
+        end else if (model_mshr[answer.id].valid || taken[answer.id]) begin
           fail($sformatf("pipe %0d given MSHR %0d, which is in use", pipe, answer.id));
         end else begin
-          taken = answer.id;
+          taken[answer.id] = 1'b1;
           alloc_pipe[pipe] = answer.id;
         end
       end
+    end
+    if (distinct_new == PIPE_COUNT && free_before <= 3) begin
+      count_three_new[free_before]++;
     end
   endtask
 
@@ -1229,6 +1315,7 @@ module rdl_mshr_tb;
     hold_step = HOLD_SETUP;
     hold_round = 0;
     burst_count = 0;
+    group_percent = 0;
     traffic_cycles = 4000;
     reset_cycle = -1;
     case (test_name)
@@ -1288,6 +1375,21 @@ module rdl_mshr_tb;
         grants_first = 1'b1;
         traffic_cycles = 50;
       end
+      "same_line3": begin
+        request_percent = 40;
+        same_line_percent = 100;
+        merge_percent = 0;
+        set_pool = 8;
+        tag_pool = 30;
+      end
+      "three_lines": begin
+        group_percent = 60;
+        merge_percent = 0;
+        same_line_percent = 0;
+        tag_pool = 200;
+        grant_delay_max = 30;
+        traffic_cycles = 6000;
+      end
       "reset": begin
         reset_cycle = 1500;
         line_ready_percent = 50;
@@ -1324,6 +1426,15 @@ module rdl_mshr_tb;
     case (test_name)
       "merge": if (count_same_cycle == 0 || count_merge == 0) fail("no merge was seen");
       "full":  if (count_refused == 0) fail("the MSHRs never filled up");
+      "same_line3": if (count_same_three == 0) fail("no three misses to one new line in a cycle");
+      "three_lines": begin
+        for (int free = 0; free < 4; free++) begin
+          if (count_three_new[free] == 0) begin
+            fail($sformatf("no three new lines in a cycle with %0d MSHRs free", free));
+          end
+        end
+        if (count_third_refused == 0) fail("no third line was refused with MSHRs free");
+      end
       "dirty": begin
         if (count_dirty_evict == 0) fail("no dirty eviction");
         if (count_fill_before_put_ack == 0) fail("no grant went ahead of a PutAck");
@@ -1435,6 +1546,9 @@ module rdl_mshr_tb;
              test_name, count_alloc, count_merge, count_same_cycle, count_refused, count_upgrade);
     $display("mshr.%s: %0d clean and %0d dirty evictions, %0d demoted upgrades, %0d fills",
              test_name, count_clean_evict, count_dirty_evict, count_demoted, count_fill);
+    $display("mshr.%s: %0d three-pipe merges, three new lines with 0 to 3 free: %0d %0d %0d %0d, %0d third lines refused with MSHRs free",
+             test_name, count_same_three, count_three_new[0], count_three_new[1],
+             count_three_new[2], count_three_new[3], count_third_refused);
     if (test_name == "victim_hold") begin
       $display(
           "mshr.%s: %0d rounds, %0d misses behind a held PutM, %0d cycles with the Get held, %0d refills checked",

@@ -29,6 +29,7 @@ MSHR_SNOOP_RUNS := snoop_victim:3 snoop_cancel:3 snoop_upgrade_same_cycle:3 snoo
 # Case and seed pairs
 MSHR_UNIT_RUNS := \
 	single:11 single:12 merge:21 merge:22 full:31 full:32 dirty:41 dirty:42 \
+	same_line3:101 same_line3:102 three_lines:111 three_lines:112 \
 	all_dirty:51 all_dirty:52 all_dirty_one_set:61 all_dirty_one_set:62 \
 	reset:71 reset:72 random_s1:81 random_s2:82 random_s3:83 random_s4:84 \
 	victim_hold:91 victim_hold:92
