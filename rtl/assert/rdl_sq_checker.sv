@@ -13,12 +13,14 @@ module rdl_sq_checker
     input logic sq_agu_issue_valid_ag_o,
     input sq_issue_t sq_agu_issue_ag_o,
     input logic agu_sq_issue_grant_ag_i,
+    input sq_ptr_t [PIPE_COUNT-1:0] agu_sq_info_index_ag_i,
     input logic [PIPE_COUNT-1:0] agu_sq_park_valid_ag_i,
     input park_t [PIPE_COUNT-1:0] agu_sq_park_ag_i,
     input logic top_sq_data_valid_i,
     input data_issue_t top_sq_data_i,
     input logic [PIPE_COUNT-1:0] agu_sq_result_valid_wb_i,
     input sq_result_t [PIPE_COUNT-1:0] agu_sq_result_wb_i,
+    input store_way_t [PIPE_COUNT-1:0] agu_sq_way_wb_i,
     input logic sq_lq_oldest_unknown_valid_o,
     input sq_ptr_t sq_lq_oldest_unknown_o,
     input logic [RETIRE_WIDTH-1:0] top_sq_retire_valid_i,
@@ -57,7 +59,7 @@ module rdl_sq_checker
     input logic stage_behind_head,
     input sq_ptr_t check_ptr_q,
     input cross_table_t cross_table,
-    input logic [PIPE_COUNT-1:0] cross_take,
+    input logic [ADDR_PIPE_COUNT-1:0] cross_take,
     input logic cross_take_dropped
     // verilator lint_on UNUSEDSIGNAL
 );
@@ -139,8 +141,25 @@ module rdl_sq_checker
         known[top_sq_retire_index_i[slot].index]);
   end
 
+  // Keep every store-side lane of the load pipe at zero
+  for (genvar p = ADDR_PIPE_COUNT; p < PIPE_COUNT; p++) begin : g_load_pipe
+    a_load_pipe_no_park :
+    assert property (!agu_sq_park_valid_ag_i[p] && (agu_sq_park_ag_i[p] == '0));
+    a_load_pipe_no_result :
+    assert property (!agu_sq_result_valid_wb_i[p] && (agu_sq_result_wb_i[p] == '0));
+    a_load_pipe_no_way :
+    assert property (agu_sq_way_wb_i[p] == '0);
+    a_load_pipe_no_info :
+    assert property (agu_sq_info_index_ag_i[p] == '0);
+  end
+
+  for (genvar p = 0; p < PIPE_COUNT; p++) begin : g_fwd_pipe
+    a_fwd_onehot :
+    assert property ($onehot0(fwd_onehot[p]));
+  end
+
   // Parks, results and data name live entries in the right state
-  for (genvar p = 0; p < PIPE_COUNT; p++) begin : g_pipe
+  for (genvar p = 0; p < ADDR_PIPE_COUNT; p++) begin : g_pipe
     a_park_pending :
     assert property (agu_sq_park_valid_ag_i[p] |-> names_entry(
         sq_ptr_t'(agu_sq_park_ag_i[p].index), head, tail, valid
@@ -163,8 +182,6 @@ module rdl_sq_checker
         entry_info[agu_sq_result_wb_i[p].index.index].opcode.size,
         agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0]
     )));
-    a_fwd_onehot :
-    assert property ($onehot0(fwd_onehot[p]));
   end
 
   a_parks_distinct :
@@ -439,7 +456,7 @@ module rdl_sq_checker
   logic [SQ_DEPTH-1:0][PPN_WIDTH-1:0] result_page_q;
 
   always_ff @(posedge clk_i) begin
-    for (int p = 0; p < PIPE_COUNT; p++) begin
+    for (int p = 0; p < ADDR_PIPE_COUNT; p++) begin
       if (agu_sq_result_valid_wb_i[p] && agu_sq_result_wb_i[p].done) begin
         result_page_q[agu_sq_result_wb_i[p].index.index] <= agu_sq_result_wb_i[p].second_ppn;
       end

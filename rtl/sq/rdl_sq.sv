@@ -260,12 +260,12 @@ module rdl_sq
   assign sq_lq_data_valid_o = data_valid_q & valid;
 
   // Read entry fields for fresh operands
-  entry_mask_t [PIPE_COUNT-1:0] info_select;
+  entry_mask_t [ADDR_PIPE_COUNT-1:0] info_select;
 
   always_comb begin
-    for (int p = 0; p < PIPE_COUNT; p++) begin
+    sq_agu_info_ag_o = '0;
+    for (int p = 0; p < ADDR_PIPE_COUNT; p++) begin
       info_select[p] = index_onehot(agu_sq_info_index_ag_i[p].index);
-      sq_agu_info_ag_o[p] = '0;
       for (int i = 0; i < SQ_DEPTH; i++) begin
         sq_agu_info_ag_o[p] |= entry_info[i] & {$bits(sq_info_t) {info_select[p][i]}};
       end
@@ -312,7 +312,8 @@ module rdl_sq
   end
 
   // Decode per-entry events
-  sq_ptr_t [PIPE_COUNT-1:0] park_ptr;
+  // Only the address pipes carry store operands, so the load pipe's lanes are not read.
+  sq_ptr_t [ADDR_PIPE_COUNT-1:0] park_ptr;
   entry_mask_t park_hit;
   entry_mask_t result_hit;
   entry_mask_t data_hit;
@@ -325,7 +326,7 @@ module rdl_sq
   addr_t event_addr[SQ_DEPTH];
 
   always_comb begin
-    for (int p = 0; p < PIPE_COUNT; p++) begin
+    for (int p = 0; p < ADDR_PIPE_COUNT; p++) begin
       park_ptr[p] = sq_ptr_t'(agu_sq_park_ag_i[p].index);
     end
     for (int i = 0; i < SQ_DEPTH; i++) begin
@@ -339,7 +340,7 @@ module rdl_sq
       park_addr_fault[i] = 1'b0;
       result_addr[i] = '0;
 
-      for (int p = 0; p < PIPE_COUNT; p++) begin
+      for (int p = 0; p < ADDR_PIPE_COUNT; p++) begin
         if (agu_sq_park_valid_ag_i[p] && (park_ptr[p].index == sq_index_t'(i))) begin
           park_hit[i] = 1'b1;
           park_addr[i] = agu_sq_park_ag_i[p].addr;
@@ -348,7 +349,7 @@ module rdl_sq
       end
 
       // A wait result carries the VA so the entry can be replayed
-      for (int p = 0; p < PIPE_COUNT; p++) begin
+      for (int p = 0; p < ADDR_PIPE_COUNT; p++) begin
         if (agu_sq_result_valid_wb_i[p] && (agu_sq_result_wb_i[p].index.index == sq_index_t'(i))) begin
           result_hit[i]  = 1'b1;
           result_addr[i] = agu_sq_result_wb_i[p].addr;
@@ -404,7 +405,7 @@ module rdl_sq
 
   // Find the parked entries that stay parked
   entry_mask_t parked_stay;
-  logic [PIPE_COUNT-1:0] park_live;
+  logic [ADDR_PIPE_COUNT-1:0] park_live;
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
@@ -413,7 +414,7 @@ module rdl_sq
           && !(tlb_sq_walk_busy_i && (result_hit[i] ? result_walk[i] : walk_wait_q[i]))
           && !cross_blocked[i];
     end
-    for (int p = 0; p < PIPE_COUNT; p++) begin
+    for (int p = 0; p < ADDR_PIPE_COUNT; p++) begin
       park_live[p] = agu_sq_park_valid_ag_i[p] &&
           (|(live & ~result_hit & index_onehot(park_ptr[p].index)));
     end
@@ -446,13 +447,13 @@ module rdl_sq
   // DATA only lets such a store finish when the table has room for it. Allocation never reaches
   // a live entry, so the dispatch decode is kept off this path.
   cross_table_t cross_table;
-  logic [PIPE_COUNT-1:0] cross_take;
-  sq_index_t [PIPE_COUNT-1:0] cross_take_index;
-  logic [PIPE_COUNT-1:0][PPN_WIDTH-1:0] cross_take_ppn;
+  logic [ADDR_PIPE_COUNT-1:0] cross_take;
+  sq_index_t [ADDR_PIPE_COUNT-1:0] cross_take_index;
+  logic [ADDR_PIPE_COUNT-1:0][PPN_WIDTH-1:0] cross_take_ppn;
   logic [CROSS_COUNT_WIDTH-1:0] cross_free_after_take;
 
   always_comb begin
-    for (int p = 0; p < PIPE_COUNT; p++) begin
+    for (int p = 0; p < ADDR_PIPE_COUNT; p++) begin
       cross_take_index[p] = agu_sq_result_wb_i[p].index.index;
       cross_take_ppn[p] = agu_sq_result_wb_i[p].second_ppn;
       cross_take[p] = agu_sq_result_valid_wb_i[p] && agu_sq_result_wb_i[p].done &&
@@ -710,7 +711,7 @@ module rdl_sq
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
       result_way[i] = '0;
-      for (int p = 0; p < PIPE_COUNT; p++) begin
+      for (int p = 0; p < ADDR_PIPE_COUNT; p++) begin
         if (agu_sq_result_valid_wb_i[p] && (agu_sq_result_wb_i[p].index.index == sq_index_t'(i))
             && agu_sq_result_wb_i[p].done && !agu_sq_result_wb_i[p].exception) begin
           result_way[i] = agu_sq_way_wb_i[p];

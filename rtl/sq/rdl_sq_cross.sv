@@ -13,9 +13,9 @@ module rdl_sq_cross
     input sq_index_t head_index_i,
 
     // Page-crossing stores done at WB
-    input logic [PIPE_COUNT-1:0] take_valid_i,
-    input sq_index_t [PIPE_COUNT-1:0] take_index_i,
-    input logic [PIPE_COUNT-1:0][PPN_WIDTH-1:0] take_ppn_i,
+    input logic [ADDR_PIPE_COUNT-1:0] take_valid_i,
+    input sq_index_t [ADDR_PIPE_COUNT-1:0] take_index_i,
+    input logic [ADDR_PIPE_COUNT-1:0][PPN_WIDTH-1:0] take_ppn_i,
 
     // Table and free entries
     output cross_table_t table_o,
@@ -44,14 +44,14 @@ module rdl_sq_cross
   end
 
   // Give each take the first entry that was free at the start of the cycle
-  logic [PIPE_COUNT-1:0] placed;
+  logic [ADDR_PIPE_COUNT-1:0] placed;
 
   always_comb begin
     write = '0;
     write_owner = owner_q;
     write_ppn = ppn_q;
     placed = '0;
-    for (int p = 0; p < PIPE_COUNT; p++) begin
+    for (int p = 0; p < ADDR_PIPE_COUNT; p++) begin
       for (int k = 0; k < CROSS_ENTRIES; k++) begin
         if (take_valid_i[p] && !placed[p] && !valid_q[k] && !write[k]) begin
           write[k] = 1'b1;

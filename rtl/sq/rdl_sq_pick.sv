@@ -14,8 +14,8 @@ module rdl_sq_pick
     input sq_mask_t parked_stay_i,
 
     // Parks and grant in AG
-    input logic [PIPE_COUNT-1:0] park_live_i,
-    input sq_ptr_t [PIPE_COUNT-1:0] park_ptr_i,
+    input logic [ADDR_PIPE_COUNT-1:0] park_live_i,
+    input sq_ptr_t [ADDR_PIPE_COUNT-1:0] park_ptr_i,
     input logic issue_grant_i,
 
     // Allocation, and an atomic waiting for its check
@@ -108,7 +108,7 @@ module rdl_sq_pick
   always_comb begin
     issue_valid_d = issue_fire ? (stay_pick_granted != '0) : (stay_pick != '0);
     issue_ptr_d   = issue_fire ? stay_ptr_granted : stay_ptr;
-    for (int p = 0; p < PIPE_COUNT; p++) begin
+    for (int p = 0; p < ADDR_PIPE_COUNT; p++) begin
       if (park_live_i[p] && (!issue_valid_d || sq_ptr_older(park_ptr_i[p], issue_ptr_d))) begin
         issue_valid_d = 1'b1;
         issue_ptr_d   = park_ptr_i[p];

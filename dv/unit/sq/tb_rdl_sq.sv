@@ -36,6 +36,7 @@ module tb_rdl_sq;
     int head_seq;
     int tail_seq;
     paddr_t paddr;
+    bit atomic_before;
   } fwd_expect_t;
 
   // Knobs of one test case
@@ -225,6 +226,10 @@ module tb_rdl_sq;
   int n_fwd_hit;
   int n_fwd_wait_data;
   int n_fwd_wait_leave;
+  int n_load_pipe_hit;
+  int n_load_pipe_wait_data;
+  int n_load_pipe_wait_leave;
+  int n_load_pipe_atomic;
   int n_resets;
   int n_results;
   int n_way_commits;
@@ -482,9 +487,13 @@ module tb_rdl_sq;
     answer.paddr = req.paddr;
     found = -1;
     store_mask = '0;
+    answer.atomic_before = 1'b0;
     for (int seq = ring.head_seq; seq < ring.tail_seq && seq < boundary_seq; seq++) begin
       byte_mask_t part_mask;
       s = slot_of(seq);
+      // An older SC or AMO has no address here and never forwards. It holds the load through the
+      // oldest unknown address until it has written the L1.
+      if (is_atomic(seq)) answer.atomic_before = 1'b1;
       if (m_state[s] != M_KNOWN) continue;
       part_mask = '0;
       if (m_addr[s][PADDR_WIDTH-1:DW_OFFSET_WIDTH] == req.paddr[PADDR_WIDTH-1:DW_OFFSET_WIDTH]) begin
@@ -583,12 +592,18 @@ module tb_rdl_sq;
       end
     end
 
-    for (int p = 0; p < PIPE_COUNT; p++) begin
+    for (int p = 0; p < ADDR_PIPE_COUNT; p++) begin
       if (ring.tail_seq > ring.head_seq) begin
         s = agu_sq_info_index_ag_i[p].index;
         if (sq_agu_info_ag_o[p] !== pipe_info(m_info[s])) begin
           fail($sformatf("info read %0d pipe %0d", s, p));
         end
+      end
+    end
+    // The load pipe reads no store fields
+    for (int p = ADDR_PIPE_COUNT; p < PIPE_COUNT; p++) begin
+      if (sq_agu_info_ag_o[p] !== '0) begin
+        fail($sformatf("info read on load pipe %0d is %h", p, sq_agu_info_ag_o[p]));
       end
     end
 
@@ -658,6 +673,12 @@ module tb_rdl_sq;
     if (want.hit) n_fwd_hit++;
     if (want.wait_on.kind == WAIT_STORE_DATA) n_fwd_wait_data++;
     if (want.wait_on.kind == WAIT_SQ_LEAVE) n_fwd_wait_leave++;
+    if (p == LOAD_PIPE) begin
+      if (want.hit) n_load_pipe_hit++;
+      if (want.wait_on.kind == WAIT_STORE_DATA) n_load_pipe_wait_data++;
+      if (want.wait_on.kind == WAIT_SQ_LEAVE) n_load_pipe_wait_leave++;
+      if (want.atomic_before) n_load_pipe_atomic++;
+    end
   endtask
 
   // One cycle of random traffic: drive, check, then advance the model
@@ -814,7 +835,7 @@ module tb_rdl_sq;
     end
     cand.shuffle();
     foreach (cand[k]) begin
-      if (issue_count + park_count >= PIPE_COUNT) break;
+      if (issue_count + park_count >= ADDR_PIPE_COUNT) break;
       if (!chance(50)) continue;
       seq = cand[k];
       s = slot_of(seq);
@@ -881,7 +902,7 @@ module tb_rdl_sq;
         agu_sq_fwd_tag_i[p].paddr = addr[PADDR_WIDTH-1:0];
         agu_sq_fwd_tag_i[p].byte_mask = size_byte_mask(size, addr[DW_OFFSET_WIDTH-1:0]);
       end
-      if (ring.tail_seq > ring.head_seq) begin
+      if (ring.tail_seq > ring.head_seq && p < ADDR_PIPE_COUNT) begin
         agu_sq_info_index_ag_i[p] = ptr_of(rand_range(ring.head_seq, ring.tail_seq - 1));
       end
     end
@@ -1215,6 +1236,12 @@ module tb_rdl_sq;
     if (n_fwd_hit == 0) return "no forward hit";
     if (n_fwd_wait_data == 0) return "no forward wait on data";
     if (n_fwd_wait_leave == 0) return "no forward wait on partial cover";
+    if (n_load_pipe_hit == 0 || n_load_pipe_wait_data == 0 || n_load_pipe_wait_leave == 0) begin
+      return "the load pipe missed a forward hit, a wait on data or a wait on partial cover";
+    end
+    if (atomic_percent != 0 && n_load_pipe_atomic == 0) begin
+      return "no load pipe lookup behind an SC or AMO";
+    end
     if (n_results == 0) return "no pipe result";
     if (n_stage_checked == 0) return "no staged store checked";
     if (n_stage_alloc == 0) return "no store checked right after its data arrived";
