@@ -698,10 +698,32 @@ module rdl_mshr_formal
     end
   end
 
-  // Reach two allocations, a merge, an upgrade and the PutM of a followed line
+  // Check that no more than two entries are allocated in a cycle
   always_comb begin
     if (rst_ni) begin
-      cover (&u_dut.request_alloc);
+      assert ($countones(u_dut.request_alloc) <= 2);
+    end
+  end
+
+  // Name the three-pipe cases: every pipe on one new line, and a third new line refused while an
+  // entry is free
+  logic three_same_new;
+  logic third_refused_free;
+
+  assign three_same_new = (&agu_mshr_req_valid_data_i) &&
+      (agu_mshr_req_data_i[1].line_addr == agu_mshr_req_data_i[0].line_addr) &&
+      (agu_mshr_req_data_i[2].line_addr == agu_mshr_req_data_i[0].line_addr) &&
+      (u_dut.request_alloc == 3'b001);
+  assign third_refused_free = (u_dut.request_alloc == 3'b011) && agu_mshr_req_valid_data_i[2] &&
+      !mshr_agu_resp_data_o[2].accepted && ($countones(u_dut.entry_free) > 2);
+
+  // Reach two allocations, a merge, an upgrade, the PutM of a followed line and both
+  // three-pipe cases
+  always_comb begin
+    if (rst_ni) begin
+      cover ($countones(u_dut.request_alloc) == 2);
+      cover (three_same_new && mshr_agu_resp_data_o[2].accepted);
+      cover (third_refused_free);
       cover (mshr_agu_resp_data_o[0].accepted && mshr_busy_o[mshr_agu_resp_data_o[0].id]);
       cover (line_taken && (mshr_dc_line_o.op == LINE_UPGRADE));
       cover (track_q && mshr_coh_req_valid_o && !req_get && mshr_coh_req_o.beat);
