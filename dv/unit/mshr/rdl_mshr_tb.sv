@@ -453,8 +453,9 @@ module rdl_mshr_tb;
       mesi_e seen;
       int way;
       bit pick_merge = chance(merge_percent);
+      // A burst sends no more new lines in a cycle than can be allocated, so none is refused
       if (burst_count != 0) begin
-        if (burst_left == 0) begin
+        if (burst_left == 0 || pipe >= MSHR_ALLOC_LIMIT) begin
           continue;
         end
       end else if (!chance(request_percent)) begin
@@ -1539,6 +1540,10 @@ module rdl_mshr_tb;
       end
     end
 
+    // Let the bound checkers sample the failing cycle before the run stops
+    if (failed) begin
+      repeat (2) @(posedge clk_i);
+    end
     if (!failed) begin
       check_coverage();
     end
