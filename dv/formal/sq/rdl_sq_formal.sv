@@ -573,6 +573,17 @@ module rdl_sq_formal
     end
   end
 
+  // Environment: the load pipe carries no store operand, so the AGU holds its store-side lanes
+  // at zero
+  always_comb begin
+    for (int p = ADDR_PIPE_COUNT; p < PIPE_COUNT; p++) begin
+      assume (agu_sq_info_index_ag_i[p] == '0);
+      assume (!agu_sq_park_valid_ag_i[p] && (agu_sq_park_ag_i[p] == '0));
+      assume (!agu_sq_result_valid_wb_i[p] && (agu_sq_result_wb_i[p] == '0));
+      assume (agu_sq_way_wb_i[p] == '0);
+    end
+  end
+
   // Environment: parks, results and data name live entries in the right state
   always_comb begin
     if (rst_ni) begin
@@ -600,9 +611,9 @@ module rdl_sq_formal
                                 agu_sq_result_wb_i[p].addr[DW_OFFSET_WIDTH-1:0])));
         end
       end
-      assume (!(&agu_sq_park_valid_ag_i) ||
+      assume (!(agu_sq_park_valid_ag_i[0] && agu_sq_park_valid_ag_i[1]) ||
               (agu_sq_park_ag_i[0].index != agu_sq_park_ag_i[1].index));
-      assume (!(&agu_sq_result_valid_wb_i) ||
+      assume (!(agu_sq_result_valid_wb_i[0] && agu_sq_result_valid_wb_i[1]) ||
               (agu_sq_result_wb_i[0].index != agu_sq_result_wb_i[1].index));
       assume (!agu_sq_issue_grant_ag_i || sq_agu_issue_valid_ag_o);
       if (top_sq_data_valid_i) begin
@@ -859,6 +870,8 @@ module rdl_sq_formal
       cover (occupancy == count_ptr_t'(SQ_DEPTH));
       cover (sq_agu_fwd_data_o[0].hit && (sq_agu_fwd_data_o[0].lanes != '0));
       cover (sq_agu_fwd_data_o[1].wait_on.kind == WAIT_SQ_LEAVE);
+      cover (sq_agu_fwd_data_o[LOAD_PIPE].hit && (sq_agu_fwd_data_o[LOAD_PIPE].lanes != '0));
+      cover (sq_agu_fwd_data_o[LOAD_PIPE].wait_on.kind == WAIT_STORE_DATA);
       cover (commit_fire && top_sq_flush_valid_i && (alloc_count == 2));
       cover ((occupancy == count_ptr_t'(SQ_DEPTH)) && fwd_expect[0].overlap &&
              (count_ptr_t'(agu_sq_fwd_tag_i[0].sq_boundary) == ref_tail_q) &&
