@@ -117,8 +117,7 @@ module rdl_mshr_checker
   localparam int unsigned ALLOC_LIMIT = 2;
 
   a_alloc_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $countones(request_alloc) <= ALLOC_LIMIT);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(request_alloc) <= ALLOC_LIMIT);
 
   for (genvar p = 1; p < PIPE_COUNT; p++) begin : g_alloc_pair
     for (genvar q = 0; q < p; q++) begin : g_lower

@@ -79,7 +79,7 @@ module rdl_mshr_alloc
         if (agu_mshr_req_valid_data_i[p] && agu_mshr_req_valid_data_i[q] &&
             (agu_mshr_req_data_i[p].line_addr == agu_mshr_req_data_i[q].line_addr)) begin
           request_follows[p] = 1'b1;
-          request_leader[p]  = '0;
+          request_leader[p] = '0;
           request_leader[p][q] = 1'b1;
         end
       end
