@@ -9,12 +9,14 @@ module rdl_tlb_checker
     input priv_e xlate_priv,
     input logic [PIPE_COUNT-1:0] agu_tlb_lookup_valid_ag_i,
     input addr_t [PIPE_COUNT-1:0] agu_tlb_lookup_addr_ag_i,
+    input logic [PIPE_COUNT-1:0] agu_tlb_lookup_store_ag_i,
     input logic [PIPE_COUNT-1:0] agu_tlb_lookup_physical_ag_i,
     input paddr_t [PIPE_COUNT-1:0] tlb_agu_paddr_tag_o,
     input logic [PIPE_COUNT-1:0] tlb_agu_fault_tag_o,
     input logic [PIPE_COUNT-1:0] tlb_agu_miss_tag_o,
     input logic [PIPE_COUNT-1:0] tlb_agu_pmp_fault_data_o,
     input logic [PIPE_COUNT-1:0][TLB_ENTRIES-1:0] tag_match,
+    input logic [PIPE_COUNT-1:0][VPN_WIDTH-1:0] tag_vpn,
     input logic tlb_top_walk_req_valid_o,
     input walk_req_t tlb_top_walk_req_o,
     input logic top_tlb_walk_req_ready_i,
@@ -80,6 +82,37 @@ module rdl_tlb_checker
   a_walk_single :
   assert property ($rose(tlb_top_walk_req_valid_o) |-> $past(!tlb_lq_walk_busy_o));
 
+  // The lowest missing pipe sends the walk
+  // The expected request is registered here rather than taken with $past inside a generate
+  // loop, which the simulator evaluated against the wrong instance.
+  logic walk_start_q;
+  logic [VPN_WIDTH-1:0] walk_vpn_q;
+  logic [VPN_WIDTH-1:0] walk_pick_vpn;
+
+  always_comb begin
+    walk_pick_vpn = '0;
+    for (int pipe = PIPE_COUNT - 1; pipe >= 0; pipe--) begin
+      if (tlb_agu_miss_tag_o[pipe]) begin
+        walk_pick_vpn = tag_vpn[pipe];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    walk_start_q <= !tlb_lq_walk_busy_o && (|tlb_agu_miss_tag_o);
+    walk_vpn_q   <= walk_pick_vpn;
+  end
+
+  a_walk_lowest_pipe :
+  assert property (walk_start_q |->
+      tlb_top_walk_req_valid_o && (tlb_top_walk_req_o.vpn == walk_vpn_q));
+
+  // The load pipe never looks up a store
+  for (genvar pipe = ADDR_PIPE_COUNT; pipe < PIPE_COUNT; pipe++) begin : g_load_pipe
+    a_load_pipe_no_store :
+    assert property (!(agu_tlb_lookup_valid_ag_i[pipe] && agu_tlb_lookup_store_ag_i[pipe]));
+  end
+
   a_walk_request_busy :
   assert property (tlb_top_walk_req_valid_o |-> tlb_lq_walk_busy_o);
 
@@ -116,12 +149,14 @@ bind rdl_tlb rdl_tlb_checker u_rdl_tlb_checker (
     .xlate_priv(top_tlb_xlate_ctx_i.priv),
     .agu_tlb_lookup_valid_ag_i,
     .agu_tlb_lookup_addr_ag_i,
+    .agu_tlb_lookup_store_ag_i,
     .agu_tlb_lookup_physical_ag_i,
     .tlb_agu_paddr_tag_o,
     .tlb_agu_fault_tag_o,
     .tlb_agu_miss_tag_o,
     .tlb_agu_pmp_fault_data_o,
     .tag_match,
+    .tag_vpn,
     .tlb_top_walk_req_valid_o,
     .tlb_top_walk_req_o,
     .top_tlb_walk_req_ready_i,

@@ -107,11 +107,28 @@ module rdl_tlb
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_ag
     always_ff @(posedge clk_i) begin
       tag_addr_q[pipe] <= agu_tlb_lookup_addr_ag_i[pipe];
-      tag_store_q[pipe] <= agu_tlb_lookup_store_ag_i[pipe];
       tag_physical_q[pipe] <= agu_tlb_lookup_physical_ag_i[pipe];
     end
 
     assign tag_vpn[pipe] = tag_addr_q[pipe][ADDR_WIDTH-1:PAGE_OFFSET_WIDTH];
+  end
+
+  // Keep the store flag of the address pipes only
+  // The load pipe never looks up a store, so its flag is a constant zero and its permission
+  // and PMP checks are those of a load.
+  for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_ag_store
+    if (pipe < ADDR_PIPE_COUNT) begin : g_address
+      always_ff @(posedge clk_i) begin
+        tag_store_q[pipe] <= agu_tlb_lookup_store_ag_i[pipe];
+      end
+    end else begin : g_load
+      // verilator lint_off UNUSEDSIGNAL
+      logic unused_store;
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign unused_store = agu_tlb_lookup_store_ag_i[pipe];
+      assign tag_store_q[pipe] = 1'b0;
+    end
   end
 
   rdl_tlb_entries u_entries (
@@ -163,9 +180,18 @@ module rdl_tlb
     always_ff @(posedge clk_i) begin
       if (tag_valid_q[pipe]) begin
         data_paddr_q[pipe] <= tlb_agu_paddr_tag_o[pipe][PADDR_WIDTH-1:DW_OFFSET_WIDTH];
-        data_store_q[pipe] <= tag_store_q[pipe];
         data_access_fault_q[pipe] <= tag_access_fault[pipe];
       end
+    end
+
+    if (pipe < ADDR_PIPE_COUNT) begin : g_store
+      always_ff @(posedge clk_i) begin
+        if (tag_valid_q[pipe]) begin
+          data_store_q[pipe] <= tag_store_q[pipe];
+        end
+      end
+    end else begin : g_load
+      assign data_store_q[pipe] = 1'b0;
     end
 
     logic pmp_fault;

@@ -33,6 +33,8 @@ module rdl_tlb_walk
     output tlb_data_t fill_data_o
 );
 
+  localparam int unsigned PIPE_INDEX_WIDTH = $clog2(PIPE_COUNT);
+
   logic busy_q;
   logic req_valid_q;
   walk_req_t req_q;
@@ -41,12 +43,21 @@ module rdl_tlb_walk
   satp_mode_e walk_mode_q;
 
   logic start;
-  logic pick;
+  logic [PIPE_INDEX_WIDTH-1:0] pick;
   logic response;
 
-  // Start a walk for the first pipe that misses
+  // Start a walk for the lowest pipe that misses
   assign start = !busy_q && (|miss_i);
-  assign pick = !miss_i[0];
+
+  always_comb begin
+    pick = '0;
+    for (int pipe = PIPE_COUNT - 1; pipe >= 0; pipe--) begin
+      if (miss_i[pipe]) begin
+        pick = PIPE_INDEX_WIDTH'(pipe);
+      end
+    end
+  end
+
   assign response = busy_q && !req_valid_q && top_tlb_walk_resp_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -159,6 +159,14 @@ module rdl_tlb_tb;
   int count_pmp_faults;
   int count_sfences;
   int count_stall_cycles;
+  int count_multi_miss;
+  int count_three_miss;
+  int count_miss_in_flight;
+  int count_walk_picks;
+
+  // Walk that the lowest missing pipe must send, from the TAG check of the last cycle
+  logic walk_expect;
+  vpn_t walk_expect_vpn;
 
   function automatic void note_error(string text);
     if (errors == 0) first_error = $sformatf("cycle %0d: %s", cycle, text);
@@ -458,6 +466,9 @@ module rdl_tlb_tb;
   endtask
 
   task automatic check_tag_stage();
+    int missing;
+    missing = 0;
+    walk_expect = 1'b0;
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       outcome_t result;
       access_t  access;
@@ -499,6 +510,14 @@ module rdl_tlb_tb;
       if (tlb_miss[pipe]) begin
         count_misses++;
         tag_miss_seen = 1'b1;
+        if (walk_busy) count_miss_in_flight++;
+        if (!walk_busy && !walk_expect) begin
+          walk_expect = 1'b1;
+          walk_expect_vpn = access.vaddr[ADDR_WIDTH-1:PAGE_OFFSET_WIDTH];
+        end
+        missing++;
+        if (missing == 2) count_multi_miss++;
+        if (missing == 3) count_three_miss++;
         if (key_state.exists(result.key) && (key_state[result.key] == KEY_MUST_HIT)) begin
           note_error($sformatf("pipe %0d missed VA %h whose entry must be held", pipe, access.vaddr
                      ));
@@ -581,6 +600,15 @@ module rdl_tlb_tb;
     end
     #1;
 
+    // Check that the walk started last cycle names the lowest missing pipe
+    if (walk_expect) begin
+      if (!walk_req_valid || walk_req.vpn !== walk_expect_vpn) begin
+        note_error($sformatf("walk request %0d VPN %h, expected VPN %h of the lowest missing pipe",
+                             walk_req_valid, walk_req.vpn, walk_expect_vpn));
+      end
+      count_walk_picks++;
+    end
+
     // Check outputs
     tag_miss_seen = 1'b0;
     check_data_stage(data_check_q, data_expect_q);
@@ -648,25 +676,25 @@ module rdl_tlb_tb;
   endtask
 
   // Present lookups, replaying released parked accesses first
+  // The load pipe never looks up a store
   task automatic drive_lookups(int fresh_percent);
-    int taken;
-    taken = 0;
-    for (int index = 0; (index < parked.size()) && (taken < PIPE_COUNT);) begin
-      if (parked[index].valid) begin
-        lookup_valid[taken] = 1'b1;
-        lookup_addr[taken]  = parked[index].vaddr;
-        lookup_store[taken] = parked[index].store;
-        parked.delete(index);
-        taken++;
-      end else begin
-        index++;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      foreach (parked[index]) begin
+        if (parked[index].valid && (pipe < ADDR_PIPE_COUNT || !parked[index].store)) begin
+          lookup_valid[pipe] = 1'b1;
+          lookup_addr[pipe]  = parked[index].vaddr;
+          lookup_store[pipe] = parked[index].store;
+          parked.delete(index);
+          break;
+        end
       end
     end
-    for (int pipe = taken; pipe < PIPE_COUNT; pipe++) begin
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (lookup_valid[pipe]) continue;
       if ($urandom_range(0, 99) < fresh_percent) begin
         lookup_valid[pipe] = 1'b1;
         lookup_addr[pipe]  = random_vaddr();
-        lookup_store[pipe] = 1'($urandom);
+        lookup_store[pipe] = (pipe < ADDR_PIPE_COUNT) && 1'($urandom);
         lookup_physical[pipe] = $urandom_range(0, 99) < 10;
         if (lookup_physical[pipe]) begin
           lookup_addr[pipe] = addr_t'(random_vaddr()) & addr_t'({PADDR_WIDTH{1'b1}});
@@ -682,7 +710,7 @@ module rdl_tlb_tb;
     while (!placed) begin
       drive_lookups(0);
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-        if (!placed && !lookup_valid[pipe]) begin
+        if (!placed && !lookup_valid[pipe] && (pipe < ADDR_PIPE_COUNT || !store)) begin
           lookup_valid[pipe] = 1'b1;
           lookup_addr[pipe] = vaddr;
           lookup_store[pipe] = store;
@@ -693,12 +721,19 @@ module rdl_tlb_tb;
     end
   endtask
 
+  function automatic logic tag_busy();
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (tag_access[pipe].valid) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Run until every parked access has been served and no walk is busy
   task automatic drain();
     int limit;
     limit = 0;
-    while (((parked.size() != 0) || walk_busy || walk_pending || tag_access[0].valid
-            || tag_access[1].valid) && (limit < 4 * WAIT_LIMIT)) begin
+    while (((parked.size() != 0) || walk_busy || walk_pending || tag_busy())
+           && (limit < 4 * WAIT_LIMIT)) begin
       drive_lookups(0);
       step();
       limit++;
@@ -712,6 +747,7 @@ module rdl_tlb_tb;
     clear_stimulus();
     walk_pending = 1'b0;
     walk_discard = 1'b0;
+    walk_expect = 1'b0;
     walk_req_ready = 1'b0;
     walk_resp_valid = 1'b0;
     parked.delete();
@@ -936,6 +972,30 @@ module rdl_tlb_tb;
     end_case(name);
   endtask
 
+  // Misses on every pipe in one cycle, and misses while a walk is in flight
+  task automatic case_multi_miss();
+    start_case("multi_miss");
+    open_pmp();
+    for (int segment = 0; segment < 6; segment++) begin
+      sfence_all();
+      set_context(SATP_SV39, PRIV_SUPERVISOR, 16'd2, 1'b1, 1'b0);
+      build_table(MAX_LEAVES);
+      ready_percent = $urandom_range(30, 100);
+      delay_max = $urandom_range(2, 12);
+      for (int count = 0; count < 400; count++) begin
+        drive_lookups(95);
+        step();
+      end
+      // Retire the table's entries so the next segment misses again
+      drain();
+    end
+    require("two pipes missing in one cycle", count_multi_miss);
+    require("three pipes missing in one cycle", count_three_miss);
+    require("miss while a walk is in flight", count_miss_in_flight);
+    require("walk pick", count_walk_picks);
+    end_case("multi_miss");
+  endtask
+
   // Every permission combination against every privilege, SUM and MXR
   task automatic case_perm();
     int combos;
@@ -998,7 +1058,7 @@ module rdl_tlb_tb;
             lookup_valid[pipe] = 1'b1;
             lookup_addr[pipe] = {8'd0, around & ~40'h7};
             if ($urandom_range(0, 3) == 0) lookup_addr[pipe] = {8'd0, 40'($urandom) << 3};
-            lookup_store[pipe] = 1'($urandom);
+            lookup_store[pipe] = (pipe < ADDR_PIPE_COUNT) && 1'($urandom);
           end
           step();
         end
@@ -1119,6 +1179,7 @@ module rdl_tlb_tb;
       "pmp": case_pmp();
       "sfence": case_sfence();
       "reset": case_reset();
+      "multi_miss": case_multi_miss();
       default: $display("TEST tlb.%s FAIL unknown case", name);
     endcase
     $finish;

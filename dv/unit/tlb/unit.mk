@@ -1,7 +1,8 @@
 # DTLB, PMP and walker port unit tests
 
 # Cases and seeds, one run each
-TLB_UNIT_RUNS := "perm 1" "pmp 1" "sfence 1" "reset 1" "random 1" "random 2" "random 3" "random 4"
+TLB_UNIT_RUNS := "perm 1" "pmp 1" "sfence 1" "reset 1" "random 1" "random 2" "random 3" "random 4" \
+	"multi_miss 1" "multi_miss 2"
 
 BUILD ?= build
 
