@@ -758,6 +758,26 @@ module tb_rdl_rchk;
     step(0);
     check_flag(seen_pipe_mark[0][MARK_TAG], 1'b0, "no event");
     clear_pipe_lines();
+
+    // Loads in every stage of the load pipe, one on another line
+    dc_rchk_line_event_i = '{valid: 1'b1, line_addr: line};
+    for (int t = 0; t < MARK_STAGE_COUNT; t++) begin
+      agu_rchk_line_valid_i[LOAD_PIPE][t] = 1'b1;
+      agu_rchk_line_i[LOAD_PIPE][t] = (t == int'(MARK_DATA)) ? line + 1 : line;
+    end
+    agu_rchk_line_valid_i[0][MARK_DATA] = 1'b1;
+    agu_rchk_line_i[0][MARK_DATA] = line;
+    step(0);
+    for (int t = 0; t < MARK_STAGE_COUNT; t++) begin
+      check_flag(seen_pipe_mark[LOAD_PIPE][t], (t != int'(MARK_DATA)),
+                 $sformatf("load pipe stage %0d", t));
+    end
+    check_flag(seen_pipe_mark[0][MARK_DATA], 1'b1, "pipe 0 DATA beside the load pipe");
+    check_flag(seen_pipe_mark[1][MARK_DATA], 1'b0, "pipe 1 idle");
+    dc_rchk_line_event_i.valid = 1'b0;
+    step(0);
+    check_flag(seen_pipe_mark[LOAD_PIPE][MARK_TAG], 1'b0, "load pipe, no event");
+    clear_pipe_lines();
   endtask
 
   // Stores retire in consecutive cycles from a refilled stage

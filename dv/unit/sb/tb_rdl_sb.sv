@@ -118,6 +118,8 @@ module tb_rdl_sb;
   int n_full;
   int n_fwd_hit;
   int n_fwd_wait;
+  int n_load_pipe_hit;
+  int n_load_pipe_wait;
   int n_wait_fill;
   int n_wait_free;
   int n_resets;
@@ -374,6 +376,8 @@ module tb_rdl_sb;
     end
     if (want.hit) n_fwd_hit++;
     if (want.wait_on.kind == WAIT_SB_DRAIN) n_fwd_wait++;
+    if (p == LOAD_PIPE && want.hit) n_load_pipe_hit++;
+    if (p == LOAD_PIPE && want.wait_on.kind == WAIT_SB_DRAIN) n_load_pipe_wait++;
   endtask
 
   // Check a finished drain against the commits merged into it, byte by byte in order
@@ -848,6 +852,7 @@ module tb_rdl_sb;
     if (n_merges == 0) return "no merge";
     if (n_fwd_hit == 0) return "no forward hit";
     if (n_fwd_wait == 0) return "no forward wait";
+    if (n_load_pipe_hit == 0 || n_load_pipe_wait == 0) return "no load pipe forward hit or wait";
     if (test_name == "full_urgent" && n_full == 0) return "buffer never full";
     if (test_name == "random_traffic" && (n_wait_fill == 0 || n_wait_free == 0)) begin
       return "no ownership wait";

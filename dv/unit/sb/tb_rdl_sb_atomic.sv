@@ -141,6 +141,7 @@ module tb_rdl_sb_atomic;
   int n_fence_free;
   int n_sfence;
   int n_fwd_hazard;
+  int n_load_pipe_hazard;
   int n_check_stall;
   int n_resets;
 
@@ -508,6 +509,7 @@ module tb_rdl_sb_atomic;
             fail($sformatf("pipe %0d load over the atomic's bytes was not held", p));
           end
           n_fwd_hazard++;
+          if (p == LOAD_PIPE) n_load_pipe_hazard++;
         end else if (sb_agu_fwd_data_o[p].wait_on.kind == WAIT_RETRY) begin
           fail($sformatf("pipe %0d load held without an atomic over its bytes", p));
         end
@@ -809,6 +811,7 @@ module tb_rdl_sb_atomic;
     if (test_name == "check_stall" && n_check_stall == 0) return "check never stalled";
     if (test_name == "mixed_reset" && n_resets == 0) return "no reset";
     if (n_fwd_hazard == 0 && test_name != "fences") return "no load held by an atomic";
+    if (n_load_pipe_hazard == 0 && test_name != "fences") return "no load pipe load held by an atomic";
     if (n_own_dropped == 0) return "no SQ entry of an operation dropped from the commit port";
     return "";
   endfunction
