@@ -51,8 +51,8 @@ std::vector<uint32_t> outputWords(Vrdl_top& top) {
   add(fromPort(top.lsu_core_dispatch_ready_o, 1));
   add(fromPort(top.lsu_core_lq_tail_o, 6));
   add(fromPort(top.lsu_core_sq_tail_o, 6));
-  add(fromPort(top.lsu_core_wb_valid_o, 2));
-  add(fromPort(top.lsu_core_wb_o, 2 * Writeback::kWidth));
+  add(fromPort(top.lsu_core_wb_valid_o, kWbSlots));
+  add(fromPort(top.lsu_core_wb_o, kWbSlots * Writeback::kWidth));
   add(fromPort(top.lsu_core_retire_status_o, RetireStatus::kWidth));
   add(fromPort(top.lsu_core_csr_valid_o, 1));
   add(fromPort(top.lsu_core_csr_o, CsrResp::kWidth));
@@ -112,8 +112,8 @@ CoreSample Bench::sampleCore() const {
   sample.dispatch_ready = top_->lsu_core_dispatch_ready_o;
   sample.lq_tail = top_->lsu_core_lq_tail_o;
   sample.sq_tail = top_->lsu_core_sq_tail_o;
-  Bits wb = fromPort(top_->lsu_core_wb_o, 2 * Writeback::kWidth);
-  for (int slot = 0; slot < 2; ++slot) {
+  Bits wb = fromPort(top_->lsu_core_wb_o, kWbSlots * Writeback::kWidth);
+  for (int slot = 0; slot < kWbSlots; ++slot) {
     sample.wb_valid[slot] = (top_->lsu_core_wb_valid_o >> slot) & 1;
     sample.wb[slot] = unpackWriteback(wb.slice(slot * Writeback::kWidth, Writeback::kWidth));
   }
@@ -138,8 +138,8 @@ L2Sample Bench::sampleL2() const {
 void Bench::applyCore(const CoreDrive& drive) {
   top_->core_lsu_dispatch_valid_i = (drive.dispatch_valid[0] ? 1 : 0) | (drive.dispatch_valid[1] ? 2 : 0);
   toPort(top_->core_lsu_dispatch_op_i, packArray(drive.dispatch, 2));
-  top_->core_lsu_addr_valid_i = (drive.addr_valid[0] ? 1 : 0) | (drive.addr_valid[1] ? 2 : 0);
-  toPort(top_->core_lsu_addr_i, packArray(drive.addr, 2));
+  top_->core_lsu_addr_valid_i = validMask(drive.addr_valid);
+  toPort(top_->core_lsu_addr_i, packArray(drive.addr, kAddrSlots));
   top_->core_lsu_data_valid_i = drive.data_valid;
   toPort(top_->core_lsu_data_i, pack(drive.data));
   top_->core_lsu_retire_valid_i = (drive.retire_valid[0] ? 1 : 0) | (drive.retire_valid[1] ? 2 : 0);
@@ -208,8 +208,8 @@ void randomInputs(Vrdl_top& top, std::mt19937_64& rng) {
   };
   top.core_lsu_dispatch_valid_i = rng() & 3;
   toPort(top.core_lsu_dispatch_op_i, noise(2 * DispatchOp::kWidth));
-  top.core_lsu_addr_valid_i = rng() & 3;
-  toPort(top.core_lsu_addr_i, noise(2 * AddrIssue::kWidth));
+  top.core_lsu_addr_valid_i = rng() & ((1u << kAddrSlots) - 1);
+  toPort(top.core_lsu_addr_i, noise(kAddrSlots * AddrIssue::kWidth));
   top.core_lsu_data_valid_i = rng() & 1;
   toPort(top.core_lsu_data_i, noise(DataIssue::kWidth));
   top.core_lsu_retire_valid_i = rng() & 3;
@@ -272,6 +272,7 @@ void Bench::reset(int cycles) {
   csr_model_ = CsrModel();
   csr_model_.pmp = pmp_ != nullptr ? pmp_ : &default_pmp_;
   csr_model_.resetAt(cycle_);
+  issue_rules_.reset(core_->lqTail());
   applyCore(CoreDrive());
   applyL2(L2Drive());
   top_->rst_ni = 1;
@@ -327,7 +328,7 @@ void Bench::logPorts(const CoreDrive& drive) const {
           << (drive.dispatch[slot].opcode.op == MEM_STORE ? " st" : " ld");
     }
   }
-  for (int slot = 0; slot < 2; ++slot) {
+  for (int slot = 0; slot < kAddrSlots; ++slot) {
     if (drive.addr_valid[slot]) {
       out << " | addr" << slot << (drive.addr[slot].target == QUEUE_SQ ? " sq " : " lq ") << int(drive.addr[slot].index)
           << " va " << hex(drive.addr[slot].base + static_cast<uint64_t>(static_cast<int64_t>(
@@ -337,7 +338,7 @@ void Bench::logPorts(const CoreDrive& drive) const {
   if (drive.data_valid) {
     out << " | data sq " << int(drive.data.index);
   }
-  for (int slot = 0; slot < 2; ++slot) {
+  for (int slot = 0; slot < kWbSlots; ++slot) {
     if (sample_.wb_valid[slot]) {
       out << " | wb" << slot << " rob " << int(sample_.wb[slot].rob_tag) << (sample_.wb[slot].exception ? " exc " : " ")
           << hex(sample_.wb[slot].data);
@@ -366,7 +367,7 @@ void Bench::tick() {
   }
   checkCsr(sample_);
   if (corrupt_wb_) {
-    for (int slot = 0; slot < 2; ++slot) {
+    for (int slot = 0; slot < kWbSlots; ++slot) {
       if (sample_.wb_valid[slot] && !sample_.wb[slot].exception && sample_.wb[slot].data != 0) {
         if (drop_wb_) {
           sample_.wb_valid[slot] = false;
@@ -403,6 +404,10 @@ void Bench::tick() {
   CoreDrive drive = core_->cycle(sample_, cycle_);
   if (drive.dispatch_valid[0] || drive.dispatch_valid[1] || drive.flush_valid) {
     last_change_cycle_ = cycle_;
+  }
+  std::string broken = issue_rules_.observe(drive, sample_.dispatch_ready);
+  if (!broken.empty()) {
+    fail("core protocol: " + broken);
   }
   // Random CSR accesses alongside memory traffic
   if (csr_queue_.empty() && csr_traffic_ > 0.0 &&

@@ -7,6 +7,7 @@
 #include <random>
 #include <set>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vrdl_top.h"
@@ -31,13 +32,29 @@ struct CsrModel {
   static constexpr uint64_t kSweepCycles = 64;
   static constexpr uint64_t kClearStartDelay = 3;
 
+  // rdl_lsuctl takes effect for loads entering the pipes from the second cycle after the write
+  static constexpr uint64_t kLsuctlDelay = 2;
+
   uint64_t mdpctl = 0;
   uint64_t mdpmon = 0x00100040ull;
+  uint64_t lsuctl = 1;
+  std::vector<std::pair<uint64_t, bool>> load_pipe_changes;  // first cycle of each new setting
   PmpModel* pmp = nullptr;  // PMP registers are modelled only when a test attaches a model
   std::vector<uint64_t> sweep_starts;  // a restart extends the running sweep, so busy is the union
 
   // Cycle numbers are those of the requests; the first cycle after reset is given here
   void resetAt(uint64_t first_cycle) { sweep_starts.assign(1, first_cycle); }
+
+  // Whether loads entering the pipes in the cycle may use pipe 2
+  bool loadPipeOn(uint64_t cycle) const {
+    bool on = true;
+    for (const auto& change : load_pipe_changes) {
+      if (change.first <= cycle) {
+        on = change.second;
+      }
+    }
+    return on;
+  }
 
   bool sweepSeen(uint64_t cycle) const {
     for (uint64_t start : sweep_starts) {
@@ -63,6 +80,12 @@ struct CsrModel {
       resp.rdata = mdpmon;
       if (req.write) {
         mdpmon = req.wdata & 0xffffffffull;
+      }
+    } else if (req.addr == 0x7C2) {
+      resp.rdata = lsuctl;
+      if (req.write) {
+        lsuctl = req.wdata & 1;
+        load_pipe_changes.emplace_back(cycle + kLsuctlDelay, lsuctl != 0);
       }
     } else if (pmp_address && pmp != nullptr) {
       resp.rdata = pmp->access(req);
@@ -134,6 +157,8 @@ class Bench {
   void setStatusGrace(uint64_t cycles) { status_grace_ = cycles; }
   void setResetNoise(bool noise) { reset_noise_ = noise; }
   const std::vector<CsrRecord>& csrLog() const { return csr_log_; }
+  bool loadPipeOn(uint64_t cycle) const { return csr_model_.loadPipeOn(cycle); }
+  const IssueRules& issueRules() const { return issue_rules_; }
   uint64_t firstReadyCycle() const { return first_ready_cycle_; }
   void setStrictResetOutputs(bool strict) { strict_reset_outputs_ = strict; }
   void setStopOnAssert(bool stop) { stop_on_assert_ = stop; }
@@ -198,6 +223,7 @@ class Bench {
   std::string failure_;
   std::deque<CsrReq> csr_queue_;
   CsrModel csr_model_;
+  IssueRules issue_rules_;
   double csr_traffic_ = 0.0;
   uint64_t status_grace_ = 1;
   bool reset_noise_ = false;

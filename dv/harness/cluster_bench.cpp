@@ -26,7 +26,11 @@ ClusterBench::ClusterBench(const std::string& name, uint64_t seed, int cores, Ve
       next_seq_(cores, 0),
       reset_left_(cores, 0),
       reset_end_(cores, ~0ull),
-      samples_(cores) {
+      samples_(cores),
+      issue_rules_(cores),
+      csr_queues_(cores),
+      csr_due_(cores),
+      lsuctl_(cores, 1) {
   Memory memory(Memory::Fill::kZero);
   l2_ = std::make_unique<L2Model>(cores, memory, seed * 7 + 1);
   l2_->setWriteHook([this](int core, uint64_t line, bool from_snoop, uint64_t cycle) {
@@ -104,6 +108,55 @@ bool ClusterBench::collectErrors() {
   return !failed();
 }
 
+void ClusterBench::queueLsuctl(int core, bool load_pipe) {
+  CsrReq req;
+  req.write = true;
+  req.addr = 0x7C2;
+  req.wdata = load_pipe ? 1 : 0;
+  csr_queues_[core].push_back(req);
+}
+
+void ClusterBench::clearCsr(int core) {
+  csr_queues_[core].clear();
+  csr_due_[core].clear();
+  lsuctl_[core] = 1;
+  issue_rules_[core].reset(cores_[core]->lqTail());
+}
+
+// Sends the next queued CSR access and checks the answer two cycles after each request
+void ClusterBench::csrCycle(int core, const CoreSample& sample, CoreDrive& drive) {
+  bool due = !csr_due_[core].empty() && csr_due_[core].front().first + 2 == cycle_;
+  if (sample.csr_valid && !due) {
+    fail("core " + std::to_string(core) + ": CSR response without a request two cycles earlier");
+  } else if (due && !sample.csr_valid) {
+    fail("core " + std::to_string(core) + ": CSR request of cycle " + std::to_string(csr_due_[core].front().first) +
+         " got no response two cycles later");
+  } else if (due) {
+    const CsrResp& expected = csr_due_[core].front().second;
+    if (sample.csr.error != expected.error || sample.csr.rdata != expected.rdata) {
+      fail("core " + std::to_string(core) + ": CSR answered error " + std::to_string(sample.csr.error) + " rdata " +
+           std::to_string(sample.csr.rdata) + ", expected error 0 rdata " + std::to_string(expected.rdata));
+    }
+  }
+  if (due) {
+    csr_due_[core].pop_front();
+  }
+
+  // Only rdl_lsuctl is modelled here
+  if (csr_queues_[core].empty() || drive.csr_valid) {
+    return;
+  }
+  drive.csr_valid = true;
+  drive.csr = csr_queues_[core].front();
+  csr_queues_[core].pop_front();
+  CsrResp expected;
+  expected.rdata = lsuctl_[core];
+  if (drive.csr.write) {
+    lsuctl_[core] = drive.csr.wdata & 1;
+  }
+  csr_due_[core].emplace_back(cycle_, expected);
+}
+
 ProgramOp ClusterBench::load(int core, uint64_t address, int size) {
   ProgramOp op;
   op.seq = next_seq_[core]++;
@@ -136,8 +189,8 @@ CoreSample ClusterBench::sampleCore(int index) const {
   sample.dispatch_ready = top.lsu_core_dispatch_ready_o;
   sample.lq_tail = top.lsu_core_lq_tail_o;
   sample.sq_tail = top.lsu_core_sq_tail_o;
-  Bits wb = fromPort(top.lsu_core_wb_o, 2 * Writeback::kWidth);
-  for (int slot = 0; slot < 2; ++slot) {
+  Bits wb = fromPort(top.lsu_core_wb_o, kWbSlots * Writeback::kWidth);
+  for (int slot = 0; slot < kWbSlots; ++slot) {
     sample.wb_valid[slot] = (top.lsu_core_wb_valid_o >> slot) & 1;
     sample.wb[slot] = unpackWriteback(wb.slice(slot * Writeback::kWidth, Writeback::kWidth));
   }
@@ -164,8 +217,8 @@ void ClusterBench::applyCore(int index, const CoreDrive& drive) {
   Vrdl_top& top = *tops_[index];
   top.core_lsu_dispatch_valid_i = (drive.dispatch_valid[0] ? 1 : 0) | (drive.dispatch_valid[1] ? 2 : 0);
   toPort(top.core_lsu_dispatch_op_i, packArray(drive.dispatch, 2));
-  top.core_lsu_addr_valid_i = (drive.addr_valid[0] ? 1 : 0) | (drive.addr_valid[1] ? 2 : 0);
-  toPort(top.core_lsu_addr_i, packArray(drive.addr, 2));
+  top.core_lsu_addr_valid_i = validMask(drive.addr_valid);
+  toPort(top.core_lsu_addr_i, packArray(drive.addr, kAddrSlots));
   top.core_lsu_data_valid_i = drive.data_valid;
   toPort(top.core_lsu_data_i, pack(drive.data));
   top.core_lsu_retire_valid_i = (drive.retire_valid[0] ? 1 : 0) | (drive.retire_valid[1] ? 2 : 0);
@@ -215,6 +268,7 @@ void ClusterBench::reset(int cycles) {
     l2_->resetCore(index);
     cores_[index]->reset();
     cores_[index]->setProgram(&empty);
+    clearCsr(index);
     tops_[index]->rst_ni = 1;
     tops_[index]->eval();
   }
@@ -229,6 +283,7 @@ void ClusterBench::resetCore(int index, int cycles) {
   cores_[index]->reset();
   static const std::vector<ProgramOp> empty;
   cores_[index]->setProgram(&empty);
+  clearCsr(index);
   reset_left_[index] = cycles;
   checkResetOutputs(index, "while rst_ni is low");
 }
@@ -237,7 +292,7 @@ void ClusterBench::resetCore(int index, int cycles) {
 void ClusterBench::checkResetOutputs(int index, const char* when) {
   CoreSample core = sampleCore(index);
   L2Sample l2 = sampleL2(index);
-  bool high = core.dispatch_ready || core.wb_valid[0] || core.wb_valid[1] || core.csr_valid || core.ptw_req_valid ||
+  bool high = core.dispatch_ready || validMask(core.wb_valid) != 0 || core.csr_valid || core.ptw_req_valid ||
               l2.req_valid || l2.resp_ready || l2.snoop_ready || l2.sresp_valid;
   if (high) {
     fail("core " + std::to_string(index) + ": a valid or ready output is high " + when);
@@ -264,6 +319,11 @@ void ClusterBench::tick() {
     }
     drives[index] = cores_[index]->cycle(samples[index], cycle_);
     l2_drives[index] = l2_->drive(index, cycle_);
+    std::string broken = issue_rules_[index].observe(drives[index], samples[index].dispatch_ready);
+    if (!broken.empty()) {
+      fail("core " + std::to_string(index) + ": core protocol: " + broken);
+    }
+    csrCycle(index, samples[index], drives[index]);
   }
   samples_ = samples;
   if (drive_hook_) {

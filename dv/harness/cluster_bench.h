@@ -2,11 +2,13 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <memory>
 #include <random>
 #include <set>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vrdl_top.h"
@@ -74,6 +76,11 @@ class ClusterBench {
   using PortHook = std::function<void(int core, const L2Drive& drive, const L2Sample& sample)>;
   void setPortHook(PortHook hook) { port_hook_ = std::move(hook); }
 
+  // Queues a write of rdl_lsuctl on one core, sent when its CSR port is free
+  void queueLsuctl(int core, bool load_pipe);
+  bool csrIdle(int core) const { return csr_queues_[core].empty() && csr_due_[core].empty(); }
+  const IssueRules& issueRules(int core) const { return issue_rules_[core]; }
+
   // Cluster program op: a doubleword-aligned access of 2, 4 or 8 bytes
   ProgramOp load(int core, uint64_t address, int size = 8);
   ProgramOp store(int core, uint64_t address, int size = 8);
@@ -85,6 +92,8 @@ class ClusterBench {
   void applyL2(int index, const L2Drive& drive);
   ProgramOp junk(int core);
   void checkResetOutputs(int index, const char* when);
+  void clearCsr(int core);
+  void csrCycle(int core, const CoreSample& sample, CoreDrive& drive);
 
   std::string name_;
   VerilatedContext* context_;
@@ -106,6 +115,10 @@ class ClusterBench {
   std::vector<int> reset_left_;
   std::vector<uint64_t> reset_end_;
   std::vector<CoreSample> samples_;
+  std::vector<IssueRules> issue_rules_;
+  std::vector<std::deque<CsrReq>> csr_queues_;
+  std::vector<std::deque<std::pair<uint64_t, CsrResp>>> csr_due_;  // request cycle and expected answer
+  std::vector<uint64_t> lsuctl_;
   RetireHook retire_hook_;
   CommitHook commit_hook_;
   DriveHook drive_hook_;

@@ -153,8 +153,8 @@ bool splitMessagePassing(ClusterBench& bench, bool data_first) {
         return;
       }
       Vrdl_top& top = bench.top(reader);
-      Bits addr = fromPort(top.core_lsu_addr_i, 2 * AddrIssue::kWidth);
-      for (int slot = 0; slot < 2; ++slot) {
+      Bits addr = fromPort(top.core_lsu_addr_i, kAddrSlots * AddrIssue::kWidth);
+      for (int slot = 0; slot < kAddrSlots; ++slot) {
         Bits slot_bits = addr.slice(slot * AddrIssue::kWidth, AddrIssue::kWidth);
         Unpacker fields(slot_bits);
         fields.field(1);
@@ -168,7 +168,7 @@ bool splitMessagePassing(ClusterBench& bench, bool data_first) {
         }
       }
       const CoreSample& port = bench.coreSample(reader);
-      for (int slot = 0; slot < 2; ++slot) {
+      for (int slot = 0; slot < kWbSlots; ++slot) {
         if (port.wb_valid[slot] && !port.wb[slot].exception && port.wb[slot].data == old_split &&
             !watch.old_value_seen && watch.split_issued) {
           watch.old_value_seen = true;

@@ -510,7 +510,7 @@ bool testInvMshrLoad(ClusterBench& bench, const TestOptions&) {
     });
     bench.setDriveHook([&](std::vector<L2Drive>& drives) {
       const CoreSample& core = bench.coreSample(0);
-      for (int slot = 0; slot < 2; ++slot) {
+      for (int slot = 0; slot < kWbSlots; ++slot) {
         load_performed = load_performed || (core.wb_valid[slot] && core.wb[slot].data == old_value);
       }
       bool valid = false;

@@ -192,6 +192,55 @@ std::string CoreModel::oldestState() const {
   return out.str();
 }
 
+void IssueRules::reset(uint8_t lq_tail) {
+  lq_tail_ = lq_tail;
+  std::fill(std::begin(lq_kind_), std::end(lq_kind_), kNoOp);
+}
+
+std::string IssueRules::observe(const CoreDrive& drive, bool dispatch_ready) {
+  std::string broken;
+  int used = 0;
+  for (int slot = 0; slot < kAddrSlots; ++slot) {
+    if (!drive.addr_valid[slot]) {
+      continue;
+    }
+    ++used;
+    ++addr_issues_[slot];
+    const AddrIssue& addr = drive.addr[slot];
+    if (slot != kLoadSlot || !broken.empty()) {
+      continue;
+    }
+    if (addr.target != QUEUE_LQ) {
+      broken = "address slot 2 carries SQ entry " + std::to_string(addr.index) + ", slot 2 takes plain loads only";
+    } else if (lq_kind_[addr.index & 0x3f] != MEM_LOAD) {
+      uint8_t kind = lq_kind_[addr.index & 0x3f];
+      broken = "address slot 2 carries LQ entry " + std::to_string(addr.index) + " holding " +
+               (kind == kNoOp ? std::string("no op") : "opcode " + std::to_string(kind)) +
+               ", slot 2 takes plain loads only";
+    }
+  }
+  ++cycles_with_addrs_[used];
+
+  // Flushed entries hold no op
+  if (drive.flush_valid) {
+    for (uint8_t ptr = drive.flush.lq_index; ptr != lq_tail_; ptr = lqAdd(ptr, 1)) {
+      lq_kind_[ptr & 0x3f] = kNoOp;
+    }
+    lq_tail_ = drive.flush.lq_index;
+  }
+
+  // Record the kind of each new LQ entry; stores hold none
+  if (dispatch_ready) {
+    for (int slot = 0; slot < kDispatchSlots; ++slot) {
+      if (drive.dispatch_valid[slot] && drive.dispatch[slot].opcode.op != MEM_STORE) {
+        lq_kind_[lq_tail_ & 0x3f] = drive.dispatch[slot].opcode.op;
+        lq_tail_ = lqAdd(lq_tail_, 1);
+      }
+    }
+  }
+  return broken;
+}
+
 CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
   CoreDrive drive;
   drive.xlate = xlate_;
@@ -201,7 +250,7 @@ CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
   }
 
   // Consume writebacks
-  for (int slot = 0; slot < 2; ++slot) {
+  for (int slot = 0; slot < kWbSlots; ++slot) {
     if (sample.wb_valid[slot]) {
       writeback(sample.wb[slot], now);
     }
@@ -1114,7 +1163,11 @@ void CoreModel::countCycle(const CoreSample& sample, const CoreDrive& drive, uin
   ++stalls_.cycles;
   int used = (drive.retire_valid[0] ? 1 : 0) + (drive.retire_valid[1] ? 1 : 0);
   ++stalls_.retired[used];
-  ++stalls_.wb_slots[(sample.wb_valid[0] ? 1 : 0) + (sample.wb_valid[1] ? 1 : 0)];
+  int written = 0;
+  for (int slot = 0; slot < kWbSlots; ++slot) {
+    written += sample.wb_valid[slot] ? 1 : 0;
+  }
+  ++stalls_.wb_slots[written];
 
   // Ops held by operands
   for (const Inst& inst : window_) {

@@ -19,8 +19,8 @@ namespace rdl {
 struct CoreDrive {
   bool dispatch_valid[2] = {false, false};
   DispatchOp dispatch[2];
-  bool addr_valid[2] = {false, false};
-  AddrIssue addr[2];
+  bool addr_valid[kAddrSlots] = {};
+  AddrIssue addr[kAddrSlots];
   bool data_valid = false;
   DataIssue data;
   bool retire_valid[2] = {false, false};
@@ -37,8 +37,8 @@ struct CoreSample {
   bool dispatch_ready = false;
   uint8_t lq_tail = 0;
   uint8_t sq_tail = 0;
-  bool wb_valid[2] = {false, false};
-  Writeback wb[2];
+  bool wb_valid[kWbSlots] = {};
+  Writeback wb[kWbSlots];
   RetireStatus status;
   bool csr_valid = false;
   CsrResp csr;
@@ -67,6 +67,25 @@ struct CoreConfig {
   bool check_retire_value = true;
   // Reset tests: no dispatch stall in the first cycle with dispatch ready high after a reset
   bool dispatch_first_ready = false;
+};
+
+// Core-side rules of the operand slots, checked on what the core drives. Address slot 2 takes
+// the address of a plain load only, so the rules follow the kind of op in every LQ entry.
+class IssueRules {
+ public:
+  IssueRules() { reset(0); }
+  void reset(uint8_t lq_tail);
+  // Returns the broken rule, or an empty text
+  std::string observe(const CoreDrive& drive, bool dispatch_ready);
+  uint64_t addrIssues(int slot) const { return addr_issues_[slot]; }
+  uint64_t cyclesWithAddrs(int count) const { return cycles_with_addrs_[count]; }
+
+ private:
+  static constexpr uint8_t kNoOp = 0xff;
+  uint8_t lq_tail_ = 0;
+  uint8_t lq_kind_[2 * kLqDepth] = {};
+  uint64_t addr_issues_[kAddrSlots] = {};
+  uint64_t cycles_with_addrs_[kAddrSlots + 1] = {};
 };
 
 // Sees every op of the program as it retires, with the load value and its writeback cycle
@@ -112,9 +131,9 @@ struct StallCounters {
   uint64_t dispatch_lq_near = 0;
   uint64_t dispatch_sq_near = 0;
   uint64_t dispatch_other = 0;
-  uint64_t addr_slots[3] = {};
+  uint64_t addr_slots[kAddrSlots + 1] = {};  // cycles by the number of address slots used
   uint64_t data_slots = 0;
-  uint64_t wb_slots[3] = {};
+  uint64_t wb_slots[kWbSlots + 1] = {};
   uint64_t replays_stale = 0;    // the load wrote back a value that program order does not give
   uint64_t replays_matched = 0;  // the load wrote back the program-order value
   uint64_t replays_unwritten = 0;

@@ -23,6 +23,7 @@ constexpr int kColdSets = 48;
 
 constexpr uint16_t kCsrMdpctl = 0x7C0;
 constexpr uint16_t kCsrMdpmon = 0x7C1;
+constexpr uint16_t kCsrLsuctl = 0x7C2;
 constexpr uint64_t kModeBasic = 1;
 constexpr uint64_t kModeAggressive = 2;
 // Window of 64 cycles with a threshold of 0, which turns the port monitor off
@@ -131,6 +132,8 @@ struct Pass {
   int64_t data_cycle = -1;
   int64_t wb_cycle = -1;
   uint64_t wb_data = 0;
+  int addr_slot = -1;
+  int wb_slot = -1;
   int64_t ready_cycle = -1;
   int64_t replay_cycle = -1;
   int64_t retire_cycle = -1;
@@ -196,10 +199,10 @@ inline void PortTracker::tick() {
 
   // Sample outputs
   bool dispatch_ready = top.lsu_core_dispatch_ready_o;
-  bool wb_valid[2];
-  Writeback wb[2];
-  Bits wb_bits = fromPort(top.lsu_core_wb_o, 2 * Writeback::kWidth);
-  for (int slot = 0; slot < 2; ++slot) {
+  bool wb_valid[kWbSlots];
+  Writeback wb[kWbSlots];
+  Bits wb_bits = fromPort(top.lsu_core_wb_o, kWbSlots * Writeback::kWidth);
+  for (int slot = 0; slot < kWbSlots; ++slot) {
     wb_valid[slot] = (top.lsu_core_wb_valid_o >> slot) & 1;
     wb[slot] = unpackWriteback(wb_bits.slice(slot * Writeback::kWidth, Writeback::kWidth));
   }
@@ -209,7 +212,7 @@ inline void PortTracker::tick() {
   bool after_flush = cycle == last_flush_ + 1;
 
   // Record writebacks
-  for (int slot = 0; slot < 2; ++slot) {
+  for (int slot = 0; slot < kWbSlots; ++slot) {
     if (!wb_valid[slot] || (after_flush && flushed_tags_.count(wb[slot].rob_tag) != 0)) {
       continue;
     }
@@ -218,6 +221,7 @@ inline void PortTracker::tick() {
       if (pass.rob == wb[slot].rob_tag && pass.wb_cycle < 0) {
         pass.wb_cycle = cycle;
         pass.wb_data = wb[slot].data;
+        pass.wb_slot = slot;
         break;
       }
     }
@@ -325,8 +329,8 @@ inline void PortTracker::tick() {
   }
 
   // Operand issue
-  Bits addr_bits = fromPort(top.core_lsu_addr_i, 2 * AddrIssue::kWidth);
-  for (int slot = 0; slot < 2; ++slot) {
+  Bits addr_bits = fromPort(top.core_lsu_addr_i, kAddrSlots * AddrIssue::kWidth);
+  for (int slot = 0; slot < kAddrSlots; ++slot) {
     if (((top.core_lsu_addr_valid_i >> slot) & 1) == 0) {
       continue;
     }
@@ -336,6 +340,7 @@ inline void PortTracker::tick() {
     Pass* pass = findLive(is_store, static_cast<uint8_t>(fields.field(kQueuePtrWidth)));
     if (pass != nullptr && pass->addr_cycle < 0) {
       pass->addr_cycle = cycle;
+      pass->addr_slot = slot;
     }
   }
   if (top.core_lsu_data_valid_i) {
@@ -383,6 +388,10 @@ inline void writeCsr(Bench& bench, uint16_t addr, uint64_t wdata) {
   req.wdata = wdata;
   bench.queueCsr(req);
 }
+
+// Turns the load pipe on or off; the setting holds for loads entering the pipes from the second
+// cycle after the request
+inline void writeLsuctl(Bench& bench, bool load_pipe) { writeCsr(bench, kCsrLsuctl, load_pipe ? 1 : 0); }
 
 // Steady core whose loads may write back stale values until their replay
 inline CoreConfig directedCore() {

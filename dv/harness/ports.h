@@ -29,6 +29,13 @@ constexpr int kVpnWidth = 36;
 constexpr int kRobTags = 1 << kRobTagWidth;
 constexpr int kTxnVictimBase = 8;
 
+// Operand issue and writeback slots; slot 2 feeds the load pipe and takes plain loads only
+constexpr int kAddrSlots = 3;
+constexpr int kWbSlots = 3;
+constexpr int kLoadSlot = 2;
+constexpr int kDispatchSlots = 2;
+constexpr int kRetireSlots = 2;
+
 // Opcode fields
 enum MemOp : uint8_t { MEM_LOAD = 0, MEM_STORE = 1, MEM_LR = 2, MEM_SC = 3, MEM_AMO = 4, MEM_FENCE = 5, MEM_SFENCE = 6 };
 
@@ -215,6 +222,16 @@ Bits packArray(const T* values, int count) {
     out.setBits(i * T::kWidth, pack(values[i]));
   }
   return out;
+}
+
+// Valid bits of a slot array, slot n at bit n
+template <int N>
+uint32_t validMask(const bool (&valid)[N]) {
+  uint32_t mask = 0;
+  for (int i = 0; i < N; ++i) {
+    mask |= valid[i] ? 1u << i : 0u;
+  }
+  return mask;
 }
 
 // Queue pointer helpers

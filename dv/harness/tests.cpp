@@ -261,7 +261,17 @@ bool testCsr(Bench& bench, const TestOptions& options) {
     add(true, addr, 0xffffffffull);
     add(false, addr, 0);
   }
-  for (uint16_t addr : {0x7C2, 0x7C3, 0x3A1, 0x3C0, 0x000, 0x300, 0xFFF}) {
+  // Load pipe enable: bit 0 only, set at reset
+  add(false, 0x7C2, 0);
+  add(true, 0x7C2, 0);
+  add(false, 0x7C2, 0);
+  add(true, 0x7C2, ~0ull);
+  add(false, 0x7C2, 0);
+  add(true, 0x7C2, 0xfffffffffffffffeull);
+  add(false, 0x7C2, 0);
+  add(true, 0x7C2, 1);
+  add(false, 0x7C2, 0);
+  for (uint16_t addr : {0x7C3, 0x7C4, 0x3A1, 0x3C0, 0x000, 0x300, 0xFFF}) {
     add(true, addr, 1);
     add(false, addr, 0);
   }
@@ -901,10 +911,10 @@ struct PortActivity {
   bool flush = false;
   bool dispatch[2] = {false, false};
   DispatchOp dispatch_op[2];
-  bool addr[2] = {false, false};
-  AddrIssue addr_op[2];
-  bool wb[2] = {false, false};
-  Writeback wb_op[2];
+  bool addr[kAddrSlots] = {};
+  AddrIssue addr_op[kAddrSlots];
+  bool wb[kWbSlots] = {};
+  Writeback wb_op[kWbSlots];
 };
 
 PortActivity watchedTick(Bench& bench) {
@@ -913,9 +923,9 @@ PortActivity watchedTick(Bench& bench) {
   ClusterReq req = unpackClusterReq(fromPort(top.lsu_l2_req_o, ClusterReq::kWidth));
   bool resp_ready = top.lsu_l2_resp_ready_o;
   bool dispatch_ready = top.lsu_core_dispatch_ready_o;
-  Bits wb = fromPort(top.lsu_core_wb_o, 2 * Writeback::kWidth);
+  Bits wb = fromPort(top.lsu_core_wb_o, kWbSlots * Writeback::kWidth);
   PortActivity activity;
-  for (int slot = 0; slot < 2; ++slot) {
+  for (int slot = 0; slot < kWbSlots; ++slot) {
     activity.wb[slot] = (top.lsu_core_wb_valid_o >> slot) & 1;
     activity.wb_op[slot] = unpackWriteback(wb.slice(slot * Writeback::kWidth, Writeback::kWidth));
   }
@@ -943,10 +953,12 @@ PortActivity watchedTick(Bench& bench) {
   }
   activity.flush = top.core_lsu_flush_valid_i;
   Bits dispatch = fromPort(top.core_lsu_dispatch_op_i, 2 * DispatchOp::kWidth);
-  Bits addr = fromPort(top.core_lsu_addr_i, 2 * AddrIssue::kWidth);
-  for (int slot = 0; slot < 2; ++slot) {
+  Bits addr = fromPort(top.core_lsu_addr_i, kAddrSlots * AddrIssue::kWidth);
+  for (int slot = 0; slot < kDispatchSlots; ++slot) {
     activity.dispatch[slot] = dispatch_ready && ((top.core_lsu_dispatch_valid_i >> slot) & 1);
     activity.dispatch_op[slot] = unpackDispatchOp(dispatch.slice(slot * DispatchOp::kWidth, DispatchOp::kWidth));
+  }
+  for (int slot = 0; slot < kAddrSlots; ++slot) {
     activity.addr[slot] = (top.core_lsu_addr_valid_i >> slot) & 1;
     Bits slot_bits = addr.slice(slot * AddrIssue::kWidth, AddrIssue::kWidth);
     Unpacker fields(slot_bits);
@@ -1213,16 +1225,18 @@ bool testDirtyVictimsGrantsFirst(Bench& bench, const TestOptions& options) {
     }
     most_gets = std::max(most_gets, gets_open.size());
     most_puts = std::max(most_puts, puts_open.size());
-    for (int slot = 0; slot < 2; ++slot) {
+    for (int slot = 0; slot < kDispatchSlots; ++slot) {
       if (activity.dispatch[slot]) {
         rob_of_lq[lq_tail] = activity.dispatch_op[slot].rob_tag;
         lq_tail = lqAdd(lq_tail, 1);
       }
+    }
+    for (int slot = 0; slot < kWbSlots; ++slot) {
       if (activity.wb[slot]) {
         waiting.erase(activity.wb_op[slot].rob_tag);
       }
     }
-    for (int slot = 0; slot < 2; ++slot) {
+    for (int slot = 0; slot < kAddrSlots; ++slot) {
       const AddrIssue& issue = activity.addr_op[slot];
       if (activity.addr[slot] && issue.target == QUEUE_LQ && rob_of_lq.count(issue.index) != 0) {
         int64_t offset = static_cast<int16_t>(issue.offset << 4) >> 4;

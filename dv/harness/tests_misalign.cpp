@@ -55,10 +55,10 @@ ProgramOp makeAccess(int64_t seq, bool is_store, uint64_t va, int size, uint64_t
 
 // Writebacks and address issues seen at the core ports in one cycle
 struct CoreActivity {
-  bool addr[2] = {false, false};
-  uint64_t addr_va[2] = {0, 0};
-  bool wb[2] = {false, false};
-  Writeback wb_op[2];
+  bool addr[kAddrSlots] = {};
+  uint64_t addr_va[kAddrSlots] = {};
+  bool wb[kWbSlots] = {};
+  Writeback wb_op[kWbSlots];
 };
 
 CoreActivity coreTick(Bench& bench) {
@@ -66,10 +66,12 @@ CoreActivity coreTick(Bench& bench) {
   CoreActivity activity;
   const CoreSample& sample = bench.lastSample();
   Vrdl_top& top = bench.top();
-  Bits addr = fromPort(top.core_lsu_addr_i, 2 * AddrIssue::kWidth);
-  for (int slot = 0; slot < 2; ++slot) {
+  Bits addr = fromPort(top.core_lsu_addr_i, kAddrSlots * AddrIssue::kWidth);
+  for (int slot = 0; slot < kWbSlots; ++slot) {
     activity.wb[slot] = sample.wb_valid[slot];
     activity.wb_op[slot] = sample.wb[slot];
+  }
+  for (int slot = 0; slot < kAddrSlots; ++slot) {
     activity.addr[slot] = (top.core_lsu_addr_valid_i >> slot) & 1;
     Bits slot_bits = addr.slice(slot * AddrIssue::kWidth, AddrIssue::kWidth);
     Unpacker fields(slot_bits);
@@ -404,7 +406,7 @@ bool partFault(Bench& bench, const TestOptions& options, bool first_faults, cons
     uint64_t gets = bench.l2().getCount();
     uint64_t hit_walks = env.walker().walksOf(hit_dword >> kPageShift);
     bool ok = runCore(bench, program, 20000, [&](const CoreActivity& activity) {
-      for (int slot = 0; slot < 2; ++slot) {
+      for (int slot = 0; slot < kAddrSlots; ++slot) {
         if (activity.addr[slot] && activity.addr_va[slot] == va) {
           issue = bench.now() - 1;
         }
@@ -720,7 +722,7 @@ bool testPageCrossYoungestFirst(Bench& bench, const TestOptions& options) {
     });
     std::vector<uint64_t> issued;
     bool ok = runCore(bench, program, 20000, [&](const CoreActivity& activity) {
-      for (int slot = 0; slot < 2; ++slot) {
+      for (int slot = 0; slot < kAddrSlots; ++slot) {
         for (int i = 0; i < 3; ++i) {
           if (activity.addr[slot] && activity.addr_va[slot] == program[2 + static_cast<size_t>(i)].vaddr()) {
             issued.push_back(static_cast<uint64_t>(i));

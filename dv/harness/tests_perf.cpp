@@ -36,12 +36,12 @@ bool reportStalls(Bench& bench, const std::string& prefix, uint64_t cycles) {
   const uint64_t dispatch[] = {stalls.dispatch_wanted,  stalls.dispatch_lq_full, stalls.dispatch_sq_full,
                                stalls.dispatch_lq_near, stalls.dispatch_sq_near, stalls.dispatch_other};
   std::printf("MEASURE %s_dispatch_stalls%s\n", prefix.c_str(), pairs(kDispatch, dispatch, 6).c_str());
-  static const char* const kSlots[] = {"addr_0", "addr_1", "addr_2", "data_1", "wb_0", "wb_1", "wb_2",
-                                       "retire_0", "retire_1", "retire_2"};
-  const uint64_t slots[] = {stalls.addr_slots[0], stalls.addr_slots[1], stalls.addr_slots[2], stalls.data_slots,
-                            stalls.wb_slots[0],   stalls.wb_slots[1],   stalls.wb_slots[2],   stalls.retired[0],
-                            stalls.retired[1],    stalls.retired[2]};
-  std::printf("MEASURE %s_slots%s\n", prefix.c_str(), pairs(kSlots, slots, 10).c_str());
+  static const char* const kSlots[] = {"addr_0", "addr_1", "addr_2", "addr_3", "data_1", "wb_0", "wb_1",
+                                       "wb_2", "wb_3", "retire_0", "retire_1", "retire_2"};
+  const uint64_t slots[] = {stalls.addr_slots[0], stalls.addr_slots[1], stalls.addr_slots[2], stalls.addr_slots[3],
+                            stalls.data_slots,    stalls.wb_slots[0],   stalls.wb_slots[1],   stalls.wb_slots[2],
+                            stalls.wb_slots[3],   stalls.retired[0],    stalls.retired[1],    stalls.retired[2]};
+  std::printf("MEASURE %s_slots%s\n", prefix.c_str(), pairs(kSlots, slots, 12).c_str());
   static const char* const kReplays[] = {"replays", "stale", "matched", "unwritten", "refetched_ops",
                                          "early_loads"};
   const uint64_t replays[] = {bench.core().stats().replays, stalls.replays_stale, stalls.replays_matched,
@@ -60,8 +60,8 @@ bool reportStalls(Bench& bench, const std::string& prefix, uint64_t cycles) {
     bench.fail(prefix + ": " + std::to_string(stalls.oldest[kStallUnexplained]) +
                " cycles in which the oldest op met every retire rule and a retire slot was free");
   } else if (stalls.retired[0] + stalls.retired[1] + stalls.retired[2] != cycles ||
-             stalls.wb_slots[0] + stalls.wb_slots[1] + stalls.wb_slots[2] != cycles ||
-             stalls.addr_slots[0] + stalls.addr_slots[1] + stalls.addr_slots[2] != cycles) {
+             stalls.wb_slots[0] + stalls.wb_slots[1] + stalls.wb_slots[2] + stalls.wb_slots[3] != cycles ||
+             stalls.addr_slots[0] + stalls.addr_slots[1] + stalls.addr_slots[2] + stalls.addr_slots[3] != cycles) {
     bench.fail(prefix + ": a slot histogram does not add up to the cycle count");
   } else if (stalls.replays_stale + stalls.replays_matched + stalls.replays_unwritten !=
              bench.core().stats().replays) {

@@ -26,12 +26,9 @@ class StandInLsu {
     sample.status.ready_index = lq_tail_;
     auto due = writebacks_.find(now);
     if (due != writebacks_.end()) {
-      for (size_t slot = 0; slot < due->second.size() && slot < 2; ++slot) {
-        sample.wb_valid[slot] = true;
-        sample.wb[slot] = due->second[slot];
-      }
-      if (due->second.size() > 2) {
-        error_ = "more than two writebacks due in cycle " + std::to_string(now);
+      for (const auto& entry : due->second) {
+        sample.wb_valid[entry.first] = true;
+        sample.wb[entry.first] = entry.second;
       }
       writebacks_.erase(due);
     }
@@ -48,12 +45,13 @@ class StandInLsu {
       (store ? sq_rob_ : lq_rob_)[tail] = drive.dispatch[slot].rob_tag;
       tail = store ? sqAdd(tail, 1) : lqAdd(tail, 1);
     }
-    for (int slot = 0; slot < 2; ++slot) {
+    // Each address writes back on its own slot
+    for (int slot = 0; slot < kAddrSlots; ++slot) {
       if (drive.addr_valid[slot]) {
         const AddrIssue& addr = drive.addr[slot];
         Writeback wb;
         wb.rob_tag = (addr.target == QUEUE_SQ ? sq_rob_ : lq_rob_)[addr.index];
-        writebacks_[now + kStandInLatency].push_back(wb);
+        writebacks_[now + kStandInLatency].emplace_back(slot, wb);
       }
     }
     if (drive.flush_valid) {
@@ -68,7 +66,7 @@ class StandInLsu {
   uint8_t sq_tail_ = 0;
   std::map<uint8_t, uint8_t> lq_rob_;
   std::map<uint8_t, uint8_t> sq_rob_;
-  std::map<uint64_t, std::vector<Writeback>> writebacks_;
+  std::map<uint64_t, std::vector<std::pair<int, Writeback>>> writebacks_;
   std::string error_;
 };
 
