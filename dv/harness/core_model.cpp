@@ -1053,15 +1053,32 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
     std::shuffle(data_ready.begin(), data_ready.end(), rng_);
   }
 
-  // Address slots
-  size_t count = std::min<size_t>(2, addr_ready.size());
-  bool swap = !config_.oldest_first && chance(0.5);
-  for (size_t n = 0; n < count; ++n) {
-    Inst& inst = window_[addr_ready[n]];
-    int slot = static_cast<int>(swap ? 1 - n : n);
-    if (count == 1 && !config_.oldest_first) {
-      slot = randomInt(0, 1);
+  // Address slots. Slot 2 takes plain loads only. The steady core fills slots 0 and 1 by age
+  // and gives slot 2 to the next load, as a scheduler would once both other pipes are busy.
+  size_t count = 0;
+  bool taken[kAddrSlots] = {};
+  int open_slots = std::min(config_.address_slots, kAddrSlots);
+  for (size_t ready : addr_ready) {
+    if (static_cast<int>(count) == open_slots) {
+      break;
     }
+    Inst& inst = window_[ready];
+    bool plain_load = inst.op.atomic == kPlain && !inst.op.is_store;
+    std::vector<int> free_slots;
+    for (int slot = 0; slot < open_slots; ++slot) {
+      if (!taken[slot] && (slot != kLoadSlot || plain_load)) {
+        free_slots.push_back(slot);
+      }
+    }
+    if (free_slots.empty()) {
+      continue;
+    }
+    int slot = free_slots.front();
+    if (!config_.oldest_first) {
+      bool load_first = plain_load && !taken[kLoadSlot] && open_slots > kLoadSlot && chance(config_.load_slot_prob);
+      slot = load_first ? kLoadSlot : free_slots[static_cast<size_t>(randomInt(0, static_cast<int>(free_slots.size()) - 1))];
+    }
+    taken[slot] = true;
     AddrIssue& addr = drive.addr[slot];
     addr.target = inst.op.takesLq() ? QUEUE_LQ : QUEUE_SQ;
     addr.index = inst.op.takesLq() ? inst.lq : inst.sq;
@@ -1070,6 +1087,7 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
     drive.addr_valid[slot] = true;
     inst.addr_issued = true;
     inst.addr_cycle = now;
+    ++count;
   }
 
   ++stalls_.addr_slots[count];

@@ -54,6 +54,9 @@ struct CoreConfig {
   int data_late_delay = 30;
   double issue_skip_prob = 0.1;
   bool oldest_first = false;
+  // Address slots in use (2 leaves the load slot idle), and how often a load goes to slot 2 while others are free
+  int address_slots = kAddrSlots;
+  double load_slot_prob = 0.3;
   double retire_stall_prob = 0.1;
   double flush_prob = 0.0;      // per cycle, branch-style flush of real ops
   double wrong_path_prob = 0.0;  // per dispatch, start a wrong-path burst
