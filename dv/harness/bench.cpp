@@ -273,6 +273,7 @@ void Bench::reset(int cycles) {
   csr_model_.pmp = pmp_ != nullptr ? pmp_ : &default_pmp_;
   csr_model_.resetAt(cycle_);
   issue_rules_.reset(core_->lqTail());
+  load_pipe_off_since_ = ~0ull;
   applyCore(CoreDrive());
   applyL2(L2Drive());
   top_->rst_ni = 1;
@@ -408,6 +409,31 @@ void Bench::tick() {
   std::string broken = issue_rules_.observe(drive, sample_.dispatch_ready);
   if (!broken.empty()) {
     fail("core protocol: " + broken);
+  }
+
+  // No load enters pipe 2 while it is off, so slot 2 falls silent once the loads in the pipe are out.
+  // The margin of 16 cycles is far longer than a pass through the pipe.
+  bool load_pipe = csr_model_.loadPipeOn(cycle_);
+  if (load_pipe) {
+    load_pipe_off_since_ = ~0ull;
+  } else if (load_pipe_off_since_ == ~0ull) {
+    load_pipe_off_since_ = cycle_;
+  }
+  if (sample_.wb_valid[kLoadSlot] && load_pipe_off_since_ != ~0ull && cycle_ >= load_pipe_off_since_ + 16) {
+    fail("writeback on slot 2 (rob " + std::to_string(sample_.wb[kLoadSlot].rob_tag) +
+         "), the load pipe has been off since cycle " + std::to_string(load_pipe_off_since_));
+  }
+  if (drive.addr_valid[kLoadSlot]) {
+    ++(load_pipe ? slot_two_on_ : slot_two_off_);
+  }
+  if (csr_queue_.empty() && lsuctl_toggle_ > 0.0 &&
+      std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < lsuctl_toggle_) {
+    CsrReq req;
+    req.write = true;
+    req.addr = 0x7C2;
+    req.wdata = csr_model_.lsuctl ^ 1;
+    csr_queue_.push_back(req);
+    ++lsuctl_toggles_;
   }
   // Random CSR accesses alongside memory traffic
   if (csr_queue_.empty() && csr_traffic_ > 0.0 &&

@@ -159,6 +159,12 @@ class Bench {
   const std::vector<CsrRecord>& csrLog() const { return csr_log_; }
   bool loadPipeOn(uint64_t cycle) const { return csr_model_.loadPipeOn(cycle); }
   const IssueRules& issueRules() const { return issue_rules_; }
+  // Random writes of rdl_lsuctl, each flipping the load pipe enable
+  void setLsuctlToggle(double probability) { lsuctl_toggle_ = probability; }
+  uint64_t lsuctlToggles() const { return lsuctl_toggles_; }
+  // Slot 2 address issues while the load pipe setting in force was off, and on
+  uint64_t slotTwoWhileOff() const { return slot_two_off_; }
+  uint64_t slotTwoWhileOn() const { return slot_two_on_; }
   uint64_t firstReadyCycle() const { return first_ready_cycle_; }
   void setStrictResetOutputs(bool strict) { strict_reset_outputs_ = strict; }
   void setStopOnAssert(bool stop) { stop_on_assert_ = stop; }
@@ -225,6 +231,11 @@ class Bench {
   CsrModel csr_model_;
   IssueRules issue_rules_;
   double csr_traffic_ = 0.0;
+  double lsuctl_toggle_ = 0.0;
+  uint64_t lsuctl_toggles_ = 0;
+  uint64_t slot_two_off_ = 0;
+  uint64_t slot_two_on_ = 0;
+  uint64_t load_pipe_off_since_ = ~0ull;
   uint64_t status_grace_ = 1;
   bool reset_noise_ = false;
   std::vector<CsrRecord> csr_log_;

@@ -30,7 +30,10 @@ ClusterBench::ClusterBench(const std::string& name, uint64_t seed, int cores, Ve
       issue_rules_(cores),
       csr_queues_(cores),
       csr_due_(cores),
-      lsuctl_(cores, 1) {
+      lsuctl_(cores, 1),
+      load_pipe_next_(cores, {0, true}),
+      load_pipe_(cores, true),
+      load_pipe_off_since_(cores, ~0ull) {
   Memory memory(Memory::Fill::kZero);
   l2_ = std::make_unique<L2Model>(cores, memory, seed * 7 + 1);
   l2_->setWriteHook([this](int core, uint64_t line, bool from_snoop, uint64_t cycle) {
@@ -120,6 +123,9 @@ void ClusterBench::clearCsr(int core) {
   csr_queues_[core].clear();
   csr_due_[core].clear();
   lsuctl_[core] = 1;
+  load_pipe_next_[core] = {0, true};
+  load_pipe_[core] = true;
+  load_pipe_off_since_[core] = ~0ull;
   issue_rules_[core].reset(cores_[core]->lqTail());
 }
 
@@ -142,6 +148,27 @@ void ClusterBench::csrCycle(int core, const CoreSample& sample, CoreDrive& drive
     csr_due_[core].pop_front();
   }
 
+  // Follow the load pipe setting; slot 2 falls silent once the loads in pipe 2 are out, well within 16 cycles
+  if (cycle_ >= load_pipe_next_[core].first) {
+    load_pipe_[core] = load_pipe_next_[core].second;
+  }
+  if (load_pipe_[core]) {
+    load_pipe_off_since_[core] = ~0ull;
+  } else if (load_pipe_off_since_[core] == ~0ull) {
+    load_pipe_off_since_[core] = cycle_;
+  }
+  uint64_t off_since = load_pipe_off_since_[core];
+  if (sample.wb_valid[kLoadSlot] && off_since != ~0ull && cycle_ >= off_since + 16) {
+    fail("core " + std::to_string(core) + ": writeback on slot 2, the load pipe has been off since cycle " +
+         std::to_string(off_since));
+  }
+  slot_two_off_ += drive.addr_valid[kLoadSlot] && !load_pipe_[core] ? 1 : 0;
+  if (csr_queues_[core].empty() && csr_due_[core].empty() && lsuctl_toggle_ > 0.0 &&
+      std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < lsuctl_toggle_) {
+    queueLsuctl(core, lsuctl_[core] == 0);
+    ++lsuctl_toggles_;
+  }
+
   // Only rdl_lsuctl is modelled here
   if (csr_queues_[core].empty() || drive.csr_valid) {
     return;
@@ -153,6 +180,7 @@ void ClusterBench::csrCycle(int core, const CoreSample& sample, CoreDrive& drive
   expected.rdata = lsuctl_[core];
   if (drive.csr.write) {
     lsuctl_[core] = drive.csr.wdata & 1;
+    load_pipe_next_[core] = {cycle_ + 2, lsuctl_[core] != 0};
   }
   csr_due_[core].emplace_back(cycle_, expected);
 }

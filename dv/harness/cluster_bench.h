@@ -80,6 +80,10 @@ class ClusterBench {
   void queueLsuctl(int core, bool load_pipe);
   bool csrIdle(int core) const { return csr_queues_[core].empty() && csr_due_[core].empty(); }
   const IssueRules& issueRules(int core) const { return issue_rules_[core]; }
+  // Random writes of rdl_lsuctl on every core, each flipping its load pipe enable
+  void setLsuctlToggle(double probability) { lsuctl_toggle_ = probability; }
+  uint64_t lsuctlToggles() const { return lsuctl_toggles_; }
+  uint64_t slotTwoWhileOff() const { return slot_two_off_; }
 
   // Cluster program op: a doubleword-aligned access of 2, 4 or 8 bytes
   ProgramOp load(int core, uint64_t address, int size = 8);
@@ -119,6 +123,12 @@ class ClusterBench {
   std::vector<std::deque<CsrReq>> csr_queues_;
   std::vector<std::deque<std::pair<uint64_t, CsrResp>>> csr_due_;  // request cycle and expected answer
   std::vector<uint64_t> lsuctl_;
+  std::vector<std::pair<uint64_t, bool>> load_pipe_next_;  // setting and the first cycle it holds
+  std::vector<bool> load_pipe_;
+  std::vector<uint64_t> load_pipe_off_since_;
+  double lsuctl_toggle_ = 0.0;
+  uint64_t lsuctl_toggles_ = 0;
+  uint64_t slot_two_off_ = 0;
   RetireHook retire_hook_;
   CommitHook commit_hook_;
   DriveHook drive_hook_;

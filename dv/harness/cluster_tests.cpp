@@ -89,6 +89,25 @@ bool testRandomBackpressure(ClusterBench& bench, const TestOptions&) {
   return randomCluster(bench, mix, 1000, CoreConfig(), l2, false, 50);
 }
 
+// Every core turns its load pipe on and off at random in shared traffic
+bool testRandomLsuctl(ClusterBench& bench, const TestOptions&) {
+  CoreConfig core;
+  core.flush_prob = 0.005;
+  core.load_slot_prob = 0.5;
+  bench.setLsuctlToggle(0.01);
+  bool ok = randomCluster(bench, sharedLines(), 1500, core, busyL2(), false, 100);
+  bench.setLsuctlToggle(0.0);
+  uint64_t slot_two = 0;
+  for (int index = 0; index < bench.cores(); ++index) {
+    slot_two += bench.issueRules(index).addrIssues(kLoadSlot);
+  }
+  std::printf("[%s] %lu writes of rdl_lsuctl, %lu slot 2 addresses, %lu of them with the load pipe off\n",
+              bench.name().c_str(), static_cast<unsigned long>(bench.lsuctlToggles()),
+              static_cast<unsigned long>(slot_two), static_cast<unsigned long>(bench.slotTwoWhileOff()));
+  return ok && reached(bench, bench.lsuctlToggles() >= 40, "40 writes of rdl_lsuctl") &&
+         reached(bench, bench.slotTwoWhileOff() >= 200, "200 slot 2 addresses with the load pipe off");
+}
+
 // Litmus shapes
 
 struct LitmusRun {
@@ -1329,6 +1348,7 @@ const std::vector<ClusterTestEntry>& clusterTestList() {
       {"cluster_read_shared", 4, testReadShared},
       {"cluster_random_shared", 4, testRandomShared},
       {"cluster_random_backpressure", 4, testRandomBackpressure},
+      {"cluster_random_lsuctl", 4, testRandomLsuctl},
       {"cluster_litmus_mp", 4, testMp},
       {"cluster_litmus_sb", 4, testSb},
       {"cluster_litmus_lb", 4, testLb},

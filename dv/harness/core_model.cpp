@@ -1039,7 +1039,7 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
     const Inst& inst = window_[i];
     bool addr_exact = inst.op.addr_delay >= 0;
     bool data_exact = inst.op.data_delay >= 0;
-    if (inst.op.hasAddr() && !inst.addr_issued && inst.addr_earliest <= now &&
+    if (!hold_addresses_ && inst.op.hasAddr() && !inst.addr_issued && inst.addr_earliest <= now &&
         operandReady(inst, false, now) && (addr_exact || !chance(config_.issue_skip_prob))) {
       addr_ready.push_back(i);
     }
@@ -1074,7 +1074,10 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
       continue;
     }
     int slot = free_slots.front();
-    if (!config_.oldest_first) {
+    int preferred = config_.preferred_slot;
+    if (preferred >= 0 && std::find(free_slots.begin(), free_slots.end(), preferred) != free_slots.end()) {
+      slot = preferred;
+    } else if (!config_.oldest_first) {
       bool load_first = plain_load && !taken[kLoadSlot] && open_slots > kLoadSlot && chance(config_.load_slot_prob);
       slot = load_first ? kLoadSlot : free_slots[static_cast<size_t>(randomInt(0, static_cast<int>(free_slots.size()) - 1))];
     }

@@ -57,6 +57,7 @@ struct CoreConfig {
   // Address slots in use (2 leaves the load slot idle), and how often a load goes to slot 2 while others are free
   int address_slots = kAddrSlots;
   double load_slot_prob = 0.3;
+  int preferred_slot = -1;  // a free slot that may take the op is used first
   double retire_stall_prob = 0.1;
   double flush_prob = 0.0;      // per cycle, branch-style flush of real ops
   double wrong_path_prob = 0.0;  // per dispatch, start a wrong-path burst
@@ -195,6 +196,8 @@ class CoreModel {
   void flushAt(int64_t prog) { flush_request_ = prog; }
   // A CSR write selected a predicted mode: loads may write back stale values from now on
   void notePredictedMode() { predicted_mode_seen_ = true; }
+  // No address is issued while held, so that dispatch can run ahead of the operands
+  void holdAddresses(bool hold) { hold_addresses_ = hold; }
 
   // Restart after a reset of the LSU
   void reset();
@@ -334,6 +337,7 @@ class CoreModel {
   std::function<bool(uint64_t)> miss_probe_;
   StallCounters stalls_;
   bool retire_held_ = false;
+  bool hold_addresses_ = false;
   bool flush_since_dispatch_ = false;
   bool restart_pending_ = false;
   int64_t highest_prog_ = -1;

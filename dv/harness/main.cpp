@@ -150,10 +150,13 @@ int main(int argc, char** argv) {
           saveCoverage(*context, 0);
         }
       } else {
-        // Each predictor mode runs on a fresh bench and context, because the kernel changes memory
+        // Each predictor mode runs with the load pipe on, then off, each run on a fresh bench and
+        // context, because the kernel changes memory
         passed = true;
-        for (uint64_t mode = 0; mode < 3 && passed; ++mode) {
-          if (mode > 0) {
+        for (uint64_t run = 0; run < 6 && passed; ++run) {
+          uint64_t mode = run / 2;
+          bool load_pipe = run % 2 == 0;
+          if (run > 0) {
             context = std::make_unique<VerilatedContext>();
             context->commandArgs(argc, argv);
             context->fatalOnError(false);
@@ -161,9 +164,9 @@ int main(int argc, char** argv) {
           rdl::Bench bench(full_name, options.seed, trace.memory, context.get());
           bench.setStopOnAssert(options.stop_on_assert);
           bench.setPortLog(options.log_from, options.log_to);
-          passed = rdl::runKernel(bench, trace, mode);
+          passed = rdl::runKernel(bench, trace, mode, load_pipe);
           reason = bench.failure();
-          saveCoverage(*context, mode);
+          saveCoverage(*context, run);
           if (context->gotError() && reason.empty()) {
             passed = false;
             reason = "assertion failed in the design (run went on, no other check failed)";

@@ -511,36 +511,6 @@ bool testResetMidTraffic(Bench& bench, const TestOptions& options) {
          reached(bench, put_resets > 0, "a reset with a PutM waiting for its PutAck");
 }
 
-bool testLoadToUse(Bench& bench, const TestOptions&) {
-  bench.core().setConfig(steadyCore());
-  bench.l2().setConfig(quickL2());
-  bench.reset(5);
-  uint64_t line = kDataBase + 0x8000;
-  std::vector<ProgramOp> warm = {makeOp(0, false, line, 8)};
-  if (!bench.runProgram(warm, 20000) || !bench.idleFor(32)) {
-    return false;
-  }
-  std::vector<uint64_t> latencies;
-  std::vector<std::vector<ProgramOp>> programs;
-  for (int dw = 0; dw < 8; ++dw) {
-    programs.push_back({makeOp(dw, false, line + static_cast<uint64_t>(dw) * 8, 8)});
-  }
-  for (const auto& program : programs) {
-    if (!bench.runProgram(program, 20000) || !bench.idleFor(16)) {
-      return false;
-    }
-    latencies.push_back(bench.core().latencies().back());
-  }
-  uint64_t worst = *std::max_element(latencies.begin(), latencies.end());
-  uint64_t best = *std::min_element(latencies.begin(), latencies.end());
-  std::printf("MEASURE load_to_use %lu target 4\n", static_cast<unsigned long>(worst));
-  if (worst != 4 || best != 4) {
-    bench.fail("load-to-use of an L1 hit from " + std::to_string(best) + " to " + std::to_string(worst) +
-               " cycles, target 4");
-  }
-  return !bench.failed();
-}
-
 bool testOpsPerCycle(Bench& bench, const TestOptions&) {
   bench.core().setConfig(steadyCore());
   bench.l2().setConfig(quickL2());
@@ -580,6 +550,10 @@ bool testOpsPerCycle(Bench& bench, const TestOptions&) {
   std::printf("[ops_per_cycle] %d loads from cycle %lu to %lu\n", kLoads,
               static_cast<unsigned long>(stats.first_dispatch_cycle),
               static_cast<unsigned long>(stats.last_retire_cycle));
+  const IssueRules& rules = bench.issueRules();
+  std::printf("[ops_per_cycle] addresses on slots 0, 1 and 2: %lu, %lu, %lu\n",
+              static_cast<unsigned long>(rules.addrIssues(0)), static_cast<unsigned long>(rules.addrIssues(1)),
+              static_cast<unsigned long>(rules.addrIssues(2)));
   std::printf("MEASURE ops_per_cycle %.3f target 1.9\n", rate);
   if (rate < 1.9) {
     bench.fail("memory ops per cycle " + std::to_string(rate) + ", target 1.9");
@@ -615,6 +589,50 @@ bool testBackpressure(Bench& bench, const TestOptions& options) {
   gen.lines.insert(gen.lines.end(), conflict.begin(), conflict.end());
   return randomRun(bench, "backpressure", gen, CoreConfig(), heavyBackpressure(), 2500, options.seed, true) &&
          reached(bench, bench.l2().putCount() > 0, "an eviction of a dirty line");
+}
+
+// Loads sent to slot 2 more often than the random core would, under a slow L2
+bool testRandLoadSlot(Bench& bench, const TestOptions& options) {
+  bench.setWatchdog(20000);
+  CoreConfig core;
+  core.load_slot_prob = 0.7;
+  core.flush_prob = 0.005;
+  core.wrong_path_prob = 0.02;
+  GenConfig gen = largeFootprint();
+  gen.lines.resize(256);
+  std::vector<uint64_t> hot = spreadLines(kDataBase, 4, 64);
+  gen.lines.insert(gen.lines.end(), hot.begin(), hot.end());
+  gen.store_prob = 0.3;
+  gen.dep_prob = 0.3;
+  if (!randomRun(bench, "rand_load_slot", gen, core, heavyBackpressure(), 3000, options.seed, true)) {
+    return false;
+  }
+  const IssueRules& rules = bench.issueRules();
+  std::printf("[rand_load_slot] addresses on slots 0, 1 and 2: %lu, %lu, %lu; %lu cycles with three\n",
+              static_cast<unsigned long>(rules.addrIssues(0)), static_cast<unsigned long>(rules.addrIssues(1)),
+              static_cast<unsigned long>(rules.addrIssues(2)), static_cast<unsigned long>(rules.cyclesWithAddrs(3)));
+  return reached(bench, rules.addrIssues(kLoadSlot) >= 500, "500 loads on address slot 2") &&
+         reached(bench, rules.cyclesWithAddrs(3) >= 50, "50 cycles with three address issues");
+}
+
+// The load pipe turned on and off at random while loads go to every slot
+bool testRandLsuctlToggle(Bench& bench, const TestOptions& options) {
+  CoreConfig core;
+  core.load_slot_prob = 0.5;
+  core.flush_prob = 0.005;
+  GenConfig gen = smallFootprint();
+  std::vector<uint64_t> more = spreadLines(kDataBase + 0x100000, 64, 4096 + 64);
+  gen.lines.insert(gen.lines.end(), more.begin(), more.end());
+  gen.store_prob = 0.35;
+  bench.setLsuctlToggle(0.02);
+  bool ok = randomRun(bench, "rand_lsuctl_toggle", gen, core, L2Config(), 4000, options.seed, true);
+  bench.setLsuctlToggle(0.0);
+  std::printf("[rand_lsuctl_toggle] %lu writes of rdl_lsuctl; slot 2 addresses with the pipe on %lu, off %lu\n",
+              static_cast<unsigned long>(bench.lsuctlToggles()), static_cast<unsigned long>(bench.slotTwoWhileOn()),
+              static_cast<unsigned long>(bench.slotTwoWhileOff()));
+  return ok && reached(bench, bench.lsuctlToggles() >= 20, "20 writes of rdl_lsuctl") &&
+         reached(bench, bench.slotTwoWhileOff() >= 200, "200 slot 2 addresses with the load pipe off") &&
+         reached(bench, bench.slotTwoWhileOn() >= 200, "200 slot 2 addresses with the load pipe on");
 }
 
 bool testQueueFull(Bench& bench, const TestOptions& options) {
@@ -1531,7 +1549,7 @@ bool reportCore(Bench& bench, const std::string& prefix, uint64_t cycles, const 
   return !bench.failed();
 }
 
-bool runKernel(Bench& bench, const Trace& trace, uint64_t mode) {
+bool runKernel(Bench& bench, const Trace& trace, uint64_t mode, bool load_pipe) {
   static const char* const kModeNames[] = {"conservative", "basic", "aggressive"};
   // The trace gives the four-wide core every instruction, and nothing stalls at random
   CoreConfig core = steadyCore();
@@ -1549,6 +1567,11 @@ bool runKernel(Bench& bench, const Trace& trace, uint64_t mode) {
   req.addr = 0x7C0;
   req.wdata = mode;
   bench.queueCsr(req);
+  if (!load_pipe) {
+    req.addr = 0x7C2;
+    req.wdata = 0;
+    bench.queueCsr(req);
+  }
   for (int i = 0; i < 200 && (bench.firstReadyCycle() == 0 || bench.csrLog().empty() ||
                               !bench.csrLog().back().answered);
        ++i) {
@@ -1562,23 +1585,30 @@ bool runKernel(Bench& bench, const Trace& trace, uint64_t mode) {
     bench.fail("the trace has no insn records for the four-wide core model");
     return false;
   }
-  std::printf("[kernel_%s] mode %s, %zu instructions, %zu ops, %lu loads\n", trace.name.c_str(), kModeNames[mode],
-              trace.insns.size(), trace.ops.size(), static_cast<unsigned long>(trace.loads));
+  // Runs with the load pipe off carry its setting in every figure name
+  std::string run = std::string(kModeNames[mode]) + (load_pipe ? "" : "_pipe_off");
+  const char* pipe = load_pipe ? "on" : "off";
+  std::printf("[kernel_%s] mode %s, load pipe %s, %zu instructions, %zu ops, %lu loads\n", trace.name.c_str(),
+              kModeNames[mode], pipe, trace.insns.size(), trace.ops.size(), static_cast<unsigned long>(trace.loads));
   bench.core().clearStalls();
   uint64_t start = bench.now();
   bool ok = bench.runProgram(trace.ops, 5000000, &trace.insns) && checkKernelRetired(bench, trace);
   uint64_t cycles = bench.now() - start;
   const auto& stats = bench.core().stats();
   double flushes = trace.loads == 0 ? 0.0 : 1000.0 * static_cast<double>(stats.replays) / trace.loads;
-  std::printf("[kernel_%s] mode %s: %lu replays, %lu stale writebacks replayed, %lu loads retired\n",
-              trace.name.c_str(), kModeNames[mode], static_cast<unsigned long>(stats.replays),
+  std::printf("[kernel_%s] mode %s, load pipe %s: %lu replays, %lu stale writebacks replayed, %lu loads retired\n",
+              trace.name.c_str(), kModeNames[mode], pipe, static_cast<unsigned long>(stats.replays),
               static_cast<unsigned long>(stats.stale_writebacks), static_cast<unsigned long>(stats.loads_retired));
   if (ok) {
-    std::printf("KERNEL %s mode %s cycles %lu loads %lu flushes_per_1000_loads %.2f\n", trace.name.c_str(),
-                kModeNames[mode], static_cast<unsigned long>(cycles), static_cast<unsigned long>(trace.loads),
-                flushes);
-    ok = reportStalls(bench, "kernel_" + trace.name + "_" + kModeNames[mode], cycles) &&
-         reportCore(bench, "kernel_" + trace.name + "_" + kModeNames[mode], cycles, trace);
+    std::printf("KERNEL %s mode %s load_pipe %s cycles %lu loads %lu flushes_per_1000_loads %.2f\n",
+                trace.name.c_str(), kModeNames[mode], pipe, static_cast<unsigned long>(cycles),
+                static_cast<unsigned long>(trace.loads), flushes);
+    const IssueRules& rules = bench.issueRules();
+    std::printf("[kernel_%s] mode %s, load pipe %s: addresses on slots 0, 1 and 2: %lu, %lu, %lu\n",
+                trace.name.c_str(), kModeNames[mode], pipe, static_cast<unsigned long>(rules.addrIssues(0)),
+                static_cast<unsigned long>(rules.addrIssues(1)), static_cast<unsigned long>(rules.addrIssues(2)));
+    ok = reportStalls(bench, "kernel_" + trace.name + "_" + run, cycles) &&
+         reportCore(bench, "kernel_" + trace.name + "_" + run, cycles, trace);
   }
   return ok && finish(bench, true);
 }
@@ -1590,7 +1620,6 @@ const std::vector<TestEntry>& testList() {
       {"reset_outputs", testResetOutputs},
       {"first_cycle_access", testFirstCycleAccess},
       {"csr", testCsr},
-      {"load_to_use", testLoadToUse},
       {"ops_per_cycle", testOpsPerCycle},
       {"forwarding", testForwarding},
       {"bank_conflict", testBankConflict},
@@ -1598,6 +1627,8 @@ const std::vector<TestEntry>& testList() {
       {"rand_small", testRandSmall},
       {"rand_large", testRandLarge},
       {"rand_conflict", testRandConflict},
+      {"rand_load_slot", testRandLoadSlot},
+      {"rand_lsuctl_toggle", testRandLsuctlToggle},
       {"backpressure", testBackpressure},
       {"flush", testFlush},
       {"queue_full", testQueueFull},
@@ -1646,6 +1677,7 @@ const std::vector<TestEntry>& testList() {
     tests.insert(tests.end(), starveTests().begin(), starveTests().end());
     tests.insert(tests.end(), wideTests().begin(), wideTests().end());
     tests.insert(tests.end(), drainTests().begin(), drainTests().end());
+    tests.insert(tests.end(), loadPipeTests().begin(), loadPipeTests().end());
   }
   return tests;
 }

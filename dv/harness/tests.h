@@ -56,7 +56,7 @@ bool testAtomicFence(Bench& bench, const TestOptions& options);
 bool testAtomicMisaligned(Bench& bench, const TestOptions& options);
 bool testAtomicRandom(Bench& bench, const TestOptions& options);
 
-bool runKernel(Bench& bench, const Trace& trace, uint64_t mode);
+bool runKernel(Bench& bench, const Trace& trace, uint64_t mode, bool load_pipe = true);
 bool checkKernelRetired(Bench& bench, const Trace& trace);
 bool reportCore(Bench& bench, const std::string& prefix, uint64_t cycles, const Trace& trace);
 
@@ -103,6 +103,9 @@ const std::vector<ClusterTestEntry>& starveClusterTests();
 
 // Store buffer drains against snoops, evictions, split stores, flushes and resets (tests_drain.cpp)
 const std::vector<TestEntry>& drainTests();
+
+// Load pipe figures (tests_loadpipe.cpp)
+const std::vector<TestEntry>& loadPipeTests();
 const std::vector<ClusterTestEntry>& drainClusterTests();
 
 }  // namespace rdl

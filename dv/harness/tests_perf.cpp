@@ -255,6 +255,10 @@ bool testOpsPerCycleMixed(Bench& bench, const TestOptions&) {
   std::printf("[ops_per_cycle_mixed] %d ops, %lu stores, from cycle %lu to %lu\n", kOps,
               static_cast<unsigned long>(stats.stores_retired), static_cast<unsigned long>(stats.first_dispatch_cycle),
               static_cast<unsigned long>(stats.last_retire_cycle));
+  const IssueRules& rules = bench.issueRules();
+  std::printf("[ops_per_cycle_mixed] addresses on slots 0, 1 and 2: %lu, %lu, %lu\n",
+              static_cast<unsigned long>(rules.addrIssues(0)), static_cast<unsigned long>(rules.addrIssues(1)),
+              static_cast<unsigned long>(rules.addrIssues(2)));
   std::printf("MEASURE ops_per_cycle_mixed %.3f target 1.9\n", rate);
   if (rate < 1.9) {
     bench.fail("memory ops per cycle " + std::to_string(rate) + " with one store in three, target 1.9");
