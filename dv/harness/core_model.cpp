@@ -192,6 +192,55 @@ std::string CoreModel::oldestState() const {
   return out.str();
 }
 
+void IssueRules::reset(uint8_t lq_tail) {
+  lq_tail_ = lq_tail;
+  std::fill(std::begin(lq_kind_), std::end(lq_kind_), kNoOp);
+}
+
+std::string IssueRules::observe(const CoreDrive& drive, bool dispatch_ready) {
+  std::string broken;
+  int used = 0;
+  for (int slot = 0; slot < kAddrSlots; ++slot) {
+    if (!drive.addr_valid[slot]) {
+      continue;
+    }
+    ++used;
+    ++addr_issues_[slot];
+    const AddrIssue& addr = drive.addr[slot];
+    if (slot != kLoadSlot || !broken.empty()) {
+      continue;
+    }
+    if (addr.target != QUEUE_LQ) {
+      broken = "address slot 2 carries SQ entry " + std::to_string(addr.index) + ", slot 2 takes plain loads only";
+    } else if (lq_kind_[addr.index & 0x3f] != MEM_LOAD) {
+      uint8_t kind = lq_kind_[addr.index & 0x3f];
+      broken = "address slot 2 carries LQ entry " + std::to_string(addr.index) + " holding " +
+               (kind == kNoOp ? std::string("no op") : "opcode " + std::to_string(kind)) +
+               ", slot 2 takes plain loads only";
+    }
+  }
+  ++cycles_with_addrs_[used];
+
+  // Flushed entries hold no op
+  if (drive.flush_valid) {
+    for (uint8_t ptr = drive.flush.lq_index; ptr != lq_tail_; ptr = lqAdd(ptr, 1)) {
+      lq_kind_[ptr & 0x3f] = kNoOp;
+    }
+    lq_tail_ = drive.flush.lq_index;
+  }
+
+  // Record the kind of each new LQ entry; stores hold none
+  if (dispatch_ready) {
+    for (int slot = 0; slot < kDispatchSlots; ++slot) {
+      if (drive.dispatch_valid[slot] && drive.dispatch[slot].opcode.op != MEM_STORE) {
+        lq_kind_[lq_tail_ & 0x3f] = drive.dispatch[slot].opcode.op;
+        lq_tail_ = lqAdd(lq_tail_, 1);
+      }
+    }
+  }
+  return broken;
+}
+
 CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
   CoreDrive drive;
   drive.xlate = xlate_;
@@ -201,7 +250,7 @@ CoreDrive CoreModel::cycle(const CoreSample& sample, uint64_t now) {
   }
 
   // Consume writebacks
-  for (int slot = 0; slot < 2; ++slot) {
+  for (int slot = 0; slot < kWbSlots; ++slot) {
     if (sample.wb_valid[slot]) {
       writeback(sample.wb[slot], now);
     }
@@ -990,7 +1039,7 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
     const Inst& inst = window_[i];
     bool addr_exact = inst.op.addr_delay >= 0;
     bool data_exact = inst.op.data_delay >= 0;
-    if (inst.op.hasAddr() && !inst.addr_issued && inst.addr_earliest <= now &&
+    if (!hold_addresses_ && inst.op.hasAddr() && !inst.addr_issued && inst.addr_earliest <= now &&
         operandReady(inst, false, now) && (addr_exact || !chance(config_.issue_skip_prob))) {
       addr_ready.push_back(i);
     }
@@ -1004,15 +1053,35 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
     std::shuffle(data_ready.begin(), data_ready.end(), rng_);
   }
 
-  // Address slots
-  size_t count = std::min<size_t>(2, addr_ready.size());
-  bool swap = !config_.oldest_first && chance(0.5);
-  for (size_t n = 0; n < count; ++n) {
-    Inst& inst = window_[addr_ready[n]];
-    int slot = static_cast<int>(swap ? 1 - n : n);
-    if (count == 1 && !config_.oldest_first) {
-      slot = randomInt(0, 1);
+  // Address slots. Slot 2 takes plain loads only. The steady core fills slots 0 and 1 by age
+  // and gives slot 2 to the next load, as a scheduler would once both other pipes are busy.
+  size_t count = 0;
+  bool taken[kAddrSlots] = {};
+  int open_slots = std::min(config_.address_slots, kAddrSlots);
+  for (size_t ready : addr_ready) {
+    if (static_cast<int>(count) == open_slots) {
+      break;
     }
+    Inst& inst = window_[ready];
+    bool plain_load = inst.op.atomic == kPlain && !inst.op.is_store;
+    std::vector<int> free_slots;
+    for (int slot = 0; slot < open_slots; ++slot) {
+      if (!taken[slot] && (slot != kLoadSlot || plain_load)) {
+        free_slots.push_back(slot);
+      }
+    }
+    if (free_slots.empty()) {
+      continue;
+    }
+    int slot = free_slots.front();
+    int preferred = config_.preferred_slot;
+    if (preferred >= 0 && std::find(free_slots.begin(), free_slots.end(), preferred) != free_slots.end()) {
+      slot = preferred;
+    } else if (!config_.oldest_first) {
+      bool load_first = plain_load && !taken[kLoadSlot] && open_slots > kLoadSlot && chance(config_.load_slot_prob);
+      slot = load_first ? kLoadSlot : free_slots[static_cast<size_t>(randomInt(0, static_cast<int>(free_slots.size()) - 1))];
+    }
+    taken[slot] = true;
     AddrIssue& addr = drive.addr[slot];
     addr.target = inst.op.takesLq() ? QUEUE_LQ : QUEUE_SQ;
     addr.index = inst.op.takesLq() ? inst.lq : inst.sq;
@@ -1021,6 +1090,7 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
     drive.addr_valid[slot] = true;
     inst.addr_issued = true;
     inst.addr_cycle = now;
+    ++count;
   }
 
   ++stalls_.addr_slots[count];
@@ -1114,7 +1184,11 @@ void CoreModel::countCycle(const CoreSample& sample, const CoreDrive& drive, uin
   ++stalls_.cycles;
   int used = (drive.retire_valid[0] ? 1 : 0) + (drive.retire_valid[1] ? 1 : 0);
   ++stalls_.retired[used];
-  ++stalls_.wb_slots[(sample.wb_valid[0] ? 1 : 0) + (sample.wb_valid[1] ? 1 : 0)];
+  int written = 0;
+  for (int slot = 0; slot < kWbSlots; ++slot) {
+    written += sample.wb_valid[slot] ? 1 : 0;
+  }
+  ++stalls_.wb_slots[written];
 
   // Ops held by operands
   for (const Inst& inst : window_) {
