@@ -5,12 +5,13 @@ module tb_rdl_coh_snoop;
 
   localparam int PIN_CYCLES = 16;
   localparam int LR_HOLD_CYCLES = 64;
-  localparam int IDLE_LATENCY = 4;
+  // From the snoop reaching the agent to its first response transfer on the port register
+  localparam int IDLE_LATENCY = 5;
   localparam int WATCHDOG_CYCLES = 20000;
 
   typedef logic [WAY_COUNT-1:0] way_mask_t;
 
-  // Response seen leaving the port buffer
+  // Response seen leaving the port register
   typedef struct {
     cluster_sresp_op_e op;
     line_addr_t line;
@@ -68,8 +69,6 @@ module tb_rdl_coh_snoop;
   logic coh_top_sresp_valid;
   cluster_sresp_t coh_top_sresp;
   logic sresp_ready;
-  line_data_t coh_top_sresp_data;
-  logic sresp_data_done;
 
   rdl_coh u_coh (
       .clk_i(clk),
@@ -112,8 +111,7 @@ module tb_rdl_coh_snoop;
       .coh_top_sresp_valid_o(coh_top_sresp_valid),
       .coh_top_sresp_o(coh_top_sresp),
       .top_coh_sresp_ready_i(sresp_ready),
-      .coh_top_sresp_data_o(coh_top_sresp_data),
-      .top_coh_sresp_data_done_i(sresp_data_done)
+      .coh_dc_snoop_data_wait_o(coh_dc_snoop_data_wait)
   );
 
   // Model of the cache lines the test wrote
@@ -125,11 +123,14 @@ module tb_rdl_coh_snoop;
   logic [VICTIM_COUNT-1:0] victim_valid;
   line_addr_t victim_line[VICTIM_COUNT];
 
-  // Port buffer model: two headers, data read from the line buffer when a beat leaves
-  cluster_sresp_t sresp_queue[$];
+  // L2 side of the snoop response port: takes a transfer when ready, which is random or held low
   response_t responses[$];
   response_t building;
   int pop_percent = 100;
+  bit ready_held = 0;
+  bit offered = 0;
+  int offer_cycle = 0;
+  int transfers_taken = 0;
   int cycle = 0;
   int errors = 0;
   string case_name;
@@ -167,18 +168,10 @@ module tb_rdl_coh_snoop;
     end
   end
 
-  // Port buffer and response collection
+  // Response collection
   logic pop_now;
 
-  assign sresp_ready = (sresp_queue.size() < 2);
-
-  always_comb begin
-    sresp_data_done = 1'b0;
-    if ((sresp_queue.size() != 0) && (sresp_queue[0].op == SRESP_SNOOP_ACK_DATA) &&
-        sresp_queue[0].beat && pop_now) begin
-      sresp_data_done = 1'b1;
-    end
-  end
+  assign sresp_ready = pop_now && !ready_held;
 
   always @(negedge clk) begin
     pop_now <= ($urandom_range(99, 0) < pop_percent);
@@ -190,18 +183,18 @@ module tb_rdl_coh_snoop;
       if (dc_top_line_gone_valid) begin
         gone_lines.push_back(dc_top_line_gone);
       end
-      if ((sresp_queue.size() != 0) && pop_now) begin
-        cluster_sresp_t head;
-        head = sresp_queue.pop_front();
-        if (head.op == SRESP_SNOOP_ACK_DATA) begin
-          building.data[head.beat*BEAT_WIDTH+:BEAT_WIDTH] =
-              coh_top_sresp_data[head.beat*BEAT_WIDTH+:BEAT_WIDTH];
-        end
-        if ((head.op != SRESP_SNOOP_ACK_DATA) || head.beat) begin
-          responses.push_back(building);
-        end
+
+      // Pop the snoop port buffer when the agent has taken the last beat
+      if (coh_top_snoop_ready) begin
+        snoop_valid <= 1'b0;
+      end
+      if (coh_top_sresp_valid && !offered) begin
+        offered = 1;
+        offer_cycle = cycle;
       end
       if (coh_top_sresp_valid && sresp_ready) begin
+        offered = 0;
+        transfers_taken++;
         if (coh_top_sresp.op == SRESP_GRANT_ACK) begin
           fail("GrantAck with no MSHR traffic");
         end
@@ -209,15 +202,21 @@ module tb_rdl_coh_snoop;
           building.op = coh_top_sresp.op;
           building.line = coh_top_sresp.line_addr;
           building.data = '0;
-          building.first_push = cycle;
+          building.first_push = offer_cycle;
         end
-        sresp_queue.push_back(coh_top_sresp);
+        if (coh_top_sresp.op == SRESP_SNOOP_ACK_DATA) begin
+          building.data[coh_top_sresp.beat*BEAT_WIDTH+:BEAT_WIDTH] = coh_top_sresp.data;
+        end
+        if ((coh_top_sresp.op != SRESP_SNOOP_ACK_DATA) || coh_top_sresp.beat) begin
+          responses.push_back(building);
+        end
       end
     end
   end
 
   // Quiet pipe and MSHR inputs
   task automatic idle_inputs();
+    load_pipe_enable = 1'b1;
     agu_dc_tag_read_valid_ag = '0;
     agu_dc_tag_read_set_ag = '0;
     agu_dc_bank_req_valid_tag = '0;
@@ -518,7 +517,7 @@ module tb_rdl_coh_snoop;
                        line_data_t data, line_mask_t mask, output logic granted);
     @(negedge clk);
     agu_dc_bank_req_valid_tag[0] = 1'b1;
-    agu_dc_bank_req_tag[0] = '{banks: banks, set: set, way: way, drain: 1'b1};
+    agu_dc_bank_req_tag[0] = '{banks: banks, set: set, way: way, drain: 1'b1, yields: '0};
     #1;
     granted = dc_agu_bank_grant_tag[0];
     @(negedge clk);
@@ -639,11 +638,11 @@ module tb_rdl_coh_snoop;
           // A in TAG, then B in TAG while A is in DATA
           @(negedge clk);
           agu_dc_bank_req_valid_tag[0] = 1'b1;
-          agu_dc_bank_req_tag[0] = '{banks: BANKS_A, set: SET, way: WAY, drain: 1'b1};
+          agu_dc_bank_req_tag[0] = '{banks: BANKS_A, set: SET, way: WAY, drain: 1'b1, yields: '0};
           #1;
           granted_a = dc_agu_bank_grant_tag[0];
           @(negedge clk);
-          agu_dc_bank_req_tag[0] = '{banks: BANKS_B, set: SET, way: WAY, drain: 1'b1};
+          agu_dc_bank_req_tag[0] = '{banks: BANKS_B, set: SET, way: WAY, drain: 1'b1, yields: '0};
           #1;
           granted_b = dc_agu_bank_grant_tag[0];
           @(negedge clk);
@@ -677,6 +676,133 @@ module tb_rdl_coh_snoop;
     end
     if (between == 0 || both == 0) begin
       fail($sformatf("snoop between the drains %0d times, after both %0d times", between, both));
+    end
+  endtask
+
+  // Snoop tags come from the load pipe's copy, or from pipe 0's with the load pipe off. Every
+  // pipe whose port is free reads another set in each cycle, so a compare on the wrong copy
+  // would see the wrong set's tags.
+  task automatic case_copy();
+    int blocks_seen[PIPE_COUNT];
+    foreach (blocks_seen[pipe]) blocks_seen[pipe] = 0;
+    for (int round = 0; round < 16; round++) begin
+      bit enable;
+      int expected_copy;
+      int start;
+      int state_write;
+      int busy_cycles;
+      response_t response;
+      set_index_t set;
+      cache_tag_t tag;
+      mesi_e state;
+      enable = (round % 2) == 0;
+      expected_copy = enable ? LOAD_PIPE : 0;
+      set = set_index_t'(2 * round);
+      tag = cache_tag_t'($urandom);
+      state = mesi_e'(1 + (round / 2) % 3);
+      fill(set, way_index_t'($urandom_range(WAY_COUNT - 1, 0)), tag, state, random_line(),
+           state_write);
+      fill(set ^ 6'd1, way_index_t'($urandom_range(WAY_COUNT - 1, 0)), tag,
+           mesi_e'($urandom_range(3, 1)), random_line(), state_write);
+      wait_cycles(PIN_CYCLES + 2);
+      load_pipe_enable = enable;
+      start_snoop((round % 4) < 2 ? SNOOP_SHARED : SNOOP_INV, line_of(tag, set), start);
+      busy_cycles = 0;
+      while ((responses.size() == 0) && (busy_cycles < 40)) begin
+        #1;
+        for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+          agu_dc_tag_read_valid_ag[pipe] = !dc_agu_tag_block_ag[pipe];
+          agu_dc_tag_read_set_ag[pipe] = set ^ 6'd1;
+        end
+        if (dc_agu_tag_block_ag != '0) begin
+          if (dc_agu_tag_block_ag != (PIPE_COUNT'(1) << expected_copy)) begin
+            fail($sformatf("load pipe %s: snoop blocked tag ports %b, expected pipe %0d only",
+                           enable ? "on" : "off", dc_agu_tag_block_ag, expected_copy));
+          end
+          blocks_seen[expected_copy]++;
+        end
+        @(negedge clk);
+        busy_cycles++;
+      end
+      agu_dc_tag_read_valid_ag = '0;
+      wait_response(response);
+      check_snoop((round % 4) < 2 ? SNOOP_SHARED : SNOOP_INV, line_of(tag, set), response);
+    end
+    load_pipe_enable = 1'b1;
+    $display("[%0d] snoop tag reads on the load pipe's copy %0d, on pipe 0's copy %0d", cycle,
+             blocks_seen[LOAD_PIPE], blocks_seen[0]);
+    if ((blocks_seen[LOAD_PIPE] != 8) || (blocks_seen[0] != 8)) begin
+      fail("each snoop must block exactly one tag port for one cycle");
+    end
+  endtask
+
+  // SnpAckData with the register held: beat 0 stays until taken, then beat 1 follows. Loads
+  // on the banks of a beat not yet taken are refused, the other banks serve loads.
+  task automatic case_backpressure();
+    int holds[4] = '{1, 2, 5, 9};
+    int refused;
+    int served;
+    refused = 0;
+    served = 0;
+    foreach (holds[index]) begin
+      for (int held_beat = 0; held_beat < BEAT_COUNT; held_beat++) begin
+        int start;
+        int state_write;
+        int beat0_cycle;
+        int beat1_cycle;
+        set_index_t set;
+        way_index_t way;
+        cache_tag_t tag;
+        line_data_t data;
+        response_t response;
+        set = set_index_t'(8 * index + 2 * held_beat + 1);
+        way = way_index_t'($urandom_range(WAY_COUNT - 1, 0));
+        tag = cache_tag_t'($urandom);
+        data = random_line();
+        fill(set, way, tag, MESI_M, data, state_write);
+        wait_cycles(PIN_CYCLES + 2);
+        start_snoop(held_beat == 0 ? SNOOP_SHARED : SNOOP_INV, line_of(tag, set), start);
+        ready_held = 1;
+
+        // Wait for the beat to hold, then keep it for the chosen number of cycles
+        while (!(coh_top_sresp_valid && (coh_top_sresp.beat == held_beat[0]))) begin
+          if (coh_top_sresp_valid && (coh_top_sresp.beat == 1'b0)) begin
+            ready_held = 0;
+          end
+          @(negedge clk);
+        end
+        ready_held = 1;
+        for (int hold = 0; hold < holds[index]; hold++) begin
+          logic [BANK_COUNT-1:0] bank;
+          bit expected;
+          bank = BANK_COUNT'(1) << $urandom_range(BANK_COUNT - 1, 0);
+          agu_dc_bank_req_valid_tag[LOAD_PIPE] = 1'b1;
+          agu_dc_bank_req_tag[LOAD_PIPE] = '{banks: bank, set: set ^ 6'd1, way: way,
+                                             drain: 1'b0, yields: '0};
+          #1;
+          expected = (held_beat == 0) ? ((bank & 8'hF0) == '0) : 1'b1;
+          if (dc_agu_bank_grant_tag[LOAD_PIPE] !== expected) begin
+            fail($sformatf("beat %0d held: load on banks %b granted %b, expected %b", held_beat,
+                           bank, dc_agu_bank_grant_tag[LOAD_PIPE], expected));
+          end
+          if (expected) served++;
+          else refused++;
+          @(negedge clk);
+          agu_dc_bank_req_valid_tag[LOAD_PIPE] = 1'b0;
+        end
+        beat0_cycle = -1;
+        beat1_cycle = -1;
+        ready_held = 0;
+        wait_response(response);
+        $display("[%0d] beat %0d held %0d cycles: response %s after %0d cycles", cycle, held_beat,
+                 holds[index], response.op.name(), response.first_push - start);
+        check_snoop(held_beat == 0 ? SNOOP_SHARED : SNOOP_INV, line_of(tag, set), response);
+      end
+    end
+    $display("[%0d] loads refused on a waiting beat's banks %0d, served beside it %0d", cycle,
+             refused, served);
+    if ((refused == 0) || (served == 0)) begin
+      fail("the held beats met no refused and served loads");
     end
   endtask
 
@@ -884,6 +1010,8 @@ module tb_rdl_coh_snoop;
       "snoop_resv": case_resv();
       "snoop_pin_lr": case_pin_lr();
       "snoop_pin_lr_spin": case_pin_lr_spin();
+      "snoop_copy": case_copy();
+      "snoop_backpressure": case_backpressure();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     wait_cycles(5);

@@ -17,6 +17,7 @@ module tb_rdl_dc;
   typedef struct packed {
     logic valid;
     logic drain;
+    logic [7:0] age;
     set_index_t set;
     cache_tag_t tag;
     cache_tag_t [WAY_COUNT-1:0] tags_read;
@@ -98,6 +99,11 @@ module tb_rdl_dc;
     int sb_reserved_reads;
     int sb_head_excluded;
     int sb_entries_dropped;
+    int evicts_copy0;
+    int evicts_copy2;
+    int age_orders;
+    int three_way_conflicts;
+    int plru_triples;
   } counters_t;
 
   logic clk;
@@ -108,6 +114,7 @@ module tb_rdl_dc;
   // Snoops have a testbench of their own
   assign coh_dc_snoop_valid = 1'b0;
   assign coh_dc_snoop = '0;
+  assign coh_dc_snoop_data_wait = '0;
 
   // Store buffer entries offered to the drain pipeline, oldest first
   typedef struct {
@@ -139,6 +146,14 @@ module tb_rdl_dc;
   drain_track_t model_drain_data;
   drain_track_t model_drain_wb;
 
+  // PLRU touches of the loads granted in TAG, applied at the end of DATA
+  logic [PIPE_COUNT-1:0] touch_valid;
+  set_index_t touch_set[PIPE_COUNT];
+  way_index_t touch_way[PIPE_COUNT];
+
+  // Yield bits the AGU derives from LQ ages
+  logic [PIPE_COUNT-1:0] tag_yields[PIPE_COUNT];
+
   // Pipes
   pipe_op_t ag_op[PIPE_COUNT];
   pipe_op_t tag_op[PIPE_COUNT];
@@ -162,6 +177,7 @@ module tb_rdl_dc;
   int errors;
   string first_error;
   int cycle;
+  int pipe_toggle_percent;
 
   // Random helpers
   function automatic bit chance(int percent);
@@ -344,6 +360,7 @@ module tb_rdl_dc;
     model_drain_data = '0;
     model_drain_wb = '0;
     model_evict_drop = '0;
+    touch_valid = '0;
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       ag_op[pipe]   = '0;
       tag_op[pipe]  = '0;
@@ -358,6 +375,7 @@ module tb_rdl_dc;
   endfunction
 
   function automatic void drive_idle();
+    load_pipe_enable = 1'b1;
     agu_dc_tag_read_valid_ag = '0;
     agu_dc_tag_read_set_ag = '0;
     agu_dc_lookup_tag_tag = '0;
@@ -414,9 +432,56 @@ module tb_rdl_dc;
     end
   endfunction
 
+  // Pair rule: a pipe loses a shared bank to a pipe it yields to, a pair with no yield bit goes
+  // to the lower pipe, and a pair that yields both ways goes to neither
+  function automatic bit pipe_wins(int pipe, int other);
+    return !tag_yields[pipe][other] && ((pipe < other) || tag_yields[other][pipe]);
+  endfunction
+
+  // Expected grants, given the banks held outside the pipes in this cycle
+  function automatic void model_grants(bank_mask_t busy, bank_mask_t outside, bit count);
+    bit contend[PIPE_COUNT];
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      contend[pipe] = tag_op[pipe].valid && (tag_op[pipe].banks != '0) &&
+          ((tag_op[pipe].banks & outside) == '0) && !(tag_op[pipe].drain && line_present);
+    end
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      int beaten_by;
+      beaten_by = 0;
+      for (int other = 0; other < PIPE_COUNT; other++) begin
+        if ((other != pipe) && contend[other] &&
+            ((tag_op[pipe].banks & tag_op[other].banks) != '0) && !pipe_wins(pipe, other)) begin
+          beaten_by++;
+        end
+      end
+      tag_op[pipe].grant = tag_op[pipe].valid && tag_op[pipe].request && contend[pipe] &&
+          (beaten_by == 0);
+      if (count && tag_op[pipe].valid && tag_op[pipe].request) begin
+        if ((tag_op[pipe].banks & busy) != '0) begin
+          counters.busy_denials++;
+        end else if (beaten_by != 0) begin
+          counters.pipe_conflicts++;
+          if (beaten_by > 1) counters.three_way_conflicts++;
+        end
+      end
+    end
+  endfunction
+
+  // Yield bits from the ages of the loads in TAG, lower age older; drains never yield
+  function automatic void model_yields();
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      tag_yields[pipe] = '0;
+      for (int other = 0; other < PIPE_COUNT; other++) begin
+        if ((other != pipe) && tag_op[pipe].valid && !tag_op[pipe].drain && tag_op[other].valid &&
+            !tag_op[other].drain && (tag_op[other].age < tag_op[pipe].age)) begin
+          tag_yields[pipe][other] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
   // TAG: expected lookup, bank requests and the expected grants
   function automatic void drive_tag();
-    bank_mask_t claimed;
     bank_mask_t busy;
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       pipe_op_t op;
@@ -443,40 +508,46 @@ module tb_rdl_dc;
           op.request = op.hit && (op.state inside {MESI_E, MESI_M});
         end else begin
           op.request = op.hit && chance(profile.request_percent);
-          op.banks   = bank_mask_t'(1) << $urandom_range(profile.bank_pool - 1, 0);
+          if (op.banks == '0) begin
+            op.banks = bank_mask_t'(1) << $urandom_range(profile.bank_pool - 1, 0);
+          end
         end
-        // The hint names the banks of every operation in TAG, requesting or not
+
+        // The hint names the banks of every operation in TAG, requesting or not, and the
+        // request fields are valid with it, as the AGU drives them
         agu_dc_bank_hint_tag[pipe] = op.banks;
-        if (op.request) begin
-          agu_dc_bank_req_valid_tag[pipe] = 1'b1;
-          agu_dc_bank_req_tag[pipe].banks = op.banks;
-          agu_dc_bank_req_tag[pipe].set   = op.set;
-          agu_dc_bank_req_tag[pipe].way   = op.way;
-          agu_dc_bank_req_tag[pipe].drain = op.drain;
-        end
+        agu_dc_bank_req_valid_tag[pipe] = op.request;
+        agu_dc_bank_req_tag[pipe].banks = op.banks;
+        agu_dc_bank_req_tag[pipe].set = op.set;
+        agu_dc_bank_req_tag[pipe].way = op.way;
+        agu_dc_bank_req_tag[pipe].drain = op.drain;
       end
       tag_op[pipe] = op;
     end
 
-    // Line operation and the banks of the drain in DATA or WB first, then pipe 0, then pipe 1
+    model_yields();
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      agu_dc_bank_req_tag[pipe].yields = tag_yields[pipe];
+    end
+
+    // Line operation and the banks of the drain in DATA or WB come first
     busy = (model_slot ? '1 : '0) | (model_drain_data.valid ? model_drain_data.banks : '0) |
         (model_drain_wb.valid ? model_drain_wb.banks : '0);
-    claimed = busy;
-    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      tag_op[pipe].grant = 0;
-      if (tag_op[pipe].valid && tag_op[pipe].request) begin
-        if ((tag_op[pipe].banks & claimed) != '0) begin
-          if ((tag_op[pipe].banks & busy) != '0) begin
-            counters.busy_denials++;
-          end else begin
-            counters.pipe_conflicts++;
-          end
-        end else if (!(tag_op[pipe].drain && line_present)) begin
-          tag_op[pipe].grant = 1;
-          claimed |= tag_op[pipe].banks;
-        end
+    model_grants(busy, busy, 1'b1);
+  endfunction
+
+  // An LQ age distinct from the other operations entering the pipes in this cycle
+  function automatic logic [7:0] fresh_age(int pipe);
+    logic [7:0] age;
+    bit clash;
+    do begin
+      age = 8'($urandom);
+      clash = 0;
+      for (int other = 0; other < pipe; other++) begin
+        clash |= ag_op[other].valid && (ag_op[other].age == age);
       end
-    end
+    end while (clash);
+    return age;
   endfunction
 
   // AG: new operations and their tag reads
@@ -488,6 +559,7 @@ module tb_rdl_dc;
       op = '0;
       if (!dc_agu_tag_block_ag[pipe] && chance(profile.op_percent)) begin
         op.valid = 1;
+        op.age   = fresh_age(pipe);
         op.set   = pick_set();
         op.drain = !drain_started && chance(profile.drain_percent);
         drain_started |= op.drain;
@@ -600,19 +672,10 @@ module tb_rdl_dc;
   // Expected pipe grants once the drain pipeline has claimed its banks in this cycle
   function automatic void regrant();
     bank_mask_t busy;
-    bank_mask_t claimed;
     busy = (model_slot ? '1 : '0) | (model_drain_data.valid ? model_drain_data.banks : '0) |
         (model_drain_wb.valid ? model_drain_wb.banks : '0) |
         (u_dc.write_valid ? u_dc.write_banks : '0);
-    claimed = busy | (u_dc.read_grant ? u_dc.read_banks : '0);
-    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      tag_op[pipe].grant = 0;
-      if (tag_op[pipe].valid && tag_op[pipe].request && ((tag_op[pipe].banks & claimed) == '0)
-          && !(tag_op[pipe].drain && line_present)) begin
-        tag_op[pipe].grant = 1;
-        claimed |= tag_op[pipe].banks;
-      end
-    end
+    model_grants(busy, busy | (u_dc.read_grant ? u_dc.read_banks : '0), 1'b0);
   endfunction
 
   // Apply the drain pipeline's writes of this edge: full doublewords in the read stage, the
@@ -862,6 +925,14 @@ module tb_rdl_dc;
     next_evict = '0;
     next_done = 0;
 
+    // Touches of the loads now in DATA, in pipe order
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      if (touch_valid[pipe]) begin
+        model_touch(touch_set[pipe], touch_way[pipe]);
+      end
+    end
+    touch_valid = '0;
+
     // Bank reads of this edge see the data before any write of this edge
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       if (tag_op[pipe].valid && tag_op[pipe].hit) begin
@@ -881,7 +952,9 @@ module tb_rdl_dc;
                   model_data[tag_op[pipe].set][tag_op[pipe].way][bank*XLEN+:XLEN];
             end
           end
-          model_touch(tag_op[pipe].set, tag_op[pipe].way);
+          touch_valid[pipe] = 1'b1;
+          touch_set[pipe] = tag_op[pipe].set;
+          touch_way[pipe] = tag_op[pipe].way;
         end
       end
     end
@@ -979,7 +1052,12 @@ module tb_rdl_dc;
       next_block = '1;
     end
     if (next_slot && (line_current.op == LINE_EVICT)) begin
-      next_block[1] = 1'b1;
+      next_block[load_pipe_enable ? LOAD_PIPE : 0] = 1'b1;
+      if (load_pipe_enable) begin
+        counters.evicts_copy2++;
+      end else begin
+        counters.evicts_copy0++;
+      end
     end
     if (accept) begin
       line_present = 0;
@@ -1277,6 +1355,169 @@ module tb_rdl_dc;
     end
   endtask
 
+  localparam int unsigned BANK_ORDER_ITERATIONS = 6;
+  localparam int unsigned ORDERS_PER_ITERATION = 12;
+  localparam int unsigned PLRU_ITERATIONS = 40;
+
+  // A load in AG that hits the given way of a filled set on one bank
+  function automatic pipe_op_t scripted_load(set_index_t set, way_index_t way, bank_mask_t banks,
+                                             logic [7:0] age);
+    pipe_op_t op;
+    op = '0;
+    op.valid = 1;
+    op.age = age;
+    op.set = set;
+    op.tag = model_tag[set][way];
+    op.banks = banks;
+    for (int read_way = 0; read_way < WAY_COUNT; read_way++) begin
+      op.tags_read[read_way] = model_tag[set][read_way];
+    end
+    return op;
+  endfunction
+
+  typedef enum {
+    STEP_SETTLE,
+    STEP_ISSUE,
+    STEP_TAG,
+    STEP_DATA,
+    STEP_AFTER
+  } step_e;
+
+  // Pipes and age order of one bank order item: pairs in both orders, then the triple in six
+  function automatic void bank_order_item(int item, output logic [PIPE_COUNT-1:0] members,
+                                          output int ranks[PIPE_COUNT]);
+    int orders3[6][3] = '{'{0, 1, 2}, '{0, 2, 1}, '{1, 0, 2}, '{1, 2, 0}, '{2, 0, 1}, '{2, 1, 0}};
+    int position;
+    int slot;
+    position = item % ORDERS_PER_ITERATION;
+    members = (position < 2) ? 3'b011 : ((position < 4) ? 3'b101 : ((position < 6) ? 3'b110 : 3'b111));
+    slot = 0;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      ranks[pipe] = 0;
+      if (members[pipe]) begin
+        ranks[pipe] = (position < 6) ? ((position % 2) == 0 ? slot : 1 - slot) : orders3[position-6][slot];
+        slot++;
+      end
+    end
+  endfunction
+
+  // Queue fills for the invalid ways of a set, the given way in E
+  function automatic void queue_set_fills(set_index_t set, way_index_t owned_way);
+    for (int way = 0; way < WAY_COUNT; way++) begin
+      if ((model_state[set][way] == MESI_I) && !reserved[set][way]) begin
+        dc_line_req_t request;
+        request = '0;
+        request.op = LINE_FILL;
+        request.set = set;
+        request.way = way_index_t'(way);
+        request.tag = pick_fill_tag(set);
+        request.state = (way == int'(owned_way)) ? MESI_E : mesi_e'($urandom_range(3, 1));
+        request.data = random_line();
+        reserved[set][way] = 1'b1;
+        transactions++;
+        line_queue.push_back(request);
+      end
+    end
+  endfunction
+
+  // Loads on one bank in every age order (bank_order), or three loads to one set whose PLRU
+  // touches land in DATA (plru_three). Each item fills its set, waits for the line side, issues
+  // the loads in AG and checks them in TAG, DATA and the cycle after.
+  task automatic run_scripted_case(bit plru);
+    step_e step;
+    int item;
+    int items;
+    int ranks[PIPE_COUNT];
+    logic [PIPE_COUNT-1:0] members;
+    set_index_t set;
+    set_index_t probe_set;
+    way_mask_t probe_exclude;
+    items = plru ? PLRU_ITERATIONS : BANK_ORDER_ITERATIONS * ORDERS_PER_ITERATION;
+    item = 0;
+    step = STEP_SETTLE;
+    set = set_pool[0];
+    members = '0;
+    queue_set_fills(set, way_index_t'($urandom_range(WAY_COUNT - 1, 0)));
+    while ((item < items) && (errors < MAX_ERRORS)) begin
+      // Plan the cycle: issue the loads in AG, probe the set while its PLRU changes
+      probe_set = pick_set();
+      if (probe_set == set) probe_set = set ^ 6'd1;
+      probe_exclude = way_mask_t'($urandom);
+      if (plru && (step != STEP_SETTLE)) begin
+        probe_set = set;
+        probe_exclude = '0;
+      end
+      if ((step == STEP_SETTLE) && !line_side_busy() && !drain_in_pipes() &&
+          (model_block == '0)) begin
+        step = STEP_ISSUE;
+      end
+      if (step == STEP_ISSUE) begin
+        int banks[$];
+        for (int bank = 0; bank < BANK_COUNT; bank++) banks.push_back(bank);
+        banks.shuffle();
+        if (plru) begin
+          members = '1;
+          for (int pipe = 0; pipe < PIPE_COUNT; pipe++) ranks[pipe] = pipe;
+        end else begin
+          bank_order_item(item, members, ranks);
+        end
+        for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+          if (members[pipe]) begin
+            script_ag[pipe] = scripted_load(set, way_index_t'($urandom_range(WAY_COUNT - 1, 0)),
+                                            bank_mask_t'(1) << banks[plru ? pipe : 0],
+                                            8'(10 + 3 * ranks[pipe]));
+          end
+        end
+      end
+
+      directed_drive(probe_set, probe_exclude);
+
+      // TAG: the oldest load alone reads a shared bank, three loads on distinct banks all read
+      if (step == STEP_TAG) begin
+        for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+          logic expected;
+          expected = members[pipe] && (plru || (ranks[pipe] == 0));
+          if (dc_agu_bank_grant_tag[pipe] !== expected) begin
+            fail($sformatf("loads on pipes %b, ranks %0d %0d %0d: pipe %0d grant %b, expected %b",
+                           members, ranks[0], ranks[1], ranks[2], pipe,
+                           dc_agu_bank_grant_tag[pipe], expected));
+          end
+        end
+      end
+
+      // The PLRU bits change at the end of DATA
+      if (plru && (step inside {STEP_TAG, STEP_DATA, STEP_AFTER}) &&
+          (u_dc.plru_q[set] !== model_plru[set])) begin
+        fail($sformatf("set %0d PLRU %b in %s, expected %b", set, u_dc.plru_q[set],
+                       stage_name(int'(step) - int'(STEP_TAG)), model_plru[set]));
+      end
+      step_model();
+
+      // Advance to the next stage or item
+      case (step)
+        STEP_ISSUE: step = STEP_TAG;
+        STEP_TAG: step = STEP_DATA;
+        STEP_DATA: step = STEP_AFTER;
+        STEP_AFTER: begin
+          step = STEP_SETTLE;
+          if (plru) begin
+            counters.plru_triples++;
+          end else begin
+            counters.age_orders++;
+          end
+          item++;
+          if (plru || ((item % ORDERS_PER_ITERATION) == 0)) begin
+            set = set_pool[plru ? (item % 8) : (item / ORDERS_PER_ITERATION)];
+            queue_set_fills(set, way_index_t'($urandom_range(WAY_COUNT - 1, 0)));
+            print_counters("progress");
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  endtask
+
   task automatic apply_reset(int reset_cycles);
     rst_n = 1'b0;
     drive_idle();
@@ -1292,6 +1533,10 @@ module tb_rdl_dc;
         counters.busy_denials, counters.drain_writes, counters.evicts_dirty, counters.evicts_clean,
         counters.fills, counters.upgrades, counters.victim_none, counters.backpressure,
         counters.resets);
+    $display(
+        "[%0d] %s evictions on pipe 0's tags %0d, on the load pipe's %0d, age orders %0d, loads beaten by two %0d, PLRU triples %0d",
+        cycle, label, counters.evicts_copy0, counters.evicts_copy2, counters.age_orders,
+        counters.three_way_conflicts, counters.plru_triples);
     if (profile.sb_percent != 0) begin
       $display(
           "[%0d] %s drain starts %0d (back to back %0d, fresh %0d), read waits %0d, reserved reads %0d, partial bytes merged %0d, head way kept from the victim %0d, entries dropped %0d",
@@ -1324,6 +1569,8 @@ module tb_rdl_dc;
         if (counters.upgrades == 0) return "no upgrade";
         if (counters.victim_none == 0) return "no fully excluded set";
         if (counters.backpressure == 0) return "no line backpressure";
+        if (counters.evicts_copy0 == 0) return "no eviction read pipe 0's tags";
+        if (counters.evicts_copy2 == 0) return "no eviction read the load pipe's tags";
       end
       "random": begin
         if (counters.drain_writes == 0) return "no drain write";
@@ -1342,6 +1589,14 @@ module tb_rdl_dc;
         if (counters.sb_fresh_starts == 0) return "no fresh start";
         if (counters.sb_head_excluded == 0) return "the head's way was never kept from being the victim";
         if (counters.sb_entries_dropped == 0) return "no waiting entry lost its way";
+      end
+      "bank_order": begin
+        if (counters.age_orders != BANK_ORDER_ITERATIONS * ORDERS_PER_ITERATION)
+          return "too few age orders";
+        if (counters.three_way_conflicts == 0) return "no load lost to two others";
+      end
+      "plru_three": begin
+        if (counters.plru_triples != PLRU_ITERATIONS) return "too few PLRU triples";
       end
       "drain_victim_tag", "drain_victim_data", "drain_victim_wb": begin
         if (counters.drain_probes != DRAIN_ITERATIONS)
@@ -1373,6 +1628,7 @@ module tb_rdl_dc;
     profile.reset_percent_x100 = 0;
     profile.probe_stage = -1;
     profile.sb_percent = 0;
+    pipe_toggle_percent = 2;
     case (name)
       "basic": begin
         profile.cycles = 5000;
@@ -1409,6 +1665,11 @@ module tb_rdl_dc;
         profile.set_pool = 3;
         profile.miss_percent = 10;
       end
+      "bank_order", "plru_three": begin
+        profile.set_pool = SET_COUNT;
+        profile.request_percent = 100;
+        profile.present_percent = 100;
+      end
       "drain_victim_tag", "drain_victim_data", "drain_victim_wb": begin
         profile.set_pool = SET_COUNT;
         profile.request_percent = 100;
@@ -1425,6 +1686,7 @@ module tb_rdl_dc;
   initial begin
     string case_name;
     string missing;
+    bit directed;
 
     if (!$value$plusargs("case=%s", case_name)) begin
       case_name = "basic";
@@ -1444,12 +1706,22 @@ module tb_rdl_dc;
              profile.set_pool, profile.bank_pool);
 
     apply_reset(3);
+    directed = 1'b1;
     if (profile.probe_stage >= 0) begin
       run_drain_victim_case();
+    end else if (profile.name == "bank_order") begin
+      run_scripted_case(1'b0);
+    end else if (profile.name == "plru_three") begin
+      run_scripted_case(1'b1);
+    end else begin
+      directed = 1'b0;
     end
-    while ((profile.probe_stage < 0) && (cycle < profile.cycles)) begin
+    while (!directed && (cycle < profile.cycles)) begin
       @(negedge clk);
       cycle++;
+      if (chance(pipe_toggle_percent)) begin
+        load_pipe_enable = !load_pipe_enable;
+      end
       if ((profile.reset_percent_x100 != 0) && ($urandom_range(
               9999, 0
           ) < profile.reset_percent_x100)) begin

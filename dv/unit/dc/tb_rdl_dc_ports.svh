@@ -1,6 +1,7 @@
 // Data cache ports and instance of the unit testbenches
 
   // Pipe side
+  logic load_pipe_enable;
   logic [PIPE_COUNT-1:0] dc_agu_tag_block_ag;
   logic [PIPE_COUNT-1:0] agu_dc_tag_read_valid_ag;
   set_index_t [PIPE_COUNT-1:0] agu_dc_tag_read_set_ag;
@@ -48,12 +49,14 @@
   logic dc_coh_snoop_result_valid;
   mesi_e dc_coh_snoop_state;
   line_data_t dc_coh_snoop_data;
+  logic [BEAT_COUNT-1:0] coh_dc_snoop_data_wait;
   logic dc_top_line_gone_valid;
   line_addr_t dc_top_line_gone;
 
   rdl_dc u_dc (
       .clk_i(clk),
       .rst_ni(rst_n),
+      .top_dc_load_pipe_enable_i(load_pipe_enable),
       .dc_agu_tag_block_ag_o(dc_agu_tag_block_ag),
       .agu_dc_tag_read_valid_ag_i(agu_dc_tag_read_valid_ag),
       .agu_dc_tag_read_set_ag_i(agu_dc_tag_read_set_ag),
@@ -93,6 +96,7 @@
       .dc_coh_snoop_result_valid_o(dc_coh_snoop_result_valid),
       .dc_coh_snoop_state_o(dc_coh_snoop_state),
       .dc_coh_snoop_data_o(dc_coh_snoop_data),
+      .coh_dc_snoop_data_wait_i(coh_dc_snoop_data_wait),
       .dc_top_line_gone_valid_o(dc_top_line_gone_valid),
       .dc_top_line_gone_o(dc_top_line_gone),
       .dc_mshr_snoop_inv_valid_o(dc_mshr_snoop_inv_valid),

@@ -6,10 +6,10 @@ DC_UNIT_DIR := $(BUILD)/unit_dc
 DC_UNIT_BIN := $(DC_UNIT_DIR)/obj/Vtb_rdl_dc
 DC_RAM_BIN := $(DC_UNIT_DIR)/ram_obj/Vtb_rdl_ram
 DC_SNOOP_BIN := $(DC_UNIT_DIR)/snoop_obj/Vtb_rdl_coh_snoop
-DC_SNOOP_CASES := snoop_states snoop_victim snoop_pin snoop_drain snoop_drain_pair snoop_resv snoop_pin_lr snoop_pin_lr_spin
-DC_UNIT_CASES := basic conflict line_ops random reset drain_pipeline drain_victim_tag drain_victim_data drain_victim_wb
+DC_SNOOP_CASES := snoop_states snoop_victim snoop_pin snoop_drain snoop_drain_pair snoop_resv snoop_pin_lr snoop_pin_lr_spin snoop_copy snoop_backpressure
+DC_UNIT_CASES := basic conflict line_ops random reset drain_pipeline drain_victim_tag drain_victim_data drain_victim_wb bank_order plru_three
 DC_UNIT_SEEDS := 1 7 23
-DC_UNIT_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique -Idv/unit/dc
+DC_UNIT_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique --unroll-count 2 -Idv/unit/dc
 DC_PORTS := dv/unit/dc/tb_rdl_dc_ports.svh
 
 DC_CACHE_SOURCES := \
