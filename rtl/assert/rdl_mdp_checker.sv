@@ -63,9 +63,9 @@ module rdl_mdp_checker
       top_mdp_collision_i
   ));
 
-  // Monitor input range
+  // Monitor input range, counted against the two-wide rate and not the three pipes
   a_idle_range :
-  assert property (top_mdp_idle_slots_i <= MDP_IDLE_WIDTH'(PIPE_COUNT));
+  assert property (top_mdp_idle_slots_i <= MDP_IDLE_WIDTH'(DISPATCH_WIDTH));
 
   // A word is never read and written on one edge
   for (genvar bank = 0; bank < MDP_BANK_COUNT; bank++) begin : g_bank

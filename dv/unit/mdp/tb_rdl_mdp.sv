@@ -741,6 +741,72 @@ module tb_rdl_mdp;
   endtask
 
   // Global color under both policies
+  // Idle slots that the AGU reports in a cycle with a color-held load, against the two-wide rate
+  function automatic int two_wide_idle(int ops_entered);
+    return (ops_entered < 2) ? 2 - ops_entered : 0;
+  endfunction
+
+  // Port monitor with up to three ops entering the pipes a cycle
+  task automatic case_monitor_rate();
+    int seen_ops[4];
+    knobs_t quiet;
+    wait_sweep();
+    mode = MDP_BASIC;
+    window = 16'd1000;
+    threshold = 16'd10;
+
+    // Two or three ops entering leave no slot idle, so the global color stays
+    for (int i = 0; i < 400; i++) begin
+      drive_idle();
+      idle_slots = MDP_IDLE_WIDTH'(two_wide_idle($urandom_range(2, 3)));
+      finish_cycle();
+    end
+    idle_cycles(2);
+    if (global_color != 2'd0) begin
+      fail($sformatf("global color %0d rose with two or more ops entering each cycle", global_color));
+    end
+
+    // One op entering leaves one slot idle, so ten cycles reach the threshold
+    for (int i = 0; i < 10; i++) begin
+      drive_idle();
+      idle_slots = MDP_IDLE_WIDTH'(two_wide_idle(1));
+      finish_cycle();
+    end
+    idle_cycles(2);
+    if (global_color != 2'd1) begin
+      fail($sformatf("global color %0d after ten cycles with one op entering", global_color));
+    end
+
+    // Random mixes with dispatch reads, checked against the model cycle by cycle. Updates,
+    // flushes and mode changes are left out so only the monitor moves the global color up.
+    window = 16'd40;
+    quiet = '{
+        read_pct: 80,
+        pair_pct: 70,
+        success_pct: 0,
+        collision_pct: 0,
+        flush_permille: 0,
+        clear_permille: 0,
+        reset_permille: 0,
+        mode_permille: 0,
+        hot_pct: 50
+    };
+    for (int i = 0; i < 20000; i++) begin
+      int ops;
+      bit held;
+      drive_random(quiet);
+      ops = $urandom_range(0, 3);
+      held = $urandom_range(0, 99) < 60;
+      idle_slots = held ? MDP_IDLE_WIDTH'(two_wide_idle(ops)) : '0;
+      if (held) seen_ops[ops]++;
+      finish_cycle();
+    end
+    for (int ops = 0; ops < 4; ops++) begin
+      require(seen_ops[ops] > 100, $sformatf("held cycles with %0d ops entering", ops));
+    end
+    require(low_events > 50, "low utilization");
+  endtask
+
   task automatic case_policies();
     int color;
     mdp_index_t store_at;
@@ -866,6 +932,7 @@ module tb_rdl_mdp;
       "alias_collision": case_alias_collision();
       "success_equal": case_success_equal();
       "policies": case_policies();
+      "monitor_rate": case_monitor_rate();
       "random_pairs": begin
         knobs.success_pct = 0;
         knobs.collision_pct = 0;

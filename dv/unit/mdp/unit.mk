@@ -19,7 +19,8 @@ MDP_RTL_SOURCES := \
 MDP_UNIT_SOURCES := $(MDP_RTL_SOURCES) dv/unit/mdp/tb_rdl_mdp.sv
 MDP_UNIT_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique
 # Each case runs once with its own fixed seed
-MDP_UNIT_CASES := three_ports:1 alias_collision:2 success_equal:3 policies:4 random_pairs:11 \
+MDP_UNIT_CASES := three_ports:1 alias_collision:2 success_equal:3 policies:4 monitor_rate:5 \
+	random_pairs:11 \
 	random_updates:12 random_flush:13 random_mode:14 random_clear:15 random_reset:16
 
 .PHONY: test-unit-mdp lint-unit-mdp
