@@ -265,8 +265,6 @@ module rdl_top
   logic coh_top_sresp_valid;
   cluster_sresp_t coh_top_sresp;
   logic top_coh_sresp_ready;
-  line_data_t coh_top_sresp_data;
-  logic top_coh_sresp_data_done;
 
   logic coh_dc_snoop_valid;
   cluster_snoop_t coh_dc_snoop;
@@ -275,6 +273,7 @@ module rdl_top
   logic dc_coh_snoop_result_valid;
   mesi_e dc_coh_snoop_state;
   line_data_t dc_coh_snoop_data;
+  logic [BEAT_COUNT-1:0] coh_dc_snoop_data_wait;
   logic dc_top_line_gone_valid;
   line_addr_t dc_top_line_gone;
   logic dc_mshr_snoop_inv_valid;
@@ -472,8 +471,6 @@ module rdl_top
       .coh_top_sresp_valid_i(coh_top_sresp_valid),
       .coh_top_sresp_i(coh_top_sresp),
       .top_coh_sresp_ready_o(top_coh_sresp_ready),
-      .coh_top_sresp_data_i(coh_top_sresp_data),
-      .top_coh_sresp_data_done_o(top_coh_sresp_data_done),
       .lsu_l2_sresp_valid_o,
       .lsu_l2_sresp_o,
       .l2_lsu_sresp_ready_i
@@ -879,6 +876,7 @@ module rdl_top
 
   // Cache arrays
   rdl_dc u_dc (
+      .top_dc_load_pipe_enable_i(top_load_pipe_enable),
       .clk_i,
       .rst_ni,
       .dc_agu_tag_block_ag_o(dc_agu_tag_block_ag),
@@ -920,6 +918,7 @@ module rdl_top
       .dc_coh_snoop_result_valid_o(dc_coh_snoop_result_valid),
       .dc_coh_snoop_state_o(dc_coh_snoop_state),
       .dc_coh_snoop_data_o(dc_coh_snoop_data),
+      .coh_dc_snoop_data_wait_i(coh_dc_snoop_data_wait),
       .dc_top_line_gone_valid_o(dc_top_line_gone_valid),
       .dc_top_line_gone_o(dc_top_line_gone),
       .dc_mshr_snoop_inv_valid_o(dc_mshr_snoop_inv_valid),
@@ -985,6 +984,7 @@ module rdl_top
       .dc_coh_snoop_result_valid_i(dc_coh_snoop_result_valid),
       .dc_coh_snoop_state_i(dc_coh_snoop_state),
       .dc_coh_snoop_data_i(dc_coh_snoop_data),
+      .coh_dc_snoop_data_wait_o(coh_dc_snoop_data_wait),
       .dc_coh_line_gone_valid_i(dc_top_line_gone_valid),
       .dc_coh_line_gone_i(dc_top_line_gone),
       .sb_coh_lr_valid_i(sb_coh_lr_valid),
@@ -1003,9 +1003,7 @@ module rdl_top
       .coh_top_snoop_ready_o(coh_top_snoop_ready),
       .coh_top_sresp_valid_o(coh_top_sresp_valid),
       .coh_top_sresp_o(coh_top_sresp),
-      .top_coh_sresp_ready_i(top_coh_sresp_ready),
-      .coh_top_sresp_data_o(coh_top_sresp_data),
-      .top_coh_sresp_data_done_i(top_coh_sresp_data_done)
+      .top_coh_sresp_ready_i(top_coh_sresp_ready)
   );
 
 endmodule

@@ -39,15 +39,10 @@ module rdl_top_cluster
     output cluster_snoop_t top_coh_snoop_o,
     input logic coh_top_snoop_ready_i,
 
-    // Cluster snoop response channel
+    // Cluster snoop response channel, registered in the agent
     input logic coh_top_sresp_valid_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // The port buffer reads snoop data from the agent's line buffer, so the data field is unused.
     input cluster_sresp_t coh_top_sresp_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic top_coh_sresp_ready_o,
-    input line_data_t coh_top_sresp_data_i,
-    output logic top_coh_sresp_data_done_o,
     output logic lsu_l2_sresp_valid_o,
     output cluster_sresp_t lsu_l2_sresp_o,
     input logic l2_lsu_sresp_ready_i
@@ -61,14 +56,6 @@ module rdl_top_cluster
     line_addr_t line_addr;
     logic beat;
   } req_header_t;
-
-  // Snoop response fields a port buffer entry keeps, the data being read from the snoop line buffer
-  typedef struct packed {
-    cluster_sresp_op_e op;
-    txn_id_t txn_id;
-    line_addr_t line_addr;
-    logic beat;
-  } sresp_header_t;
 
   // Walker port register
   // One entry is enough, because the TLB has one walk in flight at a time.
@@ -196,43 +183,9 @@ module rdl_top_cluster
       .pop_ready_i (coh_top_snoop_ready_i)
   );
 
-  // Snoop response port buffer
-  sresp_header_t sresp_push;
-  sresp_header_t sresp_head;
-  logic sresp_pop;
-  logic sresp_with_data;
-
-  assign sresp_push = '{
-          op: coh_top_sresp_i.op,
-          txn_id: coh_top_sresp_i.txn_id,
-          line_addr: coh_top_sresp_i.line_addr,
-          beat: coh_top_sresp_i.beat
-      };
-
-  rdl_fifo #(
-      .T(sresp_header_t),
-      .DEPTH(2)
-  ) u_sresp_buffer (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(coh_top_sresp_valid_i),
-      .push_data_i (sresp_push),
-      .push_ready_o(top_coh_sresp_ready_o),
-      .pop_valid_o (lsu_l2_sresp_valid_o),
-      .pop_data_o  (sresp_head),
-      .pop_ready_i (l2_lsu_sresp_ready_i)
-  );
-
-  assign sresp_pop = lsu_l2_sresp_valid_o && l2_lsu_sresp_ready_i;
-  assign sresp_with_data = (sresp_head.op == SRESP_SNOOP_ACK_DATA);
-  assign top_coh_sresp_data_done_o = sresp_pop && sresp_with_data && sresp_head.beat;
-
-  assign lsu_l2_sresp_o = '{
-          op: sresp_head.op,
-          txn_id: sresp_head.txn_id,
-          line_addr: sresp_head.line_addr,
-          beat: sresp_head.beat,
-          data: sresp_with_data ? coh_top_sresp_data_i[sresp_head.beat*BEAT_WIDTH+:BEAT_WIDTH] : '0
-      };
+  // Snoop response port register, held in the agent
+  assign lsu_l2_sresp_valid_o = coh_top_sresp_valid_i;
+  assign lsu_l2_sresp_o = coh_top_sresp_i;
+  assign top_coh_sresp_ready_o = l2_lsu_sresp_ready_i;
 
 endmodule
