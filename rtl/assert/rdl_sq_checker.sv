@@ -185,10 +185,10 @@ module rdl_sq_checker
   end
 
   a_parks_distinct :
-  assert property (&agu_sq_park_valid_ag_i |->
+  assert property (agu_sq_park_valid_ag_i[0] && agu_sq_park_valid_ag_i[1] |->
       agu_sq_park_ag_i[0].index != agu_sq_park_ag_i[1].index);
   a_results_distinct :
-  assert property (&agu_sq_result_valid_wb_i |->
+  assert property (agu_sq_result_valid_wb_i[0] && agu_sq_result_valid_wb_i[1] |->
       agu_sq_result_wb_i[0].index != agu_sq_result_wb_i[1].index);
   a_data_once :
   assert property (top_sq_data_valid_i |-> names_entry(
