@@ -34,6 +34,9 @@ void usage() {
   for (const rdl::ClusterTestEntry& entry : rdl::drainClusterTests()) {
     std::printf(" %s", entry.name);
   }
+  for (const rdl::ClusterTestEntry& entry : rdl::pipe2ClusterTests()) {
+    std::printf(" %s", entry.name);
+  }
   std::printf("\n");
 }
 
@@ -49,6 +52,11 @@ const rdl::ClusterTestEntry* findCluster(const std::string& name) {
     }
   }
   for (const rdl::ClusterTestEntry& entry : rdl::drainClusterTests()) {
+    if (name == entry.name) {
+      return &entry;
+    }
+  }
+  for (const rdl::ClusterTestEntry& entry : rdl::pipe2ClusterTests()) {
     if (name == entry.name) {
       return &entry;
     }

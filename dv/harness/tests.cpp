@@ -1632,6 +1632,7 @@ const std::vector<TestEntry>& testList() {
     tests.insert(tests.end(), starveTests().begin(), starveTests().end());
     tests.insert(tests.end(), wideTests().begin(), wideTests().end());
     tests.insert(tests.end(), drainTests().begin(), drainTests().end());
+    tests.insert(tests.end(), pipe2Tests().begin(), pipe2Tests().end());
   }
   return tests;
 }

@@ -105,4 +105,8 @@ const std::vector<ClusterTestEntry>& starveClusterTests();
 const std::vector<TestEntry>& drainTests();
 const std::vector<ClusterTestEntry>& drainClusterTests();
 
+// Load pipe (tests_pipe2.cpp, tests_pipe2_cluster.cpp)
+const std::vector<TestEntry>& pipe2Tests();
+const std::vector<ClusterTestEntry>& pipe2ClusterTests();
+
 }  // namespace rdl

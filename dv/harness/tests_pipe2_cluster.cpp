@@ -1,0 +1,282 @@
+// Load pipe tests on the cluster bench
+#include <cstdio>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "cluster_common.h"
+#include "tests.h"
+
+namespace rdl {
+
+namespace {
+
+constexpr int kLoadPipeSlot = 2;
+constexpr uint64_t kPipeLines = 0x80400000ull;
+
+ProgramOp pinned(ProgramOp op, int slot, int delay) {
+  op.addr_slot = slot;
+  op.addr_delay = delay;
+  return op;
+}
+
+std::string hexOf(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof(text), "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+// Port events of core 0 that the hooks follow
+struct SnoopRound {
+  int kind = 0;
+  int offset = 0;
+  uint64_t line = 0;
+  int64_t dispatch = -1;
+  int64_t release = -1;
+  int64_t snoop = -1;
+  int64_t issue = -1;
+  int64_t put = -1;
+};
+
+}  // namespace
+
+// A snoop or an eviction of a line while a load to it is in each stage of pipe 2
+bool testPipe2SnoopStages(ClusterBench& bench, const TestOptions&) {
+  const char* name = "pipe2_snoop_stages";
+  enum Kind { kInvalidate, kShare, kEvict, kKinds };
+  static const char* const kNames[kKinds] = {"SnpInv", "SnpShared", "eviction"};
+  constexpr int kDelay = 16;
+  startQuiet(bench);
+  std::set<int> sets;
+  SnoopRound round;
+
+  // Hold core 0's snoop until its cycle
+  bench.setDriveHook([&](std::vector<L2Drive>& drives) {
+    if (drives[0].snoop_valid && (round.release < 0 || static_cast<int64_t>(bench.now()) < round.release)) {
+      drives[0].snoop_valid = false;
+    }
+  });
+  bench.setPortHook([&](int core, const L2Drive& drive, const L2Sample& sample) {
+    if (core != 0) {
+      return;
+    }
+    int64_t now = static_cast<int64_t>(bench.now());
+    Vrdl_top& top = bench.top(0);
+    if (round.dispatch < 0 && bench.coreSample(0).dispatch_ready && top.core_lsu_dispatch_valid_i != 0) {
+      round.dispatch = now;
+      round.release = now + kDelay + round.offset;
+    }
+    if (round.issue < 0 && ((top.core_lsu_addr_valid_i >> kLoadPipeSlot) & 1) != 0) {
+      round.issue = now;
+    }
+    if (round.snoop < 0 && drive.snoop_valid && sample.snoop_ready) {
+      round.snoop = now;
+    }
+    if (round.put < 0 && sample.req_valid && drive.req_ready && sample.req.op == REQ_PUT_M &&
+        sample.req.line_addr == (round.line >> 6)) {
+      round.put = now;
+    }
+  });
+
+  int aligned = 0;
+  int rounds = 0;
+  int evicted = 0;
+  int index = 0;
+  for (int kind = 0; kind < kKinds && !bench.failed(); ++kind) {
+    for (int offset = -3; offset <= 5 && !bench.failed(); ++offset, ++index) {
+      // Make the line dirty in core 0
+      uint64_t line = kPipeLines + static_cast<uint64_t>(index) * 64 * 65;
+      sets.insert(setOf(line));
+      round = SnoopRound();
+      std::vector<ProgramOp> own = {bench.store(0, line + 8), bench.load(0, line + 16)};
+      if (!bench.run({&own, nullptr}, 20000) || !bench.quiesce(16)) {
+        return false;
+      }
+
+      // Load on slot 2 with the snoop or the conflicting misses at the offset
+      round.kind = kind;
+      round.offset = offset;
+      round.line = line;
+      std::vector<ProgramOp> core0 = {pinned(bench.load(0, line + 8 * static_cast<uint64_t>(index % 8)), kLoadPipeSlot,
+                                             kDelay)};
+      std::vector<ProgramOp> core1;
+      if (kind == kInvalidate) {
+        phantomStore(bench, line + 24);
+      } else if (kind == kShare) {
+        core1.push_back(bench.load(1, line + 32));
+      } else {
+        for (int way = 1; way <= 8; ++way) {
+          uint64_t other = line + static_cast<uint64_t>(way) * 4096;
+          core0.push_back(pinned(bench.load(0, other), way % 2, kDelay + offset + 3 - way / 2));
+        }
+        round.release = 0;
+      }
+      if (!bench.run({&core0, core1.empty() ? nullptr : &core1}, 20000) || !bench.quiesce(16)) {
+        return false;
+      }
+      std::string label = std::string(kNames[kind]) + " offset " + std::to_string(offset);
+      if (kind == kEvict) {
+        evicted += round.put >= 0 ? 1 : 0;
+        std::printf("[%s] %s: load issued in cycle %ld, PutM of its line in cycle %ld\n", name, label.c_str(),
+                    static_cast<long>(round.issue), static_cast<long>(round.put));
+      } else {
+        bool met = round.snoop >= 0 && round.issue >= 0 && round.snoop - round.issue == offset;
+        aligned += met ? 1 : 0;
+        std::printf("[%s] %s: load issued on slot 2 in cycle %ld, snoop taken in cycle %ld%s\n", name, label.c_str(),
+                    static_cast<long>(round.issue), static_cast<long>(round.snoop), met ? "" : " (offset missed)");
+        if (round.snoop < 0) {
+          bench.fail(label + ": the snoop was never taken");
+        }
+      }
+      ++rounds;
+    }
+  }
+  bench.setDriveHook(nullptr);
+  bench.setPortHook(nullptr);
+  std::printf("[%s] %d rounds, %d snoops at their offset, %d evictions seen\n", name, rounds, aligned, evicted);
+  summary(bench);
+  if (!settleAndCheck(bench, quietCore(), sets)) {
+    return false;
+  }
+  return reached(bench, aligned >= 9, "half of the snoops taken at their offset from the slot 2 issue") &&
+         reached(bench, evicted >= 5, "five evictions of the line of a slot 2 load");
+}
+
+// SnpAckData under snoop response backpressure, and fills with their beats spread out
+bool testPipe2SnoopBackpressure(ClusterBench& bench, const TestOptions&) {
+  const char* name = "pipe2_snoop_backpressure";
+  struct Pattern {
+    int before;
+    int between;
+    int fill_gap;
+  };
+  static const Pattern kPatterns[] = {{1, 0, 0}, {4, 0, 1}, {0, 1, 5}, {0, 4, 0}, {2, 3, 1}, {1, 1, 5}, {5, 5, 3}};
+  startQuiet(bench);
+  std::set<int> sets;
+  Pattern pattern = {0, 0, 0};
+  int held_before = 0;
+  int held_between = 0;
+  int64_t beat0_fill = -1;
+  std::vector<int64_t> fill_gaps;
+  Beat beats[2];
+  int beats_seen = 0;
+
+  // Stall core 0's snoop response and spread its fill beats
+  bench.setDriveHook([&](std::vector<L2Drive>& drives) {
+    Vrdl_top& top = bench.top(0);
+    ClusterSresp sresp = unpackClusterSresp(fromPort(top.lsu_l2_sresp_o, ClusterSresp::kWidth));
+    if (top.lsu_l2_sresp_valid_o && sresp.op == SRESP_SNOOP_ACK_DATA) {
+      if (sresp.beat == 0 && held_before < pattern.before) {
+        drives[0].sresp_ready = false;
+        ++held_before;
+      } else if (sresp.beat == 1 && held_between < pattern.between) {
+        drives[0].sresp_ready = false;
+        ++held_between;
+      } else {
+        drives[0].sresp_ready = true;
+      }
+    }
+    if (drives[0].resp_valid && drives[0].resp.beat == 1 && drives[0].resp.op != RESP_PUT_ACK && beat0_fill >= 0 &&
+        static_cast<int64_t>(bench.now()) <= beat0_fill + pattern.fill_gap) {
+      drives[0].resp_valid = false;
+    }
+  });
+  bench.setPortHook([&](int core, const L2Drive& drive, const L2Sample& sample) {
+    if (core != 0) {
+      return;
+    }
+    int64_t now = static_cast<int64_t>(bench.now());
+    if (drive.resp_valid && sample.resp_ready && drive.resp.op != RESP_PUT_ACK && drive.resp.op != RESP_GRANT_M_CLEAN) {
+      if (drive.resp.beat == 0) {
+        beat0_fill = now;
+      } else if (beat0_fill >= 0) {
+        fill_gaps.push_back(now - beat0_fill - 1);
+        beat0_fill = -1;
+      }
+    }
+    if (sample.sresp_valid && drive.sresp_ready && sample.sresp.op == SRESP_SNOOP_ACK_DATA && beats_seen < 2) {
+      beats[sample.sresp.beat & 1] = sample.sresp.data;
+      ++beats_seen;
+    }
+  });
+
+  int rounds = 0;
+  for (const Pattern& chosen : kPatterns) {
+    if (bench.failed()) {
+      break;
+    }
+    pattern = chosen;
+    held_before = 0;
+    held_between = 0;
+    beats_seen = 0;
+    fill_gaps.clear();
+    uint64_t line = kPipeLines + 0x200000ull + static_cast<uint64_t>(rounds) * 64 * 67;
+    uint64_t other = line + 0x10000ull;
+    sets.insert(setOf(line));
+    sets.insert(setOf(other));
+
+    // Core 0 writes the whole line and loads another on slot 2, both filled with spread beats
+    std::vector<ProgramOp> own;
+    for (int dw = 0; dw < 8; ++dw) {
+      own.push_back(pinned(bench.load(0, other + static_cast<uint64_t>(dw) * 8), kLoadPipeSlot, 1 + dw % 3));
+    }
+    std::vector<uint64_t> values(8);
+    for (int dw = 0; dw < 8; ++dw) {
+      own.push_back(bench.store(0, line + static_cast<uint64_t>(dw) * 8));
+      values[static_cast<size_t>(dw)] = own.back().value;
+    }
+    if (!bench.run({&own, nullptr}, 20000) || !bench.quiesce(16)) {
+      return false;
+    }
+
+    // Core 1 reads it, which takes the dirty line from core 0 with SnpAckData
+    std::vector<ProgramOp> reader = {bench.load(1, line), bench.load(1, line + 56)};
+    if (!bench.run({nullptr, &reader}, 20000) || !bench.quiesce(16)) {
+      return false;
+    }
+    std::string label = "pattern " + std::to_string(rounds);
+    if (beats_seen != 2) {
+      bench.fail(label + ": " + std::to_string(beats_seen) + " SnpAckData beats from core 0, expected 2");
+      return false;
+    }
+    for (int dw = 0; dw < 8 && !bench.failed(); ++dw) {
+      uint64_t seen = 0;
+      uint64_t held = 0;
+      for (int byte = 0; byte < 8; ++byte) {
+        seen |= static_cast<uint64_t>(beats[dw / 4][(dw % 4) * 8 + byte]) << (8 * byte);
+        held |= static_cast<uint64_t>(bench.l2().memory().read(line + static_cast<uint64_t>(dw * 8 + byte)))
+                << (8 * byte);
+      }
+      if (seen != values[static_cast<size_t>(dw)] || held != values[static_cast<size_t>(dw)]) {
+        bench.fail(label + ": doubleword " + std::to_string(dw) + " of the SnpAckData carries " + hexOf(seen) +
+                   ", the L2 holds " + hexOf(held) + ", core 0 stored " + hexOf(values[static_cast<size_t>(dw)]));
+      }
+    }
+    if (held_before != pattern.before || held_between != pattern.between) {
+      bench.fail(label + ": snoop response ready was held low " + std::to_string(held_before) + " and " +
+                 std::to_string(held_between) + " cycles, the pattern asks for " + std::to_string(pattern.before) +
+                 " and " + std::to_string(pattern.between));
+    }
+    std::string gaps;
+    for (int64_t gap : fill_gaps) {
+      gaps += " " + std::to_string(gap);
+    }
+    std::printf("[%s] %s: ready low %d cycles before beat 0 and %d between, fill gaps%s, SnpAckData matches the L2\n",
+                name, label.c_str(), held_before, held_between, gaps.c_str());
+    ++rounds;
+  }
+  bench.setDriveHook(nullptr);
+  bench.setPortHook(nullptr);
+  summary(bench);
+  return settleAndCheck(bench, quietCore(), sets);
+}
+
+const std::vector<ClusterTestEntry>& pipe2ClusterTests() {
+  static const std::vector<ClusterTestEntry> tests = {
+      {"pipe2_snoop_stages", 2, testPipe2SnoopStages},
+      {"pipe2_snoop_backpressure", 2, testPipe2SnoopBackpressure},
+  };
+  return tests;
+}
+
+}  // namespace rdl
