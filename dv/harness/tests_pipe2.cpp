@@ -387,7 +387,7 @@ bool testPipe2Forward(Bench& bench, const TestOptions& options) {
   if (!warmLines(bench, pcs, hotLines())) {
     return false;
   }
-  enum Kind { kFull, kPartial, kDataLate, kAmo, kSc, kBuffer, kKinds };
+  enum Kind { kFullCover, kPartialCover, kDataMissing, kOlderAmo, kOlderSc, kStoreBuffer, kKinds };
   static const char* const kNames[kKinds] = {"full cover", "partial cover", "data missing", "older AMO",
                                               "older SC", "store buffer"};
   int buffer_hits = 0;
@@ -397,26 +397,26 @@ bool testPipe2Forward(Bench& bench, const TestOptions& options) {
     Memory image = bench.ref().memory();
     std::vector<ProgramOp> program;
     size_t older = 0;
-    if (kind == kAmo || kind == kSc) {
-      if (kind == kSc) {
+    if (kind == kOlderAmo || kind == kOlderSc) {
+      if (kind == kOlderSc) {
         ProgramOp lr = memOp(pcs.fresh(), false, dw, 8);
         lr.atomic = kLr;
         program.push_back(lr);
       }
       ProgramOp atomic = memOp(pcs.fresh(), false, dw, 8, rng());
-      atomic.atomic = kind == kAmo ? kAmo : kSc;
+      atomic.atomic = kind == kOlderAmo ? kAmo : kSc;
       atomic.amo = AMO_ADD;
       older = program.size();
       program.push_back(atomic);
       program.push_back(slotLoad(pcs, dw, 8, kLoadSlot, 2));
     } else {
-      int size = kind == kPartial ? 2 : 8;
-      ProgramOp store = memOp(pcs.fresh(), true, dw + (kind == kPartial ? 2 : 0), size, rng());
+      int size = kind == kPartialCover ? 2 : 8;
+      ProgramOp store = memOp(pcs.fresh(), true, dw + (kind == kPartialCover ? 2 : 0), size, rng());
       store.addr_delay = 1;
-      store.data_delay = kind == kDataLate ? 25 : 1;
+      store.data_delay = kind == kDataMissing ? 25 : 1;
       program.push_back(store);
       // The store buffer case issues the load after the store has retired
-      program.push_back(slotLoad(pcs, dw, 8, kLoadSlot, kind == kBuffer ? 16 : 3));
+      program.push_back(slotLoad(pcs, dw, 8, kLoadSlot, kind == kStoreBuffer ? 16 : 3));
     }
     program = numbered(program);
     size_t load = program.size() - 1;
@@ -445,26 +445,26 @@ bool testPipe2Forward(Bench& bench, const TestOptions& options) {
     check(bench, load_pass->wb_data == expected, label,
           "slot 2 load returned " + hexText(load_pass->wb_data) + ", program order gives " + hexText(expected));
     switch (kind) {
-      case kFull:
+      case kFullCover:
         check(bench, tracker.passes(load).size() == 1, label, "fully covered load was dispatched again");
         break;
-      case kPartial:
+      case kPartialCover:
         check(bench, load_pass->wb_cycle > older_pass->retire_cycle, label,
               "partly covered load wrote back in cycle " + cycleText(load_pass->wb_cycle) +
                   ", before the store retired in cycle " + cycleText(older_pass->retire_cycle));
         break;
-      case kDataLate:
+      case kDataMissing:
         check(bench, load_pass->wb_cycle > older_pass->data_cycle, label,
               "covered load wrote back in cycle " + cycleText(load_pass->wb_cycle) + ", before the store data in cycle " +
                   cycleText(older_pass->data_cycle));
         break;
-      case kAmo:
-      case kSc:
+      case kOlderAmo:
+      case kOlderSc:
         check(bench, load_pass->wb_cycle > older_pass->wb_cycle, label,
               "load wrote back in cycle " + cycleText(load_pass->wb_cycle) + ", before the older atomic in cycle " +
                   cycleText(older_pass->wb_cycle));
         break;
-      case kBuffer:
+      case kStoreBuffer:
         check(bench, load_pass->addr_cycle > older_pass->retire_cycle, label,
               "load issued before the store retired, so the store was not in the store buffer");
         if (upgrade_done < 0 || load_pass->wb_cycle < upgrade_done) {
