@@ -49,15 +49,16 @@ bool testPipe2SnoopStages(ClusterBench& bench, const TestOptions&) {
   startQuiet(bench);
   std::set<int> sets;
   SnoopRound round;
+  bool armed = false;
 
   // Hold core 0's snoop until its cycle
   bench.setDriveHook([&](std::vector<L2Drive>& drives) {
-    if (drives[0].snoop_valid && (round.release < 0 || static_cast<int64_t>(bench.now()) < round.release)) {
+    if (armed && drives[0].snoop_valid && (round.release < 0 || static_cast<int64_t>(bench.now()) < round.release)) {
       drives[0].snoop_valid = false;
     }
   });
   bench.setPortHook([&](int core, const L2Drive& drive, const L2Sample& sample) {
-    if (core != 0) {
+    if (core != 0 || !armed) {
       return;
     }
     int64_t now = static_cast<int64_t>(bench.now());
@@ -88,6 +89,7 @@ bool testPipe2SnoopStages(ClusterBench& bench, const TestOptions&) {
       uint64_t line = kPipeLines + static_cast<uint64_t>(index) * 64 * 65;
       sets.insert(setOf(line));
       round = SnoopRound();
+      armed = false;
       std::vector<ProgramOp> own = {bench.store(0, line + 8), bench.load(0, line + 16)};
       if (!bench.run({&own, nullptr}, 20000) || !bench.quiesce(16)) {
         return false;
@@ -111,6 +113,7 @@ bool testPipe2SnoopStages(ClusterBench& bench, const TestOptions&) {
         }
         round.release = 0;
       }
+      armed = true;
       if (!bench.run({&core0, core1.empty() ? nullptr : &core1}, 20000) || !bench.quiesce(16)) {
         return false;
       }
@@ -131,6 +134,7 @@ bool testPipe2SnoopStages(ClusterBench& bench, const TestOptions&) {
       ++rounds;
     }
   }
+  armed = false;
   bench.setDriveHook(nullptr);
   bench.setPortHook(nullptr);
   std::printf("[%s] %d rounds, %d snoops at their offset, %d evictions seen\n", name, rounds, aligned, evicted);
