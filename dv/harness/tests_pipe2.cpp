@@ -592,7 +592,7 @@ bool testPipe2FlushReset(Bench& bench, const TestOptions& options) {
   int first_cycle = 0;
   for (int delay = 1; delay <= 4 && !bench.failed(); ++delay) {
     static std::vector<ProgramOp> busy;
-    busy = numbered({slotLoad(pcs, hotLine(delay) + 32, 8, kLoadSlot, 1), slotLoad(pcs, freshLine(), 8, kLoadSlot, 1),
+    busy = numbered({slotLoad(pcs, hotLine(delay) + 32, 8, kLoadSlot, 1), slotLoad(pcs, freshLine(), 8, kLoadSlot, 2),
                      slotLoad(pcs, hotLine(delay + 3) + 40, 8, 0, 1), slotLoad(pcs, hotLine(delay + 4), 8, kLoadSlot, 2)});
     bench.core().setProgram(&busy);
     int64_t slot2_issue = -1;

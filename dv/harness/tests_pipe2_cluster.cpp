@@ -107,9 +107,10 @@ bool testPipe2SnoopStages(ClusterBench& bench, const TestOptions&) {
       } else if (kind == kShare) {
         core1.push_back(bench.load(1, line + 32));
       } else {
+        // Two misses a cycle on slots 0 and 1, from 3 cycles before the offset, so that one of them evicts the line
         for (int way = 1; way <= 8; ++way) {
           uint64_t other = line + static_cast<uint64_t>(way) * 4096;
-          core0.push_back(pinned(bench.load(0, other), way % 2, kDelay + offset + 3 - way / 2));
+          core0.push_back(pinned(bench.load(0, other), way % 2, kDelay + offset - 3 + (way - 1) / 2 - way / 2));
         }
         round.release = 0;
       }
@@ -222,7 +223,8 @@ bool testPipe2SnoopBackpressure(ClusterBench& bench, const TestOptions&) {
     // Core 0 writes the whole line and loads another on slot 2, both filled with spread beats
     std::vector<ProgramOp> own;
     for (int dw = 0; dw < 8; ++dw) {
-      own.push_back(pinned(bench.load(0, other + static_cast<uint64_t>(dw) * 8), kLoadPipeSlot, 1 + dw % 3));
+      // One slot 2 issue a cycle, from the cycle after the first dispatch
+      own.push_back(pinned(bench.load(0, other + static_cast<uint64_t>(dw) * 8), kLoadPipeSlot, 1 + dw - dw / 2));
     }
     std::vector<uint64_t> values(8);
     for (int dw = 0; dw < 8; ++dw) {
