@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "pipe2_slots.h"
 #include "port_rig.h"
 #include "tests.h"
 #include "xlate_env.h"
@@ -33,9 +34,17 @@ uint64_t freshLine() {
 
 // Address issued on one slot a fixed number of cycles after dispatch
 ProgramOp onSlot(ProgramOp op, int slot, int delay) {
-  op.addr_slot = slot;
+  pinSlot(op, slot);
   op.addr_delay = delay;
   return op;
+}
+
+// Fails the test when the core model cannot place an address on a chosen slot
+bool slotsReady(Bench& bench) {
+  if (!slotPinning()) {
+    bench.fail("the core model cannot pin an address operand to a slot, so no round can be placed");
+  }
+  return !bench.failed();
 }
 
 ProgramOp slotLoad(PcPool& pcs, uint64_t va, int size, int slot, int delay) {
@@ -156,6 +165,9 @@ void startQuietCore(Bench& bench, const char* name, double shared) {
 // Three hits in one cycle on one or two banks, in every age order over the slots
 bool testPipe2BankOrder(Bench& bench, const TestOptions& options) {
   const char* name = "pipe2_bank_order";
+  if (!slotsReady(bench)) {
+    return false;
+  }
   std::mt19937_64 rng(options.seed);
   PcPool pcs;
   startQuietCore(bench, name, 0.0);
@@ -227,6 +239,9 @@ bool testPipe2BankOrder(Bench& bench, const TestOptions& options) {
 // Misses of three pipes in one cycle: one line, and three new lines against the free MSHRs
 bool testPipe2MissMerge(Bench& bench, const TestOptions& options) {
   const char* name = "pipe2_miss_merge";
+  if (!slotsReady(bench)) {
+    return false;
+  }
   std::mt19937_64 rng(options.seed);
   PcPool pcs;
   startQuietCore(bench, name, 0.0);
@@ -323,6 +338,9 @@ bool testPipe2MissMerge(Bench& bench, const TestOptions& options) {
 // Eight loads merged into one miss, three of them on slot 2, woken by one fill
 bool testPipe2FillWakesEight(Bench& bench, const TestOptions& options) {
   const char* name = "pipe2_fill_wakes_eight";
+  if (!slotsReady(bench)) {
+    return false;
+  }
   std::mt19937_64 rng(options.seed);
   PcPool pcs;
   startQuietCore(bench, name, 0.0);
@@ -380,6 +398,9 @@ bool testPipe2FillWakesEight(Bench& bench, const TestOptions& options) {
 // Forwarding to slot 2 from the SQ and the store buffer
 bool testPipe2Forward(Bench& bench, const TestOptions& options) {
   const char* name = "pipe2_forward";
+  if (!slotsReady(bench)) {
+    return false;
+  }
   std::mt19937_64 rng(options.seed);
   PcPool pcs;
   // Every line is granted in S, so a committed store waits in the store buffer for its upgrade
@@ -488,6 +509,9 @@ bool testPipe2Forward(Bench& bench, const TestOptions& options) {
 // Store address on slot 0 or 1 at offsets -3 to +3 of an aliasing younger load on slot 2
 bool testPipe2AliasOffsets(Bench& bench, const TestOptions& options) {
   const char* name = "pipe2_alias_offsets";
+  if (!slotsReady(bench)) {
+    return false;
+  }
   static const Shape kShapes[] = {{0, 8, 0, 8}, {4, 4, 0, 8}, {2, 2, 2, 2}, {0, 8, 5, 1}};
   constexpr int kStoreDelay = 8;
   std::mt19937_64 rng(options.seed);
@@ -546,6 +570,9 @@ bool testPipe2AliasOffsets(Bench& bench, const TestOptions& options) {
 // Flush of ops in pipe 2, then resets with pipe 2 busy and a slot 2 load right after each
 bool testPipe2FlushReset(Bench& bench, const TestOptions& options) {
   const char* name = "pipe2_flush_reset";
+  if (!slotsReady(bench)) {
+    return false;
+  }
   std::mt19937_64 rng(options.seed);
   PcPool pcs;
   CoreConfig core = steadyCore();
@@ -646,6 +673,9 @@ bool testPipe2FlushReset(Bench& bench, const TestOptions& options) {
 // rdl_lsuctl turned off and on under load traffic on every slot
 bool testPipe2LsuctlToggle(Bench& bench, const TestOptions& options) {
   const char* name = "pipe2_lsuctl_toggle";
+  if (!slotsReady(bench)) {
+    return false;
+  }
   std::mt19937_64 rng(options.seed);
   PcPool pcs;
   startQuietCore(bench, name, 0.0);
@@ -660,7 +690,7 @@ bool testPipe2LsuctlToggle(Bench& bench, const TestOptions& options) {
     bool is_store = rng() % 5 == 0;
     ProgramOp op = memOp(pcs.fresh(), is_store, va, size, rng());
     if (!is_store && rng() % 2 == 0) {
-      op.addr_slot = kLoadSlot;
+      pinSlot(op, kLoadSlot);
     }
     program.push_back(op);
   }
@@ -727,6 +757,9 @@ bool testPipe2LsuctlToggle(Bench& bench, const TestOptions& options) {
 // DTLB misses of three pipes in one cycle, and a miss while a walk is in flight
 bool testPipe2DtlbMiss(Bench& bench, const TestOptions& options) {
   const char* name = "pipe2_dtlb_miss";
+  if (!slotsReady(bench)) {
+    return false;
+  }
   constexpr uint64_t kVa = 0x0000000050000000ull;
   constexpr uint64_t kPa = 0x0000000150000000ull;
   constexpr int kPages = 12;
@@ -818,6 +851,9 @@ bool testPipe2DtlbMiss(Bench& bench, const TestOptions& options) {
 // Split loads on slot 2 across pages: faults on either part, and the page-crossing entries full
 bool testPipe2SplitPages(Bench& bench, const TestOptions& options) {
   const char* name = "pipe2_split_pages";
+  if (!slotsReady(bench)) {
+    return false;
+  }
   constexpr uint64_t kVa = 0x0000000060000000ull;
   constexpr uint64_t kPa = 0x0000000160000000ull;
   // Pages in order: open, unmapped, open, wide frame, open, PMP denied, open, then six open

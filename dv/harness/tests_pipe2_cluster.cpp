@@ -5,6 +5,7 @@
 #include <vector>
 
 #include "cluster_common.h"
+#include "pipe2_slots.h"
 #include "tests.h"
 
 namespace rdl {
@@ -15,7 +16,7 @@ constexpr int kLoadPipeSlot = 2;
 constexpr uint64_t kPipeLines = 0x80400000ull;
 
 ProgramOp pinned(ProgramOp op, int slot, int delay) {
-  op.addr_slot = slot;
+  pinSlot(op, slot);
   op.addr_delay = delay;
   return op;
 }
@@ -43,6 +44,10 @@ struct SnoopRound {
 // A snoop or an eviction of a line while a load to it is in each stage of pipe 2
 bool testPipe2SnoopStages(ClusterBench& bench, const TestOptions&) {
   const char* name = "pipe2_snoop_stages";
+  if (!slotPinning()) {
+    bench.fail("the core model cannot pin an address operand to a slot, so no round can be placed");
+    return false;
+  }
   enum Kind { kInvalidate, kShare, kEvict, kKinds };
   static const char* const kNames[kKinds] = {"SnpInv", "SnpShared", "eviction"};
   constexpr int kDelay = 16;
@@ -150,6 +155,10 @@ bool testPipe2SnoopStages(ClusterBench& bench, const TestOptions&) {
 // SnpAckData under snoop response backpressure, and fills with their beats spread out
 bool testPipe2SnoopBackpressure(ClusterBench& bench, const TestOptions&) {
   const char* name = "pipe2_snoop_backpressure";
+  if (!slotPinning()) {
+    bench.fail("the core model cannot pin an address operand to a slot, so no round can be placed");
+    return false;
+  }
   struct Pattern {
     int before;
     int between;
