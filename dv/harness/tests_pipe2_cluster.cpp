@@ -5,7 +5,7 @@
 #include <vector>
 
 #include "cluster_common.h"
-#include "pipe2_slots.h"
+#include "pipe2_rig.h"
 #include "tests.h"
 
 namespace rdl {
@@ -29,28 +29,37 @@ std::string hexOf(uint64_t value) {
 
 // Port events of core 0 that the hooks follow
 struct SnoopRound {
-  int kind = 0;
   int offset = 0;
   uint64_t line = 0;
+  uint64_t va = 0;
   int64_t dispatch = -1;
   int64_t release = -1;
   int64_t snoop = -1;
   int64_t issue = -1;
+  int slot = -1;
   int64_t put = -1;
 };
+
+// Virtual address on one address slot of a core's port
+uint64_t slotAddress(Vrdl_top& top, int slot) {
+  Bits addr = fromPort(top.core_lsu_addr_i, kAddrSlots * AddrIssue::kWidth);
+  Unpacker fields(addr.slice(slot * AddrIssue::kWidth, AddrIssue::kWidth));
+  fields.field(1);
+  fields.field(kQueuePtrWidth);
+  uint64_t base = fields.field(kXlen);
+  int64_t offset = static_cast<int64_t>(fields.field(kOffsetWidth) << 52) >> 52;
+  return base + static_cast<uint64_t>(offset);
+}
 
 }  // namespace
 
 // A snoop or an eviction of a line while a load to it is in each stage of pipe 2
 bool testPipe2SnoopStages(ClusterBench& bench, const TestOptions&) {
   const char* name = "pipe2_snoop_stages";
-  if (!slotPinning()) {
-    bench.fail("the core model cannot pin an address operand to a slot, so no round can be placed");
-    return false;
-  }
   enum Kind { kInvalidate, kShare, kEvict, kKinds };
   static const char* const kNames[kKinds] = {"SnpInv", "SnpShared", "eviction"};
   constexpr int kDelay = 16;
+  constexpr int kRoundAttempts = 40;
   startQuiet(bench);
   std::set<int> sets;
   SnoopRound round;
@@ -70,10 +79,13 @@ bool testPipe2SnoopStages(ClusterBench& bench, const TestOptions&) {
     Vrdl_top& top = bench.top(0);
     if (round.dispatch < 0 && bench.coreSample(0).dispatch_ready && top.core_lsu_dispatch_valid_i != 0) {
       round.dispatch = now;
-      round.release = now + kDelay + round.offset;
+      round.release = round.release == 0 ? 0 : now + kDelay + round.offset;
     }
-    if (round.issue < 0 && ((top.core_lsu_addr_valid_i >> kLoadPipeSlot) & 1) != 0) {
-      round.issue = now;
+    for (int slot = 0; slot < kAddrSlots; ++slot) {
+      if (round.issue < 0 && ((top.core_lsu_addr_valid_i >> slot) & 1) != 0 && slotAddress(top, slot) == round.va) {
+        round.issue = now;
+        round.slot = slot;
+      }
     }
     if (round.snoop < 0 && drive.snoop_valid && sample.snoop_ready) {
       round.snoop = now;
@@ -86,64 +98,76 @@ bool testPipe2SnoopStages(ClusterBench& bench, const TestOptions&) {
 
   int aligned = 0;
   int rounds = 0;
+  int attempts = 0;
   int evicted = 0;
   int index = 0;
   for (int kind = 0; kind < kKinds && !bench.failed(); ++kind) {
-    for (int offset = -3; offset <= 5 && !bench.failed(); ++offset, ++index) {
-      // Make the line dirty in core 0
-      uint64_t line = kPipeLines + static_cast<uint64_t>(index) * 64 * 65;
-      sets.insert(setOf(line));
-      round = SnoopRound();
-      armed = false;
-      std::vector<ProgramOp> own = {bench.store(0, line + 8), bench.load(0, line + 16)};
-      if (!bench.run({&own, nullptr}, 20000) || !bench.quiesce(16)) {
-        return false;
-      }
-
-      // Load on slot 2 with the snoop or the conflicting misses at the offset
-      round.kind = kind;
-      round.offset = offset;
-      round.line = line;
-      std::vector<ProgramOp> core0 = {pinned(bench.load(0, line + 8 * static_cast<uint64_t>(index % 8)), kLoadPipeSlot,
-                                             kDelay)};
-      std::vector<ProgramOp> core1;
-      if (kind == kInvalidate) {
-        phantomStore(bench, line + 24);
-      } else if (kind == kShare) {
-        core1.push_back(bench.load(1, line + 32));
-      } else {
-        // Two misses a cycle on slots 0 and 1, from 3 cycles before the offset, so that one of them evicts the line
-        for (int way = 1; way <= 8; ++way) {
-          uint64_t other = line + static_cast<uint64_t>(way) * 4096;
-          core0.push_back(pinned(bench.load(0, other), way % 2, kDelay + offset - 3 + (way - 1) / 2 - way / 2));
-        }
-        round.release = 0;
-      }
-      armed = true;
-      if (!bench.run({&core0, core1.empty() ? nullptr : &core1}, 20000) || !bench.quiesce(16)) {
-        return false;
-      }
+    for (int offset = -3; offset <= 5 && !bench.failed(); ++offset) {
       std::string label = std::string(kNames[kind]) + " offset " + std::to_string(offset);
-      if (kind == kEvict) {
-        evicted += round.put >= 0 ? 1 : 0;
-        std::printf("[%s] %s: load issued in cycle %ld, PutM of its line in cycle %ld\n", name, label.c_str(),
-                    static_cast<long>(round.issue), static_cast<long>(round.put));
-      } else {
-        bool met = round.snoop >= 0 && round.issue >= 0 && round.snoop - round.issue == offset;
-        aligned += met ? 1 : 0;
-        std::printf("[%s] %s: load issued on slot 2 in cycle %ld, snoop taken in cycle %ld%s\n", name, label.c_str(),
-                    static_cast<long>(round.issue), static_cast<long>(round.snoop), met ? "" : " (offset missed)");
-        if (round.snoop < 0) {
+      bool met = false;
+      for (int count = 0; count < kRoundAttempts && !met && !bench.failed(); ++count, ++index, ++attempts) {
+        // Make a new line dirty in core 0
+        uint64_t line = kPipeLines + static_cast<uint64_t>(index % 60) * 64 * 65 + static_cast<uint64_t>(index / 60) * 0x100000;
+        sets.insert(setOf(line));
+        round = SnoopRound();
+        armed = false;
+        std::vector<ProgramOp> own = {bench.store(0, line + 8), bench.load(0, line + 16)};
+        if (!bench.run({&own, nullptr}, 20000) || !bench.quiesce(16)) {
+          return false;
+        }
+
+        // Load on slot 2 with the snoop or the conflicting misses at the offset
+        round.offset = offset;
+        round.line = line;
+        std::vector<ProgramOp> core0 = {pinned(bench.load(0, line + 8 * static_cast<uint64_t>(index % 8)),
+                                               kLoadPipeSlot, kDelay)};
+        round.va = core0.front().vaddr();
+        std::vector<ProgramOp> core1;
+        if (kind == kInvalidate) {
+          phantomStore(bench, line + 24);
+        } else if (kind == kShare) {
+          core1.push_back(bench.load(1, line + 32));
+        } else {
+          // Two misses a cycle from 3 cycles before the offset, so that one of them evicts the line
+          for (int way = 1; way <= 8; ++way) {
+            core0.push_back(pinned(bench.load(0, line + static_cast<uint64_t>(way) * 4096), -1,
+                                   kDelay + offset - 3 + (way - 1) / 2 - way / 2));
+          }
+          round.release = 0;
+        }
+        armed = true;
+        if (!bench.run({&core0, core1.empty() ? nullptr : &core1}, 20000) || !bench.quiesce(16)) {
+          return false;
+        }
+        armed = false;
+        met = round.slot == kLoadPipeSlot && round.issue == round.dispatch + kDelay;
+        if (kind != kEvict && round.snoop < 0) {
           bench.fail(label + ": the snoop was never taken");
         }
+      }
+      if (!met) {
+        bench.fail(label + ": the load never went out on slot 2 in its cycle in " + std::to_string(kRoundAttempts) +
+                   " attempts");
+        break;
+      }
+      if (kind == kEvict) {
+        evicted += round.put >= 0 ? 1 : 0;
+        std::printf("[%s] %s: load issued on slot 2 in cycle %ld, PutM of its line in cycle %ld\n", name,
+                    label.c_str(), static_cast<long>(round.issue), static_cast<long>(round.put));
+      } else {
+        bool on_offset = round.snoop - round.issue == offset;
+        aligned += on_offset ? 1 : 0;
+        std::printf("[%s] %s: load issued on slot 2 in cycle %ld, snoop taken in cycle %ld%s\n", name,
+                    label.c_str(), static_cast<long>(round.issue), static_cast<long>(round.snoop),
+                    on_offset ? "" : " (offset missed)");
       }
       ++rounds;
     }
   }
-  armed = false;
   bench.setDriveHook(nullptr);
   bench.setPortHook(nullptr);
-  std::printf("[%s] %d rounds, %d snoops at their offset, %d evictions seen\n", name, rounds, aligned, evicted);
+  std::printf("[%s] %d rounds in %d attempts, %d snoops at their offset, %d evictions seen\n", name, rounds,
+              attempts, aligned, evicted);
   summary(bench);
   if (!settleAndCheck(bench, quietCore(), sets)) {
     return false;
@@ -155,10 +179,6 @@ bool testPipe2SnoopStages(ClusterBench& bench, const TestOptions&) {
 // SnpAckData under snoop response backpressure, and fills with their beats spread out
 bool testPipe2SnoopBackpressure(ClusterBench& bench, const TestOptions&) {
   const char* name = "pipe2_snoop_backpressure";
-  if (!slotPinning()) {
-    bench.fail("the core model cannot pin an address operand to a slot, so no round can be placed");
-    return false;
-  }
   struct Pattern {
     int before;
     int between;
@@ -195,11 +215,13 @@ bool testPipe2SnoopBackpressure(ClusterBench& bench, const TestOptions&) {
       drives[0].resp_valid = false;
     }
   });
+  int slot2_issues = 0;
   bench.setPortHook([&](int core, const L2Drive& drive, const L2Sample& sample) {
     if (core != 0) {
       return;
     }
     int64_t now = static_cast<int64_t>(bench.now());
+    slot2_issues += (bench.top(0).core_lsu_addr_valid_i >> kLoadPipeSlot) & 1;
     if (drive.resp_valid && sample.resp_ready && drive.resp.op != RESP_PUT_ACK && drive.resp.op != RESP_GRANT_M_CLEAN) {
       if (drive.resp.beat == 0) {
         beat0_fill = now;
@@ -282,8 +304,10 @@ bool testPipe2SnoopBackpressure(ClusterBench& bench, const TestOptions&) {
   }
   bench.setDriveHook(nullptr);
   bench.setPortHook(nullptr);
+  std::printf("[%s] %d rounds, %d addresses issued on slot 2 by core 0\n", name, rounds, slot2_issues);
   summary(bench);
-  return settleAndCheck(bench, quietCore(), sets);
+  return settleAndCheck(bench, quietCore(), sets) &&
+         reached(bench, slot2_issues >= 8, "eight slot 2 loads of core 0 waiting on spread fills");
 }
 
 const std::vector<ClusterTestEntry>& pipe2ClusterTests() {
