@@ -100,7 +100,8 @@ inline PortEvents trackedTick(Bench& bench, PortTracker& tracker) {
   events.put = taken && req.op == REQ_PUT_M && req.beat == 0;
   events.line = req.line_addr;
   if (top.l2_lsu_resp_valid_i && resp_ready) {
-    Unpacker fields(fromPort(top.l2_lsu_resp_i, ClusterResp::kWidth));
+    Bits resp = fromPort(top.l2_lsu_resp_i, ClusterResp::kWidth);
+    Unpacker fields(resp);
     uint8_t op = static_cast<uint8_t>(fields.field(3));
     fields.field(kTxnIdWidth);
     uint8_t beat = static_cast<uint8_t>(fields.field(1));
@@ -137,8 +138,12 @@ inline const Pass* lastPass(const PortTracker& tracker, size_t prog) {
 // Every load of the round retired the value program order gives
 inline bool checkValues(Bench& bench, const PortTracker& tracker, const std::vector<ProgramOp>& program, const Memory& image,
                  const std::string& label) {
+  // Loads behind a writing atomic are left to the core model, because the program-order helper applies
+  // plain stores only
+  bool atomic_seen = false;
   for (size_t i = 0; i < program.size(); ++i) {
-    if (!program[i].reads() || program[i].atomic != kPlain) {
+    atomic_seen = atomic_seen || (program[i].atomic != kPlain && program[i].writes());
+    if (!program[i].reads() || program[i].atomic != kPlain || atomic_seen) {
       continue;
     }
     const Pass* pass = lastPass(tracker, i);
@@ -153,11 +158,14 @@ inline bool checkValues(Bench& bench, const PortTracker& tracker, const std::vec
   return !bench.failed();
 }
 
-// Translated runs: the core model checks every value through the translation, so only the retire is required
+// Translated runs: the core model checks every value through the translation, so only the end of each op is required
 inline bool checkRetired(Bench& bench, const PortTracker& tracker, size_t count, const std::string& label) {
   for (size_t i = 0; i < count; ++i) {
+    // A faulting op writes back and is flushed by its trap instead
     const Pass* pass = lastPass(tracker, i);
-    check(bench, pass != nullptr && pass->retire_cycle >= 0, label, "op " + std::to_string(i) + " never retired");
+    bool trapped = pass != nullptr && pass->wb_cycle >= 0 && pass->flush_cycle >= 0;
+    check(bench, pass != nullptr && (pass->retire_cycle >= 0 || trapped), label,
+          "op " + std::to_string(i) + " neither retired nor trapped");
   }
   return !bench.failed();
 }

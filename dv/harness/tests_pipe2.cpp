@@ -254,6 +254,16 @@ bool testPipe2Forward(Bench& bench, const TestOptions& options) {
     Attempt attempt;
     attempt.build = [&]() {
       dw = hotLine(static_cast<int>(rng() % kHotLines)) + (rng() % 8) * 8;
+
+      // A store buffer round stores to a new line held in S, so that the store waits for its upgrade
+      if (kind == kStoreBuffer) {
+        dw = freshLine() + (rng() % 8) * 8;
+        static std::vector<ProgramOp> warm;
+        warm = numbered({memOp(pcs.fresh(), false, dw, 8)});
+        if (!bench.runProgram(warm, 20000) || !bench.idleFor(16)) {
+          return Round().done();
+        }
+      }
       image = bench.ref().memory();
       upgrade_sent = -1;
       upgrade_done = -1;
@@ -293,7 +303,14 @@ bool testPipe2Forward(Bench& bench, const TestOptions& options) {
       size_t load = round.program.size() - 1;
       const Pass* load_pass = lastPass(tracker, load);
       const Pass* older_pass = lastPass(tracker, older);
+      // The atomic has committed by now, so memory holds the value the load must return
       uint64_t expected = modelLoad(image, round.program, load);
+      if (kind == kOlderAmo || kind == kOlderSc) {
+        expected = 0;
+        for (int byte = 0; byte < 8; ++byte) {
+          expected |= static_cast<uint64_t>(bench.ref().memory().read(dw + static_cast<uint64_t>(byte))) << (8 * byte);
+        }
+      }
       check(bench, load_pass->wb_data == expected, label,
             "slot 2 load returned " + hexText(load_pass->wb_data) + ", program order gives " + hexText(expected));
       switch (kind) {
@@ -319,16 +336,17 @@ bool testPipe2Forward(Bench& bench, const TestOptions& options) {
         case kStoreBuffer:
           check(bench, load_pass->addr_cycle > older_pass->retire_cycle, label,
                 "load issued before the store retired, so the store was not in the store buffer");
-          buffer_hits += upgrade_done < 0 || load_pass->wb_cycle < upgrade_done ? 1 : 0;
+          buffer_hits += upgrade_sent >= 0 && (upgrade_done < 0 || load_pass->wb_cycle < upgrade_done) ? 1 : 0;
           break;
         default:
           break;
       }
       std::printf("[%s] %s: load issued in cycle %ld, wrote back %s in cycle %ld, older op wrote back in %ld, "
-                  "retired in %ld, upgrade done in %ld\n",
+                  "retired in %ld, upgrade sent in %ld and granted in %ld\n",
                   name, label.c_str(), static_cast<long>(load_pass->addr_cycle), hexText(load_pass->wb_data).c_str(),
                   static_cast<long>(load_pass->wb_cycle), static_cast<long>(older_pass->wb_cycle),
-                  static_cast<long>(older_pass->retire_cycle), static_cast<long>(upgrade_done));
+                  static_cast<long>(older_pass->retire_cycle), static_cast<long>(upgrade_sent),
+                  static_cast<long>(upgrade_done));
     };
     attempt.idle = 48;
     if (!placeRound(bench, label, attempt)) {
@@ -421,7 +439,7 @@ bool testPipe2FlushReset(Bench& bench, const TestOptions& options) {
     return false;
   }
 
-  // Flush from a slot 2 hit 0 to 5 cycles after its issue, with a slot 2 miss behind it
+  // Flush from a slot 2 hit 0 to 5 cycles after its issue, with a miss behind it
   int flushes = 0;
   for (int delay = 0; delay <= 5 && !bench.failed(); ++delay) {
     std::string label = "flush " + std::to_string(delay);
@@ -430,10 +448,11 @@ bool testPipe2FlushReset(Bench& bench, const TestOptions& options) {
     attempt.build = [&]() {
       flush_at = -1;
       Round round;
-      round.load(pcs, hotLine(delay) + 8, 8, -1, 1);
+      // Only the flushed load is placed, because the flush may come before the others issue
+      round.other(memOp(pcs.fresh(), false, hotLine(delay) + 8, 8));
       round.load(pcs, hotLine(delay + 1) + 16, 8, kLoadSlot, 1);
-      round.load(pcs, freshLine(), 8, kLoadSlot, 2);
-      round.load(pcs, hotLine(delay + 2) + 24, 4, -1, 1);
+      round.other(memOp(pcs.fresh(), false, freshLine(), 8));
+      round.other(memOp(pcs.fresh(), false, hotLine(delay + 2) + 24, 4));
       return round.done();
     };
     attempt.watch = [&](const PortEvents&, const PortTracker& tracker) {
@@ -450,9 +469,10 @@ bool testPipe2FlushReset(Bench& bench, const TestOptions& options) {
       flushes += flushed ? 1 : 0;
       check(bench, flushed, label, "the slot 2 load issued in cycle " + cycleText(target->addr_cycle) +
                                       " was not flushed by the flush asked in cycle " + cycleText(flush_at));
-      std::printf("[%s] %s: slot 2 load issued in cycle %ld, flushed in cycle %ld, wrote back %s before the flush\n",
-                  name, label.c_str(), static_cast<long>(target->addr_cycle), static_cast<long>(target->flush_cycle),
-                  target->wb_cycle >= 0 && target->wb_cycle <= target->flush_cycle ? "" : "nothing");
+      bool written = target->wb_cycle >= 0 && target->wb_cycle <= target->flush_cycle;
+      std::printf("[%s] %s: slot 2 load issued in cycle %ld, flushed in cycle %ld, %s\n", name, label.c_str(),
+                  static_cast<long>(target->addr_cycle), static_cast<long>(target->flush_cycle),
+                  written ? "after its writeback" : "before its writeback");
     };
     attempt.idle = 16;
     if (!placeRound(bench, label, attempt)) {
@@ -573,33 +593,39 @@ bool testPipe2LsuctlToggle(Bench& bench, const TestOptions& options) {
     writeCsr(bench, kCsrLsuctl, 1);
   }
 
-  // An operand issued on slot 2 and written back while the pipe is off went through pipe 0 or 1
+  // While the pipe is off, slot 2 carries only loads that entered pipe 2 before the setting took effect
   int off_issued = 0;
   int on_slot2 = 0;
+  int drained = 0;
   for (size_t i = 0; i < program.size(); ++i) {
     for (const Pass* pass : tracker.passes(i)) {
-      if (pass->is_store || pass->addr_slot != kLoadSlot || pass->wb_cycle < 0) {
+      if (pass->is_store || pass->wb_cycle < 0) {
         continue;
       }
       uint64_t issue = static_cast<uint64_t>(pass->addr_cycle);
       uint64_t written = static_cast<uint64_t>(pass->wb_cycle);
-      bool off_throughout = true;
-      for (uint64_t cycle = issue; cycle <= written; ++cycle) {
-        off_throughout = off_throughout && !bench.loadPipeOn(cycle);
+      uint64_t off_start = written + 1;
+      while (off_start > 0 && !bench.loadPipeOn(off_start - 1)) {
+        --off_start;
       }
-      if (off_throughout) {
+      bool written_off = off_start <= written;
+      if (written_off && pass->wb_slot == kLoadSlot) {
+        ++drained;
+        check(bench, issue < off_start, "op " + std::to_string(i),
+              "load issued in cycle " + std::to_string(issue) + " wrote back on slot 2 in cycle " +
+                  std::to_string(written) + ", while the load pipe has been off since cycle " +
+                  std::to_string(off_start));
+      }
+      if (pass->addr_slot == kLoadSlot && written_off && issue >= off_start) {
         ++off_issued;
-        check(bench, pass->wb_slot != kLoadSlot, "op " + std::to_string(i),
-              "load issued on slot 2 in cycle " + std::to_string(issue) +
-                  " with the load pipe off wrote back on slot 2 in cycle " + std::to_string(written));
-      } else if (bench.loadPipeOn(issue) && pass->wb_slot == kLoadSlot) {
+      } else if (pass->addr_slot == kLoadSlot && bench.loadPipeOn(issue) && pass->wb_slot == kLoadSlot) {
         ++on_slot2;
       }
     }
   }
   std::printf("[%s] %d toggles, %d slot 2 loads issued and written back while off, %d written back on slot 2 "
-              "while on\n",
-              name, toggles, off_issued, on_slot2);
+              "while on, %d slot 2 writebacks of loads in pipe 2 when it was turned off\n",
+              name, toggles, off_issued, on_slot2, drained);
   return finishRun(bench) &&
          check(bench, off_issued >= 20 && on_slot2 >= 20, "cover",
                "never reached: 20 slot 2 loads with the pipe off and 20 written back on slot 2 with it on");

@@ -43,7 +43,8 @@ struct SnoopRound {
 // Virtual address on one address slot of a core's port
 uint64_t slotAddress(Vrdl_top& top, int slot) {
   Bits addr = fromPort(top.core_lsu_addr_i, kAddrSlots * AddrIssue::kWidth);
-  Unpacker fields(addr.slice(slot * AddrIssue::kWidth, AddrIssue::kWidth));
+  Bits slot_bits = addr.slice(slot * AddrIssue::kWidth, AddrIssue::kWidth);
+  Unpacker fields(slot_bits);
   fields.field(1);
   fields.field(kQueuePtrWidth);
   uint64_t base = fields.field(kXlen);

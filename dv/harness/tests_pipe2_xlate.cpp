@@ -68,11 +68,13 @@ bool testPipe2DtlbMiss(Bench& bench, const TestOptions& options) {
     int open = 0;
     int most_open = 0;
     int walks = 0;
+    int64_t first_response = -1;
     Attempt attempt;
     attempt.build = [&]() {
       open = 0;
       most_open = 0;
       walks = 0;
+      first_response = -1;
       Round round;
       if (!emptyTlb(bench)) {
         return round.done();
@@ -92,6 +94,9 @@ bool testPipe2DtlbMiss(Bench& bench, const TestOptions& options) {
     };
     attempt.watch = [&](const PortEvents& events, const PortTracker&) {
       open -= events.walk_resp ? 1 : 0;
+      if (events.walk_resp && first_response < 0) {
+        first_response = static_cast<int64_t>(bench.now()) - 1;
+      }
       if (events.walk) {
         ++open;
         ++walks;
@@ -105,7 +110,11 @@ bool testPipe2DtlbMiss(Bench& bench, const TestOptions& options) {
       check(bench, walks == expected, label, std::to_string(walks) + " walks for " + std::to_string(expected) + " pages");
       std::string slots;
       for (size_t age = 0; age < 3; ++age) {
-        slots += std::to_string(tracker.passes(age).front()->addr_slot);
+        const Pass* pass = tracker.passes(age).front();
+        slots += std::to_string(pass->addr_slot);
+        check(bench, pass->wb_cycle > first_response, label,
+              "access of age " + std::to_string(age) + " wrote back in cycle " + cycleText(pass->wb_cycle) +
+                  ", before the first walk response in cycle " + cycleText(first_response));
       }
       std::printf("[%s] %s: slots by age %s, %d walks, at most %d in flight\n", name, label.c_str(), slots.c_str(),
                   walks, most_open);
