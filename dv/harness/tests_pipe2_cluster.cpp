@@ -238,6 +238,8 @@ bool testPipe2SnoopBackpressure(ClusterBench& bench, const TestOptions&) {
   });
 
   int rounds = 0;
+  int close_fills = 0;
+  int spread_fills = 0;
   for (const Pattern& chosen : kPatterns) {
     if (bench.failed()) {
       break;
@@ -269,6 +271,7 @@ bool testPipe2SnoopBackpressure(ClusterBench& bench, const TestOptions&) {
 
     // Core 1 reads it, which takes the dirty line from core 0 with SnpAckData
     std::vector<ProgramOp> reader = {bench.load(1, line), bench.load(1, line + 56)};
+    reader[1].dep_base = 0;
     if (!bench.run({nullptr, &reader}, 20000) || !bench.quiesce(16)) {
       return false;
     }
@@ -298,6 +301,8 @@ bool testPipe2SnoopBackpressure(ClusterBench& bench, const TestOptions&) {
     std::string gaps;
     for (int64_t gap : fill_gaps) {
       gaps += " " + std::to_string(gap);
+      close_fills += gap <= 1 ? 1 : 0;
+      spread_fills += gap >= 3 ? 1 : 0;
     }
     std::printf("[%s] %s: ready low %d cycles before beat 0 and %d between, fill gaps%s, SnpAckData matches the L2\n",
                 name, label.c_str(), held_before, held_between, gaps.c_str());
@@ -305,10 +310,13 @@ bool testPipe2SnoopBackpressure(ClusterBench& bench, const TestOptions&) {
   }
   bench.setDriveHook(nullptr);
   bench.setPortHook(nullptr);
-  std::printf("[%s] %d rounds, %d addresses issued on slot 2 by core 0\n", name, rounds, slot2_issues);
+  std::printf("[%s] %d rounds, %d addresses issued on slot 2 by core 0, %d fills with beats at most a cycle apart "
+              "and %d with three cycles or more between them\n",
+              name, rounds, slot2_issues, close_fills, spread_fills);
   summary(bench);
   return settleAndCheck(bench, quietCore(), sets) &&
-         reached(bench, slot2_issues >= 8, "eight slot 2 loads of core 0 waiting on spread fills");
+         reached(bench, slot2_issues >= 8, "eight slot 2 loads of core 0 waiting on spread fills") &&
+         reached(bench, close_fills > 0 && spread_fills > 0, "fill beats a cycle apart and three or more apart");
 }
 
 const std::vector<ClusterTestEntry>& pipe2ClusterTests() {
