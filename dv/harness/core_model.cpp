@@ -1057,7 +1057,7 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
   // and gives slot 2 to the next load, as a scheduler would once both other pipes are busy.
   size_t count = 0;
   bool taken[kAddrSlots] = {};
-  int open_slots = std::min(config_.address_slots, kAddrSlots);
+  int open_slots = std::min({config_.address_slots, slot_limit_, kAddrSlots});
   for (size_t ready : addr_ready) {
     if (static_cast<int>(count) == open_slots) {
       break;

@@ -198,6 +198,8 @@ class CoreModel {
   void notePredictedMode() { predicted_mode_seen_ = true; }
   // No address is issued while held, so that dispatch can run ahead of the operands
   void holdAddresses(bool hold) { hold_addresses_ = hold; }
+  // Run-wide cap on the address slots, over every configuration a test sets
+  void limitAddressSlots(int slots) { slot_limit_ = slots; }
 
   // Restart after a reset of the LSU
   void reset();
@@ -338,6 +340,7 @@ class CoreModel {
   StallCounters stalls_;
   bool retire_held_ = false;
   bool hold_addresses_ = false;
+  int slot_limit_ = kAddrSlots;
   bool flush_since_dispatch_ = false;
   bool restart_pending_ = false;
   int64_t highest_prog_ = -1;

@@ -19,7 +19,7 @@
 namespace {
 
 void usage() {
-  std::printf("usage: rdl_tb TEST [--seed N] [verilator plusargs]\n");
+  std::printf("usage: rdl_tb TEST [--seed N] [--address-slots 2] [verilator plusargs]\n");
   std::printf("       rdl_tb kernel --trace FILE [--name NAME] [--seed N] [--xlate sv39|sv48]\n");
   std::printf("tests:");
   for (const rdl::TestEntry& entry : rdl::testList()) {
@@ -106,6 +106,8 @@ int main(int argc, char** argv) {
       options.log_to = std::stoull(argv[++i]);
     } else if (arg == "--status-grace" && i + 1 < argc) {
       options.status_grace = std::stoull(argv[++i]);
+    } else if (arg == "--address-slots" && i + 1 < argc) {
+      options.address_slots = std::stoi(argv[++i]);
     } else if (arg == "--clean-upgrades") {
       options.clean_upgrades = true;
     } else if (arg == "--continue-on-assert") {
@@ -178,6 +180,9 @@ int main(int argc, char** argv) {
       std::printf("[%s] seed %lu\n", test.c_str(), static_cast<unsigned long>(options.seed));
       rdl::ClusterBench bench(full_name, options.seed, cluster->cores, context.get());
       bench.setStopOnAssert(options.stop_on_assert);
+      for (int index = 0; index < bench.cores(); ++index) {
+        bench.core(index).limitAddressSlots(options.address_slots);
+      }
       passed = cluster->run(bench, options);
       reason = bench.failure();
       saveCoverage(*context, 0);
@@ -200,6 +205,7 @@ int main(int argc, char** argv) {
         }
         bench.setPortLog(options.log_from, options.log_to);
         bench.setStatusGrace(options.status_grace);
+        bench.core().limitAddressSlots(options.address_slots);
         passed = entry->run(bench, options);
         reason = bench.failure();
         saveCoverage(*context, 0);

@@ -17,6 +17,7 @@ struct TestOptions {
   uint64_t status_grace = 1;
   uint64_t log_from = 1;
   uint64_t log_to = 0;
+  int address_slots = kAddrSlots;
 };
 
 struct TestEntry {
