@@ -19,7 +19,7 @@
 namespace {
 
 void usage() {
-  std::printf("usage: rdl_tb TEST [--seed N] [verilator plusargs]\n");
+  std::printf("usage: rdl_tb TEST [--seed N] [--address-slots 2] [verilator plusargs]\n");
   std::printf("       rdl_tb kernel --trace FILE [--name NAME] [--seed N] [--xlate sv39|sv48]\n");
   std::printf("tests:");
   for (const rdl::TestEntry& entry : rdl::testList()) {
@@ -114,6 +114,8 @@ int main(int argc, char** argv) {
       options.log_to = std::stoull(argv[++i]);
     } else if (arg == "--status-grace" && i + 1 < argc) {
       options.status_grace = std::stoull(argv[++i]);
+    } else if (arg == "--address-slots" && i + 1 < argc) {
+      options.address_slots = std::stoi(argv[++i]);
     } else if (arg == "--clean-upgrades") {
       options.clean_upgrades = true;
     } else if (arg == "--continue-on-assert") {
@@ -158,10 +160,13 @@ int main(int argc, char** argv) {
           saveCoverage(*context, 0);
         }
       } else {
-        // Each predictor mode runs on a fresh bench and context, because the kernel changes memory
+        // Each predictor mode runs with the load pipe on, then off, each run on a fresh bench and
+        // context, because the kernel changes memory
         passed = true;
-        for (uint64_t mode = 0; mode < 3 && passed; ++mode) {
-          if (mode > 0) {
+        for (uint64_t run = 0; run < 6 && passed; ++run) {
+          uint64_t mode = run / 2;
+          bool load_pipe = run % 2 == 0;
+          if (run > 0) {
             context = std::make_unique<VerilatedContext>();
             context->commandArgs(argc, argv);
             context->fatalOnError(false);
@@ -169,9 +174,9 @@ int main(int argc, char** argv) {
           rdl::Bench bench(full_name, options.seed, trace.memory, context.get());
           bench.setStopOnAssert(options.stop_on_assert);
           bench.setPortLog(options.log_from, options.log_to);
-          passed = rdl::runKernel(bench, trace, mode);
+          passed = rdl::runKernel(bench, trace, mode, load_pipe);
           reason = bench.failure();
-          saveCoverage(*context, mode);
+          saveCoverage(*context, run);
           if (context->gotError() && reason.empty()) {
             passed = false;
             reason = "assertion failed in the design (run went on, no other check failed)";
@@ -183,6 +188,9 @@ int main(int argc, char** argv) {
       std::printf("[%s] seed %lu\n", test.c_str(), static_cast<unsigned long>(options.seed));
       rdl::ClusterBench bench(full_name, options.seed, cluster->cores, context.get());
       bench.setStopOnAssert(options.stop_on_assert);
+      for (int index = 0; index < bench.cores(); ++index) {
+        bench.core(index).limitAddressSlots(options.address_slots);
+      }
       passed = cluster->run(bench, options);
       reason = bench.failure();
       saveCoverage(*context, 0);
@@ -205,6 +213,7 @@ int main(int argc, char** argv) {
         }
         bench.setPortLog(options.log_from, options.log_to);
         bench.setStatusGrace(options.status_grace);
+        bench.core().limitAddressSlots(options.address_slots);
         passed = entry->run(bench, options);
         reason = bench.failure();
         saveCoverage(*context, 0);
