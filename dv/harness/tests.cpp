@@ -1678,6 +1678,7 @@ const std::vector<TestEntry>& testList() {
     tests.insert(tests.end(), wideTests().begin(), wideTests().end());
     tests.insert(tests.end(), drainTests().begin(), drainTests().end());
     tests.insert(tests.end(), loadPipeTests().begin(), loadPipeTests().end());
+    tests.insert(tests.end(), pipe2Tests().begin(), pipe2Tests().end());
   }
   return tests;
 }

@@ -17,6 +17,7 @@ struct TestOptions {
   uint64_t status_grace = 1;
   uint64_t log_from = 1;
   uint64_t log_to = 0;
+  int address_slots = kAddrSlots;
 };
 
 struct TestEntry {
@@ -107,5 +108,9 @@ const std::vector<TestEntry>& drainTests();
 // Load pipe figures (tests_loadpipe.cpp)
 const std::vector<TestEntry>& loadPipeTests();
 const std::vector<ClusterTestEntry>& drainClusterTests();
+
+// Load pipe (tests_pipe2.cpp, tests_pipe2_cluster.cpp)
+const std::vector<TestEntry>& pipe2Tests();
+const std::vector<ClusterTestEntry>& pipe2ClusterTests();
 
 }  // namespace rdl
