@@ -1002,7 +1002,12 @@ bool sweepTest(ClusterBench& bench, Path path, bool snoops, bool both_states, bo
   L2Config l2 = quietL2();
   l2.grant_shared_prob = 0.0;
   bench.l2().setConfig(l2);
-  bench.setCoreConfig(quietCore());
+
+  // Keep the sweep on address slots 0 and 1, because its delays spread the misses over the first
+  // 20 cycles after the retire with the issue timing of two slots only
+  CoreConfig core = quietCore();
+  core.address_slots = 2;
+  bench.setCoreConfig(core);
   bench.reset(5);
   SweepStats stats;
   int index = 0;
