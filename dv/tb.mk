@@ -90,6 +90,7 @@ $(DV_BIN): $(DV_OBJ)/Vrdl_top.mk $(DV_HARNESS)
 	@echo "[dv] harness built"
 
 # Each list line: name, test, seed, then plusargs for the simulator
+# Each log ends with the test's wall time in seconds, which the summary ranks
 # DV_TESTS names the lines to run, all of them when it is empty.
 test-top: $(DV_BIN)
 	@mkdir -p $(DV_BUILD)/logs
@@ -104,13 +105,15 @@ test-top: $(DV_BIN)
 	@cat $(DV_BUILD)/tests.txt | \
 	  xargs -P $(DV_JOBS) -L 1 sh -c 'name=$$0; test=$$1; seed=$$2; shift 2; \
 	    log=$(DV_BUILD)/logs/$$name.log; \
+	    begin=$$(date +%s); \
 	    timeout $(DV_TEST_TIMEOUT) $(COVERAGE_RUN) $(DV_BIN) $$test --seed $$seed --as $$name "$$@" > $$log 2>&1; \
 	    status=$$?; \
 	    if ! grep -q "^TEST top\.$$name " $$log; then \
 	      if [ $$status -eq 124 ]; then reason="time-out after $(DV_TEST_TIMEOUT) s"; \
 	      else reason="no result line, exit status $$status"; fi; \
 	      echo "TEST top.$$name FAIL $$reason" >> $$log; fi; \
-	    grep -E "^(TEST|MEASURE) " $$log'
+	    echo "WALL top.$$name $$(( $$(date +%s) - begin )) s" >> $$log; \
+	    grep -E "^(TEST|MEASURE|WALL) " $$log'
 	@$(DV_DIR)/tests/tally.sh $(DV_BUILD)/logs $(DV_BUILD)/tests.txt
 
 test-kernels: $(DV_BIN) $(foreach k,$(KERNELS),$(BUILD)/kernels/$(k).checked)
@@ -119,11 +122,13 @@ test-kernels: $(DV_BIN) $(foreach k,$(KERNELS),$(BUILD)/kernels/$(k).checked)
 	@status=0; for k in $(KERNELS); do \
 	  log=$(DV_BUILD)/logs/kernel_$$k.log; \
 	  echo "[dv] kernel $$k"; \
+	  begin=$$(date +%s); \
 	  timeout $(DV_KERNEL_TIMEOUT) $(COVERAGE_RUN) $(DV_BIN) kernel --trace $(BUILD)/kernels/$$k.trace --name $$k > $$log 2>&1; \
 	  rc=$$?; \
 	  if ! grep -q "^TEST top\.kernel_$$k " $$log; then \
 	    echo "TEST top.kernel_$$k FAIL no result line, exit status $$rc" >> $$log; fi; \
-	  grep -E "^(TEST|KERNEL|MEASURE) " $$log; \
+	  echo "WALL top.kernel_$$k $$(( $$(date +%s) - begin )) s" >> $$log; \
+	  grep -E "^(TEST|KERNEL|MEASURE|WALL) " $$log; \
 	  grep -q "^TEST top\.kernel_$$k PASS" $$log || status=1; \
 	done; \
 	$(PYTHON) $(DV_DIR)/scripts/kernel_figures.py $(DV_BUILD)/logs $(KERNELS) || status=1; \

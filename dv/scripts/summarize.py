@@ -6,6 +6,8 @@ import sys
 from pathlib import Path
 
 RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL)(.*)$")
+WALL = re.compile(r"^WALL (\S+) (\d+) s$")
+LONGEST = 10
 
 
 def load_known(folder):
@@ -28,6 +30,7 @@ def main():
         return 2
     known = load_known(Path(sys.argv[1]))
     results = {}
+    walls = {}
     for log in sys.argv[2:]:
         path = Path(log)
         if not path.exists():
@@ -37,9 +40,16 @@ def main():
             match = RESULT.match(line.strip())
             if match:
                 results[match.group(1)] = (match.group(2), match.group(3).strip())
+            match = WALL.match(line.strip())
+            if match:
+                walls[match.group(1)] = int(match.group(2))
     passed = sorted(name for name, (state, _) in results.items() if state == "PASS")
     failed = sorted(name for name, (state, _) in results.items() if state == "FAIL")
     unexpected = [name for name in failed if name not in known]
+    if walls:
+        print(f"longest of {len(walls)} timed tests:")
+        for name in sorted(walls, key=lambda name: (-walls[name], name))[:LONGEST]:
+            print(f"  {walls[name]:5d} s  {name}")
     for name in failed:
         tag = "known issue" if name in known else "NEW FAILURE"
         print(f"failed ({tag}): {name} {results[name][1]}")
