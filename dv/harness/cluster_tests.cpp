@@ -96,9 +96,71 @@ struct LitmusRun {
   bool same_line_some = true;
 };
 
+// Random choices of one litmus iteration. The bench draws nothing else while a shape runs, so a shape
+// can be skipped by drawing its plans alone, and the shapes after it stay those of a whole run.
+struct IterationPlan {
+  std::vector<int> cores;
+  std::vector<uint64_t> address;
+  std::vector<uint64_t> delays;
+  int reader = 0;
+  std::vector<std::vector<bool>> final_reads;
+};
+
+IterationPlan planIteration(std::mt19937_64& rng, int core_count, int threads, int vars) {
+  IterationPlan plan;
+
+  // Threads on random cores, variables on a few lines in two sets, sometimes one line
+  std::vector<int>& cores = plan.cores;
+  cores.resize(core_count);
+  for (int i = 0; i < core_count; ++i) {
+    cores[i] = i;
+  }
+  std::shuffle(cores.begin(), cores.end(), rng);
+  std::vector<uint64_t>& address = plan.address;
+  address.resize(vars);
+  bool one_line = chance(rng, 0.25);
+  uint64_t first_line = kSharedBase + (rng() % 3) * 64 + (rng() % 2) * 4096;
+  for (int var = 0; var < vars; ++var) {
+    uint64_t line = one_line || var == 0 ? first_line : kSharedBase + 0x200 + (rng() % 3) * 64 + (rng() % 2) * 4096;
+    address[var] = line + static_cast<uint64_t>(one_line ? var : rng() % 8) * 8;
+    if (var > 0 && address[var] == address[0]) {
+      address[var] += 8;
+    }
+  }
+
+  // Threads race within 63 cycles, or in a third of the iterations start one after another in a
+  // random order, far enough apart to give the serial outcomes
+  plan.delays.assign(core_count, 0);
+  bool serial = chance(rng, 1.0 / 3.0);
+  std::vector<int> order(threads);
+  for (int thread = 0; thread < threads; ++thread) {
+    order[thread] = thread;
+  }
+  std::shuffle(order.begin(), order.end(), rng);
+  for (int thread = 0; thread < threads; ++thread) {
+    plan.delays[cores[thread]] = serial ? kSerialGap * static_cast<uint64_t>(order[thread]) + rng() % 32 : rng() % 64;
+  }
+
+  // Final values, read by one core; the others read some of them too
+  plan.reader = static_cast<int>(rng() % core_count);
+  plan.final_reads.assign(core_count, std::vector<bool>(vars, false));
+  for (int core = 0; core < core_count; ++core) {
+    for (int var = 0; var < vars; ++var) {
+      plan.final_reads[core][var] = core == plan.reader || chance(rng, 0.3);
+    }
+  }
+  return plan;
+}
+
+// Draw what the iterations of a shape would draw, without running them
+void skipShape(ClusterBench& bench, const LitmusShape& shape, int iterations) {
+  for (int iteration = 0; iteration < iterations; ++iteration) {
+    planIteration(bench.rng(), bench.cores(), static_cast<int>(shape.threads.size()), shape.vars);
+  }
+}
+
 bool runShape(ClusterBench& bench, const LitmusShape& shape, const LitmusModel& model, int iterations,
               std::map<uint64_t, uint16_t>& current, std::map<LitmusOutcome, int>& seen) {
-  std::mt19937_64& rng = bench.rng();
   const auto& events = model.events();
   int threads = static_cast<int>(shape.threads.size());
   std::map<std::pair<int, int64_t>, uint64_t> values;
@@ -107,22 +169,9 @@ bool runShape(ClusterBench& bench, const LitmusShape& shape, const LitmusModel& 
   });
 
   for (int iteration = 0; iteration < iterations && !bench.failed(); ++iteration) {
-    // Threads on random cores, variables on a few lines in two sets, sometimes one line
-    std::vector<int> cores(bench.cores());
-    for (int i = 0; i < bench.cores(); ++i) {
-      cores[i] = i;
-    }
-    std::shuffle(cores.begin(), cores.end(), rng);
-    std::vector<uint64_t> address(shape.vars);
-    bool one_line = chance(rng, 0.25);
-    uint64_t first_line = kSharedBase + (rng() % 3) * 64 + (rng() % 2) * 4096;
-    for (int var = 0; var < shape.vars; ++var) {
-      uint64_t line = one_line || var == 0 ? first_line : kSharedBase + 0x200 + (rng() % 3) * 64 + (rng() % 2) * 4096;
-      address[var] = line + static_cast<uint64_t>(one_line ? var : rng() % 8) * 8;
-      if (var > 0 && address[var] == address[0]) {
-        address[var] += 8;
-      }
-    }
+    IterationPlan plan = planIteration(bench.rng(), bench.cores(), threads, shape.vars);
+    const std::vector<int>& cores = plan.cores;
+    const std::vector<uint64_t>& address = plan.address;
 
     // Programs, with the store id of each store event
     std::vector<std::vector<ProgramOp>> programs(bench.cores());
@@ -151,34 +200,24 @@ bool runShape(ClusterBench& bench, const LitmusShape& shape, const LitmusModel& 
       programs[core].push_back(op);
     }
     std::vector<const std::vector<ProgramOp>*> pointers(bench.cores(), nullptr);
-    // Threads race within 63 cycles, or in a third of the iterations start one after another in a
-    // random order, far enough apart to give the serial outcomes
-    std::vector<uint64_t> delays(bench.cores(), 0);
-    bool serial = chance(rng, 1.0 / 3.0);
-    std::vector<int> order(threads);
-    for (int thread = 0; thread < threads; ++thread) {
-      order[thread] = thread;
-    }
-    std::shuffle(order.begin(), order.end(), rng);
     for (int thread = 0; thread < threads; ++thread) {
       pointers[cores[thread]] = &programs[cores[thread]];
-      delays[cores[thread]] = serial ? kSerialGap * static_cast<uint64_t>(order[thread]) + rng() % 32 : rng() % 64;
     }
-    if (!bench.run(pointers, 200000, delays) || !bench.quiesce(24)) {
+    if (!bench.run(pointers, 200000, plan.delays) || !bench.quiesce(24)) {
       break;
     }
 
-    // Final values, read by one core; the others read some of them too
+    // Read the final values
     std::vector<std::vector<ProgramOp>> finals(bench.cores());
-    int reader = static_cast<int>(rng() % bench.cores());
+    int reader = plan.reader;
     std::vector<int64_t> final_seq(shape.vars);
     for (int core = 0; core < bench.cores(); ++core) {
       for (int var = 0; var < shape.vars; ++var) {
+        if (plan.final_reads[core][var]) {
+          finals[core].push_back(bench.load(core, address[var]));
+        }
         if (core == reader) {
-          finals[core].push_back(bench.load(core, address[var]));
           final_seq[var] = finals[core].back().seq;
-        } else if (chance(rng, 0.3)) {
-          finals[core].push_back(bench.load(core, address[var]));
         }
       }
     }
@@ -396,18 +435,63 @@ bool testLitmusFences(ClusterBench& bench, const TestOptions&) {
   return runShapes(bench, static_cast<int>(shapes.size()), 60, true, [&](int index) { return shapes[index]; });
 }
 
-bool litmusMix(ClusterBench& bench, bool fences, bool atomics) {
-  startCluster(bench, litmusCore(), litmusL2());
-  int shapes = 20;
-  std::printf("[%s] %d random shapes%s on %d cores, 30 iterations each\n", bench.name().c_str(), shapes,
-              atomics ? " with fences and atomics" : fences ? " with fences" : "", bench.cores());
-  return runShapes(bench, shapes, 30, false,
-                   [&](int index) { return randomShape(bench.rng(), index, fences, atomics); });
+// One line per thread, in program order
+std::string describeShape(const LitmusShape& shape) {
+  static const char* const kSets[] = {"", "w", "r", "rw"};
+  std::ostringstream text;
+  for (size_t thread = 0; thread < shape.threads.size(); ++thread) {
+    text << (thread == 0 ? "" : " | ");
+    for (size_t index = 0; index < shape.threads[thread].size(); ++index) {
+      const LitmusOp& op = shape.threads[thread][index];
+      const char* var = op.var == 0 ? " x" : " y";
+      text << (index == 0 ? "" : "; ");
+      switch (op.kind) {
+        case LitmusOp::kLoad: text << "ld" << var; break;
+        case LitmusOp::kStore: text << "st" << var; break;
+        case LitmusOp::kFence: text << "fence " << kSets[op.pred & 3] << "," << kSets[op.succ & 3]; break;
+        case LitmusOp::kAmo: text << "amoswap" << (op.aq ? ".aq" : "") << (op.rl ? ".rl" : "") << var; break;
+        case LitmusOp::kLr: text << "lr" << (op.aq ? ".aq" : "") << (op.rl ? ".rl" : "") << var; break;
+        case LitmusOp::kSc: text << "sc" << (op.aq ? ".aq" : "") << (op.rl ? ".rl" : "") << var; break;
+      }
+    }
+  }
+  return text.str();
 }
 
-bool testLitmusMix(ClusterBench& bench, const TestOptions&) { return litmusMix(bench, false, false); }
-bool testLitmusFenceMix(ClusterBench& bench, const TestOptions&) { return litmusMix(bench, true, false); }
-bool testLitmusAtomicMix(ClusterBench& bench, const TestOptions&) { return litmusMix(bench, true, true); }
+// A run of the 20 shapes of a seed, or of the part that --shapes selects. The shapes before the part
+// are drawn and skipped, so each shape is the one that a whole run with that seed would have.
+bool litmusMix(ClusterBench& bench, const TestOptions& options, bool fences, bool atomics) {
+  constexpr int kShapes = 20;
+  constexpr int kIterations = 30;
+  startCluster(bench, litmusCore(), litmusL2());
+  int first = std::min(options.shape_first, kShapes);
+  int count = options.shape_count == 0 ? kShapes - first : std::min(options.shape_count, kShapes - first);
+  if (count <= 0) {
+    bench.fail("no shapes selected of the " + std::to_string(kShapes) + " of a mix");
+    return false;
+  }
+  std::printf("[%s] random shapes %d to %d of %d%s on %d cores, %d iterations each\n", bench.name().c_str(), first,
+              first + count - 1, kShapes, atomics ? " with fences and atomics" : fences ? " with fences" : "",
+              bench.cores(), kIterations);
+
+  // Skip the shapes before the part
+  for (int index = 0; index < first; ++index) {
+    skipShape(bench, randomShape(bench.rng(), index, fences, atomics), kIterations);
+  }
+  return runShapes(bench, count, kIterations, false, [&](int index) {
+    LitmusShape shape = randomShape(bench.rng(), first + index, fences, atomics);
+    std::printf("[%s] %s: %s\n", bench.name().c_str(), shape.name.c_str(), describeShape(shape).c_str());
+    return shape;
+  });
+}
+
+bool testLitmusMix(ClusterBench& bench, const TestOptions& options) { return litmusMix(bench, options, false, false); }
+bool testLitmusFenceMix(ClusterBench& bench, const TestOptions& options) {
+  return litmusMix(bench, options, true, false);
+}
+bool testLitmusAtomicMix(ClusterBench& bench, const TestOptions& options) {
+  return litmusMix(bench, options, true, true);
+}
 
 // Directed snoop tests
 

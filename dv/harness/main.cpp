@@ -19,7 +19,7 @@
 namespace {
 
 void usage() {
-  std::printf("usage: rdl_tb TEST [--seed N] [verilator plusargs]\n");
+  std::printf("usage: rdl_tb TEST [--seed N] [--shapes FIRST COUNT] [verilator plusargs]\n");
   std::printf("       rdl_tb kernel --trace FILE [--name NAME] [--seed N] [--xlate sv39|sv48]\n");
   std::printf("tests:");
   for (const rdl::TestEntry& entry : rdl::testList()) {
@@ -104,6 +104,9 @@ int main(int argc, char** argv) {
     } else if (arg == "--log-ports" && i + 2 < argc) {
       options.log_from = std::stoull(argv[++i]);
       options.log_to = std::stoull(argv[++i]);
+    } else if (arg == "--shapes" && i + 2 < argc) {
+      options.shape_first = std::stoi(argv[++i]);
+      options.shape_count = std::stoi(argv[++i]);
     } else if (arg == "--status-grace" && i + 1 < argc) {
       options.status_grace = std::stoull(argv[++i]);
     } else if (arg == "--clean-upgrades") {

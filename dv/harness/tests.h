@@ -17,6 +17,9 @@ struct TestOptions {
   uint64_t status_grace = 1;
   uint64_t log_from = 1;
   uint64_t log_to = 0;
+  // Part of a litmus mix to run, from its first shape; a count of 0 runs to the last shape
+  int shape_first = 0;
+  int shape_count = 0;
 };
 
 struct TestEntry {
