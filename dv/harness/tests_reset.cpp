@@ -181,7 +181,54 @@ bool resetInClear(Bench& bench) {
   return false;
 }
 
-// Resets of 1 to 3 cycles in predicted-mode traffic; every reset returns the predictor to conservative mode
+// Sweep cycle, from 0, on which the reset during a table clear starts. Any 64 consecutive seeds that
+// begin at an even one place it on each of the 64 cycles once.
+uint64_t clearResetOffset(uint64_t seed) { return (seed / 2 * 37 + seed % 2 * 32) % CsrModel::kSweepCycles; }
+
+// Request a table clear and run to the chosen cycle of its sweep. Retire and grants are held from the
+// request on, so the ops and the miss in flight when the request is made are still there at the reset.
+void runIntoClear(Bench& bench, const CoreConfig& core, uint64_t mode, uint64_t offset) {
+  CoreConfig held_core = core;
+  held_core.retire_stall_prob = 1.0;
+  bench.core().setConfig(held_core);
+  L2Config held_l2;
+  held_l2.resp_stall_prob = 1.0;
+  bench.l2().setConfig(held_l2);
+
+  // Request the clear, keeping the mode
+  CsrReq write;
+  write.write = true;
+  write.addr = 0x7C0;
+  write.wdata = 0x103;
+  bench.queueCsr(write);
+  bench.tick();
+  uint64_t start = bench.csrLog().back().cycle + CsrModel::kClearStartDelay;
+  uint64_t target = start + offset;
+  std::printf("[reset_predicted_mode] table clear requested at cycle %lu in mode %lu, reset placed on cycle %lu of "
+              "its sweep (%lu)\n",
+              static_cast<unsigned long>(bench.csrLog().back().cycle), static_cast<unsigned long>(mode),
+              static_cast<unsigned long>(offset), static_cast<unsigned long>(target));
+
+  // Read the sweep state two cycles before the reset, where that cycle is in the sweep
+  CsrReq read;
+  read.addr = 0x7C0;
+  while (bench.now() < target && !bench.failed()) {
+    if (offset >= 2 && bench.now() + 3 == target) {
+      bench.queueCsr(read);
+    }
+    bench.tick();
+  }
+  if (offset >= 2 && !bench.failed()) {
+    const CsrRecord& last = bench.csrLog().back();
+    std::printf("[reset_predicted_mode] rdl_mdpctl %s for cycle %lu of the sweep\n", hex(last.resp.rdata).c_str(),
+                static_cast<unsigned long>(offset - 2));
+    if (!last.answered || (last.resp.rdata & 0x100) == 0) {
+      bench.fail("rdl_mdpctl read two cycles before the reset did not show the table clear running");
+    }
+  }
+}
+
+// Resets of 1 to 4 cycles in predicted-mode traffic; every reset returns the predictor to conservative mode
 bool testResetPredictedMode(Bench& bench, const TestOptions& options) {
   uint64_t mode = options.seed % 2 == 1 ? 1 : 2;
   std::mt19937_64 rng(options.seed);
@@ -201,16 +248,24 @@ bool testResetPredictedMode(Bench& bench, const TestOptions& options) {
 
   // Programs outlive their round, because the core runs on until the next reset
   std::vector<std::vector<ProgramOp>> programs(5);
+  uint64_t offset = clearResetOffset(options.seed);
   for (int round = 0; round < 5 && !bench.failed(); ++round) {
     int length = round == 4 ? 4 : 1 + round % 3;
     if (round > 0) {
       cover.aim(bench, round % 2 == 0, 2000);
-      cover.before(bench);
     }
     if (round == 3) {
+      runIntoClear(bench, core, mode, offset);
       clear_reset = resetInClear(bench);
     }
+    if (round > 0) {
+      cover.before(bench);
+    }
     bench.reset(length);
+    if (round == 3) {
+      bench.core().setConfig(core);
+      bench.l2().setConfig(L2Config());
+    }
     uint64_t first = bench.now();
 
     // Read the mode in the first cycle after reset
@@ -236,7 +291,7 @@ bool testResetPredictedMode(Bench& bench, const TestOptions& options) {
       break;
     }
 
-    // Predicted-mode traffic, with a table clear before one of the resets
+    // Predicted-mode traffic
     CsrReq write;
     write.write = true;
     write.addr = 0x7C0;
@@ -251,10 +306,6 @@ bool testResetPredictedMode(Bench& bench, const TestOptions& options) {
     bench.core().setProgram(&program);
     uint64_t stop = bench.now() + 400 + rng() % 1200;
     while (bench.now() < stop && !bench.core().done() && !bench.failed()) {
-      if (round == 2 && bench.now() + 20 == stop) {
-        write.wdata = 0x103;
-        bench.queueCsr(write);
-      }
       bench.tick();
     }
     std::printf("[reset_predicted_mode] round %d: %lu ops dispatched, %lu replays before the reset\n", round,
