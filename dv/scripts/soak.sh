@@ -48,10 +48,11 @@ shift 2
 tests=${*:-"rand_small rand_large rand_conflict random_init reset_mid_traffic backpressure
   retire_with_flush retire_rewrite_match retire_partial_mismatch retire_pair_same_byte
   retire_store_then_load mdp_alias_collision mdp_collision_observed mode_basic mode_aggressive
-  check_random atomic_random cluster_private cluster_random_shared cluster_random_backpressure
+  reset_predicted_mode check_random atomic_random cluster_private cluster_random_shared cluster_random_backpressure
   misalign_random misalign_in_page misalign_color_random drain_split_store_random drain_contested_random"}
 first=${SOAK_FIRST:-1000}
 count=${SOAK_COUNT:-200}
+seeds=${SOAK_SEEDS:-}
 variants=${SOAK_VARIANTS:-"plain randinit"}
 jobs=${SOAK_JOBS:-2}
 limit=${SOAK_TIMEOUT:-240}
@@ -78,7 +79,13 @@ results=$out/results.txt
 runs=$out/runs.txt
 : > "$runs"
 last=$((first + count - 1))
-for seed in $(seq "$first" "$last"); do
+if [ -z "$seeds" ]; then
+  seeds=$(seq "$first" "$last")
+  span="seeds $first to $last"
+else
+  span="seeds $(echo $seeds)"
+fi
+for seed in $seeds; do
   for test in $tests; do
     for variant in $variants; do
       if [ "$test" = random_init ] && [ "$variant" != randinit ]; then
@@ -89,7 +96,7 @@ for seed in $(seq "$first" "$last"); do
   done
 done
 total=$(wc -l < "$runs")
-echo "soak: $total runs of $bin, $jobs at a time, time-out $limit s, seeds $first to $last"
+echo "soak: $total runs of $bin, $jobs at a time, time-out $limit s, $span"
 echo "soak: tests $(echo $tests)"
 echo "soak: variants $variants"
 
