@@ -93,557 +93,12 @@ GCC 14.2.0, and another compiler version can shift them slightly.
      - 5233
      - 4605
 
-Results
--------
+Running the kernels
+-------------------
 
-``make test-kernels`` runs every trace through the LSU in each predictor mode, on the four-wide core model described under Kernels in :doc:`verification`, and prints the stall counters of each run. It ends with the figures below and two checks against the targets, ``kernel_flush_rate`` (at most 2 flushes per 1,000 loads over the set in basic and in aggressive mode) and ``kernel_spill_saving`` (at least 15 % fewer cycles for ``spill_loop`` in both modes than in conservative mode). The figures below were measured by that target in ``.ci/run`` on commit ``8756071``, with the traces built by GCC 14.2.0 and Spike 0.0.5.dev20. A flush here is a replay named by the load retire status port. No kernel took a trap or any other flush. IPC is the number of instructions retired per cycle.
+``make test-kernels`` runs every trace through the LSU in each predictor mode, on the four-wide core model described under Kernels in :doc:`verification`, and prints the stall counters of each run. It ends with two checks, ``kernel_flush_rate`` (at most 2 flushes per 1,000 loads over the set in basic and in aggressive mode) and ``kernel_spill_saving`` (at least 15 % fewer cycles for ``spill_loop`` in both modes than in conservative mode). A flush here is a replay named by the load retire status port. The README gives the cycles of every kernel in each mode.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 16 12 10 12 12 16
-
-   * - Kernel
-     - Mode
-     - Cycles
-     - IPC
-     - Loads
-     - Replays
-     - Flushes per 1,000 loads
-   * - ``spill_loop``
-     - conservative
-     - 7114
-     - 3.747
-     - 5118
-     - 0
-     - 0.00
-   * -
-     - basic
-     - 7134
-     - 3.737
-     - 5118
-     - 2
-     - 0.39
-   * -
-     - aggressive
-     - 7134
-     - 3.737
-     - 5118
-     - 2
-     - 0.39
-   * - ``llist_insert``
-     - conservative
-     - 14534
-     - 1.134
-     - 5689
-     - 0
-     - 0.00
-   * -
-     - basic
-     - 11377
-     - 1.448
-     - 5689
-     - 3
-     - 0.53
-   * -
-     - aggressive
-     - 11887
-     - 1.386
-     - 5689
-     - 3
-     - 0.53
-   * - ``memcpy_overlap``
-     - conservative
-     - 5554
-     - 2.210
-     - 1802
-     - 0
-     - 0.00
-   * -
-     - basic
-     - 5540
-     - 2.216
-     - 1802
-     - 1
-     - 0.55
-   * -
-     - aggressive
-     - 5540
-     - 2.216
-     - 1802
-     - 1
-     - 0.55
-   * - ``quicksort``
-     - conservative
-     - 9701
-     - 3.580
-     - 4375
-     - 0
-     - 0.00
-   * -
-     - basic
-     - 9722
-     - 3.573
-     - 4375
-     - 4
-     - 0.91
-   * -
-     - aggressive
-     - 9701
-     - 3.580
-     - 4375
-     - 1
-     - 0.23
-   * - ``hash_update``
-     - conservative
-     - 26919
-     - 3.510
-     - 5233
-     - 0
-     - 0.00
-   * -
-     - basic
-     - 26584
-     - 3.554
-     - 5233
-     - 0
-     - 0.00
-   * -
-     - aggressive
-     - 26584
-     - 3.554
-     - 5233
-     - 0
-     - 0.00
-
-Over the whole set, basic mode gives 0.45 and aggressive mode 0.32 flushes per 1,000 loads (10 and 7 replays in 22,217 loads), within the target of 2, and each kernel is within 2 on its own. The spill-code loop takes 0.3 % more cycles in basic and in aggressive mode than in conservative mode (7,134 against 7,114). The target is at least 15 % fewer, so it is missed, and ``kernel_spill_saving`` is listed in ``dv/tests/known_failures_perfv.txt``.
-
-Stall breakdown
-~~~~~~~~~~~~~~~
-
-Each cycle of a run is counted once, by why the oldest unretired instruction did not retire, with the rules given under Stall counters in :doc:`verification`. The columns add up to the cycle count. A cycle that retired four instructions, or two memory ops, counts as ``bandwidth``, and a cycle whose oldest instruction is not a memory op and has no result yet counts as ``execute``. ``issue`` joins the classes ``not_issued`` and ``issue``. The classes ``operand``, ``commit``, ``retire_hold`` and ``unexplained`` were zero in every run.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 10 7 7 7 7 7 7 7 7 7 7 7
-
-   * - Kernel
-     - Mode
-     - ``load_wait``
-     - ``load_miss``
-     - ``store``
-     - ``ready_check``
-     - ``ready_stale``
-     - ``ready_other``
-     - ``execute``
-     - ``bandwidth``
-     - ``issue``
-     - ``empty``
-     - ``flush``
-   * - ``spill_loop``
-     - conservative
-     - 42
-     - 3
-     - 35
-     - 2
-     - 0
-     - 17
-     - 175
-     - 6692
-     - 75
-     - 73
-     - 0
-   * -
-     - basic
-     - 32
-     - 0
-     - 37
-     - 26
-     - 0
-     - 17
-     - 176
-     - 6687
-     - 73
-     - 78
-     - 8
-   * -
-     - aggressive
-     - 32
-     - 0
-     - 37
-     - 26
-     - 0
-     - 17
-     - 176
-     - 6687
-     - 73
-     - 78
-     - 8
-   * - ``llist_insert``
-     - conservative
-     - 7969
-     - 0
-     - 91
-     - 0
-     - 0
-     - 2662
-     - 4
-     - 3448
-     - 47
-     - 313
-     - 0
-   * -
-     - basic
-     - 5427
-     - 0
-     - 94
-     - 8
-     - 0
-     - 1835
-     - 4
-     - 3636
-     - 47
-     - 321
-     - 5
-   * -
-     - aggressive
-     - 5834
-     - 0
-     - 94
-     - 8
-     - 0
-     - 1972
-     - 4
-     - 3602
-     - 47
-     - 321
-     - 5
-   * - ``memcpy_overlap``
-     - conservative
-     - 343
-     - 17
-     - 4
-     - 23
-     - 0
-     - 60
-     - 2596
-     - 2510
-     - 0
-     - 1
-     - 0
-   * -
-     - basic
-     - 343
-     - 17
-     - 4
-     - 24
-     - 2
-     - 60
-     - 2569
-     - 2513
-     - 0
-     - 1
-     - 7
-   * -
-     - aggressive
-     - 343
-     - 17
-     - 4
-     - 24
-     - 2
-     - 60
-     - 2569
-     - 2513
-     - 0
-     - 1
-     - 7
-   * - ``quicksort``
-     - conservative
-     - 6
-     - 0
-     - 126
-     - 0
-     - 0
-     - 2
-     - 233
-     - 8586
-     - 288
-     - 460
-     - 0
-   * -
-     - basic
-     - 19
-     - 0
-     - 126
-     - 0
-     - 0
-     - 15
-     - 233
-     - 8574
-     - 288
-     - 460
-     - 7
-   * -
-     - aggressive
-     - 6
-     - 0
-     - 126
-     - 0
-     - 0
-     - 2
-     - 233
-     - 8584
-     - 288
-     - 460
-     - 2
-   * - ``hash_update``
-     - conservative
-     - 338
-     - 0
-     - 401
-     - 495
-     - 0
-     - 288
-     - 95
-     - 23088
-     - 740
-     - 1474
-     - 0
-   * -
-     - basic
-     - 188
-     - 0
-     - 402
-     - 440
-     - 0
-     - 342
-     - 95
-     - 23432
-     - 206
-     - 1479
-     - 0
-   * -
-     - aggressive
-     - 188
-     - 0
-     - 402
-     - 440
-     - 0
-     - 342
-     - 95
-     - 23432
-     - 206
-     - 1479
-     - 0
-
-The second table gives the cycles in which dispatch stopped on a full window or at a third memory op, the cycles in which a memory op was among the next four instructions to dispatch, and of those the cycles with dispatch ready low, split by how full the core's own count of LQ and SQ entries was. The last columns give the loads that wrote back before an older store's address (``early``) and the replays they caused.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 11 8 8 8 7 7 7 7 7 8 10
-
-   * - Kernel
-     - Mode
-     - Window full
-     - Third memory op
-     - Memory op to send
-     - Ready low, LQ full
-     - Ready low, SQ full
-     - Ready low, LQ near full
-     - Ready low, SQ near full
-     - Ready low, room in both
-     - Early loads
-     - Replays (stale value)
-   * - ``spill_loop``
-     - conservative
-     - 0
-     - 303
-     - 5713
-     - 0
-     - 15
-     - 2
-     - 23
-     - 275
-     - 0
-     - 0 (0)
-   * -
-     - basic
-     - 0
-     - 305
-     - 5728
-     - 0
-     - 15
-     - 0
-     - 23
-     - 278
-     - 747
-     - 2 (2)
-   * -
-     - aggressive
-     - 0
-     - 305
-     - 5728
-     - 0
-     - 15
-     - 0
-     - 23
-     - 278
-     - 747
-     - 2 (2)
-   * - ``llist_insert``
-     - conservative
-     - 0
-     - 85
-     - 14315
-     - 2653
-     - 0
-     - 7768
-     - 0
-     - 541
-     - 0
-     - 0 (0)
-   * -
-     - basic
-     - 0
-     - 87
-     - 11154
-     - 1722
-     - 0
-     - 5260
-     - 0
-     - 582
-     - 1292
-     - 3 (3)
-   * -
-     - aggressive
-     - 0
-     - 83
-     - 11663
-     - 1900
-     - 0
-     - 5634
-     - 0
-     - 582
-     - 1085
-     - 3 (3)
-   * - ``memcpy_overlap``
-     - conservative
-     - 2885
-     - 1
-     - 2406
-     - 0
-     - 0
-     - 0
-     - 52
-     - 11
-     - 0
-     - 0 (0)
-   * -
-     - basic
-     - 2828
-     - 1
-     - 2428
-     - 0
-     - 0
-     - 0
-     - 51
-     - 13
-     - 0
-     - 1 (1)
-   * -
-     - aggressive
-     - 2828
-     - 1
-     - 2428
-     - 0
-     - 0
-     - 0
-     - 51
-     - 13
-     - 0
-     - 1 (1)
-   * - ``quicksort``
-     - conservative
-     - 372
-     - 291
-     - 5836
-     - 0
-     - 0
-     - 4
-     - 0
-     - 669
-     - 0
-     - 0 (0)
-   * -
-     - basic
-     - 372
-     - 295
-     - 5848
-     - 0
-     - 0
-     - 0
-     - 0
-     - 667
-     - 11
-     - 4 (4)
-   * -
-     - aggressive
-     - 372
-     - 292
-     - 5835
-     - 0
-     - 0
-     - 0
-     - 0
-     - 667
-     - 10
-     - 1 (1)
-   * - ``hash_update``
-     - conservative
-     - 1848
-     - 261
-     - 10265
-     - 0
-     - 0
-     - 3
-     - 0
-     - 2167
-     - 0
-     - 0 (0)
-   * -
-     - basic
-     - 908
-     - 226
-     - 10097
-     - 0
-     - 0
-     - 2
-     - 0
-     - 2167
-     - 1199
-     - 0 (0)
-   * -
-     - aggressive
-     - 908
-     - 226
-     - 10097
-     - 0
-     - 0
-     - 2
-     - 0
-     - 2167
-     - 1199
-     - 0 (0)
-
-Reading the figures
-~~~~~~~~~~~~~~~~~~~
-
-The spill-code loop retires 26,657 instructions, so at four a cycle it cannot take fewer than 6,665 cycles, whatever the LSU does. Conservative mode takes 7,114 cycles, of which 6,692 retire four instructions or two memory ops (``bandwidth``). A predicted mode can therefore save at most 449 cycles, 6.3 % of the conservative count, and the 15 % target cannot be reached on this kernel by the LSU. The rule that holds it back is the core's retire width of four instructions a cycle. Most of its memory ops address off ``sp``, whose value is ready long before they dispatch, so store addresses are seldom late and conservative mode holds few loads. Of the 422 cycles in conservative mode that are not ``bandwidth``, only 99 wait on the oldest memory op (``load_wait``, ``load_miss``, ``store``, ``ready_check`` and ``ready_other``), and 175 are ``execute``. In basic mode 747 loads wrote back ahead of an older store's address and two of them replayed, without a gain in cycles.
-
-``llist_insert`` is the kernel where the predictor pays. Its walk is a chain of dependent loads, the LQ is full or near full in most cycles with dispatch ready low, and basic mode saves 3,157 cycles (22 %) against conservative mode and aggressive mode 2,647 (18 %). Basic mode replays 3 loads (0.53 per 1,000).
-
-``quicksort`` and ``hash_update`` are close to the width limit in every mode (IPC 3.57 to 3.58 and 3.51 to 3.55). ``hash_update`` is 1.2 % faster in basic and in aggressive mode. ``quicksort`` is 0.2 % slower in basic mode, where 4 loads replayed, and takes the same 9,701 cycles in aggressive mode as in conservative mode.
-
-``memcpy_overlap`` spends most of its cycles in the checksum loop after each copy, whose ``xor``, ``mul``, ``srli``, ``xor`` chain takes six cycles a doubleword. The oldest instruction then waits for its result (``execute``, 2,596 cycles in conservative mode) while the window fills behind it (2,885 cycles with the window full).
+The spill-code loop cannot meet its target on this core. Its 26,657 instructions take at least 6,665 cycles at four a cycle, and conservative mode takes 7,114, of which 6,692 retire four instructions or two memory ops, so a predicted mode can save at most 449 cycles (6.3 %). Most of its memory ops address off ``sp``, which is ready long before they dispatch, so store addresses are seldom late. ``llist_insert``, a chain of dependent loads that keeps the LQ nearly full, is the kernel on which the predictor saves the most.
 
 A failed self-check ends the run with one of these codes:
 

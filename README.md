@@ -73,7 +73,7 @@ The synthesis, layout and netlist figures were measured on commit 5bd6ae3, whose
 | `llist_insert` | 14,534 | 11,377 | 11,887 |
 | `hash_update` | 26,919 | 26,584 | 26,584 |
 
-`doc/kernels.rst` has the stall breakdown, `doc/flow.rst` the flip-flops per unit, the paths and the layout, and `doc/verification.rst` the test plan.
+`make test-kernels` prints the stall breakdown, `doc/flow.rst` the flip-flops per unit, the paths and the layout, and `doc/verification.rst` the test plan.
 
 ## Running
 
