@@ -31,7 +31,7 @@ You run every step from the repository root. ``BUILD`` defaults to ``build``.
    * - ``make gates-reset``
      - the synthesis netlist from an unknown state through reset, with every control output checked
 
-``make synth`` takes about a minute on two threads of an idle machine, and eight to ten minutes on a machine shared with other jobs. It reads the file list in ``RTL_F`` (``rtl/rdl_top.f`` by default), so every synthesizable source must be listed there. The macro simulation models in ``rtl/models`` are never read by synthesis.
+``make synth`` reads the file list in ``RTL_F`` (``rtl/rdl_top.f`` by default), so every synthesizable source must be listed there. The macro simulation models in ``rtl/models`` are never read by synthesis.
 
 By default each unit is built as written, with the ports of its text, so a unit's flop count does not depend on whether its neighbours read all its outputs. Set ``SYNTH_KEEP=used`` to let flops go whose outputs nothing reads in the assembled design, as the layout does. The difference shows fields that are stored but never read.
 
@@ -63,7 +63,7 @@ Constraints
    * - output load
      - 3 fF
 
-The minimum input delay includes the latency of the clock tree, because the logic that drives the inputs sits on the same tree and launches about 170 ps after the source edge at the fast corner. The hold uncertainty is kept at 20 ps, since the setup uncertainty already holds the margin for the layout. A layout with 100 ps for both and a 50 ps minimum input delay inserted over 22,000 hold buffers, mostly on short paths between flops.
+The minimum input delay includes the latency of the clock tree, because the logic that drives the inputs sits on the same tree and launches about 170 ps after the source edge at the fast corner. The hold uncertainty is kept at 20 ps, because 100 ps with a 50 ps minimum input delay made the layout insert over 22,000 hold buffers.
 
 The only exception is a false path from ``rst_ni``. Before placement the reset is one unbuffered net that reaches every control flop, so its recovery and removal timing would be meaningless. The block therefore requires that ``rst_ni`` is released synchronously to ``clk_i`` by the reset controller outside it. Data pins are timed from the start.
 
@@ -167,15 +167,13 @@ Layout
 Netlist checks
 --------------
 
-Two targets run the synthesis netlist of ``make synth`` in the simulator, with the ASAP7 standard-cell models of the installed platform (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, RVT) and the SRAM models in ``rtl/models``. They belong to the release flow beside ``make equiv`` and ``make pnr``, and ``make test`` does not run them. The netlist keeps the flat ports of ``rdl_top`` with their names and widths, so the harness and the testbench bind to it without a wrapper. The bound checkers of ``rtl/assert`` are not part of these runs, because the names they read do not exist in the netlist.
-
-Every run prints the digest of ``$(BUILD)/synth/sources.sha256`` (the first 16 hex digits of its SHA-256) and copies that file into ``$(BUILD)/netlist``, so a result can be traced to the RTL it was built from. When the tree no longer holds those sources, a note says so and the result holds for the netlist only.
+``make gates-sim`` and ``make gates-reset`` run the synthesis netlist in the simulator, with the ASAP7 standard-cell models of the installed platform (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, RVT) and the SRAM models in ``rtl/models``. They belong to the release flow with ``make equiv`` and ``make pnr``, outside ``make test``. The netlist keeps the flat ports of ``rdl_top``, so the harness binds to it without a wrapper, but the bound checkers of ``rtl/assert`` are left out, because the names they read are gone. Every run prints the digest of ``$(BUILD)/synth/sources.sha256`` and copies the file into ``$(BUILD)/netlist``, so a result can be traced to its RTL, and says so when the tree no longer holds those sources.
 
 ``make gates-sim``
-   Builds the C++ harness of ``dv/harness`` on the netlist in ``$(BUILD)/netlist/obj`` and runs each test named in ``GATES_TESTS`` (``rand_small`` by default) with the seed and options of its line in ``dv/tests/top_tests.txt``. Expected values come from the reference model of the harness, as in the RTL runs. Each test ends with ``TEST gates.<name> PASS`` or ``TEST gates.<name> FAIL <reason>``, and a missing result line, a non-zero exit or the time-out of ``GATES_TIMEOUT`` seconds (600 by default) fails. The harness is rebuilt when the netlist or a harness source changes. This simulation has two states, as the RTL runs do, so unknown values are the concern of ``make gates-reset`` alone.
+   Builds the harness on the netlist in ``$(BUILD)/netlist/obj`` and runs each test of ``GATES_TESTS`` (``rand_small`` by default) with the seed and options of its line in ``dv/tests/top_tests.txt``, each under ``GATES_TIMEOUT`` seconds (600 by default). The simulation has two states, so unknown values are left to ``make gates-reset``.
 
 ``make gates-reset``
-   Runs ``dv/netlist/rdl_top_reset_tb.sv`` on the netlist in four states, with every flop and RAM word unknown at the start. The testbench holds ``rst_ni`` low for 5 clocks with every input at its idle value (valids and readies low, payloads zero, machine mode with bare translation), releases it between two edges and then samples the control outputs in the middle of each of the next 200 cycles. It prints ``TEST gates.reset_known PASS`` when none of them was ever unknown, and otherwise names each output with the number of unknown cycles and the first one. The 200 cycles cover the 64-cycle clear sweep of the predictor, after which ``lsu_core_dispatch_ready_o`` rises. The target then runs the same testbench with ``+skip_reset``, which keeps ``rst_ni`` high. That run must fail, which shows that the check sees an unknown state (``TEST gates.reset_unknown_seen``).
+   Runs ``dv/netlist/rdl_top_reset_tb.sv`` in four states with every flop and RAM word unknown. It holds ``rst_ni`` low for 5 clocks with idle inputs, releases it between two edges and samples the control outputs below in each of the next 200 cycles, which cover the 64-cycle predictor sweep. ``TEST gates.reset_known`` fails and names every output that was ever unknown. A second run with ``+skip_reset`` must fail (``TEST gates.reset_unknown_seen``), which shows that the check sees an unknown state.
 
 .. list-table:: Control outputs checked by ``make gates-reset``
    :header-rows: 1
@@ -187,70 +185,28 @@ Every run prints the digest of ``$(BUILD)/synth/sources.sha256`` (the first 16 h
    * - ``lsu_core_dispatch_ready_o``
      - 1
      - dispatch ready
-   * - ``lsu_core_lq_tail_o``
-     - 6
-     - LQ tail with wrap bit
-   * - ``lsu_core_sq_tail_o``
-     - 6
-     - SQ tail with wrap bit
+   * - ``lsu_core_lq_tail_o``, ``lsu_core_sq_tail_o``
+     - 6 each
+     - tails with wrap bit
    * - ``lsu_core_wb_valid_o``
      - 2
      - writeback valid of each pipe
-   * - ``lsu_core_retire_status_o``, ``ready_index`` (bits 19 to 14)
-     - 6
-     - retire ready index
-   * - ``lsu_core_retire_status_o``, ``replay_valid`` (bit 13)
-     - 1
-     - replay valid
-   * - ``lsu_core_csr_valid_o``
-     - 1
-     - CSR response valid
-   * - ``lsu_ptw_req_valid_o``
-     - 1
-     - walk request valid
-   * - ``lsu_l2_req_valid_o``
-     - 1
-     - cluster request valid
-   * - ``lsu_l2_resp_ready_o``
-     - 1
-     - cluster response ready
-   * - ``lsu_l2_snoop_ready_o``
-     - 1
-     - snoop ready
-   * - ``lsu_l2_sresp_valid_o``
-     - 1
-     - snoop response valid
+   * - ``lsu_core_retire_status_o``, ``ready_index`` (bits 19 to 14) and ``replay_valid`` (bit 13)
+     - 7
+     - retire status
+   * - ``lsu_core_csr_valid_o``, ``lsu_ptw_req_valid_o``
+     - 1 each
+     - CSR response and walk request valid
+   * - ``lsu_l2_req_valid_o``, ``lsu_l2_resp_ready_o``, ``lsu_l2_snoop_ready_o``, ``lsu_l2_sresp_valid_o``
+     - 1 each
+     - cluster valids and readies
 
-The payloads beside them (writeback data, request lines, CSR data and the replay fields) are not judged, because they may stay unknown until their valid is first asserted. The testbench prints how many bits of the cluster request and the writebacks are still unknown at the end.
+The payloads are not judged, because they may stay unknown until their valid is first asserted, and the testbench prints how many bits of them are still unknown at the end.
 
 Flop budget
 -----------
 
-The MDP index of every LQ and SQ entry (12 bits) is held in register files rather than flops. It is written at allocation and read by index only, never compared across entries. The ROB tag, the opcode and the SQ boundary stay in flops, because the pipes read them in the AG cycle through the issue picks, and the boundary and opcode are compared across entries. The setter index and the issue color of an LQ entry also stay in flops, because the retire check can write many entries in one cycle and two pipes can write two entries of the same parity, while a 1R1W macro takes one write per cycle.
-
-Each copy (``rdl_rf_pair``) is an even and an odd bank, so that the two allocations of a cycle, which always name one even and one odd entry, need one write port each. A read names one entry and returns it and the next one a cycle later. Each bank is a ``fakeregfile_32x46`` macro, of which 16 (LQ) or 12 (SQ) words and 12 bits are used. The wrapper ``rdl_rf_1r1w`` maps an array to that macro when it is larger than the flop limit that its user gives and fits 32 words of 46 bits. The queues give a limit of 64 bits, so the four-entry build of the proofs keeps its banks in flops with the same registered read. The macro's LEF and Liberty files are listed in ``syn/config.mk``, and its simulation model is ``rtl/models/fakeregfile_32x46.sv``. A macro has one registered read port, so every reader with an address of its own has a copy. The readers and their read times are given below and in the unit pages (``doc/units/rdl_lq.rst``, ``doc/units/rdl_sq.rst``).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 30 44
-
-   * - Copy
-     - Read address
-     - Read time
-   * - LQ ``u_head_mdp_index``
-     - next head
-     - every cycle, for the retire training and the committed entry, which read the head or the entry after it
-   * - LQ ``u_collision_mdp_index``
-     - replay index, on the predictor's take
-     - a cycle after the take, together with the valid of the held collision. The macro output stands in for the load index register of the held collision, so the load index is not part of ``lq_top_collision_o``.
-   * - SQ ``u_stage_mdp_index``
-     - next stage pointer
-     - every cycle, for the two staged stores
-   * - SQ ``u_head_mdp_index``
-     - head
-     - every cycle, for the leave training. The next head is the head or the entry after it, so the commit handshake stays off the read address.
-
-The pipes never read the index, so the info ports of the pipes carry zero in its place. The head and stage copies hold a bypass register per bank (13 flops) that returns a word written on the edge of the read, which the macro leaves unknown. The four copies hold in 8 macros what would otherwise take 684 flops (384 in the LQ, 288 in the SQ and the 12 of the collision register), and they add 79 bypass and parity flops and the bank decode.
+The MDP index of every LQ and SQ entry (12 bits) is held in register files rather than flops, because it is written at allocation and read by index only. The fields that the pipes read in AG or that are compared across entries, and the LQ setter index and issue color, which can be written in many entries in one cycle, stay in flops. Each copy (``rdl_rf_pair``) is an even and an odd bank, because the two allocations of a cycle always name one even and one odd entry, and a read returns an entry and the next one a cycle later. ``rdl_rf_1r1w`` maps a bank to a ``fakeregfile_32x46`` macro when it is larger than its user's flop limit (64 bits for the queues, so the four-entry proof builds keep flops) and fits 32 words of 46 bits. A macro has one registered read port, so each reader with its own address has a copy of its own. :doc:`units/rdl_lq` and :doc:`units/rdl_sq` give the copies, their readers and their bypass registers. The four copies hold in 8 macros what would take 684 flops, and add 79 bypass and parity flops.
 
 Measured figures
 ----------------
@@ -352,9 +308,7 @@ Five groups are over their guides: the store buffer, the MSHRs, the cache state 
 
 The layout meets the clock with margin where the synthesis estimate misses it. The estimate gives each border of a kept unit a guessed share of the period, and its latest path crosses six such borders, while the layout times the block as a whole.
 
-The equivalence job lets the netlist take any value in the places of ``rdl_top`` that the RTL leaves open (an index and a constant). Both checks were seen to fail on a copy of a netlist with two writeback data bits swapped at the port of ``u_agu``. ``rand_small`` failed with a wrong load value, and the equivalence job found the copy not equivalent at ``lsu_core_wb_o[3]``. That copy was made from the netlist of an older tree, and the check was not repeated on 5bd6ae3.
-
-No simulation of the routed netlist was run, and no simulation with cell delays (the netlist runs use no cell timing). The reset check drives idle inputs only, so it says nothing about an input that is unknown during reset.
+The netlist test and the equivalence job were seen to fail on a netlist of an older tree with two writeback bits swapped, and this was not repeated on 5bd6ae3. No routed netlist and no cell delays were simulated, and the reset check drives idle inputs only.
 
 Timing
 ------
@@ -368,37 +322,29 @@ Several paths are cut in the RTL, none of them by a timing exception:
 - The side-table take does not test allocation. Allocation never reaches a live entry, which the SQ checker asserts (``a_alloc_fits``).
 - The barrier pointers of the LQ select the oldest barrier among the entries that stay, and the oldest barrier of the dispatched pair is registered beside them (20 flops). Every allocated entry is younger than every entry that stays, so the queued barrier is used when there is one, and the dispatched one otherwise. A load or store address issued in the first cycle that the interface allows after its barrier's dispatch is held, and ``barrier_pair`` checks exactly that case.
 
-The slack with ideal clocks can move by several hundred picoseconds between runs of ``make synth`` without a change of the logic, because the synthesis sometimes leaves a full-adder output of the AG address sum driving 42 to 53 loads unbuffered. Read that figure together with the path report.
+The slack with ideal clocks can move by several hundred picoseconds between runs of ``make synth`` without a change of the logic, because a full-adder output of the AG address sum is sometimes left driving 42 to 53 loads unbuffered.
 
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` lists deliberate one-line faults that the unit tests must catch. Each is applied to a copy of ``rtl/`` in ``$(BUILD)/mutants/<id>``, never to the repository.
+The mutant table ``dv/mutants/mutants.tsv`` lists deliberate one-line faults that the tests must catch, and :doc:`verification` lists its rows. Each row gives its unit, file, line, class, operator, old and new text, the make target of its tests and, in ``test``, the test that kills it, or ``-``. Each is applied to a copy of the tree in ``$(BUILD)/mutants/<id>``, never to the repository.
 
-``dv/mutants/draw.sh`` draws candidate lines from the files in ``dv/mutants/units.tsv`` with ``shuf`` and a byte stream made from a fixed seed, so the same tree and seed give the same rows. Blank lines, comments, declarations, enum members and port lists are skipped. Each line gets one fault from this fixed list, as far as it applies: ``==`` and ``!=`` swapped, ``&`` and ``|`` (or ``&&`` and ``||``) swapped, a constant plus one, a condition negated, an index plus one, and a signal swapped for a neighbour of the same width (pipe 0 for pipe 1, or a ``_q`` read for its ``_d``). A line counts as control when it holds a condition or assigns a valid, ready, state or similar control signal, and as data otherwise. Draws only add rows. A row is removed only when it does not build or its line is gone.
+Drawing rows
+~~~~~~~~~~~~
 
-To draw 30 rows, half of them control::
+``dv/mutants/draw.sh`` draws candidate lines from the files of ``dv/mutants/units.tsv`` with ``shuf`` and a byte stream made from a seed, so the same tree and seed give the same rows. Blank lines, comments, declarations, enum members and port lists are skipped. Each line gets one fault, as far as it applies: ``==`` and ``!=`` swapped, ``&`` and ``|`` (or ``&&`` and ``||``) swapped, a constant plus one, a condition negated, an index plus one, or a signal swapped for a neighbour of the same width (pipe 0 for pipe 1, a ``_q`` read for its ``_d``). A line is control when it holds a condition or assigns a valid, ready, state or similar signal, and data otherwise. A share for new logic is drawn from its files alone with ``-f``::
 
     dv/mutants/draw.sh -n 30 -c 15 -s ronda-lsu
+    dv/mutants/draw.sh -n 4 -c 2 -s sq-split -f rtl/sq/rdl_sq_cross.sv -f rtl/sq/rdl_sq_commit.sv
 
-A share for new logic is drawn from its files alone with ``-f``. The shares for the LQ side of atomics and fences, for split stores with the SQ side table, and for the translated replay path of the AGU were drawn with four rows each, two of them control::
+Draws only add rows. A row is removed only when it does not build or its line is gone, and the table's header records each such change.
 
-    dv/mutants/draw.sh -n 4 -c 2 -s lq-atomics -f rtl/lq/rdl_lq_issue.sv \
-        -f rtl/lq/rdl_lq_status.sv -f rtl/lq/rdl_lq_barrier.sv
-    dv/mutants/draw.sh -n 4 -c 2 -s sq-split -f rtl/sq/rdl_sq_cross.sv \
-        -f rtl/sq/rdl_sq_commit.sv -f rtl/sq/rdl_sq_fwd.sv -f rtl/sq/rdl_sq_stage.sv
-    dv/mutants/draw.sh -n 4 -c 2 -s agu-replay -f rtl/agu/rdl_agu_addr.sv \
-        -f rtl/agu/rdl_agu_wb.sv -f rtl/agu/rdl_agu_data.sv
+Running rows
+~~~~~~~~~~~~
 
-Three rows of the AGU share later left the table: m056 because the AGU target does not build with it, and m053 and m055 because their lines were rewritten. Their places were drawn from the same files with the seeds ``agu-replay-2`` (one data row, m057) and ``agu-replay-3`` (one row of each class, m058 and m059).
+``dv/mutants/run.py`` runs the rows, or those of ``--unit`` or ``--id``. It first checks each target twice. A copy in which every RTL file is broken must fail, which catches a target that reads the repository's ``rtl/`` instead of the copy, and a clean copy must pass. Only a test that passed on the clean copy can kill a mutant, so a known failure never counts as a kill. Each row then gets its own copy of the clean tree, build folder included and file times kept, so make rebuilds only the testbenches that read the changed file. When make would rebuild nothing, the row builds from scratch, so a test never runs the clean binary. Each target is built on its own first (``make dv-build``, or a unit target with ``UNIT_TESTS=none``), and its rows start as soon as it is built. A row is judged once the clean run of its target is done, and stops at its first kill. Results go to ``$(BUILD)/mutants/results.tsv``.
 
-Each row gives its unit, file, line, class, operator, old and new text, the make target of its tests and, in ``test``, the test that kills it. A new row has ``-`` there until a run has killed it, and ``run.py --record`` writes the killing test of every killed row into the table. A row that names a test runs that test alone, with ``make test-top DV_TESTS=<name>`` at the top level and ``make test-unit-<unit> UNIT_TESTS=<name>`` in a unit (see :ref:`unit-test-names`). The clean run of a target then runs only the tests that its rows name. A row with ``-`` runs every test of its target, and the clean run of that target does too. New rows are written that way, and so are the survivors that are waived or proved equivalent.
-
-When the named test passes on a row, because a change of the design or of a testbench moved the kill to another test, the row runs every test of its target before it is judged, against a clean run of every test that is made once for the target. When another test kills the row, its detail also names the test of the table, and ``run.py --record`` writes the new killing test into the table. ``run.py --whole`` runs every test of the target for every row and for every clean run.
-
-The test plan (:doc:`verification`) lists every row with its target and the test that killed it.
-
-``dv/mutants/run.py`` runs the rows, or only those of ``--unit`` or ``--id``. It first checks each test target twice. A copy in which every RTL file is broken must fail, so that a target which reads ``rtl/`` of the repository instead of the copy is caught. A clean copy must then pass, and its results are kept: only a test that passed on the clean copy can kill a mutant, so a known failure never counts as a kill. Each row then gets its own copy of the clean tree, build folder included, with the fault applied, and ``make TARGET BUILD=build`` runs in that copy. Because the copy keeps the file times, make rebuilds only the testbenches that read the changed file. When make would rebuild nothing, the row builds from scratch instead, so a test never runs the clean binary. Every target of the table is built on its own first, the top level with ``make dv-build`` and a unit with ``UNIT_TESTS=none``, a name that no run has, so that the unit target builds and lints its testbenches and runs nothing. The rows of a target start as soon as it is built and run beside the tests of the clean copy. A row is judged once the clean run of its target is done, and from then on it stops at its first kill, because no later result can change the verdict. Every result goes to ``$(BUILD)/mutants/results.tsv``.
+A row that names a test runs that test alone (``make test-top DV_TESTS=<name>``, ``make test-unit-<unit> UNIT_TESTS=<name>``, see :ref:`unit-test-names`), and the clean run of a target runs only the tests its rows name. A row with ``-`` runs every test of its target, and so do new rows and the waived or proved survivors. When the named test passes on a row, the row runs every test of its target before it is judged, and a kill by another test is reported with both names. ``run.py --record`` writes the killing test of each killed row into the table, and ``run.py --whole`` runs every test for every row.
 
 .. list-table::
    :header-rows: 1
@@ -407,32 +353,28 @@ The test plan (:doc:`verification`) lists every row with its target and the test
    * - Result
      - Meaning
    * - killed
-     - a test that passed on the clean copy failed, by a check, an assertion or the testbench's cycle watchdog (``TEST mutant.<id> PASS``)
+     - a test that passed on the clean copy failed by a check, an assertion or the cycle watchdog (``TEST mutant.<id> PASS``)
    * - survived
-     - every test that passed on the clean copy passed again (``TEST mutant.<id> FAIL survived``)
+     - every such test passed again (``TEST mutant.<id> FAIL survived``)
    * - build-error
      - a test failed with a reason that starts with ``build``, or the target stopped before every test had reported
    * - timeout
-     - the wall-clock limit of the row was reached, or a single run of the target was stopped by its own wall-clock limit
+     - the row's wall-clock limit was reached, or a run was stopped by its own limit
    * - stale
      - the old text is neither at its line nor exactly once elsewhere in its file
    * - not-run
-     - the target passed on the broken copy, printed no passing test on the clean copy or timed out there
+     - the target passed on the broken copy, or printed no passing test or timed out on the clean copy
 
-A single run counts as timed out when its reason contains ``time-out``, ``timeout``, ``timed out`` or ``exit status 124`` (the status of ``timeout``), and does not name the cycle watchdog. The clean run of a target may take four times ``--timeout`` (900 s by default). A row starts before the clean run of its target has ended, so it may take as long as the clean run may. A target without a build step of its own would queue its rows after its clean run, and each row would then get twice the time of the clean run, but at least ``--timeout``.
+A run counts as timed out when its reason contains ``time-out``, ``timeout``, ``timed out`` or ``exit status 124`` and does not name the cycle watchdog. The clean run of a target may take four times ``--timeout`` (900 s by default), and a row as long as the clean run may. Rows run ``--jobs`` at a time, by default half the cores (``nproc``), because every build and simulation inside them uses two threads. The targets with the most rows start first, the top level ahead of the units, which then simulates ``DV_JOBS`` tests at once, and within a target the rows that run every test come first.
 
-Rows and checks run ``--jobs`` at a time, by default half the cores that the process may use (``nproc``), because every build and simulation inside them runs on two threads. The targets with the most rows start first, the top level ahead of the units, and the rows of each target are queued as soon as it is built. Within a target the rows that run every test are queued first, because they take longest. The top-level target is the longest, so it runs with ``DV_JOBS`` set to the job count (at least two) and simulates that many tests at once.
+When an edit moves a line, ``run.py`` finds its text if it occurs exactly once in the file. ``run.py --stale`` lists the rows that moved or are gone, and ``run.py --renumber`` writes the new numbers into the table. A line whose text occurs more than once must be renumbered by hand.
 
-A row names its line by number and text. When an edit moves the line, ``run.py`` finds the text if it occurs exactly once in the file and says so, and ``run.py --stale`` lists the rows that moved or are gone. ``run.py --renumber`` writes the new numbers of the moved rows into the table. A line whose text occurs more than once must be renumbered by hand.
-
-Only a kill counts as a pass. A test target must therefore build into ``$(BUILD)``, list every file its testbench reads among the prerequisites of its build, print one ``TEST`` line per run under a name that stays the same from one copy to the next and from a pass to a failure, run only the named results when ``UNIT_TESTS`` is set (a unit target), and report a wall-clock time-out with one of the words above.
+A test target must build into ``$(BUILD)``, list every file its testbench reads among its prerequisites, print one ``TEST`` line per run under a name that stays the same across copies and outcomes, run only the named results when ``UNIT_TESTS`` is set, and report a wall-clock time-out with one of the words above.
 
 Test run time
 -------------
 
-``make test`` runs its targets on every core of the machine, as counted by ``nproc``. The mutants start at once with ``MUTANT_JOBS`` jobs of their own. The other targets share ``TEST_JOBS`` slots in one ``make -j`` run, in the order of ``TEST_ORDER``: the kernel traces (``make kernels``), then the targets of ``TEST_LONG``, which take longest, then the rest. ``test-top`` builds the harness in its own slot. The other targets that run the harness (the kernels) start after ``test-top`` has finished and the traces are built, so the harness and the traces are built once. Note that make starts a target that waited for another only after every target queued meanwhile, so the first target of ``TEST_LONG`` must not wait for anything. ``make test`` prints when each target starts and how many seconds it took, and each target writes its output to ``$(BUILD)/logs/<target>.log``. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``, and must finish within 30 minutes on a machine with eight cores.
-
-The mutants and the other targets get half the cores each, because every build and simulation inside a job uses two threads. A mutant row runs one test and spends most of its time rebuilding the testbench that reads the changed file. The top-level tests run ``DV_JOBS`` simulations at once inside their slot, one for each core, because they finish last and then have the machine to themselves. You can set these variables on the command line:
+``make test`` runs its targets on every core counted by ``nproc``, and each target writes its output to ``$(BUILD)/logs/<target>.log``. The mutants start at once with ``MUTANT_JOBS`` jobs of their own. The other targets share ``TEST_JOBS`` slots in the order of ``TEST_ORDER``: the kernel traces, then the targets of ``TEST_LONG``, then the rest. ``test-top`` builds the harness in its own slot, and the kernel targets start after it, so the harness and the traces are built once. Note that make starts a target that waited for another only after every target queued meanwhile, so the first target of ``TEST_LONG`` must wait for nothing. ``.ci/run`` runs ``make lint`` and ``make elab`` beside ``make test`` and must finish within 30 minutes on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -457,9 +399,7 @@ The mutants and the other targets get half the cores each, because every build a
      - empty
      - result names of the unit runs to run, every run when empty
 
-The LQ unit testbench is compiled without optimization. Verilator expands the tasks of the testbench at every call in its initial process, which gives one C++ function of about 100,000 lines. The compiler took about 470 s on that file at ``-O1`` and 25 s at ``-O0``, and the 15 runs take about 85 s at ``-O0`` against 27 s at ``-O1``, so the unoptimized build is far quicker in ``make test`` and in every mutant row of the LQ, which recompiles that function whenever the fault changes the text that Verilator writes for it. Verilator keeps a task as a function of its own only when it reads no variable of the module, which none of these tasks meets.
-
-.. _unit-test-names:
+The LQ unit testbench is compiled without optimization. Verilator expands its tasks at every call into one C++ function of about 100,000 lines, which takes far longer to compile at ``-O1`` than the runs save, and every LQ mutant row recompiles it.
 
 Running named unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -508,8 +448,4 @@ A unit target given no name of its own builds and lints its testbenches and runs
 Harness builds
 ~~~~~~~~~~~~~~
 
-The harness is built in two parts by ``dv/tb.mk``. Verilator writes the model's C++ into ``$(BUILD)/dv/obj``, and the harness sources are compiled on their own into ``$(BUILD)/dv/harness``, against a copy of the model's top header in ``$(BUILD)/dv/include``. That copy is replaced only when its text changes, which happens only when the ports of ``rdl_top`` change. The model's makefile then compiles the model and links it with the harness objects. A change of the RTL therefore recompiles the model alone, and a change of the harness recompiles the harness files that include it. Only ``main.cpp`` reads the coverage switch, so every other harness object is the same with and without counters.
-
-The C++ of both parts is compiled through ccache when it is installed (``.ci/run`` installs it). The cache is ``$(BUILD)/ccache``, so a fresh clone starts cold, and every mutant copy of one run uses the cache of that run. ``CCACHE_BASEDIR`` is the root of each tree, and the harness is compiled from that root with relative paths, so the harness objects of one copy hash like those of another. A mutant row starts from the clean build of its target, with the file times kept, so only the testbenches that read the changed file are rebuilt. In a top-level row the harness objects are already up to date and are linked as they are. The model is compiled again, but ccache serves most of its files, because the one-line change of a row leaves most of them as they were.
-
-The time of a rebuild is set by the model files that Verilator writes differently after the change. For some lines that is a few files, and for others most of the model, because Verilator then renumbers its temporaries across the model.
+``dv/tb.mk`` builds the harness in two parts. Verilator writes the model into ``$(BUILD)/dv/obj``, and the harness sources are compiled on their own into ``$(BUILD)/dv/harness`` against a copy of the model's top header, which is replaced only when the ports of ``rdl_top`` change. A change of the RTL therefore recompiles the model alone. Only ``main.cpp`` reads the coverage switch. Both parts are compiled through ccache when it is installed, with the cache in ``$(BUILD)/ccache``, ``CCACHE_BASEDIR`` at the root of each tree and relative paths, so the mutant copies of one run share it. How much of the model a row recompiles depends on how many files Verilator writes differently, which can be most of them when it renumbers its temporaries.
