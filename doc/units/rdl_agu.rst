@@ -363,7 +363,7 @@ Each pipe register holds a valid bit per operation kind (reset) and a payload th
 
 For a drain, the VA field holds the line's physical address. The WB register keeps the aligned value rather than the raw lanes, and the lanes of the LQ result are rebuilt from it after the register.
 
-Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe. The second-part register holds a copy of the first part and loads in every cycle without an enable, because an enable taken from the arbitration and the range check would reach all of its bits at the end of AG. Only its valid bit is reset. Split stores add ``second_ppn`` (28 bits) to the WB register and a store bit (``second_store_q``, reset) beside the second-part register of each pipe, 58 flip-flops counted from the RTL. Per-part perform of split loads adds a 2-bit part field to the WB register of each pipe (a part that replayed alone, or which part performed alone), 4 flip-flops counted from the RTL. The side table rule for loads, the second line offered in WB and the retry of the first part add no flip-flops, because they read registers that are already there. ``make synth`` on 5bd6ae3 keeps 890 flip-flops for the unit, 887 of them counted as pipe registers. The flip-flop groups and the timing of the AG stage in the full design are given in ``doc/flow.rst``.
+Split loads add a split descriptor (valid, part and VA[2:0], 5 bits) to the TAG and DATA registers, a follow bit to DATA and a hold bit to WB, and one second-part register of 107 bits with its valid bit per pipe. The second-part register holds a copy of the first part and loads in every cycle without an enable, because an enable taken from the arbitration and the range check would reach all of its bits at the end of AG. Only its valid bit is reset. Split stores keep ``second_ppn`` (28 bits) in the WB register and a store bit (``second_store_q``, reset) beside the second-part register of each pipe, and the WB register holds a 2-bit part field (a part that replayed alone, or which part performed alone). :doc:`../flow` gives the flip-flops of each group and the timing of the AG stage.
 
 Checker
 -------

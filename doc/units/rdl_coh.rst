@@ -96,7 +96,7 @@ The store buffer drives the LR and SC inputs low until it performs LR and SC.
 Registers
 ---------
 
-The agent holds the line buffer (512 flip-flops), its busy bit and the phase, beat and outcome of the snoop (7), the two hold counts (12) and the reservation (42). The cache adds 9 flip-flops of snoop stages and 115 of pins, and ``rdl_top`` a snoop port buffer of two 35-bit entries and three more bits per entry of the snoop response port buffer. These figures are counted from the RTL. ``make synth`` on 5bd6ae3 keeps 573 flip-flops for the agent.
+The agent holds the line buffer (512 flip-flops), its busy bit and the phase, beat and outcome of the snoop (7), the two hold counts (12) and the reservation (42). The cache adds 9 flip-flops of snoop stages and 115 of pins, and ``rdl_top`` a snoop port buffer of two 35-bit entries and three more bits per entry of the snoop response port buffer.
 
 Assertions
 ----------

@@ -307,7 +307,7 @@ Registers
      -
      - 1,765
 
-The counts are taken from the RTL. ``make synth`` on 5bd6ae3 reports 1,764 flops for the unit, one fewer than the RTL count, because the fill tag valid bit is the same signal as bit 0 of ``tag_block_q``. The eviction set register is part of this unit. The SRAM contents are never relied on. After reset every line is invalid, so nothing read from a macro is used before it was written.
+The counts are taken from the RTL. Synthesis merges the fill tag valid bit with bit 0 of ``tag_block_q``, which is the same signal. The eviction set register is part of this unit. The SRAM contents are never relied on. After reset every line is invalid, so nothing read from a macro is used before it was written.
 
 RAM wrappers
 ------------

@@ -90,7 +90,7 @@ Each entry holds the fields below, in ``rdl_lq_entries`` (instance ``u_entries``
      - 64
      - a split load has one part performed, and that part is the second
 
-The barrier pointers add 41 flip-flops: the load barrier (valid and LQ pointer, 7) and the SFENCE.VMA barrier (valid, LQ and SQ pointers, 13), each once for the queued entries and once for the dispatched pair, and the atomic-in-flight bit. The queue held 6,229 flip-flops in all (``make synth``) before the side table. The side table adds 82, counted from the RTL: two entries of a valid bit, the owner's index and the second page number (1 + 5 + 28 each), and two registers of the oldest load pointer (valid and LQ pointer, 7 each). Per-part perform of split loads adds 65 flip-flops, counted from the RTL: the two part bits of each entry and the retire bit. The state, color, exception, mark, ordered and part bits, the retire-allowed vector and the pointers are reset. The other fields are written before they are read, as the state tells.
+The barrier pointers add 41 flip-flops: the load barrier (valid and LQ pointer, 7) and the SFENCE.VMA barrier (valid, LQ and SQ pointers, 13), each once for the queued entries and once for the dispatched pair, and the atomic-in-flight bit. The side table holds 82: two entries of a valid bit, the owner's index and the second page number (1 + 5 + 28 each), and two registers of the oldest load pointer (valid and LQ pointer, 7 each). A retire bit sits beside the part bits of the entries. The state, color, exception, mark, ordered and part bits, the retire-allowed vector and the pointers are reset. The other fields are written before they are read, as the state tells.
 
 Predictor index
 ~~~~~~~~~~~~~~~
@@ -113,7 +113,7 @@ A 1R1W macro has one registered read port, so each reader that needs its own add
      - replay index, when ``top_lq_collision_take_i`` is high
      - ``lq_top_collision_load_index_o``, which stands in for the load index register of the held collision in ``rdl_top_train``
 
-One reader changes its time. The collision load index is read on the take and appears in the next cycle, together with the valid of the held collision, so the predictor sees it in the same cycle as before, but it is no longer part of ``lq_top_collision_o``. The pipe ports (``lq_agu_info_ag_o`` and the info of ``lq_agu_issue_ag_o``) carry a zero MDP index, because the pipes never read it. A macro returns an unknown word when the word it reads is written on the same edge. The head copy therefore registers such a write beside each bank (a valid bit and 12 data bits) and returns it instead, so it reads exactly what flip-flops would hold, even for a FENCE that retires soon after its allocation. The collision copy needs no such register, because a load named for replay is never allocated on the edge of the take. The two copies replace 384 flip-flops with four macros, 27 flip-flops (the two bypass registers and the parity of the taken collision) and the decode of the banks.
+The collision load index is read on the take and appears in the next cycle, together with the valid of the held collision, on its own port rather than in ``lq_top_collision_o``. The pipe ports (``lq_agu_info_ag_o`` and the info of ``lq_agu_issue_ag_o``) carry a zero MDP index, because the pipes never read it. A macro returns an unknown word when the word it reads is written on the same edge. The head copy therefore registers such a write beside each bank (a valid bit and 12 data bits) and returns it instead, so it reads exactly what flip-flops would hold, even for a FENCE that retires soon after its allocation. The collision copy needs no such register, because a load named for replay is never allocated on the edge of the take. The two copies replace 384 flip-flops with four macros, 27 flip-flops (the two bypass registers and the parity of the taken collision) and the decode of the banks.
 
 The byte masks that the retire check sees are not stored. They are decoded from the access size in the opcode and the low three address bits: the first part's mask from the offset upward, and for a split load the second part's mask from lane 0 to the last byte of the access. A split load with one part performed shows the mask of that part alone, and the other mask once the other part has performed (see Split loads below). A split load whose address lies in the last doubleword of a page is flagged as page-crossing, and the check is given the side table entry that it owns. The AGU builds the byte mask of a result in the same way, and the checker asserts that every performed result agrees. The wait of a result and the lanes of a performed load share ``entry_outcome_q``, because only an ``LQ_WAITING`` entry reads its wait and the retire check ignores the lanes of an entry that has not performed. Note that ``lq_rchk_load_o`` and ``lq_rchk_load_lanes_o`` therefore hold meaningful address, mask and lane values only while ``performed`` is high.
 

@@ -242,7 +242,7 @@ The counters are 16 bits wide, wrap around, and are reset only by ``rst_ni``. De
 Flip-flops
 ----------
 
-Outside the two register file macros the RTL holds 308 flip-flops, against a guide of 300. ``make synth`` on 5bd6ae3 keeps 307, because bit 0 of the update counter always equals bit 0 of the update queue head and the two are merged.
+Outside the two register file macros the RTL holds 308 flip-flops, against a guide of 300. Synthesis merges bit 0 of the update counter with bit 0 of the update queue head, which always equal each other.
 
 .. list-table::
    :header-rows: 1

@@ -283,7 +283,7 @@ The eviction history keeps only a valid bit per cycle. No line operation is offe
 
 A victim entry keeps its data from the eviction response until the PutAck, and ``mshr_top_victim_data_o`` shows it. The request port skid in ``rdl_top`` depends on this, because it holds no data and reads a waiting PutM beat again from the entry.
 
-``make synth`` on 5bd6ae3 reports 2,006 flip-flops for ``rdl_mshr``, 6 above the 2,000 guide. The victim and fill data (1,536 bits) make up most of it. The response port in ``rdl_top`` keeps one entry, because the fill buffer already holds both beats of a grant. With a full fill buffer waiting for the cache, the port register still takes one more transfer. Merging the two would save another 256 flops, but the MSHRs would then have to predict ``lsu_l2_resp_ready_o`` from the fill buffer a cycle ahead.
+The victim and fill data (1,536 bits) make up most of the flip-flops of ``rdl_mshr``, which :doc:`../flow` counts against their guide. The response port in ``rdl_top`` keeps one entry, because the fill buffer already holds both beats of a grant. With a full fill buffer waiting for the cache, the port register still takes one more transfer. Merging the two would save another 256 flops, but the MSHRs would then have to predict ``lsu_l2_resp_ready_o`` from the fill buffer a cycle ahead.
 
 Assertions
 ----------

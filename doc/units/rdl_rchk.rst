@@ -243,7 +243,7 @@ The unit holds 256 flip-flops, against a guide of 600. The data fields are not r
 Verification
 ------------
 
-``make test-unit-rchk`` builds the unit testbench in ``build/unit_rchk`` and runs every case with seeds 1, 7 and 23 and random initial register values. The testbench contains a model of the SQ, which offers the staged stores, and of the LQ, which applies the set and clear masks and marks. The model applies the checked stores to each load one after the other in program order and compares ages by sequence numbers, not by SQ pointers. Every output is compared with the model in every cycle, and the directed cases also check the values that the case is built to produce.
+``make test-unit-rchk`` builds the testbench in ``build/unit_rchk`` and runs every case with seeds 1, 7 and 23 and random initial register values. Its models of the SQ and the LQ apply the checked stores to each load in program order, with ages by sequence number rather than SQ pointer, and every output is compared with them in every cycle.
 
 .. list-table::
    :header-rows: 1
@@ -252,31 +252,31 @@ Verification
    * - Case
      - What it checks
    * - ``random``
-     - 20,000 cycles of random stores (10% of them split stores in two doublewords under one pointer), loads (a quarter of them split, some across a page), flushes, checks of zero to two stores and line events, with two lines, three doublewords, the last doubleword of a page, the first of the next page and of an unrelated page, two side table pages drawn from those two, and three byte values, so that matches and mismatches both occur. In two fifths of the split loads one part has performed alone, in the page of a side table entry, and the other part has performed too or names a doubleword of an unrelated page with its mask left out. It fails unless second-part bytes were checked and second-part lines marked, and unless bytes and lines of parts performed alone were
+     - 20,000 cycles of random stores (10 % split), loads (a quarter split, some across a page, two fifths of those with one part performed alone), flushes, checks and line events over few lines and values, so that matches and mismatches both occur. It needs second-part bytes checked and lines marked, for parts performed alone too.
    * - ``rewrite_match``
-     - a checked store that writes the value the load already read clears the bit, and a later equal store clears a bit set by an earlier one
+     - an equal store clears the bit, also one set by an earlier store
    * - ``partial_overlap``
-     - two overlapping bytes, one equal and one different, give one set bit and one clear bit
+     - one equal and one different byte give one clear and one set bit
    * - ``pair_same_byte``
-     - two stores checked together on the same byte, in both orders of equal and different values
+     - two stores checked together on one byte, in both orders of equal and different values
    * - ``boundary_age``
      - only younger performed loads to the same doubleword are affected
    * - ``mark_line``
-     - a line event marks performed loads to the line only, and the replay decision with and without the oldest-at-perform bit
+     - a line event marks only performed loads to the line, and the replay decision with and without the oldest-at-perform bit
    * - ``mark_pipe``
      - pipe stage loads are marked only when valid and on the line
    * - ``back_to_back``
-     - stores checked in consecutive cycles from a refilled stage, then two together
+     - stores checked in consecutive cycles, then two together
    * - ``split_pair``
-     - both doublewords of a split store checked as a pair under one pointer, each acting on the loads of its own doubleword, and an older load untouched
+     - both doublewords of a split store checked as a pair, each on the loads of its own doubleword
    * - ``split_load``
-     - split loads across a line and across a page checked on each doubleword with its own lanes, a store to a second doubleword that writes a first-part lane left out, a store to the next page ignored when the side table names another page, and marks from the line of each part
+     - split loads across a line and a page checked on each doubleword with its own lanes and marked from each line
    * - ``part_load``
-     - a first part performed alone across a page and a second part performed alone, each checked on its own lanes in its side table page while a store to the waiting part is left out, a line-crossing load whose other part has performed checked on both doublewords, and marks from the line of each performed part and none from the line of a waiting part
+     - a part performed alone is checked and marked on its own lanes and line, and a waiting part is left out
 
-``rtl/assert/rdl_rchk_checker.sv`` is bound to the unit and checks the staging and check order of the inputs, and the set, clear, setter, per-store, mark and replay rules, as concurrent assertions. It also carries the two order properties of the proof below as concurrent assertions.
+``rtl/assert/rdl_rchk_checker.sv`` checks the staging and check order of the inputs and the set, clear, setter, per-store, mark and replay rules, including the two order properties of the proof.
 
-``make -f dv/formal/rchk/formal.mk formal-rchk`` proves the unit by k-induction (depth 3) at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 in ``build/formal_rchk``. The solver is bitwuzla, because yices does not finish the base case within the 1,200 s limit with both doublewords of split loads checked. The harness keeps its own copy of the staged stores and computes the expected result from the youngest retiring store that writes each byte. It proves the set and clear masks of every load and byte after one or two checked stores, that no bit is touched for an older or unperformed load, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. Two properties cover loads older than the checked stores: a load older than both is untouched, and a load between the two takes the older store's result alone, also on bytes that the younger store writes. The reference finds the second doubleword of a split load by adding one to the first, or from the side table page, and a part performed alone by adding one to or subtracting one from the page offset of the other part in its side table page. The RTL's shared decrement and increment are not used in it. The only assumptions are a reset in the first cycle, that checks name staged slots in order, and that slot 1 holds the younger store or the second doubleword of the store in slot 0. The load records, including both masks, the page-crossing flag, the part field and the side table pages, are free, so loads with one part performed alone are included. A second run reaches covers of a paired check that both sets and clears bits of one load, of both stores setting bits of one load, of a mark, of a load older than a checked store on the same bytes, of loads between the two stores on bytes that both write, with a set and with a clear result, of both doublewords of a split store setting bits of two loads, of a split load with a set bit in its second part and a clear bit in its first, of a page-crossing load set through side table entry 1, of a page-crossing load marked by the line of its second part, of a first part performed alone set by a store, of a second part performed alone cleared through side table entry 1, and of a load with a second part performed alone marked by the line of that part.
+``make formal-rchk`` proves the unit by k-induction (depth 3) at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 in ``build/formal_rchk``, with bitwuzla, because yices does not finish the base case within the 1,200 s limit. The harness computes the expected result from the youngest checked store that writes each byte, and finds the second doubleword of a split load and a part performed alone from the side table page by its own arithmetic, not the RTL's. It proves the set and clear masks after one or two checked stores, that older and unperformed loads are untouched, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. A load older than both stores is untouched, and a load between them takes the older store's result alone. The only assumptions are a reset in the first cycle, that checks name staged slots in order, and that slot 1 holds the younger store or the second doubleword of the store in slot 0. The load records are free, so parts performed alone are included. The cover run (depth 4) reaches paired checks that set and clear bits of one load, marks, loads between the two stores, split stores and loads in both parts, page-crossing loads through side table entry 1, and parts performed alone set, cleared and marked.
 
 Connection
 ----------

@@ -335,7 +335,7 @@ Ports
 Size and timing
 ---------------
 
-``make synth`` on 5bd6ae3 keeps 3,664 flops for the unit, against a guide of 3,800. The table counts the main registers from the RTL.
+The table counts the main registers from the RTL, and :doc:`../flow` gives the unit's flops against its guide.
 
 .. list-table::
    :header-rows: 1
