@@ -33,7 +33,7 @@ This tree is release 1.0 of the block. Every unit and feature of the requirement
 - Two dispatch, two address, one store-data, two writeback and two retire slots.
 - Two address pipes with a four-cycle load-to-use latency on an L1 hit.
 - 32-entry load queue and 24-entry store queue. Stores issue fully out of order and are checked against performed loads ahead of retire.
-- Color-set memory dependence predictor with conservative, basic and aggressive modes.
+- Color-set memory dependence predictor with 4,096 two-bit colors and conservative, basic and aggressive modes.
 - Four-entry coalescing store buffer, drained beside the pipes.
 - 8-way 32 KB cache in ASAP7 SRAM macros, MESI, eight MSHRs, two victim entries.
 - Snoops answered six cycles after they are taken, with bounded holds.
@@ -91,14 +91,14 @@ You need Verilator 5.052, slang, Python 3, `gcc-riscv64-unknown-elf`, `device-tr
 | `make soak` | the top-level random tests on many more seeds (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 
-CI runs `.ci/run`, which installs its packages, runs `make lint` and `make elab` beside `make test` and prints `N passed, N failed`. The documents start at `doc/index.rst`.
+CI runs `.ci/run`, which runs `make lint` and `make elab` beside `make test` and prints `N passed, N failed`. The documents start at `doc/index.rst`.
 
 ## Known issues
 
 Failing tests and survivors are listed with their reasons in `dv/tests/known_failures*.txt`.
 
 - A split load performs one part alone only when the two-entry LQ side table can take that part's page number. Otherwise the whole load waits and replays.
-- The spill-code loop misses its 15% target (`top.kernel_spill_saving`). Its 26,657 instructions need at least 6,665 cycles at four a cycle, so no mode can save more than 6.3%, and 6,692 conservative cycles already retire four instructions or two memory ops.
+- The spill-code loop takes 0.3% more cycles, against a 15% saving (`top.kernel_spill_saving`). Its 26,657 instructions need 6,665 cycles at four a cycle, and 6,692 conservative cycles already retire at full width, so no mode can save more than 6.3%.
 - Five groups exceed their flip-flop guides: store buffer 2,712 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 2,651 (2,500), predictor 307 (300), and AGU, coherence and registered ports 2,777 (1,750).
 - The synthesis estimate misses 400 MHz, with -568 ps setup slack on ideal clocks (`make synth`) from the WB register through the SQ replay pick into `u_sq/u_pick.issue_ptr_q`. The layout meets the clock (`make pnr`).
 - In basic and aggressive mode a load that overlaps an older SC or AMO does not wait for it, so it may read the old value and cost a flush.
@@ -106,11 +106,11 @@ Failing tests and survivors are listed with their reasons in `dv/tests/known_fai
 - `formal-sq` (k-induction, depth 6) assumes that the pipes give the last side table entry only to the oldest unretired store, and leaves out SC, AMO, LR and SFENCE.VMA entries.
 - The fill pin lasts its full 16 cycles over the whole set. A started drain holds snoops to any line for up to eight cycles. Snoops are answered one at a time.
 - `rdl_top` has 1,008 lines, past the 600-line split guide, but holds only instances and nets. `rdl_sq` has 596 lines of logic.
-- The Murphi models were cut down to finish within five minutes, as `doc/protocol_models.rst` describes.
-- `reset_predicted_mode` lands its reset inside the predictor clear only by timing, and on seeds 603, 607 and 608 it misses its cover.
-- The litmus tests require the relaxed outcome of SB only, and the random mixes two serial outcomes per shape. The one-core reset test never resets a core holding a dirty line, which the interface makes unsafe.
+- The Murphi models were cut down to finish within five minutes: the pipeline runs have two loads with pins and LRs or three without, and the two-line message run has no pin (`doc/protocol_models.rst`).
+- `reset_predicted_mode` lands its reset inside the 64-cycle predictor clear only by timing, and on seeds 603, 607 and 608 it misses its cover.
+- The litmus tests require the relaxed outcome of SB only, and the random mixes two serial outcomes per shape. The one-core reset test never resets a core holding a dirty line.
 - The end-of-test sweeps rely on the PLRU choosing every way. The cluster sweep repeats up to four rounds, so a write-back late by a round passes, and the one-core sweep makes one round.
-- The unit testbenches follow the unit specifications and may share their assumptions. The top-level and cluster harnesses are written from the specification alone.
+- The unit testbenches may share the assumptions of the unit specifications. The top-level and cluster harnesses follow the specification alone.
 - Coverage counts only the points Verilator places, about a third of the RTL lines, and none inside package functions.
 - The netlist checks run outside CI. No routed netlist is simulated, and no simulation uses cell delays. A fault planted in the routed netlist took `make equiv-routed` up to 1,588 s of its 1,800 s limit, so a busy machine can end the check without a counterexample.
 - The 68 mutants are classed as control or data by a name pattern, and most change a constant by one. m008 and m009 are waived as equivalent, and m030, m057 and m062 survive and are proved equivalent by `formal-mutant_m030` (inside the LSU only), `formal-mutant_m057` and `formal-mutant_m062`.
