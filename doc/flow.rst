@@ -401,6 +401,8 @@ Test run time
 
 The LQ unit testbench is compiled without optimization. Verilator expands its tasks at every call into one C++ function of about 100,000 lines, which takes far longer to compile at ``-O1`` than the runs save, and every LQ mutant row recompiles it.
 
+.. _unit-test-names:
+
 Running named unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
