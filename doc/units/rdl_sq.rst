@@ -1,68 +1,32 @@
 Store queue (rdl_sq)
 ====================
 
-The store queue holds 24 stores from dispatch until they move to the store buffer. It is a circular buffer of flip-flop entries named by ``sq_ptr_t`` pointers, whose index runs from 0 to 23 and whose wrap bit toggles each time the index passes 23. Three pointers define the queue:
+The store queue holds 24 stores from dispatch until they move to the store buffer. It is a ring of flip-flop entries named by ``sq_ptr_t`` pointers, whose index runs from 0 to 23 and whose wrap bit toggles each time the index passes 23.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 60
+   :widths: 20 24 56
 
    * - Pointer
      - Register
      - Points to
-   * - ``head``
+   * - head
      - ``u_ring.head_q``
-     - the oldest entry that has not moved to the store buffer
-   * - ``retire_ptr_q``
+     - oldest entry not yet moved to the store buffer
+   * - retire pointer
      - ``retire_ptr_q``
-     - the oldest entry that is not yet committed
+     - oldest entry not yet committed
    * - stage pointer
      - ``stage_ptr_q``
-     - the oldest entry not yet handed to the store check
+     - oldest entry not yet handed to the store check
    * - check pointer
      - ``check_ptr_q``
-     - the oldest entry whose check is not complete, shown on ``sq_lq_check_ptr_o``
-   * - ``tail``
+     - oldest entry whose check is not complete (``sq_lq_check_ptr_o``)
+   * - tail
      - ``u_ring.tail_q``
-     - the next entry to allocate
+     - next entry to allocate
 
-Entries from the head up to the retire pointer are committed, and entries from the retire pointer up to the tail are speculative. A flush never reaches a committed entry.
-
-Head and tail are kept by ``rdl_ring_ptr`` (``rtl/common``), the pointer helper that the store buffer also uses. It advances the head by one on a pop, moves the tail back to a rewind pointer and then forward by the push count, and gives the valid mask (``live_o``, entries from the head up to the tail) and the mask of entries that survive this cycle's rewind (``kept_o``, from the head up to the rewind pointer). The queue has no valid register per entry. An entry is valid exactly when it lies between head and tail.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 8 64
-
-   * - ``rdl_ring_ptr`` port
-     - Dir
-     - Use
-   * - ``pop_i``
-     - in
-     - advance the head by one entry
-   * - ``rewind_valid_i``, ``rewind_ptr_i``
-     - in
-     - move the tail back to a pointer before the push (SQ flush)
-   * - ``push_count_i``
-     - in
-     - entries allocated in this cycle, taken after the rewind
-   * - ``head_o``, ``tail_o``
-     - out
-     - pointer registers, wrap bit above the index
-   * - ``push_base_o``, ``tail_next_o``
-     - out
-     - first allocated pointer and the tail of the next cycle
-   * - ``used_o``
-     - out
-     - entries from head to tail
-   * - ``live_o``, ``kept_o``
-     - out
-     - valid mask, and valid entries that a rewind in this cycle does not drop
-
-Modules
--------
-
-``rdl_sq`` holds the entries and instantiates the blocks below, which read them through packed views. The masks that the picks work on (the next cycle's unknown and parked entries) are formed with the entries, because they come from the address states.
+Entries from the head up to the retire pointer are committed and the rest are speculative, and a flush never reaches a committed entry. Head and tail are kept by ``rdl_ring_ptr`` in ``rtl/common``, which the store buffer also uses. It advances the head on ``pop_i``, moves the tail back to ``rewind_ptr_i`` and then forward by ``push_count_i``, and gives the pointers, the first pushed pointer (``push_base_o``), the next tail, the count of used entries, the valid mask ``live_o`` and the mask ``kept_o`` of valid entries that this cycle's rewind keeps. An entry is valid exactly when it lies between head and tail, so there is no valid register per entry.
 
 .. list-table::
    :header-rows: 1
@@ -71,7 +35,7 @@ Modules
    * - Module
      - Contents
    * - ``rdl_sq``
-     - ring pointers, entry fields and address states, allocation, store data, parks and results, info reads, readout of the replay candidate
+     - ring, entry fields and address states, allocation, data, parks and results, info reads, replay candidate readout
    * - ``rdl_sq_pick``
      - replay candidate register and its picks, oldest unknown address register
    * - ``rdl_sq_cross``
@@ -79,14 +43,14 @@ Modules
    * - ``rdl_sq_fwd``
      - forwarding search in TAG, held pick, answer in DATA
    * - ``rdl_sq_stage``
-     - stage and check pointers, staged stores for ``rdl_rchk``, atomic check handshake, check colors and ``set_bits_q``
+     - stage and check pointers, staged stores, atomic check handshake, check colors and ``set_bits_q``
    * - ``rdl_sq_commit``
-     - retire pointer, committed head, commit to the store buffer, predictor fields of the leaving store, operand read for the store buffer
+     - retire pointer, commit to the store buffer, predictor fields of the leaving store, operand read for the store buffer
    * - ``rdl_sq_pkg``
-     - entry mask and kept info types, side table type, the oldest, youngest and one-hot helpers, and the lanes and second doubleword of a split store
+     - types and helpers, lanes and second doubleword of a split store
 
-Entry fields
-------------
+Entries
+-------
 
 .. list-table::
    :header-rows: 1
@@ -97,82 +61,69 @@ Entry fields
      - Contents
    * - ``addr_state_q``
      - 3
-     - address state with the fault flag of a parked VA, see below (reset)
+     - address state, with the fault flag of a parked VA (reset)
    * - ``data_valid_q``
      - 1
-     - store data is present (reset)
+     - store data present (reset)
    * - ``info_q``
      - 31
-     - ``sq_info_t`` from allocation without the fence sets: ROB tag, opcode and MDP index
+     - ``sq_info_t`` without the fence sets: ROB tag, opcode, MDP index
    * - ``addr_q``
      - 48
-     - the VA while the address is unknown, then the PA in bits 39:0
+     - VA while the address is unknown, then the PA in bits 39:0
    * - ``data_q``
      - 64
-     - store data as the register value, low bytes significant
+     - register value, low bytes significant
    * - ``set_bits_q``
      - 1
-     - the store's check set an exception bit, kept for the predictor
+     - the store's check set an exception bit
+   * - ``way_q``
+     - 4
+     - ``store_way_t``, the line's way while held in E or M (reset)
 
-The fence sets (``fence_pred``, ``fence_succ``) of the opcode are not stored, because a FENCE never takes an SQ entry and no operation that does take one carries them. They read as zero on ``sq_agu_info_ag_o`` and in the info of ``sq_agu_issue_ag_o``, and every other field reads back as allocated.
-
-The byte mask of a store is not stored. It is recomputed from the opcode size and PA bits 2:0, which saves 192 flops, and the checker asserts that every ``done`` result carries exactly that mask (both parts of a split store). The wrap bit of an entry is not stored either. It follows from the head, because every valid entry at or above the head index has the head's wrap bit and every one below it has the opposite bit.
-
-Address states
---------------
+Each entry also keeps its predictor color, written by the color result and cleared at allocation. The fence sets are not stored, because no operation that takes an SQ entry carries them, and they read as zero on the info ports. The byte mask is recomputed from the size and PA[2:0], and the checker asserts that every ``done`` result carries exactly that mask. An entry's wrap bit follows from the head: a valid entry at or above the head index has the head's wrap bit, and one below it the other. Without these savings a valid bit, a fault bit and a full ``sq_info_t`` per entry would add 240 flip-flops.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 82
+   :widths: 26 74
 
-   * - State
+   * - Address state
      - Meaning
    * - ``ADDR_PENDING``
-     - allocated, fresh operand not yet parked and not yet back from a pipe
+     - allocated, fresh operand neither parked nor back from a pipe
    * - ``ADDR_PARKED``
-     - VA held in the entry, entry is a replay candidate
+     - VA held, a replay candidate
    * - ``ADDR_FLIGHT``
-     - replay granted, waiting for its result at WB
+     - replay granted, result not yet back
    * - ``ADDR_KNOWN``
-     - PA recorded, entry takes part in forwarding and can commit
+     - PA recorded, the store forwards and can commit
    * - ``ADDR_FAULT``
-     - exception reported, entry never forwards and never commits
-   * - ``ADDR_PARKED_VA_FAULT``
-     - as ``ADDR_PARKED``, for a VA parked with ``addr_fault`` set
-   * - ``ADDR_FLIGHT_VA_FAULT``
-     - as ``ADDR_FLIGHT``, after the grant of such an entry
+     - exception reported, never forwards or commits
+   * - ``ADDR_PARKED_VA_FAULT``, ``ADDR_FLIGHT_VA_FAULT``
+     - as parked and in flight, for a VA parked with ``addr_fault`` set
 
-The address of a store is unknown in the first three states and in the last two. LR, SC, AMO and SFENCE.VMA entries take their address in the LQ entry, so they stay in ``ADDR_PENDING``. LR and SFENCE.VMA never count as unknown addresses. An SC or AMO counts as unknown while it is in the queue and, once it has left for the store buffer, its pointer is shown as the oldest unknown address until its check, so that no load that performs past it is taken as ordered. A park (``agu_sq_park_valid_ag_i``) writes the VA and moves a pending entry to ``ADDR_PARKED``, or to ``ADDR_PARKED_VA_FAULT`` when its fault flag is set. The fault flag has no register of its own. It is read from the state, and the issue candidate carries it in ``addr_fault``. A grant of the issue candidate moves it to the matching flight state. A result at WB moves a pending or in-flight entry to ``ADDR_KNOWN`` when ``done`` is set, to ``ADDR_FAULT`` when ``exception`` is set, and back to ``ADDR_PARKED`` for any wait.
+A park moves a pending entry to a parked state and a grant to the matching flight state. A result at WB gives ``ADDR_KNOWN`` on ``done``, ``ADDR_FAULT`` on ``exception`` and ``ADDR_PARKED`` on any wait. A wait result must carry the VA, because a fresh operand that went straight into a pipe was never written into the entry. A store waiting on ``WAIT_WALK`` is kept out of the replay pick while ``tlb_lq_walk_busy_o`` is high.
 
-Note that a wait result must carry the VA in its ``addr`` field. A fresh operand that went straight through a pipe has never been written into the entry, so the SQ takes the VA to replay from the result. ``WAIT_RETRY`` and ``WAIT_WALK`` both make the entry a replay candidate again at once.
+LR, SC, AMO and SFENCE.VMA keep their address in the LQ entry and stay in ``ADDR_PENDING``. LR and SFENCE.VMA never count as unknown addresses. An SC or AMO counts as unknown in the queue, and after it has left for the store buffer its pointer is shown as the oldest unknown address until its check, so that no load that performs past it is taken as ordered.
 
-Allocation, flush and retire
-----------------------------
+Allocation, data, retire and flush
+----------------------------------
 
-In one cycle the queue applies a flush first and then allocation. With ``top_sq_flush_valid_i`` set, the tail becomes ``top_sq_flush_index_i`` and every entry from there up to the old tail is dropped. The flush is the ring helper's rewind, so the entries that stay are its ``kept_o`` mask. The valid slots of ``top_sq_alloc_valid_i`` then take consecutive entries from that point in slot order, so slot 1 takes the flush index itself when slot 0 is idle. Allocation resets the address state and the data flag, and it overrides any park, result or data that names the same index in that cycle.
+A flush applies first: the tail becomes ``top_sq_flush_index_i`` and the entries from there to the old tail are dropped. The valid slots of ``top_sq_alloc_valid_i`` then take consecutive entries in slot order, so slot 1 takes the flush index itself when slot 0 is idle. Allocation resets the address state, data flag and way, and overrides any park, result or data for the same index. Each valid retire slot advances the retire pointer by one. The retire indices must name the next uncommitted entries in order and be older than a flush of the same cycle, which only assertions check. ``sq_top_free_count_o`` is 24 less the distance from head to tail and excludes this cycle's allocation and commit.
 
-Each valid retire slot advances the retire pointer by one. The retire indices must name the next uncommitted entries in order and must be older than a flush in the same cycle. Both rules are checked by assertions only.
-
-``sq_top_free_count_o`` is 24 minus the distance from head to tail, taken from the pointer registers. It does not include the allocation or the commit of the current cycle, so the dispatch logic must subtract its own allocations.
-
-Store data
-----------
-
-``top_sq_data_valid_i`` writes ``top_sq_data_i.data`` into the entry named by its pointer and sets the data flag. Data can arrive at any time after the allocation cycle, before or after the address. ``sq_lq_data_valid_o`` shows the data flag of every valid entry.
+``top_sq_data_valid_i`` writes the data and sets the flag at any time after the allocation cycle, before or after the address. ``sq_lq_data_valid_o`` shows the flag of every valid entry.
 
 Replay candidate and oldest unknown address
 -------------------------------------------
 
-``sq_agu_issue_ag_o`` presents the oldest parked entry with its pointer, info, VA and fault flag, and ``sq_agu_issue_valid_ag_o`` is set when one exists. The pointer of the candidate is held in a register (``issue_ptr_q``), and the fields are read from the entry through a one-hot AND-OR. The register is loaded with the oldest entry that is parked in the next cycle. Two picks are made over the entries that stay parked, with and without the current candidate, and the grant chooses between them late in the cycle. A fresh operand parked in the cycle then replaces the pick when it is older. A pick from the head pointer and the entry states in the AG cycle itself reached the tag RAM address about 0.39 ns too late.
+``sq_agu_issue_ag_o`` presents the oldest parked entry with its pointer, info, VA and fault flag. Its pointer is held in ``issue_ptr_q``, loaded with the oldest entry that is parked in the next cycle: two picks are made over the entries that stay parked, with and without the current candidate, the grant chooses between them late in the cycle, and a fresh operand parked in the cycle replaces the pick when it is older. The worst path of the design with ideal clocks ends in this register, and taking a parked store into the pick a cycle after its park would remove the merge.
 
-``sq_lq_oldest_unknown_o`` names the oldest valid store, SC or AMO whose address is unknown in the current cycle. It is driven by a register, which is loaded with the same pick made over the next cycle's unknown mask, so the port shows the value in the same cycle as a pick from the entry state would. The next mask is formed from the flush and the results at WB only. Parks and replay grants keep an address unknown, and the only entry that can leave is a committed head, whose address is known, so the late AG decisions and the commit handshake are not on this path. For the same reason the pick is ordered from the current head rather than from the next head. When no entry that stays is unknown, the register takes the pointer of the first allocated store, SC or AMO, or clears its valid bit when none is allocated. When the stage pointer will lie behind the head in the next cycle, the register takes the stage pointer instead.
-
-Both picks, and the forwarding pick, use a prefix OR tree over the two laps of the queue, so their depth grows with the logarithm of the queue size.
+``sq_lq_oldest_unknown_o`` names the oldest valid store, SC or AMO with an unknown address. It comes from a register loaded with the same pick over the next cycle's unknown mask, formed from the flush and the WB results only, because parks and grants keep an address unknown and only a committed head, whose address is known, can leave. When no remaining entry is unknown, the register takes the first allocated store, SC or AMO, or clears its valid bit. When the stage pointer will lie behind the head, it takes the stage pointer. Every pick uses a prefix OR tree over two laps of the queue.
 
 Split stores
 ------------
 
-A store whose bytes cross an 8-byte boundary keeps one entry. Its address field holds the PA of the first part, and whether it is split, and whether it crosses a page, follows from the size and PA bits 11:0, so the entry needs no field of its own. Both parts use the same 8 byte lanes, because the store data is rotated left by PA[2:0] rather than shifted. The first part takes the lanes from PA[2:0] up, and the second part the lanes below PA[2:0].
+A store that crosses an 8-byte boundary keeps one entry. Its address is the PA of the first part, and whether it is split or crosses a page follows from the size and PA[11:0]. The data is rotated left by PA[2:0], so the first part takes the lanes from PA[2:0] up and the second the lanes below.
 
 .. list-table::
    :header-rows: 1
@@ -187,17 +138,17 @@ A store whose bytes cross an 8-byte boundary keeps one entry. Its address field 
    * - second, next page
      - {side table PPN, 0}
 
+The side table has two entries of valid, owner index and second-part PPN (34 bits). ``rdl_sq_cross`` writes an entry when a ``done`` result arrives for a page-crossing store, from ``second_ppn``, pipe 0 first, into an entry free at the start of the cycle, and frees it when the owner leaves or is flushed. The AGU lets such a store finish only when the table has room, so a take always finds an entry. ``sq_agu_cross_free_o`` gives the free entries after this cycle's takes and ``sq_agu_retire_ptr_o`` the oldest unretired store. A refused store comes back as ``WAIT_SIDE_TABLE``, and a parked page-crossing store is not offered as the candidate unless two entries are free, or one is and the store is at the retire pointer. An entry freed by a leaving store counts as free one cycle later, so the commit handshake stays off the candidate register. A store parked in the current cycle is offered without this test, and if granted while the table is full it waits again.
+
 Store way
 ---------
 
-Each entry keeps a ``store_way_t`` of 4 bits in flip-flops (``way_q``, reset), because every entry compares it with the cache's way drop in every cycle. A store result with ``done`` writes the way that the pipe sends with it on ``agu_sq_way_wb_i[p]``. The pipe sets ``known`` when the store found its line in E or M in TAG, its parts lie in one line and no drop of that set and way came while it was in TAG, DATA or WB. An entry whose way is known and whose address, bits 11:6, and way match ``dc_way_drop_i`` in a cycle clears ``known`` at the end of that cycle. The commit transfer carries the head's way, so the store buffer sees the same drops in the same cycle. Allocation clears ``known``.
-
-The side table has two entries of valid bit, owner index and the PPN of the second part (34 bits each). ``rdl_sq_cross`` writes an entry when a result with ``done`` arrives for a store that crosses a page, from the result's ``second_ppn``, pipe 0 first, into an entry that was free at the start of the cycle. An entry is freed when its owner leaves for the store buffer or is flushed. The AGU lets such a store finish only when the table has room for it, so a take always finds a free entry, which the checker asserts. ``sq_agu_cross_free_o`` gives the entries free after this cycle's takes, and ``sq_agu_retire_ptr_o`` the oldest unretired store. A store that finds no room comes back as ``WAIT_SIDE_TABLE`` and is parked. A parked store that crosses a page is not offered as the replay candidate while the table would refuse it in the next cycle, that is unless two entries are free, or one is free and the store is at the retire pointer. The entry that a leaving store frees counts as free one cycle later, so the commit handshake with the store buffer does not reach the candidate register. A store parked from AG in the current cycle is offered without this test, to keep the late park off the path, and if it is granted while the table is full, it waits again. The oldest unretired store therefore always gets an entry, because a younger store takes one only while two are free.
+A ``done`` result writes the way that the pipe sends on ``agu_sq_way_wb_i[p]``, which is known when the store found its line in E or M, its parts lie in one line and no drop met it in the pipe. An entry whose known way, set and address bits 11:6 match ``dc_way_drop_i`` clears ``known`` at the end of that cycle. The commit transfer carries the head's way, so the store buffer sees the same drops in the same cycle.
 
 Forwarding
 ----------
 
-You send a lookup in TAG on ``agu_sq_fwd_valid_tag_i[p]`` with the load's ``sq_boundary``, PA and byte mask. The queue answers on ``sq_agu_fwd_data_o[p]`` in the next cycle (DATA). A store is a candidate when it is valid, its address is known, it is older than the boundary, and the lanes of its part in the load's doubleword overlap the load's bytes. The youngest candidate is chosen, and covering is tested against the lanes of that part. The second doubleword of a store inside a page is matched by decrementing the lookup's PA[11:3] once per pipe, and that of a page-crossing store by comparing the lookup with the two side table entries.
+A lookup in TAG on ``agu_sq_fwd_valid_tag_i[p]`` gives the load's ``sq_boundary``, PA and byte mask, and the answer comes on ``sq_agu_fwd_data_o[p]`` in DATA. A store is a candidate when its address is known, it is older than the boundary and the lanes of its part in the load's doubleword overlap the load. The youngest candidate is chosen and its cover tested on that part's lanes. The second doubleword of a store inside a page is matched by decrementing the lookup's PA[11:3], and that of a page-crossing store by comparing with the side table entries.
 
 .. list-table::
    :header-rows: 1
@@ -224,18 +175,14 @@ You send a lookup in TAG on ``agu_sq_fwd_valid_tag_i[p]`` with the load's ``sq_b
      - 0
      - ``WAIT_SQ_LEAVE``, store pointer
 
-On a hit, ``lanes`` holds the store data rotated left by the store's PA offset, so each byte sits in its doubleword lane. ``lanes`` has no meaning without a hit.
+On a hit ``lanes`` holds the store data rotated into its doubleword lanes. The age test compares each entry's constant index with the boundary, and an entry whose wrap bit differs from the boundary's counts as older when its index is equal or higher, which covers a full queue whose boundary equals the tail. The pick and the cover test are made in TAG from the state at the start of the cycle and held in a register, and data and offset are read in DATA, which is safe because the entry cannot be rewritten before the end of DATA. Data written in the TAG cycle is not seen. Committed stores forward until they leave.
 
-The age test compares the constant index of each entry with the boundary, using the wrap bit derived from the head. An entry whose wrap bit differs from the boundary's counts as older when its index is equal or higher, so an entry a full lap behind the boundary is still older. That case occurs when the queue is full and the boundary equals the tail. The pick and the cover test are made in TAG from the state at the start of the cycle, and the pick is held in a register (overlap, cover, data flag, pointer). Data and offset are read from the picked entry in DATA. This is safe because the entry cannot be rewritten before the end of DATA, even if it moves to the store buffer at the end of TAG. Data that arrives in the TAG cycle is not seen by that lookup.
-
-Committed stores keep forwarding until they leave for the store buffer.
-
-An SC or AMO is never a candidate, because its address is written into its LQ entry and never into its SQ entry, which stays in ``ADDR_PENDING``. The atomic therefore counts as an unknown address for a younger load, from its allocation until its check at the store buffer head. In conservative mode such a load is not eligible before that check, so it reads the L1 after the atomic has written it. In basic and aggressive mode the load can issue by color, as past any store whose address is unknown. If it overlaps the atomic and issues before the atomic has committed, it reads the old value and performs, and the atomic's check sets its bits and replays it at retire. Only the store buffer holds such a load back, with ``WAIT_RETRY`` from the atomic's commit until its write (see :doc:`rdl_sb`). Making the load wait earlier would need the atomic's PA in its SQ entry, which the pipes do not send, because the WB stage does not carry the atomic's SQ pointer.
+An SC or AMO is never a candidate, because its SQ entry holds no address, and it counts as an unknown address until its check. In conservative mode a younger load therefore reads the L1 after the atomic has written it. By color the load can pass the atomic, read the old value and be replayed by the atomic's check, and only the store buffer holds it back, from the commit until the write (see :doc:`rdl_sb`). Holding it earlier would need the atomic's PA in the SQ entry, which the WB stage cannot deliver because it does not carry the atomic's SQ pointer.
 
 Store check
 -----------
 
-Stores are checked against the performed loads in program order, ahead of their retire. The stage pointer names the oldest store not yet handed to ``rdl_rchk``. Each cycle the queue offers the entries at the stage pointer and the one after it on ``sq_rchk_stage_o`` and ``sq_rchk_stage_lanes_o``, and ``sq_rchk_stage_valid_o`` marks those that will be checked in the next cycle. ``rdl_rchk`` loads its staged store registers from them, and ``sq_rchk_check_valid_o`` repeats the valid bits one cycle later, in the cycle of the check. The stage pointer then advances by the number staged, and the check pointer takes the old stage pointer one cycle later, when the checks are complete. A flush that drops entries at or before either pointer pulls it back to the flush pointer. A dropped store that was already checked needs no undo, because every load it checked is younger and is flushed with it.
+Each cycle the queue offers the entries at the stage pointer and the next one on ``sq_rchk_stage_o`` and ``sq_rchk_stage_lanes_o``, with ``sq_rchk_stage_valid_o`` marking those checked in the next cycle, and ``sq_rchk_check_valid_o`` repeats the valid bits a cycle later, in the cycle of the check. The stage pointer advances by the number staged, and the check pointer takes the old stage pointer a cycle later. A flush that drops entries at or before either pointer pulls it back to the flush pointer. A flushed store that was already checked needs no undo, because every load it checked is younger and flushed too.
 
 .. list-table::
    :header-rows: 1
@@ -244,29 +191,91 @@ Stores are checked against the performed loads in program order, ahead of their 
    * - Entry at the stage pointer
      - Staged
    * - store
-     - once its address is known and its data is present (data written in the same cycle counts), and never after a fault
+     - once its address is known and its data present (data of the same cycle counts), never after a fault
    * - LR, SFENCE.VMA
      - at once, with an empty byte mask
    * - SC, AMO
-     - never from the entry, see below
+     - from the store buffer, below
 
-Slot 1 is staged only together with slot 0, so at most two stores are checked per cycle. A split store is staged alone in slot 0, with its first part in slot 0 and its second part in slot 1, both with the store's pointer, and the stage pointer advances by one. A split store behind a staged store in slot 0 waits for the next cycle. The two parts name different doublewords, so the pair rule of ``rdl_rchk`` never applies to them, and the check color and ``set_bits_q`` of both slots go to the one entry. A store address written back in cycle *t* is in the entry from *t* + 1, so the store is staged in *t* + 1 at the earliest and checked in *t* + 2. A load that passed TAG in *t* - 1 or earlier has recorded its bytes in the LQ by then. The pipes retry a load that overlaps an older store written back in its TAG cycle (``WAIT_RETRY``), so that load is never performed with a stale value after the check.
+Slot 1 is staged only with slot 0. A split store is staged alone, its first part in slot 0 and its second in slot 1 with the same pointer, and a split store behind a store in slot 0 waits a cycle. The two parts name different doublewords, so the pair rule of ``rdl_rchk`` never applies to them. A store address written back in cycle t is staged in t+1 at the earliest and checked in t+2, by which time every load that passed TAG in t-1 or earlier is recorded in the LQ.
 
-SC and AMO leave for the store buffer at commit without a check, and the stage pointer stops at each of them. Once such an entry has left, the stage pointer lies behind the head, and ``sq_sb_atomic_check_ready_o`` is high. The store buffer presents the performed atomic on ``sb_sq_atomic_check_valid_i`` with ``sb_sq_atomic_check_i`` (``atomic_check_t``: SQ pointer, doubleword address, the bytes it wrote, lanes and MDP index). The handshake stages the atomic in slot 0 and advances the stage pointer, and the check follows in the next cycle like any staged store's. The atomic may write back from the cycle after the handshake. The SQ pointer of the payload must equal the stage pointer, which the checker asserts. A failed SC is presented with an empty byte mask.
+SC and AMO leave for the store buffer at commit unchecked, and the stage pointer stops at each. Once such an entry has left, the stage pointer lies behind the head and ``sq_sb_atomic_check_ready_o`` is high. The store buffer presents the performed atomic on ``sb_sq_atomic_check_valid_i`` with ``atomic_check_t`` (SQ pointer, doubleword address, bytes written, lanes, MDP index), whose pointer must equal the stage pointer. The handshake stages it in slot 0, and it is checked in the next cycle. A failed SC has an empty mask.
 
-Each check result is kept in ``set_bits_q`` of the checked entry from the ``rchk_sq_store_set_i`` bits of the check cycle. ``sq_top_check_color_o`` gives the dispatch colors of the entries checked in the current cycle, so that the LQ can record the setter's color.
+Each check result is kept in ``set_bits_q`` from ``rchk_sq_store_set_i``, and ``sq_top_check_color_o`` gives the dispatch colors of the entries checked in the cycle, for the LQ's setter color.
 
-Commit to the store buffer
---------------------------
+Commit
+------
 
-When the head is committed, its data is present and its check is complete (the head is older than the check pointer), ``sq_sb_commit_valid_o`` is set with ``dw_addr`` (PA bits 39:3), the byte mask and the lanes. An SC or AMO head needs no check, and an LR head needs no data. The store buffer drops the transfer of every entry that is not a store. On ``sb_sq_commit_ready_i`` the head entry is freed and the head advances. One store leaves per cycle. A split store is sent as two transfers, the first part and then the second, each with its own doubleword and lanes, and the entry is freed after the second (``commit_second_q``). A store across a line therefore opens two store buffer entries in order, and a store inside a line coalesces its second part into the entry of its first part unless that entry has already started to drain. Both transfers carry the entry's way. The payload is held stable while ready is low. When a store leaves, ``sq_top_leave_valid_o`` and ``sq_top_leave_train_o`` give its MDP index, dispatch color and check result, and the store's predictor update is made then, because its check may come after its retire.
+When the head is committed, has its data and is checked (older than the check pointer), ``sq_sb_commit_valid_o`` offers ``dw_addr`` (PA[39:3]), the byte mask, the lanes and the way. An SC or AMO head needs no check and an LR head no data, and the store buffer drops every transfer that is not a store. On ``sb_sq_commit_ready_i`` the head advances, one store per cycle. A split store leaves as two transfers, first part first, and its entry is freed after the second (``commit_second_q``). The payload is held while ready is low. When a store leaves, ``sq_top_leave_valid_o`` and ``sq_top_leave_train_o`` give its MDP index, dispatch color and check result, and its predictor update is made then, because the check may come after the retire.
+
+Predictor index
+---------------
+
+The 12-bit MDP index sits in register files behind ``rdl_rf_pair``, which replaces 288 flip-flops with four macros and 52 bypass flip-flops. Each copy has an even and an odd bank of 12 words, because the two allocations of a cycle name one even and one odd entry, and a read returns the named entry and the next one a cycle later. Each bank is a ``fakeregfile_32x46``, and the four-entry proof build uses flip-flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Copy
+     - Read address
+     - Readers
+   * - ``u_stage_mdp_index``
+     - next stage pointer, every cycle
+     - the two staged stores
+   * - ``u_head_mdp_index``
+     - head, every cycle
+     - the leave training of the head, because the next head is the head or the entry after it
+
+The pipe ports carry a zero MDP index. An LR or SFENCE.VMA staged in the cycle after its allocation reads a word written on the same edge, which a macro returns as unknown, so each bank registers such a write (valid and 12 bits) and returns it instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 12 12 20
+
+   * - Registers
+     - Count
+     - Width
+     - Flip-flops
+   * - entries, with the 3-bit color, without the MDP index
+     - 24
+     - 139
+     - 3,336
+   * - head, tail, retire, stage and check pointers
+     - 5
+     - 6
+     - 30
+   * - check valid bits
+     - 1
+     - 2
+     - 2
+   * - replay candidate
+     - 1
+     - 7
+     - 7
+   * - forwarding picks
+     - 2
+     - 9
+     - 18
+   * - oldest unknown address
+     - 1
+     - 7
+     - 7
+   * - side table
+     - 2
+     - 34
+     - 68
+   * - second commit transfer, split pair in the check
+     - 2
+     - 1
+     - 2
 
 Ports
 -----
 
 .. list-table::
    :header-rows: 1
-   :widths: 38 8 54
+   :widths: 40 8 52
 
    * - Port
      - Dir
@@ -279,7 +288,7 @@ Ports
      - tail register and free entries
    * - ``agu_sq_info_index_ag_i``, ``sq_agu_info_ag_o``
      - in, out
-     - combinational read of entry info per pipe, fence sets zero
+     - entry info per pipe, read combinationally
    * - ``sq_agu_issue_valid_ag_o``, ``sq_agu_issue_ag_o``, ``agu_sq_issue_grant_ag_i``
      - out, in
      - oldest parked store and its grant
@@ -289,33 +298,27 @@ Ports
    * - ``top_sq_data_valid_i``, ``top_sq_data_i``
      - in
      - store data
-   * - ``agu_sq_result_valid_wb_i``, ``agu_sq_result_wb_i``
+   * - ``agu_sq_result_valid_wb_i``, ``agu_sq_result_wb_i``, ``agu_sq_way_wb_i``
      - in
-     - address result per pipe at WB
+     - address result and way per pipe at WB
    * - ``agu_sq_fwd_valid_tag_i``, ``agu_sq_fwd_tag_i``, ``sq_agu_fwd_data_o``
      - in, out
-     - forwarding lookup in TAG, answer in DATA
+     - forwarding lookup and answer
    * - ``sq_lq_oldest_unknown_valid_o``, ``sq_lq_oldest_unknown_o``
      - out
-     - oldest unknown address for load eligibility
-   * - ``sq_lq_data_valid_o``, ``sq_lq_head_o``
+     - oldest unknown address
+   * - ``sq_lq_data_valid_o``, ``sq_lq_head_o``, ``sq_lq_check_ptr_o``
      - out
-     - wake-up levels for the load queue
-   * - ``sq_lq_check_ptr_o``
-     - out
-     - oldest store whose check is not complete
+     - wake-up levels and check pointer for the LQ
    * - ``sq_rchk_stage_valid_o``, ``sq_rchk_stage_o``, ``sq_rchk_stage_lanes_o``
      - out
-     - stores staged for the check in the next cycle
-   * - ``sq_rchk_check_valid_o``, ``rchk_sq_store_set_i``
-     - out, in
-     - staged stores checked in this cycle, and whether each set a bit
-   * - ``sq_top_check_color_o``
-     - out
-     - dispatch colors of the stores checked in this cycle
+     - stores staged for the next cycle's check
+   * - ``sq_rchk_check_valid_o``, ``rchk_sq_store_set_i``, ``sq_top_check_color_o``
+     - out, in, out
+     - stores checked in this cycle, whether each set a bit, their dispatch colors
    * - ``sb_sq_atomic_check_valid_i``, ``sb_sq_atomic_check_i``, ``sq_sb_atomic_check_ready_o``
      - in, out
-     - performed SC or AMO presented for its check
+     - performed SC or AMO for its check
    * - ``top_sq_retire_valid_i``, ``top_sq_retire_index_i``
      - in
      - retire per slot
@@ -330,98 +333,17 @@ Ports
      - predictor fields of the store that leaves
    * - ``sq_agu_cross_free_o``, ``sq_agu_retire_ptr_o``
      - out
-     - side table entries free after this cycle's takes, and the oldest unretired store
+     - free side table entries after this cycle's takes, oldest unretired store
+   * - ``dc_way_drop_i``
+     - in
+     - way drops from the cache
 
-Size and timing
----------------
+Checker and testbench
+---------------------
 
-The table counts the main registers from the RTL, and :doc:`../flow` gives the unit's flops against its guide.
+``rtl/assert/rdl_sq_checker.sv`` asserts that the ring's valid mask matches the distance from the head, that the retire pointer lies between head and tail, that allocation never overflows and a flush never drops a committed entry, that retire indices are in order with known addresses, that parks, results and data name live entries in the right state, that picks are one-hot, that the commit payload is stable while ready is low, that only checked stores and atomics leave, that the check pointer trails the stage pointer by at most two, that staging is in order, and that a waiting atomic is the oldest unknown address.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 50 15 15 20
-
-   * - Registers
-     - Count
-     - Width
-     - Flops
-   * - entries (fields listed above, with the 3-bit predictor color, without the MDP index)
-     - 24
-     - 139
-     - 3,336
-   * - head, tail, retire, stage and check pointers
-     - 5
-     - 6
-     - 30
-   * - check valid bits
-     - 1
-     - 2
-     - 2
-   * - replay candidate register
-     - 1
-     - 7
-     - 7
-   * - forwarding pick registers
-     - 2
-     - 9
-     - 18
-   * - oldest-unknown register
-     - 1
-     - 7
-     - 7
-   * - side table (valid, owner, second-part PPN)
-     - 2
-     - 34
-     - 68
-   * - second commit transfer, split pair in the check
-     - 2
-     - 1
-     - 2
-
-An entry keeps no valid bit, no fault bit and no fence sets. A valid bit and a fault bit per entry and a full ``sq_info_t`` would add 240 flops.
-
-The MDP index of each entry (12 bits) is kept in register files behind ``rdl_rf_pair`` instead of flip-flops, which replaces 288 flops with four macros and 52 bypass flops. It is written at allocation and read by index only. Each copy has an even and an odd bank of 12 words, because the two allocations of a cycle name one even and one odd entry and a 1R1W bank takes one write per cycle, and a read returns the named entry and the next one a cycle later. Each bank maps to a ``fakeregfile_32x46`` macro, and the four-entry build of the proofs keeps them in flip-flops.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 30 48
-
-   * - Copy
-     - Read address
-     - Readers
-   * - ``u_stage_mdp_index``
-     - next stage pointer, every cycle
-     - the two staged stores (``sq_rchk_stage_o``)
-   * - ``u_head_mdp_index``
-     - head, every cycle
-     - the leave training of the head (``sq_top_leave_train_o``). The head of the next cycle is the head or the entry after it, so the commit handshake stays off the read address.
-
-The pipe ports (``sq_agu_info_ag_o`` and the info of ``sq_agu_issue_ag_o``) carry a zero MDP index, because the pipes never read it. A macro returns an unknown word when the word it reads is written on the same edge, which happens when an LR or SFENCE.VMA is staged in the cycle after its allocation. Each bank of both copies therefore registers such a write (a valid bit and 12 data bits) and returns it instead, so the copies read exactly what flip-flops would hold.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Path inside the unit, layout estimate
-     - Slack at 2.5 ns
-   * - park valid (late in AG) to the staged lanes
-     - 6 ps
-   * - park valid (late in AG) to the address state
-     - 10 ps
-   * - ``u_ring.head_q`` through the valid mask and the forwarding pick to ``fwd_pick_q``
-     - 658 ps
-
-``sq_lq_oldest_unknown_o``, the replay candidate and the staged stores do not carry the head pointer into other units. A park of the same cycle is merged into the candidate register ``issue_ptr_q``, where the worst path of the design with ideal clocks ends (see ``doc/flow.rst``). Taking a parked store into the registered pick one cycle after its park would remove that merge.
-
-Assertions
-----------
-
-``rtl/assert/rdl_sq_checker.sv`` is bound into every instance. It checks that the valid mask of the ring helper matches a count of the distance from the head, that the retire pointer lies between head and tail, that allocation never overflows, that a flush never drops a committed entry, that retire indices are in order and name known addresses, that parks, results and data name live entries in the right state, that picks are one-hot, and that the commit payload is stable while ready is low. For the store check it asserts that only checked stores and atomics leave, that the check pointer trails the stage pointer by at most two entries, that the stage pointer stays between a store buffer's depth behind the head and the tail, that staging is in order, and that a performed atomic names the stage pointer. While an atomic waits behind the head, it is the oldest unknown address.
-
-Unit testbench
---------------
-
-Run ``make test-unit-sq`` from the repository root. The target is defined in ``dv/unit/sq/unit.mk``. Set ``BUILD`` to change the build folder (``build`` by default). Each case runs with seeds 1, 7 and 23 and with random initial register values, and it ends with one ``TEST sq.<case> PASS`` or ``FAIL`` line. The testbench keeps its own model of the queue, with entries named by unbounded sequence numbers, and compares every output with it in every cycle. Allocation, flush and commit move the order through ``ring_model`` in ``dv/unit/common/rdl_ring_model_pkg.sv``, which the store buffer testbench shares. Allocated info is random in every field, and the model clears the fence sets before it compares the info reads. It also acts as the pipes, which park, replay and return results three cycles after issue, and drops AG, TAG and DATA operations on a flush.
+``make test-unit-sq`` runs each case on seeds 1, 7 and 23 from random initial values. The bench keeps its own model of the queue by sequence number, moves the order through ``ring_model`` in ``dv/unit/common/rdl_ring_model_pkg.sv``, acts as the pipes (results three cycles after issue) and as the AGU's side table rule, and compares every output in every cycle, including the cycle in which each store must be staged. Every case splits 10% of the stores, gives 70% of the results a known way and drops ways in 5% of the cycles.
 
 .. list-table::
    :header-rows: 1
@@ -430,23 +352,18 @@ Run ``make test-unit-sq`` from the repository root. The target is defined in ``d
    * - Case
      - Traffic
    * - ``random_traffic``
-     - mixed allocation, data, parks, replays, results, retire, flush, backpressure and a rare reset
+     - allocation, data, parks, replays, results, retire, flush, backpressure and a rare reset
    * - ``full_empty``
-     - alternating phases that fill the queue with the store buffer stalled and then drain it empty
+     - the queue filled with the store buffer stalled, then drained empty
    * - ``flush_alloc_retire``
-     - frequent flushes to random live pointers, many in the same cycle as allocation and retire
+     - flushes to random live pointers, many in the cycle of an allocation and a retire
    * - ``reset_traffic``
-     - resets of one to four cycles in the middle of traffic
+     - resets of one to four cycles in traffic
    * - ``atomics``
-     - as ``random_traffic`` with LR, SC and AMO entries, and performed atomics presented on the check port
+     - LR, SC and AMO entries, with performed atomics on the check port
    * - ``split_stores``
-     - as ``random_traffic`` with 60% of the stores split, many across a page into one shared next page, and more lookups
+     - 60% of the stores split, many across a page into one shared page
    * - ``way_drop``
-     - as ``random_traffic`` with a way drop in 40% of the cycles, most of them aimed at a live entry or the head. The case fails unless ways were dropped in entries, at the commit port and in the cycle of a store's own result
+     - drops in 40% of the cycles aimed at entries, the commit port and a store's own result
 
-Every case splits 10% of the stores. The model computes the lanes and second doubleword of a split store itself, keeps the second-part PPN that it gave each result, and acts as the AGU for the side table: it counts the page-crossing stores whose address is known and gives ``WAIT_SIDE_TABLE`` instead of ``done`` when the rule above refuses a store. The model also keeps the stage and check pointers. It expects a store to be staged exactly in the first cycle in which it is the oldest unchecked entry, holds its address from an earlier cycle and has its data, and it checks the staged fields, the check valid bits, the check pointer, the commit rule and the predictor fields of every store that leaves. Every result carries a random way, known in 70% of the cases, and every case drops ways in 5% of the cycles. The model keeps each entry's way and compares the way on the commit port. A case fails when it did not reach what it is about, for example a queue that was never full or a run without a forwarding hit, a wait on data or a wait on a partial cover.
-
-Predictor ports
----------------
-
-Each entry also keeps its predictor color, written by the color result and cleared at allocation.
+A case fails when it did not reach what it is about, for example a full queue, a forwarding hit or a wait on data or on a partial cover.
