@@ -1,7 +1,7 @@
 Verification
 ============
 
-The LSU is verified at three levels. Each unit has a testbench of its own, described on its unit page. The top-level testbench ``rdl_tb`` is one C++ program, built by Verilator around ``rdl_top`` with assertions enabled, that runs single-core tests, kernel traces and cluster tests of up to four instances. Formal proofs cover the MSHRs, the load and store queues, the store buffer and the retire check, and one-line mutants of the RTL show that the tests catch faults. ``make test`` runs all of it, with line, branch and cover point coverage, and each run ends with one result line::
+The LSU is verified at three levels. Each unit has a testbench, described on its unit page. The top-level testbench ``rdl_tb`` is one C++ program, built by Verilator around ``rdl_top`` with assertions enabled, that runs single-core tests, kernel traces and cluster tests of up to four instances. Formal proofs cover the MSHRs, both queues, the store buffer and the retire check, and one-line mutants show that the tests catch faults. ``make test`` runs all of it with line, branch and cover point coverage, and each run ends with one result line::
 
     TEST <group>.<name> PASS
     TEST <group>.<name> FAIL <reason>
@@ -11,7 +11,7 @@ Tests that fail on the current design are listed with their reasons in ``dv/test
 Running the tests
 -----------------
 
-``make test-top`` builds the harness in ``build/dv`` and runs the lists ``dv/tests/top_tests*.txt``, two tests at a time (half the cores under ``make test``), each under a wall-clock time-out of 600 s that only guards against a stuck process. A hang of the design is caught by the harness's cycle watchdog. ``make test-kernels`` runs the kernel traces, ``make test-unit-<unit>`` the testbench of one unit, and the targets of the proofs, mutants, coverage and seed sweep are given in their sections. You can run one top-level test by hand::
+``make test-top`` builds the harness in ``build/dv`` and runs the lists ``dv/tests/top_tests*.txt``, two tests at a time (half the cores under ``make test``), each under a 600 s wall-clock time-out against a stuck process. The harness's cycle watchdog catches a hang of the design. ``make test-kernels`` runs the kernel traces and ``make test-unit-<unit>`` one unit testbench. You can run one top-level test by hand::
 
     build/dv/obj/rdl_tb rand_large --seed 31
     build/dv/obj/rdl_tb random_init --seed 91 +verilator+rand+reset+2 +verilator+seed+91
@@ -36,28 +36,28 @@ The options below help you to triage a failure, and ``test-top`` uses none of th
    * - ``--as NAME``
      - changes the name on the result line
 
-A failed assertion is reported with its file and line on the result line. Measurements add ``MEASURE <name> <value> target <target>``, and kernels add ``KERNEL <name> cycles <n> loads <n> flushes_per_1000_loads <x>``. ``dv/rdl_top_sim.f`` adds the memory models and bound checkers to ``rtl/rdl_top.f``. The harness is built with ``--x-assign unique --x-initial unique``, so ``+verilator+rand+reset+2`` gives a random initial state. To run one case of a unit testbench, name it, for example ``make test-unit-dc DC_UNIT_CASES=drain_victim_data`` or ``make test-unit-mshr MSHR_UNIT_RUNS=victim_hold:91``. :doc:`design_review` gives the tests of each reviewed case.
+A failed assertion gives its file and line on the result line. Measurements add ``MEASURE <name> <value> target <target>`` and kernels ``KERNEL <name> cycles <n> loads <n> flushes_per_1000_loads <x>``. ``dv/rdl_top_sim.f`` adds the memory models and bound checkers to ``rtl/rdl_top.f``. The harness is built with ``--x-assign unique --x-initial unique``, so ``+verilator+rand+reset+2`` gives a random initial state. You run one unit case by naming it, for example ``make test-unit-dc DC_UNIT_CASES=drain_victim_data`` or ``make test-unit-mshr MSHR_UNIT_RUNS=victim_hold:91``. :doc:`design_review` gives the tests of each reviewed case.
 
 Top-level testbench
 -------------------
 
 The testbench holds three models, written from :doc:`interface`, that never read a value inside the design: a core model on the core ports, an L2 directory model on the cluster channels, and a reference model that gives the expected value of every load. Their sources are in ``dv/harness``.
 
-Each cycle the bench samples the outputs, lets the models compute the inputs, applies them and evaluates the design again before the edge. An output that changes then fails the test, because every output must come from a register. The bench also checks that the tail outputs equal the core model's tails once dispatch and flush have been idle for two cycles, that ``ready_index`` never passes the LQ tail except in the cycle after a flush, and that each CSR response comes two cycles after its request and matches a register model. The random tests send a CSR read of the PMP registers in about one cycle in a hundred.
+Each cycle the bench samples the outputs, lets the models compute the inputs, applies them and evaluates the design again before the edge, and an output that changes then fails the test, because every output must come from a register. The bench also checks that the tails equal the core model's once dispatch and flush have been idle for two cycles, that ``ready_index`` passes the LQ tail only in the cycle after a flush, and that each CSR response comes two cycles after its request and matches a register model. The random tests read the PMP registers in about one cycle in a hundred.
 
 Core model
 ~~~~~~~~~~
 
-The core model dispatches an op stream in order, up to two a cycle, and keeps its own tails and ROB tags. It issues operands from the cycle after dispatch in random order and slots, except that an operand whose producer is a load (``dep_base``, ``dep_data``) waits for its writeback, and it retires by the interface rules. When the LQ is full, ``ready_index`` equals the head with the other wrap bit. It flushes on a trap, on a replay, at random points (the same ops are then dispatched again) and after wrong-path bursts that must never change memory. ROB tags are reused, and half of the flushes come with a dispatch. Atomics and fences are committed with one retire slot naming all their entries, and nothing younger retires before their writeback. A directed test can force a flush at an op (``flushAt``) and fix operand delays (``addr_delay``, ``data_delay``). The translation context changes only while no op is in flight.
+The core model dispatches an op stream in order, up to two a cycle, with its own tails and ROB tags. It issues operands from the cycle after dispatch in random order and slots, except that an operand whose producer is a load (``dep_base``, ``dep_data``) waits for that writeback, and it retires by the interface rules. When the LQ is full, ``ready_index`` equals the head with the other wrap bit. It flushes on a trap, on a replay, at random points (the ops are then dispatched again) and after wrong-path bursts that must never change memory. ROB tags are reused, and half of the flushes come with a dispatch. An atomic or fence is committed by one retire slot naming all its entries, and nothing younger retires before its writeback. A directed test can force a flush at an op (``flushAt``) and fix operand delays (``addr_delay``, ``data_delay``). The translation context changes only while no op is in flight.
 
 The model reports a writeback of no live op, a second or early writeback, a wrong exception, cause or ``tval``, non-zero store data, a load value that differs from the reference model, and dispatch ready while fewer than two ops fit. For committed ops it reports a writeback before the commit, an exception after it, a replay naming the op, a load written back before an older FENCE (not FENCE.TSO) with W before and R after, and any access written back before an older SFENCE.VMA.
 
 Reference model
 ~~~~~~~~~~~~~~~
 
-The reference model keeps the committed image, into which stores go at retire. A load's expected value at writeback is that image overlaid with every older store in flight, wrong-path stores included. Loads younger than a trapping op are not checked at writeback. At retire every load is checked against the committed image alone, and a kernel load against Spike's value too. Atomics perform on the image at their commit. An SC must fail without a reservation, to another line, or after a PutM of the reserved line or a Get for it without a shared copy. It must succeed when nothing can have evicted the line, and either outcome is accepted after a Get in the reserved set. A load behind an SC with an open outcome is checked at its retire only. Under translation the image is kept by physical address and every byte is translated through the page tables in it.
+The reference model keeps the committed image, into which stores go at retire. A load's expected value at writeback is that image overlaid with every older store in flight, wrong-path stores included, and loads younger than a trapping op are not checked there. At retire every load is checked against the committed image, and a kernel load against Spike's value too. Atomics perform on the image at their commit. An SC must fail without a reservation, to another line, or after a PutM of the reserved line or a Get for it without a shared copy. It must succeed when nothing can have evicted the line, and either outcome is accepted after a Get in the reserved set. A load behind an SC with an open outcome is checked at its retire only. Under translation the image is kept by physical address and every byte is translated through the page tables in it.
 
-At the end of each test the bench waits for the LSU and the L2 to go idle, checks the tails and reads back every touched doubleword. Most random tests then load 16 lines into each of the 64 sets and compare the L2 memory with the image, which shows that every committed store reached memory once and in program order.
+At the end of each test the bench waits for the LSU and the L2 to go idle, checks the tails and reads back every touched doubleword. Most random tests then load 16 lines into each of the 64 sets and compare the L2 memory with the image, so every committed store must have reached memory once and in order.
 
 L2 model
 ~~~~~~~~
@@ -307,7 +307,7 @@ These tests write their page tables into the L2 memory before reset, from 4 KB f
 Store buffer drain tests
 ------------------------
 
-These tests (``tests_drain.cpp``, ``top_tests_drain.txt``) exercise the drains beside the pipes (design review rows 28 to 31). The drain start cannot be seen at the ports, so most of them sweep an event over the cycles after the retire of a store S to a line L. A snoop is placed by holding the snoop channel until the chosen offset, with SnpShared from a load of another core and SnpInv from the phantom requester. An eviction is aimed at L's way by reloading seven lines of the set so that the PLRU points at L, and two control rounds with a load in place of S must evict L.
+These tests (``tests_drain.cpp``, ``top_tests_drain.txt``) exercise the drains beside the pipes (design review rows 28 to 31). The drain start cannot be seen at the ports, so most of them sweep an event over the cycles after the retire of a store S to a line L. A snoop is placed by holding the snoop channel to the chosen offset (SnpShared from another core's load, SnpInv from the phantom requester), and an eviction by reloading seven lines of the set so that the PLRU points at L, which two control rounds with a load in place of S must confirm.
 
 .. list-table::
    :header-rows: 1
@@ -329,8 +329,6 @@ These tests (``tests_drain.cpp``, ``top_tests_drain.txt``) exercise the drains b
      - a second store, or a flush, at every offset from 0 to 16 cycles after a retire
    * - ``drain_reset_mid_drain``, ``drain_reset_walk_in_flight``
      - see Reset tests
-
-Each check of these tests was seen to fire on faults planted in a copy of the harness, and the rate check on a design whose drains take a pipe slot.
 
 Kernels
 -------
@@ -356,7 +354,7 @@ Kernels
    * - Flush
      - a replay flushes from the named load, which dispatches again in the same cycle
 
-``core_model_rules`` (``top_tests_coremodel.txt``) runs the sequences of ``dv/tests/cases/core_model/`` against a stand-in LSU that writes back four cycles after the address, and fails when a count differs from the one worked out in the file's header: ``width`` (40 independent ALU ops) 12 cycles, ``latency`` (a chain of multiplies, a divide, an ALU op and a branch) 30, ``window`` (200 chained ALU ops and seven dependent divides) 216, ``mem_dispatch`` (six loads behind a divide, then two divides) 44 and ``mem_retire`` (five loads behind a divide) 29. It failed on copies of the model with each rule changed by one.
+``core_model_rules`` (``top_tests_coremodel.txt``) runs the sequences of ``dv/tests/cases/core_model/`` against a stand-in LSU that writes back four cycles after the address, and fails when a count differs from the one worked out in the file's header: ``width`` (40 independent ALU ops) 12 cycles, ``latency`` (a chain of multiplies, a divide, an ALU op and a branch) 30, ``window`` (200 chained ALU ops and seven dependent divides) 216, ``mem_dispatch`` (six loads behind a divide, then two divides) 44 and ``mem_retire`` (five loads behind a divide) 29.
 
 Stall counters
 ~~~~~~~~~~~~~~
@@ -388,19 +386,12 @@ The core model puts every cycle into one class. A flush cycle is ``flush``, and 
    * - ``execute``
      - is a kernel instruction other than a memory op without its result
 
-Each run also counts dispatch stalls (``wanted``, ``lq_full`` and ``sq_full`` with fewer than two free entries in the core model's count, ``*_near_full`` with fewer than six, ``other``), slots in use, replays (``stale``, ``matched``, ``unwritten``), refetched ops, early loads, operand and data waits, and in kernels the instructions, IPC, window-full, ready-low and third-memory-op stalls. Each kernel run prints six lines without a target::
-
-    MEASURE <name>_retire_stalls cycles <n> empty <n> flush <n> ... unexplained 0
-    MEASURE <name>_dispatch_stalls wanted <n> lq_full <n> sq_full <n> lq_near_full <n> sq_near_full <n> other <n>
-    MEASURE <name>_slots addr_0 <n> addr_1 <n> addr_2 <n> data_1 <n> wb_0 <n> ... retire_2 <n>
-    MEASURE <name>_replays replays <n> stale <n> matched <n> unwritten <n> refetched_ops <n> early_loads <n>
-    MEASURE <name>_waits operand_waits <n> data_waits <n>
-    MEASURE <name>_core insns <n> ipc <x> window_full <n> mem_ready_low <n> mem_pair <n> retire_0 <n> ... retire_4 <n>
+Each run also counts dispatch stalls (``wanted``, ``lq_full`` and ``sq_full`` with fewer than two free entries in the core model's count, ``*_near_full`` with fewer than six, ``other``), slots in use, replays (``stale``, ``matched``, ``unwritten``), refetched ops, early loads, operand and data waits, and in kernels the instructions, IPC, window-full, ready-low and third-memory-op stalls. A kernel run prints them without a target on the lines ``MEASURE <name>_retire_stalls``, ``_dispatch_stalls``, ``_slots``, ``_replays``, ``_waits`` and ``_core``.
 
 Cluster tests
 -------------
 
-The cluster tests (``top_tests_cluster.txt``, and ``top_tests_atomv.txt`` for atomics and fences) run one, two or four ``rdl_top`` instances on one L2 model, each with its own core model, whose value checks the cluster checker replaces. You run them like the other tests, for example ``build/dv/obj/rdl_tb cluster_litmus_mp --seed 341``. Memory starts at zero, and every store is naturally aligned, two, four or eight bytes long, and writes a 16-bit store id into each halfword, so a test can use at most 65,535 stores. Wrong-path stores get ids too, and a value that shows one is an error.
+The cluster tests (``top_tests_cluster.txt``, and ``top_tests_atomv.txt`` for atomics and fences) run one, two or four ``rdl_top`` instances on one L2 model, each with its own core model, whose value checks the cluster checker replaces. You run them like the other tests (``build/dv/obj/rdl_tb cluster_litmus_mp --seed 341``). Memory starts at zero, and every store is naturally aligned, two, four or eight bytes long, and writes a 16-bit store id into each halfword, so a test has at most 65,535 stores. Wrong-path stores get ids too, and a value that shows one is an error.
 
 .. list-table::
    :header-rows: 1
@@ -468,7 +459,7 @@ Atomics and locks in the cluster
 
 The cluster checker takes the place of the reference model for atomics. An ``amoswap`` joins a load of the store it read to a store of its own id, and a successful SC joins its store to the store its LR read, so a foreign store between them makes a cycle. The id of an SC or AMO is registered at its commit, and the value of a failed SC must never be seen. Lines of counts or lock flags can be excluded from the id checks. The SC result is judged from its core's ports: it must fail without an LR, to another line, or after a SnpInv answer or PutM of the line between the LR's writeback and the SC's commit. It may fail after such an event, a Get of another line of the set, or a Get of the line without ``holds_shared``, between the LR's commit and the SC's writeback. Otherwise it must succeed.
 
-The lock tests append each op only when the result it depends on has retired: ``lr.w.aq`` until zero, ``sc.w`` of the core number plus one, loads of a counter and a data doubleword, stores of a new id and the counter plus one, and a release by ``fence rw,w`` and ``sw`` or by ``amoswap.w.rl``. The n-th section must read n and the id of section n-1. In a quarter of the passes the SC's data is delayed 100 to 159 cycles, past the LR hold, so each lock test must see a failed SC and a snoop held more than 8 cycles. Each core must finish within a bound from the figures below on a quiet L2 (1 to 4 cycles a message), and prints ``MEASURE <test>_core_cycles_max``.
+The lock tests append each op only when the result it depends on has retired: ``lr.w.aq`` until zero, ``sc.w`` of the core number plus one, loads of a counter and a data doubleword, stores of a new id and the counter plus one, and a release by ``fence rw,w`` and ``sw`` or by ``amoswap.w.rl``. The n-th section must read n and the id of section n-1. In a quarter of the passes the SC's data is delayed 100 to 159 cycles, past the LR hold, and each lock test must see a failed SC and a snoop held over 8 cycles. Each core must finish within a bound from the figures below on a quiet L2 (1 to 4 cycles a message), and prints ``MEASURE <test>_core_cycles_max``.
 
 .. list-table::
    :header-rows: 1
@@ -515,7 +506,7 @@ Cluster test list
    * - ``cluster_self_check``
      - the litmus model, the checker and the L2 model against known results and planted faults
    * - ``cluster_private``, ``_2``, ``_3``
-     - four cores on their own lines. Seeds 1006 and 1031 need a second sweep round.
+     - four cores on their own lines
    * - ``cluster_read_shared``
      - lines always granted in S
    * - ``cluster_random_shared``, ``_backpressure``
@@ -551,7 +542,7 @@ Every harness and unit testbench of ``make test`` is built with ``--coverage-lin
     TEST coverage.branches PASS <percent> target 90
     TEST coverage.cover_points PASS <count> points hit
 
-The percentages are truncated to one decimal. ``make coverage`` runs the top-level, kernel and unit targets without the proofs and mutants. ``COVERAGE=0`` builds without counters. Holes are written to ``$(BUILD)/coverage/holes.txt``. Verilator places points only on procedural blocks, statement runs, case items and both sides of each procedural ``if`` and ``?:``, about three in ten RTL lines. Continuous assignments, the terms of an expression, ``rtl/models``, ``rtl/assert`` and ``rtl/pkg/rdl_pkg.sv`` carry none. The exclusion list is empty, and a row may only ever remove code that no test can reach.
+The percentages are truncated to one decimal, and holes are written to ``$(BUILD)/coverage/holes.txt``. ``make coverage`` runs the top-level, kernel and unit targets without proofs and mutants, and ``COVERAGE=0`` builds without counters. Verilator places points only on procedural blocks, statement runs, case items and both sides of each procedural ``if`` and ``?:``, about three in ten RTL lines. Continuous assignments, the terms of an expression, ``rtl/models``, ``rtl/assert`` and ``rtl/pkg/rdl_pkg.sv`` carry none. The exclusion list is empty, and a row may only ever remove code that no test can reach.
 
 Cover points
 ~~~~~~~~~~~~
@@ -668,7 +659,7 @@ A cover point is an event that a top-level test must reach for its stimulus to h
 Formal proofs
 -------------
 
-The proofs run SymbiYosys by k-induction on each unit's own RTL, from ``dv/formal/<unit>/formal.mk`` (included by the top Makefile) into ``$(BUILD)/formal_<unit>``. A target prints ``TEST formal.<proof> PASS`` only when the proof closes by induction and every cover is reached. The harnesses state each assumption with its reason, prove their helper assertions like the rules and read internal registers by name, so they must follow changes to them. Each ``-faults`` target plants the faults of its table in a copy of the source (``dv/formal/plant_fault.py``) and passes when the proof fails on each. The RTL is never edited.
+The proofs run SymbiYosys by k-induction on each unit's own RTL, from ``dv/formal/<unit>/formal.mk`` into ``$(BUILD)/formal_<unit>``. A target prints ``TEST formal.<proof> PASS`` only when the proof closes by induction and every cover is reached. The harnesses state each assumption with its reason, prove their helper assertions like the rules and read internal registers by name, so they must follow changes to them. Each ``-faults`` target plants the faults of its table in a copy of the source (``dv/formal/plant_fault.py``) and passes when the proof fails on each.
 
 .. list-table::
    :header-rows: 1
@@ -700,7 +691,7 @@ The proofs run SymbiYosys by k-induction on each unit's own RTL, from ``dv/forma
      - 12
      - 1,800 s
    * - ``formal-rchk``
-     - four LQ entries, see :doc:`units/rdl_rchk`
+     - four LQ entries, 2-bit bytes
      - 3
      - 4
      - 1,200 s
@@ -738,7 +729,7 @@ MSHRs
    * - One line operation
      - once the cache takes a line operation, ``mshr_dc_line_valid_o`` stays low until its eviction response or done pulse
 
-The harness follows one cache slot, a set and way picked by the solver, through evictions, fills, upgrades and drains, and uses its contents of one to three cycles earlier as the pipes' tag reads, so every rule holds for every way. It also follows one dirty eviction of the slot to its PutAck. It assumes reset in the first cycle, eviction responses and done pulses only for taken operations, victim answers and eviction responses that match the slot, pipe requests consistent with the slot (an upgrade found its line there in S two cycles earlier), and well-formed cluster responses (a grant only for a Get in flight, GrantM_CLEAN only for an upgrade, beats in order, a PutAck after both PutM beats). About 60 helper assertions close the induction. The line data feeds no assertion and is dropped from the proof.
+The harness follows one cache slot (a set and way picked by the solver) through evictions, fills, upgrades and drains, and uses its contents of one to three cycles earlier as the pipes' tag reads, so the rules hold for every way. It also follows one dirty eviction of the slot to its PutAck. It assumes reset in the first cycle, eviction responses and done pulses only for taken operations, victim answers and eviction responses that match the slot, pipe requests consistent with the slot (an upgrade found its line there in S two cycles earlier), and well-formed cluster responses (a grant only for a Get in flight, GrantM_CLEAN only for an upgrade, beats in order, a PutAck after both PutM beats). About 60 helper assertions close the induction. The line data feeds no assertion and is dropped from the proof.
 
 The cover run reaches two allocations in one cycle, a merge, an upgrade and the second PutM beat of the followed line, and ``formal-mshr-cover-deep`` (depth 13) a new miss for that line while its dirty copy is still in a victim entry. ``formal-mshr-faults`` plants ``merge_skips_line_compare``, ``pipes_skip_same_line``, ``pipe1_gets_own_id``, ``get_ignores_victims``, ``read_hold_skipped``, ``victim_freed_at_put`` and ``line_op_ignores_busy`` (``dv/formal/mshr/plant_fault.py``). The proof covers safety only, holds the snoop inputs low and assumes one LSU.
 
@@ -769,6 +760,8 @@ Load and store queues
      - no take is lost, each entry has one page-crossing owner, and with both in use one belongs to the oldest load, LR or AMO
    * - Split load parts
      - part results land on the right entries, and the retire check sees only the performed part's mask
+   * - Barriers
+     - against a reference that holds an entry while an older live barrier of its kind exists, a FENCE never leaves ``LQ_COMMIT_WAIT``, an SFENCE.VMA never enters a pipe, an atomic never becomes ``LQ_PERFORMED`` and ``ready_index`` never stops at an entry in ``LQ_COMMIT_WAIT``
 
 .. list-table::
    :header-rows: 1
@@ -794,6 +787,8 @@ Load and store queues
      - each known page-crossing store holds exactly one entry, freed when it leaves, and with both in use one belongs to a store not younger than the retire pointer
 
 Both harnesses assume a reset in the first cycle, retires and flushes within the live entries, allocations within the free ones, parks and results that name a live entry in the right state (never one entry from both pipes), grants only to valid candidates and store data only to entries without data. The side table rule of the pipes is assumed: a page-crossing store or performed load takes an entry only when two are free, or one for the oldest unretired store or the oldest live load, LR or AMO, pipe 0 first. The cover runs reach full queues, wrapped candidates, replays, forwarding hits and partial covers, split pairs, second commit transfers and full side tables.
+
+The LQ harness sends part results, held first parts and lone-part results on split loads in the right state. The lanes, packed wait and address of a part are left to the unit case ``split_part``.
 
 ``formal-lq-faults`` plants ``stores_ignored``, ``flush_spares_tail``, ``grant_ignored``, ``retire_slot0_only``, ``alloc_by_slot`` and ``head_entry_younger``, and ``formal-sq-faults`` plants ``fwd_picks_oldest``, ``fwd_lap_not_older``, ``fwd_partial_covers``, ``commit_without_data``, ``unknown_picks_youngest``, ``flush_spares_tail``, ``side_table_keeps_flushed``, ``side_table_last_to_any``, ``walk_wait_ignored``, ``split_leaves_after_first``, ``second_commit_first_lanes``, ``second_part_same_page`` and ``split_not_paired`` (``dv/formal/lq/faults.tsv``, ``dv/formal/sq/faults.tsv``). The SQ faults from ``fwd_partial_covers`` to ``flush_spares_tail`` were run only on a harness without split stores.
 
@@ -822,6 +817,11 @@ Store buffer
      - no group is left when the unit reports empty
 
 It assumes no atomic, FENCE or SFENCE.VMA, drain grants only for an offered lookup, lookup results three cycles after the grant, starts and done pulses that follow the cache's drain stages, no way dropped while a stage holds an entry, and one known way per line. ``formal-sb-faults`` plants ``merge_outside_banks``, ``merge_after_start``, ``merge_any_line`` and ``dropped_way_kept`` (``dv/formal/sb/faults.tsv``). The proof leaves out atomics, forwarding, reset in traffic and liveness.
+
+Retire check
+~~~~~~~~~~~~
+
+``formal-rchk`` proves ``rdl_rchk`` at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 with bitwuzla, because yices does not finish the base case within the limit. The harness computes the expected result from the youngest checked store that writes each byte, and finds the second doubleword of a split load and of a part performed alone from the side table page by its own arithmetic. It proves the set and clear masks after one or two checked stores, that older and unperformed loads are untouched and that a load between the two stores takes the older store's result alone, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. It assumes only a reset in the first cycle, checks that name staged slots in order, and a slot 1 holding the younger store or the second doubleword of slot 0. The load records are free, so parts performed alone are included. The cover run reaches paired checks setting and clearing bits of one load, marks, loads between the stores, split stores and loads in both parts, page-crossing loads through side table entry 1, and parts performed alone.
 
 Proof assertions in the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -950,7 +950,7 @@ The faults from ``lq_wrapped_first`` on in the LQ, every RCHK fault, ``alloc_lin
 Mutants
 -------
 
-The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv`` changes one line of the RTL, and ``dv/mutants/run.py`` applies it to a copy of the tree in ``$(BUILD)/mutants/<id>``, never to the tree itself, and runs the row's test target there. A row passes (``TEST mutant.<id> PASS``) only when a test that passes on a clean copy fails on the mutant. :doc:`flow` describes how rows are drawn and scheduled. Every row must be killed except five, whose reasons ``dv/tests/known_failures.txt`` gives: m008 and m009 are equivalent by inspection, m057 and m062 are proved equivalent, and m030 is proved equivalent inside the LSU but not at the ports of ``rdl_mshr``. The killing test was recorded by ``run.py --record``, and its prefix names the target (``top.`` for ``test-top``, ``<unit>.`` for ``test-unit-<unit>``).
+The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv`` changes one line of the RTL, and ``dv/mutants/run.py`` applies it to a copy of the tree in ``$(BUILD)/mutants/<id>``, never to the tree itself, and runs the row's test target there. A row passes (``TEST mutant.<id> PASS``) only when a test that passes on a clean copy fails on the mutant. :doc:`flow` describes how rows are drawn and run. Every row must be killed except five, whose reasons ``dv/tests/known_failures.txt`` gives: m008 and m009 are equivalent by inspection, m057 and m062 are proved equivalent, and m030 is proved equivalent inside the LSU but not at the ports of ``rdl_mshr``. The killing test was recorded by ``run.py --record``, and its prefix names the target (``top.`` for ``test-top``, ``<unit>.`` for ``test-unit-<unit>``).
 
 .. list-table::
    :header-rows: 1
