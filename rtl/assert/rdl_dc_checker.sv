@@ -160,6 +160,14 @@ module rdl_dc_checker
 
     a_grant_free_banks :
     assert property ((granted_banks[pipe] & bank_busy_tag) == '0);
+
+    // A request that names no bank, the store buffer head's way lookup, takes nothing from
+    // anyone, so only a line request or a snoop may hold it back
+    a_empty_request_granted :
+    assert property (agu_dc_bank_req_valid_tag_i[pipe] &&
+        (agu_dc_bank_req_tag_i[pipe].banks == '0) &&
+        !(agu_dc_bank_req_tag_i[pipe].drain && (mshr_dc_line_valid_i || snoop_busy)) |->
+        dc_agu_bank_grant_tag_o[pipe]);
   end
 
   // Bank arbitration

@@ -322,10 +322,11 @@ module rdl_dc
   assign outside_busy_tag = bank_busy_tag | (read_grant ? read_banks : '0);
   assign drain_held_tag = mshr_dc_line_valid_i || snoop_busy;
 
+  // An empty hint also contends. The store buffer head's way lookup is a drain that names no
+  // bank, and it must still be granted, or the head never drains.
   always_comb begin
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      contend_tag[pipe] = (agu_dc_bank_hint_tag_i[pipe] != '0) &&
-          ((agu_dc_bank_hint_tag_i[pipe] & outside_busy_tag) == '0) &&
+      contend_tag[pipe] = ((agu_dc_bank_hint_tag_i[pipe] & outside_busy_tag) == '0) &&
           !(agu_dc_bank_req_tag_i[pipe].drain && drain_held_tag);
     end
   end

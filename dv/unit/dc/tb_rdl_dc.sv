@@ -104,6 +104,7 @@ module tb_rdl_dc;
     int age_orders;
     int three_way_conflicts;
     int plru_triples;
+    int drain_lookups;
   } counters_t;
 
   logic clk;
@@ -442,8 +443,8 @@ module tb_rdl_dc;
   function automatic void model_grants(bank_mask_t busy, bank_mask_t outside, bit count);
     bit contend[PIPE_COUNT];
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      contend[pipe] = tag_op[pipe].valid && (tag_op[pipe].banks != '0) &&
-          ((tag_op[pipe].banks & outside) == '0) && !(tag_op[pipe].drain && line_present);
+      contend[pipe] = tag_op[pipe].valid && ((tag_op[pipe].banks & outside) == '0) &&
+          !(tag_op[pipe].drain && line_present);
     end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       int beaten_by;
@@ -567,7 +568,8 @@ module tb_rdl_dc;
         for (int way = 0; way < WAY_COUNT; way++) begin
           op.tags_read[way] = model_tag[op.set][way];
         end
-        if (op.drain) begin
+        // Name no bank in one drain of four, as the store buffer head's way lookup does
+        if (op.drain && !chance(25)) begin
           do begin
             op.banks = bank_mask_t'($urandom);
           end while (op.banks == '0);
@@ -939,6 +941,9 @@ module tb_rdl_dc;
         counters.hits++;
       end
       if (tag_op[pipe].valid && tag_op[pipe].grant) begin
+        if (tag_op[pipe].drain && (tag_op[pipe].banks == '0)) begin
+          counters.drain_lookups++;
+        end
         if (tag_op[pipe].drain) begin
           tag_op[pipe].drain_line = model_data[tag_op[pipe].set][tag_op[pipe].way];
           next_drain_data.valid = 1;
@@ -1534,9 +1539,9 @@ module tb_rdl_dc;
         counters.fills, counters.upgrades, counters.victim_none, counters.backpressure,
         counters.resets);
     $display(
-        "[%0d] %s evictions on pipe 0's tags %0d, on the load pipe's %0d, age orders %0d, loads beaten by two %0d, PLRU triples %0d",
+        "[%0d] %s evictions on pipe 0's tags %0d, on the load pipe's %0d, age orders %0d, loads beaten by two %0d, PLRU triples %0d, drains naming no bank %0d",
         cycle, label, counters.evicts_copy0, counters.evicts_copy2, counters.age_orders,
-        counters.three_way_conflicts, counters.plru_triples);
+        counters.three_way_conflicts, counters.plru_triples, counters.drain_lookups);
     if (profile.sb_percent != 0) begin
       $display(
           "[%0d] %s drain starts %0d (back to back %0d, fresh %0d), read waits %0d, reserved reads %0d, partial bytes merged %0d, head way kept from the victim %0d, entries dropped %0d",
@@ -1574,6 +1579,7 @@ module tb_rdl_dc;
       end
       "random": begin
         if (counters.drain_writes == 0) return "no drain write";
+        if (counters.drain_lookups == 0) return "no drain that names no bank was granted";
         if (counters.evicts_dirty == 0) return "no dirty eviction";
         if (counters.pipe_conflicts == 0) return "no pipe conflict";
       end
