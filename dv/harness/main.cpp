@@ -19,8 +19,7 @@
 namespace {
 
 void usage() {
-  std::printf("usage: rdl_tb TEST [--seed N] [--address-slots 2] [--shapes FIRST COUNT] [verilator plusargs]
-");
+  std::printf("usage: rdl_tb TEST [--seed N] [--address-slots 2] [--shapes FIRST COUNT] [verilator plusargs]\n");
   std::printf("       rdl_tb kernel --trace FILE [--name NAME] [--seed N] [--xlate sv39|sv48]\n");
   std::printf("tests:");
   for (const rdl::TestEntry& entry : rdl::testList()) {
