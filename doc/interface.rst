@@ -126,7 +126,12 @@ Writeback
 
 Every writeback must be accepted. A load writes back once, when it has its value, with ``data`` sign-extended or zero-extended from its size as RISC-V defines for ``rd``. A store writes back once, when its address has been translated without fault, with ``data`` zero. An exception carries the cause and the full 64-bit virtual address in ``data`` (``tval``). The three slots carry no order between them. Slot n carries the writebacks of pipe n, so slot 2 carries loads only.
 
-A load that hits in the L1, meets no older store with an unknown address and wins its data bank writes back exactly four cycles after the cycle of its operand-issue transfer, on every address slot. On slot 2 this holds while the load pipe is on and no LQ replay takes pipe 2 in that cycle, because replays come before the slot 2 operand. On slots 0 and 1 it holds when no store buffer lookup or replay takes the pipe.
+A load that hits in the L1, meets no older store with an unknown address and wins its data bank writes back exactly four cycles after the cycle of its operand-issue transfer, on every address slot, when it enters its pipe in the next cycle. It is kept in its LQ entry instead, and issued later with a longer latency, when in that cycle:
+
+* its pipe takes the second part of a split access whose first part was issued on the same slot in the cycle before,
+* its pipe takes an LQ replay (on pipes 0 and 1 also an SQ replay, and on pipe 0 a store buffer lookup),
+* its pipe's tag port is blocked, which each snoop and each eviction does to pipe 2 for one cycle (to pipe 0 while the load pipe is off), and each fill to every pipe for one cycle,
+* it was issued on slot 2 while the load pipe is off.
 
 Thirty loads that hit in the L1 in distinct banks in groups of three, dispatched ahead of their operands with no store in the SQ, whose operands you issue three a cycle, write back the last load no later than 14 cycles after the first operand issue.
 
@@ -423,7 +428,7 @@ The response ready output is high whenever the one-entry response port register 
      - ``cluster_sresp_t``
      - ``SRESP_SNOOP_ACK``, ``SRESP_SNOOP_ACK_DATA`` (two beats), ``SRESP_GRANT_ACK``
 
-``txn_id`` names the MSHR (0 to 7) for GetS, GetM, their grant and the GrantAck, and the victim entry (8 or 9) for PutM and its PutAck. ``REQ_GET_M`` with ``holds_shared`` set is an upgrade from S. The L2 may answer it with ``RESP_GRANT_M_CLEAN`` only when its directory still lists the requester as a sharer, and must send data otherwise. After writing a granted line into the cache, the LSU sends ``SRESP_GRANT_ACK`` with the same ``txn_id`` and the line address. The L2 must not snoop that line at anyone before the GrantAck has arrived. An MSHR can be given a new line, and send a new GetS or GetM with its ``txn_id``, while the GrantAck of its previous line still waits on the snoop response channel, so the L2 must match a GrantAck by its line address. The MSHR is freed when its GrantAck enters the snoop response port buffer, not when the L2 takes it, so a new GetS or GetM for the same line (an upgrade of a line granted in S, for example) can leave before that GrantAck has been taken. The L2 must hold such a request until the GrantAck of the line has arrived, as it holds any request for a line that is busy. GrantAck and snoop responses leave the port in the order the LSU produced them, and the L2 may take them in that order only.
+``txn_id`` names the MSHR (0 to 7) for GetS, GetM, their grant and the GrantAck, and the victim entry (8 or 9) for PutM and its PutAck. ``REQ_GET_M`` with ``holds_shared`` set is an upgrade from S. The L2 may answer it with ``RESP_GRANT_M_CLEAN`` only when its directory still lists the requester as a sharer, and must send data otherwise. After writing a granted line into the cache, the LSU sends ``SRESP_GRANT_ACK`` with the same ``txn_id`` and the line address. The L2 must not snoop that line at anyone before the GrantAck has arrived. An MSHR can be given a new line, and send a new GetS or GetM with its ``txn_id``, while the GrantAck of its previous line still waits on the snoop response channel, so the L2 must match a GrantAck by its line address. The MSHR is freed when its GrantAck enters the snoop response register, not when the L2 takes it, so a new GetS or GetM for the same line (an upgrade of a line granted in S, for example) can leave before that GrantAck has been taken. The L2 must hold such a request until the GrantAck of the line has arrived, as it holds any request for a line that is busy. GrantAck and snoop responses leave the port in the order the LSU produced them, and the L2 may take them in that order only.
 
 The LSU evicts S and E lines silently and M lines with PutM. It sends no GetS or GetM for a line whose PutM has not yet received its PutAck. The L2 must send a PutAck only after it has taken both beats of its PutM, because the LSU frees the victim entry on the PutAck. Responses are accepted in any order, and a grant never waits for a PutAck.
 
@@ -466,7 +471,7 @@ The snoop ready output is high whenever the snoop port buffer (two entries) has 
 Snoop latency
 ~~~~~~~~~~~~~
 
-A snoop transferred in cycle A has the first transfer of its response valid on the port in cycle A + 6 when it is not held, no earlier snoop is still waiting in the LSU, and the snoop response port buffer is empty. A fill, eviction or upgrade that already holds the cache line port can delay it by at most two cycles more. A store buffer drain of this core that has started, to any line, or the lookup of the store buffer head that leads to one, can delay it by at most eight cycles more.
+A snoop transferred in cycle A has the first transfer of its response valid on the port in cycle A + 6 when it is not held, no earlier snoop is still waiting in the LSU, and no GrantAck is waiting in the snoop response register. Beat 1 of ``SRESP_SNOOP_ACK_DATA`` is valid in the cycle after you take beat 0. While you hold a beat of a line read from the cache, loads to the four banks of the beats not yet taken retry, so you should take snoop responses promptly. A fill, eviction or upgrade that already holds the cache line port can delay it by at most two cycles more. A store buffer drain of this core that has started, to any line, or the lookup of the store buffer head that leads to one, can delay it by at most eight cycles more.
 
 A snoop is held, and its response delayed beyond that, only by the three cases below. A snoop that is not answered within 100 cycles of reaching the head of the snoop port buffer, with the snoop response channel always ready, is a fault.
 
@@ -488,7 +493,7 @@ Each snoop keeps its own count of the cycles it waited for pins and for LR holds
 Invalidation marks and the reservation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A ``SNOOP_INV`` that finds the line in S, E or M marks every performed load to the line, and the loads to it in the TAG, DATA and WB stages of both pipes, as an eviction does. A marked load that was not the oldest unretired load when it performed replays at retire, and a mark withdraws readiness at the load retire status port within two cycles. ``SNOOP_SHARED`` marks no load, because the line keeps its value until a later ``SNOOP_INV`` takes it.
+A ``SNOOP_INV`` that finds the line in S, E or M marks every performed load to the line, and the loads to it in the TAG, DATA and WB stages of every pipe, as an eviction does. A marked load that was not the oldest unretired load when it performed replays at retire, and a mark withdraws readiness at the load retire status port within two cycles. ``SNOOP_SHARED`` marks no load, because the line keeps its value until a later ``SNOOP_INV`` takes it.
 
 The reservation of LR is cleared by an SC of this core (whether it succeeds or not), by a ``SNOOP_INV`` to the reserved line and by an eviction of the line. ``SNOOP_SHARED`` and a flush leave it in place.
 
@@ -548,6 +553,8 @@ The predictor sweep takes 64 cycles. It runs from the first cycle after reset, a
 
 While bit 0 of ``rdl_lsuctl`` is clear, no load enters pipe 2. Loads already in pipe 2 finish, operands on slot 2 are kept in their entries, and the LQ issues every load into pipe 0 or 1. The bit takes effect for loads entering the pipes from the second cycle after the request cycle of the write, and you may change it at any time, with memory operations in flight.
 
+The port monitor counts idle slots against two memory operations a cycle, whether the load pipe is on or off. In a cycle in which a load is held back by its color alone, it counts two less the number of operations that enter the pipes in that cycle, or none when two or more enter.
+
 In basic and aggressive mode a load may perform before older store addresses are known, when its predicted color is no higher than the global color. Its writeback can then carry a stale value, which is corrected by a replay before the load retires.
 
 Meeting on one address or resource
@@ -569,6 +576,8 @@ Meeting on one address or resource
      - they reach the L1 in program order, so the younger one's bytes remain
    * - two or three loads to one data bank in one cycle
      - the oldest load in program order (by LQ pointer) reads, whichever pipe it is in, and the younger ones retry in a later cycle. Every load returns correct data, and only latency differs.
+   * - a snoop that hit an M line and a load to one data bank
+     - the snoop reads beat 0 from banks 0 to 3 and, in the next cycle, beat 1 from banks 4 to 7, and keeps each group until its beat is taken. A load to such a bank retries, as after a bank conflict
    * - a fill and a load to one set
      - the fill takes every bank for one cycle and the load retries. A load that missed the line before the fill's tag write merges into the same MSHR and replays.
    * - a store buffer drain and a load to one line
