@@ -1,7 +1,7 @@
 rdl_agu
 =======
 
-``rdl_agu`` holds the two address pipes. Each pipe carries one operation per stage through AG, TAG, DATA and WB, and the WB register of each pipe is the writeback port register that the core sees. An operation is a load, a store address or a store buffer drain. Drains run on pipe 0 only, and up to three of them can follow one another through TAG, DATA and WB.
+``rdl_agu`` holds three pipes. Pipes 0 and 1 are the address pipes and take every operation, and pipe 2 is the load pipe, which takes plain loads only (``MEM_LOAD``, split loads included). Each pipe carries one operation per stage through AG, TAG, DATA and WB, and the WB register of pipe n is the port register of writeback slot n. An operation is a load, a store address or a store buffer drain. Drains run on pipe 0 only, and up to three of them can follow one another through TAG, DATA and WB.
 
 .. list-table::
    :header-rows: 1
@@ -20,9 +20,9 @@ rdl_agu
    * - ``rdl_agu_wb``
      - WB registers, results, drain write, writeback port
    * - ``rdl_agu_addr``
-     - address add, range and doubleword checks of one fresh operand (two instances)
+     - address add, range and doubleword checks of one fresh operand (three instances)
    * - ``rdl_agu_outcome``
-     - DATA decision, alignment and extension of one pipe (two instances)
+     - DATA decision, alignment and extension of one pipe (three instances)
 
 The stage payloads and pointer helpers are in ``rdl_agu_pkg``, the file list is ``rtl/agu/rdl_agu.f``, and ``rtl/assert/rdl_agu_checker.sv`` binds itself to every instance.
 
@@ -65,7 +65,7 @@ Each stage register holds a valid bit per operation kind (reset) and a payload w
      - pointer (6), ROB tag (7), done (1), exception (1), cause (4), wait (10), PA (40), mask (8), way (3), value or tval (64)
      - 144
 
-For a drain the VA field holds the line's PA. The WB register keeps the aligned value, and the lanes of the LQ result are rebuilt from it. Split accesses add a split descriptor (valid, part and VA[2:0], 5 bits) to TAG and DATA, a follow bit to DATA, a hold bit, a 2-bit part field and ``second_ppn`` (28 bits) to WB, and per pipe a second-part register of 107 bits whose valid bit and store bit (``second_store_q``) alone are reset. The issue color, mark and ordered bits are not counted in the table. :doc:`../flow` gives the flip-flops of each group.
+For a drain the VA field holds the line's PA. The WB register keeps the aligned value, and the lanes of the LQ result are rebuilt from it. Split accesses add a split descriptor (valid, part and VA[2:0], 5 bits) to TAG and DATA, a follow bit to DATA, a hold bit, a 2-bit part field and ``second_ppn`` (28 bits) to WB, and per pipe a second-part register of 107 bits whose valid bit and store bit (``second_store_q``) alone are reset. The issue color, mark and ordered bits are not counted in the table. Pipe 2 has the same registers without the store bits (the store valid bits, ``second_store_q`` and the way for the SQ). The bank yields add three flip-flops, and the slot 2 operand register in ``rdl_top`` adds 84. :doc:`../flow` gives the flip-flops of each group.
 
 Address checks
 --------------
@@ -137,16 +137,24 @@ In AG each pipe is given at most one operation, in this order:
 
 A load or drain never starts on a pipe whose tag port is blocked (``dc_agu_tag_block_ag_i``), except a faulting fresh load, which reads no tags. A store address reads the tags only when its port is free and is never held back for them, so the SQ candidate is placed on a blocked free pipe when there is one. Otherwise each replay candidate takes the lowest free pipe it may use. The selects of a pipe are one-hot, so the TAG payload is an AND-OR of the candidates, and a pipe with no winner keeps the fresh operand as its payload.
 
+Pipe 2 follows the same order without drains and the SQ candidate. The LQ offers up to three candidates, and one that is not a plain load is never granted pipe 2, so it waits when pipe 2 is the only free pipe and a younger plain load may take it.
+
+A slot 2 operand that is not a plain load (an SQ target, or an LQ entry of another opcode) is a protocol error. It is neither started nor parked, and ``agu_sq_info_index_ag_o[2]`` stays zero. Pipe 2 holds no store state, its lanes of ``agu_sq_park_*``, ``agu_sq_result_*`` and ``agu_sq_way_wb_o`` are tied to zero, and store buffer writebacks of atomics and fences use pipe 1 or 0.
+
+While bit 0 of ``rdl_lsuctl`` (``top_agu_load_pipe_enable_i``) is clear, no fresh operand or replay enters pipe 2. A slot 2 operand is parked in its LQ entry with its VA, and the LQ later issues it into pipe 0 or 1. A load already in pipe 2 finishes, and so does the second part of a split load whose first part entered before the write.
+
 A drain is offered only when its banks are disjoint from those of a drain in TAG or DATA, because the cache keeps a drain's banks reserved in DATA and WB. A drain that is offered but loses pipe 0 is counted, and after seven lost cycles it is overdue, so a pending drain wins pipe 0 within 8 cycles unless the tag port of pipe 0 is blocked or a faulting fresh operand holds it. At WB a drain is written only when its entry is the store buffer head (``sb_agu_drain_head_i``). A drain granted behind one that failed ends as ``WAIT_RETRY`` and is offered again in order.
 
 ``agu_dc_bank_hint_tag_o[p]`` names, from the TAG registers, the bank a load in TAG may read or the banks of a drain, so the cache can give the drain pipeline banks without waiting for the tag compare.
+
+Each bank request carries ``yields`` (``dc_bank_req_t``), where bit q means that the request gives a shared bank to pipe q. Of two loads the younger by LQ pointer yields, whatever their pipes, so the oldest load is never held back by a younger one. Of any other pair the higher pipe yields, so a drain on pipe 0 keeps its banks. Exactly one request of each pair yields. The ages are compared in AG on the operations that enter TAG, and only the result is registered (one flip-flop per pair of pipes), so the cache grants banks in TAG without waiting for a hit.
 
 Eligibility and parking
 -----------------------
 
 A fresh load is eligible when ``!sq_agu_oldest_unknown_valid_i || !sq_ptr_older(sq_agu_oldest_unknown_i, sq_boundary)``, or by color as described below. A fresh LR, SC or AMO is always eligible, because it only translates. No fresh operand is eligible while ``sb_agu_fence_active_i`` is high, or while it is younger than the barrier of its kind: a load than ``lq_agu_load_barrier_i``, an atomic than ``lq_agu_sfence_lq_i`` and a store address than ``lq_agu_sfence_sq_i``. The SQ replay candidate is held by the same SFENCE.VMA rule.
 
-A fresh operand that is not eligible or loses its pipe is parked in the same cycle on the LQ or SQ port of its slot (``park_t`` with ``addr = VA[47:0]`` and ``addr_fault = 0``). A fresh operand that fails a check while a barrier holds it is parked with ``addr_fault`` set instead, and its replay enters the pipe as that exception, with the cause found again from the opcode, the low address bits and the translation mode. Its ``tval`` is widened from 48 bits, so it is exact only below 2\ :sup:`47`.
+A fresh operand that is not eligible or loses its pipe is parked in the same cycle on the LQ or SQ port of its slot (``park_t`` with ``addr = VA[47:0]`` and ``addr_fault = 0``). A fresh operand that fails a check while a barrier holds it, or on slot 2 while the load pipe is off, is parked with ``addr_fault`` set instead, and its replay enters the pipe as that exception, with the cause found again from the opcode, the low address bits and the translation mode. Its ``tval`` is widened from 48 bits, so it is exact only below 2\ :sup:`47`.
 
 An LR, SC or AMO from the LQ carries the ``atomic`` bit beside ``store_class``. In TAG it sends no bank request, no forwarding lookup and no line to the marks. In DATA it completes like a store once translated and requests no MSHR. Its result reaches the LQ as performed, but it writes back only a fault, because its value comes from the store buffer after its commit.
 
@@ -254,18 +262,18 @@ The value joins the first part's lanes and the second part's, rotated right by 8
 
 The ``marked`` bit collects the marks of both parts. Each part offers its line in TAG and DATA and the held first part in WB, and WB also offers the second line (``MARK_WB_SECOND``) of every load whose mask has lanes below its offset, rebuilt as ``{second_ppn, PA[11:6] + 1}`` when PA[5:3] is 7 and ``{second_ppn, PA[11:6]}`` otherwise.
 
-The first part of a split load reaches the LQ a cycle later than a load that passes TAG in the same cycle, so a store written back while it is in DATA could be checked before the load is recorded. An unordered first part therefore also retries when a store in WB of either pipe writes one of its bytes, on either doubleword of a split store. DATA holds no SQ boundary, so a younger store costs a retry only. The WB register keeps ``second_ppn`` for every operation so that the race check can compare the second doubleword of a split store in WB, ``{second_ppn, PA[11:3] + 1}``.
+The first part of a split load reaches the LQ a cycle later than a load that passes TAG in the same cycle, so a store written back while it is in DATA could be checked before the load is recorded. An unordered first part therefore also retries when a store in WB of pipe 0 or 1 writes one of its bytes, on either doubleword of a split store. DATA holds no SQ boundary, so a younger store costs a retry only. The WB register keeps ``second_ppn`` for every operation so that the race check can compare the second doubleword of a split store in WB, ``{second_ppn, PA[11:3] + 1}``.
 
-A page-crossing access needs a side table entry of its queue, taken at WB. In DATA the second part lets a split store finish only when ``sq_agu_cross_free_i`` (free after this cycle's takes) is at least 2, or is 1 and the store is at ``sq_agu_retire_ptr_i``. A split load performs only when ``lq_agu_cross_free_i`` is at least 2, or is 1 and the load is ``lq_agu_oldest_load_i``. Pipe 0 is served first, and pipe 1 sees the count less pipe 0's take. Otherwise the access ends as ``WAIT_SIDE_TABLE`` with the VA of its first part.
+A page-crossing access needs a side table entry of its queue, taken at WB. In DATA the second part lets a split store finish only when ``sq_agu_cross_free_i`` (free after this cycle's takes) is at least 2, or is 1 and the store is at ``sq_agu_retire_ptr_i``. A split load performs only when ``lq_agu_cross_free_i`` is at least 2, or is 1 and the load is ``lq_agu_oldest_load_i``. The pipes are served in order, and each sees the count less the takes of the lower pipes. Otherwise the access ends as ``WAIT_SIDE_TABLE`` with the VA of its first part.
 
 A load part result (``part.valid``, and ``part.second`` when the second part performed) carries the other part's wait and the performed part's page number, and after a performed first part its address is the second part's VA with the access offset in bits 2:0. The LQ replays the other part alone: a first part unsplit, a second part with its split descriptor. In DATA such a part reads the performed lanes from its entry (``lq_agu_part_lanes_data_i``, named by ``agu_lq_part_index_data_o``), so its writeback holds both parts. A fault of either part writes back that fault and discards the other. When the side table has no room for the performed part, the whole load replays.
 
 Colors, marks and ordered loads
 -------------------------------
 
-A fresh load is eligible by color when colors are enabled and its color is valid and no higher than the global color. Every operation carries the global color of its AG cycle, which a load returns as ``issue_color``. Split loads are eligible by color too, because the retire check and the marks cover both doublewords. ``agu_mdp_idle_slots_ag_o`` counts the pipes left idle while the LQ reports a load held back by its color alone.
+A fresh load is eligible by color when colors are enabled and its color is valid and no higher than the global color. Every operation carries the global color of its AG cycle, which a load returns as ``issue_color``. Split loads are eligible by color too, because the retire check and the marks cover both doublewords. ``agu_mdp_idle_slots_ag_o`` counts idle slots against two operations a cycle, not three pipes. In a cycle in which the LQ reports a load held back by its color alone (``lq_agu_color_held_ag_i``), it is two less the operations granted a pipe (fresh operands, replays, second parts and drains), and zero when two or more are. A pipe reserved for a second part that is dropped counts as idle.
 
-The line of each load in TAG, DATA and WB is offered to the retire check, and a returned mark travels with the load to its result. A load in TAG that overlaps an older store in WB of either pipe waits on ``WAIT_RETRY``, because that store is not yet visible to forwarding.
+The line of each load in TAG, DATA and WB is offered to the retire check, and a returned mark travels with the load to its result. A load in TAG that overlaps an older store in WB of pipe 0 or 1 waits on ``WAIT_RETRY``, because that store is not yet visible to forwarding.
 
 A load is ordered when, in its AG cycle, no store older than its ``sq_boundary`` has an unknown address, a store exactly one SQ lap before the boundary counting as older. The pipe evaluates this for fresh loads and replays alike and carries the bit to the result. A load eligible only by its color is never ordered, and stores and drains carry 0.
 
@@ -287,6 +295,9 @@ Ports
    * - ``top_agu_issue_valid_ag_i``, ``top_agu_issue_ag_i``
      - AG
      - fresh operand of each slot
+   * - ``top_agu_load_pipe_enable_i``
+     - AG
+     - load pipe enable, bit 0 of ``rdl_lsuctl``
    * - ``top_agu_xlate_ctx_i``
      - AG
      - privilege and satp mode for the range check and a parked VA
@@ -331,7 +342,7 @@ Ports
      - tag compare
    * - ``agu_dc_bank_req_*``, ``dc_agu_bank_grant_tag_i``
      - TAG
-     - bank request, one bank for a load, the drain's banks for a drain
+     - bank request with its yields, one bank for a load, the drain's banks for a drain
    * - ``agu_fwd_*``
      - TAG
      - forwarding lookup to the SQ and the store buffer
@@ -357,7 +368,7 @@ Ports
 Checker and testbench
 ---------------------
 
-``rdl_agu_checker`` asserts that each pipe starts at most one operation, that every live fresh operand starts or parks and a faulting one always gets its pipe, that no load or drain reads a blocked tag port, that replay candidates are granted oldest first, that drains in consecutive stages share no bank and write only for the head, that an overdue drain wins, that no flushed operation survives, that each result has one outcome and a writeback exactly when it completes, and that a split second part in DATA and its held first part in WB always meet.
+``rdl_agu_checker`` asserts that each pipe starts at most one operation, that every live fresh operand starts or parks and a faulting one always gets its pipe, that no load or drain reads a blocked tag port, that replay candidates are granted oldest first, that drains in consecutive stages share no bank and write only for the head, that an overdue drain wins, that no flushed operation survives, that each result has one outcome and a writeback exactly when it completes, and that a split second part in DATA and its held first part in WB always meet. For pipe 2 it asserts that only plain loads enter it, that nothing but a second part enters while the load pipe is off, that a slot 2 operand that is not a plain load is neither started nor parked, and that each pair of bank requests has exactly one yield, by the rule above.
 
 ``make test-unit-agu`` runs the testbench in ``dv/unit/agu``, whose reference model predicts every output in every cycle while stand-ins answer for the LQ, SQ, store buffer, cache, TLB and MSHRs.
 
@@ -385,7 +396,13 @@ Checker and testbench
      - 400 cycles of store buffer writebacks offered while fresh operands hold neither, one or both pipes
    * - ``way_drop``
      - as ``random``, with drops in 40% of the cycles aimed at TAG, DATA and WB of either pipe
+   * - ``load_pipe``
+     - a replay taking pipe 2 ahead of the slot 2 operand, the slot 2 operand parked behind a replay, a second part or the load pipe off, a faulting slot 2 operand parked with its fault while off, replays placed oldest first on the lowest free pipe, an LR kept off pipe 2 while a younger load takes it, and a store and an LR on slot 2 ignored
+   * - ``bank_age``
+     - two loads on each pair of pipes in both age orders and three loads in all six orders, on one bank, with the yields of every request and the grant to the oldest
+   * - ``monitor``
+     - the idle slot count with zero to three operations entering, with and without a color-held load, and with three loads offered while the load pipe is off
    * - ``random``
-     - 20,000 cycles on each of four seeds with blocks, bank conflicts, MSHR refusals, TLB and PMP faults, flushes and resets, split and page-crossing loads, store ways against the cache model, and the ordered bit of every load result
+     - 20,000 cycles on each of four seeds with blocks, bank conflicts, MSHR refusals, TLB and PMP faults, flushes and resets, split and page-crossing loads, store ways against the cache model, and the ordered bit of every load result. Up to three replay candidates are offered, slot 2 carries plain loads with an occasional store, the load pipe is turned off and on, and loads are color-held in 30% of the cycles.
 
-Each case fails unless it reached the events it exists for.
+Each case fails unless it reached the events it exists for. The ``random`` case must see fresh loads and replays on pipe 2, a slot 2 operand parked while the pipe is off, an ignored slot 2 operand, a load that lost its bank by age to a higher pipe, and color-held cycles with zero to three operations entering.
