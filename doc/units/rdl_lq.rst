@@ -1,7 +1,7 @@
 Load queue
 ==========
 
-``rdl_lq`` holds the 32 load, LR, SC, AMO, FENCE and SFENCE.VMA operations that take a load queue entry. Entries are allocated in dispatch order at the tail and retired in order from the head, so an ``lq_ptr_t`` (index and wrap bit) names an entry for its whole life. The queue keeps each load's address, picks the two oldest loads to replay into the pipes, records what each load waits on, and tells the core how far loads may retire.
+``rdl_lq`` holds the 32 load, LR, SC, AMO, FENCE and SFENCE.VMA operations that take a load queue entry. Entries are allocated in dispatch order at the tail and retired in order from the head, so an ``lq_ptr_t`` (index and wrap bit) names an entry for its whole life. The queue keeps each load's address, picks the three oldest loads to replay into the pipes, records what each load waits on, and tells the core how far loads may retire.
 
 Every entry is built from flip-flops, because eligibility, wake-up and select compare all entries in every cycle. The RTL is in ``rtl/lq`` (file list ``rtl/lq/rdl_lq.f``), and ``rtl/assert/rdl_lq_checker.sv`` binds itself to every instance.
 
@@ -16,7 +16,7 @@ Every entry is built from flip-flops, because eligibility, wake-up and select co
    * - ``rdl_lq_entries``
      - entry fields and their updates, wake-up, the view of the retire check
    * - ``rdl_lq_issue``
-     - eligibility, barrier holds, the two replay candidates, fields for fresh operands
+     - eligibility, barrier holds, the three replay candidates, fields for fresh operands
    * - ``rdl_lq_status``
      - final and ready rules, ready index, replay and collision fields, training fields
    * - ``rdl_lq_barrier``
@@ -24,7 +24,7 @@ Every entry is built from flip-flops, because eligibility, wake-up and select co
    * - ``rdl_lq_cross``
      - page-crossing side table and the registered oldest load pointer
    * - ``rdl_lq_select``
-     - oldest-first two-way select
+     - oldest-first select of up to three entries
    * - ``rdl_lq_pkg``
      - entry states and opcode decode
 
@@ -168,6 +168,8 @@ A park writes the address and fault flag into an ``LQ_ADDR_WAIT`` entry (``park_
    * - otherwise
      - ``wait_on`` written, and ``LQ_WAITING``, or ``LQ_READY`` when the wait is released in the same cycle
 
+The load pipe (pipe 2) brings plain loads only, and the queue treats it as a third pipe on every per-pipe port: parks, results, held first parts, part reads in DATA and side table takes. A slot 2 operand that loses pipe 2, or arrives while the load pipe is off, is parked on pipe 2's park port and replays through whichever pipe the AGU gives it. The queue does not read the load pipe enable.
+
 Eligibility and candidates
 --------------------------
 
@@ -175,7 +177,9 @@ A load is eligible when no store older than its ``sq_boundary`` has an unknown a
 
 Two barriers hold younger entries. A load younger than a FENCE with W before and R after, or than an SFENCE.VMA, is not eligible, and neither is an LR, SC or AMO younger than an SFENCE.VMA. While ``sb_lq_fence_active_i`` is high no entry is eligible, because every entry left is younger than the committed barrier. ``rdl_lq_barrier`` finds the oldest barrier of each kind among the entries that stay into the next cycle and registers the oldest barrier of the dispatched pair beside it, so no select follows the dispatch decode. The queued barrier is used when there is one, so a barrier allocated in one cycle holds a load whose operand arrives in the next. FENCE.TSO and a FENCE without W before R hold nothing.
 
-Candidate 0 is the oldest eligible ``LQ_READY`` entry and candidate 1 the next. The select lays the request vector out twice, from the head upward and then below the head, and finds the first two set bits with a log-depth prefix OR. A grant makes the entry ``LQ_IN_FLIGHT`` from the next cycle, so it is never presented twice.
+Candidate 0 is the oldest eligible ``LQ_READY`` entry, candidate 1 the next and candidate 2 the one after. The select lays the request vector out twice, from the head upward and then below the head. A log-depth prefix of two-bit counts, saturating at three, gives each bit the number of requests before it, and pick k is the request with k before it, so the three picks come out side by side. A grant makes the entry ``LQ_IN_FLIGHT`` from the next cycle, so it is never presented twice.
+
+The AGU gives the free pipes to the candidates oldest first and never gives pipe 2 to an LR, SC or AMO. Pipes 0 and 1 always fit candidates 0 and 1, so candidate 2 can only take pipe 2, and the queue offers it only when it is a plain load. When the third eligible entry is an LR, SC or AMO, candidate 2 is withheld for that cycle rather than replaced by a later plain load, because finding that load would add a second prefix, about six gate levels, to the longest path of the queue.
 
 Waits
 -----
@@ -251,7 +255,7 @@ The oldest-at-perform bit is written when a part performs alone, and the lone pa
 Page-crossing side table
 ------------------------
 
-The side table keeps the page number of the second part of a load whose first doubleword is the last of its page, and of a part performed alone, until the owner retires, is flushed or faults. An entry holds its owner's index and the page number, so the load entry needs no extra field. A performed page-crossing result takes the first entry that was free at the start of the cycle, pipe 0 first. The pipe lets such a load perform only when at least two entries are free after this cycle's takes (``lq_agu_cross_free_o``), or one is free and the load is the oldest load, LR or AMO (``lq_agu_oldest_load_o``), so a take is never dropped. A full table always holds the oldest such entry's page, and FENCE, SFENCE.VMA and SC entries, which never need the table, are skipped.
+The side table keeps the page number of the second part of a load whose first doubleword is the last of its page, and of a part performed alone, until the owner retires, is flushed or faults. An entry holds its owner's index and the page number, so the load entry needs no extra field. Up to three performed page-crossing results can take entries in one cycle. Each takes the first entry that was free at the start of the cycle and not taken by a lower pipe. The pipe lets such a load perform only when at least two entries are free after this cycle's takes (``lq_agu_cross_free_o``), or one is free and the load is the oldest load, LR or AMO (``lq_agu_oldest_load_o``), so a take is never dropped. A full table always holds the oldest such entry's page, and FENCE, SFENCE.VMA and SC entries, which never need the table, are skipped.
 
 The oldest pointer is found a cycle ahead: ``rdl_lq_select`` picks the oldest load-class entry that stays after this cycle's retire and flush, the first load-class allocation of the cycle is picked apart, and both are registered. The pointer is the first, or the second when no load-class entry stays.
 
@@ -307,13 +311,13 @@ Ports
      - fields of a fresh operand, read combinationally
    * - ``lq_agu_issue_valid_ag_o``, ``lq_agu_issue_ag_o``, ``agu_lq_issue_grant_ag_i``
      - out, in
-     - the two replay candidates, oldest first, and their grants
+     - the three replay candidates, oldest first (candidate 2 always a plain load), and their grants
    * - ``agu_lq_park_valid_ag_i``, ``agu_lq_park_ag_i``
      - in
-     - parked fresh operands
+     - parked fresh operands of the three pipes
    * - ``agu_lq_result_valid_wb_i``, ``agu_lq_result_wb_i``, ``agu_lq_held_valid_wb_i``
      - in
-     - results at WB, and the flag of a held first part
+     - results of the three pipes at WB, and the flag of a held first part
    * - ``agu_lq_part_index_data_i``, ``lq_agu_part_data_o``, ``lq_agu_part_lanes_data_o``
      - in, out
      - performed part and its lanes for a load in DATA
@@ -360,7 +364,7 @@ Ports
      - in, out
      - the predictor takes the collision, and the load's MDP index follows a cycle later and is held until the next take
 
-Every output except the info read comes from registers and the SQ, store buffer and MSHR levels. The longest path runs from ``sq_lq_oldest_unknown_i`` through eligibility, the select and the field read to ``lq_agu_issue_ag_o``, so the SQ must drive its oldest unknown pointer from a register or close to one.
+Every output except the info read comes from registers and the SQ, store buffer and MSHR levels. The longest path runs from ``sq_lq_oldest_unknown_i`` through eligibility, the count prefix of the select (six levels of saturating two-bit adds over 64 bits), the compare with the pick number and the one-hot field read to ``lq_agu_issue_ag_o``, and the three candidates share it. It was last timed with two candidates, at 1.34 ns through the queue at the slow corner, so the SQ must drive its oldest unknown pointer from a register or close to one.
 
 Testbench
 ---------
@@ -381,7 +385,17 @@ Testbench
      - wake-ups that arrive only in the cycle the wait is written
    * - ``split_part``
      - split loads with one part performed, checked against the rules of Split loads without the model: masks, lanes, part fields, side table page and count, the lone part's candidate, and a discarded part after a fault
+   * - ``three_picks``
+     - three operations parked on the three pipes in all six assignments in one cycle, and one a cycle in all six orders, with the entries wrapping in half of the runs. The kinds are three loads, or an LR or AMO in any position, and candidate 2 must be offered exactly when the third is a load.
+   * - ``load_pipe_marks``
+     - three loads behind an older load whose results come back in one cycle, with each position on pipe 2, marked by a line event in TAG, DATA or WB or by the retire check in the next cycle. Only that load may be marked and named for replay.
+   * - ``side_three``
+     - three page-crossing loads performed in one cycle with both side table entries free and the oldest load-class entry on each pipe or elsewhere, with the takes, the free count and the refused loads on ``WAIT_SIDE_TABLE``
+   * - ``fill_wake``
+     - eight loads from the three pipes merged into one MSHR, offered three a cycle oldest first when the fill ends, the last passing TAG within the fill's 16-cycle pin
    * - ``random``
-     - 20,000 cycles of allocation, parks, grants, results with random waits, retire, flushes, resets, check pointer movement, colors, marks, exception masks, ordered results and page-crossing loads refused and taken
+     - 20,000 cycles of allocation, parks, grants, results with random waits, retire, flushes, resets, check pointer movement, colors, marks, exception masks, ordered results and page-crossing loads refused and taken, with parks and results on all three pipes
 
-The random case fails unless it reached every wait kind, full and empty queues, an ordered load ready before it is final and replayed by its mark, a collision, a replay held back a cycle, a full side table and the last entry taken by the oldest load. Coverage reports the case items of the wait release function as missed, because it counts no lines inside functions.
+The random case fails unless it reached every wait kind, full and empty queues, an ordered load ready before it is final and replayed by its mark, a collision, a replay held back a cycle, a full side table, the last entry taken by the oldest load, three candidates granted, candidate 2 granted alone and withheld for an atomic, and a park and a result on pipe 2.
+
+``rdl_lq_checker`` asserts that the candidates are in age order, that candidate 2 is the third eligible entry and is offered exactly when it is a plain load (``a_third_candidate_valid``, ``a_third_candidate_oldest``), that pipe 2's candidates, parks and results name plain loads (``a_load_pipe_candidate_plain``, ``a_load_pipe_park_plain``, ``a_load_pipe_result_plain``), and that no two pipes park or return one entry in a cycle. Coverage reports the case items of the wait release function as missed, because it counts no lines inside functions.
