@@ -1,12 +1,12 @@
 rdl_coh
 =======
 
-``rdl_coh`` is the MESI agent between ``rdl_mshr``, ``rdl_dc`` and the cluster port buffers in ``rdl_top``. It passes requests and responses through as wires, answers snoops one at a time, and holds the LR reservation in ``rdl_coh_resv``. The rules at the cluster port are given under Cluster ports in :doc:`../interface`.
+``rdl_coh`` is the MESI agent between ``rdl_mshr``, ``rdl_dc`` and the cluster ports. It passes requests and responses through as wires, answers snoops one at a time through its snoop response register, and holds the LR reservation in ``rdl_coh_resv``. The rules at the cluster port are given under Cluster ports in :doc:`../interface`.
 
 Snoop pipeline
 --------------
 
-A snoop stays at the head of the snoop port buffer in ``rdl_top`` until its response has been handed to the snoop response port buffer, so the agent keeps no copy of it. The cache reads the set on the tag copy of pipe 1, which is blocked for that cycle.
+A snoop waits at the head of the snoop port buffer in ``rdl_top`` until its last response transfer has been loaded into the snoop response register, so the agent keeps no copy of it. The cache reads the set on the tag copy of pipe 2, which is blocked for that cycle, or on pipe 0's copy while the load pipe is off.
 
 .. list-table::
    :header-rows: 1
@@ -15,17 +15,21 @@ A snoop stays at the head of the snoop port buffer in ``rdl_top`` until its resp
    * - Cycle
      - Step
    * - S0
-     - the head is not held and the line buffer is free, so ``coh_dc_snoop_valid_o`` rises and drains are refused. The cache opens its slot in the next cycle unless a line operation or a pipe drain in DATA holds it.
+     - the head is not held, so ``coh_dc_snoop_valid_o`` rises and drains are refused. The cache opens its slot in the next cycle unless a line operation or a drain holds it.
    * - S1
-     - tag copy 1 reads the snoop's set
+     - the tag copy reads the snoop's set
    * - S2
      - tags compared, and the new state written: I for ``SNOOP_INV``, S for ``SNOOP_SHARED``
    * - S3
-     - the agent gets the old state and the victim entry match, and an M line is read on all banks
+     - the agent gets the old state and the victim entry match, and an M line has banks 0 to 3 read
    * - S4
-     - the line is taken from the banks or the victim entry into the 512-bit line buffer, and the first response transfer is pushed
+     - banks 4 to 7 are read, and the SnpAck, or beat 0 of the SnpAckData from the banks or the victim entry, is loaded into the response register
+   * - S5
+     - the first transfer is valid on the port, and beat 1 is loaded when beat 0 is taken
 
-With the port buffer empty, a snoop that reaches the head in cycle A + 1 is pushed in A + 5 and is on the port in A + 6. The second beat of ``SRESP_SNOOP_ACK_DATA`` is pushed in the next cycle with room, and GrantAck waits until it is. The port buffer keeps only headers and reads the data from the line buffer, which stays busy until beat 1 has left (``top_coh_sresp_data_done_i``). A new snoop starts only when the line buffer is free.
+The response register is the port register of the snoop response channel, 297 bits of ``cluster_sresp_t`` and a valid bit. It is loaded when it is empty or being taken and holds its transfer until ``top_coh_sresp_ready_i``. A beat of an M line is loaded straight from the bank outputs, which the cache keeps until ``coh_dc_snoop_data_wait_o`` reports the beat taken, and a victim entry's beat from ``mshr_coh_victim_data_i``. The victim entry stays valid until its PutAck, which the L2 sends only after it has taken beat 1.
+
+A GrantAck is loaded only into an empty register while no snoop response is due (before S4 of an accepted snoop), so the two beats stay together and the L2's ready does not reach into the MSHRs. ``coh_mshr_grant_ack_ready_o`` comes from registers. A snoop that reaches the head in A + 1 has its first transfer valid in A + 6, and beat 1 follows in A + 7 when beat 0 is taken in A + 6. The next snoop reaches the agent in the cycle after the last transfer is loaded.
 
 A ``SNOOP_INV`` that finds the line valid reports it on the cache's line gone output in S3, as an eviction does in the cycle after its slot. Both reach ``rdl_rchk`` as one line event, and never in one cycle, because the snoop keeps the slot closed until its data read. The same event clears the holds-shared bit of an MSHR for the line.
 
@@ -52,9 +56,12 @@ Ports
    * - ``dc_coh_snoop_pinned_i``
      - in
      - the snoop's set holds a pinned line
-   * - ``dc_coh_snoop_result_valid_i``, ``dc_coh_snoop_state_i``, ``dc_coh_snoop_data_i``
+   * - ``dc_coh_snoop_result_valid_i``, ``dc_coh_snoop_state_i``
      - in
-     - state found in S3, line in S4
+     - state found in S3
+   * - ``dc_coh_snoop_data_i``, ``coh_dc_snoop_data_wait_o``
+     - in, out
+     - bank outputs, beat 0 in the lower half from S4 and beat 1 in the upper half from S5, and the beats of an M line not yet loaded
    * - ``dc_coh_line_gone_valid_i``, ``dc_coh_line_gone_i``
      - in
      - a line left by eviction or ``SNOOP_INV``
@@ -67,16 +74,16 @@ Ports
    * - ``coh_sb_resv_valid_o``, ``coh_sb_resv_line_o``
      - out
      - the reservation
-   * - ``coh_top_sresp_data_o``, ``top_coh_sresp_data_done_i``
+   * - ``coh_top_sresp_valid_o``, ``coh_top_sresp_o``, ``top_coh_sresp_ready_i``
      - out, in
-     - line buffer, and beat 1 left the port
+     - the snoop response register with the beat's data, and the L2 takes it
 
-The agent holds the line buffer (512 flip-flops), its busy bit and the phase, beat and outcome of the snoop (7), the hold counts (12) and the reservation (42). The cache adds 9 flip-flops of snoop stages and 115 of pins, and ``rdl_top`` a snoop port buffer of two 35-bit entries and three bits per entry of the snoop response buffer.
+The agent holds the snoop response register (297 bits and a valid bit), the phase and outcome of the snoop (5), the beats still to be taken from the banks (2), the hold counts (12) and the reservation (42), 359 flip-flops in all. The cache adds 10 flip-flops of snoop stages and copy select and 115 of pins, and ``rdl_top`` a snoop port buffer of two 35-bit entries.
 
 Checker and testbench
 ---------------------
 
-``rtl/assert/rdl_coh_checker.sv`` asserts the pass-through, that GrantAck waits while a snoop response is sent, the response opcode, line and beats, that a lookup starts only from idle without a hold and answers three cycles after acceptance, that a line is never both in the cache and in a victim entry, that every hold ends within 80 cycles and that the hold window implies a reservation.
+``rtl/assert/rdl_coh_checker.sv`` asserts the pass-through, that the response register holds its transfer while it is not taken and is loaded only when empty or being taken, that a GrantAck enters only an empty register while no snoop response is due, the response opcode, line, beat and ``txn_id``, that beat 1 is valid in the cycle after beat 0 is taken, that the snoop leaves the port buffer with its last transfer, that bank beats are waited for only for an M line and in order, that a lookup starts only from idle without a hold and answers three cycles after acceptance, that a line is never both in the cache and in a victim entry, that every hold ends within 80 cycles and that the hold window implies a reservation.
 
 ``make test-unit-dc`` runs ``tb_rdl_coh_snoop`` on seeds 5 and 6, which joins ``rdl_dc`` and ``rdl_coh``, drives the line port, a pipe drain, the victim entries, LR and SC and the snoop channel, and checks every response against its model. ``make test-unit-mshr`` tests the MSHR side of the agent (see :doc:`rdl_mshr`).
 
@@ -87,7 +94,11 @@ Checker and testbench
    * - Case
      - Checks
    * - ``snoop_states``
-     - both snoops on M, E, S and I lines with and without backpressure, the state after, the line gone event, the idle latency of 4 cycles from head to push (``MEASURE coh.snoop_latency_internal``), and ``SNOOP_SHARED`` of an M line followed by both snoops of the S copy
+     - both snoops on M, E, S and I lines with and without backpressure, the state after, the line gone event, the idle latency of 5 cycles from the head to the first valid transfer (``MEASURE coh.snoop_latency_internal``), and ``SNOOP_SHARED`` of an M line followed by both snoops of the S copy
+   * - ``snoop_copy``
+     - sixteen snoops, alternately with the load pipe on and off, while every pipe with a free tag port reads another set each cycle. Exactly one tag port is blocked for one cycle per snoop, pipe 2's when on and pipe 0's when off, and every response and state matches the model.
+   * - ``snoop_backpressure``
+     - SnpAckData of an M line with beat 0, and then beat 1, held for 1, 2, 5 and 9 cycles. The data must match the line, loads to banks 4 to 7 must be refused and loads to banks 0 to 3 granted while beat 0 is held, and every bank serves loads while beat 1 is held.
    * - ``snoop_victim``
      - a line in a victim entry answers both snoops with its data, and misses once the entry is freed
    * - ``snoop_pin``
