@@ -471,7 +471,7 @@ The snoop ready output is high whenever the snoop port buffer (two entries) has 
 Snoop latency
 ~~~~~~~~~~~~~
 
-A snoop transferred in cycle A has the first transfer of its response valid on the port in cycle A + 6 when it is not held, no earlier snoop is still waiting in the LSU, and no GrantAck is waiting in the snoop response register. Beat 1 of ``SRESP_SNOOP_ACK_DATA`` is valid in the cycle after you take beat 0. While you hold a beat of a line read from the cache, loads to the four banks of the beats not yet taken retry, so you should take snoop responses promptly. A fill, eviction or upgrade that already holds the cache line port can delay it by at most two cycles more. A store buffer drain of this core that has started, to any line, or the lookup of the store buffer head that leads to one, can delay it by at most eight cycles more.
+A snoop transferred in cycle A has the first transfer of its response valid on the port in cycle A + 6 when it is not held, no earlier snoop is still waiting in the LSU, and no GrantAck is waiting in the snoop response register. Beat 1 of ``SRESP_SNOOP_ACK_DATA`` is valid in the cycle after you take beat 0. While you hold beat 0 of a line read from the cache, loads to banks 4 to 7 retry, so you should take snoop responses promptly. A fill, eviction or upgrade that already holds the cache line port can delay it by at most two cycles more. A store buffer drain of this core that has started, to any line, or the lookup of the store buffer head that leads to one, can delay it by at most eight cycles more.
 
 A snoop is held, and its response delayed beyond that, only by the three cases below. A snoop that is not answered within 100 cycles of reaching the head of the snoop port buffer, with the snoop response channel always ready, is a fault.
 
@@ -577,7 +577,7 @@ Meeting on one address or resource
    * - two or three loads to one data bank in one cycle
      - the oldest load in program order (by LQ pointer) reads, whichever pipe it is in, and the younger ones retry in a later cycle. Every load returns correct data, and only latency differs.
    * - a snoop that hit an M line and a load to one data bank
-     - the snoop reads beat 0 from banks 0 to 3 and, in the next cycle, beat 1 from banks 4 to 7, and keeps each group until its beat is taken. A load to such a bank retries, as after a bank conflict
+     - the snoop reads beat 0 from banks 0 to 3 and, in the next cycle, beat 1 from banks 4 to 7, and keeps each group until its beat has entered the snoop response register, which for beat 1 is when you take beat 0. A load to such a bank retries, as after a bank conflict
    * - a fill and a load to one set
      - the fill takes every bank for one cycle and the load retries. A load that missed the line before the fill's tag write merges into the same MSHR and replays.
    * - a store buffer drain and a load to one line
