@@ -71,14 +71,14 @@ Life of a miss
 Requests and merging
 --------------------
 
-Both pipes can send a miss in DATA (``mshr_req_t``), answered in the same cycle by an 8-entry line compare and a pick of the two lowest free entries. For each pipe, in order:
+Each of the three pipes can send a miss in DATA (``mshr_req_t``), answered in the same cycle by an 8-entry line compare, a compare of the three request lines with each other and a pick of the two lowest free entries. For each pipe, in order:
 
 #. a busy MSHR holding the line accepts the request with its id,
 #. an MSHR that holds the line but is no longer busy, because its GrantAck has not left, refuses it,
-#. pipe 1 asking for the same new line as pipe 0 gets pipe 0's answer, and one MSHR is allocated with pipe 0's fields,
-#. otherwise the lowest free MSHR is allocated (the second lowest for pipe 1 when pipe 0 also allocates), or the request is refused.
+#. a pipe asking for the same new line as a lower pipe gets the answer of the lowest such pipe, and one MSHR is allocated with that pipe's fields,
+#. otherwise the first new line of the cycle, counted from pipe 0, takes the lowest free MSHR and the second the second lowest, and a third new line, or one that finds no free MSHR, is refused.
 
-No two MSHRs therefore hold one line. ``mshr_busy_o[id]`` rises in the cycle after the allocation and falls in the third cycle after ``dc_mshr_line_done_i``, so a request up to two cycles after the done pulse still merges. The entry is free again once busy is low and the GrantAck has been taken.
+No two MSHRs therefore hold one line, and at most two are allocated in a cycle. A third line refused while an MSHR is still free waits on ``WAIT_MSHR_FREE``, which is released at once because a busy bit is low, and replays. ``mshr_busy_o[id]`` rises in the cycle after the allocation and falls in the third cycle after ``dc_mshr_line_done_i``, so a request up to two cycles after the done pulse still merges. The entry is free again once busy is low and the GrantAck has entered the snoop response register.
 
 An upgrade (``want_m`` and ``holds_shared``) reserves ``shared_way``, evicts nothing and sends GetM with ``holds_shared`` set. A pipe reads its tags two cycles before it asks, so an upgrade whose shared way is offered for eviction in the same cycle, or was evicted in one of the two cycles before, is treated as an ordinary GetM miss with its own victim. The eviction history keeps one valid bit per cycle for this, and the set and way are read from the line operation register and its owner, because no operation is offered in the cycle after an eviction is taken.
 
@@ -132,7 +132,7 @@ Ports and registers
      - Use
    * - ``agu_mshr_req_valid_data_i``, ``agu_mshr_req_data_i``, ``mshr_agu_resp_data_o``
      - in, out
-     - misses of both pipes in DATA, ``{accepted, id}`` in the same cycle
+     - misses of the three pipes in DATA, ``{accepted, id}`` per pipe in the same cycle
    * - ``mshr_busy_o``
      - out
      - one bit per MSHR, from registers
@@ -196,7 +196,7 @@ Ports and registers
 Checker and testbench
 ---------------------
 
-``rtl/assert/rdl_mshr_checker.sv`` asserts that no two MSHRs hold one line, that both pipes asking for one line get one answer, that allocations take distinct free entries, that line requests stay stable and only one is in flight, that no waiting MSHR sees eight evictions of others before it is tried, that evictions use the offered way, that requests and GrantAcks stay stable, that PutM beats are adjacent, that no Get leaves for a line in a victim entry, that PutAcks and grants match a waiting entry, and that victim data does not change before its PutAck.
+``rtl/assert/rdl_mshr_checker.sv`` asserts that no two MSHRs hold one line, that every pair of pipes asking for one line gets one answer, that at most two entries are allocated in a cycle, each free, with distinct ids and lines, that line requests stay stable and only one is in flight, that no waiting MSHR sees eight evictions of others before it is tried, that evictions use the offered way, that requests and GrantAcks stay stable, that PutM beats are adjacent, that no Get leaves for a line in a victim entry, that PutAcks and grants match a waiting entry, and that victim data does not change before its PutAck.
 
 ``make test-unit-mshr`` builds ``rdl_mshr`` and ``rdl_coh`` with both checkers and runs each case on two seeds (four for random traffic) from a random state, each ending with a ``TEST mshr.<case>.seed<N>`` line. The bench models the cache and an L2 directory with random grant kinds, delays and backpressure. The pipes see a view of the cache two cycles old, so stale misses and upgrades occur. It checks every answer, busy bit and exclude mask, that every eviction was needed, that fills land in a way evicted for them with the right line, state and data, that dirty lines leave with PutM, that no Get precedes its line's PutAck, and it fails after 3,000 cycles without progress. The random cases hold the snoop inputs low.
 
@@ -209,13 +209,17 @@ Checker and testbench
    * - ``single``
      - sparse misses without backpressure
    * - ``merge``
-     - both pipes on one line, merging in the same cycle and later
+     - pipes on one line, merging in the same cycle and later
+   * - ``same_line3``
+     - every pipe copies the line of a lower pipe that has a request, so the three often miss on one new line in one cycle, and one such cycle must allocate one MSHR for all three
+   * - ``three_lines``
+     - three different new lines in one cycle, heavy and light in turns of 150 cycles, seen with 0, 1, 2 and 3 MSHRs free, and a third line refused while an MSHR is free
    * - ``full``
      - slow grants, refusals with every MSHR in use, drained to empty
    * - ``dirty``
      - mostly dirty lines and slow PutAcks, fills while a PutAck is pending
    * - ``all_dirty``
-     - every line in M, eight misses in eight sets, PutAcks held 300 cycles behind grants
+     - every line in M, eight misses in eight sets, at most two new lines a cycle, PutAcks held 300 cycles behind grants
    * - ``all_dirty_one_set``
      - the same in one set, so eight dirty lines queue for two victim entries
    * - ``victim_hold``
