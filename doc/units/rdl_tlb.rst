@@ -1,7 +1,7 @@
 rdl_tlb
 =======
 
-``rdl_tlb`` translates the addresses of both pipes and checks them against the PMP entries. It holds a 32-entry fully associative DTLB, sends one page-table walk at a time and removes entries for SFENCE.VMA. The PMP registers are kept in ``rdl_top_csr``, which hands their values to the unit. The rules that the unit implements are given in :doc:`../interface` under Translation context, Physical memory protection, SFENCE.VMA and Page-table walker.
+``rdl_tlb`` translates the addresses of the three pipes and checks them against the PMP entries. It holds a 32-entry fully associative DTLB, sends one page-table walk at a time and removes entries for SFENCE.VMA. The PMP registers are kept in ``rdl_top_csr``, which hands their values to the unit. The rules that the unit implements are given in :doc:`../interface` under Translation context, Physical memory protection, SFENCE.VMA and Page-table walker.
 
 .. list-table::
    :header-rows: 1
@@ -12,11 +12,11 @@ rdl_tlb
    * - ``rdl_tlb``
      - lookup and PMP stage registers, ports
    * - ``rdl_tlb_entries``
-     - the 32 entries, match for both pipes, fill, SFENCE.VMA removal, replacement
+     - the 32 entries, match for each pipe, fill, SFENCE.VMA removal, replacement
    * - ``rdl_tlb_perm``
-     - permission check of one entry for one pipe (64 instances)
+     - permission check of one entry for one pipe (96 instances)
    * - ``rdl_tlb_pmp``
-     - PMP check of one PA (two instances)
+     - PMP check of one PA (three instances)
    * - ``rdl_tlb_walk``
      - walk request, response capture, walk-busy level, discard after SFENCE.VMA
    * - ``rdl_tlb_pkg``
@@ -29,7 +29,7 @@ Lookup
 
 The lookup address and kind are registered at the end of AG together with the translation context, so TAG and DATA see the context of the AG cycle. In TAG every valid entry compares its VPN with VA[47:12] at its page size (36 bits for 4 KB, 27 for 2 MB, 18 for 1 GB) and its ASID unless it is global. Beside the compare each entry builds its PA[39:12] and its page and access fault bits for the pipe's access kind in its own ``rdl_tlb_perm``. At most one entry matches, so only an AND-OR mux follows the match on the TAG path. The entries are flip-flops rather than a register file, because the PA of a hit is needed in TAG.
 
-When translation is off, and for a physical lookup (the replay of an access that was translated and passed PMP before it waited), the PA is the address bits 39:0 with no fault, no miss, no walk and no PMP check. A miss raises ``tlb_agu_miss_tag_o`` with the fault output low, and a page fault raises no access fault in DATA. The PA, the store bit and the entry's access fault are registered for the PMP check in DATA, and ``tlb_agu_pmp_fault_data_o`` matters only for an access without fault or miss in TAG.
+When translation is off, and for a physical lookup (the replay of an access that was translated and passed PMP before it waited), the PA is the address bits 39:0 with no fault, no miss, no walk and no PMP check. A miss raises ``tlb_agu_miss_tag_o`` with the fault output low, and a page fault raises no access fault in DATA. The PA, the store bit and the entry's access fault are registered for the PMP check in DATA, and ``tlb_agu_pmp_fault_data_o`` matters only for an access without fault or miss in TAG. Pipe 2 never looks up a store, so it keeps no store bit and is checked as a load. ``agu_tlb_lookup_store_ag_i[2]`` is not read, and the checker asserts that it is never set with a valid lookup.
 
 Entries
 -------
@@ -73,7 +73,7 @@ A fill first clears every entry that overlaps the new one for some ASID: the pag
 Walks and SFENCE.VMA
 --------------------
 
-A walk starts when a lookup misses in TAG and no walk is busy, pipe 0 first. The request is registered and held until the top's buffer takes it, and ``tlb_lq_walk_busy_o`` is high from the cycle after the miss until the cycle after the response. An access that misses during a walk waits with ``WAIT_WALK``, a level, so one that reaches its queue after the walk has ended is released at once. The response is written in the cycle it arrives, so a lookup in that cycle misses and waits, and busy falls on the same edge. The walk keeps the mode and ASID of the miss that started it, the entry takes that ASID, and the response is dropped when the context has changed by then.
+A walk starts when a lookup misses in TAG and no walk is busy, from the lowest pipe that missed. The other pipes that missed wait with ``WAIT_WALK`` and look up again when it ends. The request is registered and held until the top's buffer takes it, and ``tlb_lq_walk_busy_o`` is high from the cycle after the miss until the cycle after the response. An access that misses during a walk waits with ``WAIT_WALK``, a level, so one that reaches its queue after the walk has ended is released at once. The response is written in the cycle it arrives, so a lookup in that cycle misses and waits, and busy falls on the same edge. The walk keeps the mode and ASID of the miss that started it, the entry takes that ASID, and the response is dropped when the context has changed by then.
 
 An SFENCE.VMA request removes the matching entries at the end of its cycle, and ``tlb_sb_sfence_done_o`` pulses in the next. A walk busy at the request has its response dropped, a fill in the request cycle is dropped too, and busy still falls after the dropped response.
 
@@ -138,14 +138,16 @@ Ports and registers
      - Bits
    * - DTLB entries, 32 of 90 bits
      - 2,880
-   * - lookup and context registers, AG to TAG and TAG to DATA
+   * - lookup and context registers, AG to TAG and TAG to DATA, pipes 0 and 1
      - 127
+   * - pipe 2 lookup and PMP stage registers (VA, physical flag and valid in TAG, doubleword PA, access fault and valid in DATA)
+     - 89
    * - PMP stage registers
      - 82
    * - walk state, replacement pointer, SFENCE.VMA acknowledge
      - 66
    * - ``rdl_tlb`` total
-     - 3,155
+     - 3,244
    * - PMP registers in ``rdl_top_csr``, counted in the port group of :doc:`../flow`
      - 704
 
@@ -170,5 +172,7 @@ Checker and testbench
      - 64 rounds filling pages of two ASIDs, global and not, removed by each of the four forms, with and without a walk in flight and with the response in the request cycle
    * - ``reset``
      - reset with walks and lookups in flight, a lookup in the first cycle after it, every page missing once afterwards
+   * - ``multi_miss``
+     - lookups on every pipe in 95 % of cycles over a full table in Sv39, with two and three pipes missing in one cycle and misses during a walk, and every walk carrying the VPN of the lowest pipe that missed in the cycle before
    * - ``random``
      - eight segments of Sv39 or Sv48 with 12 or 48 leaves of every size, walker and PA-width faults, random PMP maps, 20 % to 100 % walker ready and context changes (seeds 1 to 4)
