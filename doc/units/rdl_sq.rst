@@ -148,7 +148,7 @@ A ``done`` result writes the way that the pipe sends on ``agu_sq_way_wb_i[p]``, 
 Forwarding
 ----------
 
-A lookup in TAG on ``agu_sq_fwd_valid_tag_i[p]`` gives the load's ``sq_boundary``, PA and byte mask, and the answer comes on ``sq_agu_fwd_data_o[p]`` in DATA. A store is a candidate when its address is known, it is older than the boundary and the lanes of its part in the load's doubleword overlap the load. The youngest candidate is chosen and its cover tested on that part's lanes. The second doubleword of a store inside a page is matched by decrementing the lookup's PA[11:3], and that of a page-crossing store by comparing with the side table entries.
+A lookup in TAG on ``agu_sq_fwd_valid_tag_i[p]`` gives the load's ``sq_boundary``, PA and byte mask, and the answer comes on ``sq_agu_fwd_data_o[p]`` in DATA. A store is a candidate when its address is known, it is older than the boundary and the lanes of its part in the load's doubleword overlap the load. The youngest candidate is chosen and its cover tested on that part's lanes. The second doubleword of a store inside a page is matched by decrementing the lookup's PA[11:3], and that of a page-crossing store by comparing with the side table entries. Each of the three pipes has its own search. Pipe 2 carries no store operand, so the unit reads entry fields, parks, results and ways of pipes 0 and 1 only (``ADDR_PIPE_COUNT``), drives ``sq_agu_info_ag_o[2]`` to zero and keeps nothing for pipe 2 beyond its forwarding pick (9 flip-flops). The checker asserts that the AGU holds lane 2 of those inputs at zero.
 
 .. list-table::
    :header-rows: 1
@@ -288,22 +288,22 @@ Ports
      - tail register and free entries
    * - ``agu_sq_info_index_ag_i``, ``sq_agu_info_ag_o``
      - in, out
-     - entry info per pipe, read combinationally
+     - entry info of pipes 0 and 1, read combinationally
    * - ``sq_agu_issue_valid_ag_o``, ``sq_agu_issue_ag_o``, ``agu_sq_issue_grant_ag_i``
      - out, in
      - oldest parked store and its grant
    * - ``agu_sq_park_valid_ag_i``, ``agu_sq_park_ag_i``
      - in
-     - parked fresh operand per pipe
+     - parked fresh operand of pipes 0 and 1
    * - ``top_sq_data_valid_i``, ``top_sq_data_i``
      - in
      - store data
    * - ``agu_sq_result_valid_wb_i``, ``agu_sq_result_wb_i``, ``agu_sq_way_wb_i``
      - in
-     - address result and way per pipe at WB
+     - address result and way of pipes 0 and 1 at WB
    * - ``agu_sq_fwd_valid_tag_i``, ``agu_sq_fwd_tag_i``, ``sq_agu_fwd_data_o``
      - in, out
-     - forwarding lookup and answer
+     - forwarding lookup and answer of each of the three pipes
    * - ``sq_lq_oldest_unknown_valid_o``, ``sq_lq_oldest_unknown_o``
      - out
      - oldest unknown address
@@ -343,7 +343,7 @@ Checker and testbench
 
 ``rtl/assert/rdl_sq_checker.sv`` asserts that the ring's valid mask matches the distance from the head, that the retire pointer lies between head and tail, that allocation never overflows and a flush never drops a committed entry, that retire indices are in order with known addresses, that parks, results and data name live entries in the right state, that picks are one-hot, that the commit payload is stable while ready is low, that only checked stores and atomics leave, that the check pointer trails the stage pointer by at most two, that staging is in order, and that a waiting atomic is the oldest unknown address.
 
-``make test-unit-sq`` runs each case on seeds 1, 7 and 23 from random initial values. The bench keeps its own model of the queue by sequence number, moves the order through ``ring_model`` in ``dv/unit/common/rdl_ring_model_pkg.sv``, acts as the pipes (results three cycles after issue) and as the AGU's side table rule, and compares every output in every cycle, including the cycle in which each store must be staged. Every case splits 10% of the stores, gives 70% of the results a known way and drops ways in 5% of the cycles.
+``make test-unit-sq`` runs each case on seeds 1, 7 and 23 from random initial values. The bench keeps its own model of the queue by sequence number, moves the order through ``ring_model`` in ``dv/unit/common/rdl_ring_model_pkg.sv``, acts as the pipes (results three cycles after issue) and as the AGU's side table rule, and compares every output in every cycle, including the cycle in which each store must be staged. Every case splits 10% of the stores, gives 70% of the results a known way and drops ways in 5% of the cycles. Store operands use pipes 0 and 1 and forwarding lookups all three pipes.
 
 .. list-table::
    :header-rows: 1
@@ -366,4 +366,4 @@ Checker and testbench
    * - ``way_drop``
      - drops in 40% of the cycles aimed at entries, the commit port and a store's own result
 
-A case fails when it did not reach what it is about, for example a full queue, a forwarding hit or a wait on data or on a partial cover.
+A case fails when it did not reach what it is about, for example a full queue, a forwarding hit or a wait on data or on a partial cover. Each must see a forwarding hit, a wait for data and a wait on a partial cover on pipe 2, and ``atomics`` a pipe 2 lookup behind a live SC or AMO.
