@@ -89,7 +89,7 @@ The busy levels are read in every cycle, including the WB cycle that reports the
 Forwarding
 ----------
 
-A lookup in TAG on ``agu_sb_fwd_valid_tag_i[p]`` is answered on ``sb_agu_fwd_data_o[p]`` in DATA. Every entry is older than any load in flight, so no boundary is used, and the youngest valid entry of the line whose bytes overlap the load is chosen.
+A lookup in TAG on ``agu_sb_fwd_valid_tag_i[p]`` is answered on ``sb_agu_fwd_data_o[p]`` in DATA. Every entry is older than any load in flight, so no boundary is used, and the youngest valid entry of the line whose bytes overlap the load is chosen. Each of the three pipes has its own search and pick register (8 flip-flops for pipe 2), and head lookups use pipes 0 and 1 only.
 
 .. list-table::
    :header-rows: 1
@@ -241,7 +241,7 @@ Checker and testbench
 
 ``rtl/assert/rdl_sb_checker.sv`` asserts that the valid bits match the ring, that ready is high whenever an entry is free, that at most two entries have started, that a merge only targets the youngest entry, never a started one, and stays inside an offered entry's banks, that a started head's bytes and way stay stable, that a start carries the entry's way, set and disjoint banks, that lookups are asked only for an unstarted head without a way, that ``reserve`` is set exactly when the ring is full or the slot is busy, and that the forwarding pick is one-hot. For the slot it asserts that records arrive only into an empty slot, that an atomic drains only with an empty ring and writes at most one doubleword, that check and writeback are held until taken and never overlap, and that the SFENCE.VMA request lasts one cycle.
 
-``make test-unit-sb`` builds ``tb_rdl_sb`` for the ring and ``tb_rdl_sb_atomic`` for the slot and runs each case on seeds 1, 7 and 23 from random initial values. The ring model predicts ready, the lookup request, the start offer, the head's way, the drain bytes and every forwarding answer in every cycle, acts as the pipe and the cache, and shares ``ring_model`` with the SQ bench. A store-once checker keeps the committed stores of every byte that have not drained. Each drain must consume exactly the stores merged into its entry with the newest bytes, and at the end the drained image must equal all commits applied in order.
+``make test-unit-sb`` builds ``tb_rdl_sb`` for the ring and ``tb_rdl_sb_atomic`` for the slot and runs each case on seeds 1, 7 and 23 from random initial values. The ring model predicts ready, the lookup request, the start offer, the head's way, the drain bytes and every forwarding answer in every cycle, acts as the pipe and the cache, and shares ``ring_model`` with the SQ bench. A store-once checker keeps the committed stores of every byte that have not drained. Each drain must consume exactly the stores merged into its entry with the newest bytes, and at the end the drained image must equal all commits applied in order. It must see a forwarding hit and a wait on a partly covering entry on pipe 2.
 
 .. list-table::
    :header-rows: 1
@@ -264,7 +264,7 @@ Checker and testbench
    * - ``lookup_merge``
      - a store without a way sent into the head as its lookup returns, a quarter of them with the found way dropped
 
-``tb_rdl_sb_atomic`` keeps the cache image and the program-order image, an SQ model that frees or offers the operation's own entry, and a reference ALU on signed and unsigned integers. Up to four retired stores precede each operation, often over its own doubleword with sign edge values. It checks the drain request, the written bytes, the check record, the writeback, the reservation pulses, the fence-active flag, the ``WAIT_RETRY`` answer, and that nothing writes back or reaches the TLB before older stores are in the cache. A FENCE without W before R must write back by the second cycle after its commit.
+``tb_rdl_sb_atomic`` keeps the cache image and the program-order image, an SQ model that frees or offers the operation's own entry, and a reference ALU on signed and unsigned integers. Up to four retired stores precede each operation, often over its own doubleword with sign edge values. It checks the drain request, the written bytes, the check record, the writeback, the reservation pulses, the fence-active flag, the ``WAIT_RETRY`` answer, and that nothing writes back or reaches the TLB before older stores are in the cache. A FENCE without W before R must write back by the second cycle after its commit, and a pipe 2 load must be held by an SC or AMO over its bytes.
 
 .. list-table::
    :header-rows: 1
