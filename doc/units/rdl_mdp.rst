@@ -71,7 +71,7 @@ The global color is a two-bit register on ``mdp_top_global_color_o``, reset to 0
 
 A store is any result with ``sq_valid`` set. Within a cycle the monitor acts first and the store results follow in age order, and a clear sets the global color to 0 over them all.
 
-``top_mdp_idle_slots_i`` gives the pipe slots (0 to 2) left unused in a cycle while some load with its address was held back by its color alone. It is registered, and the monitor counts cycles and slots over a window of ``csr_mdp_window_i`` cycles. When the slots reach ``csr_mdp_threshold_i`` it reports low utilization and starts a new window, and when the window ends first it starts a new one silently. The global color changes in the cycle after a report. A threshold of 0 turns the monitor off, and a window of 0 or 1 restarts it in every cycle.
+``top_mdp_idle_slots_i`` gives the slots (0 to 2) left unused in a cycle while some load with its address was held back by its color alone, counted by the AGU against two operations a cycle rather than three pipes, so the window and threshold mean the same with the load pipe on and off. It is registered, and the monitor counts cycles and slots over a window of ``csr_mdp_window_i`` cycles. When the slots reach ``csr_mdp_threshold_i`` it reports low utilization and starts a new window, and when the window ends first it starts a new one silently. The global color changes in the cycle after a report. A threshold of 0 turns the monitor off, and a window of 0 or 1 restarts it in every cycle.
 
 Updates
 -------
@@ -202,6 +202,8 @@ Checker and testbench
      - read pairs in one word, one bank and across banks, with flushes
    * - ``random_updates``
      - updates in most cycles, so successes are dropped
+   * - ``monitor_rate``
+     - in basic mode, 400 cycles with two or three ops entering leave the global color at 0, ten cycles with one op entering raise it to 1 at a threshold of 10, and 20,000 cycles of zero to three ops entering, a held load in 60 % of them, follow the model
    * - ``random_flush``, ``random_mode``, ``random_clear``, ``random_reset``
      - flushes at op boundaries, mode changes and monitor reports, clears and resets in traffic
 
