@@ -72,7 +72,7 @@ Each staged store gives one decrement of its doubleword address with a prefix bo
 Marks and the retire decision
 -----------------------------
 
-An invalidation or eviction arrives as ``dc_rchk_line_event_i`` (valid and PA[39:6]), raised in the cycle after the cache accepts an eviction of a valid line, with the tag from its response, or in S3 of a snoop. In the same cycle ``rchk_lq_mark_o`` is high for every performed entry with a part in that line. A split load's second part lies in the next line when its first doubleword ends its line, or in line 0 of the side table page when it crosses a page. A part performed alone is marked on its side table page and line, and the other part on its own line once performed. Loads in TAG, DATA and WB of both pipes offer their lines on ``agu_rchk_line_valid_i`` and ``agu_rchk_line_i`` (``MARK_TAG``, ``MARK_DATA``, ``MARK_WB`` and ``MARK_WB_SECOND``), and ``rchk_agu_line_mark_o`` returns a mark for each.
+An invalidation or eviction arrives as ``dc_rchk_line_event_i`` (valid and PA[39:6]), raised in the cycle after the cache accepts an eviction of a valid line, with the tag from its response, or in S3 of a snoop. In the same cycle ``rchk_lq_mark_o`` is high for every performed entry with a part in that line. A split load's second part lies in the next line when its first doubleword ends its line, or in line 0 of the side table page when it crosses a page. A part performed alone is marked on its side table page and line, and the other part on its own line once performed. Loads in TAG, DATA and WB of the three pipes offer their lines on ``agu_rchk_line_valid_i`` and ``agu_rchk_line_i`` (``MARK_TAG``, ``MARK_DATA``, ``MARK_WB`` and ``MARK_WB_SECOND``), and ``rchk_agu_line_mark_o`` returns a mark for each.
 
 ``rchk_lq_replay_o`` is high for an entry with any exception bit set, or marked with its oldest-at-perform bit low.
 
@@ -164,7 +164,7 @@ Checker and testbench
    * - ``mark_line``
      - a line event marks only performed loads of the line, and the replay decision with and without the oldest bit
    * - ``mark_pipe``
-     - pipe stage loads are marked only when valid and on the line
+     - pipe stage loads are marked only when valid and on the line, in every stage of pipe 2 beside a load in pipe 0, with one pipe 2 stage on another line
    * - ``back_to_back``
      - stores checked in consecutive cycles, then two together
    * - ``split_pair``
