@@ -1,7 +1,7 @@
 Microarchitecture
 =================
 
-Ronda-LSU is built from eleven units around two symmetric address pipes. :doc:`interface` specifies the behaviour at the ports, and ``rdl_pkg`` holds the shared widths, structures and opcodes.
+Ronda-LSU is built from eleven units around three pipes: two symmetric address pipes and a load pipe for plain loads. :doc:`interface` specifies the behaviour at the ports, and ``rdl_pkg`` holds the shared widths, structures and opcodes.
 
 .. list-table::
    :header-rows: 1
@@ -14,7 +14,7 @@ Ronda-LSU is built from eleven units around two symmetric address pipes. :doc:`i
      - port registers, CSRs
      - connects the units. ``rdl_top_core`` holds the core port registers and dispatch routing, ``rdl_top_retire`` the retire, color and commit fan-out and the load retire status register, ``rdl_top_cluster`` the walker and cluster port buffers with the request skid, ``rdl_top_csr`` the CSRs, and ``rdl_top_train`` builds the predictor updates.
    * - :doc:`units/rdl_agu`
-     - both pipes (AG, TAG, DATA, WB)
+     - three pipes (AG, TAG, DATA, WB)
      - slot arbitration, address add and checks, forwarding and cache decisions, results and writeback
    * - :doc:`units/rdl_lq`
      - 32 load entries
@@ -32,11 +32,11 @@ Ronda-LSU is built from eleven units around two symmetric address pipes. :doc:`i
      - 8 MSHRs, fill buffer, 2 victim entries
      - misses, ownership requests, fills, write-backs
    * - :doc:`units/rdl_coh`
-     - snoop line buffer, reservation
+     - snoop response register, reservation
      - cluster channels, snoops, LR reservation and holds
    * - :doc:`units/rdl_tlb`
      - DTLB, PMP check
-     - translation and permission checks for both pipes, walks, SFENCE.VMA
+     - translation and permission checks for every pipe, walks, SFENCE.VMA
    * - :doc:`units/rdl_mdp`
      - predictor tables, global color
      - color-set memory dependence prediction
@@ -66,7 +66,7 @@ Each pipe carries one operation per stage, and a load hit writes back four cycle
    * - WB
      - writeback port register, result to the LQ, the SQ or the store buffer, pipe drain and atomic writes
 
-Each pipe takes, in order of priority, an urgent store buffer lookup, the second part of a split access, the SQ and LQ replay candidates, the fresh operand of its slot, and a pending lookup (see :doc:`units/rdl_agu`). A fresh operand that is not eligible or loses its slot is parked in its entry and becomes a replay candidate. A replay starts from the VA in its entry, unless a ``translated`` bit says the entry already holds the PA of a translated, PMP-checked access that had to wait, which then skips the DTLB and PMP. A load or store that crosses an 8-byte boundary goes down one pipe as two parts in consecutive cycles, keeps one queue entry, and takes one of two page-crossing side table entries of its queue when it crosses a page. The last free side table entry goes only to the oldest unretired store of the SQ, or to the oldest load, LR or AMO of the LQ. A flush removes every operation in AG, TAG and DATA whose pointer is not older than the flush pointer of its queue, and never a drain.
+Each pipe takes, in order of priority, an urgent store buffer lookup, the second part of a split access, the SQ and LQ replay candidates, the fresh operand of its slot, and a pending lookup (see :doc:`units/rdl_agu`). Pipe 2 takes only plain loads (the second part of a split load, LQ candidates and the operand of slot 2), never a drain or a store, and while ``rdl_lsuctl`` turns it off a slot 2 operand is parked and replays through pipe 0 or 1. A fresh operand that is not eligible or loses its slot is parked in its entry and becomes a replay candidate. A replay starts from the VA in its entry, unless a ``translated`` bit says the entry already holds the PA of a translated, PMP-checked access that had to wait, which then skips the DTLB and PMP. A load or store that crosses an 8-byte boundary goes down one pipe as two parts in consecutive cycles, keeps one queue entry, and takes one of two page-crossing side table entries of its queue when it crosses a page. The last free side table entry goes only to the oldest unretired store of the SQ, or to the oldest load, LR or AMO of the LQ. A flush removes every operation in AG, TAG and DATA whose pointer is not older than the flush pointer of its queue, and never a drain.
 
 A load that cannot complete in DATA waits in its entry on one of the events listed in :doc:`units/rdl_lq`, released by a level that the LQ evaluates every cycle, including the cycle in which the wait is written, so no wake-up is lost.
 
@@ -80,7 +80,7 @@ The committed head moves to the store buffer once it has data and has been check
 Cache, misses and fills
 -----------------------
 
-Tags are kept in two copies, one per pipe, read in AG with VA[11:6]. MESI state and PLRU are flip-flops. Data sits in eight banks selected by PA[5:3], each of two 256 x 64 macros, and bank arbitration is decided in TAG for the DATA cycle. A miss allocates an MSHR, or merges into the MSHR that holds its line, in DATA. The MSHR picks and evicts its victim way when it sends the request and reserves the way for the fill, and a dirty victim leaves through a victim entry with PutM. The fill buffer writes its data into the banks in one cycle and the tag and state in the next, and the MSHR keeps accepting merges until the second cycle after that tag write, because a load that read the old tags may still be between TAG and DATA.
+Tags are kept in three copies, one per pipe, read in AG with VA[11:6]. Snoops and evictions read the copy of pipe 2, or of pipe 0 while the load pipe is off. MESI state and PLRU are flip-flops, and PLRU touches are applied in DATA. Data sits in eight banks selected by PA[5:3], each of two 256 x 64 macros. Bank arbitration is decided in TAG for the DATA cycle from registered hints and age bits that the AGU computes in AG, so the oldest load wins a contested bank in any pipe and no grant waits for a hit. A miss allocates an MSHR, or merges into the MSHR that holds its line, in DATA, and at most two MSHRs are allocated in a cycle. The MSHR picks and evicts its victim way when it sends the request and reserves the way for the fill, and a dirty victim leaves through a victim entry with PutM. The fill buffer writes its data into the banks in one cycle and the tag and state in the next, and the MSHR keeps accepting merges until the second cycle after that tag write, because a load that read the old tags may still be between TAG and DATA.
 
 Speculative loads and the retire check
 --------------------------------------
