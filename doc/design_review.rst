@@ -1,7 +1,7 @@
 Design review
 =============
 
-Each row below is a case that broke the architecture plan, with its severity, the fix that the design carries and the tests or runs that check it. Rows 1 to 18 come from reviews of the plan, rows 19 to 22 from the review of the change that checks stores ahead of retire and adds the fill pin, rows 23 to 27 from the snoop side, worked against the plan and :doc:`protocol_models`, and rows 28 to 31 from the review of the change that drains the store buffer beside the pipes.
+Each row below is a case that broke the architecture plan, with its severity, the fix that the design carries and the tests or runs that check it. Rows 1 to 18 come from reviews of the plan, rows 19 to 22 from the review of the change that checks stores ahead of retire and adds the fill pin, rows 23 to 27 from the snoop side, worked against the plan and :doc:`protocol_models`, rows 28 to 31 from the review of the change that drains the store buffer beside the pipes, and rows 32 to 35 from the change that adds the load pipe.
 
 .. list-table::
    :header-rows: 1
@@ -167,3 +167,23 @@ Each row below is a case that broke the architecture plan, with its severity, th
      - target missed
      - The drain is a pipeline (start, read, write) that takes a new entry each cycle, in order, and an entry that needs a bank the entry ahead still writes waits a cycle.
      - ``sb.back_to_back`` and ``dc.drain_pipeline`` unit tests, ``top.ops_per_cycle_mixed``, ``top.drain_ops_per_cycle_new_line``
+   * - 32
+     - The worst path of the synthesis estimate already runs from the DTLB tags through TAG and the victim choice into the PLRU bits. A third pipe adds a comparator load on every DTLB entry, a PLRU touch and a bank mux input, so TAG no longer closes at 400 MHz with a four-cycle load-to-use.
+     - timing failure
+     - Bank grants use the bank bits known in AG, the ages and the registered hints, never a hit, and PLRU touches are registered and applied in DATA, so TAG ends at the hit way. The DTLB match moves into AG if synthesis still misses.
+     - ``make synth`` and ``make pnr`` on the load pipe tree, ``top.load_to_use`` on every slot
+   * - 33
+     - In basic mode, with dispatch full at two memory ops a cycle and one load held by its color, pipe 2 is idle in every cycle. A monitor that counted its slot would reach the threshold in every window, raise the global color and flush more with the load pipe on than off.
+     - spurious flushes, target at risk
+     - In each cycle with a color-held load the monitor counts two less the operations entering the pipes, when that is positive.
+     - ``agu.monitor`` and ``mdp.monitor_rate`` unit cases, the kernels in basic and aggressive mode with the load pipe on and off (``top.kernel_flush_rate``, ``top.kernel_load_pipe``)
+   * - 34
+     - Moving ROB tags into 1R1W register files to save flip-flops needs one copy per reader and shows a check at the status port only in the third cycle.
+     - area, status latency
+     - ROB tags stay in flip-flops. The flip-flops are found by reading snoop data half a line per beat straight into the snoop response register, without a snoop line buffer.
+     - ``make synth`` flip-flop count (at most 24,000), ``top.retire_store_then_load``, ``dc.snoop_backpressure``, ``top.pipe2_snoop_backpressure``
+   * - 35
+     - A young replay takes pipe 0, a store address is parked, a younger load on slot 1 takes pipe 1 and the oldest load, on slot 2, takes pipe 2. Both loads want one bank, pipe order gives it to the younger, and the oldest load retries behind it.
+     - starvation of the oldest load
+     - Of two loads on one bank the younger yields, by LQ age compares made in AG.
+     - ``agu.bank_age`` and ``dc.bank_order`` unit cases, ``top.pipe2_bank_order``
