@@ -11,7 +11,7 @@ Tests that fail on the current design are listed with their reasons in ``dv/test
 Running the tests
 -----------------
 
-``make test-top`` builds the harness in ``build/dv`` and runs the lists ``dv/tests/top_tests*.txt``, two tests at a time (half the cores under ``make test``), each under a 600 s wall-clock time-out against a stuck process. The harness's cycle watchdog catches a hang of the design. ``make test-kernels`` runs the kernel traces and ``make test-unit-<unit>`` one unit testbench. You can run one top-level test by hand::
+``make test-top`` builds the harness in ``build/dv`` and runs the lists ``dv/tests/top_tests*.txt``, two tests at a time (half the cores under ``make test``), each under a 600 s wall-clock time-out against a stuck process. The harness's cycle watchdog catches a hang of the design. A test must finish within 150 s when it runs alone, a quarter of its time-out, because under ``make test`` it can take more than twice as long, and a longer test is split into list entries. Each log ends with ``WALL top.<name> <seconds> s``, and the summary of ``make test`` lists the ten longest tests. ``make test-kernels`` runs the kernel traces and ``make test-unit-<unit>`` one unit testbench. You can run one top-level test by hand::
 
     build/dv/obj/rdl_tb rand_large --seed 31
     build/dv/obj/rdl_tb random_init --seed 91 +verilator+rand+reset+2 +verilator+seed+91
@@ -49,6 +49,8 @@ Core model
 ~~~~~~~~~~
 
 The core model dispatches an op stream in order, up to two a cycle, with its own tails and ROB tags. It issues operands from the cycle after dispatch in random order and slots, except that an operand whose producer is a load (``dep_base``, ``dep_data``) waits for that writeback, and it retires by the interface rules. When the LQ is full, ``ready_index`` equals the head with the other wrap bit. It flushes on a trap, on a replay, at random points (the ops are then dispatched again) and after wrong-path bursts that must never change memory. ROB tags are reused, and half of the flushes come with a dispatch. An atomic or fence is committed by one retire slot naming all its entries, and nothing younger retires before its writeback. A directed test can force a flush at an op (``flushAt``) and fix operand delays (``addr_delay``, ``data_delay``). The translation context changes only while no op is in flight.
+
+The core model issues up to three addresses a cycle. Slots 0 and 1 take the address of any op, and slot 2 only that of a plain load. Each ready address goes to a random free slot that may take it, a load to slot 2 first in a share of the cycles (``load_slot_prob``, 0.3 by default). A directed test can ask for one slot (``preferred_slot``), keep the model on slots 0 and 1 (``address_slots``) or hold addresses until dispatch has run ahead (``holdAddresses``), and ``--address-slots 2`` keeps every core model of a run on slots 0 and 1. The bench follows the kind of op in each LQ entry and fails a test when slot 2 carries an SQ pointer or an entry that holds no plain load. Its register model takes a write of ``rdl_lsuctl`` to hold from the second cycle after the request, and a writeback on slot 2 after the load pipe has been off for 16 cycles fails the test.
 
 The model reports a writeback of no live op, a second or early writeback, a wrong exception, cause or ``tval``, non-zero store data, a load value that differs from the reference model, and dispatch ready while fewer than two ops fit. For committed ops it reports a writeback before the commit, an exception after it, a replay naming the op, a load written back before an older FENCE (not FENCE.TSO) with W before and R after, and any access written back before an older SFENCE.VMA.
 
@@ -96,7 +98,13 @@ These tests are in ``dv/tests/top_tests.txt`` and ``top_tests_core.txt``. The ra
    * - ``csr``
      - every LSU CSR and invalid addresses against a register model
    * - ``load_to_use``, ``ops_per_cycle``
-     - a hit in every bank writes back four cycles after issue, and 10,000 bank-disjoint hits run at 1.9 ops per cycle or more
+     - a hit in every bank, issued alone on slot 0, 1 and 2, writes back four cycles after issue on the slot of its pipe (``MEASURE load_to_use_slot<n>``, and the worst as ``load_to_use``), and 10,000 bank-disjoint hits run at 1.9 ops per cycle or more
+   * - ``load_burst``
+     - 30 hits to four lines with no store in the SQ, addresses held and then issued three a cycle, each group on three banks. The last writes back within 14 cycles of the first issue (``MEASURE load_burst``), and a group that did not go out in one cycle fails the test.
+   * - ``rand_load_slot``
+     - 3,000 random ops over 260 lines with heavy backpressure, flushes and wrong-path bursts, loads sent to slot 2 first in 70 % of the cycles. It needs 500 slot 2 addresses and 50 cycles with three.
+   * - ``rand_lsuctl_toggle``
+     - 4,000 random ops over 68 lines while about one cycle in 50 writes ``rdl_lsuctl`` to flip the load pipe. It needs 20 writes and 200 slot 2 addresses with the pipe on and with it off.
    * - ``forwarding``
      - full, inner and partial cover, several stores under one load, youngest store wins
    * - ``bank_conflict``
@@ -146,7 +154,7 @@ Each test resets the whole block, which has one reset domain. Before a reset in 
      - ops, a miss and a GetM
      - a snoop, taken in the second cycle and answered 6 cycles later with SnpAck
    * - ``reset_predicted_mode``
-     - ops, a miss and a GetM in basic (odd seed) or aggressive mode, once inside the 64-cycle table clear
+     - ops, a miss and a GetM in basic (odd seed) or aggressive mode. Before the third reset, after its wait, ``0x103`` is written to ``rdl_mdpctl`` and reset asserted on the cycle of the 64-cycle clear that the seed selects, so any 64 consecutive seeds from an even one cover each cycle once. Nothing retires and no L2 response arrives between the write and the reset, and a read shows bit 8 set two cycles before a reset two or more cycles into the sweep.
      - ``rdl_mdpctl`` read as ``0x100``, then 3,000 ops checked as in conservative mode
    * - ``drain_reset_mid_drain``
      - drains 1 to 16 cycles after their retire, and a missing store at the head
@@ -330,10 +338,46 @@ These tests (``tests_drain.cpp``, ``top_tests_drain.txt``) exercise the drains b
    * - ``drain_reset_mid_drain``, ``drain_reset_walk_in_flight``
      - see Reset tests
 
+Load pipe tests
+---------------
+
+These directed tests (``tests_pipe2.cpp``, ``tests_pipe2_xlate.cpp``, and ``tests_pipe2_cluster.cpp`` on two cores of the cluster bench, listed in ``top_tests_pipe2.txt``) drive slot 2 and check the load pipe against :doc:`interface`. A round asks for an exact issue cycle and, for some ops, a slot. The core model picks slots at random, so a round is repeated with new PCs and lines until every op went out as asked, and fails after 80 attempts (40 in ``pipe2_snoop_stages``). Every attempt is checked for load values, and the round's own checks run on the attempt that was placed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``pipe2_bank_order``
+     - three hits in one cycle, one on each slot, in all six age orders, on one bank and on two (24 rounds). The oldest load of each bank writes back exactly 4 cycles after issue on its own slot, and every younger load on a bank an older load took writes back later.
+   * - ``pipe2_miss_merge``
+     - three misses to one new line in one cycle, in all six orders, send one GetS. Three misses to three new lines, with 3, 2, 1 and 0 MSHRs left free by older misses whose grants are held 200 cycles, send one GetS per line, no more new lines before the first grant than MSHRs were free, and never more than 8 Gets.
+   * - ``pipe2_fill_wakes_eight``
+     - eight loads of 1 to 8 bytes to one new line, three on slot 2, issued before the grant (6 rounds). One GetS is sent and no load writes back before the grant.
+   * - ``pipe2_forward``
+     - a slot 2 load behind an older store or atomic to its bytes, with lines granted in S: full cover served without a second dispatch, partial cover written back after the store retires, data issued 25 cycles late, and an AMO or SC that writes back first. A load after its store retired, to a line whose upgrade is in flight, takes the store's bytes, at least once before the upgrade grant.
+   * - ``pipe2_alias_offsets``
+     - a store address on slot 0 or 1 and a younger load on slot 2 to the same bytes, issued 3 cycles before to 3 after, in four shapes and basic and aggressive mode. The load retires its program-order value.
+   * - ``pipe2_flush_reset``
+     - a flush 0 to 5 cycles after a slot 2 hit, with a miss behind it, discards the load. After resets of 1 to 3 cycles, 1 to 4 cycles after a slot 2 issue, a load dispatched in the first cycle with ready high goes out on slot 2 in the next.
+   * - ``pipe2_lsuctl_toggle``
+     - 1,500 loads and stores while ``rdl_lsuctl`` is flipped every 150 to 400 cycles with every bit written, and a read returns bit 0 only. While the pipe is off a slot 2 writeback must belong to a load issued before. It needs 20 slot 2 loads written back while off and 20 while on.
+   * - ``pipe2_dtlb_miss``
+     - in Sv39 with walks of 20 to 30 cycles after an SFENCE.VMA, three loads in one cycle on three pages and on one page, and a slot 2 load to a new page six cycles into a walk. One walk at a time, three walks for three pages and one for one page, and no writeback before the first walk response.
+   * - ``pipe2_split_pages``
+     - split slot 2 loads across a page where either part is unmapped (cause 13), beyond the PA width or denied by PMP (cause 5), with ``tval`` at the faulting part's first byte, and four rounds of six page-crossing loads, four on slot 2 in consecutive cycles, that keep both side table entries in use and all retire
+   * - ``pipe2_snoop_stages``
+     - a line in M at core 0, a slot 2 load to it and a SnpInv, a SnpShared or an eviction placed 3 cycles before to 5 after the issue. Half the snoops must land at their offset and five evictions send PutM, and every set is swept at the end.
+   * - ``pipe2_snoop_backpressure``
+     - SnpAckData of a whole line with snoop response ready held low 0 to 5 cycles before beat 0 and between the beats in seven patterns. Both beats and the L2 memory carry core 0's bytes, and core 0's fills, serving slot 2 loads of another line, must see beats both close and three or more cycles apart.
+
+The idle slot count of the port monitor with three pipes is checked by the unit cases ``agu.monitor`` and ``mdp.monitor_rate`` and by the kernels.
+
 Kernels
 -------
 
-``rdl_tb kernel`` runs a trace of :doc:`kernels` in each mode and under translation. Every load is checked against the reference model and the trace value at writeback and at retire, an SC must have Spike's outcome, and the run ends with the read-back and eviction sweep. ``make test-kernels-xlate`` runs the traces again under Sv39 and Sv48, and ``make test-kernel-atomics`` runs ``hash_update`` built with AMOs. The core model is then the four-wide core, which runs every instruction without random stalls.
+``rdl_tb kernel`` runs a trace of :doc:`kernels` in each mode, with the load pipe on and then off, and under translation. A run with the pipe off writes 0 to ``rdl_lsuctl`` before the first dispatch, and its figures carry ``_pipe_off`` after the mode. :doc:`kernels` gives the checks, ``kernel_load_pipe`` among them. Every load is checked against the reference model and the trace value at writeback and at retire, an SC must have Spike's outcome, and the run ends with the read-back and eviction sweep. ``make test-kernels-xlate`` runs the traces again under Sv39 and Sv48, and ``make test-kernel-atomics`` runs ``hash_update`` built with AMOs. The core model is then the four-wide core, which runs every instruction without random stalls.
 
 .. list-table::
    :header-rows: 1
@@ -346,7 +390,7 @@ Kernels
    * - Window
      - 128 instructions, and a retiring entry can take a dispatch in the same cycle
    * - Issue
-     - from the cycle after dispatch once the sources are ready, memory ops oldest first
+     - from the cycle after dispatch once the sources are ready, memory ops oldest first through slots 0 and 1, and slot 2 to the oldest ready plain load left over
    * - Latency
      - 1 cycle for ALU ops, jumps, branches and system instructions, 3 for multiplies, 20 for divides, and a loaded value from the cycle after its writeback
    * - Retire
@@ -354,7 +398,7 @@ Kernels
    * - Flush
      - a replay flushes from the named load, which dispatches again in the same cycle
 
-``core_model_rules`` (``top_tests_coremodel.txt``) runs the sequences of ``dv/tests/cases/core_model/`` against a stand-in LSU that writes back four cycles after the address, and fails when a count differs from the one worked out in the file's header: ``width`` (40 independent ALU ops) 12 cycles, ``latency`` (a chain of multiplies, a divide, an ALU op and a branch) 30, ``window`` (200 chained ALU ops and seven dependent divides) 216, ``mem_dispatch`` (six loads behind a divide, then two divides) 44 and ``mem_retire`` (five loads behind a divide) 29.
+``core_model_rules`` (``top_tests_coremodel.txt``) runs the sequences of ``dv/tests/cases/core_model/`` against a stand-in LSU that writes back four cycles after the address, and fails when a count differs from the one worked out in the file's header: ``width`` (40 independent ALU ops) 12 cycles, ``latency`` (a chain of multiplies, a divide, an ALU op and a branch) 30, ``window`` (200 chained ALU ops and seven dependent divides) 216, ``mem_dispatch`` (six loads behind a divide, then two divides) 44 and ``mem_retire`` (five loads behind a divide) 29. The stand-in writes each op back on the slot of its address, and slot cases check that six loads behind a divide issue three a cycle, that ready stores and loads never put a store on slot 2, that 600 random ops use three slots in one cycle, and that the slot check catches every non-load op planted on slot 2. The test fails on a core model that lets any op take slot 2 or uses two slots only. The drain sweeps keep the core model on slots 0 and 1, because their miss delays were set for two slots.
 
 Stall counters
 ~~~~~~~~~~~~~~
@@ -452,7 +496,7 @@ A litmus test runs one shape many times, with threads on random cores and each v
    * - SB+swap.aqrl
      - ``amoswap.aqrl x; ld y`` and ``amoswap.aqrl y; ld x``
 
-An AMO is an ``amoswap.d`` with its own store id, and either result of an SC is accepted. ``cluster_litmus_fences`` runs MP (``fence w,w``, ``fence r,r``), SB (``fence rw,rw``), LB (``fence r,w``), IRIW (``fence r,r``), WRC (``fence rw,rw``, ``fence r,r``) and 2+2W (``fence w,w``), 60 iterations each. ``cluster_litmus_mix``, ``_fence_mix`` and ``_atomic_mix`` run 20 random shapes of 30 iterations. Every litmus test requires every serial outcome of the named shapes (200 or 150 iterations), two serial outcomes (or the only one) of the other shapes, and the relaxed outcome of SB, the only relaxation the interface lets a core show.
+An AMO is an ``amoswap.d`` with its own store id, and either result of an SC is accepted. ``cluster_litmus_fences`` runs MP (``fence w,w``, ``fence r,r``), SB (``fence rw,rw``), LB (``fence r,w``), IRIW (``fence r,r``), WRC (``fence rw,rw``, ``fence r,r``) and 2+2W (``fence w,w``), 60 iterations each. ``cluster_litmus_mix`` (seed 350), ``_fence_mix`` (418), ``_atomic_mix`` (419) and ``_atomic_mix_2`` (420) draw 20 shapes from the seed and run each for 30 iterations, listed as five entries of four shapes (``_part1`` to ``_part5``), because a whole mix takes over 150 s. ``--shapes FIRST COUNT`` selects a part. The shapes before it are drawn with every random choice but not run, so a part runs exactly what a whole run of the seed has, from a fresh cluster and with its own sweep (``rdl_tb cluster_litmus_atomic_mix --seed 419 --shapes 8 4``). Every litmus test requires every serial outcome of the named shapes (200 or 150 iterations), two serial outcomes (or the only one) of the other shapes, and the relaxed outcome of SB, the only relaxation the interface lets a core show.
 
 Atomics and locks in the cluster
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -511,6 +555,8 @@ Cluster test list
      - lines always granted in S
    * - ``cluster_random_shared``, ``_backpressure``
      - shared and contested lines with 100 snoops, and with 70 % backpressure
+   * - ``cluster_random_lsuctl``
+     - four cores on shared lines with flushes, each flipping its load pipe in about one cycle in 100, with 40 writes, 200 slot 2 addresses while a pipe is off and 100 snoops
    * - ``cluster_inv_mshr_load``
      - a SnpInv meeting an upgrade in flight and a performed load, which replays
    * - ``cluster_snoop_drain``, ``_victim``, ``_fill_pin``
@@ -655,6 +701,15 @@ A cover point is an event that a top-level test must reach for its stimulus to h
    * - ``core_reset_snoop``
      - ``cluster_reset_one_core``
      - a reset of one core with a snoop to it in flight
+   * - ``pipe2_buffer_forward``
+     - ``pipe2_forward``
+     - a slot 2 load served by a committed store in the store buffer
+   * - ``pipe2_pipe_off``
+     - ``pipe2_lsuctl_toggle``
+     - a slot 2 operand that went through pipe 0 or 1 with the load pipe off
+   * - ``pipe2_snoop_offset``
+     - ``pipe2_snoop_stages``
+     - a snoop taken at its offset from a slot 2 load issue
 
 Formal proofs
 -------------
@@ -731,7 +786,7 @@ MSHRs
 
 The harness follows one cache slot (a set and way picked by the solver) through evictions, fills, upgrades and drains, and uses its contents of one to three cycles earlier as the pipes' tag reads, so the rules hold for every way. It also follows one dirty eviction of the slot to its PutAck. It assumes reset in the first cycle, eviction responses and done pulses only for taken operations, victim answers and eviction responses that match the slot, pipe requests consistent with the slot (an upgrade found its line there in S two cycles earlier), and well-formed cluster responses (a grant only for a Get in flight, GrantM_CLEAN only for an upgrade, beats in order, a PutAck after both PutM beats). About 60 helper assertions close the induction. The line data feeds no assertion and is dropped from the proof.
 
-The cover run reaches two allocations in one cycle, a merge, an upgrade and the second PutM beat of the followed line, and ``formal-mshr-cover-deep`` (depth 13) a new miss for that line while its dirty copy is still in a victim entry. ``formal-mshr-faults`` plants ``merge_skips_line_compare``, ``pipes_skip_same_line``, ``pipe1_gets_own_id``, ``get_ignores_victims``, ``read_hold_skipped``, ``victim_freed_at_put`` and ``line_op_ignores_busy`` (``dv/formal/mshr/plant_fault.py``). The proof covers safety only, holds the snoop inputs low and assumes one LSU.
+The proof drives three requesting pipes and also proves that at most two entries are allocated in a cycle. The cover run reaches two allocations in one cycle, three pipes missing on one new line with pipe 2 accepted, a third new line refused while more than two entries are free, a merge, an upgrade and the second PutM beat of the followed line, and ``formal-mshr-cover-deep`` (depth 13) a new miss for that line while its dirty copy is still in a victim entry. ``formal-mshr-faults`` plants ``merge_skips_line_compare``, ``pipes_skip_same_line`` (a pipe sharing a lower pipe's line allocates its own entry), ``pipe1_gets_own_id`` (it is answered with its own free id), ``same_line_skips_pipe0`` and ``third_line_takes_second`` (seen only with a third requester), ``get_ignores_victims``, ``read_hold_skipped``, ``victim_freed_at_put`` and ``line_op_ignores_busy`` (``dv/formal/mshr/plant_fault.py``). The proof covers safety only, holds the snoop inputs low and assumes one LSU.
 
 Load and store queues
 ~~~~~~~~~~~~~~~~~~~~~
@@ -749,7 +804,7 @@ Load and store queues
    * - MDP index
      - the head register file copy returns the index of the head and the next entry, and each retiring load trains with its own
    * - Oldest-first select
-     - the two candidates are the two oldest eligible ``LQ_READY`` entries, with their fields
+     - the candidates are the three oldest eligible ``LQ_READY`` entries, with their fields, and the third only when it is a plain load
    * - One entry per pipe slot
      - the candidates are one-hot and distinct, and a granted entry is ``LQ_IN_FLIGHT`` next cycle
    * - Conservative rule
@@ -790,7 +845,7 @@ Both harnesses assume a reset in the first cycle, retires and flushes within the
 
 The LQ harness sends part results, held first parts and lone-part results on split loads in the right state. The lanes, packed wait and address of a part are left to the unit case ``split_part``.
 
-``formal-lq-faults`` plants ``stores_ignored``, ``flush_spares_tail``, ``grant_ignored``, ``retire_slot0_only``, ``alloc_by_slot`` and ``head_entry_younger``, and ``formal-sq-faults`` plants ``fwd_picks_oldest``, ``fwd_lap_not_older``, ``fwd_partial_covers``, ``commit_without_data``, ``unknown_picks_youngest``, ``flush_spares_tail``, ``side_table_keeps_flushed``, ``side_table_last_to_any``, ``walk_wait_ignored``, ``split_leaves_after_first``, ``second_commit_first_lanes``, ``second_part_same_page`` and ``split_not_paired`` (``dv/formal/lq/faults.tsv``, ``dv/formal/sq/faults.tsv``). The SQ faults from ``fwd_partial_covers`` to ``flush_spares_tail`` were run only on a harness without split stores.
+The LQ harness drives three pipes and keeps pipe 2 to plain loads, and its covers reach three candidates across the wrap, three grants in a cycle, a withheld candidate 2 and two side table takes in a cycle, one from pipe 2. ``formal-lq-faults`` plants ``load_pipe_offers_atomic`` and ``load_pipe_take_dropped``, seen only on pipe 2, ``stores_ignored``, ``flush_spares_tail``, ``grant_ignored``, ``retire_slot0_only``, ``alloc_by_slot`` and ``head_entry_younger``, and ``formal-sq-faults`` plants ``fwd_picks_oldest``, ``fwd_lap_not_older``, ``fwd_partial_covers``, ``commit_without_data``, ``unknown_picks_youngest``, ``flush_spares_tail``, ``side_table_keeps_flushed``, ``side_table_last_to_any``, ``walk_wait_ignored``, ``split_leaves_after_first``, ``second_commit_first_lanes``, ``second_part_same_page`` and ``split_not_paired`` (``dv/formal/lq/faults.tsv``, ``dv/formal/sq/faults.tsv``). The SQ faults from ``fwd_partial_covers`` to ``flush_spares_tail`` were run only on a harness without split stores.
 
 The proofs leave out the index wraps of the full-size queues, that ``ready_index`` is the oldest entry that may not retire, the wait release rules, the retire check and predictor fields, the SQ colors and staged lanes, atomic and SFENCE.VMA entries in the SQ, and liveness.
 
@@ -864,6 +919,10 @@ Each proved rule is also a concurrent assertion in its unit's bound checker, so 
      - Side table
      - ``a_side_owner``
      - ``lq_side_never_released``
+   * - ``formal-lq``
+     - Load pipe candidate
+     - ``a_load_pipe_candidate_plain``
+     - ``load_pipe_offers_atomic``
    * - ``formal-sq``
      - Order and occupancy
      - ``a_valid_matches_pointers``
@@ -908,6 +967,10 @@ Each proved rule is also a concurrent assertion in its unit's bound checker, so 
      - One line operation
      - ``a_one_line_operation``
      - ``line_op_ignores_busy``
+   * - ``formal-mshr``
+     - Three requesters
+     - ``a_same_line_same_answer``
+     - ``same_line_skips_pipe0``
    * - ``formal-rchk``
      - Set and clear masks
      - ``a_set``
@@ -1326,10 +1389,15 @@ Seed sweep
      - number of seeds
    * - ``SOAK_TESTS``
      - the random tests
-     - ``rand_small``, ``rand_large``, ``rand_conflict``, ``random_init``, ``reset_mid_traffic``, ``backpressure``, ``mode_basic``, ``mode_aggressive``, ``retire_with_flush``, the four ``retire_*`` tests and both ``mdp_*`` tests
+     - ``rand_small``, ``rand_large``, ``rand_conflict``, ``random_init``, ``reset_mid_traffic``, ``backpressure``, ``mode_basic``, ``mode_aggressive``, ``retire_with_flush``, the four ``retire_*`` tests, both ``mdp_*`` tests and ``reset_predicted_mode``
    * - ``SOAK_VARIANTS``
      - ``plain randinit``
      - initial states
    * - ``SOAK_TIMEOUT``
      - 240
      - seconds per run
+   * - ``SOAK_SEEDS``
+     - empty
+     - list of seeds in place of ``SOAK_FIRST`` and ``SOAK_COUNT``
+
+``make soak-reset-predicted`` runs ``reset_predicted_mode`` on seeds 600 to 663, which place the reset on each cycle of the clear once and include the list seeds 611 and 612, with logs in ``$(BUILD)/soak_reset_predicted``. It takes ``SOAK_VARIANTS`` as ``make soak`` does.
