@@ -96,7 +96,7 @@ GCC 14.2.0, and another compiler version can shift them slightly.
 Running the kernels
 -------------------
 
-``make test-kernels`` runs every trace through the LSU in each predictor mode, on the four-wide core model described under Kernels in :doc:`verification`, and prints the stall counters of each run. It ends with two checks, ``kernel_flush_rate`` (at most 2 flushes per 1,000 loads over the set in basic and in aggressive mode) and ``kernel_spill_saving`` (at least 15 % fewer cycles for ``spill_loop`` in both modes than in conservative mode). A flush here is a replay named by the load retire status port. The README gives the cycles of every kernel in each mode.
+``make test-kernels`` runs every trace through the LSU in each predictor mode with the load pipe on and off, on the four-wide core model described under Kernels in :doc:`verification`, and ``dv/scripts/kernel_figures.py`` prints the cycles, loads, replays, flushes per 1,000 loads, IPC and stall counters of each run. It ends with three checks, ``kernel_flush_rate`` (at most 2 flushes per 1,000 loads over the set in basic and in aggressive mode, with the load pipe on and off), ``kernel_load_pipe`` (no kernel takes more cycles with the load pipe on than off in any mode, and the saving is printed as ``MEASURE kernel_<name>_<mode>_load_pipe_saving_percent``) and ``kernel_spill_saving`` (at least 15 % fewer cycles for ``spill_loop`` in both modes than in conservative mode with the load pipe on, printed without a target with it off). A flush here is a replay named by the load retire status port. The README gives the cycles of every kernel in each mode.
 
 The spill-code loop cannot meet its target on this core. Its 26,657 instructions take at least 6,665 cycles at four a cycle, and conservative mode takes 7,114, of which 6,692 retire four instructions or two memory ops, so a predicted mode can save at most 449 cycles (6.3 %). Most of its memory ops address off ``sp``, which is ready long before they dispatch, so store addresses are seldom late. ``llist_insert``, a chain of dependent loads that keeps the LQ nearly full, is the kernel on which the predictor saves the most.
 
