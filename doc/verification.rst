@@ -1,7 +1,7 @@
 Verification
 ============
 
-The LSU is verified at three levels. Each unit has a testbench, described on its unit page. The top-level testbench ``rdl_tb`` is one C++ program, built by Verilator around ``rdl_top`` with assertions enabled, that runs single-core tests, kernel traces and cluster tests of up to four instances. Formal proofs cover the MSHRs, both queues, the store buffer and the retire check, and one-line mutants show that the tests catch faults. ``make test`` runs all of it with line, branch and cover point coverage, and each run ends with one result line::
+Each unit has a testbench, described on its unit page. The top-level testbench ``rdl_tb``, built by Verilator around ``rdl_top`` with assertions, runs single-core tests, kernel traces and cluster tests of up to four instances. Proofs cover the MSHRs, both queues, the store buffer and the retire check, and mutants show that the tests catch faults. ``make test`` runs all of it with coverage, and each run ends with one result line::
 
     TEST <group>.<name> PASS
     TEST <group>.<name> FAIL <reason>
@@ -11,7 +11,7 @@ Tests that fail on the current design are listed with their reasons in ``dv/test
 Running the tests
 -----------------
 
-``make test-top`` builds the harness in ``build/dv`` and runs the lists ``dv/tests/top_tests*.txt``, two tests at a time (half the cores under ``make test``), each under a 600 s wall-clock time-out against a stuck process. The harness's cycle watchdog catches a hang of the design. A test must finish within 150 s when it runs alone, a quarter of its time-out, because under ``make test`` it can take more than twice as long, and a longer test is split into list entries. Each log ends with ``WALL top.<name> <seconds> s``, and the summary of ``make test`` lists the ten longest tests. ``make test-kernels`` runs the kernel traces and ``make test-unit-<unit>`` one unit testbench. You can run one top-level test by hand::
+``make test-top`` builds the harness in ``build/dv`` and runs the lists ``dv/tests/top_tests*.txt``, two tests at a time (half the cores under ``make test``), each under a 600 s time-out, and the cycle watchdog catches a hang of the design. A test must finish within 150 s when run alone, because under ``make test`` it can take twice as long, and a longer test is split into list entries. Each log ends with ``WALL top.<name> <seconds> s``, and the summary of ``make test`` lists the ten longest tests. ``make test-kernels`` runs the kernel traces and ``make test-unit-<unit>`` one unit testbench. You can run one top-level test by hand::
 
     build/dv/obj/rdl_tb rand_large --seed 31
     build/dv/obj/rdl_tb random_init --seed 91 +verilator+rand+reset+2 +verilator+seed+91
@@ -43,21 +43,21 @@ Top-level testbench
 
 The testbench holds three models, written from :doc:`interface`, that never read a value inside the design: a core model on the core ports, an L2 directory model on the cluster channels, and a reference model that gives the expected value of every load. Their sources are in ``dv/harness``.
 
-Each cycle the bench samples the outputs, lets the models compute the inputs, applies them and evaluates the design again before the edge, and an output that changes then fails the test, because every output must come from a register. The bench also checks that the tails equal the core model's once dispatch and flush have been idle for two cycles, that ``ready_index`` passes the LQ tail only in the cycle after a flush, and that each CSR response comes two cycles after its request and matches a register model. The random tests read the PMP registers in about one cycle in a hundred.
+Each cycle the bench samples the outputs, applies the inputs the models compute and evaluates the design again before the edge, and an output that changes fails the test. It also checks that the tails equal the core model's after two idle cycles, that ``ready_index`` passes the LQ tail only in the cycle after a flush, and that each CSR response comes two cycles after its request and matches a register model. The random tests read the PMP registers in about one cycle in a hundred.
 
 Core model
 ~~~~~~~~~~
 
-The core model dispatches an op stream in order, up to two a cycle, with its own tails and ROB tags. It issues operands from the cycle after dispatch in random order and slots, except that an operand whose producer is a load (``dep_base``, ``dep_data``) waits for that writeback, and it retires by the interface rules. When the LQ is full, ``ready_index`` equals the head with the other wrap bit. It flushes on a trap, on a replay, at random points (the ops are then dispatched again) and after wrong-path bursts that must never change memory. ROB tags are reused, and half of the flushes come with a dispatch. An atomic or fence is committed by one retire slot naming all its entries, and nothing younger retires before its writeback. A directed test can force a flush at an op (``flushAt``) and fix operand delays (``addr_delay``, ``data_delay``). The translation context changes only while no op is in flight.
+The core model dispatches an op stream in order, up to two a cycle, with its own tails and ROB tags, issues operands in random order from the cycle after dispatch, an operand whose producer is a load (``dep_base``, ``dep_data``) after that writeback, and retires by the interface rules. A full LQ shows ``ready_index`` as the head with the other wrap bit. It flushes on a trap, on a replay, at random points and after wrong-path bursts that must never change memory. ROB tags are reused, and half of the flushes come with a dispatch. An atomic or fence is committed by one retire slot naming all its entries, and nothing younger retires before its writeback. A directed test can force a flush at an op (``flushAt``) and fix operand delays (``addr_delay``, ``data_delay``). The translation context changes only while no op is in flight.
 
-The core model issues up to three addresses a cycle. Slots 0 and 1 take the address of any op, and slot 2 only that of a plain load. Each ready address goes to a random free slot that may take it, a load to slot 2 first in a share of the cycles (``load_slot_prob``, 0.3 by default). A directed test can ask for one slot (``preferred_slot``), keep the model on slots 0 and 1 (``address_slots``) or hold addresses until dispatch has run ahead (``holdAddresses``), and ``--address-slots 2`` keeps every core model of a run on slots 0 and 1. The bench follows the kind of op in each LQ entry and fails a test when slot 2 carries an SQ pointer or an entry that holds no plain load. Its register model takes a write of ``rdl_lsuctl`` to hold from the second cycle after the request, and a writeback on slot 2 after the load pipe has been off for 16 cycles fails the test.
+Each ready address goes to a random free slot that may take it, slot 2 only for a plain load, and a load to slot 2 first in a share of the cycles (``load_slot_prob``, 0.3 by default). A test can ask for one slot (``preferred_slot``), keep to slots 0 and 1 (``address_slots``, or ``--address-slots 2`` for a whole run) or hold addresses until dispatch has run ahead (``holdAddresses``). The bench fails a test when slot 2 carries an SQ pointer or an entry that holds no plain load, or carries a writeback after the load pipe has been off for 16 cycles.
 
-The model reports a writeback of no live op, a second or early writeback, a wrong exception, cause or ``tval``, non-zero store data, a load value that differs from the reference model, and dispatch ready while fewer than two ops fit. For committed ops it reports a writeback before the commit, an exception after it, a replay naming the op, a load written back before an older FENCE (not FENCE.TSO) with W before and R after, and any access written back before an older SFENCE.VMA.
+The model reports a writeback of no live op, a second or early writeback, a wrong exception, cause or ``tval``, non-zero store data, a wrong load value and dispatch ready while fewer than two ops fit. For committed ops it reports a writeback before the commit, an exception after it, a replay naming the op, and a younger load or access written back before an ordering FENCE or an SFENCE.VMA.
 
 Reference model
 ~~~~~~~~~~~~~~~
 
-The reference model keeps the committed image, into which stores go at retire. A load's expected value at writeback is that image overlaid with every older store in flight, wrong-path stores included, and loads younger than a trapping op are not checked there. At retire every load is checked against the committed image, and a kernel load against Spike's value too. Atomics perform on the image at their commit. An SC must fail without a reservation, to another line, or after a PutM of the reserved line or a Get for it without a shared copy. It must succeed when nothing can have evicted the line, and either outcome is accepted after a Get in the reserved set. A load behind an SC with an open outcome is checked at its retire only. Under translation the image is kept by physical address and every byte is translated through the page tables in it.
+The reference model keeps the committed image, written at retire. A load is checked at writeback against that image overlaid with every older store in flight, wrong-path stores included (not behind a trapping op), and at retire against the image, and a kernel load against Spike too. Atomics perform on the image at their commit. An SC must fail without a reservation, to another line, or after a PutM of the reserved line or a Get for it without a shared copy. It must succeed when nothing can have evicted the line, and either outcome is accepted after a Get in the reserved set. A load behind an SC with an open outcome is checked at its retire only. Under translation the image is kept by physical address and every byte is translated through the page tables in it.
 
 At the end of each test the bench waits for the LSU and the L2 to go idle, checks the tails and reads back every touched doubleword. Most random tests then load 16 lines into each of the 64 sets and compare the L2 memory with the image, so every committed store must have reached memory once and in order.
 
@@ -74,7 +74,7 @@ The L2 model is an inclusive directory for up to four cores that serializes each
 * a line writable at one core while listed at another,
 * a stale PutM with one core, unless the phantom requester was used.
 
-With several cores the model snoops the owner with SnpShared for a GetS and every other holder with SnpInv for a GetM, takes SnpAckData into memory only from the owner and only with both beats, and drops a stale PutM. ``snoop_stall_prob`` holds snoops back, and ``grants_before_put_acks`` draws PutAck delays from 40 to 200 cycles. The single-core snoop tests use a phantom requester without a port, which takes a line as GetM and writes one doubleword. A reset of one core is handled as :doc:`interface` requires, and single-core tests then reload the reference image from the L2 memory.
+With several cores the model snoops the owner with SnpShared for a GetS and every other holder with SnpInv for a GetM, takes SnpAckData only from the owner with both beats, and drops a stale PutM. ``snoop_stall_prob`` holds snoops back, and ``grants_before_put_acks`` draws PutAck delays from 40 to 200 cycles. The single-core snoop tests use a phantom requester without a port, which takes a line as GetM and writes one doubleword. A reset of one core is handled as :doc:`interface` requires, and single-core tests then reload the reference image from the L2 memory.
 
 Single-core tests
 -----------------
@@ -135,7 +135,7 @@ These tests are in ``dv/tests/top_tests.txt`` and ``top_tests_core.txt``. The ra
 Reset tests
 ~~~~~~~~~~~
 
-Each test resets the whole block, which has one reset domain. Before a reset in traffic the test runs until ops are in flight and a Get waits, and before every other reset until a store buffer GetM waits, for at most 3,000 cycles (``reset_mid_traffic``), 400 (``reset_snoop_first_cycle``) or 2,000 (``reset_predicted_mode``). Inputs are random while ``rst_ni`` is low, and the first dispatch is checked with the core model's first-cycle stall off (``dispatch_first_ready``). A walker or cluster response cannot come before a request, so it has no first-cycle case.
+Before a reset in traffic a test runs until ops are in flight and a Get waits, and before every other reset until a store buffer GetM waits, for at most 3,000 cycles (``reset_mid_traffic``), 400 (``reset_snoop_first_cycle``) or 2,000 (``reset_predicted_mode``). Inputs are random while ``rst_ni`` is low, and the first dispatch is checked with the core model's first-cycle stall off (``dispatch_first_ready``). A walker or cluster response cannot come before a request, so it has no first-cycle case.
 
 .. list-table::
    :header-rows: 1
@@ -199,7 +199,7 @@ These tests (``top_tests_starve.txt``) check the progress of the oldest load aga
 Retire check and predictor tests
 --------------------------------
 
-These directed tests (``tests_retire.cpp``) force the retire check cases from the ports. An older load misses to a new line and the round's store addresses wait for it, about 40 cycles, while the round's load hits. The predictor table and global color are 0 after reset, so in a predicted mode the load performs at once. Each op is followed through the ports and checked against the reference model with and without the late stores. Odd seeds run basic mode and even seeds aggressive mode, and the collision tests always run aggressive mode.
+These tests (``tests_retire.cpp``) force the retire check cases from the ports. An older load misses to a new line and the round's store addresses wait about 40 cycles for it while the round's load hits, at once in a predicted mode because the table and global color are 0 after reset. Each op is checked against the reference model with and without the late stores. Odd seeds run basic mode and even seeds aggressive mode, and the collision tests aggressive mode.
 
 .. list-table::
    :header-rows: 1
@@ -220,7 +220,7 @@ These directed tests (``tests_retire.cpp``) force the retire check cases from th
    * - ``replay_low_after_flush``
      - ``replay_valid`` is low in the cycle after a replay flush
 
-The collision tests make entry J hold 3 and then collide a store and a load on entry I. A load on J waits at least 12 cycles for the port monitor (16 idle slots at two a cycle) to raise the global color to 3, and a write of ``0x40`` to ``rdl_mdpmon`` then stops the monitor. Stores on J lower the global color to 2 and, after eight loads, to 0. A load on I beside the load on J must perform early, so entry I is below 3, and a load on I after the last lowering store must wait, so it is above 0. Every line is granted in S, each index has a predictor word of its own, and the observing load follows the replay by three cycles, because a read between the collision's two writes returns the store's value.
+The collision tests make entry J hold 3 and collide a store and a load on entry I. A load on J waits at least 12 cycles for the monitor (16 idle slots at two a cycle) to raise the global color to 3, and a write of ``0x40`` to ``rdl_mdpmon`` then stops it. Stores on J lower the global color to 2 and, after eight loads, to 0. A load on I beside the load on J must perform early, so entry I is below 3, and a load on I after the last lowering store must wait, so it is above 0. Every line is granted in S, each index has a predictor word of its own, and the observing load follows the replay by three cycles, because a read between the collision's two writes returns the store's value.
 
 Store check tests
 -----------------
@@ -315,7 +315,7 @@ These tests write their page tables into the L2 memory before reset, from 4 KB f
 Store buffer drain tests
 ------------------------
 
-These tests (``tests_drain.cpp``, ``top_tests_drain.txt``) exercise the drains beside the pipes (design review rows 28 to 31). The drain start cannot be seen at the ports, so most of them sweep an event over the cycles after the retire of a store S to a line L. A snoop is placed by holding the snoop channel to the chosen offset (SnpShared from another core's load, SnpInv from the phantom requester), and an eviction by reloading seven lines of the set so that the PLRU points at L, which two control rounds with a load in place of S must confirm.
+These tests (``tests_drain.cpp``, ``top_tests_drain.txt``) exercise the drains beside the pipes. The drain start is not visible at the ports, so most sweep an event over the cycles after the retire of a store S to a line L. A snoop is placed by holding the snoop channel to the chosen offset (SnpShared from another core's load, SnpInv from the phantom requester), and an eviction by reloading seven lines of the set so that the PLRU points at L, which two control rounds with a load in place of S must confirm.
 
 .. list-table::
    :header-rows: 1
@@ -377,7 +377,7 @@ The idle slot count of the port monitor with three pipes is checked by the unit 
 Kernels
 -------
 
-``rdl_tb kernel`` runs a trace of :doc:`kernels` in each mode, with the load pipe on and then off, and under translation. A run with the pipe off writes 0 to ``rdl_lsuctl`` before the first dispatch, and its figures carry ``_pipe_off`` after the mode. :doc:`kernels` gives the checks, ``kernel_load_pipe`` among them. Every load is checked against the reference model and the trace value at writeback and at retire, an SC must have Spike's outcome, and the run ends with the read-back and eviction sweep. ``make test-kernels-xlate`` runs the traces again under Sv39 and Sv48, and ``make test-kernel-atomics`` runs ``hash_update`` built with AMOs. The core model is then the four-wide core, which runs every instruction without random stalls.
+``rdl_tb kernel`` runs a trace of :doc:`kernels` in each mode, with the load pipe on and then off, and under translation. A run with the pipe off writes 0 to ``rdl_lsuctl`` before the first dispatch, and its figures carry ``_pipe_off`` after the mode. :doc:`kernels` gives the checks, ``kernel_load_pipe`` among them. Loads are checked against the reference model and the trace at writeback and retire, an SC must have Spike's outcome, and the run ends with the sweep. ``make test-kernels-xlate`` runs the traces under Sv39 and Sv48, and ``make test-kernel-atomics`` runs ``hash_update`` with AMOs. The core model is the four-wide core, without random stalls.
 
 .. list-table::
    :header-rows: 1
@@ -398,7 +398,7 @@ Kernels
    * - Flush
      - a replay flushes from the named load, which dispatches again in the same cycle
 
-``core_model_rules`` (``top_tests_coremodel.txt``) runs the sequences of ``dv/tests/cases/core_model/`` against a stand-in LSU that writes back four cycles after the address, and fails when a count differs from the one worked out in the file's header: ``width`` (40 independent ALU ops) 12 cycles, ``latency`` (a chain of multiplies, a divide, an ALU op and a branch) 30, ``window`` (200 chained ALU ops and seven dependent divides) 216, ``mem_dispatch`` (six loads behind a divide, then two divides) 44 and ``mem_retire`` (five loads behind a divide) 29. The stand-in writes each op back on the slot of its address, and slot cases check that six loads behind a divide issue three a cycle, that ready stores and loads never put a store on slot 2, that 600 random ops use three slots in one cycle, and that the slot check catches every non-load op planted on slot 2. The test fails on a core model that lets any op take slot 2 or uses two slots only. The drain sweeps keep the core model on slots 0 and 1, because their miss delays were set for two slots.
+``core_model_rules`` (``top_tests_coremodel.txt``) runs the sequences of ``dv/tests/cases/core_model/`` against a stand-in LSU that writes back four cycles after the address, and fails when a count differs from the file's header: ``width`` (40 independent ALU ops) 12 cycles, ``latency`` (a chain of multiplies, a divide, an ALU op and a branch) 30, ``window`` (200 chained ALU ops and seven dependent divides) 216, ``mem_dispatch`` (six loads behind a divide, then two divides) 44 and ``mem_retire`` (five loads behind a divide) 29. Its slot cases check that six loads behind a divide issue three a cycle, that no store goes to slot 2, that 600 random ops use three slots in a cycle, and that the slot check catches every other op planted on slot 2. The drain sweeps keep the core model on slots 0 and 1, because their miss delays were set for two slots.
 
 Stall counters
 ~~~~~~~~~~~~~~
@@ -435,7 +435,7 @@ Each run also counts dispatch stalls (``wanted``, ``lq_full`` and ``sq_full`` wi
 Cluster tests
 -------------
 
-The cluster tests (``top_tests_cluster.txt``, and ``top_tests_atomv.txt`` for atomics and fences) run one, two or four ``rdl_top`` instances on one L2 model, each with its own core model, whose value checks the cluster checker replaces. You run them like the other tests (``build/dv/obj/rdl_tb cluster_litmus_mp --seed 341``). Memory starts at zero, and every store is naturally aligned, two, four or eight bytes long, and writes a 16-bit store id into each halfword, so a test has at most 65,535 stores. Wrong-path stores get ids too, and a value that shows one is an error.
+The cluster tests (``top_tests_cluster.txt``, and ``top_tests_atomv.txt`` for atomics and fences) run one, two or four ``rdl_top`` instances on one L2 model, each with a core model whose value checks the cluster checker replaces. Memory starts at zero, and every store is aligned, two, four or eight bytes long, and writes a 16-bit store id into each halfword, wrong-path stores included, so a value showing a wrong-path id is an error.
 
 .. list-table::
    :header-rows: 1
@@ -459,7 +459,7 @@ Every test ends by loading 16 other lines into each used set on every core, repe
 Litmus tests
 ~~~~~~~~~~~~
 
-A litmus test runs one shape many times, with threads on random cores and each variable a doubleword on one of a few lines. Two thirds of the iterations start the cores within 63 cycles of each other and the rest 250 cycles apart. After 24 quiet cycles one core reads the final values. The outcome must be one that the independent model in ``cluster_litmus.cpp`` allows: it enumerates every SC result, read-from choice and coherence order and keeps those that satisfy coherence, atomicity and RVWMO preserved program order rules 1 to 8. The same model gives the interleaved and the serial (one thread after another) outcomes.
+A litmus test runs one shape many times, threads on random cores and each variable a doubleword on one of a few lines. Two thirds of the iterations start the cores within 63 cycles of each other and the rest 250 apart, and one core reads the final values after 24 quiet cycles. The outcome must be one that the model in ``cluster_litmus.cpp`` allows, which enumerates every SC result, read-from choice and coherence order and keeps those that satisfy coherence, atomicity and RVWMO preserved program order rules 1 to 8, and gives the serial (one thread after another) outcomes.
 
 .. list-table::
    :header-rows: 1
@@ -496,12 +496,12 @@ A litmus test runs one shape many times, with threads on random cores and each v
    * - SB+swap.aqrl
      - ``amoswap.aqrl x; ld y`` and ``amoswap.aqrl y; ld x``
 
-An AMO is an ``amoswap.d`` with its own store id, and either result of an SC is accepted. ``cluster_litmus_fences`` runs MP (``fence w,w``, ``fence r,r``), SB (``fence rw,rw``), LB (``fence r,w``), IRIW (``fence r,r``), WRC (``fence rw,rw``, ``fence r,r``) and 2+2W (``fence w,w``), 60 iterations each. ``cluster_litmus_mix`` (seed 350), ``_fence_mix`` (418), ``_atomic_mix`` (419) and ``_atomic_mix_2`` (420) draw 20 shapes from the seed and run each for 30 iterations, listed as five entries of four shapes (``_part1`` to ``_part5``), because a whole mix takes over 150 s. ``--shapes FIRST COUNT`` selects a part. The shapes before it are drawn with every random choice but not run, so a part runs exactly what a whole run of the seed has, from a fresh cluster and with its own sweep (``rdl_tb cluster_litmus_atomic_mix --seed 419 --shapes 8 4``). Every litmus test requires every serial outcome of the named shapes (200 or 150 iterations), two serial outcomes (or the only one) of the other shapes, and the relaxed outcome of SB, the only relaxation the interface lets a core show.
+An AMO is an ``amoswap.d`` with its own store id, and either result of an SC is accepted. ``cluster_litmus_fences`` runs MP (``fence w,w``, ``fence r,r``), SB (``fence rw,rw``), LB (``fence r,w``), IRIW (``fence r,r``), WRC (``fence rw,rw``, ``fence r,r``) and 2+2W (``fence w,w``), 60 iterations each. ``cluster_litmus_mix`` (seed 350), ``_fence_mix`` (418), ``_atomic_mix`` (419) and ``_atomic_mix_2`` (420) draw 20 shapes from the seed and run each for 30 iterations, listed as five entries of four shapes (``_part1`` to ``_part5``), because a whole mix takes over 150 s. ``--shapes FIRST COUNT`` selects a part (``--seed 419 --shapes 8 4``), whose earlier shapes are drawn but not run, so each part runs exactly what a whole run has, from a fresh cluster. Every litmus test requires every serial outcome of the named shapes (200 or 150 iterations), two serial outcomes (or the only one) of the other shapes, and the relaxed outcome of SB, the only relaxation the interface lets a core show.
 
 Atomics and locks in the cluster
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cluster checker takes the place of the reference model for atomics. An ``amoswap`` joins a load of the store it read to a store of its own id, and a successful SC joins its store to the store its LR read, so a foreign store between them makes a cycle. The id of an SC or AMO is registered at its commit, and the value of a failed SC must never be seen. Lines of counts or lock flags can be excluded from the id checks. The SC result is judged from its core's ports: it must fail without an LR, to another line, or after a SnpInv answer or PutM of the line between the LR's writeback and the SC's commit. It may fail after such an event, a Get of another line of the set, or a Get of the line without ``holds_shared``, between the LR's commit and the SC's writeback. Otherwise it must succeed.
+The cluster checker stands in for the reference model. An ``amoswap`` joins the store it read to its own, and a successful SC its store to the one its LR read, so a foreign store between them makes a cycle. Atomic ids are registered at the commit, a failed SC's value must never be seen, and lines of counts or lock flags can be left out of the id checks. The SC result is judged from its core's ports: it must fail without an LR, to another line, or after a SnpInv answer or PutM of the line between the LR's writeback and the SC's commit. It may fail after such an event, a Get of another line of the set, or a Get of the line without ``holds_shared``, between the LR's commit and the SC's writeback. Otherwise it must succeed.
 
 The lock tests append each op only when the result it depends on has retired: ``lr.w.aq`` until zero, ``sc.w`` of the core number plus one, loads of a counter and a data doubleword, stores of a new id and the counter plus one, and a release by ``fence rw,w`` and ``sw`` or by ``amoswap.w.rl``. The n-th section must read n and the id of section n-1. In a quarter of the passes the SC's data is delayed 100 to 159 cycles, past the LR hold, and each lock test must see a failed SC and a snoop held over 8 cycles. Each core must finish within a bound from the figures below on a quiet L2 (1 to 4 cycles a message), and prints ``MEASURE <test>_core_cycles_max``.
 
@@ -536,7 +536,7 @@ The lock tests append each op only when the result it depends on has retired: ``
 Reset of one core
 ~~~~~~~~~~~~~~~~~
 
-``cluster_reset_one_core`` resets one core (seed modulo 4) six times while three others run. Between resets the core writes a line of its own, fences, evicts it with sixteen loads and then loads lines it never writes, so it holds no dirty line at the reset, as the interface requires. Alternate resets wait for a snoop to the core or a Get of it. The test needs ops in flight at every reset, a Get and a snoop at one reset each, dispatch in the first cycle with ready high (not before the 66th) and other cores retiring meanwhile.
+``cluster_reset_one_core`` resets one core (seed modulo 4) six times while three others run. Between resets the core writes a line of its own, fences, evicts it with sixteen loads and loads lines it never writes, so it holds no dirty line at the reset. Alternate resets wait for a snoop to the core or a Get of it. The test needs ops in flight at every reset, a Get and a snoop at one reset each, dispatch in the first cycle with ready high (not before the 66th) and other cores retiring meanwhile.
 
 Cluster test list
 ~~~~~~~~~~~~~~~~~
@@ -588,7 +588,7 @@ Every harness and unit testbench of ``make test`` is built with ``--coverage-lin
     TEST coverage.branches PASS <percent> target 90
     TEST coverage.cover_points PASS <count> points hit
 
-The percentages are truncated to one decimal, and holes are written to ``$(BUILD)/coverage/holes.txt``. ``make coverage`` runs the top-level, kernel and unit targets without proofs and mutants, and ``COVERAGE=0`` builds without counters. Verilator places points only on procedural blocks, statement runs, case items and both sides of each procedural ``if`` and ``?:``, about three in ten RTL lines. Continuous assignments, the terms of an expression, ``rtl/models``, ``rtl/assert`` and ``rtl/pkg/rdl_pkg.sv`` carry none. The exclusion list is empty, and a row may only ever remove code that no test can reach.
+The percentages are truncated to one decimal, and holes go to ``$(BUILD)/coverage/holes.txt``. ``make coverage`` runs the top-level, kernel and unit targets alone, and ``COVERAGE=0`` builds without counters. Verilator places points only on procedural blocks, statement runs, case items and both sides of each procedural ``if`` and ``?:``, about three in ten lines. Continuous assignments, the terms of an expression, ``rtl/models``, ``rtl/assert`` and ``rtl/pkg/rdl_pkg.sv`` carry none. The exclusion list is empty, and a row may only ever remove code that no test can reach.
 
 Cover points
 ~~~~~~~~~~~~
@@ -714,7 +714,7 @@ A cover point is an event that a top-level test must reach for its stimulus to h
 Formal proofs
 -------------
 
-The proofs run SymbiYosys by k-induction on each unit's own RTL, from ``dv/formal/<unit>/formal.mk`` into ``$(BUILD)/formal_<unit>``. A target prints ``TEST formal.<proof> PASS`` only when the proof closes by induction and every cover is reached. The harnesses state each assumption with its reason, prove their helper assertions like the rules and read internal registers by name, so they must follow changes to them. Each ``-faults`` target plants the faults of its table in a copy of the source (``dv/formal/plant_fault.py``) and passes when the proof fails on each.
+The proofs run SymbiYosys by k-induction on each unit's own RTL, from ``dv/formal/<unit>/formal.mk`` into ``$(BUILD)/formal_<unit>``. A target prints ``TEST formal.<proof> PASS`` only when the proof closes by induction and every cover is reached. The harnesses give each assumption its reason and read internal registers by name, so they must follow changes to them. Each ``-faults`` target plants the faults of its table in a copy of the source (``dv/formal/plant_fault.py``) and passes when the proof fails on each.
 
 .. list-table::
    :header-rows: 1
@@ -784,7 +784,7 @@ MSHRs
    * - One line operation
      - once the cache takes a line operation, ``mshr_dc_line_valid_o`` stays low until its eviction response or done pulse
 
-The harness follows one cache slot (a set and way picked by the solver) through evictions, fills, upgrades and drains, and uses its contents of one to three cycles earlier as the pipes' tag reads, so the rules hold for every way. It also follows one dirty eviction of the slot to its PutAck. It assumes reset in the first cycle, eviction responses and done pulses only for taken operations, victim answers and eviction responses that match the slot, pipe requests consistent with the slot (an upgrade found its line there in S two cycles earlier), and well-formed cluster responses (a grant only for a Get in flight, GrantM_CLEAN only for an upgrade, beats in order, a PutAck after both PutM beats). About 60 helper assertions close the induction. The line data feeds no assertion and is dropped from the proof.
+The harness follows one cache slot (a set and way the solver picks) through evictions, fills, upgrades and drains, with its contents of one to three cycles earlier as the pipes' tag reads, and one dirty eviction of it to its PutAck. It assumes reset in the first cycle, eviction responses and done pulses only for taken operations, victim answers and eviction responses that match the slot, pipe requests consistent with the slot (an upgrade found its line there in S two cycles earlier), and well-formed cluster responses (a grant only for a Get in flight, GrantM_CLEAN only for an upgrade, beats in order, a PutAck after both PutM beats). About 60 helper assertions close the induction. The line data feeds no assertion and is dropped from the proof.
 
 The proof drives three requesting pipes and also proves that at most two entries are allocated in a cycle. The cover run reaches two allocations in one cycle, three pipes missing on one new line with pipe 2 accepted, a third new line refused while more than two entries are free, a merge, an upgrade and the second PutM beat of the followed line, and ``formal-mshr-cover-deep`` (depth 13) a new miss for that line while its dirty copy is still in a victim entry. ``formal-mshr-faults`` plants ``merge_skips_line_compare``, ``pipes_skip_same_line`` (a pipe sharing a lower pipe's line allocates its own entry), ``pipe1_gets_own_id`` (it is answered with its own free id), ``same_line_skips_pipe0`` and ``third_line_takes_second`` (seen only with a third requester), ``get_ignores_victims``, ``read_hold_skipped``, ``victim_freed_at_put`` and ``line_op_ignores_busy`` (``dv/formal/mshr/plant_fault.py``). The proof covers safety only, holds the snoop inputs low and assumes one LSU.
 
@@ -876,7 +876,7 @@ It assumes no atomic, FENCE or SFENCE.VMA, drain grants only for an offered look
 Retire check
 ~~~~~~~~~~~~
 
-``formal-rchk`` proves ``rdl_rchk`` at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 with bitwuzla, because yices does not finish the base case within the limit. The harness computes the expected result from the youngest checked store that writes each byte, and finds the second doubleword of a split load and of a part performed alone from the side table page by its own arithmetic. It proves the set and clear masks after one or two checked stores, that older and unperformed loads are untouched and that a load between the two stores takes the older store's result alone, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. It assumes only a reset in the first cycle, checks that name staged slots in order, and a slot 1 holding the younger store or the second doubleword of slot 0. The load records are free, so parts performed alone are included. The cover run reaches paired checks setting and clearing bits of one load, marks, loads between the stores, split stores and loads in both parts, page-crossing loads through side table entry 1, and parts performed alone.
+``formal-rchk`` proves ``rdl_rchk`` at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 with bitwuzla, because yices does not finish the base case in time. The harness computes the expected result from the youngest checked store of each byte, and finds the second doubleword of split loads and lone parts from the side table by its own arithmetic. It proves the set and clear masks after one or two checked stores, that older and unperformed loads are untouched and that a load between the two stores takes the older store's result alone, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. It assumes only a reset in the first cycle, checks that name staged slots in order, and a slot 1 holding the younger store or the second doubleword of slot 0. The load records are free, so parts performed alone are included. The cover run reaches paired checks setting and clearing bits of one load, marks, loads between the stores, split stores and loads in both parts, page-crossing loads through side table entry 1, and parts performed alone.
 
 Proof assertions in the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1013,7 +1013,7 @@ The faults from ``lq_wrapped_first`` on in the LQ, every RCHK fault, ``alloc_lin
 Mutants
 -------
 
-The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv`` changes one line of the RTL, and ``dv/mutants/run.py`` applies it to a copy of the tree in ``$(BUILD)/mutants/<id>``, never to the tree itself, and runs the row's test target there. A row passes (``TEST mutant.<id> PASS``) only when a test that passes on a clean copy fails on the mutant. :doc:`flow` describes how rows are drawn and run. Every row must be killed except five, whose reasons ``dv/tests/known_failures.txt`` gives: m008 and m009 are equivalent by inspection, m057 and m062 are proved equivalent, and m030 is proved equivalent inside the LSU but not at the ports of ``rdl_mshr``. The killing test was recorded by ``run.py --record``, and its prefix names the target (``top.`` for ``test-top``, ``<unit>.`` for ``test-unit-<unit>``).
+Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/run.py`` applies it to a copy in ``$(BUILD)/mutants/<id>`` and runs the row's target there. A row passes (``TEST mutant.<id> PASS``) only when a test that passes on a clean copy fails on the mutant, and :doc:`flow` describes how rows are drawn and run. Every row must be killed except five, whose reasons ``dv/tests/known_failures.txt`` gives: m008 and m009 are equivalent by inspection, m057 and m062 are proved equivalent, and m030 is proved equivalent inside the LSU but not at the ports of ``rdl_mshr``. The killing test was recorded by ``run.py --record``, and its prefix names the target (``top.`` for ``test-top``, ``<unit>.`` for ``test-unit-<unit>``).
 
 .. list-table::
    :header-rows: 1
