@@ -11,9 +11,9 @@ This tree is release 1.0 of the block. Every unit and feature of the requirement
    | rdl_top   port registers, dispatch routing, CSRs, retire and flush fan-out |
    |                                                                            |
    |  +---------+    +---------+         +----------------------------------+  |
-   |  | rdl_lq  |<-->|         |  TAG    | rdl_dc  2 tag copies, MESI, PLRU |  |
+   |  | rdl_lq  |<-->|         |  TAG    | rdl_dc  3 tag copies, MESI, PLRU |  |
    |  | 32 ent. |    | rdl_agu |<------->|         8 data banks (16 macros) |  |
-   |  +---------+    | 2 pipes |  DATA   +----------------^-----------------+  |
+   |  +---------+    | 3 pipes |  DATA   +----------------^-----------------+  |
    |  +---------+    | AG TAG  |                          | fill / evict/snoop |
    |  | rdl_sq  |<-->| DATA WB |<----+    +---------------+------------------+  |
    |  | 24 ent. |    +----^----+     |    | rdl_mshr  8 MSHRs, fill buffer,  |  |
@@ -30,7 +30,7 @@ This tree is release 1.0 of the block. Every unit and feature of the requirement
 
 ## Features
 
-- Two dispatch, address, writeback and retire slots and one store-data slot, and two address pipes with a four-cycle load-to-use latency on an L1 hit.
+- Two dispatch and retire slots, three address and writeback slots and one store-data slot. Two address pipes and a load pipe for plain loads, which `rdl_lsuctl` can turn off, each with a four-cycle load-to-use latency on an L1 hit.
 - 32-entry load queue and 24-entry store queue, with stores issued out of order and checked against performed loads ahead of retire.
 - Color-set dependence predictor, 4,096 two-bit colors, conservative, basic and aggressive modes.
 - Four-entry coalescing store buffer, drained beside the pipes.
