@@ -25,7 +25,8 @@ UNIT_INSTANCES = ["u_lq", "u_sq", "u_sb", "u_agu", "u_tlb", "u_dc", "u_mshr", "u
 # Register names that carry a pipe stage after the AG stage
 PIPE_STAGE = re.compile(r"(^|[_.])(tag|data|wb|second)([_.]|$)")
 
-MACROS_EXPECTED = {"fakeram_256x64": 16, "fakeram7_64x28": 16, "fakeregfile_32x46": 8}
+# Tags are one copy of eight ways for each of the three pipes
+MACROS_EXPECTED = {"fakeram_256x64": 16, "fakeram7_64x28": 24, "fakeregfile_32x46": 8}
 PREDICTOR_MACROS = {"fakeregfile_64x64": 2}
 
 WORST_PATHS = 10
