@@ -16,7 +16,7 @@ elab:
 	  else cat $(ELAB_LOG); echo "TEST elab.design FAIL design refused"; exit 1; fi
 	@$(PYTHON) tools/elab_check.py $(ELAB_LOG) $(ELAB_WAIVERS)
 
-.PHONY: equiv equiv-routed pnr gates-sim gates-reset
+.PHONY: equiv equiv-routed pnr pnr-check gates-sim gates-reset
 
 # Synthesis at the slow corner, macros as library cells
 SYNTH_DIR := $(BUILD)/synth
@@ -57,6 +57,7 @@ PNR_CONFIG := syn/config.mk
 PNR_TARGET ?= finish
 PNR_CORES ?= 2
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(TOP)/base
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(TOP)/base
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)) \
   OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
@@ -71,6 +72,17 @@ pnr:
 	  then echo "TEST pnr.run PASS"; \
 	  else tail -n 40 $(PNR_DIR)/pnr.log; echo "TEST pnr.run FAIL layout stopped, see $(PNR_DIR)/pnr.log"; exit 1; fi
 	@$(PYTHON) tools/pnr_report.py $(PNR_DIR) $(TOP)
+	@if [ "$(PNR_TARGET)" = finish ]; then $(MAKE) --no-print-directory pnr-check; fi
+
+# Time each corner of the finished layout and look for unrouted nets
+pnr-check:
+	@if [ ! -f $(PNR_RESULTS)/6_final.odb ] || [ ! -f $(PNR_RESULTS)/6_final.spef ]; then \
+	  echo "TEST pnr.corners FAIL no finished layout with parasitics"; \
+	  echo "TEST pnr.nets FAIL no finished layout"; exit 1; fi
+	@echo "pnr-check: corners and nets of $(PNR_RESULTS)/6_final.odb, log $(PNR_DIR)/check.log"
+	@if $(PNR_FLOW) run RUN_SCRIPT=$(abspath tools/pnr_check.tcl) RUN_LOG_NAME_STEM=pnr_check > $(PNR_DIR)/check.log 2>&1; \
+	  then grep -E '^(pnr:|TEST )' $(PNR_DIR)/check.log; \
+	  else tail -n 20 $(PNR_DIR)/check.log; echo "TEST pnr.corners FAIL check stopped, see $(PNR_DIR)/check.log"; exit 1; fi
 
 # Equivalence of the synthesis netlist and the RTL
 EQCHECK ?= eqcheck
