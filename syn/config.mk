@@ -27,9 +27,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# The core holds 42 macros (about 13,900 um2, 20,700 um2 with halos) and
-# about 24,600 um2 of standard cells after synthesis, before the layout
-# adds its buffers.
+# The core holds 50 macros (about 14,600 um2, 22,200 um2 with halos) and
+# about 30,900 um2 of standard cells when placement starts, before the
+# layout adds its buffers. That is 56.8 % of the free core, close to the
+# 0.60 density, so more cells need a larger die or a higher density.
 export DIE_AREA = 0 0 280 280
 export CORE_AREA = 5 5 275 275
 export MACRO_PLACE_HALO = 2 2
