@@ -1,7 +1,7 @@
 Implementation flow
 ===================
 
-Ronda-LSU is synthesized as one block, ``rdl_top``, at the ASAP7 slow corner with a 400 MHz clock (2.5 ns on ``clk_i``). The 32 data and tag RAMs, the two predictor register files and the eight register files that hold the MDP index of the LQ and SQ entries are platform macros that synthesis treats as library cells, and each unit stays a module of its own in the netlist so that flops and area can be counted per unit. Eight instances sit on each chip, so flop count and area are tracked as closely as timing. The tool behind each step is listed in ``tools/README.rst``.
+Ronda-LSU is synthesized as one block, ``rdl_top``, at the ASAP7 slow corner with a 400 MHz clock (2.5 ns on ``clk_i``). The 40 data and tag RAMs, the two predictor register files and the eight register files that hold the MDP index of the LQ and SQ entries are platform macros that synthesis treats as library cells, and each unit stays a module of its own in the netlist so that flops and area can be counted per unit. Eight instances sit on each chip, so flop count and area are tracked as closely as timing. The tool behind each step is listed in ``tools/README.rst``.
 
 Running the flow
 ----------------
@@ -24,6 +24,8 @@ You run every step from the repository root. ``BUILD`` defaults to ``build``.
      - proves the synthesis netlist equal to the RTL
    * - ``make pnr``
      - placement and routing of the synthesis netlist with the settings in ``syn/config.mk``, into ``$(BUILD)/pnr``
+   * - ``make pnr-check``
+     - the slack of each corner and the routed nets of the finished layout, also run at the end of ``make pnr``
    * - ``make equiv-routed``
      - proves the routed netlist of ``make pnr`` equal to the RTL
    * - ``make gates-sim``
@@ -122,7 +124,7 @@ The summary ends with ``TEST`` lines. ``synth.reports`` fails, and ``make synth`
    * - ``synth.setup``
      - the estimate of the layout meets the clock
    * - ``synth.macros``
-     - there are exactly 16 ``fakeram_256x64``, 16 ``fakeram7_64x28`` and 8 ``fakeregfile_32x46``, and 2 ``fakeregfile_64x64`` once the predictor is built
+     - there are exactly 16 ``fakeram_256x64``, 24 ``fakeram7_64x28`` (a tag copy of eight ways for each of the three pipes) and 8 ``fakeregfile_32x46``, and 2 ``fakeregfile_64x64`` once the predictor is built
 
 .. list-table:: Flop guides
    :header-rows: 1
@@ -162,7 +164,7 @@ The summary ends with ``TEST`` lines. ``synth.reports`` fails, and ``make synth`
 Layout
 ------
 
-``syn/config.mk`` sets up the stock OpenROAD flow for the asap7 platform. It takes the synthesis netlist through ``SYNTH_NETLIST_FILES``, adds the LEF and Liberty files of the four macro types, and times the WC and BC corners with the macros in both. The block is taken whole, at full size. The die is 280 um square with a 5 um margin, and the placement density is 0.60. The 42 macros take about 13,900 um2, or 20,700 um2 with their 2 um halos, and the standard cells about 24,600 um2 after synthesis. ``make pnr`` prints the worst setup and hold slack, area, utilization and routing faults from the flow's metrics, and ends with ``TEST pnr.setup``, ``TEST pnr.hold`` and ``TEST pnr.routing``, which fail on negative slack, on routing faults and on a run that stopped before routing.
+``syn/config.mk`` sets up the stock OpenROAD flow for the asap7 platform. It takes the synthesis netlist through ``SYNTH_NETLIST_FILES``, adds the LEF and Liberty files of the four macro types, and times the WC and BC corners with the macros in both. The block is taken whole, at full size. The die is 280 um square with a 5 um margin, and the placement density is 0.60. The 50 macros take about 14,600 um2, or 22,200 um2 with their 2 um halos, and placement starts with about 30,900 um2 of standard cells. ``make pnr`` prints the worst setup and hold slack, area, utilization and routing faults from the flow's metrics, and ``TEST pnr.setup``, ``TEST pnr.hold`` and ``TEST pnr.routing``, which fail on negative slack, on routing faults and on a run that stopped before routing. The metrics give one slack over both corners, so a run to ``finish`` ends with ``make pnr-check``, which times the final layout with its extracted parasitics at each corner (``TEST pnr.corners``) and fails ``TEST pnr.nets`` when a signal net that joins two or more pins has no wire.
 
 Netlist checks
 --------------
@@ -189,8 +191,8 @@ Netlist checks
      - 6 each
      - tails with wrap bit
    * - ``lsu_core_wb_valid_o``
-     - 2
-     - writeback valid of each pipe
+     - 2 of 3
+     - writeback valid of pipes 0 and 1, because the testbench still declares two bits and so never reads the load pipe's valid
    * - ``lsu_core_retire_status_o``, ``ready_index`` (bits 19 to 14) and ``replay_valid`` (bit 13)
      - 7
      - retire status
@@ -211,30 +213,32 @@ The MDP index of every LQ and SQ entry (12 bits) is held in register files rathe
 Measured figures
 ----------------
 
-The figures below were measured on commit 5bd6ae3. ``make synth SYNTH_THREADS=4`` ran first, and ``make pnr PNR_CORES=4``, ``make equiv``, ``make gates-reset`` and ``make gates-sim`` then ran on its netlist. ``make equiv-routed`` ran on a copy of that layout. The synthesized sources of release 1.0 (``rtl/rdl_top.f``, every file it lists, and the constraints) are the same as those of 5bd6ae3, which you can check with ``sha256sum --check build/synth/sources.sha256`` after a ``make synth``.
+The figures below were measured on the three-pipe tree at commit ce6420e, whose synthesized sources (``rtl/rdl_top.f``, every file it lists, and the constraints) are those of the integrated RTL at a57affb. ``make synth SYNTH_THREADS=2`` ran first, and ``make equiv``, ``make pnr PNR_CORES=4``, ``make equiv-routed`` and ``make gates-reset`` then ran on its netlist and layout. ``make gates-sim`` stopped because its harness did not compile. ``make pnr-check`` came in with d72cb67 and ran on the same layout. A second ``make pnr`` on 161e3b1, which ends with that check, wrote the same routed netlist and figures in 12 minutes. The netlist checks printed the digest ``b2732e8070e905cd`` of ``sources.sha256``, which a ``make synth`` of the same sources gives again.
 
-.. list-table:: Synthesis (``make synth``)
+.. list-table:: Synthesis (``make synth`` on ce6420e)
    :header-rows: 1
    :widths: 40 60
 
    * - Figure
      - Value
    * - cells
-     - 216,131
+     - 246,250
    * - cell area, macros included
-     - 40,937 um2
+     - 45,286 um2
    * - flops
-     - 23,547 (budget 24,000)
+     - 23,914 (budget 24,000)
    * - latches
      - 0
    * - macros
-     - 16 ``fakeram_256x64``, 16 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
+     - 16 ``fakeram_256x64``, 24 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -262 ps, latest path from the DTLB tags ``u_tlb/u_entries.tag_q`` through the TAG stage of ``u_agu`` and the victim choice of ``u_dc`` into the PLRU bits ``u_dc/u_state.plru_q``, over six unit borders
+     - -106 ps, latest path in AG from the LQ barrier register ``u_lq/u_barrier.queued_sfence_valid_q`` through the LQ replay pick and the slot select of ``u_agu`` back into the park write of ``u_lq/u_entries.entry_addr_q``, over two unit borders
    * - worst slack, ideal clocks
-     - -568 ps, from the WB register ``u_agu/u_wb.wb_q`` through the SQ replay pick into ``u_sq/u_pick.issue_ptr_q``, where one WB bit drives the age compares of every load before any repair
+     - -394 ps, from the flush port register ``u_core.flush_valid_q`` through the SQ replay pick into ``u_sq/u_pick.issue_ptr_q``, where the flush valid drives 59 loads through one inverter before any repair
 
-.. list-table:: Flops by group (``make synth`` on 5bd6ae3)
+An earlier run on the same sources gave -111 ps by the estimate and the same flop count and ideal-clock slack. Against release 1.0 (5bd6ae3), the tree has 367 more flops, 8 more tag macros and 4,349 um2 more cell area.
+
+.. list-table:: Flops by group (``make synth`` on ce6420e)
    :header-rows: 1
    :widths: 60 20 20
 
@@ -245,19 +249,19 @@ The figures below were measured on commit 5bd6ae3. ``make synth SYNTH_THREADS=4`
      - 6,019
      - 6,300
    * - store queue
-     - 3,664
+     - 3,673
      - 3,800
    * - store buffer
-     - 2,712
+     - 2,720
      - 2,550
    * - MSHRs, fill and victim buffers
      - 2,006
      - 2,000
    * - TLB and PMP
-     - 3,155
+     - 3,244
      - 3,600
    * - cache state, PLRU and pipe registers
-     - 2,651
+     - 3,127
      - 2,500
    * - predictor
      - 307
@@ -266,15 +270,37 @@ The figures below were measured on commit 5bd6ae3. ``make synth SYNTH_THREADS=4`
      - 256
      - 600
    * - AGU, coherence and registered ports
-     - 2,777
+     - 2,562
      - 1,750
    * - total
-     - 23,547
+     - 23,914
      - 24,000
 
-Five groups are over their guides: the store buffer, the MSHRs, the cache state with the pipe registers, the predictor and the port group. The cache group holds the 1,764 flops of ``rdl_dc``, with the drain pipeline, and the 887 pipe registers of ``rdl_agu``. The port group holds the port registers of ``rdl_top`` (1,403 flops), 3 other flops of ``rdl_agu``, the coherence agent with its snoop line buffer (573) and the CSR block (798).
+Five groups are over their guides: the store buffer, the MSHRs, the cache state with the pipe registers, the predictor and the port group. The cache group holds the 1,806 flops of ``rdl_dc`` and the 1,321 pipe registers of ``rdl_agu``, which now stage three pipes. The port group holds the port registers of ``rdl_top`` (1,401 flops), 3 other flops of ``rdl_agu``, the coherence agent (359), which no longer has a snoop line buffer, and the CSR block (799).
 
-.. list-table:: Netlist checks and layout of 5bd6ae3
+.. list-table:: Ten worst setup paths, ideal clocks (``make synth`` on ce6420e)
+   :header-rows: 1
+   :widths: 10 18 24 24 24
+
+   * - Rank
+     - Slack
+     - Start
+     - End
+     - Stage and units
+   * - 1 to 6
+     - -394.2 to -384.5 ps
+     - ``u_core.flush_valid_q``
+     - ``u_sq/u_pick.issue_ptr_q``, bits 0 to 5
+     - SQ replay pick, made a cycle ahead of AG, in ``rdl_top`` and ``u_sq``
+   * - 7 to 10
+     - -358.3 to -347.9 ps
+     - ``u_lq/u_barrier.queued_sfence_valid_q``
+     - ``u_lq/u_entries.entry_addr_q`` of entries 30 and 21
+     - AG, through the LQ replay pick, the slot select of ``u_agu`` and the park write of ``u_lq``
+
+None of the ten ends in TAG. Endpoints in TAG appear further down ``paths_end.txt``, each reached from the same barrier register through AG. They are the TAG register ``u_agu/u_tag.g_yield_high.g_yield_low.high_older_q`` at -328.6 ps, the tag RAM inputs at -314.8 ps and ``u_dc/tag_set_tag_q`` at -288.6 ps. No path through the TAG logic itself (DTLB match, tag compare, bank arbitration) is among the 500 endpoints reported, whose slack goes down to -277.8 ps.
+
+.. list-table:: Netlist checks and layout of ce6420e
    :header-rows: 1
    :widths: 24 58 18
 
@@ -282,33 +308,36 @@ Five groups are over their guides: the store buffer, the MSHRs, the cache state 
      - Result
      - Make target
    * - equivalence
-     - equivalent, 42 macros compared at their pins, registers free, from reset, with a limit of 1,800 s
+     - equivalent, 50 macros compared at their pins, registers free, from reset, in 613 s with a limit of 1,800 s
      - ``make equiv``
    * - routed netlist equivalence
-     - equivalent, with the clock tree, hold and repair buffers proved as logic, 42 macros compared at their pins, registers free, from reset, in about 250 s with a limit of 1,800 s
+     - equivalent, with the clock tree, hold and repair buffers proved as logic, 50 macros compared at their pins, 23,447 registers against 23,914, from reset, in 301 s with a limit of 1,800 s
+     - ``make equiv-routed``
+   * - routed netlist with a planted fault
+     - not equivalent (exit 1) with an inverter in place of the output buffer of ``lsu_core_wb_valid_o[2]``, and the check named that output, in 1,203 s
      - ``make equiv-routed``
    * - netlist test
-     - ``rand_small`` (seed 21) passes in 5,209 cycles, 3,106 writebacks checked against the reference model
+     - failed before any test, because the harness does not compile on this tree (``dv/harness/main.cpp`` line 22 holds a line break inside a string). On a copy with that line mended and nothing else changed, ``rand_small`` (seed 21) passed in 5,175 cycles with 3,076 writebacks checked against the reference model.
      - ``make gates-sim``
    * - reset from unknown
-     - all 12 control outputs known in each of 200 cycles after reset, and the run without reset fails as it must
+     - all 12 control outputs known in each of 200 cycles after reset, and the run without reset fails as it must. The writeback valid of the load pipe is not among them.
      - ``make gates-reset``
    * - layout, setup
-     - +117.7 ps worst slack over the WC and BC corners, no negative slack
-     - ``make pnr``
+     - +98.0 ps at WC and +865.7 ps at BC
+     - ``make pnr-check``
    * - layout, hold
-     - +10.5 ps worst slack over both corners, no violation
-     - ``make pnr``
+     - +47.7 ps at WC and +11.2 ps at BC, after 8,038 hold buffers
+     - ``make pnr-check``
    * - layout, area
-     - 43,963 um2 of instances, 60.4 % of the core
+     - 48,829 um2 of instances, 67.1 % of the core
      - ``make pnr``
    * - layout, routing
-     - every net routed, 0 routing rule faults
-     - ``make pnr``
+     - 285,002 signal nets, each with a wire, 0 routing rule faults and 0 antenna faults
+     - ``make pnr``, ``make pnr-check``
 
-The layout meets the clock with margin where the synthesis estimate misses it. The estimate gives each border of a kept unit a guessed share of the period, and its latest path crosses six such borders, while the layout times the block as a whole.
+The layout kept the die, halo and density of ``syn/config.mk``. Placement started at 56.8 % utilization outside the macros against a density of 0.60, which the placer raised to 0.616, so more cells at this die size will need more area. The worst setup path of the layout is in TAG. It runs at WC from the DTLB register ``u_tlb/tag_asid_q`` through the DTLB match, the TAG stage of ``u_agu`` and logic of ``u_dc`` and ``u_mshr`` into the write data (``wd_in``) of a data bank macro, with 98 ps to spare. The estimate of synthesis misses the clock where the layout meets it, because the estimate gives each border of a kept unit a guessed share of the period, while the layout times the block as a whole.
 
-The netlist test and the equivalence job were seen to fail on a netlist of an older tree with two writeback bits swapped, and this was not repeated on 5bd6ae3. No routed netlist and no cell delays were simulated, and the reset check drives idle inputs only.
+No routed netlist and no cell delays were simulated, and the reset check drives idle inputs only.
 
 Timing
 ------
