@@ -191,8 +191,8 @@ Netlist checks
      - 6 each
      - tails with wrap bit
    * - ``lsu_core_wb_valid_o``
-     - 2 of 3
-     - writeback valid of pipes 0 and 1, because the testbench still declares two bits and so never reads the load pipe's valid
+     - 3
+     - writeback valid of the three pipes
    * - ``lsu_core_retire_status_o``, ``ready_index`` (bits 19 to 14) and ``replay_valid`` (bit 13)
      - 7
      - retire status

@@ -25,6 +25,7 @@ module rdl_top_reset_tb;
   localparam int unsigned ClusterReqWidth = 298;
   localparam int unsigned ClusterSrespWidth = 297;
   localparam int unsigned QueuePtrWidth = 6;
+  localparam int unsigned PipeCount = 3;
 
   // Machine mode, bare translation
   localparam logic [XlateCtxWidth-1:0] XlateIdle = {2'd3, 4'd0, 16'd0, 1'b0, 1'b0};
@@ -39,12 +40,12 @@ module rdl_top_reset_tb;
   logic lsu_core_dispatch_ready_o;
   logic [QueuePtrWidth-1:0] lsu_core_lq_tail_o;
   logic [QueuePtrWidth-1:0] lsu_core_sq_tail_o;
-  logic [1:0] core_lsu_addr_valid_i;
-  logic [2*AddrIssueWidth-1:0] core_lsu_addr_i;
+  logic [PipeCount-1:0] core_lsu_addr_valid_i;
+  logic [PipeCount*AddrIssueWidth-1:0] core_lsu_addr_i;
   logic core_lsu_data_valid_i;
   logic [DataIssueWidth-1:0] core_lsu_data_i;
-  logic [1:0] lsu_core_wb_valid_o;
-  logic [2*WritebackWidth-1:0] lsu_core_wb_o;
+  logic [PipeCount-1:0] lsu_core_wb_valid_o;
+  logic [PipeCount*WritebackWidth-1:0] lsu_core_wb_o;
   logic [1:0] core_lsu_retire_valid_i;
   logic [2*RetireOpWidth-1:0] core_lsu_retire_i;
   logic [RetireStatusWidth-1:0] lsu_core_retire_status_o;
