@@ -31,7 +31,7 @@ module rdl_mshr_tb;
   cluster_snoop_t coh_dc_snoop;
   logic coh_sb_resv_valid;
   line_addr_t coh_sb_resv_line;
-  line_data_t coh_top_sresp_data;
+  logic [BEAT_COUNT-1:0] coh_dc_snoop_data_wait;
 
   rdl_coh u_coh (
       .clk_i,
@@ -55,6 +55,7 @@ module rdl_mshr_tb;
       .dc_coh_snoop_result_valid_i(1'b0),
       .dc_coh_snoop_state_i(MESI_I),
       .dc_coh_snoop_data_i('0),
+      .coh_dc_snoop_data_wait_o(coh_dc_snoop_data_wait),
       .dc_coh_line_gone_valid_i(1'b0),
       .dc_coh_line_gone_i('0),
       .sb_coh_lr_valid_i(1'b0),
@@ -73,9 +74,7 @@ module rdl_mshr_tb;
       .coh_top_snoop_ready_o(coh_top_snoop_ready),
       .coh_top_sresp_valid_o(coh_top_sresp_valid),
       .coh_top_sresp_o(coh_top_sresp),
-      .top_coh_sresp_ready_i(top_coh_sresp_ready),
-      .coh_top_sresp_data_o(coh_top_sresp_data),
-      .top_coh_sresp_data_done_i(1'b0)
+      .top_coh_sresp_ready_i(top_coh_sresp_ready)
   );
 
   // Random numbers
@@ -337,6 +336,8 @@ module rdl_mshr_tb;
   cluster_req_t req_stalled_message;
   bit ack_stalled;
   cluster_sresp_t ack_stalled_message;
+  bit sresp_held;
+  cluster_sresp_t sresp_held_message;
 
   function automatic line_data_t memory_read(line_addr_t line);
     line_data_t value;
@@ -383,6 +384,7 @@ module rdl_mshr_tb;
     put_first_seen = 1'b0;
     req_stalled = 1'b0;
     ack_stalled = 1'b0;
+    sresp_held = 1'b0;
   endtask
 
   // Fill every way with a dirty line
@@ -1055,22 +1057,58 @@ module rdl_mshr_tb;
     end
   endtask
 
-  // Check the GrantAck channel
+  // Check the GrantAck channel and the snoop response register
   task automatic check_grant_acks();
-    cluster_sresp_t message = coh_top_sresp;
-    if (coh_top_sresp_valid != mshr_coh_grant_ack_valid || message != mshr_coh_grant_ack ||
-        coh_mshr_grant_ack_ready != top_coh_sresp_ready) begin
-      fail("snoop response channel is not passed straight through");
-    end
-    if (ack_stalled && (!coh_top_sresp_valid || message != ack_stalled_message)) begin
+    cluster_sresp_t message;
+
+    // Check that a stalled GrantAck holds at the MSHR
+    if (ack_stalled && (!mshr_coh_grant_ack_valid || mshr_coh_grant_ack != ack_stalled_message))
+    begin
       fail("GrantAck changed while stalled");
     end
-    ack_stalled = coh_top_sresp_valid && !top_coh_sresp_ready;
-    ack_stalled_message = message;
-    if (!(coh_top_sresp_valid && top_coh_sresp_ready)) begin
+    ack_stalled = mshr_coh_grant_ack_valid && !coh_mshr_grant_ack_ready;
+    ack_stalled_message = mshr_coh_grant_ack;
+
+    // Compare the port with the register model
+    if (coh_top_sresp_valid !== sresp_held) begin
+      fail($sformatf("snoop response port valid %0d, model register holds %0d",
+                     coh_top_sresp_valid, sresp_held));
+    end else if (sresp_held && coh_top_sresp != sresp_held_message) begin
+      fail($sformatf("snoop response port carries txn %0d line %h, model holds txn %0d line %h",
+                     coh_top_sresp.txn_id, coh_top_sresp.line_addr, sresp_held_message.txn_id,
+                     sresp_held_message.line_addr));
+    end
+
+    // No snoop is sent here, so only a held GrantAck may lower the ready
+    if (coh_mshr_grant_ack_ready !== !sresp_held) begin
+      fail($sformatf("GrantAck ready %0d while the model register holds %0d",
+                     coh_mshr_grant_ack_ready, sresp_held));
+    end
+
+    // Let the L2 take the held GrantAck. Match it by its line, because its MSHR may already
+    // have sent a new Get with the same txn id.
+    if (coh_top_sresp_valid && top_coh_sresp_ready) begin
+      last_progress = cycle;
+      message = coh_top_sresp;
+      if (message.op != SRESP_GRANT_ACK || !line_locked.exists(message.line_addr)) begin
+        fail($sformatf("GrantAck for line %h reached the L2 without a grant", message.line_addr));
+      end else begin
+        int id = message.txn_id;
+        line_locked.delete(message.line_addr);
+        if (id < MSHR_COUNT && l2_txn[id].valid && l2_txn[id].granted &&
+            l2_txn[id].line == message.line_addr) begin
+          l2_txn[id].valid = 1'b0;
+        end
+      end
+      sresp_held = 1'b0;
+    end
+
+    // Load a GrantAck that the agent accepts
+    if (!(mshr_coh_grant_ack_valid && coh_mshr_grant_ack_ready)) begin
       return;
     end
     last_progress = cycle;
+    message = mshr_coh_grant_ack;
     if (message.op != SRESP_GRANT_ACK || message.txn_id >= MSHR_COUNT) begin
       fail("snoop response that is not a GrantAck of an MSHR");
     end else begin
@@ -1080,9 +1118,9 @@ module rdl_mshr_tb;
         fail($sformatf("GrantAck for txn %0d line %h out of turn", id, message.line_addr));
       end
       model_mshr[id].acked = 1'b1;
-      line_locked.delete(message.line_addr);
-      l2_txn[id].valid = 1'b0;
     end
+    sresp_held = 1'b1;
+    sresp_held_message = message;
   endtask
 
   // Free MSHRs whose busy time and GrantAck are over
@@ -1246,7 +1284,8 @@ module rdl_mshr_tb;
         return 1'b0;
       end
     end
-    return (dirty_lines.size() == 0) && (cache_events.size() == 0) && !resp_presented;
+    return (dirty_lines.size() == 0) && (cache_events.size() == 0) && !resp_presented &&
+        !sresp_held;
   endfunction
 
   // Check that a written-back line stays in its victim entry until the PutAck, because the
@@ -1274,6 +1313,9 @@ module rdl_mshr_tb;
     end
     if (coh_top_snoop_ready) begin
       fail("snoop ready is high");
+    end
+    if (coh_dc_snoop_data_wait !== '0) begin
+      fail($sformatf("snoop data wait is %b with no SnpAckData in flight", coh_dc_snoop_data_wait));
     end
     fill_half_start = fill_half;
     check_exclusion();
@@ -1514,7 +1556,7 @@ module rdl_mshr_tb;
         rst_ni = 1'b1;
         #1;
         if (mshr_busy != '0 || mshr_coh_req_valid || mshr_dc_line_valid ||
-            mshr_coh_grant_ack_valid) begin
+            mshr_coh_grant_ack_valid || coh_top_sresp_valid || coh_dc_snoop_data_wait != '0) begin
           fail("unit not idle after reset");
         end
         last_progress = cycle;
