@@ -33,8 +33,6 @@ module rdl_tlb_walk
     output tlb_data_t fill_data_o
 );
 
-  localparam int unsigned PIPE_INDEX_WIDTH = $clog2(PIPE_COUNT);
-
   logic busy_q;
   logic req_valid_q;
   walk_req_t req_q;
@@ -43,18 +41,20 @@ module rdl_tlb_walk
   satp_mode_e walk_mode_q;
 
   logic start;
-  logic [PIPE_INDEX_WIDTH-1:0] pick;
+  logic [PIPE_COUNT-1:0] pick;
+  walk_req_t pick_req;
   logic response;
 
   // Start a walk for the lowest pipe that misses
   assign start = !busy_q && (|miss_i);
 
+  // Pick one-hot and read by AND-OR, so no index passes the last pipe
   always_comb begin
-    pick = '0;
-    for (int pipe = PIPE_COUNT - 1; pipe >= 0; pipe--) begin
-      if (miss_i[pipe]) begin
-        pick = PIPE_INDEX_WIDTH'(pipe);
-      end
+    pick = miss_i & ~(miss_i - PIPE_COUNT'(1));
+    pick_req = '0;
+    for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+      pick_req = pick_req | ({$bits(walk_req_t) {pick[pipe]}} &
+          walk_req_t'({miss_vpn_i[pipe], miss_store_i[pipe]}));
     end
   end
 
@@ -92,7 +92,7 @@ module rdl_tlb_walk
   // context change, and its answer then belongs to the old table.
   always_ff @(posedge clk_i) begin
     if (start) begin
-      req_q <= '{vpn: miss_vpn_i[pick], is_store: miss_store_i[pick]};
+      req_q <= pick_req;
       walk_asid_q <= ctx_asid_i;
       walk_mode_q <= ctx_mode_i;
     end
