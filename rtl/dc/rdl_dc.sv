@@ -131,6 +131,7 @@ module rdl_dc
   logic [PIPE_COUNT-1:0] tag_block_q;
   set_index_t [PIPE_COUNT-1:0] tag_set_tag_q;
   cache_tag_t [PIPE_COUNT-1:0][WAY_COUNT-1:0] tags_tag;
+  cache_tag_t [WAY_COUNT-1:0] side_tags;
   set_state_t [PIPE_COUNT-1:0] set_state_tag;
   way_mask_t [PIPE_COUNT-1:0] hit_ways_tag;
 
@@ -504,7 +505,10 @@ module rdl_dc
   assign dc_mshr_line_ready_o = line_slot_q;
   assign dc_mshr_line_done_o = line_done_q;
   assign dc_mshr_line_resp_valid_o = evict_resp_valid_q;
-  assign dc_mshr_line_resp_o.tag = tags_tag[side_copy_q][evict_resp_q.way];
+  // Read the side copy by a two-way select, since it is only ever pipe 0's or the load pipe's
+  assign side_tags = (side_copy_q == PIPE_INDEX_WIDTH'(LOAD_PIPE)) ? tags_tag[LOAD_PIPE] : tags_tag[0];
+
+  assign dc_mshr_line_resp_o.tag = side_tags[evict_resp_q.way];
   assign dc_mshr_line_resp_o.state = evict_resp_q.state;
   assign dc_mshr_line_resp_o.data = bank_read_data;
 
@@ -519,7 +523,7 @@ module rdl_dc
     hit_state = '0;
     for (int way = 0; way < WAY_COUNT; way++) begin
       snoop_hit_ways[way] = (state_q[snoop_set][way] != MESI_I) &&
-          (tags_tag[side_copy_q][way] == snoop_tag);
+          (side_tags[way] == snoop_tag);
       if (snoop_hit_ways[way]) begin
         hit_way |= way[WAY_INDEX_WIDTH-1:0];
         hit_state |= state_q[snoop_set][way];
@@ -571,7 +575,7 @@ module rdl_dc
   assign dc_top_line_gone_valid_o = snoop_inv_done ||
       (evict_resp_valid_q && (evict_resp_q.state != MESI_I));
   assign dc_top_line_gone_o = snoop_inv_done ? coh_dc_snoop_i.line_addr :
-      {tags_tag[side_copy_q][evict_resp_q.way], evict_set_q};
+      {side_tags[evict_resp_q.way], evict_set_q};
   assign dc_mshr_snoop_inv_valid_o = snoop_inv_done;
   assign dc_mshr_snoop_inv_line_o = coh_dc_snoop_i.line_addr;
 
