@@ -446,6 +446,10 @@ module rdl_agu_tb;
           sb_answer(fwd_q[pipe].paddr, fwd_q[pipe].byte_mask) : '0;
       mshr_agu_resp_data[pipe] = '{accepted: s_accept[pipe], id: s_mshr_id[pipe]};
     end
+  end
+
+  // Grant banks apart from the lookup answer, which the requests depend on
+  always_comb begin
     dc_agu_bank_grant_tag = bank_grants(agu_dc_bank_req_valid_tag, agu_dc_bank_req_tag, s_grant);
   end
 

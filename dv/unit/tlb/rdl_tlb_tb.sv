@@ -77,6 +77,7 @@ module rdl_tlb_tb;
   logic [15:0] csr_mdp_window;
   logic [15:0] csr_mdp_threshold;
   logic csr_mdp_clear;
+  logic csr_load_pipe_enable;
 
   rdl_tlb u_dut (
       .clk_i,
@@ -115,6 +116,7 @@ module rdl_tlb_tb;
       .csr_mdp_threshold_o(csr_mdp_threshold),
       .csr_mdp_clear_o(csr_mdp_clear),
       .mdp_csr_busy_i(1'b0),
+      .csr_top_load_pipe_enable_o(csr_load_pipe_enable),
       .csr_tlb_pmp_cfg_o(pmp_cfg),
       .csr_tlb_pmp_addr_o(pmp_addr)
   );
