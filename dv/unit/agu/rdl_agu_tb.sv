@@ -2442,7 +2442,8 @@ module rdl_agu_tb;
       clear_stimulus();
       t_lookup_valid = 3'($urandom);
       t_lookup_addr  = 144'({$urandom, $urandom, $urandom, $urandom, $urandom});
-      t_lookup_store = 3'($urandom);
+      // The load pipe never looks up a store
+      t_lookup_store = 3'($urandom) & {1'b0, {ADDR_PIPE_COUNT{1'b1}}};
       settle();
       // The address of a lookup shows in the cycle after it only
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
