@@ -446,6 +446,10 @@ module rdl_agu_tb;
           sb_answer(fwd_q[pipe].paddr, fwd_q[pipe].byte_mask) : '0;
       mshr_agu_resp_data[pipe] = '{accepted: s_accept[pipe], id: s_mshr_id[pipe]};
     end
+  end
+
+  // Grant banks apart from the lookup answer, which the requests depend on
+  always_comb begin
     dc_agu_bank_grant_tag = bank_grants(agu_dc_bank_req_valid_tag, agu_dc_bank_req_tag, s_grant);
   end
 
@@ -2438,7 +2442,8 @@ module rdl_agu_tb;
       clear_stimulus();
       t_lookup_valid = 3'($urandom);
       t_lookup_addr  = 144'({$urandom, $urandom, $urandom, $urandom, $urandom});
-      t_lookup_store = 3'($urandom);
+      // The load pipe never looks up a store
+      t_lookup_store = 3'($urandom) & {1'b0, {ADDR_PIPE_COUNT{1'b1}}};
       settle();
       // The address of a lookup shows in the cycle after it only
       for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
