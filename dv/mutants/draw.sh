@@ -2,7 +2,7 @@
 # Draw mutant lines
 set -euo pipefail
 
-usage="usage: draw.sh [-n COUNT] [-c CONTROL_COUNT] [-s SEED] [-t TABLE] [-u UNITS] [-o UNIT]... [-f FILE]..."
+usage="usage: draw.sh [-n COUNT] [-c CONTROL_COUNT] [-s SEED] [-t TABLE] [-u UNITS] [-o UNIT]... [-f FILE]... [-g REVISION]"
 
 here=$(cd "$(dirname "$0")" && pwd)
 count=30
@@ -13,7 +13,7 @@ units="$here/units.tsv"
 only=()
 python=${PYTHON:-python3}
 
-while getopts "n:c:s:t:u:o:f:" option; do
+while getopts "n:c:s:t:u:o:f:g:" option; do
   case "$option" in
     n) count=$OPTARG ;;
     c) control_count=$OPTARG ;;
@@ -22,6 +22,7 @@ while getopts "n:c:s:t:u:o:f:" option; do
     u) units=$OPTARG ;;
     o) only+=(--unit "$OPTARG") ;;
     f) only+=(--file "$OPTARG") ;;
+    g) only+=(--changed-since "$OPTARG") ;;
     *) echo "$usage" >&2; exit 2 ;;
   esac
 done

@@ -3,6 +3,7 @@
 
 import argparse
 import re
+import subprocess
 import sys
 from pathlib import Path
 
@@ -189,6 +190,16 @@ def declared_names(path):
     return set(re.findall(r"\b(\w+)\b", Path(path).read_text()))
 
 
+def changed_lines(path, revision):
+    """Numbers of the lines of path that were added or changed since revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], capture_output=True, text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff.stdout, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def command_candidates(args):
     """Print unit, file, line, class and target of every line with a fault."""
     taken = set()
@@ -207,7 +218,10 @@ def command_candidates(args):
         if args.file and path not in args.file:
             continue
         declared = declared_names(path)
+        changed = changed_lines(path, args.changed_since) if args.changed_since else None
         for number, raw in candidate_lines(path):
+            if changed is not None and number not in changed:
+                continue
             if (path, str(number)) in taken or not faults_for(raw, declared):
                 continue
             print(f"{unit}\t{path}\t{number}\t{line_class(strip_comment(raw))}\t{target}")
@@ -258,6 +272,7 @@ def main():
     candidates.add_argument("--table")
     candidates.add_argument("--unit", action="append")
     candidates.add_argument("--file", action="append")
+    candidates.add_argument("--changed-since", help="only lines added or changed since this git revision")
     emit = commands.add_parser("emit")
     emit.add_argument("--table", required=True)
     args = parser.parse_args()
