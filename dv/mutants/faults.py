@@ -234,6 +234,9 @@ def command_emit(args):
     used = {name: 0 for name in OPERATORS}
     if table.exists():
         for row in table.read_text().splitlines():
+            # Skip the ids of rows that left, which the header still names
+            for named in re.findall(r"\bm(\d{3})\b", row):
+                next_id = max(next_id, int(named) + 1)
             match = re.match(r"^m(\d+)\t", row)
             if match:
                 next_id = max(next_id, int(match.group(1)) + 1)
