@@ -1013,7 +1013,7 @@ The faults from ``lq_wrapped_first`` on in the LQ, every RCHK fault, ``alloc_lin
 Mutants
 -------
 
-Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/run.py`` applies it to a copy in ``$(BUILD)/mutants/<id>`` and runs the row's target there. A row passes (``TEST mutant.<id> PASS``) only when a test that passes on a clean copy fails on the mutant, and :doc:`flow` describes how rows are drawn and run. Every row must be killed except five, whose reasons ``dv/tests/known_failures.txt`` gives: m008 and m009 are equivalent by inspection, m057 and m062 are proved equivalent, and m030 is proved equivalent inside the LSU but not at the ports of ``rdl_mshr``. The killing test was recorded by ``run.py --record``, and its prefix names the target (``top.`` for ``test-top``, ``<unit>.`` for ``test-unit-<unit>``).
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each changes one RTL line, and ``dv/mutants/run.py`` applies it to a copy in ``$(BUILD)/mutants/<id>`` and runs the row's target there. A row passes (``TEST mutant.<id> PASS``) only when a test that passes on a clean copy fails on the mutant, and :doc:`flow` describes how rows are drawn and run. Every row must be killed except five, whose reasons ``dv/tests/known_failures.txt`` gives: m008 and m009 are equivalent by inspection, m057 and m062 are proved equivalent, and m030 is proved equivalent inside the LSU but not at the ports of ``rdl_mshr``. Rows m079 to m097 are the load pipe's share, drawn with the seed ``load-pipe`` from the lines changed since release 1.0 (``draw.sh -g``), with replacements for rows that did not build or whose lines were rewritten, as the header of the table says. The killing test was recorded by ``run.py --record``, and its prefix names the target (``top.`` for ``test-top``, ``<unit>.`` for ``test-unit-<unit>``).
 
 .. list-table::
    :header-rows: 1
@@ -1025,12 +1025,12 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - New text
      - Killing test
    * - m001
-     - ``agu/rdl_agu_slot.sv:449``
+     - ``agu/rdl_agu_slot.sv:486``
      - ``if (drain_first && !taken[DRAIN_PIPE] && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin``
      - ``if (drain_first || !taken[DRAIN_PIPE] && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin``
      - ``agu.load_to_use``
    * - m003
-     - ``agu/rdl_agu_wb.sv:82``
+     - ``agu/rdl_agu_wb.sv:84``
      - ``wb_load_valid_q  <= '0;``
      - ``wb_load_valid_q  <= '1;``
      - ``agu.load_to_use``
@@ -1053,14 +1053,14 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``mdp/rdl_mdp_read.sv:175``
      - ``defer_head_q <= '0;``
      - ``defer_head_q <= '1;``
-     - none (``test-unit-mdp``)
+     - none
    * - m009
-     - ``agu/rdl_agu_slot.sv:419``
+     - ``agu/rdl_agu_slot.sv:456``
      - ``vaddr: XLEN'({sb_agu_drain_ag_i.line_addr, {LINE_OFFSET_WIDTH{1'b0}}}),``
      - ``vaddr: XLEN'({sb_agu_drain_ag_i.line_addr, {LINE_OFFSET_WIDTH{1'b1}}}),``
-     - none (``test-unit-agu``)
+     - none
    * - m010
-     - ``agu/rdl_agu_slot.sv:563``
+     - ``agu/rdl_agu_slot.sv:612``
      - ``select_lq_any[pipe] |= select_lq[candidate][pipe];``
      - ``select_lq_any[pipe + 1] |= select_lq[candidate][pipe];``
      - ``agu.split_load``
@@ -1075,7 +1075,7 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``!(lq_state_complete(entry_state_i[entry]) ||``
      - ``lq.full_queue.seed1``
    * - m014
-     - ``mshr/rdl_mshr.sv:436``
+     - ``mshr/rdl_mshr.sv:446``
      - ``if (req_fire && !req_put && (req_mshr == mshr_id_t'(k))) begin``
      - ``if (req_fire && !req_put && (req_mshr != mshr_id_t'(k))) begin``
      - ``mshr.snoop_upgrade_same_cycle.seed3``
@@ -1085,7 +1085,7 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``miss_o = 1'b0;``
      - ``agu.flush``
    * - m016
-     - ``sq/rdl_sq.sv:647``
+     - ``sq/rdl_sq.sv:648``
      - ``color_q[i] <= '{valid: 1'b1, color: color_value};``
      - ``color_q[i + 1] <= '{valid: 1'b1, color: color_value};``
      - ``sq.random_traffic.seed1``
@@ -1100,9 +1100,9 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``for (int dw = 1; dw < LINE_DW_COUNT; dw++) begin``
      - ``sb.random_traffic.seed1``
    * - m019
-     - ``sq/rdl_sq.sv:266``
-     - ``for (int p = 0; p < PIPE_COUNT; p++) begin``
-     - ``for (int p = 1; p < PIPE_COUNT; p++) begin``
+     - ``sq/rdl_sq.sv:267``
+     - ``for (int p = 0; p < ADDR_PIPE_COUNT; p++) begin``
+     - ``for (int p = 1; p < ADDR_PIPE_COUNT; p++) begin``
      - ``sq.random_traffic.seed1``
    * - m021
      - ``mshr/rdl_mshr.sv:248``
@@ -1125,7 +1125,7 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``for (int pipe = 1; pipe < PIPE_COUNT; pipe++) begin``
      - ``lq.full_queue.seed1``
    * - m025
-     - ``lq/rdl_lq_issue.sv:119``
+     - ``lq/rdl_lq_issue.sv:135``
      - ``entry_issue[entry].info = entry_info_i[entry];``
      - ``entry_issue[entry + 1].info = entry_info_i[entry];``
      - ``lq.full_queue.seed1``
@@ -1148,7 +1148,7 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``mshr/rdl_mshr.sv:197``
      - ``evict_history_q <= '0;``
      - ``evict_history_q <= '1;``
-     - none (``test-unit-mshr``)
+     - none
    * - m031
      - ``sb/rdl_sb.sv:524``
      - ``if (!rst_ni) begin``
@@ -1160,7 +1160,7 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``request_stale = mshr_dc_line_valid_o && (line_op != LINE_EVICT) &&``
      - ``mshr.random_s1.seed81``
    * - m033
-     - ``top/rdl_top_csr.sv:72``
+     - ``top/rdl_top_csr.sv:79``
      - ``resp_d.error = 1'b1;``
      - ``resp_d.error = 1'b0;``
      - ``top.self_check``
@@ -1180,27 +1180,22 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``vaddr_given: slot_q.opcode.fence_pred[SFENCE_RS1_GIVEN + 1],``
      - ``sb.fences.seed1``
    * - m038
-     - ``coh/rdl_coh.sv:123``
+     - ``coh/rdl_coh.sv:129``
      - ``(lr_wait_q != LR_WAIT_WIDTH'(LR_WAIT_CYCLES));``
      - ``(lr_wait_q == LR_WAIT_WIDTH'(LR_WAIT_CYCLES));``
      - ``dc.snoop_resv.seed5``
    * - m039
-     - ``coh/rdl_coh.sv:140``
+     - ``coh/rdl_coh.sv:146``
      - ``if (pin_hold) begin``
      - ``if (!(pin_hold)) begin``
      - ``dc.snoop_pin.seed5``
-   * - m040
-     - ``coh/rdl_coh.sv:178``
-     - ``beat_q <= 1'b1;``
-     - ``beat_q <= 1'b0;``
-     - ``dc.snoop_states.seed5``
    * - m041
      - ``coh/rdl_coh_resv.sv:53``
      - ``window_q <= (timer_q != '0);``
      - ``window_q <= (timer_q == '0);``
      - ``dc.snoop_resv.seed5``
    * - m042
-     - ``tlb/rdl_tlb.sv:155``
+     - ``tlb/rdl_tlb.sv:172``
      - ``if (!rst_ni) begin``
      - ``if (!(!rst_ni)) begin``
      - ``tlb.pmp``
@@ -1220,17 +1215,17 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``entry_replay[entry] = !(entry_ordered[entry]) ?``
      - ``lq.full_queue.seed1``
    * - m046
-     - ``lq/rdl_lq_status.sv:147``
+     - ``lq/rdl_lq_status.sv:136``
      - ``if (not_ready_valid) begin``
      - ``if (!(not_ready_valid)) begin``
      - ``lq.full_queue.seed1``
    * - m047
-     - ``lq/rdl_lq_status.sv:174``
+     - ``lq/rdl_lq_status.sv:163``
      - ``store_index: entry_setter_i[entry],``
      - ``store_index: entry_setter_i[entry + 1],``
-     - ``lq.full_queue.seed1``
+     - ``lq.full_queue.seed2``
    * - m048
-     - ``lq/rdl_lq_status.sv:168``
+     - ``lq/rdl_lq_status.sv:157``
      - ``for (int entry = 0; entry < LQ_DEPTH; entry++) begin``
      - ``for (int entry = 1; entry < LQ_DEPTH; entry++) begin``
      - ``lq.random.seed1``
@@ -1260,10 +1255,10 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``if (negative != carry) begin``
      - ``agu.load_to_use``
    * - m057
-     - ``agu/rdl_agu_data.sv:315``
+     - ``agu/rdl_agu_data.sv:318``
      - ``merged.ordered = first.ordered && stage.ordered;``
      - ``merged.ordered = first.ordered || stage.ordered;``
-     - none (``test-unit-agu``)
+     - none
    * - m058
      - ``agu/rdl_agu_addr.sv:152``
      - ``return negative ? all_zero : only_low_clear;``
@@ -1288,9 +1283,9 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``lq/rdl_lq_entries.sv:368``
      - ``entry_ordered_q[entry] <= 1'b0;``
      - ``entry_ordered_q[entry + 1] <= 1'b0;``
-     - none (``test-unit-lq``)
+     - none
    * - m063
-     - ``lq/rdl_lq_cross.sv:144``
+     - ``lq/rdl_lq_cross.sv:139``
      - ``dispatched_valid_d = 1'b1;``
      - ``dispatched_valid_d = 1'b0;``
      - ``lq.full_queue.seed1``
@@ -1315,7 +1310,7 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``(lq_rchk_marked_i[e] || !lq_rchk_oldest_i[e]);``
      - ``rchk.random``
    * - m069
-     - ``agu/rdl_agu_wb.sv:67``
+     - ``agu/rdl_agu_wb.sv:69``
      - ``sb_wb_take[pipe] = 1'b1;``
      - ``sb_wb_take[pipe + 1] = 1'b1;``
      - ``agu.store_writeback``
@@ -1330,7 +1325,7 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``way_q[i + 1] <= agu_sb_drain_way_wb_i;``
      - ``sb.random_traffic.seed1``
    * - m072
-     - ``dc/rdl_dc.sv:453``
+     - ``dc/rdl_dc.sv:532``
      - ``snoop_hit = snoop_compare_q && (|snoop_hit_ways);``
      - ``snoop_hit = snoop_compare_q || (|snoop_hit_ways);``
      - ``dc.snoop_states.seed5``
@@ -1340,7 +1335,7 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``entry_wrap[i] = !(upper[i]) ? head.wrap : ~head.wrap;``
      - ``sq.random_traffic.seed1``
    * - m074
-     - ``sq/rdl_sq.sv:678``
+     - ``sq/rdl_sq.sv:679``
      - ``info_q[i] <= keep_info(alloc_info[i]);``
      - ``info_q[i + 1] <= keep_info(alloc_info[i]);``
      - ``sq.random_traffic.seed1``
@@ -1354,16 +1349,81 @@ Each row of ``dv/mutants/mutants.tsv`` changes one RTL line, and ``dv/mutants/ru
      - ``read_valid_q <= 1'b0;``
      - ``read_valid_q <= 1'b1;``
      - ``dc.drain_pipeline.seed1``
-   * - m077
-     - ``dc/rdl_dc.sv:447``
-     - ``(tags_tag[EVICT_TAG_COPY][way] == snoop_tag);``
-     - ``(tags_tag[EVICT_TAG_COPY][way] != snoop_tag);``
-     - ``dc.snoop_states.seed5``
    * - m078
-     - ``agu/rdl_agu_data.sv:85``
+     - ``agu/rdl_agu_data.sv:88``
      - ``if (tag_load_live_i[pipe] || tag_store_live_i[pipe] || ((pipe == DRAIN_PIPE) && tag_drain_valid_i)) begin``
      - ``if (tag_load_live_i[pipe] || tag_store_live_i[pipe] || ((pipe != DRAIN_PIPE) && tag_drain_valid_i)) begin``
      - ``agu.priority``
+   * - m079
+     - ``coh/rdl_coh.sv:176``
+     - ``beat_data = mshr_coh_victim_data_i[v][beat_index*BEAT_WIDTH+:BEAT_WIDTH];``
+     - ``beat_data = mshr_coh_victim_data_i[v + 1][beat_index*BEAT_WIDTH+:BEAT_WIDTH];``
+     - ``dc.snoop_victim.seed5``
+   * - m080
+     - ``dc/rdl_dc.sv:471``
+     - ``tag_block_d[side_copy_d] = 1'b1;``
+     - ``tag_block_d[side_copy_d + 1] = 1'b1;``
+     - ``dc.snoop_resv.seed5``
+   * - m082
+     - ``agu/rdl_agu_slot.sv:577``
+     - ``if (lq_agu_color_held_ag_i && (entered_count < SUSTAINED_OPS)) begin``
+     - ``if (lq_agu_color_held_ag_i || (entered_count < SUSTAINED_OPS)) begin``
+     - ``agu.load_to_use``
+   * - m083
+     - ``coh/rdl_coh.sv:196``
+     - ``sresp_valid_q <= 1'b1;``
+     - ``sresp_valid_q <= 1'b0;``
+     - ``dc.snoop_states.seed5``
+   * - m084
+     - ``dc/rdl_dc.sv:349``
+     - ``if ((other != pipe) && contend_tag[other] && !wins_tag[pipe][other] &&``
+     - ``if ((other == pipe) && contend_tag[other] && !wins_tag[pipe][other] &&``
+     - ``dc.snoop_drain.seed5``
+   * - m085
+     - ``mshr/rdl_mshr_alloc.sv:104``
+     - ``request_rank[p] = request_rank[p] + ALLOC_RANK_WIDTH'(request_new[q]);``
+     - ``request_rank[p + 1] = request_rank[p] + ALLOC_RANK_WIDTH'(request_new[q]);``
+     - ``mshr.single.seed12``
+   * - m086
+     - ``agu/rdl_agu_slot.sv:157``
+     - ``if (pipe < ADDR_PIPE_COUNT) begin : g_address``
+     - ``if (!(pipe < ADDR_PIPE_COUNT)) begin : g_address``
+     - ``agu.faults``
+   * - m087
+     - ``agu/rdl_agu_slot.sv:522``
+     - ``&& ((pipe < ADDR_PIPE_COUNT) || lq_replay_plain[candidate])) begin``
+     - ``|| ((pipe < ADDR_PIPE_COUNT) || lq_replay_plain[candidate])) begin``
+     - ``agu.load_to_use``
+   * - m089
+     - ``dc/rdl_dc.sv:330``
+     - ``contend_tag[pipe] = ((agu_dc_bank_hint_tag_i[pipe] & outside_busy_tag) == '0) &&``
+     - ``contend_tag[pipe] = ((agu_dc_bank_hint_tag_i[pipe] & outside_busy_tag) != '0) &&``
+     - ``dc.snoop_drain.seed5``
+   * - m091
+     - ``dc/rdl_dc_state.sv:70``
+     - ``set_touch[pipe] = plru_touch_i[pipe] && (plru_set_i[pipe] == set[SET_INDEX_WIDTH-1:0]);``
+     - ``set_touch[pipe] = plru_touch_i[pipe] && (plru_set_i[pipe] != set[SET_INDEX_WIDTH-1:0]);``
+     - ``dc.basic.seed1``
+   * - m092
+     - ``lq/rdl_lq_select.sv:54``
+     - ``result[bit_index] = count_add(shifted[bit_index-shift], shifted[bit_index]);``
+     - ``result[bit_index + 1] = count_add(shifted[bit_index-shift], shifted[bit_index]);``
+     - ``lq.full_queue.seed1``
+   * - m093
+     - ``dc/rdl_dc.sv:733``
+     - ``if (load_grant_tag[pipe]) begin``
+     - ``if (!(load_grant_tag[pipe])) begin``
+     - ``dc.basic.seed1``
+   * - m096
+     - ``dc/rdl_dc_state.sv:69``
+     - ``for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin``
+     - ``for (int pipe = 1; pipe < PIPE_COUNT; pipe++) begin``
+     - ``dc.basic.seed1``
+   * - m097
+     - ``dc/rdl_dc.sv:330``
+     - ``contend_tag[pipe] = ((agu_dc_bank_hint_tag_i[pipe] & outside_busy_tag) == '0) &&``
+     - ``contend_tag[pipe] = ((agu_dc_bank_hint_tag_i[pipe] & outside_busy_tag) != '0) &&``
+     - ``dc.snoop_drain.seed5``
 
 ``formal-mutant_m030`` runs a miter of ``rdl_mshr`` and a copy with the m030 row applied, both reset in the first cycle. A bounded run must find the difference at the ports two cycles after reset, where an upgrade in set 63 meets the mutant's history. The proof then closes with one added assumption, that no request claims a shared copy in the two cycles after reset, which holds because every line is invalid after reset. ``formal-mutant_m057`` proves that a second part and the held first part it merges with have equal ``ordered`` bits, so AND and OR agree. ``formal-mutant_m062`` proves that nothing reads entry 0's unreset ``ordered`` bit before its first write. Both first check with ``run.py --stale`` that the row still names its line.
 
