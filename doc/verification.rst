@@ -1,23 +1,23 @@
 Verification
 ============
 
-Each unit has a testbench, described on its unit page. The top-level testbench ``rdl_tb``, built by Verilator around ``rdl_top`` with assertions, runs single-core tests, kernel traces and cluster tests of up to four instances. Proofs cover the MSHRs, both queues, the store buffer and the retire check, and mutants show that the tests catch faults. ``make test`` runs all of it with coverage, and each run ends with one result line::
+Every unit has a testbench, described on its unit page. The top-level testbench ``rdl_tb`` is built by Verilator around ``rdl_top`` with assertions and runs single-core tests, kernel traces and cluster tests of up to four instances. Proofs cover the MSHRs, both queues, the store buffer and the retire check, and mutants show that the tests catch faults. ``make test`` runs all of it with coverage, and every run ends with one result line::
 
     TEST <group>.<name> PASS
     TEST <group>.<name> FAIL <reason>
 
-Tests that fail on the current design are listed with their reasons in ``dv/tests/known_failures*.txt``.
+``dv/tests/known_failures*.txt`` lists the tests that fail on the current design, with their reasons.
 
 Running the tests
 -----------------
 
-``make test-top`` builds the harness in ``build/dv`` and runs the lists ``dv/tests/top_tests*.txt``, two tests at a time (half the cores under ``make test``), each under a 600 s time-out, and the cycle watchdog catches a hang of the design. A test must finish within 150 s when run alone, because under ``make test`` it can take twice as long, and a longer test is split into list entries. Each log ends with ``WALL top.<name> <seconds> s``, and the summary of ``make test`` lists the ten longest tests. ``make test-kernels`` runs the kernel traces and ``make test-unit-<unit>`` one unit testbench. You can run one top-level test by hand::
+``make test-top`` builds the harness in ``build/dv`` and runs the lists ``dv/tests/top_tests*.txt`` two tests at a time (half the cores under ``make test``), each under a 600 s time-out. A test must finish within 150 s when run alone, because it can take twice as long under ``make test``, so longer tests are split into list entries. Each log ends with ``WALL top.<name> <seconds> s``, and the summary of ``make test`` lists the ten longest tests. ``make test-kernels`` runs the kernel traces and ``make test-unit-<unit>`` one unit testbench. You can run one top-level test by hand::
 
     build/dv/obj/rdl_tb rand_large --seed 31
     build/dv/obj/rdl_tb random_init --seed 91 +verilator+rand+reset+2 +verilator+seed+91
     build/dv/obj/rdl_tb kernel --trace build/kernels/quicksort.trace --name quicksort
 
-The options below help you to triage a failure, and ``test-top`` uses none of them.
+The options below help you triage a failure. ``test-top`` uses none of them.
 
 .. list-table::
    :header-rows: 1
@@ -36,50 +36,42 @@ The options below help you to triage a failure, and ``test-top`` uses none of th
    * - ``--as NAME``
      - changes the name on the result line
 
-A failed assertion gives its file and line on the result line. Measurements add ``MEASURE <name> <value> target <target>`` and kernels ``KERNEL <name> cycles <n> loads <n> flushes_per_1000_loads <x>``. ``dv/rdl_top_sim.f`` adds the memory models and bound checkers to ``rtl/rdl_top.f``. The harness is built with ``--x-assign unique --x-initial unique``, so ``+verilator+rand+reset+2`` gives a random initial state. You run one unit case by naming it, for example ``make test-unit-dc DC_UNIT_CASES=drain_victim_data`` or ``make test-unit-mshr MSHR_UNIT_RUNS=victim_hold:91``. :doc:`design_review` gives the tests of each reviewed case.
+A failed assertion gives its file and line on the result line. Measurements add ``MEASURE <name> <value> target <target>`` and kernels ``KERNEL <name> cycles <n> loads <n> flushes_per_1000_loads <x>``. The harness is built with ``--x-assign unique --x-initial unique``, so ``+verilator+rand+reset+2`` gives a random initial state. You run one unit case by naming it (``make test-unit-dc DC_UNIT_CASES=drain_victim_data``, ``make test-unit-mshr MSHR_UNIT_RUNS=victim_hold:91``). :doc:`design_review` gives the tests of each reviewed case.
 
 Top-level testbench
 -------------------
 
-The testbench holds three models, written from :doc:`interface`, that never read a value inside the design: a core model on the core ports, an L2 directory model on the cluster channels, and a reference model that gives the expected value of every load. Their sources are in ``dv/harness``.
+The testbench holds three models in ``dv/harness``, written from :doc:`interface` alone: a core model on the core ports, an L2 directory model on the cluster channels, and a reference model that gives the expected value of every load. ``dv/rdl_top_sim.f`` adds the memory models and bound checkers to ``rtl/rdl_top.f``.
 
-Each cycle the bench samples the outputs, applies the inputs the models compute and evaluates the design again before the edge, and an output that changes fails the test. It also checks that the tails equal the core model's after two idle cycles, that ``ready_index`` passes the LQ tail only in the cycle after a flush, and that each CSR response comes two cycles after its request and matches a register model. The random tests read the PMP registers in about one cycle in a hundred.
+An output that changes after the inputs of a cycle are applied fails the test. The bench also checks that the tails equal the core model's after two idle cycles, that ``ready_index`` passes the LQ tail only in the cycle after a flush, and that each CSR response comes two cycles after its request and matches a register model. The random tests read the PMP registers in about one cycle in a hundred.
 
 Core model
 ~~~~~~~~~~
 
-The core model dispatches an op stream in order, up to two a cycle, with its own tails and ROB tags, issues operands in random order from the cycle after dispatch, an operand whose producer is a load (``dep_base``, ``dep_data``) after that writeback, and retires by the interface rules. A full LQ shows ``ready_index`` as the head with the other wrap bit. It flushes on a trap, on a replay, at random points and after wrong-path bursts that must never change memory. ROB tags are reused, and half of the flushes come with a dispatch. An atomic or fence is committed by one retire slot naming all its entries, and nothing younger retires before its writeback. A directed test can force a flush at an op (``flushAt``) and fix operand delays (``addr_delay``, ``data_delay``). The translation context changes only while no op is in flight.
+The core model dispatches an op stream in order, up to two a cycle with reused ROB tags, issues operands in random order from the cycle after dispatch and retires by the interface rules. It flushes on traps, replays, random points and after wrong-path bursts, half of the flushes with a dispatch, and changes the translation context only while no op is in flight. A directed test can force a flush at an op (``flushAt``) and fix operand delays (``addr_delay``, ``data_delay``).
 
-Each ready address goes to a random free slot that may take it, slot 2 only for a plain load, and a load to slot 2 first in a share of the cycles (``load_slot_prob``, 0.3 by default). A test can ask for one slot (``preferred_slot``), keep to slots 0 and 1 (``address_slots``, or ``--address-slots 2`` for a whole run) or hold addresses until dispatch has run ahead (``holdAddresses``). The bench fails a test when slot 2 carries an SQ pointer or an entry that holds no plain load, or carries a writeback after the load pipe has been off for 16 cycles.
+Each ready address goes to a random free slot that may take it, and a plain load tries slot 2 first in a share of the cycles (``load_slot_prob``, 0.3 by default). A test can ask for one slot (``preferred_slot``), keep to slots 0 and 1 (``address_slots``, or ``--address-slots 2`` for a run) or hold addresses until dispatch has run ahead (``holdAddresses``). A test fails when slot 2 carries an SQ pointer or an entry without a plain load, or a writeback after the load pipe has been off for 16 cycles.
 
-The model reports a writeback of no live op, a second or early writeback, a wrong exception, cause or ``tval``, non-zero store data, a wrong load value and dispatch ready while fewer than two ops fit. For committed ops it reports a writeback before the commit, an exception after it, a replay naming the op, and a younger load or access written back before an ordering FENCE or an SFENCE.VMA.
+The model fails a test on a writeback, exception, cause, ``tval`` or load value that the interface does not allow for the op, on non-zero store data, and on dispatch ready while fewer than two ops fit. A committed op must not write back before its commit, take an exception after it or be named by a replay, and no younger load or access may write back before an ordering FENCE or an SFENCE.VMA.
 
 Reference model
 ~~~~~~~~~~~~~~~
 
-The reference model keeps the committed image, written at retire. A load is checked at writeback against that image overlaid with every older store in flight, wrong-path stores included (not behind a trapping op), and at retire against the image, and a kernel load against Spike too. Atomics perform on the image at their commit. An SC must fail without a reservation, to another line, or after a PutM of the reserved line or a Get for it without a shared copy. It must succeed when nothing can have evicted the line, and either outcome is accepted after a Get in the reserved set. A load behind an SC with an open outcome is checked at its retire only. Under translation the image is kept by physical address and every byte is translated through the page tables in it.
+The reference model keeps the committed image, written at retire, and atomics perform on it at their commit. A load is checked at writeback against that image overlaid with every older store in flight (wrong-path stores included, none behind a trapping op), at retire against the image, and in a kernel against Spike too. An SC must fail without a reservation, to another line, or after a PutM of the reserved line or a Get for it without a shared copy. Either outcome is accepted after a Get in the reserved set, and otherwise the SC must succeed. A load behind an SC with an open outcome is checked at its retire only. Under translation the image is kept by physical address.
 
-At the end of each test the bench waits for the LSU and the L2 to go idle, checks the tails and reads back every touched doubleword. Most random tests then load 16 lines into each of the 64 sets and compare the L2 memory with the image, so every committed store must have reached memory once and in order.
+Each test ends by waiting for the LSU and the L2 to go idle and reading back every touched doubleword. Most random tests then load 16 lines into each of the 64 sets and compare the L2 memory with the image, so every committed store must have reached memory once and in order.
 
 L2 model
 ~~~~~~~~
 
-The L2 model is an inclusive directory for up to four cores that serializes each line until its GrantAck. A lone reader gets GrantE, or GrantS in 30 % of the cases so that stores need upgrades (kernels and measurements always get GrantE). An upgrade from a listed sharer gets GrantM_CLEAN or GrantM at random. Every channel has random backpressure and every response a random delay. The model fails a test on:
+The L2 model is an inclusive directory for up to four cores that serializes each line until its GrantAck. A lone reader gets GrantE, or GrantS in 30 % of the cases so that stores need upgrades (kernels and measurements always get GrantE). An upgrade from a listed sharer gets GrantM_CLEAN or GrantM at random. Every channel has random backpressure and every response a random delay. The model fails a test on a request or snoop response withdrawn or changed while not taken, a Get ``txn_id`` outside 0 to 7 or a PutM one outside 8 to 9, a reused ``txn_id``, split PutM beats, a Get that the interface forbids, a GrantAck or snoop response without its cause, a line writable at one core while listed at another, and a stale PutM with one core unless the phantom requester was used.
 
-* a request or snoop response withdrawn or changed while not taken,
-* a Get ``txn_id`` outside 0 to 7, a PutM one outside 8 to 9, or a ``txn_id`` reused while its grant or PutAck is in flight,
-* PutM beats that are not consecutive transfers,
-* a Get for a line with an unacknowledged PutM or a grant in flight,
-* a GrantAck or snoop response without its grant or snoop,
-* a line writable at one core while listed at another,
-* a stale PutM with one core, unless the phantom requester was used.
-
-With several cores the model snoops the owner with SnpShared for a GetS and every other holder with SnpInv for a GetM, takes SnpAckData only from the owner with both beats, and drops a stale PutM. ``snoop_stall_prob`` holds snoops back, and ``grants_before_put_acks`` draws PutAck delays from 40 to 200 cycles. The single-core snoop tests use a phantom requester without a port, which takes a line as GetM and writes one doubleword. A reset of one core is handled as :doc:`interface` requires, and single-core tests then reload the reference image from the L2 memory.
+``snoop_stall_prob`` holds snoops back, and ``grants_before_put_acks`` draws PutAck delays from 40 to 200 cycles. The single-core snoop tests use a phantom requester without a port, which takes a line as GetM and writes one doubleword.
 
 Single-core tests
 -----------------
 
-These tests are in ``dv/tests/top_tests.txt`` and ``top_tests_core.txt``. The random tests use 600 to 4,000 ops and fail with ``never reached`` when the case they exist for did not happen. Every test fails on a design assertion, a harness exception, a missing result line, a cycle limit, or 5,000 cycles without a dispatch, writeback, retire or cluster transfer (20,000 under heavy backpressure and for kernels).
+These tests are listed in ``dv/tests/top_tests.txt`` and ``top_tests_core.txt``. The random tests use 600 to 4,000 ops and fail with ``never reached`` when their case did not happen. Every test fails on a design assertion, a harness exception, a missing result line, a cycle limit, or 5,000 cycles without a dispatch, writeback, retire or cluster transfer (20,000 under heavy backpressure and for kernels).
 
 .. list-table::
    :header-rows: 1
@@ -98,13 +90,13 @@ These tests are in ``dv/tests/top_tests.txt`` and ``top_tests_core.txt``. The ra
    * - ``csr``
      - every LSU CSR and invalid addresses against a register model
    * - ``load_to_use``, ``ops_per_cycle``
-     - a hit in every bank, issued alone on slot 0, 1 and 2, writes back four cycles after issue on the slot of its pipe (``MEASURE load_to_use_slot<n>``, and the worst as ``load_to_use``), and 10,000 bank-disjoint hits run at 1.9 ops per cycle or more
+     - a lone hit in every bank writes back four cycles after issue on each slot (``MEASURE load_to_use_slot<n>``, the worst as ``load_to_use``), and 10,000 bank-disjoint hits run at 1.9 ops per cycle or more
    * - ``load_burst``
-     - 30 hits to four lines with no store in the SQ, addresses held and then issued three a cycle, each group on three banks. The last writes back within 14 cycles of the first issue (``MEASURE load_burst``), and a group that did not go out in one cycle fails the test.
+     - 30 hits to four lines, held and then issued three a cycle on three banks, all written back within 14 cycles of the first issue (``MEASURE load_burst``)
    * - ``rand_load_slot``
-     - 3,000 random ops over 260 lines with heavy backpressure, flushes and wrong-path bursts, loads sent to slot 2 first in 70 % of the cycles. It needs 500 slot 2 addresses and 50 cycles with three.
+     - 3,000 random ops over 260 lines with heavy backpressure and flushes, loads to slot 2 first in 70 % of the cycles, needing 500 slot 2 addresses and 50 cycles with three
    * - ``rand_lsuctl_toggle``
-     - 4,000 random ops over 68 lines while about one cycle in 50 writes ``rdl_lsuctl`` to flip the load pipe. It needs 20 writes and 200 slot 2 addresses with the pipe on and with it off.
+     - 4,000 random ops over 68 lines, flipping the load pipe in about one cycle in 50, needing 20 writes and 200 slot 2 addresses with the pipe on and with it off
    * - ``forwarding``
      - full, inner and partial cover, several stores under one load, youngest store wins
    * - ``bank_conflict``
@@ -126,9 +118,9 @@ These tests are in ``dv/tests/top_tests.txt`` and ``top_tests_core.txt``. The ra
    * - ``getm_after_silent_evict``
      - GetM with ``holds_shared`` 0 after a silent eviction from S, and 1 from S
    * - ``dirty_victims_grants_first``
-     - every way dirty, then 576 misses holding all MSHRs and both victim entries. A PutAck is held back only when its random delay is long.
+     - every way dirty, then 576 misses holding all MSHRs and both victim entries
    * - ``coalesce_drain``
-     - 80 streams of overlapping stores into one line, split by the drain start at different points. The start is seen only through retire times, and ``sb.coalesce_start`` checks its offsets.
+     - 80 streams of overlapping stores into one line, split by the drain start at different points (``sb.coalesce_start`` checks the offsets)
    * - ``retire_with_flush``
      - 20 flushes in cycles retiring a store, 20 retiring a load, and one retiring two ops
 
@@ -154,7 +146,7 @@ Before a reset in traffic a test runs until ops are in flight and a Get waits, a
      - ops, a miss and a GetM
      - a snoop, taken in the second cycle and answered 6 cycles later with SnpAck
    * - ``reset_predicted_mode``
-     - ops, a miss and a GetM in basic (odd seed) or aggressive mode. Before the third reset, after its wait, ``0x103`` is written to ``rdl_mdpctl`` and reset asserted on the cycle of the 64-cycle clear that the seed selects, so any 64 consecutive seeds from an even one cover each cycle once. Nothing retires and no L2 response arrives between the write and the reset, and a read shows bit 8 set two cycles before a reset two or more cycles into the sweep.
+     - ops, a miss and a GetM in basic (odd seed) or aggressive mode. Before the third reset ``0x103`` is written to ``rdl_mdpctl`` and reset asserted on the cycle of the 64-cycle clear that the seed selects, so any 64 consecutive seeds from an even one cover each cycle once. A read shows bit 8 set two cycles before a reset two or more cycles into the sweep.
      - ``rdl_mdpctl`` read as ``0x100``, then 3,000 ops checked as in conservative mode
    * - ``drain_reset_mid_drain``
      - drains 1 to 16 cycles after their retire, and a missing store at the head
@@ -169,12 +161,12 @@ Before a reset in traffic a test runs until ops are in flight and a Get waits, a
 Measurements and stall accounting
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests are in ``dv/tests/top_tests_perfv.txt``, beside the two reset tests above. ``stall_accounting`` runs 4,000 random ops with flushes, misses and retire stalls (seeds 3, 4 and 5 in the three modes) and needs every stall class except ``empty``, ``operand``, ``commit``, ``ready_stale``, ``ready_check`` and ``unexplained``. ``store_streams`` prints ops per cycle of load and store patterns on lines in M without a target. ``ops_per_cycle_mixed`` runs 10,000 bank-disjoint hits, one op in three a store, at 1.9 ops per cycle or more.
+``dv/tests/top_tests_perfv.txt`` holds these tests and the two reset tests above. ``stall_accounting`` runs 4,000 random ops with flushes, misses and retire stalls (seeds 3, 4 and 5 in the three modes) and needs every stall class except ``empty``, ``operand``, ``commit``, ``ready_stale``, ``ready_check`` and ``unexplained``. ``store_streams`` prints ops per cycle of load and store patterns on lines in M without a target. ``ops_per_cycle_mixed`` runs 10,000 bank-disjoint hits, one op in three a store, at 1.9 ops per cycle or more.
 
 Progress of the oldest load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests (``top_tests_starve.txt``) check the progress of the oldest load against victims, pins and contested lines. Each bound is a sum of interface figures, and each test prints its longest wait as a ``MEASURE`` line.
+These tests (``top_tests_starve.txt``) bound the wait of the oldest load behind victims, pins and contested lines by a sum of interface figures, and each prints its longest wait as a ``MEASURE`` line.
 
 .. list-table::
    :header-rows: 1
@@ -184,13 +176,13 @@ These tests (``top_tests_starve.txt``) check the progress of the oldest load aga
      - Traffic and bound
      - Bound in cycles
    * - ``starve_oldest``
-     - 1,200 doubleword accesses over twelve lines of set 0, grants after 20 to 60 cycles, PutAcks after 40 to 200. The bound is five rounds of both victim entries (PutAck delay plus 16), two misses of 84 cycles, the 16-cycle pin and 32 of slack.
+     - 1,200 doubleword accesses over twelve lines of set 0, grants after 20 to 60 cycles, PutAcks after 40 to 200. Bound: five rounds of both victim entries (PutAck delay plus 16), two 84-cycle misses, the 16-cycle pin and 32 of slack.
      - 1,296
    * - ``starve_oldest_mixed``
      - 1 to 8 byte accesses, adding a GetM with a dirty victim for each of the 28 SQ and store buffer entries, and the interface count of a load behind a partly covering store (``oldest_counted_wait``)
      - 9,696, and 1,500 counted
    * - ``starve_cluster``
-     - four cores over ten shared lines of set 0 with snoops stalled 20 % of the time, and 200 snoops. Each load of core 0 retires within the ``starve_oldest`` bound plus one request of each other core (106-cycle snoop limit and a miss) and 64 cycles of its previous load.
+     - four cores over ten shared lines of set 0, snoops stalled 20 % of the time, 200 snoops. Bound: ``starve_oldest`` plus one request of each other core (106-cycle snoop limit and a miss), within 64 cycles of core 0's previous load.
      - 1,930
    * - ``starve_cluster_mixed``
      - 2, 4 and 8 byte accesses, with the 1,500-cycle count of core 0 started at its last retire, slightly stricter than the interface
@@ -199,7 +191,7 @@ These tests (``top_tests_starve.txt``) check the progress of the oldest load aga
 Retire check and predictor tests
 --------------------------------
 
-These tests (``tests_retire.cpp``) force the retire check cases from the ports. An older load misses to a new line and the round's store addresses wait about 40 cycles for it while the round's load hits, at once in a predicted mode because the table and global color are 0 after reset. Each op is checked against the reference model with and without the late stores. Odd seeds run basic mode and even seeds aggressive mode, and the collision tests aggressive mode.
+These tests (``tests_retire.cpp``) force the retire check cases from the ports. An older miss holds the round's store addresses about 40 cycles while the round's load hits, and each op is checked with and without the late stores. Odd seeds run basic mode and even seeds aggressive mode, and the collision tests run aggressive mode.
 
 .. list-table::
    :header-rows: 1
@@ -210,17 +202,17 @@ These tests (``tests_retire.cpp``) force the retire check cases from the ports. 
    * - ``retire_rewrite_match``
      - 24 rounds of a store rewriting equal bytes. No replay, and retire no earlier than the fourth cycle after the store's address writeback.
    * - ``retire_partial_mismatch``
-     - 24 rounds sharing one equal and one different byte in six placements. Replay named no earlier than the second cycle after the address writeback, never passed by ``ready_index``, one flush.
+     - 24 rounds sharing one equal and one different byte in six placements, with one replay named no earlier than the second cycle after the address writeback and never passed by ``ready_index``
    * - ``retire_pair_same_byte``
      - 24 rounds of two stores retiring together on a byte of the load, which replays exactly when the younger store's byte mismatches
    * - ``retire_store_then_load``
-     - 30 rounds. Equal bytes are passed exactly four cycles after the address writeback, a mismatch is named within four, and an ordered load retires in the store's cycle or the next.
+     - 30 rounds. Equal bytes pass four cycles after the address writeback, a mismatch is named within four, and an ordered load retires in the store's cycle or the next.
    * - ``mdp_alias_collision``, ``mdp_collision_observed``
      - a collision of a load and a store on one predictor index leaves the load's color 1, not the store's 3
    * - ``replay_low_after_flush``
      - ``replay_valid`` is low in the cycle after a replay flush
 
-The collision tests make entry J hold 3 and collide a store and a load on entry I. A load on J waits at least 12 cycles for the monitor (16 idle slots at two a cycle) to raise the global color to 3, and a write of ``0x40`` to ``rdl_mdpmon`` then stops it. Stores on J lower the global color to 2 and, after eight loads, to 0. A load on I beside the load on J must perform early, so entry I is below 3, and a load on I after the last lowering store must wait, so it is above 0. Every line is granted in S, each index has a predictor word of its own, and the observing load follows the replay by three cycles, because a read between the collision's two writes returns the store's value.
+In the collision tests a load on I must perform early beside a load on an entry J that holds 3 (so I is below 3), and must wait after stores on J have lowered the global color to 0 (so I is above 0). The observing load follows the replay by three cycles, because a read between the collision's two writes returns the store's value.
 
 Store check tests
 -----------------
@@ -272,12 +264,12 @@ These tests (``tests_atomic.cpp``) take the values of atomics from the reference
    * - ``atomic_random``
      - 3,000 ops with 12 % atomics and 3 % fences
    * - ``barrier_pair``
-     - 40 rounds of a barrier dispatched with a younger load issued at once. Seeds 501 to 503 (``top_tests_timing.txt``) run the three modes.
+     - 40 rounds of a barrier dispatched with a younger load issued at once, in the three modes on seeds 501 to 503 (``top_tests_timing.txt``)
 
 Translation, PMP and misaligned access tests
 --------------------------------------------
 
-These tests write their page tables into the L2 memory before reset, from 4 KB frames at ``0x0100_0000``, and PMP entry 15 grants everything. The walker model walks the committed image, takes a request when its random ready is high (60 % by default), answers after 2 to 24 cycles, reads PTEs as supervisor loads under PMP, and fails a test on a changed request, a second request before the response, or a request while the context does not translate.
+These tests write their page tables into the L2 memory before reset, from 4 KB frames at ``0x0100_0000``, and PMP entry 15 grants everything. The walker model walks the committed image, takes a request when its random ready is high (60 % by default), answers after 2 to 24 cycles and reads PTEs as supervisor loads under PMP. It fails a test on a changed request, a second request before the response, or a request while the context does not translate.
 
 .. list-table::
    :header-rows: 1
@@ -288,11 +280,11 @@ These tests write their page tables into the L2 memory before reset, from 4 KB f
    * - ``xlate_model``
      - the reference translation and PMP alone, including misaligned atomics and walker access faults
    * - ``rand_sv39``, ``rand_sv48``
-     - three address spaces with global pages, synonyms, wide leaves and more pages than the DTLB holds, switching ASID, privilege, SUM and MXR. It needs walks ending at every level, 100 walks and non-canonical, permission, A and D faults.
+     - three address spaces with global pages, synonyms, wide leaves and more pages than the DTLB holds, switching ASID, privilege, SUM and MXR, needing walks ending at every level, 100 walks and non-canonical, permission, A and D faults
    * - ``pmp_random``
      - three rounds of 16 random entries, a quarter locked, written and read back, then accesses in each privilege
    * - ``xlate_errors``
-     - one access for each kind of error. Loads from a page with D clear and an LR from a read-only page must not fault.
+     - one access for each kind of error, and no fault for loads from a page with D clear or an LR from a read-only page
    * - ``sfence_remap``, ``sfence_forms``, ``sfence_walk_in_flight``
      - a PTE rewritten before SFENCE.VMA (design review row 4), nine operand forms on a global and a non-global page, and a commit during a wrong-path walk of the old PTE
    * - ``misalign_random``, ``misalign_in_page``
@@ -310,12 +302,12 @@ These tests write their page tables into the L2 memory before reset, from 4 KB f
    * - ``split_hit_latency``
      - a split load hitting in both parts writes back five cycles after issue. The page-crossing latency is printed only.
    * - ``cluster_split_inv_first``, ``_second``
-     - MP with fences, where one part of the reader's split load is invalidated while the other waits, against the RVWMO outcomes
+     - MP with fences, one part of the reader's split load invalidated while the other waits
 
 Store buffer drain tests
 ------------------------
 
-These tests (``tests_drain.cpp``, ``top_tests_drain.txt``) exercise the drains beside the pipes. The drain start is not visible at the ports, so most sweep an event over the cycles after the retire of a store S to a line L. A snoop is placed by holding the snoop channel to the chosen offset (SnpShared from another core's load, SnpInv from the phantom requester), and an eviction by reloading seven lines of the set so that the PLRU points at L, which two control rounds with a load in place of S must confirm.
+The drain start is not visible at the ports, so most of these tests (``tests_drain.cpp``, ``top_tests_drain.txt``) sweep an event over the cycles after the retire of a store S to a line L. A snoop is placed by holding the snoop channel, and an eviction by reloading seven lines of the set so that the PLRU points at L, which two control rounds with a load in place of S confirm.
 
 .. list-table::
    :header-rows: 1
@@ -341,7 +333,7 @@ These tests (``tests_drain.cpp``, ``top_tests_drain.txt``) exercise the drains b
 Load pipe tests
 ---------------
 
-These directed tests (``tests_pipe2.cpp``, ``tests_pipe2_xlate.cpp``, and ``tests_pipe2_cluster.cpp`` on two cores of the cluster bench, listed in ``top_tests_pipe2.txt``) drive slot 2 and check the load pipe against :doc:`interface`. A round asks for an exact issue cycle and, for some ops, a slot. The core model picks slots at random, so a round is repeated with new PCs and lines until every op went out as asked, and fails after 80 attempts (40 in ``pipe2_snoop_stages``). Every attempt is checked for load values, and the round's own checks run on the attempt that was placed.
+These directed tests drive slot 2 (``tests_pipe2.cpp``, ``tests_pipe2_xlate.cpp``, and ``tests_pipe2_cluster.cpp`` on two cores of the cluster bench, listed in ``top_tests_pipe2.txt``). A round is repeated with new PCs and lines until every op issued in the cycle and slot it asked for, and fails after 80 attempts (40 in ``pipe2_snoop_stages``). Load values are checked on every attempt.
 
 .. list-table::
    :header-rows: 1
@@ -350,34 +342,34 @@ These directed tests (``tests_pipe2.cpp``, ``tests_pipe2_xlate.cpp``, and ``test
    * - Test
      - What it checks
    * - ``pipe2_bank_order``
-     - three hits in one cycle, one on each slot, in all six age orders, on one bank and on two (24 rounds). The oldest load of each bank writes back exactly 4 cycles after issue on its own slot, and every younger load on a bank an older load took writes back later.
+     - three hits in one cycle, one per slot, in all six age orders, on one bank and on two (24 rounds). The oldest load of each bank writes back 4 cycles after issue, and the younger loads on its bank later.
    * - ``pipe2_miss_merge``
-     - three misses to one new line in one cycle, in all six orders, send one GetS. Three misses to three new lines, with 3, 2, 1 and 0 MSHRs left free by older misses whose grants are held 200 cycles, send one GetS per line, no more new lines before the first grant than MSHRs were free, and never more than 8 Gets.
+     - three misses to one new line in one cycle, in all six orders, send one GetS. Three misses to three new lines, with 3, 2, 1 and 0 MSHRs free (grants held 200 cycles), send one GetS per line, no more before the first grant than MSHRs were free, and never more than 8 Gets.
    * - ``pipe2_fill_wakes_eight``
-     - eight loads of 1 to 8 bytes to one new line, three on slot 2, issued before the grant (6 rounds). One GetS is sent and no load writes back before the grant.
+     - eight loads of 1 to 8 bytes to one new line, three on slot 2, before the grant (6 rounds), send one GetS and write back after the grant
    * - ``pipe2_forward``
-     - a slot 2 load behind an older store or atomic to its bytes, with lines granted in S: full cover served without a second dispatch, partial cover written back after the store retires, data issued 25 cycles late, and an AMO or SC that writes back first. A load after its store retired, to a line whose upgrade is in flight, takes the store's bytes, at least once before the upgrade grant.
+     - a slot 2 load behind an older store or atomic to its bytes, lines in S: full cover, partial cover (written back after the store retires), data 25 cycles late, and an AMO or SC written back first. A load after its store retired, with the upgrade in flight, takes the store's bytes, at least once before the grant.
    * - ``pipe2_alias_offsets``
-     - a store address on slot 0 or 1 and a younger load on slot 2 to the same bytes, issued 3 cycles before to 3 after, in four shapes and basic and aggressive mode. The load retires its program-order value.
+     - a store address on slot 0 or 1 and a younger load on slot 2 to the same bytes, 3 cycles before to 3 after, four shapes, basic and aggressive mode, retiring the program-order value
    * - ``pipe2_flush_reset``
-     - a flush 0 to 5 cycles after a slot 2 hit, with a miss behind it, discards the load. After resets of 1 to 3 cycles, 1 to 4 cycles after a slot 2 issue, a load dispatched in the first cycle with ready high goes out on slot 2 in the next.
+     - a flush 0 to 5 cycles after a slot 2 hit, with a miss behind it, discards the load. After a 1 to 3 cycle reset 1 to 4 cycles after a slot 2 issue, a load dispatched in the first ready cycle issues on slot 2 in the next.
    * - ``pipe2_lsuctl_toggle``
-     - 1,500 loads and stores while ``rdl_lsuctl`` is flipped every 150 to 400 cycles with every bit written, and a read returns bit 0 only. While the pipe is off a slot 2 writeback must belong to a load issued before. It needs 20 slot 2 loads written back while off and 20 while on.
+     - 1,500 loads and stores while ``rdl_lsuctl`` is flipped every 150 to 400 cycles with every bit written, reads returning bit 0 only. A slot 2 writeback while off must belong to an earlier issue, and 20 are needed while off and 20 while on.
    * - ``pipe2_dtlb_miss``
-     - in Sv39 with walks of 20 to 30 cycles after an SFENCE.VMA, three loads in one cycle on three pages and on one page, and a slot 2 load to a new page six cycles into a walk. One walk at a time, three walks for three pages and one for one page, and no writeback before the first walk response.
+     - in Sv39 with 20 to 30 cycle walks after an SFENCE.VMA, three loads in one cycle on three pages or one, and a slot 2 load to a new page six cycles into a walk, giving one walk at a time, one per page, and no writeback before the first response
    * - ``pipe2_split_pages``
-     - split slot 2 loads across a page where either part is unmapped (cause 13), beyond the PA width or denied by PMP (cause 5), with ``tval`` at the faulting part's first byte, and four rounds of six page-crossing loads, four on slot 2 in consecutive cycles, that keep both side table entries in use and all retire
+     - split slot 2 loads across a page where either part is unmapped (cause 13), beyond the PA width or denied by PMP (cause 5), ``tval`` at the faulting part's first byte, and four rounds of six page-crossing loads, four on slot 2 in consecutive cycles, that fill the side table and all retire
    * - ``pipe2_snoop_stages``
-     - a line in M at core 0, a slot 2 load to it and a SnpInv, a SnpShared or an eviction placed 3 cycles before to 5 after the issue. Half the snoops must land at their offset and five evictions send PutM, and every set is swept at the end.
+     - a line in M at core 0, a slot 2 load to it and a SnpInv, SnpShared or eviction 3 cycles before to 5 after the issue. Half the snoops must land at their offset and five evictions send PutM.
    * - ``pipe2_snoop_backpressure``
-     - SnpAckData of a whole line with snoop response ready held low 0 to 5 cycles before beat 0 and between the beats in seven patterns. Both beats and the L2 memory carry core 0's bytes, and core 0's fills, serving slot 2 loads of another line, must see beats both close and three or more cycles apart.
+     - SnpAckData with snoop response ready held low 0 to 5 cycles before and between the beats in seven patterns, carrying core 0's bytes, while core 0's fills for slot 2 loads see beats both adjacent and three or more cycles apart
 
-The idle slot count of the port monitor with three pipes is checked by the unit cases ``agu.monitor`` and ``mdp.monitor_rate`` and by the kernels.
+The port monitor's idle slot count with three pipes is checked by the unit cases ``agu.monitor`` and ``mdp.monitor_rate`` and by the kernels.
 
 Kernels
 -------
 
-``rdl_tb kernel`` runs a trace of :doc:`kernels` in each mode, with the load pipe on and then off, and under translation. A run with the pipe off writes 0 to ``rdl_lsuctl`` before the first dispatch, and its figures carry ``_pipe_off`` after the mode. :doc:`kernels` gives the checks, ``kernel_load_pipe`` among them. Loads are checked against the reference model and the trace at writeback and retire, an SC must have Spike's outcome, and the run ends with the sweep. ``make test-kernels-xlate`` runs the traces under Sv39 and Sv48, and ``make test-kernel-atomics`` runs ``hash_update`` with AMOs. The core model is the four-wide core, without random stalls.
+``rdl_tb kernel`` runs a trace of :doc:`kernels` in each mode, with the load pipe on and then off (``rdl_lsuctl`` written to 0 before the first dispatch, figures marked ``_pipe_off``), and :doc:`kernels` gives the checks. An SC must have Spike's outcome. ``make test-kernels-xlate`` runs the traces under Sv39 and Sv48, and ``make test-kernel-atomics`` runs ``hash_update`` with AMOs. The core model is the four-wide core below, without random stalls.
 
 .. list-table::
    :header-rows: 1
@@ -398,12 +390,12 @@ Kernels
    * - Flush
      - a replay flushes from the named load, which dispatches again in the same cycle
 
-``core_model_rules`` (``top_tests_coremodel.txt``) runs the sequences of ``dv/tests/cases/core_model/`` against a stand-in LSU that writes back four cycles after the address, and fails when a count differs from the file's header: ``width`` (40 independent ALU ops) 12 cycles, ``latency`` (a chain of multiplies, a divide, an ALU op and a branch) 30, ``window`` (200 chained ALU ops and seven dependent divides) 216, ``mem_dispatch`` (six loads behind a divide, then two divides) 44 and ``mem_retire`` (five loads behind a divide) 29. Its slot cases check that six loads behind a divide issue three a cycle, that no store goes to slot 2, that 600 random ops use three slots in a cycle, and that the slot check catches every other op planted on slot 2. The drain sweeps keep the core model on slots 0 and 1, because their miss delays were set for two slots.
+``core_model_rules`` (``top_tests_coremodel.txt``) runs the sequences of ``dv/tests/cases/core_model/`` against a stand-in LSU that writes back four cycles after the address, and fails when a cycle count differs from the file's header: ``width`` 12, ``latency`` 30, ``window`` 216, ``mem_dispatch`` 44 and ``mem_retire`` 29. Its slot cases check that six loads behind a divide issue three a cycle, that no store goes to slot 2, that 600 random ops use three slots in a cycle, and that the slot check catches every other op planted on slot 2. The drain sweeps keep the core model on slots 0 and 1, because their miss delays were set for two slots.
 
 Stall counters
 ~~~~~~~~~~~~~~
 
-The core model puts every cycle into one class. A flush cycle is ``flush``, and a cycle that used every retire slot (four instructions in a kernel) is ``bandwidth``. Any other cycle takes the oldest op still unretired after that cycle's retire and goes to the first row that applies. A kernel run or ``stall_accounting`` fails when the classes do not add up to the cycle count or ``unexplained`` is not zero.
+The core model puts every cycle into one class. A flush cycle is ``flush``, and a cycle that used every retire slot (four instructions in a kernel) is ``bandwidth``. Any other cycle takes the oldest op still unretired after that cycle's retire and goes to the first row below that applies. A kernel run or ``stall_accounting`` fails when the classes do not add up to the cycle count or ``unexplained`` is not zero.
 
 .. list-table::
    :header-rows: 1
@@ -430,12 +422,12 @@ The core model puts every cycle into one class. A flush cycle is ``flush``, and 
    * - ``execute``
      - is a kernel instruction other than a memory op without its result
 
-Each run also counts dispatch stalls (``wanted``, ``lq_full`` and ``sq_full`` with fewer than two free entries in the core model's count, ``*_near_full`` with fewer than six, ``other``), slots in use, replays (``stale``, ``matched``, ``unwritten``), refetched ops, early loads, operand and data waits, and in kernels the instructions, IPC, window-full, ready-low and third-memory-op stalls. A kernel run prints them without a target on the lines ``MEASURE <name>_retire_stalls``, ``_dispatch_stalls``, ``_slots``, ``_replays``, ``_waits`` and ``_core``.
+A kernel run also prints dispatch stalls (``lq_full`` and ``sq_full`` with fewer than two free entries, ``*_near_full`` with fewer than six), slots, replays, early loads and waits without a target on the lines ``MEASURE <name>_retire_stalls``, ``_dispatch_stalls``, ``_slots``, ``_replays``, ``_waits`` and ``_core``.
 
 Cluster tests
 -------------
 
-The cluster tests (``top_tests_cluster.txt``, and ``top_tests_atomv.txt`` for atomics and fences) run one, two or four ``rdl_top`` instances on one L2 model, each with a core model whose value checks the cluster checker replaces. Memory starts at zero, and every store is aligned, two, four or eight bytes long, and writes a 16-bit store id into each halfword, wrong-path stores included, so a value showing a wrong-path id is an error.
+The cluster tests (``top_tests_cluster.txt``, and ``top_tests_atomv.txt`` for atomics and fences) run one, two or four ``rdl_top`` instances on one L2 model, each with a core model whose value checks are replaced by the cluster checker. Memory starts at zero. Every store is aligned, two, four or eight bytes long, and writes a 16-bit store id into each halfword, wrong-path stores included, so a value showing a wrong-path id is an error.
 
 .. list-table::
    :header-rows: 1
@@ -459,7 +451,7 @@ Every test ends by loading 16 other lines into each used set on every core, repe
 Litmus tests
 ~~~~~~~~~~~~
 
-A litmus test runs one shape many times, threads on random cores and each variable a doubleword on one of a few lines. Two thirds of the iterations start the cores within 63 cycles of each other and the rest 250 apart, and one core reads the final values after 24 quiet cycles. The outcome must be one that the model in ``cluster_litmus.cpp`` allows, which enumerates every SC result, read-from choice and coherence order and keeps those that satisfy coherence, atomicity and RVWMO preserved program order rules 1 to 8, and gives the serial (one thread after another) outcomes.
+A litmus test runs one shape many times, with threads on random cores and each variable a doubleword on one of a few lines. Two thirds of the iterations start the cores within 63 cycles of each other and the rest 250 apart. The outcome must be one that the RVWMO model in ``cluster_litmus.cpp`` allows (coherence, atomicity and preserved program order rules 1 to 8).
 
 .. list-table::
    :header-rows: 1
@@ -496,14 +488,14 @@ A litmus test runs one shape many times, threads on random cores and each variab
    * - SB+swap.aqrl
      - ``amoswap.aqrl x; ld y`` and ``amoswap.aqrl y; ld x``
 
-An AMO is an ``amoswap.d`` with its own store id, and either result of an SC is accepted. ``cluster_litmus_fences`` runs MP (``fence w,w``, ``fence r,r``), SB (``fence rw,rw``), LB (``fence r,w``), IRIW (``fence r,r``), WRC (``fence rw,rw``, ``fence r,r``) and 2+2W (``fence w,w``), 60 iterations each. ``cluster_litmus_mix`` (seed 350), ``_fence_mix`` (418), ``_atomic_mix`` (419) and ``_atomic_mix_2`` (420) draw 20 shapes from the seed and run each for 30 iterations, listed as five entries of four shapes (``_part1`` to ``_part5``), because a whole mix takes over 150 s. ``--shapes FIRST COUNT`` selects a part (``--seed 419 --shapes 8 4``), whose earlier shapes are drawn but not run, so each part runs exactly what a whole run has, from a fresh cluster. Every litmus test requires every serial outcome of the named shapes (200 or 150 iterations), two serial outcomes (or the only one) of the other shapes, and the relaxed outcome of SB, the only relaxation the interface lets a core show.
+An AMO is an ``amoswap.d`` with its own store id, and either result of an SC is accepted. ``cluster_litmus_fences`` runs MP (``fence w,w``, ``fence r,r``), SB (``fence rw,rw``), LB (``fence r,w``), IRIW (``fence r,r``), WRC (``fence rw,rw``, ``fence r,r``) and 2+2W (``fence w,w``), 60 iterations each. ``cluster_litmus_mix`` (seed 350), ``_fence_mix`` (418), ``_atomic_mix`` (419) and ``_atomic_mix_2`` (420) draw 20 shapes from the seed and run each for 30 iterations, listed as five parts of four shapes (``_part1`` to ``_part5``, selected by ``--shapes FIRST COUNT``) because a whole mix takes over 150 s. Every litmus test requires every serial outcome of the named shapes (200 or 150 iterations), two serial outcomes (or the only one) of the other shapes, and the relaxed outcome of SB, the only relaxation the interface lets a core show.
 
 Atomics and locks in the cluster
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cluster checker stands in for the reference model. An ``amoswap`` joins the store it read to its own, and a successful SC its store to the one its LR read, so a foreign store between them makes a cycle. Atomic ids are registered at the commit, a failed SC's value must never be seen, and lines of counts or lock flags can be left out of the id checks. The SC result is judged from its core's ports: it must fail without an LR, to another line, or after a SnpInv answer or PutM of the line between the LR's writeback and the SC's commit. It may fail after such an event, a Get of another line of the set, or a Get of the line without ``holds_shared``, between the LR's commit and the SC's writeback. Otherwise it must succeed.
+The cluster checker stands in for the reference model. An ``amoswap`` and a successful SC join their store to the one they read, so a foreign store between them makes a cycle, and a failed SC's value must never be seen. Lines of counts or lock flags can be left out of the id checks. An SC must fail without an LR, to another line, or after a SnpInv answer or PutM of the line between the LR's writeback and the SC's commit. It may also fail after a Get of another line of the set, or of the line without ``holds_shared``, between the LR's commit and the SC's writeback. Otherwise it must succeed.
 
-The lock tests append each op only when the result it depends on has retired: ``lr.w.aq`` until zero, ``sc.w`` of the core number plus one, loads of a counter and a data doubleword, stores of a new id and the counter plus one, and a release by ``fence rw,w`` and ``sw`` or by ``amoswap.w.rl``. The n-th section must read n and the id of section n-1. In a quarter of the passes the SC's data is delayed 100 to 159 cycles, past the LR hold, and each lock test must see a failed SC and a snoop held over 8 cycles. Each core must finish within a bound from the figures below on a quiet L2 (1 to 4 cycles a message), and prints ``MEASURE <test>_core_cycles_max``.
+In the lock tests the n-th critical section must read n and the id of section n-1, and the lock is released by ``fence rw,w`` and ``sw`` or by ``amoswap.w.rl``. In a quarter of the passes the SC's data is delayed 100 to 159 cycles, past the LR hold, and each lock test must see a failed SC and a snoop held over 8 cycles. Each core must finish within a bound built from the figures below on a quiet L2 (1 to 4 cycles a message), and prints ``MEASURE <test>_core_cycles_max``.
 
 .. list-table::
    :header-rows: 1
@@ -536,7 +528,7 @@ The lock tests append each op only when the result it depends on has retired: ``
 Reset of one core
 ~~~~~~~~~~~~~~~~~
 
-``cluster_reset_one_core`` resets one core (seed modulo 4) six times while three others run. Between resets the core writes a line of its own, fences, evicts it with sixteen loads and loads lines it never writes, so it holds no dirty line at the reset. Alternate resets wait for a snoop to the core or a Get of it. The test needs ops in flight at every reset, a Get and a snoop at one reset each, dispatch in the first cycle with ready high (not before the 66th) and other cores retiring meanwhile.
+``cluster_reset_one_core`` resets one core (seed modulo 4) six times while three others run. The core holds no dirty line at a reset, and alternate resets wait for a snoop to the core or a Get of it. The test needs ops in flight at every reset, a Get and a snoop at one reset each, dispatch in the first cycle with ready high (not before the 66th) and other cores retiring meanwhile.
 
 Cluster test list
 ~~~~~~~~~~~~~~~~~
@@ -556,7 +548,7 @@ Cluster test list
    * - ``cluster_random_shared``, ``_backpressure``
      - shared and contested lines with 100 snoops, and with 70 % backpressure
    * - ``cluster_random_lsuctl``
-     - four cores on shared lines with flushes, each flipping its load pipe in about one cycle in 100, with 40 writes, 200 slot 2 addresses while a pipe is off and 100 snoops
+     - four cores on shared lines with flushes, each flipping its load pipe in about one cycle in 100 (40 writes, 200 slot 2 addresses while off, 100 snoops)
    * - ``cluster_inv_mshr_load``
      - a SnpInv meeting an upgrade in flight and a performed load, which replays
    * - ``cluster_snoop_drain``, ``_victim``, ``_fill_pin``
@@ -574,26 +566,26 @@ Cluster test list
    * - ``cluster_lr_spin_release``
      - a release seen by an LR spin within 330 cycles
    * - ``cluster_sc_after_flush_snoop``
-     - an SC flushed around a snoop to its line must fail, a kept SC may do either, and without a snoop it must succeed
+     - an SC flushed around a snoop to its line fails, a kept SC may do either, and without a snoop it succeeds
    * - ``cluster_litmus_*``, ``cluster_reset_one_core``
      - see above
 
 Line and branch coverage
 ------------------------
 
-Every harness and unit testbench of ``make test`` is built with ``--coverage-line`` and writes its data through ``dv/coverage/run_one.sh``. ``make coverage-report`` then merges it, applies ``dv/coverage/exclusions.txt``, prints the figures per folder of ``rtl/`` and ends with::
+Every harness and unit testbench of ``make test`` is built with ``--coverage-line`` and writes its data through ``dv/coverage/run_one.sh``. ``make coverage-report`` merges the data, applies ``dv/coverage/exclusions.txt``, prints the figures per folder of ``rtl/`` and ends with::
 
     TEST coverage.exclusions PASS <rows> rows
     TEST coverage.lines PASS <percent> target 90
     TEST coverage.branches PASS <percent> target 90
     TEST coverage.cover_points PASS <count> points hit
 
-The percentages are truncated to one decimal, and holes go to ``$(BUILD)/coverage/holes.txt``. ``make coverage`` runs the top-level, kernel and unit targets alone, and ``COVERAGE=0`` builds without counters. Verilator places points only on procedural blocks, statement runs, case items and both sides of each procedural ``if`` and ``?:``, about three in ten lines. Continuous assignments, the terms of an expression, ``rtl/models``, ``rtl/assert`` and ``rtl/pkg/rdl_pkg.sv`` carry none. The exclusion list is empty, and a row may only ever remove code that no test can reach.
+The percentages are truncated to one decimal, and the holes are written to ``$(BUILD)/coverage/holes.txt``. ``make coverage`` runs the top-level, kernel and unit targets alone, and ``COVERAGE=0`` builds without counters. Verilator places points on about three lines in ten, and none on continuous assignments, ``rtl/models``, ``rtl/assert`` or ``rtl/pkg/rdl_pkg.sv``. The exclusion list is empty, and a row may only remove code that no test can reach.
 
 Cover points
 ~~~~~~~~~~~~
 
-A cover point is an event that a top-level test must reach for its stimulus to have done its job. ``dv/coverage/cover_points.tsv`` gives each point's test and the log pattern of its count, and ``dv/coverage/cover_points.py`` reads the logs of the last ``test-top`` run and prints ``COVER <point> <count> (<test>)``. A point fails when its count is zero, its log is missing, stale or without a count, or it is named in only one of the table below and ``cover_points.tsv``.
+A cover point is an event that a top-level test must reach for its stimulus to have done its job. ``dv/coverage/cover_points.tsv`` gives each point's test and the log pattern of its count. ``dv/coverage/cover_points.py`` reads the logs of the last ``test-top`` run and prints ``COVER <point> <count> (<test>)``. A point fails when its count is zero, when its log is missing, stale or without a count, or when only one of the table below and ``cover_points.tsv`` names it.
 
 .. list-table::
    :header-rows: 1
@@ -714,7 +706,7 @@ A cover point is an event that a top-level test must reach for its stimulus to h
 Formal proofs
 -------------
 
-The proofs run SymbiYosys by k-induction on each unit's own RTL, from ``dv/formal/<unit>/formal.mk`` into ``$(BUILD)/formal_<unit>``. A target prints ``TEST formal.<proof> PASS`` only when the proof closes by induction and every cover is reached. The harnesses give each assumption its reason and read internal registers by name, so they must follow changes to them. Each ``-faults`` target plants the faults of its table in a copy of the source (``dv/formal/plant_fault.py``) and passes when the proof fails on each.
+The proofs run SymbiYosys by k-induction on each unit's own RTL, from ``dv/formal/<unit>/formal.mk`` into ``$(BUILD)/formal_<unit>``. A target prints ``TEST formal.<proof> PASS`` only when the proof closes by induction and every cover is reached. The harnesses read internal registers by name and must follow changes to them. Each ``-faults`` target plants the faults of its table in a copy of the source (``dv/formal/plant_fault.py``) and passes when the proof fails on every one.
 
 .. list-table::
    :header-rows: 1
@@ -784,14 +776,14 @@ MSHRs
    * - One line operation
      - once the cache takes a line operation, ``mshr_dc_line_valid_o`` stays low until its eviction response or done pulse
 
-The harness follows one cache slot (a set and way the solver picks) through evictions, fills, upgrades and drains, with its contents of one to three cycles earlier as the pipes' tag reads, and one dirty eviction of it to its PutAck. It assumes reset in the first cycle, eviction responses and done pulses only for taken operations, victim answers and eviction responses that match the slot, pipe requests consistent with the slot (an upgrade found its line there in S two cycles earlier), and well-formed cluster responses (a grant only for a Get in flight, GrantM_CLEAN only for an upgrade, beats in order, a PutAck after both PutM beats). About 60 helper assertions close the induction. The line data feeds no assertion and is dropped from the proof.
+The harness follows one cache slot (a set and way the solver picks) and one dirty eviction of it to its PutAck. It assumes reset in the first cycle, responses only for taken operations, pipe requests consistent with the slot and well-formed cluster responses. The line data is dropped from the proof.
 
-The proof drives three requesting pipes and also proves that at most two entries are allocated in a cycle. The cover run reaches two allocations in one cycle, three pipes missing on one new line with pipe 2 accepted, a third new line refused while more than two entries are free, a merge, an upgrade and the second PutM beat of the followed line, and ``formal-mshr-cover-deep`` (depth 13) a new miss for that line while its dirty copy is still in a victim entry. ``formal-mshr-faults`` plants ``merge_skips_line_compare``, ``pipes_skip_same_line`` (a pipe sharing a lower pipe's line allocates its own entry), ``pipe1_gets_own_id`` (it is answered with its own free id), ``same_line_skips_pipe0`` and ``third_line_takes_second`` (seen only with a third requester), ``get_ignores_victims``, ``read_hold_skipped``, ``victim_freed_at_put`` and ``line_op_ignores_busy`` (``dv/formal/mshr/plant_fault.py``). The proof covers safety only, holds the snoop inputs low and assumes one LSU.
+The proof drives three requesting pipes and also proves that at most two entries are allocated in a cycle. The cover run reaches two allocations in one cycle, three pipes missing on one new line with pipe 2 accepted, a third new line refused while more than two entries are free, a merge, an upgrade and the second PutM beat. ``formal-mshr-cover-deep`` (depth 13) reaches a new miss for the followed line while its dirty copy is still in a victim entry. ``formal-mshr-faults`` plants the faults of ``dv/formal/mshr/plant_fault.py``. The proof covers safety only, holds the snoop inputs low and assumes one LSU.
 
 Load and store queues
 ~~~~~~~~~~~~~~~~~~~~~
 
-``RDL_FORMAL_SMALL``, defined by no other build, sets ``LQ_DEPTH`` and ``SQ_DEPTH`` to 4, the index widths to 2 and ``QUEUE_PTR_WIDTH`` to 3, so the reference queues compute ages by subtraction. SQ data is cut to two bits by an assumption. Every other field is free, so the SQ proof includes split and page-crossing stores, the side table, the two-transfer commit and the walk wait. Atomics are left to the unit testbenches.
+``RDL_FORMAL_SMALL``, which no other build defines, sets both queue depths to 4 and ``QUEUE_PTR_WIDTH`` to 3, and SQ data is cut to two bits by an assumption. Every other field is free, so the SQ proof includes split and page-crossing stores, the side table, the two-transfer commit and the walk wait. Atomics are left to the unit testbenches.
 
 .. list-table::
    :header-rows: 1
@@ -841,18 +833,16 @@ Load and store queues
    * - Side table
      - each known page-crossing store holds exactly one entry, freed when it leaves, and with both in use one belongs to a store not younger than the retire pointer
 
-Both harnesses assume a reset in the first cycle, retires and flushes within the live entries, allocations within the free ones, parks and results that name a live entry in the right state (never one entry from both pipes), grants only to valid candidates and store data only to entries without data. The side table rule of the pipes is assumed: a page-crossing store or performed load takes an entry only when two are free, or one for the oldest unretired store or the oldest live load, LR or AMO, pipe 0 first. The cover runs reach full queues, wrapped candidates, replays, forwarding hits and partial covers, split pairs, second commit transfers and full side tables.
+Both harnesses assume well-formed port traffic and the pipes' side table rule: a page-crossing store or performed load takes an entry only when two are free, or one for the oldest unretired store or the oldest live load, LR or AMO, pipe 0 first. The covers reach full queues, wrapped candidates, replays, forwarding hits and partial covers, split pairs, second commit transfers and full side tables.
 
-The LQ harness sends part results, held first parts and lone-part results on split loads in the right state. The lanes, packed wait and address of a part are left to the unit case ``split_part``.
-
-The LQ harness drives three pipes and keeps pipe 2 to plain loads, and its covers reach three candidates across the wrap, three grants in a cycle, a withheld candidate 2 and two side table takes in a cycle, one from pipe 2. ``formal-lq-faults`` plants ``load_pipe_offers_atomic`` and ``load_pipe_take_dropped``, seen only on pipe 2, ``stores_ignored``, ``flush_spares_tail``, ``grant_ignored``, ``retire_slot0_only``, ``alloc_by_slot`` and ``head_entry_younger``, and ``formal-sq-faults`` plants ``fwd_picks_oldest``, ``fwd_lap_not_older``, ``fwd_partial_covers``, ``commit_without_data``, ``unknown_picks_youngest``, ``flush_spares_tail``, ``side_table_keeps_flushed``, ``side_table_last_to_any``, ``walk_wait_ignored``, ``split_leaves_after_first``, ``second_commit_first_lanes``, ``second_part_same_page`` and ``split_not_paired`` (``dv/formal/lq/faults.tsv``, ``dv/formal/sq/faults.tsv``). The SQ faults from ``fwd_partial_covers`` to ``flush_spares_tail`` were run only on a harness without split stores.
+The LQ harness leaves the lanes, packed wait and address of a split load's part to the unit case ``split_part``. It keeps pipe 2 to plain loads, and its covers reach three candidates across the wrap, three grants in a cycle, a withheld candidate 2 and two side table takes in a cycle, one from pipe 2. The ``-faults`` targets plant the faults of ``dv/formal/lq/faults.tsv`` and ``dv/formal/sq/faults.tsv``, and the SQ faults from ``fwd_partial_covers`` to ``flush_spares_tail`` were run only on a harness without split stores.
 
 The proofs leave out the index wraps of the full-size queues, that ``ready_index`` is the oldest entry that may not retire, the wait release rules, the retire check and predictor fields, the SQ colors and staged lanes, atomic and SFENCE.VMA entries in the SQ, and liveness.
 
 Store buffer
 ~~~~~~~~~~~~
 
-``formal-sb`` proves that ``rdl_sb`` writes every committed store into the banks once, in commit order and in the way that holds its line. The target writes a copy of ``rdl_pkg.sv`` with ``SB_DEPTH`` 2 and ``SB_INDEX_WIDTH`` 1, and data is cut to two bits per byte by an assumption. The harness keeps a shadow FIFO of store groups, takes the merge decision from ``rdl_sb.merge`` and models the drain stages and the three-stage lookup.
+``formal-sb`` proves that ``rdl_sb`` writes every committed store into the banks once, in commit order and in the way that holds its line. It runs with ``SB_DEPTH`` 2 and two data bits per byte, and keeps a shadow FIFO of store groups.
 
 .. list-table::
    :header-rows: 1
@@ -871,17 +861,17 @@ Store buffer
    * - Empty
      - no group is left when the unit reports empty
 
-It assumes no atomic, FENCE or SFENCE.VMA, drain grants only for an offered lookup, lookup results three cycles after the grant, starts and done pulses that follow the cache's drain stages, no way dropped while a stage holds an entry, and one known way per line. ``formal-sb-faults`` plants ``merge_outside_banks``, ``merge_after_start``, ``merge_any_line`` and ``dropped_way_kept`` (``dv/formal/sb/faults.tsv``). The proof leaves out atomics, forwarding, reset in traffic and liveness.
+It assumes drain handshakes that follow the cache's drain stages, no way dropped while a stage holds an entry, and one known way per line. ``formal-sb-faults`` plants the faults of ``dv/formal/sb/faults.tsv``. The proof leaves out atomics, fences, forwarding, reset in traffic and liveness.
 
 Retire check
 ~~~~~~~~~~~~
 
-``formal-rchk`` proves ``rdl_rchk`` at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 with bitwuzla, because yices does not finish the base case in time. The harness computes the expected result from the youngest checked store of each byte, and finds the second doubleword of split loads and lone parts from the side table by its own arithmetic. It proves the set and clear masks after one or two checked stores, that older and unperformed loads are untouched and that a load between the two stores takes the older store's result alone, the setter and per-store results, the mark rule for entries and pipe stages, and the replay rule. It assumes only a reset in the first cycle, checks that name staged slots in order, and a slot 1 holding the younger store or the second doubleword of slot 0. The load records are free, so parts performed alone are included. The cover run reaches paired checks setting and clearing bits of one load, marks, loads between the stores, split stores and loads in both parts, page-crossing loads through side table entry 1, and parts performed alone.
+``formal-rchk`` proves ``rdl_rchk`` at ``LQ_ENTRIES`` = 4 and ``BYTE_WIDTH`` = 2 with bitwuzla, because yices does not finish the base case in time. The harness computes the expected result from the youngest checked store of each byte, and proves the rules of the twin table below. It assumes only a reset in the first cycle, checks that name staged slots in order, and a slot 1 holding the younger store or the second doubleword of slot 0. The load records are free, so split loads, page-crossing loads and parts performed alone are included, and the covers reach each of them.
 
 Proof assertions in the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each proved rule is also a concurrent assertion in its unit's bound checker, so it runs at full size in every simulation. ``make test-twins`` runs the unit benches named by the ``SIM_BENCHES`` hooks of ``dv/unit/*/unit.mk`` clean, and then each row of ``dv/formal/twins.tsv`` with its fault planted by ``dv/formal/twin_runs.py``. A clean run passes when no assertion or warning fires, and a fault run when its row's assertion fires. The LQ bench runs seed 2, because seed 1 misses two side table cases.
+Each proved rule is also a concurrent assertion in its unit's bound checker, so it runs at full size in every simulation. ``make test-twins`` runs the unit benches of the ``SIM_BENCHES`` hooks in ``dv/unit/*/unit.mk`` clean, where no assertion or warning may fire, and then each row of ``dv/formal/twins.tsv`` with its fault planted by ``dv/formal/twin_runs.py``, where its row's assertion must fire. The LQ bench runs seed 2, because seed 1 misses two side table cases.
 
 .. list-table::
    :header-rows: 1
@@ -1008,12 +998,12 @@ Each proved rule is also a concurrent assertion in its unit's bound checker, so 
      - ``a_drain_in_order``
      - ``merge_after_start``
 
-The faults from ``lq_wrapped_first`` on in the LQ, every RCHK fault, ``alloc_line_pipe0``, ``alloc_line_flipped`` and ``second_part_order_inverted`` come from ``dv/formal/twin_faults.tsv``. ``head_entry_younger`` and the MSHR faults ``merge_skips_line_compare``, ``pipes_skip_same_line`` and ``pipe1_gets_own_id`` fail their proofs but no checker assertion, because the bench reports its own error first. The ``VICTIM_READ`` part of the PutAck rule is proved only.
+The faults from ``lq_wrapped_first`` on in the LQ, every RCHK fault, ``alloc_line_pipe0``, ``alloc_line_flipped`` and ``second_part_order_inverted`` come from ``dv/formal/twin_faults.tsv``. ``head_entry_younger``, ``merge_skips_line_compare``, ``pipes_skip_same_line`` and ``pipe1_gets_own_id`` fail their proofs but no checker assertion, because the bench reports its own error first. The ``VICTIM_READ`` part of the PutAck rule is proved only.
 
 Mutants
 -------
 
-The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each changes one RTL line, and ``dv/mutants/run.py`` applies it to a copy in ``$(BUILD)/mutants/<id>`` and runs the row's target there. A row passes (``TEST mutant.<id> PASS``) only when a test that passes on a clean copy fails on the mutant, and :doc:`flow` describes how rows are drawn and run. Every row must be killed except five, whose reasons ``dv/tests/known_failures.txt`` gives: m008 and m009 are equivalent by inspection, m057 and m062 are proved equivalent, and m030 is proved equivalent inside the LSU but not at the ports of ``rdl_mshr``. Rows m079 to m097 are the load pipe's share, drawn with the seed ``load-pipe`` from the lines changed since release 1.0 (``draw.sh -g``), with replacements for rows that did not build or whose lines were rewritten, as the header of the table says. The killing test was recorded by ``run.py --record``, and its prefix names the target (``top.`` for ``test-top``, ``<unit>.`` for ``test-unit-<unit>``).
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each changes one RTL line, and ``dv/mutants/run.py`` applies it to a copy in ``$(BUILD)/mutants/<id>`` and runs the row's target there. A row passes (``TEST mutant.<id> PASS``) when a test that passes on a clean copy fails on the mutant, and :doc:`flow` describes how rows are drawn. Every row must be killed except five, whose reasons ``dv/tests/known_failures.txt`` gives: m008 and m009 are equivalent by inspection, m057 and m062 are proved equivalent, and m030 is proved equivalent inside the LSU but not at the ports of ``rdl_mshr``. Rows m079 to m097 are the load pipe's share, drawn with the seed ``load-pipe`` from the lines changed since release 1.0. The killing test's prefix names its target (``top.`` for ``test-top``, ``<unit>.`` for ``test-unit-<unit>``).
 
 .. list-table::
    :header-rows: 1
@@ -1425,12 +1415,12 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each changes on
      - ``contend_tag[pipe] = ((agu_dc_bank_hint_tag_i[pipe] & outside_busy_tag) != '0) &&``
      - ``dc.snoop_drain.seed5``
 
-``formal-mutant_m030`` runs a miter of ``rdl_mshr`` and a copy with the m030 row applied, both reset in the first cycle. A bounded run must find the difference at the ports two cycles after reset, where an upgrade in set 63 meets the mutant's history. The proof then closes with one added assumption, that no request claims a shared copy in the two cycles after reset, which holds because every line is invalid after reset. ``formal-mutant_m057`` proves that a second part and the held first part it merges with have equal ``ordered`` bits, so AND and OR agree. ``formal-mutant_m062`` proves that nothing reads entry 0's unreset ``ordered`` bit before its first write. Both first check with ``run.py --stale`` that the row still names its line.
+``formal-mutant_m030`` compares ``rdl_mshr`` with its mutant copy. They differ at the ports two cycles after reset, and the proof closes with one added assumption, that no request claims a shared copy in those two cycles, which holds because every line is invalid after reset. ``formal-mutant_m057`` proves that a second part and the held first part it merges with have equal ``ordered`` bits, so AND and OR agree. ``formal-mutant_m062`` proves that nothing reads entry 0's unreset ``ordered`` bit before its first write. Both first check with ``run.py --stale`` that the row still names its line.
 
 Seed sweep
 ----------
 
-``make soak`` runs random top-level tests on many more seeds than ``test-top``, outside ``make test``. It builds the harness as ``test-top`` does and runs ``dv/scripts/soak.sh``, which runs each test on each seed from reset values and from a random initial state, two at a time, reports every failing run with its command line and ends with ``N passed, N failed``. Logs go to ``$(BUILD)/soak_run``::
+``make soak`` runs the random top-level tests outside ``make test`` on many more seeds, from reset values and from a random initial state, reports every failing run with its command line and ends with ``N passed, N failed``. Logs go to ``$(BUILD)/soak_run``::
 
     make soak BUILD=build/soak SOAK_FIRST=5000 SOAK_COUNT=50 SOAK_TESTS="rand_large backpressure"
 
