@@ -6,11 +6,11 @@ Ronda-LSU has one clock, ``clk_i``, and one asynchronous active-low reset, ``rst
 Reset
 -----
 
-While ``rst_ni`` is low, every valid and ready output is low. In the first cycle after ``rst_ni`` rises they stay low, because they come from registers that were reset. ``lsu_core_dispatch_ready_o`` stays low while the predictor table is cleared after reset, which takes 64 cycles, and rises in the 66th cycle after reset at the earliest. Inputs are ignored while ``rst_ni`` is low. The block has one reset domain, so there is no partial reset. A reset in mid-traffic discards every queued operation, every miss in flight and the contents of the store buffer. The cache state is reset to invalid, so the cache is empty after reset, and the L2 must treat every line of this core as absent.
+Every valid and ready output is low while ``rst_ni`` is low and in the first cycle after it rises. ``lsu_core_dispatch_ready_o`` stays low while the predictor table is cleared after reset, which takes 64 cycles, and rises in the 66th cycle after reset at the earliest. Inputs are ignored while ``rst_ni`` is low. The block has one reset domain and no partial reset. A reset in mid-traffic discards every queued operation, every miss in flight and the contents of the store buffer. The cache is empty after reset, and the L2 must treat every line of this core as absent.
 
-The cluster port has no reset handshake, so the L2 side of this core's port must be reset in the same cycles as ``rst_ni``. You must drop every request, grant beat, PutM beat, PutAck and snoop in flight on the four channels of this port, and remove this core from every sharer and owner record. Data that only this cache held in M is lost, and the L2's older copy stands. A reset of one core while the other cores of the cluster keep running is therefore safe only for lines that this core has not written since they were last written back. A store that this core has retired counts as a write from its retire, even while it waits in the store buffer.
+The cluster port has no reset handshake, so the L2 side of this core's port must be reset in the same cycles as ``rst_ni``. You must drop every request, grant beat, PutM beat, PutAck and snoop in flight on its four channels, and remove this core from every sharer and owner record. Data that only this cache held in M is lost, and the L2's older copy stands. Resetting one core while the others run is therefore safe only for lines that this core has not written since they were last written back. A retired store counts as a write from its retire, even while it waits in the store buffer.
 
-When you reset one core while the others run, the L2 must also do the following. A snoop to this core that is queued, offered or accepted and not fully answered counts as answered with SnpAck, so the request behind it goes on with the L2's copy. The data of a SnpAckData of which only beat 0 was taken is discarded. A GetS or GetM of this core that waits for snoops to other cores ends without a grant once they are answered, and a line whose grant to this core waits for its GrantAck is free at once. A PutM of this core that the L2 has not yet performed, including one whose two beats it has taken, is discarded. After reset the core holds no line, so the L2 snoops it only for lines it requests again.
+When one core is reset while the others run, the L2 must also do the following. A snoop to this core that is queued, offered or accepted and not fully answered counts as answered with SnpAck, and the request behind it goes on with the L2's copy. The data of a SnpAckData of which only beat 0 was taken is discarded. A GetS or GetM of this core that waits for snoops to other cores ends without a grant once they are answered, and a line whose grant to this core waits for its GrantAck is free at once. A PutM of this core that the L2 has not yet performed, including one whose two beats it has taken, is discarded. After reset the core holds no line, so the L2 snoops it only for lines it requests again.
 
 The walker must be reset with the block too, because the DTLB takes no response after reset for a walk it requested before.
 
@@ -45,7 +45,7 @@ Dispatch
      - out
      - SQ allocation pointer
 
-A dispatch transfer takes place in a cycle in which ready is high. Ready is high only when two more operations of any kind fit, so both slots are always accepted together. Ready is also low while the predictor table is being cleared (see ``rdl_mdpctl``) and while the predictor's queue of deferred reads is nearly full. The ``opcode`` field is ``mem_opcode_t``.
+A dispatch transfer takes place in a cycle in which ready is high. Ready is high only when two more operations of any kind fit, so both slots are always accepted together. It is also low while the predictor table is cleared (see ``rdl_mdpctl``) and while the predictor's queue of deferred reads is nearly full. The ``opcode`` field is ``mem_opcode_t``.
 
 .. list-table::
    :header-rows: 1
@@ -78,7 +78,7 @@ A dispatch transfer takes place in a cycle in which ready is high. Ready is high
 
 An operation that holds an LQ entry has its address issued to the LQ entry (``target`` is ``QUEUE_LQ``), and a store to its SQ entry. LR has no data operand. A FENCE carries its predecessor and successor sets in ``fence_pred`` and ``fence_succ`` (bit 0 W, bit 1 R, bit 2 O, bit 3 I), and FENCE.TSO is a FENCE with R and W in both sets and ``amo`` equal to 1 (``FENCE_MODE_TSO``). An SFENCE.VMA sets ``fence_pred`` bit 0 when its ``rs1`` is not ``x0`` and bit 1 when its ``rs2`` is not ``x0``. Its address and data operands are issued even when the register is ``x0``, with any value.
 
-Entries are assigned in dispatch order and are consecutive. An LQ pointer (``lq_ptr_t``) is an index from 0 to 31 with a wrap bit above it. An SQ pointer (``sq_ptr_t``) is an index from 0 to 23 with a wrap bit. Each pointer advances by one per entry taken, and the wrap bit toggles when the index passes its last value. You must keep your own copy of both tails, because every later transfer names the operation by its pointer. After a flush the tails equal the flush pointers. The tail outputs show the LSU's own tails with a delay of two cycles, so they match your copies once dispatch has been idle for two cycles.
+Entries are assigned consecutively in dispatch order. An LQ pointer (``lq_ptr_t``) is an index from 0 to 31 with a wrap bit above it, and an SQ pointer (``sq_ptr_t``) an index from 0 to 23 with a wrap bit. Each pointer advances by one per entry taken, and the wrap bit toggles when the index passes its last value. You must keep your own copy of both tails, because every later transfer names the operation by its pointer. After a flush the tails equal the flush pointers. The tail outputs show the LSU's own tails with a delay of two cycles, so they match your copies once dispatch has been idle for two cycles.
 
 Operand issue
 ~~~~~~~~~~~~~
@@ -105,7 +105,7 @@ Operand issue
 
 The operand slots have no ready signal, because every operation already owns its entry. Each operand of an operation must be issued exactly once, no earlier than the cycle after the operation's dispatch transfer, in any order. Address slots 0 and 1 take the address of any operation. Address slot 2 takes the address of a plain load only (``MEM_LOAD``, a split load included), never of a store, LR, SC, AMO, FENCE or SFENCE.VMA. The address is ``base + offset`` on 64 bits.
 
-Slot 2 feeds the load pipe (pipe 2), and slots 0 and 1 feed pipes 0 and 1. While the load pipe is turned off in ``rdl_lsuctl``, an operand on slot 2 is still accepted. It is kept in its LQ entry and issued later into pipe 0 or 1, so the load completes with a longer latency. An operand on slot 2 whose operation is not a plain load is a protocol error of the core. The LSU ignores it, so that operation never completes until its address is issued again on slot 0 or 1, and the testbench's checker stops the simulation on it.
+Slot n feeds pipe n, and pipe 2 is the load pipe. While the load pipe is turned off in ``rdl_lsuctl``, an operand on slot 2 is still accepted, kept in its LQ entry and issued later into pipe 0 or 1 with a longer latency. An operand on slot 2 whose operation is not a plain load is a protocol error of the core. The LSU ignores it, so that operation never completes until its address is issued again on slot 0 or 1, and the testbench's checker stops the simulation on it.
 
 Writeback
 ~~~~~~~~~
@@ -126,23 +126,23 @@ Writeback
 
 Every writeback must be accepted. A load writes back once, when it has its value, with ``data`` sign-extended or zero-extended from its size as RISC-V defines for ``rd``. A store writes back once, when its address has been translated without fault, with ``data`` zero. An exception carries the cause and the full 64-bit virtual address in ``data`` (``tval``). The three slots carry no order between them. Slot n carries the writebacks of pipe n, so slot 2 carries loads only.
 
-A load that hits in the L1, meets no older store with an unknown address and wins its data bank writes back exactly four cycles after the cycle of its operand-issue transfer, on every address slot, when it enters its pipe in the next cycle. It is kept in its LQ entry instead, and issued later with a longer latency, when in that cycle:
+A load that hits in the L1, meets no older store with an unknown address and wins its data bank writes back exactly four cycles after its operand-issue transfer, on every address slot, when it enters its pipe in the next cycle. It is instead kept in its LQ entry and issued later with a longer latency when in that cycle:
 
 * its pipe takes the second part of a split access whose first part was issued on the same slot in the cycle before,
 * its pipe takes an LQ replay (on pipes 0 and 1 also an SQ replay, and on pipe 0 a store buffer lookup),
 * its pipe's tag port is blocked, which each snoop and each eviction does to pipe 2 for one cycle (to pipe 0 while the load pipe is off), and each fill to every pipe for one cycle,
 * it was issued on slot 2 while the load pipe is off.
 
-Thirty loads that hit in the L1 in distinct banks in groups of three, dispatched ahead of their operands with no store in the SQ, whose operands you issue three a cycle, write back the last load no later than 14 cycles after the first operand issue.
+When thirty loads that hit in the L1 in distinct banks in groups of three are dispatched ahead of their operands with no store in the SQ, and their operands are issued three a cycle, the last writes back no later than 14 cycles after the first operand issue.
 
 Misaligned accesses
 ~~~~~~~~~~~~~~~~~~~
 
-A load or store whose bytes cross an 8-byte boundary is split into two parts. Part 0 runs from the address to the end of its doubleword, and part 1 holds the remaining bytes from the start of the next doubleword. The parts may lie in different lines and in different pages. You see the access as one operation. A load writes back once with the same value that an aligned load of the same bytes would return, and a store writes back once and reaches the L1 once, in program order with the other stores. Every rule of this page for loads and stores applies to each part on its own bytes, including forwarding and waiting on older stores, the retire check and replays after an eviction.
+A load or store whose bytes cross an 8-byte boundary is split into two parts. Part 0 runs from the address to the end of its doubleword, and part 1 holds the remaining bytes from the start of the next doubleword. The parts may lie in different lines and pages, but you see one operation. A load writes back once with the value an aligned load of the same bytes would return, and a store writes back once and reaches the L1 once, in program order with the other stores. Every rule of this page for loads and stores applies to each part on its own bytes, including forwarding and waiting on older stores, the retire check and replays after an eviction.
 
-A split load whose two parts lie in one page, hit in the L1, meet no older store with an unknown address and win their data banks writes back exactly five cycles after the cycle of its operand-issue transfer. Part 1 follows part 0 through the same address slot one cycle later, so an operand issued in that slot in the next cycle does not get the four-cycle latency. The latency of an access that crosses a page is not specified. It needs one of the two page-crossing entries of its queue, and it waits while both are in use. The last free entry of the SQ goes only to the oldest unretired store, and the last free entry of the LQ only to the oldest unretired load, LR or AMO, so the oldest such operation always gets one.
+A split load whose two parts lie in one page, hit in the L1, meet no older store with an unknown address and win their data banks writes back exactly five cycles after its operand-issue transfer. Part 1 follows part 0 through the same address slot one cycle later, so an operand issued in that slot in the next cycle does not get the four-cycle latency. The latency of an access that crosses a page is not specified. It needs one of the two page-crossing entries of its queue, and it waits while both are in use. The last free entry of the SQ goes only to the oldest unretired store, and the last free entry of the LQ only to the oldest unretired load, LR or AMO, so the oldest such operation always gets one.
 
-When a part faults, the access writes back that fault with ``tval`` set to the address of the first byte of the faulting part, which is the access address for part 0 and the access address rounded down to a multiple of 8, plus 8, for part 1. When both parts fault, the access reports one of the two faults, and which one is not specified. A faulting access neither returns nor writes any bytes, even when its other part has already performed.
+When a part faults, the access writes back that fault with ``tval`` set to the first byte of the faulting part, which is the access address for part 0 and the access address rounded down to a multiple of 8, plus 8, for part 1. When both parts fault, which of the two faults is reported is not specified. A faulting access neither returns nor writes any bytes, even when its other part has already performed.
 
 A split store that crosses a line is written into the L1 in two parts, first part first, so another core can see its first part before its second, as RISC-V allows for a misaligned store.
 
@@ -166,24 +166,24 @@ Retire and load retire status
      - out
      - ``retire_status_t``: ``ready_index``, ``replay_valid``, ``replay_index``, ``replay_rob_tag``
 
-Operations retire in program order, up to two per cycle. A retire names the LQ entry, the SQ entry, or both, that the operation holds. The rules for retiring are:
+Operations retire in program order, up to two per cycle, and a retire names the LQ entry, the SQ entry or both that the operation holds. The rules are:
 
 * A load can be retired after its writeback, while its LQ pointer is older than ``ready_index``. Every load entry older than ``ready_index`` may retire without a further check.
 * A store can be retired after its writeback, and only if its data was issued at least one cycle earlier. A retired store is committed. It reaches the L1 later, exactly once and in program order.
 * An operation that wrote back an exception is never retired. You take the trap and flush it.
 
-Stores are checked against the performed loads in program order, ahead of their retire and independently of it. A store is checked once it holds its translated address and its data, no earlier than the second cycle after its address writeback, and up to two stores are checked per cycle. An SC or AMO is checked when it performs at the head of the store buffer, with the bytes it writes (none for a failed SC), and younger stores wait for that check. An LR is passed without a check. A store that faulted stops the checks until you flush it.
+Stores are checked against the performed loads in program order, before and independently of their retire. A store is checked once it holds its translated address and its data, no earlier than the second cycle after its address writeback, and up to two stores are checked per cycle. An SC or AMO is checked when it performs at the head of the store buffer, with the bytes it writes (none for a failed SC), and younger stores wait for that check. An LR is passed without a check. A store that faulted stops the checks until you flush it.
 
-A load's status is final once every older store has been checked against it. A load that performed after every older store address was known (an ordered load) took its bytes from the right store or from memory, so its status is final as soon as it performs. ``ready_index`` only passes a load that has performed (or faulted), whose status is final, and that needs no replay. The check of a store shows at this port no later than the second cycle after the check, so a load that is not ordered can retire no earlier than the fourth cycle after the address writeback of its youngest older store. A retired store is moved to the store buffer only after its check.
+A load's status is final once every older store has been checked against it, or as soon as it performs when every older store address was known by then (an ordered load). ``ready_index`` only passes a load that has performed (or faulted), whose status is final, and that needs no replay. The check of a store shows at this port no later than the second cycle after the check, so a load that is not ordered can retire no earlier than the fourth cycle after the address writeback of its youngest older store. A retired store is moved to the store buffer only after its check.
 
 When ``replay_valid`` is high, the load at ``replay_index`` must not retire. You flush from that load, inclusive, and dispatch it and everything younger again. A load replays when an older store, at its check, writes a byte that differs from the byte the load read, or when its line was evicted after it performed and it was not the oldest unretired load at that time. An eviction that arrives after a load became ready withdraws its readiness within two cycles. In conservative mode a load never reads a wrong value, because it performs only when every older store address is known, but it can still replay after an eviction.
 
 Atomics, fences and SFENCE.VMA
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-LR, SC, AMOs, FENCE and SFENCE.VMA are performed by the LSU only after you commit them. Their retire is the commit, and you must retire nothing younger before the committed operation has written back, so at most one of them is committed and waiting at any time. You may commit such an operation when it is the oldest unretired operation, its LQ pointer is older than ``ready_index``, and (SC, AMO and SFENCE.VMA only) its data operand was issued at least one cycle earlier. ``ready_index`` passes an LR, SC or AMO once its address has been translated without fault, and a FENCE or SFENCE.VMA once its address operand (SFENCE.VMA only) has arrived. An operation that wrote back an exception is never committed. The retire of an LR, SC, AMO or SFENCE.VMA names both its LQ and its SQ entry, and that of a FENCE names its LQ entry.
+The LSU performs LR, SC, AMOs, FENCE and SFENCE.VMA only after you commit them by retiring them. You must retire nothing younger before the committed operation has written back, so at most one of them is committed and waiting at a time. You may commit such an operation when it is the oldest unretired operation, its LQ pointer is older than ``ready_index``, and (SC, AMO and SFENCE.VMA only) its data operand was issued at least one cycle earlier. ``ready_index`` passes an LR, SC or AMO once its address has been translated without fault, and a FENCE or SFENCE.VMA once its address operand (SFENCE.VMA only) has arrived. An operation that wrote back an exception is never committed. The retire of an LR, SC, AMO or SFENCE.VMA names both its LQ and its SQ entry, and that of a FENCE names its LQ entry.
 
-Every committed operation writes back exactly once after its commit, and never before it unless it faults. The outcome of each kind is given below. The ``aq`` and ``rl`` bits are accepted on every atomic and change no result.
+Every committed operation writes back exactly once after its commit, and never before it unless it faults, with the outcome below. The ``aq`` and ``rl`` bits are accepted on every atomic and change no result.
 
 .. list-table::
    :header-rows: 1
@@ -215,12 +215,12 @@ An atomic is performed after every older store has been written into the L1, wit
 Reservation
 ~~~~~~~~~~~
 
-The reservation granule is the aligned 64-byte line. An LR sets the reservation to its line and replaces any earlier one. An SC succeeds only when a reservation is valid and covers the SC's address, so an SC to a line other than the reserved one fails. Every SC clears the reservation, whether it succeeds or fails, and an SC that fails writes nothing. Reset clears it too, and so do the events listed under Invalidation marks and the reservation. A store of this core to the reserved line does not clear it, so LR, SW to the same line, SC succeeds. A miss to another line of the reserved line's set may evict the reserved line, and the victim way is not specified, so an SC after such a miss may fail.
+The reservation granule is the aligned 64-byte line. An LR sets the reservation to its line, replacing any earlier one. An SC succeeds only when a valid reservation covers its address, so an SC to another line fails. Every SC clears the reservation whether it succeeds or fails, and a failed SC writes nothing. Reset and the events under Invalidation marks and the reservation clear it too. A store of this core to the reserved line does not clear it, so LR, SW to the same line, SC succeeds. A miss to another line of the reserved line's set may evict the reserved line, and the victim way is not specified, so an SC after such a miss may fail.
 
 FENCE
 ~~~~~
 
-A FENCE with W in its predecessor set and R in its successor set writes back only after every store older than it has been written into the L1, and no load younger than it performs before that writeback. Every other FENCE, and FENCE.TSO, writes back without waiting for the store buffer. They need no action, because loads that performed out of order are caught by the invalidation marks and replayed, and stores leave the LSU only after they retire, so R-to-R, R-to-W and W-to-W order hold for every FENCE. FENCE.TSO does not order W before R, as RISC-V defines. The I and O bits are ignored, because this release has no I/O accesses.
+A FENCE with W in its predecessor set and R in its successor set writes back only after every store older than it has been written into the L1, and no load younger than it performs before that writeback. Every other FENCE, and FENCE.TSO, writes back without waiting for the store buffer. R-to-R, R-to-W and W-to-W order hold for every FENCE without action, because loads that performed out of order are caught by the invalidation marks and replayed, and stores leave the LSU only after they retire. FENCE.TSO does not order W before R, as RISC-V defines. The I and O bits are ignored, because this release has no I/O accesses.
 
 Flush
 ~~~~~
@@ -239,7 +239,7 @@ Flush
      - in
      - ``flush_t``: ``lq_index``, ``sq_index``
 
-A flush names a point in program order by the first LQ entry and the first SQ entry at or after it, or by the tail when the queue holds no entry after that point. Every entry from those pointers to the tails is discarded. A flush must never discard a retired operation. Operations dispatched in the same cycle as the flush are younger than it and are kept, and take their entries from the flush pointers.
+A flush names a point in program order by the first LQ entry and the first SQ entry at or after it, or by the tail when the queue holds no entry after that point, and discards every entry from those pointers to the tails. It must never discard a retired operation. Operations dispatched in the cycle of the flush are younger than it, are kept and take their entries from the flush pointers.
 
 In the cycle after a flush, a writeback can still name a discarded operation, and ``ready_index`` can still show the state before the flush. You must ignore both. ``replay_valid`` is low in that cycle.
 
@@ -275,9 +275,9 @@ A hit is checked against the leaf PTE as follows, where a load needs read permis
    * - otherwise
      - the access proceeds with PA = {PPN above the page offset, VA page offset}
 
-A, D and the walker faults are never updated or retried by hardware. A fault is cached like a translation until SFENCE.VMA removes it, so you must execute SFENCE.VMA after making a PTE valid, setting its A or D bit, widening its permissions or changing PMP. Page faults carry cause 13 (load) or 15 (store-class) and access faults cause 5 or 7, and ``tval`` is the VA of the faulting part of the access.
+Hardware never updates A or D and never retries a walker fault. A fault is cached like a translation until SFENCE.VMA removes it, so you must execute SFENCE.VMA after making a PTE valid, setting its A or D bit, widening its permissions or changing PMP. Page faults carry cause 13 (load) or 15 (store-class) and access faults cause 5 or 7, and ``tval`` is the VA of the faulting part of the access.
 
-A miss sends one walk and parks the access until the walk returns, after which it looks the DTLB up again. This holds for stores as for loads. An access that was translated and then waits for another reason (a fill, a bank conflict, an older store or its data) keeps its physical address and is not looked up again. Any other access that misses while a walk is in flight waits for that walk and then looks up again, so it may send the next walk. The DTLB walks speculatively, for accesses that are later flushed as well.
+A miss of a load or store sends one walk and parks the access until the walk returns, and the access then looks the DTLB up again. An access that was translated and then waits for another reason (a fill, a bank conflict, an older store or its data) keeps its physical address and is not looked up again. Any other access that misses while a walk is in flight waits for that walk and then looks up again, so it may send the next walk. The DTLB walks speculatively, for accesses that are later flushed as well.
 
 Physical memory protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -377,9 +377,9 @@ Page-table walker
      - in
      - ``walk_resp_t``: ``pte``, ``level``, ``page_fault``, ``access_fault``
 
-A request is held, unchanged, until a cycle in which ready is high. The LSU has at most one walk outstanding. It sends no request from the cycle a request is taken until the cycle after its response. You must answer each taken request with exactly one response, at least one cycle later, and never send a response without a request. Ready may be low for any number of cycles.
+A request is held unchanged until ready is high. The LSU has at most one walk outstanding and sends no request from the cycle a request is taken until the cycle after its response. You must answer each taken request with exactly one response, at least one cycle later, and never send a response without a request. Ready may be low for any number of cycles.
 
-The walker walks the page table of the satp in force when it takes the request, for the address whose VA bits 47:12 are ``vpn``. A walk can still be in flight when the translation context changes, because it may belong to a flushed access. The LSU drops a response that arrives after the context's ``mode`` or ``asid`` has changed since the request. Under Sv39 only ``vpn`` bits 26:0 are used. ``is_store`` is set when the access that missed was store-class. It is a hint only, because the answer serves every later access to the page, so it must not change the response.
+The walker walks the page table of the satp in force when it takes the request, for the address whose VA bits 47:12 are ``vpn``. A walk can still be in flight when the translation context changes, because it may belong to a flushed access. The LSU drops a response that arrives after the context's ``mode`` or ``asid`` has changed since the request. Under Sv39 only ``vpn`` bits 26:0 are used. ``is_store`` is set when the access that missed was store-class. It is only a hint and must not change the response, because the answer serves every later access to the page.
 
 .. list-table::
    :header-rows: 1
@@ -399,7 +399,7 @@ At most one of ``page_fault`` and ``access_fault`` is set. The walker checks not
 Cluster ports
 -------------
 
-The cluster side has four channels with valid and ready. A transfer takes place in a cycle in which both are high. A line travels as two beats of 256 bits, and beat 0 carries bytes 0 to 31 of the line.
+The cluster side has four channels with valid and ready, and a transfer takes place in a cycle in which both are high. A line travels as two beats of 256 bits, and beat 0 carries bytes 0 to 31 of the line.
 
 The response ready output is high whenever the one-entry response port register is empty, so the LSU takes at most one response transfer every two cycles, and the two beats of a grant are at least two cycles apart.
 
@@ -428,14 +428,14 @@ The response ready output is high whenever the one-entry response port register 
      - ``cluster_sresp_t``
      - ``SRESP_SNOOP_ACK``, ``SRESP_SNOOP_ACK_DATA`` (two beats), ``SRESP_GRANT_ACK``
 
-``txn_id`` names the MSHR (0 to 7) for GetS, GetM, their grant and the GrantAck, and the victim entry (8 or 9) for PutM and its PutAck. ``REQ_GET_M`` with ``holds_shared`` set is an upgrade from S. The L2 may answer it with ``RESP_GRANT_M_CLEAN`` only when its directory still lists the requester as a sharer, and must send data otherwise. After writing a granted line into the cache, the LSU sends ``SRESP_GRANT_ACK`` with the same ``txn_id`` and the line address. The L2 must not snoop that line at anyone before the GrantAck has arrived. An MSHR can be given a new line, and send a new GetS or GetM with its ``txn_id``, while the GrantAck of its previous line still waits on the snoop response channel, so the L2 must match a GrantAck by its line address. The MSHR is freed when its GrantAck enters the snoop response register, not when the L2 takes it, so a new GetS or GetM for the same line (an upgrade of a line granted in S, for example) can leave before that GrantAck has been taken. The L2 must hold such a request until the GrantAck of the line has arrived, as it holds any request for a line that is busy. GrantAck and snoop responses leave the port in the order the LSU produced them, and the L2 may take them in that order only.
+``txn_id`` names the MSHR (0 to 7) for GetS, GetM, their grant and the GrantAck, and the victim entry (8 or 9) for PutM and its PutAck. ``REQ_GET_M`` with ``holds_shared`` set is an upgrade from S. The L2 may answer it with ``RESP_GRANT_M_CLEAN`` only when its directory still lists the requester as a sharer, and must send data otherwise. After writing a granted line into the cache, the LSU sends ``SRESP_GRANT_ACK`` with the same ``txn_id`` and the line address. The L2 must not snoop that line at anyone before the GrantAck has arrived. An MSHR can be given a new line, and send a new GetS or GetM with its ``txn_id``, while the GrantAck of its previous line still waits on the snoop response channel, so the L2 must match a GrantAck by its line address. The MSHR is freed when its GrantAck enters the snoop response register, not when the L2 takes it, so a new GetS or GetM for the same line (an upgrade of a line granted in S, for example) can leave before that GrantAck has been taken. The L2 must hold such a request until the line's GrantAck has arrived, as for any busy line. GrantAck and snoop responses leave the port in the order the LSU produced them, and the L2 may take them in that order only.
 
 The LSU evicts S and E lines silently and M lines with PutM. It sends no GetS or GetM for a line whose PutM has not yet received its PutAck. The L2 must send a PutAck only after it has taken both beats of its PutM, because the LSU frees the victim entry on the PutAck. Responses are accepted in any order, and a grant never waits for a PutAck.
 
 Snoops
 ~~~~~~
 
-The LSU answers every snoop with one response on the snoop response channel, in the order the snoops arrived. The response carries the snoop's line address and ``txn_id`` zero. ``SRESP_SNOOP_ACK`` is one transfer with ``beat`` zero and no data. ``SRESP_SNOOP_ACK_DATA`` is two transfers, beat 0 then beat 1, with no other message between them. The outcome depends on where the line is found.
+The LSU answers every snoop with one response on the snoop response channel, in arrival order, carrying the snoop's line address and ``txn_id`` zero. ``SRESP_SNOOP_ACK`` is one transfer with ``beat`` zero and no data. ``SRESP_SNOOP_ACK_DATA`` is two transfers, beat 0 then beat 1, with no other message between them. The outcome depends on where the line is found:
 
 .. list-table::
    :header-rows: 1
@@ -488,7 +488,7 @@ A snoop is held, and its response delayed beyond that, only by the three cases b
    * - LR hold
      - After an LR performs, snoops to its line wait for 64 cycles, or until the reservation is cleared, whichever comes first. A snoop waits for LR holds for at most 64 cycles in all. 64 cycles cover a constrained LR/SC loop of 16 instructions.
 
-Each snoop keeps its own count of the cycles it waited for pins and for LR holds, so it is held at most once by each. A later pin, or a core spinning on LR, cannot keep another core's snoop waiting past these counts. A snoop that waited for a pin can still wait for an LR that the fill served, which gives that LR its SC. The two counts can run in the same cycles.
+Each snoop counts the cycles it waited for pins and for LR holds, so it is held at most once by each, and a later pin or a core spinning on LR cannot keep it waiting longer. A snoop that waited for a pin can still wait for an LR that the fill served, which gives that LR its SC. The two counts can run in the same cycles.
 
 Invalidation marks and the reservation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -500,17 +500,17 @@ The reservation of LR is cleared by an SC of this core (whether it succeeds or n
 Oldest load behind a partly covering store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A load that an older store covers only in part waits until the store buffer entry of that store is written into the L1. Every store older than the load reaches the L1 first, in program order, so the wait of the oldest load grows with the stores ahead of it and with the time the L2 takes to grant their lines. It is bounded because each store buffer entry finishes once it is the head, by this design rule:
+A load that an older store covers only in part waits until that store's store buffer entry is written into the L1. Every older store reaches the L1 first, in program order, so the wait grows with the stores ahead and with the L2's grant times. It is bounded because each store buffer entry finishes once it is the head, by this design rule:
 
 * A head whose line is held in E or M with a known way starts as soon as no snoop or line operation is being served, and its bank read waits at most 8 cycles before it reserves its banks ahead of the loads.
 * A head with no known way gets a pipe slot for its lookup within 8 cycles. A lookup that finds its line in S or missing sends at most one GetM, or waits for the GetS or GetM already in flight for the line. After the grant the line is pinned until the head's next lookup has passed TAG, and from that lookup until the drain's last write every snoop waits, so the head never needs a second request for the same line.
 
-To check the bound at the ports, start counting in the first cycle in which the load is the oldest unretired load-class operation, its operand has been issued and every older store has retired. Count a cycle only when no GetS, GetM or PutM of this core is offered on the request channel or waits for its grant or PutAck, and no snoop to this core is between its transfer and the last transfer of its response. The load writes back before the count exceeds 1,500 cycles. This covers 48 cycles for each of the 24 store queue entries and 4 store buffer entries, and the load's own replay. Cycles spent waiting for the L2 are not bounded by the LSU, which is why a four-core run with contended lines can show waits of several thousand cycles.
+To check the bound at the ports, start counting in the first cycle in which the load is the oldest unretired load-class operation, its operand has been issued and every older store has retired. Count a cycle only when no GetS, GetM or PutM of this core is offered on the request channel or waits for its grant or PutAck, and no snoop to this core is between its transfer and the last transfer of its response. The load writes back before the count exceeds 1,500 cycles, which covers 48 cycles for each of the 24 store queue entries and 4 store buffer entries, and the load's own replay. The LSU does not bound cycles spent waiting for the L2, so a four-core run with contended lines can show waits of several thousand cycles.
 
 Registers
 ---------
 
-The LSU owns the CSRs below. An access to any other address answers with ``error`` set and changes nothing. The C header ``sw/include/rdl_csr.h`` gives the addresses and fields.
+The LSU owns the CSRs below, and an access to any other address answers with ``error`` set and changes nothing. The C header ``sw/include/rdl_csr.h`` gives the addresses and fields.
 
 .. list-table::
    :header-rows: 1
@@ -547,15 +547,15 @@ The LSU owns the CSRs below. An access to any other address answers with ``error
 
 Each PMP configuration byte holds R (bit 0), W (bit 1), X (bit 2), A (bits 4:3) and L (bit 7). Bits 6:5 read 0. A write of A = 2 (NA4) stores 0, and a write with W set and R clear stores W clear. X is stored and read back, but data accesses do not use it. While the entry's A field is OFF or TOR, bit 0 of its ``pmpaddr`` reads 0. The stored bit is kept, and is used again if the entry becomes NAPOT.
 
-A set L bit locks its entry until reset. A write to a locked configuration byte leaves that byte unchanged while the other bytes of the register are written, and a write to a locked entry's ``pmpaddr`` is ignored. When entry i+1 is locked and its A field is TOR, a write to ``pmpaddr(i)`` is ignored as well. A write takes effect for accesses in DATA from the second cycle after the request cycle, so you must not change PMP while a memory operation is in flight.
+A set L bit locks its entry until reset. A write leaves a locked configuration byte unchanged while the other bytes of the register are written, and a write to a locked entry's ``pmpaddr`` is ignored. When entry i+1 is locked and its A field is TOR, a write to ``pmpaddr(i)`` is ignored as well. A write takes effect for accesses in DATA from the second cycle after the request cycle, so you must not change PMP while a memory operation is in flight.
 
 The predictor sweep takes 64 cycles. It runs from the first cycle after reset, and from the third cycle after the request cycle of a write that sets bit 8 (a write during a sweep starts it again). A read reports the sweep state of the cycle after its request. Write ``0x103`` to clear the table without changing the mode. Dispatch ready is low while the sweep runs, and the other ports keep working.
 
-While bit 0 of ``rdl_lsuctl`` is clear, no load enters pipe 2. Loads already in pipe 2 finish, operands on slot 2 are kept in their entries, and the LQ issues every load into pipe 0 or 1. The bit takes effect for loads entering the pipes from the second cycle after the request cycle of the write, and you may change it at any time, with memory operations in flight.
+While bit 0 of ``rdl_lsuctl`` is clear, no load enters pipe 2. Loads already in it finish, operands on slot 2 are kept in their entries, and the LQ issues every load into pipe 0 or 1. The bit takes effect for loads entering the pipes from the second cycle after the request cycle of the write, and you may change it at any time, with memory operations in flight.
 
 The port monitor counts idle slots against two memory operations a cycle, whether the load pipe is on or off. In a cycle in which a load is held back by its color alone, it counts two less the number of operations that enter the pipes in that cycle, or none when two or more enter.
 
-In basic and aggressive mode a load may perform before older store addresses are known, when its predicted color is no higher than the global color. Its writeback can then carry a stale value, which is corrected by a replay before the load retires.
+In basic and aggressive mode a load whose predicted color is no higher than the global color may perform before older store addresses are known. Its writeback can then carry a stale value, which a replay corrects before the load retires.
 
 Meeting on one address or resource
 ----------------------------------
