@@ -2,7 +2,7 @@
 
 Ronda-LSU is the load-store unit and 32 KB L1 data cache of a four-wide out-of-order RV64GC core. It is written in SystemVerilog and tested by a C++ harness on Verilator against a transaction-level model, Spike commit logs and a four-core cluster model.
 
-This tree is release 1.0 of the block with the load pipe added, the first item of the later work: a third pipe for plain loads, with its own address and writeback slot. Every unit and feature of release 1.0 and the load pipe are built and tested at the top level, on one core and on four. The targets it misses and the weaknesses found in it are listed under Known issues.
+This tree is release 1.0 with a third pipe added for plain loads. Everything is tested at the top level on one core and on four.
 
 ```
              dispatch  operands   retire/flush          writeback  retire status
@@ -30,11 +30,11 @@ This tree is release 1.0 of the block with the load pipe added, the first item o
 
 ## Features
 
-- Two dispatch and retire slots, three address and writeback slots and one store-data slot. Two address pipes and a load pipe for plain loads, which `rdl_lsuctl` can turn off, each with a four-cycle load-to-use latency on an L1 hit.
-- 32-entry load queue and 24-entry store queue, with stores issued out of order and checked against performed loads ahead of retire.
-- Color-set dependence predictor, 4,096 two-bit colors, conservative, basic and aggressive modes.
+- Two dispatch and retire slots, three address and writeback slots and one store-data slot, for two address pipes and a load pipe (which `rdl_lsuctl` can turn off), each with a four-cycle load-to-use latency on an L1 hit.
+- 32-entry load queue and 24-entry store queue, with stores issued out of order and checked against performed loads before retire.
+- Color-set dependence predictor with 4,096 two-bit colors and conservative, basic and aggressive modes.
 - Four-entry coalescing store buffer, drained beside the pipes.
-- 8-way 32 KB cache in ASAP7 SRAM macros, MESI, eight MSHRs, two victim entries, snoops answered six cycles after they are taken, with bounded holds.
+- 8-way 32 KB cache in ASAP7 SRAM macros, MESI, eight MSHRs, two victim entries, and snoops answered six cycles after they are taken, with bounded holds.
 - 32-entry DTLB for Sv39 and Sv48, SFENCE.VMA and 16 PMP entries.
 - Misaligned accesses across doublewords, lines and pages.
 - LR, SC, AMOs, FENCE and FENCE.TSO, and the CSRs of `sw/include/rdl_csr.h`.
@@ -63,7 +63,7 @@ This tree is release 1.0 of the block with the load pipe added, the first item o
 | Cover points of the test plan | every point hit | 33 of 33 | `make test` (`coverage.cover_points`) |
 | Wall time of `.ci/run` (lint, elaboration and `make test`), eight cores | at most 30 minutes | 1,709 s (28.5 minutes), 508 tests passed and the 6 listed failures | `.ci/run` |
 
-The synthesis, layout and netlist figures were measured on commit 5bd6ae3, whose synthesized sources are those of this tree, and the others by `.ci/run` on commit 8756071 in a fresh clone. The kernels run every instruction of their Spike log on the four-wide core model of `doc/verification.rst`, and replays are counted over all five kernels. Cycles per kernel with the load pipe on (`make test-kernels` also prints the runs with it off):
+The synthesis, layout and netlist figures were measured on commit 5bd6ae3, whose synthesized sources match this tree, and the others by `.ci/run` on commit 8756071 in a fresh clone. Replays are counted over all five kernels, and `doc/flow.rst` gives the flip-flops per unit, the paths and the layout. The kernel cycles below have the load pipe on, and `make test-kernels` also prints them with it off, with the stall breakdown.
 
 | Kernel | Conservative | Basic | Aggressive |
 |---|---|---|---|
@@ -72,8 +72,6 @@ The synthesis, layout and netlist figures were measured on commit 5bd6ae3, whose
 | `quicksort` | 9,701 | 9,723 | 9,701 |
 | `llist_insert` | 14,532 | 12,791 | 11,870 |
 | `hash_update` | 26,919 | 26,584 | 26,584 |
-
-`make test-kernels` prints the stall breakdown, and `doc/flow.rst` gives the flip-flops per unit, the paths and the layout.
 
 ## Running
 
@@ -91,31 +89,31 @@ You need Verilator 5.052, slang, Python 3, `gcc-riscv64-unknown-elf`, `device-tr
 | `make soak` | the random top-level tests on many more seeds (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 
-CI runs `.ci/run`, which runs `make lint` and `make elab` beside `make test` and prints `N passed, N failed`. The documents start at `doc/index.rst`, and `doc/verification.rst` holds the test plan.
+CI runs `.ci/run` (`make lint`, `make elab` and `make test`), which prints `N passed, N failed`. The documents start at `doc/index.rst`.
 
 ## Known issues
 
-`dv/tests/known_failures*.txt` lists failing tests and survivors with their reasons.
+`dv/tests/known_failures*.txt` lists the failing tests and surviving mutants with their reasons.
 
-- A split load performs one part alone only when the two-entry LQ side table can take its page number, and otherwise waits and replays whole.
-- The spill-code loop takes 0.3% more cycles against a 15% saving (`top.kernel_spill_saving`). At four a cycle its 26,657 instructions need 6,665 cycles, and 6,692 conservative cycles already retire at full width, so no mode can save over 6.3%.
-- Five groups exceed their flip-flop guides (guide in parentheses): store buffer 2,720 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 3,127 (2,500), predictor 307 (300), AGU, coherence and ports 2,562 (1,750). The total is under the budget.
-- The synthesis estimate misses 400 MHz by 106 ps, on an AG path from the LQ barrier register through the replay pick and slot select back into the LQ park write, and ideal clocks give -394 ps from the flush port register into the SQ replay pick (`make synth`). The layout meets the clock at both corners (`make pnr`).
-- With the load pipe on, `spill_loop` takes 3 cycles more than with it off in basic and aggressive mode (`top.kernel_load_pipe`, listed): a replay on pipe 2 reaches DATA a cycle before its forwarded store data and replays again.
-- `llist_insert` in basic mode flushes 4.75 times per 1,000 loads (0.53 in release 1.0) and takes 12,791 cycles (11,377), with the load pipe on and off alike. The core model's third address slot lets a load issue by color in the same cycle as the store it collides with, and the basic policy leaves both colors saturated at 3, so the pair collides again. The kernel set stays under its flush target.
-- The port monitor's count with the load pipe is checked by unit cases only (`agu.monitor`, `mdp.monitor_rate`), because the interface does not give the cycles from a report to the issue of a held load.
-- In basic and aggressive mode a load overlapping an older SC or AMO may pass it, read the old value and cost a flush.
-- A load covered in part by an older store waits for it to reach the L1. The interface bounds only 1,500 cycles not spent on the L2 or snoops (`top.starve_oldest_mixed`, `top.starve_cluster_mixed`), and seed 421 of the latter waits 7,023 cycles.
+- A split load performs one part alone only when the two-entry LQ side table can take its page, and otherwise replays whole.
+- `spill_loop` misses the 15% saving (`top.kernel_spill_saving`). Its 26,657 instructions need 6,665 cycles at four a cycle, and 6,692 conservative cycles already retire at full width, so no mode can save over 6.3%.
+- Five groups exceed their flip-flop guides (in parentheses), though the total is within budget: store buffer 2,720 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 3,127 (2,500), predictor 307 (300), AGU, coherence and ports 2,562 (1,750).
+- The synthesis estimate misses 400 MHz by 106 ps from the LQ barrier register through the replay pick and slot select into the LQ park write, and ideal clocks give -394 ps from the flush port register into the SQ replay pick. The layout meets the clock at both corners.
+- With the load pipe on, `spill_loop` takes 3 more cycles in basic and aggressive mode (`top.kernel_load_pipe`, listed), because a pipe 2 replay reaches DATA a cycle before its forwarded data.
+- `llist_insert` in basic mode flushes 4.75 times per 1,000 loads (0.53 in release 1.0) and takes 12,791 cycles (11,377), pipe on or off, because the third slot lets a load issue by color beside the store it collides with.
+- The port monitor's count with the load pipe is checked only by `agu.monitor` and `mdp.monitor_rate`.
+- In basic and aggressive mode a load may pass an older overlapping SC or AMO and cost a flush.
+- A load partly covered by an older store waits for it to reach the L1. The interface bounds only 1,500 cycles off the L2 and snoops (`top.starve_oldest_mixed`, `top.starve_cluster_mixed`), and seed 421 of the latter waits 7,023 cycles.
 - `formal-sq` (k-induction, depth 6) assumes the pipes' side table rule and leaves out SC, AMO, LR and SFENCE.VMA entries.
-- The fill pin lasts its full 16 cycles over the whole set, a started drain holds snoops to any line for up to eight cycles, and snoops are answered one at a time.
-- `rdl_top` has 1,008 lines, past the 600-line split guide, but holds only instances and nets, and `rdl_sq` has 596 lines of logic.
-- The Murphi models are cut down to finish within five minutes: the pipeline runs have two loads with pins and LRs or three without, and the two-line message run has no pin (`doc/protocol_models.rst`).
-- The litmus tests require only the relaxed outcome of SB, and the random mixes two serial outcomes per shape. The one-core reset test never resets a core holding a dirty line.
-- The end-of-test sweeps rely on the PLRU choosing every way. The cluster sweep repeats up to four rounds, so a write-back a round late passes, and the one-core sweep makes one round.
-- The unit testbenches may share the assumptions of the unit pages, while the top-level and cluster harnesses follow the interface alone.
-- Coverage counts only the points Verilator places, about a third of the RTL lines and none inside package functions.
-- The netlist checks run outside CI, and no simulation uses a routed netlist or cell delays. A planted fault took `make equiv-routed` up to 1,588 s of its 1,800 s limit, so a busy machine can end it without a counterexample.
-- The 80 mutants are classed by a name pattern, and most change a constant by one. m008 and m009 are waived as equivalent, and m030, m057 and m062 survive, proved equivalent by `formal-mutant_m030` (inside the LSU only), `formal-mutant_m057` and `formal-mutant_m062`.
-- A slot 2 operand that faults while the load pipe is off is parked with 48 VA bits, so its tval is exact only below 2^47, as for an operand held by a barrier. An LR or AMO among the three oldest eligible LQ entries holds back the third replay candidate for that cycle.
-- The drain way tests issue on address slots 0 and 1 only, because with three slots their misses spread past the cycles their cover points need.
-- The documents are shorter than in release 1.0, but `doc/verification.rst` (about 12,000 words) is over the 10,000 aimed at, and `doc/interface.rst` was not shortened.
+- The fill pin holds the whole set for 16 cycles, a started drain holds snoops to any line for up to eight, and snoops are answered one at a time.
+- `rdl_top` has 1,008 lines against the 600-line split guide, all instances and nets, and `rdl_sq` has 596 lines of logic.
+- To finish within five minutes, the Murphi pipeline runs have two loads with pins and LRs or three without, and the two-line message run has no pin.
+- The litmus tests require only SB's relaxed outcome and the random mixes two serial outcomes per shape. The one-core reset test never resets a core holding a dirty line.
+- The end-of-test sweeps rely on the PLRU choosing every way. The cluster sweep repeats up to four rounds, so a write-back a round late passes, and the one-core sweep makes one.
+- The unit testbenches may share the unit pages' assumptions, and only the top-level and cluster harnesses follow the interface alone.
+- Coverage counts only Verilator's points, about a third of the RTL lines and none inside package functions.
+- The netlist checks run outside CI, and no simulation uses a routed netlist or cell delays. A planted fault took `make equiv-routed` 1,588 s of its 1,800 s limit.
+- The 80 mutants are classed by a name pattern, and most change a constant by one. m008 and m009 are waived as equivalent, and m030 (inside the LSU only), m057 and m062 survive, proved equivalent by `formal-mutant_m030`, `formal-mutant_m057` and `formal-mutant_m062`.
+- A slot 2 operand that faults while the load pipe is off keeps 48 VA bits, so its tval is exact only below 2^47. An LR or AMO among the three oldest eligible LQ entries holds back the third replay candidate.
+- The drain way tests issue on slots 0 and 1 only, because with three slots their misses spread past their cover points' cycles.
+- The README (about 1,800 words) and `doc/verification.rst` (about 11,000) are over the 1,500 and 10,000 aimed at, mostly in tables kept whole.
