@@ -213,18 +213,18 @@ The MDP index of every LQ and SQ entry (12 bits) is held in register files rathe
 Measured figures
 ----------------
 
-The figures below were measured on the three-pipe tree at commit ce6420e, whose synthesized sources (``rtl/rdl_top.f``, every file it lists, and the constraints) are those of the integrated RTL at a57affb. ``make synth SYNTH_THREADS=2`` ran first, and ``make equiv``, ``make pnr PNR_CORES=4``, ``make equiv-routed`` and ``make gates-reset`` then ran on its netlist and layout. ``make gates-sim`` stopped because its harness did not compile. ``make pnr-check`` came in with d72cb67 and ran on the same layout. A second ``make pnr`` on 161e3b1, which ends with that check, wrote the same routed netlist and figures in 12 minutes. The netlist checks printed the digest ``b2732e8070e905cd`` of ``sources.sha256``, which a ``make synth`` of the same sources gives again.
+The figures below were measured on commit d760915, whose RTL and constraints are those of this tree. ``make synth SYNTH_THREADS=2`` ran first, and ``make pnr PNR_CORES=4`` (which ends with ``make pnr-check``), ``make equiv``, ``make equiv-routed``, ``make gates-reset`` and ``make gates-sim`` then ran on its netlist and layout, beside a CI run.
 
-.. list-table:: Synthesis (``make synth`` on ce6420e)
+.. list-table:: Synthesis (``make synth``)
    :header-rows: 1
    :widths: 40 60
 
    * - Figure
      - Value
    * - cells
-     - 246,250
+     - 245,928
    * - cell area, macros included
-     - 45,286 um2
+     - 45,229 um2
    * - flops
      - 23,914 (budget 24,000)
    * - latches
@@ -232,13 +232,11 @@ The figures below were measured on the three-pipe tree at commit ce6420e, whose 
    * - macros
      - 16 ``fakeram_256x64``, 24 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -106 ps, latest path in AG from the LQ barrier register ``u_lq/u_barrier.queued_sfence_valid_q`` through the LQ replay pick and the slot select of ``u_agu`` back into the park write of ``u_lq/u_entries.entry_addr_q``, over two unit borders
+     - -124 ps
    * - worst slack, ideal clocks
-     - -394 ps, from the flush port register ``u_core.flush_valid_q`` through the SQ replay pick into ``u_sq/u_pick.issue_ptr_q``, where the flush valid drives 59 loads through one inverter before any repair
+     - -486 ps, from the WB register ``u_agu/u_wb.wb_q`` through the SQ replay pick into ``u_sq/u_pick.issue_ptr_q``
 
-An earlier run on the same sources gave -111 ps by the estimate and the same flop count and ideal-clock slack. Against release 1.0 (5bd6ae3), the tree has 367 more flops, 8 more tag macros and 4,349 um2 more cell area.
-
-.. list-table:: Flops by group (``make synth`` on ce6420e)
+.. list-table:: Flops by group (``make synth``)
    :header-rows: 1
    :widths: 60 20 20
 
@@ -276,31 +274,11 @@ An earlier run on the same sources gave -111 ps by the estimate and the same flo
      - 23,914
      - 24,000
 
-Five groups are over their guides: the store buffer, the MSHRs, the cache state with the pipe registers, the predictor and the port group. The cache group holds the 1,806 flops of ``rdl_dc`` and the 1,321 pipe registers of ``rdl_agu``, which now stage three pipes. The port group holds the port registers of ``rdl_top`` (1,401 flops), 3 other flops of ``rdl_agu``, the coherence agent (359), which no longer has a snoop line buffer, and the CSR block (799).
+Five groups are over their guides: the store buffer, the MSHRs, the cache state with the pipe registers, the predictor and the port group. The cache group holds the 1,806 flops of ``rdl_dc`` and the 1,321 pipe registers of ``rdl_agu``, which stage three pipes. The port group holds the port registers of ``rdl_top`` (1,401 flops), 3 other flops of ``rdl_agu``, the coherence agent (359), which has no snoop line buffer, and the CSR block (799). Against release 1.0 the tree has 367 more flops and 8 more tag macros.
 
-.. list-table:: Ten worst setup paths, ideal clocks (``make synth`` on ce6420e)
-   :header-rows: 1
-   :widths: 10 18 24 24 24
+The six worst paths with ideal clocks (-486 to -473 ps) run from ``u_agu/u_wb.wb_q`` into ``u_sq/u_pick.issue_ptr_q``, the SQ replay pick made a cycle ahead of AG. The next four (-459 ps) run in AG from the LQ head register ``u_lq/head_q`` through the replay pick and the slot select into the address of pipe 1's tag copy. None of the ten ends in TAG.
 
-   * - Rank
-     - Slack
-     - Start
-     - End
-     - Stage and units
-   * - 1 to 6
-     - -394.2 to -384.5 ps
-     - ``u_core.flush_valid_q``
-     - ``u_sq/u_pick.issue_ptr_q``, bits 0 to 5
-     - SQ replay pick, made a cycle ahead of AG, in ``rdl_top`` and ``u_sq``
-   * - 7 to 10
-     - -358.3 to -347.9 ps
-     - ``u_lq/u_barrier.queued_sfence_valid_q``
-     - ``u_lq/u_entries.entry_addr_q`` of entries 30 and 21
-     - AG, through the LQ replay pick, the slot select of ``u_agu`` and the park write of ``u_lq``
-
-None of the ten ends in TAG. Endpoints in TAG appear further down ``paths_end.txt``, each reached from the same barrier register through AG. They are the TAG register ``u_agu/u_tag.g_yield_high.g_yield_low.high_older_q`` at -328.6 ps, the tag RAM inputs at -314.8 ps and ``u_dc/tag_set_tag_q`` at -288.6 ps. No path through the TAG logic itself (DTLB match, tag compare, bank arbitration) is among the 500 endpoints reported, whose slack goes down to -277.8 ps.
-
-.. list-table:: Netlist checks and layout of ce6420e
+.. list-table:: Netlist checks and layout
    :header-rows: 1
    :widths: 24 58 18
 
@@ -308,34 +286,34 @@ None of the ten ends in TAG. Endpoints in TAG appear further down ``paths_end.tx
      - Result
      - Make target
    * - equivalence
-     - equivalent, 50 macros compared at their pins, registers free, from reset, in 613 s with a limit of 1,800 s
+     - equivalent, 50 macros compared at their pins, in 1,463 s with a limit of 1,800 s
      - ``make equiv``
    * - routed netlist equivalence
-     - equivalent, with the clock tree, hold and repair buffers proved as logic, 50 macros compared at their pins, 23,447 registers against 23,914, from reset, in 301 s with a limit of 1,800 s
+     - equivalent, with the clock tree, hold and repair buffers proved as logic, in 235 s
      - ``make equiv-routed``
    * - routed netlist with a planted fault
-     - not equivalent (exit 1) with an inverter in place of the output buffer of ``lsu_core_wb_valid_o[2]``, and the check named that output, in 1,203 s
+     - not equivalent (exit 1) with an inverter in place of the output buffer of ``lsu_core_wb_valid_o[2]``, and the check named that output, in 1,203 s. This ran on the layout of ce6420e, whose RTL differs from this tree in two selects of ``rdl_tlb_walk`` and ``rdl_dc``.
      - ``make equiv-routed``
    * - netlist test
-     - failed before any test, because the harness does not compile on this tree (``dv/harness/main.cpp`` line 22 holds a line break inside a string). On a copy with that line mended and nothing else changed, ``rand_small`` (seed 21) passed in 5,175 cycles with 3,076 writebacks checked against the reference model.
+     - ``rand_small`` (seed 21) passes in 5,175 cycles with 3,076 writebacks checked against the reference model
      - ``make gates-sim``
    * - reset from unknown
-     - all 12 control outputs known in each of 200 cycles after reset, and the run without reset fails as it must. The writeback valid of the load pipe is not among them.
+     - all 12 control outputs, the three writeback valids among them, known in each of 200 cycles after reset, and the run without reset fails as it must
      - ``make gates-reset``
    * - layout, setup
-     - +98.0 ps at WC and +865.7 ps at BC
+     - +82.2 ps at WC and +860.0 ps at BC
      - ``make pnr-check``
    * - layout, hold
-     - +47.7 ps at WC and +11.2 ps at BC, after 8,038 hold buffers
+     - +48.2 ps at WC and +11.3 ps at BC
      - ``make pnr-check``
    * - layout, area
-     - 48,829 um2 of instances, 67.1 % of the core
+     - 49,043 um2 of instances, 67.4 % of the core
      - ``make pnr``
    * - layout, routing
-     - 285,002 signal nets, each with a wire, 0 routing rule faults and 0 antenna faults
+     - 285,566 signal nets, each with a wire, 0 routing rule faults
      - ``make pnr``, ``make pnr-check``
 
-The layout kept the die, halo and density of ``syn/config.mk``. Placement started at 56.8 % utilization outside the macros against a density of 0.60, which the placer raised to 0.616, so more cells at this die size will need more area. The worst setup path of the layout is in TAG. It runs at WC from the DTLB register ``u_tlb/tag_asid_q`` through the DTLB match, the TAG stage of ``u_agu`` and logic of ``u_dc`` and ``u_mshr`` into the write data (``wd_in``) of a data bank macro, with 98 ps to spare. The estimate of synthesis misses the clock where the layout meets it, because the estimate gives each border of a kept unit a guessed share of the period, while the layout times the block as a whole.
+The layout kept the die, halo and density of ``syn/config.mk``, and little area is left at this die size for more cells. The estimate of synthesis misses the clock where the layout meets it, because the estimate gives each border of a kept unit a guessed share of the period, while the layout times the block as a whole.
 
 No routed netlist and no cell delays were simulated, and the reset check drives idle inputs only.
 

@@ -53,15 +53,15 @@ This tree is release 1.0 with a third pipe added for plain loads. Everything is 
 | Flushes per 1,000 loads, kernel set, aggressive mode, load pipe on and off | at most 2 | 0.27 and 0.41 | `make test-kernels` (`top.kernel_flush_rate`) |
 | Spill-code loop, cycles saved against conservative mode | at least 15% | -0.3% (7,137 cycles in basic and aggressive mode against 7,113) | `make test-kernels` (`top.kernel_spill_saving`) |
 | Kernel cycles with the load pipe on against off | never more | more in one case: `spill_loop` 7,137 against 7,134 in basic and aggressive mode | `make test-kernels` (`top.kernel_load_pipe`) |
-| Flip-flops outside SRAM macros | at most 24,000 | 23,547 | `make synth` |
-| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -262 ps | `make synth` |
+| Flip-flops outside SRAM macros | at most 24,000 | 23,914 | `make synth` |
+| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -124 ps | `make synth` |
 | Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +117.7 ps, hold +10.5 ps, every net routed, no rule fault | `make pnr` |
 | Synthesis netlist against the RTL | equivalent | equivalent | `make equiv` |
 | Routed netlist against the RTL | equivalent | equivalent | `make equiv-routed` |
 | Synthesis netlist, one top-level test and reset from an unknown state | pass | `rand_small` passes, control outputs known after reset | `make gates-sim`, `make gates-reset` |
-| Line and branch points of the RTL hit by the tests | 90% | 99.4% of lines, 99.2% of branches | `make test` (`coverage.lines`, `coverage.branches`) |
-| Cover points of the test plan | every point hit | 33 of 33 | `make test` (`coverage.cover_points`) |
-| Wall time of `.ci/run` (lint, elaboration and `make test`), eight cores | at most 30 minutes | 1,709 s (28.5 minutes), 508 tests passed and the 6 listed failures | `.ci/run` |
+| Line and branch points of the RTL hit by the tests | 90% | 99.4% of lines, 99.1% of branches | `make test` (`coverage.lines`, `coverage.branches`) |
+| Cover points of the test plan | every point hit | 36 of 36 | `make test` (`coverage.cover_points`) |
+| Wall time of `.ci/run` (lint, elaboration and `make test`), eight cores | at most 30 minutes | 1,809 s (30.2 minutes) with the layout and equivalence flow running beside it, 586 tests passed and the 7 listed failures | `.ci/run` |
 
 The synthesis, layout and netlist figures were measured on commit 5bd6ae3, whose synthesized sources match this tree, and the others by `.ci/run` on commit 8756071 in a fresh clone. Replays are counted over all five kernels, and `doc/flow.rst` gives the flip-flops per unit, the paths and the layout. The kernel cycles below have the load pipe on, and `make test-kernels` also prints them with it off, with the stall breakdown.
 
@@ -98,7 +98,7 @@ CI runs `.ci/run` (`make lint`, `make elab` and `make test`), which prints `N pa
 - A split load performs one part alone only when the two-entry LQ side table can take its page, and otherwise replays whole.
 - `spill_loop` misses the 15% saving (`top.kernel_spill_saving`). Its 26,657 instructions need 6,665 cycles at four a cycle, and 6,692 conservative cycles already retire at full width, so no mode can save over 6.3%.
 - Five groups exceed their flip-flop guides (in parentheses), though the total is within budget: store buffer 2,720 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 3,127 (2,500), predictor 307 (300), AGU, coherence and ports 2,562 (1,750).
-- The synthesis estimate misses 400 MHz by 106 ps from the LQ barrier register through the replay pick and slot select into the LQ park write, and ideal clocks give -394 ps from the flush port register into the SQ replay pick. The layout meets the clock at both corners.
+- The synthesis estimate misses 400 MHz by 124 ps, and ideal clocks give -486 ps from the AGU's WB register into the SQ replay pick (`make synth`). The layout meets the clock at both corners (`make pnr`).
 - With the load pipe on, `spill_loop` takes 3 more cycles in basic and aggressive mode (`top.kernel_load_pipe`, listed), because a pipe 2 replay reaches DATA a cycle before its forwarded data.
 - `llist_insert` in basic mode flushes 4.75 times per 1,000 loads (0.53 in release 1.0) and takes 12,791 cycles (11,377), pipe on or off, because the third slot lets a load issue by color beside the store it collides with.
 - The port monitor's count with the load pipe is checked only by `agu.monitor` and `mdp.monitor_rate`.
