@@ -55,7 +55,7 @@ This tree is release 1.0 with a third pipe added for plain loads. Everything is 
 | Kernel cycles with the load pipe on against off | never more | more in one case: `spill_loop` 7,137 against 7,134 in basic and aggressive mode | `make test-kernels` (`top.kernel_load_pipe`) |
 | Flip-flops outside SRAM macros | at most 24,000 | 23,914 | `make synth` |
 | Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -124 ps | `make synth` |
-| Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +117.7 ps, hold +10.5 ps, every net routed, no rule fault | `make pnr` |
+| Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +82.2 ps, hold +11.3 ps, every net routed, no rule fault | `make pnr` |
 | Synthesis netlist against the RTL | equivalent | equivalent | `make equiv` |
 | Routed netlist against the RTL | equivalent | equivalent | `make equiv-routed` |
 | Synthesis netlist, one top-level test and reset from an unknown state | pass | `rand_small` passes, control outputs known after reset | `make gates-sim`, `make gates-reset` |
@@ -63,7 +63,7 @@ This tree is release 1.0 with a third pipe added for plain loads. Everything is 
 | Cover points of the test plan | every point hit | 36 of 36 | `make test` (`coverage.cover_points`) |
 | Wall time of `.ci/run` (lint, elaboration and `make test`), eight cores | at most 30 minutes | 1,809 s (30.2 minutes) with the layout and equivalence flow running beside it, 586 tests passed and the 7 listed failures | `.ci/run` |
 
-The synthesis, layout and netlist figures were measured on commit 5bd6ae3, whose synthesized sources match this tree, and the others by `.ci/run` on commit 8756071 in a fresh clone. Replays are counted over all five kernels, and `doc/flow.rst` gives the flip-flops per unit, the paths and the layout. The kernel cycles below have the load pipe on, and `make test-kernels` also prints them with it off, with the stall breakdown.
+The synthesis, layout and netlist figures were measured on commit d760915, whose RTL and constraints are those of this tree, and the others by `.ci/run` on commit 610be76 in a fresh clone with an empty HOME. After 610be76 only documents changed. Replays are counted over all five kernels, and `doc/flow.rst` gives the flip-flops per unit, the paths and the layout. The kernel cycles below have the load pipe on, and `make test-kernels` also prints them with it off, with the stall breakdown.
 
 | Kernel | Conservative | Basic | Aggressive |
 |---|---|---|---|
@@ -112,7 +112,7 @@ CI runs `.ci/run` (`make lint`, `make elab` and `make test`), which prints `N pa
 - The end-of-test sweeps rely on the PLRU choosing every way. The cluster sweep repeats up to four rounds, so a write-back a round late passes, and the one-core sweep makes one.
 - The unit testbenches may share the unit pages' assumptions, and only the top-level and cluster harnesses follow the interface alone.
 - Coverage counts only Verilator's points, about a third of the RTL lines and none inside package functions.
-- The netlist checks run outside CI, and no simulation uses a routed netlist or cell delays. A planted fault took `make equiv-routed` 1,588 s of its 1,800 s limit.
+- The netlist checks run outside CI, and no simulation uses a routed netlist or cell delays. `make equiv` took 1,463 s of its 1,800 s limit beside a CI run, and a planted fault took `make equiv-routed` 1,203 s, so a busy machine can end either without an answer, which fails.
 - The 80 mutants are classed by a name pattern, and most change a constant by one. m008 and m009 are waived as equivalent, and m030 (inside the LSU only), m057 and m062 survive, proved equivalent by `formal-mutant_m030`, `formal-mutant_m057` and `formal-mutant_m062`.
 - A slot 2 operand that faults while the load pipe is off keeps 48 VA bits, so its tval is exact only below 2^47. An LR or AMO among the three oldest eligible LQ entries holds back the third replay candidate.
 - The drain way tests issue on slots 0 and 1 only, because with three slots their misses spread past their cover points' cycles.
