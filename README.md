@@ -102,6 +102,7 @@ CI runs `.ci/run` (`make lint`, `make elab` and `make test`), which prints `N pa
 - With the load pipe on, `spill_loop` takes 3 more cycles in basic and aggressive mode (`top.kernel_load_pipe`, listed), because a pipe 2 replay reaches DATA a cycle before its forwarded data.
 - `llist_insert` in basic mode flushes 4.75 times per 1,000 loads (0.53 in release 1.0) and takes 12,791 cycles (11,377), pipe on or off, because the third slot lets a load issue by color beside the store it collides with.
 - The port monitor's count with the load pipe is checked only by `agu.monitor` and `mdp.monitor_rate`.
+- The burst, three-pipe bank conflicts and three misses in a cycle have no cover point of their own. Their tests (`top.load_burst`, `top.pipe2_bank_order`, `top.pipe2_miss_merge`) check them directly.
 - In basic and aggressive mode a load may pass an older overlapping SC or AMO and cost a flush.
 - A load partly covered by an older store waits for it to reach the L1. The interface bounds only 1,500 cycles off the L2 and snoops (`top.starve_oldest_mixed`, `top.starve_cluster_mixed`), and seed 421 of the latter waits 7,023 cycles.
 - `formal-sq` (k-induction, depth 6) assumes the pipes' side table rule and leaves out SC, AMO, LR and SFENCE.VMA entries.
