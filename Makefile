@@ -88,7 +88,7 @@ lint:
 # could start meanwhile.
 TEST_REST = $(filter-out test-mutants,$(TEST_TARGETS))
 TEST_HARNESS = $(filter test-top test-kernel%,$(TEST_REST))
-TEST_LONG := test-top formal-sq test-unit-lq formal-lq test-unit-dc formal-sb formal-mshr formal-rchk test-unit-tlb
+TEST_LONG := test-top formal-sq test-unit-lq formal-lq test-unit-dc formal-sb formal-mshr formal-rchk formal-mutant_m062 test-unit-tlb
 TEST_ORDER = kernels $(filter $(TEST_REST),$(TEST_LONG)) $(filter-out $(TEST_LONG),$(TEST_REST))
 TEST_RUNS = $(addprefix run-,$(TEST_ORDER))
 define run_test_target
