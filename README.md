@@ -61,9 +61,9 @@ This tree is release 1.0 with a third pipe added for plain loads. Everything is 
 | Synthesis netlist, one top-level test and reset from an unknown state | pass | `rand_small` passes, control outputs known after reset | `make gates-sim`, `make gates-reset` |
 | Line and branch points of the RTL hit by the tests | 90% | 99.4% of lines, 99.1% of branches | `make test` (`coverage.lines`, `coverage.branches`) |
 | Cover points of the test plan | every point hit | 36 of 36 | `make test` (`coverage.cover_points`) |
-| Wall time of `.ci/run` (lint, elaboration and `make test`), eight cores | at most 30 minutes | 1,809 s (30.2 minutes) with the layout and equivalence flow running beside it, 586 tests passed and the 7 listed failures | `.ci/run` |
+| Wall time of `.ci/run` (lint, elaboration and `make test`), eight cores | at most 30 minutes | 1,806 s (30.1 minutes) alone on the machine, 586 tests passed and the 7 listed failures | `.ci/run` |
 
-The synthesis, layout and netlist figures were measured on commit d760915, whose RTL and constraints are those of this tree, and the others by `.ci/run` on commit 610be76 in a fresh clone with an empty HOME. After 610be76 only documents changed. Replays are counted over all five kernels, and `doc/flow.rst` gives the flip-flops per unit, the paths and the layout. The kernel cycles below have the load pipe on, and `make test-kernels` also prints them with it off, with the stall breakdown.
+The synthesis, layout and netlist figures were measured on commit d760915, whose RTL and constraints are those of this tree, and the others by `.ci/run` on commit e9b5b44 in a fresh clone with an empty HOME. After it only documents and the start order of `make test` changed. Replays are counted over all five kernels, and `doc/flow.rst` gives the flip-flops per unit, the paths and the layout. The kernel cycles below have the load pipe on, and `make test-kernels` also prints them with it off, with the stall breakdown.
 
 | Kernel | Conservative | Basic | Aggressive |
 |---|---|---|---|
@@ -101,6 +101,7 @@ CI runs `.ci/run` (`make lint`, `make elab` and `make test`), which prints `N pa
 - The synthesis estimate misses 400 MHz by 124 ps, and ideal clocks give -486 ps from the AGU's WB register into the SQ replay pick (`make synth`). The layout meets the clock at both corners (`make pnr`).
 - With the load pipe on, `spill_loop` takes 3 more cycles in basic and aggressive mode (`top.kernel_load_pipe`, listed), because a pipe 2 replay reaches DATA a cycle before its forwarded data.
 - `llist_insert` in basic mode flushes 4.75 times per 1,000 loads (0.53 in release 1.0) and takes 12,791 cycles (11,377), pipe on or off, because the third slot lets a load issue by color beside the store it collides with.
+- `.ci/run` took 1,806 s alone, 6 s over the 30 minutes aimed at. `formal-mutant_m062` (about 315 s) ran last, and it now starts among the long targets, which was not measured.
 - The port monitor's count with the load pipe is checked only by `agu.monitor` and `mdp.monitor_rate`.
 - The burst, three-pipe bank conflicts and three misses in a cycle have no cover point of their own. Their tests (`top.load_burst`, `top.pipe2_bank_order`, `top.pipe2_miss_merge`) check them directly.
 - In basic and aggressive mode a load may pass an older overlapping SC or AMO and cost a flush.
