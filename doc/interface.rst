@@ -6,7 +6,9 @@ Ronda-LSU has one clock, ``clk_i``, and one asynchronous active-low reset, ``rst
 Reset
 -----
 
-Every valid and ready output is low while ``rst_ni`` is low and in the first cycle after it rises. ``lsu_core_dispatch_ready_o`` stays low while the predictor table is cleared after reset, which takes 64 cycles, and rises in the 66th cycle after reset at the earliest. Inputs are ignored while ``rst_ni`` is low. The block has one reset domain and no partial reset. A reset in mid-traffic discards every queued operation, every miss in flight and the contents of the store buffer. The cache is empty after reset, and the L2 must treat every line of this core as absent.
+``rst_ni`` may be asserted at any time, must stay low across at least one rising edge of ``clk_i`` and must be released synchronously to ``clk_i``. Its release is timed at both corners with an input delay of at most 1,000 ps and at least 200 ps after the rising edge of ``clk_i``, as for the data inputs, so it must come from a flop on the same clock tree. The first cycle after reset is the one that ends with the first rising edge of ``clk_i`` at which ``rst_ni`` is high.
+
+Every valid and ready output is low while ``rst_ni`` is low and in the first cycle after reset. ``lsu_core_dispatch_ready_o`` stays low while the predictor table is cleared after reset, which takes 64 cycles, and rises in the 66th cycle after reset at the earliest. Inputs are ignored while ``rst_ni`` is low. The block has one reset domain and no partial reset. A reset in mid-traffic discards every queued operation, every miss in flight and the contents of the store buffer. The cache is empty after reset, and the L2 must treat every line of this core as absent.
 
 The cluster port has no reset handshake, so the L2 side of this core's port must be reset in the same cycles as ``rst_ni``. You must drop every request, grant beat, PutM beat, PutAck and snoop in flight on its four channels, and remove this core from every sharer and owner record. Data that only this cache held in M is lost, and the L2's older copy stands. Resetting one core while the others run is therefore safe only for lines that this core has not written since they were last written back. A retired store counts as a write from its retire, even while it waits in the store buffer.
 
@@ -45,7 +47,7 @@ Dispatch
      - out
      - SQ allocation pointer
 
-A dispatch transfer takes place in a cycle in which ready is high. Ready is high only when two more operations of any kind fit, so both slots are always accepted together. It is also low while the predictor table is cleared (see ``rdl_mdpctl``) and while the predictor's queue of deferred reads is nearly full. The ``opcode`` field is ``mem_opcode_t``.
+A dispatch transfer takes place in a cycle in which ready is high. Ready is high only when two more operations of any kind fit, so both slots are always accepted together. It is also low through a predictor sweep, one cycle behind it (see Registers), and while the predictor's queue of deferred reads is nearly full. The ``opcode`` field is ``mem_opcode_t``.
 
 .. list-table::
    :header-rows: 1
@@ -181,7 +183,7 @@ When ``replay_valid`` is high, the load at ``replay_index`` must not retire. You
 Atomics, fences and SFENCE.VMA
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The LSU performs LR, SC, AMOs, FENCE and SFENCE.VMA only after you commit them by retiring them. You must retire nothing younger before the committed operation has written back, so at most one of them is committed and waiting at a time. You may commit such an operation when it is the oldest unretired operation, its LQ pointer is older than ``ready_index``, and (SC, AMO and SFENCE.VMA only) its data operand was issued at least one cycle earlier. ``ready_index`` passes an LR, SC or AMO once its address has been translated without fault, and a FENCE or SFENCE.VMA once its address operand (SFENCE.VMA only) has arrived. An operation that wrote back an exception is never committed. The retire of an LR, SC, AMO or SFENCE.VMA names both its LQ and its SQ entry, and that of a FENCE names its LQ entry.
+The LSU performs LR, SC, AMOs, FENCE and SFENCE.VMA only after you commit them by retiring them. You must retire nothing younger before the committed operation has written back, so at most one of them is committed and waiting at a time. You may commit such an operation when it is the oldest unretired operation, its LQ pointer is older than ``ready_index``, and (SC, AMO and SFENCE.VMA only) its data operand was issued at least one cycle earlier. It may retire in slot 1 beside an older operation in slot 0. ``ready_index`` passes an LR, SC or AMO once its address has been translated, and one that faulted only after its exception writeback. It passes a FENCE or SFENCE.VMA once its address operand (SFENCE.VMA only) has arrived. An operation that wrote back an exception is never committed. The retire of an LR, SC, AMO or SFENCE.VMA names both its LQ and its SQ entry, and that of a FENCE names its LQ entry.
 
 Every committed operation writes back exactly once after its commit, and never before it unless it faults, with the outcome below. The ``aq`` and ``rl`` bits are accepted on every atomic and change no result.
 
@@ -246,7 +248,7 @@ In the cycle after a flush, a writeback can still name a discarded operation, an
 Translation context
 ~~~~~~~~~~~~~~~~~~~
 
-``core_lsu_xlate_ctx_i`` (``xlate_ctx_t``) holds the effective privilege for data accesses (``priv``), the satp mode and ASID (``mode``, ``asid``), SUM and MXR. It may change only while no memory operation is in flight. An access is translated when ``mode`` is ``SATP_SV39`` or ``SATP_SV48`` and ``priv`` is not ``PRIV_MACHINE``. Otherwise the physical address is VA[39:0], and an address with any of bits 63:40 set raises an access fault.
+``core_lsu_xlate_ctx_i`` (``xlate_ctx_t``) holds the effective privilege for data accesses (``priv``), the satp mode and ASID (``mode``, ``asid``), SUM and MXR. It may change only while no memory operation is in flight. An operation is in flight from its dispatch until it retires, and a committed operation until its writeback. Retired stores waiting in the store buffer are not. An access is translated when ``mode`` is ``SATP_SV39`` or ``SATP_SV48`` and ``priv`` is not ``PRIV_MACHINE``. Otherwise the physical address is VA[39:0], and an address with any of bits 63:40 set raises an access fault.
 
 A translated address must be canonical (VA[63:38] all equal under Sv39, VA[63:47] under Sv48), or the access raises a page fault. The DTLB holds 32 leaf translations of 4 KB, 2 MB and 1 GB. Each entry is tagged with its VPN, the ASID of the context that caused the walk and the PTE's G bit, and a lookup hits an entry whose page contains the address and which is global or carries the context's ASID. A 512 GB Sv48 leaf is entered as the 1 GB page that contains the access, so every access to that 1 GB page gets PA = {PPN[43:27], VA[38:0]}. Entries do not record the satp mode, so you must execute SFENCE.VMA after changing the mode under one ASID.
 
@@ -430,7 +432,7 @@ The response ready output is high whenever the one-entry response port register 
 
 ``txn_id`` names the MSHR (0 to 7) for GetS, GetM, their grant and the GrantAck, and the victim entry (8 or 9) for PutM and its PutAck. ``REQ_GET_M`` with ``holds_shared`` set is an upgrade from S. The L2 may answer it with ``RESP_GRANT_M_CLEAN`` only when its directory still lists the requester as a sharer, and must send data otherwise. After writing a granted line into the cache, the LSU sends ``SRESP_GRANT_ACK`` with the same ``txn_id`` and the line address. The L2 must not snoop that line at anyone before the GrantAck has arrived. An MSHR can be given a new line, and send a new GetS or GetM with its ``txn_id``, while the GrantAck of its previous line still waits on the snoop response channel, so the L2 must match a GrantAck by its line address. The MSHR is freed when its GrantAck enters the snoop response register, not when the L2 takes it, so a new GetS or GetM for the same line (an upgrade of a line granted in S, for example) can leave before that GrantAck has been taken. The L2 must hold such a request until the line's GrantAck has arrived, as for any busy line. GrantAck and snoop responses leave the port in the order the LSU produced them, and the L2 may take them in that order only.
 
-The LSU evicts S and E lines silently and M lines with PutM. It sends no GetS or GetM for a line whose PutM has not yet received its PutAck. The L2 must send a PutAck only after it has taken both beats of its PutM, because the LSU frees the victim entry on the PutAck. Responses are accepted in any order, and a grant never waits for a PutAck.
+The LSU evicts S and E lines silently and M lines with PutM. It sends no GetS or GetM for a line whose PutM has not yet received its PutAck. The L2 must send a PutAck only after it has taken both beats of its PutM, because the LSU frees the victim entry on the PutAck. Responses are accepted in any order, and a grant never waits for a PutAck. No beat of another grant may come between the two beats of a grant, but a PutAck or ``RESP_GRANT_M_CLEAN`` may. The fill buffer holds one grant at a time, and beat 0 of another grant in between would stall the response channel for good.
 
 Snoops
 ~~~~~~
@@ -466,7 +468,7 @@ A line that answered from a victim entry still leaves with its PutM, or has alre
 
 A snoop to a line with a GetS or GetM in flight is answered from the state the cache holds, because the L2 sends no snoop for a line before the GrantAck of its grant. When ``SNOOP_INV`` takes the S copy of a line whose upgrade is waiting, the GetM carries ``holds_shared`` clear if it was not yet offered on the request channel. A GetM that was already offered keeps ``holds_shared`` set and must be answered with data, by the rule above, because the directory no longer lists the core as a sharer. ``SNOOP_SHARED`` leaves the S copy, and the upgrade stands.
 
-The snoop ready output is high whenever the snoop port buffer (two entries) has room. The L2 must take snoop responses without waiting for any request, response or PutAck of this core.
+The snoop ready output is high whenever the snoop port buffer (two entries) has room. The L2 must take snoop responses without waiting for any request, response or PutAck of this core. A GetS or GetM for a line can be offered before the response to an earlier snoop of that line has been taken, so the L2 must hold the request until that response has arrived.
 
 Snoop latency
 ~~~~~~~~~~~~~
@@ -523,11 +525,11 @@ The LSU owns the CSRs below, and an access to any other address answers with ``e
    * - ``0x7C0``
      - ``rdl_mdpctl``
      - 0
-     - bits 1:0 predictor mode (0 conservative, 1 basic, 2 aggressive), a write of 3 leaves the mode unchanged. Bit 8 clears the predictor table: a write of 1 starts a sweep and bit 8 reads 1 while it runs
+     - bits 1:0 predictor mode (0 conservative, 1 basic, 2 aggressive), a write of 3 leaves the mode unchanged. Bit 8 clears the predictor table: a write of 1 starts a sweep and bit 8 reads 1 while it runs. Other bits read 0 and ignore writes
    * - ``0x7C1``
      - ``rdl_mdpmon``
      - ``0x0010_0040``
-     - bits 15:0 port monitor window in cycles, bits 31:16 threshold in idle slots
+     - bits 15:0 port monitor window in cycles, bits 31:16 threshold in idle slots. Other bits read 0 and ignore writes
    * - ``0x7C2``
      - ``rdl_lsuctl``
      - 1
@@ -547,9 +549,9 @@ The LSU owns the CSRs below, and an access to any other address answers with ``e
 
 Each PMP configuration byte holds R (bit 0), W (bit 1), X (bit 2), A (bits 4:3) and L (bit 7). Bits 6:5 read 0. A write of A = 2 (NA4) stores 0, and a write with W set and R clear stores W clear. X is stored and read back, but data accesses do not use it. While the entry's A field is OFF or TOR, bit 0 of its ``pmpaddr`` reads 0. The stored bit is kept, and is used again if the entry becomes NAPOT.
 
-A set L bit locks its entry until reset. A write leaves a locked configuration byte unchanged while the other bytes of the register are written, and a write to a locked entry's ``pmpaddr`` is ignored. When entry i+1 is locked and its A field is TOR, a write to ``pmpaddr(i)`` is ignored as well. A write takes effect for accesses in DATA from the second cycle after the request cycle, so you must not change PMP while a memory operation is in flight.
+A set L bit locks its entry until reset. A write leaves a locked configuration byte unchanged while the other bytes of the register are written, and a write to a locked entry's ``pmpaddr`` is ignored. When entry i+1 is locked and its A field is TOR, a write to ``pmpaddr(i)`` is ignored as well. A write takes effect for accesses in DATA from the second cycle after the request cycle, so you must not change PMP while a memory operation is in flight (see Translation context).
 
-The predictor sweep takes 64 cycles. It runs from the first cycle after reset, and from the third cycle after the request cycle of a write that sets bit 8 (a write during a sweep starts it again). A read reports the sweep state of the cycle after its request. Write ``0x103`` to clear the table without changing the mode. Dispatch ready is low while the sweep runs, and the other ports keep working.
+The predictor sweep takes 64 cycles. It runs from the first cycle after reset, and from the third cycle after the request cycle of a write that sets bit 8 (a write during a sweep starts it again). A read reports the sweep state of the cycle after its request. Dispatch ready is low from the second cycle of the sweep to the cycle after its last, and the other ports keep working. Write ``0x103`` to clear the table without changing the mode. A mode write takes effect for loads entering the pipes from the second cycle after the request cycle.
 
 While bit 0 of ``rdl_lsuctl`` is clear, no load enters pipe 2. Loads already in it finish, operands on slot 2 are kept in their entries, and the LQ issues every load into pipe 0 or 1. The bit takes effect for loads entering the pipes from the second cycle after the request cycle of the write, and you may change it at any time, with memory operations in flight.
 
