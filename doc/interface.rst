@@ -3,10 +3,34 @@ Interface
 
 Ronda-LSU has one clock, ``clk_i``, and one asynchronous active-low reset, ``rst_ni``. Every input is captured in a register before any logic uses it, and every output comes straight from a register. Widths, structures and encodings are defined in ``rdl_pkg``. A packed structure is laid out with its first field in the most significant bits.
 
+Port timing
+-----------
+
+The timing constraints assume that the logic on the other side of every port sits on the same clock tree as this block, with a clock latency of about 170 ps at the fast corner. Every port is timed at both corners with the delays below, measured from the rising edge of ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 15 40
+
+   * - Ports
+     - Max delay
+     - Min delay
+     - Min delay covers
+   * - inputs, the release of ``rst_ni`` included
+     - 1,000 ps
+     - 200 ps
+     - 170 ps of latency and the launching flop's clock-to-output
+   * - outputs
+     - 1,000 ps
+     - -190 ps
+     - 170 ps of latency and 20 ps of hold time at the receiving flop
+
+If your neighbours are placed differently, you must time the ports against their own latencies.
+
 Reset
 -----
 
-``rst_ni`` may be asserted at any time, must stay low across at least one rising edge of ``clk_i`` and must be released synchronously to ``clk_i``. Its release is timed at both corners with an input delay of at most 1,000 ps and at least 200 ps after the rising edge of ``clk_i``, as for the data inputs, so it must come from a flop on the same clock tree. The first cycle after reset is the one that ends with the first rising edge of ``clk_i`` at which ``rst_ni`` is high.
+``rst_ni`` may be asserted at any time, must stay low across at least one rising edge of ``clk_i`` and must be released synchronously to ``clk_i``. Its release is timed as an input (see Port timing), so it must come from a flop on the same clock tree. The first cycle after reset is the one that ends with the first rising edge of ``clk_i`` at which ``rst_ni`` is high.
 
 Every valid and ready output is low while ``rst_ni`` is low and in the first cycle after reset. ``lsu_core_dispatch_ready_o`` stays low while the predictor table is cleared after reset, which takes 64 cycles, and rises in the 66th cycle after reset at the earliest. Inputs are ignored while ``rst_ni`` is low. The block has one reset domain and no partial reset. A reset in mid-traffic discards every queued operation, every miss in flight and the contents of the store buffer. The cache is empty after reset, and the L2 must treat every line of this core as absent.
 
@@ -126,7 +150,7 @@ Writeback
      - out
      - ``writeback_t``: ``rob_tag``, ``exception``, ``cause``, ``data``
 
-Every writeback must be accepted. A load writes back once, when it has its value, with ``data`` sign-extended or zero-extended from its size as RISC-V defines for ``rd``. A store writes back once, when its address has been translated without fault, with ``data`` zero. An exception carries the cause and the full 64-bit virtual address in ``data`` (``tval``). The three slots carry no order between them. Slot n carries the writebacks of pipe n, so slot 2 carries loads only.
+Every writeback must be accepted. A load writes back once, when it has its value, with ``data`` sign-extended or zero-extended from its size as RISC-V defines for ``rd``. A store writes back once, when its address has been translated without fault, with ``data`` zero. An exception carries its cause, and its ``tval`` in ``data`` as given below. The three slots carry no order between them. Slot n carries the writebacks of pipe n, so slot 2 carries loads only.
 
 A load that hits in the L1, meets no older store with an unknown address and wins its data bank writes back exactly four cycles after its operand-issue transfer, on every address slot, when it enters its pipe in the next cycle. It is instead kept in its LQ entry and issued later with a longer latency when in that cycle:
 
@@ -134,6 +158,8 @@ A load that hits in the L1, meets no older store with an unknown address and win
 * its pipe takes an LQ replay (on pipes 0 and 1 also an SQ replay, and on pipe 0 a store buffer lookup),
 * its pipe's tag port is blocked, which each snoop and each eviction does to pipe 2 for one cycle (to pipe 0 while the load pipe is off), and each fill to every pipe for one cycle,
 * it was issued on slot 2 while the load pipe is off.
+
+An access whose operand waited in its LQ or SQ entry (in the cases above, behind a FENCE with W before and R after or an SFENCE.VMA, or as a committed atomic) keeps VA bits 47:0 there. If such an access faults while its address is out of range (translated and not canonical, or untranslated with any of VA bits 63:40 set, for either part of a split access), ``tval`` carries bits 47:0 of the access address, with bits 63:48 set to the inverse of VA bit 47 when the access is translated and to all ones when it is not. That value is out of range as well. Note that such an access never causes a walk request. Every other fault reports the exact VA of the faulting part.
 
 When thirty loads that hit in the L1 in distinct banks in groups of three are dispatched ahead of their operands with no store in the SQ, and their operands are issued three a cycle, the last writes back no later than 14 cycles after the first operand issue.
 
@@ -144,7 +170,7 @@ A load or store whose bytes cross an 8-byte boundary is split into two parts. Pa
 
 A split load whose two parts lie in one page, hit in the L1, meet no older store with an unknown address and win their data banks writes back exactly five cycles after its operand-issue transfer. Part 1 follows part 0 through the same address slot one cycle later, so an operand issued in that slot in the next cycle does not get the four-cycle latency. The latency of an access that crosses a page is not specified. It needs one of the two page-crossing entries of its queue, and it waits while both are in use. The last free entry of the SQ goes only to the oldest unretired store, and the last free entry of the LQ only to the oldest unretired load, LR or AMO, so the oldest such operation always gets one.
 
-When a part faults, the access writes back that fault with ``tval`` set to the first byte of the faulting part, which is the access address for part 0 and the access address rounded down to a multiple of 8, plus 8, for part 1. When both parts fault, which of the two faults is reported is not specified. A faulting access neither returns nor writes any bytes, even when its other part has already performed.
+When a part faults, the access writes back that fault. The VA of part 0 is the access address, and that of part 1 is the access address rounded down to a multiple of 8, plus 8. When both parts fault, which of the two faults is reported is not specified. A faulting access neither returns nor writes any bytes, even when its other part has already performed.
 
 A split store that crosses a line is written into the L1 in two parts, first part first, so another core can see its first part before its second, as RISC-V allows for a misaligned store.
 
@@ -277,7 +303,7 @@ A hit is checked against the leaf PTE as follows, where a load needs read permis
    * - otherwise
      - the access proceeds with PA = {PPN above the page offset, VA page offset}
 
-Hardware never updates A or D and never retries a walker fault. A fault is cached like a translation until SFENCE.VMA removes it, so you must execute SFENCE.VMA after making a PTE valid, setting its A or D bit, widening its permissions or changing PMP. Page faults carry cause 13 (load) or 15 (store-class) and access faults cause 5 or 7, and ``tval`` is the VA of the faulting part of the access.
+Hardware never updates A or D and never retries a walker fault. A fault is cached like a translation until SFENCE.VMA removes it, so you must execute SFENCE.VMA after making a PTE valid, setting its A or D bit, widening its permissions or changing PMP. Page faults carry cause 13 (load) or 15 (store-class) and access faults cause 5 or 7, with ``tval`` as given under Writeback.
 
 A miss of a load or store sends one walk and parks the access until the walk returns, and the access then looks the DTLB up again. An access that was translated and then waits for another reason (a fill, a bank conflict, an older store or its data) keeps its physical address and is not looked up again. Any other access that misses while a walk is in flight waits for that walk and then looks up again, so it may send the next walk. The DTLB walks speculatively, for accesses that are later flushed as well.
 

@@ -116,6 +116,6 @@ CI runs `.ci/run` (`make lint`, `make elab` and `make test`), which prints `N pa
 - Coverage counts only Verilator's points, about a third of the RTL lines and none inside package functions.
 - The netlist checks run outside CI, and no simulation uses a routed netlist or cell delays. `make equiv` took 1,463 s of its 1,800 s limit beside a CI run, and a planted fault took `make equiv-routed` 1,203 s, so a busy machine can end either without an answer, which fails.
 - The 80 mutants are classed by a name pattern, and most change a constant by one. m008 and m009 are waived as equivalent, and m030 (inside the LSU only), m057 and m062 survive, proved equivalent by `formal-mutant_m030`, `formal-mutant_m057` and `formal-mutant_m062`.
-- A slot 2 operand that faults while the load pipe is off keeps 48 VA bits, so its tval is exact only below 2^47. An LR or AMO among the three oldest eligible LQ entries holds back the third replay candidate.
+- An LR or AMO among the three oldest eligible LQ entries holds back the third replay candidate.
 - The drain way tests issue on slots 0 and 1 only, because with three slots their misses spread past their cover points' cycles.
 - The README (about 1,800 words) and `doc/verification.rst` (about 11,000) are over the 1,500 and 10,000 aimed at, mostly in tables kept whole.
