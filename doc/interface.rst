@@ -159,7 +159,7 @@ A load that hits in the L1, meets no older store with an unknown address and win
 * its pipe's tag port is blocked, which each snoop and each eviction does to pipe 2 for one cycle (to pipe 0 while the load pipe is off), and each fill to every pipe for one cycle,
 * it was issued on slot 2 while the load pipe is off.
 
-An operand whose address is out of range (translated and not canonical, or untranslated with any of VA bits 63:40 set, for either part of a split access) enters its pipe at once and writes back its fault with the exact VA of the faulting part. It waits in its LQ or SQ entry instead when it is held behind a FENCE with W before and R after (loads only), an SFENCE.VMA or a committed atomic or fence, or arrives on slot 2 while the load pipe is off. The entry keeps VA bits 47:0 only, so such an access reports ``tval`` with bits 47:0 of the access address and bits 63:48 set to the inverse of VA bit 47 when it is translated, or to all ones when it is not. That value is out of range as well, and the access never causes a walk request. Every other fault reports the exact VA of the faulting part.
+An operand whose address is out of range (translated and not canonical, or untranslated with any of VA bits 63:40 set) enters its pipe at once and writes back its fault with the exact VA. It waits in its LQ or SQ entry instead when it is held behind an older SFENCE.VMA or behind an older FENCE with W before and R after (a store only once that FENCE is committed), or when it arrives on slot 2 while the load pipe is off. The entry keeps VA bits 47:0 only, so such an access reports ``tval`` with bits 47:0 of its address and bits 63:48 set to the inverse of VA bit 47 when it is translated, or to all ones when it is not. That value is out of range as well, and the access never causes a walk request. Every other fault, that of a part 1 whose part 0 is in range included, reports the exact VA of the faulting part.
 
 When thirty loads that hit in the L1 in distinct banks in groups of three are dispatched ahead of their operands with no store in the SQ, and their operands are issued three a cycle, the last writes back no later than 14 cycles after the first operand issue.
 
