@@ -87,7 +87,7 @@ Speculative loads and the retire check
 
 In basic and aggressive mode a load may issue while older store addresses are unknown, if its color has arrived and is no higher than the global color of ``rdl_mdp``. Colors are read at dispatch and written into the queue entries one or two cycles later. A load is ordered when no store older than its boundary had an unknown address in its AG cycle, and an ordered load needs no retire check.
 
-Every store is compared by ``rdl_rchk`` with the performed younger loads once it holds its address and data, in program order and ahead of its retire, and only checked stores leave for the store buffer. A differing byte sets the load's exception bit and an equal byte clears it. Evictions and invalidations mark the performed loads with a part in the line and the loads in TAG, DATA and WB. Each part of a split load counts as performed once its bytes are read, so the check and the marks apply to a performed part while the other waits. A load is final once the SQ check pointer has passed its boundary, and replays when it is final with an exception bit set, or when it is marked and was not the oldest unretired load when it performed. At retire ``rdl_top_train`` sends success updates (a retiring load that is not ordered with its issue color, a retiring store that set no bit with the global color) and a collision update for each replay that exception bits caused.
+Every store is compared by ``rdl_rchk`` with the performed younger loads once it holds its address and data, in program order and ahead of its retire, and only checked stores leave for the store buffer. A differing byte sets the load's exception bit and an equal byte clears it. Evictions and invalidations mark the performed loads with a part in the line and the loads in TAG, DATA and WB. Each part of a split load counts as performed once its bytes are read, so the check and the marks apply to a performed part while the other waits. A load is final once the SQ check pointer has passed its boundary, and replays when it is final with an exception bit set, or when it is marked and was not the oldest unretired load when it performed. At retire ``rdl_top_train`` sends success updates (a retiring plain load that is not ordered with its issue color, a leaving store that set no bit with the global color) and a collision update for each replay that exception bits caused. LR, SC, AMO, FENCE and SFENCE.VMA send no success update.
 
 Atomics, fences and SFENCE.VMA
 ------------------------------

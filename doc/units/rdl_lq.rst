@@ -286,7 +286,7 @@ An LR, SC, AMO, FENCE or SFENCE.VMA may commit once it is ``LQ_COMMIT_WAIT`` or 
 
 ``ready_index`` is the pointer of the oldest entry that may not retire, or the tail. The replay fields name the oldest performed, final entry with a replay cause, and are 0 when ``replay_valid`` is low. Entries retiring in the cycle are left out of both. An entry that could retire in the previous cycle is also left out of the replay, because the core retires on the registered status and its retire arrives a cycle later, so a load that was not retired is named one cycle later. A mark withdraws readiness within two cycles: the mark bit is written at the end of the mark's cycle and the status register in ``rdl_top`` shows it a cycle later. A marked ordered load waits to be final before it is named.
 
-The collision fields are valid only for a load that is not ordered and has an exception bit set, so the predictor learns only from replays that exception bits caused. The training fields of each retiring load (``lq_retire_train_t``) give its MDP index, issue and dispatch colors and ordered bit.
+The collision fields are valid only for a load that is not ordered and has an exception bit set, so the predictor learns only from replays that exception bits caused. The training fields of each retiring entry (``lq_retire_train_t``) give its MDP index, issue and dispatch colors, ordered bit and whether it is a plain load. The issue color of any other entry was never tested, and in a FENCE or SFENCE.VMA entry it can be left from an earlier load or be unknown after reset, so you must not use it unless the plain load bit is set.
 
 A load younger than an overlapping SC or AMO needs nothing from the queue. The SQ counts the atomic as an unknown address until its check, so in conservative mode the load waits. By color the load can pass it and read the old bytes, and the atomic's check then sets its exception bits and replays it.
 
@@ -359,7 +359,7 @@ Ports
      - load retire status, combinational from registers
    * - ``lq_top_retire_train_o``, ``lq_top_collision_o``
      - out
-     - predictor fields of retiring loads and of the load named for replay
+     - predictor fields of retiring entries and of the load named for replay
    * - ``top_lq_collision_take_i``, ``lq_top_collision_load_index_o``
      - in, out
      - the predictor takes the collision, and the load's MDP index follows a cycle later and is held until the next take

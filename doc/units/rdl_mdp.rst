@@ -104,7 +104,7 @@ After reset and after each ``csr_mdp_clear_i`` pulse, a sweep writes 0 to all 64
 Connection
 ----------
 
-``rdl_top`` computes the read fields from its dispatch registers and routes the results to the LQ and SQ entries they name. The mode, window, threshold and clear pulse come from ``rdl_top_csr``, the idle slot count from the AGU, and the updates from ``rdl_top_train`` at retire. A load retiring with its ordered bit set gives no success update, because it never tested its color, and writing the global color would undo the raise of its last collision. Only one success update is sent per cycle, for the oldest retiring op whose update would change its entry. The dispatch color of the store named in a collision is taken from the younger retiring store when its MDP index equals the setter's, and from the older one otherwise.
+``rdl_top`` computes the read fields from its dispatch registers and routes the results to the LQ and SQ entries they name. The mode, window, threshold and clear pulse come from ``rdl_top_csr``, the idle slot count from the AGU, and the updates from ``rdl_top_train`` at retire. A load retiring with its ordered bit set gives no success update, because it never tested its color, and writing the global color would undo the raise of its last collision. An LR, SC, AMO, FENCE or SFENCE.VMA gives none either, because it tested no color, and its LQ entry can hold the issue color of an earlier load. Only one success update is sent per cycle, for the oldest retiring op whose update would change its entry. The dispatch color of the store named in a collision is taken from the younger retiring store when its MDP index equals the setter's, and from the older one otherwise.
 
 Ports and registers
 -------------------

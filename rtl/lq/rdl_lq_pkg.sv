@@ -16,12 +16,13 @@ package rdl_lq_pkg;
     LQ_COMMIT_WAIT = 3'd7
   } lq_state_e;
 
-  // Predictor fields of a retiring load
+  // Predictor fields of a retiring entry
   typedef struct packed {
     mdp_index_t mdp_index;
     color_t issue_color;
     entry_color_t dispatch_color;
     logic ordered;
+    logic plain_load;
   } lq_retire_train_t;
 
   // Entry info held in flops, with the predictor index in a register file

@@ -167,14 +167,15 @@ module rdl_lq_status
     end
   end
 
-  // Predictor fields of the retiring loads
+  // Predictor fields of the retiring entries
   always_comb begin
     for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
       lq_top_retire_train_o[slot] = '{
           mdp_index: head_mdp_index_i[retire_ptr_i[slot].index[0]],
           issue_color: entry_issue_color_i[retire_ptr_i[slot].index],
           dispatch_color: entry_color_i[retire_ptr_i[slot].index],
-          ordered: entry_ordered_i[retire_ptr_i[slot].index]
+          ordered: entry_ordered_i[retire_ptr_i[slot].index],
+          plain_load: entry_info_i[retire_ptr_i[slot].index].opcode.op == MEM_LOAD
       };
     end
   end

@@ -33,9 +33,11 @@ module rdl_top_train
     input logic mdp_top_collision_ready_i
 );
 
-  // Build a success update for each retiring load and for the leaving store. An ordered load
+  // Build a success update for each retiring plain load and for the leaving store. An ordered load
   // gets none, because it never tested its color and the global color would undo the raise of its
-  // last collision. A store is trained when it leaves, because its check may come after its retire.
+  // last collision. An LR, SC, AMO, FENCE or SFENCE.VMA gets none either, because it tested no
+  // color, and a FENCE entry can hold the issue color of an earlier load or one unknown since reset.
+  // A store is trained when it leaves, because its check may come after its retire.
   localparam int unsigned UPDATE_COUNT = RETIRE_WIDTH + 1;
 
   logic [UPDATE_COUNT-1:0] success_wanted;
@@ -49,8 +51,8 @@ module rdl_top_train
           new_color: lq_top_retire_train_i[slot].issue_color,
           dispatch_color: lq_top_retire_train_i[slot].dispatch_color.color
       };
-      success_wanted[slot] = top_lq_retire_valid_i[slot] && !lq_top_retire_train_i[slot].ordered &&
-          (!lq_top_retire_train_i[slot].dispatch_color.valid ||
+      success_wanted[slot] = top_lq_retire_valid_i[slot] && lq_top_retire_train_i[slot].plain_load &&
+          !lq_top_retire_train_i[slot].ordered && (!lq_top_retire_train_i[slot].dispatch_color.valid ||
           (lq_top_retire_train_i[slot].issue_color !=
            lq_top_retire_train_i[slot].dispatch_color.color));
     end
