@@ -2,6 +2,9 @@
 
 module rdl_top_checker
   import rdl_pkg::*;
+  import rdl_lq_pkg::*;
+  import rdl_mdp_pkg::*;
+  import rdl_rchk_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -27,7 +30,18 @@ module rdl_top_checker
     // Load pipe operand slot, as registered, with the entry it names
     input logic load_slot_valid_q,
     input addr_issue_t load_slot_q,
-    input lq_info_t load_slot_info
+    input lq_info_t load_slot_info,
+
+    // Retire, the LQ entries it names, and the predictor's success update
+    input logic [RETIRE_WIDTH-1:0] top_lq_retire_valid,
+    input lq_ptr_t [RETIRE_WIDTH-1:0] top_lq_retire_index,
+    input lq_retire_train_t [RETIRE_WIDTH-1:0] lq_top_retire_train,
+    input lq_info_t [LQ_DEPTH-1:0] lq_entry_info,
+    input logic [LQ_DEPTH-1:0] lq_entry_ordered,
+    input logic sq_top_leave_valid,
+    input sq_leave_train_t sq_top_leave_train,
+    input logic top_mdp_success_valid,
+    input mdp_success_t top_mdp_success
 );
 
   logic [BEAT_WIDTH-1:0] skid_data_q;
@@ -111,6 +125,59 @@ module rdl_top_checker
       load_slot_valid_q |-> (load_slot_q.target == QUEUE_LQ)
       && (load_slot_info.opcode.op == MEM_LOAD));
 
+  // Find the retiring plain loads that are not ordered, and those whose update changes the table
+  logic [RETIRE_WIDTH-1:0] retire_trains;
+  logic [RETIRE_WIDTH-1:0] retire_changes;
+  logic [RETIRE_WIDTH-1:0] success_matches;
+  logic oldest_change_valid;
+  lq_retire_train_t oldest_change;
+
+  always_comb begin
+    oldest_change_valid = 1'b0;
+    oldest_change = lq_top_retire_train[0];
+    for (int slot = 0; slot < RETIRE_WIDTH; slot++) begin
+      retire_trains[slot] = top_lq_retire_valid[slot] &&
+          (lq_entry_info[top_lq_retire_index[slot].index].opcode.op == MEM_LOAD) &&
+          !lq_entry_ordered[top_lq_retire_index[slot].index];
+      retire_changes[slot] = retire_trains[slot] && (!lq_top_retire_train[slot].dispatch_color.valid ||
+          (lq_top_retire_train[slot].issue_color != lq_top_retire_train[slot].dispatch_color.color));
+      success_matches[slot] = retire_trains[slot] &&
+          (top_mdp_success.mdp_index == lq_top_retire_train[slot].mdp_index) &&
+          (top_mdp_success.new_color == lq_top_retire_train[slot].issue_color);
+    end
+    for (int slot = RETIRE_WIDTH - 1; slot >= 0; slot--) begin
+      if (retire_changes[slot]) begin
+        oldest_change_valid = 1'b1;
+        oldest_change = lq_top_retire_train[slot];
+      end
+    end
+  end
+
+  // Success updates come only from a plain load that retires unordered, or a store that leaves
+  // having set no bit. LR, SC, AMO, FENCE and SFENCE.VMA entries never train.
+  a_success_load_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      top_mdp_success_valid && !top_mdp_success.store |-> |success_matches);
+
+  a_success_store_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      top_mdp_success_valid && top_mdp_success.store |->
+      sq_top_leave_valid && !sq_top_leave_train.set_bits);
+
+  // The oldest retiring load whose update changes its entry gets the cycle's update
+  a_success_oldest_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      oldest_change_valid |-> top_mdp_success_valid && !top_mdp_success.store &&
+      (top_mdp_success.mdp_index == oldest_change.mdp_index) &&
+      (top_mdp_success.new_color == oldest_change.issue_color));
+
+  c_success_load_beside_commit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_changes[0] && top_lq_retire_valid[1] &&
+      lq_op_commits(
+      lq_entry_info[top_lq_retire_index[1].index].opcode.op
+  ));
+
 endmodule
 
 bind rdl_top rdl_top_checker u_rdl_top_checker (
@@ -134,5 +201,14 @@ bind rdl_top rdl_top_checker u_rdl_top_checker (
     .req_push_to_skid(u_cluster.req_push_to_skid),
     .load_slot_valid_q(addr_valid_q[rdl_pkg::LOAD_PIPE]),
     .load_slot_q(addr_q[rdl_pkg::LOAD_PIPE]),
-    .load_slot_info(lq_agu_info_ag[rdl_pkg::LOAD_PIPE])
+    .load_slot_info(lq_agu_info_ag[rdl_pkg::LOAD_PIPE]),
+    .top_lq_retire_valid(top_lq_retire_valid),
+    .top_lq_retire_index(top_lq_retire_index),
+    .lq_top_retire_train(lq_top_retire_train),
+    .lq_entry_info(u_lq.entry_info),
+    .lq_entry_ordered(u_lq.entry_ordered),
+    .sq_top_leave_valid(sq_top_leave_valid),
+    .sq_top_leave_train(sq_top_leave_train),
+    .top_mdp_success_valid(top_mdp_success_valid),
+    .top_mdp_success(top_mdp_success)
 );
