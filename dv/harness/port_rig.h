@@ -137,6 +137,7 @@ struct Pass {
   int64_t ready_cycle = -1;
   int64_t replay_cycle = -1;
   int64_t retire_cycle = -1;
+  int retire_slot = -1;
   int64_t flush_cycle = -1;
 };
 
@@ -268,6 +269,7 @@ inline void PortTracker::tick() {
       bench_.fail("port tracker lost the retire order");
     }
     pass.retire_cycle = cycle;
+    pass.retire_slot = slot;
     live_.pop_front();
   }
 

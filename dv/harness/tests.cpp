@@ -1665,6 +1665,7 @@ const std::vector<TestEntry>& testList() {
       {"atomic_fence", testAtomicFence},
       {"atomic_misaligned", testAtomicMisaligned},
       {"atomic_random", testAtomicRandom},
+      {"commit_no_train", testCommitNoTrain},
   };
   static bool appended = false;
   if (!appended) {

@@ -59,6 +59,7 @@ bool testAtomicInFlight(Bench& bench, const TestOptions& options);
 bool testAtomicFence(Bench& bench, const TestOptions& options);
 bool testAtomicMisaligned(Bench& bench, const TestOptions& options);
 bool testAtomicRandom(Bench& bench, const TestOptions& options);
+bool testCommitNoTrain(Bench& bench, const TestOptions& options);
 
 bool runKernel(Bench& bench, const Trace& trace, uint64_t mode, bool load_pipe = true);
 bool checkKernelRetired(Bench& bench, const Trace& trace);

@@ -596,4 +596,100 @@ bool testAtomicRandom(Bench& bench, const TestOptions& options) {
                "never reached: 50 AMOs, an SC success and failure, and 10 fences");
 }
 
+// LR, SC, AMO, FENCE, FENCE.TSO and SFENCE.VMA retired alone in slot 0 and in slot 1 behind a
+// plain load, which must still train. The LSU's top checker holds the rule that only plain loads
+// and leaving stores send success updates, because the update count is not seen at the ports.
+bool testCommitNoTrain(Bench& bench, const TestOptions& options) {
+  const char* name = "commit_no_train";
+  std::mt19937_64 rng(options.seed);
+  PcPool pcs;
+  uint64_t mode = startInMode(bench, steadyCore(), options.seed);
+  std::printf("[%s] predictor mode %s\n", name, modeText(mode));
+
+  static const char* const kKindNames[] = {"fence rw,rw", "fence.tso", "lr", "sc", "amo", "sfence.vma"};
+  constexpr int kKinds = 6;
+  auto commitOp = [&](int kind, uint64_t va) {
+    switch (kind) {
+      case 0:
+        return fenceOp(pcs.fresh(), kFenceR | kFenceW, kFenceR | kFenceW);
+      case 1:
+        return fenceOp(pcs.fresh(), kFenceR | kFenceW, kFenceR | kFenceW, true);
+      case 2:
+        return atomicOp(pcs.fresh(), kLr, va, 8);
+      case 3:
+        return atomicOp(pcs.fresh(), kSc, va, 8, rng());
+      case 4:
+        return atomicOp(pcs.fresh(), kAmo, va, 8, rng(), static_cast<uint8_t>(rng() % 9));
+      default:
+        return sfenceOp(pcs.fresh(), va, rng() % 2, rng() % 2, rng() & 0xffff);
+    }
+  };
+
+  // Static because the core model keeps a pointer to the program it last ran
+  static std::vector<ProgramOp> program;
+  constexpr int kRounds = 48;
+  int in_slot[kKinds][2] = {};
+  int beside_load = 0;
+  for (int round = 0; round < kRounds; ++round) {
+    int first = round % kKinds;
+    int second = (round / kKinds + round + 1) % kKinds;
+    uint64_t line = atomicLine(224 + round % 4);
+    uint64_t a = line + 8 * (rng() % 4);
+    uint64_t b = line + 32 + 8 * (rng() % 4);
+
+    // Store with a late address, a load that passes it, two commits back to back, then a load
+    program.clear();
+    ProgramOp store = memOp(pcs.fresh(), true, a, 8, rng());
+    store.addr_delay = 4;
+    program.push_back(store);
+    program.push_back(memOp(pcs.fresh(), false, b, 8));
+    program.push_back(commitOp(first, a));
+    program.push_back(commitOp(second, a));
+    program.push_back(memOp(pcs.fresh(), false, a, 8));
+    program = numbered(program);
+
+    PortTracker tracker(bench, program);
+    if (!runTracked(bench, tracker, program, 20000)) {
+      return false;
+    }
+
+    // Note the slot each commit retired in
+    const Pass* load = tracker.passes(1).back();
+    for (int index : {2, 3}) {
+      const Pass* commit = tracker.passes(index).back();
+      int kind = index == 2 ? first : second;
+      if (commit->retire_slot < 0) {
+        continue;
+      }
+      ++in_slot[kind][commit->retire_slot];
+      bool paired = commit->retire_slot == 1 && load->retire_cycle == commit->retire_cycle;
+      beside_load += paired ? 1 : 0;
+      std::printf("[%s] round %d: %s retired in slot %d in cycle %ld%s\n", name, round, kKindNames[kind],
+                  commit->retire_slot, static_cast<long>(commit->retire_cycle), paired ? ", beside the load" : "");
+    }
+    if (bench.failed() || !bench.idleFor(16)) {
+      return false;
+    }
+  }
+  atomicReport(bench, name);
+  if (!finishAtomic(bench, true)) {
+    return false;
+  }
+
+  // Every kind must have retired in both slots
+  std::string missing;
+  for (int kind = 0; kind < kKinds; ++kind) {
+    std::printf("[%s] %s: %d in slot 0, %d in slot 1\n", name, kKindNames[kind], in_slot[kind][0], in_slot[kind][1]);
+    for (int slot = 0; slot < 2; ++slot) {
+      if (in_slot[kind][slot] == 0) {
+        missing += std::string(missing.empty() ? "" : ", ") + kKindNames[kind] + " in slot " + std::to_string(slot);
+      }
+    }
+  }
+  std::printf("[%s] %d commits retired beside a plain load\n", name, beside_load);
+  return check(bench, missing.empty() && beside_load >= kRounds / 4, name,
+               "never reached: " + (missing.empty() ? "a commit beside a plain load in a quarter of the rounds"
+                                                    : missing));
+}
+
 }  // namespace rdl
