@@ -22,6 +22,8 @@ set data_inputs [delete_from_list [all_inputs] [list $clock_port $reset_port]]
 # The logic that drives the inputs sits on the same clock tree, so its data
 # leaves about one tree latency (170 ps at the fast corner) after the source
 # edge. The minimum input delay includes that, to avoid false hold repair.
+# The release of rst_ni comes from a flop on the same tree, so its recovery
+# and removal are timed against the same figures as the data inputs.
 set_input_delay -max $input_delay_max -clock clk_i $data_inputs
 set_input_delay -min $input_delay_min -clock clk_i $data_inputs
 set_input_delay -max $input_delay_max -clock clk_i $reset_port
@@ -33,9 +35,5 @@ set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
 
 # Drive and load at the block edge
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port
 set_load 3.0 [all_outputs]
-
-# The reset is one unbuffered net that reaches every control flop until the
-# layout builds its tree, so its recovery and removal are not timed here.
-# Deassertion must be synchronous to clk_i outside the block.
-set_false_path -from $reset_port
