@@ -24,6 +24,47 @@ if {[llength $faults] == 0} {
   puts "TEST pnr.corners FAIL negative slack: [join $faults {, }]"
 }
 
+# Take the worst recovery and removal slack of each corner
+# The timer keeps these checks in the asynchronous path group. A corner
+# where it finds none fails, because the release of rst_ni is then untimed.
+puts "pnr: recovery and removal checks enabled: $::sta_recovery_removal_checks_enabled"
+set faults {}
+foreach corner $::env(CORNERS) {
+  foreach {delay check} {max recovery min removal} {
+    set ends [find_timing_paths -path_delay $delay -corner $corner -path_group asynchronous \
+                -group_path_count 1000000 -endpoint_path_count 1]
+    set count 0
+    set worst {}
+    set worst_pin {}
+    foreach end $ends {
+      if {[$end check_role] ne $check} {
+        continue
+      }
+      incr count
+      set slack [sta::time_sta_ui [$end slack]]
+      if {$worst eq {} || $slack < $worst} {
+        set worst $slack
+        set worst_pin [get_full_name [[$end path] pin]]
+      }
+    }
+    if {$count == 0} {
+      puts "pnr: corner $corner, no $check check found"
+      lappend faults "$corner $check not checked"
+      continue
+    }
+    puts [format "pnr: corner %s, worst %s slack %.1f ps at %s, %d pins checked" \
+            $corner $check $worst $worst_pin $count]
+    if {$worst < 0} {
+      lappend faults [format "%s %s %.1f ps" $corner $check $worst]
+    }
+  }
+}
+if {[llength $faults] == 0} {
+  puts "TEST pnr.reset_release PASS"
+} else {
+  puts "TEST pnr.reset_release FAIL [join $faults {, }]"
+}
+
 # Count signal nets that join two or more pins but carry no wire
 set joined 0
 set unrouted {}

@@ -3,7 +3,7 @@
 # The macro libraries must come last in lib_files, because the first
 # library read sets the time unit.
 
-lassign $argv top file_list sdc_file out_dir threads unit_modules lib_files keep_mode
+lassign $argv top file_list sdc_files out_dir threads unit_modules lib_files keep_mode
 
 # Read a simulator-style file list
 proc read_file_list {path} {
@@ -41,7 +41,7 @@ proc instantiated_modules {sources} {
   return $names
 }
 
-puts "synth: top $top, file list $file_list, constraints $sdc_file"
+puts "synth: top $top, file list $file_list, constraints $sdc_files"
 file mkdir $out_dir
 set_thread_count $threads
 
@@ -87,7 +87,9 @@ set_design_rules -same_polarity
 set_reset_inputs rst_ni
 
 # Constraints and build
-read_sdc $sdc_file
+foreach sdc_file $sdc_files {
+  read_sdc $sdc_file
+}
 synthesize -effort medium -stages $out_dir/stages
 
 # Write the reports

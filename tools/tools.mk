@@ -20,7 +20,7 @@ elab:
 
 # Synthesis at the slow corner, macros as library cells
 SYNTH_DIR := $(BUILD)/synth
-SYNTH_SDC := syn/rdl_top.sdc
+SYNTH_SDC := syn/rdl_top.sdc syn/rdl_top_synth.sdc
 SYNTH_THREADS ?= 2
 SYNTH_KEEP ?= ports
 SYNTH_UNITS := rdl_lq rdl_sq rdl_sb rdl_agu rdl_tlb rdl_dc rdl_mshr rdl_coh rdl_top_csr rdl_mdp rdl_rchk
@@ -44,7 +44,7 @@ synth:
 	@rm -rf $(addprefix $(SYNTH_DIR)/,$(SYNTH_REPORTS) stages)
 	@echo "synth: $(TOP) from $(RTL_F) at the slow corner, constraints $(SYNTH_SDC), units kept as $(SYNTH_KEEP)"
 	@sha256sum $(RTL_F) $$(grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*[-+#/]' $(RTL_F)) $(SYNTH_SDC) > $(SYNTH_DIR)/sources.sha256
-	@if $(GATESYN) tools/synth.tcl $(TOP) $(RTL_F) $(SYNTH_SDC) $(SYNTH_DIR) $(SYNTH_THREADS) \
+	@if $(GATESYN) tools/synth.tcl $(TOP) $(RTL_F) "$(SYNTH_SDC)" $(SYNTH_DIR) $(SYNTH_THREADS) \
 	    "$(SYNTH_UNITS)" "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(SYNTH_KEEP) > $(SYNTH_DIR)/synth.log 2>&1; \
 	  then grep -E '^synth:|\[FLOW-04[0-2]\]|\[PROOF-001\]' $(SYNTH_DIR)/synth.log; \
 	  else tail -n 40 $(SYNTH_DIR)/synth.log; echo "TEST synth.run FAIL synthesis stopped, see $(SYNTH_DIR)/synth.log"; exit 1; fi
@@ -78,11 +78,16 @@ pnr:
 pnr-check:
 	@if [ ! -f $(PNR_RESULTS)/6_final.odb ] || [ ! -f $(PNR_RESULTS)/6_final.spef ]; then \
 	  echo "TEST pnr.corners FAIL no finished layout with parasitics"; \
+	  echo "TEST pnr.reset_release FAIL no finished layout with parasitics"; \
 	  echo "TEST pnr.nets FAIL no finished layout"; exit 1; fi
-	@echo "pnr-check: corners and nets of $(PNR_RESULTS)/6_final.odb, log $(PNR_DIR)/check.log"
+	@echo "pnr-check: corners, reset release and nets of $(PNR_RESULTS)/6_final.odb, log $(PNR_DIR)/check.log"
 	@if $(PNR_FLOW) run RUN_SCRIPT=$(abspath tools/pnr_check.tcl) RUN_LOG_NAME_STEM=pnr_check > $(PNR_DIR)/check.log 2>&1; \
 	  then grep -E '^(pnr:|TEST )' $(PNR_DIR)/check.log; \
 	  else tail -n 20 $(PNR_DIR)/check.log; echo "TEST pnr.corners FAIL check stopped, see $(PNR_DIR)/check.log"; exit 1; fi
+	@status=0; for name in corners reset_release nets; do \
+	  if ! grep -q "^TEST pnr\.$$name PASS$$" $(PNR_DIR)/check.log; then status=1; \
+	    grep -q "^TEST pnr\.$$name " $(PNR_DIR)/check.log || echo "TEST pnr.$$name FAIL no result line"; fi; \
+	done; exit $$status
 
 # Equivalence of the synthesis netlist and the RTL
 EQCHECK ?= eqcheck
