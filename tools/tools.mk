@@ -179,7 +179,7 @@ GATES_TESTS ?= rand_small
 GATES_TEST_LIST := dv/tests/top_tests.txt
 GATES_TIMEOUT ?= 600
 GATES_HARNESS := $(wildcard dv/harness/*.cpp) $(wildcard dv/harness/*.h)
-GATES_RESET_TB := dv/netlist/rdl_top_reset_tb.sv
+GATES_RESET_TB := rtl/pkg/rdl_pkg.sv dv/netlist/rdl_top_reset_tb.sv
 GATES_RESET_TIMEOUT ?= 300
 
 # Verilator 5.052 took 12 minutes to write 380 MB of C++ for the netlist, which then
