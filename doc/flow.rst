@@ -46,7 +46,7 @@ By default each unit is built as written, with the ports of its text, so a unit'
 Constraints
 -----------
 
-``syn/rdl_top.sdc`` serves synthesis and layout alike.
+``syn/rdl_top.sdc`` holds the constraints of the block, and the layout and the timing of the routed design read it alone. Synthesis reads it and then ``syn/rdl_top_synth.sdc``, which adds the one exception.
 
 .. list-table::
    :header-rows: 1
@@ -56,18 +56,18 @@ Constraints
      - Value
    * - clock ``clk_i``
      - 2500 ps, uncertainty 100 ps for setup and 20 ps for hold, transition 20 ps
-   * - input delay, every input but ``clk_i``
+   * - input delay, every input but ``clk_i``, ``rst_ni`` included
      - max 1000 ps, min 200 ps
    * - output delay, every output
-     - max 1000 ps, min 0 ps
-   * - input drive
+     - max 1000 ps, min -190 ps
+   * - input drive, ``rst_ni`` included
      - ``BUFx2_ASAP7_75t_R``
    * - output load
      - 3 fF
 
-The minimum input delay includes the latency of the clock tree, because the logic that drives the inputs sits on the same tree and launches about 170 ps after the source edge at the fast corner. The hold uncertainty is kept at 20 ps, because 100 ps with a 50 ps minimum input delay made the layout insert over 22,000 hold buffers.
+The minimum delays at the ports assume that the blocks on both sides of the LSU sit on the same clock tree, with about 170 ps of latency at the fast corner. A neighbour then launches its data 170 ps after the source edge, and its flop adds about 30 ps of clock-to-output delay, which gives the minimum input delay of 200 ps. A neighbour also captures 170 ps after the source edge and needs about 20 ps of hold time there, so an output of the LSU must not change until 190 ps after the edge, which is the minimum output delay of -190 ps. The fast-corner hold time of the positive-edge flops of the library is at most 18 ps at data and clock slews up to 40 ps. If you place the LSU beside blocks with a shorter tree latency, or with flops that need more hold time, you must give their figures in ``syn/rdl_top.sdc``. The hold uncertainty is kept at 20 ps, because 100 ps with a 50 ps minimum input delay made the layout insert over 22,000 hold buffers.
 
-The only exception is a false path from ``rst_ni``. Before placement the reset is one unbuffered net that reaches every control flop, so its recovery and removal timing would be meaningless. The block therefore requires that ``rst_ni`` is released synchronously to ``clk_i`` by the reset controller outside it. Data pins are timed from the start.
+``rst_ni`` is asynchronous at the flops, and its release must be synchronous to ``clk_i`` outside the block. It comes from a flop on the same clock tree, so it has the input delays of the data inputs, and the layout and the final timing check its recovery and removal at every reset pin at both corners. Synthesis alone treats it as a false path, because there it is one unbuffered net that reaches about 3,700 flops, and its recovery and removal times mean nothing before the layout buffers it. The layout needs no such exception. Its first timing repair, in the floorplan, buffers the net and meets recovery there. Data pins are timed from the start.
 
 Synthesis reports
 -----------------
@@ -164,7 +164,7 @@ The summary ends with ``TEST`` lines. ``synth.reports`` fails, and ``make synth`
 Layout
 ------
 
-``syn/config.mk`` sets up the stock OpenROAD flow for the asap7 platform. It takes the synthesis netlist through ``SYNTH_NETLIST_FILES``, adds the LEF and Liberty files of the four macro types, and times the WC and BC corners with the macros in both. The block is taken whole, at full size. The die is 280 um square with a 5 um margin, and the placement density is 0.60. The 50 macros take about 14,600 um2, or 22,200 um2 with their 2 um halos, and placement starts with about 30,900 um2 of standard cells. ``make pnr`` prints the worst setup and hold slack, area, utilization and routing faults from the flow's metrics, and ``TEST pnr.setup``, ``TEST pnr.hold`` and ``TEST pnr.routing``, which fail on negative slack, on routing faults and on a run that stopped before routing. The metrics give one slack over both corners, so a run to ``finish`` ends with ``make pnr-check``, which times the final layout with its extracted parasitics at each corner (``TEST pnr.corners``) and fails ``TEST pnr.nets`` when a signal net that joins two or more pins has no wire.
+``syn/config.mk`` sets up the stock OpenROAD flow for the asap7 platform. It takes the synthesis netlist through ``SYNTH_NETLIST_FILES``, adds the LEF and Liberty files of the four macro types, and times the WC and BC corners with the macros in both. The block is taken whole, at full size. The die is 280 um square with a 5 um margin, and the placement density is 0.60. The 50 macros take about 14,600 um2, or 22,200 um2 with their 2 um halos, and placement starts with about 30,900 um2 of standard cells. ``make pnr`` prints the worst setup and hold slack, area, utilization and routing faults from the flow's metrics, and ``TEST pnr.setup``, ``TEST pnr.hold`` and ``TEST pnr.routing``, which fail on negative slack, on routing faults and on a run that stopped before routing. The metrics give one slack over both corners, so a run to ``finish`` ends with ``make pnr-check``, which times the final layout with its extracted parasitics at each corner (``TEST pnr.corners``). ``TEST pnr.reset_release`` gives the worst recovery and removal slack of each corner with its pin, and fails on a negative slack or on a corner where no such check was found. ``TEST pnr.nets`` fails when a signal net that joins two or more pins has no wire. ``make pnr-check`` fails when any of the three fails.
 
 Netlist checks
 --------------
@@ -175,7 +175,7 @@ Netlist checks
    Builds the harness on the netlist in ``$(BUILD)/netlist/obj`` and runs each test of ``GATES_TESTS`` (``rand_small`` by default) with the seed and options of its line in ``dv/tests/top_tests.txt``, each under ``GATES_TIMEOUT`` seconds (600 by default). The simulation has two states, so unknown values are left to ``make gates-reset``.
 
 ``make gates-reset``
-   Runs ``dv/netlist/rdl_top_reset_tb.sv`` in four states with every flop and RAM word unknown. It holds ``rst_ni`` low for 5 clocks with idle inputs, releases it between two edges and samples the control outputs below in each of the next 200 cycles, which cover the 64-cycle predictor sweep. ``TEST gates.reset_known`` fails and names every output that was ever unknown. A second run with ``+skip_reset`` must fail (``TEST gates.reset_unknown_seen``), which shows that the check sees an unknown state.
+   Runs ``dv/netlist/rdl_top_reset_tb.sv`` in four states with every flop and RAM word unknown. It holds ``rst_ni`` low for 5 clocks with idle inputs, releases it between two edges and samples the control outputs below once a cycle until the end of the run. After release the testbench selects the basic predictor mode and waits for the 64-cycle predictor sweep. It then runs two passes of a loop of 16 operations, which commits FENCE, FENCE.TSO, LR, SC, AMO and SFENCE.VMA in LQ entries that no load has used, each kind once alone in retire slot 0 and once in slot 1 behind a store. Last come four stores, each with a younger load whose predictor index aliases that of a committed fence, and the first of these loads reads ahead of a store to its bytes, replays and is dispatched again. A small L2 in the testbench answers GetS with GrantE, GetM with GrantM and PutM with PutAck. Every step waits at most 400 cycles, and the check runs on for 100 quiet cycles after the last retire. ``TEST gates.reset_known`` fails and names every output that was ever unknown, and it also fails when a step of the traffic was not reached. A second run with ``+skip_reset`` must fail (``TEST gates.reset_unknown_seen``), which shows that the check sees an unknown state.
 
 .. list-table:: Control outputs checked by ``make gates-reset``
    :header-rows: 1
@@ -213,7 +213,7 @@ The MDP index of every LQ and SQ entry (12 bits) is held in register files rathe
 Measured figures
 ----------------
 
-The figures below were measured on commit d760915, whose RTL and constraints are those of this tree. ``make synth SYNTH_THREADS=2`` ran first, and ``make pnr PNR_CORES=4`` (which ends with ``make pnr-check``), ``make equiv``, ``make equiv-routed``, ``make gates-reset`` and ``make gates-sim`` then ran on its netlist and layout, beside a CI run.
+The figures below were measured on commit d760915, whose RTL is that of this tree. Its constraints still had a false path from ``rst_ni`` in the layout and a minimum output delay of 0 ps, so the layout figures do not hold for the current constraints, and the reset check of that commit drove idle inputs only. ``make synth SYNTH_THREADS=2`` ran first, and ``make pnr PNR_CORES=4`` (which ends with ``make pnr-check``), ``make equiv``, ``make equiv-routed``, ``make gates-reset`` and ``make gates-sim`` then ran on its netlist and layout, beside a CI run.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
@@ -315,7 +315,7 @@ The six worst paths with ideal clocks (-486 to -473 ps) run from ``u_agu/u_wb.wb
 
 The layout kept the die, halo and density of ``syn/config.mk``, and little area is left at this die size for more cells. The estimate of synthesis misses the clock where the layout meets it, because the estimate gives each border of a kept unit a guessed share of the period, while the layout times the block as a whole.
 
-No routed netlist and no cell delays were simulated, and the reset check drives idle inputs only.
+No routed netlist and no cell delays were simulated.
 
 Timing
 ------
