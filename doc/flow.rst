@@ -67,7 +67,7 @@ Constraints
 
 The minimum delays at the ports assume that the blocks on both sides of the LSU sit on the same clock tree, with about 170 ps of latency at the fast corner. A neighbour then launches its data 170 ps after the source edge, and its flop adds about 30 ps of clock-to-output delay, which gives the minimum input delay of 200 ps. A neighbour also captures 170 ps after the source edge and needs about 20 ps of hold time there, so an output of the LSU must not change until 190 ps after the edge, which is the minimum output delay of -190 ps. The fast-corner hold time of the positive-edge flops of the library is at most 18 ps at data and clock slews up to 40 ps. If you place the LSU beside blocks with a shorter tree latency, or with flops that need more hold time, you must give their figures in ``syn/rdl_top.sdc``. The hold uncertainty is kept at 20 ps, because 100 ps with a 50 ps minimum input delay made the layout insert over 22,000 hold buffers.
 
-``rst_ni`` is asynchronous at the flops, and its release must be synchronous to ``clk_i`` outside the block. It comes from a flop on the same clock tree, so it has the input delays of the data inputs, and the layout and the final timing check its recovery and removal at every reset pin at both corners. Synthesis alone treats it as a false path, because there it is one unbuffered net that reaches about 3,700 flops, and its recovery and removal times mean nothing before the layout buffers it. The layout needs no such exception. Its first timing repair, in the floorplan, buffers the net and meets recovery there. Data pins are timed from the start.
+``rst_ni`` is asynchronous at the flops, and its release must be synchronous to ``clk_i`` outside the block. It comes from a flop on the same clock tree, so it has the input delays of the data inputs, and the layout and the final timing check its recovery and removal at every reset pin at both corners. Synthesis, and the layout from the floorplan through placement (``syn/rdl_top_reset_untimed.tcl``), treat it as a false path, because until placement has buffered it the reset is one net that reaches about 3,700 flops, and timing it there only upsizes cells. The clock tree stage removes the exception (``syn/rdl_top_reset_timed.tcl``), so the clock tree repair, routing and the final timing check its recovery and removal. Data pins are timed from the start.
 
 Synthesis reports
 -----------------

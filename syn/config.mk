@@ -9,6 +9,10 @@ SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_DIR)/../build/synth/rdl_top.v)
 export SDC_FILE = $(SYN_DIR)rdl_top.sdc
 
+# Reset release timing, untimed until placement has buffered the reset
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)rdl_top_reset_untimed.tcl
+export PRE_CTS_TCL = $(SYN_DIR)rdl_top_reset_timed.tcl
+
 # RAM macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_64x28.lef \
