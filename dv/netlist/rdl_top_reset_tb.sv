@@ -13,6 +13,7 @@ module rdl_top_reset_tb;
   localparam int unsigned StepLimit = 400;
   localparam int unsigned LoopLength = 16;
   localparam int unsigned LoopPasses = 2;
+  localparam int unsigned HoldCycles = 24;
 
   localparam int unsigned DispatchOpWidth = 91;
   localparam int unsigned AddrIssueWidth = 83;
@@ -436,6 +437,10 @@ module rdl_top_reset_tb;
       second.sq = sq_tail;
       sq_tail = sq_next(sq_tail);
     end
+    wb_seen[first.dispatch.rob_tag] = 1'b0;
+    if (second.present) begin
+      wb_seen[second.dispatch.rob_tag] = 1'b0;
+    end
     core_lsu_dispatch_valid_i = {second.present, 1'b1};
     core_lsu_dispatch_op_i = {second.dispatch, first.dispatch};
     @(negedge clk_i);
@@ -736,6 +741,66 @@ module rdl_top_reset_tb;
     end
   endtask
 
+  // Loads that the predictor holds, in the mode given. Each load's address comes HoldCycles
+  // before that of the older store beside it, so until then the load may perform only when its
+  // color is no higher than the global color. Four loads read the predictor words of the fences
+  // and atomics above (PC bits 1 and 13 flipped) and two read other words. Three read bytes of
+  // their store and replay when they perform early.
+  rob_tag_t color_tag = rob_tag_t'(80);
+
+  task automatic run_color_loads(mdp_mode_e mode);
+    localparam logic [XLEN-1:0] Alias = 64'h2002;
+    localparam logic [XLEN-1:0] LineD = 64'h4000;
+    localparam int unsigned StorePosition = 44;
+    traffic_op_t store, load, none;
+    int unsigned positions[6] = '{1, 3, 40, 6, 10, 42};
+    bit overlaps[6] = '{1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0};
+    none = '{default: '0};
+    none.present = 1'b0;
+
+    // Switch the predictor mode
+    write_csr(CSR_MDPCTL, 64'(mode));
+    $display("[reset_known] loads held by color in %s mode", mode.name());
+
+    foreach (positions[index]) begin
+      store = make_op("", MEM_STORE, StorePosition + index, LineD + 64 * index,
+                      64'(mode) << 8 | 64'(index + 16));
+      store.name = $sformatf("SD %0d (%s)", index + 10, mode.name());
+      store.dispatch.rob_tag = color_tag++;
+      load = make_op("", MEM_LOAD, positions[index], overlaps[index] ? store.address :
+                     store.address + 32, '0);
+      load.name = $sformatf("LD %0d (%s)", index + 5, mode.name());
+      load.dispatch.rob_tag = color_tag++;
+      if (positions[index] <= LoopLength) begin
+        load.dispatch.pc ^= Alias;
+      end
+
+      // Issue the load, and hold the store address while the color decides
+      dispatch_pair(store, load);
+      issue_operands(load, none);
+      if (traffic_fault != "") return;
+      repeat (HoldCycles) @(negedge clk_i);
+      $display("[reset_known] %s %s while the address of %s was held", load.name,
+               wb_seen[load.dispatch.rob_tag] ? "performed" : "waited", store.name);
+
+      // Release the store and retire both
+      issue_operands(store, none);
+      wait_writeback(store);
+      wait_writeback(load);
+      wait_replay(load);
+      if (replayed) begin
+        flush_from(load);
+        load.name = {load.name, " again"};
+        load.dispatch.rob_tag = color_tag++;
+        dispatch_pair(load, none);
+        issue_operands(load, none);
+        wait_writeback(load);
+      end
+      wait_ready(load);
+      retire_ops(store, 1'b1, load);
+    end
+  endtask
+
   task automatic run_traffic();
     lq_tail = '0;
     sq_tail = '0;
@@ -747,6 +812,8 @@ module rdl_top_reset_tb;
       run_loop_body();
     end
     run_loads();
+    run_color_loads(MDP_BASIC);
+    run_color_loads(MDP_AGGRESSIVE);
   endtask
 
   // Control check, once a cycle from the release of reset until the end
