@@ -175,7 +175,7 @@ Netlist checks
    Builds the harness on the netlist in ``$(BUILD)/netlist/obj`` and runs each test of ``GATES_TESTS`` (``rand_small`` by default) with the seed and options of its line in ``dv/tests/top_tests.txt``, each under ``GATES_TIMEOUT`` seconds (600 by default). The simulation has two states, so unknown values are left to ``make gates-reset``.
 
 ``make gates-reset``
-   Runs ``dv/netlist/rdl_top_reset_tb.sv`` in four states with every flop and RAM word unknown. It holds ``rst_ni`` low for 5 clocks with idle inputs, releases it between two edges and samples the control outputs below once a cycle until the end of the run. After release the testbench selects the basic predictor mode and waits for the 64-cycle predictor sweep. It then runs two passes of a loop of 16 operations, which commits FENCE, FENCE.TSO, LR, SC, AMO and SFENCE.VMA in LQ entries that no load has used, each kind once alone in retire slot 0 and once in slot 1 behind a store. Last come four stores, each with a younger load whose predictor index aliases that of a committed fence, and the first of these loads reads ahead of a store to its bytes, replays and is dispatched again. Then six stores run in basic mode and six more after a switch to aggressive mode. Each is dispatched with a younger load whose address is issued 24 cycles ahead of the store address, and in those cycles the load may perform only when its color is no higher than the global color. Four of the loads alias the predictor index of a committed FENCE, FENCE.TSO, SC or AMO and two use other indexes, and the three that read bytes of their store replay when they perform early and are dispatched again. A small L2 in the testbench answers GetS with GrantE, GetM with GrantM and PutM with PutAck. Every step waits at most 400 cycles, and the check runs on for 100 quiet cycles after the last retire. ``TEST gates.reset_known`` fails and names every output that was ever unknown, and it also fails when a step of the traffic was not reached. Note that the SRAM models of ``rtl/models`` take an unknown write enable as no write, so an unknown state that reaches a macro only through its write enable (an unknown count in the predictor's update queue, for example) leaves the macro's words known and is not seen by this check. A second run with ``+skip_reset`` must fail (``TEST gates.reset_unknown_seen``), which shows that the check sees an unknown state.
+   Runs ``dv/netlist/rdl_top_reset_tb.sv`` in four states with every flop and RAM word unknown. It holds ``rst_ni`` low for 5 clocks with idle inputs, releases it between two edges and samples the control outputs below once a cycle until the end of the run. After release the testbench selects the basic predictor mode and waits for the 64-cycle predictor sweep. It then runs two passes of a loop of 16 operations, which commits FENCE, FENCE.TSO, LR, SC, AMO and SFENCE.VMA in LQ entries that no load has used, each kind once alone in retire slot 0 and once in slot 1 behind a store. Last come four stores, each with a younger load whose predictor index aliases that of a committed fence, and the first of these loads reads ahead of a store to its bytes, replays and is dispatched again. Then six stores run in basic mode and six more after a switch to aggressive mode. Each is dispatched with a younger load whose address is issued 24 cycles ahead of the store address, and in those cycles the load may perform only when its color is no higher than the global color. Four of the loads alias the predictor index of a committed FENCE, FENCE.TSO, SC or AMO and two use other indexes, and the three that read bytes of their store replay when they perform early and are dispatched again. A small L2 in the testbench answers GetS with GrantE, GetM with GrantM and PutM with PutAck. Every step waits at most 400 cycles, and the check runs on for 100 quiet cycles after the last retire. ``TEST gates.reset_known`` fails and names every output that was ever unknown, and it also fails when a step of the traffic was not reached. The SRAM and register file models of ``rtl/models`` make every word that an access with an unknown enable or address may write unknown, so an unknown state that reaches a macro only through its write enable is carried on to the outputs. A second run with ``+skip_reset`` must fail (``TEST gates.reset_unknown_seen``), which shows that the check sees an unknown state.
 
 .. list-table:: Control outputs checked by ``make gates-reset``
    :header-rows: 1

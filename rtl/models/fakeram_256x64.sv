@@ -12,14 +12,23 @@ module fakeram_256x64 (
   logic [63:0] mem[256];
 
   // Access one word per enabled edge
+  // An unknown enable or address makes every word it may write, and the read data, unknown, so
+  // that a four-state run sees the access.
   always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-        rd_out <= 'x;
-      end else begin
-        rd_out <= mem[addr_in];
+    if ((ce_in === 1'b1) && (we_in === 1'b1) && !$isunknown(addr_in)) begin
+      mem[addr_in] <= wd_in;
+      rd_out <= 'x;
+    end else if ((ce_in === 1'b1) && (we_in === 1'b0)) begin
+      rd_out <= mem[addr_in];
+    end else if (ce_in !== 1'b0) begin
+      if (we_in !== 1'b0) begin
+        for (int word = 0; word < 256; word++) begin
+          if ($isunknown(addr_in) || (addr_in == 8'(word))) begin
+            mem[word] <= 'x;
+          end
+        end
       end
+      rd_out <= 'x;
     end
   end
 

@@ -15,9 +15,17 @@ module fakeregfile_64x64 (
   logic [63:0] mem[64];
 
   // Write the masked bits
+  // An unknown enable or address makes the masked bits of every word it may write unknown, so
+  // that a four-state run sees the write.
   always_ff @(posedge wclk) begin
-    if (wen_in) begin
+    if ((wen_in === 1'b1) && !$isunknown(waddr_in)) begin
       mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
+    end else if (wen_in !== 1'b0) begin
+      for (int word = 0; word < 64; word++) begin
+        if ($isunknown(waddr_in) || (waddr_in == 6'(word))) begin
+          mem[word] <= ('x & wmask_in) | (mem[word] & ~wmask_in);
+        end
+      end
     end
   end
 
