@@ -74,6 +74,7 @@ Bench::Bench(const std::string& name, uint64_t seed, Memory memory, VerilatedCon
   ref_ = std::make_unique<RefModel>(memory);
   core_ = std::make_unique<CoreModel>(*ref_, CoreConfig(), seed * 13 + 5);
   core_->setMissProbe([this](uint64_t line) { return open_gets_.count(line) != 0; });
+  core_->setLoadPipeProbe([this](uint64_t cycle) { return csr_model_.loadPipeOn(cycle); });
 
   // Start with reset high so that its first fall is an edge
   top_->clk_i = 0;

@@ -439,9 +439,9 @@ void CoreModel::writeback(const Writeback& wb, uint64_t now) {
     return;
   }
   if (wb.exception) {
-    if (wb.cause != inst.fault.cause || wb.data != inst.fault.tval) {
+    if (wb.cause != inst.fault.cause || !tvalAllowed(inst, wb.data)) {
       error(now, describe(inst) + ": expected cause " + std::to_string(inst.fault.cause) + " tval " +
-                     hex(inst.fault.tval) + ", seen cause " + std::to_string(wb.cause) + " tval " + hex(wb.data));
+                     tvalText(inst) + ", seen cause " + std::to_string(wb.cause) + " tval " + hex(wb.data));
     }
     return;
   }
@@ -589,9 +589,9 @@ void CoreModel::atomicWriteback(Inst& inst, const Writeback& wb, uint64_t now) {
       error(now, describe(inst) + ": exception cause " + std::to_string(wb.cause) + " after its commit");
     } else if (!inst.fault.exception) {
       error(now, describe(inst) + ": expected no exception, seen exception cause " + std::to_string(wb.cause));
-    } else if (wb.cause != inst.fault.cause || wb.data != inst.fault.tval) {
+    } else if (wb.cause != inst.fault.cause || !tvalAllowed(inst, wb.data)) {
       error(now, describe(inst) + ": expected cause " + std::to_string(inst.fault.cause) + " tval " +
-                     hex(inst.fault.tval) + ", seen cause " + std::to_string(wb.cause) + " tval " + hex(wb.data));
+                     tvalText(inst) + ", seen cause " + std::to_string(wb.cause) + " tval " + hex(wb.data));
     }
     return;
   }
@@ -1090,6 +1090,7 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
     drive.addr_valid[slot] = true;
     inst.addr_issued = true;
     inst.addr_cycle = now;
+    inst.kept_in_entry = keptInEntry(ready, slot, now);
     ++count;
   }
 
@@ -1105,6 +1106,53 @@ void CoreModel::issue(uint64_t now, CoreDrive& drive) {
     inst.data_issued = true;
     inst.data_cycle = now;
   }
+}
+
+// Whether the interface keeps an operand issued now in its entry. Only the cases the core can see
+// for certain count: an older SFENCE.VMA that has not written back, a committed FENCE with W before
+// R ahead of a load, and slot 2 while the load pipe is off for the issue cycle and the next. In every
+// other case the operand may or may not wait.
+bool CoreModel::keptInEntry(size_t position, int slot, uint64_t now) const {
+  const ProgramOp& op = window_[position].op;
+  bool plain_load = op.atomic == kPlain && !op.is_store;
+  if (slot == kLoadSlot && load_pipe_probe_ && !load_pipe_probe_(now) && !load_pipe_probe_(now + 1)) {
+    return true;
+  }
+  for (size_t i = 0; i < position; ++i) {
+    const Inst& older = window_[i];
+    if (older.wb_done) {
+      continue;
+    }
+    bool store_load = older.op.atomic == kFence && !older.op.fence_tso && (older.op.fence_pred & kFenceW) != 0 &&
+                      (older.op.fence_succ & kFenceR) != 0;
+    if (older.op.atomic == kSfence || (older.committed && store_load && plain_load)) {
+      return true;
+    }
+  }
+  return false;
+}
+
+// An out-of-range fault reports the kept tval when its operand waited in its entry and the exact VA
+// when it did not. Where the core cannot tell, either is accepted.
+bool CoreModel::tvalAllowed(const Inst& inst, uint64_t tval) const {
+  if (!inst.fault.out_of_range) {
+    return tval == inst.fault.tval;
+  }
+  if (config_.range_tval_by_test) {
+    return true;
+  }
+  bool kept = tval == inst.fault.kept_tval;
+  return inst.kept_in_entry ? kept : kept || tval == inst.fault.tval;
+}
+
+std::string CoreModel::tvalText(const Inst& inst) const {
+  if (!inst.fault.out_of_range || inst.fault.kept_tval == inst.fault.tval) {
+    return hex(inst.fault.tval);
+  }
+  if (inst.kept_in_entry) {
+    return hex(inst.fault.kept_tval) + " (operand kept in its entry)";
+  }
+  return hex(inst.fault.tval) + " or " + hex(inst.fault.kept_tval);
 }
 
 // Stall of an operand that has not been issued

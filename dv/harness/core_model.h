@@ -67,6 +67,8 @@ struct CoreConfig {
   // Predicted modes: a load may write back a stale value if it is replayed before it retires
   bool speculative_loads = false;
   bool allow_faults = false;
+  // The test checks the tval of out-of-range faults itself, so that every case of a run is reported
+  bool range_tval_by_test = false;
   // Off in the cluster, where other cores' stores decide load values, atomic results and SC outcomes
   bool check_retire_value = true;
   // Reset tests: no dispatch stall in the first cycle with dispatch ready high after a reset
@@ -182,6 +184,8 @@ class CoreModel {
   void setFaultSource(FaultSource source) { fault_source_ = std::move(source); }
   // Whether a Get for the physical line (PA bits 39:6) is open on the cluster port
   void setMissProbe(std::function<bool(uint64_t line)> probe) { miss_probe_ = std::move(probe); }
+  // Whether loads entering the pipes in a cycle may use pipe 2
+  void setLoadPipeProbe(std::function<bool(uint64_t cycle)> probe) { load_pipe_probe_ = std::move(probe); }
   // The context may change only while no op is in flight
   void setContext(const XlateCtx& ctx) { xlate_ = ctx; }
   const XlateCtx& context() const { return xlate_; }
@@ -280,12 +284,16 @@ class CoreModel {
     uint64_t commit_value = 0;  // rd of an LR or AMO, from the reference model at commit
     bool restart = false;       // first op dispatched after a flush
     uint64_t store_known = 0;   // last cycle an older store got both its address writeback and its data
+    bool kept_in_entry = false;  // the interface holds the issued operand in its entry
   };
 
   void error(uint64_t now, const std::string& text);
   bool chance(double probability);
   int randomInt(int low, int high);
   void writeback(const Writeback& wb, uint64_t now);
+  bool keptInEntry(size_t position, int slot, uint64_t now) const;
+  bool tvalAllowed(const Inst& inst, uint64_t tval) const;
+  std::string tvalText(const Inst& inst) const;
   void flushFrom(size_t position, int64_t resume_prog, uint64_t now, CoreDrive& drive);
   bool operandReady(const Inst& inst, bool data, uint64_t now) const;
   void issue(uint64_t now, CoreDrive& drive);
@@ -337,6 +345,7 @@ class CoreModel {
   std::vector<uint64_t> latencies_;
   std::vector<std::string> errors_;
   std::function<bool(uint64_t)> miss_probe_;
+  std::function<bool(uint64_t)> load_pipe_probe_;
   StallCounters stalls_;
   bool retire_held_ = false;
   bool hold_addresses_ = false;

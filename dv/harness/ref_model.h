@@ -84,7 +84,25 @@ struct Fault {
   bool exception = false;
   uint8_t cause = 0;
   uint64_t tval = 0;
+  // An address out of range, and the tval reported instead when the operand waited in its entry
+  bool out_of_range = false;
+  uint64_t kept_tval = 0;
 };
+
+// An entry keeps VA bits 47:0 of a waiting operand. An access that is out of range reports those
+// bits with 63:48 set to the inverse of bit 47 when translated and to ones when not, so that the
+// value stays out of range. The bits are those of the access address for either part.
+inline uint64_t keptTval(uint64_t access_va, bool translated) {
+  constexpr uint64_t kKeptMask = (1ull << 48) - 1;
+  bool ones = !translated || ((access_va >> 47) & 1) == 0;
+  return (access_va & kKeptMask) | (ones ? ~kKeptMask : 0);
+}
+
+// Marks a fault as out of range, with its kept tval
+inline void markOutOfRange(Fault& fault, uint64_t access_va, bool translated) {
+  fault.out_of_range = true;
+  fault.kept_tval = keptTval(access_va, translated);
+}
 
 // Physical address of one byte, for a test that translates
 using Translator = std::function<uint64_t(uint64_t)>;
@@ -144,7 +162,9 @@ class RefModel {
       out.cause = store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
       return out;
     }
+    bool translated = ctx.mode != SATP_BARE;
     if (rangeFault(va, store, ctx, out)) {
+      markOutOfRange(out, va, translated);
       return out;
     }
     // The second part of a split access starts at the next doubleword and is checked on its own
@@ -152,6 +172,7 @@ class RefModel {
       uint64_t second = (va & ~static_cast<uint64_t>(7)) + 8;
       if (rangeFault(second, store, ctx, out)) {
         out.tval = second;
+        markOutOfRange(out, va, translated);
       }
     }
     return out;

@@ -139,6 +139,7 @@ PartOutcome XlateModel::part(uint64_t va, int size, Access type) const {
   if (!translates()) {
     if ((va >> kPaddrWidth) != 0) {
       out.fault = true;
+      out.out_of_range = true;
       out.cause = accessCause(type, false);
       return out;
     }
@@ -148,6 +149,7 @@ PartOutcome XlateModel::part(uint64_t va, int size, Access type) const {
     int64_t upper = static_cast<int64_t>(va) >> (va_bits - 1);
     if (upper != 0 && upper != -1) {
       out.fault = true;
+      out.out_of_range = true;
       out.page_fault = true;
       out.cause = accessCause(type, true);
       return out;
@@ -222,6 +224,9 @@ Fault XlateModel::access(uint64_t va, int size, Access type, bool atomic) const 
     out.exception = true;
     out.cause = low.cause;
     out.tval = va;
+    if (low.out_of_range) {
+      markOutOfRange(out, va, translates());
+    }
     return out;
   }
   if (first < size) {
@@ -230,6 +235,9 @@ Fault XlateModel::access(uint64_t va, int size, Access type, bool atomic) const 
       out.exception = true;
       out.cause = high.cause;
       out.tval = boundary;
+      if (high.out_of_range) {
+        markOutOfRange(out, va, translates());
+      }
     }
   }
   return out;

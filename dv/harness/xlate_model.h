@@ -59,6 +59,7 @@ struct PartOutcome {
   uint8_t cause = 0;
   uint64_t pa = 0;
   bool page_fault = false;
+  bool out_of_range = false;
 };
 
 // Translation context, page tables and PMP seen by the reference model
