@@ -517,6 +517,10 @@ void Bench::tick() {
     }
     ++answering->beats;
     l2_sample.sresp_valid = false;
+    bool last_beat = answering->answer.op != SRESP_SNOOP_ACK_DATA || answering->beats == 2;
+    if (last_beat && answering->snoop.op == SNOOP_INV) {
+      l2_->noteInvalidation(0, answering->snoop.line_addr, cycle_);
+    }
   }
   if (l2_sample.req_valid && l2_drive.req_ready) {
     ref_->noteLineRequest(l2_sample.req.op, l2_sample.req.holds_shared, l2_sample.req.line_addr);

@@ -88,6 +88,19 @@ void L2Model::edge(int core, const L2Sample& sample, uint64_t cycle) {
   if (state.req_hold && (!sample.req_valid || !sameReq(sample.req, state.req_held))) {
     error(cycle, "request withdrawn or changed while not ready");
   }
+
+  // A GetM first offered after a SNOOP_INV took its line holds no S copy
+  bool first_offer = sample.req_valid && !state.req_hold;
+  auto invalidated = state.invalidated.find(sample.req.line_addr);
+  if (first_offer && sample.req.op == REQ_GET_M && invalidated != state.invalidated.end() &&
+      invalidated->second < cycle) {
+    ++getm_after_inv_count_;
+    if (sample.req.holds_shared) {
+      ++shared_after_inv_count_;
+      error(cycle, "GetM for line " + hex(sample.req.line_addr) + " first offered with holds_shared set, after the "
+                   "SNOOP_INV of the line was answered in cycle " + std::to_string(invalidated->second));
+    }
+  }
   state.req_hold = sample.req_valid && !drive.req_ready;
   state.req_held = sample.req;
   if (sample.req_valid && drive.req_ready) {
@@ -124,6 +137,7 @@ void L2Model::edge(int core, const L2Sample& sample, uint64_t cycle) {
   if (drive.snoop_valid && sample.snoop_ready) {
     ++transfers_;
     state.snoops_out[drive.snoop.line_addr]++;
+    state.snoop_ops[drive.snoop.line_addr].push_back(drive.snoop.op);
     state.snoops.pop_front();
   }
 
@@ -286,6 +300,16 @@ void L2Model::acceptSresp(int core, const ClusterSresp& sresp, uint64_t cycle) {
   } else if (state.snoop_beat_open) {
     error(cycle, "snoop response between the two SnpAckData beats");
   }
+  std::deque<uint8_t>& ops = state.snoop_ops[sresp.line_addr];
+  if (!ops.empty()) {
+    if (ops.front() == SNOOP_INV) {
+      state.invalidated[sresp.line_addr] = cycle;
+    }
+    ops.pop_front();
+  }
+  if (ops.empty()) {
+    state.snoop_ops.erase(sresp.line_addr);
+  }
   if (--it->second == 0) {
     state.snoops_out.erase(it);
     state.snooped_owner.erase(sresp.line_addr);
@@ -387,6 +411,7 @@ void L2Model::grant(LineState& line_state, uint64_t cycle) {
   }
   uint8_t op = RESP_GRANT_M;
   bool with_data = true;
+  core_state_[txn.core].invalidated.erase(txn.line);
 
   if (txn.kind == Kind::kGetS) {
     bool shared = (line_state.sharers & ~bit) != 0 || chance(config_.grant_shared_prob);

@@ -110,6 +110,11 @@ class L2Model {
   void phantomStore(uint64_t address, uint64_t value);
   // Extra response delay for one line, to hold a miss back on purpose
   void setLineDelay(uint64_t line, uint64_t cycles) { line_delay_[line] = cycles; }
+  // The last response to a SNOOP_INV shown by the testbench, not by this model, left the port in the cycle
+  void noteInvalidation(int core, uint64_t line, uint64_t cycle) { core_state_[core].invalidated[line] = cycle; }
+  // GetMs first offered after a SNOOP_INV of their line was answered, and those of them with holds_shared set
+  uint64_t getmAfterInvalidationCount() const { return getm_after_inv_count_; }
+  uint64_t sharedAfterInvalidationCount() const { return shared_after_inv_count_; }
 
  private:
   enum class Kind { kGetS, kGetM, kPutM };
@@ -162,6 +167,8 @@ class L2Model {
     std::map<uint8_t, std::deque<Grant>> grants;
     std::map<uint8_t, uint64_t> puts;
     std::map<uint64_t, int> snoops_out;
+    std::map<uint64_t, std::deque<uint8_t>> snoop_ops;  // ops of the snoops out, per line, in order
+    std::map<uint64_t, uint64_t> invalidated;  // lines whose SNOOP_INV was answered since their last grant
     std::map<uint64_t, bool> snooped_owner;
     bool snoop_beat_open = false;
     Beat snoop_beat0{};
@@ -201,6 +208,8 @@ class L2Model {
   uint64_t snoop_data_count_ = 0;
   uint64_t stale_put_count_ = 0;
   uint64_t dropped_snoop_count_ = 0;
+  uint64_t getm_after_inv_count_ = 0;
+  uint64_t shared_after_inv_count_ = 0;
   WriteHook write_hook_;
   std::map<uint64_t, uint64_t> line_delay_;
 };
