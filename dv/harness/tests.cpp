@@ -1674,6 +1674,7 @@ const std::vector<TestEntry>& testList() {
     tests.insert(tests.end(), perfTests().begin(), perfTests().end());
     tests.insert(tests.end(), resetTests().begin(), resetTests().end());
     tests.insert(tests.end(), barrierTests().begin(), barrierTests().end());
+    tests.insert(tests.end(), tvalTests().begin(), tvalTests().end());
     tests.insert(tests.end(), starveTests().begin(), starveTests().end());
     tests.insert(tests.end(), wideTests().begin(), wideTests().end());
     tests.insert(tests.end(), drainTests().begin(), drainTests().end());

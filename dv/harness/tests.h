@@ -100,6 +100,9 @@ const std::vector<TestEntry>& xlateTests();
 const std::vector<TestEntry>& misalignTests();
 const std::vector<TestEntry>& barrierTests();
 
+// tval of out-of-range accesses whose operands waited in their entries (tests_tval.cpp)
+const std::vector<TestEntry>& tvalTests();
+
 // Progress of the oldest miss, on one core and in the cluster (tests_starve.cpp)
 struct ClusterTestEntry;
 const std::vector<TestEntry>& starveTests();
