@@ -1675,6 +1675,7 @@ const std::vector<TestEntry>& testList() {
     tests.insert(tests.end(), resetTests().begin(), resetTests().end());
     tests.insert(tests.end(), barrierTests().begin(), barrierTests().end());
     tests.insert(tests.end(), tvalTests().begin(), tvalTests().end());
+    tests.insert(tests.end(), upgradeInvTests().begin(), upgradeInvTests().end());
     tests.insert(tests.end(), starveTests().begin(), starveTests().end());
     tests.insert(tests.end(), wideTests().begin(), wideTests().end());
     tests.insert(tests.end(), drainTests().begin(), drainTests().end());

@@ -103,6 +103,9 @@ const std::vector<TestEntry>& barrierTests();
 // tval of out-of-range accesses whose operands waited in their entries (tests_tval.cpp)
 const std::vector<TestEntry>& tvalTests();
 
+// Upgrade behind a held request when a SNOOP_INV takes its S copy (tests_upgrade_inv.cpp)
+const std::vector<TestEntry>& upgradeInvTests();
+
 // Progress of the oldest miss, on one core and in the cluster (tests_starve.cpp)
 struct ClusterTestEntry;
 const std::vector<TestEntry>& starveTests();
