@@ -117,7 +117,8 @@ void summary(ClusterBench& bench) {
   }
   out << " L2 " << bench.l2().getCount() << " gets, " << bench.l2().putCount() << " puts ("
       << bench.l2().stalePutCount() << " stale), " << bench.l2().snoopCount() << " snoops ("
-      << bench.l2().snoopDataCount() << " with data), " << bench.l2().upgradeCount() << " upgrades; "
+      << bench.l2().snoopDataCount() << " with data), " << bench.l2().upgradeCount() << " upgrades, "
+      << bench.l2().getmAfterInvalidationCount() << " GetMs first offered after a SNOOP_INV of their line; "
       << stats.remote_reads << " loads read another core's store";
   if (stats.latency_count > 0) {
     out << "; snoop answers " << stats.latency_min << " to " << stats.latency_max << " cycles after they were "
