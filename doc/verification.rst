@@ -54,6 +54,8 @@ Each ready address goes to a random free slot that may take it, and a plain load
 
 The model fails a test on a writeback, exception, cause, ``tval`` or load value that the interface does not allow for the op, on non-zero store data, and on dispatch ready while fewer than two ops fit. A committed op must not write back before its commit, take an exception after it or be named by a replay, and no younger load or access may write back before an ordering FENCE or an SFENCE.VMA.
 
+An out-of-range fault may report the value its entry keeps (VA bits 47:0 with bits 63:48 set to the inverse of bit 47, or to ones when untranslated) instead of the exact VA. The model requires the kept value when the interface holds the operand in its entry for certain, which is behind an SFENCE.VMA that has not written back, for a load behind a committed FENCE with W before R, and on slot 2 with the load pipe off in the issue cycle and the next. Otherwise it accepts either value, because the core cannot tell whether the operand waited.
+
 Reference model
 ~~~~~~~~~~~~~~~
 
@@ -64,7 +66,7 @@ Each test ends by waiting for the LSU and the L2 to go idle and reading back eve
 L2 model
 ~~~~~~~~
 
-The L2 model is an inclusive directory for up to four cores that serializes each line until its GrantAck. A lone reader gets GrantE, or GrantS in 30 % of the cases so that stores need upgrades (kernels and measurements always get GrantE). An upgrade from a listed sharer gets GrantM_CLEAN or GrantM at random. Every channel has random backpressure and every response a random delay. The model fails a test on a request or snoop response withdrawn or changed while not taken, a Get ``txn_id`` outside 0 to 7 or a PutM one outside 8 to 9, a reused ``txn_id``, split PutM beats, a Get that the interface forbids, a GrantAck or snoop response without its cause, a line writable at one core while listed at another, and a stale PutM with one core unless the phantom requester was used.
+The L2 model is an inclusive directory for up to four cores that serializes each line until its GrantAck. A lone reader gets GrantE, or GrantS in 30 % of the cases so that stores need upgrades (kernels and measurements always get GrantE). An upgrade from a listed sharer gets GrantM_CLEAN or GrantM at random. Every channel has random backpressure and every response a random delay. The model fails a test on a request or snoop response withdrawn or changed while not taken, a Get ``txn_id`` outside 0 to 7 or a PutM one outside 8 to 9, a reused ``txn_id``, split PutM beats, a Get that the interface forbids, a GrantAck or snoop response without its cause, a line writable at one core while listed at another, a GetM with ``holds_shared`` set that is first offered after the response to a SNOOP_INV of its line and before a new grant of it, and a stale PutM with one core unless the phantom requester was used. The single-core bench passes the responses to the snoops a test shows to this check.
 
 ``snoop_stall_prob`` holds snoops back, and ``grants_before_put_acks`` draws PutAck delays from 40 to 200 cycles. The single-core snoop tests use a phantom requester without a port, which takes a line as GetM and writes one doubleword.
 
@@ -117,6 +119,8 @@ These tests are listed in ``dv/tests/top_tests.txt`` and ``top_tests_core.txt``.
      - the predicted modes, with an early load and a replay of a stale value
    * - ``getm_after_silent_evict``
      - GetM with ``holds_shared`` 0 after a silent eviction from S, and 1 from S
+   * - ``upgrade_after_inv``
+     - 24 variants of a store upgrade that waits behind a GetS held on the port while SNOOP_INV, queued behind an LR hold, takes the S copy. The GetM must carry ``holds_shared`` 0, and at least one variant must reach a GetM waiting at the snoop response
    * - ``dirty_victims_grants_first``
      - every way dirty, then 576 misses holding all MSHRs and both victim entries
    * - ``coalesce_drain``
@@ -303,6 +307,8 @@ These tests write their page tables into the L2 memory before reset, from 4 KB f
      - a split load hitting in both parts writes back five cycles after issue. The page-crossing latency is printed only.
    * - ``cluster_split_inv_first``, ``_second``
      - MP with fences, one part of the reader's split load invalidated while the other waits
+   * - ``tval_kept_bare``, ``tval_kept_sv39``, ``tval_kept_sv48``
+     - out-of-range loads and stores alone on every slot report the exact VA, and behind a committed FENCE with W before R, behind an SFENCE.VMA or on slot 2 with the load pipe off the kept value, for addresses worked out by hand (upper bits that differ from the kept value and that match it, a split access leaving the range in its second part, and a canonical unmapped control). Stores behind a committed AMO may report either value. No walk is sent for a page that no in-range access uses
 
 Store buffer drain tests
 ------------------------
