@@ -54,7 +54,7 @@ Each ready address goes to a random free slot that may take it, and a plain load
 
 The model fails a test on a writeback, exception, cause, ``tval`` or load value that the interface does not allow for the op, on non-zero store data, and on dispatch ready while fewer than two ops fit. A committed op must not write back before its commit, take an exception after it or be named by a replay, and no younger load or access may write back before an ordering FENCE or an SFENCE.VMA.
 
-An out-of-range fault may report the value its entry keeps (VA bits 47:0 with bits 63:48 set to the inverse of bit 47, or to ones when untranslated) instead of the exact VA. The model requires the kept value when the interface holds the operand in its entry for certain, which is behind an SFENCE.VMA that has not written back, for a load behind a committed FENCE with W before R, and on slot 2 with the load pipe off in the issue cycle and the next. Otherwise it accepts either value, because the core cannot tell whether the operand waited.
+An out-of-range fault may report the value its entry keeps (VA bits 47:0 with bits 63:48 set to the inverse of bit 47, or to ones when untranslated) instead of the exact VA. The model requires the kept value when the interface holds the operand in its entry for certain, which is behind an SFENCE.VMA that has not written back, for a load behind a committed FENCE with W before R, and on slot 2 with the load pipe off in the issue cycle and the next. Otherwise it accepts either value, because the model does not follow every hold of the interface. A part 1 that leaves the range behind an in-range part 0 must report its exact VA.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -308,7 +308,7 @@ These tests write their page tables into the L2 memory before reset, from 4 KB f
    * - ``cluster_split_inv_first``, ``_second``
      - MP with fences, one part of the reader's split load invalidated while the other waits
    * - ``tval_kept_bare``, ``tval_kept_sv39``, ``tval_kept_sv48``
-     - out-of-range loads and stores alone on every slot report the exact VA, and behind a committed FENCE with W before R, behind an SFENCE.VMA or on slot 2 with the load pipe off the kept value, for addresses worked out by hand (upper bits that differ from the kept value and that match it, a split access leaving the range in its second part, and a canonical unmapped control). Stores behind a committed AMO may report either value. No walk is sent for a page that no in-range access uses
+     - out-of-range loads and stores alone on every slot report the exact VA, and behind a committed FENCE with W before R, behind an SFENCE.VMA or on slot 2 with the load pipe off the kept value, for addresses worked out by hand (upper bits that differ from the kept value and that match it, a split access leaving the range in its second part, which reports the exact VA of that part, and a canonical unmapped control). Stores behind a committed AMO may report either value. No walk is sent for a page that no in-range access uses
 
 Store buffer drain tests
 ------------------------

@@ -89,9 +89,10 @@ struct Fault {
   uint64_t kept_tval = 0;
 };
 
-// An entry keeps VA bits 47:0 of a waiting operand. An access that is out of range reports those
-// bits with 63:48 set to the inverse of bit 47 when translated and to ones when not, so that the
-// value stays out of range. The bits are those of the access address for either part.
+// An entry keeps VA bits 47:0 of a waiting operand. An access whose address is out of range reports
+// those bits with 63:48 set to the inverse of bit 47 when translated and to ones when not, so that
+// the value stays out of range. A part 1 that leaves the range behind an in-range part 0 reports
+// its exact VA.
 inline uint64_t keptTval(uint64_t access_va, bool translated) {
   constexpr uint64_t kKeptMask = (1ull << 48) - 1;
   bool ones = !translated || ((access_va >> 47) & 1) == 0;

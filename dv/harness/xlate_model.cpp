@@ -235,9 +235,6 @@ Fault XlateModel::access(uint64_t va, int size, Access type, bool atomic) const 
       out.exception = true;
       out.cause = high.cause;
       out.tval = boundary;
-      if (high.out_of_range) {
-        markOutOfRange(out, va, translates());
-      }
     }
   }
   return out;
