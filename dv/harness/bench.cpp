@@ -74,6 +74,7 @@ Bench::Bench(const std::string& name, uint64_t seed, Memory memory, VerilatedCon
   ref_ = std::make_unique<RefModel>(memory);
   core_ = std::make_unique<CoreModel>(*ref_, CoreConfig(), seed * 13 + 5);
   core_->setMissProbe([this](uint64_t line) { return open_gets_.count(line) != 0; });
+  core_->setLoadPipeProbe([this](uint64_t cycle) { return csr_model_.loadPipeOn(cycle); });
 
   // Start with reset high so that its first fall is an edge
   top_->clk_i = 0;
@@ -516,6 +517,10 @@ void Bench::tick() {
     }
     ++answering->beats;
     l2_sample.sresp_valid = false;
+    bool last_beat = answering->answer.op != SRESP_SNOOP_ACK_DATA || answering->beats == 2;
+    if (last_beat && answering->snoop.op == SNOOP_INV) {
+      l2_->noteInvalidation(0, answering->snoop.line_addr, cycle_);
+    }
   }
   if (l2_sample.req_valid && l2_drive.req_ready) {
     ref_->noteLineRequest(l2_sample.req.op, l2_sample.req.holds_shared, l2_sample.req.line_addr);
