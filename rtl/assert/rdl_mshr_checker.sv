@@ -28,6 +28,8 @@ module rdl_mshr_checker
     input logic mshr_coh_grant_ack_valid_o,
     input cluster_sresp_t mshr_coh_grant_ack_o,
     input logic coh_mshr_grant_ack_ready_i,
+    input logic dc_mshr_snoop_inv_valid_i,
+    input line_addr_t dc_mshr_snoop_inv_line_i,
 
     input logic [MSHR_COUNT-1:0] entry_free,
     input logic [MSHR_COUNT-1:0] entry_granting,
@@ -182,12 +184,24 @@ module rdl_mshr_checker
       dc_mshr_line_resp_valid_i && (dc_mshr_line_resp_i.state == MESI_M) |-> line_dirty_q);
 
   // Request channel handshake
+  // A SNOOP_INV of its line clears holds_shared of a stalled Get, and nothing else may change.
+  logic req_snooped;
+  cluster_req_t req_kept;
+
+  assign req_snooped = dc_mshr_snoop_inv_valid_i &&
+      (mshr_coh_req_o.line_addr == dc_mshr_snoop_inv_line_i);
+
+  always_comb begin
+    req_kept = mshr_coh_req_o;
+    req_kept.holds_shared = mshr_coh_req_o.holds_shared && !req_snooped;
+  end
+
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mshr_coh_req_valid_o && !coh_mshr_req_ready_i |=>
-      mshr_coh_req_valid_o && $stable(
-      mshr_coh_req_o
-  ));
+      mshr_coh_req_valid_o && (mshr_coh_req_o == $past(
+      req_kept
+  )));
 
   a_put_beats_adjacent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -313,6 +327,8 @@ bind rdl_mshr rdl_mshr_checker u_rdl_mshr_checker (
     .mshr_coh_grant_ack_valid_o(mshr_coh_grant_ack_valid_o),
     .mshr_coh_grant_ack_o(mshr_coh_grant_ack_o),
     .coh_mshr_grant_ack_ready_i(coh_mshr_grant_ack_ready_i),
+    .dc_mshr_snoop_inv_valid_i(dc_mshr_snoop_inv_valid_i),
+    .dc_mshr_snoop_inv_line_i(dc_mshr_snoop_inv_line_i),
     .entry_free(entry_free),
     .entry_granting({
       phase_q[7] == MSHR_GRANT,

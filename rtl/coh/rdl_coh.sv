@@ -51,6 +51,7 @@ module rdl_coh
     input logic top_coh_snoop_valid_i,
     input cluster_snoop_t top_coh_snoop_i,
     output logic coh_top_snoop_ready_o,
+    output logic coh_top_snoop_inv_o,
     output logic coh_top_sresp_valid_o,
     output cluster_sresp_t coh_top_sresp_o,
     input logic top_coh_sresp_ready_i
@@ -209,6 +210,9 @@ module rdl_coh
   assign coh_top_sresp_o = sresp_q;
   assign coh_mshr_grant_ack_ready_o = grant_ack_ready;
   assign coh_top_snoop_ready_o = snoop_done;
+
+  // Tell the request port that a SNOOP_INV is in the cache, from its slot to its result
+  assign coh_top_snoop_inv_o = (phase_q == SNOOP_LOOKUP) && (top_coh_snoop_i.op == SNOOP_INV);
 
   // Snoop phases
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -493,16 +493,13 @@ module rdl_mshr
       end
     end
 
-    // A snoop that invalidates the S copy turns the upgrade into a GetM for data. A GetM
-    // already offered keeps the bit so the request stays stable, and the L2 answers it with data.
-    logic offered;
-
-    assign offered = mshr_coh_req_valid_o && !req_put && (req_mshr == mshr_id_t'(k));
-
+    // A snoop that invalidates the S copy turns the upgrade into a GetM for data. The bit is
+    // cleared even while the GetM stalls here, because only the request port knows whether the
+    // L2 has seen it, and the port keeps a GetM it already offers unchanged.
     always_ff @(posedge clk_i) begin
       if (alloc) begin
         entry_q[k] <= '{line_addr: alloc_line, want_m: request_want_m, holds_shared: upgrade};
-      end else if (dc_mshr_snoop_inv_valid_i && !offered &&
+      end else if (dc_mshr_snoop_inv_valid_i &&
                    (entry_q[k].line_addr == dc_mshr_snoop_inv_line_i)) begin
         entry_q[k].holds_shared <= 1'b0;
       end

@@ -262,6 +262,7 @@ module rdl_top
   logic top_coh_snoop_valid;
   cluster_snoop_t top_coh_snoop;
   logic coh_top_snoop_ready;
+  logic coh_top_snoop_inv;
   logic coh_top_sresp_valid;
   cluster_sresp_t coh_top_sresp;
   logic top_coh_sresp_ready;
@@ -468,6 +469,7 @@ module rdl_top
       .top_coh_snoop_valid_o(top_coh_snoop_valid),
       .top_coh_snoop_o(top_coh_snoop),
       .coh_top_snoop_ready_i(coh_top_snoop_ready),
+      .coh_top_snoop_inv_i(coh_top_snoop_inv),
       .coh_top_sresp_valid_i(coh_top_sresp_valid),
       .coh_top_sresp_i(coh_top_sresp),
       .top_coh_sresp_ready_o(top_coh_sresp_ready),
@@ -1001,6 +1003,7 @@ module rdl_top
       .top_coh_snoop_valid_i(top_coh_snoop_valid),
       .top_coh_snoop_i(top_coh_snoop),
       .coh_top_snoop_ready_o(coh_top_snoop_ready),
+      .coh_top_snoop_inv_o(coh_top_snoop_inv),
       .coh_top_sresp_valid_o(coh_top_sresp_valid),
       .coh_top_sresp_o(coh_top_sresp),
       .top_coh_sresp_ready_i(top_coh_sresp_ready)

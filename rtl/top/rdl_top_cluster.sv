@@ -38,6 +38,7 @@ module rdl_top_cluster
     output logic top_coh_snoop_valid_o,
     output cluster_snoop_t top_coh_snoop_o,
     input logic coh_top_snoop_ready_i,
+    input logic coh_top_snoop_inv_i,
 
     // Cluster snoop response channel, registered in the agent
     input logic coh_top_sresp_valid_i,
@@ -89,6 +90,9 @@ module rdl_top_cluster
   logic req_skid_to_head;
   logic [VICTIM_ID_WIDTH-1:0] req_skid_victim;
   logic [BEAT_WIDTH-1:0] req_skid_data;
+  logic req_push_snooped;
+  logic req_skid_snooped;
+  cluster_req_t req_push_data;
 
   assign top_coh_req_ready_o = port_active_q && !req_skid_valid_q;
   assign req_push = coh_top_req_valid_i && top_coh_req_ready_o;
@@ -100,6 +104,20 @@ module rdl_top_cluster
   assign req_skid_victim = VICTIM_ID_WIDTH'(req_skid_q.txn_id - txn_id_t'(TXN_VICTIM_BASE));
   assign req_skid_data = (req_skid_q.op != REQ_PUT_M) ? '0 :
       mshr_top_victim_data_i[req_skid_victim][req_skid_q.beat*BEAT_WIDTH+:BEAT_WIDTH];
+
+  // Clear holds_shared of a GetM that is not yet on the port while a SNOOP_INV of its line is
+  // looked up. The cache writes the snoop state a cycle before it reports the line gone to
+  // the MSHRs, so the whole lookup is covered. A GetM already in the port register is left
+  // unchanged, because the L2 may have seen it.
+  assign req_push_snooped = coh_top_snoop_inv_i &&
+      (coh_top_req_i.line_addr == top_coh_snoop_o.line_addr);
+  assign req_skid_snooped = coh_top_snoop_inv_i &&
+      (req_skid_q.line_addr == top_coh_snoop_o.line_addr);
+
+  always_comb begin
+    req_push_data = coh_top_req_i;
+    req_push_data.holds_shared = coh_top_req_i.holds_shared && !req_push_snooped;
+  end
 
   // Hold ready low in reset and in the first cycle after it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -124,14 +142,14 @@ module rdl_top_cluster
     if (req_skid_to_head) begin
       req_head_q <= '{
           op: req_skid_q.op,
-          holds_shared: req_skid_q.holds_shared,
+          holds_shared: req_skid_q.holds_shared && !req_skid_snooped,
           txn_id: req_skid_q.txn_id,
           line_addr: req_skid_q.line_addr,
           beat: req_skid_q.beat,
           data: req_skid_data
       };
     end else if (req_push_to_head) begin
-      req_head_q <= coh_top_req_i;
+      req_head_q <= req_push_data;
     end
   end
 
@@ -139,11 +157,13 @@ module rdl_top_cluster
     if (req_push_to_skid) begin
       req_skid_q <= '{
           op: coh_top_req_i.op,
-          holds_shared: coh_top_req_i.holds_shared,
+          holds_shared: req_push_data.holds_shared,
           txn_id: coh_top_req_i.txn_id,
           line_addr: coh_top_req_i.line_addr,
           beat: coh_top_req_i.beat
       };
+    end else if (req_skid_valid_q && req_skid_snooped) begin
+      req_skid_q.holds_shared <= 1'b0;
     end
   end
 

@@ -108,6 +108,7 @@ module tb_rdl_coh_snoop;
       .top_coh_snoop_valid_i(snoop_valid),
       .top_coh_snoop_i(snoop),
       .coh_top_snoop_ready_o(coh_top_snoop_ready),
+      .coh_top_snoop_inv_o(),
       .coh_top_sresp_valid_o(coh_top_sresp_valid),
       .coh_top_sresp_o(coh_top_sresp),
       .top_coh_sresp_ready_i(sresp_ready),

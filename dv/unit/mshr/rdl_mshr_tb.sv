@@ -72,6 +72,7 @@ module rdl_mshr_tb;
       .top_coh_snoop_valid_i(top_coh_snoop_valid),
       .top_coh_snoop_i(top_coh_snoop),
       .coh_top_snoop_ready_o(coh_top_snoop_ready),
+      .coh_top_snoop_inv_o(),
       .coh_top_sresp_valid_o(coh_top_sresp_valid),
       .coh_top_sresp_o(coh_top_sresp),
       .top_coh_sresp_ready_i(top_coh_sresp_ready)
