@@ -216,38 +216,79 @@ module rdl_mshr_snoop_tb;
     end
   endtask
 
-  // An upgrade already offered keeps its bit, and fills its own way from the data grant
-  task automatic case_upgrade_offered();
-    mshr_id_t id;
-    line_addr_t line;
-    line_data_t data;
+  // Wait for the fill of a data grant and check its way, data and state
+  task automatic expect_fill(way_index_t way, line_data_t data, string what);
     int waited;
-    line = {cache_tag_t'($urandom), set_index_t'(15)};
-    data = random_line();
-    miss(line, 1'b1, 1'b1, way_index_t'(6), 1'b0, id);
-    @(negedge clk_i);
-    dc_mshr_snoop_inv_valid = 1'b1;
-    dc_mshr_snoop_inv_line  = line;
-    @(negedge clk_i);
-    dc_mshr_snoop_inv_valid = 1'b0;
-    if (!u_mshr.entry_q[id].holds_shared) begin
-      fail("snoop changed the holds-shared bit of an upgrade already offered");
-    end
-    open_requests(2);
-    if ((sent.size() != 1) || (sent[0].op != REQ_GET_M) || !sent[0].holds_shared) begin
-      fail("offered upgrade changed on the request channel");
-    end
-    respond(RESP_GRANT_M, txn_id_t'(id), 1'b0, data);
-    respond(RESP_GRANT_M, txn_id_t'(id), 1'b1, data);
     waited = 0;
     while (!(mshr_dc_line_valid && (mshr_dc_line.op == LINE_FILL)) && (waited < WAIT_LIMIT)) begin
       @(negedge clk_i);
       waited++;
     end
-    if ((waited == WAIT_LIMIT) || (mshr_dc_line.way != 6) || (mshr_dc_line.data != data) ||
+    if ((waited == WAIT_LIMIT) || (mshr_dc_line.way != way) || (mshr_dc_line.data != data) ||
         (mshr_dc_line.state != MESI_M)) begin
-      fail("data grant of the snooped upgrade did not fill its own way");
+      fail($sformatf("data grant of %s did not fill way %0d", what, way));
     end
+  endtask
+
+  // Pulse a SNOOP_INV report for one line
+  task automatic snoop_inv(line_addr_t line);
+    dc_mshr_snoop_inv_valid = 1'b1;
+    dc_mshr_snoop_inv_line  = line;
+    @(negedge clk_i);
+    dc_mshr_snoop_inv_valid = 1'b0;
+  endtask
+
+  // An upgrade already taken by the request channel keeps its bit there, and fills its own
+  // way from the data grant
+  task automatic case_upgrade_offered();
+    mshr_id_t   id;
+    line_addr_t line;
+    line_data_t data;
+    line = {cache_tag_t'($urandom), set_index_t'(15)};
+    data = random_line();
+    miss(line, 1'b1, 1'b1, way_index_t'(6), 1'b0, id);
+    open_requests(2);
+    $display("[%0d] %0d requests taken before the snoop", cycle, sent.size());
+    if ((sent.size() != 1) || (sent[0].op != REQ_GET_M) || !sent[0].holds_shared ||
+        (sent[0].line_addr != line)) begin
+      fail("upgrade did not leave as a GetM with holds_shared");
+    end
+    snoop_inv(line);
+    open_requests(2);
+    if (sent.size() != 1) begin
+      fail($sformatf("%0d requests sent after the snoop, expected none", sent.size() - 1));
+    end
+    respond(RESP_GRANT_M, txn_id_t'(id), 1'b0, data);
+    respond(RESP_GRANT_M, txn_id_t'(id), 1'b1, data);
+    expect_fill(way_index_t'(6), data, "the snooped upgrade");
+  endtask
+
+  // An upgrade stalled at the MSHR output while the port is full has not been offered to the
+  // L2, so a SNOOP_INV of its line clears the bit before it leaves
+  task automatic case_upgrade_stalled();
+    mshr_id_t   id;
+    line_addr_t line;
+    line_data_t data;
+    line = {cache_tag_t'($urandom), set_index_t'(17)};
+    data = random_line();
+    miss(line, 1'b1, 1'b1, way_index_t'(3), 1'b0, id);
+    repeat (2) @(negedge clk_i);
+    if (!mshr_coh_req_valid || (mshr_coh_req.op != REQ_GET_M) || !mshr_coh_req.holds_shared) begin
+      fail("upgrade not waiting at the MSHR output with holds_shared");
+    end
+    $display("[%0d] upgrade stalled at the output, snooping its line", cycle);
+    snoop_inv(line);
+    repeat (2) @(negedge clk_i);
+    open_requests(2);
+    $display("[%0d] %0d requests taken after the snoop", cycle, sent.size());
+    if ((sent.size() != 1) || (sent[0].op != REQ_GET_M) || (sent[0].line_addr != line)) begin
+      fail("stalled upgrade did not leave as one GetM");
+    end else if (sent[0].holds_shared) begin
+      fail("stalled upgrade left with holds_shared after a snoop took its S copy");
+    end
+    respond(RESP_GRANT_M, txn_id_t'(id), 1'b0, data);
+    respond(RESP_GRANT_M, txn_id_t'(id), 1'b1, data);
+    expect_fill(way_index_t'(3), data, "the stalled upgrade");
   endtask
 
   initial begin
@@ -264,6 +305,7 @@ module rdl_mshr_snoop_tb;
       "snoop_cancel": case_cancel();
       "snoop_upgrade_same_cycle": case_upgrade_same_cycle();
       "snoop_upgrade_offered": case_upgrade_offered();
+      "snoop_upgrade_stalled": case_upgrade_stalled();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     repeat (5) @(negedge clk_i);

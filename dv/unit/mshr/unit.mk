@@ -24,7 +24,8 @@ MSHR_SNOOP_BIN := $(MSHR_UNIT_OUT)/snoop_obj/Vrdl_mshr_snoop_tb
 MSHR_SNOOP_SOURCES := $(MSHR_RTL) \
 	rtl/assert/rdl_mshr_checker.sv \
 	$(MSHR_UNIT_DIR)/rdl_mshr_snoop_tb.sv
-MSHR_SNOOP_RUNS := snoop_victim:3 snoop_cancel:3 snoop_upgrade_same_cycle:3 snoop_upgrade_offered:3
+MSHR_SNOOP_RUNS := snoop_victim:3 snoop_cancel:3 snoop_upgrade_same_cycle:3 snoop_upgrade_offered:3 \
+	snoop_upgrade_stalled:3
 
 # Case and seed pairs
 MSHR_UNIT_RUNS := \
