@@ -24,6 +24,10 @@ module rdl_top_checker
     input logic req_skid_to_head,
     input logic req_push_to_skid,
 
+    // Cache state and the way each MSHR keeps
+    input mesi_e [WAY_COUNT-1:0] cache_state[SET_COUNT],
+    input way_index_t [MSHR_COUNT-1:0] mshr_way,
+
     // Load pipe operand slot, as registered, with the entry it names
     input logic load_slot_valid_q,
     input addr_issue_t load_slot_q,
@@ -36,6 +40,9 @@ module rdl_top_checker
   logic put_ack_fire;
   logic [VICTIM_ID_WIDTH-1:0] req_victim;
   logic [VICTIM_ID_WIDTH-1:0] ack_victim;
+  logic req_held_q;
+  logic req_first_upgrade;
+  mesi_e req_upgrade_state;
 
   assign req_fire = lsu_l2_req_valid_o && l2_lsu_req_ready_i;
   assign put_ack_fire = l2_lsu_resp_valid_i && lsu_l2_resp_ready_o &&
@@ -59,6 +66,20 @@ module rdl_top_checker
     end
   end
 
+  // Note the cycles in which the port register shows a request for the first time
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_held_q <= 1'b0;
+    end else begin
+      req_held_q <= lsu_l2_req_valid_o && !l2_lsu_req_ready_i;
+    end
+  end
+
+  assign req_first_upgrade = lsu_l2_req_valid_o && !req_held_q && (lsu_l2_req_o.op == REQ_GET_M) &&
+      lsu_l2_req_o.holds_shared;
+  assign req_upgrade_state = cache_state[lsu_l2_req_o.line_addr[SET_INDEX_WIDTH-1:0]]
+      [mshr_way[mshr_id_t'(lsu_l2_req_o.txn_id)]];
+
   // Request port register and skid
   a_req_skid_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -80,6 +101,12 @@ module rdl_top_checker
       lsu_l2_req_valid_o && !l2_lsu_req_ready_i |=> lsu_l2_req_valid_o && $stable(
       lsu_l2_req_o
   ));
+
+  // An upgrade is first offered while its kept way still holds the line in S. A SNOOP_INV that
+  // took the S copy earlier must have cleared holds_shared.
+  a_req_upgrade_still_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_first_upgrade |-> (req_upgrade_state == MESI_S));
 
   c_req_skid_put :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -132,6 +159,8 @@ bind rdl_top rdl_top_checker u_rdl_top_checker (
     .req_skid_valid_q(u_cluster.req_skid_valid_q),
     .req_skid_to_head(u_cluster.req_skid_to_head),
     .req_push_to_skid(u_cluster.req_push_to_skid),
+    .cache_state(u_dc.state_q),
+    .mshr_way(u_mshr.way_q),
     .load_slot_valid_q(addr_valid_q[rdl_pkg::LOAD_PIPE]),
     .load_slot_q(addr_q[rdl_pkg::LOAD_PIPE]),
     .load_slot_info(lq_agu_info_ag[rdl_pkg::LOAD_PIPE])
