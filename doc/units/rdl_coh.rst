@@ -33,6 +33,30 @@ A GrantAck is loaded only into an empty register while no snoop response is due 
 
 A ``SNOOP_INV`` that finds the line valid reports it on the cache's line gone output in S3, as an eviction does in the cycle after its slot. Both reach ``rdl_rchk`` as one line event, and never in one cycle, because the snoop keeps the slot closed until its data read. The same event clears the holds-shared bit of an MSHR for the line.
 
+Upgrades meeting a snoop
+------------------------
+
+A GetM with ``holds_shared`` set must not be offered to the L2 after a ``SNOOP_INV`` has taken the S copy of its line. The cache writes the state in S2, one cycle before the MSHRs see the line gone event in S3, and a GetM can already have left the MSHR for the request port, so the port clears the bit as well. ``coh_top_snoop_inv_o`` is high from S1 to S3 of a ``SNOOP_INV``, and the port compares the line of the head snoop with the GetM that is being loaded into its port register or skid and with the GetM in its skid. On a match the bit is cleared. The GetM in the port register is already offered, so it is left unchanged and the L2 answers it with data. In S1 the cache still holds the S copy, so a GetM that enters the port in S1 is sent for data although it could have kept the bit. This costs a data transfer and keeps the window to one phase of the agent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Where the GetM waits in S1 to S3
+     - ``holds_shared`` at the port
+   * - port register, valid on ``lsu_l2_req_valid_o``
+     - kept, and answered with data
+   * - skid, or moving from the skid to the port register
+     - cleared
+   * - MSHR output, entering the port register or the skid
+     - cleared
+   * - MSHR output, stalled because the skid is full
+     - cleared in the MSHR entry at S3
+   * - MSHR, not yet offered
+     - cleared in the MSHR entry at S3
+
+``rtl/assert/rdl_top_checker.sv`` asserts that a GetM shown for the first time on ``lsu_l2_req_o`` with ``holds_shared`` set finds the way its MSHR kept still in S (``a_req_upgrade_still_shared``).
+
 Holds and reservation
 ---------------------
 
@@ -74,6 +98,9 @@ Ports
    * - ``coh_sb_resv_valid_o``, ``coh_sb_resv_line_o``
      - out
      - the reservation
+   * - ``coh_top_snoop_inv_o``
+     - out
+     - a ``SNOOP_INV`` is between S1 and S3, for the request port
    * - ``coh_top_sresp_valid_o``, ``coh_top_sresp_o``, ``top_coh_sresp_ready_i``
      - out, in
      - the snoop response register with the beat's data, and the L2 takes it

@@ -114,7 +114,7 @@ A victim entry keeps its data from the eviction response until the PutAck, and `
 Snoops
 ------
 
-* A ``SNOOP_INV`` that removed a line (``dc_mshr_snoop_inv_valid_i``) clears the holds-shared bit of the MSHR for that line, which then fills the way it kept from a GetM with data. It also clears the bit of an upgrade request for the line in the same cycle, which then chooses a victim. An MSHR whose GetM is being offered keeps the bit, and the L2 answers the stale bit with data.
+* A ``SNOOP_INV`` that removed a line (``dc_mshr_snoop_inv_valid_i``) clears the holds-shared bit of the MSHR for that line, which then fills the way it kept from a GetM with data. It also clears the bit of an upgrade request for the line in the same cycle, which then chooses a victim. The bit is cleared even while the GetM is stalled on ``mshr_coh_req_o``, which is the one field of a stalled request that can change. Whether the L2 has seen the GetM is decided at the request port in ``rdl_top_cluster``, which keeps a GetM that it already offers unchanged and clears the bit of any other GetM for the line (see :doc:`rdl_coh`). The L2 answers a GetM that was offered with the bit set with data.
 * ``mshr_coh_victim_hit_o`` marks the victim entry holding ``coh_mshr_snoop_line_i`` from the cycle its tag is read until its PutAck, and the agent answers from ``mshr_top_victim_data_o``. The PutM still leaves.
 * An eviction whose response state is not M frees its victim entry without a PutM, because a snoop took the dirty data between the victim choice and the read.
 
@@ -196,7 +196,7 @@ Ports and registers
 Checker and testbench
 ---------------------
 
-``rtl/assert/rdl_mshr_checker.sv`` asserts that no two MSHRs hold one line, that every pair of pipes asking for one line gets one answer, that at most two entries are allocated in a cycle, each free, with distinct ids and lines, that line requests stay stable and only one is in flight, that no waiting MSHR sees eight evictions of others before it is tried, that evictions use the offered way, that requests and GrantAcks stay stable, that PutM beats are adjacent, that no Get leaves for a line in a victim entry, that PutAcks and grants match a waiting entry, and that victim data does not change before its PutAck.
+``rtl/assert/rdl_mshr_checker.sv`` asserts that no two MSHRs hold one line, that every pair of pipes asking for one line gets one answer, that at most two entries are allocated in a cycle, each free, with distinct ids and lines, that line requests stay stable and only one is in flight, that no waiting MSHR sees eight evictions of others before it is tried, that evictions use the offered way, that requests and GrantAcks stay stable (a stalled Get may only lose ``holds_shared`` to a ``SNOOP_INV`` of its line), that PutM beats are adjacent, that no Get leaves for a line in a victim entry, that PutAcks and grants match a waiting entry, and that victim data does not change before its PutAck.
 
 ``make test-unit-mshr`` builds ``rdl_mshr`` and ``rdl_coh`` with both checkers and runs each case on two seeds (four for random traffic) from a random state, each ending with a ``TEST mshr.<case>.seed<N>`` line. The bench models the cache and an L2 directory with random grant kinds, delays and backpressure. The pipes see a view of the cache two cycles old, so stale misses and upgrades occur. It checks every answer, busy bit and exclude mask, that every eviction was needed, that fills land in a way evicted for them with the right line, state and data, that dirty lines leave with PutM, that no Get precedes its line's PutAck, and it fails after 3,000 cycles without progress. The random cases hold the snoop inputs low.
 
@@ -235,4 +235,6 @@ Checker and testbench
    * - ``snoop_upgrade_same_cycle``
      - an upgrade request meeting a ``SNOOP_INV`` of its line leaves without ``holds_shared``
    * - ``snoop_upgrade_offered``
-     - a GetM already offered keeps ``holds_shared``, and the data grant fills the upgrade's way
+     - a GetM taken by the request channel before the snoop leaves with ``holds_shared``, and the data grant fills the upgrade's way
+   * - ``snoop_upgrade_stalled``
+     - a GetM stalled at the MSHR output while the port is full leaves without ``holds_shared`` after a ``SNOOP_INV`` of its line, and the data grant fills the upgrade's way
