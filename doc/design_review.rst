@@ -135,8 +135,8 @@ Each row below is a case that broke the architecture plan, with its severity, th
    * - 25
      - SnpInv hits an S line with an upgrade in flight and a performed load to it. The upgrade's GetM still claims the S copy, and the load keeps a value the other core is about to overwrite.
      - data corruption
-     - The invalidation clears the MSHR's holds-shared bit (a GetM already offered is answered with data by the L2) and marks every performed load to the line and those in TAG, DATA and WB.
-     - ``mshr.snoop_upgrade_same_cycle``, ``mshr.snoop_upgrade_offered`` and ``dc.snoop_states`` unit tests, ``top.cluster_inv_mshr_load`` at the top level
+     - The invalidation clears the MSHR's holds-shared bit and that of a GetM for the line waiting in the request port skid or entering the port (a GetM already offered is answered with data by the L2), and marks every performed load to the line and those in TAG, DATA and WB.
+     - ``mshr.snoop_upgrade_same_cycle``, ``mshr.snoop_upgrade_offered``, ``mshr.snoop_upgrade_stalled`` and ``dc.snoop_states`` unit tests, ``top.cluster_inv_mshr_load`` and ``a_req_upgrade_still_shared`` in every top-level run
    * - 26
      - A fill is evicted again, or snooped away, before the oldest load waiting on it has replayed, and the load misses again forever.
      - hang

@@ -1170,12 +1170,12 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each changes on
      - ``vaddr_given: slot_q.opcode.fence_pred[SFENCE_RS1_GIVEN + 1],``
      - ``sb.fences.seed1``
    * - m038
-     - ``coh/rdl_coh.sv:129``
+     - ``coh/rdl_coh.sv:130``
      - ``(lr_wait_q != LR_WAIT_WIDTH'(LR_WAIT_CYCLES));``
      - ``(lr_wait_q == LR_WAIT_WIDTH'(LR_WAIT_CYCLES));``
      - ``dc.snoop_resv.seed5``
    * - m039
-     - ``coh/rdl_coh.sv:146``
+     - ``coh/rdl_coh.sv:147``
      - ``if (pin_hold) begin``
      - ``if (!(pin_hold)) begin``
      - ``dc.snoop_pin.seed5``
@@ -1345,7 +1345,7 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each changes on
      - ``if (tag_load_live_i[pipe] || tag_store_live_i[pipe] || ((pipe != DRAIN_PIPE) && tag_drain_valid_i)) begin``
      - ``agu.priority``
    * - m079
-     - ``coh/rdl_coh.sv:176``
+     - ``coh/rdl_coh.sv:177``
      - ``beat_data = mshr_coh_victim_data_i[v][beat_index*BEAT_WIDTH+:BEAT_WIDTH];``
      - ``beat_data = mshr_coh_victim_data_i[v + 1][beat_index*BEAT_WIDTH+:BEAT_WIDTH];``
      - ``dc.snoop_victim.seed5``
@@ -1360,7 +1360,7 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each changes on
      - ``if (lq_agu_color_held_ag_i || (entered_count < SUSTAINED_OPS)) begin``
      - ``agu.load_to_use``
    * - m083
-     - ``coh/rdl_coh.sv:196``
+     - ``coh/rdl_coh.sv:197``
      - ``sresp_valid_q <= 1'b1;``
      - ``sresp_valid_q <= 1'b0;``
      - ``dc.snoop_states.seed5``
