@@ -14,6 +14,7 @@ module rdl_agu_addr
 
     output data_t vaddr_o,
     output logic exception_o,
+    output logic range_fault_o,
     output exc_cause_e cause_o,
     output logic split_o
 );
@@ -194,6 +195,7 @@ module rdl_agu_addr
 
   // Rank misaligned above page and access faults
   assign exception_o = misaligned || range_fault;
+  assign range_fault_o = range_fault;
 
   always_comb begin
     if (misaligned) begin

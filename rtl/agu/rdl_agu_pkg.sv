@@ -125,9 +125,16 @@ package rdl_agu_pkg;
     return (state == MESI_E) || (state == MESI_M);
   endfunction
 
-  // Widen a parked VA, which passed the range check when it was parked
+  // Widen a VA kept in an entry, which passed the range check when it was kept
   function automatic data_t widen_vaddr(addr_t addr, logic translate);
     return translate ? {{(XLEN - ADDR_WIDTH) {addr[ADDR_WIDTH-1]}}, addr} : XLEN'(addr);
+  endfunction
+
+  // Report an out-of-range VA kept in an entry
+  // The entry holds bits 47:0 only, so bits 63:48 are made the inverse of bit 47 when translating
+  // and all ones otherwise. The result is out of range in every mode, as tval must be.
+  function automatic data_t range_fault_vaddr(addr_t addr, logic translate);
+    return {{(XLEN - ADDR_WIDTH) {!translate || !addr[ADDR_WIDTH-1]}}, addr};
   endfunction
 
   // Lanes of the second part of a split access

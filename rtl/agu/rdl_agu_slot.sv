@@ -88,6 +88,7 @@ module rdl_agu_slot
 
   // Second part of a split access, placed on its pipe in the next cycle
   logic [PIPE_COUNT-1:0] second_valid_q;
+  logic [PIPE_COUNT-1:0] second_replayed_q;
   logic [ADDR_PIPE_COUNT-1:0] second_store_q;
   logic [PIPE_COUNT-1:0] second_store;
   tag_stage_t [PIPE_COUNT-1:0] second_q;
@@ -108,6 +109,7 @@ module rdl_agu_slot
   logic [PIPE_COUNT-1:0] fresh_store_class;
   logic [PIPE_COUNT-1:0] fresh_sfence;
   logic [PIPE_COUNT-1:0] fresh_addr_fault;
+  logic [PIPE_COUNT-1:0] fresh_range_fault;
   logic [PIPE_COUNT-1:0] fresh_held;
   logic [PIPE_COUNT-1:0] park_lq;
   logic [PIPE_COUNT-1:0] park_sq;
@@ -118,11 +120,14 @@ module rdl_agu_slot
   tag_stage_t [PIPE_COUNT-1:0] fresh_stage;
 
   logic sq_replay_live;
+  data_t sq_replay_vaddr;
   tag_stage_t sq_replay_stage;
   logic [CANDIDATE_COUNT-1:0] lq_replay_live;
   logic [CANDIDATE_COUNT-1:0] lq_replay_plain;
   logic [CANDIDATE_COUNT-1:0] lq_replay_ordered;
   logic [CANDIDATE_COUNT-1:0] lq_replay_sfence;
+  logic [CANDIDATE_COUNT-1:0] lq_replay_fault;
+  data_t [CANDIDATE_COUNT-1:0] lq_replay_vaddr;
   tag_stage_t [CANDIDATE_COUNT-1:0] lq_replay_stage;
 
   logic drain_ready;
@@ -213,6 +218,7 @@ module rdl_agu_slot
         .sv48_i(sv48),
         .vaddr_o(fresh_vaddr[pipe]),
         .exception_o(fresh_addr_fault[pipe]),
+        .range_fault_o(fresh_range_fault[pipe]),
         .cause_o(fresh_cause[pipe]),
         .split_o(fresh_split[pipe])
     );
@@ -278,11 +284,13 @@ module rdl_agu_slot
 
     // Park losers with their VA
     // A faulting operand on the closed load pipe is parked with its fault, as behind a barrier.
+    // The fault flag marks an address out of range only. A misaligned atomic is found again from
+    // its opcode and offset when it replays.
     assign park_lq[pipe] = fresh_live[pipe] && !select_fresh[pipe] && fresh_load[pipe];
     assign park[pipe] = '{
             index: issue.index,
             addr: fresh_vaddr[pipe][ADDR_WIDTH-1:0],
-            addr_fault: fresh_addr_fault[pipe] && !fresh_sfence[pipe]
+            addr_fault: fresh_range_fault[pipe] && !fresh_sfence[pipe]
         };
 
     if (pipe < ADDR_PIPE_COUNT) begin : g_address_park
@@ -298,25 +306,26 @@ module rdl_agu_slot
   assign agu_sq_park_valid_ag_o = park_sq;
   assign agu_lq_park_ag_o = park;
 
-  // Cause of a fault parked behind a barrier, ranked as in the address checks
-  // The parked VA keeps bits 47:0 only, so the tval of a VA at or above 2^47 is not exact.
-  function automatic exc_cause_e parked_cause(mem_op_e op, mem_size_e size,
-                                              logic [DW_OFFSET_WIDTH-1:0] offset, logic store,
-                                              logic translated);
-    logic atomic;
-    logic store_class;
+  // Find a misaligned atomic again from its entry
+  function automatic logic parked_misaligned(mem_op_e op, mem_size_e size,
+                                             logic [DW_OFFSET_WIDTH-1:0] offset);
     logic unaligned;
-    logic misaligned;
-    atomic = !store && (op inside {MEM_LR, MEM_SC, MEM_AMO});
-    store_class = store || (op inside {MEM_SC, MEM_AMO});
     case (size)
       SIZE_BYTE: unaligned = 1'b0;
       SIZE_HALF: unaligned = offset[0];
       SIZE_WORD: unaligned = |offset[1:0];
       default:   unaligned = |offset;
     endcase
-    misaligned = atomic && unaligned;
-    if (misaligned) begin
+    return (op inside {MEM_LR, MEM_SC, MEM_AMO}) && unaligned;
+  endfunction
+
+  // Cause of a fault parked behind a barrier, ranked as in the address checks
+  function automatic exc_cause_e parked_cause(mem_op_e op, mem_size_e size,
+                                              logic [DW_OFFSET_WIDTH-1:0] offset, logic store,
+                                              logic translated);
+    logic store_class;
+    store_class = store || (op inside {MEM_SC, MEM_AMO});
+    if (!store && parked_misaligned(op, size, offset)) begin
       return store_class ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
     end
     if (translated) begin
@@ -331,6 +340,11 @@ module rdl_agu_slot
   )) && !sb_agu_fence_active_i && !(lq_agu_sfence_valid_i && sq_ptr_older(
       lq_agu_sfence_sq_i, sq_agu_issue_ag_i.index
   ));
+
+  // Rebuild the VA kept in the entry, or report it out of range
+  assign sq_replay_vaddr = sq_agu_issue_ag_i.addr_fault ?
+      range_fault_vaddr(sq_agu_issue_ag_i.addr, translate) :
+      widen_vaddr(sq_agu_issue_ag_i.addr, translate);
 
   assign sq_replay_stage = '{
           index: QUEUE_PTR_WIDTH'(sq_agu_issue_ag_i.index),
@@ -348,7 +362,7 @@ module rdl_agu_slot
               1'b1,
               translate
           ),
-          vaddr: widen_vaddr(sq_agu_issue_ag_i.addr, translate),
+          vaddr: sq_replay_vaddr,
           mask:
           size_byte_mask
           (
@@ -384,6 +398,14 @@ module rdl_agu_slot
 
     assign lq_replay_sfence[candidate] = lq_agu_issue_ag_i[candidate].info.opcode.op == MEM_SFENCE;
     assign lq_replay_plain[candidate] = lq_agu_issue_ag_i[candidate].info.opcode.op == MEM_LOAD;
+    assign lq_replay_fault[candidate] = lq_agu_issue_ag_i[candidate].addr_fault || parked_misaligned(
+        lq_agu_issue_ag_i[candidate].info.opcode.op,
+        lq_agu_issue_ag_i[candidate].info.opcode.size,
+        lq_agu_issue_ag_i[candidate].addr[DW_OFFSET_WIDTH-1:0]
+    );
+    assign lq_replay_vaddr[candidate] = lq_agu_issue_ag_i[candidate].addr_fault ?
+        range_fault_vaddr(lq_agu_issue_ag_i[candidate].addr, translate) :
+        widen_vaddr(lq_agu_issue_ag_i[candidate].addr, translate);
 
     assign lq_replay_stage[candidate] = '{
             index: QUEUE_PTR_WIDTH'(lq_agu_issue_ag_i[candidate].index),
@@ -391,7 +413,7 @@ module rdl_agu_slot
             size: lq_agu_issue_ag_i[candidate].info.opcode.size,
             is_unsigned: lq_agu_issue_ag_i[candidate].info.opcode.is_unsigned,
             sq_boundary: lq_agu_issue_ag_i[candidate].info.sq_boundary,
-            exception: lq_agu_issue_ag_i[candidate].addr_fault,
+            exception: lq_replay_fault[candidate],
             cause:
             parked_cause
             (
@@ -401,7 +423,7 @@ module rdl_agu_slot
                 1'b0,
                 translate
             ),
-            vaddr: widen_vaddr(lq_agu_issue_ag_i[candidate].addr, translate),
+            vaddr: lq_replay_vaddr[candidate],
             mask:
             lq_agu_issue_ag_i[candidate].part.second
             ? second_part_mask
@@ -421,7 +443,7 @@ module rdl_agu_slot
                 !
                 lq_replay_sfence[candidate]
                 && !
-                lq_agu_issue_ag_i[candidate].addr_fault
+                lq_replay_fault[candidate]
                 && !
                 size_fits_dw
                 (
@@ -544,9 +566,9 @@ module rdl_agu_slot
   end
 
   // Hand each pipe with a faulting fresh operand to that operand
-  // The operand cannot be parked, because the entry keeps only 48 bits of its VA for tval. What
-  // the arbitration placed on the pipe is not granted and tries again, so the range check meets
-  // the arbitration only in these last gates.
+  // The operand is not parked, so that its tval keeps all 64 bits of the VA. What the arbitration
+  // placed on the pipe is not granted and tries again, so the range check meets the arbitration
+  // only in these last gates.
   logic [PIPE_COUNT-1:0] fault_take;
 
   assign fault_take = fresh_live & fresh_fault & pipe_open;
@@ -634,22 +656,24 @@ module rdl_agu_slot
   end
 
   // Start tag reads and TLB lookups
-  // The valids come from the selects, because only a fresh operand or a second part can carry an
-  // exception.
+  // A replay with a fault looks nothing up, because its rebuilt VA names a page that no access
+  // uses, and a miss there would start a walk.
   for (genvar pipe = 0; pipe < PIPE_COUNT; pipe++) begin : g_ag_start
     logic fresh_access;
     logic second_access;
+    logic replay_access;
 
     assign fresh_access = select_fresh[pipe] && !fresh_fault[pipe];
     assign second_access = select_second[pipe] && !second_stage[pipe].exception;
+    assign replay_access = select_replay[pipe] && !ag_stage[pipe].exception;
     assign agu_dc_tag_read_valid_ag_o[pipe] = ((fresh_access && fresh_load[pipe])
-        || select_lq_any[pipe] || select_drain_pipe[pipe]
+        || (select_lq_any[pipe] && replay_access) || select_drain_pipe[pipe]
         || (second_access && !second_store[pipe])
         || (ag_store[pipe] && !dc_agu_tag_block_ag_i[pipe]))
         && !ag_stage[pipe].address_only;
     assign agu_dc_tag_read_set_ag_o[pipe] =
         ag_stage[pipe].vaddr[LINE_OFFSET_WIDTH+:SET_INDEX_WIDTH];
-    assign agu_tlb_lookup_valid_ag_o[pipe] = (fresh_access || select_replay[pipe] || second_access)
+    assign agu_tlb_lookup_valid_ag_o[pipe] = (fresh_access || replay_access || second_access)
         && !ag_stage[pipe].address_only;
     assign agu_tlb_lookup_addr_ag_o[pipe] = ag_stage[pipe].vaddr[ADDR_WIDTH-1:0];
     assign agu_tlb_lookup_store_ag_o[pipe] = ag_stage[pipe].store_class;
@@ -684,6 +708,10 @@ module rdl_agu_slot
       second_stage[pipe].split.part = 1'b1;
       second_stage[pipe].exception =
           range_fault(second_stage[pipe].vaddr[XLEN-1:SV39_TOP_BIT], translate, sv48);
+      if (second_replayed_q[pipe] && second_stage[pipe].exception) begin
+        second_stage[pipe].vaddr =
+            range_fault_vaddr(second_stage[pipe].vaddr[ADDR_WIDTH-1:0], translate);
+      end
       if (second_store[pipe]) begin
         second_stage[pipe].cause = translate ? CAUSE_STORE_PAGE : CAUSE_STORE_ACCESS;
       end else begin
@@ -717,6 +745,17 @@ module rdl_agu_slot
     // would fan out to every bit at the end of AG
     always_ff @(posedge clk_i) begin
       second_q[pipe] <= ag_stage[pipe];
+    end
+
+    // Mark a first part replayed from its entry
+    // A range fault of its second part is then reported from VA bits 47:0, as the entry keeps
+    // them, so every fault of such an access follows one rule.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        second_replayed_q[pipe] <= 1'b0;
+      end else begin
+        second_replayed_q[pipe] <= select_replay[pipe];
+      end
     end
   end
 

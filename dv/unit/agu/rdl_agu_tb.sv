@@ -49,6 +49,7 @@ module rdl_agu_tb;
     line_addr_t second_line;
     logic tag_read;
     logic way_known;
+    logic kept;
   } model_op_t;
 
   typedef struct {
@@ -107,6 +108,7 @@ module rdl_agu_tb;
   writeback_t s_sb_wb;
   logic s_load_pipe_enable;
   logic s_color_held;
+  logic s_fence_active;
 
   // Stand-in state
   lq_info_t lq_info_mem[LQ_DEPTH];
@@ -219,7 +221,7 @@ module rdl_agu_tb;
       .lq_agu_sfence_valid_i(1'b0),
       .lq_agu_sfence_lq_i('0),
       .lq_agu_sfence_sq_i('0),
-      .sb_agu_fence_active_i(1'b0),
+      .sb_agu_fence_active_i(s_fence_active),
       .sq_agu_cross_free_i(s_cross_free),
       .sq_agu_retire_ptr_i(s_retire_ptr),
       .lq_agu_cross_free_i(s_load_cross_free),
@@ -575,7 +577,8 @@ module rdl_agu_tb;
         second_ppn: '0,
         second_line: '0,
         tag_read: 1'b0,
-        way_known: 1'b0
+        way_known: 1'b0,
+        kept: 1'b0
     };
     return op;
   endfunction
@@ -606,6 +609,13 @@ module rdl_agu_tb;
     return mask;
   endfunction
 
+  // VA outside the range of the translation mode, or above the physical range when bare
+  function automatic logic out_of_range(logic [63:0] vaddr, xlate_ctx_t ctx);
+    if (!translating(ctx)) return vaddr[63:40] != '0;
+    if (ctx.mode == SATP_SV48) return !same_bits(vaddr, 47);
+    return !same_bits(vaddr, 38);
+  endfunction
+
   // Address checks, from the privileged architecture rules
   function automatic void address_checks(logic [63:0] vaddr, mem_size_e size, logic store,
                                          mem_op_e op, xlate_ctx_t ctx, output logic fault,
@@ -620,13 +630,7 @@ module rdl_agu_tb;
       misaligned = (int'(vaddr[2:0]) % access_bytes(size)) != 0;
       store = op != MEM_LR;
     end
-    if (!translating(ctx)) begin
-      range = vaddr[63:40] != '0;
-    end else if (ctx.mode == SATP_SV48) begin
-      range = !same_bits(vaddr, 47);
-    end else begin
-      range = !same_bits(vaddr, 38);
-    end
+    range = out_of_range(vaddr, ctx);
     fault = misaligned || range;
     if (misaligned) cause = store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
     else if (translating(ctx)) cause = store ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
@@ -664,6 +668,7 @@ module rdl_agu_tb;
       op.exception = !same_bits(op.vaddr, s_ctx.mode == SATP_SV48 ? 47 : 38);
       op.cause = op.kind == KIND_STORE ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
     end
+    if (op.exception && op.kept) op.vaddr = kept_fault_vaddr(op.vaddr[47:0]);
   endfunction
 
   function automatic model_op_t second_part(model_op_t first);
@@ -703,6 +708,19 @@ module rdl_agu_tb;
 
   function automatic logic [63:0] widen(addr_t addr);
     return translating(s_ctx) ? {{16{addr[47]}}, addr} : {16'd0, addr};
+  endfunction
+
+  // tval of an access replayed from its entry whose address is out of range
+  // The entry keeps VA bits 47:0. Bits 63:48 are the inverse of bit 47 when translating and all
+  // ones when bare.
+  function automatic logic [63:0] kept_fault_vaddr(logic [47:0] addr);
+    return translating(s_ctx) ? {{16{~addr[47]}}, addr} : {16'hffff, addr};
+  endfunction
+
+  // Misaligned atomic, from the opcode, the size and the offset kept in the entry
+  function automatic logic kept_misaligned(mem_op_e op, mem_size_e size, logic [2:0] offset);
+    return (op == MEM_LR || op == MEM_SC || op == MEM_AMO)
+        && (int'(offset) % access_bytes(size)) != 0;
   endfunction
 
   localparam wait_t DRAIN_RETRY = '{kind: WAIT_RETRY, id: '0};
@@ -890,8 +908,8 @@ module rdl_agu_tb;
       end else if (s_fresh_valid[pipe] && !fresh_live[pipe]) begin
         cov_flush_drop++;
       end
-      fresh_eligible[pipe] = !fresh_is_load[pipe] || !s_unknown_valid ||
-          !sq_ptr_older(s_unknown, linfo.sq_boundary);
+      fresh_eligible[pipe] = !s_fence_active && (!fresh_is_load[pipe] || !s_unknown_valid ||
+          !sq_ptr_older(s_unknown, linfo.sq_boundary));
       if (pipe == LOAD_PIPE) begin
         `EXPECT_EQ(agu_sq_info_index_ag[pipe], sq_ptr_t'(0), "no sq info read on the load slot")
       end
@@ -917,7 +935,7 @@ module rdl_agu_tb;
     end
 
     // AG: replay candidates and drain
-    sq_live = s_sq_valid && !sq_flushed(QUEUE_PTR_WIDTH'(s_sq.index));
+    sq_live = s_sq_valid && !sq_flushed(QUEUE_PTR_WIDTH'(s_sq.index)) && !s_fence_active;
     for (int c = 0; c < CANDIDATES; c++) begin
       lq_live[c] = s_lq_valid[c] && !lq_flushed(QUEUE_PTR_WIDTH'(s_lq[c].index));
     end
@@ -975,9 +993,13 @@ module rdl_agu_tb;
         ag_op[chosen].rob_tag = s_sq.info.rob_tag;
         ag_op[chosen].size = s_sq.info.opcode.size;
         ag_op[chosen].is_unsigned = s_sq.info.opcode.is_unsigned;
-        ag_op[chosen].vaddr = widen(s_sq.addr);
+        ag_op[chosen].kept = 1'b1;
+        ag_op[chosen].exception = s_sq.addr_fault;
+        ag_op[chosen].cause = translating(s_ctx) ? CAUSE_STORE_PAGE : CAUSE_STORE_ACCESS;
+        ag_op[chosen].vaddr = s_sq.addr_fault ? kept_fault_vaddr(s_sq.addr) : widen(s_sq.addr);
         ag_op[chosen].mask = access_mask(s_sq.info.opcode.size, s_sq.addr[2:0]);
-        ag_op[chosen].split = crosses(widen(s_sq.addr), s_sq.info.opcode.size);
+        ag_op[chosen].split = !s_sq.addr_fault
+            && crosses(widen(s_sq.addr), s_sq.info.opcode.size);
         ag_op[chosen].offset = s_sq.addr[2:0];
       end
     end
@@ -1007,10 +1029,30 @@ module rdl_agu_tb;
             && s_unknown.wrap != s_lq[c].info.sq_boundary.wrap) begin
           cov_full_lap++;
         end
-        ag_op[chosen].vaddr = widen(s_lq[c].addr);
-        ag_op[chosen].mask = access_mask(s_lq[c].info.opcode.size, s_lq[c].addr[2:0]);
-        ag_op[chosen].split = crosses(widen(s_lq[c].addr), s_lq[c].info.opcode.size);
-        ag_op[chosen].offset = s_lq[c].addr[2:0];
+        // A misaligned atomic ranks above the range fault, and the kept VA is reported either way
+        begin
+          mem_opcode_t opcode;
+          logic misaligned;
+          logic store_class;
+          opcode = s_lq[c].info.opcode;
+          misaligned = kept_misaligned(opcode.op, opcode.size, s_lq[c].addr[2:0]);
+          store_class = opcode.op == MEM_SC || opcode.op == MEM_AMO;
+          ag_op[chosen].kept = 1'b1;
+          ag_op[chosen].exception = s_lq[c].addr_fault || misaligned;
+          if (misaligned) begin
+            ag_op[chosen].cause = store_class ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+          end else if (translating(s_ctx)) begin
+            ag_op[chosen].cause = store_class ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
+          end else begin
+            ag_op[chosen].cause = store_class ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+          end
+          ag_op[chosen].vaddr = s_lq[c].addr_fault ? kept_fault_vaddr(s_lq[c].addr)
+                                                   : widen(s_lq[c].addr);
+          ag_op[chosen].mask = access_mask(opcode.size, s_lq[c].addr[2:0]);
+          ag_op[chosen].split = !ag_op[chosen].exception
+              && crosses(widen(s_lq[c].addr), opcode.size);
+          ag_op[chosen].offset = s_lq[c].addr[2:0];
+        end
       end
     end
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
@@ -1034,9 +1076,9 @@ module rdl_agu_tb;
     end
 
     // A faulting fresh operand takes its own pipe from whatever was placed there, unless that
-    // is the closed load pipe
+    // is the closed load pipe or a committed fence holds it
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
-      if (fresh_live[pipe] && fresh_fault[pipe] && open[pipe]) begin
+      if (fresh_live[pipe] && fresh_fault[pipe] && open[pipe] && !s_fence_active) begin
         if (sq_pipe == pipe) expect_sq_grant = 1'b0;
         for (int c = 0; c < CANDIDATES; c++) begin
           if (lq_pipe[c] == pipe) expect_lq_grant[c] = 1'b0;
@@ -1078,10 +1120,11 @@ module rdl_agu_tb;
       `EXPECT_EQ(agu_sq_park_valid_ag[pipe], park && !fresh_is_load[pipe], "sq park valid")
       if (park) begin
         park_t expected_park;
+        // The entry's fault flag means out of range alone
         expected_park = '{
             index: s_fresh[pipe].index,
             addr: fresh_vaddr[pipe][47:0],
-            addr_fault: fresh_fault[pipe]
+            addr_fault: out_of_range(fresh_vaddr[pipe], s_ctx)
         };
         if (fresh_is_load[pipe]) begin
           `EXPECT_EQ(agu_lq_park_ag[pipe], expected_park, "lq park")
@@ -1537,6 +1580,7 @@ module rdl_agu_tb;
     s_sb_wb = '0;
     s_load_pipe_enable = 1'b1;
     s_color_held = 1'b0;
+    s_fence_active = 1'b0;
     t_lookup_valid = '0;
     t_lookup_addr = '0;
     t_lookup_store = '0;
@@ -2914,6 +2958,219 @@ module rdl_agu_tb;
     end_case("load_pipe", failure);
   endtask
 
+  // One access parked in its entry and replayed from it
+  typedef struct {
+    string name;
+    satp_mode_e mode;
+    int slot;
+    logic store;
+    mem_op_e op;
+    mem_size_e size;
+    logic pipe_off;
+    logic [63:0] vaddr;
+    logic [63:0] tval;
+    exc_cause_e cause;
+  } kept_access_t;
+
+  // Copy the lookups of the pipes into the translation unit, so that a lookup there shows as a walk
+  task automatic follow_lookups();
+    t_lookup_valid = agu_tlb_lookup_valid_ag;
+    t_lookup_addr = agu_tlb_lookup_addr_ag;
+    t_lookup_store = agu_tlb_lookup_store_ag;
+  endtask
+
+  task automatic run_kept_access(inout string failure, input kept_access_t access);
+    localparam int unsigned ENTRY = 12;
+    logic range;
+    logic split;
+    logic [35:0] first_page;
+    logic parked;
+    park_t park;
+    logic reported;
+    writeback_t result;
+    string what;
+    what = access.name;
+    $display("agu.kept_range: %s", what);
+
+    // Start from an empty translation unit in the access's mode
+    apply_reset(2);
+    s_ctx = '{priv: PRIV_MACHINE, mode: SATP_BARE, asid: '0, sum: 1'b0, mxr: 1'b0};
+    if (access.mode != SATP_BARE) begin
+      s_ctx = '{priv: PRIV_SUPERVISOR, mode: access.mode, asid: ASID_WIDTH'(1), sum: 1'b0, mxr: 1'b0};
+    end
+    range = out_of_range(access.vaddr, s_ctx);
+    split = !range && crosses(access.vaddr, access.size);
+    first_page = access.vaddr[47:12];
+    if (access.store) begin
+      sq_info_mem[ENTRY] = '{
+          rob_tag: 7'h51,
+          opcode: opcode_of(MEM_STORE, access.size, 1'b0),
+          mdp_index: '0
+      };
+    end else begin
+      lq_info_mem[ENTRY].rob_tag = 7'h52;
+      lq_info_mem[ENTRY].opcode = opcode_of(access.op, access.size, 1'b0);
+    end
+
+    // Park the operand behind a committed fence, or on slot 2 while the load pipe is off
+    if (access.pipe_off) s_load_pipe_enable = 1'b0;
+    else s_fence_active = 1'b1;
+    s_fresh_valid[access.slot] = 1'b1;
+    s_fresh[access.slot] = issue_for(access.store ? QUEUE_SQ : QUEUE_LQ, QUEUE_PTR_WIDTH'(ENTRY),
+                                     access.vaddr);
+    settle();
+    parked = access.store ? agu_sq_park_valid_ag[access.slot] : agu_lq_park_valid_ag[access.slot];
+    park = access.store ? agu_sq_park_ag[access.slot] : agu_lq_park_ag[access.slot];
+    if (!parked && failure == "") failure = {what, ": not parked"};
+    if (park.addr !== access.vaddr[47:0] && failure == "") failure = {what, ": parked VA"};
+    if (park.addr_fault !== range && failure == "") failure = {what, ": parked range flag"};
+    if (agu_tlb_lookup_valid_ag !== '0 && failure == "") failure = {what, ": lookup while parked"};
+    finish_cycle();
+
+    // Replay it from what the entry keeps
+    clear_stimulus();
+    if (access.store) begin
+      s_sq_valid = 1'b1;
+      s_sq = '{
+          index: sq_ptr_t'(ENTRY),
+          info: sq_info_mem[ENTRY],
+          addr: park.addr,
+          addr_fault: park.addr_fault,
+          translated: 1'b0
+      };
+    end else begin
+      s_lq_valid = 3'b001;
+      s_lq[0] = '{
+          index: lq_ptr_t'(ENTRY),
+          info: lq_info_mem[ENTRY],
+          addr: park.addr,
+          addr_fault: park.addr_fault,
+          translated: 1'b0,
+          part: '0
+      };
+    end
+    settle();
+    if ((access.store ? !agu_sq_issue_grant_ag : !agu_lq_issue_grant_ag[0]) && failure == "") begin
+      failure = {what, ": replay not granted"};
+    end
+    if (!split) begin
+      check_bits(failure, agu_tlb_lookup_valid_ag, 3'b000, {what, ": lookup of the faulting replay"});
+      if (!access.store) begin
+        check_bits(failure, agu_dc_tag_read_valid_ag, 3'b000, {what, ": tag read of the replay"});
+      end
+    end
+    follow_lookups();
+    finish_cycle();
+
+    // Wait for the writeback, watching lookups and walks
+    clear_stimulus();
+    reported = 1'b0;
+    result = '0;
+    for (int wait_cycle = 0; wait_cycle < 8; wait_cycle++) begin
+      settle();
+      check_bits(failure, agu_tlb_lookup_valid_ag, 3'b000, {what, ": lookup after the replay"});
+      if (t_walk_valid && (!split || t_walk.vpn != first_page) && failure == "") begin
+        failure = $sformatf("%s: walk for page %h", what, t_walk.vpn);
+      end
+      for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
+        if (agu_top_wb_valid[pipe]) begin
+          if (reported && failure == "") failure = {what, ": two writebacks"};
+          reported = 1'b1;
+          result = agu_top_wb[pipe];
+        end
+      end
+      follow_lookups();
+      finish_cycle();
+    end
+
+    // Expect the fault with the tval of the rule
+    if (!reported || !result.exception) begin
+      if (failure == "") failure = {what, ": no exception"};
+    end else if (result.cause !== access.cause) begin
+      if (failure == "") failure = $sformatf("%s: cause %0d, expected %0d", what, result.cause,
+                                             access.cause);
+    end else if (result.data !== access.tval) begin
+      if (failure == "") failure = $sformatf("%s: tval %h, expected %h", what, result.data,
+                                             access.tval);
+    end
+  endtask
+
+  // Operands parked in their entries and replayed with an address out of range
+  // The entry keeps VA bits 47:0, so tval carries those bits under bits 63:48 that are the inverse
+  // of bit 47 when translating and all ones when bare. The expected values below follow that rule
+  // by hand, and the model checks every cycle by its own copy of it.
+  task automatic case_kept_range();
+    string failure;
+    kept_access_t accesses[$];
+    failure = "";
+    start_case("kept_range");
+    clear_stores();
+
+    // Loads and stores on every slot, translated and bare
+    accesses.push_back('{"sv48 load, bit 47 set", SATP_SV48, 0, 1'b0, MEM_LOAD, SIZE_DOUBLE, 1'b0,
+                         64'h0000_8000_6999_b8f0, 64'h0000_8000_6999_b8f0, CAUSE_LOAD_PAGE});
+    accesses.push_back('{"sv48 store, high bits", SATP_SV48, 1, 1'b1, MEM_STORE, SIZE_DOUBLE, 1'b0,
+                         64'h1234_0000_0000_0100, 64'hffff_0000_0000_0100, CAUSE_STORE_PAGE});
+    accesses.push_back('{"sv48 load on slot 2, pipe off", SATP_SV48, 2, 1'b0, MEM_LOAD, SIZE_WORD,
+                         1'b1, 64'h8000_ffff_1234_5678, 64'h0000_ffff_1234_5678, CAUSE_LOAD_PAGE});
+    accesses.push_back('{"sv39 store", SATP_SV39, 0, 1'b1, MEM_STORE, SIZE_WORD, 1'b0,
+                         64'h0000_0040_0000_0010, 64'hffff_0040_0000_0010, CAUSE_STORE_PAGE});
+    accesses.push_back('{"sv39 load on slot 2", SATP_SV39, 2, 1'b0, MEM_LOAD, SIZE_HALF, 1'b0,
+                         64'hffff_ff80_0000_0002, 64'h0000_ff80_0000_0002, CAUSE_LOAD_PAGE});
+    accesses.push_back('{"bare load", SATP_BARE, 1, 1'b0, MEM_LOAD, SIZE_DOUBLE, 1'b0,
+                         64'hcf27_0000_8000_0be0, 64'hffff_0000_8000_0be0, CAUSE_LOAD_ACCESS});
+    accesses.push_back('{"bare store", SATP_BARE, 1, 1'b1, MEM_STORE, SIZE_HALF, 1'b0,
+                         64'h0001_0000_0000_0040, 64'hffff_0000_0000_0040, CAUSE_STORE_ACCESS});
+    accesses.push_back('{"bare load on slot 0", SATP_BARE, 0, 1'b0, MEM_LOAD, SIZE_BYTE, 1'b0,
+                         64'h0000_0100_0000_0003, 64'hffff_0100_0000_0003, CAUSE_LOAD_ACCESS});
+    accesses.push_back('{"bare load on slot 2, pipe off", SATP_BARE, 2, 1'b0, MEM_LOAD, SIZE_WORD,
+                         1'b1, 64'h8000_0000_0000_1000, 64'hffff_0000_0000_1000, CAUSE_LOAD_ACCESS});
+
+    // Atomics: misaligned ranks first, and its tval follows the range rule too
+    accesses.push_back('{"misaligned LR out of range", SATP_SV48, 0, 1'b0, MEM_LR, SIZE_DOUBLE,
+                         1'b0, 64'h0000_8000_0000_0004, 64'h0000_8000_0000_0004,
+                         CAUSE_LOAD_MISALIGNED});
+    accesses.push_back('{"misaligned AMO in range", SATP_BARE, 1, 1'b0, MEM_AMO, SIZE_WORD, 1'b0,
+                         64'h0000_0000_8000_0102, 64'h0000_0000_8000_0102,
+                         CAUSE_STORE_MISALIGNED});
+    accesses.push_back('{"aligned AMO out of range", SATP_SV39, 1, 1'b0, MEM_AMO, SIZE_DOUBLE,
+                         1'b0, 64'hff00_0000_0000_0008, 64'hffff_0000_0000_0008,
+                         CAUSE_STORE_PAGE});
+    accesses.push_back('{"SC out of range", SATP_BARE, 0, 1'b0, MEM_SC, SIZE_WORD, 1'b0,
+                         64'h0000_4000_0000_0010, 64'hffff_4000_0000_0010, CAUSE_STORE_ACCESS});
+
+    // Split accesses in range whose second part leaves the range
+    accesses.push_back('{"bare split load", SATP_BARE, 0, 1'b0, MEM_LOAD, SIZE_DOUBLE, 1'b0,
+                         64'h0000_00ff_ffff_fffc, 64'hffff_0100_0000_0000, CAUSE_LOAD_ACCESS});
+    accesses.push_back('{"sv39 split store", SATP_SV39, 1, 1'b1, MEM_STORE, SIZE_DOUBLE, 1'b0,
+                         64'h0000_003f_ffff_fffa, 64'hffff_0040_0000_0000, CAUSE_STORE_PAGE});
+    accesses.push_back('{"sv48 split load on slot 2", SATP_SV48, 2, 1'b0, MEM_LOAD, SIZE_WORD,
+                         1'b1, 64'h0000_7fff_ffff_fffe, 64'h0000_8000_0000_0000,
+                         CAUSE_LOAD_PAGE});
+
+    foreach (accesses[index]) run_kept_access(failure, accesses[index]);
+
+    // A split load that was not parked still reports the exact VA of its second part
+    $display("agu.kept_range: fresh split load");
+    apply_reset(2);
+    s_ctx = '{priv: PRIV_SUPERVISOR, mode: SATP_SV39, asid: ASID_WIDTH'(1), sum: 1'b0, mxr: 1'b0};
+    lq_info_mem[13].rob_tag = 7'h53;
+    lq_info_mem[13].opcode = opcode_of(MEM_LOAD, SIZE_DOUBLE, 1'b0);
+    s_fresh_valid[0] = 1'b1;
+    s_fresh[0] = issue_for(QUEUE_LQ, 6'd13, 64'h0000_003f_ffff_fffc);
+    step();
+    clear_stimulus();
+    repeat (3) step();
+    settle();
+    if (!agu_top_wb_valid[0] || !agu_top_wb[0].exception
+        || agu_top_wb[0].data !== 64'h0000_0040_0000_0000) begin
+      if (failure == "") failure = $sformatf("fresh split load: tval %h", agu_top_wb[0].data);
+    end
+    finish_cycle();
+    s_ctx = '{priv: PRIV_MACHINE, mode: SATP_BARE, asid: '0, sum: 1'b0, mxr: 1'b0};
+    end_case("kept_range", failure);
+  endtask
+
   // Two and three loads on one bank in every age order across the pipes
   task automatic case_bank_age();
     string failure;
@@ -3064,6 +3321,7 @@ module rdl_agu_tb;
       "range_edges": case_range_edges();
       "store_writeback": case_store_writeback();
       "load_pipe": case_load_pipe();
+      "kept_range": case_kept_range();
       "bank_age": case_bank_age();
       "monitor": case_monitor();
       "random": begin

@@ -1,7 +1,7 @@
 # Address pipe and translation unit tests
 
 # Cases and seeds, one run each
-AGU_UNIT_RUNS := "load_to_use 1" "faults 1" "split_load 1" "priority 1" "flush 1" "drain_fairness 1" "tlb_bare 1" "range_edges 1" "store_writeback 1" "load_pipe 1" "bank_age 1" "monitor 1" "random 1" "random 2" "random 3" "random 4" "way_drop 1"
+AGU_UNIT_RUNS := "load_to_use 1" "faults 1" "split_load 1" "priority 1" "flush 1" "drain_fairness 1" "tlb_bare 1" "range_edges 1" "store_writeback 1" "load_pipe 1" "kept_range 1" "bank_age 1" "monitor 1" "random 1" "random 2" "random 3" "random 4" "way_drop 1"
 
 BUILD ?= build
 
