@@ -65,7 +65,7 @@ Each stage register holds a valid bit per operation kind (reset) and a payload w
      - pointer (6), ROB tag (7), done (1), exception (1), cause (4), wait (10), PA (40), mask (8), way (3), value or tval (64)
      - 144
 
-For a drain the VA field holds the line's PA. The WB register keeps the aligned value, and the lanes of the LQ result are rebuilt from it. Split accesses add a split descriptor (valid, part and VA[2:0], 5 bits) to TAG and DATA, a follow bit to DATA, a hold bit, a 2-bit part field and ``second_ppn`` (28 bits) to WB, and per pipe a second-part register of 107 bits whose valid bit and store bit (``second_store_q``) alone are reset. The issue color, mark and ordered bits are not counted in the table. Pipe 2 has the same registers without the store bits (the store valid bits, ``second_store_q`` and the way for the SQ). The bank yields add three flip-flops, and the slot 2 operand register in ``rdl_top`` adds 84. :doc:`../flow` gives the flip-flops of each group.
+For a drain the VA field holds the line's PA. The WB register keeps the aligned value, and the lanes of the LQ result are rebuilt from it. Split accesses add a split descriptor (valid, part and VA[2:0], 5 bits) to TAG and DATA, a follow bit to DATA, a hold bit, a 2-bit part field and ``second_ppn`` (28 bits) to WB, and per pipe a second-part register of 107 bits whose valid bit and store bit (``second_store_q``) alone are reset. A reset bit per pipe (``second_replayed_q``) marks a first part replayed from its entry. The issue color, mark and ordered bits are not counted in the table. Pipe 2 has the same registers without the store bits (the store valid bits, ``second_store_q`` and the way for the SQ). The bank yields add three flip-flops, and the slot 2 operand register in ``rdl_top`` adds 84. :doc:`../flow` gives the flip-flops of each group.
 
 Address checks
 --------------
@@ -154,7 +154,24 @@ Eligibility and parking
 
 A fresh load is eligible when ``!sq_agu_oldest_unknown_valid_i || !sq_ptr_older(sq_agu_oldest_unknown_i, sq_boundary)``, or by color as described below. A fresh LR, SC or AMO is always eligible, because it only translates. No fresh operand is eligible while ``sb_agu_fence_active_i`` is high, or while it is younger than the barrier of its kind: a load than ``lq_agu_load_barrier_i``, an atomic than ``lq_agu_sfence_lq_i`` and a store address than ``lq_agu_sfence_sq_i``. The SQ replay candidate is held by the same SFENCE.VMA rule.
 
-A fresh operand that is not eligible or loses its pipe is parked in the same cycle on the LQ or SQ port of its slot (``park_t`` with ``addr = VA[47:0]`` and ``addr_fault = 0``). A fresh operand that fails a check while a barrier holds it, or on slot 2 while the load pipe is off, is parked with ``addr_fault`` set instead, and its replay enters the pipe as that exception, with the cause found again from the opcode, the low address bits and the translation mode. Its ``tval`` is widened from 48 bits, so it is exact only below 2\ :sup:`47`.
+A fresh operand that is not eligible or loses its pipe is parked in the same cycle on the LQ or SQ port of its slot (``park_t`` with ``addr = VA[47:0]``). ``addr_fault`` is set when the VA is out of range, which a parked operand can only be while a barrier holds it or on slot 2 while the load pipe is off. A misaligned atomic is not flagged, because its replay finds it again from the opcode, the size and VA[2:0].
+
+A replay enters the pipe as an exception when its ``addr_fault`` is set or it is a misaligned atomic. The cause is ranked as in AG: a misaligned atomic first, then a page fault when translating and an access fault when bare. The entry keeps VA bits 47:0 only, so the VA of a replay is rebuilt as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Replay
+     - VA and ``tval``
+   * - in range
+     - VA[47:0] sign-extended when translating and zero-extended when bare, which is the exact VA
+   * - ``addr_fault`` set
+     - VA[47:0], with bits 63:48 the inverse of VA[47] when translating and all ones when bare
+   * - second part out of range
+     - the second part's VA[47:0], with bits 63:48 set as for ``addr_fault``
+
+The last two values are out of range in every mode, so a trap handler never sees a valid address in place of the one that faulted. Every other fault of a replay, including a TLB or PMP fault, reports the exact VA of its part. A replay with an exception reads no tags and makes no DTLB lookup, so it starts no walk.
 
 An LR, SC or AMO from the LQ carries the ``atomic`` bit beside ``store_class``. In TAG it sends no bank request, no forwarding lookup and no line to the marks. In DATA it completes like a store once translated and requests no MSHR. Its result reaches the LQ as performed, but it writes back only a fault, because its value comes from the store buffer after its commit.
 
@@ -398,6 +415,8 @@ Checker and testbench
      - as ``random``, with drops in 40% of the cycles aimed at TAG, DATA and WB of either pipe
    * - ``load_pipe``
      - a replay taking pipe 2 ahead of the slot 2 operand, the slot 2 operand parked behind a replay, a second part or the load pipe off, a faulting slot 2 operand parked with its fault while off, replays placed oldest first on the lowest free pipe, an LR kept off pipe 2 while a younger load takes it, and a store and an LR on slot 2 ignored
+   * - ``kept_range``
+     - loads, stores, LR, SC and AMO parked out of range behind a committed fence on every slot and on slot 2 while the load pipe is off, translated and bare, replayed from what was parked, with the cause, the rebuilt ``tval``, no tag read, no DTLB lookup and no walk in the translation unit. A misaligned atomic in range keeps its exact VA, parked split accesses whose second part leaves the range report that part by the same rule, and a fresh split access still reports its exact VA.
    * - ``bank_age``
      - two loads on each pair of pipes in both age orders and three loads in all six orders, on one bank, with the yields of every request and the grant to the oldest
    * - ``monitor``

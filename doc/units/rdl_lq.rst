@@ -54,7 +54,7 @@ Entries
    * - ``entry_addr_fault_q``
      - 1
      - 32
-     - address fault flag of a parked operand
+     - set when the VA of a parked operand is out of range
    * - ``entry_outcome_q``
      - 64
      - 2,048
