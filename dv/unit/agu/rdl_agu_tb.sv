@@ -1029,7 +1029,7 @@ module rdl_agu_tb;
             && s_unknown.wrap != s_lq[c].info.sq_boundary.wrap) begin
           cov_full_lap++;
         end
-        // A misaligned atomic ranks above the range fault, and the kept VA is reported either way
+        // Rank a misaligned atomic above the range fault, and rebuild the kept VA by the range rule
         begin
           mem_opcode_t opcode;
           logic misaligned;
@@ -3106,7 +3106,7 @@ module rdl_agu_tb;
     start_case("kept_range");
     clear_stores();
 
-    // Loads and stores on every slot, translated and bare
+    // Add loads and stores on every slot, translated and bare
     accesses.push_back('{"sv48 load, bit 47 set", SATP_SV48, 0, 1'b0, MEM_LOAD, SIZE_DOUBLE, 1'b0,
                          64'h0000_8000_6999_b8f0, 64'h0000_8000_6999_b8f0, CAUSE_LOAD_PAGE});
     accesses.push_back('{"sv48 store, high bits", SATP_SV48, 1, 1'b1, MEM_STORE, SIZE_DOUBLE, 1'b0,
@@ -3126,7 +3126,7 @@ module rdl_agu_tb;
     accesses.push_back('{"bare load on slot 2, pipe off", SATP_BARE, 2, 1'b0, MEM_LOAD, SIZE_WORD,
                          1'b1, 64'h8000_0000_0000_1000, 64'hffff_0000_0000_1000, CAUSE_LOAD_ACCESS});
 
-    // Atomics: misaligned ranks first, and its tval follows the range rule too
+    // Add atomics, where a misaligned one ranks first and its tval still follows the range rule
     accesses.push_back('{"misaligned LR out of range", SATP_SV48, 0, 1'b0, MEM_LR, SIZE_DOUBLE,
                          1'b0, 64'h0000_8000_0000_0004, 64'h0000_8000_0000_0004,
                          CAUSE_LOAD_MISALIGNED});
@@ -3139,7 +3139,7 @@ module rdl_agu_tb;
     accesses.push_back('{"SC out of range", SATP_BARE, 0, 1'b0, MEM_SC, SIZE_WORD, 1'b0,
                          64'h0000_4000_0000_0010, 64'hffff_4000_0000_0010, CAUSE_STORE_ACCESS});
 
-    // Split accesses in range whose second part leaves the range
+    // Add split accesses in range whose second part leaves the range
     accesses.push_back('{"bare split load", SATP_BARE, 0, 1'b0, MEM_LOAD, SIZE_DOUBLE, 1'b0,
                          64'h0000_00ff_ffff_fffc, 64'hffff_0100_0000_0000, CAUSE_LOAD_ACCESS});
     accesses.push_back('{"sv39 split store", SATP_SV39, 1, 1'b1, MEM_STORE, SIZE_DOUBLE, 1'b0,
@@ -3150,7 +3150,7 @@ module rdl_agu_tb;
 
     foreach (accesses[index]) run_kept_access(failure, accesses[index]);
 
-    // A split load that was not parked still reports the exact VA of its second part
+    // Check that a split load that was not parked still reports the exact VA of its second part
     $display("agu.kept_range: fresh split load");
     apply_reset(2);
     s_ctx = '{priv: PRIV_SUPERVISOR, mode: SATP_SV39, asid: ASID_WIDTH'(1), sum: 1'b0, mxr: 1'b0};
