@@ -65,7 +65,7 @@ Each stage register holds a valid bit per operation kind (reset) and a payload w
      - pointer (6), ROB tag (7), done (1), exception (1), cause (4), wait (10), PA (40), mask (8), way (3), value or tval (64)
      - 144
 
-For a drain the VA field holds the line's PA. The WB register keeps the aligned value, and the lanes of the LQ result are rebuilt from it. Split accesses add a split descriptor (valid, part and VA[2:0], 5 bits) to TAG and DATA, a follow bit to DATA, a hold bit, a 2-bit part field and ``second_ppn`` (28 bits) to WB, and per pipe a second-part register of 107 bits whose valid bit and store bit (``second_store_q``) alone are reset. A reset bit per pipe (``second_replayed_q``) marks a first part replayed from its entry. The issue color, mark and ordered bits are not counted in the table. Pipe 2 has the same registers without the store bits (the store valid bits, ``second_store_q`` and the way for the SQ). The bank yields add three flip-flops, and the slot 2 operand register in ``rdl_top`` adds 84. :doc:`../flow` gives the flip-flops of each group.
+For a drain the VA field holds the line's PA. The WB register keeps the aligned value, and the lanes of the LQ result are rebuilt from it. Split accesses add a split descriptor (valid, part and VA[2:0], 5 bits) to TAG and DATA, a follow bit to DATA, a hold bit, a 2-bit part field and ``second_ppn`` (28 bits) to WB, and per pipe a second-part register of 107 bits whose valid bit and store bit (``second_store_q``) alone are reset. The issue color, mark and ordered bits are not counted in the table. Pipe 2 has the same registers without the store bits (the store valid bits, ``second_store_q`` and the way for the SQ). The bank yields add three flip-flops, and the slot 2 operand register in ``rdl_top`` adds 84. :doc:`../flow` gives the flip-flops of each group.
 
 Address checks
 --------------
@@ -168,10 +168,8 @@ A replay enters the pipe as an exception when its ``addr_fault`` is set or it is
      - VA[47:0] sign-extended when translating and zero-extended when bare, which is the exact VA
    * - ``addr_fault`` set
      - VA[47:0], with bits 63:48 the inverse of VA[47] when translating and all ones when bare
-   * - second part out of range
-     - the second part's VA[47:0], with bits 63:48 set as for ``addr_fault``
 
-The last two values are out of range in every mode, so a trap handler never sees a valid address in place of the one that faulted. Every other fault of a replay, including a TLB or PMP fault, reports the exact VA of its part. A replay with an exception reads no tags and makes no DTLB lookup, so it starts no walk.
+That value is out of range in every mode, so a trap handler never sees a valid address in place of the one that faulted. Every other fault of a replay, including a TLB or PMP fault and a second part that leaves the range, reports the exact VA of its part, because a first part in range is rebuilt exactly. A replay with an exception reads no tags and makes no DTLB lookup, so it starts no walk.
 
 An LR, SC or AMO from the LQ carries the ``atomic`` bit beside ``store_class``. In TAG it sends no bank request, no forwarding lookup and no line to the marks. In DATA it completes like a store once translated and requests no MSHR. Its result reaches the LQ as performed, but it writes back only a fault, because its value comes from the store buffer after its commit.
 

@@ -88,7 +88,6 @@ module rdl_agu_slot
 
   // Second part of a split access, placed on its pipe in the next cycle
   logic [PIPE_COUNT-1:0] second_valid_q;
-  logic [PIPE_COUNT-1:0] second_replayed_q;
   logic [ADDR_PIPE_COUNT-1:0] second_store_q;
   logic [PIPE_COUNT-1:0] second_store;
   tag_stage_t [PIPE_COUNT-1:0] second_q;
@@ -708,10 +707,6 @@ module rdl_agu_slot
       second_stage[pipe].split.part = 1'b1;
       second_stage[pipe].exception =
           range_fault(second_stage[pipe].vaddr[XLEN-1:SV39_TOP_BIT], translate, sv48);
-      if (second_replayed_q[pipe] && second_stage[pipe].exception) begin
-        second_stage[pipe].vaddr =
-            range_fault_vaddr(second_stage[pipe].vaddr[ADDR_WIDTH-1:0], translate);
-      end
       if (second_store[pipe]) begin
         second_stage[pipe].cause = translate ? CAUSE_STORE_PAGE : CAUSE_STORE_ACCESS;
       end else begin
@@ -745,17 +740,6 @@ module rdl_agu_slot
     // would fan out to every bit at the end of AG
     always_ff @(posedge clk_i) begin
       second_q[pipe] <= ag_stage[pipe];
-    end
-
-    // Mark a first part replayed from its entry
-    // A range fault of its second part is then reported from VA bits 47:0, as the entry keeps
-    // them, so every fault of such an access follows one rule.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        second_replayed_q[pipe] <= 1'b0;
-      end else begin
-        second_replayed_q[pipe] <= select_replay[pipe];
-      end
     end
   end
 

@@ -668,7 +668,6 @@ module rdl_agu_tb;
       op.exception = !same_bits(op.vaddr, s_ctx.mode == SATP_SV48 ? 47 : 38);
       op.cause = op.kind == KIND_STORE ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
     end
-    if (op.exception && op.kept) op.vaddr = kept_fault_vaddr(op.vaddr[47:0]);
   endfunction
 
   function automatic model_op_t second_part(model_op_t first);
@@ -3139,11 +3138,11 @@ module rdl_agu_tb;
     accesses.push_back('{"SC out of range", SATP_BARE, 0, 1'b0, MEM_SC, SIZE_WORD, 1'b0,
                          64'h0000_4000_0000_0010, 64'hffff_4000_0000_0010, CAUSE_STORE_ACCESS});
 
-    // Add split accesses in range whose second part leaves the range
+    // Add split accesses in range whose second part leaves the range and reports its exact VA
     accesses.push_back('{"bare split load", SATP_BARE, 0, 1'b0, MEM_LOAD, SIZE_DOUBLE, 1'b0,
-                         64'h0000_00ff_ffff_fffc, 64'hffff_0100_0000_0000, CAUSE_LOAD_ACCESS});
+                         64'h0000_00ff_ffff_fffc, 64'h0000_0100_0000_0000, CAUSE_LOAD_ACCESS});
     accesses.push_back('{"sv39 split store", SATP_SV39, 1, 1'b1, MEM_STORE, SIZE_DOUBLE, 1'b0,
-                         64'h0000_003f_ffff_fffa, 64'hffff_0040_0000_0000, CAUSE_STORE_PAGE});
+                         64'h0000_003f_ffff_fffa, 64'h0000_0040_0000_0000, CAUSE_STORE_PAGE});
     accesses.push_back('{"sv48 split load on slot 2", SATP_SV48, 2, 1'b0, MEM_LOAD, SIZE_WORD,
                          1'b1, 64'h0000_7fff_ffff_fffe, 64'h0000_8000_0000_0000,
                          CAUSE_LOAD_PAGE});
