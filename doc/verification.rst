@@ -1021,7 +1021,7 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each changes on
      - New text
      - Killing test
    * - m001
-     - ``agu/rdl_agu_slot.sv:486``
+     - ``agu/rdl_agu_slot.sv:507``
      - ``if (drain_first && !taken[DRAIN_PIPE] && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin``
      - ``if (drain_first || !taken[DRAIN_PIPE] && !dc_agu_tag_block_ag_i[DRAIN_PIPE]) begin``
      - ``agu.load_to_use``
@@ -1051,12 +1051,12 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each changes on
      - ``defer_head_q <= '1;``
      - none
    * - m009
-     - ``agu/rdl_agu_slot.sv:456``
+     - ``agu/rdl_agu_slot.sv:477``
      - ``vaddr: XLEN'({sb_agu_drain_ag_i.line_addr, {LINE_OFFSET_WIDTH{1'b0}}}),``
      - ``vaddr: XLEN'({sb_agu_drain_ag_i.line_addr, {LINE_OFFSET_WIDTH{1'b1}}}),``
      - none
    * - m010
-     - ``agu/rdl_agu_slot.sv:612``
+     - ``agu/rdl_agu_slot.sv:633``
      - ``select_lq_any[pipe] |= select_lq[candidate][pipe];``
      - ``select_lq_any[pipe + 1] |= select_lq[candidate][pipe];``
      - ``agu.split_load``
@@ -1246,7 +1246,7 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each changes on
      - ``sq_top_check_color_o[slot + 1] = '0;``
      - ``sq.random_traffic.seed1``
    * - m054
-     - ``agu/rdl_agu_addr.sv:128``
+     - ``agu/rdl_agu_addr.sv:129``
      - ``if (negative == carry) begin``
      - ``if (negative != carry) begin``
      - ``agu.load_to_use``
@@ -1256,12 +1256,12 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each changes on
      - ``merged.ordered = first.ordered || stage.ordered;``
      - none
    * - m058
-     - ``agu/rdl_agu_addr.sv:152``
+     - ``agu/rdl_agu_addr.sv:153``
      - ``return negative ? all_zero : only_low_clear;``
      - ``return !(negative) ? all_zero : only_low_clear;``
      - ``agu.range_edges``
    * - m059
-     - ``agu/rdl_agu_addr.sv:65``
+     - ``agu/rdl_agu_addr.sv:66``
      - ``return {carry_out[OFFSET_WIDTH-1], half_sum ^ {carry_out[OFFSET_WIDTH-2:0], 1'b0}};``
      - ``return {carry_out[OFFSET_WIDTH-2], half_sum ^ {carry_out[OFFSET_WIDTH-2:0], 1'b0}};``
      - ``agu.priority``
@@ -1361,7 +1361,7 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each changes on
      - ``tag_block_d[side_copy_d + 1] = 1'b1;``
      - ``dc.snoop_resv.seed5``
    * - m082
-     - ``agu/rdl_agu_slot.sv:577``
+     - ``agu/rdl_agu_slot.sv:598``
      - ``if (lq_agu_color_held_ag_i && (entered_count < SUSTAINED_OPS)) begin``
      - ``if (lq_agu_color_held_ag_i || (entered_count < SUSTAINED_OPS)) begin``
      - ``agu.load_to_use``
@@ -1381,12 +1381,12 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each changes on
      - ``request_rank[p + 1] = request_rank[p] + ALLOC_RANK_WIDTH'(request_new[q]);``
      - ``mshr.single.seed12``
    * - m086
-     - ``agu/rdl_agu_slot.sv:157``
+     - ``agu/rdl_agu_slot.sv:161``
      - ``if (pipe < ADDR_PIPE_COUNT) begin : g_address``
      - ``if (!(pipe < ADDR_PIPE_COUNT)) begin : g_address``
      - ``agu.faults``
    * - m087
-     - ``agu/rdl_agu_slot.sv:522``
+     - ``agu/rdl_agu_slot.sv:543``
      - ``&& ((pipe < ADDR_PIPE_COUNT) || lq_replay_plain[candidate])) begin``
      - ``|| ((pipe < ADDR_PIPE_COUNT) || lq_replay_plain[candidate])) begin``
      - ``agu.load_to_use``
