@@ -61,7 +61,7 @@ struct Address {
   uint64_t va;
   uint64_t exact;  // VA of the faulting part
   uint64_t kept;   // after waiting in the entry
-  bool out_of_range;
+  bool out_of_range;  // of the access address, which a split's part 1 may leave
   uint64_t part0_page;  // in-range page of the first part of a split access, or 0
 };
 
@@ -69,7 +69,7 @@ struct Address {
 const Address kBare[] = {
     {"upper bits not all ones", 0xcf27000080000be0ull, 0xcf27000080000be0ull, 0xffff000080000be0ull, true, 0},
     {"upper bits all ones", 0xffff000080000be0ull, 0xffff000080000be0ull, 0xffff000080000be0ull, true, 0},
-    {"split, part 1 at 2^40", 0x000000fffffffffcull, 0x0000010000000000ull, 0x0000010000000000ull, true,
+    {"split, part 1 at 2^40", 0x000000fffffffffcull, 0x0000010000000000ull, 0x0000010000000000ull, false,
      0x000000fffffff000ull},
 };
 
@@ -81,7 +81,7 @@ const Address kSv48[] = {
      true, 0},
     {"upper bits the inverse of bit 47 (clear)", 0xffff7fff00001238ull, 0xffff7fff00001238ull, 0xffff7fff00001238ull,
      true, 0},
-    {"split, part 1 at 2^47", 0x00007ffffffffffcull, 0x0000800000000000ull, 0x0000800000000000ull, true,
+    {"split, part 1 at 2^47", 0x00007ffffffffffcull, 0x0000800000000000ull, 0x0000800000000000ull, false,
      0x00007ffffffff000ull},
     {"canonical and unmapped", 0xffff800000001238ull, 0xffff800000001238ull, 0xffff800000001238ull, false, 0},
 };
@@ -94,7 +94,7 @@ const Address kSv39[] = {
      true, 0},
     {"upper bits the inverse of bit 47 (set)", 0x000080006999b8f0ull, 0x000080006999b8f0ull, 0x000080006999b8f0ull,
      true, 0},
-    {"split, part 1 at 2^38", 0x0000003ffffffffcull, 0x0000004000000000ull, 0x0000004000000000ull, true,
+    {"split, part 1 at 2^38", 0x0000003ffffffffcull, 0x0000004000000000ull, 0x0000004000000000ull, false,
      0x0000003ffffff000ull},
     {"canonical and unmapped", 0xffffffc000001238ull, 0xffffffc000001238ull, 0xffffffc000001238ull, false, 0},
 };
