@@ -213,7 +213,7 @@ The MDP index of every LQ and SQ entry (12 bits) is held in register files rathe
 Measured figures
 ----------------
 
-The figures below were measured on commit d760915, whose RTL is that of this tree. Its constraints still had a false path from ``rst_ni`` in the layout and a minimum output delay of 0 ps, so the layout figures do not hold for the current constraints, and the reset check of that commit drove idle inputs only. ``make synth SYNTH_THREADS=2`` ran first, and ``make pnr PNR_CORES=4`` (which ends with ``make pnr-check``), ``make equiv``, ``make equiv-routed``, ``make gates-reset`` and ``make gates-sim`` then ran on its netlist and layout, beside a CI run.
+The figures below were measured on commit 6bf2e18, whose RTL, constraints and layout settings are those of this tree. ``make synth SYNTH_THREADS=3`` ran first, and ``make pnr PNR_CORES=4`` (which ends with ``make pnr-check``), ``make gates-reset``, ``make equiv``, ``make equiv-routed`` and ``make gates-sim`` then ran on its netlist and layout.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1
@@ -222,9 +222,9 @@ The figures below were measured on commit d760915, whose RTL is that of this tre
    * - Figure
      - Value
    * - cells
-     - 245,928
+     - 245,311
    * - cell area, macros included
-     - 45,229 um2
+     - 45,270 um2
    * - flops
      - 23,914 (budget 24,000)
    * - latches
@@ -232,9 +232,9 @@ The figures below were measured on commit d760915, whose RTL is that of this tre
    * - macros
      - 16 ``fakeram_256x64``, 24 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
    * - slack by the layout estimate
-     - -124 ps
+     - -151 ps
    * - worst slack, ideal clocks
-     - -486 ps, from the WB register ``u_agu/u_wb.wb_q`` through the SQ replay pick into ``u_sq/u_pick.issue_ptr_q``
+     - -383 ps, from the load barrier register ``u_lq/u_barrier.queued_load_valid_q`` into the bank yield bits of ``u_agu/u_tag``
 
 .. list-table:: Flops by group (``make synth``)
    :header-rows: 1
@@ -276,7 +276,7 @@ The figures below were measured on commit d760915, whose RTL is that of this tre
 
 Five groups are over their guides: the store buffer, the MSHRs, the cache state with the pipe registers, the predictor and the port group. The cache group holds the 1,806 flops of ``rdl_dc`` and the 1,321 pipe registers of ``rdl_agu``, which stage three pipes. The port group holds the port registers of ``rdl_top`` (1,401 flops), 3 other flops of ``rdl_agu``, the coherence agent (359), which has no snoop line buffer, and the CSR block (799). Against release 1.0 the tree has 367 more flops and 8 more tag macros.
 
-The six worst paths with ideal clocks (-486 to -473 ps) run from ``u_agu/u_wb.wb_q`` into ``u_sq/u_pick.issue_ptr_q``, the SQ replay pick made a cycle ahead of AG. The next four (-459 ps) run in AG from the LQ head register ``u_lq/head_q`` through the replay pick and the slot select into the address of pipe 1's tag copy. None of the ten ends in TAG.
+The ten worst paths with ideal clocks (-383 to -340 ps) all start at the load barrier register ``u_lq/u_barrier.queued_load_valid_q``, which holds fresh loads in AG. Two end in the bank yield bits of ``u_agu/u_tag``, six in the snoop and eviction tag set register ``u_dc/tag_set_tag_q`` and two at the enable of pipe 1's tag copy macros.
 
 .. list-table:: Netlist checks and layout
    :header-rows: 1
@@ -286,10 +286,10 @@ The six worst paths with ideal clocks (-486 to -473 ps) run from ``u_agu/u_wb.wb
      - Result
      - Make target
    * - equivalence
-     - equivalent, 50 macros compared at their pins, in 1,463 s with a limit of 1,800 s
+     - equivalent, 50 macros compared at their pins, in 220 s with a limit of 1,800 s
      - ``make equiv``
    * - routed netlist equivalence
-     - equivalent, with the clock tree, hold and repair buffers proved as logic, in 235 s
+     - equivalent, with the clock tree, hold and repair buffers proved as logic, in 341 s
      - ``make equiv-routed``
    * - routed netlist with a planted fault
      - not equivalent (exit 1) with an inverter in place of the output buffer of ``lsu_core_wb_valid_o[2]``, and the check named that output, in 1,203 s. This ran on the layout of ce6420e, whose RTL differs from this tree in two selects of ``rdl_tlb_walk`` and ``rdl_dc``.
@@ -298,19 +298,22 @@ The six worst paths with ideal clocks (-486 to -473 ps) run from ``u_agu/u_wb.wb
      - ``rand_small`` (seed 21) passes in 5,175 cycles with 3,076 writebacks checked against the reference model
      - ``make gates-sim``
    * - reset from unknown
-     - all 12 control outputs, the three writeback valids among them, known in each of 200 cycles after reset, and the run without reset fails as it must
+     - all 12 control outputs, the three writeback valids among them, known in every cycle of the 995-cycle traffic with fences, atomics and color-held loads and the quiet cycles after it, and the run without reset fails as it must
      - ``make gates-reset``
    * - layout, setup
-     - +82.2 ps at WC and +860.0 ps at BC
+     - +10.3 ps at WC and +863.0 ps at BC
      - ``make pnr-check``
    * - layout, hold
-     - +48.2 ps at WC and +11.3 ps at BC
+     - +48.6 ps at WC and +7.6 ps at BC
+     - ``make pnr-check``
+   * - layout, recovery and removal of ``rst_ni``
+     - recovery +504.1 ps at WC and +989.3 ps at BC, removal +168.7 ps at WC and +153.6 ps at BC, 3,738 reset pins
      - ``make pnr-check``
    * - layout, area
-     - 49,043 um2 of instances, 67.4 % of the core
+     - 48,952 um2 of instances, 67.2 % of the core
      - ``make pnr``
    * - layout, routing
-     - 285,566 signal nets, each with a wire, 0 routing rule faults
+     - 286,204 signal nets, each with a wire, 0 routing rule faults
      - ``make pnr``, ``make pnr-check``
 
 The layout kept the die, halo and density of ``syn/config.mk``, and little area is left at this die size for more cells. The estimate of synthesis misses the clock where the layout meets it, because the estimate gives each border of a kept unit a guessed share of the period, while the layout times the block as a whole.

@@ -54,8 +54,9 @@ This tree is release 1.0 with a third pipe added for plain loads. Everything is 
 | Spill-code loop, cycles saved against conservative mode | at least 15% | -0.3% (7,137 cycles in basic and aggressive mode against 7,113) | `make test-kernels` (`top.kernel_spill_saving`) |
 | Kernel cycles with the load pipe on against off | never more | more in one case: `spill_loop` 7,137 against 7,134 in basic and aggressive mode | `make test-kernels` (`top.kernel_load_pipe`) |
 | Flip-flops outside SRAM macros | at most 24,000 | 23,914 | `make synth` |
-| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -124 ps | `make synth` |
-| Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +82.2 ps, hold +11.3 ps, every net routed, no rule fault | `make pnr` |
+| Setup slack at 400 MHz, slow corner, synthesis estimate of the layout | 0 ps or more | -151 ps | `make synth` |
+| Setup and hold slack after routing, slow and fast corners | 0 ps or more | setup +10.3 ps, hold +7.6 ps, every net routed, no rule fault | `make pnr` |
+| Recovery and removal slack of `rst_ni` after routing, slow and fast corners | 0 ps or more | recovery +504.1 ps, removal +153.6 ps | `make pnr` (`pnr-check`) |
 | Synthesis netlist against the RTL | equivalent | equivalent | `make equiv` |
 | Routed netlist against the RTL | equivalent | equivalent | `make equiv-routed` |
 | Synthesis netlist, one top-level test and reset from an unknown state | pass | `rand_small` passes, control outputs known after reset | `make gates-sim`, `make gates-reset` |
@@ -63,7 +64,7 @@ This tree is release 1.0 with a third pipe added for plain loads. Everything is 
 | Cover points of the test plan | every point hit | 36 of 36 | `make test` (`coverage.cover_points`) |
 | Wall time of `.ci/run` (lint, elaboration and `make test`), eight cores | at most 30 minutes | 1,806 s (30.1 minutes) alone on the machine, 586 tests passed and the 7 listed failures | `.ci/run` |
 
-The synthesis, layout and netlist figures were measured on commit d760915, whose RTL and constraints are those of this tree, and the others by `.ci/run` on commit e9b5b44 in a fresh clone with an empty HOME. After it only documents and the start order of `make test` changed. Replays are counted over all five kernels, and `doc/flow.rst` gives the flip-flops per unit, the paths and the layout. The kernel cycles below have the load pipe on, and `make test-kernels` also prints them with it off, with the stall breakdown.
+The synthesis, layout and netlist figures were measured on commit 6bf2e18, whose RTL, constraints and layout settings are those of this tree, and the others by `.ci/run` on commit e9b5b44 in a fresh clone with an empty HOME. Replays are counted over all five kernels, and `doc/flow.rst` gives the flip-flops per unit, the paths and the layout. The kernel cycles below have the load pipe on, and `make test-kernels` also prints them with it off, with the stall breakdown.
 
 | Kernel | Conservative | Basic | Aggressive |
 |---|---|---|---|
@@ -98,7 +99,7 @@ CI runs `.ci/run` (`make lint`, `make elab` and `make test`), which prints `N pa
 - A split load performs one part alone only when the two-entry LQ side table can take its page, and otherwise replays whole.
 - `spill_loop` misses the 15% saving (`top.kernel_spill_saving`). Its 26,657 instructions need 6,665 cycles at four a cycle, and 6,692 conservative cycles already retire at full width, so no mode can save over 6.3%.
 - Five groups exceed their flip-flop guides (in parentheses), though the total is within budget: store buffer 2,720 (2,550), MSHRs 2,006 (2,000), cache state and pipe registers 3,127 (2,500), predictor 307 (300), AGU, coherence and ports 2,562 (1,750).
-- The synthesis estimate misses 400 MHz by 124 ps, and ideal clocks give -486 ps from the AGU's WB register into the SQ replay pick (`make synth`). The layout meets the clock at both corners (`make pnr`).
+- The synthesis estimate misses 400 MHz by 151 ps, and ideal clocks give -383 ps from the LQ's load barrier register into the bank yield bits of the AGU (`make synth`). The layout meets the clock at both corners (`make pnr`).
 - With the load pipe on, `spill_loop` takes 3 more cycles in basic and aggressive mode (`top.kernel_load_pipe`, listed), because a pipe 2 replay reaches DATA a cycle before its forwarded data.
 - `llist_insert` in basic mode flushes 4.75 times per 1,000 loads (0.53 in release 1.0) and takes 12,791 cycles (11,377), pipe on or off, because the third slot lets a load issue by color beside the store it collides with.
 - `.ci/run` took 1,806 s alone, 6 s over the 30 minutes aimed at. `formal-mutant_m062` (about 315 s) ran last, and it now starts among the long targets, which was not measured.
