@@ -267,6 +267,8 @@ These tests (``tests_atomic.cpp``) take the values of atomics from the reference
      - misaligned atomics and addresses above 2\ :sup:`40` trap with their cause and ``tval``
    * - ``atomic_random``
      - 3,000 ops with 12 % atomics and 3 % fences
+   * - ``commit_no_train``
+     - FENCE, FENCE.TSO, LR, SC, AMO and SFENCE.VMA retired in slot 0 and slot 1, many beside a retiring plain load, in aggressive mode (seed 470) and from random power-up state in conservative and basic mode (seeds 471, 472), with the top checker's rule that only a retiring plain load or a leaving store sends a predictor success update
    * - ``barrier_pair``
      - 40 rounds of a barrier dispatched with a younger load issued at once, in the three modes on seeds 501 to 503 (``top_tests_timing.txt``)
 
