@@ -81,12 +81,25 @@ module rdl_coh_checker
       (coh_top_resp_ready_o === mshr_coh_resp_ready_i) &&
       (!top_coh_resp_valid_i || coh_mshr_resp_o == top_coh_resp_i));
 
+  // A SNOOP_INV that takes the S copy of its line clears holds_shared of a waiting Get, and nothing
+  // else may change.
+  logic req_snooped;
+  cluster_req_t req_kept;
+
+  assign req_snooped = dc_coh_snoop_result_valid_i && (dc_coh_snoop_state_i != MESI_I) &&
+      (top_coh_snoop_i.op == SNOOP_INV) && (top_coh_snoop_i.line_addr == coh_top_req_o.line_addr);
+
+  always_comb begin
+    req_kept = coh_top_req_o;
+    req_kept.holds_shared = coh_top_req_o.holds_shared && !req_snooped;
+  end
+
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (reset_active)
       coh_top_req_valid_o && !top_coh_req_ready_i |=>
-      coh_top_req_valid_o && $stable(
-      coh_top_req_o
-  ));
+      coh_top_req_valid_o && (coh_top_req_o == $past(
+      req_kept
+  )));
 
   a_put_beats_adjacent :
   assert property (@(posedge clk_i) disable iff (reset_active)
