@@ -256,8 +256,8 @@ module rdl_mshr
   victim_id_t put_id;
 
   // Drive the request channel
-  // A stalled request is presented again unchanged. Its Get is not re-checked against the
-  // victim entries, because a line that has an MSHR is never chosen as a victim.
+  // A stalled request is presented again, only losing holds_shared to a SNOOP_INV of its line.
+  // Its Get is not re-checked against the victims, because a line with an MSHR is never a victim.
   logic req_put;
   mshr_id_t req_mshr;
   victim_id_t req_victim;
