@@ -213,7 +213,7 @@ The MDP index of every LQ and SQ entry (12 bits) is held in register files rathe
 Measured figures
 ----------------
 
-The figures below were measured on commit 6bf2e18, whose RTL, constraints and layout settings are those of this tree. ``make synth SYNTH_THREADS=3`` ran first, and ``make pnr PNR_CORES=4`` (which ends with ``make pnr-check``), ``make gates-reset``, ``make equiv``, ``make equiv-routed`` and ``make gates-sim`` then ran on its netlist and layout.
+The figures below were measured on commit 6bf2e18, whose RTL logic, constraints and layout settings are those of this tree. Since then, only the bound checkers, which synthesis does not read, and one comment have changed under ``rtl/``. ``make synth SYNTH_THREADS=3`` ran first, and ``make pnr PNR_CORES=4`` (which ends with ``make pnr-check``), ``make gates-reset``, ``make equiv``, ``make equiv-routed`` and ``make gates-sim`` then ran on its netlist and layout.
 
 .. list-table:: Synthesis (``make synth``)
    :header-rows: 1

@@ -64,7 +64,7 @@ This tree is release 1.0 with a third pipe added for plain loads. Everything is 
 | Cover points of the test plan | every point hit | 36 of 36 | `make test` (`coverage.cover_points`) |
 | Wall time of `.ci/run` (lint, elaboration and `make test`), eight cores | at most 30 minutes | 1,806 s (30.1 minutes) alone on the machine, 586 tests passed and the 7 listed failures | `.ci/run` |
 
-The synthesis, layout and netlist figures were measured on commit 6bf2e18, whose RTL, constraints and layout settings are those of this tree, and the others by `.ci/run` on commit e9b5b44 in a fresh clone with an empty HOME. Replays are counted over all five kernels, and `doc/flow.rst` gives the flip-flops per unit, the paths and the layout. The kernel cycles below have the load pipe on, and `make test-kernels` also prints them with it off, with the stall breakdown.
+The synthesis, layout and netlist figures were measured on commit 6bf2e18, whose RTL logic, constraints and layout settings are those of this tree (under `rtl/`, only the bound checkers and one comment have changed since), and the others by `.ci/run` on commit e9b5b44 in a fresh clone with an empty HOME. Replays are counted over all five kernels, and `doc/flow.rst` gives the flip-flops per unit, the paths and the layout. The kernel cycles below have the load pipe on, and `make test-kernels` also prints them with it off, with the stall breakdown.
 
 | Kernel | Conservative | Basic | Aggressive |
 |---|---|---|---|
