@@ -121,6 +121,8 @@ These tests are listed in ``dv/tests/top_tests.txt`` and ``top_tests_core.txt``.
      - GetM with ``holds_shared`` 0 after a silent eviction from S, and 1 from S
    * - ``upgrade_after_inv``
      - 24 variants of a store upgrade that waits behind a GetS held on the port while SNOOP_INV, queued behind an LR hold, takes the S copy. The GetM must carry ``holds_shared`` 0, and at least one variant must reach a GetM waiting at the snoop response
+   * - ``upgrade_inv_deep_wait``
+     - 48 variants of the same case in which request ready is low from the LR writeback and the store data comes 4 to 28 cycles late, so two GetS fill the port register and the skid and the GetM waits behind both. The GetM must carry ``holds_shared`` 0, and at least one variant must have two other requests taken between the snoop response and the GetM
    * - ``dirty_victims_grants_first``
      - every way dirty, then 576 misses holding all MSHRs and both victim entries
    * - ``coalesce_drain``

@@ -1,5 +1,6 @@
 // Upgrade waiting inside the request port while a SNOOP_INV takes its S copy
 #include <cstdio>
+#include <iterator>
 #include <string>
 #include <vector>
 
@@ -17,6 +18,15 @@ constexpr uint64_t kVariantStride = 0x10000ull;
 constexpr int kVariants = 24;
 constexpr int kMisses = 6;
 constexpr uint64_t kL2Delay = 12;
+
+// Sweep of the deep wait test
+constexpr int kHitsAhead = 2;
+constexpr int kMissesBehind[] = {2, 4, 6};
+constexpr int kDataDelays[] = {4, 8, 16, 28};
+constexpr uint64_t kReleaseAfter[] = {1, 6};
+constexpr int kMissChoices = static_cast<int>(std::size(kMissesBehind));
+constexpr int kDelayChoices = static_cast<int>(std::size(kDataDelays));
+constexpr int kDeepVariants = kHitsAhead * kMissChoices * kDelayChoices * static_cast<int>(std::size(kReleaseAfter));
 
 // One cycle of the request channel, read before the edge with the ready the L2 gave for it
 struct RequestCycle {
@@ -48,6 +58,217 @@ L2Config holdingL2(bool ready) {
 
 bool upgradeFailure(const std::string& text) { return text.find("holds_shared set") != std::string::npos; }
 
+// Port events of one variant, in cycles (-1 when they did not happen)
+struct UpgradeWatch {
+  int64_t store_retired = -1;
+  int64_t answered = -1;
+  int64_t released = -1;
+  int64_t getm_offered = -1;
+  bool getm_shared = false;
+  bool held_at_answer = false;
+  int taken_ahead = 0;
+
+  // The store retired and its GetM still waited behind a held request when SNOOP_INV X was answered
+  bool waitedAtAnswer() const {
+    return answered >= 0 && held_at_answer && store_retired >= 0 && store_retired < answered &&
+           getm_offered > answered;
+  }
+
+  std::string text(uint64_t shared) const {
+    return "X " + hexText(shared) + ", store retired in " + cycleText(store_retired) + ", SNOOP_INV X answered in " +
+           cycleText(answered) + " with " + (held_at_answer ? "a request held" : "no request held") +
+           ", ready rose in " + cycleText(released) + ", GetM offered in " + cycleText(getm_offered) +
+           " with holds_shared " + (getm_shared ? "1" : "0");
+  }
+};
+
+// Variants that reached their case, and those whose GetM broke the rule
+struct UpgradeTally {
+  int reached = 0;
+  int wrong = 0;
+  std::string first_wrong;
+
+  void add(const UpgradeWatch& watch, bool hit, const std::string& label) {
+    reached += hit ? 1 : 0;
+    if (watch.answered < 0 || watch.getm_offered <= watch.answered || !watch.getm_shared) {
+      return;
+    }
+    ++wrong;
+    if (first_wrong.empty()) {
+      first_wrong = label + ": SNOOP_INV X answered in cycle " + std::to_string(watch.answered) +
+                    ", GetM first offered in " + std::to_string(watch.getm_offered) + " with holds_shared set";
+    }
+  }
+};
+
+// Lines X and Z of one variant, apart from those of every other variant and seed
+struct VariantLines {
+  uint64_t offset;
+  uint64_t shared;
+  uint64_t reserved;
+  std::string label;
+};
+
+VariantLines variantLines(int variant, int variants, uint64_t seed) {
+  VariantLines lines;
+  lines.offset = static_cast<uint64_t>(variant + seed % 4 * variants) * kVariantStride;
+  lines.shared = kSharedBase + lines.offset;
+  lines.reserved = kReservedBase + lines.offset;
+  lines.label = "variant " + std::to_string(variant);
+  return lines;
+}
+
+void startVariants(Bench& bench, const char* name, int variants) {
+  bench.core().setConfig(steadyCore());
+  bench.l2().setConfig(holdingL2(true));
+  bench.reset(5);
+  for (int i = 0; i < 200 && bench.firstReadyCycle() == 0; ++i) {
+    bench.tick();
+  }
+  std::printf("[%s] %d variants, every GetS granted S after %lu cycles\n", name, variants,
+              static_cast<unsigned long>(kL2Delay));
+}
+
+// Takes X in S, performs an LR to Z and shows SNOOP_INV Z then SNOOP_INV X as soon as the LR has
+// written back, so SNOOP_INV X queues behind the LR hold. Gives the index of SNOOP_INV X.
+bool queueSnoops(Bench& bench, PcPool& pcs, std::vector<ProgramOp>& program, uint64_t shared, uint64_t reserved,
+                 size_t& snoop_index) {
+  // Take X in S
+  program = numbered({memOp(pcs.fresh(), false, shared, 8)});
+  if (!bench.runProgram(program, 20000) || !bench.idleFor(40)) {
+    return false;
+  }
+
+  // Reserve Z and queue both snoops
+  ProgramOp lr = memOp(pcs.fresh(), false, reserved, 8);
+  lr.atomic = kLr;
+  program = numbered({lr});
+  if (!bench.runProgram(program, 20000)) {
+    return false;
+  }
+  snoop_index = bench.injected().size() + 1;
+  ClusterSnoop snoop;
+  snoop.op = SNOOP_INV;
+  snoop.line_addr = reserved / kLineBytes;
+  bench.injectSnoop(snoop);
+  snoop.line_addr = shared / kLineBytes;
+  bench.injectSnoop(snoop);
+  return true;
+}
+
+// Loads of X that hit in S, the store to X, then loads to new lines. Gives the index of the store.
+size_t upgradeProgram(std::vector<ProgramOp>& program, PcPool& pcs, uint64_t shared, uint64_t offset, int hits,
+                      int misses, int data_delay) {
+  program.clear();
+  for (int i = 0; i < hits; ++i) {
+    program.push_back(memOp(pcs.fresh(), false, shared, 8));
+  }
+  ProgramOp store = memOp(pcs.fresh(), true, shared + 0x38, 8, 0x5a5a000000000000ull + offset);
+  store.data_delay = data_delay;
+  program.push_back(store);
+  for (int i = 0; i < misses; ++i) {
+    program.push_back(memOp(pcs.fresh(), false, kMissBase + offset + static_cast<uint64_t>(i) * 0x1040, 8));
+  }
+  program = numbered(program);
+  return static_cast<size_t>(hits);
+}
+
+// Runs the program with request ready low until release_after cycles after SNOOP_INV X is
+// answered. The L2 model's failure on a GetM first offered with holds_shared set is cleared
+// here, because the caller counts every such variant and fails the test at the end.
+bool watchUpgrade(Bench& bench, const std::vector<ProgramOp>& program, size_t store, uint64_t shared,
+                  size_t snoop_index, uint64_t release_after, const std::string& label, UpgradeWatch& watch) {
+  uint64_t line = shared / kLineBytes;
+  bench.core().setRetireObserver([&](const ProgramOp& op, uint64_t, uint64_t, uint64_t now) {
+    if (op.seq == static_cast<int64_t>(store)) {
+      watch.store_retired = static_cast<int64_t>(now);
+    }
+  });
+  bench.l2().setConfig(holdingL2(false));
+  bench.noteTouched(program);
+  bench.core().setProgram(&program);
+
+  uint64_t start = bench.now();
+  while (!bench.core().done() || watch.getm_offered < 0 || watch.released < 0 || bench.now() < start + 40) {
+    int64_t cycle = static_cast<int64_t>(bench.now());
+    RequestCycle request = tickWatched(bench);
+    if (bench.failed()) {
+      if (!upgradeFailure(bench.failure())) {
+        bench.core().setRetireObserver(nullptr);
+        return false;
+      }
+      bench.clearFailure();
+    }
+    bool is_getm = request.valid && request.req.op == REQ_GET_M && request.req.line_addr == line;
+
+    // Follow the snoop answer and the requests that pass the GetM
+    const InjectedSnoop& inv = bench.injected()[snoop_index];
+    if (watch.answered < 0 && inv.answered) {
+      watch.answered = static_cast<int64_t>(inv.answer_cycle);
+      watch.held_at_answer = request.valid && !request.taken && !is_getm;
+    }
+    if (watch.answered >= 0 && cycle > watch.answered && watch.getm_offered < 0 && request.taken && !is_getm) {
+      ++watch.taken_ahead;
+    }
+    if (watch.getm_offered < 0 && is_getm) {
+      watch.getm_offered = cycle;
+      watch.getm_shared = request.req.holds_shared;
+    }
+
+    // Release request ready
+    if (watch.released < 0 && watch.answered >= 0 && cycle >= watch.answered + static_cast<int64_t>(release_after)) {
+      watch.released = cycle;
+      bench.l2().setConfig(holdingL2(true));
+    }
+    if (bench.now() > start + 3000) {
+      bench.core().setRetireObserver(nullptr);
+      bench.fail(label + ": not done within 3000 cycles");
+      return false;
+    }
+  }
+  bench.core().setRetireObserver(nullptr);
+  bench.l2().setConfig(holdingL2(true));
+  return bench.idleFor(100);
+}
+
+// Program and timing of one variant
+struct VariantSetup {
+  int hits = 0;
+  int misses = kMisses;
+  int data_delay = -1;
+  int lead = 0;
+  uint64_t release_after = 1;
+  bool hold_from_lr = false;
+};
+
+bool runVariant(Bench& bench, PcPool& pcs, std::vector<ProgramOp>& program, const VariantLines& lines,
+                const VariantSetup& setup, UpgradeWatch& watch) {
+  size_t snoop_index = 0;
+  if (!queueSnoops(bench, pcs, program, lines.shared, lines.reserved, snoop_index)) {
+    return false;
+  }
+  if (setup.hold_from_lr) {
+    bench.l2().setConfig(holdingL2(false));
+  }
+  for (int i = 0; i < 2 + setup.lead; ++i) {
+    bench.tick();
+  }
+  size_t store = upgradeProgram(program, pcs, lines.shared, lines.offset, setup.hits, setup.misses, setup.data_delay);
+  return watchUpgrade(bench, program, store, lines.shared, snoop_index, setup.release_after, lines.label, watch);
+}
+
+bool finishVariants(Bench& bench, const char* name, int variants, const UpgradeTally& tally, const std::string& what) {
+  std::printf("[%s] %d of %d variants reached %s, %d offered it with holds_shared set\n", name, tally.reached,
+              variants, what.c_str(), tally.wrong);
+  if (!finishRun(bench)) {
+    return false;
+  }
+  check(bench, tally.wrong == 0, name,
+        std::to_string(tally.wrong) + " of " + std::to_string(variants) + " variants broke the rule, first " +
+            tally.first_wrong);
+  return check(bench, tally.reached > 0, name, "never reached: " + what);
+}
+
 // Each variant takes line X in S and performs an LR to line Z. SNOOP_INV Z waits behind the LR hold
 // and SNOOP_INV X queues behind it. A store to X and loads to new lines follow while the L2 holds
 // request ready low, so that a GetS waits on the port and the store's GetM waits behind it inside the
@@ -56,143 +277,68 @@ bool upgradeFailure(const std::string& text) { return text.find("holds_shared se
 // the start of the store and the cycle in which ready rises.
 bool testUpgradeAfterInv(Bench& bench, const TestOptions& options) {
   const char* name = "upgrade_after_inv";
-  CoreConfig core = steadyCore();
-  bench.core().setConfig(core);
-  bench.l2().setConfig(holdingL2(true));
-  bench.reset(5);
-  for (int i = 0; i < 200 && bench.firstReadyCycle() == 0; ++i) {
-    bench.tick();
-  }
-  std::printf("[%s] %d variants, every GetS granted S after %lu cycles\n", name, kVariants,
-              static_cast<unsigned long>(kL2Delay));
+  startVariants(bench, name, kVariants);
 
   // Static because the core model keeps a pointer to the program it last ran
   static std::vector<ProgramOp> program;
   PcPool pcs;
-  int reached = 0;
-  int wrong = 0;
-  std::string first_wrong;
+  UpgradeTally tally;
   for (int variant = 0; variant < kVariants && !bench.failed(); ++variant) {
-    uint64_t offset = static_cast<uint64_t>(variant + options.seed % 4 * kVariants) * kVariantStride;
-    uint64_t shared = kSharedBase + offset;
-    uint64_t reserved = kReservedBase + offset;
-    int lead = 16 * (variant / 8);
-    uint64_t release_after = 1 + static_cast<uint64_t>(variant % 8);
-    std::string label = "variant " + std::to_string(variant);
-
-    // Take X in S
-    program = numbered({memOp(pcs.fresh(), false, shared, 8)});
-    if (!bench.runProgram(program, 20000) || !bench.idleFor(40)) {
-      return false;
-    }
-
-    // LR to Z, then both snoops as soon as it has written back
-    ProgramOp lr = memOp(pcs.fresh(), false, reserved, 8);
-    lr.atomic = kLr;
-    program = numbered({lr});
-    if (!bench.runProgram(program, 20000)) {
-      return false;
-    }
-    size_t first_snoop = bench.injected().size();
-    ClusterSnoop snoop;
-    snoop.op = SNOOP_INV;
-    snoop.line_addr = reserved / kLineBytes;
-    bench.injectSnoop(snoop);
-    snoop.line_addr = shared / kLineBytes;
-    bench.injectSnoop(snoop);
-    for (int i = 0; i < 2 + lead; ++i) {
-      bench.tick();
-    }
+    VariantLines lines = variantLines(variant, kVariants, options.seed);
+    VariantSetup setup;
+    setup.lead = 16 * (variant / 8);
+    setup.release_after = 1 + static_cast<uint64_t>(variant % 8);
 
     // The store ahead of loads to new lines, with request ready held low
-    program.clear();
-    program.push_back(memOp(pcs.fresh(), true, shared + 0x38, 8, 0x5a5a000000000000ull + offset));
-    for (int i = 0; i < kMisses; ++i) {
-      program.push_back(memOp(pcs.fresh(), false, kMissBase + offset + static_cast<uint64_t>(i) * 0x1040, 8));
-    }
-    program = numbered(program);
-    size_t store = 0;
-    int64_t store_retired = -1;
-    bench.core().setRetireObserver([&](const ProgramOp& op, uint64_t, uint64_t, uint64_t now) {
-      if (op.seq == static_cast<int64_t>(store)) {
-        store_retired = static_cast<int64_t>(now);
-      }
-    });
-    bench.l2().setConfig(holdingL2(false));
-    bench.noteTouched(program);
-    bench.core().setProgram(&program);
-
-    int64_t answered = -1;
-    int64_t released = -1;
-    int64_t getm_offered = -1;
-    bool getm_shared = false;
-    bool held_at_answer = false;
-    uint64_t start = bench.now();
-    while (!bench.core().done() || getm_offered < 0 || released < 0 || bench.now() < start + 40) {
-      int64_t cycle = static_cast<int64_t>(bench.now());
-      RequestCycle request = tickWatched(bench);
-      if (bench.failed()) {
-        if (!upgradeFailure(bench.failure())) {
-          bench.core().setRetireObserver(nullptr);
-          return false;
-        }
-        bench.clearFailure();
-      }
-      const InjectedSnoop& inv = bench.injected()[first_snoop + 1];
-      if (answered < 0 && inv.answered) {
-        answered = static_cast<int64_t>(inv.answer_cycle);
-        held_at_answer = request.valid && !request.taken &&
-                         !(request.req.op == REQ_GET_M && request.req.line_addr == shared / kLineBytes);
-      }
-      if (getm_offered < 0 && request.valid && request.req.op == REQ_GET_M &&
-          request.req.line_addr == shared / kLineBytes) {
-        getm_offered = cycle;
-        getm_shared = request.req.holds_shared;
-      }
-      if (released < 0 && answered >= 0 && cycle >= answered + static_cast<int64_t>(release_after)) {
-        released = cycle;
-        bench.l2().setConfig(holdingL2(true));
-      }
-      if (bench.now() > start + 3000) {
-        bench.core().setRetireObserver(nullptr);
-        bench.fail(label + ": not done within 3000 cycles");
-        return false;
-      }
-    }
-    bench.core().setRetireObserver(nullptr);
-    bench.l2().setConfig(holdingL2(true));
-    if (!bench.idleFor(100)) {
+    UpgradeWatch watch;
+    if (!runVariant(bench, pcs, program, lines, setup, watch)) {
       return false;
     }
 
     // The GetM waited behind a held request while the snoop was answered, and was offered only after it
-    bool hit = answered >= 0 && held_at_answer && store_retired >= 0 && store_retired < answered &&
-               getm_offered > answered;
-    reached += hit ? 1 : 0;
-    bool bad = getm_offered > answered && answered >= 0 && getm_shared;
-    if (bad) {
-      ++wrong;
-      if (first_wrong.empty()) {
-        first_wrong = label + ": SNOOP_INV X answered in cycle " + std::to_string(answered) + ", GetM first offered in " +
-                      std::to_string(getm_offered) + " with holds_shared set";
-      }
-    }
-    std::printf("[%s] %s: X %s, store retired in %s, SNOOP_INV X answered in %s with %s, ready rose in %s, GetM "
-                "offered in %s with holds_shared %d%s\n",
-                name, label.c_str(), hexText(shared).c_str(), cycleText(store_retired).c_str(),
-                cycleText(answered).c_str(), held_at_answer ? "a request held" : "no request held",
-                cycleText(released).c_str(), cycleText(getm_offered).c_str(), getm_shared ? 1 : 0,
+    bool hit = watch.waitedAtAnswer();
+    tally.add(watch, hit, lines.label);
+    std::printf("[%s] %s: %s%s\n", name, lines.label.c_str(), watch.text(lines.shared).c_str(),
                 hit ? ", reached" : "");
   }
-  std::printf("[%s] %d of %d variants reached a GetM waiting behind a held request at the snoop response, %d "
-              "offered it with holds_shared set\n",
-              name, reached, kVariants, wrong);
-  if (!finishRun(bench)) {
-    return false;
+  return finishVariants(bench, name, kVariants, tally, "a GetM waiting behind a held request at the snoop response");
+}
+
+// As upgrade_after_inv, but request ready is low from the LR writeback and the store's data comes
+// late, so two GetS fill the port register and the skid before the GetM is asked for. The delay is
+// needed because an upgrade evicts nothing and leaves its MSHR ahead of misses that are still
+// choosing victims. A variant reaches the case when at least two other requests are taken after
+// SNOOP_INV X is answered and before the GetM is first offered. The variants move the loads of X
+// ahead of the store, the misses behind it, the store data and the cycle in which ready rises.
+bool testUpgradeInvDeepWait(Bench& bench, const TestOptions& options) {
+  const char* name = "upgrade_inv_deep_wait";
+  startVariants(bench, name, kDeepVariants);
+
+  static std::vector<ProgramOp> program;
+  PcPool pcs;
+  UpgradeTally tally;
+  for (int variant = 0; variant < kDeepVariants && !bench.failed(); ++variant) {
+    VariantLines lines = variantLines(variant, kDeepVariants, options.seed);
+    VariantSetup setup;
+    setup.hits = variant % kHitsAhead;
+    setup.misses = kMissesBehind[variant / kHitsAhead % kMissChoices];
+    setup.data_delay = kDataDelays[variant / (kHitsAhead * kMissChoices) % kDelayChoices];
+    setup.release_after = kReleaseAfter[variant / (kHitsAhead * kMissChoices * kDelayChoices)];
+    setup.hold_from_lr = true;
+    UpgradeWatch watch;
+    if (!runVariant(bench, pcs, program, lines, setup, watch)) {
+      return false;
+    }
+
+    bool hit = watch.waitedAtAnswer() && watch.taken_ahead >= 2;
+    tally.add(watch, hit, lines.label);
+    std::printf("[%s] %s: hits ahead %d, misses behind %d, data after %d cycles, %s, %d taken ahead of it%s\n",
+                name, lines.label.c_str(), setup.hits, setup.misses, setup.data_delay,
+                watch.text(lines.shared).c_str(), watch.taken_ahead, hit ? ", reached" : "");
+    std::fflush(stdout);
   }
-  check(bench, wrong == 0, name,
-        std::to_string(wrong) + " of " + std::to_string(kVariants) + " variants broke the rule, first " + first_wrong);
-  return check(bench, reached > 0, name, "never reached: a GetM waiting behind a held request at the snoop response");
+  return finishVariants(bench, name, kDeepVariants, tally,
+                        "a GetM waiting behind the port register and the skid at the snoop response");
 }
 
 }  // namespace
@@ -200,6 +346,7 @@ bool testUpgradeAfterInv(Bench& bench, const TestOptions& options) {
 const std::vector<TestEntry>& upgradeInvTests() {
   static const std::vector<TestEntry> tests = {
       {"upgrade_after_inv", testUpgradeAfterInv},
+      {"upgrade_inv_deep_wait", testUpgradeInvDeepWait},
   };
   return tests;
 }
