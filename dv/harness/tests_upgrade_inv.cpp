@@ -1,5 +1,6 @@
 // Upgrade waiting inside the request port while a SNOOP_INV takes its S copy
 #include <cstdio>
+#include <functional>
 #include <iterator>
 #include <string>
 #include <vector>
@@ -269,6 +270,35 @@ bool finishVariants(Bench& bench, const char* name, int variants, const UpgradeT
   return check(bench, tally.reached > 0, name, "never reached: " + what);
 }
 
+// Runs every variant on lines of its own, prints each and fails the test on a GetM offered with
+// holds_shared set or when no variant reached the case
+bool sweepVariants(Bench& bench, const char* name, int variants, uint64_t seed, const std::string& what,
+                   const std::function<VariantSetup(int)>& setup_of,
+                   const std::function<bool(const UpgradeWatch&)>& reached,
+                   const std::function<std::string(const VariantSetup&, const UpgradeWatch&, uint64_t)>& describe) {
+  startVariants(bench, name, variants);
+
+  // Static because the core model keeps a pointer to the program it last ran
+  static std::vector<ProgramOp> program;
+  PcPool pcs;
+  UpgradeTally tally;
+  for (int variant = 0; variant < variants && !bench.failed(); ++variant) {
+    VariantLines lines = variantLines(variant, variants, seed);
+    VariantSetup setup = setup_of(variant);
+    UpgradeWatch watch;
+    if (!runVariant(bench, pcs, program, lines, setup, watch)) {
+      return false;
+    }
+
+    bool hit = reached(watch);
+    tally.add(watch, hit, lines.label);
+    std::printf("[%s] %s: %s%s\n", name, lines.label.c_str(), describe(setup, watch, lines.shared).c_str(),
+                hit ? ", reached" : "");
+    std::fflush(stdout);
+  }
+  return finishVariants(bench, name, variants, tally, what);
+}
+
 // Each variant takes line X in S and performs an LR to line Z. SNOOP_INV Z waits behind the LR hold
 // and SNOOP_INV X queues behind it. A store to X and loads to new lines follow while the L2 holds
 // request ready low, so that a GetS waits on the port and the store's GetM waits behind it inside the
@@ -276,32 +306,18 @@ bool finishVariants(Bench& bench, const char* name, int variants, const UpgradeT
 // S copy is gone and must carry holds_shared clear. The L2 model checks the bit; the variants move
 // the start of the store and the cycle in which ready rises.
 bool testUpgradeAfterInv(Bench& bench, const TestOptions& options) {
-  const char* name = "upgrade_after_inv";
-  startVariants(bench, name, kVariants);
-
-  // Static because the core model keeps a pointer to the program it last ran
-  static std::vector<ProgramOp> program;
-  PcPool pcs;
-  UpgradeTally tally;
-  for (int variant = 0; variant < kVariants && !bench.failed(); ++variant) {
-    VariantLines lines = variantLines(variant, kVariants, options.seed);
+  auto setup_of = [](int variant) {
     VariantSetup setup;
     setup.lead = 16 * (variant / 8);
     setup.release_after = 1 + static_cast<uint64_t>(variant % 8);
+    return setup;
+  };
 
-    // The store ahead of loads to new lines, with request ready held low
-    UpgradeWatch watch;
-    if (!runVariant(bench, pcs, program, lines, setup, watch)) {
-      return false;
-    }
-
-    // The GetM waited behind a held request while the snoop was answered, and was offered only after it
-    bool hit = watch.waitedAtAnswer();
-    tally.add(watch, hit, lines.label);
-    std::printf("[%s] %s: %s%s\n", name, lines.label.c_str(), watch.text(lines.shared).c_str(),
-                hit ? ", reached" : "");
-  }
-  return finishVariants(bench, name, kVariants, tally, "a GetM waiting behind a held request at the snoop response");
+  // Count a GetM that waited behind a held request at the snoop response
+  auto reached = [](const UpgradeWatch& watch) { return watch.waitedAtAnswer(); };
+  auto describe = [](const VariantSetup&, const UpgradeWatch& watch, uint64_t shared) { return watch.text(shared); };
+  return sweepVariants(bench, "upgrade_after_inv", kVariants, options.seed,
+                       "a GetM waiting behind a held request at the snoop response", setup_of, reached, describe);
 }
 
 // As upgrade_after_inv, but request ready is low from the LR writeback and the store's data comes
@@ -311,34 +327,26 @@ bool testUpgradeAfterInv(Bench& bench, const TestOptions& options) {
 // SNOOP_INV X is answered and before the GetM is first offered. The variants move the loads of X
 // ahead of the store, the misses behind it, the store data and the cycle in which ready rises.
 bool testUpgradeInvDeepWait(Bench& bench, const TestOptions& options) {
-  const char* name = "upgrade_inv_deep_wait";
-  startVariants(bench, name, kDeepVariants);
-
-  static std::vector<ProgramOp> program;
-  PcPool pcs;
-  UpgradeTally tally;
-  for (int variant = 0; variant < kDeepVariants && !bench.failed(); ++variant) {
-    VariantLines lines = variantLines(variant, kDeepVariants, options.seed);
+  auto setup_of = [](int variant) {
     VariantSetup setup;
     setup.hits = variant % kHitsAhead;
     setup.misses = kMissesBehind[variant / kHitsAhead % kMissChoices];
     setup.data_delay = kDataDelays[variant / (kHitsAhead * kMissChoices) % kDelayChoices];
     setup.release_after = kReleaseAfter[variant / (kHitsAhead * kMissChoices * kDelayChoices)];
     setup.hold_from_lr = true;
-    UpgradeWatch watch;
-    if (!runVariant(bench, pcs, program, lines, setup, watch)) {
-      return false;
-    }
+    return setup;
+  };
 
-    bool hit = watch.waitedAtAnswer() && watch.taken_ahead >= 2;
-    tally.add(watch, hit, lines.label);
-    std::printf("[%s] %s: hits ahead %d, misses behind %d, data after %d cycles, %s, %d taken ahead of it%s\n",
-                name, lines.label.c_str(), setup.hits, setup.misses, setup.data_delay,
-                watch.text(lines.shared).c_str(), watch.taken_ahead, hit ? ", reached" : "");
-    std::fflush(stdout);
-  }
-  return finishVariants(bench, name, kDeepVariants, tally,
-                        "a GetM waiting behind the port register and the skid at the snoop response");
+  // Count a GetM that waited behind both the port register and the skid
+  auto reached = [](const UpgradeWatch& watch) { return watch.waitedAtAnswer() && watch.taken_ahead >= 2; };
+  auto describe = [](const VariantSetup& setup, const UpgradeWatch& watch, uint64_t shared) {
+    return "hits ahead " + std::to_string(setup.hits) + ", misses behind " + std::to_string(setup.misses) +
+           ", data after " + std::to_string(setup.data_delay) + " cycles, " + watch.text(shared) + ", " +
+           std::to_string(watch.taken_ahead) + " taken ahead of it";
+  };
+  return sweepVariants(bench, "upgrade_inv_deep_wait", kDeepVariants, options.seed,
+                       "a GetM waiting behind the port register and the skid at the snoop response", setup_of,
+                       reached, describe);
 }
 
 }  // namespace
